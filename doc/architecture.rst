@@ -154,21 +154,72 @@ Scheduled QP: scheduler to segmenter (``sched``)
 
 Turn done: segmenter to scheduler (``turn``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_next[16]`` (SQ index of the next WQE still to
-    segment), ``pkts[9]`` (packets sent in this turn), ``reason[2]`` (0 burst ended, 1 SQ
-    drained, 2 no rate-limiter tokens, 3 WQE not in the descriptor cache yet or QP not in
-    ready-to-send). The scheduler re-queues the QP when ``sq_next != sq_pi`` (latest doorbell)
-    and the reason is not ``SQ drained``; for reason 2 and 3 the QP is re-queued at the tail of
-    its class so that other QPs run meanwhile. A QP is given to the segmenter at most once at a
-    time.
+    segment), ``pkts[9]`` (packets sent in this turn), ``reason[3]`` (``OMR_TURN_*``). A QP is
+    given to the segmenter at most once at a time. The scheduler's rule at turn done, where
+    "work remains" means ``sq_next`` differs from the latest producer index of a doorbell:
+
+    ========= ==================================================================================
+    Reason    Scheduler
+    ========= ==================================================================================
+    0 BURST   re-queue at the tail of the class if work remains, else idle
+    1 DRAINED idle, unless a doorbell arrived during the turn (work remains): re-queue
+    2 TOKENS  re-queue at the tail (no rate-limiter tokens; the QP asks again)
+    3 RETRY   re-queue at the tail (the descriptor cache had no refill credit or the QP's cell
+              was held by another QP)
+    4 WINDOW  park: the send window or the outstanding-segment limit is reached; the QP is
+              queued again only by a ``wake`` for it. A ``wake`` that arrives while the QP is in
+              its turn is remembered, and the turn done then re-queues instead of parking, so a
+              wake is never lost between the segmenter's context read and its turn done
+    5 STOPPED idle until the next doorbell: the QP is not in ready-to-send or its WQE is invalid;
+              ``sq_next`` is the handed producer index
+    ========= ==================================================================================
+
+    A doorbell for a parked QP only updates its producer index (the QP stays parked; the wake
+    queues it). Reasons 6 and 7 are not used.
+
+Wake: requester ACK handling to scheduler (``wake``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``. One per ACK or NAK that moved the QP's ``una_psn``
+    forward or released a WQE, after its context write-back was accepted by the context cache
+    (so the segmenter's next context read sees the new ``una_psn`` and ``sq_done``). A wake for
+    a QP that is idle or already queued is ignored. The ACK handling keeps wakes in a small FIFO
+    and may merge a wake for the QP already at the FIFO's tail; it never drops one.
+
+Send window (segmenter, from the context and ``SEND_WINDOW``)
+    Before the first packet of a turn and before each later packet the segmenter checks
+    ``(next_psn - una_psn) mod 2^24 < SEND_WINDOW.psn_window`` (packets) and, before loading a
+    WQE, ``(sq_next - sq_done) mod 2^16 < SEND_WINDOW.seg_limit`` (SQ segments outstanding);
+    ``una_psn`` and ``sq_done`` come from context word 9 in the line read at turn start. When
+    either check fails the turn ends with reason ``WINDOW``.
+
+Sent-record ordering
+    The segmenter releases the last packet command of a WQE on ``pkt`` only after that WQE's
+    ``sent`` record has been accepted by the requester ACK handling, so an ACK can never cover a
+    WQE whose record the ACK handling does not yet hold. While the ACK handling's record pool is
+    full the segmenter holds that packet command; the pool is shared by every QP and each WQE
+    needs a record, so only work that needs the shortage waits, and ACKs (which free records)
+    never wait for the segmenter.
+
+Doorbell hint: register file to descriptor cache (``db_hint``)
+    ``valid``, ``qpn[QPN_W]``, ``sq_pi[16]``; no ``ready``. A copy of each doorbell the
+    scheduler's FIFO accepts. The descriptor cache starts a refill for the QP's cell at once when
+    it owns one and the SQ holds segments past its window; a hint it cannot act on in that cycle
+    is dropped (the segmenter's request refills anyway).
 
 WQE request: segmenter to descriptor cache (``wqe_req``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``idx[16]`` (SQ segment index of the WQE),
     ``sq_pi[16]``, ``sq_base[48]``, ``sq_log[4]``, ``tag[8]``.
 
 WQE response: descriptor cache to segmenter (``wqe_rsp``)
-    ``valid``, ``ready``, ``tag[8]``, ``hit`` (0: the WQE is not in the cell; a refill has
-    been started; one beat only), ``seg[512]``, ``last`` (last segment of the WQE). A hit
-    returns the WQE's ``nseg`` segments in order, one per beat, in request order.
+    ``valid``, ``ready``, ``tag[8]``, ``hit``, ``err``, ``seg[512]``, ``last`` (last segment of
+    the WQE). A hit returns the WQE's ``nseg`` segments in order, one per beat, the beats of one
+    response back to back. A request whose WQE is not yet in the cell waits inside the
+    descriptor cache for its refill and is answered as a hit when the segments land, so
+    responses may return out of request order (the tag tells them apart); requests of other QPs
+    pass it. ``hit`` 0 (one beat) means the request cannot be served now (no refill credit, or
+    the cell is held by another QP): the segmenter ends the turn with reason ``RETRY``.
+    ``err`` 1 (with ``hit`` 0, one beat) means the WQE's refill returned SLVERR or DECERR: the
+    segmenter stops the QP (reason ``STOPPED``) and counts it; the QP error path takes it when
+    it is built. A refill error is never retried forever.
 
 Packet command: segmenter to TX frame builder (``pkt``), one per packet
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``opcode[8]``, ``psn[24]``, ``ack_req``,

@@ -362,6 +362,19 @@
 `define OMR_DROP_QP_STATE 4'd11    // QP not in the ready-to-send state
 `define OMR_DROP_BUF_FULL 4'd12    // store-and-forward buffer or descriptor queue full
 `define OMR_DROP_TOO_LONG 4'd13    // frame longer than the largest MTU frame
+`define OMR_DROP_DISABLED 4'd14    // frame received while CTRL.enable is 0
+
+// ---------------------------------------------------------------------------------------------
+// Turn done reasons (segmenter to scheduler); the scheduler's rule for each is in the
+// Architecture document, streams between units
+// ---------------------------------------------------------------------------------------------
+`define OMR_TURN_REASON_W 3
+`define OMR_TURN_BURST 3'd0        // burst used up: re-queue at the tail if work remains
+`define OMR_TURN_DRAINED 3'd1      // sq_next reached the handed producer index
+`define OMR_TURN_TOKENS 3'd2       // no rate-limiter tokens: re-queue at the tail
+`define OMR_TURN_RETRY 3'd3        // descriptor cache could not take the request: re-queue
+`define OMR_TURN_WINDOW 3'd4       // send window or outstanding-segment limit: park until a wake
+`define OMR_TURN_STOPPED 3'd5      // QP not ready-to-send or WQE invalid: idle until a doorbell
 
 // ---------------------------------------------------------------------------------------------
 // Counter event indices: each unit drives an 8- or 16-bit slice of the event vector, one
