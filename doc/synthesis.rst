@@ -31,7 +31,22 @@ How to run
 repository root, with ``syn/syn.mk`` included by the ``Makefile``:
 
 ``make synth``
-    enclosure-100g: the flow's synthesis, then ``syn/report_paths.tcl`` (the flow's own
+    every unit of ``syn/units.txt`` alone (the modules ``omr_top`` instantiates, with the
+    parameters it passes them), on boot-25g and then enclosure-100g, by ``syn/synth_units.sh``:
+    the flow's synthesis with ``syn/unit_config.mk`` (the settings of ``syn/config.mk`` but the
+    top module and its parameters) and one constraints file for every unit,
+    ``syn/unit_constraints.sdc`` (``clk`` at 400 MHz, ``mac_clk`` at 312.5 MHz where the unit
+    has one, 30 % of the period outside the unit on every port), then
+    ``syn/report_unit.tcl``. It writes one table per configuration,
+    ``$(SYN_BUILD)/units/units-<configuration>.txt``: unit, cells, flip-flops, macros, area,
+    worst setup slack on ``core_clk`` and ``mac_clk`` at the slow corner before placement (reset
+    inputs left out, as they are unbuffered before placement) and the number of failing
+    endpoints. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
+    unit's synthesis or report fails or a figure is missing; it reports negative slack but does
+    not fail on it.
+
+``make synth-top``
+    enclosure-100g whole: the flow's synthesis, then ``syn/report_paths.tcl`` (the flow's own
     post-synthesis metrics step is not run: it times the same netlist again and needs more
     memory). Reports go to
     ``$(SYN_BUILD)/enclosure-100g/reports/asap7/omr_enclosure_100g/base/``: ``synth_stat.txt``

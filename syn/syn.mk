@@ -1,7 +1,11 @@
 # Synthesis and layout targets, included by the top-level Makefile (run make from the
 # repository root). They call the stock OpenROAD flow scripts in $(FLOW_HOME) with the design
 # configurations in syn/ and build under $(SYN_BUILD); nothing is written into the sources.
-#   make synth       enclosure-100g (CONFIG=0): the flow's synthesis, then syn/report_paths.tcl
+#   make synth       every unit of syn/units.txt alone, on both configurations (syn/synth_units.sh):
+#                    one table per configuration of cells, flip-flops, macros, area and worst
+#                    setup slack per clock at the slow corner before placement, written to
+#                    $(SYN_BUILD)/units-<configuration>.txt. SYN_UNITS limits it to some units.
+#   make synth-top   enclosure-100g (CONFIG=0) whole: the flow's synthesis, then syn/report_paths.tcl
 #                    (worst setup paths at the slow corner, worst slack per clock and per unit,
 #                    cells and area per unit, clock-domain crossings). The flow's own
 #                    post-synthesis metrics step is not run: it times the same netlist again and
@@ -32,7 +36,7 @@ SYN_BOOT_RPT     = $(abspath $(SYN_BUILD)/boot-25g)/reports/asap7/omr_boot_25g/b
 SYN_REPORTS      = synth_worst_summary.rpt synth_clocks.rpt synth_worst_units.rpt \
     synth_area_units.rpt synth_crossings.rpt
 
-.PHONY: synth synth-boot pnr syn-check-flow
+.PHONY: synth synth-top synth-boot pnr syn-check-flow
 
 syn-check-flow:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -48,7 +52,13 @@ define syn_synth_and_report
 	for f in $(SYN_REPORTS); do echo "== $$f"; cat $(2)/$$f; done
 endef
 
+SYN_UNITS ?=
+
 synth: syn-check-flow
+	SYN_NUM_CORES=$(SYN_NUM_CORES) syn/synth_units.sh 1 $(SYN_BUILD)/units $(SYN_UNITS)
+	SYN_NUM_CORES=$(SYN_NUM_CORES) syn/synth_units.sh 0 $(SYN_BUILD)/units $(SYN_UNITS)
+
+synth-top: syn-check-flow
 	$(call syn_synth_and_report,$(SYN_ENCLOSURE),$(SYN_ENCLOSURE_RPT))
 
 synth-boot: syn-check-flow
