@@ -23,6 +23,7 @@ rtl/regs/omr_regfile_bank.v
 rtl/regs/omr_regfile_cq_cmd.v
 rtl/regs/omr_regfile_db.v
 rtl/regs/omr_regfile_qp_cmd.v
+rtl/sched/omr_sched_class_lists.v
 rtl/sched/omr_doorbell_sched.v
 rtl/seg/omr_seg_engine.v
 rtl/seg/omr_seg_rate_refill.v

@@ -133,6 +133,7 @@ module omr_top #(
     localparam integer NUM_CQ = `OMR_CFG_SEL(CONFIG, 1024, 16);
     localparam integer CQN_W = `OMR_CFG_SEL(CONFIG, 10, 4);
     localparam integer DB_FIFO_DEPTH = 64;
+    localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -263,7 +264,7 @@ module omr_top #(
     wire [           QPN_W-1:0] turn_qpn;
     wire [  `OMR_SEG_IDX_W-1:0] turn_sq_next;
     wire [                 8:0] turn_pkts;
-    wire [                 1:0] turn_reason;
+    wire [      TURN_RSN_W-1:0] turn_reason;
     // WQE requests and responses
     wire                        wqe_req_valid;
     wire                        wqe_req_ready;
@@ -580,6 +581,11 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Doorbell scheduler
     // -----------------------------------------------------------------------------------------
+    wire sched_wake_ready;
+    wire unused_sched_wake_ok = &{1'b0, sched_wake_ready};
+    // The segmenter reports the two-bit reasons 0 to 3 until it drives the three-bit reason
+    assign turn_reason[TURN_RSN_W-1:2] = {(TURN_RSN_W - 2) {1'b0}};
+
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
         .QPN_W        (QPN_W),
@@ -608,6 +614,11 @@ module omr_top #(
         .s_turn_sq_next   (turn_sq_next),
         .s_turn_pkts      (turn_pkts),
         .s_turn_reason    (turn_reason),
+        // Wakes from the requester ACK handling: tied off (valid 0) until the ACK handling
+        // drives them
+        .s_wake_valid     (1'b0),
+        .s_wake_ready     (sched_wake_ready),
+        .s_wake_qpn       ({QPN_W{1'b0}}),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -639,7 +650,7 @@ module omr_top #(
         .m_turn_qpn          (turn_qpn),
         .m_turn_sq_next      (turn_sq_next),
         .m_turn_pkts         (turn_pkts),
-        .m_turn_reason       (turn_reason),
+        .m_turn_reason       (turn_reason[1:0]),
         // Context cache client
         .m_ctx_req_valid     (ctx_req_valid[`OMR_CTXC_SEGMENTER]),
         .m_ctx_req_ready     (ctx_req_ready[`OMR_CTXC_SEGMENTER]),

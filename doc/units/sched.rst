@@ -1,147 +1,229 @@
 Doorbell scheduler
 ==================
 
-``rtl/sched/omr_doorbell_sched.v``. Takes doorbells from the register file, keeps one entry per
-active QP in four per-class ready queues, picks QPs by deficit round-robin across the classes and
-round-robin within a class, hands them to the segmenter one turn at a time and re-queues them at
-turn done. Uses ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_arb_rr``, ``omr_arb_drr`` and
-``omr_multi_queue`` from ``rtl/common``.
+``rtl/sched/omr_doorbell_sched.v`` with ``rtl/sched/omr_sched_class_lists.v``. Takes doorbells
+from the register file, keeps a state per QP, queues active QPs in four per-class ready lists,
+picks QPs by deficit round-robin across the classes and round-robin within a class, hands them to
+the segmenter one turn at a time and applies the rule of each turn's reason at turn done; wakes
+from the requester ACK handling queue parked QPs. Uses ``omr_fifo_sync``, ``omr_ram_1r1w``,
+``omr_arb_rr`` and ``omr_arb_drr`` from ``rtl/common``.
 
-Parameters: ``NUM_QP`` (power of two, ``2^QPN_W``), ``QPN_W``, ``DB_FIFO_DEPTH`` (64).
+Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64; at least 2).
+Each is checked at elaboration.
 
 Interfaces
 ----------
 
-=============================== ========================================================
+All streams follow the valid/ready rules of the Architecture document, "Streams between units".
+
+=============================== ==========================================================
 Ports                           Function
-=============================== ========================================================
+=============================== ==========================================================
 ``clk``, ``rst``                core clock, synchronous reset
-``s_db_*``                      doorbell stream (``qpn``, ``sq_pi``) from the register file
-``s_qpcfg_*``                   QP service class (``qpn``, ``class``) from the register file
-``m_sched_*``                   scheduled QP (``qpn``, ``sq_pi``, ``class``) to the segmenter
-``s_turn_*``                    turn done (``qpn``, ``sq_next``, ``pkts``, ``reason``)
-``cfg_enable``                  0: no decision and no hand-out; doorbells are still taken
+``s_db_*``                      doorbell: ``qpn[QPN_W]``, ``sq_pi[16]``
+``s_qpcfg_*``                   QP service class: ``qpn[QPN_W]``, ``class[2]``
+``m_sched_*``                   scheduled QP to the segmenter: ``qpn[QPN_W]``, ``sq_pi[16]``,
+                                ``class[2]``
+``s_turn_*``                    turn done: ``qpn[QPN_W]``, ``sq_next[16]``, ``pkts[9]``,
+                                ``reason[3]`` (``OMR_TURN_*``)
+``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``
+``cfg_enable``                  0: no decision and no hand-out; every event is still taken
 ``cfg_sched_quantum[63:0]``     DRR quantum of class ``c`` at ``[16c+:16]``, in packets
 ``cfg_sched_freeze``            1: no decision and no hand-out except for a step
 ``cfg_sched_step``              pulse while frozen: hand out exactly one QP
-``evt[7:0]``                    counter events (below)
-``init_done``                   state RAM and class queues cleared
-=============================== ========================================================
+``evt[7:0]``                    counter events (below), registered
+``init_done``                   the state RAM is cleared; until then every ready is low
+=============================== ==========================================================
+
+``s_db_ready`` is the doorbell FIFO's room (low only while it is full or during the init walk).
+``s_wake_ready``, ``s_turn_ready`` and ``s_qpcfg_ready`` are grants of the event arbiter and so
+depend on their valid; after ``init_done`` each is low while its valid is high only in a cycle
+in which another event takes the pipeline slot, never because of a QP's state or a full queue.
+In ``omr_top`` the wake stream is tied off (valid 0) until the ACK handling drives it.
+
+QP states
+---------
+
+========= =================================================================================
+State     Meaning
+========= =================================================================================
+IDLE      not queued and not in a turn (every QP after reset)
+QUEUED    in its class list, or taken from it by the class arbiter and not yet handed out
+TURN      handed out (or about to be, in the hand-out FIFO); its turn done not yet processed
+WOKEN     in its turn, and a wake arrived during it
+PARKED    its last turn ended on the send window; waits for a wake
+========= =================================================================================
+
+The architecture's active bit is "state is not IDLE". A QP is in at most one list, at most once.
+
+Rules per event
+---------------
+
+"Queue" below means: append the QP to the tail of its class list, or, through the bypass, hand
+it out at once (state TURN). "Work remains" means ``sq_next`` differs from the latest producer
+index stored for the QP.
+
+- Doorbell: store ``sq_pi`` as the latest producer index. IDLE: queue. Any other state: no
+  change (coalesced; a PARKED QP stays parked, its wake queues it).
+- Wake: PARKED: queue. TURN: becomes WOKEN (remembered). IDLE, QUEUED, WOKEN: ignored.
+- Turn done, by ``reason``, for a QP in TURN or WOKEN:
+
+  ============ ==============================================================================
+  Reason       Rule
+  ============ ==============================================================================
+  0 BURST      queue if work remains, else IDLE
+  1 DRAINED    queue if work remains (a doorbell arrived during the turn), else IDLE
+  2 TOKENS     queue
+  3 RETRY      queue
+  4 WINDOW     WOKEN: queue (the wake came during the turn). TURN: PARKED
+  5 STOPPED    IDLE (the next doorbell queues it)
+  6, 7         not used; handled as BURST (the bound checker flags them)
+  ============ ==============================================================================
+
+  The turn's ``pkts`` are added to the owed packets of the QP's class. A turn done for a QP in
+  another state is a protocol error: the bound checker flags it and the event changes nothing.
+- Class write: store ``class``. A QUEUED QP stays in its current list; it moves to the new class
+  at its next queueing. Its next hand-out carries the class of the list it was taken from.
+- Hand-out (a list head taken by the class arbiter): the QP becomes TURN and
+  ``(qpn, latest sq_pi, list class)`` enters the hand-out FIFO.
+
+Bypass: a QP to be queued while every class list is empty, no enqueue is waiting in stage W and
+no decision is in flight is handed out directly instead, if a decision could be taken in that
+cycle (``cfg_enable`` 1, not frozen or a step armed with the hand-out path empty, room in the
+hand-out FIFO). It would have been the next decision anyway, so the order of service is that of
+the lists. The bypass clears its class's owed packets as a decision does. Its hand-out carries
+the QP's current class.
 
 State
 -----
 
-Per-QP state RAM (``omr_ram_1r1w``, ``NUM_QP`` words of 19 bits): ``active`` (the QP is in a
-class queue or in a turn at the segmenter), the latest SQ producer index from a doorbell, and the
-service class from ``s_qpcfg``. The architecture's bitmap, SQ producer index and class RAMs are
-one RAM here, so that one read-modify-write updates them together. After reset an init walk
-writes every word to zero (``NUM_QP`` cycles: 16,384 in enclosure-100g, 64 in boot-25g); until it
-and the class queues' init are done every ready is low and ``init_done`` is low.
+QPN-indexed arrays (on-chip bits per QP, all in ``omr_ram_1r1w``):
 
-Class queues: ``omr_multi_queue`` with 4 queues and ``NUM_QP`` cells of ``QPN_W`` bits. Because
-a QP is queued only while ``active`` and at most once, ``NUM_QP`` cells always suffice. The
-scheduler keeps its own entry count per class (registers) for the arbiter's requests, so it
-never dequeues an empty queue.
+=================== ============================= ============================== =========
+Array               enclosure-100g                boot-25g                       Bits/QP
+=================== ============================= ============================== =========
+state and class     2,048 words x 40 bits         8 words x 40 bits              5
+next pointer        16,384 x 14 bits              64 x 6 bits                    ``QPN_W``
+producer index      16,384 x 16 bits              64 x 16 bits                   16
+=================== ============================= ============================== =========
+
+The state RAM packs eight QPs per word: QP ``q`` is field ``q mod 8`` (5 bits: state in bits
+2:0, encoded IDLE 0, QUEUED 1, TURN 2, WOKEN 3, PARKED 4, and class in bits 4:3) of word
+``q / 8``. After reset an init walk writes one word of zeros per cycle: ``NUM_QP / 8`` cycles
+(2,048 at enclosure-100g, 8 at boot-25g); until it is done every ready is low and ``init_done``
+is low. The next-pointer and producer-index RAMs need no init: a next pointer is read only for
+a QP in a list behind another, after its predecessor's enqueue wrote it, and a producer index is
+read only for a QP made active by a doorbell, which wrote it.
+
+Per QP at enclosure-100g this is 35 on-chip bits: 19 in the arrays the specification lists
+(state including the active bit, list link, class) and 16 for the latest SQ producer index,
+which is over the specification's budget of 32 bits per QP for the whole block. The producer
+index belongs in the QP context (the register file writing it at the doorbell, the segmenter
+reading it with the context); that move is not built.
+
+Class lists (``omr_sched_class_lists``): one intrusive list per class, linked through the next-
+pointer RAM (word ``q`` names the QP after ``q``); head, tail and entry count (``QPN_W+1`` bits)
+per class in flops. No separate data RAM or free list. Enqueue (from stage W) writes the old
+tail's next pointer and moves the tail; into an empty class, or into a one-entry class whose
+entry is dequeued in the same cycle, the QP becomes head and tail at once. Dequeue takes the
+head from its flop; when entries remain it reads the head's next pointer, and the RAM's
+registered output is loaded into the head flop in the next cycle, during which that class
+cannot be dequeued. So a class is dequeued at most every second cycle and no path leads from
+the RAM's output to its address in one cycle.
 
 Pipeline
 --------
 
 ::
 
-   s_db -> [doorbell FIFO 64]--+
-   s_turn ---------------------+--> stage A: select event, read state RAM
-   s_qpcfg --------------------+         |  (hand-out read first, then round-robin)
-   class queue response -------+         v
-                                    stage B: forward, modify, write state RAM
-                                     |                 |
-                            enqueue FIFO (4)     hand-out FIFO (4) -> gate -> m_sched
-                                     |
-                                     v
-                 class queues (multi-queue) <-- DRR over non-empty classes -- dequeue request
+   s_db -> [doorbell FIFO 64] --+
+   s_wake ----------------------+
+   s_turn ----------------------+-> R: event arbiter (round-robin), read state word,
+   s_qpcfg ---------------------+      read or write producer index
+   decision register -----------+         |
+        ^                                 v
+        |                           M: forward, apply the rule, bypass choice
+   D: DRR over the class lists        |                 |
+        ^                             v                 v
+        |                       W: write state word,   hand-out FIFO (4) -> gate -> m_sched
+        +---- class lists <--------- enqueue, owed
 
-One per-QP event enters stage A per cycle: a hand-out read (a class queue response, which has
-no backpressure, so it always wins), a turn done, a class write or a doorbell (round-robin among
-these three). Stage A reads the QP's state word; stage B modifies it and writes it back:
+- D (decision): the DRR arbiter's grant is taken when ``cfg_enable`` is 1, freeze allows it,
+  the hand-out FIFO has room for it beside every decision in flight, the decision register is
+  empty and the granted class may be dequeued. The list head goes into the decision register.
+- R: one event per cycle, round-robin over the decision register, wake, turn done, class write
+  and doorbell. The state RAM word of the QP is read. A doorbell writes its producer index into
+  the producer-index RAM; every other event reads it. Reads follow every earlier doorbell's
+  write by at least a cycle, so the producer-index RAM needs no forwarding.
+- M: the state word arrives; the rule of the event gives the QP's new field, whether it is
+  queued or bypassed, and the hand-out FIFO push (decision or bypass).
+- W: the new word is written; an enqueue is applied to the class list; a turn's packets are
+  added to its class's owed count.
 
-- doorbell: store the producer index; if the QP was idle, mark it active and enqueue it in its
-  class (otherwise the doorbell is coalesced);
-- turn done: if ``sq_next`` differs from the stored (latest) producer index, the QP stays active
-  and is enqueued at the tail of its class, otherwise it becomes idle;
-- class write: store the class; a queued QP moves to the new class at its next enqueue;
-- hand-out read: read the latest producer index and push ``(qpn, sq_pi, class)`` into the
-  hand-out FIFO.
-
-Turn done and doorbell issue only when the enqueue FIFO has room for them and for the event in
-stage B; a decision issues only when the hand-out FIFO has room for it and for every decision in
-flight (class queue latency plus stage B), so neither FIFO overflows and stage B never stalls.
+No event waits for a resource once it is granted: the pipeline never stalls.
 
 Read-modify-write hazards
 -------------------------
 
-The state RAM returns the old word when it is read and written in the same cycle. An event in
-stage A reads while the previous event (in stage B) writes. If both are for the same QP, stage A
-registers a forward flag and stage B takes the word that stage B wrote in the previous cycle
-(the forwarding register) instead of the RAM output. Writes two or more cycles back are already
-in the RAM. Every event writes in stage B, so one forwarding register covers all cases:
+The state RAM returns the old word when a word is read and written in one cycle. An event in R
+compares its word address with the events in M and W and registers two forward flags: the event
+in M writes its word one cycle after R's read (M takes it from the W register), the event in W
+writes in R's cycle, after the read (M takes it from the register that keeps the last written
+word). The newer one wins. Words written two or more cycles before the read are in the RAM. So
+consecutive events for QPs of one word see each other's updates in order, for example:
 
-- doorbell then turn done of one QP in adjacent cycles: the turn sees the new producer index
-  and re-queues the QP;
-- turn done then doorbell in adjacent cycles: the doorbell sees ``active`` cleared by the turn
-  and enqueues the QP (no doorbell is lost, no QP is queued twice);
-- doorbell then hand-out read of one QP: the hand-out carries the new producer index;
-- back-to-back doorbells of one QP: the second sees ``active`` set by the first (coalesced).
-
-A doorbell that arrives while the QP is in a turn only updates the producer index; the turn's
-done then compares ``sq_next`` with it and re-queues the QP.
+- turn done then doorbell of one QP in adjacent cycles: the turn (no work, IDLE) is seen by the
+  doorbell, which queues the QP; no doorbell is lost and the QP is not queued twice;
+- doorbell then turn done: the turn reads the new producer index (work remains) and re-queues;
+- wake during the cycles between a decision and its hand-out event: the QP is still QUEUED, the
+  wake is ignored (the segmenter's context read comes later);
+- wake right after the hand-out event: the QP is TURN, the wake is remembered (WOKEN).
 
 Arbitration
 -----------
 
-``omr_arb_drr`` over the four classes, requests = class entry count non-zero, quanta from
+``omr_arb_drr`` over the four classes, requests = class list non-empty, quanta from
 ``cfg_sched_quantum``. The packets of a turn are known only at turn done, so each class counts
 the packets its finished turns sent (``owed``, 16-bit saturating). A decision for a class is
 charged ``max(1, owed)`` and clears ``owed``. Over many turns each class is charged the packets
 it sent (plus one for each turn that sent none), so the bandwidth in packets follows the quanta;
-the charge lags by the turns in flight (at most the segmenter's slots). When no requesting class
-can pay its charge, the arbiter spends one cycle crediting every class one quantum (so a charge of
-``k`` quanta costs ``k`` idle decision cycles; with the reset quantum of 16 and short turns this
-does not happen). A class whose quantum is 0 is requested only while no class with a non-zero
-quantum has a QP ready, and is then served with a quantum of 1, so it is served after the other
-classes and never starves when it is alone. Within a class the queue is FIFO, so QPs are served
-round-robin; re-queued QPs go to the tail.
+the charge lags by the turns in flight. When no requesting class can pay its charge, the
+arbiter spends one cycle crediting every class one quantum. A class whose quantum is 0 is
+requested only while no class with a non-zero quantum has a QP ready, and is then served with a
+quantum of 1. A class whose head is being loaded keeps requesting (its deficit is kept) but is
+not taken in that cycle. A class whose list empties loses its deficit, as in deficit
+round-robin. Within a class the list is FIFO, so QPs are served round-robin; re-queued QPs go to
+the tail.
 
 Hand-out, freeze and step
 -------------------------
 
 ``m_sched_valid`` is the hand-out FIFO's head, gated by ``cfg_enable`` and by freeze; a hand-out
 once offered stays valid until taken even if freeze or enable change meanwhile. While
-``cfg_sched_freeze`` is 1, no new decision is taken and nothing is handed out, except that a
-``cfg_sched_step`` pulse arms one hand-out: it releases the FIFO head if one is there (decided
-before the freeze), or else lets exactly one new decision through once the hand-out path is
-empty, and that QP is handed out. The step stays armed until a QP is handed out; clearing
-freeze disarms it.
-
-Turn done rules
----------------
-
-The QP is re-queued when ``sq_next`` differs from the latest producer index, whatever the
-reason, at the tail of its class. This follows the architecture's rule except for one case,
-decided here: a turn with reason 1 (SQ drained) whose QP received a new doorbell during the turn
-has ``sq_next`` different from the latest producer index and is re-queued; dropping it would
-lose the doorbell. The segmenter reports a QP that is not in ready-to-send, or whose WQE is
-invalid, with ``sq_next`` equal to the producer index it was handed, so such a QP is not
-re-queued until a new doorbell (see :doc:`seg`).
+``cfg_sched_freeze`` is 1, no decision (and no bypass) is taken and nothing is handed out,
+except that a ``cfg_sched_step`` pulse arms one hand-out: it releases the FIFO head if one is
+there (decided before the freeze), or else lets exactly one decision or bypass through once
+the hand-out path (FIFO and decisions in flight) is empty, and that QP is handed out. The step
+stays armed until a QP is handed out; clearing freeze disarms it.
 
 Latency and throughput
 ----------------------
 
-Doorbell accepted to ``m_sched_valid`` with empty queues: 8 cycles (accepted in cycle 0; FIFO
-head and stage A in 1; stage B pushes the enqueue FIFO in 2; class queue enqueue in 3; class count
-and decision in 4; class queue response and stage A in 6; stage B pushes the hand-out FIFO in 7;
-valid in 8). Measured 8 in the smoke run.
+Cycle 0 is the cycle of the accepting handshake; figures are to the first cycle with
+``m_sched_valid`` high, with an idle pipeline, ``cfg_enable`` 1 and no freeze.
 
-One decision and one per-QP event per cycle; a hand-out costs one state RAM read, a turn done and
-a doorbell one read-modify-write each.
+- Doorbell for an idle QP with every list empty (bypass): 3 cycles (doorbell FIFO head and R in
+  1, M pushes the hand-out FIFO in 2, valid in 3).
+- Turn done that re-queues, every list empty (bypass): 2 cycles (R in 0, M in 1, valid in 2).
+- A QP at the head of a list: 3 cycles from its decision (D in 0, decision register and R in 1,
+  M in 2, valid in 3).
+- Doorbell for an idle QP with other QPs queued: enqueued in W (cycle 3), then served in list
+  order.
+
+Throughput: one event per cycle through R, M and W. Every turn costs two events (its hand-out and
+its turn done), plus one per doorbell and per wake. At most one decision every two cycles (the
+decision register is refilled the cycle after it is emptied; a class's head reload takes a
+cycle). When all five event sources request in every cycle, each gets one cycle in five.
 
 Counter events
 --------------
@@ -150,32 +232,49 @@ Counter events
 Bit Event
 === ===========================================================================
 0   doorbell accepted from the register file
-1   doorbell coalesced (QP already active)
-2   QP handed out to the segmenter
-3   turn done received
-4   turn done: QP re-queued
-5   turn done: QP became idle
-6   turn done with reason 2 (no rate-limiter tokens)
-7   doorbell back-pressured (FIFO full, cycle count)
+1   doorbell coalesced (the QP was not IDLE)
+2   QP handed out to the segmenter (``m_sched`` handshake)
+3   bypass: a QP handed out without passing through its list
+4   turn done processed
+5   turn done: QP queued again (list or bypass)
+6   turn done: QP parked (reason WINDOW, no wake during the turn)
+7   wake acted on (queued a PARKED QP, or remembered for a QP in its turn)
 === ===========================================================================
+
+Each pulses one cycle after the event is accepted (bits 0 and 2) or leaves stage M.
 
 Checks
 ------
 
-``dv/assertions/omr_doorbell_sched_chk.sv`` (bound): handshake rules on all four streams, no
-accept before ``init_done``, one-hot event grant, no overflow of the enqueue and hand-out FIFOs,
-the hand-out credit bound, no empty dequeue, turn done only for an active QP.
+``dv/assertions/omr_doorbell_sched_chk.sv`` (bound): handshake rules on all five streams, turn
+reason at most 5 and ``pkts`` at most 256, no accept and no hand-out before ``init_done``, wake
+and turn-done ready low only while another event is granted, one-hot event grant, no hand-out
+FIFO overflow, the in-flight decision bound, dequeues only from a class that may be dequeued,
+the bypass only with every list empty and no decision in the same cycle, turn done only for a
+QP in its turn, hand-out only of a QUEUED QP.
 
 What was run
 ------------
 
-Verilator ``--lint-only -Wall`` and slang (``-Werror``) on the module with enclosure-100g and
-boot-25g parameters: clean. A private smoke simulation (scheduler, segmenter and descriptor cache
-with behavioural context cache, DMA memory and packet sink, checkers bound) passed on several
-seeds and sizes. It is not the unit's test; the unit test is written separately from this
-document.
+Verilator ``--lint-only -Wall`` and slang on the module at the enclosure-100g and boot-25g
+sizes, and ``make lint`` on the whole design: clean. A private smoke bench (outside the
+repository) drove the module with 64 and 256 QPs: random doorbells, wakes, class writes and a
+segmenter model returning every reason with random delays and back-pressure, with the
+checker bound; a reference model fed from the module's stage M event order predicted every
+dequeue and every hand-out (QPN, producer index, class), and a port-level check required every
+QP's last doorbell to be handed out after a drain phase; freeze (no hand-out) and ten steps
+(one hand-out each); DRR with quanta 8:16:24:32 and every QP busy gave service shares of
+0.096/0.192/0.303/0.409 (64 QPs) and 0.099/0.197/0.310/0.394 (256 QPs). Measured there: init
+walk 8 and 32 cycles, doorbell accepted to ``m_sched_valid`` 3 cycles and turn done (TOKENS)
+accepted to ``m_sched_valid`` 2 cycles through the bypass. Two faults planted in a copy (the
+second forwarding register ignored; the one-entry enqueue-and-dequeue case removed from the
+lists) were both caught by it. It is
+not the unit's test; the unit test is written separately from this document. Top-level runs:
+see the README.
 
 Not built
 ---------
 
-The trace of scheduling decisions (trace buffer not built). No status output of queue depths.
+The trace of scheduling decisions (trace buffer not built). No status output of list depths.
+The producer index is kept here, not in the QP context (see State). The rate limiter's wait
+for tokens still re-queues (reason TOKENS) rather than parking on an eligibility time.

@@ -1,7 +1,10 @@
 // omr_doorbell_sched_chk: bound checker of the doorbell scheduler.
-// Handshake rules on every stream (valid held with stable payload until ready), no overflow of
-// the internal FIFOs whose room is reserved before an event issues, one-hot arbitration, the
-// hand-out credit count, and the RAM-state invariants the read-modify-write pipeline relies on.
+// Handshakes on every stream (valid held with stable payload until ready), turn reasons in the
+// defined range, no accept before init_done, the input readies dropping only while another
+// event takes the pipeline slot, one-hot event grant, no hand-out FIFO overflow, the hand-out
+// credit bound, dequeues only from a class that may be dequeued, the bypass only with every list
+// empty, and the QP states each event relies on (turn done for a QP in its turn, hand-out of a
+// queued QP).
 module omr_doorbell_sched_chk #(
     parameter int QPN_W = 14
 ) (
@@ -26,22 +29,30 @@ module omr_doorbell_sched_chk #(
     input logic [QPN_W-1:0] s_turn_qpn,
     input logic [     15:0] s_turn_sq_next,
     input logic [      8:0] s_turn_pkts,
-    input logic [      1:0] s_turn_reason,
+    input logic [      2:0] s_turn_reason,
+    input logic             s_wake_valid,
+    input logic             s_wake_ready,
+    input logic [QPN_W-1:0] s_wake_qpn,
     input logic             init_done,
     // Internals
-    input logic [      2:0] ev_grant,
-    input logic             enq_push,
-    input logic             enqf_s_ready,
+    input logic [      4:0] ev_grant,
     input logic             ho_push,
     input logic             hof_s_ready,
-    input logic             mq_m_deq_valid,
-    input logic             mq_m_deq_empty,
-    input logic             b_turn,
-    input logic             cur_active,
     input logic [      2:0] ho_inflight_reg,
     input logic             drr_take,
-    input logic             drr_grant_valid
+    input logic             drr_grant_valid,
+    input logic [      1:0] drr_grant_idx,
+    input logic [      3:0] lists_deq_ok,
+    input logic [      3:0] lists_nonempty,
+    input logic             bypass,
+    input logic             m_turn,
+    input logic             m_dec,
+    input logic             cur_in_turn,
+    input logic [      2:0] cur_st
 );
+
+    localparam logic [2:0] REASON_LAST = 3'd5;  // OMR_TURN_STOPPED
+    localparam logic [2:0] ST_QUEUED = 3'd1;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -63,32 +74,42 @@ module omr_doorbell_sched_chk #(
     assert property (s_turn_valid && !s_turn_ready |=> s_turn_valid && $stable(
         {s_turn_qpn, s_turn_sq_next, s_turn_pkts, s_turn_reason}
     ));
+    a_wake_hold :
+    assert property (s_wake_valid && !s_wake_ready |=> s_wake_valid && $stable(s_wake_qpn));
     a_turn_pkts_range :
     assert property (s_turn_valid |-> s_turn_pkts <= 9'd256);
+    a_turn_reason_range :
+    assert property (s_turn_valid |-> s_turn_reason <= REASON_LAST);
 
-    // Nothing is accepted before the state RAM and the class queues are initialized
+    // Nothing is accepted before the state RAM is initialized
     a_no_accept_in_init :
     assert property (!init_done |-> !s_db_ready && !s_qpcfg_ready && !s_turn_ready &&
-                     !m_sched_valid);
+                     !s_wake_ready && !m_sched_valid);
+    // After init a waiting wake or turn done loses its cycle only to another event
+    a_wake_ready_only_busy :
+    assert property (init_done && s_wake_valid && !s_wake_ready |-> ev_grant != 5'd0);
+    a_turn_ready_only_busy :
+    assert property (init_done && s_turn_valid && !s_turn_ready |-> ev_grant != 5'd0);
 
     // Arbitration and reserved room
     a_event_grant_onehot :
     assert property ($onehot0(ev_grant));
-    a_enq_room :
-    assert property (enq_push |-> enqf_s_ready);
     a_handout_room :
     assert property (ho_push |-> hof_s_ready);
     a_handout_credit :
-    assert property (ho_inflight_reg <= 3'd4);
+    assert property (ho_inflight_reg <= 3'd3);
     a_take_needs_grant :
-    assert property (drr_take |-> drr_grant_valid);
+    assert property (drr_take |-> drr_grant_valid && lists_deq_ok[drr_grant_idx]);
+    a_deq_ok_nonempty :
+    assert property ((lists_deq_ok & ~lists_nonempty) == 4'd0);
+    a_bypass_lists_empty :
+    assert property (bypass |-> lists_nonempty == 4'd0 && !drr_take);
 
-    // A class queue is dequeued only when its entry count says it holds an entry
-    a_deq_not_empty :
-    assert property (mq_m_deq_valid |-> !mq_m_deq_empty);
-    // Turn done comes only for a QP that is active (handed out and not yet returned)
-    a_turn_for_active :
-    assert property (b_turn |-> cur_active);
+    // QP states the events rely on
+    a_turn_for_qp_in_turn :
+    assert property (m_turn |-> cur_in_turn);
+    a_handout_of_queued :
+    assert property (m_dec |-> cur_st == ST_QUEUED);
 
 endmodule
 
@@ -116,17 +137,22 @@ bind omr_doorbell_sched omr_doorbell_sched_chk #(
     .s_turn_sq_next (s_turn_sq_next),
     .s_turn_pkts    (s_turn_pkts),
     .s_turn_reason  (s_turn_reason),
+    .s_wake_valid   (s_wake_valid),
+    .s_wake_ready   (s_wake_ready),
+    .s_wake_qpn     (s_wake_qpn),
     .init_done      (init_done),
     .ev_grant       (ev_grant),
-    .enq_push       (enq_push),
-    .enqf_s_ready   (enqf_s_ready),
     .ho_push        (ho_push),
     .hof_s_ready    (hof_s_ready),
-    .mq_m_deq_valid (mq_m_deq_valid),
-    .mq_m_deq_empty (mq_m_deq_empty),
-    .b_turn         (b_turn),
-    .cur_active     (cur_active),
     .ho_inflight_reg(ho_inflight_reg),
     .drr_take       (drr_take),
-    .drr_grant_valid(drr_grant_valid)
+    .drr_grant_valid(drr_grant_valid),
+    .drr_grant_idx  (drr_grant_idx),
+    .lists_deq_ok   (lists_deq_ok),
+    .lists_nonempty (lists_nonempty),
+    .bypass         (bypass),
+    .m_turn         (m_turn),
+    .m_dec          (m_dec),
+    .cur_in_turn    (cur_in_turn),
+    .cur_st         (cur_st)
 );

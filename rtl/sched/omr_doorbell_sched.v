@@ -1,27 +1,29 @@
-// omr_doorbell_sched: doorbell scheduler. Doorbells (s_db) enter a DB_FIFO_DEPTH-deep FIFO; a
-// per-QP state RAM holds {class, latest SQ producer index, active}. A doorbell for an idle QP
-// marks it active and queues it in its class queue (omr_multi_queue, one entry per active QP); a
-// doorbell for an active QP only stores the new producer index (coalescing). A deficit
-// round-robin arbiter (quanta cfg_sched_quantum, in packets) picks the class, the class queue
-// gives its oldest QP (round-robin within the class), and the QP is handed out on m_sched with
-// its latest producer index. Turn done (s_turn) re-queues the QP at the tail of its class when
-// sq_next differs from the latest producer index, otherwise the QP becomes idle.
-// Pipeline: one per-QP event per cycle (hand-out read, turn done, class write, doorbell) through
-// a two-stage read-modify-write of the state RAM (stage A reads, stage B writes), with the
-// previous cycle's write forwarded to stage B. Latency: doorbell to m_sched_valid about 12
-// cycles with empty queues. Throughput: one hand-out decision per cycle.
-// Handshakes: valid/ready on every stream; s_turn_ready and s_qpcfg_ready depend on their valid
-// (arbitration). cfg_sched_freeze stops hand-outs and decisions; a cfg_sched_step pulse while
-// frozen hands out exactly one QP. After reset the state RAM is cleared (NUM_QP cycles) and every
-// input ready stays low until init_done.
+// omr_doorbell_sched: doorbell scheduler. Doorbells (s_db) enter a DB_FIFO_DEPTH-deep FIFO. Per
+// QP it keeps a state (idle, queued, in its turn, in its turn and woken, parked) and a service
+// class, packed eight QPs to a state RAM word, and the latest SQ producer index in its own RAM.
+// A doorbell for an idle QP queues it in its class (omr_sched_class_lists); other doorbells only
+// store the producer index (coalescing). Deficit round-robin over the classes (quanta
+// cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched with the
+// latest producer index (round-robin within the class). Turn done (s_turn) applies the rule of
+// its reason (re-queue, idle or park); a wake (s_wake) queues a parked QP and is remembered for a
+// QP in its turn. While every list is empty, a QP to be queued is handed out directly (bypass).
+// Pipeline: one per-QP event per cycle (hand-out, wake, turn done, class write, doorbell; round-
+// robin) through stage R (read the state word), M (forward, modify) and W (write, enqueue).
+// Latency: doorbell accepted to m_sched_valid 3 cycles through the bypass; a list head decided
+// to m_sched_valid 3 cycles; turn done accepted to m_sched_valid 2 cycles through the bypass.
+// Handshakes: valid/ready on every stream; s_wake_ready, s_turn_ready and s_qpcfg_ready depend
+// on their valid (event arbitration) and drop only while another event takes the cycle.
+// cfg_sched_freeze stops hand-outs and decisions; a cfg_sched_step pulse while frozen hands out
+// exactly one QP. After reset the state RAM is cleared (NUM_QP/8 cycles) and every input ready
+// stays low until init_done.
 `default_nettype none
 
 `include "omr_defs.vh"
 
 module omr_doorbell_sched #(
-    parameter NUM_QP        = 16384,
-    parameter QPN_W         = 14,
-    parameter DB_FIFO_DEPTH = 64
+    parameter NUM_QP        = 16384,  // QPs, 2^QPN_W, at least 16
+    parameter QPN_W         = 14,     // QPN width, 4 to 16
+    parameter DB_FIFO_DEPTH = 64      // doorbell FIFO entries, at least 2
 ) (
     // Clock and reset
     input  wire                           clk,
@@ -48,7 +50,11 @@ module omr_doorbell_sched #(
     input  wire [              QPN_W-1:0] s_turn_qpn,
     input  wire [     `OMR_SEG_IDX_W-1:0] s_turn_sq_next,
     input  wire [                    8:0] s_turn_pkts,
-    input  wire [                    1:0] s_turn_reason,
+    input  wire [ `OMR_TURN_REASON_W-1:0] s_turn_reason,
+    // Wake from the requester ACK handling
+    input  wire                           s_wake_valid,
+    output wire                           s_wake_ready,
+    input  wire [              QPN_W-1:0] s_wake_qpn,
     // Configuration
     input  wire                           cfg_enable,
     input  wire [`OMR_NUM_CLASSES*16-1:0] cfg_sched_quantum,
@@ -62,27 +68,36 @@ module omr_doorbell_sched #(
     localparam SQ_W = `OMR_SEG_IDX_W;
     localparam CLS_W = `OMR_CLASS_W;
     localparam NCLS = `OMR_NUM_CLASSES;
+    localparam RSN_W = `OMR_TURN_REASON_W;
     localparam QNT_W = 16;
     localparam COST_W = 16;
-    localparam CNT_W = QPN_W + 1;
-    // Per-QP state word: [0] active, [SQ_W:1] latest SQ producer index, class above
-    localparam ST_W = 1 + SQ_W + CLS_W;
-    localparam ST_ACTIVE = 0;
-    localparam ST_PI_LSB = 1;
-    localparam ST_CLS_LSB = 1 + SQ_W;
-    // Event kinds in the read-modify-write pipeline
-    localparam [1:0] EV_HANDOUT = 2'd0;
-    localparam [1:0] EV_TURN = 2'd1;
-    localparam [1:0] EV_QPCFG = 2'd2;
-    localparam [1:0] EV_DB = 2'd3;
-    // Small FIFOs behind the pipeline (flops); their room is reserved before an event issues
-    localparam ENQ_DEPTH = 4;
+    localparam PKTS_W = 9;
+    // QP states
+    localparam ST_W = 3;
+    localparam [ST_W-1:0] ST_IDLE = 3'd0;  // not queued, not in a turn
+    localparam [ST_W-1:0] ST_QUEUED = 3'd1;  // in its class list (or dequeued, hand-out pending)
+    localparam [ST_W-1:0] ST_TURN = 3'd2;  // handed out, turn done not yet processed
+    localparam [ST_W-1:0] ST_WOKEN = 3'd3;  // in its turn, and a wake arrived during it
+    localparam [ST_W-1:0] ST_PARKED = 3'd4;  // waits for a wake
+    // State RAM: QPW QPs per word, each field {class, state}; QP q in word q / QPW, field q % QPW
+    localparam FLD_W = ST_W + CLS_W;
+    localparam QPW_W = 3;
+    localparam QPW = 1 << QPW_W;
+    localparam WORD_W = QPW * FLD_W;
+    localparam NUM_WORDS = NUM_QP / QPW;
+    localparam WA_W = QPN_W - QPW_W;
+    localparam [WA_W-1:0] LAST_WORD = {WA_W{1'b1}};
+    // Events, in the order of the event arbiter's requests
+    localparam EV_N = 5;
+    localparam [2:0] EV_DEC = 3'd0;  // hand-out of a list head taken by the class arbiter
+    localparam [2:0] EV_WAKE = 3'd1;
+    localparam [2:0] EV_TURN = 3'd2;
+    localparam [2:0] EV_QPCFG = 3'd3;
+    localparam [2:0] EV_DB = 3'd4;
+    // Hand-out FIFO (flops); room is reserved for each decision before it is taken
     localparam HO_DEPTH = 4;
-    localparam ENQ_LVL_W = $clog2(ENQ_DEPTH + 1);
     localparam HO_LVL_W = $clog2(HO_DEPTH + 1);
     localparam HO_W = QPN_W + SQ_W + CLS_W;
-    localparam [QPN_W-1:0] LAST_QP = {QPN_W{1'b1}};
-    localparam [1:0] REASON_NO_TOKENS = 2'd2;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -91,29 +106,31 @@ module omr_doorbell_sched #(
         if (NUM_QP != (1 << QPN_W)) begin : g_bad_num_qp
             omr_param_error_doorbell_sched_num_qp u_error ();
         end
-        if (QPN_W < 2 || QPN_W > 16) begin : g_bad_qpn_w
+        if (QPN_W < QPW_W + 1 || QPN_W > 16) begin : g_bad_qpn_w
             omr_param_error_doorbell_sched_qpn_w u_error ();
         end
         if (DB_FIFO_DEPTH < 2) begin : g_bad_db_fifo_depth
             omr_param_error_doorbell_sched_db_fifo_depth u_error ();
         end
+        if (RSN_W != 3) begin : g_bad_reason_w
+            omr_param_error_doorbell_sched_reason_w u_error ();
+        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // State RAM clear after reset
+    // State RAM clear after reset: one word (QPW QPs) per cycle
     // ---------------------------------------------------------------------------------------------
-    reg              init_busy_reg;
-    reg  [QPN_W-1:0] init_addr_reg;
-    wire             mq_init_done;
-    wire             running = !init_busy_reg && mq_init_done;
+    reg             init_busy_reg;
+    reg  [WA_W-1:0] init_addr_reg;
+    wire            running = !init_busy_reg;
 
     always @(posedge clk) begin
         if (rst) begin
             init_busy_reg <= 1'b1;
-            init_addr_reg <= {QPN_W{1'b0}};
+            init_addr_reg <= {WA_W{1'b0}};
         end else if (init_busy_reg) begin
             init_addr_reg <= init_addr_reg + 1'b1;
-            if (init_addr_reg == LAST_QP) begin
+            if (init_addr_reg == LAST_WORD) begin
                 init_busy_reg <= 1'b0;
             end
         end
@@ -148,43 +165,26 @@ module omr_doorbell_sched #(
     assign s_db_ready = dbf_s_ready && running;
 
     // ---------------------------------------------------------------------------------------------
-    // Stage A: pick one per-QP event and read its state word. A hand-out read (class queue
-    // response, which cannot wait) has priority; turn done, class write and doorbell share the
-    // rest round-robin. Turn done and doorbell may enqueue, so they issue only when the enqueue
-    // FIFO has room for them and for the event now in stage B.
+    // Stage R: one event per cycle, round-robin over the decision register, wake, turn done,
+    // class write and doorbell. No event waits for a resource: the pipeline never stalls.
     // ---------------------------------------------------------------------------------------------
-    wire mq_m_deq_valid;
-    wire [CLS_W-1:0] mq_m_deq_qid;
-    wire [QPN_W-1:0] mq_m_deq_data;
-    wire mq_m_deq_empty;
-    wire ho_in_valid = mq_m_deq_valid && !mq_m_deq_empty;
+    reg              dec_valid_reg;
+    reg  [QPN_W-1:0] dec_qpn_reg;
+    reg  [CLS_W-1:0] dec_cls_reg;
 
-    reg b_valid_reg;
-    reg [1:0] b_type_reg;
-    reg [QPN_W-1:0] b_qpn_reg;
-    reg [SQ_W-1:0] b_sq_reg;
-    reg [CLS_W-1:0] b_cls_reg;
-    reg [8:0] b_pkts_reg;
-    reg [1:0] b_reason_reg;
-    reg b_fwd_reg;
-    wire b_writes = b_valid_reg && (b_type_reg != EV_HANDOUT);
-    wire b_may_enq = b_valid_reg && ((b_type_reg == EV_TURN) || (b_type_reg == EV_DB));
+    wire [ EV_N-1:0] ev_req;
+    wire [ EV_N-1:0] ev_grant;
+    wire             ev_grant_valid;
+    wire [      2:0] ev_grant_idx;
 
-    wire [ENQ_LVL_W-1:0] enq_level;
-    wire [ENQ_LVL_W:0] enq_used = {1'b0, enq_level} + {{ENQ_LVL_W{1'b0}}, b_may_enq};
-    wire enq_room = (enq_used < ENQ_DEPTH);
-
-    wire [2:0] ev_req;
-    wire [2:0] ev_grant;
-    wire ev_grant_valid;
-    wire [1:0] ev_grant_idx;
-
-    assign ev_req[0] = running && !ho_in_valid && s_turn_valid && enq_room;
-    assign ev_req[1] = running && !ho_in_valid && s_qpcfg_valid;
-    assign ev_req[2] = running && !ho_in_valid && dbf_m_valid && enq_room;
+    assign ev_req[EV_DEC]   = running && dec_valid_reg;
+    assign ev_req[EV_WAKE]  = running && s_wake_valid;
+    assign ev_req[EV_TURN]  = running && s_turn_valid;
+    assign ev_req[EV_QPCFG] = running && s_qpcfg_valid;
+    assign ev_req[EV_DB]    = running && dbf_m_valid;
 
     omr_arb_rr #(
-        .N(3)
+        .N(EV_N)
     ) u_event_arb (
         .clk        (clk),
         .rst        (rst),
@@ -195,120 +195,238 @@ module omr_doorbell_sched #(
         .grant_idx  (ev_grant_idx)
     );
 
-    assign s_turn_ready  = ev_grant[0];
-    assign s_qpcfg_ready = ev_grant[1];
-    assign dbf_m_ready   = ev_grant[2];
+    assign s_wake_ready  = ev_grant[EV_WAKE];
+    assign s_turn_ready  = ev_grant[EV_TURN];
+    assign s_qpcfg_ready = ev_grant[EV_QPCFG];
+    assign dbf_m_ready   = ev_grant[EV_DB];
 
-    reg             a_valid;
-    reg [      1:0] a_type;
-    reg [QPN_W-1:0] a_qpn;
-    reg [ SQ_W-1:0] a_sq;
-    reg [CLS_W-1:0] a_cls;
+    // The granted event's fields (sq: producer index of a doorbell or sq_next of a turn done;
+    // cls: the class of a class write or the list a decision came from)
+    reg             r_valid;
+    reg [QPN_W-1:0] r_qpn;
+    reg [ SQ_W-1:0] r_sq;
+    reg [CLS_W-1:0] r_cls;
 
     always @* begin
-        a_valid = ho_in_valid || ev_grant_valid;
-        a_type  = EV_HANDOUT;
-        a_qpn   = mq_m_deq_data;
-        a_sq    = {SQ_W{1'b0}};
-        a_cls   = mq_m_deq_qid;
-        if (!ho_in_valid) begin
-            if (ev_grant[0]) begin
-                a_type = EV_TURN;
-                a_qpn  = s_turn_qpn;
-                a_sq   = s_turn_sq_next;
-            end else if (ev_grant[1]) begin
-                a_type = EV_QPCFG;
-                a_qpn  = s_qpcfg_qpn;
-                a_cls  = s_qpcfg_class;
-            end else begin
-                a_type = EV_DB;
-                a_qpn  = dbf_m_data[SQ_W+:QPN_W];
-                a_sq   = dbf_m_data[SQ_W-1:0];
-            end
+        r_valid = ev_grant_valid;
+        r_qpn   = dbf_m_data[SQ_W+:QPN_W];
+        r_sq    = dbf_m_data[SQ_W-1:0];
+        r_cls   = s_qpcfg_class;
+        if (ev_grant[EV_DEC]) begin
+            r_qpn = dec_qpn_reg;
+            r_cls = dec_cls_reg;
+        end else if (ev_grant[EV_WAKE]) begin
+            r_qpn = s_wake_qpn;
+        end else if (ev_grant[EV_TURN]) begin
+            r_qpn = s_turn_qpn;
+            r_sq  = s_turn_sq_next;
+        end else if (ev_grant[EV_QPCFG]) begin
+            r_qpn = s_qpcfg_qpn;
         end
     end
 
-    // The event now in stage B writes its state word this cycle, after this cycle's RAM read:
-    // an event of the same QP issued now takes the written word from the forwarding register
-    wire fwd_next = a_valid && b_writes && (b_qpn_reg == a_qpn);
+    wire [  WA_W-1:0] r_wa = r_qpn[QPN_W-1:QPW_W];
+    wire              r_db = ev_grant[EV_DB];
+
+    // Stage M and W registers (declared here for the forwarding compares)
+    reg               m_valid_reg;
+    reg  [       2:0] m_type_reg;
+    reg  [ QPN_W-1:0] m_qpn_reg;
+    reg  [  SQ_W-1:0] m_sq_reg;
+    reg  [ CLS_W-1:0] m_cls_reg;
+    reg  [PKTS_W-1:0] m_pkts_reg;
+    reg  [ RSN_W-1:0] m_reason_reg;
+    reg               m_fwd_w_reg;
+    reg               m_fwd_wp_reg;
+    reg               w_valid_reg;
+    reg  [  WA_W-1:0] w_wa_reg;
+    reg  [WORD_W-1:0] w_data_reg;
+    reg  [WORD_W-1:0] wp_data_reg;
+
+    // Read-after-write hazards of the state RAM: the word of the event now in M is written next
+    // cycle (forwarded from the W register), the word of the event now in W is written in this
+    // cycle, after this read (forwarded from the register that keeps the last written word)
+    wire              fwd_w_next = m_valid_reg && (m_qpn_reg[QPN_W-1:QPW_W] == r_wa);
+    wire              fwd_wp_next = w_valid_reg && (w_wa_reg == r_wa);
 
     always @(posedge clk) begin
         if (rst) begin
-            b_valid_reg <= 1'b0;
+            m_valid_reg <= 1'b0;
         end else begin
-            b_valid_reg <= a_valid;
+            m_valid_reg <= r_valid;
         end
     end
 
     always @(posedge clk) begin
-        if (a_valid) begin
-            b_type_reg   <= a_type;
-            b_qpn_reg    <= a_qpn;
-            b_sq_reg     <= a_sq;
-            b_cls_reg    <= a_cls;
-            b_pkts_reg   <= s_turn_pkts;
-            b_reason_reg <= s_turn_reason;
-            b_fwd_reg    <= fwd_next;
+        if (r_valid) begin
+            m_type_reg   <= ev_grant_idx;
+            m_qpn_reg    <= r_qpn;
+            m_sq_reg     <= r_sq;
+            m_cls_reg    <= r_cls;
+            m_pkts_reg   <= s_turn_pkts;
+            m_reason_reg <= s_turn_reason;
+            m_fwd_w_reg  <= fwd_w_next;
+            m_fwd_wp_reg <= fwd_wp_next;
         end
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Per-QP state RAM
+    // Per-QP RAMs. State: read in R, written in W (or by the init walk). Producer index: written
+    // by a doorbell in R and read by the other events in R, so a read always follows every
+    // earlier doorbell's write by at least one cycle and needs no forwarding.
     // ---------------------------------------------------------------------------------------------
-    reg              st_wr_en;
-    reg  [QPN_W-1:0] st_wr_addr;
-    reg  [ ST_W-1:0] st_wr_data;
-    wire [ ST_W-1:0] st_rd_data;
+    reg               st_wr_en;
+    reg  [  WA_W-1:0] st_wr_addr;
+    reg  [WORD_W-1:0] st_wr_data;
+    wire [WORD_W-1:0] st_rd_data;
+    wire [  SQ_W-1:0] pi_rd_data;
 
     omr_ram_1r1w #(
-        .WIDTH(ST_W),
-        .DEPTH(NUM_QP)
+        .WIDTH(WORD_W),
+        .DEPTH(NUM_WORDS)
     ) u_state_ram (
         .clk    (clk),
         .wr_en  (st_wr_en),
         .wr_addr(st_wr_addr),
         .wr_data(st_wr_data),
-        .rd_en  (a_valid),
-        .rd_addr(a_qpn),
+        .rd_en  (r_valid),
+        .rd_addr(r_wa),
         .rd_data(st_rd_data)
     );
 
-    // ---------------------------------------------------------------------------------------------
-    // Stage B: modify and write the state word
-    // ---------------------------------------------------------------------------------------------
-    reg  [ ST_W-1:0] fwd_data_reg;
-    wire [ ST_W-1:0] cur = b_fwd_reg ? fwd_data_reg : st_rd_data;
-    wire             cur_active = cur[ST_ACTIVE];
-    wire [ SQ_W-1:0] cur_pi = cur[ST_PI_LSB+:SQ_W];
-    wire [CLS_W-1:0] cur_cls = cur[ST_CLS_LSB+:CLS_W];
-    wire             turn_requeue = (b_sq_reg != cur_pi);
+    omr_ram_1r1w #(
+        .WIDTH(SQ_W),
+        .DEPTH(NUM_QP)
+    ) u_pi_ram (
+        .clk    (clk),
+        .wr_en  (r_valid && r_db),
+        .wr_addr(r_qpn),
+        .wr_data(r_sq),
+        .rd_en  (r_valid && !r_db),
+        .rd_addr(r_qpn),
+        .rd_data(pi_rd_data)
+    );
 
-    reg  [ ST_W-1:0] new_state;
-    reg              enq_push;
-    reg              ho_push;
+    // ---------------------------------------------------------------------------------------------
+    // Stage M: the current word (forwarded), the QP's field, the rule of the event
+    // ---------------------------------------------------------------------------------------------
+    wire [WORD_W-1:0] cur_word = m_fwd_w_reg ? w_data_reg : (m_fwd_wp_reg ? wp_data_reg :
+        st_rd_data);
+    wire [QPW_W-1:0] cur_sel = m_qpn_reg[QPW_W-1:0];
+    wire [FLD_W-1:0] cur_fld = cur_word[cur_sel*FLD_W+:FLD_W];
+    wire [ST_W-1:0] cur_st = cur_fld[ST_W-1:0];
+    wire [CLS_W-1:0] cur_cls = cur_fld[ST_W+:CLS_W];
+    wire cur_in_turn = (cur_st == ST_TURN) || (cur_st == ST_WOKEN);
+    // Work remains: the turn's sq_next differs from the latest producer index
+    wire turn_work = (m_sq_reg != pi_rd_data);
+    wire m_dec = m_valid_reg && (m_type_reg == EV_DEC);
+    wire m_wake = m_valid_reg && (m_type_reg == EV_WAKE);
+    wire m_turn = m_valid_reg && (m_type_reg == EV_TURN);
+    wire m_qpcfg = m_valid_reg && (m_type_reg == EV_QPCFG);
+    wire m_db = m_valid_reg && (m_type_reg == EV_DB);
+
+    // The QP's next state before the bypass choice; want_queue: the rule queues the QP
+    reg [ST_W-1:0] rule_st;
+    reg [CLS_W-1:0] rule_cls;
+    reg want_queue;
+    reg turn_park;
 
     always @* begin
-        new_state = cur;
-        enq_push  = 1'b0;
-        ho_push   = 1'b0;
-        if (b_valid_reg) begin
-            case (b_type_reg)
-                EV_HANDOUT: begin
-                    ho_push = 1'b1;
+        rule_st    = cur_st;
+        rule_cls   = cur_cls;
+        want_queue = 1'b0;
+        turn_park  = 1'b0;
+        if (m_dec) begin
+            rule_st = ST_TURN;
+        end
+        if (m_wake) begin
+            if (cur_st == ST_PARKED) begin
+                want_queue = 1'b1;
+            end else if (cur_st == ST_TURN) begin
+                rule_st = ST_WOKEN;
+            end
+        end
+        // A turn done for a QP that is not in its turn is a protocol error (checked) and ignored
+        if (m_turn && cur_in_turn) begin
+            case (m_reason_reg)
+                `OMR_TURN_TOKENS, `OMR_TURN_RETRY: begin
+                    want_queue = 1'b1;
                 end
-                EV_TURN: begin
-                    new_state[ST_ACTIVE] = turn_requeue;
-                    enq_push             = turn_requeue;
+                `OMR_TURN_WINDOW: begin
+                    want_queue = (cur_st == ST_WOKEN);
+                    turn_park  = (cur_st != ST_WOKEN);
+                    rule_st    = ST_PARKED;
                 end
-                EV_QPCFG: begin
-                    new_state[ST_CLS_LSB+:CLS_W] = b_cls_reg;
+                `OMR_TURN_STOPPED: begin
+                    rule_st = ST_IDLE;
                 end
                 default: begin
-                    new_state[ST_ACTIVE]       = 1'b1;
-                    new_state[ST_PI_LSB+:SQ_W] = b_sq_reg;
-                    enq_push                   = !cur_active;
+                    want_queue = turn_work;
+                    rule_st    = ST_IDLE;
                 end
             endcase
+        end
+        if (m_qpcfg) begin
+            rule_cls = m_cls_reg;
+        end
+        if (m_db && (cur_st == ST_IDLE)) begin
+            want_queue = 1'b1;
+        end
+    end
+
+    // Bypass: a QP to be queued while every list is empty, no enqueue is in W and no decision is
+    // in flight goes straight to the hand-out FIFO (it would be the next decision anyway)
+    wire              bypass_ok;
+    wire              bypass = want_queue && bypass_ok;
+    wire              enq_next = want_queue && !bypass;
+    wire [  ST_W-1:0] new_st = want_queue ? (bypass ? ST_TURN : ST_QUEUED) : rule_st;
+
+    reg  [WORD_W-1:0] new_word;
+
+    always @* begin
+        new_word                       = cur_word;
+        new_word[cur_sel*FLD_W+:FLD_W] = {rule_cls, new_st};
+    end
+
+    // Hand-out of a decision or a bypass; the producer index is a doorbell's own or the RAM's
+    wire              ho_push = m_dec || bypass;
+    wire [  SQ_W-1:0] ho_pi = m_db ? m_sq_reg : pi_rd_data;
+    wire [ CLS_W-1:0] ho_cls = m_dec ? m_cls_reg : cur_cls;
+
+    // ---------------------------------------------------------------------------------------------
+    // Stage W: write the word, enqueue, add a turn's packets to its class
+    // ---------------------------------------------------------------------------------------------
+    reg               w_enq_reg;
+    reg  [ QPN_W-1:0] w_qpn_reg;
+    reg  [ CLS_W-1:0] w_cls_reg;
+    reg               w_turn_reg;
+    reg  [PKTS_W-1:0] w_pkts_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            w_valid_reg <= 1'b0;
+            w_enq_reg   <= 1'b0;
+            w_turn_reg  <= 1'b0;
+        end else begin
+            w_valid_reg <= m_valid_reg;
+            w_enq_reg   <= m_valid_reg && enq_next;
+            w_turn_reg  <= m_turn;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (m_valid_reg) begin
+            w_wa_reg   <= m_qpn_reg[QPN_W-1:QPW_W];
+            w_data_reg <= new_word;
+            w_qpn_reg  <= m_qpn_reg;
+            w_cls_reg  <= cur_cls;
+            w_pkts_reg <= m_pkts_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (w_valid_reg) begin
+            wp_data_reg <= w_data_reg;
         end
     end
 
@@ -316,72 +434,38 @@ module omr_doorbell_sched #(
         if (init_busy_reg) begin
             st_wr_en   = 1'b1;
             st_wr_addr = init_addr_reg;
-            st_wr_data = {ST_W{1'b0}};
+            st_wr_data = {WORD_W{1'b0}};
         end else begin
-            st_wr_en   = b_writes;
-            st_wr_addr = b_qpn_reg;
-            st_wr_data = new_state;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (b_writes) begin
-            fwd_data_reg <= new_state;
+            st_wr_en   = w_valid_reg;
+            st_wr_addr = w_wa_reg;
+            st_wr_data = w_data_reg;
         end
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Enqueue FIFO and class queues
+    // Class lists
     // ---------------------------------------------------------------------------------------------
-    wire                   enqf_s_ready;
-    wire                   enqf_m_valid;
-    wire [QPN_W+CLS_W-1:0] enqf_m_data;
-    wire                   mq_s_enq_ready;
-    wire                   mq_s_deq_ready;
-    wire [        QPN_W:0] mq_free_count;
-
-    omr_fifo_sync #(
-        .WIDTH(QPN_W + CLS_W),
-        .DEPTH(ENQ_DEPTH)
-    ) u_enq_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(enq_push),
-        .s_ready(enqf_s_ready),
-        .s_data ({b_qpn_reg, cur_cls}),
-        .m_valid(enqf_m_valid),
-        .m_ready(mq_s_enq_ready),
-        .m_data (enqf_m_data),
-        .level  (enq_level)
-    );
-
-    wire             enq_fire = enqf_m_valid && mq_s_enq_ready;
-    wire [CLS_W-1:0] enq_cls = enqf_m_data[CLS_W-1:0];
-
-
-    wire [CLS_W-1:0] drr_grant_idx;
     wire             drr_take;
+    wire [CLS_W-1:0] drr_grant_idx;
+    wire [QPN_W-1:0] lists_deq_qpn;
+    wire [ NCLS-1:0] lists_nonempty;
+    wire [ NCLS-1:0] lists_deq_ok;
+    wire             w_enq = w_valid_reg && w_enq_reg;
 
-    omr_multi_queue #(
-        .NUM_QUEUES(NCLS),
-        .NUM_CELLS (NUM_QP),
-        .WIDTH     (QPN_W)
-    ) u_class_queues (
+    omr_sched_class_lists #(
+        .NUM_QP(NUM_QP),
+        .QPN_W (QPN_W)
+    ) u_class_lists (
         .clk        (clk),
         .rst        (rst),
-        .s_enq_valid(enqf_m_valid),
-        .s_enq_ready(mq_s_enq_ready),
-        .s_enq_qid  (enq_cls),
-        .s_enq_data (enqf_m_data[CLS_W+:QPN_W]),
-        .s_deq_valid(drr_take),
-        .s_deq_ready(mq_s_deq_ready),
-        .s_deq_qid  (drr_grant_idx),
-        .m_deq_valid(mq_m_deq_valid),
-        .m_deq_qid  (mq_m_deq_qid),
-        .m_deq_data (mq_m_deq_data),
-        .m_deq_empty(mq_m_deq_empty),
-        .free_count (mq_free_count),
-        .init_done  (mq_init_done)
+        .s_enq_valid(w_enq),
+        .s_enq_cls  (w_cls_reg),
+        .s_enq_qpn  (w_qpn_reg),
+        .deq_valid  (drr_take),
+        .deq_cls    (drr_grant_idx),
+        .deq_qpn    (lists_deq_qpn),
+        .nonempty   (lists_nonempty),
+        .deq_ok     (lists_deq_ok)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -389,29 +473,29 @@ module omr_doorbell_sched #(
     // are known only at turn done, so each class accumulates the packets its finished turns sent
     // (owed) and a decision for the class is charged max(1, owed), which clears owed.
     // A class with quantum 0 is served only while no class with a non-zero quantum has a QP
-    // ready, and then with a quantum of 1.
+    // ready, and then with a quantum of 1. A class whose head is being loaded (the cycle after
+    // its dequeue) keeps requesting, so its deficit is kept, but is not taken in that cycle.
     // ---------------------------------------------------------------------------------------------
-    reg  [      CNT_W-1:0] cls_count_reg                           [0:NCLS-1];
-    reg  [     COST_W-1:0] owed_reg                                [0:NCLS-1];
     wire [       NCLS-1:0] drr_req;
     wire [NCLS*COST_W-1:0] drr_cost;
     wire [       NCLS-1:0] drr_grant;
     wire                   drr_grant_valid;
-    wire [       NCLS-1:0] cls_ready;
     wire [       NCLS-1:0] q_zero;
     wire [ NCLS*QNT_W-1:0] drr_quantum;
-    wire                   weighted_ready = |(cls_ready & ~q_zero);
+    wire [NCLS*COST_W-1:0] owed_flat;
+    wire                   weighted_ready = |(lists_nonempty & ~q_zero);
 
     genvar c;
     generate
         for (c = 0; c < NCLS; c = c + 1) begin : g_cls_req
-            assign cls_ready[c] = (cls_count_reg[c] != {CNT_W{1'b0}});
+            wire [COST_W-1:0] owed = owed_flat[c*COST_W+:COST_W];
+
             assign q_zero[c] = (cfg_sched_quantum[c*QNT_W+:QNT_W] == {QNT_W{1'b0}});
-            assign drr_req[c] = cls_ready[c] && (!q_zero[c] || !weighted_ready);
+            assign drr_req[c] = lists_nonempty[c] && (!q_zero[c] || !weighted_ready);
             assign drr_quantum[c*QNT_W+:QNT_W] = q_zero[c] ? {{(QNT_W - 1) {1'b0}}, 1'b1} :
                 cfg_sched_quantum[c*QNT_W+:QNT_W];
-            assign drr_cost[c*COST_W+:COST_W] = (owed_reg[c] == {COST_W{1'b0}}) ?
-                {{(COST_W - 1) {1'b0}}, 1'b1} : owed_reg[c];
+            assign drr_cost[c*COST_W+:COST_W] = (owed == {COST_W{1'b0}}) ?
+                {{(COST_W - 1) {1'b0}}, 1'b1} : owed;
         end
     endgenerate
 
@@ -431,53 +515,70 @@ module omr_doorbell_sched #(
         .grant_idx  (drr_grant_idx)
     );
 
-    // Hand-out FIFO room: decisions in flight (class queue latency and stage B) plus its level
+    // Hand-out FIFO room: decisions in flight (decision register, R, M) plus its level
     wire [HO_LVL_W-1:0] ho_level;
     reg  [HO_LVL_W-1:0] ho_inflight_reg;
     wire [  HO_LVL_W:0] ho_used = {1'b0, ho_level} + {1'b0, ho_inflight_reg};
     wire                ho_room = (ho_used < HO_DEPTH);
+    wire                ho_path_empty = (ho_used == {(HO_LVL_W + 1) {1'b0}});
     reg                 step_pending_reg;
     // Frozen: one decision per step, taken only once the hand-out path is empty
-    wire                freeze_ok = !cfg_sched_freeze || (step_pending_reg && (ho_used == 0));
-    // The class queue takes a dequeue request in any cycle after its init (s_deq_ready is its
-    // init flag), so a decision is issued as the request in the cycle it is taken
-    assign drr_take = drr_grant_valid && running && cfg_enable && freeze_ok && ho_room &&
-        mq_s_deq_ready;
+    wire                freeze_ok = !cfg_sched_freeze || (step_pending_reg && ho_path_empty);
+    wire                decide_ok = running && cfg_enable && freeze_ok && ho_room;
 
-    // Turn done in stage B adds its packets to the class the QP is in
-    wire b_turn = b_valid_reg && (b_type_reg == EV_TURN);
+    assign drr_take = drr_grant_valid && decide_ok && !dec_valid_reg && lists_deq_ok[drr_grant_idx];
+    // Every list empty (so no decision this cycle), no enqueue about to land, none in flight
+    assign bypass_ok = decide_ok && !(|lists_nonempty) && !w_enq &&
+        (ho_inflight_reg == {HO_LVL_W{1'b0}});
 
+    always @(posedge clk) begin
+        if (rst) begin
+            dec_valid_reg <= 1'b0;
+        end else if (drr_take) begin
+            dec_valid_reg <= 1'b1;
+        end else if (ev_grant[EV_DEC]) begin
+            dec_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (drr_take) begin
+            dec_qpn_reg <= lists_deq_qpn;
+            dec_cls_reg <= drr_grant_idx;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ho_inflight_reg <= {HO_LVL_W{1'b0}};
+        end else if (drr_take != m_dec) begin
+            ho_inflight_reg <= drr_take ? (ho_inflight_reg + 1'b1) : (ho_inflight_reg - 1'b1);
+        end
+    end
+
+    // Owed packets per class: a decision clears them, a turn done in W adds its packets
+    // (saturating)
     generate
-        for (c = 0; c < NCLS; c = c + 1) begin : g_cls_state
+        for (c = 0; c < NCLS; c = c + 1) begin : g_owed
             localparam [CLS_W-1:0] CI = c;
-            wire       cls_enq = enq_fire && (enq_cls == CI);
-            wire       cls_take = drr_take && (drr_grant_idx == CI);
-            wire [8:0] cls_pkts = (b_turn && (cur_cls == CI)) ? b_pkts_reg : 9'd0;
+
+            reg [COST_W-1:0] owed_reg;
+            wire charged = drr_take && (drr_grant_idx == CI);
+            wire [PKTS_W-1:0] add = (w_turn_reg && (w_cls_reg == CI)) ? w_pkts_reg : {PKTS_W{1'b0}};
+            wire [  COST_W:0] sum = (charged ? {(COST_W + 1) {1'b0}} : {1'b0, owed_reg}) +
+                {{(COST_W + 1 - PKTS_W) {1'b0}}, add};
+
+            assign owed_flat[c*COST_W+:COST_W] = owed_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
-                    cls_count_reg[c] <= {CNT_W{1'b0}};
-                    owed_reg[c]      <= {COST_W{1'b0}};
+                    owed_reg <= {COST_W{1'b0}};
                 end else begin
-                    cls_count_reg[c] <= cls_count_reg[c] + {{(CNT_W - 1) {1'b0}}, cls_enq} -
-                        {{(CNT_W - 1) {1'b0}}, cls_take};
-                    owed_reg[c] <= owed_after(owed_reg[c], cls_take, cls_pkts);
+                    owed_reg <= sum[COST_W] ? {COST_W{1'b1}} : sum[COST_W-1:0];
                 end
             end
         end
     endgenerate
-
-    // Owed packets after a charge (clears) and a turn's packets (adds, saturating)
-    function [COST_W-1:0] owed_after;
-        input [COST_W-1:0] owed;
-        input charged;
-        input [8:0] pkts;
-        reg [COST_W:0] sum;
-        begin
-            sum = (charged ? {(COST_W + 1) {1'b0}} : {1'b0, owed}) + {{(COST_W - 8) {1'b0}}, pkts};
-            owed_after = sum[COST_W] ? {COST_W{1'b1}} : sum[COST_W-1:0];
-        end
-    endfunction
 
     // ---------------------------------------------------------------------------------------------
     // Hand-out FIFO and the m_sched gate (enable, freeze, step)
@@ -489,7 +590,6 @@ module omr_doorbell_sched #(
     reg ho_offer_reg;
     wire ho_gate = ho_offer_reg || (cfg_enable && (!cfg_sched_freeze || step_pending_reg));
     wire ho_fire = m_sched_valid && m_sched_ready;
-    wire deq_empty_rsp = mq_m_deq_valid && mq_m_deq_empty;
 
     omr_fifo_sync #(
         .WIDTH(HO_W),
@@ -499,7 +599,7 @@ module omr_doorbell_sched #(
         .rst    (rst),
         .s_valid(ho_push),
         .s_ready(hof_s_ready),
-        .s_data ({b_qpn_reg, cur_pi, b_cls_reg}),
+        .s_data ({m_qpn_reg, ho_pi, ho_cls}),
         .m_valid(hof_m_valid),
         .m_ready(m_sched_ready && ho_gate),
         .m_data (hof_m_data),
@@ -510,15 +610,6 @@ module omr_doorbell_sched #(
     assign m_sched_qpn   = hof_m_data[SQ_W+CLS_W+:QPN_W];
     assign m_sched_sq_pi = hof_m_data[CLS_W+:SQ_W];
     assign m_sched_class = hof_m_data[CLS_W-1:0];
-
-    always @(posedge clk) begin
-        if (rst) begin
-            ho_inflight_reg <= {HO_LVL_W{1'b0}};
-        end else begin
-            ho_inflight_reg <= ho_inflight_reg + {{(HO_LVL_W - 1) {1'b0}}, drr_take} -
-                {{(HO_LVL_W - 1) {1'b0}}, (ho_push || deq_empty_rsp)};
-        end
-    end
 
     always @(posedge clk) begin
         if (rst) begin
@@ -539,22 +630,29 @@ module omr_doorbell_sched #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Counter events
+    // Counter events (registered)
     // ---------------------------------------------------------------------------------------------
-    wire b_db = b_valid_reg && (b_type_reg == EV_DB);
+    reg [`OMR_EVT_UNIT_W-1:0] evt_reg;
 
-    assign evt[0] = s_db_valid && s_db_ready;
-    assign evt[1] = b_db && cur_active;
-    assign evt[2] = ho_fire;
-    assign evt[3] = b_turn;
-    assign evt[4] = b_turn && turn_requeue;
-    assign evt[5] = b_turn && !turn_requeue;
-    assign evt[6] = b_turn && (b_reason_reg == REASON_NO_TOKENS);
-    assign evt[7] = s_db_valid && running && !dbf_s_ready;
+    always @(posedge clk) begin
+        if (rst) begin
+            evt_reg <= {`OMR_EVT_UNIT_W{1'b0}};
+        end else begin
+            evt_reg[0] <= s_db_valid && s_db_ready;
+            evt_reg[1] <= m_db && (cur_st != ST_IDLE);
+            evt_reg[2] <= ho_fire;
+            evt_reg[3] <= bypass;
+            evt_reg[4] <= m_turn;
+            evt_reg[5] <= m_turn && want_queue;
+            evt_reg[6] <= m_turn && turn_park;
+            evt_reg[7] <= m_wake && ((cur_st == ST_PARKED) || (cur_st == ST_TURN));
+        end
+    end
+
+    assign evt = evt_reg;
 
     // Unused outputs of the cells (levels and room are covered by the reservations above)
-    wire unused_ok = &{1'b0, dbf_level, enqf_s_ready, hof_s_ready, mq_free_count, drr_grant,
-        ev_grant_idx};
+    wire unused_ok = &{1'b0, dbf_level, hof_s_ready, drr_grant};
 
 endmodule
 

@@ -44,9 +44,12 @@ and the other features in the known-issues list below are specified but not yet 
 
 ## Features built
 
-- Doorbell pages with a 64-deep doorbell FIFO, coalescing through an active-QP bitmap in RAM,
-  deficit round-robin over four service classes and round-robin within a class, burst re-queue,
-  scheduler freeze and single-step.
+- Doorbell pages with a 64-deep doorbell FIFO, coalescing through a per-QP state in RAM (eight
+  QPs per word, 2,048-cycle init walk), intrusive per-class ready lists linked by QPN, deficit
+  round-robin over four service classes and round-robin within a class, an empty-class bypass
+  (doorbell to hand-out in 3 cycles), turn-done rules per reason, parking on the send window
+  with wake-ups (the wake stream is tied off until the ACK handling drives it), burst
+  re-queue, scheduler freeze and single-step.
 - Descriptor cache of cells and slots with owner tags and threshold refill; stale refills dropped.
 - WQE parser and segmenter: up to 16 SGEs, MTU 256 to 4096 bytes, messages up to 2 GB,
   zero-length Writes, per-QP token-bucket rate limiter.
@@ -147,6 +150,11 @@ Features not yet built (specified in `doc/`):
 - Functional coverage from the covergroups is sampled but not collected by `make test`.
 
 Known weaknesses (found by review or tests, not fixed):
+
+- Doorbell scheduler: the latest SQ producer index is kept on chip per QP (16,384 x 16 bits),
+  so the scheduler alone holds 35 bits per QP in QPN-indexed arrays at enclosure-100g (5 state
+  and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
+  whole block; the producer index belongs in the QP context.
 
 - Context cache: no lock between a client's read and its later write of the same line, so two
   clients updating one word from their own reads can lose an update.
