@@ -105,7 +105,7 @@ beside the specification's targets:
 | Target (specification) | Measured | Test |
 |---|---|---|
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 110.9 cycles (worst of 6, zero-length Write): **missed** | `top/lat_doorbell_enc` |
+| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 95.9 cycles (worst of 6, zero-length Write; 125.5 for a 64-byte Write): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
 | 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish; by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 66.1% of all-hit (66.07 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
@@ -194,9 +194,11 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
   direct-mapped by low QPN bits, so 1,024 QPs share 256 cells, and the context cache's
   16-entry blocked-miss table).
-- Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
+- Missed target: doorbell to first TX beat, 95.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
-  budget.
+  budget (the scheduler's part is 3 cycles from doorbell to hand-out and 2 from a re-queueing
+  turn done, through its empty-class bypass; every fresh doorbell still misses the descriptor
+  cache, so the measurement runs three scheduler turns).
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
