@@ -2,7 +2,8 @@
 // Handshakes on every stream (valid held with stable payload until ready), turn reasons in the
 // defined range, no accept before init_done, the input readies dropping only while another
 // event takes the pipeline slot, one-hot event grant, no hand-out FIFO overflow, the hand-out
-// credit bound, dequeues only from a class that may be dequeued, the bypass only with every list
+// credit bound, no decision in the cycle after a decision, dequeues only from a class that may
+// be dequeued, the bypass only with every list
 // empty, and the QP states each event relies on (turn done for a QP in its turn, hand-out of a
 // queued QP).
 module omr_doorbell_sched_chk #(
@@ -100,6 +101,9 @@ module omr_doorbell_sched_chk #(
     assert property (ho_inflight_reg <= 3'd3);
     a_take_needs_grant :
     assert property (drr_take |-> drr_grant_valid && lists_deq_ok[drr_grant_idx]);
+    // No decision in the cycle after a decision (the owed clear lands then)
+    a_no_back_to_back_take :
+    assert property (drr_take |=> !drr_take);
     a_deq_ok_nonempty :
     assert property ((lists_deq_ok & ~lists_nonempty) == 4'd0);
     a_bypass_lists_empty :

@@ -480,22 +480,30 @@ module omr_doorbell_sched #(
     wire [NCLS*COST_W-1:0] drr_cost;
     wire [       NCLS-1:0] drr_grant;
     wire                   drr_grant_valid;
-    wire [       NCLS-1:0] q_zero;
-    wire [ NCLS*QNT_W-1:0] drr_quantum;
+    reg  [       NCLS-1:0] q_zero_reg;
+    reg  [ NCLS*QNT_W-1:0] drr_quantum_reg;
     wire [NCLS*COST_W-1:0] owed_flat;
-    wire                   weighted_ready = |(lists_nonempty & ~q_zero);
+    wire [       NCLS-1:0] owed_zero;
+    wire                   weighted_ready = |(lists_nonempty & ~q_zero_reg);
 
     genvar c;
     generate
         for (c = 0; c < NCLS; c = c + 1) begin : g_cls_req
             wire [COST_W-1:0] owed = owed_flat[c*COST_W+:COST_W];
+            wire [ QNT_W-1:0] quantum = cfg_sched_quantum[c*QNT_W+:QNT_W];
+            wire              quantum_zero = (quantum == {QNT_W{1'b0}});
+            wire [ QNT_W-1:0] quantum_used = quantum_zero ? {{(QNT_W - 1) {1'b0}}, 1'b1} : quantum;
 
-            assign q_zero[c] = (cfg_sched_quantum[c*QNT_W+:QNT_W] == {QNT_W{1'b0}});
-            assign drr_req[c] = lists_nonempty[c] && (!q_zero[c] || !weighted_ready);
-            assign drr_quantum[c*QNT_W+:QNT_W] = q_zero[c] ? {{(QNT_W - 1) {1'b0}}, 1'b1} :
-                cfg_sched_quantum[c*QNT_W+:QNT_W];
-            assign drr_cost[c*COST_W+:COST_W] = (owed == {COST_W{1'b0}}) ?
-                {{(COST_W - 1) {1'b0}}, 1'b1} : owed;
+            // The quanta are configuration (changed only while idle): registered, so that the
+            // zero test and its substitute stay out of the arbiter's adder path
+            always @(posedge clk) begin
+                q_zero_reg[c]                   <= quantum_zero;
+                drr_quantum_reg[c*QNT_W+:QNT_W] <= quantum_used;
+            end
+
+            assign drr_req[c] = lists_nonempty[c] && (!q_zero_reg[c] || !weighted_ready);
+            // max(1, owed): owed_zero is registered with owed
+            assign drr_cost[c*COST_W+:COST_W] = {owed[COST_W-1:1], owed[0] | owed_zero[c]};
         end
     endgenerate
 
@@ -508,7 +516,7 @@ module omr_doorbell_sched #(
         .rst        (rst),
         .req        (drr_req),
         .cost       (drr_cost),
-        .quantum    (drr_quantum),
+        .quantum    (drr_quantum_reg),
         .accept     (drr_take),
         .grant      (drr_grant),
         .grant_valid(drr_grant_valid),
@@ -556,25 +564,44 @@ module omr_doorbell_sched #(
         end
     end
 
-    // Owed packets per class: a decision clears them, a turn done in W adds its packets
-    // (saturating)
+    // Owed packets per class: a turn done in W adds its packets (saturating); a decision clears
+    // them. The clear is applied one cycle after the decision, from registers, so the arbiter's
+    // grant never feeds this adder: the packets added in the decision's cycle are kept
+    // (add_prev_reg) and the stale owed of the next cycle is never charged, because no decision
+    // is taken in the cycle after a decision (the decision register is still full).
     generate
         for (c = 0; c < NCLS; c = c + 1) begin : g_owed
             localparam [CLS_W-1:0] CI = c;
 
-            reg [COST_W-1:0] owed_reg;
-            wire charged = drr_take && (drr_grant_idx == CI);
-            wire [PKTS_W-1:0] add = (w_turn_reg && (w_cls_reg == CI)) ? w_pkts_reg : {PKTS_W{1'b0}};
-            wire [  COST_W:0] sum = (charged ? {(COST_W + 1) {1'b0}} : {1'b0, owed_reg}) +
-                {{(COST_W + 1 - PKTS_W) {1'b0}}, add};
+            reg  [COST_W-1:0] owed_reg;
+            reg               owed_zero_reg;
+            reg               charged_reg;
+            reg  [PKTS_W-1:0] add_prev_reg;
+            wire              add_here = w_turn_reg && (w_cls_reg == CI);
+            wire [PKTS_W-1:0] add = add_here ? w_pkts_reg : {PKTS_W{1'b0}};
+            wire [COST_W-1:0] add_prev_ext = {{(COST_W - PKTS_W) {1'b0}}, add_prev_reg};
+            wire [COST_W-1:0] base = charged_reg ? add_prev_ext : owed_reg;
+            wire [  COST_W:0] sum = {1'b0, base} + {{(COST_W + 1 - PKTS_W) {1'b0}}, add};
+            wire [COST_W-1:0] owed_next = sum[COST_W] ? {COST_W{1'b1}} : sum[COST_W-1:0];
 
             assign owed_flat[c*COST_W+:COST_W] = owed_reg;
+            assign owed_zero[c]                = owed_zero_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
-                    owed_reg <= {COST_W{1'b0}};
+                    owed_reg      <= {COST_W{1'b0}};
+                    owed_zero_reg <= 1'b1;
+                    charged_reg   <= 1'b0;
                 end else begin
-                    owed_reg <= sum[COST_W] ? {COST_W{1'b1}} : sum[COST_W-1:0];
+                    owed_reg      <= owed_next;
+                    owed_zero_reg <= (owed_next == {COST_W{1'b0}});
+                    charged_reg   <= drr_take && (drr_grant_idx == CI);
+                end
+            end
+
+            always @(posedge clk) begin
+                if (drr_take) begin
+                    add_prev_reg <= add;
                 end
             end
         end
