@@ -187,7 +187,11 @@ Arbitration
 the packets its finished turns sent (``owed``, 16-bit saturating). A decision for a class is
 charged ``max(1, owed)`` and clears ``owed``. Over many turns each class is charged the packets
 it sent (plus one for each turn that sent none), so the bandwidth in packets follows the quanta;
-the charge lags by the turns in flight. When no requesting class can pay its charge, the
+the charge lags by the turns in flight. The clear is applied one cycle after the decision (the
+turn packets added in the decision's cycle are kept), so the arbiter's grant does not feed the
+owed adder; no decision is taken in the cycle after a decision, so the stale count of that cycle
+is never charged. The quanta (and their zero tests) are registered from ``cfg_sched_quantum``:
+a change takes effect one cycle later. When no requesting class can pay its charge, the
 arbiter spends one cycle crediting every class one quantum. A class whose quantum is 0 is
 requested only while no class with a non-zero quantum has a QP ready, and is then served with a
 quantum of 1. A class whose head is being loaded keeps requesting (its deficit is kept) but is
@@ -249,7 +253,7 @@ Checks
 ``dv/assertions/omr_doorbell_sched_chk.sv`` (bound): handshake rules on all five streams, turn
 reason at most 5 and ``pkts`` at most 256, no accept and no hand-out before ``init_done``, wake
 and turn-done ready low only while another event is granted, one-hot event grant, no hand-out
-FIFO overflow, the in-flight decision bound, dequeues only from a class that may be dequeued,
+FIFO overflow, the in-flight decision bound, no decision in the cycle after a decision, dequeues only from a class that may be dequeued,
 the bypass only with every list empty and no decision in the same cycle, turn done only for a
 QP in its turn, hand-out only of a QUEUED QP.
 
@@ -271,6 +275,16 @@ second forwarding register ignored; the one-entry enqueue-and-dequeue case remov
 lists) were both caught by it. It is
 not the unit's test; the unit test is written separately from this document. Top-level runs:
 see the README.
+
+Timing
+------
+
+Not yet timed in the flow. Every RAM is read in one stage and its output registered before any
+use as an address: the state word goes from stage M to the W register, the next pointer into
+the head flop. A generic-gate depth estimate (Yosys ``synth``, ``abc`` to two-input gates and
+multiplexers, ``ltp -noff``, boot-25g sizes with the RAMs mapped to flops) gives 58 levels on
+the longest path: from the DRR arbiter's deficit register through its two adders, the grant and
+the head select to the next-pointer RAM's read address (the RAM's read multiplexer included).
 
 Not built
 ---------
