@@ -105,7 +105,11 @@ Word Writer                  Fields             Meaning
                                                 timer_armed
 10   responder               epsn (24), rmsn (24), rq_ci (16)
 11   register file           rq_pi (16): RQ producer index from the RQ doorbell
-12   responder               ack_pend (8), nak_sent (1), recv_off (32)
+12   responder               ack_pend (8), nak_sent (1), msg_state (2: 0 none, 1 Write open,
+                                                2 Send open, 3 resynchronizing), refused (1),
+                                                recv_off (32: payload bytes of the open message
+                                                accepted in order); :doc:`transport`, Refused
+                                                requests
 13   responder               selective-repeat bitmap bits 63:0 (bit i: PSN epsn + 1 + i)
 14   responder               selective-repeat bitmap bits 127:64
 15   requester ACK handling  retx_count (32), nak_count (32)

@@ -80,8 +80,9 @@ Code Opcode                     Code Opcode
 ==== ========================== ==== ==========================
 
 Any other opcode is dropped with reason ``OPCODE``. First and middle packets carry exactly one
-MTU of payload; last and only packets carry 0 to MTU bytes (a zero-length Write is one
-WRITE_ONLY packet with no payload).
+MTU of payload; last packets carry 1 to MTU bytes and only packets 0 to MTU bytes (a message of
+at most one MTU is one only packet; a zero-length Write is one WRITE_ONLY packet with no
+payload). The responder refuses packets that break these rules (Refused requests, below).
 
 Syndrome: bits 7:5 give the kind, bits 4:0 a value.
 
@@ -158,14 +159,122 @@ Exhausted retries move the QP to the error state; its WQEs are flushed with erro
 Checks on receive
 -----------------
 
-In this order (the first failing check gives the reason; a frame longer than the largest frame
-of the configuration, 78 + ``MAX_MTU`` + 4 bytes, is dropped as ``TOO_LONG`` right after the
-``tuser`` check, and ``BUF_FULL`` is checked last), each failure dropping the frame with the reason of ``OMR_DROP_*``: ``tuser``
-error flag; EtherType (0x0800, or 0x8100 then 0x0800); IPv4 version 4, IHL 5, no fragment (MF
-clear, offset 0), protocol 17; IPv4 destination address equal to ``SRC_IP`` (else ``IP_HDR``); IPv4 header checksum; IPv4 total length and UDP length against
-the frame length (they must match it exactly: Ethernet padding is never needed, as frames are
-never shorter than 78 bytes); UDP destination port;
-UDP checksum (0 means not computed and is accepted); CRC-32 trailer; opcode; destination QPN in
-range. The QP state (ready-to-send) is checked by the responder and by the requester ACK
-handling, which count such drops under the reason ``QP_STATE``. A frame that does not fit in the
-store-and-forward buffer is dropped with reason ``BUF_FULL``. Every drop increments its reason's counter event and updates the last-drop record.
+The RX parser checks every frame in this order; the first failing check gives the reason, and
+the frame is dropped with the reason of ``OMR_DROP_*`` (code in parentheses):
+
+1. ``tuser`` error flag on any beat (``MAC_ERR``, 1).
+2. Frame longer than the largest frame of the configuration, 78 + ``MAX_MTU`` + 4 bytes
+   (``TOO_LONG``, 13).
+3. Frame that ends before the end of its headers (``LENGTH``, 5): shorter than 74 bytes, or
+   shorter than 78 bytes when its bytes 12 and 13 are 0x8100. This is decided on the frame's
+   own length alone, before any header field is looked at, so a frame of 1 to 73 bytes (77
+   tagged) fails ``LENGTH`` whatever its bytes and whatever frames came before it.
+4. EtherType: 0x0800, or 0x8100 followed by 0x0800 (``ETHERTYPE``, 2).
+5. IPv4 header (``IP_HDR``, 3): version 4 and IHL 5 (no options); MF flag clear and fragment
+   offset 0; protocol 17; destination address equal to ``SRC_IP``.
+6. IPv4 header checksum (``IP_CSUM``, 4).
+7. Lengths (``LENGTH``, 5): IPv4 total length at least 64, frame length equal to 14 (18 tagged)
+   plus the total length, UDP length equal to the total length minus 20. They must match
+   exactly: Ethernet padding is never needed, as a frame that passed step 3 is at least 74
+   bytes long. A UDP payload longer than 32 + ``MAX_MTU`` + 4 bytes fails ``TOO_LONG``.
+8. UDP destination port equal to ``UDP_PORT`` (``UDP_PORT``, 6).
+9. UDP checksum; 0 means not computed and is accepted (``UDP_CSUM``, 7).
+10. CRC-32 trailer (``CRC``, 8).
+11. Opcode in the opcode table (``OPCODE``, 9).
+12. Destination QPN below the configuration's QP count (``QPN``, 10).
+13. Room in the store-and-forward buffer and its queue (``BUF_FULL``, 12), checked last, so a
+    frame that would be dropped anyway is reported with its real fault.
+
+Every drop increments its reason's counter event, the drop total (``RX_DROP_TOTAL``) and
+updates the last-drop record (``RX_DROP_LAST``: reason and the destination QPN field, or 0
+when the frame failed steps 1 to 5 or is shorter than 50 bytes, 54 tagged).
+
+Fields that are not checked and never cause a drop: the IPv4 TTL (0 included), DSCP and ECN
+bits (any value; an ECN mark is neither acted on nor counted), identification, the DF flag and
+the reserved flag bit of the IPv4 header; the source MAC and IP addresses and the UDP source
+port; the reserved bits 5:0 of the transport header's flags byte and the syndrome byte of
+request opcodes (both sent as zero, ignored on receive so that a later revision can use them).
+
+Frames received while ``CTRL.enable`` is 0 (sampled at the frame's first beat) are not written
+to the buffer and are dropped with reason ``DISABLED`` (14), counted and recorded like every
+other drop (counter index 96; the other reasons' indices are in the RX parser's unit document). A frame cut by a reset: when the MAC-side reset (``mac_rst``) is asserted while a
+frame is being received, what arrived of it is dropped as ``MAC_ERR``, and so are the later
+beats of a frame whose beginning met the reset (the parser closes the frame with an error
+marker and counts one ``MAC_ERR`` drop per cut frame). A core-side reset restarts the parser,
+its counters and its record; frames inside the block at that moment are lost without a count.
+
+The QP state (ready-to-send) is checked by the responder and by the requester ACK handling,
+which report such drops to the RX parser's record under the reason ``QP_STATE`` (11).
+Requests that the responder refuses are recorded under ``REFUSED`` (15), below.
+
+Refused requests
+----------------
+
+The responder refuses a request packet that a reliable-connection responder must not serve. It
+checks each packet of a QP in the ready-to-send state after the PSN classification (PSN
+arithmetic, above), in this order; the first failing check decides the NAK:
+
+==== ================================================================== =====================
+Step Refused when                                                       NAK (syndrome)
+==== ================================================================== =====================
+1    Opcode not served: Send and Read request opcodes (not yet built)   invalid request 0x61
+2    Opcode sequence against the QP's open message (below): a middle    invalid request 0x61
+     or last packet with no message open; a first or only packet while
+     a message is open; a Write packet while a Send message is open or
+     a Send packet while a Write message is open
+3    Payload longer than the QP's MTU (128 << ``mtu`` code of context   invalid request 0x61
+     word 0), any opcode; a first or middle packet whose payload is not
+     exactly one MTU
+4    Message length (the header's ``length`` field ``L``, bytes ``r``   invalid request 0x61
+     already received of the open message): ``L`` above 2^31; a first
+     or middle packet with ``r`` + MTU not below ``L``; a last packet
+     with ``r`` + payload not equal to ``L``; an only packet with a
+     payload not equal to ``L``; for Send, an offset (the remote address
+     field) not equal to ``r`` (0 for first and only packets)
+5    Remote address (Write packet with payload): bits 63:48 of the      remote access error
+     remote address not zero, or the address plus the payload length    0x62
+     beyond 2^48 (the block's address space is 48 bits; until the key
+     unit checks bounds this is the only address check)
+==== ================================================================== =====================
+
+Steps 2 to 5 apply to packets at the expected PSN ``e``. A duplicate is not checked (it is not
+placed; it is acknowledged as a duplicate). An out-of-sequence packet is checked against steps
+3 (payload longer than the MTU; a first or middle packet not exactly one MTU) and 5 only, as
+the others need the message state at its PSN: under selective repeat a packet that fails them
+is not placed and its bitmap bit stays clear, exactly like a packet beyond the window; it is
+refused when it is resent and arrives at ``e``.
+
+A refused packet:
+
+- places nothing: its payload is discarded, no receive WQE is consumed, no CQE is requested;
+- is answered with a NAK of the table's syndrome with PSN ``e`` (the refused packet's PSN) and
+  MSN ``rmsn``; the NAK acknowledges the packets before ``e`` (``ack_pend`` clears);
+- leaves ``e`` and ``rmsn`` unchanged, closes the open message (none open, ``r`` = 0), and sets
+  the QP's refused flag. While it is set, out-of-sequence packets of the QP are discarded in
+  both retransmission modes (nothing is placed under selective repeat) and cause no
+  sequence-error NAK; duplicates are acknowledged as usual. The flag clears when a packet at
+  ``e`` is accepted;
+- pulses the responder's ``NAK sent`` event (counter index 68) and its refusal event (counter
+  index 100 for invalid request, 101 for remote access error), and updates the RX parser's
+  last-drop record with reason ``REFUSED`` (15) and the QPN, counted in ``RX_DROP_TOTAL`` and
+  in the RX parser's refusal event (counter index 97).
+
+Both NAKs move the requester's QP to the error state. The responder's own QP stays in the
+ready-to-send state (moving it to the error state belongs to the QP error path, not yet built).
+Recovery is by firmware: it re-creates the QP at both ends (reset state, the QP command with the
+agreed initial PSNs, then ready-to-send), after which traffic is served from the new ``epsn``
+with no message open. Without re-creating the responder's QP, a valid packet at PSN ``e`` that
+starts a message (a first or only packet) is accepted and clears the refused flag.
+
+Open message. Context word 12 holds the responder's view of the message in progress:
+``msg_state`` (none, Write open, Send open, resynchronizing) and ``recv_off`` (``r``, payload
+bytes of the open message accepted in order). An accepted first packet opens a message of its
+kind with ``r`` = MTU, a middle packet adds MTU, a last or only packet closes it (``r`` = 0).
+Under selective repeat, when ``e`` moves past packets placed out of order (a gap filled), the
+responder has not seen their opcodes in order: the state becomes *resynchronizing*, in which
+steps 2 and 4 are not applied, until an accepted first or only packet opens or completes a
+message (then tracking resumes), or a last packet closes one (state none).
+
+The address of a Write packet (the message start plus the packet's offset) is not compared
+with the previous packet's: that would need the 48-bit start address in the context, which
+word 12 cannot hold beside the fields above. Each Write packet is placed at its own address.

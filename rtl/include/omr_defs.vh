@@ -272,7 +272,15 @@
 // Word 12: responder ACK and episode state (responder)
 `define OMR_CTX_ACK_PEND_LSB 768       // [775:768] packets received since the last ACK
 `define OMR_CTX_NAK_SENT_LSB 776       // [776] a sequence-error NAK was sent this episode
-`define OMR_CTX_RECV_OFF_LSB 800       // [831:800] bytes placed for the current Send message
+`define OMR_CTX_MSG_STATE_LSB 777      // [778:777] open message, OMR_MSG_* below
+`define OMR_CTX_REFUSED_LSB 779        // [779] a request was refused; cleared by an accept at epsn
+`define OMR_CTX_RECV_OFF_LSB 800       // [831:800] payload bytes of the open message, in order
+// Open-message states of word 12 (Transport document, refused requests)
+`define OMR_MSG_STATE_W 2
+`define OMR_MSG_NONE 2'd0
+`define OMR_MSG_WRITE 2'd1
+`define OMR_MSG_SEND 2'd2
+`define OMR_MSG_RESYNC 2'd3      // selective repeat moved epsn past unseen opcodes
 // Word 13: selective-repeat bitmap low half; word 14 high half (responder)
 `define OMR_CTX_SR_BITMAP_LSB 832      // [959:832] bit i: PSN epsn+1+i received
 `define OMR_SR_BITMAP_W 128
@@ -363,6 +371,7 @@
 `define OMR_DROP_BUF_FULL 4'd12    // store-and-forward buffer or descriptor queue full
 `define OMR_DROP_TOO_LONG 4'd13    // frame longer than the largest MTU frame
 `define OMR_DROP_DISABLED 4'd14    // frame received while CTRL.enable is 0
+`define OMR_DROP_REFUSED 4'd15     // request refused by the responder (NAK 0x61 or 0x62)
 
 // ---------------------------------------------------------------------------------------------
 // Turn done reasons (segmenter to scheduler); the scheduler's rule for each is in the
@@ -392,6 +401,9 @@
 `define OMR_EVT_ACK_LSB 72         // 8: requester ACK handling
 `define OMR_EVT_CMPL_LSB 80        // 8: completion unit
 `define OMR_EVT_REGS_LSB 88        // 8: register file
+`define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
+`define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
+`define OMR_EVT_EXT_W 4
 `define OMR_EVT_UNIT_W 8
 
 `endif
