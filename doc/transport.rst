@@ -80,9 +80,9 @@ Code Opcode                     Code Opcode
 ==== ========================== ==== ==========================
 
 Any other opcode is dropped with reason ``OPCODE``. First and middle packets carry exactly one
-MTU of payload; last packets carry 1 to MTU bytes and only packets 0 to MTU bytes (a message of
-at most one MTU is one only packet; a zero-length Write is one WRITE_ONLY packet with no
-payload). The responder refuses packets that break these rules (Refused requests, below).
+MTU of payload; last and only packets carry 0 to MTU bytes (the segmenter sends a message of at
+most one MTU as one only packet; a zero-length Write is one WRITE_ONLY packet with no payload).
+The responder refuses packets that break these rules (Refused requests, below).
 
 Syndrome: bits 7:5 give the kind, bits 4:0 a value.
 
@@ -226,11 +226,11 @@ Step Refused when                                                       NAK (syn
      word 0), any opcode; a first or middle packet whose payload is not
      exactly one MTU
 4    Message length (the header's ``length`` field ``L``, bytes ``r``   invalid request 0x61
-     already received of the open message): ``L`` above 2^31; a first
-     or middle packet with ``r`` + MTU not below ``L``; a last packet
-     with ``r`` + payload not equal to ``L``; an only packet with a
-     payload not equal to ``L``; for Send, an offset (the remote address
-     field) not equal to ``r`` (0 for first and only packets)
+     already received of the open message, 0 when none is open): ``L``
+     above 2^31; a first or middle packet with ``r`` + MTU above ``L``;
+     a last packet with ``r`` + payload not equal to ``L``; an only
+     packet with a payload not equal to ``L``; for Send, an offset (the
+     remote address field) not equal to ``r``
 5    Remote address (Write packet with payload): bits 63:48 of the      remote access error
      remote address not zero, or the address plus the payload length    0x62
      beyond 2^48 (the block's address space is 48 bits; until the key

@@ -211,6 +211,9 @@ module omr_top #(
     // QP-state drops of the responder and the requester ACK handling, for the RX drop record
     wire                        resp_qps_drop_valid;
     wire [           QPN_W-1:0] resp_qps_drop_qpn;
+    wire [  `OMR_RX_DROP_W-1:0] resp_qps_drop_reason;
+    wire [  `OMR_EVT_EXT_W-1:0] evt_rxp_ext;
+    wire [  `OMR_EVT_EXT_W-1:0] evt_resp_ext;
     wire                        ack_qps_drop_valid;
     wire [           QPN_W-1:0] ack_qps_drop_qpn;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_resp;
@@ -219,9 +222,11 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_regs;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 96 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 104 to 127 are unused.
     assign events = {
-        32'd0,
+        24'd0,
+        evt_resp_ext,
+        evt_rxp_ext,
         evt_regs,
         evt_cmpl,
         evt_ack,
@@ -1081,8 +1086,10 @@ module omr_top #(
         // QP-state drops reported by the responder and the requester ACK handling
         .s_qps_drop_valid       ({ack_qps_drop_valid, resp_qps_drop_valid}),
         .s_qps_drop_qpn         ({ack_qps_drop_qpn, resp_qps_drop_qpn}),
+        .s_qps_drop_reason      ({`OMR_DROP_QP_STATE, resp_qps_drop_reason}),
         // Events and drop status
         .evt                    (evt_rxp),
+        .evt_ext                (evt_rxp_ext),
         .sts_last_drop_reason   (sts_last_drop_reason),
         .sts_last_drop_qpn      (sts_last_drop_qpn),
         .sts_drop_count         (sts_drop_count)
@@ -1180,7 +1187,9 @@ module omr_top #(
         // QP-state drop report and events
         .m_qps_drop_valid       (resp_qps_drop_valid),
         .m_qps_drop_qpn         (resp_qps_drop_qpn),
-        .evt                    (evt_resp)
+        .m_qps_drop_reason      (resp_qps_drop_reason),
+        .evt                    (evt_resp),
+        .evt_ext                (evt_resp_ext)
     );
 
     // -----------------------------------------------------------------------------------------

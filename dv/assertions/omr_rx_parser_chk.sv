@@ -2,9 +2,9 @@
 // The RX asynchronous FIFO never refuses a MAC beat (the MAC cannot be stalled); handshake rules
 // on the four output streams; each released header is followed, in order, by exactly
 // ceil(payload_len / (DATA_W/8)) payload beats on its queue's data stream, the last with last;
-// the event vector: at most one frame outcome per cycle, every drop or release is also a received
-// frame, a drop updates the drop record with its reason, and a reported QP-state drop pulses its
-// event and enters the record.
+// the event vector: at most one frame outcome per cycle (evt and evt_ext[0], DISABLED), every
+// drop or release is also a received frame, a drop updates the drop record with its reason, and a
+// reported QP-state or refusal drop pulses its event and enters the record.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -38,7 +38,9 @@ module omr_rx_parser_chk #(
     input wire [DATA_W-1:0] m_rxrsp_data_data,
     input wire              m_rxrsp_data_last,
     input wire [       1:0] s_qps_drop_valid,
+    input wire [       7:0] s_qps_drop_reason,
     input wire [      15:0] evt,
+    input wire [       3:0] evt_ext,
     input wire [       3:0] sts_last_drop_reason
 );
 
@@ -167,9 +169,15 @@ module omr_rx_parser_chk #(
     end
 
     // Events: bit 0 frame received, 1..13 drop reasons of the verdict (except 11), 14 request
-    // released, 15 response released, all for one frame at a time; 11 (QP state) pulses for the
-    // drops reported on s_qps_drop_valid, independently of the frame outcomes
-    wire [13:0] frame_outcome = {evt[15:14], evt[13:12], evt[10:1]};
+    // released, 15 response released, evt_ext[0] dropped while disabled, all for one frame at a
+    // time; 11 (QP state) and evt_ext[1] (refused) pulse for the drops reported on
+    // s_qps_drop_valid, independently of the frame outcomes
+    wire [14:0] frame_outcome = {evt_ext[0], evt[15:14], evt[13:12], evt[10:1]};
+    wire [1:0] rep_qp_state = {
+        s_qps_drop_valid[1] && (s_qps_drop_reason[7:4] == `OMR_DROP_QP_STATE),
+        s_qps_drop_valid[0] && (s_qps_drop_reason[3:0] == `OMR_DROP_QP_STATE)
+    };
+    wire rep_refused = s_qps_drop_valid[0] && (s_qps_drop_reason[3:0] == `OMR_DROP_REFUSED);
 
     a_evt_one_reason :
     assert property (@(posedge clk) disable iff (rst) $onehot0(frame_outcome))
@@ -183,14 +191,30 @@ module omr_rx_parser_chk #(
     assert property (@(posedge clk) disable iff (rst) evt[0] |-> (|frame_outcome))
     else $error("omr_rx_parser: received frame without an outcome");
 
+    a_qps_drop_reason :
+    assert property (@(posedge clk) disable iff (rst)
+        (s_qps_drop_valid[0] |-> (rep_qp_state[0] || rep_refused)) &&
+        (s_qps_drop_valid[1] |-> rep_qp_state[1]))
+    else $error("omr_rx_parser: drop report with a reason other than QP_STATE or REFUSED");
+
     a_qps_drop_event :
-    assert property (@(posedge clk) disable iff (rst) (|s_qps_drop_valid) |=> evt[11])
+    assert property (@(posedge clk) disable iff (rst) (|rep_qp_state) |=> evt[11])
     else $error("omr_rx_parser: QP state drop report without its event");
+
+    a_refused_event :
+    assert property (@(posedge clk) disable iff (rst) rep_refused |=> evt_ext[1])
+    else $error("omr_rx_parser: refusal report without its event");
 
     a_qps_drop_record :
     assert property (@(posedge clk) disable iff (rst) (|s_qps_drop_valid) |=>
-        ((sts_last_drop_reason == `OMR_DROP_QP_STATE) || (|{evt[13:12], evt[10:1]})))
-    else $error("omr_rx_parser: QP state drop not in the drop record");
+        ((sts_last_drop_reason == `OMR_DROP_QP_STATE) ||
+         (sts_last_drop_reason == `OMR_DROP_REFUSED) || (|{evt_ext[0], evt[13:12], evt[10:1]})))
+    else $error("omr_rx_parser: reported drop not in the drop record");
+
+    a_disabled_record :
+    assert property (@(posedge clk) disable iff (rst) evt_ext[0] |->
+        (sts_last_drop_reason == `OMR_DROP_DISABLED))
+    else $error("omr_rx_parser: disabled drop not in the drop record");
 
     a_drop_record :
     assert property (@(posedge clk) disable iff (rst) (|{evt[13:12], evt[10:1]}) |->

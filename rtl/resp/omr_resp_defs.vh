@@ -11,7 +11,9 @@
 `define OMR_RS_NAK_SENT_LSB 72     // 1
 `define OMR_RS_RECV_OFF_LSB 73     // 32
 `define OMR_RS_BITMAP_LSB 105      // 128
-`define OMR_RS_W 233
+`define OMR_RS_MSG_STATE_LSB 233   // 2: open message (OMR_MSG_*)
+`define OMR_RS_REFUSED_LSB 235     // 1: a request was refused, no accept at epsn since
+`define OMR_RS_W 236
 
 // Context fields the responder reads but does not write (words 0, 1, 2, 5, 11)
 `define OMR_CI_STATE_LSB 0         // 3
@@ -26,7 +28,8 @@
 `define OMR_CI_DSCP_LSB 146        // 6
 `define OMR_CI_RCQ_LSB 152         // 16
 `define OMR_CI_RQ_PI_LSB 168       // 16
-`define OMR_CI_W 184
+`define OMR_CI_MTU_LSB 184         // 3: MTU code (MTU = 128 << code)
+`define OMR_CI_W 187
 
 // Slot header: what the processing pipeline needs of a received header (or an ACK timer entry);
 // the QPN (QPN_W bits) sits above the fixed fields at OMR_SH_QPN_LSB
@@ -38,7 +41,8 @@
 `define OMR_SH_MSG_LEN_LSB 82      // 32
 `define OMR_SH_IMM_LSB 114         // 32
 `define OMR_SH_PLEN_LSB 146        // 13
-`define OMR_SH_QPN_LSB 159
-`define OMR_SH_FIXED_W 159
+`define OMR_SH_RADDR_HI_LSB 159    // 1: remote address bits 63:48 not zero
+`define OMR_SH_QPN_LSB 160
+`define OMR_SH_FIXED_W 160
 
 `endif

@@ -6,9 +6,10 @@
 //     context's. An entry waits in P1 while P2, P3 or P4 holds the same QP, so it sees that
 //     entry's write-back in the table (four cycles per packet on one QP).
 // P2: PSN distance d = psn - epsn (24 bits), class (expected, duplicate when d >= 2^23, else out
-//     of sequence), selective-repeat window (1 <= d <= 128), bitmap bit d-1, and the count of
-//     consecutive received PSNs after epsn (trailing ones of the bitmap).
-// P3: next state and decisions (Responder, PSN check).
+//     of sequence), selective-repeat window (1 <= d <= 128), bitmap bit d-1, the count of
+//     consecutive received PSNs after epsn (trailing ones of the bitmap), and the request checks
+//     (opcode sequence, MTU, message length, address width: Transport, refused requests).
+// P3: next state and decisions (Responder, PSN check and refused requests).
 // P4: retire when every output it needs has room: context write-back and forwarding table,
 //     ACK/NAK request, placement action, receive CQE request, ACK timer push (a full timer
 //     queue turns the timer push into an immediate ACK).
@@ -74,7 +75,9 @@ module omr_resp_psn #(
     output wire                             m_evt_inorder,
     output wire                             m_evt_dup,
     output wire                             m_evt_ooo,
-    output wire                             m_evt_qp_state
+    output wire                             m_evt_qp_state,
+    output wire                             m_evt_refuse_inv,
+    output wire                             m_evt_refuse_acc
 );
 
     localparam integer SW = $clog2(SLOTS);
@@ -193,25 +196,83 @@ module omr_resp_psn #(
         .out_onehot(unused_zero_onehot)
     );
 
-    reg       p3_expected_reg;
-    reg       p3_dup_reg;
-    reg       p3_in_win_reg;
+    // Request checks (Transport, refused requests, steps 2 to 5). The opcode sequence and message
+    // length need the open message and apply at epsn only; MTU and address checks need none.
+    wire [7:0] p2_op = p2_sh_reg[`OMR_SH_OPCODE_LSB+:8];
+    wire [`OMR_PKT_LEN_W-1:0] p2_plen = p2_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_PKT_LEN_W];
+    wire [`OMR_MSG_LEN_W-1:0] p2_msg_len = p2_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W];
+    wire [`OMR_ADDR_W-1:0] p2_raddr = p2_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
+    wire p2_raddr_hi = p2_sh_reg[`OMR_SH_RADDR_HI_LSB];
+    wire [`OMR_MTU_CODE_W-1:0] p2_mtu_code = p2_ci_reg[`OMR_CI_MTU_LSB+:`OMR_MTU_CODE_W];
+    wire [`OMR_MSG_STATE_W-1:0] p2_msg = p2_rs_reg[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W];
+    wire [`OMR_MSG_LEN_W-1:0] p2_roff = p2_rs_reg[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W];
+    wire p2_first = (p2_op == `OMR_OP_WRITE_FIRST);
+    wire p2_middle = (p2_op == `OMR_OP_WRITE_MIDDLE);
+    wire p2_last = (p2_op == `OMR_OP_WRITE_LAST) || (p2_op == `OMR_OP_WRITE_LAST_IMM);
+    wire p2_only = (p2_op == `OMR_OP_WRITE_ONLY) || (p2_op == `OMR_OP_WRITE_ONLY_IMM);
+    // MTU = 128 << code, in MTU_W bits so that every code is representable
+    localparam integer MTU_W = 15;
+    wire [MTU_W-1:0] p2_mtu = {{(MTU_W - 8) {1'b0}}, 8'd128} << p2_mtu_code;
+    wire [MTU_W-1:0] p2_plen_w = {{(MTU_W - `OMR_PKT_LEN_W) {1'b0}}, p2_plen};
+    wire p2_mtu_bad = (p2_plen_w > p2_mtu) || ((p2_first || p2_middle) && (p2_plen_w != p2_mtu));
+    // Message length: first and middle leave room for their MTU, last and only end the message
+    localparam integer LEN_PAD = `OMR_MSG_LEN_W + 1 - MTU_W;
+    wire [`OMR_MSG_LEN_W:0] p2_roff_plen = {1'b0, p2_roff} + {{LEN_PAD{1'b0}}, p2_plen_w};
+    wire [`OMR_MSG_LEN_W:0] p2_len_w = {1'b0, p2_msg_len};
+    wire p2_len_end_bad = (p2_roff_plen != p2_len_w);
+    wire p2_len_room_bad = (p2_roff_plen > p2_len_w);
+    wire p2_len_only_bad = ({{LEN_PAD{1'b0}}, p2_plen_w} != p2_len_w);
+    wire p2_tracked = (p2_msg != `OMR_MSG_RESYNC);
+    // Messages up to 2^31 bytes (the requirements' 2 GB)
+    wire p2_len_big = p2_msg_len[`OMR_MSG_LEN_W-1] && (p2_msg_len[`OMR_MSG_LEN_W-2:0] != 31'd0);
+    wire        p2_len_bad = p2_tracked && (p2_len_big ||
+                                            ((p2_first || p2_middle) && p2_len_room_bad) ||
+                                            (p2_last && p2_len_end_bad) ||
+                                            (p2_only && p2_len_only_bad));
+    wire        p2_seq_bad = ((p2_msg == `OMR_MSG_NONE) && (p2_middle || p2_last)) ||
+                             ((p2_msg == `OMR_MSG_WRITE) && (p2_first || p2_only)) ||
+                             (p2_msg == `OMR_MSG_SEND);
+    // Address width: bits 63:48 zero and the payload's last byte within the 48-bit space
+    localparam integer ADDR_PAD = `OMR_ADDR_W + 1 - `OMR_PKT_LEN_W;
+    wire [`OMR_PKT_LEN_W-1:0] p2_plen_less1 = p2_plen - 1'b1;
+    wire [`OMR_ADDR_W:0] p2_addr_end = {1'b0, p2_raddr} + {{ADDR_PAD{1'b0}}, p2_plen_less1};
+    wire p2_has_data = (p2_plen != {`OMR_PKT_LEN_W{1'b0}});
+    wire p2_addr_bad = p2_has_data && (p2_raddr_hi || p2_addr_end[`OMR_ADDR_W]);
+
+    reg p3_seq_bad_reg;
+    reg p3_mtu_bad_reg;
+    reg p3_len_bad_reg;
+    reg p3_addr_bad_reg;
+    reg p3_first_reg;
+    reg p3_middle_reg;
+    reg [`OMR_MSG_LEN_W-1:0] p3_roff_plen_reg;
+
+    reg p3_expected_reg;
+    reg p3_dup_reg;
+    reg p3_in_win_reg;
     reg [6:0] p3_bit_idx_reg;
-    reg       p3_bit_set_reg;
+    reg p3_bit_set_reg;
     reg [7:0] p3_cto_reg;
 
     always @(posedge clk) begin
         if (p2_adv) begin
-            p3_slot_reg     <= p2_slot_reg;
-            p3_sh_reg       <= p2_sh_reg;
-            p3_ci_reg       <= p2_ci_reg;
-            p3_rs_reg       <= p2_rs_reg;
-            p3_expected_reg <= p2_expected;
-            p3_dup_reg      <= p2_dup;
-            p3_in_win_reg   <= p2_in_win;
-            p3_bit_idx_reg  <= p2_bit_idx;
-            p3_bit_set_reg  <= p2_bit_set;
-            p3_cto_reg      <= p2_zero_found ? {1'b0, p2_zero_idx} : BM_ALL;
+            p3_slot_reg      <= p2_slot_reg;
+            p3_sh_reg        <= p2_sh_reg;
+            p3_ci_reg        <= p2_ci_reg;
+            p3_rs_reg        <= p2_rs_reg;
+            p3_expected_reg  <= p2_expected;
+            p3_dup_reg       <= p2_dup;
+            p3_in_win_reg    <= p2_in_win;
+            p3_bit_idx_reg   <= p2_bit_idx;
+            p3_bit_set_reg   <= p2_bit_set;
+            p3_cto_reg       <= p2_zero_found ? {1'b0, p2_zero_idx} : BM_ALL;
+            p3_seq_bad_reg   <= p2_seq_bad;
+            p3_mtu_bad_reg   <= p2_mtu_bad;
+            p3_len_bad_reg   <= p2_len_bad;
+            p3_addr_bad_reg  <= p2_addr_bad;
+            p3_first_reg     <= p2_first;
+            p3_middle_reg    <= p2_middle;
+            p3_roff_plen_reg <= p2_roff_plen[`OMR_MSG_LEN_W-1:0];
         end
     end
 
@@ -239,7 +300,7 @@ module omr_resp_psn #(
     wire [`OMR_SEG_IDX_W-1:0] s3_rq_ci = p3_rs_reg[`OMR_RS_RQ_CI_LSB+:`OMR_SEG_IDX_W];
     wire [7:0] s3_pend = p3_rs_reg[`OMR_RS_ACK_PEND_LSB+:8];
     wire s3_nak_sent = p3_rs_reg[`OMR_RS_NAK_SENT_LSB];
-    wire [31:0] s3_recv_off = p3_rs_reg[`OMR_RS_RECV_OFF_LSB+:32];
+    wire s3_refused = p3_rs_reg[`OMR_RS_REFUSED_LSB];
     wire [BM_W-1:0] s3_bitmap = p3_rs_reg[`OMR_RS_BITMAP_LSB+:BM_W];
 
     // Entry kinds (exactly one is set for a valid entry)
@@ -248,13 +309,40 @@ module omr_resp_psn #(
     wire k_dup = !s3_timer && s3_rts && p3_dup_reg;
     wire k_ooo = !s3_timer && s3_rts && !p3_dup_reg && !p3_expected_reg;
     wire k_exp = !s3_timer && s3_rts && p3_expected_reg;
-    // Expected-packet outcomes
-    wire k_inv = k_exp && !s3_write_op;
-    wire k_rnr = k_exp && s3_write_op && s3_imm && (s3_rq_ci == s3_rq_pi);
-    wire k_acc = k_exp && s3_write_op && !k_rnr;
-    // Out-of-sequence packet placed under selective repeat (not one that completes a message
-    // with immediate: its CQE needs the whole message in order)
-    wire k_sr_place = k_ooo && s3_sr && p3_in_win_reg && !p3_bit_set_reg && s3_write_op && !s3_imm;
+    // Expected-packet outcomes. k_inv: refused (Transport, refused requests): an opcode not
+    // served (Send, Read request), or a Write packet failing a request check; the NAK is remote
+    // access error when only the address check fails, else invalid request.
+    wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg;
+    wire chk_bad = chk_inv || p3_addr_bad_reg;
+    wire k_inv = k_exp && (!s3_write_op || chk_bad);
+    wire k_inv_acc = k_exp && s3_write_op && !chk_inv && p3_addr_bad_reg;
+    wire k_rnr = k_exp && s3_write_op && !chk_bad && s3_imm && (s3_rq_ci == s3_rq_pi);
+    wire k_acc = k_exp && s3_write_op && !chk_bad && !k_rnr;
+    // Out-of-sequence packet placed under selective repeat: not one that completes a message
+    // with immediate (its CQE needs the whole message in order), not one failing its own MTU
+    // or address check, and none while the QP has a refused request pending
+    wire         k_sr_place = k_ooo && s3_sr && p3_in_win_reg && !p3_bit_set_reg && s3_write_op &&
+                              !s3_imm && !p3_mtu_bad_reg && !p3_addr_bad_reg && !s3_refused;
+    // Open message after an accepted packet: a filled selective-repeat gap moved epsn past
+    // packets whose opcodes were not seen in order (resynchronize); else first opens, middle
+    // keeps, last and only close
+    wire [`OMR_MSG_STATE_W-1:0] s3_msg = p3_rs_reg[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W];
+    reg [`OMR_MSG_STATE_W-1:0] acc_msg;
+    reg [`OMR_MSG_LEN_W-1:0] acc_roff;
+
+    always @* begin
+        acc_msg  = `OMR_MSG_NONE;
+        acc_roff = {`OMR_MSG_LEN_W{1'b0}};
+        if (p3_cto_reg != 8'd0) begin
+            acc_msg = `OMR_MSG_RESYNC;
+        end else if (p3_first_reg) begin
+            acc_msg  = `OMR_MSG_WRITE;
+            acc_roff = p3_roff_plen_reg;
+        end else if (p3_middle_reg) begin
+            acc_msg  = s3_msg;
+            acc_roff = p3_roff_plen_reg;
+        end
+    end
 
     // Accepted in order: epsn moves past this PSN and the consecutive received PSNs after it;
     // acc_last is the newest in-order PSN (both sums from epsn, in parallel)
@@ -286,6 +374,14 @@ module omr_resp_psn #(
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
+        // Refused: the open message closes; later out-of-sequence packets are neither placed nor
+        // NAKed until an accept at epsn
+        if (k_inv) begin
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB]                    = 1'b1;
+            s3_rs_next[`OMR_RS_REFUSED_LSB]                     = 1'b1;
+            s3_rs_next[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W] = `OMR_MSG_NONE;
+            s3_rs_next[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W]    = {`OMR_MSG_LEN_W{1'b0}};
+        end
         if (k_ooo) begin
             if (k_sr_place) begin
                 s3_rs_next[`OMR_RS_BITMAP_LSB+p3_bit_idx_reg] = 1'b1;
@@ -293,17 +389,20 @@ module omr_resp_psn #(
                     s3_rs_next[`OMR_RS_RMSN_LSB+:`OMR_MSN_W] = s3_rmsn + 1'b1;
                 end
             end
-            if (!s3_nak_sent) begin
+            if (!s3_nak_sent && !s3_refused) begin
                 s3_rs_next[`OMR_RS_NAK_SENT_LSB]    = 1'b1;
                 s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             end
-            s3_write = k_sr_place || !s3_nak_sent;
+            s3_write = k_sr_place || (!s3_nak_sent && !s3_refused);
         end
         if (k_acc) begin
-            s3_rs_next[`OMR_RS_EPSN_LSB+:`OMR_PSN_W] = acc_epsn;
-            s3_rs_next[`OMR_RS_BITMAP_LSB+:BM_W]     = acc_bitmap;
-            s3_rs_next[`OMR_RS_NAK_SENT_LSB]         = 1'b0;
-            s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8]      = acc_ack ? 8'd0 : acc_pend;
+            s3_rs_next[`OMR_RS_EPSN_LSB+:`OMR_PSN_W]            = acc_epsn;
+            s3_rs_next[`OMR_RS_BITMAP_LSB+:BM_W]                = acc_bitmap;
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB]                    = 1'b0;
+            s3_rs_next[`OMR_RS_REFUSED_LSB]                     = 1'b0;
+            s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8]                 = acc_ack ? 8'd0 : acc_pend;
+            s3_rs_next[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W] = acc_msg;
+            s3_rs_next[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W]    = acc_roff;
             if (s3_last) begin
                 s3_rs_next[`OMR_RS_RMSN_LSB+:`OMR_MSN_W] = s3_rmsn + 1'b1;
             end
@@ -323,14 +422,14 @@ module omr_resp_psn #(
         if ((k_timer && s3_rts && (s3_pend != 8'd0)) || k_dup) begin
             s3_ack = 1'b1;
         end
-        if (k_ooo && !s3_nak_sent) begin
+        if (k_ooo && !s3_nak_sent && !s3_refused) begin
             s3_ack     = 1'b1;
             s3_synd    = {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ};
             s3_ack_psn = s3_epsn;
         end
         if (k_inv) begin
             s3_ack     = 1'b1;
-            s3_synd    = {`OMR_SYND_KIND_NAK, `OMR_NAK_INV_REQ};
+            s3_synd    = {`OMR_SYND_KIND_NAK, k_inv_acc ? `OMR_NAK_REM_ACCESS : `OMR_NAK_INV_REQ};
             s3_ack_psn = s3_epsn;
         end
         if (k_rnr) begin
@@ -359,6 +458,8 @@ module omr_resp_psn #(
     reg            p4_evt_dup_reg;
     reg            p4_evt_ooo_reg;
     reg            p4_evt_state_reg;
+    reg            p4_evt_ref_inv_reg;
+    reg            p4_evt_ref_acc_reg;
 
     always @(posedge clk) begin
         if (p3_adv) begin
@@ -379,20 +480,23 @@ module omr_resp_psn #(
             p4_evt_dup_reg     <= k_dup;
             p4_evt_ooo_reg     <= k_ooo;
             p4_evt_state_reg   <= k_state;
+            p4_evt_ref_inv_reg <= k_inv && !k_inv_acc;
+            p4_evt_ref_acc_reg <= k_inv_acc;
         end
     end
 
-    // recv_off belongs to Send placement (not built); P4 needs only the placement fields
-    wire        unused_fields = &{1'b0, s3_recv_off, p4_sh_reg[`OMR_SH_RADDR_LSB-1:0]};
+    // P4 needs only the placement fields of the slot header
+    wire        unused_fields = &{1'b0, p4_sh_reg[`OMR_SH_RADDR_LSB-1:0],
+                                  p4_sh_reg[`OMR_SH_RADDR_HI_LSB], p2_addr_end[`OMR_ADDR_W-1:0]};
 
     // ---------------------------------------------------------------------------------------------
     // P4: retire
     // ---------------------------------------------------------------------------------------------
-    reg  [15:0] plan_cnt_reg;  // scatter write requests decided so far (issue order)
+    reg [15:0] plan_cnt_reg;  // scatter write requests decided so far (issue order)
 
     // A full timer queue: acknowledge at once instead of waiting
-    wire        tmr_forced = p4_tmr_reg && !s_tmr_ready;
-    wire        ack_final = p4_ack_reg || tmr_forced;
+    wire tmr_forced = p4_tmr_reg && !s_tmr_ready;
+    wire ack_final = p4_ack_reg || tmr_forced;
 
     assign p4_retire = p4_valid_reg && (!p4_write_reg || s_ctx_ready) &&
                        (!ack_final || s_ack_ready) && (!p4_act_reg || s_act_ready) &&
@@ -415,37 +519,39 @@ module omr_resp_psn #(
         end
     end
 
-    assign m_ret_valid    = p4_retire;
-    assign m_ret_slot     = p4_slot_reg;
-    assign m_ret_write    = p4_write_reg;
-    assign m_ret_qpn      = p4_qpn;
-    assign m_ret_state    = ret_state;
+    assign m_ret_valid      = p4_retire;
+    assign m_ret_slot       = p4_slot_reg;
+    assign m_ret_write      = p4_write_reg;
+    assign m_ret_qpn        = p4_qpn;
+    assign m_ret_state      = ret_state;
 
-    assign m_ack_valid    = p4_retire && ack_final;
-    assign m_ack_psn      = p4_ack_psn_reg;
-    assign m_ack_msn      = p4_rs_reg[`OMR_RS_RMSN_LSB+:`OMR_MSN_W];
-    assign m_ack_synd     = p4_synd_reg;
-    assign m_ack_ci       = p4_ci_reg;
+    assign m_ack_valid      = p4_retire && ack_final;
+    assign m_ack_psn        = p4_ack_psn_reg;
+    assign m_ack_msn        = p4_rs_reg[`OMR_RS_RMSN_LSB+:`OMR_MSN_W];
+    assign m_ack_synd       = p4_synd_reg;
+    assign m_ack_ci         = p4_ci_reg;
 
-    assign m_act_valid    = p4_retire && p4_act_reg;
-    assign m_act_place    = p4_place_reg;
-    assign m_act_addr     = p4_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
-    assign m_act_len      = p4_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_DMA_LEN_W];
+    assign m_act_valid      = p4_retire && p4_act_reg;
+    assign m_act_place      = p4_place_reg;
+    assign m_act_addr       = p4_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
+    assign m_act_len        = p4_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_DMA_LEN_W];
 
-    assign m_cqe_valid    = p4_retire && p4_cqe_reg;
-    assign m_cqe_cqn      = p4_ci_reg[`OMR_CI_RCQ_LSB+:`OMR_CQN_W];
-    assign m_cqe_byte_len = p4_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W];
-    assign m_cqe_imm      = p4_sh_reg[`OMR_SH_IMM_LSB+:`OMR_IMM_W];
-    assign m_cqe_wqe_idx  = p4_wqe_idx_reg;
+    assign m_cqe_valid      = p4_retire && p4_cqe_reg;
+    assign m_cqe_cqn        = p4_ci_reg[`OMR_CI_RCQ_LSB+:`OMR_CQN_W];
+    assign m_cqe_byte_len   = p4_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W];
+    assign m_cqe_imm        = p4_sh_reg[`OMR_SH_IMM_LSB+:`OMR_IMM_W];
+    assign m_cqe_wqe_idx    = p4_wqe_idx_reg;
     // The count after this packet's write, if it has one
-    assign m_cqe_wait_seq = plan_cnt_reg + {15'd0, p4_place_reg};
+    assign m_cqe_wait_seq   = plan_cnt_reg + {15'd0, p4_place_reg};
 
-    assign m_tmr_valid    = p4_retire && p4_tmr_reg && s_tmr_ready;
+    assign m_tmr_valid      = p4_retire && p4_tmr_reg && s_tmr_ready;
 
-    assign m_evt_inorder  = p4_retire && p4_evt_inorder_reg;
-    assign m_evt_dup      = p4_retire && p4_evt_dup_reg;
-    assign m_evt_ooo      = p4_retire && p4_evt_ooo_reg;
-    assign m_evt_qp_state = p4_retire && p4_evt_state_reg;
+    assign m_evt_inorder    = p4_retire && p4_evt_inorder_reg;
+    assign m_evt_dup        = p4_retire && p4_evt_dup_reg;
+    assign m_evt_ooo        = p4_retire && p4_evt_ooo_reg;
+    assign m_evt_qp_state   = p4_retire && p4_evt_state_reg;
+    assign m_evt_refuse_inv = p4_retire && p4_evt_ref_inv_reg;
+    assign m_evt_refuse_acc = p4_retire && p4_evt_ref_acc_reg;
 
 endmodule
 

@@ -14,8 +14,9 @@
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
 // packet share the context port), one per four cycles on one QP.
 // evt: 0 packet accepted in order, 1 duplicate, 2 out of sequence, 3 ACK sent, 4 NAK sent
-// (sequence error or invalid request), 5 RNR NAK sent, 6 dropped: QP not ready-to-send,
-// 7 scatter write error response. m_qps_drop_*: the QP of each QP_STATE drop, with evt[6].
+// (kind 011), 5 RNR NAK sent, 6 dropped: QP not ready-to-send, 7 scatter write error response;
+// evt_ext: 0 request refused with invalid request, 1 refused with remote access error.
+// m_qps_drop_*: the QP and reason (QP_STATE or REFUSED) of each drop, a cycle after its event.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
@@ -112,11 +113,13 @@ module omr_responder #(
     output wire [               7:0] m_rcqe_flags,
     output wire [              15:0] m_rcqe_wqe_idx,
     output wire [              15:0] m_rcqe_wait_seq,
-    // QP-state drop report (to the RX parser's drop record)
+    // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
+    output wire [`OMR_RX_DROP_W-1:0] m_qps_drop_reason,
     // Counter events
-    output wire [               7:0] evt
+    output wire [               7:0] evt,
+    output wire [`OMR_EVT_EXT_W-1:0] evt_ext
 );
 
     localparam integer SW = $clog2(SLOTS);
@@ -241,6 +244,7 @@ module omr_responder #(
     assign sh_in[`OMR_SH_MSG_LEN_LSB+:32]        = s_rxreq_hdr_msg_len;
     assign sh_in[`OMR_SH_IMM_LSB+:32]            = s_rxreq_hdr_imm;
     assign sh_in[`OMR_SH_PLEN_LSB+:13]           = intake_tmr ? 13'd0 : s_rxreq_hdr_payload_len;
+    assign sh_in[`OMR_SH_RADDR_HI_LSB]           = (s_rxreq_hdr_raddr[63:`OMR_ADDR_W] != 16'd0);
     assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = intake_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
 
     omr_ram_1r1w #(
@@ -270,6 +274,8 @@ module omr_responder #(
     assign rs_in[`OMR_RS_NAK_SENT_LSB]     = cd[`OMR_CTX_NAK_SENT_LSB];
     assign rs_in[`OMR_RS_RECV_OFF_LSB+:32] = cd[`OMR_CTX_RECV_OFF_LSB+:32];
     assign rs_in[`OMR_RS_BITMAP_LSB+:128]  = cd[`OMR_CTX_SR_BITMAP_LSB+:128];
+    assign rs_in[`OMR_RS_MSG_STATE_LSB+:2] = cd[`OMR_CTX_MSG_STATE_LSB+:2];
+    assign rs_in[`OMR_RS_REFUSED_LSB]      = cd[`OMR_CTX_REFUSED_LSB];
 
     assign ci_in[`OMR_CI_STATE_LSB+:3]     = cd[`OMR_CTX_STATE_LSB+:3];
     assign ci_in[`OMR_CI_RETX_LSB]         = cd[`OMR_CTX_RETX_MODE_LSB];
@@ -283,6 +289,7 @@ module omr_responder #(
     assign ci_in[`OMR_CI_DSCP_LSB+:6]      = cd[`OMR_CTX_DSCP_LSB+:6];
     assign ci_in[`OMR_CI_RCQ_LSB+:16]      = cd[`OMR_CTX_RCQ_LSB+:16];
     assign ci_in[`OMR_CI_RQ_PI_LSB+:16]    = cd[`OMR_CTX_RQ_PI_LSB+:16];
+    assign ci_in[`OMR_CI_MTU_LSB+:3]       = cd[`OMR_CTX_MTU_LSB+:3];
 
     omr_ram_1r1w #(
         .WIDTH(RS_W + CI_W),
@@ -331,6 +338,8 @@ module omr_responder #(
     wire             evt_dup;
     wire             evt_ooo;
     wire             evt_qp_state;
+    wire             evt_refuse_inv;
+    wire             evt_refuse_acc;
 
     omr_resp_psn #(
         .QPN_W(QPN_W),
@@ -379,7 +388,9 @@ module omr_responder #(
         .m_evt_inorder         (evt_inorder),
         .m_evt_dup             (evt_dup),
         .m_evt_ooo             (evt_ooo),
-        .m_evt_qp_state        (evt_qp_state)
+        .m_evt_qp_state        (evt_qp_state),
+        .m_evt_refuse_inv      (evt_refuse_inv),
+        .m_evt_refuse_acc      (evt_refuse_acc)
     );
 
     // Stale mask of a write-back: the other slots whose reads are already on the request path
@@ -444,6 +455,8 @@ module omr_responder #(
         wdata[`OMR_CTX_NAK_SENT_LSB]       = wb_state[`OMR_RS_NAK_SENT_LSB];
         wdata[`OMR_CTX_RECV_OFF_LSB+:32]   = wb_state[`OMR_RS_RECV_OFF_LSB+:32];
         wdata[`OMR_CTX_SR_BITMAP_LSB+:128] = wb_state[`OMR_RS_BITMAP_LSB+:128];
+        wdata[`OMR_CTX_MSG_STATE_LSB+:2]   = wb_state[`OMR_RS_MSG_STATE_LSB+:2];
+        wdata[`OMR_CTX_REFUSED_LSB]        = wb_state[`OMR_RS_REFUSED_LSB];
     end
 
     assign m_ctx_req_wdata = wdata;
@@ -584,14 +597,19 @@ module omr_responder #(
     // ---------------------------------------------------------------------------------------------
     // Events
     // ---------------------------------------------------------------------------------------------
-    reg  [      7:0] evt_reg;
-    reg  [QPN_W-1:0] qps_drop_qpn_reg;
-    wire             ackq_xfer = m_ackq_valid && m_ackq_ready;
-    wire [      2:0] ackq_kind = m_ackq_synd[7:5];
+    reg  [               7:0] evt_reg;
+    reg  [`OMR_EVT_EXT_W-1:0] evt_ext_reg;
+    reg  [         QPN_W-1:0] qps_drop_qpn_reg;
+    reg  [`OMR_RX_DROP_W-1:0] qps_drop_reason_reg;
+    wire                      ackq_xfer = m_ackq_valid && m_ackq_ready;
+    wire [               2:0] ackq_kind = m_ackq_synd[7:5];
+    wire                      refuse = evt_refuse_inv || evt_refuse_acc;
 
+    // One retire per cycle: a QP-state drop and a refusal never coincide
     always @(posedge clk) begin
-        if (evt_qp_state) begin
-            qps_drop_qpn_reg <= ret_qpn;
+        if (evt_qp_state || refuse) begin
+            qps_drop_qpn_reg    <= ret_qpn;
+            qps_drop_reason_reg <= evt_qp_state ? `OMR_DROP_QP_STATE : `OMR_DROP_REFUSED;
         end
     end
 
@@ -610,22 +628,34 @@ module omr_responder #(
         end
     end
 
-    assign evt              = evt_reg;
-    assign m_qps_drop_valid = evt_reg[6];
-    assign m_qps_drop_qpn   = qps_drop_qpn_reg;
+    always @(posedge clk) begin
+        if (rst) begin
+            evt_ext_reg <= {`OMR_EVT_EXT_W{1'b0}};
+        end else begin
+            evt_ext_reg[0]                  <= evt_refuse_inv;
+            evt_ext_reg[1]                  <= evt_refuse_acc;
+            evt_ext_reg[`OMR_EVT_EXT_W-1:2] <= {(`OMR_EVT_EXT_W - 2) {1'b0}};
+        end
+    end
+
+    assign evt               = evt_reg;
+    assign evt_ext           = evt_ext_reg;
+    assign m_qps_drop_valid  = evt_reg[6] || evt_ext_reg[0] || evt_ext_reg[1];
+    assign m_qps_drop_qpn    = qps_drop_qpn_reg;
+    assign m_qps_drop_reason = qps_drop_reason_reg;
 
     // Header fields the responder does not use: the requester's MSN and solicited flag (Send is
     // not built), the key (no key check yet), the peer addresses (the context has them)
-    wire unused_hdr = &{1'b0, s_rxreq_hdr_solicited, s_rxreq_hdr_msn, s_rxreq_hdr_raddr[63:48],
+    wire unused_hdr = &{1'b0, s_rxreq_hdr_solicited, s_rxreq_hdr_msn,
                         s_rxreq_hdr_key, s_rxreq_hdr_smac, s_rxreq_hdr_sip, s_rxreq_hdr_sport,
                         s_rxreq_hdr_vlan_en, s_rxreq_hdr_vlan_tci, s_ctx_rsp_tag[7:SW]};
 
     // Context words and fields the responder does not read
-    wire unused_ctx = &{1'b0, cd[1023:960], cd[799:777], cd[767:720], cd[639:336], cd[319:190],
-                        cd[63:61], cd[55:32], cd[15:12], cd[9:3]};
+    wire unused_ctx = &{1'b0, cd[1023:960], cd[799:780], cd[767:720], cd[639:336], cd[319:190],
+                        cd[63:61], cd[55:32], cd[15], cd[9:3]};
     // Context fields carried to P4 for the ACK bundle but not used there
     wire unused_ack_ci = &{1'b0, ack_ci[`OMR_CI_RCQ_LSB+:32], ack_ci[`OMR_CI_MIN_RNR_LSB+:5],
-                           ack_ci[3:0]};
+                           ack_ci[`OMR_CI_MTU_LSB+:3], ack_ci[3:0]};
 
 endmodule
 

@@ -21,9 +21,9 @@
 module omr_rx_buf_write #(
     parameter integer DATA_W     = 512,
     parameter integer PART_DEPTH = 512,
-    parameter integer RES_W      = 10,
-    parameter integer HDR_DEPTH  = 32,
-    parameter integer DD_DEPTH   = 32
+    parameter integer RES_W      = 7,
+    parameter integer HDR_DEPTH  = 512,
+    parameter integer DD_DEPTH   = 512
 ) (
     // Clock and reset
     input  wire                           clk,

@@ -9,8 +9,11 @@
 //   UDP pseudo-header term (protocol + UDP length).
 // - m_info_*: 2 cycles after the R1 last beat: the parsed header record, the frame length and
 //   the flags of the header checks.
-// A frame left open when the MAC side is reset (mac_abort) is closed by an injected last beat
-// with the error flag set, so every frame seen here ends with exactly one last beat.
+// Reset marker (s_mark, pushed by the MAC side after each mac_rst): closes a frame left open by
+// the FIFO flush as a last beat with the error flag, and is ignored between frames, so every
+// frame seen here ends with exactly one last beat. Beats are masked by tkeep at R1, and the
+// header register's later beats are cleared at a frame's first beat, so the header fields use
+// only bytes of the current frame.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
@@ -20,7 +23,7 @@ module omr_rx_parse #(
     parameter integer NUM_QP  = 16384,
     parameter integer QPN_W   = 14,
     parameter integer MAX_MTU = 4096,
-    parameter integer RES_W   = 10
+    parameter integer RES_W   = 7
 ) (
     // Clock and reset
     input  wire                              clk,
@@ -31,7 +34,7 @@ module omr_rx_parse #(
     input  wire [              DATA_W/8-1:0] s_keep,
     input  wire                              s_last,
     input  wire                              s_user,
-    input  wire                              mac_abort,
+    input  wire                              s_mark,
     // Configuration
     input  wire                              cfg_enable,
     input  wire [                      31:0] cfg_src_ip,
@@ -191,16 +194,25 @@ module omr_rx_parse #(
     // ---------------------------------------------------------------------------------------------
     // Input: abort injection, frame tracking and beat index
     // ---------------------------------------------------------------------------------------------
-    reg              in_frame_reg;
-    reg              in_frame_next;
-    reg  [IDX_W-1:0] next_idx_reg;
-    reg  [IDX_W-1:0] next_idx_next;
+    reg                  in_frame_reg;
+    reg                  in_frame_next;
+    reg     [ IDX_W-1:0] next_idx_reg;
+    reg     [ IDX_W-1:0] next_idx_next;
 
-    // The FIFO is flushed while the MAC side is in reset: its output is idle, so the slot is free
-    wire             abort_beat = mac_abort && in_frame_reg && !s_valid;
-    wire             in_valid = s_valid || abort_beat;
-    wire             in_last = s_valid ? s_last : 1'b1;
-    wire             in_user = s_valid ? s_user : 1'b1;
+    // A reset marker closes an open frame (no data, error flag) and is dropped between frames
+    wire                 in_valid = s_valid && (!s_mark || in_frame_reg);
+    wire                 in_last = s_mark || s_last;
+    wire                 in_user = s_mark || s_user;
+    wire    [ BYTES-1:0] in_keep = s_mark ? {BYTES{1'b0}} : s_keep;
+    reg     [DATA_W-1:0] in_keep_mask;
+
+    integer              kb;
+
+    always @* begin
+        for (kb = 0; kb < BYTES; kb = kb + 1) begin
+            in_keep_mask[8*kb+:8] = {8{in_keep[kb]}};
+        end
+    end
     wire             in_sof = !in_frame_reg;
     wire [IDX_W-1:0] in_idx = in_sof ? {IDX_W{1'b0}} : next_idx_reg;
 
@@ -250,8 +262,8 @@ module omr_rx_parse #(
 
     always @(posedge clk) begin
         if (in_valid) begin
-            r1_data_reg <= s_valid ? s_data : {DATA_W{1'b0}};
-            r1_keep_reg <= s_valid ? s_keep : {BYTES{1'b0}};
+            r1_data_reg <= s_data & in_keep_mask;
+            r1_keep_reg <= in_keep;
             r1_last_reg <= in_last;
             r1_user_reg <= in_user;
             r1_sof_reg  <= in_sof;
@@ -343,9 +355,13 @@ module omr_rx_parse #(
         for (gb = 0; gb < HBEATS; gb = gb + 1) begin : g_hcap
             reg [DATA_W-1:0] slice_reg;
 
+            // Later beats are cleared at the first beat, so a short frame leaves no bytes of
+            // the previous frame in the register
             always @(posedge clk) begin
                 if (r1_valid_reg && (r1_idx_reg == gb)) begin
                     slice_reg <= r1_data_reg;
+                end else if (r1_valid_reg && r1_sof_reg) begin
+                    slice_reg <= {DATA_W{1'b0}};
                 end
             end
 

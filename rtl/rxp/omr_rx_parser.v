@@ -9,12 +9,16 @@
 // Latency: a frame's header is valid 16 to 17 core_clk cycles after its last beat entered
 // s_axis_rx (crossing about 5, R1 and CRC realignment 2, CRC-32 6 or 7, verdict and header
 // FIFO 3); its payload follows the header by 2 cycles when the queue is idle.
-// evt[0] frame received, evt[r] drop with reason r (OMR_DROP_*), evt[14] request frame
+// evt[0] frame received, evt[r] drop with reason r (OMR_DROP_* 1 to 13), evt[14] request frame
 // released, evt[15] response frame released; evt[11] (QP_STATE) pulses for the QP-state drops
-// that the responder and the requester ACK handling report on s_qps_drop_*. sts_*: last drop
-// record and total drop count, over every drop of both kinds.
+// that the responder and the requester ACK handling report on s_qps_drop_*; evt_ext[0] dropped
+// while disabled (DISABLED), evt_ext[1] request refused by the responder (REFUSED, reported on
+// s_qps_drop_*). sts_*: last drop record and total drop count, over every drop of all kinds.
 // A mac_clk gate keeps the FIFO handshake during a reset flush: a frame cut by the flush loses
-// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR).
+// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR);
+// after every mac_rst the gate first pushes a reset marker word, which closes a frame left open
+// on the core side (dropped as MAC_ERR) and is ignored between frames. The FIFO's own reset
+// synchronizers are the only crossing of mac_rst.
 // The raw-queue / Toeplitz steering path is specified (RX parser and steering) and not built.
 `default_nettype none
 `include "omr_defs.vh"
@@ -91,11 +95,14 @@ module omr_rx_parser #(
     input  wire                m_rxrsp_data_ready,
     output wire [  DATA_W-1:0] m_rxrsp_data_data,
     output wire                m_rxrsp_data_last,
-    // QP-state drops of released frames (bit 0 responder, bit 1 requester ACK handling)
+    // Drops of released frames (bit and field 0 responder: QP_STATE or REFUSED, 1 requester ACK
+    // handling: QP_STATE)
     input  wire [         1:0] s_qps_drop_valid,
     input  wire [ 2*QPN_W-1:0] s_qps_drop_qpn,
+    input  wire [         7:0] s_qps_drop_reason,
     // Counter events
     output wire [        15:0] evt,
+    output wire [         3:0] evt_ext,
     // Status: last drop record and drop count
     output wire [         3:0] sts_last_drop_reason,
     output wire [        23:0] sts_last_drop_qpn,
@@ -111,11 +118,18 @@ module omr_rx_parser #(
     localparam integer PA = $clog2(PART_DEPTH);
     // Entries of the largest frame, plus one
     localparam integer RES_W = $clog2(MAX_FRAME / BYTES + 2);
-    localparam integer HDR_DEPTH = 32;
-    localparam integer DD_DEPTH = 32;
+    // Header credits per queue: a partition's bytes over the smallest frame (78 bytes: headers
+    // and CRC, no payload), rounded up to a power of two, so that headers never run out before
+    // buffer space (frames without payload, ACKs among them, take a header and no entries);
+    // data-descriptor credits: one per entry, as a frame with payload takes at least one
+    localparam integer MIN_FRAME = `OMR_RXF_PAYLOAD + `OMR_CRC_BYTES;
+    localparam integer PART_FRAMES = (RXBUF_BYTES / 2 + MIN_FRAME - 1) / MIN_FRAME;
+    localparam integer HDR_DEPTH = 1 << $clog2(PART_FRAMES);
+    localparam integer DD_DEPTH = PART_DEPTH;
     // RX asynchronous FIFO: 16 entries (the bound: RX parser and steering, Clock crossing)
     localparam integer AFIFO_LOG_DEPTH = 4;
-    localparam integer AFIFO_W = DATA_W + BYTES + 2;
+    // Word: reset marker, tuser, tlast, tkeep, tdata
+    localparam integer AFIFO_W = DATA_W + BYTES + 3;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -139,23 +153,31 @@ module omr_rx_parser #(
     wire afifo_s_ready;
     wire afifo_valid;
     wire [AFIFO_W-1:0] afifo_data;
-    wire mac_abort;
     reg mac_in_frame_reg;  // a frame has started on the MAC side, no tlast yet
     reg mac_in_frame_next;
     reg mac_skip_reg;  // rest of the current frame is discarded
     reg mac_skip_next;
     reg mac_lost_reg;  // a marker frame is owed
     reg mac_lost_next;
+    reg mac_rmark_reg;  // a reset marker is owed (set by mac_rst)
 
     wire mac_beat = s_axis_rx_tvalid;
     wire mac_end = mac_beat && s_axis_rx_tlast;
-    wire mac_cut = (mac_beat || mac_in_frame_reg) && !afifo_s_ready && !mac_skip_reg;
-    wire mac_pass = mac_beat && afifo_s_ready && !mac_skip_reg;
-    wire mac_marker = mac_lost_reg && !mac_beat && !mac_in_frame_reg && afifo_s_ready;
+    // The reset marker goes first, in the first cycle the FIFO takes a word after a reset; a MAC
+    // beat in that cycle cannot be pushed, so its frame is cut like one that meets the flush
+    wire mac_rmark = mac_rmark_reg && afifo_s_ready;
+    wire mac_blocked = !afifo_s_ready || mac_rmark;
+    wire mac_cut = ((mac_beat || mac_in_frame_reg) && !afifo_s_ready || mac_beat && mac_rmark) &&
+                   !mac_skip_reg;
+    wire mac_pass = mac_beat && !mac_blocked && !mac_skip_reg;
+    wire mac_marker = mac_lost_reg && !mac_beat && !mac_in_frame_reg && !mac_blocked;
     wire [AFIFO_W-1:0] mac_beat_word = {
-        s_axis_rx_tuser, s_axis_rx_tlast, s_axis_rx_tkeep, s_axis_rx_tdata
+        1'b0, s_axis_rx_tuser, s_axis_rx_tlast, s_axis_rx_tkeep, s_axis_rx_tdata
     };
-    wire [AFIFO_W-1:0] mac_marker_word = {1'b1, 1'b1, {{(BYTES - 1) {1'b0}}, 1'b1}, {DATA_W{1'b0}}};
+    wire [AFIFO_W-1:0] mac_marker_word = {
+        1'b0, 1'b1, 1'b1, {{(BYTES - 1) {1'b0}}, 1'b1}, {DATA_W{1'b0}}
+    };
+    wire [AFIFO_W-1:0] mac_rmark_word = {1'b1, 1'b1, 1'b1, {BYTES{1'b0}}, {DATA_W{1'b0}}};
 
     always @* begin
         mac_in_frame_next = mac_in_frame_reg;
@@ -187,10 +209,14 @@ module omr_rx_parser #(
             mac_in_frame_reg <= 1'b0;
             mac_skip_reg     <= 1'b0;
             mac_lost_reg     <= 1'b0;
+            mac_rmark_reg    <= 1'b1;
         end else begin
             mac_in_frame_reg <= mac_in_frame_next;
             mac_skip_reg     <= mac_skip_next;
             mac_lost_reg     <= mac_lost_next;
+            if (mac_rmark) begin
+                mac_rmark_reg <= 1'b0;
+            end
         end
     end
 
@@ -203,23 +229,14 @@ module omr_rx_parser #(
     ) u_rx_afifo (
         .s_clk  (mac_clk),
         .s_rst  (mac_rst),
-        .s_valid(mac_pass || mac_marker),
+        .s_valid(mac_pass || mac_marker || mac_rmark),
         .s_ready(afifo_s_ready),
-        .s_data (mac_marker ? mac_marker_word : mac_beat_word),
+        .s_data (mac_rmark ? mac_rmark_word : (mac_marker ? mac_marker_word : mac_beat_word)),
         .m_clk  (clk),
         .m_rst  (rst),
         .m_valid(afifo_valid),
         .m_ready(1'b1),
         .m_data (afifo_data)
-    );
-
-    // The MAC side's reset, seen in core_clk: closes a frame cut by the FIFO flush
-    omr_sync_reset #(
-        .STAGES(2)
-    ) u_mac_rst_sync (
-        .clk    (clk),
-        .rst_in (mac_rst),
-        .rst_out(mac_abort)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -272,7 +289,7 @@ module omr_rx_parser #(
         .s_keep              (afifo_data[DATA_W+:BYTES]),
         .s_last              (afifo_data[DATA_W+BYTES]),
         .s_user              (afifo_data[DATA_W+BYTES+1]),
-        .mac_abort           (mac_abort),
+        .s_mark              (afifo_data[DATA_W+BYTES+2]),
         .cfg_enable          (cfg_enable),
         .cfg_src_ip          (cfg_src_ip),
         .cfg_udp_port        (cfg_udp_port),
@@ -462,7 +479,9 @@ module omr_rx_parser #(
         .m_hrel              (hrel),
         .s_qps_drop_valid    (s_qps_drop_valid),
         .s_qps_drop_qpn      (s_qps_drop_qpn),
+        .s_qps_drop_reason   (s_qps_drop_reason),
         .evt                 (evt),
+        .evt_ext             (evt_ext),
         .sts_last_drop_reason(sts_last_drop_reason),
         .sts_last_drop_qpn   (sts_last_drop_qpn),
         .sts_drop_count      (sts_drop_count)

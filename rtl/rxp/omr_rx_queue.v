@@ -22,9 +22,9 @@ module omr_rx_queue #(
     parameter integer DATA_W     = 512,
     parameter integer QPN_W      = 14,
     parameter integer PART_DEPTH = 512,
-    parameter integer RES_W      = 10,
-    parameter integer HDR_DEPTH  = 32,
-    parameter integer DD_DEPTH   = 32
+    parameter integer RES_W      = 7,
+    parameter integer HDR_DEPTH  = 512,
+    parameter integer DD_DEPTH   = 512
 ) (
     // Clock and reset
     input  wire                              clk,

@@ -7,15 +7,16 @@
 // Stage V1 (registered): when every result of the oldest frame is present, pops them and
 // computes the UDP checksum (sum + pseudo-header term, folded) and the length checks.
 // Stage V2 (combinational from V1): the drop reason is the first failing check in the order of
-// Transport, Checks on receive (frame-level TOO_LONG after MAC_ERR, payload TOO_LONG after
-// LENGTH, and BUF_FULL last). A passing frame's header goes to its queue's header FIFO and, with payload,
-// its data descriptor to the data-descriptor FIFO; a dropped frame that was written gets a
-// discard descriptor (its entries are freed in order) and returns its header credit. Every
-// enabled frame pulses evt[0]; a drop pulses evt[reason] and updates the drop record; a frame
-// received while disabled leaves no trace. QP-state drops of released frames, reported by the
-// responder and the requester ACK handling (s_qps_*), pulse evt[QP_STATE] and update the same
-// record (two in one cycle: the second pulse follows a cycle later). evt and sts_* are
-// registered.
+// Transport, Checks on receive (DISABLED for a frame received while disabled; then MAC_ERR,
+// frame-level TOO_LONG, LENGTH for a frame shorter than its headers, the header checks, payload
+// TOO_LONG after LENGTH, and BUF_FULL last). A passing frame's header goes to its queue's header
+// FIFO and, with payload, its data descriptor to the data-descriptor FIFO; a dropped frame that
+// was written gets a discard descriptor (its entries are freed in order) and returns its header
+// credit. Every frame pulses evt[0]; a drop pulses evt[reason] (evt_ext[0] for DISABLED) and
+// updates the drop record. Drops of released frames reported by the responder and the requester
+// ACK handling (s_qps_*: QP_STATE, or REFUSED from the responder) pulse evt[QP_STATE] or
+// evt_ext[1] and update the same record (two QP_STATE reports in one cycle: the second pulse
+// follows a cycle later). evt, evt_ext and sts_* are registered.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
@@ -24,7 +25,7 @@ module omr_rx_verdict #(
     parameter integer QPN_W      = 14,
     parameter integer MAX_MTU    = 4096,
     parameter integer PART_DEPTH = 512,
-    parameter integer RES_W      = 10
+    parameter integer RES_W      = 7
 ) (
     // Clock and reset
     input  wire                              clk,
@@ -84,8 +85,10 @@ module omr_rx_verdict #(
     // QP-state drops of released frames: bit 0 responder, bit 1 requester ACK handling
     input  wire [                       1:0] s_qps_drop_valid,
     input  wire [               2*QPN_W-1:0] s_qps_drop_qpn,
+    input  wire [      2*`OMR_RX_DROP_W-1:0] s_qps_drop_reason,
     // Counter events and drop record
     output wire [                      15:0] evt,
+    output wire [        `OMR_EVT_EXT_W-1:0] evt_ext,
     output wire [                       3:0] sts_last_drop_reason,
     output wire [                      23:0] sts_last_drop_qpn,
     output wire [                      31:0] sts_drop_count
@@ -95,12 +98,12 @@ module omr_rx_verdict #(
     localparam integer PA = $clog2(PART_DEPTH);
     localparam integer VLAN_B = `OMR_VLAN_TAG_BYTES;
     localparam integer MAX_FRAME_I = `OMR_HDR_BYTES_VLAN + MAX_MTU + `OMR_CRC_BYTES;
-    // The QPN field ends at byte 50 of the frame (54 tagged)
-    localparam integer QPN_END0_I = `OMR_RXF_BTH + `OMR_BTH_OFF_DQPN + 3;
-    localparam integer QPN_END1_I = QPN_END0_I + VLAN_B;
     localparam [15:0] MAX_FRAME = MAX_FRAME_I[15:0];
-    localparam [15:0] QPN_END0 = QPN_END0_I[15:0];
-    localparam [15:0] QPN_END1 = QPN_END1_I[15:0];
+    // A frame ends after its headers at byte 74 (78 tagged); a shorter one fails LENGTH
+    localparam integer HDR_END0_I = `OMR_RXF_PAYLOAD;
+    localparam integer HDR_END1_I = HDR_END0_I + VLAN_B;
+    localparam [15:0] HDR_END0 = HDR_END0_I[15:0];
+    localparam [15:0] HDR_END1 = HDR_END1_I[15:0];
     // FIFO depths: results of a frame arrive within about 12 cycles of its last beat, and frames
     // are at least one beat (no more than one per cycle), so 16 entries never fill.
     localparam integer RES_DEPTH = 16;
@@ -278,6 +281,7 @@ module omr_rx_verdict #(
     reg               v1_enabled_reg;
     reg               v1_mac_err_reg;
     reg               v1_frame_long_reg;
+    reg               v1_runt_reg;
     reg               v1_eth_ok_reg;
     reg               v1_ip_ok_reg;
     reg               v1_ipc_ok_reg;
@@ -306,6 +310,7 @@ module omr_rx_verdict #(
             v1_enabled_reg <= i_enabled;
             v1_mac_err_reg <= i_mac_err;
             v1_frame_long_reg <= (i_frame_len > MAX_FRAME);
+            v1_runt_reg <= (i_frame_len < (i_vlan ? HDR_END1 : HDR_END0));
             v1_eth_ok_reg <= i_eth_ok;
             v1_ip_ok_reg <= i_ip_ok;
             v1_ipc_ok_reg <= ipc[16];
@@ -316,8 +321,9 @@ module omr_rx_verdict #(
             v1_crc_ok_reg <= !info_no_crc && crc;
             v1_opcode_ok_reg <= i_opcode_ok;
             v1_qpn_ok_reg <= i_qpn_ok;
-            v1_qpn_known_reg   <= i_eth_ok && i_ip_ok &&
-                                  (i_frame_len >= (i_vlan ? QPN_END1 : QPN_END0));
+            v1_qpn_known_reg   <= i_eth_ok && i_ip_ok && !i_mac_err &&
+                                  (i_frame_len <= MAX_FRAME) &&
+                                  (i_frame_len >= (i_vlan ? HDR_END1 : HDR_END0));
             v1_qpn_field_reg <= i_qpn_field;
             v1_wrec_reg <= wrec;
         end
@@ -339,10 +345,14 @@ module omr_rx_verdict #(
     reg  [      3:0] reason;
 
     always @* begin
-        if (v1_mac_err_reg) begin
+        if (!v1_enabled_reg) begin
+            reason = `OMR_DROP_DISABLED;
+        end else if (v1_mac_err_reg) begin
             reason = `OMR_DROP_MAC_ERR;
         end else if (v1_frame_long_reg) begin
             reason = `OMR_DROP_TOO_LONG;
+        end else if (v1_runt_reg) begin
+            reason = `OMR_DROP_LENGTH;
         end else if (!v1_eth_ok_reg) begin
             reason = `OMR_DROP_ETHERTYPE;
         end else if (!v1_ip_ok_reg) begin
@@ -370,9 +380,10 @@ module omr_rx_verdict #(
         end
     end
 
-    wire v2_active = v1_valid_reg && v1_enabled_reg;
+    wire v2_active = v1_valid_reg;
     wire v2_pass = v2_active && (reason == `OMR_DROP_NONE);
     wire v2_drop = v2_active && (reason != `OMR_DROP_NONE);
+    wire v2_disabled = v2_active && !v1_enabled_reg;
 
     assign m_hdr_valid  = v2_pass;
     assign m_hdr_rsp    = w_rsp;
@@ -403,11 +414,24 @@ module omr_rx_verdict #(
     reg [3:0] qps_pend_reg;
     reg [3:0] qps_pend_next;
 
-    wire [1:0] qps_count = {1'b0, s_qps_drop_valid[0]} + {1'b0, s_qps_drop_valid[1]};
+    // Reported drops: QP_STATE from either source, REFUSED from the responder (source 0) only,
+    // at most one per cycle, so its event needs no count
+    localparam integer DW = `OMR_RX_DROP_W;
+    wire [DW-1:0] rep_reason0 = s_qps_drop_reason[0+:DW];
+    wire [DW-1:0] rep_reason1 = s_qps_drop_reason[DW+:DW];
+    wire rep_refused = s_qps_drop_valid[0] && (rep_reason0 == `OMR_DROP_REFUSED);
+    wire [1:0] qps_state = {
+        s_qps_drop_valid[1] && (rep_reason1 == `OMR_DROP_QP_STATE),
+        s_qps_drop_valid[0] && (rep_reason0 == `OMR_DROP_QP_STATE)
+    };
+    wire [1:0] rep_count = {1'b0, s_qps_drop_valid[0]} + {1'b0, s_qps_drop_valid[1]};
+    wire [1:0] qps_count = {1'b0, qps_state[0]} + {1'b0, qps_state[1]};
     wire [4:0] qps_total = {1'b0, qps_pend_reg} + {3'd0, qps_count};
     wire qps_pulse = (qps_total != 5'd0);
     wire [QPN_W-1:0] qps_qpn = s_qps_drop_valid[0] ? s_qps_drop_qpn[0+:QPN_W] :
                                                      s_qps_drop_qpn[QPN_W+:QPN_W];
+    wire [DW-1:0] rep_reason = s_qps_drop_valid[0] ? rep_reason0 : rep_reason1;
+    reg [`OMR_EVT_EXT_W-1:0] evt_ext_reg;
 
     always @* begin
         qps_pend_next = qps_pend_reg;
@@ -423,7 +447,8 @@ module omr_rx_verdict #(
         evt_next[EVT_REQ]            = v2_pass && !w_rsp;
         evt_next[EVT_RSP]            = v2_pass && w_rsp;
         evt_next[`OMR_DROP_QP_STATE] = qps_pulse;
-        if (v2_drop) begin
+        // DISABLED (14) has its bit in evt_ext: bit 14 of evt is the request release
+        if (v2_drop && !v2_disabled) begin
             evt_next[reason] = 1'b1;
         end
     end
@@ -433,25 +458,28 @@ module omr_rx_verdict #(
     always @(posedge clk) begin
         if (rst) begin
             evt_reg         <= 16'h0000;
+            evt_ext_reg     <= {`OMR_EVT_EXT_W{1'b0}};
             last_reason_reg <= `OMR_DROP_NONE;
             last_qpn_reg    <= 24'd0;
             drop_count_reg  <= 32'd0;
             qps_pend_reg    <= 4'd0;
         end else begin
             evt_reg      <= evt_next;
+            evt_ext_reg  <= {{(`OMR_EVT_EXT_W - 2) {1'b0}}, rep_refused, v2_disabled};
             qps_pend_reg <= qps_pend_next;
             if (v2_drop) begin
                 last_reason_reg <= reason;
                 last_qpn_reg    <= v1_qpn_known_reg ? v1_qpn_field_reg : 24'd0;
             end else if (|s_qps_drop_valid) begin
-                last_reason_reg <= `OMR_DROP_QP_STATE;
+                last_reason_reg <= rep_reason;
                 last_qpn_reg    <= {{(24 - QPN_W) {1'b0}}, qps_qpn};
             end
-            drop_count_reg <= drop_count_reg + {31'd0, v2_drop} + {30'd0, qps_count};
+            drop_count_reg <= drop_count_reg + {31'd0, v2_drop} + {30'd0, rep_count};
         end
     end
 
     assign evt                  = evt_reg;
+    assign evt_ext              = evt_ext_reg;
     assign sts_last_drop_reason = last_reason_reg;
     assign sts_last_drop_qpn    = last_qpn_reg;
     assign sts_drop_count       = drop_count_reg;
