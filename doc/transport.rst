@@ -187,7 +187,7 @@ the frame is dropped with the reason of ``OMR_DROP_*`` (code in parentheses):
 
 Every drop increments its reason's counter event, the drop total (``RX_DROP_TOTAL``) and
 updates the last-drop record (``RX_DROP_LAST``: reason and the destination QPN field, or 0
-when the frame failed steps 1 to 5 or is shorter than 50 bytes, 54 tagged).
+when the frame failed one of steps 1 to 5).
 
 Fields that are not checked and never cause a drop: the IPv4 TTL (0 included), DSCP and ECN
 bits (any value; an ECN mark is neither acted on nor counted), identification, the DF flag and
@@ -249,8 +249,8 @@ A refused packet:
 - places nothing: its payload is discarded, no receive WQE is consumed, no CQE is requested;
 - is answered with a NAK of the table's syndrome with PSN ``e`` (the refused packet's PSN) and
   MSN ``rmsn``; the NAK acknowledges the packets before ``e`` (``ack_pend`` clears);
-- leaves ``e`` and ``rmsn`` unchanged, closes the open message (none open, ``r`` = 0), and sets
-  the QP's refused flag. While it is set, out-of-sequence packets of the QP are discarded in
+- leaves ``e``, ``rmsn`` and the open message (its state and ``r``) unchanged, and sets the
+  QP's refused flag. While it is set, out-of-sequence packets of the QP are discarded in
   both retransmission modes (nothing is placed under selective repeat) and cause no
   sequence-error NAK; duplicates are acknowledged as usual. The flag clears when a packet at
   ``e`` is accepted;
@@ -263,8 +263,9 @@ Both NAKs move the requester's QP to the error state. The responder's own QP sta
 ready-to-send state (moving it to the error state belongs to the QP error path, not yet built).
 Recovery is by firmware: it re-creates the QP at both ends (reset state, the QP command with the
 agreed initial PSNs, then ready-to-send), after which traffic is served from the new ``epsn``
-with no message open. Without re-creating the responder's QP, a valid packet at PSN ``e`` that
-starts a message (a first or only packet) is accepted and clears the refused flag.
+with no message open. Without re-creating the responder's QP, a valid packet at PSN ``e`` (one
+that passes the checks against the unchanged open message: the packet the requester meant to
+send there, say) is accepted and clears the refused flag.
 
 Open message. Context word 12 holds the responder's view of the message in progress:
 ``msg_state`` (none, Write open, Send open, resynchronizing) and ``recv_off`` (``r``, payload

@@ -37,9 +37,11 @@ ACK request (to the TX builder)     ``m_ackq_valid/ready/qpn/psn/msn/synd`` and 
                                     ``rqpn``, ``sport``, ``dscp``
 receive CQE request                 ``m_rcqe_valid/ready/cqn/qpn/wr_id/byte_len/imm/op/status/
                                     flags/wqe_idx/wait_seq``
-QP-state drop report                ``m_qps_drop_valid``, ``m_qps_drop_qpn`` (with ``evt[6]``,
-                                    to the RX parser's drop record)
-events                              ``evt[8]``
+drop report (QP state, refusal)     ``m_qps_drop_valid``, ``m_qps_drop_qpn``,
+                                    ``m_qps_drop_reason[4]`` (``QP_STATE`` with ``evt[6]``,
+                                    ``REFUSED`` with ``evt_ext[0]`` or ``[1]``; to the RX parser's
+                                    drop record, one cycle after the event)
+events                              ``evt[8]``, ``evt_ext[4]``
 =================================== =============================================================
 
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
@@ -74,7 +76,7 @@ QP's context read in the same cycle with tag = slot. Reads therefore run up to `
 packets ahead of processing: the RX parser hands out headers ahead of their payloads, so the
 context of the next packets is read while the current one is processed, and a context miss
 overlaps the processing of earlier packets. Context responses may return out of order across
-QPs; each is written into its slot's context RAM entry (the 417 bits of words 0, 1, 2, 5, 10 to
+QPs; each is written into its slot's context RAM entry (the 423 bits of words 0, 1, 2, 5, 10 to
 14 the responder uses) and sets the slot's ready bit. ``s_ctx_rsp_ready`` is always high: every
 response has its slot waiting.
 
@@ -89,8 +91,9 @@ Context reads and write-backs
 Reads and write-backs share one ordered request path (``omr_skid_buffer``) to the context port;
 a write-back goes first, and an intake waits in a cycle with a write-back. Write-backs carry the
 responder's own words 10 (``epsn``, ``rmsn``, ``rq_ci``), 12 (``ack_pend``, ``nak_sent``,
-``recv_off``), 13 and 14 (selective-repeat bitmap), with mask 0x7400; other words are only read:
-word 0 (state, retransmission mode, VLAN, ``min_rnr``), 1 (peer MAC, source port), 2 (peer IP,
+``msg_state``, ``refused``, ``recv_off``), 13 and 14 (selective-repeat bitmap), with mask 0x7400;
+other words are only read: word 0 (state, retransmission mode, VLAN, MTU code, ``min_rnr``), 1
+(peer MAC, source port), 2 (peer IP,
 remote QPN, DSCP), 5 (receive CQ), 11 (``rq_pi``).
 
 A read issued early can be older than the write-back of an earlier packet of the same QP.
@@ -137,9 +140,36 @@ whole message's placement, and the bitmap cannot record a pending completion. Th
 resends it after the gap is repaired.
 
 Send and Read request opcodes (not built) are subject to the same PSN classification; an
-expected one is answered with a NAK invalid request (syndrome 0x61) and its payload discarded,
-and ``e`` does not advance. Packets for a QP not in the ready-to-send state are discarded
-without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
+expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
+discarded without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
+
+Refused requests
+----------------
+
+The checks of :doc:`../transport` (Refused requests) are built as specified there:
+
+- P2 computes, from the slot header, the context's MTU code (word 0) and the responder state
+  (``msg_state`` and ``recv_off`` of word 12), all in parallel with the PSN distance: the
+  opcode-sequence check against ``msg_state`` (step 2); the MTU checks, with MTU = 128 << code
+  (step 3); ``recv_off`` + payload (a 33-bit add) compared with the header's message length, and
+  the 2^31 limit (step 4); the remote address check, bits 63:48 (one bit of the slot header,
+  reduced at intake) and the carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and
+  4 are masked while ``msg_state`` is resynchronizing.
+- P3 takes the registered check bits: an expected Write packet failing any of them, or an
+  expected Send or Read request (step 1), is refused (``k_inv``): NAK with PSN ``e``, syndrome
+  0x62 when only step 5 fails, else 0x61; ``ack_pend`` cleared; ``nak_sent`` and ``refused``
+  set; ``msg_state`` and ``recv_off`` unchanged; no action is placed (the payload is discarded),
+  no receive WQE consumed, no CQE. Refusal comes before the RNR check: an invalid Write with
+  immediate is refused, not RNR-NAKed.
+- An out-of-sequence packet failing step 3 or 5, or arriving while ``refused`` is set, is not
+  placed under selective repeat and gives no sequence-error NAK while ``refused`` is set.
+- An accepted packet clears ``refused`` and updates the open message: a filled selective-repeat
+  gap (``e`` moved by more than one) sets resynchronizing; otherwise a first packet opens a Write
+  message with ``recv_off`` = payload, a middle packet adds its payload, a last or only packet
+  closes it (``recv_off`` 0).
+- Each refusal pulses ``evt[4]`` (NAK sent, when the NAK leaves on ``m_ackq``), ``evt_ext[0]``
+  (invalid request) or ``evt_ext[1]`` (remote access error) at retire, and one cycle later
+  reports the QP on ``m_qps_drop_*`` with reason ``REFUSED`` to the RX parser's drop record.
 
 Acknowledgement and coalescing
 ------------------------------
@@ -218,6 +248,9 @@ Bit    Event (single-cycle pulse; counter index ``64 + bit``)
 7      scatter write response with an error
 ====== ===================================================================================
 
+``evt_ext`` (counter index ``100 + bit``): bit 0 request refused with NAK invalid request, bit 1
+request refused with NAK remote access error, bits 2 and 3 zero.
+
 Latency and throughput
 ----------------------
 
@@ -235,10 +268,11 @@ beat).
 Storage
 -------
 
-- Slot header RAM ``SLOTS`` x 173 bits, slot context RAM ``SLOTS`` x 417 bits
+- Slot header RAM ``SLOTS`` x (160 + ``QPN_W``) bits (174 at enclosure-100g), slot context RAM
+  ``SLOTS`` x 423 bits
   (``omr_ram_1r1w``).
-- Forwarding table: ``SLOTS`` rows of QPN, 233 state bits and a ``SLOTS``-bit stale mask (flops;
-  4.2 K bits at 16 slots).
+- Forwarding table: ``SLOTS`` rows of QPN, 236 state bits and a ``SLOTS``-bit stale mask (flops;
+  4.3 K bits at 16 slots).
 - Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE FIFO 4 x 126 bits; action
   queue 8 x 62 bits.
 
@@ -248,8 +282,11 @@ Not built, simplified or open
 - Send (placement into receive WQE buffers) and Read requests (the 256-entry read-request
   table, read responses): answered with NAK invalid request.
 - The receive WQE is not read for Write with immediate (``wr_id`` 0, one segment assumed).
-- No opcode-sequence check (first/middle/last order) and no payload-length check against the
-  MTU; no key check.
+- No key check. The address of a Write packet is not compared with the previous packet's of its
+  message (:doc:`../transport`, Refused requests); the Send offset check of that section is not
+  reachable, as every Send opcode is refused at step 1.
+- After a refusal the responder's own QP stays in the ready-to-send state (the QP error path is
+  not built).
 - Remote access and operational errors, and AXI write errors, do not move the QP to the error
   state (an event only).
 - Selective repeat: out-of-sequence packets that complete a message with immediate are not

@@ -39,9 +39,10 @@ received request payload            ``m_rxreq_data_valid/ready/data[DATA_W]/last
 received response header            ``m_rxrsp_hdr_*``: the request header's fields and
                                     ``synd[8]``
 received response payload           ``m_rxrsp_data_valid/ready/data[DATA_W]/last``
-QP-state drop reports               ``s_qps_drop_valid[2]``, ``s_qps_drop_qpn[2*QPN_W]``
+reported drops (QP state, refusal)  ``s_qps_drop_valid[2]``, ``s_qps_drop_qpn[2*QPN_W]``,
+                                    ``s_qps_drop_reason[8]`` (``QP_STATE`` or ``REFUSED``)
                                     (bit and field 0 responder, 1 requester ACK handling)
-events, status                      ``evt[16]``, ``sts_last_drop_reason[4]``,
+events, status                      ``evt[16]``, ``evt_ext[4]``, ``sts_last_drop_reason[4]``,
                                     ``sts_last_drop_qpn[24]``, ``sts_drop_count[32]``
 =================================== =============================================================
 
@@ -96,10 +97,15 @@ core side takes one beat in every cycle in which one is visible. It never fills:
   use, against 16.
 
 The bound assertion ``a_no_stall`` (``omr_rx_parser_chk``) checks in every simulation that a MAC
-beat never meets a full FIFO. When ``mac_rst`` is asserted alone the FIFO flushes; a frame whose
-beats were cut off is closed in ``core_clk`` by an injected last beat with the error flag (from
-``mac_rst`` through ``omr_sync_reset``), so it is dropped as ``MAC_ERR`` and the next frame is
-parsed from its first beat. The FIFO refuses beats only while a reset of either side flushes it (and in the cycle after);
+beat never meets a full FIFO. When ``mac_rst`` is asserted alone the FIFO flushes. The FIFO's
+own reset synchronizers are the only crossing of ``mac_rst``: after every ``mac_rst`` the
+mac_clk gate owes a *reset marker*, a FIFO word with its own flag bit, pushed in the first cycle
+the FIFO takes a word again (before any beat; a MAC beat offered in that very cycle is cut like
+one that meets the flush). On the core side the marker closes a frame whose beats were cut off
+by the flush, as a last beat with the error flag, so it is dropped as ``MAC_ERR`` and the next
+frame is parsed from its first beat; between frames (after a power-up reset, say) the marker is
+discarded and counts nothing. Since the marker travels in the FIFO behind the flush, it cannot
+resolve a cycle apart from it. The FIFO refuses beats only while a reset of either side flushes it (and in the cycle after);
 a mac_clk gate in ``omr_rx_parser`` then presents a beat only when the FIFO is ready, so its
 handshake holds. A beat that meets the flush, or a flush during a frame, loses the rest of that
 frame: its later beats are discarded up to ``tlast`` (no headless tail reaches the parser), and
@@ -114,7 +120,10 @@ R1 registers each beat with its index in the frame. The first ``HBEATS`` beats (
 tagged header: 2 beats at 512 bits, 5 at 128) are captured into the header register. With an
 802.1Q tag (EtherType 0x8100 at byte 12, checked on the first beat) every field after the tag
 moves 4 bytes; the parser reads fields from a view of the header with the tag removed, so each
-field has one offset. Fields and check flags are registered one cycle after the header is
+field has one offset. R1 masks each beat's bytes by ``tkeep``, and a frame's first beat clears
+the header register's later beats, so every field is computed from bytes of the current frame
+only (bytes the frame does not have read as zero). Fields and check flags are registered one
+cycle after the header is
 complete (stage X); they stay valid until the next frame's stage X, which is at least two
 cycles after this frame's last beat, when the frame record is handed to the verdict.
 
@@ -126,9 +135,12 @@ In the order of :doc:`../transport`, with where each is computed:
 ============== ============================================================= ====================
 Reason         Check                                                         Where
 ============== ============================================================= ====================
+``DISABLED``   ``cfg_enable`` 0 at the frame's first beat                     R1
 ``MAC_ERR``    ``tuser`` on any beat of the frame (the MAC sets it on the    R1
-               last beat; an injected abort beat sets it too)
+               last beat; a reset marker closing a cut frame sets it too)
 ``TOO_LONG``   frame longer than 78 + ``MAX_MTU`` + 4 bytes                  R1 length, V1
+``LENGTH``     frame shorter than 74 bytes, or 78 when bytes 12-13 are       R1 length, V1
+               0x8100 (ends before the end of its headers)
 ``ETHERTYPE``  0x0800, or 0x8100 then 0x0800                                 X
 ``IP_HDR``     version 4 and IHL 5 (byte 0x45), MF clear and offset 0,       X
                protocol 17, destination address = ``cfg_src_ip``
@@ -145,10 +157,9 @@ Reason         Check                                                         Whe
 ``BUF_FULL``   no room in the destination queue (see below)                  D2
 ============== ============================================================= ====================
 
-A frame with several failures is dropped with the first reason in this table. Two decisions
-refine the specification: the frame-level ``TOO_LONG`` comes right after ``MAC_ERR`` (it is a
-property of the frame, not of its headers), and ``BUF_FULL`` comes last (a frame that would be
-dropped anyway is reported with its real fault).
+A frame with several failures is dropped with the first reason in this table, the order of
+:doc:`../transport` (Checks on receive). A frame received while disabled is not written and takes
+no credit; it is only counted.
 
 The length check requires equality: the specification expects no Ethernet padding (frames are
 never shorter than 78 bytes), and a frame longer than its IPv4 length is treated like one that
@@ -189,6 +200,17 @@ responder waiting for the DMA engine) neither delays nor drops ACKs: they still 
 credits in their own queue. Equal shares were chosen because RDMA Read responses, the other
 user of the response partition, carry payloads as large as Write requests; ACKs use no buffer
 space at all (below).
+
+Credits. Each queue has ``HDR_DEPTH`` header credits (the entries of its header FIFO) and
+``DD_DEPTH`` data-descriptor credits. ``HDR_DEPTH`` is the partition's bytes over the smallest
+frame (78 bytes: headers and CRC without payload), rounded up to a power of two: 512 at
+enclosure-100g (32 KB / 78 = 421), 64 at boot-25g (4 KB / 78 = 53); ``DD_DEPTH`` is the
+partition's entry count (512; 256), since a frame with payload takes at least one entry. So
+buffer space, not credits, limits frames with payload, and a queue holds as many frames without
+payload as the partition holds minimum frames. Bound for ACKs and NAKs: the response queue holds
+up to ``HDR_DEPTH`` headers waiting for the requester ACK handling; one that arrives while
+``HDR_DEPTH`` are waiting is dropped as ``BUF_FULL``. An ACK does not supersede a queued ACK of
+the same QP (not built).
 
 Only payload is stored: a frame is written from the beat that holds its first payload byte
 (frame byte 74, or 78 tagged: beat 1 at 512 bits, beat 4 at 128 bits) to its last beat; the
@@ -278,7 +300,7 @@ Events and status
 ====== ===================================================================================
 Bit    Event
 ====== ===================================================================================
-0      frame received (every frame while ``cfg_enable`` is 1; one pulse per frame)
+0      frame received (every frame, one pulse per frame)
 1-10   dropped with reason ``OMR_DROP_*`` = bit (1 MAC error ... 10 QPN range)
 11     dropped, ``QP_STATE``: a released frame for a QP not in ready-to-send, reported by
        the responder or the requester ACK handling on ``s_qps_drop_*`` (they check the QP
@@ -289,15 +311,20 @@ Bit    Event
 15     response frame released to the requester ACK handling
 ====== ===================================================================================
 
-Every received frame pulses bit 0 and exactly one of bits 1 to 15 other than 11 in the same
-cycle. ``sts_last_drop_reason`` and ``sts_last_drop_qpn`` (the destination QPN field when the
-frame passed the EtherType and IPv4 header checks and is long enough to hold it, else 0; the
-QP's number for a ``QP_STATE`` drop) are updated by every drop (a frame dropped by the verdict
-wins over a ``QP_STATE`` report in the same cycle); ``sts_drop_count`` counts all drops,
-``QP_STATE`` included, modulo 2^32. Two ``QP_STATE`` reports in one cycle pulse bit 11 in two
-consecutive cycles (a count of pending pulses, saturating at 15, keeps the order). They feed ``RX_DROP_LAST`` and
-``RX_DROP_TOTAL``. While ``cfg_enable`` is 0 (sampled at each frame's first beat) frames are
-neither written nor counted: no event, no drop record.
+``evt_ext`` (counter index ``96 + bit``): bit 0 dropped, ``DISABLED`` (a frame received while
+``cfg_enable`` is 0, sampled at its first beat: not written, only counted); bit 1 dropped,
+``REFUSED``: a request refused by the responder, reported on ``s_qps_drop_*`` and pulsed one
+cycle after the report; bits 2 and 3 zero.
+
+Every received frame pulses bit 0 and exactly one of bits 1 to 15 other than 11, or
+``evt_ext[0]``, in the same cycle. ``sts_last_drop_reason`` and ``sts_last_drop_qpn`` (the
+destination QPN field when the frame passed checks 1 to 5 of :doc:`../transport` -- MAC error,
+frame length, headers' end, EtherType, IPv4 header -- else 0; the QP's number for a reported
+``QP_STATE`` or ``REFUSED`` drop) are updated by every drop (a frame dropped by the verdict wins
+over a report in the same cycle, and the responder's report over the ACK handling's);
+``sts_drop_count`` counts all drops, reported ones included, modulo 2^32. Two ``QP_STATE``
+reports in one cycle pulse bit 11 in two consecutive cycles (a count of pending pulses,
+saturating at 15, keeps the order). They feed ``RX_DROP_LAST`` and ``RX_DROP_TOTAL``.
 
 Latency and throughput
 ----------------------
@@ -319,9 +346,10 @@ RAMs and storage
 ----------------
 
 - Buffer partitions: 2 x ``omr_ram_1r1w`` 512 x 512 (256 x 128 in boot-25g).
-- Header FIFOs: 2 x 32 x 366 bits (RAM-backed ``omr_fifo_sync``); data-descriptor FIFOs: 2 x 32
-  x 25 bits; verdict frame-record FIFO 32 x 434 bits.
-- Flops: the 16-entry asynchronous FIFO (578 bits per entry at 512), the header register (1,024
+- Header FIFOs: 2 x 512 x 366 bits (2 x 64 x 358 in boot-25g; RAM-backed ``omr_fifo_sync``);
+  data-descriptor FIFOs: 2 x 512 x 25 bits (2 x 256 x 24); verdict frame-record FIFO 32 x 434
+  bits.
+- Flops: the 16-entry asynchronous FIFO (579 bits per entry at 512), the header register (1,024
   bits), the writer delay (3 x 512), the output FIFOs (2 x 4 x 513).
 
 Not built, simplified or open
@@ -329,4 +357,6 @@ Not built, simplified or open
 
 - The raw-queue and Toeplitz steering path (specified above).
 - Frames longer than their headers say are dropped (``LENGTH``) rather than trimmed.
-- The request and response partitions have fixed equal sizes.
+- The request and response partitions have fixed equal sizes (space is not shared dynamically),
+  and an ACK never supersedes a queued ACK of the same QP; the response queue's bound is its
+  ``HDR_DEPTH`` headers (above).

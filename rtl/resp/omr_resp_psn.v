@@ -374,13 +374,11 @@ module omr_resp_psn #(
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
-        // Refused: the open message closes; later out-of-sequence packets are neither placed nor
-        // NAKed until an accept at epsn
+        // Refused: the open message stays as it was; later out-of-sequence packets are neither
+        // placed nor NAKed until an accept at epsn
         if (k_inv) begin
-            s3_rs_next[`OMR_RS_NAK_SENT_LSB]                    = 1'b1;
-            s3_rs_next[`OMR_RS_REFUSED_LSB]                     = 1'b1;
-            s3_rs_next[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W] = `OMR_MSG_NONE;
-            s3_rs_next[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W]    = {`OMR_MSG_LEN_W{1'b0}};
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB] = 1'b1;
+            s3_rs_next[`OMR_RS_REFUSED_LSB]  = 1'b1;
         end
         if (k_ooo) begin
             if (k_sr_place) begin

@@ -58,11 +58,13 @@ and the other features in the known-issues list below are specified but not yet 
 - TX frame builder: packet buffer, Ethernet (optional 802.1Q), IPv4 and UDP headers with
   checksums from a pipelined checksum tree, transport header, CRC-32 trailer, ACKs ahead of
   requests, Gray-pointer FIFO to mac_clk.
-- RX parser: Gray-pointer FIFO from mac_clk, store-and-forward buffer, checks of every header
-  field, checksum and the CRC-32 trailer, dispatch by QPN, tail drop with a counter per reason and
-  a last-drop record.
+- RX parser: Gray-pointer FIFO from mac_clk, store-and-forward buffer with header credits sized
+  from the buffer, checks of every header field (runts fail LENGTH), checksum and the CRC-32
+  trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record (frames
+  received while disabled and requests the responder refuses included).
 - Responder for Write and Write with immediate: PSN check (expected, duplicate, out of sequence
-  with one sequence-error NAK per episode), placement by DMA, ACK coalescing, receive WQE and
+  with one sequence-error NAK per episode), refusal of invalid requests (opcode sequence, MTU,
+  message length, 48-bit address) with a NAK, placement by DMA, ACK coalescing, receive WQE and
   receive CQE for the immediate.
 - Requester ACK handling and the completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses.
@@ -167,7 +169,12 @@ Known weaknesses (found by review or tests, not fixed):
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2,
   descriptor-cache stage 2, multi-queue next-pointer RAM to RAM address, rate-limiter 16x16
   multiply, responder PSN stage 1, completion stage 1.
-- RX: frames received while the block is disabled are discarded without a drop record.
+- RX parser: the request and response partitions have fixed equal sizes, and an ACK never
+  supersedes a queued ACK of its QP; the response queue holds at most 512 headers (64 at
+  boot-25g), and an ACK beyond them is dropped as BUF_FULL.
+- Responder: the address of a Write packet is not compared with the previous packet's of its
+  message (the 48-bit start would not fit in the context word); after a refusal the responder's
+  own QP stays ready-to-send (the QP error path is not built).
 - `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
   600-line split guideline.
 
