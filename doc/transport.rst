@@ -197,11 +197,14 @@ request opcodes (both sent as zero, ignored on receive so that a later revision 
 
 Frames received while ``CTRL.enable`` is 0 (sampled at the frame's first beat) are not written
 to the buffer and are dropped with reason ``DISABLED`` (14), counted and recorded like every
-other drop (counter index 96; the other reasons' indices are in the RX parser's unit document). A frame cut by a reset: when the MAC-side reset (``mac_rst``) is asserted while a
-frame is being received, what arrived of it is dropped as ``MAC_ERR``, and so are the later
-beats of a frame whose beginning met the reset (the parser closes the frame with an error
-marker and counts one ``MAC_ERR`` drop per cut frame). A core-side reset restarts the parser,
-its counters and its record; frames inside the block at that moment are lost without a count.
+other drop (counter index 96; the other reasons' indices are in the RX parser's unit document).
+
+A frame cut by a reset: when the MAC-side reset (``mac_rst``) is asserted while a frame is being
+received, what arrived of it is dropped as ``MAC_ERR``, one drop (the MAC starts a new frame
+after its reset); a frame whose first beats arrive while the RX crossing still recovers from a
+reset of either side loses its remaining beats and is dropped as ``MAC_ERR``, one drop. A
+core-side reset restarts the parser, its counters and its record; frames inside the block at
+that moment are lost without a count.
 
 The QP state (ready-to-send) is checked by the responder and by the requester ACK handling,
 which report such drops to the RX parser's record under the reason ``QP_STATE`` (11).

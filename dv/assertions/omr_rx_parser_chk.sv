@@ -193,8 +193,8 @@ module omr_rx_parser_chk #(
 
     a_qps_drop_reason :
     assert property (@(posedge clk) disable iff (rst)
-        (s_qps_drop_valid[0] |-> (rep_qp_state[0] || rep_refused)) &&
-        (s_qps_drop_valid[1] |-> rep_qp_state[1]))
+        (!s_qps_drop_valid[0] || rep_qp_state[0] || rep_refused) &&
+        (!s_qps_drop_valid[1] || rep_qp_state[1]))
     else $error("omr_rx_parser: drop report with a reason other than QP_STATE or REFUSED");
 
     a_qps_drop_event :
