@@ -276,6 +276,19 @@ Storage
 - Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE FIFO 4 x 126 bits; action
   queue 8 x 62 bits.
 
+What was run
+------------
+
+For the refused requests: the top-level runs ``top/write_basic``, ``top/write_random``,
+``top/write_imm``, ``top/write_reset``, ``top/rx_malformed`` (both configurations),
+``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a designer's private
+directed simulation (outside the repository) sent each refusal of :doc:`../transport` to the
+responder alone at boot-25g sizes and saw the specified NAK, no write request, and the refusal
+events and drop reports. ``unit/responder`` fails since the refusals were built: its QP contexts
+carry MTU code 1 while a quarter of its QPs send 1,024- or 4,096-byte packets, which are now
+refused; with the context's MTU code made to follow the traffic (in a private copy of the
+test) all six of its runs pass. The top-level tests of each refusal are not written yet.
+
 Not built, simplified or open
 -----------------------------
 

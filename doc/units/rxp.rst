@@ -352,6 +352,19 @@ RAMs and storage
 - Flops: the 16-entry asynchronous FIFO (579 bits per entry at 512), the header register (1,024
   bits), the writer delay (3 x 512), the output FIFOs (2 x 4 x 513).
 
+What was run
+------------
+
+The top-level runs ``top/rx_malformed``, ``top/write_basic``, ``top/write_random``,
+``top/write_imm``, ``top/write_reset`` (both configurations), ``top/lat_ack_enc`` and
+``top/tput_64b_256qp_enc`` pass; the last now finishes (2,304 ACKs sent, 2,304 received, no
+``BUF_FULL`` drop). A designer's private simulation of the parser alone (outside the
+repository), at both configurations, sent runts of every length from 1 to 77 bytes (74 to 77
+tagged) each after a frame of three kinds and saw one ``LENGTH`` drop each, a frame received
+while disabled dropped as ``DISABLED``, a frame cut by ``mac_rst`` dropped as ``MAC_ERR``, and a
+``mac_rst`` between frames counting nothing. The top-level runt, disabled and reset-cut tests
+are not written yet.
+
 Not built, simplified or open
 -----------------------------
 
