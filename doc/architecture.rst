@@ -56,8 +56,9 @@ Unit                  Folder Function                                           
 ===================== ====== ============================================================= ==========================
 register file         regs   AXI4-Lite subordinate, registers, doorbell pages, QP setup,   context staging 128 B
                              counters (64 x 48 bit), interrupt registers, debug window      (flops)
-doorbell scheduler    sched  64-deep doorbell FIFO, active-QP bitmap, per-class ready       bitmap 16 Ki x 1, SQ PI
-                             queues (multi-queue), DRR over 4 classes, burst re-queue       16 Ki x 16, class 16 Ki x 2
+doorbell scheduler    sched  64-deep doorbell FIFO, per-QP state and class, intrusive       state and class 2 Ki x 40
+                             class lists, DRR over 4 classes, burst re-queue, parking       (8 QPs a word), SQ PI
+                             until a wake                                                   16 Ki x 16, next 16 Ki x 14
 descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags, refill   128 KB data 1r1w,
                              by DMA below a threshold, stale refills dropped               cell records 256 x ~64
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
