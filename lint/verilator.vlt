@@ -9,6 +9,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omr_top.v" -match "*'ctx_r*'[*"
 // omr_top: the TX frame builder's read-response path has no driver until RDMA Read is built.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/omr_top.v" -match "*'rdrsp_*"
+// omr_top: the descriptor cache's refill-error answer (wqe_rsp_err) is not yet taken by the
+// segmenter, which until then sees such an answer as hit 0.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/omr_top.v" -match "*'wqe_rsp_err'*"
 // omr_clock_gate: the enable latch of the behavioural clock gate is intended (transparent while
 // clk is low, then ANDed with clk), as in an integrated clock-gate cell.
 lint_off -rule LATCH -file "*rtl/common/omr_clock_gate.v" -match "*en_latched*"

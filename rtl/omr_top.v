@@ -277,6 +277,7 @@ module omr_top #(
     wire                        wqe_rsp_ready;
     wire [            DTAG-1:0] wqe_rsp_tag;
     wire                        wqe_rsp_hit;
+    wire                        wqe_rsp_err;
     wire [      `OMR_SEG_W-1:0] wqe_rsp_seg;
     wire                        wqe_rsp_last;
     // Packet commands and gather slices
@@ -736,8 +737,13 @@ module omr_top #(
         .m_wqe_rsp_ready       (wqe_rsp_ready),
         .m_wqe_rsp_tag         (wqe_rsp_tag),
         .m_wqe_rsp_hit         (wqe_rsp_hit),
+        .m_wqe_rsp_err         (wqe_rsp_err),
         .m_wqe_rsp_seg         (wqe_rsp_seg),
         .m_wqe_rsp_last        (wqe_rsp_last),
+        // Doorbell hint: a copy of each doorbell the scheduler's FIFO accepts
+        .s_db_hint_valid       (db_valid && db_ready),
+        .s_db_hint_qpn         (db_qpn),
+        .s_db_hint_sq_pi       (db_sq_pi),
         // DMA read client: refills
         .m_rd_req_valid        (rd_req_valid[`OMR_DMA_RD_DESC]),
         .m_rd_req_ready        (rd_req_ready[`OMR_DMA_RD_DESC]),

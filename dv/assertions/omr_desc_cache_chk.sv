@@ -1,14 +1,17 @@
 // omr_desc_cache_chk: bound checker of the descriptor cache.
-// Handshake rules on every stream, response order and shape (a response beat per request, the
-// tags in request order, a hit of k segments as k beats with last on the final one), refill
-// data only for issued refills and with the DMA's last flag on the final beat, no overflow of
-// the FIFOs whose room is reserved, the one-request-at-a-time rule of stage 2 and the
-// sequencer, and the refill credit bound.
+// Handshake rules on every stream, response shape (one response per accepted request, matched
+// by tag in any order; a hit of k segments as k beats with last on the final one; hit 0 and err
+// as one beat, err only with hit 0), refill data only for issued refills and with the DMA's last
+// flag on the final beat, no overflow of the FIFOs whose room is reserved (response, issue,
+// tracking, replay), the one-request-at-a-time rule of stage 2 and the sequencer, the refill
+// credit bound and the bound on waiting requests.
 module omr_desc_cache_chk #(
     parameter int DATA_W     = 512,
     parameter int QPN_W      = 14,
     parameter int REFILL_OUT = 16,
-    parameter int ROUT_W     = 5
+    parameter int ROUT_W     = 5,
+    parameter int PARK_MAX   = 16,
+    parameter int PARK_W     = 5
 ) (
     input logic              clk,
     input logic              rst,
@@ -25,6 +28,7 @@ module omr_desc_cache_chk #(
     input logic              m_wqe_rsp_ready,
     input logic [       7:0] m_wqe_rsp_tag,
     input logic              m_wqe_rsp_hit,
+    input logic              m_wqe_rsp_err,
     input logic [     511:0] m_wqe_rsp_seg,
     input logic              m_wqe_rsp_last,
     input logic              m_rd_req_valid,
@@ -35,23 +39,27 @@ module omr_desc_cache_chk #(
     input logic              s_rd_data_valid,
     input logic              s_rd_data_ready,
     input logic              s_rd_data_last,
-    // Internals
+    // Internals of the refill issue and return
     input logic              trk_m_valid,
     input logic              beat_fire,
     input logic              land_beat_last,
     input logic              land_last_seg,
-    input logic              outf_s_valid,
-    input logic              outf_s_ready,
-    input logic              s3_valid_reg,
+    input logic              sz_valid_reg,
     input logic              iss_s_ready,
     input logic              rd_req_fire,
     input logic              trk_s_ready,
+    // Internals of the cache
+    input logic              outf_s_valid,
+    input logic              outf_s_ready,
+    input logic              rp_s_valid,
+    input logic              rp_s_ready,
     input logic              s2_req,
     input logic              seq_busy_reg,
     input logic              req_grant,
     input logic              seq_rd,
     input logic              land_fire,
-    input logic [ROUT_W-1:0] refill_out_reg
+    input logic [ROUT_W-1:0] refill_out_reg,
+    input logic [PARK_W-1:0] park_cnt_reg
 );
 
     default clocking cb @(posedge clk);
@@ -61,7 +69,7 @@ module omr_desc_cache_chk #(
     // Handshakes
     a_rsp_hold :
     assert property (m_wqe_rsp_valid && !m_wqe_rsp_ready |=> m_wqe_rsp_valid && $stable(
-        {m_wqe_rsp_tag, m_wqe_rsp_hit, m_wqe_rsp_seg, m_wqe_rsp_last}
+        {m_wqe_rsp_tag, m_wqe_rsp_hit, m_wqe_rsp_err, m_wqe_rsp_seg, m_wqe_rsp_last}
     ));
     a_rd_req_hold :
     assert property (m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
@@ -88,11 +96,15 @@ module omr_desc_cache_chk #(
     a_rsp_fifo_room :
     assert property (outf_s_valid |-> outf_s_ready);
     a_issue_fifo_room :
-    assert property (s3_valid_reg |-> iss_s_ready);
+    assert property (sz_valid_reg |-> iss_s_ready);
     a_track_fifo_room :
     assert property (rd_req_fire |-> trk_s_ready);
+    a_replay_fifo_room :
+    assert property (rp_s_valid |-> rp_s_ready);
     a_refill_credit :
     assert property (refill_out_reg <= REFILL_OUT[ROUT_W-1:0]);
+    a_park_bound :
+    assert property (park_cnt_reg <= PARK_MAX[PARK_W-1:0]);
 
     // One request in stage 2 and the sequencer at a time; one data RAM read per cycle
     a_one_request :
@@ -102,32 +114,32 @@ module omr_desc_cache_chk #(
     a_one_stage1_event :
     assert property (!(req_grant && land_fire));
 
-    // Response shape: one response per request, tags in request order; a response ends with last
-    logic [7:0] tag_q   [$];
-    logic       in_rsp;
-    logic [7:0] rsp_tag;
+    // Response shape: the first beat of each response answers an accepted request not yet
+    // answered (by tag, in any order); continuation beats are hits of the same tag; hit 0 and err
+    // are one beat, err only with hit 0
+    int unsigned       open_tags[256];
+    logic              in_rsp;
+    logic        [7:0] rsp_tag;
 
     always @(posedge clk) begin
         if (rst) begin
-            tag_q.delete();
+            foreach (open_tags[i]) open_tags[i] = 0;
             in_rsp <= 1'b0;
         end else begin
-            if (s_wqe_req_valid && s_wqe_req_ready) begin
-                tag_q.push_back(s_wqe_req_tag);
-            end
             if (m_wqe_rsp_valid && m_wqe_rsp_ready) begin
                 if (!in_rsp) begin
-                    a_rsp_has_req : assert (tag_q.size() != 0);
-                    if (tag_q.size() != 0) begin
-                        a_rsp_order : assert (m_wqe_rsp_tag == tag_q[0]);
-                        void'(tag_q.pop_front());
-                    end
+                    a_rsp_has_req : assert (open_tags[m_wqe_rsp_tag] != 0);
+                    if (open_tags[m_wqe_rsp_tag] != 0) open_tags[m_wqe_rsp_tag]--;
                     rsp_tag <= m_wqe_rsp_tag;
                 end else begin
                     a_rsp_same_tag : assert (m_wqe_rsp_tag == rsp_tag && m_wqe_rsp_hit);
                 end
                 a_miss_one_beat : assert (m_wqe_rsp_hit || m_wqe_rsp_last);
+                a_err_no_hit : assert (!(m_wqe_rsp_err && m_wqe_rsp_hit));
                 in_rsp <= !m_wqe_rsp_last;
+            end
+            if (s_wqe_req_valid && s_wqe_req_ready) begin
+                open_tags[s_wqe_req_tag]++;
             end
         end
     end
@@ -138,7 +150,9 @@ bind omr_desc_cache omr_desc_cache_chk #(
     .DATA_W    (DATA_W),
     .QPN_W     (QPN_W),
     .REFILL_OUT(REFILL_OUT),
-    .ROUT_W    (ROUT_W)
+    .ROUT_W    (ROUT_W),
+    .PARK_MAX  (PARK_MAX),
+    .PARK_W    (PARK_W)
 ) u_omr_desc_cache_chk (
     .clk              (clk),
     .rst              (rst),
@@ -154,6 +168,7 @@ bind omr_desc_cache omr_desc_cache_chk #(
     .m_wqe_rsp_ready  (m_wqe_rsp_ready),
     .m_wqe_rsp_tag    (m_wqe_rsp_tag),
     .m_wqe_rsp_hit    (m_wqe_rsp_hit),
+    .m_wqe_rsp_err    (m_wqe_rsp_err),
     .m_wqe_rsp_seg    (m_wqe_rsp_seg),
     .m_wqe_rsp_last   (m_wqe_rsp_last),
     .m_rd_req_valid   (m_rd_req_valid),
@@ -164,20 +179,23 @@ bind omr_desc_cache omr_desc_cache_chk #(
     .s_rd_data_valid  (s_rd_data_valid),
     .s_rd_data_ready  (s_rd_data_ready),
     .s_rd_data_last   (s_rd_data_last),
-    .trk_m_valid      (trk_m_valid),
-    .beat_fire        (beat_fire),
-    .land_beat_last   (land_beat_last),
-    .land_last_seg    (land_last_seg),
+    .trk_m_valid      (u_refill.trk_m_valid),
+    .beat_fire        (u_refill.beat_fire),
+    .land_beat_last   (u_refill.land_beat_last),
+    .land_last_seg    (u_refill.land_last_seg),
+    .sz_valid_reg     (u_refill.sz_valid_reg),
+    .iss_s_ready      (u_refill.iss_s_ready),
+    .rd_req_fire      (u_refill.rd_req_fire),
+    .trk_s_ready      (u_refill.trk_s_ready),
     .outf_s_valid     (outf_s_valid),
     .outf_s_ready     (outf_s_ready),
-    .s3_valid_reg     (s3_valid_reg),
-    .iss_s_ready      (iss_s_ready),
-    .rd_req_fire      (rd_req_fire),
-    .trk_s_ready      (trk_s_ready),
+    .rp_s_valid       (rp_s_valid),
+    .rp_s_ready       (rp_s_ready),
     .s2_req           (s2_req),
     .seq_busy_reg     (seq_busy_reg),
     .req_grant        (req_grant),
     .seq_rd           (seq_rd),
     .land_fire        (land_fire),
-    .refill_out_reg   (refill_out_reg)
+    .refill_out_reg   (refill_out_reg),
+    .park_cnt_reg     (park_cnt_reg)
 );

@@ -1,24 +1,23 @@
 // omr_desc_cache: descriptor cache. DESC_CELLS cells of DESC_SLOTS 64-byte WQE segments in one
-// data RAM; the cell of a QP is its low QPN bits. A cell record (record RAM) holds the owner tag
-// (high QPN bits), a window of valid segments [base, base + count) of the owner's SQ (slot =
-// SQ index mod DESC_SLOTS), a refill-in-flight flag and a refill sequence number.
-// Requests (s_wqe_req) read the record and the slot of the requested index in stage 1; stage 2
-// forwards the previous cycle's record and data writes, decides hit or miss, slides the window
-// to the request index and starts a refill when fewer than cfg_desc_refill_thresh segments are
-// left ahead (or the WQE is not all in the window) and the SQ holds more. A hit returns the
-// WQE's nseg segments (control segment byte 3), one beat each; a miss returns one beat with
-// hit = 0 at once. A QP whose cell belongs to another QP takes it over (refetch), unless the
-// owner has not yet used its last fill (then the request is a miss without refill; after
-// DENY_MAX such misses the cell is taken anyway).
-// Refills: stage 3 sizes the burst (free slots, SQ producer index, ring end) and queues the DMA
-// read; data returns in request order (tracking FIFO), each 64-byte segment (1 or 4 beats) is
-// checked in stage 2 against the record (owner, sequence, next index) and written or dropped.
-// A WQE one segment longer than a cell (DESC_SLOTS = 4) is answered from the full cell, then
-// the window restarts after the WQE and the response waits for its first refill segment, the
-// WQE's last segment.
-// Latency: request to first response beat 2 cycles. Throughput: one request per 2 cycles
-// (per 1 + nseg cycles for multi-segment WQEs); one refill segment per cycle between requests.
-// Handshakes: valid/ready; responses in request order. Record RAM cleared after reset.
+// data RAM; the cell of a QP is its low QPN bits. A cell record (record RAM) holds the owner tag,
+// a window [base, end) of the owner's SQ (slot = SQ index mod DESC_SLOTS), the length of the WQE
+// starting in each slot (decoded at landing, so no decision reads the data RAM), the owner's SQ
+// base and size, a refill-in-flight flag, a refill sequence number and one waiting request.
+// Stage 1 takes a refill segment, a request (a replayed waiting request first) or a doorbell
+// hint and reads the record (a request also the slot of its index); stage 2 decides and writes
+// the record back. A hit returns the WQE's segments, one beat each. A request whose WQE a refill
+// in flight (or one it starts) will bring waits in the record; when the landing covers its WQE,
+// or the refill ends, it is replayed through stage 1 and answered, so responses leave out of
+// request order. hit = 0 (one beat): no refill credit, no room to wait, or the cell is held by
+// another QP; err = 1: the refill it waited for returned an AXI error (not refetched for it).
+// A doorbell hint for the owner of a cell starts the refill of the segments past the window.
+// Refills: omr_desc_refill sizes and issues them and returns their segments in request order;
+// stage 2 writes a segment only if the record still has its owner, sequence and next index.
+// Latency: request to first response beat 2 cycles on a hit; a waiting request is answered
+// 4 cycles after the landing of its WQE's last segment. Throughput: one request per 2 cycles
+// (per 1 + nseg cycles for multi-segment WQEs); one refill segment per cycle between them.
+// Handshakes: valid/ready; s_db_hint has no ready (a hint not yet taken is replaced by the next).
+// Record RAM cleared after reset (DESC_CELLS cycles, s_wqe_req_ready low meanwhile).
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -47,8 +46,13 @@ module omr_desc_cache #(
     input  wire                       m_wqe_rsp_ready,
     output wire [ `OMR_DMA_TAG_W-1:0] m_wqe_rsp_tag,
     output wire                       m_wqe_rsp_hit,
+    output wire                       m_wqe_rsp_err,
     output wire [     `OMR_SEG_W-1:0] m_wqe_rsp_seg,
     output wire                       m_wqe_rsp_last,
+    // Doorbell hint: a copy of each doorbell the scheduler accepts (no ready)
+    input  wire                       s_db_hint_valid,
+    input  wire [          QPN_W-1:0] s_db_hint_qpn,
+    input  wire [ `OMR_SEG_IDX_W-1:0] s_db_hint_sq_pi,
     // DMA read client: refill requests
     output wire                       m_rd_req_valid,
     input  wire                       m_rd_req_ready,
@@ -78,13 +82,16 @@ module omr_desc_cache #(
     localparam CNT_W = SLOT_W + 1;
     localparam OWN_W = QPN_W - CELL_W;
     localparam DADDR_W = CELL_W + SLOT_W;
-    localparam BEATS = SEG_W / DATA_W;
-    localparam BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-    // Refills issued and not yet fully returned; the sequence number has one more bit than
+    // WQE length of a slot (1 to 5 segments)
+    localparam NSEG_W = 3;
+    // Refills decided and not yet fully returned; the sequence number has one more bit than
     // needed to count them, so a stale refill never meets its own sequence number again
     localparam REFILL_OUT = 16;
     localparam ROUT_W = $clog2(REFILL_OUT + 1);
     localparam SEQ_W = $clog2(REFILL_OUT) + 1;
+    // Requests waiting (in a record or in the replay FIFO); at most one per cell
+    localparam PARK_MAX = 16;
+    localparam PARK_W = $clog2(PARK_MAX + 1);
     // Misses without refill taken by other QPs before an unused cell is taken anyway
     localparam DENY_W = 8;
     localparam [DENY_W-1:0] DENY_MAX = {DENY_W{1'b1}};
@@ -92,21 +99,30 @@ module omr_desc_cache #(
     localparam OUT_LVL_W = $clog2(OUT_DEPTH + 1);
     localparam [CNT_W-1:0] SLOTS_C = DESC_SLOTS[CNT_W-1:0];
     localparam [4:0] SLOTS_5 = DESC_SLOTS[4:0];
-    localparam [SQ_W:0] SLOTS_17 = DESC_SLOTS[SQ_W:0];
+    localparam [SQ_W-1:0] SLOTS_16 = DESC_SLOTS[SQ_W-1:0];
     // Cell record fields
     localparam R_VALID = 0;
     localparam R_INFL = 1;
     localparam R_USED = 2;
-    localparam R_OWN_LSB = 3;
+    localparam R_WAIT = 3;
+    localparam R_WOKEN = 4;
+    localparam R_ERR = 5;
+    localparam R_OWN_LSB = 6;
     localparam R_BASE_LSB = R_OWN_LSB + OWN_W;
-    localparam R_CNT_LSB = R_BASE_LSB + SQ_W;
+    localparam R_END_LSB = R_BASE_LSB + SQ_W;
+    localparam R_CNT_LSB = R_END_LSB + SQ_W;
     localparam R_SEQ_LSB = R_CNT_LSB + CNT_W;
     localparam R_DENY_LSB = R_SEQ_LSB + SEQ_W;
-    localparam REC_W = R_DENY_LSB + DENY_W;
-    // Refill tracking entry: cell, owner, sequence, first SQ index, segments
-    localparam TRK_W = CELL_W + OWN_W + SEQ_W + SQ_W + CNT_W;
-    localparam ISS_W = ADDR_W + TRK_W;
-    localparam OUT_W = TAG_W + 2 + SEG_W;
+    localparam R_SQB_LSB = R_DENY_LSB + DENY_W;
+    localparam R_SQL_LSB = R_SQB_LSB + ADDR_W;
+    localparam R_WTAG_LSB = R_SQL_LSB + 4;
+    localparam R_WIDX_LSB = R_WTAG_LSB + TAG_W;
+    localparam R_WPI_LSB = R_WIDX_LSB + SQ_W;
+    localparam R_NSEG_LSB = R_WPI_LSB + SQ_W;
+    localparam REC_W = R_NSEG_LSB + NSEG_W * DESC_SLOTS;
+    // Replay entry: cell and the slot of the waiting index (the record keeps the request)
+    localparam RP_W = CELL_W + SLOT_W;
+    localparam OUT_W = TAG_W + 3 + SEG_W;
     localparam [CELL_W-1:0] LAST_CELL = {CELL_W{1'b1}};
 
     // ---------------------------------------------------------------------------------------------
@@ -122,9 +138,6 @@ module omr_desc_cache #(
         if (DESC_SLOTS != (1 << SLOT_W) || DESC_SLOTS < `OMR_WQE_MAX_SEG - 1 || DESC_SLOTS > 8)
         begin : g_bad_slots
             omr_param_error_desc_cache_slots u_error ();
-        end
-        if (DATA_W * BEATS != SEG_W || BEATS > 8) begin : g_bad_data_w
-            omr_param_error_desc_cache_data_w u_error ();
         end
     endgenerate
 
@@ -149,83 +162,141 @@ module omr_desc_cache #(
     assign init_done = !init_busy_reg;
 
     // ---------------------------------------------------------------------------------------------
-    // Refill data: the tracking FIFO head describes the returning refill; beats are gathered
-    // into a segment, and a complete segment is a landing event for stage 1
+    // Refill issue and return
     // ---------------------------------------------------------------------------------------------
-    wire              trk_s_ready;
-    wire              trk_m_valid;
-    wire [ TRK_W-1:0] trk_m_data;
-    wire              trk_pop;
-    wire [ROUT_W-1:0] trk_level;
-
-    wire [CELL_W-1:0] trk_cell = trk_m_data[TRK_W-1-:CELL_W];
-    wire [ OWN_W-1:0] trk_owner = trk_m_data[SEQ_W+SQ_W+CNT_W+:OWN_W];
-    wire [ SEQ_W-1:0] trk_seq = trk_m_data[SQ_W+CNT_W+:SEQ_W];
-    wire [  SQ_W-1:0] trk_start = trk_m_data[CNT_W+:SQ_W];
-    wire [ CNT_W-1:0] trk_nseg = trk_m_data[CNT_W-1:0];
-
-    reg  [ CNT_W-1:0] land_seg_reg;
-    reg  [BEAT_W-1:0] land_beat_reg;
-    reg               asm_err_reg;
-    wire [ SEG_W-1:0] land_data;
-    wire              land_beat_last;
-    wire              land_valid = s_rd_data_valid && trk_m_valid && land_beat_last;
+    reg               s3_valid;
+    reg  [ SEQ_W-1:0] s3_seq;
+    reg  [  SQ_W-1:0] s3_start;
+    reg  [ CNT_W-1:0] s3_free;
+    reg  [ADDR_W-1:0] s3_sq_base;
+    reg  [       3:0] s3_sq_log;
+    wire              land_valid;
     wire              land_grant;
-    wire              land_fire = land_valid && land_grant;
-    wire              land_last_seg = (land_seg_reg == trk_nseg - 1'b1);
-    wire              land_err = asm_err_reg || s_rd_data_err;
-    wire              beat_fire = s_rd_data_valid && s_rd_data_ready;
+    wire [CELL_W-1:0] land_cell;
+    wire [ OWN_W-1:0] land_owner;
+    wire [ SEQ_W-1:0] land_seq;
+    wire [  SQ_W-1:0] land_idx;
+    wire [ SEG_W-1:0] land_data;
+    wire [NSEG_W-1:0] land_nseg;
+    wire              land_err;
+    wire              land_last;
+    wire              refill_done;
+    reg  [CELL_W-1:0] s2_cell_reg;
+    reg  [ OWN_W-1:0] s2_owner_reg;
+    reg  [  SQ_W-1:0] s2_sq_pi_reg;
+    wire [ OWN_W-1:0] q_owner;
+    wire [  SQ_W-1:0] q_sq_pi;
 
-    generate
-        if (BEATS > 1) begin : g_assemble
-            // Beats 0 .. BEATS-2 of a segment wait here; the last beat completes it
-            reg [SEG_W-DATA_W-1:0] asm_data_reg;
-            localparam integer LAST_BEAT_I = BEATS - 1;
-            localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
+    omr_desc_refill #(
+        .DATA_W    (DATA_W),
+        .CELL_W    (CELL_W),
+        .OWN_W     (OWN_W),
+        .SEQ_W     (SEQ_W),
+        .CNT_W     (CNT_W),
+        .REFILL_OUT(REFILL_OUT)
+    ) u_refill (
+        .clk            (clk),
+        .rst            (rst),
+        .s_iss_valid    (s3_valid),
+        .s_iss_cell     (s2_cell_reg),
+        .s_iss_owner    (q_owner),
+        .s_iss_seq      (s3_seq),
+        .s_iss_start    (s3_start),
+        .s_iss_free     (s3_free),
+        .s_iss_sq_pi    (q_sq_pi),
+        .s_iss_sq_base  (s3_sq_base),
+        .s_iss_sq_log   (s3_sq_log),
+        .m_rd_req_valid (m_rd_req_valid),
+        .m_rd_req_ready (m_rd_req_ready),
+        .m_rd_req_addr  (m_rd_req_addr),
+        .m_rd_req_len   (m_rd_req_len),
+        .m_rd_req_tag   (m_rd_req_tag),
+        .s_rd_data_valid(s_rd_data_valid),
+        .s_rd_data_ready(s_rd_data_ready),
+        .s_rd_data_data (s_rd_data_data),
+        .s_rd_data_last (s_rd_data_last),
+        .s_rd_data_tag  (s_rd_data_tag),
+        .s_rd_data_err  (s_rd_data_err),
+        .m_land_valid   (land_valid),
+        .m_land_ready   (land_grant),
+        .m_land_cell    (land_cell),
+        .m_land_owner   (land_owner),
+        .m_land_seq     (land_seq),
+        .m_land_idx     (land_idx),
+        .m_land_data    (land_data),
+        .m_land_nseg    (land_nseg),
+        .m_land_err     (land_err),
+        .m_land_last    (land_last),
+        .refill_done    (refill_done)
+    );
 
-            assign land_beat_last = (land_beat_reg == LAST_BEAT);
-            assign land_data      = {s_rd_data_data, asm_data_reg};
-
-            always @(posedge clk) begin
-                if (beat_fire && !land_beat_last) begin
-                    asm_data_reg <= {s_rd_data_data, asm_data_reg[SEG_W-DATA_W-1:DATA_W]};
-                end
-            end
-        end else begin : g_no_assemble
-            assign land_beat_last = 1'b1;
-            assign land_data      = s_rd_data_data;
-        end
-    endgenerate
-
-    assign s_rd_data_ready = trk_m_valid && (!land_beat_last || land_grant);
+    // ---------------------------------------------------------------------------------------------
+    // Doorbell hint: held until stage 1 takes it; a newer hint replaces one not yet taken
+    // ---------------------------------------------------------------------------------------------
+    reg              hint_valid_reg;
+    reg  [QPN_W-1:0] hint_qpn_reg;
+    reg  [ SQ_W-1:0] hint_sq_pi_reg;
+    wire             hint_grant;
 
     always @(posedge clk) begin
         if (rst) begin
-            land_seg_reg  <= {CNT_W{1'b0}};
-            land_beat_reg <= {BEAT_W{1'b0}};
-            asm_err_reg   <= 1'b0;
-        end else if (beat_fire) begin
-            if (land_beat_last) begin
-                land_beat_reg <= {BEAT_W{1'b0}};
-                asm_err_reg   <= 1'b0;
-                land_seg_reg  <= land_last_seg ? {CNT_W{1'b0}} : land_seg_reg + 1'b1;
-            end else begin
-                land_beat_reg <= land_beat_reg + 1'b1;
-                asm_err_reg   <= asm_err_reg || s_rd_data_err;
-            end
+            hint_valid_reg <= 1'b0;
+        end else if (s_db_hint_valid) begin
+            hint_valid_reg <= 1'b1;
+        end else if (hint_grant) begin
+            hint_valid_reg <= 1'b0;
         end
     end
 
-    assign trk_pop = land_fire && land_last_seg;
+    always @(posedge clk) begin
+        if (s_db_hint_valid) begin
+            hint_qpn_reg   <= s_db_hint_qpn;
+            hint_sq_pi_reg <= s_db_hint_sq_pi;
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
-    // Stage 1: a landing or a request reads the cell record; a request also reads the slot of its
-    // index. A request is admitted only when stage 2 holds no request and the response sequencer
-    // is idle, so all data reads of one request finish before the next request can change a
-    // record; landing and request alternate priority when both wait.
+    // Replay FIFO: cells whose waiting request is woken (its WQE has landed or its refill
+    // ended), to stage 1 ahead of new requests; the request itself stays in the record, and the
+    // park count reserves room for every waiting request
+    // ---------------------------------------------------------------------------------------------
+    wire              rp_s_valid;
+    wire              rp_s_ready;
+    wire [  RP_W-1:0] rp_s_data;
+    wire              rp_valid;
+    wire              rp_grant;
+    wire [  RP_W-1:0] rp_data;
+    wire [PARK_W-1:0] rp_level;
+
+    omr_fifo_sync #(
+        .WIDTH(RP_W),
+        .DEPTH(PARK_MAX)
+    ) u_replay_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(rp_s_valid),
+        .s_ready(rp_s_ready),
+        .s_data (rp_s_data),
+        .m_valid(rp_valid),
+        .m_ready(rp_grant),
+        .m_data (rp_data),
+        .level  (rp_level)
+    );
+
+    wire [CELL_W-1:0] rp_cell = rp_data[RP_W-1-:CELL_W];
+    wire [SLOT_W-1:0] rp_slot = rp_data[SLOT_W-1:0];
+
+    // ---------------------------------------------------------------------------------------------
+    // Stage 1: a landing, a request (replay first) or a hint reads the cell record; a request
+    // also reads the slot of its index. A request is admitted only when stage 2 holds no request
+    // and the response sequencer is idle, so all data reads of one request finish before the
+    // next request can change a window; landing and request alternate priority when both wait;
+    // a hint goes when neither does.
     // ---------------------------------------------------------------------------------------------
     reg s2_valid_reg;
     reg s2_req_reg;
+    reg s2_hint_reg;
+    reg s2_replay_reg;
     reg seq_busy_reg;
     reg seq_rd_reg;
     wire [OUT_LVL_W-1:0] out_level;
@@ -240,11 +311,16 @@ module omr_desc_cache #(
     reg seq_wait_reg;
     wire land_seq_ok = seq_wait_reg ? out_room : !(seq_busy_reg && seq_tail_reg);
 
-    wire              req_cand = s_wqe_req_valid && !init_busy_reg && !(s2_valid_reg && s2_req_reg)
-        && !seq_busy_reg && out_room;
+    wire req_any = rp_valid || s_wqe_req_valid;
+    wire req_cand = req_any && !init_busy_reg && !(s2_valid_reg && s2_req_reg) && !seq_busy_reg &&
+        out_room;
     wire req_grant = req_cand && (!land_valid || !prio_land_reg);
+    wire land_fire = land_valid && land_grant;
+
     assign land_grant = land_valid && !init_busy_reg && land_seq_ok && (!req_cand || prio_land_reg);
-    assign s_wqe_req_ready = req_grant;
+    assign rp_grant = req_grant && rp_valid;
+    assign s_wqe_req_ready = req_grant && !rp_valid;
+    assign hint_grant = hint_valid_reg && !init_busy_reg && !req_grant && !land_fire;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -256,28 +332,27 @@ module omr_desc_cache #(
         end
     end
 
-    wire              s1_valid = req_grant || land_fire;
-    wire [CELL_W-1:0] req_cell = s_wqe_req_qpn[CELL_W-1:0];
-    wire [CELL_W-1:0] s1_cell = req_grant ? req_cell : trk_cell;
-    wire [SLOT_W-1:0] s1_slot = s_wqe_req_idx[SLOT_W-1:0];
-    wire [  SQ_W-1:0] land_sidx = trk_start + {{(SQ_W - CNT_W) {1'b0}}, land_seg_reg};
+    wire              s1_valid = req_grant || land_fire || hint_grant;
+    wire [CELL_W-1:0] req_cell = rp_valid ? rp_cell : s_wqe_req_qpn[CELL_W-1:0];
+    wire [CELL_W-1:0] hint_cell = hint_qpn_reg[CELL_W-1:0];
+    wire [CELL_W-1:0] s1_cell = req_grant ? req_cell : (land_fire ? land_cell : hint_cell);
+    wire [SLOT_W-1:0] s1_slot = rp_valid ? rp_slot : s_wqe_req_idx[SLOT_W-1:0];
 
     // Stage 2 registers
-    reg  [CELL_W-1:0] s2_cell_reg;
-    reg  [ OWN_W-1:0] s2_owner_reg;
     reg  [  SQ_W-1:0] s2_idx_reg;
-    reg  [  SQ_W-1:0] s2_sq_pi_reg;
     reg  [ADDR_W-1:0] s2_sq_base_reg;
     reg  [       3:0] s2_sq_log_reg;
     reg  [ TAG_W-1:0] s2_tag_reg;
     reg  [ SEQ_W-1:0] s2_seq_reg;
     reg               s2_last_reg;
     reg               s2_err_reg;
+    reg  [NSEG_W-1:0] s2_nseg_reg;
     reg  [ SEG_W-1:0] s2_data_reg;
     reg               s2_rec_fwd_reg;
     reg               s2_data_fwd_reg;
     wire              s2_req = s2_valid_reg && s2_req_reg;
-    wire              s2_land = s2_valid_reg && !s2_req_reg;
+    wire              s2_hint = s2_valid_reg && s2_hint_reg;
+    wire              s2_land = s2_valid_reg && !s2_req_reg && !s2_hint_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -290,16 +365,20 @@ module omr_desc_cache #(
     always @(posedge clk) begin
         if (s1_valid) begin
             s2_req_reg <= req_grant;
+            s2_hint_reg <= !req_grant && !land_fire;
+            s2_replay_reg <= rp_grant;
             s2_cell_reg <= s1_cell;
-            s2_owner_reg <= req_grant ? s_wqe_req_qpn[QPN_W-1:CELL_W] : trk_owner;
-            s2_idx_reg <= req_grant ? s_wqe_req_idx : land_sidx;
-            s2_sq_pi_reg <= s_wqe_req_sq_pi;
+            s2_owner_reg <= req_grant ? s_wqe_req_qpn[QPN_W-1:CELL_W] :
+                (land_fire ? land_owner : hint_qpn_reg[QPN_W-1:CELL_W]);
+            s2_idx_reg <= req_grant ? s_wqe_req_idx : land_idx;
+            s2_sq_pi_reg <= req_grant ? s_wqe_req_sq_pi : hint_sq_pi_reg;
             s2_sq_base_reg <= s_wqe_req_sq_base;
             s2_sq_log_reg <= s_wqe_req_sq_log;
             s2_tag_reg <= s_wqe_req_tag;
-            s2_seq_reg <= trk_seq;
-            s2_last_reg <= land_last_seg;
+            s2_seq_reg <= land_seq;
+            s2_last_reg <= land_last;
             s2_err_reg <= land_err;
+            s2_nseg_reg <= land_nseg;
             // The record written by stage 2 this cycle is forwarded to this event next cycle
             s2_rec_fwd_reg <= s2_valid_reg && (s2_cell_reg == s1_cell);
             // The slot a landing in stage 2 may write this cycle is the slot this request read
@@ -360,7 +439,8 @@ module omr_desc_cache #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Stage 2: forwarding and the cell record fields
+    // Stage 2: forwarding and the cell record fields. No decision depends on the data RAM: the
+    // WQE length of each slot is in the record, written when the segment lands.
     // ---------------------------------------------------------------------------------------------
     reg [REC_W-1:0] rec_fwd_data_reg;
     reg [SEG_W-1:0] dat_fwd_data_reg;
@@ -371,102 +451,196 @@ module omr_desc_cache #(
     wire r_valid = rec[R_VALID];
     wire r_infl = rec[R_INFL];
     wire r_used = rec[R_USED];
+    wire r_wait = rec[R_WAIT];
+    wire r_woken = rec[R_WOKEN];
+    wire r_err = rec[R_ERR];
     wire [OWN_W-1:0] r_owner = rec[R_OWN_LSB+:OWN_W];
     wire [SQ_W-1:0] r_base = rec[R_BASE_LSB+:SQ_W];
+    wire [SQ_W-1:0] r_end = rec[R_END_LSB+:SQ_W];
     wire [CNT_W-1:0] r_cnt = rec[R_CNT_LSB+:CNT_W];
     wire [SEQ_W-1:0] r_seq = rec[R_SEQ_LSB+:SEQ_W];
     wire [DENY_W-1:0] r_deny = rec[R_DENY_LSB+:DENY_W];
-    wire [SQ_W-1:0] r_end = r_base + {{(SQ_W - CNT_W) {1'b0}}, r_cnt};
+    wire [ADDR_W-1:0] r_sq_base = rec[R_SQB_LSB+:ADDR_W];
+    wire [3:0] r_sq_log = rec[R_SQL_LSB+:4];
+    wire [TAG_W-1:0] r_wtag = rec[R_WTAG_LSB+:TAG_W];
+    wire [SQ_W-1:0] r_widx = rec[R_WIDX_LSB+:SQ_W];
+    wire [SQ_W-1:0] r_wpi = rec[R_WPI_LSB+:SQ_W];
+    wire [NSEG_W*DESC_SLOTS-1:0] r_nseg = rec[R_NSEG_LSB+:NSEG_W*DESC_SLOTS];
 
-    // Request: window position of the index and the WQE's length
-    wire owner_match = r_valid && (r_owner == s2_owner_reg);
-    wire [SQ_W-1:0] off = s2_idx_reg - r_base;
+    // The request in stage 2: a replayed request is the record's waiting request (the cell is
+    // held while it is woken, so the record's owner is its QP)
+    wire [OWN_W-1:0] q_owner_w = s2_replay_reg ? r_owner : s2_owner_reg;
+    wire [SQ_W-1:0] q_idx = s2_replay_reg ? r_widx : s2_idx_reg;
+    wire [SQ_W-1:0] q_sq_pi_w = s2_replay_reg ? r_wpi : s2_sq_pi_reg;
+    wire [TAG_W-1:0] q_tag = s2_replay_reg ? r_wtag : s2_tag_reg;
+
+    assign q_owner = q_owner_w;
+    assign q_sq_pi = q_sq_pi_w;
+
+    // Request: window position of the index and the WQE's length. off and ahead are independent
+    // subtractions from the record, so the decision is one adder deep.
+    wire owner_match = r_valid && (r_owner == q_owner_w);
+    wire [SQ_W-1:0] off = q_idx - r_base;
+    wire [CNT_W-1:0] ahead = r_end[CNT_W-1:0] - q_idx[CNT_W-1:0];
     wire off_small = (off[SQ_W-1:SLOT_W] == {(SQ_W - SLOT_W) {1'b0}});
     wire             in_win = owner_match && (off[SQ_W-1:CNT_W] == {(SQ_W - CNT_W) {1'b0}}) &&
         (off[CNT_W-1:0] < r_cnt);
-    wire [CNT_W-1:0] ahead = r_cnt - off[CNT_W-1:0];
-    wire [7:0] nseg_field = seg0[`OMR_WQE_NSEG_LSB+:8];
-    wire nseg_ok = (nseg_field != 8'd0) && (nseg_field <= `OMR_WQE_MAX_SEG);
-    wire [3:0] nseg_eff = nseg_ok ? nseg_field[3:0] : 4'd1;
+    wire [NSEG_W-1:0] nseg_eff = r_nseg[q_idx[SLOT_W-1:0]*NSEG_W+:NSEG_W];
     // Segments answered from the cell: a WQE longer than a cell (only where DESC_SLOTS < 5) has
     // the cell's worth there, and its last segment comes from a refill (below)
-    wire [4:0] deliver = ({1'b0, nseg_eff} > SLOTS_5) ? SLOTS_5 : {1'b0, nseg_eff};
+    wire [4:0] nseg_5 = {{(5 - NSEG_W) {1'b0}}, nseg_eff};
+    wire long_wqe = (nseg_5 > SLOTS_5);
+    wire [4:0] deliver = long_wqe ? SLOTS_5 : nseg_5;
     wire fits = ({{(5 - CNT_W) {1'b0}}, ahead} >= deliver);
     wire credit_ok;
+    // Producer index ahead of the window end or of the request index: a difference with the top
+    // bit set is an older producer index (the ring holds at most 2^15 segments), never more work
+    wire [SQ_W-1:0] pi_to_end = q_sq_pi_w - r_end;
+    wire [SQ_W-1:0] pi_ahead = q_sq_pi_w - q_idx;
+    wire sq_more_at_end = (pi_to_end != {SQ_W{1'b0}}) && !pi_to_end[SQ_W-1];
+    wire sq_more_at_idx = (pi_ahead != {SQ_W{1'b0}}) && !pi_ahead[SQ_W-1];
     // A WQE of DESC_SLOTS + 1 segments with the whole cell in the window: answered from the cell,
     // its last segment from the refill that restarts the window after it (needs a refill credit).
     // If the producer index does not cover the whole WQE, the cell's worth is answered and the
     // segmenter rejects the WQE.
-    wire [SQ_W-1:0] pi_ahead = s2_sq_pi_reg - s2_idx_reg;
-    wire long_wqe = ({1'b0, nseg_eff} > SLOTS_5);
-    wire long_tail = long_wqe && (pi_ahead > {{(SQ_W - 5) {1'b0}}, SLOTS_5});
-    wire hit_tail = in_win && fits && long_tail && credit_ok;
-    wire hit = in_win && fits && (!long_tail || credit_ok);
-    wire sq_more_at_end = (s2_sq_pi_reg != r_end);
-    wire sq_more_at_idx = (s2_sq_pi_reg != s2_idx_reg);
+    wire long_tail = long_wqe && !pi_ahead[SQ_W-1] && (pi_ahead > {{(SQ_W - 5) {1'b0}}, SLOTS_5});
+    wire hit_tail = s2_req && in_win && fits && long_tail && credit_ok;
+    wire hit = s2_req && in_win && fits && (!long_tail || credit_ok);
     wire below_thresh = ({{(5 - CNT_W) {1'b0}}, ahead} < {1'b0, cfg_desc_refill_thresh});
-    wire can_take = !r_valid || r_used || (r_deny == DENY_MAX);
+    wire can_take = (!r_valid || r_used || (r_deny == DENY_MAX)) && !r_wait;
+    // Waiting: one request per record (the record's waiting request is the replayed request's
+    // own), and room reserved in the replay FIFO for every waiting request (a replayed request
+    // that waits again keeps its place)
+    reg [PARK_W-1:0] park_cnt_reg;
+    wire park_ok = s2_replay_reg || (!r_wait && (park_cnt_reg < PARK_MAX));
+    // A replayed request whose refill returned an error: answered with err, not refetched
+    wire replay_err = s2_replay_reg && r_err && !r_infl;
+    wire [ADDR_W-1:0] eff_sq_base = s2_replay_reg ? r_sq_base : s2_sq_base_reg;
+    wire [3:0] eff_sq_log = s2_replay_reg ? r_sq_log : s2_sq_log_reg;
 
     // Landing: still the cell's current refill and the next segment of the window
     wire land_match = r_valid && (r_owner == s2_owner_reg) && (r_seq == s2_seq_reg);
     wire land_contig = (s2_idx_reg == r_end) && (r_cnt < SLOTS_C);
     wire land_write = s2_land && land_match && land_contig && !s2_err_reg;
+    // The waiting request's WQE is all in once this segment is written: the waiting index is in
+    // the window and its WQE ends at or before this segment (the length of the segment landing
+    // now comes with it; a WQE longer than the cell waits for the end of the refill)
+    wire [SQ_W-1:0] w_span = s2_idx_reg + 1'b1 - r_widx;
+    wire [NSEG_W-1:0] w_nseg = (s2_idx_reg == r_widx) ? s2_nseg_reg :
+        r_nseg[r_widx[SLOT_W-1:0]*NSEG_W+:NSEG_W];
+    wire w_in = (w_span[SQ_W-1:CNT_W] == {(SQ_W - CNT_W) {1'b0}}) &&
+        (w_span[CNT_W-1:0] != {CNT_W{1'b0}}) && (w_span[CNT_W-1:0] <= r_cnt + 1'b1);
+    wire w_covered = land_write && w_in && ({{(5 - CNT_W) {1'b0}}, w_span[CNT_W-1:0]} >=
+        {{(5 - NSEG_W) {1'b0}}, w_nseg});
+    wire wake = s2_land && land_match && r_wait && !r_woken && (s2_last_reg || w_covered);
 
     assign dat_wr_en = land_write;
 
     // ---------------------------------------------------------------------------------------------
-    // Stage 2: record update and the refill decision for a request
+    // Stage 2: record update, the answer of a request (hit, hit 0, err, or wait) and the refill
+    // decision of a request or a hint
     // ---------------------------------------------------------------------------------------------
     reg [REC_W-1:0] rec_new;
     reg             want_refill;
     reg             take_cell;
     reg             do_reset;
+    reg             park;
+    reg             rsp_push;
+    reg             rsp_err;
+    reg             slide_refill;
+
+    // Refill after a slide: below the threshold or the WQE not all in, none in flight, a free
+    // slot, more in the SQ, a credit; not for a replayed request whose refill failed
+    always @* begin
+        slide_refill = (below_thresh || !fits) && !r_infl && (ahead < SLOTS_C) && sq_more_at_end &&
+            credit_ok && !replay_err;
+    end
 
     always @* begin
         rec_new     = rec;
         want_refill = 1'b0;
         take_cell   = 1'b0;
         do_reset    = 1'b0;
+        park        = 1'b0;
+        rsp_push    = 1'b0;
+        rsp_err     = 1'b0;
         if (s2_land) begin
             if (land_write) begin
-                rec_new[R_CNT_LSB+:CNT_W] = r_cnt + 1'b1;
+                rec_new[R_END_LSB+:SQ_W]                                  = r_end + 1'b1;
+                rec_new[R_CNT_LSB+:CNT_W]                                 = r_cnt + 1'b1;
+                rec_new[R_NSEG_LSB+s2_idx_reg[SLOT_W-1:0]*NSEG_W+:NSEG_W] = s2_nseg_reg;
+            end
+            if (land_match && s2_err_reg) begin
+                rec_new[R_ERR] = 1'b1;
             end
             if (land_match && s2_last_reg) begin
                 rec_new[R_INFL] = 1'b0;
             end
+            // The woken request keeps the cell held (no takeover) until it is replayed
+            if (wake) begin
+                rec_new[R_WOKEN] = 1'b1;
+            end
+        end else if (s2_hint) begin
+            // Prefetch for the owner: the segments past the window that the doorbell announces
+            want_refill = owner_match && !r_infl && (r_cnt < SLOTS_C) && sq_more_at_end &&
+                credit_ok;
         end else if (s2_req) begin
+            if (s2_replay_reg && owner_match) begin
+                rec_new[R_WAIT]  = 1'b0;
+                rec_new[R_WOKEN] = 1'b0;
+            end
             if (hit_tail) begin
                 // The cell holds only the WQE's first DESC_SLOTS segments: restart the window
                 // after the WQE; its first refill segment is the WQE's last
                 want_refill                 = 1'b1;
-                rec_new[R_BASE_LSB+:SQ_W]   = s2_idx_reg + {{(SQ_W - CNT_W) {1'b0}}, SLOTS_C};
+                rsp_push                    = 1'b1;
+                rec_new[R_BASE_LSB+:SQ_W]   = q_idx + SLOTS_16;
+                rec_new[R_END_LSB+:SQ_W]    = q_idx + SLOTS_16;
                 rec_new[R_CNT_LSB+:CNT_W]   = {CNT_W{1'b0}};
                 rec_new[R_SEQ_LSB+:SEQ_W]   = r_seq + 1'b1;
                 rec_new[R_USED]             = 1'b1;
                 rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
             end else if (in_win) begin
-                // Slide the window to the request: segments before it are consumed
-                want_refill = (below_thresh || !fits) && !r_infl && (ahead < SLOTS_C) &&
-                    sq_more_at_end && credit_ok;
-                rec_new[R_BASE_LSB+:SQ_W] = s2_idx_reg;
-                rec_new[R_CNT_LSB+:CNT_W] = ahead;
-                rec_new[R_USED] = r_used || hit;
+                // Slide the window to the request: segments before it are consumed; a request
+                // whose WQE is not all in waits for the refill in flight or the one it starts
+                want_refill                 = slide_refill;
+                rec_new[R_BASE_LSB+:SQ_W]   = q_idx;
+                rec_new[R_CNT_LSB+:CNT_W]   = ahead;
+                rec_new[R_USED]             = r_used || hit;
                 rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
+                park                        = !hit && (r_infl || slide_refill) && park_ok;
+                rsp_push                    = !park;
+                rsp_err                     = !hit && !park && replay_err;
             end else if (owner_match) begin
                 // Ahead of the window with a refill on its way: wait for it; otherwise restart
-                // the window at the request
-                do_reset = !(r_infl && off_small) && sq_more_at_idx && credit_ok;
-            end else if (can_take) begin
-                take_cell = sq_more_at_idx && credit_ok;
+                // the window at the request and wait for that refill
+                if (r_infl && off_small) begin
+                    park = park_ok;
+                end else if (!replay_err) begin
+                    do_reset = sq_more_at_idx && credit_ok && park_ok;
+                    park     = do_reset;
+                end
+                rsp_push = !park;
+                rsp_err  = !park && replay_err;
+            end else if (!s2_replay_reg && can_take) begin
+                take_cell = sq_more_at_idx && credit_ok && park_ok;
                 do_reset  = take_cell;
+                park      = take_cell;
+                rsp_push  = !take_cell;
             end else begin
-                rec_new[R_DENY_LSB+:DENY_W] = r_deny + 1'b1;
+                // The cell is held by another QP (a replayed request whose cell was taken
+                // meanwhile is answered here too)
+                rsp_push = 1'b1;
+                if (!s2_replay_reg) begin
+                    rec_new[R_DENY_LSB+:DENY_W] = r_deny + 1'b1;
+                end
             end
             if (do_reset) begin
                 want_refill                 = 1'b1;
                 rec_new[R_VALID]            = 1'b1;
-                rec_new[R_OWN_LSB+:OWN_W]   = s2_owner_reg;
-                rec_new[R_BASE_LSB+:SQ_W]   = s2_idx_reg;
+                rec_new[R_OWN_LSB+:OWN_W]   = q_owner_w;
+                rec_new[R_BASE_LSB+:SQ_W]   = q_idx;
+                rec_new[R_END_LSB+:SQ_W]    = q_idx;
                 rec_new[R_CNT_LSB+:CNT_W]   = {CNT_W{1'b0}};
                 rec_new[R_SEQ_LSB+:SEQ_W]   = r_seq + 1'b1;
                 rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
@@ -474,9 +648,24 @@ module omr_desc_cache #(
                     rec_new[R_USED] = 1'b0;
                 end
             end
-            if (want_refill) begin
-                rec_new[R_INFL] = 1'b1;
+            // The owner's SQ base and size, for refills of hints and replayed requests
+            if (owner_match || take_cell) begin
+                rec_new[R_SQB_LSB+:ADDR_W] = eff_sq_base;
+                rec_new[R_SQL_LSB+:4]      = eff_sq_log;
             end
+            if (park) begin
+                rec_new[R_WAIT]            = 1'b1;
+                rec_new[R_WTAG_LSB+:TAG_W] = q_tag;
+                rec_new[R_WIDX_LSB+:SQ_W]  = q_idx;
+                rec_new[R_WPI_LSB+:SQ_W]   = q_sq_pi_w;
+            end
+            if (rsp_err) begin
+                rec_new[R_ERR] = 1'b0;
+            end
+        end
+        if (want_refill) begin
+            rec_new[R_INFL] = 1'b1;
+            rec_new[R_ERR]  = 1'b0;
         end
     end
 
@@ -512,9 +701,27 @@ module omr_desc_cache #(
         end
     end
 
+    // Waiting requests: a new request that waits takes a place; a replayed request that is
+    // answered gives it back
+    wire park_inc = s2_req && park && !s2_replay_reg;
+    wire park_dec = s2_req && rsp_push && s2_replay_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            park_cnt_reg <= {PARK_W{1'b0}};
+        end else begin
+            park_cnt_reg <= park_cnt_reg + {{(PARK_W - 1) {1'b0}}, park_inc} -
+                {{(PARK_W - 1) {1'b0}}, park_dec};
+        end
+    end
+
+    assign rp_s_valid = wake;
+    assign rp_s_data  = {s2_cell_reg, r_widx[SLOT_W-1:0]};
+
     // ---------------------------------------------------------------------------------------------
-    // Responses: stage 2 pushes the first beat (or the miss beat); the sequencer reads the
-    // remaining segments of a hit from the data RAM, one per cycle while the output FIFO has room
+    // Responses: stage 2 pushes the first beat (or the one beat of hit 0 or err); the sequencer
+    // reads the remaining segments of a hit from the data RAM, one per cycle while the output
+    // FIFO has room
     // ---------------------------------------------------------------------------------------------
     reg [3:0] seq_left_reg;
     reg [TAG_W-1:0] seq_tag_reg;
@@ -525,8 +732,8 @@ module omr_desc_cache #(
     wire seq_end_rd = seq_rd && (seq_left_reg == 4'd1);
     // The tail segment in stage 2: the first segment of the refill issued by the long hit, i.e.
     // a landing in the response's cell with the record's owner and sequence at the tail index
-    // (the record cannot change meanwhile: requests wait for the sequencer). With a DMA error it is
-    // sent as zeros, so the segmenter finds the WQE's SGE list short and rejects it.
+    // (the record cannot change meanwhile: requests wait for the sequencer). With a DMA error it
+    // is sent as zeros, so the segmenter finds the WQE's SGE list short and rejects it.
     wire tail_push = s2_land && seq_wait_reg && (s2_cell_reg == seq_cell_reg) && land_match &&
         (s2_idx_reg == seq_tail_idx_reg);
     wire [SEG_W-1:0] tail_data = s2_err_reg ? {SEG_W{1'b0}} : s2_data_reg;
@@ -557,10 +764,10 @@ module omr_desc_cache #(
     always @(posedge clk) begin
         if (seq_start) begin
             seq_cell_reg     <= s2_cell_reg;
-            seq_slot_reg     <= s2_idx_reg[SLOT_W-1:0] + 1'b1;
+            seq_slot_reg     <= q_idx[SLOT_W-1:0] + 1'b1;
             seq_left_reg     <= deliver[3:0] - 1'b1;
-            seq_tag_reg      <= s2_tag_reg;
-            seq_tail_idx_reg <= s2_idx_reg + {{(SQ_W - CNT_W) {1'b0}}, SLOTS_C};
+            seq_tag_reg      <= q_tag;
+            seq_tail_idx_reg <= q_idx + SLOTS_16;
         end else if (seq_rd) begin
             seq_slot_reg <= seq_slot_reg + 1'b1;
             seq_left_reg <= seq_left_reg - 1'b1;
@@ -570,11 +777,11 @@ module omr_desc_cache #(
         end
     end
 
-    wire outf_s_valid = s2_req || seq_rd_reg || tail_push;
+    wire outf_s_valid = (s2_req && rsp_push) || seq_rd_reg || tail_push;
     wire outf_s_ready;
-    wire [OUT_W-1:0] outf_s_data = s2_req ? {s2_tag_reg, hit, first_last, seg0} :
-        (tail_push ? {seq_tag_reg, 1'b1, 1'b1, tail_data} :
-        {seq_tag_reg, 1'b1, seq_rd_last_reg, dat_rd_data});
+    wire [OUT_W-1:0] outf_s_data = s2_req ? {q_tag, hit, rsp_err, first_last, seg0} :
+        (tail_push ? {seq_tag_reg, 1'b1, 1'b0, 1'b1, tail_data} :
+        {seq_tag_reg, 1'b1, 1'b0, seq_rd_last_reg, dat_rd_data});
     wire [OUT_W-1:0] outf_m_data;
 
     omr_fifo_sync #(
@@ -592,15 +799,17 @@ module omr_desc_cache #(
         .level  (out_level)
     );
 
-    assign m_wqe_rsp_tag  = outf_m_data[SEG_W+2+:TAG_W];
-    assign m_wqe_rsp_hit  = outf_m_data[SEG_W+1];
+    assign m_wqe_rsp_tag  = outf_m_data[SEG_W+3+:TAG_W];
+    assign m_wqe_rsp_hit  = outf_m_data[SEG_W+2];
+    assign m_wqe_rsp_err  = outf_m_data[SEG_W+1];
     assign m_wqe_rsp_last = outf_m_data[SEG_W];
     assign m_wqe_rsp_seg  = outf_m_data[SEG_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Refill credits: one per refill from the stage 2 decision until its last segment lands
     // ---------------------------------------------------------------------------------------------
-    reg [ROUT_W-1:0] refill_out_reg;
+    reg  [ROUT_W-1:0] refill_out_reg;
+    wire              refill_new = (s2_req || s2_hint) && want_refill;
 
     assign credit_ok = (refill_out_reg < REFILL_OUT);
 
@@ -608,129 +817,38 @@ module omr_desc_cache #(
         if (rst) begin
             refill_out_reg <= {ROUT_W{1'b0}};
         end else begin
-            refill_out_reg <= refill_out_reg + {{(ROUT_W - 1) {1'b0}}, (s2_req && want_refill)} -
-                {{(ROUT_W - 1) {1'b0}}, trk_pop};
+            refill_out_reg <= refill_out_reg + {{(ROUT_W - 1) {1'b0}}, refill_new} -
+                {{(ROUT_W - 1) {1'b0}}, refill_done};
         end
     end
 
-    // ---------------------------------------------------------------------------------------------
-    // Stage 3: size the refill burst: free slots, segments the SQ holds, segments to the ring end
-    // ---------------------------------------------------------------------------------------------
-    reg s3_valid_reg;
-    reg [CELL_W-1:0] s3_cell_reg;
-    reg [OWN_W-1:0] s3_owner_reg;
-    reg [SEQ_W-1:0] s3_seq_reg;
-    reg [SQ_W-1:0] s3_start_reg;
-    reg [CNT_W-1:0] s3_free_reg;
-    reg [SQ_W-1:0] s3_sq_pi_reg;
-    reg [ADDR_W-1:0] s3_sq_base_reg;
-    reg [3:0] s3_sq_log_reg;
+    // Refill to omr_desc_refill: from the window end after the update (a slide keeps the end, a
+    // hint starts there), from the request index after a restart or a takeover, from the index
+    // past the WQE after a long-WQE hit
     wire [CNT_W-1:0] new_cnt = rec_new[R_CNT_LSB+:CNT_W];
-    // Window end after the update (new base + new count), without an adder behind the record
-    // mux: after a slide it is the old end (idx + ahead = base + count), after a restart or a
-    // takeover the request index, after a long-WQE hit the index past the WQE
-    wire [  SQ_W-1:0] refill_start = hit_tail ? (s2_idx_reg + {{(SQ_W - CNT_W) {1'b0}}, SLOTS_C}) :
-        (in_win ? r_end : s2_idx_reg);
 
-    always @(posedge clk) begin
-        if (rst) begin
-            s3_valid_reg <= 1'b0;
-        end else begin
-            s3_valid_reg <= s2_req && want_refill;
-        end
+    always @* begin
+        s3_valid   = refill_new;
+        s3_seq     = rec_new[R_SEQ_LSB+:SEQ_W];
+        s3_start   = hit_tail ? (q_idx + SLOTS_16) : ((in_win || s2_hint) ? r_end : q_idx);
+        s3_free    = SLOTS_C - new_cnt;
+        s3_sq_base = s2_hint ? r_sq_base : eff_sq_base;
+        s3_sq_log  = s2_hint ? r_sq_log : eff_sq_log;
     end
-
-    always @(posedge clk) begin
-        if (s2_req && want_refill) begin
-            s3_cell_reg    <= s2_cell_reg;
-            s3_owner_reg   <= s2_owner_reg;
-            s3_seq_reg     <= rec_new[R_SEQ_LSB+:SEQ_W];
-            s3_start_reg   <= refill_start;
-            s3_free_reg    <= SLOTS_C - new_cnt;
-            s3_sq_pi_reg   <= s2_sq_pi_reg;
-            s3_sq_base_reg <= s2_sq_base_reg;
-            s3_sq_log_reg  <= s2_sq_log_reg;
-        end
-    end
-
-    wire [SQ_W-1:0] ring_mask = ~({SQ_W{1'b1}} << s3_sq_log_reg);
-    wire [SQ_W-1:0] ring_pos = s3_start_reg & ring_mask;
-    wire [SQ_W:0] to_end = {1'b0, ring_mask} - {1'b0, ring_pos} + 1'b1;
-    wire [SQ_W-1:0] sq_avail = s3_sq_pi_reg - s3_start_reg;
-    wire [CNT_W-1:0] to_end_c = (to_end > SLOTS_17) ? SLOTS_C : to_end[CNT_W-1:0];
-    wire [CNT_W-1:0] avail_c = ({1'b0, sq_avail} > SLOTS_17) ? SLOTS_C : sq_avail[CNT_W-1:0];
-    wire [CNT_W-1:0] n_a = (to_end_c < avail_c) ? to_end_c : avail_c;
-    wire [CNT_W-1:0] n_refill = (n_a < s3_free_reg) ? n_a : s3_free_reg;
-    wire [ADDR_W-1:0] refill_addr = s3_sq_base_reg + {{(ADDR_W - SQ_W - 6) {1'b0}}, ring_pos, 6'd0};
-
-    // ---------------------------------------------------------------------------------------------
-    // Issue FIFO to the DMA read client and the tracking FIFO of issued refills; both hold up to
-    // REFILL_OUT entries, which the credits reserve
-    // ---------------------------------------------------------------------------------------------
-    wire iss_s_ready;
-    wire [ISS_W-1:0] iss_m_data;
-    wire [ROUT_W-1:0] iss_level;
-    reg [TAG_W-1:0] refill_tag_reg;
-    wire rd_req_fire = m_rd_req_valid && m_rd_req_ready;
-
-    omr_fifo_sync #(
-        .WIDTH(ISS_W),
-        .DEPTH(REFILL_OUT)
-    ) u_issue_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(s3_valid_reg),
-        .s_ready(iss_s_ready),
-        .s_data ({refill_addr, s3_cell_reg, s3_owner_reg, s3_seq_reg, s3_start_reg, n_refill}),
-        .m_valid(m_rd_req_valid),
-        .m_ready(m_rd_req_ready),
-        .m_data (iss_m_data),
-        .level  (iss_level)
-    );
-
-    wire [CNT_W-1:0] iss_nseg = iss_m_data[CNT_W-1:0];
-
-    assign m_rd_req_addr = iss_m_data[ISS_W-1-:ADDR_W];
-    assign m_rd_req_len  = {{(`OMR_DMA_LEN_W - CNT_W - 6) {1'b0}}, iss_nseg, 6'd0};
-    assign m_rd_req_tag  = refill_tag_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            refill_tag_reg <= {TAG_W{1'b0}};
-        end else if (rd_req_fire) begin
-            refill_tag_reg <= refill_tag_reg + 1'b1;
-        end
-    end
-
-    omr_fifo_sync #(
-        .WIDTH(TRK_W),
-        .DEPTH(REFILL_OUT)
-    ) u_track_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(rd_req_fire),
-        .s_ready(trk_s_ready),
-        .s_data (iss_m_data[TRK_W-1:0]),
-        .m_valid(trk_m_valid),
-        .m_ready(trk_pop),
-        .m_data (trk_m_data),
-        .level  (trk_level)
-    );
 
     // ---------------------------------------------------------------------------------------------
     // Counter events
     // ---------------------------------------------------------------------------------------------
     assign evt[0] = s_wqe_req_valid && s_wqe_req_ready;
-    assign evt[1] = s2_req && hit;
-    assign evt[2] = s2_req && !hit;
+    assign evt[1] = s2_req && rsp_push && hit;
+    assign evt[2] = s2_req && rsp_push && !hit;
     assign evt[3] = s2_req && take_cell;
-    assign evt[4] = rd_req_fire;
+    assign evt[4] = m_rd_req_valid && m_rd_req_ready;
     assign evt[5] = land_write;
     assign evt[6] = s2_land && !s2_err_reg && !land_write;
     assign evt[7] = s2_land && s2_err_reg;
 
-    wire unused_ok = &{1'b0, s_rd_data_last, s_rd_data_tag, trk_s_ready, trk_level, iss_s_ready,
-        iss_level, outf_s_ready};
+    wire unused_ok = &{1'b0, outf_s_ready, rp_s_ready, rp_level};
 
 endmodule
 
