@@ -38,7 +38,7 @@ RAMs and records
   enclosure-100g, 2 KB in boot-25g). Segment ``i`` of the owner's SQ lives in slot
   ``i mod DESC_SLOTS`` of the cell, so the cell is a sliding window over the SQ and a WQE that
   wraps at the ring end or at the slot end needs no special case.
-- Record RAM: ``omr_ram_1r1w``, one record per cell (160 bits in enclosure-100g, 144 in
+- Record RAM: ``omr_ram_1r1w``, one record per cell (177 bits in enclosure-100g, 161 in
   boot-25g): ``valid``, ``owner`` (QPN bits above the cell index), the window ``base`` (SQ index
   of the oldest valid segment), ``end`` and ``count`` (kept both, so that no decision adds them),
   ``infl`` (a refill for the current owner and sequence is in flight), ``seq`` (refill sequence
