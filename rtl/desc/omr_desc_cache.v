@@ -11,13 +11,13 @@
 // request order. hit = 0 (one beat): no refill credit, no room to wait, or the cell is held by
 // another QP; err = 1: the refill it waited for returned an AXI error (not refetched for it).
 // A doorbell hint for the owner of a cell starts the refill of the segments past the window.
-// Refills: omr_desc_refill sizes and issues them and returns their segments in request order;
-// stage 2 writes a segment only if the record still has its owner, sequence and next index.
+// Record RAM cleared after reset (DESC_CELLS cycles, s_wqe_req_ready low meanwhile).
+// omr_desc_refill issues refills and returns their segments in request order (stage 2 writes
+// one only if the record still has its owner, sequence and next index); omr_desc_rsp answers.
 // Latency: request to first response beat 2 cycles on a hit; a waiting request is answered
 // 4 cycles after the landing of its WQE's last segment. Throughput: one request per 2 cycles
 // (per 1 + nseg cycles for multi-segment WQEs); one refill segment per cycle between them.
-// Handshakes: valid/ready; s_db_hint has no ready (a hint not yet taken is replaced by the next).
-// Record RAM cleared after reset (DESC_CELLS cycles, s_wqe_req_ready low meanwhile).
+// Handshakes: valid/ready; s_db_hint has no ready (a newer hint replaces one not yet taken).
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -95,8 +95,6 @@ module omr_desc_cache #(
     // Misses without refill taken by other QPs before an unused cell is taken anyway
     localparam DENY_W = 8;
     localparam [DENY_W-1:0] DENY_MAX = {DENY_W{1'b1}};
-    localparam OUT_DEPTH = 4;
-    localparam OUT_LVL_W = $clog2(OUT_DEPTH + 1);
     localparam [CNT_W-1:0] SLOTS_C = DESC_SLOTS[CNT_W-1:0];
     localparam [4:0] SLOTS_5 = DESC_SLOTS[4:0];
     localparam [SQ_W-1:0] SLOTS_16 = DESC_SLOTS[SQ_W-1:0];
@@ -122,7 +120,6 @@ module omr_desc_cache #(
     localparam REC_W = R_NSEG_LSB + NSEG_W * DESC_SLOTS;
     // Replay entry: cell and the slot of the waiting index (the record keeps the request)
     localparam RP_W = CELL_W + SLOT_W;
-    localparam OUT_W = TAG_W + 3 + SEG_W;
     localparam [CELL_W-1:0] LAST_CELL = {CELL_W{1'b1}};
 
     // ---------------------------------------------------------------------------------------------
@@ -297,23 +294,16 @@ module omr_desc_cache #(
     reg s2_req_reg;
     reg s2_hint_reg;
     reg s2_replay_reg;
-    reg seq_busy_reg;
-    reg seq_rd_reg;
-    wire [OUT_LVL_W-1:0] out_level;
-    wire [OUT_LVL_W:0] out_used = {1'b0, out_level} +
-        {{OUT_LVL_W{1'b0}}, (s2_valid_reg && s2_req_reg)} + {{OUT_LVL_W{1'b0}}, seq_rd_reg};
-    wire out_room = (out_used < OUT_DEPTH);
+    wire rsp_room;
+    wire seq_busy;
+    wire land_seq_ok;
+    wire seq_rd;
+    wire [DADDR_W-1:0] seq_rd_addr;
     reg prio_land_reg;
-    // Response of a WQE longer than its cell: seq_tail_reg while its cell slots are read (refill
-    // segments wait, so none overwrites a slot still to be read), seq_wait_reg once they are read
-    // and the response waits for the tail segment (landings then need room in the output FIFO)
-    reg seq_tail_reg;
-    reg seq_wait_reg;
-    wire land_seq_ok = seq_wait_reg ? out_room : !(seq_busy_reg && seq_tail_reg);
 
     wire req_any = rp_valid || s_wqe_req_valid;
-    wire req_cand = req_any && !init_busy_reg && !(s2_valid_reg && s2_req_reg) && !seq_busy_reg &&
-        out_room;
+    wire req_cand = req_any && !init_busy_reg && !(s2_valid_reg && s2_req_reg) && !seq_busy &&
+        rsp_room;
     wire req_grant = req_cand && (!land_valid || !prio_land_reg);
     wire land_fire = land_valid && land_grant;
 
@@ -404,8 +394,6 @@ module omr_desc_cache #(
     wire [  SEG_W-1:0] dat_rd_data;
     wire               dat_rd_en;
     wire [DADDR_W-1:0] dat_rd_addr;
-    reg  [ CELL_W-1:0] seq_cell_reg;
-    reg  [ SLOT_W-1:0] seq_slot_reg;
 
     omr_ram_1r1w #(
         .WIDTH(REC_W),
@@ -420,10 +408,8 @@ module omr_desc_cache #(
         .rd_data(rec_rd_data)
     );
 
-    wire seq_rd = seq_busy_reg && !seq_wait_reg && out_room;
-
     assign dat_rd_en   = req_grant || seq_rd;
-    assign dat_rd_addr = req_grant ? {req_cell, s1_slot} : {seq_cell_reg, seq_slot_reg};
+    assign dat_rd_addr = req_grant ? {req_cell, s1_slot} : seq_rd_addr;
 
     omr_ram_1r1w #(
         .WIDTH(SEG_W),
@@ -720,90 +706,55 @@ module omr_desc_cache #(
 
     // ---------------------------------------------------------------------------------------------
     // Responses: stage 2 pushes the first beat (or the one beat of hit 0 or err); the sequencer
-    // reads the remaining segments of a hit from the data RAM, one per cycle while the output
-    // FIFO has room
+    // reads the remaining segments of a hit from the data RAM. The tail of a WQE longer than
+    // its cell is sent as zeros after a DMA error, so the segmenter finds the WQE's SGE list
+    // short and rejects it.
     // ---------------------------------------------------------------------------------------------
-    reg [3:0] seq_left_reg;
-    reg [TAG_W-1:0] seq_tag_reg;
-    reg seq_rd_last_reg;
-    reg [SQ_W-1:0] seq_tail_idx_reg;
-    wire first_last = !hit || (deliver == 5'd1);
-    wire seq_start = s2_req && hit && (deliver != 5'd1);
-    wire seq_end_rd = seq_rd && (seq_left_reg == 4'd1);
-    // The tail segment in stage 2: the first segment of the refill issued by the long hit, i.e.
-    // a landing in the response's cell with the record's owner and sequence at the tail index
-    // (the record cannot change meanwhile: requests wait for the sequencer). With a DMA error it
-    // is sent as zeros, so the segmenter finds the WQE's SGE list short and rejects it.
-    wire tail_push = s2_land && seq_wait_reg && (s2_cell_reg == seq_cell_reg) && land_match &&
-        (s2_idx_reg == seq_tail_idx_reg);
-    wire [SEG_W-1:0] tail_data = s2_err_reg ? {SEG_W{1'b0}} : s2_data_reg;
+    wire              first_last = !hit || (deliver == 5'd1);
+    wire              seq_start = s2_req && hit && (deliver != 5'd1);
+    wire [ SEG_W-1:0] tail_data = s2_err_reg ? {SEG_W{1'b0}} : s2_data_reg;
+    wire [SLOT_W-1:0] seq_first_slot = q_idx[SLOT_W-1:0] + 1'b1;
+    wire [       3:0] seq_left = deliver[3:0] - 1'b1;
+    wire [  SQ_W-1:0] seq_tail_idx = q_idx + SLOTS_16;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            seq_busy_reg <= 1'b0;
-            seq_rd_reg   <= 1'b0;
-            seq_tail_reg <= 1'b0;
-            seq_wait_reg <= 1'b0;
-        end else begin
-            seq_rd_reg <= seq_rd;
-            if (seq_start) begin
-                seq_busy_reg <= 1'b1;
-                seq_tail_reg <= hit_tail;
-            end else if ((seq_end_rd && !seq_tail_reg) || tail_push) begin
-                seq_busy_reg <= 1'b0;
-                seq_tail_reg <= 1'b0;
-            end
-            if (seq_end_rd && seq_tail_reg) begin
-                seq_wait_reg <= 1'b1;
-            end else if (tail_push) begin
-                seq_wait_reg <= 1'b0;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (seq_start) begin
-            seq_cell_reg     <= s2_cell_reg;
-            seq_slot_reg     <= q_idx[SLOT_W-1:0] + 1'b1;
-            seq_left_reg     <= deliver[3:0] - 1'b1;
-            seq_tag_reg      <= q_tag;
-            seq_tail_idx_reg <= q_idx + SLOTS_16;
-        end else if (seq_rd) begin
-            seq_slot_reg <= seq_slot_reg + 1'b1;
-            seq_left_reg <= seq_left_reg - 1'b1;
-        end
-        if (seq_rd) begin
-            seq_rd_last_reg <= (seq_left_reg == 4'd1) && !seq_tail_reg;
-        end
-    end
-
-    wire outf_s_valid = (s2_req && rsp_push) || seq_rd_reg || tail_push;
-    wire outf_s_ready;
-    wire [OUT_W-1:0] outf_s_data = s2_req ? {q_tag, hit, rsp_err, first_last, seg0} :
-        (tail_push ? {seq_tag_reg, 1'b1, 1'b0, 1'b1, tail_data} :
-        {seq_tag_reg, 1'b1, 1'b0, seq_rd_last_reg, dat_rd_data});
-    wire [OUT_W-1:0] outf_m_data;
-
-    omr_fifo_sync #(
-        .WIDTH(OUT_W),
-        .DEPTH(OUT_DEPTH)
-    ) u_rsp_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(outf_s_valid),
-        .s_ready(outf_s_ready),
-        .s_data (outf_s_data),
-        .m_valid(m_wqe_rsp_valid),
-        .m_ready(m_wqe_rsp_ready),
-        .m_data (outf_m_data),
-        .level  (out_level)
+    omr_desc_rsp #(
+        .CELL_W(CELL_W),
+        .SLOT_W(SLOT_W)
+    ) u_rsp (
+        .clk            (clk),
+        .rst            (rst),
+        .s_first_valid  (s2_req && rsp_push),
+        .s_first_pend   (s2_valid_reg && s2_req_reg),
+        .s_first_tag    (q_tag),
+        .s_first_hit    (hit),
+        .s_first_err    (rsp_err),
+        .s_first_last   (first_last),
+        .s_first_seg    (seg0),
+        .s_seq_start    (seq_start),
+        .s_seq_cell     (s2_cell_reg),
+        .s_seq_slot     (seq_first_slot),
+        .s_seq_left     (seq_left),
+        .s_seq_tag      (q_tag),
+        .s_seq_tail     (hit_tail),
+        .s_seq_tail_idx (seq_tail_idx),
+        .s_land_valid   (s2_land && land_match),
+        .s_land_cell    (s2_cell_reg),
+        .s_land_idx     (s2_idx_reg),
+        .s_land_seg     (tail_data),
+        .m_dat_rd       (seq_rd),
+        .m_dat_rd_addr  (seq_rd_addr),
+        .m_dat_rd_data  (dat_rd_data),
+        .m_wqe_rsp_valid(m_wqe_rsp_valid),
+        .m_wqe_rsp_ready(m_wqe_rsp_ready),
+        .m_wqe_rsp_tag  (m_wqe_rsp_tag),
+        .m_wqe_rsp_hit  (m_wqe_rsp_hit),
+        .m_wqe_rsp_err  (m_wqe_rsp_err),
+        .m_wqe_rsp_seg  (m_wqe_rsp_seg),
+        .m_wqe_rsp_last (m_wqe_rsp_last),
+        .room           (rsp_room),
+        .busy           (seq_busy),
+        .land_ok        (land_seq_ok)
     );
-
-    assign m_wqe_rsp_tag  = outf_m_data[SEG_W+3+:TAG_W];
-    assign m_wqe_rsp_hit  = outf_m_data[SEG_W+2];
-    assign m_wqe_rsp_err  = outf_m_data[SEG_W+1];
-    assign m_wqe_rsp_last = outf_m_data[SEG_W];
-    assign m_wqe_rsp_seg  = outf_m_data[SEG_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Refill credits: one per refill from the stage 2 decision until its last segment lands
@@ -848,7 +799,7 @@ module omr_desc_cache #(
     assign evt[6] = s2_land && !s2_err_reg && !land_write;
     assign evt[7] = s2_land && s2_err_reg;
 
-    wire unused_ok = &{1'b0, outf_s_ready, rp_s_ready, rp_level};
+    wire unused_ok = &{1'b0, rp_s_ready, rp_level};
 
 endmodule
 

@@ -12,6 +12,7 @@ dv/assertions/omr_ram_1r1w_chk.sv
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_fifo_sync.v
 rtl/desc/omr_desc_refill.v
+rtl/desc/omr_desc_rsp.v
 rtl/desc/omr_desc_cache.v
 dv/tests/unit/desc_cache/tb_desc_if.sv
 dv/tests/unit/desc_cache/tb_desc_cache_pkg.sv
