@@ -227,6 +227,10 @@ Decisions and limits
   segmenter's request refills the segments past that refill.
 - ``m_rd_req_tag`` counts refill requests (mod 256); the data's tag is not needed, as data
   returns in request order.
+- The cache is not told when a QP is created again: a QP created with the QPN of an earlier
+  one whose window is still in its cell may be served from that window (and a hint may extend
+  it from the earlier SQ base) until a request outside the window restarts it. A reset clears
+  every record.
 
 Counter events
 --------------
@@ -258,15 +262,29 @@ with ``hit`` 0).
 What was run
 ------------
 
-Verilator ``--lint-only -Wall`` and slang (``-Werror``) on both configurations through
-``omr_top``: clean. A private smoke simulation outside the repository (the unit testbench's
-send queues and DMA model, with responses matched by tag, doorbell hints on half of the posts,
-DMA errors on 2 % of segments, the three random phases including reset under traffic, both
-configurations, several seeds, one seed without hints) passed: every hit's segments equal to
-the posted ones, every QP drained, assertions on. The unit test ``dv/tests/unit/desc_cache`` is
-written for the previous interface (responses in request order, a miss answered at once and
-asked again) and fails against this design; its conflicting checks are listed in
-``dv/tests/known_failures.txt``. Top-level runs and figures: README, measured results.
+- ``make lint`` and ``make elab``: clean on both configurations.
+- A private smoke simulation outside the repository (the unit testbench's send queues and DMA
+  model, with responses matched by tag instead of request order, doorbell hints on half of the
+  posts, DMA errors on 2 % of segments, the three random phases including reset under traffic)
+  passed on both configurations, seeds 1 to 4 (seed 4 without hints): every hit's segments
+  equal to the posted ones, every QP drained, the bound checker on. Two planted faults (a
+  response tag bit inverted; an issue FIFO of 2 entries) were caught by ``a_rsp_has_req`` and
+  ``a_issue_fifo_room``.
+- The unit test ``dv/tests/unit/desc_cache`` is written for the previous interface (responses
+  in request order, a miss answered at once and asked again) and fails against this design on
+  its model checks (``DESC_MODEL_HIT``, ``DESC_MODEL_REFILL``; no data, tag or assertion error
+  before its error limit); its six runs are in ``dv/tests/known_failures.txt``.
+- Top-level runs passing: boot-25g ``write_basic``, ``write_basic_16sge``, ``write_random``,
+  ``write_backpressure``, ``write_imm``, ``write_reset_core_b``, ``write_reset_mac_a``,
+  ``rx_malformed``, ``regs_check``; enclosure-100g ``write_basic``, ``write_basic_16sge``,
+  ``write_random``, ``write_backpressure``, ``lat_doorbell`` and ``tput_ctx_miss``
+  (figures in the README's measured results: 1,024-QP throughput 100.0 % of all-hit; doorbell
+  to first TX beat 75.5 cycles against 60, missed).
+- Yosys census of this unit alone (``read_slang``, ``synth -run :fine``, ``techmap``, flattened;
+  generic cells, flop bits, RAMs): enclosure-100g 15,934 cells, 5,877 flops, RAMs 256 x 177
+  (records) and 2,048 x 512 (data); boot-25g 15,188 cells, 5,827 flops, RAMs 8 x 161 and
+  32 x 512. Most flops are 512-bit segment registers (landing, forwarding, the 4-entry response
+  FIFO).
 
 Not built
 ---------

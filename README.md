@@ -163,7 +163,8 @@ Known weaknesses (found by review or tests, not fixed):
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: no send window (next PSN is not limited by the oldest unacknowledged PSN); a QP
-  waiting on a descriptor refill or rate tokens is re-queued at once and polls.
+  whose WQE request is answered hit 0 (its descriptor cell held by another QP, or no refill
+  credit) or that waits on rate tokens is re-queued at once and polls.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
@@ -175,7 +176,9 @@ Known weaknesses (found by review or tests, not fixed):
   QPs is not built; `doc/units/desc.rst` gives the arithmetic), so with 1,024 active QPs every
   turn refills its cell and waits one memory read latency. The segmenter does not yet take the
   cache's `err` answer (it sees hit 0 and re-queues the QP), so a refill that fails every time
-  is fetched again on every turn of its QP instead of stopping the QP.
+  is fetched again on every turn of its QP instead of stopping the QP. The cache is not told
+  when a QP is created again, so a new QP with the QPN of one whose window is still cached can
+  be served from that window.
 - RX: frames received while the block is disabled are discarded without a drop record.
 - `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
   600-line split guideline.
