@@ -144,6 +144,16 @@ extern "C" {
 #define OMR_REGS__ACK_COALESCE__TIMER_bw 16
 #define OMR_REGS__ACK_COALESCE__TIMER_reset 0x200
 
+// reg - omr_regs::SEND_WINDOW
+#define OMR_REGS__SEND_WINDOW__PSN_WINDOW_bm 0xffff
+#define OMR_REGS__SEND_WINDOW__PSN_WINDOW_bp 0
+#define OMR_REGS__SEND_WINDOW__PSN_WINDOW_bw 16
+#define OMR_REGS__SEND_WINDOW__PSN_WINDOW_reset 0x100
+#define OMR_REGS__SEND_WINDOW__SEG_LIMIT_bm 0xffff0000
+#define OMR_REGS__SEND_WINDOW__SEG_LIMIT_bp 16
+#define OMR_REGS__SEND_WINDOW__SEG_LIMIT_bw 16
+#define OMR_REGS__SEND_WINDOW__SEG_LIMIT_reset 0x80
+
 // reg - omr_regs::QP_CMD
 #define OMR_REGS__QP_CMD__QPN_bm 0xffff
 #define OMR_REGS__QP_CMD__QPN_bp 0
@@ -397,7 +407,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t RATE_TICK;
     uint32_t ACK_REQ_INTERVAL;
     uint32_t ACK_COALESCE;
-    uint8_t RESERVED_64_ff[0x9c];
+    uint32_t SEND_WINDOW;
+    uint8_t RESERVED_68_ff[0x98];
     uint32_t QP_CMD;
     uint32_t QP_CTX_MASK;
     uint8_t RESERVED_108_17f[0x78];

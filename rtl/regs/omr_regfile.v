@@ -103,6 +103,8 @@ module omr_regfile #(
     output wire [                 7:0] cfg_ack_req_interval,
     output wire [                 7:0] cfg_ack_coalesce_count,
     output wire [                15:0] cfg_ack_coalesce_timer,
+    output wire [                15:0] cfg_psn_window,
+    output wire [                15:0] cfg_seg_limit,
     output wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     output wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
     // Configuration of the completion unit's interrupt, event queue and error status
@@ -171,8 +173,8 @@ module omr_regfile #(
             case (off)
                 12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h028,
                 12'h02C, 12'h030, 12'h034, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054,
-                12'h058, 12'h05C, 12'h060, 12'h300, 12'h304, 12'h400, 12'h404, 12'h408, 12'h410,
-                12'h414:
+                12'h058, 12'h05C, 12'h060, 12'h064, 12'h300, 12'h304, 12'h400, 12'h404, 12'h408,
+                12'h410, 12'h414:
                 bank_hit = 1'b1;
                 default: bank_hit = (off[11:5] == 7'h19);  // IRQ_MOD, 0x320 to 0x33C
             endcase
@@ -377,6 +379,8 @@ module omr_regfile #(
         .cfg_ack_req_interval  (cfg_ack_req_interval),
         .cfg_ack_coalesce_count(cfg_ack_coalesce_count),
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
+        .cfg_psn_window        (cfg_psn_window),
+        .cfg_seg_limit         (cfg_seg_limit),
         .cfg_irq_enable        (cfg_irq_enable),
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_irq_mod_count     (cfg_irq_mod_count),

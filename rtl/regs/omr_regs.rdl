@@ -42,6 +42,7 @@ cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:1
 SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse);
 DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL
 cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer;
+SEND_WINDOW cfg_psn_window and cfg_seg_limit;
 IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE
 cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
 CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
@@ -255,6 +256,21 @@ last packet of each message; 0: on last packets only.";
 unacknowledged packet; 0: off.";
         } timer[31:16] = 512;
     } ACK_COALESCE @ 0x060;
+
+    reg {
+        name = "Send window";
+        desc = "Requester send window, applied by the segmenter to every QP before each packet
+and each WQE (Architecture, Send window). A QP that reaches either limit ends its turn and is
+parked until an ACK moves its window. Change only while the requester is idle.";
+        field {
+            desc = "The segmenter sends a packet only while next_psn - una_psn (mod 2^24) is
+below this many PSNs; 0: no PSN window.";
+        } psn_window[15:0] = 256;
+        field {
+            desc = "The segmenter loads a WQE only while sq_next - sq_done (mod 2^16) is below
+this many SQ segments; 0: no limit.";
+        } seg_limit[31:16] = 128;
+    } SEND_WINDOW @ 0x064;
 
     // ---------------------------------------------------------------------------------------------
     // QP setup and context debug window
