@@ -24,9 +24,14 @@ rtl/regs/omr_regfile_cq_cmd.v
 rtl/regs/omr_regfile_db.v
 rtl/regs/omr_regfile_qp_cmd.v
 rtl/sched/omr_doorbell_sched.v
+rtl/seg/omr_seg_core.v
+rtl/seg/omr_seg_ctx_port.v
 rtl/seg/omr_seg_engine.v
+rtl/seg/omr_seg_out.v
+rtl/seg/omr_seg_pos.v
 rtl/seg/omr_seg_rate_refill.v
 rtl/seg/omr_seg_wqe_loader.v
+rtl/seg/omr_seg_wqe_req.v
 rtl/seg/omr_segmenter.v
 rtl/desc/omr_desc_cache.v
 rtl/ctx/omr_ctx_bmt.v

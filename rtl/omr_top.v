@@ -132,6 +132,7 @@ module omr_top #(
     localparam integer MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
     localparam integer NUM_CQ = `OMR_CFG_SEL(CONFIG, 1024, 16);
     localparam integer CQN_W = `OMR_CFG_SEL(CONFIG, 10, 4);
+    localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
@@ -178,6 +179,8 @@ module omr_top #(
     wire [                 7:0] cfg_ack_req_interval;
     wire [                 7:0] cfg_ack_coalesce_count;
     wire [                15:0] cfg_ack_coalesce_timer;
+    wire [                15:0] cfg_psn_window;
+    wire [                15:0] cfg_seg_limit;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
@@ -263,7 +266,7 @@ module omr_top #(
     wire [           QPN_W-1:0] turn_qpn;
     wire [  `OMR_SEG_IDX_W-1:0] turn_sq_next;
     wire [                 8:0] turn_pkts;
-    wire [                 1:0] turn_reason;
+    wire [      TURN_RSN_W-1:0] turn_reason;
     // WQE requests and responses
     wire                        wqe_req_valid;
     wire                        wqe_req_ready;
@@ -277,6 +280,7 @@ module omr_top #(
     wire                        wqe_rsp_ready;
     wire [            DTAG-1:0] wqe_rsp_tag;
     wire                        wqe_rsp_hit;
+    wire                        wqe_rsp_err;
     wire [      `OMR_SEG_W-1:0] wqe_rsp_seg;
     wire                        wqe_rsp_last;
     // Packet commands and gather slices
@@ -553,6 +557,8 @@ module omr_top #(
         .cfg_ack_req_interval  (cfg_ack_req_interval),
         .cfg_ack_coalesce_count(cfg_ack_coalesce_count),
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
+        .cfg_psn_window        (cfg_psn_window),
+        .cfg_seg_limit         (cfg_seg_limit),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
         .cfg_irq_enable        (cfg_irq_enable),
@@ -607,7 +613,7 @@ module omr_top #(
         .s_turn_qpn       (turn_qpn),
         .s_turn_sq_next   (turn_sq_next),
         .s_turn_pkts      (turn_pkts),
-        .s_turn_reason    (turn_reason),
+        .s_turn_reason    (turn_reason[1:0]),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -621,10 +627,21 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // WQE parser and segmenter
     // -----------------------------------------------------------------------------------------
+    // Turns in flight, sized for the 64-byte target (WQE parser and segmenter document)
+    localparam integer SEG_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
+
+    // The descriptor cache of this tree reports no refill error yet: no response carries err
+    assign wqe_rsp_err = 1'b0;
+    // The scheduler of this tree reads reason bits 1:0 only: WINDOW (4) reads as BURST (re-queue
+    // while work remains) and STOPPED (5) as DRAINED (sq_next is the handed producer index, so
+    // it idles until a doorbell), which keeps every QP served
+    wire unused_turn_reason_hi = turn_reason[2];
+
     omr_segmenter #(
         .NUM_QP (NUM_QP),
         .QPN_W  (QPN_W),
-        .MAX_MTU(MAX_MTU)
+        .MAX_MTU(MAX_MTU),
+        .SLOTS  (SEG_SLOTS)
     ) u_seg (
         .clk                 (core_clk),
         .rst                 (core_rst),
@@ -665,6 +682,7 @@ module omr_top #(
         .s_wqe_rsp_ready     (wqe_rsp_ready),
         .s_wqe_rsp_tag       (wqe_rsp_tag),
         .s_wqe_rsp_hit       (wqe_rsp_hit),
+        .s_wqe_rsp_err       (wqe_rsp_err),
         .s_wqe_rsp_seg       (wqe_rsp_seg),
         .s_wqe_rsp_last      (wqe_rsp_last),
         // Packet commands and gather slices to the TX frame builder
@@ -708,6 +726,8 @@ module omr_top #(
         // Configuration and events
         .cfg_rate_tick       (cfg_rate_tick),
         .cfg_ack_req_interval(cfg_ack_req_interval),
+        .cfg_psn_window      (cfg_psn_window),
+        .cfg_seg_limit       (cfg_seg_limit),
         .evt                 (evt_seg)
     );
 

@@ -1,13 +1,39 @@
 WQE parser and segmenter
 ========================
 
-``rtl/seg/``: ``omr_segmenter.v`` (slots, context and descriptor ports, write-back, turn done,
-output FIFOs), ``omr_seg_wqe_loader.v`` (WQE parser), ``omr_seg_engine.v`` (packet engine and
-SGE walk), ``omr_seg_rate_refill.v`` (token-bucket refill). Turns a scheduled QP into packet
-commands and gather slices for the TX frame builder, sent-WQE records for the requester ACK
-handling and a turn-done record for the scheduler.
+``rtl/seg/``. Turns a scheduled QP into packet commands and gather slices for the TX frame
+builder, sent-WQE records for the requester ACK handling and a turn-done record for the
+scheduler.
 
-Parameters: ``NUM_QP``, ``QPN_W`` (at most 14), ``MAX_MTU`` (256 to 4096, power of two).
+====================== ============================================================================
+File                   Function
+====================== ============================================================================
+``omr_segmenter.v``    slot allocation and phase flags, the turn's QP and producer index, wiring,
+                       counter events
+``omr_seg_ctx_port.v`` context reads and write-backs, response capture (C1), turn-start decision,
+                       per-slot context configuration, rate-limiter tick
+``omr_seg_rate_refill.v`` token-bucket refill (4 stages)
+``omr_seg_wqe_req.v``  WQE requests to the descriptor cache
+``omr_seg_core.v``     WQE loader, SGE RAM, position table, engine arbiter, packet engine
+``omr_seg_wqe_loader.v`` WQE parser: WQE fields, SGE RAM writes, checks, walk start, first-packet plan
+``omr_seg_pos.v``      per-slot position table
+``omr_seg_engine.v``   packet engine: LOAD, PLAN, EMIT
+``omr_seg_out.v``      packet-command, slice and sent-record FIFOs with sent-record ordering, turn
+                       done
+====================== ============================================================================
+
+Parameters
+----------
+
+=========== =================================================================================
+Parameter   Meaning
+=========== =================================================================================
+``NUM_QP``  QPs, ``2^QPN_W``
+``QPN_W``   QP number width, 2 to 14
+``MAX_MTU`` largest MTU in bytes, power of two, 256 to 4096
+``SLOTS``   turns in flight, power of two, 2 to 32; checked at elaboration. ``omr_top`` sets 16
+            at enclosure-100g and 8 at boot-25g (sizing below)
+=========== =================================================================================
 
 Interfaces
 ----------
@@ -16,70 +42,162 @@ Interfaces
 Ports                          Function
 ============================== =========================================================
 ``s_sched_*``                  scheduled QP: ``qpn``, ``sq_pi``, ``class``
-``m_turn_*``                   turn done: ``qpn``, ``sq_next``, ``pkts``, ``reason``
-``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client (segmenter port)
-``m_wqe_req_*``, ``s_wqe_rsp_*`` descriptor cache
+``m_turn_*``                   turn done: ``qpn``, ``sq_next``, ``pkts[9]``,
+                               ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
+``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client (segmenter port), tag = slot
+``m_wqe_req_*``                WQE request, tag = slot
+``s_wqe_rsp_*``                WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
 ``m_pkt_*``                    packet commands, with the destination bundle
 ``m_slice_*``                  gather slices: ``addr``, ``len``, ``last``
 ``m_sent_*``                   sent WQEs: ``qpn``, ``last_psn``, ``wqe_idx``, ``nseg``,
                                ``wr_id``, ``opcode``, ``signaled``, ``byte_len``
 ``cfg_rate_tick[15:0]``        core_clk cycles per rate-limiter tick (0 = 256)
 ``cfg_ack_req_interval[7:0]``  ack request on every Nth packet too (0 = last packets only)
+``cfg_psn_window[15:0]``       ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
+``cfg_seg_limit[15:0]``        ``SEND_WINDOW.seg_limit``: outstanding SQ segments (0 = no limit)
 ``evt[7:0]``                   counter events
 ============================== =========================================================
+
+All streams follow the Architecture document, "Streams between units". ``s_ctx_rsp_ready`` is
+always high. ``s_wqe_rsp_ready`` is high while the loader's beat register is empty.
 
 Structure
 ---------
 
 ::
 
-   s_sched -> slot (8) --> m_ctx_req (read, tag = slot) ......... context cache
-                 ^          s_ctx_rsp -> C1 capture -> slot fields, drained / not-RTS check
-                 |                    -> rate refill (3 stages) -> slot tokens
-                 |          m_wqe_req (tag = slot) .............. descriptor cache
-                 |          s_wqe_rsp -> WQE loader -> slot WQE fields, SGE RAM (8 x 16)
-                 |                                  -> walk start (address, bytes left)
-                 |          engine arbiter (slots loaded and refilled)
-                 |             -> packet engine: LOAD -> PLAN -> EMIT (slices, command, sent)
-                 |                 -> pkt FIFO (4), slice FIFO (16), sent FIFO (4)
-                 |             <- end of WQE with burst left: next WQE request
+   s_sched -> slot (SLOTS) -> m_ctx_req (read, tag = slot) ........ context cache
+                 ^             s_ctx_rsp -> C1 capture -> turn-start decision, slot configuration
+                 |                       -> rate refill (4 stages) -> slot tokens
+                 |             m_wqe_req (tag = slot) ............... descriptor cache
+                 |             s_wqe_rsp -> WQE loader -> WQE fields, SGE RAM (SLOTS x 16),
+                 |                                        walk start, first-packet plan
+                 |             engine arbiter (slots loaded and refilled)
+                 |               -> packet engine: LOAD (plans the first packet) -> EMIT,
+                 |                  PLAN -> EMIT for later packets
+                 |                  -> pkt FIFO (4), slice FIFO (16), sent FIFO (4)
+                 |               <- end of WQE with burst left: next WQE request
                  +-- retire: m_ctx_req (write words 6-8) -> m_turn -> slot free
 
-Up to 8 QPs (slots) are in flight: while the engine emits for one slot, others wait for their
-context, their WQE or the engine. Every step is a per-slot request bit served by a round-robin
-arbiter into a registered output (context port, descriptor port, engine, turn done), so no step
-waits for another slot's round trip. A new turn's context read and first WQE request go straight
-to their port when no other slot waits for it.
+Up to ``SLOTS`` QPs (slots) are in flight: while the engine emits for one slot, others wait for
+their context, their WQE or the engine. Every step is a per-slot request bit served by a
+round-robin arbiter into a registered output (context port, descriptor port, engine, turn
+done), so no step waits for another slot's round trip. A new turn's context read and first WQE
+request go straight to their port when no other slot waits for it. A slot is allocated on
+``s_sched`` (lowest free index) and freed when its turn done is accepted.
 
-Context: words 0-8 are read at the start of the turn (state, class, MTU code, burst, VLAN, peer
-address, SQ base and size, rate and bucket, next PSN, ``sq_next``, SSN, message position,
-tokens). Only words 6, 7 and 8 are written back, with ``wmask`` bits 6-8, at the end of a turn
-that sent packets; the turn-done record is sent only after the context cache has accepted that
-write, so the next turn of the QP (which the scheduler hands out only after turn done) reads the
-new position. A turn without packets writes nothing: the token refill is recomputed from the
-same stored state next time.
+Slot count
+----------
 
-WQE loader: a hit's control segment gives opcode, flags, ``nsge``, ``nseg``, length, remote
-address, key, immediate and ``wr_id``. SGEs are written one per cycle into the slot's 16 entries
-of the SGE RAM (``omr_ram_1r1w``, 128 x 80 bits: address, length), zero-length SGEs skipped, while
+A slot is held for the whole turn: the context read, the WQE fetch, the engine, the write-back
+and turn done. By Little's law the slots needed are the occupancy per packet divided by the
+packet interval. For one-packet Writes across many QPs (the 64-byte target, at most 5 cycles
+per packet) each turn sends one packet, so the occupancy per packet is the turn's whole
+latency. Measured with 8 slots before this revision: 97 % busy at 6.02 cycles per packet, that
+is about 47 cycles of occupancy per packet (each QP took two turns, the first ending on the
+cold descriptor miss). 47 / 5 gives at least 10 slots; 16 keeps 1.6 times that, so a burst of
+descriptor misses or a context-cache stall does not starve the engine. boot-25g runs at a
+quarter of the packet rate and keeps 8.
+
+Context
+-------
+
+Words 0-9 are read at the start of the turn (state, class, MTU code, burst, VLAN, peer address,
+SQ base and size, rate and bucket, next PSN, ``sq_next``, SSN, message position, tokens,
+``una_psn``, ``sq_done``). Only words 6, 7 and 8 are written back, with ``wmask`` bits 6-8, at
+the end of a turn that sent packets; the turn-done record is sent only after the context cache
+has accepted that write, so the next turn of the QP (which the scheduler hands out only after
+turn done) reads the new position. A turn without packets writes nothing: the token refill is
+recomputed from the same stored state next time.
+
+C1 (the cycle after the response) decides the turn start, in this order: not ready-to-send:
+``STOPPED``; ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+(below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
+una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
+captured and kept per slot.
+
+Send window
+-----------
+
+As the Architecture document, "Send window", states: before the first packet of a turn and
+before each later packet, ``(next_psn - una_psn) mod 2^24 < psn_window``; before loading a WQE,
+``(sq_next - sq_done) mod 2^16 < seg_limit``. ``una_psn`` and ``sq_done`` are those of the line
+read at turn start; the segmenter tracks its own ``next_psn`` and ``sq_next`` through the turn.
+Where the checks are made:
+
+- C1: both checks on the values read (the first WQE is not requested when either fails);
+- LOAD and PLAN: the PSN check before each packet (LOAD with the slot's value, PLAN with the
+  engine's, which grows by the packet's PSN advance: 1, or the response PSNs of a Read);
+- WQE loader: the segment check for the WQE after the one being loaded
+  (``sq_next - sq_done + nseg < seg_limit``), used at that WQE's end to decide between the next
+  WQE request and ending the turn.
+
+A failed check ends the turn with ``WINDOW`` (position saved; no packet is lost or repeated).
+``psn_window`` or ``seg_limit`` 0 disables that check.
+
+WQE loader
+----------
+
+Responses are matched to slots by tag and may arrive in any order across slots (each slot has
+at most one request outstanding); the beats of one response are contiguous. A hit's control
+segment gives opcode, flags, ``nsge``, ``nseg``, length, remote address, key, immediate and
+``wr_id``. SGEs are written one per cycle into the slot's 16 entries of the SGE RAM
+(``omr_ram_1r1w``, ``SLOTS * 16`` x 80 bits: address, length), zero-length SGEs skipped, while
 their lengths are summed. At the SGE holding the slot's message position (``sge_idx``, counted
 over non-empty SGEs, and ``msg_off``), the offset inside it is ``msg_off`` minus the lengths
 before it; the walk then starts at ``address + offset`` with ``length - offset`` bytes left. The
 position is resumed from ``msg_off``, not from the context's 24-bit ``sge_off``, so an SGE may be
 longer than 16 MB.
 
-Packet engine, per packet: PLAN takes ``payload = min(MTU, remaining)``, first (``msg_off ==
-0``), last (remaining within the MTU), the opcode (Write: ONLY/FIRST/MIDDLE/LAST with ``_IMM``
-for Write with immediate on the last or only packet; Send the same with ``SEND_*``; Read one
-``READ_REQ``), ``ack_req`` and the token check. EMIT walks the SGEs, one slice per cycle of
-``min(bytes left in the SGE, bytes left in the packet)``; the next SGE comes from the SGE RAM,
-read ahead at LOAD and at every SGE change. The packet command is pushed with its last slice
-(then ``nslices`` is known), or alone for a packet without payload; a WQE's sent record is pushed
-with its last command and released on ``m_sent`` once that command has been accepted on
-``m_pkt``. The slice FIFO holds 16 slices (the most one packet can have), so slices queued ahead
-of their command never block the TX frame builder. After the packet: next packet (PLAN), or end
-of WQE (``sq_next += nseg``, SSN + 1, position reset) with burst left and SQ not drained: the
-slot asks for the next WQE and the engine takes another slot; otherwise the turn ends.
+After the last SGE, stage D1 adds (SGE sum, ``length - msg_off``, ``sq_next + nseg``,
+``sq_next - sq_done + nseg``, ``length + MTU - 1``) and stage D2 compares and shifts: opcode at
+most 4, ``nsge`` at most 16, ``nseg`` equal to ``1 + ceil(max(0, nsge - 2) / 4)`` and to the
+beats delivered, SGE sum at least the length (else the WQE is invalid); bytes left fit one MTU;
+SQ left after the WQE (``sq_next + nseg != sq_pi``); segment limit; a Read's PSN count
+``max(1, ceil(length / MTU))``. These are the first packet's plan inputs, kept per slot.
+
+Responses with ``hit`` 0 are one beat: ``err`` 0 ends the turn with ``RETRY`` (real
+``sq_next``), ``err`` 1 (refill SLVERR or DECERR) with ``STOPPED``. An invalid WQE also ends
+with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the handed
+``sq_pi``, so the scheduler does not serve the QP again until a new doorbell; the position of
+packets already sent in the turn is still written back.
+
+Packet engine
+-------------
+
+LOAD takes the slot's position and WQE and plans the first packet of the service from the
+loader's values: when tokens and the PSN window allow, it goes straight to EMIT, so a one-packet
+WQE takes LOAD and EMIT only. Later packets of a message go through PLAN: ``payload =
+min(MTU, remaining)``, first (``msg_off == 0``), last (remaining within the MTU), the opcode
+(Write: ONLY/FIRST/MIDDLE/LAST with ``_IMM`` for Write with immediate on the last or only
+packet; Send the same with ``SEND_*``; Read one ``READ_REQ``), ``ack_req``, the token and PSN
+window checks. When LOAD finds no tokens or a closed window it hands over to PLAN, which ends
+the service. EMIT walks the SGEs, one slice per cycle of ``min(bytes left in the SGE, bytes
+left in the packet)``; the next SGE comes from the SGE RAM, read ahead at LOAD and at every SGE
+change. The packet command is pushed with its last slice (then ``nslices`` is known), or alone
+for a packet without payload; a WQE's sent record is pushed with its last command. The slice
+FIFO holds 16 slices (the most one packet can have), so slices queued ahead of their command
+never block the TX frame builder. After the packet: next packet (PLAN), or end of WQE
+(``sq_next += nseg``, SSN + 1, position reset) with burst left, SQ not drained and the segment
+limit not reached: the slot asks for the next WQE and the engine takes another slot; otherwise
+the turn ends.
+
+Sent-record ordering
+--------------------
+
+The last packet command of a WQE is released on ``m_pkt`` only after that WQE's sent record
+has been accepted on ``m_sent`` (``omr_seg_out``): the record leaves the sent FIFO as soon as
+it is at the FIFO head, and a count of records accepted ahead of their last command lets the
+command FIFO's head go when it is a WQE's last command. While ``m_sent_ready`` is low that
+command waits; commands ahead of it and the non-last commands of the same WQE are not held.
+
+This cannot deadlock: ``m_sent`` depends only on the ACK handling's record pool, which ACKs
+and NAKs free without waiting for the segmenter; a held command waits only for its own record;
+the commands and slices behind it wait only for it and for the TX frame builder, which never
+waits for ``m_sent``. Every record in the pool belongs to a WQE whose last command is either
+sent or at the head waiting for nothing but the TX frame builder, so the pool's records are
+always on their way to being acknowledged. A peer that never acknowledges holds at most its
+own window (``seg_limit`` segments, ``psn_window`` PSNs) of records.
 
 Packet fields
 -------------
@@ -103,41 +221,52 @@ Packet fields
 Turns
 -----
 
-A turn sends at most ``burst`` packets (context word 0, 0 = 256) and ends with:
+A turn sends at most ``burst`` packets (context word 0, 0 = 256) and ends with one reason
+(``OMR_TURN_*``):
 
-- reason 0: the burst is used up (also in mid-message: the position is saved in words 6-7 and
-  the next turn continues it);
-- reason 1: SQ drained (``sq_next`` reached the handed ``sq_pi``), also at turn start;
-- reason 2: no rate-limiter tokens before a packet;
-- reason 3: the WQE missed in the descriptor cache (``sq_next`` is the real one, the QP is
-  re-queued and asks again), the QP is not in ready-to-send, or the WQE is invalid (unsupported
-  opcode above 4, ``nsge`` above 16, ``nseg`` not matching ``nsge`` or the segments delivered,
-  SGE lengths not covering the length). For the last two ``sq_next`` is reported equal to the
-  handed ``sq_pi``, so the scheduler does not re-queue the QP until a new doorbell; context is
-  not written for them (the error state and the flush are not built yet; firmware rings again
-  after moving the QP to ready-to-send).
+=========== ==================================================================================
+Reason      When
+=========== ==================================================================================
+0 BURST     the burst is used up (also in mid-message: the position is saved in words 6-7 and
+            the next turn continues it)
+1 DRAINED   ``sq_next`` reached the handed ``sq_pi`` (after a WQE, or at turn start)
+2 TOKENS    no rate-limiter tokens before a packet (the QP is re-queued and asks again)
+3 RETRY     the descriptor cache answered ``hit`` 0 without ``err``; ``sq_next`` is the real one
+4 WINDOW    the PSN window or the segment limit is reached (before a packet, before a WQE, or
+            at turn start); the scheduler parks the QP until the ACK handling's wake
+5 STOPPED   not ready-to-send, invalid WQE (opcode above 4, ``nsge`` above 16, ``nseg`` not
+            matching ``nsge`` or the segments delivered, SGE lengths not covering the length),
+            or a refill error (``err``); ``sq_next`` reported equal to the handed ``sq_pi``
+=========== ==================================================================================
 
-Rate limiter: word 5 gives ``rate`` (bytes per tick, 0 = unlimited) and ``bucket`` (64-byte
-units), word 8 ``tokens`` (signed bytes) and ``token_time``. At the start of a turn
-``omr_seg_rate_refill`` computes ``min(tokens + (now - token_time) * rate, 64 * bucket)`` in
-three stages (subtract, 16 x 16 multiply, add and clamp) and ``token_time = now``; ticks are a
-16-bit count of ``cfg_rate_tick`` periods, so an idle time of 65,536 ticks or more counts modulo
-2^16. A packet may start while tokens are above zero and takes its payload bytes, so tokens can
-go below zero by up to one MTU; a QP without tokens ends its turn with reason 2 and is re-queued
-at the tail of its class.
+When two apply before a packet, WINDOW is reported over TOKENS (the window's wake will come; a
+QP without tokens asks again); after a packet BURST is reported over DRAINED and WINDOW.
+``pkts`` counts the packets of the turn. For reason 5 the error state and the flush are not
+built yet; firmware rings again after moving the QP to ready-to-send.
+
+Rate limiter
+------------
+
+Word 5 gives ``rate`` (bytes per tick, 0 = unlimited) and ``bucket`` (64-byte units), word 8
+``tokens`` (signed bytes) and ``token_time``. At the start of a turn ``omr_seg_rate_refill``
+computes ``min(tokens + (now - token_time) * rate, 64 * bucket)`` in four stages (16-bit
+subtract; two 16 x 8 partial products and ``64 * bucket - tokens``; the partial products added;
+``tokens + gain`` and ``gain > room`` in parallel, then the clamp) and ``token_time = now``;
+ticks are a 16-bit count of ``cfg_rate_tick`` periods, so an idle time of 65,536 ticks or more
+counts modulo 2^16. A packet may start while tokens are above zero and takes its frame's wire
+bytes: payload plus headers (74 bytes, 78 with the 802.1Q tag) plus the 4-byte CRC trailer,
+so tokens can go below zero by up to one frame. A QP without tokens ends its turn with
+``TOKENS`` and is re-queued at the tail of its class.
 
 Latency and throughput
 ----------------------
 
-With context hit latency ``L`` and a descriptor hit: ``s_sched`` to ``m_ctx_req_valid`` 1 cycle;
-context response to ``m_wqe_req_valid`` 2 cycles; WQE response to ``m_pkt_valid`` 8 cycles for a
-one-SGE WQE (loader 2 + walk start 2, engine arbiter 1, LOAD, PLAN, EMIT, pkt FIFO). Measured in
-the smoke run: handed out to ``m_pkt_valid`` 23 cycles with a context latency of 5-9 cycles. The
-engine needs 3 cycles for a one-packet WQE and ``1 + slices`` cycles per packet of a longer
-message; the front end keeps up with it with 8 slots in flight, so 64-byte Writes across many QPs
-run at about one packet per 3-4 cycles (smoke run: 1,024 packets from 256 QPs, including the cold
-descriptor misses, at 4.1 cycles per packet). With one QP alone a turn of one-packet WQEs costs
-about 10 cycles per WQE (the next WQE's round trip through the descriptor cache).
+With context hit latency ``L`` and a descriptor hit: ``s_sched`` to ``m_ctx_req_valid`` 1
+cycle; context response to ``m_wqe_req_valid`` 2 cycles; WQE response to the packet command
+push 6 cycles for a one-SGE WQE (loader beat 1, D1, D2, flag, engine arbiter and LOAD, EMIT) and
+``m_pkt_valid`` one cycle later. The engine needs 2 cycles for a one-packet WQE of one slice and
+``1 + slices`` cycles per later packet of a longer message. With one QP alone a turn of
+one-packet WQEs costs the next WQE's round trip through the descriptor cache per WQE.
 
 Counter events
 --------------
@@ -146,34 +275,49 @@ Counter events
 Bit Event
 === ===========================================================================
 0   packet command accepted by the TX frame builder
-1   sent-WQE record accepted (WQE fully segmented)
+1   sent-WQE record accepted
 2   turn done accepted by the scheduler
 3   turn ended for lack of rate-limiter tokens
-4   WQE not in the descriptor cache (miss)
+4   descriptor cache answered ``hit`` 0 without ``err`` (turn ends with RETRY)
 5   QP not in ready-to-send at turn start
-6   invalid or unsupported WQE
+6   invalid or unsupported WQE, or a refill error (turn ends with STOPPED)
 7   burst ended in mid-message (message carried to a later turn)
 === ===========================================================================
 
 Checks
 ------
 
-``dv/assertions/omr_segmenter_chk.sv`` (bound): handshake rules on every stream, packet command
-shape (payload within ``MAX_MTU`` and the message, slices exactly when there is payload, valid
-opcode, no zero-length slice), slices of each packet adding up to its payload with ``last`` on
-the final one and ``nslices`` their count, no overflow of the output FIFOs, the sent-record
-release bound, context and WQE responses only for allocated slots, one-hot arbiter grants.
+Bound checkers (``dv/assertions``): ``omr_segmenter_chk`` (handshake rules on every stream,
+packet command shape: payload within ``MAX_MTU`` and the message, slices exactly when there is
+payload, valid opcode, no zero-length slice; turn reasons 0 to 5; a WQE response with ``hit`` 0
+is one beat and ``err`` comes only without ``hit``; no overflow of the output FIFOs; context and
+WQE responses only for allocated slots and tags below ``SLOTS``), ``omr_seg_engine_chk`` (slices
+of each packet adding up to its payload with ``last`` on the final one and ``nslices`` their
+count; a sent record pushed only with a WQE's last command) and ``omr_seg_out_chk`` (a WQE's last
+command accepted only after its record, the release count within 4, records never ahead of last
+commands). The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.
 
 What was run
 ------------
 
-Verilator ``--lint-only -Wall`` and slang (``-Werror``) with enclosure-100g and boot-25g
-parameters: clean. The private smoke simulation compared every packet command and slice with an
-independent segmentation model for random Write, Write with immediate, Send and Send with
-immediate WQEs (0 to 16 SGEs of 0 to 700 bytes, MTU 256 to 1024, bursts of 1 to 4, PSNs near the
-wrap, out-of-order context responses, random backpressure) and passed on several seeds; it also
-checked the written-back next PSN. Read WQEs, the rate limiter with a non-zero rate, freeze and
-invalid WQEs were not in that run.
+Verilator ``--lint-only -Wall`` and slang (``-Werror``) of ``omr_segmenter`` alone with
+enclosure-100g and boot-25g parameters and of ``omr_top`` (``make lint``): clean. ``make elab``:
+clean. There is no unit testbench for the segmenter; the top-level runs listed in the README
+(Writes with 1 to 16 SGEs, Write with immediate, random Writes, backpressure, register check,
+doorbell latency, 64-byte throughput) exercise it end to end with the scoreboard. Not exercised
+by any run: Read and Send WQEs, a non-zero rate, a closed send window (the tests stay within the
+reset window of 256 PSNs and 128 segments, so ``WINDOW`` is never reported), invalid WQEs and
+the descriptor ``err`` response (the descriptor cache of this tree never sets it).
+
+Census (Yosys ``read_slang``, ``proc; flatten; opt; memory -nomap`` for flops and arrays, then
+``synth -run :fine; stat`` for cells), of ``omr_segmenter`` alone:
+
+=================== ============ ============ =============================================
+Configuration       Cells        Flop bits    Arrays (``$mem_v2``)
+=================== ============ ============ =============================================
+enclosure-100g      see README   see README   see README
+boot-25g            see README   see README   see README
+=================== ============ ============ =============================================
 
 Requests to other files
 -----------------------
@@ -184,6 +328,13 @@ Context word 8 bits 567:560 (packets since the last ack request, segmenter) are 
 Not built
 ---------
 
-Moving the QP to the error state and flushing its WQEs (invalid WQE, local length error); the key
-check of local SGE keys (the key unit); fence handling (WQE flag bit 2 is ignored); Read responses
-and their gather (responder side).
+- The scheduler handing out the SQ index with the QP, so the first WQE request runs in parallel
+  with the context read (today the request waits for the context response, which holds
+  ``sq_next``).
+- Parking on tokens until the token-bucket eligibility time: a QP without tokens ends its turn
+  with ``TOKENS`` and is re-queued, so it asks again (polls) until the bucket has refilled.
+- The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
+  the window only for the next turn (the scheduler's wake covers it).
+- Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
+  length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
+  is ignored); Read responses and their gather (responder side).

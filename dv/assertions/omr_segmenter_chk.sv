@@ -1,13 +1,13 @@
 // omr_segmenter_chk: bound checker of the WQE parser and segmenter.
 // Handshake rules on every stream, packet command shape (payload within the MTU limit, slices
-// only with payload, opcode valid), per-packet slice accounting (the slices pushed for a packet
-// add up to its payload and end with last), no overflow of the output FIFOs, the sent-record
-// release count (at most the sent records held), slot ownership of context and WQE responses,
-// and one-hot arbitration grants.
+// only with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an
+// error is one beat), no overflow of the output FIFOs, and slot ownership of context and WQE
+// responses. Per-packet slice accounting is in omr_seg_engine_chk, the sent-record ordering in
+// omr_seg_out_chk; the arbiters' grants are checked by omr_arb_rr_chk.
 module omr_segmenter_chk #(
     parameter int QPN_W   = 14,
     parameter int MAX_MTU = 4096,
-    parameter int SLOTS   = 8
+    parameter int SLOTS   = 16
 ) (
     input logic             clk,
     input logic             rst,
@@ -21,7 +21,7 @@ module omr_segmenter_chk #(
     input logic [QPN_W-1:0] m_turn_qpn,
     input logic [     15:0] m_turn_sq_next,
     input logic [      8:0] m_turn_pkts,
-    input logic [      1:0] m_turn_reason,
+    input logic [      2:0] m_turn_reason,
     input logic             m_ctx_req_valid,
     input logic             m_ctx_req_ready,
     input logic [QPN_W-1:0] m_ctx_req_qpn,
@@ -38,6 +38,9 @@ module omr_segmenter_chk #(
     input logic             s_wqe_rsp_valid,
     input logic             s_wqe_rsp_ready,
     input logic [      7:0] s_wqe_rsp_tag,
+    input logic             s_wqe_rsp_hit,
+    input logic             s_wqe_rsp_err,
+    input logic             s_wqe_rsp_last,
     input logic             m_pkt_valid,
     input logic             m_pkt_ready,
     input logic [QPN_W-1:0] m_pkt_qpn,
@@ -63,19 +66,11 @@ module omr_segmenter_chk #(
     input logic             pktf_s_ready,
     input logic             slice_push,
     input logic             slicef_s_ready,
-    input logic [     12:0] slice_len,
-    input logic             slice_last,
-    input logic [     12:0] pkt_payload_len,
-    input logic [      4:0] pkt_nslices,
     input logic             sent_push,
-    input logic             sentf_s_ready,
-    input logic [      3:0] sent_credit_reg,
-    input logic [SLOTS-1:0] ret_grant,
-    input logic [SLOTS-1:0] rd_grant,
-    input logic [SLOTS-1:0] wq_grant,
-    input logic [SLOTS-1:0] eng_grant,
-    input logic [SLOTS-1:0] tn_grant
+    input logic             sentf_s_ready
 );
+
+    localparam int SLOT_W = $clog2(SLOTS);
 
     default clocking cb @(posedge clk);
     endclocking
@@ -133,53 +128,28 @@ module omr_segmenter_chk #(
     assert property (slice_push |-> slicef_s_ready);
     a_sent_room :
     assert property (sent_push |-> sentf_s_ready);
-    a_sent_credit :
-    assert property (sent_credit_reg <= 4'd4);
+    a_sent_with_pkt :
+    assert property (sent_push |-> pkt_push);
 
-    // Slot ownership: responses only for allocated slots; arbiters grant one slot
+    // Turn-done reasons: BURST .. STOPPED; 6 and 7 are not used
+    a_turn_reason :
+    assert property (m_turn_valid |-> m_turn_reason <= 3'd5);
+
+    // WQE responses: a miss or a refill error is one beat; err only without hit
+    a_wqe_rsp_miss_one_beat :
+    assert property (s_wqe_rsp_valid && !s_wqe_rsp_hit |-> s_wqe_rsp_last);
+    a_wqe_rsp_err_no_hit :
+    assert property (s_wqe_rsp_valid && s_wqe_rsp_err |-> !s_wqe_rsp_hit);
+
+    // Slot ownership: responses only for allocated slots, tags within the slot count
     a_ctx_rsp_slot :
-    assert property (s_ctx_rsp_valid |-> busy_reg[s_ctx_rsp_tag[2:0]]);
+    assert property (s_ctx_rsp_valid |-> busy_reg[s_ctx_rsp_tag[SLOT_W-1:0]]);
     a_ctx_rsp_tag :
-    assert property (s_ctx_rsp_valid |-> s_ctx_rsp_tag[7:3] == 5'd0);
+    assert property (s_ctx_rsp_valid |-> (s_ctx_rsp_tag >> SLOT_W) == 8'd0);
     a_wqe_rsp_slot :
-    assert property (s_wqe_rsp_valid && s_wqe_rsp_ready |-> busy_reg[s_wqe_rsp_tag[2:0]]);
-    a_grants_onehot :
-    assert property ($onehot0(
-        ret_grant
-    ) && $onehot0(
-        rd_grant
-    ) && $onehot0(
-        wq_grant
-    ) && $onehot0(
-        eng_grant
-    ) && $onehot0(
-        tn_grant
-    ));
-
-    // Slices pushed for a packet add up to its payload; the last one is marked last; the
-    // command carries their count
-    logic [12:0] acc_len;
-    logic [ 4:0] acc_cnt;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            acc_len <= 13'd0;
-            acc_cnt <= 5'd0;
-        end else begin
-            if (pkt_push) begin
-                a_pkt_slice_sum :
-                assert ((acc_len + (slice_push ? slice_len : 13'd0)) == pkt_payload_len);
-                a_pkt_slice_cnt : assert ((acc_cnt + (slice_push ? 5'd1 : 5'd0)) == pkt_nslices);
-                a_pkt_last_slice : assert (!slice_push || slice_last);
-                acc_len <= 13'd0;
-                acc_cnt <= 5'd0;
-            end else if (slice_push) begin
-                a_slice_not_last : assert (!slice_last);
-                acc_len <= acc_len + slice_len;
-                acc_cnt <= acc_cnt + 5'd1;
-            end
-        end
-    end
+    assert property (s_wqe_rsp_valid && s_wqe_rsp_ready |-> busy_reg[s_wqe_rsp_tag[SLOT_W-1:0]]);
+    a_wqe_rsp_tag :
+    assert property (s_wqe_rsp_valid |-> (s_wqe_rsp_tag >> SLOT_W) == 8'd0);
 
 endmodule
 
@@ -216,6 +186,9 @@ bind omr_segmenter omr_segmenter_chk #(
     .s_wqe_rsp_valid  (s_wqe_rsp_valid),
     .s_wqe_rsp_ready  (s_wqe_rsp_ready),
     .s_wqe_rsp_tag    (s_wqe_rsp_tag),
+    .s_wqe_rsp_hit    (s_wqe_rsp_hit),
+    .s_wqe_rsp_err    (s_wqe_rsp_err),
+    .s_wqe_rsp_last   (s_wqe_rsp_last),
     .m_pkt_valid      (m_pkt_valid),
     .m_pkt_ready      (m_pkt_ready),
     .m_pkt_qpn        (m_pkt_qpn),
@@ -240,16 +213,6 @@ bind omr_segmenter omr_segmenter_chk #(
     .pktf_s_ready     (pktf_s_ready),
     .slice_push       (slice_push),
     .slicef_s_ready   (slicef_s_ready),
-    .slice_len        (slice_len),
-    .slice_last       (slice_last),
-    .pkt_payload_len  (pkt_payload_len),
-    .pkt_nslices      (pkt_nslices),
     .sent_push        (sent_push),
-    .sentf_s_ready    (sentf_s_ready),
-    .sent_credit_reg  (sent_credit_reg),
-    .ret_grant        (ret_grant),
-    .rd_grant         (rd_grant),
-    .wq_grant         (wq_grant),
-    .eng_grant        (eng_grant),
-    .tn_grant         (tn_grant)
+    .sentf_s_ready    (sentf_s_ready)
 );

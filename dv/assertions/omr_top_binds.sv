@@ -111,3 +111,31 @@ bind omr_top omr_axis_chk #(
     .tvalid(s_axis_rx_tvalid),
     .tready(1'b1)
 );
+
+// Checkers of the segmenter's packet engine and output stage
+bind omr_seg_engine omr_seg_engine_chk u_omr_seg_engine_chk (
+    .clk            (clk),
+    .rst            (rst),
+    .pkt_push       (pkt_push),
+    .pkt_payload_len(pkt_payload_len),
+    .pkt_nslices    (pkt_nslices),
+    .pkt_wqe_end    (p_last_reg),
+    .slice_push     (slice_push),
+    .slice_len      (slice_len),
+    .slice_last     (slice_last),
+    .sent_push      (sent_push)
+);
+
+bind omr_seg_out omr_seg_out_chk u_omr_seg_out_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .pkt_push    (pkt_push),
+    .pkt_wqe_end (pkt_data[0]),
+    .sent_push   (sent_push),
+    .m_pkt_valid (m_pkt_valid),
+    .m_pkt_ready (m_pkt_ready),
+    .head_wqe_end(head_wqe_end),
+    .m_sent_valid(m_sent_valid),
+    .m_sent_ready(m_sent_ready),
+    .rel_cnt_reg (rel_cnt_reg)
+);

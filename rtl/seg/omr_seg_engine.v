@@ -1,14 +1,17 @@
 // omr_seg_engine: packet engine of the segmenter. Serves one slot (one QP's turn) at a time from
-// the slot view the parent selects with eng_slot. LOAD takes the slot's position; PLAN checks
-// the rate-limiter tokens and sizes the next packet (payload = min(MTU, remaining), opcode,
-// ack request, PSN advance); EMIT walks the SGEs, one gather slice per cycle (a packet may span
-// SGEs, an SGE may span packets), and pushes the packet command with its last slice (nslices is
-// then known), followed by the sent record at the end of the WQE. After the packet it plans the
-// next one, or ends: at the end of a WQE with burst and SQ left (next WQE wanted), at the end
-// of the burst, when the SQ is drained, or without tokens. The slot's position is saved at the
-// end; a new slot can be loaded in the same cycle.
-// Timing: LOAD, PLAN, EMIT take one cycle each when the FIFOs have room, so a one-packet WQE
-// costs 3 cycles and a packet of k slices k + 1 cycles.
+// the slot view the parent selects with eng_slot. LOAD takes the slot's position and plans the
+// first packet from the values the WQE loader computed (bytes left, fits in one packet, SQ left,
+// segment limit), so a one-packet WQE goes LOAD -> EMIT. PLAN sizes each later packet (payload
+// = min(MTU, remaining), opcode, ack request, PSN advance) and checks tokens and the send window
+// before it; EMIT walks the SGEs, one gather slice per cycle (a packet may span SGEs, an SGE may
+// span packets), and pushes the packet command with its last slice (nslices is then known) and,
+// on the last packet of the WQE, the sent record. After the packet it plans the next one, or
+// ends: at the end of a WQE with burst, SQ and segment limit left (next WQE wanted), at the end
+// of the burst, when the SQ is drained, at the segment limit, or before a packet without tokens
+// or outside the PSN window (LOAD then hands over to PLAN, which ends the service). The slot's
+// position is saved at the end; a new slot is loaded in the next cycle.
+// Timing: a one-packet WQE of one slice costs 2 cycles (LOAD, EMIT); a later packet of k slices
+// k + 1 cycles (PLAN, EMIT), when the FIFOs have room.
 // Handshakes: start_valid/start_ready from the parent; pushes into FIFOs whose s_ready is
 // registered (the engine waits while a needed FIFO is full).
 `default_nettype none
@@ -16,86 +19,90 @@
 `include "omr_defs.vh"
 
 module omr_seg_engine #(
-    parameter SLOT_W = 3
+    parameter QPN_W = 14,  // QP number width, 2..14
+    parameter SLOTS = 16,  // segmenter slots, power of two, 2..32
+    parameter SLOT_W = 4,  // log2(SLOTS)
+    parameter DEST_W = 8,  // destination bundle bits of the packet command
+    parameter PKT_W = 8,  // packet command record: the pkt stream's fields, WQE-end mark in bit 0
+    parameter SLICE_W = 8,  // gather slice record: address, length, last
+    parameter SENT_W = 8  // sent record: the sent stream's fields
 ) (
     // Clock and reset
-    input  wire                      clk,
-    input  wire                      rst,
+    input  wire                          clk,
+    input  wire                          rst,
     // Slot to serve
-    input  wire                      start_valid,
-    output wire                      start_ready,
-    input  wire [        SLOT_W-1:0] start_slot,
-    output wire [        SLOT_W-1:0] eng_slot,
+    input  wire                          start_valid,
+    output wire                          start_ready,
+    input  wire [            SLOT_W-1:0] start_slot,
+    output wire [            SLOT_W-1:0] eng_slot,
     // Slot view: turn and context
-    input  wire [`OMR_SEG_IDX_W-1:0] v_sq_pi,
-    input  wire [               3:0] v_mtu_log,
-    input  wire [               8:0] v_burst,
-    input  wire [              15:0] v_rate,
+    input  wire [             QPN_W-1:0] v_qpn,
+    input  wire [            DEST_W-1:0] v_dest,
+    input  wire [                   3:0] v_mtu_log,
+    input  wire [                   8:0] v_burst,
+    input  wire [                  15:0] v_rate,
+    input  wire                          v_vlan_en,
     // Slot view: WQE
-    input  wire [               7:0] v_op,
-    input  wire [               7:0] v_flags,
-    input  wire [               2:0] v_nseg,
-    input  wire [`OMR_MSG_LEN_W-1:0] v_len,
-    input  wire [              63:0] v_raddr,
-    input  wire [    `OMR_KEY_W-1:0] v_rkey,
-    input  wire [    `OMR_IMM_W-1:0] v_imm,
+    input  wire [                   7:0] v_op,
+    input  wire [                   7:0] v_flags,
+    input  wire [                   2:0] v_nseg,
+    input  wire [    `OMR_MSG_LEN_W-1:0] v_len,
+    input  wire [                  63:0] v_raddr,
+    input  wire [        `OMR_KEY_W-1:0] v_rkey,
+    input  wire [        `OMR_IMM_W-1:0] v_imm,
+    input  wire [       `OMR_WRID_W-1:0] v_wrid,
+    // Slot view: values the WQE loader computed for the first packet of the service
+    input  wire [    `OMR_MSG_LEN_W-1:0] v_rem0,
+    input  wire                          v_fits0,
+    input  wire                          v_sq_more0,
+    input  wire                          v_segs_ok0,
+    input  wire [        `OMR_PSN_W-1:0] v_psn_adv0,
+    input  wire [       `OMR_ADDR_W-1:0] v_sge_addr,
+    input  wire [                  31:0] v_sge_avail,
     // Slot view: position
-    input  wire [    `OMR_PSN_W-1:0] v_npsn,
-    input  wire [    `OMR_MSN_W-1:0] v_ssn,
-    input  wire [`OMR_SEG_IDX_W-1:0] v_sq_next,
-    input  wire [`OMR_MSG_LEN_W-1:0] v_msg_off,
-    input  wire [               4:0] v_sge_idx,
-    input  wire [   `OMR_ADDR_W-1:0] v_sge_addr,
-    input  wire [              31:0] v_sge_avail,
-    input  wire [              31:0] v_sge_off,
-    input  wire [              31:0] v_tokens,
-    input  wire [               7:0] v_ackcnt,
-    input  wire [               8:0] v_pkts,
+    input  wire [        `OMR_PSN_W-1:0] v_npsn,
+    input  wire [        `OMR_MSN_W-1:0] v_ssn,
+    input  wire [    `OMR_SEG_IDX_W-1:0] v_sq_next,
+    input  wire [    `OMR_MSG_LEN_W-1:0] v_msg_off,
+    input  wire [                   4:0] v_sge_idx,
+    input  wire [                  31:0] v_sge_off,
+    input  wire [                  31:0] v_tokens,
+    input  wire [                   7:0] v_ackcnt,
+    input  wire [                   8:0] v_pkts,
+    input  wire [        `OMR_PSN_W-1:0] v_inflight,
     // SGE RAM read port: {address[47:0], length[31:0]}, read latency 1
-    output wire                      sge_rd_en,
-    output wire [        SLOT_W+3:0] sge_rd_addr,
-    input  wire [              79:0] sge_rd_data,
-    // Packet command FIFO push (fields in the order of the pkt stream, then the WQE-end mark)
-    output wire                      pkt_push,
-    input  wire                      pkt_room,
-    output wire [ `OMR_OPCODE_W-1:0] pkt_opcode,
-    output wire [    `OMR_PSN_W-1:0] pkt_psn,
-    output wire [    `OMR_MSN_W-1:0] pkt_msn,
-    output wire                      pkt_ack_req,
-    output wire                      pkt_solicited,
-    output wire [              63:0] pkt_raddr,
-    output wire [    `OMR_KEY_W-1:0] pkt_rkey,
-    output wire [    `OMR_IMM_W-1:0] pkt_imm,
-    output wire [`OMR_PKT_LEN_W-1:0] pkt_payload_len,
-    output wire [               4:0] pkt_nslices,
-    output wire                      pkt_wqe_end,
-    // Gather slice FIFO push
-    output wire                      slice_push,
-    input  wire                      slice_room,
-    output wire [   `OMR_ADDR_W-1:0] slice_addr,
-    output wire [`OMR_PKT_LEN_W-1:0] slice_len,
-    output wire                      slice_last,
-    // Sent record FIFO push
-    output wire                      sent_push,
-    input  wire                      sent_room,
-    output wire [    `OMR_PSN_W-1:0] sent_last_psn,
-    output wire [`OMR_SEG_IDX_W-1:0] sent_wqe_idx,
-    // End of service: position to save, and what the slot does next
-    output wire                      save_valid,
-    output wire                      save_next_wqe,
-    output wire [               1:0] save_reason,
-    output wire                      save_carry,
-    output wire [    `OMR_PSN_W-1:0] save_npsn,
-    output wire [    `OMR_MSN_W-1:0] save_ssn,
-    output wire [`OMR_SEG_IDX_W-1:0] save_sq_next,
-    output wire [`OMR_MSG_LEN_W-1:0] save_msg_off,
-    output wire [               4:0] save_sge_idx,
-    output wire [              31:0] save_sge_off,
-    output wire [              31:0] save_tokens,
-    output wire [               7:0] save_ackcnt,
-    output wire [               8:0] save_pkts,
+    output wire                          sge_rd_en,
+    output wire [            SLOT_W+3:0] sge_rd_addr,
+    input  wire [                  79:0] sge_rd_data,
+    // Packet command, gather slice and sent record pushes
+    output wire                          pkt_push,
+    input  wire                          pkt_room,
+    output wire [             PKT_W-1:0] pkt_data,
+    output wire                          slice_push,
+    input  wire                          slice_room,
+    output wire [           SLICE_W-1:0] slice_data,
+    output wire                          sent_push,
+    input  wire                          sent_room,
+    output wire [            SENT_W-1:0] sent_data,
+    // End of service, and what the slot does next
+    output wire                          save_valid,
+    output wire                          save_next_wqe,
+    output wire [`OMR_TURN_REASON_W-1:0] save_reason,
+    output wire                          save_carry,
+    output wire                          save_msg_done,
+    output wire [        `OMR_PSN_W-1:0] save_npsn,
+    output wire [        `OMR_MSN_W-1:0] save_ssn,
+    output wire [    `OMR_SEG_IDX_W-1:0] save_sq_next,
+    output wire [    `OMR_MSG_LEN_W-1:0] save_msg_off,
+    output wire [                   4:0] save_sge_idx,
+    output wire [                  31:0] save_sge_off,
+    output wire [                  31:0] save_tokens,
+    output wire [                   7:0] save_ackcnt,
+    output wire [                   8:0] save_pkts,
+    output wire [        `OMR_PSN_W-1:0] save_inflight,
     // Configuration
-    input  wire [               7:0] cfg_ack_req_interval
+    input  wire [                   7:0] cfg_ack_req_interval,
+    input  wire [                  15:0] cfg_psn_window
 );
 
     localparam PSN_W = `OMR_PSN_W;
@@ -105,18 +112,52 @@ module omr_seg_engine #(
     localparam [1:0] ST_LOAD = 2'd1;
     localparam [1:0] ST_PLAN = 2'd2;
     localparam [1:0] ST_EMIT = 2'd3;
-    localparam [1:0] REASON_BURST = 2'd0;
-    localparam [1:0] REASON_DRAINED = 2'd1;
-    localparam [1:0] REASON_NO_TOKENS = 2'd2;
+    // Frame bytes besides the payload, charged to the token bucket: headers and CRC trailer
+    localparam [LEN_W-1:0] OVH_NOVLAN = `OMR_HDR_BYTES_NOVLAN + `OMR_CRC_BYTES;
+    localparam [LEN_W-1:0] OVH_VLAN = `OMR_HDR_BYTES_VLAN + `OMR_CRC_BYTES;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
     // ---------------------------------------------------------------------------------------------
     generate
-        if (SLOT_W < 1 || SLOT_W > 4) begin : g_bad_slot_w
-            omr_param_error_seg_engine_slot_w u_error ();
+        if (SLOTS != (1 << SLOT_W) || SLOTS < 2 || SLOTS > 32) begin : g_bad_slots
+            omr_param_error_seg_engine_slots u_error ();
+        end
+        if (PKT_W != QPN_W + DEST_W + 8 + 2 * `OMR_PSN_W + 2 + 64 + 3 * 32 + 13 + 5 + 1 ||
+            SLICE_W != `OMR_ADDR_W + 13 + 1 ||
+            SENT_W != QPN_W + `OMR_PSN_W + `OMR_SEG_IDX_W + 3 + 64 + 8 + 1 + 32) begin : g_bad_w
+            omr_param_error_seg_engine_record_widths u_error ();
         end
     endgenerate
+
+    // Opcode of a packet from the WQE kind and its place in the message
+    function automatic [7:0] pkt_op(input rd, input snd, input imm, input first, input last);
+        begin
+            if (rd) begin
+                pkt_op = `OMR_OP_READ_REQ;
+            end else if (snd) begin
+                if (first && last) begin
+                    pkt_op = imm ? `OMR_OP_SEND_ONLY_IMM : `OMR_OP_SEND_ONLY;
+                end else if (first) begin
+                    pkt_op = `OMR_OP_SEND_FIRST;
+                end else if (last) begin
+                    pkt_op = imm ? `OMR_OP_SEND_LAST_IMM : `OMR_OP_SEND_LAST;
+                end else begin
+                    pkt_op = `OMR_OP_SEND_MIDDLE;
+                end
+            end else begin
+                if (first && last) begin
+                    pkt_op = imm ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
+                end else if (first) begin
+                    pkt_op = `OMR_OP_WRITE_FIRST;
+                end else if (last) begin
+                    pkt_op = imm ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
+                end else begin
+                    pkt_op = `OMR_OP_WRITE_MIDDLE;
+                end
+            end
+        end
+    endfunction
 
     // ---------------------------------------------------------------------------------------------
     // State and working registers
@@ -136,9 +177,11 @@ module omr_seg_engine #(
     reg [      31:0] w_tokens_reg;
     reg [       7:0] w_ackcnt_reg;
     reg [       8:0] w_pkts_reg;
+    reg [ PSN_W-1:0] w_inflight_reg;
 
     // Packet plan
     reg [ LEN_W-1:0] p_payload_reg;
+    reg [ LEN_W-1:0] p_wire_reg;
     reg [ LEN_W-1:0] p_left_reg;
     reg              p_last_reg;
     reg [       7:0] p_opcode_reg;
@@ -146,7 +189,6 @@ module omr_seg_engine #(
     reg [       7:0] p_ackcnt_reg;
     reg [ PSN_W-1:0] p_psn_adv_reg;
     reg              p_burst_end_reg;
-    reg              p_sq_more_reg;
     reg [       4:0] p_nsl_reg;
 
     assign eng_slot = slot_reg;
@@ -155,54 +197,41 @@ module omr_seg_engine #(
     wire is_send = (v_op == `OMR_WQE_OP_SEND) || (v_op == `OMR_WQE_OP_SEND_IMM);
     wire is_read = (v_op == `OMR_WQE_OP_READ);
     wire with_imm = (v_op == `OMR_WQE_OP_WRITE_IMM) || (v_op == `OMR_WQE_OP_SEND_IMM);
+    wire [12:0] mtu = 13'd1 << v_mtu_log;
+    wire [LEN_W-1:0] ovh = v_vlan_en ? OVH_VLAN : OVH_NOVLAN;
+    wire [PSN_W-1:0] psn_adv = is_read ? v_psn_adv0 : {{(PSN_W - 1) {1'b0}}, 1'b1};
+    wire window_off = (cfg_psn_window == 16'd0);
+    wire rate_off = (v_rate == 16'd0);
 
     // ---------------------------------------------------------------------------------------------
-    // PLAN: size the next packet and check tokens
+    // LOAD: plan of the first packet from the slot view (the loader's precomputed values)
     // ---------------------------------------------------------------------------------------------
-    wire [12:0] mtu = 13'd1 << v_mtu_log;
+    wire l_tokens_ok = rate_off || (!v_tokens[31] && (v_tokens != 32'd0));
+    wire l_window_ok = window_off || (v_inflight < {8'd0, cfg_psn_window});
+    wire l_go = l_tokens_ok && l_window_ok;
+    wire l_last = is_read || v_fits0;
+    wire [LEN_W-1:0] l_payload = is_read ? {LEN_W{1'b0}} : (v_fits0 ? v_rem0[LEN_W-1:0] : mtu);
+    wire l_first = (v_msg_off == 32'd0);
+    wire l_ack_interval = (cfg_ack_req_interval != 8'd0) &&
+        ({1'b0, v_ackcnt} + 9'd1 >= {1'b0, cfg_ack_req_interval});
+    wire l_ack_req = l_last || l_ack_interval;
+
+    // ---------------------------------------------------------------------------------------------
+    // PLAN: size a later packet and check tokens and the PSN window
+    // ---------------------------------------------------------------------------------------------
     wire rem_fits = (w_rem_reg[31:13] == 19'd0) && (w_rem_reg[12:0] <= mtu);
     wire plan_last = is_read || rem_fits;
     wire [LEN_W-1:0] plan_payload = is_read ? {LEN_W{1'b0}} : (rem_fits ? w_rem_reg[12:0] : mtu);
     wire plan_first = (w_msg_off_reg == 32'd0);
-    wire tokens_ok = (v_rate == 16'd0) || (!w_tokens_reg[31] && (w_tokens_reg != 32'd0));
-    // A Read request stands for ceil(length / MTU) response PSNs (at least one)
-    wire [32:0] rd_round = {1'b0, v_len} + {20'd0, mtu} - 33'd1;
-    wire [32:0] rd_pkts = rd_round >> v_mtu_log;
-    wire [ PSN_W-1:0] plan_psn_adv = (is_read && (v_len != 32'd0)) ? rd_pkts[PSN_W-1:0] :
-        {{(PSN_W - 1) {1'b0}}, 1'b1};
+    wire tokens_ok = rate_off || (!w_tokens_reg[31] && (w_tokens_reg != 32'd0));
+    wire window_ok = window_off || (w_inflight_reg < {8'd0, cfg_psn_window});
     wire [8:0] pkts_inc = w_pkts_reg + 9'd1;
-    wire              ack_interval = (cfg_ack_req_interval != 8'd0) &&
+    wire ack_interval = (cfg_ack_req_interval != 8'd0) &&
         ({1'b0, w_ackcnt_reg} + 9'd1 >= {1'b0, cfg_ack_req_interval});
     wire plan_ack_req = plan_last || ack_interval;
     wire [15:0] sq_after_wqe = w_sq_next_reg + {13'd0, v_nseg};
-
-    reg [7:0] plan_opcode;
-
-    always @* begin
-        if (is_read) begin
-            plan_opcode = `OMR_OP_READ_REQ;
-        end else if (is_send) begin
-            if (plan_first && plan_last) begin
-                plan_opcode = with_imm ? `OMR_OP_SEND_ONLY_IMM : `OMR_OP_SEND_ONLY;
-            end else if (plan_first) begin
-                plan_opcode = `OMR_OP_SEND_FIRST;
-            end else if (plan_last) begin
-                plan_opcode = with_imm ? `OMR_OP_SEND_LAST_IMM : `OMR_OP_SEND_LAST;
-            end else begin
-                plan_opcode = `OMR_OP_SEND_MIDDLE;
-            end
-        end else begin
-            if (plan_first && plan_last) begin
-                plan_opcode = with_imm ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
-            end else if (plan_first) begin
-                plan_opcode = `OMR_OP_WRITE_FIRST;
-            end else if (plan_last) begin
-                plan_opcode = with_imm ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
-            end else begin
-                plan_opcode = `OMR_OP_WRITE_MIDDLE;
-            end
-        end
-    end
+    wire [7:0] plan_opcode = pkt_op(is_read, is_send, with_imm, plan_first, plan_last);
+    wire [7:0] l_opcode = pkt_op(is_read, is_send, with_imm, l_first, l_last);
 
     // ---------------------------------------------------------------------------------------------
     // EMIT: one slice per cycle from the current SGE; the next SGE is the SGE RAM output, read at
@@ -212,22 +241,24 @@ module omr_seg_engine #(
     wire [31:0] next_sge_len = sge_rd_data[31:0];
     wire no_payload = (p_payload_reg == {LEN_W{1'b0}});
     wire sge_empty = (w_sge_avail_reg == 32'd0);
-    wire              avail_covers = (w_sge_avail_reg[31:LEN_W] != {(32 - LEN_W) {1'b0}}) ||
+    wire avail_covers = (w_sge_avail_reg[31:LEN_W] != {(32 - LEN_W) {1'b0}}) ||
         (w_sge_avail_reg[LEN_W-1:0] >= p_left_reg);
     wire [LEN_W-1:0] take = avail_covers ? p_left_reg : w_sge_avail_reg[LEN_W-1:0];
     wire want_slice = !no_payload && !sge_empty;
     wire pkt_final = no_payload || (want_slice && avail_covers);
     wire sge_done = want_slice && (w_sge_avail_reg == {{(32 - LEN_W) {1'b0}}, take});
     wire sge_switch = !no_payload && (sge_empty || sge_done);
-    wire              emit_go = (state_reg == ST_EMIT) && (!want_slice || slice_room) &&
+    wire emit_go = (state_reg == ST_EMIT) && (!want_slice || slice_room) &&
         (!pkt_final || pkt_room) && (!(pkt_final && p_last_reg) || sent_room);
     wire commit = emit_go && pkt_final;
 
-    // After the packet: end of service or the next packet
-    wire end_wqe_next = commit && p_last_reg && !p_burst_end_reg && p_sq_more_reg;
+    // After the packet: end of service or the next packet. The segment limit (v_segs_ok0) is
+    // checked before the next WQE is loaded.
+    wire more_wqe = !p_burst_end_reg && v_sq_more0;
+    wire end_wqe_next = commit && p_last_reg && more_wqe && v_segs_ok0;
     wire end_finish_pkt = commit && !end_wqe_next && (p_last_reg || p_burst_end_reg);
-    wire end_no_tokens = (state_reg == ST_PLAN) && !tokens_ok;
-    wire service_end = end_wqe_next || end_finish_pkt || end_no_tokens;
+    wire end_plan = (state_reg == ST_PLAN) && !(tokens_ok && window_ok);
+    wire service_end = end_wqe_next || end_finish_pkt || end_plan;
 
     assign start_ready = (state_reg == ST_IDLE) || service_end;
     wire start_fire = start_valid && start_ready;
@@ -237,9 +268,9 @@ module omr_seg_engine #(
             state_reg <= ST_IDLE;
         end else begin
             case (state_reg)
-                ST_LOAD: state_reg <= ST_PLAN;
+                ST_LOAD: state_reg <= l_go ? ST_EMIT : ST_PLAN;
                 ST_PLAN: begin
-                    if (!tokens_ok) begin
+                    if (end_plan) begin
                         state_reg <= start_fire ? ST_LOAD : ST_IDLE;
                     end else begin
                         state_reg <= ST_EMIT;
@@ -267,11 +298,12 @@ module omr_seg_engine #(
         end
     end
 
-    // Values after the committed packet
+    // Values after the committed packet; tokens are charged the frame's wire bytes
     wire [PSN_W-1:0] c_npsn = w_npsn_reg + p_psn_adv_reg;
+    wire [PSN_W-1:0] c_inflight = w_inflight_reg + p_psn_adv_reg;
     wire [31:0] c_msg_off = w_msg_off_reg + {{(32 - LEN_W) {1'b0}}, p_payload_reg};
-    wire [      31:0] c_tokens = (v_rate == 16'd0) ? w_tokens_reg :
-        (w_tokens_reg - {{(32 - LEN_W) {1'b0}}, p_payload_reg});
+    wire [31:0] c_tokens = rate_off ? w_tokens_reg :
+        (w_tokens_reg - {{(32 - LEN_W) {1'b0}}, p_wire_reg});
 
     // ---------------------------------------------------------------------------------------------
     // Working register updates
@@ -283,8 +315,8 @@ module omr_seg_engine #(
                 w_ssn_reg <= v_ssn;
                 w_sq_next_reg <= v_sq_next;
                 w_msg_off_reg <= v_msg_off;
-                w_rem_reg <= v_len - v_msg_off;
-                w_raddr_reg     <= is_send ? {32'd0, v_msg_off} : (is_read ? v_raddr :
+                w_rem_reg <= v_rem0;
+                w_raddr_reg <= is_send ? {32'd0, v_msg_off} : (is_read ? v_raddr :
                     (v_raddr + {32'd0, v_msg_off}));
                 w_sge_idx_reg <= v_sge_idx;
                 w_sge_addr_reg <= v_sge_addr;
@@ -293,17 +325,28 @@ module omr_seg_engine #(
                 w_tokens_reg <= v_tokens;
                 w_ackcnt_reg <= v_ackcnt;
                 w_pkts_reg <= v_pkts;
+                w_inflight_reg <= v_inflight;
+                p_payload_reg <= l_payload;
+                p_wire_reg <= l_payload + ovh;
+                p_left_reg <= l_payload;
+                p_last_reg <= l_last;
+                p_opcode_reg <= l_opcode;
+                p_ack_req_reg <= l_ack_req;
+                p_ackcnt_reg <= l_ack_req ? 8'd0 : (v_ackcnt + 8'd1);
+                p_psn_adv_reg <= psn_adv;
+                p_burst_end_reg <= (v_pkts + 9'd1 == v_burst);
+                p_nsl_reg <= 5'd0;
             end
             ST_PLAN: begin
                 p_payload_reg   <= plan_payload;
+                p_wire_reg      <= plan_payload + ovh;
                 p_left_reg      <= plan_payload;
                 p_last_reg      <= plan_last;
                 p_opcode_reg    <= plan_opcode;
                 p_ack_req_reg   <= plan_ack_req;
                 p_ackcnt_reg    <= plan_ack_req ? 8'd0 : (w_ackcnt_reg + 8'd1);
-                p_psn_adv_reg   <= plan_psn_adv;
+                p_psn_adv_reg   <= psn_adv;
                 p_burst_end_reg <= (pkts_inc == v_burst);
-                p_sq_more_reg   <= (sq_after_wqe != v_sq_pi);
                 p_nsl_reg       <= 5'd0;
             end
             ST_EMIT: begin
@@ -322,13 +365,14 @@ module omr_seg_engine #(
                     w_sge_off_reg   <= w_sge_off_reg + {{(32 - LEN_W) {1'b0}}, take};
                 end
                 if (commit) begin
-                    w_npsn_reg    <= c_npsn;
-                    w_msg_off_reg <= c_msg_off;
-                    w_rem_reg     <= w_rem_reg - {{(32 - LEN_W) {1'b0}}, p_payload_reg};
-                    w_raddr_reg   <= w_raddr_reg + {{(64 - LEN_W) {1'b0}}, p_payload_reg};
-                    w_tokens_reg  <= c_tokens;
-                    w_ackcnt_reg  <= p_ackcnt_reg;
-                    w_pkts_reg    <= w_pkts_reg + 9'd1;
+                    w_npsn_reg     <= c_npsn;
+                    w_inflight_reg <= c_inflight;
+                    w_msg_off_reg  <= c_msg_off;
+                    w_rem_reg      <= w_rem_reg - {{(32 - LEN_W) {1'b0}}, p_payload_reg};
+                    w_raddr_reg    <= w_raddr_reg + {{(64 - LEN_W) {1'b0}}, p_payload_reg};
+                    w_tokens_reg   <= c_tokens;
+                    w_ackcnt_reg   <= p_ackcnt_reg;
+                    w_pkts_reg     <= pkts_inc;
                 end
             end
             default: begin
@@ -339,33 +383,51 @@ module omr_seg_engine #(
     // Next SGE prefetch: at LOAD, and at every SGE change (the one after the new current SGE)
     wire [4:0] sge_rd_idx = (state_reg == ST_LOAD) ? (v_sge_idx + 5'd1) : (w_sge_idx_reg + 5'd2);
 
-    assign sge_rd_en       = (state_reg == ST_LOAD) || (emit_go && sge_switch);
-    assign sge_rd_addr     = {slot_reg, sge_rd_idx[3:0]};
+    assign sge_rd_en   = (state_reg == ST_LOAD) || (emit_go && sge_switch);
+    assign sge_rd_addr = {slot_reg, sge_rd_idx[3:0]};
 
     // ---------------------------------------------------------------------------------------------
     // Pushes
     // ---------------------------------------------------------------------------------------------
-    assign pkt_push        = commit;
-    assign pkt_opcode      = p_opcode_reg;
-    assign pkt_psn         = w_npsn_reg;
-    assign pkt_msn         = w_ssn_reg;
-    assign pkt_ack_req     = p_ack_req_reg;
-    assign pkt_solicited   = p_last_reg && v_flags[`OMR_WQE_FLAG_SOLICITED];
-    assign pkt_raddr       = w_raddr_reg;
-    assign pkt_rkey        = is_send ? {`OMR_KEY_W{1'b0}} : v_rkey;
-    assign pkt_imm         = (p_last_reg && with_imm) ? v_imm : {`OMR_IMM_W{1'b0}};
-    assign pkt_payload_len = p_payload_reg;
-    assign pkt_nslices     = p_nsl_reg + {4'd0, want_slice};
-    assign pkt_wqe_end     = p_last_reg;
+    wire [`OMR_PKT_LEN_W-1:0] slice_len = take;
+    wire                      slice_last = avail_covers;
+    wire [`OMR_PKT_LEN_W-1:0] pkt_payload_len = p_payload_reg;
+    wire [               4:0] pkt_nslices = p_nsl_reg + {4'd0, want_slice};
+    wire [    `OMR_KEY_W-1:0] pkt_rkey = is_send ? {`OMR_KEY_W{1'b0}} : v_rkey;
+    wire [    `OMR_IMM_W-1:0] pkt_imm = (p_last_reg && with_imm) ? v_imm : {`OMR_IMM_W{1'b0}};
+    wire                      pkt_solicited = p_last_reg && v_flags[`OMR_WQE_FLAG_SOLICITED];
+    wire [         PSN_W-1:0] sent_last_psn = c_npsn - {{(PSN_W - 1) {1'b0}}, 1'b1};
 
-    assign slice_push      = emit_go && want_slice;
-    assign slice_addr      = w_sge_addr_reg;
-    assign slice_len       = take;
-    assign slice_last      = avail_covers;
-
-    assign sent_push       = commit && p_last_reg;
-    assign sent_last_psn   = c_npsn - {{(PSN_W - 1) {1'b0}}, 1'b1};
-    assign sent_wqe_idx    = w_sq_next_reg;
+    assign pkt_push = commit;
+    assign pkt_data = {
+        v_qpn,
+        p_opcode_reg,
+        w_npsn_reg,
+        p_ack_req_reg,
+        pkt_solicited,
+        w_ssn_reg,
+        w_raddr_reg,
+        pkt_rkey,
+        v_len,
+        pkt_imm,
+        pkt_payload_len,
+        pkt_nslices,
+        v_dest,
+        p_last_reg
+    };
+    assign slice_push = emit_go && want_slice;
+    assign slice_data = {w_sge_addr_reg, slice_len, slice_last};
+    assign sent_push = commit && p_last_reg;
+    assign sent_data = {
+        v_qpn,
+        sent_last_psn,
+        w_sq_next_reg,
+        v_nseg,
+        v_wrid,
+        v_op,
+        v_flags[`OMR_WQE_FLAG_SIGNALED],
+        v_len
+    };
 
     // ---------------------------------------------------------------------------------------------
     // Saved position: after the last packet of a WQE the position moves to the next WQE
@@ -377,23 +439,41 @@ module omr_seg_engine #(
     wire [31:0] save_sge_off_emit = sge_switch ? 32'd0 :
         (w_sge_off_reg + {{(32 - LEN_W) {1'b0}}, take});
 
+    // Reason when the service ends the turn: before a packet the window wins over tokens (the
+    // window's wake will come; a QP without tokens asks again); after a packet the burst wins
+    reg [`OMR_TURN_REASON_W-1:0] end_reason;
 
-    assign save_valid = service_end;
+    always @* begin
+        if (end_plan) begin
+            end_reason = !window_ok ? `OMR_TURN_WINDOW : `OMR_TURN_TOKENS;
+        end else if (p_burst_end_reg) begin
+            end_reason = `OMR_TURN_BURST;
+        end else if (p_last_reg && !v_sq_more0) begin
+            end_reason = `OMR_TURN_DRAINED;
+        end else if (p_last_reg && !v_segs_ok0) begin
+            end_reason = `OMR_TURN_WINDOW;
+        end else begin
+            end_reason = `OMR_TURN_BURST;
+        end
+    end
+
+    assign save_valid    = service_end;
     assign save_next_wqe = end_wqe_next;
-    assign save_reason   = end_no_tokens ? REASON_NO_TOKENS :
-        ((p_last_reg && !p_sq_more_reg) ? REASON_DRAINED : REASON_BURST);
-    assign save_carry = end_finish_pkt && !p_last_reg;
-    assign save_npsn = end_no_tokens ? w_npsn_reg : c_npsn;
-    assign save_ssn = msg_done ? (w_ssn_reg + 24'd1) : w_ssn_reg;
-    assign save_sq_next = msg_done ? sq_after_wqe : w_sq_next_reg;
-    assign save_msg_off = msg_done ? 32'd0 : (end_no_tokens ? w_msg_off_reg : c_msg_off);
-    assign save_sge_idx = msg_done ? 5'd0 : (end_no_tokens ? w_sge_idx_reg : save_sge_idx_emit);
-    assign save_sge_off = msg_done ? 32'd0 : (end_no_tokens ? w_sge_off_reg : save_sge_off_emit);
-    assign save_tokens = end_no_tokens ? w_tokens_reg : c_tokens;
-    assign save_ackcnt = end_no_tokens ? w_ackcnt_reg : p_ackcnt_reg;
-    assign save_pkts = end_no_tokens ? w_pkts_reg : pkts_inc;
+    assign save_reason   = end_reason;
+    assign save_carry    = end_finish_pkt && !p_last_reg;
+    assign save_msg_done = msg_done;
+    assign save_npsn     = end_plan ? w_npsn_reg : c_npsn;
+    assign save_inflight = end_plan ? w_inflight_reg : c_inflight;
+    assign save_ssn      = msg_done ? (w_ssn_reg + 24'd1) : w_ssn_reg;
+    assign save_sq_next  = msg_done ? sq_after_wqe : w_sq_next_reg;
+    assign save_msg_off  = msg_done ? 32'd0 : (end_plan ? w_msg_off_reg : c_msg_off);
+    assign save_sge_idx  = msg_done ? 5'd0 : (end_plan ? w_sge_idx_reg : save_sge_idx_emit);
+    assign save_sge_off  = msg_done ? 32'd0 : (end_plan ? w_sge_off_reg : save_sge_off_emit);
+    assign save_tokens   = end_plan ? w_tokens_reg : c_tokens;
+    assign save_ackcnt   = end_plan ? w_ackcnt_reg : p_ackcnt_reg;
+    assign save_pkts     = end_plan ? w_pkts_reg : pkts_inc;
 
-    wire unused_ok = &{1'b0, rd_pkts[32:PSN_W], v_flags, sge_rd_idx[4]};
+    wire unused_ok = &{1'b0, v_flags, sge_rd_idx[4]};
 
 endmodule
 

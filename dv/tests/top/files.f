@@ -52,6 +52,8 @@ dv/assertions/omr_rx_check_chk.sv
 dv/assertions/omr_rx_parser_chk.sv
 dv/assertions/omr_rx_queue_chk.sv
 dv/assertions/omr_rx_verdict_chk.sv
+dv/assertions/omr_seg_engine_chk.sv
+dv/assertions/omr_seg_out_chk.sv
 dv/assertions/omr_segmenter_chk.sv
 dv/assertions/omr_skid_buffer_chk.sv
 dv/assertions/omr_sync_bit_chk.sv

@@ -1,0 +1,410 @@
+// omr_seg_ctx_port: context cache port of the segmenter. Issues the slots' context reads
+// (tag = slot) and the end-of-turn write-backs of words 6-8 (write-backs first, each port step
+// through a round-robin arbiter into the registered request), captures each context response
+// (C1), decides the turn start (ready-to-send, SQ not drained, PSN window and segment limit) and
+// runs the token-bucket refill (omr_seg_rate_refill) beside it. Keeps the rate-limiter tick.
+// A new turn's read goes straight to the port when no other read or write-back waits.
+// Latency: read request 1 cycle after the slot's request (or the hand-out); C1 results 1 cycle
+// after the response; refilled tokens 4 cycles after C1.
+// Handshakes: m_ctx_req valid/ready (registered, held until accepted); s_ctx_rsp_ready is
+// always high (the segmenter has room for every response it asked for). wb_done and ret_nowr
+// are one-hot pulses per slot: its write-back was accepted, or it retired without one.
+`default_nettype none
+
+`include "omr_defs.vh"
+
+module omr_seg_ctx_port #(
+    parameter QPN_W = 14,  // QP number width, 2..14
+    parameter MAX_MTU = 4096,  // largest MTU in bytes, power of two, 256..4096
+    parameter SLOTS = 16,  // segmenter slots, power of two, 2..32
+    parameter SLOT_W = 4,  // log2(SLOTS)
+    // Destination bundle of the packet commands: dmac, dip, vlan_en, vlan_tci, rqpn, sport, dscp
+    parameter DEST_W  = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
+        `OMR_UDP_PORT_W + 6
+) (
+    // Clock and reset
+    input  wire                          clk,
+    input  wire                          rst,
+    // Slot requests and the retiring / reading slot's view
+    input  wire [             SLOTS-1:0] retire_req,
+    input  wire [             SLOTS-1:0] rd_req,
+    output wire [            SLOT_W-1:0] ret_idx,
+    output wire [            SLOT_W-1:0] rd_idx,
+    input  wire                          ret_has_pkts,
+    input  wire [             QPN_W-1:0] ret_qpn,
+    input  wire [                 191:0] ret_words,
+    input  wire [             QPN_W-1:0] rd_qpn,
+    output wire [             SLOTS-1:0] ret_clr,
+    output wire [             SLOTS-1:0] rd_clr,
+    output wire [             SLOTS-1:0] wb_done,
+    output wire [             SLOTS-1:0] ret_nowr,
+    // New turn (direct read)
+    input  wire                          new_valid,
+    input  wire [             QPN_W-1:0] new_qpn,
+    input  wire [            SLOT_W-1:0] new_slot,
+    output wire                          rd_direct,
+    // Context cache client
+    output wire                          m_ctx_req_valid,
+    input  wire                          m_ctx_req_ready,
+    output wire [             QPN_W-1:0] m_ctx_req_qpn,
+    output wire                          m_ctx_req_write,
+    output wire [    `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
+    output wire [        `OMR_CTX_W-1:0] m_ctx_req_wdata,
+    output wire [    `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
+    input  wire                          s_ctx_rsp_valid,
+    output wire                          s_ctx_rsp_ready,
+    input  wire [    `OMR_CTX_TAG_W-1:0] s_ctx_rsp_tag,
+    input  wire [        `OMR_CTX_W-1:0] s_ctx_rsp_data,
+    // C1: captured context of the responding slot, and the turn-start decision
+    output wire                          c1_valid,
+    output wire [            SLOT_W-1:0] c1_slot,
+    input  wire [             QPN_W-1:0] c1_qpn,
+    input  wire [    `OMR_SEG_IDX_W-1:0] c1_sq_pi,
+    output wire                          c1_go,
+    output wire                          c1_stop,
+    output wire [`OMR_TURN_REASON_W-1:0] c1_reason,
+    output wire [       `OMR_ADDR_W-1:0] c1_sq_base,
+    output wire [                   3:0] c1_sq_log,
+    output wire [        `OMR_PSN_W-1:0] c1_npsn,
+    output wire [    `OMR_SEG_IDX_W-1:0] c1_sq_next,
+    output wire [        `OMR_MSN_W-1:0] c1_ssn,
+    output wire [    `OMR_MSG_LEN_W-1:0] c1_msg_off,
+    output wire [                   4:0] c1_sge_idx,
+    output wire [                   7:0] c1_ackcnt,
+    output wire [        `OMR_PSN_W-1:0] c1_inflight,
+    output wire [    `OMR_SEG_IDX_W-1:0] c1_segs_out,
+    // Per-slot context configuration (written at C1), read at the slots the parent selects
+    input  wire [            SLOT_W-1:0] es_slot,
+    input  wire [            SLOT_W-1:0] wq_slot,
+    input  wire [            SLOT_W-1:0] ld_slot,
+    output wire [                   3:0] es_mtu_log,
+    output wire [                   8:0] es_burst,
+    output wire [                  15:0] es_rate,
+    output wire                          es_vlan_en,
+    output wire [            DEST_W-1:0] es_dest,
+    output wire [       `OMR_ADDR_W-1:0] wq_sq_base,
+    output wire [                   3:0] wq_sq_log,
+    output wire [                   3:0] ld_mtu_log,
+    output wire [                  15:0] ret_tok_time,
+    // Refilled tokens
+    output wire                          rf_valid,
+    output wire [            SLOT_W-1:0] rf_slot,
+    output wire [                  31:0] rf_tokens,
+    // Configuration
+    input  wire [                  15:0] cfg_rate_tick,
+    input  wire [                  15:0] cfg_psn_window,
+    input  wire [                  15:0] cfg_seg_limit
+);
+
+    localparam ADDR_W = `OMR_ADDR_W;
+    localparam PSN_W = `OMR_PSN_W;
+    localparam SQ_W = `OMR_SEG_IDX_W;
+    localparam MAX_MTU_LOG = $clog2(MAX_MTU);
+    localparam [3:0] MTU_LOG_MIN = 4'd8;
+    localparam [3:0] MTU_LOG_MAX = MAX_MTU_LOG[3:0];
+    // Packets-since-last-ack-request counter kept in the segmenter's context word 8
+    localparam CTX_ACKCNT_LSB = 560;
+    localparam [`OMR_CTX_WORDS-1:0] WB_MASK = (1 << `OMR_CTXW_REQ_POS) |
+        (1 << `OMR_CTXW_REQ_MSG) | (1 << `OMR_CTXW_RATE_STATE);
+    localparam [SLOTS-1:0] ONE = {{(SLOTS - 1) {1'b0}}, 1'b1};
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if (SLOTS != (1 << SLOT_W) || SLOTS < 2 || SLOTS > 32) begin : g_bad_slots
+            omr_param_error_seg_ctx_port_slots u_error ();
+        end
+        if (QPN_W < 2 || QPN_W > 14) begin : g_bad_qpn_w
+            omr_param_error_seg_ctx_port_qpn_w u_error ();
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // Rate-limiter tick
+    // ---------------------------------------------------------------------------------------------
+    reg  [15:0] tick_cnt_reg;
+    reg  [15:0] now_tick_reg;
+    wire [16:0] tick_period = (cfg_rate_tick == 16'd0) ? 17'd256 : {1'b0, cfg_rate_tick};
+    wire        tick = ({1'b0, tick_cnt_reg} + 17'd1 >= tick_period);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            tick_cnt_reg <= 16'd0;
+            now_tick_reg <= 16'd0;
+        end else if (tick) begin
+            tick_cnt_reg <= 16'd0;
+            now_tick_reg <= now_tick_reg + 16'd1;
+        end else begin
+            tick_cnt_reg <= tick_cnt_reg + 16'd1;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Request port: write-backs of retiring slots first, then context reads
+    // ---------------------------------------------------------------------------------------------
+    wire [ SLOTS-1:0] ret_grant;
+    wire              ret_valid;
+    wire [ SLOTS-1:0] rd_grant;
+    wire              rd_valid;
+
+    reg               ctx_out_valid_reg;
+    reg               ctx_out_write_reg;
+    reg  [ QPN_W-1:0] ctx_out_qpn_reg;
+    reg  [SLOT_W-1:0] ctx_out_slot_reg;
+    reg  [     191:0] ctx_out_words_reg;
+
+    wire              ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
+    wire              ctx_load_ok = !ctx_out_valid_reg || m_ctx_req_ready;
+    wire              ret_accept = ret_valid && (!ret_has_pkts || ctx_load_ok);
+    wire              rd_accept = rd_valid && ctx_load_ok && !(ret_valid && ret_has_pkts);
+    assign rd_direct = new_valid && ctx_load_ok && !(ret_valid && ret_has_pkts) && !rd_valid;
+
+    omr_arb_rr #(
+        .N(SLOTS)
+    ) u_retire_arb (
+        .clk        (clk),
+        .rst        (rst),
+        .req        (retire_req),
+        .accept     (ret_accept),
+        .grant      (ret_grant),
+        .grant_valid(ret_valid),
+        .grant_idx  (ret_idx)
+    );
+
+    omr_arb_rr #(
+        .N(SLOTS)
+    ) u_ctx_rd_arb (
+        .clk        (clk),
+        .rst        (rst),
+        .req        (rd_req),
+        .accept     (rd_accept),
+        .grant      (rd_grant),
+        .grant_valid(rd_valid),
+        .grant_idx  (rd_idx)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ctx_out_valid_reg <= 1'b0;
+        end else if (ctx_load_ok) begin
+            ctx_out_valid_reg <= (ret_accept && ret_has_pkts) || rd_accept || rd_direct;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (ctx_load_ok && ret_accept && ret_has_pkts) begin
+            ctx_out_write_reg <= 1'b1;
+            ctx_out_qpn_reg   <= ret_qpn;
+            ctx_out_slot_reg  <= ret_idx;
+            ctx_out_words_reg <= ret_words;
+        end else if (ctx_load_ok && rd_accept) begin
+            ctx_out_write_reg <= 1'b0;
+            ctx_out_qpn_reg   <= rd_qpn;
+            ctx_out_slot_reg  <= rd_idx;
+        end else if (rd_direct) begin
+            ctx_out_write_reg <= 1'b0;
+            ctx_out_qpn_reg   <= new_qpn;
+            ctx_out_slot_reg  <= new_slot;
+        end
+    end
+
+    assign m_ctx_req_valid = ctx_out_valid_reg;
+    assign m_ctx_req_qpn = ctx_out_qpn_reg;
+    assign m_ctx_req_write = ctx_out_write_reg;
+    assign m_ctx_req_wmask = ctx_out_write_reg ? WB_MASK : {`OMR_CTX_WORDS{1'b0}};
+    assign m_ctx_req_wdata = {
+        {(`OMR_CTX_W - 576) {1'b0}}, ctx_out_words_reg, {(`OMR_CTX_NPSN_LSB) {1'b0}}
+    };
+    assign m_ctx_req_tag = {{(`OMR_CTX_TAG_W - SLOT_W) {1'b0}}, ctx_out_slot_reg};
+
+    assign ret_clr = ret_accept ? ret_grant : {SLOTS{1'b0}};
+    assign rd_clr = rd_accept ? rd_grant : {SLOTS{1'b0}};
+    // Turn done may go once the write-back is accepted, or at once without one
+    assign wb_done = (ctx_fire && ctx_out_write_reg) ? (ONE << ctx_out_slot_reg) : {SLOTS{1'b0}};
+    assign ret_nowr = (ret_accept && !ret_has_pkts) ? ret_grant : {SLOTS{1'b0}};
+
+    // ---------------------------------------------------------------------------------------------
+    // C1: capture the fields of the response; the window differences are taken at capture
+    // ---------------------------------------------------------------------------------------------
+    reg               c1_valid_reg;
+    reg  [SLOT_W-1:0] c1_slot_reg;
+    reg  [       2:0] c1_state_reg;
+    reg  [       2:0] c1_mtu_reg;
+    reg  [       7:0] c1_burst_reg;
+    reg               c1_vlan_en_reg;
+    reg  [      15:0] c1_vlan_tci_reg;
+    reg  [      47:0] c1_dmac_reg;
+    reg  [      15:0] c1_sport_reg;
+    reg  [      31:0] c1_dip_reg;
+    reg  [      23:0] c1_rqpn_reg;
+    reg  [       5:0] c1_dscp_reg;
+    reg  [ADDR_W-1:0] c1_sq_base_reg;
+    reg  [       3:0] c1_sq_log_reg;
+    reg  [      15:0] c1_rate_reg;
+    reg  [ PSN_W-1:0] c1_npsn_reg;
+    reg  [  SQ_W-1:0] c1_sq_next_reg;
+    reg  [      23:0] c1_ssn_reg;
+    reg  [      31:0] c1_msg_off_reg;
+    reg  [       4:0] c1_sge_idx_reg;
+    reg  [       7:0] c1_ackcnt_reg;
+    reg  [      15:0] c1_tok_time_reg;
+    reg  [      15:0] c1_now_reg;
+    reg  [ PSN_W-1:0] c1_inflight_reg;
+    reg  [  SQ_W-1:0] c1_segs_out_reg;
+
+    wire [ PSN_W-1:0] rsp_npsn = s_ctx_rsp_data[`OMR_CTX_NPSN_LSB+:PSN_W];
+    wire [ PSN_W-1:0] rsp_una = s_ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
+    wire [  SQ_W-1:0] rsp_sq_next = s_ctx_rsp_data[`OMR_CTX_SQ_NEXT_LSB+:SQ_W];
+    wire [  SQ_W-1:0] rsp_sq_done = s_ctx_rsp_data[`OMR_CTX_SQ_DONE_LSB+:SQ_W];
+
+    assign s_ctx_rsp_ready = 1'b1;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            c1_valid_reg <= 1'b0;
+        end else begin
+            c1_valid_reg <= s_ctx_rsp_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_ctx_rsp_valid) begin
+            c1_slot_reg     <= s_ctx_rsp_tag[SLOT_W-1:0];
+            c1_state_reg    <= s_ctx_rsp_data[`OMR_CTX_STATE_LSB+:3];
+            c1_mtu_reg      <= s_ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
+            c1_burst_reg    <= s_ctx_rsp_data[`OMR_CTX_BURST_LSB+:8];
+            c1_vlan_en_reg  <= s_ctx_rsp_data[`OMR_CTX_VLAN_EN_LSB];
+            c1_vlan_tci_reg <= s_ctx_rsp_data[`OMR_CTX_VLAN_TCI_LSB+:16];
+            c1_dmac_reg     <= s_ctx_rsp_data[`OMR_CTX_DMAC_LSB+:48];
+            c1_sport_reg    <= s_ctx_rsp_data[`OMR_CTX_SPORT_LSB+:16];
+            c1_dip_reg      <= s_ctx_rsp_data[`OMR_CTX_DIP_LSB+:32];
+            c1_rqpn_reg     <= s_ctx_rsp_data[`OMR_CTX_RQPN_LSB+:24];
+            c1_dscp_reg     <= s_ctx_rsp_data[`OMR_CTX_DSCP_LSB+:6];
+            c1_sq_base_reg  <= s_ctx_rsp_data[`OMR_CTX_SQ_BASE_LSB+:48];
+            c1_sq_log_reg   <= s_ctx_rsp_data[`OMR_CTX_SQ_LOG_LSB+:4];
+            c1_rate_reg     <= s_ctx_rsp_data[`OMR_CTX_RATE_LSB+:16];
+            c1_npsn_reg     <= rsp_npsn;
+            c1_sq_next_reg  <= rsp_sq_next;
+            c1_ssn_reg      <= s_ctx_rsp_data[`OMR_CTX_SSN_LSB+:24];
+            c1_msg_off_reg  <= s_ctx_rsp_data[`OMR_CTX_MSG_OFF_LSB+:32];
+            c1_sge_idx_reg  <= s_ctx_rsp_data[`OMR_CTX_SGE_IDX_LSB+:5];
+            c1_ackcnt_reg   <= s_ctx_rsp_data[CTX_ACKCNT_LSB+:8];
+            c1_tok_time_reg <= s_ctx_rsp_data[`OMR_CTX_TOKEN_TIME_LSB+:16];
+            c1_now_reg      <= now_tick_reg;
+            c1_inflight_reg <= rsp_npsn - rsp_una;
+            c1_segs_out_reg <= rsp_sq_next - rsp_sq_done;
+        end
+    end
+
+    // Rate-limiter refill runs beside C1 and delivers the slot's tokens 4 cycles after it
+    omr_seg_rate_refill #(
+        .TAG_W(SLOT_W)
+    ) u_rate_refill (
+        .clk         (clk),
+        .rst         (rst),
+        .s_valid     (s_ctx_rsp_valid),
+        .s_tag       (s_ctx_rsp_tag[SLOT_W-1:0]),
+        .s_tokens    (s_ctx_rsp_data[`OMR_CTX_TOKENS_LSB+:32]),
+        .s_token_time(s_ctx_rsp_data[`OMR_CTX_TOKEN_TIME_LSB+:16]),
+        .s_rate      (s_ctx_rsp_data[`OMR_CTX_RATE_LSB+:16]),
+        .s_bucket    (s_ctx_rsp_data[`OMR_CTX_BUCKET_LSB+:16]),
+        .s_now       (now_tick_reg),
+        .m_valid     (rf_valid),
+        .m_tag       (rf_slot),
+        .m_tokens    (rf_tokens)
+    );
+
+    // ---------------------------------------------------------------------------------------------
+    // C1 decision: the turn goes on to its first WQE request, or ends at once
+    // ---------------------------------------------------------------------------------------------
+    wire [3:0] mtu_log_raw = {1'b0, c1_mtu_reg} + 4'd7;
+    wire [15:0] qpn16 = {{(16 - QPN_W) {1'b0}}, c1_qpn};
+    wire rts = (c1_state_reg == `OMR_QPS_RTS);
+    wire drained = (c1_sq_next_reg == c1_sq_pi);
+    wire window_ok = (cfg_psn_window == 16'd0) || (c1_inflight_reg < {8'd0, cfg_psn_window});
+    wire segs_ok = (cfg_seg_limit == 16'd0) || (c1_segs_out_reg < cfg_seg_limit);
+    reg [`OMR_TURN_REASON_W-1:0] reason;
+
+    always @* begin
+        if (!rts) begin
+            reason = `OMR_TURN_STOPPED;
+        end else if (drained) begin
+            reason = `OMR_TURN_DRAINED;
+        end else if (!(window_ok && segs_ok)) begin
+            reason = `OMR_TURN_WINDOW;
+        end else begin
+            reason = `OMR_TURN_DRAINED;
+        end
+    end
+
+    assign c1_valid   = c1_valid_reg;
+    assign c1_slot    = c1_slot_reg;
+    assign c1_go      = c1_valid_reg && rts && !drained && window_ok && segs_ok;
+    assign c1_stop    = c1_valid_reg && !rts;
+    assign c1_reason  = reason;
+    assign c1_sq_base = c1_sq_base_reg;
+    assign c1_sq_log  = c1_sq_log_reg;
+
+    wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
+        ((mtu_log_raw > MTU_LOG_MAX) ? MTU_LOG_MAX : mtu_log_raw);
+    wire [15:0] c1_sport = (c1_sport_reg != 16'd0) ? c1_sport_reg :
+        (`OMR_UDP_SPORT_BASE | {2'b00, qpn16[13:0]});
+
+    // ---------------------------------------------------------------------------------------------
+    // Per-slot context configuration, written from C1 (datapath, no reset)
+    // ---------------------------------------------------------------------------------------------
+    reg [3:0] cf_mtu_log[0:SLOTS-1];
+    reg [8:0] cf_burst[0:SLOTS-1];
+    reg [15:0] cf_rate[0:SLOTS-1];
+    reg cf_vlan_en[0:SLOTS-1];
+    reg [DEST_W-1:0] cf_dest[0:SLOTS-1];
+    reg [ADDR_W-1:0] cf_sq_base[0:SLOTS-1];
+    reg [3:0] cf_sq_log[0:SLOTS-1];
+    reg [15:0] cf_tok_time[0:SLOTS-1];
+
+    always @(posedge clk) begin
+        if (c1_valid_reg) begin
+            cf_mtu_log[c1_slot_reg] <= c1_mtu_log;
+            cf_burst[c1_slot_reg] <= (c1_burst_reg == 8'd0) ? 9'd256 : {1'b0, c1_burst_reg};
+            cf_rate[c1_slot_reg] <= c1_rate_reg;
+            cf_vlan_en[c1_slot_reg] <= c1_vlan_en_reg;
+            cf_dest[c1_slot_reg] <= {
+                c1_dmac_reg,
+                c1_dip_reg,
+                c1_vlan_en_reg,
+                c1_vlan_tci_reg,
+                c1_rqpn_reg,
+                c1_sport,
+                c1_dscp_reg
+            };
+            cf_sq_base[c1_slot_reg] <= c1_sq_base_reg;
+            cf_sq_log[c1_slot_reg] <= c1_sq_log_reg;
+            cf_tok_time[c1_slot_reg] <= (c1_rate_reg == 16'd0) ? c1_tok_time_reg : c1_now_reg;
+        end
+    end
+
+    assign es_mtu_log   = cf_mtu_log[es_slot];
+    assign es_burst     = cf_burst[es_slot];
+    assign es_rate      = cf_rate[es_slot];
+    assign es_vlan_en   = cf_vlan_en[es_slot];
+    assign es_dest      = cf_dest[es_slot];
+    assign wq_sq_base   = cf_sq_base[wq_slot];
+    assign wq_sq_log    = cf_sq_log[wq_slot];
+    assign ld_mtu_log   = cf_mtu_log[ld_slot];
+    assign ret_tok_time = cf_tok_time[ret_idx];
+    assign c1_npsn      = c1_npsn_reg;
+    assign c1_sq_next   = c1_sq_next_reg;
+    assign c1_ssn       = c1_ssn_reg;
+    assign c1_msg_off   = c1_msg_off_reg;
+    assign c1_sge_idx   = c1_sge_idx_reg;
+    assign c1_ackcnt    = c1_ackcnt_reg;
+    assign c1_inflight  = c1_inflight_reg;
+    assign c1_segs_out  = c1_segs_out_reg;
+
+    // The context line carries other units' words; only the fields above are used here
+    wire unused_ok = &{1'b0, ret_valid, rd_valid, qpn16[15:14], s_ctx_rsp_tag, s_ctx_rsp_data};
+
+endmodule
+
+`default_nettype wire

@@ -1,0 +1,208 @@
+// omr_seg_out: output stage of the segmenter. Packet-command, gather-slice and sent-record
+// FIFOs between the packet engine and the TX frame builder / requester ACK handling, and the
+// turn-done port to the scheduler (round-robin over the slots whose turn is over).
+// Sent-record ordering: the engine pushes a WQE's sent record with its last packet command; the
+// record goes out on m_sent at once, and that last command is released on m_pkt only after its
+// record has been accepted (rel_cnt counts records accepted whose last command is still held),
+// so an ACK never covers a WQE whose record the ACK handling does not hold. This cannot deadlock:
+// m_sent waits only for the ACK handling's record pool, which ACKs free without waiting for the
+// segmenter; a held command waits only for its own record; the commands and slices behind it
+// wait only for it or for the TX frame builder.
+// Latency: FIFO entries are on the outputs 1 cycle after the push; turn done 1 cycle after the
+// slot's request bit.
+// Handshakes: valid/ready on every stream; room outputs are the FIFOs' registered s_ready.
+`default_nettype none
+
+`include "omr_defs.vh"
+
+module omr_seg_out #(
+    parameter QPN_W   = 14,  // QP number width, 2..14
+    parameter SLOTS   = 16,  // segmenter slots, power of two, 2..32
+    parameter SLOT_W  = 4,   // log2(SLOTS)
+    parameter PKT_W   = 8,   // packet command bits, the WQE-end mark in bit 0
+    parameter SLICE_W = 8,   // gather slice bits
+    parameter SENT_W  = 8    // sent record bits
+) (
+    // Clock and reset
+    input  wire                          clk,
+    input  wire                          rst,
+    // Pushes from the packet engine
+    input  wire                          pkt_push,
+    output wire                          pkt_room,
+    input  wire [             PKT_W-1:0] pkt_data,
+    input  wire                          slice_push,
+    output wire                          slice_room,
+    input  wire [           SLICE_W-1:0] slice_data,
+    input  wire                          sent_push,
+    output wire                          sent_room,
+    input  wire [            SENT_W-1:0] sent_data,
+    // Packet commands, gather slices, sent records
+    output wire                          m_pkt_valid,
+    input  wire                          m_pkt_ready,
+    output wire [             PKT_W-2:0] m_pkt_data,
+    output wire                          m_slice_valid,
+    input  wire                          m_slice_ready,
+    output wire [           SLICE_W-1:0] m_slice_data,
+    output wire                          m_sent_valid,
+    input  wire                          m_sent_ready,
+    output wire [            SENT_W-1:0] m_sent_data,
+    // Turn done: slot requests and the granted slot's view
+    input  wire [             SLOTS-1:0] turn_req,
+    output wire [            SLOT_W-1:0] tn_idx,
+    output wire [             SLOTS-1:0] tn_clr,
+    input  wire [             QPN_W-1:0] v_qpn,
+    input  wire [    `OMR_SEG_IDX_W-1:0] v_sq_next,
+    input  wire [                   8:0] v_pkts,
+    input  wire [`OMR_TURN_REASON_W-1:0] v_reason,
+    output wire                          m_turn_valid,
+    input  wire                          m_turn_ready,
+    output wire [             QPN_W-1:0] m_turn_qpn,
+    output wire [    `OMR_SEG_IDX_W-1:0] m_turn_sq_next,
+    output wire [                   8:0] m_turn_pkts,
+    output wire [`OMR_TURN_REASON_W-1:0] m_turn_reason
+);
+
+    localparam SQ_W = `OMR_SEG_IDX_W;
+    localparam SLICE_DEPTH = 16;  // the most slices one packet can have
+    localparam CMD_DEPTH = 4;  // packet commands and sent records
+    localparam REL_W = 3;  // counts 0..CMD_DEPTH
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if (SLOTS != (1 << SLOT_W) || SLOTS < 2 || SLOTS > 32) begin : g_bad_slots
+            omr_param_error_seg_out_slots u_error ();
+        end
+        if (PKT_W < 2 || SLICE_W < 1 || SENT_W < 1) begin : g_bad_widths
+            omr_param_error_seg_out_widths u_error ();
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // Packet commands, held at a WQE's last command until its sent record is accepted
+    // ---------------------------------------------------------------------------------------------
+    wire [PKT_W-1:0] pktf_m_data;
+    wire             pktf_m_valid;
+    wire [      2:0] pktf_level;
+    wire [      4:0] slicef_level;
+    wire [      2:0] sentf_level;
+    reg  [REL_W-1:0] rel_cnt_reg;
+    wire             head_wqe_end = pktf_m_data[0];
+    wire             pkt_release = !head_wqe_end || (rel_cnt_reg != {REL_W{1'b0}});
+    wire             pkt_fire = m_pkt_valid && m_pkt_ready;
+    wire             sent_fire = m_sent_valid && m_sent_ready;
+
+    omr_fifo_sync #(
+        .WIDTH(PKT_W),
+        .DEPTH(CMD_DEPTH)
+    ) u_pkt_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(pkt_push),
+        .s_ready(pkt_room),
+        .s_data (pkt_data),
+        .m_valid(pktf_m_valid),
+        .m_ready(m_pkt_ready && pkt_release),
+        .m_data (pktf_m_data),
+        .level  (pktf_level)
+    );
+
+    assign m_pkt_valid = pktf_m_valid && pkt_release;
+    assign m_pkt_data  = pktf_m_data[PKT_W-1:1];
+
+    omr_fifo_sync #(
+        .WIDTH(SLICE_W),
+        .DEPTH(SLICE_DEPTH)
+    ) u_slice_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(slice_push),
+        .s_ready(slice_room),
+        .s_data (slice_data),
+        .m_valid(m_slice_valid),
+        .m_ready(m_slice_ready),
+        .m_data (m_slice_data),
+        .level  (slicef_level)
+    );
+
+    omr_fifo_sync #(
+        .WIDTH(SENT_W),
+        .DEPTH(CMD_DEPTH)
+    ) u_sent_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(sent_push),
+        .s_ready(sent_room),
+        .s_data (sent_data),
+        .m_valid(m_sent_valid),
+        .m_ready(m_sent_ready),
+        .m_data (m_sent_data),
+        .level  (sentf_level)
+    );
+
+    // Records accepted ahead of their last command; at most CMD_DEPTH, as each record is pushed
+    // with its command
+    always @(posedge clk) begin
+        if (rst) begin
+            rel_cnt_reg <= {REL_W{1'b0}};
+        end else begin
+            rel_cnt_reg <= rel_cnt_reg + {{(REL_W - 1) {1'b0}}, sent_fire} -
+                {{(REL_W - 1) {1'b0}}, (pkt_fire && head_wqe_end)};
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Turn done
+    // ---------------------------------------------------------------------------------------------
+    wire [             SLOTS-1:0] tn_grant;
+    wire                          tn_valid;
+    reg                           tn_out_valid_reg;
+    reg  [             QPN_W-1:0] tn_out_qpn_reg;
+    reg  [              SQ_W-1:0] tn_out_sq_next_reg;
+    reg  [                   8:0] tn_out_pkts_reg;
+    reg  [`OMR_TURN_REASON_W-1:0] tn_out_reason_reg;
+    wire                          tn_load_ok = !tn_out_valid_reg || m_turn_ready;
+    wire                          tn_accept = tn_valid && tn_load_ok;
+
+    omr_arb_rr #(
+        .N(SLOTS)
+    ) u_turn_arb (
+        .clk        (clk),
+        .rst        (rst),
+        .req        (turn_req),
+        .accept     (tn_accept),
+        .grant      (tn_grant),
+        .grant_valid(tn_valid),
+        .grant_idx  (tn_idx)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            tn_out_valid_reg <= 1'b0;
+        end else if (tn_load_ok) begin
+            tn_out_valid_reg <= tn_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (tn_accept) begin
+            tn_out_qpn_reg     <= v_qpn;
+            tn_out_sq_next_reg <= v_sq_next;
+            tn_out_pkts_reg    <= v_pkts;
+            tn_out_reason_reg  <= v_reason;
+        end
+    end
+
+    assign m_turn_valid   = tn_out_valid_reg;
+    assign m_turn_qpn     = tn_out_qpn_reg;
+    assign m_turn_sq_next = tn_out_sq_next_reg;
+    assign m_turn_pkts    = tn_out_pkts_reg;
+    assign m_turn_reason  = tn_out_reason_reg;
+    assign tn_clr         = tn_accept ? tn_grant : {SLOTS{1'b0}};
+
+    wire unused_ok = &{1'b0, pktf_level, slicef_level, sentf_level};
+
+endmodule
+
+`default_nettype wire
