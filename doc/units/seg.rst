@@ -5,22 +5,23 @@ WQE parser and segmenter
 builder, sent-WQE records for the requester ACK handling and a turn-done record for the
 scheduler.
 
-====================== ============================================================================
-File                   Function
-====================== ============================================================================
-``omr_segmenter.v``    slot allocation and phase flags, the turn's QP and producer index, wiring,
-                       counter events
-``omr_seg_ctx_port.v`` context reads and write-backs, response capture (C1), turn-start decision,
-                       per-slot context configuration, rate-limiter tick
-``omr_seg_rate_refill.v`` token-bucket refill (4 stages)
-``omr_seg_wqe_req.v``  WQE requests to the descriptor cache
-``omr_seg_core.v``     WQE loader, SGE RAM, position table, engine arbiter, packet engine
-``omr_seg_wqe_loader.v`` WQE parser: WQE fields, SGE RAM writes, checks, walk start, first-packet plan
-``omr_seg_pos.v``      per-slot position table
-``omr_seg_engine.v``   packet engine: LOAD, PLAN, EMIT
-``omr_seg_out.v``      packet-command, slice and sent-record FIFOs with sent-record ordering, turn
-                       done
-====================== ============================================================================
+=========================== ======================================================================
+File                        Function
+=========================== ======================================================================
+``omr_segmenter.v``         slot allocation and phase flags, the turn's QP and producer index,
+                            wiring, counter events
+``omr_seg_ctx_port.v``      context reads and write-backs, response capture (C1), turn-start
+                            decision, per-slot context configuration, rate-limiter tick
+``omr_seg_rate_refill.v``   token-bucket refill (4 stages)
+``omr_seg_wqe_req.v``       WQE requests to the descriptor cache
+``omr_seg_core.v``          WQE loader, SGE RAM, position table, engine arbiter, packet engine
+``omr_seg_wqe_loader.v``    WQE parser: WQE fields, SGE RAM writes, checks, walk start,
+                            first-packet plan
+``omr_seg_pos.v``           per-slot position table
+``omr_seg_engine.v``        packet engine: LOAD, PLAN, EMIT
+``omr_seg_out.v``           packet-command, slice and sent-record FIFOs with sent-record
+                            ordering, turn done
+=========================== ======================================================================
 
 Parameters
 ----------
@@ -38,25 +39,25 @@ Parameter   Meaning
 Interfaces
 ----------
 
-============================== =========================================================
-Ports                          Function
-============================== =========================================================
-``s_sched_*``                  scheduled QP: ``qpn``, ``sq_pi``, ``class``
-``m_turn_*``                   turn done: ``qpn``, ``sq_next``, ``pkts[9]``,
-                               ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
-``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client (segmenter port), tag = slot
-``m_wqe_req_*``                WQE request, tag = slot
-``s_wqe_rsp_*``                WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
-``m_pkt_*``                    packet commands, with the destination bundle
-``m_slice_*``                  gather slices: ``addr``, ``len``, ``last``
-``m_sent_*``                   sent WQEs: ``qpn``, ``last_psn``, ``wqe_idx``, ``nseg``,
-                               ``wr_id``, ``opcode``, ``signaled``, ``byte_len``
-``cfg_rate_tick[15:0]``        core_clk cycles per rate-limiter tick (0 = 256)
-``cfg_ack_req_interval[7:0]``  ack request on every Nth packet too (0 = last packets only)
-``cfg_psn_window[15:0]``       ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
-``cfg_seg_limit[15:0]``        ``SEND_WINDOW.seg_limit``: outstanding SQ segments (0 = no limit)
-``evt[7:0]``                   counter events
-============================== =========================================================
+================================= ==================================================================
+Ports                             Function
+================================= ==================================================================
+``s_sched_*``                     scheduled QP: ``qpn``, ``sq_pi``, ``class``
+``m_turn_*``                      turn done: ``qpn``, ``sq_next``, ``pkts[9]``,
+                                  ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
+``m_ctx_req_*``, ``s_ctx_rsp_*``  context cache client (segmenter port), tag = slot
+``m_wqe_req_*``                   WQE request, tag = slot
+``s_wqe_rsp_*``                   WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
+``m_pkt_*``                       packet commands, with the destination bundle
+``m_slice_*``                     gather slices: ``addr``, ``len``, ``last``
+``m_sent_*``                      sent WQEs: ``qpn``, ``last_psn``, ``wqe_idx``, ``nseg``,
+                                  ``wr_id``, ``opcode``, ``signaled``, ``byte_len``
+``cfg_rate_tick[15:0]``           core_clk cycles per rate-limiter tick (0 = 256)
+``cfg_ack_req_interval[7:0]``     ack request on every Nth packet too (0 = last packets only)
+``cfg_psn_window[15:0]``          ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
+``cfg_seg_limit[15:0]``           ``SEND_WINDOW.seg_limit``: outstanding SQ segments (0 = no limit)
+``evt[7:0]``                      counter events
+================================= ==================================================================
 
 All streams follow the Architecture document, "Streams between units". ``s_ctx_rsp_ready`` is
 always high. ``s_wqe_rsp_ready`` is high while the loader's beat register is empty.
@@ -91,13 +92,17 @@ Slot count
 
 A slot is held for the whole turn: the context read, the WQE fetch, the engine, the write-back
 and turn done. By Little's law the slots needed are the occupancy per packet divided by the
-packet interval. For one-packet Writes across many QPs (the 64-byte target, at most 5 cycles
-per packet) each turn sends one packet, so the occupancy per packet is the turn's whole
-latency. Measured with 8 slots before this revision: 97 % busy at 6.02 cycles per packet, that
-is about 47 cycles of occupancy per packet (each QP took two turns, the first ending on the
-cold descriptor miss). 47 / 5 gives at least 10 slots; 16 keeps 1.6 times that, so a burst of
-descriptor misses or a context-cache stall does not starve the engine. boot-25g runs at a
-quarter of the packet rate and keeps 8.
+packet interval. For one-packet Writes across many QPs (the 64-byte target of the
+specification, at most 5 cycles per packet) each turn sends one packet, so the occupancy per
+packet is the turn's whole latency. With 8 slots (and the engine planning every packet in
+PLAN) the top-level case measured 6.02 cycles per packet with the slots 97 % busy, about 47
+cycles of occupancy per packet (each QP took two turns, the first ending on the cold
+descriptor miss). 47 / 5 gives at least 10 slots;
+16 keeps 1.6 times that, so a burst of descriptor misses or a context-cache stall does not
+starve the engine. The private smoke run below agrees: with a context latency of 8 cycles and
+a descriptor latency of 6, 256 QPs with one 64-byte Write each ran at 3.58 cycles per packet
+with 8 slots and 2.00 with 16 (4.07 and 2.38 with 10 % of the WQE requests answered ``hit``
+0). boot-25g runs at a quarter of the packet rate and keeps 8.
 
 Context
 -------
@@ -261,12 +266,21 @@ so tokens can go below zero by up to one frame. A QP without tokens ends its tur
 Latency and throughput
 ----------------------
 
-With context hit latency ``L`` and a descriptor hit: ``s_sched`` to ``m_ctx_req_valid`` 1
-cycle; context response to ``m_wqe_req_valid`` 2 cycles; WQE response to the packet command
-push 6 cycles for a one-SGE WQE (loader beat 1, D1, D2, flag, engine arbiter and LOAD, EMIT) and
-``m_pkt_valid`` one cycle later. The engine needs 2 cycles for a one-packet WQE of one slice and
-``1 + slices`` cycles per later packet of a longer message. With one QP alone a turn of
-one-packet WQEs costs the next WQE's round trip through the descriptor cache per WQE.
+With a descriptor hit: ``s_sched`` to ``m_ctx_req_valid`` 1 cycle; context response to
+``m_wqe_req_valid`` 2 cycles; WQE response to the packet command push 6 cycles for a one-SGE
+WQE (loader beat 1, D1, D2, flag, engine arbiter and LOAD, EMIT) and ``m_pkt_valid`` one cycle
+later. The engine needs 2 cycles for a one-packet WQE of one slice and ``1 + slices`` cycles
+per later packet of a longer message. With one QP alone a turn of one-packet WQEs costs the
+next WQE's round trip through the descriptor cache per WQE.
+
+Measured (enclosure-100g, ``top/tput_64b_256qp_enc``, MAC always ready): 256 QPs with 8
+64-byte Writes each, 3.97 cycles per packet (seed 1; 4.02 with seed 2) against the target of
+at most 5; with one Write per QP (``+qps=256 +wqes=1``, run by hand) 5.59, missed: each packet
+then takes two turns (the first WQE request after the warm-up misses in the descriptor cache
+and ends with ``RETRY``), so the scheduler, whose single per-QP event pipeline takes one
+hand-out, turn done or doorbell per cycle, has about 1,280 events for 256 packets (1,425
+cycles). The segmenter alone does the same case at 2.00 to 2.38 cycles per packet (smoke run
+above).
 
 Counter events
 --------------
@@ -302,22 +316,40 @@ What was run
 
 Verilator ``--lint-only -Wall`` and slang (``-Werror``) of ``omr_segmenter`` alone with
 enclosure-100g and boot-25g parameters and of ``omr_top`` (``make lint``): clean. ``make elab``:
-clean. There is no unit testbench for the segmenter; the top-level runs listed in the README
-(Writes with 1 to 16 SGEs, Write with immediate, random Writes, backpressure, register check,
-doorbell latency, 64-byte throughput) exercise it end to end with the scoreboard. Not exercised
-by any run: Read and Send WQEs, a non-zero rate, a closed send window (the tests stay within the
-reset window of 256 PSNs and 128 segments, so ``WINDOW`` is never reported), invalid WQEs and
-the descriptor ``err`` response (the descriptor cache of this tree never sets it).
+clean. There is no unit testbench for the segmenter. The top-level runs listed in the README
+(Writes with 1 to 16 SGEs, Write with immediate, random Writes, backpressure, resets under
+traffic, register check, doorbell latency, 64-byte throughput) exercise it end to end with the
+scoreboard; they stay within the reset send window, so ``WINDOW`` is not reached there, and
+they use rate 0 and Write WQEs only.
+
+A private smoke bench (kept outside the repository) drove ``omr_segmenter`` alone (16 QPs, 8
+slots, all bound checkers on) with a context model answering out of order across QPs, a
+descriptor model answering out of order with ``hit`` 0 and ``err`` responses, a scheduler model
+and an ACK model moving ``una_psn`` per packet and ``sq_done`` per WQE, with random
+backpressure on every output. It checked every packet's PSN, length, remote address and
+opcode against the WQEs, slices adding up to each payload, sent-record order, every packet
+inside ``psn_window`` and every WQE inside ``seg_limit`` of the ACK state, the turn-done
+``sq_next`` for ``STOPPED``, and with a rate set that each QP's wire bytes stay within the
+bucket plus the rate over the run plus one frame. It passed with Write WQEs of 0 to 16 SGEs
+and up to 20,000 bytes, windows from 1 to 300 PSNs and limits from 1 to 200 segments (and
+both off), 0 to 30 % ``hit`` 0 and 5 % ``err`` responses, and rates of 40 and 200 bytes per
+tick: 12 runs on seeds 1 to 12. Not run anywhere: Read and Send WQEs, invalid WQEs, VLAN frames
+(the 78-byte header charge).
 
 Census (Yosys ``read_slang``, ``proc; flatten; opt; memory -nomap`` for flops and arrays, then
 ``synth -run :fine; stat`` for cells), of ``omr_segmenter`` alone:
 
-=================== ============ ============ =============================================
-Configuration       Cells        Flop bits    Arrays (``$mem_v2``)
-=================== ============ ============ =============================================
-enclosure-100g      see README   see README   see README
-boot-25g            see README   see README   see README
-=================== ============ ============ =============================================
+=================== ====== ========= ===========================================================
+Configuration       Cells  Flop bits Arrays (``$mem_v2``)
+=================== ====== ========= ===========================================================
+enclosure-100g (16) 1,734  5,933     39, 34,784 bits: SGE RAM 80 x 256, 38 per-slot arrays
+                                     (14,304 bits)
+boot-25g (8)        1,302  5,739     39, 17,328 bits: SGE RAM 80 x 128, 38 per-slot arrays
+                                     (7,088 bits)
+=================== ====== ========= ===========================================================
+
+Cells are Yosys's word-level cells after ``synth -run :fine``; the per-slot arrays (up to 143 x
+16 bits) are flops in the flow, the SGE RAM goes through ``omr_ram_1r1w``.
 
 Requests to other files
 -----------------------

@@ -49,7 +49,10 @@ and the other features in the known-issues list below are specified but not yet 
   scheduler freeze and single-step.
 - Descriptor cache of cells and slots with owner tags and threshold refill; stale refills dropped.
 - WQE parser and segmenter: up to 16 SGEs, MTU 256 to 4096 bytes, messages up to 2 GB,
-  zero-length Writes, per-QP token-bucket rate limiter.
+  zero-length Writes, 16 turns in flight (8 at boot-25g) with WQE responses taken in any order,
+  one-packet WQEs planned at load, per-QP send window and outstanding-segment limit
+  (`SEND_WINDOW`), sent records accepted before their WQE's last packet leaves, per-QP
+  token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
 - Non-blocking context cache: hit and miss FIFOs, per-QP logical queues in a shared linked-list
   buffer, reorder buffer, miss merging, one fill per set, dirty write-back, read-modify-write.
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
@@ -104,8 +107,8 @@ beside the specification's targets:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 110.9 cycles (worst of 6, zero-length Write): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish; by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 66.1% of all-hit (66.07 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.97 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 4.02 with seed 2); by hand with one Write per QP: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 91.3% of all-hit (91.27 against 99.95 Gb/s) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
@@ -159,37 +162,38 @@ Known weaknesses (found by review or tests, not fixed):
   TX for all QPs.
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
-- Segmenter: no send window (next PSN is not limited by the oldest unacknowledged PSN); a QP
-  waiting on a descriptor refill or rate tokens is re-queued at once and polls.
+- Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
+  polls until its bucket has refilled (parking until the eligibility time is not built); the
+  scheduler does not hand out the SQ index, so the first WQE request waits for the context
+  read. The window's `una_psn` and `sq_done` are read once per turn.
+- Scheduler (this tree): takes turn reasons 0 to 3 only (the 3-bit reason is cut to bits 1:0 at
+  the instance), so `WINDOW` re-queues while work remains (polls) instead of parking until a
+  wake, and `STOPPED` idles as `DRAINED`; the descriptor cache never sets the WQE response's
+  `err`, so the segmenter's refill-error path (`STOPPED`) is not reached at the top level.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2,
-  descriptor-cache stage 2, multi-queue next-pointer RAM to RAM address, rate-limiter 16x16
-  multiply, responder PSN stage 1, completion stage 1.
+  descriptor-cache stage 2, multi-queue next-pointer RAM to RAM address, responder PSN stage 1,
+  completion stage 1.
 - RX: frames received while the block is disabled are discarded without a drop record.
-- `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
-  600-line split guideline.
+- `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
-- `top/tput_64b_256qp_enc`: does not finish. With 256 QPs and 8 one-packet Writes each
-  (2,048 WQEs outstanding) no frame follows the warm-up; 256 QPs with one Write each and 16
-  QPs with 8 each complete. Not yet diagnosed; suspected: the requester ACK handling's
-  1,024-entry outstanding-WQE pool filling, which stops the segmenter for every QP.
-- Missed target: 64-byte Writes across 256 QPs, 6.02 cycles per packet against 5 (one Write
-  per QP, run by hand with `+qps=256 +wqes=1`, since the full run does not finish).
-- Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
-  throughput against at least 90% (`top/tput_ctx_miss_enc` passes functionally and prints
-  the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
-  direct-mapped by low QPN bits, so 1,024 QPs share 256 cells, and the context cache's
-  16-entry blocked-miss table).
+- Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
+  Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
+  per packet against 5 (the listed run, 8 Writes per QP, reaches 3.97). Each packet takes two
+  segmenter turns (its first WQE request misses in the descriptor cache and ends with `RETRY`),
+  and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
+  dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
+  packet in this case (WQE parser and segmenter document, "Slot count").
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
   budget.
-- `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
-  about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
-  the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
-  as its cycle watchdog (20 million cycles) is far beyond that at simulation speed.
+- `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
+  the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
+  minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
+  finishes in about a minute; the whole suite was not timed again.)
