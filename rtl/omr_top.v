@@ -132,8 +132,8 @@ module omr_top #(
     localparam integer MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
     localparam integer NUM_CQ = `OMR_CFG_SEL(CONFIG, 1024, 16);
     localparam integer CQN_W = `OMR_CFG_SEL(CONFIG, 10, 4);
-    localparam integer DB_FIFO_DEPTH = 64;
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
+    localparam integer DB_FIFO_DEPTH = 64;
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -179,6 +179,8 @@ module omr_top #(
     wire [                 7:0] cfg_ack_req_interval;
     wire [                 7:0] cfg_ack_coalesce_count;
     wire [                15:0] cfg_ack_coalesce_timer;
+    wire [                15:0] cfg_psn_window;
+    wire [                15:0] cfg_seg_limit;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
@@ -560,6 +562,8 @@ module omr_top #(
         .cfg_ack_req_interval  (cfg_ack_req_interval),
         .cfg_ack_coalesce_count(cfg_ack_coalesce_count),
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
+        .cfg_psn_window        (cfg_psn_window),
+        .cfg_seg_limit         (cfg_seg_limit),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
         .cfg_irq_enable        (cfg_irq_enable),
@@ -589,8 +593,6 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     wire sched_wake_ready;
     wire unused_sched_wake_ok = &{1'b0, sched_wake_ready};
-    // The segmenter reports the two-bit reasons 0 to 3 until it drives the three-bit reason
-    assign turn_reason[TURN_RSN_W-1:2] = {(TURN_RSN_W - 2) {1'b0}};
 
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
@@ -638,10 +640,15 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // WQE parser and segmenter
     // -----------------------------------------------------------------------------------------
+    // Turns in flight, sized for the 64-byte target (WQE parser and segmenter document)
+    localparam integer SEG_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
+
+
     omr_segmenter #(
         .NUM_QP (NUM_QP),
         .QPN_W  (QPN_W),
-        .MAX_MTU(MAX_MTU)
+        .MAX_MTU(MAX_MTU),
+        .SLOTS  (SEG_SLOTS)
     ) u_seg (
         .clk                 (core_clk),
         .rst                 (core_rst),
@@ -656,7 +663,7 @@ module omr_top #(
         .m_turn_qpn          (turn_qpn),
         .m_turn_sq_next      (turn_sq_next),
         .m_turn_pkts         (turn_pkts),
-        .m_turn_reason       (turn_reason[1:0]),
+        .m_turn_reason       (turn_reason),
         // Context cache client
         .m_ctx_req_valid     (ctx_req_valid[`OMR_CTXC_SEGMENTER]),
         .m_ctx_req_ready     (ctx_req_ready[`OMR_CTXC_SEGMENTER]),
@@ -682,6 +689,7 @@ module omr_top #(
         .s_wqe_rsp_ready     (wqe_rsp_ready),
         .s_wqe_rsp_tag       (wqe_rsp_tag),
         .s_wqe_rsp_hit       (wqe_rsp_hit),
+        .s_wqe_rsp_err       (wqe_rsp_err),
         .s_wqe_rsp_seg       (wqe_rsp_seg),
         .s_wqe_rsp_last      (wqe_rsp_last),
         // Packet commands and gather slices to the TX frame builder
@@ -725,6 +733,8 @@ module omr_top #(
         // Configuration and events
         .cfg_rate_tick       (cfg_rate_tick),
         .cfg_ack_req_interval(cfg_ack_req_interval),
+        .cfg_psn_window      (cfg_psn_window),
+        .cfg_seg_limit       (cfg_seg_limit),
         .evt                 (evt_seg)
     );
 

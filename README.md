@@ -55,7 +55,10 @@ and the other features in the known-issues list below are specified but not yet 
   (responses matched by tag), a refill error is answered with `err`, and each doorbell starts
   the refill of its QP's cell (prefetch).
 - WQE parser and segmenter: up to 16 SGEs, MTU 256 to 4096 bytes, messages up to 2 GB,
-  zero-length Writes, per-QP token-bucket rate limiter.
+  zero-length Writes, 16 turns in flight (8 at boot-25g) with WQE responses taken in any order,
+  one-packet WQEs planned at load, per-QP send window and outstanding-segment limit
+  (`SEND_WINDOW`), sent records accepted before their WQE's last packet leaves, per-QP
+  token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
 - Non-blocking context cache: hit and miss FIFOs, per-QP logical queues in a shared linked-list
   buffer, reorder buffer, miss merging, one fill per set, dirty write-back, read-modify-write.
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
@@ -112,7 +115,7 @@ beside the specification's targets:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 75.5 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.91 cycles per packet (8 Writes per QP, 2,048 packets); by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.97 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 4.02 with seed 2); by hand with one Write per QP: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 100.0% of all-hit (99.95 against 99.95 Gb/s) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
@@ -172,9 +175,10 @@ Known weaknesses (found by review or tests, not fixed):
   TX for all QPs.
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
-- Segmenter: no send window (next PSN is not limited by the oldest unacknowledged PSN); a QP
-  whose WQE request is answered hit 0 (its descriptor cell held by another QP, or no refill
-  credit) or that waits on rate tokens is re-queued at once and polls.
+- Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
+  polls until its bucket has refilled (parking until the eligibility time is not built); the
+  scheduler does not hand out the SQ index, so the first WQE request waits for the context
+  read. The window's `una_psn` and `sq_done` are read once per turn.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
@@ -195,8 +199,7 @@ Known weaknesses (found by review or tests, not fixed):
   is fetched again on every turn of its QP instead of stopping the QP. The cache is not told
   when a QP is created again, so a new QP with the QPN of one whose window is still cached can
   be served from that window.
-- `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
-  600-line split guideline.
+- `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
 
@@ -213,9 +216,13 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   quarter of its QPs send 1,024- or 4,096-byte packets; the responder now refuses packets
   longer than the QP's MTU (Transport, refused requests), so the expected ACKs differ. The test
   needs its context MTU code to follow its traffic.
-- Missed target: 64-byte Writes across 256 QPs with one Write per QP, 6.02 cycles per packet
-  against 5 (run by hand with `+qps=256 +wqes=1`; the listed run with 8 Writes per QP
-  measures 3.91).
+- Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
+  Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
+  per packet against 5 (the listed run, 8 Writes per QP, reaches 3.97). Each packet takes two
+  segmenter turns (its first WQE request misses in the descriptor cache and ends with `RETRY`),
+  and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
+  dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
+  packet in this case (WQE parser and segmenter document, "Slot count").
 - Missed target: doorbell to first TX beat, 75.5 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss). The doorbell now starts the WQE refill at once and
   the WQE request waits for it, so the path is one refill: about 4 cycles from the doorbell to
@@ -223,5 +230,7 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
   the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
   latencies still add up past the budget.
-- `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
-  about 8 minutes and the enclosure-100g runs about 2 minutes each (32,800-cycle init walk).
+- `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
+  the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
+  minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
+  finishes in about a minute; the whole suite was not timed again.)
