@@ -51,7 +51,8 @@ Counter events: every unit drives an 8-bit slice of the 128-entry event vector (
 16 bits); CNT_SEL selects an index. Slices: 0 doorbell scheduler, 8 descriptor cache,
 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop
 reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit,
-88 register file, 96 to 127 unassigned (never pulse). The meaning of each bit is listed in the
+88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder
+second slice (4 bits: refusals by NAK), 104 to 127 unassigned (never pulse). The meaning of each bit is listed in the
 unit's microarchitecture document.";
 
     default regwidth = 32;
@@ -567,7 +568,8 @@ reset).";
             hw = w;
             desc = "Drop reason (OMR_DROP_* codes: 1 MAC error, 2 EtherType, 3 IPv4 header,
 4 IPv4 checksum, 5 length, 6 UDP port, 7 UDP checksum, 8 CRC-32, 9 opcode, 10 QPN range,
-11 QP state, 12 buffer full, 13 too long); 0 when nothing was dropped.";
+11 QP state, 12 buffer full, 13 too long, 14 received while disabled, 15 request refused by
+the responder); 0 when nothing was dropped.";
         } reason[3:0];
         field {
             sw = r;
