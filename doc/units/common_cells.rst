@@ -346,11 +346,13 @@ Prototyping, section 4.1.3 and appendix A. All state is in ``omr_ram_1r1w`` RAMs
 ============== =================================================================================
 Function       per-queue FIFOs in one shared cell buffer with a free list
 Parameters     ``NUM_QUEUES`` (>= 2), ``NUM_CELLS`` (>= 2), ``WIDTH`` (>= 1); none needs to be
-               a power of two
+               a power of two. ``PEEK`` (0 or 1, default 0) adds the head look-up below
 Ports          ``clk``, ``rst``; enqueue request ``s_enq_valid``, ``s_enq_ready``,
                ``s_enq_qid``, ``s_enq_data``; dequeue request ``s_deq_valid``, ``s_deq_ready``,
                ``s_deq_qid``; dequeue response ``m_deq_valid``, ``m_deq_qid``, ``m_deq_data``,
-               ``m_deq_empty``; ``free_count``; ``init_done``
+               ``m_deq_empty``; ``free_count``; ``init_done``. With ``PEEK`` = 1,
+               ``s_deq_qid`` and ``m_deq_qid`` have one more bit at the top (bit
+               ``log2(NUM_QUEUES)``): 1 asks for a head look-up
 Latency        ``DEQ_LATENCY`` = 2: the response of a dequeue accepted in cycle t is valid in
                cycle t + 2, in request order, with no backpressure. ``m_deq_empty`` = 1: the
                queue was empty, ``m_deq_data`` is then undefined.
@@ -359,6 +361,12 @@ Throughput     One enqueue and one dequeue accepted per cycle, any queues, inclu
                while no cell is free.
 Ordering       An enqueue and a dequeue accepted in the same cycle are ordered enqueue first:
                a dequeue of an empty queue returns the word enqueued to it in the same cycle.
+Look-up        A dequeue request with the look-up bit set reads the queue's head like a pop
+               (same latency, response, empty flag and ``m_deq_qid``, which repeats the whole
+               request word) but commits nothing: the head, the epoch bits and the free list
+               are unchanged, so the hazard overrides of later requests skip it. Look-ups and
+               pops of one queue may follow each other in every cycle; a pop after a look-up
+               returns the same record.
 Reset          Every RAM port is idle while ``rst`` is high. After reset an init walk of
                ``NUM_QUEUES`` cycles clears the per-queue state; ``init_done`` and both readys
                are low until it ends.
@@ -366,14 +374,18 @@ Checker        request handshakes (valid held with stable payload), queue number
                acceptance before ``init_done``, one response ``DEQ_LATENCY`` cycles after each
                accepted dequeue with its queue number, ``free_count`` <= ``NUM_CELLS``, no
                enqueue ready without a free cell, the free-cell FIFO never refusing a freed
-               cell, the head of a non-empty queue being a cell index
+               cell, a cell freed exactly by a non-empty response that is no look-up, the head
+               of a non-empty queue being a cell index
 Test           ``tb_multi_queue`` against a queue model (one queue per queue id): enqueues and
                dequeues with random idle cycles over hot queues, the queue just used and random
                queues (empty dequeues included), single-queue phases, fill until no cell is
                free, drain, resets under traffic; every response checked at ``DEQ_LATENCY``
                with queue id, empty flag and data, ``free_count`` and ``s_enq_ready`` at quiet
                points. 7 runs: 16,384 x 1,024, 64 x 128, 4 x 16, and the non-power-of-two
-               sizes 48 x 264 (the context cache's cell count) and 5 x 13 (queues x cells)
+               sizes 48 x 264 (the context cache's cell count) and 5 x 13 (queues x cells),
+               all with ``PEEK`` = 0. The look-up is exercised only inside the requester ACK
+               handling (its designer's private smoke bench and the top-level tests); the
+               unit test does not cover it yet
 ============== =================================================================================
 
 Storage. Per queue the state is split by writer so that each RAM has one writer:

@@ -3,32 +3,36 @@
 // walk ends, response DEQ_LATENCY cycles after each accepted dequeue with its queue number,
 // free-cell accounting (free_count in range, no enqueue accepted without a free cell, the
 // free-cell FIFO never refuses a freed cell) and the head of a non-empty queue being a cell.
+// With PEEK, a head look-up leaves free_count unchanged (no cell is freed by it).
 module omr_multi_queue_chk #(
     parameter int NUM_QUEUES  = 16,
     parameter int NUM_CELLS   = 64,
     parameter int WIDTH       = 32,
-    parameter int DEQ_LATENCY = 2
+    parameter int DEQ_LATENCY = 2,
+    parameter int PEEK        = 0
 ) (
-    input logic                             clk,
-    input logic                             rst,
-    input logic                             s_enq_valid,
-    input logic                             s_enq_ready,
-    input logic [   $clog2(NUM_QUEUES)-1:0] s_enq_qid,
-    input logic [                WIDTH-1:0] s_enq_data,
-    input logic                             s_deq_valid,
-    input logic                             s_deq_ready,
-    input logic [   $clog2(NUM_QUEUES)-1:0] s_deq_qid,
-    input logic                             m_deq_valid,
-    input logic [   $clog2(NUM_QUEUES)-1:0] m_deq_qid,
-    input logic                             m_deq_empty,
-    input logic [$clog2(NUM_CELLS + 1)-1:0] free_count,
-    input logic                             init_done,
+    input logic                               clk,
+    input logic                               rst,
+    input logic                               s_enq_valid,
+    input logic                               s_enq_ready,
+    input logic [     $clog2(NUM_QUEUES)-1:0] s_enq_qid,
+    input logic [                  WIDTH-1:0] s_enq_data,
+    input logic                               s_deq_valid,
+    input logic                               s_deq_ready,
+    input logic [$clog2(NUM_QUEUES)+PEEK-1:0] s_deq_qid,
+    input logic                               m_deq_valid,
+    input logic [$clog2(NUM_QUEUES)+PEEK-1:0] m_deq_qid,
+    input logic                               m_deq_empty,
+    input logic [  $clog2(NUM_CELLS + 1)-1:0] free_count,
+    input logic                               init_done,
     // internal
-    input logic                             free_push_valid,
-    input logic                             free_push_ready,
-    input logic                             d1_valid,
-    input logic                             d1_pop,
-    input logic [    $clog2(NUM_CELLS)-1:0] d1_head
+    input logic                               free_push_valid,
+    input logic                               d2_found_reg,
+    input logic                               d2_peek_reg,
+    input logic                               free_push_ready,
+    input logic                               d1_valid,
+    input logic                               d1_pop,
+    input logic [      $clog2(NUM_CELLS)-1:0] d1_head
 );
 
     logic        enq_fire;
@@ -67,7 +71,9 @@ module omr_multi_queue_chk #(
     else $error("omr_multi_queue_chk: enqueue queue number out of range");
 
     a_deq_qid_range :
-    assert property (@(posedge clk) disable iff (rst) s_deq_valid |-> int'(s_deq_qid) < NUM_QUEUES)
+    assert property (@(posedge clk) disable iff (rst) s_deq_valid |-> int'(s_deq_qid[$clog2(
+        NUM_QUEUES
+    )-1:0]) < NUM_QUEUES)
     else $error("omr_multi_queue_chk: dequeue queue number out of range");
 
     a_ready_after_init :
@@ -108,6 +114,16 @@ module omr_multi_queue_chk #(
     assert property (@(posedge clk) disable iff (rst) free_push_valid |-> free_push_ready)
     else $error("omr_multi_queue_chk: free-cell FIFO refused a freed cell");
 
+    // A cell is freed exactly by a response that found the queue non-empty and was no look-up
+    logic rsp_lookup;
+
+    assign rsp_lookup = (PEEK != 0) && m_deq_qid[$bits(m_deq_qid)-1];
+
+    a_free_only_on_pop :
+    assert property (@(posedge clk) disable iff (rst)
+        free_push_valid == (m_deq_valid && !m_deq_empty && !rsp_lookup))
+    else $error("omr_multi_queue_chk: cell freed without a pop, or a pop freed no cell");
+
     a_head_is_cell :
     assert property (@(posedge clk) disable iff (rst)
         d1_valid && d1_pop |-> int'(d1_head) < NUM_CELLS)
@@ -119,7 +135,8 @@ bind omr_multi_queue omr_multi_queue_chk #(
     .NUM_QUEUES (NUM_QUEUES),
     .NUM_CELLS  (NUM_CELLS),
     .WIDTH      (WIDTH),
-    .DEQ_LATENCY(DEQ_LATENCY)
+    .DEQ_LATENCY(DEQ_LATENCY),
+    .PEEK       (PEEK)
 ) u_omr_multi_queue_chk (
     .clk            (clk),
     .rst            (rst),

@@ -1,50 +1,50 @@
 // omr_multi_queue: dynamic multi-queue, NUM_QUEUES logical FIFOs kept as linked lists of cells
 // in one shared buffer of NUM_CELLS cells, with a free list (JingZhao: A Framework for Rapid
-// NIC Prototyping, section 4.1.3 and appendix A). Cell data, next pointers and all per-queue
-// state are in omr_ram_1r1w RAMs; the free list is an omr_fifo_sync of cell indices plus a
-// counter of never-used cells. Per-queue state is split by writer: the enqueue side owns the
-// tail, an epoch bit (flips on an enqueue into an empty queue) and the first cell of a refilled
-// queue; the dequeue side owns the head, an epoch bit (flips on dequeuing the last cell) and an
-// "emptied" flag. A queue is empty when the two epoch bits are equal; head = tail is its last.
-// One enqueue and one dequeue request per cycle, any queues, back to back on one queue. An
-// enqueue and a dequeue accepted in the same cycle are ordered enqueue first. Hazards: state
-// read from RAM one cycle before use is overridden by the results of the requests accepted in
-// the two (enqueue side) or three (dequeue side) cycles before; a next pointer written in the
-// cycle it is read is bypassed. Popping one queue back to back follows next pointers at one
-// per cycle: next-pointer RAM output -> head mux -> RAM read address is the loop.
-// Dequeue response: m_deq_* valid DEQ_LATENCY = 2 cycles after the request is accepted, in
-// request order, no backpressure; m_deq_empty = 1 means the queue was empty (m_deq_data is
-// then undefined). s_enq_ready is low while no cell is free (a freed cell becomes usable a few
-// cycles after its dequeue); free_count counts freed cells at once.
-// RAM ports are idle while rst is high; after reset an init walk of NUM_QUEUES cycles clears
-// the per-queue state, and both readys and init_done are low until it completes.
+// NIC Prototyping, section 4.1.3 and appendix A). Cell data, next pointers and per-queue state
+// are in omr_ram_1r1w RAMs; the free list is an omr_fifo_sync of cell indices plus a counter of
+// never-used cells. The enqueue side owns tail, an epoch bit and the first cell of a refilled
+// queue; the dequeue side owns head, an epoch bit and an "emptied" flag. A queue is empty when
+// the two epoch bits are equal; head = tail is its last cell. One enqueue and one dequeue
+// request per cycle, any queues, back to back on one queue; same-cycle enqueue and dequeue are
+// ordered enqueue first. Hazards: state read one cycle before use is overridden by the requests
+// accepted two (enqueue) or three (dequeue) cycles before; a next pointer written in the cycle
+// it is read is bypassed. Next-pointer RAM output -> head mux -> RAM read address is the loop.
+// PEEK = 1 adds a head look-up: s_deq_qid gets one more bit at the top; with it set the request
+// returns the head's data and emptiness and leaves the queue unchanged (PEEK = 0: as before).
+// Dequeue response: m_deq_* DEQ_LATENCY = 2 cycles after acceptance, in request order, no
+// backpressure, m_deq_qid repeats the request word; m_deq_empty = 1: the queue was empty
+// (m_deq_data undefined). s_enq_ready is low while no cell is free; free_count counts freed
+// cells at once. RAM ports idle while rst is high; then an init walk of NUM_QUEUES cycles
+// clears the per-queue state, with both readys and init_done low until it completes.
 `default_nettype none
 
 module omr_multi_queue #(
     parameter integer NUM_QUEUES = 16,
     parameter integer NUM_CELLS  = 64,
-    parameter integer WIDTH      = 32
+    parameter integer WIDTH      = 32,
+    // 1: the dequeue request word has a look-up bit above the queue number (see the header)
+    parameter integer PEEK       = 0
 ) (
     // Clock and reset
-    input  wire                             clk,
-    input  wire                             rst,
+    input  wire                               clk,
+    input  wire                               rst,
     // Enqueue request
-    input  wire                             s_enq_valid,
-    output wire                             s_enq_ready,
-    input  wire [   $clog2(NUM_QUEUES)-1:0] s_enq_qid,
-    input  wire [                WIDTH-1:0] s_enq_data,
+    input  wire                               s_enq_valid,
+    output wire                               s_enq_ready,
+    input  wire [     $clog2(NUM_QUEUES)-1:0] s_enq_qid,
+    input  wire [                  WIDTH-1:0] s_enq_data,
     // Dequeue request
-    input  wire                             s_deq_valid,
-    output wire                             s_deq_ready,
-    input  wire [   $clog2(NUM_QUEUES)-1:0] s_deq_qid,
+    input  wire                               s_deq_valid,
+    output wire                               s_deq_ready,
+    input  wire [$clog2(NUM_QUEUES)+PEEK-1:0] s_deq_qid,
     // Dequeue response
-    output wire                             m_deq_valid,
-    output wire [   $clog2(NUM_QUEUES)-1:0] m_deq_qid,
-    output wire [                WIDTH-1:0] m_deq_data,
-    output wire                             m_deq_empty,
+    output wire                               m_deq_valid,
+    output wire [$clog2(NUM_QUEUES)+PEEK-1:0] m_deq_qid,
+    output wire [                  WIDTH-1:0] m_deq_data,
+    output wire                               m_deq_empty,
     // Status
-    output wire [$clog2(NUM_CELLS + 1)-1:0] free_count,
-    output wire                             init_done
+    output wire [  $clog2(NUM_CELLS + 1)-1:0] free_count,
+    output wire                               init_done
 );
 
     localparam integer QID_W = $clog2(NUM_QUEUES);
@@ -71,6 +71,9 @@ module omr_multi_queue #(
         end
         if (WIDTH < 1) begin : g_bad_width
             omr_param_error_multi_queue_width_lt_1 u_error ();
+        end
+        if ((PEEK != 0) && (PEEK != 1)) begin : g_bad_peek
+            omr_param_error_multi_queue_peek u_error ();
         end
     endgenerate
 
@@ -108,7 +111,10 @@ module omr_multi_queue #(
     reg                            e1_hit_d2_reg;
     reg                            e1_hit_d3_reg;
     wire                           d1_valid;
+    wire [              QID_W-1:0] deq_qid;
+    wire                           deq_peek;
     reg  [              QID_W-1:0] d1_qid_reg;
+    reg                            d1_peek_reg;
     reg                            d1_hit_e1_reg;
     reg                            d1_hit_e2_reg;
     reg                            d1_hit_d2_reg;
@@ -135,6 +141,8 @@ module omr_multi_queue #(
     wire                           d2_valid;
     reg                            d2_pop_reg;
     reg  [              QID_W-1:0] d2_qid_reg;
+    reg                            d2_peek_reg;
+    reg                            d2_found_reg;
     reg                            d2_last_reg;
     reg                            d2_deq_epoch_reg;
     reg  [             CELL_W-1:0] d2_head_reg;
@@ -187,18 +195,28 @@ module omr_multi_queue #(
         end
     end
 
-    assign init_done      = init_done_reg;
+    assign init_done   = init_done_reg;
 
     // ---------------------------------------------------------------------------------------
     // Stage 0: acceptance and cell allocation
     // ---------------------------------------------------------------------------------------
     // A cell comes from the recycled free list first, else from the never-used cells.
-    assign fresh_avail    = (fresh_count_reg != CELLS_TOTAL);
-    assign alloc_cell     = free_pop_valid ? free_pop_cell : fresh_count_reg[CELL_W-1:0];
-    assign s_enq_ready    = init_done_reg & (free_pop_valid | fresh_avail);
-    assign s_deq_ready    = init_done_reg;
-    assign enq_fire       = s_enq_valid & s_enq_ready;
-    assign deq_fire       = s_deq_valid & s_deq_ready;
+    assign fresh_avail = (fresh_count_reg != CELLS_TOTAL);
+    assign alloc_cell  = free_pop_valid ? free_pop_cell : fresh_count_reg[CELL_W-1:0];
+    assign s_enq_ready = init_done_reg & (free_pop_valid | fresh_avail);
+    assign s_deq_ready = init_done_reg;
+    assign enq_fire    = s_enq_valid & s_enq_ready;
+    assign deq_fire    = s_deq_valid & s_deq_ready;
+
+    // Queue number and look-up bit of the dequeue request
+    assign deq_qid     = s_deq_qid[QID_W-1:0];
+    generate
+        if (PEEK != 0) begin : g_peek
+            assign deq_peek = s_deq_qid[QID_W+PEEK-1];
+        end else begin : g_no_peek
+            assign deq_peek = 1'b0;
+        end
+    endgenerate
     assign free_pop_ready = enq_fire & free_pop_valid;
 
     always @* begin
@@ -257,11 +275,12 @@ module omr_multi_queue #(
 
     always @(posedge clk) begin
         if (deq_fire) begin
-            d1_qid_reg    <= s_deq_qid;
-            d1_hit_e1_reg <= enq_fire & (s_deq_qid == s_enq_qid);
-            d1_hit_e2_reg <= e1_valid_reg & (s_deq_qid == e1_qid_reg);
-            d1_hit_d2_reg <= d1_valid & (s_deq_qid == d1_qid_reg);
-            d1_hit_d3_reg <= d2_valid & (s_deq_qid == d2_qid_reg);
+            d1_qid_reg    <= deq_qid;
+            d1_peek_reg   <= deq_peek;
+            d1_hit_e1_reg <= enq_fire & (deq_qid == s_enq_qid);
+            d1_hit_e2_reg <= e1_valid_reg & (deq_qid == e1_qid_reg);
+            d1_hit_d2_reg <= d1_valid & (deq_qid == d1_qid_reg);
+            d1_hit_d3_reg <= d2_valid & (deq_qid == d2_qid_reg);
         end
     end
 
@@ -355,11 +374,15 @@ module omr_multi_queue #(
     // ---------------------------------------------------------------------------------------
     // Stage 2 registers
     // ---------------------------------------------------------------------------------------
+    // d2_found_reg: the queue was not empty; d2_pop_reg: the head is removed (not a look-up).
+    // A look-up commits nothing, so the hazard overrides of later requests skip it.
     always @(posedge clk) begin
         if (rst) begin
-            d2_pop_reg <= 1'b0;
+            d2_pop_reg   <= 1'b0;
+            d2_found_reg <= 1'b0;
         end else begin
-            d2_pop_reg <= d1_valid & d1_pop;
+            d2_pop_reg   <= d1_valid & d1_pop & ~d1_peek_reg;
+            d2_found_reg <= d1_valid & d1_pop;
         end
     end
 
@@ -374,6 +397,7 @@ module omr_multi_queue #(
     always @(posedge clk) begin
         if (d1_valid) begin
             d2_qid_reg         <= d1_qid_reg;
+            d2_peek_reg        <= d1_peek_reg;
             d2_last_reg        <= d1_last;
             d2_deq_epoch_reg   <= d1_deq_epoch ^ d1_last;
             d2_head_reg        <= d1_head;
@@ -396,8 +420,17 @@ module omr_multi_queue #(
     assign free_push_cell = d2_head_reg;
 
     assign m_deq_valid = d2_valid;
-    assign m_deq_qid = d2_qid_reg;
-    assign m_deq_empty = ~d2_pop_reg;
+    assign m_deq_empty = ~d2_found_reg;
+
+    generate
+        if (PEEK != 0) begin : g_peek_rsp
+            assign m_deq_qid = {d2_peek_reg, d2_qid_reg};
+        end else begin : g_no_peek_rsp
+            assign m_deq_qid = d2_qid_reg;
+            // The look-up bit is constant 0 without PEEK
+            wire unused_peek = d2_peek_reg;
+        end
+    endgenerate
 
     // ---------------------------------------------------------------------------------------
     // Stage 3 registers
@@ -450,7 +483,7 @@ module omr_multi_queue #(
         .wr_addr(es_wr_qid),
         .wr_data(es_wr_data),
         .rd_en  (deq_fire & ram_on),
-        .rd_addr(s_deq_qid),
+        .rd_addr(deq_qid),
         .rd_data(ec_rd_data)
     );
 
@@ -464,7 +497,7 @@ module omr_multi_queue #(
         .wr_addr(e1_qid_reg),
         .wr_data(e1_cell_reg),
         .rd_en  (deq_fire & ram_on),
-        .rd_addr(s_deq_qid),
+        .rd_addr(deq_qid),
         .rd_data(ef_rd_data)
     );
 
@@ -478,7 +511,7 @@ module omr_multi_queue #(
         .wr_addr(ds_wr_qid),
         .wr_data(ds_wr_data),
         .rd_en  (deq_fire & ram_on),
-        .rd_addr(s_deq_qid),
+        .rd_addr(deq_qid),
         .rd_data(ds_rd_data)
     );
 
