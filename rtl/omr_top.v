@@ -1186,6 +1186,14 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Requester ACK handling
     // -----------------------------------------------------------------------------------------
+    // Wake stream to the scheduler. The scheduler's wake input is not connected yet: wake_ready
+    // is tied high, so every wake is taken and ignored (a QP parked on its send window is not
+    // woken until then).
+    wire             wake_valid;
+    wire             wake_ready = 1'b1;
+    wire [QPN_W-1:0] wake_qpn;
+    wire             unused_wake = ^{wake_valid, wake_qpn};
+
     omr_ack_handler #(
         .CONFIG(CONFIG),
         .NUM_QP(NUM_QP),
@@ -1239,6 +1247,10 @@ module omr_top #(
         .m_scqe_flags      (scqe_flags),
         .m_scqe_wqe_idx    (scqe_wqe_idx),
         .m_scqe_wait_seq   (scqe_wait_seq),
+        // Wakes to the scheduler (ready tied high until the scheduler's wake port is connected)
+        .m_wake_valid      (wake_valid),
+        .m_wake_ready      (wake_ready),
+        .m_wake_qpn        (wake_qpn),
         // QP-state drop report, events and status
         .m_qps_drop_valid  (ack_qps_drop_valid),
         .m_qps_drop_qpn    (ack_qps_drop_qpn),

@@ -3,107 +3,210 @@ Requester ACK handling
 
 The requester ACK handling (``rtl/ack``, module ``omr_ack_handler``) keeps every QP's
 outstanding WQEs, processes ACK and NAK headers from the RX parser, releases acknowledged WQEs,
-asks the completion unit for send CQEs and keeps the acknowledgement state of the QP context.
+asks the completion unit for send CQEs, keeps the acknowledgement state of the QP context
+(words 9 and 15) and wakes the scheduler when a QP's window moved.
 
-Outstanding WQE records
------------------------
+Parameters
+----------
 
-Each ``sent`` transfer (one per WQE, after its last packet command) becomes a 148-bit record
-``{byte_len, signaled, opcode, wr_id, nseg, wqe_idx, last_psn}`` appended to the QP's queue in
-``omr_multi_queue`` (``NUM_CELLS`` records shared by all QPs: 1,024 in enclosure-100g, 128 in
-boot-25g, *chosen*). ``s_sent_ready`` is low while fewer than ``NJOBS + 2`` cells are free:
-the last ``NJOBS + 1`` cells are kept for parked records, so a job that parks always finds a cell
-(its own pop freed one) and never waits for a pop of another job.
-
-The multi-queue pops a queue's head but cannot show it without removing it, and an ACK may cover
-only part of the head WQE. A popped record the ACK does not cover is therefore *parked*: written
-back into a second queue of the QP, which holds at most that one record and is popped before the
-main queue. Queue ``2 * qpn`` is the QP's main queue, ``2 * qpn + 1`` its parking queue, so the
-multi-queue has ``2 * NUM_QP`` queues. The cost is the multi-queue's per-queue state for the
-second set of queues (about 53 bits per queue: 108 KB for 16,384 QPs); a head look-up operation
-in the multi-queue would remove it (see the final remark).
-
-ACK processing
---------------
-
-An ACK header with PSN ``p`` acknowledges every packet up to ``p``; a NAK (sequence error or any
-other code) and an RNR NAK acknowledge the packets before ``p``, so the boundary is ``p - 1``
-(:doc:`../transport`, syndrome table). Each response is a *job*; up to ``NJOBS`` = 8 jobs are in
-flight, each for a different QP. A job:
-
-1. allocates a free job slot and reads the QP's context through the context client (tag = slot)
-   -- the input holds a response whose QP already has a job, so each QP's read-modify-write of
-   words 9 and 15 is strictly ordered (its next read is issued only after its write-back was
-   accepted by the context cache);
-2. on the context response: a QP not in ready-to-send drops the response (counted, no write);
-   if the boundary is before ``una_psn`` (a stale or duplicate ACK) no record is popped;
-3. pops records, first from the parking queue, then from the main queue, one at a time: a record
-   whose ``last_psn`` is at or before the boundary (``(boundary - last_psn) mod 2^24 < 2^23``) is
-   released -- a send CQE is requested if it is signaled, ``sq_done`` becomes its ``wqe_idx +
-   nseg`` -- and the next one is popped; the first record not covered is parked; an empty main
-   queue ends the pops;
-4. writes back word 9 (``una_psn = boundary + 1`` when the response acknowledged new packets,
-   the new ``sq_done``; the retry and RNR counts and the timer flag are written back unchanged)
-   and word 15 (``nak_count + 1`` for a NAK or RNR NAK; ``retx_count`` unchanged), with a mask of
-   the words that changed; a response that changed nothing writes nothing.
-
-Send CQE: ``cqn`` from context word 4 (send CQ), ``qpn``, ``wr_id``, ``byte_len``, ``wqe_idx``
-from the record, ``op`` 0 (Write, Write with immediate), 2 (Send) or 4 (Read) from the WQE opcode,
-``status`` success, ``imm``, ``flags`` and ``wait_seq`` zero. CQEs of one QP are requested in WQE
-order.
-
-NAKs are counted and recorded in the context; the NAKed WQE stays outstanding. Retransmission
-(Go-Back-N and selective repeat replay, the timer wheel, RNR waits) is built later in the
-requester retransmission unit; NAK codes 1 to 3 will then move the QP to the error state.
-
-Stages and throughput
----------------------
-
-::
-
-   rxrsp_hdr --> alloc --> [ctx req reg] --> context cache --> ctx rsp: state, progress
-                                 ^                                 |
-                 write-back -----+                                 v
-                    ^                             +--> pop issue (round robin over jobs)
-                    |                             |         | multi-queue, 2 cycles
-               FIN  |   park enqueue <-- not covered <-- pop result --> covered: release,
-                    +------------------- empty / parked          scqe queue (credit at pop issue)
-
-Every stage serves one job per cycle and the jobs interleave: pops of different jobs are issued
-back to back (one per cycle), each job's next pop 3 cycles after its previous one. An ACK that
-releases ``k`` WQEs needs ``k + 2`` pops (parking queue, ``k`` records, the uncovered record or
-the empty answer) and two context requests. With a context hit latency ``L`` a job lasts about
-``L + 3 (k + 2) + 3`` cycles; eight jobs overlap, so for ``k = 1`` and ``L`` = 10 the unit sustains
-about one ACK every 3 cycles (the pop port limit), above the one per 5 cycles that the
-64-byte Write target needs. ACK to send CQE request: about ``L + 8`` cycles.
-
-A send CQE credit is taken with each pop (returned when the pop releases no signaled WQE), so
-the pop-result stage never stalls on the 4-entry CQE queue. Enqueues go through one request
-register, parking before new ``sent`` records; a parking job ends only after its record is in
-the parking queue, so the next job of that QP finds it.
-
-Hazards and limits
-------------------
-
-- An ACK processed before the ``sent`` record of a WQE it covers has been enqueued does not
-  release that WQE; the next ACK of the QP does (``una_psn`` has moved on, but release compares
-  each record with the new ACK's boundary). ``sent`` records are enqueued within a few cycles of
-  the last packet command, far less than a round trip.
-- An ACK for a QP that already has a job waits at the input and holds the responses behind it
-  (event 7 counts these cycles).
-- Read response headers (opcodes 0x11 to 0x14) and headers with a reserved syndrome kind are
-  dropped and counted; all ``rxrsp_data`` beats are drained (Read responses are built later).
+============== ================================================================================
+Parameter      Meaning
+============== ================================================================================
+``CONFIG``     0 enclosure-100g, 1 boot-25g; sets the defaults below
+``NUM_QP``     QPs, a power of two up to 16,384 (16,384; 64); ``QPN_W`` is its log2
+``NUM_CELLS``  outstanding-WQE records shared by all QPs, at least ``2 * NJOBS`` (1,024; 128)
+``NJOBS``      job slots, a power of two from 2 to 64 (8)
+``WAKE_DEPTH`` wake FIFO entries, 1 to 16 (4)
+============== ================================================================================
 
 Ports
 -----
 
-``s_sent_*`` and ``m_scqe_*`` carry the fields of the architecture's ``sent`` and ``scqe``
-streams. ``s_rxrsp_hdr_*`` uses ``qpn``, ``opcode``, ``psn`` and ``synd`` (the ACK syndrome;
-the architecture's ``rxrsp`` field list, taken from ``rxreq_hdr``, must include it), and
-``s_rxrsp_data_*`` uses ``valid``, ``ready``, ``last``. The context client port is the standard
-one (client index ``OMR_CTXC_ACK``). ``m_qps_drop_valid`` and ``m_qps_drop_qpn`` report each
-``QP_STATE`` drop (with ``evt[3]``) to the RX parser, which keeps the drop record and the
-``QP_STATE`` counter event.
+All streams are valid/ready (:doc:`../architecture`, streams between units).
+
+========================= ======================================================================
+Port group                Use
+========================= ======================================================================
+``s_sent_*``              ``sent`` stream: ``qpn[QPN_W]``, ``last_psn[24]``, ``wqe_idx[16]``,
+                          ``nseg[3]``, ``wr_id[64]``, ``opcode[8]``, ``signaled``,
+                          ``byte_len[32]``. ``s_sent_ready`` is low during the init walk and
+                          while no record is free.
+``s_rxrsp_hdr_*``         ``rxrsp`` header: uses ``qpn``, ``opcode``, ``psn`` and ``synd[8]``.
+``s_rxrsp_data_*``        ``valid``, ``ready`` (always 1), ``last``: beats are drained.
+``m_ctx_req_*``,          context cache client port (client ``OMR_CTXC_ACK``): reads with
+``s_ctx_rsp_*``           ``tag`` = job slot, writes of words 9 and 15 only; ``s_ctx_rsp_ready``
+                          is always 1.
+``m_scqe_*``              ``scqe`` stream to the completion unit.
+``m_wake_valid``,         ``wake`` stream to the scheduler: ``qpn[QPN_W]``.
+``m_wake_ready``,
+``m_wake_qpn``
+``m_qps_drop_valid``,     one pulse per response dropped because the QP is not in ready-to-send,
+``m_qps_drop_qpn``        for the RX parser's drop record and ``QP_STATE`` counter.
+``init_done``             the multi-queue's init walk is complete.
+``evt[7:0]``              events, below.
+========================= ======================================================================
+
+In ``omr_top`` the wake stream drives the wires ``wake_valid`` and ``wake_qpn``; ``wake_ready``
+is tied to 1 until the scheduler's wake input is connected, so every wake is taken and, for
+now, ignored.
+
+Outstanding WQE records
+-----------------------
+
+Each ``sent`` transfer (one per WQE) becomes a 148-bit record ``{byte_len, signaled, opcode,
+wr_id, nseg, wqe_idx, last_psn + 1}`` appended to the QP's queue in ``omr_multi_queue``: one
+queue per QP (``NUM_QUEUES = NUM_QP``), ``NUM_CELLS`` records shared by all QPs. The record is
+written once into the multi-queue's cell RAM. The multi-queue is built with ``PEEK = 1``: a
+request either looks at a queue's head without removing it or pops it
+(:doc:`common_cells`, ``omr_multi_queue``), so a record that an ACK does not cover stays at the
+head of its queue and no second (parking) queue per QP is needed.
+
+Sent-record ordering. The segmenter releases a WQE's last packet command only after that WQE's
+``sent`` record has been accepted here (:doc:`../architecture`, sent-record ordering), so an ACK
+can never cover a WQE whose record is not yet held. This unit relies on it: it never looks for a
+record that might still arrive. An ACK that covers only part of a WQE (a packet before its last)
+releases nothing of that WQE and moves ``una_psn`` only.
+
+Jobs and the merge rule
+-----------------------
+
+An ACK header with PSN ``p`` acknowledges every packet up to ``p``; a NAK (sequence error or any
+other code) and an RNR NAK acknowledge the packets before ``p``: the boundary is ``p - 1``
+(:doc:`../transport`, syndrome table). The unit keeps ``ub`` = boundary + 1 (the first PSN not
+acknowledged). Each response is taken by a *job*; ``NJOBS`` job slots exist.
+
+- A job *accepts merges* from its allocation until its write-back enters the context request
+  register (or until it is dropped, below). At most one such job exists per QP.
+- An ACK, NAK or RNR NAK for a QP with a job that accepts merges is merged into it in the cycle
+  it reaches the job table: the job's ``ub`` becomes the later of the two (PSN order modulo
+  2^24, half range), a NAK or RNR NAK adds one to the job's NAK count, and the job's response
+  count grows by one. A merge that moves ``ub`` in any phase before the write-back makes the
+  job look at its queue's head again, so no decision taken on the old boundary is kept.
+- Otherwise the response takes a free slot (lowest index) as a new job.
+- The input holds (``s_rxrsp_hdr_ready`` low for ACK/NAK headers) only when the response needs
+  a new job and no slot is free, or when the QP's job already holds 255 responses (its response
+  count is 8 bits). No ACK waits behind another QP's work.
+
+Job processing
+--------------
+
+1. Context read: new jobs are loaded into the context request register one per cycle, after
+   any write-back that is ready (write-backs first).
+2. Context response (tag = slot): a QP not in ready-to-send turns the job into a drop: one
+   ``m_qps_drop_valid`` pulse (and ``evt[3]``) per response in the job, one per cycle; nothing
+   is written. Otherwise the job keeps ``una_psn``, ``sq_done`` and words 9 and 15 as read, the
+   send CQ (word 4) and, as its una limit ``lim``, the context's ``next_psn`` (word 6). If the
+   boundary is at or after ``una_psn`` the job starts releasing, else (a stale or duplicate
+   response) it goes to its write-back.
+3. Release: the job looks at its queue's head. A head whose ``last_psn`` is at or before the
+   boundary (``last_psn + 1`` at or before ``ub``) is *covered*: it is released at once (a send
+   CQE is requested if it is signaled, ``sq_done`` becomes ``wqe_idx + nseg``, ``lim`` becomes
+   ``last_psn + 1`` if that is later), the job pops it and looks at the next head. An empty
+   queue or a head not covered ends the releases. An ACK releasing ``k`` WQEs costs ``2k + 1``
+   multi-queue requests.
+4. Write-back: word 9 is written when the job acknowledged new packets or released a WQE, with
+   ``una_psn`` = ``ub`` if ``ub`` is at or before ``lim``, else ``lim`` (only when the boundary
+   is at or after the old ``una_psn``; else ``una_psn`` is unchanged), and the new ``sq_done``;
+   the retry and RNR counts, the timer flag and the other bits are written back as read. Word
+   15 is written when the job holds a NAK: ``nak_count`` plus the job's NAK count,
+   ``retx_count`` as read. The mask has exactly the words written; a job that changed nothing
+   writes nothing and sends no wake. The slot is freed when the write-back enters the request
+   register.
+
+Ordering:
+
+- Per QP, a job's context read is issued after the previous job's write-back, through the one
+  request register, and the context cache keeps a client's requests for one QP in order, so
+  each QP's read-modify-write of words 9 and 15 sees the previous one.
+- Send CQEs of one QP are requested in WQE order: only one job per QP releases at a time, and the
+  multi-queue returns results in request order.
+- The multi-queue requests of all jobs are served oldest job first (allocation order): the oldest
+  job finishes and frees its slot, and the next ACK's context read overlaps the releases of the
+  others. (Round robin would move all jobs in step and leave the context port idle while they
+  release.)
+
+ACK past every record (a peer's protocol error)
+-----------------------------------------------
+
+An ACK whose boundary is past every record held for the QP and past every PSN the QP has sent
+cannot be told apart, when it arrives, from a legal ACK of packets of a WQE whose last packet is
+still to be sent. The unit releases every record it covers (all of them) and limits ``una_psn``
+to ``lim``: the later of the context's ``next_psn`` and the end of the last WQE it released. So
+``una_psn`` never passes a PSN the context or a record accounts for as sent, the send window
+never sees ``una_psn`` after ``next_psn``, and later ACKs are compared with the true state. A
+legal ACK that arrives while the segmenter's turn has not yet written back ``next_psn`` is
+limited the same way; a later ACK moves ``una_psn`` on. The limit is not counted as an error.
+
+Wakes
+-----
+
+A wake carries the QP of a write-back of word 9 (``una_psn`` moved or a WQE released; a
+response merged into a job gives one wake for the job) and is pushed into the wake FIFO in the
+cycle the context cache accepts that write-back, so the segmenter's next context read sees the
+new ``una_psn`` and ``sq_done``. A wake for the QP at the FIFO's tail, when that entry stays in
+the FIFO after the cycle, is merged into it. A write-back of word 9 enters the request register
+only when the FIFO has room for its wake and for the one of the write-back already there, so a
+wake is never dropped; a full FIFO (``m_wake_ready`` low) holds write-backs only.
+
+Stalls
+------
+
+Exhaustive list of what holds what:
+
+- ``s_rxrsp_hdr_ready``: low for an ACK/NAK header when the input register is full and the job
+  table cannot take its response (no free slot, or the matched job holds 255 responses).
+  Other headers are always taken.
+- ``s_sent_ready``: low during the init walk and while no record is free.
+- Write-back of word 9: waits for wake FIFO room (only while ``m_wake_ready`` is low).
+- Context request register: one request per cycle; holds while ``m_ctx_req_ready`` is low.
+- Head look-ups wait for a send CQE credit (the 4-entry CQE queue; a credit is taken per
+  look-up and returned when it requests no CQE or when the CQE leaves), so the release result
+  never stalls; only ``m_scqe_ready`` low for long holds them.
+- Multi-queue requests: one per cycle for all jobs, none during the init walk.
+
+Throughput and latency
+----------------------
+
+Measured with a private smoke bench (below), one-packet WQEs on different QPs, each ACK
+covering one new WQE, every ACK presented back to back, context latency ``L`` (request accepted
+to response), all readys high:
+
+==================== ============================== ===============================
+Context latency L    boot-25g, 63 QPs, 126 ACKs     enclosure-100g, 255 QPs, 765 ACKs
+==================== ============================== ===============================
+8 (a hit)            2.90 cycles per ACK            2.98 cycles per ACK
+12                   3.06                           3.11
+16                   3.42                           3.49
+==================== ============================== ===============================
+
+The limit is the multi-queue port: three requests per one-WQE ACK (look-up, pop, look-up).
+Before this design the same case took about 4.2 cycles per ACK and a second ACK for a QP with a
+job held every later ACK. Latency of one ACK on an idle unit: header accepted to context read
+accepted 3 cycles, send CQE valid ``L + 7``, write-back accepted ``L + 12``, wake valid
+``L + 13``.
+
+Per-QP on-chip state
+--------------------
+
+The QPN-indexed state of this unit is the multi-queue's per-queue state: tail and enqueue epoch
+(``CELL_W + 1`` bits) and its copy for the dequeue side (``CELL_W + 1``), first cell
+(``CELL_W``), head, dequeue epoch and emptied flag (``CELL_W + 2``), dequeue epoch copy (1),
+with ``CELL_W = log2(NUM_CELLS)``:
+
+================ ========= ============ ============================ ==============
+Configuration    QPs       bits per QP  total                        init walk
+================ ========= ============ ============================ ==============
+enclosure-100g   16,384    45           737,280 bits (5 RAMs)        16,384 cycles
+boot-25g         64        33           2,112 bits                   64 cycles
+================ ========= ============ ============================ ==============
+
+(Before: two queues per QP, 90 bits per QP and a 32,768-cycle init walk at enclosure-100g.)
+Known weakness: the specification's budget is at most 32 on-chip bits per QP in QPN-indexed
+arrays for the whole block, and this unit alone keeps 45 at enclosure-100g. The direction that
+removes them: keep the position of the oldest outstanding WQE in the QP context, take the number
+of WQEs to release from the ACK's MSN, and re-read the released WQEs from the send queue for
+their CQE fields (as replay re-fetches them), so that no record and no queue is held per QP.
+Not built.
 
 Events
 ------
@@ -113,29 +216,45 @@ Events
 === =============================================================================================
 Bit Counts
 === =============================================================================================
-0   ACK accepted
+0   ACK accepted (taken by the job table, merged or new)
 1   NAK accepted (sequence error, invalid request, remote access or operational error)
 2   RNR NAK accepted
 3   response dropped: QP not in ready-to-send (the ``QP_STATE`` drop of this unit)
 4   WQE released
 5   send CQE requested
 6   response header other than ACK/NAK dropped (Read responses are not built)
-7   cycle with an ACK held at the input (its QP has a job, or all jobs are busy)
+7   cycle with an ACK held at the input (no free job slot, or its job holds 255 responses)
 === =============================================================================================
+
+Not built
+---------
+
+- Retransmission: NAKs are counted and recorded in the context, the NAKed WQE stays
+  outstanding; the timer flag and the retry and RNR counts are kept as read. NAK codes 1 to 3
+  will move the QP to the error state when the requester retransmission unit is built.
+- Read responses (opcodes 0x11 to 0x14) and headers with a reserved syndrome kind are dropped
+  and counted; ``rxrsp_data`` beats are drained.
+- The MSN of the ACK is not used (see per-QP on-chip state).
 
 Verification status
 -------------------
 
-Run: Verilator ``--lint-only -Wall`` and slang ``-Werror`` on ``omr_ack_handler`` with both
-configurations; Yosys elaboration as in ``make elab`` on both; a private smoke simulation (not
-part of ``dv/``) on both configurations and three seeds, from random initial state, with the
-bound checkers ``omr_ack_handler_chk``, ``omr_multi_queue_chk``, ``omr_fifo_sync_chk``,
-``omr_arb_rr_chk``, ``omr_prio_enc_chk`` and ``omr_ram_1r1w_chk``: 16 QPs with PSNs and SQ
-indices starting just below their wrap, random WQE sizes and signaling, partial, full, stale
-ACKs, NAKs and RNR NAKs, one QP not in ready-to-send, random context latency and backpressure,
-checked against a queue model (CQE order and contents, final ``una_psn``, ``sq_done`` and NAK
-count).
+There is no unit testbench of this unit in ``dv/`` yet. Run:
 
-Remark: with a head look-up (peek) operation in ``omr_multi_queue`` the parking queues and their
-per-queue state would not be needed; alternatively the ACK's MSN (count of completed messages)
-gives the number of WQEs to release directly.
+- Verilator ``--lint-only -Wall`` and slang ``-Werror`` of the unit alone and of ``omr_top``
+  (``make lint``), both configurations; Yosys elaboration (``make elab``), both.
+- A private smoke simulation by the designer (not part of ``dv/``), both configurations, from
+  random initial state, with the bound checkers ``omr_ack_handler_chk``,
+  ``omr_multi_queue_chk``, ``omr_fifo_sync_chk``, ``omr_skid_buffer_chk``,
+  ``omr_prio_enc_chk``, ``omr_ram_1r1w_chk``: up to 200 QPs with PSNs and SQ indices starting
+  just below their wrap, WQEs of 1 to 4 packets and 1 to 3 segments with random signaling and
+  opcodes, cumulative, partial, stale and duplicate ACKs, NAKs and RNR NAKs, ACKs past every
+  sent PSN (one in 50), read response headers, one QP not in ready-to-send, four QPs with about
+  12,000 responses (heavy merging), random context latency (up to 200 extra cycles) and ready
+  (50 %), CQE and wake backpressure (30 % and 20 % ready). Checked against a queue model: CQE
+  order and fields, CQEs only for covered WQEs, ``una_psn`` never backwards and never past the
+  PSNs sent, final ``una_psn``, ``sq_done`` and NAK count, the kept fields of words 9 and 15, a
+  wake after each QP's last word-9 write-back and none before its first, one drop report per
+  response to the QP not in ready-to-send, no record left in the multi-queue. Throughput as
+  above.
+- Top-level runs: see the README's measured results and known issues.
