@@ -107,7 +107,7 @@ beside the specification's targets:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 110.9 cycles (worst of 6, zero-length Write): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish; by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.93 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP: 5.99 (**missed**) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 66.1% of all-hit (66.07 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
@@ -179,12 +179,10 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
-- `top/tput_64b_256qp_enc`: does not finish. With 256 QPs and 8 one-packet Writes each
-  (2,048 WQEs outstanding) no frame follows the warm-up; 256 QPs with one Write each and 16
-  QPs with 8 each complete. Not yet diagnosed; suspected: the requester ACK handling's
-  1,024-entry outstanding-WQE pool filling, which stops the segmenter for every QP.
-- Missed target: 64-byte Writes across 256 QPs, 6.02 cycles per packet against 5 (one Write
-  per QP, run by hand with `+qps=256 +wqes=1`, since the full run does not finish).
+- Missed target: 64-byte Writes across 256 QPs with one Write per QP, 5.99 cycles per packet
+  against 5 (run by hand with `+qps=256 +wqes=1`; `top/tput_64b_256qp_enc`, 8 Writes per QP,
+  passes at 3.93): every packet takes two segmenter turns, as the first misses the descriptor
+  cache.
 - Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
   throughput against at least 90% (`top/tput_ctx_miss_enc` passes functionally and prints
   the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
@@ -193,7 +191,7 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
   budget.
-- `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
-  about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
-  the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
-  as its cycle watchdog (20 million cycles) is far beyond that at simulation speed.
+- `make test` took about 45 minutes against the ten-minute aim, 30 of them the then hung
+  `top/tput_64b_256qp_enc` run; the two top-level builds take about 8 minutes and the
+  enclosure-100g runs under a minute each (16,400-cycle init walk, 35 s for the 64-byte run
+  on a loaded machine). The whole of `make test` has not been timed again.
