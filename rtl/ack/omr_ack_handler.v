@@ -444,11 +444,13 @@ module omr_ack_handler #(
 
             // A new job is younger than every other
             always @(posedge clk) begin
-                if (in_alloc) begin
+                if (rst) begin
+                    older_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
+                end else if (in_alloc) begin
                     if (free_idx == j) begin
                         older_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
                     end else begin
-                        older_reg[NJOBS*j+free_idx] <= 1'b1;
+                        older_reg[NJOBS*j+:NJOBS] <= older_reg[NJOBS*j+:NJOBS] | free_onehot;
                     end
                 end
             end
