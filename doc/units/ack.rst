@@ -250,11 +250,32 @@ There is no unit testbench of this unit in ``dv/`` yet. Run:
   just below their wrap, WQEs of 1 to 4 packets and 1 to 3 segments with random signaling and
   opcodes, cumulative, partial, stale and duplicate ACKs, NAKs and RNR NAKs, ACKs past every
   sent PSN (one in 50), read response headers, one QP not in ready-to-send, four QPs with about
-  12,000 responses (heavy merging), random context latency (up to 200 extra cycles) and ready
+  12,000 responses (heavy merging), one QP with a 600-cycle context latency (its job reaches
+  255 responses and the input holds), random context latency (up to 200 extra cycles) and ready
   (50 %), CQE and wake backpressure (30 % and 20 % ready). Checked against a queue model: CQE
   order and fields, CQEs only for covered WQEs, ``una_psn`` never backwards and never past the
   PSNs sent, final ``una_psn``, ``sq_done`` and NAK count, the kept fields of words 9 and 15, a
   wake after each QP's last word-9 write-back and none before its first, one drop report per
   response to the QP not in ready-to-send, no record left in the multi-queue. Throughput as
-  above.
-- Top-level runs: see the README's measured results and known issues.
+  above. A planted fault (merges refused while the context read is in flight) fired
+  ``a_one_job_per_qp``.
+- Yosys census of the unit alone (``read_slang``; ``synth -run :fine -flatten``; ``techmap``;
+  ``stat``: generic cells with flops counted, the RAM wrappers' arrays kept as memories):
+
+  ============== ============= ========== ====================================================
+  Configuration  Cells         Flop bits  Memories
+  ============== ============= ========== ====================================================
+  enclosure-100g 12,584        3,066      8 arrays, 909,312 bits (five 16,384-deep per-queue
+                                          arrays of 45 bits in all, cell data 148 x 1,024, next
+                                          pointers and free list 10 x 1,024 each)
+  boot-25g       11,510        2,830      8 arrays, 22,848 bits
+  ============== ============= ========== ====================================================
+
+  The design with parking queues measured 11,171 cells, 3,913 flop bits and 1,646,592 memory
+  bits (enclosure-100g), 10,141 cells, 3,722 flop bits and 24,960 memory bits (boot-25g). The
+  layout flow and timing were not run on this unit.
+- Top-level runs (both configurations where listed): ``top/write_basic*``,
+  ``top/write_random*``, ``top/write_imm_enc``, ``top/write_imm_boot``, ``top/write_reset*``,
+  ``top/lat_ack_enc`` (55.0 cycles), ``top/tput_64b_256qp_enc`` (3.93 cycles per packet, 2,304
+  ACKs taken, no BUF_FULL drop) and, by hand, ``+qps=256 +wqes=1`` (5.99 cycles per packet, a
+  segmenter limit); all passed.
