@@ -591,8 +591,10 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Doorbell scheduler
     // -----------------------------------------------------------------------------------------
-    wire sched_wake_ready;
-    wire unused_sched_wake_ok = &{1'b0, sched_wake_ready};
+    // Wake stream from the requester ACK handling: queues a QP parked on its send window
+    wire             wake_valid;
+    wire             wake_ready;
+    wire [QPN_W-1:0] wake_qpn;
 
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
@@ -622,11 +624,10 @@ module omr_top #(
         .s_turn_sq_next   (turn_sq_next),
         .s_turn_pkts      (turn_pkts),
         .s_turn_reason    (turn_reason),
-        // Wakes from the requester ACK handling: tied off (valid 0) until the ACK handling
-        // drives them
-        .s_wake_valid     (1'b0),
-        .s_wake_ready     (sched_wake_ready),
-        .s_wake_qpn       ({QPN_W{1'b0}}),
+        // Wakes from the requester ACK handling
+        .s_wake_valid     (wake_valid),
+        .s_wake_ready     (wake_ready),
+        .s_wake_qpn       (wake_qpn),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -1222,6 +1223,7 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Requester ACK handling
     // -----------------------------------------------------------------------------------------
+
     omr_ack_handler #(
         .CONFIG(CONFIG),
         .NUM_QP(NUM_QP),
@@ -1275,6 +1277,10 @@ module omr_top #(
         .m_scqe_flags      (scqe_flags),
         .m_scqe_wqe_idx    (scqe_wqe_idx),
         .m_scqe_wait_seq   (scqe_wait_seq),
+        // Wakes to the scheduler
+        .m_wake_valid      (wake_valid),
+        .m_wake_ready      (wake_ready),
+        .m_wake_qpn        (wake_qpn),
         // QP-state drop report, events and status
         .m_qps_drop_valid  (ack_qps_drop_valid),
         .m_qps_drop_qpn    (ack_qps_drop_qpn),
