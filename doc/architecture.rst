@@ -237,7 +237,8 @@ Gather slice: segmenter to TX frame builder (``slice``)
 Sent WQE: segmenter to requester ACK handling (``sent``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``last_psn[24]``, ``wqe_idx[16]``, ``nseg[3]``,
     ``wr_id[64]``, ``opcode[8]`` (WQE opcode), ``signaled``, ``byte_len[32]``. Sent when the
-    last packet command of a WQE has been accepted.
+    last packet command of a WQE is ready; that command is released on ``pkt`` only after this
+    record has been accepted (Sent-record ordering, above).
 
 ACK request: responder to TX frame builder (``ackq``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``psn[24]``, ``msn[24]``, ``synd[8]``, and the

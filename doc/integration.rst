@@ -45,9 +45,9 @@ Clocks and resets
 
 - Both resets are synchronous and active high. Assert both for at least 16 cycles of the slower
   clock, with both clocks running; release them in any order.
-- After ``core_rst`` falls, units clear their RAM-held state (the largest walk is the requester
-  ACK handling's 32,768 per-QP queues, two per QP: about 32,800 core_clk cycles in
-  enclosure-100g). Firmware polls ``STATUS.init_done`` before writing any register other than
+- After ``core_rst`` falls, units clear their RAM-held state (the largest walks are the context
+  cache's and the requester ACK handling's 16,384 per-QP queues: about 16,400 core_clk cycles
+  in enclosure-100g). Firmware polls ``STATUS.init_done`` before writing any register other than
   the identification registers.
 - Either reset may be asserted alone later, for at least 8 cycles of the slower clock; the
   frame FIFOs between the domains see the other side's reset through reset synchronizers and
