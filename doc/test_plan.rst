@@ -148,10 +148,10 @@ Unit tests
 ----------
 
 ``dv/tests/unit/<unit>/`` holds a testbench of its own for the hardest units and for the common
-cells: ``ctx_cache``, ``desc_cache``, ``dma_engine`` and the common cells (arbiters, FIFOs,
-multi-queue, priority encoder, RAM wrappers, skid buffer, synchronizers, checksum tree, CRC-32,
-Toeplitz hash, clock gate), and ``dv_selftest``, which runs the environment without the DUT
-(:doc:`verification`, "Self-tests of the environment").
+cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched`` and the
+common cells (arbiters, FIFOs, multi-queue, priority encoder, RAM wrappers, skid buffer,
+synchronizers, checksum tree, CRC-32, Toeplitz hash, clock gate), and ``dv_selftest``, which
+runs the environment without the DUT (:doc:`verification`, "Self-tests of the environment").
 
 What was run
 ------------

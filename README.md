@@ -115,7 +115,10 @@ beside the specification's targets:
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`). All are printed by `make test`.
+(`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+its handshake with every list empty (the unit document's figure) and, with four classes at
+quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
+All are printed by `make test`.
 
 Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
 711,330 cells including 137 RAM macros, worst setup slack +714 ps on core_clk (2,500 ps) and
