@@ -284,10 +284,17 @@ For the refused requests: the top-level runs ``top/write_basic``, ``top/write_ra
 ``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a designer's private
 directed simulation (outside the repository) sent each refusal of :doc:`../transport` to the
 responder alone at boot-25g sizes and saw the specified NAK, no write request, and the refusal
-events and drop reports. ``unit/responder`` fails since the refusals were built: its QP contexts
-carry MTU code 1 while a quarter of its QPs send 1,024- or 4,096-byte packets, which are now
-refused; with the context's MTU code made to follow the traffic (in a private copy of the
-test) all six of its runs pass. The top-level tests of each refusal are not written yet.
+events and drop reports. ``unit/responder`` (all six runs) passes: each QP's context carries the MTU
+code of its traffic (its timer phase changes the MTU of every QP between messages and writes the
+code into the context), every packet of a message carries the message's whole length, and its
+``refused`` phase sends directed refusals of steps 2 to 5 (opcode sequence with no message open and
+with one open, payload over the MTU, a first packet short of one MTU, message length against the
+payload, above 2^31 and against the bytes received, address bits 63:48 and past 2^48) on Go-Back-N
+and selective-repeat QPs of both MTUs, with the NAK (PSN, syndrome, MSN) and no placement expected
+from its model, the expected PSN and the open message (``msg_state``, ``refused``, ``recv_off``)
+compared with the context, and an out-of-sequence packet while ``refused`` is set discarded without
+a NAK. The refusal events (``evt_ext``) and the drop reports to the RX parser are not connected in
+that testbench and are not checked there. The top-level tests of each refusal are not written yet.
 
 Not built, simplified or open
 -----------------------------

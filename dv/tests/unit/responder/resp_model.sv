@@ -4,8 +4,11 @@
 // updates the QP's reference state (resp_qp) and appends what must come out: ACKs, NAKs and RNR
 // NAKs per QP in order, payload placements in global order (each with its write request
 // number, the tag the DMA engine counts), receive CQE requests in order, and the counter
-// events. ACK timer entries (cfg timer nonzero) are queued, up to TIMER_DEPTH, and expire in
-// expire_timers(), which the test calls once the timer has passed for every entry.
+// events. Request packets at the expected PSN go through the refusal checks of the transport
+// document (Refused requests, steps 1 to 5) against the QP's open message kept here; a refused
+// packet gives its NAK and changes nothing else. ACK timer entries (cfg timer nonzero) are
+// queued, up to TIMER_DEPTH, and expire in expire_timers(), which the test calls once the timer
+// has passed for every entry.
 class resp_model extends omr_component;
     typedef struct {
         bit [23:0] psn;
@@ -34,6 +37,7 @@ class resp_model extends omr_component;
     } tmr_t;
 
     localparam int unsigned TIMER_DEPTH = 32;
+    localparam longint unsigned ADDR_LIMIT = 64'h1_0000_0000_0000;  // 48-bit address space
     resp_qp qps[int unsigned];
     int unsigned cfg_count;
     int unsigned cfg_timer;
@@ -49,6 +53,7 @@ class resp_model extends omr_component;
     int unsigned n_wraps;
     int unsigned n_sr_wrap;  // selective-repeat placements with the window across the wrap
     int unsigned n_invalid;  // NAKs invalid request
+    int unsigned n_refused[8];  // refusals by step (1..5)
 
     function new(string name);
         super.new(name);
@@ -62,6 +67,7 @@ class resp_model extends omr_component;
         n_wraps         = 0;
         n_sr_wrap       = 0;
         n_invalid       = 0;
+        foreach (n_refused[i]) n_refused[i] = 0;
     endfunction
 
     protected function void ack(resp_qp q, longint unsigned earliest = 0);
@@ -76,12 +82,12 @@ class resp_model extends omr_component;
         n_evt[3]++;
     endfunction
 
-    protected function void nak(resp_qp q, bit [7:0] synd);
+    protected function void nak(resp_qp q, bit [7:0] synd, bit check_msn = 1'b0);
         ack_t a;
         a.psn       = q.epsn;
         a.synd      = synd;
-        a.check_msn = 1'b0;
-        a.msn       = 0;
+        a.check_msn = check_msn;
+        a.msn       = q.rmsn;
         a.earliest  = 0;
         exp_ack[q.qpn].push_back(a);
         q.ack_pend = 0;
@@ -108,6 +114,61 @@ class resp_model extends omr_component;
         return n;
     endfunction
 
+    // Transport document, Refused requests: the first failing step (0 when the packet passes).
+    // Steps 2 to 4 need the open message and apply at the expected PSN only (at_e); steps 2 and
+    // 4 are skipped while the open message is being resynchronized after a selective-repeat gap
+    // (data structures document, word 12, msg_state 3).
+    function int unsigned refusal_step(resp_qp q, resp_pkt p, bit at_e);
+        bit              first_mid;
+        bit              opens;
+        bit              send;
+        bit              resync;
+        longint unsigned r;
+        longint unsigned L;
+        if (at_e && !p.is_write()) return 1;
+        first_mid = p.opcode == `OMR_OP_WRITE_FIRST || p.opcode == `OMR_OP_WRITE_MIDDLE;
+        opens     = p.opcode == `OMR_OP_WRITE_FIRST || p.opcode == `OMR_OP_WRITE_ONLY ||
+            p.opcode == `OMR_OP_WRITE_ONLY_IMM;
+        send = 1'b0;
+        resync = q.msg_state == `OMR_MSG_RESYNC;
+        if (at_e && !resync) begin
+            if (!opens && q.msg_state == `OMR_MSG_NONE) return 2;
+            if (opens && q.msg_state != `OMR_MSG_NONE) return 2;
+            if (!send && q.msg_state == `OMR_MSG_SEND) return 2;
+        end
+        if (p.payload_len > q.mtu) return 3;
+        if (first_mid && p.payload_len != q.mtu) return 3;
+        if (at_e && !resync) begin
+            r = (q.msg_state == `OMR_MSG_NONE) ? 0 : q.recv_off;
+            L = p.msg_len;
+            if (L > 64'h8000_0000) return 4;
+            if (first_mid && r + q.mtu > L) return 4;
+            if (!first_mid && !opens && r + p.payload_len != L) return 4;
+            if (opens && !first_mid && p.payload_len != L) return 4;
+        end
+        if (p.payload_len != 0 && (p.raddr[63:48] != 0 ||
+                                   {16'd0, p.raddr[47:0]} + 64'(p.payload_len) > ADDR_LIMIT))
+            return 5;
+        return 0;
+    endfunction
+
+    // Open message after an accepted packet at the expected PSN (Responder document, refused
+    // requests): a first packet opens a Write message, a middle one adds its payload, a last or
+    // only one closes it; a filled selective-repeat gap leaves it resynchronizing, and a first
+    // packet, or a last or only one, ends that.
+    protected function void open_msg(resp_qp q, resp_pkt p, bit gap_filled);
+        if (p.opcode == `OMR_OP_WRITE_FIRST) begin
+            q.msg_state = `OMR_MSG_WRITE;
+            q.recv_off  = p.payload_len;
+        end else if (p.opcode == `OMR_OP_WRITE_MIDDLE) begin
+            q.recv_off = q.recv_off + p.payload_len;
+        end else begin
+            q.msg_state = `OMR_MSG_NONE;
+            q.recv_off  = 0;
+        end
+        if (gap_filled) q.msg_state = `OMR_MSG_RESYNC;
+    endfunction
+
     function void process(resp_pkt p, longint unsigned cycle);
         resp_qp        q;
         bit     [23:0] d;
@@ -121,9 +182,15 @@ class resp_model extends omr_component;
         if (d == 0) begin
             bit          [23:0] e0;
             int unsigned        t;
-            if (!p.is_write()) begin
-                nak(q, 8'h61);
-                n_invalid++;
+            int unsigned        step;
+            step = refusal_step(q, p, 1'b1);
+            if (step != 0) begin
+                // refused: NAK with PSN e and MSN rmsn, nothing placed, no receive WQE,
+                // e, rmsn and the open message unchanged
+                nak(q, (step == 5) ? 8'h62 : 8'h61, 1'b1);
+                n_refused[step]++;
+                if (step != 5) n_invalid++;
+                q.refused = 1'b1;
                 return;
             end
             if (p.is_imm() && q.rq_ci == q.rq_pi) begin
@@ -149,6 +216,8 @@ class resp_model extends omr_component;
             q.epsn     = 24'(q.epsn + 24'(1 + t));
             q.bitmap   = (t + 1 >= 128) ? '0 : (q.bitmap >> (t + 1));
             q.nak_sent = 1'b0;
+            q.refused  = 1'b0;
+            open_msg(q, p, t != 0);
             if (q.epsn < e0) n_wraps++;
             if (q.ack_pend < 255) q.ack_pend++;
             acked = 1'b0;
@@ -173,7 +242,12 @@ class resp_model extends omr_component;
             ack(q);
         end else begin
             n_evt[2]++;
-            if (q.sr && d <= 128 && !q.bitmap[d-1] && p.is_write() && !p.is_imm()) begin
+            // while the refused flag is set, out-of-sequence packets are discarded and give no
+            // sequence-error NAK; one failing step 3 or 5 is not placed
+            if (q.refused) return;
+            if (q.sr && d <= 128 && !q.bitmap[d-1] && p.is_write() && !p.is_imm() && refusal_step(
+                    q, p, 1'b0
+                ) == 0) begin
                 place(p);
                 if (p.ends_msg()) q.rmsn++;
                 q.bitmap[d-1] = 1'b1;
@@ -211,13 +285,16 @@ class resp_model extends omr_component;
         n_evt    = dut_evt;
         foreach (qps[q]) begin
             bit [1023:0] l;
-            l               = lines[q];
-            qps[q].epsn     = l[`OMR_CTX_EPSN_LSB+:24];
-            qps[q].rmsn     = l[`OMR_CTX_RMSN_LSB+:24];
-            qps[q].rq_ci    = l[`OMR_CTX_RQ_CI_LSB+:16];
-            qps[q].ack_pend = int'(l[`OMR_CTX_ACK_PEND_LSB+:8]);
-            qps[q].nak_sent = l[`OMR_CTX_NAK_SENT_LSB];
-            qps[q].bitmap   = l[`OMR_CTX_SR_BITMAP_LSB+:128];
+            l                = lines[q];
+            qps[q].epsn      = l[`OMR_CTX_EPSN_LSB+:24];
+            qps[q].rmsn      = l[`OMR_CTX_RMSN_LSB+:24];
+            qps[q].rq_ci     = l[`OMR_CTX_RQ_CI_LSB+:16];
+            qps[q].ack_pend  = int'(l[`OMR_CTX_ACK_PEND_LSB+:8]);
+            qps[q].nak_sent  = l[`OMR_CTX_NAK_SENT_LSB];
+            qps[q].bitmap    = l[`OMR_CTX_SR_BITMAP_LSB+:128];
+            qps[q].msg_state = l[`OMR_CTX_MSG_STATE_LSB+:2];
+            qps[q].recv_off  = l[`OMR_CTX_RECV_OFF_LSB+:32];
+            qps[q].refused   = l[`OMR_CTX_REFUSED_LSB];
         end
     endfunction
 

@@ -1,8 +1,9 @@
 // resp_qp: one QP of the responder unit test: its context configuration (state, retransmission
 // mode, peer address bundle, receive CQ, RQ producer index), the reference state of the
 // responder's words (expected PSN, MSN, RQ consumer index, pending-ACK count, NAK-sent flag,
-// selective-repeat bitmap) kept by resp_model, and the requester-side packet generator state
-// (the packet each PSN stands for, the next new PSN).
+// selective-repeat bitmap, open message and refused flag) kept by resp_model, and the
+// requester-side packet generator state (the packet each PSN stands for, the next new PSN, the
+// message being generated: every packet of a message carries its whole length).
 class resp_qp extends omr_component;
     int unsigned qpn;
     // Configuration (context words 0, 1, 2, 5, 11)
@@ -25,6 +26,9 @@ class resp_qp extends omr_component;
     int unsigned ack_pend;
     bit nak_sent;
     bit [127:0] bitmap;
+    bit [1:0] msg_state;  // OMR_MSG_*
+    bit [31:0] recv_off;  // payload bytes of the open message
+    bit refused;
     // Generator
     resp_pkt by_psn[int unsigned];
     bit [23:0] next_new;  // first PSN never generated
@@ -32,7 +36,10 @@ class resp_qp extends omr_component;
     bit in_msg;
     longint unsigned msg_base;
     int unsigned msg_off;
-    int unsigned mtu;
+    int unsigned msg_len;  // length of the message being generated
+    int unsigned mid_left;  // middle packets still to generate
+    int unsigned last_len;  // payload of its last packet
+    int unsigned mtu;  // 256, 1024 or 4096; context word 0 carries its code
     longint unsigned region;
     int unsigned ack_last_pct;  // ack-request bit on last and only packets
     int unsigned ack_other_pct;  // on first and middle packets
@@ -60,6 +67,9 @@ class resp_qp extends omr_component;
         ack_pend      = 0;
         nak_sent      = 1'b0;
         bitmap        = '0;
+        msg_state     = `OMR_MSG_NONE;
+        recv_off      = 0;
+        refused       = 1'b0;
         next_new      = epsn;
         np            = epsn;
         in_msg        = 1'b0;
@@ -69,6 +79,19 @@ class resp_qp extends omr_component;
         msg_base      = region;
     endfunction
 
+    // MTU code of context word 0: MTU = 128 << code (data structures document, word 0)
+    function bit [2:0] mtu_code();
+        case (mtu)
+            256: return 3'd1;
+            512: return 3'd2;
+            1024: return 3'd3;
+            2048: return 3'd4;
+            4096: return 3'd5;
+            default: omr_log::error("RESP_MTU", $sformatf("QP %0d: MTU %0d has no code", qpn, mtu));
+        endcase
+        return 3'd0;
+    endfunction
+
     // The context line as firmware set it up (reset words zero except the responder's own)
     function bit [1023:0] line();
         bit [1023:0] l;
@@ -76,7 +99,7 @@ class resp_qp extends omr_component;
         l[`OMR_CTX_STATE_LSB+:3]     = state;
         l[`OMR_CTX_RETX_MODE_LSB]    = sr;
         l[`OMR_CTX_VLAN_EN_LSB]      = vlan_en;
-        l[`OMR_CTX_MTU_LSB+:3]       = 3'd1;
+        l[`OMR_CTX_MTU_LSB+:3]       = mtu_code();
         l[`OMR_CTX_VLAN_TCI_LSB+:16] = vlan_tci;
         l[`OMR_CTX_MIN_RNR_LSB+:5]   = min_rnr;
         l[`OMR_CTX_DMAC_LSB+:48]     = dmac;
@@ -95,41 +118,49 @@ class resp_qp extends omr_component;
         return l;
     endfunction
 
-    // The packet a PSN stands for, built in PSN order: messages of one to six packets, first
-    // and middle packets one MTU, last and only packets 0..MTU bytes, a quarter of the last
-    // packets with immediate data, the ack-request bit on last packets and now and then.
+    // The packet a PSN stands for, built in PSN order: messages of one to six packets (an only
+    // packet, or a first, zero to four middle packets and a last), first and middle packets one
+    // MTU, last and only packets 0..MTU bytes, a quarter of the last packets with immediate data,
+    // the ack-request bit on last packets and now and then. The message length is drawn with
+    // its first packet and carried by every packet (transport document, transport header).
     function resp_pkt pkt(bit [23:0] psn);
         while (!by_psn.exists(
             int'(psn)
         )) begin
-            resp_pkt     p;
-            int unsigned r;
+            resp_pkt p;
             p     = new();
             p.qpn = qpn;
             p.psn = next_new;
             p.key = rng.next32();
             p.imm = rng.next32();
-            r     = rng.range(0, 99);
             if (!in_msg) begin
                 msg_base = region + 64'(rng.range(0, 1 << 20));
                 msg_off  = 0;
-                if (r < 45) begin
-                    p.opcode = rng.percent(25) ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
+                last_len = rng.percent(10) ? 0 : rng.range(1, mtu);
+                if (rng.range(0, 99) < 45) begin
+                    p.opcode      = rng.percent(25) ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
+                    msg_len       = last_len;
+                    p.payload_len = last_len;
                 end else begin
                     p.opcode = `OMR_OP_WRITE_FIRST;
                     in_msg   = 1'b1;
+                    mid_left = 0;
+                    while (mid_left < 4 && rng.percent(60)) mid_left++;
+                    msg_len       = (mid_left + 1) * mtu + last_len;
+                    p.payload_len = mtu;
                 end
-            end else if (r < 60) begin
-                p.opcode = `OMR_OP_WRITE_MIDDLE;
+            end else if (mid_left != 0) begin
+                p.opcode      = `OMR_OP_WRITE_MIDDLE;
+                p.payload_len = mtu;
+                mid_left--;
             end else begin
-                p.opcode = rng.percent(25) ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
-                in_msg   = 1'b0;
+                p.opcode      = rng.percent(25) ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
+                p.payload_len = last_len;
+                in_msg        = 1'b0;
             end
-            p.payload_len = (p.opcode == `OMR_OP_WRITE_FIRST || p.opcode == `OMR_OP_WRITE_MIDDLE) ?
-                mtu : (rng.percent(10) ? 0 : rng.range(1, mtu));
             p.raddr = msg_base + 64'(msg_off);
             msg_off += p.payload_len;
-            p.msg_len = 32'(msg_off + (in_msg ? 2 * mtu : 0));
+            p.msg_len = 32'(msg_len);
             p.ack_req = p.ends_msg() ? rng.percent(ack_last_pct) : rng.percent(ack_other_pct);
             p.msn     = 24'(rng.next32());
             p.payload = new[p.payload_len];

@@ -3,8 +3,9 @@
 // acknowledgement). The RX side (resp_src) sends Write packets of 40 QPs, Go-Back-N and
 // selective repeat, many starting just below the 24-bit PSN wrap, a few not ready-to-send and a
 // few without receive WQEs, MTU 256 bytes or, for a quarter of them, the configuration's largest
-// (4096, boot-25g 1024); the context cache (resp_ctx), the scatter DMA client (resp_dma) and the
-// ACK and CQE consumers (resp_sink) are models with random latency, order and ready. Every
+// (4096, boot-25g 1024), each QP's context carrying its MTU code; the context cache
+// (resp_ctx), the scatter DMA client (resp_dma) and the ACK and CQE consumers (resp_sink) are
+// models with random latency, order and ready. Every
 // output is checked against the reference model (resp_model): ACK/NAK/RNR NAK per QP in order,
 // placements in order with their bytes, CQEs, the responder's context words after each phase,
 // and the counter events. Phases:
@@ -18,6 +19,11 @@
 //              then silence: an ACK per QP left unacknowledged, not before the programmed time,
 //              and immediate ACKs once the 32-entry timer queue is full;
 //   invalid  - Send and Read requests at the expected PSN: NAK invalid request, PSN kept;
+//   refused  - directed refusals of the transport document (Refused requests, steps 2 to 5) on
+//              Go-Back-N and selective-repeat QPs of both MTUs, with no message open and with
+//              one open: the model's NAK (PSN e, syndrome 0x61 or 0x62, MSN), nothing placed,
+//              the expected PSN and open message kept; an out-of-sequence packet while the
+//              refused flag is set is discarded without a NAK;
 //   reset    - a reset under traffic; the responder then goes on from the context.
 // The test fails if a corner case listed in final_check() was never reached.
 class responder_test #(
@@ -226,6 +232,156 @@ class responder_test #(
         end
     endfunction
 
+    // The open message of each QP's context (word 12) against the model: its state, the
+    // refused flag, and the bytes received where a Write message is open or none is
+    protected function void check_msg_state(string phase);
+        foreach (qs[i]) begin
+            resp_qp          q;
+            bit     [1023:0] l;
+            bit              off_ok;
+            q = qs[i];
+            l = ctx.lines[q.qpn];
+            off_ok = (q.msg_state == `OMR_MSG_RESYNC) || l[`OMR_CTX_RECV_OFF_LSB+:32] == q.recv_off;
+            if (l[`OMR_CTX_MSG_STATE_LSB+:2] != q.msg_state ||
+                l[`OMR_CTX_REFUSED_LSB] != q.refused || !off_ok) begin
+                omr_log::error("RESP_CTX_MSG", $sformatf(
+                               {
+                                   "%s: QP %0d context msg_state %0d refused %0d recv_off %0d; ",
+                                   "expected %0d %0d %0d"
+                               },
+                               phase,
+                               q.qpn,
+                               l[`OMR_CTX_MSG_STATE_LSB+:2],
+                               l[`OMR_CTX_REFUSED_LSB],
+                               l[`OMR_CTX_RECV_OFF_LSB+:32],
+                               q.msg_state,
+                               q.refused,
+                               q.recv_off
+                               ));
+            end
+        end
+    endfunction
+
+    // A QP's MTU changes only between messages (close_messages first); the context's word 0
+    // carries the new code, as firmware would write it
+    protected function void set_mtu(resp_qp q, int unsigned mtu);
+        q.mtu                                 = mtu;
+        ctx.lines[q.qpn][`OMR_CTX_MTU_LSB+:3] = q.mtu_code();
+    endfunction
+
+    // Every message being generated is finished (its remaining packets generated, each asking
+    // for an ACK, and sent in order by repair_all), so that no message is open afterwards
+    protected task close_messages(string phase);
+        foreach (qs[i]) begin
+            while (qs[i].in_msg) begin
+                resp_pkt p;
+                p         = qs[i].pkt(qs[i].next_new);
+                p.ack_req = 1'b1;
+            end
+        end
+        repair_all(phase);
+    endtask
+
+    protected function resp_pkt directed_pkt(resp_qp q, bit [7:0] op, int unsigned len,
+                                             longint unsigned msg_len, longint unsigned raddr);
+        resp_pkt p;
+        p             = new();
+        p.qpn         = q.qpn;
+        p.psn         = q.epsn;
+        p.opcode      = op;
+        p.payload_len = len;
+        p.msg_len     = 32'(msg_len);
+        p.raddr       = raddr;
+        p.ack_req     = 1'b1;
+        p.key         = rng.next32();
+        p.imm         = rng.next32();
+        p.msn         = 24'(rng.next32());
+        p.payload     = new[len];
+        foreach (p.payload[i]) p.payload[i] = rng.next8();
+        return p;
+    endfunction
+
+    // One directed packet at the expected PSN that the transport document's step refuses: the
+    // model answers it with the step's NAK and places nothing (the DMA and ACK checkers compare)
+    protected task refuse(resp_qp q, resp_pkt p, int unsigned step, string what);
+        int unsigned        n0;
+        bit          [23:0] e0;
+        n0 = model.n_refused[step];
+        e0 = q.epsn;
+        send(p);
+        quiesce({"refused: ", what});
+        if (model.n_refused[step] != n0 + 1 || q.epsn != e0) begin
+            omr_log::error("RESP_REFUSE_CASE", $sformatf(
+                           "QP %0d %s: the model did not refuse it at step %0d", q.qpn, what, step
+                           ));
+        end
+    endtask
+
+    protected task refusals_on(resp_qp q);
+        longint unsigned a;
+        int unsigned     m;
+        m = q.mtu;
+        a = q.region + 64'h1000;
+        // no message open
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_MIDDLE, m, 4 * m, a), 2, "middle, none open");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_LAST, 10, 10, a), 2, "last, none open");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_ONLY, m + 1, m + 1, a), 3, "only over the MTU");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_FIRST, m - 8, 4 * m, a), 3, "first short");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_ONLY, 20, 21, a), 4, "only, length 21");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_FIRST, m, 64'h8000_0001, a), 4, "length 2^31+1");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_FIRST, m, m - 1, a), 4, "first, length MTU-1");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_ONLY_IMM, 64, 64, 64'h0001_0000_0000_0000 | a), 5,
+               "address bit 48");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_ONLY, 64, 64, 64'h0000_FFFF_FFFF_FFE0), 5,
+               "address past 2^48");
+        // refused flag set: an out-of-sequence packet is discarded without a NAK (also under
+        // selective repeat), then the expected packets are accepted and clear the flag
+        begin
+            resp_pkt p1;
+            p1 = q.pkt(24'(q.epsn + 24'd1));
+            send(p1);
+            quiesce("refused: out of sequence while refused");
+            if (q.bitmap != '0) omr_log::error("RESP_REFUSE_CASE", "bitmap set while refused");
+            send(q.pkt(q.epsn));
+            send(p1);
+            quiesce("refused: accepted after refusals");
+        end
+        // a message open (the generator's first or middle packets accepted)
+        while (!q.in_msg || q.epsn != q.next_new) begin
+            send(q.pkt(q.epsn));
+            quiesce("refused: open a message");
+        end
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_ONLY, 10, 10, a), 2, "only, message open");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_FIRST, m, 4 * m, a), 2, "first, message open");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_LAST, 4, q.msg_off + 5, a), 4, "last, r+4 != L");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_MIDDLE, m, q.msg_off + m - 1, a), 4,
+               "middle, r+MTU > L");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_LAST, m + 1, q.msg_off + m + 1, a), 3,
+               "last over the MTU");
+        refuse(q, directed_pkt(q, `OMR_OP_WRITE_LAST, 16, q.msg_off + 16, 64'hFFFF_0000_0000_0000),
+               5, "last, address bits 63:48");
+        check_msg_state("refused, message open");
+        close_messages("refused: message closed");
+    endtask
+
+    // Directed refusals on one QP of each kind (Go-Back-N or selective repeat, small or large
+    // MTU), ready-to-send with receive WQEs
+    protected task phase_refused();
+        bit done[4];
+        close_messages("refused: start");
+        foreach (done[k]) done[k] = 1'b0;
+        foreach (qs[i]) begin
+            int unsigned k;
+            if (i < 7 || qs[i].state != `OMR_QPS_RTS) continue;
+            k = {qs[i].sr, qs[i].mtu != 256};
+            if (done[k]) continue;
+            done[k] = 1'b1;
+            refusals_on(qs[i]);
+        end
+        check_context("refused");
+        check_msg_state("refused");
+    endtask
+
     protected task phase_stream(int unsigned count, int unsigned n);
         string ph;
         ph = $sformatf("stream count %0d", count);
@@ -239,6 +395,7 @@ class responder_test #(
         repair_all(ph);
         dma.err_pct = 0;
         check_context(ph);
+        check_msg_state(ph);
         omr_log::info("RESP_PHASE", $sformatf("%s: done at cycle %0d", ph, cycle));
     endtask
 
@@ -291,16 +448,19 @@ class responder_test #(
         join
         repair_all("reset");
         check_context("reset");
+        check_msg_state("reset");
     endtask
 
     protected task phase_timer(int unsigned rounds);
         int unsigned mtu[$];
-        // small packets, so that a burst stays far shorter than the timer
+        // small packets, so that a burst stays far shorter than the timer: every QP at MTU 256
+        // from a message boundary on, its context with it
+        close_messages("timer start");
         foreach (qs[i]) begin
             qs[i].ack_last_pct  = 20;
             qs[i].ack_other_pct = 0;
             mtu.push_back(qs[i].mtu);
-            qs[i].mtu = 256;
+            set_mtu(qs[i], 256);
         end
         set_cfg(255, TIMER);
         // Every QP acknowledged (no pending count left from earlier phases), then one packet
@@ -357,10 +517,11 @@ class responder_test #(
             quiesce($sformatf("timer round %0d", r));
         end
         check_context("timer");
+        close_messages("timer end");
         foreach (qs[i]) begin
             qs[i].ack_last_pct  = 100;
             qs[i].ack_other_pct = 10;
-            qs[i].mtu           = mtu[i];
+            set_mtu(qs[i], mtu[i]);
         end
         set_cfg(1, 0);
     endtask
@@ -378,6 +539,7 @@ class responder_test #(
         phase_stream(4, 1000);
         phase_timer(4);
         phase_invalid();
+        phase_refused();
         // ACK consumer and context cache slow: the ACK FIFO fills, slots wait for context
         sink.ack_ready_pct = 5;
         ctx.lat_min        = 40;
@@ -427,9 +589,14 @@ class responder_test #(
                     sink.n_ack, sink.n_cqe, dma.n_total, dma.n_placed_bytes, ctx.n_ooo,
                     model.n_wraps, model.n_gap_fill_acks, model.n_timer_acks, sink.max_timer_late,
                     model.n_timer_full, model.n_sr_wrap));
+        $display("%s", $sformatf(
+                           {"MEASURE resp refusals (model): opcode %0d, sequence %0d, MTU %0d, ",
+                            "length %0d, address %0d"}, model.n_refused[1], model.n_refused[2],
+                               model.n_refused[3], model.n_refused[4], model.n_refused[5]));
         if (model.n_wraps == 0 || model.n_gap_fill_acks == 0 || model.n_timer_acks == 0 ||
             model.n_timer_full == 0 || model.n_sr_wrap == 0 || sink.n_cqe == 0 ||
-            model.n_invalid == 0) begin
+            model.n_invalid == 0 || model.n_refused[2] == 0 || model.n_refused[3] == 0 ||
+            model.n_refused[4] == 0 || model.n_refused[5] == 0) begin
             omr_log::error("RESP_NOT_REACHED", "a listed corner case was never reached");
         end
     endfunction

@@ -193,10 +193,6 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
-- `unit/responder` (all six runs): the test's QP contexts carry MTU code 1 (256 bytes) while a
-  quarter of its QPs send 1,024- or 4,096-byte packets; the responder now refuses packets
-  longer than the QP's MTU (Transport, refused requests), so the expected ACKs differ. The test
-  needs its context MTU code to follow its traffic.
 - Missed target: 64-byte Writes across 256 QPs with one Write per QP, 6.02 cycles per packet
   against 5 (run by hand with `+qps=256 +wqes=1`; the listed run with 8 Writes per QP
   measures 3.91).
