@@ -275,33 +275,35 @@ second forwarding register ignored; the one-entry enqueue-and-dequeue case remov
 lists) were both caught by it. It is
 not the unit's test. Top-level runs: see the README.
 
-Unit test ``unit/doorbell_sched`` (``dv/tests/unit/doorbell_sched``, written from this document
-and the Architecture document by someone other than the designer; its reference model sees the
-ports only): both configurations (NUM_QP 16,384 with QPN_W 14, and 64 with 6), seeds 1 and 2,
-random initial state, assertions on, with ``omr_doorbell_sched_chk`` and the checkers of
+Unit test ``unit/doorbell_sched`` (``dv/tests/unit/doorbell_sched``, written from this document and
+the Architecture document by someone other than the designer; its reference model sees the ports
+only): both configurations (NUM_QP 16,384 with QPN_W 14, and 64 with 6), seeds 1 and 2, random
+initial state, assertions on, with ``omr_doorbell_sched_chk`` and the checkers of
 ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_arb_rr``, ``omr_arb_drr`` and ``omr_prio_enc`` bound.
-Every hand-out is checked for at most one turn at a time, a cause under the rules (a doorbell
-still possibly in the FIFO counts: the FIFO is served one cycle in five at least), a producer
-index from the QP's doorbells and not older than the latest one before its previous turn, and
-(where classes are held) its class. Directed: each turn-done reason plain, with a doorbell
-during the turn, with a wake during the turn and (BURST) with work left by ``sq_next``, each
-expected to re-queue, idle (only the next doorbell queues it) or park (a doorbell does not queue
-it, a wake does); wakes for idle and queued QPs ignored; coalescing of five doorbells into one
-hand-out with the latest index; list order and re-queue at the tail, class writes during a turn
-and while queued; freeze (no hand-out in 200 cycles), one hand-out per step in list order, also
-with a hand-out offered before the freeze; ``cfg_enable`` 0 (doorbells and turn done taken,
-nothing handed out). DRR: quanta 4, 8, 12 and 24, eight backlogged QPs per class, turns of 1 to
-8 packets; the packet shares over 3,000 turns are within 0.02 of quantum / sum of quanta
-(measured 0.081/0.163/0.244/0.511 and 0.082/0.160/0.243/0.515 against 0.083/0.167/0.250/0.500)
-and every hand-out follows list order within its class. Random doorbells, wakes, class writes
-and every reason with back-pressure, then a drain: every QP's last turn reached its latest
-producer index (no doorbell lost); a reset under that traffic, then again. Measured: doorbell to
-``m_sched_valid`` with every list empty 3 cycles in each of 16 samples; init walk 2,048 and 8
-cycles after each reset; the counter events of doorbells, hand-outs and turn done equal the
-handshakes. All four runs pass. A lost wake during a turn (stage M leaving a woken QP in TURN)
-planted in a copy of the RTL fails ``boot_s1`` (the WINDOW turn with a wake during it is not
-re-queued). Not tested: a zero quantum, reasons 6 and 7 (the checker flags them), the hand-out
-FIFO's order beside a bypass, back-to-back events of QPs sharing a state word in fixed cycles.
+Every hand-out is checked for at most one turn at a time, a cause under the rules (a doorbell still
+possibly in the FIFO counts: the FIFO is served one cycle in five at least), a producer index from
+the QP's doorbells and not older than the latest one before its previous turn, and (where classes
+are held) its class. Directed: each turn-done reason plain, with a doorbell during the turn, with a
+wake during the turn and (BURST) with work left by ``sq_next``, each expected to re-queue, idle
+(only the next doorbell queues it) or park (a doorbell does not queue it, a wake does); wakes for
+idle and queued QPs ignored; coalescing of five doorbells into one hand-out with the latest index;
+list order and re-queue at the tail, class writes during a turn and while queued; freeze (no hand-
+out in 200 cycles), one hand-out per step in list order, also with a hand-out offered before the
+freeze; ``cfg_enable`` 0 (doorbells and turn done taken, nothing handed out). DRR: quanta 4, 8, 12
+and 24, eight backlogged QPs per class, turns of 1 to 8 packets; the packet shares over 3,000 turns
+are within 0.02 of quantum / sum of quanta (measured 0.081/0.163/0.244/0.511 and
+0.082/0.160/0.243/0.515 against 0.083/0.167/0.250/0.500) and every hand-out follows list order
+within its class. Quantum 0: two class-0 QPs are not handed out in 500 turns while six class-1 QPs
+stay ready, and are served once class 1 drains. Random doorbells, wakes, class writes and every
+reason with back-pressure, then a drain: every QP's last turn reached its latest producer index (no
+doorbell lost); a reset under that traffic, then again. Measured: doorbell to ``m_sched_valid``
+with every list empty 3 cycles in each of 16 samples; init walk 2,048 and 8 cycles after each
+reset; the counter events of doorbells, hand-outs and turn done equal the handshakes. All four runs
+pass. A lost wake during a turn (stage M leaving a woken QP in TURN) planted in a copy of the RTL
+fails ``boot_s1`` (the WINDOW turn with a wake during it is not re-queued), and a doorbell that
+queues a PARKED QP planted in another copy fails it too (the model finds the hand-out without a
+cause). Not tested: reasons 6 and 7 (the checker flags them), the hand-out FIFO's order beside a
+bypass, back-to-back events of QPs sharing a state word in fixed cycles.
 
 Timing
 ------

@@ -17,6 +17,7 @@
 //   drr      - four classes, unequal quanta, 8 QPs each always backlogged, turns of 1 to 8
 //              packets: packet shares against quantum / sum of quanta, within DRR_TOL; list
 //              order within each class;
+//   zero     - a class with quantum 0 waits while another class has QPs ready, then is served;
 //   random   - doorbells, wakes, class writes and every turn-done reason with back-pressure,
 //              then a drain: every QP whose producer index moved was handed out with its
 //              latest index (no doorbell lost);
@@ -480,6 +481,57 @@ class sched_test extends omr_test;
         set_quanta(16'd8, 16'd8, 16'd8, 16'd8);
     endtask
 
+    // A class with quantum 0 is served only while no class with a non-zero quantum has a QP
+    // ready: six class-1 QPs re-queued at once after each turn keep class 1 ready (a turn takes
+    // a few cycles, decisions come at most every second cycle), so the two class-0 QPs wait
+    // until class 1 drains, and are then handed out
+    protected task phase_zero_quantum(int unsigned turns);
+        int unsigned qs      [$];
+        int unsigned t0;
+        int unsigned h0      [2];
+        int unsigned served;
+        string       verdict;
+        pick_qps(8, qs);
+        set_quanta(16'd0, 16'd8, 16'd8, 16'd8);
+        for (int i = 0; i < 8; i++) qpcfg(qs[i], (i < 2) ? 2'd0 : 2'd1);
+        vif.freeze <= 1'b1;
+        repeat (2) @(posedge clk_vif.clk);
+        for (int i = 2; i < 8; i++) db(qs[i], 16'(500 + i));
+        for (int i = 0; i < 2; i++) db(qs[i], 16'(500 + i));
+        repeat (20) @(posedge clk_vif.clk);
+        seg.mode    = sched_seg::DRR;
+        seg.lat_min = 1;
+        seg.lat_max = 1;
+        vif.freeze <= 1'b0;
+        t0 = seg.n_turn;
+        foreach (h0[i]) h0[i] = model.qp(qs[i]).n_ho;
+        while (seg.n_turn < t0 + turns) @(posedge clk_vif.clk);
+        served = 0;
+        foreach (h0[k]) served += model.qp(qs[k]).n_ho - h0[k];
+        if (served != 0) begin
+            omr_log::error("SCHED_ZERO_QUANTUM", $sformatf(
+                           "class 0 (quantum 0) served while class 1 had QPs ready (%0d)", served));
+        end
+        seg.mode = sched_seg::DRAIN;
+        wait_quiet(100, 20000, "zero quantum drain");
+        seg.ho_log.delete();
+        for (int i = 0; i < 2; i++) begin
+            if (model.qp(qs[i]).n_ho == h0[i]) begin
+                omr_log::error("SCHED_ZERO_QUANTUM", $sformatf(
+                               "class 0 (quantum 0) QP %0d not served once class 1 drained", qs[i]
+                               ));
+            end
+        end
+        verdict = (served == 0) ? "met" : "MISSED";
+        $display("MEASURE sched_zero_quantum: %0d class-0 hand-outs in %0d turns of class 1 : %s",
+                 served, turns, verdict);
+        foreach (qs[i]) qpcfg(qs[i], 2'd0);
+        set_quanta(16'd8, 16'd8, 16'd8, 16'd8);
+        seg.mode    = sched_seg::MANUAL;
+        seg.lat_min = 2;
+        seg.lat_max = 10;
+    endtask
+
     // Random traffic: n events over the QPs in `used` (or until stop_traffic), with every
     // turn-done reason and back-pressure
     protected task random_traffic(int unsigned n);
@@ -587,7 +639,8 @@ class sched_test extends omr_test;
         phase_order();
         phase_freeze();
         phase_enable();
-        phase_drr(200, (num_qp > 64) ? 3000 : 3000);
+        phase_drr(200, 3000);
+        phase_zero_quantum(500);
         pick_qps((num_qp > 64) ? 200 : 64, used);
         phase_random(3000, "random");
         phase_reset();
