@@ -124,7 +124,10 @@ beside the specification's targets:
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`). All are printed by `make test`.
+(`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+its handshake with every list empty (the unit document's figure) and, with four classes at
+quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
+All are printed by `make test`.
 
 Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
 711,330 cells including 137 RAM macros, worst setup slack +714 ps on core_clk (2,500 ps) and
@@ -216,10 +219,6 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
-- `unit/responder` (all six runs): the test's QP contexts carry MTU code 1 (256 bytes) while a
-  quarter of its QPs send 1,024- or 4,096-byte packets; the responder now refuses packets
-  longer than the QP's MTU (Transport, refused requests), so the expected ACKs differ. The test
-  needs its context MTU code to follow its traffic.
 - Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
   Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
   per packet against 5 (the listed run, 8 Writes per QP, reaches 3.97). Each packet takes two
