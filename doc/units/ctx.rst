@@ -8,7 +8,9 @@ QP's logical queue while every other QP keeps hitting and missing. The design fo
 non-blocking resource access of JingZhao: A Framework for Rapid NIC Prototyping, section 4.1.1
 (Resource Subsystem): a lookup that sorts requests into a hit FIFO and a miss FIFO, per-connection
 logical queues in a dynamic multi-queue, and a reorder buffer larger than the memory
-bandwidth-delay product. Uses ``omr_multi_queue``, ``omr_fifo_sync``, ``omr_ram_1r1w``,
+bandwidth-delay product. A logical queue exists only while its QP has requests waiting: it is a
+queue descriptor taken from a pool on a miss and returned when the queue drains; no array in the
+cache is indexed by QPN. Uses ``omr_multi_queue``, ``omr_fifo_sync``, ``omr_ram_1r1w``,
 ``omr_arb_rr`` and ``omr_prio_enc`` from ``rtl/common``.
 
 =========================== ========================================================================
@@ -18,7 +20,8 @@ Module                      Function
 ``omr_ctx_req_arb``         operation arbiter, reorder-buffer credits, slot free list
 ``omr_ctx_lookup``          tag RAM, parallel way compare, victim choice, decision (line state)
 ``omr_ctx_bmt``             blocked-miss table (misses that cannot start a fill yet)
-``omr_ctx_drain``           per-QP queues (``omr_multi_queue``), drain jobs, re-injection
+``omr_ctx_drain``           logical queues (``omr_multi_queue``), descriptor pool, spill queue,
+                            drain jobs, re-injection
 ``omr_ctx_exec``            hit FIFO, data RAM, read-modify-write and forwarding
 ``omr_ctx_rsp``             reorder buffer RAM, per-client completion FIFOs, response registers
 ``omr_ctx_fill``            miss FIFO, DMA read client, fill assembly
@@ -43,7 +46,10 @@ Parameter           enclosure-100g boot-25g  Meaning
 Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128 / 8), set
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
 entries (16 / 8: 16 when there are at least 64 sets), write-back line buffer 4 entries, pending
-write-backs ``min(sets, 32)`` (32 / 8), hit FIFO 2 entries. All parameters are checked at
+write-backs ``min(sets, 32)`` (32 / 8), hit FIFO 2 entries, logical queues ``CTX_QDS`` =
+``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
+to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
+are checked at
 elaboration (power-of-two ways and sets, ``NUM_QP = 2^QPN_W`` above the set count,
 ``DATA_W`` in {128, 256, 512}, 2 to 8 clients, 4 to 4,096 slots).
 
@@ -127,18 +133,30 @@ stalls (each FIFO push is checked by an assertion). Operation kinds:
 - fill completion (a line arrived from DRAM);
 - blocked-miss retry (a parked miss tries to allocate again).
 
-The arbiter gives a completed fill priority, then a re-injected request, then round-robin over the
-five clients and the retry. A client request is accepted only when a reorder-buffer credit is
-free, a slot is free (reads), and the blocked-miss table has an entry free for it and for each
-client request already in L1 or L2.
+The arbiter gives a completed fill priority, then a request coming back from a logical queue
+(a queued request of a line, or a spilled request), then round-robin over the five clients and
+the retry. A client request is accepted when a reorder-buffer credit is free and, for a read, a
+slot is free; nothing else. A miss that finds the blocked-miss table or the descriptor pool
+exhausted waits in the spill queue (section "Spill queue"), so a shortage of miss resources holds
+only the misses that need them: hits, and the register-file client's writes, keep flowing.
+
+Stage 2 pushes the hit FIFO (two flop entries) directly; every other output it drives (the
+enqueue into the logical queues, the drain job, the fill command, the descriptor release) goes
+through a stage 3 register, so no path from the tag compare and the decision reaches the enable
+or address of a deep RAM (the multi-queue's state RAMs and cell free list, the job and miss
+FIFOs, the descriptor free list). The descriptor the decision may take is the output of a 4-entry
+flop FIFO, and the table's free flag is a register.
 
 Line state
 ----------
 
 Tag RAM (``omr_ram_1r1w``, one word per set): per way ``tag``, ``valid``, ``dirty``, ``qmode``
-(queued mode: the line's requests go through the QP's queue), ``filled`` (the line holds data),
-``qcnt`` (requests of the line in the QP's queue), then one not-recently-used bit per way.
-84 bits x 128 sets in enclosure-100g (26 x 8 in boot-25g). The word written by stage 2 in the
+(queued mode: the line's requests go through its logical queue), ``filled`` (the line holds
+data), ``qcnt`` (requests of the line in its queue), ``qd`` (the line's queue descriptor while in
+queued mode), ``spill`` (spill mark: the line was allocated by a spilled request, so its QP may
+still have requests in the spill queue; cleared by any decision in the set while the spill queue
+is empty), then one not-recently-used bit per way. 120 bits x 128 sets in enclosure-100g (tag 7,
+qcnt 9, qd 8: 29 bits per way; 36 x 8 in boot-25g). The word written by stage 2 in the
 cycle a stage 1 read is issued is forwarded (a read and a write of one word in one cycle return
 the old word).
 
@@ -157,17 +175,29 @@ Line condition                Meaning
 Decisions (stage 2)
 -------------------
 
-Client request, way compare of the set (4 in parallel; at most one matches):
+Client request or spilled request, way compare of the set (4 in parallel; at most one matches).
+A request *spills* (is enqueued in the spill queue, spill count + 1) when it is a client request
+and either the spill queue is active (holds requests) and its QP may have requests there (no
+matching line and no table entry, or a matching line or entry with the spill mark), or it is a
+miss that can neither allocate nor park for want of a descriptor or a table entry; no event
+counts the spill itself. Otherwise:
 
 1. match, line ready: push to the hit FIFO; a write sets ``dirty``. Event *hit*.
-2. match, queued mode: enqueue in the QP's queue, ``qcnt + 1``; if the line is already filled,
-   push a drain job for this one request. Event *merge* (fill in flight) or *hit* (filled).
-3. no match, the QP is in the blocked-miss table: enqueue, table count + 1. Event *merge*.
-4. no match, allocation possible and no other parked miss in the set: allocate the victim way
-   (``valid qmode !filled``, ``qcnt = 1``), enqueue the request, push a fill command into the
-   miss FIFO; a dirty victim also takes a write-back entry and pushes a victim read into the hit
-   FIFO. Event *miss* (and *eviction* if the victim was valid).
-5. otherwise: park (new blocked-miss table entry, count 1) and enqueue. Events *miss*, *park*.
+2. match, queued mode: enqueue in the line's queue (``qd``), ``qcnt + 1``; if the line is
+   already filled, push a drain job for this one request. Event *merge* (fill in flight) or
+   *hit* (filled).
+3. no match, the QP is in the blocked-miss table: enqueue in the entry's queue, table count + 1.
+   Event *merge*.
+4. no match, allocation possible, no other parked miss in the set and a descriptor free:
+   allocate the victim way (``valid qmode``, ``qcnt = 1``, ``qd`` = the new descriptor, spill
+   mark if a spilled request), enqueue the request in the new queue, push a fill command into
+   the miss FIFO; a dirty victim also takes a write-back entry and pushes a victim read into the
+   hit FIFO. Event *miss* (and *eviction* if the victim was valid).
+5. otherwise (a descriptor and a table entry free): park (new blocked-miss table entry with the
+   new descriptor, count 1, spill mark if a spilled request) and enqueue. Events *miss*, *park*.
+
+A spilled request is counted as *hit*, *miss* or *merge* when it comes back and is decided
+again, so each client request is counted once in those three events.
 
 Allocation is possible when the set has no fill in flight (no ``valid qmode !filled`` way: one
 fill per set), a victim exists (a way that is free, or ready with no request in the hit FIFO;
@@ -177,8 +207,9 @@ no write-back of this QP is pending. Replacement thus never evicts a line with r
 Fill completion: the way becomes ``filled`` (and ``dirty`` if the fill returned an error), a
 fill-write operation carrying the line enters the hit FIFO, and a drain job for all ``qcnt``
 queued requests is pushed. Re-injected request: push to the hit FIFO, ``qcnt - 1``; the last one
-(``qcnt`` was 1) ends queued mode. Retry: allocate as in 4 with ``qcnt`` = the table entry's count
-and release the entry, or stay parked.
+(``qcnt`` was 1) ends queued mode and releases the line's descriptor to the pool. Retry: allocate
+as in 4 with ``qcnt`` = the table entry's count and ``qd`` = the entry's descriptor (the spill
+mark kept while the spill queue is active), and release the entry, or stay parked.
 
 Execute stage
 -------------
@@ -223,31 +254,72 @@ The DMA write (tag = pending entry) is issued, then its beats; the line buffer e
 the last beat, the pending entry at the write response. A write-back error (``s_wr_rsp_err``) is
 event 7 only: the DRAM copy of that context is then stale.
 
-Per-QP queues and drain
------------------------
+Logical queues and drain
+------------------------
 
-``omr_multi_queue`` with ``NUM_QP`` queues (queue id = QPN) and ``CTX_ROB_ENTRIES + 8`` cells of
-one request each (client, tag, write, mask, data, slot). Every queued request holds a credit, so
-``CTX_ROB_ENTRIES`` cells suffice; 8 more cover cells on their way back to the multi-queue's free
-list. Drain jobs ("pop n requests of QP q") come only from stage 2 (the fill completion covers
-every request queued before it; a request queued behind a filled line brings its own job), so the
-drain pops exactly what was queued. The drain engine issues one dequeue per cycle while the
-4-entry re-injection FIFO has room reserved for every dequeue in flight (the multi-queue answers
-2 cycles later with no backpressure); re-injected requests re-enter the lookup pipeline with
-priority over clients.
+``omr_multi_queue`` with ``CTX_QDS`` queues (256 / 16; queue id = descriptor, never the QPN) and
+``CTX_ROB_ENTRIES + 8`` cells of one request each (QPN, client, tag, write, mask, data, slot).
+Every queued request holds a credit, so ``CTX_ROB_ENTRIES`` cells suffice; 8 more cover cells on
+their way back to the multi-queue's free list. Drain jobs ("pop n requests of queue q") come from
+stage 2 (the fill completion covers every request queued before it; a request queued behind a
+filled line brings its own job) and from the spill controller (one request of the spill queue),
+so the drain pops exactly what was queued. The drain engine issues one dequeue per cycle while the
+4-entry re-injection FIFO has room
+reserved for every dequeue in flight (the multi-queue answers 2 cycles later with no
+backpressure); re-injected requests re-enter the lookup pipeline with priority over clients, marked
+as spilled when they come from queue 0.
+
+Queue descriptor pool
+---------------------
+
+A descriptor is taken by a new miss (allocation or park, at the stage 2 decision) and kept in the
+line's way state or in its blocked-miss entry, which the decision reads without any search; the
+retry that allocates a parked QP's line hands the entry's descriptor to the line. It returns to
+the pool when the last queued request of the line is re-injected (``qcnt`` 1 to 0, end of queued
+mode). Free descriptors wait in an ``omr_fifo_sync`` of ``CTX_QDS`` entries (RAM) in front of a
+4-entry flop FIFO whose head the decision takes; an init walk puts descriptors 1 to ``CTX_QDS - 1``
+into it after reset.
+
+Sizing: a live descriptor belongs to a line in queued mode or to a table entry, and each of those
+has at least one request queued or on its way back from its queue (``qcnt`` >= 1, table count >=
+1); every such request holds one of the ``CTX_ROB_ENTRIES`` credits, and a spilled request holds
+a credit but no descriptor. So at most ``CTX_ROB_ENTRIES`` descriptors are live at once: 256 in
+enclosure-100g (16 in boot-25g), against the 16,384 (64) QPN-indexed queues before. The pool has
+``CTX_QDS - 1`` = 255 (15), queue 0 being the spill queue: only when every credit is held by a
+distinct missing QP, or while released descriptors cross the free list (about 4 cycles), can a
+miss find the pool empty, and it then spills. The multi-queue's per-queue state is 41 bits x 256
+queues (10.5 Kbit) instead of 41 bits x 16,384 (672 Kbit), and its init walk 256 cycles instead of
+16,384.
+
+Spill queue
+-----------
+
+Queue 0 holds client requests in acceptance order: misses that found no descriptor or table entry,
+and, while it holds any request, every later client request that may be of a QP with a request in
+it (a QP with no line and no table entry, or one whose line or entry carries the spill mark).
+Those QPs' lines and entries can only be created by spilled requests coming back, which set the
+mark, so every request of a spilled QP stays behind the QP's spilled requests; other QPs' hits and
+merges are not held. The spill controller (in ``omr_ctx_drain``) counts the spilled requests and
+sends them back one at a time, each only when a descriptor and a table entry are free. While the
+spill queue is active only spilled requests take descriptors or table entries (client misses
+spill, retries release entries and take no descriptor), and only one is on its way back, so the
+resources it was sent for are still free at its decision: a spilled request never spills again
+(checked by an assertion). When the count returns to zero no QP has a request in the spill queue
+and the marks are void (they are cleared as their sets are next written).
 
 Blocked-miss table
 ------------------
 
-16 entries (8 in boot-25g), each a parked QP, its queued count, a wake-up flag and a retry-in-
-flight flag, compared in parallel with the QP in stage 2. An entry is marked by any event that
+16 entries (8 in boot-25g), each a parked QP, its queued count, its queue descriptor, the spill
+mark, a wake-up flag and a retry-in-flight flag, compared in parallel with the QP in stage 2. An
+entry is marked by any event that
 may unblock it: in its set, a fill completion, the end of a line's queued mode, a retry leaving
 the table, or the last hit-FIFO request of a line leaving; anywhere, a write-back line buffer
 entry or pending entry freeing. A marked entry is retried (round-robin among marked entries,
 round-robin with the clients at the arbiter); a failed retry waits for the next mark. The number
-of free entries, which the arbiter's acceptance test reads, is a register kept beside the valid
-bits (an assertion checks that it equals the invalid entries), so that test starts at a flop
-rather than at a population count.
+of free entries is a register kept beside the valid bits (an assertion checks that it equals the
+invalid entries), and the decision reads a registered "an entry is free" flag. A full table no
+longer holds client acceptance: a miss that would park spills instead.
 
 Hazards and races
 -----------------
@@ -301,9 +373,33 @@ Last queued request leaving and a new request of the QP.
    queue order, and a request goes to the hit FIFO directly only when none of its QP is queued.
 
 Enqueue and dequeue of one queue.
-   A request enqueued in cycle t can be the subject of a drain job pushed in t; the drain engine
-   issues its dequeue in t+2 at the earliest, and the multi-queue orders an enqueue before a
-   dequeue of the same queue in any case.
+   A request decided in cycle t is enqueued from the stage 3 register in t+1, and a drain job
+   decided in t is pushed into the job FIFO in t+1 too; the drain engine issues its dequeue in
+   t+3 at the earliest, and the multi-queue orders an enqueue before a dequeue of the same queue
+   in any case. A spill job is pushed at least one cycle after the spill decision (the count it
+   reads is a register), so its request is enqueued before it is dequeued.
+
+Descriptor reuse.
+   A descriptor is released when its last queued request is decided again (``qcnt`` 1 to 0): every
+   job naming it has then popped all its requests, since a job that had not would leave ``qcnt``
+   above zero. The release is registered (t+1), goes through the free list and the 4-entry head
+   FIFO, and the descriptor's queue is empty when it is next taken; the multi-queue handles an
+   enqueue into an empty queue at any time after its last dequeue.
+
+Spilled QP and its later requests.
+   1. t0: client request A1 of QP A misses with no table entry free: it spills (count 1).
+   2. t1 > t0: A2 of A finds no line and no entry, the spill queue is active: it spills behind A1.
+   3. A1 comes back (sent when an entry and a descriptor are free) and parks or allocates, with
+      the spill mark.
+   4. A3, a new client request of A, matches A's marked entry or line while A2 is still in the
+      spill queue: it spills behind A2 instead of joining A's queue ahead of it.
+   5. A2 comes back and joins A's queue behind A1; then A3. When the count reaches zero new
+      requests of A go to A's line or queue directly.
+
+Last spilled request and a new request.
+   The last spilled request is decided in cycle t; the count is zero from t+1, and a client
+   request decided in t+1 or later is decided normally. Every spilled request was decided by t,
+   in spill-queue order, so no new request overtakes one.
 
 Lost wake-up of a parked miss.
    The decision that parks a miss sees the state before any event of the same cycle; an event in
@@ -312,17 +408,20 @@ Lost wake-up of a parked miss.
 
 Deadlock freedom.
    Fills, write-backs, drains and the execute stage need no credit and never wait for a client
-   request; the lookup never stalls; only client acceptance waits (credits, slots, table room).
-   Every parked miss is woken by the completion of the fill, drain, write-back or hit that blocks
-   it.
+   request; the lookup never stalls; only client acceptance waits (credits, slots). Every parked
+   miss is woken by the completion of the fill, drain, write-back or hit that blocks it; table
+   entries free as parked misses allocate, descriptors as queues drain, and neither waits for the
+   spill queue, so a spilled request is always sent back eventually.
 
 Per-QP order
 ------------
 
 For one QP, requests are decided in acceptance order. While its line is ready they enter the hit
 FIFO in that order. From the first miss on, every request of the QP is queued (line in queued
-mode, or QP in the blocked-miss table) in decision order and drained in queue order into the hit
-FIFO; new requests go to the hit FIFO directly only after the last queued one did. The hit FIFO
+mode, or QP in the blocked-miss table, or the spill queue) in decision order and drained in queue
+order into the hit FIFO; new requests go to the hit FIFO directly only after the last queued one
+did. Requests of a QP in the spill queue come back in spill order and are decided again before
+any later request of the QP (section "Spill queue"). The hit FIFO
 and the execute stage are in order. Responses of one client leave in execution order. Hence all
 requests of a QP take effect in acceptance order and each client's responses for a QP return in
 request order.
@@ -349,14 +448,16 @@ Latency and throughput
 
 - Hit, no contention: request accepted to ``m_ctx_rsp_valid`` 8 cycles (arbiter register, L1,
   L2, hit FIFO/X1, X2, X3, completion FIFO, reorder-buffer read, response register).
-- Miss: memory latency plus about 25 cycles (lookup, miss FIFO, DMA request register, beat
-  assembly, fill-done FIFO, re-entry, drain, execute, response).
+- Miss: memory latency plus about 26 cycles (lookup, stage 3 register, miss FIFO, DMA request
+  register, beat assembly, fill-done FIFO, re-entry, drain, execute, response).
 - Accepted requests: one per cycle. Responses: one per cycle, one per two cycles per client.
 - A miss costs its own QP the miss latency; other QPs' hits keep one per cycle, minus the
   pipeline slots taken by fill completions and re-injected requests (one each).
 - Misses: one fill per set in flight; fills in flight are bounded by the sets, the DMA read limit
-  and, for dirty victims, the 32 pending write-backs; parked misses beyond the table's 16 entries
-  stop client acceptance until one leaves. A miss takes three lookup slots (the request, the fill
+  and, for dirty victims, the 32 pending write-backs; misses beyond the table's 16 entries (or
+  the pool's 255 descriptors) spill and come back one at a time, about one per 10 cycles (spill
+  job, drain, re-injection, lookup), while hits and merges of other QPs keep one per cycle. A miss
+  takes three lookup slots (the request, the fill
   completion, the request re-injected from its queue; a parked miss one more per retry), so an
   all-miss stream runs at most one request per three cycles whatever the memory latency; a
   request merged into a miss takes two.
@@ -396,7 +497,8 @@ Bit Name       Counts
 5   stall      cycles in which a client request is valid and none is accepted (credits,
                slots, table room, a fill or re-injected request first, or init)
 6   park       misses parked in the blocked-miss table (set busy, no victim, write-back
-               buffer full, or the QP's own write-back pending)
+               buffer full, or the QP's own write-back pending); a spilled request is not
+               counted when it spills, only when it is decided again
 7   DMA error  fills with ``s_rd_data_err`` on a beat, and write responses with
                ``s_wr_rsp_err``
 === ========== ===========================================================================
@@ -407,25 +509,29 @@ RAMs and storage
 =============================== ======================= ======================= ===============
 Storage                         enclosure-100g          boot-25g                Kind
 =============================== ======================= ======================= ===============
-tag RAM                         128 x 84                8 x 26                  ``omr_ram_1r1w``
+tag RAM                         128 x 120               8 x 36                  ``omr_ram_1r1w``
 data RAM                        512 x 1024 (64 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 reorder buffer                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
-per-QP queues: cells            264 x 1060              24 x 1056               ``omr_multi_queue``
-per-QP queues: queue state      16,384 queues           64 queues               ``omr_multi_queue``
+logical queues: cells           264 x 1074              24 x 1062               ``omr_multi_queue``
+logical queues: queue state     256 queues              16 queues               ``omr_multi_queue``
+descriptor free list            256 x 8, head 4 x 8     16 x 4, head 4 x 4      ``omr_fifo_sync``
 completion FIFOs                5 x 256 x 16            5 x 16 x 12             ``omr_fifo_sync``
 slot free list                  256 x 8                 16 x 4                  ``omr_fifo_sync``
-drain job FIFO                  256 x 23                16 x 11                 ``omr_fifo_sync``
+drain job FIFO                  256 x 17                16 x 9                  ``omr_fifo_sync``
 miss FIFO, order FIFO           128 x 16, 128 x 24      8 x 7, 8 x 15           ``omr_fifo_sync``
 write-back line buffer          4 x 1024                4 x 1024                ``omr_ram_1r1w``
 hit FIFO, re-injection FIFO     2 x 1074, 4 x 1074      2 x 1065, 4 x 1062      flops
 fill-done FIFO                  2 x 1041                2 x 1032                flops
 response registers              5 x 1032                5 x 1032                flops
 hit-FIFO counts, table, pending 512 x 2, 16, 32         16 x 2, 8, 8            flops
+stage 3 registers               about 1,110 bits        about 1,090 bits        flops
 =============================== ======================= ======================= ===============
 
-After reset the tag RAM is cleared (one set per cycle), the slot free list is filled (one slot
-per cycle) and the multi-queue clears its queue state (``NUM_QP`` cycles: 16,384 in
-enclosure-100g, 64 in boot-25g); every client ready is low until ``init_done``. Other RAM contents
+After reset the tag RAM is cleared (one set per cycle), the slot free list and the descriptor
+free list are filled (one entry per cycle) and the multi-queue clears its queue state (``CTX_QDS``
+cycles); the longest walk is 256 cycles in enclosure-100g (16 in boot-25g), the size of the
+largest pool, against 16,384 before. Every client ready is low until ``init_done``. Other RAM
+contents
 are never read before written.
 
 Decisions taken here
@@ -437,6 +543,10 @@ Decisions taken here
   the line from the write-back buffer), which also keeps two write-backs of one QP from being in
   flight at once, whatever order the DMA engine and the interconnect give to writes.
 - A new miss parks when another miss of its set is parked, so the older one is not starved.
+- Logical queues are descriptors from a pool sized by the credits, not QPNs; a miss resource
+  shortage is absorbed by one shared spill queue in acceptance order rather than by stopping
+  acceptance. The spill mark (one bit per way and per table entry) keeps a spilled QP's later
+  requests behind it without a search; a stale mark only spills a request needlessly.
 - Not-recently-used replacement (one bit per way).
 - A failed fill installs the context with the error state in word 0 and marks it dirty.
 
@@ -449,13 +559,13 @@ Not built, limits
 - ``cfg_ctx_base`` may change only while the cache is idle and holds no line (after reset).
 - The QP error stream (``qperr``) is not generated on a fill or write-back error.
 - No ECC or parity on the RAMs.
-- The per-QP queues are indexed by QPN: the multi-queue keeps 41 bits of queue state for each of
-  the 16,384 QPs in five RAMs of 16,384 words, which the ASAP7 register-file macros tile 128 deep
-  (640 ``fakeregfile_128x64`` macros, about 0.3 mm2 with their halos, ten times the data RAM),
-  although at most ``CTX_ENTRIES`` + 16 QPs have queued requests at any time (a line in queued
-  mode or a blocked-miss table entry). Queues indexed by line and table entry (528 queues, the
-  table entry's queue handed to the line its retry allocates) would need about 25 macros; not
-  built.
+- While the spill queue is active, requests of QPs whose line still carries a stale spill mark
+  (a line allocated from the spill queue in an earlier episode and not touched since) spill too;
+  correct, but slower for those QPs until the episode ends.
+- Spilled requests come back one at a time (about one per 10 cycles).
+- A write of the whole line still fills the line first (the fill is not needed): allocating
+  without a fill was built and taken out, because the counter events' definitions (and the unit
+  testbench that checks them) tie each miss and each eviction to a fill.
 - The response arbiter's request depends on the client's ``m_ctx_rsp_ready``, which reaches the
   reorder buffer's read address through the five-way round robin and the completion FIFO head
   mux in the same cycle; a client whose ready comes from deep logic lengthens that path.

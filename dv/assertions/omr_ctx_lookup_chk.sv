@@ -5,7 +5,10 @@
 // never evicts a line with requests pending (queued mode, or requests in the hit FIFO). A
 // returning request finds its line filled and in queued mode with a queued count; a fill finds
 // its way allocated and not yet filled; a retry finds no line for its QP. The per-line hit FIFO
-// counts never underflow or exceed the hit FIFO depth.
+// counts never underflow or exceed the hit FIFO depth. A request coming back from the spill
+// queue never spills again and always finds the descriptor (and table entry) it needs; a
+// descriptor is taken only when the free list offers one; a released descriptor is never the
+// spill queue.
 `default_nettype none
 
 module omr_ctx_lookup_chk #(
@@ -13,7 +16,8 @@ module omr_ctx_lookup_chk #(
     parameter int CTX_ENTRIES     = 512,
     parameter int CTX_WAYS        = 4,
     parameter int CTX_ROB_ENTRIES = 256,
-    parameter int HIT_DEPTH       = 2
+    parameter int HIT_DEPTH       = 2,
+    parameter int CTX_QDS         = 256
 ) (
     input wire                                       clk,
     input wire                                       rst,
@@ -40,6 +44,14 @@ module omr_ctx_lookup_chk #(
     input wire                                       l2_reinj_reg,
     input wire                                       l2_fill_reg,
     input wire                                       l2_retry_reg,
+    input wire                                       l2_spill_reg,
+    input wire                                       act_spill,
+    input wire                                       act_park,
+    input wire                                       can_park,
+    input wire                                       qd_take,
+    input wire                                       qd_avail,
+    input wire                                       m_qd_release_valid,
+    input wire [                $clog2(CTX_QDS)-1:0] m_qd_release_idx,
     input wire [                       CTX_WAYS-1:0] hit_vec,
     input wire                                       sel_qmode,
     input wire                                       sel_filled,
@@ -96,7 +108,7 @@ module omr_ctx_lookup_chk #(
     // ---------------------------------------------------------------------------------------------
     a_one_way :
     assert property (@(posedge clk) disable iff (rst)
-        (l2_client_reg || l2_reinj_reg || l2_retry_reg) |-> $onehot0(
+        (l2_client_reg || l2_reinj_reg || l2_retry_reg || l2_spill_reg) |-> $onehot0(
         hit_vec
     ))
     else $error("omr_ctx_lookup: more than one way matches");
@@ -118,6 +130,24 @@ module omr_ctx_lookup_chk #(
     a_retry_no_line :
     assert property (@(posedge clk) disable iff (rst) l2_retry_reg |-> (hit_vec == 0))
     else $error("omr_ctx_lookup: a parked QP has a line");
+
+    // Spill queue and descriptor pool
+    a_spill_once :
+    assert property (@(posedge clk) disable iff (rst) l2_spill_reg |-> !act_spill)
+    else $error("omr_ctx_lookup: a request from the spill queue spilled again");
+
+    a_park_resources :
+    assert property (@(posedge clk) disable iff (rst) act_park |-> can_park)
+    else $error("omr_ctx_lookup: parked without a table entry or descriptor");
+
+    a_qd_take :
+    assert property (@(posedge clk) disable iff (rst) qd_take |-> qd_avail)
+    else $error("omr_ctx_lookup: descriptor taken from an empty pool");
+
+    a_qd_release :
+    assert property (@(posedge clk) disable iff (rst)
+        m_qd_release_valid |-> (m_qd_release_idx != 0))
+    else $error("omr_ctx_lookup: the spill queue released as a descriptor");
 
     // Replacement never evicts a line with requests pending, and never in a busy set
     a_victim_idle :
@@ -178,6 +208,12 @@ module omr_ctx_lookup_chk #(
     cover property (@(posedge clk) disable iff (rst)
         l2_client_reg && (hit_vec != 0) && sel_qmode && !sel_filled);
 
+    c_spill :
+    cover property (@(posedge clk) disable iff (rst) act_spill);
+
+    c_spill_back :
+    cover property (@(posedge clk) disable iff (rst) l2_spill_reg);
+
     c_queue_drain_phase :
     cover property (@(posedge clk) disable iff (rst)
         l2_client_reg && (hit_vec != 0) && sel_qmode && sel_filled);
@@ -189,7 +225,8 @@ bind omr_ctx_lookup omr_ctx_lookup_chk #(
     .CTX_ENTRIES    (CTX_ENTRIES),
     .CTX_WAYS       (CTX_WAYS),
     .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES),
-    .HIT_DEPTH      (HIT_DEPTH)
+    .HIT_DEPTH      (HIT_DEPTH),
+    .CTX_QDS        (CTX_QDS)
 ) u_omr_ctx_lookup_chk (.*);
 
 `default_nettype wire

@@ -3,8 +3,7 @@
 // CTX_ROB_ENTRIES, and always equal to CTX_ROB_ENTRIES minus the requests in flight counted
 // here independently (accepted, not yet returned). The slot free list holds exactly the slots of
 // the reads not in flight once the init walk is done. At most one operation enters the lookup
-// pipeline per cycle, of exactly one kind; a read is accepted only with a free slot; a client
-// request is accepted only with room in the blocked-miss table for it and those ahead of it.
+// pipeline per cycle, of exactly one kind; a read is accepted only with a free slot.
 `default_nettype none
 
 module omr_ctx_req_arb_chk #(
@@ -24,8 +23,6 @@ module omr_ctx_req_arb_chk #(
     input wire                                 s_reinj_ready,
     input wire                                 s_retry_valid,
     input wire                                 s_retry_ready,
-    input wire [    $clog2(BMT_ENTRIES+1)-1:0] bmt_free_count,
-    input wire                                 l2_client,
     input wire                                 wr_credit_ret,
     input wire                                 slot_free_valid,
     input wire                                 m_op_valid,
@@ -33,6 +30,7 @@ module omr_ctx_req_arb_chk #(
     input wire                                 m_op_reinj,
     input wire                                 m_op_fill,
     input wire                                 m_op_retry,
+    input wire                                 m_op_spill,
     input wire                                 free_init_done,
     input wire [$clog2(CTX_ROB_ENTRIES+1)-1:0] credit_reg,
     input wire [$clog2(CTX_ROB_ENTRIES+1)-1:0] fl_level,
@@ -104,17 +102,11 @@ module omr_ctx_req_arb_chk #(
 
     a_op_kind :
     assert property (@(posedge clk) disable iff (rst)
-        m_op_valid == (m_op_client_req || m_op_reinj || m_op_fill || m_op_retry) &&
+        m_op_valid == (m_op_client_req || m_op_reinj || m_op_fill || m_op_retry || m_op_spill) &&
         $onehot0(
-        {m_op_client_req, m_op_reinj, m_op_fill, m_op_retry}
+        {m_op_client_req, m_op_reinj, m_op_fill, m_op_retry, m_op_spill}
     ))
     else $error("omr_ctx_req_arb: operation kind not one-hot");
-
-    a_bmt_room :
-    assert property (@(posedge clk) disable iff (rst)
-        client_accept |-> int'(bmt_free_count) >=
-        1 + int'(l2_client) + int'(m_op_valid && m_op_client_req))
-    else $error("omr_ctx_req_arb: client accepted without a blocked-miss table entry");
 
     a_run :
     assert property (@(posedge clk) disable iff (rst)

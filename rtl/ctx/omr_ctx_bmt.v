@@ -2,7 +2,9 @@
 // start a fill (its set had a fill in flight, no way could be evicted, no write-back buffer entry
 // was free for a dirty victim, or the QP's own write-back was still in flight) and the number of
 // its requests waiting in its per-QP queue. Later requests of that QP join the queue and count
-// here, so they stay behind the miss; requests of other QPs are not held.
+// here, so they stay behind the miss; requests of other QPs are not held. The entry keeps the
+// QP's queue descriptor (handed to the line its retry allocates) and the spill mark (the entry
+// was made by a spilled request).
 // An entry is retried through the lookup pipeline after an event that can unblock it: a change
 // of its set (fill completed, line left queued mode, another entry of the set left, last hit
 // FIFO request of a line in the set executed) or a write-back response. A retry that fails
@@ -16,7 +18,8 @@ module omr_ctx_bmt #(
     parameter BMT_ENTRIES     = 8,
     parameter QPN_W           = 14,
     parameter SET_W           = 7,
-    parameter CTX_ROB_ENTRIES = 256
+    parameter CTX_ROB_ENTRIES = 256,
+    parameter CTX_QDS         = 256
 ) (
     // Clock and reset
     input  wire                                 clk,
@@ -26,16 +29,23 @@ module omr_ctx_bmt #(
     output wire                                 match_valid,
     output wire [      $clog2(BMT_ENTRIES)-1:0] match_idx,
     output wire                                 set_any,
+    output wire [          $clog2(CTX_QDS)-1:0] match_qd,
+    output wire                                 match_spill,
     // Queued count of the entry retried in lookup stage 2
     input  wire [      $clog2(BMT_ENTRIES)-1:0] rd_idx,
     output wire [$clog2(CTX_ROB_ENTRIES+1)-1:0] rd_count,
-    // Free entries
+    output wire [          $clog2(CTX_QDS)-1:0] rd_qd,
+    output wire                                 rd_spill,
+    // Free entries (registered)
     output wire [    $clog2(BMT_ENTRIES+1)-1:0] free_count,
+    output wire                                 free_any_reg,
     // Updates from the lookup decision
     input  wire                                 inc_valid,
     input  wire [      $clog2(BMT_ENTRIES)-1:0] inc_idx,
     input  wire                                 alloc_valid,
     input  wire [                    QPN_W-1:0] alloc_qpn,
+    input  wire [          $clog2(CTX_QDS)-1:0] alloc_qd,
+    input  wire                                 alloc_spill,
     input  wire                                 release_valid,
     input  wire [      $clog2(BMT_ENTRIES)-1:0] release_idx,
     input  wire                                 fail_valid,
@@ -57,6 +67,7 @@ module omr_ctx_bmt #(
     localparam IDX_W = $clog2(BMT_ENTRIES);
     localparam FC_W = $clog2(BMT_ENTRIES + 1);
     localparam CNT_W = $clog2(CTX_ROB_ENTRIES + 1);
+    localparam QD_W = $clog2(CTX_QDS);
     localparam [CNT_W-1:0] CNT_ONE = 1;
     localparam [FC_W-1:0] FREE_ALL = BMT_ENTRIES;
 
@@ -78,6 +89,8 @@ module omr_ctx_bmt #(
     wire [      N-1:0] valid_vec;
     wire [N*QPN_W-1:0] qpn_vec;
     wire [N*CNT_W-1:0] count_vec;
+    wire [ N*QD_W-1:0] qd_vec;
+    wire [      N-1:0] spill_vec;
     // flag: an event since the last retry was issued; busy: a retry is in the lookup pipeline
     wire [      N-1:0] flag_vec;
     wire [      N-1:0] busy_vec;
@@ -117,6 +130,8 @@ module omr_ctx_bmt #(
             reg              busy_e_reg;
             reg  [QPN_W-1:0] qpn_e_reg;
             reg  [CNT_W-1:0] count_e_reg;
+            reg  [ QD_W-1:0] qd_e_reg;
+            reg              spill_e_reg;
             wire             alloc_here = alloc_valid && free_onehot[i];
             wire             release_here = release_valid && (release_idx == IDX);
             wire             fail_here = fail_valid && (fail_idx == IDX);
@@ -153,6 +168,8 @@ module omr_ctx_bmt #(
                 if (alloc_here) begin
                     qpn_e_reg   <= alloc_qpn;
                     count_e_reg <= CNT_ONE;
+                    qd_e_reg    <= alloc_qd;
+                    spill_e_reg <= alloc_spill;
                 end else if (inc_here) begin
                     count_e_reg <= count_e_reg + 1'b1;
                 end
@@ -163,6 +180,8 @@ module omr_ctx_bmt #(
             assign busy_vec[i]               = busy_e_reg;
             assign qpn_vec[i*QPN_W+:QPN_W]   = qpn_e_reg;
             assign count_vec[i*CNT_W+:CNT_W] = count_e_reg;
+            assign qd_vec[i*QD_W+:QD_W]      = qd_e_reg;
+            assign spill_vec[i]              = spill_e_reg;
         end
     endgenerate
 
@@ -172,17 +191,24 @@ module omr_ctx_bmt #(
     reg     [    N-1:0] match_vec;
     reg     [    N-1:0] set_vec;
     reg     [IDX_W-1:0] match_idx_or;
+    reg     [ QD_W-1:0] match_qd_or;
+    reg                 match_spill_or;
     reg     [ FC_W-1:0] free_count_reg;
     reg     [ FC_W-1:0] free_count_next;
+    reg                 free_any_r;
     integer             k;
 
     always @* begin
-        match_idx_or = {IDX_W{1'b0}};
+        match_idx_or   = {IDX_W{1'b0}};
+        match_qd_or    = {QD_W{1'b0}};
+        match_spill_or = 1'b0;
         for (k = 0; k < N; k = k + 1) begin
             match_vec[k] = valid_vec[k] && (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
             set_vec[k]   = valid_vec[k] && (qpn_vec[k*QPN_W+:SET_W] == cmp_qpn[SET_W-1:0]);
             if (match_vec[k]) begin
-                match_idx_or = match_idx_or | k[IDX_W-1:0];
+                match_idx_or   = match_idx_or | k[IDX_W-1:0];
+                match_qd_or    = match_qd_or | qd_vec[k*QD_W+:QD_W];
+                match_spill_or = match_spill_or | spill_vec[k];
             end
         end
     end
@@ -206,16 +232,23 @@ module omr_ctx_bmt #(
     always @(posedge clk) begin
         if (rst) begin
             free_count_reg <= FREE_ALL;
+            free_any_r     <= 1'b1;
         end else begin
             free_count_reg <= free_count_next;
+            free_any_r     <= (free_count_next != {FC_W{1'b0}});
         end
     end
 
-    assign match_valid = |match_vec;
-    assign match_idx   = match_idx_or;
-    assign set_any     = |set_vec;
-    assign rd_count    = count_vec[rd_idx*CNT_W+:CNT_W];
-    assign free_count  = free_count_reg;
+    assign match_valid  = |match_vec;
+    assign match_idx    = match_idx_or;
+    assign set_any      = |set_vec;
+    assign match_qd     = match_qd_or;
+    assign match_spill  = match_spill_or;
+    assign rd_count     = count_vec[rd_idx*CNT_W+:CNT_W];
+    assign rd_qd        = qd_vec[rd_idx*QD_W+:QD_W];
+    assign rd_spill     = spill_vec[rd_idx];
+    assign free_count   = free_count_reg;
+    assign free_any_reg = free_any_r;
 
     omr_arb_rr #(
         .N(N)

@@ -98,6 +98,10 @@ module omr_ctx_cache #(
     // at most the DMA engine's 32 outstanding writes
     localparam WB_PENDING = (NUM_SETS > 32) ? 32 : NUM_SETS;
     localparam HIT_DEPTH = 2;
+    // Logical queues: queue 0 is the spill queue, the others the descriptor pool (context cache
+    // document, section "Queue descriptor pool")
+    localparam CTX_QDS = 1 << $clog2(CTX_ROB_ENTRIES);
+    localparam QD_W = $clog2(CTX_QDS);
     // Counter event bits
     localparam EVT_HIT = 0;
     localparam EVT_MISS = 1;
@@ -161,6 +165,7 @@ module omr_ctx_cache #(
     wire [ WORDS-1:0] reinj_wmask;
     wire [LINE_W-1:0] reinj_wdata;
     wire [SLOT_W-1:0] reinj_slot;
+    wire              reinj_spill;
     // Blocked-miss retries
     wire              retry_valid;
     wire              retry_ready;
@@ -176,6 +181,7 @@ module omr_ctx_cache #(
     wire              op_reinj;
     wire              op_fill;
     wire              op_retry;
+    wire              op_spill;
     wire [ QPN_W-1:0] op_qpn;
     wire [  CL_W-1:0] op_client;
     wire [TAGC_W-1:0] op_tag;
@@ -186,12 +192,18 @@ module omr_ctx_cache #(
     wire [ WAY_W-1:0] op_way;
     wire [ BMT_W-1:0] op_bmt;
     wire              op_err;
-    wire              l2_client;
     // Blocked-miss table
     wire [ QPN_W-1:0] bmt_cmp_qpn;
     wire              bmt_match_valid;
     wire [ BMT_W-1:0] bmt_match_idx;
     wire              bmt_set_any;
+    wire [  QD_W-1:0] bmt_match_qd;
+    wire              bmt_match_spill;
+    wire              bmt_free_any;
+    wire [  QD_W-1:0] bmt_rd_qd;
+    wire              bmt_rd_spill;
+    wire [  QD_W-1:0] bmt_alloc_qd;
+    wire              bmt_alloc_spill;
     wire [ BMT_W-1:0] bmt_rd_idx;
     wire [ CNT_W-1:0] bmt_rd_count;
     wire [BMTC_W-1:0] bmt_free_count;
@@ -234,9 +246,19 @@ module omr_ctx_cache #(
     wire [  WB_W-1:0] hit_wb_idx;
     wire              hc_dec_valid;
     wire [LIDX_W-1:0] hc_dec_line;
-    // Per-QP queue enqueue and drain jobs
+    // Queue descriptors and the spill queue
+    wire              qd_avail;
+    wire [  QD_W-1:0] qd_free_idx;
+    wire              qd_take;
+    wire              qd_release_valid;
+    wire [  QD_W-1:0] qd_release_idx;
+    wire              spill_active;
+    wire              spill_inc;
+    wire              spill_done;
+    // Logical queue enqueue and drain jobs
     wire              enq_valid;
     wire              enq_ready;
+    wire [  QD_W-1:0] enq_qid;
     wire [ QPN_W-1:0] enq_qpn;
     wire [  CL_W-1:0] enq_client;
     wire [TAGC_W-1:0] enq_tag;
@@ -246,7 +268,7 @@ module omr_ctx_cache #(
     wire [SLOT_W-1:0] enq_slot;
     wire              job_valid;
     wire              job_ready;
-    wire [ QPN_W-1:0] job_qpn;
+    wire [  QD_W-1:0] job_qid;
     wire [ CNT_W-1:0] job_count;
     // Fill commands
     wire              miss_valid;
@@ -270,7 +292,11 @@ module omr_ctx_cache #(
     wire              evt_fill_err;
     wire              evt_wb_err;
 
-    assign run       = arb_init_done && lookup_init_done && drain_init_done;
+    assign run = arb_init_done && lookup_init_done && drain_init_done;
+
+    // The table's free count is observed by its bound checker only (the decision uses the
+    // registered free flag).
+    wire unused_bmt_free_count = ^bmt_free_count;
     assign init_done = run;
 
     // ---------------------------------------------------------------------------------------------
@@ -308,12 +334,11 @@ module omr_ctx_cache #(
         .s_reinj_wmask  (reinj_wmask),
         .s_reinj_wdata  (reinj_wdata),
         .s_reinj_slot   (reinj_slot),
+        .s_reinj_spill  (reinj_spill),
         .s_retry_valid  (retry_valid),
         .s_retry_ready  (retry_ready),
         .s_retry_idx    (retry_idx),
         .s_retry_qpn    (retry_qpn),
-        .bmt_free_count (bmt_free_count),
-        .l2_client      (l2_client),
         .wr_credit_ret  (wr_credit_ret),
         .slot_free_valid(slot_free_valid),
         .slot_free      (slot_free),
@@ -322,6 +347,7 @@ module omr_ctx_cache #(
         .m_op_reinj     (op_reinj),
         .m_op_fill      (op_fill),
         .m_op_retry     (op_retry),
+        .m_op_spill     (op_spill),
         .m_op_qpn       (op_qpn),
         .m_op_client    (op_client),
         .m_op_tag       (op_tag),
@@ -347,88 +373,105 @@ module omr_ctx_cache #(
         .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES),
         .BMT_ENTRIES    (BMT_ENTRIES),
         .WB_ENTRIES     (WB_ENTRIES),
-        .HIT_DEPTH      (HIT_DEPTH)
+        .HIT_DEPTH      (HIT_DEPTH),
+        .CTX_QDS        (CTX_QDS)
     ) u_lookup (
-        .clk              (clk),
-        .rst              (rst),
-        .s_op_valid       (op_valid),
-        .s_op_client_req  (op_client_req),
-        .s_op_reinj       (op_reinj),
-        .s_op_fill        (op_fill),
-        .s_op_retry       (op_retry),
-        .s_op_qpn         (op_qpn),
-        .s_op_client      (op_client),
-        .s_op_tag         (op_tag),
-        .s_op_write       (op_write),
-        .s_op_wmask       (op_wmask),
-        .s_op_data        (op_data),
-        .s_op_slot        (op_slot),
-        .s_op_way         (op_way),
-        .s_op_bmt         (op_bmt),
-        .s_op_err         (op_err),
-        .l2_client        (l2_client),
-        .hc_dec_valid     (hc_dec_valid),
-        .hc_dec_line      (hc_dec_line),
-        .bmt_cmp_qpn      (bmt_cmp_qpn),
-        .bmt_match_valid  (bmt_match_valid),
-        .bmt_match_idx    (bmt_match_idx),
-        .bmt_set_any      (bmt_set_any),
-        .bmt_rd_idx       (bmt_rd_idx),
-        .bmt_rd_count     (bmt_rd_count),
-        .bmt_inc_valid    (bmt_inc_valid),
-        .bmt_inc_idx      (bmt_inc_idx),
-        .bmt_alloc_valid  (bmt_alloc_valid),
-        .bmt_alloc_qpn    (bmt_alloc_qpn),
-        .bmt_release_valid(bmt_release_valid),
-        .bmt_release_idx  (bmt_release_idx),
-        .bmt_fail_valid   (bmt_fail_valid),
-        .bmt_fail_idx     (bmt_fail_idx),
-        .ev_set_valid     (ev_set_valid),
-        .ev_set           (ev_set),
-        .ev_hc_valid      (ev_hc_valid),
-        .ev_hc_set        (ev_hc_set),
-        .wb_cmp_qpn       (wb_cmp_qpn),
-        .wb_pend_match    (wb_pend_match),
-        .wb_free_valid    (wb_free_valid),
-        .wb_free_idx      (wb_free_idx),
-        .wb_alloc_valid   (wb_alloc_valid),
-        .wb_alloc_qpn     (wb_alloc_qpn),
-        .m_hit_valid      (hit_valid),
-        .m_hit_ready      (hit_ready),
-        .m_hit_req        (hit_req),
-        .m_hit_victim     (hit_victim),
-        .m_hit_fill       (hit_fill),
-        .m_hit_line       (hit_line),
-        .m_hit_client     (hit_client),
-        .m_hit_tag        (hit_tag),
-        .m_hit_write      (hit_write),
-        .m_hit_wmask      (hit_wmask),
-        .m_hit_data       (hit_data),
-        .m_hit_slot       (hit_slot),
-        .m_hit_wb_idx     (hit_wb_idx),
-        .m_enq_valid      (enq_valid),
-        .m_enq_ready      (enq_ready),
-        .m_enq_qpn        (enq_qpn),
-        .m_enq_client     (enq_client),
-        .m_enq_tag        (enq_tag),
-        .m_enq_write      (enq_write),
-        .m_enq_wmask      (enq_wmask),
-        .m_enq_wdata      (enq_wdata),
-        .m_enq_slot       (enq_slot),
-        .m_job_valid      (job_valid),
-        .m_job_ready      (job_ready),
-        .m_job_qpn        (job_qpn),
-        .m_job_count      (job_count),
-        .m_miss_valid     (miss_valid),
-        .m_miss_ready     (miss_ready),
-        .m_miss_qpn       (miss_qpn),
-        .m_miss_way       (miss_way),
-        .evt_hit          (evt_hit),
-        .evt_miss         (evt_miss),
-        .evt_merge        (evt_merge),
-        .evt_evict        (evt_evict),
-        .evt_park         (evt_park),
-        .init_done        (lookup_init_done)
+        .clk               (clk),
+        .rst               (rst),
+        .s_op_valid        (op_valid),
+        .s_op_client_req   (op_client_req),
+        .s_op_reinj        (op_reinj),
+        .s_op_fill         (op_fill),
+        .s_op_retry        (op_retry),
+        .s_op_spill        (op_spill),
+        .s_op_qpn          (op_qpn),
+        .s_op_client       (op_client),
+        .s_op_tag          (op_tag),
+        .s_op_write        (op_write),
+        .s_op_wmask        (op_wmask),
+        .s_op_data         (op_data),
+        .s_op_slot         (op_slot),
+        .s_op_way          (op_way),
+        .s_op_bmt          (op_bmt),
+        .s_op_err          (op_err),
+        .hc_dec_valid      (hc_dec_valid),
+        .hc_dec_line       (hc_dec_line),
+        .bmt_cmp_qpn       (bmt_cmp_qpn),
+        .bmt_match_valid   (bmt_match_valid),
+        .bmt_match_idx     (bmt_match_idx),
+        .bmt_set_any       (bmt_set_any),
+        .bmt_match_qd      (bmt_match_qd),
+        .bmt_match_spill   (bmt_match_spill),
+        .bmt_free_any      (bmt_free_any),
+        .bmt_rd_idx        (bmt_rd_idx),
+        .bmt_rd_count      (bmt_rd_count),
+        .bmt_rd_qd         (bmt_rd_qd),
+        .bmt_rd_spill      (bmt_rd_spill),
+        .bmt_inc_valid     (bmt_inc_valid),
+        .bmt_inc_idx       (bmt_inc_idx),
+        .bmt_alloc_valid   (bmt_alloc_valid),
+        .bmt_alloc_qpn     (bmt_alloc_qpn),
+        .bmt_alloc_qd      (bmt_alloc_qd),
+        .bmt_alloc_spill   (bmt_alloc_spill),
+        .bmt_release_valid (bmt_release_valid),
+        .bmt_release_idx   (bmt_release_idx),
+        .bmt_fail_valid    (bmt_fail_valid),
+        .bmt_fail_idx      (bmt_fail_idx),
+        .ev_set_valid      (ev_set_valid),
+        .ev_set            (ev_set),
+        .ev_hc_valid       (ev_hc_valid),
+        .ev_hc_set         (ev_hc_set),
+        .wb_cmp_qpn        (wb_cmp_qpn),
+        .wb_pend_match     (wb_pend_match),
+        .wb_free_valid     (wb_free_valid),
+        .wb_free_idx       (wb_free_idx),
+        .wb_alloc_valid    (wb_alloc_valid),
+        .wb_alloc_qpn      (wb_alloc_qpn),
+        .qd_avail          (qd_avail),
+        .qd_free_idx       (qd_free_idx),
+        .qd_take           (qd_take),
+        .m_qd_release_valid(qd_release_valid),
+        .m_qd_release_idx  (qd_release_idx),
+        .spill_active      (spill_active),
+        .spill_inc         (spill_inc),
+        .spill_done        (spill_done),
+        .m_hit_valid       (hit_valid),
+        .m_hit_ready       (hit_ready),
+        .m_hit_req         (hit_req),
+        .m_hit_victim      (hit_victim),
+        .m_hit_fill        (hit_fill),
+        .m_hit_line        (hit_line),
+        .m_hit_client      (hit_client),
+        .m_hit_tag         (hit_tag),
+        .m_hit_write       (hit_write),
+        .m_hit_wmask       (hit_wmask),
+        .m_hit_data        (hit_data),
+        .m_hit_slot        (hit_slot),
+        .m_hit_wb_idx      (hit_wb_idx),
+        .m_enq_valid       (enq_valid),
+        .m_enq_ready       (enq_ready),
+        .m_enq_qid         (enq_qid),
+        .m_enq_qpn         (enq_qpn),
+        .m_enq_client      (enq_client),
+        .m_enq_tag         (enq_tag),
+        .m_enq_write       (enq_write),
+        .m_enq_wmask       (enq_wmask),
+        .m_enq_wdata       (enq_wdata),
+        .m_enq_slot        (enq_slot),
+        .m_job_valid       (job_valid),
+        .m_job_ready       (job_ready),
+        .m_job_qid         (job_qid),
+        .m_job_count       (job_count),
+        .m_miss_valid      (miss_valid),
+        .m_miss_ready      (miss_ready),
+        .m_miss_qpn        (miss_qpn),
+        .m_miss_way        (miss_way),
+        .evt_hit           (evt_hit),
+        .evt_miss          (evt_miss),
+        .evt_merge         (evt_merge),
+        .evt_evict         (evt_evict),
+        .evt_park          (evt_park),
+        .init_done         (lookup_init_done)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -438,7 +481,8 @@ module omr_ctx_cache #(
         .BMT_ENTRIES    (BMT_ENTRIES),
         .QPN_W          (QPN_W),
         .SET_W          (SET_W),
-        .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES)
+        .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES),
+        .CTX_QDS        (CTX_QDS)
     ) u_bmt (
         .clk          (clk),
         .rst          (rst),
@@ -446,13 +490,20 @@ module omr_ctx_cache #(
         .match_valid  (bmt_match_valid),
         .match_idx    (bmt_match_idx),
         .set_any      (bmt_set_any),
+        .match_qd     (bmt_match_qd),
+        .match_spill  (bmt_match_spill),
         .rd_idx       (bmt_rd_idx),
         .rd_count     (bmt_rd_count),
+        .rd_qd        (bmt_rd_qd),
+        .rd_spill     (bmt_rd_spill),
         .free_count   (bmt_free_count),
+        .free_any_reg (bmt_free_any),
         .inc_valid    (bmt_inc_valid),
         .inc_idx      (bmt_inc_idx),
         .alloc_valid  (bmt_alloc_valid),
         .alloc_qpn    (bmt_alloc_qpn),
+        .alloc_qd     (bmt_alloc_qd),
+        .alloc_spill  (bmt_alloc_spill),
         .release_valid(bmt_release_valid),
         .release_idx  (bmt_release_idx),
         .fail_valid   (bmt_fail_valid),
@@ -469,39 +520,50 @@ module omr_ctx_cache #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Per-QP queues and drain
+    // Logical queues, descriptor pool, spill queue and drain
     // ---------------------------------------------------------------------------------------------
     omr_ctx_drain #(
         .NUM_CLIENTS    (NUM_CLIENTS),
-        .NUM_QP         (NUM_QP),
         .QPN_W          (QPN_W),
-        .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES)
+        .CTX_ROB_ENTRIES(CTX_ROB_ENTRIES),
+        .CTX_QDS        (CTX_QDS)
     ) u_drain (
-        .clk           (clk),
-        .rst           (rst),
-        .s_enq_valid   (enq_valid),
-        .s_enq_ready   (enq_ready),
-        .s_enq_qpn     (enq_qpn),
-        .s_enq_client  (enq_client),
-        .s_enq_tag     (enq_tag),
-        .s_enq_write   (enq_write),
-        .s_enq_wmask   (enq_wmask),
-        .s_enq_wdata   (enq_wdata),
-        .s_enq_slot    (enq_slot),
-        .s_job_valid   (job_valid),
-        .s_job_ready   (job_ready),
-        .s_job_qpn     (job_qpn),
-        .s_job_count   (job_count),
-        .m_reinj_valid (reinj_valid),
-        .m_reinj_ready (reinj_ready),
-        .m_reinj_qpn   (reinj_qpn),
-        .m_reinj_client(reinj_client),
-        .m_reinj_tag   (reinj_tag),
-        .m_reinj_write (reinj_write),
-        .m_reinj_wmask (reinj_wmask),
-        .m_reinj_wdata (reinj_wdata),
-        .m_reinj_slot  (reinj_slot),
-        .init_done     (drain_init_done)
+        .clk               (clk),
+        .rst               (rst),
+        .s_enq_valid       (enq_valid),
+        .s_enq_ready       (enq_ready),
+        .s_enq_qid         (enq_qid),
+        .s_enq_qpn         (enq_qpn),
+        .s_enq_client      (enq_client),
+        .s_enq_tag         (enq_tag),
+        .s_enq_write       (enq_write),
+        .s_enq_wmask       (enq_wmask),
+        .s_enq_wdata       (enq_wdata),
+        .s_enq_slot        (enq_slot),
+        .s_job_valid       (job_valid),
+        .s_job_ready       (job_ready),
+        .s_job_qid         (job_qid),
+        .s_job_count       (job_count),
+        .qd_avail          (qd_avail),
+        .qd_free_idx       (qd_free_idx),
+        .qd_take           (qd_take),
+        .s_qd_release_valid(qd_release_valid),
+        .s_qd_release_idx  (qd_release_idx),
+        .spill_inc         (spill_inc),
+        .spill_done        (spill_done),
+        .bmt_free_any      (bmt_free_any),
+        .spill_active      (spill_active),
+        .m_reinj_valid     (reinj_valid),
+        .m_reinj_ready     (reinj_ready),
+        .m_reinj_qpn       (reinj_qpn),
+        .m_reinj_client    (reinj_client),
+        .m_reinj_tag       (reinj_tag),
+        .m_reinj_write     (reinj_write),
+        .m_reinj_wmask     (reinj_wmask),
+        .m_reinj_wdata     (reinj_wdata),
+        .m_reinj_slot      (reinj_slot),
+        .m_reinj_spill     (reinj_spill),
+        .init_done         (drain_init_done)
     );
 
     // ---------------------------------------------------------------------------------------------

@@ -1,17 +1,19 @@
 // omr_ctx_lookup: lookup pipeline of the context cache, the single point where line state
-// changes. Stage 1 reads the set's tag word (every way's tag, valid, dirty, queued mode, filled,
-// queued-request count, and the set's not-recently-used bits) from the tag RAM; stage 2 compares
-// the four ways in parallel, picks a victim and decides, then writes the updated word back. The
-// word written in the cycle a read is issued is forwarded to the reader. Per-line counts of
-// requests waiting in the hit FIFO (flops) keep a line with requests pending from eviction.
-// Decisions: a client request hitting a ready line goes to the hit FIFO; one hitting a line in
-// queued mode (fill in flight, or queued requests not yet drained) joins its QP's queue; a miss
-// allocates a way and starts a fill, or, when the set cannot take a fill now, parks in the
-// blocked-miss table and joins its QP's queue. A completed fill marks the line filled and asks
-// the drain for its queued requests; returning requests go to the hit FIFO and the last one
-// ends queued mode. A blocked-miss retry allocates with the entry's queued count.
-// Latency: two cycles (stage 1 read, stage 2 decision); one operation per cycle, no stall: every
-// output FIFO is sized or reserved so that it always has room (checked by assertions).
+// changes. Stage 1 reads the set's tag word (per way: tag, valid, dirty, queued mode, filled,
+// queued-request count, queue descriptor, spill mark; then the not-recently-used bits); stage 2
+// compares the ways in parallel, picks a victim and decides, then writes the word back (the word
+// written in the cycle of a read is forwarded). Per-line counts of requests in the hit FIFO keep
+// a line with requests pending from eviction. A client request hitting a ready line goes to the
+// hit FIFO; one hitting a queued line joins the line's queue (descriptor in the way state); a
+// miss allocates a way and a queue descriptor and starts a fill, or parks in the blocked-miss
+// table (which keeps its descriptor); a miss that finds no table entry or descriptor, and every
+// client request of a QP that may have requests in the spill queue, joins the spill queue and
+// comes back later as a spilled request, decided like a client request. A completed fill asks
+// the drain for its queued requests; returning requests go to the hit FIFO and the last one ends
+// queued mode and frees the descriptor. A blocked-miss retry allocates with the entry's count.
+// Latency: two cycles (stage 1 read, stage 2 decision); enqueues, drain jobs and fill commands
+// leave through an output register (stage 3), so no decision path reaches a deep RAM's enable.
+// One operation per cycle, no stall: every output has room by sizing (checked by assertions).
 // After reset an init walk clears the tag RAM (one set per cycle); init_done rises after it.
 `default_nettype none
 
@@ -25,7 +27,8 @@ module omr_ctx_lookup #(
     parameter CTX_ROB_ENTRIES = 256,
     parameter BMT_ENTRIES     = 8,
     parameter WB_ENTRIES      = 4,
-    parameter HIT_DEPTH       = 2
+    parameter HIT_DEPTH       = 2,
+    parameter CTX_QDS         = 256
 ) (
     // Clock and reset
     input  wire                                    clk,
@@ -36,6 +39,7 @@ module omr_ctx_lookup #(
     input  wire                                    s_op_reinj,
     input  wire                                    s_op_fill,
     input  wire                                    s_op_retry,
+    input  wire                                    s_op_spill,
     input  wire [                       QPN_W-1:0] s_op_qpn,
     input  wire [         $clog2(NUM_CLIENTS)-1:0] s_op_client,
     input  wire [              `OMR_CTX_TAG_W-1:0] s_op_tag,
@@ -46,7 +50,6 @@ module omr_ctx_lookup #(
     input  wire [            $clog2(CTX_WAYS)-1:0] s_op_way,
     input  wire [         $clog2(BMT_ENTRIES)-1:0] s_op_bmt,
     input  wire                                    s_op_err,
-    output wire                                    l2_client,
     // Hit FIFO pops (execute stage): one request of a line left the hit FIFO
     input  wire                                    hc_dec_valid,
     input  wire [         $clog2(CTX_ENTRIES)-1:0] hc_dec_line,
@@ -55,12 +58,19 @@ module omr_ctx_lookup #(
     input  wire                                    bmt_match_valid,
     input  wire [         $clog2(BMT_ENTRIES)-1:0] bmt_match_idx,
     input  wire                                    bmt_set_any,
+    input  wire [             $clog2(CTX_QDS)-1:0] bmt_match_qd,
+    input  wire                                    bmt_match_spill,
+    input  wire                                    bmt_free_any,
     output wire [         $clog2(BMT_ENTRIES)-1:0] bmt_rd_idx,
     input  wire [   $clog2(CTX_ROB_ENTRIES+1)-1:0] bmt_rd_count,
+    input  wire [             $clog2(CTX_QDS)-1:0] bmt_rd_qd,
+    input  wire                                    bmt_rd_spill,
     output wire                                    bmt_inc_valid,
     output wire [         $clog2(BMT_ENTRIES)-1:0] bmt_inc_idx,
     output wire                                    bmt_alloc_valid,
     output wire [                       QPN_W-1:0] bmt_alloc_qpn,
+    output wire [             $clog2(CTX_QDS)-1:0] bmt_alloc_qd,
+    output wire                                    bmt_alloc_spill,
     output wire                                    bmt_release_valid,
     output wire [         $clog2(BMT_ENTRIES)-1:0] bmt_release_idx,
     output wire                                    bmt_fail_valid,
@@ -77,6 +87,16 @@ module omr_ctx_lookup #(
     input  wire [          $clog2(WB_ENTRIES)-1:0] wb_free_idx,
     output wire                                    wb_alloc_valid,
     output wire [                       QPN_W-1:0] wb_alloc_qpn,
+    // Queue descriptor pool: head of the free list, take, release (registered)
+    input  wire                                    qd_avail,
+    input  wire [             $clog2(CTX_QDS)-1:0] qd_free_idx,
+    output wire                                    qd_take,
+    output wire                                    m_qd_release_valid,
+    output wire [             $clog2(CTX_QDS)-1:0] m_qd_release_idx,
+    // Spill queue: requests in it (or coming back from it); one pushed; one decided again
+    input  wire                                    spill_active,
+    output wire                                    spill_inc,
+    output wire                                    spill_done,
     // Hit FIFO push (request, victim read, or fill write)
     output wire                                    m_hit_valid,
     input  wire                                    m_hit_ready,
@@ -91,9 +111,10 @@ module omr_ctx_lookup #(
     output wire [                  `OMR_CTX_W-1:0] m_hit_data,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_hit_slot,
     output wire [          $clog2(WB_ENTRIES)-1:0] m_hit_wb_idx,
-    // Per-QP queue enqueue
+    // Logical queue enqueue (registered)
     output wire                                    m_enq_valid,
     input  wire                                    m_enq_ready,
+    output wire [             $clog2(CTX_QDS)-1:0] m_enq_qid,
     output wire [                       QPN_W-1:0] m_enq_qpn,
     output wire [         $clog2(NUM_CLIENTS)-1:0] m_enq_client,
     output wire [              `OMR_CTX_TAG_W-1:0] m_enq_tag,
@@ -101,12 +122,12 @@ module omr_ctx_lookup #(
     output wire [              `OMR_CTX_WORDS-1:0] m_enq_wmask,
     output wire [                  `OMR_CTX_W-1:0] m_enq_wdata,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_enq_slot,
-    // Drain job: pop this many requests of this QP's queue
+    // Drain job: pop this many requests of this queue (registered)
     output wire                                    m_job_valid,
     input  wire                                    m_job_ready,
-    output wire [                       QPN_W-1:0] m_job_qpn,
+    output wire [             $clog2(CTX_QDS)-1:0] m_job_qid,
     output wire [   $clog2(CTX_ROB_ENTRIES+1)-1:0] m_job_count,
-    // Miss FIFO push: fill this way of the QP's set
+    // Miss FIFO push: fill this way of the QP's set (registered)
     output wire                                    m_miss_valid,
     input  wire                                    m_miss_ready,
     output wire [                       QPN_W-1:0] m_miss_qpn,
@@ -134,14 +155,22 @@ module omr_ctx_lookup #(
     localparam CNT_W = $clog2(CTX_ROB_ENTRIES + 1);
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam HCNT_W = $clog2(HIT_DEPTH + 1);
-    // Way state fields inside the tag word: {qcnt, filled, qmode, dirty, valid, tag}
+    localparam QD_W = $clog2(CTX_QDS);
+    // Way state fields inside the tag word: {spill mark, qd, qcnt, filled, qmode, dirty, valid,
+    // tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the line was
+    // allocated by a spilled request (or from a table entry so marked), so its QP may still have
+    // requests in the spill queue; meaningful only while the spill queue is active.
     localparam F_TAG = 0;
     localparam F_VALID = TAG_W;
     localparam F_DIRTY = TAG_W + 1;
     localparam F_QMODE = TAG_W + 2;
     localparam F_FILLED = TAG_W + 3;
     localparam F_QCNT = TAG_W + 4;
-    localparam WAYB = TAG_W + 4 + CNT_W;
+    localparam F_QD = F_QCNT + CNT_W;
+    localparam F_SPILL = F_QD + QD_W;
+    localparam WAYB = F_SPILL + 1;
+    // Queue 0 is the spill queue; descriptors 1 .. CTX_QDS - 1 form the pool
+    localparam [QD_W-1:0] QD_SPILL = 0;
     // Tag word: WAYS way fields, then WAYS not-recently-used bits
     localparam F_NRU = WAYS * WAYB;
     localparam TW_W = WAYS * WAYB + WAYS;
@@ -166,6 +195,9 @@ module omr_ctx_lookup #(
         end
         if (HIT_DEPTH < 2) begin : g_bad_hit_depth
             omr_param_error_ctx_lookup_hit_depth u_error ();
+        end
+        if (CTX_QDS < 4 || (CTX_QDS & (CTX_QDS - 1)) != 0) begin : g_bad_qds
+            omr_param_error_ctx_lookup_qds u_error ();
         end
     endgenerate
 
@@ -197,6 +229,7 @@ module omr_ctx_lookup #(
     reg              l2_reinj_reg;
     reg              l2_fill_reg;
     reg              l2_retry_reg;
+    reg              l2_spill_reg;
     reg [ QPN_W-1:0] l2_qpn_reg;
     reg [  CL_W-1:0] l2_client_idx_reg;
     reg [TAGC_W-1:0] l2_tag_reg;
@@ -215,12 +248,14 @@ module omr_ctx_lookup #(
             l2_reinj_reg  <= 1'b0;
             l2_fill_reg   <= 1'b0;
             l2_retry_reg  <= 1'b0;
+            l2_spill_reg  <= 1'b0;
         end else begin
             l2_valid_reg  <= s_op_valid;
             l2_client_reg <= s_op_valid && s_op_client_req;
             l2_reinj_reg  <= s_op_valid && s_op_reinj;
             l2_fill_reg   <= s_op_valid && s_op_fill;
             l2_retry_reg  <= s_op_valid && s_op_retry;
+            l2_spill_reg  <= s_op_valid && s_op_spill;
         end
     end
 
@@ -241,8 +276,6 @@ module omr_ctx_lookup #(
 
     wire [SET_W-1:0] l2_set = l2_qpn_reg[SET_W-1:0];
     wire [TAG_W-1:0] l2_qtag = l2_qpn_reg[QPN_W-1:SET_W];
-
-    assign l2_client = l2_client_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Tag RAM and forwarding of the word written in the cycle of the read
@@ -328,6 +361,8 @@ module omr_ctx_lookup #(
     reg     [      WAYS-1:0] way_filled;
     reg     [WAYS*CNT_W-1:0] way_qcnt;
     reg     [      WAYS-1:0] way_pend;
+    reg     [ WAYS*QD_W-1:0] way_qd;
+    reg     [      WAYS-1:0] way_spill;
     reg     [      WAYS-1:0] nru;
     reg     [      WAYS-1:0] hit_vec;
     reg     [     WAY_W-1:0] hit_way;
@@ -335,6 +370,7 @@ module omr_ctx_lookup #(
     integer                  w_cmp;
     integer                  w_cand;
     integer                  w_vic;
+    integer                  w_mark;
 
     always @* begin
         for (w_field = 0; w_field < WAYS; w_field = w_field + 1) begin
@@ -344,6 +380,8 @@ module omr_ctx_lookup #(
             way_qmode[w_field]             = cur_word[w_field*WAYB+F_QMODE];
             way_filled[w_field]            = cur_word[w_field*WAYB+F_FILLED];
             way_qcnt[w_field*CNT_W+:CNT_W] = cur_word[w_field*WAYB+F_QCNT+:CNT_W];
+            way_qd[w_field*QD_W+:QD_W]     = cur_word[w_field*WAYB+F_QD+:QD_W];
+            way_spill[w_field]             = cur_word[w_field*WAYB+F_SPILL];
             way_pend[w_field]              = (hcnt_vec[(l2_set*WAYS+w_field)*HCNT_W+:HCNT_W] != 0);
         end
         nru = cur_word[F_NRU+:WAYS];
@@ -367,6 +405,8 @@ module omr_ctx_lookup #(
     wire             sel_qmode = way_qmode[sel_way];
     wire             sel_filled = way_filled[sel_way];
     wire [CNT_W-1:0] sel_qcnt = way_qcnt[sel_way*CNT_W+:CNT_W];
+    wire [ QD_W-1:0] sel_qd = way_qd[sel_way*QD_W+:QD_W];
+    wire             sel_spill = way_spill[sel_way];
 
     // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO; a dirty
     // one only when a write-back buffer entry is free. Preference: invalid, not recently used,
@@ -415,19 +455,40 @@ module omr_ctx_lookup #(
     // ---------------------------------------------------------------------------------------------
     // Stage 2: decision
     // ---------------------------------------------------------------------------------------------
-    wire act_hit_client = l2_client_reg && hit_any && !sel_qmode;
-    wire act_queue_line = l2_client_reg && hit_any && sel_qmode;
-    wire act_queue_bmt = l2_client_reg && !hit_any && bmt_match_valid;
-    wire act_alloc_client = l2_client_reg && !hit_any && !bmt_match_valid && can_alloc &&
-        !bmt_set_any;
-    wire act_park = l2_client_reg && !hit_any && !bmt_match_valid && !(can_alloc && !bmt_set_any);
+    // Client requests and spilled requests (coming back from the spill queue) are decided alike,
+    // except that only a client request can spill. A new miss needs a queue descriptor (and, to
+    // park, a table entry); when it finds none it spills. While the spill queue holds requests,
+    // a client request of a QP that may have some there spills behind them: a QP with no line
+    // and no table entry, or whose line or entry was made from the spill queue (spill mark).
+    // Only spilled requests take descriptors or table entries then, one at a time, and the
+    // drain sends one back only when both are free, so a spilled request never spills again.
+    wire l2_req = l2_client_reg || l2_spill_reg;
+    wire can_alloc_new = can_alloc && !bmt_set_any && qd_avail;
+    wire can_park = bmt_free_any && qd_avail;
+    wire spill_order = spill_active &&
+        (hit_any ? sel_spill : (!bmt_match_valid || bmt_match_spill));
+    wire no_resource = !hit_any && !bmt_match_valid && !can_alloc_new && !can_park;
+    wire act_spill = l2_client_reg && (spill_order || no_resource);
+    wire l2_go = l2_req && !act_spill;
+    wire act_hit_client = l2_go && hit_any && !sel_qmode;
+    wire act_queue_line = l2_go && hit_any && sel_qmode;
+    wire act_queue_bmt = l2_go && !hit_any && bmt_match_valid;
+    wire act_alloc_client = l2_go && !hit_any && !bmt_match_valid && can_alloc_new;
+    wire act_park = l2_go && !hit_any && !bmt_match_valid && !can_alloc_new;
     wire act_hit_reinj = l2_reinj_reg;
     wire act_fill = l2_fill_reg;
     wire act_alloc_retry = l2_retry_reg && can_alloc;
     wire act_retry_fail = l2_retry_reg && !can_alloc;
     wire act_alloc = act_alloc_client || act_alloc_retry;
     wire victim_push = act_alloc && vic_dirty;
+    wire fill_push = act_alloc;
     wire reinj_last = act_hit_reinj && (sel_qcnt == CNT_ONE);
+    // A new miss takes the head of the descriptor pool
+    wire act_new_qd = act_alloc_client || act_park;
+    // Spill mark of an allocated line: made by a spilled request, or from a marked table entry
+    // while the spill queue is still active
+    wire alloc_spill = act_alloc_retry ? (bmt_rd_spill && spill_active) : l2_spill_reg;
+    wire [QD_W-1:0] alloc_qd = act_alloc_retry ? bmt_rd_qd : qd_free_idx;
 
     // Not-recently-used bits after touching way t: set its bit; when all are set keep only it.
     function automatic [WAYS-1:0] nru_touch;
@@ -465,6 +526,8 @@ module omr_ctx_lookup #(
             new_word[sel_way*WAYB+F_DIRTY]  = sel_dirty || l2_err_reg;
         end
         if (act_alloc) begin
+            new_word[vic_way*WAYB+F_QD+:QD_W]    = alloc_qd;
+            new_word[vic_way*WAYB+F_SPILL]       = alloc_spill;
             new_word[vic_way*WAYB+F_TAG+:TAG_W]  = l2_qtag;
             new_word[vic_way*WAYB+F_VALID]       = 1'b1;
             new_word[vic_way*WAYB+F_DIRTY]       = 1'b0;
@@ -473,74 +536,168 @@ module omr_ctx_lookup #(
             new_word[vic_way*WAYB+F_QCNT+:CNT_W] = act_alloc_retry ? bmt_rd_count : CNT_ONE;
             new_word[F_NRU+:WAYS]                = nru_touch(nru, vic_way);
         end
+        // With the spill queue empty no QP has requests in it: the marks of the set are stale.
+        if (!spill_active) begin
+            for (w_mark = 0; w_mark < WAYS; w_mark = w_mark + 1) begin
+                new_word[w_mark*WAYB+F_SPILL] = 1'b0;
+            end
+        end
     end
 
     // ---------------------------------------------------------------------------------------------
     // Stage 2 outputs
     // ---------------------------------------------------------------------------------------------
-    assign hit_push_req      = act_hit_client || act_hit_reinj;
+    assign hit_push_req = act_hit_client || act_hit_reinj;
     // A request pushed into the hit FIFO is always for the matching way (hit or re-injection,
     // never an allocation), so its line count does not wait for the victim choice.
-    assign req_line          = {l2_set, sel_way};
-    assign hit_line          = {l2_set, act_alloc ? vic_way : sel_way};
+    assign req_line     = {l2_set, sel_way};
+    assign hit_line     = {l2_set, act_alloc ? vic_way : sel_way};
 
-    assign m_hit_valid       = hit_push_req || victim_push || act_fill;
-    assign m_hit_req         = hit_push_req;
-    assign m_hit_victim      = victim_push;
-    assign m_hit_fill        = act_fill;
-    assign m_hit_line        = hit_line;
-    assign m_hit_client      = l2_client_idx_reg;
-    assign m_hit_tag         = l2_tag_reg;
-    assign m_hit_write       = l2_write_reg;
-    assign m_hit_wmask       = l2_wmask_reg;
-    assign m_hit_data        = l2_data_reg;
-    assign m_hit_slot        = l2_slot_reg;
-    assign m_hit_wb_idx      = wb_free_idx;
+    assign m_hit_valid  = hit_push_req || victim_push || act_fill;
+    assign m_hit_req    = hit_push_req;
+    assign m_hit_victim = victim_push;
+    assign m_hit_fill   = act_fill;
+    assign m_hit_line   = hit_line;
+    assign m_hit_client = l2_client_idx_reg;
+    assign m_hit_tag    = l2_tag_reg;
+    assign m_hit_write  = l2_write_reg;
+    assign m_hit_wmask  = l2_wmask_reg;
+    assign m_hit_data   = l2_data_reg;
+    assign m_hit_slot   = l2_slot_reg;
+    assign m_hit_wb_idx = wb_free_idx;
 
-    assign m_enq_valid       = act_queue_line || act_queue_bmt || act_alloc_client || act_park;
-    assign m_enq_qpn         = l2_qpn_reg;
-    assign m_enq_client      = l2_client_idx_reg;
-    assign m_enq_tag         = l2_tag_reg;
-    assign m_enq_write       = l2_write_reg;
-    assign m_enq_wmask       = l2_wmask_reg;
-    assign m_enq_wdata       = l2_data_reg;
-    assign m_enq_slot        = l2_slot_reg;
+    // ---------------------------------------------------------------------------------------------
+    // Stage 3: enqueue, drain job, fill command and descriptor release registers. They feed the
+    // logical queues' state RAMs and cell free list, the job and miss FIFOs and the descriptor
+    // free list, so no path from the tag compare reaches a deep RAM's enable. The one-cycle delay
+    // keeps every ordering: an enqueue and the job that pops it are delayed alike, and a drain
+    // dequeue follows its job by at least two cycles.
+    // ---------------------------------------------------------------------------------------------
+    wire              enq_push = act_queue_line || act_queue_bmt || act_new_qd || act_spill;
+    wire              job_push = (act_queue_line && sel_filled) || act_fill;
+    reg  [  QD_W-1:0] enq_qid;
+    reg               enq_valid_reg;
+    reg  [  QD_W-1:0] enq_qid_reg;
+    reg  [ QPN_W-1:0] enq_qpn_reg;
+    reg  [  CL_W-1:0] enq_client_reg;
+    reg  [TAGC_W-1:0] enq_tag_reg;
+    reg               enq_write_reg;
+    reg  [ WORDS-1:0] enq_wmask_reg;
+    reg  [LINE_W-1:0] enq_wdata_reg;
+    reg  [SLOT_W-1:0] enq_slot_reg;
+    reg               job_valid_reg;
+    reg  [  QD_W-1:0] job_qid_reg;
+    reg  [ CNT_W-1:0] job_count_reg;
+    reg               miss_valid_reg;
+    reg  [ QPN_W-1:0] miss_qpn_reg;
+    reg  [ WAY_W-1:0] miss_way_reg;
+    reg               rel_valid_reg;
+    reg  [  QD_W-1:0] rel_idx_reg;
 
-    // A request queued behind a line already filled is drained by its own job; the fill's job
-    // covers every request queued before it.
-    assign m_job_valid       = (act_queue_line && sel_filled) || act_fill;
-    assign m_job_qpn         = l2_qpn_reg;
-    assign m_job_count       = act_fill ? sel_qcnt : CNT_ONE;
+    always @* begin
+        enq_qid = sel_qd;
+        if (act_queue_bmt) begin
+            enq_qid = bmt_match_qd;
+        end
+        if (act_new_qd) begin
+            enq_qid = qd_free_idx;
+        end
+        if (act_spill) begin
+            enq_qid = QD_SPILL;
+        end
+    end
 
-    assign m_miss_valid      = act_alloc;
-    assign m_miss_qpn        = l2_qpn_reg;
-    assign m_miss_way        = vic_way;
+    always @(posedge clk) begin
+        if (rst) begin
+            enq_valid_reg  <= 1'b0;
+            job_valid_reg  <= 1'b0;
+            miss_valid_reg <= 1'b0;
+            rel_valid_reg  <= 1'b0;
+        end else begin
+            enq_valid_reg  <= enq_push;
+            job_valid_reg  <= job_push;
+            miss_valid_reg <= fill_push;
+            rel_valid_reg  <= reinj_last;
+        end
+    end
 
-    assign wb_cmp_qpn        = l2_qpn_reg;
-    assign wb_alloc_valid    = victim_push;
-    assign wb_alloc_qpn      = {vic_tag, l2_set};
+    always @(posedge clk) begin
+        if (enq_push) begin
+            enq_qid_reg    <= enq_qid;
+            enq_qpn_reg    <= l2_qpn_reg;
+            enq_client_reg <= l2_client_idx_reg;
+            enq_tag_reg    <= l2_tag_reg;
+            enq_write_reg  <= l2_write_reg;
+            enq_wmask_reg  <= l2_wmask_reg;
+            enq_wdata_reg  <= l2_data_reg;
+            enq_slot_reg   <= l2_slot_reg;
+        end
+        // A request queued behind a line already filled is drained by its own job; the fill's
+        // job covers every request queued before it.
+        if (job_push) begin
+            job_qid_reg   <= sel_qd;
+            job_count_reg <= act_fill ? sel_qcnt : CNT_ONE;
+        end
+        if (fill_push) begin
+            miss_qpn_reg <= l2_qpn_reg;
+            miss_way_reg <= vic_way;
+        end
+        if (reinj_last) begin
+            rel_idx_reg <= sel_qd;
+        end
+    end
 
-    assign bmt_cmp_qpn       = l2_qpn_reg;
-    assign bmt_rd_idx        = l2_bmt_reg;
-    assign bmt_inc_valid     = act_queue_bmt;
-    assign bmt_inc_idx       = bmt_match_idx;
-    assign bmt_alloc_valid   = act_park;
-    assign bmt_alloc_qpn     = l2_qpn_reg;
-    assign bmt_release_valid = act_alloc_retry;
-    assign bmt_release_idx   = l2_bmt_reg;
-    assign bmt_fail_valid    = act_retry_fail;
-    assign bmt_fail_idx      = l2_bmt_reg;
+    assign m_enq_valid        = enq_valid_reg;
+    assign m_enq_qid          = enq_qid_reg;
+    assign m_enq_qpn          = enq_qpn_reg;
+    assign m_enq_client       = enq_client_reg;
+    assign m_enq_tag          = enq_tag_reg;
+    assign m_enq_write        = enq_write_reg;
+    assign m_enq_wmask        = enq_wmask_reg;
+    assign m_enq_wdata        = enq_wdata_reg;
+    assign m_enq_slot         = enq_slot_reg;
+
+    assign m_job_valid        = job_valid_reg;
+    assign m_job_qid          = job_qid_reg;
+    assign m_job_count        = job_count_reg;
+
+    assign m_qd_release_valid = rel_valid_reg;
+    assign m_qd_release_idx   = rel_idx_reg;
+    assign qd_take            = act_new_qd;
+    assign spill_inc          = act_spill;
+    assign spill_done         = l2_spill_reg;
+
+    assign m_miss_valid       = miss_valid_reg;
+    assign m_miss_qpn         = miss_qpn_reg;
+    assign m_miss_way         = miss_way_reg;
+
+    assign wb_cmp_qpn         = l2_qpn_reg;
+    assign wb_alloc_valid     = victim_push;
+    assign wb_alloc_qpn       = {vic_tag, l2_set};
+
+    assign bmt_cmp_qpn        = l2_qpn_reg;
+    assign bmt_rd_idx         = l2_bmt_reg;
+    assign bmt_inc_valid      = act_queue_bmt;
+    assign bmt_inc_idx        = bmt_match_idx;
+    assign bmt_alloc_valid    = act_park;
+    assign bmt_alloc_qpn      = l2_qpn_reg;
+    assign bmt_alloc_qd       = qd_free_idx;
+    assign bmt_alloc_spill    = l2_spill_reg;
+    assign bmt_release_valid  = act_alloc_retry;
+    assign bmt_release_idx    = l2_bmt_reg;
+    assign bmt_fail_valid     = act_retry_fail;
+    assign bmt_fail_idx       = l2_bmt_reg;
 
     // Set events: the fill ended the set's busy time, a retry left the table, or the last
     // queued request of a line left queued mode (its way may become a victim).
-    assign ev_set_valid      = act_fill || act_alloc_retry || reinj_last;
-    assign ev_set            = l2_set;
+    assign ev_set_valid       = act_fill || act_alloc_retry || reinj_last;
+    assign ev_set             = l2_set;
 
-    assign evt_hit           = act_hit_client || (act_queue_line && sel_filled);
-    assign evt_miss          = act_alloc_client || act_park;
-    assign evt_merge         = (act_queue_line && !sel_filled) || act_queue_bmt;
-    assign evt_evict         = act_alloc && vic_valid;
-    assign evt_park          = act_park;
+    assign evt_hit            = act_hit_client || (act_queue_line && sel_filled);
+    assign evt_miss           = act_alloc_client || act_park;
+    assign evt_merge          = (act_queue_line && !sel_filled) || act_queue_bmt;
+    assign evt_evict          = act_alloc && vic_valid;
+    assign evt_park           = act_park;
 
     // Readys are checked by the bound assertions: the pipeline never waits for them.
     wire unused_readys = m_hit_ready ^ m_enq_ready ^ m_job_ready ^ m_miss_ready;

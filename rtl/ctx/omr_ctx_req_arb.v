@@ -4,9 +4,10 @@
 // credits (one per accepted client request, returned when a write executes or a read response
 // leaves) and the free list of reorder-buffer slots (one per read, filled with every slot by an
 // init walk after reset).
-// A client request is accepted only when a credit is free, a slot is free for a read, and the
-// blocked-miss table has an entry for it and for every client request ahead of it in the lookup
-// pipeline, so the lookup never stalls.
+// A client request is accepted when a credit is free and, for a read, a slot is free: nothing
+// else (a full blocked-miss table or descriptor pool holds only the misses that need them, in
+// the spill queue), so hits keep flowing. A request coming back from a logical queue is either
+// a queued request of a line or a spilled request (decided again like a client request).
 // Latency: the chosen operation is in the output register (lookup stage 1) the next cycle.
 // Handshakes: s_ctx_req_ready and s_retry_ready depend on the valids (arbitration); s_fill_ready
 // and s_reinj_ready depend on run and s_fill_valid only. The output has no ready: the lookup
@@ -52,14 +53,12 @@ module omr_ctx_req_arb #(
     input  wire [            `OMR_CTX_WORDS-1:0] s_reinj_wmask,
     input  wire [                `OMR_CTX_W-1:0] s_reinj_wdata,
     input  wire [   $clog2(CTX_ROB_ENTRIES)-1:0] s_reinj_slot,
+    input  wire                                  s_reinj_spill,
     // Blocked-miss retry
     input  wire                                  s_retry_valid,
     output wire                                  s_retry_ready,
     input  wire [       $clog2(BMT_ENTRIES)-1:0] s_retry_idx,
     input  wire [                     QPN_W-1:0] s_retry_qpn,
-    // Blocked-miss table room and the lookup stage 2 occupant
-    input  wire [     $clog2(BMT_ENTRIES+1)-1:0] bmt_free_count,
-    input  wire                                  l2_client,
     // Credit returns: a write executed; a read response left (its slot is free)
     input  wire                                  wr_credit_ret,
     input  wire                                  slot_free_valid,
@@ -70,6 +69,7 @@ module omr_ctx_req_arb #(
     output wire                                  m_op_reinj,
     output wire                                  m_op_fill,
     output wire                                  m_op_retry,
+    output wire                                  m_op_spill,
     output wire [                     QPN_W-1:0] m_op_qpn,
     output wire [       $clog2(NUM_CLIENTS)-1:0] m_op_client,
     output wire [            `OMR_CTX_TAG_W-1:0] m_op_tag,
@@ -94,7 +94,6 @@ module omr_ctx_req_arb #(
     localparam CRED_W = $clog2(CTX_ROB_ENTRIES + 1);
     localparam WAY_W = $clog2(CTX_WAYS);
     localparam BMT_W = $clog2(BMT_ENTRIES);
-    localparam BMTC_W = $clog2(BMT_ENTRIES + 1);
     localparam integer LAST_SLOT = CTX_ROB_ENTRIES - 1;
     localparam [CRED_W-1:0] CREDITS_ALL = CTX_ROB_ENTRIES[CRED_W-1:0];
     localparam [SLOT_W-1:0] SLOT_LAST = LAST_SLOT[SLOT_W-1:0];
@@ -163,24 +162,18 @@ module omr_ctx_req_arb #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Credits and blocked-miss table room
+    // Credits
     // ---------------------------------------------------------------------------------------------
     reg  [CRED_W-1:0] credit_reg;
     reg  [CRED_W-1:0] credit_next;
     reg               l1_valid_reg;
     reg               l1_client_reg;
     wire              client_accept;
-    wire [BMTC_W+1:0] bmt_need;
-    wire              bmt_room;
     wire              internal_valid;
     wire              client_ok;
 
-    // Every client request that has not passed the lookup decision may still need a table entry.
-    assign bmt_need = {{(BMTC_W + 1) {1'b0}}, l1_valid_reg && l1_client_reg} +
-        {{(BMTC_W + 1) {1'b0}}, l2_client} + 1'b1;
-    assign bmt_room = ({2'b00, bmt_free_count} >= bmt_need);
     assign internal_valid = s_fill_valid || s_reinj_valid;
-    assign client_ok = run && !internal_valid && (credit_reg != {CRED_W{1'b0}}) && bmt_room;
+    assign client_ok      = run && !internal_valid && (credit_reg != {CRED_W{1'b0}});
 
     always @* begin
         credit_next = credit_reg;
@@ -255,6 +248,7 @@ module omr_ctx_req_arb #(
     reg              l1_reinj_reg;
     reg              l1_fill_reg;
     reg              l1_retry_reg;
+    reg              l1_spill_reg;
     reg [ QPN_W-1:0] l1_qpn_reg;
     reg [  CL_W-1:0] l1_client_idx_reg;
     reg [TAGC_W-1:0] l1_tag_reg;
@@ -273,10 +267,12 @@ module omr_ctx_req_arb #(
             l1_reinj_reg  <= 1'b0;
             l1_fill_reg   <= 1'b0;
             l1_retry_reg  <= 1'b0;
+            l1_spill_reg  <= 1'b0;
         end else begin
             l1_valid_reg  <= any_take;
             l1_client_reg <= client_accept && !fill_take && !reinj_take;
-            l1_reinj_reg  <= reinj_take;
+            l1_reinj_reg  <= reinj_take && !s_reinj_spill;
+            l1_spill_reg  <= reinj_take && s_reinj_spill;
             l1_fill_reg   <= fill_take;
             l1_retry_reg  <= retry_accept && !fill_take && !reinj_take;
         end
@@ -316,6 +312,7 @@ module omr_ctx_req_arb #(
     assign m_op_reinj      = l1_reinj_reg;
     assign m_op_fill       = l1_fill_reg;
     assign m_op_retry      = l1_retry_reg;
+    assign m_op_spill      = l1_spill_reg;
     assign m_op_qpn        = l1_qpn_reg;
     assign m_op_client     = l1_client_idx_reg;
     assign m_op_tag        = l1_tag_reg;

@@ -50,8 +50,10 @@ and the other features in the known-issues list below are specified but not yet 
 - Descriptor cache of cells and slots with owner tags and threshold refill; stale refills dropped.
 - WQE parser and segmenter: up to 16 SGEs, MTU 256 to 4096 bytes, messages up to 2 GB,
   zero-length Writes, per-QP token-bucket rate limiter.
-- Non-blocking context cache: hit and miss FIFOs, per-QP logical queues in a shared linked-list
-  buffer, reorder buffer, miss merging, one fill per set, dirty write-back, read-modify-write.
+- Non-blocking context cache: hit and miss FIFOs, logical queues only for QPs with requests
+  waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
+  miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
+  per set, dirty write-back, read-modify-write.
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
   clients, INCR bursts up to 1 KB never crossing 4 KB, out-of-order read data by ID, read reorder
   space reserved at issue, SLVERR/DECERR reported to the issuing client.
@@ -150,10 +152,11 @@ Known weaknesses (found by review or tests, not fixed):
 
 - Context cache: no lock between a client's read and its later write of the same line, so two
   clients updating one word from their own reads can lose an update.
-- Context cache and requester ACK handling keep per-QP queue state indexed by QPN (16,384 and
-  32,768 queues): hundreds of register-file macros at enclosure-100g, and a 32,800-cycle init
-  walk after reset.
-- Context cache: when its 16-entry blocked-miss table is full, every request (hits too) waits.
+- Requester ACK handling keeps per-QP queue state indexed by QPN (32,768 queues): hundreds of
+  register-file macros at enclosure-100g, and a 32,800-cycle init walk after reset.
+- Context cache: while its spill queue holds requests (blocked-miss table or descriptor pool
+  exhausted), spilled requests come back about one per 10 cycles, and requests of QPs whose
+  line keeps a stale spill mark spill too; a write of the whole line is still filled first.
 - Requester ACK handling: an ACK for a QP with a release in progress holds every later ACK;
   the outstanding-WQE pool has no per-QP limit, so one QP that is never acknowledged can stop
   TX for all QPs.
@@ -164,7 +167,9 @@ Known weaknesses (found by review or tests, not fixed):
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
-- Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2,
+- Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
+  (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
+  registered),
   descriptor-cache stage 2, multi-queue next-pointer RAM to RAM address, rate-limiter 16x16
   multiply, responder PSN stage 1, completion stage 1.
 - RX: frames received while the block is disabled are discarded without a drop record.
@@ -184,11 +189,16 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 - Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
   throughput against at least 90% (`top/tput_ctx_miss_enc` passes functionally and prints
   the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
-  direct-mapped by low QPN bits, so 1,024 QPs share 256 cells, and the context cache's
-  16-entry blocked-miss table).
+  direct-mapped by low QPN bits, so 1,024 QPs share 256 cells).
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
   budget.
+- `unit/ctx_cache/ctx_reset_init_enc`, `unit/ctx_cache/ctx_reset_init_boot`: the tests reset
+  the context cache during its initialization by waiting about NUM_QP/2 cycles, but the
+  initialization now lasts CTX_QDS cycles (256 / 17), so the reset comes after it.
+- `unit/ctx_cache/ctx_err_boot`: in iteration 6 a parked miss of the same set evicts the
+  working QP between the test's write and read, so its write-back comes before the test's
+  eviction step (setup check, no data mismatch).
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
