@@ -759,6 +759,14 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Context cache
     // -----------------------------------------------------------------------------------------
+    // QP errors of the context cache (failed fills, write-backs that failed every retry). The
+    // completion unit's error path is not built yet: the stream ends here, always taken, and
+    // each report is counted (context cache event 7).
+    wire                  ctx_qperr_valid;
+    wire [     QPN_W-1:0] ctx_qperr_qpn;
+    wire [`OMR_CQS_W-1:0] ctx_qperr_status;
+    wire                  unused_ctx_qperr = ^{ctx_qperr_valid, ctx_qperr_qpn, ctx_qperr_status};
+
     omr_ctx_cache #(
         .NUM_QP         (NUM_QP),
         .QPN_W          (QPN_W),
@@ -809,6 +817,11 @@ module omr_top #(
         .s_wr_rsp_ready (wr_rsp_ready[`OMR_DMA_WR_CTX]),
         .s_wr_rsp_tag   (wr_rsp_tag[`OMR_DMA_WR_CTX*DTAG+:DTAG]),
         .s_wr_rsp_err   (wr_rsp_err[`OMR_DMA_WR_CTX]),
+        // QP errors (to the completion unit, not yet built)
+        .m_qperr_valid  (ctx_qperr_valid),
+        .m_qperr_ready  (1'b1),
+        .m_qperr_qpn    (ctx_qperr_qpn),
+        .m_qperr_status (ctx_qperr_status),
         // Events and status
         .evt            (evt_ctx),
         .init_done      (ctx_init_done)

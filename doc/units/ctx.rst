@@ -25,7 +25,8 @@ Module                      Function
 ``omr_ctx_exec``            hit FIFO, data RAM, read-modify-write and forwarding
 ``omr_ctx_rsp``             reorder buffer RAM, per-client completion FIFOs, response registers
 ``omr_ctx_fill``            miss FIFO, DMA read client, fill assembly
-``omr_ctx_wb``              write-back buffer, pending write-backs, DMA write client
+``omr_ctx_wb``              write-back entries (line held to the response), retries,
+                            poisoned-QP table, DMA write client
 =========================== ========================================================================
 
 Parameters
@@ -45,8 +46,10 @@ Parameter           enclosure-100g boot-25g  Meaning
 
 Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128 / 8), set
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
-entries (16 / 8: 16 when there are at least 64 sets), write-back line buffer 4 entries, pending
-write-backs ``min(sets, 32)`` (32 / 8), hit FIFO 2 entries, logical queues ``CTX_QDS`` =
+entries (16 / 8: 16 when there are at least 64 sets), write-back entries 16 / 8 (16, at most one per
+set; each holds a victim's line until its write response), ``WB_RETRIES`` = 2
+more write attempts after a failed one, poisoned-QP table 8 entries, hit FIFO 2 entries, logical
+queues ``CTX_QDS`` =
 ``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
 to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
 are checked at
@@ -83,6 +86,8 @@ Port                                   Width                     Function
 ``m_wr_data_data``, ``_last``          ``DATA_W``, 1
 ``s_wr_rsp_valid``, ``_ready``         1                         ``s_wr_rsp_ready`` is always 1
 ``s_wr_rsp_tag``, ``_err``             8, 1
+``m_qperr_valid``, ``_ready``          1                         QP errors (to the completion unit)
+``m_qperr_qpn``, ``_status``           ``QPN_W``, 8              QPN, ``OMR_CQS_LOC_DMA_ERR``
 ``evt``                                8                         counter events (below)
 ``init_done``                          1                         RAM-held state cleared
 ====================================== ========================= ===================================
@@ -155,8 +160,9 @@ Tag RAM (``omr_ram_1r1w``, one word per set): per way ``tag``, ``valid``, ``dirt
 data), ``qcnt`` (requests of the line in its queue), ``qd`` (the line's queue descriptor while in
 queued mode), ``spill`` (spill mark: the line was allocated by a spilled request, so its QP may
 still have requests in the spill queue; cleared by any decision in the set while the spill queue
-is empty), then one not-recently-used bit per way. 120 bits x 128 sets in enclosure-100g (tag 7,
-qcnt 9, qd 8: 29 bits per way; 36 x 8 in boot-25g). The word written by stage 2 in the
+is empty), ``err`` (the line is the error line of a failed or refused fill, section "Errors"),
+then one not-recently-used bit per way. 124 bits x 128 sets in enclosure-100g (tag 7, qcnt 9, qd
+8: 30 bits per way; 38 x 8 in boot-25g). The word written by stage 2 in the
 cycle a stage 1 read is issued is forwarded (a read and a write of one word in one cycle return
 the old word).
 
@@ -204,8 +210,9 @@ fill per set), a victim exists (a way that is free, or ready with no request in 
 dirty only if a write-back entry is free; preference free, not recently used, lowest way), and
 no write-back of this QP is pending. Replacement thus never evicts a line with requests pending.
 
-Fill completion: the way becomes ``filled`` (and ``dirty`` if the fill returned an error), a
-fill-write operation carrying the line enters the hit FIFO, and a drain job for all ``qcnt``
+Fill completion: the way becomes ``filled`` (and ``err`` if the fill failed or was refused; it
+stays clean), a fill-write operation carrying the line enters the hit FIFO, and a drain job for all
+``qcnt``
 queued requests is pushed. Re-injected request: push to the hit FIFO, ``qcnt - 1``; the last one
 (``qcnt`` was 1) ends queued mode and releases the line's descriptor to the pool. Retry: allocate
 as in 4 with ``qcnt`` = the table entry's count and ``qd`` = the entry's descriptor (the spill
@@ -241,18 +248,47 @@ Fill and write-back engines
 Fill: the miss FIFO (one entry per set at most) issues one DMA read per command at
 ``cfg_ctx_base + 128 * qpn``, length 128, tag = fill sequence number; an order FIFO names the
 line of each returning burst (the DMA read client returns data in request order); beats are
-assembled and the completed line waits in a 2-entry fill-done FIFO for the arbiter. If any beat
-of the burst carries ``err`` (SLVERR/DECERR), the fill sets the state field of word 0 to the
-error state (``OMR_QPS_ERROR``) and the line is marked dirty, so the error state reaches DRAM when
-the line is evicted (the other words are as returned). The QP error stream to the completion unit
-is not built; the error is visible to every client through the context state and as event 7.
+assembled and the completed line waits in a 2-entry fill-done FIFO for the arbiter. A fill
+command marked *refuse* (its QP is poisoned) issues no read and completes from the head of the
+miss FIFO as the error line (section "Errors").
 
-Write-back: a dirty victim takes a line buffer entry (4, holds the 128 bytes until its beats are
-sent) and a pending entry (holds the victim's QPN until the write response). The victim read in
-the hit FIFO copies the line into the buffer after every older request of that line executed.
-The DMA write (tag = pending entry) is issued, then its beats; the line buffer entry frees after
-the last beat, the pending entry at the write response. A write-back error (``s_wr_rsp_err``) is
-event 7 only: the DRAM copy of that context is then stale.
+Write-back: a dirty victim takes a write-back entry (16 in enclosure-100g, 8 in boot-25g), which
+holds the victim's QPN and its 128-byte line (line RAM) until the write response. The victim read
+in the hit FIFO copies the line into the entry after every older request of that line executed.
+The DMA write (tag = entry) is issued, then its beats; a write response without error frees the
+entry, one with an error sends the same line again (section "Errors").
+
+Errors
+------
+
+No context that is stale (older than the cache's copy) or undefined (read with an error) is ever
+used or written back:
+
+- Fill error (``s_rd_data_err`` on any beat of the burst): the fill completes as the *error line*
+  (every word zero except the state field of word 0, set to ``OMR_QPS_ERROR``); the way is marked
+  ``err`` and stays clean, so it is never written back; the QP is poisoned and reported on the QP
+  error output. Reads of the line return the error line; writes to it are dropped (their mask is
+  cleared at the decision), except a whole-line write of the register-file client, which makes it
+  an ordinary dirty line.
+- Write-back error (``s_wr_rsp_err``): the write-back entry keeps the line until the write
+  response, so the same line is written again, up to ``WB_RETRIES`` = 2 more times (three
+  attempts in all). A success frees the entry as usual. After the third failure the entry frees,
+  the QP is poisoned (its DRAM copy is stale) and reported.
+- Poisoned QP: a small table of ``POISON_ENTRIES`` = 8 QPNs (flops, compared in parallel with the
+  QP in stage 2, beside the pending write-back compare; not indexed by QPN). A fill of a poisoned
+  QP is refused: its fill command carries a refuse flag, the fill engine issues no read and
+  completes it at once as the error line (``err`` way, clean), so the QP's requests see the error
+  state. The entry is cleared when the register-file client writes the QP's whole line (all 16
+  mask bits) and that write reaches the hit FIFO or allocates a line without a fill; the line is
+  then dirty and reaches DRAM at its eviction. A QP poisoned while the table is full is reported
+  but not recorded (a later fill of it reads DRAM); the table holds 8 QPs in error awaiting
+  firmware, far more than a working system has.
+- QP error output (``m_qperr_*``, architecture stream "QP error: any unit to completion unit"):
+  one report per failed fill and per write-back that failed every attempt, status
+  ``OMR_CQS_LOC_DMA_ERR``; two 2-entry FIFOs (fill engine, write-back engine) merged with the
+  fill side first. A full FIFO holds its source (read data, write responses) until the report is
+  taken. Event 7 counts the reports taken. In ``omr_top`` the stream ends on wires with ready
+  tied high until the completion unit's error path is built.
 
 Logical queues and drain
 ------------------------
@@ -314,8 +350,8 @@ Blocked-miss table
 mark, a wake-up flag and a retry-in-flight flag, compared in parallel with the QP in stage 2. An
 entry is marked by any event that
 may unblock it: in its set, a fill completion, the end of a line's queued mode, a retry leaving
-the table, or the last hit-FIFO request of a line leaving; anywhere, a write-back line buffer
-entry or pending entry freeing. A marked entry is retried (round-robin among marked entries,
+the table, or the last hit-FIFO request of a line leaving; anywhere, a write-back entry
+freeing. A marked entry is retried (round-robin among marked entries,
 round-robin with the clients at the arbiter); a failed retry waits for the next mark. The number
 of free entries is a register kept beside the valid bits (an assertion checks that it equals the
 invalid entries), and the decision reads a registered "an entry is free" flag. A full table no
@@ -343,11 +379,23 @@ Write-back racing a new miss on the same QP (the required corner case).
       of A's context is issued; its write response comes after the memory latency.
    3. t1 > t0: a request of A finds no line; a pending write-back of A exists, so the miss does
       not allocate: it parks, and A's later requests queue behind it.
-   4. The write response of A's write-back frees the pending entry and marks the table; the
+   4. The write response of A's write-back frees the write-back entry and marks the table; the
       retry allocates and only then issues A's fill, which reads the DRAM copy written in 2.
 
    A's fill can thus never read DRAM before the write-back's response. Two write-backs of one QP
    are never pending together (checked by an assertion).
+
+Failed write-back and a miss of the same QP.
+   A's write-back entry stays allocated through its retries and, after the last failure, until
+   its QP error report is taken, so a miss of A parks as above. A is poisoned in the cycle of the
+   last failure, before the entry frees; the retry that then allocates A's line finds A poisoned
+   and its fill is refused, so the stale DRAM copy is never read.
+
+Fill error and the QP's requests.
+   The error line, its ``err`` way bit and the poison are set by the same fill completion, before
+   any request queued behind the fill is re-injected: every one of them sees the error line, and
+   a write among them is dropped unless it is the register file's whole-line write, which clears
+   both (the requests after it see its data).
 
 Victim with requests pending.
    A line in queued mode (requests in its QP's queue) or with requests in the hit FIFO is not a
@@ -454,7 +502,7 @@ Latency and throughput
 - A miss costs its own QP the miss latency; other QPs' hits keep one per cycle, minus the
   pipeline slots taken by fill completions and re-injected requests (one each).
 - Misses: one fill per set in flight; fills in flight are bounded by the sets, the DMA read limit
-  and, for dirty victims, the 32 pending write-backs; misses beyond the table's 16 entries (or
+  and, for dirty victims, the 16 write-back entries; misses beyond the table's 16 entries (or
   the pool's 255 descriptors) spill and come back one at a time, about one per 10 cycles (spill
   job, drain, re-injection, lookup), while hits and merges of other QPs keep one per cycle. A miss
   takes three lookup slots (the request, the fill
@@ -499,8 +547,8 @@ Bit Name       Counts
 6   park       misses parked in the blocked-miss table (set busy, no victim, write-back
                buffer full, or the QP's own write-back pending); a spilled request is not
                counted when it spills, only when it is decided again
-7   DMA error  fills with ``s_rd_data_err`` on a beat, and write responses with
-               ``s_wr_rsp_err``
+7   QP error   reports taken on the QP error output (a failed fill, a write-back that failed
+               all three attempts); a write response error that is retried is not counted
 === ========== ===========================================================================
 
 RAMs and storage
@@ -509,7 +557,7 @@ RAMs and storage
 =============================== ======================= ======================= ===============
 Storage                         enclosure-100g          boot-25g                Kind
 =============================== ======================= ======================= ===============
-tag RAM                         128 x 120               8 x 36                  ``omr_ram_1r1w``
+tag RAM                         128 x 124               8 x 38                  ``omr_ram_1r1w``
 data RAM                        512 x 1024 (64 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 reorder buffer                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 logical queues: cells           264 x 1074              24 x 1062               ``omr_multi_queue``
@@ -519,11 +567,12 @@ completion FIFOs                5 x 256 x 16            5 x 16 x 12             
 slot free list                  256 x 8                 16 x 4                  ``omr_fifo_sync``
 drain job FIFO                  256 x 17                16 x 9                  ``omr_fifo_sync``
 miss FIFO, order FIFO           128 x 16, 128 x 24      8 x 7, 8 x 15           ``omr_fifo_sync``
-write-back line buffer          4 x 1024                4 x 1024                ``omr_ram_1r1w``
+write-back line RAM             16 x 1024               8 x 1024                ``omr_ram_1r1w``
 hit FIFO, re-injection FIFO     2 x 1074, 4 x 1074      2 x 1065, 4 x 1062      flops
 fill-done FIFO                  2 x 1041                2 x 1032                flops
 response registers              5 x 1032                5 x 1032                flops
-hit-FIFO counts, table, pending 512 x 2, 16, 32         16 x 2, 8, 8            flops
+hit-FIFO counts, table          512 x 2, 16             16 x 2, 8               flops
+write-back entries, poisoned    16, 8                   8, 8                    flops
 stage 3 registers               about 1,110 bits        about 1,090 bits        flops
 =============================== ======================= ======================= ===============
 
@@ -548,7 +597,10 @@ Decisions taken here
   acceptance. The spill mark (one bit per way and per table entry) keeps a spilled QP's later
   requests behind it without a search; a stale mark only spills a request needlessly.
 - Not-recently-used replacement (one bit per way).
-- A failed fill installs the context with the error state in word 0 and marks it dirty.
+- A failed or refused fill installs the error line (only the state field defined), never
+  written back; writes to it are dropped until the register file rewrites the whole line.
+- A write-back is retried from its own entry (which keeps the line until the response), at most
+  twice, before the QP is poisoned.
 
 Not built, limits
 -----------------
@@ -557,7 +609,12 @@ Not built, limits
 - No invalidate or flush command: firmware must change contexts through the cache (the register
   file client), not in DRAM; a context in DRAM is stale while its line is cached and dirty.
 - ``cfg_ctx_base`` may change only while the cache is idle and holds no line (after reset).
-- The QP error stream (``qperr``) is not generated on a fill or write-back error.
+- A QP poisoned while the poisoned-QP table (8 entries) is full is reported but not recorded,
+  so a later fill of it reads the stale DRAM copy.
+- A read of the register-file client still allocates and may evict like any other request (no
+  probe without allocation), and a miss behind its own pending write-back waits for the write
+  response instead of being served from the write-back entry.
+- Atomic field operations (set bits, clear bits, add) at the data stage are not built.
 - No ECC or parity on the RAMs.
 - While the spill queue is active, requests of QPs whose line still carries a stale spill mark
   (a line allocated from the spill queue in an earlier episode and not touched since) spill too;
@@ -577,31 +634,67 @@ Not built, limits
 Verification status
 -------------------
 
-Run: ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``omr_ctx_cache`` with the
-parameters of both configurations (clean); a Yosys ``read_slang``/``proc``/``check`` elaboration
-of both (no latch, loop, undriven or multiply driven net); a designer smoke simulation outside the
-test suite (random reads and writes from five clients over 1,024 QPs and over 64 QPs, 200-cycle
-and short memory latency, random backpressure everywhere, with every bound checker below), which
-passed and reached the write-back race several hundred times per run. The unit testbench against
-a reference model (``dv/tests/unit/ctx_cache``) is written separately from this document and the
-architecture; the test plan lists its runs.
+Run on this version: ``make lint`` (Verilator -Wall, slang, format) and ``make elab`` (Yosys, no
+latch, loop, undriven or multiply driven net) on both configurations; the unit testbench runs
+``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 pass, the 4
+below fail and are listed as known failures (the boot-25g runs were run again after the
+write-back entries of boot-25g went from 4 to 8, and passed); the top-level runs
+``top/write_basic_enc``,
+``_boot``, ``top/write_random_enc``, ``_boot``, the four ``top/write_reset`` runs and
+``top/tput_ctx_miss_enc`` pass (the boot-25g ones with 4 write-back entries, before they became 8;
+their run
+after that change was not finished when this was written); ``top/tput_ctx_miss_enc`` measures 65.9 %
+of
+the all-hit throughput (65.83 against 99.95 Gb/s; target at least 90 %, missed; 66.1 % before
+this version). ``top/write_basic_16sge`` and ``top/write_random_long_enc`` were not run. The unit
+testbench against
+a reference model (``dv/tests/unit/ctx_cache``) is written separately from this document; it does
+not yet exercise descriptor-pool or table exhaustion on purpose, and its error test checks the
+earlier error behaviour (below). A designer smoke bench outside the repository (boot-25g
+parameters, every bound checker on) checked the error handling directly: a fill error returns
+the error line, is reported on the QP error output and is never written back; writes to it are
+dropped; a later fill of the poisoned QP issues no read; the register file's whole-line write
+clears it and is written back; a write-back answered with one error is sent again and DRAM
+holds the line; a write-back failing three times is reported and poisons the QP. It passed.
 
-A Yosys synthesis of ``omr_ctx_cache`` at the enclosure-100g parameters with ``OMR_ASAP7_MACROS``
-(ABC mapping to the ASAP7 RVT cells at the slow corner) gives 791 ``fakeregfile_128x64`` macros
-(640 for the per-QP queue state, 64 data RAM, 51 queue cells, 32 reorder buffer, 2 tag RAM, 2
-drain job FIFO) and about 59,000 flops, with no multiply driven net: every ``always`` block has
-its own loop variable, and a function called from several processes is ``automatic`` (a static
-one gives one flop per call, all driving the function's argument). Timing from that netlist was
-not obtained: without placement the repair step inserted no buffers, so the reported paths were
-dominated by unbuffered fanout.
+Unit runs that fail, each in ``dv/tests/known_failures.txt``:
 
-Paths examined by reading the RTL (not timed): the lookup's stage 2 (tag RAM or forwarded word,
-parallel way compare, decision, new tag word and the pushes it drives, including the
-multi-queue's enqueue and its free-cell FIFO pop), the request arbiter (credits and table room
-from registers, six-way round robin, 1,024-bit payload mux), the execute stage's forwarding and
-merge, and the response arbiter (client ready, five-way round robin, completion FIFO head, reorder
-buffer read address). For timing, the blocked-miss table's free count is a register, and the
-hit-FIFO count of a request is taken on its matching way, not after the victim choice.
+- ``ctx_err_enc``, ``ctx_err_boot``: the test expects the earlier error behaviour (a failed fill
+  installs the returned words with the error state and writes them back; after a write-back
+  error the next fill returns the stale DRAM copy). Both are now excluded by design (section
+  "Errors"); the test is to be rewritten from this document.
+- ``ctx_reset_init_enc``, ``ctx_reset_init_boot``: the test resets during the initialization by
+  waiting up to ``NUM_QP / 2`` cycles, assuming it lasts about ``NUM_QP`` cycles; it now lasts
+  ``CTX_QDS`` + 1 cycles (257 / 17), so the reset comes after it.
+
+Census (Yosys ``read_slang``; ``synth -flatten -run :fine``; cells of that netlist, flip-flop
+bits, and ``$mem`` arrays as width x depth), ``omr_ctx_cache`` alone:
+
+=================== ================== ================== ================== ==================
+Figure              enclosure-100g     enclosure-100g     boot-25g           boot-25g
+                    before             after              before             after
+=================== ================== ================== ================== ==================
+cells               10,148             10,752             2,422              3,049
+flip-flop bits      22,676             24,280             22,012             23,437
+memory bits         1,791,152          1,151,776          64,136             67,272
+=================== ================== ================== ================== ==================
+
+Memories after, enclosure-100g: 1024 x 512 (data), 1074 x 264 (queue cells), 1024 x 256 (reorder
+buffer), 1024 x 16 (write-back lines), 124 x 128 (tags), 17 x 256 (drain jobs), 5 x 16 x 256
+(completion FIFOs), 25 x 128 (fill order FIFO), multi-queue state 11, 2 x 10, 9 x 256 and 2 x 9 x
+264,
+9 x 256, 2 x 8 x 256 (slot and descriptor free lists), 17 x 128 (miss FIFO), 1 x 256.
+Before, the multi-queue state was 11, 2 x 10, 9, 1 x 16,384 (672 Kbit). boot-25g after: 1062 x 24, 2
+x 1024 x 16, 1024 x 8, 38 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 16;
+before: 1056 x 24, 2 x 1024 x 16, 1024 x 4, 26 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 64. The flip-flop
+growth is the
+stage 3 registers (about 1,100 bits), the descriptor head FIFO and the poisoned-QP table; the
+cells grow with the spill and error logic.
+
+Timing: nothing was timed; the paths changed for 400 MHz are named in section "Structure"
+(stage 3 registers on the enqueue, drain job, fill command and descriptor release; descriptor
+taken from a flop FIFO; table free flag registered; the arbiter's acceptance no longer reads the
+table or the stage 2 occupant).
 
 Bound checkers (``dv/assertions``): ``omr_ctx_cache_chk`` (client and DMA handshakes, one accept
 per cycle, DMA request shape, write data after its request, per-client per-QP response order),

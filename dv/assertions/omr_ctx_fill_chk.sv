@@ -2,7 +2,7 @@
 // Read data arrives only for an outstanding fill, in request order (the DMA tag of every beat
 // equals the sequence number of the oldest outstanding fill), with last exactly on the final
 // beat of the 128-byte line; the miss, order and fill-done FIFOs never refuse a push; the read
-// request holds until taken.
+// request holds until taken; a refused fill issues no read; a failed fill reports its QP.
 `default_nettype none
 
 module omr_ctx_fill_chk #(
@@ -20,13 +20,16 @@ module omr_ctx_fill_chk #(
     input wire                                s_rd_data_last,
     input wire [                         7:0] s_rd_data_tag,
     input wire                                ord_valid,
-    input wire [QPN_W+$clog2(CTX_WAYS)+8-1:0] ord_data,
+    input wire [QPN_W+$clog2(CTX_WAYS)+9-1:0] ord_data,
     input wire                                beat_last,
     input wire                                load,
-    input wire                                ord_s_ready
+    input wire                                ord_s_ready,
+    input wire                                miss_refuse,
+    input wire                                m_poison_valid,
+    input wire                                qerr_s_ready
 );
 
-    localparam int CMD_W = QPN_W + $clog2(CTX_WAYS);
+    localparam int CMD_W = QPN_W + $clog2(CTX_WAYS) + 1;
     wire beat = s_rd_data_valid && s_rd_data_ready;
     // Only the sequence number of the order FIFO head is compared
     wire unused_ord = ^ord_data[CMD_W-1:0];
@@ -54,6 +57,14 @@ module omr_ctx_fill_chk #(
     a_order_room :
     assert property (@(posedge clk) disable iff (rst) load |-> ord_s_ready)
     else $error("omr_ctx_fill: order FIFO full");
+
+    a_refuse_no_read :
+    assert property (@(posedge clk) disable iff (rst) load |-> !miss_refuse)
+    else $error("omr_ctx_fill: a refused fill issued a read");
+
+    a_qerr_room :
+    assert property (@(posedge clk) disable iff (rst) m_poison_valid |-> qerr_s_ready)
+    else $error("omr_ctx_fill: failed fill with no room for its QP error report");
 
     a_req_hold :
     assert property (@(posedge clk) disable iff (rst)

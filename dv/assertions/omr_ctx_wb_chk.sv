@@ -1,34 +1,42 @@
 // omr_ctx_wb_chk: bound checker of omr_ctx_wb.
-// Allocation only with a free line entry and a free pending entry; victim data only into an
-// allocated line entry; a write response only for a pending write-back; no two pending
-// write-backs of one QP (the lookup parks a miss of a QP whose write-back is pending, so a QP
-// cannot be written back twice at once); the issue and data-order FIFOs never refuse a push;
-// request and data streams hold until taken.
+// Allocation only with a free entry; victim data only into an allocated entry; a write response
+// only for an allocated entry; no two entries of one QP (the lookup parks a miss of a QP whose
+// write-back is pending, so a QP cannot be written back twice at once); the issue, retry and
+// data-order FIFOs and the error report FIFO never refuse a push; a retry never exceeds the
+// bound; no two poisoned-table entries of one QP; request and data streams hold until taken.
 `default_nettype none
 
 module omr_ctx_wb_chk #(
-    parameter int QPN_W      = 14,
-    parameter int WB_ENTRIES = 4,
-    parameter int WB_PENDING = 32
+    parameter int QPN_W          = 14,
+    parameter int WB_ENTRIES     = 16,
+    parameter int WB_RETRIES     = 2,
+    parameter int POISON_ENTRIES = 8
 ) (
-    input wire                          clk,
-    input wire                          rst,
-    input wire                          alloc_valid,
-    input wire                          free_valid,
-    input wire                          s_wbd_valid,
-    input wire [$clog2(WB_ENTRIES)-1:0] s_wbd_idx,
-    input wire                          s_wr_rsp_valid,
-    input wire [                   7:0] s_wr_rsp_tag,
-    input wire [        WB_ENTRIES-1:0] lvalid_vec,
-    input wire [        WB_PENDING-1:0] pvalid_vec,
-    input wire [  WB_PENDING*QPN_W-1:0] pqpn_vec,
-    input wire                          iss_s_ready,
-    input wire                          dord_s_ready,
-    input wire                          evt_wb,
-    input wire                          m_wr_req_valid,
-    input wire                          m_wr_req_ready,
-    input wire                          m_wr_data_valid,
-    input wire                          m_wr_data_ready
+    input wire                            clk,
+    input wire                            rst,
+    input wire                            alloc_valid,
+    input wire                            free_valid,
+    input wire                            s_wbd_valid,
+    input wire [  $clog2(WB_ENTRIES)-1:0] s_wbd_idx,
+    input wire                            s_wr_rsp_valid,
+    input wire                            s_wr_rsp_ready,
+    input wire [                     7:0] s_wr_rsp_tag,
+    input wire [          WB_ENTRIES-1:0] valid_vec,
+    input wire [    WB_ENTRIES*QPN_W-1:0] qpn_vec,
+    input wire [      POISON_ENTRIES-1:0] pvalid_vec,
+    input wire [POISON_ENTRIES*QPN_W-1:0] pqpn_vec,
+    input wire                            iss_s_ready,
+    input wire                            rty_s_ready,
+    input wire                            dord_s_ready,
+    input wire                            qerr_s_ready,
+    input wire                            rsp_retry,
+    input wire                            rsp_failed,
+    input wire [$clog2(WB_RETRIES+1)-1:0] rsp_tries,
+    input wire                            evt_wb,
+    input wire                            m_wr_req_valid,
+    input wire                            m_wr_req_ready,
+    input wire                            m_wr_data_valid,
+    input wire                            m_wr_data_ready
 );
 
     a_alloc_free :
@@ -36,20 +44,32 @@ module omr_ctx_wb_chk #(
     else $error("omr_ctx_wb: allocation with no free entry");
 
     a_wbd_alloc :
-    assert property (@(posedge clk) disable iff (rst) s_wbd_valid |-> lvalid_vec[s_wbd_idx])
-    else $error("omr_ctx_wb: victim data into a free line entry %0d", s_wbd_idx);
+    assert property (@(posedge clk) disable iff (rst) s_wbd_valid |-> valid_vec[s_wbd_idx])
+    else $error("omr_ctx_wb: victim data into a free entry %0d", s_wbd_idx);
 
     a_rsp_pending :
     assert property (@(posedge clk) disable iff (rst)
-        s_wr_rsp_valid |-> (int'(s_wr_rsp_tag) < WB_PENDING) &&
-        pvalid_vec[s_wr_rsp_tag[$clog2(
-        WB_PENDING
+        s_wr_rsp_valid && s_wr_rsp_ready |-> (int'(s_wr_rsp_tag) < WB_ENTRIES) &&
+        valid_vec[s_wr_rsp_tag[$clog2(
+        WB_ENTRIES
     )-1:0]])
     else $error("omr_ctx_wb: write response tag %0d without a pending write-back", s_wr_rsp_tag);
 
     a_issue_room :
     assert property (@(posedge clk) disable iff (rst) s_wbd_valid |-> iss_s_ready)
     else $error("omr_ctx_wb: issue FIFO full");
+
+    a_retry_room :
+    assert property (@(posedge clk) disable iff (rst) rsp_retry |-> rty_s_ready)
+    else $error("omr_ctx_wb: retry FIFO full");
+
+    a_retry_bound :
+    assert property (@(posedge clk) disable iff (rst) rsp_retry |-> (int'(rsp_tries) < WB_RETRIES))
+    else $error("omr_ctx_wb: retry beyond the bound");
+
+    a_failed_report :
+    assert property (@(posedge clk) disable iff (rst) rsp_failed |-> qerr_s_ready)
+    else $error("omr_ctx_wb: failed write-back with no room for its QP error report");
 
     a_order_room :
     assert property (@(posedge clk) disable iff (rst) evt_wb |-> dord_s_ready)
@@ -67,12 +87,20 @@ module omr_ctx_wb_chk #(
 
     always @(posedge clk) begin
         if (!rst) begin
-            for (int i = 0; i < WB_PENDING; i++) begin
-                for (int j = i + 1; j < WB_PENDING; j++) begin
+            for (int i = 0; i < WB_ENTRIES; i++) begin
+                for (int j = i + 1; j < WB_ENTRIES; j++) begin
+                    if (valid_vec[i] && valid_vec[j] &&
+                        (qpn_vec[i*QPN_W+:QPN_W] == qpn_vec[j*QPN_W+:QPN_W])) begin
+                        $error("omr_ctx_wb: two pending write-backs of QP %0d",
+                               qpn_vec[i*QPN_W+:QPN_W]);
+                    end
+                end
+            end
+            for (int i = 0; i < POISON_ENTRIES; i++) begin
+                for (int j = i + 1; j < POISON_ENTRIES; j++) begin
                     if (pvalid_vec[i] && pvalid_vec[j] &&
                         (pqpn_vec[i*QPN_W+:QPN_W] == pqpn_vec[j*QPN_W+:QPN_W])) begin
-                        $error("omr_ctx_wb: two pending write-backs of QP %0d",
-                               pqpn_vec[i*QPN_W+:QPN_W]);
+                        $error("omr_ctx_wb: QP %0d poisoned twice", pqpn_vec[i*QPN_W+:QPN_W]);
                     end
                 end
             end
@@ -80,14 +108,21 @@ module omr_ctx_wb_chk #(
     end
 
     c_all_pending :
-    cover property (@(posedge clk) disable iff (rst) &pvalid_vec);
+    cover property (@(posedge clk) disable iff (rst) &valid_vec);
+
+    c_retry :
+    cover property (@(posedge clk) disable iff (rst) rsp_retry);
+
+    c_failed :
+    cover property (@(posedge clk) disable iff (rst) rsp_failed);
 
 endmodule
 
 bind omr_ctx_wb omr_ctx_wb_chk #(
-    .QPN_W     (QPN_W),
-    .WB_ENTRIES(WB_ENTRIES),
-    .WB_PENDING(WB_PENDING)
+    .QPN_W         (QPN_W),
+    .WB_ENTRIES    (WB_ENTRIES),
+    .WB_RETRIES    (WB_RETRIES),
+    .POISON_ENTRIES(POISON_ENTRIES)
 ) u_omr_ctx_wb_chk (.*);
 
 `default_nettype wire

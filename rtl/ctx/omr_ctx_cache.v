@@ -72,6 +72,11 @@ module omr_ctx_cache #(
     output wire                                  s_wr_rsp_ready,
     input  wire [            `OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
     input  wire                                  s_wr_rsp_err,
+    // QP errors (to the completion unit): a failed fill, a write-back that failed every retry
+    output wire                                  m_qperr_valid,
+    input  wire                                  m_qperr_ready,
+    output wire [                     QPN_W-1:0] m_qperr_qpn,
+    output wire [                `OMR_CQS_W-1:0] m_qperr_status,
     // Counter events and status
     output wire [           `OMR_EVT_UNIT_W-1:0] evt,
     output wire                                  init_done
@@ -92,11 +97,12 @@ module omr_ctx_cache #(
     localparam BMT_ENTRIES = (NUM_SETS >= 64) ? 16 : 8;
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam BMTC_W = $clog2(BMT_ENTRIES + 1);
-    localparam WB_ENTRIES = 4;
+    // Write-back entries (each holds a victim's line until its write response), write attempts
+    // after a failed one, poisoned-QP table entries
+    localparam WB_ENTRIES = (NUM_SETS >= 16) ? 16 : NUM_SETS;
     localparam WB_W = $clog2(WB_ENTRIES);
-    // Write-backs awaiting their write response: as many as the sets (fills in flight) allow,
-    // at most the DMA engine's 32 outstanding writes
-    localparam WB_PENDING = (NUM_SETS > 32) ? 32 : NUM_SETS;
+    localparam WB_RETRIES = 2;
+    localparam POISON_ENTRIES = 8;
     localparam HIT_DEPTH = 2;
     // Logical queues: queue 0 is the spill queue, the others the descriptor pool (context cache
     // document, section "Queue descriptor pool")
@@ -110,7 +116,7 @@ module omr_ctx_cache #(
     localparam EVT_WB = 4;
     localparam EVT_STALL = 5;
     localparam EVT_PARK = 6;
-    localparam EVT_DMA_ERR = 7;
+    localparam EVT_QP_ERR = 7;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -223,6 +229,18 @@ module omr_ctx_cache #(
     // Write-back buffer
     wire [ QPN_W-1:0] wb_cmp_qpn;
     wire              wb_pend_match;
+    wire              poison_match;
+    wire              poison_clr_valid;
+    wire [ QPN_W-1:0] poison_clr_qpn;
+    wire              miss_refuse;
+    wire              fqerr_valid;
+    wire              fqerr_ready;
+    wire [ QPN_W-1:0] fqerr_qpn;
+    wire              fqerr_set;
+    wire [ QPN_W-1:0] fqerr_set_qpn;
+    wire              wqerr_valid;
+    wire              wqerr_ready;
+    wire [ QPN_W-1:0] wqerr_qpn;
     wire              wb_free_valid;
     wire [  WB_W-1:0] wb_free_idx;
     wire              wb_alloc_valid;
@@ -289,8 +307,6 @@ module omr_ctx_cache #(
     wire              evt_park;
     wire              evt_stall;
     wire              evt_wb;
-    wire              evt_fill_err;
-    wire              evt_wb_err;
 
     assign run = arb_init_done && lookup_init_done && drain_init_done;
 
@@ -423,6 +439,9 @@ module omr_ctx_cache #(
         .ev_hc_set         (ev_hc_set),
         .wb_cmp_qpn        (wb_cmp_qpn),
         .wb_pend_match     (wb_pend_match),
+        .poison_match      (poison_match),
+        .poison_clr_valid  (poison_clr_valid),
+        .poison_clr_qpn    (poison_clr_qpn),
         .wb_free_valid     (wb_free_valid),
         .wb_free_idx       (wb_free_idx),
         .wb_alloc_valid    (wb_alloc_valid),
@@ -466,6 +485,7 @@ module omr_ctx_cache #(
         .m_miss_ready      (miss_ready),
         .m_miss_qpn        (miss_qpn),
         .m_miss_way        (miss_way),
+        .m_miss_refuse     (miss_refuse),
         .evt_hit           (evt_hit),
         .evt_miss          (evt_miss),
         .evt_merge         (evt_merge),
@@ -642,6 +662,7 @@ module omr_ctx_cache #(
         .s_miss_ready   (miss_ready),
         .s_miss_qpn     (miss_qpn),
         .s_miss_way     (miss_way),
+        .s_miss_refuse  (miss_refuse),
         .m_rd_req_valid (m_rd_req_valid),
         .m_rd_req_ready (m_rd_req_ready),
         .m_rd_req_addr  (m_rd_req_addr),
@@ -659,47 +680,69 @@ module omr_ctx_cache #(
         .m_fill_way     (fill_way),
         .m_fill_data    (fill_data),
         .m_fill_err     (fill_err),
-        .evt_err        (evt_fill_err)
+        .m_qerr_valid   (fqerr_valid),
+        .m_qerr_ready   (fqerr_ready),
+        .m_qerr_qpn     (fqerr_qpn),
+        .m_poison_valid (fqerr_set),
+        .m_poison_qpn   (fqerr_set_qpn)
     );
 
     // ---------------------------------------------------------------------------------------------
     // Write-back engine (DMA write client)
     // ---------------------------------------------------------------------------------------------
     omr_ctx_wb #(
-        .QPN_W     (QPN_W),
-        .DATA_W    (DATA_W),
-        .WB_ENTRIES(WB_ENTRIES),
-        .WB_PENDING(WB_PENDING)
+        .QPN_W         (QPN_W),
+        .DATA_W        (DATA_W),
+        .WB_ENTRIES    (WB_ENTRIES),
+        .WB_RETRIES    (WB_RETRIES),
+        .POISON_ENTRIES(POISON_ENTRIES)
     ) u_wb (
-        .clk            (clk),
-        .rst            (rst),
-        .cfg_ctx_base   (cfg_ctx_base),
-        .cmp_qpn        (wb_cmp_qpn),
-        .pend_match     (wb_pend_match),
-        .free_valid     (wb_free_valid),
-        .free_idx       (wb_free_idx),
-        .alloc_valid    (wb_alloc_valid),
-        .alloc_qpn      (wb_alloc_qpn),
-        .s_wbd_valid    (wbd_valid),
-        .s_wbd_idx      (wbd_idx),
-        .s_wbd_data     (wbd_data),
-        .m_wr_req_valid (m_wr_req_valid),
-        .m_wr_req_ready (m_wr_req_ready),
-        .m_wr_req_addr  (m_wr_req_addr),
-        .m_wr_req_len   (m_wr_req_len),
-        .m_wr_req_tag   (m_wr_req_tag),
-        .m_wr_data_valid(m_wr_data_valid),
-        .m_wr_data_ready(m_wr_data_ready),
-        .m_wr_data_data (m_wr_data_data),
-        .m_wr_data_last (m_wr_data_last),
-        .s_wr_rsp_valid (s_wr_rsp_valid),
-        .s_wr_rsp_ready (s_wr_rsp_ready),
-        .s_wr_rsp_tag   (s_wr_rsp_tag),
-        .s_wr_rsp_err   (s_wr_rsp_err),
-        .ev_free        (ev_wb_free),
-        .evt_wb         (evt_wb),
-        .evt_err        (evt_wb_err)
+        .clk             (clk),
+        .rst             (rst),
+        .cfg_ctx_base    (cfg_ctx_base),
+        .cmp_qpn         (wb_cmp_qpn),
+        .pend_match      (wb_pend_match),
+        .poison_match    (poison_match),
+        .poison_set_valid(fqerr_set),
+        .poison_set_qpn  (fqerr_set_qpn),
+        .poison_clr_valid(poison_clr_valid),
+        .poison_clr_qpn  (poison_clr_qpn),
+        .free_valid      (wb_free_valid),
+        .free_idx        (wb_free_idx),
+        .alloc_valid     (wb_alloc_valid),
+        .alloc_qpn       (wb_alloc_qpn),
+        .s_wbd_valid     (wbd_valid),
+        .s_wbd_idx       (wbd_idx),
+        .s_wbd_data      (wbd_data),
+        .m_wr_req_valid  (m_wr_req_valid),
+        .m_wr_req_ready  (m_wr_req_ready),
+        .m_wr_req_addr   (m_wr_req_addr),
+        .m_wr_req_len    (m_wr_req_len),
+        .m_wr_req_tag    (m_wr_req_tag),
+        .m_wr_data_valid (m_wr_data_valid),
+        .m_wr_data_ready (m_wr_data_ready),
+        .m_wr_data_data  (m_wr_data_data),
+        .m_wr_data_last  (m_wr_data_last),
+        .s_wr_rsp_valid  (s_wr_rsp_valid),
+        .s_wr_rsp_ready  (s_wr_rsp_ready),
+        .s_wr_rsp_tag    (s_wr_rsp_tag),
+        .s_wr_rsp_err    (s_wr_rsp_err),
+        .ev_free         (ev_wb_free),
+        .evt_wb          (evt_wb),
+        .m_qerr_valid    (wqerr_valid),
+        .m_qerr_ready    (wqerr_ready),
+        .m_qerr_qpn      (wqerr_qpn)
     );
+
+    // ---------------------------------------------------------------------------------------------
+    // QP error output: fill errors first, then failed write-backs (both from two-entry FIFOs).
+    // A failed fill poisons its QP when its report enters the fill engine's FIFO.
+    // ---------------------------------------------------------------------------------------------
+    assign m_qperr_valid  = fqerr_valid || wqerr_valid;
+    assign m_qperr_qpn    = fqerr_valid ? fqerr_qpn : wqerr_qpn;
+    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
+    assign fqerr_ready    = m_qperr_ready;
+    assign wqerr_ready    = m_qperr_ready && !fqerr_valid;
 
     // ---------------------------------------------------------------------------------------------
     // Counter events (registered)
@@ -708,15 +751,15 @@ module omr_ctx_cache #(
     reg [`OMR_EVT_UNIT_W-1:0] evt_next;
 
     always @* begin
-        evt_next              = {`OMR_EVT_UNIT_W{1'b0}};
-        evt_next[EVT_HIT]     = evt_hit;
-        evt_next[EVT_MISS]    = evt_miss;
-        evt_next[EVT_MERGE]   = evt_merge;
-        evt_next[EVT_EVICT]   = evt_evict;
-        evt_next[EVT_WB]      = evt_wb;
-        evt_next[EVT_STALL]   = evt_stall;
-        evt_next[EVT_PARK]    = evt_park;
-        evt_next[EVT_DMA_ERR] = evt_fill_err || evt_wb_err;
+        evt_next             = {`OMR_EVT_UNIT_W{1'b0}};
+        evt_next[EVT_HIT]    = evt_hit;
+        evt_next[EVT_MISS]   = evt_miss;
+        evt_next[EVT_MERGE]  = evt_merge;
+        evt_next[EVT_EVICT]  = evt_evict;
+        evt_next[EVT_WB]     = evt_wb;
+        evt_next[EVT_STALL]  = evt_stall;
+        evt_next[EVT_PARK]   = evt_park;
+        evt_next[EVT_QP_ERR] = m_qperr_valid && m_qperr_ready;
     end
 
     always @(posedge clk) begin

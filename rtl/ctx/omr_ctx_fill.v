@@ -1,14 +1,17 @@
-// omr_ctx_fill: fill engine of the context cache. Fill commands (QPN and way, from the lookup
-// decision) wait in the miss FIFO; each becomes one DMA read of the 128-byte context at
-// cfg_ctx_base + qpn * 128 (1024 / DATA_W beats). The DMA read client returns data in request
-// order, so an order FIFO of the outstanding fills names the line each beat belongs to; the DMA
-// tag carries a fill sequence number that the checker compares. The beats are assembled into the
-// line; on the last beat the completed fill enters the fill-done FIFO, from which the request
-// arbiter takes it first. A fill whose burst reported an error (SLVERR/DECERR on any beat) sets
-// the context's state field to the error state.
+// omr_ctx_fill: fill engine of the context cache. Fill commands (QPN, way and a refuse flag,
+// from the lookup decision) wait in the miss FIFO; each becomes one DMA read of the 128-byte
+// context at cfg_ctx_base + qpn * 128 (1024 / DATA_W beats). The DMA read client returns data in
+// request order, so an order FIFO of the outstanding fills names the line each beat belongs to;
+// the DMA tag carries a fill sequence number that the checker compares. The beats are assembled
+// into the line; on the last beat the completed fill enters the fill-done FIFO, from which the
+// request arbiter takes it first. A fill whose burst reported an error (SLVERR/DECERR on any
+// beat) completes as the error line (every word zero except the state field, set to the error
+// state), flagged as an error, and is reported as a QP error (m_qerr, the QP is poisoned). A
+// refused fill (the QP is poisoned) issues no read and completes as the error line at once.
 // Both FIFOs hold one entry per set (a set has at most one fill in flight), so they never fill.
 // Latency: miss FIFO push to m_rd_req_valid two cycles; last data beat to m_fill_valid one cycle.
-// Handshakes: valid/ready; s_rd_data_ready is the fill-done FIFO's registered ready.
+// Handshakes: valid/ready; s_rd_data_ready is low while the fill-done FIFO or the QP error report
+// FIFO is full, or a refused fill completes (all registered).
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -29,6 +32,7 @@ module omr_ctx_fill #(
     output wire                        s_miss_ready,
     input  wire [           QPN_W-1:0] s_miss_qpn,
     input  wire [$clog2(CTX_WAYS)-1:0] s_miss_way,
+    input  wire                        s_miss_refuse,
     // DMA read client
     output wire                        m_rd_req_valid,
     input  wire                        m_rd_req_ready,
@@ -48,8 +52,13 @@ module omr_ctx_fill #(
     output wire [$clog2(CTX_WAYS)-1:0] m_fill_way,
     output wire [      `OMR_CTX_W-1:0] m_fill_data,
     output wire                        m_fill_err,
-    // Counter event: a fill returned an error
-    output wire                        evt_err
+    // QP error reports: fills that returned an error
+    output wire                        m_qerr_valid,
+    input  wire                        m_qerr_ready,
+    output wire [           QPN_W-1:0] m_qerr_qpn,
+    // Poison the QP of a failed fill (the cycle its report is pushed)
+    output wire                        m_poison_valid,
+    output wire [           QPN_W-1:0] m_poison_qpn
 );
 
     localparam LINE_W = `OMR_CTX_W;
@@ -60,12 +69,14 @@ module omr_ctx_fill #(
     localparam BEATS = LINE_W / DATA_W;
     localparam BEAT_W = $clog2(BEATS);
     localparam CTX_SHIFT = $clog2(`OMR_CTX_BYTES);
-    localparam CMD_W = QPN_W + WAY_W;
+    // Fill command: {refuse, way, qpn}
+    localparam CMD_W = QPN_W + WAY_W + 1;
     localparam ORD_W = CMD_W + DTAG_W;
     localparam DONE_W = LINE_W + CMD_W + 1;
     localparam [`OMR_DMA_LEN_W-1:0] CTX_LEN = `OMR_CTX_BYTES;
     localparam integer LAST_BEAT_I = BEATS - 1;
     localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
+    localparam QERR_DEPTH = 2;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -95,7 +106,7 @@ module omr_ctx_fill #(
         .rst    (rst),
         .s_valid(s_miss_valid),
         .s_ready(s_miss_ready),
-        .s_data ({s_miss_way, s_miss_qpn}),
+        .s_data ({s_miss_refuse, s_miss_way, s_miss_qpn}),
         .m_valid(miss_valid),
         .m_ready(miss_ready),
         .m_data (miss_data),
@@ -105,15 +116,19 @@ module omr_ctx_fill #(
     // ---------------------------------------------------------------------------------------------
     // DMA read request register
     // ---------------------------------------------------------------------------------------------
-    reg               rd_valid_reg;
-    reg  [ADDR_W-1:0] rd_addr_reg;
-    reg  [DTAG_W-1:0] rd_tag_reg;
-    reg  [DTAG_W-1:0] seq_reg;
-    wire              ord_s_ready;
-    wire              load = miss_valid && ord_s_ready && (!rd_valid_reg || m_rd_req_ready);
-    wire [ QPN_W-1:0] miss_qpn = miss_data[QPN_W-1:0];
+    reg rd_valid_reg;
+    reg [ADDR_W-1:0] rd_addr_reg;
+    reg [DTAG_W-1:0] rd_tag_reg;
+    reg [DTAG_W-1:0] seq_reg;
+    wire ord_s_ready;
+    wire miss_refuse = miss_data[CMD_W-1];
+    wire load = miss_valid && !miss_refuse && ord_s_ready && (!rd_valid_reg || m_rd_req_ready);
+    wire [QPN_W-1:0] miss_qpn = miss_data[QPN_W-1:0];
+    wire done_s_ready;
+    // A refused fill completes from the miss FIFO head while no read data is taken.
+    wire refuse_done = miss_valid && miss_refuse && done_s_ready;
 
-    assign miss_ready = load;
+    assign miss_ready = load || refuse_done;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -171,13 +186,13 @@ module omr_ctx_fill #(
     reg     [       BEAT_W-1:0] beat_reg;
     reg     [LINE_W-DATA_W-1:0] asm_reg;
     reg                         err_reg;
-    wire                        done_s_ready;
     wire                        beat_take = s_rd_data_valid && s_rd_data_ready;
     wire                        beat_last = (beat_reg == LAST_BEAT);
     reg     [       LINE_W-1:0] line;
+    wire                        qerr_s_ready;
     integer                     b;
 
-    assign s_rd_data_ready = done_s_ready;
+    assign s_rd_data_ready = done_s_ready && qerr_s_ready && !refuse_done;
     assign ord_ready       = beat_take && beat_last;
 
     always @(posedge clk) begin
@@ -199,12 +214,14 @@ module omr_ctx_fill #(
         end
     end
 
-    // A fill with an error carries the error state in word 0 (the rest is as returned).
+    // A fill with an error, or a refused one, is the error line: no returned word is used.
     wire fill_err = err_reg || s_rd_data_err;
+    wire beat_done = beat_take && beat_last;
 
     always @* begin
         line = {s_rd_data_data, asm_reg};
-        if (fill_err) begin
+        if (fill_err || refuse_done) begin
+            line                                 = {LINE_W{1'b0}};
             line[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] = `OMR_QPS_ERROR;
         end
     end
@@ -221,25 +238,47 @@ module omr_ctx_fill #(
     ) u_done_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(beat_take && beat_last),
+        .s_valid(beat_done || refuse_done),
         .s_ready(done_s_ready),
-        .s_data ({fill_err, line, ord_data[CMD_W-1:0]}),
+        .s_data (refuse_done ? {1'b1, line, miss_data} : {fill_err, line, ord_data[CMD_W-1:0]}),
         .m_valid(m_fill_valid),
         .m_ready(m_fill_ready),
         .m_data (done_m_data),
         .level  (done_level)
     );
 
-    assign m_fill_qpn  = done_m_data[QPN_W-1:0];
-    assign m_fill_way  = done_m_data[QPN_W+:WAY_W];
-    assign m_fill_data = done_m_data[CMD_W+:LINE_W];
-    assign m_fill_err  = done_m_data[CMD_W+LINE_W];
+    assign m_fill_qpn     = done_m_data[QPN_W-1:0];
+    assign m_fill_way     = done_m_data[QPN_W+:WAY_W];
+    assign m_fill_data    = done_m_data[CMD_W+:LINE_W];
+    assign m_fill_err     = done_m_data[CMD_W+LINE_W];
 
-    assign evt_err     = beat_take && beat_last && fill_err;
+    assign m_poison_valid = beat_done && fill_err;
+    assign m_poison_qpn   = ord_data[QPN_W-1:0];
+
+    // ---------------------------------------------------------------------------------------------
+    // QP error reports of failed fills
+    // ---------------------------------------------------------------------------------------------
+    wire [$clog2(QERR_DEPTH+1)-1:0] qerr_level;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W),
+        .DEPTH(QERR_DEPTH)
+    ) u_qerr_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(beat_done && fill_err),
+        .s_ready(qerr_s_ready),
+        .s_data (ord_data[QPN_W-1:0]),
+        .m_valid(m_qerr_valid),
+        .m_ready(m_qerr_ready),
+        .m_data (m_qerr_qpn),
+        .level  (qerr_level)
+    );
 
     // Observed by the bound checker only: the last flag and the tag match the order FIFO.
     wire unused_fill = s_rd_data_last ^ (^s_rd_data_tag) ^ ord_valid ^
-        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ (^ord_level) ^ (^done_level);
+        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ (^ord_level) ^ (^done_level) ^
+        (^qerr_level) ^ done_m_data[CMD_W-1];
 
 endmodule
 

@@ -87,6 +87,10 @@ module omr_ctx_lookup #(
     input  wire [          $clog2(WB_ENTRIES)-1:0] wb_free_idx,
     output wire                                    wb_alloc_valid,
     output wire [                       QPN_W-1:0] wb_alloc_qpn,
+    // Poisoned QPs: compare (fills refused), clear by a whole-line register-file write
+    input  wire                                    poison_match,
+    output wire                                    poison_clr_valid,
+    output wire [                       QPN_W-1:0] poison_clr_qpn,
     // Queue descriptor pool: head of the free list, take, release (registered)
     input  wire                                    qd_avail,
     input  wire [             $clog2(CTX_QDS)-1:0] qd_free_idx,
@@ -132,6 +136,7 @@ module omr_ctx_lookup #(
     input  wire                                    m_miss_ready,
     output wire [                       QPN_W-1:0] m_miss_qpn,
     output wire [            $clog2(CTX_WAYS)-1:0] m_miss_way,
+    output wire                                    m_miss_refuse,
     // Counter events and status
     output wire                                    evt_hit,
     output wire                                    evt_miss,
@@ -156,10 +161,13 @@ module omr_ctx_lookup #(
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam HCNT_W = $clog2(HIT_DEPTH + 1);
     localparam QD_W = $clog2(CTX_QDS);
-    // Way state fields inside the tag word: {spill mark, qd, qcnt, filled, qmode, dirty, valid,
-    // tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the line was
+    // Way state fields inside the tag word: {error, spill mark, qd, qcnt, filled, qmode, dirty,
+    // valid, tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the line was
     // allocated by a spilled request (or from a table entry so marked), so its QP may still have
-    // requests in the spill queue; meaningful only while the spill queue is active.
+    // requests in the spill queue; meaningful only while the spill queue is active. Error: the
+    // line holds the error line of a failed or refused fill (only its state field is defined):
+    // reads return it, writes are dropped, it is never written back; a whole-line write of the
+    // register-file client makes it an ordinary dirty line.
     localparam F_TAG = 0;
     localparam F_VALID = TAG_W;
     localparam F_DIRTY = TAG_W + 1;
@@ -168,7 +176,9 @@ module omr_ctx_lookup #(
     localparam F_QCNT = TAG_W + 4;
     localparam F_QD = F_QCNT + CNT_W;
     localparam F_SPILL = F_QD + QD_W;
-    localparam WAYB = F_SPILL + 1;
+    localparam F_ERR = F_SPILL + 1;
+    localparam WAYB = F_ERR + 1;
+    localparam [CL_W-1:0] CLIENT_REGS = `OMR_CTXC_REGS;
     // Queue 0 is the spill queue; descriptors 1 .. CTX_QDS - 1 form the pool
     localparam [QD_W-1:0] QD_SPILL = 0;
     // Tag word: WAYS way fields, then WAYS not-recently-used bits
@@ -363,6 +373,7 @@ module omr_ctx_lookup #(
     reg     [      WAYS-1:0] way_pend;
     reg     [ WAYS*QD_W-1:0] way_qd;
     reg     [      WAYS-1:0] way_spill;
+    reg     [      WAYS-1:0] way_err;
     reg     [      WAYS-1:0] nru;
     reg     [      WAYS-1:0] hit_vec;
     reg     [     WAY_W-1:0] hit_way;
@@ -382,6 +393,7 @@ module omr_ctx_lookup #(
             way_qcnt[w_field*CNT_W+:CNT_W] = cur_word[w_field*WAYB+F_QCNT+:CNT_W];
             way_qd[w_field*QD_W+:QD_W]     = cur_word[w_field*WAYB+F_QD+:QD_W];
             way_spill[w_field]             = cur_word[w_field*WAYB+F_SPILL];
+            way_err[w_field]               = cur_word[w_field*WAYB+F_ERR];
             way_pend[w_field]              = (hcnt_vec[(l2_set*WAYS+w_field)*HCNT_W+:HCNT_W] != 0);
         end
         nru = cur_word[F_NRU+:WAYS];
@@ -407,6 +419,7 @@ module omr_ctx_lookup #(
     wire [CNT_W-1:0] sel_qcnt = way_qcnt[sel_way*CNT_W+:CNT_W];
     wire [ QD_W-1:0] sel_qd = way_qd[sel_way*QD_W+:QD_W];
     wire             sel_spill = way_spill[sel_way];
+    wire             sel_err = way_err[sel_way];
 
     // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO; a dirty
     // one only when a write-back buffer entry is free. Preference: invalid, not recently used,
@@ -481,6 +494,14 @@ module omr_ctx_lookup #(
     wire act_retry_fail = l2_retry_reg && !can_alloc;
     wire act_alloc = act_alloc_client || act_alloc_retry;
     wire victim_push = act_alloc && vic_dirty;
+    wire full_write = l2_write_reg && (&l2_wmask_reg);
+    // The register file rewriting the whole line: the only write that clears an error line or a
+    // poisoned QP. Any other write to an error line is dropped (its mask is cleared).
+    wire regs_rewrite = full_write && (l2_client_idx_reg == CLIENT_REGS);
+    wire hit_push_any = act_hit_client || act_hit_reinj;
+    wire drop_write = sel_err && !regs_rewrite;
+    wire wr_effective = l2_write_reg && !drop_write;
+    // A poisoned QP's fill is refused (its fill command is marked).
     wire fill_push = act_alloc;
     wire reinj_last = act_hit_reinj && (sel_qcnt == CNT_ONE);
     // A new miss takes the head of the descriptor pool
@@ -508,7 +529,7 @@ module omr_ctx_lookup #(
     always @* begin
         new_word = cur_word;
         if (act_hit_client) begin
-            new_word[sel_way*WAYB+F_DIRTY] = sel_dirty || l2_write_reg;
+            new_word[sel_way*WAYB+F_DIRTY] = sel_dirty || wr_effective;
             new_word[F_NRU+:WAYS]          = nru_touch(nru, sel_way);
         end
         if (act_queue_line) begin
@@ -518,16 +539,20 @@ module omr_ctx_lookup #(
         if (act_hit_reinj) begin
             new_word[sel_way*WAYB+F_QCNT+:CNT_W] = sel_qcnt - 1'b1;
             new_word[sel_way*WAYB+F_QMODE]       = !reinj_last;
-            new_word[sel_way*WAYB+F_DIRTY]       = sel_dirty || l2_write_reg;
+            new_word[sel_way*WAYB+F_DIRTY]       = sel_dirty || wr_effective;
+        end
+        if (hit_push_any && regs_rewrite) begin
+            new_word[sel_way*WAYB+F_ERR] = 1'b0;
         end
         if (act_fill) begin
-            // A fill that returned an error carries the error state; it is written back.
+            // A failed or refused fill leaves the error line: clean, never written back.
             new_word[sel_way*WAYB+F_FILLED] = 1'b1;
-            new_word[sel_way*WAYB+F_DIRTY]  = sel_dirty || l2_err_reg;
+            new_word[sel_way*WAYB+F_ERR]    = l2_err_reg;
         end
         if (act_alloc) begin
             new_word[vic_way*WAYB+F_QD+:QD_W]    = alloc_qd;
             new_word[vic_way*WAYB+F_SPILL]       = alloc_spill;
+            new_word[vic_way*WAYB+F_ERR]         = 1'b0;
             new_word[vic_way*WAYB+F_TAG+:TAG_W]  = l2_qtag;
             new_word[vic_way*WAYB+F_VALID]       = 1'b1;
             new_word[vic_way*WAYB+F_DIRTY]       = 1'b0;
@@ -561,7 +586,7 @@ module omr_ctx_lookup #(
     assign m_hit_client = l2_client_idx_reg;
     assign m_hit_tag    = l2_tag_reg;
     assign m_hit_write  = l2_write_reg;
-    assign m_hit_wmask  = l2_wmask_reg;
+    assign m_hit_wmask  = drop_write ? {WORDS{1'b0}} : l2_wmask_reg;
     assign m_hit_data   = l2_data_reg;
     assign m_hit_slot   = l2_slot_reg;
     assign m_hit_wb_idx = wb_free_idx;
@@ -589,6 +614,7 @@ module omr_ctx_lookup #(
     reg  [  QD_W-1:0] job_qid_reg;
     reg  [ CNT_W-1:0] job_count_reg;
     reg               miss_valid_reg;
+    reg               miss_refuse_reg;
     reg  [ QPN_W-1:0] miss_qpn_reg;
     reg  [ WAY_W-1:0] miss_way_reg;
     reg               rel_valid_reg;
@@ -639,8 +665,9 @@ module omr_ctx_lookup #(
             job_count_reg <= act_fill ? sel_qcnt : CNT_ONE;
         end
         if (fill_push) begin
-            miss_qpn_reg <= l2_qpn_reg;
-            miss_way_reg <= vic_way;
+            miss_refuse_reg <= poison_match;
+            miss_qpn_reg    <= l2_qpn_reg;
+            miss_way_reg    <= vic_way;
         end
         if (reinj_last) begin
             rel_idx_reg <= sel_qd;
@@ -670,6 +697,10 @@ module omr_ctx_lookup #(
     assign m_miss_valid       = miss_valid_reg;
     assign m_miss_qpn         = miss_qpn_reg;
     assign m_miss_way         = miss_way_reg;
+    assign m_miss_refuse      = miss_refuse_reg;
+
+    assign poison_clr_valid   = regs_rewrite && hit_push_any;
+    assign poison_clr_qpn     = l2_qpn_reg;
 
     assign wb_cmp_qpn         = l2_qpn_reg;
     assign wb_alloc_valid     = victim_push;

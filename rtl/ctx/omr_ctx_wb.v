@@ -1,38 +1,51 @@
-// omr_ctx_wb: write-back engine of the context cache. A dirty victim takes, at the lookup
-// decision, a line buffer entry (WB_ENTRIES, holds the 128-byte line until its beats are sent)
-// and a pending entry (WB_PENDING, holds the victim's QPN until the write response). The execute
-// stage writes the victim line into the line buffer when it reaches the victim operation (after
-// every older request of that line). The line then becomes one DMA write of 128 bytes at
-// cfg_ctx_base + qpn * 128 (DMA tag = pending entry), sent as 1024 / DATA_W beats straight from
-// the RAM output; the line buffer entry is free after the last beat, the pending entry after the
-// write response.
-// Write-back race: while a pending entry holds a QP, pend_match tells the lookup and a new miss
-// of that QP waits (parked) until the write response, so its fill never reads the DRAM copy
-// before the write-back has reached it. ev_free wakes parked misses whenever an entry frees.
-// Latency: victim data to m_wr_req_valid two cycles; first data beat one cycle after the
-// request is taken. Handshakes: valid/ready; s_wr_rsp_ready is always high.
+// omr_ctx_wb: write-back engine and poisoned-QP table of the context cache. A dirty victim takes,
+// at the lookup decision, a write-back entry (WB_ENTRIES), which holds the victim's QPN and its
+// 128-byte line (line RAM) until the write response. The execute stage writes the victim line
+// into the entry when it reaches the victim operation (after every older request of that line).
+// The line then becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry),
+// sent as 1024 / DATA_W beats straight from the line RAM. A write response without error frees
+// the entry. A response with an error sends the same line again, up to WB_RETRIES times; after
+// the last failure the QP is poisoned (its DRAM copy is stale) and reported on the QP error
+// output; the entry frees when its report is taken (so reports never exceed the entries).
+// Poisoned-QP table (POISON_ENTRIES, parallel compare with the QP in lookup stage 2): set by a
+// write-back that failed every retry and by a fill that returned an error; a fill of a poisoned
+// QP is refused (the lookup marks its fill command). An entry is cleared when the register-file
+// client writes the QP's whole line. A QP poisoned while the table is full is reported but not
+// recorded (the context cache document, section "Errors").
+// Write-back race: while an entry holds a QP, pend_match tells the lookup and a new miss of that
+// QP waits (parked) until the write response, so its fill never reads the DRAM copy before the
+// write-back has reached it. ev_free wakes parked misses whenever an entry frees.
+// Latency: victim data to m_wr_req_valid two cycles; first data beat one cycle after the request
+// is taken. Handshakes: valid/ready; s_wr_rsp_ready is always high.
 `default_nettype none
 
 `include "omr_defs.vh"
 
 module omr_ctx_wb #(
-    parameter QPN_W      = 14,
-    parameter DATA_W     = 512,
-    parameter WB_ENTRIES = 4,
-    parameter WB_PENDING = 32
+    parameter QPN_W          = 14,
+    parameter DATA_W         = 512,
+    parameter WB_ENTRIES     = 16,
+    parameter WB_RETRIES     = 2,
+    parameter POISON_ENTRIES = 8
 ) (
     // Clock and reset
     input  wire                          clk,
     input  wire                          rst,
     // Configuration
     input  wire [       `OMR_ADDR_W-1:0] cfg_ctx_base,
-    // Lookup: pending write-back of a QP, free entries, allocation
+    // Lookup: pending write-back or poison of a QP, free entries, allocation
     input  wire [             QPN_W-1:0] cmp_qpn,
     output wire                          pend_match,
+    output wire                          poison_match,
     output wire                          free_valid,
     output wire [$clog2(WB_ENTRIES)-1:0] free_idx,
     input  wire                          alloc_valid,
     input  wire [             QPN_W-1:0] alloc_qpn,
+    // Poisoned-QP table updates: fill error (set), whole-line write by the register file (clear)
+    input  wire                          poison_set_valid,
+    input  wire [             QPN_W-1:0] poison_set_qpn,
+    input  wire                          poison_clr_valid,
+    input  wire [             QPN_W-1:0] poison_clr_qpn,
     // Victim line from the execute stage
     input  wire                          s_wbd_valid,
     input  wire [$clog2(WB_ENTRIES)-1:0] s_wbd_idx,
@@ -51,16 +64,20 @@ module omr_ctx_wb #(
     output wire                          s_wr_rsp_ready,
     input  wire [    `OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
     input  wire                          s_wr_rsp_err,
-    // Wake-up event and counter events
+    // QP error reports: write-backs that failed every retry
+    output wire                          m_qerr_valid,
+    input  wire                          m_qerr_ready,
+    output wire [             QPN_W-1:0] m_qerr_qpn,
+    // Wake-up event and counter event (a write-back request taken)
     output wire                          ev_free,
-    output wire                          evt_wb,
-    output wire                          evt_err
+    output wire                          evt_wb
 );
 
     localparam N = WB_ENTRIES;
     localparam IDX_W = $clog2(WB_ENTRIES);
-    localparam P = WB_PENDING;
-    localparam PIDX_W = $clog2(WB_PENDING);
+    localparam NP = POISON_ENTRIES;
+    localparam PIDX_W = $clog2(POISON_ENTRIES);
+    localparam TRY_W = $clog2(WB_RETRIES + 1);
     localparam LINE_W = `OMR_CTX_W;
     localparam ADDR_W = `OMR_ADDR_W;
     localparam DTAG_W = `OMR_DMA_TAG_W;
@@ -70,6 +87,7 @@ module omr_ctx_wb #(
     localparam [`OMR_DMA_LEN_W-1:0] CTX_LEN = `OMR_CTX_BYTES;
     localparam integer LAST_BEAT_I = BEATS - 1;
     localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
+    localparam [TRY_W-1:0] TRIES_MAX = WB_RETRIES;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -78,138 +96,223 @@ module omr_ctx_wb #(
         if (DATA_W != 128 && DATA_W != 256 && DATA_W != 512) begin : g_bad_data_w
             omr_param_error_ctx_wb_data_w u_error ();
         end
-        if (WB_ENTRIES < 2) begin : g_bad_entries
+        if (WB_ENTRIES < 2 || WB_ENTRIES > 256) begin : g_bad_entries
             omr_param_error_ctx_wb_entries u_error ();
         end
-        if (WB_PENDING < 2 || WB_PENDING > 256) begin : g_bad_pending
-            omr_param_error_ctx_wb_pending u_error ();
+        if (WB_RETRIES < 1 || WB_RETRIES > 7) begin : g_bad_retries
+            omr_param_error_ctx_wb_retries u_error ();
+        end
+        if (POISON_ENTRIES < 2) begin : g_bad_poison
+            omr_param_error_ctx_wb_poison_entries u_error ();
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Pending entries: allocated at the decision, free at the write response
+    // Write-back entries: allocated at the decision, free at the write response (or the last
+    // failed retry)
     // ---------------------------------------------------------------------------------------------
-    wire [      P-1:0] pvalid_vec;
-    wire [P*QPN_W-1:0] pqpn_vec;
-    wire [      P-1:0] pfree_onehot;
-    wire [ PIDX_W-1:0] pfree_idx;
-    wire               pfree_any;
-    wire [ PIDX_W-1:0] rsp_idx = s_wr_rsp_tag[PIDX_W-1:0];
-    wire               rsp_take = s_wr_rsp_valid;
-
-    omr_prio_enc #(
-        .N        (P),
-        .MSB_FIRST(0)
-    ) u_pend_free_enc (
-        .in        (~pvalid_vec),
-        .out_valid (pfree_any),
-        .out_idx   (pfree_idx),
-        .out_onehot(pfree_onehot)
-    );
-
-    genvar i;
-    generate
-        for (i = 0; i < P; i = i + 1) begin : g_pend
-            localparam [PIDX_W-1:0] IDX = i;
-            reg              valid_e_reg;
-            reg  [QPN_W-1:0] qpn_e_reg;
-            wire             alloc_here = alloc_valid && pfree_onehot[i];
-
-            always @(posedge clk) begin
-                if (rst) begin
-                    valid_e_reg <= 1'b0;
-                end else if (alloc_here) begin
-                    valid_e_reg <= 1'b1;
-                end else if (rsp_take && (rsp_idx == IDX)) begin
-                    valid_e_reg <= 1'b0;
-                end
-            end
-
-            always @(posedge clk) begin
-                if (alloc_here) begin
-                    qpn_e_reg <= alloc_qpn;
-                end
-            end
-
-            assign pvalid_vec[i]            = valid_e_reg;
-            assign pqpn_vec[i*QPN_W+:QPN_W] = qpn_e_reg;
-        end
-    endgenerate
-
-    // Parallel compare of every pending write-back with the QP in lookup stage 2
-    reg     [P-1:0] match_vec;
-    integer         k;
-
-    always @* begin
-        for (k = 0; k < P; k = k + 1) begin
-            match_vec[k] = pvalid_vec[k] && (pqpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
-        end
-    end
-
-    assign pend_match     = |match_vec;
-    assign s_wr_rsp_ready = 1'b1;
-    assign evt_err        = rsp_take && s_wr_rsp_err;
-
-    // ---------------------------------------------------------------------------------------------
-    // Line buffer entries: allocated at the decision (with the pending entry they write back
-    // for), free after the last data beat
-    // ---------------------------------------------------------------------------------------------
-    wire [       N-1:0] lvalid_vec;
-    wire [N*PIDX_W-1:0] lpend_vec;
-    wire [       N-1:0] lfree_onehot;
-    wire                lfree_any;
-    wire                line_free;
-    wire [   IDX_W-1:0] line_free_idx;
+    wire [      N-1:0] valid_vec;
+    wire [N*QPN_W-1:0] qpn_vec;
+    wire [N*TRY_W-1:0] tries_vec;
+    wire [      N-1:0] free_onehot;
+    wire               free_any;
+    wire [  IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
+    wire               rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
+    wire [  TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
+    wire [  QPN_W-1:0] rsp_qpn = qpn_vec[rsp_idx*QPN_W+:QPN_W];
+    // Response kinds: done (no error), retry (error, attempts left), failed (error, none left)
+    wire               rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
+    wire               rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
+    wire               rsp_done = rsp_take && !s_wr_rsp_err;
+    // Reports of failed write-backs: the entry index waits in the report FIFO
+    wire               rep_valid;
+    wire [  IDX_W-1:0] rep_idx;
+    wire               rep_take = rep_valid && m_qerr_ready;
 
     omr_prio_enc #(
         .N        (N),
         .MSB_FIRST(0)
-    ) u_line_free_enc (
-        .in        (~lvalid_vec),
-        .out_valid (lfree_any),
+    ) u_free_enc (
+        .in        (~valid_vec),
+        .out_valid (free_any),
         .out_idx   (free_idx),
-        .out_onehot(lfree_onehot)
+        .out_onehot(free_onehot)
     );
 
+    genvar i;
     generate
-        for (i = 0; i < N; i = i + 1) begin : g_line
+        for (i = 0; i < N; i = i + 1) begin : g_entry
             localparam [IDX_W-1:0] IDX = i;
-            reg               valid_e_reg;
-            reg  [PIDX_W-1:0] pend_e_reg;
-            wire              alloc_here = alloc_valid && lfree_onehot[i];
+            reg              valid_e_reg;
+            reg  [QPN_W-1:0] qpn_e_reg;
+            reg  [TRY_W-1:0] tries_e_reg;
+            wire             alloc_here = alloc_valid && free_onehot[i];
+            wire             rsp_here = rsp_take && (rsp_idx == IDX);
+            wire             rep_here = rep_take && (rep_idx == IDX);
 
             always @(posedge clk) begin
                 if (rst) begin
                     valid_e_reg <= 1'b0;
                 end else if (alloc_here) begin
                     valid_e_reg <= 1'b1;
-                end else if (line_free && (line_free_idx == IDX)) begin
+                end else if ((rsp_here && rsp_done) || rep_here) begin
                     valid_e_reg <= 1'b0;
                 end
             end
 
             always @(posedge clk) begin
                 if (alloc_here) begin
-                    pend_e_reg <= pfree_idx;
+                    qpn_e_reg   <= alloc_qpn;
+                    tries_e_reg <= {TRY_W{1'b0}};
+                end else if (rsp_here && rsp_retry) begin
+                    tries_e_reg <= tries_e_reg + 1'b1;
                 end
             end
 
-            assign lvalid_vec[i]               = valid_e_reg;
-            assign lpend_vec[i*PIDX_W+:PIDX_W] = pend_e_reg;
+            assign valid_vec[i]              = valid_e_reg;
+            assign qpn_vec[i*QPN_W+:QPN_W]   = qpn_e_reg;
+            assign tries_vec[i*TRY_W+:TRY_W] = tries_e_reg;
         end
     endgenerate
 
-    assign free_valid = lfree_any && pfree_any;
-    assign ev_free    = rsp_take || line_free;
+    // Parallel compare of every pending write-back with the QP in lookup stage 2
+    reg     [N-1:0] match_vec;
+    integer         k;
+
+    always @* begin
+        for (k = 0; k < N; k = k + 1) begin
+            match_vec[k] = valid_vec[k] && (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
+        end
+    end
+
+    assign pend_match = |match_vec;
+    assign free_valid = free_any;
+    assign ev_free    = rsp_done || rep_take;
 
     // ---------------------------------------------------------------------------------------------
-    // Line storage and issue FIFO of entries whose line is stored
+    // Poisoned-QP table
+    // ---------------------------------------------------------------------------------------------
+    wire    [      NP-1:0] pvalid_vec;
+    wire    [NP*QPN_W-1:0] pqpn_vec;
+    wire    [      NP-1:0] pfree_lo_onehot;
+    wire    [      NP-1:0] pfree_hi_onehot;
+    wire                   pfree_any_lo;
+    wire                   pfree_any_hi;
+    wire    [  PIDX_W-1:0] pfree_lo_idx;
+    wire    [  PIDX_W-1:0] pfree_hi_idx;
+    reg     [      NP-1:0] pcmp_vec;
+    reg     [      NP-1:0] pset_wb_vec;
+    reg     [      NP-1:0] pset_fill_vec;
+    integer                kp;
+
+    always @* begin
+        for (kp = 0; kp < NP; kp = kp + 1) begin
+            pcmp_vec[kp]      = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == cmp_qpn);
+            pset_wb_vec[kp]   = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == rsp_qpn);
+            pset_fill_vec[kp] = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == poison_set_qpn);
+        end
+    end
+
+    assign poison_match = |pcmp_vec;
+
+    // A QP already in the table is not recorded twice. The failed write-back takes the lowest
+    // free entry, the fill error the highest; with one entry free the fill error is not recorded.
+    wire set_wb = rsp_failed && !(|pset_wb_vec);
+    wire set_fill = poison_set_valid && !(|pset_fill_vec) &&
+        !(set_wb && (poison_set_qpn == rsp_qpn)) &&
+        !(set_wb && (pfree_lo_idx == pfree_hi_idx));
+
+    omr_prio_enc #(
+        .N        (NP),
+        .MSB_FIRST(0)
+    ) u_pfree_lo (
+        .in        (~pvalid_vec),
+        .out_valid (pfree_any_lo),
+        .out_idx   (pfree_lo_idx),
+        .out_onehot(pfree_lo_onehot)
+    );
+
+    omr_prio_enc #(
+        .N        (NP),
+        .MSB_FIRST(1)
+    ) u_pfree_hi (
+        .in        (~pvalid_vec),
+        .out_valid (pfree_any_hi),
+        .out_idx   (pfree_hi_idx),
+        .out_onehot(pfree_hi_onehot)
+    );
+
+    generate
+        for (i = 0; i < NP; i = i + 1) begin : g_poison
+            reg pvalid_e_reg;
+            reg [QPN_W-1:0] pqpn_e_reg;
+            wire set_wb_here = set_wb && pfree_lo_onehot[i];
+            wire set_fill_here = set_fill && pfree_hi_onehot[i];
+            wire clr_here = poison_clr_valid && pvalid_e_reg && (pqpn_e_reg == poison_clr_qpn);
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    pvalid_e_reg <= 1'b0;
+                end else if (set_wb_here || set_fill_here) begin
+                    pvalid_e_reg <= 1'b1;
+                end else if (clr_here) begin
+                    pvalid_e_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (set_wb_here) begin
+                    pqpn_e_reg <= rsp_qpn;
+                end else if (set_fill_here) begin
+                    pqpn_e_reg <= poison_set_qpn;
+                end
+            end
+
+            assign pvalid_vec[i]            = pvalid_e_reg;
+            assign pqpn_vec[i*QPN_W+:QPN_W] = pqpn_e_reg;
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // QP error reports of failed write-backs
+    // ---------------------------------------------------------------------------------------------
+    // One report per failed entry at most, and the entry stays allocated until its report is
+    // taken, so the FIFO never refuses a push.
+    wire                   qerr_s_ready;
+    wire [$clog2(N+1)-1:0] qerr_level;
+
+    omr_fifo_sync #(
+        .WIDTH(IDX_W),
+        .DEPTH(N)
+    ) u_qerr_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(rsp_failed),
+        .s_ready(qerr_s_ready),
+        .s_data (rsp_idx),
+        .m_valid(rep_valid),
+        .m_ready(m_qerr_ready),
+        .m_data (rep_idx),
+        .level  (qerr_level)
+    );
+
+    assign m_qerr_valid   = rep_valid;
+    assign m_qerr_qpn     = qpn_vec[rep_idx*QPN_W+:QPN_W];
+    assign s_wr_rsp_ready = 1'b1;
+
+    // ---------------------------------------------------------------------------------------------
+    // Line storage; issue FIFO of entries whose line is stored, retry FIFO of failed ones
     // ---------------------------------------------------------------------------------------------
     wire                   iss_valid;
     wire                   iss_ready;
     wire [      IDX_W-1:0] iss_idx;
     wire                   iss_s_ready;
     wire [$clog2(N+1)-1:0] iss_level;
+    wire                   rty_valid;
+    wire                   rty_ready;
+    wire [      IDX_W-1:0] rty_idx;
+    wire                   rty_s_ready;
+    wire [$clog2(N+1)-1:0] rty_level;
     wire                   ram_rd_en;
     wire [      IDX_W-1:0] ram_rd_idx;
     wire [     LINE_W-1:0] ram_rd_data;
@@ -242,19 +345,35 @@ module omr_ctx_wb #(
         .level  (iss_level)
     );
 
+    omr_fifo_sync #(
+        .WIDTH(IDX_W),
+        .DEPTH(N)
+    ) u_retry_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(rsp_retry),
+        .s_ready(rty_s_ready),
+        .s_data (rsp_idx),
+        .m_valid(rty_valid),
+        .m_ready(rty_ready),
+        .m_data (rty_idx),
+        .level  (rty_level)
+    );
+
     // ---------------------------------------------------------------------------------------------
-    // DMA write request; once taken, the entry waits in the data-order FIFO for its beats
+    // DMA write request (a retry first); once taken, the entry waits in the data-order FIFO
     // ---------------------------------------------------------------------------------------------
     reg               wr_valid_reg;
     reg  [ADDR_W-1:0] wr_addr_reg;
     reg  [ IDX_W-1:0] wr_idx_reg;
-    reg  [PIDX_W-1:0] wr_pend_reg;
     wire              dord_s_ready;
-    wire              load = iss_valid && (!wr_valid_reg || m_wr_req_ready);
-    wire [PIDX_W-1:0] iss_pend = lpend_vec[iss_idx*PIDX_W+:PIDX_W];
-    wire [ QPN_W-1:0] iss_qpn = pqpn_vec[iss_pend*QPN_W+:QPN_W];
+    wire              load_room = !wr_valid_reg || m_wr_req_ready;
+    wire              load = (rty_valid || iss_valid) && load_room;
+    wire [ IDX_W-1:0] load_idx = rty_valid ? rty_idx : iss_idx;
+    wire [ QPN_W-1:0] load_qpn = qpn_vec[load_idx*QPN_W+:QPN_W];
 
-    assign iss_ready = load;
+    assign rty_ready = rty_valid && load_room;
+    assign iss_ready = !rty_valid && iss_valid && load_room;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -268,17 +387,16 @@ module omr_ctx_wb #(
 
     always @(posedge clk) begin
         if (load) begin
-            wr_addr_reg <= cfg_ctx_base + {{(ADDR_W - QPN_W - CTX_SHIFT) {1'b0}}, iss_qpn,
+            wr_addr_reg <= cfg_ctx_base + {{(ADDR_W - QPN_W - CTX_SHIFT) {1'b0}}, load_qpn,
                                            {CTX_SHIFT{1'b0}}};
-            wr_idx_reg <= iss_idx;
-            wr_pend_reg <= iss_pend;
+            wr_idx_reg <= load_idx;
         end
     end
 
     assign m_wr_req_valid = wr_valid_reg;
     assign m_wr_req_addr  = wr_addr_reg;
     assign m_wr_req_len   = CTX_LEN;
-    assign m_wr_req_tag   = {{(DTAG_W - PIDX_W) {1'b0}}, wr_pend_reg};
+    assign m_wr_req_tag   = {{(DTAG_W - IDX_W) {1'b0}}, wr_idx_reg};
     assign evt_wb         = wr_valid_reg && m_wr_req_ready;
 
     wire                   dord_valid;
@@ -306,16 +424,13 @@ module omr_ctx_wb #(
     // ---------------------------------------------------------------------------------------------
     reg               snd_busy_reg;
     reg  [BEAT_W-1:0] snd_beat_reg;
-    reg  [ IDX_W-1:0] snd_idx_reg;
     wire              snd_take = m_wr_data_valid && m_wr_data_ready;
     wire              snd_last = (snd_beat_reg == LAST_BEAT);
     wire              snd_start = dord_valid && (!snd_busy_reg || (snd_take && snd_last));
 
-    assign dord_ready    = snd_start;
-    assign ram_rd_en     = snd_start;
-    assign ram_rd_idx    = dord_idx;
-    assign line_free     = snd_take && snd_last;
-    assign line_free_idx = snd_idx_reg;
+    assign dord_ready = snd_start;
+    assign ram_rd_en  = snd_start;
+    assign ram_rd_idx = dord_idx;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -335,18 +450,14 @@ module omr_ctx_wb #(
         end
     end
 
-    always @(posedge clk) begin
-        if (snd_start) begin
-            snd_idx_reg <= dord_idx;
-        end
-    end
-
     assign m_wr_data_valid = snd_busy_reg;
     assign m_wr_data_data  = ram_rd_data[snd_beat_reg*DATA_W+:DATA_W];
     assign m_wr_data_last  = snd_last;
 
     // Observed by the bound checker only.
-    wire unused_wb = iss_s_ready ^ dord_s_ready ^ (^iss_level) ^ (^dord_level) ^ (^s_wr_rsp_tag);
+    wire unused_wb = iss_s_ready ^ dord_s_ready ^ rty_s_ready ^ qerr_s_ready ^ (^iss_level) ^
+        (^dord_level) ^
+        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ pfree_any_lo ^ pfree_any_hi;
 
 endmodule
 

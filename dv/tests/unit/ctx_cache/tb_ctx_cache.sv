@@ -125,6 +125,10 @@ module tb_ctx_cache #(
         .s_wr_rsp_ready (dif.wr_rsp_ready),
         .s_wr_rsp_tag   (dif.wr_rsp_tag),
         .s_wr_rsp_err   (dif.wr_rsp_err),
+        .m_qperr_valid  (),
+        .m_qperr_ready  (1'b1),
+        .m_qperr_qpn    (),
+        .m_qperr_status (),
         .evt            (sif.evt),
         .init_done      (sif.init_done)
     );

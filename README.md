@@ -53,7 +53,8 @@ and the other features in the known-issues list below are specified but not yet 
 - Non-blocking context cache: hit and miss FIFOs, logical queues only for QPs with requests
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
-  per set, dirty write-back, read-modify-write.
+  per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
+  write-back, read-modify-write.
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
   clients, INCR bursts up to 1 KB never crossing 4 KB, out-of-order read data by ID, read reorder
   space reserved at issue, SLVERR/DECERR reported to the issuing client.
@@ -107,7 +108,7 @@ beside the specification's targets:
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 110.9 cycles (worst of 6, zero-length Write): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
 | 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish; by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 66.1% of all-hit (66.07 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 65.9% of all-hit (65.83 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
@@ -133,7 +134,9 @@ Features not yet built (specified in `doc/`):
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
   errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
-  error still gives a success receive CQE.
+  error still gives a success receive CQE. The context cache reports its QP errors (failed
+  fills, write-backs that failed every retry) on its QP error stream, which ends in `omr_top`
+  until the completion unit's error path is built.
 - Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - Write with immediate does not read its receive WQE: the receive CQE carries wr_id 0 and a
@@ -186,19 +189,20 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   1,024-entry outstanding-WQE pool filling, which stops the segmenter for every QP.
 - Missed target: 64-byte Writes across 256 QPs, 6.02 cycles per packet against 5 (one Write
   per QP, run by hand with `+qps=256 +wqes=1`, since the full run does not finish).
-- Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
+- Missed target: 1,024 QPs against 512 context entries reach 65.9% of the all-hit 4 KB
   throughput against at least 90% (`top/tput_ctx_miss_enc` passes functionally and prints
-  the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
-  direct-mapped by low QPN bits, so 1,024 QPs share 256 cells).
+  the miss; 66.1% before the context cache's descriptor pool and spill queue). Likely cause:
+  the descriptor cache is direct-mapped by low QPN bits, so 1,024 QPs share 256 cells.
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
   budget.
 - `unit/ctx_cache/ctx_reset_init_enc`, `unit/ctx_cache/ctx_reset_init_boot`: the tests reset
   the context cache during its initialization by waiting about NUM_QP/2 cycles, but the
   initialization now lasts CTX_QDS cycles (256 / 17), so the reset comes after it.
-- `unit/ctx_cache/ctx_err_boot`: in iteration 6 a parked miss of the same set evicts the
-  working QP between the test's write and read, so its write-back comes before the test's
-  eviction step (setup check, no data mismatch).
+- `unit/ctx_cache/ctx_err_enc`, `unit/ctx_cache/ctx_err_boot`: the test checks the earlier
+  error behaviour (a failed fill's returned words kept and written back, a stale DRAM copy
+  after a write-back error); the context cache now installs a clean error line, poisons the QP
+  and retries write-backs (Context cache document, "Errors"); the test is to be rewritten.
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
