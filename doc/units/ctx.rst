@@ -636,26 +636,22 @@ Verification status
 
 Run on this version: ``make lint`` (Verilator -Wall, slang, format) and ``make elab`` (Yosys, no
 latch, loop, undriven or multiply driven net) on both configurations; the unit testbench runs
-``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 pass, the 4
-below fail and are listed as known failures (the boot-25g runs were run again after the
-write-back entries of boot-25g went from 4 to 8, and passed); the top-level runs
-``top/write_basic_enc``,
-``_boot``, ``top/write_random_enc``, ``_boot``, the four ``top/write_reset`` runs and
-``top/tput_ctx_miss_enc`` pass (the boot-25g ones with 4 write-back entries, before they became 8;
-their run
-after that change was not finished when this was written); ``top/tput_ctx_miss_enc`` measures 65.9 %
-of
-the all-hit throughput (65.83 against 99.95 Gb/s; target at least 90 %, missed; 66.1 % before
-this version). ``top/write_basic_16sge`` and ``top/write_random_long_enc`` were not run. The unit
-testbench against
-a reference model (``dv/tests/unit/ctx_cache``) is written separately from this document; it does
-not yet exercise descriptor-pool or table exhaustion on purpose, and its error test checks the
-earlier error behaviour (below). A designer smoke bench outside the repository (boot-25g
-parameters, every bound checker on) checked the error handling directly: a fill error returns
-the error line, is reported on the QP error output and is never written back; writes to it are
-dropped; a later fill of the poisoned QP issues no read; the register file's whole-line write
-clears it and is written back; a write-back answered with one error is sent again and DRAM
-holds the line; a write-back failing three times is reported and poisons the QP. It passed.
+``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 pass, the 4 below
+fail and are listed as known failures (the boot-25g runs were run again after the write-back entries
+of boot-25g went from 4 to 8, and passed); the top-level runs ``top/write_basic_enc``, ``_boot``,
+``top/write_random_enc``, ``_boot``, the four ``top/write_reset`` runs and ``top/tput_ctx_miss_enc``
+pass (the boot-25g ones both with 4 write-back entries and again with the final 8);
+``top/tput_ctx_miss_enc`` measures 65.9 % of the all-hit throughput (65.83 against 99.95 Gb/s;
+target at least 90 %, missed; 66.1 % before this version). ``top/write_basic_16sge`` and
+``top/write_random_long_enc`` were not run. The unit testbench against a reference model
+(``dv/tests/unit/ctx_cache``) is written separately from this document; it does not yet exercise
+descriptor-pool or table exhaustion on purpose, and its error test checks the earlier error
+behaviour (below). A designer smoke bench outside the repository (boot-25g parameters, every bound
+checker on) checked the error handling directly: a fill error returns the error line, is reported on
+the QP error output and is never written back; writes to it are dropped; a later fill of the
+poisoned QP issues no read; the register file's whole-line write clears it and is written back; a
+write-back answered with one error is sent again and DRAM holds the line; a write-back failing three
+times is reported and poisons the QP. It passed.
 
 Unit runs that fail, each in ``dv/tests/known_failures.txt``:
 
