@@ -59,8 +59,11 @@ and the other features in the known-issues list below are specified but not yet 
   one-packet WQEs planned at load, per-QP send window and outstanding-segment limit
   (`SEND_WINDOW`), sent records accepted before their WQE's last packet leaves, per-QP
   token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
-- Non-blocking context cache: hit and miss FIFOs, per-QP logical queues in a shared linked-list
-  buffer, reorder buffer, miss merging, one fill per set, dirty write-back, read-modify-write.
+- Non-blocking context cache: hit and miss FIFOs, logical queues only for QPs with requests
+  waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
+  miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
+  per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
+  write-back, read-modify-write.
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
   clients, INCR bursts up to 1 KB never crossing 4 KB, out-of-order read data by ID, read reorder
   space reserved at issue, SLVERR/DECERR reported to the issuing client.
@@ -148,7 +151,9 @@ Features not yet built (specified in `doc/`):
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
   errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
-  error still gives a success receive CQE.
+  error still gives a success receive CQE. The context cache reports its QP errors (failed
+  fills, write-backs that failed every retry) on its QP error stream, which ends in `omr_top`
+  until the completion unit's error path is built.
 - Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - Write with immediate does not read its receive WQE: the receive CQE carries wr_id 0 and a
@@ -172,11 +177,13 @@ Known weaknesses (found by review or tests, not fixed):
 
 - Context cache: no lock between a client's read and its later write of the same line, so two
   clients updating one word from their own reads can lose an update.
-- Context cache and requester ACK handling keep per-QP queue state indexed by QPN (16,384
-  queues each; the ACK handling's 45 bits per QP at enclosure-100g alone exceed the
-  specification's budget of 32 for the whole block): hundreds of register-file macros at
-  enclosure-100g, and a 16,384-cycle init walk in each after reset.
-- Context cache: when its 16-entry blocked-miss table is full, every request (hits too) waits.
+- Requester ACK handling keeps per-QP queue state indexed by QPN (16,384 queues; its 45 bits
+  per QP at enclosure-100g alone exceed the specification's budget of 32 for the whole block):
+  hundreds of register-file macros at enclosure-100g, and a 16,384-cycle init walk after
+  reset.
+- Context cache: while its spill queue holds requests (blocked-miss table or descriptor pool
+  exhausted), spilled requests come back about one per 10 cycles, and requests of QPs whose
+  line keeps a stale spill mark spill too; a write of the whole line is still filled first.
 - Requester ACK handling: the outstanding-WQE pool has no per-QP limit, so one QP that is
   never acknowledged can stop TX for all QPs; the ACK's MSN is not used (records are kept on
   chip instead of re-reading WQEs from the send queue).
@@ -189,8 +196,9 @@ Known weaknesses (found by review or tests, not fixed):
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
-- Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2,
-  descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
+- Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
+  (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
+  registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
   multi-queue next-pointer RAM to RAM address, rate-limiter 16x16 multiply, responder PSN
   stage 1, completion stage 1.
 - RX parser: the request and response partitions have fixed equal sizes, and an ACK never
@@ -233,6 +241,13 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
   the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
   latencies still add up past the budget.
+- `unit/ctx_cache/ctx_reset_init_enc`, `unit/ctx_cache/ctx_reset_init_boot`: the tests reset
+  the context cache during its initialization by waiting about NUM_QP/2 cycles, but the
+  initialization now lasts CTX_QDS cycles (256 / 17), so the reset comes after it.
+- `unit/ctx_cache/ctx_err_enc`, `unit/ctx_cache/ctx_err_boot`: the test checks the earlier
+  error behaviour (a failed fill's returned words kept and written back, a stale DRAM copy
+  after a write-back error); the context cache now installs a clean error line, poisons the QP
+  and retries write-backs (Context cache document, "Errors"); the test is to be rewritten.
 - `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
   the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
   minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
