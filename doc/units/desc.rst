@@ -270,10 +270,30 @@ What was run
   equal to the posted ones, every QP drained, the bound checker on. Two planted faults (a
   response tag bit inverted; an issue FIFO of 2 entries) were caught by ``a_rsp_has_req`` and
   ``a_issue_fifo_room``.
-- The unit test ``dv/tests/unit/desc_cache`` is written for the previous interface (responses
-  in request order, a miss answered at once and asked again) and fails against this design on
-  its model checks (``DESC_MODEL_HIT``, ``DESC_MODEL_REFILL``; no data, tag or assertion error
-  before its error limit); its six runs are in ``dv/tests/known_failures.txt``.
+- The unit test ``dv/tests/unit/desc_cache`` (written from this document and the Architecture
+  document's "WQE response" and "Doorbell hint" by someone other than the designer): six runs,
+  both configurations, seeds 1 to 3, random initial state, the bound checker on; all pass.
+  Its reference model predicts, for one request at a time, every answer (hit at once, hit after
+  waiting for the landing, ``hit`` 0, ``err``), every refill request (address and length, a
+  woken request's second refill included) and the counter events; its directed parts check
+  prefetch by a hint (the next request a hit without waiting, no refill between), a stale
+  producer index and a hint of a QP that does not own the cell starting nothing, a refill error
+  answered once with ``err`` and not refetched until the next request, refusals while a request
+  waits in the cell (260, past the bound, with no takeover), the bound of 255 refusals of an
+  unused cell, and the reassignment race (a stale refill dropped, the waiting taker answered
+  with its own data, the earlier owner answered ``hit`` 0 and not lost; the run fails unless the
+  race is reached); its random parts (up to 16 refills in flight, hints, DMA errors, reset under
+  traffic) check every hit's data, every refill's address, every request answered, and require
+  answers out of request order and waiting requests passed by hits of other cells. Per run
+  figures are its ``MEASURE`` lines: in every run the hit latency measured 2 cycles and the
+  doorbell hint to refill request 4 cycles, as above (both checked). Not
+  reached: 16 requests waiting at once (the random phases keep at most 8 requests
+  outstanding); a request woken before its refill's last segment whose replay came after that
+  segment (in every run the replay came first, so the optional threshold refill the model
+  allows for that order never occurred). Two faults planted in a copy of the design were
+  caught: a woken request answered with its tag's low bit inverted (``DESC_RSP_TAG`` and the
+  checker's ``a_rsp_has_req``), and waking only when the waiting WQE is complete, not at the
+  refill's last segment (``DESC_RSP_LOST``, a waiting request never answered).
 - Top-level runs passing: boot-25g ``write_basic``, ``write_basic_16sge``, ``write_random``,
   ``write_backpressure``, ``write_imm``, ``write_reset_core_b``, ``write_reset_mac_a``,
   ``rx_malformed``, ``regs_check``; enclosure-100g ``write_basic``, ``write_basic_16sge``,

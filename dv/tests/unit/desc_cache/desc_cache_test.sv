@@ -1,30 +1,42 @@
-// desc_cache_test: unit test of omr_desc_cache (Descriptor cache document; requirements:
-// descriptor cache). The segmenter side (desc_seg_drv) asks for WQEs of QPs whose send queues
-// (desc_sq) firmware fills; the DMA read client (desc_dma) answers refills from the rings.
-// QPs are chosen so that several share each cell (QPN = cell + k x cells). Phases:
-//   ordered  - one request at a time, each refill landed before the next request: the
-//              reference model (desc_model) predicts every hit or miss, every refill request
-//              (address, length or none) and the counter events; random WQE sizes (0..16
-//              SGEs; in boot-25g a 5-segment WQE is one longer than the cell and gets its last
-//              segment through a refill), refill thresholds, DMA errors on segments, QPs taking
-//              cells from each other and being refused while the owner has not used its fill;
-//   deny     - a QP refused until the bound on refusals lets it take the cell;
-//   race     - QP A's refill is held in the DMA model while QP B of the same cell takes the
-//              cell over; A's data then returns and must be dropped; B's hit returns B's data
-//              and A, which lost the cell, refetches and hits with its own; the test requires
-//              the race to have been reached (seen at the DMA port: B's refill accepted behind
-//              A's before A's data);
-//   random   - requests of many QPs in flight, DMA latency 20..200 (then 20..600) cycles,
-//              backpressure on every stream, DMA errors: every hit is checked against the send
-//              queue, every refill against the rings, every QP must drain its send queue (no QP
-//              starves), never more than 16 refills in flight; races reached are counted;
-//   reset    - a reset under random traffic, then random traffic again.
+// desc_cache_test: unit test of omr_desc_cache (Descriptor cache document; Architecture,
+// "WQE response" and "Doorbell hint"; requirements: descriptor cache). The segmenter side
+// (desc_seg_drv) asks for WQEs of QPs whose send queues (desc_sq) firmware fills and hints; the
+// DMA read client (desc_dma) answers refills from the rings. QPs are chosen so that several
+// share each cell (QPN = cell + k x cells). Phases:
+//   ordered - one request at a time: the reference model (desc_model) predicts every answer
+//             (hit at once, hit after waiting for the landing, hit 0, err), every refill request
+//             (address, length or none, in DMA order, a woken request's second refill included)
+//             and the counter events; random WQE sizes (0..16 SGEs; in boot-25g a 5-segment WQE
+//             is one longer than the cell), thresholds, DMA errors, doorbell hints (current,
+//             stale, for QPs that do not own their cell), QPs taking cells from each other;
+//   hint    - prefetch: a hint fills the owner's cell and the next request is a hit without
+//             waiting, at the hit latency; a stale producer index and a hint of a QP that does
+//             not own the cell start nothing;
+//   error   - a refill error answered once with err, not refetched, the next request refetches;
+//   deny    - a cell with a waiting request is never taken over (refusals past the bound of 255
+//             while the refill is held), then the bound itself: a QP refused 255 times takes the
+//             cell on its 256th request;
+//   race    - QP A's refill is held in the DMA model while QP B of the same cell takes the cell
+//             over and waits; A asks again and is answered (hit 0), not lost; A's data then
+//             returns and is dropped, B is answered with its own data; A then takes the cell
+//             back and is answered with its own; the run fails unless the race is reached (B's
+//             refill accepted behind A's before A's data);
+//   random  - requests of many QPs in flight with hints, DMA latency 20..200 (then 20..600),
+//             backpressure on every stream, DMA errors: every hit is checked against the send
+//             queue, every refill against the rings, every request answered, every QP drains;
+//             answers out of request order and waiting requests passed by hits of other cells
+//             are counted and required; reassignment races counted;
+//   reset   - a reset under random traffic, then random traffic again.
 // Expected values come from the send queues and the reference model, never from the design.
 class desc_cache_test #(
     int DATA_W = 512
 ) extends omr_test;
     localparam longint unsigned SQ_REGION = 64'h0000_0000_4000_0000;
     localparam longint unsigned STARVE_LIMIT = 40000;
+    localparam longint unsigned ANSWER_LIMIT = 20000;  // cycles a request may stay unanswered
+    localparam int unsigned HIT_LATENCY = 2;  // request to first beat (Descriptor cache document)
+    localparam int unsigned HINT_LATENCY = 4;  // hint to refill request at the DMA port (same)
+    localparam int unsigned BPS = 64 / (DATA_W / 8);  // beats per segment
 
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     int unsigned num_qp;
@@ -37,12 +49,21 @@ class desc_cache_test #(
     desc_model model;
     longint unsigned cycle;
     int unsigned n_evt[8];
-    // Refills predicted by the model, in DMA order, not yet landed in the model
+    // Ordered mode: refills seen at the DMA port matched to the model's predictions
     typedef struct {
-        desc_model::decision_t d;
+        desc_model::refill_t p;
         desc_refill r;
+        int unsigned landed;
     } landing_t;
+    protected bit ordered_on;
+    protected int unsigned n_matched;
     protected landing_t to_land[$];
+    // Doorbell hints to drive, one per cycle
+    typedef struct {
+        int unsigned qpn;
+        bit [15:0]   sq_pi;
+    } hint_t;
+    protected hint_t hint_q[$];
     // Random phase state
     protected bit random_on;
     protected bit busy[int unsigned];
@@ -50,8 +71,16 @@ class desc_cache_test #(
     protected int unsigned post_left;
     protected int unsigned max_out;
     protected int unsigned consume_pct;
+    protected int unsigned hint_pct;
     int unsigned n_model_checked;
     int unsigned n_race_directed;
+    int unsigned n_prefetch_hit;
+    int unsigned n_hints;
+    int unsigned max_hit_lat;
+    longint unsigned last_hint_cycle;
+    int unsigned max_hint_lat;
+    int unsigned n_late_taken;  // optional refills of replays decided after the last landing
+    int unsigned n_late_passed;  // optional refills not issued (the replay came earlier)
 
     function new(virtual omr_clk_if ci, virtual tb_desc_if #(.DATA_W(DATA_W)) vif,
                  int unsigned num_qp, int unsigned cells, int unsigned slots);
@@ -62,17 +91,27 @@ class desc_cache_test #(
         this.slots  = slots;
         env         = new("env");
         dma         = new("dma", vif, cells, slots);
-        drv         = new("drv", vif, slots);
+        drv         = new("drv", vif, slots, cells);
         drv.dma     = dma;
         model       = new("model", cells, slots);
         cycle       = 0;
         foreach (n_evt[i]) n_evt[i] = 0;
+        ordered_on      = 1'b0;
+        n_matched       = 0;
         random_on       = 1'b0;
         post_left       = 0;
         max_out         = 4;
         consume_pct     = 85;
+        hint_pct        = 0;
         n_model_checked = 0;
         n_race_directed = 0;
+        n_prefetch_hit  = 0;
+        n_hints         = 0;
+        max_hit_lat     = 0;
+        n_late_taken    = 0;
+        max_hint_lat    = 0;
+        last_hint_cycle = 0;
+        n_late_passed   = 0;
         build_queues();
     endfunction
 
@@ -100,7 +139,7 @@ class desc_cache_test #(
         end
     endfunction
 
-    // ----- Per-cycle activity: monitors, traffic, then drives -----
+    // ----- Per-cycle activity: monitors, model, traffic, then drives -----
     protected task tick();
         forever begin
             @(posedge clk_vif.clk);
@@ -112,11 +151,36 @@ class desc_cache_test #(
             if (!vif.rst) begin
                 for (int b = 0; b < 8; b++) if (vif.evt[b]) n_evt[b]++;
             end
+            if (ordered_on) ordered_sync();
             if (random_on) random_step();
+            drive_hint();
             dma.drive();
             drv.drive();
         end
     endtask
+
+    protected function void drive_hint();
+        if (vif.rst || hint_q.size() == 0) begin
+            vif.hint_valid <= 1'b0;
+            return;
+        end
+        begin
+            hint_t h;
+            h               = hint_q.pop_front();
+            last_hint_cycle = cycle;
+            vif.hint_valid <= 1'b1;
+            vif.hint_qpn   <= 16'(h.qpn);
+            vif.hint_sq_pi <= h.sq_pi;
+            n_hints++;
+        end
+    endfunction
+
+    protected function void send_hint(int unsigned qpn, bit [15:0] sq_pi);
+        hint_t h;
+        h.qpn   = qpn;
+        h.sq_pi = sq_pi;
+        hint_q.push_back(h);
+    endfunction
 
     // ----- Firmware -----
     protected function int unsigned rand_nsge();
@@ -134,7 +198,7 @@ class desc_cache_test #(
         end
     endfunction
 
-    // ----- Ordered mode: one request at a time, checked against the model -----
+    // ----- Ordered mode: checked against the model -----
     protected task wait_quiet();
         int unsigned quiet;
         int unsigned n0;
@@ -142,7 +206,8 @@ class desc_cache_test #(
         n0    = dma.n_req;
         while (quiet < 40) begin
             @(posedge clk_vif.clk);
-            if (vif.rd_req_valid || dma.n_req != n0 || !(dma.hold || dma.idle())) begin
+            if (vif.rd_req_valid || vif.rsp_valid || dma.n_req != n0 ||
+                !(dma.hold || dma.idle()) || hint_q.size() != 0) begin
                 quiet = 0;
                 n0    = dma.n_req;
             end else begin
@@ -151,34 +216,208 @@ class desc_cache_test #(
         end
     endtask
 
-    // Apply, in DMA order, the landings of refills whose data has all been delivered
-    protected function void apply_landings();
-        while (to_land.size() != 0 &&
-               to_land[0].r.beats_sent == to_land[0].r.nseg * (64 / (DATA_W / 8))) begin
-            landing_t l;
-            l = to_land.pop_front();
-            for (int unsigned k = 0; k < l.r.nseg; k++) begin
-                model.land(l.d.cell_idx, l.d.owner, l.d.seq, 16'(l.d.first + 16'(k)),
-                           l.r.seg_err[k], k + 1 == l.r.nseg);
+    // Each cycle: refills newly seen at the DMA port against the model's predictions (an
+    // optional prediction that does not come is passed over), then the landings, segment by
+    // segment in DMA order, as their data is delivered
+    protected function void ordered_sync();
+        while (n_matched < dma.all.size()) begin
+            desc_refill a;
+            a = dma.all[n_matched];
+            n_matched++;
+            while (model.pred.size() != 0 && model.pred[0].optional &&
+                   (model.pred[0].addr != a.addr || model.pred[0].len != a.len)) begin
+                void'(model.pred.pop_front());
+                n_late_passed++;
+            end
+            if (model.pred.size() == 0) begin
+                omr_log::error("DESC_MODEL_REFILL", $sformatf(
+                               "%s: the model expects no refill", a.convert2string()));
+            end else begin
+                landing_t l;
+                l.p      = model.pred.pop_front();
+                l.r      = a;
+                l.landed = 0;
+                if (l.p.optional) begin
+                    model.confirm(l.p);
+                    n_late_taken++;
+                end
+                if (a.addr != l.p.addr || a.len != l.p.len) begin
+                    omr_log::error("DESC_MODEL_REFILL", $sformatf(
+                                   "%s, model expects addr 0x%012h len %0d",
+                                   a.convert2string(),
+                                   l.p.addr,
+                                   l.p.len
+                                   ));
+                end
+                to_land.push_back(l);
+            end
+        end
+        while (to_land.size() != 0) begin
+            while (to_land[0].landed < to_land[0].r.nseg &&
+                   to_land[0].r.beats_sent >= (to_land[0].landed + 1) * BPS) begin
+                model.land(to_land[0].p, to_land[0].landed,
+                           to_land[0].r.seg_err[to_land[0].landed]);
+                to_land[0].landed++;
+            end
+            if (to_land[0].landed < to_land[0].r.nseg) break;
+            void'(to_land.pop_front());
+        end
+    endfunction
+
+    // Refills the model predicted that never came (optional ones are dropped)
+    protected function void check_no_pending(string where);
+        while (model.pred.size() != 0) begin
+            desc_model::refill_t p;
+            p = model.pred.pop_front();
+            if (p.optional) n_late_passed++;
+            else begin
+                omr_log::error(
+                    "DESC_MODEL_REFILL", $sformatf(
+                    "%s: refill addr 0x%012h len %0d expected, not issued", where, p.addr, p.len));
             end
         end
     endfunction
 
-    protected function void check_events(string where, int unsigned e0[8], int unsigned req0,
-                                         int unsigned hit0, int unsigned miss0, int unsigned rf0,
-                                         int unsigned wr0, int unsigned dr0, int unsigned er0);
+    protected function void check_answer(desc_wreq r);
+        desc_model::expect_t e;
+        bit                  bad;
+        n_model_checked++;
+        if (model.waiting(r)) begin
+            omr_log::error("DESC_MODEL_HIT", $sformatf(
+                           "%s: answered hit=%0d err=%0d, the model still has it waiting",
+                           r.convert2string(),
+                           r.hit,
+                           r.err
+                           ));
+            return;
+        end
+        e   = model.exp_ans[r.id];
+        bad = 1'b0;
+        case (e.ans)
+            desc_model::ANS_HIT: bad = !r.hit || r.err || r.beats != e.beats;
+            desc_model::ANS_MISS: bad = r.hit || r.err || r.beats != 1;
+            default: bad = r.hit || !r.err || r.beats != 1;
+        endcase
+        if (bad) begin
+            omr_log::error("DESC_MODEL_HIT", $sformatf(
+                           "%s: hit=%0d err=%0d with %0d beats, model expects %s with %0d%s",
+                           r.convert2string(),
+                           r.hit,
+                           r.err,
+                           r.beats,
+                           e.ans.name(),
+                           e.beats,
+                           e.direct ? "" : " (after waiting)"
+                           ));
+        end
+        // a hit at its first decision is answered at the hit latency (no wait, no refill)
+        if (e.ans == desc_model::ANS_HIT && e.direct && r.presented) begin
+            int unsigned lat;
+            lat = int'(r.first_cycle - r.acc_cycle);
+            if (lat > max_hit_lat) max_hit_lat = lat;
+            if (lat > HIT_LATENCY) begin
+                omr_log::error("DESC_HIT_LATENCY", $sformatf(
+                               "%s: hit answered %0d cycles after acceptance, expected %0d",
+                               r.convert2string(),
+                               lat,
+                               HIT_LATENCY
+                               ));
+            end
+        end
+    endfunction
+
+    // Start a request without waiting for its answer
+    protected function desc_wreq issue_req(desc_sq s);
+        desc_wreq r;
+        r = new(s, s.ci);
+        model.request(r);
+        drv.todo.push_back(r);
+        omr_log::debug("DESC_REQ", $sformatf(
+                       "%s: model %s",
+                       r.convert2string(),
+                       model.waiting(
+                           r
+                       ) ? "waits" : model.exp_ans[r.id].ans.name()
+                       ));
+        return r;
+    endfunction
+
+    protected task wait_done(desc_wreq r, string where);
+        longint unsigned t0;
+        t0 = cycle;
+        while (!r.done && cycle - t0 < ANSWER_LIMIT) @(posedge clk_vif.clk);
+        if (!r.done) begin
+            omr_log::error("DESC_RSP_LOST", $sformatf(
+                           "%s: %s not answered in %0d cycles (%s)",
+                           where,
+                           r.convert2string(),
+                           ANSWER_LIMIT,
+                           drv.state()
+                           ));
+        end
+    endtask
+
+    // One request for the WQE at the QP's consumer index, answered and checked
+    protected task ordered_req(desc_sq s, output desc_wreq r, input int unsigned cpct = 85);
+        r = issue_req(s);
+        wait_done(r, "ordered");
+        wait_quiet();
+        check_answer(r);
+        check_no_pending(r.convert2string());
+        if (r.hit && rng.percent(cpct)) s.consume(cycle);
+    endtask
+
+    // A doorbell hint, checked against the model; returns whether a refill was issued
+    protected task ordered_hint(int unsigned qpn, bit [15:0] sq_pi, output bit filled);
+        int unsigned n0;
+        bit          exp;
+        n0  = dma.n_req;
+        exp = model.hint(qpn, sq_pi);
+        send_hint(qpn, sq_pi);
+        wait_quiet();
+        check_no_pending($sformatf("hint QP %0d sq_pi %0d", qpn, sq_pi));
+        filled = (dma.n_req != n0);
+        // hint seen by the cache (the cycle after it is driven) to the refill request accepted
+        // (the DMA model is always ready in ordered mode)
+        if (filled && dma.ready_pct >= 100) begin
+            int unsigned lat;
+            lat = int'(dma.all[n0].acc_cycle - (last_hint_cycle + 1));
+            if (lat > max_hint_lat) max_hint_lat = lat;
+            if (lat > HINT_LATENCY) begin
+                omr_log::error("DESC_HINT_LATENCY", $sformatf(
+                               "hint QP %0d: refill request %0d cycles after it, expected %0d",
+                               qpn,
+                               lat,
+                               HINT_LATENCY
+                               ));
+            end
+        end
+        if (filled != exp) begin
+            omr_log::error("DESC_HINT", $sformatf(
+                           "hint QP %0d sq_pi %0d: %0d refills, model expects %0d",
+                           qpn,
+                           sq_pi,
+                           dma.n_req - n0,
+                           exp
+                           ));
+        end
+    endtask
+
+    protected function void check_events(
+        string where, int unsigned e0[8], int unsigned req0, int unsigned hit0, int unsigned miss0,
+        int unsigned rf0, int unsigned to0, int unsigned wr0, int unsigned dr0, int unsigned er0);
         int unsigned got[8];
         int unsigned exp[8];
         for (int b = 0; b < 8; b++) got[b] = n_evt[b] - e0[b];
         exp[0] = drv.n_req - req0;
         exp[1] = drv.n_hit - hit0;
         exp[2] = drv.n_miss - miss0;
+        exp[3] = model.n_takeover - to0;
         exp[4] = dma.n_req - rf0;
         exp[5] = model.n_written - wr0;
         exp[6] = model.n_dropped - dr0;
         exp[7] = model.n_err - er0;
         foreach (exp[b]) begin
-            if (b == 3) continue;
             if (got[b] != exp[b]) begin
                 omr_log::error(
                     "DESC_EVT", $sformatf(
@@ -187,73 +426,26 @@ class desc_cache_test #(
         end
     endfunction
 
-    // One request for the WQE at the QP's consumer index; returns the response
-    protected task ordered_req(desc_sq s, output desc_wreq r, input int unsigned cpct = 85);
-        desc_model::decision_t d;
-        int unsigned           n0;
-        r  = new(s, s.ci);
-        n0 = dma.n_req;
-        d  = model.request(s, r.idx, r.sq_pi);
-        drv.todo.push_back(r);
-        omr_log::debug(
-            "DESC_REQ", $sformatf(
-            "%s: model hit=%0d beats=%0d refill=%0d", r.convert2string(), d.hit, d.beats, d.refill
-            ));
-        while (!r.done) @(posedge clk_vif.clk);
-        wait_quiet();
-        n_model_checked++;
-        if (r.hit != d.hit || r.beats != d.beats) begin
-            omr_log::error("DESC_MODEL_HIT", $sformatf(
-                           "%s: hit=%0d with %0d beats, model expects hit=%0d with %0d",
-                           r.convert2string(),
-                           r.hit,
-                           r.beats,
-                           d.hit,
-                           d.beats
-                           ));
-        end
-        if (dma.n_req - n0 != (d.refill ? 1 : 0)) begin
-            omr_log::error("DESC_MODEL_REFILL", $sformatf(
-                           "%s: %0d refill requests, model expects %0d%s",
-                           r.convert2string(),
-                           dma.n_req - n0,
-                           d.refill,
-                           d.refill ? $sformatf(
-                               " (addr 0x%012h len %0d)", d.addr, d.len
-                           ) : ""
-                           ));
-        end
-        if (d.refill && dma.n_req - n0 >= 1) begin
-            landing_t l;
-            l.d = d;
-            l.r = dma.all[n0];
-            if (l.r.addr != d.addr || l.r.len != d.len) begin
-                omr_log::error("DESC_MODEL_REFILL", $sformatf(
-                               "%s: %s, model expects addr 0x%012h len %0d",
-                               r.convert2string(),
-                               l.r.convert2string(),
-                               d.addr,
-                               d.len
-                               ));
-            end
-            to_land.push_back(l);
-        end
-        apply_landings();
-        if (r.hit && rng.percent(cpct)) s.consume(cycle);
-    endtask
-
     protected task phase_ordered(int unsigned n);
         int unsigned e0[8];
-        int unsigned req0, hit0, miss0, rf0, wr0, dr0, er0;
+        int unsigned req0, hit0, miss0, rf0, to0, wr0, dr0, er0, w0, ew0, rw0, ea0, hf0, hn0;
         desc_wreq r;
+        bit       filled;
         e0            = n_evt;
         req0          = drv.n_req;
         hit0          = drv.n_hit;
         miss0         = drv.n_miss;
         rf0           = dma.n_req;
+        to0           = model.n_takeover;
         wr0           = model.n_written;
         dr0           = model.n_dropped;
         er0           = model.n_err;
+        w0            = model.n_waits;
+        ew0           = model.n_early_wake;
+        rw0           = model.n_rewait;
+        ea0           = model.n_err_ans;
+        hf0           = model.n_hint_fill;
+        hn0           = model.n_hint_none;
         dma.ready_pct = 100;
         dma.beat_pct  = 100;
         dma.lat_min   = 5;
@@ -268,79 +460,268 @@ class desc_cache_test #(
                 @(posedge clk_vif.clk);
             end
             s = sq[rng.range(0, sq.size()-1)];
-            if (s.pending_segs() < 2 * slots) post_some(s, rng.range(1, 4));
+            if (s.pending_segs() < 2 * slots) begin
+                post_some(s, rng.range(1, 4));
+                // the doorbell's hint: current, or (rarely) an older producer index
+                if (rng.percent(40)) ordered_hint(s.qpn, s.sq_pi, filled);
+                else if (rng.percent(8))
+                    ordered_hint(s.qpn, 16'(s.sq_pi - 16'(rng.range(1, 3))), filled);
+            end
             if (s.pending_segs() == 0) continue;
             ordered_req(s, r);
         end
         dma.err_ppm = 0;
-        check_events("ordered", e0, req0, hit0, miss0, rf0, wr0, dr0, er0);
+        check_events("ordered", e0, req0, hit0, miss0, rf0, to0, wr0, dr0, er0);
         omr_log::info("DESC_PHASE", $sformatf(
                       {
                           "ordered: %0d requests, %0d hits, %0d takeovers, %0d refused, ",
-                          "%0d segments ",
-                          "written, %0d dropped, %0d with errors"
+                          "%0d waited (%0d woken early, %0d waited again), %0d err answers, ",
+                          "hints %0d filled %0d not, %0d segments written, %0d dropped, ",
+                          "%0d with errors; replays woken early: %0d late threshold refills ",
+                          "issued, %0d not"
                       },
                       drv.n_req - req0,
                       drv.n_hit - hit0,
-                      model.n_takeover,
+                      model.n_takeover - to0,
                       model.n_denied,
+                      model.n_waits - w0,
+                      model.n_early_wake - ew0,
+                      model.n_rewait - rw0,
+                      model.n_err_ans - ea0,
+                      model.n_hint_fill - hf0,
+                      model.n_hint_none - hn0,
                       model.n_written - wr0,
                       model.n_dropped - dr0,
-                      model.n_err - er0
+                      model.n_err - er0,
+                      n_late_taken,
+                      n_late_passed
                       ));
+        if (model.n_waits == w0 || model.n_rewait == rw0 || model.n_err_ans == ea0 ||
+            model.n_hint_fill == hf0) begin
+            omr_log::error("DESC_NOT_REACHED", $sformatf(
+                           "ordered: waits %0d, waits again %0d, err answers %0d, hint fills %0d",
+                           model.n_waits - w0,
+                           model.n_rewait - rw0,
+                           model.n_err_ans - ea0,
+                           model.n_hint_fill - hf0
+                           ));
+        end
     endtask
 
     // Requests for the QP's next WQE until one hits (a refused QP takes the cell after at most
     // 255 refusals); returns the number of requests
-    protected task own_cell(desc_sq s, output int unsigned n);
+    protected task own_cell(desc_sq s, output int unsigned n, input int unsigned cpct = 0);
         desc_wreq r;
         n = 0;
         do begin
-            ordered_req(s, r, 0);
+            ordered_req(s, r, cpct);
             n++;
         end while (!r.hit && n < 300);
         if (!r.hit)
             omr_log::error("DESC_NO_HIT", $sformatf("QP %0d: no hit in %0d requests", s.qpn, n));
     endtask
 
-    // A QP refused while the owner has not used its fill, until the bound lets it take the cell
-    protected task phase_deny();
+    // A QP starts over on single-segment WQEs at its producer index, owns its cell with them
+    // and has used it
+    protected task fresh_owner(desc_sq s, int unsigned nwqe);
+        int unsigned n;
+        s.ci = s.sq_pi;
+        for (int unsigned i = 0; i < nwqe; i++) void'(s.post(1));
+        own_cell(s, n);
+    endtask
+
+    // Prefetch from doorbell hints
+    protected task phase_hint();
         desc_sq      a;
         desc_sq      b;
         desc_wreq    r;
+        bit          filled;
+        int unsigned n0;
+        dma.err_ppm  = 0;
+        model.thresh = 1;
+        vif.thresh <= 4'd1;
+        for (int unsigned k = 0; k < 4; k++) begin
+            a = by_qpn[3+(k%2)];
+            b = by_qpn[3+(k%2)+cells];
+            // a owns the cell; its one WQE handed, nothing more posted
+            fresh_owner(a, 1);
+            a.consume(cycle);
+            // the doorbell of two new WQEs: the hint fills the cell ...
+            void'(a.post(1));
+            void'(a.post(rng.range(0, 6)));
+            ordered_hint(a.qpn, a.sq_pi, filled);
+            if (!filled)
+                omr_log::error("DESC_HINT", $sformatf("QP %0d: hint started no refill", a.qpn));
+            // ... and the request is a hit without waiting (no refill between)
+            n0 = dma.n_req;
+            ordered_req(a, r, 100);
+            if (!r.hit || dma.n_req != n0 || !model.exp_ans[r.id].direct) begin
+                omr_log::error("DESC_PREFETCH", $sformatf(
+                               "%s: hit=%0d after %0d refills, model direct=%0d",
+                               r.convert2string(),
+                               r.hit,
+                               dma.n_req - n0,
+                               model.exp_ans[r.id].direct
+                               ));
+            end else begin
+                n_prefetch_hit++;
+            end
+            // a stale producer index (the window already reaches the latest one) starts nothing
+            ordered_hint(a.qpn, 16'(a.sq_pi - 16'd1), filled);
+            if (filled)
+                omr_log::error("DESC_HINT_STALE", $sformatf(
+                               "QP %0d: a stale producer index started a refill", a.qpn));
+            // a hint of a QP that does not own the cell does nothing
+            if (b.pending_segs() == 0) void'(b.post(1));
+            ordered_hint(b.qpn, b.sq_pi, filled);
+            if (filled)
+                omr_log::error("DESC_HINT_OWNER", $sformatf(
+                               "QP %0d: hint filled the cell of QP %0d", b.qpn, a.qpn));
+            ordered_req(a, r, 100);
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc hint: %0d prefetched hits without waiting; worst hit latency %0d ",
+                 "cycles (document: 2), worst hint to refill request %0d cycles (document: 4)"},
+                    n_prefetch_hit, max_hit_lat, max_hint_lat));
+    endtask
+
+    // A refill error answered once with err, not refetched; the next request refetches
+    protected task phase_error();
+        desc_sq      a;
+        desc_wreq    r;
+        int unsigned n0;
+        int unsigned e0;
+        for (int unsigned k = 0; k < 3; k++) begin
+            a = by_qpn[1+k*cells];
+            fresh_owner(a, 1);
+            a.consume(cycle);
+            // the next WQE is not in the cell: the request waits for a refill that fails
+            void'(a.post(1));
+            void'(a.post(1));
+            dma.force_err_qpn = int'(a.qpn);
+            dma.force_err_seg = 0;
+            n0                = dma.n_req;
+            e0                = drv.n_err;
+            ordered_req(a, r, 0);
+            // wait_quiet in ordered_req leaves 40 cycles for a refetch; none may come
+            repeat (200) @(posedge clk_vif.clk);
+            if (!r.err || drv.n_err != e0 + 1 || dma.n_req != n0 + 1) begin
+                omr_log::error("DESC_ERR_ONCE", $sformatf(
+                               "%s: err=%0d, %0d err answers, %0d refills (expected one each)",
+                               r.convert2string(),
+                               r.err,
+                               drv.n_err - e0,
+                               dma.n_req - n0
+                               ));
+            end
+            // asked again, the WQE is refetched once and handed
+            ordered_req(a, r, 100);
+            if (!r.hit)
+                omr_log::error("DESC_ERR_REFETCH", $sformatf(
+                               "%s: no hit after the refetch", r.convert2string()));
+        end
+    endtask
+
+    // A cell with a waiting request is never taken over; the bound on refusals of an unused cell
+    protected task phase_deny();
+        desc_sq      a;
+        desc_sq      b;
+        desc_wreq    ra;
+        desc_wreq    r;
         int unsigned n;
         int unsigned d0;
-        a = by_qpn[2];
-        b = by_qpn[2+cells];
-        if (a.pending_segs() == 0) post_some(a, 2);
-        if (b.pending_segs() == 0) post_some(b, 2);
-        // b owns the cell and has used it; a takes it and does not use it
-        own_cell(b, n);
-        d0 = model.n_denied;
-        ordered_req(a, r, 0);
-        if (model.n_denied != d0) begin
-            omr_log::error("DESC_DENY", "the model refused a takeover of a used cell");
+        int unsigned t0;
+        int unsigned rf0;
+        int unsigned refused;
+        a            = by_qpn[2];
+        b            = by_qpn[2+cells];
+        dma.err_ppm  = 0;
+        model.thresh = 1;
+        vif.thresh <= 4'd1;
+        // a owns the cell and has used it; its next WQE is not in the cell and waits for a
+        // refill held in the DMA model
+        fresh_owner(a, 1);
+        a.consume(cycle);
+        void'(a.post(1));
+        if (b.pending_segs() == 0) void'(b.post(1));
+        dma.hold = 1'b1;
+        rf0      = dma.n_req;
+        ra       = issue_req(a);
+        while (dma.n_req == rf0) @(posedge clk_vif.clk);
+        if (!model.waiting(ra)) begin
+            omr_log::error("DESC_DENY", $sformatf("%s: the model does not wait", ra.convert2string()
+                           ));
         end
+        // b, whose cell's owner has used it, is refused for as long as a waits, past the bound
+        t0      = n_evt[3];
+        d0      = model.n_denied;
+        refused = 0;
+        for (int unsigned i = 0; i < 260; i++) begin
+            ordered_req(b, r, 0);
+            if (!r.hit && !r.err) refused++;
+        end
+        if (refused != 260 || n_evt[3] != t0 || ra.done) begin
+            omr_log::error("DESC_DENY_WAIT", $sformatf(
+                           {
+                               "QP %0d refused %0d of 260 times, %0d takeovers, QP %0d ",
+                               "answered=%0d while it waits"
+                           },
+                           b.qpn,
+                           refused,
+                           n_evt[3] - t0,
+                           a.qpn,
+                           ra.done
+                           ));
+        end
+        // the refill lands: a is answered with its own WQE; then b takes the used cell
+        dma.hold = 1'b0;
+        wait_done(ra, "deny");
+        wait_quiet();
+        check_answer(ra);
+        check_no_pending("deny");
+        if (!ra.hit)
+            omr_log::error("DESC_DENY_WAIT", $sformatf(
+                           "%s: not a hit after its refill landed", ra.convert2string()));
+        a.consume(cycle);
+        own_cell(b, n, 100);
+        if (n != 1)
+            omr_log::error("DESC_DENY_WAIT", $sformatf(
+                           "QP %0d: %0d requests to take a used cell", b.qpn, n));
+        // The bound: a takes the cell and its refill fails (err answer, the cell not used); b is
+        // refused until the bound lets it take the cell
+        a.ci = a.sq_pi;
+        void'(a.post(1));
+        dma.force_err_qpn = int'(a.qpn);
+        dma.force_err_seg = 0;
+        ordered_req(a, r, 0);
+        if (!r.err) omr_log::error("DESC_DENY", $sformatf("%s: err expected", r.convert2string()));
+        if (b.pending_segs() == 0) void'(b.post(1));
         d0 = model.n_denied;
         own_cell(b, n);
-        $display("%s",
-                 $sformatf(
-                     {"MEASURE desc deny: QP %0d needed %0d requests to take back the unused ",
-                      "cell of QP ", "%0d (%0d refusals; the bound is 255)"}, b.qpn, n, a.qpn,
-                         model.n_denied - d0));
-        if (model.n_denied - d0 < 255) begin
-            omr_log::error("DESC_DENY", $sformatf("only %0d refusals", model.n_denied - d0));
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc deny: QP %0d needed %0d requests to take the unused cell of QP ",
+                 "%0d (%0d refusals; the bound is 255), refused %0d times while QP %0d waited"},
+                    b.qpn, n, a.qpn, n - 1, refused, a.qpn));
+        if (n != 256 || model.n_denied - d0 != 255) begin
+            omr_log::error("DESC_DENY", $sformatf(
+                           "%0d requests, model %0d refusals", n, model.n_denied - d0));
         end
     endtask
 
     // The reassignment race on the cell of QPs a and b = a + cells
     protected task race_once(desc_sq a, desc_sq b);
-        desc_wreq    r;
-        int unsigned n;
-        int unsigned races0;
-        int unsigned drop0;
-        int unsigned evt6_0;
-        int unsigned n0;
+        desc_wreq        r;
+        desc_wreq        rb;
+        int unsigned     n;
+        int unsigned     races0;
+        int unsigned     drop0;
+        int unsigned     evt6_0;
+        int unsigned     n0;
+        longint unsigned t0;
         model.thresh = slots;
         vif.thresh <= 4'(slots);
         dma.err_ppm = 0;
@@ -362,18 +743,35 @@ class desc_cache_test #(
         end
         // b takes the cell while a's refill is on its way, with its window starting at the SQ
         // index of a's held refill: a stale segment would be the next one of b's window, so
-        // only the owner and sequence checks can keep it out
+        // only the owner and sequence checks can keep it out. b waits for its refill, queued
+        // behind a's in the DMA model.
         b.ci = b.sq_pi;
-        if (to_land.size() != 0) b.restart_at(to_land[to_land.size()-1].d.first);
+        if (to_land.size() != 0) b.restart_at(to_land[to_land.size()-1].p.first);
         void'(b.post(1));
         void'(b.post(1));
         races0 = dma.n_races;
         drop0  = model.n_dropped;
         evt6_0 = n_evt[6];
-        ordered_req(b, r, 0);
+        rb     = issue_req(b);
+        t0     = cycle;
+        while (dma.n_req != n0 + 2 && cycle - t0 < 2000) @(posedge clk_vif.clk);
+        if (!model.waiting(rb) || dma.n_req != n0 + 2) begin
+            omr_log::error("DESC_RACE", $sformatf(
+                           "%s: no takeover refill behind the held one", rb.convert2string()));
+        end
+        // a, whose cell was taken, asks again: answered (hit 0, the cell is held), not lost
+        ordered_req(a, r, 0);
+        if (r.hit)
+            omr_log::error("DESC_RACE", $sformatf(
+                           "QP %0d: hit in a cell taken by a waiting QP", a.qpn));
         dma.hold = 1'b0;
+        wait_done(rb, "race");
         wait_quiet();
-        apply_landings();
+        check_answer(rb);
+        check_no_pending("race");
+        if (!rb.hit)
+            omr_log::error("DESC_RACE", $sformatf(
+                           "%s: not a hit after taking the cell", rb.convert2string()));
         if (dma.n_races == races0) begin
             omr_log::error(
                 "DESC_RACE_NOT_REACHED", $sformatf(
@@ -388,15 +786,14 @@ class desc_cache_test #(
                            model.n_dropped - drop0
                            ));
         end
-        // b hits with its own data (at once: its refill has landed); a, which lost the cell,
-        // refetches (b has used the cell) and hits with its own
+        // b hits again at once with its own data; a takes the used cell back, waits and is
+        // answered with its own
         ordered_req(b, r, 0);
-        if (!r.hit)
-            omr_log::error("DESC_RACE", $sformatf("QP %0d: no hit after taking the cell", b.qpn));
+        if (!r.hit) omr_log::error("DESC_RACE", $sformatf("QP %0d: no hit in its own cell", b.qpn));
         ordered_req(a, r, 0);
-        if (r.hit) omr_log::error("DESC_RACE", $sformatf("QP %0d: hit in a cell it lost", a.qpn));
-        ordered_req(a, r, 0);
-        if (!r.hit) omr_log::error("DESC_RACE", $sformatf("QP %0d: no hit after refetch", a.qpn));
+        if (!r.hit || model.exp_ans[r.id].direct)
+            omr_log::error("DESC_RACE", $sformatf(
+                           "%s: expected a hit after taking the cell back", r.convert2string()));
         n_race_directed++;
     endtask
 
@@ -411,13 +808,15 @@ class desc_cache_test #(
 
     // ----- Random mode: many requests in flight -----
     protected function void random_step();
-        // firmware posts
+        // firmware posts; most doorbells hint, a few with an older producer index
         if (post_left != 0 && rng.percent(30)) begin
             desc_sq s;
             s = sq[rng.range(0, sq.size()-1)];
             if (s.pending_segs() + 5 <= s.ring_size()) begin
                 post_some(s, 1);
                 post_left--;
+                if (rng.percent(hint_pct)) send_hint(s.qpn, s.sq_pi);
+                else if (rng.percent(5)) send_hint(s.qpn, 16'(s.sq_pi - 16'(rng.range(1, 4))));
             end
         end
         // answered requests
@@ -427,6 +826,14 @@ class desc_cache_test #(
             busy[r.sq.qpn] = 1'b0;
             if (r.hit && r.idx == r.sq.ci && rng.percent(consume_pct)) r.sq.consume(cycle);
             else retry_at[r.sq.qpn] = cycle + 64'(rng.range(0, 24));
+        end
+        // every accepted request is answered
+        foreach (drv.acc[t]) begin
+            if (cycle - drv.acc[t].acc_cycle == ANSWER_LIMIT) begin
+                omr_log::error(
+                    "DESC_RSP_LOST", $sformatf(
+                    "%s: not answered in %0d cycles", drv.acc[t].convert2string(), ANSWER_LIMIT));
+            end
         end
         // new requests
         if (drv.in_flight() < max_out && rng.percent(60)) begin
@@ -470,12 +877,17 @@ class desc_cache_test #(
     protected task phase_random(int unsigned n_posts, bit with_reset, int unsigned lat_max = 200,
                                 int unsigned outstanding = 4);
         longint unsigned t0;
+        string           what;
         int unsigned     races0;
         int unsigned     h0;
         int unsigned     rf0;
+        int unsigned     ooo0;
+        int unsigned     wp0;
         races0        = dma.n_races;
         rf0           = dma.n_req;
         h0            = drv.n_hit;
+        ooo0          = drv.n_ooo_hit;
+        wp0           = drv.n_wait_passed;
         dma.ready_pct = 70;
         dma.beat_pct  = 80;
         dma.lat_min   = 20;
@@ -483,6 +895,7 @@ class desc_cache_test #(
         dma.err_ppm   = 20000;
         drv.ready_pct = 70;
         max_out       = outstanding;
+        hint_pct      = 50;
         vif.thresh <= 4'(rng.range(1, slots));
         random_reset_state();
         post_left = n_posts;
@@ -494,6 +907,7 @@ class desc_cache_test #(
             clk_vif.pulse_reset(rng.range(2, 12));
             drv.kill();
             dma.kill();
+            hint_q.delete();
             model.reset();
             to_land.delete();
             random_reset_state();
@@ -508,12 +922,15 @@ class desc_cache_test #(
         random_on   = 1'b0;
         dma.err_ppm = 0;
         repeat (50) @(posedge clk_vif.clk);
-        $display("%s",
-                 $sformatf(
-                     {"MEASURE desc random%s: %0d hits in %0d cycles, %0d refills (at most %0d ",
-                      "in flight ", "at the DMA port), %0d reassignment races reached"},
-                         with_reset ? " with reset" : "", drv.n_hit - h0, cycle - t0,
-                         dma.n_req - rf0, dma.max_out, dma.n_races - races0));
+        what = with_reset ? " with reset" : "";
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc random%s: %0d hits in %0d cycles, %0d refills (at most %0d ",
+                 "in flight at the DMA port), %0d reassignment races reached, %0d hits out of ",
+                 "request order, %0d hits after hits of other cells passed them"}, what,
+                    drv.n_hit - h0, cycle - t0, dma.n_req - rf0, dma.max_out, dma.n_races - races0,
+                    drv.n_ooo_hit - ooo0, drv.n_wait_passed - wp0));
     endtask
 
     virtual task body();
@@ -527,9 +944,14 @@ class desc_cache_test #(
         while (clk_vif.rst !== 1'b1) @(posedge clk_vif.clk);
         while (clk_vif.rst !== 1'b0 || vif.init_done !== 1'b1) @(posedge clk_vif.clk);
         repeat (2) @(posedge clk_vif.clk);
+        n_matched  = dma.all.size();
+        ordered_on = 1'b1;
         phase_ordered(600);
+        phase_hint();
+        phase_error();
         phase_deny();
         phase_race();
+        ordered_on = 1'b0;
         phase_random(1500, 1'b0);
         // long DMA latency and more requests in flight: up to the 16 refills in flight
         phase_random(600, 1'b0, 600, 8);
@@ -540,11 +962,10 @@ class desc_cache_test #(
         $display(
             "%s",
             $sformatf(
-                {"MEASURE desc: %0d requests (%0d hits, %0d misses, %0d hits of WQEs ",
-                 "longer than a ",
-                 "cell), %0d checked against the model, %0d refill segments (%0d with DMA errors)"
-                    }, drv.n_req, drv.n_hit, drv.n_miss, drv.n_trunc, n_model_checked, dma.n_segs,
-                    dma.n_err_segs));
+                {"MEASURE desc: %0d requests (%0d hits, %0d hit 0 of which %0d err, %0d hits of ",
+                 "WQEs longer than a cell), %0d checked against the model, %0d refill segments ",
+                 "(%0d with DMA errors), %0d hints"}, drv.n_req, drv.n_hit, drv.n_miss, drv.n_err,
+                    drv.n_trunc, n_model_checked, dma.n_segs, dma.n_err_segs, n_hints));
         $display("MEASURE desc hits by segments: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d", drv.n_hit_beats[1],
                  drv.n_hit_beats[2], drv.n_hit_beats[3], drv.n_hit_beats[4], drv.n_hit_beats[5]);
         if (dma.max_out > 16) begin
@@ -556,6 +977,16 @@ class desc_cache_test #(
         end
         if (dma.n_races == 0) begin
             omr_log::error("DESC_RACE_NOT_REACHED", "no reassignment race was reached");
+        end
+        if (drv.n_ooo_hit == 0) begin
+            omr_log::error("DESC_NOT_REACHED", "no hit answered out of request order");
+        end
+        if (drv.n_wait_passed == 0) begin
+            omr_log::error("DESC_NOT_REACHED",
+                           "no waiting request passed by a hit of another cell");
+        end
+        if (n_prefetch_hit == 0) begin
+            omr_log::error("DESC_NOT_REACHED", "no prefetched hit");
         end
     endfunction
 endclass

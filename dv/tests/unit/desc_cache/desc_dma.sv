@@ -4,7 +4,9 @@
 // QP's producer index), and returns the data in request order after a random latency: packed
 // beats, last on the final one, the request's tag, the ring contents at delivery time (a stale
 // refill may see a reused slot), err on random beats (whole 64-byte segments then carry it).
-// hold stops deliveries (the race test uses it). Records every refill (desc_refill).
+// hold stops deliveries (the race and deny tests use it); force_err_qpn puts an error on segment
+// force_err_seg of that QP's next refill. Records every refill (desc_refill) and counts, per QP,
+// the refills with an error on some segment.
 class desc_dma #(
     int DATA_W = 512
 ) extends omr_component;
@@ -23,6 +25,8 @@ class desc_dma #(
     int unsigned lat_max;
     int unsigned err_ppm;  // per segment
     bit hold;
+    int force_err_qpn;  // -1: none
+    int unsigned force_err_seg;
     // State
     desc_refill pend[$];  // accepted, data not all delivered
     desc_refill all[$];
@@ -33,31 +37,38 @@ class desc_dma #(
     int unsigned n_err_segs;
     int unsigned n_segs;
     int unsigned max_out;
+    protected int unsigned err_refills[int unsigned];
 
     function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned cells,
                  int unsigned slots);
         super.new(name);
-        this.vif   = vif;
-        this.cells = cells;
-        this.slots = slots;
-        ready_pct  = 100;
-        beat_pct   = 100;
-        lat_min    = 5;
-        lat_max    = 20;
-        err_ppm    = 0;
-        hold       = 1'b0;
-        dvalid     = 1'b0;
-        ready_at   = 0;
-        n_req      = 0;
-        n_races    = 0;
-        n_err_segs = 0;
-        n_segs     = 0;
-        max_out    = 0;
-        cycle      = 0;
+        this.vif      = vif;
+        this.cells    = cells;
+        this.slots    = slots;
+        ready_pct     = 100;
+        beat_pct      = 100;
+        lat_min       = 5;
+        lat_max       = 20;
+        err_ppm       = 0;
+        hold          = 1'b0;
+        force_err_qpn = -1;
+        force_err_seg = 0;
+        dvalid        = 1'b0;
+        ready_at      = 0;
+        n_req         = 0;
+        n_races       = 0;
+        n_err_segs    = 0;
+        n_segs        = 0;
+        max_out       = 0;
+        cycle         = 0;
     endfunction
 
     function bit idle();
         return pend.size() == 0;
+    endfunction
+
+    function int unsigned err_refills_of(int unsigned q);
+        return err_refills.exists(q) ? err_refills[q] : 0;
     endfunction
 
     function void kill();
@@ -178,9 +189,21 @@ class desc_dma #(
             seg = r.beats_sent / BPS;
             sub = r.beats_sent % BPS;
             if (sub == 0 && r.qpn >= 0) begin
+                bit any;
+                any = 1'b0;
+                foreach (r.seg_err[k]) if (k < seg && r.seg_err[k]) any = 1'b1;
                 r.seg_err[seg] = rng.ppm(err_ppm);
+                if (force_err_qpn == r.qpn && seg == 0) r.forced = 1'b1;
+                if (r.forced && seg == force_err_seg) begin
+                    r.seg_err[seg] = 1'b1;
+                    force_err_qpn  = -1;
+                end
                 n_segs++;
                 if (r.seg_err[seg]) n_err_segs++;
+                if (r.seg_err[seg] && !any) begin
+                    if (!err_refills.exists(r.qpn)) err_refills[r.qpn] = 0;
+                    err_refills[r.qpn]++;
+                end
             end
             if (r.qpn >= 0) begin
                 desc_sq      q;

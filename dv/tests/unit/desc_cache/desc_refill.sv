@@ -15,6 +15,7 @@ class desc_refill extends omr_transaction;
     bit seg_err[];
     bit raced;  // another QP of the cell had a refill accepted after this one, before its data
     bit started;  // first beat delivered
+    bit forced;  // the test asked for an error on one of its segments
 
     function new();
         super.new();
@@ -23,6 +24,7 @@ class desc_refill extends omr_transaction;
         beats_sent = 0;
         raced      = 1'b0;
         started    = 1'b0;
+        forced     = 1'b0;
     endfunction
 
     virtual function string convert2string();

@@ -1,43 +1,63 @@
 // desc_seg_drv: the segmenter side of the descriptor cache. Presents the WQE requests queued by
-// the test (todo), keeps the accepted ones in order, takes responses with random ready and
-// checks each against the send queue: responses in request order with the request's tag; a
-// miss is one beat with last; a hit is nseg beats (nseg from the control segment, 0 or above 5
-// counting as 1; the test's send queues always hold whole WQEs), each equal to the segment
-// posted at that SQ index, last on the final beat. A WQE longer than the cell gets its last
-// segment from a refill: zeros if the DMA answered that segment with an error. Completed
-// requests go to the done queue for the test.
+// the test (todo) with unique tags, keeps the accepted ones by tag, takes responses with random
+// ready and checks each against the send queue. Responses may come out of request order
+// (Architecture, "WQE response"): the first beat's tag picks the outstanding request, the beats
+// of one response are back to back with that tag. hit 0 is one beat with last; err only with
+// hit 0, and only for a QP one of whose refills the DMA model answered with an error since its
+// last err answer. A hit is nseg beats (nseg from the control segment, 0 or above 5 counting as
+// 1; the test's send queues always hold whole WQEs), each equal to the segment posted at that SQ
+// index, last on the final beat. A WQE longer than the cell gets its last segment from a refill:
+// zeros if the DMA answered that segment with an error. Counts answers that overtook a request
+// accepted earlier, and requests answered as hits after a hit of another cell, accepted later,
+// passed them. Completed requests go to the done queue for the test.
 class desc_seg_drv #(
     int DATA_W = 512
 ) extends omr_component;
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     int unsigned slots;
+    int unsigned cells;
     longint unsigned cycle;
     int unsigned ready_pct;
     desc_wreq todo[$];  // to present, in order
-    desc_wreq acc[$];  // accepted, response outstanding
+    desc_wreq acc[bit [7:0]];  // accepted, response outstanding, by tag
     desc_wreq done_q[$];  // answered, for the test
-    protected desc_wreq cur;
+    protected desc_wreq cur;  // presented on the request port
+    protected desc_wreq rsp;  // response under way (first beat taken, last not yet)
     protected int unsigned beat;
     protected bit [7:0] next_tag;
+    protected longint unsigned acc_count;
     int unsigned n_req;
     int unsigned n_hit;
-    int unsigned n_miss;
+    int unsigned n_miss;  // hit 0, err included
+    int unsigned n_err;
     int unsigned n_trunc;  // hits of WQEs longer than a cell
-    desc_dma #(DATA_W) dma;  // refill records, for the error flag of a long WQE's last segment
+    int unsigned n_ooo;  // answers that overtook a request accepted earlier
+    int unsigned n_ooo_hit;  // of which hits of another QP, data checked
+    int unsigned n_wait_passed;  // hits after a hit of another cell passed them
+    int unsigned err_ans[int unsigned];  // err answers by QPN
+    desc_dma #(DATA_W) dma;  // refill records: error flags, refills with errors by QPN
     int unsigned n_hit_beats[9];  // hits by number of beats
 
-    function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned slots);
+    function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned slots,
+                 int unsigned cells);
         super.new(name);
-        this.vif   = vif;
-        this.slots = slots;
-        ready_pct  = 100;
-        cur        = null;
-        beat       = 0;
-        next_tag   = 8'(rng.range(0, 255));
-        n_req      = 0;
-        n_hit      = 0;
-        n_miss     = 0;
-        n_trunc    = 0;
+        this.vif      = vif;
+        this.slots    = slots;
+        this.cells    = cells;
+        ready_pct     = 100;
+        cur           = null;
+        rsp           = null;
+        beat          = 0;
+        next_tag      = 8'(rng.range(0, 255));
+        acc_count     = 0;
+        n_req         = 0;
+        n_hit         = 0;
+        n_miss        = 0;
+        n_err         = 0;
+        n_trunc       = 0;
+        n_ooo         = 0;
+        n_ooo_hit     = 0;
+        n_wait_passed = 0;
         foreach (n_hit_beats[i]) n_hit_beats[i] = 0;
         cycle = 0;
     endfunction
@@ -50,11 +70,29 @@ class desc_seg_drv #(
         return todo.size() + acc.size() + ((cur != null) ? 1 : 0);
     endfunction
 
+    function int unsigned outstanding();
+        return acc.size();
+    endfunction
+
+    function string state();
+        string s;
+        s = $sformatf(
+            "presented %s, %0d to present, next tag 0x%02h, outstanding:",
+            (cur == null) ? "none" : cur.convert2string(),
+            todo.size(),
+            next_tag
+        );
+        foreach (acc[t]) s = {s, " ", acc[t].convert2string()};
+        return s;
+    endfunction
+
     function void kill();
         todo.delete();
         acc.delete();
         cur  = null;
+        rsp  = null;
         beat = 0;
+        err_ans.delete();
     endfunction
 
     // The latest refill of this QP that started at the ring slot of idx: its first segment had
@@ -72,16 +110,87 @@ class desc_seg_drv #(
         return 1'b0;
     endfunction
 
+    // A response's end: counts, order against the other outstanding requests
+    protected function void answered(desc_wreq r);
+        bit overtook;
+        r.beats      = beat;
+        r.done       = 1'b1;
+        r.done_cycle = cycle;
+        acc.delete(r.tag);
+        overtook = 1'b0;
+        foreach (acc[t]) begin
+            if (acc[t].acc_seq < r.acc_seq) begin
+                overtook = 1'b1;
+                if (r.hit && (acc[t].sq.qpn % cells) != (r.sq.qpn % cells)) acc[t].passed = 1'b1;
+            end
+        end
+        if (overtook) begin
+            n_ooo++;
+            if (r.hit) n_ooo_hit++;
+        end
+        if (r.hit) begin
+            n_hit++;
+            if (r.passed) n_wait_passed++;
+            if (desc_model::nseg_field(r.sq.expected(r.idx)) > slots) n_trunc++;
+            n_hit_beats[beat]++;
+        end else begin
+            n_miss++;
+        end
+        if (r.err) begin
+            int unsigned q;
+            q = r.sq.qpn;
+            n_err++;
+            if (!err_ans.exists(q)) err_ans[q] = 0;
+            err_ans[q]++;
+            if (dma != null && err_ans[q] > dma.err_refills_of(q)) begin
+                omr_log::error("DESC_RSP_ERR_SPURIOUS", $sformatf(
+                               "%s: err answer %0d of QP %0d, only %0d of its refills had errors",
+                               r.convert2string(),
+                               err_ans[q],
+                               q,
+                               dma.err_refills_of(
+                                   q
+                               )
+                               ));
+            end
+        end
+        done_q.push_back(r);
+        rsp  = null;
+        beat = 0;
+    endfunction
+
     protected function void check_beat();
         desc_wreq    r;
         int unsigned need;
-        r = acc[0];
-        if (vif.rsp_tag !== r.tag) begin
-            omr_log::error(
-                "DESC_RSP_TAG", $sformatf(
-                "%s: response beat %0d has tag 0x%02h", r.convert2string(), beat, vif.rsp_tag));
+        if (rsp == null) begin
+            if (!acc.exists(vif.rsp_tag)) begin
+                omr_log::error(
+                    "DESC_RSP_TAG", $sformatf(
+                    "response beat with tag 0x%02h, no outstanding request has it", vif.rsp_tag));
+                return;
+            end
+            rsp     = acc[vif.rsp_tag];
+            beat    = 0;
+            rsp.hit = vif.rsp_hit;
+            rsp.err = vif.rsp_err;
+        end else if (vif.rsp_tag !== rsp.tag) begin
+            omr_log::error("DESC_RSP_TAG", $sformatf(
+                           "%s: response beat %0d has tag 0x%02h inside this response",
+                           rsp.convert2string(),
+                           beat,
+                           vif.rsp_tag
+                           ));
         end
-        if (beat == 0) r.hit = vif.rsp_hit;
+        r = rsp;
+        if (vif.rsp_err && (vif.rsp_hit || !vif.rsp_last || beat != 0)) begin
+            omr_log::error("DESC_RSP_ERR", $sformatf(
+                           "%s: err with hit=%0d last=%0d on beat %0d (err is hit 0, one beat)",
+                           r.convert2string(),
+                           vif.rsp_hit,
+                           vif.rsp_last,
+                           beat
+                           ));
+        end
         if (!r.hit) begin
             if (vif.rsp_hit || !vif.rsp_last) begin
                 omr_log::error("DESC_RSP_MISS", $sformatf(
@@ -127,20 +236,7 @@ class desc_seg_drv #(
             end
         end
         beat++;
-        if (vif.rsp_last || beat >= 8) begin
-            r.beats = beat;
-            r.done  = 1'b1;
-            if (r.hit) begin
-                n_hit++;
-                if (desc_model::nseg_field(r.sq.expected(r.idx)) > slots) n_trunc++;
-                n_hit_beats[beat]++;
-            end else begin
-                n_miss++;
-            end
-            void'(acc.pop_front());
-            done_q.push_back(r);
-            beat = 0;
-        end
+        if (vif.rsp_last || beat >= 8) answered(r);
     endfunction
 
     function void sample ();
@@ -150,19 +246,20 @@ class desc_seg_drv #(
         end
         if (cur != null && vif.req_valid && vif.req_ready) begin
             cur.acc_cycle = cycle;
-            acc.push_back(cur);
-            cur = null;
+            cur.acc_seq   = acc_count;
+            acc_count++;
+            acc[cur.tag] = cur;
+            cur          = null;
             n_req++;
         end
-        if (vif.rsp_valid && vif.rsp_ready) begin
-            if (acc.size() == 0) begin
-                omr_log::error(
-                    "DESC_RSP_UNEXPECTED", $sformatf(
-                    "response beat (tag 0x%02h) without an outstanding request", vif.rsp_tag));
-            end else begin
-                check_beat();
-            end
+        // the first cycle a response is offered (the hit latency does not include backpressure)
+        if (vif.rsp_valid && rsp == null && acc.exists(
+                vif.rsp_tag
+            ) && !acc[vif.rsp_tag].presented) begin
+            acc[vif.rsp_tag].presented   = 1'b1;
+            acc[vif.rsp_tag].first_cycle = cycle;
         end
+        if (vif.rsp_valid && vif.rsp_ready) check_beat();
     endfunction
 
     function void drive();
@@ -171,7 +268,9 @@ class desc_seg_drv #(
             vif.rsp_ready <= 1'b0;
             return;
         end
+        // a tag is never reused while a request with it is outstanding (fewer than 256 are)
         if (cur == null && todo.size() != 0) begin
+            while (acc.exists(next_tag)) next_tag++;
             cur     = todo.pop_front();
             cur.tag = next_tag;
             next_tag++;

@@ -1,8 +1,8 @@
 // tb_desc_if: the ports of omr_desc_cache for its unit test: the WQE request and response
-// streams of the segmenter side, the DMA read client (refill requests and data), the refill
-// threshold, the counter events and init_done. QPNs are 16 bits wide here; the top module
-// connects the low QPN_W bits. Testbench classes sample at the rising edge and drive with
-// nonblocking assignments after it.
+// streams of the segmenter side, the doorbell hint, the DMA read client (refill requests and
+// data), the refill threshold, the counter events and init_done. QPNs are 16 bits wide here;
+// the top module connects the low QPN_W bits. Testbench classes sample at the rising edge and
+// drive with nonblocking assignments after it.
 interface tb_desc_if #(
     parameter int DATA_W = 512
 ) (
@@ -23,8 +23,13 @@ interface tb_desc_if #(
     logic              rsp_ready;
     logic [       7:0] rsp_tag;
     logic              rsp_hit;
+    logic              rsp_err;
     logic [     511:0] rsp_seg;
     logic              rsp_last;
+    // Doorbell hint (no ready)
+    logic              hint_valid;
+    logic [      15:0] hint_qpn;
+    logic [      15:0] hint_sq_pi;
     // DMA read client: refill requests
     logic              rd_req_valid;
     logic              rd_req_ready;

@@ -112,7 +112,8 @@ beside the specification's targets:
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
-(`unit/ctx_cache` tput runs); the DMA engine reaches 64 reads and 32 writes outstanding
+(`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
+request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`). All are printed by `make test`.
 
 Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
@@ -184,13 +185,6 @@ Known weaknesses (found by review or tests, not fixed):
   600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
-
-- `unit/desc_cache` (all six runs): the testbench and its reference model describe the previous
-  WQE response (answers in request order, a miss answered at once with hit 0 and asked again);
-  the descriptor cache now lets a request wait for its refill and answers it later, out of
-  order, as the Architecture document's "WQE response" specifies, so the model's hit, refill and
-  event predictions, the in-order tag check, the refusal count and the reassignment-race
-  sequence (which holds the refill the waiting request needs) no longer apply.
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
