@@ -280,7 +280,9 @@ What was run
   producer index and a hint of a QP that does not own the cell starting nothing, a refill error
   answered once with ``err`` and not refetched until the next request, refusals while a request
   waits in the cell (260, past the bound, with no takeover), the bound of 255 refusals of an
-  unused cell, and the reassignment race (a stale refill dropped, the waiting taker answered
+  unused cell, the 16 refill credits in use by 16 waiting requests (enclosure-100g only; the
+  17th request answered ``hit`` 0 at once, a hit of another cell passing them), and the
+  reassignment race (a stale refill dropped, the waiting taker answered
   with its own data, the earlier owner answered ``hit`` 0 and not lost; the run fails unless the
   race is reached); its random parts (up to 16 refills in flight, hints, DMA errors, reset under
   traffic) check every hit's data, every refill's address, every request answered, and require

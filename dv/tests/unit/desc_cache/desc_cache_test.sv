@@ -21,6 +21,9 @@
 //             returns and is dropped, B is answered with its own data; A then takes the cell
 //             back and is answered with its own; the run fails unless the race is reached (B's
 //             refill accepted behind A's before A's data);
+//   credit  - (enclosure-100g) 16 requests wait in 16 cells with the 16 refill credits in use: a
+//             17th that needs a refill is answered hit 0 at once, a hit of another cell passes
+//             them, then all 16 are answered with their data;
 //   random  - requests of many QPs in flight with hints, DMA latency 20..200 (then 20..600),
 //             backpressure on every stream, DMA errors: every hit is checked against the send
 //             queue, every refill against the rings, every request answered, every QP drains;
@@ -797,6 +800,83 @@ class desc_cache_test #(
         n_race_directed++;
     endtask
 
+    // The 16 refill credits used up by requests waiting in 16 cells (enclosure-100g only: boot-25g
+    // has 8 cells, one refill of the current owner each): the 17th request that needs a refill is
+    // answered hit 0 at once, and a hit of another cell is answered without waiting, while the 16
+    // wait; then every waiting request is answered with its data
+    protected task phase_credit();
+        desc_wreq        r;
+        desc_wreq        w   [$];
+        desc_sq          h;
+        int unsigned     rf0;
+        longint unsigned t0;
+        if (cells < 20) begin
+            omr_log::info("DESC_PHASE", "credit: not run (fewer than 20 cells with QPs)");
+            return;
+        end
+        dma.err_ppm  = 0;
+        model.thresh = 1;
+        vif.thresh <= 4'd1;
+        // the owners of cells 0 to 19 hold their handed WQE; cell 19's stays to be asked again
+        for (int unsigned c = 0; c < 20; c++) begin
+            fresh_owner(by_qpn[c], 1);
+            if (c != 19) by_qpn[c].consume(cycle);
+        end
+        h        = by_qpn[19];
+        dma.hold = 1'b1;
+        for (int unsigned c = 0; c < 17; c++) begin
+            void'(by_qpn[c].post(1));
+            rf0 = dma.n_req;
+            r   = issue_req(by_qpn[c]);
+            if (c < 16) begin
+                t0 = cycle;
+                while (dma.n_req == rf0 && cycle - t0 < 2000) @(posedge clk_vif.clk);
+                w.push_back(r);
+            end else begin
+                wait_done(r, "credit");
+                wait_quiet();
+                check_answer(r);
+                if (r.hit || r.err || dma.n_req != rf0) begin
+                    omr_log::error("DESC_CREDIT", $sformatf(
+                                   "%s: hit=%0d err=%0d, %0d refills, with 16 refills in flight",
+                                   r.convert2string(),
+                                   r.hit,
+                                   r.err,
+                                   dma.n_req - rf0
+                                   ));
+                end
+            end
+        end
+        // a hit of another cell passes the 16 waiting requests
+        ordered_req(h, r, 100);
+        if (!r.hit || !model.exp_ans[r.id].direct) begin
+            omr_log::error("DESC_CREDIT", $sformatf(
+                           "%s: no hit at once while 16 requests wait", r.convert2string()));
+        end
+        foreach (w[i]) begin
+            if (w[i].done) begin
+                omr_log::error("DESC_CREDIT", $sformatf(
+                               "%s: answered before its refill landed", w[i].convert2string()));
+            end
+        end
+        dma.hold = 1'b0;
+        foreach (w[i]) wait_done(w[i], "credit");
+        wait_quiet();
+        check_no_pending("credit");
+        foreach (w[i]) begin
+            check_answer(w[i]);
+            if (!w[i].hit)
+                omr_log::error("DESC_CREDIT", $sformatf(
+                               "%s: no hit after waiting", w[i].convert2string()));
+            else w[i].sq.consume(cycle);
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc credit: %0d requests waited with the 16 refill credits in use, ",
+                 "the 17th answered hit 0, a hit of another cell passed them"}, w.size()));
+    endtask
+
     protected task phase_race();
         for (int unsigned c = 0; c < 3; c++) begin
             race_once(by_qpn[c], by_qpn[c+cells]);
@@ -951,6 +1031,7 @@ class desc_cache_test #(
         phase_error();
         phase_deny();
         phase_race();
+        phase_credit();
         ordered_on = 1'b0;
         phase_random(1500, 1'b0);
         // long DMA latency and more requests in flight: up to the 16 refills in flight
