@@ -272,30 +272,38 @@ What was run
   ``a_issue_fifo_room``.
 - The unit test ``dv/tests/unit/desc_cache`` (written from this document and the Architecture
   document's "WQE response" and "Doorbell hint" by someone other than the designer): six runs,
-  both configurations, seeds 1 to 3, random initial state, the bound checker on; all pass.
+  both configurations, seeds 1 to 3, random initial state, the bound checker on; all pass
+  (run by hand as well: boot-25g seeds 1 to 12, enclosure-100g seeds 1 to 8, all pass).
   Its reference model predicts, for one request at a time, every answer (hit at once, hit after
   waiting for the landing, ``hit`` 0, ``err``), every refill request (address and length, a
   woken request's second refill included) and the counter events; its directed parts check
   prefetch by a hint (the next request a hit without waiting, no refill between), a stale
-  producer index and a hint of a QP that does not own the cell starting nothing, a refill error
+  producer index, a hint of a QP that does not own the cell and a hint while the cell's refill
+  is in flight starting nothing, a refill error
   answered once with ``err`` and not refetched until the next request, refusals while a request
   waits in the cell (260, past the bound, with no takeover), the bound of 255 refusals of an
   unused cell, the 16 refill credits in use by 16 waiting requests (enclosure-100g only; the
   17th request answered ``hit`` 0 at once, a hit of another cell passing them), and the
-  reassignment race (a stale refill dropped, the waiting taker answered
-  with its own data, the earlier owner answered ``hit`` 0 and not lost; the run fails unless the
-  race is reached); its random parts (up to 16 refills in flight, hints, DMA errors, reset under
-  traffic) check every hit's data, every refill's address, every request answered, and require
-  answers out of request order and waiting requests passed by hits of other cells. Per run
-  figures are its ``MEASURE`` lines: in every run the hit latency measured 2 cycles and the
-  doorbell hint to refill request 4 cycles, as above (both checked). Not
-  reached: 16 requests waiting at once (the random phases keep at most 8 requests
-  outstanding); a request woken before its refill's last segment whose replay came after that
-  segment (in every run the replay came first, so the optional threshold refill the model
-  allows for that order never occurred). Two faults planted in a copy of the design were
-  caught: a woken request answered with its tag's low bit inverted (``DESC_RSP_TAG`` and the
-  checker's ``a_rsp_has_req``), and waking only when the waiting WQE is complete, not at the
-  refill's last segment (``DESC_RSP_LOST``, a waiting request never answered).
+  reassignment race (a stale refill dropped, the waiting taker answered with its own data, the
+  earlier owner answered ``hit`` 0 and not lost; the run fails unless the race is reached); its
+  random parts (up to 16 refills in flight, hints, DMA errors, reset under traffic) check every
+  hit's data, every refill's address, every request answered, and require answers out of
+  request order and waiting requests passed by hits of other cells, but not the reason of a
+  ``hit`` 0 (only the model does, one request at a time). Per run figures are its ``MEASURE``
+  lines: in every run the hit latency measured 2 cycles and the doorbell hint to refill request
+  4 cycles, as above (both checked). Not reached: in boot-25g, 16 refills in flight or 16
+  waiting requests (8 cells); the bound of 16 waiting requests apart from the credit bound
+  (each waiting request there had a refill of its own); a request woken before its refill's last segment whose replay came after that segment (in
+  every run the replay came first, so the optional threshold refill the model allows for that
+  order never occurred). Two faults planted in a copy of the design were caught: a woken
+  request answered with its tag's low bit inverted (``DESC_RSP_TAG`` and the checker's
+  ``a_rsp_has_req``), and waking only when the waiting WQE is complete, not at the refill's last
+  segment (``DESC_RSP_LOST``, a waiting request never answered). Seen in the random runs: after
+  a DMA error on the last segment of a WQE longer than the cell, the window restarts one index
+  behind the consumer index, and a later hint refills from there; when the producer index has
+  moved more than a ring ahead of that index, the refill reads a ring slot firmware has since
+  reused (the segment lands under the old index and is never handed, the next request slides
+  past it). The rule on ``sq_pi - index`` above does not bound the difference by the ring size.
 - Top-level runs passing: boot-25g ``write_basic``, ``write_basic_16sge``, ``write_random``,
   ``write_backpressure``, ``write_imm``, ``write_reset_core_b``, ``write_reset_mac_a``,
   ``rx_malformed``, ``regs_check``; enclosure-100g ``write_basic``, ``write_basic_16sge``,

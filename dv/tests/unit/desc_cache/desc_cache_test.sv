@@ -535,11 +535,14 @@ class desc_cache_test #(
 
     // Prefetch from doorbell hints
     protected task phase_hint();
-        desc_sq      a;
-        desc_sq      b;
-        desc_wreq    r;
-        bit          filled;
-        int unsigned n0;
+        desc_sq             a;
+        desc_sq             b;
+        desc_wreq           r;
+        bit                 filled;
+        bit          [15:0] pi_prev;
+        int unsigned        n0;
+        int unsigned        n_hint_infl;
+        n_hint_infl  = 0;
         dma.err_ppm  = 0;
         model.thresh = 1;
         vif.thresh <= 4'd1;
@@ -551,6 +554,7 @@ class desc_cache_test #(
             a.consume(cycle);
             // the doorbell of two new WQEs: the hint fills the cell ...
             void'(a.post(1));
+            pi_prev = a.sq_pi;
             void'(a.post(rng.range(0, 6)));
             ordered_hint(a.qpn, a.sq_pi, filled);
             if (!filled)
@@ -569,8 +573,9 @@ class desc_cache_test #(
             end else begin
                 n_prefetch_hit++;
             end
-            // a stale producer index (the window already reaches the latest one) starts nothing
-            ordered_hint(a.qpn, 16'(a.sq_pi - 16'd1), filled);
+            // the producer index of the earlier doorbell (the window already reaches it, since
+            // the hint's refill brought at least the first WQE) starts nothing
+            ordered_hint(a.qpn, pi_prev, filled);
             if (filled)
                 omr_log::error("DESC_HINT_STALE", $sformatf(
                                "QP %0d: a stale producer index started a refill", a.qpn));
@@ -580,7 +585,24 @@ class desc_cache_test #(
             if (filled)
                 omr_log::error("DESC_HINT_OWNER", $sformatf(
                                "QP %0d: hint filled the cell of QP %0d", b.qpn, a.qpn));
+            // a hint while the cell's refill is on its way (held in the DMA model) is dropped
+            dma.hold = 1'b1;
+            void'(a.post(1));
+            ordered_hint(a.qpn, a.sq_pi, filled);
+            if (filled) begin
+                void'(a.post(1));
+                ordered_hint(a.qpn, a.sq_pi, filled);
+                if (filled)
+                    omr_log::error("DESC_HINT_INFL", $sformatf(
+                                   "QP %0d: hint refilled with a refill in flight", a.qpn));
+                n_hint_infl++;
+            end
+            dma.hold = 1'b0;
+            wait_quiet();
             ordered_req(a, r, 100);
+        end
+        if (n_hint_infl == 0) begin
+            omr_log::error("DESC_NOT_REACHED", "no hint met a refill in flight");
         end
         $display(
             "%s",

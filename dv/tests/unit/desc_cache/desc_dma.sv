@@ -12,6 +12,7 @@ class desc_dma #(
 ) extends omr_component;
     localparam int DB = DATA_W / 8;
     localparam int BPS = 64 / DB;  // beats per segment
+    localparam int MAX_WQE_SEGS = 5;
 
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     desc_sq sqs[int unsigned];  // by QPN
@@ -109,10 +110,17 @@ class desc_dma #(
                            sq.ring_size()
                            ));
         end
-        // Segments from the refill's first slot up to the producer index, in ring order
+        // Segments from the refill's first slot up to the producer index, in ring order. The
+        // address gives the SQ index only modulo the ring size: the first index is sq_pi - ahead
+        // (reads past the producer index if ahead < nseg), or one ring earlier, which the cache
+        // may still refill from if it is at or after the start of the WQE before the consumer
+        // index (a window end left behind the consumer index by a refill error on the last
+        // segment of a WQE longer than the cell); that reading is taken when it applies
         pi_slot = int'(sq.sq_pi) & (sq.ring_size() - 1);
         ahead   = (pi_slot - r.slot) & (sq.ring_size() - 1);
-        if (sq.pending_segs() == sq.ring_size() && ahead == 0) ahead = sq.ring_size();
+        if (sq.pending_segs() + MAX_WQE_SEGS >= ahead + sq.ring_size()) begin
+            ahead = ahead + sq.ring_size();
+        end
         if (r.nseg > ahead) begin
             omr_log::error("DESC_REFILL_PAST_PI", $sformatf(
                            "%s: reads %0d segments, only %0d posted from its slot (sq_pi %0d)",
