@@ -179,7 +179,10 @@ Known weaknesses (found by review or tests, not fixed):
   cache's `err` answer (it sees hit 0 and re-queues the QP), so a refill that fails every time
   is fetched again on every turn of its QP instead of stopping the QP. The cache is not told
   when a QP is created again, so a new QP with the QPN of one whose window is still cached can
-  be served from that window.
+  be served from that window. After a DMA error on the last segment of a WQE longer than the
+  cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
+  refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
+  the segment is never handed).
 - RX: frames received while the block is disabled are discarded without a drop record.
 - `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
   600-line split guideline.
