@@ -4,12 +4,15 @@
 // QP's producer index), and returns the data in request order after a random latency: packed
 // beats, last on the final one, the request's tag, the ring contents at delivery time (a stale
 // refill may see a reused slot), err on random beats (whole 64-byte segments then carry it).
-// hold stops deliveries (the race test uses it). Records every refill (desc_refill).
+// hold stops deliveries (the race and deny tests use it); force_err_qpn puts an error on segment
+// force_err_seg of that QP's next refill. Records every refill (desc_refill) and counts, per QP,
+// the refills with an error on some segment.
 class desc_dma #(
     int DATA_W = 512
 ) extends omr_component;
     localparam int DB = DATA_W / 8;
     localparam int BPS = 64 / DB;  // beats per segment
+    localparam int MAX_WQE_SEGS = 5;
 
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     desc_sq sqs[int unsigned];  // by QPN
@@ -23,6 +26,8 @@ class desc_dma #(
     int unsigned lat_max;
     int unsigned err_ppm;  // per segment
     bit hold;
+    int force_err_qpn;  // -1: none
+    int unsigned force_err_seg;
     // State
     desc_refill pend[$];  // accepted, data not all delivered
     desc_refill all[$];
@@ -33,31 +38,38 @@ class desc_dma #(
     int unsigned n_err_segs;
     int unsigned n_segs;
     int unsigned max_out;
+    protected int unsigned err_refills[int unsigned];
 
     function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned cells,
                  int unsigned slots);
         super.new(name);
-        this.vif   = vif;
-        this.cells = cells;
-        this.slots = slots;
-        ready_pct  = 100;
-        beat_pct   = 100;
-        lat_min    = 5;
-        lat_max    = 20;
-        err_ppm    = 0;
-        hold       = 1'b0;
-        dvalid     = 1'b0;
-        ready_at   = 0;
-        n_req      = 0;
-        n_races    = 0;
-        n_err_segs = 0;
-        n_segs     = 0;
-        max_out    = 0;
-        cycle      = 0;
+        this.vif      = vif;
+        this.cells    = cells;
+        this.slots    = slots;
+        ready_pct     = 100;
+        beat_pct      = 100;
+        lat_min       = 5;
+        lat_max       = 20;
+        err_ppm       = 0;
+        hold          = 1'b0;
+        force_err_qpn = -1;
+        force_err_seg = 0;
+        dvalid        = 1'b0;
+        ready_at      = 0;
+        n_req         = 0;
+        n_races       = 0;
+        n_err_segs    = 0;
+        n_segs        = 0;
+        max_out       = 0;
+        cycle         = 0;
     endfunction
 
     function bit idle();
         return pend.size() == 0;
+    endfunction
+
+    function int unsigned err_refills_of(int unsigned q);
+        return err_refills.exists(q) ? err_refills[q] : 0;
     endfunction
 
     function void kill();
@@ -98,10 +110,17 @@ class desc_dma #(
                            sq.ring_size()
                            ));
         end
-        // Segments from the refill's first slot up to the producer index, in ring order
+        // Segments from the refill's first slot up to the producer index, in ring order. The
+        // address gives the SQ index only modulo the ring size: the first index is sq_pi - ahead
+        // (reads past the producer index if ahead < nseg), or one ring earlier, which the cache
+        // may still refill from if it is at or after the start of the WQE before the consumer
+        // index (a window end left behind the consumer index by a refill error on the last
+        // segment of a WQE longer than the cell); that reading is taken when it applies
         pi_slot = int'(sq.sq_pi) & (sq.ring_size() - 1);
         ahead   = (pi_slot - r.slot) & (sq.ring_size() - 1);
-        if (sq.pending_segs() == sq.ring_size() && ahead == 0) ahead = sq.ring_size();
+        if (sq.pending_segs() + MAX_WQE_SEGS >= ahead + sq.ring_size()) begin
+            ahead = ahead + sq.ring_size();
+        end
         if (r.nseg > ahead) begin
             omr_log::error("DESC_REFILL_PAST_PI", $sformatf(
                            "%s: reads %0d segments, only %0d posted from its slot (sq_pi %0d)",
@@ -178,9 +197,21 @@ class desc_dma #(
             seg = r.beats_sent / BPS;
             sub = r.beats_sent % BPS;
             if (sub == 0 && r.qpn >= 0) begin
+                bit any;
+                any = 1'b0;
+                foreach (r.seg_err[k]) if (k < seg && r.seg_err[k]) any = 1'b1;
                 r.seg_err[seg] = rng.ppm(err_ppm);
+                if (force_err_qpn == r.qpn && seg == 0) r.forced = 1'b1;
+                if (r.forced && seg == force_err_seg) begin
+                    r.seg_err[seg] = 1'b1;
+                    force_err_qpn  = -1;
+                end
                 n_segs++;
                 if (r.seg_err[seg]) n_err_segs++;
+                if (r.seg_err[seg] && !any) begin
+                    if (!err_refills.exists(r.qpn)) err_refills[r.qpn] = 0;
+                    err_refills[r.qpn]++;
+                end
             end
             if (r.qpn >= 0) begin
                 desc_sq      q;

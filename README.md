@@ -126,7 +126,8 @@ beside the specification's targets:
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
-(`unit/ctx_cache` tput runs); the DMA engine reaches 64 reads and 32 writes outstanding
+(`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
+request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
@@ -213,17 +214,13 @@ Known weaknesses (found by review or tests, not fixed):
   cache's `err` answer (it sees hit 0 and re-queues the QP), so a refill that fails every time
   is fetched again on every turn of its QP instead of stopping the QP. The cache is not told
   when a QP is created again, so a new QP with the QPN of one whose window is still cached can
-  be served from that window.
+  be served from that window. After a DMA error on the last segment of a WQE longer than the
+  cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
+  refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
+  the segment is never handed).
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
-
-- `unit/desc_cache` (all six runs): the testbench and its reference model describe the previous
-  WQE response (answers in request order, a miss answered at once with hit 0 and asked again);
-  the descriptor cache now lets a request wait for its refill and answers it later, out of
-  order, as the Architecture document's "WQE response" specifies, so the model's hit, refill and
-  event predictions, the in-order tag check, the refusal count and the reassignment-race
-  sequence (which holds the refill the waiting request needs) no longer apply.
 
 - `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
   multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
