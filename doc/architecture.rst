@@ -216,8 +216,10 @@ WQE response: descriptor cache to segmenter (``wqe_rsp``)
     response back to back. A request whose WQE is not yet in the cell waits inside the
     descriptor cache for its refill and is answered as a hit when the segments land, so
     responses may return out of request order (the tag tells them apart); requests of other QPs
-    pass it. ``hit`` 0 (one beat) means the request cannot be served now (no refill credit, or
-    the cell is held by another QP): the segmenter ends the turn with reason ``RETRY``.
+    pass it. ``hit`` 0 (one beat) means the request cannot be served now (no refill credit, no room
+    to wait, the cell held by another QP, or the producer index not covering the WQE; the
+    Descriptor cache document lists every case): the segmenter ends the turn with reason
+    ``RETRY``.
     ``err`` 1 (with ``hit`` 0, one beat) means the WQE's refill returned SLVERR or DECERR: the
     segmenter stops the QP (reason ``STOPPED``) and counts it; the QP error path takes it when
     it is built. A refill error is never retried forever.
