@@ -2,6 +2,12 @@
 // destination MAC address to the end of the CRC-32 trailer, no preamble and no FCS. tuser is the
 // stream's error flag (RX: bad FCS or PHY error; TX: discard). Multi-byte accessors are
 // big-endian (network order).
+// Stream faults, for frames driven into a DUT's RX (omr_mac_rx_source; all off by default, each
+// breaks the stream rules of the Transport document, "Frame layout"): tuser_beat >= 0 puts tuser
+// on that beat instead of the last; keep_hole_byte >= 0 clears the tkeep bit of that byte of the
+// frame (the byte is still counted in the frame's beats); no_tlast leaves tlast low on the last
+// beat, so the frame runs into the next one on the stream. corrupted is set by the link model
+// on a delivered frame whose bits it flipped, with corrupt_off the byte it flipped.
 class omr_eth_frame extends omr_transaction;
     byte unsigned    data                                                            [$];
     bit              tuser;
@@ -9,6 +15,11 @@ class omr_eth_frame extends omr_transaction;
     longint unsigned cycle;  // clock cycle of the last beat (TX sink) or of delivery
     longint unsigned time_ps;  // cycle times the clock period, for pcap time stamps
     string           origin;  // name of the component that produced it
+    int              tuser_beat;  // stream fault: beat carrying tuser (-1: the last, if tuser)
+    int              keep_hole_byte;  // stream fault: byte whose tkeep bit is cleared (-1: none)
+    bit              no_tlast;  // stream fault: tlast left low on the last beat
+    bit              corrupted;  // set by the link model when it flipped bits of this copy
+    int              corrupt_off;  // offset of the byte it flipped a bit of (-1: none)
 
     function new();
         super.new();
@@ -18,6 +29,16 @@ class omr_eth_frame extends omr_transaction;
         cycle   = 0;
         time_ps = 0;
         origin  = "";
+        tuser_beat     = -1;
+        keep_hole_byte = -1;
+        no_tlast       = 1'b0;
+        corrupted      = 1'b0;
+        corrupt_off    = -1;
+    endfunction
+
+    // A stream fault is set (the frame breaks the stream rules on purpose)
+    function bit has_stream_fault();
+        return tuser_beat >= 0 || keep_hole_byte >= 0 || no_tlast;
     endfunction
 
     function int unsigned len();
@@ -33,6 +54,11 @@ class omr_eth_frame extends omr_transaction;
         c.cycle   = cycle;
         c.time_ps = time_ps;
         c.origin  = origin;
+        c.tuser_beat     = tuser_beat;
+        c.keep_hole_byte = keep_hole_byte;
+        c.no_tlast       = no_tlast;
+        c.corrupted      = corrupted;
+        c.corrupt_off    = corrupt_off;
         return c;
     endfunction
 

@@ -11,7 +11,10 @@
 // action to the n-th frame of a direction instead of the random draw. Delivered frames are
 // copies: the TX side's frame objects are never changed. Each delivery waits latency_cycles of
 // the receiving end's clock. set_enabled(dir, 0) drops every frame (link down).
-// history() lists every impairment applied, for the test's expectations.
+// history() lists every impairment applied (with the frame it was applied to), for the test's
+// expectations. delivered(dir) gives a mailbox of every frame as it is handed to the receiving
+// end, in delivery order (after drops, duplicates, reordering and corruption; a corrupted copy
+// has its corrupted flag set): what the receiving DUT sees, for the reference model.
 class omr_link #(
     int DATA_W = 512
 ) extends omr_component;
@@ -19,6 +22,7 @@ class omr_link #(
         omr_link_dir_e dir;
         int unsigned n;
         omr_link_action_e action;
+        omr_eth_frame frame;  // the frame as it entered the link (not to be changed)
     } event_t;
 
     omr_mac_agent #(DATA_W) end_a;
@@ -45,6 +49,7 @@ class omr_link #(
     protected mailbox #(omr_eth_frame) in_mbx[2];
     protected bit [4:0] targets[longint unsigned];
     protected event_t events[$];
+    protected mailbox #(omr_eth_frame) deliv_subs[2][$];
 
     localparam int ACT_DROP = 0;
     localparam int ACT_DUP = 1;
@@ -119,6 +124,14 @@ class omr_link #(
         targets[k] = a;
     endfunction
 
+    // Every frame delivered in direction dir from now on, in delivery order
+    function mailbox#(omr_eth_frame) delivered(omr_link_dir_e dir);
+        mailbox #(omr_eth_frame) m;
+        m = new();
+        deliv_subs[idx(dir)].push_back(m);
+        return m;
+    endfunction
+
     function int unsigned history_size();
         return events.size();
     endfunction
@@ -143,11 +156,13 @@ class omr_link #(
         return a;
     endfunction
 
-    protected function void log_event(omr_link_dir_e d, int unsigned n, omr_link_action_e a);
+    protected function void log_event(omr_link_dir_e d, int unsigned n, omr_link_action_e a,
+                                      omr_eth_frame f);
         event_t e;
         e.dir    = d;
         e.n      = n;
         e.action = a;
+        e.frame  = f;
         events.push_back(e);
         omr_log::debug("LINK", $sformatf("%s: %s frame %0d: %s", name, d.name(), n, a.name()));
     endfunction
@@ -159,6 +174,8 @@ class omr_link #(
         off         = rng.range(lo, g.data.size() - 1);
         g.data[off] = g.data[off] ^ (8'h01 << rng.range(0, 7));
         if (set_tuser) g.tuser = 1'b1;
+        g.corrupted   = 1'b1;
+        g.corrupt_off = int'(off);
     endfunction
 
     protected task run_dir(omr_link_dir_e d);
@@ -185,22 +202,22 @@ class omr_link #(
                 a = decide(d, n, f);
                 if (!enabled[d] || a[ACT_DROP]) begin
                     n_drop[d]++;
-                    log_event(d, n, OMR_LINK_DROP);
+                    log_event(d, n, OMR_LINK_DROP, f);
                     continue;
                 end
                 g = f.copy();
                 if (a[ACT_CORRUPT]) begin
                     corrupt(g, a[ACT_FCS]);
                     n_corrupt[d]++;
-                    log_event(d, n, a[ACT_FCS] ? OMR_LINK_CORRUPT_FCS : OMR_LINK_CORRUPT);
+                    log_event(d, n, a[ACT_FCS] ? OMR_LINK_CORRUPT_FCS : OMR_LINK_CORRUPT, f);
                 end
                 if (a[ACT_DUP]) begin
                     n_dup[d]++;
-                    log_event(d, n, OMR_LINK_DUP);
+                    log_event(d, n, OMR_LINK_DUP, f);
                 end
                 if (a[ACT_REORDER]) begin
                     n_reorder[d]++;
-                    log_event(d, n, OMR_LINK_REORDER);
+                    log_event(d, n, OMR_LINK_REORDER, f);
                     held.push_back(g);
                     held_left.push_back(reorder_depth);
                     held_since.push_back(cyc);
@@ -239,6 +256,7 @@ class omr_link #(
                 void'(flight_due.pop_front());
                 h.cycle  = cyc;
                 h.origin = name;
+                foreach (deliv_subs[d][k]) void'(deliv_subs[d][k].try_put(h));
                 dst.send(h);
                 n_out[d]++;
             end

@@ -10,6 +10,13 @@
 // than the line; OMR_PACE_RANDOM inserts 1..16 idle cycles before a frame with probability
 // idle_pct. In every mode gap_pct inserts 1..4 idle cycles before a beat other than the first.
 // No frame starts while vif.rst is high; a frame already started is completed.
+// Stream faults (omr_eth_frame tuser_beat, keep_hole_byte, no_tlast) are driven as asked. Such a
+// frame breaks the stream rules that the bound AXI4-Stream checker of the DUT's RX port asserts,
+// so assertions are switched off ($assertoff) from its first beat until the cycle after its last
+// beat (after the next frame's last beat when tlast was left out, as the checker then sees one
+// long frame), and on again after. Verilator's $assertoff ignores a scope and switches off every
+// assertion of the simulation: the window is kept to those beats, and n_fault_frames counts the
+// frames driven so.
 class omr_mac_rx_source #(
     int DATA_W = 512
 ) extends omr_driver #(omr_eth_frame);
@@ -31,9 +38,11 @@ class omr_mac_rx_source #(
     longint unsigned n_frames;
     longint unsigned n_bytes;
     int unsigned n_tuser_frames;
+    int unsigned n_fault_frames;
     longint unsigned last_beat_cycle;  // cycle of the last beat of the latest frame
 
     protected longint credit;
+    protected int unsigned asserts_off;  // frames still to end before assertions go on again
     protected longint unsigned credit_cycle;
 
     function new(string name, virtual omr_axis_if #(.DATA_W(DATA_W)) vif);
@@ -53,6 +62,8 @@ class omr_mac_rx_source #(
         n_frames        = 0;
         n_bytes         = 0;
         n_tuser_frames  = 0;
+        n_fault_frames  = 0;
+        asserts_off     = 0;
         last_beat_cycle = 0;
         credit          = 0;
         credit_cycle    = 0;
@@ -104,6 +115,14 @@ class omr_mac_rx_source #(
         end
         while (vif.rst) idle_cycles(1);
         if (pace == OMR_PACE_RANDOM && rng.percent(idle_pct)) idle_cycles(rng.range(1, 16));
+        if (f.has_stream_fault()) begin
+            if (asserts_off == 0) $assertoff;
+            asserts_off = 1;
+            n_fault_frames++;
+            omr_log::info("MAC_RX", $sformatf(
+                          "%s: stream fault frame (tuser beat %0d, tkeep hole at byte %0d, no tlast %0b): assertions off",
+                          name, f.tuser_beat, f.keep_hole_byte, f.no_tlast));
+        end
         nbeats = (len + DB - 1) / DB;
         for (int unsigned b = 0; b < nbeats; b++) begin
             bit          [DATA_W-1:0] d;
@@ -122,12 +141,12 @@ class omr_mac_rx_source #(
             n    = last ? len - b * DB : DB;
             for (int unsigned i = 0; i < DB; i++) begin
                 d[8*i+:8] = (i < n) ? f.data[b*DB+i] : (junk_fill ? rng.next8() : 8'h00);
-                keep[i]   = (i < n);
+                keep[i]   = (i < n) && (int'(b * DB + i) != f.keep_hole_byte);
             end
             vif.tdata  <= d;
             vif.tkeep  <= keep;
-            vif.tlast  <= last;
-            vif.tuser  <= last && f.tuser;
+            vif.tlast  <= last && !f.no_tlast;
+            vif.tuser  <= (f.tuser_beat >= 0) ? (int'(b) == f.tuser_beat) : (last && f.tuser);
             vif.tvalid <= 1'b1;
             if (pace == OMR_PACE_WIRE_RATE) begin
                 credit -= byte_cost(n);
@@ -141,6 +160,14 @@ class omr_mac_rx_source #(
         vif.tvalid <= 1'b0;
         vif.tlast  <= 1'b0;
         vif.tuser  <= 1'b0;
+        if (asserts_off != 0 && !f.no_tlast) begin
+            asserts_off--;
+            if (asserts_off == 0) begin
+                // the last beat was sampled at the edge just passed; one idle edge more
+                @(posedge vif.clk);
+                $asserton;
+            end
+        end
         last_beat_cycle = cycle;
         n_frames++;
         n_bytes += 64'(len);
