@@ -19,6 +19,8 @@
 //   index of the oldest receive WQE not yet consumed on the responder QP. Without a posted
 //   receive WQE no receive CQE is predicted and the message is marked may_be_lost (the
 //   responder answers with an RNR NAK and retry is not built).
+// resp (omr_ref_resp) predicts the responder's PSN check and responses from the frames the
+// link delivers; add_qp() and add_recv() keep it informed.
 class omr_ref_model;
     typedef struct {
         bit [23:0]   npsn;
@@ -36,9 +38,11 @@ class omr_ref_model;
     int unsigned max_mtu;
     int unsigned n_msgs;
     int unsigned n_pkts;
+    omr_ref_resp resp;
 
-    function new(int unsigned max_mtu);
+    function new(int unsigned max_mtu, int unsigned num_qp = 16384);
         this.max_mtu = max_mtu;
+        resp         = new(num_qp);
         n_msgs       = 0;
         n_pkts       = 0;
     endfunction
@@ -65,11 +69,13 @@ class omr_ref_model;
         s.n_msgs                = 0;
         req[key(q.inst, q.qpn)] = s;
         rq_idx[key(q.inst, q.qpn)].delete();
+        resp.add_qp(q);
     endfunction
 
     // A receive WQE was posted on QP q (consumed in posting order).
     function void add_recv(omr_fw_qp q, omr_fw_wqe w);
         rq_idx[key(q.inst, q.qpn)].push_back(w.idx);
+        resp.add_recv(q);
     endfunction
 
     function int unsigned mtu_of(omr_fw_qp q);

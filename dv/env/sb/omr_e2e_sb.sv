@@ -19,6 +19,13 @@
 //   written (for may_be_lost messages each byte is unwritten or as expected).
 // abandon() marks the messages of given QPs as may_be_lost (reset under traffic): their later
 // frames and CQEs are matched leniently (by PSN / WQE index, skipping lost ones).
+// Responder predictions (resp_model, omr_ref_resp, fed by add_delivery() with the frames the
+// link delivers to each instance): for a QP the model predicts, a sequence-error NAK is an
+// error at once unless the link reordered, dropped or corrupted a request frame of that QP, and
+// at the end the model's required responses (NAKs, RNR NAKs, duplicate and ack-request ACKs)
+// must appear in order among the QP's ACK frames, with no other NAK. check_resp_counters() and
+// check_rx_drops() compare the responder's counters and the RX drop counters with the model's
+// counts (skipped once a QP was abandoned or left unpredicted).
 class omr_e2e_sb extends omr_component;
     omr_mem_access mem[string];
     omr_region_map regions[string];
@@ -27,6 +34,8 @@ class omr_e2e_sb extends omr_component;
     bit [31:0] inst_ip[string];
     bit [15:0] inst_port[string];
     omr_top_cov cov;
+    omr_ref_resp resp_model;
+    omr_ref_resp::resp_t obs_resp[string][$];  // ACK frames per responder QP, in TX order
     omr_ref_msg msgs[$];
     omr_fw_qp qp_of[string];
     string conn_of[string];  // "<src inst>><dqpn>" -> requester QP key
@@ -41,6 +50,8 @@ class omr_e2e_sb extends omr_component;
     int unsigned pending[string];  // predicted request packets not yet seen, per instance
     // Knobs
     bit ignore[string];  // frames and CQEs of these instances are not checked (a test checks them)
+    bit watch_cq[string];  // CQEs of these CQs ("inst.cqn") go to watched, for the test to judge
+    omr_cqe watched[$];
     bit allow_nak_seq;
     bit allow_rnr;
     bit check_msn;
@@ -58,6 +69,7 @@ class omr_e2e_sb extends omr_component;
     protected mailbox #(omr_eth_frame) frame_mbx[string];
     protected mailbox #(omr_cqe) cqe_mbx[string];
     protected mailbox #(omr_axi_burst) wr_mbx[string];
+    protected mailbox #(omr_eth_frame) deliv_mbx[string];
 
     function new(string name, omr_top_cov cov);
         super.new(name);
@@ -76,6 +88,18 @@ class omr_e2e_sb extends omr_component;
         n_pkt_errors   = 0;
         pending["A"]   = 0;
         pending["B"]   = 0;
+        resp_model     = null;
+    endfunction
+
+    // Frames delivered to instance inst's RX (by the link), for the responder model
+    function void add_delivery(string inst, mailbox#(omr_eth_frame) m);
+        deliv_mbx[inst] = m;
+    endfunction
+
+    // The responder model predicts QP qpn of instance inst (and it was not abandoned)
+    function bit predicted(string inst, int unsigned qpn);
+        return resp_model != null && resp_model.predicts(inst, qpn) &&
+            !abandoned.exists(qkey(inst, qpn));
     endfunction
 
     static function string qkey(string inst, int unsigned qpn);
@@ -320,6 +344,13 @@ class omr_e2e_sb extends omr_component;
         rq   = qp_of[k];  // requester QP (receives the ACK)
         sq   = rq.peer;  // responder QP (sends it)
         diff = "";
+        begin
+            omr_ref_resp::resp_t o;
+            o.synd = w.synd;
+            o.psn  = w.psn;
+            o.why  = "";
+            obs_resp[qkey(sq.inst, sq.qpn)].push_back(o);
+        end
         check_addressing("ack", w, sq.dmac, inst_mac[src], sq.vlan_en, sq.vlan_tci, inst_ip[src],
                          sq.dip, sq.dscp,
                          (sq.sport != 0) ? sq.sport : (16'hC000 | 16'(sq.qpn & 32'h3FFF)),
@@ -360,10 +391,19 @@ class omr_e2e_sb extends omr_component;
                 end
             end
             `OMR_SYND_KIND_RNR: begin
-                if (!allow_rnr) diff = {diff, " RNR NAK not expected"};
+                // a predicted QP's RNR NAKs are judged against the model at the end
+                if (!allow_rnr && !predicted(sq.inst, sq.qpn)) diff = {diff, " RNR NAK not expected"};
             end
             `OMR_SYND_KIND_NAK: begin
-                if (w.synd[4:0] != `OMR_NAK_PSN_SEQ || !allow_nak_seq)
+                if (predicted(sq.inst, sq.qpn)) begin
+                    // sequence errors only where the link broke the QP's packet sequence
+                    if (w.synd[4:0] == `OMR_NAK_PSN_SEQ && !resp_model.impaired(sq.inst, sq.qpn))
+                        diff = {diff, $sformatf(
+                                " sequence-error NAK, but the link never reordered, dropped or corrupted a request frame of responder QP %s",
+                                qkey(sq.inst, sq.qpn))};
+                    else if (w.synd[4:0] != `OMR_NAK_PSN_SEQ)
+                        diff = {diff, $sformatf(" NAK syndrome %02h not expected", w.synd)};
+                end else if (w.synd[4:0] != `OMR_NAK_PSN_SEQ || !allow_nak_seq)
                     diff = {diff, $sformatf(" NAK syndrome %02h not expected", w.synd)};
                 covered = int'(24'(w.psn - base));
                 if (covered > req_pkts_seen[k])
@@ -414,6 +454,10 @@ class omr_e2e_sb extends omr_component;
         omr_cqe     e;
         n_cqes++;
         if (ignore.exists(c.inst)) return;
+        if (watch_cq.exists($sformatf("%s.%0d", c.inst, c.cqn))) begin
+            watched.push_back(c);
+            return;
+        end
         ck = $sformatf("%s.c%0d.q%0d.%s", c.inst, c.cqn, c.qpn, c.is_recv() ? "r" : "s");
         if (!cqe_q.exists(ck) || cqe_q[ck].size() == 0) begin
             omr_log::error("SB_CQE", $sformatf("%s: unexpected %s", name, c.convert2string()));
@@ -600,6 +644,16 @@ class omr_e2e_sb extends omr_component;
     endfunction
 
     virtual task run();
+        foreach (deliv_mbx[i]) begin
+            automatic string inst = i;
+            fork
+                forever begin
+                    omr_eth_frame f;
+                    deliv_mbx[inst].get(f);
+                    if (resp_model != null) resp_model.on_frame(inst, f);
+                end
+            join_none
+        end
         foreach (frame_mbx[i]) begin
             automatic string inst = i;
             fork
@@ -654,6 +708,116 @@ class omr_e2e_sb extends omr_component;
         if (n_missing != 0)
             omr_log::error("SB_MISSING", $sformatf(
                            "%s: %0d messages incomplete at end of test", name, n_missing));
+        check_responses();
+    endfunction
+
+    static function bit resp_match(omr_ref_resp::resp_t e, omr_ref_resp::resp_t o);
+        if (e.psn != o.psn) return 1'b0;
+        if (e.synd[7:5] == `OMR_SYND_KIND_RNR) return o.synd[7:5] == `OMR_SYND_KIND_RNR;
+        return e.synd == o.synd;
+    endfunction
+
+    // The model's required responses of each predicted QP appear in order among its ACK frames;
+    // every NAK and RNR NAK observed is one of them.
+    function void check_responses();
+        int unsigned n_qp;
+        int unsigned n_req;
+        if (resp_model == null) return;
+        n_qp  = 0;
+        n_req = 0;
+        foreach (resp_model.qps[k]) begin
+            omr_ref_resp::resp_t exp[$];
+            omr_ref_resp::resp_t obs[$];
+            int unsigned j;
+            string inst;
+            int unsigned qpn;
+            inst = resp_model.qps[k].inst;
+            qpn  = resp_model.qps[k].qpn;
+            if (!predicted(inst, qpn) || ignore.exists(inst)) continue;
+            exp = resp_model.exp_resp[k];
+            if (obs_resp.exists(k)) obs = obs_resp[k];
+            n_qp++;
+            n_req += exp.size();
+            j = 0;
+            foreach (obs[i]) begin
+                if (j < exp.size() && resp_match(exp[j], obs[i])) begin
+                    j++;
+                end else if (obs[i].synd[7:5] != `OMR_SYND_KIND_ACK) begin
+                    omr_log::error("SB_RESP", $sformatf(
+                                   "%s: responder QP %s sent syndrome 0x%02h PSN 0x%06h (its ACK frame %0d), not predicted; next predicted: %s",
+                                   name, k, obs[i].synd, obs[i].psn, i,
+                                   (j < exp.size()) ? $sformatf("0x%02h PSN 0x%06h (%s)", exp[j].synd,
+                                                               exp[j].psn, exp[j].why) : "none"));
+                    return;
+                end
+            end
+            if (j != exp.size())
+                omr_log::error("SB_RESP", $sformatf(
+                               "%s: responder QP %s: predicted response %0d of %0d, syndrome 0x%02h PSN 0x%06h (%s), not among its %0d ACK frames",
+                               name, k, j, exp.size(), exp[j].synd, exp[j].psn, exp[j].why,
+                               obs.size()));
+        end
+        omr_log::info("SB", $sformatf(
+                      "%s: responses of %0d predicted QPs checked, %0d required responses",
+                      name, n_qp, n_req));
+    endfunction
+
+    // The responder's event counters of one instance against the model's counts (values read
+    // after the traffic settled, counted since bring-up).
+    function void check_resp_counters(string inst, longint unsigned in_order,
+                                      longint unsigned dup, longint unsigned oos,
+                                      longint unsigned nak, longint unsigned rnr);
+        string d;
+        if (resp_model == null || ignore.exists(inst)) return;
+        if (abandoned.size() != 0 || !resp_model.counters_predicted.exists(inst) ||
+            !resp_model.counters_predicted[inst]) begin
+            omr_log::info("SB", $sformatf("%s: %s responder counters not compared (%s)", name, inst,
+                          (abandoned.size() != 0) ? "QPs abandoned" : "QPs not predicted"));
+            return;
+        end
+        d = "";
+        if (in_order != resp_model.n_in_order[inst])
+            d = {d, $sformatf(" in order %0d/%0d", in_order, resp_model.n_in_order[inst])};
+        if (dup != resp_model.n_dup[inst])
+            d = {d, $sformatf(" duplicate %0d/%0d", dup, resp_model.n_dup[inst])};
+        if (oos != resp_model.n_oos[inst])
+            d = {d, $sformatf(" out of sequence %0d/%0d", oos, resp_model.n_oos[inst])};
+        if (nak != resp_model.n_nak[inst])
+            d = {d, $sformatf(" NAK %0d/%0d", nak, resp_model.n_nak[inst])};
+        if (rnr != resp_model.n_rnr[inst])
+            d = {d, $sformatf(" RNR NAK %0d/%0d", rnr, resp_model.n_rnr[inst])};
+        if (d != "")
+            omr_log::error("SB_RESP_COUNT", $sformatf(
+                           "%s: %s responder counters observed/predicted:%s (%s)", name, inst, d,
+                           resp_model.summary(inst)));
+        else
+            omr_log::info("SB", $sformatf("%s: responder counters as predicted: %s", name,
+                                          resp_model.summary(inst)));
+    endfunction
+
+    // The RX drop counters of one instance (by reason, 1 .. 13) against the model's drops.
+    function void check_rx_drops(string inst, longint unsigned by_reason[int]);
+        string           d;
+        longint unsigned total;
+        if (resp_model == null || ignore.exists(inst)) return;
+        if (abandoned.size() != 0) return;
+        d     = "";
+        total = 0;
+        foreach (by_reason[r]) begin
+            total += by_reason[r];
+            if (r == `OMR_DROP_MAC_ERR || r == `OMR_DROP_UDP_CSUM || r == `OMR_DROP_QP_STATE ||
+                r == `OMR_DROP_QPN) begin
+                if (by_reason[r] != resp_model.drops_expected(inst, r))
+                    d = {d, $sformatf(" reason %0d: %0d/%0d", r, by_reason[r],
+                                      resp_model.drops_expected(inst, r))};
+            end
+        end
+        if (total != resp_model.drops_expected_total(inst))
+            d = {d, $sformatf(" total %0d/%0d", total, resp_model.drops_expected_total(inst))};
+        if (d != "")
+            omr_log::error("SB_RX_DROP", $sformatf(
+                           "%s: %s RX drop counters observed/predicted from the link's history:%s",
+                           name, inst, d));
     endfunction
 
     virtual function void report();

@@ -69,13 +69,18 @@ class omr_top_env #(
         fw_b.src_mac         = 48'h02_4f_4d_52_00_0b;
         fw_b.src_ip          = 32'h0a_4d_00_0b;
         fw_b.ctx_base        = 64'h0000_1800_0000;
-        model                = new(max_mtu);
+        model                = new(max_mtu, num_qp);
         cov                  = new();
         sb                   = new("sb", cov);
         sb.add_inst("A", acc_a, mac_a.tx_frames(), fw_a.cqe_mbx, fw_a.src_mac, fw_a.src_ip,
                     fw_a.udp_port);
         sb.add_inst("B", acc_b, mac_b.tx_frames(), fw_b.cqe_mbx, fw_b.src_mac, fw_b.src_ip,
                     fw_b.udp_port);
+        // the responder model follows the frames the link delivers to each instance
+        sb.resp_model   = model.resp;
+        link.resp_model = model.resp;
+        sb.add_delivery("B", link.delivered(OMR_LINK_A2B));
+        sb.add_delivery("A", link.delivered(OMR_LINK_B2A));
         mac_a.tx.clk_period_ps = 3200;
         mac_b.tx.clk_period_ps = 3200;
         add_child(mem_a);
@@ -112,6 +117,13 @@ class omr_top_env #(
         add_counter("cmpl_cq_invalid", `OMR_EVT_CMPL_LSB + 3);
         for (int r = 1; r <= 13; r++)
             add_counter($sformatf("rx_drop_%0d", r), `OMR_EVT_RXP_LSB + r);
+        // Transport, "Checks on receive" and "Refused requests": DISABLED and REFUSED drops,
+        // the responder's refusals by NAK kind, and its scatter write errors
+        add_counter("rx_drop_14", 96);
+        add_counter("rx_drop_15", 97);
+        add_counter("resp_refuse_inv", 100);
+        add_counter("resp_refuse_acc", 101);
+        add_counter("resp_wr_err", `OMR_EVT_RESP_LSB + 7);
     endfunction
 
     function void add_counter(string name, int unsigned evt);
@@ -373,11 +385,24 @@ class omr_top_env #(
                               )
                               ));
             end
+            check_against_model("A");
+            check_against_model("B");
             cov.sample_ctx(counter("A", "ctx_hit") + counter("B", "ctx_hit"), counter(
                            "A", "ctx_miss") + counter("B", "ctx_miss"), counter("A", "ctx_evict"
                            ) + counter("B", "ctx_evict"));
         end
     endtask
+
+    // The responder's counters and the RX drop counters of one instance against the reference
+    // model's prediction from the link's history (scoreboard checks)
+    function void check_against_model(string inst);
+        longint unsigned drops[int];
+        sb.check_resp_counters(inst, counter(inst, "resp_in_order"), counter(inst, "resp_duplicate"),
+                               counter(inst, "resp_out_of_seq"), counter(inst, "resp_nak_sent"),
+                               counter(inst, "resp_rnr_sent"));
+        for (int r = 1; r <= 13; r++) drops[r] = counter(inst, $sformatf("rx_drop_%0d", r));
+        sb.check_rx_drops(inst, drops);
+    endfunction
 
     virtual function void report();
         super.report();

@@ -3,7 +3,10 @@
 // it (then the rule is spent). Random impairments of the base class apply only where the test
 // allows them: random reordering only to frames whose destination QPN is in reorder_ok (QPs
 // that can take it without retransmission: selective repeat, no Write with immediate), random
-// drops and corruption only to frames whose destination QPN is in loss_ok.
+// drops and corruption only to frames whose destination QPN is in loss_ok. Every request frame
+// that is reordered, dropped or corrupted is reported to the responder model (resp_model), as
+// only such QPs may see out-of-sequence packets. At the end every rule must have fired (a test
+// that targets an impairment fails when its frame never came), and report() prints the rules.
 class omr_top_link #(
     int DATA_W = 512
 ) extends omr_link #(DATA_W);
@@ -19,10 +22,12 @@ class omr_top_link #(
     bit reorder_ok[2][int unsigned];
     bit loss_ok[2][int unsigned];
     int unsigned n_rule_hits;
+    omr_ref_resp resp_model;
 
     function new(string name, omr_mac_agent#(DATA_W) end_a, omr_mac_agent#(DATA_W) end_b);
         super.new(name, end_a, end_b);
         n_rule_hits = 0;
+        resp_model  = null;
     endfunction
 
     function void add_rule(omr_link_dir_e dir, int unsigned dqpn, bit [23:0] psn,
@@ -45,6 +50,16 @@ class omr_top_link #(
 
     virtual function bit [4:0] decide(omr_link_dir_e d, int unsigned n, omr_eth_frame f);
         omr_wire_pkt       w;
+        bit          [4:0] a;
+        a = decide_actions(d, n, f, w);
+        if (resp_model != null && w.ok && w.is_request() &&
+            (a[ACT_REORDER] || a[ACT_DROP] || a[ACT_CORRUPT] || !enabled[idx(d)]))
+            resp_model.mark_impaired((d == OMR_LINK_A2B) ? "B" : "A", int'(w.dqpn));
+        return a;
+    endfunction
+
+    protected function bit [4:0] decide_actions(omr_link_dir_e d, int unsigned n, omr_eth_frame f,
+                                                output omr_wire_pkt w);
         bit          [4:0] a;
         int unsigned       di;
         di = (d == OMR_LINK_B2A) ? 1 : 0;
@@ -79,5 +94,19 @@ class omr_top_link #(
             a[ACT_FCS]     = 1'b0;
         end
         return a;
+    endfunction
+
+    virtual function void report();
+        foreach (rules[i]) begin
+            if (!rules[i].spent)
+                omr_log::error("LINK_RULE", $sformatf(
+                               "%s: targeted %s of the frame to QP %0d PSN 0x%06h (%s) never fired",
+                               name, rules[i].action.name(), rules[i].dqpn, rules[i].psn,
+                               rules[i].dir.name()));
+        end
+        if (rules.size() != 0)
+            omr_log::info("LINK", $sformatf("%s: %0d of %0d targeted rules fired", name,
+                                            n_rule_hits, rules.size()));
+        super.report();
     endfunction
 endclass
