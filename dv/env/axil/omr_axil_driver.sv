@@ -6,6 +6,9 @@
 // probability bready_pct / rready_pct while a response is awaited. An access that has no
 // handshake or response within timeout_cycles is reported as an error and abandoned. Items
 // put() into the request mailbox are carried out in order through the same tasks.
+// A reset of the port's domain (vif.rst) cuts an access in flight: it ends at once without an
+// error, with cut set (write_cut(), read_cut(); write32() and read32() report it as information),
+// and counts in n_cut, so that a test can reset the domain under AXI4-Lite traffic.
 class omr_axil_driver extends omr_driver #(omr_axil_item);
     virtual omr_axil_if vif;
     int unsigned max_delay;
@@ -15,6 +18,8 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
     int unsigned n_writes;
     int unsigned n_reads;
     int unsigned n_err_resp;
+    int unsigned n_cut;
+    int unsigned n_active;  // accesses in progress (between the first handshake wait and the end)
     protected semaphore wr_lock;
     protected semaphore rd_lock;
 
@@ -28,6 +33,8 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
         n_writes       = 0;
         n_reads        = 0;
         n_err_resp     = 0;
+        n_cut          = 0;
+        n_active       = 0;
         wr_lock        = new(1);
         rd_lock        = new(1);
     endfunction
@@ -52,12 +59,20 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
     endtask
 
     task write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp);
+        bit cut;
+        write_cut(addr, data, strb, resp, cut);
+    endtask
+
+    task write_cut(bit [31:0] addr, bit [31:0] data, bit [3:0] strb, output bit [1:0] resp,
+                   output bit cut);
         bit          ok_aw;
         bit          ok_w;
         int unsigned t;
         wr_lock.get();
+        n_active++;
         ok_aw = 1'b0;
         ok_w  = 1'b0;
+        cut   = 1'b0;
         fork
             begin
                 delay();
@@ -68,7 +83,7 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
                 do begin
                     @(posedge vif.clk);
                     t++;
-                end while (!vif.awready && t < timeout_cycles);
+                end while (!vif.awready && t < timeout_cycles && !vif.rst);
                 ok_aw = vif.awready;
                 vif.awvalid <= 1'b0;
             end
@@ -82,13 +97,15 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
                 do begin
                     @(posedge vif.clk);
                     tw++;
-                end while (!vif.wready && tw < timeout_cycles);
+                end while (!vif.wready && tw < timeout_cycles && !vif.rst);
                 ok_w = vif.wready;
                 vif.wvalid <= 1'b0;
             end
         join
         resp = 2'b11;
-        if (!ok_aw || !ok_w) begin
+        if (vif.rst) begin
+            cut = 1'b1;
+        end else if (!ok_aw || !ok_w) begin
             omr_log::error("AXIL_TIMEOUT", $sformatf(
                            "%s: write 0x%08h: no %s handshake in %0d cycles",
                            name,
@@ -100,6 +117,10 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
             t = 0;
             forever begin
                 @(posedge vif.clk);
+                if (vif.rst) begin
+                    cut = 1'b1;
+                    break;
+                end
                 if (vif.bvalid && vif.bready) begin
                     resp = vif.bresp;
                     break;
@@ -115,7 +136,11 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
             vif.bready <= 1'b0;
         end
         n_writes++;
-        if (resp != `OMR_AXI_RESP_OKAY) n_err_resp++;
+        n_active--;
+        if (cut) begin
+            n_cut++;
+            omr_log::info("AXIL", $sformatf("%s: write 0x%08h cut by a reset", name, addr));
+        end else if (resp != `OMR_AXI_RESP_OKAY) n_err_resp++;
         omr_log::debug("AXIL", $sformatf(
                        "%s: write 0x%08h = 0x%08h strb 0x%0h resp %0d", name, addr, data, strb, resp
                        ));
@@ -123,9 +148,16 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
     endtask
 
     task read(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp);
+        bit cut;
+        read_cut(addr, data, resp, cut);
+    endtask
+
+    task read_cut(bit [31:0] addr, output bit [31:0] data, output bit [1:0] resp, output bit cut);
         int unsigned t;
         bit          ok;
         rd_lock.get();
+        n_active++;
+        cut = 1'b0;
         delay();
         vif.araddr  <= addr;
         vif.arprot  <= '0;
@@ -134,12 +166,14 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
         do begin
             @(posedge vif.clk);
             t++;
-        end while (!vif.arready && t < timeout_cycles);
+        end while (!vif.arready && t < timeout_cycles && !vif.rst);
         ok = vif.arready;
         vif.arvalid <= 1'b0;
         data = '0;
         resp = 2'b11;
-        if (!ok) begin
+        if (vif.rst) begin
+            cut = 1'b1;
+        end else if (!ok) begin
             omr_log::error(
                 "AXIL_TIMEOUT", $sformatf(
                 "%s: read 0x%08h: no AR handshake in %0d cycles", name, addr, timeout_cycles));
@@ -147,6 +181,10 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
             t = 0;
             forever begin
                 @(posedge vif.clk);
+                if (vif.rst) begin
+                    cut = 1'b1;
+                    break;
+                end
                 if (vif.rvalid && vif.rready) begin
                     data = vif.rdata;
                     resp = vif.rresp;
@@ -163,7 +201,11 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
             vif.rready <= 1'b0;
         end
         n_reads++;
-        if (resp != `OMR_AXI_RESP_OKAY) n_err_resp++;
+        n_active--;
+        if (cut) begin
+            n_cut++;
+            omr_log::info("AXIL", $sformatf("%s: read 0x%08h cut by a reset", name, addr));
+        end else if (resp != `OMR_AXI_RESP_OKAY) n_err_resp++;
         omr_log::debug("AXIL", $sformatf("%s: read 0x%08h = 0x%08h resp %0d", name, addr, data, resp
                        ));
         rd_lock.put();
@@ -172,8 +214,9 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
     // Write with all strobes; an error response is reported as an error.
     task write32(bit [31:0] addr, bit [31:0] data);
         bit [1:0] resp;
-        write(addr, data, 4'hf, resp);
-        if (resp != `OMR_AXI_RESP_OKAY) begin
+        bit       cut;
+        write_cut(addr, data, 4'hf, resp, cut);
+        if (!cut && resp != `OMR_AXI_RESP_OKAY) begin
             omr_log::error("AXIL_RESP", $sformatf("%s: write 0x%08h answered %0d", name, addr, resp
                            ));
         end
@@ -182,8 +225,9 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
     // Read; an error response is reported as an error.
     task read32(bit [31:0] addr, output bit [31:0] data);
         bit [1:0] resp;
-        read(addr, data, resp);
-        if (resp != `OMR_AXI_RESP_OKAY) begin
+        bit       cut;
+        read_cut(addr, data, resp, cut);
+        if (!cut && resp != `OMR_AXI_RESP_OKAY) begin
             omr_log::error("AXIL_RESP", $sformatf("%s: read 0x%08h answered %0d", name, addr, resp
                            ));
         end
