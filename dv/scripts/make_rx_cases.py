@@ -8,6 +8,16 @@ destination MAC to the end of the CRC-32 trailer (no FCS). index.txt lists every
 expected drop reason (OMR_DROP_* of omr_defs.vh) in enclosure-100g and in boot-25g, and whether
 the frame is to be sent with the tuser error flag on its last beat.
 
+fields.txt lists, in the same format, the frames of the fields that are not checked (IPv4 TTL 0,
+DSCP and ECN bits, identification, the DF and reserved flag bits, the transport header's
+reserved flag bits and the syndrome byte of a request: each must pass) and of stacked VLAN tags
+(an 802.1ad outer tag, two 802.1Q tags: EtherType). runts.txt lists runts: each line names a
+frame of index.txt to send first, a frame to cut and the length to cut it to (1 byte up to one
+byte short of the end of its headers, 74 bytes untagged, 78 tagged); every runt is dropped with
+reason LENGTH and a last-drop QPN of 0 whatever came before it (Transport, "Checks on receive",
+step 3). Every length follows two frames of the five kinds below, the kinds rotating with the
+length.
+
 The frames are addressed to a block configured with the addresses below (FRAME_DEFAULTS): a
 test that injects them programs SRC_MAC, SRC_IP and UDP_PORT to these values. Frames expected
 to pass the RX parser (OMR_DROP_NONE) are Write requests to QP 1 (QP 64 for one control); they
@@ -50,9 +60,9 @@ OP_WRITE_ONLY_IMM = 0x05
 
 
 def bth(opcode, psn=0, ack_req=1, solicited=0, dqpn=1, synd=0, msn=0, raddr=0, key=0,
-        msg_len=0, imm=0):
+        msg_len=0, imm=0, rsvd_flags=0):
     """32-byte transport header, big-endian fields."""
-    flags = (ack_req << 7) | (solicited << 6)
+    flags = (ack_req << 7) | (solicited << 6) | (rsvd_flags & 0x3F)
     return (struct.pack(">B", opcode) + psn.to_bytes(3, "big") + struct.pack(">B", flags)
             + dqpn.to_bytes(3, "big") + struct.pack(">B", synd) + msn.to_bytes(3, "big")
             + struct.pack(">QII", raddr, key, msg_len) + struct.pack(">I", imm))
@@ -68,14 +78,15 @@ def pattern(n, seed=0):
 
 
 def udp_body(opcode=OP_WRITE_ONLY, payload=None, qpn=None, psn=0x000010, raddr=0x10000,
-             key=0x00000101, imm=0, crc_ok=True, msg_len=None):
+             key=0x00000101, imm=0, crc_ok=True, msg_len=None, rsvd_flags=0, synd=0):
     """Transport header, payload and CRC trailer of one request packet."""
     if payload is None:
         payload = pattern(64)
     if qpn is None:
         qpn = FRAME_DEFAULTS["qpn"]
     h = bth(opcode, psn=psn, dqpn=qpn, msn=1, raddr=raddr, key=key,
-            msg_len=len(payload) if msg_len is None else msg_len, imm=imm)
+            msg_len=len(payload) if msg_len is None else msg_len, imm=imm,
+            rsvd_flags=rsvd_flags, synd=synd)
     trailer = crc_trailer(h + payload)
     if not crc_ok:
         trailer = bytes(b ^ 0xA5 for b in trailer)
@@ -207,6 +218,67 @@ def cases():
     return out
 
 
+def field_cases():
+    """Frames of the unchecked fields (must pass) and of stacked tags, index.txt format."""
+    d = FRAME_DEFAULTS
+    tagged = build_frame(vlan_tci=d["vlan_tci"])
+    out = []
+
+    def add(name, reason, frame, desc):
+        out.append((name, "OMR_DROP_" + reason, "OMR_DROP_" + reason, 0, desc, frame))
+
+    add("field_ttl_zero", "NONE", build_frame(ip_fields={"ttl": 0}), "IPv4 TTL 0 (not checked)")
+    add("field_ecn_ce", "NONE", build_frame(ip_fields={"tos": 0x03}),
+        "ECN bits 11, congestion experienced (not checked)")
+    add("field_dscp_46", "NONE", build_frame(ip_fields={"tos": 46 << 2}),
+        "DSCP 46 (not checked)")
+    add("field_ip_id", "NONE", build_frame(ip_fields={"id": 0xBEEF}),
+        "IPv4 identification 0xBEEF (not checked)")
+    add("field_df_clear", "NONE", build_frame(ip_fields={"flags": 0}),
+        "IPv4 DF flag clear (not checked)")
+    add("field_ip_reserved_flag", "NONE", build_frame(ip_fields={"flags": "evil+DF"}),
+        "IPv4 reserved flag bit set (not checked)")
+    add("field_bth_reserved", "NONE", build_frame(udp_body(rsvd_flags=0x3F)),
+        "transport header flag bits 5:0 all set (reserved, ignored)")
+    add("field_req_synd", "NONE", build_frame(udp_body(synd=0x5A)),
+        "request with syndrome byte 0x5A (ignored on requests)")
+    add("field_src_other", "NONE",
+        build_frame(src_mac="02:11:22:33:44:55", src_ip="10.99.0.7", sport=0x1234),
+        "other source MAC, IPv4 address and UDP source port (not checked)")
+    add("vlan_qinq_88a8", "ETHERTYPE", tagged[:12] + b"\x88\xa8\x00\x65" + tagged[12:],
+        "802.1ad outer tag 0x88A8, then 802.1Q and IPv4")
+    add("vlan_double_8100", "ETHERTYPE", tagged[:12] + b"\x81\x00\x00\x65" + tagged[12:],
+        "two 802.1Q tags, then IPv4")
+    add("vlan_88a8_only", "ETHERTYPE",
+        set_bytes(tagged, 12, b"\x88\xa8"), "802.1ad tag 0x88A8 then IPv4 (one tag)")
+    return out
+
+
+# Frames of index.txt sent before a runt, rotated with the runt's length: a frame that passes,
+# frames whose headers are all valid (CRC), and frames failing early header checks
+RUNT_PREDECESSORS = ["good_write_only", "crc_bad", "ip_bad_checksum", "ip_version_6",
+                     "ethertype_ipv6"]
+# Frames cut into runts, and the end of their headers
+RUNT_SOURCES = [("good_write_only", 74), ("good_vlan_write_imm", 78)]
+
+
+def runts_text():
+    lines = [
+        f"# Generated by {GENERATOR}; do not edit (rerun the generator).",
+        "# Runts (Transport, \"Checks on receive\", step 3): each line sends the first frame (of",
+        "# index.txt, with its expected reason), then the second frame cut to the length given;",
+        "# the runt must be dropped with reason LENGTH and last-drop QPN 0.",
+        "# Columns: frame sent before, frame cut, length of the runt in bytes.",
+    ]
+    k = len(RUNT_PREDECESSORS)
+    for src, hdr_end in RUNT_SOURCES:
+        for n in range(1, hdr_end):
+            for j in (0, 2):
+                pred = RUNT_PREDECESSORS[(n + j) % k]
+                lines.append(f"{pred}.hex {src}.hex {n}")
+    return "\n".join(lines) + "\n"
+
+
 def hex_text(name, reason_enc, reason_boot, tuser, desc, frame):
     lines = [
         f"// Generated by {GENERATOR}; do not edit (rerun the generator).",
@@ -220,12 +292,14 @@ def hex_text(name, reason_enc, reason_boot, tuser, desc, frame):
     return "\n".join(lines) + "\n"
 
 
-def index_text(all_cases):
+def index_text(all_cases, title=None):
     d = FRAME_DEFAULTS
+    if title is None:
+        title = ["# Malformed RX frames, one per check on receive (Transport, \"Checks on receive\"),",
+                 "# and controls that pass every check of the RX parser."]
     lines = [
         f"# Generated by {GENERATOR}; do not edit (rerun the generator).",
-        "# Malformed RX frames, one per check on receive (Transport, \"Checks on receive\"),",
-        "# and controls that pass every check of the RX parser.",
+    ] + title + [
         f"# Receiving block: MAC {d['dut_mac']}, IPv4 {d['dut_ip']}, UDP port "
         f"0x{d['udp_port']:04X};",
         f"# peer: MAC {d['peer_mac']}, IPv4 {d['peer_ip']}.",
@@ -244,8 +318,13 @@ def main(argv=None):
                     help="compare with the files in the output directory instead of writing")
     opts = ap.parse_args(argv)
     all_cases = cases()
-    files = {f"{c[0]}.hex": hex_text(*c) for c in all_cases}
+    extra = field_cases()
+    files = {f"{c[0]}.hex": hex_text(*c) for c in all_cases + extra}
     files["index.txt"] = index_text(all_cases)
+    files["fields.txt"] = index_text(extra, [
+        "# Frames with fields that are not checked (each must pass) and with stacked VLAN tags",
+        "# (Transport, \"Checks on receive\")."])
+    files["runts.txt"] = runts_text()
     if opts.check:
         bad = 0
         for fname, text in files.items():
