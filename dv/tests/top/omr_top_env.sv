@@ -397,8 +397,8 @@ class omr_top_env #(
     // model's prediction from the link's history (scoreboard checks)
     function void check_against_model(string inst);
         longint unsigned drops[int];
-        sb.check_resp_counters(inst, counter(inst, "resp_in_order"), counter(inst, "resp_duplicate"),
-                               counter(inst, "resp_out_of_seq"), counter(inst, "resp_nak_sent"),
+        sb.check_resp_counters(inst, counter(inst, "resp_in_order"), counter(inst, "resp_duplicate"
+                               ), counter(inst, "resp_out_of_seq"), counter(inst, "resp_nak_sent"),
                                counter(inst, "resp_rnr_sent"));
         for (int r = 1; r <= 13; r++) drops[r] = counter(inst, $sformatf("rx_drop_%0d", r));
         sb.check_rx_drops(inst, drops);

@@ -53,7 +53,9 @@ class omr_top_link #(
         bit          [4:0] a;
         a = decide_actions(d, n, f, w);
         if (resp_model != null && w.ok && w.is_request() &&
-            (a[ACT_REORDER] || a[ACT_DROP] || a[ACT_CORRUPT] || !enabled[idx(d)]))
+            (a[ACT_REORDER] || a[ACT_DROP] || a[ACT_CORRUPT] || !enabled[idx(
+                d
+            )]))
             resp_model.mark_impaired((d == OMR_LINK_A2B) ? "B" : "A", int'(w.dqpn));
         return a;
     endfunction
@@ -101,12 +103,16 @@ class omr_top_link #(
             if (!rules[i].spent)
                 omr_log::error("LINK_RULE", $sformatf(
                                "%s: targeted %s of the frame to QP %0d PSN 0x%06h (%s) never fired",
-                               name, rules[i].action.name(), rules[i].dqpn, rules[i].psn,
-                               rules[i].dir.name()));
+                               name,
+                               rules[i].action.name(),
+                               rules[i].dqpn,
+                               rules[i].psn,
+                               rules[i].dir.name()
+                               ));
         end
         if (rules.size() != 0)
-            omr_log::info("LINK", $sformatf("%s: %0d of %0d targeted rules fired", name,
-                                            n_rule_hits, rules.size()));
+            omr_log::info("LINK", $sformatf(
+                          "%s: %0d of %0d targeted rules fired", name, n_rule_hits, rules.size()));
         super.report();
     endfunction
 endclass

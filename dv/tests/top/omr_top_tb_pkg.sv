@@ -21,13 +21,14 @@ package omr_top_tb_pkg;
     `include "fw/omr_fw_qp.sv"
     `include "fw/omr_fw_cq.sv"
     `include "fw/omr_fw_agent.sv"
-    // Reference model
+    // Reference model (the responder model decodes frames with omr_wire_pkt)
+    `include "sb/omr_wire_pkt.sv"
     `include "model/omr_ref_pkt.sv"
     `include "model/omr_ref_msg.sv"
+    `include "model/omr_ref_resp.sv"
     `include "model/omr_ref_model.sv"
     // Coverage and scoreboard
     `include "cov/omr_top_cov.sv"
-    `include "sb/omr_wire_pkt.sv"
     `include "sb/omr_mem_region.sv"
     `include "sb/omr_region_map.sv"
     `include "sb/omr_e2e_sb.sv"
@@ -38,6 +39,7 @@ package omr_top_tb_pkg;
     `include "omr_top_link.sv"
     `include "omr_top_env.sv"
     `include "omr_top_test.sv"
+    `include "mac/omr_frame_builder.sv"
     `include "write_basic_test.sv"
     `include "write_imm_test.sv"
     `include "write_random_test.sv"
@@ -50,4 +52,12 @@ package omr_top_tb_pkg;
     `include "tput_4k_64qp_test.sv"
     `include "tput_64b_256qp_test.sv"
     `include "tput_ctx_miss_test.sv"
+    `include "rx_inject_test.sv"
+    `include "rx_protocol_test.sv"
+    `include "rx_refuse_test.sv"
+    `include "write_dup_reorder_test.sv"
+    `include "write_loss_test.sv"
+    `include "axi_err_test.sv"
+    `include "cq_overflow_test.sv"
+    `include "write_reset_cut_test.sv"
 endpackage

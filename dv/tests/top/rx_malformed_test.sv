@@ -11,6 +11,10 @@
 //   such frame so that PSN 0x10 is expected again.
 // At the end the drop counters (counter events 48 + reason) must equal the number of frames
 // expected with each reason. The link from B to A is disabled; A only idles.
+// +index=<file> sends the frames of another index of the folder instead (fields.txt: fields
+// that are not checked, stacked VLAN tags), +index=none none; +runts=<file> then sends the
+// runts of that list, each after its predecessor frame: every runt must be dropped with reason
+// LENGTH and last-drop QPN 0 whatever came before it.
 class rx_malformed_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -19,6 +23,9 @@ class rx_malformed_test #(
     omr_fw_cq cq;
     mailbox #(omr_eth_frame) b_tx;
     int unsigned n_recv_cqes;
+    int unsigned n_frames;
+    int unsigned n_checked;
+    int unsigned per_reason[int];
 
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("rx_malformed", vifs, 6000000);
@@ -70,51 +77,23 @@ class rx_malformed_test #(
         else qp64 = q;
     endtask
 
-    virtual task body();
-        string       root;
-        string       dir;
-        int          fd;
-        string       line;
-        int unsigned n_frames;
-        int unsigned per_reason[int];
-        int unsigned n_checked;
-        longint unsigned frames_before;
-        root = repo_root();
-        dir  = {root, "/dv/tests/cases/rx_malformed"};
-        e.fw_b.src_mac  = 48'h02_4f_4d_52_00_01;
-        e.fw_b.src_ip   = 32'h0a_4d_00_01;
-        e.fw_a.src_mac  = 48'h02_4f_4d_52_00_02;
-        e.fw_a.src_ip   = 32'h0a_4d_00_02;
-        e.link.set_enabled(OMR_LINK_B2A, 1'b0);
-        e.sb.ignore["B"] = 1'b1;
-        e.fw_b.polling   = 1'b0;
-        n_recv_cqes      = 0;
-        e.sb.set_addr("B", e.fw_b.src_mac, e.fw_b.src_ip, e.fw_b.udp_port);
-        b_tx = e.mac_b.tx_frames();
-        pcap_may_be_empty["A"] = 1'b1;
-        frame_sequence = 1'b0;  // every ACK answers the same PSN of a recreated QP
-        e.bring_up();
-        e.create_cq("B", 1, 6, cq);
-        e.sb.add_region("B", 64'h10000, 64, "other");
-        e.sb.add_region("B", 64'h0000_1800_0000, 128 * longint'(e.num_qp), "ctx");
-        fd = $fopen({dir, "/index.txt"}, "r");
+    // Expected reasons of the frames of one index file (column of this configuration)
+    function bit load_index(string path, output string files[$], ref int reasons[string],
+                            ref bit tusers[string]);
+        int    fd;
+        string line;
+        files.delete();
+        fd = $fopen(path, "r");
         if (fd == 0) begin
-            omr_log::error("RX_CASES", {"cannot open ", dir, "/index.txt"});
-            return;
+            omr_log::error("RX_CASES", {"cannot open ", path});
+            return 1'b0;
         end
-        n_frames  = 0;
-        n_checked = 0;
         while (!$feof(fd)) begin
-            string        fname;
-            string        r_enc;
-            string        r_boot;
-            int           tuser;
-            int           exp;
-            omr_eth_frame f;
-            omr_wire_pkt  w;
-            bit [31:0]    tot0;
-            bit [31:0]    tot1;
-            bit [31:0]    last;
+            string fname;
+            string r_enc;
+            string r_boot;
+            int    tuser;
+            int    exp;
             line = "";
             if ($fgets(line, fd) == 0) break;
             if (line.len() == 0 || line[0] == "#") continue;
@@ -124,46 +103,162 @@ class rx_malformed_test #(
                 omr_log::error("RX_CASES", {"unknown reason in ", line});
                 continue;
             end
-            f = new();
-            if (!f.load_hex({dir, "/", fname})) continue;
-            f.tuser = (tuser != 0);
-            w = omr_wire_pkt::decode(f);
-            if (exp == `OMR_DROP_NONE) prepare_qp(w.dqpn);
-            e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot0);
-            frames_before = e.mac_b.rx.n_frames;
-            e.mac_b.send(f);
-            while (e.mac_b.rx.n_frames == frames_before) e.wait_cycles(8);
-            e.wait_cycles(400);
-            e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot1);
-            e.fw_b.rd(omr_fw_agent::REG_RX_DROP_LAST, last);
-            n_frames++;
-            if (!per_reason.exists(exp)) per_reason[exp] = 0;
-            per_reason[exp]++;
-            if (exp != `OMR_DROP_NONE) begin
-                if (tot1 != tot0 + 1 || last[3:0] != 4'(exp))
-                    omr_log::error("RX_DROP", $sformatf(
-                                   "%s: RX_DROP_TOTAL %0d -> %0d, RX_DROP_LAST reason %0d qpn 0x%0h; expected one drop with reason %0d",
-                                   fname, tot0, tot1, last[3:0], last[31:8], exp));
-                else if ((exp == `OMR_DROP_UDP_PORT || exp == `OMR_DROP_UDP_CSUM ||
-                          exp == `OMR_DROP_CRC || exp == `OMR_DROP_OPCODE ||
-                          exp == `OMR_DROP_QPN) && last[31:8] != w.dqpn)
-                    omr_log::error("RX_DROP", $sformatf(
-                                   "%s: RX_DROP_LAST qpn 0x%0h, expected the frame's 0x%0h",
-                                   fname, last[31:8], w.dqpn));
-                else n_checked++;
-            end else begin
-                if (tot1 != tot0)
-                    omr_log::error("RX_DROP", $sformatf(
-                                   "%s: expected to pass, but RX_DROP_TOTAL %0d -> %0d (last reason %0d)",
-                                   fname, tot0, tot1, last[3:0]));
-                check_passed(fname, f, w);
-            end
-            omr_log::info("RX_CASES", $sformatf(
-                          "%s: expected %0d, drop total %0d -> %0d, last reason %0d qpn 0x%0h",
-                          fname, exp, tot0, tot1, last[3:0], last[31:8]));
+            files.push_back(fname);
+            reasons[fname] = exp;
+            tusers[fname]  = (tuser != 0);
         end
         $fclose(fd);
-        if (n_frames < 20) omr_log::error("RX_CASES", $sformatf("only %0d frames in the index", n_frames));
+        return 1'b1;
+    endfunction
+
+    // Send one frame into B's RX and check its outcome: a drop with reason exp (and, when
+    // qpn_zero, a last-drop QPN of 0), or for OMR_DROP_NONE the placement, ACK and CQE.
+    task send_case(string fname, omr_eth_frame f, int exp, bit qpn_zero = 1'b0);
+        omr_wire_pkt     w;
+        bit       [31:0] tot0;
+        bit       [31:0] tot1;
+        bit       [31:0] last;
+        longint unsigned frames_before;
+        int unsigned     t;
+        w = omr_wire_pkt::decode(f);
+        if (exp == `OMR_DROP_NONE) prepare_qp(w.dqpn);
+        e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot0);
+        frames_before = e.mac_b.rx.n_frames;
+        e.mac_b.send(f);
+        while (e.mac_b.rx.n_frames == frames_before) e.wait_cycles(8);
+        if (exp != `OMR_DROP_NONE) begin
+            // the drop is counted within a few hundred cycles of the last beat
+            t = 0;
+            do begin
+                e.wait_cycles(16);
+                t += 16;
+                e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot1);
+            end while (tot1 == tot0 && t < 1200);
+            e.wait_cycles(16);
+        end else begin
+            e.wait_cycles(400);
+        end
+        e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot1);
+        e.fw_b.rd(omr_fw_agent::REG_RX_DROP_LAST, last);
+        n_frames++;
+        if (!per_reason.exists(exp)) per_reason[exp] = 0;
+        per_reason[exp]++;
+        if (exp != `OMR_DROP_NONE) begin
+            if (tot1 != tot0 + 1 || last[3:0] != 4'(exp))
+                omr_log::error("RX_DROP", $sformatf(
+                               "%s: RX_DROP_TOTAL %0d -> %0d, RX_DROP_LAST reason %0d qpn 0x%0h; expected one drop with reason %0d",
+                               fname, tot0, tot1, last[3:0], last[31:8], exp));
+            else if (qpn_zero && last[31:8] != 0)
+                omr_log::error("RX_DROP", $sformatf(
+                               "%s: RX_DROP_LAST qpn 0x%0h, expected 0 (dropped before the transport header)",
+                               fname, last[31:8]));
+            else if ((exp == `OMR_DROP_UDP_PORT || exp == `OMR_DROP_UDP_CSUM ||
+                      exp == `OMR_DROP_CRC || exp == `OMR_DROP_OPCODE ||
+                      exp == `OMR_DROP_QPN) && last[31:8] != w.dqpn)
+                omr_log::error("RX_DROP", $sformatf(
+                               "%s: RX_DROP_LAST qpn 0x%0h, expected the frame's 0x%0h",
+                               fname, last[31:8], w.dqpn));
+            else n_checked++;
+        end else begin
+            if (tot1 != tot0)
+                omr_log::error("RX_DROP", $sformatf(
+                               "%s: expected to pass, but RX_DROP_TOTAL %0d -> %0d (last reason %0d)",
+                               fname, tot0, tot1, last[3:0]));
+            check_passed(fname, f, w);
+        end
+        omr_log::info("RX_CASES", $sformatf(
+                      "%s: expected %0d, drop total %0d -> %0d, last reason %0d qpn 0x%0h",
+                      fname, exp, tot0, tot1, last[3:0], last[31:8]));
+    endtask
+
+    virtual task body();
+        string        root;
+        string        dir;
+        string        index_name;
+        string        runts_name;
+        string        files[$];
+        int           reasons[string];
+        bit           tusers[string];
+        int unsigned  n_runts;
+        root = repo_root();
+        dir  = {root, "/dv/tests/cases/rx_malformed"};
+        if (!$value$plusargs("index=%s", index_name)) index_name = "index.txt";
+        if (!$value$plusargs("runts=%s", runts_name)) runts_name = "";
+        e.fw_b.src_mac  = 48'h02_4f_4d_52_00_01;
+        e.fw_b.src_ip   = 32'h0a_4d_00_01;
+        e.fw_a.src_mac  = 48'h02_4f_4d_52_00_02;
+        e.fw_a.src_ip   = 32'h0a_4d_00_02;
+        e.link.set_enabled(OMR_LINK_B2A, 1'b0);
+        e.sb.ignore["B"] = 1'b1;
+        e.fw_b.polling   = 1'b0;
+        n_recv_cqes      = 0;
+        n_frames         = 0;
+        n_checked        = 0;
+        e.sb.set_addr("B", e.fw_b.src_mac, e.fw_b.src_ip, e.fw_b.udp_port);
+        b_tx = e.mac_b.tx_frames();
+        pcap_may_be_empty["A"] = 1'b1;
+        frame_sequence = 1'b0;  // every ACK answers the same PSN of a recreated QP
+        e.bring_up();
+        e.create_cq("B", 1, 6, cq);
+        e.sb.add_region("B", 64'h10000, 64, "other");
+        e.sb.add_region("B", 64'h0000_1800_0000, 128 * longint'(e.num_qp), "ctx");
+        // the frames of index.txt are always loaded: the runts name them as predecessors
+        if (!load_index({dir, "/index.txt"}, files, reasons, tusers)) return;
+        if (index_name != "none") begin
+            if (index_name != "index.txt" &&
+                !load_index({dir, "/", index_name}, files, reasons, tusers))
+                return;
+            foreach (files[i]) begin
+                omr_eth_frame f;
+                f = new();
+                if (!f.load_hex({dir, "/", files[i]})) continue;
+                f.tuser = tusers[files[i]];
+                send_case(files[i], f, reasons[files[i]]);
+            end
+            if (n_frames < 10)
+                omr_log::error("RX_CASES", $sformatf("only %0d frames in %s", n_frames, index_name));
+        end
+        n_runts = 0;
+        if (runts_name != "") begin
+            int    fd;
+            string line;
+            fd = $fopen({dir, "/", runts_name}, "r");
+            if (fd == 0) begin
+                omr_log::error("RX_CASES", {"cannot open ", dir, "/", runts_name});
+                return;
+            end
+            while (!$feof(fd)) begin
+                string        pred;
+                string        src;
+                int           len;
+                omr_eth_frame p;
+                omr_eth_frame r;
+                line = "";
+                if ($fgets(line, fd) == 0) break;
+                if (line.len() == 0 || line[0] == "#") continue;
+                if ($sscanf(line, "%s %s %d", pred, src, len) != 3) continue;
+                if (!reasons.exists(pred)) begin
+                    omr_log::error("RX_CASES", {"runt predecessor not in index.txt: ", line});
+                    continue;
+                end
+                p = new();
+                r = new();
+                if (!p.load_hex({dir, "/", pred}) || !r.load_hex({dir, "/", src})) continue;
+                p.tuser = tusers[pred];
+                if (len < 1 || len >= r.data.size()) begin
+                    omr_log::error("RX_CASES", {"runt length out of range: ", line});
+                    continue;
+                end
+                while (r.data.size() > len) void'(r.data.pop_back());
+                send_case(pred, p, reasons[pred]);
+                send_case($sformatf("runt of %0d bytes of %s after %s", len, src, pred), r,
+                          `OMR_DROP_LENGTH, 1'b1);
+                n_runts++;
+            end
+            $fclose(fd);
+            if (n_runts < 100)
+                omr_log::error("RX_CASES", $sformatf("only %0d runts in %s", n_runts, runts_name));
+        end
         // ACK frames: one per passing frame, nothing else
         e.wait_cycles(2000);
         if (b_tx.num() != 0)
@@ -176,7 +271,8 @@ class rx_malformed_test #(
                                "drop counter of reason %0d counts %0d, %0d frames sent", r,
                                e.counter("B", $sformatf("rx_drop_%0d", r)), per_reason[r]));
         end
-        omr_log::info("RX_CASES", $sformatf("%0d frames, %0d drops checked", n_frames, n_checked));
+        omr_log::info("RX_CASES", $sformatf("%0d frames, %0d drops checked, %0d runts", n_frames,
+                                            n_checked, n_runts));
         e.read_counters_at_end = 1'b0;
     endtask
 

@@ -358,6 +358,41 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "rx_protocol": begin
+                rx_protocol_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "rx_refuse": begin
+                rx_refuse_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "write_dup_reorder": begin
+                write_dup_reorder_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "write_loss": begin
+                write_loss_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "axi_err": begin
+                axi_err_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "cq_overflow": begin
+                cq_overflow_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "write_reset_cut": begin
+                write_reset_cut_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
