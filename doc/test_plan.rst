@@ -72,7 +72,67 @@ Test                    Stimulus                                                
 ``tput_64b_256qp``      64-byte Writes on 256 pairs, MAC always ready                enc
 ``tput_ctx_miss``       4 KB Writes on 1,024 pairs against the context cache, memory enc
                         latency 200 cycles, compared with 64 warm pairs
+``rx_fields``           ``rx_malformed`` with ``fields.txt``: fields that are not    both
+                        checked (IPv4 TTL 0, ECN, DSCP, identification, DF and
+                        reserved flags, transport reserved flags and request
+                        syndrome, other source addresses) must pass; 802.1ad and
+                        double 802.1Q tags are dropped as ``ETHERTYPE``
+``rx_runt``             ``rx_malformed`` with ``runts.txt``: every length from 1     both
+                        byte to one short of the end of the headers (73 untagged,
+                        77 tagged), each after two of five frame kinds (passing,
+                        CRC, IPv4 checksum, IPv4 header, EtherType), rotating with
+                        the length: reason ``LENGTH``, last-drop QPN 0
+``rx_protocol``         frames built by the test into B: ``QP_STATE`` (init, reset,  both
+                        error), ``BUF_FULL`` under a 40-frame burst with B's write
+                        addresses held (some must drop; each frame dropped or placed
+                        and acknowledged), ``tuser`` on a middle beat, a ``tkeep``
+                        hole, a missing ``tlast``, duplicate PSNs (e - 1, e - 2^23)
+                        and far-future ones (e + 2^23 - 1) on Go-Back-N, window and
+                        beyond-window PSNs on selective repeat; responses, memory,
+                        drop records and counters
+``rx_refuse``           the refused requests of the Transport document: Send and     both
+                        Read opcodes, opcode sequence, MTU and message length, remote
+                        address beyond 48 bits, the check order, the refused flag, a
+                        refused Write with immediate, selective repeat, recovery by
+                        an accept at e and by creating the QP again: NAK syndrome,
+                        PSN and MSN, nothing placed, no CQE, ``REFUSED`` drop record
+                        and counters
+``write_dup_reorder``   random Writes with duplicated frames on every QP and         both
+                        reordered ones on selective-repeat QPs, targeted duplicates
+                        (both directions) and a targeted reorder; the responders'
+                        counters and ACK/NAK frames against the reference model's
+                        prediction from the link's history; fails unless each rule
+                        fired and its effect was seen
+``write_loss``          link drops and corruptions (payload bit: ``UDP_CSUM``; MAC   both
+                        error flag: ``MAC_ERR``) on three lossy QPs, targeted and
+                        random, while clean QPs complete exactly; lossy messages may
+                        be lost but place nothing wrong; the RX drop counters per
+                        reason against the model
+``axi_err``             SLVERR or DECERR by address range on one client (descriptor, boot (one
+                        context, gather, scatter, completion) of a victim QP while   enc run)
+                        other QPs run: every victim WQE must complete with an error
+                        CQE, none with success; a CQE write error must set CQ_ERR
+                        and the event queue; fails unless the range was hit
+``cq_overflow``         a 4-entry send CQ left unconsumed and 7 CQEs: 4 written as   both
+                        predicted, 3 dropped without overwrite, CQ_STATE, CQ_ERR, one
+                        event-queue entry, the full-CQ counter; the CQ created again
+``write_reset_cut``     a reset of one domain timed to cut work in flight: an        boot (one
+                        AXI4-Lite access and AXI4 bursts (core), a frame being       enc run)
+                        received (mac); fails unless it cut them; phase 2 traffic
+                        completes exactly
 ======================= ============================================================ ==========
+
+Every top-level test also compares the responders with the reference model's responder
+prediction (``dv/env/model/omr_ref_resp.sv``), fed by every frame the link delivers: at the end
+the duplicate, out-of-sequence, in-order, NAK and RNR NAK counters of each responder and the RX
+drop counters (``MAC_ERR``, ``UDP_CSUM``, ``QP_STATE``, ``QPN`` and the total) must equal the
+prediction, and the predicted responses (NAKs, RNR NAKs, duplicate ACKs, ACKs of packets with
+the ack-request bit or filling a gap) must appear in order among each QP's ACK frames, with no
+other NAK; a sequence-error NAK is an error at once for a QP whose request frames the link
+never reordered, dropped or corrupted. These comparisons are skipped once a test abandons QPs
+(resets) or a QP leaves the model (an RNR NAK, a Send or Read request), and in tests that read
+no counters at the end (``rx_*``, ``regs_check``), which judge B's responses themselves. Every
+targeted rule of the link model must fire.
 
 Corner cases of the specification
 ---------------------------------
@@ -98,6 +158,9 @@ a context write-back racing a new miss on the   context cache unit test (``ctx_r
 same QP                                         top level ``tput_ctx_miss`` evicts, without a
                                                 directed race
 a duplicate Read while its response is sent     not reached: Read is not built
+PSN 2^23 behind and 2^23 - 1 ahead of e         ``rx_protocol`` (duplicate and out of sequence)
+runts of every length after other frames        ``rx_runt``
+reset cutting AXI4-Lite and AXI4 in flight      ``write_reset_cut`` (checked to have cut them)
 an SLVERR in mid-gather while other QPs' CQEs   not reached at the top level: error completion
 are bound for the same CQ                       is not built; the DMA engine unit test injects
                                                 SLVERR and DECERR

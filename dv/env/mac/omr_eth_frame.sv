@@ -9,26 +9,26 @@
 // beat, so the frame runs into the next one on the stream. corrupted is set by the link model
 // on a delivered frame whose bits it flipped, with corrupt_off the byte it flipped.
 class omr_eth_frame extends omr_transaction;
-    byte unsigned    data                                                            [$];
-    bit              tuser;
-    int unsigned     seq;  // position in its stream, from 1 (set by the TX sink)
+    byte unsigned data[$];
+    bit tuser;
+    int unsigned seq;  // position in its stream, from 1 (set by the TX sink)
     longint unsigned cycle;  // clock cycle of the last beat (TX sink) or of delivery
     longint unsigned time_ps;  // cycle times the clock period, for pcap time stamps
-    string           origin;  // name of the component that produced it
-    int              tuser_beat;  // stream fault: beat carrying tuser (-1: the last, if tuser)
-    int              keep_hole_byte;  // stream fault: byte whose tkeep bit is cleared (-1: none)
-    bit              no_tlast;  // stream fault: tlast left low on the last beat
-    bit              corrupted;  // set by the link model when it flipped bits of this copy
-    int              corrupt_off;  // offset of the byte it flipped a bit of (-1: none)
+    string origin;  // name of the component that produced it
+    int tuser_beat;  // stream fault: beat carrying tuser (-1: the last, if tuser)
+    int keep_hole_byte;  // stream fault: byte whose tkeep bit is cleared (-1: none)
+    bit no_tlast;  // stream fault: tlast left low on the last beat
+    bit corrupted;  // set by the link model when it flipped bits of this copy
+    int corrupt_off;  // offset of the byte it flipped a bit of (-1: none)
 
     function new();
         super.new();
         data.delete();
-        tuser   = 1'b0;
-        seq     = 0;
-        cycle   = 0;
-        time_ps = 0;
-        origin  = "";
+        tuser          = 1'b0;
+        seq            = 0;
+        cycle          = 0;
+        time_ps        = 0;
+        origin         = "";
         tuser_beat     = -1;
         keep_hole_byte = -1;
         no_tlast       = 1'b0;
@@ -47,13 +47,13 @@ class omr_eth_frame extends omr_transaction;
 
     function omr_eth_frame copy();
         omr_eth_frame c;
-        c         = new();
-        c.data    = data;
-        c.tuser   = tuser;
-        c.seq     = seq;
-        c.cycle   = cycle;
-        c.time_ps = time_ps;
-        c.origin  = origin;
+        c                = new();
+        c.data           = data;
+        c.tuser          = tuser;
+        c.seq            = seq;
+        c.cycle          = cycle;
+        c.time_ps        = time_ps;
+        c.origin         = origin;
         c.tuser_beat     = tuser_beat;
         c.keep_hole_byte = keep_hole_byte;
         c.no_tlast       = no_tlast;

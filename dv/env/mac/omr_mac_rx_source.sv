@@ -121,7 +121,11 @@ class omr_mac_rx_source #(
             n_fault_frames++;
             omr_log::info("MAC_RX", $sformatf(
                           "%s: stream fault frame (tuser beat %0d, tkeep hole at byte %0d, no tlast %0b): assertions off",
-                          name, f.tuser_beat, f.keep_hole_byte, f.no_tlast));
+                          name,
+                          f.tuser_beat,
+                          f.keep_hole_byte,
+                          f.no_tlast
+                          ));
         end
         nbeats = (len + DB - 1) / DB;
         for (int unsigned b = 0; b < nbeats; b++) begin

@@ -121,9 +121,14 @@ class omr_ref_resp;
         return qps.exists(k) && qps[k].predicted;
     endfunction
 
+    // Stop predicting QP k (a test gave it up: reset under traffic, a fault of its own)
+    function void forget(string k, string why);
+        if (qps.exists(k)) stop_predicting(k, why);
+    endfunction
+
     protected function void stop_predicting(string k, string why);
         if (!qps[k].predicted) return;
-        qps[k].predicted = 1'b0;
+        qps[k].predicted                = 1'b0;
         counters_predicted[qps[k].inst] = 1'b0;
         omr_log::info("MODEL_RESP", $sformatf("QP %s no longer predicted: %s", k, why));
     endfunction
@@ -151,10 +156,10 @@ class omr_ref_resp;
 
     // One frame delivered to instance inst's RX.
     function void on_frame(string inst, omr_eth_frame f);
-        omr_wire_pkt w;
-        string       k;
-        qp_t         s;
-        bit   [23:0] d;
+        omr_wire_pkt        w;
+        string              k;
+        qp_t                s;
+        bit          [23:0] d;
         init_inst(inst);
         n_frames[inst]++;
         if (f.corrupted) begin
@@ -184,14 +189,16 @@ class omr_ref_resp;
         if (d == 0) begin
             if (!is_write_op(w.opcode)) begin
                 n_nak[inst]++;
-                push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_INV_REQ}, s.epsn, "expected Send or Read");
+                push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_INV_REQ}, s.epsn,
+                          "expected Send or Read");
                 qps[k] = s;
                 stop_predicting(k, "a Send or Read request");
                 return;
             end
             if (is_imm_op(w.opcode) && s.rq_used == s.rq_posted) begin
                 n_rnr[inst]++;
-                push_resp(k, {`OMR_SYND_KIND_RNR, 5'd0}, s.epsn, "Write with immediate, no receive WQE");
+                push_resp(k, {`OMR_SYND_KIND_RNR, 5'd0}, s.epsn,
+                          "Write with immediate, no receive WQE");
                 qps[k] = s;
                 stop_predicting(k, "an RNR NAK");
                 return;
@@ -219,15 +226,21 @@ class omr_ref_resp;
             if (!s.nak_sent) begin
                 n_nak[inst]++;
                 s.nak_sent = 1'b1;
-                push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ}, s.epsn,
-                          $sformatf("out of sequence PSN 0x%06h", w.psn));
+                push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ}, s.epsn, $sformatf(
+                          "out of sequence PSN 0x%06h", w.psn));
             end
             if (s.sr && d >= 24'd1 && d <= 24'd128 && !is_imm_op(w.opcode))
                 s.bitmap[int'(d)-1] = 1'b1;
             if (!impaired(inst, w.dqpn))
                 omr_log::error("MODEL_RESP", $sformatf(
-                               "QP %s: out-of-sequence PSN 0x%06h (expected 0x%06h) delivered, but the link impaired no request frame of it",
-                               k, w.psn, s.epsn));
+                               {
+                                   "QP %s: out-of-sequence PSN 0x%06h (expected 0x%06h) delivered, ",
+                                   "but the link impaired no request frame of it"
+                               },
+                               k,
+                               w.psn,
+                               s.epsn
+                               ));
         end
         qps[k] = s;
     endfunction
@@ -247,8 +260,20 @@ class omr_ref_resp;
     function string summary(string inst);
         init_inst(inst);
         return $sformatf(
-            "%s: %0d frames delivered, %0d in order, %0d duplicate, %0d out of sequence, %0d NAK, %0d RNR NAK, %0d drops",
-            inst, n_frames[inst], n_in_order[inst], n_dup[inst], n_oos[inst], n_nak[inst],
-            n_rnr[inst], drops_expected_total(inst));
+            {
+                "%s: %0d frames delivered, %0d in order, %0d duplicate, %0d out of sequence, ",
+                "%0d NAK, %0d RNR NAK, %0d drops"
+            },
+            inst,
+            n_frames[inst],
+            n_in_order[inst],
+            n_dup[inst],
+            n_oos[inst],
+            n_nak[inst],
+            n_rnr[inst],
+            drops_expected_total(
+                inst
+            )
+        );
     endfunction
 endclass

@@ -173,6 +173,8 @@ class omr_e2e_sb extends omr_component;
             if (abandoned.exists(qkey(msgs[i].req_inst, msgs[i].req_qpn)) && !msgs[i].complete())
                 msgs[i].may_be_lost = 1'b1;
         end
+        if (resp_model != null)
+            foreach (abandoned[k]) resp_model.forget(k, "abandoned by the test");
     endfunction
 
     function bit all_done();
@@ -392,15 +394,22 @@ class omr_e2e_sb extends omr_component;
             end
             `OMR_SYND_KIND_RNR: begin
                 // a predicted QP's RNR NAKs are judged against the model at the end
-                if (!allow_rnr && !predicted(sq.inst, sq.qpn)) diff = {diff, " RNR NAK not expected"};
+                if (!allow_rnr && !predicted(sq.inst, sq.qpn))
+                    diff = {diff, " RNR NAK not expected"};
             end
             `OMR_SYND_KIND_NAK: begin
                 if (predicted(sq.inst, sq.qpn)) begin
                     // sequence errors only where the link broke the QP's packet sequence
                     if (w.synd[4:0] == `OMR_NAK_PSN_SEQ && !resp_model.impaired(sq.inst, sq.qpn))
-                        diff = {diff, $sformatf(
+                        diff = {
+                            diff,
+                            $sformatf(
                                 " sequence-error NAK, but the link never reordered, dropped or corrupted a request frame of responder QP %s",
-                                qkey(sq.inst, sq.qpn))};
+                                qkey(
+                                    sq.inst, sq.qpn
+                                )
+                            )
+                        };
                     else if (w.synd[4:0] != `OMR_NAK_PSN_SEQ)
                         diff = {diff, $sformatf(" NAK syndrome %02h not expected", w.synd)};
                 end else if (w.synd[4:0] != `OMR_NAK_PSN_SEQ || !allow_nak_seq)
@@ -726,11 +735,11 @@ class omr_e2e_sb extends omr_component;
         n_qp  = 0;
         n_req = 0;
         foreach (resp_model.qps[k]) begin
-            omr_ref_resp::resp_t exp[$];
-            omr_ref_resp::resp_t obs[$];
-            int unsigned j;
-            string inst;
-            int unsigned qpn;
+            omr_ref_resp::resp_t exp  [$];
+            omr_ref_resp::resp_t obs  [$];
+            int unsigned         j;
+            string               inst;
+            int unsigned         qpn;
             inst = resp_model.qps[k].inst;
             qpn  = resp_model.qps[k].qpn;
             if (!predicted(inst, qpn) || ignore.exists(inst)) continue;
@@ -745,34 +754,53 @@ class omr_e2e_sb extends omr_component;
                 end else if (obs[i].synd[7:5] != `OMR_SYND_KIND_ACK) begin
                     omr_log::error("SB_RESP", $sformatf(
                                    "%s: responder QP %s sent syndrome 0x%02h PSN 0x%06h (its ACK frame %0d), not predicted; next predicted: %s",
-                                   name, k, obs[i].synd, obs[i].psn, i,
-                                   (j < exp.size()) ? $sformatf("0x%02h PSN 0x%06h (%s)", exp[j].synd,
-                                                               exp[j].psn, exp[j].why) : "none"));
+                                   name,
+                                   k,
+                                   obs[i].synd,
+                                   obs[i].psn,
+                                   i,
+                                   (j < exp.size()) ? $sformatf(
+                                       "0x%02h PSN 0x%06h (%s)", exp[j].synd, exp[j].psn, exp[j].why
+                                   ) : "none"
+                                   ));
                     return;
                 end
             end
             if (j != exp.size())
                 omr_log::error("SB_RESP", $sformatf(
                                "%s: responder QP %s: predicted response %0d of %0d, syndrome 0x%02h PSN 0x%06h (%s), not among its %0d ACK frames",
-                               name, k, j, exp.size(), exp[j].synd, exp[j].psn, exp[j].why,
-                               obs.size()));
+                               name,
+                               k,
+                               j,
+                               exp.size(),
+                               exp[j].synd,
+                               exp[j].psn,
+                               exp[j].why,
+                               obs.size()
+                               ));
         end
-        omr_log::info("SB", $sformatf(
-                      "%s: responses of %0d predicted QPs checked, %0d required responses",
-                      name, n_qp, n_req));
+        omr_log::info(
+            "SB", $sformatf(
+            "%s: responses of %0d predicted QPs checked, %0d required responses", name, n_qp, n_req
+            ));
     endfunction
 
     // The responder's event counters of one instance against the model's counts (values read
     // after the traffic settled, counted since bring-up).
-    function void check_resp_counters(string inst, longint unsigned in_order,
-                                      longint unsigned dup, longint unsigned oos,
-                                      longint unsigned nak, longint unsigned rnr);
+    function void check_resp_counters(string inst, longint unsigned in_order, longint unsigned dup,
+                                      longint unsigned oos, longint unsigned nak,
+                                      longint unsigned rnr);
         string d;
         if (resp_model == null || ignore.exists(inst)) return;
-        if (abandoned.size() != 0 || !resp_model.counters_predicted.exists(inst) ||
-            !resp_model.counters_predicted[inst]) begin
-            omr_log::info("SB", $sformatf("%s: %s responder counters not compared (%s)", name, inst,
-                          (abandoned.size() != 0) ? "QPs abandoned" : "QPs not predicted"));
+        if (abandoned.size() != 0 || !resp_model.counters_predicted.exists(
+                inst
+            ) || !resp_model.counters_predicted[inst]) begin
+            omr_log::info("SB", $sformatf(
+                          "%s: %s responder counters not compared (%s)",
+                          name,
+                          inst,
+                          (abandoned.size() != 0) ? "QPs abandoned" : "QPs not predicted"
+                          ));
             return;
         end
         d = "";
@@ -788,11 +816,18 @@ class omr_e2e_sb extends omr_component;
             d = {d, $sformatf(" RNR NAK %0d/%0d", rnr, resp_model.n_rnr[inst])};
         if (d != "")
             omr_log::error("SB_RESP_COUNT", $sformatf(
-                           "%s: %s responder counters observed/predicted:%s (%s)", name, inst, d,
-                           resp_model.summary(inst)));
+                           "%s: %s responder counters observed/predicted:%s (%s)",
+                           name,
+                           inst,
+                           d,
+                           resp_model.summary(
+                               inst
+                           )
+                           ));
         else
-            omr_log::info("SB", $sformatf("%s: responder counters as predicted: %s", name,
-                                          resp_model.summary(inst)));
+            omr_log::info("SB", $sformatf(
+                          "%s: responder counters as predicted: %s", name, resp_model.summary(inst)
+                          ));
     endfunction
 
     // The RX drop counters of one instance (by reason, 1 .. 13) against the model's drops.
@@ -808,8 +843,17 @@ class omr_e2e_sb extends omr_component;
             if (r == `OMR_DROP_MAC_ERR || r == `OMR_DROP_UDP_CSUM || r == `OMR_DROP_QP_STATE ||
                 r == `OMR_DROP_QPN) begin
                 if (by_reason[r] != resp_model.drops_expected(inst, r))
-                    d = {d, $sformatf(" reason %0d: %0d/%0d", r, by_reason[r],
-                                      resp_model.drops_expected(inst, r))};
+                    d = {
+                        d,
+                        $sformatf(
+                            " reason %0d: %0d/%0d",
+                            r,
+                            by_reason[r],
+                            resp_model.drops_expected(
+                                inst, r
+                            )
+                        )
+                    };
             end
         end
         if (total != resp_model.drops_expected_total(inst))
@@ -817,7 +861,10 @@ class omr_e2e_sb extends omr_component;
         if (d != "")
             omr_log::error("SB_RX_DROP", $sformatf(
                            "%s: %s RX drop counters observed/predicted from the link's history:%s",
-                           name, inst, d));
+                           name,
+                           inst,
+                           d
+                           ));
     endfunction
 
     virtual function void report();

@@ -1,6 +1,8 @@
 // axi_err: an AXI error response (+resp=slverr or decerr) to one DMA client (+client=desc, ctx,
 // gather, scatter or cmpl) of one victim QP, chosen by address range in the memory model: the
-// victim's send-queue ring (descriptor reads), its context line (context fills and write-backs),
+// victim's send-queue ring (descriptor reads), its context line (context fills and write-backs;
+// the other QPs then share the victim's context-cache set, and the victim's doorbell is rung
+// after their traffic has run, so that its line is evicted and filled again),
 // its source buffers (gather), its destination buffers in the peer (scatter writes), or its own
 // send CQ ring (CQE writes). Other QPs run random Writes at the same time. Expected, from the
 // requirements ("Errors") and the Data structures document (CQE status codes): the victim's WQEs
@@ -43,7 +45,15 @@ class axi_err_test #(
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         e.create_cq("A", 2, 6, vcq);
-        make_pairs(plusarg_int("qps", 3), 16, 40, 0, 1, others, 1'b1);
+        if (client == "ctx") begin
+            // QPs of the victim's context-cache set (QPN modulo the set count), so that their
+            // traffic evicts the victim's line: its write-back and its next fill meet the error
+            int unsigned sets;
+            sets = (CONFIG == `OMR_CFG_BOOT_25G) ? 8 : 128;
+            make_pairs(5, 8 + sets, 1, 0, 1, others, 1'b1, 3, sets);
+        end else begin
+            make_pairs(plusarg_int("qps", 3), 16, 40, 0, 1, others, 1'b1);
+        end
         v          = e.new_pair(8, 32, `OMR_MTU_1024, 1'b0);
         v.scq      = 2;
         v.rcq      = 2;
@@ -105,8 +115,14 @@ class axi_err_test #(
         end
         omr_log::info("TEST", $sformatf("%s errors on the %s client for QP %0d: 0x%0h..0x%0h",
                                         resp_s, client, v.qpn, lo, hi));
-        e.ring(v);
-        random_traffic(others, plusarg_int("msgs", 30), 16384, 4, 16, 30);
+        fork
+            random_traffic(others, plusarg_int("msgs", 30), 16384, 4, 16, 30);
+            begin
+                // the context client: ring once the others' traffic has run for a while
+                if (client == "ctx") while (e.sb.n_req_frames < 40) e.wait_cycles(64);
+                e.ring(v);
+            end
+        join
         e.wait_done();
         n_err1 = (client == "scatter") ? e.mem_b.n_wr_err + e.mem_b.n_rd_err :
                                          e.mem_a.n_wr_err + e.mem_a.n_rd_err;

@@ -168,6 +168,9 @@ Known weaknesses (found by review or tests, not fixed):
   descriptor-cache stage 2, multi-queue next-pointer RAM to RAM address, rate-limiter 16x16
   multiply, responder PSN stage 1, completion stage 1.
 - RX: frames received while the block is disabled are discarded without a drop record.
+- RX: the specification does not state what the parser does with a `tkeep` hole before the last
+  beat (the stream rules forbid it); today the byte is taken as kept and the frame accepted as
+  sent. `top/rx_protocol_*` accepts that or a counted drop, never another placement.
 - `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
   600-line split guideline.
 
@@ -189,6 +192,19 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
   passes functionally and prints the miss): the units' pipeline latencies add up past the
   budget.
+- `top/rx_refuse_boot`, `top/rx_refuse_enc`: the responder does not yet refuse the requests of
+  the Transport document's "Refused requests" (a Send gets its NAK but no `REFUSED` drop record;
+  a middle or last packet with no message open, a payload over the MTU, a length mismatch or an
+  address beyond 48 bits is placed and acknowledged).
+- `top/rx_runt_boot`: at boot-25g a runt's drop reason depends on the frame before it (a 1-byte
+  runt after a CRC-failing frame is dropped as `ETHERTYPE`, not `LENGTH`).
+- `top/rx_protocol_boot`, `top/rx_protocol_enc`: a frame dropped as `MAC_ERR` (tuser on a
+  middle beat) keeps its destination QPN in `RX_DROP_LAST`, where the Transport document gives 0
+  for a frame failing steps 1 to 5.
+- `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather, scatter and completion
+  clients of one QP): the QP error path and error flush are not built, so the victim's WQEs get
+  no error CQE (gather: the frames are dropped and the WQEs stay outstanding) and a scatter
+  write error gives a success CQE: silent data corruption (`AXI_ERR_SUCCESS`).
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
