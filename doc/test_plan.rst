@@ -235,3 +235,27 @@ second frame check on ``write_basic`` and ``regs_check``:
 enclosure-100g: ``lat_ack`` measured 55 cycles for each of its samples (target at most 60) on an
 earlier build whose scoreboard still reported false stray writes. The other runs of this
 configuration, and so the other measurement tests, were not completed in this round.
+
+Receive-side protocol and fault-stimulus runs, and the responder prediction, as run on main's
+RTL (boot-25g and enclosure-100g built from the same tree, each run as ``tests.list`` gives it):
+
+- passed on both configurations: ``rx_fields``, ``write_dup_reorder``, ``write_loss``,
+  ``cq_overflow``; on boot-25g ``write_reset_cut`` for all four domains and ``axi_err_cmpl``
+  (CQ_ERR and the event-queue entry after a CQE write error). With the responder prediction
+  and the other new checks in place, these earlier runs passed again: boot-25g
+  ``write_basic``, ``write_basic_16sge``, ``write_imm``, ``write_random`` (13 duplicates and one
+  out-of-sequence arrival predicted and matched), ``write_backpressure``, ``write_reset_core_b``,
+  ``write_reset_mac_a``, ``rx_malformed``, ``regs_check``; enclosure-100g ``write_basic``,
+  ``write_basic_16sge``, ``write_imm``, ``write_random``, ``write_backpressure``,
+  ``write_reset_core_a``, ``write_reset_mac_b``, ``rx_malformed``, ``regs_check``,
+  ``lat_doorbell``, ``lat_ack`` (55.04 cycles), ``tput_4k_64qp`` (0.00 % idle);
+- failed, listed in ``dv/tests/known_failures.txt`` with their signatures: ``rx_refuse`` (both:
+  refusals not built), ``rx_runt_boot`` (a runt's reason depends on the frame before it),
+  ``rx_protocol`` (both: the last-drop record keeps the QPN of a ``MAC_ERR`` drop),
+  ``axi_err_gather`` and ``_gather_decerr`` (no error CQE), ``axi_err_scatter`` and
+  ``_scatter_decerr`` (a success CQE after the failed write);
+- a copy of the tree with the responder's duplicate class forced off (a duplicate taken as out
+  of sequence) fails ``write_dup_reorder_boot`` and ``write_random_boot``: sequence-error NAKs
+  from QPs the link never reordered, the duplicate and out-of-sequence counters against the
+  prediction (for example B: duplicate 0 of 15 predicted, out of sequence 22 of 7), and predicted
+  duplicate ACKs missing.

@@ -126,7 +126,9 @@ Features not yet built (specified in `doc/`):
   addresses and keys are not checked.
 - Requester retransmission (retransmit timer wheel, retry limit, Go-Back-N and selective-repeat
   replay, implied NAK): a lost or corrupted frame leaves its WQE outstanding for good, so the
-  link model runs loss-free in every test; the selective-repeat goodput target is not measured.
+  link model drops and corrupts frames only of QPs whose messages a test marks as possibly lost
+  (`top/write_loss_*`: nothing wrong placed, the drop reasons counted); the selective-repeat
+  goodput target is not measured.
 - RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
