@@ -250,9 +250,9 @@ RTL (boot-25g and enclosure-100g built from the same tree, each run as ``tests.l
   ``write_reset_core_a``, ``write_reset_mac_b``, ``rx_malformed``, ``regs_check``,
   ``lat_doorbell``, ``lat_ack`` (55.04 cycles), ``tput_4k_64qp`` (0.00 % idle);
 - failed, listed in ``dv/tests/known_failures.txt`` with their signatures: ``rx_refuse`` (both:
-  refusals not built), ``rx_runt_boot`` (a runt's reason depends on the frame before it),
+  refusals not built), ``rx_runt`` (both: a runt's reason depends on the frame before it),
   ``rx_protocol`` (both: the last-drop record keeps the QPN of a ``MAC_ERR`` drop),
-  ``axi_err_gather`` and ``_gather_decerr`` (no error CQE), ``axi_err_scatter`` and
+  ``axi_err_gather`` (both) and ``_gather_decerr`` (no error CQE), ``axi_err_scatter`` and
   ``_scatter_decerr`` (a success CQE after the failed write);
 - a copy of the tree with the responder's duplicate class forced off (a duplicate taken as out
   of sequence) fails ``write_dup_reorder_boot`` and ``write_random_boot``: sequence-error NAKs

@@ -198,8 +198,9 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   the Transport document's "Refused requests" (a Send gets its NAK but no `REFUSED` drop record;
   a middle or last packet with no message open, a payload over the MTU, a length mismatch or an
   address beyond 48 bits is placed and acknowledged).
-- `top/rx_runt_boot`: at boot-25g a runt's drop reason depends on the frame before it (a 1-byte
-  runt after a CRC-failing frame is dropped as `ETHERTYPE`, not `LENGTH`).
+- `top/rx_runt_boot`, `top/rx_runt_enc`: a runt's drop reason depends on the frame before it and
+  on bytes it does not have (a 1-byte runt after a CRC-failing frame is dropped as `ETHERTYPE`,
+  not `LENGTH`), in both configurations.
 - `top/rx_protocol_boot`, `top/rx_protocol_enc`: a frame dropped as `MAC_ERR` (tuser on a
   middle beat) keeps its destination QPN in `RX_DROP_LAST`, where the Transport document gives 0
   for a frame failing steps 1 to 5.
