@@ -204,10 +204,11 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
 - `top/rx_protocol_boot`, `top/rx_protocol_enc`: a frame dropped as `MAC_ERR` (tuser on a
   middle beat) keeps its destination QPN in `RX_DROP_LAST`, where the Transport document gives 0
   for a frame failing steps 1 to 5.
-- `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather, scatter and completion
-  clients of one QP): the QP error path and error flush are not built, so the victim's WQEs get
-  no error CQE (gather: the frames are dropped and the WQEs stay outstanding) and a scatter
-  write error gives a success CQE: silent data corruption (`AXI_ERR_SUCCESS`).
+- `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
+  one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
+  CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
+  not reported) and a scatter write error gives a success CQE: silent data corruption
+  (`AXI_ERR_SUCCESS`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
