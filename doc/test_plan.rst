@@ -253,6 +253,7 @@ RTL (boot-25g and enclosure-100g built from the same tree, each run as ``tests.l
   refusals not built), ``rx_runt`` (both: a runt's reason depends on the frame before it),
   ``rx_protocol`` (both: the last-drop record keeps the QPN of a ``MAC_ERR`` drop),
   ``axi_err_gather`` (both), ``_gather_decerr`` and ``axi_err_ctx_boot`` (no error CQE),
+  ``axi_err_desc_boot`` (the other QPs held: ``E2E_TIMEOUT``),
   ``axi_err_scatter`` and
   ``_scatter_decerr`` (a success CQE after the failed write);
 - a copy of the tree with the responder's duplicate class forced off (a duplicate taken as out

@@ -208,7 +208,8 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
   not reported) and a scatter write error gives a success CQE: silent data corruption
-  (`AXI_ERR_SUCCESS`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
+  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR on one QP also holds the other QPs: 10 of their
+  messages are still incomplete after 400,000 cycles (`top/axi_err_desc_boot`, `E2E_TIMEOUT`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
   about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
   the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
