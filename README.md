@@ -147,7 +147,9 @@ Features not yet built (specified in `doc/`):
   addresses and keys are not checked.
 - Requester retransmission (retransmit timer wheel, retry limit, Go-Back-N and selective-repeat
   replay, implied NAK): a lost or corrupted frame leaves its WQE outstanding for good, so the
-  link model runs loss-free in every test; the selective-repeat goodput target is not measured.
+  link model drops and corrupts frames only of QPs whose messages a test marks as possibly lost
+  (`top/write_loss_*`: nothing wrong placed, the drop reasons counted); the selective-repeat
+  goodput target is not measured.
 - RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
@@ -218,6 +220,9 @@ Known weaknesses (found by review or tests, not fixed):
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
+- RX: the specification does not state what the parser does with a `tkeep` hole before the last
+  beat (the stream rules forbid it); today the byte is taken as kept and the frame accepted as
+  sent. `top/rx_protocol_*` accepts that or a counted drop, never another placement.
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
@@ -245,6 +250,22 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   error behaviour (a failed fill's returned words kept and written back, a stale DRAM copy
   after a write-back error); the context cache now installs a clean error line, poisons the QP
   and retries write-backs (Context cache document, "Errors"); the test is to be rewritten.
+- `top/rx_refuse_boot`, `top/rx_refuse_enc`: the responder does not yet refuse the requests of
+  the Transport document's "Refused requests" (a Send gets its NAK but no `REFUSED` drop record;
+  a middle or last packet with no message open, a payload over the MTU, a length mismatch or an
+  address beyond 48 bits is placed and acknowledged).
+- `top/rx_runt_boot`, `top/rx_runt_enc`: a runt's drop reason depends on the frame before it and
+  on bytes it does not have (a 1-byte runt after a CRC-failing frame is dropped as `ETHERTYPE`,
+  not `LENGTH`), in both configurations.
+- `top/rx_protocol_boot`, `top/rx_protocol_enc`: a frame dropped as `MAC_ERR` (tuser on a
+  middle beat) keeps its destination QPN in `RX_DROP_LAST`, where the Transport document gives 0
+  for a frame failing steps 1 to 5.
+- `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
+  one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
+  CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
+  not reported) and a scatter write error gives a success CQE: silent data corruption
+  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR on one QP also holds the other QPs: 10 of their
+  messages are still incomplete after 400,000 cycles (`top/axi_err_desc_boot`, `E2E_TIMEOUT`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
   the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
   minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
