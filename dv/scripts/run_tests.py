@@ -3,39 +3,69 @@
 
 Each tests.list line: <run_name> <top_module> [-G<param>=<value> ...] [+<plusarg> ...]
 The directory's files.f lists the sources. Each distinct (directory, top, -G set) is built once.
+Every top-level run (dv/tests/top) carries its cycle limit, +max_cycles=N; the testbench's
+cycle and progress watchdogs end a hung run. The wall-clock guard (--timeout) is a last resort
+only: a run it ends fails, is reported as ended by the guard, and never matches a signature.
+
 A run passes only if the binary exits 0, printed "TEST PASSED", and printed no "TEST FAILED",
-"%Error" or "%Fatal". Anything else (a build error, a crash, a missing line) is a failure.
-Each run has its own working directory (<build>/.../runs/<run name>/), so that runs of one build
-do not share files. Top-level runs (dv/tests/top) must also leave the TX dumps of both
-instances, <prefix>_A.pcap and <prefix>_B.pcap, each beside a file <pcap>.args with the
-check_frames.py options the test chose: the runner checks every dump again with
-dv/scripts/check_frames.py, and a missing dump, a missing options file or a bad frame fails the
-run whatever the simulation printed.
-Runs named in dv/tests/known_failures.txt (<run name> <reason>) still run; their failure is
-reported as KNOWN and does not fail the suite (the README's known-issues list carries each).
-Prints one summary line "N passed, M failed" and exits non-zero if any other run failed.
+"%Error" or "%Fatal". Anything else (a build error, a crash, a missing line) is a failure. A
+failed run's first error line is the first line containing ERROR (not EXPECTED-ERROR), TEST
+FAILED, %Error or %Fatal, or the runner's own note when the simulation printed none. Each run has its own working directory (<build>/.../runs/<run>/).
+Top-level runs must also leave the TX dumps of both instances, <prefix>_A.pcap and
+<prefix>_B.pcap, each beside a file <pcap>.args with the check_frames.py options the test
+chose: the runner checks every dump again, and a missing dump, a missing options file or a bad
+frame fails the run whatever the simulation printed.
+
+Known failures (dv/tests/known_failures.txt), one line per run:
+    <run name> | <signature> | <reason>
+The signature is a substring of the run's first error line, or WATCHDOG for a run ended by a
+cycle or progress watchdog (its first error line names the watchdog), or MISSED <measure name>
+for a run whose only failure is that missed target. A listed run that fails with its signature
+is KNOWN; a listed run that fails otherwise, a listed run that passes (until it leaves the
+list) and a listed name that matches no run in the lists are failures.
+
+Each result is printed as it finishes, with a running count; the last line is
+"N passed, M failed" (KNOWN runs are counted apart), and the exit code is non-zero if M > 0.
 """
 import argparse
 import concurrent.futures
 import hashlib
 import os
 import pathlib
+import re
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 FRAME_CHECK_DIRS = ("top",)  # test directories (under dv/tests) whose runs dump TX frames
+CYCLE_LIMIT_DIRS = ("top",)  # test directories whose runs must carry +max_cycles=N
+MEASURE_DIRS = ("top",)  # test directories whose MEASURE lines are judged measurements
 CHECK_FRAMES = ROOT / "dv/scripts/check_frames.py"
+KNOWN_FILE = ROOT / "dv/tests/known_failures.txt"
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--x-assign", "unique", "--x-initial", "unique", "-O2",
                    "--output-split-cfuncs", "1000"]
 OUTPUT_GROUPS = 16
-TOP_JOBS = 4
+# An error line, for the first-error signature: ERROR (not an omr_log EXPECTED-ERROR line),
+# TEST FAILED, %Error or %Fatal
+ERROR_RE = re.compile(r"(?<!EXPECTED-)ERROR|TEST FAILED|%Error|%Fatal")
+FAIL_MARKS = ("TEST FAILED", "%Error", "%Fatal")  # any of these fails a run
+MEASURE_RE = re.compile(r"^MEASURE (\S+) .* : (met|MISSED) \((\d+) samples\)")
+
+_print_lock = threading.Lock()
+
+
+def say(text):
+    with _print_lock:
+        print(text, flush=True)
 
 
 def parse_lists(selected):
+    """All runs of every list (selected or not), each with its 'selected' flag."""
     runs = []
     for lst in sorted(ROOT.glob("dv/tests/**/tests.list")):
         tdir = lst.parent
@@ -52,12 +82,32 @@ def parse_lists(selected):
             bad = [w for w in rest if w not in params and w not in plusargs]
             if bad:
                 sys.exit(f"{lst}:{num}: cannot parse {bad}")
+            group = tdir.relative_to(ROOT / "dv/tests").parts[0]
+            if group in CYCLE_LIMIT_DIRS and not any(p.startswith("+max_cycles=")
+                                                     for p in plusargs):
+                sys.exit(f"{lst}:{num}: a {group} run needs its cycle limit, +max_cycles=N")
             full = f"{tdir.relative_to(ROOT / 'dv/tests')}/{name}"
-            if selected and not any(s in full for s in selected):
-                continue
+            sel = not selected or any(s in full for s in selected)
             runs.append({"name": full, "dir": tdir, "top": top, "params": params,
-                         "plusargs": plusargs})
+                         "plusargs": plusargs, "selected": sel})
     return runs
+
+
+def parse_known():
+    """{run name: (signature, reason)} from the known-failures list; exits on a bad line."""
+    known = {}
+    if not KNOWN_FILE.exists():
+        return known
+    for num, line in enumerate(KNOWN_FILE.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        parts = [p.strip() for p in line.split("|")]
+        if len(parts) != 3 or not all(parts):
+            sys.exit(f"{KNOWN_FILE}:{num}: needs '<run name> | <signature> | <reason>'")
+        if parts[0] in known:
+            sys.exit(f"{KNOWN_FILE}:{num}: {parts[0]} listed twice")
+        known[parts[0]] = (parts[1], parts[2])
+    return known
 
 
 def build(key, run, build_root, jobs, extra):
@@ -70,26 +120,27 @@ def build(key, run, build_root, jobs, extra):
            str(OUTPUT_GROUPS), "-f",
            str((tdir / "files.f").relative_to(ROOT)), "--top-module", top, "-Mdir", str(mdir),
            "-o", "sim"] + params)
+    t0 = time.monotonic()
     with open(log, "w") as out:
         res = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return key, res.returncode == 0, mdir, log
+    return key, res.returncode == 0, mdir, log, time.monotonic() - t0
 
 
-def check_dumps(run, rundir):
+def check_dumps(rundir):
     """Check the TX dumps a top-level run left; return (ok, lines for the log)."""
     notes = []
     ok = True
     for inst in ("A", "B"):
         found = sorted(rundir.glob(f"*_{inst}.pcap"))
         if len(found) != 1:
-            notes.append(f"frame check: {len(found)} TX dumps *_{inst}.pcap in {rundir}, "
+            notes.append(f"ERROR frame check: {len(found)} TX dumps *_{inst}.pcap in {rundir}, "
                          "expected one")
             ok = False
             continue
         pcap = found[0]
         args_file = pcap.with_name(pcap.name + ".args")
         if not args_file.exists():
-            notes.append(f"frame check: {args_file} missing")
+            notes.append(f"ERROR frame check: {args_file} missing")
             ok = False
             continue
         cmd = [sys.executable, str(CHECK_FRAMES), str(pcap)]
@@ -97,14 +148,17 @@ def check_dumps(run, rundir):
         res = subprocess.run(cmd, cwd=rundir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              text=True, errors="replace")
         tail = res.stdout.strip().splitlines()[-1:] or ["(no output)"]
-        notes.append(f"frame check {pcap.name}: exit {res.returncode}: {tail[0]}")
         if res.returncode != 0:
+            notes.append(f"ERROR frame check {pcap.name}: exit {res.returncode}: {tail[0]}")
             notes.extend("  " + l for l in res.stdout.splitlines()[:20])
             ok = False
+        else:
+            notes.append(f"frame check {pcap.name}: exit 0: {tail[0]}")
     return ok, notes
 
 
 def run_one(run, mdir, timeout):
+    """Run one simulation; return a result dict (ok, first error line, measures, ...)."""
     seed = "1"
     for p in run["plusargs"]:
         if p.startswith("+seed="):
@@ -116,32 +170,104 @@ def run_one(run, mdir, timeout):
     cmd = [str(mdir / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
            f"+repo_root={ROOT}"]
     cmd += run["plusargs"]
+    wall = False
+    t0 = time.monotonic()
     try:
         res = subprocess.run(cmd, cwd=rundir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                              timeout=timeout, text=True, errors="replace")
         text, code = res.stdout, res.returncode
     except subprocess.TimeoutExpired as exc:
-        text, code = (exc.stdout or b"").decode(errors="replace") + "\nwall-clock timeout", -1
-    bad = any(m in text for m in ("TEST FAILED", "%Error", "%Fatal"))
-    ok = code == 0 and "TEST PASSED" in text and not bad
-    if run["dir"].relative_to(ROOT / "dv/tests").parts[0] in FRAME_CHECK_DIRS:
-        frames_ok, notes = check_dumps(run, rundir)
-        text += "\n" + "\n".join(notes) + "\n"
+        out = exc.stdout or b""
+        text = out.decode(errors="replace") if isinstance(out, bytes) else out
+        code, wall = -1, True
+    secs = time.monotonic() - t0
+    lines = text.splitlines()
+    errors = [l for l in lines if ERROR_RE.search(l)]
+    failed_line = any(m in text for m in FAIL_MARKS)
+    notes = []
+    if wall:
+        notes.append(f"ERROR runner: WALL-CLOCK GUARD ended the run after {timeout} s (last "
+                     "resort: no cycle or progress watchdog ended it)")
+    elif not failed_line and code != 0:
+        notes.append(f"ERROR runner: exit code {code} without an error line")
+    elif not failed_line and "TEST PASSED" not in text:
+        notes.append("ERROR runner: no TEST PASSED line")
+    ok = code == 0 and "TEST PASSED" in text and not failed_line and not wall
+    group = run["dir"].relative_to(ROOT / "dv/tests").parts[0]
+    if group in FRAME_CHECK_DIRS:
+        frames_ok, fnotes = check_dumps(rundir)
+        notes += fnotes
         ok = ok and frames_ok
-    log.write_text(text)
-    figures = [l for l in text.splitlines() if l.startswith("MEASURE")]
-    return ok, log, figures
+    errors += [n for n in notes if n.startswith("ERROR")]
+    if wall:
+        errors.insert(0, notes[0])  # the guard's note, whatever the run printed before it
+    log.write_text(text + ("\n" if text and not text.endswith("\n") else "") +
+                   "".join(n + "\n" for n in notes))
+    measures = []
+    for l in lines:
+        m = MEASURE_RE.match(l)
+        if m:
+            measures.append((m.group(1), m.group(2) == "MISSED", l))
+        elif l.startswith("MEASURE ") and group in MEASURE_DIRS:
+            # a top-level MEASURE line the runner cannot read fails, never passes silently
+            # (unit tests print free-form MEASURE lines for information)
+            ok = False
+            errors.append(f"ERROR runner: unreadable measurement line: {l}")
+    return {"ok": ok, "log": log, "first_error": errors[0] if errors else "", "wall": wall,
+            "measures": measures, "secs": secs, "rundir": rundir}
+
+
+def judge(name, res, known):
+    """Verdict of one run: (word, counts as failure, explanation)."""
+    missed = sorted(m[0] for m in res["measures"] if m[1])
+    if name not in known:
+        if res["ok"]:
+            return "PASS", False, ""
+        return "FAIL", True, res["first_error"]
+    sig, reason = known[name]
+    if res["ok"]:
+        return "FAIL", True, (f"listed as a known failure ({sig}) but passed: remove it from "
+                              f"{KNOWN_FILE.relative_to(ROOT)}")
+    if res["wall"]:
+        return "FAIL", True, res["first_error"]
+    first = res["first_error"]
+    if sig.startswith("MISSED "):
+        want = sig.split(None, 1)[1].strip()
+        matched = missed == [want] and first.find(f"MISSED {want}") >= 0
+    elif sig == "WATCHDOG":
+        matched = "watchdog" in first.lower() and not missed
+    else:
+        matched = sig in first and not missed
+    if matched:
+        return "KNOWN", False, f"{sig}: {reason}"
+    return "FAIL", True, (f"listed with signature '{sig}', failed otherwise: {first}" +
+                          (f" (missed: {', '.join(missed)})" if missed else ""))
 
 
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("select", nargs="*", help="substrings of run names to run (default: all)")
     ap.add_argument("--build", default=str(ROOT / "build/tests"))
-    ap.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    ap.add_argument("--timeout", type=int, default=1800, help="wall-clock guard per run, s")
+    ap.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                    help="builds and runs at a time (each pool)")
+    ap.add_argument("--top-jobs", type=int, default=4,
+                    help="verilator -j of each top-level build (unit builds use 1)")
+    ap.add_argument("--timeout", type=int, default=1800,
+                    help="wall-clock guard per run, s (last resort behind the watchdogs)")
     ap.add_argument("--extra", default="", help="extra verilator flags, e.g. --coverage")
+    ap.add_argument("--plusarg", action="append", default=[],
+                    help="extra plusarg for every selected run, e.g. +waves")
+    ap.add_argument("--transcript", action="store_true",
+                    help="print each run's transcript lines (SIM ...) and its files (make sim)")
     args = ap.parse_args()
-    runs = parse_lists(args.select)
+    t_start = time.monotonic()
+    all_runs = parse_lists(args.select)
+    known = parse_known()
+    names = {r["name"] for r in all_runs}
+    stale = sorted(n for n in known if n not in names)
+    runs = [r for r in all_runs if r["selected"]]
+    for r in runs:
+        r["plusargs"] = r["plusargs"] + args.plusarg
     if not runs:
         print("0 passed, 1 failed (no test selected)")
         return 1
@@ -150,7 +276,38 @@ def main():
     keys = {}
     for r in runs:
         keys.setdefault((str(r["dir"]), r["top"], tuple(r["params"])), r)
-    results = {}
+    total = len(runs)
+    say(f"{total} runs in {len(keys)} builds, {args.parallel} at a time")
+    state = {"done": 0, "passed": 0, "failed": 0, "known": 0, "build_s": 0.0, "run_s": 0.0}
+    verdicts = {}
+
+    def finish(name, res):
+        word, bad, why = judge(name, res, known)
+        with _print_lock:
+            state["done"] += 1
+            state["passed"] += word == "PASS"
+            state["failed"] += bad
+            state["known"] += word == "KNOWN"
+            state["run_s"] += res.get("secs", 0.0)
+            verdicts[name] = (word, why, res)
+            line = f"[{state['done']:>3}/{total}] {word:5} {name}"
+            if "secs" in res:
+                line += f" ({res['secs']:.0f} s)"
+            if word != "PASS":
+                line += f"  {why}  ({res['log']})"
+            print(line, flush=True)
+            for m in res.get("measures", []):
+                print(f"          {m[2]}", flush=True)
+            if args.transcript and res.get("log") and pathlib.Path(res["log"]).exists():
+                for l in pathlib.Path(res["log"]).read_text(errors="replace").splitlines():
+                    if l.startswith("SIM "):
+                        print(l, flush=True)
+                rundir = res.get("rundir")
+                if rundir:
+                    for f in sorted(rundir.glob("*.pcap")) + sorted(rundir.glob("*.fst")):
+                        print(f"file: {f}", flush=True)
+                print(f"log: {res['log']}", flush=True)
+
     # Verilator concatenates its C++ into as many files as build jobs unless told otherwise:
     # keep OUTPUT_GROUPS files so no single compile grows huge. The large top-level builds go
     # first, with more jobs each; a build's runs start as soon as it is done.
@@ -158,43 +315,54 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as bpool, \
             concurrent.futures.ThreadPoolExecutor(args.parallel) as rpool:
         bfuts = [bpool.submit(build, k, r, build_root,
-                              TOP_JOBS if "dv/tests/top" in k[0] else 1, extra)
+                              args.top_jobs if "dv/tests/top" in k[0] else 1, extra)
                  for k, r in order]
-        rfuts = {}
+        rfuts = []
+
+        def done(fut, name):
+            try:
+                res = fut.result()
+            except Exception as exc:  # a runner fault fails the run, never passes it
+                res = {"ok": False, "log": "(none)", "wall": False, "measures": [],
+                       "first_error": f"ERROR runner: {exc!r}"}
+            finish(name, res)
+
         for f in concurrent.futures.as_completed(bfuts):
-            key, ok, mdir, log = f.result()
+            key, ok, mdir, log, secs = f.result()
+            state["build_s"] += secs
+            desc = f"{pathlib.Path(key[0]).relative_to(ROOT)} {key[1]} {' '.join(key[2])}"
             if not ok:
-                print(f"BUILD FAILED {key[0]} {key[1]} {' '.join(key[2])}: see {log}")
+                say(f"BUILD FAILED {desc} ({secs:.0f} s): see {log}")
+            elif "dv/tests/top" in key[0]:
+                say(f"built {desc} in {secs:.0f} s")
             for r in runs:
                 if (str(r["dir"]), r["top"], tuple(r["params"])) != key:
                     continue
                 if ok:
-                    rfuts[rpool.submit(run_one, r, mdir, args.timeout)] = r
+                    rf = rpool.submit(run_one, r, mdir, args.timeout)
+                    rf.add_done_callback(lambda fut, name=r["name"]: done(fut, name))
+                    rfuts.append(rf)
                 else:
-                    results[r["name"]] = (False, log, [])
-        for f in concurrent.futures.as_completed(rfuts):
-            results[rfuts[f]["name"]] = f.result()
-    known = {}
-    kfile = ROOT / "dv/tests/known_failures.txt"
-    if kfile.exists():
-        for line in kfile.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.strip().partition(" ")
-                known[name] = reason.strip()
-    passed = failed = known_failed = 0
-    for name in sorted(results):
-        ok, log, figures = results[name]
-        verdict = "PASS" if ok else ("KNOWN" if name in known else "FAIL")
-        print(f"{verdict} {name}" + ("" if ok else f"  ({log})"))
-        for fig in figures:
-            print(f"     {fig}")
-        passed += ok
-        known_failed += (not ok) and name in known
-        failed += (not ok) and name not in known
-    if known_failed:
-        print(f"{known_failed} known failures, listed in the README's known issues")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+                    finish(r["name"], {"ok": False, "log": log, "wall": False, "measures": [],
+                                       "first_error": f"ERROR runner: build failed ({log})"})
+        concurrent.futures.wait(rfuts)
+    for n in stale:
+        state["failed"] += 1
+        print(f"FAIL  {n}: listed in {KNOWN_FILE.relative_to(ROOT)} but no such run in the "
+              "test lists", flush=True)
+    print("Summary:")
+    for name in sorted(verdicts):
+        word, why, res = verdicts[name]
+        if word != "PASS":
+            print(f"  {word:5} {name}  {why}")
+        for m in res.get("measures", []):
+            print(f"        {m[2]}")
+    print(f"time: {time.monotonic() - t_start:.0f} s wall; {state['build_s']:.0f} s in builds, "
+          f"{state['run_s']:.0f} s in runs (summed over {args.parallel} at a time)")
+    if state["known"]:
+        print(f"{state['known']} known failures, listed in the README's known issues")
+    print(f"{state['passed']} passed, {state['failed']} failed", flush=True)
+    return 1 if state["failed"] else 0
 
 
 if __name__ == "__main__":
