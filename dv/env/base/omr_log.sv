@@ -12,6 +12,8 @@ class omr_log;
     static int unsigned n_warnings = 0;
     static int unsigned n_expected = 0;
     static string first_error = "";
+    // Names of the measurements that missed their target, in the order reported
+    static string missed_names[$];
     // Errors with these ids are counted as expected, up to the given number each
     static int unsigned expect_left[string];
     static int unsigned expect_seen[string];
@@ -65,7 +67,21 @@ class omr_log;
         return n;
     endfunction
 
+    // A measurement missed its target: fails the test (no ERROR line of its own: the MEASURE
+    // line says MISSED, and the TEST FAILED line names it).
+    static function void missed(string mname);
+        missed_names.push_back(mname);
+    endfunction
+
+    // "MISSED a, MISSED b" for the TEST FAILED line ("" when none)
+    static function string missed_list();
+        string s;
+        s = "";
+        foreach (missed_names[i]) s = {s, (i == 0) ? "" : ", ", "MISSED ", missed_names[i]};
+        return s;
+    endfunction
+
     static function bit passed();
-        return n_errors == 0;
+        return n_errors == 0 && missed_names.size() == 0;
     endfunction
 endclass

@@ -1,9 +1,12 @@
 // omr_test: base of every class-based test. The constructor reads +seed=N (default 1) into
-// omr_rng::global_seed before a derived constructor builds its environment, and
-// +watchdog=N (cycles of clk_vif.clk, default given by the test). run() starts the watchdog and
-// the environment, calls body(), then wait_idle(), report() and final_check(), and ends the
-// simulation with "TEST PASSED" or "TEST FAILED: <first error>". The watchdog ends a hung test
-// as a failure. rng is the test's own random generator.
+// omr_rng::global_seed before a derived constructor builds its environment, and the cycle limit
+// +max_cycles=N (cycles of clk_vif.clk; +watchdog=N is the older name; default given by the
+// test). run() starts the cycle watchdog and the environment, calls body(), then wait_idle(),
+// report() and final_check(), and ends the simulation with "TEST PASSED" or "TEST FAILED:
+// <first error>". The cycle watchdog ends a run that reaches its limit as a failure whose
+// error names the watchdog (ERROR WATCHDOG). measure_target() prints a measured figure
+// against its target and fails the test on a missed target or on too few samples. rng is the
+// test's own random generator.
 class omr_test;
     string name;
     int unsigned seed;
@@ -22,6 +25,7 @@ class omr_test;
         seed                 = 1;
         void'($value$plusargs("seed=%d", seed));
         if ($value$plusargs("watchdog=%d", wd)) this.watchdog_cycles = wd;
+        if ($value$plusargs("max_cycles=%d", wd)) this.watchdog_cycles = wd;
         omr_rng::global_seed = seed;
         rng                  = new(name);
         finished             = 1'b0;
@@ -42,9 +46,43 @@ class omr_test;
 
     protected task watchdog();
         for (longint unsigned i = 0; i < watchdog_cycles; i++) @(posedge clk_vif.clk);
-        omr_log::error("WATCHDOG", $sformatf("%s: no end after %0d cycles", name, watchdog_cycles));
+        omr_log::error(
+            "WATCHDOG", $sformatf(
+            "cycle limit: %s did not end within %0d cycles (+max_cycles)", name, watchdog_cycles));
         finish();
     endtask
+
+    // Print one measurement as
+    //   MEASURE <name> <figure> <unit> target <op> <value> : met|MISSED (<samples> samples)
+    // and judge it: op is "<=", "<", ">=" or ">". A missed target fails the test (counted by
+    // omr_log::missed, named on the TEST FAILED line). Fewer than min_samples samples is an
+    // error (MEASURE_SAMPLES): a run that measured nothing never passes, whatever figure its
+    // empty counters give. The note goes to an INFO line after it. Returns 1 when met.
+    function bit measure_target(string mname, real value, string unit, string op, real target,
+                                longint unsigned samples, longint unsigned min_samples,
+                                string note = "");
+        bit ok;
+        case (op)
+            "<=": ok = value <= target;
+            "<":  ok = value < target;
+            ">=": ok = value >= target;
+            ">":  ok = value > target;
+            default: begin
+                omr_log::error("MEASURE_OP", $sformatf("%s: unknown operator '%s'", mname, op));
+                ok = 1'b0;
+            end
+        endcase
+        if (samples < min_samples) ok = 1'b0;
+        $display("MEASURE %s %0.2f %s target %s %0.2f : %s (%0d samples)", mname, value, unit, op,
+                 target, ok ? "met" : "MISSED", samples);
+        if (note != "") omr_log::info("MEASURE", {mname, ": ", note});
+        if (samples < min_samples)
+            omr_log::error(
+                "MEASURE_SAMPLES", $sformatf(
+                "%s: %0d samples, at least %0d needed for a figure", mname, samples, min_samples));
+        else if (!ok) omr_log::missed(mname);
+        return ok;
+    endfunction
 
     virtual task run();
         omr_log::info("TEST", $sformatf(
@@ -71,7 +109,14 @@ class omr_test;
                      omr_log::n_warnings, omr_log::n_expected);
             $display("TEST PASSED");
         end else begin
-            $display("TEST FAILED: %0d errors, first: %s", omr_log::n_errors, omr_log::first_error);
+            if (omr_log::n_errors != 0)
+                $display(
+                    "TEST FAILED: %0d errors, first: %s%s",
+                    omr_log::n_errors,
+                    omr_log::first_error,
+                    (omr_log::missed_names.size() != 0) ? {"; ", omr_log::missed_list()} : ""
+                );
+            else $display("TEST FAILED: 0 errors, missed targets: %s", omr_log::missed_list());
         end
         $finish;
     endfunction

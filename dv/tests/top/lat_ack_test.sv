@@ -2,7 +2,7 @@
 // on instance B, in core_clk cycles (times of the mac_clk edges divided by the core_clk
 // period). One 64-byte Write at a time on a pair whose responder context is cached (a warm-up
 // Write first), fixed memory latency, MAC always ready. Target (requirements, Targets): at
-// most 60 cycles.
+// most 60 cycles, judged on the worst of +samples (8) ACKs, each of which must be measured.
 class lat_ack_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -44,7 +44,9 @@ class lat_ack_test #(
         real         worst;
         real         best;
         real         sum;
-        n = plusarg_int("samples", 8);
+        int unsigned got;
+        n     = plusarg_int("samples", 8);
+        got   = 0;
         e.mem_a.set_latency(20, 0, 10, 0);
         e.mem_b.set_latency(20, 0, 10, 0);
         e.bring_up();
@@ -70,12 +72,14 @@ class lat_ack_test #(
                 continue;
             end
             c = real'(t_ack - t_rx) / CORE_PS;
+            got++;
             omr_log::info("LAT", $sformatf("last RX beat to ACK first beat %0.1f cycles", c));
             sum += c;
             if (c > worst) worst = c;
             if (c < best) best = c;
         end
-        measure("lat_ack", worst, "cycles", "<=", 60.0,
-                $sformatf("(worst of %0d; best %0.1f, mean %0.1f)", n, best, sum / real'(n)));
+        void'(measure_target("lat_ack", worst, "cycles", "<=", 60.0, got, n, $sformatf(
+                             "worst of %0d; best %0.1f, mean %0.1f", got, best,
+                             (got != 0) ? sum / real'(got) : 0.0)));
     endtask
 endclass

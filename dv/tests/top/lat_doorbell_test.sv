@@ -7,7 +7,8 @@
 // WQE only from the segmenter's request after the doorbell (Architecture, "Work-queue model",
 // steps 5-6), so a doorbell always refills its WQE: the target is applied to a zero-length
 // Write, whose path has exactly one memory read (that refill) and no payload gather. The
-// 64-byte Write (refill and gather: two reads) is printed for information.
+// 64-byte Write (refill and gather: two reads) is printed for information. The target is
+// judged on the worst of +samples (6) zero-length Writes, each of which must be measured.
 class lat_doorbell_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -76,6 +77,8 @@ class lat_doorbell_test #(
         int unsigned n;
         real         worst[2];
         real         best[2];
+        int unsigned got[2];
+        got    = '{0, 0};
         rd_lat = plusarg_int("rd_lat", 20);
         n      = plusarg_int("samples", 6);
         e.mem_a.set_latency(rd_lat, 0, 10, 0);
@@ -110,14 +113,18 @@ class lat_doorbell_test #(
             end
             c = (t_tx > t_db) ? real'(t_tx - t_db) / CORE_PS : -1.0;
             if (c < 0.0) omr_log::error("LAT", "first TX beat before the doorbell write");
+            else got[v]++;
             omr_log::info("LAT", $sformatf("%0d-byte Write: doorbell to first TX beat %0.1f cycles",
                                            (v == 0) ? 0 : 64, c));
             if (c > worst[v]) worst[v] = c;
             if (c < best[v]) best[v] = c;
         end
-        measure("lat_doorbell_0B", worst[0], "cycles", "<=", 40.0 + real'(rd_lat),
-                $sformatf("(worst of %0d; best %0.1f; 40 + read latency %0d)", n, best[0], rd_lat));
-        $display("MEASURE lat_doorbell_64B: %0.2f cycles (no target: refill and gather, two reads of %0d cycles; best %0.1f)",
-                 worst[1], rd_lat, best[1]);
+        void'(measure_target("lat_doorbell_0B", worst[0], "cycles", "<=", 40.0 + real'(rd_lat),
+                             got[0], n, $sformatf(
+                             "worst of %0d; best %0.1f; 40 + read latency %0d", got[0], best[0],
+                             rd_lat)));
+        omr_log::info("LAT", $sformatf(
+                      "lat_doorbell_64B: worst %0.2f cycles of %0d (no target: refill and gather, two reads of %0d cycles; best %0.1f)",
+                      worst[1], got[1], rd_lat, best[1]));
     endtask
 endclass

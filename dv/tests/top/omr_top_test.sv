@@ -4,10 +4,11 @@
 // dv/scripts/check_frames.py on each through $system (a non-zero exit fails the test; a dump
 // that must hold frames and holds none fails it too); the options of each check go to
 // <dump>.args, from which the test runner checks the dumps again. The repository root is taken
-// from +repo_root=<path> or found by walking up from the run directory. measure() prints
-// "MEASURE <name>: <value> <unit> (target <op> <target>)", with MISSED and a warning when the
-// target is missed (the verdict stays functional). random_traffic() is the random Write /
-// Write with immediate generator shared by the functional tests.
+// from +repo_root=<path> or found by walking up from the run directory. Measurements are
+// judged by omr_test::measure_target() (a missed target or too few samples fails the
+// test).
+// random_traffic() is the random Write / Write with immediate generator shared by the
+// functional tests.
 class omr_top_test #(
     int CONFIG = 0
 ) extends omr_test;
@@ -22,7 +23,6 @@ class omr_top_test #(
     bit frame_sequence;
     bit pcap_may_be_empty[string];
     string cfg_name;
-    int unsigned n_measure_fail;
     // TX measurement of instance A (tx_monitor): from the first beat after tx_arm()
     bit tx_on;
     longint unsigned tx_ready_pending;  // mac_clk cycles with tready and predicted work left
@@ -43,7 +43,6 @@ class omr_top_test #(
         e              = new("env", vifs, $sformatf("%s_cfg%0d", name, CONFIG));
         env            = e;
         frame_sequence = 1'b1;
-        n_measure_fail = 0;
         stop_traffic   = 1'b0;
         tx_on          = 1'b0;
         traffic_running = 0;
@@ -128,28 +127,6 @@ class omr_top_test #(
         end
         check_pcap("A", root);
         check_pcap("B", root);
-    endfunction
-
-    // Print a measurement and judge it against its target (op "<=", "<" or ">=").
-    function void measure(string mname, real value, string unit, string op, real target,
-                          string note = "");
-        bit ok;
-        case (op)
-            "<=": ok = value <= target;
-            "<": ok = value < target;
-            ">=": ok = value >= target;
-            default: ok = value > target;
-        endcase
-        $display("MEASURE %s: %0.2f %s (target %s %0.2f)%s%s", mname, value, unit, op, target,
-                 ok ? "" : " MISSED", (note != "") ? {" ", note} : "");
-        // A missed target is reported, not failed: the functional checks decide the verdict
-        // and the miss goes into the known-issues list with its figure.
-        if (!ok) begin
-            n_measure_fail++;
-            omr_log::warn("MEASURE", $sformatf(
-                          "%s: %0.2f %s misses the target %s %0.2f", mname, value, unit, op,
-                          target));
-        end
     endfunction
 
     function void tx_arm();

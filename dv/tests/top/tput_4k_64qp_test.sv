@@ -3,7 +3,8 @@
 // gap and FCS counted). +wqes Writes per QP are posted, then every doorbell is rung. Measured on
 // A's TX from the first request beat until the last: the share of mac_clk cycles in which the
 // MAC is ready and request packets remain to be sent but no beat is offered. Target
-// (requirements, Targets): under 3 %.
+// (requirements, Targets): under 3 %, over at least every expected request frame (64 x
+// +wqes), with ready cycles counted.
 class tput_4k_64qp_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -49,10 +50,13 @@ class tput_4k_64qp_test #(
         tx_on = 1'b0;
         idle  = (tx_ready_pending == 0) ? 100.0 :
             100.0 * real'(tx_idle_pending) / real'(tx_ready_pending);
+        if (tx_ready_pending == 0) omr_log::error("TPUT", "no ready cycle with work pending seen");
         omr_log::info("TPUT", $sformatf(
                       "%0d frames, %0d bytes, %0.2f Gb/s on the wire; %0d ready cycles with work, %0d idle",
                       tx_frames, tx_bytes, tx_wire_gbps(), tx_ready_pending, tx_idle_pending));
-        measure("tput_4k_64qp_tx_idle", idle, "%", "<", 3.0,
-                $sformatf("(%0.2f Gb/s on the wire over %0d frames)", tx_wire_gbps(), tx_frames));
+        void'(measure_target("tput_4k_64qp_tx_idle", idle, "%", "<", 3.0, tx_frames,
+                             longint'(n_qp) * k, $sformatf(
+                             "%0.2f Gb/s on the wire over %0d frames", tx_wire_gbps(), tx_frames
+                             )));
     endtask
 endclass

@@ -1,7 +1,8 @@
 // tput_64b_256qp: 64-byte Writes across 256 QP pairs with the MAC always ready: +wqes Writes per
 // QP (each a one-packet message) after a warm-up Write per QP, then every doorbell. Measured on
 // A's TX: core_clk cycles per request packet between the first beats of the first and the last
-// frame. Target (requirements, Targets): at most 5 cycles per packet.
+// frame. Target (requirements, Targets): at most 5 cycles per packet, over at least every
+// expected request frame (+qps x +wqes).
 class tput_64b_256qp_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -47,7 +48,7 @@ class tput_64b_256qp_test #(
             real'(tx_t_last_start - tx_t_first) / CORE_PS / real'(tx_frames - 1);
         omr_log::info("TPUT", $sformatf("%0d frames in %0.1f core_clk cycles", tx_frames,
                                         real'(tx_t_last_start - tx_t_first) / CORE_PS));
-        measure("tput_64b_256qp", cpp, "cycles per packet", "<=", 5.0,
-                $sformatf("(%0d packets)", tx_frames));
+        void'(measure_target("tput_64b_256qp", cpp, "cycles per packet", "<=", 5.0, tx_frames,
+                             longint'(n_qp) * k, $sformatf("%0d packets", tx_frames)));
     endtask
 endclass

@@ -4,7 +4,9 @@
 // are separated by the turns of all other QPs. Phase 1 (all hit): 64 pairs, a warm-up Write
 // each, then +hit_wqes 4 KB Writes per QP. Phase 2: +qps (1,024) new pairs, +wqes 4 KB Writes
 // each, no warm-up. Throughput is the wire rate of A's request frames from the first to the last
-// beat of each phase. Target (requirements, Targets): phase 2 within 10 % of phase 1.
+// beat of each phase. Target (requirements, Targets): phase 2 within 10 % of phase 1; the
+// samples are phase 2's frames, at least one per posted Write, and phase 1 must have sent all
+// of its frames too.
 class tput_ctx_miss_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -12,7 +14,8 @@ class tput_ctx_miss_test #(
         super.new("tput_ctx_miss", vifs, 40000000);
     endfunction
 
-    task run_phase(omr_fw_qp qps[$], int unsigned k, output real gbps);
+    task run_phase(omr_fw_qp qps[$], int unsigned k, output real gbps,
+                   output longint unsigned frames);
         for (int unsigned j = 0; j < k; j++) begin
             foreach (qps[i]) begin
                 omr_fw_wqe  w;
@@ -26,7 +29,8 @@ class tput_ctx_miss_test #(
         foreach (qps[i]) e.ring(qps[i]);
         e.wait_done();
         tx_on = 1'b0;
-        gbps  = tx_wire_gbps();
+        gbps   = tx_wire_gbps();
+        frames = tx_frames;
         omr_log::info("TPUT", $sformatf("%0d QPs: %0d frames, %0.2f Gb/s on the wire", qps.size(),
                                         tx_frames, gbps));
     endtask
@@ -38,7 +42,15 @@ class tput_ctx_miss_test #(
         int unsigned lat;
         real         g_hit;
         real         g_miss;
-        lat = plusarg_int("lat", 200);
+        longint unsigned f_hit;
+        longint unsigned f_miss;
+        int unsigned hit_k;
+        int unsigned miss_qps;
+        int unsigned miss_k;
+        lat      = plusarg_int("lat", 200);
+        hit_k    = plusarg_int("hit_wqes", 8);
+        miss_qps = plusarg_int("qps", 1024);
+        miss_k   = plusarg_int("wqes", 2);
         fast_setup();
         e.mem_a.set_latency(lat, 0, lat, 0);
         e.mem_b.set_latency(lat, 0, lat, 0);
@@ -56,15 +68,20 @@ class tput_ctx_miss_test #(
         end
         e.wait_done();
         tx_monitor();
-        run_phase(hit, plusarg_int("hit_wqes", 8), g_hit);
+        run_phase(hit, hit_k, g_hit, f_hit);
+        if (f_hit < longint'(hit.size()) * hit_k)
+            omr_log::error("TPUT", $sformatf(
+                           "all-hit phase: %0d frames, expected %0d", f_hit, hit.size() * hit_k));
         e.read_counters("A");
-        make_pairs(plusarg_int("qps", 1024), 4096, 4096, 0, 0, miss, 1'b0, `OMR_MTU_4096, 1, 1);
-        run_phase(miss, plusarg_int("wqes", 2), g_miss);
+        make_pairs(miss_qps, 4096, 4096, 0, 0, miss, 1'b0, `OMR_MTU_4096, 1, 1);
+        run_phase(miss, miss_k, g_miss, f_miss);
         e.read_counters("A");
         omr_log::info("TPUT", $sformatf("context cache on A during phase 2: %0d hits, %0d misses, %0d evictions",
                                         e.counter("A", "ctx_hit"), e.counter("A", "ctx_miss"),
                                         e.counter("A", "ctx_evict")));
-        measure("tput_ctx_miss_ratio", (g_hit > 0.0) ? 100.0 * g_miss / g_hit : 0.0, "%", ">=",
-                90.0, $sformatf("(%0.2f Gb/s with 1,024 QPs, %0.2f Gb/s all hit)", g_miss, g_hit));
+        void'(measure_target("tput_ctx_miss_ratio", (g_hit > 0.0) ? 100.0 * g_miss / g_hit : 0.0,
+                             "%", ">=", 90.0, f_miss, longint'(miss_qps) * miss_k, $sformatf(
+                             "%0.2f Gb/s with %0d QPs, %0.2f Gb/s all hit", g_miss, miss_qps,
+                             g_hit)));
     endtask
 endclass
