@@ -50,4 +50,5 @@ package omr_top_tb_pkg;
     `include "tput_4k_64qp_test.sv"
     `include "tput_64b_256qp_test.sv"
     `include "tput_ctx_miss_test.sv"
+    `include "sim_write_test.sv"
 endpackage

@@ -5,8 +5,9 @@
 // Resets: a power-on reset of 32 mac_clk cycles on all four domains, ORed per domain and
 // instance with the domain's omr_clk_if rst_req (resets under traffic). The test is chosen
 // with +test=<name> (default write_basic); CONFIG selects the configuration of both instances.
-// Every test ends the simulation with TEST PASSED or TEST FAILED; the test's cycle watchdog
-// (core_clk of A, +watchdog=N) ends a hung run.
+// Every test ends the simulation with TEST PASSED or TEST FAILED. Two watchdogs end a hung run
+// as a failure whose first error names the watchdog: the test's cycle limit (core_clk of A,
+// +max_cycles=N, given per run in tests.list) and the progress watchdog below (+stall_cycles).
 `include "omr_defs.vh"
 
 module tb_top #(
@@ -279,9 +280,114 @@ module tb_top #(
         .irq             (irq_b)
     );
 
+    omr_top_test #(CONFIG) t;
+
+    // Progress watchdog. Progress is a handshake on any AXI4 channel of either instance (CQE
+    // writes included) or a beat on any of the four MAC streams. When there has been none for
+    // +stall_cycles core_clk cycles (default 100,000: longer than the enclosure-100g init walk)
+    // and the scoreboard still waits for messages, the run fails and prints what was pending:
+    // outstanding WQEs per requester QP and the first messages not completed. With nothing
+    // pending the count starts again (a test between phases, or one only reading registers);
+    // a run that keeps making handshakes without ending is ended by the cycle limit.
+    localparam int STALL_SHOW = 8;  // messages printed in full
+    localparam int STALL_QPS = 32;  // requester QPs listed
+    longint unsigned stall_limit;
+    longint unsigned stall_cnt;
+    longint unsigned mac_beats;  // beats on the four MAC streams (mac_clk domain)
+    longint unsigned mac_beats_seen;
+    wire axi_hs_a = (axi_a.awvalid && axi_a.awready) || (axi_a.wvalid && axi_a.wready) ||
+        (axi_a.bvalid && axi_a.bready) || (axi_a.arvalid && axi_a.arready) ||
+        (axi_a.rvalid && axi_a.rready);
+    wire axi_hs_b = (axi_b.awvalid && axi_b.awready) || (axi_b.wvalid && axi_b.wready) ||
+        (axi_b.bvalid && axi_b.bready) || (axi_b.arvalid && axi_b.arready) ||
+        (axi_b.rvalid && axi_b.rready);
+    wire mac_beat = (tx_a.tvalid && tx_a.tready) || (tx_b.tvalid && tx_b.tready) ||
+        (rx_a.tvalid && rx_a.tready) || (rx_b.tvalid && rx_b.tready);
+
+    // Waveform of the whole testbench with +waves, when built with --trace-fst (make sim WAVES=1)
+    initial begin
+        if ($test$plusargs("waves")) begin
+            $dumpfile("tb_top.fst");
+            $dumpvars(0, tb_top);
+        end
+    end
+
+    initial begin
+        if (!$value$plusargs("stall_cycles=%d", stall_limit)) stall_limit = 100000;
+        stall_cnt      = 0;
+        mac_beats      = 0;
+        mac_beats_seen = 0;
+    end
+
+    always @(posedge mac_clk) begin
+        if (mac_beat) mac_beats <= mac_beats + 1;
+    end
+
+    always @(posedge core_clk) begin
+        if (axi_hs_a || axi_hs_b || mac_beats != mac_beats_seen) begin
+            stall_cnt      <= 0;
+            mac_beats_seen <= mac_beats;
+        end else if (stall_cnt + 1 >= stall_limit) begin
+            stall_cnt <= 0;
+            if (t != null && t.e.sb.n_incomplete() != 0) stall_report();
+        end else begin
+            stall_cnt <= stall_cnt + 1;
+        end
+    end
+
+    function automatic void stall_report();
+        omr_e2e_sb   sb;
+        int unsigned per_qp[string];
+        int unsigned n;
+        sb = t.e.sb;
+        omr_log::error("WATCHDOG", $sformatf(
+                       "progress: no AXI handshake or MAC beat on either instance for %0d core_clk cycles with %0d messages not completed (+stall_cycles)",
+                       stall_limit,
+                       sb.n_incomplete()
+                       ));
+        foreach (sb.msgs[i]) begin
+            if (!sb.msgs[i].may_be_lost && !sb.msgs[i].complete())
+                per_qp[$sformatf("%s QP %0d", sb.msgs[i].req_inst, sb.msgs[i].req_qpn)]++;
+        end
+        omr_log::info("WATCHDOG", $sformatf(
+                      "pending: %0d requester QPs with WQEs outstanding; request packets predicted and not yet seen: A %0d, B %0d",
+                      per_qp.size(),
+                      sb.pending.exists(
+                          "A"
+                      ) ? sb.pending["A"] : 0,
+                      sb.pending.exists(
+                          "B"
+                      ) ? sb.pending["B"] : 0
+                      ));
+        n = 0;
+        foreach (per_qp[k]) begin
+            if (n < STALL_QPS)
+                omr_log::info("WATCHDOG", $sformatf("  %s: %0d WQEs outstanding", k, per_qp[k]));
+            n++;
+        end
+        if (n > STALL_QPS)
+            omr_log::info("WATCHDOG", $sformatf("  ... and %0d more QPs", n - STALL_QPS));
+        n = 0;
+        foreach (sb.msgs[i]) begin
+            if (!sb.msgs[i].may_be_lost && !sb.msgs[i].complete() && n < STALL_SHOW) begin
+                omr_log::info("WATCHDOG", $sformatf(
+                              "  not completed: %0d of %0d packets seen, send CQE %s, receive CQE %s: %s",
+                              sb.msgs[i].pkts_seen,
+                              sb.msgs[i].pkts.size(),
+                              (sb.msgs[i].send_cqe == null) ? "none expected" :
+                              (sb.msgs[i].send_cqe_seen ? "seen" : "missing"),
+                              (sb.msgs[i].recv_cqe == null) ? "none expected" :
+                              (sb.msgs[i].recv_cqe_seen ? "seen" : "missing"),
+                              sb.msgs[i].convert2string()
+                              ));
+                n++;
+            end
+        end
+        t.finish();
+    endfunction
+
     initial begin
         omr_top_vifs #(DATA_W, WID_W, RID_W) v;
-        omr_top_test #(CONFIG)               t;
         string                               name;
         v        = new();
         v.core_a = core_ci_a;
@@ -355,6 +461,11 @@ module tb_top #(
             end
             "tput_ctx_miss": begin
                 tput_ctx_miss_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "sim_write": begin
+                sim_write_test #(CONFIG) x;
                 x = new(v);
                 t = x;
             end
