@@ -1,74 +1,291 @@
-// omr_resp_psn_chk: bound checker of omr_resp_psn.
-// Stage valid bits advance only into free stages; an entry in P3 is of exactly one kind; the
-// same-QP hazard holds an entry in P1 while an older entry of its QP is in P2 to P4; a retire
-// needs room in every output it uses; a timer push never targets a full timer queue.
+// omr_resp_psn_chk: bound checker of omr_resp_psn, on its ports only (no internal net).
+// It keeps its own record of every entry loaded (header and context read from the slot), in
+// pipeline order, and its own responder state per QP: the expected PSN and selective-repeat
+// bitmap that the unit last wrote back for the QP, or the slot's context when the QP has no
+// entry in flight and no write-back in the last RESYNC_CYCLES cycles (a QP that may have been
+// re-created since). At each retire it classifies the entry from the PSN distance to that
+// state (the Responder document, "PSN check": expected at distance 0, duplicate at 2^23 and
+// beyond, otherwise out of sequence) and checks:
+// - the retire belongs to the oldest entry in flight (same QPN), at most four in flight;
+// - the event is the class's: a timer entry none, a QP not in RTS qp_state, a duplicate dup,
+//   an out-of-sequence packet ooo, an expected Write without immediate inorder, an expected
+//   packet never dup or ooo; at most one event, and only with a retire;
+// - the written-back expected PSN: unchanged after a duplicate or out-of-sequence packet;
+//   after an accepted expected packet, PSN + 1 (Go-Back-N) or PSN + 1 + the consecutive PSNs
+//   already received after it (selective repeat, from the checker's bitmap);
+// - every output is offered only while it has room.
+// Limitation: the classification is as good as the state source; a QP re-created within
+// RESYNC_CYCLES of its last write-back without a reset would be judged on its old state.
 `default_nettype none
+`include "omr_defs.vh"
+`include "omr_resp_defs.vh"
 
 module omr_resp_psn_chk #(
-    parameter int QPN_W = 14
+    parameter int QPN_W         = 14,
+    parameter int SLOTS         = 16,
+    parameter int RESYNC_CYCLES = 2048
 ) (
-    input wire clk,
-    input wire rst,
-    input wire p1_valid_reg,
-    input wire p1_adv,
-    input wire p1_hazard,
-    input wire p2_valid_reg,
-    input wire p3_valid_reg,
-    input wire p4_valid_reg,
-    input wire p4_retire,
-    input wire k_timer,
-    input wire k_state,
-    input wire k_dup,
-    input wire k_ooo,
-    input wire k_exp,
-    input wire k_inv,
-    input wire k_rnr,
-    input wire k_acc,
-    input wire m_ret_write,
-    input wire s_ctx_ready,
-    input wire m_ack_valid,
-    input wire s_ack_ready,
-    input wire m_act_valid,
-    input wire s_act_ready,
-    input wire m_cqe_valid,
-    input wire s_cqe_ready,
-    input wire m_tmr_valid,
-    input wire s_tmr_ready
+    input wire                             clk,
+    input wire                             rst,
+    // Entry load (data valid in the cycle after the load)
+    input wire                             s_load,
+    input wire                             m_load_ready,
+    input wire [`OMR_SH_FIXED_W+QPN_W-1:0] s_sh,
+    input wire [            `OMR_CI_W-1:0] s_ci,
+    input wire [            `OMR_RS_W-1:0] s_rs,
+    // Room in the outputs
+    input wire                             s_ctx_ready,
+    input wire                             s_ack_ready,
+    input wire                             s_act_ready,
+    input wire                             s_cqe_ready,
+    input wire                             s_tmr_ready,
+    // Retire and outputs
+    input wire                             m_ret_valid,
+    input wire                             m_ret_write,
+    input wire [                QPN_W-1:0] m_ret_qpn,
+    input wire [            `OMR_RS_W-1:0] m_ret_state,
+    input wire                             m_ack_valid,
+    input wire                             m_act_valid,
+    input wire                             m_cqe_valid,
+    input wire                             m_tmr_valid,
+    // Events
+    input wire                             m_evt_inorder,
+    input wire                             m_evt_dup,
+    input wire                             m_evt_ooo,
+    input wire                             m_evt_qp_state
 );
 
-    a_kind_onehot :
-    assert property (@(posedge clk) disable iff (rst) p3_valid_reg |-> $onehot(
-        {k_timer, k_state, k_dup, k_ooo, k_exp}
+    localparam int PSN_W = `OMR_PSN_W;
+    localparam int BM_W = `OMR_SR_BITMAP_W;
+    localparam int DEPTH = 4;  // pipeline stages P1..P4
+    localparam logic [PSN_W-1:0] HALF = {1'b1, {(PSN_W - 1) {1'b0}}};
+
+    typedef struct {
+        bit             timer;
+        bit [7:0]       opcode;
+        bit [PSN_W-1:0] psn;
+        bit [QPN_W-1:0] qpn;
+        bit             rts;
+        bit             sr;
+        bit [PSN_W-1:0] ctx_epsn;
+        bit [BM_W-1:0]  ctx_bitmap;
+        bit             use_ctx;
+    } entry_t;
+
+    typedef struct {
+        bit [PSN_W-1:0]  epsn;
+        bit [BM_W-1:0]   bitmap;
+        longint unsigned when;    // cycle of the last write-back
+    } qp_state_t;
+
+    entry_t          fifo    [$];
+    qp_state_t       st      [int unsigned];
+    int unsigned     inflight[int unsigned];
+    longint unsigned cycle;
+    bit              load_d;
+
+    function automatic bit write_op(bit [7:0] op);
+        return op <= `OMR_OP_WRITE_ONLY_IMM;
+    endfunction
+
+    function automatic bit imm_op(bit [7:0] op);
+        return op == `OMR_OP_WRITE_LAST_IMM || op == `OMR_OP_WRITE_ONLY_IMM;
+    endfunction
+
+    // Count of consecutive set bits from bit 0
+    function automatic int unsigned trailing_ones(bit [BM_W-1:0] b);
+        int unsigned n;
+        n = 0;
+        while (n < BM_W && b[n]) n++;
+        return n;
+    endfunction
+
+    // Entry capture: the header and context of a load are valid in the next cycle
+    always @(posedge clk) begin
+        if (rst) begin
+            load_d <= 1'b0;
+            cycle  <= 0;
+            fifo.delete();
+            st.delete();
+            inflight.delete();
+        end else begin
+            cycle  <= cycle + 1;
+            load_d <= s_load && m_load_ready;
+            if (load_d) begin
+                entry_t e;
+                e.timer = s_sh[`OMR_SH_TIMER_LSB];
+                e.opcode = s_sh[`OMR_SH_OPCODE_LSB+:8];
+                e.psn = s_sh[`OMR_SH_PSN_LSB+:PSN_W];
+                e.qpn = s_sh[`OMR_SH_QPN_LSB+:QPN_W];
+                e.rts = s_ci[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS;
+                e.sr = s_ci[`OMR_CI_RETX_LSB];
+                e.ctx_epsn = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
+                e.ctx_bitmap = s_rs[`OMR_RS_BITMAP_LSB+:BM_W];
+                e.use_ctx = !(inflight.exists(e.qpn) && inflight[e.qpn] != 0) &&
+                    !(st.exists(e.qpn) && cycle - st[e.qpn].when <= RESYNC_CYCLES);
+                fifo.push_back(e);
+                if (!inflight.exists(e.qpn)) inflight[e.qpn] = 0;
+                inflight[e.qpn]++;
+                if (fifo.size() > DEPTH)
+                    $error(
+                        "omr_resp_psn: %0d entries in flight, the pipeline has %0d stages",
+                        fifo.size(),
+                        DEPTH
+                    );
+            end
+            if (m_ret_valid) retire();
+        end
+    end
+
+    task automatic retire();
+        entry_t             e;
+        bit     [PSN_W-1:0] epsn;
+        bit     [ BM_W-1:0] bitmap;
+        bit     [PSN_W-1:0] d;
+        bit     [PSN_W-1:0] new_epsn;
+        bit                 dup;
+        bit                 exp;
+        if (fifo.size() == 0) begin
+            $error("omr_resp_psn: retire with no entry loaded");
+            return;
+        end
+        e = fifo.pop_front();
+        inflight[e.qpn]--;
+        if (m_ret_qpn != e.qpn)
+            $error(
+                "omr_resp_psn: retire of QP %0d, the oldest entry is of QP %0d", m_ret_qpn, e.qpn
+            );
+        if (e.use_ctx || !st.exists(e.qpn)) begin
+            epsn   = e.ctx_epsn;
+            bitmap = e.ctx_bitmap;
+        end else begin
+            epsn   = st[e.qpn].epsn;
+            bitmap = st[e.qpn].bitmap;
+        end
+        d   = e.psn - epsn;
+        exp = (d == '0);
+        dup = (d >= HALF);
+        if (e.timer) begin
+            if (m_evt_inorder || m_evt_dup || m_evt_ooo || m_evt_qp_state)
+                $error("omr_resp_psn: event at the retire of an ACK timer entry (QP %0d)", e.qpn);
+        end else if (!e.rts) begin
+            if (!m_evt_qp_state)
+                $error(
+                    "omr_resp_psn: packet for QP %0d not in RTS retired without qp_state", e.qpn
+                );
+        end else if (dup) begin
+            if (!m_evt_dup)
+                $error(
+                    "omr_resp_psn: QP %0d PSN 0x%06h against expected 0x%06h is a duplicate, events inorder %b dup %b ooo %b",
+                    e.qpn,
+                    e.psn,
+                    epsn,
+                    m_evt_inorder,
+                    m_evt_dup,
+                    m_evt_ooo
+                );
+        end else if (!exp) begin
+            if (!m_evt_ooo)
+                $error(
+                    "omr_resp_psn: QP %0d PSN 0x%06h against expected 0x%06h is out of sequence, events inorder %b dup %b ooo %b",
+                    e.qpn,
+                    e.psn,
+                    epsn,
+                    m_evt_inorder,
+                    m_evt_dup,
+                    m_evt_ooo
+                );
+        end else begin
+            if (m_evt_dup || m_evt_ooo || m_evt_qp_state)
+                $error(
+                    "omr_resp_psn: QP %0d PSN 0x%06h is the expected PSN, events dup %b ooo %b qp_state %b",
+                    e.qpn,
+                    e.psn,
+                    m_evt_dup,
+                    m_evt_ooo,
+                    m_evt_qp_state
+                );
+            if (write_op(e.opcode) && !imm_op(e.opcode) && !m_evt_inorder)
+                $error(
+                    "omr_resp_psn: expected Write packet QP %0d PSN 0x%06h not accepted",
+                    e.qpn,
+                    e.psn
+                );
+        end
+        // Written-back expected PSN
+        if (m_ret_write && !e.timer && e.rts) begin
+            new_epsn = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
+            if ((dup || !exp) && new_epsn != epsn)
+                $error(
+                    "omr_resp_psn: QP %0d expected PSN moved from 0x%06h to 0x%06h on a %s packet",
+                    e.qpn,
+                    epsn,
+                    new_epsn,
+                    dup ? "duplicate" : "out-of-sequence"
+                );
+            if (exp && m_evt_inorder) begin
+                bit [PSN_W-1:0] want;
+                want = e.psn + 1 + (e.sr ? PSN_W'(trailing_ones(bitmap)) : '0);
+                if (new_epsn != want)
+                    $error(
+                        "omr_resp_psn: QP %0d expected PSN 0x%06h after accepting PSN 0x%06h (%s), written back 0x%06h",
+                        e.qpn,
+                        want,
+                        e.psn,
+                        e.sr ? "selective repeat" : "Go-Back-N",
+                        new_epsn
+                    );
+            end
+        end
+        if (m_ret_write) begin
+            qp_state_t s;  // m_ret_write is qualified by m_ret_valid
+            s.epsn    = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
+            s.bitmap  = m_ret_state[`OMR_RS_BITMAP_LSB+:BM_W];
+            s.when    = cycle;
+            st[e.qpn] = s;
+        end else if (!st.exists(e.qpn) || e.use_ctx) begin
+            qp_state_t s;
+            s.epsn    = epsn;
+            s.bitmap  = bitmap;
+            s.when    = cycle;
+            st[e.qpn] = s;
+        end
+    endtask
+
+    a_one_event :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(
+        {m_evt_inorder, m_evt_dup, m_evt_ooo, m_evt_qp_state}
     ))
-    else $error("omr_resp_psn: entry kind not one-hot");
+    else $error("omr_resp_psn: more than one event in a cycle");
 
-    a_exp_outcome_onehot :
-    assert property (@(posedge clk) disable iff (rst) p3_valid_reg && k_exp |-> $onehot(
-        {k_inv, k_rnr, k_acc}
-    ))
-    else $error("omr_resp_psn: expected-packet outcome not one-hot");
+    a_event_at_retire :
+    assert property (@(posedge clk) disable iff (rst)
+        (m_evt_inorder || m_evt_dup || m_evt_ooo || m_evt_qp_state) |-> m_ret_valid)
+    else $error("omr_resp_psn: event without a retire");
 
-    a_hazard_holds :
-    assert property (@(posedge clk) disable iff (rst) p1_hazard |-> !p1_adv)
-    else $error("omr_resp_psn: entry left P1 past an older entry of its QP");
+    a_outputs_at_retire :
+    assert property (@(posedge clk) disable iff (rst)
+        (m_ack_valid || m_act_valid || m_cqe_valid || m_tmr_valid) |-> m_ret_valid)
+    else $error("omr_resp_psn: output offered without a retire");
 
-    a_retire_valid :
-    assert property (@(posedge clk) disable iff (rst) p4_retire |-> p4_valid_reg)
-    else $error("omr_resp_psn: retire without an entry");
-
-    a_retire_room :
-    assert property (@(posedge clk) disable iff (rst) p4_retire
-        |-> (!m_ret_write || s_ctx_ready) && (!m_ack_valid || s_ack_ready) &&
+    a_room :
+    assert property (@(posedge clk) disable iff (rst)
+        (!(m_ret_valid && m_ret_write) || s_ctx_ready) && (!m_ack_valid || s_ack_ready) &&
         (!m_act_valid || s_act_ready) && (!m_cqe_valid || s_cqe_ready) &&
         (!m_tmr_valid || s_tmr_ready))
-    else $error("omr_resp_psn: retire into a full output");
+    else $error("omr_resp_psn: output offered into a full queue");
 
-    a_p2_advance :
-    assert property (@(posedge clk) disable iff (rst) p1_adv |=> p2_valid_reg)
-    else $error("omr_resp_psn: entry lost between P1 and P2");
+    c_dup :
+    cover property (@(posedge clk) disable iff (rst) m_evt_dup);
+
+    c_ooo :
+    cover property (@(posedge clk) disable iff (rst) m_evt_ooo);
 
 endmodule
 
-bind omr_resp_psn omr_resp_psn_chk #(.QPN_W(QPN_W)) u_omr_resp_psn_chk (.*);
+bind omr_resp_psn omr_resp_psn_chk #(
+    .QPN_W(QPN_W),
+    .SLOTS(SLOTS)
+) u_omr_resp_psn_chk (.*);
 
 `default_nettype wire
