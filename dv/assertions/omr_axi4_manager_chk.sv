@@ -261,11 +261,13 @@ module omr_axi4_manager_chk #(
     ))
     else fail("R valid dropped or payload changed before rready (subordinate side)");
 
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {awvalid, wvalid, arvalid, bready, rready}
-    ))
-    else fail("unknown value on a manager valid or ready");
+    // Manager valids low in reset (AMBA AXI, reset): from the second reset cycle on, since a
+    // synchronous reset takes effect at the first edge. This replaces a check for unknown
+    // values, which a two-state simulation cannot see; a valid that is not reset is caught here
+    // from a random initial state.
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !awvalid && !wvalid && !arvalid)
+    else fail("manager valid high in reset");
 
     // ----- Burst geometry -----
     a_aw_incr :

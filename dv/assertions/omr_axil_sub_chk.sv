@@ -114,11 +114,11 @@ module omr_axil_sub_chk #(
     ))
     else fail("R valid dropped or payload changed before rready");
 
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {awready, wready, bvalid, arready, rvalid}
-    ))
-    else fail("unknown value on a subordinate ready or valid");
+    // Subordinate valids low in reset (AMBA AXI, reset), from the second reset cycle on; this
+    // replaces a check for unknown values, which a two-state simulation cannot see.
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !bvalid && !rvalid)
+    else fail("subordinate valid high in reset");
 
     a_b_after_aw_w :
     assert property (@(posedge clk) disable iff (rst) bvalid |-> aw_pend != 0 && w_pend != 0)

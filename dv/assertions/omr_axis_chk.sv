@@ -2,8 +2,9 @@
 // and s_axis_rx_*), bound by omr_top_binds.sv. Concurrent assertions, disabled in reset:
 // - HAS_READY: tvalid stays high with tdata, tkeep, tlast and tuser stable until tready (a
 //   stream without tready, such as omr_top RX, transfers on every valid beat);
-// - no unknown tvalid after reset, no unknown tkeep, tlast or data byte (under tkeep) on a
-//   valid beat (4-state simulators);
+// - tvalid low from the second cycle of a reset on (a valid that is not reset is caught from a
+//   random initial state; two-state simulation cannot see unknown values, so there is no
+//   check of unknown tkeep, tlast or data);
 // - tkeep a run of ones from bit 0 on every beat, all ones on beats before the last;
 // - TUSER_MODE: 0 tuser unchecked, 1 tuser only on a last beat, 2 tuser never set;
 // - MIN_FRAME_BYTES / MAX_FRAME_BYTES (0 = unchecked): length of each frame without tuser.
@@ -77,23 +78,10 @@ module omr_axis_chk #(
         else fail("tvalid dropped or payload changed before tready");
     end
 
-    a_known_valid :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(tvalid))
-    else fail("unknown tvalid");
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !tvalid)
+    else fail("tvalid high in reset");
 
-    a_known_ctrl :
-    assert property (@(posedge clk) disable iff (rst) tvalid |-> !$isunknown({tkeep, tlast}))
-    else fail("unknown tkeep or tlast on a valid beat");
-
-    // Data bits of the bytes that tkeep marks
-    logic [DATA_W-1:0] keep_mask;
-    always @* begin
-        for (int i = 0; i < DATA_W; i++) keep_mask[i] = tkeep[i/8];
-    end
-
-    a_known_data :
-    assert property (@(posedge clk) disable iff (rst) tvalid |-> !$isunknown(tdata & keep_mask))
-    else fail("unknown data byte under tkeep on a valid beat");
 
     a_keep_contiguous :
     assert property (@(posedge clk) disable iff (rst)

@@ -20,9 +20,6 @@ module omr_clock_gate_chk (
         started        <= 1'b1;
     end
 
-    a_enable_known :
-    assert property (@(posedge clk) !$isunknown({en, test_en}))
-    else $error("omr_clock_gate: enable unknown at a rising edge");
 
     a_low_phase :
     assert property (@(posedge clk) started |-> !gclk)

@@ -60,9 +60,11 @@ module omr_crc32_chk #(
     ))
     else $error("omr_crc32_chk: result without a packet end LATENCY cycles before");
 
-    a_result_known :
-    assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(m_crc))
-    else $error("omr_crc32_chk: unknown CRC");
+    // m_valid low from the second reset cycle on (replaces a check for an unknown CRC, which a
+    // two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !m_valid)
+    else $error("omr_crc32_chk: result valid in reset");
 
 endmodule
 

@@ -40,9 +40,6 @@ module omr_csum_tree_chk #(
     assert property (@(posedge clk) disable iff (rst) s_valid && !s_first |-> in_packet)
     else $error("omr_csum_tree_chk: beat without s_first outside a packet");
 
-    a_keep_known :
-    assert property (@(posedge clk) disable iff (rst) s_valid |-> !$isunknown(s_keep))
-    else $error("omr_csum_tree_chk: unknown keep");
 
     a_result_after_latency :
     assert property (@(posedge clk) disable iff (rst) s_valid && s_last |-> ##LATENCY m_valid)
@@ -55,9 +52,11 @@ module omr_csum_tree_chk #(
     ))
     else $error("omr_csum_tree_chk: result without a packet end LATENCY cycles before");
 
-    a_result_known :
-    assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(m_sum))
-    else $error("omr_csum_tree_chk: unknown sum");
+    // m_valid low from the second reset cycle on (replaces a check for an unknown sum, which a
+    // two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !m_valid)
+    else $error("omr_csum_tree_chk: result valid in reset");
 
 endmodule
 

@@ -92,9 +92,11 @@ module omr_multi_queue_chk #(
     ))
     else $error("omr_multi_queue_chk: response without a dequeue request");
 
-    a_response_known :
-    assert property (@(posedge clk) disable iff (rst) m_deq_valid |-> !$isunknown(m_deq_empty))
-    else $error("omr_multi_queue_chk: unknown empty flag");
+    // No response in reset, from the second reset cycle on (replaces a check for an unknown
+    // empty flag, which a two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !m_deq_valid)
+    else $error("omr_multi_queue_chk: response valid in reset");
 
     a_free_count_range :
     assert property (@(posedge clk) disable iff (rst) int'(free_count) <= NUM_CELLS)

@@ -22,17 +22,7 @@ module omr_ram_1r1w_chk #(
         started <= 1'b1;
     end
 
-    a_en_known :
-    assert property (@(posedge clk) disable iff (!started) !$isunknown({wr_en, rd_en}))
-    else $error("omr_ram_1r1w: wr_en or rd_en is unknown");
-
-    a_wr_addr_known :
-    assert property (@(posedge clk) disable iff (!started) wr_en |-> !$isunknown(wr_addr))
-    else $error("omr_ram_1r1w: wr_addr unknown during a write");
-
-    a_rd_addr_known :
-    assert property (@(posedge clk) disable iff (!started) rd_en |-> !$isunknown(rd_addr))
-    else $error("omr_ram_1r1w: rd_addr unknown during a read");
+    // (No check for unknown enables or addresses: a two-state simulation cannot see them.)
 
     a_wr_addr_range :
     assert property (@(posedge clk) disable iff (!started) wr_en |-> (int'(wr_addr) < DEPTH))

@@ -21,14 +21,8 @@ module omr_ram_sp_chk #(
         started <= 1'b1;
     end
 
-    // Control inputs are known; the address of an access is in range
-    a_en_known :
-    assert property (@(posedge clk) disable iff (!started) !$isunknown(en))
-    else $error("omr_ram_sp: en is unknown");
-
-    a_access_known :
-    assert property (@(posedge clk) disable iff (!started) en |-> !$isunknown({we, addr}))
-    else $error("omr_ram_sp: we or addr unknown during an access");
+    // The address of an access is in range (no check for unknown controls: a two-state
+    // simulation cannot see them)
 
     a_addr_range :
     assert property (@(posedge clk) disable iff (!started) en |-> (int'(addr) < DEPTH))

@@ -105,21 +105,14 @@ module omr_regfile_chk #(
     assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> s_axil_rresp != 2'b01)
     else $error("omr_regfile: EXOKAY read response");
 
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {
-            s_axil_awready,
-            s_axil_wready,
-            s_axil_bvalid,
-            s_axil_arready,
-            s_axil_rvalid,
-            m_db_valid,
-            m_qpcfg_valid,
-            m_ctx_req_valid,
-            m_cqcmd_valid
-        }
-    ))
-    else $error("omr_regfile: unknown valid or ready");
+    // Valid outputs low from the second reset cycle on (replaces a check for unknown valids and
+    // readies, which a two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(
+        rst
+    ) |-> !s_axil_bvalid && !s_axil_rvalid && !m_db_valid && !m_qpcfg_valid && !m_ctx_req_valid &&
+        !m_cqcmd_valid)
+    else $error("omr_regfile: valid output high in reset");
 
     // ---------------------------------------------------------------------------------------------
     // Output streams

@@ -24,13 +24,6 @@ module omr_toeplitz_chk #(
         end
     end
 
-    a_input_known :
-    assert property (@(posedge clk) disable iff (rst) s_valid |-> !$isunknown(
-        s_data
-    ) && !$isunknown(
-        key
-    ))
-    else $error("omr_toeplitz_chk: unknown input or key");
 
     a_result_after_latency :
     assert property (@(posedge clk) disable iff (rst) s_valid |-> ##LATENCY m_valid)
@@ -43,9 +36,11 @@ module omr_toeplitz_chk #(
     ))
     else $error("omr_toeplitz_chk: result without an input LATENCY cycles before");
 
-    a_result_known :
-    assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(m_hash))
-    else $error("omr_toeplitz_chk: unknown hash");
+    // m_valid low from the second reset cycle on (replaces a check for an unknown hash, which a
+    // two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && $past(rst) |-> !m_valid)
+    else $error("omr_toeplitz_chk: result valid in reset");
 
 endmodule
 
