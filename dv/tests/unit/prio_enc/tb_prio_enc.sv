@@ -3,10 +3,12 @@
 // 20000) drawn with densities from one set bit to all bits set, plus every one-hot and every
 // "all bits from i upward / downward" pattern. Checked per input: out_valid = |in; out_idx is
 // the lowest set bit (highest if MSB_FIRST); out_onehot has only that bit; zero input gives
-// out_valid = 0 and out_onehot = 0. +seed=N (default 1).
+// out_valid = 0 and out_onehot = 0. +seed=N (default 1). With AUTO_RUN = 0 it waits for
+// run_all() (tb_prio_enc_sweep: every parameter set of the test list in one build).
 module tb_prio_enc #(
     parameter int N         = 8,
-    parameter int MSB_FIRST = 0
+    parameter int MSB_FIRST = 0,
+    parameter bit AUTO_RUN  = 1
 );
 
     localparam int IDX_W = $clog2(N);
@@ -67,6 +69,10 @@ module tb_prio_enc #(
     endfunction
 
     initial begin
+        if (AUTO_RUN) run_all();
+    end
+
+    task automatic run_all();
         void'($value$plusargs("seed=%d", seed));
         void'($value$plusargs("vectors=%d", vectors));
         void'($urandom(seed));
@@ -95,6 +101,6 @@ module tb_prio_enc #(
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
         $finish;
-    end
+    endtask
 
 endmodule

@@ -6,9 +6,10 @@
 // same address happens in the read's cycle; rd_data holds in cycles after no read.
 // +seed=N (default 1).
 module tb_ram_1r1w #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 64,
-    parameter int CYCLES = 20000
+    parameter int WIDTH    = 32,
+    parameter int DEPTH    = 64,
+    parameter int CYCLES   = 20000,
+    parameter bit AUTO_RUN = 1       // 0: wait for run_all() (tb_ram_sweep: many sets, one build)
 );
 
     localparam int ADDR_W = $clog2(DEPTH);
@@ -90,6 +91,10 @@ module tb_ram_1r1w #(
     end
 
     initial begin
+        if (AUTO_RUN) run_all();
+    end
+
+    task automatic run_all();
         int window;
         void'($value$plusargs("seed=%d", seed));
         void'($value$plusargs("read_pct=%d", read_pct));
@@ -129,6 +134,6 @@ module tb_ram_1r1w #(
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
         $finish;
-    end
+    endtask
 
 endmodule

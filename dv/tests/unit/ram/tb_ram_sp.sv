@@ -4,9 +4,10 @@
 // the same address often). Checked: rdata equals the model's word in the cycle after each
 // read (en && !we); rdata holds in every other cycle, writes included. +seed=N (default 1).
 module tb_ram_sp #(
-    parameter int WIDTH  = 32,
-    parameter int DEPTH  = 64,
-    parameter int CYCLES = 20000
+    parameter int WIDTH    = 32,
+    parameter int DEPTH    = 64,
+    parameter int CYCLES   = 20000,
+    parameter bit AUTO_RUN = 1       // 0: wait for run_all() (tb_ram_sweep: many sets, one build)
 );
 
     localparam int ADDR_W = $clog2(DEPTH);
@@ -78,6 +79,10 @@ module tb_ram_sp #(
     end
 
     initial begin
+        if (AUTO_RUN) run_all();
+    end
+
+    task automatic run_all();
         int window;
         void'($value$plusargs("seed=%d", seed));
         void'($value$plusargs("read_pct=%d", read_pct));
@@ -119,6 +124,6 @@ module tb_ram_sp #(
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
         $finish;
-    end
+    endtask
 
 endmodule
