@@ -1,4 +1,5 @@
-# Omaha-RNIC build: lint, test, elab (CI), plus regs (regenerate the register outputs).
+# Omaha-RNIC build: lint, test, elab (CI), plus sim (one RDMA Write with a transcript),
+# coverage (outside CI for now) and regs (regenerate the register outputs).
 # Every target fails when a tool it needs is missing or a step cannot run.
 
 SHELL        := /bin/bash
@@ -16,7 +17,7 @@ RTL_SRC      := $(shell find rtl -name '*.v' -o -name '*.vh' | sort)
 DV_SRC       := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_SRC   := $(filter %.v %.sv,$(RTL_SRC) $(DV_SRC))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-regs test elab regs clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regs test sim coverage elab regs clean
 
 all: lint test elab
 
@@ -50,10 +51,34 @@ lint-regs:
 	python3 sw/gen_regs.py --check
 	python3 dv/scripts/gen_reg_table.py --check
 
-# Self-checking unit and top-level tests; one summary line "N passed, M failed"
+# Self-checking unit and top-level tests; one summary line "N passed, M failed".
+# PARALLEL=N: builds and runs at a time (default: half the cores).
+PARALLEL     ?=
+RUN_TESTS    := python3 dv/scripts/run_tests.py --build $(BUILD)/tests \
+                $(if $(PARALLEL),--parallel $(PARALLEL))
 test:
 	python3 dv/tests/py/test_check_frames.py
-	python3 dv/scripts/run_tests.py --build $(BUILD)/tests
+	$(RUN_TESTS)
+
+# One RDMA Write from instance A to instance B at boot-25g (the run top/sim_write_boot of
+# make test, same build) with a transcript: QPs created, WQE posted, CQE, frames on the link.
+# It leaves both TX dumps (pcap) in its run folder and, with WAVES=1, a waveform tb_top.fst
+# (a separate build with --trace-fst).
+WAVES        ?= 0
+sim:
+	$(RUN_TESTS) --transcript \
+	  $(if $(filter 1,$(WAVES)),--extra=--trace-fst --plusarg=+waves) top/sim_write_boot
+
+# Line, branch and functional (covergroup) coverage: every run (or those whose names contain
+# COVERAGE_SEL) in coverage builds of their own, merged and reported per unit against the 90 %
+# goal, with every covergroup bin never hit. Outside make test for now; fails when a run fails
+# or anything is below the goal.
+COVERAGE_SEL ?=
+coverage:
+	@status=0; python3 dv/scripts/run_tests.py --build $(BUILD)/coverage \
+	  $(if $(PARALLEL),--parallel $(PARALLEL)) --extra="--coverage-line --coverage-user" \
+	  $(COVERAGE_SEL) || status=1; \
+	python3 dv/scripts/coverage_report.py $(BUILD)/coverage || status=1; exit $$status
 
 # Yosys reads the whole design (read_slang) on each configuration and fails on any latch,
 # combinational loop, undriven or multiply driven net
