@@ -1,29 +1,26 @@
 // omr_resp_psn_chk: bound checker of omr_resp_psn, on its ports only (no internal net).
-// It keeps its own record of every entry loaded (header and context read from the slot), in
-// pipeline order, and its own responder state per QP: the expected PSN and selective-repeat
-// bitmap that the unit last wrote back for the QP, or the slot's context when the QP has no
-// entry in flight and no write-back in the last RESYNC_CYCLES cycles (a QP that may have been
-// re-created since). At each retire it classifies the entry from the PSN distance to that
-// state (the Responder document, "PSN check": expected at distance 0, duplicate at 2^23 and
-// beyond, otherwise out of sequence) and checks:
+// It keeps its own record of every entry loaded (header and the slot's context), in pipeline
+// order, and per QP the expected PSN and selective-repeat bitmap the unit last wrote back. At
+// each retire it classifies the entry itself (the Responder document, "PSN check": expected at
+// distance 0, duplicate at 2^23 and beyond, otherwise out of sequence) and checks:
 // - the retire belongs to the oldest entry in flight (same QPN), at most four in flight;
-// - the event is the class's: a timer entry none, a QP not in RTS qp_state, a duplicate dup,
-//   an out-of-sequence packet ooo, an expected Write without immediate inorder, an expected
-//   packet never dup or ooo; at most one event, and only with a retire;
+// - the event: none for a timer entry, qp_state exactly for a QP not in RTS, and otherwise the
+//   class against the last write-back or against the slot's context (a QP created or changed
+//   by its other writers since its last write-back); an expected Write without immediate is
+//   accepted (inorder); at most one event, and only with a retire;
 // - the written-back expected PSN: unchanged after a duplicate or out-of-sequence packet;
 //   after an accepted expected packet, PSN + 1 (Go-Back-N) or PSN + 1 + the consecutive PSNs
-//   already received after it (selective repeat, from the checker's bitmap);
+//   already received after it (selective repeat, from the bitmap of the state it matched);
 // - every output is offered only while it has room.
-// Limitation: the classification is as good as the state source; a QP re-created within
-// RESYNC_CYCLES of its last write-back without a reset would be judged on its old state.
+// Limitation: a fault that gives the class of the other state (the context where the record
+// applies, or the reverse) is not seen.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
 
 module omr_resp_psn_chk #(
-    parameter int QPN_W         = 14,
-    parameter int SLOTS         = 16,
-    parameter int RESYNC_CYCLES = 2048
+    parameter int QPN_W = 14,
+    parameter int SLOTS = 16
 ) (
     input wire                             clk,
     input wire                             rst,
@@ -69,20 +66,16 @@ module omr_resp_psn_chk #(
         bit             sr;
         bit [PSN_W-1:0] ctx_epsn;
         bit [BM_W-1:0]  ctx_bitmap;
-        bit             use_ctx;
     } entry_t;
 
     typedef struct {
-        bit [PSN_W-1:0]  epsn;
-        bit [BM_W-1:0]   bitmap;
-        longint unsigned when;    // cycle of the last write-back
+        bit [PSN_W-1:0] epsn;
+        bit [BM_W-1:0]  bitmap;
     } qp_state_t;
 
-    entry_t          fifo    [$];
-    qp_state_t       st      [int unsigned];
-    int unsigned     inflight[int unsigned];
-    longint unsigned cycle;
-    bit              load_d;
+    entry_t    fifo   [$];
+    qp_state_t st     [int unsigned];
+    bit        load_d;
 
     function automatic bit write_op(bit [7:0] op);
         return op <= `OMR_OP_WRITE_ONLY_IMM;
@@ -90,6 +83,24 @@ module omr_resp_psn_chk #(
 
     function automatic bit imm_op(bit [7:0] op);
         return op == `OMR_OP_WRITE_LAST_IMM || op == `OMR_OP_WRITE_ONLY_IMM;
+    endfunction
+
+    localparam int CLASS_EXP = 0;
+    localparam int CLASS_DUP = 1;
+    localparam int CLASS_OOO = 2;
+
+    // Class of a PSN against an expected PSN (24-bit distance)
+    function automatic int psn_class(bit [PSN_W-1:0] psn, bit [PSN_W-1:0] epsn);
+        bit [PSN_W-1:0] d;
+        d = psn - epsn;
+        if (d == '0) return CLASS_EXP;
+        if (d >= HALF) return CLASS_DUP;
+        return CLASS_OOO;
+    endfunction
+
+    function automatic string class_name(int c);
+        return (c == CLASS_EXP) ? "expected" : ((c == CLASS_DUP) ? "a duplicate" :
+                                                "out of sequence");
     endfunction
 
     // Count of consecutive set bits from bit 0
@@ -104,28 +115,21 @@ module omr_resp_psn_chk #(
     always @(posedge clk) begin
         if (rst) begin
             load_d <= 1'b0;
-            cycle  <= 0;
             fifo.delete();
             st.delete();
-            inflight.delete();
         end else begin
-            cycle  <= cycle + 1;
             load_d <= s_load && m_load_ready;
             if (load_d) begin
                 entry_t e;
-                e.timer = s_sh[`OMR_SH_TIMER_LSB];
-                e.opcode = s_sh[`OMR_SH_OPCODE_LSB+:8];
-                e.psn = s_sh[`OMR_SH_PSN_LSB+:PSN_W];
-                e.qpn = s_sh[`OMR_SH_QPN_LSB+:QPN_W];
-                e.rts = s_ci[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS;
-                e.sr = s_ci[`OMR_CI_RETX_LSB];
-                e.ctx_epsn = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
+                e.timer      = s_sh[`OMR_SH_TIMER_LSB];
+                e.opcode     = s_sh[`OMR_SH_OPCODE_LSB+:8];
+                e.psn        = s_sh[`OMR_SH_PSN_LSB+:PSN_W];
+                e.qpn        = s_sh[`OMR_SH_QPN_LSB+:QPN_W];
+                e.rts        = s_ci[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS;
+                e.sr         = s_ci[`OMR_CI_RETX_LSB];
+                e.ctx_epsn   = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
                 e.ctx_bitmap = s_rs[`OMR_RS_BITMAP_LSB+:BM_W];
-                e.use_ctx = !(inflight.exists(e.qpn) && inflight[e.qpn] != 0) &&
-                    !(st.exists(e.qpn) && cycle - st[e.qpn].when <= RESYNC_CYCLES);
                 fifo.push_back(e);
-                if (!inflight.exists(e.qpn)) inflight[e.qpn] = 0;
-                inflight[e.qpn]++;
                 if (fifo.size() > DEPTH)
                     $error(
                         "omr_resp_psn: %0d entries in flight, the pipeline has %0d stages",
@@ -145,26 +149,20 @@ module omr_resp_psn_chk #(
         bit     [PSN_W-1:0] new_epsn;
         bit                 dup;
         bit                 exp;
+        bit                 matched;
         if (fifo.size() == 0) begin
             $error("omr_resp_psn: retire with no entry loaded");
             return;
         end
         e = fifo.pop_front();
-        inflight[e.qpn]--;
         if (m_ret_qpn != e.qpn)
             $error(
                 "omr_resp_psn: retire of QP %0d, the oldest entry is of QP %0d", m_ret_qpn, e.qpn
             );
-        if (e.use_ctx || !st.exists(e.qpn)) begin
-            epsn   = e.ctx_epsn;
-            bitmap = e.ctx_bitmap;
-        end else begin
-            epsn   = st[e.qpn].epsn;
-            bitmap = st[e.qpn].bitmap;
-        end
-        d   = e.psn - epsn;
-        exp = (d == '0);
-        dup = (d >= HALF);
+        // The state to judge against: the checker's record of the QP's last write-back, or the
+        // slot's context (the QP created or changed by its other writers since, or never seen).
+        // The class the unit reports must be the class against one of them.
+        matched = 1'b0;
         if (e.timer) begin
             if (m_evt_inorder || m_evt_dup || m_evt_ooo || m_evt_qp_state)
                 $error("omr_resp_psn: event at the retire of an ACK timer entry (QP %0d)", e.qpn);
@@ -173,39 +171,49 @@ module omr_resp_psn_chk #(
                 $error(
                     "omr_resp_psn: packet for QP %0d not in RTS retired without qp_state", e.qpn
                 );
-        end else if (dup) begin
-            if (!m_evt_dup)
-                $error(
-                    "omr_resp_psn: QP %0d PSN 0x%06h against expected 0x%06h is a duplicate, events inorder %b dup %b ooo %b",
-                    e.qpn,
-                    e.psn,
-                    epsn,
-                    m_evt_inorder,
-                    m_evt_dup,
-                    m_evt_ooo
-                );
-        end else if (!exp) begin
-            if (!m_evt_ooo)
-                $error(
-                    "omr_resp_psn: QP %0d PSN 0x%06h against expected 0x%06h is out of sequence, events inorder %b dup %b ooo %b",
-                    e.qpn,
-                    e.psn,
-                    epsn,
-                    m_evt_inorder,
-                    m_evt_dup,
-                    m_evt_ooo
-                );
         end else begin
-            if (m_evt_dup || m_evt_ooo || m_evt_qp_state)
+            int unsigned             got;
+            int unsigned             n_cand;
+            bit          [PSN_W-1:0] cand_epsn  [2];
+            bit          [ BM_W-1:0] cand_bitmap[2];
+            got    = m_evt_dup ? CLASS_DUP : (m_evt_ooo ? CLASS_OOO : CLASS_EXP);
+            n_cand = 0;
+            if (st.exists(e.qpn)) begin
+                cand_epsn[0]   = st[e.qpn].epsn;
+                cand_bitmap[0] = st[e.qpn].bitmap;
+                n_cand         = 1;
+            end
+            cand_epsn[n_cand]   = e.ctx_epsn;
+            cand_bitmap[n_cand] = e.ctx_bitmap;
+            n_cand++;
+            for (int i = 0; i < n_cand; i++) begin
+                if (!matched && psn_class(e.psn, cand_epsn[i]) == got) begin
+                    matched = 1'b1;
+                    epsn    = cand_epsn[i];
+                    bitmap  = cand_bitmap[i];
+                end
+            end
+            if (m_evt_qp_state) $error("omr_resp_psn: qp_state event for QP %0d in RTS", e.qpn);
+            if (!matched)
                 $error(
-                    "omr_resp_psn: QP %0d PSN 0x%06h is the expected PSN, events dup %b ooo %b qp_state %b",
+                    "omr_resp_psn: QP %0d PSN 0x%06h is %s against the last write-back (expected PSN 0x%06h) and %s against the context (0x%06h); the unit reported %s",
                     e.qpn,
                     e.psn,
-                    m_evt_dup,
-                    m_evt_ooo,
-                    m_evt_qp_state
+                    (n_cand == 2) ? class_name(
+                        psn_class(e.psn, cand_epsn[0])
+                    ) : "not judged",
+                    cand_epsn[0],
+                    class_name(
+                        psn_class(e.psn, e.ctx_epsn)
+                    ),
+                    e.ctx_epsn,
+                    class_name(
+                        got
+                    )
                 );
-            if (write_op(e.opcode) && !imm_op(e.opcode) && !m_evt_inorder)
+            exp = matched && got == CLASS_EXP;
+            dup = matched && got == CLASS_DUP;
+            if (exp && write_op(e.opcode) && !imm_op(e.opcode) && !m_evt_inorder)
                 $error(
                     "omr_resp_psn: expected Write packet QP %0d PSN 0x%06h not accepted",
                     e.qpn,
@@ -213,7 +221,7 @@ module omr_resp_psn_chk #(
                 );
         end
         // Written-back expected PSN
-        if (m_ret_write && !e.timer && e.rts) begin
+        if (m_ret_write && matched) begin
             new_epsn = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
             if ((dup || !exp) && new_epsn != epsn)
                 $error(
@@ -241,13 +249,6 @@ module omr_resp_psn_chk #(
             qp_state_t s;  // m_ret_write is qualified by m_ret_valid
             s.epsn    = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
             s.bitmap  = m_ret_state[`OMR_RS_BITMAP_LSB+:BM_W];
-            s.when    = cycle;
-            st[e.qpn] = s;
-        end else if (!st.exists(e.qpn) || e.use_ctx) begin
-            qp_state_t s;
-            s.epsn    = epsn;
-            s.bitmap  = bitmap;
-            s.when    = cycle;
             st[e.qpn] = s;
         end
     endtask
