@@ -54,7 +54,7 @@ OUTPUT_GROUPS = 16
 # TEST FAILED, %Error or %Fatal
 ERROR_RE = re.compile(r"(?<!EXPECTED-)ERROR|TEST FAILED|%Error|%Fatal")
 FAIL_MARKS = ("TEST FAILED", "%Error", "%Fatal")  # any of these fails a run
-MEASURE_RE = re.compile(r"^MEASURE (\S+) .* : (met|MISSED) \((\d+) samples\)")
+MEASURE_RE = re.compile(r"^MEASURE (\S+) .* :\s+(met|MISSED) \((\d+) samples\)")
 
 _print_lock = threading.Lock()
 

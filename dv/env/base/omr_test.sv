@@ -61,7 +61,8 @@ class omr_test;
     function bit measure_target(string mname, real value, string unit, string op, real target,
                                 longint unsigned samples, longint unsigned min_samples,
                                 string note = "");
-        bit ok;
+        bit    ok;
+        string verdict;
         case (op)
             "<=": ok = value <= target;
             "<":  ok = value < target;
@@ -73,8 +74,11 @@ class omr_test;
             end
         endcase
         if (samples < min_samples) ok = 1'b0;
+        // a string variable, not a ternary of literals: "met" would be padded to "MISSED"
+        if (ok) verdict = "met";
+        else verdict = "MISSED";
         $display("MEASURE %s %0.2f %s target %s %0.2f : %s (%0d samples)", mname, value, unit, op,
-                 target, ok ? "met" : "MISSED", samples);
+                 target, verdict, samples);
         if (note != "") omr_log::info("MEASURE", {mname, ": ", note});
         if (samples < min_samples)
             omr_log::error(
