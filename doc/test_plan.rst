@@ -5,7 +5,8 @@ What is tested, where, with which checks, and which of the specification's corne
 cover points and targets each test reaches. The environment itself is described in
 :doc:`verification`. ``make test`` runs every run of every ``dv/tests/**/tests.list`` through
 ``dv/scripts/run_tests.py`` and ends with one line ``N passed, M failed``; runs known to fail are
-listed in ``dv/tests/known_failures.txt`` and in the README's known issues, and stay in the suite.
+listed in ``dv/tests/known_failures.txt``, each with the signature of its failure, and in the
+README's known issues, and stay in the suite (:doc:`verification`, "Test runner").
 
 Verdict of a run
 ----------------
@@ -14,8 +15,12 @@ A run passes only when the simulation exits 0, prints ``TEST PASSED`` and prints
 ``TEST FAILED``, ``%Error`` or ``%Fatal``. Every run starts from random initial state
 (``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``) on a fixed seed, with
 assertions on (``--assert``): the bound protocol checkers of every ``omr_top`` port and the
-checkers of every unit stop the simulation at the first failure. A cycle watchdog ends a hung
-test as a failure, and the runner adds a wall-clock limit.
+checkers of every unit stop the simulation at the first failure. A hung run ends as a failure
+in simulation time: at its cycle limit (``+max_cycles`` in ``tests.list``) or, at the top level,
+when neither instance has made an AXI4 handshake or a MAC stream beat for 100,000 core_clk
+cycles while messages are outstanding (the progress watchdog, which prints the outstanding WQEs
+per QP and the messages not completed). The runner's wall-clock guard is a last resort and is
+reported as such. A measurement test fails on a missed target and on too few samples.
 
 A top-level run (``dv/tests/top``) passes only when, in addition:
 
@@ -36,7 +41,14 @@ Top-level tests
 
 Two ``omr_top`` instances, A and B, of the same configuration, each with its own AXI4 memory
 model and firmware agent, joined by the link model (``dv/tests/top/tests.list``; ``_enc`` runs
-are enclosure-100g, ``_boot`` runs boot-25g).
+are enclosure-100g, ``_boot`` runs boot-25g). The functional tests run at boot-25g, with a smoke
+set at enclosure-100g (``write_basic``, ``write_imm_multiseg``, ``write_random``,
+``write_reset_core_a``, ``rx_malformed``, ``regs_check``); the measurement tests run at
+enclosure-100g. Runs moved from enclosure-100g to boot-25g kept their stimulus (plusargs and
+seed): ``write_imm_s1_boot``, ``write_random_long_boot``, ``write_backpressure_s1_boot``,
+``write_reset_mac_b_boot``; ``write_basic_16sge_enc`` was the same stimulus as
+``write_basic_16sge_boot`` and was dropped. ``sim_write_boot`` is the run of ``make sim``: one
+Write of 3,000 bytes in three SGEs with a transcript.
 
 ======================= ============================================================ ==========
 Test                    Stimulus                                                     Configs
@@ -66,6 +78,7 @@ Test                    Stimulus                                                
 ``regs_check``          the register map against the table generated from the        both
                         SystemRDL source: reset values, read-write patterns, read-only
                         and write-1-to-clear bits, strobes, unmapped addresses
+``sim_write``           one Write of 3,000 bytes in 3 SGEs, with a transcript        boot
 ``lat_doorbell``        doorbell to first TX beat with context and descriptor warm   enc
 ``lat_ack``             last RX beat of a request to the first beat of its ACK       enc
 ``tput_4k_64qp``        4 KB Writes on 64 pairs, warm, MAC paced at 100 Gb/s         enc
@@ -81,7 +94,7 @@ Corner cases of the specification
 Corner case                                     Where
 =============================================== ===============================================
 message lengths 0 B to several MB               ``write_imm`` (0, MTU +- 1), ``write_random``
-                                                (0 B to 256 KB), ``write_random_long_enc`` (up
+                                                (0 B to 256 KB), ``write_random_long_boot`` (up
                                                 to 4 MB)
 1 to 16 SGEs, zero-length SGEs                  ``write_basic_16sge``, ``write_random``
 MTU 256 to 4,096 (1 KB in boot-25g)             ``write_random`` (random per pair),
@@ -125,9 +138,12 @@ line per bin it reached; a build with ``--coverage-user`` writes the covergroup 
 Targets
 -------
 
-The measurement tests print ``MEASURE <name>: <figure> <unit> (target <op> <figure>)``, with
-``MISSED`` when the figure misses the target; a miss does not fail the run (its functional checks
-do) and goes into the README's known issues with its figure. The targets are the
+The measurement tests print one line per figure, ``MEASURE <name> <figure> <unit> target <op>
+<value> : met|MISSED (<samples> samples)``. A missed target fails the run; a run with fewer
+samples than the test needs (every ACK or doorbell it times, every frame it expects) fails with
+``MEASURE_SAMPLES``, so that a run that measured nothing cannot pass on the figure its empty
+counters give. A missed target stays in the suite as a known failure (signature ``MISSED
+<name>``) and in the README's known issues with its figure. The targets are the
 specification's (requirements, Targets), at enclosure-100g:
 
 - ``lat_doorbell_0B``: doorbell to first TX beat with context and descriptor hits, at most 40

@@ -57,8 +57,16 @@ Conventions
   ``omr_log::max_errors`` (20) ends a run early. The bound checkers use ``$error``, which stops
   the simulation at once.
 - Seeds: ``+seed=N`` (default 1) selects the test seed; ``+verilator+rand+reset+2`` with
-  ``--x-assign unique --x-initial unique`` randomizes the initial state. ``+watchdog=N``
-  overrides a test's cycle watchdog.
+  ``--x-assign unique --x-initial unique`` randomizes the initial state. ``+max_cycles=N``
+  (older name ``+watchdog=N``) sets a test's cycle limit; every top-level run states its own in
+  ``tests.list``.
+- Hung runs end in simulation, not on the wall clock: the cycle limit ends a run that does not
+  finish (``ERROR WATCHDOG: cycle limit ...``), and the top-level testbench's progress
+  watchdog ends a run in which neither instance makes an AXI4 handshake (CQE writes included)
+  or a MAC stream beat for ``+stall_cycles=N`` core_clk cycles (default 100,000, longer than
+  the enclosure-100g init walk) while the scoreboard still waits for messages
+  (``ERROR WATCHDOG: progress ...``, followed by the outstanding WQEs per requester QP and the
+  first messages not completed). The runner's wall-clock guard is a last resort.
 - Reset: every model watches its interface's ``rst`` at each clock edge and drops what it has
   in flight while it is high. ``omr_clk_if.rst_req`` (and its task ``pulse_reset(n)``) lets a
   test reset a domain under traffic: the top module ORs it into that domain's reset.
@@ -70,7 +78,9 @@ Base classes (``dv/env/base/``)
     ``debug/info/warn/error(id, msg)``; ``verbosity`` (0 errors and warnings, 1 info, 2 debug);
     ``max_errors``; ``n_errors``, ``n_warnings``, ``first_error``;
     ``expect_error(id, n)`` counts up to ``n`` errors with that id as expected,
-    ``seen(id)`` and ``end_expect(id)`` return how many were reported; ``passed()``.
+    ``seen(id)`` and ``end_expect(id)`` return how many were reported; ``missed(name)`` records
+    a missed measurement target (``missed_names``, ``missed_list()``), which fails the test
+    without an error of its own; ``passed()`` (no error and no missed target).
 
 ``omr_rng``
     ``new(salt, seed = 0)``; ``next64()``, ``next32()``, ``next8()``, ``range(lo, hi)``
@@ -108,10 +118,17 @@ Base classes (``dv/env/base/``)
     wait until stimulus and expected results are drained.
 
 ``omr_test``
-    ``new(name, clk_vif, watchdog_cycles)`` reads ``+seed`` and ``+watchdog`` before a derived
-    constructor builds ``env``; has its own ``rng``; ``run()`` starts the watchdog and ``env``,
-    calls ``body()``, ``env.wait_idle()``, ``env.report()``, ``final_check()``, and ends with
-    ``finish()``; ``wait_cycles(n)``.
+    ``new(name, clk_vif, watchdog_cycles)`` reads ``+seed`` and the cycle limit
+    (``+max_cycles``, or ``+watchdog``) before a derived constructor builds ``env``; has its own
+    ``rng``; ``run()`` starts the cycle watchdog and ``env``, calls ``body()``,
+    ``env.wait_idle()``, ``env.report()``, ``final_check()``, and ends with ``finish()``
+    (``TEST PASSED``, or ``TEST FAILED: <n> errors, first: <error>`` with the missed targets
+    appended, or ``TEST FAILED: 0 errors, missed targets: MISSED <name>, ...``);
+    ``wait_cycles(n)``. ``measure_target(name, value, unit, op, target, samples, min_samples,
+    note)`` prints ``MEASURE <name> <figure> <unit> target <op> <value> : met|MISSED
+    (<samples> samples)``; a missed target fails the test (``omr_log::missed``), and fewer
+    than ``min_samples`` samples is an error (``MEASURE_SAMPLES``), so that a run that measured
+    nothing (an idle share of 100 %, a ratio of 0) never passes.
 
 Interfaces (``dv/env/if/``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -310,8 +327,8 @@ only on a last beat: the one-byte beat that ends a frame cut by a core_clk reset
 last beat only). Every simulation of ``omr_top`` compiles the three checker files and the bind
 file; assertions are on (``--assert``) in every test.
 
-- ``omr_axi4_manager_chk``: valid held and payload stable until ready on all five channels; no
-  unknown manager valid or ready after reset; INCR bursts; size not above the bus; at most
+- ``omr_axi4_manager_chk``: valid held and payload stable until ready on all five channels;
+  manager valids low from the second cycle of a reset on; INCR bursts; size not above the bus; at most
   1 KB; no 4 KB crossing; AW attributes ``awcache`` 0011, ``awprot`` 0, ``awqos`` 0
   (``CHECK_AW_ATTR``); ``wlast`` on exactly beat ``awlen`` (data sent before its address is
   matched when the address arrives); R beats per burst equal to ``arlen`` + 1 for the oldest
@@ -319,11 +336,11 @@ file; assertions are on (``--assert``) in every test.
   ``MAX_RD_OUT`` / ``MAX_WR_OUT``; with ``UNIQUE_RID`` (one ID per outstanding read, as
   :doc:`integration` states) no AR reuses an outstanding ID; B and R only for IDs with an
   outstanding request (B: address and all data done).
-- ``omr_axil_sub_chk``: both sides' valid and payload stability; no unknown subordinate ready or
-  valid after reset; B only after both address and data, R only after an address; never
+- ``omr_axil_sub_chk``: both sides' valid and payload stability; subordinate valids low from
+  the second cycle of a reset on; B only after both address and data, R only after an address; never
   EXOKAY; at most ``MAX_OUT`` (16) outstanding.
-- ``omr_axis_chk``: valid and payload stable until ready (``HAS_READY``); no unknown valid, and
-  no unknown ``tkeep``, ``tlast`` or kept data byte on a valid beat; ``tkeep`` a run of ones
+- ``omr_axis_chk``: valid and payload stable until ready (``HAS_READY``); ``tvalid`` low from
+  the second cycle of a reset on; ``tkeep`` a run of ones
   from bit 0, all ones before the last beat; ``TUSER_MODE`` (1: only on the last beat, 2:
   never); frame length within ``MIN_FRAME_BYTES`` / ``MAX_FRAME_BYTES`` unless ``tuser`` marks
   the frame.
@@ -331,9 +348,79 @@ file; assertions are on (``--assert``) in every test.
 The bookkeeping of each checker (outstanding counts, per-ID FIFOs of burst lengths, beat
 counters) is updated with nonblocking assignments, so that every assertion sees the state
 before the clock edge. No property uses the sequence operators ``or``, ``within`` or ``[->N]``,
-which Verilator accepts without checking. The checks for unknown values take effect only in a
-4-state simulator: Verilator is 2-state. ``REPORT_ERROR = 0`` makes a checker count failures
+which Verilator accepts without checking. ``REPORT_ERROR = 0`` makes a checker count failures
 (``fail_count``, ``last_fail``) instead of calling ``$error``, for self-tests that plant faults.
+
+No checker tests for unknown values: Verilator simulates two states, so ``$isunknown`` is always
+false there, and no test runs in a four-state simulator yet (the reset-from-X check of the
+synthesized netlist in Icarus, which the specification's sign-off asks for, is not built). The
+former ``$isunknown`` checks were replaced by checks that can fail in two states: valid outputs
+low from the second cycle of a reset on (``omr_axi4_manager_chk``, ``omr_axil_sub_chk``,
+``omr_axis_chk``, ``omr_regfile_chk``, ``omr_crc32_chk``, ``omr_csum_tree_chk``,
+``omr_toeplitz_chk``, ``omr_multi_queue_chk``): a valid register left out of the reset takes a
+random value from the random initial state and fails the check. The checks of unknown data,
+keep, enables and RAM addresses (``omr_axis_chk``, ``omr_csum_tree_chk``, ``omr_toeplitz_chk``,
+``omr_clock_gate_chk``, ``omr_ram_sp_chk``, ``omr_ram_1r1w_chk``) were removed: no two-state
+check stands for them.
+
+Unit checkers on independent observables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bound checker that asserts one RTL net implies another built from it cannot fail. Two unit
+checkers were rewritten to check what the unit's ports show, against the checker's own record:
+
+- ``omr_completion_chk`` keeps every send and receive CQE request accepted at the unit's ports
+  (with the ``wait_seq`` of a receive CQE) and assembles every CQE image written on its DMA
+  write client. Each image must equal a request not yet written (wr_id, byte count, immediate,
+  QPN, opcode, status, flags, WQE index; older requests of the same QP and wr_id left behind
+  are CQEs dropped on a full CQ), and a receive CQE's write request must not be issued before
+  the ``scatter_done_seq`` input has reached its ``wait_seq`` (16-bit modular compare). It
+  replaces an assertion that the internal issue signal implies the internal compare it was
+  built from.
+- ``omr_resp_psn_chk`` uses the ports of ``omr_resp_psn`` only. It records each entry loaded
+  (header and the slot's context) in pipeline order and keeps, per QP, the expected PSN and
+  selective-repeat bitmap the unit last wrote back. At each retire it classifies the entry
+  itself (expected, duplicate at a distance of 2^23 or more, otherwise out of sequence; QP not
+  in RTS; ACK timer entry) and checks the event the unit reports against the class from the
+  last write-back or from the slot's context (a QP created or changed by another writer since
+  its last write-back), that the retire is the oldest entry's, and the written-back expected
+  PSN (unchanged after a duplicate or out-of-sequence packet; PSN + 1, plus the consecutive
+  PSNs already received under selective repeat, after an accepted packet); outputs are offered
+  only with room. It replaces assertions that restated the unit's stage-advance and entry-kind
+  equations. Limitation: a fault that yields the class against the other of the two states is
+  not seen.
+
+The other checkers in ``dv/assertions`` were not audited for restatements in this round.
+
+Test runner (``dv/scripts/run_tests.py``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``python3 dv/scripts/run_tests.py [--build DIR] [--parallel N] [substring ...]`` builds each
+distinct (folder, top module, ``-G`` set) of the selected runs once with Verilator and runs
+them, ``--parallel`` builds and ``--parallel`` runs at a time (default half the cores;
+top-level builds use ``--top-jobs`` (4) compile jobs each, unit builds one). Each result is
+printed as the run finishes, with a running count (``[ 12/196] PASS unit/...``), and flushed;
+the summary ends with the time spent in builds and runs and the line ``N passed, M failed``.
+
+A run passes when the simulation exits 0, prints ``TEST PASSED`` and no ``TEST FAILED``,
+``%Error`` or ``%Fatal``, every ``MEASURE`` line of a top-level run can be read, and, for
+top-level runs, both TX dumps pass ``check_frames.py`` again. A failed run's first error line
+is its first line containing ``ERROR`` (not ``EXPECTED-ERROR``), ``TEST FAILED``, ``%Error`` or
+``%Fatal``, or the runner's own note (exit code, missing ``TEST PASSED``, frame check). Every top-level run must carry ``+max_cycles``. The wall-clock
+guard (``--timeout``, 1,800 s) is a last resort: a run it ends fails and is reported as ended
+by the guard.
+
+Known failures (``dv/tests/known_failures.txt``), one line per run, ``<run name> |
+<signature> | <reason>``. The signature is a substring of the run's first error line, or
+``WATCHDOG`` (the first error line names a cycle or progress watchdog), or ``MISSED <measure
+name>`` (the run's only failure is that missed target: no error line before the ``TEST FAILED``
+line, and no other target missed). A listed run that fails with its signature is reported
+``KNOWN`` and counted apart; a listed run that fails otherwise fails; a listed run that passes
+fails until it leaves the list; a listed name that matches no run in the test lists fails.
+
+``--transcript`` prints each run's ``SIM`` lines and the files it left (``make sim``);
+``--plusarg`` adds a plusarg to every selected run; ``--extra`` adds Verilator flags (a
+separate build).
 
 How a test is built
 ~~~~~~~~~~~~~~~~~~~
@@ -436,5 +523,5 @@ list, in both configurations; the class library and the self-test are clean unde
 (signals driven and class members set through virtual interfaces and handles) and for
 constructor arguments named after the members they set; Verible's format check passes on every
 file of the environment. The top-level tests were run against ``omr_top``; their results are in
-:doc:`test_plan` ("What was run"). What was not run: the checks for unknown values (2-state
-simulation).
+:doc:`test_plan` ("What was run"). No check for unknown values runs (two-state simulation;
+see "Protocol checkers").

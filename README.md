@@ -79,6 +79,18 @@ File list: `rtl/omr.f`.
 
 ## Running
 
+First command: one RDMA Write between two instances at boot-25g, with a transcript:
+
+    make sim
+
+It builds the two-instance testbench (the build `make test` uses; the first build takes several
+minutes), runs `top/sim_write_boot` (one 3,000-byte Write in three SGEs from QP 3 on instance A
+to QP 5 on instance B) and prints lines `SIM ...`: the QPs and CQs created, the WQE posted and
+its doorbell, the send CQE, and every frame on the link as `check_frames.py -v` decodes it
+(opcode, PSN, QPN, lengths), then the run's pcap files (A's and B's TX frames) and log.
+`make sim WAVES=1` also writes the waveform `tb_top.fst` (a separate build with
+`--trace-fst`).
+
 Test command (what CI runs, through `.ci/run`, which installs what it uses first):
 
     make lint test elab
@@ -86,10 +98,17 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
 - `make lint`: Verilator -Wall and slang on both configurations (waivers with reasons in
   `lint/verilator.vlt`), Verible format check, register outputs against the SystemRDL source.
 - `make test`: the frame checker's self-test, then every run in `dv/tests/**/tests.list`
-  (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on),
-  ending with one line `N passed, M failed`.
+  (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on).
+  Each result is printed as it finishes, with a running count; the last line is
+  `N passed, M failed`. `PARALLEL=N` sets the builds and runs at a time (default half the
+  cores). A measurement test fails on a missed target or on too few samples; a hung run ends
+  at its cycle limit (`+max_cycles` in `tests.list`) or the top-level progress watchdog.
+  Known failures (`dv/tests/known_failures.txt`) are matched by the signature of their first
+  error; any other failure of a listed run fails.
 - `make elab`: Yosys reads the whole design through slang on both configurations and fails on a
   latch, combinational loop, undriven or multiply driven net.
+- One run or a group: `python3 dv/scripts/run_tests.py --build build/tests <substring>`
+  (for example `top/write_basic_boot` or `unit/ctx_cache`).
 
 Tools: Verilator 5, slang, Verible, Yosys with read_slang, Python 3 with scapy,
 systemrdl-compiler and peakrdl-cheader.
