@@ -52,10 +52,12 @@ lint-regs:
 	python3 dv/scripts/gen_reg_table.py --check
 
 # Self-checking unit and top-level tests; one summary line "N passed, M failed".
-# PARALLEL=N: builds and runs at a time (default: half the cores).
+# PARALLEL=N: builds and runs at a time (default: half the cores); TOP_JOBS=N: compile jobs of
+# each top-level build (default 4).
 PARALLEL     ?=
+TOP_JOBS     ?=
 RUN_TESTS    := python3 dv/scripts/run_tests.py --build $(BUILD)/tests \
-                $(if $(PARALLEL),--parallel $(PARALLEL))
+                $(if $(PARALLEL),--parallel $(PARALLEL)) $(if $(TOP_JOBS),--top-jobs $(TOP_JOBS))
 test:
 	python3 dv/tests/py/test_check_frames.py
 	$(RUN_TESTS)

@@ -261,12 +261,17 @@ module omr_axi4_manager_chk #(
     ))
     else fail("R valid dropped or payload changed before rready (subordinate side)");
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     // Manager valids low in reset (AMBA AXI, reset): from the second reset cycle on, since a
     // synchronous reset takes effect at the first edge. This replaces a check for unknown
     // values, which a two-state simulation cannot see; a valid that is not reset is caught here
     // from a random initial state.
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(rst) |-> !awvalid && !wvalid && !arvalid)
+    assert property (@(posedge clk) rst && rst_d |-> !awvalid && !wvalid && !arvalid)
     else fail("manager valid high in reset");
 
     // ----- Burst geometry -----

@@ -114,10 +114,15 @@ module omr_axil_sub_chk #(
     ))
     else fail("R valid dropped or payload changed before rready");
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     // Subordinate valids low in reset (AMBA AXI, reset), from the second reset cycle on; this
     // replaces a check for unknown values, which a two-state simulation cannot see.
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(rst) |-> !bvalid && !rvalid)
+    assert property (@(posedge clk) rst && rst_d |-> !bvalid && !rvalid)
     else fail("subordinate valid high in reset");
 
     a_b_after_aw_w :

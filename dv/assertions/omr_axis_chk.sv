@@ -78,8 +78,13 @@ module omr_axis_chk #(
         else fail("tvalid dropped or payload changed before tready");
     end
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(rst) |-> !tvalid)
+    assert property (@(posedge clk) rst && rst_d |-> !tvalid)
     else fail("tvalid high in reset");
 
 

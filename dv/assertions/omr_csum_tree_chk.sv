@@ -52,10 +52,15 @@ module omr_csum_tree_chk #(
     ))
     else $error("omr_csum_tree_chk: result without a packet end LATENCY cycles before");
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     // m_valid low from the second reset cycle on (replaces a check for an unknown sum, which a
     // two-state simulation cannot see)
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(rst) |-> !m_valid)
+    assert property (@(posedge clk) rst && rst_d |-> !m_valid)
     else $error("omr_csum_tree_chk: result valid in reset");
 
 endmodule

@@ -92,10 +92,15 @@ module omr_multi_queue_chk #(
     ))
     else $error("omr_multi_queue_chk: response without a dequeue request");
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     // No response in reset, from the second reset cycle on (replaces a check for an unknown
     // empty flag, which a two-state simulation cannot see)
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(rst) |-> !m_deq_valid)
+    assert property (@(posedge clk) rst && rst_d |-> !m_deq_valid)
     else $error("omr_multi_queue_chk: response valid in reset");
 
     a_free_count_range :

@@ -105,12 +105,15 @@ module omr_regfile_chk #(
     assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> s_axil_rresp != 2'b01)
     else $error("omr_regfile: EXOKAY read response");
 
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
     // Valid outputs low from the second reset cycle on (replaces a check for unknown valids and
     // readies, which a two-state simulation cannot see)
     a_reset_idle :
-    assert property (@(posedge clk) rst && $past(
-        rst
-    ) |-> !s_axil_bvalid && !s_axil_rvalid && !m_db_valid && !m_qpcfg_valid && !m_ctx_req_valid &&
+    assert property (@(posedge clk) rst && rst_d |-> !s_axil_bvalid && !s_axil_rvalid && !m_db_valid && !m_qpcfg_valid && !m_ctx_req_valid &&
         !m_cqcmd_valid)
     else $error("omr_regfile: valid output high in reset");
 
