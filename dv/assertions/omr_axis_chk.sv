@@ -2,9 +2,9 @@
 // and s_axis_rx_*), bound by omr_top_binds.sv. Concurrent assertions, disabled in reset:
 // - HAS_READY: tvalid stays high with tdata, tkeep, tlast and tuser stable until tready (a
 //   stream without tready, such as omr_top RX, transfers on every valid beat);
-// - tvalid low from the second cycle of a reset on (a valid that is not reset is caught from a
-//   random initial state; two-state simulation cannot see unknown values, so there is no
-//   check of unknown tkeep, tlast or data);
+// - RESET_IDLE: tvalid low from the second cycle of a reset on (a valid that is not reset is
+//   caught from a random initial state; two-state simulation cannot see unknown values, so
+//   there is no check of unknown tkeep, tlast or data);
 // - tkeep a run of ones from bit 0 on every beat, all ones on beats before the last;
 // - TUSER_MODE: 0 tuser unchecked, 1 tuser only on a last beat, 2 tuser never set;
 // - MIN_FRAME_BYTES / MAX_FRAME_BYTES (0 = unchecked): length of each frame without tuser.
@@ -16,7 +16,8 @@ module omr_axis_chk #(
     parameter int TUSER_MODE      = 0,
     parameter int MIN_FRAME_BYTES = 0,
     parameter int MAX_FRAME_BYTES = 0,
-    parameter bit REPORT_ERROR    = 1'b1
+    parameter bit REPORT_ERROR    = 1'b1,
+    parameter bit RESET_IDLE      = 1'b1
 ) (
     input logic                clk,
     input logic                rst,
@@ -84,7 +85,7 @@ module omr_axis_chk #(
     always @(posedge clk) rst_d <= rst;
 
     a_reset_idle :
-    assert property (@(posedge clk) rst && rst_d |-> !tvalid)
+    assert property (@(posedge clk) RESET_IDLE && rst && rst_d |-> !tvalid)
     else fail("tvalid high in reset");
 
 

@@ -97,10 +97,13 @@ bind omr_top omr_axis_chk #(
     .tready(m_axis_tx_tready)
 );
 
+// RX: the source is the testbench's MAC model, which keeps tvalid through a mac_clk reset in
+// the middle of a frame; the reset check applies to the block's own outputs only.
 bind omr_top omr_axis_chk #(
     .DATA_W(DATA_W),
     .HAS_READY(1'b0),
-    .TUSER_MODE(1)
+    .TUSER_MODE(1),
+    .RESET_IDLE(1'b0)
 ) u_axis_rx_chk (
     .clk   (mac_clk),
     .rst   (mac_rst),
