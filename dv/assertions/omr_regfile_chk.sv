@@ -113,8 +113,8 @@ module omr_regfile_chk #(
     // Valid outputs low from the second reset cycle on (replaces a check for unknown valids and
     // readies, which a two-state simulation cannot see)
     a_reset_idle :
-    assert property (@(posedge clk) rst && rst_d |-> !s_axil_bvalid && !s_axil_rvalid && !m_db_valid && !m_qpcfg_valid && !m_ctx_req_valid &&
-        !m_cqcmd_valid)
+    assert property (@(posedge clk) rst && rst_d |-> !s_axil_bvalid && !s_axil_rvalid &&
+        !m_db_valid && !m_qpcfg_valid && !m_ctx_req_valid && !m_cqcmd_valid)
     else $error("omr_regfile: valid output high in reset");
 
     // ---------------------------------------------------------------------------------------------

@@ -85,7 +85,8 @@ def main():
     for page, h in never:
         print(f"  not hit: {page.replace('v_covergroup/', '')} {h}")
     if below or never:
-        print(f"coverage: {below} unit figures below {args.goal:.0f} %, {len(never)} bins never hit")
+        print(f"coverage: {below} unit figures below {args.goal:.0f} %, "
+              f"{len(never)} bins never hit")
         return 1
     print("coverage: every unit at or above the goal, every bin hit")
     return 0

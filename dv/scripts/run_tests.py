@@ -10,7 +10,8 @@ only: a run it ends fails, is reported as ended by the guard, and never matches 
 A run passes only if the binary exits 0, printed "TEST PASSED", and printed no "TEST FAILED",
 "%Error" or "%Fatal". Anything else (a build error, a crash, a missing line) is a failure. A
 failed run's first error line is the first line containing ERROR (not EXPECTED-ERROR), TEST
-FAILED, %Error or %Fatal, or the runner's own note when the simulation printed none. Each run has its own working directory (<build>/.../runs/<run>/).
+FAILED, %Error or %Fatal, or the runner's own note when the simulation printed none. Each run
+has its own working directory (<build>/.../runs/<run>/).
 Top-level runs must also leave the TX dumps of both instances, <prefix>_A.pcap and
 <prefix>_B.pcap, each beside a file <pcap>.args with the check_frames.py options the test
 chose: the runner checks every dump again, and a missing dump, a missing options file or a bad
