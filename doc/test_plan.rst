@@ -172,19 +172,47 @@ Toeplitz hash, clock gate), and ``dv_selftest``, which runs the environment with
 What was run
 ------------
 
-boot-25g, built from the tree of about 00:20 UTC, each run as the test runner starts it
-(``+verilator+rand+reset+2``, the seed of ``tests.list``, assertions on), with the runner's
-second frame check on ``write_basic`` and ``regs_check``:
+On the shared 8-core machine (load average 25 to 37 from the other builds), with the runner as
+``make test`` calls it (``+verilator+rand+reset+2``, the seeds of ``tests.list``, assertions
+on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree except the last two checker commits (the
+RX stream's reset check and the responder PSN checker's choice of state; see below):
 
-- passed: ``write_basic_boot``, ``write_basic_16sge_boot``, ``write_imm_boot``,
-  ``write_random_boot`` (169 messages, 4,130 request frames, 746 ACKs and 3 sequence-error
-  NAKs), ``write_backpressure_boot``, ``rx_malformed_boot`` (28 frames, 25 drops checked),
-  ``regs_check_boot``;
-- failed: ``write_reset_core_b_boot`` (the RX FIFO's handshake checker stopped the run after the
-  core_clk reset: the RX parser ignored the FIFO's ready) and ``write_reset_mac_a_boot`` (after
-  the mac_clk reset the TX stream sent the tail of a cut frame as a frame of 62 bytes), both
-  faults of the reset of one domain in the design, since changed and not yet rerun.
+- boot-25g, passed: ``write_basic``, ``write_basic_16sge``, ``write_imm`` (seeds 1 and 3),
+  ``write_random``, ``write_random_long``, ``write_backpressure`` (seeds 1 and 4),
+  ``write_reset_core_b``, ``write_reset_mac_a``, ``rx_malformed``, ``regs_check``,
+  ``sim_write``; failed: ``write_reset_mac_b_boot`` (the AXI4-Stream checker's new reset check
+  on the RX port: the testbench's MAC RX source keeps ``tvalid`` high through a mac_clk reset;
+  the check now applies to the block's own TX output only, and this run was not repeated);
+- enclosure-100g, passed: ``write_basic``, ``write_random``, ``write_reset_core_a``,
+  ``rx_malformed``, ``regs_check``, ``lat_ack`` (``MEASURE lat_ack 55.04 cycles target <= 60.00
+  : met (8 samples)``); known: ``write_imm_multiseg_enc`` (its signature), ``lat_doorbell_enc``
+  (``MISSED lat_doorbell_0B``, 110.94 cycles);
+- an earlier build of this work (before the reset checks): ``tput_4k_64qp_enc`` met (0.00 %
+  idle over 256 samples), ``tput_64b_256qp_enc`` ended by the progress watchdog at about
+  155,000 cycles (114 s of wall time, where it ran into the 30-minute guard before), with 19
+  QPs of A waiting for the send CQE of their last Write; ``rx_malformed`` failed there on the
+  first version of the responder PSN checker (a QP re-created within its window), fixed since;
+- ``make coverage COVERAGE_SEL=unit/prio_enc/n8``: two runs merged and reported (the flow
+  only; coverage of the whole suite was not run).
 
-enclosure-100g: ``lat_ack`` measured 55 cycles for each of its samples (target at most 60) on an
-earlier build whose scoreboard still reported false stray writes. The other runs of this
-configuration, and so the other measurement tests, were not completed in this round.
+Checks shown to fail, on copies of the tree with deliberate faults (never in the work tree),
+each through the runner:
+
+- a measurement made to miss its target (``lat_ack`` target set to 1 cycle, run at boot-25g):
+  ``FAIL`` with ``TEST FAILED: 0 errors, missed targets: MISSED lat_ack``;
+- a new failure inside listed runs: ``write_imm_boot`` and ``write_random_boot`` listed with the
+  signature ``ERROR SB_CQE: ...`` and failing on the completion checker: ``FAIL``, "listed with
+  signature ..., failed otherwise"; a listed run that passes (``write_basic_boot`` listed as
+  ``WATCHDOG``): ``FAIL``, "listed as a known failure but passed"; a listed name without a run:
+  ``FAIL``;
+- a hang: the MAC never ready on A's TX in ``sim_write``: ``ERROR WATCHDOG: progress ...``
+  after 100,000 cycles (149 s), with the message not completed;
+- the completion unit's receive CQE not waiting for its payload writes (its compare forced
+  true): ``omr_completion_chk`` fails in ``write_imm`` (both seeds) and ``write_random``
+  (``receive CQE of QP 2 written with scatter_done_seq 0 before its wait_seq 1``);
+- duplicates taken as out of sequence in ``omr_resp_psn``: ``omr_resp_psn_chk`` fails in the
+  responder unit test (``QP 56 PSN 0x988166 is a duplicate against the last write-back ...;
+  the unit reported out of sequence``).
+
+Not run: the full ``make test`` to its end on this tree (see the README for the time),
+``make coverage`` over the suite, and the measurement ``tput_ctx_miss_enc`` on the final tree.

@@ -340,7 +340,8 @@ file; assertions are on (``--assert``) in every test.
   the second cycle of a reset on; B only after both address and data, R only after an address; never
   EXOKAY; at most ``MAX_OUT`` (16) outstanding.
 - ``omr_axis_chk``: valid and payload stable until ready (``HAS_READY``); ``tvalid`` low from
-  the second cycle of a reset on; ``tkeep`` a run of ones
+  the second cycle of a reset on (``RESET_IDLE``; off on ``s_axis_rx_*``, whose source, the
+  testbench's MAC model, keeps ``tvalid`` through a mac_clk reset); ``tkeep`` a run of ones
   from bit 0, all ones before the last beat; ``TUSER_MODE`` (1: only on the last beat, 2:
   never); frame length within ``MIN_FRAME_BYTES`` / ``MAX_FRAME_BYTES`` unless ``tuser`` marks
   the frame.

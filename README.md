@@ -109,13 +109,18 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
   latch, combinational loop, undriven or multiply driven net.
 - One run or a group: `python3 dv/scripts/run_tests.py --build build/tests <substring>`
   (for example `top/write_basic_boot` or `unit/ctx_cache`).
+- `make coverage` (outside CI for now): coverage builds with Verilator line, branch and user
+  coverage, every run (or `COVERAGE_SEL=<substring>`), merged and reported per RTL unit against
+  90 %, with the covergroup bins never hit; it fails when a run fails or a figure is below the
+  goal. Run here on two priority-encoder runs only.
 
 Tools: Verilator 5, slang, Verible, Yosys with read_slang, Python 3 with scapy,
 systemrdl-compiler and peakrdl-cheader.
 
 ## Measured results
 
-Cycle counts printed by the tests (`MEASURE` lines of `make test`), enclosure-100g unless named,
+Cycle counts printed by the tests (`MEASURE` lines of `make test`; a missed target fails its
+run, listed as a known failure), enclosure-100g unless named,
 beside the specification's targets:
 
 | Target (specification) | Measured | Test |
@@ -123,7 +128,7 @@ beside the specification's targets:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 110.9 cycles (worst of 6, zero-length Write): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish; by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | not measured: the run (8 Writes per QP) does not finish (ended by the progress watchdog); by hand, 256 QPs with one Write each: 6.02 cycles per packet (**missed**), 16 QPs with 8 each: 4.39 | `top/tput_64b_256qp_enc`, with `+qps=256 +wqes=1` and `+qps=16 +wqes=8` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 66.1% of all-hit (66.07 against 99.95 Gb/s): **missed** | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
@@ -163,7 +168,15 @@ Features not yet built (specified in `doc/`):
   the same CQ. A PSN wrap inside a selective-repeat window is reached in the responder unit
   test only; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
-- Functional coverage from the covergroups is sampled but not collected by `make test`.
+- Functional coverage from the covergroups is sampled but not collected by `make test`;
+  `make coverage` collects line, branch and covergroup coverage but has been run on two unit
+  runs only, and has no exclusions with reasons yet.
+- No check of unknown values runs: Verilator simulates two states, and no four-state run is
+  built; the former `$isunknown` checks are replaced by valid-low-in-reset checks where one
+  exists (the Verification document, "Protocol checkers").
+- The testbench's MAC RX source keeps `tvalid` high through a mac_clk reset in the middle of
+  a frame (AXI4-Stream requires it low in reset); the RX port's reset check is off until the
+  model is changed.
 
 Known weaknesses (found by review or tests, not fixed):
 
@@ -190,25 +203,41 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_segmenter` (about 870 lines) and `omr_tx_builder` (about 640) are past the
   600-line split guideline.
 
-Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
+Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
+their failure, reported as KNOWN; any other failure of these runs fails `make test`):
 
-- `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
-  multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
-- `top/tput_64b_256qp_enc`: does not finish. With 256 QPs and 8 one-packet Writes each
-  (2,048 WQEs outstanding) no frame follows the warm-up; 256 QPs with one Write each and 16
-  QPs with 8 each complete. Not yet diagnosed; suspected: the requester ACK handling's
-  1,024-entry outstanding-WQE pool filling, which stops the segmenter for every QP.
+- `top/write_imm_multiseg_enc` (signature `ERROR SB_CQE: sb: observed/expected: wqe_idx`): the
+  responder does not read the receive WQE, so a multi-segment receive WQE gets the wrong
+  `wqe_idx` in its receive CQE.
+- `top/tput_64b_256qp_enc` (signature `WATCHDOG`): does not finish. With 256 QPs and 8
+  one-packet Writes each (2,048 WQEs outstanding) the progress watchdog ends the run after
+  100,000 cycles without an AXI handshake or a frame (at about 155,000 cycles, 2 minutes of
+  wall time): 19 QPs of A have their last, signaled Write sent but no send CQE. 256 QPs with
+  one Write each and 16 QPs with 8 each complete. Not yet diagnosed; suspected: the requester
+  ACK handling's 1,024-entry outstanding-WQE pool filling, which stops the segmenter for
+  every QP.
 - Missed target: 64-byte Writes across 256 QPs, 6.02 cycles per packet against 5 (one Write
   per QP, run by hand with `+qps=256 +wqes=1`, since the full run does not finish).
 - Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
-  throughput against at least 90% (`top/tput_ctx_miss_enc` passes functionally and prints
-  the miss); first measurement, not yet worked on (likely causes: the descriptor cache is
+  throughput against at least 90% (`top/tput_ctx_miss_enc`, signature
+  `MISSED tput_ctx_miss_ratio`: the run fails on the miss alone); first measurement, not yet worked on (likely causes: the descriptor cache is
   direct-mapped by low QPN bits, so 1,024 QPs share 256 cells, and the context cache's
   16-entry blocked-miss table).
-- Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`
-  passes functionally and prints the miss): the units' pipeline latencies add up past the
-  budget.
-- `make test` takes about 45 minutes against the ten-minute aim: the two top-level builds take
-  about 8 minutes, the enclosure-100g runs about 2 minutes each (32,800-cycle init walk), and
-  the hung `top/tput_64b_256qp_enc` run is ended by the runner's 30-minute wall-clock guard,
-  as its cycle watchdog (20 million cycles) is far beyond that at simulation speed.
+- Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`,
+  signature `MISSED lat_doorbell_0B`: the run fails on the miss alone): the units' pipeline
+  latencies add up past the budget.
+- `make test` is not yet within the ten-minute aim. Not measured to its end on this tree: the
+  machine was shared (load average 25 to 37 on 8 cores), where `make test PARALLEL=2
+  TOP_JOBS=2` had run 85 of its 193 runs after 48 minutes. Where the time goes, from that run:
+  the two top-level builds took 745 s (boot-25g) and 1,027 s (enclosure-100g) at once (about
+  5 to 6 minutes each at a load of 10); 67 builds in all (102 before the priority-encoder and
+  RAM sweeps were folded into one build each), a small unit build about 20 s of CPU; the
+  boot-25g top-level runs 6 to 263 s, the enclosure-100g ones 79 to 382 s, each starting with
+  the 32,800-cycle init walk (82 of the 91 us of `top/write_basic_enc`, about 20 s of wall
+  time per run); the measurement runs 123 to 382 s, `top/tput_ctx_miss_enc` the longest. The
+  hung `top/tput_64b_256qp_enc` now ends at the progress watchdog (114 s alone, 382 s under
+  that load) instead of the 30-minute wall-clock guard. Estimate without other load: about
+  15 to 20 minutes on 8 cores (builds about 60 CPU-minutes, runs about 35) and 45 to 50 on 2.
+  Still to do: fold the remaining unit sweeps (FIFOs, arbiters, synchronizers, multi-queue),
+  and the init walk goes with the per-QP state that the context cache and ACK handling keep
+  indexed by QPN.
