@@ -24,6 +24,8 @@ class sim_write_test #(
         omr_fw_wqe   w;
         int unsigned len;
         int unsigned nsge;
+        string       mode;
+        string       done;
         len  = plusarg_int("len", 3000);
         nsge = plusarg_int("nsge", 3);
         say($sformatf("configuration %s, two instances A and B joined by the link model",
@@ -39,9 +41,11 @@ class sim_write_test #(
         q.peer.scq = 2;
         q.peer.rcq = 2;
         e.create_pair(q);
+        // string variables, not ternaries of literals (which pad the shorter text with spaces)
+        if (q.retx_mode) mode = "selective repeat";
+        else mode = "Go-Back-N";
         say($sformatf("QP %0d created on A (send PSN 0x%06h) and QP %0d on B (expected PSN 0x%06h), MTU %0d, %s",
-                      q.qpn, q.init_psn, q.peer.qpn, q.peer.init_epsn, q.mtu_bytes(),
-                      q.retx_mode ? "selective repeat" : "Go-Back-N"));
+                      q.qpn, q.init_psn, q.peer.qpn, q.peer.init_epsn, q.mtu_bytes(), mode));
         w = e.make_write(q, len, nsge, 1'b0, 1'b0);
         e.post_write(q, w, msg, 1'b0);
         say($sformatf("WQE posted on A QP %0d: RDMA Write of %0d bytes in %0d SGEs to B address 0x%0h, wr_id 0x%016h",
@@ -54,8 +58,10 @@ class sim_write_test #(
             say($sformatf("CQE on A CQ %0d: send completion of wr_id 0x%016h, as the reference model predicted",
                           msg.send_cqn, w.wr_id));
         else say("no send CQE seen on A");
+        if (msg.complete()) done = "complete";
+        else done = "incomplete";
         say($sformatf("B memory at 0x%0h: %0d bytes checked against A's source buffers (%s)",
-                      msg.dst_addr, msg.payload.size(), msg.complete() ? "complete" : "incomplete"));
+                      msg.dst_addr, msg.payload.size(), done));
     endtask
 
     // After the dumps are checked: every frame of both dumps, decoded.
@@ -67,6 +73,7 @@ class sim_write_test #(
             string inst;
             inst = (k == 0) ? "A" : "B";
             say($sformatf("frames sent by %s (%s_%s.pcap):", inst, e.pcap_prefix, inst));
+            $fflush();  // this output first, then the script's
             void'($system($sformatf(
                           "python3 %s/dv/scripts/check_frames.py -v --allow-empty %s_%s.pcap | sed 's/^/SIM    /'",
                           root, e.pcap_prefix, inst)));

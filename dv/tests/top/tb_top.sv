@@ -335,6 +335,15 @@ module tb_top #(
         end
     end
 
+    // A string variable, not a ternary of literals (which pads the shorter text with spaces)
+    function automatic string cqe_state(bit expected, bit seen);
+        string r;
+        if (!expected) r = "none expected";
+        else if (seen) r = "seen";
+        else r = "missing";
+        return r;
+    endfunction
+
     function automatic void stall_report();
         omr_e2e_sb   sb;
         int unsigned per_qp[string];
@@ -374,10 +383,12 @@ module tb_top #(
                               "  not completed: %0d of %0d packets seen, send CQE %s, receive CQE %s: %s",
                               sb.msgs[i].pkts_seen,
                               sb.msgs[i].pkts.size(),
-                              (sb.msgs[i].send_cqe == null) ? "none expected" :
-                              (sb.msgs[i].send_cqe_seen ? "seen" : "missing"),
-                              (sb.msgs[i].recv_cqe == null) ? "none expected" :
-                              (sb.msgs[i].recv_cqe_seen ? "seen" : "missing"),
+                              cqe_state(
+                                  sb.msgs[i].send_cqe != null, sb.msgs[i].send_cqe_seen
+                              ),
+                              cqe_state(
+                                  sb.msgs[i].recv_cqe != null, sb.msgs[i].recv_cqe_seen
+                              ),
                               sb.msgs[i].convert2string()
                               ));
                 n++;
