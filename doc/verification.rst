@@ -328,7 +328,8 @@ last beat only). Every simulation of ``omr_top`` compiles the three checker file
 file; assertions are on (``--assert``) in every test.
 
 - ``omr_axi4_manager_chk``: valid held and payload stable until ready on all five channels;
-  manager valids low from the second cycle of a reset on; INCR bursts; size not above the bus; at most
+  manager valids low from the second cycle of a reset on (``RESET_IDLE``, on for the block's
+  port); INCR bursts; size not above the bus; at most
   1 KB; no 4 KB crossing; AW attributes ``awcache`` 0011, ``awprot`` 0, ``awqos`` 0
   (``CHECK_AW_ATTR``); ``wlast`` on exactly beat ``awlen`` (data sent before its address is
   matched when the address arrives); R beats per burst equal to ``arlen`` + 1 for the oldest
@@ -337,11 +338,12 @@ file; assertions are on (``--assert``) in every test.
   :doc:`integration` states) no AR reuses an outstanding ID; B and R only for IDs with an
   outstanding request (B: address and all data done).
 - ``omr_axil_sub_chk``: both sides' valid and payload stability; subordinate valids low from
-  the second cycle of a reset on; B only after both address and data, R only after an address; never
+  the second cycle of a reset on (``RESET_IDLE``, on for the block's port); B only after both address and data, R only after an address; never
   EXOKAY; at most ``MAX_OUT`` (16) outstanding.
 - ``omr_axis_chk``: valid and payload stable until ready (``HAS_READY``); ``tvalid`` low from
-  the second cycle of a reset on (``RESET_IDLE``; off on ``s_axis_rx_*``, whose source, the
-  testbench's MAC model, keeps ``tvalid`` through a mac_clk reset); ``tkeep`` a run of ones
+  the second cycle of a reset on (``RESET_IDLE``, on for ``m_axis_tx_*``; off on
+  ``s_axis_rx_*``, whose source, the testbench's MAC model, keeps ``tvalid`` through a mac_clk
+  reset, and off by default for the self-test's buses); ``tkeep`` a run of ones
   from bit 0, all ones before the last beat; ``TUSER_MODE`` (1: only on the last beat, 2:
   never); frame length within ``MIN_FRAME_BYTES`` / ``MAX_FRAME_BYTES`` unless ``tuser`` marks
   the frame.

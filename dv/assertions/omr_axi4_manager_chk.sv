@@ -25,7 +25,10 @@ module omr_axi4_manager_chk #(
     parameter int BOUNDARY_BYTES  = 4096,
     parameter bit UNIQUE_RID      = 1'b1,
     parameter bit CHECK_AW_ATTR   = 1'b1,
-    parameter bit REPORT_ERROR    = 1'b1
+    parameter bit REPORT_ERROR    = 1'b1,
+    // Check the manager valids low in reset: on for the block's port (omr_top_binds.sv); off
+    // by default, for testbench managers that keep a burst going through a reset
+    parameter bit RESET_IDLE      = 1'b0
 ) (
     input logic                clk,
     input logic                rst,
@@ -271,7 +274,7 @@ module omr_axi4_manager_chk #(
     // values, which a two-state simulation cannot see; a valid that is not reset is caught here
     // from a random initial state.
     a_reset_idle :
-    assert property (@(posedge clk) rst && rst_d |-> !awvalid && !wvalid && !arvalid)
+    assert property (@(posedge clk) RESET_IDLE && rst && rst_d |-> !awvalid && !wvalid && !arvalid)
     else fail("manager valid high in reset");
 
     // ----- Burst geometry -----

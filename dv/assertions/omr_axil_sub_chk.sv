@@ -10,7 +10,9 @@
 // (fail_count, last_fail) without $error, for self-tests that plant faults.
 module omr_axil_sub_chk #(
     parameter int MAX_OUT      = 16,
-    parameter bit REPORT_ERROR = 1'b1
+    parameter bit REPORT_ERROR = 1'b1,
+    // Check the subordinate valids low in reset: on for the block's port (omr_top_binds.sv)
+    parameter bit RESET_IDLE   = 1'b0
 ) (
     input logic        clk,
     input logic        rst,
@@ -122,7 +124,7 @@ module omr_axil_sub_chk #(
     // Subordinate valids low in reset (AMBA AXI, reset), from the second reset cycle on; this
     // replaces a check for unknown values, which a two-state simulation cannot see.
     a_reset_idle :
-    assert property (@(posedge clk) rst && rst_d |-> !bvalid && !rvalid)
+    assert property (@(posedge clk) RESET_IDLE && rst && rst_d |-> !bvalid && !rvalid)
     else fail("subordinate valid high in reset");
 
     a_b_after_aw_w :

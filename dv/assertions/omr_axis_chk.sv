@@ -2,9 +2,10 @@
 // and s_axis_rx_*), bound by omr_top_binds.sv. Concurrent assertions, disabled in reset:
 // - HAS_READY: tvalid stays high with tdata, tkeep, tlast and tuser stable until tready (a
 //   stream without tready, such as omr_top RX, transfers on every valid beat);
-// - RESET_IDLE: tvalid low from the second cycle of a reset on (a valid that is not reset is
-//   caught from a random initial state; two-state simulation cannot see unknown values, so
-//   there is no check of unknown tkeep, tlast or data);
+// - RESET_IDLE (off by default; on for the block's TX output in omr_top_binds.sv): tvalid low
+//   from the second cycle of a reset on (a valid that is not reset is caught from a random
+//   initial state; two-state simulation cannot see unknown values, so there is no check of
+//   unknown tkeep, tlast or data);
 // - tkeep a run of ones from bit 0 on every beat, all ones on beats before the last;
 // - TUSER_MODE: 0 tuser unchecked, 1 tuser only on a last beat, 2 tuser never set;
 // - MIN_FRAME_BYTES / MAX_FRAME_BYTES (0 = unchecked): length of each frame without tuser.
@@ -17,7 +18,7 @@ module omr_axis_chk #(
     parameter int MIN_FRAME_BYTES = 0,
     parameter int MAX_FRAME_BYTES = 0,
     parameter bit REPORT_ERROR    = 1'b1,
-    parameter bit RESET_IDLE      = 1'b1
+    parameter bit RESET_IDLE      = 1'b0
 ) (
     input logic                clk,
     input logic                rst,

@@ -13,7 +13,8 @@ bind omr_top omr_axi4_manager_chk #(
     .MAX_RD_OUT(`OMR_CFG_SEL(CONFIG, 64, 8)),
     .MAX_WR_OUT(`OMR_CFG_SEL(CONFIG, 32, 8)),
     .MAX_BURST_BYTES(`OMR_AXI_MAX_BURST_BYTES),
-    .BOUNDARY_BYTES(`OMR_AXI_BOUNDARY_BYTES)
+    .BOUNDARY_BYTES(`OMR_AXI_BOUNDARY_BYTES),
+    .RESET_IDLE(1'b1)
 ) u_axi4_manager_chk (
     .clk    (core_clk),
     .rst    (core_rst),
@@ -56,7 +57,9 @@ bind omr_top omr_axi4_manager_chk #(
     .rready (m_axi_rready)
 );
 
-bind omr_top omr_axil_sub_chk u_axil_sub_chk (
+bind omr_top omr_axil_sub_chk #(
+    .RESET_IDLE(1'b1)
+) u_axil_sub_chk (
     .clk    (core_clk),
     .rst    (core_rst),
     .awaddr (s_axil_awaddr),
@@ -84,6 +87,7 @@ bind omr_top omr_axis_chk #(
     .DATA_W(DATA_W),
     .HAS_READY(1'b1),
     .TUSER_MODE(1),
+    .RESET_IDLE(1'b1),
     .MIN_FRAME_BYTES(`OMR_HDR_BYTES_NOVLAN + `OMR_CRC_BYTES),
     .MAX_FRAME_BYTES(`OMR_HDR_BYTES_VLAN + 4096 + `OMR_CRC_BYTES)
 ) u_axis_tx_chk (
