@@ -210,12 +210,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   responder does not read the receive WQE, so a multi-segment receive WQE gets the wrong
   `wqe_idx` in its receive CQE.
 - `top/tput_64b_256qp_enc` (signature `WATCHDOG`): does not finish. With 256 QPs and 8
-  one-packet Writes each (2,048 WQEs outstanding) the progress watchdog ends the run after
-  100,000 cycles without an AXI handshake or a frame (at about 155,000 cycles, 2 minutes of
-  wall time): 19 QPs of A have their last, signaled Write sent but no send CQE. 256 QPs with
-  one Write each and 16 QPs with 8 each complete. Not yet diagnosed; suspected: the requester
-  ACK handling's 1,024-entry outstanding-WQE pool filling, which stops the segmenter for
-  every QP.
+  one-packet Writes each, every request frame is sent (none predicted is missing), but 19 QPs
+  of A never get the send CQE of their last, signaled Write; the progress watchdog ends the
+  run after 100,000 cycles without an AXI handshake or a frame (at about 155,000 cycles, 2
+  minutes of wall time). 256 QPs with one Write each and 16 QPs with 8 each complete. Not yet
+  diagnosed (requester ACK handling or completion); earlier suspected: the requester ACK
+  handling's 1,024-entry outstanding-WQE pool.
 - Missed target: 64-byte Writes across 256 QPs, 6.02 cycles per packet against 5 (one Write
   per QP, run by hand with `+qps=256 +wqes=1`, since the full run does not finish).
 - Missed target: 1,024 QPs against 512 context entries reach 66.1% of the all-hit 4 KB
