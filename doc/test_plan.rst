@@ -172,26 +172,35 @@ Toeplitz hash, clock gate), and ``dv_selftest``, which runs the environment with
 What was run
 ------------
 
-On the shared 8-core machine (load average 25 to 37 from the other builds), with the runner as
+On the shared 8-core machine (load average 12 to 37 from the other builds), with the runner as
 ``make test`` calls it (``+verilator+rand+reset+2``, the seeds of ``tests.list``, assertions
-on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree except the last two checker commits (the
-RX stream's reset check and the responder PSN checker's choice of state; see below):
+on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree before its last commits (the reset checks
+off by default and on for the block's ports, the cycle limit of ``tput_64b_256qp_enc``, the
+texts of the transcript and of the watchdog report, the known-failure reason of
+``tput_64b_256qp_enc``):
 
 - boot-25g, passed: ``write_basic``, ``write_basic_16sge``, ``write_imm`` (seeds 1 and 3),
   ``write_random``, ``write_random_long``, ``write_backpressure`` (seeds 1 and 4),
   ``write_reset_core_b``, ``write_reset_mac_a``, ``rx_malformed``, ``regs_check``,
-  ``sim_write``; failed: ``write_reset_mac_b_boot`` (the AXI4-Stream checker's new reset check
-  on the RX port: the testbench's MAC RX source keeps ``tvalid`` high through a mac_clk reset;
-  the check now applies to the block's own TX output only, and this run was not repeated);
+  ``sim_write``; failed: ``write_reset_mac_b_boot``, on the new reset check of the
+  AXI4-Stream checker at the RX port (the testbench's MAC RX source keeps ``tvalid`` high
+  through a mac_clk reset). With that check limited to the block's TX output (the tree as
+  committed), ``write_reset_mac_b_boot``, ``write_reset_mac_a_boot`` and ``sim_write_boot``
+  passed in a build of their own;
 - enclosure-100g, passed: ``write_basic``, ``write_random``, ``write_reset_core_a``,
   ``rx_malformed``, ``regs_check``, ``lat_ack`` (``MEASURE lat_ack 55.04 cycles target <= 60.00
-  : met (8 samples)``); known: ``write_imm_multiseg_enc`` (its signature), ``lat_doorbell_enc``
-  (``MISSED lat_doorbell_0B``, 110.94 cycles);
-- an earlier build of this work (before the reset checks): ``tput_4k_64qp_enc`` met (0.00 %
-  idle over 256 samples), ``tput_64b_256qp_enc`` ended by the progress watchdog at about
-  155,000 cycles (114 s of wall time, where it ran into the 30-minute guard before), with 19
-  QPs of A waiting for the send CQE of their last Write; ``rx_malformed`` failed there on the
-  first version of the responder PSN checker (a QP re-created within its window), fixed since;
+  : met (8 samples)``), ``tput_4k_64qp`` (0.00 % idle, 256 samples); known, each with its
+  signature: ``write_imm_multiseg_enc``, ``lat_doorbell_enc`` (110.94 cycles, ``MISSED
+  lat_doorbell_0B``), ``tput_ctx_miss_enc`` (66.10 % over 2,048 samples, ``MISSED
+  tput_ctx_miss_ratio``; 1,173 s), ``tput_64b_256qp_enc`` (``WATCHDOG``: the progress watchdog
+  ended it at about 155,000 cycles, where it ran into the 30-minute guard before; 19 QPs of A
+  wait for the send CQE of their last Write);
+- every unit run passed but ``dv_selftest_128_s1``, which the AXI4 manager checker's new
+  reset check failed (the self-test's manager keeps a burst through a reset); with the reset
+  checks off by default and on for the block's ports (the tree as committed), the four
+  ``dv_selftest`` runs and a run each of ``crc32``, ``csum_tree``, ``toeplitz`` and
+  ``multi_queue`` passed in a build of their own;
+- in all: 187 passed, 2 failed, 4 known, 81 minutes on the shared machine (see the README);
 - ``make coverage COVERAGE_SEL=unit/prio_enc/n8``: two runs merged and reported (the flow
   only; coverage of the whole suite was not run).
 
@@ -210,9 +219,13 @@ each through the runner:
 - the completion unit's receive CQE not waiting for its payload writes (its compare forced
   true): ``omr_completion_chk`` fails in ``write_imm`` (both seeds) and ``write_random``
   (``receive CQE of QP 2 written with scatter_done_seq 0 before its wait_seq 1``);
-- duplicates taken as out of sequence in ``omr_resp_psn``: ``omr_resp_psn_chk`` fails in the
-  responder unit test (``QP 56 PSN 0x988166 is a duplicate against the last write-back ...;
-  the unit reported out of sequence``).
+- duplicates taken as out of sequence in ``omr_resp_psn`` (the fault that passed every
+  top-level test before): ``omr_resp_psn_chk`` fails in the responder unit test (``QP 56 PSN
+  0x988166 is a duplicate against the last write-back ...; the unit reported out of
+  sequence``) and in ``write_random_boot``;
+- a measurement with too few samples (``lat_ack`` counting none of its samples):
+  ``MEASURE lat_ack ... : MISSED (0 samples)`` and ``ERROR MEASURE_SAMPLES``; listed as
+  ``MISSED lat_ack``, the run fails all the same (failed otherwise).
 
-Not run: the full ``make test`` to its end on this tree (see the README for the time),
-``make coverage`` over the suite, and the measurement ``tput_ctx_miss_enc`` on the final tree.
+Not run: the full ``make test`` to its end on the committed tree (see the README for the
+time), and ``make coverage`` over the suite.

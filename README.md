@@ -226,18 +226,21 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
 - Missed target: doorbell to first TX beat, 110.9 cycles against 60 (`top/lat_doorbell_enc`,
   signature `MISSED lat_doorbell_0B`: the run fails on the miss alone): the units' pipeline
   latencies add up past the budget.
-- `make test` is not yet within the ten-minute aim. Not measured to its end on this tree: the
-  machine was shared (load average 25 to 37 on 8 cores), where `make test PARALLEL=2
-  TOP_JOBS=2` had run 85 of its 193 runs after 48 minutes. Where the time goes, from that run:
-  the two top-level builds took 745 s (boot-25g) and 1,027 s (enclosure-100g) at once (about
-  5 to 6 minutes each at a load of 10); 67 builds in all (102 before the priority-encoder and
-  RAM sweeps were folded into one build each), a small unit build about 20 s of CPU; the
-  boot-25g top-level runs 6 to 263 s, the enclosure-100g ones 79 to 382 s, each starting with
-  the 32,800-cycle init walk (82 of the 91 us of `top/write_basic_enc`, about 20 s of wall
-  time per run); the measurement runs 123 to 382 s, `top/tput_ctx_miss_enc` the longest. The
-  hung `top/tput_64b_256qp_enc` now ends at the progress watchdog (114 s alone, 382 s under
-  that load) instead of the 30-minute wall-clock guard. Estimate without other load: about
-  15 to 20 minutes on 8 cores (builds about 60 CPU-minutes, runs about 35) and 45 to 50 on 2.
-  Still to do: fold the remaining unit sweeps (FIFOs, arbiters, synchronizers, multi-queue),
-  and the init walk goes with the per-QP state that the context cache and ACK handling keep
-  indexed by QPN.
+- `make test` is not yet within the ten-minute aim. Measured on the shared 8-core machine (load
+  average 12 to 37 from the other engineers' builds), `make test PARALLEL=2 TOP_JOBS=2`: 81
+  minutes of wall time, 78 CPU-minutes (187 passed, 2 failed: two new reset checks on
+  testbench-driven buses, fixed since and those runs passed again in builds of their own).
+  Where the time goes: the two top-level builds 745 s (boot-25g) and 1,027 s
+  (enclosure-100g) at once (about 5 to 6 minutes each at a load of 10); 67 builds in all (102
+  before the priority-encoder and RAM sweeps were folded into one build each), 9,714 s of
+  build wall time summed; runs 4,912 s summed, of which the boot-25g top-level runs 6 to
+  263 s, the enclosure-100g ones 79 to 382 s, each starting with the 32,800-cycle init walk
+  (82 of the 91 us of `top/write_basic_enc`, about 20 s of wall time per run), and
+  `top/tput_ctx_miss_enc` 1,173 s, the longest. The hung `top/tput_64b_256qp_enc` now ends at
+  the progress watchdog (114 s alone, 382 s under that load) instead of the 30-minute
+  wall-clock guard. Estimate without other load, from the 78 CPU-minutes: about 12 to 15
+  minutes on 8 cores (default `PARALLEL=4`; the enclosure-100g build and
+  `tput_ctx_miss_enc` make the longest chain) and about 40 to 45 on 2. Still to do: fold the
+  remaining unit sweeps (FIFOs, arbiters, synchronizers, multi-queue), shorten
+  `tput_ctx_miss_enc`, and the init walk goes with the per-QP state that the context cache
+  and ACK handling keep indexed by QPN.
