@@ -5,7 +5,8 @@ What is tested, where, with which checks, and which of the specification's corne
 cover points and targets each test reaches. The environment itself is described in
 :doc:`verification`. ``make test`` runs every run of every ``dv/tests/**/tests.list`` through
 ``dv/scripts/run_tests.py`` and ends with one line ``N passed, M failed``; runs known to fail are
-listed in ``dv/tests/known_failures.txt`` and in the README's known issues, and stay in the suite.
+listed in ``dv/tests/known_failures.txt``, each with the signature of its failure, and in the
+README's known issues, and stay in the suite (:doc:`verification`, "Test runner").
 
 Verdict of a run
 ----------------
@@ -14,8 +15,12 @@ A run passes only when the simulation exits 0, prints ``TEST PASSED`` and prints
 ``TEST FAILED``, ``%Error`` or ``%Fatal``. Every run starts from random initial state
 (``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``) on a fixed seed, with
 assertions on (``--assert``): the bound protocol checkers of every ``omr_top`` port and the
-checkers of every unit stop the simulation at the first failure. A cycle watchdog ends a hung
-test as a failure, and the runner adds a wall-clock limit.
+checkers of every unit stop the simulation at the first failure. A hung run ends as a failure
+in simulation time: at its cycle limit (``+max_cycles`` in ``tests.list``) or, at the top level,
+when neither instance has made an AXI4 handshake or a MAC stream beat for 100,000 core_clk
+cycles while messages are outstanding (the progress watchdog, which prints the outstanding WQEs
+per QP and the messages not completed). The runner's wall-clock guard is a last resort and is
+reported as such. A measurement test fails on a missed target and on too few samples.
 
 A top-level run (``dv/tests/top``) passes only when, in addition:
 
@@ -36,7 +41,14 @@ Top-level tests
 
 Two ``omr_top`` instances, A and B, of the same configuration, each with its own AXI4 memory
 model and firmware agent, joined by the link model (``dv/tests/top/tests.list``; ``_enc`` runs
-are enclosure-100g, ``_boot`` runs boot-25g).
+are enclosure-100g, ``_boot`` runs boot-25g). The functional tests run at boot-25g, with a smoke
+set at enclosure-100g (``write_basic``, ``write_imm_multiseg``, ``write_random``,
+``write_reset_core_a``, ``rx_malformed``, ``regs_check``); the measurement tests run at
+enclosure-100g. Runs moved from enclosure-100g to boot-25g kept their stimulus (plusargs and
+seed): ``write_imm_s1_boot``, ``write_random_long_boot``, ``write_backpressure_s1_boot``,
+``write_reset_mac_b_boot``; ``write_basic_16sge_enc`` was the same stimulus as
+``write_basic_16sge_boot`` and was dropped. ``sim_write_boot`` is the run of ``make sim``: one
+Write of 3,000 bytes in three SGEs with a transcript.
 
 ======================= ============================================================ ==========
 Test                    Stimulus                                                     Configs
@@ -66,6 +78,7 @@ Test                    Stimulus                                                
 ``regs_check``          the register map against the table generated from the        both
                         SystemRDL source: reset values, read-write patterns, read-only
                         and write-1-to-clear bits, strobes, unmapped addresses
+``sim_write``           one Write of 3,000 bytes in 3 SGEs, with a transcript        boot
 ``lat_doorbell``        doorbell to first TX beat with context and descriptor warm   enc
 ``lat_ack``             last RX beat of a request to the first beat of its ACK       enc
 ``tput_4k_64qp``        4 KB Writes on 64 pairs, warm, MAC paced at 100 Gb/s         enc
@@ -141,7 +154,7 @@ Corner cases of the specification
 Corner case                                     Where
 =============================================== ===============================================
 message lengths 0 B to several MB               ``write_imm`` (0, MTU +- 1), ``write_random``
-                                                (0 B to 256 KB), ``write_random_long_enc`` (up
+                                                (0 B to 256 KB), ``write_random_long_boot`` (up
                                                 to 4 MB)
 1 to 16 SGEs, zero-length SGEs                  ``write_basic_16sge``, ``write_random``
 MTU 256 to 4,096 (1 KB in boot-25g)             ``write_random`` (random per pair),
@@ -188,9 +201,12 @@ line per bin it reached; a build with ``--coverage-user`` writes the covergroup 
 Targets
 -------
 
-The measurement tests print ``MEASURE <name>: <figure> <unit> (target <op> <figure>)``, with
-``MISSED`` when the figure misses the target; a miss does not fail the run (its functional checks
-do) and goes into the README's known issues with its figure. The targets are the
+The measurement tests print one line per figure, ``MEASURE <name> <figure> <unit> target <op>
+<value> : met|MISSED (<samples> samples)``. A missed target fails the run; a run with fewer
+samples than the test needs (every ACK or doorbell it times, every frame it expects) fails with
+``MEASURE_SAMPLES``, so that a run that measured nothing cannot pass on the figure its empty
+counters give. A missed target stays in the suite as a known failure (signature ``MISSED
+<name>``) and in the README's known issues with its figure. The targets are the
 specification's (requirements, Targets), at enclosure-100g:
 
 - ``lat_doorbell_0B``: doorbell to first TX beat with context and descriptor hits, at most 40
@@ -219,22 +235,37 @@ runs the environment without the DUT (:doc:`verification`, "Self-tests of the en
 What was run
 ------------
 
-boot-25g, built from the tree of about 00:20 UTC, each run as the test runner starts it
-(``+verilator+rand+reset+2``, the seed of ``tests.list``, assertions on), with the runner's
-second frame check on ``write_basic`` and ``regs_check``:
+On the shared 8-core machine (load average 12 to 37 from the other builds), with the runner as
+``make test`` calls it (``+verilator+rand+reset+2``, the seeds of ``tests.list``, assertions
+on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree before its last commits (the reset checks
+off by default and on for the block's ports, the cycle limit of ``tput_64b_256qp_enc``, the
+texts of the transcript and of the watchdog report, the known-failure reason of
+``tput_64b_256qp_enc``):
 
-- passed: ``write_basic_boot``, ``write_basic_16sge_boot``, ``write_imm_boot``,
-  ``write_random_boot`` (169 messages, 4,130 request frames, 746 ACKs and 3 sequence-error
-  NAKs), ``write_backpressure_boot``, ``rx_malformed_boot`` (28 frames, 25 drops checked),
-  ``regs_check_boot``;
-- failed: ``write_reset_core_b_boot`` (the RX FIFO's handshake checker stopped the run after the
-  core_clk reset: the RX parser ignored the FIFO's ready) and ``write_reset_mac_a_boot`` (after
-  the mac_clk reset the TX stream sent the tail of a cut frame as a frame of 62 bytes), both
-  faults of the reset of one domain in the design, since changed and not yet rerun.
-
-enclosure-100g: ``lat_ack`` measured 55 cycles for each of its samples (target at most 60) on an
-earlier build whose scoreboard still reported false stray writes. The other runs of this
-configuration, and so the other measurement tests, were not completed in this round.
+- boot-25g, passed: ``write_basic``, ``write_basic_16sge``, ``write_imm`` (seeds 1 and 3),
+  ``write_random``, ``write_random_long``, ``write_backpressure`` (seeds 1 and 4),
+  ``write_reset_core_b``, ``write_reset_mac_a``, ``rx_malformed``, ``regs_check``,
+  ``sim_write``; failed: ``write_reset_mac_b_boot``, on the new reset check of the
+  AXI4-Stream checker at the RX port (the testbench's MAC RX source keeps ``tvalid`` high
+  through a mac_clk reset). With that check limited to the block's TX output (the tree as
+  committed), ``write_reset_mac_b_boot``, ``write_reset_mac_a_boot`` and ``sim_write_boot``
+  passed in a build of their own;
+- enclosure-100g, passed: ``write_basic``, ``write_random``, ``write_reset_core_a``,
+  ``rx_malformed``, ``regs_check``, ``lat_ack`` (``MEASURE lat_ack 55.04 cycles target <= 60.00
+  : met (8 samples)``), ``tput_4k_64qp`` (0.00 % idle, 256 samples); known, each with its
+  signature: ``write_imm_multiseg_enc``, ``lat_doorbell_enc`` (110.94 cycles, ``MISSED
+  lat_doorbell_0B``), ``tput_ctx_miss_enc`` (66.10 % over 2,048 samples, ``MISSED
+  tput_ctx_miss_ratio``; 1,173 s), ``tput_64b_256qp_enc`` (``WATCHDOG``: the progress watchdog
+  ended it at about 155,000 cycles, where it ran into the 30-minute guard before; 19 QPs of A
+  wait for the send CQE of their last Write);
+- every unit run passed but ``dv_selftest_128_s1``, which the AXI4 manager checker's new
+  reset check failed (the self-test's manager keeps a burst through a reset); with the reset
+  checks off by default and on for the block's ports (the tree as committed), the four
+  ``dv_selftest`` runs and a run each of ``crc32``, ``csum_tree``, ``toeplitz`` and
+  ``multi_queue`` passed in a build of their own;
+- in all: 187 passed, 2 failed, 4 known, 81 minutes on the shared machine (see the README);
+- ``make coverage COVERAGE_SEL=unit/prio_enc/n8``: two runs merged and reported (the flow
+  only; coverage of the whole suite was not run).
 
 Receive-side protocol and fault-stimulus runs, and the responder prediction, as run on main's
 RTL (boot-25g and enclosure-100g built from the same tree, each run as ``tests.list`` gives it):
@@ -261,3 +292,28 @@ RTL (boot-25g and enclosure-100g built from the same tree, each run as ``tests.l
   from QPs the link never reordered, the duplicate and out-of-sequence counters against the
   prediction (for example B: duplicate 0 of 15 predicted, out of sequence 22 of 7), and predicted
   duplicate ACKs missing.
+Checks shown to fail, on copies of the tree with deliberate faults (never in the work tree),
+each through the runner:
+
+- a measurement made to miss its target (``lat_ack`` target set to 1 cycle, run at boot-25g):
+  ``FAIL`` with ``TEST FAILED: 0 errors, missed targets: MISSED lat_ack``;
+- a new failure inside listed runs: ``write_imm_boot`` and ``write_random_boot`` listed with the
+  signature ``ERROR SB_CQE: ...`` and failing on the completion checker: ``FAIL``, "listed with
+  signature ..., failed otherwise"; a listed run that passes (``write_basic_boot`` listed as
+  ``WATCHDOG``): ``FAIL``, "listed as a known failure but passed"; a listed name without a run:
+  ``FAIL``;
+- a hang: the MAC never ready on A's TX in ``sim_write``: ``ERROR WATCHDOG: progress ...``
+  after 100,000 cycles (149 s), with the message not completed;
+- the completion unit's receive CQE not waiting for its payload writes (its compare forced
+  true): ``omr_completion_chk`` fails in ``write_imm`` (both seeds) and ``write_random``
+  (``receive CQE of QP 2 written with scatter_done_seq 0 before its wait_seq 1``);
+- duplicates taken as out of sequence in ``omr_resp_psn`` (the fault that passed every
+  top-level test before): ``omr_resp_psn_chk`` fails in the responder unit test (``QP 56 PSN
+  0x988166 is a duplicate against the last write-back ...; the unit reported out of
+  sequence``) and in ``write_random_boot``;
+- a measurement with too few samples (``lat_ack`` counting none of its samples):
+  ``MEASURE lat_ack ... : MISSED (0 samples)`` and ``ERROR MEASURE_SAMPLES``; listed as
+  ``MISSED lat_ack``, the run fails all the same (failed otherwise).
+
+Not run: the full ``make test`` to its end on the committed tree (see the README for the
+time), and ``make coverage`` over the suite.

@@ -25,7 +25,10 @@ module omr_axi4_manager_chk #(
     parameter int BOUNDARY_BYTES  = 4096,
     parameter bit UNIQUE_RID      = 1'b1,
     parameter bit CHECK_AW_ATTR   = 1'b1,
-    parameter bit REPORT_ERROR    = 1'b1
+    parameter bit REPORT_ERROR    = 1'b1,
+    // Check the manager valids low in reset: on for the block's port (omr_top_binds.sv); off
+    // by default, for testbench managers that keep a burst going through a reset
+    parameter bit RESET_IDLE      = 1'b0
 ) (
     input logic                clk,
     input logic                rst,
@@ -261,11 +264,18 @@ module omr_axi4_manager_chk #(
     ))
     else fail("R valid dropped or payload changed before rready (subordinate side)");
 
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {awvalid, wvalid, arvalid, bready, rready}
-    ))
-    else fail("unknown value on a manager valid or ready");
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
+    // Manager valids low in reset (AMBA AXI, reset): from the second reset cycle on, since a
+    // synchronous reset takes effect at the first edge. This replaces a check for unknown
+    // values, which a two-state simulation cannot see; a valid that is not reset is caught here
+    // from a random initial state.
+    a_reset_idle :
+    assert property (@(posedge clk) RESET_IDLE && rst && rst_d |-> !awvalid && !wvalid && !arvalid)
+    else fail("manager valid high in reset");
 
     // ----- Burst geometry -----
     a_aw_incr :

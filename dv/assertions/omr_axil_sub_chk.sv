@@ -10,7 +10,9 @@
 // (fail_count, last_fail) without $error, for self-tests that plant faults.
 module omr_axil_sub_chk #(
     parameter int MAX_OUT      = 16,
-    parameter bit REPORT_ERROR = 1'b1
+    parameter bit REPORT_ERROR = 1'b1,
+    // Check the subordinate valids low in reset: on for the block's port (omr_top_binds.sv)
+    parameter bit RESET_IDLE   = 1'b0
 ) (
     input logic        clk,
     input logic        rst,
@@ -114,11 +116,16 @@ module omr_axil_sub_chk #(
     ))
     else fail("R valid dropped or payload changed before rready");
 
-    a_known :
-    assert property (@(posedge clk) disable iff (rst) !$isunknown(
-        {awready, wready, bvalid, arready, rvalid}
-    ))
-    else fail("unknown value on a subordinate ready or valid");
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
+    // Subordinate valids low in reset (AMBA AXI, reset), from the second reset cycle on; this
+    // replaces a check for unknown values, which a two-state simulation cannot see.
+    a_reset_idle :
+    assert property (@(posedge clk) RESET_IDLE && rst && rst_d |-> !bvalid && !rvalid)
+    else fail("subordinate valid high in reset");
 
     a_b_after_aw_w :
     assert property (@(posedge clk) disable iff (rst) bvalid |-> aw_pend != 0 && w_pend != 0)

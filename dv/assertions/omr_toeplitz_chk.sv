@@ -24,13 +24,6 @@ module omr_toeplitz_chk #(
         end
     end
 
-    a_input_known :
-    assert property (@(posedge clk) disable iff (rst) s_valid |-> !$isunknown(
-        s_data
-    ) && !$isunknown(
-        key
-    ))
-    else $error("omr_toeplitz_chk: unknown input or key");
 
     a_result_after_latency :
     assert property (@(posedge clk) disable iff (rst) s_valid |-> ##LATENCY m_valid)
@@ -43,9 +36,16 @@ module omr_toeplitz_chk #(
     ))
     else $error("omr_toeplitz_chk: result without an input LATENCY cycles before");
 
-    a_result_known :
-    assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(m_hash))
-    else $error("omr_toeplitz_chk: unknown hash");
+    // rst at the previous clock edge (0 before the first edge: until that edge the registers of
+    // a synchronous reset still hold their random initial values)
+    bit rst_d = 1'b0;
+    always @(posedge clk) rst_d <= rst;
+
+    // m_valid low from the second reset cycle on (replaces a check for an unknown hash, which a
+    // two-state simulation cannot see)
+    a_reset_idle :
+    assert property (@(posedge clk) rst && rst_d |-> !m_valid)
+    else $error("omr_toeplitz_chk: result valid in reset");
 
 endmodule
 

@@ -60,4 +60,5 @@ package omr_top_tb_pkg;
     `include "axi_err_test.sv"
     `include "cq_overflow_test.sv"
     `include "write_reset_cut_test.sv"
+    `include "sim_write_test.sv"
 endpackage

@@ -96,6 +96,18 @@ File list: `rtl/omr.f`.
 
 ## Running
 
+First command: one RDMA Write between two instances at boot-25g, with a transcript:
+
+    make sim
+
+It builds the two-instance testbench (the build `make test` uses; the first build takes several
+minutes), runs `top/sim_write_boot` (one 3,000-byte Write in three SGEs from QP 3 on instance A
+to QP 5 on instance B) and prints lines `SIM ...`: the QPs and CQs created, the WQE posted and
+its doorbell, the send CQE, and every frame on the link as `check_frames.py -v` decodes it
+(opcode, PSN, QPN, lengths), then the run's pcap files (A's and B's TX frames) and log.
+`make sim WAVES=1` also writes the waveform `tb_top.fst` (a separate build with
+`--trace-fst`).
+
 Test command (what CI runs, through `.ci/run`, which installs what it uses first):
 
     make lint test elab
@@ -103,17 +115,29 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
 - `make lint`: Verilator -Wall and slang on both configurations (waivers with reasons in
   `lint/verilator.vlt`), Verible format check, register outputs against the SystemRDL source.
 - `make test`: the frame checker's self-test, then every run in `dv/tests/**/tests.list`
-  (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on),
-  ending with one line `N passed, M failed`.
+  (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on).
+  Each result is printed as it finishes, with a running count; the last line is
+  `N passed, M failed`. `PARALLEL=N` sets the builds and runs at a time (default half the
+  cores). A measurement test fails on a missed target or on too few samples; a hung run ends
+  at its cycle limit (`+max_cycles` in `tests.list`) or the top-level progress watchdog.
+  Known failures (`dv/tests/known_failures.txt`) are matched by the signature of their first
+  error; any other failure of a listed run fails.
 - `make elab`: Yosys reads the whole design through slang on both configurations and fails on a
   latch, combinational loop, undriven or multiply driven net.
+- One run or a group: `python3 dv/scripts/run_tests.py --build build/tests <substring>`
+  (for example `top/write_basic_boot` or `unit/ctx_cache`).
+- `make coverage` (outside CI for now): coverage builds with Verilator line, branch and user
+  coverage, every run (or `COVERAGE_SEL=<substring>`), merged and reported per RTL unit against
+  90 %, with the covergroup bins never hit; it fails when a run fails or a figure is below the
+  goal. Run here on two priority-encoder runs only.
 
 Tools: Verilator 5, slang, Verible, Yosys with read_slang, Python 3 with scapy,
 systemrdl-compiler and peakrdl-cheader.
 
 ## Measured results
 
-Cycle counts printed by the tests (`MEASURE` lines of `make test`), enclosure-100g unless named,
+Cycle counts printed by the tests (`MEASURE` lines of `make test`; a missed target fails its
+run, listed as a known failure), enclosure-100g unless named,
 beside the specification's targets:
 
 | Target (specification) | Measured | Test |
@@ -169,7 +193,15 @@ Features not yet built (specified in `doc/`):
   the same CQ. A PSN wrap inside a selective-repeat window is reached in the responder unit
   test only; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
-- Functional coverage from the covergroups is sampled but not collected by `make test`.
+- Functional coverage from the covergroups is sampled but not collected by `make test`;
+  `make coverage` collects line, branch and covergroup coverage but has been run on two unit
+  runs only, and has no exclusions with reasons yet.
+- No check of unknown values runs: Verilator simulates two states, and no four-state run is
+  built; the former `$isunknown` checks are replaced by valid-low-in-reset checks where one
+  exists (the Verification document, "Protocol checkers").
+- The testbench's MAC RX source keeps `tvalid` high through a mac_clk reset in the middle of
+  a frame (AXI4-Stream requires it low in reset); the RX port's reset check is off until the
+  model is changed.
 
 Known weaknesses (found by review or tests, not fixed):
 
@@ -225,10 +257,12 @@ Known weaknesses (found by review or tests, not fixed):
   sent. `top/rx_protocol_*` accepts that or a counted drop, never another placement.
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
-Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported as KNOWN):
+Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
+their failure, reported as KNOWN; any other failure of these runs fails `make test`):
 
-- `top/write_imm_multiseg_enc`: the responder does not read the receive WQE, so a
-  multi-segment receive WQE gets the wrong `wqe_idx` in its receive CQE.
+- `top/write_imm_multiseg_enc` (signature `ERROR SB_CQE: sb: observed/expected: wqe_idx`): the
+  responder does not read the receive WQE, so a multi-segment receive WQE gets the wrong
+  `wqe_idx` in its receive CQE.
 - Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
   Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
   per packet against 5 (the listed run, 8 Writes per QP, reaches 3.97). Each packet takes two
@@ -236,8 +270,8 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
   dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
   packet in this case (WQE parser and segmenter document, "Slot count").
-- Missed target: doorbell to first TX beat, 75.5 cycles against 60 (`top/lat_doorbell_enc`
-  passes functionally and prints the miss). The doorbell now starts the WQE refill at once and
+- Missed target: doorbell to first TX beat, 75.5 cycles against 60 (`top/lat_doorbell_enc`,
+  signature `MISSED lat_doorbell_0B`: the run fails on the miss alone). The doorbell now starts the WQE refill at once and
   the WQE request waits for it, so the path is one refill: about 4 cycles from the doorbell to
   the refill request, the DMA engine's 4 + 5 cycles around the 20-cycle read, 4 cycles from the
   landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
@@ -266,7 +300,21 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   not reported) and a scatter write error gives a success CQE: silent data corruption
   (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR on one QP also holds the other QPs: 10 of their
   messages are still incomplete after 400,000 cycles (`top/axi_err_desc_boot`, `E2E_TIMEOUT`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
-- `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
-  the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
-  minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
-  finishes in about a minute; the whole suite was not timed again.)
+- `make test` is not yet within the ten-minute aim. Measured on the shared 8-core machine (load
+  average 12 to 37 from the other engineers' builds), `make test PARALLEL=2 TOP_JOBS=2`: 81
+  minutes of wall time, 78 CPU-minutes (187 passed, 2 failed: two new reset checks on
+  testbench-driven buses, fixed since and those runs passed again in builds of their own).
+  Where the time goes: the two top-level builds 745 s (boot-25g) and 1,027 s
+  (enclosure-100g) at once (about 5 to 6 minutes each at a load of 10); 67 builds in all (102
+  before the priority-encoder and RAM sweeps were folded into one build each), 9,714 s of
+  build wall time summed; runs 4,912 s summed, of which the boot-25g top-level runs 6 to
+  263 s, the enclosure-100g ones 79 to 382 s, each starting with the 32,800-cycle init walk
+  (82 of the 91 us of `top/write_basic_enc`, about 20 s of wall time per run), and
+  `top/tput_ctx_miss_enc` 1,173 s, the longest. The hung `top/tput_64b_256qp_enc` now ends at
+  the progress watchdog (114 s alone, 382 s under that load) instead of the 30-minute
+  wall-clock guard. Estimate without other load, from the 78 CPU-minutes: about 12 to 15
+  minutes on 8 cores (default `PARALLEL=4`; the enclosure-100g build and
+  `tput_ctx_miss_enc` make the longest chain) and about 40 to 45 on 2. Still to do: fold the
+  remaining unit sweeps (FIFOs, arbiters, synchronizers, multi-queue), shorten
+  `tput_ctx_miss_enc`, and the init walk goes with the per-QP state that the context cache
+  and ACK handling keep indexed by QPN.
