@@ -148,10 +148,56 @@ Unit tests
 ----------
 
 ``dv/tests/unit/<unit>/`` holds a testbench of its own for the hardest units and for the common
-cells: ``ctx_cache``, ``desc_cache``, ``dma_engine`` and the common cells (arbiters, FIFOs,
-multi-queue, priority encoder, RAM wrappers, skid buffer, synchronizers, checksum tree, CRC-32,
-Toeplitz hash, clock gate), and ``dv_selftest``, which runs the environment without the DUT
-(:doc:`verification`, "Self-tests of the environment").
+cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``ack_handler`` and the
+common cells (arbiters, FIFOs, multi-queue, priority encoder, RAM wrappers, skid buffer,
+synchronizers, checksum tree, CRC-32, Toeplitz hash, clock gate), and ``dv_selftest``, which
+runs the environment without the DUT (:doc:`verification`, "Self-tests of the environment").
+
+Requester ACK handling (``ack_handler``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ack_handler`` (``CONFIG`` 0 and 1, 8 job slots, 4 wake entries) runs ``omr_ack_handler``
+with its bound checkers and those of its cells (multi-queue, FIFOs, skid buffer, priority
+encoders, RAMs). The test plays the segmenter, the peer, the context cache and the completion
+unit and scheduler; its reference model (``ack_model``) is written from
+:doc:`units/ack` and the streams of :doc:`architecture`, never from the RTL.
+
+Stimulus: up to 200 QPs (60 at boot-25g), their PSNs and SQ indices starting just below the
+wrap; WQEs of 1 to 4 packets and 1 to 5 segments, random signaling and opcodes; a WQE's last
+packet counts as sent only after its record was accepted (sent-record ordering), so records
+arrive ahead of the ACKs that cover them and partial ACKs precede records; partial, full,
+duplicate and stale ACKs, sequence-error and other NAKs, RNR NAKs, Read response headers with
+payload beats and reserved syndromes; three QPs not in ready-to-send; a quiet phase of ACKs and
+NAKs past every PSN sent; context reads with random latency (8 to 40 cycles, one in ten 150 more,
+or 8 to 200), answered out of order across QPs and in order per QP, random ready on the context
+port, ``scqe`` and ``wake``; random initial state.
+
+Checks: each context write against the job outcome computed from the line the job read and the
+responses it can hold (mask, every bit of words 9 and 15); each send CQE (CQ, QP, ``wr_id``,
+length, opcode 0/2/4 from the WQE opcode, status 0, flags 0, ``wqe_idx``) in per-QP WQE order,
+once, only for a signaled WQE an accepted response covers, and all of them by the end; one wake
+per word-9 write-back, in FIFO order, never before the write was accepted, merged only into an
+entry of the same QP still in the FIFO, none lost; one drop report per response to a QP not in
+ready-to-send and no write for it; ``s_sent_ready`` low during the init walk, high while a record
+is free, low only when all ``NUM_CELLS`` are held; ``s_ctx_rsp_ready`` and
+``s_rxrsp_data_ready`` always high; read tags name a job slot with no read in flight; at the
+end, each QP's ``una_psn``, ``sq_done`` and NAK count against an order-independent summary of
+all its responses, and the totals of events 0 to 6.
+
+Runs (``tests.list``): ``random_enc``, ``random_boot``, ``random_bp_boot`` (heavy
+backpressure); ``merge_enc``, ``merge_boot`` (few QPs, slow reads, dense cumulative ACKs: fail
+unless a job's write-back needed a merged response; then 300 responses for one QP behind one
+900-cycle read: fail unless the job stopped at 255 and a second job read the context);
+``pool_enc``, ``pool_boot`` (records without ACKs: ``s_sent_ready`` must drop after exactly
+``NUM_CELLS``; then ACKs drain the pool while records refill it); ``tput_enc``, ``tput_boot``
+(two one-packet WQEs on each of 255 or 63 QPs, context hits of 8 cycles, all readys high, the
+ACKs back to back: ``MEASURE ack_rate``, cycles from the first ACK accepted to the last
+write-back accepted per ACK, against the designer's stated goal of at most 4; a miss fails).
+
+Where the specification leaves a choice the model accepts each reading, and counts it: a job
+whose boundary passes ``una_psn`` while ``lim`` holds ``una_psn`` and nothing is released may
+write word 9 unchanged (with its wake) or write nothing. A job that writes nothing is not seen at
+the ports; its first response is checked to change nothing when the QP's next job reads.
 
 What was run
 ------------

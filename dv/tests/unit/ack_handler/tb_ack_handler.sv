@@ -1,0 +1,118 @@
+// tb_ack_handler: top of the requester ACK handling unit test. CONFIG selects the parameters of
+// a shipped configuration: 0 enclosure-100g (16,384 QPs, 1,024 outstanding-WQE records),
+// 1 boot-25g (64 QPs, 128 records); 8 job slots and a 4-entry wake FIFO in both (the unit's
+// defaults). core_clk with a power-on reset ORed with the omr_clk_if reset request. The
+// design's bound checkers come with their files in files.f; the test is ack_test.
+`include "omr_defs.vh"
+
+module tb_ack_handler #(
+    parameter int CONFIG = 0
+);
+    import omr_dv_pkg::*;
+    import tb_ack_handler_pkg::*;
+
+    localparam int NUM_QP = `OMR_CFG_SEL(CONFIG, 16384, 64);
+    localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
+    localparam int NUM_CELLS = `OMR_CFG_SEL(CONFIG, 1024, 128);
+    localparam int NJOBS = 8;
+    localparam int WAKE_DEPTH = 4;
+
+    logic clk;
+    logic por;
+    logic rst;
+
+    initial begin
+        clk = 1'b0;
+        forever #1250 clk = ~clk;
+    end
+
+    initial begin
+        por = 1'b1;
+        repeat (20) @(posedge clk);
+        por <= 1'b0;
+    end
+
+    omr_clk_if ci (
+        .clk(clk),
+        .rst(rst)
+    );
+    assign rst = por | ci.rst_req;
+
+    tb_ack_if aif (
+        .clk(clk),
+        .rst(rst)
+    );
+
+    // QPN outputs are QPN_W bits wide; the interface's upper bits are zero
+    assign aif.ctx_req_qpn[15:QPN_W] = '0;
+    assign aif.cqe_qpn[15:QPN_W]     = '0;
+    assign aif.wake_qpn[15:QPN_W]    = '0;
+    assign aif.drop_qpn[15:QPN_W]    = '0;
+
+    omr_ack_handler #(
+        .CONFIG    (CONFIG),
+        .NUM_QP    (NUM_QP),
+        .QPN_W     (QPN_W),
+        .NUM_CELLS (NUM_CELLS),
+        .NJOBS     (NJOBS),
+        .WAKE_DEPTH(WAKE_DEPTH)
+    ) dut (
+        .clk               (clk),
+        .rst               (rst),
+        .s_sent_valid      (aif.sent_valid),
+        .s_sent_ready      (aif.sent_ready),
+        .s_sent_qpn        (aif.sent_qpn[QPN_W-1:0]),
+        .s_sent_last_psn   (aif.sent_last_psn),
+        .s_sent_wqe_idx    (aif.sent_wqe_idx),
+        .s_sent_nseg       (aif.sent_nseg),
+        .s_sent_wr_id      (aif.sent_wr_id),
+        .s_sent_opcode     (aif.sent_opcode),
+        .s_sent_signaled   (aif.sent_signaled),
+        .s_sent_byte_len   (aif.sent_byte_len),
+        .s_rxrsp_hdr_valid (aif.hdr_valid),
+        .s_rxrsp_hdr_ready (aif.hdr_ready),
+        .s_rxrsp_hdr_qpn   (aif.hdr_qpn[QPN_W-1:0]),
+        .s_rxrsp_hdr_opcode(aif.hdr_opcode),
+        .s_rxrsp_hdr_psn   (aif.hdr_psn),
+        .s_rxrsp_hdr_synd  (aif.hdr_synd),
+        .s_rxrsp_data_valid(aif.data_valid),
+        .s_rxrsp_data_ready(aif.data_ready),
+        .s_rxrsp_data_last (aif.data_last),
+        .m_ctx_req_valid   (aif.ctx_req_valid),
+        .m_ctx_req_ready   (aif.ctx_req_ready),
+        .m_ctx_req_qpn     (aif.ctx_req_qpn[QPN_W-1:0]),
+        .m_ctx_req_write   (aif.ctx_req_write),
+        .m_ctx_req_wmask   (aif.ctx_req_wmask),
+        .m_ctx_req_wdata   (aif.ctx_req_wdata),
+        .m_ctx_req_tag     (aif.ctx_req_tag),
+        .s_ctx_rsp_valid   (aif.ctx_rsp_valid),
+        .s_ctx_rsp_ready   (aif.ctx_rsp_ready),
+        .s_ctx_rsp_tag     (aif.ctx_rsp_tag),
+        .s_ctx_rsp_data    (aif.ctx_rsp_data),
+        .m_scqe_valid      (aif.cqe_valid),
+        .m_scqe_ready      (aif.cqe_ready),
+        .m_scqe_cqn        (aif.cqe_cqn),
+        .m_scqe_qpn        (aif.cqe_qpn[QPN_W-1:0]),
+        .m_scqe_wr_id      (aif.cqe_wr_id),
+        .m_scqe_byte_len   (aif.cqe_byte_len),
+        .m_scqe_imm        (aif.cqe_imm),
+        .m_scqe_op         (aif.cqe_op),
+        .m_scqe_status     (aif.cqe_status),
+        .m_scqe_flags      (aif.cqe_flags),
+        .m_scqe_wqe_idx    (aif.cqe_wqe_idx),
+        .m_scqe_wait_seq   (aif.cqe_wait_seq),
+        .m_wake_valid      (aif.wake_valid),
+        .m_wake_ready      (aif.wake_ready),
+        .m_wake_qpn        (aif.wake_qpn[QPN_W-1:0]),
+        .m_qps_drop_valid  (aif.drop_valid),
+        .m_qps_drop_qpn    (aif.drop_qpn[QPN_W-1:0]),
+        .init_done         (aif.init_done),
+        .evt               (aif.evt)
+    );
+
+    initial begin
+        ack_test t;
+        t = new(ci, aif, NUM_QP, NUM_CELLS, NJOBS);
+        t.run();
+    end
+endmodule
