@@ -65,8 +65,9 @@ and the other features in the known-issues list below are specified but not yet 
   with one sequence-error NAK per episode), placement by DMA, ACK coalescing, receive WQE and
   receive CQE for the immediate.
 - Requester ACK handling: cumulative ACKs and NAKs for a QP with a job in flight merge into it,
-  eight jobs in a staged pipeline (about 3 cycles per ACK across QPs with context hits, by the
-  designer's smoke bench), wake stream to the scheduler (not yet connected in `omr_top`).
+  eight jobs in a staged pipeline (3.15 cycles per ACK across QPs with context hits at
+  enclosure-100g, 3.25 at boot-25g, `unit/ack_handler` tput runs), wake stream to the scheduler
+  (not yet connected in `omr_top`).
 - Completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses.
 - Register file: AXI4-Lite map from one SystemRDL source (`rtl/regs/omr_regs.rdl`; the C header
@@ -113,7 +114,10 @@ beside the specification's targets:
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`). All are printed by `make test`.
+(`unit/dma_engine`); the requester ACK handling takes 3.15 cycles per ACK at enclosure-100g
+(510 ACKs on 255 QPs) and 3.25 at boot-25g (126 on 63), context hits of 8 cycles, against the
+designer's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`). All are printed by
+`make test`.
 
 Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
 711,330 cells including 137 RAM macros, worst setup slack +714 ps on core_clk (2,500 ps) and
@@ -161,6 +165,20 @@ Known weaknesses (found by review or tests, not fixed):
 - Requester ACK handling: the outstanding-WQE pool has no per-QP limit, so one QP that is
   never acknowledged can stop TX for all QPs; the ACK's MSN is not used (records are kept on
   chip instead of re-reading WQEs from the send queue).
+- Requester ACK handling, found by its unit test (the specification reads two ways; the test
+  accepts both and counts the case): a job whose boundary passes `una_psn` while `lim` holds
+  `una_psn` and releases nothing writes word 9 unchanged and sends a wake (12 times in
+  `unit/ack_handler/random_enc`), where the unit's document also says a job that changed
+  nothing writes nothing, and the wake stream is specified for ACKs that moved `una_psn` or
+  released a WQE.
+- Requester ACK handling: its input takes a second ACK header while the one in the input
+  register waits for a job slot (a two-entry skid buffer), where the unit's document drops
+  `s_rxrsp_hdr_ready` when the input register is full; that header reaches the job table late
+  and can miss a merge with its QP's job.
+- Requester ACK handling unit test: not run are reset under traffic, NAK codes 4 to 31 and ACKs
+  with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
+  the range apart; the input's hold rule is checked only through its effects (merges, the
+  255-response limit).
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: no send window (next PSN is not limited by the oldest unacknowledged PSN); a QP
