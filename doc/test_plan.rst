@@ -175,9 +175,11 @@ port, ``scqe`` and ``wake``; random initial state.
 Checks: each context write against the job outcome computed from the line the job read and the
 responses it can hold (mask, every bit of words 9 and 15); each send CQE (CQ, QP, ``wr_id``,
 length, opcode 0/2/4 from the WQE opcode, status 0, flags 0, ``wqe_idx``) in per-QP WQE order,
-once, only for a signaled WQE an accepted response covers, and all of them by the end; one wake
-per word-9 write-back, in FIFO order, never before the write was accepted, merged only into an
-entry of the same QP still in the FIFO, none lost; one drop report per response to a QP not in
+once, only for a signaled WQE an accepted response covers, and all of them by the end; the wake
+stream in every cycle against a model of the specified wake FIFO (an entry per word-9
+write-back, pushed in the cycle the write is accepted, merged exactly when the tail entry is for
+the same QP and stays after the cycle, valid while an entry is held), none left at the end; one
+drop report per response to a QP not in
 ready-to-send and no write for it; ``s_sent_ready`` low during the init walk, high while a record
 is free, low only when all ``NUM_CELLS`` are held; ``s_ctx_rsp_ready`` and
 ``s_rxrsp_data_ready`` always high; read tags name a job slot with no read in flight; at the
@@ -189,7 +191,9 @@ backpressure); ``merge_enc``, ``merge_boot`` (few QPs, slow reads, dense cumulat
 unless a job's write-back needed a merged response; then 300 responses for one QP behind one
 900-cycle read: fail unless the job stopped at 255 and a second job read the context);
 ``pool_enc``, ``pool_boot`` (records without ACKs: ``s_sent_ready`` must drop after exactly
-``NUM_CELLS``; then ACKs drain the pool while records refill it); ``tput_enc``, ``tput_boot``
+``NUM_CELLS``; then ACKs drain the pool while records refill it); ``wake_enc``, ``wake_boot``
+(one QP, wake ready one cycle in 120: fail unless wakes merged and a write-back was accepted in
+the cycle its QP's wake left the FIFO, where it must not merge); ``tput_enc``, ``tput_boot``
 (two one-packet WQEs on each of 255 or 63 QPs, context hits of 8 cycles, all readys high, the
 ACKs back to back: ``MEASURE ack_rate``, cycles from the first ACK accepted to the last
 write-back accepted per ACK, against the designer's stated goal of at most 4; a miss fails).
@@ -198,6 +202,13 @@ Where the specification leaves a choice the model accepts each reading, and coun
 whose boundary passes ``una_psn`` while ``lim`` holds ``una_psn`` and nothing is released may
 write word 9 unchanged (with its wake) or write nothing. A job that writes nothing is not seen at
 the ports; its first response is checked to change nothing when the QP's next job reads.
+
+Shown to fail: with one line of ``omr_ack_handler`` changed in a copy of the tree (a merge that
+moves the boundary keeps the job's old boundary), seven of the nine runs of the first set fail
+(``ACK_WRITE``: the write-back lacks the merged response); only the throughput runs, which
+merge nothing, pass. With the wake FIFO's "tail stays" condition changed to merge into an entry
+that leaves in the same cycle, ``wake_boot`` fails (``ACK_WAKE_STREAM``: the model holds a wake
+the stream does not show) while the random runs pass, as that cycle never occurs in them.
 
 What was run
 ------------

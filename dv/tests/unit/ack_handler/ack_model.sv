@@ -9,9 +9,10 @@
 // writes nothing ends unseen: its first response is checked to change nothing when the QP's
 // next job reads the context; responses never attributed must change nothing at the end.
 // Checked: every write (mask, words 9 and 15), every send CQE (fields, per-QP WQE order,
-// exactly once, only for a signaled WQE covered by an accepted response), the wakes
-// (one per word-9 write-back, FIFO order, not before the write was accepted, merged only into
-// the entry for the same QP still in the FIFO, none lost), the drop reports (one per response
+// exactly once, only for a signaled WQE covered by an accepted response), the wakes (against
+// the specification's wake FIFO: an entry per word-9 write-back, pushed when the write is
+// accepted, merged exactly when the tail entry is for the same QP and stays; none lost), the
+// drop reports (one per response
 // to a QP not in ready-to-send), the final context of each QP against an order-independent
 // summary of all its responses, and the event counts.
 class ack_model extends omr_component;
@@ -48,10 +49,16 @@ class ack_model extends omr_component;
     int unsigned n_nochange;  // word-9 writes that changed nothing (o.alt)
     int unsigned n_recs;
     int unsigned n_released;
-    protected wake_t wakes[$];  // word-9 write-backs accepted, wakes not yet seen
-    protected int unsigned last_wake_qpn;
-    protected longint unsigned last_wake_cycle;
-    protected bit any_wake;
+    int unsigned n_wake_merged;  // word-9 write-backs whose wake was merged into an earlier one
+    int unsigned n_wake_race;  // write-backs accepted in the cycle a wake of their QP left
+    int unsigned n_wake_diff;  // cycles the wake stream differs from the FIFO model
+    // The wake FIFO as the specification defines it (Requester ACK handling, wakes): an entry
+    // per word-9 write-back accepted, pushed in that cycle, merged into the tail entry when that
+    // entry is for the same QP and stays in the FIFO after the cycle; the wake stream shows its
+    // head. The write-back and the wake of one cycle are applied together in end_cycle().
+    protected wake_t wfifo[$];
+    protected int push_qpn;  // write-back of word 9 accepted in this cycle, or -1
+    protected int pop_qpn;  // wake taken in this cycle, or -1
 
     function new(string name, int unsigned num_cells);
         super.new(name);
@@ -72,7 +79,11 @@ class ack_model extends omr_component;
         n_nochange     = 0;
         n_recs         = 0;
         n_released     = 0;
-        any_wake       = 1'b0;
+        n_wake_merged  = 0;
+        n_wake_race    = 0;
+        n_wake_diff    = 0;
+        push_qpn       = -1;
+        pop_qpn        = -1;
     endfunction
 
     function ack_qp qp(int unsigned q, string what);
@@ -387,7 +398,7 @@ class ack_model extends omr_component;
         p.snap_valid = 1'b0;
         if (mask[`OMR_CTXW_ACK]) begin
             n_w9++;
-            wakes.push_back('{q, cycle});
+            push_qpn = int'(q);
         end
     endfunction
 
@@ -448,55 +459,70 @@ class ack_model extends omr_component;
         end
     endfunction
 
-    // Wake entries merged into the last wake (pushed while it was still in the FIFO)
-    protected function void pop_merged();
-        while (wakes.size() != 0 && any_wake && wakes[0].qpn == last_wake_qpn &&
-               wakes[0].cycle < last_wake_cycle) begin
-            void'(wakes.pop_front());
-        end
-    endfunction
-
     function void wake_seen(int unsigned q, longint unsigned cycle);
         n_wakes++;
-        if (wakes.size() != 0 && wakes[0].qpn != q) pop_merged();
-        if (wakes.size() == 0 || wakes[0].qpn != q) begin
-            omr_log::error("ACK_WAKE", $sformatf(
-                           "wake for QP %0d: expected %s",
-                           q,
-                           (wakes.size() == 0) ? "none (no word-9 write-back without its wake)" :
-                               $sformatf(
-                               "QP %0d (write-back accepted in cycle %0d) first",
-                               wakes[0].qpn,
-                               wakes[0].cycle
-                           )
-                           ));
-            return;
+        pop_qpn = int'(q);
+    endfunction
+
+    // Apply this cycle's wake and write-back to the wake FIFO model; valid and qpn are the wake
+    // stream in this cycle, which shows the FIFO's head (valid while it holds an entry)
+    function void end_cycle(longint unsigned cycle, bit valid, int unsigned qpn);
+        int unsigned size0;
+        bit          stays;
+        size0 = wfifo.size();
+        if (valid != (size0 != 0) || (valid && qpn != wfifo[0].qpn)) begin
+            n_wake_diff++;
+            if (n_wake_diff <= 5) begin
+                omr_log::error("ACK_WAKE_STREAM", $sformatf(
+                               "wake valid %0d QP %0d; the wake FIFO holds %0d entries%s",
+                               valid,
+                               qpn,
+                               size0,
+                               (size0 != 0) ? $sformatf(
+                                   ", head QP %0d (write-back in cycle %0d)",
+                                   wfifo[0].qpn,
+                                   wfifo[0].cycle
+                               ) : ""
+                               ));
+            end
         end
-        if (wakes[0].cycle > cycle) begin
-            omr_log::error("ACK_WAKE_EARLY", $sformatf(
-                           "wake for QP %0d in cycle %0d before its write-back (cycle %0d)",
-                           q,
-                           cycle,
-                           wakes[0].cycle
-                           ));
+        stays = (size0 > 1) || (size0 == 1 && pop_qpn < 0);
+        if (push_qpn >= 0 && pop_qpn >= 0 && size0 == 1 && wfifo[0].qpn == push_qpn) begin
+            n_wake_race++;
         end
-        void'(wakes.pop_front());
-        any_wake        = 1'b1;
-        last_wake_qpn   = q;
-        last_wake_cycle = cycle;
+        if (pop_qpn >= 0) begin
+            if (size0 == 0 || wfifo[0].qpn != pop_qpn) begin
+                omr_log::error("ACK_WAKE", $sformatf(
+                               "wake for QP %0d: expected %s",
+                               pop_qpn,
+                               (size0 == 0) ? "none (every word-9 write-back's wake was sent)" :
+                                   $sformatf(
+                                   "QP %0d (write-back accepted in cycle %0d) first",
+                                   wfifo[0].qpn,
+                                   wfifo[0].cycle
+                               )
+                               ));
+            end
+        end
+        if (push_qpn >= 0) begin
+            if (size0 != 0 && stays && wfifo[$].qpn == push_qpn) n_wake_merged++;
+            else wfifo.push_back('{int'(push_qpn), cycle});
+        end
+        if (pop_qpn >= 0 && size0 != 0) void'(wfifo.pop_front());
+        push_qpn = -1;
+        pop_qpn  = -1;
     endfunction
 
     // ----- End of test -----
     function void final_check(int unsigned evt_count[8]);
         int unsigned exp_rel;
         int unsigned exp_cqe;
-        pop_merged();
-        if (wakes.size() != 0) begin
+        if (wfifo.size() != 0) begin
             omr_log::error("ACK_WAKE_LOST", $sformatf(
                            "%0d word-9 write-backs without a wake, first QP %0d (cycle %0d)",
-                           wakes.size(),
-                           wakes[0].qpn,
-                           wakes[0].cycle
+                           wfifo.size(),
+                           wfifo[0].qpn,
+                           wfifo[0].cycle
                            ));
         end
         exp_rel = 0;

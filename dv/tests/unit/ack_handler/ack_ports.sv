@@ -2,9 +2,10 @@
 // outputs. sent: records from sent_q, one at a time, valid held until accepted, with random
 // idle cycles (sent_gap_pct); rxrsp: headers from rsp_q likewise (rsp_gap_pct), the payload
 // beats of a Read response header after it; scqe and wake ready with probability cqe_pct and
-// wake_pct. Hands every accepted input and every output to the model, counts the events, the
-// cycles s_sent_ready is low with a record presented, and checks: s_sent_ready low during the
-// init walk and high while the model knows a free record; s_rxrsp_data_ready always high.
+// wake_pct (or wake ready one cycle in wake_gap + 1). Hands every accepted input and every
+// output to the model, counts the events and the cycles s_sent_ready is low with a record
+// presented, and checks: s_sent_ready low during the init walk and high while the model knows
+// a free record; s_rxrsp_data_ready always high.
 class ack_ports extends omr_component;
     virtual tb_ack_if vif;
     ack_model model;
@@ -16,6 +17,8 @@ class ack_ports extends omr_component;
     int unsigned rsp_gap_pct;
     int unsigned cqe_pct;
     int unsigned wake_pct;
+    int unsigned wake_gap;  // when non-zero: wake ready high one cycle in wake_gap + 1
+    protected int unsigned wake_cnt;
     int unsigned evt_count[8];
     int unsigned n_sent_held;  // cycles with a record presented and s_sent_ready low
     int unsigned n_hdr_held;  // cycles with a header presented and s_rxrsp_hdr_ready low
@@ -35,6 +38,8 @@ class ack_ports extends omr_component;
         rsp_gap_pct    = 10;
         cqe_pct        = 100;
         wake_pct       = 100;
+        wake_gap       = 0;
+        wake_cnt       = 0;
         foreach (evt_count[i]) evt_count[i] = 0;
         n_sent_held     = 0;
         n_hdr_held      = 0;
@@ -135,6 +140,11 @@ class ack_ports extends omr_component;
         vif.data_valid <= data_on;
         vif.data_last  <= beats_left == 1;
         vif.cqe_ready  <= rng.percent(cqe_pct);
-        vif.wake_ready <= rng.percent(wake_pct);
+        if (wake_gap != 0) begin
+            wake_cnt = (wake_cnt >= wake_gap) ? 0 : wake_cnt + 1;
+            vif.wake_ready <= wake_cnt == 0;
+        end else begin
+            vif.wake_ready <= rng.percent(wake_pct);
+        end
     endfunction
 endclass

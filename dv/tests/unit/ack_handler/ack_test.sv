@@ -17,7 +17,10 @@
 //            high, one ACK per WQE back to back: prints MEASURE ack_rate (target at most 4
 //            cycles per ACK, the designer's stated goal) and fails when missed.
 // Knobs (plusargs): +qps, +rsps, +lat_min, +lat_max, +slow_pct, +lat_slow, +ctx_ready_pct,
-// +cqe_pct, +wake_pct.
+// +cqe_pct, +wake_pct, +wake_gap (wake ready one cycle in wake_gap + 1).
+//   wake   - random traffic on one QP, wake ready one cycle in wake_gap + 1: fails unless wakes
+//            were merged and a write-back of a QP was accepted in the cycle its QP's wake left
+//            the FIFO (that one must not be merged into the leaving entry).
 class ack_test extends omr_test;
     virtual tb_ack_if vif;
     int unsigned num_qp;
@@ -79,6 +82,7 @@ class ack_test extends omr_test;
         void'($value$plusargs("ctx_ready_pct=%d", ctx.ready_pct));
         void'($value$plusargs("cqe_pct=%d", ports.cqe_pct));
         void'($value$plusargs("wake_pct=%d", ports.wake_pct));
+        void'($value$plusargs("wake_gap=%d", ports.wake_gap));
     endfunction
 
     // QPs on distinct random QPNs, with the first and last QPN among them; the last n_down
@@ -111,6 +115,7 @@ class ack_test extends omr_test;
             ports.cycle = cycle;
             ctx.sample();
             ports.sample();
+            if (!vif.rst) model.end_cycle(cycle, vif.wake_valid, int'(vif.wake_qpn));
             if (vif.ctx_req_valid || vif.ctx_rsp_valid || vif.cqe_valid || vif.wake_valid ||
                 vif.drop_valid || vif.hdr_valid || vif.sent_valid || !ctx.idle() ||
                 !ports.idle())
@@ -301,6 +306,7 @@ class ack_test extends omr_test;
             "tput":  body_tput();
             "merge": body_merge();
             "pool":  body_pool();
+            "wake":  body_wake();
             default: body_random();
         endcase
     endtask
@@ -318,6 +324,21 @@ class ack_test extends omr_test;
         past_phase(12);
         plan_on = 1'b1;
         run_rsps(n / 2);
+        quiesce();
+        ack_all();
+    endtask
+
+    protected task body_wake();
+        int unsigned n;
+        n = 3000;
+        void'($value$plusargs("rsps=%d", n));
+        build_qps(1, 0);
+        wait_init();
+        // one response in about 20 cycles, so each job ends with a write-back
+        plan_pct = 30;
+        rsp_pct  = 5;
+        plan_on  = 1'b1;
+        run_rsps(n);
         quiesce();
         ack_all();
     endtask
@@ -508,6 +529,17 @@ class ack_test extends omr_test;
                                "%0d merged responses, %0d that changed a write-back",
                                merges,
                                model.n_merge_effect
+                               ));
+            end
+        end
+        if (mode == "wake") begin
+            $display("MEASURE wakes %0d merged, %0d write-backs in the cycle their QP's wake left",
+                     model.n_wake_merged, model.n_wake_race);
+            if (model.n_wake_merged == 0 || model.n_wake_race == 0) begin
+                omr_log::error("ACK_WAKE_NOT_REACHED", $sformatf(
+                               "%0d merged wakes, %0d write-backs as their QP's wake left",
+                               model.n_wake_merged,
+                               model.n_wake_race
                                ));
             end
         end
