@@ -207,7 +207,7 @@ Shown to fail: with one line of ``omr_ack_handler`` changed in a copy of the tre
 moves the boundary keeps the job's old boundary), seven of the nine runs of the first set fail
 (``ACK_WRITE``: the write-back lacks the merged response); only the throughput runs, which
 merge nothing, pass. With the wake FIFO's "tail stays" condition changed to merge into an entry
-that leaves in the same cycle, ``wake_boot`` fails (``ACK_WAKE_STREAM``: the model holds a wake
+that leaves in the same cycle, ``wake_boot`` and ``wake_enc`` fail (``ACK_WAKE_STREAM``: the model holds a wake
 the stream does not show) while the random runs pass, as that cycle never occurs in them.
 
 What was run

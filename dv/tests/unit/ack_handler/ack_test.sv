@@ -334,10 +334,11 @@ class ack_test extends omr_test;
         void'($value$plusargs("rsps=%d", n));
         build_qps(1, 0);
         wait_init();
-        // one response in about 20 cycles, so each job ends with a write-back
+        // one response in about 20 cycles, so each job ends with a write-back (+rsp_pct)
         plan_pct = 30;
         rsp_pct  = 5;
-        plan_on  = 1'b1;
+        void'($value$plusargs("rsp_pct=%d", rsp_pct));
+        plan_on = 1'b1;
         run_rsps(n);
         quiesce();
         ack_all();

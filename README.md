@@ -175,6 +175,13 @@ Known weaknesses (found by review or tests, not fixed):
   register waits for a job slot (a two-entry skid buffer), where the unit's document drops
   `s_rxrsp_hdr_ready` when the input register is full; that header reaches the job table late
   and can miss a merge with its QP's job.
+- Requester ACK handling, measured by its unit test (as specified, but it delays the send
+  window): while one QP receives an ACK or NAK every 1 to 5 cycles, each merge that moves the
+  job's boundary sends the job back to its queue head, so its `una_psn` is written back and its
+  wake sent only about every 70 to 105 cycles (boot-25g, context hits of 8 cycles: 39
+  write-backs for 2,877 responses at one per 1.1 cycles, 213 for 2,871 at one per 5.4;
+  `unit/ack_handler` `+test=wake +wake_pct=100 +lat_max=8 +rsp_pct=90`, or `20`), against 20
+  cycles from an ACK to its write-back on an idle unit (L + 12 in the unit's document).
 - Requester ACK handling unit test: not run are reset under traffic, NAK codes 4 to 31 and ACKs
   with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
   the range apart; the input's hold rule is checked only through its effects (merges, the
