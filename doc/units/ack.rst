@@ -241,9 +241,9 @@ Verification status
 
 The unit testbench ``dv/tests/unit/ack_handler`` (written from this document and
 :doc:`../architecture` by someone other than the designer; :doc:`../test_plan`, requester ACK
-handling) runs nine runs on both configurations: random traffic, merges and the 255-response
-limit, the record pool filling and draining, and the throughput (3.15 cycles per ACK at
-enclosure-100g, 3.25 at boot-25g). Also run:
+handling) has eleven runs over both configurations, all passing: random traffic, merges and
+the 255-response limit, the record pool filling and draining, wake merging, and the throughput
+(3.15 cycles per ACK at enclosure-100g, 3.25 at boot-25g). Also run:
 
 - Verilator ``--lint-only -Wall`` and slang ``-Werror`` of the unit alone and of ``omr_top``
   (``make lint``), both configurations; Yosys elaboration (``make elab``), both.
