@@ -79,8 +79,8 @@ and the other features in the known-issues list below are specified but not yet 
   message length, 48-bit address) with a NAK, placement by DMA, ACK coalescing, receive WQE and
   receive CQE for the immediate.
 - Requester ACK handling: cumulative ACKs and NAKs for a QP with a job in flight merge into it,
-  eight jobs in a staged pipeline (about 3 cycles per ACK across QPs with context hits, by the
-  designer's smoke bench), wake stream to the scheduler.
+  eight jobs in a staged pipeline (3.15 cycles per ACK across QPs with context hits at
+  enclosure-100g, 3.25 at boot-25g, `unit/ack_handler` tput runs), wake stream to the scheduler.
 - Completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses.
 - Register file: AXI4-Lite map from one SystemRDL source (`rtl/regs/omr_regs.rdl`; the C header
@@ -152,7 +152,9 @@ beside the specification's targets:
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
 request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+(`unit/dma_engine`); the requester ACK handling takes 3.15 cycles per ACK at enclosure-100g
+(510 ACKs on 255 QPs) and 3.25 at boot-25g (126 on 63), context hits of 8 cycles, against the
+designer's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 All are printed by `make test`.
@@ -222,6 +224,27 @@ Known weaknesses (found by review or tests, not fixed):
 - Requester ACK handling: the outstanding-WQE pool has no per-QP limit, so one QP that is
   never acknowledged can stop TX for all QPs; the ACK's MSN is not used (records are kept on
   chip instead of re-reading WQEs from the send queue).
+- Requester ACK handling, found by its unit test (the specification reads two ways; the test
+  accepts both and counts the case): a job whose boundary passes `una_psn` while `lim` holds
+  `una_psn` and releases nothing writes word 9 unchanged and sends a wake (12 times in
+  `unit/ack_handler/random_enc`), where the unit's document also says a job that changed
+  nothing writes nothing, and the wake stream is specified for ACKs that moved `una_psn` or
+  released a WQE.
+- Requester ACK handling: its input takes a second ACK header while the one in the input
+  register waits for a job slot (a two-entry skid buffer), where the unit's document drops
+  `s_rxrsp_hdr_ready` when the input register is full; that header reaches the job table late
+  and can miss a merge with its QP's job.
+- Requester ACK handling, measured by its unit test (as specified, but it delays the send
+  window): while one QP receives an ACK or NAK every 1 to 5 cycles, each merge that moves the
+  job's boundary sends the job back to its queue head, so its `una_psn` is written back and its
+  wake sent only about every 70 to 105 cycles (boot-25g, context hits of 8 cycles: 39
+  write-backs for 2,877 responses at one per 1.1 cycles, 213 for 2,871 at one per 5.4;
+  `unit/ack_handler` `+test=wake +wake_pct=100 +lat_max=8 +rsp_pct=90`, or `20`), against 20
+  cycles from an ACK to its write-back on an idle unit (L + 12 in the unit's document).
+- Requester ACK handling unit test: not run are reset under traffic, NAK codes 4 to 31 and ACKs
+  with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
+  the range apart; the input's hold rule is checked only through its effects (merges, the
+  255-response limit).
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
