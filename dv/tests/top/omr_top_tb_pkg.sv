@@ -50,4 +50,6 @@ package omr_top_tb_pkg;
     `include "tput_4k_64qp_test.sv"
     `include "tput_64b_256qp_test.sv"
     `include "tput_ctx_miss_test.sv"
+    `include "rate_limit_test.sv"
+    `include "sched_drr_test.sv"
 endpackage

@@ -358,6 +358,16 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "rate_limit": begin
+                rate_limit_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "sched_drr": begin
+                sched_drr_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
