@@ -72,6 +72,13 @@ Test                    Stimulus                                                
 ``tput_64b_256qp``      64-byte Writes on 256 pairs, MAC always ready                enc
 ``tput_ctx_miss``       4 KB Writes on 1,024 pairs against the context cache, memory enc
                         latency 200 cycles, compared with 64 warm pairs
+``rate_limit``          three QPs limited to 1, 1.5 and 2 bytes per core_clk cycle   both
+                        (rates 64, 96, 128 bytes per tick, RATE_TICK 64, bucket 35)
+                        and an unlimited QP, 4 KB Writes, MAC always ready;
+                        ``_enc``: RATE_TICK 16 (4, 6 and 8 bytes per cycle)
+``sched_drr``           quanta 1:2:3:4, 12 QPs per class with burst 1, one-packet    boot
+                        64-byte Writes, MAC always ready; then SCHED_CTRL freeze,
+                        Writes rung on six QPs, and single steps
 ======================= ============================================================ ==========
 
 Corner cases of the specification
@@ -143,6 +150,30 @@ specification's (requirements, Targets), at enclosure-100g:
   of the all-hit case;
 - selective repeat at one drop per 1,000 packets, goodput at least 90 % of the loss-free rate:
   not measured, retransmission is not built.
+
+Two tests measure functions of the specification rather than its Targets, and fail on a miss
+(printing ``MEASURE <name> <figure> ... : met`` or ``MISSED``):
+
+- ``rate_limit`` (Segmenter, "Rate limiter"): each limited QP's frame bytes on A's TX stream
+  per core_clk cycle (the least-squares slope of its cumulative frame bytes over its frame start
+  times, in a steady-state window from 6,000 cycles after the first frame to the last frame of
+  the QP that runs out first) within 2 % of rate / RATE_TICK, with at least 20 frames in the
+  window. Every frame carries the fixed 74-byte header and the 4-byte CRC trailer the limiter
+  charges, so frame bytes are charged bytes. The unlimited QP must get at least the rest of the
+  nominal line (25 Gb/s at boot-25g, in frame bytes per cycle, minus the three settings).
+  The figures are per core_clk cycle and the rates lie well below either line, so boot-25g
+  measures the function at the least simulation time; ``rate_limit_enc`` runs at RATE_TICK 16
+  (4, 6 and 8 bytes per cycle) because its 4,174-byte frames at 1 to 2 bytes per cycle leave
+  fewer than 20 frames in the window;
+- ``sched_drr`` (Doorbell scheduler, "Arbitration", "Hand-out, freeze and step"): each class's
+  share of the packets on A's TX, in the window from the first 10 % of the frames to the last
+  frame of the first QP to run out (every class backlogged), within 0.02 of quantum / sum of
+  quanta: deficit round-robin keeps a class within one round (the sum of quanta, 10 packets)
+  of its share and the charge lags by the turns in flight (8 segmenter slots at boot-25g, the
+  4-entry hand-out FIFO and the decision register), 23 packets in a window of at least 1,500.
+  Then, frozen, no frame leaves in 3,000 cycles after six QPs are rung; each of 12 steps lets
+  exactly one frame (one turn of one packet) through, from the head of its class list (doorbell
+  order, re-queued at the tail); a 13th step with nothing queued lets none through.
 
 Unit tests
 ----------

@@ -273,7 +273,12 @@ walk 8 and 32 cycles, doorbell accepted to ``m_sched_valid`` 3 cycles and turn d
 accepted to ``m_sched_valid`` 2 cycles through the bypass. Two faults planted in a copy (the
 second forwarding register ignored; the one-entry enqueue-and-dequeue case removed from the
 lists) were both caught by it. It is
-not the unit's test. Top-level runs: see the README.
+not the unit's test. Top-level runs: see the README; ``top/sched_drr_boot`` (Test plan,
+"Targets") measured, with quanta 1:2:3:4, 12 QPs per class and burst 1, packet shares on the wire
+of 0.1066/0.1971/0.2966/0.3998 over 2,121 packets (within 0.02), and with quanta 4:1:2:8 (run by
+hand, seed 2) 0.2587/0.0777/0.1267/0.5369 against 0.2667/0.0667/0.1333/0.5333; frozen, no frame
+in 3,000 cycles, and each of 12 steps one frame from the head of its class list, a step with
+nothing queued none.
 
 Unit test ``unit/doorbell_sched`` (``dv/tests/unit/doorbell_sched``, written from this document and
 the Architecture document by someone other than the designer; its reference model sees the ports

@@ -127,7 +127,11 @@ Unit-level figures: context cache hit latency 8 cycles and one request accepted 
 (`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
-All are printed by `make test`.
+At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
+core_clk cycle send 1.0037, 1.4967 and 2.0015 bytes of frames per cycle (within 2 %) beside an
+unlimited QP at 7.51 (`top/rate_limit_boot`); four classes at quanta 1:2:3:4 with burst 1 get
+packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a frozen scheduler
+lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
 Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
 711,330 cells including 137 RAM macros, worst setup slack +714 ps on core_clk (2,500 ps) and
