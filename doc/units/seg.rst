@@ -324,8 +324,8 @@ they use rate 0 and Write WQEs only, except ``top/rate_limit_boot`` (Test plan, 
 three QPs at 1, 1.5 and 2 bytes per core_clk cycle (RATE_TICK 64, bucket 35) beside an unlimited
 QP, 4 KB Writes, MAC always ready, measured 1.0037, 1.4967 and 2.0015 bytes per cycle of frame
 bytes (within 2 %), the unlimited QP 7.51. Run by hand (seed 2): 0.625, 1.5625 and 2.344 bytes
-per cycle measured 0.6259, 1.5619 and 2.3369; at enclosure-100g (seed 1) 1.0010, 1.5009 and
-2.0003, though with 8 to 15 frames of 4,174 bytes in the window, below the test's minimum of 20.
+per cycle measured 0.6259, 1.5619 and 2.3369. ``top/rate_limit_enc`` (RATE_TICK 16): 4, 6 and 8
+bytes per cycle measured 3.9988, 5.9974 and 8.0032, the unlimited QP 31.41.
 
 A private smoke bench (kept outside the repository) drove ``omr_segmenter`` alone (16 QPs, 8
 slots, all bound checkers on) with a context model answering out of order across QPs, a

@@ -129,7 +129,8 @@ its handshake with every list empty (the unit document's figure) and, with four 
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
 core_clk cycle send 1.0037, 1.4967 and 2.0015 bytes of frames per cycle (within 2 %) beside an
-unlimited QP at 7.51 (`top/rate_limit_boot`); four classes at quanta 1:2:3:4 with burst 1 get
+unlimited QP at 7.51 (`top/rate_limit_boot`; at enclosure-100g 4, 6 and 8 bytes per cycle
+measured 3.9988, 5.9974 and 8.0032, `top/rate_limit_enc`); four classes at quanta 1:2:3:4 with burst 1 get
 packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a frozen scheduler
 lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
