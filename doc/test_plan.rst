@@ -188,7 +188,7 @@ What was run
 ------------
 
 ``rate_limit`` and ``sched_drr``, built from this tree, as the test runner starts them: every
-boot-25g run of ``tests.list`` passed (``rate_limit_boot`` 32 s and ``sched_drr_boot`` 67 s of
+boot-25g run of ``tests.list`` passed (``rate_limit_boot`` 28 s, ``sched_drr_boot`` 68 s and ``rate_limit_enc`` 36 s of
 wall time), and ``rate_limit_enc``, ``write_basic_enc`` and ``regs_check_enc`` passed; the
 figures are in the README. The other enclosure-100g runs were not rerun with these two tests.
 
