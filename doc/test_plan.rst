@@ -188,9 +188,9 @@ What was run
 ------------
 
 ``rate_limit`` and ``sched_drr``, built from this tree, as the test runner starts them: every
-boot-25g run of ``tests.list`` passed (``rate_limit_boot`` 28 s, ``sched_drr_boot`` 68 s and ``rate_limit_enc`` 36 s of
-wall time), and ``rate_limit_enc``, ``write_basic_enc`` and ``regs_check_enc`` passed; the
-figures are in the README. The other enclosure-100g runs were not rerun with these two tests.
+boot-25g run of ``tests.list`` passed, and ``rate_limit_enc``, ``write_basic_enc`` and
+``regs_check_enc`` passed (wall time: ``rate_limit_boot`` 28 s, ``sched_drr_boot`` 68 s,
+``rate_limit_enc`` 36 s); the figures are in the README. The other enclosure-100g runs were not rerun with these two tests.
 
 boot-25g, built from the tree of about 00:20 UTC, each run as the test runner starts it
 (``+verilator+rand+reset+2``, the seed of ``tests.list``, assertions on), with the runner's
