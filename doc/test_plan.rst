@@ -133,6 +133,13 @@ Test                    Stimulus                                                
                         AXI4-Lite access and AXI4 bursts (core), a frame being       enc run)
                         received (mac); fails unless it cut them; phase 2 traffic
                         completes exactly
+``rate_limit``          three QPs limited to 1, 1.5 and 2 bytes per core_clk cycle   both
+                        (rates 64, 96, 128 bytes per tick, RATE_TICK 64, bucket 35)
+                        and an unlimited QP, 4 KB Writes, MAC always ready;
+                        ``_enc``: RATE_TICK 16 (4, 6 and 8 bytes per cycle)
+``sched_drr``           quanta 1:2:3:4, 12 QPs per class with burst 1, one-packet    boot
+                        64-byte Writes, MAC always ready; then SCHED_CTRL freeze,
+                        Writes rung on six QPs, and single steps
 ======================= ============================================================ ==========
 
 Every top-level test also compares the responders with the reference model's responder
@@ -223,6 +230,30 @@ specification's (requirements, Targets), at enclosure-100g:
 - selective repeat at one drop per 1,000 packets, goodput at least 90 % of the loss-free rate:
   not measured, retransmission is not built.
 
+Two tests measure functions of the specification rather than its Targets, and fail on a miss
+(printing ``MEASURE <name> <figure> ... : met`` or ``MISSED``):
+
+- ``rate_limit`` (Segmenter, "Rate limiter"): each limited QP's frame bytes on A's TX stream
+  per core_clk cycle (the least-squares slope of its cumulative frame bytes over its frame start
+  times, in a steady-state window from 6,000 cycles after the first frame to the last frame of
+  the QP that runs out first) within 2 % of rate / RATE_TICK, with at least 20 frames in the
+  window. Every frame carries the fixed 74-byte header and the 4-byte CRC trailer the limiter
+  charges, so frame bytes are charged bytes. The unlimited QP must get at least the rest of the
+  nominal line (25 Gb/s at boot-25g, in frame bytes per cycle, minus the three settings).
+  The figures are per core_clk cycle and the rates lie well below either line, so boot-25g
+  measures the function at the least simulation time; ``rate_limit_enc`` runs at RATE_TICK 16
+  (4, 6 and 8 bytes per cycle) because its 4,174-byte frames at 1 to 2 bytes per cycle leave
+  fewer than 20 frames in the window;
+- ``sched_drr`` (Doorbell scheduler, "Arbitration", "Hand-out, freeze and step"): each class's
+  share of the packets on A's TX, in the window from the first 10 % of the frames to the last
+  frame of the first QP to run out (every class backlogged), within 0.02 of quantum / sum of
+  quanta: deficit round-robin keeps a class within one round (the sum of quanta, 10 packets)
+  of its share and the charge lags by the turns in flight (8 segmenter slots at boot-25g, the
+  4-entry hand-out FIFO and the decision register), 23 packets in a window of at least 1,500.
+  Then, frozen, no frame leaves in 3,000 cycles after six QPs are rung; each of 12 steps lets
+  exactly one frame (one turn of one packet) through, from the head of its class list (doorbell
+  order, re-queued at the tail); a 13th step with nothing queued lets none through.
+
 Unit tests
 ----------
 
@@ -298,6 +329,14 @@ on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree before its last commits (t
 off by default and on for the block's ports, the cycle limit of ``tput_64b_256qp_enc``, the
 texts of the transcript and of the watchdog report, the known-failure reason of
 ``tput_64b_256qp_enc``):
+``rate_limit`` and ``sched_drr``, built from this tree, as the test runner starts them: every
+boot-25g run of ``tests.list`` passed, and ``rate_limit_enc``, ``write_basic_enc`` and
+``regs_check_enc`` passed (wall time: ``rate_limit_boot`` 28 s, ``sched_drr_boot`` 68 s,
+``rate_limit_enc`` 36 s); the figures are in the README. The other enclosure-100g runs were not rerun with these two tests.
+
+boot-25g, built from the tree of about 00:20 UTC, each run as the test runner starts it
+(``+verilator+rand+reset+2``, the seed of ``tests.list``, assertions on), with the runner's
+second frame check on ``write_basic`` and ``regs_check``:
 
 - boot-25g, passed: ``write_basic``, ``write_basic_16sge``, ``write_imm`` (seeds 1 and 3),
   ``write_random``, ``write_random_long``, ``write_backpressure`` (seeds 1 and 4),

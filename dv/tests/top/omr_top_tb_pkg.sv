@@ -61,4 +61,6 @@ package omr_top_tb_pkg;
     `include "cq_overflow_test.sv"
     `include "write_reset_cut_test.sv"
     `include "sim_write_test.sv"
+    `include "rate_limit_test.sv"
+    `include "sched_drr_test.sv"
 endpackage
