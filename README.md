@@ -312,16 +312,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   error behaviour (a failed fill's returned words kept and written back, a stale DRAM copy
   after a write-back error); the context cache now installs a clean error line, poisons the QP
   and retries write-backs (Context cache document, "Errors"); the test is to be rewritten.
-- `top/rx_refuse_boot`, `top/rx_refuse_enc`: the responder does not yet refuse the requests of
-  the Transport document's "Refused requests" (a Send gets its NAK but no `REFUSED` drop record;
-  a middle or last packet with no message open, a payload over the MTU, a length mismatch or an
-  address beyond 48 bits is placed and acknowledged).
-- `top/rx_runt_boot`, `top/rx_runt_enc`: a runt's drop reason depends on the frame before it and
-  on bytes it does not have (a 1-byte runt after a CRC-failing frame is dropped as `ETHERTYPE`,
-  not `LENGTH`), in both configurations.
-- `top/rx_protocol_boot`, `top/rx_protocol_enc`: a frame dropped as `MAC_ERR` (tuser on a
-  middle beat) keeps its destination QPN in `RX_DROP_LAST`, where the Transport document gives 0
-  for a frame failing steps 1 to 5.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
