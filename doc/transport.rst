@@ -195,6 +195,12 @@ the reserved flag bit of the IPv4 header; the source MAC and IP addresses and th
 port; the reserved bits 5:0 of the transport header's flags byte and the syndrome byte of
 request opcodes (both sent as zero, ignored on receive so that a later revision can use them).
 
+Stream faults the MAC client interface forbids are not checked as such: a beat counts its
+bytes up to its highest kept byte and a byte not kept reads as zero, so a ``tkeep`` hole
+changes the frame's content, which the checksums and the CRC-32 trailer then judge (the frame
+is dropped with their reason unless the bytes not kept were zero); a missing ``tlast`` joins two
+frames into one, which fails ``LENGTH`` (step 7); ``tuser`` on any beat fails step 1.
+
 Frames received while ``CTRL.enable`` is 0 (sampled at the frame's first beat) are not written
 to the buffer and are dropped with reason ``DISABLED`` (14), counted and recorded like every
 other drop (counter index 96; the other reasons' indices are in the RX parser's unit document).

@@ -280,9 +280,6 @@ Known weaknesses (found by review or tests, not fixed):
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
-- RX: the specification does not state what the parser does with a `tkeep` hole before the last
-  beat (the stream rules forbid it); today the byte is taken as kept and the frame accepted as
-  sent. `top/rx_protocol_*` accepts that or a counted drop, never another placement.
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
