@@ -8,7 +8,8 @@
 //   class against the last write-back or against the slot's context (a QP created or changed
 //   by its other writers since its last write-back); an expected Write without immediate is
 //   accepted (inorder); at most one event, and only with a retire;
-// - the written-back expected PSN: unchanged after a duplicate or out-of-sequence packet;
+// - a refusal (Transport, refused requests) only of the expected packet, never with inorder;
+// - the written-back expected PSN: unchanged after a duplicate, out-of-sequence or refused packet;
 //   after an accepted expected packet, PSN + 1 (Go-Back-N) or PSN + 1 + the consecutive PSNs
 //   already received after it (selective repeat, from the bitmap of the state it matched);
 // - every output is offered only while it has room.
@@ -49,7 +50,9 @@ module omr_resp_psn_chk #(
     input wire                             m_evt_inorder,
     input wire                             m_evt_dup,
     input wire                             m_evt_ooo,
-    input wire                             m_evt_qp_state
+    input wire                             m_evt_qp_state,
+    input wire                             m_evt_refuse_inv,
+    input wire                             m_evt_refuse_acc
 );
 
     localparam int PSN_W = `OMR_PSN_W;
@@ -149,7 +152,9 @@ module omr_resp_psn_chk #(
         bit     [PSN_W-1:0] new_epsn;
         bit                 dup;
         bit                 exp;
+        bit                 refused;
         bit                 matched;
+        refused = 1'b0;
         if (fifo.size() == 0) begin
             $error("omr_resp_psn: retire with no entry loaded");
             return;
@@ -211,9 +216,20 @@ module omr_resp_psn_chk #(
                         got
                     )
                 );
-            exp = matched && got == CLASS_EXP;
-            dup = matched && got == CLASS_DUP;
-            if (exp && write_op(e.opcode) && !imm_op(e.opcode) && !m_evt_inorder)
+            exp     = matched && got == CLASS_EXP;
+            dup     = matched && got == CLASS_DUP;
+            // A refused request (Transport, refused requests) is an expected packet that is not
+            // accepted: its refusal event stands in place of inorder, and the expected PSN stays
+            refused = m_evt_refuse_inv || m_evt_refuse_acc;
+            if (refused && !exp)
+                $error(
+                    "omr_resp_psn: refusal of QP %0d PSN 0x%06h, which is not the expected PSN",
+                    e.qpn,
+                    e.psn
+                );
+            if (refused && m_evt_inorder)
+                $error("omr_resp_psn: QP %0d PSN 0x%06h both accepted and refused", e.qpn, e.psn);
+            if (exp && write_op(e.opcode) && !imm_op(e.opcode) && !m_evt_inorder && !refused)
                 $error(
                     "omr_resp_psn: expected Write packet QP %0d PSN 0x%06h not accepted",
                     e.qpn,
@@ -223,13 +239,13 @@ module omr_resp_psn_chk #(
         // Written-back expected PSN
         if (m_ret_write && matched) begin
             new_epsn = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
-            if ((dup || !exp) && new_epsn != epsn)
+            if ((dup || !exp || refused) && new_epsn != epsn)
                 $error(
                     "omr_resp_psn: QP %0d expected PSN moved from 0x%06h to 0x%06h on a %s packet",
                     e.qpn,
                     epsn,
                     new_epsn,
-                    dup ? "duplicate" : "out-of-sequence"
+                    dup ? "duplicate" : (refused ? "refused" : "out-of-sequence")
                 );
             if (exp && m_evt_inorder) begin
                 bit [PSN_W-1:0] want;
