@@ -313,8 +313,7 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
   not reported) and a scatter write error gives a success CQE: silent data corruption
-  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR on one QP also holds the other QPs: 10 of their
-  messages are still incomplete after 400,000 cycles (`top/axi_err_desc_boot`, `E2E_TIMEOUT`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
+  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR stops the victim QP and the other QPs complete, but the victim's WQEs get no error CQE (`top/axi_err_desc_boot`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` is not yet within the ten-minute aim. Measured on the shared 8-core machine (load
   average 12 to 37 from the other engineers' builds), `make test PARALLEL=2 TOP_JOBS=2`: 81
   minutes of wall time, 78 CPU-minutes (187 passed, 2 failed: two new reset checks on
