@@ -636,32 +636,45 @@ Verification status
 
 Run on this version: ``make lint`` (Verilator -Wall, slang, format) and ``make elab`` (Yosys, no
 latch, loop, undriven or multiply driven net) on both configurations; the unit testbench runs
-``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 pass, the 4 below
-fail and are listed as known failures (the boot-25g runs were run again after the write-back entries
-of boot-25g went from 4 to 8, and passed); the top-level runs ``top/write_basic_enc``, ``_boot``,
-``top/write_random_enc``, ``_boot``, the four ``top/write_reset`` runs and ``top/tput_ctx_miss_enc``
-pass (the boot-25g ones both with 4 write-back entries and again with the final 8);
-``top/tput_ctx_miss_enc`` measures 65.9 % of the all-hit throughput (65.83 against 99.95 Gb/s;
-target at least 90 %, missed; 66.1 % before this version). ``top/write_basic_16sge`` and
-``top/write_random_long_enc`` were not run. The unit testbench against a reference model
-(``dv/tests/unit/ctx_cache``) is written separately from this document; it does not yet exercise
-descriptor-pool or table exhaustion on purpose, and its error test checks the earlier error
-behaviour (below). A designer smoke bench outside the repository (boot-25g parameters, every bound
-checker on) checked the error handling directly: a fill error returns the error line, is reported on
-the QP error output and is never written back; writes to it are dropped; a later fill of the
-poisoned QP issues no read; the register file's whole-line write clears it and is written back; a
-write-back answered with one error is sent again and DRAM holds the line; a write-back failing three
-times is reported and poisons the QP. It passed.
+``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 passed on the
+design as merged (the error test and the reset-during-initialization test then described the earlier
+design; both were rewritten since, below; the boot-25g runs were run again after the write-back
+entries of boot-25g went from 4 to 8, and passed); the top-level runs ``top/write_basic_enc``,
+``_boot``, ``top/write_random_enc``, ``_boot``, the four ``top/write_reset`` runs and
+``top/tput_ctx_miss_enc`` pass (the boot-25g ones both with 4 write-back entries and again with the
+final 8); ``top/tput_ctx_miss_enc`` measures 65.9 % of the all-hit throughput (65.83 against 99.95
+Gb/s; target at least 90 %, missed; 66.1 % before this version). ``top/write_basic_16sge`` and
+``top/write_random_long_enc`` were not run. A designer smoke bench outside the repository (boot-25g
+parameters, every bound checker on) checked the error handling directly and passed.
 
-Unit runs that fail, each in ``dv/tests/known_failures.txt``:
-
-- ``ctx_err_enc``, ``ctx_err_boot``: the test expects the earlier error behaviour (a failed fill
-  installs the returned words with the error state and writes them back; after a write-back
-  error the next fill returns the stale DRAM copy). Both are now excluded by design (section
-  "Errors"); the test is to be rewritten from this document.
-- ``ctx_reset_init_enc``, ``ctx_reset_init_boot``: the test resets during the initialization by
-  waiting up to ``NUM_QP / 2`` cycles, assuming it lasts about ``NUM_QP`` cycles; it now lasts
-  ``CTX_QDS`` + 1 cycles (257 / 17), so the reset comes after it.
+The unit testbench against a reference model (``dv/tests/unit/ctx_cache``) is written separately
+from this document, from its text. Its QP error output is connected (random ready): every report
+must have been announced by the test (a fill it made fail, a write-back it made fail three times),
+hold its valid and payload until taken and carry ``OMR_CQS_LOC_DMA_ERR``; event 7 is compared with
+the reports taken. The error test (``ctx_err_enc``, ``_boot``) checks section "Errors": a failed
+fill (error on every beat or on one) returns the error line to every request merged into it,
+drops their partial writes, is reported once and is never written back; the evicted poisoned QP
+is read without a fill (a refused fill, counted as a miss event without a DMA read) and returns
+the error line; the register file's whole-line write, on the cached error line or merged into the
+failing fill, clears it (later requests see its data, partial writes apply again), the line is
+written back at its eviction and the next read fills from DRAM; a write-back answered with one or
+two errors is sent again (two or three write requests in all, no report, DRAM then holds the line,
+a read issued during the retries returns the latest line); a write-back failing three times takes
+exactly three write requests, is reported, and the read issued during the retries issues no fill
+and returns the error line. The reset test with ``+reset_in_init=1`` resets at a random cycle 1 to
+``CTX_QDS - 2`` after the reset ends, inside the walk of section "RAMs and storage", and fails
+unless ``init_done`` was still low then (``init_done`` was seen 17 cycles after reset in
+boot-25g). The spill test (``ctx_spill_enc``, ``_boot``) fills the blocked-miss table with misses
+behind held fills, spills at least two more, and requires hits of other QPs to complete within 40
+cycles while requests are spilled (counted as accepted requests not yet counted as hit, miss or
+merge); it reaches the spill through the table, not through the descriptor pool: by the sizing of
+section "Queue descriptor pool" the pool runs out only when every credit is held by a missing QP,
+so no hit can be accepted then. Run on this version with this testbench: all 26 unit runs pass
+(``ctx_spill_enc`` and ``_boot`` after their hot lines' spill marks were cleared by a second pass of
+hits: with the marks the loading left, the hot QPs' hits spilled and waited behind the held fills,
+section "Not built, limits"); the error test was also run on a copy of the design with one planted
+fault (a failed fill marks its way dirty) and failed (``WB_ERROR_LINE``: the error line was written
+back).
 
 Census (Yosys ``read_slang``; ``synth -flatten -run :fine``; cells of that netlist, flip-flop
 bits, and ``$mem`` arrays as width x depth), ``omr_ctx_cache`` alone:

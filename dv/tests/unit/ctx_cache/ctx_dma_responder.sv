@@ -22,7 +22,9 @@
 // (inject_rd_err), the next write
 // response of a QP with err, leaving DRAM unchanged (inject_wr_err). The read data of a QP's
 // fills can be held back (hold_fill) for at most hold_limit cycles; the fills behind it wait too
-// (request order). Every written-back line is
+// (request order). Per QP the responder counts fill requests (fill_requests) and write requests
+// (wb_requests); a write request of a QP whose previous write was answered with an error is
+// counted as a resend (ep_wr_retry). Every written-back line is
 // checked against the reference model's line history when its last beat arrives.
 class ctx_dma_responder extends omr_component;
     virtual ctx_dma_if vif;
@@ -65,6 +67,8 @@ class ctx_dma_responder extends omr_component;
     longint unsigned wb_req_count[int unsigned];
     longint unsigned wb_req_cycle[int unsigned];
     longint unsigned wb_done_cycle[int unsigned];
+    longint unsigned rd_req_count[int unsigned];
+    bit wr_last_err[int unsigned];
     // Statistics (since construction) and per-epoch handshake counts (since the last reset)
     longint unsigned n_rd;
     longint unsigned n_wr;
@@ -77,6 +81,7 @@ class ctx_dma_responder extends omr_component;
     longint unsigned ep_rd;
     longint unsigned ep_wr;
     longint unsigned ep_err;
+    longint unsigned ep_wr_retry;
     int unsigned max_rd_seen;
     int unsigned max_wr_seen;
 
@@ -174,6 +179,10 @@ class ctx_dma_responder extends omr_component;
         return wd_q.size() != 0 || wr_q.size() != 0;
     endfunction
 
+    function longint unsigned fill_requests(int unsigned qpn);
+        return rd_req_count.exists(qpn) ? rd_req_count[qpn] : 0;
+    endfunction
+
     function longint unsigned wb_requests(int unsigned qpn);
         return wb_req_count.exists(qpn) ? wb_req_count[qpn] : 0;
     endfunction
@@ -226,9 +235,11 @@ class ctx_dma_responder extends omr_component;
         hold_rd_q.delete();
         rd_err_q.delete();
         wr_err_q.delete();
-        ep_rd  = 0;
-        ep_wr  = 0;
-        ep_err = 0;
+        ep_rd       = 0;
+        ep_wr       = 0;
+        ep_err      = 0;
+        ep_wr_retry = 0;
+        wr_last_err.delete();
     endfunction
 
     protected function void drive_idle();
@@ -397,6 +408,7 @@ class ctx_dma_responder extends omr_component;
         rd_q.push_back(j);
         if (rd_q.size() > max_rd_seen) max_rd_seen = rd_q.size();
         fill_inflight[qpn] = fill_inflight.exists(qpn) ? fill_inflight[qpn] + 1 : 1;
+        rd_req_count[qpn]  = fill_requests(qpn) + 1;
         n_rd++;
         ep_rd++;
         cov.sample_dma(ctx_coverage::DMA_FILL);
@@ -437,6 +449,8 @@ class ctx_dma_responder extends omr_component;
             n_wr_err++;
             ep_err++;
         end
+        if (ok && wr_last_err.exists(qpn) && wr_last_err[qpn]) ep_wr_retry++;
+        if (ok) wr_last_err[qpn] = 1'b0;
         wb_pending[qpn]   = wb_pending.exists(qpn) ? wb_pending[qpn] + 1 : 1;
         wb_req_count[qpn] = wb_req_count.exists(qpn) ? wb_req_count[qpn] + 1 : 1;
         wb_req_cycle[qpn] = cyc;
@@ -483,6 +497,7 @@ class ctx_dma_responder extends omr_component;
         rsp_presenting = 1'b0;
         held_reported  = 1'b0;
         if (!j.err && !j.bad) dram.write_line(j.qpn, j.line());
+        if (!j.bad) wr_last_err[j.qpn] = j.err;
         if (wb_pending.exists(j.qpn) && wb_pending[j.qpn] != 0) wb_pending[j.qpn]--;
         wb_done_cycle[j.qpn] = cyc;
         n_wr_done++;

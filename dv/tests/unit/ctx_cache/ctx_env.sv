@@ -5,6 +5,8 @@
 // requested through omr_clk_if.pulse_reset) drops everything in flight: outstanding reads, the
 // model's lines (they restart from DRAM) and the memory responder's queued requests (writes
 // without a response never reach DRAM).
+// The QP error output's ready is driven here, high with probability qperr_ready_pct (default 70,
+// +qperr_ready_pct=N).
 // Tasks for the tests: wait_init, start_traffic, stop_traffic, wait_quiet, read_range,
 // flush_and_check_dram, check_events (counter events against the handshakes seen at the ports).
 class ctx_env extends omr_env;
@@ -17,11 +19,12 @@ class ctx_env extends omr_env;
     ctx_scoreboard        sb;
     ctx_dma_responder     dma;
     ctx_stim              stim;
-    ctx_client_driver     drv      [5];
+    ctx_client_driver     drv             [5];
     ctx_monitor           mon;
     longint unsigned      cycle;
     int unsigned          n_resets;
     event                 cyc_ev;
+    int unsigned          qperr_ready_pct;
     protected bit         in_rst;
 
     function new(string name, ctx_tb_cfg cfg, virtual omr_clk_if ci, virtual ctx_client_if cvif[5],
@@ -57,12 +60,17 @@ class ctx_env extends omr_env;
         n_resets          = 0;
         in_rst            = 1'b1;
         svif.cfg_ctx_base = cfg.ctx_base;
+        svif.qperr_ready  = 1'b0;
+        qperr_ready_pct   = 70;
+        if ($value$plusargs("qperr_ready_pct=%d", qperr_ready_pct)) begin
+        end
     endfunction
 
     virtual task run();
         forever begin
             @(posedge ci.clk);
             cycle++;
+            svif.qperr_ready <= rng.percent(qperr_ready_pct);
             if (svif.rst) begin
                 if (!in_rst) begin
                     in_rst = 1'b1;
@@ -95,6 +103,10 @@ class ctx_env extends omr_env;
     task wait_cycles(int unsigned n);
         repeat (n) @(cyc_ev);
     endtask
+
+    function bit in_reset();
+        return in_rst;
+    endfunction
 
     task wait_init();
         while (in_rst || !mon.init_seen) @(cyc_ev);
@@ -193,8 +205,10 @@ class ctx_env extends omr_env;
     endtask
 
     // Counter events of the epoch against the handshakes seen at the ports (the Context cache
-    // document, "Counter events"). Call at a quiet point.
-    task check_events();
+    // document, "Counter events"). Call at a quiet point. refused: misses of the epoch whose fill
+    // the test knows was refused (a poisoned QP, section "Errors": a fill command that issues no
+    // read), counted as miss events without a fill at the DMA port.
+    task check_events(longint unsigned refused = 0);
         longint unsigned e[8];
         wait_cycles(4);
         e = mon.ep_evt;
@@ -224,20 +238,34 @@ class ctx_env extends omr_env;
                            mon.ep_accept
                            ));
         end
-        if (e[1] != dma.ep_rd) begin
+        if (e[1] != dma.ep_rd + refused) begin
             omr_log::error("EVT_MISS", $sformatf(
-                           "miss events = %0d, fills requested = %0d", e[1], dma.ep_rd));
+                           "miss events = %0d, fills requested = %0d, refused fills = %0d",
+                           e[1],
+                           dma.ep_rd,
+                           refused
+                           ));
         end
         if (e[4] != dma.ep_wr) begin
             omr_log::error("EVT_WB", $sformatf(
                            "write-back events = %0d, write-backs requested = %0d", e[4], dma.ep_wr
                            ));
         end
-        if (e[3] < e[4] || e[3] > dma.ep_rd) begin
-            omr_log::error(
-                "EVT_EVICT", $sformatf(
-                "eviction events = %0d, outside [write-backs %0d, fills %0d]", e[3], e[4], dma.ep_rd
-                ));
+        if (e[3] > dma.ep_rd + refused) begin
+            omr_log::error("EVT_EVICT", $sformatf(
+                           "eviction events = %0d above fills %0d + refused fills %0d",
+                           e[3],
+                           dma.ep_rd,
+                           refused
+                           ));
+        end
+        if (longint'(e[3]) < longint'(e[4]) - longint'(dma.ep_wr_retry)) begin
+            omr_log::error("EVT_EVICT", $sformatf(
+                           "eviction events = %0d below write-backs %0d - resent %0d",
+                           e[3],
+                           e[4],
+                           dma.ep_wr_retry
+                           ));
         end
         if (e[6] > e[1]) begin
             omr_log::error("EVT_PARK", $sformatf(
@@ -253,9 +281,12 @@ class ctx_env extends omr_env;
                            mon.ep_stall
                            ));
         end
-        if (e[7] != dma.ep_err) begin
+        // Event 7 counts the reports taken on the QP error output (a retried write-back error is
+        // not counted)
+        if (e[7] != mon.ep_qperr) begin
             omr_log::error("EVT_ERR", $sformatf(
-                           "DMA error events = %0d, errors injected = %0d", e[7], dma.ep_err));
+                           "QP error events = %0d, QP error reports taken = %0d", e[7], mon.ep_qperr
+                           ));
         end
     endtask
 

@@ -9,7 +9,10 @@
 //   requests (HOLD_*);
 // - counts, from the last reset on, accepted requests, stall cycles (a request valid and none
 //   accepted) and each counter event, for the environment's consistency checks;
-// - samples coverage: each event pulse, each accepted request with its classification.
+// - samples coverage: each event pulse, each accepted request with its classification;
+// - takes the QP error reports (m_qperr_*, the Context cache document, "Errors"): valid and
+//   payload held until taken (HOLD), status OMR_CQS_LOC_DMA_ERR (QPERR_STATUS), each report one
+//   the test announced with expect_qperr (QPERR_UNEXPECTED); reports taken counted per epoch.
 class ctx_monitor extends omr_component;
     virtual ctx_client_if           cvif                       [5];
     virtual ctx_status_if           svif;
@@ -27,6 +30,11 @@ class ctx_monitor extends omr_component;
     longint unsigned                ep_stall;
     longint unsigned                ep_rsp;
     longint unsigned                ep_evt                     [8];
+    longint unsigned                ep_qperr;
+    // QP error reports: announced and not yet seen, per QP; all reports seen (all epochs)
+    int unsigned                    qperr_exp[int unsigned];
+    longint unsigned                n_qperr;
+    int unsigned                    qperr_log                  [$];
     bit                             init_seen;
     longint unsigned                init_cycles;
     // Requests accepted per client since the start (all epochs)
@@ -48,12 +56,16 @@ class ctx_monitor extends omr_component;
     protected bit                   p_wd_wait;
     protected bit          [ 511:0] p_wd_data;
     protected bit                   p_wd_last;
+    protected bit                   p_qe_wait;
+    protected bit          [  15:0] p_qe_qpn;
+    protected bit          [   7:0] p_qe_status;
     protected int unsigned          n_init_err;
 
     function new(string name);
         super.new(name);
         init_limit = 100000;
         foreach (n_accept_client[i]) n_accept_client[i] = 0;
+        n_qperr = 0;
         new_epoch(0);
     endfunction
 
@@ -64,6 +76,8 @@ class ctx_monitor extends omr_component;
         ep_stall     = 0;
         ep_rsp       = 0;
         foreach (ep_evt[i]) ep_evt[i] = 0;
+        ep_qperr    = 0;
+        p_qe_wait   = 1'b0;
         init_seen   = 1'b0;
         init_cycles = 0;
         n_init_err  = 0;
@@ -71,6 +85,48 @@ class ctx_monitor extends omr_component;
         p_rd_wait = 1'b0;
         p_wr_wait = 1'b0;
         p_wd_wait = 1'b0;
+    endfunction
+
+    // The test announces a QP error report of qpn (a fill it made fail, a write-back it made fail
+    // three times)
+    function void expect_qperr(int unsigned qpn);
+        qperr_exp[qpn] = qperr_exp.exists(qpn) ? qperr_exp[qpn] + 1 : 1;
+    endfunction
+
+    function int unsigned qperr_pending(int unsigned qpn);
+        return qperr_exp.exists(qpn) ? qperr_exp[qpn] : 0;
+    endfunction
+
+    function int unsigned qperr_pending_all();
+        int unsigned n;
+        n = 0;
+        foreach (qperr_exp[k]) n += qperr_exp[k];
+        return n;
+    endfunction
+
+    protected function void take_qperr(longint unsigned cyc);
+        int unsigned q;
+        q = int'(svif.qperr_qpn);
+        n_qperr++;
+        ep_qperr++;
+        qperr_log.push_back(q);
+        if (svif.qperr_status != `OMR_CQS_LOC_DMA_ERR) begin
+            omr_log::error("QPERR_STATUS", $sformatf(
+                           "cycle %0d: QP error report of QP %0d with status %0d, expected %0d",
+                           cyc,
+                           q,
+                           svif.qperr_status,
+                           `OMR_CQS_LOC_DMA_ERR
+                           ));
+        end
+        if (qperr_pending(q) == 0) begin
+            omr_log::error(
+                "QPERR_UNEXPECTED", $sformatf(
+                "cycle %0d: QP error report of QP %0d, with no failed fill or write-back", cyc, q));
+        end else begin
+            qperr_exp[q]--;
+            omr_log::info(name, $sformatf("cycle %0d: QP error report of QP %0d", cyc, q));
+        end
     endfunction
 
     function longint unsigned races(int unsigned qpn);
@@ -116,6 +172,13 @@ class ctx_monitor extends omr_component;
         p_wd_wait = dvif.wr_data_valid && !dvif.wr_data_ready;
         p_wd_data = dvif.wr_data_data;
         p_wd_last = dvif.wr_data_last;
+        if (p_qe_wait && (!svif.qperr_valid || svif.qperr_qpn != p_qe_qpn ||
+                          svif.qperr_status != p_qe_status)) begin
+            hold_error("QP error report", cyc);
+        end
+        p_qe_wait   = svif.qperr_valid && !svif.qperr_ready;
+        p_qe_qpn    = svif.qperr_qpn;
+        p_qe_status = svif.qperr_status;
     endfunction
 
     function void step(longint unsigned cyc);
@@ -135,6 +198,7 @@ class ctx_monitor extends omr_component;
             end
         end
         check_holds(cyc);
+        if (svif.qperr_valid && svif.qperr_ready) take_qperr(cyc);
         // Responses
         for (int c = 0; c < 5; c++) begin
             if (cvif[c].rsp_valid && cvif[c].rsp_ready) begin
@@ -191,5 +255,13 @@ class ctx_monitor extends omr_component;
                 cov.sample_evt(b);
             end
         end
+    endfunction
+
+    virtual function void report();
+        if (qperr_pending_all() != 0) begin
+            omr_log::error("QPERR_MISSING", $sformatf(
+                           "%0d QP error reports announced and never taken", qperr_pending_all()));
+        end
+        super.report();
     endfunction
 endclass

@@ -6,7 +6,11 @@
 // within NUM_QP + a margin of cycles, then correct operation under the same traffic. The final
 // checks (including the counter events, over the last reset's epoch) run at the end.
 // +reset_in_init=1 first resets the cache while its initialization (clearing the tag RAM, the
-// slot free list and the queue state) is in progress, with requests waiting at every client.
+// slot free list, the descriptor free list and the queue state) is in progress, with requests
+// waiting at every client: the Context cache document ("RAMs and storage") gives the longest walk
+// as CTX_QDS cycles (CTX_ROB_ENTRIES rounded up to a power of two: 256 in enclosure-100g, 16 in
+// boot-25g), so the reset comes 1 to CTX_QDS - 2 cycles after the power-on reset ends (random),
+// and the test fails (REACH) unless init_done was still low then.
 class ctx_reset_test extends ctx_test_base;
     int unsigned n_resets;
     bit          reset_in_init;
@@ -29,9 +33,23 @@ class ctx_reset_test extends ctx_test_base;
     virtual task body();
         e.start_traffic();
         if (reset_in_init) begin
-            // Power-on reset is 20 cycles; the initialization then takes about NUM_QP cycles
-            e.wait_cycles(30 + rng.range(0, cfg.num_qp / 2));
-            if (!e.mon.init_seen) begin
+            int unsigned qds;
+            int unsigned at;
+            qds = 1;
+            while (qds < cfg.rob_entries) qds *= 2;
+            at = rng.range(1, qds - 2);
+            while (e.in_reset()) e.wait_cycles(1);
+            e.wait_cycles(at);
+            if (e.mon.init_seen) begin
+                omr_log::error("INIT_SHORT", $sformatf(
+                               {
+                                   "init_done high %0d cycles after reset, before the %0d-cycle ",
+                                   "initialization walk (CTX_QDS) can have ended"
+                               },
+                               at,
+                               qds
+                               ));
+            end else begin
                 n_init_resets++;
                 omr_log::info(name, $sformatf("cycle %0d: reset during initialization", e.cycle));
                 clk_vif.pulse_reset(rng.range(1, 40));

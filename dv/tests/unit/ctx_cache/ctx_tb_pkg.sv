@@ -23,4 +23,5 @@ package ctx_tb_pkg;
     `include "ctx_tput_test.sv"
     `include "ctx_noblock_test.sv"
     `include "ctx_err_test.sv"
+    `include "ctx_spill_test.sv"
 endpackage

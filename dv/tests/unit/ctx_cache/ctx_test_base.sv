@@ -75,8 +75,9 @@ class ctx_test_base extends omr_test;
     endfunction
 
     // End of a test: read every working QP (checks the cached and DRAM state through the cache),
-    // push the working lines out and compare DRAM with the model, check the counter events.
-    task final_checks();
+    // push the working lines out and compare DRAM with the model, check the counter events
+    // (refused: misses whose fill the test knows was refused, ctx_env.check_events).
+    task final_checks(longint unsigned refused = 0);
         int unsigned n_equal;
         int unsigned n_cached;
         e.stop_traffic();
@@ -84,6 +85,6 @@ class ctx_test_base extends omr_test;
         e.read_range(cfg.work_lo, cfg.work_n);
         e.flush_and_check_dram(n_equal, n_cached);
         require("working and flush lines compared equal in DRAM", n_equal, cfg.work_n / 2);
-        e.check_events();
+        e.check_events(refused);
     endtask
 endclass

@@ -1,8 +1,9 @@
 // tb_ctx_cache: unit test top of omr_ctx_cache. Clock (period 2 time units), reset from power-on
 // (20 cycles) ORed with omr_clk_if.rst_req (reset under traffic), five client interfaces joined to
-// the cache's packed client vectors, the DMA client interface, the status interface. The bound
-// checkers of the cache and its common cells come with the sources of files.f. The test is
-// chosen with +test=NAME: random (default), race, reset, tput, noblock, err.
+// the cache's packed client vectors, the DMA client interface, the status interface (with the QP
+// error output m_qperr_*, whose ready the environment drives). The bound checkers of the cache and
+// its common cells come with the sources of files.f. The test is chosen with +test=NAME: random
+// (default), race, reset, tput, noblock, err, spill.
 module tb_ctx_cache #(
     parameter int NUM_QP          = 16384,
     parameter int QPN_W           = 14,
@@ -62,6 +63,7 @@ module tb_ctx_cache #(
     wire [   NC*TW-1:0] rsp_tag;
     wire [   NC*CW-1:0] rsp_data;
     wire [  DATA_W-1:0] wr_data_data;
+    wire [   QPN_W-1:0] qperr_qpn;
 
     for (genvar i = 0; i < NC; i++) begin : g_client
         assign req_valid[i]            = cif[i].req_valid;
@@ -77,6 +79,7 @@ module tb_ctx_cache #(
         assign cif[i].rsp_data         = rsp_data[i*CW+:CW];
     end
     assign dif.wr_data_data = 512'(wr_data_data);
+    assign sif.qperr_qpn    = 16'(qperr_qpn);
 
     omr_ctx_cache #(
         .NUM_QP         (NUM_QP),
@@ -125,10 +128,10 @@ module tb_ctx_cache #(
         .s_wr_rsp_ready (dif.wr_rsp_ready),
         .s_wr_rsp_tag   (dif.wr_rsp_tag),
         .s_wr_rsp_err   (dif.wr_rsp_err),
-        .m_qperr_valid  (),
-        .m_qperr_ready  (1'b1),
-        .m_qperr_qpn    (),
-        .m_qperr_status (),
+        .m_qperr_valid  (sif.qperr_valid),
+        .m_qperr_ready  (sif.qperr_ready),
+        .m_qperr_qpn    (qperr_qpn),
+        .m_qperr_status (sif.qperr_status),
         .evt            (sif.evt),
         .init_done      (sif.init_done)
     );
@@ -164,6 +167,12 @@ module tb_ctx_cache #(
             end
             "noblock": begin
                 ctx_noblock_test t;
+                t = new(ci, cv, dif, sif, NUM_QP, QPN_W, CTX_ENTRIES, CTX_WAYS, CTX_ROB_ENTRIES,
+                        DATA_W);
+                t.run();
+            end
+            "spill": begin
+                ctx_spill_test t;
                 t = new(ci, cv, dif, sif, NUM_QP, QPN_W, CTX_ENTRIES, CTX_WAYS, CTX_ROB_ENTRIES,
                         DATA_W);
                 t.run();

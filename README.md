@@ -183,7 +183,9 @@ Known weaknesses (found by review or tests, not fixed):
   reset.
 - Context cache: while its spill queue holds requests (blocked-miss table or descriptor pool
   exhausted), spilled requests come back about one per 10 cycles, and requests of QPs whose
-  line keeps a stale spill mark spill too; a write of the whole line is still filled first.
+  line keeps a stale spill mark spill too, hits included, for as long as the episode lasts (in
+  the unit spill test, before its hot lines' marks were cleared, such hits waited behind held
+  fills for over 2,000 cycles); a write of the whole line is still filled first.
 - Requester ACK handling: the outstanding-WQE pool has no per-QP limit, so one QP that is
   never acknowledged can stop TX for all QPs; the ACK's MSN is not used (records are kept on
   chip instead of re-reading WQEs from the send queue).
@@ -241,13 +243,6 @@ Failing or unfinished tests (listed in `dv/tests/known_failures.txt`, reported a
   landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
   the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
   latencies still add up past the budget.
-- `unit/ctx_cache/ctx_reset_init_enc`, `unit/ctx_cache/ctx_reset_init_boot`: the tests reset
-  the context cache during its initialization by waiting about NUM_QP/2 cycles, but the
-  initialization now lasts CTX_QDS cycles (256 / 17), so the reset comes after it.
-- `unit/ctx_cache/ctx_err_enc`, `unit/ctx_cache/ctx_err_boot`: the test checks the earlier
-  error behaviour (a failed fill's returned words kept and written back, a stale DRAM copy
-  after a write-back error); the context cache now installs a clean error line, poisons the QP
-  and retries write-backs (Context cache document, "Errors"); the test is to be rewritten.
 - `make test` takes past the ten-minute aim: the two top-level builds take about 8 minutes,
   the enclosure-100g runs about 2 minutes each (32,800-cycle init walk). (It took about 45
   minutes when `top/tput_64b_256qp_enc` hung until the runner's 30-minute guard; that run now
