@@ -667,8 +667,8 @@ unless ``init_done`` was still low then (``init_done`` was seen 17 cycles after 
 boot-25g). The spill test (``ctx_spill_enc``, ``_boot``) fills the blocked-miss table with misses
 behind held fills, spills at least two more, and requires hits of other QPs to complete within 200
 cycles (no figure is given for a spill episode; up to 81 cycles were seen with some seeds, 8 to 31
-with others) while requests are spilled (counted as accepted requests not yet counted as hit, miss or
-merge); it reaches the spill through the table, not through the descriptor pool: by the sizing of
+with others) while requests are spilled (counted as accepted requests not yet counted as hit, miss
+or merge); it reaches the spill through the table, not through the descriptor pool: by the sizing of
 section "Queue descriptor pool" the pool runs out only when every credit is held by a missing QP,
 so no hit can be accepted then. Run on this version with this testbench: all 26 unit runs pass
 (``ctx_spill_enc`` and ``_boot`` after their hot lines' spill marks were cleared by a second pass of
