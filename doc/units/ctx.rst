@@ -652,30 +652,30 @@ from this document, from its text. Its QP error output is connected (random read
 must have been announced by the test (a fill it made fail, a write-back it made fail three times),
 hold its valid and payload until taken and carry ``OMR_CQS_LOC_DMA_ERR``; event 7 is compared with
 the reports taken. The error test (``ctx_err_enc``, ``_boot``) checks section "Errors": a failed
-fill (error on every beat or on one) returns the error line to every request merged into it,
-drops their partial writes, is reported once and is never written back; the evicted poisoned QP
-is read without a fill (a refused fill, counted as a miss event without a DMA read) and returns
-the error line; the register file's whole-line write, on the cached error line or merged into the
-failing fill, clears it (later requests see its data, partial writes apply again), the line is
-written back at its eviction and the next read fills from DRAM; a write-back answered with one or
-two errors is sent again (two or three write requests in all, no report, DRAM then holds the line,
-a read issued during the retries returns the latest line); a write-back failing three times takes
-exactly three write requests, is reported, and the read issued during the retries issues no fill
-and returns the error line. The reset test with ``+reset_in_init=1`` resets at a random cycle 1 to
-``CTX_QDS - 2`` after the reset ends, inside the walk of section "RAMs and storage", and fails
-unless ``init_done`` was still low then (``init_done`` was seen 17 cycles after reset in
-boot-25g). The spill test (``ctx_spill_enc``, ``_boot``) fills the blocked-miss table with misses
-behind held fills, spills at least two more, and requires hits of other QPs to complete within 200
-cycles (no figure is given for a spill episode; up to 81 cycles were seen with some seeds, 8 to 31
-with others) while requests are spilled (counted as accepted requests not yet counted as hit, miss
-or merge); it reaches the spill through the table, not through the descriptor pool: by the sizing of
-section "Queue descriptor pool" the pool runs out only when every credit is held by a missing QP,
-so no hit can be accepted then. Run on this version with this testbench: all 26 unit runs pass
-(``ctx_spill_enc`` and ``_boot`` after their hot lines' spill marks were cleared by a second pass of
-hits: with the marks the loading left, the hot QPs' hits spilled and waited behind the held fills,
-section "Not built, limits"); the error test was also run on a copy of the design with one planted
-fault (a failed fill marks its way dirty) and failed (``WB_ERROR_LINE``: the error line was written
-back).
+fill (error on every beat or on one) returns the error line to every request merged into it, drops
+their partial writes, is reported once and is never written back; the evicted poisoned QP is read
+without a fill (a refused fill, counted as a miss event without a DMA read) and returns the error
+line; the register file's whole-line write, on the cached error line or merged into the failing
+fill, clears it (later requests see its data, partial writes apply again), the line is written back
+at its eviction and the next read fills from DRAM; a write-back answered with one or two errors is
+sent again (two or three write requests in all, no report, DRAM then holds the line, a read issued
+during the retries returns the latest line); a write-back failing three times takes exactly three
+write requests, is reported, and the read issued during the retries issues no fill and returns the
+error line. The reset test with ``+reset_in_init=1`` resets at a random cycle 1 to ``CTX_QDS - 2``
+after the reset ends, inside the walk of section "RAMs and storage", and fails unless ``init_done``
+was still low then (``init_done`` was seen 257 cycles after reset in enclosure-100g, 17 in boot-25g:
+``CTX_QDS`` + 1, against the walk of ``CTX_QDS`` cycles above). The spill test (``ctx_spill_enc``,
+``_boot``) fills the blocked-miss table with misses behind held fills, spills at least two more, and
+requires hits of other QPs to complete within 10 cycles (the 8-cycle hit latency plus 2; 8 was seen,
+with response ready always high) while requests are spilled (counted as accepted requests not yet
+counted as hit, miss or merge); it reaches the spill through the table, not through the descriptor
+pool: by the sizing of section "Queue descriptor pool" the pool runs out only when every credit is
+held by a missing QP, so no hit can be accepted then. Run on this version with this testbench: all
+26 unit runs pass (``ctx_spill_enc`` and ``_boot`` after their hot lines' spill marks were cleared
+by a second pass of hits: with the marks the loading left, the hot QPs' hits spilled and waited
+behind the held fills, section "Not built, limits"); the error test was also run on a copy of the
+design with one planted fault (a failed fill marks its way dirty) and failed (``WB_ERROR_LINE``: the
+error line was written back).
 
 Census (Yosys ``read_slang``; ``synth -flatten -run :fine``; cells of that netlist, flip-flop
 bits, and ``$mem`` arrays as width x depth), ``omr_ctx_cache`` alone:

@@ -11,14 +11,14 @@
 //    not yet counted as hit, miss or merge (a spilled request is counted only when it comes back
 //    and is decided again, section "Decisions (stage 2)"): at least 1 (NO_SPILL otherwise);
 // 4. clients 1 and 3 read the hot QPs for 400 cycles: every read must be answered while the fills
-//    are still held, each within 200 cycles of its acceptance, less than one memory read
-//    (SLOW_HIT; the document gives no hit latency during a spill episode, the largest seen is
-//    printed as a MEASURE line: up to 75 cycles in boot-25g with some seeds); the spill count
+//    are still held, each within 10 cycles of its acceptance (SLOW_HIT: the document's hit
+//    latency of 8 cycles, "Latency and throughput", plus 2, as in ctx_noblock_test; the largest
+//    seen is printed as a MEASURE line); the spill count
 //    is taken again at the end (still at least 1, so the hits completed while requests were
 //    spilled);
 // 5. the fills are released: every parked and spilled read returns its line (scoreboard).
 // The run fails unless hits completed while requests were spilled in every iteration (REACH).
-// Response ready always high. Final checks as every test (model, DRAM, counter events).
+// Response ready always high (no random stalls). Final checks as every test (model, DRAM, counter events).
 // Plusargs: +iters=N (4).
 class ctx_spill_test extends ctx_test_base;
     int unsigned     iters;
@@ -129,7 +129,7 @@ class ctx_spill_test extends ctx_test_base;
             if (!hits[i].responded) continue;
             l = int'(hits[i].rsp_cycle - hits[i].accept_cycle);
             if (l > lat_max) lat_max = l;
-            if (l > 200) begin
+            if (l > 10) begin
                 omr_log::error("SLOW_HIT", $sformatf(
                                "iteration %0d: %s answered %0d cycles after acceptance",
                                it,
@@ -189,7 +189,10 @@ class ctx_spill_test extends ctx_test_base;
         // Blocked-miss table entries (the Context cache document, "Blocked-miss table")
         n_bmt = (cfg.data_w == 128) ? 8 : 16;
         nb    = n_bmt + 2;
-        for (int c = 0; c < 5; c++) e.drv[c].rsp_ready_pct = 100;
+        for (int c = 0; c < 5; c++) begin
+            e.drv[c].rsp_ready_pct = 100;
+            e.drv[c].stall_ppm     = 0;
+        end
         e.wait_init();
         for (int unsigned s = nh; s < cfg.sets && hot_qps.size() < 64; s++) begin
             for (int unsigned w = 0; w < cfg.ways; w++) hot_qps.push_back(s + w * cfg.sets);
