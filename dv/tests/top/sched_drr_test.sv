@@ -161,8 +161,9 @@ class sched_drr_test #(
         foreach (sel[i]) e.ring(sel[i]);
         e.wait_cycles(FROZEN_WAIT);
         seen = f_qi.size() - from;
-        $display("MEASURE sched_frozen_frames %0d in %0d cycles target 0 : %s", seen,
-                 FROZEN_WAIT, (seen == 0) ? "met" : "MISSED");
+        // A check rather than a measurement (no MEASURE line): the error above fails the run
+        omr_log::info("STEP", $sformatf("%0d frames in %0d frozen cycles (0 expected)", seen,
+                                        FROZEN_WAIT));
         if (seen != 0)
             omr_log::error("STEP", $sformatf("%0d frames left A while frozen", seen));
         n_ok = 0;
@@ -203,9 +204,9 @@ class sched_drr_test #(
         seen = f_qi.size() - from;
         if (seen != 0)
             omr_log::error("STEP", $sformatf("step with nothing queued: %0d frames", seen));
-        $display("MEASURE sched_step %0d of %0d steps one frame of the list head, %0d frames on an empty step : %s",
-                 n_ok, 2 * sel.size(), seen, (n_ok == 2 * sel.size() && seen == 0) ? "met" :
-                 "MISSED");
+        omr_log::info("STEP", $sformatf("%0d of %0d steps gave one frame of the list head",
+                                        n_ok, 2 * sel.size()));
+        omr_log::info("STEP", $sformatf("%0d frames on the step with nothing queued", seen));
         e.fw_a.wr(REG_SCHED_CTRL, 32'h0);
     endtask
 
