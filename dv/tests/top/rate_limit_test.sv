@@ -211,8 +211,8 @@ class rate_limit_test #(
                          nm, r, target[i], ok ? "met" : "MISSED", n);
             end else begin
                 ok = (r >= rest) && n >= MIN_SAMPLES;
-                $display("MEASURE %s_unlimited %0.4f bytes/cycle target >= %0.4f : %s (%0d samples)",
-                         nm, r, rest, ok ? "met" : "MISSED", n);
+                $display("MEASURE %s_unlimited %0.4f bytes/cycle target >= %0.4f : %s (%0d %s)",
+                         nm, r, rest, ok ? "met" : "MISSED", n, "samples");
             end
             if (!ok)
                 omr_log::error("RATE", $sformatf(
