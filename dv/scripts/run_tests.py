@@ -88,6 +88,9 @@ def parse_lists(selected):
                                                      for p in plusargs):
                 sys.exit(f"{lst}:{num}: a {group} run needs its cycle limit, +max_cycles=N")
             full = f"{tdir.relative_to(ROOT / 'dv/tests')}/{name}"
+            # two runs of one name would share their working directory and their dumps
+            if any(r["name"] == full for r in runs):
+                sys.exit(f"{lst}:{num}: run name {name} is listed twice")
             sel = not selected or any(s in full for s in selected)
             runs.append({"name": full, "dir": tdir, "top": top, "params": params,
                          "plusargs": plusargs, "selected": sel})
