@@ -137,16 +137,17 @@ systemrdl-compiler and peakrdl-cheader.
 ## Measured results
 
 Cycle counts printed by the tests (`MEASURE` lines of `make test`; a missed target fails its
-run, listed as a known failure), enclosure-100g unless named,
-beside the specification's targets:
+run, listed as a known failure), enclosure-100g unless named, beside the specification's
+targets. Figures from one `make test` of the merged tree on the shared 8-core machine, except
+where a line names another run:
 
 | Target (specification) | Measured | Test |
 |---|---|---|
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 75.5 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
-| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle, 99.96 Gb/s on the wire (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.97 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 4.02 with seed 2); by hand with one Write per QP: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 100.0% of all-hit (99.95 against 99.95 Gb/s) | `top/tput_ctx_miss_enc` |
+| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 75.2 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
+| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.13% idle (256 frames) | `top/tput_4k_64qp_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.88 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 100.0% of all-hit (99.95 against 99.95 Gb/s, 2,048 frames) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
@@ -297,7 +298,7 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
   dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
   packet in this case (WQE parser and segmenter document, "Slot count").
-- Missed target: doorbell to first TX beat, 75.5 cycles against 60 (`top/lat_doorbell_enc`,
+- Missed target: doorbell to first TX beat, 75.2 cycles against 60 (`top/lat_doorbell_enc`,
   signature `MISSED lat_doorbell_0B`: the run fails on the miss alone). The doorbell now starts the WQE refill at once and
   the WQE request waits for it, so the path is one refill: about 4 cycles from the doorbell to
   the refill request, the DMA engine's 4 + 5 cycles around the 20-cycle read, 4 cycles from the
