@@ -139,10 +139,45 @@ layout timing is the sign-off.
 Results
 -------
 
+Units alone, boot-25g (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_units.sh 1`` with ``SYN_NUM_CORES=2`` or 1 on the shared machine, unit by unit:
+``sched``, ``seg``, ``desc``, ``rxp``, ``resp`` and ``ack`` on the tree with this round's
+scheduler, segmenter, descriptor cache, receive side and ACK handling; ``regs``, ``dma``,
+``txb`` and ``cmpl`` on the tree before those merges (the DMA engine, TX frame builder and
+completion unit did not change since; the register file has gained one register). The context
+cache's run (137,570 cells in the whole-design run below, before its redesign) had not finished
+when this was written; the enclosure-100g table (``syn/synth_units.sh 0``) was not run. Cells are
+the flow's standard cells and macros after synthesis, flip-flops the ``DFF`` cells, slack the
+worst setup slack at the slow corner before placement with the reset inputs left out.
+
+===== ======= ========== ====== ================= =========== ==========
+Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps mac_clk ps
+===== ======= ========== ====== ================= =========== ==========
+sched 22,987  3,895      0      3,147             +630.9      -
+seg   135,874 19,996     4      18,719            +356.6      -
+desc  39,402  7,276      12     6,526             +589.0      -
+rxp   58,362  10,198     34     15,179            +1,245.4    +1,692.9
+resp  67,600  12,428     10     10,206            +753.6      -
+ack   39,026  6,269      3      6,085             +832.0      -
+regs  69,221  8,887      0      9,288             +1,107.7    -
+dma   43,332  7,594      3      6,835             +1,133.3    -
+txb   112,367 20,906     4      17,243            +1,056.9    +1,973.2
+cmpl  39,218  7,923      0      5,771             +913.7      -
+===== ======= ========== ====== ================= =========== ==========
+
+No failing endpoint in any of them. Against the 40,000 cells per unit that a layout run takes,
+six units are over (seg, txb, regs, resp, rxp, dma): the segmenter keeps its per-slot arrays in
+flops (16 slots at enclosure-100g, 8 here), the TX frame builder and the register file carry
+records and counters in flops. The scheduler went from 27,046 cells before its redesign to
+22,987.
+
+
 What was run, on the sources as they stood when this section was written, with
 ``SYN_NUM_CORES=2`` on a machine shared with other jobs:
 
-- ``make synth`` (enclosure-100g): synthesis completed (31 minutes); its timing did not
+- ``make synth-top`` (enclosure-100g, whole): synthesis completed (31 minutes); its timing did not
   (below).
 - ``make synth-boot`` (boot-25g): synthesis (17 minutes) and ``syn/report_paths.tcl``
   (4 minutes) completed.
@@ -185,7 +220,7 @@ mac_clk and 156 back, all of them either a synchronizer's first register (10 eac
 output register of the TX or RX frame FIFO reading one of its entry registers, as the reason
 given for the asynchronous clock groups states.
 
-enclosure-100g (``make synth``)
+enclosure-100g (``make synth-top``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesized (``synth_stat.txt``): 1,252,712 cells, of which
@@ -214,7 +249,7 @@ top level   8,640        0       680
 Timing: **none obtained.** Loading the 1.25 million-cell netlist into OpenROAD for timing
 takes about 4.8 GB and timing it more: the flow's metrics step was killed by the machine's
 out-of-memory killer at 6.5 GB, and ``syn/report_paths.tcl`` run alone was stopped at 6.6 GB
-after 19 minutes with the shared machine out of memory. ``make synth`` needs a machine with
+after 19 minutes with the shared machine out of memory. ``make synth-top`` needs a machine with
 more free memory (or the unit-by-unit flow) to report enclosure-100g's slack.
 
 Both frame FIFOs between the clock domains (``omr_fifo_async``, about 50,000 cells each) hold

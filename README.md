@@ -165,11 +165,13 @@ measured 3.9988, 5.9974 and 8.0032, `top/rate_limit_enc`); four classes at quant
 packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a frozen scheduler
 lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
-Synthesis (`make synth-boot`, boot-25g, OpenROAD flow on ASAP7, slow corner, before placement):
-711,330 cells including 137 RAM macros, worst setup slack +714 ps on core_clk (2,500 ps) and
-+1,820 ps on mac_clk (3,200 ps); details and limits in `doc/synthesis.rst`. `make synth`
-(enclosure-100g) synthesized (1,252,712 cells, 2,932 macros) but its timing run did not finish
-on this machine.
+Synthesis, each unit alone (`make synth`, boot-25g, OpenROAD flow on ASAP7, slow corner, before
+placement; table and what each figure was run on in `doc/synthesis.rst`): the ten units measured
+all meet 400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +357 ps, the
+segmenter), but six are past the 40,000 cells per unit that the layout flow takes: segmenter
+135,874, TX frame builder 112,367, register file 69,221, responder 67,600, RX parser 58,362,
+DMA engine 43,332. The context cache's run had not finished and the enclosure-100g table was
+not run. The whole boot-25g netlist (`make synth-boot`, before this round) was 711,330 cells.
 
 ## Known issues
 
