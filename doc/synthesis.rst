@@ -221,7 +221,7 @@ output register of the TX or RX frame FIFO reading one of its entry registers, a
 given for the asynchronous clock groups states.
 
 enclosure-100g (``make synth-top``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Synthesized (``synth_stat.txt``): 1,252,712 cells, of which
 2,932 RAM macros (2,885 ``fakeregfile_128x64``, 43 ``fakeregfile_32x46``, 4
