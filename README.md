@@ -195,9 +195,10 @@ Features not yet built (specified in `doc/`):
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - Write with immediate does not read its receive WQE: the receive CQE carries wr_id 0 and a
   one-segment WQE is assumed.
-- CI targets coverage, formal and mutants, and `make pnr` (boot-25g is 711,330 cells, past the
-  flow's whole-design size, and the unit-by-unit flow is not built), the gate-level test and
-  the Icarus reset-from-X check.
+- CI targets coverage (`make coverage` exists outside CI), formal and mutants; `make pnr`
+  (boot-25g is far past the flow's whole-design size, and the unit-by-unit layout flow is not
+  built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
+  test and the Icarus reset-from-X check.
 - Corner cases not reached (their features are not built): an ACK in the cycle its timer fires,
   a duplicate Read during its response, an SLVERR in mid-gather with other QPs' CQEs bound for
   the same CQ. A PSN wrap inside a selective-repeat window is reached in the responder unit
@@ -267,7 +268,7 @@ Known weaknesses (found by review or tests, not fixed):
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
   (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
   registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
-  multi-queue next-pointer RAM to RAM address, rate-limiter 16x16 multiply, responder PSN
+  multi-queue next-pointer RAM to RAM address (context cache and ACK handling), responder PSN
   stage 1, completion stage 1.
 - RX parser: the request and response partitions have fixed equal sizes, and an ACK never
   supersedes a queued ACK of its QP; the response queue holds at most 512 headers (64 at
@@ -277,15 +278,28 @@ Known weaknesses (found by review or tests, not fixed):
   own QP stays ready-to-send (the QP error path is not built).
 - Descriptor cache: cells are still chosen by the low QPN bits (storage that follows active
   QPs is not built; `doc/units/desc.rst` gives the arithmetic), so with 1,024 active QPs every
-  turn refills its cell and waits one memory read latency. The segmenter does not yet take the
-  cache's `err` answer (it sees hit 0 and re-queues the QP), so a refill that fails every time
-  is fetched again on every turn of its QP instead of stopping the QP. The cache is not told
+  turn refills its cell and waits one memory read latency. The cache is not told
   when a QP is created again, so a new QP with the QPN of one whose window is still cached can
   be served from that window. After a DMA error on the last segment of a WQE longer than the
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
+- Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
+  (segmenter 135,874, TX frame builder 112,367, register file 69,221, responder 67,600, RX
+  parser 58,362, DMA engine 43,332; `make synth`, first measurement, not yet worked on): the
+  segmenter's per-slot arrays, the TX frame builder's records and the 64 flop counters sit in
+  flops; the RX parser's header FIFOs grew to 512 x 366 bits per partition (enclosure-100g) when
+  its credits were sized from the buffer.
+- Before this round's testbench changes, `top/write_random_boot` (seed 2) on the merged RTL sent
+  its last frame and then never finished (ended by the runner's wall-clock guard; run again
+  alone, it stopped at the same frame): undiagnosed. With the current testbench, whose
+  stimulus for the same seed differs, seeds 2 to 8 complete. A hang in the requester flow
+  (parked QPs and wakes, waiting descriptor requests) that today's stimulus does not reach is
+  not ruled out.
+- `make lint`'s format check: `verible-verilog-format --verify` exits 0 on a file it cannot
+  parse (the top-level test classes with the `OMR_TB_VIFS_T` macro in a constructor), so those
+  files are not format-checked.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
@@ -295,7 +309,9 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   `wqe_idx` in its receive CQE.
 - Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
   Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
-  per packet against 5 (the listed run, 8 Writes per QP, reaches 3.97). Each packet takes two
+  per packet against 5, measured by hand on the segmenter's branch before the other units of
+  this round were merged, not measured again (the listed run, 8 Writes per QP, reaches 3.88
+  on the merged tree). Each packet takes two
   segmenter turns (its first WQE request misses in the descriptor cache and ends with `RETRY`),
   and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
   dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
