@@ -321,6 +321,29 @@ Configuration from the register file
     ``cfg_<name>``, listed in :doc:`registers`. They change only while the affected function
     is idle, as the register descriptions state.
 
+On-chip state indexed by QPN
+----------------------------
+
+The specification's budget: at most 32 on-chip bits per QP in arrays indexed by QPN, for the
+whole block (the active-QP state, list links and class); every other per-connection field lives
+in the QP context in DRAM, reached through the context cache. What the block holds today, at
+enclosure-100g (16,384 QPs):
+
+=========================== ============================================= ============
+Unit                        Array                                         Bits per QP
+=========================== ============================================= ============
+doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
+doorbell scheduler          class-list next pointer                       14
+doorbell scheduler          latest SQ producer index                      16
+requester ACK handling      outstanding-record queue state (multi-queue)  45
+context cache               none (queue descriptors are a pool of 256)    0
+=========================== ============================================= ============
+
+In all 80 bits per QP against the budget of 32: **missed**. The scheduler's producer index
+belongs in the QP context and the ACK handling's queues go with the MSN-based release of its
+document ("Per-QP on-chip state"); neither is built. The descriptor cache's cells are chosen by
+the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
+
 Clock domains and reset
 -----------------------
 
