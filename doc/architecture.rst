@@ -58,9 +58,9 @@ register file         regs   AXI4-Lite subordinate, registers, doorbell pages, Q
                              counters (64 x 48 bit), interrupt registers, debug window      (flops)
 doorbell scheduler    sched  64-deep doorbell FIFO, per-QP state and class, intrusive       state and class 2 Ki x 40
                              class lists, DRR over 4 classes, burst re-queue, parking       (8 QPs a word), SQ PI
-                             until a wake                                                   16 Ki x 16, next 16 Ki x 14
+                             until a wake                                                   and next 16 Ki x 30
 descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags, refill   128 KB data 1r1w,
-                             by DMA below a threshold, stale refills dropped               cell records 256 x ~64
+                             by DMA below a threshold, stale refills dropped               cell records 256 x 177
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, per-QP     data 64 KB, tags, reorder
                              logical queues, 256-entry reorder buffer), write-back          buffer 256 x 128 B
