@@ -62,8 +62,8 @@ doorbell scheduler    sched  64-deep doorbell FIFO, per-QP state and class, intr
 descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags, refill   128 KB data 1r1w,
                              by DMA below a threshold, stale refills dropped               cell records 256 x 177
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
-context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, per-QP     data 64 KB, tags, reorder
-                             logical queues, 256-entry reorder buffer), write-back          buffer 256 x 128 B
+context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
+                             queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
 DMA engine            dma    AXI4 manager, 3 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
