@@ -146,9 +146,9 @@ Units alone, boot-25g (``make synth``)
 ``sched``, ``seg``, ``desc``, ``rxp``, ``resp`` and ``ack`` on the tree with this round's
 scheduler, segmenter, descriptor cache, receive side and ACK handling; ``regs``, ``dma``,
 ``txb`` and ``cmpl`` on the tree before those merges (the DMA engine, TX frame builder and
-completion unit did not change since; the register file has gained one register). The context
-cache's run (137,570 cells in the whole-design run below, before its redesign) had not finished
-when this was written; the enclosure-100g table (``syn/synth_units.sh 0``) was not run. Cells are
+completion unit did not change since; the register file has gained one register); ``ctx`` on
+the tree with this round's context cache (137,570 cells in the whole-design run below, before
+its redesign). The enclosure-100g table (``syn/synth_units.sh 0``) was not run. Cells are
 the flow's standard cells and macros after synthesis, flip-flops the ``DFF`` cells, slack the
 worst setup slack at the slow corner before placement with the reset inputs left out.
 
@@ -165,10 +165,12 @@ regs  69,221  8,887      0      9,288             +1,107.7    -
 dma   43,332  7,594      3      6,835             +1,133.3    -
 txb   112,367 20,906     4      17,243            +1,056.9    +1,973.2
 cmpl  39,218  7,923      0      5,771             +913.7      -
+ctx   115,080 24,157     93     24,707            +70.7       -
 ===== ======= ========== ====== ================= =========== ==========
 
-No failing endpoint in any of them. Against the 40,000 cells per unit that a layout run takes,
-six units are over (seg, txb, regs, resp, rxp, dma): the segmenter keeps its per-slot arrays in
+No failing endpoint in any of them; the context cache's +70.7 ps is the thinnest margin.
+Against the 40,000 cells per unit that a layout run takes, seven units are over (seg, ctx, txb,
+regs, resp, rxp, dma): the segmenter keeps its per-slot arrays in
 flops (16 slots at enclosure-100g, 8 here), the TX frame builder and the register file carry
 records and counters in flops. The scheduler went from 27,046 cells before its redesign to
 22,987.

@@ -166,12 +166,12 @@ packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a fr
 lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
 Synthesis, each unit alone (`make synth`, boot-25g, OpenROAD flow on ASAP7, slow corner, before
-placement; table and what each figure was run on in `doc/synthesis.rst`): the ten units measured
-all meet 400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +357 ps, the
-segmenter), but six are past the 40,000 cells per unit that the layout flow takes: segmenter
-135,874, TX frame builder 112,367, register file 69,221, responder 67,600, RX parser 58,362,
-DMA engine 43,332. The context cache's run had not finished and the enclosure-100g table was
-not run. The whole boot-25g netlist (`make synth-boot`, before this round) was 711,330 cells.
+placement; table and what each figure was run on in `doc/synthesis.rst`): all eleven units meet
+400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +70.7 ps, the context
+cache), but seven are past the 40,000 cells per unit that the layout flow takes: segmenter
+135,874, context cache 115,080, TX frame builder 112,367, register file 69,221, responder
+67,600, RX parser 58,362, DMA engine 43,332. The enclosure-100g table was not run. The whole
+boot-25g netlist (`make synth-boot`, before this round) was 711,330 cells.
 
 ## Known issues
 
@@ -285,8 +285,8 @@ Known weaknesses (found by review or tests, not fixed):
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
 - `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
-- Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
-  (segmenter 135,874, TX frame builder 112,367, register file 69,221, responder 67,600, RX
+- Area: at boot-25g seven units are each past the 40,000 cells that one layout run takes
+  (segmenter 135,874, context cache 115,080, TX frame builder 112,367, register file 69,221, responder 67,600, RX
   parser 58,362, DMA engine 43,332; `make synth`, first measurement, not yet worked on): the
   segmenter's per-slot arrays, the TX frame builder's records and the 64 flop counters sit in
   flops; the RX parser's header FIFOs grew to 512 x 366 bits per partition (enclosure-100g) when
