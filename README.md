@@ -328,21 +328,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
   not reported) and a scatter write error gives a success CQE: silent data corruption
   (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR stops the victim QP and the other QPs complete, but the victim's WQEs get no error CQE (`top/axi_err_desc_boot`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
-- `make test` is not yet within the ten-minute aim. Measured on the shared 8-core machine (load
-  average 12 to 37 from the other engineers' builds), `make test PARALLEL=2 TOP_JOBS=2`: 81
-  minutes of wall time, 78 CPU-minutes (187 passed, 2 failed: two new reset checks on
-  testbench-driven buses, fixed since and those runs passed again in builds of their own).
-  Where the time goes: the two top-level builds 745 s (boot-25g) and 1,027 s
-  (enclosure-100g) at once (about 5 to 6 minutes each at a load of 10); 67 builds in all (102
-  before the priority-encoder and RAM sweeps were folded into one build each), 9,714 s of
-  build wall time summed; runs 4,912 s summed, of which the boot-25g top-level runs 6 to
-  263 s, the enclosure-100g ones 79 to 382 s, each starting with the 32,800-cycle init walk
-  (82 of the 91 us of `top/write_basic_enc`, about 20 s of wall time per run), and
-  `top/tput_ctx_miss_enc` 1,173 s, the longest. The hung `top/tput_64b_256qp_enc` now ends at
-  the progress watchdog (114 s alone, 382 s under that load) instead of the 30-minute
-  wall-clock guard. Estimate without other load, from the 78 CPU-minutes: about 12 to 15
-  minutes on 8 cores (default `PARALLEL=4`; the enclosure-100g build and
-  `tput_ctx_miss_enc` make the longest chain) and about 40 to 45 on 2. Still to do: fold the
-  remaining unit sweeps (FIFOs, arbiters, synchronizers, multi-queue), shorten
-  `tput_ctx_miss_enc`, and the init walk goes with the per-QP state that the context cache
-  and ACK handling keep indexed by QPN.
+- `make test` is not yet within the ten-minute aim: `.ci/run` (lint, test, elab) in a clean clone
+  of the merged tree took 19.5 minutes of wall time on this 8-core machine (103 CPU-minutes;
+  `make test` 231 passed, 0 failed, 9 known; a niced synthesis job ran beside it). From the CPU
+  time, about 55 to 60 minutes on 2 cores (an estimate, not measured). Where the time goes: the
+  two top-level builds (about 3 to 6 minutes each), 71 builds in all, and the enclosure-100g
+  runs, each starting with a 16,400-cycle init walk (the ACK handling's per-QPN queues); still
+  to do: fold the remaining unit sweeps into fewer builds and remove that init walk.
