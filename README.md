@@ -327,7 +327,9 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
   not reported) and a scatter write error gives a success CQE: silent data corruption
-  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR stops the victim QP and the other QPs complete, but the victim's WQEs get no error CQE (`top/axi_err_desc_boot`). A CQE write error (`top/axi_err_cmpl_boot`) is reported as specified.
+  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR stops the victim QP and the other QPs
+  complete, but the victim's WQEs get no error CQE (`top/axi_err_desc_boot`). A CQE write error
+  (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` is not yet within the ten-minute aim: `.ci/run` (lint, test, elab) in a clean clone
   of the merged tree took 19.5 minutes of wall time on this 8-core machine (103 CPU-minutes;
   `make test` 231 passed, 0 failed, 9 known; a niced synthesis job ran beside it). From the CPU
