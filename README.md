@@ -259,7 +259,9 @@ Known weaknesses (found by review or tests, not fixed):
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
-  polls until its bucket has refilled (parking until the eligibility time is not built); the
+  polls until its bucket has refilled (parking until the eligibility time is not built); a QP
+  whose WQE request the descriptor cache answers with hit 0 (no refill credit, no room to wait,
+  its cell held by another QP) ends with `RETRY` and polls the same way; the
   scheduler does not hand out the SQ index, so the first WQE request waits for the context
   read. The window's `una_psn` and `sq_done` are read once per turn.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
