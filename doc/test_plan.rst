@@ -306,7 +306,7 @@ unless a job's write-back needed a merged response; then 300 responses for one Q
 the cycle its QP's wake left the FIFO, where it must not merge); ``tput_enc``, ``tput_boot``
 (two one-packet WQEs on each of 255 or 63 QPs, context hits of 8 cycles, all readys high, the
 ACKs back to back: ``MEASURE ack_rate``, cycles from the first ACK accepted to the last
-write-back accepted per ACK, against the designer's stated goal of at most 4; a miss fails).
+write-back accepted per ACK, against the unit document's stated goal of at most 4; a miss fails).
 
 Where the specification leaves a choice the model accepts each reading, and counts it: a job
 whose boundary passes ``una_psn`` while ``lim`` holds ``una_psn`` and nothing is released may

@@ -247,7 +247,7 @@ the 255-response limit, the record pool filling and draining, wake merging, and 
 
 - Verilator ``--lint-only -Wall`` and slang ``-Werror`` of the unit alone and of ``omr_top``
   (``make lint``), both configurations; Yosys elaboration (``make elab``), both.
-- A private smoke simulation by the designer (not part of ``dv/``), both configurations, from
+- A private smoke simulation (not part of ``dv/``), both configurations, from
   random initial state, with the bound checkers ``omr_ack_handler_chk``,
   ``omr_multi_queue_chk``, ``omr_fifo_sync_chk``, ``omr_skid_buffer_chk``,
   ``omr_prio_enc_chk``, ``omr_ram_1r1w_chk``: up to 200 QPs with PSNs and SQ indices starting

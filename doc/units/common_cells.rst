@@ -384,7 +384,7 @@ Test           ``tb_multi_queue`` against a queue model (one queue per queue id)
                points. 7 runs: 16,384 x 1,024, 64 x 128, 4 x 16, and the non-power-of-two
                sizes 48 x 264 (the context cache's cell count) and 5 x 13 (queues x cells),
                all with ``PEEK`` = 0. The look-up is exercised only inside the requester ACK
-               handling (its designer's private smoke bench and the top-level tests); the
+               handling (a private smoke bench and the top-level tests); the
                unit test does not cover it yet
 ============== =================================================================================
 

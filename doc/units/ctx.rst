@@ -644,7 +644,7 @@ entries of boot-25g went from 4 to 8, and passed); the top-level runs ``top/writ
 ``top/tput_ctx_miss_enc`` pass (the boot-25g ones both with 4 write-back entries and again with the
 final 8); ``top/tput_ctx_miss_enc`` measures 65.9 % of the all-hit throughput (65.83 against 99.95
 Gb/s; target at least 90 %, missed; 66.1 % before this version). ``top/write_basic_16sge`` and
-``top/write_random_long_enc`` were not run. A designer smoke bench outside the repository (boot-25g
+``top/write_random_long_enc`` were not run. A smoke bench outside the repository (boot-25g
 parameters, every bound checker on) checked the error handling directly and passed.
 
 The unit testbench against a reference model (``dv/tests/unit/ctx_cache``) is written separately

@@ -176,7 +176,7 @@ its partition.
   of the 1,024-QP target (at most one fill and one write-back per 4 KB packet).
 * boot-25g (2 KB, 16-byte beats): 25 Gb/s gather needs 3.1 GB/s x (latency + 64 cycles); the
   1,280-byte gather share covers it up to about 100 cycles of memory latency (about 20 Gb/s at
-  200 cycles). The lead may give gather a larger ``RD_SHARE`` in boot-25g if a test needs it.
+  200 cycles). An integrator may give gather a larger ``RD_SHARE`` in boot-25g if a test needs it.
 
 Measured (private smoke run of the TX frame builder gathering through this engine, AXI read
 latency 200 to 207 cycles, reordering across IDs, 4 KB payloads, MAC always ready): 291 frames of

@@ -281,7 +281,7 @@ What was run
 
 For the refused requests: the top-level runs ``top/write_basic``, ``top/write_random``,
 ``top/write_imm``, ``top/write_reset``, ``top/rx_malformed`` (both configurations),
-``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a designer's private
+``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a private
 directed simulation (outside the repository) sent each refusal of :doc:`../transport` to the
 responder alone at boot-25g sizes and saw the specified NAK, no write request, and the refusal
 events and drop reports. ``unit/responder`` (all six runs) passes: each QP's context carries the MTU

@@ -358,7 +358,7 @@ What was run
 The top-level runs ``top/rx_malformed``, ``top/write_basic``, ``top/write_random``,
 ``top/write_imm``, ``top/write_reset`` (both configurations), ``top/lat_ack_enc`` and
 ``top/tput_64b_256qp_enc`` pass; the last now finishes (2,304 ACKs sent, 2,304 received, no
-``BUF_FULL`` drop). A designer's private simulation of the parser alone (outside the
+``BUF_FULL`` drop). A private simulation of the parser alone (outside the
 repository), at both configurations, sent runts of every length from 1 to 77 bytes (74 to 77
 tagged) each after a frame of three kinds and saw one ``LENGTH`` drop each, a frame received
 while disabled dropped as ``DISABLED``, a frame cut by ``mac_rst`` dropped as ``MAC_ERR``, and a

@@ -15,7 +15,7 @@
 //            ACKs drain the pool while the records refill it;
 //   tput   - two one-packet WQEs on each of many QPs, context hits (8 cycles), all readys
 //            high, one ACK per WQE back to back: prints MEASURE ack_rate (target at most 4
-//            cycles per ACK, the designer's stated goal) and fails when missed.
+//            cycles per ACK, the unit document's stated goal) and fails when missed.
 // Knobs (plusargs): +qps, +rsps, +lat_min, +lat_max, +slow_pct, +lat_slow, +ctx_ready_pct,
 // +cqe_pct, +wake_pct, +wake_gap (wake ready one cycle in wake_gap + 1).
 //   wake   - random traffic on one QP, wake ready one cycle in wake_gap + 1: fails unless wakes

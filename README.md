@@ -155,7 +155,7 @@ Unit-level figures: context cache hit latency 8 cycles and one request accepted 
 request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 3.15 cycles per ACK at enclosure-100g
 (510 ACKs on 255 QPs) and 3.25 at boot-25g (126 on 63), context hits of 8 cycles, against the
-designer's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+unit document's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
