@@ -298,7 +298,10 @@ Known weaknesses (found by review or tests, not fixed):
   alone, it stopped at the same frame): undiagnosed. With the current testbench, whose
   stimulus for the same seed differs, seeds 2 to 8 complete. A hang in the requester flow
   (parked QPs and wakes, waiting descriptor requests) that today's stimulus does not reach is
-  not ruled out.
+  not ruled out. One suspect, found by reading: the ACK handling caps `una_psn` at the
+  context's `next_psn`, which the segmenter writes only at the end of a turn, so an ACK that
+  lands during a long turn moves `una_psn` only to the turn's start; if no later ACK follows,
+  a QP parked on its send window (`WINDOW`) would wait for a wake that never comes.
 - `make lint`'s format check: `verible-verilog-format --verify` exits 0 on a file it cannot
   parse (the top-level test classes with the `OMR_TB_VIFS_T` macro in a constructor), so those
   files are not format-checked.
