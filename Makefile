@@ -17,11 +17,11 @@ RTL_SRC      := $(shell find rtl -name '*.v' -o -name '*.vh' | sort)
 DV_SRC       := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_SRC   := $(filter %.v %.sv,$(RTL_SRC) $(DV_SRC))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-regs test sim coverage elab regs clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regs lint-driver test sim coverage elab regs clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-regs
+lint: lint-verilator lint-slang lint-format lint-regs lint-driver
 
 # Verilator -Wall on each shipped configuration; waivers (each with its reason) in lint/verilator.vlt
 lint-verilator:
@@ -45,6 +45,13 @@ lint-format:
 	  verible-verilog-format --flagfile=.verible-format --verify $$f >/dev/null 2>&1 || \
 	    { echo "needs formatting: $$f"; bad=1; }; \
 	done; exit $$bad
+
+# The shipped driver compiles warning-free as C11 and as C++ (the top-level testbench runs it
+# through DPI-C, compiled as C++), and so does its testbench bridge
+lint-driver:
+	gcc -std=c11 -Wall -Wextra -Werror -pedantic -fsyntax-only sw/omr_driver.c
+	g++ -x c++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only sw/omr_driver.c
+	g++ -std=c++17 -Wall -Wextra -Werror -fsyntax-only dv/tests/top/omr_drv_bridge.cc
 
 # The committed register header, reference and test register table match the SystemRDL source
 lint-regs:

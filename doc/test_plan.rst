@@ -79,6 +79,13 @@ Test                    Stimulus                                                
                         SystemRDL source: reset values, read-write patterns, read-only
                         and write-1-to-clear bits, strobes, unmapped addresses
 ``sim_write``           one Write of 3,000 bytes in 3 SGEs, with a transcript        boot
+``driver_write``        the shipped driver (``sw/omr_driver.c``) in the loop through boot
+                        DPI-C: init, CQ and QP creation, receive and send posting,
+                        doorbells and CQ polling all by the driver's functions (its
+                        register accesses as AXI4-Lite transactions); 3 pairs, 12
+                        random Writes and Writes with immediate; the context line
+                        read back equals the layout's, the driver's producer indices
+                        follow the segment counts
 ``lat_doorbell``        doorbell to first TX beat with context and descriptor warm   enc
 ``lat_ack``             last RX beat of a request to the first beat of its ACK       enc
 ``tput_4k_64qp``        4 KB Writes on 64 pairs, warm, MAC paced at 100 Gb/s         enc

@@ -310,6 +310,53 @@ int omr_post_send(struct omr_dev *dev, struct omr_sq *sq, const struct omr_send_
     return OMR_OK;
 }
 
+/* A receive WQE has the send WQE's layout (Data structures, "Receive WQE"): only nsge, nseg,
+ * wr_id and the SGEs are used. */
+int omr_post_recv(struct omr_dev *dev, struct omr_rq *rq, const struct omr_recv_wr *wr)
+{
+    uint8_t seg[WQE_SEG_BYTES];
+    uint32_t nseg;
+    uint32_t length = 0;
+    uint32_t size = 1u << rq->log;
+    uint32_t s;
+    uint32_t i;
+
+    if (wr->num_sge > WQE_MAX_SGE) {
+        return OMR_ERR_ARG;
+    }
+    nseg = 1u;
+    if (wr->num_sge > WQE_SGES_IN_CTRL) {
+        nseg += (wr->num_sge - WQE_SGES_IN_CTRL + WQE_SGES_IN_EXT - 1u) / WQE_SGES_IN_EXT;
+    }
+    if ((uint16_t)(rq->pi - rq->ci) + nseg > size) {
+        return OMR_ERR_FULL;
+    }
+    for (i = 0; i < wr->num_sge; i++) {
+        length += wr->sge[i].len;
+    }
+    for (s = 0; s < nseg; s++) {
+        uint64_t addr = rq->base + WQE_SEG_BYTES * ((uint32_t)(rq->pi + s) & (size - 1u));
+        memset(seg, 0, sizeof(seg));
+        if (s == 0) {
+            put_le(seg, 2, 1, wr->num_sge);
+            put_le(seg, 3, 1, nseg);
+            put_le(seg, 4, 4, length);
+            put_le(seg, 24, 8, wr->wr_id);
+            for (i = 0; i < WQE_SGES_IN_CTRL && i < wr->num_sge; i++) {
+                put_sge(seg, 32u + 16u * i, &wr->sge[i]);
+            }
+        } else {
+            uint32_t first = WQE_SGES_IN_CTRL + WQE_SGES_IN_EXT * (s - 1u);
+            for (i = 0; i < WQE_SGES_IN_EXT && first + i < wr->num_sge; i++) {
+                put_sge(seg, 16u * i, &wr->sge[first + i]);
+            }
+        }
+        dev->mem_write(dev->ctx, addr, seg, sizeof(seg));
+    }
+    rq->pi = (uint16_t)(rq->pi + nseg);
+    return OMR_OK;
+}
+
 void omr_ring_sq(struct omr_dev *dev, const struct omr_sq *sq)
 {
     dev->reg_write(dev->ctx, db_offset(sq->qpn, 0), sq->pi);

@@ -106,6 +106,22 @@ struct omr_send_wr {
     const struct omr_sge *sge;
 };
 
+/* Receive queue state kept by the driver */
+struct omr_rq {
+    uint32_t qpn;
+    uint64_t base; /* 64-byte aligned ring of 2^log segments */
+    uint8_t log;
+    uint16_t pi; /* producer index in segments, modulo 2^16 */
+    uint16_t ci; /* consumer index as known from receive CQEs */
+};
+
+/* Receive work request: the buffers a Send (or the WQE a Write with immediate) consumes */
+struct omr_recv_wr {
+    uint64_t wr_id;
+    uint32_t num_sge; /* 0..16 */
+    const struct omr_sge *sge;
+};
+
 /* Completion queue state kept by the driver */
 struct omr_cq {
     uint32_t cqn;
@@ -131,6 +147,7 @@ int omr_qp_write_ctx(struct omr_dev *dev, uint32_t qpn, const uint64_t line[16],
 int omr_qp_read_ctx(struct omr_dev *dev, uint32_t qpn, uint64_t line[16]);
 int omr_qp_create(struct omr_dev *dev, const struct omr_qp_attr *attr, struct omr_sq *sq);
 int omr_post_send(struct omr_dev *dev, struct omr_sq *sq, const struct omr_send_wr *wr);
+int omr_post_recv(struct omr_dev *dev, struct omr_rq *rq, const struct omr_recv_wr *wr);
 void omr_ring_sq(struct omr_dev *dev, const struct omr_sq *sq);
 void omr_ring_rq(struct omr_dev *dev, uint32_t qpn, uint16_t rq_pi);
 int omr_cq_create(struct omr_dev *dev, struct omr_cq *cq, uint8_t vector, int irq_en);

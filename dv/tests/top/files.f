@@ -70,3 +70,6 @@ dv/assertions/omr_top_binds.sv
 -f rtl/omr.f
 dv/tests/top/omr_top_tb_pkg.sv
 dv/tests/top/tb_top.sv
+sw/omr_driver.c
+dv/tests/top/omr_drv_bridge.cc
+-LDFLAGS -pthread

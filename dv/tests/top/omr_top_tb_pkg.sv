@@ -63,4 +63,5 @@ package omr_top_tb_pkg;
     `include "sim_write_test.sv"
     `include "rate_limit_test.sv"
     `include "sched_drr_test.sv"
+    `include "driver_write_test.sv"
 endpackage

@@ -525,6 +525,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "driver_write": begin
+                driver_write_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
