@@ -6,8 +6,8 @@
 // (omr_regfile_qp_cmd), CQ setup with cqcmd/cqrsp (omr_regfile_cq_cmd), doorbell decoder with
 // the db stream (omr_regfile_db), counters (omr_counters).
 // Writes: performed in the cycle the addressed target can take them; a doorbell or command
-// target that cannot (doorbell FIFO full, context request or command busy) holds the write and
-// its response. Unmapped addresses answer SLVERR (reads return 0).
+// target that cannot (doorbell FIFO full, context request or command busy, a counter snapshot
+// while the previous one is being swept) holds the write and its response. Unmapped addresses answer SLVERR (reads return 0).
 // Latency: write, AW and W accepted to BVALID 2 cycles when not held; read, AR accepted to RVALID
 // 3 cycles.
 // evt[7:0] (registered pulses): 0 SQ doorbell, 1 RQ doorbell, 2 cycle with a write held,
@@ -261,6 +261,7 @@ module omr_regfile #(
     wire          cq_hold;
     wire          sq_hold;
     wire          rq_hold;
+    wire          cnt_hold;
     reg           hold;
 
     always @* begin
@@ -269,6 +270,7 @@ module omr_regfile #(
             T_CQ:    hold = cq_hold;
             T_SQ_DB: hold = sq_hold;
             T_RQ_DB: hold = rq_hold;
+            T_CNT:   hold = cnt_hold;
             default: hold = 1'b0;
         endcase
     end
@@ -498,6 +500,7 @@ module omr_regfile #(
         .wr_addr     (wr_off),
         .wr_data     (wr_data),
         .wr_be       (wr_be),
+        .wr_hold     (cnt_hold),
         .rd_en       (rd_valid),
         .rd_addr     (rd_off),
         .rd_data     (cnt_rd_data),
