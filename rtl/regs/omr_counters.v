@@ -1,22 +1,21 @@
 // omr_counters: event counter bank: NUM_COUNTERS counters of CNT_W bits, each counting the
 // single-cycle pulses of one of NUM_EVENTS event inputs chosen by its select register (CNT_SEL),
 // with an atomic snapshot-and-clear (CNT_CTRL.snapshot) into shadows read as lo/hi words.
-// Counting: events registered, each counter's selected event registered (one pulse per counter
-// and cycle at most; counters selecting the same event each count it), then added to a PEND_W-bit
-// pending count in flops. The counters and shadows live in one omr_ram_1r1w row per counter
-// ({half 1, half 0}; bank_reg names the counting half, the other is the shadow). A sweep visits
-// one row per cycle in order (read, then add its pending count and write one cycle later); a
-// row is revisited 64 or more cycles later, so no forwarding is needed.
-// Snapshot (the cycle after the performed CNT_CTRL write): every pending count plus its pulse of
-// that cycle moves to a second pending count (psnap), the halves swap and every row is marked
-// stale; the sweep then folds psnap into the shadow half and restarts the counting half from the
-// pending count. Reads of a stale row add psnap, so a read sees the snapshot from the next cycle.
-// A snapshot write while rows are stale (at most about 100 cycles) is held (wr_hold). After reset
-// every row is stale with a zero base, so counters and shadows read 0.
-// Register reads: rd_data one cycle after rd_en (selects registered, shadows from the RAM). A
-// shadow read takes the RAM read port for its cycle and the sweep waits (the AXI4-Lite front end
-// issues at most one read in three cycles, so a sweep round is at most 96 + 1 cycles and a
-// pending count never exceeds 97 < 2^PEND_W).
+// Counting: each event input has a TOT_W-bit running total in flops (one pulse per event and
+// cycle; counters selecting the same event each count it). The counters, their shadows and the
+// total each counter last took ("last") live in one omr_ram_1r1w row per counter ({last, half 1,
+// half 0}; bank_reg names the counting half). A sweep visits one row per cycle in order: read,
+// then one cycle later count += total[select] - last, last = total[select], written back. A row
+// is revisited 64 or more cycles later, so no forwarding is needed.
+// CNT_SEL write: held (wr_hold) until the sweep visits that counter; the visit then counts the old
+// event up to the write and takes the new event's total as its base.
+// Snapshot (the cycle after the performed CNT_CTRL write): the totals are copied (snap_tot), the
+// halves swap and every row is marked stale; the sweep folds snap_tot[select] - last into each
+// shadow and restarts its count. Reads of a stale row add the same term, so a read sees the
+// snapshot from the next cycle. CNT_CTRL and CNT_SEL writes wait while rows are stale. After reset
+// every row is stale with a zero base. Register reads: rd_data one cycle after rd_en; a shadow
+// read takes the RAM read port and the sweep waits (the AXI4-Lite front end issues at most one
+// read in three cycles: a round is at most 97 cycles, below the 2^TOT_W - 1 events a total spans).
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -46,8 +45,8 @@ module omr_counters #(
 
     localparam SEL_W = $clog2(NUM_EVENTS);
     localparam IDX_W = $clog2(NUM_COUNTERS);
-    localparam PEND_W = 8;
-    localparam ROW_W = 2 * CNT_W;
+    localparam TOT_W = 8;
+    localparam ROW_W = 2 * CNT_W + TOT_W;
     localparam [11:0] A_CNT_SEL = 12'h800;  // NUM_COUNTERS registers, stride 4
     localparam [11:0] A_CNT_CTRL = 12'h900;
     localparam [11:0] A_CNT_SHADOW = 12'hA00;  // NUM_COUNTERS lo/hi pairs, stride 8
@@ -55,7 +54,7 @@ module omr_counters #(
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks: the register map has room for 64 counters of up to 64 bits; a sweep round
-    // of at most 1.5 x NUM_COUNTERS + 1 cycles fits a pending count
+    // (at most 1.5 x NUM_COUNTERS + 1 cycles) spans fewer events than a total can tell apart
     // ---------------------------------------------------------------------------------------------
     generate
         if ((NUM_COUNTERS < 2) || (NUM_COUNTERS > 64) ||
@@ -72,30 +71,43 @@ module omr_counters #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Event input register, snapshot pulse, hold
+    // Event totals and their snapshot copy
     // ---------------------------------------------------------------------------------------------
-    reg  [  NUM_EVENTS-1:0] events_reg;
-    reg                     snapshot_reg;
-    reg                     init_reg;  // rows not yet swept since reset have a zero base
-    wire [NUM_COUNTERS-1:0] stale_reg;  // row i still needs the snapshot or reset sweep
-    wire                    we_sel = wr_en && (wr_addr[11:8] == A_CNT_SEL[11:8]);
-    wire                    snap_write = (wr_addr == A_CNT_CTRL) && wr_data[0] && wr_be[0];
-    wire                    we_snap = wr_en && snap_write;
-    wire [       IDX_W-1:0] we_idx = wr_addr[IDX_W+1:2];
+    reg  [      NUM_EVENTS-1:0] events_reg;
+    reg                         snapshot_reg;
+    wire [NUM_EVENTS*TOT_W-1:0] tot_all;
+    wire [NUM_EVENTS*TOT_W-1:0] snap_all;
 
     always @(posedge clk) begin
         if (rst) begin
-            events_reg   <= {NUM_EVENTS{1'b0}};
-            snapshot_reg <= 1'b0;
+            events_reg <= {NUM_EVENTS{1'b0}};
         end else begin
-            events_reg   <= events;
-            snapshot_reg <= we_snap;
+            events_reg <= events;
         end
     end
 
-    assign evt_snapshot = snapshot_reg;
-    // A snapshot waits until the previous one (or the reset sweep) has reached every row
-    assign wr_hold      = snap_write && (snapshot_reg || (stale_reg != {NUM_COUNTERS{1'b0}}));
+    genvar e;
+    generate
+        for (e = 0; e < NUM_EVENTS; e = e + 1) begin : g_event
+            reg [TOT_W-1:0] tot_reg;
+            reg [TOT_W-1:0] snap_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    tot_reg  <= {TOT_W{1'b0}};
+                    snap_reg <= {TOT_W{1'b0}};
+                end else begin
+                    tot_reg <= tot_reg + {{(TOT_W - 1) {1'b0}}, events_reg[e]};
+                    if (snapshot_reg) begin
+                        snap_reg <= tot_reg;
+                    end
+                end
+            end
+
+            assign tot_all[e*TOT_W+:TOT_W]  = tot_reg;
+            assign snap_all[e*TOT_W+:TOT_W] = snap_reg;
+        end
+    endgenerate
 
     // ---------------------------------------------------------------------------------------------
     // Sweep issue: one row per cycle unless a shadow read takes the RAM read port or a snapshot
@@ -115,103 +127,74 @@ module omr_counters #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Per counter: select, selected pulse, pending counts, stale bit
+    // Writes: a select write is performed in its counter's sweep cycle, a snapshot when no row is
+    // stale; both wait while rows are stale (so a transfer never meets a select change)
     // ---------------------------------------------------------------------------------------------
-    wire [ NUM_COUNTERS*SEL_W-1:0] sel_all;
-    wire [NUM_COUNTERS*PEND_W-1:0] pend_all;
-    wire [NUM_COUNTERS*PEND_W-1:0] psnap_all;
-    reg                            wb_valid_reg;  // a sweep write this cycle
-    reg                            wb_stale_reg;
-    reg  [              IDX_W-1:0] wb_idx_reg;
+    reg  [NUM_COUNTERS-1:0] stale_reg;  // row i still needs the snapshot or reset transfer
+    reg  [NUM_COUNTERS-1:0] stale_next;
+    reg                     init_reg;  // rows not yet swept since reset have a zero base
+    wire                    any_stale = (stale_reg != {NUM_COUNTERS{1'b0}});
+    wire                    busy = snapshot_reg || any_stale;
+    wire                    sel_write = (wr_addr[11:8] == A_CNT_SEL[11:8]);
+    wire                    snap_write = (wr_addr == A_CNT_CTRL) && wr_data[0] && wr_be[0];
+    wire [       IDX_W-1:0] wr_idx = wr_addr[IDX_W+1:2];
+    wire                    sel_slot = sw_issue && (sw_ptr_reg == wr_idx);
+    wire                    we_sel = wr_en && sel_write;
+    wire                    we_snap = wr_en && snap_write;
+
+    assign wr_hold = (snap_write && busy) || (sel_write && (busy || !sel_slot));
+
+    always @(posedge clk) begin
+        if (rst) begin
+            snapshot_reg <= 1'b0;
+        end else begin
+            snapshot_reg <= we_snap;
+        end
+    end
+
+    assign evt_snapshot = snapshot_reg;
+
+    // ---------------------------------------------------------------------------------------------
+    // Select registers
+    // ---------------------------------------------------------------------------------------------
+    wire [NUM_COUNTERS*SEL_W-1:0] sel_all;
+    wire [SEL_W-1:0] sw_sel = sel_all[sw_ptr_reg*SEL_W+:SEL_W];
+    wire [           SEL_W-1:0] wr_sel = (sw_sel & ~wr_be[SEL_W-1:0]) |
+        (wr_data[SEL_W-1:0] & wr_be[SEL_W-1:0]);
 
     genvar i;
     generate
         for (i = 0; i < NUM_COUNTERS; i = i + 1) begin : g_counter
-            reg  [ SEL_W-1:0] sel_reg;
-            reg  [ SEL_W-1:0] sel_next;
-            reg               hit_reg;
-            reg  [PEND_W-1:0] pend_reg;
-            reg  [PEND_W-1:0] pend_next;
-            reg  [PEND_W-1:0] psnap_reg;
-            reg               stale_bit_reg;
-            wire              swept = sw_issue && (sw_ptr_reg == i);
-            wire [PEND_W-1:0] pend_inc = pend_reg + {{(PEND_W - 1) {1'b0}}, hit_reg};
-            wire [PEND_W-1:0] hit_w = {{(PEND_W - 1) {1'b0}}, hit_reg};
+            reg [SEL_W-1:0] sel_reg;
 
-            always @* begin
-                sel_next = sel_reg;
-                if (we_sel && (we_idx == i)) begin
-                    sel_next = (sel_reg & ~wr_be[SEL_W-1:0]) |
-                        (wr_data[SEL_W-1:0] & wr_be[SEL_W-1:0]);
-                end
-            end
-
-            // A swept row hands its pending count to the sweep and keeps only this cycle's pulse;
-            // a snapshot (never in a sweep cycle) moves the pending count to psnap
-            always @* begin
-                pend_next = pend_inc;
-                if (snapshot_reg) begin
-                    pend_next = {PEND_W{1'b0}};
-                end else if (swept) begin
-                    pend_next = hit_w;
-                end
-            end
-
+            // The write is performed only in the counter's sweep cycle, so wr_sel is its value
             always @(posedge clk) begin
                 if (rst) begin
-                    sel_reg       <= {SEL_W{1'b0}};
-                    hit_reg       <= 1'b0;
-                    pend_reg      <= {PEND_W{1'b0}};
-                    psnap_reg     <= {PEND_W{1'b0}};
-                    stale_bit_reg <= 1'b1;
-                end else begin
-                    sel_reg  <= sel_next;
-                    hit_reg  <= events_reg[sel_reg];
-                    pend_reg <= pend_next;
-                    if (snapshot_reg) begin
-                        psnap_reg     <= pend_inc;
-                        stale_bit_reg <= 1'b1;
-                    end else if (wb_valid_reg && wb_stale_reg && (wb_idx_reg == i)) begin
-                        stale_bit_reg <= 1'b0;
-                    end
+                    sel_reg <= {SEL_W{1'b0}};
+                end else if (we_sel && (wr_idx == i)) begin
+                    sel_reg <= wr_sel;
                 end
             end
 
-            assign stale_reg[i]                = stale_bit_reg;
-            assign sel_all[i*SEL_W+:SEL_W]     = sel_reg;
-            assign pend_all[i*PEND_W+:PEND_W]  = pend_reg;
-            assign psnap_all[i*PEND_W+:PEND_W] = psnap_reg;
+            assign sel_all[i*SEL_W+:SEL_W] = sel_reg;
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Banks: the halves swap at a snapshot; the reset sweep ends when no row is stale
+    // Sweep write stage (one cycle after the read)
     // ---------------------------------------------------------------------------------------------
-    reg bank_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            bank_reg <= 1'b0;
-            init_reg <= 1'b1;
-        end else begin
-            if (snapshot_reg) begin
-                bank_reg <= !bank_reg;
-            end
-            if (stale_reg == {NUM_COUNTERS{1'b0}}) begin
-                init_reg <= 1'b0;
-            end
-        end
-    end
-
-    // ---------------------------------------------------------------------------------------------
-    // Counter RAM and the sweep's write stage
-    // ---------------------------------------------------------------------------------------------
-    reg  [PEND_W-1:0] wb_pend_reg;
-    reg  [PEND_W-1:0] wb_psnap_reg;
-    reg               wb_init_reg;
-    wire [ ROW_W-1:0] ram_rd_data;
-    wire [ CNT_W-1:0] ram_half0 = ram_rd_data[0+:CNT_W];
-    wire [ CNT_W-1:0] ram_half1 = ram_rd_data[CNT_W+:CNT_W];
+    reg              wb_valid_reg;
+    reg  [IDX_W-1:0] wb_idx_reg;
+    reg              wb_stale_reg;
+    reg              wb_init_reg;
+    reg              wb_sel_change_reg;
+    reg  [SEL_W-1:0] wb_sel_old_reg;
+    reg  [SEL_W-1:0] wb_sel_new_reg;
+    reg              bank_reg;
+    wire [ROW_W-1:0] ram_rd_data;
+    wire [CNT_W-1:0] ram_half0 = ram_rd_data[0+:CNT_W];
+    wire [CNT_W-1:0] ram_half1 = ram_rd_data[CNT_W+:CNT_W];
+    wire [TOT_W-1:0] ram_last = ram_rd_data[2*CNT_W+:TOT_W];
 
     always @(posedge clk) begin
         if (rst) begin
@@ -223,27 +206,33 @@ module omr_counters #(
 
     always @(posedge clk) begin
         if (sw_issue) begin
-            wb_idx_reg   <= sw_ptr_reg;
-            wb_pend_reg  <= pend_all[sw_ptr_reg*PEND_W+:PEND_W];
-            wb_psnap_reg <= psnap_all[sw_ptr_reg*PEND_W+:PEND_W];
-            wb_stale_reg <= stale_reg[sw_ptr_reg];
-            wb_init_reg  <= init_reg;
+            wb_idx_reg        <= sw_ptr_reg;
+            wb_stale_reg      <= stale_reg[sw_ptr_reg];
+            wb_init_reg       <= init_reg;
+            wb_sel_change_reg <= we_sel;
+            wb_sel_old_reg    <= sw_sel;
+            wb_sel_new_reg    <= wr_sel;
         end
     end
 
-    // The bank does not change between a sweep read and its write (no sweep read in a snapshot
-    // cycle). A stale row: shadow = old count (zero base after reset) + psnap, count = pending;
-    // otherwise count += pending, shadow kept.
+    // Totals seen by the visit: the live ones, or for a stale row the snapshot copy. The bank does
+    // not change between a sweep read and its write (no sweep read in a snapshot cycle).
+    wire [ TOT_W-1:0] wb_tot_old = wb_stale_reg ? snap_all[wb_sel_old_reg*TOT_W+:TOT_W] :
+        tot_all[wb_sel_old_reg*TOT_W+:TOT_W];
+    wire [TOT_W-1:0] wb_tot_new = tot_all[wb_sel_new_reg*TOT_W+:TOT_W];
+    wire [TOT_W-1:0] wb_delta = wb_tot_old - ram_last;
     wire [CNT_W-1:0] wb_count = bank_reg ? ram_half1 : ram_half0;
     wire [CNT_W-1:0] wb_shadow = bank_reg ? ram_half0 : ram_half1;
-    wire [CNT_W-1:0] wb_base = wb_stale_reg ? (wb_init_reg ? {CNT_W{1'b0}} : wb_shadow) : wb_count;
-    wire [PEND_W-1:0] wb_add = wb_stale_reg ? wb_psnap_reg : wb_pend_reg;
-    wire [CNT_W-1:0] wb_sum = wb_base + {{(CNT_W - PEND_W) {1'b0}}, wb_add};
-    wire [CNT_W-1:0] wb_new_count = wb_stale_reg ? {{(CNT_W - PEND_W) {1'b0}}, wb_pend_reg} :
-        wb_sum;
-    wire [CNT_W-1:0] wb_new_shadow = wb_stale_reg ? wb_sum : wb_shadow;
-    wire [ROW_W-1:0] wb_row = bank_reg ? {wb_new_count, wb_new_shadow} :
-        {wb_new_shadow, wb_new_count};
+    // Stale row: shadow = old count + events up to the snapshot, count restarts at 0; otherwise
+    // count += events since the last visit, shadow kept. After reset both start at 0.
+    wire [CNT_W-1:0] wb_base = wb_stale_reg ? wb_shadow : wb_count;
+    wire [CNT_W-1:0] wb_sum = wb_base + {{(CNT_W - TOT_W) {1'b0}}, wb_delta};
+    wire [CNT_W-1:0] wb_new_count = wb_stale_reg ? {CNT_W{1'b0}} : wb_sum;
+    wire [ CNT_W-1:0] wb_new_shadow = wb_stale_reg ? (wb_init_reg ? {CNT_W{1'b0}} : wb_sum) :
+        wb_shadow;
+    wire [TOT_W-1:0] wb_new_last = wb_sel_change_reg ? wb_tot_new : wb_tot_old;
+    wire [ ROW_W-1:0] wb_row = bank_reg ? {wb_new_last, wb_new_count, wb_new_shadow} :
+        {wb_new_last, wb_new_shadow, wb_new_count};
 
     omr_ram_1r1w #(
         .WIDTH(ROW_W),
@@ -259,18 +248,47 @@ module omr_counters #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Register reads: selects registered; a shadow from the RAM word of the read, plus psnap while
-    // its row is stale (the RAM returns the word before a same-cycle write, and the stale bit is
-    // cleared with that write, so the two agree)
+    // Stale bits, banks, reset sweep
     // ---------------------------------------------------------------------------------------------
-    wire [ IDX_W-1:0] rd_sel_idx = rd_addr[IDX_W+1:2];
-    reg  [      31:0] rd_sel_reg;
-    reg               rd_is_shadow_reg;
-    reg               rd_hi_reg;
-    reg               rd_stale_reg;
-    reg               rd_init_reg;
-    reg               rd_bank_reg;
-    reg  [PEND_W-1:0] rd_psnap_reg;
+    always @* begin
+        stale_next = stale_reg;
+        if (snapshot_reg) begin
+            stale_next = {NUM_COUNTERS{1'b1}};
+        end else if (wb_valid_reg && wb_stale_reg) begin
+            stale_next[wb_idx_reg] = 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            stale_reg <= {NUM_COUNTERS{1'b1}};
+            bank_reg  <= 1'b0;
+            init_reg  <= 1'b1;
+        end else begin
+            stale_reg <= stale_next;
+            if (snapshot_reg) begin
+                bank_reg <= !bank_reg;
+            end
+            if (!any_stale) begin
+                init_reg <= 1'b0;
+            end
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Register reads: selects registered; a shadow from the RAM word of the read, plus the events
+    // up to the snapshot while its row is stale (the RAM returns the word before a same-cycle
+    // write, and the stale bit is cleared with that write, so the two agree)
+    // ---------------------------------------------------------------------------------------------
+    wire [IDX_W-1:0] rd_sel_idx = rd_addr[IDX_W+1:2];
+    wire [SEL_W-1:0] rd_shadow_sel = sel_all[rd_shadow_idx*SEL_W+:SEL_W];
+    reg  [     31:0] rd_sel_reg;
+    reg              rd_is_shadow_reg;
+    reg              rd_hi_reg;
+    reg              rd_stale_reg;
+    reg              rd_init_reg;
+    reg              rd_bank_reg;
+    reg  [TOT_W-1:0] rd_snap_reg;
 
     always @(posedge clk) begin
         if (rd_en) begin
@@ -283,15 +301,15 @@ module omr_counters #(
             rd_stale_reg     <= stale_reg[rd_shadow_idx];
             rd_init_reg      <= init_reg;
             rd_bank_reg      <= bank_reg;
-            rd_psnap_reg     <= psnap_all[rd_shadow_idx*PEND_W+:PEND_W];
+            rd_snap_reg      <= snap_all[rd_shadow_sel*TOT_W+:TOT_W];
         end
     end
 
-    wire [ CNT_W-1:0] rd_half = rd_bank_reg ? ram_half0 : ram_half1;
-    wire [ CNT_W-1:0] rd_base = (rd_stale_reg && rd_init_reg) ? {CNT_W{1'b0}} : rd_half;
-    wire [PEND_W-1:0] rd_add = rd_stale_reg ? rd_psnap_reg : {PEND_W{1'b0}};
-    wire [ CNT_W-1:0] rd_value = rd_base + {{(CNT_W - PEND_W) {1'b0}}, rd_add};
-    wire [      63:0] rd_value64 = {{(64 - CNT_W) {1'b0}}, rd_value};
+    wire [CNT_W-1:0] rd_half = rd_bank_reg ? ram_half0 : ram_half1;
+    wire [TOT_W-1:0] rd_delta = rd_stale_reg ? (rd_snap_reg - ram_last) : {TOT_W{1'b0}};
+    wire [CNT_W-1:0] rd_sum = rd_half + {{(CNT_W - TOT_W) {1'b0}}, rd_delta};
+    wire [CNT_W-1:0] rd_value = (rd_stale_reg && rd_init_reg) ? {CNT_W{1'b0}} : rd_sum;
+    wire [     63:0] rd_value64 = {{(64 - CNT_W) {1'b0}}, rd_value};
 
     assign rd_data = rd_is_shadow_reg ? (rd_hi_reg ? rd_value64[63:32] : rd_value64[31:0]) :
         rd_sel_reg;
