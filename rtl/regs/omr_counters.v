@@ -11,10 +11,10 @@
 // event up to the write and takes the new event's total as its base.
 // Snapshot (the cycle after the performed CNT_CTRL write): the totals are copied (snap_tot), the
 // halves swap and every row is marked stale; the sweep folds snap_tot[select] - last into each
-// shadow and restarts its count. Reads of a stale row add the same term, so a read sees the
-// snapshot from the next cycle. CNT_CTRL and CNT_SEL writes wait while rows are stale. After reset
-// every row is stale with a zero base. Register reads: rd_data one cycle after rd_en; a shadow
-// read takes the RAM read port and the sweep waits (the AXI4-Lite front end issues at most one
+// shadow and restarts its count. CNT_CTRL and CNT_SEL writes wait while rows are stale, and so
+// does a shadow read of a stale row (rd_hold, at most one sweep round). After reset every row is
+// stale with a zero base. Register reads: rd_data one cycle after the performed rd_en; a shadow
+// read takes the RAM read port and the sweep waits (the AXI4-Lite front end performs at most one
 // read in three cycles: a round is at most 97 cycles, below the 2^TOT_W - 1 events a total spans).
 `default_nettype none
 `include "omr_defs.vh"
@@ -29,8 +29,9 @@ module omr_counters #(
     input  wire                        rst,
     // Event pulses of every unit
     input  wire [      NUM_EVENTS-1:0] events,
-    // Register access (offsets 0x800 to 0xBFC); wr_en is the performed write, wr_hold asks the
-    // register file to hold the presented write (addressed by wr_addr, wr_data, wr_be)
+    // Register access (offsets 0x800 to 0xBFC); wr_en and rd_en are performed accesses, wr_hold
+    // and rd_hold ask the register file to hold the presented write (wr_addr, wr_data, wr_be) or
+    // read (rd_addr)
     input  wire                        wr_en,
     input  wire [                11:0] wr_addr,
     input  wire [`OMR_AXIL_DATA_W-1:0] wr_data,
@@ -38,6 +39,7 @@ module omr_counters #(
     output wire                        wr_hold,
     input  wire                        rd_en,
     input  wire [                11:0] rd_addr,
+    output wire                        rd_hold,
     output wire [`OMR_AXIL_DATA_W-1:0] rd_data,
     // Event: a snapshot was taken
     output wire                        evt_snapshot
@@ -276,19 +278,17 @@ module omr_counters #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Register reads: selects registered; a shadow from the RAM word of the read, plus the events
-    // up to the snapshot while its row is stale (the RAM returns the word before a same-cycle
-    // write, and the stale bit is cleared with that write, so the two agree)
+    // Register reads: selects registered; a shadow from the RAM word of the read, once its row is
+    // not stale (a row's stale bit clears with its transfer write, so the read that follows sees
+    // the new word)
     // ---------------------------------------------------------------------------------------------
     wire [IDX_W-1:0] rd_sel_idx = rd_addr[IDX_W+1:2];
-    wire [SEL_W-1:0] rd_shadow_sel = sel_all[rd_shadow_idx*SEL_W+:SEL_W];
     reg  [     31:0] rd_sel_reg;
     reg              rd_is_shadow_reg;
     reg              rd_hi_reg;
-    reg              rd_stale_reg;
-    reg              rd_init_reg;
     reg              rd_bank_reg;
-    reg  [TOT_W-1:0] rd_snap_reg;
+
+    assign rd_hold = (rd_addr[11:9] == A_CNT_SHADOW[11:9]) && stale_reg[rd_shadow_idx];
 
     always @(posedge clk) begin
         if (rd_en) begin
@@ -298,17 +298,11 @@ module omr_counters #(
             end
             rd_is_shadow_reg <= rd_shadow;
             rd_hi_reg        <= rd_addr[2];
-            rd_stale_reg     <= stale_reg[rd_shadow_idx];
-            rd_init_reg      <= init_reg;
             rd_bank_reg      <= bank_reg;
-            rd_snap_reg      <= snap_all[rd_shadow_sel*TOT_W+:TOT_W];
         end
     end
 
-    wire [CNT_W-1:0] rd_half = rd_bank_reg ? ram_half0 : ram_half1;
-    wire [TOT_W-1:0] rd_delta = rd_stale_reg ? (rd_snap_reg - ram_last) : {TOT_W{1'b0}};
-    wire [CNT_W-1:0] rd_sum = rd_half + {{(CNT_W - TOT_W) {1'b0}}, rd_delta};
-    wire [CNT_W-1:0] rd_value = (rd_stale_reg && rd_init_reg) ? {CNT_W{1'b0}} : rd_sum;
+    wire [CNT_W-1:0] rd_value = rd_bank_reg ? ram_half0 : ram_half1;
     wire [     63:0] rd_value64 = {{(64 - CNT_W) {1'b0}}, rd_value};
 
     assign rd_data = rd_is_shadow_reg ? (rd_hi_reg ? rd_value64[63:32] : rd_value64[31:0]) :

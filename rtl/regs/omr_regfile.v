@@ -9,7 +9,7 @@
 // target that cannot (doorbell FIFO full, context request or command busy, a counter snapshot
 // while the previous one is being swept) holds the write and its response. Unmapped addresses answer SLVERR (reads return 0).
 // Latency: write, AW and W accepted to BVALID 2 cycles when not held; read, AR accepted to RVALID
-// 3 cycles.
+// 3 cycles when not held (a counter shadow read is held while its row takes a snapshot).
 // evt[7:0] (registered pulses): 0 SQ doorbell, 1 RQ doorbell, 2 cycle with a write held,
 // 3 QP write command, 4 QP read command, 5 SLVERR response, 6 counter snapshot, 7 CQ command or
 // CQ consumer-index doorbell.
@@ -209,6 +209,7 @@ module omr_regfile #(
     wire [DW-1:0] wr_data;
     wire [   3:0] wr_strb;
     wire          rd_valid;
+    wire          rd_ready;
     wire [AW-1:0] rd_addr;
     wire          rd_rsp_valid;
     wire [DW-1:0] rd_rsp_data;
@@ -243,7 +244,7 @@ module omr_regfile #(
         .m_wr_data     (wr_data),
         .m_wr_strb     (wr_strb),
         .m_rd_valid    (rd_valid),
-        .m_rd_ready    (1'b1),
+        .m_rd_ready    (rd_ready),
         .m_rd_addr     (rd_addr),
         .s_rd_valid    (rd_rsp_valid),
         .s_rd_data     (rd_rsp_data),
@@ -290,7 +291,11 @@ module omr_regfile #(
     // Read routing: every target registers its read data in the cycle of the request; the target
     // is selected one cycle later
     // ---------------------------------------------------------------------------------------------
-    wire [   2:0] rd_tgt = decode(rd_addr);
+    wire [2:0] rd_tgt = decode(rd_addr);
+    wire       cnt_rd_hold;
+    // A counter shadow read waits while its row takes the last snapshot (omr_counters)
+    assign rd_ready = !((rd_tgt == T_CNT) && cnt_rd_hold);
+    wire          rd_perform = rd_valid && rd_ready;
     wire [  11:0] rd_off = {rd_addr[11:2], 2'b00};
     reg           rd_stage_valid_reg;
     reg  [   2:0] rd_stage_tgt_reg;
@@ -304,12 +309,12 @@ module omr_regfile #(
         if (rst) begin
             rd_stage_valid_reg <= 1'b0;
         end else begin
-            rd_stage_valid_reg <= rd_valid;
+            rd_stage_valid_reg <= rd_perform;
         end
     end
 
     always @(posedge clk) begin
-        if (rd_valid) begin
+        if (rd_perform) begin
             rd_stage_tgt_reg <= rd_tgt;
         end
     end
@@ -354,7 +359,7 @@ module omr_regfile #(
         .wr_addr               (wr_off),
         .wr_data               (wr_data),
         .wr_be                 (wr_be),
-        .rd_en                 (rd_valid),
+        .rd_en                 (rd_perform),
         .rd_addr               (rd_off),
         .rd_data               (bank_rd_data),
         .sts_init_done         (sts_init_done),
@@ -421,7 +426,7 @@ module omr_regfile #(
         .wr_data        (wr_data),
         .wr_be          (wr_be),
         .wr_hold        (qp_hold),
-        .rd_en          (rd_valid),
+        .rd_en          (rd_perform),
         .rd_addr        (rd_off),
         .rd_data        (qp_rd_data),
         .rq_db_en       (rq_en),
@@ -460,7 +465,7 @@ module omr_regfile #(
         .wr_data         (wr_data),
         .wr_be           (wr_be),
         .wr_hold         (cq_hold),
-        .rd_en           (rd_valid),
+        .rd_en           (rd_perform),
         .rd_addr         (rd_off),
         .rd_data         (cq_rd_data),
         .busy            (cq_busy),
@@ -501,7 +506,8 @@ module omr_regfile #(
         .wr_data     (wr_data),
         .wr_be       (wr_be),
         .wr_hold     (cnt_hold),
-        .rd_en       (rd_valid),
+        .rd_en       (rd_perform),
+        .rd_hold     (cnt_rd_hold),
         .rd_addr     (rd_off),
         .rd_data     (cnt_rd_data),
         .evt_snapshot(evt_snapshot)
@@ -512,7 +518,7 @@ module omr_regfile #(
     // ---------------------------------------------------------------------------------------------
     reg [`OMR_EVT_UNIT_W-1:0] evt_reg;
     wire [`OMR_EVT_UNIT_W-1:0] evt_next;
-    wire slverr = (wr_valid && wr_ready && wr_err) || (rd_valid && (rd_tgt == T_NONE));
+    wire slverr = (wr_valid && wr_ready && wr_err) || (rd_perform && (rd_tgt == T_NONE));
 
     assign evt_next = {
         evt_cq_cmd,
