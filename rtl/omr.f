@@ -11,6 +11,7 @@ rtl/common/omr_fifo_sync.v
 rtl/common/omr_multi_queue.v
 rtl/common/omr_prio_enc.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_ram_sp.v
 rtl/common/omr_skid_buffer.v
 rtl/common/omr_sync_bit.v
@@ -67,6 +68,7 @@ rtl/txb/omr_txb_hdr_calc.v
 rtl/txb/omr_txb_mac_fifo.v
 rtl/txb/omr_txb_pkt_buf.v
 rtl/txb/omr_txb_writer.v
+rtl/rxp/omr_rx_afifo.v
 rtl/rxp/omr_rx_buf_write.v
 rtl/rxp/omr_rx_check.v
 rtl/rxp/omr_rx_parse.v

@@ -72,7 +72,8 @@ module omr_dma_rd_rob #(
     localparam integer NRAW_W = $clog2(4096 / BB + 2);
     localparam integer TAG_W = `OMR_DMA_TAG_W;
     localparam integer SLOTS_P = 1 << AXI_RID_W;
-    localparam integer OUT_DEPTH = 6;
+    // Credits cover the 4-cycle loop from a release grant to the pop that returns its credit
+    localparam integer OUT_DEPTH = 4;
     localparam integer OCNT_W = $clog2(OUT_DEPTH + 1);
     localparam [OCNT_W-1:0] OUT_FULL = OUT_DEPTH[OCNT_W-1:0];
     localparam integer OUT_W = DATA_W + 1 + TAG_W + 1;

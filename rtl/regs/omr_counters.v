@@ -52,7 +52,8 @@ module omr_counters #(
     localparam [11:0] A_CNT_SEL = 12'h800;  // NUM_COUNTERS registers, stride 4
     localparam [11:0] A_CNT_CTRL = 12'h900;
     localparam [11:0] A_CNT_SHADOW = 12'hA00;  // NUM_COUNTERS lo/hi pairs, stride 8
-    localparam [IDX_W-1:0] LAST_IDX = NUM_COUNTERS - 1;
+    localparam integer LAST_IDX_I = NUM_COUNTERS - 1;
+    localparam [IDX_W-1:0] LAST_IDX = LAST_IDX_I[IDX_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks: the register map has room for 64 counters of up to 64 bits; a sweep round
