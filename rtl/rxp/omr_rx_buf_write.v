@@ -12,8 +12,11 @@
 // (index PB on) reach W3 after its decision; beats from PB on are written to consecutive entries
 // from the reserved start, at most the reserved count. At the frame's last beat, m_wrec_* gives
 // the decision to the verdict for one cycle.
-// Credits return from omr_rx_queue (header popped, data frame read or discarded) and from the
-// verdict (header credit of a dropped frame).
+// Header slots: a frame that takes a header credit also takes a header slot of its queue (the
+// lowest free one of a free bitmap, found one cycle ahead), the handle under which its header
+// record is written once into the queue's header RAM and passed on (m_wrec_slot).
+// Credits and slots return from omr_rx_queue (header popped, data frame read or discarded) and
+// from the verdict (header credit and slot of a dropped frame).
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
@@ -40,10 +43,12 @@ module omr_rx_buf_write #(
     input  wire [              RES_W-1:0] s_dec_reserve,
     input  wire [              RES_W-1:0] s_dec_nout,
     input  wire                           s_dec_vlan,
-    // Credit returns: header popped by the consumer, per queue
+    // Credit returns: header popped by the consumer, per queue, with its slot
     input  wire [                    1:0] s_hpop,
-    // Credit returns: header credit of a frame dropped by the verdict, per queue
+    input  wire [2*$clog2(HDR_DEPTH)-1:0] s_hpop_slot,
+    // Credit returns: header credit and slot of a frame dropped by the verdict, per queue
     input  wire [                    1:0] s_hrel,
+    input  wire [  $clog2(HDR_DEPTH)-1:0] s_hrel_slot,
     // Credit returns: data frame read or discarded, per queue, with its reserved entries
     input  wire [                    1:0] s_drel,
     input  wire [              RES_W-1:0] s_drel_entries0,
@@ -61,7 +66,10 @@ module omr_rx_buf_write #(
     output wire [ $clog2(PART_DEPTH)-1:0] m_wrec_start,
     output wire [              RES_W-1:0] m_wrec_reserve,
     output wire [              RES_W-1:0] m_wrec_nout,
-    output wire                           m_wrec_vlan
+    output wire                           m_wrec_vlan,
+    // Header slot of the current decision (valid with m_wrec_hcredit; held until the next
+    // frame's decision, so also read when the frame's header is written)
+    output wire [  $clog2(HDR_DEPTH)-1:0] m_wrec_slot
 );
 
     localparam integer BYTES = DATA_W / 8;
@@ -76,6 +84,7 @@ module omr_rx_buf_write #(
     localparam [HC_W-1:0] HC_MAX = HDR_DEPTH[HC_W-1:0];
     localparam [DC_W-1:0] DC_MAX = DD_DEPTH[DC_W-1:0];
     localparam [FR_W-1:0] FR_INIT = PART_DEPTH[FR_W-1:0];
+    localparam integer HS_W = $clog2(HDR_DEPTH);
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -87,7 +96,7 @@ module omr_rx_buf_write #(
         if ((1 << RES_W) > PART_DEPTH) begin : g_bad_res_w
             omr_param_error_rx_buf_write_res_w u_error ();
         end
-        if ((HDR_DEPTH < 2) || (DD_DEPTH < 2)) begin : g_bad_credits
+        if ((HDR_DEPTH < 2) || (DD_DEPTH < 2) || ((HDR_DEPTH & (HDR_DEPTH - 1)) != 0)) begin : g_bad_credits
             omr_param_error_rx_buf_write_credits u_error ();
         end
     endgenerate
@@ -99,6 +108,7 @@ module omr_rx_buf_write #(
     wire [1:0] h_room;
     wire [1:0] d_room;
     wire [PA-1:0] alloc_ptr[0:1];
+    wire [HS_W-1:0] slot_next[0:1];
     wire [RES_W-1:0] drel_entries[0:1];
     wire p = s_dec_rsp;
     wire need_data = (s_dec_reserve != {RES_W{1'b0}});
@@ -111,17 +121,61 @@ module omr_rx_buf_write #(
     genvar gq;
     generate
         for (gq = 0; gq < 2; gq = gq + 1) begin : g_part
-            reg  [HC_W-1:0] hcnt_reg;
-            reg  [HC_W-1:0] hcnt_next;
-            reg  [DC_W-1:0] dcnt_reg;
-            reg  [DC_W-1:0] dcnt_next;
-            reg  [FR_W-1:0] free_reg;
-            reg  [FR_W-1:0] free_next;
-            reg  [  PA-1:0] alloc_reg;
-            reg  [  PA-1:0] alloc_next;
+            reg  [     HC_W-1:0] hcnt_reg;
+            reg  [     HC_W-1:0] hcnt_next;
+            reg  [     DC_W-1:0] dcnt_reg;
+            reg  [     DC_W-1:0] dcnt_next;
+            reg  [     FR_W-1:0] free_reg;
+            reg  [     FR_W-1:0] free_next;
+            reg  [       PA-1:0] alloc_reg;
+            reg  [       PA-1:0] alloc_next;
 
-            wire            h_take = accept && dec_sel[gq];
-            wire            d_take = take_data && dec_sel[gq];
+            wire                 h_take = accept && dec_sel[gq];
+            wire                 d_take = take_data && dec_sel[gq];
+
+            // Header slots: free bitmap; the slot handed out next is the lowest free one of the
+            // bitmap as it stands after this cycle, registered (a slot taken now is excluded, and
+            // a credit guarantees a free slot)
+            reg  [HDR_DEPTH-1:0] hfree_reg;
+            reg  [HDR_DEPTH-1:0] hfree_next;
+            reg  [     HS_W-1:0] hslot_reg;
+            wire [     HS_W-1:0] hslot_found;
+            wire                 hslot_any_unused;
+            wire [HDR_DEPTH-1:0] hslot_onehot_unused;
+
+            always @* begin
+                hfree_next = hfree_reg;
+                if (h_take) begin
+                    hfree_next[hslot_reg] = 1'b0;
+                end
+                if (s_hpop[gq]) begin
+                    hfree_next[s_hpop_slot[gq*HS_W+:HS_W]] = 1'b1;
+                end
+                if (s_hrel[gq]) begin
+                    hfree_next[s_hrel_slot] = 1'b1;
+                end
+            end
+
+            omr_prio_enc #(
+                .N(HDR_DEPTH)
+            ) u_hslot_enc (
+                .in        (hfree_next),
+                .out_valid (hslot_any_unused),
+                .out_idx   (hslot_found),
+                .out_onehot(hslot_onehot_unused)
+            );
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    hfree_reg <= {HDR_DEPTH{1'b1}};
+                    hslot_reg <= {HS_W{1'b0}};
+                end else begin
+                    hfree_reg <= hfree_next;
+                    hslot_reg <= hslot_found;
+                end
+            end
+
+            assign slot_next[gq] = hslot_reg;
 
             assign h_room[gq] = (hcnt_reg != HC_MAX);
             assign d_room[gq]    = (dcnt_reg != DC_MAX) &&
@@ -183,6 +237,7 @@ module omr_rx_buf_write #(
     reg [RES_W-1:0] dec_reserve_reg;
     reg [RES_W-1:0] dec_nout_reg;
     reg             dec_vlan_reg;
+    reg [ HS_W-1:0] dec_slot_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -202,6 +257,7 @@ module omr_rx_buf_write #(
             dec_reserve_reg <= s_dec_reserve;
             dec_nout_reg    <= s_dec_nout;
             dec_vlan_reg    <= s_dec_vlan;
+            dec_slot_reg    <= slot_next[p];
         end
     end
 
@@ -283,6 +339,7 @@ module omr_rx_buf_write #(
     assign m_wrec_reserve = dec_reserve_reg;
     assign m_wrec_nout    = dec_nout_reg;
     assign m_wrec_vlan    = dec_vlan_reg;
+    assign m_wrec_slot    = dec_slot_reg;
 
 endmodule
 

@@ -7,8 +7,11 @@
 //   buffer decision inputs (early checks, destination queue, buffer entries to reserve).
 // - m_ipc_*: 4 cycles after the header is complete: IPv4 header checksum result and the folded
 //   UDP pseudo-header term (protocol + UDP length).
-// - m_info_*: 2 cycles after the R1 last beat: the parsed header record, the frame length and
-//   the flags of the header checks.
+// - m_hrec_*: 2 cycles after the header is complete (stage X + 1): the parsed header record, to be
+//   written once under the frame's header slot; m_hrec_valid is low for a frame whose buffer
+//   decision came with its header-done beat (it ends there and never takes a header credit).
+//   The record stays on m_hrec_data until the next frame's stage X.
+// - m_info_*: 2 cycles after the R1 last beat: the frame length and the flags of the checks.
 // Reset marker (s_mark, pushed by the MAC side after each mac_rst): closes a frame left open by
 // the FIFO flush as a last beat with the error flag, and is ignored between frames, so every
 // frame seen here ends with exactly one last beat. Beats are masked by tkeep at R1, and the
@@ -57,9 +60,11 @@ module omr_rx_parse #(
     output wire                              m_ipc_valid,
     output wire                              m_ipc_ok,
     output wire [                      15:0] m_ipc_pseudo,
+    // Header record
+    output wire                              m_hrec_valid,
+    output wire [`OMR_RXH_FIXED_W+QPN_W-1:0] m_hrec_data,
     // Frame record
     output wire                              m_info_valid,
-    output wire [`OMR_RXH_FIXED_W+QPN_W-1:0] m_info_hdr,
     output wire [                      15:0] m_info_frame_len,
     output wire [                      15:0] m_info_frame_claim,
     output wire                              m_info_vlan,
@@ -506,6 +511,8 @@ module omr_rx_parse #(
     // next frame's stage X, which is no earlier than two cycles after this frame's last R1 beat.
     // ---------------------------------------------------------------------------------------------
     reg             x_go_reg;
+    reg             x_dec_before_reg;  // the decision beat came before the header-done beat
+    reg             x1_valid_reg;
     reg [HDR_W-1:0] frec_hdr_reg;
     reg [     15:0] frec_claim_reg;
     reg             frec_vlan_reg;
@@ -521,11 +528,22 @@ module omr_rx_parse #(
 
     always @(posedge clk) begin
         if (rst) begin
-            x_go_reg <= 1'b0;
+            x_go_reg     <= 1'b0;
+            x1_valid_reg <= 1'b0;
         end else begin
-            x_go_reg <= r1_hdr_done;
+            x_go_reg     <= r1_hdr_done;
+            x1_valid_reg <= x_go_reg && x_dec_before_reg;
         end
     end
+
+    always @(posedge clk) begin
+        if (r1_hdr_done) begin
+            x_dec_before_reg <= !r1_dec;
+        end
+    end
+
+    assign m_hrec_valid = x1_valid_reg;
+    assign m_hrec_data  = frec_hdr_reg;
 
     always @(posedge clk) begin
         if (x_go_reg) begin
@@ -653,7 +671,6 @@ module omr_rx_parse #(
     end
 
     assign m_info_valid         = eof2_valid_reg;
-    assign m_info_hdr           = frec_hdr_reg;
     assign m_info_frame_len     = eof2_len_reg;
     assign m_info_frame_claim   = frec_claim_reg;
     assign m_info_vlan          = frec_vlan_reg;

@@ -257,8 +257,9 @@ module omr_rx_parser #(
     wire              ipc_valid;
     wire              ipc_ok;
     wire [      15:0] ipc_pseudo;
+    wire              hrec_valid;
+    wire [ HDR_W-1:0] hrec_data;
     wire              info_valid;
-    wire [ HDR_W-1:0] info_hdr;
     wire [      15:0] info_frame_len;
     wire [      15:0] info_frame_claim;
     wire              info_vlan;
@@ -308,8 +309,9 @@ module omr_rx_parser #(
         .m_ipc_valid         (ipc_valid),
         .m_ipc_ok            (ipc_ok),
         .m_ipc_pseudo        (ipc_pseudo),
+        .m_hrec_valid        (hrec_valid),
+        .m_hrec_data         (hrec_data),
         .m_info_valid        (info_valid),
-        .m_info_hdr          (info_hdr),
         .m_info_frame_len    (info_frame_len),
         .m_info_frame_claim  (info_frame_claim),
         .m_info_vlan         (info_vlan),
@@ -355,8 +357,11 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     // Buffer allocation and writer
     // ---------------------------------------------------------------------------------------------
+    localparam integer HS_W = $clog2(HDR_DEPTH);
     wire [       1:0] hpop;
+    wire [2*HS_W-1:0] hpop_slot;
     wire [       1:0] hrel;
+    wire [  HS_W-1:0] hrel_slot;
     wire [       1:0] drel;
     wire [ RES_W-1:0] drel_entries0;
     wire [ RES_W-1:0] drel_entries1;
@@ -372,6 +377,7 @@ module omr_rx_parser #(
     wire [ RES_W-1:0] wrec_reserve;
     wire [ RES_W-1:0] wrec_nout;
     wire              wrec_vlan;
+    wire [  HS_W-1:0] wrec_slot;
 
     omr_rx_buf_write #(
         .DATA_W    (DATA_W),
@@ -393,7 +399,9 @@ module omr_rx_parser #(
         .s_dec_nout     (dec_nout),
         .s_dec_vlan     (dec_vlan),
         .s_hpop         (hpop),
+        .s_hpop_slot    (hpop_slot),
         .s_hrel         (hrel),
+        .s_hrel_slot    (hrel_slot),
         .s_drel         (drel),
         .s_drel_entries0(drel_entries0),
         .s_drel_entries1(drel_entries1),
@@ -408,7 +416,8 @@ module omr_rx_parser #(
         .m_wrec_start   (wrec_start),
         .m_wrec_reserve (wrec_reserve),
         .m_wrec_nout    (wrec_nout),
-        .m_wrec_vlan    (wrec_vlan)
+        .m_wrec_vlan    (wrec_vlan),
+        .m_wrec_slot    (wrec_slot)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -416,7 +425,7 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     wire             vh_valid;
     wire             vh_rsp;
-    wire [HDR_W-1:0] vh_data;
+    wire [ HS_W-1:0] vh_slot;
     wire             vd_valid;
     wire             vd_rsp;
     wire             vd_discard;
@@ -429,12 +438,12 @@ module omr_rx_parser #(
         .QPN_W     (QPN_W),
         .MAX_MTU   (MAX_MTU),
         .PART_DEPTH(PART_DEPTH),
-        .RES_W     (RES_W)
+        .RES_W     (RES_W),
+        .HDR_DEPTH (HDR_DEPTH)
     ) u_verdict (
         .clk                 (clk),
         .rst                 (rst),
         .s_info_valid        (info_valid),
-        .s_info_hdr          (info_hdr),
         .s_info_frame_len    (info_frame_len),
         .s_info_frame_claim  (info_frame_claim),
         .s_info_vlan         (info_vlan),
@@ -466,9 +475,10 @@ module omr_rx_parser #(
         .s_wrec_reserve      (wrec_reserve),
         .s_wrec_nout         (wrec_nout),
         .s_wrec_vlan         (wrec_vlan),
+        .s_wrec_slot         (wrec_slot),
         .m_hdr_valid         (vh_valid),
         .m_hdr_rsp           (vh_rsp),
-        .m_hdr_data          (vh_data),
+        .m_hdr_slot          (vh_slot),
         .m_dd_valid          (vd_valid),
         .m_dd_rsp            (vd_rsp),
         .m_dd_discard        (vd_discard),
@@ -477,6 +487,7 @@ module omr_rx_parser #(
         .m_dd_nout           (vd_nout),
         .m_dd_vlan           (vd_vlan),
         .m_hrel              (hrel),
+        .m_hrel_slot         (hrel_slot),
         .s_qps_drop_valid    (s_qps_drop_valid),
         .s_qps_drop_qpn      (s_qps_drop_qpn),
         .s_qps_drop_reason   (s_qps_drop_reason),
@@ -493,6 +504,12 @@ module omr_rx_parser #(
     wire [HDR_W-1:0] req_hdr;
     wire [HDR_W-1:0] rsp_hdr;
 
+    // Header record writes: once per frame with a header credit, under its slot, in its queue
+    // (the frame's buffer decision precedes its record, and both hold until the next frame's)
+    wire [1:0] hwr_en = {
+        hrec_valid && wrec_hcredit && wrec_rsp, hrec_valid && wrec_hcredit && !wrec_rsp
+    };
+
     omr_rx_queue #(
         .DATA_W    (DATA_W),
         .QPN_W     (QPN_W),
@@ -506,8 +523,11 @@ module omr_rx_parser #(
         .s_wr_en      (wr_en[0]),
         .s_wr_addr    (wr_addr),
         .s_wr_data    (wr_data),
+        .s_hwr_en     (hwr_en[0]),
+        .s_hwr_slot   (wrec_slot),
+        .s_hwr_data   (hrec_data),
         .s_hdr_valid  (vh_valid && !vh_rsp),
-        .s_hdr_data   (vh_data),
+        .s_hdr_slot   (vh_slot),
         .s_dd_valid   (vd_valid && !vd_rsp),
         .s_dd_discard (vd_discard),
         .s_dd_start   (vd_start),
@@ -517,6 +537,8 @@ module omr_rx_parser #(
         .m_hdr_valid  (m_rxreq_hdr_valid),
         .m_hdr_ready  (m_rxreq_hdr_ready),
         .m_hdr_data   (req_hdr),
+        .m_hpop       (hpop[0]),
+        .m_hpop_slot  (hpop_slot[0+:HS_W]),
         .m_data_valid (m_rxreq_data_valid),
         .m_data_ready (m_rxreq_data_ready),
         .m_data_data  (m_rxreq_data_data),
@@ -538,8 +560,11 @@ module omr_rx_parser #(
         .s_wr_en      (wr_en[1]),
         .s_wr_addr    (wr_addr),
         .s_wr_data    (wr_data),
+        .s_hwr_en     (hwr_en[1]),
+        .s_hwr_slot   (wrec_slot),
+        .s_hwr_data   (hrec_data),
         .s_hdr_valid  (vh_valid && vh_rsp),
-        .s_hdr_data   (vh_data),
+        .s_hdr_slot   (vh_slot),
         .s_dd_valid   (vd_valid && vd_rsp),
         .s_dd_discard (vd_discard),
         .s_dd_start   (vd_start),
@@ -549,6 +574,8 @@ module omr_rx_parser #(
         .m_hdr_valid  (m_rxrsp_hdr_valid),
         .m_hdr_ready  (m_rxrsp_hdr_ready),
         .m_hdr_data   (rsp_hdr),
+        .m_hpop       (hpop[1]),
+        .m_hpop_slot  (hpop_slot[HS_W+:HS_W]),
         .m_data_valid (m_rxrsp_data_valid),
         .m_data_ready (m_rxrsp_data_ready),
         .m_data_data  (m_rxrsp_data_data),
@@ -557,8 +584,6 @@ module omr_rx_parser #(
         .m_rel_entries(drel_entries1)
     );
 
-    assign hpop[0]                 = m_rxreq_hdr_valid && m_rxreq_hdr_ready;
-    assign hpop[1]                 = m_rxrsp_hdr_valid && m_rxrsp_hdr_ready;
 
     // ---------------------------------------------------------------------------------------------
     // Header fields to ports

@@ -1,10 +1,14 @@
-// omr_rx_queue: one destination queue of the RX parser: its buffer partition, header FIFO,
-// data-descriptor FIFO and payload reader.
+// omr_rx_queue: one destination queue of the RX parser: its buffer partition, header RAM and
+// header-slot FIFO, data-descriptor FIFO and payload reader.
 // Buffer partition: omr_ram_1r1w of PART_DEPTH x DATA_W, written by omr_rx_buf_write. Frames
 // are stored from the beat that holds the payload's first byte (frame byte 74, or 78 tagged:
 // offset 10 or 14 in that beat).
-// Headers: pushed by the verdict for released frames (a credit is held, so never refused),
-// presented on m_hdr_* in arrival order.
+// Headers: each header record is written once (s_hwr_*) into the header RAM (omr_ram_1r1w of
+// HDR_DEPTH records) at the header slot its frame took with its credit; the verdict pushes the slots
+// of released frames into the header-slot FIFO (a credit is held, so never refused). The head slot
+// is read from the RAM into its output register, which drives m_hdr_data (a pop reads the next
+// slot in the same cycle, so headers can leave one per cycle); the popped slot returns on
+// m_hpop_slot with m_hpop.
 // Payload reader: pops data descriptors in order. A discard descriptor frees its entries at
 // once. A released frame with n output beats reads entries start..start+n (one read per cycle,
 // RAM latency 1); output beat j is bytes offset..DATA_W/8-1 of entry j and bytes 0..offset-1 of
@@ -33,9 +37,13 @@ module omr_rx_queue #(
     input  wire                              s_wr_en,
     input  wire [    $clog2(PART_DEPTH)-1:0] s_wr_addr,
     input  wire [                DATA_W-1:0] s_wr_data,
-    // Header push (verdict)
+    // Header record write (once per frame with a header slot)
+    input  wire                              s_hwr_en,
+    input  wire [     $clog2(HDR_DEPTH)-1:0] s_hwr_slot,
+    input  wire [`OMR_RXH_FIXED_W+QPN_W-1:0] s_hwr_data,
+    // Header slot push (verdict)
     input  wire                              s_hdr_valid,
-    input  wire [`OMR_RXH_FIXED_W+QPN_W-1:0] s_hdr_data,
+    input  wire [     $clog2(HDR_DEPTH)-1:0] s_hdr_slot,
     // Data descriptor push (verdict)
     input  wire                              s_dd_valid,
     input  wire                              s_dd_discard,
@@ -47,6 +55,9 @@ module omr_rx_queue #(
     output wire                              m_hdr_valid,
     input  wire                              m_hdr_ready,
     output wire [`OMR_RXH_FIXED_W+QPN_W-1:0] m_hdr_data,
+    // Header popped, with its slot (credit and slot return)
+    output wire                              m_hpop,
+    output wire [     $clog2(HDR_DEPTH)-1:0] m_hpop_slot,
     // Payload output
     output wire                              m_data_valid,
     input  wire                              m_data_ready,
@@ -59,6 +70,7 @@ module omr_rx_queue #(
 
     localparam integer BYTES = DATA_W / 8;
     localparam integer HDR_W = `OMR_RXH_FIXED_W + QPN_W;
+    localparam integer HS_W = $clog2(HDR_DEPTH);
     localparam integer PA = $clog2(PART_DEPTH);
     localparam integer SHIFT0 = `OMR_RXF_PAYLOAD % BYTES;
     localparam integer SHIFT1 = (`OMR_RXF_PAYLOAD + `OMR_VLAN_TAG_BYTES) % BYTES;
@@ -80,26 +92,70 @@ module omr_rx_queue #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Header FIFO
+    // Headers: slot FIFO, header RAM, output register
     // ---------------------------------------------------------------------------------------------
     wire                           hdr_ready;
+    wire                           hs_valid;
+    wire [               HS_W-1:0] hs_slot;
+    wire                           hs_load;
     wire [$clog2(HDR_DEPTH+1)-1:0] unused_hdr_level;
     wire [ $clog2(DD_DEPTH+1)-1:0] unused_dd_level;
 
     omr_fifo_sync #(
-        .WIDTH(HDR_W),
+        .WIDTH(HS_W),
         .DEPTH(HDR_DEPTH)
-    ) u_hdr_fifo (
+    ) u_hslot_fifo (
         .clk    (clk),
         .rst    (rst),
         .s_valid(s_hdr_valid),
         .s_ready(hdr_ready),
-        .s_data (s_hdr_data),
-        .m_valid(m_hdr_valid),
-        .m_ready(m_hdr_ready),
-        .m_data (m_hdr_data),
+        .s_data (s_hdr_slot),
+        .m_valid(hs_valid),
+        .m_ready(hs_load),
+        .m_data (hs_slot),
         .level  (unused_hdr_level)
     );
+
+    reg             hv_reg;
+    reg  [HS_W-1:0] hv_slot_reg;
+    wire            hdr_pop = hv_reg && m_hdr_ready;
+
+    // The output register is loaded when it is empty or being popped; a header slot is in the FIFO
+    // only after its record was written (the write precedes the verdict), so the read finds it
+    assign hs_load = hs_valid && (!hv_reg || hdr_pop);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            hv_reg <= 1'b0;
+        end else if (hs_load) begin
+            hv_reg <= 1'b1;
+        end else if (hdr_pop) begin
+            hv_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (hs_load) begin
+            hv_slot_reg <= hs_slot;
+        end
+    end
+
+    omr_ram_1r1w #(
+        .WIDTH(HDR_W),
+        .DEPTH(HDR_DEPTH)
+    ) u_hdr_ram (
+        .clk    (clk),
+        .wr_en  (s_hwr_en),
+        .wr_addr(s_hwr_slot),
+        .wr_data(s_hwr_data),
+        .rd_en  (hs_load),
+        .rd_addr(hs_slot),
+        .rd_data(m_hdr_data)
+    );
+
+    assign m_hdr_valid = hv_reg;
+    assign m_hpop      = hdr_pop;
+    assign m_hpop_slot = hv_slot_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Data-descriptor FIFO

@@ -1,7 +1,8 @@
 // omr_rx_verdict: joins the per-frame check results of the RX parser and releases or drops the
 // frame.
 // Inputs, one per frame in frame order, each a single-cycle pulse without backpressure, held in
-// small FIFOs: the frame record (omr_rx_parse), the IPv4 checksum result, the UDP checksum sum,
+// small FIFOs: the frame record without its header (omr_rx_parse; the header record is written
+// once into its queue's header RAM under its header slot), the IPv4 checksum result, the UDP sum,
 // the CRC-32 result (absent when the frame never reaches the CRC region) and the buffer decision
 // (omr_rx_buf_write, given when the frame's last beat has been written).
 // Stage V1 (registered): when every result of the oldest frame is present, pops them and
@@ -9,10 +10,10 @@
 // Stage V2 (combinational from V1): the drop reason is the first failing check in the order of
 // Transport, Checks on receive (DISABLED for a frame received while disabled; then MAC_ERR,
 // frame-level TOO_LONG, LENGTH for a frame shorter than its headers, the header checks, payload
-// TOO_LONG after LENGTH, and BUF_FULL last). A passing frame's header goes to its queue's header
-// FIFO and, with payload, its data descriptor to the data-descriptor FIFO; a dropped frame that
-// was written gets a discard descriptor (its entries are freed in order) and returns its header
-// credit. Every frame pulses evt[0]; a drop pulses evt[reason] (evt_ext[0] for DISABLED) and
+// TOO_LONG after LENGTH, and BUF_FULL last). A passing frame's header slot goes to its queue's
+// header-slot FIFO and, with payload, its data descriptor to the data-descriptor FIFO; a dropped
+// frame that was written gets a discard descriptor (its entries are freed in order) and returns
+// its header credit and slot. Every frame pulses evt[0]; a drop pulses evt[reason] (evt_ext[0] for DISABLED) and
 // updates the drop record. Drops of released frames reported by the responder and the requester
 // ACK handling (s_qps_*: QP_STATE, or REFUSED from the responder) pulse evt[QP_STATE] or
 // evt_ext[1] and update the same record (two QP_STATE reports in one cycle: the second pulse
@@ -25,76 +26,78 @@ module omr_rx_verdict #(
     parameter integer QPN_W      = 14,
     parameter integer MAX_MTU    = 4096,
     parameter integer PART_DEPTH = 512,
-    parameter integer RES_W      = 7
+    parameter integer RES_W      = 7,
+    parameter integer HDR_DEPTH  = 512
 ) (
     // Clock and reset
-    input  wire                              clk,
-    input  wire                              rst,
+    input  wire                          clk,
+    input  wire                          rst,
     // Frame record
-    input  wire                              s_info_valid,
-    input  wire [`OMR_RXH_FIXED_W+QPN_W-1:0] s_info_hdr,
-    input  wire [                      15:0] s_info_frame_len,
-    input  wire [                      15:0] s_info_frame_claim,
-    input  wire                              s_info_vlan,
-    input  wire                              s_info_enabled,
-    input  wire                              s_info_mac_err,
-    input  wire                              s_info_no_crc,
-    input  wire                              s_info_eth_ok,
-    input  wire                              s_info_ip_ok,
-    input  wire                              s_info_udp_ip_ok,
-    input  wire                              s_info_plen_ok,
-    input  wire                              s_info_udp_port_ok,
-    input  wire                              s_info_udp_csum_zero,
-    input  wire                              s_info_opcode_ok,
-    input  wire                              s_info_qpn_ok,
-    input  wire [                      23:0] s_info_qpn_field,
+    input  wire                          s_info_valid,
+    input  wire [                  15:0] s_info_frame_len,
+    input  wire [                  15:0] s_info_frame_claim,
+    input  wire                          s_info_vlan,
+    input  wire                          s_info_enabled,
+    input  wire                          s_info_mac_err,
+    input  wire                          s_info_no_crc,
+    input  wire                          s_info_eth_ok,
+    input  wire                          s_info_ip_ok,
+    input  wire                          s_info_udp_ip_ok,
+    input  wire                          s_info_plen_ok,
+    input  wire                          s_info_udp_port_ok,
+    input  wire                          s_info_udp_csum_zero,
+    input  wire                          s_info_opcode_ok,
+    input  wire                          s_info_qpn_ok,
+    input  wire [                  23:0] s_info_qpn_field,
     // IPv4 header checksum
-    input  wire                              s_ipc_valid,
-    input  wire                              s_ipc_ok,
-    input  wire [                      15:0] s_ipc_pseudo,
+    input  wire                          s_ipc_valid,
+    input  wire                          s_ipc_ok,
+    input  wire [                  15:0] s_ipc_pseudo,
     // UDP checksum sum
-    input  wire                              s_csum_valid,
-    input  wire [                      15:0] s_csum_sum,
+    input  wire                          s_csum_valid,
+    input  wire [                  15:0] s_csum_sum,
     // CRC-32
-    input  wire                              s_crc_valid,
-    input  wire                              s_crc_ok,
+    input  wire                          s_crc_valid,
+    input  wire                          s_crc_ok,
     // Buffer decision
-    input  wire                              s_wrec_valid,
-    input  wire                              s_wrec_hcredit,
-    input  wire                              s_wrec_written,
-    input  wire                              s_wrec_nospace,
-    input  wire                              s_wrec_rsp,
-    input  wire [    $clog2(PART_DEPTH)-1:0] s_wrec_start,
-    input  wire [                 RES_W-1:0] s_wrec_reserve,
-    input  wire [                 RES_W-1:0] s_wrec_nout,
-    input  wire                              s_wrec_vlan,
-    // Header push to the queue's header FIFO (credit held: never refused)
-    output wire                              m_hdr_valid,
-    output wire                              m_hdr_rsp,
-    output wire [`OMR_RXH_FIXED_W+QPN_W-1:0] m_hdr_data,
+    input  wire                          s_wrec_valid,
+    input  wire                          s_wrec_hcredit,
+    input  wire                          s_wrec_written,
+    input  wire                          s_wrec_nospace,
+    input  wire                          s_wrec_rsp,
+    input  wire [$clog2(PART_DEPTH)-1:0] s_wrec_start,
+    input  wire [             RES_W-1:0] s_wrec_reserve,
+    input  wire [             RES_W-1:0] s_wrec_nout,
+    input  wire                          s_wrec_vlan,
+    input  wire [ $clog2(HDR_DEPTH)-1:0] s_wrec_slot,
+    // Header slot push to the queue's header-slot FIFO (credit held: never refused)
+    output wire                          m_hdr_valid,
+    output wire                          m_hdr_rsp,
+    output wire [ $clog2(HDR_DEPTH)-1:0] m_hdr_slot,
     // Data descriptor push (credit held: never refused)
-    output wire                              m_dd_valid,
-    output wire                              m_dd_rsp,
-    output wire                              m_dd_discard,
-    output wire [    $clog2(PART_DEPTH)-1:0] m_dd_start,
-    output wire [                 RES_W-1:0] m_dd_reserve,
-    output wire [                 RES_W-1:0] m_dd_nout,
-    output wire                              m_dd_vlan,
-    // Header credit return of a dropped frame, per queue
-    output wire [                       1:0] m_hrel,
+    output wire                          m_dd_valid,
+    output wire                          m_dd_rsp,
+    output wire                          m_dd_discard,
+    output wire [$clog2(PART_DEPTH)-1:0] m_dd_start,
+    output wire [             RES_W-1:0] m_dd_reserve,
+    output wire [             RES_W-1:0] m_dd_nout,
+    output wire                          m_dd_vlan,
+    // Header credit and slot return of a dropped frame, per queue
+    output wire [                   1:0] m_hrel,
+    output wire [ $clog2(HDR_DEPTH)-1:0] m_hrel_slot,
     // QP-state drops of released frames: bit 0 responder, bit 1 requester ACK handling
-    input  wire [                       1:0] s_qps_drop_valid,
-    input  wire [               2*QPN_W-1:0] s_qps_drop_qpn,
-    input  wire [      2*`OMR_RX_DROP_W-1:0] s_qps_drop_reason,
+    input  wire [                   1:0] s_qps_drop_valid,
+    input  wire [           2*QPN_W-1:0] s_qps_drop_qpn,
+    input  wire [  2*`OMR_RX_DROP_W-1:0] s_qps_drop_reason,
     // Counter events and drop record
-    output wire [                      15:0] evt,
-    output wire [        `OMR_EVT_EXT_W-1:0] evt_ext,
-    output wire [                       3:0] sts_last_drop_reason,
-    output wire [                      23:0] sts_last_drop_qpn,
-    output wire [                      31:0] sts_drop_count
+    output wire [                  15:0] evt,
+    output wire [    `OMR_EVT_EXT_W-1:0] evt_ext,
+    output wire [                   3:0] sts_last_drop_reason,
+    output wire [                  23:0] sts_last_drop_qpn,
+    output wire [                  31:0] sts_drop_count
 );
 
-    localparam integer HDR_W = `OMR_RXH_FIXED_W + QPN_W;
+    localparam integer HS_W = $clog2(HDR_DEPTH);
     localparam integer PA = $clog2(PART_DEPTH);
     localparam integer VLAN_B = `OMR_VLAN_TAG_BYTES;
     localparam integer MAX_FRAME_I = `OMR_HDR_BYTES_VLAN + MAX_MTU + `OMR_CRC_BYTES;
@@ -105,9 +108,11 @@ module omr_rx_verdict #(
     localparam [15:0] HDR_END0 = HDR_END0_I[15:0];
     localparam [15:0] HDR_END1 = HDR_END1_I[15:0];
     // FIFO depths: results of a frame arrive within about 12 cycles of its last beat, and frames
-    // are at least one beat (no more than one per cycle), so 16 entries never fill.
+    // are at least one beat (no more than one per cycle), so 16 entries never fill. The frame
+    // record FIFO has 64 entries so that its 64 x 68 bits are on RAM macros (the RAM wrapper
+    // builds arrays of up to 4,096 bits from flops; FIFOs of 16 entries or more go on macros).
     localparam integer RES_DEPTH = 16;
-    localparam integer INFO_DEPTH = 32;
+    localparam integer INFO_DEPTH = 64;
     // Event bits: bit 0 frame received, bit r drop with reason r, 14 request, 15 response
     localparam integer EVT_FRAME = 0;
     localparam integer EVT_REQ = 14;
@@ -116,11 +121,10 @@ module omr_rx_verdict #(
     // ---------------------------------------------------------------------------------------------
     // Result FIFOs
     // ---------------------------------------------------------------------------------------------
-    localparam integer INFO_W = HDR_W + 16 + 16 + 24 + 12;
-    localparam integer WREC_W = 4 + PA + 2 * RES_W + 1;
+    localparam integer INFO_W = 16 + 16 + 24 + 12;
+    localparam integer WREC_W = 4 + PA + 2 * RES_W + 1 + HS_W;
 
     wire [INFO_W-1:0] info_in = {
-        s_info_hdr,
         s_info_frame_len,
         s_info_frame_claim,
         s_info_qpn_field,
@@ -145,7 +149,8 @@ module omr_rx_verdict #(
         s_wrec_start,
         s_wrec_reserve,
         s_wrec_nout,
-        s_wrec_vlan
+        s_wrec_vlan,
+        s_wrec_slot
     };
 
     wire info_ready;
@@ -164,7 +169,7 @@ module omr_rx_verdict #(
     wire wrec_valid;
     wire [WREC_W-1:0] wrec;
     wire v1_pop;
-    wire [5:0] unused_info_level;
+    wire [6:0] unused_info_level;
     wire [4:0] unused_ipc_level;
     wire [4:0] unused_csum_level;
     wire [4:0] unused_crc_level;
@@ -253,7 +258,6 @@ module omr_rx_verdict #(
     // ---------------------------------------------------------------------------------------------
     // Stage V1
     // ---------------------------------------------------------------------------------------------
-    wire [HDR_W-1:0] i_hdr = info[INFO_W-1-:HDR_W];
     wire [15:0] i_frame_len = info[12+24+16+:16];
     wire [15:0] i_frame_claim = info[12+24+:16];
     wire [23:0] i_qpn_field = info[12+:24];
@@ -277,7 +281,6 @@ module omr_rx_verdict #(
     wire [      15:0] udp_fold = udp_sum[15:0] + udp_sum[16];
 
     reg               v1_valid_reg;
-    reg  [ HDR_W-1:0] v1_hdr_reg;
     reg               v1_enabled_reg;
     reg               v1_mac_err_reg;
     reg               v1_frame_long_reg;
@@ -306,7 +309,6 @@ module omr_rx_verdict #(
 
     always @(posedge clk) begin
         if (v1_pop) begin
-            v1_hdr_reg <= i_hdr;
             v1_enabled_reg <= i_enabled;
             v1_mac_err_reg <= i_mac_err;
             v1_frame_long_reg <= (i_frame_len > MAX_FRAME);
@@ -336,10 +338,11 @@ module omr_rx_verdict #(
     wire             w_written = v1_wrec_reg[WREC_W-2];
     wire             w_nospace = v1_wrec_reg[WREC_W-3];
     wire             w_rsp = v1_wrec_reg[WREC_W-4];
-    wire [   PA-1:0] w_start = v1_wrec_reg[2*RES_W+1+:PA];
-    wire [RES_W-1:0] w_reserve = v1_wrec_reg[RES_W+1+:RES_W];
-    wire [RES_W-1:0] w_nout = v1_wrec_reg[1+:RES_W];
-    wire             w_vlan = v1_wrec_reg[0];
+    wire [   PA-1:0] w_start = v1_wrec_reg[2*RES_W+1+HS_W+:PA];
+    wire [RES_W-1:0] w_reserve = v1_wrec_reg[RES_W+1+HS_W+:RES_W];
+    wire [RES_W-1:0] w_nout = v1_wrec_reg[1+HS_W+:RES_W];
+    wire             w_vlan = v1_wrec_reg[HS_W];
+    wire [ HS_W-1:0] w_slot = v1_wrec_reg[HS_W-1:0];
     wire             unused_nospace = w_nospace;
 
     reg  [      3:0] reason;
@@ -387,7 +390,7 @@ module omr_rx_verdict #(
 
     assign m_hdr_valid  = v2_pass;
     assign m_hdr_rsp    = w_rsp;
-    assign m_hdr_data   = v1_hdr_reg;
+    assign m_hdr_slot   = w_slot;
     // Disabled frames are never written (no credit), so only enabled frames free entries here
     assign m_dd_valid   = v1_valid_reg && w_written;
     assign m_dd_rsp     = w_rsp;
@@ -398,6 +401,7 @@ module omr_rx_verdict #(
     assign m_dd_vlan    = w_vlan;
     assign m_hrel[0]    = v1_valid_reg && w_hcredit && !v2_pass && !w_rsp;
     assign m_hrel[1]    = v1_valid_reg && w_hcredit && !v2_pass && w_rsp;
+    assign m_hrel_slot  = w_slot;
 
     // ---------------------------------------------------------------------------------------------
     // Events and drop record
