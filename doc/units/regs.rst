@@ -43,7 +43,7 @@ Module                      Function
 ``omr_regfile_qp_cmd``      QP command engine, staging window, context client port, ``qpcfg``
 ``omr_regfile_cq_cmd``      CQ setup registers, ``cqcmd``/``cqrsp`` streams, ``CQ_ERR``
 ``omr_regfile_db``          doorbell decoder, ``db`` output register
-``omr_counters``            64 counters of 48 bits with atomic snapshot-and-clear
+``omr_counters``            64 counters of 48 bits in RAM with atomic snapshot-and-clear
 =========================== ======================================================================
 
 Address decode
@@ -137,14 +137,35 @@ through ``sts_last_drop_reason[4]``, ``sts_last_drop_qpn[24]`` and ``sts_drop_co
 Counters
 --------
 
-``omr_counters`` registers the 128-bit event vector, selects each counter's event through a
-128:1 multiplexer into a register, and adds it to the counter: an event is counted three cycles
-after its pulse. A write of 1 to ``CNT_CTRL.snapshot`` produces one pulse; in that cycle every
-shadow takes its counter plus the event counted in that cycle and every counter restarts from
-zero, so the snapshot is atomic across all 64 counters and no event is lost or counted twice.
-Shadows are read as 32-bit low and 16-bit high words. Storage: 64 x (7 + 48 + 48 + 1) flops.
-Timing: the widest logic per stage is the 128:1 select (seven 2:1 levels) and a 48-bit
-increment (a carry-lookahead AND tree).
+``omr_counters`` keeps the counters in RAM (one ``omr_ram_1r1w`` of 64 rows of 104 bits, two
+``fakeregfile_64x64`` macros): row n holds counter n, its shadow and ``last``, the 8-bit event
+total the counter took at its last visit. The two 48-bit halves of a row swap roles at each
+snapshot (``bank_reg`` names the counting half).
+
+- Counting: the 128-bit event vector is registered, and every event has an 8-bit running total in
+  flops (one pulse per event and cycle at most). A counter counts the pulses of the one event its
+  ``CNT_SEL`` names, so it takes at most one increment per cycle; several counters selecting the
+  same event each count it. A sweep visits one row per cycle in order: it reads the row, and one
+  cycle later writes count + (total[select] - last) and last = total[select]. A row is revisited
+  no sooner than 64 cycles later, so the read-modify-write needs no forwarding. A sweep round
+  takes 64 cycles plus one per shadow read (which takes the RAM read port) and one per snapshot;
+  the AXI4-Lite front end performs at most one read in three cycles, so a round is at most 97
+  cycles (85 seen in the private bench below), and an 8-bit total difference never wraps.
+- ``CNT_SEL`` write: held (the write response waits) until the sweep visits that counter, at most
+  one round; the visit counts the old event's pulses up to the write and takes the new event's
+  total as the base, so the select changes in the cycle of the write as before.
+- Snapshot: a write of 1 to ``CNT_CTRL.snapshot`` produces one pulse. In that cycle the 128
+  totals are copied (``snap_tot``), the halves swap and every row is marked stale; the sweep then
+  folds snap_tot[select] - last into each stale row's shadow half and restarts its counting half
+  at 0 with last = snap_tot[select]. The boundary is the pulse cycle, as before, so the snapshot
+  is atomic across all 64 counters and no event is lost or counted twice. While rows are stale
+  (at most one round), a read of a stale row's shadow waits (the register file holds the read),
+  and a further ``CNT_CTRL`` snapshot or ``CNT_SEL`` write waits. After reset every row is stale
+  with a zero base, so counters and shadows read 0 after the first round.
+- Shadows are read as 32-bit low and 16-bit high words. Flops: 128 totals and 128 copies of 8
+  bits, 64 selects of 7 bits, 64 stale bits, the event register. Timing: the widest stage is the
+  write stage (a 128:1 select of 8 bits, an 8-bit subtract and a 48-bit add after the RAM
+  output).
 
 Events
 ------

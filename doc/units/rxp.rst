@@ -17,7 +17,8 @@ Module                   Function
                          (``omr_crc32``) with the CRC region realigned to byte 0
 ``omr_rx_buf_write``     buffer allocation and credits (stage D2), writer (stages W1 to W3)
 ``omr_rx_verdict``       joins the check results of each frame, drop reason, release or drop
-``omr_rx_queue``         one per destination: buffer partition, header FIFO, data-descriptor
+``omr_rx_queue``         one per destination: buffer partition, header RAM and header-slot FIFO,
+                         data-descriptor
                          FIFO, payload reader with realignment to byte 0
 ======================== ======================================================================
 
@@ -79,7 +80,11 @@ at the two queues' outputs, and the buffer absorbs it.
 Clock crossing
 --------------
 
-``omr_fifo_async`` (16 entries of ``tdata``, ``tkeep``, ``tlast``, ``tuser``) is written in
+``omr_rx_afifo`` (16 entries of ``tdata``, ``tkeep``, ``tlast``, ``tuser``; the pointers,
+synchronizers, resets and handshakes of ``omr_fifo_async``, with the entries in the two-clock RAM
+wrapper ``omr_ram_2c``, on ``fakeregfile_32x46`` macros whose write port is clocked by
+``mac_clk`` and read port by ``core_clk``, the RAM's read register being the FIFO's output
+register) is written in
 ``mac_clk`` whenever ``tvalid`` is high and read in ``core_clk`` with ``m_ready`` tied high: the
 core side takes one beat in every cycle in which one is visible. It never fills:
 
@@ -201,7 +206,7 @@ credits in their own queue. Equal shares were chosen because RDMA Read responses
 user of the response partition, carry payloads as large as Write requests; ACKs use no buffer
 space at all (below).
 
-Credits. Each queue has ``HDR_DEPTH`` header credits (the entries of its header FIFO) and
+Credits. Each queue has ``HDR_DEPTH`` header credits (the slots of its header RAM) and
 ``DD_DEPTH`` data-descriptor credits. ``HDR_DEPTH`` is the partition's bytes over the smallest
 frame (78 bytes: headers and CRC without payload), rounded up to a power of two: 512 at
 enclosure-100g (32 KB / 78 = 421), 64 at boot-25g (4 KB / 78 = 53); ``DD_DEPTH`` is the
@@ -214,7 +219,7 @@ the same QP (not built).
 
 Only payload is stored: a frame is written from the beat that holds its first payload byte
 (frame byte 74, or 78 tagged: beat 1 at 512 bits, beat 4 at 128 bits) to its last beat; the
-parsed header travels in the header FIFO. Frames without payload (ACKs, zero-length Writes,
+parsed header record is written once into its queue's header RAM (below). Frames without payload (ACKs, zero-length Writes,
 Read requests) take no entries.
 
 Allocation (stage D2, ``omr_rx_buf_write``), per frame, in the cycle after its decision inputs
@@ -233,8 +238,18 @@ beat if the frame is shorter):
   D2, three or more cycles after this frame's last beat. The writer writes at most the reserved
   count; a frame longer than its headers say fails ``LENGTH``.
 
-Credits return when a header is taken from a queue, when the verdict drops a frame that held a
-header credit, and when the payload reader frees a frame's entries. Entries are freed in
+Header slots (handles). A frame that takes a header credit also takes a header slot of its
+queue: each queue keeps a free bitmap of its ``HDR_DEPTH`` slots, and the slot handed out next
+is the lowest free one of the bitmap as it stands after each cycle, registered (``omr_prio_enc``
+over 512 bits at enclosure-100g, 64 at boot-25g); a credit guarantees a free slot. The header
+record (366 bits; 358 in boot-25g) is written once, two cycles after the frame's header is
+complete (stage X + 1), into the queue's header RAM at that slot: the frame's decision (D2)
+always precedes it, since the decision beat comes before the header-done beat, and a frame whose
+decision came with its header-done beat ends there and takes no credit. From then on only the
+slot travels: in the verdict's allocation record, then in the queue's header-slot FIFO.
+
+Credits and slots return when a header is taken from a queue, when the verdict drops a frame
+that held a header credit, and when the payload reader frees a frame's entries (entries). Entries are freed in
 allocation order: a written frame that fails a late check (checksum, CRC, QPN) gets a *discard*
 descriptor, which the reader pops and frees in one cycle without reading.
 
@@ -244,12 +259,15 @@ Verdict
 Each frame produces, in frame order and without backpressure, a frame record (two cycles after
 its last beat), an IPv4 checksum result, a UDP checksum sum, a CRC result (unless it has no CRC
 message) and its allocation record (when the writer has processed its last beat, so a released
-frame is always completely in the buffer). ``omr_rx_verdict`` holds each in a FIFO (16 entries,
-the record 32; a frame's results arrive within about 12 cycles of its last beat and frames are at
-least one beat long, so they never fill). Stage V1 pops the oldest frame's results when all are
+frame is always completely in the buffer). ``omr_rx_verdict`` holds each in a FIFO (16 entries
+of flops; the frame record, 68 bits without the header, 64 entries, so that it lies on RAM
+macros: the RAM wrapper builds arrays of up to 4,096 bits from flops; a frame's results arrive
+within about 12 cycles of its last beat and frames are at least one beat long, so they never
+fill). Stage V1 pops the oldest frame's results when all are
 present and computes the UDP checksum fold and the length comparisons; stage V2 selects the
-reason and, for a released frame, pushes its header to its queue's header FIFO and, with
-payload, its data descriptor; a dropped frame that was written gets a discard descriptor. One
+reason and, for a released frame, pushes its header slot to its queue's header-slot FIFO and,
+with payload, its data descriptor; a dropped frame returns its credit and slot, and one that was
+written gets a discard descriptor. One
 frame is decided per cycle.
 
 Dispatch and payload output
@@ -257,7 +275,9 @@ Dispatch and payload output
 
 Opcodes 0x11 to 0x14 (Read responses) and 0x18 (ACK/NAK) go to the response queue, every other
 valid opcode to the request queue. Each ``omr_rx_queue`` presents headers in arrival order on
-``m_*_hdr_*``, straight from its header FIFO (32 entries). Its payload reader pops data
+``m_*_hdr_*``: the head of its header-slot FIFO (``HDR_DEPTH`` entries of the slot index) is read
+from the header RAM into the RAM's output register, which drives ``m_*_hdr_*`` (``m_*_hdr_valid``
+is a register); a pop reads the next slot in the same cycle, so headers leave one per cycle. Its payload reader pops data
 descriptors in the same order and, for a frame of ``n`` output beats, reads entries ``start`` to
 ``start + n`` (one read per cycle); output beat ``j`` is bytes ``10..B-1`` (``14..B-1`` tagged) of
 entry ``j`` and bytes ``0..9`` (``0..13``) of entry ``j + 1``, so payload byte 0 is at byte 0 of
@@ -336,8 +356,8 @@ cycle per frame.
 
 From a frame's last beat on ``s_axis_rx`` to its header on ``m_rxreq_hdr``: about 5 cycles of
 crossing, 1 (R1), 1 (CRC realignment), 6 (``omr_crc32`` at 512 bits, plus 1 when the last beat
-holds bytes past the region offset), 1 (result FIFO), 1 (V1), 1 (header FIFO): 16 to 17
-core_clk cycles. A development simulation of the parser with the responder and a context model
+holds bytes past the region offset), 1 (result FIFO), 1 (V1), 1 (header-slot FIFO), 1 (header
+RAM read): 17 to 18 core_clk cycles. A development simulation of the parser with the responder and a context model
 measured 31 to 33 core_clk cycles from the last RX beat to the ACK request (see
 :doc:`resp`); the top-level latency test is the reference measurement. The UDP checksum result
 is ready 3 cycles before the CRC result, so the CRC stream sets the latency.
@@ -346,11 +366,14 @@ RAMs and storage
 ----------------
 
 - Buffer partitions: 2 x ``omr_ram_1r1w`` 512 x 512 (256 x 128 in boot-25g).
-- Header FIFOs: 2 x 512 x 366 bits (2 x 64 x 358 in boot-25g; RAM-backed ``omr_fifo_sync``);
-  data-descriptor FIFOs: 2 x 512 x 25 bits (2 x 256 x 24); verdict frame-record FIFO 32 x 434
+- Header RAMs: 2 x ``omr_ram_1r1w`` 512 x 366 bits (2 x 64 x 358 in boot-25g), each record
+  written once; header-slot FIFOs 2 x 512 x 9 bits (2 x 64 x 6, RAM-backed ``omr_fifo_sync``);
+  data-descriptor FIFOs: 2 x 512 x 25 bits (2 x 256 x 24); verdict frame-record FIFO 64 x 68
   bits.
-- Flops: the 16-entry asynchronous FIFO (579 bits per entry at 512), the header register (1,024
-  bits), the writer delay (3 x 512), the output FIFOs (2 x 4 x 513).
+- Clock crossing: 16 x 579 bits (16 x 147) on ``omr_ram_2c`` (``fakeregfile_32x46`` macros).
+- Flops: the header register (1,024 bits; 640 in boot-25g), the header record stage (366; 358),
+  the writer delay (3 x 512), the output FIFOs (2 x 4 x 513), the verdict's 16-entry result FIFOs,
+  the two slot bitmaps (2 x 512; 2 x 64).
 
 What was run
 ------------

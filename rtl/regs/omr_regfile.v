@@ -7,7 +7,8 @@
 // the db stream (omr_regfile_db), counters (omr_counters).
 // Writes: performed in the cycle the addressed target can take them; a doorbell or command
 // target that cannot (doorbell FIFO full, context request or command busy, a counter snapshot
-// while the previous one is being swept) holds the write and its response. Unmapped addresses answer SLVERR (reads return 0).
+// while the previous one is being swept) holds the write and its response. Unmapped addresses
+// answer SLVERR (reads return 0).
 // Latency: write, AW and W accepted to BVALID 2 cycles when not held; read, AR accepted to RVALID
 // 3 cycles when not held (a counter shadow read is held while its row takes a snapshot).
 // evt[7:0] (registered pulses): 0 SQ doorbell, 1 RQ doorbell, 2 cycle with a write held,

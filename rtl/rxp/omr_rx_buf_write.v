@@ -96,7 +96,8 @@ module omr_rx_buf_write #(
         if ((1 << RES_W) > PART_DEPTH) begin : g_bad_res_w
             omr_param_error_rx_buf_write_res_w u_error ();
         end
-        if ((HDR_DEPTH < 2) || (DD_DEPTH < 2) || ((HDR_DEPTH & (HDR_DEPTH - 1)) != 0)) begin : g_bad_credits
+        if ((HDR_DEPTH < 2) || (DD_DEPTH < 2) ||
+            ((HDR_DEPTH & (HDR_DEPTH - 1)) != 0)) begin : g_bad_credits
             omr_param_error_rx_buf_write_credits u_error ();
         end
     endgenerate

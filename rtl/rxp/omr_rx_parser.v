@@ -1,25 +1,23 @@
 // omr_rx_parser: RX parser and steering. AXI4-Stream RX from the MAC (mac_clk, no tready)
-// through an asynchronous FIFO that the core side drains at one beat per core_clk cycle (it never
-// fills: RX parser and steering, Clock crossing); header parse and the checks on receive; a
-// store-and-forward buffer of RXBUF_BYTES in two partitions (request and response queues) that
-// releases a frame only after all checks pass; tail drop with a reason for every drop.
+// through an asynchronous FIFO (entries on a two-clock RAM) that the core side drains at one beat
+// per core_clk cycle (it never fills: RX parser and steering, Clock crossing); header parse and
+// the checks on receive; a store-and-forward buffer of RXBUF_BYTES in two partitions (request and
+// response queues) that releases a frame only after all checks pass; tail drop with a reason.
 // Outputs: rxreq (Write, Send, Read request) and rxrsp (Read response, ACK/NAK), each a header
 // stream and a packed payload stream (payload byte 0 at byte 0 of the first beat, no beats for
 // an empty payload), valid/ready. The queues are independent: ACKs never wait behind requests.
-// Latency: a frame's header is valid 16 to 17 core_clk cycles after its last beat entered
-// s_axis_rx (crossing about 5, R1 and CRC realignment 2, CRC-32 6 or 7, verdict and header
-// FIFO 3); its payload follows the header by 2 cycles when the queue is idle.
-// evt[0] frame received, evt[r] drop with reason r (OMR_DROP_* 1 to 13), evt[14] request frame
-// released, evt[15] response frame released; evt[11] (QP_STATE) pulses for the QP-state drops
-// that the responder and the requester ACK handling report on s_qps_drop_*; evt_ext[0] dropped
-// while disabled (DISABLED), evt_ext[1] request refused by the responder (REFUSED, reported on
-// s_qps_drop_*). sts_*: last drop record and total drop count, over every drop of all kinds.
+// Header records are written once into their queue's header RAM under a header slot (handle)
+// taken with the frame's header credit; only the slot travels through the verdict.
+// Latency: a header is valid 17 to 18 core_clk cycles after the frame's last s_axis_rx beat
+// (crossing about 5, R1 and CRC realignment 2, CRC-32 6 or 7, verdict, slot FIFO, RAM read 4);
+// its payload follows it by 1 cycle when the queue is idle. evt[0] frame received, evt[r] drop
+// with reason r (OMR_DROP_* 1 to 13), evt[14]/evt[15] request/response frame released, evt[11]
+// also for the QP-state drops reported on s_qps_drop_*; evt_ext[0] DISABLED drop, evt_ext[1]
+// REFUSED (s_qps_drop_*). sts_*: last drop record and total drop count, over all drops.
 // A mac_clk gate keeps the FIFO handshake during a reset flush: a frame cut by the flush loses
-// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR);
-// after every mac_rst the gate first pushes a reset marker word, which closes a frame left open
-// on the core side (dropped as MAC_ERR) and is ignored between frames. The FIFO's own reset
-// synchronizers are the only crossing of mac_rst.
-// The raw-queue / Toeplitz steering path is specified (RX parser and steering) and not built.
+// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR); after
+// every mac_rst a reset marker word closes a frame left open on the core side (MAC_ERR). The
+// FIFO's own reset synchronizers are the only crossing of mac_rst. Raw queues: not built.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"

@@ -3,12 +3,11 @@
 // Buffer partition: omr_ram_1r1w of PART_DEPTH x DATA_W, written by omr_rx_buf_write. Frames
 // are stored from the beat that holds the payload's first byte (frame byte 74, or 78 tagged:
 // offset 10 or 14 in that beat).
-// Headers: each header record is written once (s_hwr_*) into the header RAM (omr_ram_1r1w of
-// HDR_DEPTH records) at the header slot its frame took with its credit; the verdict pushes the slots
-// of released frames into the header-slot FIFO (a credit is held, so never refused). The head slot
-// is read from the RAM into its output register, which drives m_hdr_data (a pop reads the next
-// slot in the same cycle, so headers can leave one per cycle); the popped slot returns on
-// m_hpop_slot with m_hpop.
+// Headers: each record is written once (s_hwr_*) into the header RAM (omr_ram_1r1w, HDR_DEPTH
+// records) at the slot its frame took with its credit; the verdict pushes the slots of released
+// frames into the header-slot FIFO (a credit is held, so never refused). The head slot is read
+// into the RAM's output register, which drives m_hdr_data (a pop reads the next slot in the same
+// cycle: one header per cycle); the popped slot returns on m_hpop_slot with m_hpop.
 // Payload reader: pops data descriptors in order. A discard descriptor frees its entries at
 // once. A released frame with n output beats reads entries start..start+n (one read per cycle,
 // RAM latency 1); output beat j is bytes offset..DATA_W/8-1 of entry j and bytes 0..offset-1 of

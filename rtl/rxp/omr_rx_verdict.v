@@ -13,11 +13,11 @@
 // TOO_LONG after LENGTH, and BUF_FULL last). A passing frame's header slot goes to its queue's
 // header-slot FIFO and, with payload, its data descriptor to the data-descriptor FIFO; a dropped
 // frame that was written gets a discard descriptor (its entries are freed in order) and returns
-// its header credit and slot. Every frame pulses evt[0]; a drop pulses evt[reason] (evt_ext[0] for DISABLED) and
-// updates the drop record. Drops of released frames reported by the responder and the requester
-// ACK handling (s_qps_*: QP_STATE, or REFUSED from the responder) pulse evt[QP_STATE] or
-// evt_ext[1] and update the same record (two QP_STATE reports in one cycle: the second pulse
-// follows a cycle later). evt, evt_ext and sts_* are registered.
+// its header credit and slot. Every frame pulses evt[0]; a drop pulses evt[reason] (evt_ext[0]
+// for DISABLED) and updates the drop record. Drops of released frames reported by the responder
+// and the requester ACK handling (s_qps_*: QP_STATE, or REFUSED from the responder) pulse
+// evt[QP_STATE] or evt_ext[1] and update the same record (two QP_STATE reports in one cycle: the
+// second pulse follows a cycle later). evt, evt_ext and sts_* are registered.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
