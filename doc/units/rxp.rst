@@ -260,10 +260,12 @@ Each frame produces, in frame order and without backpressure, a frame record (tw
 its last beat), an IPv4 checksum result, a UDP checksum sum, a CRC result (unless it has no CRC
 message) and its allocation record (when the writer has processed its last beat, so a released
 frame is always completely in the buffer). ``omr_rx_verdict`` holds each in a FIFO (16 entries
-of flops; the frame record, 68 bits without the header, 64 entries, so that it lies on RAM
-macros: the RAM wrapper builds arrays of up to 4,096 bits from flops; a frame's results arrive
-within about 12 cycles of its last beat and frames are at least one beat long, so they never
-fill). Stage V1 pops the oldest frame's results when all are
+of flops; a frame's results arrive within about 12 cycles of its last beat and frames are at
+least one beat long, so they never fill). The frame record (68 bits without the header) and
+the allocation record (33 bits; 37 at 512) come from fixed pipelines two and three cycles behind
+the frame's last R1 beat, so the frame record is held one cycle and both enter one FIFO of 64
+entries, which lies on RAM macros (the RAM wrapper builds arrays of up to 4,096 bits from
+flops). Stage V1 pops the oldest frame's results when all are
 present and computes the UDP checksum fold and the length comparisons; stage V2 selects the
 reason and, for a released frame, pushes its header slot to its queue's header-slot FIFO and,
 with payload, its data descriptor; a dropped frame returns its credit and slot, and one that was
@@ -368,8 +370,8 @@ RAMs and storage
 - Buffer partitions: 2 x ``omr_ram_1r1w`` 512 x 512 (256 x 128 in boot-25g).
 - Header RAMs: 2 x ``omr_ram_1r1w`` 512 x 366 bits (2 x 64 x 358 in boot-25g), each record
   written once; header-slot FIFOs 2 x 512 x 9 bits (2 x 64 x 6, RAM-backed ``omr_fifo_sync``);
-  data-descriptor FIFOs: 2 x 512 x 25 bits (2 x 256 x 24); verdict frame-record FIFO 64 x 68
-  bits.
+  data-descriptor FIFOs: 2 x 512 x 25 bits (2 x 256 x 24); verdict frame and allocation record
+  FIFO 64 x 105 bits (64 x 101).
 - Clock crossing: 16 x 579 bits (16 x 147) on ``omr_ram_2c`` (``fakeregfile_32x46`` macros).
 - Flops: the header register (1,024 bits; 640 in boot-25g), the header record stage (366; 358),
   the writer delay (3 x 512), the output FIFOs (2 x 4 x 513), the verdict's 16-entry result FIFOs,

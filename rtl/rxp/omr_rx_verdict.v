@@ -2,9 +2,9 @@
 // frame.
 // Inputs, one per frame in frame order, each a single-cycle pulse without backpressure, held in
 // small FIFOs: the frame record without its header (omr_rx_parse; the header record is written
-// once into its queue's header RAM under its header slot), the IPv4 checksum result, the UDP sum,
-// the CRC-32 result (absent when the frame never reaches the CRC region) and the buffer decision
-// (omr_rx_buf_write, given when the frame's last beat has been written).
+// once into its queue's header RAM under its header slot) joined one cycle later by the buffer
+// decision (omr_rx_buf_write, when the frame's last beat is written), the IPv4 checksum result,
+// the UDP sum and the CRC-32 result (absent when the frame never reaches the CRC region).
 // Stage V1 (registered): when every result of the oldest frame is present, pops them and
 // computes the UDP checksum (sum + pseudo-header term, folded) and the length checks.
 // Stage V2 (combinational from V1): the drop reason is the first failing check in the order of
@@ -108,9 +108,9 @@ module omr_rx_verdict #(
     localparam [15:0] HDR_END0 = HDR_END0_I[15:0];
     localparam [15:0] HDR_END1 = HDR_END1_I[15:0];
     // FIFO depths: results of a frame arrive within about 12 cycles of its last beat, and frames
-    // are at least one beat (no more than one per cycle), so 16 entries never fill. The frame
-    // record FIFO has 64 entries so that its 64 x 68 bits are on RAM macros (the RAM wrapper
-    // builds arrays of up to 4,096 bits from flops; FIFOs of 16 entries or more go on macros).
+    // are at least one beat (no more than one per cycle), so 16 entries never fill. The frame and
+    // allocation record FIFO has 64 entries so that its 64 x 101 bits (105 at 512) are on RAM
+    // macros (the RAM wrapper builds arrays of up to 4,096 bits from flops).
     localparam integer RES_DEPTH = 16;
     localparam integer INFO_DEPTH = 64;
     // Event bits: bit 0 frame received, bit r drop with reason r, 14 request, 15 response
@@ -165,29 +165,37 @@ module omr_rx_verdict #(
     wire crc_ready;
     wire crc_valid;
     wire crc;
-    wire wrec_ready;
-    wire wrec_valid;
     wire [WREC_W-1:0] wrec;
     wire v1_pop;
     wire [6:0] unused_info_level;
     wire [4:0] unused_ipc_level;
     wire [4:0] unused_csum_level;
     wire [4:0] unused_crc_level;
-    wire [4:0] unused_wrec_level;
     wire info_no_crc = info[8];
 
+    // The frame record and the allocation record of a frame come from fixed pipelines behind its
+    // last R1 beat (2 and 3 cycles): the record is held one cycle and pushed with the allocation
+    // record as one entry (a next frame's record arrives no earlier than the push cycle)
+    reg [INFO_W-1:0] info_hold_reg;
+
+    always @(posedge clk) begin
+        if (s_info_valid) begin
+            info_hold_reg <= info_in;
+        end
+    end
+
     omr_fifo_sync #(
-        .WIDTH(INFO_W),
+        .WIDTH(INFO_W + WREC_W),
         .DEPTH(INFO_DEPTH)
     ) u_info_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(s_info_valid),
+        .s_valid(s_wrec_valid),
         .s_ready(info_ready),
-        .s_data (info_in),
+        .s_data ({info_hold_reg, wrec_in}),
         .m_valid(info_valid),
         .m_ready(v1_pop),
-        .m_data (info),
+        .m_data ({info, wrec}),
         .level  (unused_info_level)
     );
 
@@ -236,24 +244,8 @@ module omr_rx_verdict #(
         .level  (unused_crc_level)
     );
 
-    omr_fifo_sync #(
-        .WIDTH(WREC_W),
-        .DEPTH(RES_DEPTH)
-    ) u_wrec_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(s_wrec_valid),
-        .s_ready(wrec_ready),
-        .s_data (wrec_in),
-        .m_valid(wrec_valid),
-        .m_ready(v1_pop),
-        .m_data (wrec),
-        .level  (unused_wrec_level)
-    );
-
-
     // These FIFOs never fill (see RES_DEPTH); their ready is checked by the bound assertions only
-    wire unused_fifo_ready = &{1'b0, info_ready, ipc_ready, csum_ready, crc_ready, wrec_ready};
+    wire        unused_fifo_ready = &{1'b0, info_ready, ipc_ready, csum_ready, crc_ready};
 
     // ---------------------------------------------------------------------------------------------
     // Stage V1
@@ -261,20 +253,19 @@ module omr_rx_verdict #(
     wire [15:0] i_frame_len = info[12+24+16+:16];
     wire [15:0] i_frame_claim = info[12+24+:16];
     wire [23:0] i_qpn_field = info[12+:24];
-    wire i_vlan = info[11];
-    wire i_enabled = info[10];
-    wire i_mac_err = info[9];
-    wire i_eth_ok = info[7];
-    wire i_ip_ok = info[6];
-    wire i_udp_ip_ok = info[5];
-    wire i_plen_ok = info[4];
-    wire i_udp_port_ok = info[3];
-    wire i_udp_csum_zero = info[2];
-    wire i_opcode_ok = info[1];
-    wire i_qpn_ok = info[0];
+    wire        i_vlan = info[11];
+    wire        i_enabled = info[10];
+    wire        i_mac_err = info[9];
+    wire        i_eth_ok = info[7];
+    wire        i_ip_ok = info[6];
+    wire        i_udp_ip_ok = info[5];
+    wire        i_plen_ok = info[4];
+    wire        i_udp_port_ok = info[3];
+    wire        i_udp_csum_zero = info[2];
+    wire        i_opcode_ok = info[1];
+    wire        i_qpn_ok = info[0];
 
-    assign v1_pop = info_valid && ipc_valid && csum_valid && wrec_valid &&
-                    (info_no_crc || crc_valid);
+    assign v1_pop = info_valid && ipc_valid && csum_valid && (info_no_crc || crc_valid);
 
     // UDP checksum: tree sum plus the pseudo-header term, folded; 0xFFFF when right
     wire [      16:0] udp_sum = {1'b0, csum} + ipc[15:0];
