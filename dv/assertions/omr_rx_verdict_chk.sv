@@ -1,6 +1,7 @@
 // omr_rx_verdict_chk: bound checker of omr_rx_verdict.
-// The per-frame result FIFOs never refuse a result (no backpressure on the check streams); a
-// frame is refused for room only when it passed every other check (the early checks agree with
+// The per-frame result FIFOs never refuse a result (no backpressure on the check streams); the
+// allocation record follows its frame record by one cycle (they share a FIFO entry); a frame is
+// refused for room only when it passed every other check (the early checks agree with
 // the full ones); released and dropped are exclusive; a header push and a discard descriptor
 // never belong to one frame; a header credit is returned only for a frame that held one.
 `default_nettype none
@@ -18,7 +19,6 @@ module omr_rx_verdict_chk (
     input wire       s_crc_valid,
     input wire       crc_ready,
     input wire       s_wrec_valid,
-    input wire       wrec_ready,
     input wire       v1_valid_reg,
     input wire       v1_enabled_reg,
     input wire [3:0] reason,
@@ -32,12 +32,17 @@ module omr_rx_verdict_chk (
     input wire       v2_drop
 );
 
+    // The frame record is held one cycle and enters the record FIFO with the allocation record
     a_results_taken :
     assert property (@(posedge clk) disable iff (rst)
-        (!s_info_valid || info_ready) && (!s_ipc_valid || ipc_ready) &&
-        (!s_csum_valid || csum_ready) && (!s_crc_valid || crc_ready) &&
-        (!s_wrec_valid || wrec_ready))
+        (!s_wrec_valid || info_ready) && (!s_ipc_valid || ipc_ready) &&
+        (!s_csum_valid || csum_ready) && (!s_crc_valid || crc_ready))
     else $error("omr_rx_verdict: a result FIFO was full");
+
+    // The allocation record of a frame comes exactly one cycle after its frame record
+    a_record_then_alloc :
+    assert property (@(posedge clk) disable iff (rst) s_wrec_valid == $past(s_info_valid))
+    else $error("omr_rx_verdict: allocation record not one cycle behind its frame record");
 
     a_buf_full_only_for_room :
     assert property (@(posedge clk) disable iff (rst)
