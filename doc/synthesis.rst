@@ -143,12 +143,13 @@ Units alone, boot-25g (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``syn/synth_units.sh 1`` with ``SYN_NUM_CORES=2`` or 1 on the shared machine, unit by unit:
-``sched``, ``seg``, ``desc``, ``rxp``, ``resp`` and ``ack`` on the tree with this round's
-scheduler, segmenter, descriptor cache, receive side and ACK handling; ``regs``, ``dma``,
-``txb`` and ``cmpl`` on the tree before those merges (the DMA engine, TX frame builder and
-completion unit did not change since; the register file has gained one register); ``ctx`` on
-the tree with this round's context cache (137,570 cells in the whole-design run below, before
-its redesign). The enclosure-100g table (``syn/synth_units.sh 0``) was not run. Cells are
+``sched``, ``seg``, ``desc``, ``resp`` and ``ack`` on the tree with the previous round's
+scheduler, segmenter, descriptor cache, receive side and ACK handling; ``txb`` and ``cmpl`` on
+the tree before those merges; ``ctx`` on the tree with the previous round's context cache
+(137,570 cells in the whole-design run below, before its redesign). ``regs``, ``rxp`` and
+``dma`` on this round's register file, RX parser and DMA engine (``make synth SYN_UNITS="regs
+rxp dma"``, that is ``syn/synth_units.sh 1 build/syn regs rxp dma``); their figures before this
+round are in the second table. Cells are
 the flow's standard cells and macros after synthesis, flip-flops the ``DFF`` cells, slack the
 worst setup slack at the slow corner before placement with the reset inputs left out.
 
@@ -158,22 +159,72 @@ Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps mac_clk ps
 sched 22,987  3,895      0      3,147             +630.9      -
 seg   135,874 19,996     4      18,719            +356.6      -
 desc  39,402  7,276      12     6,526             +589.0      -
-rxp   58,362  10,198     34     15,179            +1,245.4    +1,692.9
+rxp   37,859  5,887      30     12,083            +1,164.5    +1,720.2
 resp  67,600  12,428     10     10,206            +753.6      -
 ack   39,026  6,269      3      6,085             +832.0      -
-regs  69,221  8,887      0      9,288             +1,107.7    -
-dma   43,332  7,594      3      6,835             +1,133.3    -
+regs  34,881  4,833      2      5,109             +980.6      -
+dma   38,524  6,760      3      6,193             +1,156.8    -
 txb   112,367 20,906     4      17,243            +1,056.9    +1,973.2
 cmpl  39,218  7,923      0      5,771             +913.7      -
 ctx   115,080 24,157     93     24,707            +70.7       -
 ===== ======= ========== ====== ================= =========== ==========
 
 No failing endpoint in any of them; the context cache's +70.7 ps is the thinnest margin.
-Against the 40,000 cells per unit that a layout run takes, seven units are over (seg, ctx, txb,
-regs, resp, rxp, dma): the segmenter keeps its per-slot arrays in
-flops (16 slots at enclosure-100g, 8 here), the TX frame builder and the register file carry
-records and counters in flops. The scheduler went from 27,046 cells before its redesign to
-22,987.
+Against the 40,000 cells per unit that a layout run takes, four units of this table are over
+(seg, ctx, txb, resp, each measured before this round's rework): the segmenter keeps its
+per-slot arrays in flops (16 slots at enclosure-100g, 8 here), the TX frame builder carries
+records in flops. The scheduler went from 27,046 cells before its redesign to 22,987.
+
+The register file, RX parser and DMA engine before and after this round (boot-25g, same script
+and settings; before: the first measurement above):
+
+===== ================= ================= ============== ===================== ==================
+Unit  Cells             Flip-flops        Macros         core_clk ps           mac_clk ps
+===== ================= ================= ============== ===================== ==================
+regs  69,221 -> 34,881  8,887 -> 4,833    0 -> 2         +1,107.7 -> +980.6    -
+rxp   58,362 -> 37,859  10,198 -> 5,887   34 -> 30       +1,245.4 -> +1,164.5  +1,692.9 -> +1,720.2
+dma   43,332 -> 38,524  7,594 -> 6,760    3 -> 3         +1,133.3 -> +1,156.8  -
+===== ================= ================= ============== ===================== ==================
+
+- ``regs``: the 64 event counters of 48 bits and their shadows are in one RAM of 64 x 104 bits
+  (2 ``fakeregfile_64x64``), swept one row per cycle from per-event 8-bit running totals, instead
+  of 64 flop counters with 128-way selects (the counter bank went from about 54,000 cells to
+  about 19,500). The 128-byte context staging window stays in flops (1,024 flip-flops, under a
+  tenth of the unit).
+- ``rxp``: the clock-crossing FIFO's 16 entries (147 bits) are on 4 ``fakeregfile_32x46``
+  through the new two-clock wrapper ``omr_ram_2c`` (the macro's read and write ports have their
+  own clocks); each header record is written once, into a header RAM per queue (64 x 358 bits,
+  6 ``fakeregfile_64x64`` each), under a slot handle, instead of travelling through the verdict's
+  record FIFO, a verdict stage and the queue's header FIFO with their output registers; the
+  allocation record shares the frame-record FIFO (64 x 101 bits, 2 ``fakeregfile_64x64``).
+  Macros: 12 ``fakeregfile_128x64`` (buffer partitions and data-descriptor FIFOs), 14
+  ``fakeregfile_64x64``, 4 ``fakeregfile_32x46`` (the crossing, 147 of 184 bits, 16 of 32 words
+  used).
+- ``dma``: the read output FIFOs have 4 entries instead of 6 (the credit loop is 4 cycles); they
+  were the largest part. With six read clients (``NUM_RD=6``, the clients this round adds; shares
+  2, 2, 6, 2, 2, 2 sixteenths) the same flow gives 60,108 cells (``omr_dma_rd_rob`` 33,395,
+  ``omr_dma_rd_path`` 13,340): each read client keeps its own output FIFO, realignment register,
+  order FIFO, splitter and request slices, about 7,200 cells per client at 128 bits.
+
+Units alone, enclosure-100g (``syn/synth_units.sh 0 build/syn regs rxp dma``), this round's
+register file, RX parser and DMA engine only (the other units were not run):
+
+===== ======= ========== ====== ================= =========== ==========
+Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps mac_clk ps
+===== ======= ========== ====== ================= =========== ==========
+regs  36,205  4,863      2      5,122             +1,120.0    -
+rxp   99,336  12,487     143    49,740            +1,039.8    +1,505.7
+dma   131,186 22,754     18     23,113            +785.7      -
+===== ======= ========== ====== ================= =========== ==========
+
+No failing endpoint. Macros: ``regs`` 2 ``fakeregfile_64x64``; ``rxp`` 128
+``fakeregfile_128x64`` (buffer partitions 64, header RAMs 48, data-descriptor FIFOs 8,
+header-slot FIFOs 8), 13 ``fakeregfile_32x46`` (the crossing, 579 of 598 bits, 16 of 32 words),
+2 ``fakeregfile_64x64`` (frame-record FIFO); ``dma`` 18 ``fakeregfile_128x64`` (the read reorder buffer). Before this
+round these units were measured only inside the whole-design run below (``u_regs`` 69,872,
+``u_rxp`` 152,632, ``u_dma`` 142,303 cells; no slack was obtained). At enclosure-100g the RX
+parser's buffer writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their
+priority encoders.
 
 
 What was run, on the sources as they stood when this section was written, with

@@ -101,7 +101,7 @@ Read path
    per client: release pointer, order FIFO head (offset, beats, flush step), output credits
    -> round-robin among clients whose next line is valid (or flush step) and have a credit
    -> RAM read (P0) -> rotate down by offset (P1) -> merge into packed beat (P2, per client)
-   -> output FIFO[c] (6 entries) -> m_rd_data[c]
+   -> output FIFO[c] (4 entries) -> m_rd_data[c]
 
 * **Arbitration.** A client requests when its next burst fits in its ring; a free ARID and room
   in the AR slice gate the accept, not the requests, so a shared stall does not clear deficits.
@@ -206,7 +206,8 @@ Latency and throughput
 * Write: request to AW valid 4 cycles, client beat to W valid 3 cycles (and not before its AW),
   last B to ``wr_rsp`` valid 3 cycles.
 * One AR, one R beat, one AW and one W beat per cycle; one client step per cycle on the reorder
-  read port (one beat per cycle to one client with credits of 6 covering the 4-cycle loop).
+  read port (one beat per cycle to one client: its 4 credits cover the 4-cycle loop from a
+  release grant to the pop that returns the credit).
 
 Counter events (``evt``, index ``OMR_EVT_DMA_LSB + bit``)
 -----------------------------------------------------------
@@ -237,8 +238,31 @@ one-hot release grant, output credits, no output FIFO overflow), ``omr_dma_rd_pa
 only into room, no wlast ahead of its AW), ``omr_dma_id_pool_chk`` (no double allocation or
 double free), ``omr_dma_burst_split_chk`` (burst stability and shape).
 
+Area
+----
+
+Per-submodule statistics (Yosys ``synth`` with the hierarchy kept, generic cells, boot-25g
+parameters): the three read output FIFOs (6 entries of 138 bits in flops, 2,267 generic cells
+each) were the largest part, 27 % of the unit; then the write path (about 6,500 with its
+realignment and arbiter), the order FIFOs (651 each), the realignment registers (423 each) and
+the burst splitters (about 310 each). The output FIFOs now have 4 entries, the depth the 4-cycle
+credit loop needs for one beat per cycle to one client (release grant, P1, P2 and push, pop):
+``make synth SYN_UNITS=dma`` (boot-25g) 38,524 cells, 6,760 flip-flops, 3 macros, +1,156.8 ps,
+from 43,332, 7,594 and +1,133.3 ps. Each read client still has its own output FIFO,
+realignment register, order FIFO, splitter and request slices (about 3,000 generic cells at
+128 bits), so clients 3 to 5 add to the unit's size in proportion; ``NUM_RD`` stays a
+parameter.
+
 What was run
 ------------
+
+* This round (output FIFOs of 4 entries): the unit testbench, enc_s1..s3 and boot_s1..s3,
+  passes; the boot-25g top-level runs pass or fail only as listed in the known failures;
+  ``make synth SYN_UNITS=dma``: 38,524 cells at boot-25g, 131,186 at enclosure-100g with
+  +785.7 ps before placement; the six-client projection above with the same flow.
+
+Earlier:
+
 
 * ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``omr_dma_engine`` with the
   enclosure-100g parameters and with ``DATA_W=128 AXI_RID_W=3 AXI_WID_W=3 MAX_RD_OUT=8

@@ -380,6 +380,17 @@ RAMs and storage
 What was run
 ------------
 
+This round (header handles, the RAM-backed crossing, the shared record FIFO): ``make lint`` and
+``make elab`` clean; slang elaboration of every RX module alone at its defaults; the boot-25g
+top-level runs (all 34 of the list: ``top/rx_malformed``, ``rx_fields``, ``rx_runt``,
+``rx_protocol``, ``rx_refuse``, ``write_*``, ``regs_check``, ``cq_overflow``, ``axi_err_*`` and
+the rest) pass or fail only as listed in the known failures; the enclosure-100g runs are listed
+in the README. ``make synth SYN_UNITS=rxp``: 37,859 cells at boot-25g (was 58,362), 99,336 at
+enclosure-100g with +1,039.8 ps (core_clk) and +1,505.7 ps (mac_clk) before placement. No test
+of the parser alone exists in ``dv/``.
+
+Earlier:
+
 The top-level runs ``top/rx_malformed``, ``top/write_basic``, ``top/write_random``,
 ``top/write_imm``, ``top/write_reset`` (both configurations), ``top/lat_ack_enc`` and
 ``top/tput_64b_256qp_enc`` pass; the last now finishes (2,304 ACKs sent, 2,304 received, no
