@@ -188,9 +188,9 @@ dma   43,332 -> 38,524  7,594 -> 6,760    3 -> 3         +1,133.3 -> +1,156.8  -
 
 - ``regs``: the 64 event counters of 48 bits and their shadows are in one RAM of 64 x 104 bits
   (2 ``fakeregfile_64x64``), swept one row per cycle from per-event 8-bit running totals, instead
-  of 64 flop counters with 128-way selects (the counter bank went from about 54,000 cells to
-  about 19,500). The 128-byte context staging window stays in flops (1,024 flip-flops, under a
-  tenth of the unit).
+  of 64 flop counters with 128-way selects (the counter bank is 19,588 cells; it was 53,793 in
+  the enclosure-100g whole-design run). The 128-byte context staging window stays in flops
+  (1,024 flip-flops, under a tenth of the unit).
 - ``rxp``: the clock-crossing FIFO's 16 entries (147 bits) are on 4 ``fakeregfile_32x46``
   through the new two-clock wrapper ``omr_ram_2c`` (the macro's read and write ports have their
   own clocks); each header record is written once, into a header RAM per queue (64 x 358 bits,
@@ -217,14 +217,13 @@ rxp   99,336  12,487     143    49,740            +1,039.8    +1,505.7
 dma   131,186 22,754     18     23,113            +785.7      -
 ===== ======= ========== ====== ================= =========== ==========
 
-No failing endpoint. Macros: ``regs`` 2 ``fakeregfile_64x64``; ``rxp`` 128
-``fakeregfile_128x64`` (buffer partitions 64, header RAMs 48, data-descriptor FIFOs 8,
-header-slot FIFOs 8), 13 ``fakeregfile_32x46`` (the crossing, 579 of 598 bits, 16 of 32 words),
-2 ``fakeregfile_64x64`` (frame-record FIFO); ``dma`` 18 ``fakeregfile_128x64`` (the read reorder buffer). Before this
-round these units were measured only inside the whole-design run below (``u_regs`` 69,872,
-``u_rxp`` 152,632, ``u_dma`` 142,303 cells; no slack was obtained). At enclosure-100g the RX
-parser's buffer writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their
-priority encoders.
+No failing endpoint. Macros: ``regs`` 2 ``fakeregfile_64x64``; ``rxp`` 128 ``fakeregfile_128x64``
+(buffer partitions 64, header RAMs 48, data-descriptor FIFOs 8, header-slot FIFOs 8), 13
+``fakeregfile_32x46`` (the crossing, 579 of 598 bits, 16 of 32 words), 2 ``fakeregfile_64x64``
+(frame-record FIFO); ``dma`` 18 ``fakeregfile_128x64`` (the read reorder buffer). Before this round
+these units were measured only inside the whole-design run below (``u_regs`` 69,872, ``u_rxp``
+152,632, ``u_dma`` 142,303 cells; no slack was obtained). At enclosure-100g the RX parser's buffer
+writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their priority encoders.
 
 
 What was run, on the sources as they stood when this section was written, with

@@ -102,21 +102,21 @@ core side takes one beat in every cycle in which one is visible. It never fills:
   use, against 16.
 
 The bound assertion ``a_no_stall`` (``omr_rx_parser_chk``) checks in every simulation that a MAC
-beat never meets a full FIFO. When ``mac_rst`` is asserted alone the FIFO flushes. The FIFO's
-own reset synchronizers are the only crossing of ``mac_rst``: after every ``mac_rst`` the
-mac_clk gate owes a *reset marker*, a FIFO word with its own flag bit, pushed in the first cycle
-the FIFO takes a word again (before any beat; a MAC beat offered in that very cycle is cut like
-one that meets the flush). On the core side the marker closes a frame whose beats were cut off
-by the flush, as a last beat with the error flag, so it is dropped as ``MAC_ERR`` and the next
-frame is parsed from its first beat; between frames (after a power-up reset, say) the marker is
-discarded and counts nothing. Since the marker travels in the FIFO behind the flush, it cannot
-resolve a cycle apart from it. The FIFO refuses beats only while a reset of either side flushes it (and in the cycle after);
-a mac_clk gate in ``omr_rx_parser`` then presents a beat only when the FIFO is ready, so its
-handshake holds. A beat that meets the flush, or a flush during a frame, loses the rest of that
-frame: its later beats are discarded up to ``tlast`` (no headless tail reaches the parser), and
-as soon as the MAC is between frames and the FIFO is ready again the gate pushes a one-byte
-marker frame with the error flag, which the parser drops as ``MAC_ERR``: every such loss is
-counted (after a core-side reset, in the counters restarted by that reset).
+beat never meets a full FIFO. When ``mac_rst`` is asserted alone the FIFO flushes. The FIFO's own
+reset synchronizers are the only crossing of ``mac_rst``: after every ``mac_rst`` the mac_clk gate
+owes a *reset marker*, a FIFO word with its own flag bit, pushed in the first cycle the FIFO takes a
+word again (before any beat; a MAC beat offered in that very cycle is cut like one that meets the
+flush). On the core side the marker closes a frame whose beats were cut off by the flush, as a last
+beat with the error flag, so it is dropped as ``MAC_ERR`` and the next frame is parsed from its
+first beat; between frames (after a power-up reset, say) the marker is discarded and counts nothing.
+Since the marker travels in the FIFO behind the flush, it cannot resolve a cycle apart from it. The
+FIFO refuses beats only while a reset of either side flushes it (and in the cycle after); a mac_clk
+gate in ``omr_rx_parser`` then presents a beat only when the FIFO is ready, so its handshake holds.
+A beat that meets the flush, or a flush during a frame, loses the rest of that frame: its later
+beats are discarded up to ``tlast`` (no headless tail reaches the parser), and as soon as the MAC is
+between frames and the FIFO is ready again the gate pushes a one-byte marker frame with the error
+flag, which the parser drops as ``MAC_ERR``: every such loss is counted (after a core-side reset, in
+the counters restarted by that reset).
 
 Header parse
 ------------
@@ -217,10 +217,10 @@ up to ``HDR_DEPTH`` headers waiting for the requester ACK handling; one that arr
 ``HDR_DEPTH`` are waiting is dropped as ``BUF_FULL``. An ACK does not supersede a queued ACK of
 the same QP (not built).
 
-Only payload is stored: a frame is written from the beat that holds its first payload byte
-(frame byte 74, or 78 tagged: beat 1 at 512 bits, beat 4 at 128 bits) to its last beat; the
-parsed header record is written once into its queue's header RAM (below). Frames without payload (ACKs, zero-length Writes,
-Read requests) take no entries.
+Only payload is stored: a frame is written from the beat that holds its first payload byte (frame
+byte 74, or 78 tagged: beat 1 at 512 bits, beat 4 at 128 bits) to its last beat; the parsed header
+record is written once into its queue's header RAM (below). Frames without payload (ACKs,
+zero-length Writes, Read requests) take no entries.
 
 Allocation (stage D2, ``omr_rx_buf_write``), per frame, in the cycle after its decision inputs
 (D1: two cycles after the beat that holds the opcode, beat ``(42 + 4) / B``, or after the last
@@ -248,10 +248,10 @@ always precedes it, since the decision beat comes before the header-done beat, a
 decision came with its header-done beat ends there and takes no credit. From then on only the
 slot travels: in the verdict's allocation record, then in the queue's header-slot FIFO.
 
-Credits and slots return when a header is taken from a queue, when the verdict drops a frame
-that held a header credit, and when the payload reader frees a frame's entries (entries). Entries are freed in
-allocation order: a written frame that fails a late check (checksum, CRC, QPN) gets a *discard*
-descriptor, which the reader pops and frees in one cycle without reading.
+Header credits and slots return when a header is taken from a queue and when the verdict drops
+a frame that held a header credit; entries return when the payload reader frees them. Entries are
+freed in allocation order: a written frame that fails a late check (checksum, CRC, QPN) gets a
+*discard* descriptor, which the reader pops and frees in one cycle without reading.
 
 Verdict
 -------
@@ -275,19 +275,19 @@ frame is decided per cycle.
 Dispatch and payload output
 ---------------------------
 
-Opcodes 0x11 to 0x14 (Read responses) and 0x18 (ACK/NAK) go to the response queue, every other
-valid opcode to the request queue. Each ``omr_rx_queue`` presents headers in arrival order on
+Opcodes 0x11 to 0x14 (Read responses) and 0x18 (ACK/NAK) go to the response queue, every other valid
+opcode to the request queue. Each ``omr_rx_queue`` presents headers in arrival order on
 ``m_*_hdr_*``: the head of its header-slot FIFO (``HDR_DEPTH`` entries of the slot index) is read
-from the header RAM into the RAM's output register, which drives ``m_*_hdr_*`` (``m_*_hdr_valid``
-is a register); a pop reads the next slot in the same cycle, so headers leave one per cycle. Its payload reader pops data
-descriptors in the same order and, for a frame of ``n`` output beats, reads entries ``start`` to
-``start + n`` (one read per cycle); output beat ``j`` is bytes ``10..B-1`` (``14..B-1`` tagged) of
-entry ``j`` and bytes ``0..9`` (``0..13``) of entry ``j + 1``, so payload byte 0 is at byte 0 of
-the first beat and the last beat carries ``payload_len mod B`` bytes (all when zero; the bytes
-after the payload are don't-care). Reads are issued only when the 4-entry output FIFO has room
-for their beats, counting the read in flight. Header and payload are separate streams: a
-consumer may take several headers ahead of their payloads (the responder does, to read contexts
-early).
+from the header RAM into the RAM's output register, which drives ``m_*_hdr_*`` (``m_*_hdr_valid`` is
+a register); a pop reads the next slot in the same cycle, so headers leave one per cycle. Its
+payload reader pops data descriptors in the same order and, for a frame of ``n`` output beats, reads
+entries ``start`` to ``start + n`` (one read per cycle); output beat ``j`` is bytes ``10..B-1``
+(``14..B-1`` tagged) of entry ``j`` and bytes ``0..9`` (``0..13``) of entry ``j + 1``, so payload
+byte 0 is at byte 0 of the first beat and the last beat carries ``payload_len mod B`` bytes (all
+when zero; the bytes after the payload are don't-care). Reads are issued only when the 4-entry
+output FIFO has room for their beats, counting the read in flight. Header and payload are separate
+streams: a consumer may take several headers ahead of their payloads (the responder does, to read
+contexts early).
 
 An ACK frame's header leaves the parser one cycle after its verdict, whatever the state of the
 request queue.
@@ -357,12 +357,12 @@ the verdict and in each queue's header path; payload readout one beat per cycle 
 cycle per frame.
 
 From a frame's last beat on ``s_axis_rx`` to its header on ``m_rxreq_hdr``: about 5 cycles of
-crossing, 1 (R1), 1 (CRC realignment), 6 (``omr_crc32`` at 512 bits, plus 1 when the last beat
-holds bytes past the region offset), 1 (result FIFO), 1 (V1), 1 (header-slot FIFO), 1 (header
-RAM read): 17 to 18 core_clk cycles. A development simulation of the parser with the responder and a context model
-measured 31 to 33 core_clk cycles from the last RX beat to the ACK request (see
-:doc:`resp`); the top-level latency test is the reference measurement. The UDP checksum result
-is ready 3 cycles before the CRC result, so the CRC stream sets the latency.
+crossing, 1 (R1), 1 (CRC realignment), 6 (``omr_crc32`` at 512 bits, plus 1 when the last beat holds
+bytes past the region offset), 1 (result FIFO), 1 (V1), 1 (header-slot FIFO), 1 (header RAM read):
+17 to 18 core_clk cycles. A development simulation of the parser with the responder and a context
+model measured 31 to 33 core_clk cycles from the last RX beat to the ACK request (see :doc:`resp`);
+the top-level latency test is the reference measurement. The UDP checksum result is ready 3 cycles
+before the CRC result, so the CRC stream sets the latency.
 
 RAMs and storage
 ----------------

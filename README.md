@@ -71,10 +71,10 @@ and the other features in the known-issues list below are specified but not yet 
   checksums from a pipelined checksum tree, transport header, CRC-32 trailer, ACKs ahead of
   requests, Gray-pointer FIFO to mac_clk.
 - RX parser: Gray-pointer FIFO from mac_clk (entries on two-clock RAM macros), store-and-forward
-  buffer with header credits sized from the buffer, header records written once into a header
-  RAM and passed on as slot handles, checks of every header field (runts fail LENGTH), checksum and the CRC-32
-  trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record (frames
-  received while disabled and requests the responder refuses included).
+  buffer with header credits sized from the buffer, header records written once into a header RAM
+  and passed on as slot handles, checks of every header field (runts fail LENGTH), checksum and the
+  CRC-32 trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record
+  (frames received while disabled and requests the responder refuses included).
 - Responder for Write and Write with immediate: PSN check (expected, duplicate, out of sequence
   with one sequence-error NAK per episode), refusal of invalid requests (opcode sequence, MTU,
   message length, 48-bit address) with a NAK, placement by DMA, ACK coalescing, receive WQE and
