@@ -203,13 +203,16 @@ the RQ doorbell, CQ create/read and a counter snapshot, with the bound checkers
 ``omr_regfile_chk`` and ``omr_counters_chk``. The unit and register-map tests of ``dv/`` are
 written separately.
 
-Counter bank in RAM (this round): a private bench of ``omr_counters`` alone (outside the
-repository, 200,000 cycles) drove random event pulses in dense (3 in 4 per event and cycle) and
-sparse phases, ``CNT_SEL`` writes with full and partial strobes, 800 to 1,350 snapshots, and
-shadow and select reads at the AXI4-Lite front end's highest rate (one in three cycles) and
-below, honouring ``wr_hold`` and ``rd_hold``, with the bound checker ``omr_counters_chk`` (its
-own flop model of the 64 counters, written before this design) comparing every read: no
-mismatch; the longest sweep round seen was 85 cycles. Four planted faults (select change not
-rebased, stale read not held, snapshot term left out of a stale read, in the first version) were
-each caught by the checker. The top-level runs read the counters at their end (listed in the
-README). The select write's hold and the held shadow read have no test in ``dv/`` of their own.
+Counter bank in RAM (this round): a private bench of ``omr_counters`` alone (outside the repository,
+200,000 cycles) drove random event pulses in dense (3 in 4 per event and cycle) and sparse phases,
+``CNT_SEL`` writes with full and partial strobes, 800 to 1,350 snapshots, and shadow and select
+reads at the AXI4-Lite front end's highest rate (one in three cycles) and below, honouring
+``wr_hold`` and ``rd_hold``, with the bound checker ``omr_counters_chk`` (its own flop model of the
+64 counters, written before this design) comparing every read: no mismatch; the longest sweep round
+seen was 85 cycles. Four planted faults (select change not rebased, stale read not held, snapshot
+term left out of a stale read, in the first version) were each caught by the checker. The top-level
+runs program counters at bring-up and read them at their end, and the RX injection tests compare
+counters with their own tallies: all 34 boot-25g runs pass or fail only as listed in the known
+failures, and at enclosure-100g ``top/regs_check``, ``rx_*``, ``write_basic``, ``write_random``,
+``write_reset_core_a``, ``cq_overflow`` and ``lat_ack`` pass. The select write's hold and the held
+shadow read have no test in ``dv/`` of their own.

@@ -383,11 +383,14 @@ What was run
 This round (header handles, the RAM-backed crossing, the shared record FIFO): ``make lint`` and
 ``make elab`` clean; slang elaboration of every RX module alone at its defaults; the boot-25g
 top-level runs (all 34 of the list: ``top/rx_malformed``, ``rx_fields``, ``rx_runt``,
-``rx_protocol``, ``rx_refuse``, ``write_*``, ``regs_check``, ``cq_overflow``, ``axi_err_*`` and
-the rest) pass or fail only as listed in the known failures; the enclosure-100g runs are listed
-in the README. ``make synth SYN_UNITS=rxp``: 37,859 cells at boot-25g (was 58,362), 99,336 at
-enclosure-100g with +1,039.8 ps (core_clk) and +1,505.7 ps (mac_clk) before placement. No test
-of the parser alone exists in ``dv/``.
+``rx_protocol``, ``rx_refuse``, ``write_*``, ``regs_check``, ``cq_overflow``, ``axi_err_*`` and the
+rest) pass or fail only as listed in the known failures (28 pass, the 6 listed ``axi_err_*`` runs
+fail with their signatures); at enclosure-100g ``top/write_basic``, ``write_random``,
+``write_reset_core_a``, ``rx_malformed``, ``rx_fields``, ``rx_runt``, ``rx_protocol``,
+``rx_refuse``, ``regs_check``, ``cq_overflow`` and ``lat_ack`` pass (``lat_ack`` 56.32 cycles
+against at most 60). ``make synth SYN_UNITS=rxp``: 37,859 cells at boot-25g (was 58,362), 99,336 at
+enclosure-100g with +1,039.8 ps (core_clk) and +1,505.7 ps (mac_clk) before placement. No test of
+the parser alone exists in ``dv/``.
 
 Earlier:
 
