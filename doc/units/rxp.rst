@@ -390,7 +390,10 @@ fail with their signatures); at enclosure-100g ``top/write_basic``, ``write_rand
 ``rx_refuse``, ``regs_check``, ``cq_overflow`` and ``lat_ack`` pass (``lat_ack`` 56.32 cycles
 against at most 60). ``make synth SYN_UNITS=rxp``: 37,859 cells at boot-25g (was 58,362), 99,336 at
 enclosure-100g with +1,039.8 ps (core_clk) and +1,505.7 ps (mac_clk) before placement. No test of
-the parser alone exists in ``dv/``.
+the parser alone exists in ``dv/``. A private bench (outside the repository) of ``omr_rx_afifo``
+alone, 147-bit words at 312.5 MHz in and 400 MHz out with random valid and ready, once with the
+behavioural array and once with ``OMR_ASAP7_MACROS`` and the ``fakeregfile`` simulation models,
+passed 174,982 words in order each; ``omr_ram_2c`` has no test of its own in ``dv/``.
 
 Earlier:
 
