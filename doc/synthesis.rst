@@ -112,8 +112,10 @@ Constraints
   ports. ``core_clk`` comes first: the flow takes the synthesis delay target from the first
   clock.
 - ``set_clock_groups -asynchronous`` between the two clocks (named ``core_mac_async``). Reason:
-  the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``)
-  and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
+  the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``;
+  the RX parser's ``omr_rx_afifo``, whose entries are in ``omr_ram_2c`` macros with a write clock
+  pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port is timed in its own
+  clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
   lands on a two-flop synchronizer, and a pointer changes one bit at a time; a FIFO entry
   register is read in the other domain only after the write pointer covering it has passed the
   synchronizer, at least two destination cycles after the write. So no timing relation between
@@ -304,8 +306,10 @@ out-of-memory killer at 6.5 GB, and ``syn/report_paths.tcl`` run alone was stopp
 after 19 minutes with the shared machine out of memory. ``make synth-top`` needs a machine with
 more free memory (or the unit-by-unit flow) to report enclosure-100g's slack.
 
-Both frame FIFOs between the clock domains (``omr_fifo_async``, about 50,000 cells each) hold
-their entries in registers, as the wrapper set has no two-clock RAM.
+Both frame FIFOs between the clock domains (``omr_fifo_async``, about 50,000 cells each) held
+their entries in registers in this run. Since then the RX parser's (``omr_rx_afifo``) holds them
+in the two-clock wrapper ``omr_ram_2c`` (13 ``fakeregfile_32x46`` at enclosure-100g); the TX
+frame builder's is unchanged.
 
 Not run
 -------
@@ -333,5 +337,6 @@ Known limits
   Both are bounded in practice by the two-flop synchronizer latency, but no ``set_max_delay``
   checks it.
 - Registers are 40.5% of boot-25g's area (128,496 flip-flops): every array of 4,096 bits or
-  less is built from registers, and so are the two frame FIFOs' entries. The units' RAM
+  less is built from registers, and so were the two frame FIFOs' entries (the RX one is on
+  macros since). The units' RAM
   choices, not the flow, set these sizes.
