@@ -1,25 +1,23 @@
 // omr_rx_parser: RX parser and steering. AXI4-Stream RX from the MAC (mac_clk, no tready)
-// through an asynchronous FIFO that the core side drains at one beat per core_clk cycle (it never
-// fills: RX parser and steering, Clock crossing); header parse and the checks on receive; a
-// store-and-forward buffer of RXBUF_BYTES in two partitions (request and response queues) that
-// releases a frame only after all checks pass; tail drop with a reason for every drop.
+// through an asynchronous FIFO (entries on a two-clock RAM) that the core side drains at one beat
+// per core_clk cycle (it never fills: RX parser and steering, Clock crossing); header parse and
+// the checks on receive; a store-and-forward buffer of RXBUF_BYTES in two partitions (request and
+// response queues) that releases a frame only after all checks pass; tail drop with a reason.
 // Outputs: rxreq (Write, Send, Read request) and rxrsp (Read response, ACK/NAK), each a header
 // stream and a packed payload stream (payload byte 0 at byte 0 of the first beat, no beats for
 // an empty payload), valid/ready. The queues are independent: ACKs never wait behind requests.
-// Latency: a frame's header is valid 16 to 17 core_clk cycles after its last beat entered
-// s_axis_rx (crossing about 5, R1 and CRC realignment 2, CRC-32 6 or 7, verdict and header
-// FIFO 3); its payload follows the header by 2 cycles when the queue is idle.
-// evt[0] frame received, evt[r] drop with reason r (OMR_DROP_* 1 to 13), evt[14] request frame
-// released, evt[15] response frame released; evt[11] (QP_STATE) pulses for the QP-state drops
-// that the responder and the requester ACK handling report on s_qps_drop_*; evt_ext[0] dropped
-// while disabled (DISABLED), evt_ext[1] request refused by the responder (REFUSED, reported on
-// s_qps_drop_*). sts_*: last drop record and total drop count, over every drop of all kinds.
+// Header records are written once into their queue's header RAM under a header slot (handle)
+// taken with the frame's header credit; only the slot travels through the verdict.
+// Latency: a header is valid 17 to 18 core_clk cycles after the frame's last s_axis_rx beat
+// (crossing about 5, R1 and CRC realignment 2, CRC-32 6 or 7, verdict, slot FIFO, RAM read 4);
+// its payload follows it by 1 cycle when the queue is idle. evt[0] frame received, evt[r] drop
+// with reason r (OMR_DROP_* 1 to 13), evt[14]/evt[15] request/response frame released, evt[11]
+// also for the QP-state drops reported on s_qps_drop_*; evt_ext[0] DISABLED drop, evt_ext[1]
+// REFUSED (s_qps_drop_*). sts_*: last drop record and total drop count, over all drops.
 // A mac_clk gate keeps the FIFO handshake during a reset flush: a frame cut by the flush loses
-// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR);
-// after every mac_rst the gate first pushes a reset marker word, which closes a frame left open
-// on the core side (dropped as MAC_ERR) and is ignored between frames. The FIFO's own reset
-// synchronizers are the only crossing of mac_rst.
-// The raw-queue / Toeplitz steering path is specified (RX parser and steering) and not built.
+// its remaining beats and is reported by a one-byte error marker frame (dropped as MAC_ERR); after
+// every mac_rst a reset marker word closes a frame left open on the core side (MAC_ERR). The
+// FIFO's own reset synchronizers are the only crossing of mac_rst. Raw queues: not built.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
@@ -223,7 +221,7 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     // Clock crossing
     // ---------------------------------------------------------------------------------------------
-    omr_fifo_async #(
+    omr_rx_afifo #(
         .WIDTH    (AFIFO_W),
         .LOG_DEPTH(AFIFO_LOG_DEPTH)
     ) u_rx_afifo (
@@ -257,8 +255,9 @@ module omr_rx_parser #(
     wire              ipc_valid;
     wire              ipc_ok;
     wire [      15:0] ipc_pseudo;
+    wire              hrec_valid;
+    wire [ HDR_W-1:0] hrec_data;
     wire              info_valid;
-    wire [ HDR_W-1:0] info_hdr;
     wire [      15:0] info_frame_len;
     wire [      15:0] info_frame_claim;
     wire              info_vlan;
@@ -308,8 +307,9 @@ module omr_rx_parser #(
         .m_ipc_valid         (ipc_valid),
         .m_ipc_ok            (ipc_ok),
         .m_ipc_pseudo        (ipc_pseudo),
+        .m_hrec_valid        (hrec_valid),
+        .m_hrec_data         (hrec_data),
         .m_info_valid        (info_valid),
-        .m_info_hdr          (info_hdr),
         .m_info_frame_len    (info_frame_len),
         .m_info_frame_claim  (info_frame_claim),
         .m_info_vlan         (info_vlan),
@@ -355,8 +355,11 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     // Buffer allocation and writer
     // ---------------------------------------------------------------------------------------------
+    localparam integer HS_W = $clog2(HDR_DEPTH);
     wire [       1:0] hpop;
+    wire [2*HS_W-1:0] hpop_slot;
     wire [       1:0] hrel;
+    wire [  HS_W-1:0] hrel_slot;
     wire [       1:0] drel;
     wire [ RES_W-1:0] drel_entries0;
     wire [ RES_W-1:0] drel_entries1;
@@ -372,6 +375,7 @@ module omr_rx_parser #(
     wire [ RES_W-1:0] wrec_reserve;
     wire [ RES_W-1:0] wrec_nout;
     wire              wrec_vlan;
+    wire [  HS_W-1:0] wrec_slot;
 
     omr_rx_buf_write #(
         .DATA_W    (DATA_W),
@@ -393,7 +397,9 @@ module omr_rx_parser #(
         .s_dec_nout     (dec_nout),
         .s_dec_vlan     (dec_vlan),
         .s_hpop         (hpop),
+        .s_hpop_slot    (hpop_slot),
         .s_hrel         (hrel),
+        .s_hrel_slot    (hrel_slot),
         .s_drel         (drel),
         .s_drel_entries0(drel_entries0),
         .s_drel_entries1(drel_entries1),
@@ -408,7 +414,8 @@ module omr_rx_parser #(
         .m_wrec_start   (wrec_start),
         .m_wrec_reserve (wrec_reserve),
         .m_wrec_nout    (wrec_nout),
-        .m_wrec_vlan    (wrec_vlan)
+        .m_wrec_vlan    (wrec_vlan),
+        .m_wrec_slot    (wrec_slot)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -416,7 +423,7 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     wire             vh_valid;
     wire             vh_rsp;
-    wire [HDR_W-1:0] vh_data;
+    wire [ HS_W-1:0] vh_slot;
     wire             vd_valid;
     wire             vd_rsp;
     wire             vd_discard;
@@ -429,12 +436,12 @@ module omr_rx_parser #(
         .QPN_W     (QPN_W),
         .MAX_MTU   (MAX_MTU),
         .PART_DEPTH(PART_DEPTH),
-        .RES_W     (RES_W)
+        .RES_W     (RES_W),
+        .HDR_DEPTH (HDR_DEPTH)
     ) u_verdict (
         .clk                 (clk),
         .rst                 (rst),
         .s_info_valid        (info_valid),
-        .s_info_hdr          (info_hdr),
         .s_info_frame_len    (info_frame_len),
         .s_info_frame_claim  (info_frame_claim),
         .s_info_vlan         (info_vlan),
@@ -466,9 +473,10 @@ module omr_rx_parser #(
         .s_wrec_reserve      (wrec_reserve),
         .s_wrec_nout         (wrec_nout),
         .s_wrec_vlan         (wrec_vlan),
+        .s_wrec_slot         (wrec_slot),
         .m_hdr_valid         (vh_valid),
         .m_hdr_rsp           (vh_rsp),
-        .m_hdr_data          (vh_data),
+        .m_hdr_slot          (vh_slot),
         .m_dd_valid          (vd_valid),
         .m_dd_rsp            (vd_rsp),
         .m_dd_discard        (vd_discard),
@@ -477,6 +485,7 @@ module omr_rx_parser #(
         .m_dd_nout           (vd_nout),
         .m_dd_vlan           (vd_vlan),
         .m_hrel              (hrel),
+        .m_hrel_slot         (hrel_slot),
         .s_qps_drop_valid    (s_qps_drop_valid),
         .s_qps_drop_qpn      (s_qps_drop_qpn),
         .s_qps_drop_reason   (s_qps_drop_reason),
@@ -493,6 +502,12 @@ module omr_rx_parser #(
     wire [HDR_W-1:0] req_hdr;
     wire [HDR_W-1:0] rsp_hdr;
 
+    // Header record writes: once per frame with a header credit, under its slot, in its queue
+    // (the frame's buffer decision precedes its record, and both hold until the next frame's)
+    wire [1:0] hwr_en = {
+        hrec_valid && wrec_hcredit && wrec_rsp, hrec_valid && wrec_hcredit && !wrec_rsp
+    };
+
     omr_rx_queue #(
         .DATA_W    (DATA_W),
         .QPN_W     (QPN_W),
@@ -506,8 +521,11 @@ module omr_rx_parser #(
         .s_wr_en      (wr_en[0]),
         .s_wr_addr    (wr_addr),
         .s_wr_data    (wr_data),
+        .s_hwr_en     (hwr_en[0]),
+        .s_hwr_slot   (wrec_slot),
+        .s_hwr_data   (hrec_data),
         .s_hdr_valid  (vh_valid && !vh_rsp),
-        .s_hdr_data   (vh_data),
+        .s_hdr_slot   (vh_slot),
         .s_dd_valid   (vd_valid && !vd_rsp),
         .s_dd_discard (vd_discard),
         .s_dd_start   (vd_start),
@@ -517,6 +535,8 @@ module omr_rx_parser #(
         .m_hdr_valid  (m_rxreq_hdr_valid),
         .m_hdr_ready  (m_rxreq_hdr_ready),
         .m_hdr_data   (req_hdr),
+        .m_hpop       (hpop[0]),
+        .m_hpop_slot  (hpop_slot[0+:HS_W]),
         .m_data_valid (m_rxreq_data_valid),
         .m_data_ready (m_rxreq_data_ready),
         .m_data_data  (m_rxreq_data_data),
@@ -538,8 +558,11 @@ module omr_rx_parser #(
         .s_wr_en      (wr_en[1]),
         .s_wr_addr    (wr_addr),
         .s_wr_data    (wr_data),
+        .s_hwr_en     (hwr_en[1]),
+        .s_hwr_slot   (wrec_slot),
+        .s_hwr_data   (hrec_data),
         .s_hdr_valid  (vh_valid && vh_rsp),
-        .s_hdr_data   (vh_data),
+        .s_hdr_slot   (vh_slot),
         .s_dd_valid   (vd_valid && vd_rsp),
         .s_dd_discard (vd_discard),
         .s_dd_start   (vd_start),
@@ -549,6 +572,8 @@ module omr_rx_parser #(
         .m_hdr_valid  (m_rxrsp_hdr_valid),
         .m_hdr_ready  (m_rxrsp_hdr_ready),
         .m_hdr_data   (rsp_hdr),
+        .m_hpop       (hpop[1]),
+        .m_hpop_slot  (hpop_slot[HS_W+:HS_W]),
         .m_data_valid (m_rxrsp_data_valid),
         .m_data_ready (m_rxrsp_data_ready),
         .m_data_data  (m_rxrsp_data_data),
@@ -557,8 +582,6 @@ module omr_rx_parser #(
         .m_rel_entries(drel_entries1)
     );
 
-    assign hpop[0]                 = m_rxreq_hdr_valid && m_rxreq_hdr_ready;
-    assign hpop[1]                 = m_rxrsp_hdr_valid && m_rxrsp_hdr_ready;
 
     // ---------------------------------------------------------------------------------------------
     // Header fields to ports
