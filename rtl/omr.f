@@ -18,6 +18,7 @@ rtl/common/omr_sync_reset.v
 rtl/common/omr_toeplitz.v
 rtl/regs/omr_counters.v
 rtl/regs/omr_regfile.v
+rtl/regs/omr_regfile_aeq.v
 rtl/regs/omr_regfile_axil.v
 rtl/regs/omr_regfile_bank.v
 rtl/regs/omr_regfile_cq_cmd.v
@@ -82,5 +83,7 @@ rtl/ack/omr_ack_handler.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v
 rtl/cmpl/omr_completion_irq.v
+rtl/cmpl/omr_completion_out.v
+rtl/cmpl/omr_completion_qperr.v
 rtl/cmpl/omr_completion_wr.v
 rtl/omr_top.v

@@ -140,6 +140,7 @@ module omr_top #(
     localparam integer NWR = `OMR_DMA_NUM_WR;
     localparam integer CTXW = `OMR_CTX_W;
     localparam integer CTXM = `OMR_CTX_WORDS;
+    localparam integer CTX_OP_W = `OMR_CTX_OP_W;
     localparam integer CTAG = `OMR_CTX_TAG_W;
     localparam integer AW = `OMR_ADDR_W;
     localparam integer LW = `OMR_DMA_LEN_W;
@@ -188,11 +189,21 @@ module omr_top #(
     wire                        cfg_aeq_pop;
     wire                        cfg_aeq_clear_lost;
     wire [                 2:0] cfg_cq_err_clear;
+    wire                        cfg_aeq_en;
+    wire [     `OMR_ADDR_W-1:5] cfg_aeq_base;
+    wire [                 3:0] cfg_aeq_log_size;
+    wire [                 2:0] cfg_aeq_vector;
+    wire [   `OMR_CQ_IDX_W-1:0] cfg_aeq_ci;
+    wire                        cfg_aeq_reset;
     wire [    `OMR_NUM_IRQ-1:0] sts_irq_status;
     wire                        sts_aeq_valid;
     wire [                31:0] sts_aeq_data;
     wire [                 5:0] sts_aeq_count;
     wire                        sts_aeq_lost;
+    wire [      `OMR_CQS_W-1:0] sts_aeq_cause;
+    wire [   `OMR_CQ_IDX_W-1:0] sts_aeq_pi;
+    wire                        sts_aeq_ovf;
+    wire                        sts_aeq_wr_err;
     wire [                 2:0] sts_cq_err;
     wire [      `OMR_CQN_W-1:0] sts_cq_err_cqn;
     wire [                31:0] sts_drop_count;
@@ -424,6 +435,7 @@ module omr_top #(
     wire [            NCTX-1:0] ctx_req_ready;
     wire [      NCTX*QPN_W-1:0] ctx_req_qpn;
     wire [            NCTX-1:0] ctx_req_write;
+    wire [   NCTX*CTX_OP_W-1:0] ctx_req_op;
     wire [       NCTX*CTXM-1:0] ctx_req_wmask;
     wire [       NCTX*CTXW-1:0] ctx_req_wdata;
     wire [       NCTX*CTAG-1:0] ctx_req_tag;
@@ -460,15 +472,97 @@ module omr_top #(
     wire [        NWR*DTAG-1:0] wr_rsp_tag;
     wire [             NWR-1:0] wr_rsp_err;
 
-    // The completion unit's context client port is reserved for the error flush, which is not
-    // built yet: it never requests and accepts nothing.
-    assign ctx_req_valid[`OMR_CTXC_CMPL]            = 1'b0;
-    assign ctx_req_qpn[`OMR_CTXC_CMPL*QPN_W+:QPN_W] = {QPN_W{1'b0}};
-    assign ctx_req_write[`OMR_CTXC_CMPL]            = 1'b0;
-    assign ctx_req_wmask[`OMR_CTXC_CMPL*CTXM+:CTXM] = {CTXM{1'b0}};
-    assign ctx_req_wdata[`OMR_CTXC_CMPL*CTXW+:CTXW] = {CTXW{1'b0}};
-    assign ctx_req_tag[`OMR_CTXC_CMPL*CTAG+:CTAG]   = {CTAG{1'b0}};
-    assign ctx_rsp_ready[`OMR_CTXC_CMPL]            = 1'b1;
+    // Context cache write operations: the segmenter, ACK handling and responder write whole
+    // words (operation 0); the register file and the completion unit drive their own.
+    assign ctx_req_op[`OMR_CTXC_SEGMENTER*CTX_OP_W+:CTX_OP_W] = `OMR_CTX_OP_WRITE;
+    assign ctx_req_op[`OMR_CTXC_ACK*CTX_OP_W+:CTX_OP_W]       = `OMR_CTX_OP_WRITE;
+    assign ctx_req_op[`OMR_CTXC_RESPONDER*CTX_OP_W+:CTX_OP_W] = `OMR_CTX_OP_WRITE;
+
+    // The completion unit's context client port only writes (the QP error state): no responses
+    assign ctx_rsp_ready[`OMR_CTXC_CMPL]                      = 1'b1;
+    wire unused_cmpl_ctx_rsp = ^{
+        ctx_rsp_valid[`OMR_CTXC_CMPL],
+        ctx_rsp_tag[`OMR_CTXC_CMPL*CTAG+:CTAG],
+        ctx_rsp_data[`OMR_CTXC_CMPL*CTXW+:CTXW]
+    };
+
+    // QP error reports to the completion unit, source i at [i*W +: W] (OMR_QPERR_* indices).
+    // The segmenter's and TX frame builder's reports are pulses: each goes through a small
+    // queue (a report finding it full is lost; see the Completion unit document). The
+    // responder and the ACK handling do not report yet.
+    localparam integer NQE = `OMR_QPERR_NUM_SRC;
+    localparam integer CQS_W = `OMR_CQS_W;
+    wire [      NQE-1:0] qperr_valid;
+    wire [      NQE-1:0] qperr_ready;
+    wire [NQE*QPN_W-1:0] qperr_qpn;
+    wire [NQE*CQS_W-1:0] qperr_status;
+    wire                 seg_qperr_valid;
+    wire [    QPN_W-1:0] seg_qperr_qpn;
+    wire [    CQS_W-1:0] seg_qperr_status;
+    wire                 txb_qperr_valid;
+    wire [    QPN_W-1:0] txb_qperr_qpn;
+    wire [    CQS_W-1:0] txb_qperr_status;
+    wire                 seg_qperr_fifo_ready;
+    wire                 txb_qperr_fifo_ready;
+    wire [          2:0] seg_qperr_level;
+    wire [          2:0] txb_qperr_level;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W + CQS_W),
+        .DEPTH(4)
+    ) u_seg_qperr_fifo (
+        .clk(core_clk),
+        .rst(core_rst),
+        .s_valid(seg_qperr_valid),
+        .s_ready(seg_qperr_fifo_ready),
+        .s_data({seg_qperr_qpn, seg_qperr_status}),
+        .m_valid(qperr_valid[`OMR_QPERR_SEG]),
+        .m_ready(qperr_ready[`OMR_QPERR_SEG]),
+        .m_data({
+            qperr_qpn[`OMR_QPERR_SEG*QPN_W+:QPN_W], qperr_status[`OMR_QPERR_SEG*CQS_W+:CQS_W]
+        }),
+        .level(seg_qperr_level)
+    );
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W + CQS_W),
+        .DEPTH(4)
+    ) u_txb_qperr_fifo (
+        .clk(core_clk),
+        .rst(core_rst),
+        .s_valid(txb_qperr_valid),
+        .s_ready(txb_qperr_fifo_ready),
+        .s_data({txb_qperr_qpn, txb_qperr_status}),
+        .m_valid(qperr_valid[`OMR_QPERR_TXB]),
+        .m_ready(qperr_ready[`OMR_QPERR_TXB]),
+        .m_data({
+            qperr_qpn[`OMR_QPERR_TXB*QPN_W+:QPN_W], qperr_status[`OMR_QPERR_TXB*CQS_W+:CQS_W]
+        }),
+        .level(txb_qperr_level)
+    );
+
+    assign qperr_valid[`OMR_QPERR_RESP]               = 1'b0;
+    assign qperr_qpn[`OMR_QPERR_RESP*QPN_W+:QPN_W]    = {QPN_W{1'b0}};
+    assign qperr_status[`OMR_QPERR_RESP*CQS_W+:CQS_W] = {CQS_W{1'b0}};
+    assign qperr_valid[`OMR_QPERR_ACK]                = 1'b0;
+    assign qperr_qpn[`OMR_QPERR_ACK*QPN_W+:QPN_W]     = {QPN_W{1'b0}};
+    assign qperr_status[`OMR_QPERR_ACK*CQS_W+:CQS_W]  = {CQS_W{1'b0}};
+    // Queue levels and the tied-off sources' ready are observed by the checkers only
+    wire unused_qperr = ^{
+        seg_qperr_fifo_ready,
+        txb_qperr_fifo_ready,
+        seg_qperr_level,
+        txb_qperr_level,
+        qperr_ready[`OMR_QPERR_RESP],
+        qperr_ready[`OMR_QPERR_ACK]
+    };
+
+    // Flush requests of the completion unit's error path to the requester ACK handling, which
+    // does not take them yet: the stream ends here, always taken.
+    wire flush_valid;
+    wire [QPN_W-1:0] flush_qpn;
+    wire [CQS_W-1:0] flush_status;
+    wire unused_flush = ^{flush_valid, flush_qpn, flush_status};
 
     // The TX frame builder's read-response path is fed by the responder once RDMA Read is
     // built; until then it carries no command.
@@ -522,6 +616,7 @@ module omr_top #(
         .m_ctx_req_ready       (ctx_req_ready[`OMR_CTXC_REGS]),
         .m_ctx_req_qpn         (ctx_req_qpn[`OMR_CTXC_REGS*QPN_W+:QPN_W]),
         .m_ctx_req_write       (ctx_req_write[`OMR_CTXC_REGS]),
+        .m_ctx_req_op          (ctx_req_op[`OMR_CTXC_REGS*CTX_OP_W+:CTX_OP_W]),
         .m_ctx_req_wmask       (ctx_req_wmask[`OMR_CTXC_REGS*CTXM+:CTXM]),
         .m_ctx_req_wdata       (ctx_req_wdata[`OMR_CTXC_REGS*CTXW+:CTXW]),
         .m_ctx_req_tag         (ctx_req_tag[`OMR_CTXC_REGS*CTAG+:CTAG]),
@@ -571,6 +666,12 @@ module omr_top #(
         .cfg_aeq_pop           (cfg_aeq_pop),
         .cfg_aeq_clear_lost    (cfg_aeq_clear_lost),
         .cfg_cq_err_clear      (cfg_cq_err_clear),
+        .cfg_aeq_en            (cfg_aeq_en),
+        .cfg_aeq_base          (cfg_aeq_base),
+        .cfg_aeq_log_size      (cfg_aeq_log_size),
+        .cfg_aeq_vector        (cfg_aeq_vector),
+        .cfg_aeq_ci            (cfg_aeq_ci),
+        .cfg_aeq_reset         (cfg_aeq_reset),
         // Status of the units
         .sts_init_done         (sts_init_done),
         .sts_irq_status        (sts_irq_status),
@@ -578,6 +679,10 @@ module omr_top #(
         .sts_aeq_data          (sts_aeq_data),
         .sts_aeq_count         (sts_aeq_count),
         .sts_aeq_lost          (sts_aeq_lost),
+        .sts_aeq_cause         (sts_aeq_cause),
+        .sts_aeq_pi            (sts_aeq_pi),
+        .sts_aeq_ovf           (sts_aeq_ovf),
+        .sts_aeq_wr_err        (sts_aeq_wr_err),
         .sts_cq_err            (sts_cq_err),
         .sts_cq_err_cqn        (sts_cq_err_cqn),
         .sts_drop_count        (sts_drop_count),
@@ -731,6 +836,10 @@ module omr_top #(
         .m_sent_opcode       (sent_opcode),
         .m_sent_signaled     (sent_signaled),
         .m_sent_byte_len     (sent_byte_len),
+        // QP error reports
+        .m_qperr_valid       (seg_qperr_valid),
+        .m_qperr_qpn         (seg_qperr_qpn),
+        .m_qperr_status      (seg_qperr_status),
         // Configuration and events
         .cfg_rate_tick       (cfg_rate_tick),
         .cfg_ack_req_interval(cfg_ack_req_interval),
@@ -792,14 +901,6 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Context cache
     // -----------------------------------------------------------------------------------------
-    // QP errors of the context cache (failed fills, write-backs that failed every retry). The
-    // completion unit's error path is not built yet: the stream ends here, always taken, and
-    // each report is counted (context cache event 7).
-    wire                  ctx_qperr_valid;
-    wire [     QPN_W-1:0] ctx_qperr_qpn;
-    wire [`OMR_CQS_W-1:0] ctx_qperr_status;
-    wire                  unused_ctx_qperr = ^{ctx_qperr_valid, ctx_qperr_qpn, ctx_qperr_status};
-
     omr_ctx_cache #(
         .NUM_QP         (NUM_QP),
         .QPN_W          (QPN_W),
@@ -817,6 +918,7 @@ module omr_top #(
         .s_ctx_req_ready(ctx_req_ready),
         .s_ctx_req_qpn  (ctx_req_qpn),
         .s_ctx_req_write(ctx_req_write),
+        .s_ctx_req_op   (ctx_req_op),
         .s_ctx_req_wmask(ctx_req_wmask),
         .s_ctx_req_wdata(ctx_req_wdata),
         .s_ctx_req_tag  (ctx_req_tag),
@@ -850,11 +952,11 @@ module omr_top #(
         .s_wr_rsp_ready (wr_rsp_ready[`OMR_DMA_WR_CTX]),
         .s_wr_rsp_tag   (wr_rsp_tag[`OMR_DMA_WR_CTX*DTAG+:DTAG]),
         .s_wr_rsp_err   (wr_rsp_err[`OMR_DMA_WR_CTX]),
-        // QP errors (to the completion unit, not yet built)
-        .m_qperr_valid  (ctx_qperr_valid),
-        .m_qperr_ready  (1'b1),
-        .m_qperr_qpn    (ctx_qperr_qpn),
-        .m_qperr_status (ctx_qperr_status),
+        // QP errors to the completion unit
+        .m_qperr_valid  (qperr_valid[`OMR_QPERR_CTX]),
+        .m_qperr_ready  (qperr_ready[`OMR_QPERR_CTX]),
+        .m_qperr_qpn    (qperr_qpn[`OMR_QPERR_CTX*QPN_W+:QPN_W]),
+        .m_qperr_status (qperr_status[`OMR_QPERR_CTX*CQS_W+:CQS_W]),
         // Events and status
         .evt            (evt_ctx),
         .init_done      (ctx_init_done)
@@ -1049,6 +1151,10 @@ module omr_top #(
         .m_axis_tx_tuser    (m_axis_tx_tuser),
         .m_axis_tx_tvalid   (m_axis_tx_tvalid),
         .m_axis_tx_tready   (m_axis_tx_tready),
+        // QP error reports
+        .m_qperr_valid      (txb_qperr_valid),
+        .m_qperr_qpn        (txb_qperr_qpn),
+        .m_qperr_status     (txb_qperr_status),
         // Events
         .evt                (evt_txb)
     );
@@ -1374,6 +1480,25 @@ module omr_top #(
         .s_wr_rsp_ready    (wr_rsp_ready[`OMR_DMA_WR_CMPL]),
         .s_wr_rsp_tag      (wr_rsp_tag[`OMR_DMA_WR_CMPL*DTAG+:DTAG]),
         .s_wr_rsp_err      (wr_rsp_err[`OMR_DMA_WR_CMPL]),
+        // QP error path: reports, QP configuration (observed), error state writes, flushes
+        .s_qperr_valid     (qperr_valid),
+        .s_qperr_ready     (qperr_ready),
+        .s_qperr_qpn       (qperr_qpn),
+        .s_qperr_status    (qperr_status),
+        .s_qpcfg_valid     (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn       (qpcfg_qpn),
+        .m_ctx_req_valid   (ctx_req_valid[`OMR_CTXC_CMPL]),
+        .m_ctx_req_ready   (ctx_req_ready[`OMR_CTXC_CMPL]),
+        .m_ctx_req_qpn     (ctx_req_qpn[`OMR_CTXC_CMPL*QPN_W+:QPN_W]),
+        .m_ctx_req_write   (ctx_req_write[`OMR_CTXC_CMPL]),
+        .m_ctx_req_op      (ctx_req_op[`OMR_CTXC_CMPL*CTX_OP_W+:CTX_OP_W]),
+        .m_ctx_req_wmask   (ctx_req_wmask[`OMR_CTXC_CMPL*CTXM+:CTXM]),
+        .m_ctx_req_wdata   (ctx_req_wdata[`OMR_CTXC_CMPL*CTXW+:CTXW]),
+        .m_ctx_req_tag     (ctx_req_tag[`OMR_CTXC_CMPL*CTAG+:CTAG]),
+        .m_flush_valid     (flush_valid),
+        .m_flush_ready     (1'b1),
+        .m_flush_qpn       (flush_qpn),
+        .m_flush_status    (flush_status),
         // Interrupt moderation and error event queue controls
         .cfg_irq_mod_count (cfg_irq_mod_count),
         .cfg_irq_mod_timer (cfg_irq_mod_timer),
@@ -1382,11 +1507,21 @@ module omr_top #(
         .cfg_aeq_pop       (cfg_aeq_pop),
         .cfg_aeq_clear_lost(cfg_aeq_clear_lost),
         .cfg_cq_err_clear  (cfg_cq_err_clear),
+        .cfg_aeq_en        (cfg_aeq_en),
+        .cfg_aeq_base      (cfg_aeq_base),
+        .cfg_aeq_log_size  (cfg_aeq_log_size),
+        .cfg_aeq_vector    (cfg_aeq_vector),
+        .cfg_aeq_ci        (cfg_aeq_ci),
+        .cfg_aeq_reset     (cfg_aeq_reset),
         .sts_irq_status    (sts_irq_status),
         .sts_aeq_valid     (sts_aeq_valid),
         .sts_aeq_data      (sts_aeq_data),
         .sts_aeq_count     (sts_aeq_count),
         .sts_aeq_lost      (sts_aeq_lost),
+        .sts_aeq_cause     (sts_aeq_cause),
+        .sts_aeq_pi        (sts_aeq_pi),
+        .sts_aeq_ovf       (sts_aeq_ovf),
+        .sts_aeq_wr_err    (sts_aeq_wr_err),
         .sts_cq_err        (sts_cq_err),
         .sts_cq_err_cqn    (sts_cq_err_cqn),
         // Interrupts, events and status

@@ -10,7 +10,9 @@
 // same QP and wr_id left behind are CQEs the unit dropped); and a receive CQE's write request
 // must not be issued before the scatter_done_seq input has reached its wait_seq (16-bit modular
 // compare: the Completion unit document, "Ordering"), so that its message's payload writes
-// have their responses (requirements, Ordering).
+// have their responses (requirements, Ordering). Writes of asynchronous event queue entries
+// (the write head is the event queue's while head_aeq is high) share the client and are not
+// CQE images: they are skipped.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -63,7 +65,9 @@ module omr_completion_chk #(
     input wire [      15:0] scatter_done_seq,
     // Internal: output queue push and room (the credit reserved at S0 against the real queue)
     input wire              out_push,
-    input wire              out_room
+    input wire              out_room,
+    // Internal: the write head is an event queue entry
+    input wire              head_aeq
 );
 
     localparam int NBEATS = (DATA_W >= 256) ? 1 : 256 / DATA_W;
@@ -143,6 +147,7 @@ module omr_completion_chk #(
     cqe_req_t pend_s[string][$];  // send CQE requests, per QPN and wr_id
     cqe_req_t pend_r[string][$];  // receive CQE requests, per QPN and wr_id
     bit [15:0] req_seq[$];  // scatter_done_seq at each CQE write request, in order
+    bit req_aeq[$];  // each write request was an event queue entry
     bit [`OMR_CQE_W-1:0] imgs[$];  // images assembled from the data beats, in order
     bit [`OMR_CQE_W-1:0] cur_img;
     int unsigned img_beat;
@@ -212,6 +217,7 @@ module omr_completion_chk #(
             pend_s.delete();
             pend_r.delete();
             req_seq.delete();
+            req_aeq.delete();
             imgs.delete();
             img_beat       <= 0;
             n_recv_checked <= 0;
@@ -246,7 +252,10 @@ module omr_completion_chk #(
                 r.wait_seq = s_rcqe_wait_seq;
                 pend_r[key(s_rcqe_qpn, s_rcqe_wr_id)].push_back(r);
             end
-            if (m_wr_req_valid && m_wr_req_ready) req_seq.push_back(scatter_done_seq);
+            if (m_wr_req_valid && m_wr_req_ready) begin
+                req_seq.push_back(scatter_done_seq);
+                req_aeq.push_back(head_aeq);
+            end
             if (m_wr_data_valid && m_wr_data_ready) begin
                 bit [`OMR_CQE_W-1:0] c;
                 c = cur_img;
@@ -256,8 +265,13 @@ module omr_completion_chk #(
                 img_beat <= m_wr_data_last ? 0 : img_beat + 1;
                 if (m_wr_data_last) imgs.push_back(c);
             end
-            while (imgs.size() != 0 && req_seq.size() != 0)
-            check_image(imgs.pop_front(), req_seq.pop_front());
+            while (imgs.size() != 0 && req_seq.size() != 0) begin
+                bit [`OMR_CQE_W-1:0] img;
+                bit [          15:0] seq;
+                img = imgs.pop_front();
+                seq = req_seq.pop_front();
+                if (!req_aeq.pop_front()) check_image(img, seq);
+            end
         end
     end
 
@@ -313,7 +327,8 @@ bind omr_completion omr_completion_chk #(
     .s_rcqe_wait_seq (s_rcqe_wait_seq),
     .scatter_done_seq(scatter_done_seq),
     .out_push        (s2_valid_reg),
-    .out_room        (out_fifo_ready)
+    .out_room        (out_fifo_ready),
+    .head_aeq        (head_aeq)
 );
 
 `default_nettype wire

@@ -1,8 +1,11 @@
 // omr_completion: completion unit. Holds the CQ contexts (base, log size, producer and consumer
 // index, overflow flag, vector, interrupt enable, enabled) of NUM_CQ CQs in RAM, takes send and
 // receive CQE requests, writes each 32-byte CQE (owner bit = 1 on the ring's first pass) through
-// the DMA completion write client, moderates the eight interrupt vectors and keeps the
-// asynchronous error event queue.
+// the DMA completion write client, moderates the eight interrupt vectors, keeps the
+// asynchronous error event queue (on chip, or a ring in DRAM: omr_completion_aeq) and runs the
+// QP error path (omr_completion_qperr): QP error reports of five units set the QP's error state
+// through the context cache client port, queue one asynchronous event and send one flush to the
+// requester ACK handling per error episode.
 // Ordering: receive CQEs wait in their own queue until scatter_done_seq reaches their wait_seq
 // (16-bit modular compare), so their message's payload writes have their responses; send CQEs
 // have a separate queue and never wait behind them. A full CQ drops the CQE (never overwrites),
@@ -27,93 +30,126 @@ module omr_completion #(
     parameter MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8),
     parameter SCQE_DEPTH = 4,
     parameter RCQE_DEPTH = 16,
-    parameter AEQ_DEPTH  = 16
+    parameter AEQ_DEPTH  = 16,
+    parameter NUM_QPERR  = `OMR_QPERR_NUM_SRC
 ) (
     // Clock and reset
-    input  wire                       clk,
-    input  wire                       rst,
+    input  wire                            clk,
+    input  wire                            rst,
     // Send CQE requests (requester ACK handling)
-    input  wire                       s_scqe_valid,
-    output wire                       s_scqe_ready,
-    input  wire [     `OMR_CQN_W-1:0] s_scqe_cqn,
-    input  wire [          QPN_W-1:0] s_scqe_qpn,
-    input  wire [    `OMR_WRID_W-1:0] s_scqe_wr_id,
-    input  wire [ `OMR_MSG_LEN_W-1:0] s_scqe_byte_len,
-    input  wire [     `OMR_IMM_W-1:0] s_scqe_imm,
-    input  wire [                7:0] s_scqe_op,
-    input  wire [     `OMR_CQS_W-1:0] s_scqe_status,
-    input  wire [                7:0] s_scqe_flags,
-    input  wire [ `OMR_SEG_IDX_W-1:0] s_scqe_wqe_idx,
-    input  wire [               15:0] s_scqe_wait_seq,
+    input  wire                            s_scqe_valid,
+    output wire                            s_scqe_ready,
+    input  wire [          `OMR_CQN_W-1:0] s_scqe_cqn,
+    input  wire [               QPN_W-1:0] s_scqe_qpn,
+    input  wire [         `OMR_WRID_W-1:0] s_scqe_wr_id,
+    input  wire [      `OMR_MSG_LEN_W-1:0] s_scqe_byte_len,
+    input  wire [          `OMR_IMM_W-1:0] s_scqe_imm,
+    input  wire [                     7:0] s_scqe_op,
+    input  wire [          `OMR_CQS_W-1:0] s_scqe_status,
+    input  wire [                     7:0] s_scqe_flags,
+    input  wire [      `OMR_SEG_IDX_W-1:0] s_scqe_wqe_idx,
+    input  wire [                    15:0] s_scqe_wait_seq,
     // Receive CQE requests (responder)
-    input  wire                       s_rcqe_valid,
-    output wire                       s_rcqe_ready,
-    input  wire [     `OMR_CQN_W-1:0] s_rcqe_cqn,
-    input  wire [          QPN_W-1:0] s_rcqe_qpn,
-    input  wire [    `OMR_WRID_W-1:0] s_rcqe_wr_id,
-    input  wire [ `OMR_MSG_LEN_W-1:0] s_rcqe_byte_len,
-    input  wire [     `OMR_IMM_W-1:0] s_rcqe_imm,
-    input  wire [                7:0] s_rcqe_op,
-    input  wire [     `OMR_CQS_W-1:0] s_rcqe_status,
-    input  wire [                7:0] s_rcqe_flags,
-    input  wire [ `OMR_SEG_IDX_W-1:0] s_rcqe_wqe_idx,
-    input  wire [               15:0] s_rcqe_wait_seq,
+    input  wire                            s_rcqe_valid,
+    output wire                            s_rcqe_ready,
+    input  wire [          `OMR_CQN_W-1:0] s_rcqe_cqn,
+    input  wire [               QPN_W-1:0] s_rcqe_qpn,
+    input  wire [         `OMR_WRID_W-1:0] s_rcqe_wr_id,
+    input  wire [      `OMR_MSG_LEN_W-1:0] s_rcqe_byte_len,
+    input  wire [          `OMR_IMM_W-1:0] s_rcqe_imm,
+    input  wire [                     7:0] s_rcqe_op,
+    input  wire [          `OMR_CQS_W-1:0] s_rcqe_status,
+    input  wire [                     7:0] s_rcqe_flags,
+    input  wire [      `OMR_SEG_IDX_W-1:0] s_rcqe_wqe_idx,
+    input  wire [                    15:0] s_rcqe_wait_seq,
     // Completed scatter write requests (DMA engine), modulo 2^16
-    input  wire [               15:0] scatter_done_seq,
+    input  wire [                    15:0] scatter_done_seq,
     // CQ commands from the register file and answers to read commands
-    input  wire                       s_cqcmd_valid,
-    output wire                       s_cqcmd_ready,
-    input  wire [                1:0] s_cqcmd_op,
-    input  wire [          CQN_W-1:0] s_cqcmd_cqn,
-    input  wire [    `OMR_ADDR_W-1:0] s_cqcmd_base,
-    input  wire [                3:0] s_cqcmd_log_size,
-    input  wire [                2:0] s_cqcmd_vector,
-    input  wire                       s_cqcmd_irq_en,
-    input  wire [  `OMR_CQ_IDX_W-1:0] s_cqcmd_ci,
-    output wire                       m_cqrsp_valid,
-    input  wire                       m_cqrsp_ready,
-    output wire [  `OMR_CQ_IDX_W-1:0] m_cqrsp_pi,
-    output wire [  `OMR_CQ_IDX_W-1:0] m_cqrsp_ci,
-    output wire                       m_cqrsp_enabled,
-    output wire                       m_cqrsp_overflow,
-    output wire                       m_cqrsp_irq_en,
-    output wire [                3:0] m_cqrsp_log_size,
-    output wire [                2:0] m_cqrsp_vector,
+    input  wire                            s_cqcmd_valid,
+    output wire                            s_cqcmd_ready,
+    input  wire [                     1:0] s_cqcmd_op,
+    input  wire [               CQN_W-1:0] s_cqcmd_cqn,
+    input  wire [         `OMR_ADDR_W-1:0] s_cqcmd_base,
+    input  wire [                     3:0] s_cqcmd_log_size,
+    input  wire [                     2:0] s_cqcmd_vector,
+    input  wire                            s_cqcmd_irq_en,
+    input  wire [       `OMR_CQ_IDX_W-1:0] s_cqcmd_ci,
+    output wire                            m_cqrsp_valid,
+    input  wire                            m_cqrsp_ready,
+    output wire [       `OMR_CQ_IDX_W-1:0] m_cqrsp_pi,
+    output wire [       `OMR_CQ_IDX_W-1:0] m_cqrsp_ci,
+    output wire                            m_cqrsp_enabled,
+    output wire                            m_cqrsp_overflow,
+    output wire                            m_cqrsp_irq_en,
+    output wire [                     3:0] m_cqrsp_log_size,
+    output wire [                     2:0] m_cqrsp_vector,
     // DMA completion write client
-    output wire                       m_wr_req_valid,
-    input  wire                       m_wr_req_ready,
-    output wire [    `OMR_ADDR_W-1:0] m_wr_req_addr,
-    output wire [ `OMR_DMA_LEN_W-1:0] m_wr_req_len,
-    output wire [ `OMR_DMA_TAG_W-1:0] m_wr_req_tag,
-    output wire                       m_wr_data_valid,
-    input  wire                       m_wr_data_ready,
-    output wire [         DATA_W-1:0] m_wr_data_data,
-    output wire                       m_wr_data_last,
-    input  wire                       s_wr_rsp_valid,
-    output wire                       s_wr_rsp_ready,
-    input  wire [ `OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
-    input  wire                       s_wr_rsp_err,
+    output wire                            m_wr_req_valid,
+    input  wire                            m_wr_req_ready,
+    output wire [         `OMR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [      `OMR_DMA_LEN_W-1:0] m_wr_req_len,
+    output wire [      `OMR_DMA_TAG_W-1:0] m_wr_req_tag,
+    output wire                            m_wr_data_valid,
+    input  wire                            m_wr_data_ready,
+    output wire [              DATA_W-1:0] m_wr_data_data,
+    output wire                            m_wr_data_last,
+    input  wire                            s_wr_rsp_valid,
+    output wire                            s_wr_rsp_ready,
+    input  wire [      `OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
+    input  wire                            s_wr_rsp_err,
+    // QP error reports, source i at bits [i*W +: W] (order of OMR_QPERR_*)
+    input  wire [           NUM_QPERR-1:0] s_qperr_valid,
+    output wire [           NUM_QPERR-1:0] s_qperr_ready,
+    input  wire [     NUM_QPERR*QPN_W-1:0] s_qperr_qpn,
+    input  wire [NUM_QPERR*`OMR_CQS_W-1:0] s_qperr_status,
+    // QP configured by firmware (register file qpcfg stream, observed): ends its error episode
+    input  wire                            s_qpcfg_valid,
+    input  wire [               QPN_W-1:0] s_qpcfg_qpn,
+    // Context cache client port (error state writes; no reads)
+    output wire                            m_ctx_req_valid,
+    input  wire                            m_ctx_req_ready,
+    output wire [               QPN_W-1:0] m_ctx_req_qpn,
+    output wire                            m_ctx_req_write,
+    output wire [       `OMR_CTX_OP_W-1:0] m_ctx_req_op,
+    output wire [      `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
+    output wire [          `OMR_CTX_W-1:0] m_ctx_req_wdata,
+    output wire [      `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
+    // Flush requests to the requester ACK handling
+    output wire                            m_flush_valid,
+    input  wire                            m_flush_ready,
+    output wire [               QPN_W-1:0] m_flush_qpn,
+    output wire [          `OMR_CQS_W-1:0] m_flush_status,
     // Interrupt, event queue and error status configuration from the register file
-    input  wire [ `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
-    input  wire [`OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
-    input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_enable,
-    input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_clear,
-    input  wire                       cfg_aeq_pop,
-    input  wire                       cfg_aeq_clear_lost,
-    input  wire [                2:0] cfg_cq_err_clear,
+    input  wire [      `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
+    input  wire [     `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
+    input  wire [        `OMR_NUM_IRQ-1:0] cfg_irq_enable,
+    input  wire [        `OMR_NUM_IRQ-1:0] cfg_irq_clear,
+    input  wire                            cfg_aeq_pop,
+    input  wire                            cfg_aeq_clear_lost,
+    input  wire [                     2:0] cfg_cq_err_clear,
+    input  wire                            cfg_aeq_en,
+    input  wire [         `OMR_ADDR_W-1:5] cfg_aeq_base,
+    input  wire [                     3:0] cfg_aeq_log_size,
+    input  wire [                     2:0] cfg_aeq_vector,
+    input  wire [       `OMR_CQ_IDX_W-1:0] cfg_aeq_ci,
+    input  wire                            cfg_aeq_reset,
     // Status to the register file
-    output wire [   `OMR_NUM_IRQ-1:0] sts_irq_status,
-    output wire                       sts_aeq_valid,
-    output wire [               31:0] sts_aeq_data,
-    output wire [                5:0] sts_aeq_count,
-    output wire                       sts_aeq_lost,
-    output wire [                2:0] sts_cq_err,
-    output wire [     `OMR_CQN_W-1:0] sts_cq_err_cqn,
+    output wire [        `OMR_NUM_IRQ-1:0] sts_irq_status,
+    output wire                            sts_aeq_valid,
+    output wire [                    31:0] sts_aeq_data,
+    output wire [                     5:0] sts_aeq_count,
+    output wire                            sts_aeq_lost,
+    output wire [          `OMR_CQS_W-1:0] sts_aeq_cause,
+    output wire [       `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
+    output wire                            sts_aeq_ovf,
+    output wire                            sts_aeq_wr_err,
+    output wire [                     2:0] sts_cq_err,
+    output wire [          `OMR_CQN_W-1:0] sts_cq_err_cqn,
     // Level interrupts
-    output wire [   `OMR_NUM_IRQ-1:0] irq,
+    output wire [        `OMR_NUM_IRQ-1:0] irq,
     // Initialization done, events
-    output wire                       init_done,
-    output wire [`OMR_EVT_UNIT_W-1:0] evt
+    output wire                            init_done,
+    output wire [     `OMR_EVT_UNIT_W-1:0] evt
 );
 
     // CQE request word (both queues; the receive queue adds wait_seq above it)
@@ -149,7 +185,6 @@ module omr_completion #(
     // Asynchronous event codes
     localparam [7:0] AEQ_CQ_OVERFLOW = 8'd1;
     localparam [7:0] AEQ_CQ_INVALID = 8'd2;
-    localparam [7:0] AEQ_CQE_WRITE_ERR = 8'd3;
     // Output queue between S2 and the write-out
     localparam OUT_DEPTH = 4;
     localparam CREDIT_W = $clog2(OUT_DEPTH + 1);
@@ -557,91 +592,126 @@ module omr_completion #(
         s2_req_reg[R_CQN+:16]};
 
     // ---------------------------------------------------------------------------------------------
-    // Write-out, interrupts, event queue
+    // QP error path
     // ---------------------------------------------------------------------------------------------
-    wire done_valid;
-    wire done_irq_en;
-    wire [2:0] done_vector;
-    wire wr_err_valid;
-    wire [`OMR_CQN_W-1:0] wr_err_cqn;
-    wire evt_fire;
-    wire evt_queued;
+    wire qpevt_valid;
+    wire qpevt_ready;
+    wire [23:0] qpevt_qpn;
+    wire [`OMR_CQS_W-1:0] qpevt_cause;
+    wire qperr_absorbed;
 
-    omr_completion_wr #(
-        .DATA_W (DATA_W),
-        .MAX_OUT(MAX_WR_OUT)
-    ) u_wr (
+    omr_completion_qperr #(
+        .NUM_SRC(NUM_QPERR),
+        .QPN_W  (QPN_W)
+    ) u_qperr (
         .clk            (clk),
         .rst            (rst),
-        .s_cqe_valid    (out_valid),
-        .s_cqe_ready    (out_ready),
-        .s_cqe_cqn      (out_data[OUT_W-1-:16]),
-        .s_cqe_irq_en   (out_data[OUT_W-17]),
-        .s_cqe_vector   (out_data[OUT_W-18-:3]),
-        .s_cqe_addr     (out_data[`OMR_CQE_W+:`OMR_ADDR_W]),
-        .s_cqe_data     (out_data[`OMR_CQE_W-1:0]),
-        .m_wr_req_valid (m_wr_req_valid),
-        .m_wr_req_ready (m_wr_req_ready),
-        .m_wr_req_addr  (m_wr_req_addr),
-        .m_wr_req_len   (m_wr_req_len),
-        .m_wr_req_tag   (m_wr_req_tag),
-        .m_wr_data_valid(m_wr_data_valid),
-        .m_wr_data_ready(m_wr_data_ready),
-        .m_wr_data_data (m_wr_data_data),
-        .m_wr_data_last (m_wr_data_last),
-        .s_wr_rsp_valid (s_wr_rsp_valid),
-        .s_wr_rsp_ready (s_wr_rsp_ready),
-        .s_wr_rsp_tag   (s_wr_rsp_tag),
-        .s_wr_rsp_err   (s_wr_rsp_err),
-        .done_valid     (done_valid),
-        .done_irq_en    (done_irq_en),
-        .done_vector    (done_vector),
-        .err_valid      (wr_err_valid),
-        .err_cqn        (wr_err_cqn)
+        .s_qperr_valid  (s_qperr_valid),
+        .s_qperr_ready  (s_qperr_ready),
+        .s_qperr_qpn    (s_qperr_qpn),
+        .s_qperr_status (s_qperr_status),
+        .s_qpcfg_valid  (s_qpcfg_valid),
+        .s_qpcfg_qpn    (s_qpcfg_qpn),
+        .m_ctx_req_valid(m_ctx_req_valid),
+        .m_ctx_req_ready(m_ctx_req_ready),
+        .m_ctx_req_qpn  (m_ctx_req_qpn),
+        .m_ctx_req_write(m_ctx_req_write),
+        .m_ctx_req_op   (m_ctx_req_op),
+        .m_ctx_req_wmask(m_ctx_req_wmask),
+        .m_ctx_req_wdata(m_ctx_req_wdata),
+        .m_ctx_req_tag  (m_ctx_req_tag),
+        .m_evt_valid    (qpevt_valid),
+        .m_evt_ready    (qpevt_ready),
+        .m_evt_qpn      (qpevt_qpn),
+        .m_evt_cause    (qpevt_cause),
+        .m_flush_valid  (m_flush_valid),
+        .m_flush_ready  (m_flush_ready),
+        .m_flush_qpn    (m_flush_qpn),
+        .m_flush_status (m_flush_status),
+        .evt_absorbed   (qperr_absorbed)
     );
 
-    omr_completion_irq u_irq (
-        .clk              (clk),
-        .rst              (rst),
-        .done_valid       (done_valid && done_irq_en),
-        .done_vector      (done_vector),
-        .cfg_irq_mod_count(cfg_irq_mod_count),
-        .cfg_irq_mod_timer(cfg_irq_mod_timer),
-        .cfg_irq_enable   (cfg_irq_enable),
-        .cfg_irq_clear    (cfg_irq_clear),
-        .sts_irq_status   (sts_irq_status),
-        .irq              (irq),
-        .evt_fire         (evt_fire)
-    );
+    // An absorbed report is counted by the bound checker only (the event bits are all in use)
+    wire        unused_absorbed = qperr_absorbed;
 
+    // ---------------------------------------------------------------------------------------------
+    // Write-out, interrupts, event queue
+    // ---------------------------------------------------------------------------------------------
+    wire        wr_err_valid;
+    wire        evt_fire;
+    wire        evt_queued;
+    wire        head_aeq;
     wire [ 7:0] aeq_a_code = cqe_invalid ? AEQ_CQ_INVALID : AEQ_CQ_OVERFLOW;
     wire [31:0] aeq_a_data = {aeq_a_code, 8'd0, s1_cqn_reg};
-    wire [31:0] aeq_b_data = {AEQ_CQE_WRITE_ERR, 8'd0, wr_err_cqn};
-    wire [ 2:0] err_set = {wr_err_valid, cqe_invalid, cqe_full};
-    wire [15:0] err_cqn = (cqe_invalid || cqe_full) ? s1_cqn_reg : wr_err_cqn;
 
-    omr_completion_aeq #(
-        .DEPTH(AEQ_DEPTH)
-    ) u_aeq (
+    omr_completion_out #(
+        .DATA_W    (DATA_W),
+        .MAX_WR_OUT(MAX_WR_OUT),
+        .AEQ_DEPTH (AEQ_DEPTH)
+    ) u_out (
         .clk               (clk),
         .rst               (rst),
-        .a_valid           (cqe_invalid || ovf_first),
-        .a_data            (aeq_a_data),
-        .b_valid           (wr_err_valid),
-        .b_data            (aeq_b_data),
-        .err_set           (err_set),
-        .err_cqn           (err_cqn),
+        .s_cqe_valid       (out_valid),
+        .s_cqe_ready       (out_ready),
+        .s_cqe_cqn         (out_data[OUT_W-1-:16]),
+        .s_cqe_irq_en      (out_data[OUT_W-17]),
+        .s_cqe_vector      (out_data[OUT_W-18-:3]),
+        .s_cqe_addr        (out_data[`OMR_CQE_W+:`OMR_ADDR_W]),
+        .s_cqe_data        (out_data[`OMR_CQE_W-1:0]),
+        .cq_evt_valid      (cqe_invalid || ovf_first),
+        .cq_evt_data       (aeq_a_data),
+        .cq_err_set        ({cqe_invalid, cqe_full}),
+        .cq_err_cqn        (s1_cqn_reg),
+        .s_qpevt_valid     (qpevt_valid),
+        .s_qpevt_ready     (qpevt_ready),
+        .s_qpevt_qpn       (qpevt_qpn),
+        .s_qpevt_cause     (qpevt_cause),
+        .m_wr_req_valid    (m_wr_req_valid),
+        .m_wr_req_ready    (m_wr_req_ready),
+        .m_wr_req_addr     (m_wr_req_addr),
+        .m_wr_req_len      (m_wr_req_len),
+        .m_wr_req_tag      (m_wr_req_tag),
+        .m_wr_data_valid   (m_wr_data_valid),
+        .m_wr_data_ready   (m_wr_data_ready),
+        .m_wr_data_data    (m_wr_data_data),
+        .m_wr_data_last    (m_wr_data_last),
+        .s_wr_rsp_valid    (s_wr_rsp_valid),
+        .s_wr_rsp_ready    (s_wr_rsp_ready),
+        .s_wr_rsp_tag      (s_wr_rsp_tag),
+        .s_wr_rsp_err      (s_wr_rsp_err),
+        .cfg_irq_mod_count (cfg_irq_mod_count),
+        .cfg_irq_mod_timer (cfg_irq_mod_timer),
+        .cfg_irq_enable    (cfg_irq_enable),
+        .cfg_irq_clear     (cfg_irq_clear),
         .cfg_aeq_pop       (cfg_aeq_pop),
         .cfg_aeq_clear_lost(cfg_aeq_clear_lost),
         .cfg_cq_err_clear  (cfg_cq_err_clear),
+        .cfg_aeq_en        (cfg_aeq_en),
+        .cfg_aeq_base      (cfg_aeq_base),
+        .cfg_aeq_log_size  (cfg_aeq_log_size),
+        .cfg_aeq_vector    (cfg_aeq_vector),
+        .cfg_aeq_ci        (cfg_aeq_ci),
+        .cfg_aeq_reset     (cfg_aeq_reset),
+        .sts_irq_status    (sts_irq_status),
         .sts_aeq_valid     (sts_aeq_valid),
         .sts_aeq_data      (sts_aeq_data),
+        .sts_aeq_cause     (sts_aeq_cause),
         .sts_aeq_count     (sts_aeq_count),
         .sts_aeq_lost      (sts_aeq_lost),
+        .sts_aeq_pi        (sts_aeq_pi),
+        .sts_aeq_ovf       (sts_aeq_ovf),
+        .sts_aeq_wr_err    (sts_aeq_wr_err),
         .sts_cq_err        (sts_cq_err),
         .sts_cq_err_cqn    (sts_cq_err_cqn),
-        .evt_queued        (evt_queued)
+        .irq               (irq),
+        .wr_err_valid      (wr_err_valid),
+        .evt_fire          (evt_fire),
+        .evt_queued        (evt_queued),
+        .head_aeq          (head_aeq)
     );
+
+    // The head selection is observed by the bound checker only
+    wire unused_head_aeq = head_aeq;
 
     // ---------------------------------------------------------------------------------------------
     // Events (registered)

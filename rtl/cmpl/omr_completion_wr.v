@@ -3,10 +3,12 @@
 // head (s_cqe_*), issues one 32-byte write request and its 256/DATA_W data beats (packed: CQE
 // byte 0 in byte 0 of the first beat) on independent request and data handshakes, and pops the
 // head when both are done: one CQE per cycle at DATA_W 512.
-// Each issued request records {cqn, irq_en, vector} in an in-order outstanding queue (up to
+// The head may also be an asynchronous event queue entry (s_cqe_aeq, same 32-byte size).
+// Each issued request records {cqn, irq_en, vector, aeq} in an in-order outstanding queue (up to
 // MAX_OUT; a full queue holds new requests). Each write response pops it: success reports the
-// CQE as in memory (done_valid, for interrupt moderation when irq_en), an error response reports
-// err_valid with the CQN (the CQE was not reliably written).
+// entry as in memory (done_valid, for interrupt moderation when irq_en), an error response reports
+// err_valid with the CQN for a CQE (the CQE was not reliably written), aeq_err_valid for an
+// event queue entry.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -25,6 +27,7 @@ module omr_completion_wr #(
     input  wire [               2:0] s_cqe_vector,
     input  wire [   `OMR_ADDR_W-1:0] s_cqe_addr,
     input  wire [    `OMR_CQE_W-1:0] s_cqe_data,
+    input  wire                      s_cqe_aeq,
     // DMA write client
     output wire                      m_wr_req_valid,
     input  wire                      m_wr_req_ready,
@@ -44,13 +47,14 @@ module omr_completion_wr #(
     output wire                      done_irq_en,
     output wire [               2:0] done_vector,
     output wire                      err_valid,
-    output wire [    `OMR_CQN_W-1:0] err_cqn
+    output wire [    `OMR_CQN_W-1:0] err_cqn,
+    output wire                      aeq_err_valid
 );
 
     localparam NBEATS = (DATA_W >= `OMR_CQE_W) ? 1 : `OMR_CQE_W / DATA_W;
     localparam BEAT_W = (NBEATS > 1) ? $clog2(NBEATS) : 1;
     localparam PAD_W = (DATA_W > `OMR_CQE_W) ? DATA_W - `OMR_CQE_W : 1;
-    localparam REC_W = `OMR_CQN_W + 1 + 3;
+    localparam REC_W = `OMR_CQN_W + 1 + 3 + 1;
     localparam [`OMR_DMA_LEN_W-1:0] CQE_LEN = `OMR_CQE_BYTES;
     localparam integer LAST = NBEATS - 1;
     localparam [BEAT_W-1:0] LAST_BEAT = LAST[BEAT_W-1:0];
@@ -160,7 +164,7 @@ module omr_completion_wr #(
         .rst    (rst),
         .s_valid(req_take),
         .s_ready(rec_ready),
-        .s_data ({s_cqe_cqn, s_cqe_irq_en, s_cqe_vector}),
+        .s_data ({s_cqe_cqn, s_cqe_irq_en, s_cqe_vector, s_cqe_aeq}),
         .m_valid(rec_valid),
         .m_ready(s_wr_rsp_valid),
         .m_data (rec_data),
@@ -169,25 +173,28 @@ module omr_completion_wr #(
 
     reg                  done_valid_reg;
     reg                  err_valid_reg;
+    reg                  aeq_err_valid_reg;
     reg                  done_irq_en_reg;
     reg [           2:0] done_vector_reg;
     reg [`OMR_CQN_W-1:0] err_cqn_reg;
 
     always @(posedge clk) begin
         if (rst) begin
-            done_valid_reg <= 1'b0;
-            err_valid_reg  <= 1'b0;
+            done_valid_reg    <= 1'b0;
+            err_valid_reg     <= 1'b0;
+            aeq_err_valid_reg <= 1'b0;
         end else begin
-            done_valid_reg <= s_wr_rsp_valid && rec_valid && !s_wr_rsp_err;
-            err_valid_reg  <= s_wr_rsp_valid && rec_valid && s_wr_rsp_err;
+            done_valid_reg    <= s_wr_rsp_valid && rec_valid && !s_wr_rsp_err;
+            err_valid_reg     <= s_wr_rsp_valid && rec_valid && s_wr_rsp_err && !rec_data[0];
+            aeq_err_valid_reg <= s_wr_rsp_valid && rec_valid && s_wr_rsp_err && rec_data[0];
         end
     end
 
     always @(posedge clk) begin
         if (s_wr_rsp_valid) begin
-            done_irq_en_reg <= rec_data[3];
-            done_vector_reg <= rec_data[2:0];
-            err_cqn_reg     <= rec_data[REC_W-1:4];
+            done_irq_en_reg <= rec_data[4];
+            done_vector_reg <= rec_data[3:1];
+            err_cqn_reg     <= rec_data[REC_W-1:5];
         end
     end
 
@@ -197,6 +204,7 @@ module omr_completion_wr #(
     assign done_vector    = done_vector_reg;
     assign err_valid      = err_valid_reg;
     assign err_cqn        = err_cqn_reg;
+    assign aeq_err_valid  = aeq_err_valid_reg;
 
     // Responses are matched by order; the tag only helps debugging
     wire unused_rsp_tag = ^{s_wr_rsp_tag, rec_level};

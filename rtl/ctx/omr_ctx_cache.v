@@ -38,6 +38,7 @@ module omr_ctx_cache #(
     output wire [               NUM_CLIENTS-1:0] s_ctx_req_ready,
     input  wire [         NUM_CLIENTS*QPN_W-1:0] s_ctx_req_qpn,
     input  wire [               NUM_CLIENTS-1:0] s_ctx_req_write,
+    input  wire [ NUM_CLIENTS*`OMR_CTX_OP_W-1:0] s_ctx_req_op,
     input  wire [NUM_CLIENTS*`OMR_CTX_WORDS-1:0] s_ctx_req_wmask,
     input  wire [    NUM_CLIENTS*`OMR_CTX_W-1:0] s_ctx_req_wdata,
     input  wire [NUM_CLIENTS*`OMR_CTX_TAG_W-1:0] s_ctx_req_tag,
@@ -85,6 +86,7 @@ module omr_ctx_cache #(
     localparam CL_W = $clog2(NUM_CLIENTS);
     localparam LINE_W = `OMR_CTX_W;
     localparam WORDS = `OMR_CTX_WORDS;
+    localparam OP_W = `OMR_CTX_OP_W;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam NUM_SETS = CTX_ENTRIES / CTX_WAYS;
     localparam SET_W = $clog2(NUM_SETS);
@@ -168,6 +170,7 @@ module omr_ctx_cache #(
     wire [  CL_W-1:0] reinj_client;
     wire [TAGC_W-1:0] reinj_tag;
     wire              reinj_write;
+    wire [  OP_W-1:0] reinj_wr_op;
     wire [ WORDS-1:0] reinj_wmask;
     wire [LINE_W-1:0] reinj_wdata;
     wire [SLOT_W-1:0] reinj_slot;
@@ -192,6 +195,7 @@ module omr_ctx_cache #(
     wire [  CL_W-1:0] op_client;
     wire [TAGC_W-1:0] op_tag;
     wire              op_write;
+    wire [  OP_W-1:0] op_wr_op;
     wire [ WORDS-1:0] op_wmask;
     wire [LINE_W-1:0] op_data;
     wire [SLOT_W-1:0] op_slot;
@@ -258,6 +262,7 @@ module omr_ctx_cache #(
     wire [  CL_W-1:0] hit_client;
     wire [TAGC_W-1:0] hit_tag;
     wire              hit_write;
+    wire [  OP_W-1:0] hit_wr_op;
     wire [ WORDS-1:0] hit_wmask;
     wire [LINE_W-1:0] hit_data;
     wire [SLOT_W-1:0] hit_slot;
@@ -281,6 +286,7 @@ module omr_ctx_cache #(
     wire [  CL_W-1:0] enq_client;
     wire [TAGC_W-1:0] enq_tag;
     wire              enq_write;
+    wire [  OP_W-1:0] enq_wr_op;
     wire [ WORDS-1:0] enq_wmask;
     wire [LINE_W-1:0] enq_wdata;
     wire [SLOT_W-1:0] enq_slot;
@@ -332,6 +338,7 @@ module omr_ctx_cache #(
         .s_ctx_req_ready(s_ctx_req_ready),
         .s_ctx_req_qpn  (s_ctx_req_qpn),
         .s_ctx_req_write(s_ctx_req_write),
+        .s_ctx_req_op   (s_ctx_req_op),
         .s_ctx_req_wmask(s_ctx_req_wmask),
         .s_ctx_req_wdata(s_ctx_req_wdata),
         .s_ctx_req_tag  (s_ctx_req_tag),
@@ -347,6 +354,7 @@ module omr_ctx_cache #(
         .s_reinj_client (reinj_client),
         .s_reinj_tag    (reinj_tag),
         .s_reinj_write  (reinj_write),
+        .s_reinj_wr_op  (reinj_wr_op),
         .s_reinj_wmask  (reinj_wmask),
         .s_reinj_wdata  (reinj_wdata),
         .s_reinj_slot   (reinj_slot),
@@ -368,6 +376,7 @@ module omr_ctx_cache #(
         .m_op_client    (op_client),
         .m_op_tag       (op_tag),
         .m_op_write     (op_write),
+        .m_op_wr_op     (op_wr_op),
         .m_op_wmask     (op_wmask),
         .m_op_data      (op_data),
         .m_op_slot      (op_slot),
@@ -404,6 +413,7 @@ module omr_ctx_cache #(
         .s_op_client       (op_client),
         .s_op_tag          (op_tag),
         .s_op_write        (op_write),
+        .s_op_wr_op        (op_wr_op),
         .s_op_wmask        (op_wmask),
         .s_op_data         (op_data),
         .s_op_slot         (op_slot),
@@ -463,6 +473,7 @@ module omr_ctx_cache #(
         .m_hit_client      (hit_client),
         .m_hit_tag         (hit_tag),
         .m_hit_write       (hit_write),
+        .m_hit_wr_op       (hit_wr_op),
         .m_hit_wmask       (hit_wmask),
         .m_hit_data        (hit_data),
         .m_hit_slot        (hit_slot),
@@ -474,6 +485,7 @@ module omr_ctx_cache #(
         .m_enq_client      (enq_client),
         .m_enq_tag         (enq_tag),
         .m_enq_write       (enq_write),
+        .m_enq_wr_op       (enq_wr_op),
         .m_enq_wmask       (enq_wmask),
         .m_enq_wdata       (enq_wdata),
         .m_enq_slot        (enq_slot),
@@ -557,6 +569,7 @@ module omr_ctx_cache #(
         .s_enq_client      (enq_client),
         .s_enq_tag         (enq_tag),
         .s_enq_write       (enq_write),
+        .s_enq_wr_op       (enq_wr_op),
         .s_enq_wmask       (enq_wmask),
         .s_enq_wdata       (enq_wdata),
         .s_enq_slot        (enq_slot),
@@ -579,6 +592,7 @@ module omr_ctx_cache #(
         .m_reinj_client    (reinj_client),
         .m_reinj_tag       (reinj_tag),
         .m_reinj_write     (reinj_write),
+        .m_reinj_wr_op     (reinj_wr_op),
         .m_reinj_wmask     (reinj_wmask),
         .m_reinj_wdata     (reinj_wdata),
         .m_reinj_slot      (reinj_slot),
@@ -607,6 +621,7 @@ module omr_ctx_cache #(
         .s_hit_client (hit_client),
         .s_hit_tag    (hit_tag),
         .s_hit_write  (hit_write),
+        .s_hit_wr_op  (hit_wr_op),
         .s_hit_wmask  (hit_wmask),
         .s_hit_data   (hit_data),
         .s_hit_slot   (hit_slot),

@@ -36,6 +36,7 @@ module omr_ctx_exec #(
     input  wire [    $clog2(NUM_CLIENTS)-1:0] s_hit_client,
     input  wire [         `OMR_CTX_TAG_W-1:0] s_hit_tag,
     input  wire                               s_hit_write,
+    input  wire [          `OMR_CTX_OP_W-1:0] s_hit_wr_op,
     input  wire [         `OMR_CTX_WORDS-1:0] s_hit_wmask,
     input  wire [             `OMR_CTX_W-1:0] s_hit_data,
     input  wire [$clog2(CTX_ROB_ENTRIES)-1:0] s_hit_slot,
@@ -60,11 +61,14 @@ module omr_ctx_exec #(
     localparam LINE_W = `OMR_CTX_W;
     localparam WORDS = `OMR_CTX_WORDS;
     localparam WORD_W = LINE_W / WORDS;
+    // Field write: the low half of a word under the bit mask in the argument's high half
+    localparam FIELD_W = WORD_W / 2;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam LIDX_W = $clog2(CTX_ENTRIES);
     localparam SLOT_W = $clog2(CTX_ROB_ENTRIES);
     localparam WB_W = $clog2(WB_ENTRIES);
-    // Hit FIFO word: {wb_idx, slot, data, wmask, write, tag, client, line, fill, victim, req}
+    // Hit FIFO word: {wb_idx, slot, data, wmask, wr_op, write, tag, client, line, fill, victim,
+    // req}
     localparam H_REQ = 0;
     localparam H_VICTIM = 1;
     localparam H_FILL = 2;
@@ -72,7 +76,8 @@ module omr_ctx_exec #(
     localparam H_CLIENT = H_LINE + LIDX_W;
     localparam H_TAG = H_CLIENT + CL_W;
     localparam H_WRITE = H_TAG + TAGC_W;
-    localparam H_WMASK = H_WRITE + 1;
+    localparam H_WR_OP = H_WRITE + 1;
+    localparam H_WMASK = H_WR_OP + `OMR_CTX_OP_W;
     localparam H_DATA = H_WMASK + WORDS;
     localparam H_SLOT = H_DATA + LINE_W;
     localparam H_WB = H_SLOT + SLOT_W;
@@ -103,6 +108,7 @@ module omr_ctx_exec #(
         s_hit_slot,
         s_hit_data,
         s_hit_wmask,
+        s_hit_wr_op,
         s_hit_write,
         s_hit_tag,
         s_hit_client,
@@ -164,13 +170,14 @@ module omr_ctx_exec #(
         end
     end
 
-    wire              x2_req = x2_data_reg[H_REQ];
-    wire              x2_victim = x2_data_reg[H_VICTIM];
-    wire              x2_fill = x2_data_reg[H_FILL];
-    wire [LIDX_W-1:0] x2_line = x2_data_reg[H_LINE+:LIDX_W];
-    wire              x2_write = x2_data_reg[H_WRITE];
-    wire [ WORDS-1:0] x2_wmask = x2_data_reg[H_WMASK+:WORDS];
-    wire [LINE_W-1:0] x2_wdata = x2_data_reg[H_DATA+:LINE_W];
+    wire                     x2_req = x2_data_reg[H_REQ];
+    wire                     x2_victim = x2_data_reg[H_VICTIM];
+    wire                     x2_fill = x2_data_reg[H_FILL];
+    wire [       LIDX_W-1:0] x2_line = x2_data_reg[H_LINE+:LIDX_W];
+    wire                     x2_write = x2_data_reg[H_WRITE];
+    wire [`OMR_CTX_OP_W-1:0] x2_wr_op = x2_data_reg[H_WR_OP+:`OMR_CTX_OP_W];
+    wire [        WORDS-1:0] x2_wmask = x2_data_reg[H_WMASK+:WORDS];
+    wire [       LINE_W-1:0] x2_wdata = x2_data_reg[H_DATA+:LINE_W];
 
     // The youngest older copy of the line wins.
     always @* begin
@@ -183,7 +190,30 @@ module omr_ctx_exec #(
         end
     end
 
-    // Masked write merges per 64-bit word; a fill replaces the line.
+    // A write modifies each 64-bit word in its mask by its operation, on the youngest copy of the
+    // line: this is where the per-QP order makes set and clear atomic (no read-modify-write by the
+    // client, so two clients' updates of one word never overwrite each other). A fill replaces
+    // the line.
+    function automatic [WORD_W-1:0] word_op;
+        input [`OMR_CTX_OP_W-1:0] op;
+        input [WORD_W-1:0] old_word;
+        input [WORD_W-1:0] arg;
+        begin
+            case (op)
+                `OMR_CTX_OP_SET: word_op = old_word | arg;
+                `OMR_CTX_OP_CLEAR: word_op = old_word & ~arg;
+                `OMR_CTX_OP_FIELD: begin
+                    word_op = {
+                        old_word[WORD_W-1:FIELD_W],
+                        (old_word[FIELD_W-1:0] & ~arg[WORD_W-1:FIELD_W]) |
+                            (arg[FIELD_W-1:0] & arg[WORD_W-1:FIELD_W])
+                    };
+                end
+                default: word_op = arg;
+            endcase
+        end
+    endfunction
+
     always @* begin
         x2_result = x2_base;
         if (x2_fill) begin
@@ -191,7 +221,8 @@ module omr_ctx_exec #(
         end else if (x2_req && x2_write) begin
             for (k = 0; k < WORDS; k = k + 1) begin
                 if (x2_wmask[k]) begin
-                    x2_result[k*WORD_W+:WORD_W] = x2_wdata[k*WORD_W+:WORD_W];
+                    x2_result[k*WORD_W+:WORD_W] =
+                        word_op(x2_wr_op, x2_base[k*WORD_W+:WORD_W], x2_wdata[k*WORD_W+:WORD_W]);
                 end
             end
         end

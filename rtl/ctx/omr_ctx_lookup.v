@@ -44,6 +44,7 @@ module omr_ctx_lookup #(
     input  wire [         $clog2(NUM_CLIENTS)-1:0] s_op_client,
     input  wire [              `OMR_CTX_TAG_W-1:0] s_op_tag,
     input  wire                                    s_op_write,
+    input  wire [               `OMR_CTX_OP_W-1:0] s_op_wr_op,
     input  wire [              `OMR_CTX_WORDS-1:0] s_op_wmask,
     input  wire [                  `OMR_CTX_W-1:0] s_op_data,
     input  wire [     $clog2(CTX_ROB_ENTRIES)-1:0] s_op_slot,
@@ -111,6 +112,7 @@ module omr_ctx_lookup #(
     output wire [         $clog2(NUM_CLIENTS)-1:0] m_hit_client,
     output wire [              `OMR_CTX_TAG_W-1:0] m_hit_tag,
     output wire                                    m_hit_write,
+    output wire [               `OMR_CTX_OP_W-1:0] m_hit_wr_op,
     output wire [              `OMR_CTX_WORDS-1:0] m_hit_wmask,
     output wire [                  `OMR_CTX_W-1:0] m_hit_data,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_hit_slot,
@@ -123,6 +125,7 @@ module omr_ctx_lookup #(
     output wire [         $clog2(NUM_CLIENTS)-1:0] m_enq_client,
     output wire [              `OMR_CTX_TAG_W-1:0] m_enq_tag,
     output wire                                    m_enq_write,
+    output wire [               `OMR_CTX_OP_W-1:0] m_enq_wr_op,
     output wire [              `OMR_CTX_WORDS-1:0] m_enq_wmask,
     output wire [                  `OMR_CTX_W-1:0] m_enq_wdata,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_enq_slot,
@@ -234,22 +237,23 @@ module omr_ctx_lookup #(
     // ---------------------------------------------------------------------------------------------
     // Stage 2 registers (stage 1 is the arbiter's output register; its tag read is issued now)
     // ---------------------------------------------------------------------------------------------
-    reg              l2_valid_reg;
-    reg              l2_client_reg;
-    reg              l2_reinj_reg;
-    reg              l2_fill_reg;
-    reg              l2_retry_reg;
-    reg              l2_spill_reg;
-    reg [ QPN_W-1:0] l2_qpn_reg;
-    reg [  CL_W-1:0] l2_client_idx_reg;
-    reg [TAGC_W-1:0] l2_tag_reg;
-    reg              l2_write_reg;
-    reg [ WORDS-1:0] l2_wmask_reg;
-    reg [LINE_W-1:0] l2_data_reg;
-    reg [SLOT_W-1:0] l2_slot_reg;
-    reg [ WAY_W-1:0] l2_way_reg;
-    reg [ BMT_W-1:0] l2_bmt_reg;
-    reg              l2_err_reg;
+    reg                     l2_valid_reg;
+    reg                     l2_client_reg;
+    reg                     l2_reinj_reg;
+    reg                     l2_fill_reg;
+    reg                     l2_retry_reg;
+    reg                     l2_spill_reg;
+    reg [        QPN_W-1:0] l2_qpn_reg;
+    reg [         CL_W-1:0] l2_client_idx_reg;
+    reg [       TAGC_W-1:0] l2_tag_reg;
+    reg                     l2_write_reg;
+    reg [`OMR_CTX_OP_W-1:0] l2_wr_op_reg;
+    reg [        WORDS-1:0] l2_wmask_reg;
+    reg [       LINE_W-1:0] l2_data_reg;
+    reg [       SLOT_W-1:0] l2_slot_reg;
+    reg [        WAY_W-1:0] l2_way_reg;
+    reg [        BMT_W-1:0] l2_bmt_reg;
+    reg                     l2_err_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -275,6 +279,7 @@ module omr_ctx_lookup #(
             l2_client_idx_reg <= s_op_client;
             l2_tag_reg        <= s_op_tag;
             l2_write_reg      <= s_op_write;
+            l2_wr_op_reg      <= s_op_wr_op;
             l2_wmask_reg      <= s_op_wmask;
             l2_data_reg       <= s_op_data;
             l2_slot_reg       <= s_op_slot;
@@ -494,7 +499,8 @@ module omr_ctx_lookup #(
     wire act_retry_fail = l2_retry_reg && !can_alloc;
     wire act_alloc = act_alloc_client || act_alloc_retry;
     wire victim_push = act_alloc && vic_dirty;
-    wire full_write = l2_write_reg && (&l2_wmask_reg);
+    // Only a plain word write replaces whole words (set, clear and field writes modify them)
+    wire full_write = l2_write_reg && (l2_wr_op_reg == `OMR_CTX_OP_WRITE) && (&l2_wmask_reg);
     // The register file rewriting the whole line: the only write that clears an error line or a
     // poisoned QP. Any other write to an error line is dropped (its mask is cleared).
     wire regs_rewrite = full_write && (l2_client_idx_reg == CLIENT_REGS);
@@ -586,6 +592,7 @@ module omr_ctx_lookup #(
     assign m_hit_client = l2_client_idx_reg;
     assign m_hit_tag    = l2_tag_reg;
     assign m_hit_write  = l2_write_reg;
+    assign m_hit_wr_op  = l2_wr_op_reg;
     assign m_hit_wmask  = drop_write ? {WORDS{1'b0}} : l2_wmask_reg;
     assign m_hit_data   = l2_data_reg;
     assign m_hit_slot   = l2_slot_reg;
@@ -598,27 +605,28 @@ module omr_ctx_lookup #(
     // keeps every ordering: an enqueue and the job that pops it are delayed alike, and a drain
     // dequeue follows its job by at least two cycles.
     // ---------------------------------------------------------------------------------------------
-    wire              enq_push = act_queue_line || act_queue_bmt || act_new_qd || act_spill;
-    wire              job_push = (act_queue_line && sel_filled) || act_fill;
-    reg  [  QD_W-1:0] enq_qid;
-    reg               enq_valid_reg;
-    reg  [  QD_W-1:0] enq_qid_reg;
-    reg  [ QPN_W-1:0] enq_qpn_reg;
-    reg  [  CL_W-1:0] enq_client_reg;
-    reg  [TAGC_W-1:0] enq_tag_reg;
-    reg               enq_write_reg;
-    reg  [ WORDS-1:0] enq_wmask_reg;
-    reg  [LINE_W-1:0] enq_wdata_reg;
-    reg  [SLOT_W-1:0] enq_slot_reg;
-    reg               job_valid_reg;
-    reg  [  QD_W-1:0] job_qid_reg;
-    reg  [ CNT_W-1:0] job_count_reg;
-    reg               miss_valid_reg;
-    reg               miss_refuse_reg;
-    reg  [ QPN_W-1:0] miss_qpn_reg;
-    reg  [ WAY_W-1:0] miss_way_reg;
-    reg               rel_valid_reg;
-    reg  [  QD_W-1:0] rel_idx_reg;
+    wire                     enq_push = act_queue_line || act_queue_bmt || act_new_qd || act_spill;
+    wire                     job_push = (act_queue_line && sel_filled) || act_fill;
+    reg  [         QD_W-1:0] enq_qid;
+    reg                      enq_valid_reg;
+    reg  [         QD_W-1:0] enq_qid_reg;
+    reg  [        QPN_W-1:0] enq_qpn_reg;
+    reg  [         CL_W-1:0] enq_client_reg;
+    reg  [       TAGC_W-1:0] enq_tag_reg;
+    reg                      enq_write_reg;
+    reg  [`OMR_CTX_OP_W-1:0] enq_wr_op_reg;
+    reg  [        WORDS-1:0] enq_wmask_reg;
+    reg  [       LINE_W-1:0] enq_wdata_reg;
+    reg  [       SLOT_W-1:0] enq_slot_reg;
+    reg                      job_valid_reg;
+    reg  [         QD_W-1:0] job_qid_reg;
+    reg  [        CNT_W-1:0] job_count_reg;
+    reg                      miss_valid_reg;
+    reg                      miss_refuse_reg;
+    reg  [        QPN_W-1:0] miss_qpn_reg;
+    reg  [        WAY_W-1:0] miss_way_reg;
+    reg                      rel_valid_reg;
+    reg  [         QD_W-1:0] rel_idx_reg;
 
     always @* begin
         enq_qid = sel_qd;
@@ -654,6 +662,7 @@ module omr_ctx_lookup #(
             enq_client_reg <= l2_client_idx_reg;
             enq_tag_reg    <= l2_tag_reg;
             enq_write_reg  <= l2_write_reg;
+            enq_wr_op_reg  <= l2_wr_op_reg;
             enq_wmask_reg  <= l2_wmask_reg;
             enq_wdata_reg  <= l2_data_reg;
             enq_slot_reg   <= l2_slot_reg;
@@ -680,6 +689,7 @@ module omr_ctx_lookup #(
     assign m_enq_client       = enq_client_reg;
     assign m_enq_tag          = enq_tag_reg;
     assign m_enq_write        = enq_write_reg;
+    assign m_enq_wr_op        = enq_wr_op_reg;
     assign m_enq_wmask        = enq_wmask_reg;
     assign m_enq_wdata        = enq_wdata_reg;
     assign m_enq_slot         = enq_slot_reg;

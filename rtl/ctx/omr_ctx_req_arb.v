@@ -33,6 +33,7 @@ module omr_ctx_req_arb #(
     output wire [               NUM_CLIENTS-1:0] s_ctx_req_ready,
     input  wire [         NUM_CLIENTS*QPN_W-1:0] s_ctx_req_qpn,
     input  wire [               NUM_CLIENTS-1:0] s_ctx_req_write,
+    input  wire [ NUM_CLIENTS*`OMR_CTX_OP_W-1:0] s_ctx_req_op,
     input  wire [NUM_CLIENTS*`OMR_CTX_WORDS-1:0] s_ctx_req_wmask,
     input  wire [    NUM_CLIENTS*`OMR_CTX_W-1:0] s_ctx_req_wdata,
     input  wire [NUM_CLIENTS*`OMR_CTX_TAG_W-1:0] s_ctx_req_tag,
@@ -50,6 +51,7 @@ module omr_ctx_req_arb #(
     input  wire [       $clog2(NUM_CLIENTS)-1:0] s_reinj_client,
     input  wire [            `OMR_CTX_TAG_W-1:0] s_reinj_tag,
     input  wire                                  s_reinj_write,
+    input  wire [             `OMR_CTX_OP_W-1:0] s_reinj_wr_op,
     input  wire [            `OMR_CTX_WORDS-1:0] s_reinj_wmask,
     input  wire [                `OMR_CTX_W-1:0] s_reinj_wdata,
     input  wire [   $clog2(CTX_ROB_ENTRIES)-1:0] s_reinj_slot,
@@ -74,6 +76,7 @@ module omr_ctx_req_arb #(
     output wire [       $clog2(NUM_CLIENTS)-1:0] m_op_client,
     output wire [            `OMR_CTX_TAG_W-1:0] m_op_tag,
     output wire                                  m_op_write,
+    output wire [             `OMR_CTX_OP_W-1:0] m_op_wr_op,
     output wire [            `OMR_CTX_WORDS-1:0] m_op_wmask,
     output wire [                `OMR_CTX_W-1:0] m_op_data,
     output wire [   $clog2(CTX_ROB_ENTRIES)-1:0] m_op_slot,
@@ -89,6 +92,7 @@ module omr_ctx_req_arb #(
     localparam CL_W = $clog2(NUM_CLIENTS);
     localparam LINE_W = `OMR_CTX_W;
     localparam WORDS = `OMR_CTX_WORDS;
+    localparam OP_W = `OMR_CTX_OP_W;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam SLOT_W = $clog2(CTX_ROB_ENTRIES);
     localparam CRED_W = $clog2(CTX_ROB_ENTRIES + 1);
@@ -253,6 +257,7 @@ module omr_ctx_req_arb #(
     reg [  CL_W-1:0] l1_client_idx_reg;
     reg [TAGC_W-1:0] l1_tag_reg;
     reg              l1_write_reg;
+    reg [  OP_W-1:0] l1_wr_op_reg;
     reg [ WORDS-1:0] l1_wmask_reg;
     reg [LINE_W-1:0] l1_data_reg;
     reg [SLOT_W-1:0] l1_slot_reg;
@@ -290,6 +295,7 @@ module omr_ctx_req_arb #(
             l1_client_idx_reg <= s_reinj_client;
             l1_tag_reg        <= s_reinj_tag;
             l1_write_reg      <= s_reinj_write;
+            l1_wr_op_reg      <= s_reinj_wr_op;
             l1_wmask_reg      <= s_reinj_wmask;
             l1_data_reg       <= s_reinj_wdata;
             l1_slot_reg       <= s_reinj_slot;
@@ -301,6 +307,7 @@ module omr_ctx_req_arb #(
             l1_client_idx_reg <= client_idx;
             l1_tag_reg        <= s_ctx_req_tag[client_idx*TAGC_W+:TAGC_W];
             l1_write_reg      <= s_ctx_req_write[client_idx];
+            l1_wr_op_reg      <= s_ctx_req_op[client_idx*OP_W+:OP_W];
             l1_wmask_reg      <= s_ctx_req_wmask[client_idx*WORDS+:WORDS];
             l1_data_reg       <= s_ctx_req_wdata[client_idx*LINE_W+:LINE_W];
             l1_slot_reg       <= fl_m_data;
@@ -317,6 +324,7 @@ module omr_ctx_req_arb #(
     assign m_op_client     = l1_client_idx_reg;
     assign m_op_tag        = l1_tag_reg;
     assign m_op_write      = l1_write_reg;
+    assign m_op_wr_op      = l1_wr_op_reg;
     assign m_op_wmask      = l1_wmask_reg;
     assign m_op_data       = l1_data_reg;
     assign m_op_slot       = l1_slot_reg;

@@ -269,6 +269,7 @@
 `define OMR_CTX_RQ_CI_LSB 688          // [703:688] RQ segment index of the next receive WQE
 // Word 11: receive queue producer index (register file, on RQ doorbell); responder flags
 `define OMR_CTX_RQ_PI_LSB 704          // [719:704]
+`define OMR_CTX_SQ_PI_LSB 720          // [735:720] (register file: SQ doorbells)
 // Word 12: responder ACK and episode state (responder)
 `define OMR_CTX_ACK_PEND_LSB 768       // [775:768] packets received since the last ACK
 `define OMR_CTX_NAK_SENT_LSB 776       // [776] a sequence-error NAK was sent this episode
@@ -352,6 +353,28 @@
 `define OMR_CTXC_RESPONDER 2
 `define OMR_CTXC_CMPL 3        // completion unit (CQ numbers, error state)
 `define OMR_CTXC_REGS 4        // register file: QP setup, RQ doorbells, debug window
+
+// Context cache write operations (request field op): applied to each 64-bit word in the mask at
+// the cache's data stage, in the QP's request order
+`define OMR_CTX_OP_W 2
+`define OMR_CTX_OP_WRITE 2'd0  // replace the word with wdata
+`define OMR_CTX_OP_SET 2'd1    // word | wdata
+`define OMR_CTX_OP_CLEAR 2'd2  // word & ~wdata
+`define OMR_CTX_OP_FIELD 2'd3  // bits 31:0 := wdata[31:0] under the bit mask wdata[63:32]
+
+// ---------------------------------------------------------------------------------------------
+// QP error path (completion unit): report sources, asynchronous event queue entry in DRAM
+// ---------------------------------------------------------------------------------------------
+`define OMR_QPERR_NUM_SRC 5
+`define OMR_QPERR_CTX 0        // context cache: failed fill, write-back failed every retry
+`define OMR_QPERR_SEG 1        // segmenter: descriptor refill error, WQE errors
+`define OMR_QPERR_TXB 2        // TX frame builder: gather SLVERR/DECERR of a request frame
+`define OMR_QPERR_RESP 3       // responder: scatter write error on its own QP
+`define OMR_QPERR_ACK 4        // requester ACK handling: retry and RNR exhaustion, remote NAKs
+`define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}
+`define OMR_AEQE_CAUSE_LSB 32  // [39:32] CQE status code of a QP error, else 0
+`define OMR_AEQE_OWNER_LSB 248 // [248] owner (phase) bit, flips on each pass of the ring
+`define OMR_AEQ_QP_ERR 8'd4    // event code: QP moved to the error state (id = QPN)
 
 // ---------------------------------------------------------------------------------------------
 // RX drop reasons (4 bits; one event counter each)

@@ -4,7 +4,9 @@
 // Structure: AXI4-Lite front end (omr_regfile_axil), address decode here, and the targets: global
 // registers (omr_regfile_bank), QP command engine with the context client port and qpcfg
 // (omr_regfile_qp_cmd), CQ setup with cqcmd/cqrsp (omr_regfile_cq_cmd), doorbell decoder with
-// the db stream (omr_regfile_db), counters (omr_counters).
+// the db stream (omr_regfile_db), counters (omr_counters), the event queue ring registers
+// (omr_regfile_aeq). An SQ doorbell also writes its producer index into context word 11 (posted
+// field write on the context client port) before it is released to the scheduler.
 // Writes: performed in the cycle the addressed target can take them; a doorbell or command
 // target that cannot (doorbell FIFO full, context request or command busy) holds the write and
 // its response. Unmapped addresses answer SLVERR (reads return 0).
@@ -63,6 +65,7 @@ module omr_regfile #(
     input  wire                        m_ctx_req_ready,
     output wire [           QPN_W-1:0] m_ctx_req_qpn,
     output wire                        m_ctx_req_write,
+    output wire [   `OMR_CTX_OP_W-1:0] m_ctx_req_op,
     output wire [  `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
     output wire [      `OMR_CTX_W-1:0] m_ctx_req_wdata,
     output wire [  `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
@@ -113,6 +116,12 @@ module omr_regfile #(
     output wire                        cfg_aeq_pop,
     output wire                        cfg_aeq_clear_lost,
     output wire [                 2:0] cfg_cq_err_clear,
+    output wire                        cfg_aeq_en,
+    output wire [     `OMR_ADDR_W-1:5] cfg_aeq_base,
+    output wire [                 3:0] cfg_aeq_log_size,
+    output wire [                 2:0] cfg_aeq_vector,
+    output wire [   `OMR_CQ_IDX_W-1:0] cfg_aeq_ci,
+    output wire                        cfg_aeq_reset,
     // Status inputs
     input  wire [        NUM_INIT-1:0] sts_init_done,
     input  wire [    `OMR_NUM_IRQ-1:0] sts_irq_status,
@@ -120,6 +129,10 @@ module omr_regfile #(
     input  wire [                31:0] sts_aeq_data,
     input  wire [                 5:0] sts_aeq_count,
     input  wire                        sts_aeq_lost,
+    input  wire [      `OMR_CQS_W-1:0] sts_aeq_cause,
+    input  wire [   `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
+    input  wire                        sts_aeq_ovf,
+    input  wire                        sts_aeq_wr_err,
     input  wire [                 2:0] sts_cq_err,
     input  wire [      `OMR_CQN_W-1:0] sts_cq_err_cqn,
     input  wire [                31:0] sts_drop_count,
@@ -145,6 +158,7 @@ module omr_regfile #(
     localparam [2:0] T_CNT = 3'd4;
     localparam [2:0] T_SQ_DB = 3'd5;
     localparam [2:0] T_RQ_DB = 3'd6;
+    localparam [2:0] T_AEQ = 3'd7;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -182,6 +196,8 @@ module omr_regfile #(
             if (addr[AW-1:12] == REG_PAGE) begin
                 if (bank_hit) begin
                     decode = T_BANK;
+                end else if ((off[11:5] == 7'h21) && (off[4:2] <= 3'd5)) begin
+                    decode = T_AEQ;  // AEQ_BASE_LO to AEQ_CAUSE, 0x420 to 0x434
                 end else if ((off == 12'h100) || (off == 12'h104) || (off[11:7] == 5'h03)) begin
                     decode = T_QP;
                 end else if ((off[11:6] == 6'h08) && (off[5:2] <= 4'd8)) begin
@@ -261,13 +277,14 @@ module omr_regfile #(
     wire          cq_hold;
     wire          sq_hold;
     wire          rq_hold;
+    wire          sq_ctx_hold = rq_hold;
     reg           hold;
 
     always @* begin
         case (wr_tgt)
             T_QP:    hold = qp_hold;
             T_CQ:    hold = cq_hold;
-            T_SQ_DB: hold = sq_hold;
+            T_SQ_DB: hold = sq_hold || sq_ctx_hold;
             T_RQ_DB: hold = rq_hold;
             default: hold = 1'b0;
         endcase
@@ -280,6 +297,7 @@ module omr_regfile #(
     wire we_cnt = wr_perform && (wr_tgt == T_CNT);
     wire we_sq_db = wr_perform && (wr_tgt == T_SQ_DB);
     wire we_rq_db = wr_perform && (wr_tgt == T_RQ_DB);
+    wire we_aeq = wr_perform && (wr_tgt == T_AEQ);
 
     assign wr_ready = !(wr_any_strb && hold);
     assign wr_err   = (wr_tgt == T_NONE);
@@ -296,6 +314,7 @@ module omr_regfile #(
     wire [DW-1:0] qp_rd_data;
     wire [DW-1:0] cq_rd_data;
     wire [DW-1:0] cnt_rd_data;
+    wire [DW-1:0] aeq_rd_data;
     reg  [DW-1:0] rd_mux;
 
     always @(posedge clk) begin
@@ -318,6 +337,7 @@ module omr_regfile #(
             T_QP:    rd_mux = qp_rd_data;
             T_CQ:    rd_mux = cq_rd_data;
             T_CNT:   rd_mux = cnt_rd_data;
+            T_AEQ:   rd_mux = aeq_rd_data;
             default: rd_mux = {DW{1'b0}};
         endcase
     end
@@ -339,6 +359,8 @@ module omr_regfile #(
     wire                      rq_en;
     wire [         QPN_W-1:0] rq_qpn;
     wire [`OMR_SEG_IDX_W-1:0] rq_pi;
+    wire                      sq_en;
+    wire                      sq_ctx_pend;
 
     omr_regfile_bank #(
         .CONFIG  (CONFIG),
@@ -389,23 +411,47 @@ module omr_regfile #(
         .cfg_aeq_clear_lost    (cfg_aeq_clear_lost)
     );
 
+    omr_regfile_aeq u_aeq (
+        .clk             (clk),
+        .rst             (rst),
+        .wr_en           (we_aeq),
+        .wr_addr         (wr_off),
+        .wr_data         (wr_data),
+        .wr_be           (wr_be),
+        .rd_en           (rd_valid),
+        .rd_addr         (rd_off),
+        .rd_data         (aeq_rd_data),
+        .sts_aeq_pi      (sts_aeq_pi),
+        .sts_aeq_ovf     (sts_aeq_ovf),
+        .sts_aeq_wr_err  (sts_aeq_wr_err),
+        .sts_aeq_cause   (sts_aeq_cause),
+        .cfg_aeq_en      (cfg_aeq_en),
+        .cfg_aeq_base    (cfg_aeq_base),
+        .cfg_aeq_log_size(cfg_aeq_log_size),
+        .cfg_aeq_vector  (cfg_aeq_vector),
+        .cfg_aeq_ci      (cfg_aeq_ci),
+        .cfg_aeq_reset   (cfg_aeq_reset)
+    );
+
     omr_regfile_db #(
         .QPN_W(QPN_W)
     ) u_db (
-        .clk       (clk),
-        .rst       (rst),
-        .sq_db_en  (we_sq_db),
-        .rq_db_en  (we_rq_db),
-        .db_qpn    (wr_addr[12+:QPN_W]),
-        .db_pi     (wr_data[`OMR_SEG_IDX_W-1:0]),
-        .sq_hold   (sq_hold),
-        .rq_en     (rq_en),
-        .rq_qpn    (rq_qpn),
-        .rq_pi     (rq_pi),
-        .m_db_valid(m_db_valid),
-        .m_db_ready(m_db_ready),
-        .m_db_qpn  (m_db_qpn),
-        .m_db_sq_pi(m_db_sq_pi)
+        .clk        (clk),
+        .rst        (rst),
+        .sq_db_en   (we_sq_db),
+        .rq_db_en   (we_rq_db),
+        .db_qpn     (wr_addr[12+:QPN_W]),
+        .db_pi      (wr_data[`OMR_SEG_IDX_W-1:0]),
+        .sq_hold    (sq_hold),
+        .sq_ctx_pend(sq_ctx_pend),
+        .sq_en      (sq_en),
+        .rq_en      (rq_en),
+        .rq_qpn     (rq_qpn),
+        .rq_pi      (rq_pi),
+        .m_db_valid (m_db_valid),
+        .m_db_ready (m_db_ready),
+        .m_db_qpn   (m_db_qpn),
+        .m_db_sq_pi (m_db_sq_pi)
     );
 
     omr_regfile_qp_cmd #(
@@ -423,9 +469,11 @@ module omr_regfile #(
         .rd_addr        (rd_off),
         .rd_data        (qp_rd_data),
         .rq_db_en       (rq_en),
+        .sq_db_en       (sq_en),
         .rq_db_qpn      (rq_qpn),
         .rq_db_pi       (rq_pi),
         .rq_hold        (rq_hold),
+        .sq_ctx_pend    (sq_ctx_pend),
         .busy           (qp_busy),
         .evt_qp_write   (evt_qp_write),
         .evt_qp_read    (evt_qp_read),
@@ -434,6 +482,7 @@ module omr_regfile #(
         .m_ctx_req_ready(m_ctx_req_ready),
         .m_ctx_req_qpn  (m_ctx_req_qpn),
         .m_ctx_req_write(m_ctx_req_write),
+        .m_ctx_req_op   (m_ctx_req_op),
         .m_ctx_req_wmask(m_ctx_req_wmask),
         .m_ctx_req_wdata(m_ctx_req_wdata),
         .m_ctx_req_tag  (m_ctx_req_tag),

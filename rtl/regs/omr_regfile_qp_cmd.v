@@ -1,10 +1,12 @@
 // omr_regfile_qp_cmd: QP command engine of the register file: QP_CMD, QP_CTX_MASK and the
 // 128-byte context staging window QP_CTX_DATA, the register file's context cache client port and
-// the qpcfg stream to the scheduler. Also carries RQ doorbells to the context cache as masked
-// writes of context word 11 (rq_pi).
-// One context request register serves both: a write to QP_CMD or an RQ doorbell loads it, in the
+// the qpcfg stream to the scheduler. Also carries RQ and SQ doorbells to the context cache as
+// field writes (context cache operation OMR_CTX_OP_FIELD) of context word 11: rq_pi [15:0] or
+// sq_pi [31:16], each leaving the other field of the word as it is.
+// One context request register serves all: a write to QP_CMD or a doorbell loads it, in the
 // order the AXI4-Lite writes arrive; while it is occupied, or a command is busy, further writes of
-// either kind are held (wr_hold, rq_hold) and their write responses wait.
+// any kind are held (wr_hold, rq_hold) and their write responses wait. sq_ctx_pend tells the
+// doorbell decoder that an SQ doorbell's write has not been accepted yet.
 // QP command write: one masked write request, then (mask bit 0) one qpcfg transfer; read: one
 // read request, busy until the response (tag 0) is copied into the staging window.
 // Register reads: rd_data one cycle after rd_en (registered).
@@ -29,9 +31,11 @@ module omr_regfile_qp_cmd #(
     output wire [`OMR_AXIL_DATA_W-1:0] rd_data,
     // RQ doorbell from the doorbell decoder
     input  wire                        rq_db_en,
+    input  wire                        sq_db_en,
     input  wire [           QPN_W-1:0] rq_db_qpn,
     input  wire [  `OMR_SEG_IDX_W-1:0] rq_db_pi,
     output wire                        rq_hold,
+    output wire                        sq_ctx_pend,
     // Status and events
     output wire                        busy,
     output wire                        evt_qp_write,
@@ -42,6 +46,7 @@ module omr_regfile_qp_cmd #(
     input  wire                        m_ctx_req_ready,
     output wire [           QPN_W-1:0] m_ctx_req_qpn,
     output wire                        m_ctx_req_write,
+    output wire [   `OMR_CTX_OP_W-1:0] m_ctx_req_op,
     output wire [  `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
     output wire [      `OMR_CTX_W-1:0] m_ctx_req_wdata,
     output wire [  `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
@@ -66,6 +71,12 @@ module omr_regfile_qp_cmd #(
     localparam [1:0] P_RSP = 2'd2;  // read waiting for its response
     localparam [1:0] P_CFG = 2'd3;  // qpcfg waiting for acceptance
     localparam RQ_PI_OFF = `OMR_CTX_RQ_PI_LSB - 64 * `OMR_CTXW_RQ_PI;
+    localparam SQ_PI_OFF = `OMR_CTX_SQ_PI_LSB - 64 * `OMR_CTXW_RQ_PI;
+    // Field write of word 11: value in bits 31:0, bit mask of the field in bits 63:32
+    localparam [31:0] RQ_PI_MASK = {{(32 - `OMR_SEG_IDX_W) {1'b0}}, {`OMR_SEG_IDX_W{1'b1}}} <<
+        RQ_PI_OFF;
+    localparam [31:0] SQ_PI_MASK = {{(32 - `OMR_SEG_IDX_W) {1'b0}}, {`OMR_SEG_IDX_W{1'b1}}} <<
+        SQ_PI_OFF;
     localparam [`OMR_CTX_TAG_W-1:0] CMD_TAG = 0;
 
     // ---------------------------------------------------------------------------------------------
@@ -97,6 +108,7 @@ module omr_regfile_qp_cmd #(
     reg                       ctx_valid_next;
     reg                       ctx_write_reg;
     reg                       ctx_db_reg;
+    reg                       ctx_sq_reg;
     reg  [         QPN_W-1:0] ctx_qpn_reg;
     reg  [`OMR_CTX_WORDS-1:0] ctx_wmask_reg;
     reg  [`OMR_SEG_IDX_W-1:0] ctx_rq_pi_reg;
@@ -165,10 +177,12 @@ module omr_regfile_qp_cmd #(
     // Context request register: loaded by a command or an RQ doorbell, cleared on acceptance
 
     wire rq_load = rq_db_en && !ctx_valid_reg;
+    wire sq_load = sq_db_en && !ctx_valid_reg;
+    wire db_load = rq_load || sq_load;
 
     always @* begin
         ctx_valid_next = ctx_valid_reg;
-        if (cmd_start || rq_load) begin
+        if (cmd_start || db_load) begin
             ctx_valid_next = 1'b1;
         end else if (ctx_take) begin
             ctx_valid_next = 1'b0;
@@ -219,11 +233,13 @@ module omr_regfile_qp_cmd #(
         if (cmd_start) begin
             ctx_write_reg <= (wr_data[16] == OP_WRITE);
             ctx_db_reg    <= 1'b0;
+            ctx_sq_reg    <= 1'b0;
             ctx_qpn_reg   <= wr_data[QPN_W-1:0];
             ctx_wmask_reg <= (wr_data[16] == OP_WRITE) ? mask_reg : {`OMR_CTX_WORDS{1'b0}};
-        end else if (rq_load) begin
+        end else if (db_load) begin
             ctx_write_reg <= 1'b1;
             ctx_db_reg    <= 1'b1;
+            ctx_sq_reg    <= sq_load;
             ctx_qpn_reg   <= rq_db_qpn;
             ctx_wmask_reg <= {{(`OMR_CTX_WORDS - 1) {1'b0}}, 1'b1} << `OMR_CTXW_RQ_PI;
             ctx_rq_pi_reg <= rq_db_pi;
@@ -234,15 +250,18 @@ module omr_regfile_qp_cmd #(
         end
     end
 
-    // Word 11 carries the RQ producer index for a doorbell; other words come from the window
-    wire [63:0] rq_word = {
-        {(64 - RQ_PI_OFF - `OMR_SEG_IDX_W) {1'b0}}, ctx_rq_pi_reg, {RQ_PI_OFF{1'b0}}
-    };
-    wire [63:0] word11 = ctx_db_reg ? rq_word : stage_reg[64*`OMR_CTXW_RQ_PI+:64];
+    // Word 11 carries the producer index of a doorbell as a field write (value and field mask);
+    // other words come from the window
+    wire [31:0] db_mask = ctx_sq_reg ? SQ_PI_MASK : RQ_PI_MASK;
+    wire [31:0] db_value = {{(32 - `OMR_SEG_IDX_W) {1'b0}}, ctx_rq_pi_reg} <<
+        (ctx_sq_reg ? SQ_PI_OFF : RQ_PI_OFF);
+    wire [63:0] db_word = {db_mask, db_value};
+    wire [63:0] word11 = ctx_db_reg ? db_word : stage_reg[64*`OMR_CTXW_RQ_PI+:64];
 
     assign m_ctx_req_valid = ctx_valid_reg;
     assign m_ctx_req_qpn = ctx_qpn_reg;
     assign m_ctx_req_write = ctx_write_reg;
+    assign m_ctx_req_op = ctx_db_reg ? `OMR_CTX_OP_FIELD : `OMR_CTX_OP_WRITE;
     assign m_ctx_req_wmask = ctx_wmask_reg;
     assign m_ctx_req_wdata = {
         stage_reg[`OMR_CTX_W-1:64*(`OMR_CTXW_RQ_PI+1)], word11, stage_reg[64*`OMR_CTXW_RQ_PI-1:0]
@@ -265,6 +284,7 @@ module omr_regfile_qp_cmd #(
     assign evt_qp_write = cmd_start && (wr_data[16] == OP_WRITE);
     assign evt_qp_read  = cmd_start && (wr_data[16] == OP_READ);
     assign evt_rq_db    = rq_load;
+    assign sq_ctx_pend  = ctx_valid_reg && ctx_db_reg && ctx_sq_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Register reads

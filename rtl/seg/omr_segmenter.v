@@ -107,6 +107,10 @@ module omr_segmenter #(
     output wire [     `OMR_OPCODE_W-1:0] m_sent_opcode,
     output wire                          m_sent_signaled,
     output wire [    `OMR_MSG_LEN_W-1:0] m_sent_byte_len,
+    // QP error report (a pulse, no ready): the WQE load failed and the QP's turn stopped
+    output wire                          m_qperr_valid,
+    output wire [             QPN_W-1:0] m_qperr_qpn,
+    output wire [        `OMR_CQS_W-1:0] m_qperr_status,
     // Configuration
     input  wire [                  15:0] cfg_rate_tick,
     input  wire [                   7:0] cfg_ack_req_interval,
@@ -566,6 +570,11 @@ module omr_segmenter #(
     assign evt[7] = save_valid && save_carry;
 
     wire unused_ok = &{1'b0, s_sched_class, free_idx};
+
+    // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error)
+    assign m_qperr_valid  = ld_stop;
+    assign m_qperr_qpn    = sl_qpn[ld_done_slot];
+    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
 
 endmodule
 

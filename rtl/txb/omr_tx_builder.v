@@ -124,6 +124,10 @@ module omr_tx_builder #(
     output wire                        m_axis_tx_tuser,
     output wire                        m_axis_tx_tvalid,
     input  wire                        m_axis_tx_tready,
+    // QP error report (a pulse, no ready): a request frame's gather got SLVERR or DECERR
+    output wire                        m_qperr_valid,
+    output wire [           QPN_W-1:0] m_qperr_qpn,
+    output wire [      `OMR_CQS_W-1:0] m_qperr_status,
     // Counter events
     output wire [                 7:0] evt
 );
@@ -412,6 +416,32 @@ module omr_tx_builder #(
         .m_res_crc      (res_crc),
         .m_res_err      (res_err)
     );
+
+    // QP error hook: request frames leave the writer in command order, so the QPNs of accepted
+    // commands (at most REQ_FRAMES admitted plus the two in the command register slice) name them
+    wire                            rq_qpn_valid_unused;
+    wire [               QPN_W-1:0] rq_qpn_head;
+    wire [$clog2(REQ_FRAMES+5)-1:0] rq_qpn_level_unused;
+    wire                            rq_qpn_ready_unused;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W),
+        .DEPTH(REQ_FRAMES + 4)
+    ) u_qperr_qpn (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(s_pkt_valid && s_pkt_ready),
+        .s_ready(rq_qpn_ready_unused),
+        .s_data (s_pkt_qpn),
+        .m_valid(rq_qpn_valid_unused),
+        .m_ready(res_valid && !res_rsp),
+        .m_data (rq_qpn_head),
+        .level  (rq_qpn_level_unused)
+    );
+
+    assign m_qperr_valid  = res_valid && !res_rsp && res_err;
+    assign m_qperr_qpn    = rq_qpn_head;
+    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
 
     // ---------------------------------------------------------------------------------------------
     // ACK path

@@ -97,6 +97,7 @@ module tb_ctx_cache #(
         .s_ctx_req_ready(req_ready),
         .s_ctx_req_qpn  (req_qpn),
         .s_ctx_req_write(req_write),
+        .s_ctx_req_op   ({(NC * `OMR_CTX_OP_W) {1'b0}}),
         .s_ctx_req_wmask(req_wmask),
         .s_ctx_req_wdata(req_wdata),
         .s_ctx_req_tag  (req_tag),
