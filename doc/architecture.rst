@@ -144,7 +144,10 @@ ports are named ``<prefix>_<stream>_<field>``. ``QPN_W`` is log2 of the number o
 enclosure-100g, 6 in boot-25g); ``DATA_W`` is the datapath width (512, or 128 in boot-25g).
 
 Doorbell: register file to scheduler (``db``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_pi[16]``.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_pi[16]``. The register file first writes
+    ``sq_pi`` into context word 11 (a field write on its context client port) and raises
+    ``valid`` only once the context cache has accepted that write, so every later context read
+    of the QP (the error flush's included) sees the posted producer index.
 
 QP scheduling configuration: register file to scheduler (``qpcfg``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]``. Sent when firmware writes context word 0
@@ -279,21 +282,42 @@ CQ commands: register file to completion unit (``cqcmd``) and its response (``cq
     ``cqrsp``: ``valid``, ``ready``, ``pi[16]``, ``ci[16]``, ``enabled``, ``overflow``,
     ``irq_en``, ``log_size[4]``, ``vector[3]`` (:doc:`units/regs`, :doc:`units/cmpl`).
 
-QP error: any unit to completion unit (``qperr``, not yet built)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``.
+QP error: units to completion unit (``qperr``), one stream per source
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]`` (the CQE status code of the cause).
+    Sources (``OMR_QPERR_*``): context cache (failed fill, write-back that failed every retry;
+    8), segmenter (WQE load failed; 8), TX frame builder (gather SLVERR/DECERR of a request frame;
+    8), responder (scatter write error on its own QP; 8) and requester ACK handling (retry 6,
+    RNR 7, remote error NAKs 9, 4, 5). The segmenter and the TX frame builder report single-cycle
+    pulses (no ``ready``) that ``omr_top`` queues (four entries each); the responder's and the
+    ACK handling's streams are tied off in ``omr_top`` until they are driven. A QP may be reported
+    several times; the completion unit opens one flush episode per errored QP
+    (:doc:`units/cmpl`, "QP error path").
+
+Flush: completion unit to requester ACK handling (``flush``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. One per flush episode (status = its
+    first report's cause), plus one with status 3 (``WR_FLUSH``) for each report of work posted
+    to a QP already in error. Sent only after the QP's error state write was accepted by the
+    context cache. The ACK handling completes the QP's WQEs from ``sq_done`` to ``sq_pi`` (word
+    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``; in this tree
+    the ACK handling does not take it yet and ``omr_top`` ties ``ready`` high.
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
-completion, register file; the completion unit's port is reserved for the error flush and tied
-off in ``omr_top`` until that is built)
-    Request ``ctx_req``: ``valid``, ``ready``, ``qpn[QPN_W]``, ``write``, ``wmask[16]`` (one
-    bit per 64-bit context word), ``wdata[1024]``, ``tag[8]``. Reads return the whole line.
-    Writes are posted (no response) and update only the words in the mask.
+completion, register file; the completion unit's port only writes the QP error state)
+    Request ``ctx_req``: ``valid``, ``ready``, ``qpn[QPN_W]``, ``write``, ``op[2]``,
+    ``wmask[16]`` (one bit per 64-bit context word), ``wdata[1024]``, ``tag[8]``. Reads return
+    the whole line (``op`` 0). Writes are posted (no response) and update only the words in the
+    mask, each by ``op`` (``OMR_CTX_OP_*``), applied at the cache's data stage in the QP's
+    request order: 0 replace the word with ``wdata``; 1 set bits (``word | wdata``); 2 clear
+    bits (``word & ~wdata``); 3 field write (bits 31:0 take ``wdata[31:0]`` under the bit mask
+    ``wdata[63:32]``, bits 63:32 kept). Operations 1 to 3 are atomic: two units can update
+    different bits of one word without a lost update (:doc:`units/ctx`).
     Response ``ctx_rsp``: ``valid``, ``ready``, ``tag[8]``, ``data[1024]``.
     Ordering: all requests of all clients for one QP take effect in the order the cache accepted
     them; a client's read that follows its own write for the same QP returns the written data.
     Responses to one client for one QP return in request order; responses for different QPs may
-    return out of order (tags tell them apart). Each context word has one writing unit, so masked
-    writes never lose another unit's update; a unit with several requests in flight for one QP
+    return out of order (tags tell them apart). Each context word has one writing unit, or its
+    writers use operations 1 to 3 (word 0: firmware and the error state; word 11: the RQ and SQ
+    doorbells), so masked writes never lose another unit's update; a unit with several requests in flight for one QP
     keeps its own read-modify-write sequence consistent.
 
 DMA read client ``i`` (``rd``): descriptor cache, context cache, TX frame builder (gather)

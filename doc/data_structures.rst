@@ -85,9 +85,9 @@ the context cache never lose another unit's update.
 ==== ======================= ================== ===============================================
 Word Writer                  Fields             Meaning
 ==== ======================= ================== ===============================================
-0    firmware (and the error state, hardware)   state (3 bits: 0 reset, 1 init, 2 ready-to-send,
-                                                3 error), class (2), retx_mode (0 GBN, 1 SR),
-                                                vlan_en, mtu code (MTU = 128 << code, 1..5),
+0    firmware; error state:  state (3 bits: 0 reset, 1 init, 2 ready-to-send,
+     completion unit (set                       3 error), class (2), retx_mode (0 GBN, 1 SR),
+     bits, QP error path)                       vlan_en, mtu code (MTU = 128 << code, 1..5),
                                                 vlan_tci (16), burst (packets per scheduler
                                                 turn, 0 = 256), retry_limit (3), rnr_limit (3,
                                                 7 = infinite), timeout code (5), min_rnr (5)
@@ -104,7 +104,10 @@ Word Writer                  Fields             Meaning
 9    requester ACK handling  una_psn (24), retry_cnt (3), rnr_cnt (3), sq_done (16),
                                                 timer_armed
 10   responder               epsn (24), rmsn (24), rq_ci (16)
-11   register file           rq_pi (16): RQ producer index from the RQ doorbell
+11   register file           rq_pi (16) [15:0]: RQ producer index from the RQ doorbell; sq_pi
+                                                (16) [31:16]: SQ producer index from the SQ
+                                                doorbell; each a field write, so neither
+                                                doorbell overwrites the other's field
 12   responder               ack_pend (8), nak_sent (1), msg_state (2: 0 none, 1 Write open,
                                                 2 Send open, 3 resynchronizing), refused (1),
                                                 recv_off (32: payload bytes of the open message
@@ -115,6 +118,15 @@ Word Writer                  Fields             Meaning
 15   requester ACK handling  retx_count (32), nak_count (32)
 ==== ======================= ================== ===============================================
 
+Word 0 has two writers: firmware (whole-word writes through the register file's QP command) and
+the completion unit's QP error path, which sets the error state with the context cache's
+set-bits operation (``3'b011`` ORed into the state field: the error state from reset, init and
+ready-to-send), so a concurrent firmware write of the word is never lost; firmware leaves the
+error state by writing word 0 again (which also ends the QP's flush episode). Word 11's two
+fields are written by field writes (context cache operation 3), so an RQ doorbell and an SQ
+doorbell of one QP never overwrite each other; the SQ doorbell's write is accepted by the cache
+before the doorbell reaches the scheduler.
+
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,
 ``una_psn`` and ``epsn`` as agreed with the peer), then writes word 0 with the ready-to-send
@@ -123,6 +135,30 @@ state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by sta
 
 RNR timer codes follow the usual table of 32 values from 0.01 ms to 655.36 ms; the timer wheel
 that applies them is not built yet.
+
+Asynchronous event queue entry
+------------------------------
+
+32 bytes, in the event queue ring of ``2^AEQ_CFG.log_size`` entries at ``AEQ_BASE`` (aligned to
+the ring's size), written by the completion unit while ``AEQ_CFG.enable`` is 1 (otherwise the
+same event word is held in the on-chip queue at ``AEQ_DATA``, its cause at ``AEQ_CAUSE``).
+
+========== ========== ===========================================================
+Bits       Field      Meaning
+========== ========== ===========================================================
+23:0       id         CQN (codes 1 to 3) or QPN (code 4)
+31:24      code       1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE
+                      write error response, 4 QP moved to the error state
+39:32      cause      code 4: CQE status code of the error (8 local DMA error, 6
+                      retry exceeded, ...); 0 otherwise
+247:40     reserved   zero
+248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
+255:249    reserved   zero
+========== ========== ===========================================================
+
+Firmware reads entries in ring order while their owner bit matches the pass and writes its
+consumer index to ``AEQ_CI``; an event that finds the ring full is not written and sets
+``AEQ_PI.overflow`` (no unread entry is overwritten).
 
 CQ context
 ----------

@@ -144,6 +144,24 @@ Map
    * - ``0x00000414``
      - ``RX_DROP_TOTAL``
      - RX drop total
+   * - ``0x00000420``
+     - ``AEQ_BASE_LO``
+     - Event queue ring base, low
+   * - ``0x00000424``
+     - ``AEQ_BASE_HI``
+     - Event queue ring base, high
+   * - ``0x00000428``
+     - ``AEQ_CFG``
+     - Event queue ring configuration
+   * - ``0x0000042C``
+     - ``AEQ_CI``
+     - Event queue ring consumer index
+   * - ``0x00000430``
+     - ``AEQ_PI``
+     - Event queue ring producer index and status
+   * - ``0x00000434``
+     - ``AEQ_CAUSE``
+     - Cause of the on-chip queue's head
    * - ``0x00000800 + 0x4 * n``
      - ``CNT_SEL[64]``
      - Counter select
@@ -929,7 +947,7 @@ Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of 
 AEQ_DATA (0x00000400)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The oldest entry of the 16-entry asynchronous error event queue, 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write error response (id = CQN).
+The oldest entry of the 16-entry on-chip asynchronous error event queue (used while AEQ_CFG.enable is 0), 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write error response (id = CQN), 4 QP moved to the error state (id = QPN, cause in AEQ_CAUSE).
 
 .. list-table::
    :header-rows: 1
@@ -995,7 +1013,7 @@ AEQ_CTRL (0x00000408)
      - ``clear_lost``
      - WO, pulse
      - 0x0
-     - Write 1: clear AEQ_STATUS.lost.
+     - Write 1: clear AEQ_STATUS.lost, AEQ_PI.overflow and AEQ_PI.write_err.
 
 RX_DROP_LAST (0x00000410)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1039,6 +1057,138 @@ RX_DROP_TOTAL (0x00000414)
      - RO
      - hardware
      - Dropped RX frames since reset, all reasons including QP state, modulo 2^32 (counted by the RX parser).
+
+AEQ_BASE_LO (0x00000420)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits 31:5 of the DRAM address of the asynchronous event queue ring; the base must be aligned to the ring size (32 bytes times 2^AEQ_CFG.log_size).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 31:5
+     - ``base``
+     - RW
+     - 0x0
+     - Base address bits 31:5.
+
+AEQ_BASE_HI (0x00000424)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``base``
+     - RW
+     - 0x0
+     - Base address bits 47:32.
+
+AEQ_CFG (0x00000428)
+~~~~~~~~~~~~~~~~~~~~
+
+Any write also sets the ring's producer index (AEQ_PI.pi) to 0: set AEQ_BASE_* and AEQ_CI = 0 first, then AEQ_CFG. With enable 1 every asynchronous event is written as a 32-byte entry (Data structures, asynchronous event queue entry) into the ring instead of the on-chip queue; an event finding the ring full is not written and sets AEQ_PI.overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``enable``
+     - RW
+     - 0x0
+     - 1: events go to the ring in DRAM; 0: to the on-chip queue (AEQ_DATA).
+   * - 6:4
+     - ``vector``
+     - RW
+     - 0x0
+     - Interrupt vector raised (through its moderation) when an entry's write has completed.
+   * - 11:8
+     - ``log_size``
+     - RW
+     - 0x0
+     - Log2 of the ring's entry count (0 to 15).
+
+AEQ_CI (0x0000042C)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``ci``
+     - RW
+     - 0x0
+     - Entries consumed by firmware, modulo 2^16.
+
+AEQ_PI (0x00000430)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``pi``
+     - RO
+     - hardware
+     - Entries written into the ring since AEQ_CFG was written, modulo 2^16.
+   * - 16
+     - ``overflow``
+     - RO
+     - hardware
+     - 1: an event found the ring full and was not written (cleared by AEQ_CTRL.clear_lost).
+   * - 17
+     - ``write_err``
+     - RO
+     - hardware
+     - 1: an entry write got an error response (cleared by AEQ_CTRL.clear_lost).
+
+AEQ_CAUSE (0x00000434)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 7:0
+     - ``cause``
+     - RO
+     - hardware
+     - For a QP error event (code 4) at AEQ_DATA: the CQE status code of its cause; 0 otherwise.
 
 CNT_SEL[64] (0x00000800 + 0x4 * n)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1117,7 +1267,7 @@ CNT_SHADOW[64].HI (0x00000A04 + 0x8 * n)
 DB[16384].SQ_DB (0x04000000 + 0x1000 * n)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-SQ producer index, in 64-byte segments, modulo 2^16. Pushed to the scheduler's doorbell FIFO; the write response waits while the FIFO is full.
+SQ producer index, in 64-byte segments, modulo 2^16. Written into the QP context (word 11, sq_pi) through the context cache, then pushed to the scheduler's doorbell FIFO once the context write is accepted; the write response waits while the FIFO is full or the context write is pending.
 
 .. list-table::
    :header-rows: 1

@@ -334,6 +334,54 @@ extern "C" {
 #define OMR_REGS__RX_DROP_TOTAL__TOTAL_bp 0
 #define OMR_REGS__RX_DROP_TOTAL__TOTAL_bw 32
 
+// reg - omr_regs::AEQ_BASE_LO
+#define OMR_REGS__AEQ_BASE_LO__BASE_bm 0xffffffe0
+#define OMR_REGS__AEQ_BASE_LO__BASE_bp 5
+#define OMR_REGS__AEQ_BASE_LO__BASE_bw 27
+#define OMR_REGS__AEQ_BASE_LO__BASE_reset 0x0
+
+// reg - omr_regs::AEQ_BASE_HI
+#define OMR_REGS__AEQ_BASE_HI__BASE_bm 0xffff
+#define OMR_REGS__AEQ_BASE_HI__BASE_bp 0
+#define OMR_REGS__AEQ_BASE_HI__BASE_bw 16
+#define OMR_REGS__AEQ_BASE_HI__BASE_reset 0x0
+
+// reg - omr_regs::AEQ_CFG
+#define OMR_REGS__AEQ_CFG__ENABLE_bm 0x1
+#define OMR_REGS__AEQ_CFG__ENABLE_bp 0
+#define OMR_REGS__AEQ_CFG__ENABLE_bw 1
+#define OMR_REGS__AEQ_CFG__ENABLE_reset 0x0
+#define OMR_REGS__AEQ_CFG__VECTOR_bm 0x70
+#define OMR_REGS__AEQ_CFG__VECTOR_bp 4
+#define OMR_REGS__AEQ_CFG__VECTOR_bw 3
+#define OMR_REGS__AEQ_CFG__VECTOR_reset 0x0
+#define OMR_REGS__AEQ_CFG__LOG_SIZE_bm 0xf00
+#define OMR_REGS__AEQ_CFG__LOG_SIZE_bp 8
+#define OMR_REGS__AEQ_CFG__LOG_SIZE_bw 4
+#define OMR_REGS__AEQ_CFG__LOG_SIZE_reset 0x0
+
+// reg - omr_regs::AEQ_CI
+#define OMR_REGS__AEQ_CI__CI_bm 0xffff
+#define OMR_REGS__AEQ_CI__CI_bp 0
+#define OMR_REGS__AEQ_CI__CI_bw 16
+#define OMR_REGS__AEQ_CI__CI_reset 0x0
+
+// reg - omr_regs::AEQ_PI
+#define OMR_REGS__AEQ_PI__PI_bm 0xffff
+#define OMR_REGS__AEQ_PI__PI_bp 0
+#define OMR_REGS__AEQ_PI__PI_bw 16
+#define OMR_REGS__AEQ_PI__OVERFLOW_bm 0x10000
+#define OMR_REGS__AEQ_PI__OVERFLOW_bp 16
+#define OMR_REGS__AEQ_PI__OVERFLOW_bw 1
+#define OMR_REGS__AEQ_PI__WRITE_ERR_bm 0x20000
+#define OMR_REGS__AEQ_PI__WRITE_ERR_bp 17
+#define OMR_REGS__AEQ_PI__WRITE_ERR_bw 1
+
+// reg - omr_regs::AEQ_CAUSE
+#define OMR_REGS__AEQ_CAUSE__CAUSE_bm 0xff
+#define OMR_REGS__AEQ_CAUSE__CAUSE_bp 0
+#define OMR_REGS__AEQ_CAUSE__CAUSE_bw 8
+
 // reg - omr_regs::cnt_sel_t
 #define OMR_REGS__CNT_SEL_T__EVENT_bm 0x7f
 #define OMR_REGS__CNT_SEL_T__EVENT_bp 0
@@ -434,7 +482,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_40c_40f[0x4];
     uint32_t RX_DROP_LAST;
     uint32_t RX_DROP_TOTAL;
-    uint8_t RESERVED_418_7ff[0x3e8];
+    uint8_t RESERVED_418_41f[0x8];
+    uint32_t AEQ_BASE_LO;
+    uint32_t AEQ_BASE_HI;
+    uint32_t AEQ_CFG;
+    uint32_t AEQ_CI;
+    uint32_t AEQ_PI;
+    uint32_t AEQ_CAUSE;
+    uint8_t RESERVED_438_7ff[0x3c8];
     uint32_t CNT_SEL[64];
     uint32_t CNT_CTRL;
     uint8_t RESERVED_904_9ff[0xfc];

@@ -3,7 +3,10 @@ Completion unit
 
 The completion unit (``rtl/cmpl``, top module ``omr_completion``) owns the CQ contexts, writes
 send and receive CQEs into the CQ rings through the DMA completion write client, moderates the
-eight interrupt vectors and keeps the asynchronous error event queue.
+eight interrupt vectors, keeps the asynchronous error event queue (on chip, or a ring in DRAM)
+and runs the QP error path: it merges the QP error reports of the other units, sets the QP's
+error state in its context, writes one asynchronous event and sends one flush request to the
+requester ACK handling per error episode.
 
 Structure and pipeline
 ----------------------
@@ -19,14 +22,23 @@ Structure and pipeline
                                               m_cqrsp <----+  +--> event queue   | req, data beats
                                                                                  | outstanding [32]
                                                       irq[7:0] <-- moderation <--+ write responses
+                                                                                 ^
+   s_qperr[5] --> merge --> E1: episode table --> E2: m_ctx_req (set error state) |
+                                                      then event --> event queue --+ (ring entries
+                                                      and m_flush --> ACK handling    share the
+                                                                                      write client)
 
 =============================== ================================================================
 Module                          Function
 =============================== ================================================================
 ``omr_completion``              input queues, S0/S1/S2 pipeline, CQ context RAM, init walk
-``omr_completion_wr``           CQE write requests and data beats, outstanding-write queue
+``omr_completion_qperr``        QP error path: report merge, episode table, error state write,
+                                event, flush queue
+``omr_completion_out``          write sharing (CQEs, event queue entries), and the three below
+``omr_completion_wr``           write requests and data beats, outstanding-write queue
 ``omr_completion_irq``          per-vector moderation by count and timer, status, ``irq``
-``omr_completion_aeq``          asynchronous error event queue (16 x 32 bit), ``CQ_ERR`` status
+``omr_completion_aeq``          asynchronous error event queue (16 x 40 bit on chip, or the
+                                ring in DRAM), ``CQ_ERR`` status
 =============================== ================================================================
 
 - **S0** chooses one request per cycle: a CQ command first, otherwise the send or receive queue
@@ -96,10 +108,84 @@ event filter.
 Asynchronous error event queue
 ------------------------------
 
-16 entries ``{code[7:0], id[23:0]}``, read at ``AEQ_DATA``, popped by ``AEQ_CTRL.pop``. Codes:
-1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE write error (id = CQN). An event that
-finds the queue full is lost and sets ``AEQ_STATUS.lost``. QP error events (the ``qperr`` stream)
-will be added with the error flush.
+Events are ``{code[7:0], id[23:0]}`` with a cause byte. Codes: 1 CQ overflow, 2 CQE for an
+invalid or disabled CQ, 3 CQE write error (id = CQN), 4 QP error (id = QPN; cause = the CQE
+status code of the report that opened the flush episode, 8 local DMA error for the reports
+built here; the cause byte is 0 for codes 1 to 3). Three sources: the context stage (codes 1 and 2, taken at once), the write
+responses (code 3, held one entry until a free cycle) and the QP error path (a valid/ready
+stream, taken when neither of the others pushes).
+
+Two destinations, chosen by ``AEQ_CFG.enable``:
+
+- **On chip** (enable 0, the state after reset): a 16-entry queue read at ``AEQ_DATA`` (cause in
+  ``AEQ_CAUSE``), popped by ``AEQ_CTRL.pop``. An event that finds it full is lost and sets
+  ``AEQ_STATUS.lost``.
+- **Ring in DRAM** (enable 1): ``2^AEQ_CFG.log_size`` entries of 32 bytes at ``AEQ_BASE``, which
+  must be aligned to the ring's size (the entry address is the base ORed with the slot, no
+  adder). Each event takes the slot of the producer index (``AEQ_PI``; set to 0 by every write of
+  ``AEQ_CFG``) with the owner bit ``!pi[log_size]`` (1 on the first pass, as CQEs), enters a
+  two-entry write queue and is written through the DMA completion write client, taking turns
+  with the CQE output queue at entry boundaries (``omr_completion_out``; a presented request
+  never changes). When its write response arrives the entry raises the queue's own interrupt
+  vector ``AEQ_CFG.vector``, moderated like the CQ vectors (firmware gives the queue a vector no
+  CQ uses). Firmware consumes entries by the owner bit and writes its consumer index to
+  ``AEQ_CI``. Overflow: an event that finds the ring full (``pi - AEQ_CI >= size``) is not
+  written, so no unread entry is overwritten, and sets ``AEQ_PI.overflow`` (sticky); the entries
+  already in the ring have raised the vector, so firmware is interrupted and finds the flag. An
+  error response to an entry write sets ``AEQ_PI.write_err`` (no further event: it could fail the
+  same way). ``AEQ_CTRL.clear_lost`` clears ``lost``, ``overflow`` and ``write_err``. A CQ event
+  that finds the write queue full is lost (``AEQ_STATUS.lost``); a QP error event waits.
+
+The entry format is in the Data structures document, "Asynchronous event queue entry".
+
+QP error path
+-------------
+
+``omr_completion_qperr`` takes QP error reports ``{qpn, status[8]}`` on five valid/ready streams
+(index ``OMR_QPERR_*``): 0 context cache (failed fill, write-back failed every retry; status 8),
+1 segmenter (WQE load failed: descriptor refill error or a WQE failing its checks; status 8),
+2 TX frame builder (a request frame's gather got SLVERR or DECERR; status 8), 3 responder
+(scatter write error on its own QP), 4 requester ACK handling (retry and RNR exhaustion, remote
+error NAKs). Sources 3 and 4 are tied off in ``omr_top`` until their units drive them. The
+segmenter's and the TX frame builder's reports are single-cycle pulses (hooks without a ready);
+``omr_top`` puts each through a four-entry queue, and a report that finds it full is lost (four
+reports pending at once; not reached in the runs below).
+
+**Flush episode.** The first report of a QP that has no open episode opens one: it (1) sets the
+QP's error state with one posted write of context word 0 through the completion unit's context
+client port (``OMR_CTXC_CMPL``) with the context cache's set-bits operation (``3'b011`` ORed into
+the state field gives the error state from reset, init and ready-to-send; a concurrent firmware
+write of word 0 is not lost), (2) once the context cache has accepted that write, queues one
+asynchronous event (code 4, the QPN, the cause) and one flush request ``{qpn, status}`` with the
+report's status as the cause. Every later report of that QP while its episode is open is
+absorbed (no write, no event, no flush), except status 3 (``WR_FLUSH``: work posted to an errored
+QP, reported by the segmenter), which queues a flush with status 3 only. An episode is held in
+an ``EPI_ENTRIES`` (8) table of QPNs in flops; it closes when its QP is configured again by
+firmware (a register-file QP command write with word 0, observed on the ``qpcfg`` stream) or
+when its entry is replaced by a ninth episode (oldest first). A report after that opens a new
+episode: a repeated state write, event and flush, which completes nothing twice, since the ACK
+handling's flush completes from the QP's ``sq_done``. Because the event and the flush wait for
+the context cache to accept the state write, every context read of the QP issued after the flush
+(the ACK handling's included) finds the error state.
+
+**Flush stream** ``m_flush`` (valid, ready, qpn, status[8]) to the requester ACK handling, from a
+four-entry queue: the ACK handling completes the QP's WQEs from ``sq_done`` up to ``sq_pi``
+(context word 11, written by the register file on every SQ doorbell) in order with error CQEs,
+the first with the cause and the rest ``WR_FLUSH`` (3). That side is built on the ACK handling's
+branch; on this branch ``omr_top`` takes every flush request (ready tied high) and no error CQE
+is written yet.
+
+**An errored QP sends nothing more**: the segmenter reads word 0 at the start of each turn and
+ends the turn (``STOPPED``) in any state other than ready-to-send, so the QP sends no packet in
+any turn that starts after the state write; packets of a turn already running when the error is
+reported (up to the turn's burst) are still sent.
+
+Pipeline: round-robin merge into E1; E1 compares the QPN with the episode table (8 equality
+compares of ``QPN_W`` bits) and with E2 (an episode opened there is not in the table yet), and
+drops an absorbed report; E2 issues the context write and, when it is accepted and the event
+register and flush queue have room, pushes them and updates the table. Three cycles from a
+report to the flush plus the context cache's acceptance; one report per cycle when absorbed or
+flush-only, one per two cycles when opening an episode.
 
 Latency and throughput
 ----------------------
@@ -130,9 +216,17 @@ Bit Counts
 Not built yet
 -------------
 
-The error flush (``qperr`` stream, error CQEs for a QP's outstanding WQEs) and with it the
-completion unit's context client port (index ``OMR_CTXC_CMPL``), which is not present: the
-integrator ties that client of the context cache off.
+- The flush side in the requester ACK handling (error CQEs from ``sq_done`` to ``sq_pi``): built
+  on the ACK handling's branch; here flush requests are taken and dropped in ``omr_top``.
+- QP error reports of the responder (scatter write errors) and the ACK handling (retry, RNR,
+  remote NAKs): their inputs are tied off in ``omr_top``.
+- The segmenter's report carries status 8 for a WQE failing its checks as well (the
+  specification gives 1, local length error, for a length error); the segmenter does not yet
+  report ``WR_FLUSH`` (3) for a doorbell of an errored QP.
+- Counter events of the error path: the unit's eight event bits are all in use; event 6 counts
+  every queued asynchronous event, QP errors included.
+- Fatal DMA errors and context write-back poisoning as events of their own (a failed write-back
+  is reported as a QP error of its QP by the context cache).
 
 Verification status
 -------------------

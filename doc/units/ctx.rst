@@ -69,6 +69,7 @@ Port                                   Width                     Function
 ``s_ctx_req_valid``, ``_ready``        ``NUM_CLIENTS``           client requests
 ``s_ctx_req_qpn``                      ``NUM_CLIENTS*QPN_W``
 ``s_ctx_req_write``                    ``NUM_CLIENTS``           1 write (posted), 0 read
+``s_ctx_req_op``                       ``NUM_CLIENTS*2``         write operation (below); 0 for reads
 ``s_ctx_req_wmask``                    ``NUM_CLIENTS*16``        one bit per 64-bit context word
 ``s_ctx_req_wdata``                    ``NUM_CLIENTS*1024``
 ``s_ctx_req_tag``                      ``NUM_CLIENTS*8``
@@ -93,7 +94,27 @@ Port                                   Width                     Function
 ====================================== ========================= ===================================
 
 Semantics (:doc:`../architecture`, context cache client port): reads return the line; writes are
-posted and replace the words selected by the mask. All requests of all clients for one QP take
+posted and modify each 64-bit word selected by the mask by the request's operation ``op``
+(``OMR_CTX_OP_*``), applied at the data stage (X2) to the current line, in the QP's request
+order:
+
+== ========= =====================================================================================
+op Name      New word
+== ========= =====================================================================================
+0  write     ``wdata`` (the word is replaced; the only operation before this field existed)
+1  set       ``word | wdata``
+2  clear     ``word & ~wdata``
+3  field     bits 63:32 kept; bits 31:0 = ``(word[31:0] & ~wdata[63:32]) | (wdata[31:0] &
+             wdata[63:32])``: the low half written under the bit mask in ``wdata``'s high half
+== ========= =====================================================================================
+
+Set, clear and field writes are atomic read-modify-writes: the cache reads the word and writes it
+back in one execute pass, ordered with every other request of the QP, so two units can update
+different bits of one word (the completion unit's error state in word 0, which firmware writes;
+the register file's ``rq_pi`` and ``sq_pi`` fields of word 11, written by different doorbells)
+without losing either update. Only a write (op 0) of all sixteen words counts as a whole-line
+write (the register file's rewrite that clears an error line or a poisoned QP); a set, clear or
+field write to an error line is dropped like any other partial write. All requests of all clients for one QP take
 effect in the order the cache accepted them (one request is accepted per cycle, so acceptance
 order is a total order); a read returns the line with every earlier accepted write applied,
 including the reading client's own. Responses to one client for one QP return in request order;
@@ -226,8 +247,9 @@ operation per cycle, and is taken every cycle (2 entries suffice; it never fills
 
 - X1: data RAM read of the line, hit FIFO pop (hit-FIFO count - 1, a write's credit returns);
 - X2: the line comes from X3 if X3 holds the same line (not yet written), else from X4 (written
-  in the cycle of this read, which returns the old word), else from the RAM; a write replaces the
-  words of its mask (read-modify-write), a fill replaces the line;
+  in the cycle of this read, which returns the old word), else from the RAM; a write modifies the
+  words of its mask by its operation (replace, OR, AND NOT, or the field write: a 64-bit 4:1
+  select after the forwarding select, per word), a fill replaces the line;
 - X3: write the line back (write, fill); a read writes its reorder-buffer slot and reports
   ``(client, slot, tag)``; a victim read writes the write-back buffer entry.
 
@@ -614,7 +636,9 @@ Not built, limits
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.
-- Atomic field operations (set bits, clear bits, add) at the data stage are not built.
+- Of the atomic field operations at the data stage, set bits, clear bits and the field write
+  are built; add and compare-and-write are not, nor a read-for-update that holds the QP's later
+  requests.
 - No ECC or parity on the RAMs.
 - While the spill queue is active, requests of QPs whose line still carries a stale spill mark
   (a line allocated from the spill queue in an earlier episode and not touched since) spill too;
@@ -626,10 +650,15 @@ Not built, limits
 - The response arbiter's request depends on the client's ``m_ctx_rsp_ready``, which reaches the
   reorder buffer's read address through the five-way round robin and the completion FIFO head
   mux in the same cycle; a client whose ready comes from deep logic lengthens that path.
-- Read-modify-write is per request: a write replaces the words of its mask on the current line,
+- Read-modify-write is per request: a write modifies the words of its mask on the current line,
   in acceptance order. The cache does not hold a line between one client's read and its later
-  write, so two clients that each read a context and write back the same word can lose an
-  update; clients write disjoint words, or one unit owns each read-modify-write sequence.
+  write, so two clients that each read a context and write back the same word with op 0 can lose
+  an update; such clients write disjoint words, use the set, clear or field operations, or one
+  unit owns each read-modify-write sequence.
+- The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client): the
+  set, clear and field operations are exercised only by the top-level runs through the register
+  file (field writes of word 11 on every doorbell) and the completion unit (set bits of word 0 on
+  a QP error).
 
 Verification status
 -------------------

@@ -3,7 +3,8 @@
 // stable response until accepted, a write response only for an address and data taken, a read
 // response only for an address taken, no EXOKAY; no unknown valid or ready after reset.
 // Output streams (db, qpcfg, ctx_req, cqcmd): valid stays high with a stable payload until
-// ready. No doorbell is lost: every performed SQ doorbell write reaches m_db, at most one waits.
+// ready. No doorbell is lost: every performed SQ doorbell write reaches m_db, at most one waits,
+// and it is presented as soon as its context write of sq_pi has been accepted.
 // A context write request carries a non-empty mask.
 `default_nettype none
 
@@ -49,7 +50,8 @@ module omr_regfile_chk #(
     input wire [     47:0] m_cqcmd_base,
     input wire [     15:0] m_cqcmd_ci,
     // Internal: SQ doorbell writes performed
-    input wire             we_sq_db
+    input wire             we_sq_db,
+    input wire             sq_ctx_pend
 );
 
     // ---------------------------------------------------------------------------------------------
@@ -155,7 +157,8 @@ module omr_regfile_chk #(
     ))
     else $error("omr_regfile: cqcmd valid dropped or payload changed before ready");
 
-    // No doorbell lost: performed doorbell writes minus doorbells handed over is 0 or 1
+    // No doorbell lost: performed doorbell writes minus doorbells handed over is 0 or 1; a waiting
+    // doorbell is presented once its context write of sq_pi has been accepted (sq_ctx_pend low)
     int unsigned db_waiting;
 
     always @(posedge clk) begin
@@ -168,11 +171,11 @@ module omr_regfile_chk #(
 
     a_db_kept :
     assert property (@(posedge clk) disable iff (rst)
-        (db_waiting <= 1) && (m_db_valid == (db_waiting == 1)))
+        (db_waiting <= 1) && (m_db_valid == ((db_waiting == 1) && !sq_ctx_pend)))
     else $error("omr_regfile: doorbell lost or duplicated (%0d waiting)", db_waiting);
 
     c_db_backpressure :
-    cover property (@(posedge clk) disable iff (rst) we_sq_db ##1 m_db_valid && !m_db_ready);
+    cover property (@(posedge clk) disable iff (rst) m_db_valid && !m_db_ready);
 
 endmodule
 
@@ -215,7 +218,8 @@ bind omr_regfile omr_regfile_chk #(
     .m_cqcmd_cqn    (m_cqcmd_cqn),
     .m_cqcmd_base   (m_cqcmd_base),
     .m_cqcmd_ci     (m_cqcmd_ci),
-    .we_sq_db       (we_sq_db)
+    .we_sq_db       (we_sq_db),
+    .sq_ctx_pend    (sq_ctx_pend)
 );
 
 `default_nettype wire

@@ -515,9 +515,10 @@ first such CQE, whichever comes first.";
     // ---------------------------------------------------------------------------------------------
     reg {
         name = "Asynchronous event, head";
-        desc = "The oldest entry of the 16-entry asynchronous error event queue, 0 when the
-queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is created again),
-2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write error response (id = CQN).";
+        desc = "The oldest entry of the 16-entry on-chip asynchronous error event queue (used
+while AEQ_CFG.enable is 0), 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported
+once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write
+error response (id = CQN), 4 QP moved to the error state (id = QPN, cause in AEQ_CAUSE).";
         field {
             sw = r;
             hw = w;
@@ -554,9 +555,82 @@ queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is cr
         field {
             sw = w;
             singlepulse = true;
-            desc = "Write 1: clear AEQ_STATUS.lost.";
+            desc = "Write 1: clear AEQ_STATUS.lost, AEQ_PI.overflow and AEQ_PI.write_err.";
         } clear_lost[1:1] = 0;
     } AEQ_CTRL @ 0x408;
+
+    // ----- Asynchronous event queue ring in DRAM (completion unit) -----
+    reg {
+        name = "Event queue ring base, low";
+        desc = "Bits 31:5 of the DRAM address of the asynchronous event queue ring; the base
+must be aligned to the ring size (32 bytes times 2^AEQ_CFG.log_size).";
+        field {
+            desc = "Base address bits 31:5.";
+        } base[31:5] = 0;
+    } AEQ_BASE_LO @ 0x420;
+
+    reg {
+        name = "Event queue ring base, high";
+        field {
+            desc = "Base address bits 47:32.";
+        } base[15:0] = 0;
+    } AEQ_BASE_HI @ 0x424;
+
+    reg {
+        name = "Event queue ring configuration";
+        desc = "Any write also sets the ring's producer index (AEQ_PI.pi) to 0: set AEQ_BASE_*
+and AEQ_CI = 0 first, then AEQ_CFG. With enable 1 every asynchronous event is written as a
+32-byte entry (Data structures, asynchronous event queue entry) into the ring instead of the
+on-chip queue; an event finding the ring full is not written and sets AEQ_PI.overflow.";
+        field {
+            desc = "1: events go to the ring in DRAM; 0: to the on-chip queue (AEQ_DATA).";
+        } enable[0:0] = 0;
+        field {
+            desc = "Interrupt vector raised (through its moderation) when an entry's write has
+completed.";
+        } vector[6:4] = 0;
+        field {
+            desc = "Log2 of the ring's entry count (0 to 15).";
+        } log_size[11:8] = 0;
+    } AEQ_CFG @ 0x428;
+
+    reg {
+        name = "Event queue ring consumer index";
+        field {
+            desc = "Entries consumed by firmware, modulo 2^16.";
+        } ci[15:0] = 0;
+    } AEQ_CI @ 0x42C;
+
+    reg {
+        name = "Event queue ring producer index and status";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Entries written into the ring since AEQ_CFG was written, modulo 2^16.";
+        } pi[15:0];
+        field {
+            sw = r;
+            hw = w;
+            desc = "1: an event found the ring full and was not written (cleared by
+AEQ_CTRL.clear_lost).";
+        } overflow[16:16];
+        field {
+            sw = r;
+            hw = w;
+            desc = "1: an entry write got an error response (cleared by AEQ_CTRL.clear_lost).";
+        } write_err[17:17];
+    } AEQ_PI @ 0x430;
+
+    reg {
+        name = "Cause of the on-chip queue's head";
+        field {
+            sw = r;
+            hw = w;
+            desc = "For a QP error event (code 4) at AEQ_DATA: the CQE status code of its cause;
+0 otherwise.";
+        } cause[7:0];
+    } AEQ_CAUSE @ 0x434;
+    // ----- end of the event queue ring block -----
 
     reg {
         name = "Last RX drop";
@@ -641,8 +715,10 @@ that cycle) into their shadows and clear them; no event is lost or counted twice
 doorbells can be mapped on their own.";
         reg {
             name = "SQ doorbell";
-            desc = "SQ producer index, in 64-byte segments, modulo 2^16. Pushed to the scheduler's
-doorbell FIFO; the write response waits while the FIFO is full.";
+            desc = "SQ producer index, in 64-byte segments, modulo 2^16. Written into the QP
+context (word 11, sq_pi) through the context cache, then pushed to the scheduler's doorbell
+FIFO once the context write is accepted; the write response waits while the FIFO is full or
+the context write is pending.";
             field {
                 sw = w;
                 desc = "SQ producer index.";

@@ -15,6 +15,7 @@ dv/assertions/omr_axil_sub_chk.sv
 dv/assertions/omr_axis_chk.sv
 dv/assertions/omr_clock_gate_chk.sv
 dv/assertions/omr_completion_chk.sv
+dv/assertions/omr_completion_qperr_chk.sv
 dv/assertions/omr_counters_chk.sv
 dv/assertions/omr_crc32_chk.sv
 dv/assertions/omr_csum_tree_chk.sv
