@@ -310,7 +310,8 @@ completion, register file; the completion unit's port only writes the QP error s
     request order: 0 replace the word with ``wdata``; 1 set bits (``word | wdata``); 2 clear
     bits (``word & ~wdata``); 3 field write (bits 31:0 take ``wdata[31:0]`` under the bit mask
     ``wdata[63:32]``, bits 63:32 kept). Operations 1 to 3 are atomic: two units can update
-    different bits of one word without a lost update (:doc:`units/ctx`).
+    different bits of one word without a lost update; they are built for the words of
+    ``OMR_CTX_OP_WORDS`` (0 and 11) only (:doc:`units/ctx`).
     Response ``ctx_rsp``: ``valid``, ``ready``, ``tag[8]``, ``data[1024]``.
     Ordering: all requests of all clients for one QP take effect in the order the cache accepted
     them; a client's read that follows its own write for the same QP returns the written data.

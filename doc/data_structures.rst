@@ -141,17 +141,17 @@ Asynchronous event queue entry
 
 32 bytes, in the event queue ring of ``2^AEQ_CFG.log_size`` entries at ``AEQ_BASE`` (aligned to
 the ring's size), written by the completion unit while ``AEQ_CFG.enable`` is 1 (otherwise the
-same event word is held in the on-chip queue at ``AEQ_DATA``, its cause at ``AEQ_CAUSE``).
+same event word is held in the on-chip queue at ``AEQ_DATA``).
 
 ========== ========== ===========================================================
 Bits       Field      Meaning
 ========== ========== ===========================================================
-23:0       id         CQN (codes 1 to 3) or QPN (code 4)
+23:0       id         CQN (codes 1 to 3); code 4: bits 15:0 QPN, bits 23:16 the
+                      CQE status code of the error (8 local DMA error, 6 retry
+                      exceeded, ...)
 31:24      code       1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE
                       write error response, 4 QP moved to the error state
-39:32      cause      code 4: CQE status code of the error (8 local DMA error, 6
-                      retry exceeded, ...); 0 otherwise
-247:40     reserved   zero
+247:32     reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero
 ========== ========== ===========================================================

@@ -159,9 +159,6 @@ Map
    * - ``0x00000430``
      - ``AEQ_PI``
      - Event queue ring producer index and status
-   * - ``0x00000434``
-     - ``AEQ_CAUSE``
-     - Cause of the on-chip queue's head
    * - ``0x00000800 + 0x4 * n``
      - ``CNT_SEL[64]``
      - Counter select
@@ -947,7 +944,7 @@ Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of 
 AEQ_DATA (0x00000400)
 ~~~~~~~~~~~~~~~~~~~~~
 
-The oldest entry of the 16-entry on-chip asynchronous error event queue (used while AEQ_CFG.enable is 0), 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write error response (id = CQN), 4 QP moved to the error state (id = QPN, cause in AEQ_CAUSE).
+The oldest entry of the 16-entry on-chip asynchronous error event queue (used while AEQ_CFG.enable is 0), 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write error response (id = CQN), 4 QP moved to the error state (id[15:0] = QPN, id[23:16] = the CQE status code of the cause).
 
 .. list-table::
    :header-rows: 1
@@ -1171,24 +1168,6 @@ AEQ_PI (0x00000430)
      - RO
      - hardware
      - 1: an entry write got an error response (cleared by AEQ_CTRL.clear_lost).
-
-AEQ_CAUSE (0x00000434)
-~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 16 10 10 56
-
-   * - Bits
-     - Field
-     - Access
-     - Reset
-     - Meaning
-   * - 7:0
-     - ``cause``
-     - RO
-     - hardware
-     - For a QP error event (code 4) at AEQ_DATA: the CQE status code of its cause; 0 otherwise.
 
 CNT_SEL[64] (0x00000800 + 0x4 * n)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,7 +200,6 @@ module omr_top #(
     wire [                31:0] sts_aeq_data;
     wire [                 5:0] sts_aeq_count;
     wire                        sts_aeq_lost;
-    wire [      `OMR_CQS_W-1:0] sts_aeq_cause;
     wire [   `OMR_CQ_IDX_W-1:0] sts_aeq_pi;
     wire                        sts_aeq_ovf;
     wire                        sts_aeq_wr_err;
@@ -679,7 +678,6 @@ module omr_top #(
         .sts_aeq_data          (sts_aeq_data),
         .sts_aeq_count         (sts_aeq_count),
         .sts_aeq_lost          (sts_aeq_lost),
-        .sts_aeq_cause         (sts_aeq_cause),
         .sts_aeq_pi            (sts_aeq_pi),
         .sts_aeq_ovf           (sts_aeq_ovf),
         .sts_aeq_wr_err        (sts_aeq_wr_err),
@@ -1518,7 +1516,6 @@ module omr_top #(
         .sts_aeq_data      (sts_aeq_data),
         .sts_aeq_count     (sts_aeq_count),
         .sts_aeq_lost      (sts_aeq_lost),
-        .sts_aeq_cause     (sts_aeq_cause),
         .sts_aeq_pi        (sts_aeq_pi),
         .sts_aeq_ovf       (sts_aeq_ovf),
         .sts_aeq_wr_err    (sts_aeq_wr_err),

@@ -377,11 +377,6 @@ extern "C" {
 #define OMR_REGS__AEQ_PI__WRITE_ERR_bp 17
 #define OMR_REGS__AEQ_PI__WRITE_ERR_bw 1
 
-// reg - omr_regs::AEQ_CAUSE
-#define OMR_REGS__AEQ_CAUSE__CAUSE_bm 0xff
-#define OMR_REGS__AEQ_CAUSE__CAUSE_bp 0
-#define OMR_REGS__AEQ_CAUSE__CAUSE_bw 8
-
 // reg - omr_regs::cnt_sel_t
 #define OMR_REGS__CNT_SEL_T__EVENT_bm 0x7f
 #define OMR_REGS__CNT_SEL_T__EVENT_bp 0
@@ -488,8 +483,7 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t AEQ_CFG;
     uint32_t AEQ_CI;
     uint32_t AEQ_PI;
-    uint32_t AEQ_CAUSE;
-    uint8_t RESERVED_438_7ff[0x3c8];
+    uint8_t RESERVED_434_7ff[0x3cc];
     uint32_t CNT_SEL[64];
     uint32_t CNT_CTRL;
     uint8_t RESERVED_904_9ff[0xfc];

@@ -37,7 +37,7 @@ Module                          Function
 ``omr_completion_out``          write sharing (CQEs, event queue entries), and the three below
 ``omr_completion_wr``           write requests and data beats, outstanding-write queue
 ``omr_completion_irq``          per-vector moderation by count and timer, status, ``irq``
-``omr_completion_aeq``          asynchronous error event queue (16 x 40 bit on chip, or the
+``omr_completion_aeq``          asynchronous error event queue (16 x 32 bit on chip, or the
                                 ring in DRAM), ``CQ_ERR`` status
 =============================== ================================================================
 
@@ -108,23 +108,24 @@ event filter.
 Asynchronous error event queue
 ------------------------------
 
-Events are ``{code[7:0], id[23:0]}`` with a cause byte. Codes: 1 CQ overflow, 2 CQE for an
-invalid or disabled CQ, 3 CQE write error (id = CQN), 4 QP error (id = QPN; cause = the CQE
-status code of the report that opened the flush episode, 8 local DMA error for the reports
-built here; the cause byte is 0 for codes 1 to 3). Three sources: the context stage (codes 1 and 2, taken at once), the write
+Events are ``{code[7:0], id[23:0]}``. Codes: 1 CQ overflow, 2 CQE for an invalid or disabled
+CQ, 3 CQE write error (id = CQN), 4 QP error (``id[15:0]`` = QPN, ``id[23:16]`` = the CQE status
+code of the report that opened the flush episode, 8 local DMA error for the reports built here).
+Three sources: the context stage (codes 1 and 2, taken at once), the write
 responses (code 3, held one entry until a free cycle) and the QP error path (a valid/ready
 stream, taken when neither of the others pushes).
 
 Two destinations, chosen by ``AEQ_CFG.enable``:
 
-- **On chip** (enable 0, the state after reset): a 16-entry queue read at ``AEQ_DATA`` (cause in
-  ``AEQ_CAUSE``), popped by ``AEQ_CTRL.pop``. An event that finds it full is lost and sets
+- **On chip** (enable 0, the state after reset): a 16-entry queue read at ``AEQ_DATA``, popped
+  by ``AEQ_CTRL.pop``. An event that finds it full is lost and sets
   ``AEQ_STATUS.lost``.
 - **Ring in DRAM** (enable 1): ``2^AEQ_CFG.log_size`` entries of 32 bytes at ``AEQ_BASE``, which
   must be aligned to the ring's size (the entry address is the base ORed with the slot, no
   adder). Each event takes the slot of the producer index (``AEQ_PI``; set to 0 by every write of
-  ``AEQ_CFG``) with the owner bit ``!pi[log_size]`` (1 on the first pass, as CQEs), enters a
-  two-entry write queue and is written through the DMA completion write client, taking turns
+  ``AEQ_CFG``) with the owner bit ``!pi[log_size]`` (1 on the first pass, as CQEs), waits in a
+  one-entry write register (event word, owner bit and slot; the address is formed at the
+  output) and is written through the DMA completion write client, taking turns
   with the CQE output queue at entry boundaries (``omr_completion_out``; a presented request
   never changes). When its write response arrives the entry raises the queue's own interrupt
   vector ``AEQ_CFG.vector``, moderated like the CQ vectors (firmware gives the queue a vector no
@@ -134,7 +135,7 @@ Two destinations, chosen by ``AEQ_CFG.enable``:
   already in the ring have raised the vector, so firmware is interrupted and finds the flag. An
   error response to an entry write sets ``AEQ_PI.write_err`` (no further event: it could fail the
   same way). ``AEQ_CTRL.clear_lost`` clears ``lost``, ``overflow`` and ``write_err``. A CQ event
-  that finds the write queue full is lost (``AEQ_STATUS.lost``); a QP error event waits.
+  that finds the write register full is lost (``AEQ_STATUS.lost``); a QP error event waits.
 
 The entry format is in the Data structures document, "Asynchronous event queue entry".
 

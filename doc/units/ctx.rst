@@ -108,6 +108,13 @@ op Name      New word
              wdata[63:32])``: the low half written under the bit mask in ``wdata``'s high half
 == ========= =====================================================================================
 
+Operations 1 to 3 apply to the words of ``OMR_CTX_OP_WORDS`` only (``omr_defs.vh``; words 0 and
+11): each such word costs a 64-bit operation select in X2 (about 400 gates), so the select is
+built only where a word has two writers; any other masked word is replaced (operation 0) whatever
+the operation. A client must not ask for operation 1 to 3 on another word, and a read carries
+operation 0 (``omr_ctx_cache_chk``, ``a_req_op``). Adding a word to ``OMR_CTX_OP_WORDS`` gives
+it the operations.
+
 Set, clear and field writes are atomic read-modify-writes: the cache reads the word and writes it
 back in one execute pass, ordered with every other request of the QP, so two units can update
 different bits of one word (the completion unit's error state in word 0, which firmware writes;
@@ -249,7 +256,8 @@ operation per cycle, and is taken every cycle (2 entries suffice; it never fills
 - X2: the line comes from X3 if X3 holds the same line (not yet written), else from X4 (written
   in the cycle of this read, which returns the old word), else from the RAM; a write modifies the
   words of its mask by its operation (replace, OR, AND NOT, or the field write: a 64-bit 4:1
-  select after the forwarding select, per word), a fill replaces the line;
+  select after the forwarding select, in the words of ``OMR_CTX_OP_WORDS``), a fill replaces
+  the line;
 - X3: write the line back (write, fill); a read writes its reorder-buffer slot and reports
   ``(client, slot, tag)``; a victim read writes the write-back buffer entry.
 

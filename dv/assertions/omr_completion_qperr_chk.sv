@@ -21,7 +21,7 @@ module omr_completion_qperr_chk #(
     input wire [`OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
     input wire                      m_evt_valid,
     input wire                      m_evt_ready,
-    input wire [              23:0] m_evt_qpn,
+    input wire [              15:0] m_evt_qpn,
     input wire                      flush_push,
     input wire                      flush_room,
     input wire                      e2_open,

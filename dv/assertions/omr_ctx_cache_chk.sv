@@ -3,8 +3,11 @@
 // ready before init_done, at most one client request accepted per cycle, the DMA requests'
 // address and length (one 128-byte context), and per-client per-QP response order: a response
 // may not pass an older outstanding read of the same client for the same QP (checked for every
-// response whose tag is unique among its client's outstanding reads).
+// response whose tag is unique among its client's outstanding reads). A read carries operation
+// 0; a write with operation 1 to 3 masks only words of OMR_CTX_OP_WORDS (the others have no
+// operation select).
 `default_nettype none
+`include "omr_defs.vh"
 
 module omr_ctx_cache_chk #(
     parameter int QPN_W       = 14,
@@ -17,6 +20,7 @@ module omr_ctx_cache_chk #(
     input wire [      NUM_CLIENTS-1:0] s_ctx_req_ready,
     input wire [NUM_CLIENTS*QPN_W-1:0] s_ctx_req_qpn,
     input wire [      NUM_CLIENTS-1:0] s_ctx_req_write,
+    input wire [    NUM_CLIENTS*2-1:0] s_ctx_req_op,
     input wire [   NUM_CLIENTS*16-1:0] s_ctx_req_wmask,
     input wire [ NUM_CLIENTS*1024-1:0] s_ctx_req_wdata,
     input wire [    NUM_CLIENTS*8-1:0] s_ctx_req_tag,
@@ -52,15 +56,16 @@ module omr_ctx_cache_chk #(
     genvar c;
     generate
         for (c = 0; c < NC; c++) begin : g_client
-            wire [QPN_W+1+16+1024+8-1:0] req_payload = {
+            wire [QPN_W+3+16+1024+8-1:0] req_payload = {
                 s_ctx_req_qpn[c*QPN_W+:QPN_W],
                 s_ctx_req_write[c],
+                s_ctx_req_op[c*2+:2],
                 s_ctx_req_wmask[c*16+:16],
                 s_ctx_req_wdata[c*1024+:1024],
                 s_ctx_req_tag[c*8+:8]
             };
             wire [8+1024-1:0] rsp_payload = {m_ctx_rsp_tag[c*8+:8], m_ctx_rsp_data[c*1024+:1024]};
-            logic [QPN_W+1+16+1024+8-1:0] req_prev;
+            logic [QPN_W+3+16+1024+8-1:0] req_prev;
             logic [8+1024-1:0] rsp_prev;
             logic req_wait_prev;
             logic rsp_wait_prev;
@@ -76,6 +81,19 @@ module omr_ctx_cache_chk #(
             assert property (@(posedge clk) disable iff (rst)
                 req_wait_prev |-> s_ctx_req_valid[c] && (req_payload == req_prev))
             else $error("omr_ctx_cache: client %0d request dropped or changed before ready", c);
+
+            a_req_op :
+            assert property (@(posedge clk) disable iff (rst)
+                s_ctx_req_valid[c] |-> (s_ctx_req_write[c] ? ((s_ctx_req_op[c*2+:2] == 2'd0) ||
+                ((s_ctx_req_wmask[c*16+:16] & ~`OMR_CTX_OP_WORDS) == 16'd0)) :
+                (s_ctx_req_op[c*2+:2] == 2'd0)))
+            else
+                $error(
+                    "omr_ctx_cache: client %0d operation %0d on words %h",
+                    c,
+                    s_ctx_req_op[c*2+:2],
+                    s_ctx_req_wmask[c*16+:16]
+                );
 
             a_req_ready_valid :
             assert property (@(posedge clk) disable iff (rst)

@@ -139,7 +139,6 @@ module omr_completion #(
     output wire [                    31:0] sts_aeq_data,
     output wire [                     5:0] sts_aeq_count,
     output wire                            sts_aeq_lost,
-    output wire [          `OMR_CQS_W-1:0] sts_aeq_cause,
     output wire [       `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
     output wire                            sts_aeq_ovf,
     output wire                            sts_aeq_wr_err,
@@ -596,7 +595,7 @@ module omr_completion #(
     // ---------------------------------------------------------------------------------------------
     wire qpevt_valid;
     wire qpevt_ready;
-    wire [23:0] qpevt_qpn;
+    wire [15:0] qpevt_qpn;
     wire [`OMR_CQS_W-1:0] qpevt_cause;
     wire qperr_absorbed;
 
@@ -695,7 +694,6 @@ module omr_completion #(
         .sts_irq_status    (sts_irq_status),
         .sts_aeq_valid     (sts_aeq_valid),
         .sts_aeq_data      (sts_aeq_data),
-        .sts_aeq_cause     (sts_aeq_cause),
         .sts_aeq_count     (sts_aeq_count),
         .sts_aeq_lost      (sts_aeq_lost),
         .sts_aeq_pi        (sts_aeq_pi),

@@ -1,17 +1,18 @@
 // omr_completion_aeq: asynchronous error event queue and CQ error status of the completion unit.
-// Events {code[7:0], id[23:0], cause[7:0]} come from three sources: a (the CQ context pipeline)
-// is taken at once, b (write responses) waits in a one-entry register for the next free cycle,
-// c (the QP error path, a valid/ready stream) is taken when neither a nor b pushes.
-// With cfg_aeq_en 0 events go to an on-chip DEPTH-entry queue: firmware reads the head
-// (sts_aeq_valid, sts_aeq_data, sts_aeq_cause) and removes it with cfg_aeq_pop.
+// Events {code[7:0], id[23:0]} come from three sources: a (the CQ context pipeline) is taken at
+// once, b (write responses) waits in a one-entry register for the next free cycle, c (the QP
+// error path, a valid/ready stream; id = {cause[7:0], qpn[15:0]}) is taken when neither a nor b
+// pushes. With cfg_aeq_en 0 events go to an on-chip DEPTH-entry queue: firmware reads the head
+// (sts_aeq_valid, sts_aeq_data) and removes it with cfg_aeq_pop.
 // With cfg_aeq_en 1 events go to a ring of 2^cfg_aeq_log_size 32-byte entries in DRAM at
 // cfg_aeq_base (aligned to the ring size, so the entry address is the base ORed with the slot):
 // each event takes the slot of the producer index sts_aeq_pi (owner bit 1 on the first pass of
-// the ring, flipping on each pass) and leaves as a write on m_aeqw, which the completion unit
+// the ring, flipping on each pass), waits in a one-entry write register (the slot is kept; the
+// address is the base ORed with it) and leaves as a write on m_aeqw, which the completion unit
 // writes through its DMA write client like a CQE, raising the queue's own vector when the write
 // is complete. Overflow: an event that finds the ring full (pi - cfg_aeq_ci >= size) is not
 // written (no entry is overwritten) and sets sts_aeq_ovf.
-// An event that finds the on-chip queue or the write queue full, or source b's register still
+// An event that finds the on-chip queue or the write register full, or source b's register still
 // occupied, is lost and sets sts_aeq_lost. cfg_aeq_clear_lost clears lost, ovf and wr_err;
 // cfg_aeq_reset (a write of the ring configuration) sets the producer index to 0.
 // CQ error status: sticky bits {write_err, invalid, overflow} with the CQN of the latest, set by
@@ -32,7 +33,7 @@ module omr_completion_aeq #(
     input  wire [             31:0] b_data,
     input  wire                     s_qp_valid,
     output wire                     s_qp_ready,
-    input  wire [             23:0] s_qp_qpn,
+    input  wire [             15:0] s_qp_qpn,
     input  wire [   `OMR_CQS_W-1:0] s_qp_cause,
     // CQ error status inputs
     input  wire [              2:0] err_set,
@@ -56,7 +57,6 @@ module omr_completion_aeq #(
     input  wire [              2:0] cfg_cq_err_clear,
     output wire                     sts_aeq_valid,
     output wire [             31:0] sts_aeq_data,
-    output wire [   `OMR_CQS_W-1:0] sts_aeq_cause,
     output wire [              5:0] sts_aeq_count,
     output wire                     sts_aeq_lost,
     output wire [`OMR_CQ_IDX_W-1:0] sts_aeq_pi,
@@ -69,13 +69,9 @@ module omr_completion_aeq #(
 );
 
     localparam LEVEL_W = $clog2(DEPTH + 1);
-    localparam STS_W = `OMR_CQS_W;
-    localparam EV_W = 32 + STS_W;
+    localparam EV_W = 32;
     localparam IDX_W = `OMR_CQ_IDX_W;
     localparam BASE_W = `OMR_ADDR_W - 5;
-    // Entry writes in flight to the DMA client
-    localparam WQ_DEPTH = 2;
-    localparam WQ_W = `OMR_ADDR_W + EV_W + 1;
     // Event codes
     localparam [7:0] CODE_QP_ERR = `OMR_AEQ_QP_ERR;
 
@@ -95,8 +91,8 @@ module omr_completion_aeq #(
     wire push_valid = a_valid || b_pend_reg || s_qp_valid;
     wire push_b = !a_valid && b_pend_reg;
     wire push_qp = !a_valid && !b_pend_reg && s_qp_valid;
-    wire [EV_W-1:0]  push_data = a_valid ? {{STS_W{1'b0}}, a_data} :
-        (b_pend_reg ? {{STS_W{1'b0}}, b_data_reg} : {s_qp_cause, CODE_QP_ERR, s_qp_qpn});
+    wire [EV_W-1:0] push_data = a_valid ? a_data :
+        (b_pend_reg ? b_data_reg : {CODE_QP_ERR, s_qp_cause, s_qp_qpn});
     // A QP error waits for a free destination; a CQ event finding none is lost
     wire push_lost = (a_valid || b_pend_reg) && !dst_ready;
     wire b_lost = b_valid && b_pend_reg && !push_b;
@@ -150,25 +146,23 @@ module omr_completion_aeq #(
         .level  (level)
     );
 
-    assign sts_aeq_data  = fifo_m_data[31:0];
-    assign sts_aeq_cause = fifo_m_data[32+:STS_W];
+    assign sts_aeq_data = fifo_m_data;
 
     // ---------------------------------------------------------------------------------------------
-    // Ring in DRAM: slot, full check, entry write queue
+    // Ring in DRAM: slot, full check, entry write register
     // ---------------------------------------------------------------------------------------------
-    reg  [      IDX_W-1:0] pi_reg;
-    wire [      IDX_W-1:0] ring_size = {{(IDX_W - 1) {1'b0}}, 1'b1} << cfg_aeq_log_size;
-    wire [      IDX_W-1:0] ring_used = pi_reg - cfg_aeq_ci;
-    wire                   ring_full = (ring_used >= ring_size);
-    wire                   wq_ready;
+    reg  [IDX_W-1:0] pi_reg;
+    wire [IDX_W-1:0] ring_size = {{(IDX_W - 1) {1'b0}}, 1'b1} << cfg_aeq_log_size;
+    wire [IDX_W-1:0] ring_used = pi_reg - cfg_aeq_ci;
+    wire             ring_full = (ring_used >= ring_size);
+    reg              wq_valid_reg;
+    wire             wq_ready = !wq_valid_reg || m_aeqw_ready;
     // A full ring drops the event (it is not written, ovf is set): the destination is free
-    wire                   ring_ready = ring_full || wq_ready;
-    wire                   ring_push = push_valid && cfg_aeq_en && ring_ready;
-    wire                   ring_write = ring_push && !ring_full;
-    wire [      IDX_W-1:0] slot = pi_reg & (ring_size - 1'b1);
-    wire [     BASE_W-1:0] slot_ext = {{(BASE_W - IDX_W) {1'b0}}, slot};
-    wire                   owner = !pi_reg[cfg_aeq_log_size];
-    wire [`OMR_ADDR_W-1:0] entry_addr = {cfg_aeq_base | slot_ext, 5'd0};
+    wire             ring_ready = ring_full || wq_ready;
+    wire             ring_push = push_valid && cfg_aeq_en && ring_ready;
+    wire             ring_write = ring_push && !ring_full;
+    wire [IDX_W-1:0] slot = pi_reg & (ring_size - 1'b1);
+    wire             owner = !pi_reg[cfg_aeq_log_size];
 
     assign dst_ready = cfg_aeq_en ? ring_ready : fifo_ready;
 
@@ -182,37 +176,41 @@ module omr_completion_aeq #(
         end
     end
 
-    wire [WQ_W-1:0] wq_m_data;
-    wire [     1:0] wq_level;
+    reg             wq_owner_reg;
+    reg [ EV_W-1:0] wq_event_reg;
+    reg [IDX_W-1:0] wq_slot_reg;
 
-    omr_fifo_sync #(
-        .WIDTH(WQ_W),
-        .DEPTH(WQ_DEPTH)
-    ) u_write_queue (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(ring_write),
-        .s_ready(wq_ready),
-        .s_data ({owner, push_data, entry_addr}),
-        .m_valid(m_aeqw_valid),
-        .m_ready(m_aeqw_ready),
-        .m_data (wq_m_data),
-        .level  (wq_level)
-    );
+    always @(posedge clk) begin
+        if (rst) begin
+            wq_valid_reg <= 1'b0;
+        end else if (wq_ready) begin
+            wq_valid_reg <= ring_write;
+        end
+    end
 
-    // Entry image: event word in bytes 0 to 3, cause in byte 4, owner bit at the CQE's position
+    always @(posedge clk) begin
+        if (ring_write) begin
+            wq_owner_reg <= owner;
+            wq_event_reg <= push_data;
+            wq_slot_reg  <= slot;
+        end
+    end
+
+    // Entry image: event word in bytes 0 to 3, owner bit at the CQE's position
     reg [`OMR_CQE_W-1:0] entry;
 
     always @* begin
-        entry                             = {`OMR_CQE_W{1'b0}};
-        entry[`OMR_AEQE_EVENT_LSB+:32]    = wq_m_data[`OMR_ADDR_W+:32];
-        entry[`OMR_AEQE_CAUSE_LSB+:STS_W] = wq_m_data[`OMR_ADDR_W+32+:STS_W];
-        entry[`OMR_AEQE_OWNER_LSB]        = wq_m_data[WQ_W-1];
+        entry                          = {`OMR_CQE_W{1'b0}};
+        entry[`OMR_AEQE_EVENT_LSB+:32] = wq_event_reg;
+        entry[`OMR_AEQE_OWNER_LSB]     = wq_owner_reg;
     end
 
-    assign m_aeqw_addr = wq_m_data[`OMR_ADDR_W-1:0];
-    assign m_aeqw_data = entry;
-    assign sts_aeq_pi  = pi_reg;
+    wire [BASE_W-1:0] slot_ext = {{(BASE_W - IDX_W) {1'b0}}, wq_slot_reg};
+
+    assign m_aeqw_valid = wq_valid_reg;
+    assign m_aeqw_addr  = {cfg_aeq_base | slot_ext, 5'd0};
+    assign m_aeqw_data  = entry;
+    assign sts_aeq_pi   = pi_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Sticky flags
@@ -271,9 +269,6 @@ module omr_completion_aeq #(
 
     assign sts_cq_err     = err_reg;
     assign sts_cq_err_cqn = err_cqn_reg;
-
-    // The write queue level is observed by the bound checker only
-    wire unused_wq_level = ^wq_level;
 
 endmodule
 

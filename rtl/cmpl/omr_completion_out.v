@@ -36,7 +36,7 @@ module omr_completion_out #(
     // QP error events
     input  wire                       s_qpevt_valid,
     output wire                       s_qpevt_ready,
-    input  wire [               23:0] s_qpevt_qpn,
+    input  wire [               15:0] s_qpevt_qpn,
     input  wire [     `OMR_CQS_W-1:0] s_qpevt_cause,
     // DMA completion write client
     output wire                       m_wr_req_valid,
@@ -70,7 +70,6 @@ module omr_completion_out #(
     output wire [   `OMR_NUM_IRQ-1:0] sts_irq_status,
     output wire                       sts_aeq_valid,
     output wire [               31:0] sts_aeq_data,
-    output wire [     `OMR_CQS_W-1:0] sts_aeq_cause,
     output wire [                5:0] sts_aeq_count,
     output wire                       sts_aeq_lost,
     output wire [  `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
@@ -217,7 +216,6 @@ module omr_completion_out #(
         .cfg_cq_err_clear  (cfg_cq_err_clear),
         .sts_aeq_valid     (sts_aeq_valid),
         .sts_aeq_data      (sts_aeq_data),
-        .sts_aeq_cause     (sts_aeq_cause),
         .sts_aeq_count     (sts_aeq_count),
         .sts_aeq_lost      (sts_aeq_lost),
         .sts_aeq_pi        (sts_aeq_pi),

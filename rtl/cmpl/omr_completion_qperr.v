@@ -45,10 +45,10 @@ module omr_completion_qperr #(
     output wire [    `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
     output wire [        `OMR_CTX_W-1:0] m_ctx_req_wdata,
     output wire [    `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
-    // Asynchronous event of a new episode {cause, code, QPN}
+    // Asynchronous event of a new episode (QPN, cause)
     output wire                          m_evt_valid,
     input  wire                          m_evt_ready,
-    output wire [                  23:0] m_evt_qpn,
+    output wire [                  15:0] m_evt_qpn,
     output wire [        `OMR_CQS_W-1:0] m_evt_cause,
     // Flush requests to the requester ACK handling
     output wire                          m_flush_valid,
@@ -75,7 +75,7 @@ module omr_completion_qperr #(
         if ((NUM_SRC < 2) || (NUM_SRC > 8)) begin : g_bad_num_src
             omr_param_error_completion_qperr_num_src u_error ();
         end
-        if ((QPN_W < 1) || (QPN_W > 24)) begin : g_bad_qpn_w
+        if ((QPN_W < 1) || (QPN_W > 16)) begin : g_bad_qpn_w
             omr_param_error_completion_qperr_qpn_w u_error ();
         end
         if ((EPI_ENTRIES < 2) || ((EPI_ENTRIES & (EPI_ENTRIES - 1)) != 0)) begin : g_bad_epi
@@ -268,7 +268,7 @@ module omr_completion_qperr #(
     end
 
     assign m_evt_valid = evt_valid_reg;
-    assign m_evt_qpn   = {{(24 - QPN_W) {1'b0}}, evt_qpn_reg};
+    assign m_evt_qpn   = {{(16 - QPN_W) {1'b0}}, evt_qpn_reg};
     assign m_evt_cause = evt_cause_reg;
 
     wire [                 FL_W-1:0] flush_m_data;

@@ -63,6 +63,7 @@ module omr_ctx_exec #(
     localparam WORD_W = LINE_W / WORDS;
     // Field write: the low half of a word under the bit mask in the argument's high half
     localparam FIELD_W = WORD_W / 2;
+    localparam [WORDS-1:0] OP_WORDS = `OMR_CTX_OP_WORDS;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam LIDX_W = $clog2(CTX_ENTRIES);
     localparam SLOT_W = $clog2(CTX_ROB_ENTRIES);
@@ -192,8 +193,10 @@ module omr_ctx_exec #(
 
     // A write modifies each 64-bit word in its mask by its operation, on the youngest copy of the
     // line: this is where the per-QP order makes set and clear atomic (no read-modify-write by the
-    // client, so two clients' updates of one word never overwrite each other). A fill replaces
-    // the line.
+    // client, so two clients' updates of one word never overwrite each other). Only the words of
+    // OMR_CTX_OP_WORDS have the operation select; the others are replaced whatever the operation
+    // (clients ask for operations on those words only: checked by the bound checker). A fill
+    // replaces the line.
     function automatic [WORD_W-1:0] word_op;
         input [`OMR_CTX_OP_W-1:0] op;
         input [WORD_W-1:0] old_word;
@@ -220,9 +223,11 @@ module omr_ctx_exec #(
             x2_result = x2_wdata;
         end else if (x2_req && x2_write) begin
             for (k = 0; k < WORDS; k = k + 1) begin
-                if (x2_wmask[k]) begin
+                if (x2_wmask[k] && OP_WORDS[k]) begin
                     x2_result[k*WORD_W+:WORD_W] =
                         word_op(x2_wr_op, x2_base[k*WORD_W+:WORD_W], x2_wdata[k*WORD_W+:WORD_W]);
+                end else if (x2_wmask[k]) begin
+                    x2_result[k*WORD_W+:WORD_W] = x2_wdata[k*WORD_W+:WORD_W];
                 end
             end
         end

@@ -361,6 +361,10 @@
 `define OMR_CTX_OP_SET 2'd1    // word | wdata
 `define OMR_CTX_OP_CLEAR 2'd2  // word & ~wdata
 `define OMR_CTX_OP_FIELD 2'd3  // bits 31:0 := wdata[31:0] under the bit mask wdata[63:32]
+// Words that take operations 1 to 3 (each costs a 64-bit operation select in the data stage);
+// other words always take operation 0: 0 (state: firmware and the QP error path), 11 (rq_pi and
+// sq_pi: RQ and SQ doorbells)
+`define OMR_CTX_OP_WORDS 16'h0801
 
 // ---------------------------------------------------------------------------------------------
 // QP error path (completion unit): report sources, asynchronous event queue entry in DRAM
@@ -371,8 +375,7 @@
 `define OMR_QPERR_TXB 2        // TX frame builder: gather SLVERR/DECERR of a request frame
 `define OMR_QPERR_RESP 3       // responder: scatter write error on its own QP
 `define OMR_QPERR_ACK 4        // requester ACK handling: retry and RNR exhaustion, remote NAKs
-`define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}
-`define OMR_AEQE_CAUSE_LSB 32  // [39:32] CQE status code of a QP error, else 0
+`define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}; QP error: id = {cause, qpn[15:0]}
 `define OMR_AEQE_OWNER_LSB 248 // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_AEQ_QP_ERR 8'd4    // event code: QP moved to the error state (id = QPN)
 

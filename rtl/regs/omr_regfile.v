@@ -129,7 +129,6 @@ module omr_regfile #(
     input  wire [                31:0] sts_aeq_data,
     input  wire [                 5:0] sts_aeq_count,
     input  wire                        sts_aeq_lost,
-    input  wire [      `OMR_CQS_W-1:0] sts_aeq_cause,
     input  wire [   `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
     input  wire                        sts_aeq_ovf,
     input  wire                        sts_aeq_wr_err,
@@ -196,8 +195,8 @@ module omr_regfile #(
             if (addr[AW-1:12] == REG_PAGE) begin
                 if (bank_hit) begin
                     decode = T_BANK;
-                end else if ((off[11:5] == 7'h21) && (off[4:2] <= 3'd5)) begin
-                    decode = T_AEQ;  // AEQ_BASE_LO to AEQ_CAUSE, 0x420 to 0x434
+                end else if ((off[11:5] == 7'h21) && (off[4:2] <= 3'd4)) begin
+                    decode = T_AEQ;  // AEQ_BASE_LO to AEQ_PI, 0x420 to 0x430
                 end else if ((off == 12'h100) || (off == 12'h104) || (off[11:7] == 5'h03)) begin
                     decode = T_QP;
                 end else if ((off[11:6] == 6'h08) && (off[5:2] <= 4'd8)) begin
@@ -424,7 +423,6 @@ module omr_regfile #(
         .sts_aeq_pi      (sts_aeq_pi),
         .sts_aeq_ovf     (sts_aeq_ovf),
         .sts_aeq_wr_err  (sts_aeq_wr_err),
-        .sts_aeq_cause   (sts_aeq_cause),
         .cfg_aeq_en      (cfg_aeq_en),
         .cfg_aeq_base    (cfg_aeq_base),
         .cfg_aeq_log_size(cfg_aeq_log_size),

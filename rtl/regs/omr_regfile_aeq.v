@@ -1,7 +1,7 @@
 // omr_regfile_aeq: registers of the asynchronous event queue ring in DRAM (Registers, Map,
-// AEQ_BASE_LO to AEQ_CAUSE): ring base and configuration (enable, vector, log2 of the entry
+// AEQ_BASE_LO to AEQ_PI): ring base and configuration (enable, vector, log2 of the entry
 // count), the firmware's consumer index, and the read-only producer index, overflow and write
-// error flags and the cause of the on-chip queue's head entry, kept by the completion unit.
+// error flags, kept by the completion unit.
 // A write of AEQ_CFG also pulses cfg_aeq_reset (the completion unit sets its producer index
 // to 0), so firmware sets the ring up with AEQ_BASE_*, AEQ_CI = 0, then AEQ_CFG.
 // Write: wr_en performs a write of wr_data under the byte mask wr_be at offset wr_addr; outputs
@@ -26,7 +26,6 @@ module omr_regfile_aeq (
     input  wire [   `OMR_CQ_IDX_W-1:0] sts_aeq_pi,
     input  wire                        sts_aeq_ovf,
     input  wire                        sts_aeq_wr_err,
-    input  wire [      `OMR_CQS_W-1:0] sts_aeq_cause,
     // Ring configuration to the completion unit
     output wire                        cfg_aeq_en,
     output wire [     `OMR_ADDR_W-1:5] cfg_aeq_base,
@@ -42,7 +41,6 @@ module omr_regfile_aeq (
     localparam [11:0] A_AEQ_CFG = 12'h428;
     localparam [11:0] A_AEQ_CI = 12'h42C;
     localparam [11:0] A_AEQ_PI = 12'h430;
-    localparam [11:0] A_AEQ_CAUSE = 12'h434;
     // AEQ_CFG fields
     localparam CFG_EN = 0;
     localparam CFG_VEC = 4;  // [6:4]
@@ -106,7 +104,6 @@ module omr_regfile_aeq (
             A_AEQ_CFG: rd_data_next = {20'd0, cfg_reg & 12'hF71};
             A_AEQ_CI: rd_data_next = {16'd0, ci_reg};
             A_AEQ_PI: rd_data_next = {14'd0, sts_aeq_wr_err, sts_aeq_ovf, sts_aeq_pi};
-            A_AEQ_CAUSE: rd_data_next = {24'd0, sts_aeq_cause};
             default: rd_data_next = 32'd0;
         endcase
     end

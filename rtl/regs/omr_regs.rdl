@@ -518,7 +518,8 @@ first such CQE, whichever comes first.";
         desc = "The oldest entry of the 16-entry on-chip asynchronous error event queue (used
 while AEQ_CFG.enable is 0), 0 when the queue is empty. Codes: 1 CQ overflow (id = CQN; reported
 once until the CQ is created again), 2 CQE for an invalid or disabled CQ (id = CQN), 3 CQE write
-error response (id = CQN), 4 QP moved to the error state (id = QPN, cause in AEQ_CAUSE).";
+error response (id = CQN), 4 QP moved to the error state (id[15:0] = QPN, id[23:16] = the CQE
+status code of the cause).";
         field {
             sw = r;
             hw = w;
@@ -620,16 +621,6 @@ AEQ_CTRL.clear_lost).";
             desc = "1: an entry write got an error response (cleared by AEQ_CTRL.clear_lost).";
         } write_err[17:17];
     } AEQ_PI @ 0x430;
-
-    reg {
-        name = "Cause of the on-chip queue's head";
-        field {
-            sw = r;
-            hw = w;
-            desc = "For a QP error event (code 4) at AEQ_DATA: the CQE status code of its cause;
-0 otherwise.";
-        } cause[7:0];
-    } AEQ_CAUSE @ 0x434;
     // ----- end of the event queue ring block -----
 
     reg {

@@ -186,11 +186,14 @@ Features not yet built (specified in `doc/`):
   goodput target is not measured.
 - RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
-- QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
-  errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
-  error still gives a success receive CQE. The context cache reports its QP errors (failed
-  fills, write-backs that failed every retry) on its QP error stream, which ends in `omr_top`
-  until the completion unit's error path is built.
+- Error CQEs of the QP error flush: the completion unit's QP error path is built (reports of
+  the context cache, segmenter and TX frame builder set the QP's error state, write one
+  asynchronous event and send one flush request per episode), but the flush side of the
+  requester ACK handling (error CQEs from `sq_done` to `sq_pi`) is not in this tree, so flush
+  requests end in `omr_top` and an errored QP's WQEs get no CQE. The responder and the ACK
+  handling do not report QP errors yet (their `qperr` inputs are tied off): a scatter write
+  error still gives a success receive CQE, and retry exhaustion and access violations reach
+  no error path.
 - Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - Write with immediate does not read its receive WQE: the receive CQE carries wr_id 0 and a
@@ -221,8 +224,14 @@ Known weaknesses (found by review or tests, not fixed):
   and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
   whole block; the producer index belongs in the QP context.
 
-- Context cache: no lock between a client's read and its later write of the same line, so two
-  clients updating one word from their own reads can lose an update.
+- Context cache: set-bits, clear-bits and field writes are applied atomically at the data
+  stage, but there is no read-for-update lock: two clients that each read a word and write it
+  back whole (operation 0) can still lose an update. The unit testbench drives operation 0
+  only: the other operations are exercised by top-level runs alone.
+- QP error reports of the segmenter and the TX frame builder are single-cycle pulses queued in
+  `omr_top` (four entries each); a report finding its queue full is lost (not reached in the
+  runs). The segmenter reports a WQE that fails its checks with status 8 (local DMA error),
+  where the specification gives 1 (local length error) for a length error.
 - Requester ACK handling keeps per-QP queue state indexed by QPN (16,384 queues; its 45 bits
   per QP at enclosure-100g alone exceed the specification's budget of 32 for the whole block):
   hundreds of register-file macros at enclosure-100g, and a 16,384-cycle init walk after
@@ -277,7 +286,7 @@ Known weaknesses (found by review or tests, not fixed):
   boot-25g), and an ACK beyond them is dropped as BUF_FULL.
 - Responder: the address of a Write packet is not compared with the previous packet's of its
   message (the 48-bit start would not fit in the context word); after a refusal the responder's
-  own QP stays ready-to-send (the QP error path is not built).
+  own QP stays ready-to-send (the responder does not report to the QP error path yet).
 - Descriptor cache: cells are still chosen by the low QPN bits (storage that follows active
   QPs is not built; `doc/units/desc.rst` gives the arithmetic), so with 1,024 active QPs every
   turn refills its cell and waits one memory read latency. The cache is not told
@@ -329,11 +338,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
   latencies still add up past the budget.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
-  one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
-  CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
-  not reported) and a scatter write error gives a success CQE: silent data corruption
-  (`AXI_ERR_SUCCESS`). A descriptor refill SLVERR stops the victim QP and the other QPs
-  complete, but the victim's WQEs get no error CQE (`top/axi_err_desc_boot`). A CQE write error
+  one QP): descriptor, context and gather (`AXI_ERR_NO_CQE`): the victim's error is reported,
+  its error state written, one asynchronous event queued and one flush request issued, and the
+  other QPs complete byte-exact, but the flush's error CQEs come from the requester ACK
+  handling, whose flush side is not in this tree, so the victim's WQEs get no CQE. Scatter
+  (`AXI_ERR_SUCCESS`): the responder does not report its scatter write errors yet, so a scatter
+  write error still gives a success CQE: silent data corruption. A CQE write error
   (`top/axi_err_cmpl_boot`) is reported as specified.
 - `make test` is not yet within the ten-minute aim: `.ci/run` (lint, test, elab) in a clean clone
   of the merged tree took 19.5 minutes of wall time on this 8-core machine (103 CPU-minutes;
