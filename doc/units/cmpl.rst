@@ -232,10 +232,56 @@ Not built yet
 Verification status
 -------------------
 
-Run: Verilator ``--lint-only -Wall`` and slang ``-Werror`` on ``omr_completion`` with both
-configurations; Yosys elaboration as in ``make elab`` on both; a private smoke simulation (not
-part of ``dv/``) on both configurations with the bound checkers ``omr_completion_chk``,
-``omr_fifo_sync_chk`` and ``omr_ram_1r1w_chk``: create four CQs, send CQEs, a receive CQE held
-until ``scatter_done_seq`` while a later send CQE passes it, CQE contents and owner bit, overflow
-without overwrite and its event-queue entry, consumer-index doorbell and ring wrap (owner 0 on the
-second pass), read command, invalid CQ, interrupts with count moderation.
+Run on this version (the designer ran no test of this unit's own; its error path and event
+queue ring have no unit testbench):
+
+- ``make lint`` (Verilator ``-Wall``, slang, Verible format, register outputs) passes on both
+  configurations; ``make elab``: see the README's measured results for the last run.
+- Top level, boot-25g: ``top/write_basic_boot``, ``top/write_random_boot``,
+  ``top/regs_check_boot``, ``top/cq_overflow_boot`` and ``top/axi_err_cmpl_boot`` pass;
+  ``top/axi_err_desc_boot``, ``_ctx_boot``, ``_gather_boot``, ``_gather_decerr_boot`` end as
+  known failures ``AXI_ERR_NO_CQE`` (no error CQE: the ACK handling's flush side is not in this
+  tree) and ``top/axi_err_scatter_boot``, ``_scatter_decerr_boot`` as ``AXI_ERR_SUCCESS`` (the
+  responder does not report yet). Enclosure-100g: see the README.
+- A private monitor bound into the top-level testbench (outside the repository, not part of
+  ``dv/``) printed the error path's actions in the four boot-25g runs of the descriptor,
+  context and gather clients: each victim (QP 8) got exactly one state write (word 0 went from
+  ``...3002`` to ``...3003``, ready-to-send to error, by the set-bits write; for the context
+  client the write met the error line and was dropped, the line already holding the error
+  state), one flush request with status 8 and one event with cause 8, in that order; in the
+  gather runs the victim's two further frame errors were absorbed by its episode. Those runs'
+  scoreboards found every other QP's data and CQEs exact.
+- A private smoke bench of ``omr_completion`` alone (boot-25g, with ``omr_completion_chk`` and
+  ``omr_completion_qperr_chk`` bound): reports of one QP from three sources give one state
+  write, one event and one flush; a ``WR_FLUSH`` report gives one more flush only; a QP
+  configured again opens a new episode; the ring in DRAM gets entries at base + 32 x slot with
+  the event word and owner bit, the third event of a two-entry ring sets ``AEQ_PI.overflow``
+  and is not written, and the completed entry writes raise the queue's vector.
+
+Census (Yosys ``read_slang``; ``synth -flatten -run :fine``: cells, flip-flop bits, ``$mem``
+arrays; then ``opt -fast -full; techmap; opt -fast; abc; opt -fast``: generic gates),
+``omr_completion`` alone, before (the unit without the error path and the ring) and after:
+
+=================== ================== ================== ================== ==================
+Figure              enclosure-100g     enclosure-100g     boot-25g           boot-25g
+                    before             after              before             after
+=================== ================== ================== ================== ==================
+cells (coarse)      768                1,005              744                981
+generic gates       17,950             20,566             18,122             19,762
+flip-flop bits      6,825              7,093              6,705              6,923
+memories            1024 x 85, 32 x 20 1024 x 85, 32 x    16 x 85            16 x 85, 8 x 6
+                                       21, 8 x 14
+=================== ================== ================== ================== ==================
+
+The growth: the QP error path (about 780 gates at boot-25g: merge, episode table, E1/E2, flush
+queue), the ring (producer index, full check, write register, about 1,000 more gates in
+``omr_completion_aeq``) and the 256-bit write selection between CQEs and ring entries (about
+550). The flow's figure was not run (``make synth``); the unit was not timed. Deepest new
+paths for 400 MHz: E1 (8 equality compares of ``QPN_W`` bits and the E2 forward, then the
+decision register) and the ring's full check (16-bit subtract and compare, then the push select
+and the producer index add).
+
+Not run: a testbench of the unit against a model (the error path's episode rule, the ring's
+wrap and owner bit on the second pass, the event queue's interaction with CQ overflow events
+under load), the enclosure-100g smoke, and any test of the two-entry pulse queues in
+``omr_top`` filling up.

@@ -663,7 +663,13 @@ Not built, limits
   write, so two clients that each read a context and write back the same word with op 0 can lose
   an update; such clients write disjoint words, use the set, clear or field operations, or one
   unit owns each read-modify-write sequence.
-- The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client): the
+- Run with the ``op`` field (this version): ``make lint``, ``make elab`` on both configurations;
+  ``unit/ctx_cache`` 26 of 26 pass (with the new ``a_req_op`` check of ``omr_ctx_cache_chk``
+  bound); top level ``top/write_basic_boot``, ``top/write_random_boot``,
+  ``top/regs_check_boot``, ``top/cq_overflow_boot``, ``_enc`` pass, the ``top/axi_err_*``
+  runs end as their listed known failures.
+- The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client; its
+  port hookup was changed for that, nothing else): the
   set, clear and field operations are exercised only by the top-level runs through the register
   file (field writes of word 11 on every doorbell) and the completion unit (set bits of word 0 on
   a QP error).
@@ -737,6 +743,28 @@ before: 1056 x 24, 2 x 1024 x 16, 1024 x 4, 26 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 64.
 growth is the
 stage 3 registers (about 1,100 bits), the descriptor head FIFO and the poisoned-QP table; the
 cells grow with the spill and error logic.
+
+The write operation field (``op``), measured the same way on its own (before: the version
+above; after: with ``op`` carried through the arbiter, lookup, hit FIFO and logical queues, and
+the operation select in the words of ``OMR_CTX_OP_WORDS``), and after a generic gate mapping
+(``opt -fast -full; techmap; opt -fast; abc; opt -fast``, memories left as arrays):
+
+=================== ================== ================== ================== ==================
+Figure              enclosure-100g     enclosure-100g     boot-25g           boot-25g
+                    before             after              before             after
+=================== ================== ================== ================== ==================
+cells (coarse)      10,752             10,780             3,049              3,077
+generic gates       66,929             69,643             55,262             54,905
+flip-flop bits      24,280             24,300             23,437             23,457
+memory bits         1,151,776          1,152,304          67,272             67,320
+=================== ================== ================== ================== ==================
+
+The memory growth is the two ``op`` bits in each logical-queue cell (264 and 24 cells). With the
+operation select on all sixteen words the boot-25g gate count was 61,983 (+12 %), hence
+``OMR_CTX_OP_WORDS``. The enclosure-100g gate difference (+4 %) was not traced further (the
+added logic is the same as at boot-25g, whose count did not grow; ``abc`` results on a netlist
+of this size move by a few per cent with small changes). The flow's figure (115,080 cells at
+boot-25g, ``make synth``) was not run again.
 
 Timing: nothing was timed; the paths changed for 400 MHz are named in section "Structure"
 (stage 3 registers on the enqueue, drain job, fill command and descriptor release; descriptor
