@@ -69,6 +69,7 @@ Port                                   Width                     Function
 ``s_ctx_req_valid``, ``_ready``        ``NUM_CLIENTS``           client requests
 ``s_ctx_req_qpn``                      ``NUM_CLIENTS*QPN_W``
 ``s_ctx_req_write``                    ``NUM_CLIENTS``           1 write (posted), 0 read
+``s_ctx_req_op``                       ``NUM_CLIENTS*2``         write operation (below); 0 for reads
 ``s_ctx_req_wmask``                    ``NUM_CLIENTS*16``        one bit per 64-bit context word
 ``s_ctx_req_wdata``                    ``NUM_CLIENTS*1024``
 ``s_ctx_req_tag``                      ``NUM_CLIENTS*8``
@@ -93,7 +94,34 @@ Port                                   Width                     Function
 ====================================== ========================= ===================================
 
 Semantics (:doc:`../architecture`, context cache client port): reads return the line; writes are
-posted and replace the words selected by the mask. All requests of all clients for one QP take
+posted and modify each 64-bit word selected by the mask by the request's operation ``op``
+(``OMR_CTX_OP_*``), applied at the data stage (X2) to the current line, in the QP's request
+order:
+
+== ========= =====================================================================================
+op Name      New word
+== ========= =====================================================================================
+0  write     ``wdata`` (the word is replaced; the only operation before this field existed)
+1  set       ``word | wdata``
+2  clear     ``word & ~wdata``
+3  field     bits 63:32 kept; bits 31:0 = ``(word[31:0] & ~wdata[63:32]) | (wdata[31:0] &
+             wdata[63:32])``: the low half written under the bit mask in ``wdata``'s high half
+== ========= =====================================================================================
+
+Operations 1 to 3 apply to the words of ``OMR_CTX_OP_WORDS`` only (``omr_defs.vh``; words 0 and
+11): each such word costs a 64-bit operation select in X2 (about 400 gates), so the select is
+built only where a word has two writers; any other masked word is replaced (operation 0) whatever
+the operation. A client must not ask for operation 1 to 3 on another word, and a read carries
+operation 0 (``omr_ctx_cache_chk``, ``a_req_op``). Adding a word to ``OMR_CTX_OP_WORDS`` gives
+it the operations.
+
+Set, clear and field writes are atomic read-modify-writes: the cache reads the word and writes it
+back in one execute pass, ordered with every other request of the QP, so two units can update
+different bits of one word (the completion unit's error state in word 0, which firmware writes;
+the register file's ``rq_pi`` and ``sq_pi`` fields of word 11, written by different doorbells)
+without losing either update. Only a write (op 0) of all sixteen words counts as a whole-line
+write (the register file's rewrite that clears an error line or a poisoned QP); a set, clear or
+field write to an error line is dropped like any other partial write. All requests of all clients for one QP take
 effect in the order the cache accepted them (one request is accepted per cycle, so acceptance
 order is a total order); a read returns the line with every earlier accepted write applied,
 including the reading client's own. Responses to one client for one QP return in request order;
@@ -226,8 +254,10 @@ operation per cycle, and is taken every cycle (2 entries suffice; it never fills
 
 - X1: data RAM read of the line, hit FIFO pop (hit-FIFO count - 1, a write's credit returns);
 - X2: the line comes from X3 if X3 holds the same line (not yet written), else from X4 (written
-  in the cycle of this read, which returns the old word), else from the RAM; a write replaces the
-  words of its mask (read-modify-write), a fill replaces the line;
+  in the cycle of this read, which returns the old word), else from the RAM; a write modifies the
+  words of its mask by its operation (replace, OR, AND NOT, or the field write: a 64-bit 4:1
+  select after the forwarding select, in the words of ``OMR_CTX_OP_WORDS``), a fill replaces
+  the line;
 - X3: write the line back (write, fill); a read writes its reorder-buffer slot and reports
   ``(client, slot, tag)``; a victim read writes the write-back buffer entry.
 
@@ -614,7 +644,9 @@ Not built, limits
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.
-- Atomic field operations (set bits, clear bits, add) at the data stage are not built.
+- Of the atomic field operations at the data stage, set bits, clear bits and the field write
+  are built; add and compare-and-write are not, nor a read-for-update that holds the QP's later
+  requests.
 - No ECC or parity on the RAMs.
 - While the spill queue is active, requests of QPs whose line still carries a stale spill mark
   (a line allocated from the spill queue in an earlier episode and not touched since) spill too;
@@ -626,10 +658,21 @@ Not built, limits
 - The response arbiter's request depends on the client's ``m_ctx_rsp_ready``, which reaches the
   reorder buffer's read address through the five-way round robin and the completion FIFO head
   mux in the same cycle; a client whose ready comes from deep logic lengthens that path.
-- Read-modify-write is per request: a write replaces the words of its mask on the current line,
+- Read-modify-write is per request: a write modifies the words of its mask on the current line,
   in acceptance order. The cache does not hold a line between one client's read and its later
-  write, so two clients that each read a context and write back the same word can lose an
-  update; clients write disjoint words, or one unit owns each read-modify-write sequence.
+  write, so two clients that each read a context and write back the same word with op 0 can lose
+  an update; such clients write disjoint words, use the set, clear or field operations, or one
+  unit owns each read-modify-write sequence.
+- Run with the ``op`` field (this version): ``make lint``, ``make elab`` on both configurations;
+  ``unit/ctx_cache`` 26 of 26 pass (with the new ``a_req_op`` check of ``omr_ctx_cache_chk``
+  bound); top level ``top/write_basic_boot``, ``top/write_random_boot``,
+  ``top/regs_check_boot``, ``top/cq_overflow_boot``, ``_enc`` pass, the ``top/axi_err_*``
+  runs end as their listed known failures.
+- The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client; its
+  port hookup was changed for that, nothing else): the
+  set, clear and field operations are exercised only by the top-level runs through the register
+  file (field writes of word 11 on every doorbell) and the completion unit (set bits of word 0 on
+  a QP error).
 
 Verification status
 -------------------
@@ -700,6 +743,28 @@ before: 1056 x 24, 2 x 1024 x 16, 1024 x 4, 26 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 64.
 growth is the
 stage 3 registers (about 1,100 bits), the descriptor head FIFO and the poisoned-QP table; the
 cells grow with the spill and error logic.
+
+The write operation field (``op``), measured the same way on its own (before: the version
+above; after: with ``op`` carried through the arbiter, lookup, hit FIFO and logical queues, and
+the operation select in the words of ``OMR_CTX_OP_WORDS``), and after a generic gate mapping
+(``opt -fast -full; techmap; opt -fast; abc; opt -fast``, memories left as arrays):
+
+=================== ================== ================== ================== ==================
+Figure              enclosure-100g     enclosure-100g     boot-25g           boot-25g
+                    before             after              before             after
+=================== ================== ================== ================== ==================
+cells (coarse)      10,752             10,780             3,049              3,077
+generic gates       66,929             69,643             55,262             54,905
+flip-flop bits      24,280             24,300             23,437             23,457
+memory bits         1,151,776          1,152,304          67,272             67,320
+=================== ================== ================== ================== ==================
+
+The memory growth is the two ``op`` bits in each logical-queue cell (264 and 24 cells). With the
+operation select on all sixteen words the boot-25g gate count was 61,983 (+12 %), hence
+``OMR_CTX_OP_WORDS``. The enclosure-100g gate difference (+4 %) was not traced further (the
+added logic is the same as at boot-25g, whose count did not grow; ``abc`` results on a netlist
+of this size move by a few per cent with small changes). The flow's figure (115,080 cells at
+boot-25g, ``make synth``) was not run again.
 
 Timing: nothing was timed; the paths changed for 400 MHz are named in section "Structure"
 (stage 3 registers on the enqueue, drain job, fill command and descriptor release; descriptor
