@@ -1,10 +1,35 @@
 Requester ACK handling
 ======================
 
-The requester ACK handling (``rtl/ack``, module ``omr_ack_handler``) keeps every QP's
-outstanding WQEs, processes ACK and NAK headers from the RX parser, releases acknowledged WQEs,
-asks the completion unit for send CQEs, keeps the acknowledgement state of the QP context
-(words 9 and 15) and wakes the scheduler when a QP's window moved.
+The requester ACK handling (``rtl/ack``, top module ``omr_ack_handler``) takes the ACK and NAK
+headers from the RX parser, the timer fires of the retransmit timer and the flush requests of
+the completion unit's error path. It keeps the requester's acknowledgement position of each QP
+in the QP context (words 9 and 15, its only writes), releases acknowledged WQEs in send-queue
+order by re-reading them from the send queue in DRAM through its own DMA read client, asks the
+completion unit for a send CQE per signaled WQE, and takes the retransmission decisions (sequence
+NAK, timeout, RNR NAK, retry and RNR counts and limits), which it passes on as a wake with
+``kick`` to the scheduler, a command to the timer and a QP error to the completion unit. It holds
+no state per QP and no record per WQE: its state is a table of ``NJOBS`` jobs, one per QP being
+worked on.
+
+Files
+-----
+
+=============================== ===============================================================
+File                            Function
+=============================== ===============================================================
+``omr_ack_handler.v``           top: input classification and arbitration, the submodules, the
+                                send CQE queue, events
+``omr_ack_jobs.v``              job table: merge and allocation, phases, the context response,
+                                the release step (one WQE control segment per cycle), picks for
+                                the context port, the WQE read and the write-back
+``omr_ack_wqe_parse.v``         WQE re-read data: segment position, control-segment fields, the
+                                WQE's PSN span from its length and the QP's MTU
+``omr_ack_rd_req.v``            WQE re-read requests: segment count and address, two stages
+``omr_ack_decide.v``            write-back decision (words 9 and 15, timer command, wake, QP
+                                error), the context request register and the output queues for
+                                wakes, timer commands and QP errors
+=============================== ===============================================================
 
 Parameters
 ----------
@@ -14,199 +39,271 @@ Parameter      Meaning
 ============== ================================================================================
 ``CONFIG``     0 enclosure-100g, 1 boot-25g; sets the defaults below
 ``NUM_QP``     QPs, a power of two up to 16,384 (16,384; 64); ``QPN_W`` is its log2
-``NUM_CELLS``  outstanding-WQE records shared by all QPs, at least ``2 * NJOBS`` (1,024; 128)
-``NJOBS``      job slots, a power of two from 2 to 64 (8)
-``WAKE_DEPTH`` wake FIFO entries, 1 to 16 (4)
+``DATA_W``     DMA read data width, 128, 256 or 512 (512; 128)
+``NJOBS``      job slots, a power of two from 2 to 32 (8)
+``READ_SEGS``  most 64-byte segments in one WQE re-read request, 1 to 16 (8)
+``OUT_DEPTH``  entries of each output queue (wake, timer command, QP error), 2 to 16 (4)
 ============== ================================================================================
 
 Ports
 -----
 
-All streams are valid/ready (:doc:`../architecture`, streams between units).
+All streams are valid/ready (:doc:`../architecture`, streams between units). ``QPN_W`` is log2
+of ``NUM_QP``.
 
-========================= ======================================================================
-Port group                Use
-========================= ======================================================================
-``s_sent_*``              ``sent`` stream: ``qpn[QPN_W]``, ``last_psn[24]``, ``wqe_idx[16]``,
-                          ``nseg[3]``, ``wr_id[64]``, ``opcode[8]``, ``signaled``,
-                          ``byte_len[32]``. ``s_sent_ready`` is low during the init walk and
-                          while no record is free.
-``s_rxrsp_hdr_*``         ``rxrsp`` header: uses ``qpn``, ``opcode``, ``psn`` and ``synd[8]``.
-``s_rxrsp_data_*``        ``valid``, ``ready`` (always 1), ``last``: beats are drained.
-``m_ctx_req_*``,          context cache client port (client ``OMR_CTXC_ACK``): reads with
-``s_ctx_rsp_*``           ``tag`` = job slot, writes of words 9 and 15 only; ``s_ctx_rsp_ready``
-                          is always 1.
-``m_scqe_*``              ``scqe`` stream to the completion unit.
-``m_wake_valid``,         ``wake`` stream to the scheduler: ``qpn[QPN_W]``.
-``m_wake_ready``,
-``m_wake_qpn``
-``m_qps_drop_valid``,     one pulse per response dropped because the QP is not in ready-to-send,
-``m_qps_drop_qpn``        for the RX parser's drop record and ``QP_STATE`` counter.
-``init_done``             the multi-queue's init walk is complete.
-``evt[7:0]``              events, below.
-========================= ======================================================================
+=========================== ====================================================================
+Port                        Use
+=========================== ====================================================================
+``clk``, ``rst``            core clock, synchronous reset
+``s_rxrsp_hdr_valid``,      ``rxrsp`` header from the RX parser: ``qpn[QPN_W]``, ``opcode[8]``,
+``s_rxrsp_hdr_ready``,      ``psn[24]``, ``synd[8]``, ``msn[24]``. Headers other than ACK/NAK
+``s_rxrsp_hdr_*``           (opcode ``ACK`` with syndrome kind ACK, RNR NAK or NAK) are taken
+                            and dropped at once.
+``s_rxrsp_data_valid``,     ``rxrsp`` payload beats: ``ready`` is always 1, beats are drained
+``s_rxrsp_data_ready``,     (Read responses are not built).
+``s_rxrsp_data_last``
+``s_tmr_fire_valid``,       ``tmr_fire`` from the timer: ``qpn[QPN_W]``, ``kind`` (0 timeout,
+``s_tmr_fire_ready``,       1 RNR wait over).
+``s_tmr_fire_qpn``,
+``s_tmr_fire_kind``
+``s_flush_valid``,          ``flush`` from the completion unit's error path: ``qpn[QPN_W]``,
+``s_flush_ready``,          ``status[8]`` (the cause, written into the first error CQE).
+``s_flush_qpn``,
+``s_flush_status``
+``m_ctx_req_*``,            context cache client port (client ``OMR_CTXC_ACK``): ``valid``,
+``s_ctx_rsp_*``             ``ready``, ``qpn[QPN_W]``, ``write``, ``wmask[16]``,
+                            ``wdata[1024]``, ``tag[8]``; response ``valid``, ``ready`` (always
+                            1), ``tag[8]``, ``data[1024]``. Reads with ``tag`` = job slot;
+                            writes of words 9 and 15 only (both in every write).
+``m_rd_req_*``,             DMA read client ``OMR_DMA_RD_ACK`` (3): request ``valid``,
+``s_rd_data_*``             ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]`` (= job slot); data
+                            ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``,
+                            ``err``.
+``m_scqe_*``                ``scqe`` stream to the completion unit, unchanged: ``cqn[16]``,
+                            ``qpn[QPN_W]``, ``wr_id[64]``, ``byte_len[32]``, ``imm[32]`` (0),
+                            ``op[8]``, ``status[8]``, ``flags[8]`` (0), ``wqe_idx[16]``,
+                            ``wait_seq[16]`` (0).
+``m_wake_valid``,           ``wake`` to the scheduler: ``qpn[QPN_W]``, ``kick`` (1: queue the QP
+``m_wake_ready``,           even when it is idle, for a replay).
+``m_wake_qpn``,
+``m_wake_kick``
+``m_tmr_cmd_valid``,        ``tmr_cmd`` to the timer: ``qpn[QPN_W]``, ``op[2]`` (0 re-arm, 1
+``m_tmr_cmd_ready``,        disarm, 2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2
+``m_tmr_cmd_qpn``,          the RNR NAK's timer code).
+``m_tmr_cmd_op``,
+``m_tmr_cmd_code``
+``m_qperr_valid``,          ``qperr`` to the completion unit: ``qpn[QPN_W]``, ``status[8]``
+``m_qperr_ready``,          (6 retry count exceeded, 7 RNR retry count exceeded, 9, 4, 5 for
+``m_qperr_qpn``,            the remote NAKs invalid request, remote access, remote operational,
+``m_qperr_status``          8 for an AXI error on the WQE re-read).
+``m_qps_drop_valid``,       one pulse per response dropped because its QP is not in
+``m_qps_drop_qpn``          ready-to-send (the RX parser's drop record, ``QP_STATE``).
+``evt[7:0]``                events, below.
+=========================== ====================================================================
 
-In ``omr_top`` the wake stream drives the wires ``wake_valid`` and ``wake_qpn``; ``wake_ready``
-is tied to 1 until the scheduler's wake input is connected, so every wake is taken and, for
-now, ignored.
+There is no ``sent`` input and no ``init_done`` output (no state to initialize). In ``omr_top``
+until the other ends are built: ``tmr_cmd_ready`` 1, ``tmr_fire_valid`` 0, ``flush_valid`` 0,
+``qperr_ready`` 1, and the scheduler takes ``wake`` without ``kick``; the segmenter's ``sent``
+records are accepted and dropped there (``sent_ready`` 1) until the segmenter stops sending them.
 
-Outstanding WQE records
+Context fields
+--------------
+
+Read from the line: word 0 (state, MTU code, retry limit, RNR limit, timeout code), word 3
+(``sq_base``, ``sq_log``), word 4 (send CQ), word 6 (``next_psn``), word 9, word 11 (``sq_pi``,
+bits 31:16, written by the register file on each SQ doorbell) and word 15. Written (this unit is
+their one writer):
+
+- Word 9: ``una_psn`` [23:0] (oldest unacknowledged PSN), ``una_wqe_psn`` [47:24] (first PSN of
+  the WQE at ``sq_done``), ``sq_done`` [63:48] (SQ index of the oldest unreleased WQE).
+- Word 15: ``msn_done`` [23:0] (WQEs released, modulo 2^24), ``retry_cnt`` [26:24],
+  ``rnr_cnt`` [29:27], ``replay_seq`` [31:30], ``retx_count`` [47:32] (replay decisions,
+  saturating), ``nak_count`` [63:48] (NAKs and RNR NAKs received, saturating).
+
+Firmware creates the QP with ``una_psn``, ``una_wqe_psn`` and ``next_psn`` equal to the initial
+PSN and the other fields of words 9 and 15 zero.
+
+Events: inputs and jobs
 -----------------------
 
-Each ``sent`` transfer (one per WQE) becomes a 148-bit record ``{byte_len, signaled, opcode,
-wr_id, nseg, wqe_idx, last_psn + 1}`` appended to the QP's queue in ``omr_multi_queue``: one
-queue per QP (``NUM_QUEUES = NUM_QP``), ``NUM_CELLS`` records shared by all QPs. The record is
-written once into the multi-queue's cell RAM. The multi-queue is built with ``PEEK = 1``: a
-request either looks at a queue's head without removing it or pops it
-(:doc:`common_cells`, ``omr_multi_queue``), so a record that an ACK does not cover stays at the
-head of its queue and no second (parking) queue per QP is needed.
+Each input becomes an *event* for one QP:
 
-Sent-record ordering. The segmenter releases a WQE's last packet command only after that WQE's
-``sent`` record has been accepted here (:doc:`../architecture`, sent-record ordering), so an ACK
-can never cover a WQE whose record is not yet held. This unit relies on it: it never looks for a
-record that might still arrive. An ACK that covers only part of a WQE (a packet before its last)
-releases nothing of that WQE and moves ``una_psn`` only.
+- ACK with PSN ``p``: acknowledges every PSN up to ``p``; its boundary is ``ub = p + 1`` (the
+  first PSN not acknowledged).
+- NAK (sequence error code 0; invalid request 1, remote access 2, remote operational 3) and
+  RNR NAK with PSN ``p``: acknowledge the PSNs before ``p``, ``ub = p``. A NAK with a code above
+  3 is taken as a sequence error.
+- Timer fire: timeout (kind 0) or RNR wait over (kind 1); no boundary.
+- Flush: status.
 
-Jobs and the merge rule
------------------------
+A response (ACK or NAK) carries its MSN: the responder's count of completed messages.
 
-An ACK header with PSN ``p`` acknowledges every packet up to ``p``; a NAK (sequence error or any
-other code) and an RNR NAK acknowledge the packets before ``p``: the boundary is ``p - 1``
-(:doc:`../transport`, syndrome table). The unit keeps ``ub`` = boundary + 1 (the first PSN not
-acknowledged). Each response is taken by a *job*; ``NJOBS`` job slots exist.
+ACK/NAK headers and timer fires share one input register; when both are valid, a header and a
+fire for the same QP take the header first; otherwise they alternate. Flush requests have their
+own register.
 
-- A job *accepts merges* from its allocation until its write-back enters the context request
-  register (or until it is dropped, below). At most one such job exists per QP.
-- An ACK, NAK or RNR NAK for a QP with a job that accepts merges is merged into it in the cycle
-  it reaches the job table: the job's ``ub`` becomes the later of the two (PSN order modulo
-  2^24, half range), a NAK or RNR NAK adds one to the job's NAK count, and the job's response
-  count grows by one. A merge that moves ``ub`` in any phase before the write-back makes the
-  job look at its queue's head again, so no decision taken on the old boundary is kept.
-- Otherwise the response takes a free slot (lowest index) as a new job.
-- The input holds (``s_rxrsp_hdr_ready`` low for ACK/NAK headers) only when the response needs
-  a new job and no slot is free, or when the QP's job already holds 255 responses (its response
-  count is 8 bits). No ACK waits behind another QP's work.
+A *job* holds one QP's events from allocation to its write-back. A job accepts merges from its
+allocation until its write-back enters the context request register; at most one such job
+exists per QP. An ACK, NAK or timer fire for a QP with a job that accepts merges is merged into
+it: the boundary becomes the later of the two (PSN order modulo 2^24, half range; the merged
+response's MSN goes with the later boundary), a NAK adds to the job's NAK count and sets the
+job's NAK kind, a fire sets the job's timeout or RNR-over flag. Otherwise the event takes a free
+slot. The input register holds only when the event needs a new job and no slot is free, or when
+its QP's job already holds 255 responses. No ACK waits behind another QP's work.
+
+A flush never merges: it takes a new job once no job of its QP exists (it holds only the flush
+input) and that job accepts no merges; an ACK or fire for the QP meanwhile takes a job of its
+own, which finds the QP in the error state and is dropped.
 
 Job processing
 --------------
 
-1. Context read: new jobs are loaded into the context request register one per cycle, after
-   any write-back that is ready (write-backs first).
-2. Context response (tag = slot): a QP not in ready-to-send turns the job into a drop: one
-   ``m_qps_drop_valid`` pulse (and ``evt[3]``) per response in the job, one per cycle; nothing
-   is written. Otherwise the job keeps ``una_psn``, ``sq_done`` and words 9 and 15 as read, the
-   send CQ (word 4) and, as its una limit ``lim``, the context's ``next_psn`` (word 6). If the
-   boundary is at or after ``una_psn`` the job starts releasing, else (a stale or duplicate
-   response) it goes to its write-back.
-3. Release: the job looks at its queue's head. A head whose ``last_psn`` is at or before the
-   boundary (``last_psn + 1`` at or before ``ub``) is *covered*: it is released at once (a send
-   CQE is requested if it is signaled, ``sq_done`` becomes ``wqe_idx + nseg``, ``lim`` becomes
-   ``last_psn + 1`` if that is later), the job pops it and looks at the next head. An empty
-   queue or a head not covered ends the releases. An ACK releasing ``k`` WQEs costs ``2k + 1``
-   multi-queue requests.
-4. Write-back: word 9 is written when the job acknowledged new packets or released a WQE, with
-   ``una_psn`` = ``ub`` if ``ub`` is at or before ``lim``, else ``lim`` (only when the boundary
-   is at or after the old ``una_psn``; else ``una_psn`` is unchanged), and the new ``sq_done``;
-   the retry and RNR counts, the timer flag and the other bits are written back as read. Word
-   15 is written when the job holds a NAK: ``nak_count`` plus the job's NAK count,
-   ``retx_count`` as read. The mask has exactly the words written; a job that changed nothing
-   writes nothing and sends no wake. The slot is freed when the write-back enters the request
-   register.
+1. Context read (one request register, write-backs first).
+2. Context response. A flush job goes to the flush walk (below). A QP not in ready-to-send
+   turns any other job into a drop: one ``m_qps_drop`` pulse (and ``evt[3]``) per response in
+   the job, nothing written, fires forgotten. Otherwise the job keeps words 9 and 15 and the
+   fields above; a job without a response takes ``una_psn`` as its boundary.
+3. Capped boundary ``ubx``: the boundary if it is at or before ``next_psn``, else ``next_psn``
+   (the cap, below). It is recomputed from the registers one cycle after a merge moves the
+   boundary.
+4. Release walk. While ``una_wqe_psn`` is before ``ubx`` the job reads the send queue from
+   ``sq_done`` (one request of ``n`` segments at a time: ``n`` the least of ``READ_SEGS``, the
+   PSNs ``ubx - una_wqe_psn`` and the segments to the ring's end; a WQE has at least one
+   segment and one PSN, so the request reaches the control segment of every WQE it can
+   release when each has one segment). Each control segment (the segment at ``sq_done``) gives
+   the WQE's PSN span: 1 for a length of 0, else ``ceil(length / MTU)`` (a Read's span is its
+   response count, the same figure). The WQE is *covered* when ``una_wqe_psn + span`` is at or
+   before ``ubx``: it is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
+   1``, a success send CQE if it is signaled) and the walk looks at the next control segment;
+   extension segments are skipped. A WQE not covered stops the walk; the rest of the request's
+   data is drained. When a request's data ends and the walk has not stopped, the next request
+   starts at the new ``sq_done``. A merge that moves the boundary while the walk runs or after
+   it stopped sends the job back to step 3. ``nseg`` 0 is taken as 1.
+5. Decision and write-back (below), then the job's slot is free.
 
-Ordering:
+Flush walk: the job completes every WQE from ``sq_done`` up to ``sq_pi`` (word 11) in order with
+an error CQE, signaled or not: the first with the flush's status, the rest with status 3
+(``WR_FLUSH_ERR``); reads as in step 4 with ``n`` bounded by ``sq_pi - sq_done``; each CQE
+advances ``sq_done`` and ``msn_done``. The producer index comes from the context, not from the
+flush request, so a doorbell posted after the error (whose flush follows as another request)
+is flushed by its own job. Then words 9 and 15 are written (``una_psn`` and ``una_wqe_psn``
+unchanged) and the timer is disarmed (op 1); no wake.
 
-- Per QP, a job's context read is issued after the previous job's write-back, through the one
-  request register, and the context cache keeps a client's requests for one QP in order, so
-  each QP's read-modify-write of words 9 and 15 sees the previous one.
-- Send CQEs of one QP are requested in WQE order: only one job per QP releases at a time, and the
-  multi-queue returns results in request order.
-- The multi-queue requests of all jobs are served oldest job first (allocation order): the oldest
-  job finishes and frees its slot, and the next ACK's context read overlaps the releases of the
-  others. (Round robin would move all jobs in step and leave the context port idle while they
-  release.)
+An AXI error on a re-read (``err`` on a beat) stops the walk of that job: nothing is released
+from that beat on, and the decision is a QP error with status 8.
 
-ACK past every record (a peer's protocol error)
------------------------------------------------
+Decision
+--------
 
-An ACK whose boundary is past every record held for the QP and past every PSN the QP has sent
-cannot be told apart, when it arrives, from a legal ACK of packets of a WQE whose last packet is
-still to be sent. The unit releases every record it covers (all of them) and limits ``una_psn``
-to ``lim``: the later of the context's ``next_psn`` and the end of the last WQE it released. So
-``una_psn`` never passes a PSN the context or a record accounts for as sent, the send window
-never sees ``una_psn`` after ``next_psn``, and later ACKs are compared with the true state. A
-legal ACK that arrives while the segmenter's turn has not yet written back ``next_psn`` is
-limited the same way; a later ACK moves ``una_psn`` on. The limit is not counted as an error.
+With ``prog``: ``ubx`` is after the ``una_psn`` read; ``una'`` = ``ubx`` if ``prog``, else the
+old ``una_psn``; ``out``: ``una'`` differs from ``next_psn`` (packets outstanding after the job).
+``retry_cnt`` and ``rnr_cnt`` are first cleared when ``prog``. The first case that applies:
 
-Wakes
------
+================================ ==================================================================
+Case                             Result
+================================ ==================================================================
+re-read AXI error                ``qperr`` status 8, timer disarm
+NAK invalid request, remote      ``qperr`` status 9, 4 or 5, timer disarm
+access, remote operational
+RNR NAK                          ``rnr_cnt + 1`` (saturating at 7); beyond ``rnr_limit`` (unless the
+                                 limit is 7, infinite): ``qperr`` status 7 and disarm; else timer
+                                 op 2 with the NAK's timer code
+sequence NAK, or timeout without ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6 and
+``prog``, with ``out``           disarm; else ``replay_seq + 1``, ``retx_count + 1``, timer re-arm
+                                 (op 0), wake with ``kick``
+RNR wait over, with ``out``      ``replay_seq + 1``, ``retx_count + 1``, timer re-arm, wake with
+                                 ``kick`` (the counts unchanged)
+``prog``                         timer re-arm if ``out``, else disarm; wake (``kick`` 0)
+a WQE released                   wake (``kick`` 0)
+================================ ==================================================================
 
-A wake carries the QP of a write-back of word 9 (``una_psn`` moved or a WQE released; a
-response merged into a job gives one wake for the job) and is pushed into the wake FIFO in the
-cycle the context cache accepts that write-back, so the segmenter's next context read sees the
-new ``una_psn`` and ``sq_done``. A wake for the QP at the FIFO's tail, when that entry stays in
-the FIFO after the cycle, is merged into it. A write-back of word 9 enters the request register
-only when the FIFO has room for its wake and for the one of the write-back already there, so a
-wake is never dropped; a full FIFO (``m_wake_ready`` low) holds write-backs only.
+A timeout with ``prog`` or without ``out`` and an RNR wait over without ``out`` are dropped.
+Every NAK and RNR NAK adds one to ``nak_count``. Words 9 and 15 are written (both, in one
+masked write) when anything above happened, a NAK was counted or a WQE was released; a job that
+changed nothing writes nothing and sends nothing. The wake, timer command and QP error of a
+write-back are pushed into their output queues in the cycle the context cache accepts the
+write, so the segmenter's next context read sees the new ``replay_seq``, ``una_psn`` and
+``sq_done``; the write-back enters the request register only when each queue it needs has room
+(counting the entry of the write-back already in the register), so none is ever dropped. A
+wake for the QP at the wake queue's tail is merged into it (``kick`` ORed).
+
+Send CQEs
+---------
+
+One per released signaled WQE (status 0) and one per flushed WQE: ``cqn`` the send CQ (word 4),
+``wr_id`` and ``byte_len`` (the WQE's length) from the control segment, ``op`` 2 for Send and
+Send with immediate, 4 for Read, else 0, ``wqe_idx`` the WQE's SQ index, ``imm``, ``flags``
+and ``wait_seq`` 0. One QP's CQEs leave in SQ order (one job per QP, and the walk takes the
+WQEs in order); the queue holds 4 and the parse pipeline never overfills it.
+
+ACK and timer fire of one QP
+----------------------------
+
+Presented in the same cycle, the ACK is taken first and the fire in a later cycle. The fire
+merges into the ACK's job if that job still accepts merges; the job then applies the ACK first
+and takes the timeout only if the ACK did not advance ``una_psn`` (a timer entry re-armed by an
+advancing ACK would not have fired). A fire that comes after the job's write-back takes a job
+of its own, which reads the context written by the ACK's job: with the window empty it is
+dropped; else it is a replay from the new ``una_psn``, one per fire. So an ACK is never lost
+(its boundary is applied before any decision of the fire) and a replay is never doubled (one
+``replay_seq`` step per job, and one job per fire).
+
+The cap at ``next_psn``
+-----------------------
+
+``una_psn`` never passes the ``next_psn`` of the line the job read. The segmenter writes word 6
+(posted) before it releases any packet command with ``ack_req`` set, and the context cache keeps
+all requests for one QP in order, so the ACK of an ack-request packet always finds ``next_psn``
+at or after its PSN and is never capped. Only a coalesced ACK (by count or timer) of a packet
+without ``ack_req`` can arrive before the segmenter's write of word 6: it is capped, and the ACK
+of the turn's ack-request packet (every message's last packet has one) moves ``una_psn`` on. An
+ACK past every PSN sent (a peer's protocol error) is capped the same way and never moves
+``una_psn`` past ``next_psn``. The cap is not counted.
+
+MSN check
+---------
+
+After a job's walk, when the job's boundary came from a response, was not capped, is at or
+after the ``una_psn`` read and the walk ended without an AXI error, ``msn_done`` must equal that
+response's MSN (the responder counts the messages whose last PSN is before the boundary, which
+are exactly the WQEs released). A difference is counted (``evt[5]``) and changes nothing: the
+PSN spans decide the releases.
 
 Stalls
 ------
 
-Exhaustive list of what holds what:
+- ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input register is full
+  and its event can neither merge nor take a free slot (or its QP's job holds 255 responses).
+- ``s_flush_ready``: low while the flush register is full and its QP has a job or no slot is
+  free.
+- Write-back: waits for room in the output queues it needs.
+- Context requests: one per cycle; hold while ``m_ctx_req_ready`` is low.
+- WQE re-read: one request in flight per job; ``s_rd_data_ready`` is low while the send CQE
+  queue lacks room for the beats in the parse pipeline.
 
-- ``s_rxrsp_hdr_ready``: low for an ACK/NAK header when the input register is full and the job
-  table cannot take its response (no free slot, or the matched job holds 255 responses).
-  Other headers are always taken.
-- ``s_sent_ready``: low during the init walk and while no record is free.
-- Write-back of word 9: waits for wake FIFO room (only while ``m_wake_ready`` is low).
-- Context request register: one request per cycle; holds while ``m_ctx_req_ready`` is low.
-- Head look-ups wait for a send CQE credit (the 4-entry CQE queue; a credit is taken per
-  look-up and returned when it requests no CQE or when the CQE leaves), so the release result
-  never stalls; only ``m_scqe_ready`` low for long holds them.
-- Multi-queue requests: one per cycle for all jobs, none during the init walk.
+Latency
+-------
 
-Throughput and latency
-----------------------
+(Figures by construction, counted from the RTL; not measured.) ACK header accepted to context
+read request valid: 3 cycles. Context response to the WQE re-read request valid: 4 cycles
+(settle, walk pick, two request stages). First data beat to send CQE valid: 3 cycles. Last beat
+of the walk to the write-back request valid: 3 cycles; wake, timer command and QP error valid
+one cycle after the write is accepted.
 
-Measured with a private smoke bench (below), one-packet WQEs on different QPs, each ACK
-covering one new WQE, every ACK presented back to back, context latency ``L`` (request accepted
-to response), all readys high:
+Pipelining (400 MHz)
+--------------------
 
-==================== ============================== ===============================
-Context latency L    boot-25g, 63 QPs, 126 ACKs     enclosure-100g, 255 QPs, 765 ACKs
-==================== ============================== ===============================
-8 (a hit)            2.90 cycles per ACK            2.98 cycles per ACK
-12                   3.06                           3.11
-16                   3.42                           3.49
-==================== ============================== ===============================
-
-The limit is the multi-queue port: three requests per one-WQE ACK (look-up, pop, look-up).
-Before this design the same case took about 4.2 cycles per ACK and a second ACK for a QP with a
-job held every later ACK. Latency of one ACK on an idle unit: header accepted to context read
-accepted 3 cycles, send CQE valid ``L + 7``, write-back accepted ``L + 12``, wake valid
-``L + 13``.
+No RAM is used: the job table is flops. The release step keeps the loop to one stage: the job's
+``una_wqe_psn``, ``ubx`` and ``sq_done`` selected by the beat's tag, the sum ``una_wqe_psn +
+span`` and the three-operand comparison with ``ubx`` in parallel; the span (length minus one,
+shifted by the MTU, plus one) is computed one stage earlier. ``ubx`` is a register per job. The
+re-read's segment count and its address are two separate stages.
 
 Per-QP on-chip state
 --------------------
 
-The QPN-indexed state of this unit is the multi-queue's per-queue state: tail and enqueue epoch
-(``CELL_W + 1`` bits) and its copy for the dequeue side (``CELL_W + 1``), first cell
-(``CELL_W``), head, dequeue epoch and emptied flag (``CELL_W + 2``), dequeue epoch copy (1),
-with ``CELL_W = log2(NUM_CELLS)``:
-
-================ ========= ============ ============================ ==============
-Configuration    QPs       bits per QP  total                        init walk
-================ ========= ============ ============================ ==============
-enclosure-100g   16,384    45           737,280 bits (5 RAMs)        16,384 cycles
-boot-25g         64        33           2,112 bits                   64 cycles
-================ ========= ============ ============================ ==============
-
-(Before: two queues per QP, 90 bits per QP and a 32,768-cycle init walk at enclosure-100g.)
-Known weakness: the specification's budget is at most 32 on-chip bits per QP in QPN-indexed
-arrays for the whole block, and this unit alone keeps 45 at enclosure-100g. The direction that
-removes them: keep the position of the oldest outstanding WQE in the QP context, take the number
-of WQEs to release from the ACK's MSN, and re-read the released WQEs from the send queue for
-their CQE fields (as replay re-fetches them), so that no record and no queue is held per QP.
-Not built.
+None: zero bits per QP in both configurations, no array indexed by QPN and no init walk. All
+per-QP state is in context words 9 and 15; the job table holds ``NJOBS`` QPs being worked on.
 
 Events
 ------
@@ -216,70 +313,20 @@ Events
 === =============================================================================================
 Bit Counts
 === =============================================================================================
-0   ACK accepted (taken by the job table, merged or new)
+0   ACK accepted (merged or new job)
 1   NAK accepted (sequence error, invalid request, remote access or operational error)
 2   RNR NAK accepted
 3   response dropped: QP not in ready-to-send (the ``QP_STATE`` drop of this unit)
-4   WQE released
-5   send CQE requested
-6   response header other than ACK/NAK dropped (Read responses are not built)
-7   cycle with an ACK held at the input (no free job slot, or its job holds 255 responses)
+4   WQE released (success or flushed)
+5   MSN check failed (above)
+6   replay decided (``replay_seq`` stepped)
+7   timer fire accepted
 === =============================================================================================
 
 Not built
 ---------
 
-- Retransmission: NAKs are counted and recorded in the context, the NAKed WQE stays
-  outstanding; the timer flag and the retry and RNR counts are kept as read. NAK codes 1 to 3
-  will move the QP to the error state when the requester retransmission unit is built.
-- Read responses (opcodes 0x11 to 0x14) and headers with a reserved syndrome kind are dropped
-  and counted; ``rxrsp_data`` beats are drained.
-- The MSN of the ACK is not used (see per-QP on-chip state).
-
-Verification status
--------------------
-
-The unit testbench ``dv/tests/unit/ack_handler`` (written from this document and
-:doc:`../architecture` by someone other than the designer; :doc:`../test_plan`, requester ACK
-handling) has eleven runs over both configurations, all passing: random traffic, merges and
-the 255-response limit, the record pool filling and draining, wake merging, and the throughput
-(3.15 cycles per ACK at enclosure-100g, 3.25 at boot-25g). Also run:
-
-- Verilator ``--lint-only -Wall`` and slang ``-Werror`` of the unit alone and of ``omr_top``
-  (``make lint``), both configurations; Yosys elaboration (``make elab``), both.
-- A private smoke simulation (not part of ``dv/``), both configurations, from
-  random initial state, with the bound checkers ``omr_ack_handler_chk``,
-  ``omr_multi_queue_chk``, ``omr_fifo_sync_chk``, ``omr_skid_buffer_chk``,
-  ``omr_prio_enc_chk``, ``omr_ram_1r1w_chk``: up to 200 QPs with PSNs and SQ indices starting
-  just below their wrap, WQEs of 1 to 4 packets and 1 to 3 segments with random signaling and
-  opcodes, cumulative, partial, stale and duplicate ACKs, NAKs and RNR NAKs, ACKs past every
-  sent PSN (one in 50), read response headers, one QP not in ready-to-send, four QPs with about
-  12,000 responses (heavy merging), one QP with a 600-cycle context latency (its job reaches
-  255 responses and the input holds), random context latency (up to 200 extra cycles) and ready
-  (50 %), CQE and wake backpressure (30 % and 20 % ready). Checked against a queue model: CQE
-  order and fields, CQEs only for covered WQEs, ``una_psn`` never backwards and never past the
-  PSNs sent, final ``una_psn``, ``sq_done`` and NAK count, the kept fields of words 9 and 15, a
-  wake after each QP's last word-9 write-back and none before its first, one drop report per
-  response to the QP not in ready-to-send, no record left in the multi-queue. Throughput as
-  above. A planted fault (merges refused while the context read is in flight) fired
-  ``a_one_job_per_qp``.
-- Yosys census of the unit alone (``read_slang``; ``synth -run :fine -flatten``; ``techmap``;
-  ``stat``: generic cells with flops counted, the RAM wrappers' arrays kept as memories):
-
-  ============== ============= ========== ====================================================
-  Configuration  Cells         Flop bits  Memories
-  ============== ============= ========== ====================================================
-  enclosure-100g 12,584        3,066      8 arrays, 909,312 bits (five 16,384-deep per-queue
-                                          arrays of 45 bits in all, cell data 148 x 1,024, next
-                                          pointers and free list 10 x 1,024 each)
-  boot-25g       11,510        2,830      8 arrays, 22,848 bits
-  ============== ============= ========== ====================================================
-
-  The design with parking queues measured 11,171 cells, 3,913 flop bits and 1,646,592 memory
-  bits (enclosure-100g), 10,141 cells, 3,722 flop bits and 24,960 memory bits (boot-25g). The
-  layout flow and timing were not run on this unit.
-- Top-level runs (both configurations where listed): ``top/write_basic*``,
-  ``top/write_random*``, ``top/write_imm_enc``, ``top/write_imm_boot``, ``top/write_reset*``,
-  ``top/lat_ack_enc`` (55.0 cycles), ``top/tput_64b_256qp_enc`` (3.93 cycles per packet, 2,304
-  ACKs taken, no BUF_FULL drop) and, by hand, ``+qps=256 +wqes=1`` (5.99 cycles per packet, a
-  segmenter limit); all passed.
+- Read responses (opcodes 0x11 to 0x14) are dropped; implied NAKs from Read responses are not
+  detected.
+- Selective-repeat NAK bitmaps: a sequence NAK names only its PSN; the replay rule (Go-Back-N or
+  selective repeat) is the segmenter's.
