@@ -78,6 +78,11 @@ rtl/resp/omr_resp_place.v
 rtl/resp/omr_resp_psn.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_responder.v
+rtl/ack/omr_ack_sel.v
+rtl/ack/omr_ack_wqe_parse.v
+rtl/ack/omr_ack_rd_req.v
+rtl/ack/omr_ack_jobs.v
+rtl/ack/omr_ack_decide.v
 rtl/ack/omr_ack_handler.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v

@@ -365,6 +365,7 @@ module omr_top #(
     wire                        rxreq_data_last;
     // Received ACKs, NAKs and responses (only the fields the ACK handling uses are wired)
     wire                        rxrsp_hdr_valid;
+    wire [      `OMR_MSN_W-1:0] rxrsp_hdr_msn;
     wire                        rxrsp_hdr_ready;
     wire [           QPN_W-1:0] rxrsp_hdr_qpn;
     wire [   `OMR_OPCODE_W-1:0] rxrsp_hdr_opcode;
@@ -863,6 +864,14 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // DMA engine: AXI4 manager shared by the read and write clients
     // -----------------------------------------------------------------------------------------
+    // Reorder-buffer shares in sixteenths, client 3 (ACK handling WQE re-reads) first: gather
+    // keeps 10 and context fills 2; descriptor refills 3 (3 KB) and the re-reads 1 (1 KB) at
+    // enclosure-100g; at boot-25g every partition must hold 256 bytes (the engine's minimum),
+    // so descriptor refills and re-reads take 2 each (256 bytes, one refill of a 4-slot cell)
+    localparam [NRD*5-1:0] RD_SHARE =
+    `OMR_CFG_SEL(CONFIG, {5'd1, 5'd10, 5'd2, 5'd3}, {5'd2, 5'd10, 5'd2, 5'd2});
+    localparam [NRD*4-1:0] RD_WEIGHTS = 16'h1211;
+
     omr_dma_engine #(
         .DATA_W      (DATA_W),
         .AXI_RID_W   (AXI_RID_W),
@@ -872,6 +881,8 @@ module omr_top #(
         .RD_ROB_BYTES(RD_ROB_BYTES),
         .NUM_RD      (NRD),
         .NUM_WR      (NWR),
+        .RD_SHARE    (RD_SHARE),
+        .RD_WEIGHTS  (RD_WEIGHTS),
         .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
     ) u_dma (
         .clk             (core_clk),
@@ -1109,7 +1120,7 @@ module omr_top #(
         .m_rxrsp_hdr_ack_req    (),
         .m_rxrsp_hdr_solicited  (),
         .m_rxrsp_hdr_synd       (rxrsp_hdr_synd),
-        .m_rxrsp_hdr_msn        (),
+        .m_rxrsp_hdr_msn        (rxrsp_hdr_msn),
         .m_rxrsp_hdr_raddr      (),
         .m_rxrsp_hdr_key        (),
         .m_rxrsp_hdr_msg_len    (),
@@ -1237,24 +1248,37 @@ module omr_top #(
     // Requester ACK handling
     // -----------------------------------------------------------------------------------------
 
+    // Streams of the units not yet built on this side: the timer wheel (tmr_cmd taken, no
+    // fire), the completion unit's flush (none) and QP error collector (taken); the
+    // scheduler takes wakes without kick
+    wire ack_tmr_cmd_valid;
+    wire [QPN_W-1:0] ack_tmr_cmd_qpn;
+    wire [`OMR_TMR_OP_W-1:0] ack_tmr_cmd_op;
+    wire [`OMR_TMR_CODE_W-1:0] ack_tmr_cmd_code;
+    wire ack_tmr_fire_ready;
+    wire ack_flush_ready;
+    wire ack_qperr_valid;
+    wire [QPN_W-1:0] ack_qperr_qpn;
+    wire [`OMR_CQS_W-1:0] ack_qperr_status;
+    wire wake_kick;
+    wire unused_ack = ^{ack_tmr_cmd_valid, ack_tmr_cmd_qpn, ack_tmr_cmd_op, ack_tmr_cmd_code,
+        ack_tmr_fire_ready, ack_flush_ready, ack_qperr_valid, ack_qperr_qpn, ack_qperr_status,
+        wake_kick};
+
+    // The segmenter's sent records are no longer used: taken and dropped here
+    assign sent_ready = 1'b1;
+    wire unused_sent = ^{sent_valid, sent_qpn, sent_last_psn, sent_wqe_idx, sent_nseg, sent_wr_id,
+        sent_opcode, sent_signaled, sent_byte_len};
+    assign ack_init_done = 1'b1;
+
     omr_ack_handler #(
         .CONFIG(CONFIG),
         .NUM_QP(NUM_QP),
-        .QPN_W (QPN_W)
+        .QPN_W (QPN_W),
+        .DATA_W(DATA_W)
     ) u_ack (
         .clk               (core_clk),
         .rst               (core_rst),
-        // Sent-WQE records from the segmenter
-        .s_sent_valid      (sent_valid),
-        .s_sent_ready      (sent_ready),
-        .s_sent_qpn        (sent_qpn),
-        .s_sent_last_psn   (sent_last_psn),
-        .s_sent_wqe_idx    (sent_wqe_idx),
-        .s_sent_nseg       (sent_nseg),
-        .s_sent_wr_id      (sent_wr_id),
-        .s_sent_opcode     (sent_opcode),
-        .s_sent_signaled   (sent_signaled),
-        .s_sent_byte_len   (sent_byte_len),
         // Received ACKs, NAKs and responses
         .s_rxrsp_hdr_valid (rxrsp_hdr_valid),
         .s_rxrsp_hdr_ready (rxrsp_hdr_ready),
@@ -1262,9 +1286,20 @@ module omr_top #(
         .s_rxrsp_hdr_opcode(rxrsp_hdr_opcode),
         .s_rxrsp_hdr_psn   (rxrsp_hdr_psn),
         .s_rxrsp_hdr_synd  (rxrsp_hdr_synd),
+        .s_rxrsp_hdr_msn   (rxrsp_hdr_msn),
         .s_rxrsp_data_valid(rxrsp_data_valid),
         .s_rxrsp_data_ready(rxrsp_data_ready),
         .s_rxrsp_data_last (rxrsp_data_last),
+        // Timer fires
+        .s_tmr_fire_valid  (1'b0),
+        .s_tmr_fire_ready  (ack_tmr_fire_ready),
+        .s_tmr_fire_qpn    ({QPN_W{1'b0}}),
+        .s_tmr_fire_kind   (1'b0),
+        // Flush requests
+        .s_flush_valid     (1'b0),
+        .s_flush_ready     (ack_flush_ready),
+        .s_flush_qpn       ({QPN_W{1'b0}}),
+        .s_flush_status    (`OMR_CQS_WR_FLUSH_ERR),
         // Context cache client
         .m_ctx_req_valid   (ctx_req_valid[`OMR_CTXC_ACK]),
         .m_ctx_req_ready   (ctx_req_ready[`OMR_CTXC_ACK]),
@@ -1277,6 +1312,18 @@ module omr_top #(
         .s_ctx_rsp_ready   (ctx_rsp_ready[`OMR_CTXC_ACK]),
         .s_ctx_rsp_tag     (ctx_rsp_tag[`OMR_CTXC_ACK*CTAG+:CTAG]),
         .s_ctx_rsp_data    (ctx_rsp_data[`OMR_CTXC_ACK*CTXW+:CTXW]),
+        // DMA read client: WQE re-reads
+        .m_rd_req_valid    (rd_req_valid[`OMR_DMA_RD_ACK]),
+        .m_rd_req_ready    (rd_req_ready[`OMR_DMA_RD_ACK]),
+        .m_rd_req_addr     (rd_req_addr[`OMR_DMA_RD_ACK*AW+:AW]),
+        .m_rd_req_len      (rd_req_len[`OMR_DMA_RD_ACK*LW+:LW]),
+        .m_rd_req_tag      (rd_req_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
+        .s_rd_data_valid   (rd_data_valid[`OMR_DMA_RD_ACK]),
+        .s_rd_data_ready   (rd_data_ready[`OMR_DMA_RD_ACK]),
+        .s_rd_data_data    (rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W]),
+        .s_rd_data_last    (rd_data_last[`OMR_DMA_RD_ACK]),
+        .s_rd_data_tag     (rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
+        .s_rd_data_err     (rd_data_err[`OMR_DMA_RD_ACK]),
         // Send CQE requests to the completion unit
         .m_scqe_valid      (scqe_valid),
         .m_scqe_ready      (scqe_ready),
@@ -1294,10 +1341,21 @@ module omr_top #(
         .m_wake_valid      (wake_valid),
         .m_wake_ready      (wake_ready),
         .m_wake_qpn        (wake_qpn),
-        // QP-state drop report, events and status
+        .m_wake_kick       (wake_kick),
+        // Timer commands
+        .m_tmr_cmd_valid   (ack_tmr_cmd_valid),
+        .m_tmr_cmd_ready   (1'b1),
+        .m_tmr_cmd_qpn     (ack_tmr_cmd_qpn),
+        .m_tmr_cmd_op      (ack_tmr_cmd_op),
+        .m_tmr_cmd_code    (ack_tmr_cmd_code),
+        // QP errors
+        .m_qperr_valid     (ack_qperr_valid),
+        .m_qperr_ready     (1'b1),
+        .m_qperr_qpn       (ack_qperr_qpn),
+        .m_qperr_status    (ack_qperr_status),
+        // QP-state drop report and events
         .m_qps_drop_valid  (ack_qps_drop_valid),
         .m_qps_drop_qpn    (ack_qps_drop_qpn),
-        .init_done         (ack_init_done),
         .evt               (evt_ack)
     );
 

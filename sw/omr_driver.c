@@ -45,6 +45,7 @@
 #define CTX_BUCKET_LSB 368
 #define CTX_NPSN_LSB 384
 #define CTX_UNA_PSN_LSB 576
+#define CTX_UNA_WQE_PSN_LSB 600
 #define CTX_EPSN_LSB 640
 #define QPS_RESET 0u
 #define QPS_RTS 2u
@@ -231,6 +232,7 @@ int omr_qp_create(struct omr_dev *dev, const struct omr_qp_attr *a, struct omr_s
     put_bits(line, CTX_BUCKET_LSB, 16, a->bucket);
     put_bits(line, CTX_NPSN_LSB, 24, a->start_psn);
     put_bits(line, CTX_UNA_PSN_LSB, 24, a->start_psn);
+    put_bits(line, CTX_UNA_WQE_PSN_LSB, 24, a->start_psn);
     put_bits(line, CTX_EPSN_LSB, 24, a->peer_psn);
 
     /* Whole line in the reset state, then word 0 with ready-to-send */

@@ -257,18 +257,17 @@
 // Word 8: rate limiter state (segmenter)
 `define OMR_CTX_TOKENS_LSB 512         // [543:512] tokens in bytes (signed)
 `define OMR_CTX_TOKEN_TIME_LSB 544     // [559:544] rate tick of the last refill
-// Word 9: acknowledgement state (requester ACK handling)
+// Word 9: acknowledgement position (requester ACK handling)
 `define OMR_CTX_UNA_PSN_LSB 576        // [599:576] oldest unacknowledged PSN
-`define OMR_CTX_RETRY_CNT_LSB 600      // [602:600]
-`define OMR_CTX_RNR_CNT_LSB 604        // [606:604]
-`define OMR_CTX_SQ_DONE_LSB 608        // [623:608] SQ segment index of the oldest uncompleted WQE
-`define OMR_CTX_TIMER_ARMED_LSB 624    // [624]
+`define OMR_CTX_UNA_WQE_PSN_LSB 600    // [623:600] first PSN of the WQE at sq_done
+`define OMR_CTX_SQ_DONE_LSB 624        // [639:624] SQ segment index of the oldest unreleased WQE
 // Word 10: responder position (responder)
 `define OMR_CTX_EPSN_LSB 640           // [663:640] expected PSN
 `define OMR_CTX_RMSN_LSB 664           // [687:664] responder MSN
 `define OMR_CTX_RQ_CI_LSB 688          // [703:688] RQ segment index of the next receive WQE
-// Word 11: receive queue producer index (register file, on RQ doorbell); responder flags
+// Word 11: queue producer indices (register file, on RQ and SQ doorbells)
 `define OMR_CTX_RQ_PI_LSB 704          // [719:704]
+`define OMR_CTX_SQ_PI_LSB 720          // [735:720]
 // Word 12: responder ACK and episode state (responder)
 `define OMR_CTX_ACK_PEND_LSB 768       // [775:768] packets received since the last ACK
 `define OMR_CTX_NAK_SENT_LSB 776       // [776] a sequence-error NAK was sent this episode
@@ -284,9 +283,14 @@
 // Word 13: selective-repeat bitmap low half; word 14 high half (responder)
 `define OMR_CTX_SR_BITMAP_LSB 832      // [959:832] bit i: PSN epsn+1+i received
 `define OMR_SR_BITMAP_W 128
-// Word 15: per-QP counts (requester ACK handling)
-`define OMR_CTX_RETX_COUNT_LSB 960     // [991:960] retransmitted packets
-`define OMR_CTX_NAK_COUNT_LSB 992      // [1023:992] NAKs received
+// Word 15: release count, retry state and per-QP counts (requester ACK handling)
+`define OMR_CTX_MSN_DONE_LSB 960       // [983:960] WQEs released (ssn of the WQE at sq_done)
+`define OMR_CTX_RETRY_CNT_LSB 984      // [986:984]
+`define OMR_CTX_RNR_CNT_LSB 987        // [989:987]
+`define OMR_CTX_REPLAY_SEQ_LSB 990     // [991:990] stepped on every replay decision
+`define OMR_CTX_RETX_COUNT_LSB 992     // [1007:992] replay decisions (saturating)
+`define OMR_CTX_NAK_COUNT_LSB 1008     // [1023:1008] NAKs and RNR NAKs received (saturating)
+`define OMR_REPLAY_SEQ_W 2
 // Word indices (for write masks)
 `define OMR_CTXW_CFG 0
 `define OMR_CTXW_PEER_MAC 1
@@ -327,10 +331,11 @@
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
 // ---------------------------------------------------------------------------------------------
-`define OMR_DMA_NUM_RD 3
+`define OMR_DMA_NUM_RD 4
 `define OMR_DMA_RD_DESC 0      // descriptor cache refills
 `define OMR_DMA_RD_CTX 1       // context cache fills
 `define OMR_DMA_RD_GATHER 2    // TX payload gather
+`define OMR_DMA_RD_ACK 3       // requester ACK handling: WQE re-reads from the send queue
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
@@ -405,5 +410,16 @@
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_UNIT_W 8
+
+// ---------------------------------------------------------------------------------------------
+// Requester ACK handling, timer wheel and QP error streams
+// ---------------------------------------------------------------------------------------------
+`define OMR_TMR_OP_W 2         // tmr_cmd op
+`define OMR_TMR_REARM 2'd0     // restart the timeout
+`define OMR_TMR_DISARM 2'd1
+`define OMR_TMR_RNR_WAIT 2'd2  // wait the RNR time given by code
+`define OMR_TMR_CODE_W 5
+`define OMR_TMR_FIRE_TIMEOUT 1'b0  // tmr_fire kind
+`define OMR_TMR_FIRE_RNR 1'b1
 
 `endif

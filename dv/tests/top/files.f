@@ -7,7 +7,9 @@ dv/env/if/omr_axi_if.sv
 dv/env/if/omr_axil_if.sv
 dv/env/if/omr_axis_if.sv
 dv/env/omr_dv_pkg.sv
+dv/assertions/omr_ack_decide_chk.sv
 dv/assertions/omr_ack_handler_chk.sv
+dv/assertions/omr_ack_jobs_chk.sv
 dv/assertions/omr_arb_drr_chk.sv
 dv/assertions/omr_arb_rr_chk.sv
 dv/assertions/omr_axi4_manager_chk.sv

@@ -1,0 +1,385 @@
+// omr_ack_decide: decision and write-back of the requester ACK handling. For the job chosen by
+// the job table it forms words 9 and 15 and the job's actions (the unit document's decision
+// table: QP error, RNR wait, replay, timer re-arm or disarm, wake with or without kick), and
+// loads the context request register: write-backs first, then context reads of new jobs, one
+// per cycle. A job that changed nothing is freed without a write (fin_skip). The wake, timer
+// command and QP error of a write-back are pushed into their output FIFOs in the cycle the
+// context cache accepts the write; a write-back is loaded only when each FIFO it needs has room
+// for it and for the one held in the request register, so nothing is dropped. A wake for the QP
+// at the wake FIFO's tail is merged into it when that adds no kick.
+// Latency: job chosen to context request valid 1 cycle; write accepted to wake, timer command
+// and QP error valid 1 cycle. Handshakes: valid/ready on every stream; fin_done and rd_load are
+// combinational from the job table's picks and the register's state.
+`default_nettype none
+`include "omr_defs.vh"
+
+module omr_ack_decide #(
+    // QPN width, 1 to 14
+    parameter QPN_W     = 14,
+    // Job slot index width
+    parameter SLOT_W    = 3,
+    // Entries of each output FIFO, 2 to 16
+    parameter OUT_DEPTH = 4
+) (
+    // Clock and reset
+    input  wire                       clk,
+    input  wire                       rst,
+    // Write-back pick of the job table
+    input  wire                       fin_any,
+    input  wire [         SLOT_W-1:0] fin_idx,
+    output wire                       fin_done,
+    input  wire [          QPN_W-1:0] fin_qpn,
+    input  wire [               63:0] fin_w9,
+    input  wire [               63:0] fin_w15,
+    input  wire [     `OMR_PSN_W-1:0] fin_ub,
+    input  wire [     `OMR_PSN_W-1:0] fin_ubx,
+    input  wire [     `OMR_PSN_W-1:0] fin_npsn,
+    input  wire [     `OMR_MSN_W-1:0] fin_msn,
+    input  wire                       fin_has_ub,
+    input  wire                       fin_rel,
+    input  wire [                7:0] fin_nnak,
+    input  wire [                5:0] fin_flags,
+    input  wire [                4:0] fin_rnr_code,
+    input  wire [                1:0] fin_rerr_code,
+    input  wire                       fin_flush,
+    input  wire                       fin_rts,
+    input  wire [                2:0] fin_retry_limit,
+    input  wire [                2:0] fin_rnr_limit,
+    input  wire [                4:0] fin_timeout,
+    // Context read pick of the job table
+    input  wire                       rd_any,
+    input  wire [         SLOT_W-1:0] rd_idx,
+    input  wire [          QPN_W-1:0] rd_qpn,
+    output wire                       rd_load,
+    // Context cache client requests
+    output wire                       m_ctx_req_valid,
+    input  wire                       m_ctx_req_ready,
+    output wire [          QPN_W-1:0] m_ctx_req_qpn,
+    output wire                       m_ctx_req_write,
+    output wire [ `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
+    output wire [     `OMR_CTX_W-1:0] m_ctx_req_wdata,
+    output wire [ `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
+    // Wake to the scheduler
+    output wire                       m_wake_valid,
+    input  wire                       m_wake_ready,
+    output wire [          QPN_W-1:0] m_wake_qpn,
+    output wire                       m_wake_kick,
+    // Timer commands
+    output wire                       m_tmr_cmd_valid,
+    input  wire                       m_tmr_cmd_ready,
+    output wire [          QPN_W-1:0] m_tmr_cmd_qpn,
+    output wire [  `OMR_TMR_OP_W-1:0] m_tmr_cmd_op,
+    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_code,
+    // QP errors
+    output wire                       m_qperr_valid,
+    input  wire                       m_qperr_ready,
+    output wire [          QPN_W-1:0] m_qperr_qpn,
+    output wire [     `OMR_CQS_W-1:0] m_qperr_status,
+    // Event pulses: MSN check failed, replay decided (in the cycle of the decision)
+    output wire                       evt_msn_bad,
+    output wire                       evt_replay
+);
+
+    localparam PSN_W = `OMR_PSN_W;
+    localparam LVL_W = $clog2(OUT_DEPTH + 1);
+    localparam [LVL_W-1:0] OUT_FULL = OUT_DEPTH;
+    localparam [LVL_W-1:0] LVL_ONE = 1;
+    // Job flags
+    localparam F_SEQ = 0;
+    localparam F_TMO = 1;
+    localparam F_RNR = 2;
+    localparam F_RFIRE = 3;
+    localparam F_RERR = 4;
+    localparam F_DMAERR = 5;
+    // Fields of words 9 and 15
+    localparam W9_UNA = `OMR_CTX_UNA_PSN_LSB - 64 * `OMR_CTXW_ACK;
+    localparam W15_MSN = `OMR_CTX_MSN_DONE_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_RETRY = `OMR_CTX_RETRY_CNT_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_RNR = `OMR_CTX_RNR_CNT_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_RSEQ = `OMR_CTX_REPLAY_SEQ_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_RETX = `OMR_CTX_RETX_COUNT_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_NAK = `OMR_CTX_NAK_COUNT_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam [2:0] LIMIT_INFINITE = 3'd7;
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if ((QPN_W < 1) || (QPN_W > 14)) begin : g_bad_qpn_w
+            omr_param_error_ack_decide_qpn_w u_error ();
+        end
+        if ((OUT_DEPTH < 2) || (OUT_DEPTH > 16)) begin : g_bad_depth
+            omr_param_error_ack_decide_out_depth u_error ();
+        end
+    endgenerate
+
+    function psn_before;  // PSN a is before PSN b (half range)
+        input [PSN_W-1:0] a;
+        input [PSN_W-1:0] b;
+        reg [PSN_W-1:0] d;
+        begin
+            d          = b - a;
+            psn_before = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
+        end
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Decision
+    // ---------------------------------------------------------------------------------------------
+    wire [PSN_W-1:0] una_old = fin_w9[W9_UNA+:PSN_W];
+    wire prog = !fin_flush && psn_before(una_old, fin_ubx);
+    wire [PSN_W-1:0] una_new = prog ? fin_ubx : una_old;
+    wire outstanding = (una_new != fin_npsn);
+    wire [2:0] retry0 = prog ? 3'd0 : fin_w15[W15_RETRY+:3];
+    wire [2:0] rnr0 = prog ? 3'd0 : fin_w15[W15_RNR+:3];
+    wire [3:0] retry1 = {1'b0, retry0} + 4'd1;
+    wire [2:0] rnr1 = (rnr0 == 3'd7) ? 3'd7 : rnr0 + 3'd1;
+    wire dma_err = fin_flags[F_DMAERR];
+    wire rem_err = fin_flags[F_RERR];
+    wire rnr_nak = fin_flags[F_RNR];
+    wire retry_ev = (fin_flags[F_SEQ] || (fin_flags[F_TMO] && !prog)) && outstanding;
+    wire rfire_ev = fin_flags[F_RFIRE] && outstanding;
+    wire rnr_over = (fin_rnr_limit != LIMIT_INFINITE) && (rnr1 > fin_rnr_limit);
+    wire retry_over = (retry1 > {1'b0, fin_retry_limit});
+
+    // Cases in priority order
+    wire c_flush = fin_flush;
+    wire c_dma = !c_flush && dma_err;
+    wire c_rem = !c_flush && !c_dma && rem_err;
+    wire c_rnr = !c_flush && !c_dma && !c_rem && rnr_nak;
+    wire c_retry = !c_flush && !c_dma && !c_rem && !c_rnr && retry_ev;
+    wire c_rfire = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && rfire_ev;
+    wire replay = (c_retry && !retry_over) || c_rfire;
+    wire qperr = c_dma || c_rem || (c_rnr && rnr_over) || (c_retry && retry_over);
+    wire other = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire;
+
+    reg [`OMR_CQS_W-1:0] qperr_status;
+
+    always @* begin
+        if (c_dma) begin
+            qperr_status = `OMR_CQS_LOC_DMA_ERR;
+        end else if (c_rem) begin
+            case (fin_rerr_code)
+                2'd2:    qperr_status = `OMR_CQS_REM_ACCESS_ERR;
+                2'd3:    qperr_status = `OMR_CQS_REM_OP_ERR;
+                default: qperr_status = `OMR_CQS_REM_INV_REQ_ERR;
+            endcase
+        end else if (c_rnr) begin
+            qperr_status = `OMR_CQS_RNR_RETRY_EXC_ERR;
+        end else begin
+            qperr_status = `OMR_CQS_RETRY_EXC_ERR;
+        end
+    end
+
+    // Timer command: disarm on a flush or QP error, RNR wait, re-arm on a replay or on progress
+    // with packets outstanding, disarm on progress that empties the window
+    wire                       tmr_need = c_flush || qperr || c_rnr || replay || (other && prog);
+    reg  [  `OMR_TMR_OP_W-1:0] tmr_op;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_code = (c_rnr && !qperr) ? fin_rnr_code : fin_timeout;
+
+    always @* begin
+        if (c_flush || qperr) begin
+            tmr_op = `OMR_TMR_DISARM;
+        end else if (c_rnr) begin
+            tmr_op = `OMR_TMR_RNR_WAIT;
+        end else if (replay || outstanding) begin
+            tmr_op = `OMR_TMR_REARM;
+        end else begin
+            tmr_op = `OMR_TMR_DISARM;
+        end
+    end
+
+    wire wake_need = !c_flush && !qperr && (replay || ((other || c_retry || c_rfire) && prog) ||
+        fin_rel);
+    wire write_need = c_flush || c_dma || c_rem || c_rnr || c_retry || c_rfire || prog ||
+        fin_rel || (fin_nnak != 8'd0);
+
+    // New words 9 and 15
+    wire [15:0] retx_old = fin_w15[W15_RETX+:16];
+    wire [15:0] nak_old = fin_w15[W15_NAK+:16];
+    wire [16:0] nak_sum = {1'b0, nak_old} + {9'd0, fin_nnak};
+    reg [63:0] w9_new;
+    reg [63:0] w15_new;
+
+    always @* begin
+        w9_new                = fin_w9;
+        w9_new[W9_UNA+:PSN_W] = una_new;
+        w15_new               = fin_w15;
+        w15_new[W15_RETRY+:3] = (c_retry && !c_flush) ? (retry_over ? 3'd7 : retry1[2:0]) : retry0;
+        w15_new[W15_RNR+:3]   = c_rnr ? rnr1 : rnr0;
+        w15_new[W15_NAK+:16]  = nak_sum[16] ? 16'hFFFF : nak_sum[15:0];
+        if (replay) begin
+            w15_new[W15_RSEQ+:2]  = fin_w15[W15_RSEQ+:2] + 2'd1;
+            w15_new[W15_RETX+:16] = (retx_old == 16'hFFFF) ? retx_old : retx_old + 16'd1;
+        end
+    end
+
+    // MSN check: a boundary from a response, not capped, at or after the una_psn read
+    wire msn_check = fin_has_ub && !fin_flush && !dma_err && (fin_ub == fin_ubx) && !psn_before(
+        fin_ubx, una_old
+    );
+    wire msn_bad = msn_check && (fin_w15[W15_MSN+:`OMR_MSN_W] != fin_msn);
+
+    // ---------------------------------------------------------------------------------------------
+    // Context request register: write-backs first, then reads
+    // ---------------------------------------------------------------------------------------------
+    reg creq_valid_reg;
+    reg creq_write_reg;
+    reg creq_wake_reg;
+    reg creq_kick_reg;
+    reg creq_tmr_reg;
+    reg [`OMR_TMR_OP_W-1:0] creq_tmr_op_reg;
+    reg [`OMR_TMR_CODE_W-1:0] creq_tmr_code_reg;
+    reg creq_err_reg;
+    reg [`OMR_CQS_W-1:0] creq_status_reg;
+    reg [QPN_W-1:0] creq_qpn_reg;
+    reg [SLOT_W-1:0] creq_slot_reg;
+    reg [63:0] creq_w9_reg;
+    reg [63:0] creq_w15_reg;
+    wire [LVL_W-1:0] wake_level;
+    wire [LVL_W-1:0] tmr_level;
+    wire [LVL_W-1:0] err_level;
+
+    wire creq_take = creq_valid_reg && m_ctx_req_ready;
+    wire creq_free = !creq_valid_reg || m_ctx_req_ready;
+    wire wb_done = creq_take && creq_write_reg;
+
+    // Room for this write-back's entry and for the one of the write-back in the register
+    wire wake_room = ({1'b0, wake_level} + {{LVL_W{1'b0}}, creq_valid_reg && creq_wake_reg}) <
+        {1'b0, OUT_FULL};
+    wire tmr_room = ({1'b0, tmr_level} + {{LVL_W{1'b0}}, creq_valid_reg && creq_tmr_reg}) <
+        {1'b0, OUT_FULL};
+    wire err_room = ({1'b0, err_level} + {{LVL_W{1'b0}}, creq_valid_reg && creq_err_reg}) <
+        {1'b0, OUT_FULL};
+    wire fin_skip = fin_any && !write_need;
+    wire fin_load = fin_any && write_need && creq_free && (!wake_need || wake_room) &&
+        (!tmr_need || tmr_room) && (!qperr || err_room);
+
+    assign fin_done    = fin_skip || fin_load;
+    assign rd_load     = rd_any && creq_free && !fin_load;
+    assign evt_msn_bad = fin_done && msn_bad;
+    assign evt_replay  = fin_load && replay;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            creq_valid_reg <= 1'b0;
+        end else if (fin_load || rd_load) begin
+            creq_valid_reg <= 1'b1;
+        end else if (creq_take) begin
+            creq_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (fin_load) begin
+            creq_write_reg    <= 1'b1;
+            creq_wake_reg     <= wake_need;
+            creq_kick_reg     <= replay;
+            creq_tmr_reg      <= tmr_need;
+            creq_tmr_op_reg   <= tmr_op;
+            creq_tmr_code_reg <= tmr_code;
+            creq_err_reg      <= qperr;
+            creq_status_reg   <= qperr_status;
+            creq_qpn_reg      <= fin_qpn;
+            creq_slot_reg     <= fin_idx;
+            creq_w9_reg       <= w9_new;
+            creq_w15_reg      <= w15_new;
+        end else if (rd_load) begin
+            creq_write_reg <= 1'b0;
+            creq_wake_reg  <= 1'b0;
+            creq_tmr_reg   <= 1'b0;
+            creq_err_reg   <= 1'b0;
+            creq_qpn_reg   <= rd_qpn;
+            creq_slot_reg  <= rd_idx;
+        end
+    end
+
+    assign m_ctx_req_valid = creq_valid_reg;
+    assign m_ctx_req_write = creq_write_reg;
+    assign m_ctx_req_qpn = creq_qpn_reg;
+    assign m_ctx_req_wmask = creq_write_reg ?
+        ((16'd1 << `OMR_CTXW_ACK) | (16'd1 << `OMR_CTXW_COUNTS)) : 16'd0;
+    assign m_ctx_req_tag = {{(`OMR_CTX_TAG_W - SLOT_W) {1'b0}}, creq_slot_reg};
+    assign m_ctx_req_wdata = {
+        creq_w15_reg,
+        {(64 * (`OMR_CTXW_COUNTS - `OMR_CTXW_ACK - 1)) {1'b0}},
+        creq_w9_reg,
+        {(64 * `OMR_CTXW_ACK) {1'b0}}
+    };
+
+    // ---------------------------------------------------------------------------------------------
+    // Output FIFOs, pushed when the write is accepted
+    // ---------------------------------------------------------------------------------------------
+    reg [QPN_W-1:0] wake_tail_reg;
+    reg wake_tail_kick_reg;
+    wire wake_fifo_ready;
+    wire wake_pop = m_wake_valid && m_wake_ready;
+    wire wake_tail_stays = (wake_level > LVL_ONE) || ((wake_level == LVL_ONE) && !wake_pop);
+    wire wake_new = wb_done && creq_wake_reg;
+    wire             wake_merge = wake_tail_stays && (wake_tail_reg == creq_qpn_reg) &&
+        (wake_tail_kick_reg || !creq_kick_reg);
+    wire wake_push = wake_new && !wake_merge;
+
+    always @(posedge clk) begin
+        if (wake_push) begin
+            wake_tail_reg      <= creq_qpn_reg;
+            wake_tail_kick_reg <= creq_kick_reg;
+        end
+    end
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W + 1),
+        .DEPTH(OUT_DEPTH)
+    ) u_wake_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(wake_push),
+        .s_ready(wake_fifo_ready),
+        .s_data ({creq_kick_reg, creq_qpn_reg}),
+        .m_valid(m_wake_valid),
+        .m_ready(m_wake_ready),
+        .m_data ({m_wake_kick, m_wake_qpn}),
+        .level  (wake_level)
+    );
+
+    wire tmr_fifo_ready;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W + `OMR_TMR_OP_W + `OMR_TMR_CODE_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_tmr_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(wb_done && creq_tmr_reg),
+        .s_ready(tmr_fifo_ready),
+        .s_data ({creq_tmr_code_reg, creq_tmr_op_reg, creq_qpn_reg}),
+        .m_valid(m_tmr_cmd_valid),
+        .m_ready(m_tmr_cmd_ready),
+        .m_data ({m_tmr_cmd_code, m_tmr_cmd_op, m_tmr_cmd_qpn}),
+        .level  (tmr_level)
+    );
+
+    wire err_fifo_ready;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W + `OMR_CQS_W),
+        .DEPTH(OUT_DEPTH)
+    ) u_err_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(wb_done && creq_err_reg),
+        .s_ready(err_fifo_ready),
+        .s_data ({creq_status_reg, creq_qpn_reg}),
+        .m_valid(m_qperr_valid),
+        .m_ready(m_qperr_ready),
+        .m_data ({m_qperr_status, m_qperr_qpn}),
+        .level  (err_level)
+    );
+
+    // The room checks keep every FIFO's s_ready high at a push (checked by the bound checker);
+    // a job not in ready-to-send never reaches the write-back (it is dropped)
+    wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts};
+
+endmodule
+
+`default_nettype wire

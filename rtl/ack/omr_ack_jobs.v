@@ -1,0 +1,775 @@
+// omr_ack_jobs: job table of the requester ACK handling (flops, NJOBS slots). An event (ACK, NAK,
+// RNR NAK, timer fire) for a QP whose job accepts merges is merged into it, else it takes a free
+// slot; a flush takes a slot once no job of its QP exists and accepts no merges. Phases: context
+// read to issue, response awaited, settle (capped boundary ubx), walk pick (next WQE re-read or
+// done), re-read in flight, write-back, drop reports. Release step (one data beat per cycle,
+// from omr_ack_wqe_parse): at a control segment (segment index pos equal to sq_done) a WQE is
+// released when una_wqe_psn + span is at or before ubx (sq_done += nseg, una_wqe_psn += span,
+// msn_done += 1, a CQE request if signaled), else the walk stops; a flush job releases every WQE
+// up to sq_pi with error CQEs. Picks, lowest slot first: context read, walk (into the re-read
+// request stage), write-back (the chosen job's fields go to omr_ack_decide), drop report.
+// Latency: event to context read pick 1 cycle; response to walk pick 2 cycles; beat to CQE
+// request valid (cqe_valid, combinational) in the cycle the parsed beat is presented.
+// Handshakes: ev/fl valid/ready (ready combinational from valid); rq valid/ready; the context
+// response and parsed beats have no ready (the user never stalls them).
+`default_nettype none
+`include "omr_defs.vh"
+
+module omr_ack_jobs #(
+    // QPN width, 1 to 14
+    parameter QPN_W     = 14,
+    // Job slots, a power of two from 2 to 32
+    parameter NJOBS     = 8,
+    // Most segments in one re-read request, 1 to 16
+    parameter READ_SEGS = 8
+) (
+    // Clock and reset
+    input  wire                             clk,
+    input  wire                             rst,
+    // Events: kind (OMR_ACK_EV_* of omr_ack_handler), boundary, MSN, NAK or RNR code
+    input  wire                             ev_valid,
+    output wire                             ev_ready,
+    input  wire [                QPN_W-1:0] ev_qpn,
+    input  wire [                      2:0] ev_kind,
+    input  wire [           `OMR_PSN_W-1:0] ev_ub,
+    input  wire [           `OMR_MSN_W-1:0] ev_msn,
+    input  wire [                      4:0] ev_code,
+    // Flush requests
+    input  wire                             fl_valid,
+    output wire                             fl_ready,
+    input  wire [                QPN_W-1:0] fl_qpn,
+    input  wire [           `OMR_CQS_W-1:0] fl_status,
+    // Context read pick; rd_load: taken into the context request register
+    output wire                             rd_any,
+    output wire [        $clog2(NJOBS)-1:0] rd_idx,
+    output wire [                QPN_W-1:0] rd_qpn,
+    input  wire                             rd_load,
+    // Context response (tag = slot)
+    input  wire                             ctx_rsp_valid,
+    input  wire [       `OMR_CTX_TAG_W-1:0] ctx_rsp_tag,
+    input  wire [           `OMR_CTX_W-1:0] ctx_rsp_data,
+    // Re-read requests: slot, first segment (masked SQ index), segments, SQ base (address / 64)
+    output wire                             rq_valid,
+    input  wire                             rq_ready,
+    output wire [        $clog2(NJOBS)-1:0] rq_slot,
+    output wire [       `OMR_SEG_IDX_W-1:0] rq_idx,
+    output wire [                      4:0] rq_nseg,
+    output wire [          `OMR_ADDR_W-7:0] rq_base,
+    // MTU code per job, for the parse stage
+    output wire [NJOBS*`OMR_MTU_CODE_W-1:0] job_mtu,
+    // Parsed beats
+    input  wire                             p_valid,
+    input  wire [        $clog2(NJOBS)-1:0] p_slot,
+    input  wire                             p_last,
+    input  wire                             p_err,
+    input  wire                             p_ctl,
+    input  wire                             p_seg_end,
+    input  wire                             p_signaled,
+    input  wire [                      2:0] p_nseg,
+    input  wire [           `OMR_PSN_W-1:0] p_span,
+    // CQE request of the beat (one per released signaled or flushed WQE)
+    output wire                             cqe_valid,
+    output wire [                QPN_W-1:0] cqe_qpn,
+    output wire [           `OMR_CQN_W-1:0] cqe_cqn,
+    output wire [           `OMR_CQS_W-1:0] cqe_status,
+    output wire [       `OMR_SEG_IDX_W-1:0] cqe_wqe_idx,
+    output wire                             rel_pulse,
+    // Write-back pick and the chosen job's fields; fin_done: loaded or skipped, slot freed
+    output wire                             fin_any,
+    output wire [        $clog2(NJOBS)-1:0] fin_idx,
+    input  wire                             fin_done,
+    output wire [                QPN_W-1:0] fin_qpn,
+    output wire [                     63:0] fin_w9,
+    output wire [                     63:0] fin_w15,
+    output wire [           `OMR_PSN_W-1:0] fin_ub,
+    output wire [           `OMR_PSN_W-1:0] fin_ubx,
+    output wire [           `OMR_PSN_W-1:0] fin_npsn,
+    output wire [           `OMR_MSN_W-1:0] fin_msn,
+    output wire                             fin_has_ub,
+    output wire                             fin_rel,
+    output wire [                      7:0] fin_nnak,
+    output wire [                      5:0] fin_flags,
+    output wire [                      4:0] fin_rnr_code,
+    output wire [                      1:0] fin_rerr_code,
+    output wire                             fin_flush,
+    output wire                             fin_rts,
+    output wire [                      2:0] fin_retry_limit,
+    output wire [                      2:0] fin_rnr_limit,
+    output wire [                      4:0] fin_timeout,
+    // QP-state drop report (one per response of a dropped job)
+    output wire                             drop_valid,
+    output wire [                QPN_W-1:0] drop_qpn
+);
+
+    localparam PSN_W = `OMR_PSN_W;
+    localparam SLOT_W = $clog2(NJOBS);
+    localparam SQ_W = `OMR_SEG_IDX_W;
+    localparam BASE_W = `OMR_ADDR_W - 6;
+    // Phases
+    localparam PH_W = 3;
+    localparam [PH_W-1:0] PH_FREE = 3'd0;
+    localparam [PH_W-1:0] PH_ALLOC = 3'd1;  // context read to issue
+    localparam [PH_W-1:0] PH_CTX = 3'd2;  // context response awaited
+    localparam [PH_W-1:0] PH_CALC = 3'd3;  // ubx from the boundary and next_psn
+    localparam [PH_W-1:0] PH_WALK = 3'd4;  // walk pick: re-read or done
+    localparam [PH_W-1:0] PH_READ = 3'd5;  // re-read requested, data in flight
+    localparam [PH_W-1:0] PH_FIN = 3'd6;  // write-back to issue
+    localparam [PH_W-1:0] PH_DROP = 3'd7;  // QP not in ready-to-send: drops to report
+    // Event kinds
+    localparam [2:0] K_ACK = 3'd0;
+    localparam [2:0] K_NAK_SEQ = 3'd1;
+    localparam [2:0] K_NAK_ERR = 3'd2;
+    localparam [2:0] K_RNR = 3'd3;
+    localparam [2:0] K_TMO = 3'd4;
+    localparam [2:0] K_RFIRE = 3'd5;
+    // Job flags (fin_flags)
+    localparam F_SEQ = 0;  // sequence NAK
+    localparam F_TMO = 1;  // timeout fire
+    localparam F_RNR = 2;  // RNR NAK
+    localparam F_RFIRE = 3;  // RNR wait over
+    localparam F_RERR = 4;  // remote error NAK
+    localparam F_DMAERR = 5;  // AXI error on a re-read
+    // Context fields relative to words 9 and 15
+    localparam W9_WPSN = `OMR_CTX_UNA_WQE_PSN_LSB - 64 * `OMR_CTXW_ACK;
+    localparam W9_SQD = `OMR_CTX_SQ_DONE_LSB - 64 * `OMR_CTXW_ACK;
+    localparam W15_MSN = `OMR_CTX_MSN_DONE_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam CNT_W = 8;
+    localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+    localparam [4:0] READ_MAX = READ_SEGS;
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if ((QPN_W < 1) || (QPN_W > 14)) begin : g_bad_qpn_w
+            omr_param_error_ack_jobs_qpn_w u_error ();
+        end
+        if ((NJOBS < 2) || (NJOBS > 32) || (NJOBS != (1 << SLOT_W))) begin : g_bad_jobs
+            omr_param_error_ack_jobs_njobs u_error ();
+        end
+        if ((READ_SEGS < 1) || (READ_SEGS > 16)) begin : g_bad_read_segs
+            omr_param_error_ack_jobs_read_segs u_error ();
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // Job registers
+    // ---------------------------------------------------------------------------------------------
+    reg  [   NJOBS*PH_W-1:0] ph_reg;
+    reg  [   NJOBS*PH_W-1:0] ph_next;
+    reg  [  NJOBS*QPN_W-1:0] qpn_reg;
+    reg  [  NJOBS*PSN_W-1:0] ub_reg;  // boundary + 1 of the latest response
+    reg  [  NJOBS*PSN_W-1:0] ubx_reg;  // ub capped at next_psn (valid from the walk on)
+    reg  [  NJOBS*PSN_W-1:0] msn_reg;  // MSN of the response that set ub
+    reg  [        NJOBS-1:0] has_ub_reg;
+    reg  [  NJOBS*CNT_W-1:0] nrsp_reg;
+    reg  [  NJOBS*CNT_W-1:0] nnak_reg;
+    reg  [      NJOBS*6-1:0] flag_reg;
+    reg  [      NJOBS*5-1:0] rnr_code_reg;
+    reg  [      NJOBS*2-1:0] rerr_code_reg;
+    reg  [        NJOBS-1:0] flush_reg;
+    reg  [        NJOBS-1:0] fl_first_reg;  // the next flushed WQE carries the cause
+    reg  [      NJOBS*8-1:0] fl_status_reg;
+    reg  [        NJOBS-1:0] moved_reg;  // ub moved after the last walk decision
+    // Context fields
+    reg  [        NJOBS-1:0] rts_reg;
+    reg  [      NJOBS*3-1:0] mtu_reg;
+    reg  [     NJOBS*16-1:0] limits_reg;  // {timeout code, rnr_limit, retry_limit} at [12:0]
+    reg  [ NJOBS*BASE_W-1:0] sqb_reg;
+    reg  [      NJOBS*4-1:0] sqlog_reg;
+    reg  [     NJOBS*16-1:0] scq_reg;
+    reg  [  NJOBS*PSN_W-1:0] npsn_reg;
+    reg  [   NJOBS*SQ_W-1:0] sqpi_reg;
+    reg  [     NJOBS*64-1:0] w9_reg;  // word 9, una_wqe_psn and sq_done advanced by releases
+    reg  [     NJOBS*64-1:0] w15_reg;  // word 15, msn_done advanced by releases
+    // Walk
+    reg  [   NJOBS*SQ_W-1:0] pos_reg;  // SQ index of the next data segment
+    reg  [        NJOBS-1:0] stop_reg;  // walk stopped in this request
+    reg  [        NJOBS-1:0] rel_reg;  // a WQE was released
+
+    wire [        NJOBS-1:0] is_free;
+    wire [        NJOBS-1:0] mergeable;
+    wire [        NJOBS-1:0] match;
+    wire [        NJOBS-1:0] fl_busy;
+    wire [NJOBS*2*PSN_W-1:0] pn_vec;  // {ub, next_psn} per job
+    wire [        NJOBS-1:0] is_calc;
+    wire [        NJOBS-1:0] is_read;
+    wire [        NJOBS-1:0] full;
+
+    function psn_before;  // PSN a is before PSN b (half range)
+        input [PSN_W-1:0] a;
+        input [PSN_W-1:0] b;
+        reg [PSN_W-1:0] d;
+        begin
+            d          = b - a;
+            psn_before = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
+        end
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Match, merge and allocation
+    // ---------------------------------------------------------------------------------------------
+    wire ev_rsp = (ev_kind == K_ACK) || (ev_kind == K_NAK_SEQ) || (ev_kind == K_NAK_ERR) ||
+        (ev_kind == K_RNR);
+    wire ev_nak = ev_rsp && (ev_kind != K_ACK);
+
+    genvar j;
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_match
+            wire [ PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
+            wire [QPN_W-1:0] q = qpn_reg[QPN_W*j+:QPN_W];
+            assign is_free[j] = (ph == PH_FREE);
+            assign mergeable[j] = !is_free[j] && (ph != PH_DROP) && !flush_reg[j];
+            assign match[j] = mergeable[j] && (q == ev_qpn);
+            assign fl_busy[j] = !is_free[j] && (q == fl_qpn);
+            assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
+            assign is_calc[j] = (ph == PH_CALC);
+            assign is_read[j] = (ph == PH_READ);
+            assign full[j] = (nrsp_reg[CNT_W*j+:CNT_W] == CNT_MAX) ||
+                (nnak_reg[CNT_W*j+:CNT_W] == CNT_MAX);
+        end
+    endgenerate
+
+    wire              free_any;
+    wire [SLOT_W-1:0] free_idx;
+    wire [ NJOBS-1:0] free_onehot;
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_free_enc (
+        .in        (is_free),
+        .out_valid (free_any),
+        .out_idx   (free_idx),
+        .out_onehot(free_onehot)
+    );
+
+    // match has at most one bit set (checked): it is the one-hot merge select
+    wire             match_any = |match;
+    wire             ev_merge = ev_valid && match_any && !(|(match & full));
+    wire             ev_alloc = ev_valid && !match_any && free_any;
+    wire             fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
+    wire [NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
+    // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
+    // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
+    wire [PSN_W-1:0] m_ub;
+    wire [PSN_W-1:0] m_npsn;
+
+    omr_ack_sel #(
+        .W(2 * PSN_W),
+        .N(NJOBS)
+    ) u_merge_sel (
+        .in (pn_vec),
+        .sel(match),
+        .out({m_ub, m_npsn})
+    );
+
+    wire             m_later = !(|(has_ub_reg & match)) || psn_before(m_ub, ev_ub);
+    wire [PSN_W-1:0] cap_ev = psn_before(m_npsn, ev_ub) ? m_npsn : ev_ub;
+    wire [NJOBS-1:0] moved = merge_oh & {NJOBS{m_later && ev_rsp}};
+
+    // The job in the settle phase (at most one: it enters from the context response, one per
+    // cycle, and stays one cycle): its capped boundary
+    wire [PSN_W-1:0] c_ub;
+    wire [PSN_W-1:0] c_npsn;
+
+    omr_ack_sel #(
+        .W(2 * PSN_W),
+        .N(NJOBS)
+    ) u_calc_sel (
+        .in (pn_vec),
+        .sel(is_calc),
+        .out({c_ub, c_npsn})
+    );
+
+    wire [PSN_W-1:0] cap_own = psn_before(c_npsn, c_ub) ? c_npsn : c_ub;
+    assign ev_ready = ev_merge || ev_alloc;
+    assign fl_ready = fl_alloc;
+
+    // ---------------------------------------------------------------------------------------------
+    // Picks: context read, walk, write-back, drop report (lowest slot first)
+    // ---------------------------------------------------------------------------------------------
+    wire [NJOBS-1:0] rd_req;
+    wire [NJOBS-1:0] walk_req;
+    wire [NJOBS-1:0] fin_req;
+    wire [NJOBS-1:0] drop_req;
+    wire [NJOBS-1:0] rewalk;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_req
+            wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
+            assign rd_req[j]   = (ph == PH_ALLOC);
+            assign walk_req[j] = (ph == PH_WALK);
+            // A job merged into in this cycle, or whose boundary moved after its walk (it walks
+            // again), waits
+            assign rewalk[j]   = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
+            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j];
+            assign drop_req[j] = (ph == PH_DROP) && (nrsp_reg[CNT_W*j+:CNT_W] != {CNT_W{1'b0}});
+        end
+    endgenerate
+
+    wire [ NJOBS-1:0] rd_onehot;
+    wire              walk_any;
+    wire [SLOT_W-1:0] walk_idx;
+    wire [ NJOBS-1:0] walk_onehot;
+    wire [ NJOBS-1:0] fin_onehot;
+    wire              drop_any;
+    wire [SLOT_W-1:0] drop_idx;
+    wire [ NJOBS-1:0] drop_onehot;
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_rd_enc (
+        .in        (rd_req),
+        .out_valid (rd_any),
+        .out_idx   (rd_idx),
+        .out_onehot(rd_onehot)
+    );
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_walk_enc (
+        .in        (walk_req),
+        .out_valid (walk_any),
+        .out_idx   (walk_idx),
+        .out_onehot(walk_onehot)
+    );
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_fin_enc (
+        .in        (fin_req),
+        .out_valid (fin_any),
+        .out_idx   (fin_idx),
+        .out_onehot(fin_onehot)
+    );
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_drop_enc (
+        .in        (drop_req),
+        .out_valid (drop_any),
+        .out_idx   (drop_idx),
+        .out_onehot(drop_onehot)
+    );
+
+    omr_ack_sel #(
+        .W(QPN_W),
+        .N(NJOBS)
+    ) u_rd_sel (
+        .in (qpn_reg),
+        .sel(rd_onehot),
+        .out(rd_qpn)
+    );
+
+    // ---------------------------------------------------------------------------------------------
+    // Context response
+    // ---------------------------------------------------------------------------------------------
+    wire [SLOT_W-1:0] rsp_idx = ctx_rsp_tag[SLOT_W-1:0];
+    wire [2:0] rsp_state = ctx_rsp_data[`OMR_CTX_STATE_LSB+:`OMR_QPS_W];
+    wire rsp_rts = (rsp_state == `OMR_QPS_RTS);
+    wire [PSN_W-1:0] rsp_una = ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
+    wire [15:0] rsp_limits = {
+        3'd0,
+        ctx_rsp_data[`OMR_CTX_TIMEOUT_LSB+:5],
+        1'b0,
+        ctx_rsp_data[`OMR_CTX_RNR_LIMIT_LSB+:3],
+        1'b0,
+        ctx_rsp_data[`OMR_CTX_RETRY_LIMIT_LSB+:3]
+    };
+
+    // ---------------------------------------------------------------------------------------------
+    // Walk pick: another re-read while WQEs may be covered (flush: up to sq_pi), else done.
+    // Segments: the least of READ_SEGS, the PSNs (or flush segments) left and the ring's end.
+    // ---------------------------------------------------------------------------------------------
+    localparam WK_W = BASE_W + 4 + SQ_W + PSN_W + PSN_W + SQ_W;
+    wire [NJOBS*WK_W-1:0] wk_vec;
+    wire [     PSN_W-1:0] wk_wpsn;
+    wire [      SQ_W-1:0] wk_sqd;
+    wire [     PSN_W-1:0] wk_ubx;
+    wire [      SQ_W-1:0] wk_sqpi;
+    wire [           3:0] wk_log;
+    wire [    BASE_W-1:0] wk_base;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_wk_vec
+            assign wk_vec[WK_W*j+:WK_W] = {
+                sqb_reg[BASE_W*j+:BASE_W],
+                sqlog_reg[4*j+:4],
+                sqpi_reg[SQ_W*j+:SQ_W],
+                ubx_reg[PSN_W*j+:PSN_W],
+                w9_reg[64*j+W9_WPSN+:PSN_W],
+                w9_reg[64*j+W9_SQD+:SQ_W]
+            };
+        end
+    endgenerate
+
+    omr_ack_sel #(
+        .W(WK_W),
+        .N(NJOBS)
+    ) u_walk_sel (
+        .in (wk_vec),
+        .sel(walk_onehot),
+        .out({wk_base, wk_log, wk_sqpi, wk_ubx, wk_wpsn, wk_sqd})
+    );
+
+    wire wk_flush = flush_reg[walk_idx];
+    wire wk_err = flag_reg[6*walk_idx+F_DMAERR];
+    wire [PSN_W-1:0] wk_left_psn = wk_ubx - wk_wpsn;
+    wire [SQ_W-1:0] wk_left_seg = wk_sqpi - wk_sqd;
+    wire [SQ_W-1:0] wk_mask = ~({SQ_W{1'b1}} << wk_log);
+    wire [SQ_W-1:0] wk_idx = wk_sqd & wk_mask;
+    wire [SQ_W:0] wk_to_end = ({1'b0, wk_mask} + 1'b1) - {1'b0, wk_idx};
+    wire wk_need = !wk_err && (wk_flush ? (wk_left_seg != {SQ_W{1'b0}}) : psn_before(
+        wk_wpsn, wk_ubx
+    ));
+    wire [      4:0] wk_n_left = wk_flush ? ((wk_left_seg < {11'd0, READ_MAX}) ?
+        wk_left_seg[4:0] : READ_MAX) : ((wk_left_psn < {19'd0, READ_MAX}) ? wk_left_psn[4:0] :
+        READ_MAX);
+    wire [4:0] wk_n = (wk_to_end < {12'd0, wk_n_left}) ? wk_to_end[4:0] : wk_n_left;
+    wire wk_take = walk_any && (rq_ready || !wk_need);
+
+    assign rq_valid = walk_any && wk_need;
+    assign rq_slot  = walk_idx;
+    assign rq_idx   = wk_idx;
+    assign rq_nseg  = wk_n;
+    assign rq_base  = wk_base;
+    assign job_mtu  = mtu_reg;
+
+    // ---------------------------------------------------------------------------------------------
+    // Release step on a parsed beat of job p_slot
+    // ---------------------------------------------------------------------------------------------
+    localparam PS_W = 64 + 64 + PSN_W + SQ_W + SQ_W + QPN_W + 16 + 8;
+    wire [NJOBS*PS_W-1:0] ps_vec;
+    wire [     NJOBS-1:0] p_oh = {{(NJOBS - 1) {1'b0}}, p_valid} << p_slot;
+    wire [          63:0] ps_w9;
+    wire [          63:0] ps_w15;
+    wire [     PSN_W-1:0] ps_ubx;
+    wire [      SQ_W-1:0] ps_pos;
+    wire [      SQ_W-1:0] ps_sqpi;
+    wire [     QPN_W-1:0] ps_qpn;
+    wire [          15:0] ps_scq;
+    wire [           7:0] ps_fl_status;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_ps_vec
+            assign ps_vec[PS_W*j+:PS_W] = {
+                w9_reg[64*j+:64],
+                w15_reg[64*j+:64],
+                ubx_reg[PSN_W*j+:PSN_W],
+                pos_reg[SQ_W*j+:SQ_W],
+                sqpi_reg[SQ_W*j+:SQ_W],
+                qpn_reg[QPN_W*j+:QPN_W],
+                scq_reg[16*j+:16],
+                fl_status_reg[8*j+:8]
+            };
+        end
+    endgenerate
+
+    omr_ack_sel #(
+        .W(PS_W),
+        .N(NJOBS)
+    ) u_ps_sel (
+        .in (ps_vec),
+        .sel(p_oh),
+        .out({ps_w9, ps_w15, ps_ubx, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
+    );
+
+    wire [PSN_W-1:0] ps_wpsn = ps_w9[W9_WPSN+:PSN_W];
+    wire [SQ_W-1:0] ps_sqd = ps_w9[W9_SQD+:SQ_W];
+    wire ps_flush = flush_reg[p_slot];
+    wire ps_halt = stop_reg[p_slot] || flag_reg[6*p_slot+F_DMAERR];
+    wire ps_in_read = |(p_oh & is_read);
+    wire ps_at_ctl = p_valid && ps_in_read && p_ctl && !p_err && !ps_halt && (ps_pos == ps_sqd);
+    wire [PSN_W-1:0] ps_end = ps_wpsn + p_span;
+    wire [PSN_W-1:0] ps_cov_diff = ps_ubx - ps_wpsn - p_span;
+    wire ps_flush_end = (ps_sqpi == ps_sqd);
+    wire ps_cover = ps_flush ? !ps_flush_end : !ps_cov_diff[PSN_W-1];
+    wire ps_rel = ps_at_ctl && ps_cover;
+    wire ps_stop = (ps_at_ctl && !ps_cover) || (p_valid && p_err);
+    reg [63:0] ps_w9_new;
+    reg [63:0] ps_w15_new;
+
+    always @* begin
+        ps_w9_new                  = ps_w9;
+        ps_w9_new[W9_SQD+:SQ_W]    = ps_sqd + {{(SQ_W - 3) {1'b0}}, p_nseg};
+        ps_w9_new[W9_WPSN+:PSN_W]  = ps_end;
+        ps_w15_new                 = ps_w15;
+        ps_w15_new[W15_MSN+:PSN_W] = ps_w15[W15_MSN+:PSN_W] + 1'b1;
+    end
+
+    assign cqe_valid = ps_rel && (ps_flush || p_signaled);
+    assign cqe_qpn = ps_qpn;
+    assign cqe_cqn = ps_scq;
+    assign cqe_status = !ps_flush ? `OMR_CQS_SUCCESS :
+        (fl_first_reg[p_slot] ? ps_fl_status : `OMR_CQS_WR_FLUSH_ERR);
+    assign cqe_wqe_idx = ps_sqd;
+    assign rel_pulse = ps_rel;
+
+    // ---------------------------------------------------------------------------------------------
+    // Job next state: the stages act on jobs in different phases, except merges, which may meet
+    // any stage of their job (they touch only the input fields and moved_reg)
+    // ---------------------------------------------------------------------------------------------
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_job
+            wire [ PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
+            wire             alloc_j = ev_alloc && free_onehot[j];
+            wire             flalloc_j = fl_alloc && free_onehot[j];
+            wire             merge_j = merge_oh[j];
+            wire             rd_j = rd_load && rd_onehot[j];
+            wire             rsp_j = ctx_rsp_valid && (rsp_idx == j) && (ph == PH_CTX);
+            wire             walk_j = wk_take && walk_onehot[j];
+            wire             ps_j = p_valid && (p_slot == j) && (ph == PH_READ);
+            wire             fin_j = fin_done && fin_onehot[j];
+            wire             drop_j = drop_any && drop_onehot[j];
+            wire [CNT_W-1:0] nrsp = nrsp_reg[CNT_W*j+:CNT_W];
+
+            always @* begin
+                ph_next[PH_W*j+:PH_W] = ph;
+                if (alloc_j || flalloc_j) begin
+                    ph_next[PH_W*j+:PH_W] = PH_ALLOC;
+                end else if (rd_j) begin
+                    ph_next[PH_W*j+:PH_W] = PH_CTX;
+                end else if (rsp_j) begin
+                    ph_next[PH_W*j+:PH_W] = (flush_reg[j] || rsp_rts) ? PH_CALC : PH_DROP;
+                end else if (ph == PH_CALC) begin
+                    ph_next[PH_W*j+:PH_W] = PH_WALK;
+                end else if (walk_j) begin
+                    ph_next[PH_W*j+:PH_W] = wk_need ? PH_READ : PH_FIN;
+                end else if (ps_j && p_last) begin
+                    ph_next[PH_W*j+:PH_W] = (stop_reg[j] || ps_stop) ? PH_FIN : PH_WALK;
+                end else if ((ph == PH_FIN) && rewalk[j]) begin
+                    ph_next[PH_W*j+:PH_W] = PH_WALK;
+                end else if (fin_j) begin
+                    ph_next[PH_W*j+:PH_W] = PH_FREE;
+                end else if ((ph == PH_DROP) && ((nrsp == {CNT_W{1'b0}}) ||
+                                                 (drop_j && (nrsp == 8'd1)))) begin
+                    ph_next[PH_W*j+:PH_W] = PH_FREE;
+                end
+            end
+
+            // Input fields: written at allocation, advanced by merges
+            always @(posedge clk) begin
+                if (alloc_j || flalloc_j) begin
+                    qpn_reg[QPN_W*j+:QPN_W] <= alloc_j ? ev_qpn : fl_qpn;
+                    ub_reg[PSN_W*j+:PSN_W] <= ev_ub;
+                    msn_reg[PSN_W*j+:PSN_W] <= ev_msn;
+                    has_ub_reg[j] <= alloc_j && ev_rsp;
+                    nrsp_reg[CNT_W*j+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, alloc_j && ev_rsp};
+                    nnak_reg[CNT_W*j+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, alloc_j && ev_nak};
+                    flag_reg[6*j+:6] <= alloc_j ? {
+                        1'b0,
+                        ev_kind == K_NAK_ERR,
+                        ev_kind == K_RFIRE,
+                        ev_kind == K_RNR,
+                        ev_kind == K_TMO,
+                        ev_kind == K_NAK_SEQ
+                    } : 6'd0;
+                    rnr_code_reg[5*j+:5] <= ev_code;
+                    rerr_code_reg[2*j+:2] <= ev_code[1:0];
+                    flush_reg[j] <= flalloc_j;
+                    fl_first_reg[j] <= 1'b1;
+                    fl_status_reg[8*j+:8] <= fl_status;
+                end else begin
+                    if (moved[j]) begin
+                        ub_reg[PSN_W*j+:PSN_W]  <= ev_ub;
+                        msn_reg[PSN_W*j+:PSN_W] <= ev_msn;
+                        has_ub_reg[j]           <= 1'b1;
+                    end else if (rsp_j && !has_ub_reg[j]) begin
+                        ub_reg[PSN_W*j+:PSN_W] <= rsp_una;
+                    end
+                    if (merge_j) begin
+                        nrsp_reg[CNT_W*j+:CNT_W] <= nrsp + {{(CNT_W - 1) {1'b0}}, ev_rsp};
+                        nnak_reg[CNT_W*j+:CNT_W] <= nnak_reg[CNT_W*j+:CNT_W] + {
+                            {(CNT_W - 1) {1'b0}}, ev_nak
+                        };
+                        if (ev_kind == K_NAK_SEQ) begin
+                            flag_reg[6*j+F_SEQ] <= 1'b1;
+                        end
+                        if (ev_kind == K_TMO) begin
+                            flag_reg[6*j+F_TMO] <= 1'b1;
+                        end
+                        if (ev_kind == K_RNR) begin
+                            flag_reg[6*j+F_RNR]  <= 1'b1;
+                            rnr_code_reg[5*j+:5] <= ev_code;
+                        end
+                        if (ev_kind == K_RFIRE) begin
+                            flag_reg[6*j+F_RFIRE] <= 1'b1;
+                        end
+                        if (ev_kind == K_NAK_ERR) begin
+                            flag_reg[6*j+F_RERR]  <= 1'b1;
+                            rerr_code_reg[2*j+:2] <= ev_code[1:0];
+                        end
+                    end else if (drop_j) begin
+                        nrsp_reg[CNT_W*j+:CNT_W] <= nrsp - 1'b1;
+                    end
+                    if (ps_j && p_err) begin
+                        flag_reg[6*j+F_DMAERR] <= 1'b1;
+                    end
+                    if (ps_j && ps_rel && ps_flush) begin
+                        fl_first_reg[j] <= 1'b0;
+                    end
+                end
+            end
+
+            // Capped boundary: follows a moving merge at once, and is set in the settle phase
+            always @(posedge clk) begin
+                if (moved[j]) begin
+                    ubx_reg[PSN_W*j+:PSN_W] <= cap_ev;
+                end else if (ph == PH_CALC) begin
+                    ubx_reg[PSN_W*j+:PSN_W] <= cap_own;
+                end
+            end
+
+            // Boundary moved after the last walk decision: set by a moving merge (wins), cleared
+            // by the walk pick and by the release step's look at a control segment
+            always @(posedge clk) begin
+                if (alloc_j || flalloc_j) begin
+                    moved_reg[j] <= 1'b0;
+                end else if (moved[j]) begin
+                    moved_reg[j] <= 1'b1;
+                end else if (walk_j || (ps_j && ps_at_ctl)) begin
+                    moved_reg[j] <= 1'b0;
+                end
+            end
+
+            // Context fields: written by the response, advanced by releases
+            always @(posedge clk) begin
+                if (rsp_j) begin
+                    rts_reg[j]                <= rsp_rts;
+                    mtu_reg[3*j+:3]           <= ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
+                    limits_reg[16*j+:16]      <= rsp_limits;
+                    sqb_reg[BASE_W*j+:BASE_W] <= ctx_rsp_data[`OMR_CTX_SQ_BASE_LSB+6+:BASE_W];
+                    sqlog_reg[4*j+:4]         <= ctx_rsp_data[`OMR_CTX_SQ_LOG_LSB+:4];
+                    scq_reg[16*j+:16]         <= ctx_rsp_data[`OMR_CTX_SCQ_LSB+:16];
+                    npsn_reg[PSN_W*j+:PSN_W]  <= ctx_rsp_data[`OMR_CTX_NPSN_LSB+:PSN_W];
+                    sqpi_reg[SQ_W*j+:SQ_W]    <= ctx_rsp_data[`OMR_CTX_SQ_PI_LSB+:SQ_W];
+                    w9_reg[64*j+:64]          <= ctx_rsp_data[64*`OMR_CTXW_ACK+:64];
+                    w15_reg[64*j+:64]         <= ctx_rsp_data[64*`OMR_CTXW_COUNTS+:64];
+                    rel_reg[j]                <= 1'b0;
+                end else if (ps_j && ps_rel) begin
+                    w9_reg[64*j+:64]  <= ps_w9_new;
+                    w15_reg[64*j+:64] <= ps_w15_new;
+                    rel_reg[j]        <= 1'b1;
+                end
+            end
+
+            // Walk position: the first segment of a request, advanced per segment
+            always @(posedge clk) begin
+                if (walk_j) begin
+                    pos_reg[SQ_W*j+:SQ_W] <= w9_reg[64*j+W9_SQD+:SQ_W];
+                    stop_reg[j]           <= 1'b0;
+                end else if (ps_j) begin
+                    if (p_seg_end) begin
+                        pos_reg[SQ_W*j+:SQ_W] <= pos_reg[SQ_W*j+:SQ_W] + 1'b1;
+                    end
+                    if (ps_stop) begin
+                        stop_reg[j] <= 1'b1;
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ph_reg <= {NJOBS{PH_FREE}};
+        end else begin
+            ph_reg <= ph_next;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Write-back pick: the chosen job's fields (a drop job writes nothing: omr_ack_decide skips a
+    // job that is not in ready-to-send and holds no flush)
+    // ---------------------------------------------------------------------------------------------
+    localparam FN_W = QPN_W + 64 + 64 + 4 * PSN_W + CNT_W + 6 + 5 + 2 + 16;
+    wire [NJOBS*FN_W-1:0] fn_vec;
+    wire [          15:0] fin_limits;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_fn_vec
+            assign fn_vec[FN_W*j+:FN_W] = {
+                qpn_reg[QPN_W*j+:QPN_W],
+                w9_reg[64*j+:64],
+                w15_reg[64*j+:64],
+                ub_reg[PSN_W*j+:PSN_W],
+                ubx_reg[PSN_W*j+:PSN_W],
+                npsn_reg[PSN_W*j+:PSN_W],
+                msn_reg[PSN_W*j+:PSN_W],
+                nnak_reg[CNT_W*j+:CNT_W],
+                flag_reg[6*j+:6],
+                rnr_code_reg[5*j+:5],
+                rerr_code_reg[2*j+:2],
+                limits_reg[16*j+:16]
+            };
+        end
+    endgenerate
+
+    omr_ack_sel #(
+        .W(FN_W),
+        .N(NJOBS)
+    ) u_fin_sel (
+        .in(fn_vec),
+        .sel(fin_onehot),
+        .out({
+            fin_qpn,
+            fin_w9,
+            fin_w15,
+            fin_ub,
+            fin_ubx,
+            fin_npsn,
+            fin_msn,
+            fin_nnak,
+            fin_flags,
+            fin_rnr_code,
+            fin_rerr_code,
+            fin_limits
+        })
+    );
+
+    assign fin_has_ub      = has_ub_reg[fin_idx];
+    assign fin_rel         = rel_reg[fin_idx];
+    assign fin_flush       = flush_reg[fin_idx];
+    assign fin_rts         = rts_reg[fin_idx];
+    assign fin_retry_limit = fin_limits[2:0];
+    assign fin_rnr_limit   = fin_limits[6:4];
+    assign fin_timeout     = fin_limits[12:8];
+
+    reg  [QPN_W-1:0] drop_qpn_reg;
+    wire [QPN_W-1:0] drop_sel_qpn;
+
+    omr_ack_sel #(
+        .W(QPN_W),
+        .N(NJOBS)
+    ) u_drop_sel (
+        .in (qpn_reg),
+        .sel(drop_onehot),
+        .out(drop_sel_qpn)
+    );
+
+    reg drop_valid_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            drop_valid_reg <= 1'b0;
+        end else begin
+            drop_valid_reg <= drop_any;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (drop_any) begin
+            drop_qpn_reg <= drop_sel_qpn;
+        end
+    end
+
+    assign drop_valid = drop_valid_reg;
+    assign drop_qpn   = drop_qpn_reg;
+
+    // Checked by the bound checker: at most one job matches, responses come only for jobs
+    // awaiting them, parsed beats only for jobs with a re-read in flight
+    wire unused_ok = ^{free_idx, drop_idx, fin_limits[15:13], fin_limits[7], fin_limits[3], ctx_rsp_tag, ctx_rsp_data, rd_onehot, walk_onehot, fin_onehot, drop_onehot};
+
+endmodule
+
+`default_nettype wire
