@@ -24,16 +24,16 @@ Block diagram
    | context cache     |<---------->| WQE parser, segmenter  |<--WQEs--+ |                     ||
    | 512 x 128 B, 4-way|  (5 client | (rate limiter)         |  +------+-+--+                  ||
    +---------+---------+   ports)   +---+-------------+------+  | descriptor |                  ||
-             | fill / write-back        | packet cmds | sent     |   cache    |                  ||
-             |                          v             | WQEs     +------+-----+                  ||
-             |                  +---------------+     v                 | refills              ||
+             | fill / write-back        | packet cmds            |   cache    |                  ||
+             |                          v                        +------+-----+                  ||
+             |                  +---------------+                       | refills              ||
              |                  | TX frame      |  +---------------+    |                      ||
              |                  | builder 32 KB |  | requester ACK |----+----------------------+|
              |                  +--+------+-----+  | handling      |                            |
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 3 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 4 read + 3 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -179,11 +179,27 @@ Turn done: segmenter to scheduler (``turn``)
     queues it). Reasons 6 and 7 are not used.
 
 Wake: requester ACK handling to scheduler (``wake``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``. One per ACK or NAK that moved the QP's ``una_psn``
-    forward or released a WQE, after its context write-back was accepted by the context cache
-    (so the segmenter's next context read sees the new ``una_psn`` and ``sq_done``). A wake for
-    a QP that is idle or already queued is ignored. The ACK handling keeps wakes in a small FIFO
-    and may merge a wake for the QP already at the FIFO's tail; it never drops one.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kick``. One per ACK handling job that moved the QP's
+    ``una_psn`` forward, released a WQE or decided a replay, after its context write-back was
+    accepted by the context cache (so the segmenter's next context read sees the new
+    ``una_psn``, ``sq_done`` and ``replay_seq``). ``kick`` 0: a wake for a QP that is idle or
+    already queued is ignored. ``kick`` 1 (a replay: sequence NAK, timeout, RNR wait over): the
+    QP is queued even when idle. The ACK handling keeps wakes in a small FIFO and may merge a
+    wake for the QP already at the FIFO's tail (kicks ORed); it never drops one.
+
+Timer command: requester ACK handling to timer wheel (``tmr_cmd``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
+    2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2 the RNR NAK's timer code). At
+    most one per ACK handling job, sent after its context write-back was accepted.
+
+Timer fire: timer wheel to requester ACK handling (``tmr_fire``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kind`` (0 timeout, 1 RNR wait over). An ACK and a
+    fire of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`).
+
+Flush: completion unit to requester ACK handling (``flush``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The ACK handling completes every WQE of
+    the QP from ``sq_done`` up to ``sq_pi`` (context word 11) in order with error CQEs, the
+    first with ``status``, the rest with status 3.
 
 Send window (segmenter, from the context and ``SEND_WINDOW``)
     Before the first packet of a turn and before each later packet the segmenter checks
@@ -192,13 +208,12 @@ Send window (segmenter, from the context and ``SEND_WINDOW``)
     ``una_psn`` and ``sq_done`` come from context word 9 in the line read at turn start. When
     either check fails the turn ends with reason ``WINDOW``.
 
-Sent-record ordering
-    The segmenter releases the last packet command of a WQE on ``pkt`` only after that WQE's
-    ``sent`` record has been accepted by the requester ACK handling, so an ACK can never cover a
-    WQE whose record the ACK handling does not yet hold. While the ACK handling's record pool is
-    full the segmenter holds that packet command; the pool is shared by every QP and each WQE
-    needs a record, so only work that needs the shortage waits, and ACKs (which free records)
-    never wait for the segmenter.
+Requester position ordering
+    The segmenter writes context word 6 (``next_psn``, ``sq_next``, ``ssn``) before it
+    releases any packet command with ``ack_req`` set, and the context cache keeps all requests
+    for one QP in order, so the ACK handling's read of ``next_psn`` for the ACK of that packet is
+    current. The ACK handling keeps no record per WQE: it re-reads the WQEs from the send queue
+    (DMA read client ``OMR_DMA_RD_ACK``) and never moves ``una_psn`` past ``next_psn``.
 
 Doorbell hint: register file to descriptor cache (``db_hint``)
     ``valid``, ``qpn[QPN_W]``, ``sq_pi[16]``; no ``ready``. A copy of each doorbell the
@@ -235,12 +250,6 @@ Gather slice: segmenter to TX frame builder (``slice``)
     ``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``last`` (last slice of its packet). The
     slices of a packet follow the order of its ``pkt`` command; their lengths add up to
     ``payload_len``.
-
-Sent WQE: segmenter to requester ACK handling (``sent``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``last_psn[24]``, ``wqe_idx[16]``, ``nseg[3]``,
-    ``wr_id[64]``, ``opcode[8]`` (WQE opcode), ``signaled``, ``byte_len[32]``. Sent when the
-    last packet command of a WQE is ready; that command is released on ``pkt`` only after this
-    record has been accepted (Sent-record ordering, above).
 
 ACK request: responder to TX frame builder (``ackq``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``psn[24]``, ``msn[24]``, ``synd[8]``, and the
@@ -280,7 +289,10 @@ CQ commands: register file to completion unit (``cqcmd``) and its response (``cq
     ``irq_en``, ``log_size[4]``, ``vector[3]`` (:doc:`units/regs`, :doc:`units/cmpl`).
 
 QP error: any unit to completion unit (``qperr``, not yet built)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. From the requester ACK handling: 6 retry
+    count exceeded, 7 RNR retry count exceeded, 9, 4 and 5 for the NAKs invalid request, remote
+    access and remote operational, 8 for an AXI error on its WQE re-read; tied ready in
+    ``omr_top`` until the completion unit's collector is built.
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port is reserved for the error flush and tied
@@ -296,7 +308,8 @@ off in ``omr_top`` until that is built)
     writes never lose another unit's update; a unit with several requests in flight for one QP
     keeps its own read-modify-write sequence consistent.
 
-DMA read client ``i`` (``rd``): descriptor cache, context cache, TX frame builder (gather)
+DMA read client ``i`` (``rd``): descriptor cache, context cache, TX frame builder (gather),
+requester ACK handling (WQE re-reads)
     Request ``rd_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]`` (1 to 4096 bytes),
     ``tag[8]``.
     Data ``rd_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``
@@ -335,13 +348,12 @@ Unit                        Array                                         Bits p
 doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
 doorbell scheduler          class-list next pointer                       14
 doorbell scheduler          latest SQ producer index                      16
-requester ACK handling      outstanding-record queue state (multi-queue)  45
+requester ACK handling      none (state in context words 9 and 15)        0
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 80 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context and the ACK handling's queues go with the MSN-based release of its
-document ("Per-QP on-chip state"); neither is built. The descriptor cache's cells are chosen by
+In all 35 bits per QP against the budget of 32: **missed**. The scheduler's producer index
+belongs in the QP context; that is not built. The descriptor cache's cells are chosen by
 the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
 
 Clock domains and reset

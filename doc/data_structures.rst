@@ -101,10 +101,13 @@ Word Writer                  Fields             Meaning
 7    segmenter               msg_off (32), sge_idx (5), sge_off (24): position inside the
                                                 WQE being segmented
 8    segmenter               tokens (32, signed bytes), token_time (16, rate tick of last refill)
-9    requester ACK handling  una_psn (24), retry_cnt (3), rnr_cnt (3), sq_done (16),
-                                                timer_armed
+9    requester ACK handling  una_psn (24): oldest unacknowledged PSN; una_wqe_psn (24):
+                                                first PSN of the WQE at sq_done; sq_done (16):
+                                                SQ index of the oldest unreleased WQE
 10   responder               epsn (24), rmsn (24), rq_ci (16)
-11   register file           rq_pi (16): RQ producer index from the RQ doorbell
+11   register file           rq_pi (16): RQ producer index from the RQ doorbell; sq_pi
+                                                (16, bits 31:16): SQ producer index from the SQ
+                                                doorbell (read by the error flush)
 12   responder               ack_pend (8), nak_sent (1), msg_state (2: 0 none, 1 Write open,
                                                 2 Send open, 3 resynchronizing), refused (1),
                                                 recv_off (32: payload bytes of the open message
@@ -112,12 +115,17 @@ Word Writer                  Fields             Meaning
                                                 requests
 13   responder               selective-repeat bitmap bits 63:0 (bit i: PSN epsn + 1 + i)
 14   responder               selective-repeat bitmap bits 127:64
-15   requester ACK handling  retx_count (32), nak_count (32)
+15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
+                                                WQE at sq_done); retry_cnt (3), rnr_cnt (3),
+                                                replay_seq (2): stepped on every replay
+                                                decision; retx_count (16) replay decisions and
+                                                nak_count (16) NAKs received, both saturating,
+                                                readable through the debug window
 ==== ======================= ================== ===============================================
 
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,
-``una_psn`` and ``epsn`` as agreed with the peer), then writes word 0 with the ready-to-send
+``una_psn`` and ``una_wqe_psn`` equal, and ``epsn``, as agreed with the peer), then writes word 0 with the ready-to-send
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 

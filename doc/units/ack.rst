@@ -138,9 +138,9 @@ Each input becomes an *event* for one QP:
 
 A response (ACK or NAK) carries its MSN: the responder's count of completed messages.
 
-ACK/NAK headers and timer fires share one input register; when both are valid, a header and a
-fire for the same QP take the header first; otherwise they alternate. Flush requests have their
-own register.
+ACK/NAK headers and timer fires share one input buffer (a two-entry skid buffer, so its ready
+is a register); when both are valid, a header and a fire for the same QP take the header first;
+otherwise they alternate. Flush requests have their own two-entry buffer.
 
 A *job* holds one QP's events from allocation to its write-back. A job accepts merges from its
 allocation until its write-back enters the context request register; at most one such job
@@ -148,7 +148,7 @@ exists per QP. An ACK, NAK or timer fire for a QP with a job that accepts merges
 it: the boundary becomes the later of the two (PSN order modulo 2^24, half range; the merged
 response's MSN goes with the later boundary), a NAK adds to the job's NAK count and sets the
 job's NAK kind, a fire sets the job's timeout or RNR-over flag. Otherwise the event takes a free
-slot. The input register holds only when the event needs a new job and no slot is free, or when
+slot. The input buffer's head waits only when the event needs a new job and no slot is free, or when
 its QP's job already holds 255 responses. No ACK waits behind another QP's work.
 
 A flush never merges: it takes a new job once no job of its QP exists (it holds only the flush
@@ -272,10 +272,10 @@ PSN spans decide the releases.
 Stalls
 ------
 
-- ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input register is full
-  and its event can neither merge nor take a free slot (or its QP's job holds 255 responses).
-- ``s_flush_ready``: low while the flush register is full and its QP has a job or no slot is
-  free.
+- ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input buffer is full
+  (its head can neither merge nor take a free slot, or its QP's job holds 255 responses).
+- ``s_flush_ready``: low while the flush buffer is full (its head's QP has a job, or no slot is
+  free).
 - Write-back: waits for room in the output queues it needs.
 - Context requests: one per cycle; hold while ``m_ctx_req_ready`` is low.
 - WQE re-read: one request in flight per job; ``s_rd_data_ready`` is low while the send CQE

@@ -78,9 +78,12 @@ and the other features in the known-issues list below are specified but not yet 
   with one sequence-error NAK per episode), refusal of invalid requests (opcode sequence, MTU,
   message length, 48-bit address) with a NAK, placement by DMA, ACK coalescing, receive WQE and
   receive CQE for the immediate.
-- Requester ACK handling: cumulative ACKs and NAKs for a QP with a job in flight merge into it,
-  eight jobs in a staged pipeline (3.15 cycles per ACK across QPs with context hits at
-  enclosure-100g, 3.25 at boot-25g, `unit/ack_handler` tput runs), wake stream to the scheduler.
+- Requester ACK handling: no state per QP (its position is in context words 9 and 15);
+  cumulative ACKs and NAKs for a QP with a job in flight merge into it, eight jobs in a staged
+  pipeline; WQEs released in order by re-reading them from the send queue (own DMA read
+  client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
+  NAK, timeout and RNR NAK decisions with retry and RNR limits, remote-error NAKs to the QP
+  error stream, error flush of a QP's WQEs; wake (with kick on a replay) and timer commands.
 - Completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses.
 - Register file: AXI4-Lite map from one SystemRDL source (`rtl/regs/omr_regs.rdl`; the C header
@@ -153,9 +156,7 @@ where a line names another run:
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
 request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`); the requester ACK handling takes 3.15 cycles per ACK at enclosure-100g
-(510 ACKs on 255 QPs) and 3.25 at boot-25g (126 on 63), context hits of 8 cycles, against the
-unit document's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+(`unit/dma_engine`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
@@ -223,39 +224,22 @@ Known weaknesses (found by review or tests, not fixed):
 
 - Context cache: no lock between a client's read and its later write of the same line, so two
   clients updating one word from their own reads can lose an update.
-- Requester ACK handling keeps per-QP queue state indexed by QPN (16,384 queues; its 45 bits
-  per QP at enclosure-100g alone exceed the specification's budget of 32 for the whole block):
-  hundreds of register-file macros at enclosure-100g, and a 16,384-cycle init walk after
-  reset.
 - Context cache: while its spill queue holds requests (blocked-miss table or descriptor pool
   exhausted), spilled requests come back about one per 10 cycles, and requests of QPs whose
   line keeps a stale spill mark spill too, hits included, for as long as the episode lasts (in
   the unit spill test, before its hot lines' marks were cleared, such hits waited behind held
   fills for over 2,000 cycles); a write of the whole line is still filled first.
-- Requester ACK handling: the outstanding-WQE pool has no per-QP limit, so one QP that is
-  never acknowledged can stop TX for all QPs; the ACK's MSN is not used (records are kept on
-  chip instead of re-reading WQEs from the send queue).
-- Requester ACK handling, found by its unit test (the specification reads two ways; the test
-  accepts both and counts the case): a job whose boundary passes `una_psn` while `lim` holds
-  `una_psn` and releases nothing writes word 9 unchanged and sends a wake (12 times in
-  `unit/ack_handler/random_enc`), where the unit's document also says a job that changed
-  nothing writes nothing, and the wake stream is specified for ACKs that moved `una_psn` or
-  released a WQE.
-- Requester ACK handling: its input takes a second ACK header while the one in the input
-  register waits for a job slot (a two-entry skid buffer), where the unit's document drops
-  `s_rxrsp_hdr_ready` when the input register is full; that header reaches the job table late
-  and can miss a merge with its QP's job.
-- Requester ACK handling, measured by its unit test (as specified, but it delays the send
-  window): while one QP receives an ACK or NAK every 1 to 5 cycles, each merge that moves the
-  job's boundary sends the job back to its queue head, so its `una_psn` is written back and its
-  wake sent only about every 70 to 105 cycles (boot-25g, context hits of 8 cycles: 39
-  write-backs for 2,877 responses at one per 1.1 cycles, 213 for 2,871 at one per 5.4;
-  `unit/ack_handler` `+test=wake +wake_pct=100 +lat_max=8 +rsp_pct=90`, or `20`), against 20
-  cycles from an ACK to its write-back on an idle unit (L + 12 in the unit's document).
-- Requester ACK handling unit test: not run are reset under traffic, NAK codes 4 to 31 and ACKs
-  with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
-  the range apart; the input's hold rule is checked only through its effects (merges, the
-  255-response limit).
+- Requester ACK handling: its unit test (`unit/ack_handler`) was written for the former ports
+  (the `sent` records and the on-chip queues) and no longer builds; it is being rewritten from
+  the unit document. Until then the unit runs only at the top level, where no test reaches a
+  NAK, timeout, RNR NAK, flush or AXI error on its re-read (the timer, flush and QP error
+  streams are tied off in `omr_top` until the timer wheel and the error path land).
+- Requester ACK handling: while one QP receives an ACK every cycle or two, its job is not
+  written back in a cycle it is merged into and walks again after a merge moved its boundary,
+  so its `una_psn` and wake can be delayed for as long as the burst lasts (not measured).
+- Requester ACK handling: a WQE release costs a re-read of the send queue, serial per job (one
+  request in flight per job, up to 8 segments each), so an ACK that covers many WQEs of
+  several segments needs several memory round trips; not measured.
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
