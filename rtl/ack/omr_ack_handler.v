@@ -25,7 +25,7 @@ module omr_ack_handler #(
     // DMA read data width: 128, 256 or 512
     parameter DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     // Job slots (a power of two, 2 to 32)
-    parameter NJOBS     = 8,
+    parameter NJOBS     = `OMR_CFG_SEL(CONFIG, 8, 4),
     // Most 64-byte segments per WQE re-read request (1 to 16)
     parameter READ_SEGS = 8,
     // Entries of the wake, timer-command and QP-error queues (2 to 16)

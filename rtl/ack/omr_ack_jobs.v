@@ -196,6 +196,17 @@ module omr_ack_jobs #(
     wire [        NJOBS-1:0] is_read;
     wire [        NJOBS-1:0] full;
 
+    function [SLOT_W-1:0] oh_idx;  // index of the set bit of a one-hot (or zero) vector
+        input [NJOBS-1:0] oh;
+        integer k;
+        begin
+            oh_idx = {SLOT_W{1'b0}};
+            for (k = 0; k < NJOBS; k = k + 1) begin
+                oh_idx = oh_idx | (oh[k] ? k[SLOT_W-1:0] : {SLOT_W{1'b0}});
+            end
+        end
+    endfunction
+
     function psn_before;  // PSN a is before PSN b (half range)
         input [PSN_W-1:0] a;
         input [PSN_W-1:0] b;
@@ -244,22 +255,24 @@ module omr_ack_jobs #(
     );
 
     // match has at most one bit set (checked): it is the one-hot merge select
-    wire             match_any = |match;
-    wire             ev_merge = ev_valid && match_any && !(|(match & full));
-    wire             ev_alloc = ev_valid && !match_any && free_any;
-    wire             fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
-    wire [NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
+    wire              match_any = |match;
+    wire              ev_merge = ev_valid && match_any && !(|(match & full));
+    wire              ev_alloc = ev_valid && !match_any && free_any;
+    wire              fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
+    wire [ NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
     // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
     // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
-    wire [PSN_W-1:0] m_ub;
-    wire [PSN_W-1:0] m_npsn;
+    wire [ PSN_W-1:0] m_ub;
+    wire [ PSN_W-1:0] m_npsn;
+    wire [SLOT_W-1:0] match_idx = oh_idx(match);
+    wire [SLOT_W-1:0] calc_idx = oh_idx(is_calc);
 
     omr_ack_sel #(
         .W(2 * PSN_W),
         .N(NJOBS)
     ) u_merge_sel (
         .in (pn_vec),
-        .sel(match),
+        .idx(match_idx),
         .out({m_ub, m_npsn})
     );
 
@@ -277,7 +290,7 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_calc_sel (
         .in (pn_vec),
-        .sel(is_calc),
+        .idx(calc_idx),
         .out({c_ub, c_npsn})
     );
 
@@ -357,7 +370,7 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_rd_sel (
         .in (qpn_reg),
-        .sel(rd_onehot),
+        .idx(rd_idx),
         .out(rd_qpn)
     );
 
@@ -408,7 +421,7 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_walk_sel (
         .in (wk_vec),
-        .sel(walk_onehot),
+        .idx(walk_idx),
         .out({wk_base, wk_log, wk_sqpi, wk_ubx, wk_wpsn, wk_sqd})
     );
 
@@ -438,11 +451,12 @@ module omr_ack_jobs #(
     // ---------------------------------------------------------------------------------------------
     // Release step on a parsed beat of job p_slot
     // ---------------------------------------------------------------------------------------------
-    localparam PS_W = 64 + 64 + PSN_W + SQ_W + SQ_W + QPN_W + 16 + 8;
+    localparam PS_W = PSN_W + SQ_W + PSN_W + PSN_W + SQ_W + SQ_W + QPN_W + 16 + 8;
     wire [NJOBS*PS_W-1:0] ps_vec;
     wire [     NJOBS-1:0] p_oh = {{(NJOBS - 1) {1'b0}}, p_valid} << p_slot;
-    wire [          63:0] ps_w9;
-    wire [          63:0] ps_w15;
+    wire [     PSN_W-1:0] ps_wpsn;
+    wire [      SQ_W-1:0] ps_sqd;
+    wire [     PSN_W-1:0] ps_msn;
     wire [     PSN_W-1:0] ps_ubx;
     wire [      SQ_W-1:0] ps_pos;
     wire [      SQ_W-1:0] ps_sqpi;
@@ -453,8 +467,9 @@ module omr_ack_jobs #(
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_ps_vec
             assign ps_vec[PS_W*j+:PS_W] = {
-                w9_reg[64*j+:64],
-                w15_reg[64*j+:64],
+                w9_reg[64*j+W9_WPSN+:PSN_W],
+                w9_reg[64*j+W9_SQD+:SQ_W],
+                w15_reg[64*j+W15_MSN+:PSN_W],
                 ubx_reg[PSN_W*j+:PSN_W],
                 pos_reg[SQ_W*j+:SQ_W],
                 sqpi_reg[SQ_W*j+:SQ_W],
@@ -470,12 +485,10 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_ps_sel (
         .in (ps_vec),
-        .sel(p_oh),
-        .out({ps_w9, ps_w15, ps_ubx, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
+        .idx(p_slot),
+        .out({ps_wpsn, ps_sqd, ps_msn, ps_ubx, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
     );
 
-    wire [PSN_W-1:0] ps_wpsn = ps_w9[W9_WPSN+:PSN_W];
-    wire [SQ_W-1:0] ps_sqd = ps_w9[W9_SQD+:SQ_W];
     wire ps_flush = flush_reg[p_slot];
     wire ps_halt = stop_reg[p_slot] || flag_reg[6*p_slot+F_DMAERR];
     wire ps_in_read = |(p_oh & is_read);
@@ -486,16 +499,9 @@ module omr_ack_jobs #(
     wire ps_cover = ps_flush ? !ps_flush_end : !ps_cov_diff[PSN_W-1];
     wire ps_rel = ps_at_ctl && ps_cover;
     wire ps_stop = (ps_at_ctl && !ps_cover) || (p_valid && p_err);
-    reg [63:0] ps_w9_new;
-    reg [63:0] ps_w15_new;
-
-    always @* begin
-        ps_w9_new                  = ps_w9;
-        ps_w9_new[W9_SQD+:SQ_W]    = ps_sqd + {{(SQ_W - 3) {1'b0}}, p_nseg};
-        ps_w9_new[W9_WPSN+:PSN_W]  = ps_end;
-        ps_w15_new                 = ps_w15;
-        ps_w15_new[W15_MSN+:PSN_W] = ps_w15[W15_MSN+:PSN_W] + 1'b1;
-    end
+    // Fields advanced by a release: sq_done, una_wqe_psn (word 9), msn_done (word 15)
+    wire [SQ_W-1:0] ps_sqd_new = ps_sqd + {{(SQ_W - 3) {1'b0}}, p_nseg};
+    wire [PSN_W-1:0] ps_msn_new = ps_msn + 1'b1;
 
     assign cqe_valid = ps_rel && (ps_flush || p_signaled);
     assign cqe_qpn = ps_qpn;
@@ -647,9 +653,10 @@ module omr_ack_jobs #(
                     w15_reg[64*j+:64]         <= ctx_rsp_data[64*`OMR_CTXW_COUNTS+:64];
                     rel_reg[j]                <= 1'b0;
                 end else if (ps_j && ps_rel) begin
-                    w9_reg[64*j+:64]  <= ps_w9_new;
-                    w15_reg[64*j+:64] <= ps_w15_new;
-                    rel_reg[j]        <= 1'b1;
+                    w9_reg[64*j+W9_SQD+:SQ_W]    <= ps_sqd_new;
+                    w9_reg[64*j+W9_WPSN+:PSN_W]  <= ps_end;
+                    w15_reg[64*j+W15_MSN+:PSN_W] <= ps_msn_new;
+                    rel_reg[j]                   <= 1'b1;
                 end
             end
 
@@ -710,7 +717,7 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_fin_sel (
         .in(fn_vec),
-        .sel(fin_onehot),
+        .idx(fin_idx),
         .out({
             fin_qpn,
             fin_w9,
@@ -743,7 +750,7 @@ module omr_ack_jobs #(
         .N(NJOBS)
     ) u_drop_sel (
         .in (qpn_reg),
-        .sel(drop_onehot),
+        .idx(drop_idx),
         .out(drop_sel_qpn)
     );
 

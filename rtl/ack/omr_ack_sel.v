@@ -1,44 +1,29 @@
-// omr_ack_sel: one-hot select of one of N words of W bits (AND-OR), for the requester ACK
-// handling's job table: the job's field chosen by a pick or by a beat's slot. sel has at most
-// one bit set; with none set the output is zero. Combinational, no handshake.
+// omr_ack_sel: select of one of N words of W bits by a binary index (a mux tree of N - 1
+// two-input muxes per output bit), for the requester ACK handling's job table: the job's fields
+// chosen by a pick or by a beat's slot. An index at or above N selects zero. Combinational.
 `default_nettype none
 
 module omr_ack_sel #(
     // Word width, at least 1
     parameter W = 8,
-    // Number of words, at least 2
+    // Number of words, a power of two, at least 2
     parameter N = 8
 ) (
-    input  wire [N*W-1:0] in,
-    input  wire [  N-1:0] sel,
-    output wire [  W-1:0] out
+    input  wire [      N*W-1:0] in,
+    input  wire [$clog2(N)-1:0] idx,
+    output wire [        W-1:0] out
 );
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
     // ---------------------------------------------------------------------------------------------
     generate
-        if ((W < 1) || (N < 2)) begin : g_bad_size
+        if ((W < 1) || (N < 2) || (N != (1 << $clog2(N)))) begin : g_bad_size
             omr_param_error_ack_sel_size u_error ();
         end
     endgenerate
 
-    // Partial ORs: stage k holds the OR of words 0 .. k, each gated by its select bit
-    wire [N*W-1:0] acc;
-
-    genvar k;
-    generate
-        for (k = 0; k < N; k = k + 1) begin : g_word
-            wire [W-1:0] gated = in[W*k+:W] & {W{sel[k]}};
-            if (k == 0) begin : g_first
-                assign acc[0+:W] = gated;
-            end else begin : g_next
-                assign acc[W*k+:W] = acc[W*(k-1)+:W] | gated;
-            end
-        end
-    endgenerate
-
-    assign out = acc[W*(N-1)+:W];
+    assign out = in[W*idx+:W];
 
 endmodule
 
