@@ -1272,10 +1272,11 @@ module omr_top #(
     assign ack_init_done = 1'b1;
 
     omr_ack_handler #(
-        .CONFIG(CONFIG),
-        .NUM_QP(NUM_QP),
-        .QPN_W (QPN_W),
-        .DATA_W(DATA_W)
+        .CONFIG (CONFIG),
+        .NUM_QP (NUM_QP),
+        .QPN_W  (QPN_W),
+        .DATA_W (DATA_W),
+        .MAX_MTU(MAX_MTU)
     ) u_ack (
         .clk               (core_clk),
         .rst               (core_rst),

@@ -24,6 +24,8 @@ module omr_ack_handler #(
     parameter QPN_W     = `OMR_CFG_SEL(CONFIG, 14, 6),
     // DMA read data width: 128, 256 or 512
     parameter DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
+    // Largest MTU in bytes (the segmenter's MAX_MTU)
+    parameter MAX_MTU   = `OMR_CFG_SEL(CONFIG, 4096, 1024),
     // Job slots (a power of two, 2 to 32)
     parameter NJOBS     = `OMR_CFG_SEL(CONFIG, 8, 4),
     // Most 64-byte segments per WQE re-read request (1 to 16)
@@ -331,7 +333,8 @@ module omr_ack_handler #(
     omr_ack_jobs #(
         .QPN_W    (QPN_W),
         .NJOBS    (NJOBS),
-        .READ_SEGS(READ_SEGS)
+        .READ_SEGS(READ_SEGS),
+        .MAX_MTU  (MAX_MTU)
     ) u_jobs (
         .clk            (clk),
         .rst            (rst),

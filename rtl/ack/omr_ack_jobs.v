@@ -21,7 +21,10 @@ module omr_ack_jobs #(
     // Job slots, a power of two from 2 to 32
     parameter NJOBS     = 8,
     // Most segments in one re-read request, 1 to 16
-    parameter READ_SEGS = 8
+    parameter READ_SEGS = 8,
+    // Largest MTU in bytes (256 to 4096, a power of two): a QP's MTU code is clamped to it, as
+    // the segmenter does
+    parameter MAX_MTU   = 4096
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -136,6 +139,8 @@ module omr_ack_jobs #(
     localparam CNT_W = 8;
     localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
     localparam [4:0] READ_MAX = READ_SEGS;
+    localparam integer MAX_CODE = $clog2(MAX_MTU) - 7;
+    localparam [2:0] MTU_CODE_MAX = MAX_CODE[2:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -149,6 +154,11 @@ module omr_ack_jobs #(
         end
         if ((READ_SEGS < 1) || (READ_SEGS > 16)) begin : g_bad_read_segs
             omr_param_error_ack_jobs_read_segs u_error ();
+        end
+        if ((MAX_MTU < 256) || (MAX_MTU > 4096) || (MAX_MTU != (1 << $clog2(
+                MAX_MTU
+            )))) begin : g_bad_max_mtu
+            omr_param_error_ack_jobs_max_mtu u_error ();
         end
     endgenerate
 
@@ -381,6 +391,10 @@ module omr_ack_jobs #(
     wire [2:0] rsp_state = ctx_rsp_data[`OMR_CTX_STATE_LSB+:`OMR_QPS_W];
     wire rsp_rts = (rsp_state == `OMR_QPS_RTS);
     wire [PSN_W-1:0] rsp_una = ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
+    // MTU code clamped to 256 bytes .. MAX_MTU (the segmenter's rule)
+    wire [2:0] rsp_mtu_raw = ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
+    wire [2:0] rsp_mtu = (rsp_mtu_raw < `OMR_MTU_256) ? `OMR_MTU_256 :
+        ((rsp_mtu_raw > MTU_CODE_MAX) ? MTU_CODE_MAX : rsp_mtu_raw);
     wire [15:0] rsp_limits = {
         3'd0,
         ctx_rsp_data[`OMR_CTX_TIMEOUT_LSB+:5],
@@ -642,7 +656,7 @@ module omr_ack_jobs #(
             always @(posedge clk) begin
                 if (rsp_j) begin
                     rts_reg[j]                <= rsp_rts;
-                    mtu_reg[3*j+:3]           <= ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
+                    mtu_reg[3*j+:3]           <= rsp_mtu;
                     limits_reg[16*j+:16]      <= rsp_limits;
                     sqb_reg[BASE_W*j+:BASE_W] <= ctx_rsp_data[`OMR_CTX_SQ_BASE_LSB+6+:BASE_W];
                     sqlog_reg[4*j+:4]         <= ctx_rsp_data[`OMR_CTX_SQ_LOG_LSB+:4];
