@@ -41,6 +41,7 @@ Parameter      Meaning
 ``NUM_QP``     QPs, a power of two up to 16,384 (16,384; 64); ``QPN_W`` is its log2
 ``DATA_W``     DMA read data width, 128, 256 or 512 (512; 128)
 ``NJOBS``      job slots, a power of two from 2 to 32 (8)
+``MAX_MTU``    largest MTU in bytes, the segmenter's (4,096; 1,024)
 ``READ_SEGS``  most 64-byte segments in one WQE re-read request, 1 to 16 (8)
 ``OUT_DEPTH``  entries of each output queue (wake, timer command, QP error), 2 to 16 (4)
 ============== ================================================================================
@@ -172,7 +173,8 @@ Job processing
    segment and one PSN, so the request reaches the control segment of every WQE it can
    release when each has one segment). Each control segment (the segment at ``sq_done``) gives
    the WQE's PSN span: 1 for a length of 0, else ``ceil(length / MTU)`` (a Read's span is its
-   response count, the same figure). The WQE is *covered* when ``una_wqe_psn + span`` is at or
+   response count, the same figure), with the QP's MTU clamped to 256 bytes .. ``MAX_MTU``
+   exactly as the segmenter clamps it. The WQE is *covered* when ``una_wqe_psn + span`` is at or
    before ``ubx``: it is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
    1``, a success send CQE if it is signaled) and the walk looks at the next control segment;
    extension segments are skipped. A WQE not covered stops the walk; the rest of the request's
@@ -323,6 +325,28 @@ Bit Counts
 7   timer fire accepted
 === =============================================================================================
 
+Synthesis (unit alone)
+----------------------
+
+Yosys ``read_slang`` of the unit's files with ``-G CONFIG=n``; ``synth -run :fine -flatten``;
+``techmap``; ``opt -fast``; ``stat`` (generic cells, flops counted among them; TMPDIR=/tmp):
+
+============== =========== ========= =========================================================
+Configuration  Cells       Flop bits Memories
+============== =========== ========= =========================================================
+enclosure-100g 20,649      4,666     none (8 jobs in flops; the 4-entry queues in flops)
+boot-25g       12,724      2,950     none (4 jobs)
+============== =========== ========= =========================================================
+
+At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
+comes to about 27,000 cells, within the 40,000 of one layout run. The design before this one
+(per-QP multi-queue) measured 12,584 cells, 3,066 flop bits and 909,312 memory bits at
+enclosure-100g. Not run: the layout flow and timing. The path most at risk at 400 MHz is the
+write-back pick: input register, QPN match (a job merged into in the cycle is not picked),
+priority encoder, the job's fields, the decision (``una_psn`` comparison, ``next_psn``
+comparison, the case priority), the queue room checks and the request register's load; a
+register stage after the pick would cut it (not built).
+
 Not built
 ---------
 
@@ -330,3 +354,29 @@ Not built
   detected.
 - Selective-repeat NAK bitmaps: a sequence NAK names only its PSN; the replay rule (Go-Back-N or
   selective repeat) is the segmenter's.
+
+Verification status
+-------------------
+
+The unit testbench ``dv/tests/unit/ack_handler`` was written for the former ports and does not
+build against this design; its rewrite from this document is in progress by someone other than
+the designer. Run so far:
+
+- Verilator ``--lint-only -Wall`` of the unit alone and ``make lint`` (whole design), both
+  configurations; Yosys figures above.
+- A private smoke bench (outside the repository), both configurations, with the bound checkers
+  ``omr_ack_handler_chk``, ``omr_ack_jobs_chk``, ``omr_ack_decide_chk``, ``omr_fifo_sync_chk``
+  and ``omr_skid_buffer_chk``: eight QPs with 40 WQEs each (1 to 3 segments, 0 to 3 MTUs,
+  random signaling; one QP with an MTU code above ``MAX_MTU``; a PSN start just below the wrap
+  and an SQ index just below its wrap, WQEs across the ring's end), a context model with random
+  latency and ready, a DMA model with random ready; random cumulative ACKs back to back across
+  QPs (merges); then a sequence NAK, two timeouts (the second past the retry limit: ``qperr`` 6),
+  a timeout with nothing outstanding (dropped), an RNR NAK, its RNR fire (replay with kick), a
+  second RNR NAK past the limit (``qperr`` 7), a remote access NAK (``qperr`` 4), flushes of two
+  QPs (error CQEs of every WQE up to ``sq_pi``, the first with the cause), an ACK to an errored
+  QP (dropped), an AXI error on a re-read (``qperr`` 8, nothing released), an ACK and a timeout
+  fire of one QP presented in the same cycle (no replay), an ACK with a wrong MSN (counted once).
+  Checked: every CQE's QP, wr_id, index, length and status in order, no CQE missing or extra,
+  the final ``una_psn``, ``una_wqe_psn``, ``sq_done``, ``msn_done``, retry counts and
+  ``replay_seq`` in the context model, the QP error statuses, the MSN event count.
+- Top-level runs: listed in the README's results and known issues.

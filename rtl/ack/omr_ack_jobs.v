@@ -196,6 +196,7 @@ module omr_ack_jobs #(
     reg  [   NJOBS*SQ_W-1:0] pos_reg;  // SQ index of the next data segment
     reg  [        NJOBS-1:0] stop_reg;  // walk stopped in this request
     reg  [        NJOBS-1:0] rel_reg;  // a WQE was released
+    reg  [  NJOBS*PSN_W-1:0] rem_reg;  // PSNs from una_wqe_psn to ubx, as at the walk pick
 
     wire [        NJOBS-1:0] is_free;
     wire [        NJOBS-1:0] mergeable;
@@ -471,7 +472,7 @@ module omr_ack_jobs #(
     wire [     PSN_W-1:0] ps_wpsn;
     wire [      SQ_W-1:0] ps_sqd;
     wire [     PSN_W-1:0] ps_msn;
-    wire [     PSN_W-1:0] ps_ubx;
+    wire [     PSN_W-1:0] ps_rem;
     wire [      SQ_W-1:0] ps_pos;
     wire [      SQ_W-1:0] ps_sqpi;
     wire [     QPN_W-1:0] ps_qpn;
@@ -484,7 +485,7 @@ module omr_ack_jobs #(
                 w9_reg[64*j+W9_WPSN+:PSN_W],
                 w9_reg[64*j+W9_SQD+:SQ_W],
                 w15_reg[64*j+W15_MSN+:PSN_W],
-                ubx_reg[PSN_W*j+:PSN_W],
+                rem_reg[PSN_W*j+:PSN_W],
                 pos_reg[SQ_W*j+:SQ_W],
                 sqpi_reg[SQ_W*j+:SQ_W],
                 qpn_reg[QPN_W*j+:QPN_W],
@@ -500,7 +501,7 @@ module omr_ack_jobs #(
     ) u_ps_sel (
         .in (ps_vec),
         .idx(p_slot),
-        .out({ps_wpsn, ps_sqd, ps_msn, ps_ubx, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
+        .out({ps_wpsn, ps_sqd, ps_msn, ps_rem, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
     );
 
     wire ps_flush = flush_reg[p_slot];
@@ -508,9 +509,11 @@ module omr_ack_jobs #(
     wire ps_in_read = |(p_oh & is_read);
     wire ps_at_ctl = p_valid && ps_in_read && p_ctl && !p_err && !ps_halt && (ps_pos == ps_sqd);
     wire [PSN_W-1:0] ps_end = ps_wpsn + p_span;
-    wire [PSN_W-1:0] ps_cov_diff = ps_ubx - ps_wpsn - p_span;
+    // Covered: the span fits in the PSNs left before ubx (an unsigned comparison, so a span of
+    // 2^23 or more, as an unwritten segment read as a WQE may give, is never covered)
+    wire [PSN_W:0] ps_rem_diff = {1'b0, ps_rem} - {1'b0, p_span};
     wire ps_flush_end = (ps_sqpi == ps_sqd);
-    wire ps_cover = ps_flush ? !ps_flush_end : !ps_cov_diff[PSN_W-1];
+    wire ps_cover = ps_flush ? !ps_flush_end : !ps_rem_diff[PSN_W];
     wire ps_rel = ps_at_ctl && ps_cover;
     wire ps_stop = (ps_at_ctl && !ps_cover) || (p_valid && p_err);
     // Fields advanced by a release: sq_done, una_wqe_psn (word 9), msn_done (word 15)
@@ -640,14 +643,15 @@ module omr_ack_jobs #(
                 end
             end
 
-            // Boundary moved after the last walk decision: set by a moving merge (wins), cleared
-            // by the walk pick and by the release step's look at a control segment
+            // Boundary moved after the last walk pick: set by a moving merge (wins), cleared by the
+            // walk pick (the release step counts PSNs left from the pick, so a moved boundary
+            // takes effect at the next pick)
             always @(posedge clk) begin
                 if (alloc_j || flalloc_j) begin
                     moved_reg[j] <= 1'b0;
                 end else if (moved[j]) begin
                     moved_reg[j] <= 1'b1;
-                end else if (walk_j || (ps_j && ps_at_ctl)) begin
+                end else if (walk_j) begin
                     moved_reg[j] <= 1'b0;
                 end
             end
@@ -677,9 +681,13 @@ module omr_ack_jobs #(
             // Walk position: the first segment of a request, advanced per segment
             always @(posedge clk) begin
                 if (walk_j) begin
-                    pos_reg[SQ_W*j+:SQ_W] <= w9_reg[64*j+W9_SQD+:SQ_W];
-                    stop_reg[j]           <= 1'b0;
+                    pos_reg[SQ_W*j+:SQ_W]   <= w9_reg[64*j+W9_SQD+:SQ_W];
+                    rem_reg[PSN_W*j+:PSN_W] <= wk_left_psn;
+                    stop_reg[j]             <= 1'b0;
                 end else if (ps_j) begin
+                    if (ps_rel) begin
+                        rem_reg[PSN_W*j+:PSN_W] <= ps_rem_diff[PSN_W-1:0];
+                    end
                     if (p_seg_end) begin
                         pos_reg[SQ_W*j+:SQ_W] <= pos_reg[SQ_W*j+:SQ_W] + 1'b1;
                     end
