@@ -165,8 +165,8 @@ Job processing
    the job, nothing written, fires forgotten. Otherwise the job keeps words 9 and 15 and the
    fields above; a job without a response takes ``una_psn`` as its boundary.
 3. Capped boundary ``ubx``: the boundary if it is at or before ``next_psn``, else ``next_psn``
-   (the cap, below). It is recomputed from the registers one cycle after a merge moves the
-   boundary.
+   (the cap, below), set one cycle after the context response and at once by a merge that moves
+   the boundary.
 4. Release walk. While ``una_wqe_psn`` is before ``ubx`` the job reads the send queue from
    ``sq_done`` (one request of ``n`` segments at a time: ``n`` the least of ``READ_SEGS``, the
    PSNs ``ubx - una_wqe_psn`` and the segments to the ring's end; a WQE has at least one
@@ -174,13 +174,16 @@ Job processing
    release when each has one segment). Each control segment (the segment at ``sq_done``) gives
    the WQE's PSN span: 1 for a length of 0, else ``ceil(length / MTU)`` (a Read's span is its
    response count, the same figure), with the QP's MTU clamped to 256 bytes .. ``MAX_MTU``
-   exactly as the segmenter clamps it. The WQE is *covered* when ``una_wqe_psn + span`` is at or
-   before ``ubx``: it is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
+   exactly as the segmenter clamps it. The WQE is *covered* when its span is at most the PSNs
+   left, ``ubx - una_wqe_psn`` as counted at the request's pick and lowered by each release (an
+   unsigned comparison, so a segment never written, read as a WQE with a huge length, is never
+   covered): it is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
    1``, a success send CQE if it is signaled) and the walk looks at the next control segment;
    extension segments are skipped. A WQE not covered stops the walk; the rest of the request's
    data is drained. When a request's data ends and the walk has not stopped, the next request
-   starts at the new ``sq_done``. A merge that moves the boundary while the walk runs or after
-   it stopped sends the job back to step 3. ``nseg`` 0 is taken as 1.
+   starts at the new ``sq_done``. A merge that moves the boundary takes effect at the job's next
+   request: the job walks again (a new pick) once its current request's data has ended, whether
+   or not the walk had stopped. ``nseg`` 0 is taken as 1.
 5. Decision and write-back (below), then the job's slot is free.
 
 Flush walk: the job completes every WQE from ``sq_done`` up to ``sq_pi`` (word 11) in order with

@@ -27,7 +27,7 @@ module omr_ack_handler #(
     // Largest MTU in bytes (the segmenter's MAX_MTU)
     parameter MAX_MTU   = `OMR_CFG_SEL(CONFIG, 4096, 1024),
     // Job slots (a power of two, 2 to 32)
-    parameter NJOBS     = `OMR_CFG_SEL(CONFIG, 8, 4),
+    parameter NJOBS     = `OMR_CFG_SEL(CONFIG, 32, 4),
     // Most 64-byte segments per WQE re-read request (1 to 16)
     parameter READ_SEGS = 8,
     // Entries of the wake, timer-command and QP-error queues (2 to 16)

@@ -450,9 +450,13 @@ module omr_ack_jobs #(
     wire wk_need = !wk_err && (wk_flush ? (wk_left_seg != {SQ_W{1'b0}}) : psn_before(
         wk_wpsn, wk_ubx
     ));
-    wire [      4:0] wk_n_left = wk_flush ? ((wk_left_seg < {11'd0, READ_MAX}) ?
-        wk_left_seg[4:0] : READ_MAX) : ((wk_left_psn < {19'd0, READ_MAX}) ? wk_left_psn[4:0] :
-        READ_MAX);
+    // A job's first request reads one segment (the control segment at sq_done is all that an ACK
+    // inside one long WQE needs); after a release, or in a flush, up to READ_SEGS
+    wire wk_wide = wk_flush || rel_reg[walk_idx];
+    wire [4:0] wk_max = wk_wide ? READ_MAX : 5'd1;
+    wire [      4:0] wk_n_left = wk_flush ? ((wk_left_seg < {11'd0, wk_max}) ?
+        wk_left_seg[4:0] : wk_max) : ((wk_left_psn < {19'd0, wk_max}) ? wk_left_psn[4:0] :
+        wk_max);
     wire [4:0] wk_n = (wk_to_end < {12'd0, wk_n_left}) ? wk_to_end[4:0] : wk_n_left;
     wire wk_take = walk_any && (rq_ready || !wk_need);
 
