@@ -29,6 +29,7 @@ File                            Function
 ``omr_ack_decide.v``            write-back decision (words 9 and 15, timer command, wake, QP
                                 error), the context request register and the output queues for
                                 wakes, timer commands and QP errors
+``omr_ack_sel.v``               select of one job's fields by a binary index (a mux tree)
 =============================== ===============================================================
 
 Parameters
@@ -40,7 +41,9 @@ Parameter      Meaning
 ``CONFIG``     0 enclosure-100g, 1 boot-25g; sets the defaults below
 ``NUM_QP``     QPs, a power of two up to 16,384 (16,384; 64); ``QPN_W`` is its log2
 ``DATA_W``     DMA read data width, 128, 256 or 512 (512; 128)
-``NJOBS``      job slots, a power of two from 2 to 32 (8)
+``NJOBS``      job slots, a power of two from 2 to 32 (32; 4): at enclosure-100g a job takes
+               a context read and a memory read (about 70 cycles at 40 cycles of memory
+               latency), so 32 jobs keep up with an ACK every few cycles across QPs
 ``MAX_MTU``    largest MTU in bytes, the segmenter's (4,096; 1,024)
 ``READ_SEGS``  most 64-byte segments in one WQE re-read request, 1 to 16 (8)
 ``OUT_DEPTH``  entries of each output queue (wake, timer command, QP error), 2 to 16 (4)
@@ -309,6 +312,7 @@ Per-QP on-chip state
 
 None: zero bits per QP in both configurations, no array indexed by QPN and no init walk. All
 per-QP state is in context words 9 and 15; the job table holds ``NJOBS`` QPs being worked on.
+With 8 jobs at enclosure-100g the unit measured 20,649 cells and 4,666 flop bits.
 
 Events
 ------
@@ -337,7 +341,7 @@ Yosys ``read_slang`` of the unit's files with ``-G CONFIG=n``; ``synth -run :fin
 ============== =========== ========= =========================================================
 Configuration  Cells       Flop bits Memories
 ============== =========== ========= =========================================================
-enclosure-100g 20,649      4,666     none (8 jobs in flops; the 4-entry queues in flops)
+enclosure-100g 67,524      14,850    none (32 jobs in flops; the 4-entry queues in flops)
 boot-25g       12,724      2,950     none (4 jobs)
 ============== =========== ========= =========================================================
 

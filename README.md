@@ -149,7 +149,7 @@ where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 75.2 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.13% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 3.88 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.19 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 100.0% of all-hit (99.95 against 99.95 Gb/s, 2,048 frames) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
 
@@ -238,8 +238,16 @@ Known weaknesses (found by review or tests, not fixed):
   written back in a cycle it is merged into and walks again after a merge moved its boundary,
   so its `una_psn` and wake can be delayed for as long as the burst lasts (not measured).
 - Requester ACK handling: a WQE release costs a re-read of the send queue, serial per job (one
-  request in flight per job, up to 8 segments each), so an ACK that covers many WQEs of
-  several segments needs several memory round trips; not measured.
+  request in flight per job: one segment first, then up to 8), so an ACK that covers many WQEs
+  of several segments needs several memory round trips; each job also waits for a context read,
+  so throughput across QPs rests on the job count: 32 jobs at enclosure-100g (67,524 generic
+  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs, which
+  lost ACKs to `BUF_FULL` in `top/tput_64b_256qp_enc` and left WQEs uncompleted), 4 at
+  boot-25g; the ACK rate per cycle of the unit alone is not measured.
+- Requester ACK handling: until the segmenter writes word 6 before releasing an ack-request
+  packet, an ACK that reaches the ACK handling before the segmenter's end-of-turn write of
+  `next_psn` is capped at the stale `next_psn` and releases no WQE past it; if no later ACK
+  follows, the WQE stays uncompleted (not seen in the runs listed).
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
