@@ -342,11 +342,11 @@ Yosys ``read_slang`` of the unit's files with ``-G CONFIG=n``; ``synth -run :fin
 Configuration  Cells       Flop bits Memories
 ============== =========== ========= =========================================================
 enclosure-100g 67,524      14,850    none (32 jobs in flops; the 4-entry queues in flops)
-boot-25g       12,724      2,950     none (4 jobs)
+boot-25g       12,985      3,046     none (4 jobs)
 ============== =========== ========= =========================================================
 
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
-comes to about 27,000 cells, within the 40,000 of one layout run. The design before this one
+comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one
 (per-QP multi-queue) measured 12,584 cells, 3,066 flop bits and 909,312 memory bits at
 enclosure-100g. Not run: the layout flow and timing. The path most at risk at 400 MHz is the
 write-back pick: input register, QPN match (a job merged into in the cycle is not picked),
@@ -386,4 +386,15 @@ the designer. Run so far:
   Checked: every CQE's QP, wr_id, index, length and status in order, no CQE missing or extra,
   the final ``una_psn``, ``una_wqe_psn``, ``sq_done``, ``msn_done``, retry counts and
   ``replay_seq`` in the context model, the QP error statuses, the MSN event count.
-- Top-level runs: listed in the README's results and known issues.
+- ``make lint`` and ``make elab``, both configurations: clean.
+- ``unit/dma_engine`` (six runs, three read clients as written): pass.
+- Top-level runs, all passing: ``top/write_basic_boot``, ``top/write_imm_boot``,
+  ``top/write_random_boot`` (and seeds 3 and 4 by hand), ``top/write_random_long_boot``,
+  ``top/write_basic_16sge_boot``, ``top/write_backpressure_boot``, ``top/write_basic_enc``,
+  ``top/lat_ack_enc`` (55.04 cycles), ``top/tput_64b_256qp_enc`` (4.19 cycles per packet,
+  2,048 packets). Two earlier states of this design failed them and were fixed: the span used
+  the QP's MTU code without the segmenter's ``MAX_MTU`` clamp and the covered test was modular
+  (a never-written segment read as a WQE with a huge length was released: a garbage CQE in
+  ``top/write_random_boot``); with 8 jobs at enclosure-100g ``top/tput_64b_256qp_enc`` ended
+  on its watchdog with the last WQE of 46 QPs uncompleted. Not run: the other top-level runs
+  (error injection, resets, the remaining enclosure-100g runs).

@@ -241,9 +241,10 @@ Known weaknesses (found by review or tests, not fixed):
   request in flight per job: one segment first, then up to 8), so an ACK that covers many WQEs
   of several segments needs several memory round trips; each job also waits for a context read,
   so throughput across QPs rests on the job count: 32 jobs at enclosure-100g (67,524 generic
-  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs, which
-  lost ACKs to `BUF_FULL` in `top/tput_64b_256qp_enc` and left WQEs uncompleted), 4 at
-  boot-25g; the ACK rate per cycle of the unit alone is not measured.
+  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs, with
+  which `top/tput_64b_256qp_enc` ended on its watchdog with the last WQE of 46 QPs
+  uncompleted, most likely ACKs dropped as `BUF_FULL` behind the slower unit: not confirmed),
+  4 at boot-25g; the ACK rate per cycle of the unit alone is not measured.
 - Requester ACK handling: until the segmenter writes word 6 before releasing an ack-request
   packet, an ACK that reaches the ACK handling before the segmenter's end-of-turn write of
   `next_psn` is capped at the stale `next_psn` and releases no WQE past it; if no later ACK
