@@ -101,8 +101,9 @@ Word Writer                  Fields             Meaning
 7    segmenter               msg_off (32), sge_idx (5), sge_off (24): position inside the
                                                 WQE being segmented
 8    segmenter               tokens (32, signed bytes), token_time (16, rate tick of last refill)
-9    requester ACK handling  una_psn (24), retry_cnt (3), rnr_cnt (3), sq_done (16),
-                                                timer_armed
+9    requester ACK handling  una_psn (24): oldest unacknowledged PSN; una_wqe_psn (24):
+                                                first PSN of the WQE at sq_done; sq_done (16):
+                                                SQ index of the oldest unreleased WQE
 10   responder               epsn (24), rmsn (24), rq_ci (16)
 11   register file           rq_pi (16) [15:0]: RQ producer index from the RQ doorbell; sq_pi
                                                 (16) [31:16]: SQ producer index from the SQ
@@ -115,7 +116,12 @@ Word Writer                  Fields             Meaning
                                                 requests
 13   responder               selective-repeat bitmap bits 63:0 (bit i: PSN epsn + 1 + i)
 14   responder               selective-repeat bitmap bits 127:64
-15   requester ACK handling  retx_count (32), nak_count (32)
+15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
+                                                WQE at sq_done); retry_cnt (3), rnr_cnt (3),
+                                                replay_seq (2): stepped on every replay
+                                                decision; retx_count (16) replay decisions and
+                                                nak_count (16) NAKs received, both saturating,
+                                                readable through the debug window
 ==== ======================= ================== ===============================================
 
 Word 0 has two writers: firmware (whole-word writes through the register file's QP command) and
@@ -129,7 +135,7 @@ before the doorbell reaches the scheduler.
 
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,
-``una_psn`` and ``epsn`` as agreed with the peer), then writes word 0 with the ready-to-send
+``una_psn`` and ``una_wqe_psn`` equal, and ``epsn``, as agreed with the peer), then writes word 0 with the ready-to-send
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 
