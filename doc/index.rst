@@ -20,6 +20,7 @@ Omaha-RNIC
    units/rxp
    units/resp
    units/ack
+   units/retx
    units/cmpl
    units/regs
    verification
