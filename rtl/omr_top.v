@@ -22,7 +22,10 @@ module omr_top #(
     // Derived sizes (the Configurations document); override only for unit experiments
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
-    parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3)
+    parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
+    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); not in the register
+    // map (the Retransmit timer wheel document, "Codes")
+    parameter integer RETX_TICK = 1024
 ) (
     // Clocks and synchronous active-high resets
     input wire core_clk,
@@ -134,6 +137,7 @@ module omr_top #(
     localparam integer CQN_W = `OMR_CFG_SEL(CONFIG, 10, 4);
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
+    localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -204,6 +208,7 @@ module omr_top #(
     wire                        ctx_init_done;
     wire                        ack_init_done;
     wire                        cmpl_init_done;
+    wire                        retx_init_done;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_sched;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_desc;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_seg;
@@ -223,11 +228,13 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_ack;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_cmpl;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_regs;
+    wire [  `OMR_EVT_EXT_W-1:0] evt_retx;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 104 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 108 to 127 are unused.
     assign events = {
-        24'd0,
+        20'd0,
+        evt_retx,
         evt_resp_ext,
         evt_rxp_ext,
         evt_regs,
@@ -245,7 +252,13 @@ module omr_top #(
 
     // Units with RAM-held state report their init walk; the others have none.
     assign sts_init_done = {
-        3'b111, cmpl_init_done, ack_init_done, ctx_init_done, desc_init_done, sched_init_done
+        2'b11,
+        retx_init_done,
+        cmpl_init_done,
+        ack_init_done,
+        ctx_init_done,
+        desc_init_done,
+        sched_init_done
     };
 
     // -----------------------------------------------------------------------------------------
@@ -1299,6 +1312,55 @@ module omr_top #(
         .m_qps_drop_qpn    (ack_qps_drop_qpn),
         .init_done         (ack_init_done),
         .evt               (evt_ack)
+    );
+
+    // -----------------------------------------------------------------------------------------
+    // Retransmit timer wheel: arms from the segmenter, commands from and fires to the requester
+    // ACK handling (tied off here until the ACK handling drives them)
+    // -----------------------------------------------------------------------------------------
+    wire             tmr_arm_valid;
+    wire             tmr_arm_ready;
+    wire [QPN_W-1:0] tmr_arm_qpn;
+    wire [      4:0] tmr_arm_code;
+    wire             tmr_cmd_valid = 1'b0;
+    wire             tmr_cmd_ready;
+    wire [QPN_W-1:0] tmr_cmd_qpn = {QPN_W{1'b0}};
+    wire [      1:0] tmr_cmd_op = 2'd0;
+    wire [      4:0] tmr_cmd_code = 5'd0;
+    wire             tmr_fire_valid;
+    wire             tmr_fire_ready = 1'b1;
+    wire [QPN_W-1:0] tmr_fire_qpn;
+    wire             tmr_fire_kind;
+    wire             unused_tmr = ^{tmr_cmd_ready, tmr_fire_valid, tmr_fire_qpn, tmr_fire_kind};
+
+    assign tmr_arm_valid = 1'b0;
+    assign tmr_arm_qpn   = {QPN_W{1'b0}};
+    assign tmr_arm_code  = 5'd0;
+    wire unused_tmr_arm = ^{tmr_arm_ready};
+
+    omr_retx_timer #(
+        .QPN_W     (QPN_W),
+        .SLOTS     (TIMER_SLOTS),
+        .FIRE_DEPTH(4)
+    ) u_retx_timer (
+        .clk             (core_clk),
+        .rst             (core_rst),
+        .cfg_retx_tick   (RETX_TICK[15:0]),
+        .s_tmr_arm_valid (tmr_arm_valid),
+        .s_tmr_arm_ready (tmr_arm_ready),
+        .s_tmr_arm_qpn   (tmr_arm_qpn),
+        .s_tmr_arm_code  (tmr_arm_code),
+        .s_tmr_cmd_valid (tmr_cmd_valid),
+        .s_tmr_cmd_ready (tmr_cmd_ready),
+        .s_tmr_cmd_qpn   (tmr_cmd_qpn),
+        .s_tmr_cmd_op    (tmr_cmd_op),
+        .s_tmr_cmd_code  (tmr_cmd_code),
+        .m_tmr_fire_valid(tmr_fire_valid),
+        .m_tmr_fire_ready(tmr_fire_ready),
+        .m_tmr_fire_qpn  (tmr_fire_qpn),
+        .m_tmr_fire_kind (tmr_fire_kind),
+        .evt             (evt_retx),
+        .init_done       (retx_init_done)
     );
 
     // -----------------------------------------------------------------------------------------

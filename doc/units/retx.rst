@@ -105,10 +105,10 @@ TOUCHED    none                           TOUCHED, kind, ``k``                DI
 DISARMED   TOUCHED, kind 0, ``k``         TOUCHED, kind, ``k``                none
 ========== ============================== =================================== ===================
 
-Link: into slot ``cur + 2^k + 1`` (mod ``SLOTS``) for ``k < log2(SLOTS)`` (one round), into
-slot ``cur`` for longer timeouts (visited again one round later), where ``cur`` is the slot
-whose visit started last; ``grp`` takes the round count's bits. The entry is pushed at the
-head of the slot list.
+Link: into slot ``t + 2^k + 1`` (mod ``SLOTS``) for ``k < log2(SLOTS)`` (one round), into slot
+``t`` for longer timeouts, where ``t`` is the slot of the tick position (the count of ticks
+taken, which the visits follow; see pending ticks below); ``grp`` takes bits ``m+1:m`` of the
+tick position's round count. The entry is pushed at the head of the slot list.
 
 Visit and walk, per entry of the visited slot's list:
 
@@ -117,9 +117,10 @@ Visit and walk, per entry of the visited slot's list:
   re-arm: the timeout restarts at the visit).
 - ARMED with ``k < log2(SLOTS)``: fires (``kind``), IDLE.
 - ARMED with ``k >= log2(SLOTS)``: fires when ``(round[m+1:m] - grp) mod 4 == 2``, else it is
-  linked again into the same slot. ``round`` counts wheel revolutions (it steps when slot 0 is
-  visited); each visit of a slot sees the next count, so the difference reaches 2 at the first
-  visit at least ``2^m`` rounds after the arm.
+  linked again into the visited slot. ``round`` counts the visits' wheel revolutions (it steps
+  when slot 0 is visited); each visit of a slot sees the next count, so the difference reaches
+  2 at the first visit more than ``2^m`` rounds of visits after the tick position at the arm.
+  As visits never run ahead of the ticks, that is at least ``T`` ticks.
 
 A fired QP is IDLE: the next arm or re-arm links it again. The ACK handling re-arms after it
 acts on a timeout (ROUND decisions, :doc:`ack`).
@@ -130,19 +131,24 @@ When it fires
 With ``T = 2^k`` ticks, measured from the command that armed or linked the entry, and the wheel
 keeping up with its ticks:
 
-- ``k < log2(SLOTS)``: on the visit of the ``(2^k + 1)``-th slot after the current one, between
+- ``k < log2(SLOTS)``: on the visit of the slot ``2^k + 1`` past the tick position, between
   ``T`` and ``T + 1`` ticks.
 - ``k >= log2(SLOTS)``: between ``T`` and ``2T + SLOTS`` ticks.
 
-Re-arm is lazy: a re-arm of a linked entry takes effect when the entry's slot is visited, at
-most ``T + 1`` ticks later (one round for the long timeouts), and the timeout restarts there. So
-a QP whose timer was last re-armed at time ``a`` fires between ``a + T`` and ``a + 2T + 1``
-ticks (``a + 2T + 2 SLOTS`` for the long timeouts), never earlier than ``a + T``.
+Re-arm is lazy: a re-arm (or RNR wait) of a linked entry takes effect when the entry's slot is
+visited, and the new timeout starts there. That visit comes within the timeout the entry was
+linked with, ``T'``, plus one tick (within one round, ``SLOTS`` ticks, when ``T'`` is a round or
+more). So a QP whose timer was last re-armed at tick ``a`` fires no earlier than ``a + T`` and
+no later than ``a + min(T' + 1, SLOTS)`` plus the bound above. The ACK handling re-arms with the
+QP's one timeout code, so ``T' = T`` except after an RNR wait: ``a + 2T + 2`` ticks at most for
+one-round timeouts.
 
 When the walk falls behind its ticks (a full fire FIFO, or more entries in a slot than a tick
-walks), ticks are counted (up to 255) and slots are visited back to back until the count is
-used up; timeouts then fire late, never early. A tick beyond the count is lost (``evt`` bit 2)
-and makes timeouts later still.
+walks), ticks are counted as pending (at most ``min(255, SLOTS / 2 - 2)``: 255 at enclosure-100g,
+30 at boot-25g) and slots are visited back to back until the count is used up. Links are made
+from the tick position, not from the last visit, so timeouts then fire late, never early; the
+cap keeps every one-round link within the visits still to come. A tick beyond the cap is lost
+(``evt`` bit 2) and makes timeouts later still.
 
 Pipeline
 --------

@@ -404,6 +404,7 @@
 `define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
 `define OMR_EVT_EXT_W 4
+`define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
 `define OMR_EVT_UNIT_W 8
 
 `endif
