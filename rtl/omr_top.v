@@ -328,17 +328,12 @@ module omr_top #(
     wire [              AW-1:0] slice_addr;
     wire [              LW-1:0] slice_len;
     wire                        slice_last;
-    // Sent-WQE records
-    wire                        sent_valid;
-    wire                        sent_ready;
-    wire [           QPN_W-1:0] sent_qpn;
-    wire [      `OMR_PSN_W-1:0] sent_last_psn;
-    wire [  `OMR_SEG_IDX_W-1:0] sent_wqe_idx;
-    wire [                 2:0] sent_nseg;
-    wire [     `OMR_WRID_W-1:0] sent_wr_id;
-    wire [   `OMR_OPCODE_W-1:0] sent_opcode;
-    wire                        sent_signaled;
-    wire [  `OMR_MSG_LEN_W-1:0] sent_byte_len;
+    // Retransmit timer arms from the segmenter
+    wire                        tmr_arm_valid;
+    wire                        tmr_arm_ready;
+    wire [           QPN_W-1:0] tmr_arm_qpn;
+    wire [                 4:0] tmr_arm_code;
+    wire                        ack_sent_ready;
     // ACK requests from the responder to the TX frame builder
     wire                        ackq_valid;
     wire                        ackq_ready;
@@ -641,6 +636,7 @@ module omr_top #(
         .s_wake_valid     (wake_valid),
         .s_wake_ready     (wake_ready),
         .s_wake_qpn       (wake_qpn),
+        .s_wake_kick      (1'b0),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -734,16 +730,10 @@ module omr_top #(
         .m_slice_len         (slice_len),
         .m_slice_last        (slice_last),
         // Sent-WQE records to the requester ACK handling
-        .m_sent_valid        (sent_valid),
-        .m_sent_ready        (sent_ready),
-        .m_sent_qpn          (sent_qpn),
-        .m_sent_last_psn     (sent_last_psn),
-        .m_sent_wqe_idx      (sent_wqe_idx),
-        .m_sent_nseg         (sent_nseg),
-        .m_sent_wr_id        (sent_wr_id),
-        .m_sent_opcode       (sent_opcode),
-        .m_sent_signaled     (sent_signaled),
-        .m_sent_byte_len     (sent_byte_len),
+        .m_tmr_arm_valid     (tmr_arm_valid),
+        .m_tmr_arm_ready     (tmr_arm_ready),
+        .m_tmr_arm_qpn       (tmr_arm_qpn),
+        .m_tmr_arm_code      (tmr_arm_code),
         // Configuration and events
         .cfg_rate_tick       (cfg_rate_tick),
         .cfg_ack_req_interval(cfg_ack_req_interval),
@@ -1257,17 +1247,18 @@ module omr_top #(
     ) u_ack (
         .clk               (core_clk),
         .rst               (core_rst),
-        // Sent-WQE records from the segmenter
-        .s_sent_valid      (sent_valid),
-        .s_sent_ready      (sent_ready),
-        .s_sent_qpn        (sent_qpn),
-        .s_sent_last_psn   (sent_last_psn),
-        .s_sent_wqe_idx    (sent_wqe_idx),
-        .s_sent_nseg       (sent_nseg),
-        .s_sent_wr_id      (sent_wr_id),
-        .s_sent_opcode     (sent_opcode),
-        .s_sent_signaled   (sent_signaled),
-        .s_sent_byte_len   (sent_byte_len),
+        // Sent-WQE records: the segmenter no longer sends them (the ACK handling re-reads WQEs
+        // from the send queue on its own branch); tied off here
+        .s_sent_valid      (1'b0),
+        .s_sent_ready      (ack_sent_ready),
+        .s_sent_qpn        ({QPN_W{1'b0}}),
+        .s_sent_last_psn   ({`OMR_PSN_W{1'b0}}),
+        .s_sent_wqe_idx    ({`OMR_SEG_IDX_W{1'b0}}),
+        .s_sent_nseg       (3'd0),
+        .s_sent_wr_id      ({`OMR_WRID_W{1'b0}}),
+        .s_sent_opcode     ({`OMR_OPCODE_W{1'b0}}),
+        .s_sent_signaled   (1'b0),
+        .s_sent_byte_len   ({`OMR_MSG_LEN_W{1'b0}}),
         // Received ACKs, NAKs and responses
         .s_rxrsp_hdr_valid (rxrsp_hdr_valid),
         .s_rxrsp_hdr_ready (rxrsp_hdr_ready),
@@ -1318,25 +1309,17 @@ module omr_top #(
     // Retransmit timer wheel: arms from the segmenter, commands from and fires to the requester
     // ACK handling (tied off here until the ACK handling drives them)
     // -----------------------------------------------------------------------------------------
-    wire             tmr_arm_valid;
-    wire             tmr_arm_ready;
-    wire [QPN_W-1:0] tmr_arm_qpn;
-    wire [      4:0] tmr_arm_code;
-    wire             tmr_cmd_valid = 1'b0;
-    wire             tmr_cmd_ready;
+    wire tmr_cmd_valid = 1'b0;
+    wire tmr_cmd_ready;
     wire [QPN_W-1:0] tmr_cmd_qpn = {QPN_W{1'b0}};
-    wire [      1:0] tmr_cmd_op = 2'd0;
-    wire [      4:0] tmr_cmd_code = 5'd0;
-    wire             tmr_fire_valid;
-    wire             tmr_fire_ready = 1'b1;
+    wire [1:0] tmr_cmd_op = 2'd0;
+    wire [4:0] tmr_cmd_code = 5'd0;
+    wire tmr_fire_valid;
+    wire tmr_fire_ready = 1'b1;
     wire [QPN_W-1:0] tmr_fire_qpn;
-    wire             tmr_fire_kind;
-    wire             unused_tmr = ^{tmr_cmd_ready, tmr_fire_valid, tmr_fire_qpn, tmr_fire_kind};
+    wire tmr_fire_kind;
+    wire unused_tmr = ^{tmr_cmd_ready, tmr_fire_valid, tmr_fire_qpn, tmr_fire_kind, ack_sent_ready};
 
-    assign tmr_arm_valid = 1'b0;
-    assign tmr_arm_qpn   = {QPN_W{1'b0}};
-    assign tmr_arm_code  = 5'd0;
-    wire unused_tmr_arm = ^{tmr_arm_ready};
 
     omr_retx_timer #(
         .QPN_W     (QPN_W),

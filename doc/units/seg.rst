@@ -2,16 +2,19 @@ WQE parser and segmenter
 ========================
 
 ``rtl/seg/``. Turns a scheduled QP into packet commands and gather slices for the TX frame
-builder, sent-WQE records for the requester ACK handling and a turn-done record for the
-scheduler.
+builder, a turn-done record for the scheduler and a timer arm for the retransmit timer wheel,
+and replays from the oldest unacknowledged PSN when the requester ACK handling asks for it
+(Replay, below). It sends no record per WQE: the ACK handling re-reads WQEs from the send
+queue.
 
 =========================== ======================================================================
 File                        Function
 =========================== ======================================================================
 ``omr_segmenter.v``         slot allocation and phase flags, the turn's QP and producer index,
                             wiring, counter events
-``omr_seg_ctx_port.v``      context reads and write-backs, response capture (C1), turn-start
-                            decision, per-slot context configuration, rate-limiter tick
+``omr_seg_ctx_port.v``      context reads, word-6 writes and write-backs, response capture
+                            (C1), replay set-up, turn-start decision, per-slot context
+                            configuration, rate-limiter tick
 ``omr_seg_rate_refill.v``   token-bucket refill (4 stages)
 ``omr_seg_wqe_req.v``       WQE requests to the descriptor cache
 ``omr_seg_core.v``          WQE loader, SGE RAM, position table, engine arbiter, packet engine
@@ -19,8 +22,8 @@ File                        Function
                             first-packet plan
 ``omr_seg_pos.v``           per-slot position table
 ``omr_seg_engine.v``        packet engine: LOAD, PLAN, EMIT
-``omr_seg_out.v``           packet-command, slice and sent-record FIFOs with sent-record
-                            ordering, turn done
+``omr_seg_out.v``           packet-command, slice and word-6 write FIFOs with word-6
+                            ordering, turn done, timer arm
 =========================== ======================================================================
 
 Parameters
@@ -50,8 +53,8 @@ Ports                             Function
 ``s_wqe_rsp_*``                   WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
 ``m_pkt_*``                       packet commands, with the destination bundle
 ``m_slice_*``                     gather slices: ``addr``, ``len``, ``last``
-``m_sent_*``                      sent WQEs: ``qpn``, ``last_psn``, ``wqe_idx``, ``nseg``,
-                                  ``wr_id``, ``opcode``, ``signaled``, ``byte_len``
+``m_tmr_arm_*``                   timer arm: ``qpn``, ``code[5]`` (timeout code of word 0), at
+                                  the end of a turn that sent packets
 ``cfg_rate_tick[15:0]``           core_clk cycles per rate-limiter tick (0 = 256)
 ``cfg_ack_req_interval[7:0]``     ack request on every Nth packet too (0 = last packets only)
 ``cfg_psn_window[15:0]``          ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
@@ -76,9 +79,10 @@ Structure
                  |             engine arbiter (slots loaded and refilled)
                  |               -> packet engine: LOAD (plans the first packet) -> EMIT,
                  |                  PLAN -> EMIT for later packets
-                 |                  -> pkt FIFO (4), slice FIFO (16), sent FIFO (4)
+                 |                  -> pkt FIFO (4), slice FIFO (16), word-6 FIFO (4)
+                 |                  -> m_ctx_req (write word 6) before an ack_req command
                  |               <- end of WQE with burst left: next WQE request
-                 +-- retire: m_ctx_req (write words 6-8) -> m_turn -> slot free
+                 +-- retire: m_ctx_req (write words 6-8) -> m_turn, m_tmr_arm -> slot free
 
 Up to ``SLOTS`` QPs (slots) are in flight: while the engine emits for one slot, others wait for
 their context, their WQE or the engine. Every step is a per-slot request bit served by a
@@ -107,16 +111,30 @@ with 8 slots and 2.00 with 16 (4.07 and 2.38 with 10 % of the WQE requests answe
 Context
 -------
 
-Words 0-9 are read at the start of the turn (state, class, MTU code, burst, VLAN, peer address,
-SQ base and size, rate and bucket, next PSN, ``sq_next``, SSN, message position, tokens,
-``una_psn``, ``sq_done``). Only words 6, 7 and 8 are written back, with ``wmask`` bits 6-8, at
-the end of a turn that sent packets; the turn-done record is sent only after the context cache
-has accepted that write, so the next turn of the QP (which the scheduler hands out only after
-turn done) reads the new position. A turn without packets writes nothing: the token refill is
-recomputed from the same stored state next time.
+The whole line is read at the start of the turn; used are words 0-9 and 15 (state, class,
+``retx_mode``, MTU code, burst, VLAN, timeout code, peer address, SQ base and size, rate and
+bucket, next PSN, ``sq_next``, SSN, message position, tokens, ``replay_seen``, ``una_psn``,
+``una_wqe_psn``, ``sq_done``, ``msn_done``, ``replay_seq``). The segmenter writes only words 6,
+7 and 8:
 
-C1 (the cycle after the response) decides the turn start, in this order: not ready-to-send:
-``STOPPED``; ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+- word 6 (``next_psn``, ``sq_next``, ``ssn``) alone, before any packet command with ``ack_req``
+  is released (Word-6 ordering, below);
+- words 6, 7 and 8 (``wmask`` bits 6-8) at the end of a turn that sent packets or took a
+  Go-Back-N replay or a ``replay_seen`` update, and word 8 alone at the end of a selective-repeat
+  replay turn (Replay). The turn-done record is sent only after the context cache has accepted
+  that write, so the next turn of the QP (which the scheduler hands out only after turn done)
+  reads the new position. This write is issued only when no word-6 write is queued, so it
+  follows the turn's word-6 writes in the context cache's per-QP order. A turn without packets
+  and without a replay writes nothing: the token refill is recomputed from the same stored
+  state next time.
+
+Word 8 holds ``tokens`` [31:0], ``token_time`` [47:32], ``replay_seen`` [49:48] and the packets
+since the last ack request [63:56].
+
+C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
+start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
+should also report ``qperr`` status 3, WR flush, so that its WQEs are flushed: the QP error
+stream is not in this branch; the error path adds it at this decision); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -187,22 +205,67 @@ never block the TX frame builder. After the packet: next packet (PLAN), or end o
 limit not reached: the slot asks for the next WQE and the engine takes another slot; otherwise
 the turn ends.
 
-Sent-record ordering
---------------------
+Word-6 ordering
+---------------
 
-The last packet command of a WQE is released on ``m_pkt`` only after that WQE's sent record
-has been accepted on ``m_sent`` (``omr_seg_out``): the record leaves the sent FIFO as soon as
-it is at the FIFO head, and a count of records accepted ahead of their last command lets the
-command FIFO's head go when it is a WQE's last command. While ``m_sent_ready`` is low that
-command waits; commands ahead of it and the non-last commands of the same WQE are not held.
+Every packet command with ``ack_req`` set is pushed together with the context word 6 it leaves
+(``next_psn`` after the packet, and ``sq_next`` and ``ssn`` after it: past its WQE when it is the
+WQE's last packet). The word-6 record goes to the context port at once, ahead of write-backs and
+reads, as a posted masked write of word 6; the command is released on ``m_pkt`` only after the
+context cache has accepted that write (``omr_seg_out``: a count of writes accepted ahead of
+their command lets the command FIFO's head go when it is marked). The ACK for that packet is
+processed later by the ACK handling, whose context read is ordered after the write by the
+context cache's per-QP order, so it never finds a ``next_psn`` older than the acknowledged
+packet, even while the segmenter's turn is still running or the QP is parked on its window.
+Commands without ``ack_req`` are not held. A selective-repeat replay packet (PSN below
+``next_psn``) writes no word 6 and is not held.
 
-This cannot deadlock: ``m_sent`` depends only on the ACK handling's record pool, which ACKs
-and NAKs free without waiting for the segmenter; a held command waits only for its own record;
-the commands and slices behind it wait only for it and for the TX frame builder, which never
-waits for ``m_sent``. Every record in the pool belongs to a WQE whose last command is either
-sent or at the head waiting for nothing but the TX frame builder, so the pool's records are
-always on their way to being acknowledged. A peer that never acknowledges holds at most its
-own window (``seg_limit`` segments, ``psn_window`` PSNs) of records.
+This cannot deadlock: the context cache accepts posted writes without waiting for the
+segmenter; a held command waits only for its own write; the commands and slices behind it wait
+only for it and for the TX frame builder.
+
+Replay
+------
+
+The requester ACK handling decides replays (sequence NAK, timeout, RNR wait over) and records
+each one by stepping ``replay_seq`` (word 15 bits 31:30), then wakes the QP with ``kick``. At
+C1 the segmenter compares it with its own copy ``replay_seen`` (word 8 bits 49:48); if they
+differ and the QP is ready-to-send:
+
+- packets outstanding (``next_psn != una_psn``), Go-Back-N (word 0 ``retx_mode`` 0): the turn's
+  position becomes ``next_psn := una_psn``, ``sq_next := sq_done``, ``ssn := msn_done``,
+  ``msg_off := ((una_psn - una_wqe_psn) mod 2^24) x MTU`` (the PSN offset inside the WQE at
+  ``sq_done``), and the send-window differences become 0. The turn then runs as any other from
+  that position and writes it back at its end, even when it sends nothing (a descriptor
+  ``RETRY`` or no tokens), with ``replay_seen := replay_seq``;
+- packets outstanding, selective repeat (``retx_mode`` 1): the same position, but the turn's
+  burst is 1 and its packet requests an ACK: it sends the one packet at ``una_psn``. At the end
+  only word 8 is written (tokens, ``replay_seen := replay_seq``), so words 6 and 7 keep the
+  saved position and the next turn goes on from there (the turn ends with ``BURST`` and reports
+  ``sq_done``, or the index after that WQE, as ``sq_next``, so the scheduler re-queues the QP
+  while work is posted). If that packet is not sent (no tokens, ``RETRY``), nothing is written
+  and the next turn takes the replay again;
+- nothing outstanding: only ``replay_seen := replay_seq`` (written back with words 6-8 at the
+  end of the turn, which runs as usual).
+
+The WQE loader finds the SGE and the offset inside it from ``msg_off`` alone (the first
+non-empty SGE whose lengths up to and including it exceed ``msg_off``), for a replay as for a
+saved position; the SGE index it finds replaces the context's ``sge_idx``. A packet may span
+SGEs (the walk then goes on as for any packet). No payload is kept on chip: the WQE is
+fetched again through the descriptor cache and the payload is gathered again by the TX frame
+builder.
+
+Not covered: replay inside a Read WQE (the Read is sent again from its start only when
+``una_psn`` is its first PSN; a PSN offset inside a Read would need a shorter Read request, not
+built); ``una_psn`` of a selective-repeat NAK other than the oldest unacknowledged PSN (the ACK
+handling names the packet through ``una_psn``).
+
+Timer arm
+---------
+
+At turn done, a turn that sent packets also pushes ``(qpn, timeout code)`` into a 2-entry arm
+FIFO to ``m_tmr_arm``; a turn done is taken only with room in it. The retransmit timer wheel
+arms a disarmed QP and leaves an armed one alone (:doc:`retx`).
 
 Packet fields
 -------------
@@ -218,7 +281,7 @@ Packet fields
   256 .. ``MAX_MTU``. First and middle packets carry one MTU.
 - ``ack_req``: on the last packet of a message and when ``cfg_ack_req_interval`` is N > 0 on
   every Nth packet of the QP counted since the last ack request (the count is kept in context
-  word 8 bits 567:560, written by the segmenter; see the request below).
+  word 8 bits 63:56, written by the segmenter); and on a selective-repeat replay packet.
 - Destination bundle from context words 0-2; ``sport`` is the context's, or ``0xC000 | QPN``
   when it is 0.
 - A zero-length Write is one ``WRITE_ONLY`` with ``payload_len`` 0 and ``nslices`` 0.
@@ -289,7 +352,7 @@ Counter events
 Bit Event
 === ===========================================================================
 0   packet command accepted by the TX frame builder
-1   sent-WQE record accepted
+1   word-6 write accepted by the context cache
 2   turn done accepted by the scheduler
 3   turn ended for lack of rate-limiter tokens
 4   descriptor cache answered ``hit`` 0 without ``err`` (turn ends with RETRY)
@@ -307,12 +370,33 @@ payload, valid opcode, no zero-length slice; turn reasons 0 to 5; a WQE response
 is one beat and ``err`` comes only without ``hit``; no overflow of the output FIFOs; context and
 WQE responses only for allocated slots and tags below ``SLOTS``), ``omr_seg_engine_chk`` (slices
 of each packet adding up to its payload with ``last`` on the final one and ``nslices`` their
-count; a sent record pushed only with a WQE's last command) and ``omr_seg_out_chk`` (a WQE's last
-command accepted only after its record, the release count within 4, records never ahead of last
-commands). The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.
+count; a word-6 write pushed only with a command marked to hold, that is one with ``ack_req``)
+and ``omr_seg_out_chk`` (a held command accepted only after its word-6 write was accepted, the
+release count within 4, writes never ahead of held commands); ``omr_segmenter_chk`` also checks
+the timer arm's handshake. The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.
 
 What was run
 ------------
+
+This round (replay, word-6 ordering, timer arm, ``sent`` removed): ``make lint`` and
+``make elab`` clean on both configurations. A private smoke bench (``/tmp``, not in the
+repository; the segmenter alone, 16 QPs, 4 slots, MTU 1,024, a context model applying masked
+writes in order and answering reads after 4 cycles, a descriptor model, no backpressure, one QP)
+posted four Write WQEs of 1 to 6 SGEs (some of zero length, up to about 9 KB) with the first
+PSN just below 2^24, ran a turn, then set ``una_psn`` to a random packet's PSN, ``una_wqe_psn``,
+``sq_done`` and ``msn_done`` to its WQE's and stepped ``replay_seq``, and ran the replay turn and
+one more turn. It checked, on 30 seeds for each policy (60 runs, all passed): Go-Back-N sends
+again exactly the packets from that PSN on, with the same PSN, opcode, remote address, payload
+length and gather slices (address and length) as the first time, and leaves word 6 as it was;
+selective repeat sends exactly that one packet, with ``ack_req``, and leaves words 6 and 7 as they
+were; ``replay_seen`` equals ``replay_seq`` afterwards; the third turn sends nothing; at every
+packet command with ``ack_req`` the model's word 6 already holds a ``next_psn`` past it; a timer
+arm at the end of each turn that sent packets. Replay at the top level cannot run in this branch
+(the ACK handling that steps ``replay_seq`` is on its own branch). The top-level Write runs in
+this branch: see the README's known issues (the ACK handling of this branch still needs the
+``sent`` records for its send CQEs).
+
+Earlier rounds:
 
 Verilator ``--lint-only -Wall`` and slang (``-Werror``) of ``omr_segmenter`` alone with
 enclosure-100g and boot-25g parameters and of ``omr_top`` (``make lint``): clean. ``make elab``:
@@ -342,25 +426,38 @@ tick: 12 runs on seeds 1 to 12. Not run anywhere: Read and Send WQEs, invalid WQ
 (the 78-byte header charge).
 
 Census (Yosys ``read_slang``, ``proc; flatten; opt; memory -nomap`` for flops and arrays, then
-``synth -run :fine; stat`` for cells), of ``omr_segmenter`` alone:
+``synth -flatten -run :fine; stat`` for cells), of ``omr_segmenter`` alone, this round and (in
+parentheses) the same census of the previous round's files:
 
-=================== ====== ========= ===========================================================
-Configuration       Cells  Flop bits Arrays (``$mem_v2``)
-=================== ====== ========= ===========================================================
-enclosure-100g (16) 1,734  5,933     39, 34,784 bits: SGE RAM 80 x 256, 38 per-slot arrays
-                                     (14,304 bits)
-boot-25g (8)        1,302  5,739     39, 17,328 bits: SGE RAM 80 x 128, 38 per-slot arrays
-                                     (7,088 bits)
-=================== ====== ========= ===========================================================
+=================== ============== ============== ============================================
+Configuration       Cells          Flop bits      Arrays (``$mem_v2``)
+=================== ============== ============== ============================================
+enclosure-100g (16) 1,869 (1,780)  5,958 (5,933)  42, 33,904 bits (39, 34,784): SGE RAM 80 x
+                                                  256, per-slot arrays 13,424 bits (14,304)
+boot-25g (8)        1,437 (1,348)  5,740 (5,739)  42, 16,888 bits (39, 17,328): SGE RAM 80 x
+                                                  128, per-slot arrays 6,648 bits (7,088)
+=================== ============== ============== ============================================
 
 Cells are Yosys's word-level cells after ``synth -run :fine``; the per-slot arrays (up to 143 x
-16 bits) are flops in the flow, the SGE RAM goes through ``omr_ram_1r1w``.
+16 bits) are flops in the flow, the SGE RAM goes through ``omr_ram_1r1w``. The storage the flow
+lays out in flops (flops plus per-slot arrays) went down by 855 bits at enclosure-100g and 439 at
+boot-25g (the ``sent`` FIFO of 154-bit records and the per-slot ``wr_id`` gave way to a 70-bit
+word-6 FIFO, an 11-bit arm FIFO and 9 bits per slot of replay and timer state), so the
+segmenter is not larger than the flow's 135,874 cells at boot-25g; the flow was not run again.
+The per-slot arrays were not moved into ``omr_ram_*`` wrappers: they are read combinationally at
+up to four slots per cycle (engine, WQE request, loader, retire), which needs a RAM copy per
+read port and a registered read in each path; not done this round.
 
-Requests to other files
------------------------
+Defines
+-------
 
-Context word 8 bits 567:560 (packets since the last ack request, segmenter) are not in
-``omr_defs.vh`` yet; the segmenter uses the local constant ``CTX_ACKCNT_LSB = 560``.
+``omr_defs.vh`` (replay block): ``OMR_CTX_REPLAY_SEEN_LSB`` (word 8 bits 49:48),
+``OMR_CTX_ACKCNT_LSB`` (word 8 bits 63:56, moved from 55:48 to make room for ``replay_seen``),
+and the ACK handling's ``OMR_CTX_UNA_WQE_PSN_LSB``, ``OMR_CTX_MSN_DONE_LSB``,
+``OMR_CTX_REPLAY_SEQ_LSB`` and ``OMR_REPLAY_SEQ_W`` with the values of the ACK handling's own
+block (its block replaces these). ``OMR_CTX_SQ_DONE_LSB`` is the ACK handling's; in this branch
+it still has its old value (word 9 bits 47:32), which overlaps ``una_wqe_psn``, so replay is
+correct only with the ACK handling's layout (bits 63:48).
 
 Not built
 ---------
@@ -372,6 +469,10 @@ Not built
   with ``TOKENS`` and is re-queued, so it asks again (polls) until the bucket has refilled.
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
+- Replay inside a Read WQE at a PSN other than its first (Replay, above).
+- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
+  and the segmenter's other ``qperr`` reports: the QP error stream belongs to the error path's
+  branch (a one-line hook there).
 - Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
   length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
   is ignored); Read responses and their gather (responder side).

@@ -1,24 +1,24 @@
 // omr_seg_engine_chk: bound checker of the segmenter's packet engine. Per-packet slice
 // accounting at the pushes: the slices pushed for a packet add up to its payload, the last one
 // (pushed with the command) is marked last and no earlier one is, the command carries their
-// count; a sent record is pushed only with the last command of a WQE.
+// count; a word-6 write is pushed only with a command that requests an ACK (the hold mark).
 module omr_seg_engine_chk (
     input logic        clk,
     input logic        rst,
     input logic        pkt_push,
     input logic [12:0] pkt_payload_len,
     input logic [ 4:0] pkt_nslices,
-    input logic        pkt_wqe_end,
+    input logic        pkt_hold,
     input logic        slice_push,
     input logic [12:0] slice_len,
     input logic        slice_last,
-    input logic        sent_push
+    input logic        w6_push
 );
 
     default clocking cb @(posedge clk);
     endclocking
-    default disable iff (rst); a_sent_with_last_pkt :
-    assert property (sent_push |-> pkt_push && pkt_wqe_end);
+    default disable iff (rst); a_w6_with_held_pkt :
+    assert property (w6_push |-> pkt_push && pkt_hold);
     a_slice_nonzero :
     assert property (slice_push |-> slice_len != 13'd0);
 

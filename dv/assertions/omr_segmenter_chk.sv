@@ -2,7 +2,7 @@
 // Handshake rules on every stream, packet command shape (payload within the MTU limit, slices
 // only with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an
 // error is one beat), no overflow of the output FIFOs, and slot ownership of context and WQE
-// responses. Per-packet slice accounting is in omr_seg_engine_chk, the sent-record ordering in
+// responses. Per-packet slice accounting is in omr_seg_engine_chk, the word-6 write ordering in
 // omr_seg_out_chk; the arbiters' grants are checked by omr_arb_rr_chk.
 module omr_segmenter_chk #(
     parameter int QPN_W   = 14,
@@ -55,19 +55,18 @@ module omr_segmenter_chk #(
     input logic [     47:0] m_slice_addr,
     input logic [     12:0] m_slice_len,
     input logic             m_slice_last,
-    input logic             m_sent_valid,
-    input logic             m_sent_ready,
-    input logic [QPN_W-1:0] m_sent_qpn,
-    input logic [     23:0] m_sent_last_psn,
-    input logic [     15:0] m_sent_wqe_idx,
+    input logic             m_tmr_arm_valid,
+    input logic             m_tmr_arm_ready,
+    input logic [QPN_W-1:0] m_tmr_arm_qpn,
+    input logic [      4:0] m_tmr_arm_code,
     // Internals
     input logic [SLOTS-1:0] busy_reg,
     input logic             pkt_push,
     input logic             pktf_s_ready,
     input logic             slice_push,
     input logic             slicef_s_ready,
-    input logic             sent_push,
-    input logic             sentf_s_ready
+    input logic             w6_push,
+    input logic             w6f_s_ready
 );
 
     localparam int SLOT_W = $clog2(SLOTS);
@@ -98,9 +97,9 @@ module omr_segmenter_chk #(
     assert property (m_slice_valid && !m_slice_ready |=> m_slice_valid && $stable(
         {m_slice_addr, m_slice_len, m_slice_last}
     ));
-    a_sent_hold :
-    assert property (m_sent_valid && !m_sent_ready |=> m_sent_valid && $stable(
-        {m_sent_qpn, m_sent_last_psn, m_sent_wqe_idx}
+    a_tmr_arm_hold :
+    assert property (m_tmr_arm_valid && !m_tmr_arm_ready |=> m_tmr_arm_valid && $stable(
+        {m_tmr_arm_qpn, m_tmr_arm_code}
     ));
     a_sched_hold :
     assert property (s_sched_valid && !s_sched_ready |=> s_sched_valid && $stable(
@@ -126,10 +125,10 @@ module omr_segmenter_chk #(
     assert property (pkt_push |-> pktf_s_ready);
     a_slice_room :
     assert property (slice_push |-> slicef_s_ready);
-    a_sent_room :
-    assert property (sent_push |-> sentf_s_ready);
-    a_sent_with_pkt :
-    assert property (sent_push |-> pkt_push);
+    a_w6_room :
+    assert property (w6_push |-> w6f_s_ready);
+    a_w6_with_pkt :
+    assert property (w6_push |-> pkt_push);
 
     // Turn-done reasons: BURST .. STOPPED; 6 and 7 are not used
     a_turn_reason :
@@ -203,16 +202,15 @@ bind omr_segmenter omr_segmenter_chk #(
     .m_slice_addr     (m_slice_addr),
     .m_slice_len      (m_slice_len),
     .m_slice_last     (m_slice_last),
-    .m_sent_valid     (m_sent_valid),
-    .m_sent_ready     (m_sent_ready),
-    .m_sent_qpn       (m_sent_qpn),
-    .m_sent_last_psn  (m_sent_last_psn),
-    .m_sent_wqe_idx   (m_sent_wqe_idx),
+    .m_tmr_arm_valid  (m_tmr_arm_valid),
+    .m_tmr_arm_ready  (m_tmr_arm_ready),
+    .m_tmr_arm_qpn    (m_tmr_arm_qpn),
+    .m_tmr_arm_code   (m_tmr_arm_code),
     .busy_reg         (busy_reg),
     .pkt_push         (pkt_push),
     .pktf_s_ready     (pktf_s_ready),
     .slice_push       (slice_push),
     .slicef_s_ready   (slicef_s_ready),
-    .sent_push        (sent_push),
-    .sentf_s_ready    (sentf_s_ready)
+    .w6_push          (w6_push),
+    .w6f_s_ready      (w6f_s_ready)
 );

@@ -126,23 +126,22 @@ bind omr_seg_engine omr_seg_engine_chk u_omr_seg_engine_chk (
     .pkt_push       (pkt_push),
     .pkt_payload_len(pkt_payload_len),
     .pkt_nslices    (pkt_nslices),
-    .pkt_wqe_end    (p_last_reg),
+    .pkt_hold       (w6_hold),
     .slice_push     (slice_push),
     .slice_len      (slice_len),
     .slice_last     (slice_last),
-    .sent_push      (sent_push)
+    .w6_push        (w6_push)
 );
 
 bind omr_seg_out omr_seg_out_chk u_omr_seg_out_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .pkt_push    (pkt_push),
-    .pkt_wqe_end (pkt_data[0]),
-    .sent_push   (sent_push),
-    .m_pkt_valid (m_pkt_valid),
-    .m_pkt_ready (m_pkt_ready),
-    .head_wqe_end(head_wqe_end),
-    .m_sent_valid(m_sent_valid),
-    .m_sent_ready(m_sent_ready),
-    .rel_cnt_reg (rel_cnt_reg)
+    .clk        (clk),
+    .rst        (rst),
+    .pkt_push   (pkt_push),
+    .pkt_hold   (pkt_data[0]),
+    .w6_push    (w6_push),
+    .m_pkt_valid(m_pkt_valid),
+    .m_pkt_ready(m_pkt_ready),
+    .head_hold  (head_hold),
+    .w6_done    (w6_done),
+    .rel_cnt_reg(rel_cnt_reg)
 );

@@ -405,6 +405,15 @@
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
+
+// Requester replay fields (segmenter: word 8; ACK handling: words 9 and 15). The ACK handling's
+// fields are defined here with the values of its own block, which replaces these at merge.
+`define OMR_CTX_REPLAY_SEEN_LSB 560    // [561:560] word 8 [49:48]: segmenter's copy of replay_seq
+`define OMR_CTX_ACKCNT_LSB 568         // [575:568] word 8 [63:56]: packets since the last ack request
+`define OMR_CTX_UNA_WQE_PSN_LSB 600    // [623:600] first PSN of the WQE at sq_done
+`define OMR_CTX_MSN_DONE_LSB 960       // [983:960] WQEs released (ssn of the WQE at sq_done)
+`define OMR_CTX_REPLAY_SEQ_LSB 990     // [991:990] stepped on every replay decision
+`define OMR_REPLAY_SEQ_W 2
 `define OMR_EVT_UNIT_W 8
 
 `endif

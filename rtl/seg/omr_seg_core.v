@@ -17,9 +17,9 @@ module omr_seg_core #(
     parameter SLOTS   = 16,  // segmenter slots, power of two, 2..32
     parameter SLOT_W  = 4,   // log2(SLOTS)
     parameter DEST_W  = 8,   // destination bundle bits of the packet command
-    parameter PKT_W   = 8,   // packet command record bits, WQE-end mark in bit 0
+    parameter PKT_W   = 8,   // packet command record bits, word-6 hold in bit 0
     parameter SLICE_W = 8,   // gather slice record bits
-    parameter SENT_W  = 8    // sent record bits
+    parameter W6_W    = 8    // word-6 write record bits
 ) (
     // Clock and reset
     input  wire                          clk,
@@ -51,6 +51,7 @@ module omr_seg_core #(
     input  wire [                   8:0] es_burst,
     input  wire [                  15:0] es_rate,
     input  wire                          es_vlan_en,
+    input  wire                          es_sr,
     // Position table writes from the turn start (C1) and the rate refill
     input  wire                          c1_valid,
     input  wire [            SLOT_W-1:0] c1_slot,
@@ -69,6 +70,7 @@ module omr_seg_core #(
     // Position table views: write-back words, WQE request, turn done
     input  wire [            SLOT_W-1:0] ret_slot,
     input  wire [                  15:0] ret_tok_time,
+    input  wire [ `OMR_REPLAY_SEQ_W-1:0] ret_seen,
     output wire [                 191:0] ret_words,
     output wire                          ret_has_pkts,
     input  wire [            SLOT_W-1:0] wq_slot,
@@ -77,16 +79,16 @@ module omr_seg_core #(
     output wire [    `OMR_SEG_IDX_W-1:0] tn_sq_next,
     output wire [                   8:0] tn_pkts,
     output wire [`OMR_TURN_REASON_W-1:0] tn_reason,
-    // Packet command, gather slice and sent record pushes
+    // Packet command, gather slice and word-6 write pushes
     output wire                          pkt_push,
     input  wire                          pkt_room,
     output wire [             PKT_W-1:0] pkt_data,
     output wire                          slice_push,
     input  wire                          slice_room,
     output wire [           SLICE_W-1:0] slice_data,
-    output wire                          sent_push,
-    input  wire                          sent_room,
-    output wire [            SENT_W-1:0] sent_data,
+    output wire                          w6_push,
+    input  wire                          w6_room,
+    output wire [              W6_W-1:0] w6_data,
     // End of service
     output wire                          save_valid,
     output wire                          save_next_wqe,
@@ -124,8 +126,8 @@ module omr_seg_core #(
     wire              ld_err;
     wire              ld_rsp_err;
     wire [      31:0] ld_sge_off;
+    wire [       4:0] ld_sge_idx;
     wire [      31:0] ldv_msg_off;
-    wire [       4:0] ldv_sge_idx;
     wire [  SQ_W-1:0] ldv_sq_next;
     wire [  SQ_W-1:0] ldv_segs_out;
     wire [       7:0] es_op;
@@ -135,7 +137,6 @@ module omr_seg_core #(
     wire [      63:0] es_raddr;
     wire [      31:0] es_rkey;
     wire [      31:0] es_imm;
-    wire [      63:0] es_wrid;
     wire [ADDR_W-1:0] es_sge_addr;
     wire [      31:0] es_sge_avail;
     wire [      31:0] es_rem;
@@ -160,7 +161,6 @@ module omr_seg_core #(
         .s_wqe_rsp_last (s_wqe_rsp_last),
         .ld_slot        (ld_slot),
         .ld_msg_off     (ldv_msg_off),
-        .ld_sge_idx     (ldv_sge_idx),
         .ld_mtu_log     (ld_mtu_log),
         .ld_sq_next     (ldv_sq_next),
         .ld_sq_pi       (ld_sq_pi),
@@ -174,6 +174,7 @@ module omr_seg_core #(
         .done_err       (ld_err),
         .done_rsp_err   (ld_rsp_err),
         .done_sge_off   (ld_sge_off),
+        .done_sge_idx   (ld_sge_idx),
         .es_slot        (eng_slot),
         .es_op          (es_op),
         .es_flags       (es_flags),
@@ -182,7 +183,6 @@ module omr_seg_core #(
         .es_raddr       (es_raddr),
         .es_rkey        (es_rkey),
         .es_imm         (es_imm),
-        .es_wrid        (es_wrid),
         .es_sge_addr    (es_sge_addr),
         .es_sge_avail   (es_sge_avail),
         .es_rem         (es_rem),
@@ -276,6 +276,7 @@ module omr_seg_core #(
         .ld_done      (ld_done),
         .ld_slot      (ld_done_slot),
         .ld_sge_off   (ld_sge_off),
+        .ld_sge_idx   (ld_sge_idx),
         .ld_fail      (!ld_ok),
         .ld_retry     (ld_retry),
         .rf_valid     (rf_valid),
@@ -309,13 +310,13 @@ module omr_seg_core #(
         .es_inflight  (v_inflight),
         .ret_slot     (ret_slot),
         .ret_tok_time (ret_tok_time),
+        .ret_seen     (ret_seen),
         .ret_words    (ret_words),
         .ret_has_pkts (ret_has_pkts),
         .wq_slot      (wq_slot),
         .wq_sq_next   (wq_sq_next),
         .ldv_slot     (ld_slot),
         .ldv_msg_off  (ldv_msg_off),
-        .ldv_sge_idx  (ldv_sge_idx),
         .ldv_sq_next  (ldv_sq_next),
         .ldv_segs_out (ldv_segs_out),
         .tn_slot      (tn_slot),
@@ -334,7 +335,7 @@ module omr_seg_core #(
         .DEST_W (DEST_W),
         .PKT_W  (PKT_W),
         .SLICE_W(SLICE_W),
-        .SENT_W (SENT_W)
+        .W6_W   (W6_W)
     ) u_engine (
         .clk                 (clk),
         .rst                 (rst),
@@ -355,7 +356,6 @@ module omr_seg_core #(
         .v_raddr             (es_raddr),
         .v_rkey              (es_rkey),
         .v_imm               (es_imm),
-        .v_wrid              (es_wrid),
         .v_rem0              (es_rem),
         .v_fits0             (es_fits),
         .v_sq_more0          (es_sq_more),
@@ -373,6 +373,7 @@ module omr_seg_core #(
         .v_ackcnt            (v_ackcnt),
         .v_pkts              (v_pkts),
         .v_inflight          (v_inflight),
+        .v_sr                (es_sr),
         .sge_rd_en           (sge_rd_en),
         .sge_rd_addr         (sge_rd_addr),
         .sge_rd_data         (sge_rd_data),
@@ -382,9 +383,9 @@ module omr_seg_core #(
         .slice_push          (slice_push),
         .slice_room          (slice_room),
         .slice_data          (slice_data),
-        .sent_push           (sent_push),
-        .sent_room           (sent_room),
-        .sent_data           (sent_data),
+        .w6_push             (w6_push),
+        .w6_room             (w6_room),
+        .w6_data             (w6_data),
         .save_valid          (save_valid),
         .save_next_wqe       (save_next_wqe),
         .save_reason         (save_reason),

@@ -1,9 +1,11 @@
-// omr_seg_ctx_port: context cache port of the segmenter. Issues the slots' context reads
-// (tag = slot) and the end-of-turn write-backs of words 6-8 (write-backs first, each port step
-// through a round-robin arbiter into the registered request), captures each context response
-// (C1), decides the turn start (ready-to-send, SQ not drained, PSN window and segment limit) and
-// runs the token-bucket refill (omr_seg_rate_refill) beside it. Keeps the rate-limiter tick.
-// A new turn's read goes straight to the port when no other read or write-back waits.
+// omr_seg_ctx_port: context cache port of the segmenter. Issues the word-6 writes that precede
+// packets requesting an ACK (first), the slots' end-of-turn write-backs of words 6-8 (after
+// every queued word-6 write) and the slots' context reads (tag = slot), each port step through a
+// round-robin arbiter into the registered request; captures each context response (C1), decides
+// the turn start (replay: a new replay_seq rewinds the position for Go-Back-N or sets up the one
+// packet at una_psn for selective repeat; ready-to-send, SQ not drained, PSN window and segment
+// limit) and runs the token-bucket refill (omr_seg_rate_refill) beside it. Keeps the rate-limiter
+// tick. A new turn's read goes straight to the port when nothing else waits.
 // Latency: read request 1 cycle after the slot's request (or the hand-out); C1 results 1 cycle
 // after the response; refilled tokens 4 cycles after C1.
 // Handshakes: m_ctx_req valid/ready (registered, held until accepted); s_ctx_rsp_ready is
@@ -34,6 +36,12 @@ module omr_seg_ctx_port #(
     input  wire [             QPN_W-1:0] ret_qpn,
     input  wire [                 191:0] ret_words,
     input  wire [             QPN_W-1:0] rd_qpn,
+    // Word-6 writes (before packets that request an ACK), and their acceptance
+    input  wire                          s_w6_valid,
+    output wire                          s_w6_ready,
+    input  wire [             QPN_W-1:0] s_w6_qpn,
+    input  wire [                  63:0] s_w6_word,
+    output wire                          w6_done,
     output wire [             SLOTS-1:0] ret_clr,
     output wire [             SLOTS-1:0] rd_clr,
     output wire [             SLOTS-1:0] wb_done,
@@ -86,6 +94,10 @@ module omr_seg_ctx_port #(
     output wire [                   3:0] wq_sq_log,
     output wire [                   3:0] ld_mtu_log,
     output wire [                  15:0] ret_tok_time,
+    output wire [ `OMR_REPLAY_SEQ_W-1:0] ret_seen,
+    output wire                          es_sr,
+    input  wire [            SLOT_W-1:0] tn_slot,
+    output wire [                   4:0] tn_tmo_code,
     // Refilled tokens
     output wire                          rf_valid,
     output wire [            SLOT_W-1:0] rf_slot,
@@ -102,10 +114,11 @@ module omr_seg_ctx_port #(
     localparam MAX_MTU_LOG = $clog2(MAX_MTU);
     localparam [3:0] MTU_LOG_MIN = 4'd8;
     localparam [3:0] MTU_LOG_MAX = MAX_MTU_LOG[3:0];
-    // Packets-since-last-ack-request counter kept in the segmenter's context word 8
-    localparam CTX_ACKCNT_LSB = 560;
-    localparam [`OMR_CTX_WORDS-1:0] WB_MASK = (1 << `OMR_CTXW_REQ_POS) |
-        (1 << `OMR_CTXW_REQ_MSG) | (1 << `OMR_CTXW_RATE_STATE);
+    localparam RSQ_W = `OMR_REPLAY_SEQ_W;
+    // Write masks over words 6, 7, 8: word 6 alone, word 8 alone, all three
+    localparam [2:0] M3_W6 = 3'b001;
+    localparam [2:0] M3_W8 = 3'b100;
+    localparam [2:0] M3_ALL = 3'b111;
     localparam [SLOTS-1:0] ONE = {{(SLOTS - 1) {1'b0}}, 1'b1};
 
     // ---------------------------------------------------------------------------------------------
@@ -141,24 +154,33 @@ module omr_seg_ctx_port #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Request port: write-backs of retiring slots first, then context reads
+    // Request port: word-6 writes first, then write-backs of retiring slots (only once no word-6
+    // write is queued, so a QP's turn-end write follows its word-6 writes), then context reads
     // ---------------------------------------------------------------------------------------------
     wire [ SLOTS-1:0] ret_grant;
     wire              ret_valid;
     wire [ SLOTS-1:0] rd_grant;
     wire              rd_valid;
+    wire              ret_write;  // the retiring slot writes back (packets sent, or a replay taken)
+    wire [       2:0] ret_mask3;
 
     reg               ctx_out_valid_reg;
     reg               ctx_out_write_reg;
+    reg               ctx_out_w6_reg;
+    reg  [       2:0] ctx_out_mask3_reg;
     reg  [ QPN_W-1:0] ctx_out_qpn_reg;
     reg  [SLOT_W-1:0] ctx_out_slot_reg;
     reg  [     191:0] ctx_out_words_reg;
 
     wire              ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
     wire              ctx_load_ok = !ctx_out_valid_reg || m_ctx_req_ready;
-    wire              ret_accept = ret_valid && (!ret_has_pkts || ctx_load_ok);
-    wire              rd_accept = rd_valid && ctx_load_ok && !(ret_valid && ret_has_pkts);
-    assign rd_direct = new_valid && ctx_load_ok && !(ret_valid && ret_has_pkts) && !rd_valid;
+    wire              w6_accept = s_w6_valid && ctx_load_ok;
+    wire              ret_wr_ok = ctx_load_ok && !s_w6_valid;
+    wire              ret_accept = ret_valid && (!ret_write || ret_wr_ok);
+    wire              port_busy = s_w6_valid || (ret_valid && ret_write);
+    wire              rd_accept = rd_valid && ctx_load_ok && !port_busy;
+    assign rd_direct  = new_valid && ctx_load_ok && !port_busy && !rd_valid;
+    assign s_w6_ready = w6_accept;
 
     omr_arb_rr #(
         .N(SLOTS)
@@ -188,22 +210,32 @@ module omr_seg_ctx_port #(
         if (rst) begin
             ctx_out_valid_reg <= 1'b0;
         end else if (ctx_load_ok) begin
-            ctx_out_valid_reg <= (ret_accept && ret_has_pkts) || rd_accept || rd_direct;
+            ctx_out_valid_reg <= w6_accept || (ret_accept && ret_write) || rd_accept || rd_direct;
         end
     end
 
     always @(posedge clk) begin
-        if (ctx_load_ok && ret_accept && ret_has_pkts) begin
+        if (w6_accept) begin
             ctx_out_write_reg <= 1'b1;
+            ctx_out_w6_reg    <= 1'b1;
+            ctx_out_mask3_reg <= M3_W6;
+            ctx_out_qpn_reg   <= s_w6_qpn;
+            ctx_out_words_reg <= {128'd0, s_w6_word};
+        end else if (ret_accept && ret_write) begin
+            ctx_out_write_reg <= 1'b1;
+            ctx_out_w6_reg    <= 1'b0;
+            ctx_out_mask3_reg <= ret_mask3;
             ctx_out_qpn_reg   <= ret_qpn;
             ctx_out_slot_reg  <= ret_idx;
             ctx_out_words_reg <= ret_words;
         end else if (ctx_load_ok && rd_accept) begin
             ctx_out_write_reg <= 1'b0;
+            ctx_out_w6_reg    <= 1'b0;
             ctx_out_qpn_reg   <= rd_qpn;
             ctx_out_slot_reg  <= rd_idx;
         end else if (rd_direct) begin
             ctx_out_write_reg <= 1'b0;
+            ctx_out_w6_reg    <= 1'b0;
             ctx_out_qpn_reg   <= new_qpn;
             ctx_out_slot_reg  <= new_slot;
         end
@@ -212,7 +244,9 @@ module omr_seg_ctx_port #(
     assign m_ctx_req_valid = ctx_out_valid_reg;
     assign m_ctx_req_qpn = ctx_out_qpn_reg;
     assign m_ctx_req_write = ctx_out_write_reg;
-    assign m_ctx_req_wmask = ctx_out_write_reg ? WB_MASK : {`OMR_CTX_WORDS{1'b0}};
+    assign m_ctx_req_wmask = ctx_out_write_reg ?
+        ({{(`OMR_CTX_WORDS - 3) {1'b0}}, ctx_out_mask3_reg} << `OMR_CTXW_REQ_POS) :
+        {`OMR_CTX_WORDS{1'b0}};
     assign m_ctx_req_wdata = {
         {(`OMR_CTX_W - 576) {1'b0}}, ctx_out_words_reg, {(`OMR_CTX_NPSN_LSB) {1'b0}}
     };
@@ -221,8 +255,10 @@ module omr_seg_ctx_port #(
     assign ret_clr = ret_accept ? ret_grant : {SLOTS{1'b0}};
     assign rd_clr = rd_accept ? rd_grant : {SLOTS{1'b0}};
     // Turn done may go once the write-back is accepted, or at once without one
-    assign wb_done = (ctx_fire && ctx_out_write_reg) ? (ONE << ctx_out_slot_reg) : {SLOTS{1'b0}};
-    assign ret_nowr = (ret_accept && !ret_has_pkts) ? ret_grant : {SLOTS{1'b0}};
+    wire wb_fire = ctx_fire && ctx_out_write_reg && !ctx_out_w6_reg;
+    assign wb_done  = wb_fire ? (ONE << ctx_out_slot_reg) : {SLOTS{1'b0}};
+    assign ret_nowr = (ret_accept && !ret_write) ? ret_grant : {SLOTS{1'b0}};
+    assign w6_done  = ctx_fire && ctx_out_w6_reg;
 
     // ---------------------------------------------------------------------------------------------
     // C1: capture the fields of the response; the window differences are taken at capture
@@ -252,11 +288,24 @@ module omr_seg_ctx_port #(
     reg  [      15:0] c1_now_reg;
     reg  [ PSN_W-1:0] c1_inflight_reg;
     reg  [  SQ_W-1:0] c1_segs_out_reg;
+    reg  [       4:0] c1_tmo_reg;
+    // Replay inputs: replay_seq (ACK handling) against replay_seen (segmenter), the window's
+    // oldest position and the PSN offset of una_psn inside the WQE at sq_done
+    reg               c1_rpl_new_reg;
+    reg  [ RSQ_W-1:0] c1_rpl_seq_reg;
+    reg               c1_sr_mode_reg;
+    reg  [ PSN_W-1:0] c1_una_reg;
+    reg  [  SQ_W-1:0] c1_sq_done_reg;
+    reg  [      23:0] c1_msn_done_reg;
+    reg  [ PSN_W-1:0] c1_pkt_off_reg;
 
     wire [ PSN_W-1:0] rsp_npsn = s_ctx_rsp_data[`OMR_CTX_NPSN_LSB+:PSN_W];
     wire [ PSN_W-1:0] rsp_una = s_ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
     wire [  SQ_W-1:0] rsp_sq_next = s_ctx_rsp_data[`OMR_CTX_SQ_NEXT_LSB+:SQ_W];
     wire [  SQ_W-1:0] rsp_sq_done = s_ctx_rsp_data[`OMR_CTX_SQ_DONE_LSB+:SQ_W];
+    wire [ PSN_W-1:0] rsp_una_wqe = s_ctx_rsp_data[`OMR_CTX_UNA_WQE_PSN_LSB+:PSN_W];
+    wire [ RSQ_W-1:0] rsp_rpl_seq = s_ctx_rsp_data[`OMR_CTX_REPLAY_SEQ_LSB+:RSQ_W];
+    wire [ RSQ_W-1:0] rsp_rpl_seen = s_ctx_rsp_data[`OMR_CTX_REPLAY_SEEN_LSB+:RSQ_W];
 
     assign s_ctx_rsp_ready = 1'b1;
 
@@ -289,11 +338,19 @@ module omr_seg_ctx_port #(
             c1_ssn_reg      <= s_ctx_rsp_data[`OMR_CTX_SSN_LSB+:24];
             c1_msg_off_reg  <= s_ctx_rsp_data[`OMR_CTX_MSG_OFF_LSB+:32];
             c1_sge_idx_reg  <= s_ctx_rsp_data[`OMR_CTX_SGE_IDX_LSB+:5];
-            c1_ackcnt_reg   <= s_ctx_rsp_data[CTX_ACKCNT_LSB+:8];
+            c1_ackcnt_reg   <= s_ctx_rsp_data[`OMR_CTX_ACKCNT_LSB+:8];
             c1_tok_time_reg <= s_ctx_rsp_data[`OMR_CTX_TOKEN_TIME_LSB+:16];
             c1_now_reg      <= now_tick_reg;
             c1_inflight_reg <= rsp_npsn - rsp_una;
             c1_segs_out_reg <= rsp_sq_next - rsp_sq_done;
+            c1_tmo_reg      <= s_ctx_rsp_data[`OMR_CTX_TIMEOUT_LSB+:5];
+            c1_rpl_new_reg  <= (rsp_rpl_seq != rsp_rpl_seen);
+            c1_rpl_seq_reg  <= rsp_rpl_seq;
+            c1_sr_mode_reg  <= s_ctx_rsp_data[`OMR_CTX_RETX_MODE_LSB];
+            c1_una_reg      <= rsp_una;
+            c1_sq_done_reg  <= rsp_sq_done;
+            c1_msn_done_reg <= s_ctx_rsp_data[`OMR_CTX_MSN_DONE_LSB+:24];
+            c1_pkt_off_reg  <= rsp_una - rsp_una_wqe;
         end
     end
 
@@ -316,14 +373,32 @@ module omr_seg_ctx_port #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // C1 decision: the turn goes on to its first WQE request, or ends at once
+    // C1 replay: a replay_seq the segmenter has not seen, with packets outstanding, restarts the
+    // position at una_psn inside the WQE at sq_done (message offset = PSN offset x MTU; the WQE
+    // loader finds the SGE). Go-Back-N keeps it (the turn goes on from there); selective repeat
+    // sends that one packet (burst 1) and writes back only word 8, so the saved position of words
+    // 6 and 7 is where the next turn goes on. Without packets outstanding only replay_seen moves.
+    // A QP not in ready-to-send takes no replay (nothing is written).
     // ---------------------------------------------------------------------------------------------
     wire [3:0] mtu_log_raw = {1'b0, c1_mtu_reg} + 4'd7;
+    wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
+        ((mtu_log_raw > MTU_LOG_MAX) ? MTU_LOG_MAX : mtu_log_raw);
     wire [15:0] qpn16 = {{(16 - QPN_W) {1'b0}}, c1_qpn};
     wire rts = (c1_state_reg == `OMR_QPS_RTS);
-    wire drained = (c1_sq_next_reg == c1_sq_pi);
-    wire window_ok = (cfg_psn_window == 16'd0) || (c1_inflight_reg < {8'd0, cfg_psn_window});
-    wire segs_ok = (cfg_seg_limit == 16'd0) || (c1_segs_out_reg < cfg_seg_limit);
+    wire rpl = rts && c1_rpl_new_reg && (c1_inflight_reg != {PSN_W{1'b0}});
+    wire rpl_sr = rpl && c1_sr_mode_reg;
+    wire rpl_seen_only = rts && c1_rpl_new_reg && !rpl;
+    wire [SQ_W-1:0] e_sq_next = rpl ? c1_sq_done_reg : c1_sq_next_reg;
+    wire [PSN_W-1:0] e_inflight = rpl ? {PSN_W{1'b0}} : c1_inflight_reg;
+    wire [SQ_W-1:0] e_segs_out = rpl ? {SQ_W{1'b0}} : c1_segs_out_reg;
+    wire [31:0] rpl_msg_off = {8'd0, c1_pkt_off_reg} << c1_mtu_log;
+
+    // ---------------------------------------------------------------------------------------------
+    // C1 decision: the turn goes on to its first WQE request, or ends at once
+    // ---------------------------------------------------------------------------------------------
+    wire drained = (e_sq_next == c1_sq_pi);
+    wire window_ok = (cfg_psn_window == 16'd0) || (e_inflight < {8'd0, cfg_psn_window});
+    wire segs_ok = (cfg_seg_limit == 16'd0) || (e_segs_out < cfg_seg_limit);
     reg [`OMR_TURN_REASON_W-1:0] reason;
 
     always @* begin
@@ -346,8 +421,6 @@ module omr_seg_ctx_port #(
     assign c1_sq_base = c1_sq_base_reg;
     assign c1_sq_log  = c1_sq_log_reg;
 
-    wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
-        ((mtu_log_raw > MTU_LOG_MAX) ? MTU_LOG_MAX : mtu_log_raw);
     wire [15:0] c1_sport = (c1_sport_reg != 16'd0) ? c1_sport_reg :
         (`OMR_UDP_SPORT_BASE | {2'b00, qpn16[13:0]});
 
@@ -362,11 +435,16 @@ module omr_seg_ctx_port #(
     reg [ADDR_W-1:0] cf_sq_base[0:SLOTS-1];
     reg [3:0] cf_sq_log[0:SLOTS-1];
     reg [15:0] cf_tok_time[0:SLOTS-1];
+    reg [RSQ_W-1:0] cf_seen[0:SLOTS-1];
+    reg cf_sr[0:SLOTS-1];  // selective-repeat replay turn: one packet, only word 8 written
+    reg cf_wr8[0:SLOTS-1];  // write back even without packets (Go-Back-N rewind, replay_seen)
+    reg [4:0] cf_tmo[0:SLOTS-1];
 
     always @(posedge clk) begin
         if (c1_valid_reg) begin
             cf_mtu_log[c1_slot_reg] <= c1_mtu_log;
-            cf_burst[c1_slot_reg] <= (c1_burst_reg == 8'd0) ? 9'd256 : {1'b0, c1_burst_reg};
+            cf_burst[c1_slot_reg] <= rpl_sr ? 9'd1 :
+                ((c1_burst_reg == 8'd0) ? 9'd256 : {1'b0, c1_burst_reg});
             cf_rate[c1_slot_reg] <= c1_rate_reg;
             cf_vlan_en[c1_slot_reg] <= c1_vlan_en_reg;
             cf_dest[c1_slot_reg] <= {
@@ -381,6 +459,10 @@ module omr_seg_ctx_port #(
             cf_sq_base[c1_slot_reg] <= c1_sq_base_reg;
             cf_sq_log[c1_slot_reg] <= c1_sq_log_reg;
             cf_tok_time[c1_slot_reg] <= (c1_rate_reg == 16'd0) ? c1_tok_time_reg : c1_now_reg;
+            cf_seen[c1_slot_reg] <= c1_rpl_seq_reg;
+            cf_sr[c1_slot_reg] <= rpl_sr;
+            cf_wr8[c1_slot_reg] <= (rpl && !rpl_sr) || rpl_seen_only;
+            cf_tmo[c1_slot_reg] <= c1_tmo_reg;
         end
     end
 
@@ -393,14 +475,19 @@ module omr_seg_ctx_port #(
     assign wq_sq_log    = cf_sq_log[wq_slot];
     assign ld_mtu_log   = cf_mtu_log[ld_slot];
     assign ret_tok_time = cf_tok_time[ret_idx];
-    assign c1_npsn      = c1_npsn_reg;
-    assign c1_sq_next   = c1_sq_next_reg;
-    assign c1_ssn       = c1_ssn_reg;
-    assign c1_msg_off   = c1_msg_off_reg;
-    assign c1_sge_idx   = c1_sge_idx_reg;
+    assign ret_seen     = cf_seen[ret_idx];
+    assign ret_write    = ret_has_pkts || cf_wr8[ret_idx];
+    assign ret_mask3    = cf_sr[ret_idx] ? M3_W8 : M3_ALL;
+    assign es_sr        = cf_sr[es_slot];
+    assign tn_tmo_code  = cf_tmo[tn_slot];
+    assign c1_npsn      = rpl ? c1_una_reg : c1_npsn_reg;
+    assign c1_sq_next   = e_sq_next;
+    assign c1_ssn       = rpl ? c1_msn_done_reg : c1_ssn_reg;
+    assign c1_msg_off   = rpl ? rpl_msg_off : c1_msg_off_reg;
+    assign c1_sge_idx   = rpl ? 5'd0 : c1_sge_idx_reg;
     assign c1_ackcnt    = c1_ackcnt_reg;
-    assign c1_inflight  = c1_inflight_reg;
-    assign c1_segs_out  = c1_segs_out_reg;
+    assign c1_inflight  = e_inflight;
+    assign c1_segs_out  = e_segs_out;
 
     // The context line carries other units' words; only the fields above are used here
     wire unused_ok = &{1'b0, ret_valid, rd_valid, qpn16[15:14], s_ctx_rsp_tag, s_ctx_rsp_data};

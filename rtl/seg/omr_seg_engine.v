@@ -5,7 +5,9 @@
 // = min(MTU, remaining), opcode, ack request, PSN advance) and checks tokens and the send window
 // before it; EMIT walks the SGEs, one gather slice per cycle (a packet may span SGEs, an SGE may
 // span packets), and pushes the packet command with its last slice (nslices is then known) and,
-// on the last packet of the WQE, the sent record. After the packet it plans the next one, or
+// with a packet that requests an ACK, the context word 6 it leaves (next PSN, sq_next, SSN after
+// it) for the write that must precede its release; a selective-repeat replay packet (v_sr) always
+// requests an ACK and writes nothing. After the packet it plans the next one, or
 // ends: at the end of a WQE with burst, SQ and segment limit left (next WQE wanted), at the end
 // of the burst, when the SQ is drained, at the segment limit, or before a packet without tokens
 // or outside the PSN window (LOAD then hands over to PLAN, which ends the service). The slot's
@@ -19,13 +21,13 @@
 `include "omr_defs.vh"
 
 module omr_seg_engine #(
-    parameter QPN_W = 14,  // QP number width, 2..14
-    parameter SLOTS = 16,  // segmenter slots, power of two, 2..32
-    parameter SLOT_W = 4,  // log2(SLOTS)
-    parameter DEST_W = 8,  // destination bundle bits of the packet command
-    parameter PKT_W = 8,  // packet command record: the pkt stream's fields, WQE-end mark in bit 0
-    parameter SLICE_W = 8,  // gather slice record: address, length, last
-    parameter SENT_W = 8  // sent record: the sent stream's fields
+    parameter QPN_W   = 14,  // QP number width, 2..14
+    parameter SLOTS   = 16,  // segmenter slots, power of two, 2..32
+    parameter SLOT_W  = 4,   // log2(SLOTS)
+    parameter DEST_W  = 8,   // destination bundle bits of the packet command
+    parameter PKT_W   = 8,   // packet command record: the pkt stream's fields, word-6 hold in bit 0
+    parameter SLICE_W = 8,   // gather slice record: address, length, last
+    parameter W6_W    = 8    // word-6 write record: QPN and context word 6
 ) (
     // Clock and reset
     input  wire                          clk,
@@ -50,7 +52,6 @@ module omr_seg_engine #(
     input  wire [                  63:0] v_raddr,
     input  wire [        `OMR_KEY_W-1:0] v_rkey,
     input  wire [        `OMR_IMM_W-1:0] v_imm,
-    input  wire [       `OMR_WRID_W-1:0] v_wrid,
     // Slot view: values the WQE loader computed for the first packet of the service
     input  wire [    `OMR_MSG_LEN_W-1:0] v_rem0,
     input  wire                          v_fits0,
@@ -70,20 +71,21 @@ module omr_seg_engine #(
     input  wire [                   7:0] v_ackcnt,
     input  wire [                   8:0] v_pkts,
     input  wire [        `OMR_PSN_W-1:0] v_inflight,
+    input  wire                          v_sr,
     // SGE RAM read port: {address[47:0], length[31:0]}, read latency 1
     output wire                          sge_rd_en,
     output wire [            SLOT_W+3:0] sge_rd_addr,
     input  wire [                  79:0] sge_rd_data,
-    // Packet command, gather slice and sent record pushes
+    // Packet command, gather slice and word-6 write pushes
     output wire                          pkt_push,
     input  wire                          pkt_room,
     output wire [             PKT_W-1:0] pkt_data,
     output wire                          slice_push,
     input  wire                          slice_room,
     output wire [           SLICE_W-1:0] slice_data,
-    output wire                          sent_push,
-    input  wire                          sent_room,
-    output wire [            SENT_W-1:0] sent_data,
+    output wire                          w6_push,
+    input  wire                          w6_room,
+    output wire [              W6_W-1:0] w6_data,
     // End of service, and what the slot does next
     output wire                          save_valid,
     output wire                          save_next_wqe,
@@ -125,7 +127,7 @@ module omr_seg_engine #(
         end
         if (PKT_W != QPN_W + DEST_W + 8 + 2 * `OMR_PSN_W + 2 + 64 + 3 * 32 + 13 + 5 + 1 ||
             SLICE_W != `OMR_ADDR_W + 13 + 1 ||
-            SENT_W != QPN_W + `OMR_PSN_W + `OMR_SEG_IDX_W + 3 + 64 + 8 + 1 + 32) begin : g_bad_w
+            W6_W != QPN_W + 64) begin : g_bad_w
             omr_param_error_seg_engine_record_widths u_error ();
         end
     endgenerate
@@ -162,34 +164,35 @@ module omr_seg_engine #(
     // ---------------------------------------------------------------------------------------------
     // State and working registers
     // ---------------------------------------------------------------------------------------------
-    reg [       1:0] state_reg;
-    reg [SLOT_W-1:0] slot_reg;
-    reg [ PSN_W-1:0] w_npsn_reg;
-    reg [      23:0] w_ssn_reg;
-    reg [      15:0] w_sq_next_reg;
-    reg [      31:0] w_msg_off_reg;
-    reg [      31:0] w_rem_reg;
-    reg [      63:0] w_raddr_reg;
-    reg [       4:0] w_sge_idx_reg;
-    reg [ADDR_W-1:0] w_sge_addr_reg;
-    reg [      31:0] w_sge_avail_reg;
-    reg [      31:0] w_sge_off_reg;
-    reg [      31:0] w_tokens_reg;
-    reg [       7:0] w_ackcnt_reg;
-    reg [       8:0] w_pkts_reg;
-    reg [ PSN_W-1:0] w_inflight_reg;
+    reg  [       1:0] state_reg;
+    reg  [SLOT_W-1:0] slot_reg;
+    reg  [ PSN_W-1:0] w_npsn_reg;
+    reg  [      23:0] w_ssn_reg;
+    reg  [      15:0] w_sq_next_reg;
+    reg  [      31:0] w_msg_off_reg;
+    reg  [      31:0] w_rem_reg;
+    reg  [      63:0] w_raddr_reg;
+    reg  [       4:0] w_sge_idx_reg;
+    reg  [ADDR_W-1:0] w_sge_addr_reg;
+    reg  [      31:0] w_sge_avail_reg;
+    reg  [      31:0] w_sge_off_reg;
+    reg  [      31:0] w_tokens_reg;
+    reg  [       7:0] w_ackcnt_reg;
+    reg  [       8:0] w_pkts_reg;
+    reg  [ PSN_W-1:0] w_inflight_reg;
 
     // Packet plan
-    reg [ LEN_W-1:0] p_payload_reg;
-    reg [ LEN_W-1:0] p_wire_reg;
-    reg [ LEN_W-1:0] p_left_reg;
-    reg              p_last_reg;
-    reg [       7:0] p_opcode_reg;
-    reg              p_ack_req_reg;
-    reg [       7:0] p_ackcnt_reg;
-    reg [ PSN_W-1:0] p_psn_adv_reg;
-    reg              p_burst_end_reg;
-    reg [       4:0] p_nsl_reg;
+    reg  [ LEN_W-1:0] p_payload_reg;
+    reg  [ LEN_W-1:0] p_wire_reg;
+    reg  [ LEN_W-1:0] p_left_reg;
+    reg               p_last_reg;
+    reg  [       7:0] p_opcode_reg;
+    reg               p_ack_req_reg;
+    reg  [       7:0] p_ackcnt_reg;
+    reg  [ PSN_W-1:0] p_psn_adv_reg;
+    reg               p_burst_end_reg;
+    reg  [       4:0] p_nsl_reg;
+    wire              w6_hold = p_ack_req_reg && !v_sr;
 
     assign eng_slot = slot_reg;
 
@@ -214,7 +217,7 @@ module omr_seg_engine #(
     wire l_first = (v_msg_off == 32'd0);
     wire l_ack_interval = (cfg_ack_req_interval != 8'd0) &&
         ({1'b0, v_ackcnt} + 9'd1 >= {1'b0, cfg_ack_req_interval});
-    wire l_ack_req = l_last || l_ack_interval;
+    wire l_ack_req = l_last || l_ack_interval || v_sr;
 
     // ---------------------------------------------------------------------------------------------
     // PLAN: size a later packet and check tokens and the PSN window
@@ -249,7 +252,7 @@ module omr_seg_engine #(
     wire sge_done = want_slice && (w_sge_avail_reg == {{(32 - LEN_W) {1'b0}}, take});
     wire sge_switch = !no_payload && (sge_empty || sge_done);
     wire emit_go = (state_reg == ST_EMIT) && (!want_slice || slice_room) &&
-        (!pkt_final || pkt_room) && (!(pkt_final && p_last_reg) || sent_room);
+        (!pkt_final || pkt_room) && (!(pkt_final && w6_hold) || w6_room);
     wire commit = emit_go && pkt_final;
 
     // After the packet: end of service or the next packet. The segment limit (v_segs_ok0) is
@@ -396,7 +399,6 @@ module omr_seg_engine #(
     wire [    `OMR_KEY_W-1:0] pkt_rkey = is_send ? {`OMR_KEY_W{1'b0}} : v_rkey;
     wire [    `OMR_IMM_W-1:0] pkt_imm = (p_last_reg && with_imm) ? v_imm : {`OMR_IMM_W{1'b0}};
     wire                      pkt_solicited = p_last_reg && v_flags[`OMR_WQE_FLAG_SOLICITED];
-    wire [         PSN_W-1:0] sent_last_psn = c_npsn - {{(PSN_W - 1) {1'b0}}, 1'b1};
 
     assign pkt_push = commit;
     assign pkt_data = {
@@ -413,21 +415,14 @@ module omr_seg_engine #(
         pkt_payload_len,
         pkt_nslices,
         v_dest,
-        p_last_reg
+        w6_hold
     };
     assign slice_push = emit_go && want_slice;
     assign slice_data = {w_sge_addr_reg, slice_len, slice_last};
-    assign sent_push = commit && p_last_reg;
-    assign sent_data = {
-        v_qpn,
-        sent_last_psn,
-        w_sq_next_reg,
-        v_nseg,
-        v_wrid,
-        v_op,
-        v_flags[`OMR_WQE_FLAG_SIGNALED],
-        v_len
-    };
+    // Context word 6 after the packet, written before the packet is released (an ACK for it must
+    // find the context's next PSN past it)
+    assign w6_push = commit && w6_hold;
+    assign w6_data = {v_qpn, save_ssn, save_sq_next, c_npsn};
 
     // ---------------------------------------------------------------------------------------------
     // Saved position: after the last packet of a WQE the position moves to the next WQE

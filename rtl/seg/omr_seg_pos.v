@@ -2,7 +2,7 @@
 // each turn's requester position (next PSN, SSN, sq_next, message offset, SGE index and offset),
 // rate-limiter tokens, packets since the last ack request, packets in the turn, PSNs and SQ
 // segments outstanding, and the turn-done reason. Written from the context response (C1), by
-// the WQE loader's done (SGE offset, retry / stop reason), by the rate refill (tokens) and by
+// the WQE loader's done (SGE index and offset, retry / stop reason), by the rate refill (tokens) and by
 // the packet engine's save at the end of each service; read at the slots the units select.
 // A slot is in one phase at a time, so the writers of one cycle meet on one slot only in the
 // orders written below (the engine's save wins over the loader and refill, C1 over the rest).
@@ -32,6 +32,7 @@ module omr_seg_pos #(
     input  wire                          ld_done,
     input  wire [            SLOT_W-1:0] ld_slot,
     input  wire [                  31:0] ld_sge_off,
+    input  wire [                   4:0] ld_sge_idx,
     input  wire                          ld_fail,
     input  wire                          ld_retry,
     // Rate refill
@@ -69,6 +70,7 @@ module omr_seg_pos #(
     // Write-back words 6-8 of the retiring slot (token time from the context port)
     input  wire [            SLOT_W-1:0] ret_slot,
     input  wire [                  15:0] ret_tok_time,
+    input  wire [ `OMR_REPLAY_SEQ_W-1:0] ret_seen,
     output wire [                 191:0] ret_words,
     output wire                          ret_has_pkts,
     // Views for the WQE request, the WQE loader and turn done
@@ -76,7 +78,6 @@ module omr_seg_pos #(
     output wire [    `OMR_SEG_IDX_W-1:0] wq_sq_next,
     input  wire [            SLOT_W-1:0] ldv_slot,
     output wire [    `OMR_MSG_LEN_W-1:0] ldv_msg_off,
-    output wire [                   4:0] ldv_sge_idx,
     output wire [    `OMR_SEG_IDX_W-1:0] ldv_sq_next,
     output wire [    `OMR_SEG_IDX_W-1:0] ldv_segs_out,
     input  wire [            SLOT_W-1:0] tn_slot,
@@ -117,7 +118,6 @@ module omr_seg_pos #(
             p_ssn[c1_slot]      <= c1_ssn;
             p_sq_next[c1_slot]  <= c1_sq_next;
             p_msg_off[c1_slot]  <= c1_msg_off;
-            p_sge_idx[c1_slot]  <= c1_sge_idx;
             p_ackcnt[c1_slot]   <= c1_ackcnt;
             p_pkts[c1_slot]     <= 9'd0;
             p_inflight[c1_slot] <= c1_inflight;
@@ -128,7 +128,6 @@ module omr_seg_pos #(
             p_ssn[save_slot]      <= save_ssn;
             p_sq_next[save_slot]  <= save_sq_next;
             p_msg_off[save_slot]  <= save_msg_off;
-            p_sge_idx[save_slot]  <= save_sge_idx;
             p_ackcnt[save_slot]   <= save_ackcnt;
             p_pkts[save_slot]     <= save_pkts;
             p_inflight[save_slot] <= save_inflight;
@@ -138,17 +137,23 @@ module omr_seg_pos #(
         end
     end
 
-    // SGE offset: loader done, or the engine's save; tokens: refill, or the engine's save
+    // SGE index and offset: loader done (found from msg_off), or the engine's save; tokens:
+    // refill, or the engine's save
     always @(posedge clk) begin
         if (ld_done) begin
             p_sge_off[ld_slot] <= ld_sge_off;
+            p_sge_idx[ld_slot] <= ld_sge_idx;
         end
         if (rf_valid) begin
             p_tokens[rf_slot] <= rf_tokens;
         end
         if (save_valid) begin
+            p_sge_idx[save_slot] <= save_sge_idx;
             p_sge_off[save_slot] <= save_sge_off;
             p_tokens[save_slot]  <= save_tokens;
+        end
+        if (c1_valid) begin
+            p_sge_idx[c1_slot] <= c1_sge_idx;
         end
     end
 
@@ -176,17 +181,16 @@ module omr_seg_pos #(
     assign es_pkts     = p_pkts[es_slot];
     assign es_inflight = p_inflight[es_slot];
 
-    // Context words 6 (next PSN, sq_next, SSN), 7 (message position), 8 (rate state, packets
-    // since the last ack request)
+    // Context words 6 (next PSN, sq_next, SSN), 7 (message position), 8 (rate state, replay_seen
+    // in bits 49:48, packets since the last ack request in bits 63:56)
     wire [63:0] word6 = {p_ssn[ret_slot], p_sq_next[ret_slot], p_npsn[ret_slot]};
     wire [63:0] word7 = {p_sge_off[ret_slot][23:0], 3'd0, p_sge_idx[ret_slot], p_msg_off[ret_slot]};
-    wire [63:0] word8 = {8'd0, p_ackcnt[ret_slot], ret_tok_time, p_tokens[ret_slot]};
+    wire [63:0] word8 = {p_ackcnt[ret_slot], 6'd0, ret_seen, ret_tok_time, p_tokens[ret_slot]};
 
     assign ret_words    = {word8, word7, word6};
     assign ret_has_pkts = (p_pkts[ret_slot] != 9'd0);
     assign wq_sq_next   = p_sq_next[wq_slot];
     assign ldv_msg_off  = p_msg_off[ldv_slot];
-    assign ldv_sge_idx  = p_sge_idx[ldv_slot];
     assign ldv_sq_next  = p_sq_next[ldv_slot];
     assign ldv_segs_out = p_segs_out[ldv_slot];
     assign tn_sq_next   = p_sq_next[tn_slot];

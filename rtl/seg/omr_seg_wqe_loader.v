@@ -3,7 +3,9 @@
 // of one response back to back), captures the control segment fields of a hit, and writes the
 // WQE's non-empty SGEs, one per cycle, into the slot's part of the SGE RAM (compacted: a
 // zero-length SGE is skipped). While writing it sums the SGE lengths; at the SGE that holds the
-// slot's message position (sge_idx, msg_off) it takes the offset inside it. At the end of the
+// slot's message position msg_off (the first with msg_off below the sum of the lengths up to and
+// including it) it takes the SGE's index and the offset inside it, so a position recomputed from
+// a PSN offset alone (replay) is found like a saved one. At the end of the
 // WQE two stages (D1 adds, D2 compares) check opcode, SGE and segment counts and that the SGE
 // lengths cover the WQE length, compute the walk's starting point (address, bytes left, offset)
 // and the first packet's plan inputs (bytes left, fits in one MTU, SQ left after the WQE,
@@ -33,7 +35,6 @@ module omr_seg_wqe_loader #(
     // Message position of the slot being loaded (ld_slot)
     output wire [        SLOT_W-1:0] ld_slot,
     input  wire [`OMR_MSG_LEN_W-1:0] ld_msg_off,
-    input  wire [               4:0] ld_sge_idx,
     input  wire [               3:0] ld_mtu_log,
     input  wire [`OMR_SEG_IDX_W-1:0] ld_sq_next,
     input  wire [`OMR_SEG_IDX_W-1:0] ld_sq_pi,
@@ -49,6 +50,7 @@ module omr_seg_wqe_loader #(
     output wire                      done_err,
     output wire                      done_rsp_err,
     output wire [              31:0] done_sge_off,
+    output wire [               4:0] done_sge_idx,
     // Per-slot WQE fields, walk start and first-packet plan inputs, read at es_slot
     input  wire [        SLOT_W-1:0] es_slot,
     output wire [               7:0] es_op,
@@ -58,7 +60,6 @@ module omr_seg_wqe_loader #(
     output wire [              63:0] es_raddr,
     output wire [    `OMR_KEY_W-1:0] es_rkey,
     output wire [    `OMR_IMM_W-1:0] es_imm,
-    output wire [   `OMR_WRID_W-1:0] es_wrid,
     output wire [   `OMR_ADDR_W-1:0] es_sge_addr,
     output wire [              31:0] es_sge_avail,
     output wire [`OMR_MSG_LEN_W-1:0] es_rem,
@@ -125,7 +126,9 @@ module omr_seg_wqe_loader #(
     wire lane_used = hit_reg && ({3'd0, sge_num_reg} < nsge_reg);
     wire beat_done = (lane_reg == 2'd3) || !hit_reg || ({3'd0, sge_num_reg} + 8'd1 >= nsge_reg);
     wire write_sge = beat_valid_reg && lane_used && (sge_len != 32'd0) && (sge_cnt_reg != 5'd16);
-    wire at_resume = write_sge && (sge_cnt_reg == ld_sge_idx);
+    // Offset of the message position from the start of this SGE (negative: already passed)
+    wire [32:0] rs_rel = {1'b0, ld_msg_off} - sum_reg;
+    wire at_resume = write_sge && !found_reg && !rs_rel[32] && (rs_rel[31:0] < sge_len);
     wire wqe_end = beat_valid_reg && beat_done && beat_last_reg;
 
     always @(posedge clk) begin
@@ -195,7 +198,6 @@ module omr_seg_wqe_loader #(
     reg  [      63:0] wq_raddr                            [0:SLOTS-1];
     reg  [      31:0] wq_rkey                             [0:SLOTS-1];
     reg  [      31:0] wq_imm                              [0:SLOTS-1];
-    reg  [      63:0] wq_wrid                             [0:SLOTS-1];
     wire [SLOT_W-1:0] in_slot = s_wqe_rsp_tag[SLOT_W-1:0];
 
     always @(posedge clk) begin
@@ -207,7 +209,6 @@ module omr_seg_wqe_loader #(
             wq_raddr[in_slot] <= s_wqe_rsp_seg[`OMR_WQE_RADDR_LSB+:64];
             wq_rkey[in_slot]  <= s_wqe_rsp_seg[`OMR_WQE_RKEY_LSB+:32];
             wq_imm[in_slot]   <= s_wqe_rsp_seg[`OMR_WQE_IMM_LSB+:32];
-            wq_wrid[in_slot]  <= s_wqe_rsp_seg[`OMR_WQE_WRID_LSB+:64];
         end
     end
 
@@ -218,7 +219,6 @@ module omr_seg_wqe_loader #(
     assign es_raddr    = wq_raddr[es_slot];
     assign es_rkey     = wq_rkey[es_slot];
     assign es_imm      = wq_imm[es_slot];
-    assign es_wrid     = wq_wrid[es_slot];
 
     assign sge_wr_en   = write_sge;
     assign sge_wr_addr = {slot_reg, sge_cnt_reg[3:0]};
@@ -246,6 +246,7 @@ module omr_seg_wqe_loader #(
     reg [ADDR_W-1:0] rs_addr_reg;
     reg [31:0] rs_len_reg;
     reg [31:0] rs_off_reg;
+    reg [4:0] rs_idx_reg;
     reg d1_valid_reg;
     reg [SLOT_W-1:0] d1_slot_reg;
     reg d1_hit_reg;
@@ -268,6 +269,7 @@ module omr_seg_wqe_loader #(
     reg [ADDR_W-1:0] d2_addr_reg;
     reg [31:0] d2_avail_reg;
     reg [31:0] d2_off_reg;
+    reg [4:0] d2_idx_reg;
     reg [31:0] d2_rem_reg;
     reg d2_fits_reg;
     reg d2_sq_more_reg;
@@ -284,7 +286,8 @@ module omr_seg_wqe_loader #(
         if (at_resume) begin
             rs_addr_reg <= sge_addr[ADDR_W-1:0];
             rs_len_reg  <= sge_len;
-            rs_off_reg  <= ld_msg_off - sum_reg[31:0];
+            rs_off_reg  <= rs_rel[31:0];
+            rs_idx_reg  <= sge_cnt_reg;
         end
         if (wqe_end) begin
             d1_slot_reg       <= slot_reg;
@@ -310,6 +313,7 @@ module omr_seg_wqe_loader #(
                 {ADDR_W{1'b0}};
             d2_avail_reg <= d1_found_reg ? (rs_len_reg - rs_off_reg) : 32'd0;
             d2_off_reg <= d1_found_reg ? rs_off_reg : 32'd0;
+            d2_idx_reg <= d1_found_reg ? rs_idx_reg : 5'd0;
             d2_rem_reg <= d1_rem_reg;
             d2_fits_reg <= (d1_rem_reg[31:13] == 19'd0) && (d1_rem_reg[12:0] <= d1_mtu);
             d2_sq_more_reg <= (d1_sq_after_reg != d1_sq_pi_reg);
@@ -360,6 +364,7 @@ module omr_seg_wqe_loader #(
     assign done_err      = d2_err_reg;
     assign done_rsp_err  = d2_rsp_err_reg;
     assign done_sge_off  = d2_off_reg;
+    assign done_sge_idx  = d2_idx_reg;
     assign es_sge_addr   = pl_sge_addr[es_slot];
     assign es_sge_avail  = pl_sge_avail[es_slot];
     assign es_rem        = pl_rem[es_slot];

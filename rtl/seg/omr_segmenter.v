@@ -5,13 +5,17 @@
 // loader (omr_seg_wqe_loader) parses WQE responses, in any order across slots, into the slot,
 // the SGE RAM and the first packet's plan. At the end of a WQE with burst left the slot asks for
 // the next WQE and the engine serves another slot meanwhile. At the end of the turn the slot
-// writes context words 6-8 back (masked write, only if packets were sent) and, once the write is
-// accepted, reports turn done with an OMR_TURN_* reason (omr_seg_out) and is freed.
+// writes context words 6-8 back (masked write, if packets were sent or a replay was taken) and,
+// once the write is accepted, reports turn done with an OMR_TURN_* reason (omr_seg_out), arms
+// the QP's retransmit timer if packets were sent, and is freed. A new replay_seq in the context
+// rewinds the turn's position to una_psn (Go-Back-N) or sends the one packet there (selective
+// repeat), recomputing the position inside the WQE at sq_done.
 // Latency (context and descriptor hits): s_sched to m_ctx_req 1 cycle; context response to
 // m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles.
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
-// Handshakes: valid/ready on every stream; s_ctx_rsp_ready is always high. The last packet
-// command of a WQE is released on m_pkt after its sent record has been accepted on m_sent.
+// Handshakes: valid/ready on every stream; s_ctx_rsp_ready is always high. A packet command
+// that requests an ACK is released on m_pkt after the write of context word 6 it leaves has
+// been accepted by the context cache.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -96,17 +100,11 @@ module omr_segmenter #(
     output wire [       `OMR_ADDR_W-1:0] m_slice_addr,
     output wire [    `OMR_PKT_LEN_W-1:0] m_slice_len,
     output wire                          m_slice_last,
-    // Sent WQEs to the requester ACK handling
-    output wire                          m_sent_valid,
-    input  wire                          m_sent_ready,
-    output wire [             QPN_W-1:0] m_sent_qpn,
-    output wire [        `OMR_PSN_W-1:0] m_sent_last_psn,
-    output wire [    `OMR_SEG_IDX_W-1:0] m_sent_wqe_idx,
-    output wire [                   2:0] m_sent_nseg,
-    output wire [       `OMR_WRID_W-1:0] m_sent_wr_id,
-    output wire [     `OMR_OPCODE_W-1:0] m_sent_opcode,
-    output wire                          m_sent_signaled,
-    output wire [    `OMR_MSG_LEN_W-1:0] m_sent_byte_len,
+    // Retransmit timer arm at the end of a turn that sent packets
+    output wire                          m_tmr_arm_valid,
+    input  wire                          m_tmr_arm_ready,
+    output wire [             QPN_W-1:0] m_tmr_arm_qpn,
+    output wire [                   4:0] m_tmr_arm_code,
     // Configuration
     input  wire [                  15:0] cfg_rate_tick,
     input  wire [                   7:0] cfg_ack_req_interval,
@@ -125,7 +123,7 @@ module omr_segmenter #(
     localparam PKT_W = QPN_W + 8 + PSN_W + 2 + 24 + 64 + 32 + 32 + 32 + 13 + 5 + 48 + 32 + 1 + 16 +
         24 + 16 + 6 + 1;
     localparam SLICE_W = ADDR_W + 13 + 1;
-    localparam SENT_W = QPN_W + PSN_W + SQ_W + 3 + 64 + 8 + 1 + 32;
+    localparam W6_W = QPN_W + 64;
     localparam DEST_W = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
         `OMR_UDP_PORT_W + 6;
     localparam [SLOTS-1:0] ONE = {{(SLOTS - 1) {1'b0}}, 1'b1};
@@ -184,8 +182,9 @@ module omr_segmenter #(
     wire [ SLOTS-1:0] alloc_set = sched_fire ? free_onehot : NONE;
 
     // ---------------------------------------------------------------------------------------------
-    // Context port: reads, write-backs of words 6 (next PSN, sq_next, SSN), 7 (message position)
-    // and 8 (rate state, packets since the last ack request), C1 capture, rate refill
+    // Context port: word-6 writes, reads, write-backs of words 6 (next PSN, sq_next, SSN), 7
+    // (message position) and 8 (rate state, replay_seen, packets since the last ack request), C1
+    // capture and replay, rate refill
     // ---------------------------------------------------------------------------------------------
     wire [SLOT_W-1:0] es;  // slot served by the engine
     wire [SLOT_W-1:0] wq_idx;  // slot granted the WQE request port
@@ -221,6 +220,13 @@ module omr_segmenter #(
     wire [       3:0] wq_sq_log;
     wire [       3:0] ld_mtu_log;
     wire [      15:0] ret_tok_time;
+    wire [       1:0] ret_seen;
+    wire              es_sr;
+    wire [       4:0] tn_tmo_code;
+    wire              w6_valid;
+    wire              w6_ready;
+    wire [  W6_W-1:0] w6_out;
+    wire              w6_done;
     wire              rf_valid;
     wire [SLOT_W-1:0] rf_slot;
     wire [      31:0] rf_tokens;
@@ -250,6 +256,11 @@ module omr_segmenter #(
         .ret_qpn        (sl_qpn[ret_idx]),
         .ret_words      (ret_words),
         .rd_qpn         (sl_qpn[rd_idx]),
+        .s_w6_valid     (w6_valid),
+        .s_w6_ready     (w6_ready),
+        .s_w6_qpn       (w6_out[W6_W-1:64]),
+        .s_w6_word      (w6_out[63:0]),
+        .w6_done        (w6_done),
         .ret_clr        (ret_clr),
         .rd_clr         (rd_clr),
         .wb_done        (wb_done),
@@ -298,6 +309,10 @@ module omr_segmenter #(
         .wq_sq_log      (wq_sq_log),
         .ld_mtu_log     (ld_mtu_log),
         .ret_tok_time   (ret_tok_time),
+        .ret_seen       (ret_seen),
+        .es_sr          (es_sr),
+        .tn_slot        (tn_idx),
+        .tn_tmo_code    (tn_tmo_code),
         .rf_valid       (rf_valid),
         .rf_slot        (rf_slot),
         .rf_tokens      (rf_tokens),
@@ -367,9 +382,9 @@ module omr_segmenter #(
     wire               slice_push;
     wire               slicef_s_ready;
     wire [SLICE_W-1:0] slice_data;
-    wire               sent_push;
-    wire               sentf_s_ready;
-    wire [ SENT_W-1:0] sent_data;
+    wire               w6_push;
+    wire               w6f_s_ready;
+    wire [   W6_W-1:0] w6_data;
     wire               save_valid;
     wire               save_next_wqe;
     wire [  RSN_W-1:0] save_reason;
@@ -382,7 +397,7 @@ module omr_segmenter #(
         .DEST_W (DEST_W),
         .PKT_W  (PKT_W),
         .SLICE_W(SLICE_W),
-        .SENT_W (SENT_W)
+        .W6_W   (W6_W)
     ) u_core (
         .clk                 (clk),
         .rst                 (rst),
@@ -410,6 +425,7 @@ module omr_segmenter #(
         .es_burst            (es_burst),
         .es_rate             (es_rate),
         .es_vlan_en          (es_vlan_en),
+        .es_sr               (es_sr),
         .c1_valid            (c1_valid),
         .c1_slot             (c1_slot),
         .c1_npsn             (c1_npsn),
@@ -426,6 +442,7 @@ module omr_segmenter #(
         .rf_tokens           (rf_tokens),
         .ret_slot            (ret_idx),
         .ret_tok_time        (ret_tok_time),
+        .ret_seen            (ret_seen),
         .ret_words           (ret_words),
         .ret_has_pkts        (ret_has_pkts),
         .wq_slot             (wq_idx),
@@ -440,9 +457,9 @@ module omr_segmenter #(
         .slice_push          (slice_push),
         .slice_room          (slicef_s_ready),
         .slice_data          (slice_data),
-        .sent_push           (sent_push),
-        .sent_room           (sentf_s_ready),
-        .sent_data           (sent_data),
+        .w6_push             (w6_push),
+        .w6_room             (w6f_s_ready),
+        .w6_data             (w6_data),
         .save_valid          (save_valid),
         .save_next_wqe       (save_next_wqe),
         .save_reason         (save_reason),
@@ -462,7 +479,6 @@ module omr_segmenter #(
     wire [  SLOTS-1:0] save_ret_set = (save_valid && !save_next_wqe) ? es_onehot : NONE;
     wire [  PKT_W-2:0] pkt_out;
     wire [SLICE_W-1:0] slice_out;
-    wire [ SENT_W-1:0] sent_out;
     wire [  SLOTS-1:0] tn_clr;
 
     omr_seg_out #(
@@ -471,41 +487,47 @@ module omr_segmenter #(
         .SLOT_W (SLOT_W),
         .PKT_W  (PKT_W),
         .SLICE_W(SLICE_W),
-        .SENT_W (SENT_W)
+        .W6_W   (W6_W)
     ) u_out (
-        .clk           (clk),
-        .rst           (rst),
-        .pkt_push      (pkt_push),
-        .pkt_room      (pktf_s_ready),
-        .pkt_data      (pkt_data),
-        .slice_push    (slice_push),
-        .slice_room    (slicef_s_ready),
-        .slice_data    (slice_data),
-        .sent_push     (sent_push),
-        .sent_room     (sentf_s_ready),
-        .sent_data     (sent_data),
-        .m_pkt_valid   (m_pkt_valid),
-        .m_pkt_ready   (m_pkt_ready),
-        .m_pkt_data    (pkt_out),
-        .m_slice_valid (m_slice_valid),
-        .m_slice_ready (m_slice_ready),
-        .m_slice_data  (slice_out),
-        .m_sent_valid  (m_sent_valid),
-        .m_sent_ready  (m_sent_ready),
-        .m_sent_data   (sent_out),
-        .turn_req      (turn_rdy_reg),
-        .tn_idx        (tn_idx),
-        .tn_clr        (tn_clr),
-        .v_qpn         (sl_qpn[tn_idx]),
-        .v_sq_next     (stop_reg[tn_idx] ? sl_sq_pi[tn_idx] : tn_sq_next),
-        .v_pkts        (tn_pkts),
-        .v_reason      (tn_reason),
-        .m_turn_valid  (m_turn_valid),
-        .m_turn_ready  (m_turn_ready),
-        .m_turn_qpn    (m_turn_qpn),
-        .m_turn_sq_next(m_turn_sq_next),
-        .m_turn_pkts   (m_turn_pkts),
-        .m_turn_reason (m_turn_reason)
+        .clk            (clk),
+        .rst            (rst),
+        .pkt_push       (pkt_push),
+        .pkt_room       (pktf_s_ready),
+        .pkt_data       (pkt_data),
+        .slice_push     (slice_push),
+        .slice_room     (slicef_s_ready),
+        .slice_data     (slice_data),
+        .w6_push        (w6_push),
+        .w6_room        (w6f_s_ready),
+        .w6_data        (w6_data),
+        .m_pkt_valid    (m_pkt_valid),
+        .m_pkt_ready    (m_pkt_ready),
+        .m_pkt_data     (pkt_out),
+        .m_slice_valid  (m_slice_valid),
+        .m_slice_ready  (m_slice_ready),
+        .m_slice_data   (slice_out),
+        .m_w6_valid     (w6_valid),
+        .m_w6_ready     (w6_ready),
+        .m_w6_data      (w6_out),
+        .w6_done        (w6_done),
+        .turn_req       (turn_rdy_reg),
+        .tn_idx         (tn_idx),
+        .tn_clr         (tn_clr),
+        .v_qpn          (sl_qpn[tn_idx]),
+        .v_sq_next      (stop_reg[tn_idx] ? sl_sq_pi[tn_idx] : tn_sq_next),
+        .v_pkts         (tn_pkts),
+        .v_reason       (tn_reason),
+        .v_tmo_code     (tn_tmo_code),
+        .m_turn_valid   (m_turn_valid),
+        .m_turn_ready   (m_turn_ready),
+        .m_turn_qpn     (m_turn_qpn),
+        .m_turn_sq_next (m_turn_sq_next),
+        .m_turn_pkts    (m_turn_pkts),
+        .m_turn_reason  (m_turn_reason),
+        .m_tmr_arm_valid(m_tmr_arm_valid),
+        .m_tmr_arm_ready(m_tmr_arm_ready),
+        .m_tmr_arm_qpn  (m_tmr_arm_qpn),
+        .m_tmr_arm_code (m_tmr_arm_code)
     );
 
     assign {m_pkt_qpn, m_pkt_opcode, m_pkt_psn, m_pkt_ack_req, m_pkt_solicited, m_pkt_msn,
@@ -513,8 +535,6 @@ module omr_segmenter #(
             m_pkt_dmac, m_pkt_dip, m_pkt_vlan_en, m_pkt_vlan_tci, m_pkt_rqpn, m_pkt_sport,
             m_pkt_dscp} = pkt_out;
     assign {m_slice_addr, m_slice_len, m_slice_last} = slice_out;
-    assign {m_sent_qpn, m_sent_last_psn, m_sent_wqe_idx, m_sent_nseg, m_sent_wr_id, m_sent_opcode,
-            m_sent_signaled, m_sent_byte_len} = sent_out;
 
     // ---------------------------------------------------------------------------------------------
     // Slot flag updates: each slot is in one phase at a time, so the sets and clears of one cycle
@@ -557,7 +577,7 @@ module omr_segmenter #(
     // Counter events
     // ---------------------------------------------------------------------------------------------
     assign evt[0] = m_pkt_valid && m_pkt_ready;
-    assign evt[1] = m_sent_valid && m_sent_ready;
+    assign evt[1] = w6_done;
     assign evt[2] = m_turn_valid && m_turn_ready;
     assign evt[3] = save_valid && !save_next_wqe && (save_reason == `OMR_TURN_TOKENS);
     assign evt[4] = ld_retry;
