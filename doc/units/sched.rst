@@ -5,7 +5,8 @@ Doorbell scheduler
 from the register file, keeps a state per QP, queues active QPs in four per-class ready lists,
 picks QPs by deficit round-robin across the classes and round-robin within a class, hands them to
 the segmenter one turn at a time and applies the rule of each turn's reason at turn done; wakes
-from the requester ACK handling queue parked QPs. Uses ``omr_fifo_sync``, ``omr_ram_1r1w``,
+from the requester ACK handling queue parked QPs, and a wake with ``kick`` (a replay decision)
+queues an idle QP too. Uses ``omr_fifo_sync``, ``omr_ram_1r1w``,
 ``omr_arb_rr`` and ``omr_arb_drr`` from ``rtl/common``.
 
 Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64; at least 2).
@@ -26,7 +27,7 @@ Ports                           Function
                                 ``class[2]``
 ``s_turn_*``                    turn done: ``qpn[QPN_W]``, ``sq_next[16]``, ``pkts[9]``,
                                 ``reason[3]`` (``OMR_TURN_*``)
-``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``
+``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``, ``kick``
 ``cfg_enable``                  0: no decision and no hand-out; every event is still taken
 ``cfg_sched_quantum[63:0]``     DRR quantum of class ``c`` at ``[16c+:16]``, in packets
 ``cfg_sched_freeze``            1: no decision and no hand-out except for a step
@@ -39,7 +40,7 @@ Ports                           Function
 ``s_wake_ready``, ``s_turn_ready`` and ``s_qpcfg_ready`` are grants of the event arbiter and so
 depend on their valid; after ``init_done`` each is low while its valid is high only in a cycle
 in which another event takes the pipeline slot, never because of a QP's state or a full queue.
-In ``omr_top`` the wake stream is tied off (valid 0) until the ACK handling drives it.
+In ``omr_top`` the wake's ``kick`` is tied to 0 until the ACK handling drives it.
 
 QP states
 ---------
@@ -66,6 +67,10 @@ index stored for the QP.
 - Doorbell: store ``sq_pi`` as the latest producer index. IDLE: queue. Any other state: no
   change (coalesced; a PARKED QP stays parked, its wake queues it).
 - Wake: PARKED: queue. TURN: becomes WOKEN (remembered). IDLE, QUEUED, WOKEN: ignored.
+- Wake with ``kick`` 1 (the ACK handling decided a replay: sequence NAK, timeout, RNR wait over):
+  as a wake, and IDLE: queue too (a QP whose packets are all sent is idle although its replay
+  has work to do; its next turn reads ``replay_seq`` from the context and replays). The hand-out
+  carries the QP's stored producer index: the QP sent packets, so a doorbell has written it.
 - Turn done, by ``reason``, for a QP in TURN or WOKEN:
 
   ============ ==============================================================================
@@ -242,7 +247,8 @@ Bit Event
 4   turn done processed
 5   turn done: QP queued again (list or bypass)
 6   turn done: QP parked (reason WINDOW, no wake during the turn)
-7   wake acted on (queued a PARKED QP, or remembered for a QP in its turn)
+7   wake acted on (queued a PARKED QP, or an IDLE QP for a kick, or remembered for a QP in its
+    turn)
 === ===========================================================================
 
 Each pulses one cycle after the event is accepted (bits 0 and 2) or leaves stage M.
@@ -259,6 +265,11 @@ QP in its turn, hand-out only of a QUEUED QP.
 
 What was run
 ------------
+
+The wake's ``kick`` (this round): ``make lint`` and ``make elab`` only; the unit testbench
+(``unit/doorbell_sched``) does not drive it (its port is left at 0 there), so a kicked IDLE QP is
+not tested in this branch; the ACK handling drives it on its own branch.
+
 
 Verilator ``--lint-only -Wall`` and slang on the module at the enclosure-100g and boot-25g
 sizes, and ``make lint`` on the whole design: clean. A private smoke bench (outside the

@@ -6,7 +6,7 @@
 // cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched with the
 // latest producer index (round-robin within the class). Turn done (s_turn) applies the rule of
 // its reason (re-queue, idle or park); a wake (s_wake) queues a parked QP and is remembered for a
-// QP in its turn. While every list is empty, a QP to be queued is handed out directly (bypass).
+// QP in its turn; a wake with kick (a replay decision) queues an idle QP too. While every list is empty, a QP to be queued is handed out directly (bypass).
 // Pipeline: one per-QP event per cycle (hand-out, wake, turn done, class write, doorbell; round-
 // robin) through stage R (read the state word), M (forward, modify) and W (write, enqueue).
 // Latency: doorbell accepted to m_sched_valid 3 cycles through the bypass; a list head decided
@@ -55,6 +55,7 @@ module omr_doorbell_sched #(
     input  wire                           s_wake_valid,
     output wire                           s_wake_ready,
     input  wire [              QPN_W-1:0] s_wake_qpn,
+    input  wire                           s_wake_kick,
     // Configuration
     input  wire                           cfg_enable,
     input  wire [`OMR_NUM_CLASSES*16-1:0] cfg_sched_quantum,
@@ -236,6 +237,7 @@ module omr_doorbell_sched #(
     reg  [ CLS_W-1:0] m_cls_reg;
     reg  [PKTS_W-1:0] m_pkts_reg;
     reg  [ RSN_W-1:0] m_reason_reg;
+    reg               m_kick_reg;
     reg               m_fwd_w_reg;
     reg               m_fwd_wp_reg;
     reg               w_valid_reg;
@@ -265,6 +267,7 @@ module omr_doorbell_sched #(
             m_cls_reg    <= r_cls;
             m_pkts_reg   <= s_turn_pkts;
             m_reason_reg <= s_turn_reason;
+            m_kick_reg   <= s_wake_kick;
             m_fwd_w_reg  <= fwd_w_next;
             m_fwd_wp_reg <= fwd_wp_next;
         end
@@ -340,7 +343,8 @@ module omr_doorbell_sched #(
             rule_st = ST_TURN;
         end
         if (m_wake) begin
-            if (cur_st == ST_PARKED) begin
+            // A kick (replay decision) queues an idle QP too: its next turn takes the replay
+            if ((cur_st == ST_PARKED) || (m_kick_reg && (cur_st == ST_IDLE))) begin
                 want_queue = 1'b1;
             end else if (cur_st == ST_TURN) begin
                 rule_st = ST_WOKEN;
@@ -672,7 +676,8 @@ module omr_doorbell_sched #(
             evt_reg[4] <= m_turn;
             evt_reg[5] <= m_turn && want_queue;
             evt_reg[6] <= m_turn && turn_park;
-            evt_reg[7] <= m_wake && ((cur_st == ST_PARKED) || (cur_st == ST_TURN));
+            evt_reg[7] <= m_wake && ((cur_st == ST_PARKED) || (cur_st == ST_TURN) ||
+                (m_kick_reg && (cur_st == ST_IDLE)));
         end
     end
 
