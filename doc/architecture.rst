@@ -24,12 +24,13 @@ Block diagram
    | context cache     |<---------->| WQE parser, segmenter  |<--WQEs--+ |                     ||
    | 512 x 128 B, 4-way|  (5 client | (rate limiter)         |  +------+-+--+                  ||
    +---------+---------+   ports)   +---+-------------+------+  | descriptor |                  ||
-             | fill / write-back        | packet cmds | sent     |   cache    |                  ||
-             |                          v             | WQEs     +------+-----+                  ||
+             | fill / write-back        | packet cmds | timer    |   cache    |                  ||
+             |                          v             | arm      +------+-----+                  ||
              |                  +---------------+     v                 | refills              ||
              |                  | TX frame      |  +---------------+    |                      ||
              |                  | builder 32 KB |  | requester ACK |----+----------------------+|
-             |                  +--+------+-----+  | handling      |                            |
+             |                  +--+------+-----+  | handling,     |                            |
+             |                     |      |        | timer wheel   |                            |
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
@@ -179,10 +180,12 @@ Turn done: segmenter to scheduler (``turn``)
     queues it). Reasons 6 and 7 are not used.
 
 Wake: requester ACK handling to scheduler (``wake``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``. One per ACK or NAK that moved the QP's ``una_psn``
-    forward or released a WQE, after its context write-back was accepted by the context cache
-    (so the segmenter's next context read sees the new ``una_psn`` and ``sq_done``). A wake for
-    a QP that is idle or already queued is ignored. The ACK handling keeps wakes in a small FIFO
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kick``. One per ACK or NAK that moved the QP's
+    ``una_psn`` forward or released a WQE, after its context write-back was accepted by the
+    context cache (so the segmenter's next context read sees the new ``una_psn`` and
+    ``sq_done``). A wake for a QP that is idle or already queued is ignored, except that a wake
+    with ``kick`` 1 (sent with a replay decision, after the write of ``replay_seq``) queues an
+    idle QP too. The ACK handling keeps wakes in a small FIFO
     and may merge a wake for the QP already at the FIFO's tail; it never drops one.
 
 Send window (segmenter, from the context and ``SEND_WINDOW``)
@@ -192,13 +195,20 @@ Send window (segmenter, from the context and ``SEND_WINDOW``)
     ``una_psn`` and ``sq_done`` come from context word 9 in the line read at turn start. When
     either check fails the turn ends with reason ``WINDOW``.
 
-Sent-record ordering
-    The segmenter releases the last packet command of a WQE on ``pkt`` only after that WQE's
-    ``sent`` record has been accepted by the requester ACK handling, so an ACK can never cover a
-    WQE whose record the ACK handling does not yet hold. While the ACK handling's record pool is
-    full the segmenter holds that packet command; the pool is shared by every QP and each WQE
-    needs a record, so only work that needs the shortage waits, and ACKs (which free records)
-    never wait for the segmenter.
+Word-6 ordering
+    The segmenter releases a packet command with ``ack_req`` on ``pkt`` only after its posted
+    write of context word 6 (``next_psn``, ``sq_next``, ``ssn`` after that packet) has been
+    accepted by the context cache, so the ACK handling's read of ``next_psn`` for the ACK of that
+    packet, ordered after the write by the context cache, is never older than the packet. No
+    record per WQE goes from the segmenter to the ACK handling: the ACK handling re-reads WQEs
+    from the send queue.
+
+Replay through the context
+    The ACK handling records each replay decision by stepping ``replay_seq`` (context word 15)
+    and sends a wake with ``kick``; at its next turn start the segmenter compares it with its
+    copy ``replay_seen`` (word 8) and rewinds to ``una_psn`` (Go-Back-N) or sends the one packet
+    at ``una_psn`` (selective repeat), recomputing the position inside the WQE at ``sq_done`` from
+    ``una_psn - una_wqe_psn`` (:doc:`units/seg`, "Replay"). No stream carries the decision.
 
 Doorbell hint: register file to descriptor cache (``db_hint``)
     ``valid``, ``qpn[QPN_W]``, ``sq_pi[16]``; no ``ready``. A copy of each doorbell the
@@ -236,11 +246,19 @@ Gather slice: segmenter to TX frame builder (``slice``)
     slices of a packet follow the order of its ``pkt`` command; their lengths add up to
     ``payload_len``.
 
-Sent WQE: segmenter to requester ACK handling (``sent``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``last_psn[24]``, ``wqe_idx[16]``, ``nseg[3]``,
-    ``wr_id[64]``, ``opcode[8]`` (WQE opcode), ``signaled``, ``byte_len[32]``. Sent when the
-    last packet command of a WQE is ready; that command is released on ``pkt`` only after this
-    record has been accepted (Sent-record ordering, above).
+Timer arm: segmenter to retransmit timer wheel (``tmr_arm``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``code[5]`` (timeout code of context word 0). At the end
+    of a turn that sent packets; arms a disarmed QP, leaves an armed one alone.
+
+Timer command: requester ACK handling to retransmit timer wheel (``tmr_cmd``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
+    2 RNR wait), ``code[5]`` (timeout code, or the RNR NAK's timer code for op 2). Codes in ticks:
+    :doc:`units/retx`, "Codes".
+
+Timer fire: retransmit timer wheel to requester ACK handling (``tmr_fire``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kind`` (0 timeout, 1 RNR wait over). Re-arm is lazy,
+    so a timeout fires between ``T`` and about ``2T`` after the last re-arm (:doc:`units/retx`,
+    "When it fires"); each arming fires at most once.
 
 ACK request: responder to TX frame builder (``ackq``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``psn[24]``, ``msn[24]``, ``synd[8]``, and the
@@ -336,10 +354,14 @@ doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
 doorbell scheduler          class-list next pointer                       14
 doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      outstanding-record queue state (multi-queue)  45
+retransmit timer wheel      entry (state, kind, exponent, round group)    10
+retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 80 bits per QP against the budget of 32: **missed**. The scheduler's producer index
+In all 104 bits per QP against the budget of 32: **missed**. The timer wheel alone holds 24 (with
+the scheduler's 19 once its producer index moves into the context, 43: over by 11;
+:doc:`units/retx`, "On-chip state per QP"). The ACK handling's queues go on its own branch. The scheduler's producer index
 belongs in the QP context and the ACK handling's queues go with the MSN-based release of its
 document ("Per-QP on-chip state"); neither is built. The descriptor cache's cells are chosen by
 the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.

@@ -100,7 +100,11 @@ Word Writer                  Fields             Meaning
 6    segmenter               next_psn (24), sq_next (16), ssn (24)
 7    segmenter               msg_off (32), sge_idx (5), sge_off (24): position inside the
                                                 WQE being segmented
-8    segmenter               tokens (32, signed bytes), token_time (16, rate tick of last refill)
+8    segmenter               tokens (32, signed bytes), token_time (16, rate tick of last refill),
+                                                replay_seen [49:48] (the segmenter's copy of
+                                                ``replay_seq``: a replay is pending while they
+                                                differ), packets since the last ack request
+                                                [63:56]
 9    requester ACK handling  una_psn (24), retry_cnt (3), rnr_cnt (3), sq_done (16),
                                                 timer_armed
 10   responder               epsn (24), rmsn (24), rq_ci (16)
@@ -121,8 +125,11 @@ the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_ps
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 
-RNR timer codes follow the usual table of 32 values from 0.01 ms to 655.36 ms; the timer wheel
-that applies them is not built yet.
+The retransmit timer wheel applies the timeout code (word 0) and the RNR timer code of an RNR
+NAK as powers of two of its tick (``RETX_TICK`` core_clk cycles, 2.56 us by default): timeout
+code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)`` ticks,
+``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer wheel
+document, "Codes".
 
 CQ context
 ----------

@@ -235,12 +235,63 @@ Bit Event
 3   walk held for a full fire FIFO (one pulse per held cycle)
 === ===========================================================================
 
+Checks
+------
+
+Bound checker ``omr_retx_timer_chk`` (``dv/assertions``, bound in the top-level testbench):
+handshakes of the three streams, no accept during the init walk, command op 3 never used, one
+operation per cycle into S0, a fire pushed only with room in the fire FIFO, a walk step only for
+a linked entry, the pending-tick count within its cap.
+
+Timing
+------
+
+Not timed in the flow. The longest stage by reading is S1: entry-RAM output, the two-way
+forward multiplexer, the 16-to-1 lane select, the 32-to-1 round-group select and a 2-bit
+compare to the new word and the fire; and in parallel the exponent to the link slot (a shift and
+a ``log2(SLOTS)``-bit add) into a register. No RAM output addresses a RAM in the same cycle: the
+next pointer and the link slot are registered first.
+
+Census
+------
+
+Yosys (``read_slang``; ``proc; flatten; opt; memory -nomap`` for flops and arrays;
+``synth -flatten -run :fine; stat`` for cells), ``omr_retx_timer`` alone:
+
+=================== ====== ========= ==========================================================
+Configuration       Cells  Flop bits Arrays (all through ``omr_ram_1r1w``)
+=================== ====== ========= ==========================================================
+enclosure-100g      314    640       entry 1,024 x 160, next pointer 16,384 x 14, slot heads
+                                     1,024 x 15 (408,576 bits)
+boot-25g            317    536       entry 4 x 160, next pointer 64 x 6, slot heads 64 x 7
+                                     (1,472 bits)
+=================== ====== ========= ==========================================================
+
+The flops are mostly the two 160-bit forwarded entry words (stages S2 and S3).
+
 What is built and what was run
 ------------------------------
 
 Built: everything above. ``omr_top`` wires ``tmr_arm`` from the segmenter; ``tmr_cmd`` and
 ``tmr_fire`` are tied off (``tmr_cmd_valid`` 0, ``tmr_fire_ready`` 1) until the ACK handling
-drives them. ``evt`` is not connected to the counter block yet.
+drives them, so in this tree the wheel only ever takes arms, and no fire reaches anyone. Its
+``evt`` goes to the counter block at indices 104 to 107 (``OMR_EVT_RETX_LSB``) and its
+``init_done`` to ``STATUS.unit_init_done`` bit 5.
+
+Run: ``make lint`` and ``make elab`` on both configurations, clean. A private smoke bench (kept
+outside the repository; not the unit testbench) drove the wheel at boot-25g sizes (64 QPs, 64
+slots, fire FIFO of 4) with random arms, re-arms, disarms and RNR waits on both streams, codes 0
+to 12, the fire output ready 7 cycles in 8, ticks of 8, 40 and 200 cycles, for 200,000 cycles,
+then 2^13 ticks more without commands, against a model applying the commands in the wheel's
+order. It checked that every fire is of an armed QP, of the right kind, and at least ``T`` ticks
+after the command that last started its timeout; that every armed QP fires in the end; that
+fires leave in push order; and, with ticks of 40 and 200 cycles, that each fire comes within the
+bounds of "When it fires" (with ticks of 8 cycles the walk falls behind and fires come up to 29
+cycles after those bounds, as stated there): 3 to 12 seeds per tick, about 1,800 to 21,000
+fires per run, all passed, most with the bound checker on. The same bench at enclosure-100g sizes
+(1,024 slots, QPNs 0 to 63 of 16,384, ticks of 40 cycles, codes up to 13, so timeouts of one to
+four rounds), 3 seeds: passed. Not run: a full fire FIFO holding the walk for long, the
+pending-tick cap (no tick was lost in any run), reset under traffic.
 
 The unit testbench is written by someone other than the designer (``dv/tests/unit/retx_timer``)
 from this document.

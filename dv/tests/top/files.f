@@ -47,6 +47,7 @@ dv/assertions/omr_resp_place_chk.sv
 dv/assertions/omr_resp_psn_chk.sv
 dv/assertions/omr_resp_timer_chk.sv
 dv/assertions/omr_responder_chk.sv
+dv/assertions/omr_retx_timer_chk.sv
 dv/assertions/omr_rx_buf_write_chk.sv
 dv/assertions/omr_rx_check_chk.sv
 dv/assertions/omr_rx_parser_chk.sv

@@ -57,8 +57,14 @@ and the other features in the known-issues list below are specified but not yet 
 - WQE parser and segmenter: up to 16 SGEs, MTU 256 to 4096 bytes, messages up to 2 GB,
   zero-length Writes, 16 turns in flight (8 at boot-25g) with WQE responses taken in any order,
   one-packet WQEs planned at load, per-QP send window and outstanding-segment limit
-  (`SEND_WINDOW`), sent records accepted before their WQE's last packet leaves, per-QP
+  (`SEND_WINDOW`), context word 6 written before every packet that requests an ACK is
+  released, replay at turn start from the context's `replay_seq` (Go-Back-N rewind to
+  `una_psn`, or the one selective-repeat packet there, the position inside the WQE recomputed
+  from the PSN offset), a timer arm at the end of each turn that sent packets, per-QP
   token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
+- Retransmit timer wheel (`rtl/retx`): 1,024 slots (64 at boot-25g), one slot visited per tick
+  (`RETX_TICK`, default 1,024 cycles), per-slot lists linked by QPN, lazy re-arm, timeouts and
+  RNR waits as powers of two of the tick, fires through a small FIFO.
 - Non-blocking context cache: hit and miss FIFOs, logical queues only for QPs with requests
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
@@ -179,11 +185,17 @@ Features not yet built (specified in `doc/`):
 
 - Key and translation unit (key cache, page cache, walks): remote addresses are used as DRAM
   addresses and keys are not checked.
-- Requester retransmission (retransmit timer wheel, retry limit, Go-Back-N and selective-repeat
-  replay, implied NAK): a lost or corrupted frame leaves its WQE outstanding for good, so the
-  link model drops and corrupts frames only of QPs whose messages a test marks as possibly lost
-  (`top/write_loss_*`: nothing wrong placed, the drop reasons counted); the selective-repeat
-  goodput target is not measured.
+- Requester retransmission: the timer wheel and the segmenter's replay are built, but the ACK
+  handling's side (timeout and NAK decisions, retry limits, `replay_seq`, timer commands, the
+  wake's `kick`) is not in this tree: `omr_top` ties the timer's commands off (valid 0) and
+  its fires open (ready 1), and the wake's `kick` to 0, so no replay is ever decided. A lost or
+  corrupted frame still leaves its WQE outstanding for good, so the link model drops and
+  corrupts frames only of QPs whose messages a test marks as possibly lost
+  (`top/write_loss_*`); the selective-repeat goodput target is not measured. Replay has run
+  only in a private smoke bench of the segmenter alone; the timer wheel only in a private
+  smoke bench of its own (its unit testbench, `unit/retx_timer`, is written separately).
+  Implied NAK (Read responses) and replay inside a Read WQE at a PSN other than its first are
+  not built.
 - RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
   immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
@@ -220,6 +232,12 @@ Known weaknesses (found by review or tests, not fixed):
   so the scheduler alone holds 35 bits per QP in QPN-indexed arrays at enclosure-100g (5 state
   and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
   whole block; the producer index belongs in the QP context.
+- Retransmit timer wheel: 24 on-chip bits per QP at enclosure-100g (14 list link, 10 entry:
+  state, kind, exponent, round group); with the scheduler's 19 once its producer index moves,
+  43 against the budget of 32: over by 11 (Retransmit timer wheel document, "On-chip state per
+  QP"). Its re-arm is lazy (a timeout fires between T and about 2T after the last re-arm), its
+  event outputs are wired to the counter block at indices 104 to 107 (the register document
+  still lists them unassigned), and its tick is a parameter of `omr_top`, not a register.
 
 - Context cache: no lock between a client's read and its later write of the same line, so two
   clients updating one word from their own reads can lose an update.
@@ -263,7 +281,11 @@ Known weaknesses (found by review or tests, not fixed):
   whose WQE request the descriptor cache answers with hit 0 (no refill credit, no room to wait,
   its cell held by another QP) ends with `RETRY` and polls the same way; the
   scheduler does not hand out the SQ index, so the first WQE request waits for the context
-  read. The window's `una_psn` and `sq_done` are read once per turn.
+  read. The window's `una_psn` and `sq_done` are read once per turn. A selective-repeat replay
+  takes a turn of its own (one packet); the next turn goes on from the saved position. A turn
+  that finds the QP in the error state with work posted does not yet report `qperr` status 3
+  (the QP error stream is the error path's). The per-slot arrays are still flops, not
+  `omr_ram_*` RAMs.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
   responses will share the gather client with requests.
@@ -299,9 +321,11 @@ Known weaknesses (found by review or tests, not fixed):
   stimulus for the same seed differs, seeds 2 to 8 complete. A hang in the requester flow
   (parked QPs and wakes, waiting descriptor requests) that today's stimulus does not reach is
   not ruled out. One suspect, found by reading: the ACK handling caps `una_psn` at the
-  context's `next_psn`, which the segmenter writes only at the end of a turn, so an ACK that
-  lands during a long turn moves `una_psn` only to the turn's start; if no later ACK follows,
-  a QP parked on its send window (`WINDOW`) would wait for a wake that never comes.
+  context's `next_psn`, which the segmenter wrote only at the end of a turn, so an ACK that
+  lands during a long turn moved `una_psn` only to the turn's start; if no later ACK followed,
+  a QP parked on its send window (`WINDOW`) would wait for a wake that never comes. The
+  segmenter now writes word 6 before it releases any packet that requests an ACK, which removes
+  that case.
 - `make lint`'s format check: `verible-verilog-format --verify` exits 0 on a file it cannot
   parse (the top-level test classes with the `OMR_TB_VIFS_T` macro in a constructor), so those
   files are not format-checked.
