@@ -252,8 +252,9 @@ The WQE loader finds the SGE and the offset inside it from ``msg_off`` alone (th
 non-empty SGE whose lengths up to and including it exceed ``msg_off``), for a replay as for a
 saved position; the SGE index it finds replaces the context's ``sge_idx``. A packet may span
 SGEs (the walk then goes on as for any packet). No payload is kept on chip: the WQE is
-fetched again through the descriptor cache and the payload is gathered again by the TX frame
-builder.
+fetched again through the descriptor cache (a request behind the QP's cached window restarts
+the window there and waits for its refill, Descriptor cache document) and the payload is
+gathered again by the TX frame builder.
 
 Not covered: replay inside a Read WQE (the Read is sent again from its start only when
 ``una_psn`` is its first PSN; a PSN offset inside a Read would need a shorter Read request, not

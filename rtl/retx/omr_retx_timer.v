@@ -222,7 +222,7 @@ module omr_retx_timer #(
         end
     endgenerate
 
-    // Link slot from the tick position's slot: + 2^k + 1 for one-round timeouts, + 0 for longer ones
+    // Link slot from the tick position's slot: + 2^k + 1 for one-round timeouts, + 0 for longer
     function [SLOT_W-1:0] link_slot;
         input [SLOT_W-1:0] cur;
         input [K_W-1:0] k;

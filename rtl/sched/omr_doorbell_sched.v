@@ -6,7 +6,8 @@
 // cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched with the
 // latest producer index (round-robin within the class). Turn done (s_turn) applies the rule of
 // its reason (re-queue, idle or park); a wake (s_wake) queues a parked QP and is remembered for a
-// QP in its turn; a wake with kick (a replay decision) queues an idle QP too. While every list is empty, a QP to be queued is handed out directly (bypass).
+// QP in its turn; a wake with kick (a replay decision) queues an idle QP too. While every list
+// is empty, a QP to be queued is handed out directly (bypass).
 // Pipeline: one per-QP event per cycle (hand-out, wake, turn done, class write, doorbell; round-
 // robin) through stage R (read the state word), M (forward, modify) and W (write, enqueue).
 // Latency: doorbell accepted to m_sched_valid 3 cycles through the bypass; a list head decided

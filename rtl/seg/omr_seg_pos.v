@@ -2,8 +2,8 @@
 // each turn's requester position (next PSN, SSN, sq_next, message offset, SGE index and offset),
 // rate-limiter tokens, packets since the last ack request, packets in the turn, PSNs and SQ
 // segments outstanding, and the turn-done reason. Written from the context response (C1), by
-// the WQE loader's done (SGE index and offset, retry / stop reason), by the rate refill (tokens) and by
-// the packet engine's save at the end of each service; read at the slots the units select.
+// the WQE loader's done (SGE index and offset, retry / stop reason), by the rate refill (tokens)
+// and by the packet engine's save at the end of each service; read at the slots the units select.
 // A slot is in one phase at a time, so the writers of one cycle meet on one slot only in the
 // orders written below (the engine's save wins over the loader and refill, C1 over the rest).
 // Latency: writes take effect the next cycle; reads are combinational.
