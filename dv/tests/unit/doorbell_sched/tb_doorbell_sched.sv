@@ -70,6 +70,7 @@ module tb_doorbell_sched #(
         .s_wake_valid     (sif.wake_valid),
         .s_wake_ready     (sif.wake_ready),
         .s_wake_qpn       (sif.wake_qpn[QPN_W-1:0]),
+        .s_wake_kick      (1'b0),
         .cfg_enable       (sif.enable),
         .cfg_sched_quantum(sif.quantum),
         .cfg_sched_freeze (sif.freeze),
