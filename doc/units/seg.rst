@@ -382,20 +382,31 @@ What was run
 This round (replay, word-6 ordering, timer arm, ``sent`` removed): ``make lint`` and
 ``make elab`` clean on both configurations. A private smoke bench (``/tmp``, not in the
 repository; the segmenter alone, 16 QPs, 4 slots, MTU 1,024, a context model applying masked
-writes in order and answering reads after 4 cycles, a descriptor model, no backpressure, one QP)
+writes in order and answering reads after 4 cycles, a descriptor model, one QP, the segmenter's
+bound checkers on)
 posted four Write WQEs of 1 to 6 SGEs (some of zero length, up to about 9 KB) with the first
 PSN just below 2^24, ran a turn, then set ``una_psn`` to a random packet's PSN, ``una_wqe_psn``,
 ``sq_done`` and ``msn_done`` to its WQE's and stepped ``replay_seq``, and ran the replay turn and
-one more turn. It checked, on 30 seeds for each policy (60 runs, all passed): Go-Back-N sends
+one more turn. It checked, on 30 seeds for each policy, without backpressure and with random
+backpressure on every output and on the context and descriptor request ports (120 runs, all
+passed): Go-Back-N sends
 again exactly the packets from that PSN on, with the same PSN, opcode, remote address, payload
 length and gather slices (address and length) as the first time, and leaves word 6 as it was;
 selective repeat sends exactly that one packet, with ``ack_req``, and leaves words 6 and 7 as they
 were; ``replay_seen`` equals ``replay_seq`` afterwards; the third turn sends nothing; at every
 packet command with ``ack_req`` the model's word 6 already holds a ``next_psn`` past it; a timer
 arm at the end of each turn that sent packets. Replay at the top level cannot run in this branch
-(the ACK handling that steps ``replay_seq`` is on its own branch). The top-level Write runs in
-this branch: see the README's known issues (the ACK handling of this branch still needs the
-``sent`` records for its send CQEs).
+(the ACK handling that steps ``replay_seq`` is on its own branch). In this branch alone the
+top-level Write runs fail on a missing send CQE (``top/write_basic_boot``, ``write_imm_boot``,
+``write_random_boot`` run: every packet sent and seen, then the watchdog), because the ACK
+handling of this branch still completes WQEs only from ``sent`` records, which are tied off.
+With the ``sent`` records restored by a private shim (a copy of the tree outside the
+repository, the records pushed beside this round's segmenter), 24 top-level runs passed:
+``write_basic``, ``write_imm``, ``write_random`` at boot-25g, ``write_basic_enc``,
+``write_random_enc``, ``write_basic_16sge_boot``, ``write_imm_s1_boot``,
+``write_random_long_boot``, the ``write_backpressure`` and ``write_reset`` runs, ``write_loss_boot``,
+``write_dup_reorder_boot``, ``rate_limit_boot`` (1.0030, 1.4972, 1.9989 bytes per cycle),
+``sched_drr_boot`` and ``regs_check_boot``, with the bound checkers, the timer wheel's included.
 
 Earlier rounds:
 
