@@ -190,6 +190,10 @@ Wake: requester ACK handling to scheduler (``wake``)
     QP is queued even when idle. The ACK handling keeps wakes in a small FIFO and may merge a
     wake for the QP already at the FIFO's tail (kicks ORed); it never drops one.
 
+Timer arm: segmenter to retransmit timer wheel (``tmr_arm``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``code[5]`` (timeout code of context word 0). At the end
+    of a turn that sent packets; arms a disarmed QP, leaves an armed one alone.
+
 Timer command: requester ACK handling to timer wheel (``tmr_cmd``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
     2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2 the RNR NAK's timer code). At
@@ -217,6 +221,13 @@ Requester position ordering
     for one QP in order, so the ACK handling's read of ``next_psn`` for the ACK of that packet is
     current. The ACK handling keeps no record per WQE: it re-reads the WQEs from the send queue
     (DMA read client ``OMR_DMA_RD_ACK``) and never moves ``una_psn`` past ``next_psn``.
+
+Replay through the context
+    The ACK handling records each replay decision by stepping ``replay_seq`` (context word 15)
+    and sends a wake with ``kick``; at its next turn start the segmenter compares it with its
+    copy ``replay_seen`` (word 8) and rewinds to ``una_psn`` (Go-Back-N) or sends the one packet
+    at ``una_psn`` (selective repeat), recomputing the position inside the WQE at ``sq_done`` from
+    ``una_psn - una_wqe_psn`` (:doc:`units/seg`, "Replay"). No stream carries the decision.
 
 Doorbell hint: register file to descriptor cache (``db_hint``)
     ``valid``, ``qpn[QPN_W]``, ``sq_pi[16]``; no ``ready``. A copy of each doorbell the
@@ -371,11 +382,16 @@ doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
 doorbell scheduler          class-list next pointer                       14
 doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      none (state in context words 9 and 15)        0
+retransmit timer wheel      entry (state, kind, exponent, round group)    10
+retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 35 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context; that is not built. The descriptor cache's cells are chosen by
+In all 59 bits per QP against the budget of 32: **missed**. The scheduler's producer index
+belongs in the QP context (the register file now writes it into word 11, but the scheduler
+still keeps its own copy); with it gone the block would hold 43, the timer wheel's 24 (its
+exponent and kind, 6 bits, could come from the context instead; :doc:`units/retx`, "On-chip
+state per QP"). The descriptor cache's cells are chosen by
 the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
 
 Clock domains and reset

@@ -22,7 +22,10 @@ module omr_top #(
     // Derived sizes (the Configurations document); override only for unit experiments
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
-    parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3)
+    parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
+    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); not in the register
+    // map (the Retransmit timer wheel document, "Codes")
+    parameter integer RETX_TICK = 1024
 ) (
     // Clocks and synchronous active-high resets
     input wire core_clk,
@@ -134,6 +137,7 @@ module omr_top #(
     localparam integer CQN_W = `OMR_CFG_SEL(CONFIG, 10, 4);
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
+    localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -214,6 +218,7 @@ module omr_top #(
     wire                        ctx_init_done;
     wire                        ack_init_done;
     wire                        cmpl_init_done;
+    wire                        retx_init_done;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_sched;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_desc;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_seg;
@@ -233,11 +238,13 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_ack;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_cmpl;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_regs;
+    wire [  `OMR_EVT_EXT_W-1:0] evt_retx;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 104 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 108 to 127 are unused.
     assign events = {
-        24'd0,
+        20'd0,
+        evt_retx,
         evt_resp_ext,
         evt_rxp_ext,
         evt_regs,
@@ -255,7 +262,13 @@ module omr_top #(
 
     // Units with RAM-held state report their init walk; the others have none.
     assign sts_init_done = {
-        3'b111, cmpl_init_done, ack_init_done, ctx_init_done, desc_init_done, sched_init_done
+        2'b11,
+        retx_init_done,
+        cmpl_init_done,
+        ack_init_done,
+        ctx_init_done,
+        desc_init_done,
+        sched_init_done
     };
 
     // -----------------------------------------------------------------------------------------
@@ -325,17 +338,11 @@ module omr_top #(
     wire [              AW-1:0] slice_addr;
     wire [              LW-1:0] slice_len;
     wire                        slice_last;
-    // Sent-WQE records
-    wire                        sent_valid;
-    wire                        sent_ready;
-    wire [           QPN_W-1:0] sent_qpn;
-    wire [      `OMR_PSN_W-1:0] sent_last_psn;
-    wire [  `OMR_SEG_IDX_W-1:0] sent_wqe_idx;
-    wire [                 2:0] sent_nseg;
-    wire [     `OMR_WRID_W-1:0] sent_wr_id;
-    wire [   `OMR_OPCODE_W-1:0] sent_opcode;
-    wire                        sent_signaled;
-    wire [  `OMR_MSG_LEN_W-1:0] sent_byte_len;
+    // Retransmit timer arms from the segmenter
+    wire                        tmr_arm_valid;
+    wire                        tmr_arm_ready;
+    wire [           QPN_W-1:0] tmr_arm_qpn;
+    wire [                 4:0] tmr_arm_code;
     // ACK requests from the responder to the TX frame builder
     wire                        ackq_valid;
     wire                        ackq_ready;
@@ -544,17 +551,13 @@ module omr_top #(
     assign qperr_valid[`OMR_QPERR_RESP]               = 1'b0;
     assign qperr_qpn[`OMR_QPERR_RESP*QPN_W+:QPN_W]    = {QPN_W{1'b0}};
     assign qperr_status[`OMR_QPERR_RESP*CQS_W+:CQS_W] = {CQS_W{1'b0}};
-    assign qperr_valid[`OMR_QPERR_ACK]                = 1'b0;
-    assign qperr_qpn[`OMR_QPERR_ACK*QPN_W+:QPN_W]     = {QPN_W{1'b0}};
-    assign qperr_status[`OMR_QPERR_ACK*CQS_W+:CQS_W]  = {CQS_W{1'b0}};
     // Queue levels and the tied-off sources' ready are observed by the checkers only
     wire unused_qperr = ^{
         seg_qperr_fifo_ready,
         txb_qperr_fifo_ready,
         seg_qperr_level,
         txb_qperr_level,
-        qperr_ready[`OMR_QPERR_RESP],
-        qperr_ready[`OMR_QPERR_ACK]
+        qperr_ready[`OMR_QPERR_RESP]
     };
 
     // Flush requests of the completion unit's error path to the requester ACK handling, which
@@ -562,7 +565,7 @@ module omr_top #(
     wire flush_valid;
     wire [QPN_W-1:0] flush_qpn;
     wire [CQS_W-1:0] flush_status;
-    wire unused_flush = ^{flush_valid, flush_qpn, flush_status};
+    wire flush_ready;
 
     // The TX frame builder's read-response path is fed by the responder once RDMA Read is
     // built; until then it carries no command.
@@ -699,6 +702,7 @@ module omr_top #(
     wire             wake_valid;
     wire             wake_ready;
     wire [QPN_W-1:0] wake_qpn;
+    wire             wake_kick;
 
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
@@ -732,6 +736,7 @@ module omr_top #(
         .s_wake_valid     (wake_valid),
         .s_wake_ready     (wake_ready),
         .s_wake_qpn       (wake_qpn),
+        .s_wake_kick      (wake_kick),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -825,16 +830,10 @@ module omr_top #(
         .m_slice_len         (slice_len),
         .m_slice_last        (slice_last),
         // Sent-WQE records to the requester ACK handling
-        .m_sent_valid        (sent_valid),
-        .m_sent_ready        (sent_ready),
-        .m_sent_qpn          (sent_qpn),
-        .m_sent_last_psn     (sent_last_psn),
-        .m_sent_wqe_idx      (sent_wqe_idx),
-        .m_sent_nseg         (sent_nseg),
-        .m_sent_wr_id        (sent_wr_id),
-        .m_sent_opcode       (sent_opcode),
-        .m_sent_signaled     (sent_signaled),
-        .m_sent_byte_len     (sent_byte_len),
+        .m_tmr_arm_valid     (tmr_arm_valid),
+        .m_tmr_arm_ready     (tmr_arm_ready),
+        .m_tmr_arm_qpn       (tmr_arm_qpn),
+        .m_tmr_arm_code      (tmr_arm_code),
         // QP error reports
         .m_qperr_valid       (seg_qperr_valid),
         .m_qperr_qpn         (seg_qperr_qpn),
@@ -1352,27 +1351,16 @@ module omr_top #(
     // Requester ACK handling
     // -----------------------------------------------------------------------------------------
 
-    // Streams of the units not yet built on this side: the timer wheel (tmr_cmd taken, no
-    // fire), the completion unit's flush (none) and QP error collector (taken); the
-    // scheduler takes wakes without kick
-    wire ack_tmr_cmd_valid;
-    wire [QPN_W-1:0] ack_tmr_cmd_qpn;
-    wire [`OMR_TMR_OP_W-1:0] ack_tmr_cmd_op;
-    wire [`OMR_TMR_CODE_W-1:0] ack_tmr_cmd_code;
-    wire ack_tmr_fire_ready;
-    wire ack_flush_ready;
-    wire ack_qperr_valid;
-    wire [QPN_W-1:0] ack_qperr_qpn;
-    wire [`OMR_CQS_W-1:0] ack_qperr_status;
-    wire wake_kick;
-    wire unused_ack = ^{ack_tmr_cmd_valid, ack_tmr_cmd_qpn, ack_tmr_cmd_op, ack_tmr_cmd_code,
-        ack_tmr_fire_ready, ack_flush_ready, ack_qperr_valid, ack_qperr_qpn, ack_qperr_status,
-        wake_kick};
-
-    // The segmenter's sent records are no longer used: taken and dropped here
-    assign sent_ready = 1'b1;
-    wire unused_sent = ^{sent_valid, sent_qpn, sent_last_psn, sent_wqe_idx, sent_nseg, sent_wr_id,
-        sent_opcode, sent_signaled, sent_byte_len};
+    // Timer wheel commands and fires (the wheel is instantiated below)
+    wire                       tmr_cmd_valid;
+    wire                       tmr_cmd_ready;
+    wire [          QPN_W-1:0] tmr_cmd_qpn;
+    wire [  `OMR_TMR_OP_W-1:0] tmr_cmd_op;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_code;
+    wire                       tmr_fire_valid;
+    wire                       tmr_fire_ready;
+    wire [          QPN_W-1:0] tmr_fire_qpn;
+    wire                       tmr_fire_kind;
     assign ack_init_done = 1'b1;
 
     omr_ack_handler #(
@@ -1396,15 +1384,15 @@ module omr_top #(
         .s_rxrsp_data_ready(rxrsp_data_ready),
         .s_rxrsp_data_last (rxrsp_data_last),
         // Timer fires
-        .s_tmr_fire_valid  (1'b0),
-        .s_tmr_fire_ready  (ack_tmr_fire_ready),
-        .s_tmr_fire_qpn    ({QPN_W{1'b0}}),
-        .s_tmr_fire_kind   (1'b0),
+        .s_tmr_fire_valid  (tmr_fire_valid),
+        .s_tmr_fire_ready  (tmr_fire_ready),
+        .s_tmr_fire_qpn    (tmr_fire_qpn),
+        .s_tmr_fire_kind   (tmr_fire_kind),
         // Flush requests
-        .s_flush_valid     (1'b0),
-        .s_flush_ready     (ack_flush_ready),
-        .s_flush_qpn       ({QPN_W{1'b0}}),
-        .s_flush_status    (`OMR_CQS_WR_FLUSH_ERR),
+        .s_flush_valid     (flush_valid),
+        .s_flush_ready     (flush_ready),
+        .s_flush_qpn       (flush_qpn),
+        .s_flush_status    (flush_status),
         // Context cache client
         .m_ctx_req_valid   (ctx_req_valid[`OMR_CTXC_ACK]),
         .m_ctx_req_ready   (ctx_req_ready[`OMR_CTXC_ACK]),
@@ -1448,20 +1436,50 @@ module omr_top #(
         .m_wake_qpn        (wake_qpn),
         .m_wake_kick       (wake_kick),
         // Timer commands
-        .m_tmr_cmd_valid   (ack_tmr_cmd_valid),
-        .m_tmr_cmd_ready   (1'b1),
-        .m_tmr_cmd_qpn     (ack_tmr_cmd_qpn),
-        .m_tmr_cmd_op      (ack_tmr_cmd_op),
-        .m_tmr_cmd_code    (ack_tmr_cmd_code),
+        .m_tmr_cmd_valid   (tmr_cmd_valid),
+        .m_tmr_cmd_ready   (tmr_cmd_ready),
+        .m_tmr_cmd_qpn     (tmr_cmd_qpn),
+        .m_tmr_cmd_op      (tmr_cmd_op),
+        .m_tmr_cmd_code    (tmr_cmd_code),
         // QP errors
-        .m_qperr_valid     (ack_qperr_valid),
-        .m_qperr_ready     (1'b1),
-        .m_qperr_qpn       (ack_qperr_qpn),
-        .m_qperr_status    (ack_qperr_status),
+        .m_qperr_valid     (qperr_valid[`OMR_QPERR_ACK]),
+        .m_qperr_ready     (qperr_ready[`OMR_QPERR_ACK]),
+        .m_qperr_qpn       (qperr_qpn[`OMR_QPERR_ACK*QPN_W+:QPN_W]),
+        .m_qperr_status    (qperr_status[`OMR_QPERR_ACK*CQS_W+:CQS_W]),
         // QP-state drop report and events
         .m_qps_drop_valid  (ack_qps_drop_valid),
         .m_qps_drop_qpn    (ack_qps_drop_qpn),
         .evt               (evt_ack)
+    );
+
+    // -----------------------------------------------------------------------------------------
+    // Retransmit timer wheel: arms from the segmenter, commands from and fires to the requester
+    // ACK handling
+    // -----------------------------------------------------------------------------------------
+
+    omr_retx_timer #(
+        .QPN_W     (QPN_W),
+        .SLOTS     (TIMER_SLOTS),
+        .FIRE_DEPTH(4)
+    ) u_retx_timer (
+        .clk             (core_clk),
+        .rst             (core_rst),
+        .cfg_retx_tick   (RETX_TICK[15:0]),
+        .s_tmr_arm_valid (tmr_arm_valid),
+        .s_tmr_arm_ready (tmr_arm_ready),
+        .s_tmr_arm_qpn   (tmr_arm_qpn),
+        .s_tmr_arm_code  (tmr_arm_code),
+        .s_tmr_cmd_valid (tmr_cmd_valid),
+        .s_tmr_cmd_ready (tmr_cmd_ready),
+        .s_tmr_cmd_qpn   (tmr_cmd_qpn),
+        .s_tmr_cmd_op    (tmr_cmd_op),
+        .s_tmr_cmd_code  (tmr_cmd_code),
+        .m_tmr_fire_valid(tmr_fire_valid),
+        .m_tmr_fire_ready(tmr_fire_ready),
+        .m_tmr_fire_qpn  (tmr_fire_qpn),
+        .m_tmr_fire_kind (tmr_fire_kind),
+        .evt             (evt_retx),
+        .init_done       (retx_init_done)
     );
 
     // -----------------------------------------------------------------------------------------
@@ -1553,7 +1571,7 @@ module omr_top #(
         .m_ctx_req_wdata   (ctx_req_wdata[`OMR_CTXC_CMPL*CTXW+:CTXW]),
         .m_ctx_req_tag     (ctx_req_tag[`OMR_CTXC_CMPL*CTAG+:CTAG]),
         .m_flush_valid     (flush_valid),
-        .m_flush_ready     (1'b1),
+        .m_flush_ready     (flush_ready),
         .m_flush_qpn       (flush_qpn),
         .m_flush_status    (flush_status),
         // Interrupt moderation and error event queue controls

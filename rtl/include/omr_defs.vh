@@ -434,6 +434,12 @@
 `define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
 `define OMR_EVT_EXT_W 4
+`define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
+
+// Requester replay fields of the segmenter (word 8); the ACK handling's (words 9 and 15) are
+// in the context block above
+`define OMR_CTX_REPLAY_SEEN_LSB 560    // [561:560] word 8 [49:48]: segmenter's copy of replay_seq
+`define OMR_CTX_ACKCNT_LSB 568         // [575:568] word 8 [63:56]: packets since the last ack request
 `define OMR_EVT_UNIT_W 8
 
 // ---------------------------------------------------------------------------------------------
