@@ -1,0 +1,30 @@
+// tb_tmr_if: the ports of the requester timer wheel for its unit test: the arm stream from the
+// segmenter (tmr_arm), the command stream from the ACK handling (tmr_cmd), the fire stream to
+// the ACK handling (tmr_fire), the tick setting, init_done and the counter events. QPNs are 16
+// bits here; the top module connects the low QPN_W bits. Testbench classes sample at the rising
+// edge and drive with nonblocking assignments after it.
+interface tb_tmr_if (
+    input logic clk,
+    input logic rst
+);
+    // tmr_arm: segmenter to timer
+    logic        arm_valid;
+    logic        arm_ready;
+    logic [15:0] arm_qpn;
+    logic [ 4:0] arm_code;
+    // tmr_cmd: ACK handling to timer
+    logic        cmd_valid;
+    logic        cmd_ready;
+    logic [15:0] cmd_qpn;
+    logic [ 1:0] cmd_op;
+    logic [ 4:0] cmd_code;
+    // tmr_fire: timer to ACK handling
+    logic        fire_valid;
+    logic        fire_ready;
+    logic [15:0] fire_qpn;
+    logic        fire_kind;
+    // Configuration, initialization, events
+    logic [15:0] cfg_tick;
+    logic        init_done;
+    logic [ 7:0] evt;
+endinterface

@@ -1,0 +1,222 @@
+// tmr_ports: drives the timer wheel's tmr_arm and tmr_cmd streams and the tmr_fire ready, and
+// samples the handshakes. Arms and commands come from arm_q and cmd_q, one at a time each,
+// valid held (fields stable) until accepted, with random idle cycles (gap_pct); an entry with
+// `pair` set waits for the head of the other queue, so that both are presented from the same
+// cycle (an arm and a command for one QP in one cycle). Fire ready: high with probability
+// fire_pct, or low for the whole cycle range [hold_from, hold_to). Hands every accepted input
+// and fire to the model in the cycle it is taken, and checks: the fire stream's protocol (qpn
+// and kind stable while valid is held, valid not dropped before ready); at most one of arm and
+// command accepted per cycle (one operation enters the wheel per cycle); both readies low until
+// init_done; an arm or a command never held more than max_held cycles in a row (the readies
+// are grants of the issue arbiter and wait for no QP's state and not for the fire FIFO);
+// counts the events (evt bits 0 to 3).
+class tmr_ports extends omr_component;
+    typedef struct {
+        int unsigned qpn;
+        bit [1:0] op;
+        bit [4:0] code;
+        bit pair;
+    } item_t;
+
+    virtual tb_tmr_if vif;
+    tmr_model model;
+    longint unsigned cycle;
+    item_t arm_q[$];
+    item_t cmd_q[$];
+    int unsigned gap_pct;
+    int unsigned fire_pct;
+    longint unsigned hold_from;
+    longint unsigned hold_to;
+    // Counts
+    int unsigned n_arm;
+    int unsigned n_cmd;
+    int unsigned n_fire;
+    longint unsigned n_stall;  // cycles with a fire presented and ready low
+    longint unsigned max_stall_run;
+    int unsigned n_arm_held;  // cycles with an arm presented and ready low
+    int unsigned n_cmd_held;
+    longint unsigned last_fire_cycle;
+    int unsigned max_held;
+    int unsigned arm_run;
+    int unsigned cmd_run;
+    int unsigned max_arm_run;
+    int unsigned max_cmd_run;
+    int unsigned evt_count[4];
+    int unsigned n_both_valid;  // cycles with an arm and a command presented together
+    protected bit arm_on;
+    protected bit cmd_on;
+    protected item_t arm_cur;
+    protected item_t cmd_cur;
+    protected bit fv_prev;
+    protected bit fr_prev;
+    protected int unsigned fq_prev;
+    protected bit fk_prev;
+    protected longint unsigned stall_run;
+
+    function new(string name, virtual tb_tmr_if vif, tmr_model model);
+        super.new(name);
+        this.vif        = vif;
+        this.model      = model;
+        gap_pct         = 20;
+        fire_pct        = 100;
+        hold_from       = 0;
+        hold_to         = 0;
+        n_arm           = 0;
+        n_cmd           = 0;
+        n_fire          = 0;
+        n_stall         = 0;
+        max_stall_run   = 0;
+        n_arm_held      = 0;
+        n_cmd_held      = 0;
+        last_fire_cycle = 0;
+        max_held        = 12;
+        arm_run         = 0;
+        cmd_run         = 0;
+        max_arm_run     = 0;
+        max_cmd_run     = 0;
+        n_both_valid    = 0;
+        foreach (evt_count[i]) evt_count[i] = 0;
+        arm_on    = 1'b0;
+        cmd_on    = 1'b0;
+        fv_prev   = 1'b0;
+        fr_prev   = 1'b0;
+        stall_run = 0;
+        cycle     = 0;
+    endfunction
+
+    function bit idle();
+        return arm_q.size() == 0 && cmd_q.size() == 0 && !arm_on && !cmd_on;
+    endfunction
+
+    function void arm(int unsigned q, bit [4:0] code, bit pair = 1'b0);
+        item_t it;
+        it.qpn  = q;
+        it.op   = 2'd0;
+        it.code = code;
+        it.pair = pair;
+        arm_q.push_back(it);
+    endfunction
+
+    function void cmd(int unsigned q, bit [1:0] op, bit [4:0] code, bit pair = 1'b0);
+        item_t it;
+        it.qpn  = q;
+        it.op   = op;
+        it.code = code;
+        it.pair = pair;
+        cmd_q.push_back(it);
+    endfunction
+
+    function void sample ();
+        bit arm_t;
+        bit cmd_t;
+        if (vif.rst) begin
+            arm_on  = 1'b0;
+            cmd_on  = 1'b0;
+            fv_prev = 1'b0;
+            return;
+        end
+        if (!vif.init_done && (vif.arm_ready || vif.cmd_ready)) begin
+            omr_log::error("TMR_INIT", "arm or command ready high before init_done");
+        end
+        for (int b = 0; b < 4; b++) if (vif.evt[b]) evt_count[b]++;
+        arm_t = arm_on && vif.arm_ready;
+        cmd_t = cmd_on && vif.cmd_ready;
+        if (arm_on && cmd_on) n_both_valid++;
+        if (arm_t && cmd_t) begin
+            omr_log::error(
+                "TMR_ONE_OP", $sformatf(
+                "arm (QP %0d) and command (QP %0d) accepted in one cycle", arm_cur.qpn, cmd_cur.qpn
+                ));
+        end
+        arm_run = (arm_on && !vif.arm_ready && vif.init_done) ? arm_run + 1 : 0;
+        cmd_run = (cmd_on && !vif.cmd_ready && vif.init_done) ? cmd_run + 1 : 0;
+        if (arm_run > max_arm_run) max_arm_run = arm_run;
+        if (cmd_run > max_cmd_run) max_cmd_run = cmd_run;
+        if (arm_run == max_held + 1 || cmd_run == max_held + 1) begin
+            omr_log::error("TMR_INPUT_HELD", $sformatf(
+                           "%s held %0d cycles (fire stalled %0d cycles in a row)",
+                           (arm_run > max_held) ? "arm" : "command",
+                           max_held + 1,
+                           stall_run
+                           ));
+        end
+        if (arm_on && !vif.arm_ready) n_arm_held++;
+        if (cmd_on && !vif.cmd_ready) n_cmd_held++;
+        model.cycle = longint'(cycle);
+        if (arm_t) model.input_op(arm_cur.qpn, 0, arm_cur.code);
+        if (cmd_t)
+            model.input_op(cmd_cur.qpn, (cmd_cur.op == 2'd3) ? 2 : 1 + int'(cmd_cur.op),
+                           cmd_cur.code);
+        if (arm_t) begin
+            n_arm++;
+            arm_on = 1'b0;
+        end
+        if (cmd_t) begin
+            n_cmd++;
+            cmd_on = 1'b0;
+        end
+        // fire stream protocol
+        if (fv_prev && !fr_prev) begin
+            if (!vif.fire_valid) begin
+                omr_log::error("TMR_FIRE_PROTO", $sformatf(
+                               "fire valid dropped before ready (QP %0d)", fq_prev));
+            end else if (int'(vif.fire_qpn) != fq_prev || vif.fire_kind != fk_prev) begin
+                omr_log::error("TMR_FIRE_PROTO", $sformatf(
+                               "fire changed while held: QP %0d kind %0d -> QP %0d kind %0d",
+                               fq_prev,
+                               fk_prev,
+                               vif.fire_qpn,
+                               vif.fire_kind
+                               ));
+            end
+        end
+        if (vif.fire_valid && vif.fire_ready) begin
+            n_fire++;
+            last_fire_cycle = cycle;
+            model.fire(int'(vif.fire_qpn), vif.fire_kind);
+        end
+        if (vif.fire_valid && !vif.fire_ready) begin
+            n_stall++;
+            stall_run++;
+            if (stall_run > max_stall_run) max_stall_run = stall_run;
+        end else begin
+            stall_run = 0;
+        end
+        model.end_cycle(vif.fire_valid && !vif.fire_ready, vif.evt[2]);
+        fv_prev = vif.fire_valid;
+        fr_prev = vif.fire_ready;
+        fq_prev = int'(vif.fire_qpn);
+        fk_prev = vif.fire_kind;
+    endfunction
+
+    function void drive();
+        bit go;
+        bit pair_ok;
+        go      = !rng.percent(gap_pct);
+        // a paired entry waits until both queues' heads can be presented together
+        pair_ok = !arm_on && !cmd_on && arm_q.size() != 0 && cmd_q.size() != 0;
+        if (!arm_on && arm_q.size() != 0 && go) begin
+            if (!arm_q[0].pair || pair_ok) begin
+                arm_cur = arm_q.pop_front();
+                arm_on  = 1'b1;
+                if (arm_cur.pair) begin
+                    cmd_cur = cmd_q.pop_front();
+                    cmd_on  = 1'b1;
+                end
+            end
+        end
+        if (!cmd_on && cmd_q.size() != 0 && go && !cmd_q[0].pair) begin
+            cmd_cur = cmd_q.pop_front();
+            cmd_on  = 1'b1;
+        end
+        vif.arm_valid <= !vif.rst && arm_on;
+        vif.arm_qpn   <= 16'(arm_cur.qpn);
+        vif.arm_code  <= arm_cur.code;
+        vif.cmd_valid <= !vif.rst && cmd_on;
+        vif.cmd_qpn   <= 16'(cmd_cur.qpn);
+        vif.cmd_op    <= cmd_cur.op;
+        vif.cmd_code  <= cmd_cur.code;
+        if (cycle + 1 >= hold_from && cycle + 1 < hold_to) vif.fire_ready <= 1'b0;
+        else vif.fire_ready <= rng.percent(fire_pct);
+    endfunction
+endclass
