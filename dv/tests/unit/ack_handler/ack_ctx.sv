@@ -4,8 +4,9 @@
 // read after the client's own write returns the written data); read responses after a random
 // latency, in request order per QP and in any order across QPs (tag as requested). Requests
 // are accepted with probability ready_pct. Checks: read tags name a job slot (below NJOBS) with
-// no other read in flight, s_ctx_rsp_ready is high whenever a response is presented. Each
-// write is handed to the model with the cycle it was first presented.
+// no other read in flight, s_ctx_rsp_ready is high whenever a response is presented, every
+// write has the mask of words 9 and 15 exactly. Each write is handed to the model in the cycle
+// it is accepted (before it is applied), each read response when it is presented.
 class ack_ctx extends omr_component;
     typedef struct {
         int unsigned qpn;
@@ -76,11 +77,17 @@ class ack_ctx extends omr_component;
             ack_qp       p;
             q        = int'(vif.ctx_req_qpn);
             req_seen = 1'b0;
-            p        = model.qp(q, "context request");
+            p        = model.qp(q);
             if (p != null && vif.ctx_req_write) begin
                 n_wr++;
                 last_wr_cycle = cycle;
-                model.write_accepted(q, vif.ctx_req_wmask, vif.ctx_req_wdata, req_first, cycle);
+                if (vif.ctx_req_wmask != 16'h8200) begin
+                    omr_log::error(
+                        "ACK_CTX_MASK", $sformatf(
+                        "QP %0d write mask %04h, words 9 and 15 expected", q, vif.ctx_req_wmask));
+                end
+                model.write_accepted(q, vif.ctx_req_wdata[64*9+:64], vif.ctx_req_wdata[64*15+:64],
+                                     cycle);
                 for (int w = 0; w < 16; w++) begin
                     if (vif.ctx_req_wmask[w]) p.line[64*w+:64] = vif.ctx_req_wdata[64*w+:64];
                 end
@@ -96,8 +103,7 @@ class ack_ctx extends omr_component;
                                    ));
                 end
                 tag_busy[t] = 1'b1;
-                model.read_accepted(q, cycle);
-                lat = rng.range(lat_min, lat_max);
+                lat         = rng.range(lat_min, lat_max);
                 if (rng.percent(slow_pct)) lat += lat_slow;
                 r.qpn  = q;
                 r.tag  = vif.ctx_req_tag;
@@ -129,7 +135,7 @@ class ack_ctx extends omr_component;
             vif.ctx_rsp_tag   <= pend[best].tag;
             vif.ctx_rsp_data  <= pend[best].data;
             tag_busy[int'(pend[best].tag)] = 1'b0;
-            model.read_answered(pend[best].qpn, pend[best].data);
+            model.read_answered(pend[best].qpn, pend[best].data, cycle);
             pend.delete(best);
             rvalid = 1'b1;
         end else begin

@@ -1,637 +1,863 @@
 // ack_model: reference model and scoreboard of the requester ACK handling, written from its
-// specification (Requester ACK handling: jobs and the merge rule, job processing, ordering,
-// ACK past every record, wakes; Architecture: wake, sent-record ordering, context client port).
-// A job's outcome is a function of the context line it read, the responses merged into it and
-// the QP's records: boundary ub = the later of the responses' boundaries, releases of covered
-// heads, una_psn = ub limited by lim, word 9 written when una_psn moved or a WQE was released,
-// word 15 when the job holds a NAK. A job that writes holds the QP's responses that reached the
-// job table before its write-back entered the request register (write_accepted). A job that
-// writes nothing ends unseen: its first response is checked to change nothing when the QP's
-// next job reads the context; responses never attributed must change nothing at the end.
-// Checked: every write (mask, words 9 and 15), every send CQE (fields, per-QP WQE order,
-// exactly once, only for a signaled WQE covered by an accepted response), the wakes (against
-// the specification's wake FIFO: an entry per word-9 write-back, pushed when the write is
-// accepted, merged exactly when the tail entry is for the same QP and stays; none lost), the
-// drop reports (one per response
-// to a QP not in ready-to-send), the final context of each QP against an order-independent
-// summary of all its responses, and the event counts.
+// specification (Requester ACK handling: events and jobs, job processing, flush walk,
+// decision, send CQEs, ACK and timer fire of one QP, the cap at next_psn, MSN check), never
+// from the RTL.
+// A job's outcome (outcome()) is a function of the context line it read and of the events it
+// holds: the boundary is the later of its responses' (una_psn without one), capped at
+// next_psn; the release walk takes the WQEs from sq_done whose PSN span (1 for a length of 0,
+// else ceil(length / MTU)) ends at or before it; the decision table gives the counts, the timer
+// command, the wake (kick on a replay) and the QP error. Which events a job holds depends on
+// timing (merges), so each context write is matched against the outcome of the QP's pending
+// events split as the specification allows: a prefix of events each of which changes nothing
+// (jobs that write nothing), then the job's events (largest set first), applied to the line
+// the QP's last context read returned. Checked: every write (words 9 and 15, every bit; the
+// mask in ack_ctx), every send CQE (fields, per-QP order, exactly once), every timer command
+// and QP error (in order per QP, each after its write), the wakes (each write-back's wake seen
+// after it, merged wakes with kick ORed, none spurious), the drop pulses, and at the end that
+// the events never attributed change nothing.
 class ack_model extends omr_component;
     typedef struct {
-        bit [15:0] mask;
-        bit [63:0] w9;
-        bit [63:0] w15;
-        int unsigned nrel;
-        bit drop;
-        bit alt;  // ub after una_psn, but una_psn held by lim and nothing released
-    } outcome_t;
-    typedef struct {
-        int unsigned qpn;
         longint unsigned cycle;
-    } wake_t;
+        bit kick;
+    } wake_ob_t;
+    typedef struct {
+        longint unsigned cycle;
+        bit [1:0] op;
+        bit [4:0] code;
+        bit [31:0] rnr_codes;  // op 2: the RNR timer codes of the job's RNR NAKs
+    } tmr_ob_t;
+    typedef struct {
+        longint unsigned cycle;
+        bit [7:0] status;
+    } err_ob_t;
 
     ack_qp qps[int unsigned];
-    int unsigned num_cells;
-    // Expected event totals
-    int unsigned n_ack;
-    int unsigned n_nak;
-    int unsigned n_rnr;
-    int unsigned n_other;
-    int unsigned n_drop_exp;
-    // Observed
+    ack_evt pend[int unsigned][$];  // every event of the QP, in acceptance order
+    int unsigned alts[int unsigned][$];  // where the events not yet taken may start (merges)
+    protected int unsigned sols[$];
+    protected int unsigned sbase;
+    bit [1023:0] rline[int unsigned][$];  // lines read since the QP's last write (one per job)
+    protected int unsigned budget;
+    protected ack_evt sP[$];
+    protected bit [1023:0] sR[$];
+    protected ack_qp sp;
+    protected bit serr;
+    protected bit [63:0] s9;
+    protected bit [63:0] s15;
+    protected ack_out sbest;
+    protected int sba;
+    protected int sbb;
+    bit axi_err[int unsigned];  // a re-read of the QP carried err, its job not yet written
+    ack_out::cqe_t obs_cqe[int unsigned][$];
+    ack_out::cqe_t exp_cqe[int unsigned][$];
+    wake_ob_t wake_ob[int unsigned][$];
+    tmr_ob_t tmr_ob[int unsigned][$];
+    err_ob_t err_ob[int unsigned][$];
+    int unsigned drops[int unsigned];
+    int unsigned rsps_down[int unsigned];  // responses accepted for QPs never in RTS
+    longint unsigned cycle;
+    // Diagnostic knobs (used by no listed run): accept the RTL's reading where it differs from
+    // the document, to look past a known difference (+diag_flush_una, +diag_wake_prog)
+    bit diag_flush_una;
+    bit diag_wake_prog;
+    // Statistics
     int unsigned n_writes;
-    int unsigned n_w9;
-    int unsigned n_wakes;
-    int unsigned n_cqes;
-    int unsigned n_drops;
-    int unsigned n_jobs_merged;  // matched jobs of two or more responses
-    int unsigned n_merge_effect;  // ... whose write differs from that of their first response
-    int unsigned n_limited;  // writes with una_psn limited by lim
-    int unsigned n_nochange;  // word-9 writes that changed nothing (o.alt)
-    int unsigned n_recs;
+    int unsigned n_jobs_multi;  // writes matched by a job of two or more events
+    int unsigned n_jobs_fire_ack;  // ... holding a response and a timer fire
     int unsigned n_released;
-    int unsigned n_wake_merged;  // word-9 write-backs whose wake was merged into an earlier one
-    int unsigned n_wake_race;  // write-backs accepted in the cycle a wake of their QP left
-    int unsigned n_wake_diff;  // cycles the wake stream differs from the FIFO model
-    // The wake FIFO as the specification defines it (Requester ACK handling, wakes): an entry
-    // per word-9 write-back accepted, pushed in that cycle, merged into the tail entry when that
-    // entry is for the same QP and stays in the FIFO after the cycle; the wake stream shows its
-    // head. The write-back and the wake of one cycle are applied together in end_cycle().
-    protected wake_t wfifo[$];
-    protected int push_qpn;  // write-back of word 9 accepted in this cycle, or -1
-    protected int pop_qpn;  // wake taken in this cycle, or -1
+    int unsigned n_flushed;
+    int unsigned n_cqes;
+    int unsigned n_wakes;
+    int unsigned n_kicks;
+    int unsigned n_tmr;
+    int unsigned n_qperr;
+    int unsigned n_replays;
+    int unsigned n_capped;
+    int unsigned n_wrap;  // writes whose una_psn wrapped past 2^24
+    int unsigned n_msn_bad;  // jobs whose MSN check must fail
+    int unsigned n_retry_exh;
+    int unsigned n_rnr_exh;
+    int unsigned n_rnr_wait;
+    int unsigned n_drop_total;
+    int unsigned qperr_by_status[int unsigned];
 
-    function new(string name, int unsigned num_cells);
+    function new(string name);
         super.new(name);
-        this.num_cells = num_cells;
-        n_ack          = 0;
-        n_nak          = 0;
-        n_rnr          = 0;
-        n_other        = 0;
-        n_drop_exp     = 0;
-        n_writes       = 0;
-        n_w9           = 0;
-        n_wakes        = 0;
-        n_cqes         = 0;
-        n_drops        = 0;
-        n_jobs_merged  = 0;
-        n_merge_effect = 0;
-        n_limited      = 0;
-        n_nochange     = 0;
-        n_recs         = 0;
-        n_released     = 0;
-        n_wake_merged  = 0;
-        n_wake_race    = 0;
-        n_wake_diff    = 0;
-        push_qpn       = -1;
-        pop_qpn        = -1;
+        n_writes        = 0;
+        n_jobs_multi    = 0;
+        n_jobs_fire_ack = 0;
+        n_released      = 0;
+        n_flushed       = 0;
+        n_cqes          = 0;
+        n_wakes         = 0;
+        n_kicks         = 0;
+        n_tmr           = 0;
+        n_qperr         = 0;
+        n_replays       = 0;
+        n_capped        = 0;
+        n_wrap          = 0;
+        n_msn_bad       = 0;
+        n_retry_exh     = 0;
+        n_rnr_exh       = 0;
+        n_rnr_wait      = 0;
+        n_drop_total    = 0;
+        cycle           = 0;
+        diag_flush_una  = $test$plusargs("diag_flush_una");
+        diag_wake_prog  = $test$plusargs("diag_wake_prog");
     endfunction
 
-    function ack_qp qp(int unsigned q, string what);
+    // ----- PSN order (Transport, PSN arithmetic) -----
+    static function bit psn_before(bit [23:0] a, bit [23:0] b);
+        bit [23:0] d;
+        d = 24'(b - a);
+        return d != 0 && d < 24'h800000;
+    endfunction
+
+    static function bit psn_at_or_before(bit [23:0] a, bit [23:0] b);
+        return a == b || psn_before(a, b);
+    endfunction
+
+    function ack_qp qp(int unsigned q);
         if (!qps.exists(q)) begin
-            omr_log::error("ACK_QPN", $sformatf("%s for QP %0d, which the test never used", what, q
-                           ));
+            omr_log::error("ACK_QPN", $sformatf("QP %0d is not one of the test's", q));
             return null;
         end
         return qps[q];
     endfunction
 
-    // Records held by the unit, at most (releases are counted when their write is matched)
-    function int unsigned held_max();
-        return n_recs - n_released;
-    endfunction
-
-    // Records held by the unit, at least (no more than the accepted responses cover)
-    function int unsigned held_min();
-        int unsigned covered;
-        covered = 0;
-        foreach (qps[q]) covered += qps[q].ind_rel;
-        return n_recs - covered;
-    endfunction
-
-    // ----- Inputs accepted -----
-    function void rec_accepted(ack_rec r, longint unsigned cycle);
-        ack_qp p;
-        p = qp(r.qpn, "sent record");
-        if (p == null) return;
-        if (held_min() >= num_cells) begin
-            omr_log::error("ACK_POOL", $sformatf(
-                           "sent record accepted while all %0d records are held: %s",
-                           num_cells,
-                           r.convert2string()
-                           ));
-        end
-        p.record_accepted(r, cycle);
-        n_recs++;
-    endfunction
-
-    function void rsp_accepted(ack_rsp r, longint unsigned cycle);
-        ack_qp p;
-        r.accept_cycle = cycle;
-        case (r.kind)
-            ack_rsp::K_ACK: n_ack++;
-            ack_rsp::K_NAK: n_nak++;
-            ack_rsp::K_RNR: n_rnr++;
-            default: begin
-                n_other++;
-                return;
+    // ----- The specification's job outcome -----
+    function ack_out outcome(ack_qp p, bit [1023:0] L, ack_evt evs[$], bit err,
+                             bit kind_prio = 1'b0);
+        ack_out                o;
+        bit                    has_rsp;
+        bit             [23:0] b;
+        bit             [23:0] rmsn;
+        int unsigned           nnak;
+        bit                    nak_seen;
+        ack_evt::kind_e        nak_kind;
+        bit             [ 4:0] nak_code;
+        bit                    f_to;
+        bit                    f_rnr;
+        bit             [23:0] una;
+        bit             [23:0] nxt;
+        bit             [23:0] ubx;
+        bit             [23:0] uw;
+        bit             [15:0] sqd;
+        bit             [23:0] msn;
+        bit             [ 2:0] retry;
+        bit             [ 2:0] rnr;
+        bit             [ 1:0] rseq;
+        bit             [15:0] retx;
+        bit             [15:0] naks;
+        bit                    prog;
+        bit                    out;
+        bit                    act;
+        int unsigned           mtu;
+        o     = new();
+        una   = L[599:576];
+        uw    = L[623:600];
+        sqd   = L[639:624];
+        nxt   = L[407:384];
+        msn   = L[983:960];
+        retry = L[986:984];
+        rnr   = L[989:987];
+        rseq  = L[991:990];
+        retx  = L[1007:992];
+        naks  = L[1023:1008];
+        mtu   = 128 << int'(L[14:12]);
+        // a flush job (alone in its job)
+        if (evs.size() == 1 && evs[0].kind == ack_evt::E_FLUSH) begin
+            bit [15:0] pi;
+            bit        first;
+            pi    = L[735:720];
+            first = 1'b1;
+            while (sqd != pi) begin
+                ack_wqe w;
+                w = find_wqe(p, sqd);
+                if (w == null) begin
+                    o.why = $sformatf("flush: no WQE posted at %04h", sqd);
+                    break;
+                end
+                o.cqes.push_back(cqe_of(L, w, first ? evs[0].status : 8'd3));
+                first = 1'b0;
+                sqd   = 16'(sqd + ((w.nseg_field == 0) ? 1 : w.nseg_field));
+                msn   = 24'(msn + 1);
+                o.n_rel++;
             end
-        endcase
-        p = qp(r.qpn, "response");
-        if (p == null) return;
-        if (!p.rts) n_drop_exp++;
-        p.response_accepted(r);
-    endfunction
-
-    // ----- Job outcome (Requester ACK handling, job processing) -----
-    // Outcome of a job that read snap and holds the responses rs[s .. k-1]
-    function outcome_t outcome(bit [1023:0] snap, ack_rsp rs[$], int unsigned s, int unsigned k,
-                               ack_rec recs[$]);
-        outcome_t           o;
-        bit          [23:0] ub;
-        bit          [23:0] una0;
-        bit          [23:0] una1;
-        bit          [23:0] lim;
-        bit          [15:0] sqd;
-        int unsigned        nnak;
-        o.mask = '0;
-        o.w9   = snap[64*`OMR_CTXW_ACK+:64];
-        o.w15  = snap[64*`OMR_CTXW_COUNTS+:64];
-        o.nrel = 0;
-        o.alt  = 1'b0;
-        o.drop = snap[`OMR_CTX_STATE_LSB+:3] != `OMR_QPS_RTS;
-        if (o.drop) return o;
-        ub   = rs[s].ub();
-        nnak = 0;
-        for (int i = s; i < k; i++) begin
-            if (i > s) ub = ack_qp::later(ub, rs[i].ub());
-            if (rs[i].is_nak()) nnak++;
+            o.write = 1'b1;
+            o.w9    = {sqd, uw, una};
+            if (diag_flush_una) begin
+                // the RTL's reading: una_wqe_psn follows the flushed WQEs (diagnostic only)
+                bit [23:0] u2;
+                u2 = uw;
+                foreach (o.cqes[i]) begin
+                    ack_wqe w2;
+                    w2 = find_wqe(p, o.cqes[i].wqe_idx);
+                    u2 = 24'(u2 + ((w2.length == 0) ? 1 : (w2.length + mtu - 1) / mtu));
+                end
+                o.w9 = {sqd, u2, una};
+            end
+            o.w15      = {naks, retx, rseq, rnr, retry, msn};
+            o.tmr_v    = 1'b1;
+            o.tmr_op   = 2'd1;
+            o.tmr_code = L[52:48];
+            o.why      = "flush";
+            return o;
         end
-        una0 = snap[`OMR_CTX_UNA_PSN_LSB+:24];
-        sqd  = snap[`OMR_CTX_SQ_DONE_LSB+:16];
-        lim  = snap[`OMR_CTX_NPSN_LSB+:24];
-        una1 = una0;
-        if (ack_qp::at_or_before(una0, ub)) begin
-            while (o.nrel < recs.size() && ack_qp::at_or_before(
-                recs[o.nrel].end_psn(), ub
+        // aggregate of the job's events
+        has_rsp  = 1'b0;
+        b        = una;
+        rmsn     = 24'd0;
+        nnak     = 0;
+        nak_seen = 1'b0;
+        nak_kind = ack_evt::E_ACK;
+        nak_code = 5'd0;
+        f_to     = 1'b0;
+        f_rnr    = 1'b0;
+        foreach (evs[i]) begin
+            ack_evt e;
+            e = evs[i];
+            if (e.is_rsp()) begin
+                o.n_rsp++;
+                if (!has_rsp || psn_before(b, e.ub())) begin
+                    b    = e.ub();
+                    rmsn = e.msn;
+                end
+                has_rsp = 1'b1;
+                if (e.kind != ack_evt::E_ACK) begin
+                    nnak++;
+                    // the job's NAK kind: the last NAK's, or (kind_prio) the one first in the
+                    // decision table (remote error, RNR, sequence): the document says only
+                    // that a NAK "sets the job's NAK kind"
+                    if (!nak_seen || !kind_prio || nak_rank(
+                            e
+                        ) <= nak_rank_of(
+                            nak_kind, nak_code
+                        )) begin
+                        nak_kind = e.kind;
+                        nak_code = e.code;
+                    end
+                    nak_seen = 1'b1;
+                end
+            end else if (e.kind == ack_evt::E_FIRE_TO) begin
+                f_to = 1'b1;
+            end else if (e.kind == ack_evt::E_FIRE_RNR) begin
+                f_rnr = 1'b1;
+            end
+        end
+        if (L[2:0] != `OMR_QPS_RTS) begin
+            o.drop = 1'b1;
+            o.why  = "not in ready-to-send";
+            return o;
+        end
+        // capped boundary and release walk
+        ubx = psn_at_or_before(b, nxt) ? b : nxt;
+        if (ubx != b) o.why = "capped";
+        if (!err) begin
+            while (psn_before(
+                uw, ubx
             )) begin
-                sqd = recs[o.nrel].next_idx();
-                lim = ack_qp::later(lim, recs[o.nrel].end_psn());
-                o.nrel++;
+                ack_wqe        w;
+                bit     [23:0] span;
+                w = find_wqe(p, sqd);
+                if (w == null) begin
+                    o.why = $sformatf("no WQE posted at %04h", sqd);
+                    break;
+                end
+                span = (w.length == 0) ? 24'd1 : 24'((longint'(w.length) + mtu - 1) / mtu);
+                if (!psn_at_or_before(24'(uw + span), ubx)) break;
+                if (w.signaled) o.cqes.push_back(cqe_of(L, w, 8'd0));
+                sqd = 16'(sqd + ((w.nseg_field == 0) ? 1 : w.nseg_field));
+                uw  = 24'(uw + span);
+                msn = 24'(msn + 1);
+                o.n_rel++;
             end
-            una1 = ack_qp::at_or_before(ub, lim) ? ub : lim;
         end
-        o.alt = ack_qp::at_or_before(una0, ub) && ub != una0 && una1 == una0 && o.nrel == 0;
-        if (una1 != una0 || o.nrel != 0) begin
-            o.mask[`OMR_CTXW_ACK]                           = 1'b1;
-            o.w9[`OMR_CTX_UNA_PSN_LSB-64*`OMR_CTXW_ACK+:24] = una1;
-            o.w9[`OMR_CTX_SQ_DONE_LSB-64*`OMR_CTXW_ACK+:16] = sqd;
+        prog = psn_before(una, ubx);
+        out  = (prog ? ubx : una) != nxt;
+        if (prog) begin
+            retry = 3'd0;
+            rnr   = 3'd0;
         end
-        if (nnak != 0) begin
-            o.mask[`OMR_CTXW_COUNTS] = 1'b1;
-            o.w15[`OMR_CTX_NAK_COUNT_LSB-64*`OMR_CTXW_COUNTS+:32] =
-                32'(o.w15[`OMR_CTX_NAK_COUNT_LSB-64*`OMR_CTXW_COUNTS+:32] + nnak);
+        naks = (32'(naks) + nnak > 32'hFFFF) ? 16'hFFFF : 16'(naks + nnak);
+        act  = 1'b1;
+        if (err) begin
+            o.err_v      = 1'b1;
+            o.err_status = 8'd8;
+            o.tmr_v      = 1'b1;
+            o.tmr_op     = 2'd1;
+            o.una_alt_ok = 1'b1;
+            o.una_alt    = una;
+        end else if (nak_seen && nak_kind == ack_evt::E_NAK && nak_code >= 5'd1 &&
+                     nak_code <= 5'd3) begin
+            o.err_v      = 1'b1;
+            o.err_status = (nak_code == 5'd1) ? 8'd9 : (nak_code == 5'd2) ? 8'd4 : 8'd5;
+            o.tmr_v      = 1'b1;
+            o.tmr_op     = 2'd1;
+        end else if (nak_seen && nak_kind == ack_evt::E_RNR) begin
+            rnr = (rnr == 3'd7) ? 3'd7 : 3'(rnr + 1);
+            if (L[46:44] != 3'd7 && rnr > L[46:44]) begin
+                o.err_v      = 1'b1;
+                o.err_status = 8'd7;
+                o.tmr_v      = 1'b1;
+                o.tmr_op     = 2'd1;
+                n_rnr_exh++;
+            end else begin
+                o.tmr_v    = 1'b1;
+                o.tmr_op   = 2'd2;
+                o.tmr_code = nak_code;
+            end
+        end else if (((nak_seen && nak_kind == ack_evt::E_NAK) || (f_to && !prog)) && out) begin
+            if (4'(retry) + 4'd1 > 4'(L[42:40])) begin
+                // the count written on this path is not stated: not checked
+                o.w15_dc[26:24] = 3'b111;
+                o.err_v         = 1'b1;
+                o.err_status    = 8'd6;
+                o.tmr_v         = 1'b1;
+                o.tmr_op        = 2'd1;
+            end else begin
+                retry       = 3'(retry + 1);
+                rseq        = 2'(rseq + 1);
+                retx        = (retx == 16'hFFFF) ? retx : 16'(retx + 1);
+                o.tmr_v     = 1'b1;
+                o.tmr_op    = 2'd0;
+                o.tmr_code  = L[52:48];
+                o.wake_v    = 1'b1;
+                o.wake_kick = 1'b1;
+                o.replay    = 1'b1;
+            end
+        end else if (f_rnr && out) begin
+            rseq        = 2'(rseq + 1);
+            retx        = (retx == 16'hFFFF) ? retx : 16'(retx + 1);
+            o.tmr_v     = 1'b1;
+            o.tmr_op    = 2'd0;
+            o.tmr_code  = L[52:48];
+            o.wake_v    = 1'b1;
+            o.wake_kick = 1'b1;
+            o.replay    = 1'b1;
+        end else if (prog) begin
+            o.tmr_v    = 1'b1;
+            o.tmr_op   = out ? 2'd0 : 2'd1;
+            o.tmr_code = L[52:48];
+            o.wake_v   = 1'b1;
+        end else if (o.n_rel != 0) begin
+            o.wake_v = 1'b1;
+        end else begin
+            act = 1'b0;
         end
+        if (o.tmr_v && o.tmr_op == 2'd1) o.tmr_code = 5'd0;
+        if (diag_wake_prog && !o.err_v && o.n_rel != 0) o.wake_v = 1'b1;
+        o.write = act || nnak != 0 || o.n_rel != 0;
+        o.w9    = {sqd, uw, prog ? ubx : una};
+        o.w15   = {naks, retx, rseq, rnr, retry, msn};
+        if (o.err_v && o.err_status == 8'd6) o.why = {o.why, " retry exhausted"};
+        // MSN check: boundary from a response, not capped, at or after una_psn, no AXI error
+        o.msn_bad = has_rsp && ubx == b && psn_at_or_before(una, b) && !err && msn != rmsn;
         return o;
     endfunction
 
-    // The specification reads two ways where a job's ub is after una_psn but lim holds una_psn
-    // and nothing is released: "word 9 is written when the job acknowledged new packets" (a
-    // write of the unchanged word 9, and its wake) or "a job that changed nothing writes
-    // nothing". Both are accepted there (o.alt) and counted (n_nochange).
-    function bit same(outcome_t o, bit [15:0] mask, bit [1023:0] wdata);
-        if (o.alt && mask == (o.mask | (16'd1 << `OMR_CTXW_ACK))) begin
-            if (wdata[64*`OMR_CTXW_ACK+:64] != o.w9) return 1'b0;
-            if (mask[`OMR_CTXW_COUNTS] && wdata[64*`OMR_CTXW_COUNTS+:64] != o.w15) return 1'b0;
-            return 1'b1;
+    static function int nak_rank_of(ack_evt::kind_e k, bit [4:0] code);
+        if (k == ack_evt::E_NAK && code >= 5'd1 && code <= 5'd3) return 0;
+        if (k == ack_evt::E_RNR) return 1;
+        return 2;
+    endfunction
+
+    static function int nak_rank(ack_evt e);
+        return nak_rank_of(e.kind, e.code);
+    endfunction
+
+    protected function ack_wqe find_wqe(ack_qp p, bit [15:0] idx);
+        foreach (p.wqes[i]) if (p.wqes[i].idx == idx) return p.wqes[i];
+        return null;
+    endfunction
+
+    protected function ack_out::cqe_t cqe_of(bit [1023:0] L, ack_wqe w, bit [7:0] status);
+        ack_out::cqe_t c;
+        c.cqn      = L[319:304];
+        c.wr_id    = w.wr_id;
+        c.byte_len = w.length;
+        c.op       = w.cqe_op();
+        c.status   = status;
+        c.wqe_idx  = w.idx;
+        return c;
+    endfunction
+
+    // ----- Inputs -----
+    function void event_accepted(ack_evt e);
+        ack_qp p;
+        p = qp(e.qpn);
+        if (p == null) return;
+        e.cycle = cycle;
+        if (e.kind == ack_evt::E_OTHER) return;
+        if (e.is_rsp() && p.line[2:0] != `OMR_QPS_RTS && !p.errored) begin
+            if (!rsps_down.exists(e.qpn)) rsps_down[e.qpn] = 0;
+            rsps_down[e.qpn]++;
         end
-        if (o.mask != mask) return 1'b0;
-        if (mask[`OMR_CTXW_ACK] && wdata[64*`OMR_CTXW_ACK+:64] != o.w9) return 1'b0;
-        if (mask[`OMR_CTXW_COUNTS] && wdata[64*`OMR_CTXW_COUNTS+:64] != o.w15) return 1'b0;
+        pend[e.qpn].push_back(e);
+        omr_log::debug("ACK", $sformatf("%0d qp %0d event %s", cycle, e.qpn, e.str()));
+    endfunction
+
+    function void read_answered(int unsigned q, bit [1023:0] data, longint unsigned c);
+        rline[q].push_back(data);
+        omr_log::debug(
+            "ACK", $sformatf(
+            "%0d qp %0d read answered: w9 %016h w15 %016h", c, q, data[64*9+:64], data[64*15+:64]));
+    endfunction
+
+    // Partition search: the jobs of reads i.. take the events from pos on; every job but the
+    // last writes nothing on its line, the last gives the observed write. Smallest sets first:
+    // an event left over that was in fact merged changes nothing later (a cumulative duplicate),
+    // while one taken too early would leave a later read without its event.
+    // Returns 1 when found (sbest, sba, sbb). all_nowrite: every job writes nothing and the
+    // events are all taken (end of test).
+    protected function bit search(int i, int pos, bit all_nowrite);
+        int n;
+        bit found;
+        n     = sP.size();
+        found = 1'b0;
+        if (budget == 0) return 1'b0;
+        if (!all_nowrite && i == sR.size() - 1) begin
+            for (int b = pos + 1; b <= n; b++) begin
+                ack_evt js[$];
+                ack_out o;
+                js = sP[pos:b-1];
+                if (b - pos > 1 && has_flush(js)) continue;
+                for (int kp = 1; kp >= 0; kp--) begin
+                    if (budget == 0) break;
+                    budget--;
+                    o = outcome(sp, sR[i], js, serr, kp[0]);
+                    if (o.fits(s9, s15) && cqes_consistent(sp.qpn, o)) begin
+                        bit dup;
+                        if (sbest == null) begin
+                            sbest = o;
+                            sba   = pos;
+                            sbb   = b;
+                        end
+                        dup = 1'b0;
+                        foreach (sols[k]) if (sols[k] == sbase + b) dup = 1'b1;
+                        if (!dup && sols.size() < 8) sols.push_back(sbase + b);
+                        found = 1'b1;
+                        break;
+                    end
+                end
+            end
+            return found;
+        end
+        if (all_nowrite && i == sR.size()) return pos == n;
+        // job i writes nothing: its events pos..e-1 (at least one)
+        for (int e = pos + 1; e <= n; e++) begin
+            ack_evt js[$];
+            ack_out o;
+            js = sP[pos:e-1];
+            if (e - pos > 1 && has_flush(js)) continue;
+            if (budget == 0) break;
+            budget--;
+            o = outcome(sp, sR[i], js, 1'b0);
+            if (!o.write && search(i + 1, e, all_nowrite)) begin
+                found = 1'b1;
+                if (all_nowrite) return 1'b1;
+            end
+        end
+        return found;
+    endfunction
+
+    protected function bit has_flush(ack_evt js[$]);
+        foreach (js[i]) if (js[i].kind == ack_evt::E_FLUSH) return 1'b1;
+        return 1'b0;
+    endfunction
+
+    function void rd_err(int unsigned q);
+        axi_err[q] = 1'b1;
+    endfunction
+
+    // A context write accepted in this cycle (before it is applied to the line)
+    function void write_accepted(int unsigned q, bit [63:0] o9, bit [63:0] o15, longint unsigned c);
+        ack_qp  p;
+        ack_evt P    [$];
+        ack_out best;
+        int     ba;
+        int     bb;
+        bit     err;
+        best = null;
+        ba   = -1;
+        bb   = -1;
+        p    = qp(q);
+        if (p == null) return;
+        n_writes++;
+        if (!rline.exists(q) || rline[q].size() == 0) begin
+            omr_log::error("ACK_WRITE", $sformatf("QP %0d written before any context read", q));
+            return;
+        end
+        if (!alts.exists(q)) alts[q].push_back(0);
+        err   = axi_err.exists(q) && axi_err[q];
+        sR    = rline[q];
+        sp    = p;
+        serr  = err;
+        s9    = o9;
+        s15   = o15;
+        sbest = null;
+        sols.delete();
+        foreach (alts[q][k]) begin
+            int unsigned st;
+            st    = alts[q][k];
+            sbase = st;
+            sP.delete();
+            for (int i = st; i < pend[q].size(); i++) sP.push_back(pend[q][i]);
+            if (sbest == null) P = sP;
+            budget = 50000;
+            void'(search(0, 0, 1'b0));
+            if (sbest != null && best == null) begin
+                best = sbest;
+                P    = sP;
+                ba   = sba;
+                bb   = sbb;
+            end
+        end
+        if (best == null) begin
+            ack_out o;
+            string  evs;
+            evs = "";
+            foreach (P[i]) if (i < 12) evs = {evs, "; ", P[i].str()};
+            o = outcome(p, rline[q][$], P, err);
+            omr_log::error("ACK_WRITE", $sformatf(
+                           {
+                               "QP %0d write w9 %016h w15 %016h matches no job of its %0d ",
+                               "pending events over its %0d reads; last line read (w0 %016h ",
+                               "w6 %016h w9 %016h w11 %016h w15 %016h); all events in one job: ",
+                               "%s; events%s"
+                           },
+                           q,
+                           o9,
+                           o15,
+                           P.size(),
+                           rline[q].size(),
+                           rline[q][$][63:0],
+                           rline[q][$][64*6+:64],
+                           rline[q][$][64*9+:64],
+                           rline[q][$][64*11+:64],
+                           rline[q][$][64*15+:64],
+                           o.str(),
+                           evs
+                           ));
+            rline[q].delete();
+            return;
+        end
+        // the events not yet taken start at one of the solutions; the first solution's outputs
+        // become obligations
+        alts[q] = sols;
+        if (bb - ba > 1) n_jobs_multi++;
+        begin
+            bit hr;
+            bit hf;
+            hr = 1'b0;
+            hf = 1'b0;
+            for (int i = ba; i < bb; i++) begin
+                if (P[i].is_rsp()) hr = 1'b1;
+                if (P[i].kind == ack_evt::E_FIRE_TO || P[i].kind == ack_evt::E_FIRE_RNR) hf = 1'b1;
+            end
+            if (hr && hf) n_jobs_fire_ack++;
+        end
+        if (err) axi_err[q] = 1'b0;
+        if (best.why == "capped") n_capped++;
+        if (o9[23:0] < rline[q][$][599:576]) n_wrap++;
+        if (best.msn_bad) n_msn_bad++;
+        if (best.replay) n_replays++;
+        if (best.tmr_v && best.tmr_op == 2'd2) n_rnr_wait++;
+        if (best.err_v && best.err_status == 8'd6) n_retry_exh++;
+        if (P[ba].kind == ack_evt::E_FLUSH) n_flushed += best.n_rel;
+        else n_released += best.n_rel;
+        foreach (best.cqes[i]) exp_cqe[q].push_back(best.cqes[i]);
+        match_cqes(q);
+        if (best.wake_v) begin
+            wake_ob_t w;
+            w.cycle = c;
+            w.kick  = best.wake_kick;
+            wake_ob[q].push_back(w);
+        end
+        if (best.tmr_v) begin
+            tmr_ob_t t;
+            t.cycle     = c;
+            t.op        = best.tmr_op;
+            t.code      = best.tmr_code;
+            t.rnr_codes = '0;
+            for (int i = ba; i < bb; i++)
+            if (P[i].kind == ack_evt::E_RNR) t.rnr_codes[P[i].code] = 1'b1;
+            tmr_ob[q].push_back(t);
+        end
+        if (best.err_v) begin
+            err_ob_t e;
+            e.cycle  = c;
+            e.status = best.err_status;
+            err_ob[q].push_back(e);
+        end
+        // the released WQEs leave the QP's list
+        while (p.wqes.size() != 0 && 16'(p.wqes[0].idx - rline[q][$][639:624]) <
+               16'(o9[63:48] - rline[q][$][639:624]))
+        void'(p.wqes.pop_front());
+        rline[q].delete();
+        omr_log::debug(
+            "ACK", $sformatf(
+            "%0d qp %0d write %016h %016h: events %0d..%0d, %s", c, q, o9, o15, ba, bb, best.str()
+            ));
+    endfunction
+
+    // The CQEs already seen for q (not yet matched) are a prefix of what o adds
+    protected function bit cqes_consistent(int unsigned q, ack_out o);
+        ack_out::cqe_t all[$];
+        if (!obs_cqe.exists(q)) return 1'b1;
+        if (exp_cqe.exists(q)) all = exp_cqe[q];
+        foreach (o.cqes[i]) all.push_back(o.cqes[i]);
+        if (obs_cqe[q].size() > all.size()) return 1'b0;
+        foreach (obs_cqe[q][i]) if (obs_cqe[q][i] != all[i]) return 1'b0;
         return 1'b1;
     endfunction
 
-    static function string show(outcome_t o);
-        return
-            $sformatf("mask %04h w9 %016h w15 %016h (%0d released)", o.mask, o.w9, o.w15, o.nrel);
-    endfunction
-
-    // ----- Context port -----
-    // A read of the QP's line was accepted: the QP's previous job (if its read was answered and
-    // it wrote nothing) has ended, and held at least its first unattributed response.
-    function void read_accepted(int unsigned q, longint unsigned cycle);
-        ack_qp    p;
-        outcome_t o;
-        p = qp(q, "context read");
-        if (p == null) return;
-        p.n_reads++;
-        if (p.snap_valid && p.rts) begin
-            bit ok;
-            ok = 1'b0;
-            for (int unsigned st = 0; st <= p.n_opt && st < p.pend.size(); st++) begin
-                if (outcome(p.snap, p.pend, st, st + 1, p.recs).mask == 0) begin
-                    for (int i = 0; i <= st; i++) void'(p.pend.pop_front());
-                    ok = 1'b1;
-                    break;
-                end
-            end
-            if (!ok && p.pend.size() == 0) begin
-                omr_log::error("ACK_JOB", $sformatf(
-                               "QP %0d: context read for a new job with no response left", q));
-            end else if (!ok) begin
-                o = outcome(p.snap, p.pend, 0, 1, p.recs);
-                omr_log::error("ACK_NO_WRITE", $sformatf(
-                               "QP %0d: job ended without a write; expected %s for %s",
+    protected function void match_cqes(int unsigned q);
+        while (obs_cqe.exists(
+            q
+        ) && exp_cqe.exists(
+            q
+        ) && obs_cqe[q].size() != 0 && exp_cqe[q].size() != 0) begin
+            ack_out::cqe_t a;
+            ack_out::cqe_t e;
+            a = obs_cqe[q].pop_front();
+            e = exp_cqe[q].pop_front();
+            if (a != e) begin
+                omr_log::error("ACK_CQE", $sformatf(
+                               {
+                                   "QP %0d CQE cqn %0d wr_id %016h len %0d op %0d status %0d ",
+                                   "idx %04h, expected cqn %0d wr_id %016h len %0d op %0d ",
+                                   "status %0d idx %04h"
+                               },
                                q,
-                               show(
-                                   o
-                               ),
-                               p.pend[0].convert2string()
+                               a.cqn,
+                               a.wr_id,
+                               a.byte_len,
+                               a.op,
+                               a.status,
+                               a.wqe_idx,
+                               e.cqn,
+                               e.wr_id,
+                               e.byte_len,
+                               e.op,
+                               e.status,
+                               e.wqe_idx
                                ));
-                void'(p.pend.pop_front());
             end
-            p.n_opt = 0;
-        end
-        p.snap_valid = 1'b0;
-    endfunction
-
-    function void read_answered(int unsigned q, bit [1023:0] line);
-        ack_qp p;
-        p = qp(q, "context response");
-        if (p == null) return;
-        p.snap       = line;
-        p.snap_valid = 1'b1;
-    endfunction
-
-    // A write was accepted (first presented in cycle first): the QP's job holds the responses
-    // that reached the job table before its write-back entered the request register, at most
-    // 255 (Requester ACK handling, jobs and the merge rule; stalls). A header accepted in cycle
-    // t reaches the job table in cycle t + 1 at the earliest (input register) and the write-back
-    // entered the request register in cycle first - 1, so only responses accepted up to cycle
-    // first - 3 can be in the job; one held at the input can reach the table later.
-    function void write_accepted(int unsigned q, bit [15:0] mask, bit [1023:0] wdata,
-                                 longint unsigned first, longint unsigned cycle);
-        ack_qp       p;
-        outcome_t    o;
-        outcome_t    o1;
-        int unsigned k;
-        int unsigned kmax;
-        int unsigned k_last;
-        int unsigned st;
-        bit          found;
-        n_writes++;
-        p = qp(q, "context write");
-        if (p == null) return;
-        if (mask == 0 || (mask & ~16'h8200) != 0) begin
-            omr_log::error("ACK_MASK", $sformatf("QP %0d: context write mask %04h", q, mask));
-        end
-        if (!p.snap_valid) begin
-            omr_log::error("ACK_WRITE_NO_READ", $sformatf(
-                           "QP %0d: context write with no answered read before it", q));
-            return;
-        end
-        // Responses that may have reached the job table: accepted up to cycle first - 3. The
-        // first ones may still belong to the QP's previous job (n_opt, below); the job holds
-        // pend[st .. k-1] for the shortest run that matches the write.
-        kmax = 0;
-        while (kmax < p.pend.size() && p.pend[kmax].accept_cycle + 3 <= first) kmax++;
-        if (kmax == 0) begin
-            omr_log::error("ACK_WRITE", $sformatf(
-                           "QP %0d: context write (mask %04h w9 %016h w15 %016h) with no response",
-                           q,
-                           mask,
-                           wdata[64*`OMR_CTXW_ACK+:64],
-                           wdata[64*`OMR_CTXW_COUNTS+:64]
-                           ));
-            p.snap_valid = 1'b0;
-            return;
-        end
-        found = 1'b0;
-        for (st = 0; st <= p.n_opt && st < kmax && !found; st++) begin
-            for (k = st + 1; k <= kmax && k - st <= 255; k++) begin
-                o = outcome(p.snap, p.pend, st, k, p.recs);
-                if (same(o, mask, wdata)) begin
-                    found = 1'b1;
-                    break;
-                end
-            end
-            if (found) break;
-        end
-        if (!found) begin
-            string rs;
-            st = 0;
-            k  = kmax;
-            o  = outcome(p.snap, p.pend, 0, kmax, p.recs);
-            rs = "";
-            for (int i = 0; i < p.pend.size() && i < 6; i++) begin
-                rs = {
-                    rs,
-                    $sformatf(
-                        " [%s, accepted in cycle %0d]",
-                        p.pend[i].convert2string(),
-                        p.pend[i].accept_cycle
-                    )
-                };
-            end
-            omr_log::error("ACK_WRITE", $sformatf(
-                           {
-                               "QP %0d: context write mask %04h w9 %016h w15 %016h; expected %s ",
-                               "from ",
-                               "%0d responses; read una %06h next_psn %06h sq_done %04h, ",
-                               "%0d records, first end %06h; write first presented in cycle %0d;%s"
-                           },
-                           q,
-                           mask,
-                           wdata[64*`OMR_CTXW_ACK+:64],
-                           wdata[64*`OMR_CTXW_COUNTS+:64],
-                           show(
-                               o
-                           ),
-                           kmax,
-                           p.snap[`OMR_CTX_UNA_PSN_LSB+:24],
-                           p.snap[`OMR_CTX_NPSN_LSB+:24],
-                           p.snap[`OMR_CTX_SQ_DONE_LSB+:16],
-                           p.recs.size(),
-                           (p.recs.size() != 0) ? p.recs[0].end_psn() : 24'd0,
-                           first,
-                           rs
-                           ));
-            o.nrel  = 0;
-            p.n_opt = 0;
-        end else begin
-            // Later responses that would not change this write may belong to it or to the
-            // QP's next job (a response held at the input behind another QP's)
-            k_last = k;
-            while (k_last < kmax && same(
-                outcome(p.snap, p.pend, st, k_last + 1, p.recs), mask, wdata
-            ))
-            k_last++;
-            p.n_opt = k_last - k;
-        end
-        if (found && k - st >= 2) begin
-            n_jobs_merged++;
-            o1 = outcome(p.snap, p.pend, st, st + 1, p.recs);
-            if (!same(o1, mask, wdata)) n_merge_effect++;
-        end
-        if (o.alt && mask[`OMR_CTXW_ACK]) n_nochange++;
-        if (mask[`OMR_CTXW_ACK]) begin
-            bit [23:0] ub;
-            ub = p.pend[st].ub();
-            for (int i = st + 1; i < k; i++) ub = ack_qp::later(ub, p.pend[i].ub());
-            if (wdata[`OMR_CTX_UNA_PSN_LSB+:24] != ub) n_limited++;
-        end
-        for (int i = 0; i < k; i++) void'(p.pend.pop_front());
-        for (int i = 0; i < o.nrel; i++) begin
-            ack_rec r;
-            r = p.recs.pop_front();
-            p.n_rel++;
-            n_released++;
-            if (r.signaled) p.n_rel_sig++;
-        end
-        if (p.n_cqe > p.n_rel_sig) begin
-            omr_log::error("ACK_CQE_EARLY", $sformatf(
-                           "QP %0d: %0d send CQEs seen, only %0d signaled WQEs released",
-                           q,
-                           p.n_cqe,
-                           p.n_rel_sig
-                           ));
-        end
-        p.snap_valid = 1'b0;
-        if (mask[`OMR_CTXW_ACK]) begin
-            n_w9++;
-            push_qpn = int'(q);
         end
     endfunction
 
     // ----- Outputs -----
-    function void cqe_seen(int unsigned q, bit [15:0] cqn, bit [63:0] wr_id, bit [31:0] byte_len,
-                           bit [7:0] op, bit [7:0] status, bit [7:0] flags, bit [15:0] wqe_idx);
-        ack_qp  p;
-        ack_rec r;
-        string  d;
+    function void cqe_seen(int unsigned q, ack_out::cqe_t c, bit [31:0] imm, bit [7:0] flags,
+                           bit [15:0] wait_seq);
         n_cqes++;
-        p = qp(q, "send CQE");
-        if (p == null) return;
-        if (p.sig_q.size() == 0) begin
-            omr_log::error("ACK_CQE_UNEXPECTED", $sformatf(
-                           "QP %0d: send CQE wr_id %h idx %04h with no signaled WQE outstanding",
-                           q,
-                           wr_id,
-                           wqe_idx
-                           ));
-            return;
-        end
-        r = p.sig_q.pop_front();
-        p.n_cqe++;
-        d = "";
-        if (cqn != p.scq()) d = {d, $sformatf(" cqn %04h (expected %04h)", cqn, p.scq())};
-        if (wr_id != r.wr_id) d = {d, $sformatf(" wr_id %h", wr_id)};
-        if (byte_len != r.byte_len) d = {d, $sformatf(" byte_len %0d", byte_len)};
-        if (op != r.cqe_op()) d = {d, $sformatf(" op %0d (expected %0d)", op, r.cqe_op())};
-        if (status != `OMR_CQS_SUCCESS) d = {d, $sformatf(" status %0d", status)};
-        if (flags != 8'd0) d = {d, $sformatf(" flags %02h", flags)};
-        if (wqe_idx != r.wqe_idx) d = {d, $sformatf(" wqe_idx %04h", wqe_idx)};
-        if (d != "") begin
+        if (imm != 0 || flags != 0 || wait_seq != 0) begin
             omr_log::error(
                 "ACK_CQE", $sformatf(
-                "QP %0d: send CQE differs:%s; expected the CQE of %s", q, d, r.convert2string()));
+                "QP %0d CQE imm %0h flags %0h wait_seq %0h: 0 expected", q, imm, flags, wait_seq));
         end
-        if (!p.rts || !ack_qp::at_or_before(r.end_psn(), p.max_ub_acc)) begin
+        obs_cqe[q].push_back(c);
+        if (!exp_cqe.exists(q) || exp_cqe[q].size() == 0) begin
+            // ahead of its write-back: it must be the oldest posted WQE not yet matched
+            ack_qp p;
+            p = qp(q);
+            if (p != null && obs_cqe[q].size() > p.wqes.size()) begin
+                omr_log::error("ACK_CQE", $sformatf(
+                               "QP %0d: CQE for idx %04h, no WQE outstanding", q, c.wqe_idx));
+            end
+        end
+        match_cqes(q);
+    endfunction
+
+    function void wake_seen(int unsigned q, bit kick, longint unsigned c);
+        bit          want;
+        bit          may;
+        int unsigned n;
+        n_wakes++;
+        if (kick) n_kicks++;
+        want = 1'b0;
+        may  = 1'b0;
+        n    = 0;
+        while (wake_ob.exists(
+            q
+        ) && wake_ob[q].size() != 0 && wake_ob[q][0].cycle < c) begin
+            want |= wake_ob[q][0].kick;
+            void'(wake_ob[q].pop_front());
+            n++;
+        end
+        // a write accepted in the cycle its QP's only queued wake leaves may merge into it
+        may = want;
+        if (wake_ob.exists(q) && wake_ob[q].size() != 0 && wake_ob[q][0].cycle == c) begin
+            may |= wake_ob[q][0].kick;
+            if (n == 0 || kick != want) begin
+                void'(wake_ob[q].pop_front());
+                n++;
+            end
+        end
+        if (n == 0) begin
+            omr_log::error("ACK_WAKE", $sformatf("QP %0d: wake with no write-back before it", q));
+        end else if (kick != want && kick != may) begin
             omr_log::error(
-                "ACK_CQE_UNCOVERED", $sformatf(
-                "QP %0d: send CQE for a WQE no accepted response covers: %s", q, r.convert2string()
-                ));
+                "ACK_WAKE", $sformatf(
+                "QP %0d: wake kick %0d, the %0d write-backs it covers want %0d", q, kick, n, want));
         end
+    endfunction
+
+    function void tmr_seen(int unsigned q, bit [1:0] op, bit [4:0] code, longint unsigned c);
+        n_tmr++;
+        if (!tmr_ob.exists(q) || tmr_ob[q].size() == 0 || tmr_ob[q][0].cycle >= c) begin
+            omr_log::error(
+                "ACK_TMR", $sformatf(
+                "QP %0d: timer command op %0d code %0d with no write-back before it", q, op, code));
+            return;
+        end
+        // op 2 of a job with several RNR NAKs: the document does not say whose code
+        if (tmr_ob[q][0].op != op || (op == 2'd0 && tmr_ob[q][0].code != code) ||
+            (op == 2'd2 && !tmr_ob[q][0].rnr_codes[code])) begin
+            omr_log::error("ACK_TMR", $sformatf(
+                           "QP %0d: timer command op %0d code %0d, expected op %0d code %0d",
+                           q,
+                           op,
+                           code,
+                           tmr_ob[q][0].op,
+                           tmr_ob[q][0].code
+                           ));
+        end
+        void'(tmr_ob[q].pop_front());
+    endfunction
+
+    function void qperr_seen(int unsigned q, bit [7:0] status, longint unsigned c);
+        n_qperr++;
+        if (!qperr_by_status.exists(status)) qperr_by_status[status] = 0;
+        qperr_by_status[status]++;
+        if (!err_ob.exists(q) || err_ob[q].size() == 0 || err_ob[q][0].cycle >= c) begin
+            omr_log::error("ACK_QPERR", $sformatf(
+                           "QP %0d: qperr status %0d with no write-back before it", q, status));
+            return;
+        end
+        if (err_ob[q][0].status != status) begin
+            omr_log::error("ACK_QPERR", $sformatf(
+                           "QP %0d: qperr status %0d, expected %0d", q, status, err_ob[q][0].status
+                           ));
+        end
+        void'(err_ob[q].pop_front());
     endfunction
 
     function void drop_seen(int unsigned q);
-        ack_qp p;
-        n_drops++;
-        p = qp(q, "QP-state drop report");
-        if (p == null) return;
-        p.n_drop++;
-        if (p.rts) begin
-            omr_log::error("ACK_DROP", $sformatf("QP %0d in ready-to-send: drop reported", q));
-        end
-        if (p.pend.size() == 0) begin
-            omr_log::error("ACK_DROP", $sformatf("QP %0d: drop report with no response left", q));
-        end else begin
-            void'(p.pend.pop_front());
-        end
+        n_drop_total++;
+        if (!drops.exists(q)) drops[q] = 0;
+        drops[q]++;
     endfunction
 
-    function void wake_seen(int unsigned q, longint unsigned cycle);
-        n_wakes++;
-        pop_qpn = int'(q);
+    // Events of q not yet taken by a write (for the first place they may start)
+    function int unsigned n_pending(int unsigned q);
+        if (!pend.exists(q)) return 0;
+        if (!alts.exists(q) || alts[q].size() == 0) return pend[q].size();
+        return pend[q].size() - alts[q][0];
     endfunction
 
-    // Apply this cycle's wake and write-back to the wake FIFO model; valid and qpn are the wake
-    // stream in this cycle, which shows the FIFO's head (valid while it holds an entry)
-    function void end_cycle(longint unsigned cycle, bit valid, int unsigned qpn);
-        int unsigned size0;
-        bit          stays;
-        size0 = wfifo.size();
-        if (valid != (size0 != 0) || (valid && qpn != wfifo[0].qpn)) begin
-            n_wake_diff++;
-            if (n_wake_diff <= 5) begin
-                omr_log::error("ACK_WAKE_STREAM", $sformatf(
-                               "wake valid %0d QP %0d; the wake FIFO holds %0d entries%s",
-                               valid,
-                               qpn,
-                               size0,
-                               (size0 != 0) ? $sformatf(
-                                   ", head QP %0d (write-back in cycle %0d)",
-                                   wfifo[0].qpn,
-                                   wfifo[0].cycle
-                               ) : ""
-                               ));
-            end
-        end
-        stays = (size0 > 1) || (size0 == 1 && pop_qpn < 0);
-        if (push_qpn >= 0 && pop_qpn >= 0 && size0 == 1 && wfifo[0].qpn == push_qpn) begin
-            n_wake_race++;
-        end
-        if (pop_qpn >= 0) begin
-            if (size0 == 0 || wfifo[0].qpn != pop_qpn) begin
-                omr_log::error("ACK_WAKE", $sformatf(
-                               "wake for QP %0d: expected %s",
-                               pop_qpn,
-                               (size0 == 0) ? "none (every word-9 write-back's wake was sent)" :
-                                   $sformatf(
-                                   "QP %0d (write-back accepted in cycle %0d) first",
-                                   wfifo[0].qpn,
-                                   wfifo[0].cycle
-                               )
-                               ));
-            end
-        end
-        if (push_qpn >= 0) begin
-            if (size0 != 0 && stays && wfifo[$].qpn == push_qpn) n_wake_merged++;
-            else wfifo.push_back('{int'(push_qpn), cycle});
-        end
-        if (pop_qpn >= 0 && size0 != 0) void'(wfifo.pop_front());
-        push_qpn = -1;
-        pop_qpn  = -1;
+    function string owed(int unsigned q);
+        return $sformatf(
+            "%0d wakes, %0d timer commands, %0d QP errors, %0d CQEs expected, %0d seen unmatched",
+            wake_ob.exists(
+                q
+            ) ? wake_ob[q].size() : 0,
+            tmr_ob.exists(
+                q
+            ) ? tmr_ob[q].size() : 0,
+            err_ob.exists(
+                q
+            ) ? err_ob[q].size() : 0,
+            exp_cqe.exists(
+                q
+            ) ? exp_cqe[q].size() : 0,
+            obs_cqe.exists(
+                q
+            ) ? obs_cqe[q].size() : 0
+        );
+    endfunction
+
+    // Outputs still owed for q (the test waits for them before it moves a QP on)
+    function bit busy(int unsigned q);
+        return (wake_ob.exists(q) && wake_ob[q].size() != 0) ||
+            (tmr_ob.exists(q) && tmr_ob[q].size() != 0) ||
+            (err_ob.exists(q) && err_ob[q].size() != 0) ||
+            (exp_cqe.exists(q) && exp_cqe[q].size() != 0) ||
+            (obs_cqe.exists(q) && obs_cqe[q].size() != 0);
     endfunction
 
     // ----- End of test -----
-    function void final_check(int unsigned evt_count[8]);
-        int unsigned exp_rel;
-        int unsigned exp_cqe;
-        if (wfifo.size() != 0) begin
-            omr_log::error("ACK_WAKE_LOST", $sformatf(
-                           "%0d word-9 write-backs without a wake, first QP %0d (cycle %0d)",
-                           wfifo.size(),
-                           wfifo[0].qpn,
-                           wfifo[0].cycle
-                           ));
-        end
-        exp_rel = 0;
-        exp_cqe = 0;
+    function void final_check();
         foreach (qps[q]) begin
             ack_qp p;
             p = qps[q];
-            if (!p.rts) begin
-                if (p.pend.size() != 0 || p.n_drop != p.n_rsp) begin
-                    omr_log::error("ACK_DROP_MISSING", $sformatf(
-                                   "QP %0d not in ready-to-send: %0d responses, %0d drops",
-                                   q,
-                                   p.n_rsp,
-                                   p.n_drop
-                                   ));
+            if (pend.exists(q)) begin
+                // events after the last write: each changes nothing on the final line (taken
+                // by jobs that wrote nothing, or merged into an earlier job), for one of the
+                // places the events not yet taken may start
+                bit          ok;
+                string       bad;
+                int unsigned st  [$];
+                st = alts.exists(q) ? alts[q] : st;
+                if (!alts.exists(q)) st.push_back(0);
+                ok = 1'b0;
+                foreach (st[k]) begin
+                    bit good;
+                    good = 1'b1;
+                    for (int i = st[k]; i < pend[q].size() && good; i++) begin
+                        ack_evt one[$];
+                        ack_out o;
+                        one.push_back(pend[q][i]);
+                        o = outcome(p, p.line, one, 1'b0);
+                        if (o.write) begin
+                            good = 1'b0;
+                            bad  = $sformatf("%s (it would write: %s)", pend[q][i].str(), o.str());
+                        end
+                    end
+                    if (good) ok = 1'b1;
                 end
-                if (p.una() != p.una_init || p.sq_done() != p.sqd_init ||
-                    p.nak_count() != p.nak_init) begin
-                    omr_log::error("ACK_DROP_WRITE", $sformatf(
-                                   "QP %0d not in ready-to-send: acknowledgement state changed", q
-                                   ));
-                end
-                continue;
-            end
-            // Responses never attributed: together they must change nothing
-            if (p.pend.size() != 0) begin
-                outcome_t o;
-                for (int unsigned st = 0; st <= p.n_opt && st < p.pend.size(); st++) begin
-                    o = outcome(p.line, p.pend, st, p.pend.size(), p.recs);
-                    if (o.mask == 0) break;
-                end
-                if (o.mask != 0) begin
-                    omr_log::error("ACK_LEFT", $sformatf(
-                                   "QP %0d: %0d responses never written back; expected %s",
-                                   q,
-                                   p.pend.size(),
-                                   show(
-                                       o
-                                   )
-                                   ));
+                if (!ok) begin
+                    omr_log::error("ACK_END", $sformatf("QP %0d: event %s never taken", q, bad));
                 end
             end
-            exp_rel += p.ind_rel;
-            for (int i = 0; i < p.ind_rel; i++) exp_cqe += p.all_recs[i].signaled;
-            if (p.una() != p.ind_una) begin
-                omr_log::error("ACK_FINAL_UNA", $sformatf(
-                               "QP %0d: una_psn %06h, expected %06h", q, p.una(), p.ind_una));
-            end
-            if (p.sq_done() != ((p.ind_rel == 0) ? p.sqd_init : p.all_recs[p.ind_rel-1].next_idx()))
-            begin
-                omr_log::error("ACK_FINAL_SQ_DONE", $sformatf(
-                               "QP %0d: sq_done %04h, %0d WQEs released of %0d",
+            if (busy(q)) begin
+                omr_log::error("ACK_END", $sformatf(
+                               {
+                                   "QP %0d: outputs owed at the end: %0d wakes, %0d timer ",
+                                   "commands, %0d QP errors, %0d CQEs expected, %0d seen unmatched"
+                               },
                                q,
-                               p.sq_done(),
-                               p.ind_rel,
-                               p.all_recs.size()
+                               wake_ob.exists(
+                                   q
+                               ) ? wake_ob[q].size() : 0,
+                               tmr_ob.exists(
+                                   q
+                               ) ? tmr_ob[q].size() : 0,
+                               err_ob.exists(
+                                   q
+                               ) ? err_ob[q].size() : 0,
+                               exp_cqe.exists(
+                                   q
+                               ) ? exp_cqe[q].size() : 0,
+                               obs_cqe.exists(
+                                   q
+                               ) ? obs_cqe[q].size() : 0
                                ));
             end
-            if (p.nak_count() != 32'(p.nak_init + p.ind_nak)) begin
-                omr_log::error("ACK_FINAL_NAK", $sformatf(
-                               "QP %0d: nak_count %0d, expected %0d",
+            if (rsps_down.exists(q) && (!drops.exists(q) || drops[q] != rsps_down[q])) begin
+                omr_log::error("ACK_DROP", $sformatf(
+                               "QP %0d (not in ready-to-send): %0d responses, %0d drop reports",
                                q,
-                               p.nak_count(),
-                               32'(p.nak_init + p.ind_nak)
+                               rsps_down[q],
+                               drops.exists(
+                                   q
+                               ) ? drops[q] : 0
                                ));
             end
-            begin
-                int unsigned sig_left;
-                sig_left = 0;
-                for (int i = p.ind_rel; i < p.all_recs.size(); i++) begin
-                    sig_left += p.all_recs[i].signaled;
-                end
-                if (p.n_rel != p.ind_rel || p.n_cqe != p.n_rel_sig || p.sig_q.size() != sig_left)
-                begin
-                    omr_log::error("ACK_FINAL_CQE", $sformatf(
-                                   {
-                                       "QP %0d: %0d WQEs released by matched writes, %0d covered; ",
-                                       "%0d send CQEs for %0d signaled released; ",
-                                       "%0d signaled left, ",
-                                       "%0d expected"
-                                   },
-                                   q,
-                                   p.n_rel,
-                                   p.ind_rel,
-                                   p.n_cqe,
-                                   p.n_rel_sig,
-                                   p.sig_q.size(),
-                                   sig_left
-                                   ));
-                end
+            if (drops.exists(q) && !rsps_down.exists(q) && !p.errored) begin
+                omr_log::error("ACK_DROP", $sformatf(
+                               "QP %0d in ready-to-send: %0d drop reports", q, drops[q]));
             end
-        end
-        check_evt(evt_count[0], n_ack, "0 ACK accepted");
-        check_evt(evt_count[1], n_nak, "1 NAK accepted");
-        check_evt(evt_count[2], n_rnr, "2 RNR NAK accepted");
-        check_evt(evt_count[3], n_drop_exp, "3 QP-state drop");
-        check_evt(evt_count[4], exp_rel, "4 WQE released");
-        check_evt(evt_count[5], exp_cqe, "5 send CQE requested");
-        check_evt(evt_count[6], n_other, "6 other header dropped");
-        if (n_drops != n_drop_exp) begin
-            omr_log::error("ACK_DROP_COUNT", $sformatf(
-                           "%0d QP-state drop reports, expected %0d", n_drops, n_drop_exp));
-        end
-    endfunction
-
-    protected function void check_evt(int unsigned seen, int unsigned exp, string what);
-        if (seen != exp) begin
-            omr_log::error("ACK_EVT", $sformatf(
-                           "event %s: %0d pulses, expected %0d", what, seen, exp));
         end
     endfunction
 endclass

@@ -1,218 +1,341 @@
-// ack_test: unit test of omr_ack_handler (Requester ACK handling; Architecture, streams sent,
-// rxrsp, scqe, wake, context client port, sent-record ordering). The test plays the segmenter
-// (WQEs of 1 to 4 packets and 1 to 5 segments, random signaling and opcodes, PSNs and SQ
-// indices starting near their wrap; a WQE's last packet counts as sent only once its record is
-// accepted), the peer (partial, full, duplicate and stale ACKs, sequence-error and other NAKs,
-// RNR NAKs, Read response headers with payload beats and reserved syndromes), the context
-// cache (ack_ctx: random latency, out of order across QPs, random ready) and the completion
-// unit and scheduler (random scqe and wake ready). ack_model checks every output. +test=
-//   random - phases of random traffic over many QPs (three not in ready-to-send), with a
-//            quiet phase of ACKs past every PSN sent (una_psn limited), then all acknowledged;
-//   merge  - few QPs, slow context reads, dense cumulative ACKs: fails unless a merged
-//            response changed a job's write-back; then 300 responses for one QP behind one
-//            slow read: fails unless the QP's job stopped at 255 responses (a second read);
-//   pool   - records without ACKs until s_sent_ready drops: exactly NUM_CELLS accepted; then
-//            ACKs drain the pool while the records refill it;
-//   tput   - two one-packet WQEs on each of many QPs, context hits (8 cycles), all readys
-//            high, one ACK per WQE back to back: prints MEASURE ack_rate (target at most 4
-//            cycles per ACK, the unit document's stated goal) and fails when missed.
-// Knobs (plusargs): +qps, +rsps, +lat_min, +lat_max, +slow_pct, +lat_slow, +ctx_ready_pct,
-// +cqe_pct, +wake_pct, +wake_gap (wake ready one cycle in wake_gap + 1).
-//   wake   - random traffic on one QP, wake ready one cycle in wake_gap + 1: fails unless wakes
-//            were merged and a write-back of a QP was accepted in the cycle its QP's wake left
-//            the FIFO (that one must not be merged into the leaving entry).
+// ack_test: unit test of omr_ack_handler (Requester ACK handling; Architecture, streams rxrsp,
+// tmr_fire, flush, scqe, wake, tmr_cmd, qperr, context client port, DMA read client). The test
+// plays the segmenter and the register file (WQEs of 1 to 5 segments written into each QP's
+// send queue in DRAM, random opcodes, lengths of 0 to 4 MTUs, signaling; next_psn and sq_pi
+// raised in the context at once), the peer (cumulative, partial, duplicate and stale ACKs with
+// their MSN, sequence NAKs, RNR NAKs, remote error NAKs, headers the unit drops), the timer
+// (fires of both kinds, stale ones too), the completion unit's error path (on each qperr: the
+// QP's state set to error in the context and a flush with the cause; later doorbells flushed
+// with status 3), the context cache (ack_ctx) and the DMA engine (ack_mem), all with random
+// latency and ready. PSNs start just below 2^24 and SQ indices below 2^16 on most QPs.
+// ack_model checks every output. +test=
+//   random - mixed traffic over many QPs (two not in ready-to-send), fires, retries and RNR
+//            waits, errors and flushes; then everything acknowledged: every WQE completed;
+//   merge  - few QPs, slow context reads, dense cumulative ACKs: fails unless a job held two
+//            or more events;
+//   retry  - sequence NAKs and timeouts without progress until the retry limit: qperr 6,
+//            flush; fails unless reached;
+//   rnr    - RNR NAKs and RNR-wait fires; limits 0 to 7 (7 infinite): qperr 7 and RNR waits
+//            past 8 on an infinite QP; fails unless both reached;
+//   remote - remote error NAKs (invalid request, remote access, remote operational): qperr 9,
+//            4, 5 and flushes with that cause; fails unless all three reached;
+//   flush  - QPs with WQEs posted moved to the error state and flushed (first CQE with the
+//            cause, the rest WR_FLUSH), then a later doorbell flushed again;
+//   race   - an ACK and a timer fire of one QP presented in the same cycle (and fires
+//            merged into ACK jobs): fails unless reached;
+//   axierr - an AXI error on a WQE re-read: qperr 8, then flush;
+//   msn    - ACKs with a wrong MSN now and then: evt bit 5 counts at least the writing jobs
+//            whose MSN check fails and at most the responses with a wrong MSN (0 in every
+//            other test), nothing else changes;
+//   wrap   - every QP starts within 30 PSNs of 2^24 and 12 SQ segments of 2^16;
+//   tput   - one one-packet WQE per QP, context hits (8 cycles), 20-cycle DRAM, all readys
+//            high, one ACK per WQE back to back: prints MEASURE ack_rate against at most 5
+//            cycles per ACK (the specification's 64-byte Write rate: one packet, one ACK, every
+//            5 cycles) and fails when missed.
+// Knobs: +qps, +rsps, +lat_min, +lat_max, +ctx_ready_pct, +mem_lat_min, +mem_lat_max,
+// +mem_ready_pct, +beat_pct, +cqe_pct, +wake_pct, +tmr_pct, +err_pct, +fire_pct, +debug.
 class ack_test extends omr_test;
     virtual tb_ack_if vif;
     int unsigned num_qp;
-    int unsigned num_cells;
+    int unsigned data_w;
     int unsigned njobs;
     string mode;
     ack_model model;
     ack_ctx ctx;
+    ack_mem mem;
     ack_ports ports;
     ack_qp all[$];
-    ack_qp rts_qps[$];
-    ack_qp waiting[$];  // QPs whose current WQE's record is not yet queued
+    ack_qp live[$];  // in ready-to-send and not errored
     longint unsigned cycle;
-    int unsigned quiet;  // cycles without activity at any port
+    int unsigned quiet;
     // Generator settings
     bit plan_on;
-    bit flush_on;
     int unsigned plan_pct;
-    int unsigned max_pkts;
-    int unsigned max_out;
     int unsigned rsp_pct;
     int unsigned rsps_left;
+    int unsigned fire_pct;
+    int unsigned nak_pct;
+    int unsigned rnr_pct;
+    int unsigned remote_pct;
     int unsigned other_pct;
+    int unsigned msn_bad_pct;
+    int unsigned max_out;  // PSNs outstanding per QP
     int unsigned nq;
+    bit near_wrap_all;
+    // Error path: QPs to flush once quiet
+    int unsigned flush_todo[$];
+    bit [7:0] flush_status[int unsigned];
+    int unsigned n_seen_qperr;
+    int unsigned n_flush_sent;
+    int unsigned n_msn_wrong;  // responses sent with a wrong MSN
 
     function new(virtual omr_clk_if ci, virtual tb_ack_if vif, int unsigned num_qp,
-                 int unsigned num_cells, int unsigned njobs);
-        super.new("ack_test", ci, 2000000);
-        this.vif       = vif;
-        this.num_qp    = num_qp;
-        this.num_cells = num_cells;
-        this.njobs     = njobs;
-        mode           = "random";
+                 int unsigned data_w, int unsigned njobs, int unsigned read_segs);
+        super.new("ack_test", ci, 3000000);
+        this.vif    = vif;
+        this.num_qp = num_qp;
+        this.data_w = data_w;
+        this.njobs  = njobs;
+        mode        = "random";
         void'($value$plusargs("test=%s", mode));
+        if ($test$plusargs("debug")) omr_log::verbosity = 2;
         env   = new("env");
-        model = new("model", num_cells);
+        model = new("model");
         ctx   = new("ctx", vif, model, njobs);
-        ports = new("ports", vif, model, num_cells);
+        mem   = new("mem", vif, data_w, njobs, read_segs);
+        ports = new("ports", vif, model);
         env.add_child(model);
         env.add_child(ctx);
+        env.add_child(mem);
         env.add_child(ports);
-        cycle     = 0;
-        quiet     = 0;
-        plan_on   = 1'b0;
-        flush_on  = 1'b0;
-        plan_pct  = 40;
-        max_pkts  = 4;
-        max_out   = 48;
-        rsp_pct   = 40;
-        rsps_left = 0;
-        other_pct = 4;
-        nq        = (num_qp > 64) ? 200 : 60;
+        cycle         = 0;
+        quiet         = 0;
+        plan_on       = 1'b0;
+        plan_pct      = 30;
+        rsp_pct       = 40;
+        rsps_left     = 0;
+        fire_pct      = 3;
+        nak_pct       = 8;
+        rnr_pct       = 4;
+        remote_pct    = 0;
+        other_pct     = 3;
+        msn_bad_pct   = 0;
+        max_out       = 24;
+        n_seen_qperr  = 0;
+        n_flush_sent  = 0;
+        n_msn_wrong   = 0;
+        near_wrap_all = mode == "wrap";
+        nq            = (num_qp > 64) ? 200 : 60;
         void'($value$plusargs("qps=%d", nq));
         if (nq > num_qp) nq = num_qp;
         void'($value$plusargs("lat_min=%d", ctx.lat_min));
         void'($value$plusargs("lat_max=%d", ctx.lat_max));
-        void'($value$plusargs("slow_pct=%d", ctx.slow_pct));
-        void'($value$plusargs("lat_slow=%d", ctx.lat_slow));
         void'($value$plusargs("ctx_ready_pct=%d", ctx.ready_pct));
+        void'($value$plusargs("mem_lat_min=%d", mem.lat_min));
+        void'($value$plusargs("mem_lat_max=%d", mem.lat_max));
+        void'($value$plusargs("mem_ready_pct=%d", mem.ready_pct));
+        void'($value$plusargs("beat_pct=%d", mem.beat_pct));
         void'($value$plusargs("cqe_pct=%d", ports.cqe_pct));
         void'($value$plusargs("wake_pct=%d", ports.wake_pct));
-        void'($value$plusargs("wake_gap=%d", ports.wake_gap));
+        void'($value$plusargs("tmr_pct=%d", ports.tmr_pct));
+        void'($value$plusargs("err_pct=%d", ports.err_pct));
+        void'($value$plusargs("fire_pct=%d", fire_pct));
     endfunction
 
-    // QPs on distinct random QPNs, with the first and last QPN among them; the last n_down
-    // built are not in ready-to-send
+    // QPs on distinct QPNs spread over the range, the first and last QPN among them; the last
+    // n_down are not in ready-to-send
     protected function void build_qps(int unsigned n, int unsigned n_down);
-        bit used[int unsigned];
         for (int unsigned i = 0; i < n; i++) begin
-            int unsigned q;
-            ack_qp       p;
-            if (i == 0) q = num_qp - 1;
-            else if (i == 1) q = 0;
-            else if (n == num_qp) q = i - 1;
-            else begin
-                do q = rng.range(0, num_qp - 1); while (used.exists(q));
-            end
-            used[q] = 1'b1;
-            p       = new(q, i < n - n_down, rng);
+            int unsigned       q;
+            ack_qp             p;
+            bit          [2:0] st;
+            q = (i == n - 1) ? num_qp - 1 : i * (num_qp / n);
+            st = (i >= n - n_down) ? ((i % 2 == 0) ? `OMR_QPS_INIT : `OMR_QPS_RESET) : `OMR_QPS_RTS;
+            p = new(q, rng, st, near_wrap_all || rng.percent(60));
             all.push_back(p);
-            if (p.rts) rts_qps.push_back(p);
+            if (st == `OMR_QPS_RTS) live.push_back(p);
             model.qps[q] = p;
+            mem.qps[q]   = p;
         end
     endfunction
 
-    // ----- Per-cycle loop: sample every port, generate, drive -----
-    protected task tick();
+    // ----- Per-cycle loop -----
+    protected task clock_loop();
         forever begin
             @(posedge clk_vif.clk);
             cycle++;
             ctx.cycle   = cycle;
+            mem.cycle   = cycle;
             ports.cycle = cycle;
             ctx.sample();
+            mem.sample();
             ports.sample();
-            if (!vif.rst) model.end_cycle(cycle, vif.wake_valid, int'(vif.wake_qpn));
             if (vif.ctx_req_valid || vif.ctx_rsp_valid || vif.cqe_valid || vif.wake_valid ||
-                vif.drop_valid || vif.hdr_valid || vif.sent_valid || !ctx.idle() ||
+                vif.tmr_valid || vif.qperr_valid || vif.drop_valid || vif.hdr_valid ||
+                vif.rd_req_valid || vif.rd_data_valid || !ctx.idle() || !mem.idle() ||
                 !ports.idle())
                 quiet = 0;
             else quiet++;
             if (!vif.rst) step();
             ctx.drive();
+            mem.drive();
             ports.drive();
         end
     endtask
 
     protected function void step();
-        if (plan_on && ports.sent_q.size() < 4 && rng.percent(plan_pct)) plan_one(pick_any());
-        if (waiting.size() != 0 && (flush_on || rng.percent(30))) begin
-            int unsigned i;
-            ack_qp       p;
-            i = flush_on ? 0 : rng.range(0, waiting.size() - 1);
-            p = waiting[i];
-            waiting.delete(i);
-            ports.sent_q.push_back(p.cur);
-            p.cur_queued = 1'b1;
-        end
-        if (rsps_left != 0 && ports.rsp_q.size() < 3 && rng.percent(rsp_pct)) begin
-            ports.rsp_q.push_back(make_rsp(pick_any()));
+        if (plan_on && rng.percent(plan_pct) && live.size() != 0) post(pick(), 4);
+        if (rsps_left != 0 && ports.rsp_q.size() < 3 && rng.percent(
+                rsp_pct
+            ) && live.size() != 0) begin
+            ports.rsp_q.push_back(make_rsp(pick()));
             rsps_left--;
         end
+        if (rsps_left != 0 && ports.fire_q.size() < 2 && rng.percent(
+                fire_pct
+            ) && live.size() != 0) begin
+            ack_qp p;
+            p = pick();
+            ports.fire_q.push_back(
+                ack_evt::make(p.qpn, rng.percent(70) ? ack_evt::E_FIRE_TO : ack_evt::E_FIRE_RNR));
+        end
+        error_path();
     endfunction
 
-    // An RTS QP, or now and then (3 %) one not in ready-to-send
-    protected function ack_qp pick_any();
-        int unsigned n_down;
-        n_down = all.size() - rts_qps.size();
-        if (n_down == 0 || rng.percent(97)) return rts_qps[rng.range(0, rts_qps.size()-1)];
-        // the QPs not in ready-to-send are the last n_down built
-        return all[rng.range(all.size()-n_down, all.size()-1)];
+    // The completion unit's error path: a qperr moves the QP to the error state (word 0) at
+    // once; its flush is sent when the QP's inputs and outputs are quiet
+    protected function void error_path();
+        for (int i = live.size() - 1; i >= 0; i--) begin
+            ack_qp p;
+            p = live[i];
+            if (p.errored) begin
+                live.delete(i);
+            end
+        end
+        if (flush_todo.size() != 0) begin
+            int unsigned q;
+            q = flush_todo[0];
+            if (!model.busy(q) && ports.idle()) begin
+                ack_evt e;
+                void'(flush_todo.pop_front());
+                e        = ack_evt::make(q, ack_evt::E_FLUSH);
+                e.status = flush_status[q];
+                ports.flush_q.push_back(e);
+                n_flush_sent++;
+            end
+        end
     endfunction
 
-    protected function void plan_one(ack_qp p);
-        int unsigned npkts;
-        ack_rec      r;
-        if (p.cur != null || p.unacked() + max_pkts > max_out) return;
-        if (!p.rts && p.all_recs.size() >= 2) return;
-        npkts = rng.range(1, max_pkts);
-        r = p.plan(npkts, rng.range(1, 5), rng.percent(60), 8'(rng.range(0, 4)), rng.next64(),
-                   rng.next32());
-        waiting.push_back(p);
+    // Called by the test when a qperr for p has been taken (qperr_watch)
+    protected function void to_error(ack_qp p, bit [7:0] status);
+        if (p.errored) return;
+        p.errored    = 1'b1;
+        p.err_status = status;
+        // inputs for the QP not yet presented are withdrawn (the peer and timer go quiet)
+        for (int i = ports.rsp_q.size() - 1; i >= 0; i--)
+        if (ports.rsp_q[i].qpn == p.qpn && !ports.pair_next) ports.rsp_q.delete(i);
+        for (int i = ports.fire_q.size() - 1; i >= 0; i--)
+        if (ports.fire_q[i].qpn == p.qpn && !ports.pair_next) ports.fire_q.delete(i);
+        p.line[2:0]         = `OMR_QPS_ERROR;
+        flush_status[p.qpn] = status;
+        flush_todo.push_back(p.qpn);
     endfunction
 
-    // A response from the QP's peer, within the PSNs sent (legal)
-    protected function ack_rsp make_rsp(ack_qp p);
+    protected task qperr_watch();
+        forever begin
+            @(posedge clk_vif.clk);
+            if (!vif.rst && vif.qperr_valid && vif.qperr_ready) begin
+                int unsigned q;
+                q = int'(vif.qperr_qpn);
+                if (model.qps.exists(q)) to_error(model.qps[q], vif.qperr_status);
+            end
+        end
+    endtask
+
+    protected function ack_qp pick();
+        return live[rng.range(0, live.size()-1)];
+    endfunction
+
+    // Post one WQE for p (the segmenter sends it at once: next_psn and sq_pi raised)
+    protected function void post(ack_qp p, int unsigned max_span);
+        ack_wqe      w;
+        int unsigned mtu;
+        int unsigned r;
+        if (p.errored && mode != "flush") return;
+        if (int'(24'(p.sent_psn - p.una_psn())) + int'(max_span) > int'(max_out)) return;
+        w      = new();
+        mtu    = p.mtu();
+        w.idx  = p.post_idx;
+        r      = rng.range(0, 99);
+        w.nseg = (r < 60) ? 1 : (r < 85) ? 2 : (r < 95) ? 3 : 5;
+        if (p.ring_used() + w.nseg + 2 >= (1 << p.sq_log)) return;
+        w.nseg_field = 8'(w.nseg);
+        if (w.nseg == 1 && rng.percent(5)) w.nseg_field = 8'd0;  // taken as 1
+        w.opcode   = 8'(rng.range(0, 4));
+        w.signaled = rng.percent(65);
+        r          = rng.range(0, 99);
+        if (r < 10) w.length = 0;
+        else if (r < 50) w.length = 32'(rng.range(1, mtu));
+        else if (r < 60) w.length = 32'(mtu * rng.range(1, int'(max_span)));
+        else w.length = 32'(rng.range(1, mtu * max_span));
+        w.wr_id = rng.next64();
+        w.psn0  = p.sent_psn;
+        w.span  = (w.length == 0) ? 24'd1 : 24'((w.length + mtu - 1) / mtu);
+        w.ssn   = p.ssn;
+        mem.write_seg(p.seg_addr(w.idx), w.ctrl_seg(rng));
+        for (int s = 1; s < w.nseg; s++) begin
+            bit [511:0] x;
+            for (int k = 0; k < 8; k++) x[64*k+:64] = rng.next64();
+            mem.write_seg(p.seg_addr(16'(w.idx + s)), x);
+        end
+        p.wqes.push_back(w);
+        p.all_wqes.push_back(w);
+        p.post_idx = 16'(p.post_idx + w.nseg);
+        p.sent_psn = w.end_psn();
+        p.ssn      = 24'(p.ssn + 1);
+        p.n_posted++;
+        // word 6 next_psn (segmenter) and word 11 sq_pi (register file)
+        p.line[407:384] = p.sent_psn;
+        p.line[735:720] = p.post_idx;
+    endfunction
+
+    // A response from p's peer
+    protected function ack_evt make_rsp(ack_qp p);
         int unsigned        r;
         int unsigned        span;
         bit          [23:0] b;
+        ack_evt             e;
         r    = rng.range(0, 99);
         span = int'(24'(p.sent_psn - p.peer_ub));
+        p.n_rsp++;
         if (r < other_pct) begin
-            ack_rsp o;
-            o = ack_rsp::make(p.qpn, ack_rsp::K_OTHER, 24'(rng.next32()));
-            if (rng.percent(60)) begin
-                o.opcode = 8'(`OMR_OP_READ_RESP_FIRST + rng.range(0, 3));
-                o.nbeats = rng.range(0, 3);
-                o.synd   = 8'd0;
+            e = ack_evt::make(p.qpn, ack_evt::E_OTHER, 24'(rng.next32()));
+            if (rng.percent(50)) begin
+                e.opcode = 8'(8'h11 + rng.range(0, 3));
+                e.synd   = 8'd0;
+                e.status = 8'(rng.range(0, 2));  // payload beats
             end else begin
                 bit [2:0] kinds[5] = '{3'b010, 3'b100, 3'b101, 3'b110, 3'b111};
-                o.synd = {kinds[rng.range(0, 4)], 5'(rng.range(0, 31))};
+                e.synd = {kinds[rng.range(0, 4)], 5'(rng.range(0, 31))};
             end
-            return o;
+            return e;
         end
-        if (r < 50) begin
-            // new packets acknowledged: partial or full WQEs
-            if (span == 0) return ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.peer_ub - 24'd1));
-            b         = 24'(p.peer_ub + 24'(rng.range(1, span)));
-            p.peer_ub = b;
-            return ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(b - 24'd1));
+        // boundary: new packets acknowledged (most), the same, or stale
+        if (r < 70 && span != 0) b = 24'(p.peer_ub + 24'(rng.range(1, span)));
+        else if (r < 85 || !rng.percent(50)) b = p.peer_ub;
+        else b = 24'(p.peer_ub - 24'(rng.range(1, 20)));
+        if (ack_model::psn_before(p.peer_ub, b)) p.peer_ub = b;
+        r = rng.range(0, 99);
+        if (r < remote_pct)
+            e = ack_evt::make(p.qpn, ack_evt::E_NAK, b, p.msn_for(b), 5'(rng.range(1, 3)));
+        else if (r < remote_pct + nak_pct)
+            e = ack_evt::make(
+                p.qpn,
+                ack_evt::E_NAK,
+                b,
+                p.msn_for(
+                    b
+                ),
+                rng.percent(
+                    85
+                ) ? 5'd0 : 5'(rng.range(
+                    4, 31))
+            );
+        else if (r < remote_pct + nak_pct + rnr_pct)
+            e = ack_evt::make(p.qpn, ack_evt::E_RNR, b, p.msn_for(b), 5'(rng.range(0, 31)));
+        else e = ack_evt::make(p.qpn, ack_evt::E_ACK, 24'(b - 24'd1), p.msn_for(b));
+        if (rng.percent(msn_bad_pct)) begin
+            e.msn = 24'(e.msn + 24'(rng.range(1, 3)));
+            n_msn_wrong++;
         end
-        if (r < 58) return ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.peer_ub - 24'd1));
-        if (r < 66) begin
-            return ack_rsp::make(p.qpn, ack_rsp::K_ACK,
-                                 24'(p.peer_ub - 24'd1 - 24'(rng.range(1, 30))));
-        end
-        // NAKs: the boundary is the PSN (packets before it acknowledged), stale now and then
-        if (rng.percent(15)) b = 24'(p.peer_ub - 24'(rng.range(1, 20)));
-        else begin
-            b         = 24'(p.peer_ub + 24'(rng.range(0, span)));
-            p.peer_ub = b;
-        end
-        if (r < 80) return ack_rsp::make(p.qpn, ack_rsp::K_NAK, b, `OMR_NAK_PSN_SEQ);
-        if (r < 88) return ack_rsp::make(p.qpn, ack_rsp::K_NAK, b, 5'(rng.range(1, 3)));
-        return ack_rsp::make(p.qpn, ack_rsp::K_RNR, b, 5'(rng.range(0, 31)));
+        return e;
     endfunction
 
     // ----- Phases -----
-    // Past the reset (sampled high at a clock edge) and the init walk
-    protected task wait_init();
+    protected task wait_reset();
         do @(posedge clk_vif.clk); while (!vif.rst);
-        while (vif.rst || !vif.init_done) @(posedge clk_vif.clk);
-        repeat (2) @(posedge clk_vif.clk);
+        while (vif.rst) @(posedge clk_vif.clk);
+        repeat (4) @(posedge clk_vif.clk);
     endtask
 
     protected task run_rsps(int unsigned n);
@@ -220,93 +343,73 @@ class ack_test extends omr_test;
         while (rsps_left != 0) @(posedge clk_vif.clk);
     endtask
 
-    // Stop planning; every planned record queued and accepted. While the record pool is full,
-    // the peer acknowledges what was sent every 200 cycles, so records are freed.
-    protected task quiesce();
-        bit          busy;
-        int unsigned held;
-        plan_on  = 1'b0;
-        flush_on = 1'b1;
-        held     = 0;
-        do begin
-            @(posedge clk_vif.clk);
-            busy = waiting.size() != 0 || !ports.idle();
-            foreach (all[i]) if (all[i].cur != null) busy = 1'b1;
-            if (busy && ports.rsp_q.size() == 0 && ++held % 200 == 0) begin
-                foreach (rts_qps[i]) begin
-                    ack_qp p;
-                    p = rts_qps[i];
-                    if (p.sent_psn != p.peer_ub) begin
-                        ports.rsp_q.push_back(ack_rsp::make(
-                                              p.qpn, ack_rsp::K_ACK, 24'(p.sent_psn - 24'd1)));
-                        p.peer_ub = p.sent_psn;
-                    end
-                end
-            end
-        end while (busy);
-        flush_on = 1'b0;
-    endtask
-
-    // Until nothing moved at any port for 400 cycles
+    // Until nothing moved at any port for 400 cycles and every flush is sent
     protected task drain();
-        int unsigned cqe_pct;
-        int unsigned wake_pct;
-        cqe_pct        = ports.cqe_pct;
-        wake_pct       = ports.wake_pct;
+        int unsigned c;
+        int unsigned w;
+        int unsigned t;
+        int unsigned e;
+        c              = ports.cqe_pct;
+        w              = ports.wake_pct;
+        t              = ports.tmr_pct;
+        e              = ports.err_pct;
         ports.cqe_pct  = 100;
         ports.wake_pct = 100;
-        do @(posedge clk_vif.clk); while (quiet < 400);
-        ports.cqe_pct  = cqe_pct;
-        ports.wake_pct = wake_pct;
+        ports.tmr_pct  = 100;
+        ports.err_pct  = 100;
+        do begin
+            @(posedge clk_vif.clk);
+            if (quiet == 20000 && flush_todo.size() != 0) begin
+                int unsigned q;
+                q = flush_todo.pop_front();
+                omr_log::error(
+                    "ACK_OWED", $sformatf(
+                    "QP %0d: 20,000 quiet cycles with outputs still owed (%s)", q, model.owed(q)));
+            end
+        end while (quiet < 400 || flush_todo.size() != 0);
+        ports.cqe_pct  = c;
+        ports.wake_pct = w;
+        ports.tmr_pct  = t;
+        ports.err_pct  = e;
     endtask
 
-    // Every RTS QP's packets acknowledged
+    // Every live QP's packets acknowledged; then the last check that all WQEs completed
     protected task ack_all();
-        foreach (rts_qps[i]) begin
-            ack_qp p;
-            p = rts_qps[i];
-            // also where the peer acknowledged all: una_psn may be held by lim (a response
-            // merged after the job read next_psn), and a later ACK moves it on
-            ports.rsp_q.push_back(ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.sent_psn - 24'd1)));
-            p.peer_ub = p.sent_psn;
-        end
+        plan_on = 1'b0;
         drain();
-    endtask
-
-    // ACKs and NAKs past every PSN sent, on quiet QPs (Requester ACK handling, ACK past every
-    // record); una_psn must stop at next_psn
-    protected task past_phase(int unsigned n);
-        for (int unsigned i = 0; i < n; i++) begin
-            ack_qp  p;
-            ack_rsp r;
-            p = rts_qps[rng.range(0, rts_qps.size()-1)];
-            if (rng.percent(70)) begin
-                r = ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.sent_psn + 24'(rng.range(0, 5))));
-            end else begin
-                r = ack_rsp::make(p.qpn, ack_rsp::K_NAK, 24'(p.sent_psn + 24'(rng.range(1, 5))),
-                                  `OMR_NAK_PSN_SEQ);
-            end
-            r.legal = 1'b0;
-            ports.rsp_q.push_back(r);
-            if (rng.percent(50)) begin
-                ports.rsp_q.push_back(ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.peer_ub - 24'd1)));
-            end
+        foreach (live[i]) begin
+            ack_qp p;
+            p = live[i];
+            if (p.errored) continue;
+            ports.rsp_q.push_back(
+                ack_evt::make(p.qpn, ack_evt::E_ACK, 24'(p.sent_psn - 24'd1), p.msn_for(p.sent_psn)
+                ));
             p.peer_ub = p.sent_psn;
         end
         drain();
     endtask
 
     virtual task body();
+        vif.hdr_valid     <= 1'b0;
+        vif.fire_valid    <= 1'b0;
+        vif.flush_valid   <= 1'b0;
+        vif.data_valid    <= 1'b0;
+        vif.rd_data_valid <= 1'b0;
+        vif.ctx_rsp_valid <= 1'b0;
         fork
-            tick();
+            clock_loop();
+            qperr_watch();
         join_none
-        ports.sent_gap_pct = 10;
-        ports.rsp_gap_pct  = 10;
         case (mode)
-            "tput":  body_tput();
+            "tput": body_tput();
             "merge": body_merge();
-            "pool":  body_pool();
-            "wake":  body_wake();
+            "retry": body_retry();
+            "rnr": body_rnr();
+            "remote": body_remote();
+            "flush": body_flush();
+            "race": body_race();
+            "axierr": body_axierr();
+            "msn": body_msn();
             default: body_random();
         endcase
     endtask
@@ -315,240 +418,350 @@ class ack_test extends omr_test;
         int unsigned n;
         n = 3000;
         void'($value$plusargs("rsps=%d", n));
-        build_qps(nq, 3);
-        wait_init();
+        build_qps(nq, 2);
+        wait_reset();
         plan_on = 1'b1;
         run_rsps(n);
-        quiesce();
-        drain();
-        past_phase(12);
-        plan_on = 1'b1;
-        run_rsps(n / 2);
-        quiesce();
         ack_all();
     endtask
 
-    protected task body_wake();
-        int unsigned n;
-        n = 3000;
-        void'($value$plusargs("rsps=%d", n));
-        build_qps(1, 0);
-        wait_init();
-        // one response in about 20 cycles, so each job ends with a write-back (+rsp_pct)
-        plan_pct = 30;
-        rsp_pct  = 5;
-        void'($value$plusargs("rsp_pct=%d", rsp_pct));
-        plan_on = 1'b1;
-        run_rsps(n);
-        quiesce();
-        ack_all();
+    protected task body_msn();
+        msn_bad_pct = 10;
+        body_random();
     endtask
 
     protected task body_merge();
         int unsigned n;
-        ack_qp       p;
-        int unsigned reads0;
-        int unsigned held0;
         n = 2000;
         void'($value$plusargs("rsps=%d", n));
-        build_qps((nq < 6) ? nq : 6, 1);
-        wait_init();
-        plan_pct           = 80;
-        rsp_pct            = 90;
-        ports.rsp_gap_pct  = 0;
-        ports.sent_gap_pct = 0;
-        plan_on            = 1'b1;
+        build_qps((nq < 6) ? nq : 6, 0);
+        wait_reset();
+        plan_pct      = 80;
+        rsp_pct       = 90;
+        fire_pct      = 2;
+        ports.gap_pct = 0;
+        plan_on       = 1'b1;
         run_rsps(n);
-        quiesce();
-        drain();
-        // 300 responses for one QP behind one slow context read: a job holds 255 at most
-        p            = rts_qps[0];
-        ctx.lat_min  = 900;
-        ctx.lat_max  = 900;
-        ctx.slow_pct = 0;
-        reads0       = p.n_reads;
-        held0        = ports.n_hdr_held;
-        for (int i = 0; i < 300; i++) begin
-            if (i == 150)
-                ports.rsp_q.push_back(ack_rsp::make(
-                                      p.qpn, ack_rsp::K_NAK, p.peer_ub, `OMR_NAK_PSN_SEQ));
-            else
-                ports.rsp_q.push_back(ack_rsp::make(p.qpn, ack_rsp::K_ACK, 24'(p.peer_ub - 24'd1)));
-        end
-        drain();
-        if (p.n_reads - reads0 < 2 || ports.n_hdr_held == held0) begin
-            omr_log::error("ACK_255", $sformatf(
-                           "300 responses for QP %0d behind one read: %0d reads, %0d held cycles",
-                           p.qpn,
-                           p.n_reads - reads0,
-                           ports.n_hdr_held - held0
-                           ));
-        end else begin
-            omr_log::info("TEST", $sformatf(
-                          "300 responses for QP %0d: %0d context reads, input held %0d cycles",
-                          p.qpn,
-                          p.n_reads - reads0,
-                          ports.n_hdr_held - held0
-                          ));
-        end
-        void'($value$plusargs("lat_min=%d", ctx.lat_min));
-        void'($value$plusargs("lat_max=%d", ctx.lat_max));
-        quiesce();
         ack_all();
     endtask
 
-    protected task body_pool();
+    // Sequence NAKs and timeouts without progress until the retry limit
+    protected task body_retry();
+        build_qps((nq < 16) ? nq : 16, 0);
+        foreach (all[i]) all[i].line[42:40] = 3'(i % 4);  // retry limits 0 to 3
+        wait_reset();
+        foreach (all[i]) post(all[i], 3);
+        drain();
+        for (int k = 0; k < 6; k++) begin
+            foreach (all[i]) begin
+                ack_qp p;
+                p = all[i];
+                if (p.errored) continue;
+                if (rng.percent(50)) begin
+                    ports.rsp_q.push_back(
+                        ack_evt::make(p.qpn, ack_evt::E_NAK, p.peer_ub, p.msn_for(p.peer_ub), 5'd0
+                        ));
+                end else begin
+                    ports.fire_q.push_back(ack_evt::make(p.qpn, ack_evt::E_FIRE_TO));
+                end
+            end
+            drain();
+        end
+        ack_all();
+    endtask
+
+    protected task body_rnr();
+        build_qps((nq < 16) ? nq : 16, 0);
+        foreach (all[i]) all[i].line[46:44] = 3'((i % 2 == 0) ? 7 : i % 4);
+        wait_reset();
+        foreach (all[i]) post(all[i], 3);
+        drain();
+        for (int k = 0; k < 10; k++) begin
+            foreach (all[i]) begin
+                ack_qp p;
+                p = all[i];
+                if (p.errored) continue;
+                ports.rsp_q.push_back(
+                    ack_evt::make(
+                    p.qpn, ack_evt::E_RNR, p.peer_ub, p.msn_for(p.peer_ub), 5'(rng.range(0, 31))));
+            end
+            drain();
+            foreach (all[i]) begin
+                if (!all[i].errored && rng.percent(60)) begin
+                    ports.fire_q.push_back(ack_evt::make(all[i].qpn, ack_evt::E_FIRE_RNR));
+                end
+            end
+            drain();
+        end
+        ack_all();
+    endtask
+
+    protected task body_remote();
         int unsigned n;
-        n = 3000;
+        n = 1500;
         void'($value$plusargs("rsps=%d", n));
         build_qps(nq, 0);
-        wait_init();
-        max_pkts           = 1;
-        max_out            = 1000;
-        plan_pct           = 100;
-        ports.sent_gap_pct = 0;
-        plan_on            = 1'b1;
-        while (ports.n_sent_held == 0) @(posedge clk_vif.clk);
-        if (model.n_recs != num_cells) begin
-            omr_log::error("ACK_POOL_SIZE", $sformatf(
-                           "s_sent_ready dropped after %0d records, the pool holds %0d",
-                           model.n_recs,
-                           num_cells
-                           ));
-        end else begin
-            omr_log::info("TEST", $sformatf("pool full after %0d records", model.n_recs));
-        end
-        repeat (200) @(posedge clk_vif.clk);
-        // ACKs drain the pool while records refill it
-        max_pkts = 2;
-        rsp_pct  = 100;
+        wait_reset();
+        remote_pct = 2;
+        plan_on    = 1'b1;
         run_rsps(n);
-        quiesce();
         ack_all();
-        if (ports.n_sent_held < 200) begin
-            omr_log::error("ACK_POOL_HELD", $sformatf(
-                           "s_sent_ready low for only %0d cycles", ports.n_sent_held));
+    endtask
+
+    // Error state and flush with WQEs posted, then a later doorbell flushed again
+    protected task body_flush();
+        build_qps((nq < 24) ? nq : 24, 0);
+        wait_reset();
+        foreach (all[i]) begin
+            repeat (rng.range(0, 4)) post(all[i], 4);
         end
+        rsps_left = 0;
+        for (int i = 0; i < 40; i++) begin
+            ack_qp p;
+            p = all[rng.range(0, all.size()-1)];
+            ports.rsp_q.push_back(make_rsp(p));
+        end
+        drain();
+        foreach (all[i]) begin
+            if (i % 2 == 0) to_error(all[i], 8'(1 + rng.range(0, 8)));
+        end
+        drain();
+        // later doorbells of the errored QPs (the segmenter reports qperr 3; its flush follows)
+        foreach (all[i]) begin
+            if (all[i].errored) begin
+                repeat (rng.range(1, 3)) post(all[i], 4);
+                flush_status[all[i].qpn] = `OMR_CQS_WR_FLUSH_ERR;
+                flush_todo.push_back(all[i].qpn);
+            end
+        end
+        drain();
+        ack_all();
+    endtask
+
+    // An ACK and a fire of one QP presented in the same cycle
+    protected task body_race();
+        build_qps((nq < 12) ? nq : 12, 0);
+        wait_reset();
+        for (int k = 0; k < 60; k++) begin
+            ack_qp p;
+            p = all[rng.range(0, all.size()-1)];
+            if (p.errored) continue;
+            post(p, 2);
+            repeat (rng.range(20, 60)) @(posedge clk_vif.clk);
+            while (!ports.idle()) @(posedge clk_vif.clk);
+            ports.rsp_q.push_back(make_rsp(p));
+            ports.fire_q.push_back(
+                ack_evt::make(p.qpn, rng.percent(80) ? ack_evt::E_FIRE_TO : ack_evt::E_FIRE_RNR));
+            ports.pair_next = 1'b1;
+            if (rng.percent(30)) begin
+                ports.rsp_q.push_back(make_rsp(p));
+            end
+        end
+        ack_all();
+    endtask
+
+    protected task body_axierr();
+        build_qps((nq < 12) ? nq : 12, 0);
+        wait_reset();
+        foreach (all[i]) repeat (2) post(all[i], 3);
+        drain();
+        for (int i = 0; i < all.size(); i += 3) begin
+            ack_qp p;
+            p                 = all[i];
+            mem.force_err_qpn = int'(p.qpn);
+            model.rd_err(p.qpn);
+            ports.rsp_q.push_back(
+                ack_evt::make(p.qpn, ack_evt::E_ACK, 24'(p.sent_psn - 24'd1), p.msn_for(p.sent_psn)
+                ));
+            p.peer_ub = p.sent_psn;
+            drain();
+        end
+        ack_all();
     endtask
 
     protected task body_tput();
-        int unsigned     per_qp;
-        int unsigned     n;
-        ack_rec          recs   [$];
-        real             rate;
-        longint unsigned t0;
-        per_qp = 2;
-        build_qps((num_qp > 64) ? 255 : 63, 0);
-        ctx.lat_min        = 8;
-        ctx.lat_max        = 8;
-        ctx.slow_pct       = 0;
-        ctx.ready_pct      = 100;
-        ports.cqe_pct      = 100;
-        ports.wake_pct     = 100;
-        ports.sent_gap_pct = 0;
-        ports.rsp_gap_pct  = 0;
-        wait_init();
-        for (int k = 0; k < per_qp; k++) begin
-            foreach (rts_qps[i]) begin
-                ack_rec r;
-                r = rts_qps[i].plan(1, 1, rng.percent(50), `OMR_WQE_OP_WRITE, rng.next64(), 64);
-                rts_qps[i].cur_queued = 1'b1;
-                ports.sent_q.push_back(r);
-                recs.push_back(r);
-            end
+        int unsigned n;
+        real         rate;
+        ack_qp       ps   [$];
+        build_qps((num_qp > 64) ? 256 : 63, 0);
+        ctx.lat_min    = 8;
+        ctx.lat_max    = 8;
+        ctx.slow_pct   = 0;
+        ctx.ready_pct  = 100;
+        mem.lat_min    = 20;
+        mem.lat_max    = 20;
+        mem.ready_pct  = 100;
+        mem.beat_pct   = 100;
+        ports.gap_pct  = 0;
+        ports.cqe_pct  = 100;
+        ports.wake_pct = 100;
+        ports.tmr_pct  = 100;
+        ports.err_pct  = 100;
+        wait_reset();
+        foreach (all[i]) begin
+            ack_wqe w;
+            all[i].line[14:12] = 3'd1;  // 256-byte MTU: a 64-byte Write is one packet
+            post(all[i], 1);
         end
-        while (!ports.idle()) @(posedge clk_vif.clk);
         repeat (20) @(posedge clk_vif.clk);
-        foreach (recs[i]) begin
-            ports.rsp_q.push_back(ack_rsp::make(recs[i].qpn, ack_rsp::K_ACK, recs[i].last_psn));
-            model.qps[recs[i].qpn].peer_ub = recs[i].end_psn();
+        foreach (all[i]) begin
+            ack_qp p;
+            p = all[i];
+            ports.rsp_q.push_back(
+                ack_evt::make(p.qpn, ack_evt::E_ACK, 24'(p.sent_psn - 24'd1), p.msn_for(p.sent_psn)
+                ));
+            p.peer_ub = p.sent_psn;
         end
-        n = recs.size();
+        n = all.size();
         drain();
-        t0   = ports.first_rsp_cycle;
-        rate = real'(ctx.last_wr_cycle - t0) / real'(n);
-        $display("MEASURE ack_rate %0.2f cycles target <= 4 : %s (%0d samples)", rate,
-                 (rate <= 4.0 && model.n_w9 == n) ? "met" : "MISSED", model.n_w9);
-        if (rate > 4.0) begin
-            omr_log::error("ACK_RATE", $sformatf("%0.2f cycles per ACK against at most 4", rate));
-        end
-        if (model.n_w9 != n) begin
-            omr_log::error("ACK_RATE_SAMPLES", $sformatf(
-                           "%0d write-backs for %0d ACKs", model.n_w9, n));
-        end
+        rate = real'(ctx.last_wr_cycle - ports.first_rsp_cycle) / real'(n);
+        void'(measure_target(
+            "ack_rate",
+            rate,
+            "cycles",
+            "<=",
+            5.0,
+            model.n_writes,
+            n,
+            "cycles per ACK across QPs, first ACK accepted to last write-back"
+        ));
     endtask
 
     virtual function void final_check();
-        int unsigned merges;
-        int unsigned rsps;
-        int unsigned reads;
-        model.final_check(ports.evt_count);
-        rsps  = 0;
-        reads = 0;
+        int unsigned not_done;
+        model.final_check();
+        not_done = 0;
         foreach (all[i]) begin
-            rsps += all[i].n_rsp;
-            reads += all[i].n_reads;
+            ack_qp p;
+            p = all[i];
+            if (p.line[2:0] != `OMR_QPS_RTS && !p.errored) continue;
+            // everything posted completed: released (live) or flushed (errored)
+            if (p.sq_done() != p.post_idx) begin
+                not_done++;
+                if (not_done <= 5) begin
+                    omr_log::error("ACK_END", $sformatf(
+                                   {
+                                       "QP %0d%s: sq_done %04h, %0d WQEs posted up to %04h; ",
+                                       "una_psn %06h, sent %06h"
+                                   },
+                                   p.qpn,
+                                   p.errored ? " (errored)" : "",
+                                   p.sq_done(),
+                                   p.n_posted,
+                                   p.post_idx,
+                                   p.una_psn(),
+                                   p.sent_psn
+                                   ));
+                end
+            end else if (!p.errored && p.una_psn() != p.sent_psn) begin
+                omr_log::error(
+                    "ACK_END", $sformatf(
+                    "QP %0d: una_psn %06h, all sent up to %06h", p.qpn, p.una_psn(), p.sent_psn));
+            end
         end
-        merges = rsps - reads;
+        // MSN check: none with correct MSNs; with wrong ones at least the writing jobs the model
+        // found, at most one per response sent with a wrong MSN (jobs that write nothing check
+        // too, and which response sets a merged job's boundary depends on timing)
+        if (ports.evt_count[5] < model.n_msn_bad || ports.evt_count[5] > n_msn_wrong) begin
+            omr_log::error("ACK_EVT_MSN", $sformatf(
+                           {
+                               "evt 5 (MSN check failed) counted %0d: writing jobs with a wrong ",
+                               "MSN %0d, responses with a wrong MSN %0d"
+                           },
+                           ports.evt_count[5],
+                           model.n_msn_bad,
+                           n_msn_wrong
+                           ));
+        end
+        if (ports.evt_count[6] != model.n_replays) begin
+            omr_log::error("ACK_EVT_REPLAY", $sformatf(
+                           "evt 6 (replay) counted %0d, the model's replays %0d",
+                           ports.evt_count[6],
+                           model.n_replays
+                           ));
+        end
+        if (ports.evt_count[3] != model.n_drop_total) begin
+            omr_log::error(
+                "ACK_EVT_DROP", $sformatf(
+                "evt 3 counted %0d, %0d drop reports", ports.evt_count[3], model.n_drop_total));
+        end
+        if (ports.evt_count[4] != model.n_released + model.n_flushed) begin
+            omr_log::error("ACK_EVT_REL", $sformatf(
+                           "evt 4 counted %0d, %0d released + %0d flushed",
+                           ports.evt_count[4],
+                           model.n_released,
+                           model.n_flushed
+                           ));
+        end
         omr_log::info("TEST", $sformatf(
                       {
-                          "%0d records, %0d released, %0d ACK/NAK responses, %0d context reads ",
-                          "(%0d merged), %0d jobs matched with merges (%0d changed the write), ",
-                          "%0d writes (%0d word 9, %0d unchanged), %0d limited by lim, ",
-                          "%0d wakes, %0d CQEs, ",
-                          "%0d drops, %0d other headers, %0d responses out of order, ",
-                          "sent held %0d cycles, rxrsp held %0d cycles, evt7 %0d"
+                          "%0d writes (%0d jobs of several events, %0d with a response and a ",
+                          "fire), %0d WQEs released, %0d flushed, %0d CQEs, %0d wakes (%0d kick), ",
+                          "%0d timer ",
+                          "commands (%0d RNR waits), %0d qperr (6: %0d retry, 7: %0d RNR), %0d ",
+                          "replays, %0d capped, %0d una_psn wraps, %0d MSN mismatches, %0d drops, ",
+                          "%0d flushes, %0d re-reads (%0d segments, %0d with err), %0d paired ",
+                          "ACK+fire, input held %0d/%0d cycles"
                       },
-                      model.n_recs,
-                      model.n_released,
-                      rsps,
-                      reads,
-                      merges,
-                      model.n_jobs_merged,
-                      model.n_merge_effect,
                       model.n_writes,
-                      model.n_w9,
-                      model.n_nochange,
-                      model.n_limited,
-                      model.n_wakes,
+                      model.n_jobs_multi,
+                      model.n_jobs_fire_ack,
+                      model.n_released,
+                      model.n_flushed,
                       model.n_cqes,
-                      model.n_drops,
-                      model.n_other,
-                      ctx.n_ooo,
-                      ports.n_sent_held,
+                      model.n_wakes,
+                      model.n_kicks,
+                      model.n_tmr,
+                      model.n_rnr_wait,
+                      model.n_qperr,
+                      model.n_retry_exh,
+                      model.n_rnr_exh,
+                      model.n_replays,
+                      model.n_capped,
+                      model.n_wrap,
+                      model.n_msn_bad,
+                      model.n_drop_total,
+                      n_flush_sent,
+                      mem.n_req,
+                      mem.n_segs,
+                      mem.n_err_req,
+                      ports.n_pairs,
                       ports.n_hdr_held,
-                      ports.evt_count[7]
+                      ports.n_fire_held
                       ));
-        if (ports.n_hdr_held != 0 && ports.evt_count[7] == 0) begin
-            omr_log::error("ACK_EVT", "input held but event 7 never pulsed");
-        end
-        if (mode == "merge") begin
-            $display("MEASURE merges %0d responses merged, %0d merges changed a write-back",
-                     merges, model.n_merge_effect);
-            if (merges == 0 || model.n_merge_effect == 0) begin
-                omr_log::error("ACK_MERGE_NOT_REACHED", $sformatf(
-                               "%0d merged responses, %0d that changed a write-back",
-                               merges,
-                               model.n_merge_effect
-                               ));
-            end
-        end
-        if (mode == "wake") begin
-            $display("MEASURE wakes %0d merged, %0d write-backs in the cycle their QP's wake left",
-                     model.n_wake_merged, model.n_wake_race);
-            if (model.n_wake_merged == 0 || model.n_wake_race == 0) begin
-                omr_log::error("ACK_WAKE_NOT_REACHED", $sformatf(
-                               "%0d merged wakes, %0d write-backs as their QP's wake left",
-                               model.n_wake_merged,
-                               model.n_wake_race
-                               ));
-            end
-        end
-        if (mode == "random") begin
-            if (model.n_limited == 0 || ctx.n_ooo == 0 || model.n_drops == 0 ||
-                model.n_other == 0 || model.n_cqes == 0 || model.n_wakes == 0) begin
-                omr_log::error("ACK_NOT_REACHED", "a case of the random test was never reached");
-            end
-        end
+        case (mode)
+            "merge":
+            if (model.n_jobs_multi == 0)
+                omr_log::error("ACK_NOT_REACHED", "no job held two or more events");
+            "retry":
+            if (model.n_retry_exh == 0 || model.n_replays == 0)
+                omr_log::error("ACK_NOT_REACHED", "no retry exhaustion or no replay");
+            "rnr":
+            if (model.n_rnr_exh == 0 || model.n_rnr_wait < 8)
+                omr_log::error("ACK_NOT_REACHED", "no RNR exhaustion or few RNR waits");
+            "remote":
+            if (!model.qperr_by_status.exists(
+                    9
+                ) || !model.qperr_by_status.exists(
+                    4
+                ) || !model.qperr_by_status.exists(
+                    5
+                ))
+                omr_log::error("ACK_NOT_REACHED", "not every remote NAK's QP error reached");
+            "flush":
+            if (model.n_flushed == 0 || n_flush_sent == 0)
+                omr_log::error("ACK_NOT_REACHED", "no WQE flushed");
+            "race":
+            if (ports.n_pairs == 0 || model.n_jobs_fire_ack == 0)
+                omr_log::error("ACK_NOT_REACHED", "no ACK and fire together, or never merged");
+            "axierr":
+            if (!model.qperr_by_status.exists(8))
+                omr_log::error("ACK_NOT_REACHED", "no qperr 8 after a re-read error");
+            "msn": if (model.n_msn_bad == 0) omr_log::error("ACK_NOT_REACHED", "no MSN mismatch");
+            "wrap", "random":
+            if (model.n_wrap == 0 || model.n_released == 0 || model.n_replays == 0)
+                omr_log::error("ACK_NOT_REACHED", "no una_psn wrap, release or replay");
+            default: ;
+        endcase
     endfunction
 endclass

@@ -1,6 +1,6 @@
 // tb_ack_handler: top of the requester ACK handling unit test. CONFIG selects the parameters of
-// a shipped configuration: 0 enclosure-100g (16,384 QPs, 1,024 outstanding-WQE records),
-// 1 boot-25g (64 QPs, 128 records); 8 job slots and a 4-entry wake FIFO in both (the unit's
+// a shipped configuration: 0 enclosure-100g (16,384 QPs, 512-bit DMA data), 1 boot-25g (64
+// QPs, 128-bit); 8 job slots, 8 segments per re-read, 4-entry output queues (the unit's
 // defaults). core_clk with a power-on reset ORed with the omr_clk_if reset request. The
 // design's bound checkers come with their files in files.f; the test is ack_test.
 `include "omr_defs.vh"
@@ -13,9 +13,10 @@ module tb_ack_handler #(
 
     localparam int NUM_QP = `OMR_CFG_SEL(CONFIG, 16384, 64);
     localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
-    localparam int NUM_CELLS = `OMR_CFG_SEL(CONFIG, 1024, 128);
+    localparam int DATA_W = `OMR_CFG_SEL(CONFIG, 512, 128);
     localparam int NJOBS = 8;
-    localparam int WAKE_DEPTH = 4;
+    localparam int READ_SEGS = 8;
+    localparam int OUT_DEPTH = 4;
 
     logic clk;
     logic por;
@@ -47,37 +48,39 @@ module tb_ack_handler #(
     assign aif.ctx_req_qpn[15:QPN_W] = '0;
     assign aif.cqe_qpn[15:QPN_W]     = '0;
     assign aif.wake_qpn[15:QPN_W]    = '0;
+    assign aif.tmr_qpn[15:QPN_W]     = '0;
+    assign aif.qperr_qpn[15:QPN_W]   = '0;
     assign aif.drop_qpn[15:QPN_W]    = '0;
 
     omr_ack_handler #(
-        .CONFIG    (CONFIG),
-        .NUM_QP    (NUM_QP),
-        .QPN_W     (QPN_W),
-        .NUM_CELLS (NUM_CELLS),
-        .NJOBS     (NJOBS),
-        .WAKE_DEPTH(WAKE_DEPTH)
+        .CONFIG   (CONFIG),
+        .NUM_QP   (NUM_QP),
+        .QPN_W    (QPN_W),
+        .DATA_W   (DATA_W),
+        .NJOBS    (NJOBS),
+        .READ_SEGS(READ_SEGS),
+        .OUT_DEPTH(OUT_DEPTH)
     ) dut (
         .clk               (clk),
         .rst               (rst),
-        .s_sent_valid      (aif.sent_valid),
-        .s_sent_ready      (aif.sent_ready),
-        .s_sent_qpn        (aif.sent_qpn[QPN_W-1:0]),
-        .s_sent_last_psn   (aif.sent_last_psn),
-        .s_sent_wqe_idx    (aif.sent_wqe_idx),
-        .s_sent_nseg       (aif.sent_nseg),
-        .s_sent_wr_id      (aif.sent_wr_id),
-        .s_sent_opcode     (aif.sent_opcode),
-        .s_sent_signaled   (aif.sent_signaled),
-        .s_sent_byte_len   (aif.sent_byte_len),
         .s_rxrsp_hdr_valid (aif.hdr_valid),
         .s_rxrsp_hdr_ready (aif.hdr_ready),
         .s_rxrsp_hdr_qpn   (aif.hdr_qpn[QPN_W-1:0]),
         .s_rxrsp_hdr_opcode(aif.hdr_opcode),
         .s_rxrsp_hdr_psn   (aif.hdr_psn),
         .s_rxrsp_hdr_synd  (aif.hdr_synd),
+        .s_rxrsp_hdr_msn   (aif.hdr_msn),
         .s_rxrsp_data_valid(aif.data_valid),
         .s_rxrsp_data_ready(aif.data_ready),
         .s_rxrsp_data_last (aif.data_last),
+        .s_tmr_fire_valid  (aif.fire_valid),
+        .s_tmr_fire_ready  (aif.fire_ready),
+        .s_tmr_fire_qpn    (aif.fire_qpn[QPN_W-1:0]),
+        .s_tmr_fire_kind   (aif.fire_kind),
+        .s_flush_valid     (aif.flush_valid),
+        .s_flush_ready     (aif.flush_ready),
+        .s_flush_qpn       (aif.flush_qpn[QPN_W-1:0]),
+        .s_flush_status    (aif.flush_status),
         .m_ctx_req_valid   (aif.ctx_req_valid),
         .m_ctx_req_ready   (aif.ctx_req_ready),
         .m_ctx_req_qpn     (aif.ctx_req_qpn[QPN_W-1:0]),
@@ -89,6 +92,17 @@ module tb_ack_handler #(
         .s_ctx_rsp_ready   (aif.ctx_rsp_ready),
         .s_ctx_rsp_tag     (aif.ctx_rsp_tag),
         .s_ctx_rsp_data    (aif.ctx_rsp_data),
+        .m_rd_req_valid    (aif.rd_req_valid),
+        .m_rd_req_ready    (aif.rd_req_ready),
+        .m_rd_req_addr     (aif.rd_req_addr),
+        .m_rd_req_len      (aif.rd_req_len),
+        .m_rd_req_tag      (aif.rd_req_tag),
+        .s_rd_data_valid   (aif.rd_data_valid),
+        .s_rd_data_ready   (aif.rd_data_ready),
+        .s_rd_data_data    (aif.rd_data_data[DATA_W-1:0]),
+        .s_rd_data_last    (aif.rd_data_last),
+        .s_rd_data_tag     (aif.rd_data_tag),
+        .s_rd_data_err     (aif.rd_data_err),
         .m_scqe_valid      (aif.cqe_valid),
         .m_scqe_ready      (aif.cqe_ready),
         .m_scqe_cqn        (aif.cqe_cqn),
@@ -104,15 +118,24 @@ module tb_ack_handler #(
         .m_wake_valid      (aif.wake_valid),
         .m_wake_ready      (aif.wake_ready),
         .m_wake_qpn        (aif.wake_qpn[QPN_W-1:0]),
+        .m_wake_kick       (aif.wake_kick),
+        .m_tmr_cmd_valid   (aif.tmr_valid),
+        .m_tmr_cmd_ready   (aif.tmr_ready),
+        .m_tmr_cmd_qpn     (aif.tmr_qpn[QPN_W-1:0]),
+        .m_tmr_cmd_op      (aif.tmr_op),
+        .m_tmr_cmd_code    (aif.tmr_code),
+        .m_qperr_valid     (aif.qperr_valid),
+        .m_qperr_ready     (aif.qperr_ready),
+        .m_qperr_qpn       (aif.qperr_qpn[QPN_W-1:0]),
+        .m_qperr_status    (aif.qperr_status),
         .m_qps_drop_valid  (aif.drop_valid),
         .m_qps_drop_qpn    (aif.drop_qpn[QPN_W-1:0]),
-        .init_done         (aif.init_done),
         .evt               (aif.evt)
     );
 
     initial begin
         ack_test t;
-        t = new(ci, aif, NUM_QP, NUM_CELLS, NJOBS);
+        t = new(ci, aif, NUM_QP, DATA_W, NJOBS, READ_SEGS);
         t.run();
     end
 endmodule
