@@ -6,6 +6,9 @@ dv/env/if/omr_axi_if.sv
 dv/env/if/omr_axil_if.sv
 dv/env/if/omr_axis_if.sv
 dv/env/omr_dv_pkg.sv
+dv/assertions/omr_retx_timer_chk.sv
+dv/assertions/omr_fifo_sync_chk.sv
+dv/assertions/omr_ram_1r1w_chk.sv
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_fifo_sync.v
 rtl/retx/omr_retx_timer.v
