@@ -164,7 +164,7 @@ class ack_model extends omr_component;
         rseq  = L[991:990];
         retx  = L[1007:992];
         naks  = L[1023:1008];
-        mtu   = 128 << int'(L[14:12]);
+        mtu   = ack_qp::clamp_mtu(L[14:12]);
         // a flush job (alone in its job)
         if (evs.size() == 1 && evs[0].kind == ack_evt::E_FLUSH) begin
             bit [15:0] pi;

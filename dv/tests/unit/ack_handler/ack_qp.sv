@@ -32,8 +32,17 @@ class ack_qp;
     function bit [2:0] mtu_code();
         return line[14:12];
     endfunction
+    // The MTU as the segmenter uses it: 128 << code clamped to 256 .. MAX_MTU
+    static int unsigned max_mtu = 4096;
     function int unsigned mtu();
-        return 128 << mtu_code();
+        return clamp_mtu(line[14:12]);
+    endfunction
+    static function int unsigned clamp_mtu(bit [2:0] code);
+        int unsigned m;
+        m = 128 << code;
+        if (m < 256) m = 256;
+        if (m > max_mtu) m = max_mtu;
+        return m;
     endfunction
     function bit [2:0] retry_limit();
         return line[42:40];

@@ -600,7 +600,7 @@ class ack_test extends omr_test;
         wait_reset();
         foreach (all[i]) begin
             ack_wqe w;
-            all[i].line[14:12] = 3'd1;  // 256-byte MTU: a 64-byte Write is one packet
+            all[i].line[14:12] = 3'd1;  // a 64-byte Write is one packet
             post(all[i], 1);
         end
         repeat (20) @(posedge clk_vif.clk);
