@@ -183,7 +183,7 @@ class ack_test extends omr_test;
     endfunction
 
     // The completion unit's error path: a qperr moves the QP to the error state (word 0) at
-    // once; its flush is sent when the QP's inputs and outputs are quiet
+    // once; its flush is sent when the QP's outputs are all seen and every port is quiet
     protected function void error_path();
         for (int i = live.size() - 1; i >= 0; i--) begin
             ack_qp p;
@@ -195,7 +195,9 @@ class ack_test extends omr_test;
         if (flush_todo.size() != 0) begin
             int unsigned q;
             q = flush_todo[0];
-            if (!model.busy(q) && ports.idle()) begin
+            // sent when every earlier event of the QP has been taken and its job done (ports
+            // quiet), so the flush job's context read follows theirs
+            if (!model.busy(q) && ports.idle() && quiet > 100) begin
                 ack_evt e;
                 void'(flush_todo.pop_front());
                 e        = ack_evt::make(q, ack_evt::E_FLUSH);
