@@ -266,59 +266,73 @@ runs the environment without the DUT (:doc:`verification`, "Self-tests of the en
 Requester ACK handling (``ack_handler``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_ack_handler`` (``CONFIG`` 0 and 1, 8 job slots, 4 wake entries) runs ``omr_ack_handler``
-with its bound checkers and those of its cells (multi-queue, FIFOs, skid buffer, priority
-encoders, RAMs). The test plays the segmenter, the peer, the context cache and the completion
-unit and scheduler; its reference model (``ack_model``) is written from
-:doc:`units/ack` and the streams of :doc:`architecture`, never from the RTL.
+``tb_ack_handler`` (``CONFIG`` 0 and 1 with the unit's defaults: 8 or 4 job slots, 4 KB or 1 KB
+``MAX_MTU``, 8 segments per re-read, 4-entry output queues) runs ``omr_ack_handler`` with its
+bound checkers and those of its cells. The test plays the segmenter and register file (WQEs of 1
+to 5 segments written into each QP's send queue in DRAM, opcodes 0 to 4, lengths 0 to 4 MTUs,
+random signaling, ``nseg`` 0 now and then; ``next_psn`` and ``sq_pi`` raised in the context), the
+peer (cumulative, partial, duplicate and stale ACKs with their MSN, sequence NAKs, codes above 3,
+RNR NAKs, remote error NAKs, Read response headers with payload beats and reserved syndromes),
+the timer (fires of both kinds, stale ones too), the completion unit's error path (on each
+``qperr`` the QP's state set to error and a flush with the cause; a later doorbell flushed with
+status 3), the context cache (random latency, out of order across QPs) and the DMA read client
+(``ack_mem``: DRAM holding the send queues, random latency and ready, data in request order,
+``err`` on demand), with random ready on every output. PSNs start within 30 of 2^24 and SQ
+indices within 12 of 2^16 on most QPs; MTU codes 0 to 5 (clamped as the segmenter does). The
+reference model (``ack_model``) is written from :doc:`units/ack` and the streams of
+:doc:`architecture`, never from the RTL.
 
-Stimulus: up to 200 QPs (60 at boot-25g), their PSNs and SQ indices starting just below the
-wrap; WQEs of 1 to 4 packets and 1 to 5 segments, random signaling and opcodes; a WQE's last
-packet counts as sent only after its record was accepted (sent-record ordering), so records
-arrive ahead of the ACKs that cover them and partial ACKs precede records; partial, full,
-duplicate and stale ACKs, sequence-error and other NAKs, RNR NAKs, Read response headers with
-payload beats and reserved syndromes; three QPs not in ready-to-send; a quiet phase of ACKs and
-NAKs past every PSN sent; context reads with random latency (8 to 40 cycles, one in ten 150 more,
-or 8 to 200), answered out of order across QPs and in order per QP, random ready on the context
-port, ``scqe`` and ``wake``; random initial state.
-
-Checks: each context write against the job outcome computed from the line the job read and the
-responses it can hold (mask, every bit of words 9 and 15); each send CQE (CQ, QP, ``wr_id``,
-length, opcode 0/2/4 from the WQE opcode, status 0, flags 0, ``wqe_idx``) in per-QP WQE order,
-once, only for a signaled WQE an accepted response covers, and all of them by the end; the wake
-stream in every cycle against a model of the specified wake FIFO (an entry per word-9
-write-back, pushed in the cycle the write is accepted, merged exactly when the tail entry is for
-the same QP and stays after the cycle, valid while an entry is held), none left at the end; one
-drop report per response to a QP not in
-ready-to-send and no write for it; ``s_sent_ready`` low during the init walk, high while a record
-is free, low only when all ``NUM_CELLS`` are held; ``s_ctx_rsp_ready`` and
-``s_rxrsp_data_ready`` always high; read tags name a job slot with no read in flight; at the
-end, each QP's ``una_psn``, ``sq_done`` and NAK count against an order-independent summary of
-all its responses, and the totals of events 0 to 6.
+Checks: each context write (mask of words 9 and 15, every bit) against the outcome the document
+defines for a job, computed from the line the job read and the events it holds; as merges depend
+on timing, the model searches the QP's pending events for a split the document allows (jobs that
+wrote nothing on the lines they read, then the writing job), keeps every place the events not yet
+taken may start, and fails when none fits. Each send CQE (CQ, QP, ``wr_id``, length, opcode
+0/2/4, status 0 or the flush's cause then 3, ``imm``, flags and ``wait_seq`` 0, ``wqe_idx``) in
+per-QP order, once; each timer command (op and code) and QP error (status) in order after its
+write; each wake after its write, merged ones with ``kick`` ORed, none spurious; one drop report
+per response to a QP not in ready-to-send; ``s_ctx_rsp_ready`` and ``s_rxrsp_data_ready``
+always high; re-read requests whole segments inside one ring, tags one per job; the header
+taken before the fire presented with it; events 3, 4, 5 (MSN check, within bounds) and 6
+against the model; at the end every posted WQE completed or flushed and ``una_psn`` at
+``next_psn``. Where the document leaves a choice the model accepts each reading: the retry count
+written on retry exhaustion; which merged NAK sets the job's kind (the last, or the first in the
+decision table) and whose RNR code goes with op 2.
 
 Runs (``tests.list``): ``random_enc``, ``random_boot``, ``random_bp_boot`` (heavy
-backpressure); ``merge_enc``, ``merge_boot`` (few QPs, slow reads, dense cumulative ACKs: fail
-unless a job's write-back needed a merged response; then 300 responses for one QP behind one
-900-cycle read: fail unless the job stopped at 255 and a second job read the context);
-``pool_enc``, ``pool_boot`` (records without ACKs: ``s_sent_ready`` must drop after exactly
-``NUM_CELLS``; then ACKs drain the pool while records refill it); ``wake_enc``, ``wake_boot``
-(one QP, wake ready one cycle in 120: fail unless wakes merged and a write-back was accepted in
-the cycle its QP's wake left the FIFO, where it must not merge); ``tput_enc``, ``tput_boot``
-(two one-packet WQEs on each of 255 or 63 QPs, context hits of 8 cycles, all readys high, the
-ACKs back to back: ``MEASURE ack_rate``, cycles from the first ACK accepted to the last
-write-back accepted per ACK, against the unit document's stated goal of at most 4; a miss fails).
+backpressure); ``merge_enc``, ``merge_boot`` (fail unless a job held several events);
+``retry_*`` (qperr 6), ``rnr_*`` (RNR waits, qperr 7, limit 7 infinite), ``remote_*`` (qperr
+9, 4, 5), ``axierr_*`` (qperr 8), each reached or failing; ``flush_*``; ``race_*`` (an ACK and
+a fire of one QP presented in the same cycle, and merged); ``msn_boot``; ``wrap_*`` (every QP
+at the wrap); ``tput_enc``, ``tput_boot``: ``MEASURE ack_rate``, first ACK accepted to last
+write-back per ACK, one one-packet WQE per QP, context hits of 8 cycles, 20-cycle DRAM, against
+at most 5 cycles (the specification's 64-byte Write rate: one packet, hence one ACK, every 5
+cycles); a miss fails.
 
-Where the specification leaves a choice the model accepts each reading, and counts it: a job
-whose boundary passes ``una_psn`` while ``lim`` holds ``una_psn`` and nothing is released may
-write word 9 unchanged (with its wake) or write nothing. A job that writes nothing is not seen at
-the ports; its first response is checked to change nothing when the QP's next job reads.
+Retransmit timer wheel (``retx_timer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Shown to fail: with one line of ``omr_ack_handler`` changed in a copy of the tree (a merge that
-moves the boundary keeps the job's old boundary), seven of the nine runs of the first set fail
-(``ACK_WRITE``: the write-back lacks the merged response); only the throughput runs, which
-merge nothing, pass. With the wake FIFO's "tail stays" condition changed to merge into an entry
-that leaves in the same cycle, ``wake_boot`` and ``wake_enc`` fail (``ACK_WAKE_STREAM``: the model holds a wake
-the stream does not show) while the random runs pass, as that cycle never occurs in them.
+``tb_retx_timer`` (``CONFIG`` 0: 16,384 QPs, 1,024 slots; 1: 64 QPs, 64 slots; 4 fire FIFO
+entries, as ``omr_top`` sets them; one run with 16 slots and 2 entries) runs ``omr_retx_timer``
+with its bound checkers. The test plays the segmenter (arms) and the ACK handling (re-arm,
+disarm, RNR wait, fire ready). The model (``tmr_model``, from :doc:`units/retx`) keeps each QP's
+entry (IDLE, ARMED, TOUCHED, DISARMED) as the entry table defines it and, since a slot's visit is
+seen only through its fire, the set of states the document allows with the cycle window of the
+next visit: a link at cycle ``t`` of ``T = 2^k`` ticks fires in ``t + T P .. t + (T + 1) P``
+(``2T + SLOTS`` ticks for long timeouts) plus the pipeline, never early; the end widened by the
+stalled fire cycles, lost ticks (event 2), a catch-up allowance after them, and 2 cycles per armed
+QP of walk. Checks: every fire (QPN, kind, window) matches a state, none lost, none doubled; at
+most one of arm and command accepted per cycle; readies low until ``init_done`` and never held
+over 12 cycles (not even with the fire FIFO full); the fire stream's protocol; events 0 and 1
+against the fires; no fire while the tick is 0.
+
+Runs: ``basic``, ``rearm`` (re-armed before the timeout again and again, other codes too),
+``disarm``, ``rnr``, ``slot_wide`` (many QPs in one slot at a 512-cycle tick), ``slot_walk``
+(more entries in a slot than a tick walks), ``long`` (several rounds), ``tick`` (4, 16, 7, 64,
+5 cycles, each phase started idle; a new setting may wait for the end of an old tick), ``stop``, ``bp`` (fire ready low for 3,000 and 400 cycles,
+arms and commands going on; fails unless the stall outlasted the FIFO and event 3 pulsed),
+``same`` (an arm and a command for one QP presented together; commands inside the QP's fire
+window, fails unless both orders, fire first and command first, were seen), ``random``; each
+``_enc`` and ``_boot``, plus ``random_small_boot`` and ``bp_small_boot``.
 
 What was run
 ------------

@@ -12,7 +12,7 @@
 //   slot   - many QPs armed back to back with one code: within one tick (one slot) at a long
 //            tick, or over a few short ticks (more entries in a slot than a tick walks);
 //   long   - timeouts of one wheel round and more (several rounds), re-armed now and then;
-//   tick   - phases at different tick settings (4, 16, 7, 5 cycles; +tick0..3), each started
+//   tick   - phases at different tick settings (4, 16, 7, 64, 5 cycles; +tick0..4), each started
 //            with the wheel idle, the new setting allowed to wait for the end of an old tick;
 //   stop   - the tick set to 0 with QPs armed: no fire while stopped, all fire after the
 //            restart, late by the stop;
@@ -485,11 +485,12 @@ class tmr_test extends omr_test;
                 phase_rnr(iters / 4 + 1, ls - 1, ls + 1);
             end
             "tick": begin
-                int unsigned ticks[4] = '{4, 16, 7, 5};
+                int unsigned ticks[5] = '{4, 16, 7, 64, 5};
                 void'($value$plusargs("tick0=%d", ticks[0]));
                 void'($value$plusargs("tick1=%d", ticks[1]));
                 void'($value$plusargs("tick2=%d", ticks[2]));
                 void'($value$plusargs("tick3=%d", ticks[3]));
+                void'($value$plusargs("tick4=%d", ticks[4]));
                 foreach (ticks[i]) begin
                     set_tick(ticks[i]);
                     phase_basic(iters / 2, 1, 4);
