@@ -266,7 +266,7 @@ runs the environment without the DUT (:doc:`verification`, "Self-tests of the en
 Requester ACK handling (``ack_handler``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_ack_handler`` (``CONFIG`` 0 and 1 with the unit's defaults: 8 or 4 job slots, 4 KB or 1 KB
+``tb_ack_handler`` (``CONFIG`` 0 and 1 with the unit's defaults: 32 or 4 job slots, 4 KB or 1 KB
 ``MAX_MTU``, 8 segments per re-read, 4-entry output queues) runs ``omr_ack_handler`` with its
 bound checkers and those of its cells. The test plays the segmenter and register file (WQEs of 1
 to 5 segments written into each QP's send queue in DRAM, opcodes 0 to 4, lengths 0 to 4 MTUs,

@@ -1,5 +1,5 @@
 // tb_ack_handler: top of the requester ACK handling unit test. CONFIG selects the parameters of
-// a shipped configuration: 0 enclosure-100g (16,384 QPs, 512-bit DMA data, 4 KB MTU, 8 job
+// a shipped configuration: 0 enclosure-100g (16,384 QPs, 512-bit DMA data, 4 KB MTU, 32 job
 // slots), 1 boot-25g (64 QPs, 128-bit, 1 KB, 4 slots); 8 segments per re-read, 4-entry output
 // queues (the unit's defaults). core_clk with a power-on reset ORed with the omr_clk_if reset request. The
 // design's bound checkers come with their files in files.f; the test is ack_test.
@@ -15,7 +15,7 @@ module tb_ack_handler #(
     localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
     localparam int DATA_W = `OMR_CFG_SEL(CONFIG, 512, 128);
     localparam int MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
-    localparam int NJOBS = `OMR_CFG_SEL(CONFIG, 8, 4);
+    localparam int NJOBS = `OMR_CFG_SEL(CONFIG, 32, 4);
     localparam int READ_SEGS = 8;
     localparam int OUT_DEPTH = 4;
 
