@@ -153,9 +153,10 @@ where a line names another run:
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
 request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`); the requester ACK handling takes 3.15 cycles per ACK at enclosure-100g
-(510 ACKs on 255 QPs) and 3.25 at boot-25g (126 on 63), context hits of 8 cycles, against the
-unit document's goal of at most 4 (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+(`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
+(256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g (63 on 63, 4 slots; **missed**),
+context hits of 8 cycles and 20-cycle DRAM for the WQE re-read, against at most 5, the
+specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
@@ -252,10 +253,24 @@ Known weaknesses (found by review or tests, not fixed):
   write-backs for 2,877 responses at one per 1.1 cycles, 213 for 2,871 at one per 5.4;
   `unit/ack_handler` `+test=wake +wake_pct=100 +lat_max=8 +rsp_pct=90`, or `20`), against 20
   cycles from an ACK to its write-back on an idle unit (L + 12 in the unit's document).
-- Requester ACK handling unit test: not run are reset under traffic, NAK codes 4 to 31 and ACKs
-  with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
-  the range apart; the input's hold rule is checked only through its effects (merges, the
-  255-response limit).
+- Requester ACK handling, found by its unit test (`unit/ack_handler`, listed in
+  dv/tests/known_failures.txt): the input changes its pick between a header and a timer fire
+  while its skid buffer waits (the buffer's checker stops `random_boot`); a job whose decision
+  is an RNR wait, a replay or a QP error also sends a wake when it released WQEs, where the
+  unit's document takes only the first case of its decision table (most runs); the flush job
+  writes `una_wqe_psn` advanced by the flushed WQEs, where the document writes it unchanged
+  (`retry`, `rnr`, `axierr`, `race_boot`); boot-25g takes 11.06 cycles per ACK (4 job slots)
+  against at most 5 (`tput_boot`; enclosure-100g 2.44 with 32 slots).
+- Requester ACK handling unit test: the document leaves open, and the model accepts either
+  reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
+  the retry count written on retry exhaustion; not run are reset under traffic and Read
+  responses (not built); nak_count near saturation is not started (it would hide merged NAKs
+  from the words the model matches).
+- Retransmit timer wheel, found by its unit test: a tick lowered below the running count (64 to
+  5 cycles) stalls the wheel until the 16-bit tick count wraps (`unit/retx_timer/tick_enc`,
+  `tick_boot`); at a tick of 2 cycles the wheel loses ticks all the time and fires almost
+  nothing (not in the test lists: the document states no shortest tick); the pending-tick cap
+  is 30 at boot-25g (SLOTS / 2 - 2) where the document says 255.
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
