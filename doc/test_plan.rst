@@ -308,6 +308,12 @@ write-back per ACK, one one-packet WQE per QP, context hits of 8 cycles, 20-cycl
 at most 5 cycles (the specification's 64-byte Write rate: one packet, hence one ACK, every 5
 cycles); a miss fails.
 
+Shown to fail: with one line of ``omr_ack_decide`` changed in a copy of the tree (retry
+exhaustion one retry early, ``>=`` for ``>``), ``retry_boot`` and ``random_bp_boot`` fail
+(``ACK_WRITE``), run with the diagnostic knobs ``+diag_flush_una +diag_wake_prog`` (which take
+the RTL's reading of the two points where it differs from the document, listed in the known
+failures) and passing with them on the unchanged tree.
+
 Retransmit timer wheel (``retx_timer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -332,7 +338,17 @@ Runs: ``basic``, ``rearm`` (re-armed before the timeout again and again, other c
 arms and commands going on; fails unless the stall outlasted the FIFO and event 3 pulsed),
 ``same`` (an arm and a command for one QP presented together; commands inside the QP's fire
 window, fails unless both orders, fire first and command first, were seen), ``random``; each
-``_enc`` and ``_boot``, plus ``random_small_boot`` and ``bp_small_boot``.
+``_enc`` and ``_boot``, plus ``random_small_boot`` and ``bp_small_boot``, and ``basic_t64_*``,
+``rearm_t64_boot``, ``same_t64_boot`` at a 64-cycle tick (at 8 cycles the visit-to-fire
+pipeline hides a fire one tick early).
+
+Shown to fail, with one line of ``omr_retx_timer`` changed in a copy of the tree (boot-25g
+runs): the link slot one tick short (``cur + 2^k`` instead of ``cur + 2^k + 1``) fails
+``basic_t64``, ``rearm_t64``, ``same_t64``, ``slot_wide`` and ``tick`` (``TMR_FIRE_EARLY``) and
+passes the runs at an 8-cycle tick, which is why the 64-cycle runs exist; an arm of an ARMED
+entry taken as a re-arm while an arm of a DISARMED one is ignored fails ``basic``, ``disarm``,
+``same``, ``random`` (``TMR_FIRE_LATE``, ``TMR_FIRE_LOST``, ``TMR_FIRE_STATE``); long timeouts
+firing one round early (age 1 for 2) fail ``long`` and ``random`` (``TMR_FIRE_EARLY``).
 
 What was run
 ------------
