@@ -140,6 +140,48 @@ Test                    Stimulus                                                
 ``sched_drr``           quanta 1:2:3:4, 12 QPs per class with burst 1, one-packet    boot
                         64-byte Writes, MAC always ready; then SCHED_CTRL freeze,
                         Writes rung on six QPs, and single steps
+``send_basic``          Send and Send with immediate mixed with Writes and Writes    boot
+                        with immediate on a Go-Back-N pair (A to B) and a selective-
+                        repeat pair (B to A, initial PSN 0xFFFFF0): lengths 0, 1,
+                        63, MTU - 1, MTU, MTU + 1, 3 MTU + 17, 16 KB + 5, 0 to 4
+                        send SGEs, receive WQEs of 1 to 16 SGEs (zero-length SGEs
+                        included) up to 64 bytes longer than the message
+``send_random``         random Writes, Writes with immediate, Sends and Sends with   both
+                        immediate on the same pairs, both directions, 8 pairs (4
+                        at enclosure-100g): 0 B to 64 KB (16 KB), 1 to 16 send and
+                        receive SGEs, every MTU, both policies, PSNs near the wrap,
+                        duplicated frames
+``send_rnr``            Sends, a Send with immediate, a three-packet Send and a      boot
+                        Write with immediate posted with no receive WQE: the RNR
+                        NAK, then the receive WQE posted after the first or second
+                        RNR NAK, and completion by the requester's retry; Writes
+                        on two more pairs meanwhile; one pair with rnr_limit 1 and
+                        no receive WQE ends with status 7 and WR_FLUSH
+``retx_random``         random Writes and Writes with immediate under random drops,  both
+                        corruptions, duplicates and reorders of request frames and
+                        drops of ACK frames in both directions, every QP with a
+                        short timeout: ``retx_gbn_boot`` all Go-Back-N,
+                        ``retx_sr_boot`` all selective repeat (plus the PSN-wrap
+                        pair), ``retx_random_enc`` both policies; full delivery,
+                        byte-exact memory, every CQE once
+``retx_exhaust``        one pair's peer unplugged (every frame to it dropped),       boot
+                        retry limit 2: status 6 on its first WQE, WR_FLUSH on the
+                        others and on one posted after the error, the first PSN
+                        resent exactly twice, nothing sent after the error CQE; four
+                        other pairs complete exactly
+``tput_sr_loss``        4 KB Writes on 16 fresh pairs per phase, MAC paced at        enc
+                        100 Gb/s: selective repeat loss-free, selective repeat with
+                        one drop per 1,000 request frames, Go-Back-N with the same
+                        drops; goodput of each phase
+``read_resp``           the test as B's requester peer: READ_REQ frames into B on    both
+                        three QPs (MTU 256 Go-Back-N, 1,024 selective repeat across
+                        the PSN wrap, the largest MTU), lengths 0 to 64 KB + 7, a
+                        Write after some Reads, pipelined Reads; ``_boot``: a burst
+                        of 400 one-MTU Reads (read-request table full) and the
+                        resent Reads after its RNR NAK
+``read_dup``            a 48-packet Read duplicated after 1, 2 and 3 of its          boot
+                        responses have left B (while it is being sent); a duplicate
+                        of a completed Read; a new Read after the duplicates
 ======================= ============================================================ ==========
 
 Every top-level test also compares the responders with the reference model's responder
@@ -151,8 +193,23 @@ the ack-request bit or filling a gap) must appear in order among each QP's ACK f
 other NAK; a sequence-error NAK is an error at once for a QP whose request frames the link
 never reordered, dropped or corrupted. These comparisons are skipped once a test abandons QPs
 (resets) or a QP leaves the model (an RNR NAK, a Send or Read request), and in tests that read
-no counters at the end (``rx_*``, ``regs_check``), which judge B's responses themselves. Every
-targeted rule of the link model must fire.
+no counters at the end (``rx_*``, ``regs_check``, ``read_*``), which judge B's responses
+themselves. Every targeted rule of the link model must fire.
+
+The runs of this round's features (``send_*``, ``retx_*``, ``tput_sr_loss_enc``, ``read_*``)
+switch the environment to the features they need: ``enable_recv()`` (the responder serves Send;
+a Write with immediate's receive CQE carries its receive WQE's wr_id; the earlier runs keep
+expecting wr_id 0 until the receive-WQE path is merged) and ``enable_retx()`` (the scoreboard
+accepts resends: a request frame is either the next PSN never sent of its connection, in the
+model's order, or a PSN already sent, compared field by field with its prediction, the
+ack-request bit judged only on last packets; the model lets a message that needs a receive WQE
+wait for one posted later; the responder model keeps predicting a QP through an RNR NAK, which
+starts a NAK episode). They also turn off check_frames.py's ``--sequence`` (a resend breaks
+the PSN progression it checks; the scoreboard checks the order of new PSNs instead). Error
+completions (``retx_exhaust``, ``send_rnr``): every WQE of the victim QP, signaled or not,
+completes with an error CQE, the first with the cause and the rest with WR_FLUSH, compared in
+every field but byte_len; its packets may stop anywhere and its destination must be unwritten
+or correct.
 
 Corner cases of the specification
 ---------------------------------
@@ -173,11 +230,31 @@ PSN wrap inside a selective-repeat window       ``write_random``: pair 9/11 star
                                                 back behind PSN 0
 many QPs at once                                ``write_random`` (12 pairs, both directions),
                                                 ``tput_*`` (64 to 1,024 pairs)
-an ACK arriving in the cycle its timer fires    not reached: the retransmit timer is not built
+an ACK arriving in the cycle its timer fires    ``retx_gbn_boot``, ``retx_sr_boot`` (fail
+                                                unless reached): the probe bound into the ACK
+                                                handling (``dv/tests/top/omr_tb_probes.sv``)
+                                                counts the cycles in which ``s_rxrsp_hdr_valid``
+                                                and ``s_tmr_fire_valid`` are both high with the
+                                                same QPN (an ACK presented in the cycle its QP's
+                                                timer fires, whichever is taken first); without
+                                                the timer stream in the RTL the probe is not
+                                                bound and the runs fail
+PSN wrap inside a selective-repeat window with  ``retx_sr_boot`` (fails unless reached): pair
+a loss inside it                                9/11, initial PSN 0xFFFFF0, a 32-packet Write,
+                                                PSN 0xFFFFFE dropped by a rule; reached when its
+                                                resend is seen on A's TX after a PSN past the
+                                                wrap was sent; exactly one resend required
 a context write-back racing a new miss on the   context cache unit test (``ctx_race``); at the
 same QP                                         top level ``tput_ctx_miss`` evicts, without a
                                                 directed race
-a duplicate Read while its response is sent     not reached: Read is not built
+a duplicate Read while its response is sent     ``read_dup_boot`` (fails unless reached): the
+                                                duplicate READ_REQ's last beat went into B with
+                                                at least one and fewer than all of the Read's
+                                                response frames seen on B's TX stream
+retry exhaustion while other QPs complete       ``retx_exhaust_boot``
+the read-request table full                     ``read_resp_boot``: RNR NAK at the first Read
+                                                refused, none for those behind it
+a receive WQE posted after the RNR NAK          ``send_rnr_boot``
 PSN 2^23 behind and 2^23 - 1 ahead of e         ``rx_protocol`` (duplicate and out of sequence)
 runts of every length after other frames        ``rx_runt``
 reset cutting AXI4-Lite and AXI4 in flight      ``write_reset_cut`` (checked to have cut them)
@@ -191,10 +268,13 @@ Cover points
 
 ``omr_top_cov`` (``dv/env/cov/``), sampled in every top-level test:
 
-- ``cg_msg``: WQE opcode (Write, Write with immediate) x MTU (256 to 4,096) x SGE count (0, 1,
+- ``cg_msg``: WQE opcode (Write, Write with immediate, Send, Send with immediate) x MTU (256 to 4,096) x SGE count (0, 1,
   2, 3-6, 7-10, 11-14, 15-16), one sample per posted message;
-- ``cg_pkt``: packet opcode (first, middle, last, last with immediate, only, only with
-  immediate) x MTU, one sample per request packet seen on the wire;
+- ``cg_pkt``: packet opcode (Write and Send: first, middle, last, last with immediate, only,
+  only with immediate) x MTU, one sample per request packet seen on the wire (its first
+  transmission);
+- ``cg_resend``: resends on the wire x retransmission mode x first packet of its message or
+  not, one sample per resent request packet;
 - ``cg_psn``: PSN wrap (none, inside a message, at a message start) x retransmission mode;
 - ``cg_ack``: ACK and NAK kinds (ACK, RNR NAK, sequence error, invalid request, remote access,
   remote operational), one sample per ACK frame on the wire;
@@ -227,8 +307,11 @@ specification's (requirements, Targets), at enclosure-100g:
 - ``tput_64b_256qp``: at least one packet every 5 core_clk cycles;
 - ``tput_ctx_miss_ratio``: throughput with 1,024 QPs against 512 context entries at least 90 %
   of the all-hit case;
-- selective repeat at one drop per 1,000 packets, goodput at least 90 % of the loss-free rate:
-  not measured, retransmission is not built.
+- ``tput_sr_loss_goodput``: selective repeat with one drop per 1,000 request frames (frames
+  1,000, 2,000, ... of the phase dropped by targeted rules), goodput (payload bytes over the
+  time from the doorbells to the last message complete) at least 90 % of the loss-free
+  selective-repeat phase's, over at least 1,000 4 KB Writes; the Go-Back-N figure under the
+  same drops is printed beside it in the MEASURE note (no target).
 
 Two tests measure functions of the specification rather than its Targets, and fail on a miss
 (printing ``MEASURE <name> <figure> ... : met`` or ``MISSED``):

@@ -270,6 +270,40 @@ Delivered frames are copies. Counters ``n_in``, ``n_out``, ``n_drop``, ``n_dup``
 ``n_corrupt`` per direction; ``history_size()`` and ``history(i)`` list every impairment (direction,
 frame number, action); ``reset_counts()`` restarts the numbering and clears the targets.
 
+The top-level link (``omr_top_link``, ``dv/tests/top``) adds rules by content (direction,
+destination QPN, PSN, action; each fires once and must fire), limits random reorders to the
+QPNs in ``reorder_ok`` and random drops and corruptions to those in ``loss_ok`` (request frames),
+drops ACK frames to the QPNs in ``ack_ok`` at ``ack_drop_ppm`` (duplicating them at the
+direction's rate), and ``unplug(dir, qpn)`` drops every frame to a QPN (a peer gone away).
+
+Reference model, scoreboard and retransmission
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference model (``dv/env/model/omr_ref_model.sv``) predicts Write, Write with immediate,
+Send and Send with immediate from the specification: packets (opcodes, PSNs, MSN, remote address
+or Send offset, key, length, immediate, ack-request bit, addressing), the send CQE and the
+receive CQE. A message that needs a receive WQE (Write with immediate, Send) takes the oldest
+receive WQE of the responder QP not yet taken; a Send's payload is placed across that WQE's SGEs
+in order (zero-length SGEs skipped), and its receive CQE carries the WQE's wr_id, byte_len, the
+immediate, RECV or RECV_IMM and the WQE's RQ index. With ``rnr_retry`` (``enable_retx()``) a
+message posted while no receive WQE is there waits for the next one posted (``bound()`` hands it
+to the scoreboard then). The responder model (``omr_ref_resp.sv``) follows the delivered frames
+through Send packets (the first or only packet takes a receive WQE, else an RNR NAK at ``e``) and,
+with ``rnr_retry``, through the NAK episode an RNR NAK starts.
+
+The scoreboard with ``retx_ok`` accepts resends: every request frame is either the next PSN
+never sent of its connection (new PSNs in the model's order) or a PSN already sent, compared
+field by field with its prediction (the ack-request bit is judged on last packets only); resends
+are counted per QP with the newest new PSN at the time (``resends``), which the corner-case
+checks read. ``close_qp()`` marks a QP errored: a request frame of it more than ``close_grace``
+cycles later fails. Expected error CQEs (``err_cause`` in the environment) are compared in every
+field but byte_len.
+
+Probes (``dv/tests/top/omr_tb_probes.sv``, counters in ``omr_tb_probe_pkg``) are bound into the
+DUTs for corner cases seen only inside: the ACK/timer race probe on the ACK handling's
+``s_rxrsp_hdr_*`` and ``s_tmr_fire_*`` inputs, bound only when the RTL has the timer stream
+(``OMR_CTX_REPLAY_SEQ_LSB`` defined); a test that needs it fails when it is not bound.
+
 Frame dumps and frame checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -3,6 +3,8 @@
 // - cg_pkt: packet opcode x MTU, sampled for every request packet matched on the wire;
 // - cg_psn: PSN wrap (inside a message, at a message start) x retransmission mode, sampled per
 //   message from the packets' PSNs;
+// - cg_resend: resends seen on the wire (a PSN sent again) x retransmission mode x whether the
+//   packet is the first of its message, sampled by the scoreboard;
 // - cg_ack: ACK/NAK kinds (ACK, RNR NAK, NAK sequence error, invalid request, remote access,
 //   remote operational), sampled from every ACK frame on the wire;
 // - cg_ctx: context cache hit, miss and eviction counts (none / some), sampled from the counter
@@ -24,7 +26,9 @@ class omr_top_cov;
     int unsigned hits[string];
 
     covergroup cg_msg;
-        cp_op: coverpoint c_op {bins write = {0}; bins write_imm = {1};}
+        cp_op: coverpoint c_op {
+            bins write = {0}; bins write_imm = {1}; bins send = {2}; bins send_imm = {3};
+        }
         cp_mtu: coverpoint c_mtu {
             bins m256 = {1}; bins m512 = {2}; bins m1024 = {3}; bins m2048 = {4}; bins m4096 = {5};
         }
@@ -48,6 +52,12 @@ class omr_top_cov;
             bins last_imm = {3};
             bins only = {4};
             bins only_imm = {5};
+            bins send_first = {8};
+            bins send_middle = {9};
+            bins send_last = {10};
+            bins send_last_imm = {11};
+            bins send_only = {12};
+            bins send_only_imm = {13};
         }
         cp_mtu: coverpoint c_mtu {
             bins m256 = {1}; bins m512 = {2}; bins m1024 = {3}; bins m2048 = {4}; bins m4096 = {5};
@@ -59,6 +69,14 @@ class omr_top_cov;
         cp_wrap: coverpoint c_wrap {bins none = {0}; bins in_msg = {1}; bins at_start = {2};}
         cp_sr: coverpoint c_sr {bins gbn = {0}; bins sr = {1};}
         x_wrap_mode: cross cp_wrap, cp_sr;
+    endgroup
+
+    int unsigned c_first;
+
+    covergroup cg_resend;
+        cp_sr: coverpoint c_sr {bins gbn = {0}; bins sr = {1};}
+        cp_first: coverpoint c_first {bins first = {1}; bins later = {0};}
+        x_sr_first: cross cp_sr, cp_first;
     endgroup
 
     covergroup cg_ack;
@@ -84,6 +102,7 @@ class omr_top_cov;
         cg_psn = new();
         cg_ack = new();
         cg_ctx = new();
+        cg_resend = new();
     endfunction
 
     protected function void count(string bin);
@@ -101,7 +120,7 @@ class omr_top_cov;
 
     function void sample_msg(omr_ref_msg m, int unsigned mtu_code, bit sr);
         bit wrap_in;
-        c_op   = (m.wqe.opcode == `OMR_WQE_OP_WRITE_IMM) ? 1 : 0;
+        c_op   = int'(m.wqe.opcode);
         c_mtu  = mtu_code;
         c_nsge = m.wqe.nsge();
         cg_msg.sample();
@@ -123,6 +142,13 @@ class omr_top_cov;
         c_mtu    = mtu_code;
         cg_pkt.sample();
         count($sformatf("pkt op=0x%02h mtu=%0d", opcode, 128 << mtu_code));
+    endfunction
+
+    function void sample_resend(bit sr, bit first);
+        c_sr    = sr;
+        c_first = first;
+        cg_resend.sample();
+        count($sformatf("resend %s %s packet", sr ? "SR" : "GBN", first ? "first" : "later"));
     endfunction
 
     function void sample_ack(bit [7:0] synd);

@@ -13,6 +13,7 @@ class omr_cqe extends omr_transaction;
     bit [15:0] wqe_idx;
     bit owner;
     bit [255:0] raw;
+    bit any_len;  // expected CQE whose byte_len is not judged (an error completion)
     string inst;
     int unsigned cqn;
     int unsigned slot;
@@ -66,7 +67,7 @@ class omr_cqe extends omr_transaction;
             return 1'b0;
         end
         if (r.wr_id != wr_id) diff = {diff, $sformatf(" wr_id 0x%0h/0x%0h", r.wr_id, wr_id)};
-        if (r.byte_len != byte_len)
+        if (!any_len && r.byte_len != byte_len)
             diff = {diff, $sformatf(" byte_len %0d/%0d", r.byte_len, byte_len)};
         if (r.imm != imm) diff = {diff, $sformatf(" imm 0x%08h/0x%08h", r.imm, imm)};
         if (r.qpn != qpn) diff = {diff, $sformatf(" qpn %0d/%0d", r.qpn, qpn)};

@@ -1,6 +1,7 @@
-// omr_ref_model: the transaction-level reference model of the specification for RDMA Write and
-// Write with immediate between the QPs of two omr_top instances. For each posted send WQE
-// predict_write() returns an omr_ref_msg with:
+// omr_ref_model: the transaction-level reference model of the specification for RDMA Write,
+// Write with immediate, Send and Send with immediate between the QPs of two omr_top instances.
+// For each posted send WQE predict_write() (any of the four opcodes) returns an omr_ref_msg
+// with:
 // - the payload: the SGE list gathered in order from the requester's memory, zero-length SGEs
 //   skipped (Data structures, "Send WQE"); the destination is the WQE's remote address in the
 //   responder's memory;
@@ -18,7 +19,20 @@
 //   opcode RECV_WRITE_IMM, status 0, flags immediate valid and receive side, wqe_idx = the RQ
 //   index of the oldest receive WQE not yet consumed on the responder QP. Without a posted
 //   receive WQE no receive CQE is predicted and the message is marked may_be_lost (the
-//   responder answers with an RNR NAK and retry is not built).
+//   responder answers with an RNR NAK and retry is not built), unless rnr_retry is set;
+// - Send and Send with immediate (Transport, "Transport header" and "Opcodes"; Data
+//   structures, "Receive WQE" and "CQE"): SEND_FIRST / MIDDLE / LAST (_IMM) or SEND_ONLY (_IMM),
+//   remote address field = the packet's byte offset in the message, remote key 0; send CQE
+//   opcode SEND; receive CQE wr_id from the receive WQE, byte_len, imm (with immediate), opcode
+//   RECV or RECV_IMM, flags receive side (and immediate valid), wqe_idx = the receive WQE's RQ
+//   index; the payload is placed into the receive WQE's SGEs in order, zero-length SGEs skipped.
+// Every message that consumes a receive WQE (Write with immediate, Send, Send with immediate)
+// takes the oldest receive WQE of the responder QP not yet taken, in posting order of the
+// messages on the requester QP: with rnr_retry set (retransmission built) a message posted
+// while no receive WQE is there waits for the next one posted (the responder's RNR NAK and the
+// requester's retry bring it there), and bound() lists each message when its receive WQE is
+// known. recv_wr_id: the receive CQE of a Write with immediate carries the receive WQE's wr_id
+// (the receive-WQE path built) instead of 0.
 // resp (omr_ref_resp) predicts the responder's PSN check and responses from the frames the
 // link delivers; add_qp() and add_recv() keep it informed.
 class omr_ref_model;
@@ -30,7 +44,11 @@ class omr_ref_model;
     } req_state_t;
 
     req_state_t req[string];
-    bit [15:0] rq_idx[string][$];
+    omr_fw_wqe rq_wqe[string][$];  // posted receive WQEs not yet taken, per responder QP
+    omr_ref_msg rq_wait[string][$];  // messages waiting for a receive WQE, per responder QP
+    omr_ref_msg bound_q[$];  // messages bound to their receive WQE since the last bound()
+    bit rnr_retry;
+    bit recv_wr_id;
     bit [47:0] src_mac[string];
     bit [31:0] src_ip[string];
     bit [15:0] udp_port[string];
@@ -45,6 +63,8 @@ class omr_ref_model;
         resp         = new(num_qp);
         n_msgs       = 0;
         n_pkts       = 0;
+        rnr_retry    = 1'b0;
+        recv_wr_id   = 1'b0;
     endfunction
 
     static function string key(string inst, int unsigned qpn);
@@ -68,14 +88,66 @@ class omr_ref_model;
         s.ack_cnt               = 0;
         s.n_msgs                = 0;
         req[key(q.inst, q.qpn)] = s;
-        rq_idx[key(q.inst, q.qpn)].delete();
+        rq_wqe[key(q.inst, q.qpn)].delete();
+        rq_wait[key(q.inst, q.qpn)].delete();
         resp.add_qp(q);
     endfunction
 
     // A receive WQE was posted on QP q (consumed in posting order).
     function void add_recv(omr_fw_qp q, omr_fw_wqe w);
-        rq_idx[key(q.inst, q.qpn)].push_back(w.idx);
+        string k;
+        k = key(q.inst, q.qpn);
+        rq_wqe[k].push_back(w);
         resp.add_recv(q);
+        while (rq_wait[k].size() != 0 && rq_wqe[k].size() != 0)
+            bind_recv(rq_wait[k].pop_front(), rq_wqe[k].pop_front());
+    endfunction
+
+    // The messages bound to their receive WQE since the last call
+    function void bound(ref omr_ref_msg ms[$]);
+        ms = bound_q;
+        bound_q.delete();
+    endfunction
+
+    // Message m consumes receive WQE w: its receive CQE and, for a Send, its placement.
+    protected function void bind_recv(omr_ref_msg m, omr_fw_wqe w);
+        omr_cqe      c;
+        int unsigned left;
+        omr_fw_qp    q;
+        q          = m.rsp_q;
+        m.rwqe     = w;
+        c          = new();
+        c.inst     = q.inst;
+        c.cqn      = q.rcq;
+        c.wr_id    = (m.is_send() || recv_wr_id) ? w.wr_id : '0;
+        c.byte_len = m.payload.size();
+        c.imm      = m.is_imm() ? m.wqe.imm : '0;
+        c.qpn      = 24'(q.qpn);
+        if (!m.is_send()) c.opcode = `OMR_CQE_OP_RECV_WRITE_IMM;
+        else c.opcode = m.is_imm() ? `OMR_CQE_OP_RECV_IMM : `OMR_CQE_OP_RECV;
+        c.status   = `OMR_CQS_SUCCESS;
+        c.flags    = (m.is_imm() ? 8'(1 << `OMR_CQE_FLAG_IMM) : 8'd0) |
+            8'(1 << `OMR_CQE_FLAG_RECV);
+        c.wqe_idx  = w.idx;
+        m.recv_cqe = c;
+        m.recv_cqn = q.rcq;
+        if (m.is_send()) begin
+            left = m.payload.size();
+            foreach (w.sge_len[i]) begin
+                int unsigned l;
+                if (left == 0) break;
+                if (w.sge_len[i] == 0) continue;
+                l = (w.sge_len[i] < left) ? w.sge_len[i] : left;
+                m.dst_seg_addr.push_back(w.sge_addr[i]);
+                m.dst_seg_len.push_back(l);
+                left -= l;
+            end
+            if (left != 0)
+                omr_log::error("MODEL", $sformatf(
+                               "Send of %0d bytes longer than its receive WQE (%0d bytes): %s",
+                               m.payload.size(), w.sge_sum(), m.convert2string()));
+        end
+        bound_q.push_back(m);
     endfunction
 
     function int unsigned mtu_of(omr_fw_qp q);
@@ -95,6 +167,7 @@ class omr_ref_model;
         int unsigned len;
         int unsigned npkt;
         bit          imm_op;
+        bit          send_op;
         k = key(q.inst, q.qpn);
         if (!req.exists(k)) begin
             omr_log::error("MODEL", $sformatf("post on unknown QP %s", k));
@@ -119,7 +192,9 @@ class omr_ref_model;
         if (len != w.length)
             omr_log::error("MODEL", $sformatf(
                            "%s: WQE length %0d differs from its SGE sum %0d", k, w.length, len));
-        imm_op      = (w.opcode == `OMR_WQE_OP_WRITE_IMM);
+        imm_op      = (w.opcode == `OMR_WQE_OP_WRITE_IMM) || (w.opcode == `OMR_WQE_OP_SEND_IMM);
+        send_op     = (w.opcode == `OMR_WQE_OP_SEND) || (w.opcode == `OMR_WQE_OP_SEND_IMM);
+        m.rsp_q     = q.peer;
         mtu         = mtu_of(q);
         npkt        = (len == 0) ? 1 : (len + mtu - 1) / mtu;
         m.first_psn = s.npsn;
@@ -134,15 +209,22 @@ class omr_ref_model;
             p.index = i;
             p.first = (i == 0);
             p.last  = (i == npkt - 1);
-            if (npkt == 1) p.opcode = imm_op ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
-            else if (p.first) p.opcode = `OMR_OP_WRITE_FIRST;
-            else if (p.last) p.opcode = imm_op ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
-            else p.opcode = `OMR_OP_WRITE_MIDDLE;
+            if (send_op) begin
+                if (npkt == 1) p.opcode = imm_op ? `OMR_OP_SEND_ONLY_IMM : `OMR_OP_SEND_ONLY;
+                else if (p.first) p.opcode = `OMR_OP_SEND_FIRST;
+                else if (p.last) p.opcode = imm_op ? `OMR_OP_SEND_LAST_IMM : `OMR_OP_SEND_LAST;
+                else p.opcode = `OMR_OP_SEND_MIDDLE;
+            end else begin
+                if (npkt == 1) p.opcode = imm_op ? `OMR_OP_WRITE_ONLY_IMM : `OMR_OP_WRITE_ONLY;
+                else if (p.first) p.opcode = `OMR_OP_WRITE_FIRST;
+                else if (p.last) p.opcode = imm_op ? `OMR_OP_WRITE_LAST_IMM : `OMR_OP_WRITE_LAST;
+                else p.opcode = `OMR_OP_WRITE_MIDDLE;
+            end
             p.psn       = s.npsn + 24'(i);
             p.dqpn      = q.rqpn;
             p.msn       = s.ssn;
-            p.raddr     = w.raddr + 64'(off);
-            p.rkey      = w.rkey;
+            p.raddr     = send_op ? 64'(off) : w.raddr + 64'(off);
+            p.rkey      = send_op ? 32'd0 : w.rkey;
             p.msg_len   = len;
             p.imm       = (p.last && imm_op) ? w.imm : '0;
             p.solicited = p.last && w.solicited;
@@ -177,32 +259,24 @@ class omr_ref_model;
             c.byte_len = len;
             c.imm      = '0;
             c.qpn      = 24'(q.qpn);
-            c.opcode   = `OMR_CQE_OP_WRITE;
+            c.opcode   = send_op ? `OMR_CQE_OP_SEND : `OMR_CQE_OP_WRITE;
             c.status   = `OMR_CQS_SUCCESS;
             c.flags    = '0;
             c.wqe_idx  = w.idx;
             m.send_cqe = c;
             m.send_cqn = q.scq;
         end
-        if (imm_op) begin
+        if (imm_op || send_op) begin
             string pk;
-            pk = key(q.peer.inst, q.peer.qpn);
-            if (rq_idx.exists(pk) && rq_idx[pk].size() != 0) begin
-                omr_cqe c;
-                c          = new();
-                c.inst     = q.peer.inst;
-                c.cqn      = q.peer.rcq;
-                c.wr_id    = '0;
-                c.byte_len = len;
-                c.imm      = w.imm;
-                c.qpn      = 24'(q.peer.qpn);
-                c.opcode   = `OMR_CQE_OP_RECV_WRITE_IMM;
-                c.status   = `OMR_CQS_SUCCESS;
-                c.flags    = 8'(1 << `OMR_CQE_FLAG_IMM) | 8'(1 << `OMR_CQE_FLAG_RECV);
-                c.wqe_idx  = rq_idx[pk].pop_front();
-                m.recv_cqe = c;
-                m.recv_cqn = q.peer.rcq;
+            pk           = key(q.peer.inst, q.peer.qpn);
+            m.needs_recv = 1'b1;
+            if (rq_wqe.exists(pk) && rq_wqe[pk].size() != 0 &&
+                (!rq_wait.exists(pk) || rq_wait[pk].size() == 0)) begin
+                bind_recv(m, rq_wqe[pk].pop_front());
+            end else if (rnr_retry) begin
+                rq_wait[pk].push_back(m);
             end else begin
+                m.needs_recv  = 1'b0;
                 m.may_be_lost = 1'b1;
             end
         end

@@ -1,7 +1,10 @@
 // omr_ref_msg: the reference model's prediction for one posted send WQE: the requester and
 // responder QPs, the gathered payload, the destination buffer and its guard bytes in the
-// responder's memory, the request packets, the send CQE (when signaled) and the receive CQE
-// (Write with immediate). State flags are set by the scoreboard as the results are observed.
+// responder's memory (Write: one buffer at dst_addr; Send: the SGEs of the receive WQE the
+// message consumes, in dst_seg_addr / dst_seg_len, filled when the model binds the receive WQE),
+// the request packets, the send CQE (when signaled) and the receive CQE (Write with immediate,
+// Send, Send with immediate; null until a receive WQE is bound). State flags are set by the
+// scoreboard as the results are observed.
 class omr_ref_msg extends omr_transaction;
     string req_inst;
     string rsp_inst;
@@ -13,7 +16,17 @@ class omr_ref_msg extends omr_transaction;
     int unsigned guard;
     omr_ref_pkt pkts[$];
     omr_cqe send_cqe;  // null when unsignaled
-    omr_cqe recv_cqe;  // null unless Write with immediate
+    omr_cqe recv_cqe;  // null unless Write with immediate or Send, and until bound
+    bit needs_recv;  // consumes a receive WQE (Write with immediate, Send, Send with immediate)
+    omr_fw_wqe rwqe;  // the receive WQE it consumes, once bound
+    omr_fw_qp rsp_q;  // the responder QP
+    longint unsigned dst_seg_addr[$];  // Send: where each run of payload bytes is placed
+    int unsigned dst_seg_len[$];
+    // Error completion (retry exhaustion, flush): the packets may stop at any point and the
+    // destination may stay partly unwritten; the send CQE is still required
+    bit pkts_optional;
+    bit dest_lenient;
+    bit recv_registered;  // its receive CQE and buffers are known to the scoreboard
     int unsigned send_cqn;
     int unsigned recv_cqn;
     bit [23:0] first_psn;
@@ -39,6 +52,12 @@ class omr_ref_msg extends omr_transaction;
         wqe           = null;
         send_cqe      = null;
         recv_cqe      = null;
+        needs_recv    = 1'b0;
+        rwqe          = null;
+        rsp_q         = null;
+        pkts_optional = 1'b0;
+        dest_lenient  = 1'b0;
+        recv_registered = 1'b0;
         may_be_lost   = 1'b0;
         expect_status = `OMR_CQS_SUCCESS;
         pkts_seen     = 0;
@@ -51,12 +70,39 @@ class omr_ref_msg extends omr_transaction;
     endfunction
 
     function bit is_imm();
-        return wqe.opcode == `OMR_WQE_OP_WRITE_IMM;
+        return wqe.opcode == `OMR_WQE_OP_WRITE_IMM || wqe.opcode == `OMR_WQE_OP_SEND_IMM;
+    endfunction
+
+    function bit is_send();
+        return wqe.opcode == `OMR_WQE_OP_SEND || wqe.opcode == `OMR_WQE_OP_SEND_IMM;
+    endfunction
+
+    function string op_name();
+        case (wqe.opcode)
+            `OMR_WQE_OP_WRITE:     return "WRITE";
+            `OMR_WQE_OP_WRITE_IMM: return "WRITE_IMM";
+            `OMR_WQE_OP_SEND:      return "SEND";
+            `OMR_WQE_OP_SEND_IMM:  return "SEND_IMM";
+            default:               return "OP?";
+        endcase
+    endfunction
+
+    // Responder address of payload byte i (Write: dst_addr + i; Send: through the receive
+    // SGEs; ~0 when not placed)
+    function longint unsigned dest_of(int unsigned i);
+        int unsigned o;
+        if (!is_send()) return dst_addr + 64'(i);
+        o = i;
+        foreach (dst_seg_len[k]) begin
+            if (o < dst_seg_len[k]) return dst_seg_addr[k] + 64'(o);
+            o -= dst_seg_len[k];
+        end
+        return '1;
     endfunction
 
     function bit complete();
-        return pkts_seen == pkts.size() && (send_cqe == null || send_cqe_seen) &&
-            (recv_cqe == null || recv_cqe_seen);
+        return (pkts_optional || pkts_seen == pkts.size()) && (send_cqe == null || send_cqe_seen) &&
+            (!needs_recv || recv_cqe != null) && (recv_cqe == null || recv_cqe_seen);
     endfunction
 
     virtual function string convert2string();
@@ -67,7 +113,7 @@ class omr_ref_msg extends omr_transaction;
             rsp_inst,
             rsp_qpn,
             seq,
-            is_imm() ? "WRITE_IMM" : "WRITE",
+            op_name(),
             payload.size(),
             pkts.size(),
             first_psn,

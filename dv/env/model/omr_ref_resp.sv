@@ -20,10 +20,18 @@
 //   the ack-request bit and of every in-order packet that filled a selective-repeat gap (PSN
 //   e - 1 after the update). ACKs from the coalescing count and timer depend on timing and may
 //   appear anywhere.
+// Send packets (serve_send set, the receive-WQE path built) are sequenced like Write packets; a
+// Send's first or only packet, like a Write with immediate's last or only packet, consumes a
+// receive WQE, and gets an RNR NAK at e when none is left. With rnr_retry set (retransmission
+// built) the RNR NAK starts a NAK episode like a sequence-error NAK (no sequence-error NAK for
+// the packets behind it until e is received; they may arrive out of sequence without a link
+// impairment) and the QP stays predicted; under selective repeat only Write packets without
+// immediate are recorded in the bitmap.
 // Per instance it counts in-order, duplicate and out-of-sequence packets, NAKs (sequence and
 // invalid request) and RNR NAKs as the responder's events 0, 1, 2, 4 and 5 count them, and the
 // expected drops per reason. A QP stops being predicted after an event the model does not
-// follow (an RNR NAK, a Send or Read request); the instance's counters then stop being compared.
+// follow (an RNR NAK without rnr_retry, a Read request, a Send without serve_send); the
+// instance's counters then stop being compared.
 // impaired() tells whether the link reordered, dropped or corrupted any request frame of a QP:
 // only such QPs may see out-of-sequence packets and sequence-error NAKs.
 class omr_ref_resp;
@@ -43,6 +51,7 @@ class omr_ref_resp;
         int unsigned rq_posted;
         int unsigned rq_used;
         bit          predicted;
+        bit          rnr_episode;
     } qp_t;
 
     qp_t qps[string];
@@ -58,9 +67,13 @@ class omr_ref_resp;
     int unsigned n_frames[string];
     bit counters_predicted[string];
     int unsigned num_qp;
+    bit serve_send;
+    bit rnr_retry;
 
     function new(int unsigned num_qp);
         this.num_qp = num_qp;
+        serve_send  = 1'b0;
+        rnr_retry   = 1'b0;
     endfunction
 
     static function string key(string inst, int unsigned qpn);
@@ -94,6 +107,7 @@ class omr_ref_resp;
         s.rq_posted = 0;
         s.rq_used   = 0;
         s.predicted = 1'b1;
+        s.rnr_episode = 1'b0;
         qps[k]      = s;
         exp_resp[k].delete();
     endfunction
@@ -154,6 +168,17 @@ class omr_ref_resp;
         return op == `OMR_OP_WRITE_LAST_IMM || op == `OMR_OP_WRITE_ONLY_IMM;
     endfunction
 
+    static function bit is_send_op(bit [7:0] op);
+        return op[7:3] == `OMR_OPC_SEND;
+    endfunction
+
+    // The packet that takes a receive WQE: a Write with immediate's last or only packet, a
+    // Send's first or only packet
+    static function bit takes_rwqe(bit [7:0] op);
+        return is_imm_op(op) || op == `OMR_OP_SEND_FIRST || op == `OMR_OP_SEND_ONLY ||
+            op == `OMR_OP_SEND_ONLY_IMM;
+    endfunction
+
     // One frame delivered to instance inst's RX.
     function void on_frame(string inst, omr_eth_frame f);
         omr_wire_pkt        w;
@@ -187,7 +212,7 @@ class omr_ref_resp;
         if (!s.predicted) return;
         d = w.psn - s.epsn;
         if (d == 0) begin
-            if (!is_write_op(w.opcode)) begin
+            if (!is_write_op(w.opcode) && !(serve_send && is_send_op(w.opcode))) begin
                 n_nak[inst]++;
                 push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_INV_REQ}, s.epsn,
                           "expected Send or Read");
@@ -195,17 +220,24 @@ class omr_ref_resp;
                 stop_predicting(k, "a Send or Read request");
                 return;
             end
-            if (is_imm_op(w.opcode) && s.rq_used == s.rq_posted) begin
+            if (takes_rwqe(w.opcode) && s.rq_used == s.rq_posted) begin
                 n_rnr[inst]++;
-                push_resp(k, {`OMR_SYND_KIND_RNR, 5'd0}, s.epsn,
-                          "Write with immediate, no receive WQE");
+                push_resp(k, {`OMR_SYND_KIND_RNR, 5'd0}, s.epsn, $sformatf(
+                          "opcode 0x%02h PSN 0x%06h, no receive WQE", w.opcode, w.psn));
+                if (rnr_retry) begin
+                    s.nak_sent    = 1'b1;
+                    s.rnr_episode = 1'b1;
+                    qps[k]        = s;
+                    return;
+                end
                 qps[k] = s;
                 stop_predicting(k, "an RNR NAK");
                 return;
             end
-            if (is_imm_op(w.opcode)) s.rq_used++;
+            if (takes_rwqe(w.opcode)) s.rq_used++;
             n_in_order[inst]++;
             s.nak_sent = 1'b0;
+            s.rnr_episode = 1'b0;
             s.epsn++;
             if (s.sr) begin
                 int unsigned t;
@@ -231,7 +263,7 @@ class omr_ref_resp;
             end
             if (s.sr && d >= 24'd1 && d <= 24'd128 && !is_imm_op(w.opcode))
                 s.bitmap[int'(d)-1] = 1'b1;
-            if (!impaired(inst, w.dqpn))
+            if (!impaired(inst, w.dqpn) && !s.rnr_episode)
                 omr_log::error("MODEL_RESP", $sformatf(
                                {
                                    "QP %s: out-of-sequence PSN 0x%06h (expected 0x%06h) delivered, ",

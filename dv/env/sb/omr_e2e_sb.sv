@@ -19,6 +19,16 @@
 //   written (for may_be_lost messages each byte is unwritten or as expected).
 // abandon() marks the messages of given QPs as may_be_lost (reset under traffic): their later
 // frames and CQEs are matched leniently (by PSN / WQE index, skipping lost ones).
+// Retransmission (retx_ok set): a request frame is either the next packet never sent of its
+// connection (new PSNs in the model's order) or a resend of a PSN already sent, compared field
+// by field with that PSN's prediction (the ack-request bit is judged on last packets only,
+// where it must be set, as the ACK_REQ_INTERVAL count after a replay is the requester's
+// choice); resends are counted per QP with the newest new PSN at that moment (n_resent,
+// resends). After close_qp() (the QP went to the error state at its error CQE) a request of the
+// QP more than close_grace cycles later is an error (an errored QP sends nothing more).
+// Send and Send with immediate: bind_recv() registers the receive CQE and the receive SGE
+// buffers once the model knows the receive WQE; placement is checked through the SGEs (bytes
+// past the message in its last SGE and the guard bytes around each SGE stay unwritten).
 // Responder predictions (resp_model, omr_ref_resp, fed by add_delivery() with the frames the
 // link delivers to each instance): for a QP the model predicts, a sequence-error NAK is an
 // error at once unless the link reordered, dropped or corrupted a request frame of that QP, and
@@ -48,6 +58,20 @@ class omr_e2e_sb extends omr_component;
     bit abandoned[string];
     bit no_msn_check[string];
     int unsigned pending[string];  // predicted request packets not yet seen, per instance
+    // Retransmission
+    typedef struct {
+        bit [23:0]       psn;
+        bit [23:0]       front;  // newest new PSN of the QP when the resend was seen
+        longint unsigned t;
+    } resend_t;
+    bit retx_ok;
+    omr_ref_pkt sent_pkt[string][int unsigned];  // per requester QP, by PSN
+    bit [23:0] front_psn[string];
+    int unsigned n_resent[string];
+    resend_t resends[string][$];
+    int unsigned n_resent_total;
+    longint unsigned closed_at[string];
+    longint unsigned close_grace;
     // Knobs
     bit ignore[string];  // frames and CQEs of these instances are not checked (a test checks them)
     bit watch_cq[string];  // CQEs of these CQs ("inst.cqn") go to watched, for the test to judge
@@ -89,6 +113,14 @@ class omr_e2e_sb extends omr_component;
         pending["A"]   = 0;
         pending["B"]   = 0;
         resp_model     = null;
+        retx_ok        = 1'b0;
+        n_resent_total = 0;
+        close_grace    = 4000;
+    endfunction
+
+    // Requester QP k went to the error state (its error CQE seen): no request frame later.
+    function void close_qp(string k);
+        if (!closed_at.exists(k)) closed_at[k] = longint'($time);
     endfunction
 
     // Frames delivered to instance inst's RX (by the link), for the responder model
@@ -154,11 +186,22 @@ class omr_e2e_sb extends omr_component;
         pending[m.req_inst] += m.pkts.size();
         if (m.send_cqe != null)
             cqe_q[$sformatf("%s.c%0d.q%0d.s", m.req_inst, m.send_cqn, m.req_qpn)].push_back(m);
-        if (m.recv_cqe != null) begin
-            cqe_q[$sformatf("%s.c%0d.q%0d.r", m.rsp_inst, m.recv_cqn, m.rsp_qpn)].push_back(m);
-            recv_by_idx[$sformatf("%s.%0d.%0d", m.rsp_inst, m.rsp_qpn, m.recv_cqe.wqe_idx)] = m;
-        end
-        if (m.payload.size() != 0) add_region(m.rsp_inst, m.dst_addr, m.payload.size(), "dest", m);
+        if (m.recv_cqe != null) bind_recv(m);
+        if (m.payload.size() != 0 && !m.is_send())
+            add_region(m.rsp_inst, m.dst_addr, m.payload.size(), "dest", m);
+    endfunction
+
+    // Message m (already added) has its receive WQE: expect its receive CQE and, for a Send,
+    // allow writes into the receive WQE's SGEs.
+    function void bind_recv(omr_ref_msg m);
+        if (m.recv_registered || m.recv_cqe == null) return;
+        m.recv_registered = 1'b1;
+        cqe_q[$sformatf("%s.c%0d.q%0d.r", m.rsp_inst, m.recv_cqn, m.rsp_qpn)].push_back(m);
+        recv_by_idx[$sformatf("%s.%0d.%0d", m.rsp_inst, m.rsp_qpn, m.recv_cqe.wqe_idx)] = m;
+        if (m.is_send() && m.rwqe != null)
+            foreach (m.rwqe.sge_len[i])
+            if (m.rwqe.sge_len[i] != 0)
+                add_region(m.rsp_inst, m.rwqe.sge_addr[i], m.rwqe.sge_len[i], "dest", m);
     endfunction
 
     // Messages of the QPs whose keys are given (all QPs when empty) may now end incomplete.
@@ -223,12 +266,13 @@ class omr_e2e_sb extends omr_component;
         if (w.flags[5:0] != 0) diff = {diff, $sformatf(" reserved flags %02h", w.flags)};
     endfunction
 
-    protected function string compare_pkt(omr_ref_pkt p, omr_wire_pkt w, omr_eth_frame f);
+    protected function string compare_pkt(omr_ref_pkt p, omr_wire_pkt w, omr_eth_frame f,
+                                          bit any_ack_req = 1'b0);
         string diff;
         diff = "";
         if (w.opcode != p.opcode) diff = {diff, $sformatf(" opcode %02h/%02h", w.opcode, p.opcode)};
         if (w.psn != p.psn) diff = {diff, $sformatf(" psn %06h/%06h", w.psn, p.psn)};
-        if (w.ack_req() != p.ack_req)
+        if (w.ack_req() != p.ack_req && !(any_ack_req && !p.last))
             diff = {diff, $sformatf(" ack_req %0b/%0b", w.ack_req(), p.ack_req)};
         if (w.solicited() != p.solicited)
             diff = {diff, $sformatf(" solicited %0b/%0b", w.solicited(), p.solicited)};
@@ -275,6 +319,40 @@ class omr_e2e_sb extends omr_component;
             return;
         end
         k = conn_of[ck];
+        if (closed_at.exists(k) && longint'($time) > closed_at[k] + close_grace * 2500)
+            omr_log::error("SB_CLOSED", $sformatf(
+                           "%s: %s sent a request on QP %s after its error completion: %s", name,
+                           src, k, w.convert2string()));
+        if (retx_ok && !abandoned.exists(k) &&
+            (pkt_q[k].size() == 0 || pkt_q[k][0].psn != w.psn)) begin
+            resend_t r;
+            if (!sent_pkt.exists(k) || !sent_pkt[k].exists(int'(w.psn))) begin
+                omr_log::error("SB_FRAME", $sformatf(
+                               "%s: %s sent PSN 0x%06h on QP %s: neither its next new packet (%s) nor a packet already sent: %s",
+                               name, src, w.psn, k,
+                               (pkt_q[k].size() != 0) ? $sformatf("0x%06h", pkt_q[k][0].psn) : "none",
+                               w.convert2string()));
+                return;
+            end
+            p    = sent_pkt[k][int'(w.psn)];
+            diff = compare_pkt(p, w, f, 1'b1);
+            if (diff != "") begin
+                n_pkt_errors++;
+                omr_log::error("SB_PKT", $sformatf(
+                               "%s: QP %s resent packet %0d of %s: observed/expected:%s\n  expected %s\n  observed %s",
+                               name, k, p.index, p.msg.convert2string(), diff,
+                               p.convert2string(), w.convert2string()));
+            end
+            if (!n_resent.exists(k)) n_resent[k] = 0;
+            n_resent[k]++;
+            n_resent_total++;
+            r.psn   = w.psn;
+            r.front = front_psn[k];
+            r.t     = longint'($time);
+            resends[k].push_back(r);
+            if (qp_of.exists(k)) cov.sample_resend(qp_of[k].retx_mode, p.first);
+            return;
+        end
         if (abandoned.exists(k)) begin
             // lenient: skip predicted packets before this PSN
             int found;
@@ -304,7 +382,11 @@ class omr_e2e_sb extends omr_component;
         end
         p = pkt_q[k].pop_front();
         if (pending[src] != 0) pending[src]--;
-        diff = compare_pkt(p, w, f);
+        diff = compare_pkt(p, w, f, retx_ok);
+        if (retx_ok) begin
+            sent_pkt[k][int'(p.psn)] = p;
+            front_psn[k]             = p.psn;
+        end
         if (diff != "") begin
             n_pkt_errors++;
             omr_log::error("SB_PKT", $sformatf(
@@ -505,7 +587,7 @@ class omr_e2e_sb extends omr_component;
         end
         if (c.is_recv()) begin
             m.recv_cqe_seen = 1'b1;
-            check_dest(m, !m.may_be_lost, "at its receive CQE");
+            check_dest(m, !m.may_be_lost && !m.dest_lenient, "at its receive CQE");
         end else begin
             m.send_cqe_seen = 1'b1;
         end
@@ -607,11 +689,16 @@ class omr_e2e_sb extends omr_component;
         bad       = 0;
         unwritten = 0;
         first_bad = -1;
+        if (m.is_send() && m.rwqe == null) begin
+            // no receive WQE bound: nothing may be placed, and there is nowhere to look
+            m.mem_checked = 1'b1;
+            return;
+        end
         foreach (m.payload[i]) begin
             longint unsigned a;
-            a = m.dst_addr + 64'(i);
-            if (!mm.is_written(a)) begin
-                if (strict) begin
+            a = m.dest_of(i);
+            if (a == '1 || !mm.is_written(a)) begin
+                if (strict || a == '1) begin
                     unwritten++;
                     if (first_bad < 0) first_bad = i;
                 end
@@ -629,11 +716,42 @@ class omr_e2e_sb extends omr_component;
                            unwritten,
                            first_bad,
                            mm.read_byte(
-                               m.dst_addr + 64'(first_bad)
+                               m.dest_of(first_bad)
                            ),
                            m.payload[first_bad],
                            m.convert2string()
                            ));
+        if (m.is_send()) begin
+            // each receive SGE: the bytes past the message and the guard bytes stay unwritten
+            int unsigned used;
+            used = 0;
+            foreach (m.rwqe.sge_len[k]) begin
+                longint unsigned a0;
+                int unsigned     l;
+                int unsigned     placed;
+                l  = m.rwqe.sge_len[k];
+                a0 = m.rwqe.sge_addr[k];
+                if (l == 0) continue;
+                placed = (m.payload.size() - used < l) ? m.payload.size() - used : l;
+                used += placed;
+                for (int unsigned b = placed; b < l; b++)
+                if (mm.is_written(a0 + 64'(b))) begin
+                    omr_log::error("SB_GUARD", $sformatf(
+                                   "%s: %s: receive SGE %0d byte %0d written past the message (%0d bytes placed there): %s",
+                                   name, when, k, b, placed, m.convert2string()));
+                    break;
+                end
+                for (int unsigned g = 1; g <= m.guard; g++)
+                if (mm.is_written(a0 - 64'(g)) || mm.is_written(a0 + 64'(l) + 64'(g - 1))) begin
+                    omr_log::error("SB_GUARD", $sformatf(
+                                   "%s: %s: guard byte written around receive SGE %0d of %s",
+                                   name, when, k, m.convert2string()));
+                    break;
+                end
+            end
+            m.mem_checked = 1'b1;
+            return;
+        end
         for (int unsigned g = 1; g <= m.guard; g++) begin
             if (mm.is_written(
                     m.dst_addr - 64'(g)
@@ -704,7 +822,7 @@ class omr_e2e_sb extends omr_component;
                                    m.convert2string()
                                    ));
             end
-            check_dest(m, !m.may_be_lost, "at end of test");
+            check_dest(m, !m.may_be_lost && !m.dest_lenient, "at end of test");
             if (m.cqe_aw_cycle != 0 && m.payload_done >= m.cqe_aw_cycle)
                 omr_log::error("SB_CQE_ORDER", $sformatf(
                                "%s: receive CQE write issued at cycle %0d before payload write response at cycle %0d: %s",

@@ -7,6 +7,7 @@ dv/env/if/omr_axi_if.sv
 dv/env/if/omr_axil_if.sv
 dv/env/if/omr_axis_if.sv
 dv/env/omr_dv_pkg.sv
+dv/tests/top/omr_tb_probe_pkg.sv
 dv/assertions/omr_ack_handler_chk.sv
 dv/assertions/omr_arb_drr_chk.sv
 dv/assertions/omr_arb_rr_chk.sv
@@ -69,4 +70,5 @@ dv/assertions/omr_txb_writer_chk.sv
 dv/assertions/omr_top_binds.sv
 -f rtl/omr.f
 dv/tests/top/omr_top_tb_pkg.sv
+dv/tests/top/omr_tb_probes.sv
 dv/tests/top/tb_top.sv

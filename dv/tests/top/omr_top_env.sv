@@ -303,16 +303,25 @@ class omr_top_env #(
     // Post a Write WQE on requester QP q: a destination buffer in the peer's memory (random
     // offset, 64 guard bytes), for a Write with immediate a receive WQE of recv_nsge SGEs on
     // the peer (and its RQ doorbell) unless no_recv, the send WQE, the model's prediction to
-    // the scoreboard, then the SQ doorbell when ring.
+    // the scoreboard, then the SQ doorbell when ring. A Send or Send with immediate WQE (same
+    // task) has no destination buffer: its receive WQE (unless no_recv) has recv_nsge SGEs
+    // whose lengths are random cuts of the message length plus up to recv_slack bytes.
     task post_write(omr_fw_qp q, omr_fw_wqe w, output omr_ref_msg m, input bit ring = 1'b1,
-                    input bit no_recv = 1'b0, input int unsigned recv_nsge = 1);
+                    input bit no_recv = 1'b0, input int unsigned recv_nsge = 1,
+                    input int unsigned recv_slack = 64);
         omr_fw_agent     fr;
         omr_fw_agent     fp;
         longint unsigned dst;
+        bit              send_op;
         fr      = fw(q.inst);
         fp      = fw(q.peer.inst);
-        dst     = fp.alloc_buffer(w.length, rng.range(0, 63), 64);
-        w.raddr = dst;
+        send_op = (w.opcode == `OMR_WQE_OP_SEND || w.opcode == `OMR_WQE_OP_SEND_IMM);
+        dst     = send_op ? 0 : fp.alloc_buffer(w.length, rng.range(0, 63), 64);
+        w.raddr = send_op ? w.raddr : dst;
+        if (!no_recv && send_op) begin
+            omr_fw_wqe rw;
+            post_recv_buf(q.peer, w.length + rng.range(0, recv_slack), recv_nsge, rw);
+        end
         if (w.opcode == `OMR_WQE_OP_WRITE_IMM && !no_recv) begin
             omr_fw_wqe rw;
             rw = new();
@@ -321,14 +330,99 @@ class omr_top_env #(
             rw.wr_id = rng.next64();
             fp.post_recv(q.peer, rw);
             model.add_recv(q.peer, rw);
+            drain_bound();
             fp.ring_rq(q.peer);
         end
         fr.post_send(q, w);
         m = model.predict_write(q, w, acc(q.inst), dst, 64);
+        if (err_cause.exists(omr_ref_model::key(q.inst, q.qpn))) expect_error(q, w, m);
         cov.sample_msg(m, q.mtu_code, q.retx_mode);
         sb.add_msg(m);
+        drain_bound();
         if (ring) fr.ring_sq(q);
     endtask
+
+    // Post a receive WQE of nsge SGEs on QP q and ring its RQ doorbell: the SGE lengths are
+    // random cuts of total bytes (zero-length SGEs allowed), each SGE its own buffer at a random
+    // offset with 64 guard bytes.
+    task post_recv_buf(omr_fw_qp q, int unsigned total, int unsigned nsge,
+                       output omr_fw_wqe rw);
+        omr_fw_agent fp;
+        int unsigned cuts[$];
+        fp = fw(q.inst);
+        rw = new();
+        if (nsge == 0) nsge = 1;
+        cuts.push_back(0);
+        for (int unsigned i = 1; i < nsge; i++) cuts.push_back(rng.range(0, total));
+        cuts.push_back(total);
+        cuts.sort();
+        for (int unsigned i = 0; i < nsge; i++) begin
+            int unsigned l;
+            l = cuts[i+1] - cuts[i];
+            rw.add_sge(fp.alloc_buffer(l, rng.range(0, 63), 64), l, 32'h200 + i);
+        end
+        rw.wr_id = rng.next64();
+        fp.post_recv(q, rw);
+        model.add_recv(q, rw);
+        drain_bound();
+        fp.ring_rq(q);
+    endtask
+
+    // The messages the model bound to a receive WQE go to the scoreboard.
+    function void drain_bound();
+        omr_ref_msg ms[$];
+        model.bound(ms);
+        foreach (ms[i]) sb.bind_recv(ms[i]);
+    endfunction
+
+    // Requester QPs expected to go to the error state (err_cause: the status of the first error
+    // CQE): every WQE posted on them completes with an error CQE, signaled or not, the first with
+    // the cause and the rest with WR_FLUSH (Data structures, "CQE"; the error flush); their
+    // packets may stop anywhere, their destination stays unwritten or correct, and a receive
+    // WQE they would consume is not required.
+    bit [7:0] err_cause[string];
+    bit err_first_done[string];
+
+    function void expect_error(omr_fw_qp q, omr_fw_wqe w, omr_ref_msg m);
+        omr_cqe c;
+        string  k;
+        k          = omr_ref_model::key(q.inst, q.qpn);
+        c          = new();
+        c.inst     = q.inst;
+        c.cqn      = q.scq;
+        c.wr_id    = w.wr_id;
+        c.byte_len = w.length;
+        c.any_len  = 1'b1;
+        c.imm      = '0;
+        c.qpn      = 24'(q.qpn);
+        c.opcode   = (w.opcode == `OMR_WQE_OP_SEND || w.opcode == `OMR_WQE_OP_SEND_IMM) ?
+            `OMR_CQE_OP_SEND : `OMR_CQE_OP_WRITE;
+        c.status   = err_first_done.exists(k) ? `OMR_CQS_WR_FLUSH_ERR : err_cause[k];
+        c.flags    = '0;
+        c.wqe_idx  = w.idx;
+        err_first_done[k] = 1'b1;
+        m.send_cqe        = c;
+        m.send_cqn        = q.scq;
+        m.pkts_optional   = 1'b1;
+        m.dest_lenient    = 1'b1;
+        m.needs_recv      = 1'b0;
+        m.recv_cqe        = null;
+    endfunction
+
+    // Knobs of the features built this round, for the runs that need them: retransmission
+    // (the scoreboard accepts resends, the model lets messages wait for late receive WQEs and
+    // the responder model follows RNR episodes) and the receive-WQE path (Send served, the
+    // receive CQE of a Write with immediate carries the receive WQE's wr_id).
+    function void enable_retx();
+        sb.retx_ok      = 1'b1;
+        model.rnr_retry = 1'b1;
+        model.resp.rnr_retry = 1'b1;
+    endfunction
+
+    function void enable_recv();
+        model.recv_wr_id      = 1'b1;
+        model.resp.serve_send = 1'b1;
+    endfunction
 
     task ring(omr_fw_qp q);
         fw(q.inst).ring_sq(q);

@@ -7,6 +7,9 @@
 // that is reordered, dropped or corrupted is reported to the responder model (resp_model), as
 // only such QPs may see out-of-sequence packets. At the end every rule must have fired (a test
 // that targets an impairment fails when its frame never came), and report() prints the rules.
+// With retransmission: ACK frames to the QPNs in ack_ok[dir] are dropped at random
+// (ack_drop_ppm) and duplicated at the direction's dup rate, and unplug(dir, qpn) drops every
+// frame to that QPN in that direction (a peer that went away), counted in n_unplugged.
 class omr_top_link #(
     int DATA_W = 512
 ) extends omr_link #(DATA_W);
@@ -21,6 +24,10 @@ class omr_top_link #(
     rule_t rules[$];
     bit reorder_ok[2][int unsigned];
     bit loss_ok[2][int unsigned];
+    bit ack_ok[2][int unsigned];
+    int unsigned ack_drop_ppm;
+    bit unplugged[2][int unsigned];
+    int unsigned n_unplugged;
     int unsigned n_rule_hits;
     omr_ref_resp resp_model;
 
@@ -28,6 +35,12 @@ class omr_top_link #(
         super.new(name, end_a, end_b);
         n_rule_hits = 0;
         resp_model  = null;
+        ack_drop_ppm = 0;
+        n_unplugged = 0;
+    endfunction
+
+    function void unplug(omr_link_dir_e dir, int unsigned qpn);
+        unplugged[(dir == OMR_LINK_B2A) ? 1 : 0][qpn] = 1'b1;
     endfunction
 
     function void add_rule(omr_link_dir_e dir, int unsigned dqpn, bit [23:0] psn,
@@ -88,7 +101,20 @@ class omr_top_link #(
                 end
             end
         end
+        if (w.ok && unplugged[di].exists(int'(w.dqpn))) begin
+            a           = '0;
+            a[ACT_DROP] = 1'b1;
+            n_unplugged++;
+            return a;
+        end
         a = super.decide(d, n, f);
+        if (w.ok && w.is_ack() && ack_ok[di].exists(int'(w.dqpn))) begin
+            a[ACT_DROP]    = rng.ppm(ack_drop_ppm);
+            a[ACT_REORDER] = 1'b0;
+            a[ACT_CORRUPT] = 1'b0;
+            a[ACT_FCS]     = 1'b0;
+            return a;
+        end
         if (!w.ok || !w.is_request() || !reorder_ok[di].exists(int'(w.dqpn))) a[ACT_REORDER] = 1'b0;
         if (!w.ok || !w.is_request() || !loss_ok[di].exists(int'(w.dqpn))) begin
             a[ACT_DROP]    = 1'b0;

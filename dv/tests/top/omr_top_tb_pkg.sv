@@ -63,4 +63,12 @@ package omr_top_tb_pkg;
     `include "sim_write_test.sv"
     `include "rate_limit_test.sv"
     `include "sched_drr_test.sv"
+    `include "send_basic_test.sv"
+    `include "send_random_test.sv"
+    `include "send_rnr_test.sv"
+    `include "retx_random_test.sv"
+    `include "retx_exhaust_test.sv"
+    `include "tput_sr_loss_test.sv"
+    `include "read_resp_test.sv"
+    `include "read_dup_test.sv"
 endpackage

@@ -44,6 +44,7 @@ class omr_top_test #(
         env            = e;
         frame_sequence = 1'b1;
         stop_traffic   = 1'b0;
+        pair_hook_on   = 1'b0;
         tx_on          = 1'b0;
         traffic_running = 0;
         pcap_may_be_empty["A"] = 1'b0;
@@ -203,7 +204,8 @@ class omr_top_test #(
     task make_pairs(int unsigned n, int unsigned qpn_a0, int unsigned qpn_b0, int unsigned cq_a,
                     int unsigned cq_b, output omr_fw_qp qps[$], input bit rand_attr = 1'b1,
                     input int unsigned mtu_code = 3, input int unsigned qpn_step = 1,
-                    input int unsigned burst = 16, input int unsigned cq_spread = 1);
+                    input int unsigned burst = 16, input int unsigned cq_spread = 1,
+                    input int sr_mode = -1);
         int unsigned max_code;
         max_code = (CONFIG == `OMR_CFG_BOOT_25G) ? 3 : 5;
         qps.delete();
@@ -213,6 +215,11 @@ class omr_top_test #(
             code = rand_attr ? rng.range(1, max_code) : mtu_code;
             q = e.new_pair(qpn_a0 + qpn_step * i, qpn_b0 + qpn_step * i, code,
                            rand_attr ? rng.percent(50) : 1'b0);
+            if (sr_mode >= 0) begin
+                q.retx_mode      = sr_mode[0];
+                q.peer.retx_mode = sr_mode[0];
+            end
+            if (pair_hook_on) pair_hook(q);
             q.scq      = cq_a + (i % cq_spread);
             q.rcq      = cq_a + ((i + 1) % cq_spread);
             q.peer.scq = cq_b + (i % cq_spread);
@@ -244,6 +251,12 @@ class omr_top_test #(
         end
     endtask
 
+    // Called by make_pairs() for each pair before it is created (when pair_hook_on): a test sets
+    // the retransmission attributes (timeout, retry limits) there.
+    bit pair_hook_on;
+    virtual function void pair_hook(omr_fw_qp q);
+    endfunction
+
     // Length of a random message: mostly short and medium, some long, a few up to max_len.
     function int unsigned rand_len(int unsigned mtu, int unsigned max_len);
         int unsigned p;
@@ -258,9 +271,11 @@ class omr_top_test #(
     // n_msgs random Writes and Writes with immediate over the given requester QPs (either
     // direction), 1..max_sge SGEs, doorbells rung after each post or after a batch, at most
     // max_inflight messages outstanding.
+    // send_pct: share of the messages sent as Send (or Send with immediate when the immediate
+    // was drawn), each with its receive WQE of 1 to max_sge SGEs posted on the peer first.
     task random_traffic(omr_fw_qp qps[$], int unsigned n_msgs, int unsigned max_len,
                         int unsigned max_sge, int unsigned max_inflight, int unsigned imm_pct = 40,
-                        bit imm_ok_sr = 1'b1);
+                        bit imm_ok_sr = 1'b1, int unsigned send_pct = 0);
         omr_fw_qp unrung[$];
         traffic_running++;
         for (int unsigned i = 0; i < n_msgs && !stop_traffic; i++) begin
@@ -277,7 +292,13 @@ class omr_top_test #(
             w.solicited = rng.percent(20);
             while (e.sb.n_incomplete() >= max_inflight && !stop_traffic) e.wait_cycles(32);
             if (stop_traffic) break;
-            e.post_write(q, w, m, 1'b0);
+            if (send_pct != 0) begin
+                if (rng.percent(send_pct))
+                    w.opcode = imm ? `OMR_WQE_OP_SEND_IMM : `OMR_WQE_OP_SEND;
+                e.post_write(q, w, m, 1'b0, 1'b0, rng.range(1, max_sge));
+            end else begin
+                e.post_write(q, w, m, 1'b0);
+            end
             if (rng.percent(70)) begin
                 e.ring(q);
                 foreach (unrung[j]) if (unrung[j] != q) e.ring(unrung[j]);

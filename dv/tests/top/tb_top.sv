@@ -525,6 +525,46 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "send_basic": begin
+                send_basic_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "send_random": begin
+                send_random_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "send_rnr": begin
+                send_rnr_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "retx_random": begin
+                retx_random_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "retx_exhaust": begin
+                retx_exhaust_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "tput_sr_loss": begin
+                tput_sr_loss_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_resp": begin
+                read_resp_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_dup": begin
+                read_dup_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
