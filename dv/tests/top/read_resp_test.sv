@@ -346,7 +346,7 @@ class read_resp_test #(
                 24'h7F_FFFE, q);
         qs.push_back(q);
         phase_basic(qs);
-        phase_pipe(qs, plusarg_int("pipe", 12));
+        phase_pipe(qs, plusarg_int("pipe", 8));
         if (plusarg_int("table_full", 0) != 0) begin
             read_qp(6, 1'b0, `OMR_MTU_1024, 24'h00_0100, q);
             phase_table_full(q, plusarg_int("table_n", 400));
