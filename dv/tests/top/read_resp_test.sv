@@ -116,6 +116,8 @@ class read_resp_test #(
     task next_frame(string what, output rx_t r, output bit ok, input int unsigned timeout = 20000);
         int unsigned t;
         t = 0;
+        // after a first error the run only drains: no more long waits
+        if (omr_log::n_errors != 0) timeout = 200;
         while (got.size() == 0 && t < timeout) begin
             e.wait_cycles(8);
             t += 8;
