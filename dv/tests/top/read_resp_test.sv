@@ -286,9 +286,12 @@ class read_resp_test #(
                 rx_t x;
                 x = got.pop_front();
                 if (x.w.ok && x.w.is_ack()) begin
-                    if (nak_at >= 0)
+                    if (nak_at >= 0) begin
                         omr_log::error("READ_TABLE", $sformatf(
-                                       "a second NAK in the burst: %s", x.w.convert2string()));
+                                       "a second NAK in the burst (the first: syndrome 0x%02h at request %0d, PSN 0x%06h; the requests behind a NAK get no NAK of their own): %s",
+                                       nak_synd, nak_at, rs[nak_at].psn, x.w.convert2string()));
+                        continue;
+                    end
                     nak_at   = 0;
                     nak_synd = x.w.synd;
                     foreach (rs[i]) if (rs[i].psn == x.w.psn) nak_at = i;

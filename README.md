@@ -328,6 +328,18 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
   the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
   latencies still add up past the budget.
+- The runs of this round's features fail on this branch's RTL, each listed with its signature:
+  `top/send_basic_boot`, `top/send_random_boot`, `top/send_random_enc`, `top/send_rnr_boot`
+  (Send refused with an invalid-request NAK, a Write with immediate's receive CQE with wr_id 0:
+  the receive-WQE path is not merged), `top/retx_gbn_boot`, `top/retx_sr_boot`,
+  `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the progress watchdog
+  ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes),
+  `top/read_resp_boot`, `top/read_resp_enc`, `top/read_dup_boot` (READ_REQ refused: the Read
+  responder is not merged). After the merge: the earlier runs that impair the link
+  (`top/write_loss_*`, `top/write_dup_reorder_*`, `top/write_random_*` with reorders) were
+  written for a requester that never resends and must switch to the scoreboard's resend mode
+  (`enable_retx()`), and the model's receive CQE of a Write with immediate must take the receive
+  WQE's wr_id in every run (`enable_recv()`), as the specification will then say.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
