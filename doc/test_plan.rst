@@ -169,10 +169,10 @@ Test                    Stimulus                                                
                         others and on one posted after the error, the first PSN
                         resent exactly twice, nothing sent after the error CQE; four
                         other pairs complete exactly
-``tput_sr_loss``        4 KB Writes on 16 fresh pairs per phase, MAC paced at        enc
-                        100 Gb/s: selective repeat loss-free, selective repeat with
-                        one drop per 1,000 request frames, Go-Back-N with the same
-                        drops; goodput of each phase
+``tput_sr_loss``        4 KB Writes on 8 fresh pairs per phase (125 each), MAC       enc
+                        paced at 100 Gb/s: selective repeat loss-free, selective
+                        repeat with one drop per 1,000 request frames, Go-Back-N
+                        with the same drops; goodput of each phase
 ``read_resp``           the test as B's requester peer: READ_REQ frames into B on    both
                         three QPs (MTU 256 Go-Back-N, 1,024 selective repeat across
                         the PSN wrap, the largest MTU), lengths 0 to 64 KB + 7, a
