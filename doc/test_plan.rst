@@ -197,15 +197,19 @@ no counters at the end (``rx_*``, ``regs_check``, ``read_*``), which judge B's r
 themselves. Every targeted rule of the link model must fire.
 
 The runs of this round's features (``send_*``, ``retx_*``, ``tput_sr_loss_enc``, ``read_*``)
-switch the environment to the features they need: ``enable_recv()`` (the responder serves Send;
-a Write with immediate's receive CQE carries its receive WQE's wr_id; the earlier runs keep
-expecting wr_id 0 until the receive-WQE path is merged) and ``enable_retx()`` (the scoreboard
+switch the environment to the features they need, and every run does so when the RTL under test
+has them (the environment looks for the definitions the units add to ``omr_defs.vh``:
+``OMR_RWQE_SLOT_W`` for the receive-WQE path, ``OMR_TMR_OP_W`` with ``OMR_EVT_RETX_LSB`` for
+retransmission): ``enable_recv()`` (the responder serves Send; a Write with immediate's receive
+CQE carries its receive WQE's wr_id, where an RTL without the receive-WQE path gives 0) and
+``enable_retx()`` (the scoreboard
 accepts resends: a request frame is either the next PSN never sent of its connection, in the
 model's order, or a PSN already sent, compared field by field with its prediction, the
 ack-request bit judged only on last packets; the model lets a message that needs a receive WQE
 wait for one posted later; the responder model keeps predicting a QP through an RNR NAK, which
-starts a NAK episode). They also turn off check_frames.py's ``--sequence`` (a resend breaks
-the PSN progression it checks; the scoreboard checks the order of new PSNs instead). Error
+starts a NAK episode). A run in which the scoreboard saw a resend runs check_frames.py without
+``--sequence`` (a resend breaks the PSN progression it checks; the scoreboard checks the order
+of new PSNs instead). Error
 completions (``retx_exhaust``, ``send_rnr``): every WQE of the victim QP, signaled or not,
 completes with an error CQE, the first with the cause and the rest with WR_FLUSH, compared in
 every field but byte_len; its packets may stop anywhere and its destination must be unwritten

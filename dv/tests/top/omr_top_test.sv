@@ -96,7 +96,7 @@ class omr_top_test #(
         file = {e.pcap_prefix, "_", inst, ".pcap"};
         opts = $sformatf("--src-mac %s --src-ip %s --udp-port 0x%04h --num-qp %0d%s%s",
                          mac_str(f.src_mac), ip_str(f.src_ip), f.udp_port, e.num_qp,
-                         frame_sequence ? " --sequence" : "",
+                         (frame_sequence && e.sb.n_resent_total == 0) ? " --sequence" : "",
                          pcap_may_be_empty[inst] ? " --allow-empty" : "");
         fd   = $fopen({file, ".args"}, "w");
         if (fd == 0) begin

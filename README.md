@@ -335,11 +335,11 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the progress watchdog
   ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes),
   `top/read_resp_boot`, `top/read_resp_enc`, `top/read_dup_boot` (READ_REQ refused: the Read
-  responder is not merged). After the merge: the earlier runs that impair the link
-  (`top/write_loss_*`, `top/write_dup_reorder_*`, `top/write_random_*` with reorders) were
-  written for a requester that never resends and must switch to the scoreboard's resend mode
-  (`enable_retx()`), and the model's receive CQE of a Write with immediate must take the receive
-  WQE's wr_id in every run (`enable_recv()`), as the specification will then say.
+  responder is not merged). The environment switches every run to the resend mode and to the
+  receive WQE's wr_id in a Write with immediate's receive CQE when the RTL defines the
+  retransmission and receive-WQE symbols (`OMR_TMR_OP_W` with `OMR_EVT_RETX_LSB`,
+  `OMR_RWQE_SLOT_W`); the earlier lossy runs (`top/write_loss_*`, `top/write_dup_reorder_*`)
+  were written for a requester that never resends and have not been run against one.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
