@@ -97,11 +97,11 @@ class omr_top_cov;
     endgroup
 
     function new();
-        cg_msg = new();
-        cg_pkt = new();
-        cg_psn = new();
-        cg_ack = new();
-        cg_ctx = new();
+        cg_msg    = new();
+        cg_pkt    = new();
+        cg_psn    = new();
+        cg_ack    = new();
+        cg_ctx    = new();
         cg_resend = new();
     endfunction
 

@@ -100,7 +100,7 @@ class omr_ref_model;
         rq_wqe[k].push_back(w);
         resp.add_recv(q);
         while (rq_wait[k].size() != 0 && rq_wqe[k].size() != 0)
-            bind_recv(rq_wait[k].pop_front(), rq_wqe[k].pop_front());
+        bind_recv(rq_wait[k].pop_front(), rq_wqe[k].pop_front());
     endfunction
 
     // The messages bound to their receive WQE since the last call
@@ -126,8 +126,7 @@ class omr_ref_model;
         if (!m.is_send()) c.opcode = `OMR_CQE_OP_RECV_WRITE_IMM;
         else c.opcode = m.is_imm() ? `OMR_CQE_OP_RECV_IMM : `OMR_CQE_OP_RECV;
         c.status   = `OMR_CQS_SUCCESS;
-        c.flags    = (m.is_imm() ? 8'(1 << `OMR_CQE_FLAG_IMM) : 8'd0) |
-            8'(1 << `OMR_CQE_FLAG_RECV);
+        c.flags    = (m.is_imm() ? 8'(1 << `OMR_CQE_FLAG_IMM) : 8'd0) | 8'(1 << `OMR_CQE_FLAG_RECV);
         c.wqe_idx  = w.idx;
         m.recv_cqe = c;
         m.recv_cqn = q.rcq;
@@ -145,7 +144,10 @@ class omr_ref_model;
             if (left != 0)
                 omr_log::error("MODEL", $sformatf(
                                "Send of %0d bytes longer than its receive WQE (%0d bytes): %s",
-                               m.payload.size(), w.sge_sum(), m.convert2string()));
+                               m.payload.size(),
+                               w.sge_sum(),
+                               m.convert2string()
+                               ));
         end
         bound_q.push_back(m);
     endfunction
@@ -270,8 +272,11 @@ class omr_ref_model;
             string pk;
             pk           = key(q.peer.inst, q.peer.qpn);
             m.needs_recv = 1'b1;
-            if (rq_wqe.exists(pk) && rq_wqe[pk].size() != 0 &&
-                (!rq_wait.exists(pk) || rq_wait[pk].size() == 0)) begin
+            if (rq_wqe.exists(
+                    pk
+                ) && rq_wqe[pk].size() != 0 && (!rq_wait.exists(
+                    pk
+                ) || rq_wait[pk].size() == 0)) begin
                 bind_recv(m, rq_wqe[pk].pop_front());
             end else if (rnr_retry) begin
                 rq_wait[pk].push_back(m);

@@ -97,18 +97,18 @@ class omr_ref_resp;
         qp_t   s;
         string k;
         init_inst(q.inst);
-        k           = key(q.inst, q.qpn);
-        s.inst      = q.inst;
-        s.qpn       = q.qpn;
-        s.epsn      = q.init_epsn;
-        s.sr        = (q.retx_mode == `OMR_RETX_SR);
-        s.nak_sent  = 1'b0;
-        s.bitmap    = '0;
-        s.rq_posted = 0;
-        s.rq_used   = 0;
-        s.predicted = 1'b1;
+        k             = key(q.inst, q.qpn);
+        s.inst        = q.inst;
+        s.qpn         = q.qpn;
+        s.epsn        = q.init_epsn;
+        s.sr          = (q.retx_mode == `OMR_RETX_SR);
+        s.nak_sent    = 1'b0;
+        s.bitmap      = '0;
+        s.rq_posted   = 0;
+        s.rq_used     = 0;
+        s.predicted   = 1'b1;
         s.rnr_episode = 1'b0;
-        qps[k]      = s;
+        qps[k]        = s;
         exp_resp[k].delete();
     endfunction
 
@@ -236,7 +236,7 @@ class omr_ref_resp;
             end
             if (takes_rwqe(w.opcode)) s.rq_used++;
             n_in_order[inst]++;
-            s.nak_sent = 1'b0;
+            s.nak_sent    = 1'b0;
             s.rnr_episode = 1'b0;
             s.epsn++;
             if (s.sr) begin

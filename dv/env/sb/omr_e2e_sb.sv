@@ -321,17 +321,28 @@ class omr_e2e_sb extends omr_component;
         k = conn_of[ck];
         if (closed_at.exists(k) && longint'($time) > closed_at[k] + close_grace * 2500)
             omr_log::error("SB_CLOSED", $sformatf(
-                           "%s: %s sent a request on QP %s after its error completion: %s", name,
-                           src, k, w.convert2string()));
-        if (retx_ok && !abandoned.exists(k) &&
-            (pkt_q[k].size() == 0 || pkt_q[k][0].psn != w.psn)) begin
+                           "%s: %s sent a request on QP %s after its error completion: %s",
+                           name,
+                           src,
+                           k,
+                           w.convert2string()
+                           ));
+        if (retx_ok && !abandoned.exists(
+                k
+            ) && (pkt_q[k].size() == 0 || pkt_q[k][0].psn != w.psn)) begin
             resend_t r;
             if (!sent_pkt.exists(k) || !sent_pkt[k].exists(int'(w.psn))) begin
                 omr_log::error("SB_FRAME", $sformatf(
                                "%s: %s sent PSN 0x%06h on QP %s: neither its next new packet (%s) nor a packet already sent: %s",
-                               name, src, w.psn, k,
-                               (pkt_q[k].size() != 0) ? $sformatf("0x%06h", pkt_q[k][0].psn) : "none",
-                               w.convert2string()));
+                               name,
+                               src,
+                               w.psn,
+                               k,
+                               (pkt_q[k].size() != 0) ? $sformatf(
+                                   "0x%06h", pkt_q[k][0].psn
+                               ) : "none",
+                               w.convert2string()
+                               ));
                 return;
             end
             p    = sent_pkt[k][int'(w.psn)];
@@ -340,8 +351,14 @@ class omr_e2e_sb extends omr_component;
                 n_pkt_errors++;
                 omr_log::error("SB_PKT", $sformatf(
                                "%s: QP %s resent packet %0d of %s: observed/expected:%s\n  expected %s\n  observed %s",
-                               name, k, p.index, p.msg.convert2string(), diff,
-                               p.convert2string(), w.convert2string()));
+                               name,
+                               k,
+                               p.index,
+                               p.msg.convert2string(),
+                               diff,
+                               p.convert2string(),
+                               w.convert2string()
+                               ));
             end
             if (!n_resent.exists(k)) n_resent[k] = 0;
             n_resent[k]++;
@@ -738,14 +755,24 @@ class omr_e2e_sb extends omr_component;
                 if (mm.is_written(a0 + 64'(b))) begin
                     omr_log::error("SB_GUARD", $sformatf(
                                    "%s: %s: receive SGE %0d byte %0d written past the message (%0d bytes placed there): %s",
-                                   name, when, k, b, placed, m.convert2string()));
+                                   name,
+                                   when,
+                                   k,
+                                   b,
+                                   placed,
+                                   m.convert2string()
+                                   ));
                     break;
                 end
                 for (int unsigned g = 1; g <= m.guard; g++)
                 if (mm.is_written(a0 - 64'(g)) || mm.is_written(a0 + 64'(l) + 64'(g - 1))) begin
                     omr_log::error("SB_GUARD", $sformatf(
                                    "%s: %s: guard byte written around receive SGE %0d of %s",
-                                   name, when, k, m.convert2string()));
+                                   name,
+                                   when,
+                                   k,
+                                   m.convert2string()
+                                   ));
                     break;
                 end
             end

@@ -357,8 +357,7 @@ class omr_top_env #(
     // Post a receive WQE of nsge SGEs on QP q and ring its RQ doorbell: the SGE lengths are
     // random cuts of total bytes (zero-length SGEs allowed), each SGE its own buffer at a random
     // offset with 64 guard bytes.
-    task post_recv_buf(omr_fw_qp q, int unsigned total, int unsigned nsge,
-                       output omr_fw_wqe rw);
+    task post_recv_buf(omr_fw_qp q, int unsigned total, int unsigned nsge, output omr_fw_wqe rw);
         omr_fw_agent fp;
         int unsigned cuts[$];
         fp = fw(q.inst);
@@ -398,27 +397,27 @@ class omr_top_env #(
     function void expect_error(omr_fw_qp q, omr_fw_wqe w, omr_ref_msg m);
         omr_cqe c;
         string  k;
-        k          = omr_ref_model::key(q.inst, q.qpn);
-        c          = new();
-        c.inst     = q.inst;
-        c.cqn      = q.scq;
-        c.wr_id    = w.wr_id;
+        k = omr_ref_model::key(q.inst, q.qpn);
+        c = new();
+        c.inst = q.inst;
+        c.cqn = q.scq;
+        c.wr_id = w.wr_id;
         c.byte_len = w.length;
-        c.any_len  = 1'b1;
-        c.imm      = '0;
-        c.qpn      = 24'(q.qpn);
+        c.any_len = 1'b1;
+        c.imm = '0;
+        c.qpn = 24'(q.qpn);
         c.opcode   = (w.opcode == `OMR_WQE_OP_SEND || w.opcode == `OMR_WQE_OP_SEND_IMM) ?
             `OMR_CQE_OP_SEND : `OMR_CQE_OP_WRITE;
-        c.status   = err_first_done.exists(k) ? `OMR_CQS_WR_FLUSH_ERR : err_cause[k];
-        c.flags    = '0;
-        c.wqe_idx  = w.idx;
+        c.status = err_first_done.exists(k) ? `OMR_CQS_WR_FLUSH_ERR : err_cause[k];
+        c.flags = '0;
+        c.wqe_idx = w.idx;
         err_first_done[k] = 1'b1;
-        m.send_cqe        = c;
-        m.send_cqn        = q.scq;
-        m.pkts_optional   = 1'b1;
-        m.dest_lenient    = 1'b1;
-        m.needs_recv      = 1'b0;
-        m.recv_cqe        = null;
+        m.send_cqe = c;
+        m.send_cqn = q.scq;
+        m.pkts_optional = 1'b1;
+        m.dest_lenient = 1'b1;
+        m.needs_recv = 1'b0;
+        m.recv_cqe = null;
     endfunction
 
     // Knobs of the features built this round, for the runs that need them: retransmission
@@ -426,8 +425,8 @@ class omr_top_env #(
     // the responder model follows RNR episodes) and the receive-WQE path (Send served, the
     // receive CQE of a Write with immediate carries the receive WQE's wr_id).
     function void enable_retx();
-        sb.retx_ok      = 1'b1;
-        model.rnr_retry = 1'b1;
+        sb.retx_ok           = 1'b1;
+        model.rnr_retry      = 1'b1;
         model.resp.rnr_retry = 1'b1;
     endfunction
 

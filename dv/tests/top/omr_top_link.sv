@@ -33,14 +33,14 @@ class omr_top_link #(
 
     function new(string name, omr_mac_agent#(DATA_W) end_a, omr_mac_agent#(DATA_W) end_b);
         super.new(name, end_a, end_b);
-        n_rule_hits = 0;
-        resp_model  = null;
+        n_rule_hits  = 0;
+        resp_model   = null;
         ack_drop_ppm = 0;
-        n_unplugged = 0;
+        n_unplugged  = 0;
     endfunction
 
     function void unplug(omr_link_dir_e dir, int unsigned qpn);
-        unplugged[(dir == OMR_LINK_B2A) ? 1 : 0][qpn] = 1'b1;
+        unplugged[(dir==OMR_LINK_B2A)?1 : 0][qpn] = 1'b1;
     endfunction
 
     function void add_rule(omr_link_dir_e dir, int unsigned dqpn, bit [23:0] psn,
