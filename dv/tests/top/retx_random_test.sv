@@ -9,7 +9,8 @@
 // code +timeout and retry limit 7. The scoreboard accepts resends (each compared byte for byte
 // with its PSN's prediction; a new PSN only in order) and expects full delivery, byte-exact
 // memory and every CQE exactly once; the responder model follows the delivered frames, so the
-// responders' NAKs, duplicate ACKs and counters are checked against it.
+// responders' NAKs, duplicate ACKs and counters are checked against it. The MSN of the ACKs of
+// selective-repeat pairs is not judged (messages placed out of order; as write_random).
 // Corner cases that the run must reach when asked (it fails otherwise):
 // - +need_race=1: an ACK arriving at the ACK handling in the cycle its QP's timer fires (the
 //   ACK/timer race probe, omr_tb_probes.sv); timeouts are short (+timeout) so that timers fire
@@ -75,6 +76,12 @@ class retx_random_test #(
             e.link.reorder_ok[1][qps[i].qpn]      = 1'b1;
             e.link.ack_ok[0][qps[i].peer.qpn]     = 1'b1;
             e.link.ack_ok[1][qps[i].qpn]          = 1'b1;
+            // selective repeat places out of order: the ACK's MSN is then not judged (as in
+            // write_random's reordered pair)
+            if (qps[i].retx_mode) begin
+                e.sb.no_msn_check[$sformatf("A.%0d", qps[i].qpn)]      = 1'b1;
+                e.sb.no_msn_check[$sformatf("B.%0d", qps[i].peer.qpn)] = 1'b1;
+            end
         end
         if (plusarg_int("need_wrap", 0) != 0) begin
             omr_fw_wqe  w;
@@ -89,6 +96,7 @@ class retx_random_test #(
             wrap_q.retry_limit   = 3'd7;
             e.create_pair(wrap_q);
             e.link.add_rule(OMR_LINK_A2B, 11, 24'hFF_FFFE, OMR_LINK_DROP);
+            e.sb.no_msn_check["A.9"] = 1'b1;
             w = e.make_write(wrap_q, 32 * 256, 3, 1'b0);
             e.post_write(wrap_q, w, m);
         end
