@@ -410,6 +410,23 @@ the stream does not show) while the random runs pass, as that cycle never occurs
 What was run
 ------------
 
+The runs of Send, retransmission and the Read responder (``send_*``, ``retx_*``,
+``tput_sr_loss_enc``, ``read_*``), on this tree, boot-25g built from its last testbench change:
+every one fails with the signature listed in ``dv/tests/known_failures.txt`` (KNOWN), beside
+``write_basic``, ``write_imm``, ``write_random``, ``write_loss``, ``write_dup_reorder``,
+``rx_refuse`` and ``sim_write`` at boot-25g, which passed (``write_basic_enc`` passed too). The
+enclosure-100g runs of this round (``send_random_enc``, ``retx_random_enc``, ``read_resp_enc``,
+``tput_sr_loss_enc``) were run from the tree one commit earlier than the last testbench
+changes. Against the designs, in scratch merges not kept (each of this tree with one design
+branch; the retransmission pair with the timer streams connected by hand): with the Read
+responder, ``read_dup_boot`` passed (the duplicate reached after 1, 2 and 3 responses, each time
+restarted as the Transport document says) and ``read_resp_boot`` passed its single, pipelined
+and Write-after-Read phases and failed in the table-full burst on a sequence-error NAK after the
+RNR NAK (the Read responder's branch alone has no NAK episode after an RNR NAK; the
+receive-WQE branch adds it); with the receive-WQE path, ``send_random_boot`` passed and
+``send_basic_boot`` failed (a sequence-error NAK on a loss-free link, see the README);
+``send_rnr_boot`` needs retransmission as well. No run was made with every branch merged.
+
 On the shared 8-core machine (load average 12 to 37 from the other builds), with the runner as
 ``make test`` calls it (``+verilator+rand+reset+2``, the seeds of ``tests.list``, assertions
 on), ``make test PARALLEL=2 TOP_JOBS=2`` on this tree before its last commits (the reset checks
