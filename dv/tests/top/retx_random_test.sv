@@ -92,7 +92,7 @@ class retx_random_test #(
             wrap_q.rcq           = 1;
             wrap_q.peer.scq      = 5;
             wrap_q.peer.rcq      = 5;
-            wrap_q.timeout       = 5'(plusarg_int("wrap_timeout", 10));
+            wrap_q.timeout       = 5'(plusarg_int("wrap_timeout", 4));
             wrap_q.retry_limit   = 3'd7;
             e.create_pair(wrap_q);
             e.link.add_rule(OMR_LINK_A2B, 11, 24'hFF_FFFE, OMR_LINK_DROP);
