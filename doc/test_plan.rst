@@ -411,21 +411,36 @@ What was run
 ------------
 
 The runs of Send, retransmission and the Read responder (``send_*``, ``retx_*``,
-``tput_sr_loss_enc``, ``read_*``), on this tree, boot-25g built from its last testbench change:
-every one fails with the signature listed in ``dv/tests/known_failures.txt`` (KNOWN), beside
-``write_basic``, ``write_imm``, ``write_random``, ``write_loss``, ``write_dup_reorder``,
-``rx_refuse`` and ``sim_write`` at boot-25g, which passed (``write_basic_enc`` passed too). The
-enclosure-100g runs of this round (``send_random_enc``, ``retx_random_enc``, ``read_resp_enc``,
-``tput_sr_loss_enc``) were run from the tree one commit earlier than the last testbench
-changes. Against the designs, in scratch merges not kept (each of this tree with one design
-branch; the retransmission pair with the timer streams connected by hand): with the Read
-responder, ``read_dup_boot`` passed (the duplicate reached after 1, 2 and 3 responses, each time
-restarted as the Transport document says) and ``read_resp_boot`` passed its single, pipelined
-and Write-after-Read phases and failed in the table-full burst on a sequence-error NAK after the
-RNR NAK (the Read responder's branch alone has no NAK episode after an RNR NAK; the
-receive-WQE branch adds it); with the receive-WQE path, ``send_random_boot`` passed and
-``send_basic_boot`` failed (a sequence-error NAK on a loss-free link, see the README);
-``send_rnr_boot`` needs retransmission as well. No run was made with every branch merged.
+``tput_sr_loss_enc``, ``read_*``), on this tree (boot-25g built from the commit that switches
+the environment by the RTL's definitions; enclosure-100g from the one after it; later commits
+change only formatting, the MSN judging of ``retx_random``'s selective-repeat pairs and its
+wrap pair's timeout code): every one fails with the signature listed in
+``dv/tests/known_failures.txt`` (KNOWN), beside ``write_basic``, ``write_imm``,
+``write_random``, ``write_loss``, ``write_dup_reorder``, ``rx_refuse`` and ``sim_write`` at
+boot-25g and ``write_basic_enc``, which passed, and ``write_imm_multiseg_enc``, KNOWN. Against
+the designs, in scratch merges not kept (this tree with one design branch, or with the
+retransmission pair whose timer streams and wake ``kick`` were connected by hand):
+
+- Read responder: ``read_dup_boot`` passed (the duplicate reached after 1, 2 and 3 responses,
+  each time restarted as the Transport document says); ``read_resp_boot`` passed its single,
+  pipelined and Write-after-Read phases and failed in the table-full burst on a
+  sequence-error NAK after the RNR NAK (that branch alone has no NAK episode after an RNR
+  NAK; the receive-WQE branch adds one); the responder's PSN checker had to be relaxed for
+  Reads in the scratch copy (it expects e + 1 after an accepted READ_REQ, the specification
+  e + n);
+- receive-WQE path: ``send_random_boot`` passed; ``send_basic_boot`` failed on a
+  sequence-error NAK on a loss-free link; ``send_rnr_boot`` needs retransmission as well;
+- retransmission (timer wheel and ACK handling): ``retx_gbn_boot`` delivered every message
+  byte-exact through about 3,000 resends, each compared with its prediction, and failed on a
+  send CQE built from unwritten send-queue memory and on the ACK/timer race not reached (69
+  timer fires and 1,043 ACKs; 153 and 1,248 with timeout code 1); in ``retx_sr_boot`` the
+  PSN-wrap pair got its sequence-error NAK and never resent the lost packet; ``write_random``
+  there failed on a sequence-error NAK on a loss-free link. ``retx_exhaust_boot`` needs the
+  error path as well.
+
+No run was made with every branch merged, so no new run has passed end to end except
+``read_dup_boot`` and ``send_random_boot``; the ACK/timer race has not been reached (directed
+stimulus, e.g. ACK latency near the timeout, is still to add).
 
 On the shared 8-core machine (load average 12 to 37 from the other builds), with the runner as
 ``make test`` calls it (``+verilator+rand+reset+2``, the seeds of ``tests.list``, assertions
