@@ -339,7 +339,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   receive WQE's wr_id in a Write with immediate's receive CQE when the RTL defines the
   retransmission and receive-WQE symbols (`OMR_TMR_OP_W` with `OMR_EVT_RETX_LSB`,
   `OMR_RWQE_SLOT_W`); the earlier lossy runs (`top/write_loss_*`, `top/write_dup_reorder_*`)
-  were written for a requester that never resends and have not been run against one.
+  were written for a requester that never resends and have not been run against one. The
+  ACK/timer race that `top/retx_gbn_boot` and `top/retx_sr_boot` must reach was not reached in
+  a scratch merge with the timer wheel and ACK handling (153 timer fires, 1,248 ACKs, never the
+  same QP in one cycle): directed stimulus is still to add.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
   one QP): the QP error path and error flush are not built, so the victim's WQEs get no error
   CQE (gather: the frames are dropped and the WQEs stay outstanding; context: the fill error is
