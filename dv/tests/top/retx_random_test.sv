@@ -13,8 +13,8 @@
 // selective-repeat pairs is not judged (messages placed out of order; as write_random).
 // Corner cases that the run must reach when asked (it fails otherwise):
 // - +need_race=1: an ACK arriving at the ACK handling in the cycle its QP's timer fires (the
-//   ACK/timer race probe, omr_tb_probes.sv); timeouts are short (+timeout) so that timers fire
-//   while ACKs are still arriving;
+//   ACK/timer race probe, omr_tb_probes.sv); timeouts are short (+timeout) and the B to A
+//   direction may be delayed (+lat, mac_clk cycles) so that timers fire while ACKs arrive;
 // - +need_wrap=1: a PSN wrap inside a selective-repeat window with a loss inside it: one more
 //   selective-repeat pair (A.9 to B.11, MTU 256, initial PSN 0xFFFFF0, no random impairments,
 //   timeout code +wrap_timeout) sends a 32-packet Write whose packet at PSN 0xFFFFFE is dropped
@@ -103,6 +103,9 @@ class retx_random_test #(
         e.link.set_rates(OMR_LINK_A2B, drop, dup, reorder, corrupt);
         e.link.set_rates(OMR_LINK_B2A, drop, dup, reorder, corrupt);
         e.link.ack_drop_ppm = ack_drop;
+        // +lat: delivery latency of the B to A direction (mac_clk cycles), so that A's ACKs
+        // arrive near their QPs' timeouts (the ACK/timer race)
+        e.link.latency_cycles[1] = plusarg_int("lat", 0);
         random_traffic(req, plusarg_int("msgs", 150), plusarg_int("max_len", 65536),
                        plusarg_int("max_sge", 16), plusarg_int("inflight", 32), 30);
         e.wait_done();
