@@ -433,10 +433,12 @@ retransmission pair whose timer streams and wake ``kick`` were connected by hand
 - retransmission (timer wheel and ACK handling): ``retx_gbn_boot`` delivered every message
   byte-exact through about 3,000 resends, each compared with its prediction, and failed on a
   send CQE built from unwritten send-queue memory and on the ACK/timer race not reached (69
-  timer fires and 1,043 ACKs; 153 and 1,248 with timeout code 1); in ``retx_sr_boot`` the
-  PSN-wrap pair got its sequence-error NAK and never resent the lost packet; ``write_random``
-  there failed on a sequence-error NAK on a loss-free link. ``retx_exhaust_boot`` needs the
-  error path as well.
+  timer fires and 1,043 ACKs; 153 and 1,248 with timeout code 1); ``retx_sr_boot`` delivered
+  every message byte-exact through 272 resends and reached the PSN wrap inside a
+  selective-repeat window with a loss (one resend of the lost packet), failing only on the
+  ACK/timer race (211 fires, 693 ACKs), but the lost packet was resent only at the pair's
+  timeout, not on its sequence-error NAK; ``write_random`` there failed on a sequence-error
+  NAK on a loss-free link. ``retx_exhaust_boot`` needs the error path as well.
 
 No run was made with every branch merged, so no new run has passed end to end except
 ``read_dup_boot`` and ``send_random_boot``; the ACK/timer race has not been reached (directed
