@@ -433,7 +433,10 @@ retransmission pair whose timer streams and wake ``kick`` were connected by hand
 - retransmission (timer wheel and ACK handling): ``retx_gbn_boot`` delivered every message
   byte-exact through about 3,000 resends, each compared with its prediction, and failed on a
   send CQE built from unwritten send-queue memory and on the ACK/timer race not reached (69
-  timer fires and 1,043 ACKs; 153 and 1,248 with timeout code 1); ``retx_sr_boot`` delivered
+  timer fires and 1,043 ACKs; 153 and 1,248 with timeout code 1; 127 and 1,795 with 4 pairs,
+  timeout code 1 and the B to A direction delayed by 1,200 mac_clk cycles, ``+lat``, where every
+  message completed; with 8 pairs and ``+lat=600`` the run also stopped with 8 messages
+  outstanding, not analysed); ``retx_sr_boot`` delivered
   every message byte-exact through 272 resends and reached the PSN wrap inside a
   selective-repeat window with a loss (one resend of the lost packet), failing only on the
   ACK/timer race (211 fires, 693 ACKs), but the lost packet was resent only at the pair's
