@@ -8,6 +8,7 @@ dv/env/if/omr_axil_if.sv
 dv/env/if/omr_axis_if.sv
 dv/env/omr_dv_pkg.sv
 dv/assertions/omr_ack_decide_chk.sv
+dv/tests/top/omr_tb_probe_pkg.sv
 dv/assertions/omr_ack_handler_chk.sv
 dv/assertions/omr_ack_jobs_chk.sv
 dv/assertions/omr_arb_drr_chk.sv
@@ -73,6 +74,7 @@ dv/assertions/omr_txb_writer_chk.sv
 dv/assertions/omr_top_binds.sv
 -f rtl/omr.f
 dv/tests/top/omr_top_tb_pkg.sv
+dv/tests/top/omr_tb_probes.sv
 dv/tests/top/tb_top.sv
 sw/omr_driver.c
 dv/tests/top/omr_drv_bridge.cc

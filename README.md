@@ -396,6 +396,21 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   latencies still add up past the budget. The register file now releases an SQ doorbell only
   once the context cache has accepted its write of `sq_pi` into word 11 (for the error flush),
   which added about 1.3 cycles (75.2 before).
+- The runs of this round's features fail on this branch's RTL, each listed with its signature:
+  `top/send_basic_boot`, `top/send_random_boot`, `top/send_random_enc`, `top/send_rnr_boot`
+  (Send refused with an invalid-request NAK, a Write with immediate's receive CQE with wr_id 0:
+  the receive-WQE path is not merged), `top/retx_gbn_boot`, `top/retx_sr_boot`,
+  `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the progress watchdog
+  ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes),
+  `top/read_resp_boot`, `top/read_resp_enc`, `top/read_dup_boot` (READ_REQ refused: the Read
+  responder is not merged). The environment switches every run to the resend mode and to the
+  receive WQE's wr_id in a Write with immediate's receive CQE when the RTL defines the
+  retransmission and receive-WQE symbols (`OMR_TMR_OP_W` with `OMR_EVT_RETX_LSB`,
+  `OMR_RWQE_SLOT_W`); the earlier lossy runs (`top/write_loss_*`, `top/write_dup_reorder_*`)
+  were written for a requester that never resends and have not been run against one. The
+  ACK/timer race that `top/retx_gbn_boot` and `top/retx_sr_boot` must reach was not reached in
+  a scratch merge with the timer wheel and ACK handling (153 timer fires, 1,248 ACKs, never the
+  same QP in one cycle): directed stimulus is still to add.
 - `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
   one QP): descriptor, context and gather (`AXI_ERR_NO_CQE`): the victim's error is reported,
   its error state written, one asynchronous event queued and one flush request issued, and the
