@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 3 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 5 read + 3 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,14 +64,15 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 3 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 5 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
 RX parser, steering   rxp    RX async FIFO, 64 KB store-and-forward buffer, header and     frame buffer 64 KB
                              CRC checks, dispatch, tail drop with reasons
-responder             resp   PSN check, placement by scatter, ACK coalescing, NAK, receive none (context held)
-                             WQE consumption, receive CQE requests
+responder             resp   PSN check, placement by scatter, ACK coalescing, NAK, receive receive-WQE slots 16 x
+                             WQE fetch (own DMA read client), Send SGE walk, receive CQE   320 B (8 at boot-25g)
+                             requests, QP error on scatter write errors
 requester ACK         ack    unacknowledged window per QP, ACK/NAK processing, send CQE     outstanding-WQE records
 handling                     requests                                                      (multi-queue)
 completion unit       cmpl   CQ contexts, overflow detection, CQE writes after payload     CQ contexts 1 Ki x ~128
@@ -128,11 +129,16 @@ Acknowledgement and completion:
     unconsumed CQE), writes the CQE through the DMA completion client, advances the CQ producer
     index and raises the CQ's interrupt vector, subject to moderation.
 
-RDMA Read and Send (specified, not yet built): a Read WQE becomes one Read request packet per
+RDMA Read (specified, not yet built): a Read WQE becomes one Read request packet per
 message (length up to 2 GB); the responder segments the read response from its local memory
 through the TX frame builder's read-response path, which is served ahead of requests, with a
-256-entry read-request table replaying duplicate Reads. A Send places its payload into the
-buffers of the next receive WQE (SGE walk on the responder side) and produces a receive CQE.
+256-entry read-request table replaying duplicate Reads.
+
+Send and Send with immediate (responder side): the first packet of a Send message, and the last
+packet of a Write with immediate, fetch the QP's next receive WQE at ``rq_ci`` through the
+responder's own DMA read client into a receive-WQE slot; the Send's payload is scattered along
+the WQE's SGEs (a packet may span SGEs), and a receive CQE (wr_id from the receive WQE) is
+written after the message's write responses (:doc:`units/resp`).
 
 Streams between units
 ---------------------
@@ -280,7 +286,10 @@ CQ commands: register file to completion unit (``cqcmd``) and its response (``cq
     ``irq_en``, ``log_size[4]``, ``vector[3]`` (:doc:`units/regs`, :doc:`units/cmpl`).
 
 QP error: any unit to completion unit (``qperr``, not yet built)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The responder sends one for its own QP
+    when a scatter write of the QP gets SLVERR or DECERR, or a receive-WQE fetch fails (status
+    8, local DMA error); until the completion unit's collector is built, ``omr_top`` ties its
+    ``ready`` high.
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port is reserved for the error flush and tied
@@ -296,7 +305,9 @@ off in ``omr_top`` until that is built)
     writes never lose another unit's update; a unit with several requests in flight for one QP
     keeps its own read-modify-write sequence consistent.
 
-DMA read client ``i`` (``rd``): descriptor cache, context cache, TX frame builder (gather)
+DMA read client ``i`` (``rd``): descriptor cache (0), context cache (1), TX frame builder
+(gather, 2), requester ACK handling (3, send WQE re-read; tied off in ``omr_top`` until built),
+responder (4, receive WQE fetch: up to 320 bytes per WQE)
     Request ``rd_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]`` (1 to 4096 bytes),
     ``tag[8]``.
     Data ``rd_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``

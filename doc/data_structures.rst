@@ -40,10 +40,18 @@ the SGE sum only as far as it walks; a mismatch is a local length error (complet
 Receive WQE
 -----------
 
-A receive queue is a ring like the send queue, at ``rq_base`` with ``2^rq_log`` segments; the RQ
-producer index arrives by the RQ doorbell. A receive WQE has the send WQE's layout; ``opcode``,
-``length``, ``raddr``, ``rkey`` and ``imm`` are ignored. Send messages are placed into its SGEs
-in order; Write with immediate consumes it without placing data into it.
+A receive queue is a ring like the send queue, at ``rq_base`` with ``2^rq_log`` segments
+(``rq_log`` at least 3); the RQ producer index arrives by the RQ doorbell. A receive WQE has the
+send WQE's layout: ``nsge`` (0 to 16), ``nseg`` (1 to 5, as for a send WQE), ``wr_id`` and the
+SGEs are used; ``opcode``, ``flags``, ``length``, ``raddr``, ``rkey`` and ``imm`` are ignored.
+A Send message is placed into its SGEs in order, from SGE 0 byte 0, skipping zero-length SGEs;
+a Write with immediate consumes it without placing data into it. Consuming a receive WQE moves
+the responder's ``rq_ci`` by the WQE's ``nseg``. The responder reads five segments from the
+WQE's position (wrapping at the ring's end), so the four segments after a short WQE must be
+readable memory of the ring (they are, as the ring is at least 8 segments). A WQE with ``nseg``
+0 or above 5, or ``nsge`` above 16, is treated like a read error (:doc:`units/resp`). The
+receive buffer is the sum of the lengths of SGEs 0 to ``nsge`` - 1; a Send longer than it is
+refused (:doc:`transport`, Send and receive WQEs).
 
 CQE
 ---
@@ -53,8 +61,8 @@ CQE
 ========== ========== ===========================================================
 Bits       Field      Meaning
 ========== ========== ===========================================================
-63:0       wr_id      from the WQE (receive CQE of Write with immediate: 0, see below)
-95:64      byte_len   bytes transferred (receive: bytes of the message)
+63:0       wr_id      from the WQE (receive side: from the receive WQE)
+95:64      byte_len   bytes transferred (receive: bytes of the message; 0 in an error CQE)
 127:96     imm        immediate data, when flags bit 0
 151:128    qpn        local QP
 159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side); 8 RECV, 9 RECV_IMM,
@@ -71,9 +79,14 @@ Status codes: 0 success, 1 local length error, 2 local protection error, 3 WR fl
 4 remote access error, 5 remote operational error, 6 retry count exceeded, 7 RNR retry count
 exceeded, 8 local DMA (AXI) error, 9 remote invalid request.
 
-The receive CQE of a Write with immediate carries ``wr_id`` 0 and the consumed RQ index in
-``wqe_idx``; firmware maps the index to its own work request. (Reading the receive WQE's
-``wr_id`` for this case is not built yet.)
+Receive CQEs (responder): opcode 8 RECV (Send), 9 RECV_IMM (Send with immediate), 10
+RECV_WRITE_IMM (Write with immediate); ``wr_id`` from the receive WQE; ``wqe_idx`` the RQ index
+of the receive WQE (``rq_ci`` before it was consumed); flags bit 1 always, bit 0 with the
+immediate of a successful CQE. Status 0 success; 1 local length error (a Send longer than the
+receive buffer: the WQE is consumed with this CQE); 8 local DMA error (a scatter write of the
+message, or of another message of the QP still waiting for its CQE, got SLVERR or DECERR; or
+the receive WQE could not be read: ``wr_id`` is then whatever was read). A receive WQE bound to
+a Send message that a scatter error ends also completes with status 8.
 
 QP context
 ----------
@@ -107,9 +120,14 @@ Word Writer                  Fields             Meaning
 11   register file           rq_pi (16): RQ producer index from the RQ doorbell
 12   responder               ack_pend (8), nak_sent (1), msg_state (2: 0 none, 1 Write open,
                                                 2 Send open, 3 resynchronizing), refused (1),
-                                                recv_off (32: payload bytes of the open message
-                                                accepted in order); :doc:`transport`, Refused
-                                                requests
+                                                rwqe_valid (1, bit 12) and rwqe_slot (4, bits
+                                                16:13: the responder's receive-WQE slot of the
+                                                open Send message), rsp_err (1, bit 17: a
+                                                scatter write or receive-WQE fetch failed; the
+                                                responder drops the QP's packets), recv_off
+                                                (32, bits 63:32: payload bytes of the open
+                                                message accepted in order); :doc:`transport`,
+                                                Refused requests
 13   responder               selective-repeat bitmap bits 63:0 (bit i: PSN epsn + 1 + i)
 14   responder               selective-repeat bitmap bits 127:64
 15   requester ACK handling  retx_count (32), nak_count (32)

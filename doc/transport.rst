@@ -90,9 +90,10 @@ Syndrome: bits 7:5 give the kind, bits 4:0 a value.
 Kind     Meaning
 ======== ===================================================================================
 0b000    ACK: every request packet up to and including the PSN is received and placed
-0b001    RNR NAK: the packet at PSN needs a receive WQE and none is posted; value = RNR timer
-         code (retry after 10 us x 2^(code/4) rounded, table in :doc:`data_structures`);
-         packets before PSN are acknowledged
+0b001    RNR NAK: the packet at PSN needs a receive WQE and none is posted (or the responder
+         has no free receive-WQE slot); value = RNR timer code, the QP's ``min_rnr``
+         (retry after 10 us x 2^(code/4) rounded, table in :doc:`data_structures`);
+         packets before PSN are acknowledged; it starts a NAK episode (below)
 0b011    NAK, value 0 PSN sequence error (PSN is the expected PSN), 1 invalid request,
          2 remote access error, 3 remote operational error; packets before PSN are
          acknowledged; codes 1-3 move the requester's QP to the error state
@@ -226,7 +227,7 @@ arithmetic, above), in this order; the first failing check decides the NAK:
 ==== ================================================================== =====================
 Step Refused when                                                       NAK (syndrome)
 ==== ================================================================== =====================
-1    Opcode not served: Send and Read request opcodes (not yet built)   invalid request 0x61
+1    Opcode not served: Read request (not yet built)                    invalid request 0x61
 2    Opcode sequence against the QP's open message (below): a middle    invalid request 0x61
      or last packet with no message open; a first or only packet while
      a message is open; a Write packet while a Send message is open or
@@ -239,7 +240,8 @@ Step Refused when                                                       NAK (syn
      above 2^31; a first or middle packet with ``r`` + MTU above ``L``;
      a last packet with ``r`` + payload not equal to ``L``; an only
      packet with a payload not equal to ``L``; for Send, an offset (the
-     remote address field) not equal to ``r``
+     remote address field) not equal to ``r``; a Send middle or last
+     packet with no receive WQE bound to the open message
 5    Remote address (Write packet with payload): bits 63:48 of the      remote access error
      remote address not zero, or the address plus the payload length    0x62
      beyond 2^48 (the block's address space is 48 bits; until the key
@@ -288,3 +290,47 @@ message (then tracking resumes), or a last packet closes one (state none).
 The address of a Write packet (the message start plus the packet's offset) is not compared
 with the previous packet's: that would need the 48-bit start address in the context, which
 word 12 cannot hold beside the fields above. Each Write packet is placed at its own address.
+
+Send and receive WQEs
+---------------------
+
+A Send message is placed into the QP's next receive WQE (:doc:`data_structures`, Receive WQE).
+Its first or only packet at the expected PSN ``e`` consumes the WQE at the responder's
+``rq_ci``; so does the last or only packet of a Write with immediate (its data goes to its own
+remote addresses, the WQE only gives the receive CQE's ``wr_id``). Consuming moves ``rq_ci`` by
+the WQE's ``nseg``. The packets of a Send message are placed in order: byte ``o`` of the
+message (``o`` is the packet's offset field plus its byte index) goes to the receive buffer's
+byte ``o``, the buffer being SGEs 0 to ``nsge`` - 1 in order, zero-length SGEs skipped; a packet
+may span SGEs.
+
+- No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or the responder has
+  no free receive-WQE slot: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
+  0). Nothing is placed and ``e`` does not advance; the requester retries the packet after the
+  RNR time.
+- A Send whose message length (the header's ``length``, on every packet) is above the receive
+  buffer's size: refused at its first or only packet with NAK invalid request (0x61), like the
+  refusals above (nothing placed, ``e`` unchanged, the refused flag set), and the receive WQE is
+  consumed with a receive CQE of status 1 (local length error). The requester's QP goes to the
+  error state.
+- The receive CQE of a message (status 0) is written after every payload write of the message
+  has its write response. Out of sequence, Send packets are not placed under selective repeat
+  (the position in the receive buffer needs the packets in order); they are discarded and
+  NAKed as in Go-Back-N, and resent.
+
+NAK episodes: a sequence-error NAK, a refusal and an RNR NAK each set the QP's ``nak_sent``:
+until a packet at ``e`` is accepted, the out-of-sequence packets behind it are discarded without
+another NAK (the requester replays from ``e`` anyway).
+
+Scatter write errors. When a payload write of a QP gets SLVERR or DECERR, the responder:
+
+- reports the QP on its QP error output (status 8, local DMA error);
+- sends NAK remote operational error (0x63) with PSN ``e`` (as soon as its internal entry for
+  the QP is processed, behind the packets already accepted), and from then on drops every packet
+  of the QP without a response (counted as ``QP_STATE`` drops), until firmware re-creates the
+  QP;
+- writes every receive CQE of the QP that was still waiting for its writes' responses with
+  status 8, and completes the receive WQE of a Send message left open with status 8.
+
+An ACK for packets of the failed message may already have been sent: an ACK means the writes
+were issued in order (Acknowledgement, above), not that they were answered. The NAK then reaches
+the requester after that ACK; no success CQE is written by the responder after the error.

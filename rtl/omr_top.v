@@ -126,7 +126,14 @@ module omr_top #(
     localparam integer DESC_SLOTS = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam integer MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
-    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
+    // boot-25g: 4 KB, so that five read clients each keep at least 256 bytes beside the
+    // gather's 10/16 (DMA engine document, reorder-buffer sizing)
+    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 4096);
+    // Read reorder shares in sixteenths, client c at [5c +: 5]: receive WQE 1, ACK handling 1,
+    // gather 10, context 1 (enclosure-100g) or 2, descriptor 3 (enclosure-100g) or 2
+    localparam [24:0] RD_SHARE = (CONFIG == `OMR_CFG_ENCLOSURE_100G) ?
+                                 {5'd1, 5'd1, 5'd10, 5'd1, 5'd3} : {5'd1, 5'd1, 5'd10, 5'd2, 5'd2};
+    localparam integer RWQE_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
     localparam integer TXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 32768, 4096);
     localparam integer RXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 65536, 8192);
     localparam integer MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
@@ -872,6 +879,8 @@ module omr_top #(
         .RD_ROB_BYTES(RD_ROB_BYTES),
         .NUM_RD      (NRD),
         .NUM_WR      (NWR),
+        .RD_SHARE    (RD_SHARE),
+        .RD_WEIGHTS  (20'h11211),
         .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
     ) u_dma (
         .clk             (core_clk),
@@ -1139,10 +1148,27 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // Responder
     // -----------------------------------------------------------------------------------------
+    wire resp_qperr_valid;
+    wire [QPN_W-1:0] resp_qperr_qpn;
+    wire [`OMR_CQS_W-1:0] resp_qperr_status;
+    wire unused_resp_qperr = ^{resp_qperr_valid, resp_qperr_qpn, resp_qperr_status};
+
+    // Read client of the requester ACK handling (send WQE re-read): not built here, tied off
+    assign rd_req_valid[`OMR_DMA_RD_ACK]          = 1'b0;
+    assign rd_req_addr[`OMR_DMA_RD_ACK*AW+:AW]    = {AW{1'b0}};
+    assign rd_req_len[`OMR_DMA_RD_ACK*LW+:LW]     = {LW{1'b0}};
+    assign rd_req_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG] = {DTAG{1'b0}};
+    assign rd_data_ready[`OMR_DMA_RD_ACK]         = 1'b1;
+    wire unused_rd_ack = ^{rd_req_ready[`OMR_DMA_RD_ACK], rd_data_valid[`OMR_DMA_RD_ACK],
+                           rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W],
+                           rd_data_last[`OMR_DMA_RD_ACK], rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG],
+                           rd_data_err[`OMR_DMA_RD_ACK]};
+
     omr_responder #(
-        .DATA_W(DATA_W),
-        .NUM_QP(NUM_QP),
-        .QPN_W (QPN_W)
+        .DATA_W    (DATA_W),
+        .NUM_QP    (NUM_QP),
+        .QPN_W     (QPN_W),
+        .RWQE_SLOTS(RWQE_SLOTS)
     ) u_resp (
         .clk                    (core_clk),
         .rst                    (core_rst),
@@ -1198,6 +1224,23 @@ module omr_top #(
         .s_wr_rsp_ready         (wr_rsp_ready[`OMR_DMA_WR_SCATTER]),
         .s_wr_rsp_tag           (wr_rsp_tag[`OMR_DMA_WR_SCATTER*DTAG+:DTAG]),
         .s_wr_rsp_err           (wr_rsp_err[`OMR_DMA_WR_SCATTER]),
+        // DMA read client: receive WQE fetch
+        .m_rd_req_valid         (rd_req_valid[`OMR_DMA_RD_RWQE]),
+        .m_rd_req_ready         (rd_req_ready[`OMR_DMA_RD_RWQE]),
+        .m_rd_req_addr          (rd_req_addr[`OMR_DMA_RD_RWQE*AW+:AW]),
+        .m_rd_req_len           (rd_req_len[`OMR_DMA_RD_RWQE*LW+:LW]),
+        .m_rd_req_tag           (rd_req_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG]),
+        .s_rd_data_valid        (rd_data_valid[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_ready        (rd_data_ready[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_data         (rd_data_data[`OMR_DMA_RD_RWQE*DATA_W+:DATA_W]),
+        .s_rd_data_last         (rd_data_last[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_tag          (rd_data_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG]),
+        .s_rd_data_err          (rd_data_err[`OMR_DMA_RD_RWQE]),
+        // QP errors (to the completion unit's error path, not yet built here)
+        .m_qperr_valid          (resp_qperr_valid),
+        .m_qperr_ready          (1'b1),
+        .m_qperr_qpn            (resp_qperr_qpn),
+        .m_qperr_status         (resp_qperr_status),
         // ACK requests to the TX frame builder
         .m_ackq_valid           (ackq_valid),
         .m_ackq_ready           (ackq_ready),

@@ -2,10 +2,12 @@ Responder
 =========
 
 The responder (``rtl/resp``, top module ``omr_responder``) serves received request packets
-(``rxreq`` from the RX parser) for RDMA Write and Write with immediate: it checks each packet's
-PSN against the QP context, places the payload through the DMA scatter write client, acknowledges
-with coalescing, sends sequence-error NAKs and RNR NAKs, consumes receive WQEs for Write with
-immediate and asks the completion unit for receive CQEs.
+(``rxreq`` from the RX parser) for RDMA Write, Write with immediate, Send and Send with
+immediate: it checks each packet's PSN against the QP context, fetches receive WQEs through its
+own DMA read client, places the payload through the DMA scatter write client (Writes at their
+address, Sends along the receive WQE's SGEs), acknowledges with coalescing, sends
+sequence-error, refusal and RNR NAKs, asks the completion unit for receive CQEs after the
+message's write responses, and reports scatter write errors as QP errors.
 
 ======================== ======================================================================
 Module                   Function
@@ -14,7 +16,11 @@ Module                   Function
 ``omr_resp_psn``         processing pipeline P1 to P4: PSN check, next state, decisions
 ``omr_resp_fwd``         forwarding table of the responder's context words
 ``omr_resp_timer``       ACK coalescing timer queue
-``omr_resp_place``       placement: action queue, DMA write requests and data, discards
+``omr_resp_place``       placement: action queue, SGE walk of Sends, DMA write requests, data
+                         realignment for pieces that start inside a beat, discards
+``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs), receive-WQE fetch
+``omr_resp_cmpl``        receive CQE records and wait sequences, write responses, scatter-error
+                         table, QP error output
 ======================== ======================================================================
 
 Ports
@@ -32,6 +38,10 @@ context client                      ``m_ctx_req_valid/ready/qpn/write/wmask[16]/
 DMA write client (scatter)          ``m_wr_req_valid/ready/addr[48]/len[13]/tag[8]``,
                                     ``m_wr_data_valid/ready/data[DATA_W]/last``,
                                     ``s_wr_rsp_valid/ready/tag/err``
+DMA read client (receive WQE)       ``m_rd_req_valid/ready/addr[48]/len[13]/tag[8]``,
+                                    ``s_rd_data_valid/ready/data[DATA_W]/last/tag[8]/err``
+                                    (client ``OMR_DMA_RD_RWQE``, 4)
+QP error (completion unit)          ``m_qperr_valid/ready/qpn[QPN_W]/status[8]`` (status 8)
 ACK request (to the TX builder)     ``m_ackq_valid/ready/qpn/psn/msn/synd`` and the destination
                                     bundle ``dmac``, ``dip``, ``vlan_en``, ``vlan_tci``,
                                     ``rqpn``, ``sport``, ``dscp``
@@ -45,7 +55,8 @@ events                              ``evt[8]``, ``evt_ext[4]``
 =================================== =============================================================
 
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
-128; 16), checked at elaboration.
+128; 16), ``RWQE_SLOTS`` (receive-WQE slots, power of two, 2 to 16; 16, and 8 at boot-25g in
+``omr_top``), checked at elaboration.
 
 Pipeline
 --------
@@ -139,8 +150,10 @@ Under selective repeat an out-of-sequence ``WRITE_LAST_IMM`` or ``WRITE_ONLY_IMM
 whole message's placement, and the bitmap cannot record a pending completion. The requester
 resends it after the gap is repaired.
 
-Send and Read request opcodes (not built) are subject to the same PSN classification; an
-expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
+Send packets are classified the same way. Under selective repeat an out-of-sequence Send
+packet is not placed (its position in the receive buffer needs the packets before it): it is
+discarded and NAKed like a packet beyond the window. Read requests (not built here) are
+classified too; an expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
 discarded without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
 
 Refused requests
@@ -152,9 +165,11 @@ The checks of :doc:`../transport` (Refused requests) are built as specified ther
   (``msg_state`` and ``recv_off`` of word 12), all in parallel with the PSN distance: the
   opcode-sequence check against ``msg_state`` (step 2); the MTU checks, with MTU = 128 << code
   (step 3); ``recv_off`` + payload (a 33-bit add) compared with the header's message length, and
-  the 2^31 limit (step 4); the remote address check, bits 63:48 (one bit of the slot header,
-  reduced at intake) and the carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and
-  4 are masked while ``msg_state`` is resynchronizing.
+  the 2^31 limit, for a Send the offset field against ``recv_off`` (step 4); for Write packets,
+  the remote address check, bits 63:48 (one bit of the slot header, reduced at intake) and the
+  carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and 4 are masked while
+  ``msg_state`` is resynchronizing; a Send middle or last packet with no receive WQE bound is
+  refused in every state.
 - P3 takes the registered check bits: an expected Write packet failing any of them, or an
   expected Send or Read request (step 1), is refused (``k_inv``): NAK with PSN ``e``, syndrome
   0x62 when only step 5 fails, else 0x61; ``ack_pend`` cleared; ``nak_sent`` and ``refused``
@@ -201,36 +216,93 @@ responder's in-order write queue (the action queue of ``omr_resp_place``), from 
 are issued to the DMA engine in order behind all earlier writes: the meaning of an ACK in
 :doc:`../transport`.
 
-Write with immediate
+Receive WQEs
+------------
+
+A packet at ``e`` that consumes a receive WQE (a Send's first or only packet, a Write with
+immediate's last or only packet; :doc:`../transport`, Send and receive WQEs) passes the request
+checks first, then, in P3:
+
+- ``rq_ci == rq_pi`` (context words 10 and 11), or no free receive-WQE slot: RNR NAK with PSN
+  ``e`` and syndrome 0x20 | ``min_rnr`` (word 0); nothing placed, ``e`` unchanged;
+  ``nak_sent`` set, so the RNR NAK starts a NAK episode: the packets behind it are discarded
+  without a sequence-error NAK until the retried packet is accepted.
+- else P3 asks ``omr_resp_rwqe`` for the WQE at ``rq_ci`` and waits for it (P3 holds; the
+  entries behind it wait, as behind a context miss). The fetch takes the lowest free slot and
+  reads five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
+  client 4, in two requests when the ring wraps inside them; the beats go into the slot's rows
+  of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and the
+  lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last beat
+  the fetch is done: ``nseg``, the buffer size, an error flag (an error response on a beat, or
+  ``nseg`` 0 or above 5, or ``nsge`` above 16); ``wr_id`` and the RQ index go into the slot's
+  control RAM entry.
+- With the WQE: a read error is answered with NAK remote operational error (0x63) and a QP
+  error (``m_qperr_*``, status 8), the QP marked (``rsp_err``, below) and the WQE completed with
+  status 8; a Send whose message length (header ``length``) is above the buffer size is refused
+  with NAK invalid request (0x61, ``refused`` and ``nak_sent`` set, ``e`` unchanged, the refusal
+  event and drop report as for the other refusals) and the WQE is consumed with a receive CQE of
+  status 1 (local length error); otherwise the packet is accepted and ``rq_ci`` moves by the
+  WQE's ``nseg``.
+
+A Send's first packet binds the slot to the open message in word 12 (``rwqe_valid``,
+``rwqe_slot``); its middle and last packets use that slot (a Send middle or last packet with no
+slot bound is refused, step 4); the last packet clears the binding. A Send only packet and a
+Write with immediate use their slot for their CQE only. A slot is freed when its receive CQE
+leaves the responder. Slots are on-chip state referenced from the context: after a reset of the
+block, or when firmware re-creates a QP with a Send message open, the binding is stale; firmware
+re-creates QPs after a reset (words 6 to 15 zero), as for the other words.
+
+Send placement
+--------------
+
+P4 queues one action per packet with payload, in packet order (8-entry queue), and a *mark*
+action for a packet without payload that has a receive CQE: write (``raddr``, ``payload_len``:
+each Write packet carries its own address), send (slot, ``payload_len``, first), discard, mark.
+``omr_resp_place`` has a request side and a data side joined by a 4-entry job queue of pieces:
+
+- Request side: a write action queues one request and one job; a discard action one discard
+  job; a send action walks the slot's SGEs from the message position (SGE index and offset per
+  slot, reset by the message's first packet): read the SGE (address, length), take
+  ``min(SGE length - offset, bytes left of the packet)`` bytes (a zero-length SGE is skipped),
+  queue a request at ``address + offset`` and a job, move the position; three cycles per piece.
+  The request check (step 4 and the length check above) keeps the walk inside SGEs 0 to
+  ``nsge`` - 1. Requests are numbered in issue order (tag = count modulo 256, the count the DMA
+  engine reports in ``scatter_done_seq``); each request's QPN goes into a 256-entry tag map.
+  After the last request of an action with a receive CQE, the request count is pushed as the
+  CQE's wait sequence.
+- Data side: each job's bytes are packed from byte 0 of its first beat (the DMA write client's
+  rule). A piece that starts inside a payload beat (the second piece of a packet spanning SGEs)
+  is built from the held rest of that beat and the next beat (two byte shifters); a piece that
+  starts at a beat boundary passes through, so a Write packet or a one-piece Send packet moves
+  at one beat per cycle. A discard job consumes the packet's beats up to ``last``.
+
+Receive CQEs and write responses
+--------------------------------
+
+P4 pushes a CQE record (CQ from word 5, QPN, byte count, immediate, opcode, status, flags, slot)
+into a 4-entry queue; ``omr_resp_cmpl`` pairs it with the wait sequence of its action and takes
+it when the responder's own count of write responses has reached that sequence, so every write
+of the message is answered. The slot's ``wr_id`` and RQ index are read from the control RAM, and
+the request leaves on ``m_rcqe_*`` the next cycle: ``op`` 8 RECV (Send), 9 RECV_IMM (Send with
+immediate) or 10 RECV_WRITE_IMM, ``flags`` receive side and, when successful with an immediate,
+immediate valid, ``wqe_idx`` the RQ index, ``byte_len`` the message length (0 in an error CQE),
+``wait_seq`` the sequence (the completion unit also waits for ``scatter_done_seq``).
+
+Scatter write errors
 --------------------
 
-An expected ``WRITE_LAST_IMM`` or ``WRITE_ONLY_IMM`` needs a receive WQE: if ``rq_ci == rq_pi``
-(word 11, from the RQ doorbell) there is none, and an RNR NAK with PSN ``e`` is sent; the packet
-is not placed and ``e`` does not advance (the requester retries it). Otherwise the packet is
-placed, ``rq_ci`` advances by one segment, and a receive CQE request goes to the completion
-unit: ``cqn`` = receive CQ (word 5), ``qpn``, ``wr_id`` 0, ``byte_len`` = the message length of
-the packet header, ``imm``, ``op`` 10 (``RECV_WRITE_IMM``), ``status`` success, ``flags`` 0x03
-(immediate valid, receive side), ``wqe_idx`` = the ``rq_ci`` consumed, ``wait_seq`` = the count
-of scatter write requests up to and including this packet's (the completion unit writes the CQE
-once ``scatter_done_seq`` reaches it, so after every payload write of the message).
-
-Known gap: the receive WQE is not read, so ``wr_id`` is 0 and the WQE is assumed to be one
-segment (``nseg`` = 1); firmware maps ``wqe_idx`` to its work request
-(:doc:`../data_structures`, CQE).
-
-Placement
----------
-
-P4 queues one action per packet with payload, in packet order (8-entry queue): place (``raddr``,
-``payload_len``: each packet carries its own address, so out-of-order packets are placed without
-state) or discard. ``omr_resp_place`` starts an action when the previous one has taken its last
-beat (in the same cycle): a place action queues its write request (tag = request count modulo
-256, the count the DMA engine reports in ``scatter_done_seq``) and passes the payload beats to
-``m_wr_data`` through a register slice; a discard action accepts and drops the beats. The data of
-a request may be presented before the request is accepted; the DMA engine takes them
-independently. Write responses are accepted at once; an error response pulses ``evt[7]`` (moving
-the QP to the error state is not built). The key and translation unit is not built: ``raddr``
-is used as a DRAM address and ``key`` is not checked (:doc:`../data_structures`, key table).
+Write responses are taken at once; the tag map gives the response's QP. An error response
+(SLVERR or DECERR) whose QP is not in the scatter-error table (4 entries; when full, responses
+wait) enters the table, sends ``m_qperr_*`` (status 8) and an internal entry of the QP into the
+intake (ahead of the ACK timer and of headers). Processing that entry, P3 sends NAK remote
+operational error with PSN ``e``, sets ``rsp_err`` in word 12, completes a receive WQE bound to
+an open Send with status 8, and pushes a record that clears the table entry. A QP with
+``rsp_err`` is served like a QP out of the ready-to-send state: its packets are discarded
+without a response and counted as ``QP_STATE`` drops, so no ACK and no success CQE follow the
+internal entry. A receive CQE record whose QP is in the table when it is taken gets status 8
+(its own writes, or another message's of the QP, failed). An ACK sent before the internal entry
+(its writes issued but not yet answered) is not recalled (:doc:`../transport`, Send and receive
+WQEs).
 
 Events
 ------
@@ -269,12 +341,17 @@ Storage
 -------
 
 - Slot header RAM ``SLOTS`` x (160 + ``QPN_W``) bits (174 at enclosure-100g), slot context RAM
-  ``SLOTS`` x 423 bits
-  (``omr_ram_1r1w``).
-- Forwarding table: ``SLOTS`` rows of QPN, 236 state bits and a ``SLOTS``-bit stale mask (flops;
-  4.3 K bits at 16 slots).
-- Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE FIFO 4 x 126 bits; action
-  queue 8 x 62 bits.
+  ``SLOTS`` x 481 bits (``omr_ram_1r1w``).
+- Forwarding table: ``SLOTS`` rows of QPN, 242 state bits and a ``SLOTS``-bit stale mask (flops;
+  4.4 K bits at 16 slots).
+- Receive-WQE slots (``omr_ram_1r1w``): SGE RAM ``RWQE_SLOTS`` x 8 rows x 512 bits at
+  enclosure-100g (16 slots, 64 Kbit), ``RWQE_SLOTS`` x 32 rows x 128 bits at boot-25g (8 slots,
+  20 of the 32 rows used, 32 Kbit); control RAM ``RWQE_SLOTS`` x 80 bits (wr_id, RQ index).
+  Send positions in flops: ``RWQE_SLOTS`` x 37 bits.
+- Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error table 4 x (``QPN_W`` + 2) flops.
+- Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE record queue 4 x
+  (111 + ``QPN_W``) bits; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
+  queue 4 x 15 bits.
 
 What was run
 ------------

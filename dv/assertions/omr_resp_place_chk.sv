@@ -1,7 +1,8 @@
 // omr_resp_place_chk: bound checker of omr_resp_place.
-// Payload beats are consumed only while an action is active; a place action's request is
-// queued only into a free slice entry; the action queue accepts a pushed action (the
-// processing pipeline checks room first); write tags count up by one per request.
+// Payload beats are consumed only for a job of the data side; a write request is queued only
+// into a free slice entry; the action queue accepts a pushed action (the processing pipeline
+// checks room first); write tags count up by one per request; a pushed job and wait sequence
+// find room.
 `default_nettype none
 
 module omr_resp_place_chk (
@@ -9,11 +10,15 @@ module omr_resp_place_chk (
     input wire       rst,
     input wire       s_data_valid,
     input wire       s_data_ready,
-    input wire       active_reg,
+    input wire       job_valid,
+    input wire       job_push,
+    input wire       job_ready,
     input wire       req_push,
     input wire       req_ready,
     input wire       s_act_valid,
     input wire       s_act_ready,
+    input wire       m_seq_valid,
+    input wire       m_seq_ready,
     input wire       m_wr_req_valid,
     input wire       m_wr_req_ready,
     input wire [7:0] m_wr_req_tag
@@ -29,13 +34,21 @@ module omr_resp_place_chk (
         end
     end
 
-    a_beat_active :
-    assert property (@(posedge clk) disable iff (rst) s_data_ready |-> active_reg)
-    else $error("omr_resp_place: payload beat accepted without an action");
+    a_beat_job :
+    assert property (@(posedge clk) disable iff (rst) s_data_ready |-> job_valid)
+    else $error("omr_resp_place: payload beat accepted without a job");
 
     a_req_room :
     assert property (@(posedge clk) disable iff (rst) req_push |-> req_ready)
     else $error("omr_resp_place: write request pushed into a full slice");
+
+    a_job_room :
+    assert property (@(posedge clk) disable iff (rst) job_push |-> job_ready)
+    else $error("omr_resp_place: job pushed into a full queue");
+
+    a_seq_room :
+    assert property (@(posedge clk) disable iff (rst) m_seq_valid |-> m_seq_ready)
+    else $error("omr_resp_place: wait sequence pushed into a full queue");
 
     a_act_room :
     assert property (@(posedge clk) disable iff (rst) s_act_valid |-> s_act_ready)

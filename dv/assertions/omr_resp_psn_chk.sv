@@ -44,7 +44,7 @@ module omr_resp_psn_chk #(
     input wire [            `OMR_RS_W-1:0] m_ret_state,
     input wire                             m_ack_valid,
     input wire                             m_act_valid,
-    input wire                             m_cqe_valid,
+    input wire                             m_rc_valid,
     input wire                             m_tmr_valid,
     // Events
     input wire                             m_evt_inorder,
@@ -74,6 +74,7 @@ module omr_resp_psn_chk #(
     typedef struct {
         bit [PSN_W-1:0] epsn;
         bit [BM_W-1:0]  bitmap;
+        bit             rsp_err;
     } qp_state_t;
 
     entry_t    fifo   [$];
@@ -124,13 +125,15 @@ module omr_resp_psn_chk #(
             load_d <= s_load && m_load_ready;
             if (load_d) begin
                 entry_t e;
-                e.timer      = s_sh[`OMR_SH_TIMER_LSB];
-                e.opcode     = s_sh[`OMR_SH_OPCODE_LSB+:8];
-                e.psn        = s_sh[`OMR_SH_PSN_LSB+:PSN_W];
-                e.qpn        = s_sh[`OMR_SH_QPN_LSB+:QPN_W];
-                e.rts        = s_ci[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS;
-                e.sr         = s_ci[`OMR_CI_RETX_LSB];
-                e.ctx_epsn   = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
+                e.timer = s_sh[`OMR_SH_TIMER_LSB];
+                e.opcode = s_sh[`OMR_SH_OPCODE_LSB+:8];
+                e.psn = s_sh[`OMR_SH_PSN_LSB+:PSN_W];
+                e.qpn = s_sh[`OMR_SH_QPN_LSB+:QPN_W];
+                // a QP with a failed scatter write is served as one out of the ready-to-send state
+                e.rts        = (s_ci[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
+                               !s_rs[`OMR_RS_RSP_ERR_LSB];
+                e.sr = s_ci[`OMR_CI_RETX_LSB];
+                e.ctx_epsn = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
                 e.ctx_bitmap = s_rs[`OMR_RS_BITMAP_LSB+:BM_W];
                 fifo.push_back(e);
                 if (fifo.size() > DEPTH)
@@ -171,7 +174,7 @@ module omr_resp_psn_chk #(
         if (e.timer) begin
             if (m_evt_inorder || m_evt_dup || m_evt_ooo || m_evt_qp_state)
                 $error("omr_resp_psn: event at the retire of an ACK timer entry (QP %0d)", e.qpn);
-        end else if (!e.rts) begin
+        end else if (!e.rts || (st.exists(e.qpn) && st[e.qpn].rsp_err)) begin
             if (!m_evt_qp_state)
                 $error(
                     "omr_resp_psn: packet for QP %0d not in RTS retired without qp_state", e.qpn
@@ -265,6 +268,7 @@ module omr_resp_psn_chk #(
             qp_state_t s;  // m_ret_write is qualified by m_ret_valid
             s.epsn    = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
             s.bitmap  = m_ret_state[`OMR_RS_BITMAP_LSB+:BM_W];
+            s.rsp_err = m_ret_state[`OMR_RS_RSP_ERR_LSB];
             st[e.qpn] = s;
         end
     endtask
@@ -282,13 +286,13 @@ module omr_resp_psn_chk #(
 
     a_outputs_at_retire :
     assert property (@(posedge clk) disable iff (rst)
-        (m_ack_valid || m_act_valid || m_cqe_valid || m_tmr_valid) |-> m_ret_valid)
+        (m_ack_valid || m_act_valid || m_rc_valid || m_tmr_valid) |-> m_ret_valid)
     else $error("omr_resp_psn: output offered without a retire");
 
     a_room :
     assert property (@(posedge clk) disable iff (rst)
         (!(m_ret_valid && m_ret_write) || s_ctx_ready) && (!m_ack_valid || s_ack_ready) &&
-        (!m_act_valid || s_act_ready) && (!m_cqe_valid || s_cqe_ready) &&
+        (!m_act_valid || s_act_ready) && (!m_rc_valid || s_cqe_ready) &&
         (!m_tmr_valid || s_tmr_ready))
     else $error("omr_resp_psn: output offered into a full queue");
 

@@ -274,6 +274,10 @@
 `define OMR_CTX_NAK_SENT_LSB 776       // [776] a sequence-error NAK was sent this episode
 `define OMR_CTX_MSG_STATE_LSB 777      // [778:777] open message, OMR_MSG_* below
 `define OMR_CTX_REFUSED_LSB 779        // [779] a request was refused; cleared by an accept at epsn
+`define OMR_CTX_RWQE_VALID_LSB 780     // [780] a receive-WQE slot is bound to the open Send
+`define OMR_CTX_RWQE_SLOT_LSB 781      // [784:781] that slot of the responder's receive-WQE pool
+`define OMR_CTX_RSP_ERR_LSB 785        // [785] a scatter write failed: the responder drops packets
+`define OMR_RWQE_SLOT_W 4              // receive-WQE slot index (pool of at most 16)
 `define OMR_CTX_RECV_OFF_LSB 800       // [831:800] payload bytes of the open message, in order
 // Open-message states of word 12 (Transport document, refused requests)
 `define OMR_MSG_STATE_W 2
@@ -327,10 +331,17 @@
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
 // ---------------------------------------------------------------------------------------------
-`define OMR_DMA_NUM_RD 3
+`define OMR_DMA_NUM_RD 5
 `define OMR_DMA_RD_DESC 0      // descriptor cache refills
 `define OMR_DMA_RD_CTX 1       // context cache fills
 `define OMR_DMA_RD_GATHER 2    // TX payload gather
+`define OMR_DMA_RD_ACK 3       // requester ACK handling: send WQE re-read
+`define OMR_DMA_RD_RWQE 4      // responder: receive WQE fetch
+// Engine defaults for the five read clients (client c at [5c +: 5] and [4c +: 4]): reorder shares
+// in sixteenths that keep 256 bytes per client in a 2 KB buffer, and arbitration weights;
+// omr_top sets its own shares per configuration
+`define OMR_DMA_RD_SHARE_DFLT {5'd2, 5'd2, 5'd8, 5'd2, 5'd2}
+`define OMR_DMA_RD_WEIGHTS_DFLT 20'h11211
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement

@@ -1,56 +1,81 @@
 // omr_resp_place: payload placement of the responder (DMA scatter write client).
-// Takes one action per packet with payload, in packet order (s_act_*): place (write the payload
-// at addr, len bytes) or discard (consume the beats). For a place action the write request is
-// queued (m_wr_req_*, through a register slice) when the action starts, and the payload beats of
-// s_data_* pass to m_wr_data_* (through a register slice) up to the beat with last; a discard
-// action accepts the beats and drops them. The next action starts in the cycle of the previous
-// one's last beat. Write requests are numbered in issue order (tag = count modulo 256), the
-// same count the DMA engine reports as scatter_done_seq; write responses are accepted at once
-// and an error response pulses evt_wr_err.
-// Handshakes: valid/ready everywhere; payload beats are never consumed without an action.
+// Takes one action per packet in packet order (s_act_*): write (one request at the packet's own
+// address), send (requests along the receive WQE's SGEs from the message position: a packet
+// may span SGEs, one request per piece, zero-length SGEs skipped), discard (the beats are
+// consumed and dropped) or mark (no payload). Requests are numbered in issue order (tag = count
+// modulo 256, the count the DMA engine reports as scatter_done_seq); each request's QPN is
+// written into the tag map (m_tag_*). An action with cqe set pushes the request count after
+// its last request on m_seq_* (the wait sequence of its receive CQE).
+// Request side: write and discard actions take one cycle; a send piece takes three (SGE read,
+// piece size, issue). Data side (in order, through a job queue of pieces): each piece's bytes
+// are packed from byte 0 of its first beat; a piece that starts inside a payload beat is
+// realigned from the held beat and the next one (two byte shifters), so a packet of one piece
+// passes at one beat per cycle.
+// Send position: SGE index and offset per receive-WQE slot, reset by an action with first set.
+// Handshakes: valid/ready everywhere; payload beats are never consumed without a job.
 `default_nettype none
 `include "omr_defs.vh"
+`include "omr_resp_defs.vh"
 
 module omr_resp_place #(
-    parameter integer DATA_W    = 512,
-    parameter integer ACT_DEPTH = 8
+    parameter integer DATA_W     = 512,
+    parameter integer QPN_W      = 14,
+    parameter integer RWQE_SLOTS = 16,
+    parameter integer ACT_DEPTH  = 8
 ) (
     // Clock and reset
-    input  wire                      clk,
-    input  wire                      rst,
+    input  wire                          clk,
+    input  wire                          rst,
     // Packet actions
-    input  wire                      s_act_valid,
-    output wire                      s_act_ready,
-    input  wire                      s_act_place,
-    input  wire [   `OMR_ADDR_W-1:0] s_act_addr,
-    input  wire [`OMR_DMA_LEN_W-1:0] s_act_len,
+    input  wire                          s_act_valid,
+    output wire                          s_act_ready,
+    input  wire [   `OMR_ACT_KIND_W-1:0] s_act_kind,
+    input  wire                          s_act_cqe,
+    input  wire                          s_act_first,
+    input  wire [             QPN_W-1:0] s_act_qpn,
+    input  wire [       `OMR_ADDR_W-1:0] s_act_addr,
+    input  wire [$clog2(RWQE_SLOTS)-1:0] s_act_slot,
+    input  wire [    `OMR_DMA_LEN_W-1:0] s_act_len,
     // Packed payload beats (RX parser)
-    input  wire                      s_data_valid,
-    output wire                      s_data_ready,
-    input  wire [        DATA_W-1:0] s_data_data,
-    input  wire                      s_data_last,
+    input  wire                          s_data_valid,
+    output wire                          s_data_ready,
+    input  wire [            DATA_W-1:0] s_data_data,
+    input  wire                          s_data_last,
+    // Receive-WQE SGE read
+    output wire                          m_sg_rd_en,
+    output wire [$clog2(RWQE_SLOTS)-1:0] m_sg_slot,
+    output wire [                   3:0] m_sg_idx,
+    input  wire [       `OMR_ADDR_W-1:0] s_sg_addr,
+    input  wire [                  31:0] s_sg_len,
     // DMA write client: request
-    output wire                      m_wr_req_valid,
-    input  wire                      m_wr_req_ready,
-    output wire [   `OMR_ADDR_W-1:0] m_wr_req_addr,
-    output wire [`OMR_DMA_LEN_W-1:0] m_wr_req_len,
-    output wire [`OMR_DMA_TAG_W-1:0] m_wr_req_tag,
+    output wire                          m_wr_req_valid,
+    input  wire                          m_wr_req_ready,
+    output wire [       `OMR_ADDR_W-1:0] m_wr_req_addr,
+    output wire [    `OMR_DMA_LEN_W-1:0] m_wr_req_len,
+    output wire [    `OMR_DMA_TAG_W-1:0] m_wr_req_tag,
     // DMA write client: data
-    output wire                      m_wr_data_valid,
-    input  wire                      m_wr_data_ready,
-    output wire [        DATA_W-1:0] m_wr_data_data,
-    output wire                      m_wr_data_last,
-    // DMA write client: response
-    input  wire                      s_wr_rsp_valid,
-    output wire                      s_wr_rsp_ready,
-    input  wire [`OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
-    input  wire                      s_wr_rsp_err,
-    // Error response event (single-cycle pulse)
-    output wire                      evt_wr_err
+    output wire                          m_wr_data_valid,
+    input  wire                          m_wr_data_ready,
+    output wire [            DATA_W-1:0] m_wr_data_data,
+    output wire                          m_wr_data_last,
+    // Tag map write: the QP of each request
+    output wire                          m_tag_wr_en,
+    output wire [    `OMR_DMA_TAG_W-1:0] m_tag,
+    output wire [             QPN_W-1:0] m_tag_qpn,
+    // Wait sequence of a receive CQE
+    output wire                          m_seq_valid,
+    input  wire                          m_seq_ready,
+    output wire [                  15:0] m_seq
 );
 
-    localparam integer ACT_W = 1 + `OMR_ADDR_W + `OMR_DMA_LEN_W;
-    localparam integer REQ_W = `OMR_ADDR_W + `OMR_DMA_LEN_W + `OMR_DMA_TAG_W;
+    localparam integer RSW = $clog2(RWQE_SLOTS);
+    localparam integer LW = `OMR_DMA_LEN_W;
+    localparam integer ACT_W = `OMR_ACT_KIND_W + 2 + QPN_W + `OMR_ADDR_W + RSW + LW;
+    localparam integer REQ_W = `OMR_ADDR_W + LW + `OMR_DMA_TAG_W;
+    localparam integer BB = DATA_W / 8;
+    localparam integer OW = $clog2(BB);
+    localparam integer JOB_W = 2 + LW;
+    localparam [LW-1:0] BB_LEN = BB[LW-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -59,13 +84,16 @@ module omr_resp_place #(
         if (ACT_DEPTH < 2) begin : g_bad_act_depth
             omr_param_error_resp_place_act_depth u_error ();
         end
+        if ((DATA_W != 128) && (DATA_W != 256) && (DATA_W != 512)) begin : g_bad_data_w
+            omr_param_error_resp_place_data_w u_error ();
+        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
     // Action queue
     // ---------------------------------------------------------------------------------------------
     wire                           act_valid;
-    wire                           act_pop;
+    reg                            act_pop;
     wire [              ACT_W-1:0] act;
     wire [$clog2(ACT_DEPTH+1)-1:0] unused_act_level;
 
@@ -73,70 +101,190 @@ module omr_resp_place #(
         .WIDTH(ACT_W),
         .DEPTH(ACT_DEPTH)
     ) u_act_fifo (
-        .clk    (clk),
-        .rst    (rst),
+        .clk(clk),
+        .rst(rst),
         .s_valid(s_act_valid),
         .s_ready(s_act_ready),
-        .s_data ({s_act_place, s_act_addr, s_act_len}),
+        .s_data({s_act_kind, s_act_cqe, s_act_first, s_act_qpn, s_act_addr, s_act_slot, s_act_len}),
         .m_valid(act_valid),
         .m_ready(act_pop),
-        .m_data (act),
-        .level  (unused_act_level)
+        .m_data(act),
+        .level(unused_act_level)
     );
 
-    wire                      act_place = act[ACT_W-1];
-    wire [   `OMR_ADDR_W-1:0] act_addr = act[`OMR_DMA_LEN_W+:`OMR_ADDR_W];
-    wire [`OMR_DMA_LEN_W-1:0] act_len = act[0+:`OMR_DMA_LEN_W];
+    wire [`OMR_ACT_KIND_W-1:0] a_kind = act[ACT_W-1-:`OMR_ACT_KIND_W];
+    wire                       a_cqe = act[ACT_W-1-`OMR_ACT_KIND_W];
+    wire                       a_first = act[ACT_W-2-`OMR_ACT_KIND_W];
+    wire [          QPN_W-1:0] a_qpn = act[LW+RSW+`OMR_ADDR_W+:QPN_W];
+    wire [    `OMR_ADDR_W-1:0] a_addr = act[LW+RSW+:`OMR_ADDR_W];
+    wire [            RSW-1:0] a_slot = act[LW+:RSW];
+    wire [             LW-1:0] a_len = act[0+:LW];
 
     // ---------------------------------------------------------------------------------------------
-    // Current packet
+    // Request side: one request per write action, one per SGE piece of a send action
     // ---------------------------------------------------------------------------------------------
-    reg                       active_reg;
-    reg                       active_next;
-    reg                       place_reg;
-    reg  [`OMR_DMA_TAG_W-1:0] tag_reg;
-    wire                      req_ready;
-    wire                      wdata_ready;
+    localparam [1:0] RS_IDLE = 2'd0;
+    localparam [1:0] RS_READ = 2'd1;
+    localparam [1:0] RS_EVAL = 2'd2;
+    localparam [1:0] RS_ISSUE = 2'd3;
 
-    wire                      beat_ready = active_reg && (!place_reg || wdata_ready);
-    wire                      beat_xfer = s_data_valid && beat_ready;
-    wire                      cur_done = !active_reg || (beat_xfer && s_data_last);
+    reg  [            1:0] rs_reg;
+    reg  [            1:0] rs_next;
+    reg  [           15:0] req_cnt_reg;
+    reg  [            4:0] w_idx_reg;  // walk position: SGE index and offset in it
+    reg  [           31:0] w_off_reg;
+    reg  [         LW-1:0] w_rem_reg;  // bytes of the packet not yet in a request
+    reg  [         LW-1:0] w_piece_reg;
+    reg  [`OMR_ADDR_W-1:0] w_addr_reg;
+    reg                    w_whole_reg;  // the piece ends its SGE
+    reg  [            4:0] pos_idx_reg                                             [0:RWQE_SLOTS-1];
+    reg  [           31:0] pos_off_reg                                             [0:RWQE_SLOTS-1];
 
-    // A place action needs room for its request
-    assign act_pop = act_valid && cur_done && (!act_place || req_ready);
+    wire                   req_ready;
+    wire                   job_ready;
+    reg                    req_push;
+    reg  [`OMR_ADDR_W-1:0] req_addr;
+    reg  [         LW-1:0] req_len;
+    reg                    job_push;
+    reg  [      JOB_W-1:0] job_in;
+    reg                    seq_push;
 
-    wire req_push = act_pop && act_place;
+    // Piece of the current SGE: what is left of it, at most the bytes left of the packet
+    wire [           31:0] sg_avail = s_sg_len - w_off_reg;
+    wire                   sg_empty = (sg_avail == 32'd0);
+    wire                   sg_short = (sg_avail < {{(32 - LW) {1'b0}}, w_rem_reg});
+    wire [         LW-1:0] sg_piece = sg_short ? sg_avail[LW-1:0] : w_rem_reg;
+    wire                   w_final = (w_piece_reg == w_rem_reg);
+    wire                   seq_ok = !a_cqe || m_seq_ready;
 
     always @* begin
-        active_next = active_reg;
-        if (cur_done) begin
-            active_next = act_pop;
-        end
+        rs_next  = rs_reg;
+        act_pop  = 1'b0;
+        req_push = 1'b0;
+        req_addr = a_addr;
+        req_len  = a_len;
+        job_push = 1'b0;
+        job_in   = {1'b0, 1'b1, a_len};
+        seq_push = 1'b0;
+        case (rs_reg)
+            RS_IDLE: begin
+                if (act_valid) begin
+                    case (a_kind)
+                        `OMR_ACT_DISCARD: begin
+                            if (job_ready && seq_ok) begin
+                                job_push = 1'b1;
+                                job_in   = {1'b1, 1'b1, a_len};
+                                seq_push = a_cqe;
+                                act_pop  = 1'b1;
+                            end
+                        end
+                        `OMR_ACT_WRITE: begin
+                            if (job_ready && req_ready && seq_ok) begin
+                                req_push = 1'b1;
+                                job_push = 1'b1;
+                                seq_push = a_cqe;
+                                act_pop  = 1'b1;
+                            end
+                        end
+                        `OMR_ACT_SEND: begin
+                            rs_next = RS_READ;
+                        end
+                        default: begin
+                            if (seq_ok) begin
+                                seq_push = a_cqe;
+                                act_pop  = 1'b1;
+                            end
+                        end
+                    endcase
+                end
+            end
+            RS_READ: begin
+                rs_next = RS_EVAL;
+            end
+            RS_EVAL: begin
+                rs_next = sg_empty ? RS_READ : RS_ISSUE;
+            end
+            default: begin
+                req_addr = w_addr_reg;
+                req_len  = w_piece_reg;
+                job_in   = {1'b0, w_final, w_piece_reg};
+                if (job_ready && req_ready && (!w_final || seq_ok)) begin
+                    req_push = 1'b1;
+                    job_push = 1'b1;
+                    if (w_final) begin
+                        seq_push = a_cqe;
+                        act_pop  = 1'b1;
+                        rs_next  = RS_IDLE;
+                    end else begin
+                        rs_next = RS_READ;
+                    end
+                end
+            end
+        endcase
     end
+
+    wire send_start = (rs_reg == RS_IDLE) && act_valid && (a_kind == `OMR_ACT_SEND);
 
     always @(posedge clk) begin
         if (rst) begin
-            active_reg <= 1'b0;
-            tag_reg    <= {`OMR_DMA_TAG_W{1'b0}};
+            rs_reg      <= RS_IDLE;
+            req_cnt_reg <= 16'd0;
         end else begin
-            active_reg <= active_next;
+            rs_reg <= rs_next;
             if (req_push) begin
-                tag_reg <= tag_reg + 1'b1;
+                req_cnt_reg <= req_cnt_reg + 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
-        if (act_pop) begin
-            place_reg <= act_place;
+        if (send_start) begin
+            w_idx_reg <= a_first ? 5'd0 : pos_idx_reg[a_slot];
+            w_off_reg <= a_first ? 32'd0 : pos_off_reg[a_slot];
+            w_rem_reg <= a_len;
+        end
+        if (rs_reg == RS_EVAL) begin
+            if (sg_empty) begin
+                w_idx_reg <= w_idx_reg + 1'b1;
+                w_off_reg <= 32'd0;
+            end
+            w_piece_reg <= sg_piece;
+            w_whole_reg <= sg_short || (sg_avail == {{(32 - LW) {1'b0}}, w_rem_reg});
+            w_addr_reg  <= s_sg_addr + {16'd0, w_off_reg};
+        end
+        if ((rs_reg == RS_ISSUE) && req_push) begin
+            w_rem_reg <= w_rem_reg - w_piece_reg;
+            if (w_whole_reg) begin
+                w_idx_reg <= w_idx_reg + 1'b1;
+                w_off_reg <= 32'd0;
+            end else begin
+                w_off_reg <= w_off_reg + {{(32 - LW) {1'b0}}, w_piece_reg};
+            end
         end
     end
 
-    assign s_data_ready = beat_ready;
+    // The position after a send action's last piece, for the message's next packet
+    wire [ 4:0] end_idx = w_whole_reg ? (w_idx_reg + 1'b1) : w_idx_reg;
+    wire [31:0] end_off = w_whole_reg ? 32'd0 : (w_off_reg + {{(32 - LW) {1'b0}}, w_piece_reg});
 
-    // ---------------------------------------------------------------------------------------------
-    // Request and data register slices
-    // ---------------------------------------------------------------------------------------------
+    always @(posedge clk) begin
+        if ((rs_reg == RS_ISSUE) && req_push && w_final) begin
+            pos_idx_reg[a_slot] <= end_idx;
+            pos_off_reg[a_slot] <= end_off;
+        end
+    end
+
+    assign m_sg_rd_en  = (rs_reg == RS_READ);
+    assign m_sg_slot   = a_slot;
+    assign m_sg_idx    = w_idx_reg[3:0];
+
+    assign m_tag_wr_en = req_push;
+    assign m_tag       = req_cnt_reg[`OMR_DMA_TAG_W-1:0];
+    assign m_tag_qpn   = a_qpn;
+
+    assign m_seq_valid = seq_push;
+    assign m_seq       = req_cnt_reg + {15'd0, req_push};
+
     omr_skid_buffer #(
         .WIDTH(REQ_W)
     ) u_req_slice (
@@ -144,42 +292,123 @@ module omr_resp_place #(
         .rst    (rst),
         .s_valid(req_push),
         .s_ready(req_ready),
-        .s_data ({act_addr, act_len, tag_reg}),
+        .s_data ({req_addr, req_len, req_cnt_reg[`OMR_DMA_TAG_W-1:0]}),
         .m_valid(m_wr_req_valid),
         .m_ready(m_wr_req_ready),
         .m_data ({m_wr_req_addr, m_wr_req_len, m_wr_req_tag})
     );
+
+    // ---------------------------------------------------------------------------------------------
+    // Data side: jobs {discard, last piece of the packet, bytes} in request order
+    // ---------------------------------------------------------------------------------------------
+    wire             job_valid;
+    reg              job_pop;
+    wire [JOB_W-1:0] job;
+    wire [      2:0] unused_job_level;
+
+    omr_fifo_sync #(
+        .WIDTH(JOB_W),
+        .DEPTH(4)
+    ) u_job_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(job_push),
+        .s_ready(job_ready),
+        .s_data (job_in),
+        .m_valid(job_valid),
+        .m_ready(job_pop),
+        .m_data (job),
+        .level  (unused_job_level)
+    );
+
+    wire j_discard = job[JOB_W-1];
+    wire j_last = job[JOB_W-2];
+    wire [LW-1:0] j_len = job[0+:LW];
+
+    // hold: the rest of a beat that a piece ended inside, from byte offset o
+    reg [DATA_W-1:0] hold_reg;
+    reg hold_valid_reg;
+    reg [OW-1:0] o_reg;
+    reg [LW-1:0] jrem_reg;
+    reg jbusy_reg;
+    wire wdata_ready;
+
+    wire [LW-1:0] cur_rem = jbusy_reg ? jrem_reg : j_len;
+    wire j_final = (cur_rem <= BB_LEN);
+    wire [OW:0] n = j_final ? cur_rem[OW:0] : BB_LEN[OW:0];
+    wire [OW+1:0] e = {2'b00, o_reg} + {1'b0, n};
+    wire e_over = (e > BB_LEN[OW+1:0]);
+    wire e_full = (e == BB_LEN[OW+1:0]);
+    wire need_in = !hold_valid_reg || e_over;
+    wire place_job = job_valid && !j_discard;
+    wire fire = place_job && (!need_in || s_data_valid) && wdata_ready;
+    wire drop_beat = job_valid && j_discard && s_data_valid;
+    wire [OW+3-1:0] sh_lo = {o_reg, 3'b000};
+    wire [OW+3:0] sh_hi = {BB_LEN[OW:0], 3'b000} - {1'b0, o_reg, 3'b000};
+    wire [DATA_W-1:0] out_data = hold_valid_reg ?
+                                 ((hold_reg >> sh_lo) | (s_data_data << sh_hi)) : s_data_data;
+
+    assign s_data_ready = (fire && need_in) || (job_valid && j_discard);
+
+    always @* begin
+        job_pop = 1'b0;
+        if (fire && j_final) begin
+            job_pop = 1'b1;
+        end
+        if (drop_beat && s_data_last) begin
+            job_pop = 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            hold_valid_reg <= 1'b0;
+            o_reg          <= {OW{1'b0}};
+            jbusy_reg      <= 1'b0;
+        end else if (fire) begin
+            jbusy_reg <= !j_final;
+            if (j_final && j_last) begin
+                // the packet ends here: whatever is left of the beat is past its payload
+                hold_valid_reg <= 1'b0;
+                o_reg          <= {OW{1'b0}};
+            end else if (!hold_valid_reg) begin
+                hold_valid_reg <= !e_full;
+                o_reg          <= e_full ? {OW{1'b0}} : e[OW-1:0];
+            end else if (e_over) begin
+                o_reg <= e[OW-1:0];
+            end else if (e_full) begin
+                hold_valid_reg <= 1'b0;
+                o_reg          <= {OW{1'b0}};
+            end else begin
+                o_reg <= e[OW-1:0];
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (fire) begin
+            jrem_reg <= cur_rem - BB_LEN;
+            if (need_in) begin
+                hold_reg <= s_data_data;
+            end
+        end
+    end
 
     omr_skid_buffer #(
         .WIDTH(DATA_W + 1)
     ) u_data_slice (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(beat_xfer && place_reg),
+        .s_valid(fire),
         .s_ready(wdata_ready),
-        .s_data ({s_data_last, s_data_data}),
+        .s_data ({j_final, out_data}),
         .m_valid(m_wr_data_valid),
         .m_ready(m_wr_data_ready),
         .m_data ({m_wr_data_last, m_wr_data_data})
     );
 
-    // ---------------------------------------------------------------------------------------------
-    // Write responses
-    // ---------------------------------------------------------------------------------------------
-    reg err_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            err_reg <= 1'b0;
-        end else begin
-            err_reg <= s_wr_rsp_valid && s_wr_rsp_err;
-        end
-    end
-
-    assign s_wr_rsp_ready = 1'b1;
-    assign evt_wr_err     = err_reg;
-
-    wire [`OMR_DMA_TAG_W-1:0] unused_rsp_tag = s_wr_rsp_tag;
+    // A piece's own length decides its end; the payload's last flag is used for discards only
+    wire unused_last = &{1'b0, s_data_last && fire};
 
 endmodule
 

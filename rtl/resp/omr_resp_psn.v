@@ -39,12 +39,24 @@ module omr_resp_psn #(
     output wire [        $clog2(SLOTS)-1:0] m_lk_slot,
     input  wire                             s_lk_hit,
     input  wire [            `OMR_RS_W-1:0] s_lk_state,
+    // Receive-WQE fetch: request (one at a time) and done pulse
+    output wire                             m_fq_valid,
+    input  wire                             s_fq_ready,
+    output wire [          `OMR_ADDR_W-1:0] m_fq_base,
+    output wire [                      3:0] m_fq_log,
+    output wire [       `OMR_SEG_IDX_W-1:0] m_fq_idx,
+    input  wire [     `OMR_RWQE_SLOT_W-1:0] s_fq_slot,
+    input  wire                             s_fd_valid,
+    input  wire [                      2:0] s_fd_nseg,
+    input  wire [                     36:0] s_fd_total,
+    input  wire                             s_fd_err,
     // Room in the outputs
     input  wire                             s_ctx_ready,
     input  wire                             s_ack_ready,
     input  wire                             s_act_ready,
     input  wire                             s_cqe_ready,
     input  wire                             s_tmr_ready,
+    input  wire                             s_fqerr_ready,
     // Retire
     output wire                             m_ret_valid,
     output wire [        $clog2(SLOTS)-1:0] m_ret_slot,
@@ -57,18 +69,19 @@ module omr_resp_psn #(
     output wire [           `OMR_MSN_W-1:0] m_ack_msn,
     output wire [          `OMR_SYND_W-1:0] m_ack_synd,
     output wire [            `OMR_CI_W-1:0] m_ack_ci,
-    // Placement action
+    // Placement action (QPN is m_ret_qpn)
     output wire                             m_act_valid,
-    output wire                             m_act_place,
+    output wire [      `OMR_ACT_KIND_W-1:0] m_act_kind,
+    output wire                             m_act_cqe,
+    output wire                             m_act_first,
     output wire [          `OMR_ADDR_W-1:0] m_act_addr,
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_act_slot,
     output wire [       `OMR_DMA_LEN_W-1:0] m_act_len,
-    // Receive CQE request
-    output wire                             m_cqe_valid,
-    output wire [           `OMR_CQN_W-1:0] m_cqe_cqn,
-    output wire [       `OMR_MSG_LEN_W-1:0] m_cqe_byte_len,
-    output wire [           `OMR_IMM_W-1:0] m_cqe_imm,
-    output wire [       `OMR_SEG_IDX_W-1:0] m_cqe_wqe_idx,
-    output wire [                     15:0] m_cqe_wait_seq,
+    // Receive CQE record
+    output wire                             m_rc_valid,
+    output wire [`OMR_RC_FIXED_W+QPN_W-1:0] m_rc_data,
+    // Receive-WQE fetch error (to the QP error output)
+    output wire                             m_fqerr_valid,
     // ACK timer push (QPN is m_ret_qpn)
     output wire                             m_tmr_valid,
     // Events (single-cycle pulses at retire)
@@ -114,7 +127,8 @@ module omr_resp_psn #(
 
     wire p4_retire;
     wire p4_free = !p4_valid_reg || p4_retire;
-    wire p3_adv = p3_valid_reg && p4_free;
+    wire p3_wait;  // P3 waits for its receive-WQE fetch
+    wire p3_adv = p3_valid_reg && p4_free && !p3_wait;
     wire p3_free = !p3_valid_reg || p3_adv;
     wire p2_adv = p2_valid_reg && p3_free;
     wire p2_free = !p2_valid_reg || p2_adv;
@@ -206,10 +220,15 @@ module omr_resp_psn #(
     wire [`OMR_MTU_CODE_W-1:0] p2_mtu_code = p2_ci_reg[`OMR_CI_MTU_LSB+:`OMR_MTU_CODE_W];
     wire [`OMR_MSG_STATE_W-1:0] p2_msg = p2_rs_reg[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W];
     wire [`OMR_MSG_LEN_W-1:0] p2_roff = p2_rs_reg[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W];
-    wire p2_first = (p2_op == `OMR_OP_WRITE_FIRST);
-    wire p2_middle = (p2_op == `OMR_OP_WRITE_MIDDLE);
-    wire p2_last = (p2_op == `OMR_OP_WRITE_LAST) || (p2_op == `OMR_OP_WRITE_LAST_IMM);
-    wire p2_only = (p2_op == `OMR_OP_WRITE_ONLY) || (p2_op == `OMR_OP_WRITE_ONLY_IMM);
+    wire p2_write = (p2_op <= `OMR_OP_WRITE_ONLY_IMM);
+    wire p2_send = (p2_op >= `OMR_OP_SEND_FIRST) && (p2_op <= `OMR_OP_SEND_ONLY_IMM);
+    wire p2_first = (p2_op == `OMR_OP_WRITE_FIRST) || (p2_op == `OMR_OP_SEND_FIRST);
+    wire p2_middle = (p2_op == `OMR_OP_WRITE_MIDDLE) || (p2_op == `OMR_OP_SEND_MIDDLE);
+    wire        p2_last = (p2_op == `OMR_OP_WRITE_LAST) || (p2_op == `OMR_OP_WRITE_LAST_IMM) ||
+                          (p2_op == `OMR_OP_SEND_LAST) || (p2_op == `OMR_OP_SEND_LAST_IMM);
+    wire        p2_only = (p2_op == `OMR_OP_WRITE_ONLY) || (p2_op == `OMR_OP_WRITE_ONLY_IMM) ||
+                          (p2_op == `OMR_OP_SEND_ONLY) || (p2_op == `OMR_OP_SEND_ONLY_IMM);
+    wire p2_rwqe_valid = p2_rs_reg[`OMR_RS_RWQE_VALID_LSB];
     // MTU = 128 << code, in MTU_W bits so that every code is representable
     localparam integer MTU_W = 15;
     wire [MTU_W-1:0] p2_mtu = {{(MTU_W - 8) {1'b0}}, 8'd128} << p2_mtu_code;
@@ -225,24 +244,30 @@ module omr_resp_psn #(
     wire p2_tracked = (p2_msg != `OMR_MSG_RESYNC);
     // Messages up to 2^31 bytes (the requirements' 2 GB)
     wire p2_len_big = p2_msg_len[`OMR_MSG_LEN_W-1] && (p2_msg_len[`OMR_MSG_LEN_W-2:0] != 31'd0);
-    wire        p2_len_bad = p2_tracked && (p2_len_big ||
+    // A Send packet's offset (the remote address field) equals the bytes already received
+    wire p2_off_bad = p2_send && (p2_raddr != {{(`OMR_ADDR_W - `OMR_MSG_LEN_W) {1'b0}}, p2_roff});
+    wire        p2_len_bad = p2_tracked && (p2_len_big || p2_off_bad ||
                                             ((p2_first || p2_middle) && p2_len_room_bad) ||
                                             (p2_last && p2_len_end_bad) ||
                                             (p2_only && p2_len_only_bad));
     wire        p2_seq_bad = ((p2_msg == `OMR_MSG_NONE) && (p2_middle || p2_last)) ||
-                             ((p2_msg == `OMR_MSG_WRITE) && (p2_first || p2_only)) ||
-                             (p2_msg == `OMR_MSG_SEND);
+                             ((p2_msg == `OMR_MSG_WRITE) && (p2_first || p2_only || p2_send)) ||
+                             ((p2_msg == `OMR_MSG_SEND) && (p2_first || p2_only || !p2_send));
+    // A Send middle or last packet needs the receive WQE bound by its first packet (also while
+    // resynchronizing: a Send is never placed out of sequence)
+    wire p2_nowqe_bad = p2_send && (p2_middle || p2_last) && !p2_rwqe_valid;
     // Address width: bits 63:48 zero and the payload's last byte within the 48-bit space
     localparam integer ADDR_PAD = `OMR_ADDR_W + 1 - `OMR_PKT_LEN_W;
     wire [`OMR_PKT_LEN_W-1:0] p2_plen_less1 = p2_plen - 1'b1;
     wire [`OMR_ADDR_W:0] p2_addr_end = {1'b0, p2_raddr} + {{ADDR_PAD{1'b0}}, p2_plen_less1};
     wire p2_has_data = (p2_plen != {`OMR_PKT_LEN_W{1'b0}});
-    wire p2_addr_bad = p2_has_data && (p2_raddr_hi || p2_addr_end[`OMR_ADDR_W]);
+    wire p2_addr_bad = p2_write && p2_has_data && (p2_raddr_hi || p2_addr_end[`OMR_ADDR_W]);
 
     reg p3_seq_bad_reg;
     reg p3_mtu_bad_reg;
     reg p3_len_bad_reg;
     reg p3_addr_bad_reg;
+    reg p3_nowqe_bad_reg;
     reg p3_first_reg;
     reg p3_middle_reg;
     reg [`OMR_MSG_LEN_W-1:0] p3_roff_plen_reg;
@@ -270,6 +295,7 @@ module omr_resp_psn #(
             p3_mtu_bad_reg   <= p2_mtu_bad;
             p3_len_bad_reg   <= p2_len_bad;
             p3_addr_bad_reg  <= p2_addr_bad;
+            p3_nowqe_bad_reg <= p2_nowqe_bad;
             p3_first_reg     <= p2_first;
             p3_middle_reg    <= p2_middle;
             p3_roff_plen_reg <= p2_roff_plen[`OMR_MSG_LEN_W-1:0];
@@ -283,17 +309,29 @@ module omr_resp_psn #(
     wire [7:0] s3_op = p3_sh_reg[`OMR_SH_OPCODE_LSB+:8];
     wire s3_ack_req = p3_sh_reg[`OMR_SH_ACKREQ_LSB];
     wire [`OMR_PKT_LEN_W-1:0] s3_plen = p3_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_PKT_LEN_W];
+    wire [`OMR_MSG_LEN_W-1:0] s3_msg_len = p3_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W];
     wire s3_has_data = (s3_plen != {`OMR_PKT_LEN_W{1'b0}});
-    wire s3_rts = (p3_ci_reg[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS);
+    wire s3_rsp_err = p3_rs_reg[`OMR_RS_RSP_ERR_LSB];
+    wire s3_rts_ctx = (p3_ci_reg[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS);
+    // A QP whose scatter write failed is served like a QP out of the ready-to-send state
+    wire s3_rts = s3_rts_ctx && !s3_rsp_err;
     wire s3_sr = p3_ci_reg[`OMR_CI_RETX_LSB];
     wire [`OMR_SEG_IDX_W-1:0] s3_rq_pi = p3_ci_reg[`OMR_CI_RQ_PI_LSB+:`OMR_SEG_IDX_W];
     wire [4:0] s3_min_rnr = p3_ci_reg[`OMR_CI_MIN_RNR_LSB+:5];
     wire s3_write_op = (s3_op <= `OMR_OP_WRITE_ONLY_IMM);
-    wire                      s3_last = (s3_op == `OMR_OP_WRITE_LAST) ||
-                                        (s3_op == `OMR_OP_WRITE_LAST_IMM) ||
-                                        (s3_op == `OMR_OP_WRITE_ONLY) ||
-                                        (s3_op == `OMR_OP_WRITE_ONLY_IMM);
+    wire s3_send = (s3_op >= `OMR_OP_SEND_FIRST) && (s3_op <= `OMR_OP_SEND_ONLY_IMM);
+    wire s3_served = s3_write_op || s3_send;
     wire s3_imm = (s3_op == `OMR_OP_WRITE_LAST_IMM) || (s3_op == `OMR_OP_WRITE_ONLY_IMM);
+    wire s3_send_imm = (s3_op == `OMR_OP_SEND_LAST_IMM) || (s3_op == `OMR_OP_SEND_ONLY_IMM);
+    wire s3_send_first = (s3_op == `OMR_OP_SEND_FIRST);
+    wire s3_send_only = (s3_op == `OMR_OP_SEND_ONLY) || (s3_op == `OMR_OP_SEND_ONLY_IMM);
+    wire s3_send_last = (s3_op == `OMR_OP_SEND_LAST) || (s3_op == `OMR_OP_SEND_LAST_IMM);
+    wire s3_last = (s3_op == `OMR_OP_WRITE_LAST) || (s3_op == `OMR_OP_WRITE_LAST_IMM) ||
+                   (s3_op == `OMR_OP_WRITE_ONLY) || (s3_op == `OMR_OP_WRITE_ONLY_IMM) ||
+                   s3_send_last || s3_send_only;
+    // Opcodes that consume a receive WQE: a Send's first or only packet, a Write with
+    // immediate's last or only packet
+    wire s3_opens = s3_send_first || s3_send_only || s3_imm;
 
     wire [`OMR_PSN_W-1:0] s3_epsn = p3_rs_reg[`OMR_RS_EPSN_LSB+:`OMR_PSN_W];
     wire [`OMR_MSN_W-1:0] s3_rmsn = p3_rs_reg[`OMR_RS_RMSN_LSB+:`OMR_MSN_W];
@@ -301,26 +339,82 @@ module omr_resp_psn #(
     wire [7:0] s3_pend = p3_rs_reg[`OMR_RS_ACK_PEND_LSB+:8];
     wire s3_nak_sent = p3_rs_reg[`OMR_RS_NAK_SENT_LSB];
     wire s3_refused = p3_rs_reg[`OMR_RS_REFUSED_LSB];
+    wire s3_rwqe_valid = p3_rs_reg[`OMR_RS_RWQE_VALID_LSB];
+    wire [`OMR_RWQE_SLOT_W-1:0] s3_rwqe_slot = p3_rs_reg[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W];
     wire [BM_W-1:0] s3_bitmap = p3_rs_reg[`OMR_RS_BITMAP_LSB+:BM_W];
 
     // Entry kinds (exactly one is set for a valid entry)
-    wire k_timer = s3_timer;
+    wire k_serr = s3_timer && (s3_op == `OMR_RESP_INT_SERR);
+    wire k_timer = s3_timer && !k_serr;
     wire k_state = !s3_timer && !s3_rts;
     wire k_dup = !s3_timer && s3_rts && p3_dup_reg;
     wire k_ooo = !s3_timer && s3_rts && !p3_dup_reg && !p3_expected_reg;
     wire k_exp = !s3_timer && s3_rts && p3_expected_reg;
+    // A scatter error seen for the first time: NAK remote operational error, mark the QP
+    wire k_serr_new = k_serr && s3_rts;
     // Expected-packet outcomes. k_inv: refused (Transport, refused requests): an opcode not
-    // served (Send, Read request), or a Write packet failing a request check; the NAK is remote
-    // access error when only the address check fails, else invalid request.
-    wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg;
+    // served (Read request), or a packet failing a request check; the NAK is remote access
+    // error when only the address check fails, else invalid request.
+    wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg || p3_nowqe_bad_reg;
     wire chk_bad = chk_inv || p3_addr_bad_reg;
-    wire k_inv = k_exp && (!s3_write_op || chk_bad);
+    wire k_inv = k_exp && (!s3_served || chk_bad);
     wire k_inv_acc = k_exp && s3_write_op && !chk_inv && p3_addr_bad_reg;
-    wire k_rnr = k_exp && s3_write_op && !chk_bad && s3_imm && (s3_rq_ci == s3_rq_pi);
-    wire k_acc = k_exp && s3_write_op && !chk_bad && !k_rnr;
-    // Out-of-sequence packet placed under selective repeat: not one that completes a message
-    // with immediate (its CQE needs the whole message in order), not one failing its own MTU
-    // or address check, and none while the QP has a refused request pending
+    // Receive WQE: none posted, or no free slot, is an RNR NAK; else P3 fetches it and waits
+    wire k_cons = k_exp && s3_served && !chk_bad && s3_opens;
+    wire have_wqe = (s3_rq_ci != s3_rq_pi);
+
+    localparam [1:0] F_IDLE = 2'd0;
+    localparam [1:0] F_WAIT = 2'd1;
+    localparam [1:0] F_DONE = 2'd2;
+
+    reg [1:0] fst_reg;
+    reg [`OMR_RWQE_SLOT_W-1:0] fd_slot_reg;
+    reg [2:0] fd_nseg_reg;
+    reg fd_err_reg;
+    reg fd_len_err_reg;
+
+    wire no_slot = (fst_reg == F_IDLE) && !s_fq_ready;
+    wire k_rnr = k_cons && (!have_wqe || no_slot);
+    wire fetched = k_cons && have_wqe && (fst_reg == F_DONE);
+    wire k_ferr = fetched && fd_err_reg;
+    wire k_lenerr = fetched && !fd_err_reg && fd_len_err_reg && s3_send;
+    wire k_acc = k_exp && s3_served && !chk_bad && !k_rnr && !k_ferr && !k_lenerr;
+
+    assign p3_wait    = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
+    assign m_fq_valid = p3_valid_reg && k_cons && have_wqe && (fst_reg == F_IDLE);
+    assign m_fq_base  = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
+    assign m_fq_log   = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
+    assign m_fq_idx   = s3_rq_ci;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fst_reg <= F_IDLE;
+        end else if (p3_adv) begin
+            fst_reg <= F_IDLE;
+        end else if (m_fq_valid && s_fq_ready) begin
+            fst_reg <= F_WAIT;
+        end else if ((fst_reg == F_WAIT) && s_fd_valid) begin
+            fst_reg <= F_DONE;
+        end
+    end
+
+    // The Send message must fit in the receive WQE's SGEs
+    always @(posedge clk) begin
+        if (m_fq_valid && s_fq_ready) begin
+            fd_slot_reg <= s_fq_slot;
+        end
+        if (s_fd_valid) begin
+            fd_nseg_reg    <= s_fd_nseg;
+            fd_err_reg     <= s_fd_err;
+            fd_len_err_reg <= ({5'd0, s3_msg_len} > s_fd_total);
+        end
+    end
+
+    wire [`OMR_SEG_IDX_W-1:0] rq_ci_adv = s3_rq_ci + {{(`OMR_SEG_IDX_W - 3) {1'b0}}, fd_nseg_reg};
+
+    // Out-of-sequence packet placed under selective repeat: a Write packet that does not
+    // complete a message with immediate (its CQE needs the whole message in order), not one
+    // failing its own MTU or address check, and none while the QP has a refused request pending
     wire         k_sr_place = k_ooo && s3_sr && p3_in_win_reg && !p3_bit_set_reg && s3_write_op &&
                               !s3_imm && !p3_mtu_bad_reg && !p3_addr_bad_reg && !s3_refused;
     // Open message after an accepted packet: a filled selective-repeat gap moved epsn past
@@ -336,7 +430,7 @@ module omr_resp_psn #(
         if (p3_cto_reg != 8'd0) begin
             acc_msg = `OMR_MSG_RESYNC;
         end else if (p3_first_reg) begin
-            acc_msg  = `OMR_MSG_WRITE;
+            acc_msg  = s3_send ? `OMR_MSG_SEND : `OMR_MSG_WRITE;
             acc_roff = p3_roff_plen_reg;
         end else if (p3_middle_reg) begin
             acc_msg  = s3_msg;
@@ -370,15 +464,30 @@ module omr_resp_psn #(
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
-        if (k_dup || k_inv || k_rnr) begin
+        if (k_dup || k_inv || k_rnr || k_ferr || k_lenerr || k_serr_new) begin
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
+        // An RNR NAK starts a NAK episode: no sequence NAK for the packets behind it
+        if (k_rnr) begin
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB] = 1'b1;
+        end
         // Refused: the open message stays as it was; later out-of-sequence packets are neither
-        // placed nor NAKed until an accept at epsn
-        if (k_inv) begin
+        // placed nor NAKed until an accept at epsn. A length error consumes the receive WQE.
+        if (k_inv || k_lenerr || k_ferr) begin
             s3_rs_next[`OMR_RS_NAK_SENT_LSB] = 1'b1;
             s3_rs_next[`OMR_RS_REFUSED_LSB]  = 1'b1;
+        end
+        if (k_lenerr) begin
+            s3_rs_next[`OMR_RS_RQ_CI_LSB+:`OMR_SEG_IDX_W] = rq_ci_adv;
+        end
+        // A failed receive-WQE fetch or scatter write: the QP is dropped from now on
+        if (k_ferr || k_serr_new) begin
+            s3_rs_next[`OMR_RS_RSP_ERR_LSB]  = 1'b1;
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB] = 1'b1;
+        end
+        if (k_serr_new) begin
+            s3_rs_next[`OMR_RS_RWQE_VALID_LSB] = 1'b0;
         end
         if (k_ooo) begin
             if (k_sr_place) begin
@@ -404,8 +513,16 @@ module omr_resp_psn #(
             if (s3_last) begin
                 s3_rs_next[`OMR_RS_RMSN_LSB+:`OMR_MSN_W] = s3_rmsn + 1'b1;
             end
-            if (s3_imm) begin
-                s3_rs_next[`OMR_RS_RQ_CI_LSB+:`OMR_SEG_IDX_W] = s3_rq_ci + 1'b1;
+            // The RQ index moves by the receive WQE's own segment count
+            if (s3_opens) begin
+                s3_rs_next[`OMR_RS_RQ_CI_LSB+:`OMR_SEG_IDX_W] = rq_ci_adv;
+            end
+            if (s3_send_first) begin
+                s3_rs_next[`OMR_RS_RWQE_VALID_LSB]                  = 1'b1;
+                s3_rs_next[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W] = fd_slot_reg;
+            end
+            if (s3_send_last) begin
+                s3_rs_next[`OMR_RS_RWQE_VALID_LSB] = 1'b0;
             end
             s3_write = 1'b1;
         end
@@ -425,9 +542,14 @@ module omr_resp_psn #(
             s3_synd    = {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ};
             s3_ack_psn = s3_epsn;
         end
-        if (k_inv) begin
+        if (k_inv || k_lenerr) begin
             s3_ack     = 1'b1;
             s3_synd    = {`OMR_SYND_KIND_NAK, k_inv_acc ? `OMR_NAK_REM_ACCESS : `OMR_NAK_INV_REQ};
+            s3_ack_psn = s3_epsn;
+        end
+        if (k_ferr || k_serr_new) begin
+            s3_ack     = 1'b1;
+            s3_synd    = {`OMR_SYND_KIND_NAK, `OMR_NAK_REM_OP};
             s3_ack_psn = s3_epsn;
         end
         if (k_rnr) begin
@@ -442,22 +564,65 @@ module omr_resp_psn #(
         end
     end
 
-    reg            p4_write_reg;
-    reg [RS_W-1:0] p4_rs_reg;
-    reg            p4_ack_reg;
-    reg [     7:0] p4_synd_reg;
-    reg [    23:0] p4_ack_psn_reg;
-    reg            p4_tmr_reg;
-    reg            p4_place_reg;
-    reg            p4_act_reg;
-    reg            p4_cqe_reg;
-    reg [    15:0] p4_wqe_idx_reg;
-    reg            p4_evt_inorder_reg;
-    reg            p4_evt_dup_reg;
-    reg            p4_evt_ooo_reg;
-    reg            p4_evt_state_reg;
-    reg            p4_evt_ref_inv_reg;
-    reg            p4_evt_ref_acc_reg;
+    // Placement action and receive CQE
+    wire s3_fd_slot_use = s3_send_first || s3_send_only || s3_imm || k_lenerr || k_ferr;
+    wire [`OMR_RWQE_SLOT_W-1:0] s3_slot = s3_fd_slot_use ? fd_slot_reg : s3_rwqe_slot;
+    wire s3_cqe_ok = k_acc && (s3_imm || s3_send_last || s3_send_only);
+    wire s3_cqe = s3_cqe_ok || k_lenerr || k_ferr || (k_serr_new && s3_rwqe_valid);
+    reg [`OMR_ACT_KIND_W-1:0] s3_act_kind;
+    reg [7:0] s3_cqe_op;
+    reg [7:0] s3_cqe_status;
+
+    always @* begin
+        s3_act_kind = `OMR_ACT_MARK;
+        if (s3_has_data && !s3_timer) begin
+            s3_act_kind = `OMR_ACT_DISCARD;
+            if ((k_acc && s3_write_op) || k_sr_place) begin
+                s3_act_kind = `OMR_ACT_WRITE;
+            end else if (k_acc && s3_send) begin
+                s3_act_kind = `OMR_ACT_SEND;
+            end
+        end
+    end
+
+    always @* begin
+        s3_cqe_op = `OMR_CQE_OP_RECV;
+        if (s3_imm) begin
+            s3_cqe_op = `OMR_CQE_OP_RECV_WRITE_IMM;
+        end else if (s3_send_imm) begin
+            s3_cqe_op = `OMR_CQE_OP_RECV_IMM;
+        end
+        s3_cqe_status = `OMR_CQS_SUCCESS;
+        if (k_lenerr) begin
+            s3_cqe_status = `OMR_CQS_LOC_LEN_ERR;
+        end else if (k_ferr || k_serr) begin
+            s3_cqe_status = `OMR_CQS_LOC_DMA_ERR;
+        end
+    end
+
+    reg                        p4_write_reg;
+    reg [            RS_W-1:0] p4_rs_reg;
+    reg                        p4_ack_reg;
+    reg [                 7:0] p4_synd_reg;
+    reg [                23:0] p4_ack_psn_reg;
+    reg                        p4_tmr_reg;
+    reg                        p4_act_reg;
+    reg [ `OMR_ACT_KIND_W-1:0] p4_act_kind_reg;
+    reg                        p4_first_reg;
+    reg [`OMR_RWQE_SLOT_W-1:0] p4_slot_sel_reg;
+    reg                        p4_rc_reg;
+    reg                        p4_cqe_reg;
+    reg                        p4_clear_reg;
+    reg                        p4_imm_flag_reg;
+    reg [                 7:0] p4_cqe_op_reg;
+    reg [                 7:0] p4_cqe_status_reg;
+    reg                        p4_fqerr_reg;
+    reg                        p4_evt_inorder_reg;
+    reg                        p4_evt_dup_reg;
+    reg                        p4_evt_ooo_reg;
+    reg                        p4_evt_state_reg;
+    reg                        p4_evt_ref_inv_reg;
+    reg                        p4_evt_ref_acc_reg;
 
     always @(posedge clk) begin
         if (p3_adv) begin
@@ -470,43 +635,40 @@ module omr_resp_psn #(
             p4_synd_reg        <= s3_synd;
             p4_ack_psn_reg     <= s3_ack_psn;
             p4_tmr_reg         <= s3_tmr;
-            p4_place_reg       <= (k_acc || k_sr_place) && s3_has_data;
-            p4_act_reg         <= !s3_timer && s3_has_data;
-            p4_cqe_reg         <= k_acc && s3_imm;
-            p4_wqe_idx_reg     <= s3_rq_ci;
+            p4_act_reg         <= (s3_has_data && !s3_timer) || s3_cqe;
+            p4_act_kind_reg    <= s3_act_kind;
+            p4_first_reg       <= s3_send_first || s3_send_only;
+            p4_slot_sel_reg    <= s3_slot;
+            p4_rc_reg          <= s3_cqe || k_serr;
+            p4_cqe_reg         <= s3_cqe;
+            p4_clear_reg       <= k_serr;
+            p4_imm_flag_reg    <= s3_cqe_ok && (s3_imm || s3_send_imm);
+            p4_cqe_op_reg      <= s3_cqe_op;
+            p4_cqe_status_reg  <= s3_cqe_status;
+            p4_fqerr_reg       <= k_ferr;
             p4_evt_inorder_reg <= k_acc;
             p4_evt_dup_reg     <= k_dup;
             p4_evt_ooo_reg     <= k_ooo;
             p4_evt_state_reg   <= k_state;
-            p4_evt_ref_inv_reg <= k_inv && !k_inv_acc;
+            p4_evt_ref_inv_reg <= (k_inv && !k_inv_acc) || k_lenerr;
             p4_evt_ref_acc_reg <= k_inv_acc;
         end
     end
 
-    // P4 needs only the placement fields of the slot header
+    // P4 needs only the placement and CQE fields of the slot header
     wire        unused_fields = &{1'b0, p4_sh_reg[`OMR_SH_RADDR_LSB-1:0],
                                   p4_sh_reg[`OMR_SH_RADDR_HI_LSB], p2_addr_end[`OMR_ADDR_W-1:0]};
 
     // ---------------------------------------------------------------------------------------------
     // P4: retire
     // ---------------------------------------------------------------------------------------------
-    reg [15:0] plan_cnt_reg;  // scatter write requests decided so far (issue order)
-
     // A full timer queue: acknowledge at once instead of waiting
     wire tmr_forced = p4_tmr_reg && !s_tmr_ready;
     wire ack_final = p4_ack_reg || tmr_forced;
 
     assign p4_retire = p4_valid_reg && (!p4_write_reg || s_ctx_ready) &&
                        (!ack_final || s_ack_ready) && (!p4_act_reg || s_act_ready) &&
-                       (!p4_cqe_reg || s_cqe_ready);
-
-    always @(posedge clk) begin
-        if (rst) begin
-            plan_cnt_reg <= 16'd0;
-        end else if (p4_retire && p4_place_reg) begin
-            plan_cnt_reg <= plan_cnt_reg + 1'b1;
-        end
-    end
+                       (!p4_rc_reg || s_cqe_ready) && (!p4_fqerr_reg || s_fqerr_ready);
 
     reg [RS_W-1:0] ret_state;
 
@@ -517,39 +679,60 @@ module omr_resp_psn #(
         end
     end
 
-    assign m_ret_valid      = p4_retire;
-    assign m_ret_slot       = p4_slot_reg;
-    assign m_ret_write      = p4_write_reg;
-    assign m_ret_qpn        = p4_qpn;
-    assign m_ret_state      = ret_state;
+    assign m_ret_valid = p4_retire;
+    assign m_ret_slot  = p4_slot_reg;
+    assign m_ret_write = p4_write_reg;
+    assign m_ret_qpn   = p4_qpn;
+    assign m_ret_state = ret_state;
 
-    assign m_ack_valid      = p4_retire && ack_final;
-    assign m_ack_psn        = p4_ack_psn_reg;
-    assign m_ack_msn        = p4_rs_reg[`OMR_RS_RMSN_LSB+:`OMR_MSN_W];
-    assign m_ack_synd       = p4_synd_reg;
-    assign m_ack_ci         = p4_ci_reg;
+    assign m_ack_valid = p4_retire && ack_final;
+    assign m_ack_psn   = p4_ack_psn_reg;
+    assign m_ack_msn   = p4_rs_reg[`OMR_RS_RMSN_LSB+:`OMR_MSN_W];
+    assign m_ack_synd  = p4_synd_reg;
+    assign m_ack_ci    = p4_ci_reg;
 
-    assign m_act_valid      = p4_retire && p4_act_reg;
-    assign m_act_place      = p4_place_reg;
-    assign m_act_addr       = p4_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
-    assign m_act_len        = p4_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_DMA_LEN_W];
+    assign m_act_valid = p4_retire && p4_act_reg;
+    assign m_act_kind  = p4_act_kind_reg;
+    assign m_act_cqe   = p4_cqe_reg;
+    assign m_act_first = p4_first_reg;
+    assign m_act_addr  = p4_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
+    assign m_act_slot  = p4_slot_sel_reg;
+    assign m_act_len   = p4_sh_reg[`OMR_SH_PLEN_LSB+:`OMR_DMA_LEN_W];
 
-    assign m_cqe_valid      = p4_retire && p4_cqe_reg;
-    assign m_cqe_cqn        = p4_ci_reg[`OMR_CI_RCQ_LSB+:`OMR_CQN_W];
-    assign m_cqe_byte_len   = p4_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W];
-    assign m_cqe_imm        = p4_sh_reg[`OMR_SH_IMM_LSB+:`OMR_IMM_W];
-    assign m_cqe_wqe_idx    = p4_wqe_idx_reg;
-    // The count after this packet's write, if it has one
-    assign m_cqe_wait_seq   = plan_cnt_reg + {15'd0, p4_place_reg};
+    // Receive CQE record: byte count of a successful message, 0 after an error
+    wire p4_ok = (p4_cqe_status_reg == `OMR_CQS_SUCCESS);
+    wire [31:0] p4_byte_len = p4_ok ? p4_sh_reg[`OMR_SH_MSG_LEN_LSB+:`OMR_MSG_LEN_W] : 32'd0;
+    wire [ 7:0] p4_flags = (8'd1 << `OMR_CQE_FLAG_RECV) |
+                           ({7'd0, p4_imm_flag_reg} << `OMR_CQE_FLAG_IMM);
 
-    assign m_tmr_valid      = p4_retire && p4_tmr_reg && s_tmr_ready;
+    assign m_rc_valid = p4_retire && p4_rc_reg;
+    assign m_rc_data = {
+        p4_qpn,
+        p4_ci_reg[`OMR_CI_RCQ_LSB+:`OMR_CQN_W],
+        p4_byte_len,
+        p4_sh_reg[`OMR_SH_IMM_LSB+:`OMR_IMM_W],
+        p4_flags,
+        p4_cqe_status_reg,
+        p4_cqe_op_reg,
+        p4_slot_sel_reg,
+        1'b1,
+        p4_clear_reg,
+        p4_cqe_reg
+    };
 
-    assign m_evt_inorder    = p4_retire && p4_evt_inorder_reg;
-    assign m_evt_dup        = p4_retire && p4_evt_dup_reg;
-    assign m_evt_ooo        = p4_retire && p4_evt_ooo_reg;
-    assign m_evt_qp_state   = p4_retire && p4_evt_state_reg;
+    assign m_fqerr_valid = p4_retire && p4_fqerr_reg;
+
+    assign m_tmr_valid = p4_retire && p4_tmr_reg && s_tmr_ready;
+
+    assign m_evt_inorder = p4_retire && p4_evt_inorder_reg;
+    assign m_evt_dup = p4_retire && p4_evt_dup_reg;
+    assign m_evt_ooo = p4_retire && p4_evt_ooo_reg;
+    assign m_evt_qp_state = p4_retire && p4_evt_state_reg;
     assign m_evt_refuse_inv = p4_retire && p4_evt_ref_inv_reg;
     assign m_evt_refuse_acc = p4_retire && p4_evt_ref_acc_reg;
+
+    // The internal entry of a scatter error has no payload and no PSN check of its own
+    wire unused_s3 = &{1'b0, s3_rts_ctx};
 
 endmodule
 

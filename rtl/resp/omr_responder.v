@@ -1,31 +1,34 @@
-// omr_responder: responder for RDMA Write and Write with immediate (PSN check, placement, ACK
-// coalescing, NAK, RNR NAK, receive WQE consumption, receive CQE requests).
-// Intake: a received header (s_rxreq_hdr_*) or an expired ACK timer entry takes one of SLOTS
-// slots and issues its context read at once (tag = slot), so reads run ahead of processing;
-// responses may return out of order and are written into the slot's context RAM entry.
+// omr_responder: responder for RDMA Write, Write with immediate, Send and Send with immediate
+// (PSN check, placement, ACK coalescing, NAK, RNR NAK, receive WQEs, receive CQE requests).
+// Intake: a received header or an internal entry (a scatter error, an expired ACK timer) takes
+// one of SLOTS slots and issues its context read at once (tag = slot), so reads run ahead of
+// processing; responses may return out of order and are written into the slot's context RAM.
 // Processing (omr_resp_psn) takes the slots in intake order as their context arrives; the
 // forwarding table (omr_resp_fwd) supplies the responder words written back by earlier packets
-// after the slot's read was issued. Context reads and write-backs share one ordered request
-// register slice (write-backs first); that order defines which reads are stale.
-// Outputs: write-back of context words 10, 12, 13, 14 (masked, posted); ACK/NAK requests
-// (m_ackq_*, 4-entry FIFO); receive CQE requests (m_rcqe_*, 4-entry FIFO); payload placement
-// through the DMA write client (omr_resp_place), which also discards unplaced payloads.
-// Latency: header accepted to ACK request valid = context read latency + 7 cycles.
+// after the slot's read was issued. A packet that consumes a receive WQE waits in P3 for its
+// fetch (omr_resp_rwqe, DMA read client, RWQE_SLOTS slots). Placement (omr_resp_place) writes
+// Write payloads at their address and Send payloads along the receive WQE's SGEs; receive CQEs
+// leave (omr_resp_cmpl) once the responses of their message's writes are in, with an error
+// status after a failed write; a failed write also gives m_qperr_* and a NAK.
+// Outputs: write-back of context words 10, 12, 13, 14; ACK/NAK requests (4-entry FIFO).
+// Latency: header accepted to ACK request valid = context read latency + 7 cycles (plus the
+// receive-WQE fetch for a packet that consumes one).
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
 // packet share the context port), one per four cycles on one QP.
 // evt: 0 packet accepted in order, 1 duplicate, 2 out of sequence, 3 ACK sent, 4 NAK sent
 // (kind 011), 5 RNR NAK sent, 6 dropped: QP not ready-to-send, 7 scatter write error response;
 // evt_ext: 0 request refused with invalid request, 1 refused with remote access error.
-// m_qps_drop_*: the QP and reason (QP_STATE or REFUSED) of each drop, a cycle after its event.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
 
 module omr_responder #(
-    parameter integer DATA_W = 512,
-    parameter integer NUM_QP = 16384,
-    parameter integer QPN_W  = 14,
-    parameter integer SLOTS  = 16
+    parameter integer DATA_W     = 512,
+    parameter integer NUM_QP     = 16384,
+    parameter integer QPN_W      = 14,
+    parameter integer SLOTS      = 16,
+    // Receive-WQE slots (open Send messages and WQE fetches; power of two, 2 to 16)
+    parameter integer RWQE_SLOTS = 16
 ) (
     // Clock and reset
     input  wire                      clk,
@@ -86,6 +89,19 @@ module omr_responder #(
     output wire                      s_wr_rsp_ready,
     input  wire [`OMR_DMA_TAG_W-1:0] s_wr_rsp_tag,
     input  wire                      s_wr_rsp_err,
+    // DMA read client (receive WQE fetch): request
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `OMR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`OMR_DMA_LEN_W-1:0] m_rd_req_len,
+    output wire [`OMR_DMA_TAG_W-1:0] m_rd_req_tag,
+    // DMA read client: data
+    input  wire                      s_rd_data_valid,
+    output wire                      s_rd_data_ready,
+    input  wire [        DATA_W-1:0] s_rd_data_data,
+    input  wire                      s_rd_data_last,
+    input  wire [`OMR_DMA_TAG_W-1:0] s_rd_data_tag,
+    input  wire                      s_rd_data_err,
     // ACK request (TX frame builder)
     output wire                      m_ackq_valid,
     input  wire                      m_ackq_ready,
@@ -113,6 +129,11 @@ module omr_responder #(
     output wire [               7:0] m_rcqe_flags,
     output wire [              15:0] m_rcqe_wqe_idx,
     output wire [              15:0] m_rcqe_wait_seq,
+    // QP error: a scatter write or receive-WQE fetch of the QP failed (completion unit)
+    output wire                      m_qperr_valid,
+    input  wire                      m_qperr_ready,
+    output wire [         QPN_W-1:0] m_qperr_qpn,
+    output wire [    `OMR_CQS_W-1:0] m_qperr_status,
     // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
@@ -130,7 +151,8 @@ module omr_responder #(
     localparam integer CREQ_W = 1 + QPN_W + SW + RS_W;
     localparam integer DEST_W = 48 + 32 + 1 + 16 + 24 + 16 + 6;
     localparam integer ACKQ_W = QPN_W + 24 + 24 + 8 + DEST_W;
-    localparam integer CQE_W = QPN_W + 16 + 32 + 32 + 16 + 16;
+    localparam integer RSW = $clog2(RWQE_SLOTS);
+    localparam integer RC_W = `OMR_RC_FIXED_W + QPN_W;
     localparam [15:0] RESP_WMASK = (16'd1 << `OMR_CTXW_RESP_POS) | (16'd1 << `OMR_CTXW_RESP_ACK) |
                                    (16'd1 << `OMR_CTXW_SR_LO) | (16'd1 << `OMR_CTXW_SR_HI);
     localparam [15:0] SPORT_BASE = `OMR_UDP_SPORT_BASE;
@@ -147,6 +169,10 @@ module omr_responder #(
         end
         if ((SLOTS < 4) || (SLOTS > 128) || ((SLOTS & (SLOTS - 1)) != 0)) begin : g_bad_slots
             omr_param_error_responder_slots u_error ();
+        end
+        if ((RWQE_SLOTS < 2) || (RWQE_SLOTS > (1 << `OMR_RWQE_SLOT_W)) ||
+            ((RWQE_SLOTS & (RWQE_SLOTS - 1)) != 0)) begin : g_bad_rwqe_slots
+            omr_param_error_responder_rwqe_slots u_error ();
         end
     endgenerate
 
@@ -165,6 +191,8 @@ module omr_responder #(
     wire             creq_ready;
     wire             tmr_exp_valid;
     wire [QPN_W-1:0] tmr_exp_qpn;
+    wire             serr_valid;
+    wire [QPN_W-1:0] serr_qpn;
     wire             ret_valid;
     wire [   SW-1:0] ret_slot;
     wire             ret_write;
@@ -172,15 +200,18 @@ module omr_responder #(
     wire [ RS_W-1:0] ret_state;
     wire             load_ready;
 
-    // Write-backs go first on the ordered request path; an intake needs a free slot and the path
+    // Write-backs go first on the ordered request path; an intake needs a free slot and the path.
+    // Internal entries (a scatter error, then an expired ACK timer) go before headers.
     wire             wb_valid = ret_valid && ret_write;
     wire             can_intake = (slot_cnt_reg != SLOTS_FULL) && creq_ready && !wb_valid;
-    wire             intake_tmr = tmr_exp_valid && can_intake;
-    wire             intake_hdr = s_rxreq_hdr_valid && can_intake && !tmr_exp_valid;
-    wire             intake = intake_tmr || intake_hdr;
+    wire             intake_serr = serr_valid && can_intake;
+    wire             intake_tmr = tmr_exp_valid && can_intake && !serr_valid;
+    wire             intake_int = intake_serr || intake_tmr;
+    wire             intake_hdr = s_rxreq_hdr_valid && can_intake && !serr_valid && !tmr_exp_valid;
+    wire             intake = intake_int || intake_hdr;
     wire             load = rdy_reg[head_reg] && load_ready;
 
-    assign s_rxreq_hdr_ready = can_intake && !tmr_exp_valid;
+    assign s_rxreq_hdr_ready = can_intake && !serr_valid && !tmr_exp_valid;
 
     always @* begin
         slot_cnt_next = slot_cnt_reg;
@@ -236,16 +267,19 @@ module omr_responder #(
     wire [SH_W-1:0] sh_in;
     wire [SH_W-1:0] sh_out;
 
-    assign sh_in[`OMR_SH_TIMER_LSB]              = intake_tmr;
-    assign sh_in[`OMR_SH_OPCODE_LSB+:8]          = s_rxreq_hdr_opcode;
-    assign sh_in[`OMR_SH_PSN_LSB+:24]            = s_rxreq_hdr_psn;
-    assign sh_in[`OMR_SH_ACKREQ_LSB]             = s_rxreq_hdr_ack_req;
+    wire [     7:0] int_kind = intake_serr ? `OMR_RESP_INT_SERR : `OMR_RESP_INT_ACK;
+
+    assign sh_in[`OMR_SH_TIMER_LSB] = intake_int;
+    assign sh_in[`OMR_SH_OPCODE_LSB+:8] = intake_int ? int_kind : s_rxreq_hdr_opcode;
+    assign sh_in[`OMR_SH_PSN_LSB+:24] = s_rxreq_hdr_psn;
+    assign sh_in[`OMR_SH_ACKREQ_LSB] = s_rxreq_hdr_ack_req;
     assign sh_in[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W] = s_rxreq_hdr_raddr[`OMR_ADDR_W-1:0];
-    assign sh_in[`OMR_SH_MSG_LEN_LSB+:32]        = s_rxreq_hdr_msg_len;
-    assign sh_in[`OMR_SH_IMM_LSB+:32]            = s_rxreq_hdr_imm;
-    assign sh_in[`OMR_SH_PLEN_LSB+:13]           = intake_tmr ? 13'd0 : s_rxreq_hdr_payload_len;
-    assign sh_in[`OMR_SH_RADDR_HI_LSB]           = (s_rxreq_hdr_raddr[63:`OMR_ADDR_W] != 16'd0);
-    assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = intake_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
+    assign sh_in[`OMR_SH_MSG_LEN_LSB+:32] = s_rxreq_hdr_msg_len;
+    assign sh_in[`OMR_SH_IMM_LSB+:32] = s_rxreq_hdr_imm;
+    assign sh_in[`OMR_SH_PLEN_LSB+:13] = intake_int ? 13'd0 : s_rxreq_hdr_payload_len;
+    assign sh_in[`OMR_SH_RADDR_HI_LSB] = (s_rxreq_hdr_raddr[63:`OMR_ADDR_W] != 16'd0);
+    assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = intake_serr ? serr_qpn :
+                                                   intake_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
 
     omr_ram_1r1w #(
         .WIDTH(SH_W),
@@ -267,29 +301,35 @@ module omr_responder #(
     wire [      CI_W-1:0] ci_out;
     wire [`OMR_CTX_W-1:0] cd = s_ctx_rsp_data;
 
-    assign rs_in[`OMR_RS_EPSN_LSB+:24]     = cd[`OMR_CTX_EPSN_LSB+:24];
-    assign rs_in[`OMR_RS_RMSN_LSB+:24]     = cd[`OMR_CTX_RMSN_LSB+:24];
-    assign rs_in[`OMR_RS_RQ_CI_LSB+:16]    = cd[`OMR_CTX_RQ_CI_LSB+:16];
-    assign rs_in[`OMR_RS_ACK_PEND_LSB+:8]  = cd[`OMR_CTX_ACK_PEND_LSB+:8];
-    assign rs_in[`OMR_RS_NAK_SENT_LSB]     = cd[`OMR_CTX_NAK_SENT_LSB];
+    assign rs_in[`OMR_RS_EPSN_LSB+:24] = cd[`OMR_CTX_EPSN_LSB+:24];
+    assign rs_in[`OMR_RS_RMSN_LSB+:24] = cd[`OMR_CTX_RMSN_LSB+:24];
+    assign rs_in[`OMR_RS_RQ_CI_LSB+:16] = cd[`OMR_CTX_RQ_CI_LSB+:16];
+    assign rs_in[`OMR_RS_ACK_PEND_LSB+:8] = cd[`OMR_CTX_ACK_PEND_LSB+:8];
+    assign rs_in[`OMR_RS_NAK_SENT_LSB] = cd[`OMR_CTX_NAK_SENT_LSB];
     assign rs_in[`OMR_RS_RECV_OFF_LSB+:32] = cd[`OMR_CTX_RECV_OFF_LSB+:32];
-    assign rs_in[`OMR_RS_BITMAP_LSB+:128]  = cd[`OMR_CTX_SR_BITMAP_LSB+:128];
+    assign rs_in[`OMR_RS_BITMAP_LSB+:128] = cd[`OMR_CTX_SR_BITMAP_LSB+:128];
     assign rs_in[`OMR_RS_MSG_STATE_LSB+:2] = cd[`OMR_CTX_MSG_STATE_LSB+:2];
-    assign rs_in[`OMR_RS_REFUSED_LSB]      = cd[`OMR_CTX_REFUSED_LSB];
+    assign rs_in[`OMR_RS_REFUSED_LSB] = cd[`OMR_CTX_REFUSED_LSB];
+    assign rs_in[`OMR_RS_RWQE_VALID_LSB] = cd[`OMR_CTX_RWQE_VALID_LSB];
+    assign rs_in[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W] =
+        cd[`OMR_CTX_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W];
+    assign rs_in[`OMR_RS_RSP_ERR_LSB] = cd[`OMR_CTX_RSP_ERR_LSB];
 
-    assign ci_in[`OMR_CI_STATE_LSB+:3]     = cd[`OMR_CTX_STATE_LSB+:3];
-    assign ci_in[`OMR_CI_RETX_LSB]         = cd[`OMR_CTX_RETX_MODE_LSB];
-    assign ci_in[`OMR_CI_VLAN_EN_LSB]      = cd[`OMR_CTX_VLAN_EN_LSB];
+    assign ci_in[`OMR_CI_STATE_LSB+:3] = cd[`OMR_CTX_STATE_LSB+:3];
+    assign ci_in[`OMR_CI_RETX_LSB] = cd[`OMR_CTX_RETX_MODE_LSB];
+    assign ci_in[`OMR_CI_VLAN_EN_LSB] = cd[`OMR_CTX_VLAN_EN_LSB];
     assign ci_in[`OMR_CI_VLAN_TCI_LSB+:16] = cd[`OMR_CTX_VLAN_TCI_LSB+:16];
-    assign ci_in[`OMR_CI_MIN_RNR_LSB+:5]   = cd[`OMR_CTX_MIN_RNR_LSB+:5];
-    assign ci_in[`OMR_CI_DMAC_LSB+:48]     = cd[`OMR_CTX_DMAC_LSB+:48];
-    assign ci_in[`OMR_CI_SPORT_LSB+:16]    = cd[`OMR_CTX_SPORT_LSB+:16];
-    assign ci_in[`OMR_CI_DIP_LSB+:32]      = cd[`OMR_CTX_DIP_LSB+:32];
-    assign ci_in[`OMR_CI_RQPN_LSB+:24]     = cd[`OMR_CTX_RQPN_LSB+:24];
-    assign ci_in[`OMR_CI_DSCP_LSB+:6]      = cd[`OMR_CTX_DSCP_LSB+:6];
-    assign ci_in[`OMR_CI_RCQ_LSB+:16]      = cd[`OMR_CTX_RCQ_LSB+:16];
-    assign ci_in[`OMR_CI_RQ_PI_LSB+:16]    = cd[`OMR_CTX_RQ_PI_LSB+:16];
-    assign ci_in[`OMR_CI_MTU_LSB+:3]       = cd[`OMR_CTX_MTU_LSB+:3];
+    assign ci_in[`OMR_CI_MIN_RNR_LSB+:5] = cd[`OMR_CTX_MIN_RNR_LSB+:5];
+    assign ci_in[`OMR_CI_DMAC_LSB+:48] = cd[`OMR_CTX_DMAC_LSB+:48];
+    assign ci_in[`OMR_CI_SPORT_LSB+:16] = cd[`OMR_CTX_SPORT_LSB+:16];
+    assign ci_in[`OMR_CI_DIP_LSB+:32] = cd[`OMR_CTX_DIP_LSB+:32];
+    assign ci_in[`OMR_CI_RQPN_LSB+:24] = cd[`OMR_CTX_RQPN_LSB+:24];
+    assign ci_in[`OMR_CI_DSCP_LSB+:6] = cd[`OMR_CTX_DSCP_LSB+:6];
+    assign ci_in[`OMR_CI_RCQ_LSB+:16] = cd[`OMR_CTX_RCQ_LSB+:16];
+    assign ci_in[`OMR_CI_RQ_PI_LSB+:16] = cd[`OMR_CTX_RQ_PI_LSB+:16];
+    assign ci_in[`OMR_CI_MTU_LSB+:3] = cd[`OMR_CTX_MTU_LSB+:3];
+    assign ci_in[`OMR_CI_RQ_BASE_LSB+:48] = cd[`OMR_CTX_RQ_BASE_LSB+:48];
+    assign ci_in[`OMR_CI_RQ_LOG_LSB+:4] = cd[`OMR_CTX_RQ_LOG_LSB+:4];
 
     omr_ram_1r1w #(
         .WIDTH(RS_W + CI_W),
@@ -324,15 +364,26 @@ module omr_responder #(
     wire [      7:0] ack_synd;
     wire [ CI_W-1:0] ack_ci;
     wire             act_valid;
-    wire             act_place;
+    wire [      1:0] act_kind;
+    wire             act_cqe;
+    wire             act_first;
     wire [     47:0] act_addr;
+    wire [      3:0] act_slot;
     wire [     12:0] act_len;
-    wire             cqe_valid;
-    wire [     15:0] cqe_cqn;
-    wire [     31:0] cqe_byte_len;
-    wire [     31:0] cqe_imm;
-    wire [     15:0] cqe_wqe_idx;
-    wire [     15:0] cqe_wait_seq;
+    wire             rc_valid;
+    wire [ RC_W-1:0] rc_data;
+    wire             fqerr_valid;
+    wire             fqerr_ready;
+    wire             fq_valid;
+    wire             fq_ready;
+    wire [     47:0] fq_base;
+    wire [      3:0] fq_log;
+    wire [     15:0] fq_idx;
+    wire [  RSW-1:0] fq_slot;
+    wire             fd_valid;
+    wire [      2:0] fd_nseg;
+    wire [     36:0] fd_total;
+    wire             fd_err;
     wire             tmr_push;
     wire             evt_inorder;
     wire             evt_dup;
@@ -355,6 +406,16 @@ module omr_responder #(
         .s_sh                  (sh_out),
         .s_ci                  (ci_out),
         .s_rs                  (rs_out),
+        .m_fq_valid            (fq_valid),
+        .s_fq_ready            (fq_ready),
+        .m_fq_base             (fq_base),
+        .m_fq_log              (fq_log),
+        .m_fq_idx              (fq_idx),
+        .s_fq_slot             ({{(`OMR_RWQE_SLOT_W - RSW) {1'b0}}, fq_slot}),
+        .s_fd_valid            (fd_valid),
+        .s_fd_nseg             (fd_nseg),
+        .s_fd_total            (fd_total),
+        .s_fd_err              (fd_err),
         .m_lk_qpn              (lk_qpn),
         .m_lk_slot             (lk_slot),
         .s_lk_hit              (lk_hit),
@@ -364,6 +425,7 @@ module omr_responder #(
         .s_act_ready           (act_ready),
         .s_cqe_ready           (cqef_ready),
         .s_tmr_ready           (tmr_ready),
+        .s_fqerr_ready         (fqerr_ready),
         .m_ret_valid           (ret_valid),
         .m_ret_slot            (ret_slot),
         .m_ret_write           (ret_write),
@@ -375,15 +437,15 @@ module omr_responder #(
         .m_ack_synd            (ack_synd),
         .m_ack_ci              (ack_ci),
         .m_act_valid           (act_valid),
-        .m_act_place           (act_place),
+        .m_act_kind            (act_kind),
+        .m_act_cqe             (act_cqe),
+        .m_act_first           (act_first),
         .m_act_addr            (act_addr),
+        .m_act_slot            (act_slot),
         .m_act_len             (act_len),
-        .m_cqe_valid           (cqe_valid),
-        .m_cqe_cqn             (cqe_cqn),
-        .m_cqe_byte_len        (cqe_byte_len),
-        .m_cqe_imm             (cqe_imm),
-        .m_cqe_wqe_idx         (cqe_wqe_idx),
-        .m_cqe_wait_seq        (cqe_wait_seq),
+        .m_rc_valid            (rc_valid),
+        .m_rc_data             (rc_data),
+        .m_fqerr_valid         (fqerr_valid),
         .m_tmr_valid           (tmr_push),
         .m_evt_inorder         (evt_inorder),
         .m_evt_dup             (evt_dup),
@@ -447,16 +509,20 @@ module omr_responder #(
     reg [`OMR_CTX_W-1:0] wdata;
 
     always @* begin
-        wdata                              = {`OMR_CTX_W{1'b0}};
-        wdata[`OMR_CTX_EPSN_LSB+:24]       = wb_state[`OMR_RS_EPSN_LSB+:24];
-        wdata[`OMR_CTX_RMSN_LSB+:24]       = wb_state[`OMR_RS_RMSN_LSB+:24];
-        wdata[`OMR_CTX_RQ_CI_LSB+:16]      = wb_state[`OMR_RS_RQ_CI_LSB+:16];
-        wdata[`OMR_CTX_ACK_PEND_LSB+:8]    = wb_state[`OMR_RS_ACK_PEND_LSB+:8];
-        wdata[`OMR_CTX_NAK_SENT_LSB]       = wb_state[`OMR_RS_NAK_SENT_LSB];
-        wdata[`OMR_CTX_RECV_OFF_LSB+:32]   = wb_state[`OMR_RS_RECV_OFF_LSB+:32];
+        wdata = {`OMR_CTX_W{1'b0}};
+        wdata[`OMR_CTX_EPSN_LSB+:24] = wb_state[`OMR_RS_EPSN_LSB+:24];
+        wdata[`OMR_CTX_RMSN_LSB+:24] = wb_state[`OMR_RS_RMSN_LSB+:24];
+        wdata[`OMR_CTX_RQ_CI_LSB+:16] = wb_state[`OMR_RS_RQ_CI_LSB+:16];
+        wdata[`OMR_CTX_ACK_PEND_LSB+:8] = wb_state[`OMR_RS_ACK_PEND_LSB+:8];
+        wdata[`OMR_CTX_NAK_SENT_LSB] = wb_state[`OMR_RS_NAK_SENT_LSB];
+        wdata[`OMR_CTX_RECV_OFF_LSB+:32] = wb_state[`OMR_RS_RECV_OFF_LSB+:32];
         wdata[`OMR_CTX_SR_BITMAP_LSB+:128] = wb_state[`OMR_RS_BITMAP_LSB+:128];
-        wdata[`OMR_CTX_MSG_STATE_LSB+:2]   = wb_state[`OMR_RS_MSG_STATE_LSB+:2];
-        wdata[`OMR_CTX_REFUSED_LSB]        = wb_state[`OMR_RS_REFUSED_LSB];
+        wdata[`OMR_CTX_MSG_STATE_LSB+:2] = wb_state[`OMR_RS_MSG_STATE_LSB+:2];
+        wdata[`OMR_CTX_REFUSED_LSB] = wb_state[`OMR_RS_REFUSED_LSB];
+        wdata[`OMR_CTX_RWQE_VALID_LSB] = wb_state[`OMR_RS_RWQE_VALID_LSB];
+        wdata[`OMR_CTX_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W] =
+            wb_state[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W];
+        wdata[`OMR_CTX_RSP_ERR_LSB] = wb_state[`OMR_RS_RSP_ERR_LSB];
     end
 
     assign m_ctx_req_wdata = wdata;
@@ -480,25 +546,93 @@ module omr_responder #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Placement
+    // Receive-WQE slots, placement, receive CQEs and write responses
     // ---------------------------------------------------------------------------------------------
-    wire evt_wr_err;
+    wire             evt_wr_err;
+    wire             sg_rd_en;
+    wire [  RSW-1:0] sg_slot;
+    wire [      3:0] sg_idx;
+    wire [     47:0] sg_addr;
+    wire [     31:0] sg_len;
+    wire             ct_rd_en;
+    wire [  RSW-1:0] ct_slot;
+    wire [     63:0] ct_wr_id;
+    wire [     15:0] ct_wqe_idx;
+    wire             free_valid;
+    wire [  RSW-1:0] free_slot;
+    wire             tag_wr_en;
+    wire [      7:0] tag;
+    wire [QPN_W-1:0] tag_qpn;
+    wire             seq_valid;
+    wire             seq_ready;
+    wire [     15:0] seq;
+
+    omr_resp_rwqe #(
+        .DATA_W(DATA_W),
+        .SLOTS (RWQE_SLOTS)
+    ) u_rwqe (
+        .clk            (clk),
+        .rst            (rst),
+        .s_fq_valid     (fq_valid),
+        .s_fq_ready     (fq_ready),
+        .s_fq_base      (fq_base),
+        .s_fq_log       (fq_log),
+        .s_fq_idx       (fq_idx),
+        .m_fq_slot      (fq_slot),
+        .m_fd_valid     (fd_valid),
+        .m_fd_nseg      (fd_nseg),
+        .m_fd_total     (fd_total),
+        .m_fd_err       (fd_err),
+        .s_sg_rd_en     (sg_rd_en),
+        .s_sg_slot      (sg_slot),
+        .s_sg_idx       (sg_idx),
+        .m_sg_addr      (sg_addr),
+        .m_sg_len       (sg_len),
+        .s_ct_rd_en     (ct_rd_en),
+        .s_ct_slot      (ct_slot),
+        .m_ct_wr_id     (ct_wr_id),
+        .m_ct_wqe_idx   (ct_wqe_idx),
+        .s_free_valid   (free_valid),
+        .s_free_slot    (free_slot),
+        .m_rd_req_valid (m_rd_req_valid),
+        .m_rd_req_ready (m_rd_req_ready),
+        .m_rd_req_addr  (m_rd_req_addr),
+        .m_rd_req_len   (m_rd_req_len),
+        .m_rd_req_tag   (m_rd_req_tag),
+        .s_rd_data_valid(s_rd_data_valid),
+        .s_rd_data_ready(s_rd_data_ready),
+        .s_rd_data_data (s_rd_data_data),
+        .s_rd_data_last (s_rd_data_last),
+        .s_rd_data_tag  (s_rd_data_tag),
+        .s_rd_data_err  (s_rd_data_err)
+    );
 
     omr_resp_place #(
-        .DATA_W   (DATA_W),
-        .ACT_DEPTH(8)
+        .DATA_W    (DATA_W),
+        .QPN_W     (QPN_W),
+        .RWQE_SLOTS(RWQE_SLOTS),
+        .ACT_DEPTH (8)
     ) u_place (
         .clk            (clk),
         .rst            (rst),
         .s_act_valid    (act_valid),
         .s_act_ready    (act_ready),
-        .s_act_place    (act_place),
+        .s_act_kind     (act_kind),
+        .s_act_cqe      (act_cqe),
+        .s_act_first    (act_first),
+        .s_act_qpn      (ret_qpn),
         .s_act_addr     (act_addr),
+        .s_act_slot     (act_slot[RSW-1:0]),
         .s_act_len      (act_len),
         .s_data_valid   (s_rxreq_data_valid),
         .s_data_ready   (s_rxreq_data_ready),
         .s_data_data    (s_rxreq_data_data),
         .s_data_last    (s_rxreq_data_last),
+        .m_sg_rd_en     (sg_rd_en),
+        .m_sg_slot      (sg_slot),
+        .m_sg_idx       (sg_idx),
+        .s_sg_addr      (sg_addr),
+        .s_sg_len       (sg_len),
         .m_wr_req_valid (m_wr_req_valid),
         .m_wr_req_ready (m_wr_req_ready),
         .m_wr_req_addr  (m_wr_req_addr),
@@ -508,10 +642,62 @@ module omr_responder #(
         .m_wr_data_ready(m_wr_data_ready),
         .m_wr_data_data (m_wr_data_data),
         .m_wr_data_last (m_wr_data_last),
+        .m_tag_wr_en    (tag_wr_en),
+        .m_tag          (tag),
+        .m_tag_qpn      (tag_qpn),
+        .m_seq_valid    (seq_valid),
+        .m_seq_ready    (seq_ready),
+        .m_seq          (seq)
+    );
+
+    omr_resp_cmpl #(
+        .QPN_W      (QPN_W),
+        .RWQE_SLOTS (RWQE_SLOTS),
+        .ERR_ENTRIES(4)
+    ) u_cmpl (
+        .clk            (clk),
+        .rst            (rst),
+        .s_rc_valid     (rc_valid),
+        .s_rc_ready     (cqef_ready),
+        .s_rc_data      (rc_data),
+        .s_seq_valid    (seq_valid),
+        .s_seq_ready    (seq_ready),
+        .s_seq          (seq),
+        .s_tag_wr_en    (tag_wr_en),
+        .s_tag          (tag),
+        .s_tag_qpn      (tag_qpn),
         .s_wr_rsp_valid (s_wr_rsp_valid),
         .s_wr_rsp_ready (s_wr_rsp_ready),
         .s_wr_rsp_tag   (s_wr_rsp_tag),
         .s_wr_rsp_err   (s_wr_rsp_err),
+        .m_serr_valid   (serr_valid),
+        .m_serr_ready   (intake_serr),
+        .m_serr_qpn     (serr_qpn),
+        .m_ct_rd_en     (ct_rd_en),
+        .m_ct_slot      (ct_slot),
+        .s_ct_wr_id     (ct_wr_id),
+        .s_ct_wqe_idx   (ct_wqe_idx),
+        .m_free_valid   (free_valid),
+        .m_free_slot    (free_slot),
+        .s_fqerr_valid  (fqerr_valid),
+        .s_fqerr_ready  (fqerr_ready),
+        .s_fqerr_qpn    (ret_qpn),
+        .m_qperr_valid  (m_qperr_valid),
+        .m_qperr_ready  (m_qperr_ready),
+        .m_qperr_qpn    (m_qperr_qpn),
+        .m_qperr_status (m_qperr_status),
+        .m_rcqe_valid   (m_rcqe_valid),
+        .m_rcqe_ready   (m_rcqe_ready),
+        .m_rcqe_cqn     (m_rcqe_cqn),
+        .m_rcqe_qpn     (m_rcqe_qpn),
+        .m_rcqe_wr_id   (m_rcqe_wr_id),
+        .m_rcqe_byte_len(m_rcqe_byte_len),
+        .m_rcqe_imm     (m_rcqe_imm),
+        .m_rcqe_op      (m_rcqe_op),
+        .m_rcqe_status  (m_rcqe_status),
+        .m_rcqe_flags   (m_rcqe_flags),
+        .m_rcqe_wqe_idx (m_rcqe_wqe_idx),
+        .m_rcqe_wait_seq(m_rcqe_wait_seq),
         .evt_wr_err     (evt_wr_err)
     );
 
@@ -560,39 +746,6 @@ module omr_responder #(
     // Source port: the context's, or the protocol base with the QPN's low 14 bits when zero
     assign m_ackq_sport    = (aq_sport != 16'd0) ? aq_sport : (SPORT_BASE | (aq_qpn16 & 16'h3FFF));
     assign m_ackq_dscp     = ackq_out[0+:6];
-
-    // ---------------------------------------------------------------------------------------------
-    // Receive CQE request FIFO
-    // ---------------------------------------------------------------------------------------------
-    wire [    CQE_W-1:0] cqe_out;
-    wire [$clog2(5)-1:0] unused_cqe_level;
-
-    omr_fifo_sync #(
-        .WIDTH(CQE_W),
-        .DEPTH(4)
-    ) u_rcqe_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(cqe_valid),
-        .s_ready(cqef_ready),
-        .s_data ({ret_qpn, cqe_cqn, cqe_byte_len, cqe_imm, cqe_wqe_idx, cqe_wait_seq}),
-        .m_valid(m_rcqe_valid),
-        .m_ready(m_rcqe_ready),
-        .m_data (cqe_out),
-        .level  (unused_cqe_level)
-    );
-
-    assign m_rcqe_qpn      = cqe_out[112+:QPN_W];
-    assign m_rcqe_cqn      = cqe_out[96+:16];
-    assign m_rcqe_byte_len = cqe_out[64+:32];
-    assign m_rcqe_imm      = cqe_out[32+:32];
-    assign m_rcqe_wqe_idx  = cqe_out[16+:16];
-    assign m_rcqe_wait_seq = cqe_out[0+:16];
-    // Write with immediate: no receive WQE read, so wr_id is 0 (Data structures, CQE)
-    assign m_rcqe_wr_id    = 64'd0;
-    assign m_rcqe_op       = `OMR_CQE_OP_RECV_WRITE_IMM;
-    assign m_rcqe_status   = `OMR_CQS_SUCCESS;
-    assign m_rcqe_flags    = (8'd1 << `OMR_CQE_FLAG_IMM) | (8'd1 << `OMR_CQE_FLAG_RECV);
 
     // ---------------------------------------------------------------------------------------------
     // Events
@@ -651,11 +804,14 @@ module omr_responder #(
                         s_rxreq_hdr_vlan_en, s_rxreq_hdr_vlan_tci, s_ctx_rsp_tag[7:SW]};
 
     // Context words and fields the responder does not read
-    wire unused_ctx = &{1'b0, cd[1023:960], cd[799:780], cd[767:720], cd[639:336], cd[319:190],
+    wire unused_slot = &{1'b0, act_slot};
+    wire unused_ctx = &{1'b0, cd[1023:960], cd[799:786], cd[767:720], cd[639:336], cd[319:304],
+                        cd[255:248], cd[243:190],
                         cd[63:61], cd[55:32], cd[15], cd[9:3]};
     // Context fields carried to P4 for the ACK bundle but not used there
     wire unused_ack_ci = &{1'b0, ack_ci[`OMR_CI_RCQ_LSB+:32], ack_ci[`OMR_CI_MIN_RNR_LSB+:5],
-                           ack_ci[`OMR_CI_MTU_LSB+:3], ack_ci[3:0]};
+                           ack_ci[`OMR_CI_MTU_LSB+:3], ack_ci[`OMR_CI_RQ_BASE_LSB+:52],
+                           ack_ci[3:0]};
 
 endmodule
 

@@ -23,6 +23,8 @@ rtl/common/omr_skid_buffer.v
 rtl/resp/omr_resp_fwd.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_resp_place.v
+rtl/resp/omr_resp_rwqe.v
+rtl/resp/omr_resp_cmpl.v
 rtl/resp/omr_resp_psn.v
 rtl/resp/omr_responder.v
 dv/tests/unit/responder/tb_resp_if.sv

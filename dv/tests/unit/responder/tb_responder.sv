@@ -47,6 +47,32 @@ module tb_responder #(
     assign rif.ack_qpn[15:QPN_W]     = '0;
     assign rif.cqe_qpn[15:QPN_W]     = '0;
 
+    // Receive-WQE read client: every read returns one-segment WQEs with no SGEs and wr_id 0
+    // (nseg 1 in byte 3 of every beat), one request at a time, in order
+    logic               rwqe_req_valid;
+    logic               rwqe_req_ready;
+    logic        [12:0] rwqe_req_len;
+    logic               rwqe_data_valid;
+    logic               rwqe_data_last;
+    int unsigned        rwqe_beats;
+
+    assign rwqe_req_ready = !rwqe_data_valid;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rwqe_data_valid <= 1'b0;
+            rwqe_beats      <= 0;
+        end else if (rwqe_req_valid && rwqe_req_ready) begin
+            rwqe_data_valid <= 1'b1;
+            rwqe_beats      <= (int'(rwqe_req_len) + DATA_W / 8 - 1) / (DATA_W / 8);
+        end else if (rwqe_data_valid) begin
+            rwqe_beats <= rwqe_beats - 1;
+            if (rwqe_beats == 1) rwqe_data_valid <= 1'b0;
+        end
+    end
+
+    assign rwqe_data_last = rwqe_data_valid && (rwqe_beats == 1);
+
     omr_responder #(
         .DATA_W(DATA_W),
         .NUM_QP(NUM_QP),
@@ -102,6 +128,21 @@ module tb_responder #(
         .s_wr_rsp_ready         (rif.wr_rsp_ready),
         .s_wr_rsp_tag           (rif.wr_rsp_tag),
         .s_wr_rsp_err           (rif.wr_rsp_err),
+        .m_rd_req_valid         (rwqe_req_valid),
+        .m_rd_req_ready         (rwqe_req_ready),
+        .m_rd_req_addr          (),
+        .m_rd_req_len           (rwqe_req_len),
+        .m_rd_req_tag           (),
+        .s_rd_data_valid        (rwqe_data_valid),
+        .s_rd_data_ready        (),
+        .s_rd_data_data         (DATA_W'(32'h0100_0000)),
+        .s_rd_data_last         (rwqe_data_last),
+        .s_rd_data_tag          (8'd0),
+        .s_rd_data_err          (1'b0),
+        .m_qperr_valid          (),
+        .m_qperr_ready          (1'b1),
+        .m_qperr_qpn            (),
+        .m_qperr_status         (),
         .m_ackq_valid           (rif.ack_valid),
         .m_ackq_ready           (rif.ack_ready),
         .m_ackq_qpn             (rif.ack_qpn[QPN_W-1:0]),

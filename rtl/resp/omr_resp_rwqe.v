@@ -1,0 +1,411 @@
+// omr_resp_rwqe: receive-WQE slots of the responder and their fetch (DMA read client
+// OMR_DMA_RD_RWQE). A pool of SLOTS slots, each holding one receive WQE while its message is
+// open: the raw WQE in the SGE RAM (five 64-byte segments per slot), wr_id and the RQ index in
+// the control RAM. Slots are handed out lowest free first and freed by s_free_*.
+// Fetch (s_fq_*, one at a time): the request takes the slot on m_fq_slot; the WQE at RQ index
+// idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two requests when the
+// ring wraps inside them (the WQE's own nseg is known only from its first segment). While the
+// beats land, the lengths of SGEs 0 .. nsge-1 are summed (the receive buffer size).
+// m_fd_valid pulses once per fetch, two cycles after the last beat, with nseg, the sum and err
+// (an error response on any beat, or a malformed WQE: nseg 0 or above 5, nsge above 16).
+// SGE read (s_sg_*): SGE idx of a slot, address and length the cycle after s_sg_rd_en.
+// Control read (s_ct_*): wr_id and RQ index of a slot, the cycle after s_ct_rd_en.
+// Latency: request accepted to the first read request 2 cycles; last beat to m_fd_valid 2.
+// Handshakes: valid/ready on s_fq and the DMA request; read data is always accepted.
+`default_nettype none
+`include "omr_defs.vh"
+
+module omr_resp_rwqe #(
+    parameter integer DATA_W = 512,
+    parameter integer SLOTS  = 16
+) (
+    // Clock and reset
+    input  wire                      clk,
+    input  wire                      rst,
+    // Fetch request
+    input  wire                      s_fq_valid,
+    output wire                      s_fq_ready,
+    input  wire [   `OMR_ADDR_W-1:0] s_fq_base,
+    input  wire [               3:0] s_fq_log,
+    input  wire [`OMR_SEG_IDX_W-1:0] s_fq_idx,
+    output wire [ $clog2(SLOTS)-1:0] m_fq_slot,
+    // Fetch done (single-cycle pulse)
+    output wire                      m_fd_valid,
+    output wire [               2:0] m_fd_nseg,
+    output wire [              36:0] m_fd_total,
+    output wire                      m_fd_err,
+    // SGE read (placement)
+    input  wire                      s_sg_rd_en,
+    input  wire [ $clog2(SLOTS)-1:0] s_sg_slot,
+    input  wire [               3:0] s_sg_idx,
+    output wire [   `OMR_ADDR_W-1:0] m_sg_addr,
+    output wire [              31:0] m_sg_len,
+    // Control read (completion)
+    input  wire                      s_ct_rd_en,
+    input  wire [ $clog2(SLOTS)-1:0] s_ct_slot,
+    output wire [              63:0] m_ct_wr_id,
+    output wire [`OMR_SEG_IDX_W-1:0] m_ct_wqe_idx,
+    // Slot release
+    input  wire                      s_free_valid,
+    input  wire [ $clog2(SLOTS)-1:0] s_free_slot,
+    // DMA read client: request
+    output wire                      m_rd_req_valid,
+    input  wire                      m_rd_req_ready,
+    output wire [   `OMR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [`OMR_DMA_LEN_W-1:0] m_rd_req_len,
+    output wire [`OMR_DMA_TAG_W-1:0] m_rd_req_tag,
+    // DMA read client: packed data in request order
+    input  wire                      s_rd_data_valid,
+    output wire                      s_rd_data_ready,
+    input  wire [        DATA_W-1:0] s_rd_data_data,
+    input  wire                      s_rd_data_last,
+    input  wire [`OMR_DMA_TAG_W-1:0] s_rd_data_tag,
+    input  wire                      s_rd_data_err
+);
+
+    localparam integer SW = $clog2(SLOTS);
+    localparam integer BB = DATA_W / 8;
+    // 128-bit chunks per beat; a WQE is 20 chunks: control 0-1, SGE k at chunk 2 + k
+    localparam integer CPB = DATA_W / `OMR_SGE_W;
+    localparam integer CPB_W = (CPB > 1) ? $clog2(CPB) : 1;
+    localparam integer WQE_BYTES = `OMR_WQE_MAX_SEG * `OMR_SEG_BYTES;
+    localparam integer NB = WQE_BYTES / BB;
+    localparam integer ROW_W = $clog2(NB);
+    localparam integer CT_W = 64 + `OMR_SEG_IDX_W;
+    localparam [2:0] MAX_SEG = `OMR_WQE_MAX_SEG;
+    localparam [7:0] MAX_SGE = `OMR_WQE_MAX_SGE;
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if ((DATA_W != 128) && (DATA_W != 256) && (DATA_W != 512)) begin : g_bad_data_w
+            omr_param_error_resp_rwqe_data_w u_error ();
+        end
+        if ((SLOTS < 2) || (SLOTS > (1 << `OMR_RWQE_SLOT_W)) || ((SLOTS & (SLOTS - 1)) != 0))
+        begin : g_bad_slots
+            omr_param_error_resp_rwqe_slots u_error ();
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // Free slots
+    // ---------------------------------------------------------------------------------------------
+    reg  [SLOTS-1:0] free_reg;
+    reg  [SLOTS-1:0] free_next;
+    reg              busy_reg;
+    wire             any_free;
+    wire [   SW-1:0] alloc_slot;
+    wire [SLOTS-1:0] unused_alloc_onehot;
+
+    omr_prio_enc #(
+        .N        (SLOTS),
+        .MSB_FIRST(0)
+    ) u_alloc (
+        .in        (free_reg),
+        .out_valid (any_free),
+        .out_idx   (alloc_slot),
+        .out_onehot(unused_alloc_onehot)
+    );
+
+    wire fq_take = s_fq_valid && s_fq_ready;
+
+    assign s_fq_ready = !busy_reg && any_free;
+    assign m_fq_slot  = alloc_slot;
+
+    always @* begin
+        free_next = free_reg;
+        if (fq_take) begin
+            free_next[alloc_slot] = 1'b0;
+        end
+        if (s_free_valid) begin
+            free_next[s_free_slot] = 1'b1;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Read requests: segments at the ring position, then the wrapped rest from the ring start
+    // ---------------------------------------------------------------------------------------------
+    localparam [1:0] ST_IDLE = 2'd0;
+    localparam [1:0] ST_REQ1 = 2'd1;
+    localparam [1:0] ST_REQ2 = 2'd2;
+    localparam [1:0] ST_DATA = 2'd3;
+
+    reg [1:0] st_reg;
+    reg [1:0] st_next;
+    reg [1:0] calc_reg;  // 1: the request fields below are being computed
+    reg [`OMR_ADDR_W-1:0] base_reg;
+    reg [3:0] log_reg;
+    reg [`OMR_SEG_IDX_W-1:0] idx_reg;
+    reg [`OMR_SEG_IDX_W-1:0] pos_reg;
+    reg [2:0] seg1_reg;  // segments read at the position (1 .. 5)
+    reg [`OMR_ADDR_W-1:0] addr1_reg;
+    reg [SW-1:0] slot_reg;
+
+    wire [`OMR_SEG_IDX_W:0] ring_size = {{`OMR_SEG_IDX_W{1'b0}}, 1'b1} << log_reg;
+    wire [`OMR_SEG_IDX_W:0] room = ring_size - {1'b0, pos_reg};
+    wire [2:0] seg1 = (room < {{(`OMR_SEG_IDX_W - 2) {1'b0}}, MAX_SEG}) ? room[2:0] : MAX_SEG;
+    wire [2:0] seg2 = MAX_SEG - seg1_reg;
+    wire [`OMR_SEG_IDX_W-1:0] pos_mask = ring_size[`OMR_SEG_IDX_W-1:0] - 1'b1;
+
+    always @* begin
+        st_next = st_reg;
+        case (st_reg)
+            ST_IDLE: begin
+                if (calc_reg == 2'd2) begin
+                    st_next = ST_REQ1;
+                end
+            end
+            ST_REQ1: begin
+                if (m_rd_req_ready) begin
+                    st_next = (seg1_reg == MAX_SEG) ? ST_DATA : ST_REQ2;
+                end
+            end
+            ST_REQ2: begin
+                if (m_rd_req_ready) begin
+                    st_next = ST_DATA;
+                end
+            end
+            default: begin
+                if (m_fd_valid) begin
+                    st_next = ST_IDLE;
+                end
+            end
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            free_reg <= {SLOTS{1'b1}};
+            busy_reg <= 1'b0;
+            st_reg   <= ST_IDLE;
+            calc_reg <= 2'd0;
+        end else begin
+            free_reg <= free_next;
+            st_reg   <= st_next;
+            if (fq_take) begin
+                busy_reg <= 1'b1;
+                calc_reg <= 2'd1;
+            end else if (calc_reg == 2'd1) begin
+                calc_reg <= 2'd2;
+            end else begin
+                calc_reg <= 2'd0;
+            end
+            if (m_fd_valid) begin
+                busy_reg <= 1'b0;
+            end
+        end
+    end
+
+    // Position and sizes: accept -> position (calc 1) -> first request fields (calc 2)
+    always @(posedge clk) begin
+        if (fq_take) begin
+            base_reg <= s_fq_base;
+            log_reg  <= s_fq_log;
+            idx_reg  <= s_fq_idx;
+            slot_reg <= alloc_slot;
+        end
+        if (calc_reg == 2'd1) begin
+            pos_reg <= idx_reg & pos_mask;
+        end
+        if (calc_reg == 2'd2) begin
+            seg1_reg  <= seg1;
+            addr1_reg <= base_reg + {{(`OMR_ADDR_W - `OMR_SEG_IDX_W - 6) {1'b0}}, pos_reg, 6'd0};
+        end
+    end
+
+    wire req2 = (st_reg == ST_REQ2);
+
+    assign m_rd_req_valid = (st_reg == ST_REQ1) || req2;
+    assign m_rd_req_addr  = req2 ? base_reg : addr1_reg;
+    assign m_rd_req_len   = {{(`OMR_DMA_LEN_W - 9) {1'b0}}, (req2 ? seg2 : seg1_reg), 6'd0};
+    assign m_rd_req_tag   = {{(`OMR_DMA_TAG_W - SW) {1'b0}}, slot_reg};
+
+    // ---------------------------------------------------------------------------------------------
+    // Read data: beats into the SGE RAM, control fields, SGE length sum
+    // ---------------------------------------------------------------------------------------------
+    reg  [ROW_W-1:0] bcnt_reg;
+    reg  [    255:0] ctrl_reg;
+    reg              err_reg;
+    wire             beat = s_rd_data_valid;
+    wire             beat_last = beat && (bcnt_reg == NB[ROW_W-1:0] - 1'b1);
+
+    assign s_rd_data_ready = 1'b1;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            bcnt_reg <= {ROW_W{1'b0}};
+        end else if (beat) begin
+            bcnt_reg <= beat_last ? {ROW_W{1'b0}} : (bcnt_reg + 1'b1);
+        end
+    end
+
+    // Control segment bytes 0..31 (opcode .. wr_id), from the first beat or beats
+    genvar gb;
+    generate
+        if (BB >= 32) begin : g_ctrl_one
+            always @(posedge clk) begin
+                if (beat && (bcnt_reg == {ROW_W{1'b0}})) begin
+                    ctrl_reg <= s_rd_data_data[255:0];
+                end
+            end
+        end else begin : g_ctrl_many
+            for (gb = 0; gb < 32 / BB; gb = gb + 1) begin : g_part
+                always @(posedge clk) begin
+                    if (beat && (bcnt_reg == gb)) begin
+                        ctrl_reg[gb*DATA_W+:DATA_W] <= s_rd_data_data;
+                    end
+                end
+            end
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (fq_take) begin
+            err_reg <= 1'b0;
+        end else if (beat && s_rd_data_err) begin
+            err_reg <= 1'b1;
+        end
+    end
+
+    // Length sum: the beat is registered, its lanes masked and added (two adder levels), then
+    // accumulated
+    reg [DATA_W-1:0] rb_reg;
+    reg [ROW_W-1:0] rb_k_reg;
+    reg rb_valid_reg;
+    reg rb_last_reg;
+    reg [36:0] part_reg;
+    reg part_valid_reg;
+    reg part_last_reg;
+    reg [36:0] total_reg;
+    reg done_reg;
+    wire [       7:0] nsge_raw = (rb_k_reg == {ROW_W{1'b0}}) ? rb_reg[`OMR_WQE_NSGE_LSB+:8] :
+                                                              ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
+    wire [7:0] nsge_use = (nsge_raw > MAX_SGE) ? MAX_SGE : nsge_raw;
+    reg [36:0] part_sum;
+    integer l;
+
+    always @* begin
+        part_sum = 37'd0;
+        for (l = 0; l < CPB; l = l + 1) begin
+            // chunk c = k * CPB + l is SGE c - 2
+            if (((rb_k_reg * CPB + l) >= 2) && ((rb_k_reg * CPB + l - 2) < nsge_use)) begin
+                part_sum = part_sum + {5'd0, rb_reg[l*`OMR_SGE_W+`OMR_SGE_LEN_LSB+:32]};
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rb_valid_reg   <= 1'b0;
+            part_valid_reg <= 1'b0;
+            done_reg       <= 1'b0;
+        end else begin
+            rb_valid_reg   <= beat;
+            part_valid_reg <= rb_valid_reg;
+            done_reg       <= part_valid_reg && part_last_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (beat) begin
+            rb_reg      <= s_rd_data_data;
+            rb_k_reg    <= bcnt_reg;
+            rb_last_reg <= beat_last;
+        end
+        if (rb_valid_reg) begin
+            part_reg      <= part_sum;
+            part_last_reg <= rb_last_reg;
+        end
+        if (fq_take) begin
+            total_reg <= 37'd0;
+        end else if (part_valid_reg) begin
+            total_reg <= total_reg + part_reg;
+        end
+    end
+
+    wire [7:0] nseg_f = ctrl_reg[`OMR_WQE_NSEG_LSB+:8];
+    wire [7:0] nsge_f = ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
+    wire       bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_f > MAX_SGE);
+
+    assign m_fd_valid = done_reg;
+    assign m_fd_nseg  = nseg_f[2:0];
+    assign m_fd_total = total_reg;
+    assign m_fd_err   = err_reg || bad_wqe;
+
+    // ---------------------------------------------------------------------------------------------
+    // SGE RAM: raw beats, row = beat of the slot's WQE
+    // ---------------------------------------------------------------------------------------------
+    wire [DATA_W-1:0] sg_raw;
+    reg  [ CPB_W-1:0] sg_lane_reg;
+    wire [       4:0] sg_chunk = {1'b0, s_sg_idx} + 5'd2;
+    wire [ ROW_W-1:0] sg_row;
+    wire [ CPB_W-1:0] sg_lane;
+
+    generate
+        if (CPB > 1) begin : g_lanes
+            wire [4:0] row_full = sg_chunk >> CPB_W;
+            // a chunk index below 20 leaves the row's high bits zero
+            wire       unused_row = &{1'b0, row_full};
+            assign sg_row  = row_full[ROW_W-1:0];
+            assign sg_lane = sg_chunk[CPB_W-1:0];
+        end else begin : g_one_lane
+            assign sg_row  = sg_chunk[ROW_W-1:0];
+            assign sg_lane = 1'b0;
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (s_sg_rd_en) begin
+            sg_lane_reg <= sg_lane;
+        end
+    end
+
+    omr_ram_1r1w #(
+        .WIDTH(DATA_W),
+        .DEPTH(SLOTS << ROW_W)
+    ) u_sge_ram (
+        .clk    (clk),
+        .wr_en  (beat),
+        .wr_addr({slot_reg, bcnt_reg}),
+        .wr_data(s_rd_data_data),
+        .rd_en  (s_sg_rd_en),
+        .rd_addr({s_sg_slot, sg_row}),
+        .rd_data(sg_raw)
+    );
+
+    wire [`OMR_SGE_W-1:0] sg_sel = sg_raw[sg_lane_reg*`OMR_SGE_W+:`OMR_SGE_W];
+
+    assign m_sg_addr = sg_sel[`OMR_SGE_ADDR_LSB+:`OMR_ADDR_W];
+    assign m_sg_len  = sg_sel[`OMR_SGE_LEN_LSB+:32];
+
+    // ---------------------------------------------------------------------------------------------
+    // Control RAM: wr_id and RQ index, written when the fetch is done
+    // ---------------------------------------------------------------------------------------------
+    wire [CT_W-1:0] ct_out;
+
+    omr_ram_1r1w #(
+        .WIDTH(CT_W),
+        .DEPTH(SLOTS)
+    ) u_ctrl_ram (
+        .clk    (clk),
+        .wr_en  (done_reg),
+        .wr_addr(slot_reg),
+        .wr_data({ctrl_reg[`OMR_WQE_WRID_LSB+:64], idx_reg}),
+        .rd_en  (s_ct_rd_en),
+        .rd_addr(s_ct_slot),
+        .rd_data(ct_out)
+    );
+
+    assign m_ct_wr_id   = ct_out[`OMR_SEG_IDX_W+:64];
+    assign m_ct_wqe_idx = ct_out[0+:`OMR_SEG_IDX_W];
+
+    // Fields of the WQE the responder does not use: opcode, flags, length, raddr, rkey, imm; the
+    // data tag and last flag (data comes in request order, counted by beats); SGE keys and
+    // address bits 63:48 (no key unit yet)
+    wire unused_rd = &{1'b0, s_rd_data_tag, s_rd_data_last, ctrl_reg[191:32], ctrl_reg[15:0],
+                       sg_sel[127:80], sg_sel[63:48]};
+
+endmodule
+
+`default_nettype wire
