@@ -26,11 +26,11 @@ module omr_dma_engine #(
     parameter integer                NUM_WR       = `OMR_DMA_NUM_WR,
     // Reorder-buffer share of read client c at [5c +: 5], in sixteenths (sum 16): descriptor 4,
     // context 2, gather 10 (see the DMA engine document, reorder-buffer sizing)
-    parameter         [NUM_RD*5-1:0] RD_SHARE     = `OMR_DMA_RD_SHARE_DFLT,
+    parameter         [NUM_RD*5-1:0] RD_SHARE     = `OMR_DMA_RD_SHARE_DFLT(NUM_RD),
     // Client index counted by scatter_done_seq
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
-    parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = `OMR_DMA_RD_WEIGHTS_DFLT,
+    parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = `OMR_DMA_RD_WEIGHTS_DFLT(NUM_RD),
     parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = 12'h121
 ) (
     // Clock and reset

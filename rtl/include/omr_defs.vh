@@ -337,11 +337,11 @@
 `define OMR_DMA_RD_GATHER 2    // TX payload gather
 `define OMR_DMA_RD_ACK 3       // requester ACK handling: send WQE re-read
 `define OMR_DMA_RD_RWQE 4      // responder: receive WQE fetch
-// Engine defaults for the five read clients (client c at [5c +: 5] and [4c +: 4]): reorder shares
-// in sixteenths that keep 256 bytes per client in a 2 KB buffer, and arbitration weights;
-// omr_top sets its own shares per configuration
-`define OMR_DMA_RD_SHARE_DFLT {5'd2, 5'd2, 5'd8, 5'd2, 5'd2}
-`define OMR_DMA_RD_WEIGHTS_DFLT 20'h11211
+// Engine defaults for n read clients (client c at [5c +: 5] and [4c +: 4]): reorder shares in
+// sixteenths (five clients: 256 bytes each in a 2 KB buffer; three: descriptor 4, context 2,
+// gather 10) and arbitration weights; omr_top sets its own shares per configuration
+`define OMR_DMA_RD_SHARE_DFLT(n) (((n) == 5) ? {5'd2, 5'd2, 5'd8, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
+`define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 5) ? 20'h11211 : 12'h211)
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement

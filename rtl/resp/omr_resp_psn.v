@@ -39,17 +39,26 @@ module omr_resp_psn #(
     output wire [        $clog2(SLOTS)-1:0] m_lk_slot,
     input  wire                             s_lk_hit,
     input  wire [            `OMR_RS_W-1:0] s_lk_state,
-    // Receive-WQE fetch: request (one at a time) and done pulse
+    // Receive-WQE fetch of the P3 entry: prefetched slot of its intake slot (s_pf_*), else a
+    // request (m_fq_*); the slot's result (m_q_slot -> s_q_*); release of an unused prefetch
+    input  wire                             s_pf_valid,
+    input  wire [     `OMR_RWQE_SLOT_W-1:0] s_pf_slot,
+    input  wire [       `OMR_SEG_IDX_W-1:0] s_pf_idx,
     output wire                             m_fq_valid,
     input  wire                             s_fq_ready,
     output wire [          `OMR_ADDR_W-1:0] m_fq_base,
     output wire [                      3:0] m_fq_log,
     output wire [       `OMR_SEG_IDX_W-1:0] m_fq_idx,
     input  wire [     `OMR_RWQE_SLOT_W-1:0] s_fq_slot,
-    input  wire                             s_fd_valid,
-    input  wire [                      2:0] s_fd_nseg,
-    input  wire [                     36:0] s_fd_total,
-    input  wire                             s_fd_err,
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_q_slot,
+    input  wire                             s_q_rdy,
+    input  wire [                      2:0] s_q_nseg,
+    input  wire [                     36:0] s_q_total,
+    input  wire                             s_q_err,
+    output wire                             m_rel_valid,
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_rel_slot,
+    output wire                             m_p3_adv,
+    output wire [        $clog2(SLOTS)-1:0] m_p3_slot,
     // Room in the outputs
     input  wire                             s_ctx_ready,
     input  wire                             s_ack_ready,
@@ -373,40 +382,53 @@ module omr_resp_psn #(
     reg fd_err_reg;
     reg fd_len_err_reg;
 
-    wire no_slot = (fst_reg == F_IDLE) && !s_fq_ready;
+    reg                           pf_used_reg;
+    wire pf_hit = s_pf_valid && (s_pf_idx == s3_rq_ci);
+    wire no_slot = (fst_reg == F_IDLE) && !pf_hit && !s_fq_ready;
     wire k_rnr = k_cons && (!have_wqe || no_slot);
     wire fetched = k_cons && have_wqe && (fst_reg == F_DONE);
     wire k_ferr = fetched && fd_err_reg;
     wire k_lenerr = fetched && !fd_err_reg && fd_len_err_reg && s3_send;
     wire k_acc = k_exp && s3_served && !chk_bad && !k_rnr && !k_ferr && !k_lenerr;
+    wire f_start = p3_valid_reg && k_cons && have_wqe && (fst_reg == F_IDLE);
 
-    assign p3_wait    = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
-    assign m_fq_valid = p3_valid_reg && k_cons && have_wqe && (fst_reg == F_IDLE);
-    assign m_fq_base  = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
-    assign m_fq_log   = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
-    assign m_fq_idx   = s3_rq_ci;
+    assign p3_wait     = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
+    assign m_fq_valid  = f_start && !pf_hit;
+    assign m_fq_base   = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
+    assign m_fq_log    = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
+    assign m_fq_idx    = s3_rq_ci;
+    assign m_q_slot    = fd_slot_reg;
+    // A prefetch for another RQ index (an earlier packet of the QP consumed a WQE after this
+    // entry's context was read) or for an entry that consumes none is released
+    assign m_rel_valid = p3_adv && s_pf_valid && !pf_used_reg;
+    assign m_rel_slot  = s_pf_slot;
+    assign m_p3_adv    = p3_adv;
+    assign m_p3_slot   = p3_slot_reg;
 
     always @(posedge clk) begin
         if (rst) begin
-            fst_reg <= F_IDLE;
+            fst_reg     <= F_IDLE;
+            pf_used_reg <= 1'b0;
         end else if (p3_adv) begin
-            fst_reg <= F_IDLE;
-        end else if (m_fq_valid && s_fq_ready) begin
-            fst_reg <= F_WAIT;
-        end else if ((fst_reg == F_WAIT) && s_fd_valid) begin
+            fst_reg     <= F_IDLE;
+            pf_used_reg <= 1'b0;
+        end else if (f_start && (pf_hit || s_fq_ready)) begin
+            fst_reg     <= F_WAIT;
+            pf_used_reg <= pf_hit;
+        end else if ((fst_reg == F_WAIT) && s_q_rdy) begin
             fst_reg <= F_DONE;
         end
     end
 
     // The Send message must fit in the receive WQE's SGEs
     always @(posedge clk) begin
-        if (m_fq_valid && s_fq_ready) begin
-            fd_slot_reg <= s_fq_slot;
+        if (f_start) begin
+            fd_slot_reg <= pf_hit ? s_pf_slot : s_fq_slot;
         end
-        if (s_fd_valid) begin
-            fd_nseg_reg    <= s_fd_nseg;
-            fd_err_reg     <= s_fd_err;
-            fd_len_err_reg <= ({5'd0, s3_msg_len} > s_fd_total);
+        if ((fst_reg == F_WAIT) && s_q_rdy) begin
+            fd_nseg_reg    <= s_q_nseg;
+            fd_err_reg     <= s_q_err;
+            fd_len_err_reg <= ({5'd0, s3_msg_len} > s_q_total);
         end
     end
 

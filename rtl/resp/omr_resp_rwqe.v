@@ -2,15 +2,15 @@
 // OMR_DMA_RD_RWQE). A pool of SLOTS slots, each holding one receive WQE while its message is
 // open: the raw WQE in the SGE RAM (five 64-byte segments per slot), wr_id and the RQ index in
 // the control RAM. Slots are handed out lowest free first and freed by s_free_*.
-// Fetch (s_fq_*, one at a time): the request takes the slot on m_fq_slot; the WQE at RQ index
-// idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two requests when the
-// ring wraps inside them (the WQE's own nseg is known only from its first segment). While the
-// beats land, the lengths of SGEs 0 .. nsge-1 are summed (the receive buffer size).
-// m_fd_valid pulses once per fetch, two cycles after the last beat, with nseg, the sum and err
-// (an error response on any beat, or a malformed WQE: nseg 0 or above 5, nsge above 16).
+// Requests (s_fq_* from the processing pipeline, s_pf_* prefetches at context arrival, which
+// leave one slot free) take their slot at once and queue; fetches run one at a time: the WQE
+// at RQ index idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two requests
+// when the ring wraps inside them, and the lengths of SGEs 0 .. nsge-1 are summed as the beats
+// land. Two cycles after the last beat the slot is ready, with nseg, the sum and err (an error
+// response, or nseg 0 or above 5, or nsge above 16), read on s_q_*/m_q_*; s_rel_* frees it.
 // SGE read (s_sg_*): SGE idx of a slot, address and length the cycle after s_sg_rd_en.
 // Control read (s_ct_*): wr_id and RQ index of a slot, the cycle after s_ct_rd_en.
-// Latency: request accepted to the first read request 2 cycles; last beat to m_fd_valid 2.
+// Latency: request at the queue head to the first read request 3 cycles; last beat to ready 2.
 // Handshakes: valid/ready on s_fq and the DMA request; read data is always accepted.
 `default_nettype none
 `include "omr_defs.vh"
@@ -22,18 +22,28 @@ module omr_resp_rwqe #(
     // Clock and reset
     input  wire                      clk,
     input  wire                      rst,
-    // Fetch request
+    // Fetch request of the processing pipeline (first) and prefetch at context arrival; an
+    // accepted request takes the slot on m_fq_slot
     input  wire                      s_fq_valid,
     output wire                      s_fq_ready,
     input  wire [   `OMR_ADDR_W-1:0] s_fq_base,
     input  wire [               3:0] s_fq_log,
     input  wire [`OMR_SEG_IDX_W-1:0] s_fq_idx,
+    input  wire                      s_pf_valid,
+    output wire                      s_pf_ready,
+    input  wire [   `OMR_ADDR_W-1:0] s_pf_base,
+    input  wire [               3:0] s_pf_log,
+    input  wire [`OMR_SEG_IDX_W-1:0] s_pf_idx,
     output wire [ $clog2(SLOTS)-1:0] m_fq_slot,
-    // Fetch done (single-cycle pulse)
-    output wire                      m_fd_valid,
-    output wire [               2:0] m_fd_nseg,
-    output wire [              36:0] m_fd_total,
-    output wire                      m_fd_err,
+    // Fetch result of a slot (combinational)
+    input  wire [ $clog2(SLOTS)-1:0] s_q_slot,
+    output wire                      m_q_rdy,
+    output wire [               2:0] m_q_nseg,
+    output wire [              36:0] m_q_total,
+    output wire                      m_q_err,
+    // Release of a prefetched slot that was not used (freed once its fetch is done)
+    input  wire                      s_rel_valid,
+    input  wire [ $clog2(SLOTS)-1:0] s_rel_slot,
     // SGE read (placement)
     input  wire                      s_sg_rd_en,
     input  wire [ $clog2(SLOTS)-1:0] s_sg_slot,
@@ -88,6 +98,14 @@ module omr_resp_rwqe #(
         end
     endgenerate
 
+    // Fetch state used by the slot bookkeeping below (declared here, driven further down)
+    reg              done_reg;  // the current fetch is done (single-cycle pulse)
+    reg  [     36:0] total_reg;
+    reg              err_reg;
+    reg  [   SW-1:0] slot_reg;
+    wire [      7:0] nseg_f;
+    wire             bad_wqe;
+
     // ---------------------------------------------------------------------------------------------
     // Free slots
     // ---------------------------------------------------------------------------------------------
@@ -108,20 +126,95 @@ module omr_resp_rwqe #(
         .out_onehot(unused_alloc_onehot)
     );
 
-    wire fq_take = s_fq_valid && s_fq_ready;
+    // Requests wait in a queue with their slot; the fetches run one at a time
+    localparam integer RQ_W = SW + `OMR_ADDR_W + 4 + `OMR_SEG_IDX_W;
 
-    assign s_fq_ready = !busy_reg && any_free;
+    wire            rq_ready;
+    wire            rq_valid;
+    wire [RQ_W-1:0] rq_out;
+    wire            rq_pop;
+    wire [     2:0] unused_rq_level;
+    // A prefetch leaves at least one slot for the pipeline's own requests
+    wire            two_free = (free_reg & (free_reg - 1'b1)) != {SLOTS{1'b0}};
+    wire            fq_take = s_fq_valid && s_fq_ready;
+    wire            pf_take = s_pf_valid && s_pf_ready;
+    wire            take = fq_take || pf_take;
+    reg  [SLOTS-1:0] rdy_reg;  // the slot's fetch is done
+    reg  [SLOTS-1:0] fod_reg;  // released while fetching: free when done
+    reg  [      2:0] r_nseg_reg [0:SLOTS-1];
+    reg  [     36:0] r_total_reg[0:SLOTS-1];
+    reg  [SLOTS-1:0] r_err_reg;
+
+    assign s_fq_ready = rq_ready && any_free;
+    assign s_pf_ready = rq_ready && two_free && !s_fq_valid;
     assign m_fq_slot  = alloc_slot;
+
+    omr_fifo_sync #(
+        .WIDTH(RQ_W),
+        .DEPTH(4)
+    ) u_rq_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(take),
+        .s_ready(rq_ready),
+        .s_data (fq_take ? {alloc_slot, s_fq_base, s_fq_log, s_fq_idx} :
+                           {alloc_slot, s_pf_base, s_pf_log, s_pf_idx}),
+        .m_valid(rq_valid),
+        .m_ready(rq_pop),
+        .m_data (rq_out),
+        .level  (unused_rq_level)
+    );
+
+    assign rq_pop = rq_valid && !busy_reg;
+
+    wire rel_now = s_rel_valid && rdy_reg[s_rel_slot];
 
     always @* begin
         free_next = free_reg;
-        if (fq_take) begin
+        if (take) begin
             free_next[alloc_slot] = 1'b0;
         end
         if (s_free_valid) begin
             free_next[s_free_slot] = 1'b1;
         end
+        if (rel_now) begin
+            free_next[s_rel_slot] = 1'b1;
+        end
+        if (done_reg && fod_reg[slot_reg]) begin
+            free_next[slot_reg] = 1'b1;
+        end
     end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            rdy_reg <= {SLOTS{1'b0}};
+            fod_reg <= {SLOTS{1'b0}};
+        end else begin
+            if (take) begin
+                rdy_reg[alloc_slot] <= 1'b0;
+                fod_reg[alloc_slot] <= 1'b0;
+            end
+            if (s_rel_valid && !rdy_reg[s_rel_slot]) begin
+                fod_reg[s_rel_slot] <= 1'b1;
+            end
+            if (done_reg) begin
+                rdy_reg[slot_reg] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (done_reg) begin
+            r_nseg_reg[slot_reg]  <= nseg_f[2:0];
+            r_total_reg[slot_reg] <= total_reg;
+            r_err_reg[slot_reg]   <= err_reg || bad_wqe;
+        end
+    end
+
+    assign m_q_rdy   = rdy_reg[s_q_slot];
+    assign m_q_nseg  = r_nseg_reg[s_q_slot];
+    assign m_q_total = r_total_reg[s_q_slot];
+    assign m_q_err   = r_err_reg[s_q_slot];
 
     // ---------------------------------------------------------------------------------------------
     // Read requests: segments at the ring position, then the wrapped rest from the ring start
@@ -140,7 +233,6 @@ module omr_resp_rwqe #(
     reg [`OMR_SEG_IDX_W-1:0] pos_reg;
     reg [2:0] seg1_reg;  // segments read at the position (1 .. 5)
     reg [`OMR_ADDR_W-1:0] addr1_reg;
-    reg [SW-1:0] slot_reg;
 
     wire [`OMR_SEG_IDX_W:0] ring_size = {{`OMR_SEG_IDX_W{1'b0}}, 1'b1} << log_reg;
     wire [`OMR_SEG_IDX_W:0] room = ring_size - {1'b0, pos_reg};
@@ -167,7 +259,7 @@ module omr_resp_rwqe #(
                 end
             end
             default: begin
-                if (m_fd_valid) begin
+                if (done_reg) begin
                     st_next = ST_IDLE;
                 end
             end
@@ -183,7 +275,7 @@ module omr_resp_rwqe #(
         end else begin
             free_reg <= free_next;
             st_reg   <= st_next;
-            if (fq_take) begin
+            if (rq_pop) begin
                 busy_reg <= 1'b1;
                 calc_reg <= 2'd1;
             end else if (calc_reg == 2'd1) begin
@@ -191,7 +283,7 @@ module omr_resp_rwqe #(
             end else begin
                 calc_reg <= 2'd0;
             end
-            if (m_fd_valid) begin
+            if (done_reg) begin
                 busy_reg <= 1'b0;
             end
         end
@@ -199,11 +291,8 @@ module omr_resp_rwqe #(
 
     // Position and sizes: accept -> position (calc 1) -> first request fields (calc 2)
     always @(posedge clk) begin
-        if (fq_take) begin
-            base_reg <= s_fq_base;
-            log_reg  <= s_fq_log;
-            idx_reg  <= s_fq_idx;
-            slot_reg <= alloc_slot;
+        if (rq_pop) begin
+            {slot_reg, base_reg, log_reg, idx_reg} <= rq_out;
         end
         if (calc_reg == 2'd1) begin
             pos_reg <= idx_reg & pos_mask;
@@ -226,7 +315,6 @@ module omr_resp_rwqe #(
     // ---------------------------------------------------------------------------------------------
     reg  [ROW_W-1:0] bcnt_reg;
     reg  [    255:0] ctrl_reg;
-    reg              err_reg;
     wire             beat = s_rd_data_valid;
     wire             beat_last = beat && (bcnt_reg == NB[ROW_W-1:0] - 1'b1);
 
@@ -261,7 +349,7 @@ module omr_resp_rwqe #(
     endgenerate
 
     always @(posedge clk) begin
-        if (fq_take) begin
+        if (rq_pop) begin
             err_reg <= 1'b0;
         end else if (beat && s_rd_data_err) begin
             err_reg <= 1'b1;
@@ -277,8 +365,6 @@ module omr_resp_rwqe #(
     reg [36:0] part_reg;
     reg part_valid_reg;
     reg part_last_reg;
-    reg [36:0] total_reg;
-    reg done_reg;
     wire [       7:0] nsge_raw = (rb_k_reg == {ROW_W{1'b0}}) ? rb_reg[`OMR_WQE_NSGE_LSB+:8] :
                                                               ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
     wire [7:0] nsge_use = (nsge_raw > MAX_SGE) ? MAX_SGE : nsge_raw;
@@ -317,21 +403,17 @@ module omr_resp_rwqe #(
             part_reg      <= part_sum;
             part_last_reg <= rb_last_reg;
         end
-        if (fq_take) begin
+        if (rq_pop) begin
             total_reg <= 37'd0;
         end else if (part_valid_reg) begin
             total_reg <= total_reg + part_reg;
         end
     end
 
-    wire [7:0] nseg_f = ctrl_reg[`OMR_WQE_NSEG_LSB+:8];
+    assign nseg_f = ctrl_reg[`OMR_WQE_NSEG_LSB+:8];
     wire [7:0] nsge_f = ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
-    wire       bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_f > MAX_SGE);
+    assign bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_f > MAX_SGE);
 
-    assign m_fd_valid = done_reg;
-    assign m_fd_nseg  = nseg_f[2:0];
-    assign m_fd_total = total_reg;
-    assign m_fd_err   = err_reg || bad_wqe;
 
     // ---------------------------------------------------------------------------------------------
     // SGE RAM: raw beats, row = beat of the slot's WQE

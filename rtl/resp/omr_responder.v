@@ -347,6 +347,51 @@ module omr_responder #(
     // Every response has a slot waiting for it
     assign s_ctx_rsp_ready = 1'b1;
 
+    // Receive-WQE prefetch: when the context of a packet whose opcode consumes a receive WQE
+    // arrives and shows one posted, its fetch starts (at the context's rq_ci), so that the fetch
+    // overlaps the processing of earlier packets; P3 uses it if rq_ci is still that index.
+    // Per intake slot: the opcode flag (set at intake) and the prefetched receive-WQE slot.
+    reg  [     SLOTS-1:0] cons_reg;
+    reg  [     SLOTS-1:0] pf_valid_reg;
+    reg  [           3:0] pf_slot_reg   [0:SLOTS-1];
+    reg  [          15:0] pf_idx_reg    [0:SLOTS-1];
+    wire                  pf_ready;
+    wire [           7:0] hop = s_rxreq_hdr_opcode;
+    wire                  hdr_cons = (hop == `OMR_OP_SEND_FIRST) || (hop == `OMR_OP_SEND_ONLY) ||
+                                     (hop == `OMR_OP_SEND_ONLY_IMM) ||
+                                     (hop == `OMR_OP_WRITE_LAST_IMM) ||
+                                     (hop == `OMR_OP_WRITE_ONLY_IMM);
+    wire [      SW-1:0] rsp_slot = s_ctx_rsp_tag[SW-1:0];
+    wire                  pf_req = s_ctx_rsp_valid && cons_reg[rsp_slot] &&
+                                   (cd[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
+                                   !cd[`OMR_CTX_RSP_ERR_LSB] &&
+                                   (cd[`OMR_CTX_RQ_CI_LSB+:16] != cd[`OMR_CTX_RQ_PI_LSB+:16]);
+    wire                  pf_take = pf_req && pf_ready;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            cons_reg     <= {SLOTS{1'b0}};
+            pf_valid_reg <= {SLOTS{1'b0}};
+        end else begin
+            if (intake) begin
+                cons_reg[tail_reg] <= intake_hdr && hdr_cons;
+            end
+            if (p3_adv) begin
+                pf_valid_reg[p3_slot] <= 1'b0;
+            end
+            if (pf_take) begin
+                pf_valid_reg[rsp_slot] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pf_take) begin
+            pf_slot_reg[rsp_slot] <= fq_slot_x;
+            pf_idx_reg[rsp_slot]  <= cd[`OMR_CTX_RQ_CI_LSB+:16];
+        end
+    end
+
     // ---------------------------------------------------------------------------------------------
     // Processing pipeline and forwarding table
     // ---------------------------------------------------------------------------------------------
@@ -380,10 +425,16 @@ module omr_responder #(
     wire [      3:0] fq_log;
     wire [     15:0] fq_idx;
     wire [  RSW-1:0] fq_slot;
-    wire             fd_valid;
-    wire [      2:0] fd_nseg;
-    wire [     36:0] fd_total;
-    wire             fd_err;
+    wire [      3:0] fq_slot_x = {{(`OMR_RWQE_SLOT_W - RSW) {1'b0}}, fq_slot};
+    wire [      3:0] q_slot;
+    wire             q_rdy;
+    wire [      2:0] q_nseg;
+    wire [     36:0] q_total;
+    wire             q_err;
+    wire             rel_valid;
+    wire [      3:0] rel_slot;
+    wire             p3_adv;
+    wire [   SW-1:0] p3_slot;
     wire             tmr_push;
     wire             evt_inorder;
     wire             evt_dup;
@@ -406,16 +457,24 @@ module omr_responder #(
         .s_sh                  (sh_out),
         .s_ci                  (ci_out),
         .s_rs                  (rs_out),
+        .s_pf_valid            (pf_valid_reg[p3_slot]),
+        .s_pf_slot             (pf_slot_reg[p3_slot]),
+        .s_pf_idx              (pf_idx_reg[p3_slot]),
         .m_fq_valid            (fq_valid),
         .s_fq_ready            (fq_ready),
         .m_fq_base             (fq_base),
         .m_fq_log              (fq_log),
         .m_fq_idx              (fq_idx),
-        .s_fq_slot             ({{(`OMR_RWQE_SLOT_W - RSW) {1'b0}}, fq_slot}),
-        .s_fd_valid            (fd_valid),
-        .s_fd_nseg             (fd_nseg),
-        .s_fd_total            (fd_total),
-        .s_fd_err              (fd_err),
+        .s_fq_slot             (fq_slot_x),
+        .m_q_slot              (q_slot),
+        .s_q_rdy               (q_rdy),
+        .s_q_nseg              (q_nseg),
+        .s_q_total             (q_total),
+        .s_q_err               (q_err),
+        .m_rel_valid           (rel_valid),
+        .m_rel_slot            (rel_slot),
+        .m_p3_adv              (p3_adv),
+        .m_p3_slot             (p3_slot),
         .m_lk_qpn              (lk_qpn),
         .m_lk_slot             (lk_slot),
         .s_lk_hit              (lk_hit),
@@ -578,11 +637,19 @@ module omr_responder #(
         .s_fq_base      (fq_base),
         .s_fq_log       (fq_log),
         .s_fq_idx       (fq_idx),
+        .s_pf_valid     (pf_req),
+        .s_pf_ready     (pf_ready),
+        .s_pf_base      (cd[`OMR_CTX_RQ_BASE_LSB+:`OMR_ADDR_W]),
+        .s_pf_log       (cd[`OMR_CTX_RQ_LOG_LSB+:4]),
+        .s_pf_idx       (cd[`OMR_CTX_RQ_CI_LSB+:`OMR_SEG_IDX_W]),
         .m_fq_slot      (fq_slot),
-        .m_fd_valid     (fd_valid),
-        .m_fd_nseg      (fd_nseg),
-        .m_fd_total     (fd_total),
-        .m_fd_err       (fd_err),
+        .s_q_slot       (q_slot[RSW-1:0]),
+        .m_q_rdy        (q_rdy),
+        .m_q_nseg       (q_nseg),
+        .m_q_total      (q_total),
+        .m_q_err        (q_err),
+        .s_rel_valid    (rel_valid),
+        .s_rel_slot     (rel_slot[RSW-1:0]),
         .s_sg_rd_en     (sg_rd_en),
         .s_sg_slot      (sg_slot),
         .s_sg_idx       (sg_idx),
@@ -804,7 +871,7 @@ module omr_responder #(
                         s_rxreq_hdr_vlan_en, s_rxreq_hdr_vlan_tci, s_ctx_rsp_tag[7:SW]};
 
     // Context words and fields the responder does not read
-    wire unused_slot = &{1'b0, act_slot};
+    wire unused_slot = &{1'b0, act_slot, q_slot, rel_slot};
     wire unused_ctx = &{1'b0, cd[1023:960], cd[799:786], cd[767:720], cd[639:336], cd[319:304],
                         cd[255:248], cd[243:190],
                         cd[63:61], cd[55:32], cd[15], cd[9:3]};
