@@ -57,6 +57,10 @@ module omr_resp_psn #(
     input  wire                             s_q_err,
     output wire                             m_rel_valid,
     output wire [     `OMR_RWQE_SLOT_W-1:0] m_rel_slot,
+    // Prefetch of the QP's next receive WQE after a consumption (m_nx_*; the slot on s_fq_slot)
+    output wire                             m_nx_valid,
+    input  wire                             s_nx_ready,
+    output wire [       `OMR_SEG_IDX_W-1:0] m_nx_idx,
     output wire                             m_p3_adv,
     output wire [        $clog2(SLOTS)-1:0] m_p3_slot,
     // Room in the outputs
@@ -383,8 +387,16 @@ module omr_resp_psn #(
     reg fd_len_err_reg;
 
     reg                           pf_used_reg;
+    // Next-WQE prefetch, one entry: the WQE after the last one consumed, of the QP in nx_qpn
+    reg                           nx_valid_reg;
+    reg  [             QPN_W-1:0] nx_qpn_reg;
+    reg  [   `OMR_SEG_IDX_W-1:0] nx_idx_reg;
+    reg  [`OMR_RWQE_SLOT_W-1:0] nx_slot_reg;
+    reg                           nx_used_reg;
     wire pf_hit = s_pf_valid && (s_pf_idx == s3_rq_ci);
-    wire no_slot = (fst_reg == F_IDLE) && !pf_hit && !s_fq_ready;
+    wire nx_hit = nx_valid_reg && !pf_hit && (nx_qpn_reg == p3_qpn) && (nx_idx_reg == s3_rq_ci);
+    wire pre_hit = pf_hit || nx_hit;
+    wire no_slot = (fst_reg == F_IDLE) && !pre_hit && !s_fq_ready;
     wire k_rnr = k_cons && (!have_wqe || no_slot);
     wire fetched = k_cons && have_wqe && (fst_reg == F_DONE);
     wire k_ferr = fetched && fd_err_reg;
@@ -393,15 +405,26 @@ module omr_resp_psn #(
     wire f_start = p3_valid_reg && k_cons && have_wqe && (fst_reg == F_IDLE);
 
     assign p3_wait     = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
-    assign m_fq_valid  = f_start && !pf_hit;
+    assign m_fq_valid  = f_start && !pre_hit;
     assign m_fq_base   = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
     assign m_fq_log    = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
     assign m_fq_idx    = s3_rq_ci;
     assign m_q_slot    = fd_slot_reg;
     // A prefetch for another RQ index (an earlier packet of the QP consumed a WQE after this
     // entry's context was read) or for an entry that consumes none is released
-    assign m_rel_valid = p3_adv && s_pf_valid && !pf_used_reg;
-    assign m_rel_slot  = s_pf_slot;
+    wire own_rel = p3_adv && s_pf_valid && !pf_used_reg;
+    // After a consumption, the next WQE of the QP if one is posted; the entry it replaces is
+    // released, unless the release port is taken by this entry's own unused prefetch
+    wire nx_old = nx_valid_reg && !nx_used_reg;
+    wire took = fetched && (k_acc || k_lenerr);
+
+    assign m_nx_valid  = p3_adv && took && (rq_ci_adv != s3_rq_pi) && !(own_rel && nx_old);
+    assign m_nx_idx    = rq_ci_adv;
+
+    wire nx_take = m_nx_valid && s_nx_ready;
+
+    assign m_rel_valid = own_rel || (nx_take && nx_old);
+    assign m_rel_slot  = own_rel ? s_pf_slot : nx_slot_reg;
     assign m_p3_adv    = p3_adv;
     assign m_p3_slot   = p3_slot_reg;
 
@@ -412,7 +435,7 @@ module omr_resp_psn #(
         end else if (p3_adv) begin
             fst_reg     <= F_IDLE;
             pf_used_reg <= 1'b0;
-        end else if (f_start && (pf_hit || s_fq_ready)) begin
+        end else if (f_start && (pre_hit || s_fq_ready)) begin
             fst_reg     <= F_WAIT;
             pf_used_reg <= pf_hit;
         end else if ((fst_reg == F_WAIT) && s_q_rdy) begin
@@ -423,7 +446,7 @@ module omr_resp_psn #(
     // The Send message must fit in the receive WQE's SGEs
     always @(posedge clk) begin
         if (f_start) begin
-            fd_slot_reg <= pf_hit ? s_pf_slot : s_fq_slot;
+            fd_slot_reg <= pf_hit ? s_pf_slot : (nx_hit ? nx_slot_reg : s_fq_slot);
         end
         if ((fst_reg == F_WAIT) && s_q_rdy) begin
             fd_nseg_reg    <= s_q_nseg;
@@ -433,6 +456,36 @@ module omr_resp_psn #(
     end
 
     wire [`OMR_SEG_IDX_W-1:0] rq_ci_adv = s3_rq_ci + {{(`OMR_SEG_IDX_W - 3) {1'b0}}, fd_nseg_reg};
+
+    // The next-WQE entry: used by the P3 entry that hits it (nx_used until it leaves P3), set by
+    // an accepted next-WQE prefetch
+    always @(posedge clk) begin
+        if (rst) begin
+            nx_valid_reg <= 1'b0;
+            nx_used_reg  <= 1'b0;
+        end else begin
+            if (f_start && nx_hit) begin
+                nx_used_reg <= 1'b1;
+            end
+            if (p3_adv) begin
+                nx_used_reg <= 1'b0;
+                if (nx_used_reg) begin
+                    nx_valid_reg <= 1'b0;
+                end
+            end
+            if (nx_take) begin
+                nx_valid_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (nx_take) begin
+            nx_qpn_reg  <= p3_qpn;
+            nx_idx_reg  <= rq_ci_adv;
+            nx_slot_reg <= s_fq_slot;
+        end
+    end
 
     // Out-of-sequence packet placed under selective repeat: a Write packet that does not
     // complete a message with immediate (its CQE needs the whole message in order), not one

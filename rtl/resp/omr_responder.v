@@ -366,7 +366,8 @@ module omr_responder #(
                                    (cd[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
                                    !cd[`OMR_CTX_RSP_ERR_LSB] &&
                                    (cd[`OMR_CTX_RQ_CI_LSB+:16] != cd[`OMR_CTX_RQ_PI_LSB+:16]);
-    wire                  pf_take = pf_req && pf_ready;
+    // A next-WQE prefetch of the processing pipeline goes first
+    wire                  pf_take = pf_req && pf_ready && !nx_valid;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -432,6 +433,8 @@ module omr_responder #(
     wire [     36:0] q_total;
     wire             q_err;
     wire             rel_valid;
+    wire             nx_valid;
+    wire [     15:0] nx_idx;
     wire [      3:0] rel_slot;
     wire             p3_adv;
     wire [   SW-1:0] p3_slot;
@@ -473,6 +476,9 @@ module omr_responder #(
         .s_q_err               (q_err),
         .m_rel_valid           (rel_valid),
         .m_rel_slot            (rel_slot),
+        .m_nx_valid            (nx_valid),
+        .s_nx_ready            (pf_ready),
+        .m_nx_idx              (nx_idx),
         .m_p3_adv              (p3_adv),
         .m_p3_slot             (p3_slot),
         .m_lk_qpn              (lk_qpn),
@@ -637,11 +643,11 @@ module omr_responder #(
         .s_fq_base      (fq_base),
         .s_fq_log       (fq_log),
         .s_fq_idx       (fq_idx),
-        .s_pf_valid     (pf_req),
+        .s_pf_valid     (nx_valid || pf_req),
         .s_pf_ready     (pf_ready),
-        .s_pf_base      (cd[`OMR_CTX_RQ_BASE_LSB+:`OMR_ADDR_W]),
-        .s_pf_log       (cd[`OMR_CTX_RQ_LOG_LSB+:4]),
-        .s_pf_idx       (cd[`OMR_CTX_RQ_CI_LSB+:`OMR_SEG_IDX_W]),
+        .s_pf_base      (nx_valid ? fq_base : cd[`OMR_CTX_RQ_BASE_LSB+:`OMR_ADDR_W]),
+        .s_pf_log       (nx_valid ? fq_log : cd[`OMR_CTX_RQ_LOG_LSB+:4]),
+        .s_pf_idx       (nx_valid ? nx_idx : cd[`OMR_CTX_RQ_CI_LSB+:`OMR_SEG_IDX_W]),
         .m_fq_slot      (fq_slot),
         .s_q_slot       (q_slot[RSW-1:0]),
         .m_q_rdy        (q_rdy),
