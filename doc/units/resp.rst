@@ -18,7 +18,8 @@ Module                   Function
 ``omr_resp_timer``       ACK coalescing timer queue
 ``omr_resp_place``       placement: action queue, SGE walk of Sends, DMA write requests, data
                          realignment for pieces that start inside a beat, discards
-``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs), receive-WQE fetch
+``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs, per-slot results), request
+                         queue and fetch
 ``omr_resp_cmpl``        receive CQE records and wait sequences, write responses, scatter-error
                          table, QP error output
 ======================== ======================================================================
@@ -227,15 +228,26 @@ checks first, then, in P3:
   ``e`` and syndrome 0x20 | ``min_rnr`` (word 0); nothing placed, ``e`` unchanged;
   ``nak_sent`` set, so the RNR NAK starts a NAK episode: the packets behind it are discarded
   without a sequence-error NAK until the retried packet is accepted.
-- else P3 asks ``omr_resp_rwqe`` for the WQE at ``rq_ci`` and waits for it (P3 holds; the
-  entries behind it wait, as behind a context miss). The fetch takes the lowest free slot and
-  reads five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
+- else P3 takes the WQE at ``rq_ci`` from a prefetch (below) or asks ``omr_resp_rwqe`` for it,
+  and waits until its slot is ready (P3 holds; the entries behind it wait, as behind a context
+  miss). A request takes the lowest free slot at once and queues (4 entries); fetches run one
+  at a time: five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
   client 4, in two requests when the ring wraps inside them; the beats go into the slot's rows
   of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and the
   lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last beat
-  the fetch is done: ``nseg``, the buffer size, an error flag (an error response on a beat, or
-  ``nseg`` 0 or above 5, or ``nsge`` above 16); ``wr_id`` and the RQ index go into the slot's
-  control RAM entry.
+  the slot is ready, with ``nseg``, the buffer size and an error flag (an error response on a
+  beat, or ``nseg`` 0 or above 5, or ``nsge`` above 16) in per-slot registers; ``wr_id`` and the
+  RQ index go into the slot's control RAM entry.
+- Prefetches, so that the fetch overlaps earlier packets' processing: (a) when the context of
+  a packet whose opcode consumes a WQE arrives (ready-to-send, ``rq_ci != rq_pi``), a fetch of
+  the WQE at the context's ``rq_ci`` starts, recorded with the packet's intake slot (slot and
+  index, per intake slot); (b) when P3 consumes a WQE and another is posted, the WQE at the new
+  ``rq_ci`` is fetched and recorded in a one-entry next-WQE register (QPN, index, slot; a newer
+  one releases the older). P3 uses a prefetch whose index equals the QP's current ``rq_ci``
+  (the context read of a packet can be older than an earlier packet's consumption: then (a)
+  names an old index and (b) the right one). A prefetch not used by its packet is released
+  (freed at once, or when its fetch is done). Prefetches leave at least one slot free for P3's
+  own requests.
 - With the WQE: a read error is answered with NAK remote operational error (0x63) and a QP
   error (``m_qperr_*``, status 8), the QP marked (``rsp_err``, below) and the WQE completed with
   status 8; a Send whose message length (header ``length``) is above the buffer size is refused
@@ -356,37 +368,63 @@ Storage
 What was run
 ------------
 
-For the refused requests: the top-level runs ``top/write_basic``, ``top/write_random``,
-``top/write_imm``, ``top/write_reset``, ``top/rx_malformed`` (both configurations),
-``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a private
-directed simulation (outside the repository) sent each refusal of :doc:`../transport` to the
-responder alone at boot-25g sizes and saw the specified NAK, no write request, and the refusal
-events and drop reports. ``unit/responder`` (all six runs) passes: each QP's context carries the MTU
-code of its traffic (its timer phase changes the MTU of every QP between messages and writes the
-code into the context), every packet of a message carries the message's whole length, and its
-``refused`` phase sends directed refusals of steps 2 to 5 (opcode sequence with no message open and
-with one open, payload over the MTU, a first packet short of one MTU, message length against the
-payload, above 2^31 and against the bytes received, address bits 63:48 and past 2^48) on Go-Back-N
-and selective-repeat QPs of both MTUs, with the NAK (PSN, syndrome, MSN) and no placement expected
-from its model, the expected PSN and the open message (``msg_state``, ``refused``, ``recv_off``)
-compared with the context, and an out-of-sequence packet while ``refused`` is set discarded without
-a NAK. The refusal events (``evt_ext``) and the drop reports to the RX parser are not connected in
-that testbench and are not checked there. The top-level tests of each refusal are not written yet.
+See the end of this section for the figures; runs named here were run on this branch (boot-25g
+top-level build with the testbench of the main line, unless said otherwise).
+
+- ``make lint`` and ``make elab``: clean (both configurations).
+- ``top/write_basic_boot`` passes. ``top/write_imm_boot``, ``top/write_imm_s1_boot``,
+  ``top/write_random_boot`` and ``top/write_imm_multiseg_enc``: every receive CQE differs from
+  the testbench's prediction in ``wr_id`` only (the reference model still predicts ``wr_id`` 0, the
+  rule before receive WQEs were read; the specification now takes it from the receive WQE);
+  ``wqe_idx`` (the RQ index moved by each WQE's ``nseg``), byte count, immediate, opcode and
+  flags match. Listed in the known failures with that signature.
+- ``unit/responder`` (six runs): its model predates two rules of this round and fails on them:
+  a scatter write error (injected at 3 % in its stream phase) is now answered with NAK remote
+  operational error and the QP is dropped (the model expects only the error event), and an RNR
+  NAK now starts a NAK episode (the model expects a sequence-error NAK for the packets behind
+  it). The bench was adapted to the new ports only (a receive-WQE read client answering
+  one-segment WQEs with ``wr_id`` 0, ``qperr`` ready high); its checks are unchanged. A private
+  copy with the error injection off and the RNR episode rule taken out of the RTL passed every
+  check of ``boot_s1`` except the one that requires an injected error to be reached.
+- Private smoke bench (outside the repository, responder alone at boot-25g sizes, random
+  backpressure on payload, write requests and write data): a Send of 712 bytes over a receive
+  WQE of four SGEs (10 bytes, a zero-length SGE, 1,000 bytes at an address not 16-byte aligned,
+  5 bytes; a packet spanning SGEs), a Write with immediate (``wr_id`` and ``wqe_idx`` of a
+  one-segment WQE after a two-segment one), a Send longer than its receive buffer (NAK 0x61, CQE
+  status 1, ``rq_ci`` moved), its retry into a 16-SGE WQE (15 pieces, CQE RECV_IMM), an RNR NAK
+  (0x20 | ``min_rnr``) with no WQE posted, then four back-to-back Send only messages on one QP
+  (each WQE taken from a prefetch): placed bytes, CQEs and ``rq_ci`` as expected.
+- The Send top-level tests of the test branch (``top/send_basic_boot``, ``top/send_rnr_boot``,
+  ``top/send_random_boot``) were run on a private copy with that branch's testbench: see the
+  report of this round; before the prefetches, ``send_basic_boot`` lost a frame to the RX
+  parser's ``BUF_FULL`` while the responder waited for three receive-WQE fetches in a row.
+- Not run: the enclosure-100g top-level runs other than ``write_imm_multiseg_enc``; the
+  ``axi_err_scatter`` runs pass or fail on the requester's error path (see README).
 
 Not built, simplified or open
 -----------------------------
 
-- Send (placement into receive WQE buffers) and Read requests (the 256-entry read-request
-  table, read responses): answered with NAK invalid request.
-- The receive WQE is not read for Write with immediate (``wr_id`` 0, one segment assumed).
+- Read requests (the 256-entry read-request table, read responses): answered with NAK invalid
+  request.
 - No key check. The address of a Write packet is not compared with the previous packet's of its
-  message (:doc:`../transport`, Refused requests); the Send offset check of that section is not
-  reachable, as every Send opcode is refused at step 1.
-- After a refusal the responder's own QP stays in the ready-to-send state (the QP error path is
-  not built).
-- Remote access and operational errors, and AXI write errors, do not move the QP to the error
-  state (an event only).
-- Selective repeat: out-of-sequence packets that complete a message with immediate are not
-  placed; ``rmsn`` counts last packets when they are placed, also out of order.
-- A context miss holds later packets of other QPs (processing is in arrival order, as the
-  payload stream is).
+  message (:doc:`../transport`, Refused requests).
+- After a refusal the responder's own QP stays in the ready-to-send state; after a scatter
+  error it drops the QP's packets (``rsp_err``), and the QP's error state itself is set by the
+  completion unit's error path from ``qperr`` (not built here; ``m_qperr_ready`` is tied high in
+  ``omr_top``).
+- An ACK sent before a failed write's error response is not recalled (the ACK means the write
+  was issued): the requester can complete that message with success before the NAK arrives.
+- Selective repeat: out-of-sequence packets that complete a message with immediate, and
+  out-of-sequence Send packets, are not placed; ``rmsn`` counts last packets when they are
+  placed, also out of order.
+- A context miss, and a receive-WQE fetch that no prefetch covered, hold later packets of other
+  QPs (processing is in arrival order, as the payload stream is). Each fetch reads five
+  segments whatever the WQE's size. When the slots are all taken (open Send messages and
+  prefetches), a packet that needs a WQE gets an RNR NAK.
+- Receive-WQE slots are on-chip state named by word 12: a QP re-created by firmware while a
+  Send message was open, or a block reset, leaves ``rwqe_valid`` naming a slot that is not its
+  own; firmware re-creates QPs with words 6 to 15 zero. A slot bound to a message that never
+  completes (the requester gives up) stays taken.
+- Modules: ``omr_resp_psn`` (about 800 lines, 100 of them ports) and ``omr_responder`` (about
+  900, 160 of them ports and most of the rest instance connections) are past the 600-line
+  guideline and are to be split.

@@ -386,13 +386,13 @@ module omr_resp_psn #(
     reg fd_err_reg;
     reg fd_len_err_reg;
 
-    reg                           pf_used_reg;
+    reg pf_used_reg;
     // Next-WQE prefetch, one entry: the WQE after the last one consumed, of the QP in nx_qpn
-    reg                           nx_valid_reg;
-    reg  [             QPN_W-1:0] nx_qpn_reg;
-    reg  [   `OMR_SEG_IDX_W-1:0] nx_idx_reg;
-    reg  [`OMR_RWQE_SLOT_W-1:0] nx_slot_reg;
-    reg                           nx_used_reg;
+    reg nx_valid_reg;
+    reg [QPN_W-1:0] nx_qpn_reg;
+    reg [`OMR_SEG_IDX_W-1:0] nx_idx_reg;
+    reg [`OMR_RWQE_SLOT_W-1:0] nx_slot_reg;
+    reg nx_used_reg;
     wire pf_hit = s_pf_valid && (s_pf_idx == s3_rq_ci);
     wire nx_hit = nx_valid_reg && !pf_hit && (nx_qpn_reg == p3_qpn) && (nx_idx_reg == s3_rq_ci);
     wire pre_hit = pf_hit || nx_hit;
@@ -404,22 +404,23 @@ module omr_resp_psn #(
     wire k_acc = k_exp && s3_served && !chk_bad && !k_rnr && !k_ferr && !k_lenerr;
     wire f_start = p3_valid_reg && k_cons && have_wqe && (fst_reg == F_IDLE);
 
-    assign p3_wait     = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
-    assign m_fq_valid  = f_start && !pre_hit;
-    assign m_fq_base   = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
-    assign m_fq_log    = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
-    assign m_fq_idx    = s3_rq_ci;
-    assign m_q_slot    = fd_slot_reg;
+    assign p3_wait    = p3_valid_reg && k_cons && have_wqe && !no_slot && (fst_reg != F_DONE);
+    assign m_fq_valid = f_start && !pre_hit;
+    assign m_fq_base  = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
+    assign m_fq_log   = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
+    assign m_fq_idx   = s3_rq_ci;
+    assign m_q_slot   = fd_slot_reg;
     // A prefetch for another RQ index (an earlier packet of the QP consumed a WQE after this
     // entry's context was read) or for an entry that consumes none is released
-    wire own_rel = p3_adv && s_pf_valid && !pf_used_reg;
+    wire [`OMR_SEG_IDX_W-1:0] rq_ci_adv = s3_rq_ci + {{(`OMR_SEG_IDX_W - 3) {1'b0}}, fd_nseg_reg};
+    wire                      own_rel = p3_adv && s_pf_valid && !pf_used_reg;
     // After a consumption, the next WQE of the QP if one is posted; the entry it replaces is
     // released, unless the release port is taken by this entry's own unused prefetch
-    wire nx_old = nx_valid_reg && !nx_used_reg;
-    wire took = fetched && (k_acc || k_lenerr);
+    wire                      nx_old = nx_valid_reg && !nx_used_reg;
+    wire                      took = fetched && (k_acc || k_lenerr);
 
-    assign m_nx_valid  = p3_adv && took && (rq_ci_adv != s3_rq_pi) && !(own_rel && nx_old);
-    assign m_nx_idx    = rq_ci_adv;
+    assign m_nx_valid = p3_adv && took && (rq_ci_adv != s3_rq_pi) && !(own_rel && nx_old);
+    assign m_nx_idx   = rq_ci_adv;
 
     wire nx_take = m_nx_valid && s_nx_ready;
 
@@ -455,7 +456,6 @@ module omr_resp_psn #(
         end
     end
 
-    wire [`OMR_SEG_IDX_W-1:0] rq_ci_adv = s3_rq_ci + {{(`OMR_SEG_IDX_W - 3) {1'b0}}, fd_nseg_reg};
 
     // The next-WQE entry: used by the P3 entry that hits it (nx_used until it leaves P3), set by
     // an accepted next-WQE prefetch

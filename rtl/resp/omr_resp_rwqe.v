@@ -129,20 +129,20 @@ module omr_resp_rwqe #(
     // Requests wait in a queue with their slot; the fetches run one at a time
     localparam integer RQ_W = SW + `OMR_ADDR_W + 4 + `OMR_SEG_IDX_W;
 
-    wire            rq_ready;
-    wire            rq_valid;
-    wire [RQ_W-1:0] rq_out;
-    wire            rq_pop;
-    wire [     2:0] unused_rq_level;
+    wire             rq_ready;
+    wire             rq_valid;
+    wire [ RQ_W-1:0] rq_out;
+    wire             rq_pop;
+    wire [      2:0] unused_rq_level;
     // A prefetch leaves at least one slot for the pipeline's own requests
-    wire            two_free = (free_reg & (free_reg - 1'b1)) != {SLOTS{1'b0}};
-    wire            fq_take = s_fq_valid && s_fq_ready;
-    wire            pf_take = s_pf_valid && s_pf_ready;
-    wire            take = fq_take || pf_take;
+    wire             two_free = (free_reg & (free_reg - 1'b1)) != {SLOTS{1'b0}};
+    wire             fq_take = s_fq_valid && s_fq_ready;
+    wire             pf_take = s_pf_valid && s_pf_ready;
+    wire             take = fq_take || pf_take;
     reg  [SLOTS-1:0] rdy_reg;  // the slot's fetch is done
     reg  [SLOTS-1:0] fod_reg;  // released while fetching: free when done
-    reg  [      2:0] r_nseg_reg [0:SLOTS-1];
-    reg  [     36:0] r_total_reg[0:SLOTS-1];
+    reg  [      2:0] r_nseg_reg                                                 [0:SLOTS-1];
+    reg  [     36:0] r_total_reg                                                [0:SLOTS-1];
     reg  [SLOTS-1:0] r_err_reg;
 
     assign s_fq_ready = rq_ready && any_free;
@@ -153,16 +153,16 @@ module omr_resp_rwqe #(
         .WIDTH(RQ_W),
         .DEPTH(4)
     ) u_rq_fifo (
-        .clk    (clk),
-        .rst    (rst),
+        .clk(clk),
+        .rst(rst),
         .s_valid(take),
         .s_ready(rq_ready),
         .s_data (fq_take ? {alloc_slot, s_fq_base, s_fq_log, s_fq_idx} :
                            {alloc_slot, s_pf_base, s_pf_log, s_pf_idx}),
         .m_valid(rq_valid),
         .m_ready(rq_pop),
-        .m_data (rq_out),
-        .level  (unused_rq_level)
+        .m_data(rq_out),
+        .level(unused_rq_level)
     );
 
     assign rq_pop = rq_valid && !busy_reg;

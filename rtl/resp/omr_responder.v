@@ -347,52 +347,6 @@ module omr_responder #(
     // Every response has a slot waiting for it
     assign s_ctx_rsp_ready = 1'b1;
 
-    // Receive-WQE prefetch: when the context of a packet whose opcode consumes a receive WQE
-    // arrives and shows one posted, its fetch starts (at the context's rq_ci), so that the fetch
-    // overlaps the processing of earlier packets; P3 uses it if rq_ci is still that index.
-    // Per intake slot: the opcode flag (set at intake) and the prefetched receive-WQE slot.
-    reg  [     SLOTS-1:0] cons_reg;
-    reg  [     SLOTS-1:0] pf_valid_reg;
-    reg  [           3:0] pf_slot_reg   [0:SLOTS-1];
-    reg  [          15:0] pf_idx_reg    [0:SLOTS-1];
-    wire                  pf_ready;
-    wire [           7:0] hop = s_rxreq_hdr_opcode;
-    wire                  hdr_cons = (hop == `OMR_OP_SEND_FIRST) || (hop == `OMR_OP_SEND_ONLY) ||
-                                     (hop == `OMR_OP_SEND_ONLY_IMM) ||
-                                     (hop == `OMR_OP_WRITE_LAST_IMM) ||
-                                     (hop == `OMR_OP_WRITE_ONLY_IMM);
-    wire [      SW-1:0] rsp_slot = s_ctx_rsp_tag[SW-1:0];
-    wire                  pf_req = s_ctx_rsp_valid && cons_reg[rsp_slot] &&
-                                   (cd[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
-                                   !cd[`OMR_CTX_RSP_ERR_LSB] &&
-                                   (cd[`OMR_CTX_RQ_CI_LSB+:16] != cd[`OMR_CTX_RQ_PI_LSB+:16]);
-    // A next-WQE prefetch of the processing pipeline goes first
-    wire                  pf_take = pf_req && pf_ready && !nx_valid;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            cons_reg     <= {SLOTS{1'b0}};
-            pf_valid_reg <= {SLOTS{1'b0}};
-        end else begin
-            if (intake) begin
-                cons_reg[tail_reg] <= intake_hdr && hdr_cons;
-            end
-            if (p3_adv) begin
-                pf_valid_reg[p3_slot] <= 1'b0;
-            end
-            if (pf_take) begin
-                pf_valid_reg[rsp_slot] <= 1'b1;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (pf_take) begin
-            pf_slot_reg[rsp_slot] <= fq_slot_x;
-            pf_idx_reg[rsp_slot]  <= cd[`OMR_CTX_RQ_CI_LSB+:16];
-        end
-    end
-
     // ---------------------------------------------------------------------------------------------
     // Processing pipeline and forwarding table
     // ---------------------------------------------------------------------------------------------
@@ -433,6 +387,10 @@ module omr_responder #(
     wire [     36:0] q_total;
     wire             q_err;
     wire             rel_valid;
+    wire             pf_ready;
+    reg  [SLOTS-1:0] pf_valid_reg;
+    reg  [      3:0] pf_slot_reg                                              [0:SLOTS-1];
+    reg  [     15:0] pf_idx_reg                                               [0:SLOTS-1];
     wire             nx_valid;
     wire [     15:0] nx_idx;
     wire [      3:0] rel_slot;
@@ -609,6 +567,51 @@ module omr_responder #(
         .m_ready  (intake_tmr),
         .m_qpn    (tmr_exp_qpn)
     );
+
+    // ---------------------------------------------------------------------------------------------
+    // Receive-WQE prefetch
+    // ---------------------------------------------------------------------------------------------
+    // Receive-WQE prefetch: when the context of a packet whose opcode consumes a receive WQE
+    // arrives and shows one posted, its fetch starts (at the context's rq_ci), so that the fetch
+    // overlaps the processing of earlier packets; P3 uses it if rq_ci is still that index.
+    // Per intake slot: the opcode flag (set at intake) and the prefetched receive-WQE slot.
+    reg [SLOTS-1:0] cons_reg;
+    wire [7:0] hop = s_rxreq_hdr_opcode;
+    wire                  hdr_cons = (hop == `OMR_OP_SEND_FIRST) || (hop == `OMR_OP_SEND_ONLY) ||
+                                     (hop == `OMR_OP_SEND_ONLY_IMM) ||
+                                     (hop == `OMR_OP_WRITE_LAST_IMM) ||
+                                     (hop == `OMR_OP_WRITE_ONLY_IMM);
+    wire [SW-1:0] rsp_slot = s_ctx_rsp_tag[SW-1:0];
+    wire                  pf_req = s_ctx_rsp_valid && cons_reg[rsp_slot] &&
+                                   (cd[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
+                                   !cd[`OMR_CTX_RSP_ERR_LSB] &&
+                                   (cd[`OMR_CTX_RQ_CI_LSB+:16] != cd[`OMR_CTX_RQ_PI_LSB+:16]);
+    // A next-WQE prefetch of the processing pipeline goes first
+    wire pf_take = pf_req && pf_ready && !nx_valid;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            cons_reg     <= {SLOTS{1'b0}};
+            pf_valid_reg <= {SLOTS{1'b0}};
+        end else begin
+            if (intake) begin
+                cons_reg[tail_reg] <= intake_hdr && hdr_cons;
+            end
+            if (p3_adv) begin
+                pf_valid_reg[p3_slot] <= 1'b0;
+            end
+            if (pf_take) begin
+                pf_valid_reg[rsp_slot] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pf_take) begin
+            pf_slot_reg[rsp_slot] <= fq_slot_x;
+            pf_idx_reg[rsp_slot]  <= cd[`OMR_CTX_RQ_CI_LSB+:16];
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // Receive-WQE slots, placement, receive CQEs and write responses

@@ -19,7 +19,7 @@ module tb_dma_engine #(
     localparam int MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam int MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
     localparam int RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
-    localparam int NRD = `OMR_DMA_NUM_RD;
+    localparam int NRD = 3;  // the descriptor, context and gather clients this test drives
     localparam int NWR = `OMR_DMA_NUM_WR;
 
     logic clk;
@@ -120,7 +120,8 @@ module tb_dma_engine #(
         .AXI_WID_W   (WID_W),
         .MAX_RD_OUT  (MAX_RD_OUT),
         .MAX_WR_OUT  (MAX_WR_OUT),
-        .RD_ROB_BYTES(RD_ROB_BYTES)
+        .RD_ROB_BYTES(RD_ROB_BYTES),
+        .NUM_RD      (NRD)
     ) dut (
         .clk             (clk),
         .rst             (rst),

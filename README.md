@@ -6,8 +6,9 @@ memory port, an AXI4-Lite register port and eight level interrupts. Hand-written
 core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
-This release runs RDMA Write and Write with immediate end to end. Read, Send, retransmission
-and the other features in the known-issues list below are specified but not yet built.
+This release runs RDMA Write and Write with immediate end to end; the responder side of Send
+and Send with immediate is built. Read, retransmission and the other features in the
+known-issues list below are specified but not yet built.
 
 ## Block diagram
 
@@ -74,10 +75,15 @@ and the other features in the known-issues list below are specified but not yet 
   from the buffer, checks of every header field (runts fail LENGTH), checksum and the CRC-32
   trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record (frames
   received while disabled and requests the responder refuses included).
-- Responder for Write and Write with immediate: PSN check (expected, duplicate, out of sequence
-  with one sequence-error NAK per episode), refusal of invalid requests (opcode sequence, MTU,
-  message length, 48-bit address) with a NAK, placement by DMA, ACK coalescing, receive WQE and
-  receive CQE for the immediate.
+- Responder for Write, Write with immediate, Send and Send with immediate: PSN check
+  (expected, duplicate, out of sequence with one NAK per episode), refusal of invalid requests
+  (opcode sequence, MTU, message length, Send offset, 48-bit address) with a NAK, receive WQEs
+  of up to 16 SGEs fetched on its own DMA read client into a pool of slots, Send payloads
+  scattered along the receive SGEs (a packet may span SGEs), RNR NAK (with the QP's
+  `min_rnr`) when no receive WQE is posted, NAK and local length error CQE for a Send longer
+  than its receive buffer, ACK coalescing, receive CQEs (wr_id from the receive WQE) after the
+  message's write responses, scatter write errors to NAK remote operational error, error
+  receive CQEs and a QP error report.
 - Requester ACK handling: cumulative ACKs and NAKs for a QP with a job in flight merge into it,
   eight jobs in a staged pipeline (3.15 cycles per ACK across QPs with context hits at
   enclosure-100g, 3.25 at boot-25g, `unit/ack_handler` tput runs), wake stream to the scheduler.
@@ -184,17 +190,18 @@ Features not yet built (specified in `doc/`):
   link model drops and corrupts frames only of QPs whose messages a test marks as possibly lost
   (`top/write_loss_*`: nothing wrong placed, the drop reasons counted); the selective-repeat
   goodput target is not measured.
-- RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
-  immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
+- RDMA Read (requester, responder segmentation, read-request table); RNR retry on the
+  requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
-  errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
-  error still gives a success receive CQE. The context cache reports its QP errors (failed
-  fills, write-backs that failed every retry) on its QP error stream, which ends in `omr_top`
-  until the completion unit's error path is built.
+  errors: errors are counted only. A gather SLVERR/DECERR drops the frame. A scatter write
+  error is answered by the responder with NAK remote operational error and error receive CQEs,
+  and its QP is then dropped by the responder, but an ACK sent before the write's error
+  response (the ACK means the write was issued) can still complete the requester's WQE with
+  success, and the requester does not act on the NAK yet. The context cache and the responder
+  report their QP errors on QP error streams, which end in `omr_top` until the completion
+  unit's error path is built.
 - Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
-- Write with immediate does not read its receive WQE: the receive CQE carries wr_id 0 and a
-  one-segment WQE is assumed.
 - CI targets coverage (`make coverage` exists outside CI), formal and mutants; `make pnr`
   (boot-25g is far past the flow's whole-design size, and the unit-by-unit layout flow is not
   built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
@@ -256,8 +263,12 @@ Known weaknesses (found by review or tests, not fixed):
   with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
   the range apart; the input's hold rule is checked only through its effects (merges, the
   255-response limit).
-- Responder: packets are processed in arrival order, so a context miss holds other QPs'
-  packets behind it.
+- Responder: packets are processed in arrival order, so a context miss, or a receive-WQE
+  fetch (one memory read per Send message or Write with immediate, not prefetched), holds
+  other QPs' packets behind it. Each fetch reads five segments (320 bytes) whatever the
+  WQE's size. Out-of-sequence Send packets are not placed under selective repeat (resent).
+  A receive-WQE slot bound to an open Send message is on-chip state named by the context: a
+  QP re-created with a Send message open, or a block reset, leaves it stale.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
   whose WQE request the descriptor cache answers with hit 0 (no refill credit, no room to wait,
