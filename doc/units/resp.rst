@@ -340,7 +340,9 @@ Latency and throughput
 
 Header accepted to ACK request valid: 1 (request slice) + the context latency (request valid
 to response valid) + 1 (slot RAM read, P0) + 4 (P1 to P4) + 1 (ACK FIFO) = context latency + 7
-cycles. Throughput: a packet per cycle in processing for different
+cycles. A packet that consumes a receive WQE adds, in P3, the part of its fetch that
+its prefetch did not cover (a whole fetch: about 3 cycles to the read request, the DMA read
+latency, the 320 bytes' beats, 2 cycles; its CQE also waits for its writes' responses). Throughput: a packet per cycle in processing for different
 QPs; the context port carries a read and a write-back per packet, so a stream of packets on
 different QPs sustains one packet per 2 cycles, and one QP one packet per 4 cycles (the P1 hold).
 A development simulation of the responder alone with a fixed 8-cycle context model measured 2.0

@@ -9,7 +9,8 @@
 //     of sequence), selective-repeat window (1 <= d <= 128), bitmap bit d-1, the count of
 //     consecutive received PSNs after epsn (trailing ones of the bitmap), and the request checks
 //     (opcode sequence, MTU, message length, address width: Transport, refused requests).
-// P3: next state and decisions (Responder, PSN check and refused requests).
+// P3: next state and decisions (Responder, PSN check and refused requests); a packet that
+//     consumes a receive WQE waits here for its slot (a prefetch or its own fetch).
 // P4: retire when every output it needs has room: context write-back and forwarding table,
 //     ACK/NAK request, placement action, receive CQE request, ACK timer push (a full timer
 //     queue turns the timer push into an immediate ACK).

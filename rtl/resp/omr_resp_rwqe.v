@@ -105,6 +105,13 @@ module omr_resp_rwqe #(
     reg  [   SW-1:0] slot_reg;
     wire [      7:0] nseg_f;
     wire             bad_wqe;
+    // Results of the fetch whose last beat has landed (its sum completes two cycles later)
+    reg  [   SW-1:0] fin_slot_reg;
+    reg  [     15:0] fin_idx_reg;
+    reg  [     63:0] fin_wrid_reg;
+    reg  [      2:0] fin_nseg_reg;
+    reg              fin_bad_reg;
+    reg              fin_err_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Free slots
@@ -133,6 +140,7 @@ module omr_resp_rwqe #(
     wire             rq_valid;
     wire [ RQ_W-1:0] rq_out;
     wire             rq_pop;
+    wire             infl_ready;
     wire [      2:0] unused_rq_level;
     // A prefetch leaves at least one slot for the pipeline's own requests
     wire             two_free = (free_reg & (free_reg - 1'b1)) != {SLOTS{1'b0}};
@@ -165,7 +173,7 @@ module omr_resp_rwqe #(
         .level(unused_rq_level)
     );
 
-    assign rq_pop = rq_valid && !busy_reg;
+    assign rq_pop = rq_valid && !busy_reg && infl_ready;
 
     wire rel_now = s_rel_valid && rdy_reg[s_rel_slot];
 
@@ -180,8 +188,8 @@ module omr_resp_rwqe #(
         if (rel_now) begin
             free_next[s_rel_slot] = 1'b1;
         end
-        if (done_reg && fod_reg[slot_reg]) begin
-            free_next[slot_reg] = 1'b1;
+        if (done_reg && fod_reg[fin_slot_reg]) begin
+            free_next[fin_slot_reg] = 1'b1;
         end
     end
 
@@ -198,16 +206,16 @@ module omr_resp_rwqe #(
                 fod_reg[s_rel_slot] <= 1'b1;
             end
             if (done_reg) begin
-                rdy_reg[slot_reg] <= 1'b1;
+                rdy_reg[fin_slot_reg] <= 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
         if (done_reg) begin
-            r_nseg_reg[slot_reg]  <= nseg_f[2:0];
-            r_total_reg[slot_reg] <= total_reg;
-            r_err_reg[slot_reg]   <= err_reg || bad_wqe;
+            r_nseg_reg[fin_slot_reg]  <= fin_nseg_reg;
+            r_total_reg[fin_slot_reg] <= total_reg;
+            r_err_reg[fin_slot_reg]   <= fin_err_reg || fin_bad_reg;
         end
     end
 
@@ -222,7 +230,6 @@ module omr_resp_rwqe #(
     localparam [1:0] ST_IDLE = 2'd0;
     localparam [1:0] ST_REQ1 = 2'd1;
     localparam [1:0] ST_REQ2 = 2'd2;
-    localparam [1:0] ST_DATA = 2'd3;
 
     reg [1:0] st_reg;
     reg [1:0] st_next;
@@ -250,16 +257,11 @@ module omr_resp_rwqe #(
             end
             ST_REQ1: begin
                 if (m_rd_req_ready) begin
-                    st_next = (seg1_reg == MAX_SEG) ? ST_DATA : ST_REQ2;
-                end
-            end
-            ST_REQ2: begin
-                if (m_rd_req_ready) begin
-                    st_next = ST_DATA;
+                    st_next = (seg1_reg == MAX_SEG) ? ST_IDLE : ST_REQ2;
                 end
             end
             default: begin
-                if (done_reg) begin
+                if (m_rd_req_ready) begin
                     st_next = ST_IDLE;
                 end
             end
@@ -283,7 +285,9 @@ module omr_resp_rwqe #(
             end else begin
                 calc_reg <= 2'd0;
             end
-            if (done_reg) begin
+            // The issue side is free once the fetch's last read request is accepted; the beats
+            // of several fetches may be in flight behind it
+            if ((st_reg != ST_IDLE) && (st_next == ST_IDLE)) begin
                 busy_reg <= 1'b0;
             end
         end
@@ -313,10 +317,50 @@ module omr_resp_rwqe #(
     // ---------------------------------------------------------------------------------------------
     // Read data: beats into the SGE RAM, control fields, SGE length sum
     // ---------------------------------------------------------------------------------------------
-    reg  [ROW_W-1:0] bcnt_reg;
-    reg  [    255:0] ctrl_reg;
-    wire             beat = s_rd_data_valid;
-    wire             beat_last = beat && (bcnt_reg == NB[ROW_W-1:0] - 1'b1);
+    reg  [         ROW_W-1:0] bcnt_reg;
+    reg  [             255:0] ctrl_reg;
+    wire                      beat = s_rd_data_valid;
+    wire                      beat_first = beat && (bcnt_reg == {ROW_W{1'b0}});
+    wire                      beat_last = beat && (bcnt_reg == NB[ROW_W-1:0] - 1'b1);
+    // Fetches in flight, in request order (the data returns in that order): slot and RQ index
+    wire [            SW-1:0] infl_slot;
+    wire [`OMR_SEG_IDX_W-1:0] infl_idx;
+    reg  [            SW-1:0] d_slot_reg;
+    reg  [`OMR_SEG_IDX_W-1:0] d_idx_reg;
+    wire [            SW-1:0] beat_slot = (bcnt_reg == {ROW_W{1'b0}}) ? infl_slot : d_slot_reg;
+    wire [`OMR_SEG_IDX_W-1:0] beat_idx = (bcnt_reg == {ROW_W{1'b0}}) ? infl_idx : d_idx_reg;
+    wire                      unused_infl_valid;
+    wire [               2:0] unused_infl_level;
+
+    omr_fifo_sync #(
+        .WIDTH(SW + `OMR_SEG_IDX_W),
+        .DEPTH(4)
+    ) u_infl_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(rq_pop),
+        .s_ready(infl_ready),
+        .s_data ({rq_out[`OMR_SEG_IDX_W+4+`OMR_ADDR_W+:SW], rq_out[0+:`OMR_SEG_IDX_W]}),
+        .m_valid(unused_infl_valid),
+        .m_ready(beat_first),
+        .m_data ({infl_slot, infl_idx}),
+        .level  (unused_infl_level)
+    );
+
+    always @(posedge clk) begin
+        if (beat_first) begin
+            d_slot_reg <= infl_slot;
+            d_idx_reg  <= infl_idx;
+        end
+        if (beat_last) begin
+            fin_slot_reg <= beat_slot;
+            fin_idx_reg  <= beat_idx;
+            fin_wrid_reg <= ctrl_reg[`OMR_WQE_WRID_LSB+:64];
+            fin_nseg_reg <= ctrl_reg[`OMR_WQE_NSEG_LSB+:3];
+            fin_bad_reg  <= bad_wqe;
+            fin_err_reg  <= err_reg || s_rd_data_err;
+        end
+    end
 
     assign s_rd_data_ready = 1'b1;
 
@@ -349,8 +393,8 @@ module omr_resp_rwqe #(
     endgenerate
 
     always @(posedge clk) begin
-        if (rq_pop) begin
-            err_reg <= 1'b0;
+        if (beat_first) begin
+            err_reg <= s_rd_data_err;
         end else if (beat && s_rd_data_err) begin
             err_reg <= 1'b1;
         end
@@ -362,12 +406,13 @@ module omr_resp_rwqe #(
     reg [ROW_W-1:0] rb_k_reg;
     reg rb_valid_reg;
     reg rb_last_reg;
+    reg rb_first_reg;
+    reg [7:0] rb_nsge_reg;  // nsge of the beat's own WQE (the next WQE's beats may follow)
     reg [36:0] part_reg;
     reg part_valid_reg;
     reg part_last_reg;
-    wire [       7:0] nsge_raw = (rb_k_reg == {ROW_W{1'b0}}) ? rb_reg[`OMR_WQE_NSGE_LSB+:8] :
-                                                              ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
-    wire [7:0] nsge_use = (nsge_raw > MAX_SGE) ? MAX_SGE : nsge_raw;
+    reg part_first_reg;
+    wire [7:0] nsge_use = (rb_nsge_reg > MAX_SGE) ? MAX_SGE : rb_nsge_reg;
     reg [36:0] part_sum;
     integer l;
 
@@ -395,18 +440,20 @@ module omr_resp_rwqe #(
 
     always @(posedge clk) begin
         if (beat) begin
-            rb_reg      <= s_rd_data_data;
-            rb_k_reg    <= bcnt_reg;
+            rb_reg <= s_rd_data_data;
+            rb_k_reg <= bcnt_reg;
             rb_last_reg <= beat_last;
+            rb_first_reg <= beat_first;
+            rb_nsge_reg <= beat_first ? s_rd_data_data[`OMR_WQE_NSGE_LSB+:8] :
+                                        ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
         end
         if (rb_valid_reg) begin
-            part_reg      <= part_sum;
-            part_last_reg <= rb_last_reg;
+            part_reg       <= part_sum;
+            part_last_reg  <= rb_last_reg;
+            part_first_reg <= rb_first_reg;
         end
-        if (rq_pop) begin
-            total_reg <= 37'd0;
-        end else if (part_valid_reg) begin
-            total_reg <= total_reg + part_reg;
+        if (part_valid_reg) begin
+            total_reg <= part_first_reg ? part_reg : (total_reg + part_reg);
         end
     end
 
@@ -449,7 +496,7 @@ module omr_resp_rwqe #(
     ) u_sge_ram (
         .clk    (clk),
         .wr_en  (beat),
-        .wr_addr({slot_reg, bcnt_reg}),
+        .wr_addr({beat_slot, bcnt_reg}),
         .wr_data(s_rd_data_data),
         .rd_en  (s_sg_rd_en),
         .rd_addr({s_sg_slot, sg_row}),
@@ -472,8 +519,8 @@ module omr_resp_rwqe #(
     ) u_ctrl_ram (
         .clk    (clk),
         .wr_en  (done_reg),
-        .wr_addr(slot_reg),
-        .wr_data({ctrl_reg[`OMR_WQE_WRID_LSB+:64], idx_reg}),
+        .wr_addr(fin_slot_reg),
+        .wr_data({fin_wrid_reg, fin_idx_reg}),
         .rd_en  (s_ct_rd_en),
         .rd_addr(s_ct_slot),
         .rd_data(ct_out)
