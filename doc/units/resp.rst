@@ -230,8 +230,9 @@ checks first, then, in P3:
   without a sequence-error NAK until the retried packet is accepted.
 - else P3 takes the WQE at ``rq_ci`` from a prefetch (below) or asks ``omr_resp_rwqe`` for it,
   and waits until its slot is ready (P3 holds; the entries behind it wait, as behind a context
-  miss). A request takes the lowest free slot at once and queues (4 entries); fetches run one
-  at a time: five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
+  miss). A request takes the lowest free slot at once and queues (4 entries); the fetches' read
+  requests are issued one fetch after another, with up to 4 fetches in flight (the data returns
+  in request order): five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
   client 4, in two requests when the ring wraps inside them; the beats go into the slot's rows
   of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and the
   lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last beat

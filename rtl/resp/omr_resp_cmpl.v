@@ -211,6 +211,7 @@ module omr_resp_cmpl #(
     // A record with the clear bit removes the table entry of its QP; an entry whose internal
     // entry is still to be sent is never cleared (its record comes after that entry)
     integer k;
+    integer kq;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -233,9 +234,9 @@ module omr_resp_cmpl #(
     end
 
     always @(posedge clk) begin
-        for (k = 0; k < ERR_ENTRIES; k = k + 1) begin
-            if (w1_alloc && free_onehot[k]) begin
-                eq_reg[k] <= w1_qpn;
+        for (kq = 0; kq < ERR_ENTRIES; kq = kq + 1) begin
+            if (w1_alloc && free_onehot[kq]) begin
+                eq_reg[kq] <= w1_qpn;
             end
         end
     end

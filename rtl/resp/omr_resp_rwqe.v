@@ -3,10 +3,10 @@
 // open: the raw WQE in the SGE RAM (five 64-byte segments per slot), wr_id and the RQ index in
 // the control RAM. Slots are handed out lowest free first and freed by s_free_*.
 // Requests (s_fq_* from the processing pipeline, s_pf_* prefetches at context arrival, which
-// leave one slot free) take their slot at once and queue; fetches run one at a time: the WQE
-// at RQ index idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two requests
-// when the ring wraps inside them, and the lengths of SGEs 0 .. nsge-1 are summed as the beats
-// land. Two cycles after the last beat the slot is ready, with nseg, the sum and err (an error
+// leave one slot free) take their slot at once and queue; up to 4 fetches are in flight: the
+// WQE at RQ index idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two
+// requests when the ring wraps inside them, and the lengths of SGEs 0 .. nsge-1 are summed as
+// the beats land (in request order). Two cycles after the last beat the slot is ready, with nseg, the sum and err (an error
 // response, or nseg 0 or above 5, or nsge above 16), read on s_q_*/m_q_*; s_rel_* frees it.
 // SGE read (s_sg_*): SGE idx of a slot, address and length the cycle after s_sg_rd_en.
 // Control read (s_ct_*): wr_id and RQ index of a slot, the cycle after s_ct_rd_en.
