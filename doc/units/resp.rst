@@ -397,12 +397,27 @@ top-level build with the testbench of the main line, unless said otherwise).
   status 1, ``rq_ci`` moved), its retry into a 16-SGE WQE (15 pieces, CQE RECV_IMM), an RNR NAK
   (0x20 | ``min_rnr``) with no WQE posted, then four back-to-back Send only messages on one QP
   (each WQE taken from a prefetch): placed bytes, CQEs and ``rq_ci`` as expected.
-- The Send top-level tests of the test branch (``top/send_basic_boot``, ``top/send_rnr_boot``,
-  ``top/send_random_boot``) were run on a private copy with that branch's testbench: see the
-  report of this round; before the prefetches, ``send_basic_boot`` lost a frame to the RX
-  parser's ``BUF_FULL`` while the responder waited for three receive-WQE fetches in a row.
-- Not run: the enclosure-100g top-level runs other than ``write_imm_multiseg_enc``; the
-  ``axi_err_scatter`` runs pass or fail on the requester's error path (see README).
+- ``top/axi_err_scatter_boot`` and ``top/axi_err_scatter_decerr_boot``: the victim gets no
+  success CQE any more; they fail on the missing error CQE (the requester's error completion is
+  not built) and, first, on the ``wr_id`` rule above.
+- ``top/write_random_boot`` also shows one sequence-error NAK with no link fault: most likely a
+  frame dropped by the RX parser (``BUF_FULL``) while the responder waited for receive-WQE
+  fetches; the link's duplicate of that frame repaired it and the run completed. This is a
+  regression of the responder's throughput with Writes with immediate (see Not built).
+- The Send top-level tests written on the test branch were run on a private copy of this RTL
+  with that branch's testbench (uncommitted there, so not repeatable from this repository):
+  ``top/send_random_boot`` passes; ``top/send_basic_boot`` fails on one sequence-error NAK in the
+  16 KB Write with immediate that follows its Sends (a ``BUF_FULL`` drop at B's RX parser, seen
+  with a debug print before the prefetches were added; without retransmission the run then
+  stops); ``top/send_rnr_boot`` stops because the requester's RNR retry is not built here.
+- Size (Yosys generic census of ``omr_responder`` alone: ``synth -run :fine``, memories kept,
+  generic gates counted; figures of the same script on the tree before this work in brackets):
+  boot-25g 35,156 cells (26,500), 10,622 flip-flop bits (8,845), 13 arrays (3);
+  enclosure-100g 45,875 (28,572), 12,276 (9,869), 13 (3). The arrays are the five RAM wrappers
+  (slot header, slot context, SGE, control, tag map) and small flop arrays (Send positions,
+  per-slot results, prefetch map, scatter-error QPNs). Not run through the OpenROAD flow;
+  ``make synth``'s figure for the unit (67,600 cells at boot-25g) predates this work.
+- Not run: the enclosure-100g top-level runs other than ``write_imm_multiseg_enc``.
 
 Not built, simplified or open
 -----------------------------
@@ -421,13 +436,15 @@ Not built, simplified or open
   out-of-sequence Send packets, are not placed; ``rmsn`` counts last packets when they are
   placed, also out of order.
 - A context miss, and a receive-WQE fetch that no prefetch covered, hold later packets of other
-  QPs (processing is in arrival order, as the payload stream is). Each fetch reads five
+  QPs (processing is in arrival order, as the payload stream is); under two-way traffic at
+  boot-25g this has been seen to fill the RX parser's request buffer (``BUF_FULL`` drops). Each fetch reads five
   segments whatever the WQE's size. When the slots are all taken (open Send messages and
   prefetches), a packet that needs a WQE gets an RNR NAK.
 - Receive-WQE slots are on-chip state named by word 12: a QP re-created by firmware while a
   Send message was open, or a block reset, leaves ``rwqe_valid`` naming a slot that is not its
   own; firmware re-creates QPs with words 6 to 15 zero. A slot bound to a message that never
   completes (the requester gives up) stays taken.
-- Modules: ``omr_resp_psn`` (about 800 lines, 100 of them ports) and ``omr_responder`` (about
-  900, 160 of them ports and most of the rest instance connections) are past the 600-line
-  guideline and are to be split.
+- Modules: ``omr_resp_psn`` (815 lines, about 120 of them ports) and ``omr_responder`` (894,
+  about 180 of them ports and most of the rest instance connections) are past the 600-line
+  guideline and are to be split. The unit grew in flip-flops (figures above): per-stage
+  copies of the receive-queue fields, FIFOs in flops, the realignment register.

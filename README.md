@@ -263,6 +263,12 @@ Known weaknesses (found by review or tests, not fixed):
   with a non-zero syndrome value (the specification does not define them), and PSNs exactly half
   the range apart; the input's hold rule is checked only through its effects (merges, the
   255-response limit).
+- Responder: with receive WQEs, Send placement and the error path it grew (Yosys generic census
+  of the unit alone, boot-25g: 35,156 cells and 10,622 flip-flop bits against 26,500 and 8,845
+  before; enclosure-100g 45,875 and 12,276 against 28,572 and 9,869; not run through the flow),
+  `omr_resp_psn` and `omr_responder` are past the 600-line guideline, and
+  `top/write_random_boot` shows one frame dropped as `BUF_FULL` while the responder waited for
+  receive-WQE fetches (masked in the known-failures list by its first error, the `wr_id` rule).
 - Responder: packets are processed in arrival order, so a context miss, or a receive-WQE
   fetch (one memory read per Send message or Write with immediate, not prefetched), holds
   other QPs' packets behind it. Each fetch reads five segments (320 bytes) whatever the
