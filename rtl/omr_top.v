@@ -129,7 +129,14 @@ module omr_top #(
     localparam integer DESC_SLOTS = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam integer MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
-    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
+    // boot-25g: 4 KB, so that five read clients each keep at least 256 bytes beside the
+    // gather's 10/16 (DMA engine document, reorder-buffer sizing)
+    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 4096);
+    // Read reorder shares in sixteenths, client c at [5c +: 5]: receive WQE 1, ACK handling 1,
+    // gather 10, context 1 (enclosure-100g) or 2, descriptor 3 (enclosure-100g) or 2
+    localparam [24:0] RD_SHARE = (CONFIG == `OMR_CFG_ENCLOSURE_100G) ?
+                                 {5'd1, 5'd1, 5'd10, 5'd1, 5'd3} : {5'd1, 5'd1, 5'd10, 5'd2, 5'd2};
+    localparam integer RWQE_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
     localparam integer TXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 32768, 4096);
     localparam integer RXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 65536, 8192);
     localparam integer MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
@@ -548,20 +555,11 @@ module omr_top #(
         .level(txb_qperr_level)
     );
 
-    assign qperr_valid[`OMR_QPERR_RESP]               = 1'b0;
-    assign qperr_qpn[`OMR_QPERR_RESP*QPN_W+:QPN_W]    = {QPN_W{1'b0}};
-    assign qperr_status[`OMR_QPERR_RESP*CQS_W+:CQS_W] = {CQS_W{1'b0}};
-    // Queue levels and the tied-off sources' ready are observed by the checkers only
-    wire unused_qperr = ^{
-        seg_qperr_fifo_ready,
-        txb_qperr_fifo_ready,
-        seg_qperr_level,
-        txb_qperr_level,
-        qperr_ready[`OMR_QPERR_RESP]
-    };
+    // Queue levels and ready of the pulse sources' queues are observed by the checkers only
+    wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_level,
+                          txb_qperr_level};
 
-    // Flush requests of the completion unit's error path to the requester ACK handling, which
-    // does not take them yet: the stream ends here, always taken.
+    // Flush requests of the completion unit's error path to the requester ACK handling
     wire flush_valid;
     wire [QPN_W-1:0] flush_qpn;
     wire [CQS_W-1:0] flush_status;
@@ -963,13 +961,8 @@ module omr_top #(
     // -----------------------------------------------------------------------------------------
     // DMA engine: AXI4 manager shared by the read and write clients
     // -----------------------------------------------------------------------------------------
-    // Reorder-buffer shares in sixteenths, client 3 (ACK handling WQE re-reads) first: gather
-    // keeps 10 and context fills 2; descriptor refills 3 (3 KB) and the re-reads 1 (1 KB) at
-    // enclosure-100g; at boot-25g every partition must hold 256 bytes (the engine's minimum),
-    // so descriptor refills and re-reads take 2 each (256 bytes, one refill of a 4-slot cell)
-    localparam [NRD*5-1:0] RD_SHARE =
-    `OMR_CFG_SEL(CONFIG, {5'd1, 5'd10, 5'd2, 5'd3}, {5'd2, 5'd10, 5'd2, 5'd2});
-    localparam [NRD*4-1:0] RD_WEIGHTS = 16'h1211;
+    // Read arbitration weights, client c at [4c +: 4]: gather 2, every other client 1
+    localparam [NRD*4-1:0] RD_WEIGHTS = 20'h11211;
 
     omr_dma_engine #(
         .DATA_W      (DATA_W),
@@ -1254,9 +1247,10 @@ module omr_top #(
     // Responder
     // -----------------------------------------------------------------------------------------
     omr_responder #(
-        .DATA_W(DATA_W),
-        .NUM_QP(NUM_QP),
-        .QPN_W (QPN_W)
+        .DATA_W    (DATA_W),
+        .NUM_QP    (NUM_QP),
+        .QPN_W     (QPN_W),
+        .RWQE_SLOTS(RWQE_SLOTS)
     ) u_resp (
         .clk                    (core_clk),
         .rst                    (core_rst),
@@ -1312,6 +1306,23 @@ module omr_top #(
         .s_wr_rsp_ready         (wr_rsp_ready[`OMR_DMA_WR_SCATTER]),
         .s_wr_rsp_tag           (wr_rsp_tag[`OMR_DMA_WR_SCATTER*DTAG+:DTAG]),
         .s_wr_rsp_err           (wr_rsp_err[`OMR_DMA_WR_SCATTER]),
+        // DMA read client: receive WQE fetch
+        .m_rd_req_valid         (rd_req_valid[`OMR_DMA_RD_RWQE]),
+        .m_rd_req_ready         (rd_req_ready[`OMR_DMA_RD_RWQE]),
+        .m_rd_req_addr          (rd_req_addr[`OMR_DMA_RD_RWQE*AW+:AW]),
+        .m_rd_req_len           (rd_req_len[`OMR_DMA_RD_RWQE*LW+:LW]),
+        .m_rd_req_tag           (rd_req_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG]),
+        .s_rd_data_valid        (rd_data_valid[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_ready        (rd_data_ready[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_data         (rd_data_data[`OMR_DMA_RD_RWQE*DATA_W+:DATA_W]),
+        .s_rd_data_last         (rd_data_last[`OMR_DMA_RD_RWQE]),
+        .s_rd_data_tag          (rd_data_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG]),
+        .s_rd_data_err          (rd_data_err[`OMR_DMA_RD_RWQE]),
+        // QP errors (to the completion unit's error path, not yet built here)
+        .m_qperr_valid          (qperr_valid[`OMR_QPERR_RESP]),
+        .m_qperr_ready          (qperr_ready[`OMR_QPERR_RESP]),
+        .m_qperr_qpn            (qperr_qpn[`OMR_QPERR_RESP*QPN_W+:QPN_W]),
+        .m_qperr_status         (qperr_status[`OMR_QPERR_RESP*CQS_W+:CQS_W]),
         // ACK requests to the TX frame builder
         .m_ackq_valid           (ackq_valid),
         .m_ackq_ready           (ackq_ready),

@@ -2,10 +2,12 @@ Responder
 =========
 
 The responder (``rtl/resp``, top module ``omr_responder``) serves received request packets
-(``rxreq`` from the RX parser) for RDMA Write and Write with immediate: it checks each packet's
-PSN against the QP context, places the payload through the DMA scatter write client, acknowledges
-with coalescing, sends sequence-error NAKs and RNR NAKs, consumes receive WQEs for Write with
-immediate and asks the completion unit for receive CQEs.
+(``rxreq`` from the RX parser) for RDMA Write, Write with immediate, Send and Send with
+immediate: it checks each packet's PSN against the QP context, fetches receive WQEs through its
+own DMA read client, places the payload through the DMA scatter write client (Writes at their
+address, Sends along the receive WQE's SGEs), acknowledges with coalescing, sends
+sequence-error, refusal and RNR NAKs, asks the completion unit for receive CQEs after the
+message's write responses, and reports scatter write errors as QP errors.
 
 ======================== ======================================================================
 Module                   Function
@@ -14,7 +16,12 @@ Module                   Function
 ``omr_resp_psn``         processing pipeline P1 to P4: PSN check, next state, decisions
 ``omr_resp_fwd``         forwarding table of the responder's context words
 ``omr_resp_timer``       ACK coalescing timer queue
-``omr_resp_place``       placement: action queue, DMA write requests and data, discards
+``omr_resp_place``       placement: action queue, SGE walk of Sends, DMA write requests, data
+                         realignment for pieces that start inside a beat, discards
+``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs, per-slot results), request
+                         queue and fetch
+``omr_resp_cmpl``        receive CQE records and wait sequences, write responses, scatter-error
+                         table, QP error output
 ======================== ======================================================================
 
 Ports
@@ -32,6 +39,10 @@ context client                      ``m_ctx_req_valid/ready/qpn/write/wmask[16]/
 DMA write client (scatter)          ``m_wr_req_valid/ready/addr[48]/len[13]/tag[8]``,
                                     ``m_wr_data_valid/ready/data[DATA_W]/last``,
                                     ``s_wr_rsp_valid/ready/tag/err``
+DMA read client (receive WQE)       ``m_rd_req_valid/ready/addr[48]/len[13]/tag[8]``,
+                                    ``s_rd_data_valid/ready/data[DATA_W]/last/tag[8]/err``
+                                    (client ``OMR_DMA_RD_RWQE``, 4)
+QP error (completion unit)          ``m_qperr_valid/ready/qpn[QPN_W]/status[8]`` (status 8)
 ACK request (to the TX builder)     ``m_ackq_valid/ready/qpn/psn/msn/synd`` and the destination
                                     bundle ``dmac``, ``dip``, ``vlan_en``, ``vlan_tci``,
                                     ``rqpn``, ``sport``, ``dscp``
@@ -45,7 +56,8 @@ events                              ``evt[8]``, ``evt_ext[4]``
 =================================== =============================================================
 
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
-128; 16), checked at elaboration.
+128; 16), ``RWQE_SLOTS`` (receive-WQE slots, power of two, 2 to 16; 16, and 8 at boot-25g in
+``omr_top``), checked at elaboration.
 
 Pipeline
 --------
@@ -139,8 +151,10 @@ Under selective repeat an out-of-sequence ``WRITE_LAST_IMM`` or ``WRITE_ONLY_IMM
 whole message's placement, and the bitmap cannot record a pending completion. The requester
 resends it after the gap is repaired.
 
-Send and Read request opcodes (not built) are subject to the same PSN classification; an
-expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
+Send packets are classified the same way. Under selective repeat an out-of-sequence Send
+packet is not placed (its position in the receive buffer needs the packets before it): it is
+discarded and NAKed like a packet beyond the window. Read requests (not built here) are
+classified too; an expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
 discarded without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
 
 Refused requests
@@ -152,9 +166,11 @@ The checks of :doc:`../transport` (Refused requests) are built as specified ther
   (``msg_state`` and ``recv_off`` of word 12), all in parallel with the PSN distance: the
   opcode-sequence check against ``msg_state`` (step 2); the MTU checks, with MTU = 128 << code
   (step 3); ``recv_off`` + payload (a 33-bit add) compared with the header's message length, and
-  the 2^31 limit (step 4); the remote address check, bits 63:48 (one bit of the slot header,
-  reduced at intake) and the carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and
-  4 are masked while ``msg_state`` is resynchronizing.
+  the 2^31 limit, for a Send the offset field against ``recv_off`` (step 4); for Write packets,
+  the remote address check, bits 63:48 (one bit of the slot header, reduced at intake) and the
+  carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and 4 are masked while
+  ``msg_state`` is resynchronizing; a Send middle or last packet with no receive WQE bound is
+  refused in every state.
 - P3 takes the registered check bits: an expected Write packet failing any of them, or an
   expected Send or Read request (step 1), is refused (``k_inv``): NAK with PSN ``e``, syndrome
   0x62 when only step 5 fails, else 0x61; ``ack_pend`` cleared; ``nak_sent`` and ``refused``
@@ -201,36 +217,105 @@ responder's in-order write queue (the action queue of ``omr_resp_place``), from 
 are issued to the DMA engine in order behind all earlier writes: the meaning of an ACK in
 :doc:`../transport`.
 
-Write with immediate
+Receive WQEs
+------------
+
+A packet at ``e`` that consumes a receive WQE (a Send's first or only packet, a Write with
+immediate's last or only packet; :doc:`../transport`, Send and receive WQEs) passes the request
+checks first, then, in P3:
+
+- ``rq_ci == rq_pi`` (context words 10 and 11), or no free receive-WQE slot: RNR NAK with PSN
+  ``e`` and syndrome 0x20 | ``min_rnr`` (word 0); nothing placed, ``e`` unchanged;
+  ``nak_sent`` set, so the RNR NAK starts a NAK episode: the packets behind it are discarded
+  without a sequence-error NAK until the retried packet is accepted.
+- else P3 takes the WQE at ``rq_ci`` from a prefetch (below) or asks ``omr_resp_rwqe`` for it,
+  and waits until its slot is ready (P3 holds; the entries behind it wait, as behind a context
+  miss). A request takes the lowest free slot at once and queues (4 entries); the fetches' read
+  requests are issued one fetch after another, with up to 4 fetches in flight (the data returns
+  in request order): five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
+  client 4, in two requests when the ring wraps inside them; the beats go into the slot's rows
+  of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and the
+  lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last beat
+  the slot is ready, with ``nseg``, the buffer size and an error flag (an error response on a
+  beat, or ``nseg`` 0 or above 5, or ``nsge`` above 16) in per-slot registers; ``wr_id`` and the
+  RQ index go into the slot's control RAM entry.
+- Prefetches, so that the fetch overlaps earlier packets' processing: (a) when the context of
+  a packet whose opcode consumes a WQE arrives (ready-to-send, ``rq_ci != rq_pi``), a fetch of
+  the WQE at the context's ``rq_ci`` starts, recorded with the packet's intake slot (slot and
+  index, per intake slot); (b) when P3 consumes a WQE and another is posted, the WQE at the new
+  ``rq_ci`` is fetched and recorded in a one-entry next-WQE register (QPN, index, slot; a newer
+  one releases the older). P3 uses a prefetch whose index equals the QP's current ``rq_ci``
+  (the context read of a packet can be older than an earlier packet's consumption: then (a)
+  names an old index and (b) the right one). A prefetch not used by its packet is released
+  (freed at once, or when its fetch is done). Prefetches leave at least one slot free for P3's
+  own requests.
+- With the WQE: a read error is answered with NAK remote operational error (0x63) and a QP
+  error (``m_qperr_*``, status 8), the QP marked (``rsp_err``, below) and the WQE completed with
+  status 8; a Send whose message length (header ``length``) is above the buffer size is refused
+  with NAK invalid request (0x61, ``refused`` and ``nak_sent`` set, ``e`` unchanged, the refusal
+  event and drop report as for the other refusals) and the WQE is consumed with a receive CQE of
+  status 1 (local length error); otherwise the packet is accepted and ``rq_ci`` moves by the
+  WQE's ``nseg``.
+
+A Send's first packet binds the slot to the open message in word 12 (``rwqe_valid``,
+``rwqe_slot``); its middle and last packets use that slot (a Send middle or last packet with no
+slot bound is refused, step 4); the last packet clears the binding. A Send only packet and a
+Write with immediate use their slot for their CQE only. A slot is freed when its receive CQE
+leaves the responder. Slots are on-chip state referenced from the context: after a reset of the
+block, or when firmware re-creates a QP with a Send message open, the binding is stale; firmware
+re-creates QPs after a reset (words 6 to 15 zero), as for the other words.
+
+Send placement
+--------------
+
+P4 queues one action per packet with payload, in packet order (8-entry queue), and a *mark*
+action for a packet without payload that has a receive CQE: write (``raddr``, ``payload_len``:
+each Write packet carries its own address), send (slot, ``payload_len``, first), discard, mark.
+``omr_resp_place`` has a request side and a data side joined by a 4-entry job queue of pieces:
+
+- Request side: a write action queues one request and one job; a discard action one discard
+  job; a send action walks the slot's SGEs from the message position (SGE index and offset per
+  slot, reset by the message's first packet): read the SGE (address, length), take
+  ``min(SGE length - offset, bytes left of the packet)`` bytes (a zero-length SGE is skipped),
+  queue a request at ``address + offset`` and a job, move the position; three cycles per piece.
+  The request check (step 4 and the length check above) keeps the walk inside SGEs 0 to
+  ``nsge`` - 1. Requests are numbered in issue order (tag = count modulo 256, the count the DMA
+  engine reports in ``scatter_done_seq``); each request's QPN goes into a 256-entry tag map.
+  After the last request of an action with a receive CQE, the request count is pushed as the
+  CQE's wait sequence.
+- Data side: each job's bytes are packed from byte 0 of its first beat (the DMA write client's
+  rule). A piece that starts inside a payload beat (the second piece of a packet spanning SGEs)
+  is built from the held rest of that beat and the next beat (two byte shifters); a piece that
+  starts at a beat boundary passes through, so a Write packet or a one-piece Send packet moves
+  at one beat per cycle. A discard job consumes the packet's beats up to ``last``.
+
+Receive CQEs and write responses
+--------------------------------
+
+P4 pushes a CQE record (CQ from word 5, QPN, byte count, immediate, opcode, status, flags, slot)
+into a 4-entry queue; ``omr_resp_cmpl`` pairs it with the wait sequence of its action and takes
+it when the responder's own count of write responses has reached that sequence, so every write
+of the message is answered. The slot's ``wr_id`` and RQ index are read from the control RAM, and
+the request leaves on ``m_rcqe_*`` the next cycle: ``op`` 8 RECV (Send), 9 RECV_IMM (Send with
+immediate) or 10 RECV_WRITE_IMM, ``flags`` receive side and, when successful with an immediate,
+immediate valid, ``wqe_idx`` the RQ index, ``byte_len`` the message length (0 in an error CQE),
+``wait_seq`` the sequence (the completion unit also waits for ``scatter_done_seq``).
+
+Scatter write errors
 --------------------
 
-An expected ``WRITE_LAST_IMM`` or ``WRITE_ONLY_IMM`` needs a receive WQE: if ``rq_ci == rq_pi``
-(word 11, from the RQ doorbell) there is none, and an RNR NAK with PSN ``e`` is sent; the packet
-is not placed and ``e`` does not advance (the requester retries it). Otherwise the packet is
-placed, ``rq_ci`` advances by one segment, and a receive CQE request goes to the completion
-unit: ``cqn`` = receive CQ (word 5), ``qpn``, ``wr_id`` 0, ``byte_len`` = the message length of
-the packet header, ``imm``, ``op`` 10 (``RECV_WRITE_IMM``), ``status`` success, ``flags`` 0x03
-(immediate valid, receive side), ``wqe_idx`` = the ``rq_ci`` consumed, ``wait_seq`` = the count
-of scatter write requests up to and including this packet's (the completion unit writes the CQE
-once ``scatter_done_seq`` reaches it, so after every payload write of the message).
-
-Known gap: the receive WQE is not read, so ``wr_id`` is 0 and the WQE is assumed to be one
-segment (``nseg`` = 1); firmware maps ``wqe_idx`` to its work request
-(:doc:`../data_structures`, CQE).
-
-Placement
----------
-
-P4 queues one action per packet with payload, in packet order (8-entry queue): place (``raddr``,
-``payload_len``: each packet carries its own address, so out-of-order packets are placed without
-state) or discard. ``omr_resp_place`` starts an action when the previous one has taken its last
-beat (in the same cycle): a place action queues its write request (tag = request count modulo
-256, the count the DMA engine reports in ``scatter_done_seq``) and passes the payload beats to
-``m_wr_data`` through a register slice; a discard action accepts and drops the beats. The data of
-a request may be presented before the request is accepted; the DMA engine takes them
-independently. Write responses are accepted at once; an error response pulses ``evt[7]`` (moving
-the QP to the error state is not built). The key and translation unit is not built: ``raddr``
-is used as a DRAM address and ``key`` is not checked (:doc:`../data_structures`, key table).
+Write responses are taken at once; the tag map gives the response's QP. An error response
+(SLVERR or DECERR) whose QP is not in the scatter-error table (4 entries; when full, responses
+wait) enters the table, sends ``m_qperr_*`` (status 8) and an internal entry of the QP into the
+intake (ahead of the ACK timer and of headers). Processing that entry, P3 sends NAK remote
+operational error with PSN ``e``, sets ``rsp_err`` in word 12, completes a receive WQE bound to
+an open Send with status 8, and pushes a record that clears the table entry. A QP with
+``rsp_err`` is served like a QP out of the ready-to-send state: its packets are discarded
+without a response and counted as ``QP_STATE`` drops, so no ACK and no success CQE follow the
+internal entry. A receive CQE record whose QP is in the table when it is taken gets status 8
+(its own writes, or another message's of the QP, failed). An ACK sent before the internal entry
+(its writes issued but not yet answered) is not recalled (:doc:`../transport`, Send and receive
+WQEs).
 
 Events
 ------
@@ -256,7 +341,9 @@ Latency and throughput
 
 Header accepted to ACK request valid: 1 (request slice) + the context latency (request valid
 to response valid) + 1 (slot RAM read, P0) + 4 (P1 to P4) + 1 (ACK FIFO) = context latency + 7
-cycles. Throughput: a packet per cycle in processing for different
+cycles. A packet that consumes a receive WQE adds, in P3, the part of its fetch that
+its prefetch did not cover (a whole fetch: about 3 cycles to the read request, the DMA read
+latency, the 320 bytes' beats, 2 cycles; its CQE also waits for its writes' responses). Throughput: a packet per cycle in processing for different
 QPs; the context port carries a read and a write-back per packet, so a stream of packets on
 different QPs sustains one packet per 2 cycles, and one QP one packet per 4 cycles (the P1 hold).
 A development simulation of the responder alone with a fixed 8-cycle context model measured 2.0
@@ -269,47 +356,95 @@ Storage
 -------
 
 - Slot header RAM ``SLOTS`` x (160 + ``QPN_W``) bits (174 at enclosure-100g), slot context RAM
-  ``SLOTS`` x 423 bits
-  (``omr_ram_1r1w``).
-- Forwarding table: ``SLOTS`` rows of QPN, 236 state bits and a ``SLOTS``-bit stale mask (flops;
-  4.3 K bits at 16 slots).
-- Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE FIFO 4 x 126 bits; action
-  queue 8 x 62 bits.
+  ``SLOTS`` x 481 bits (``omr_ram_1r1w``).
+- Forwarding table: ``SLOTS`` rows of QPN, 242 state bits and a ``SLOTS``-bit stale mask (flops;
+  4.4 K bits at 16 slots).
+- Receive-WQE slots (``omr_ram_1r1w``): SGE RAM ``RWQE_SLOTS`` x 8 rows x 512 bits at
+  enclosure-100g (16 slots, 64 Kbit), ``RWQE_SLOTS`` x 32 rows x 128 bits at boot-25g (8 slots,
+  20 of the 32 rows used, 32 Kbit); control RAM ``RWQE_SLOTS`` x 80 bits (wr_id, RQ index).
+  Send positions in flops: ``RWQE_SLOTS`` x 37 bits.
+- Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error table 4 x (``QPN_W`` + 2) flops.
+- Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE record queue 4 x
+  (111 + ``QPN_W``) bits; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
+  queue 4 x 15 bits.
 
 What was run
 ------------
 
-For the refused requests: the top-level runs ``top/write_basic``, ``top/write_random``,
-``top/write_imm``, ``top/write_reset``, ``top/rx_malformed`` (both configurations),
-``top/lat_ack_enc`` and ``top/tput_64b_256qp_enc`` pass with them built; a private
-directed simulation (outside the repository) sent each refusal of :doc:`../transport` to the
-responder alone at boot-25g sizes and saw the specified NAK, no write request, and the refusal
-events and drop reports. ``unit/responder`` (all six runs) passes: each QP's context carries the MTU
-code of its traffic (its timer phase changes the MTU of every QP between messages and writes the
-code into the context), every packet of a message carries the message's whole length, and its
-``refused`` phase sends directed refusals of steps 2 to 5 (opcode sequence with no message open and
-with one open, payload over the MTU, a first packet short of one MTU, message length against the
-payload, above 2^31 and against the bytes received, address bits 63:48 and past 2^48) on Go-Back-N
-and selective-repeat QPs of both MTUs, with the NAK (PSN, syndrome, MSN) and no placement expected
-from its model, the expected PSN and the open message (``msg_state``, ``refused``, ``recv_off``)
-compared with the context, and an out-of-sequence packet while ``refused`` is set discarded without
-a NAK. The refusal events (``evt_ext``) and the drop reports to the RX parser are not connected in
-that testbench and are not checked there. The top-level tests of each refusal are not written yet.
+See the end of this section for the figures; runs named here were run on this branch (boot-25g
+top-level build with the testbench of the main line, unless said otherwise).
+
+- ``make lint`` and ``make elab``: clean (both configurations).
+- ``top/write_basic_boot`` passes. ``top/write_imm_boot``, ``top/write_imm_s1_boot``,
+  ``top/write_random_boot`` and ``top/write_imm_multiseg_enc``: every receive CQE differs from
+  the testbench's prediction in ``wr_id`` only (the reference model still predicts ``wr_id`` 0, the
+  rule before receive WQEs were read; the specification now takes it from the receive WQE);
+  ``wqe_idx`` (the RQ index moved by each WQE's ``nseg``), byte count, immediate, opcode and
+  flags match. Listed in the known failures with that signature.
+- ``unit/responder`` (six runs): its model predates two rules of this round and fails on them:
+  a scatter write error (injected at 3 % in its stream phase) is now answered with NAK remote
+  operational error and the QP is dropped (the model expects only the error event), and an RNR
+  NAK now starts a NAK episode (the model expects a sequence-error NAK for the packets behind
+  it). The bench was adapted to the new ports only (a receive-WQE read client answering
+  one-segment WQEs with ``wr_id`` 0, ``qperr`` ready high); its checks are unchanged. A private
+  copy with the error injection off and the RNR episode rule taken out of the RTL passed every
+  check of ``boot_s1`` except the one that requires an injected error to be reached.
+- Private smoke bench (outside the repository, responder alone at boot-25g sizes, random
+  backpressure on payload, write requests and write data): a Send of 712 bytes over a receive
+  WQE of four SGEs (10 bytes, a zero-length SGE, 1,000 bytes at an address not 16-byte aligned,
+  5 bytes; a packet spanning SGEs), a Write with immediate (``wr_id`` and ``wqe_idx`` of a
+  one-segment WQE after a two-segment one), a Send longer than its receive buffer (NAK 0x61, CQE
+  status 1, ``rq_ci`` moved), its retry into a 16-SGE WQE (15 pieces, CQE RECV_IMM), an RNR NAK
+  (0x20 | ``min_rnr``) with no WQE posted, then four back-to-back Send only messages on one QP
+  (each WQE taken from a prefetch): placed bytes, CQEs and ``rq_ci`` as expected.
+- ``top/axi_err_scatter_boot`` and ``top/axi_err_scatter_decerr_boot``: the victim gets no
+  success CQE any more; they fail on the missing error CQE (the requester's error completion is
+  not built) and, first, on the ``wr_id`` rule above.
+- ``top/write_random_boot`` also shows one sequence-error NAK with no link fault: most likely a
+  frame dropped by the RX parser (``BUF_FULL``) while the responder waited for receive-WQE
+  fetches; the link's duplicate of that frame repaired it and the run completed. This is a
+  regression of the responder's throughput with Writes with immediate (see Not built).
+- The Send top-level tests written on the test branch were run on a private copy of this RTL
+  with that branch's testbench (uncommitted there, so not repeatable from this repository):
+  ``top/send_random_boot`` passes; ``top/send_basic_boot`` fails on one sequence-error NAK in the
+  16 KB Write with immediate that follows its Sends (a ``BUF_FULL`` drop at B's RX parser, seen
+  with a debug print before the prefetches were added; without retransmission the run then
+  stops); ``top/send_rnr_boot`` stops because the requester's RNR retry is not built here.
+- Size (Yosys generic census of ``omr_responder`` alone: ``synth -run :fine``, memories kept,
+  generic gates counted; figures of the same script on the tree before this work in brackets):
+  boot-25g 35,156 cells (26,500), 10,622 flip-flop bits (8,845), 13 arrays (3);
+  enclosure-100g 45,875 (28,572), 12,276 (9,869), 13 (3). The arrays are the five RAM wrappers
+  (slot header, slot context, SGE, control, tag map) and small flop arrays (Send positions,
+  per-slot results, prefetch map, scatter-error QPNs). Not run through the OpenROAD flow;
+  ``make synth``'s figure for the unit (67,600 cells at boot-25g) predates this work.
+- Not run: the enclosure-100g top-level runs other than ``write_imm_multiseg_enc``.
 
 Not built, simplified or open
 -----------------------------
 
-- Send (placement into receive WQE buffers) and Read requests (the 256-entry read-request
-  table, read responses): answered with NAK invalid request.
-- The receive WQE is not read for Write with immediate (``wr_id`` 0, one segment assumed).
+- Read requests (the 256-entry read-request table, read responses): answered with NAK invalid
+  request.
 - No key check. The address of a Write packet is not compared with the previous packet's of its
-  message (:doc:`../transport`, Refused requests); the Send offset check of that section is not
-  reachable, as every Send opcode is refused at step 1.
-- After a refusal the responder's own QP stays in the ready-to-send state (the QP error path is
-  not built).
-- Remote access and operational errors, and AXI write errors, do not move the QP to the error
-  state (an event only).
-- Selective repeat: out-of-sequence packets that complete a message with immediate are not
-  placed; ``rmsn`` counts last packets when they are placed, also out of order.
-- A context miss holds later packets of other QPs (processing is in arrival order, as the
-  payload stream is).
+  message (:doc:`../transport`, Refused requests).
+- After a refusal the responder's own QP stays in the ready-to-send state; after a scatter
+  error it drops the QP's packets (``rsp_err``), and the QP's error state itself is set by the
+  completion unit's error path from ``qperr`` (not built here; ``m_qperr_ready`` is tied high in
+  ``omr_top``).
+- An ACK sent before a failed write's error response is not recalled (the ACK means the write
+  was issued): the requester can complete that message with success before the NAK arrives.
+- Selective repeat: out-of-sequence packets that complete a message with immediate, and
+  out-of-sequence Send packets, are not placed; ``rmsn`` counts last packets when they are
+  placed, also out of order.
+- A context miss, and a receive-WQE fetch that no prefetch covered, hold later packets of other
+  QPs (processing is in arrival order, as the payload stream is); under two-way traffic at
+  boot-25g this has been seen to fill the RX parser's request buffer (``BUF_FULL`` drops). Each fetch reads five
+  segments whatever the WQE's size. When the slots are all taken (open Send messages and
+  prefetches), a packet that needs a WQE gets an RNR NAK.
+- Receive-WQE slots are on-chip state named by word 12: a QP re-created by firmware while a
+  Send message was open, or a block reset, leaves ``rwqe_valid`` naming a slot that is not its
+  own; firmware re-creates QPs with words 6 to 15 zero. A slot bound to a message that never
+  completes (the requester gives up) stays taken.
+- Modules: ``omr_resp_psn`` (815 lines, about 120 of them ports) and ``omr_responder`` (894,
+  about 180 of them ports and most of the rest instance connections) are past the 600-line
+  guideline and are to be split. The unit grew in flip-flops (figures above): per-stage
+  copies of the receive-queue fields, FIFOs in flops, the realignment register.

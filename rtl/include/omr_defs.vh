@@ -273,6 +273,10 @@
 `define OMR_CTX_NAK_SENT_LSB 776       // [776] a sequence-error NAK was sent this episode
 `define OMR_CTX_MSG_STATE_LSB 777      // [778:777] open message, OMR_MSG_* below
 `define OMR_CTX_REFUSED_LSB 779        // [779] a request was refused; cleared by an accept at epsn
+`define OMR_CTX_RWQE_VALID_LSB 780     // [780] a receive-WQE slot is bound to the open Send
+`define OMR_CTX_RWQE_SLOT_LSB 781      // [784:781] that slot of the responder's receive-WQE pool
+`define OMR_CTX_RSP_ERR_LSB 785        // [785] a scatter write failed: the responder drops packets
+`define OMR_RWQE_SLOT_W 4              // receive-WQE slot index (pool of at most 16)
 `define OMR_CTX_RECV_OFF_LSB 800       // [831:800] payload bytes of the open message, in order
 // Open-message states of word 12 (Transport document, refused requests)
 `define OMR_MSG_STATE_W 2
@@ -331,11 +335,17 @@
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
 // ---------------------------------------------------------------------------------------------
-`define OMR_DMA_NUM_RD 4
+`define OMR_DMA_NUM_RD 5
 `define OMR_DMA_RD_DESC 0      // descriptor cache refills
 `define OMR_DMA_RD_CTX 1       // context cache fills
 `define OMR_DMA_RD_GATHER 2    // TX payload gather
-`define OMR_DMA_RD_ACK 3       // requester ACK handling: WQE re-reads from the send queue
+`define OMR_DMA_RD_ACK 3       // requester ACK handling: send WQE re-read
+`define OMR_DMA_RD_RWQE 4      // responder: receive WQE fetch
+// Engine defaults for n read clients (client c at [5c +: 5] and [4c +: 4]): reorder shares in
+// sixteenths (five clients: 256 bytes each in a 2 KB buffer; three: descriptor 4, context 2,
+// gather 10) and arbitration weights; omr_top sets its own shares per configuration
+`define OMR_DMA_RD_SHARE_DFLT(n) (((n) == 5) ? {5'd2, 5'd2, 5'd8, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
+`define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 5) ? 20'h11211 : 12'h211)
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
