@@ -6,9 +6,10 @@ memory port, an AXI4-Lite register port and eight level interrupts. Hand-written
 core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
-This release runs RDMA Write and Write with immediate end to end; the responder side of Send
-and Send with immediate is built. Read, retransmission and the other features in the
-known-issues list below are specified but not yet built.
+This release runs RDMA Write, Write with immediate, Send and Send with immediate end to end,
+with Go-Back-N and selective-repeat retransmission, RNR retries and the QP error flush; the
+firmware driver runs in the top-level testbench. RDMA Read on the requester side, protection
+keys and the other features in the known-issues list below are specified but not yet built.
 
 ## Block diagram
 
