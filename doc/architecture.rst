@@ -78,7 +78,8 @@ completion unit       cmpl   CQ contexts, overflow detection, CQE writes after p
                              write responses, interrupt moderation, error event queue
 ===================== ====== ============================================================= ==========================
 
-The key and translation unit, requester retransmission with its timer wheel, RDMA Read, raw
+The key and translation unit, requester retransmission with its timer wheel, the requester
+side of RDMA Read, raw
 Ethernet queues with Toeplitz steering, the trace buffer and the error flush are specified in
 :doc:`transport` and :doc:`data_structures` and are not yet built; the README's known-issues list
 tracks them.
@@ -128,11 +129,14 @@ Acknowledgement and completion:
     unconsumed CQE), writes the CQE through the DMA completion client, advances the CQ producer
     index and raises the CQ's interrupt vector, subject to moderation.
 
-RDMA Read and Send (specified, not yet built): a Read WQE becomes one Read request packet per
-message (length up to 2 GB); the responder segments the read response from its local memory
-through the TX frame builder's read-response path, which is served ahead of requests, with a
-256-entry read-request table replaying duplicate Reads. A Send places its payload into the
-buffers of the next receive WQE (SGE walk on the responder side) and produces a receive CQE.
+RDMA Read, responder side (built): the responder checks a ``READ_REQ`` like any request,
+advances ``epsn`` by the response count and hands it on ``rdreq`` to the RDMA Read responder
+(``rtl/rdrsp``), which records it in its 256-entry read-request table, segments the response at
+the QP's MTU and hands the packets to the TX frame builder's read-response path (its own gather
+client, served ahead of requests); duplicate Reads are answered from the table. The requester
+side (a Read WQE becomes one Read request packet per message, length up to 2 GB; responses
+scattered into the local SGEs) is specified, not yet built. Send (specified, not yet built)
+places its payload into the buffers of the next receive WQE (SGE walk on the responder side) and produces a receive CQE.
 
 Streams between units
 ---------------------
@@ -246,6 +250,27 @@ ACK request: responder to TX frame builder (``ackq``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``psn[24]``, ``msn[24]``, ``synd[8]``, and the
     destination bundle.
 
+Read request: responder to RDMA Read responder (``rdreq``)
+    ``valid``, ``ready``, ``dup`` (1: duplicate Read), ``qpn[QPN_W]``, ``psn[24]``,
+    ``cnt[24]`` (response count), ``addr[48]``, ``len[32]``, ``msn[24]`` (``rmsn`` after the
+    Read), ``mtu[3]`` (MTU code), and the destination bundle (``sport`` the final source port).
+    A push stream: ``ready`` (the read-request table's input FIFO) does not depend on
+    ``valid``, and the responder raises ``valid`` only in the cycle it retires the packet with
+    ``ready`` high. One per accepted ``READ_REQ`` and one per duplicate ``READ_REQ``
+    (:doc:`transport`, RDMA Read). Beside it the level ``rdreq_room`` (RDMA Read responder to
+    responder): a new Read decided while it is 1 finds its table entry; while it is 0 a Read
+    at ``epsn`` gets the table-full RNR NAK.
+
+Read-response packet: RDMA Read responder to TX frame builder (``rdrsp``, ``rdrsp_slice``)
+    The fields of ``pkt`` and ``slice``: one command per response packet (opcode
+    ``READ_RESP_*``, ``raddr`` the byte offset, ``rkey``, ``imm``, ``ack_req``, ``solicited``
+    zero) and one slice of at most one MTU per packet with payload (``last`` 1). The TX frame
+    builder gathers read-response slices through its own DMA read client
+    (``OMR_DMA_RD_RDRSP``) into the read-response ring of its packet buffer, and its writer
+    takes read-response messages before request messages at message boundaries, so a read
+    response waits neither for request gathers nor for request frames beyond the one being
+    sent.
+
 Received request: RX parser to responder (``rxreq``), header then payload
     Header stream ``rxreq_hdr``: ``valid``, ``ready``, ``qpn[QPN_W]``, ``opcode[8]``,
     ``psn[24]``, ``ack_req``, ``solicited``, ``msn[24]``, ``raddr[64]``, ``key[32]``,
@@ -296,7 +321,9 @@ off in ``omr_top`` until that is built)
     writes never lose another unit's update; a unit with several requests in flight for one QP
     keeps its own read-modify-write sequence consistent.
 
-DMA read client ``i`` (``rd``): descriptor cache, context cache, TX frame builder (gather)
+DMA read client ``i`` (``rd``): 0 descriptor cache, 1 context cache, 2 TX frame builder
+(request gather), 3 requester ACK handling (WQE re-read), 4 responder (receive WQE fetch), 5 TX
+frame builder (read-response gather)
     Request ``rd_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]`` (1 to 4096 bytes),
     ``tag[8]``.
     Data ``rd_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``

@@ -19,6 +19,7 @@ Omaha-RNIC
    units/txb
    units/rxp
    units/resp
+   units/rdrsp
    units/ack
    units/cmpl
    units/regs

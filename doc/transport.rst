@@ -146,6 +146,86 @@ boundaries with ACKs first, read responses second, requests last, and keeps requ
 a separate part of its packet buffer; the RX parser queues ACK/response frames separately from
 request frames.
 
+RDMA Read
+---------
+
+The responder side is built (the read-request table, :doc:`units/rdrsp`); the requester side
+(the segmenter's Read request, the checks and scatter of the responses, the Read's CQE) is
+specified here and not yet built.
+
+Request. A Read WQE sends one ``READ_REQ`` packet per message: no payload, PSN ``p``, the
+remote start address (48 bits used), the remote key, the message length ``L`` (0 to 2^31
+bytes) and the requester's MSN; the ack-request bit is ignored by the responder.
+
+Response count. ``n = 1`` when ``L = 0``, else ``n = ceil(L / MTU)``, with the MTU of the QP
+context (both ends of a connection use the same MTU code). The Read occupies the PSNs ``p`` to
+``p + n - 1``: the requester's next request after it has PSN ``p + n``, and the ACK handling
+counts the Read's span as ``n`` PSNs.
+
+Responder, accepted Read (a ``READ_REQ`` at ``e`` that passes the checks of Refused requests,
+below, with room in the read-request table):
+
+- ``e`` advances by ``n`` (``e := e + n mod 2^24``), ``rmsn`` increments by one, ``nak_sent``
+  and the refused flag clear, the open message stays none; ``ack_pend`` is unchanged and no ACK
+  is requested for the Read itself: its response acknowledges it. Under selective repeat the
+  bitmap shifts by ``n`` (cleared when ``n >= 128``); packets placed out of order after a Read
+  that was still missing are not absorbed into ``e`` (Not built and known weak, below).
+- The Read is recorded in the read-request table: QPN, ``p``, ``n``, start address, ``L``, the
+  MSN to send (``rmsn`` after the increment), the MTU code and the destination bundle.
+- Response packets ``i = 0 .. n - 1`` carry PSN ``p + i`` and the opcode ``READ_RESP_ONLY``
+  when ``n = 1``, else ``READ_RESP_FIRST`` (``i = 0``), ``READ_RESP_MIDDLE``, ``READ_RESP_LAST``
+  (``i = n - 1``). Packet ``i`` carries bytes ``i x MTU`` up to ``min(L, (i + 1) x MTU)`` of the
+  data at the start address (first and middle packets exactly one MTU; a zero-length Read is one
+  ``READ_RESP_ONLY`` with no payload). Header fields: remote address = the packet's byte offset
+  ``i x MTU``, length = ``L``, MSN as recorded, key 0, immediate 0, flags 0, syndrome 0.
+- The responder hands response packets to the TX frame builder in PSN order, Read by Read in the
+  order of the table's send queue (below); a restart (duplicate Read) is the only case where a
+  PSN goes backwards.
+
+Read responses and ACKs. The TX frame builder sends ACKs before read responses, so an ACK with a
+PSN at or past ``p`` can reach the requester before the Read's response packets. Rules for the
+requester: an ACK acknowledges request packets only; a Read WQE completes only when its last
+response packet (PSN ``p + n - 1``) has arrived and its scatter writes have their responses, and
+the WQEs after it complete in order after it. The first response packet of a Read acknowledges
+every request packet before ``p``. Response packets are checked against the requester's
+expected response PSN: one before it is a duplicate (discarded), one after it means lost
+response packets (implied NAK: the requester sends the Read again from its expected response
+PSN, with the address and length of the rest of the message).
+
+Table full. A Read at ``e`` that passes the checks when the read-request table has no room is
+answered with an RNR NAK (kind 0b001, value ``min_rnr`` of the context, PSN ``e``), exactly like a
+missing receive WQE: nothing is recorded, ``e`` and ``rmsn`` stay, ``ack_pend`` clears, and the
+requester retries after the RNR timer. The table has no room when any of the next
+``RRT_MARGIN`` (6) entries in ring order is still queued or being sent (the margin covers the Reads
+between the responder's decision and the table write); the responder never waits for the table.
+
+Duplicate Read. A ``READ_REQ`` with PSN ``q`` before ``e`` (PSN arithmetic) is not acknowledged;
+it is handed to the read-request table, which looks for an entry of the QP whose range ``p`` to
+``p + n - 1`` holds ``q``:
+
+- Found, response already sent (the entry is idle): the entry is queued again at the tail of
+  the send queue and sends packets ``q`` to ``p + n - 1`` in order.
+- Found, response queued and not started: it starts at ``min(start, q)``.
+- Found, response being sent, ``m`` the next packet not yet handed to the TX frame builder: if
+  ``q >= m`` nothing changes (packet ``q`` is still to come, in order); if ``q < m`` the
+  response restarts at ``q`` after the packet being handed out: packets ``q`` to ``m - 1`` are
+  sent again, after their first copies, then the rest once. So every packet from ``q`` to the
+  end is sent after the duplicate arrived, none is lost, and each pass is in PSN order.
+- The duplicate's own address and length fields are not used: the table's are (the packet at
+  ``q`` has offset ``(q - p) x MTU``).
+- Not found (the entry was reused by a later Read, ``q`` was never the PSN range of an accepted
+  Read, or the entry is among the next ``RRT_MARGIN`` entries in ring order and about to be
+  reused): no response; the read-request table counts it (event). The requester's retransmit
+  timer and retry limit cover it.
+
+Ordering in the table. Entries are allocated in ring order and never freed early: an entry whose
+response has been sent stays available to duplicates until the ring comes back to it. The send
+queue holds the entries to send, one at a time, in the order they were queued: a new Read's
+response follows every response queued before it, of any QP; a duplicate whose entry is idle
+is queued behind them, so a QP's replayed Read may be answered after the response of a later
+Read of the same QP (the requester discards that one as beyond its expected response PSN and
+replays the later Read in turn, as Go-Back-N does).
+
 Retransmission (specified, not yet built)
 -----------------------------------------
 
@@ -226,24 +306,25 @@ arithmetic, above), in this order; the first failing check decides the NAK:
 ==== ================================================================== =====================
 Step Refused when                                                       NAK (syndrome)
 ==== ================================================================== =====================
-1    Opcode not served: Send and Read request opcodes (not yet built)   invalid request 0x61
+1    Opcode not served: Send opcodes (not yet built)                    invalid request 0x61
 2    Opcode sequence against the QP's open message (below): a middle    invalid request 0x61
-     or last packet with no message open; a first or only packet while
-     a message is open; a Write packet while a Send message is open or
-     a Send packet while a Write message is open
+     or last packet with no message open; a first or only packet or a
+     Read request while a message is open; a Write packet while a Send
+     message is open or a Send packet while a Write message is open
 3    Payload longer than the QP's MTU (128 << ``mtu`` code of context   invalid request 0x61
      word 0), any opcode; a first or middle packet whose payload is not
-     exactly one MTU
+     exactly one MTU; a Read request with a payload
 4    Message length (the header's ``length`` field ``L``, bytes ``r``   invalid request 0x61
      already received of the open message, 0 when none is open): ``L``
      above 2^31; a first or middle packet with ``r`` + MTU above ``L``;
      a last packet with ``r`` + payload not equal to ``L``; an only
      packet with a payload not equal to ``L``; for Send, an offset (the
      remote address field) not equal to ``r``
-5    Remote address (Write packet with payload): bits 63:48 of the      remote access error
-     remote address not zero, or the address plus the payload length    0x62
-     beyond 2^48 (the block's address space is 48 bits; until the key
-     unit checks bounds this is the only address check)
+5    Remote address (Write packet with payload; Read request with       remote access error
+     ``L`` > 0): bits 63:48 of the remote address not zero, or the       0x62
+     address plus the payload length (``L`` for a Read) beyond 2^48
+     (the block's address space is 48 bits; until the key unit checks
+     bounds this is the only address check)
 ==== ================================================================== =====================
 
 Steps 2 to 5 apply to packets at the expected PSN ``e``. A duplicate is not checked (it is not

@@ -1,0 +1,161 @@
+RDMA Read responder
+===================
+
+The RDMA Read responder (``rtl/rdrsp``, top module ``omr_rdrsp``) holds the read-request table
+and segments the read responses. The responder hands it every accepted and every duplicate
+``READ_REQ`` on the ``rdreq`` stream; it records accepted Reads in the table, looks duplicates
+up in it, and hands one packet command and one gather slice per response packet to the TX frame
+builder's read-response input (``rdrsp``, ``rdrsp_slice``). The TX frame builder gathers the
+payload through its own read-response gather port (DMA read client 5, ``OMR_DMA_RD_RDRSP``) into
+the read-response ring of its packet buffer, so the data never passes through this unit. The
+rules it implements are in :doc:`../transport` (RDMA Read).
+
+The requester side of Read (the segmenter's ``READ_REQ``, the checks and scatter of the
+responses, implied NAK detection, the Read's CQE) is not built.
+
+Modules
+-------
+
+======================== ======================================================================
+Module                   Function
+======================== ======================================================================
+``omr_rdrsp``            top: input FIFO, table control (allocation, duplicate look-up, send
+                         queue), entry RAM, QPN tags, room signal, events
+``omr_rdrsp_seg``        response segmentation: the entry being sent, packet commands and
+                         slices to the TX frame builder, restarts
+======================== ======================================================================
+
+Parameters
+----------
+
+``QPN_W`` (14 / 6), ``ENTRIES`` (``RRT_ENTRIES``: 256 / 16, enclosure-100g / boot-25g; the
+requirements give 256; boot-25g's 16 is chosen, a quarter of its 64 QPs), ``MARGIN`` (6, the
+room margin, below). ``ENTRIES`` is a power of two from 8 to 1,024 and at least
+``2 x MARGIN``; checked at elaboration.
+
+Ports
+-----
+
+=================================== =============================================================
+Group                               Ports
+=================================== =============================================================
+clock, reset                        ``clk``, ``rst``
+Read requests from the responder    ``s_rdreq_valid``, ``s_rdreq_ready``, ``s_rdreq_dup``
+(``rdreq``)                         (1: duplicate), ``s_rdreq_qpn[QPN_W]``, ``s_rdreq_psn[24]``,
+                                    ``s_rdreq_cnt[24]`` (response count ``n``),
+                                    ``s_rdreq_addr[48]``, ``s_rdreq_len[32]``,
+                                    ``s_rdreq_msn[24]``, ``s_rdreq_mtu[3]`` (MTU code), and the
+                                    destination bundle ``s_rdreq_dmac[48]``, ``dip[32]``,
+                                    ``vlan_en``, ``vlan_tci[16]``, ``rqpn[24]``, ``sport[16]``
+                                    (the final source port), ``dscp[6]``
+table room (to the responder)       ``rdreq_room``: level, registered; 1 when a new Read decided
+                                    now is sure to find its entry
+read-response commands (to the TX   ``m_rdrsp_valid``, ``ready``, ``qpn``, ``opcode[8]``,
+frame builder, ``rdrsp``)           ``psn[24]``, ``ack_req``, ``solicited``, ``msn[24]``,
+                                    ``raddr[64]``, ``rkey[32]``, ``msg_len[32]``, ``imm[32]``,
+                                    ``payload_len[13]``, ``nslices[5]`` and the destination
+                                    bundle (the ``pkt`` fields of :doc:`../architecture`)
+read-response slices                ``m_rdrsp_slice_valid``, ``ready``, ``addr[48]``,
+(``rdrsp_slice``)                   ``len[13]``, ``last``
+events                              ``evt[4]``: 0 Read recorded, 1 duplicate answered (queued
+                                    or restarted), 2 duplicate not found (dropped), 3 response
+                                    packet handed out
+=================================== =============================================================
+
+``rdreq`` is a push stream: ``s_rdreq_ready`` is the input FIFO's registered ready and does not
+depend on ``s_rdreq_valid``; the responder raises valid only in the cycle it retires the packet
+with ready high, so the transfer happens in that cycle.
+
+``rdreq`` fields. New Read (``dup`` 0): everything as above; ``cnt`` is ``n`` (Transport, RDMA
+Read), ``msn`` the responder's ``rmsn`` after the Read. Duplicate (``dup`` 1): ``qpn`` and
+``psn`` (``q``) are used; the other fields are ignored.
+
+Read-request table
+------------------
+
+* Entry RAM (``omr_ram_1r1w``, ``ENTRIES`` words): QPN, first PSN ``p``, ``n - 1``, start address,
+  ``L``, MSN, MTU code, destination bundle (the record is written once, at allocation).
+* Start RAM (``omr_ram_1r1w``, ``ENTRIES`` x 24): the packet index a queued entry starts at.
+* QPN tags and a valid bit per entry in flops (the duplicate look-up compares all of them in one
+  cycle), a queued bit per entry in flops.
+* Send queue: ``omr_fifo_sync`` of entry indices, ``ENTRIES`` deep (each entry is queued at most
+  once at a time).
+
+Entries are allocated at the allocation pointer in ring order. An entry is *busy* while it is
+queued or being sent. A new Read takes the entry at the pointer, which is never busy: the room
+signal is 1 only when none of the ``MARGIN`` entries from the pointer is busy, and a duplicate
+that hits one of those ``MARGIN`` entries is dropped instead of making it busy again. The margin
+covers the Reads decided with room 1 that are not yet allocated (the responder's P3 and P4, the
+two-entry input FIFO, one cycle of the room register's lag). So a new Read never waits for the
+TX side, and RX never waits on TX.
+
+Table control
+-------------
+
+One operation at a time, from the input FIFO (priority) or the send queue:
+
+* **New Read** (1 cycle): writes the entry and start 0, sets the tag and the queued bit, pushes
+  the index to the send queue, advances the pointer.
+* **Duplicate** (2 + 2 per candidate cycles): compares the QPN with every valid tag (registered
+  match vector); then for each candidate, lowest index first, reads the entry and the start RAM
+  and checks ``(q - p) mod 2^24 <= n - 1``. On a hit with offset ``k = q - p``: the entry being
+  sent gets a restart request at ``k`` when ``k`` is before its next packet; a queued entry gets
+  start ``min(start, k)``; an idle entry gets start ``k``, its queued bit, and a send-queue push.
+  A hit inside the margin, or no hit after the last candidate, drops the duplicate (event 2).
+* **Start** (2 cycles, when the segmentation engine is idle and the send queue is not empty):
+  pops an index, reads the entry and the start RAM, clears the queued bit and loads the engine.
+
+Operations are serialized, so the start RAM is never read and written for one entry at the same
+time by two operations, and a restart request always names the entry that the engine is
+sending.
+
+Segmentation
+------------
+
+``omr_rdrsp_seg`` holds the record of the entry being sent and the running values of the next
+packet: index ``m``, PSN ``p + m``, DRAM address, byte offset and bytes left. Loading at packet
+``s`` takes two cycles (offset ``s << (7 + mtu)``, then address and bytes left). Each packet is
+one command on ``rdrsp`` and, when it has payload, one slice on ``rdrsp_slice`` (address, length
+``min(MTU, bytes left)``, ``last`` 1): the two handshakes are independent and the packet is done
+when both have happened. The running values then step by one MTU. A restart request is applied
+between packets (never between a packet's command and its slice): the engine loads at ``k``
+instead of stepping, also when the packet just handed out was the last one.
+
+Latency and throughput
+----------------------
+
+* ``rdreq`` to the first response command: 2 cycles into the FIFO and table, 3 to start, 2 to
+  load: about 7 cycles with the engine idle.
+* One response packet per cycle when the TX frame builder takes one per cycle (it takes about
+  one per three cycles for small packets).
+* New Reads: one per cycle; duplicates: 2 + 2 per candidate entry of the QP.
+
+Hazards
+-------
+
+* The entry RAM's same-address read and write cannot coincide: a new Read writes an entry that is
+  not busy and not in the margin (no start or duplicate reads it usefully; a duplicate that
+  reads it in the same cycle is dropped as in the margin).
+* An entry reused by a later Read: its tag and record change at once; a duplicate of the old
+  Read then misses (dropped).
+
+Not built and known weak
+------------------------
+
+* The responder's QP error path, keys and address bounds are not checked beyond the 48-bit
+  address (as for Writes).
+* A duplicate's look-up walks the candidate entries of its QP one by one (2 cycles each); new
+  Reads behind it in the input FIFO wait meanwhile (the responder's P4 then waits for
+  ``s_rdreq_ready``): a wait on the table, not on TX.
+* An entry left from an earlier life of a QPN (the QP destroyed and created again) can answer a
+  duplicate whose PSN falls in its range.
+* Selective repeat with Reads: packets placed out of order after a Read that was still missing
+  are not absorbed when it arrives (Transport, RDMA Read).
+* Read responses are gathered through a reorder-buffer share of 1/16 (1 KB at enclosure-100g,
+  256 bytes at boot-25g; :doc:`dma`): at 200 cycles of memory latency that bounds the
+  read-response bandwidth to about 2 GB/s at enclosure-100g.
+
+What was run
+------------
+
+Written before the RTL; updated with the runs at the end of this document's history.
