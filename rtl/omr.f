@@ -78,6 +78,8 @@ rtl/resp/omr_resp_place.v
 rtl/resp/omr_resp_psn.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_responder.v
+rtl/rdrsp/omr_rdrsp_seg.v
+rtl/rdrsp/omr_rdrsp.v
 rtl/ack/omr_ack_handler.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v

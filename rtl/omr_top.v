@@ -126,7 +126,15 @@ module omr_top #(
     localparam integer DESC_SLOTS = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam integer MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
-    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
+    // boot-25g: 4 KB, not the requirements' 2 KB, so that each of the six read clients' shares
+    // (sixteenths) holds at least 256 bytes (the DMA engine document, reorder-buffer sizing)
+    localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 4096);
+    // Read reorder-buffer shares in sixteenths, client c at [5c +: 5]: descriptor 2, context 1,
+    // request gather 10, ACK handling 1, receive WQE 1, read-response gather 1
+    localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE = {5'd1, 5'd1, 5'd1, 5'd10, 5'd1, 5'd2};
+    // Read arbitration weights, client c at [4c +: 4]: the gathers 2, the others 1
+    localparam [`OMR_DMA_NUM_RD*4-1:0] RD_WEIGHTS = 24'h211211;
+    localparam integer RRT_ENTRIES = `OMR_CFG_SEL(CONFIG, 256, 16);
     localparam integer TXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 32768, 4096);
     localparam integer RXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 65536, 8192);
     localparam integer MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
@@ -223,11 +231,13 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_ack;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_cmpl;
     wire [ `OMR_EVT_UNIT_W-1:0] evt_regs;
+    wire [`OMR_EVT_RDRSP_W-1:0] evt_rdrsp;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 104 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 108 to 127 are unused.
     assign events = {
-        24'd0,
+        20'd0,
+        evt_rdrsp,
         evt_resp_ext,
         evt_rxp_ext,
         evt_regs,
@@ -470,10 +480,77 @@ module omr_top #(
     assign ctx_req_tag[`OMR_CTXC_CMPL*CTAG+:CTAG]   = {CTAG{1'b0}};
     assign ctx_rsp_ready[`OMR_CTXC_CMPL]            = 1'b1;
 
-    // The TX frame builder's read-response path is fed by the responder once RDMA Read is
-    // built; until then it carries no command.
+    // Read DMA clients not yet built on this branch (ACK handling WQE re-read, receive WQE
+    // fetch): they never request and take every beat.
+    assign rd_req_valid[`OMR_DMA_RD_ACK]            = 1'b0;
+    assign rd_req_addr[`OMR_DMA_RD_ACK*AW+:AW]      = {AW{1'b0}};
+    assign rd_req_len[`OMR_DMA_RD_ACK*LW+:LW]       = {LW{1'b0}};
+    assign rd_req_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]   = {DTAG{1'b0}};
+    assign rd_data_ready[`OMR_DMA_RD_ACK]           = 1'b1;
+    assign rd_req_valid[`OMR_DMA_RD_RWQE]           = 1'b0;
+    assign rd_req_addr[`OMR_DMA_RD_RWQE*AW+:AW]     = {AW{1'b0}};
+    assign rd_req_len[`OMR_DMA_RD_RWQE*LW+:LW]      = {LW{1'b0}};
+    assign rd_req_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG]  = {DTAG{1'b0}};
+    assign rd_data_ready[`OMR_DMA_RD_RWQE]          = 1'b1;
+    wire unused_rd_tied = &{1'b0,
+                            rd_req_ready[`OMR_DMA_RD_ACK],
+                            rd_data_valid[`OMR_DMA_RD_ACK],
+                            rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W],
+                            rd_data_last[`OMR_DMA_RD_ACK],
+                            rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG],
+                            rd_data_err[`OMR_DMA_RD_ACK],
+                            rd_req_ready[`OMR_DMA_RD_RWQE],
+                            rd_data_valid[`OMR_DMA_RD_RWQE],
+                            rd_data_data[`OMR_DMA_RD_RWQE*DATA_W+:DATA_W],
+                            rd_data_last[`OMR_DMA_RD_RWQE],
+                            rd_data_tag[`OMR_DMA_RD_RWQE*DTAG+:DTAG],
+                            rd_data_err[`OMR_DMA_RD_RWQE]};
+
+    // RDMA Read: responder to read-request table (rdreq), table to TX frame builder (rdrsp)
+    wire rdreq_valid;
+    wire rdreq_ready;
+    wire rdreq_dup;
+    wire [QPN_W-1:0] rdreq_qpn;
+    wire [23:0] rdreq_psn;
+    wire [23:0] rdreq_cnt;
+    wire [AW-1:0] rdreq_addr;
+    wire [31:0] rdreq_len;
+    wire [23:0] rdreq_msn;
+    wire [2:0] rdreq_mtu;
+    wire [47:0] rdreq_dmac;
+    wire [31:0] rdreq_dip;
+    wire rdreq_vlan_en;
+    wire [15:0] rdreq_vlan_tci;
+    wire [23:0] rdreq_rqpn;
+    wire [15:0] rdreq_sport;
+    wire [5:0] rdreq_dscp;
+    wire rdreq_room;
+    wire rdrsp_valid;
     wire rdrsp_ready;
+    wire [QPN_W-1:0] rdrsp_qpn;
+    wire [7:0] rdrsp_opcode;
+    wire [23:0] rdrsp_psn;
+    wire rdrsp_ack_req;
+    wire rdrsp_solicited;
+    wire [23:0] rdrsp_msn;
+    wire [63:0] rdrsp_raddr;
+    wire [31:0] rdrsp_rkey;
+    wire [31:0] rdrsp_msg_len;
+    wire [31:0] rdrsp_imm;
+    wire [`OMR_PKT_LEN_W-1:0] rdrsp_payload_len;
+    wire [4:0] rdrsp_nslices;
+    wire [47:0] rdrsp_dmac;
+    wire [31:0] rdrsp_dip;
+    wire rdrsp_vlan_en;
+    wire [15:0] rdrsp_vlan_tci;
+    wire [23:0] rdrsp_rqpn;
+    wire [15:0] rdrsp_sport;
+    wire [5:0] rdrsp_dscp;
+    wire rdrsp_slice_valid;
     wire rdrsp_slice_ready;
+    wire [AW-1:0] rdrsp_slice_addr;
+    wire [LW-1:0] rdrsp_slice_len;
+    wire rdrsp_slice_last;
 
     // -----------------------------------------------------------------------------------------
     // Register file: AXI4-Lite, configuration, doorbells, QP and CQ setup, counters
@@ -872,6 +949,8 @@ module omr_top #(
         .RD_ROB_BYTES(RD_ROB_BYTES),
         .NUM_RD      (NRD),
         .NUM_WR      (NWR),
+        .RD_SHARE    (RD_SHARE),
+        .RD_WEIGHTS  (RD_WEIGHTS),
         .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
     ) u_dma (
         .clk             (core_clk),
@@ -989,33 +1068,33 @@ module omr_top #(
         .s_slice_addr       (slice_addr),
         .s_slice_len        (slice_len),
         .s_slice_last       (slice_last),
-        // Read responses (RDMA Read is not built yet: no command)
-        .s_rdrsp_valid      (1'b0),
+        // Read responses from the RDMA Read responder
+        .s_rdrsp_valid      (rdrsp_valid),
         .s_rdrsp_ready      (rdrsp_ready),
-        .s_rdrsp_qpn        ({QPN_W{1'b0}}),
-        .s_rdrsp_opcode     (8'd0),
-        .s_rdrsp_psn        (24'd0),
-        .s_rdrsp_ack_req    (1'b0),
-        .s_rdrsp_solicited  (1'b0),
-        .s_rdrsp_msn        (24'd0),
-        .s_rdrsp_raddr      (64'd0),
-        .s_rdrsp_rkey       (32'd0),
-        .s_rdrsp_msg_len    (32'd0),
-        .s_rdrsp_imm        (32'd0),
-        .s_rdrsp_payload_len({`OMR_PKT_LEN_W{1'b0}}),
-        .s_rdrsp_nslices    (5'd0),
-        .s_rdrsp_dmac       (48'd0),
-        .s_rdrsp_dip        (32'd0),
-        .s_rdrsp_vlan_en    (1'b0),
-        .s_rdrsp_vlan_tci   (16'd0),
-        .s_rdrsp_rqpn       (24'd0),
-        .s_rdrsp_sport      (16'd0),
-        .s_rdrsp_dscp       (6'd0),
-        .s_rdrsp_slice_valid(1'b0),
+        .s_rdrsp_qpn        (rdrsp_qpn),
+        .s_rdrsp_opcode     (rdrsp_opcode),
+        .s_rdrsp_psn        (rdrsp_psn),
+        .s_rdrsp_ack_req    (rdrsp_ack_req),
+        .s_rdrsp_solicited  (rdrsp_solicited),
+        .s_rdrsp_msn        (rdrsp_msn),
+        .s_rdrsp_raddr      (rdrsp_raddr),
+        .s_rdrsp_rkey       (rdrsp_rkey),
+        .s_rdrsp_msg_len    (rdrsp_msg_len),
+        .s_rdrsp_imm        (rdrsp_imm),
+        .s_rdrsp_payload_len(rdrsp_payload_len),
+        .s_rdrsp_nslices    (rdrsp_nslices),
+        .s_rdrsp_dmac       (rdrsp_dmac),
+        .s_rdrsp_dip        (rdrsp_dip),
+        .s_rdrsp_vlan_en    (rdrsp_vlan_en),
+        .s_rdrsp_vlan_tci   (rdrsp_vlan_tci),
+        .s_rdrsp_rqpn       (rdrsp_rqpn),
+        .s_rdrsp_sport      (rdrsp_sport),
+        .s_rdrsp_dscp       (rdrsp_dscp),
+        .s_rdrsp_slice_valid(rdrsp_slice_valid),
         .s_rdrsp_slice_ready(rdrsp_slice_ready),
-        .s_rdrsp_slice_addr ({AW{1'b0}}),
-        .s_rdrsp_slice_len  ({LW{1'b0}}),
-        .s_rdrsp_slice_last (1'b0),
+        .s_rdrsp_slice_addr (rdrsp_slice_addr),
+        .s_rdrsp_slice_len  (rdrsp_slice_len),
+        .s_rdrsp_slice_last (rdrsp_slice_last),
         // ACK requests from the responder
         .s_ackq_valid       (ackq_valid),
         .s_ackq_ready       (ackq_ready),
@@ -1042,6 +1121,18 @@ module omr_top #(
         .s_rd_data_last     (rd_data_last[`OMR_DMA_RD_GATHER]),
         .s_rd_data_tag      (rd_data_tag[`OMR_DMA_RD_GATHER*DTAG+:DTAG]),
         .s_rd_data_err      (rd_data_err[`OMR_DMA_RD_GATHER]),
+        // DMA read client: read-response gather
+        .m_rsp_rd_req_valid (rd_req_valid[`OMR_DMA_RD_RDRSP]),
+        .m_rsp_rd_req_ready (rd_req_ready[`OMR_DMA_RD_RDRSP]),
+        .m_rsp_rd_req_addr  (rd_req_addr[`OMR_DMA_RD_RDRSP*AW+:AW]),
+        .m_rsp_rd_req_len   (rd_req_len[`OMR_DMA_RD_RDRSP*LW+:LW]),
+        .m_rsp_rd_req_tag   (rd_req_tag[`OMR_DMA_RD_RDRSP*DTAG+:DTAG]),
+        .s_rsp_rd_data_valid(rd_data_valid[`OMR_DMA_RD_RDRSP]),
+        .s_rsp_rd_data_ready(rd_data_ready[`OMR_DMA_RD_RDRSP]),
+        .s_rsp_rd_data_data (rd_data_data[`OMR_DMA_RD_RDRSP*DATA_W+:DATA_W]),
+        .s_rsp_rd_data_last (rd_data_last[`OMR_DMA_RD_RDRSP]),
+        .s_rsp_rd_data_tag  (rd_data_tag[`OMR_DMA_RD_RDRSP*DTAG+:DTAG]),
+        .s_rsp_rd_data_err  (rd_data_err[`OMR_DMA_RD_RDRSP]),
         // AXI4-Stream TX to the MAC (mac_clk)
         .m_axis_tx_tdata    (m_axis_tx_tdata),
         .m_axis_tx_tkeep    (m_axis_tx_tkeep),
@@ -1225,12 +1316,90 @@ module omr_top #(
         .m_rcqe_flags           (rcqe_flags),
         .m_rcqe_wqe_idx         (rcqe_wqe_idx),
         .m_rcqe_wait_seq        (rcqe_wait_seq),
+        // Read requests to the read-request table
+        .m_rdreq_valid          (rdreq_valid),
+        .m_rdreq_ready          (rdreq_ready),
+        .m_rdreq_dup            (rdreq_dup),
+        .m_rdreq_qpn            (rdreq_qpn),
+        .m_rdreq_psn            (rdreq_psn),
+        .m_rdreq_cnt            (rdreq_cnt),
+        .m_rdreq_addr           (rdreq_addr),
+        .m_rdreq_len            (rdreq_len),
+        .m_rdreq_msn            (rdreq_msn),
+        .m_rdreq_mtu            (rdreq_mtu),
+        .m_rdreq_dmac           (rdreq_dmac),
+        .m_rdreq_dip            (rdreq_dip),
+        .m_rdreq_vlan_en        (rdreq_vlan_en),
+        .m_rdreq_vlan_tci       (rdreq_vlan_tci),
+        .m_rdreq_rqpn           (rdreq_rqpn),
+        .m_rdreq_sport          (rdreq_sport),
+        .m_rdreq_dscp           (rdreq_dscp),
+        .rdreq_room             (rdreq_room),
         // QP-state drop report and events
         .m_qps_drop_valid       (resp_qps_drop_valid),
         .m_qps_drop_qpn         (resp_qps_drop_qpn),
         .m_qps_drop_reason      (resp_qps_drop_reason),
         .evt                    (evt_resp),
         .evt_ext                (evt_resp_ext)
+    );
+
+    // -----------------------------------------------------------------------------------------
+    // RDMA Read responder: read-request table and response segmentation
+    // -----------------------------------------------------------------------------------------
+    omr_rdrsp #(
+        .QPN_W  (QPN_W),
+        .ENTRIES(RRT_ENTRIES)
+    ) u_rdrsp (
+        .clk                (core_clk),
+        .rst                (core_rst),
+        // Read requests from the responder
+        .s_rdreq_valid      (rdreq_valid),
+        .s_rdreq_ready      (rdreq_ready),
+        .s_rdreq_dup        (rdreq_dup),
+        .s_rdreq_qpn        (rdreq_qpn),
+        .s_rdreq_psn        (rdreq_psn),
+        .s_rdreq_cnt        (rdreq_cnt),
+        .s_rdreq_addr       (rdreq_addr),
+        .s_rdreq_len        (rdreq_len),
+        .s_rdreq_msn        (rdreq_msn),
+        .s_rdreq_mtu        (rdreq_mtu),
+        .s_rdreq_dmac       (rdreq_dmac),
+        .s_rdreq_dip        (rdreq_dip),
+        .s_rdreq_vlan_en    (rdreq_vlan_en),
+        .s_rdreq_vlan_tci   (rdreq_vlan_tci),
+        .s_rdreq_rqpn       (rdreq_rqpn),
+        .s_rdreq_sport      (rdreq_sport),
+        .s_rdreq_dscp       (rdreq_dscp),
+        .rdreq_room         (rdreq_room),
+        // Read-response packets to the TX frame builder
+        .m_rdrsp_valid      (rdrsp_valid),
+        .m_rdrsp_ready      (rdrsp_ready),
+        .m_rdrsp_qpn        (rdrsp_qpn),
+        .m_rdrsp_opcode     (rdrsp_opcode),
+        .m_rdrsp_psn        (rdrsp_psn),
+        .m_rdrsp_ack_req    (rdrsp_ack_req),
+        .m_rdrsp_solicited  (rdrsp_solicited),
+        .m_rdrsp_msn        (rdrsp_msn),
+        .m_rdrsp_raddr      (rdrsp_raddr),
+        .m_rdrsp_rkey       (rdrsp_rkey),
+        .m_rdrsp_msg_len    (rdrsp_msg_len),
+        .m_rdrsp_imm        (rdrsp_imm),
+        .m_rdrsp_payload_len(rdrsp_payload_len),
+        .m_rdrsp_nslices    (rdrsp_nslices),
+        .m_rdrsp_dmac       (rdrsp_dmac),
+        .m_rdrsp_dip        (rdrsp_dip),
+        .m_rdrsp_vlan_en    (rdrsp_vlan_en),
+        .m_rdrsp_vlan_tci   (rdrsp_vlan_tci),
+        .m_rdrsp_rqpn       (rdrsp_rqpn),
+        .m_rdrsp_sport      (rdrsp_sport),
+        .m_rdrsp_dscp       (rdrsp_dscp),
+        .m_rdrsp_slice_valid(rdrsp_slice_valid),
+        .m_rdrsp_slice_ready(rdrsp_slice_ready),
+        .m_rdrsp_slice_addr (rdrsp_slice_addr),
+        .m_rdrsp_slice_len  (rdrsp_slice_len),
+        .m_rdrsp_slice_last (rdrsp_slice_last),
+        // Events
+        .evt                (evt_rdrsp)
     );
 
     // -----------------------------------------------------------------------------------------

@@ -1,9 +1,9 @@
 // omr_tx_builder_chk: bound checker of omr_tx_builder. MAC side (mac_clk): tvalid held and the
 // beat stable until tready; tkeep all ones except on the last beat, where it is a run of ones from
 // byte 0; tuser only on the terminating beat of a frame cut by a core reset. Core side: input
-// handshakes (pkt, slice, rdrsp, rdrsp_slice, ackq, rd_data) held until taken; rd_req held until
-// taken. Command contract: payload_len <= MAX_MTU, no slices
-// exactly for a zero-length payload, slice lengths 1..4096 adding up to payload_len with last on
+// handshakes (pkt, slice, rdrsp, rdrsp_slice, ackq, rd_data, rsp_rd_data) held until taken; rd_req
+// and rsp_rd_req held until taken. Command contract: payload_len <= MAX_MTU, no slices exactly for
+// a zero-length payload, slice lengths 1..4096 adding up to payload_len with last on
 // the final slice of each packet.
 `default_nettype none
 
@@ -51,6 +51,15 @@ module omr_tx_builder_chk #(
     input wire                s_rd_data_ready,
     input wire [  DATA_W-1:0] s_rd_data_data,
     input wire                s_rd_data_last,
+    input wire                m_rsp_rd_req_valid,
+    input wire                m_rsp_rd_req_ready,
+    input wire [        47:0] m_rsp_rd_req_addr,
+    input wire [        12:0] m_rsp_rd_req_len,
+    input wire [         7:0] m_rsp_rd_req_tag,
+    input wire                s_rsp_rd_data_valid,
+    input wire                s_rsp_rd_data_ready,
+    input wire [  DATA_W-1:0] s_rsp_rd_data_data,
+    input wire                s_rsp_rd_data_last,
     input wire [  DATA_W-1:0] m_axis_tx_tdata,
     input wire [DATA_W/8-1:0] m_axis_tx_tkeep,
     input wire                m_axis_tx_tlast,
@@ -252,6 +261,27 @@ module omr_tx_builder_chk #(
     assert property (@(posedge clk) disable iff (rst)
         s_slice_valid |-> (s_slice_len >= 1) && (s_slice_len <= 4096))
     else $error("omr_tx_builder: slice length outside 1..4096");
+
+    a_rsp_rd_data_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rsp_rd_data_valid && !s_rsp_rd_data_ready |=> s_rsp_rd_data_valid &&
+        $stable(
+        {s_rsp_rd_data_data, s_rsp_rd_data_last}
+    ))
+    else $error("omr_tx_builder: rsp_rd_data changed before ready");
+
+    a_rsp_rd_req_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rsp_rd_req_valid && !m_rsp_rd_req_ready |=> m_rsp_rd_req_valid &&
+        $stable(
+        {m_rsp_rd_req_addr, m_rsp_rd_req_len, m_rsp_rd_req_tag}
+    ))
+    else $error("omr_tx_builder: rsp_rd_req changed before ready");
+
+    a_rsp_rd_req_len :
+    assert property (@(posedge clk) disable iff (rst)
+        m_rsp_rd_req_valid |-> (m_rsp_rd_req_len >= 1) && (m_rsp_rd_req_len <= 4096))
+    else $error("omr_tx_builder: rsp_rd_req length %0d outside 1..4096", m_rsp_rd_req_len);
 
     a_rdrsp_slice_len :
     assert property (@(posedge clk) disable iff (rst)

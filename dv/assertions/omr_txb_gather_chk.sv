@@ -1,6 +1,7 @@
 // omr_txb_gather_chk: bound checker of omr_txb_gather. Credits: frame-queue entries per class and
-// writer jobs stay within their depths; a command is admitted only when its lines fit; slices are
-// issued only for an admitted packet; at most one class is admitted per cycle.
+// writer request jobs stay within their depths; a command is admitted only when its lines fit;
+// each class's slices are issued only for an admitted packet of that class; at most one class is
+// admitted per cycle.
 `default_nettype none
 
 module omr_txb_gather_chk #(
@@ -12,8 +13,7 @@ module omr_txb_gather_chk #(
     input wire                           rst,
     input wire [                    1:0] head_pop,
     input wire [                    1:0] fits,
-    input wire                           slice_issue,
-    input wire                           seq_active_reg,
+    input wire [                    1:0] slice_issue,
     input wire [$clog2(JOB_DEPTH+1)-1:0] job_cnt_reg
 );
 
@@ -25,9 +25,13 @@ module omr_txb_gather_chk #(
     assert property (@(posedge clk) disable iff (rst) (head_pop & ~fits) == 2'b00)
     else $error("omr_txb_gather: command admitted without buffer space");
 
-    a_slice_active :
-    assert property (@(posedge clk) disable iff (rst) slice_issue |-> seq_active_reg)
-    else $error("omr_txb_gather: slice issued without an admitted packet");
+    a_slice_active_req :
+    assert property (@(posedge clk) disable iff (rst) slice_issue[0] |-> g_seq[0].active_reg)
+    else $error("omr_txb_gather: request slice issued without an admitted packet");
+
+    a_slice_active_rsp :
+    assert property (@(posedge clk) disable iff (rst) slice_issue[1] |-> g_seq[1].active_reg)
+    else $error("omr_txb_gather: read-response slice issued without an admitted packet");
 
     a_job_credit :
     assert property (@(posedge clk) disable iff (rst) job_cnt_reg <= JOB_DEPTH)

@@ -1,5 +1,5 @@
-// omr_txb_writer_chk: bound checker of omr_txb_writer. Gather data is taken only while a job is
-// in its payload phase and never in a flush cycle; the join FIFOs of the checksum completion are
+// omr_txb_writer_chk: bound checker of omr_txb_writer. Gather data of each class is taken only
+// while a job of that class is in its payload phase and never in a flush cycle; the join FIFOs of the checksum completion are
 // never pushed while full.
 `default_nettype none
 
@@ -8,6 +8,9 @@ module omr_txb_writer_chk (
     input wire rst,
     input wire s_rd_data_valid,
     input wire s_rd_data_ready,
+    input wire s_rsp_rd_data_valid,
+    input wire s_rsp_rd_data_ready,
+    input wire job_rsp_reg,
     input wire flush_reg,
     input wire in_bth
 );
@@ -16,6 +19,16 @@ module omr_txb_writer_chk (
     assert property (@(posedge clk) disable iff (rst)
         s_rd_data_valid && s_rd_data_ready |-> !flush_reg && !in_bth)
     else $error("omr_txb_writer: gather beat taken outside the payload phase");
+
+    a_rsp_data_phase :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rsp_rd_data_valid && s_rsp_rd_data_ready |-> !flush_reg && !in_bth && job_rsp_reg)
+    else $error("omr_txb_writer: read-response gather beat taken outside its payload phase");
+
+    a_req_data_class :
+    assert property (@(posedge clk) disable iff (rst)
+        s_rd_data_valid && s_rd_data_ready |-> !job_rsp_reg)
+    else $error("omr_txb_writer: request gather beat taken for a read-response message");
 
     a_info_room :
     assert property (@(posedge clk) disable iff (rst)

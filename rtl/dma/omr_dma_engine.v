@@ -24,13 +24,14 @@ module omr_dma_engine #(
     parameter integer                RD_ROB_BYTES = 16384,
     parameter integer                NUM_RD       = `OMR_DMA_NUM_RD,
     parameter integer                NUM_WR       = `OMR_DMA_NUM_WR,
-    // Reorder-buffer share of read client c at [5c +: 5], in sixteenths (sum 16): descriptor 4,
-    // context 2, gather 10 (see the DMA engine document, reorder-buffer sizing)
-    parameter         [NUM_RD*5-1:0] RD_SHARE     = {5'd10, 5'd2, 5'd4},
+    // Reorder-buffer share of read client c at [5c +: 5], in sixteenths (sum 16): by default 2
+    // each and the request gather 6, which holds 256 bytes per client in a 2 KB buffer; omr_top
+    // passes its own (see the DMA engine document, reorder-buffer sizing)
+    parameter         [NUM_RD*5-1:0] RD_SHARE     = {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2},
     // Client index counted by scatter_done_seq
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
-    parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = 12'h211,
+    parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = 24'h211211,
     parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = 12'h121
 ) (
     // Clock and reset

@@ -327,10 +327,13 @@
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
 // ---------------------------------------------------------------------------------------------
-`define OMR_DMA_NUM_RD 3
+`define OMR_DMA_NUM_RD 6
 `define OMR_DMA_RD_DESC 0      // descriptor cache refills
 `define OMR_DMA_RD_CTX 1       // context cache fills
-`define OMR_DMA_RD_GATHER 2    // TX payload gather
+`define OMR_DMA_RD_GATHER 2    // TX payload gather (requests)
+`define OMR_DMA_RD_ACK 3       // requester ACK handling: WQE re-read
+`define OMR_DMA_RD_RWQE 4      // responder: receive WQE fetch
+`define OMR_DMA_RD_RDRSP 5     // TX payload gather (read responses)
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
@@ -403,6 +406,8 @@
 `define OMR_EVT_REGS_LSB 88        // 8: register file
 `define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
+`define OMR_EVT_RDRSP_LSB 104      // 4: RDMA Read responder (read-request table)
+`define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_UNIT_W 8
 

@@ -45,6 +45,9 @@ module omr_resp_psn #(
     input  wire                             s_act_ready,
     input  wire                             s_cqe_ready,
     input  wire                             s_tmr_ready,
+    // RDMA Read hand-off: room in the read-request table's input, room in the table
+    input  wire                             s_rdreq_ready,
+    input  wire                             s_rdreq_room,
     // Retire
     output wire                             m_ret_valid,
     output wire [        $clog2(SLOTS)-1:0] m_ret_slot,
@@ -71,6 +74,12 @@ module omr_resp_psn #(
     output wire [                     15:0] m_cqe_wait_seq,
     // ACK timer push (QPN is m_ret_qpn)
     output wire                             m_tmr_valid,
+    // RDMA Read hand-off (QPN m_ret_qpn, address m_act_addr, length m_cqe_byte_len, MSN
+    // m_ack_msn, MTU and destination from m_ack_ci)
+    output wire                             m_rdreq_valid,
+    output wire                             m_rdreq_dup,
+    output wire [           `OMR_PSN_W-1:0] m_rdreq_psn,
+    output wire [           `OMR_PSN_W-1:0] m_rdreq_cnt,
     // Events (single-cycle pulses at retire)
     output wire                             m_evt_inorder,
     output wire                             m_evt_dup,
@@ -239,12 +248,31 @@ module omr_resp_psn #(
     wire p2_has_data = (p2_plen != {`OMR_PKT_LEN_W{1'b0}});
     wire p2_addr_bad = p2_has_data && (p2_raddr_hi || p2_addr_end[`OMR_ADDR_W]);
 
+    // RDMA Read hand-off: checks of a READ_REQ (Transport, refused requests) and its response
+    // count n = ceil(L / MTU), 1 for L = 0 (Transport, RDMA Read)
+    wire p2_rd_open = (p2_msg == `OMR_MSG_WRITE) || (p2_msg == `OMR_MSG_SEND);
+    wire p2_rd_inv = p2_has_data || p2_len_big || p2_rd_open;
+    localparam integer RD_PAD = `OMR_ADDR_W + 1 - `OMR_MSG_LEN_W;
+    wire [`OMR_ADDR_W:0] p2_rd_end = {1'b0, p2_raddr} + {{RD_PAD{1'b0}}, p2_msg_len};
+    wire p2_rd_len0 = (p2_msg_len == {`OMR_MSG_LEN_W{1'b0}});
+    wire p2_rd_acc = !p2_rd_len0 && (p2_raddr_hi || (p2_rd_end[`OMR_ADDR_W] &&
+                                     (p2_rd_end[`OMR_ADDR_W-1:0] != {`OMR_ADDR_W{1'b0}})));
+    wire [`OMR_MSG_LEN_W:0] p2_rd_round = {1'b0, p2_msg_len} +
+        {{(`OMR_MSG_LEN_W + 1 - MTU_W) {1'b0}}, p2_mtu} - 1'b1;
+    wire [`OMR_MSG_LEN_W:0] p2_rd_quot = p2_rd_round >> (3'd7 + {1'b0, p2_mtu_code});
+    wire [`OMR_PSN_W-1:0] p2_rd_cnt = p2_rd_len0 ?
+        {{(`OMR_PSN_W - 1) {1'b0}}, 1'b1} : p2_rd_quot[`OMR_PSN_W-1:0];
+    wire [`OMR_MSG_LEN_W-`OMR_PSN_W:0] unused_rd_quot = p2_rd_quot[`OMR_MSG_LEN_W:`OMR_PSN_W];
+
     reg p3_seq_bad_reg;
     reg p3_mtu_bad_reg;
     reg p3_len_bad_reg;
     reg p3_addr_bad_reg;
     reg p3_first_reg;
     reg p3_middle_reg;
+    reg p3_rd_inv_reg;
+    reg p3_rd_acc_reg;
+    reg [`OMR_PSN_W-1:0] p3_rd_cnt_reg;
     reg [`OMR_MSG_LEN_W-1:0] p3_roff_plen_reg;
 
     reg p3_expected_reg;
@@ -273,6 +301,9 @@ module omr_resp_psn #(
             p3_first_reg     <= p2_first;
             p3_middle_reg    <= p2_middle;
             p3_roff_plen_reg <= p2_roff_plen[`OMR_MSG_LEN_W-1:0];
+            p3_rd_inv_reg    <= p2_rd_inv;
+            p3_rd_acc_reg    <= p2_rd_acc;
+            p3_rd_cnt_reg    <= p2_rd_cnt;
         end
     end
 
@@ -314,10 +345,20 @@ module omr_resp_psn #(
     // access error when only the address check fails, else invalid request.
     wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg;
     wire chk_bad = chk_inv || p3_addr_bad_reg;
-    wire k_inv = k_exp && (!s3_write_op || chk_bad);
-    wire k_inv_acc = k_exp && s3_write_op && !chk_inv && p3_addr_bad_reg;
-    wire k_rnr = k_exp && s3_write_op && !chk_bad && s3_imm && (s3_rq_ci == s3_rq_pi);
-    wire k_acc = k_exp && s3_write_op && !chk_bad && !k_rnr;
+    // RDMA Read hand-off: a READ_REQ has its own checks; accepted only with room in the table
+    // (else an RNR NAK); a duplicate READ_REQ goes to the table instead of an ACK
+    wire s3_read = (s3_op == `OMR_OP_READ_REQ);
+    wire rd_bad = p3_rd_inv_reg || p3_rd_acc_reg;
+    wire k_rd_full = k_exp && s3_read && !rd_bad && !s_rdreq_room;
+    wire k_rd_acc = k_exp && s3_read && !rd_bad && s_rdreq_room;
+    wire k_rd_dup = k_dup && s3_read;
+    wire k_dup_ack = k_dup && !s3_read;
+    wire k_inv = k_exp && (s3_read ? rd_bad : (!s3_write_op || chk_bad));
+    wire k_inv_acc = k_exp && (s3_read ? (!p3_rd_inv_reg && p3_rd_acc_reg) :
+                               (s3_write_op && !chk_inv && p3_addr_bad_reg));
+    wire k_rnr_wqe = k_exp && s3_write_op && !chk_bad && s3_imm && (s3_rq_ci == s3_rq_pi);
+    wire k_rnr = k_rnr_wqe || k_rd_full;
+    wire k_acc = k_exp && s3_write_op && !chk_bad && !k_rnr_wqe;
     // Out-of-sequence packet placed under selective repeat: not one that completes a message
     // with immediate (its CQE needs the whole message in order), not one failing its own MTU
     // or address check, and none while the QP has a refused request pending
@@ -355,6 +396,10 @@ module omr_resp_psn #(
     wire acc_ack = s3_ack_req || (acc_pend >= count_limit) || (p3_cto_reg != 8'd0);
     wire timer_on = (cfg_ack_coalesce_timer != 16'd0);
 
+    // RDMA Read hand-off: the bitmap after the Read's response PSNs (Transport, RDMA Read)
+    wire rd_cnt_big = (p3_rd_cnt_reg[`OMR_PSN_W-1:7] != {(`OMR_PSN_W - 7) {1'b0}});
+    wire [BM_W-1:0] rd_bitmap = rd_cnt_big ? {BM_W{1'b0}} : (s3_bitmap >> p3_rd_cnt_reg[6:0]);
+
     reg [RS_W-1:0] s3_rs_next;
     reg s3_write;
     reg s3_ack;
@@ -370,7 +415,7 @@ module omr_resp_psn #(
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
-        if (k_dup || k_inv || k_rnr) begin
+        if (k_dup_ack || k_inv || k_rnr) begin
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
@@ -409,6 +454,16 @@ module omr_resp_psn #(
             end
             s3_write = 1'b1;
         end
+        // RDMA Read hand-off: epsn advances by the response count, the Read is a message;
+        // ack_pend and the open message stay (the response acknowledges the Read)
+        if (k_rd_acc) begin
+            s3_rs_next[`OMR_RS_EPSN_LSB+:`OMR_PSN_W] = s3_epsn + p3_rd_cnt_reg;
+            s3_rs_next[`OMR_RS_BITMAP_LSB+:BM_W]     = rd_bitmap;
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB]         = 1'b0;
+            s3_rs_next[`OMR_RS_REFUSED_LSB]          = 1'b0;
+            s3_rs_next[`OMR_RS_RMSN_LSB+:`OMR_MSN_W] = s3_rmsn + 1'b1;
+            s3_write                                 = 1'b1;
+        end
     end
 
     // ACK/NAK decision. ACK PSN: newest in-order PSN (epsn - 1 after the update); NAK PSN: epsn.
@@ -417,7 +472,7 @@ module omr_resp_psn #(
         s3_synd    = {`OMR_SYND_KIND_ACK, 5'd0};
         s3_ack_psn = s3_epsn - 1'b1;
         s3_tmr     = 1'b0;
-        if ((k_timer && s3_rts && (s3_pend != 8'd0)) || k_dup) begin
+        if ((k_timer && s3_rts && (s3_pend != 8'd0)) || k_dup_ack) begin
             s3_ack = 1'b1;
         end
         if (k_ooo && !s3_nak_sent && !s3_refused) begin
@@ -458,6 +513,9 @@ module omr_resp_psn #(
     reg            p4_evt_state_reg;
     reg            p4_evt_ref_inv_reg;
     reg            p4_evt_ref_acc_reg;
+    reg            p4_rdreq_reg;
+    reg            p4_rdreq_dup_reg;
+    reg [    23:0] p4_rd_cnt_reg;
 
     always @(posedge clk) begin
         if (p3_adv) begin
@@ -474,12 +532,15 @@ module omr_resp_psn #(
             p4_act_reg         <= !s3_timer && s3_has_data;
             p4_cqe_reg         <= k_acc && s3_imm;
             p4_wqe_idx_reg     <= s3_rq_ci;
-            p4_evt_inorder_reg <= k_acc;
+            p4_evt_inorder_reg <= k_acc || k_rd_acc;
             p4_evt_dup_reg     <= k_dup;
             p4_evt_ooo_reg     <= k_ooo;
             p4_evt_state_reg   <= k_state;
             p4_evt_ref_inv_reg <= k_inv && !k_inv_acc;
             p4_evt_ref_acc_reg <= k_inv_acc;
+            p4_rdreq_reg       <= k_rd_acc || k_rd_dup;
+            p4_rdreq_dup_reg   <= k_rd_dup;
+            p4_rd_cnt_reg      <= p3_rd_cnt_reg;
         end
     end
 
@@ -498,7 +559,7 @@ module omr_resp_psn #(
 
     assign p4_retire = p4_valid_reg && (!p4_write_reg || s_ctx_ready) &&
                        (!ack_final || s_ack_ready) && (!p4_act_reg || s_act_ready) &&
-                       (!p4_cqe_reg || s_cqe_ready);
+                       (!p4_cqe_reg || s_cqe_ready) && (!p4_rdreq_reg || s_rdreq_ready);
 
     always @(posedge clk) begin
         if (rst) begin
@@ -543,6 +604,11 @@ module omr_resp_psn #(
     assign m_cqe_wait_seq   = plan_cnt_reg + {15'd0, p4_place_reg};
 
     assign m_tmr_valid      = p4_retire && p4_tmr_reg && s_tmr_ready;
+
+    assign m_rdreq_valid    = p4_retire && p4_rdreq_reg;
+    assign m_rdreq_dup      = p4_rdreq_dup_reg;
+    assign m_rdreq_psn      = p4_sh_reg[`OMR_SH_PSN_LSB+:`OMR_PSN_W];
+    assign m_rdreq_cnt      = p4_rd_cnt_reg;
 
     assign m_evt_inorder    = p4_retire && p4_evt_inorder_reg;
     assign m_evt_dup        = p4_retire && p4_evt_dup_reg;

@@ -9,7 +9,8 @@
 // register slice (write-backs first); that order defines which reads are stale.
 // Outputs: write-back of context words 10, 12, 13, 14 (masked, posted); ACK/NAK requests
 // (m_ackq_*, 4-entry FIFO); receive CQE requests (m_rcqe_*, 4-entry FIFO); payload placement
-// through the DMA write client (omr_resp_place), which also discards unplaced payloads.
+// through the DMA write client (omr_resp_place), which also discards unplaced payloads; accepted
+// and duplicate Read requests to the read-request table (m_rdreq_*, push at retire).
 // Latency: header accepted to ACK request valid = context read latency + 7 cycles.
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
 // packet share the context port), one per four cycles on one QP.
@@ -113,6 +114,26 @@ module omr_responder #(
     output wire [               7:0] m_rcqe_flags,
     output wire [              15:0] m_rcqe_wqe_idx,
     output wire [              15:0] m_rcqe_wait_seq,
+    // RDMA Read hand-off: Read requests to the read-request table (push stream; ready does not
+    // depend on valid) and the table's room for a new Read
+    output wire                      m_rdreq_valid,
+    input  wire                      m_rdreq_ready,
+    output wire                      m_rdreq_dup,
+    output wire [         QPN_W-1:0] m_rdreq_qpn,
+    output wire [              23:0] m_rdreq_psn,
+    output wire [              23:0] m_rdreq_cnt,
+    output wire [   `OMR_ADDR_W-1:0] m_rdreq_addr,
+    output wire [              31:0] m_rdreq_len,
+    output wire [              23:0] m_rdreq_msn,
+    output wire [               2:0] m_rdreq_mtu,
+    output wire [              47:0] m_rdreq_dmac,
+    output wire [              31:0] m_rdreq_dip,
+    output wire                      m_rdreq_vlan_en,
+    output wire [              15:0] m_rdreq_vlan_tci,
+    output wire [              23:0] m_rdreq_rqpn,
+    output wire [              15:0] m_rdreq_sport,
+    output wire [               5:0] m_rdreq_dscp,
+    input  wire                      rdreq_room,
     // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
@@ -364,6 +385,8 @@ module omr_responder #(
         .s_act_ready           (act_ready),
         .s_cqe_ready           (cqef_ready),
         .s_tmr_ready           (tmr_ready),
+        .s_rdreq_ready         (m_rdreq_ready),
+        .s_rdreq_room          (rdreq_room),
         .m_ret_valid           (ret_valid),
         .m_ret_slot            (ret_slot),
         .m_ret_write           (ret_write),
@@ -385,6 +408,10 @@ module omr_responder #(
         .m_cqe_wqe_idx         (cqe_wqe_idx),
         .m_cqe_wait_seq        (cqe_wait_seq),
         .m_tmr_valid           (tmr_push),
+        .m_rdreq_valid         (m_rdreq_valid),
+        .m_rdreq_dup           (m_rdreq_dup),
+        .m_rdreq_psn           (m_rdreq_psn),
+        .m_rdreq_cnt           (m_rdreq_cnt),
         .m_evt_inorder         (evt_inorder),
         .m_evt_dup             (evt_dup),
         .m_evt_ooo             (evt_ooo),
@@ -562,6 +589,25 @@ module omr_responder #(
     assign m_ackq_dscp     = ackq_out[0+:6];
 
     // ---------------------------------------------------------------------------------------------
+    // RDMA Read hand-off: the fields the read-request table records, from the retiring entry
+    // ---------------------------------------------------------------------------------------------
+    wire [15:0] rd_sport = ack_ci[`OMR_CI_SPORT_LSB+:16];
+    wire [15:0] rd_qpn16 = {{(16 - QPN_W) {1'b0}}, ret_qpn};
+
+    assign m_rdreq_qpn      = ret_qpn;
+    assign m_rdreq_addr     = act_addr;
+    assign m_rdreq_len      = cqe_byte_len;
+    assign m_rdreq_msn      = ack_msn;
+    assign m_rdreq_mtu      = ack_ci[`OMR_CI_MTU_LSB+:3];
+    assign m_rdreq_dmac     = ack_ci[`OMR_CI_DMAC_LSB+:48];
+    assign m_rdreq_dip      = ack_ci[`OMR_CI_DIP_LSB+:32];
+    assign m_rdreq_vlan_en  = ack_ci[`OMR_CI_VLAN_EN_LSB];
+    assign m_rdreq_vlan_tci = ack_ci[`OMR_CI_VLAN_TCI_LSB+:16];
+    assign m_rdreq_rqpn     = ack_ci[`OMR_CI_RQPN_LSB+:24];
+    assign m_rdreq_sport    = (rd_sport != 16'd0) ? rd_sport : (SPORT_BASE | (rd_qpn16 & 16'h3FFF));
+    assign m_rdreq_dscp     = ack_ci[`OMR_CI_DSCP_LSB+:6];
+
+    // ---------------------------------------------------------------------------------------------
     // Receive CQE request FIFO
     // ---------------------------------------------------------------------------------------------
     wire [    CQE_W-1:0] cqe_out;
@@ -655,7 +701,7 @@ module omr_responder #(
                         cd[63:61], cd[55:32], cd[15], cd[9:3]};
     // Context fields carried to P4 for the ACK bundle but not used there
     wire unused_ack_ci = &{1'b0, ack_ci[`OMR_CI_RCQ_LSB+:32], ack_ci[`OMR_CI_MIN_RNR_LSB+:5],
-                           ack_ci[`OMR_CI_MTU_LSB+:3], ack_ci[3:0]};
+                           ack_ci[3:0]};
 
 endmodule
 

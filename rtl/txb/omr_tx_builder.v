@@ -1,8 +1,9 @@
 // omr_tx_builder: TX frame builder. Request packet commands (pkt + slice) and read-response
 // commands (rdrsp + rdrsp_slice) are admitted into a TXBUF_BYTES packet buffer split into a
 // request ring and a read-response ring (omr_txb_gather, omr_txb_pkt_buf); their payload is
-// gathered through the DMA read client, several packets in flight, and written with the
-// transport header as the frame's message while CRC-32 and the UDP checksum are computed
+// gathered through one DMA read client per class (rd, rsp_rd), several packets in flight, and
+// written with the transport header as the frame's message, read responses first at message
+// boundaries, while one CRC-32 and checksum engine computes the trailer and the UDP checksum
 // (omr_txb_writer). ACK requests (ackq) take their own path without buffer space
 // (omr_txb_ack_path). Complete frames wait per class (omr_txb_frame_queues); at each frame
 // boundary the emitter takes ACK first, then read response, then request (omr_txb_emitter),
@@ -117,6 +118,19 @@ module omr_tx_builder #(
     input  wire                        s_rd_data_last,
     input  wire [  `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
     input  wire                        s_rd_data_err,
+    // DMA read client (read-response gather): requests
+    output wire                        m_rsp_rd_req_valid,
+    input  wire                        m_rsp_rd_req_ready,
+    output wire [     `OMR_ADDR_W-1:0] m_rsp_rd_req_addr,
+    output wire [  `OMR_DMA_LEN_W-1:0] m_rsp_rd_req_len,
+    output wire [  `OMR_DMA_TAG_W-1:0] m_rsp_rd_req_tag,
+    // DMA read client (read-response gather): packed data in request order
+    input  wire                        s_rsp_rd_data_valid,
+    output wire                        s_rsp_rd_data_ready,
+    input  wire [          DATA_W-1:0] s_rsp_rd_data_data,
+    input  wire                        s_rsp_rd_data_last,
+    input  wire [  `OMR_DMA_TAG_W-1:0] s_rsp_rd_data_tag,
+    input  wire                        s_rsp_rd_data_err,
     // AXI4-Stream TX to the MAC client (mac_clk)
     output wire [          DATA_W-1:0] m_axis_tx_tdata,
     output wire [        DATA_W/8-1:0] m_axis_tx_tkeep,
@@ -142,7 +156,7 @@ module omr_tx_builder #(
     localparam integer JOB_DEPTH = (REQ_FRAMES / 2 < 8) ? 8 : REQ_FRAMES / 2;
     localparam integer ACK_DEPTH = 8;
     localparam integer BTH_W = 8 * `OMR_BTH_BYTES;
-    localparam integer JOB_W = 1 + LINE_W + 1 + BTH_W + 16 + 1;
+    localparam integer JOB_W = LINE_W + 1 + BTH_W + 16 + 1;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -183,6 +197,7 @@ module omr_tx_builder #(
     wire              pop_rsp;
     wire              pop_ack;
     wire              job_pop;
+    wire              rjob_pop;
 
     wire              meta_valid;
     wire              meta_rsp;
@@ -291,6 +306,11 @@ module omr_tx_builder #(
         .m_rd_req_addr      (m_rd_req_addr),
         .m_rd_req_len       (m_rd_req_len),
         .m_rd_req_tag       (m_rd_req_tag),
+        .m_rsp_rd_req_valid (m_rsp_rd_req_valid),
+        .m_rsp_rd_req_ready (m_rsp_rd_req_ready),
+        .m_rsp_rd_req_addr  (m_rsp_rd_req_addr),
+        .m_rsp_rd_req_len   (m_rsp_rd_req_len),
+        .m_rsp_rd_req_tag   (m_rsp_rd_req_tag),
         .m_meta_valid       (meta_valid),
         .m_meta_rsp         (meta_rsp),
         .m_meta_dmac        (meta_dmac),
@@ -353,26 +373,50 @@ module omr_tx_builder #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Writer job queue and frame writer
+    // Writer job queues (one per class, in RAM behind a two-entry output buffer) and frame writer
     // ---------------------------------------------------------------------------------------------
-    wire                           jq_valid;
-    wire [              JOB_W-1:0] jq_data;
-    wire                           jq_ready_unused;
+    wire jq_valid;
+    wire [JOB_W-1:0] jq_data;
+    wire jq_ready_unused;
     wire [$clog2(JOB_DEPTH+1)-1:0] jq_level_unused;
+    wire rjq_valid;
+    wire [JOB_W-1:0] rjq_data;
+    wire rjq_ready_unused;
+    wire [$clog2(RSP_FRAMES+1)-1:0] rjq_level_unused;
+    wire [JOB_W-1:0] job_word = {job_line, job_has_data, job_bth, job_hdr_sum, job_p0};
 
+    // Request jobs: JOB_DEPTH credits at admission
     omr_fifo_sync #(
-        .WIDTH(JOB_W),
-        .DEPTH(JOB_DEPTH)
+        .WIDTH        (JOB_W),
+        .DEPTH        (JOB_DEPTH),
+        .RAM_MIN_DEPTH(2)
     ) u_job_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(job_valid),
+        .s_valid(job_valid && !job_rsp),
         .s_ready(jq_ready_unused),
-        .s_data ({job_rsp, job_line, job_has_data, job_bth, job_hdr_sum, job_p0}),
+        .s_data (job_word),
         .m_valid(jq_valid),
         .m_ready(job_pop),
         .m_data (jq_data),
         .level  (jq_level_unused)
+    );
+
+    // Read-response jobs: at most RSP_FRAMES (a job leaves before its frame's queue entry)
+    omr_fifo_sync #(
+        .WIDTH        (JOB_W),
+        .DEPTH        (RSP_FRAMES),
+        .RAM_MIN_DEPTH(2)
+    ) u_rjob_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(job_valid && job_rsp),
+        .s_ready(rjq_ready_unused),
+        .s_data (job_word),
+        .m_valid(rjq_valid),
+        .m_ready(rjob_pop),
+        .m_data (rjq_data),
+        .level  (rjq_level_unused)
     );
 
     wire        res_valid;
@@ -387,30 +431,42 @@ module omr_tx_builder #(
         .TOTAL_LINES(TOTAL_LINES),
         .REQ_LINES  (REQ_LINES)
     ) u_writer (
-        .clk            (clk),
-        .rst            (rst),
-        .s_job_valid    (jq_valid),
-        .s_job_ready    (job_pop),
-        .s_job_rsp      (jq_data[JOB_W-1]),
-        .s_job_line     (jq_data[JOB_W-2-:LINE_W]),
-        .s_job_has_data (jq_data[BTH_W+17]),
-        .s_job_bth      (jq_data[17+:BTH_W]),
-        .s_job_hdr_sum  (jq_data[1+:16]),
-        .s_job_p0       (jq_data[0]),
-        .s_rd_data_valid(s_rd_data_valid),
-        .s_rd_data_ready(s_rd_data_ready),
-        .s_rd_data_data (s_rd_data_data),
-        .s_rd_data_last (s_rd_data_last),
-        .s_rd_data_tag  (s_rd_data_tag),
-        .s_rd_data_err  (s_rd_data_err),
-        .m_buf_wr_en    (buf_wr_en),
-        .m_buf_wr_addr  (buf_wr_addr),
-        .m_buf_wr_data  (buf_wr_data),
-        .m_res_valid    (res_valid),
-        .m_res_rsp      (res_rsp),
-        .m_res_udp_csum (res_udp_csum),
-        .m_res_crc      (res_crc),
-        .m_res_err      (res_err)
+        .clk                (clk),
+        .rst                (rst),
+        .s_job_valid        (jq_valid),
+        .s_job_ready        (job_pop),
+        .s_job_line         (jq_data[JOB_W-1-:LINE_W]),
+        .s_job_has_data     (jq_data[BTH_W+17]),
+        .s_job_bth          (jq_data[17+:BTH_W]),
+        .s_job_hdr_sum      (jq_data[1+:16]),
+        .s_job_p0           (jq_data[0]),
+        .s_rjob_valid       (rjq_valid),
+        .s_rjob_ready       (rjob_pop),
+        .s_rjob_line        (rjq_data[JOB_W-1-:LINE_W]),
+        .s_rjob_has_data    (rjq_data[BTH_W+17]),
+        .s_rjob_bth         (rjq_data[17+:BTH_W]),
+        .s_rjob_hdr_sum     (rjq_data[1+:16]),
+        .s_rjob_p0          (rjq_data[0]),
+        .s_rd_data_valid    (s_rd_data_valid),
+        .s_rd_data_ready    (s_rd_data_ready),
+        .s_rd_data_data     (s_rd_data_data),
+        .s_rd_data_last     (s_rd_data_last),
+        .s_rd_data_tag      (s_rd_data_tag),
+        .s_rd_data_err      (s_rd_data_err),
+        .s_rsp_rd_data_valid(s_rsp_rd_data_valid),
+        .s_rsp_rd_data_ready(s_rsp_rd_data_ready),
+        .s_rsp_rd_data_data (s_rsp_rd_data_data),
+        .s_rsp_rd_data_last (s_rsp_rd_data_last),
+        .s_rsp_rd_data_tag  (s_rsp_rd_data_tag),
+        .s_rsp_rd_data_err  (s_rsp_rd_data_err),
+        .m_buf_wr_en        (buf_wr_en),
+        .m_buf_wr_addr      (buf_wr_addr),
+        .m_buf_wr_data      (buf_wr_data),
+        .m_res_valid        (res_valid),
+        .m_res_rsp          (res_rsp),
+        .m_res_udp_csum     (res_udp_csum),
+        .m_res_crc          (res_crc),
+        .m_res_err          (res_err)
     );
 
     // ---------------------------------------------------------------------------------------------

@@ -1,14 +1,17 @@
 // omr_txb_gather: admission and gather requests of the TX frame builder. Two command classes,
 // request packets (pkt, slice) and read-response packets (rdrsp, rdrsp_slice), each behind a
-// register slice (commands) and a FIFO (slices). A command is admitted when its frame's message
-// lines (transport header + payload) fit in its class's packet-buffer ring, its class's frame
-// queue and the writer's job queue have room (credits), and the slice sequencer is free; read
-// responses are admitted before requests. Admission allocates the lines, starts the header
-// arithmetic (omr_txb_hdr_calc, 3 cycles) whose result goes to the frame queue (meta) and the
-// writer's job queue (transport header, first line, UDP header sum), and hands the packet's
-// slices, one per cycle, to the DMA gather client through a register slice. Several packets are
-// in flight in the DMA while earlier frames are sent: space was reserved first, so gather data
-// never waits for the buffer.
+// register slice (commands) and a FIFO (slices), each with its own slice sequencer and DMA read
+// client (requests: rd_req, read responses: rsp_rd_req), so a read response's gather never waits
+// behind request gathers. A command is admitted when its frame's message lines (transport header
+// + payload) fit in its class's packet-buffer ring, its class's frame queue has room (credits),
+// for a request the writer's request job queue too (the read-response job queue holds every
+// read-response frame queue entry), and its class's sequencer is free; read responses are
+// admitted before requests. Admission allocates the lines, starts the header arithmetic
+// (omr_txb_hdr_calc, 3 cycles) whose result goes to the frame queue (meta) and the class's writer
+// job queue (transport header, first line, UDP header sum), and hands the packet's slices, one
+// per cycle, to its class's DMA client through a register slice. Several packets are in flight
+// in the DMA while earlier frames are sent: space was reserved first, so gather data never waits
+// for the buffer.
 // rd_req tag: [7] last slice of the packet, [LBB-1:0] (slice length - 1) mod DATA_W/8.
 // Handshakes: valid/ready on commands, slices and rd_req; credits returned by pulses.
 // Latency: command to rd_req valid 3 cycles; to meta/job push 5 cycles.
@@ -95,16 +98,22 @@ module omr_txb_gather #(
     output wire                        m_alloc_valid,
     output wire                        m_alloc_rsp,
     output wire [          NMSG_W-1:0] m_alloc_lines,
-    // Credits returned: frame queue entries (per class) and writer jobs
+    // Credits returned: frame queue entries (per class) and writer request jobs
     input  wire                        s_meta_pop_req,
     input  wire                        s_meta_pop_rsp,
     input  wire                        s_job_pop,
-    // DMA gather read requests
+    // DMA gather read requests: requests
     output wire                        m_rd_req_valid,
     input  wire                        m_rd_req_ready,
     output wire [     `OMR_ADDR_W-1:0] m_rd_req_addr,
     output wire [  `OMR_DMA_LEN_W-1:0] m_rd_req_len,
     output wire [  `OMR_DMA_TAG_W-1:0] m_rd_req_tag,
+    // DMA gather read requests: read responses
+    output wire                        m_rsp_rd_req_valid,
+    input  wire                        m_rsp_rd_req_ready,
+    output wire [     `OMR_ADDR_W-1:0] m_rsp_rd_req_addr,
+    output wire [  `OMR_DMA_LEN_W-1:0] m_rsp_rd_req_len,
+    output wire [  `OMR_DMA_TAG_W-1:0] m_rsp_rd_req_tag,
     // Frame record to the frame queues (no backpressure: credits)
     output wire                        m_meta_valid,
     output wire                        m_meta_rsp,
@@ -303,11 +312,7 @@ module omr_txb_gather #(
     // ---------------------------------------------------------------------------------------------
     wire [2*MCNT_W-1:0] meta_cnt;
     reg  [  JCNT_W-1:0] job_cnt_reg;
-    reg                 seq_active_reg;
-    reg                 seq_rsp_reg;
-    wire                slice_issue;
-    wire                slice_last_now;
-    wire                seq_free = !seq_active_reg || (slice_issue && slice_last_now);
+    wire [         1:0] seq_free;
     wire                job_ok = (job_cnt_reg != JOB_FULL);
 
     wire [         1:0] fits;
@@ -326,7 +331,8 @@ module omr_txb_gather #(
 
             assign nmsg_vec[k*NMSG_W+:NMSG_W] = nmsg;
             assign fits[k] = ({{(LINE_W + 1 - NMSG_W) {1'b0}}, nmsg} <= free);
-            assign ok[k] = head_valid[k] && fits[k] && mcred && job_ok && seq_free;
+            // Read-response jobs need no job credit: their queue holds RSP_FRAMES
+            assign ok[k] = head_valid[k] && fits[k] && mcred && ((k == 1) || job_ok) && seq_free[k];
         end
     endgenerate
 
@@ -368,59 +374,73 @@ module omr_txb_gather #(
         if (rst) begin
             job_cnt_reg <= {JCNT_W{1'b0}};
         end else begin
-            job_cnt_reg <= job_cnt_reg + {{(JCNT_W - 1) {1'b0}}, admit} -
+            job_cnt_reg <= job_cnt_reg + {{(JCNT_W - 1) {1'b0}}, adm_req} -
                 {{(JCNT_W - 1) {1'b0}}, s_job_pop};
         end
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Slice sequencer: the admitted packet's slices, one per cycle, to rd_req
+    // Slice sequencers, one per class: the admitted packet's slices, one per cycle, to its rd_req
     // ---------------------------------------------------------------------------------------------
-    wire               rdreq_ready;
-    wire [SLICE_W-1:0] cur_slice = seq_rsp_reg ? sl_data[SLICE_W+:SLICE_W] : sl_data[0+:SLICE_W];
-    wire               cur_slice_valid = seq_rsp_reg ? sl_valid[1] : sl_valid[0];
-    wire [ ADDR_W-1:0] cur_addr = cur_slice[SLICE_W-1-:ADDR_W];
-    wire [  LEN_W-1:0] cur_len = cur_slice[1+:LEN_W];
-    wire [  LEN_W-1:0] cur_len_m1 = cur_len - 1'b1;
+    wire [          1:0] rdreq_valid;
+    wire [          1:0] rdreq_ready;
+    wire [2*RDREQ_W-1:0] rdreq_data;
+    wire [          1:0] slice_issue;
 
-    assign slice_last_now = cur_slice[0];
-    assign slice_issue    = seq_active_reg && cur_slice_valid && rdreq_ready;
-    assign sl_pop         = {slice_issue && seq_rsp_reg, slice_issue && !seq_rsp_reg};
+    generate
+        for (k = 0; k < 2; k = k + 1) begin : g_seq
+            reg active_reg;
+            wire adm_k = (k == 1) ? adm_rsp : adm_req;
+            wire [SLICE_W-1:0] cur_slice = sl_data[k*SLICE_W+:SLICE_W];
+            wire [ADDR_W-1:0] cur_addr = cur_slice[SLICE_W-1-:ADDR_W];
+            wire [LEN_W-1:0] cur_len = cur_slice[1+:LEN_W];
+            wire [LEN_W-1:0] cur_len_m1 = cur_len - 1'b1;
+            wire last_now = cur_slice[0];
+            wire rdy;
+            wire [LEN_W-LBB-1:0] len_hi_unused = cur_len_m1[LEN_W-1:LBB];
+            wire [`OMR_DMA_TAG_W-1:0] tag = {
+                last_now, {(`OMR_DMA_TAG_W - 1 - LBB) {1'b0}}, cur_len_m1[LBB-1:0]
+            };
 
-    always @(posedge clk) begin
-        if (rst) begin
-            seq_active_reg <= 1'b0;
-            seq_rsp_reg    <= 1'b0;
-        end else if (admit) begin
-            seq_active_reg <= sel_has_data;
-            seq_rsp_reg    <= adm_rsp;
-        end else if (slice_issue && slice_last_now) begin
-            seq_active_reg <= 1'b0;
+            assign slice_issue[k] = active_reg && sl_valid[k] && rdy;
+            assign sl_pop[k]      = slice_issue[k];
+            assign seq_free[k]    = !active_reg || (slice_issue[k] && last_now);
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    active_reg <= 1'b0;
+                end else if (adm_k) begin
+                    active_reg <= sel_has_data;
+                end else if (slice_issue[k] && last_now) begin
+                    active_reg <= 1'b0;
+                end
+            end
+
+            omr_skid_buffer #(
+                .WIDTH(RDREQ_W)
+            ) u_rd_req_slice (
+                .clk    (clk),
+                .rst    (rst),
+                .s_valid(slice_issue[k]),
+                .s_ready(rdy),
+                .s_data ({cur_addr, cur_len, tag}),
+                .m_valid(rdreq_valid[k]),
+                .m_ready(rdreq_ready[k]),
+                .m_data (rdreq_data[k*RDREQ_W+:RDREQ_W])
+            );
         end
-    end
+    endgenerate
 
-    wire [`OMR_DMA_TAG_W-1:0] tag = {
-        slice_last_now, {(`OMR_DMA_TAG_W - 1 - LBB) {1'b0}}, cur_len_m1[LBB-1:0]
-    };
-    wire [RDREQ_W-1:0] rdreq_data;
-    wire [LEN_W-LBB-1:0] len_hi_unused = cur_len_m1[LEN_W-1:LBB];
-
-    omr_skid_buffer #(
-        .WIDTH(RDREQ_W)
-    ) u_rd_req_slice (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(slice_issue),
-        .s_ready(rdreq_ready),
-        .s_data ({cur_addr, cur_len, tag}),
-        .m_valid(m_rd_req_valid),
-        .m_ready(m_rd_req_ready),
-        .m_data (rdreq_data)
-    );
-
-    assign m_rd_req_addr = rdreq_data[RDREQ_W-1-:ADDR_W];
-    assign m_rd_req_len  = rdreq_data[`OMR_DMA_TAG_W+:LEN_W];
-    assign m_rd_req_tag  = rdreq_data[`OMR_DMA_TAG_W-1:0];
+    assign m_rd_req_valid     = rdreq_valid[0];
+    assign rdreq_ready[0]     = m_rd_req_ready;
+    assign m_rd_req_addr      = rdreq_data[RDREQ_W-1-:ADDR_W];
+    assign m_rd_req_len       = rdreq_data[`OMR_DMA_TAG_W+:LEN_W];
+    assign m_rd_req_tag       = rdreq_data[`OMR_DMA_TAG_W-1:0];
+    assign m_rsp_rd_req_valid = rdreq_valid[1];
+    assign rdreq_ready[1]     = m_rsp_rd_req_ready;
+    assign m_rsp_rd_req_addr  = rdreq_data[2*RDREQ_W-1-:ADDR_W];
+    assign m_rsp_rd_req_len   = rdreq_data[RDREQ_W+`OMR_DMA_TAG_W+:LEN_W];
+    assign m_rsp_rd_req_tag   = rdreq_data[RDREQ_W+:`OMR_DMA_TAG_W];
 
     // ---------------------------------------------------------------------------------------------
     // Transport header and header arithmetic
@@ -490,27 +510,28 @@ module omr_txb_gather #(
     );
 
     // Side data unpacked, least significant field first
-    assign m_meta_dscp      = side_out[0+:6];
-    assign m_meta_vlan_tci  = side_out[6+:16];
-    assign m_meta_vlan_en   = side_out[22];
-    assign m_meta_dip       = side_out[23+:32];
-    assign m_meta_dmac      = side_out[55+:48];
-    assign m_job_bth        = side_out[103+:BTH_W];
-    assign m_job_has_data   = side_out[103+BTH_W];
-    assign m_meta_nmsg      = side_out[104+BTH_W+:NMSG_W];
-    assign m_meta_line      = side_out[104+BTH_W+NMSG_W+:LINE_W];
-    assign m_meta_rsp       = side_out[SIDE_W-1];
+    assign m_meta_dscp = side_out[0+:6];
+    assign m_meta_vlan_tci = side_out[6+:16];
+    assign m_meta_vlan_en = side_out[22];
+    assign m_meta_dip = side_out[23+:32];
+    assign m_meta_dmac = side_out[55+:48];
+    assign m_job_bth = side_out[103+:BTH_W];
+    assign m_job_has_data = side_out[103+BTH_W];
+    assign m_meta_nmsg = side_out[104+BTH_W+:NMSG_W];
+    assign m_meta_line = side_out[104+BTH_W+NMSG_W+:LINE_W];
+    assign m_meta_rsp = side_out[SIDE_W-1];
     assign m_meta_frame_len = hc_frame_len;
-    assign m_meta_nbeats    = hc_nbeats;
-    assign m_job_valid      = m_meta_valid;
-    assign m_job_rsp        = m_meta_rsp;
-    assign m_job_line       = m_meta_line;
+    assign m_meta_nbeats = hc_nbeats;
+    assign m_job_valid = m_meta_valid;
+    assign m_job_rsp = m_meta_rsp;
+    assign m_job_line = m_meta_line;
 
     // ---------------------------------------------------------------------------------------------
     // Events
     // ---------------------------------------------------------------------------------------------
-    assign evt_rd_req       = m_rd_req_valid && m_rd_req_ready;
-    assign evt_space_stall  = (head_valid[0] && !fits[0]) || (head_valid[1] && !fits[1]);
+    assign evt_rd_req       = (m_rd_req_valid && m_rd_req_ready) ||
+        (m_rsp_rd_req_valid && m_rsp_rd_req_ready);
+    assign evt_space_stall = (head_valid[0] && !fits[0]) || (head_valid[1] && !fits[1]);
 
 endmodule
 

@@ -2,14 +2,18 @@
 // gathered from its slices) as packed beats (message byte i at lane i mod DATA_W/8), writes them
 // to the frame's packet-buffer lines, and streams them into omr_crc32 and omr_csum_tree; the UDP
 // checksum is completed by omr_txb_csum_final and the result (checksum, CRC, gather error) goes
-// to the frame queue of the frame's class. Jobs are served in admission order, which is also the
-// order of the DMA gather data.
+// to the frame queue of the frame's class. Two job queues, one per class, each served in its
+// admission order, which is also the order of its class's DMA gather data (requests on rd_data,
+// read responses on rsp_rd_data). At a message boundary the writer starts a read-response job
+// whose first gather beat is there (or that has no payload) before any request job, else a
+// request job whose first beat is there, so a read response waits at most for the request
+// message being written, and a job never holds the writer while its gather data is still away.
 // Merge: each input (a header chunk, or a gather beat of n bytes; a slice's last beat has
 // (tag[LBB-1:0] + 1) bytes) is rotated up by the fill position and merged below it with the
 // bytes held; a full beat goes out and the remainder is held. When a message's last input leaves
 // bytes held after a full beat, a flush cycle emits them (gather data is not accepted then).
 // Bytes past the message end in its last beat are zero (the emitter ORs beats together).
-// Handshakes: job valid/ready (ready = taken), rd_data valid/ready (ready from registers).
+// Handshakes: job valid/ready per class (ready = taken), rd_data valid/ready per class.
 // Latency: input to buffer write 1 cycle; last beat to result CRC LATENCY + 4 cycles.
 `default_nettype none
 `include "omr_defs.vh"
@@ -23,22 +27,36 @@ module omr_txb_writer #(
     // Clock and reset
     input  wire                        clk,
     input  wire                        rst,
-    // Jobs in admission order
+    // Request jobs in admission order
     input  wire                        s_job_valid,
     output wire                        s_job_ready,
-    input  wire                        s_job_rsp,
     input  wire [          LINE_W-1:0] s_job_line,
     input  wire                        s_job_has_data,
     input  wire [8*`OMR_BTH_BYTES-1:0] s_job_bth,
     input  wire [                15:0] s_job_hdr_sum,
     input  wire                        s_job_p0,
-    // DMA gather data (packed per slice)
+    // Read-response jobs in admission order
+    input  wire                        s_rjob_valid,
+    output wire                        s_rjob_ready,
+    input  wire [          LINE_W-1:0] s_rjob_line,
+    input  wire                        s_rjob_has_data,
+    input  wire [8*`OMR_BTH_BYTES-1:0] s_rjob_bth,
+    input  wire [                15:0] s_rjob_hdr_sum,
+    input  wire                        s_rjob_p0,
+    // DMA gather data of requests (packed per slice)
     input  wire                        s_rd_data_valid,
     output wire                        s_rd_data_ready,
     input  wire [          DATA_W-1:0] s_rd_data_data,
     input  wire                        s_rd_data_last,
     input  wire [  `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
     input  wire                        s_rd_data_err,
+    // DMA gather data of read responses (packed per slice)
+    input  wire                        s_rsp_rd_data_valid,
+    output wire                        s_rsp_rd_data_ready,
+    input  wire [          DATA_W-1:0] s_rsp_rd_data_data,
+    input  wire                        s_rsp_rd_data_last,
+    input  wire [  `OMR_DMA_TAG_W-1:0] s_rsp_rd_data_tag,
+    input  wire                        s_rsp_rd_data_err,
     // Packet-buffer write port
     output wire                        m_buf_wr_en,
     output wire [          LINE_W-1:0] m_buf_wr_addr,
@@ -82,31 +100,51 @@ module omr_txb_writer #(
     // ---------------------------------------------------------------------------------------------
     // Job state
     // ---------------------------------------------------------------------------------------------
-    reg  [        1:0] st_reg;
-    reg  [        1:0] st_next;
-    reg                job_rsp_reg;
-    reg                job_has_data_reg;
-    reg  [8*BTH_B-1:0] job_bth_reg;
-    reg  [       15:0] job_hdr_sum_reg;
-    reg                job_p0_reg;
-    reg  [        1:0] bth_idx_reg;
-    reg                flush_reg;
+    reg  [               1:0] st_reg;
+    reg  [               1:0] st_next;
+    reg                       job_rsp_reg;
+    reg                       job_has_data_reg;
+    reg  [       8*BTH_B-1:0] job_bth_reg;
+    reg  [              15:0] job_hdr_sum_reg;
+    reg                       job_p0_reg;
+    reg  [               1:0] bth_idx_reg;
+    reg                       flush_reg;
 
-    wire               job_start = (st_reg == ST_IDLE) && !flush_reg && s_job_valid;
-    wire               in_bth = job_start || (st_reg == ST_BTH);
-    wire               data_ok = (st_reg == ST_DATA) && !flush_reg;
-    wire               in_data = data_ok && s_rd_data_valid;
-    wire               in_take = in_bth || in_data;
-    wire               cur_rsp = job_start ? s_job_rsp : job_rsp_reg;
-    wire               cur_has_data = job_start ? s_job_has_data : job_has_data_reg;
-    wire [        1:0] cur_bth_idx = job_start ? 2'd0 : bth_idx_reg;
-    wire               bth_last_chunk = (cur_bth_idx == BTH_LAST_IDX);
+    // Job choice at a message boundary: a read response whose data has started to arrive (or
+    // that has none) first, then a request likewise
+    wire                      at_boundary = (st_reg == ST_IDLE) && !flush_reg;
+    wire                      rsp_go = s_rjob_valid && (!s_rjob_has_data || s_rsp_rd_data_valid);
+    wire                      req_go = s_job_valid && (!s_job_has_data || s_rd_data_valid);
+    wire                      start_rsp = at_boundary && rsp_go;
+    wire                      start_req = at_boundary && !rsp_go && req_go;
+    wire                      job_start = start_rsp || start_req;
+    wire                      in_bth = job_start || (st_reg == ST_BTH);
+    wire                      data_ok = (st_reg == ST_DATA) && !flush_reg;
+    wire                      cur_rsp = job_start ? start_rsp : job_rsp_reg;
+    // Gather data of the current job's class
+    wire                      d_valid = cur_rsp ? s_rsp_rd_data_valid : s_rd_data_valid;
+    wire [        DATA_W-1:0] d_data = cur_rsp ? s_rsp_rd_data_data : s_rd_data_data;
+    wire                      d_last = cur_rsp ? s_rsp_rd_data_last : s_rd_data_last;
+    wire [`OMR_DMA_TAG_W-1:0] d_tag = cur_rsp ? s_rsp_rd_data_tag : s_rd_data_tag;
+    wire                      d_err = cur_rsp ? s_rsp_rd_data_err : s_rd_data_err;
+    wire                      in_data = data_ok && d_valid;
+    wire                      in_take = in_bth || in_data;
+    wire                      new_has_data = start_rsp ? s_rjob_has_data : s_job_has_data;
+    wire                      cur_has_data = job_start ? new_has_data : job_has_data_reg;
+    wire [               1:0] cur_bth_idx = job_start ? 2'd0 : bth_idx_reg;
+    wire                      bth_last_chunk = (cur_bth_idx == BTH_LAST_IDX);
+    wire [        LINE_W-1:0] new_line = start_rsp ? s_rjob_line : s_job_line;
+    wire [       8*BTH_B-1:0] new_bth = start_rsp ? s_rjob_bth : s_job_bth;
+    wire [              15:0] new_hdr_sum = start_rsp ? s_rjob_hdr_sum : s_job_hdr_sum;
+    wire                      new_p0 = start_rsp ? s_rjob_p0 : s_job_p0;
 
-    assign s_job_ready     = job_start;
-    assign s_rd_data_ready = data_ok;
+    assign s_job_ready         = start_req;
+    assign s_rjob_ready        = start_rsp;
+    assign s_rd_data_ready     = data_ok && !cur_rsp;
+    assign s_rsp_rd_data_ready = data_ok && cur_rsp;
 
     // Header chunk: the whole header in the low lanes, or DATA_W-bit pieces of it
-    wire [8*BTH_B-1:0] bth_src = job_start ? s_job_bth : job_bth_reg;
+    wire [8*BTH_B-1:0] bth_src = job_start ? new_bth : job_bth_reg;
     wire [ DATA_W-1:0] bth_chunk;
 
     generate
@@ -118,12 +156,12 @@ module omr_txb_writer #(
     endgenerate
 
     // Input beat of this cycle
-    wire [DATA_W-1:0] in_beat = in_bth ? bth_chunk : s_rd_data_data;
-    wire [LBB-1:0] rd_lbm1 = s_rd_data_tag[LBB-1:0];
-    wire [LBB:0] in_n = in_bth ? BTH_N : (s_rd_data_last ? {1'b0, rd_lbm1} + 1'b1 : FULL_N);
+    wire [DATA_W-1:0] in_beat = in_bth ? bth_chunk : d_data;
+    wire [LBB-1:0] rd_lbm1 = d_tag[LBB-1:0];
+    wire [LBB:0] in_n = in_bth ? BTH_N : (d_last ? {1'b0, rd_lbm1} + 1'b1 : FULL_N);
     wire in_last_msg = in_bth ? (bth_last_chunk && !cur_has_data) :
-        (s_rd_data_last && s_rd_data_tag[`OMR_DMA_TAG_W-1]);
-    wire [`OMR_DMA_TAG_W-LBB-2:0] tag_mid_unused = s_rd_data_tag[`OMR_DMA_TAG_W-2:LBB];
+        (d_last && d_tag[`OMR_DMA_TAG_W-1]);
+    wire [`OMR_DMA_TAG_W-LBB-2:0] tag_mid_unused = d_tag[`OMR_DMA_TAG_W-2:LBB];
 
     always @* begin
         st_next = st_reg;
@@ -154,16 +192,16 @@ module omr_txb_writer #(
 
     always @(posedge clk) begin
         if (job_start) begin
-            job_rsp_reg      <= s_job_rsp;
-            job_has_data_reg <= s_job_has_data;
-            job_bth_reg      <= s_job_bth;
-            job_hdr_sum_reg  <= s_job_hdr_sum;
-            job_p0_reg       <= s_job_p0;
+            job_rsp_reg      <= start_rsp;
+            job_has_data_reg <= new_has_data;
+            job_bth_reg      <= new_bth;
+            job_hdr_sum_reg  <= new_hdr_sum;
+            job_p0_reg       <= new_p0;
         end
     end
 
-    wire [      15:0] cur_hdr_sum = job_start ? s_job_hdr_sum : job_hdr_sum_reg;
-    wire              cur_p0 = job_start ? s_job_p0 : job_p0_reg;
+    wire [      15:0] cur_hdr_sum = job_start ? new_hdr_sum : job_hdr_sum_reg;
+    wire              cur_p0 = job_start ? new_p0 : job_p0_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Merge
@@ -207,7 +245,7 @@ module omr_txb_writer #(
     wire [BB-1:0] out_keep = ~({BB{1'b1}} << out_n);
     wire [DATA_W-1:0] out_data;
     // Gather error of the current message (a new job starts clean in its first cycle)
-    wire err_now = (err_reg && !job_start) || (in_data && s_rd_data_err);
+    wire err_now = (err_reg && !job_start) || (in_data && d_err);
 
     generate
         for (k = 0; k < BB; k = k + 1) begin : g_keep
@@ -215,7 +253,7 @@ module omr_txb_writer #(
         end
     endgenerate
 
-    wire [LINE_W-1:0] out_line = job_start ? s_job_line : line_reg;
+    wire [LINE_W-1:0] out_line = job_start ? new_line : line_reg;
     wire [LINE_W-1:0] line_after = cur_rsp ?
         ((out_line == RSP_LAST) ? RSP_FIRST : out_line + 1'b1) :
         ((out_line == REQ_LAST) ? REQ_FIRST : out_line + 1'b1);
@@ -250,7 +288,7 @@ module omr_txb_writer #(
 
     always @(posedge clk) begin
         if (job_start && !out_valid) begin
-            line_reg <= s_job_line;
+            line_reg <= new_line;
         end else if (out_valid) begin
             line_reg <= line_after;
         end

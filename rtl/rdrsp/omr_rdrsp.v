@@ -1,0 +1,480 @@
+// omr_rdrsp: RDMA Read responder: the read-request table and the response segmentation. New and
+// duplicate Reads arrive from the responder on rdreq (a two-entry input FIFO); the table control
+// serves one operation at a time: a new Read takes the entry at the allocation pointer (ring
+// order; the record is written once into the entry RAM) and queues it on the send queue; a
+// duplicate compares its QPN with every entry's tag (one cycle), then checks the candidates'
+// PSN ranges one by one through the entry RAM and restarts, lowers the start of, or re-queues the
+// entry that holds its PSN (Transport, RDMA Read); a start pops the send queue and loads the
+// entry into omr_rdrsp_seg, which hands packet commands and slices to the TX frame builder.
+// rdreq_room: none of the MARGIN entries from the allocation pointer is queued or being sent, so
+// a Read the responder accepts now finds its entry without waiting for TX.
+// Latency: rdreq to the first response command about 7 cycles with the engine idle.
+// Throughput: one new Read per cycle; a duplicate 2 + 2 cycles per candidate entry of its QP.
+// Handshakes: rdreq is a push stream (ready is the FIFO's registered ready, independent of
+// valid); rdrsp and rdrsp_slice valid/ready. Events evt[3:0]: Read recorded, duplicate answered,
+// duplicate dropped (not found or about to be reused), response packet handed out.
+`default_nettype none
+`include "omr_defs.vh"
+
+module omr_rdrsp #(
+    parameter integer QPN_W   = 14,
+    parameter integer ENTRIES = 256,
+    parameter integer MARGIN  = 6
+) (
+    // Clock and reset
+    input  wire                        clk,
+    input  wire                        rst,
+    // Read requests from the responder (push stream)
+    input  wire                        s_rdreq_valid,
+    output wire                        s_rdreq_ready,
+    input  wire                        s_rdreq_dup,
+    input  wire [           QPN_W-1:0] s_rdreq_qpn,
+    input  wire [      `OMR_PSN_W-1:0] s_rdreq_psn,
+    input  wire [      `OMR_PSN_W-1:0] s_rdreq_cnt,
+    input  wire [     `OMR_ADDR_W-1:0] s_rdreq_addr,
+    input  wire [  `OMR_MSG_LEN_W-1:0] s_rdreq_len,
+    input  wire [      `OMR_MSN_W-1:0] s_rdreq_msn,
+    input  wire [ `OMR_MTU_CODE_W-1:0] s_rdreq_mtu,
+    input  wire [      `OMR_MAC_W-1:0] s_rdreq_dmac,
+    input  wire [       `OMR_IP_W-1:0] s_rdreq_dip,
+    input  wire                        s_rdreq_vlan_en,
+    input  wire [ `OMR_VLAN_TCI_W-1:0] s_rdreq_vlan_tci,
+    input  wire [`OMR_QPN_FIELD_W-1:0] s_rdreq_rqpn,
+    input  wire [ `OMR_UDP_PORT_W-1:0] s_rdreq_sport,
+    input  wire [                 5:0] s_rdreq_dscp,
+    // Table room for a new Read (level, registered)
+    output wire                        rdreq_room,
+    // Read-response packet commands to the TX frame builder
+    output wire                        m_rdrsp_valid,
+    input  wire                        m_rdrsp_ready,
+    output wire [           QPN_W-1:0] m_rdrsp_qpn,
+    output wire [   `OMR_OPCODE_W-1:0] m_rdrsp_opcode,
+    output wire [      `OMR_PSN_W-1:0] m_rdrsp_psn,
+    output wire                        m_rdrsp_ack_req,
+    output wire                        m_rdrsp_solicited,
+    output wire [      `OMR_MSN_W-1:0] m_rdrsp_msn,
+    output wire [                63:0] m_rdrsp_raddr,
+    output wire [      `OMR_KEY_W-1:0] m_rdrsp_rkey,
+    output wire [  `OMR_MSG_LEN_W-1:0] m_rdrsp_msg_len,
+    output wire [      `OMR_IMM_W-1:0] m_rdrsp_imm,
+    output wire [  `OMR_PKT_LEN_W-1:0] m_rdrsp_payload_len,
+    output wire [                 4:0] m_rdrsp_nslices,
+    output wire [      `OMR_MAC_W-1:0] m_rdrsp_dmac,
+    output wire [       `OMR_IP_W-1:0] m_rdrsp_dip,
+    output wire                        m_rdrsp_vlan_en,
+    output wire [ `OMR_VLAN_TCI_W-1:0] m_rdrsp_vlan_tci,
+    output wire [`OMR_QPN_FIELD_W-1:0] m_rdrsp_rqpn,
+    output wire [ `OMR_UDP_PORT_W-1:0] m_rdrsp_sport,
+    output wire [                 5:0] m_rdrsp_dscp,
+    // Read-response gather slices to the TX frame builder
+    output wire                        m_rdrsp_slice_valid,
+    input  wire                        m_rdrsp_slice_ready,
+    output wire [     `OMR_ADDR_W-1:0] m_rdrsp_slice_addr,
+    output wire [  `OMR_DMA_LEN_W-1:0] m_rdrsp_slice_len,
+    output wire                        m_rdrsp_slice_last,
+    // Counter events
+    output wire [                 3:0] evt
+);
+
+    localparam integer EW = $clog2(ENTRIES);
+    localparam integer PSN_W = `OMR_PSN_W;
+    localparam integer DEST_W = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
+        `OMR_UDP_PORT_W + 6;
+    // Entry record, least significant field first
+    localparam integer O_DEST = 0;
+    localparam integer O_MTU = O_DEST + DEST_W;
+    localparam integer O_MSN = O_MTU + `OMR_MTU_CODE_W;
+    localparam integer O_LEN = O_MSN + `OMR_MSN_W;
+    localparam integer O_ADDR = O_LEN + `OMR_MSG_LEN_W;
+    localparam integer O_CNT = O_ADDR + `OMR_ADDR_W;
+    localparam integer O_PSN = O_CNT + PSN_W;
+    localparam integer O_QPN = O_PSN + PSN_W;
+    localparam integer REC_W = O_QPN + QPN_W;
+    localparam integer IN_W = 1 + REC_W;
+    localparam [2:0] C_IDLE = 3'd0;
+    localparam [2:0] C_MATCH = 3'd1;  // register the tag match vector of a duplicate
+    localparam [2:0] C_PICK = 3'd2;  // next candidate: read its entry and start
+    localparam [2:0] C_EVAL = 3'd3;  // range check and action
+    localparam [2:0] C_START = 3'd4;  // entry and start arrive: load the engine
+
+    // ---------------------------------------------------------------------------------------------
+    // Parameter checks
+    // ---------------------------------------------------------------------------------------------
+    generate
+        if (QPN_W < 1 || QPN_W > 24) begin : g_bad_qpn_w
+            omr_param_error_rdrsp_qpn_w u_error ();
+        end
+        if ((ENTRIES & (ENTRIES - 1)) != 0 || ENTRIES < 8 || ENTRIES > 1024) begin : g_bad_entries
+            omr_param_error_rdrsp_entries u_error ();
+        end
+        if (MARGIN < 4 || 2 * MARGIN > ENTRIES) begin : g_bad_margin
+            omr_param_error_rdrsp_margin u_error ();
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // Input FIFO
+    // ---------------------------------------------------------------------------------------------
+    wire            in_valid;
+    wire            in_pop;
+    wire [IN_W-1:0] in_data;
+    wire [     1:0] in_level_unused;
+
+    omr_fifo_sync #(
+        .WIDTH(IN_W),
+        .DEPTH(2)
+    ) u_in_fifo (
+        .clk(clk),
+        .rst(rst),
+        .s_valid(s_rdreq_valid),
+        .s_ready(s_rdreq_ready),
+        .s_data({
+            s_rdreq_dup,
+            s_rdreq_qpn,
+            s_rdreq_psn,
+            s_rdreq_cnt - 1'b1,
+            s_rdreq_addr,
+            s_rdreq_len,
+            s_rdreq_msn,
+            s_rdreq_mtu,
+            s_rdreq_dmac,
+            s_rdreq_dip,
+            s_rdreq_vlan_en,
+            s_rdreq_vlan_tci,
+            s_rdreq_rqpn,
+            s_rdreq_sport,
+            s_rdreq_dscp
+        }),
+        .m_valid(in_valid),
+        .m_ready(in_pop),
+        .m_data(in_data),
+        .level(in_level_unused)
+    );
+
+    wire               in_dup = in_data[IN_W-1];
+    wire [  QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
+    wire [  PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
+
+    // ---------------------------------------------------------------------------------------------
+    // Table state: tags, valid and queued bits (flops), allocation pointer, busy and room
+    // ---------------------------------------------------------------------------------------------
+    reg  [        2:0] c_reg;
+    reg  [        2:0] c_next;
+    reg  [     EW-1:0] tail_reg;
+    reg  [ENTRIES-1:0] tag_v_reg;
+    reg  [ENTRIES-1:0] queued_reg;
+    reg  [ENTRIES-1:0] queued_next;
+    reg  [  QPN_W-1:0] tag_reg                                                      [0:ENTRIES-1];
+    reg                room_reg;
+
+    wire               seg_active;
+    wire [     EW-1:0] seg_idx;
+    wire [  PSN_W-1:0] seg_next_idx;
+    wire [ENTRIES-1:0] seg_onehot = {{(ENTRIES - 1) {1'b0}}, seg_active} << seg_idx;
+    wire [ENTRIES-1:0] busy = queued_reg | seg_onehot;
+    wire [ MARGIN-1:0] ahead_busy;
+    wire               room_now = (ahead_busy == {MARGIN{1'b0}});
+
+    genvar g;
+    generate
+        for (g = 0; g < MARGIN; g = g + 1) begin : g_ahead
+            localparam [EW-1:0] AHEAD = g;
+            wire [EW-1:0] idx = tail_reg + AHEAD;
+            assign ahead_busy[g] = busy[idx];
+        end
+    endgenerate
+
+    integer j;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            room_reg <= 1'b0;
+        end else begin
+            room_reg <= room_now;
+        end
+    end
+
+    assign rdreq_room = room_reg;
+
+    // ---------------------------------------------------------------------------------------------
+    // Send queue of entry indices (each entry at most once)
+    // ---------------------------------------------------------------------------------------------
+    wire          sq_push;
+    reg  [EW-1:0] sq_push_idx;
+    wire          sq_valid;
+    wire          sq_pop;
+    wire [EW-1:0] sq_idx;
+    wire [  EW:0] sq_level_unused;
+    wire          sq_ready_unused;
+
+    omr_fifo_sync #(
+        .WIDTH(EW),
+        .DEPTH(ENTRIES)
+    ) u_send_queue (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(sq_push),
+        .s_ready(sq_ready_unused),
+        .s_data (sq_push_idx),
+        .m_valid(sq_valid),
+        .m_ready(sq_pop),
+        .m_data (sq_idx),
+        .level  (sq_level_unused)
+    );
+
+    // ---------------------------------------------------------------------------------------------
+    // Table control
+    // ---------------------------------------------------------------------------------------------
+    reg  [     EW-1:0] cur_reg;  // entry being read (candidate or start)
+    reg  [  QPN_W-1:0] dup_qpn_reg;
+    reg  [  PSN_W-1:0] dup_psn_reg;
+    reg  [ENTRIES-1:0] cand_reg;
+    reg  [ENTRIES-1:0] cand_next;
+
+    wire [  REC_W-1:0] rec_rd;
+    wire [  PSN_W-1:0] start_rd;
+
+    // Idle: a new Read (its entry is free by the room rule), a duplicate, or a start
+    wire               idle = (c_reg == C_IDLE);
+    wire               do_new = idle && in_valid && !in_dup && !busy[tail_reg];
+    wire               do_dup = idle && in_valid && in_dup;
+    // A start does not wait behind the input (a new Read never waits for a start either)
+    wire               do_start = idle && !do_new && !do_dup && sq_valid && !seg_active;
+
+    // Candidates: lowest index first
+    wire               cand_any;
+    wire [     EW-1:0] cand_idx;
+    wire [ENTRIES-1:0] cand_onehot;
+
+    omr_prio_enc #(
+        .N        (ENTRIES),
+        .MSB_FIRST(0)
+    ) u_cand (
+        .in        (cand_reg),
+        .out_valid (cand_any),
+        .out_idx   (cand_idx),
+        .out_onehot(cand_onehot)
+    );
+
+    wire             pick = (c_reg == C_PICK) && cand_any;
+    wire             pick_none = (c_reg == C_PICK) && !cand_any;
+
+    // Evaluation of a candidate: packet offset k = q - p within 0 .. n - 1
+    wire             eval = (c_reg == C_EVAL);
+    wire [PSN_W-1:0] ev_k = dup_psn_reg - rec_rd[O_PSN+:PSN_W];
+    wire             ev_hit = (ev_k <= rec_rd[O_CNT+:PSN_W]);
+    wire [   EW-1:0] ev_ahead = cur_reg - tail_reg;
+    wire             ev_margin = ({{(32 - EW) {1'b0}}, ev_ahead} < MARGIN);
+    wire             ev_sending = seg_active && (seg_idx == cur_reg);
+    wire             hit_ok = eval && ev_hit && !ev_margin;
+    wire             hit_drop = eval && ev_hit && ev_margin;
+    wire             hit_restart = hit_ok && ev_sending && (ev_k < seg_next_idx);
+    wire             hit_queued = hit_ok && !ev_sending && queued_reg[cur_reg];
+    wire             hit_idle = hit_ok && !ev_sending && !queued_reg[cur_reg];
+    wire             start_load = (c_reg == C_START);
+
+    assign in_pop  = do_new || do_dup;
+    assign sq_pop  = do_start;
+    assign sq_push = do_new || hit_idle;
+
+    always @* begin
+        sq_push_idx = do_new ? tail_reg : cur_reg;
+    end
+
+    always @* begin
+        c_next = c_reg;
+        case (c_reg)
+            C_IDLE: begin
+                if (do_dup) begin
+                    c_next = C_MATCH;
+                end else if (do_start) begin
+                    c_next = C_START;
+                end
+            end
+            C_MATCH: c_next = C_PICK;
+            C_PICK:  c_next = cand_any ? C_EVAL : C_IDLE;
+            C_EVAL:  c_next = ev_hit ? C_IDLE : C_PICK;
+            default: c_next = C_IDLE;
+        endcase
+    end
+
+    // Tag match of the duplicate's QPN against every valid entry
+    reg [ENTRIES-1:0] match;
+
+    always @* begin
+        for (j = 0; j < ENTRIES; j = j + 1) begin
+            match[j] = tag_v_reg[j] && (tag_reg[j] == dup_qpn_reg);
+        end
+    end
+
+    always @* begin
+        cand_next = cand_reg;
+        if (c_reg == C_MATCH) begin
+            cand_next = match;
+        end else if (pick) begin
+            cand_next = cand_reg & ~cand_onehot;
+        end
+    end
+
+    always @* begin
+        queued_next = queued_reg;
+        if (do_new) begin
+            queued_next[tail_reg] = 1'b1;
+        end
+        if (hit_idle) begin
+            queued_next[cur_reg] = 1'b1;
+        end
+        if (start_load) begin
+            queued_next[cur_reg] = 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            c_reg      <= C_IDLE;
+            tail_reg   <= {EW{1'b0}};
+            tag_v_reg  <= {ENTRIES{1'b0}};
+            queued_reg <= {ENTRIES{1'b0}};
+        end else begin
+            c_reg      <= c_next;
+            queued_reg <= queued_next;
+            if (do_new) begin
+                tail_reg            <= tail_reg + 1'b1;
+                tag_v_reg[tail_reg] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        cand_reg <= cand_next;
+        if (do_new) begin
+            tag_reg[tail_reg] <= in_qpn;
+        end
+        if (do_dup) begin
+            dup_qpn_reg <= in_qpn;
+            dup_psn_reg <= in_psn;
+        end
+        if (pick) begin
+            cur_reg <= cand_idx;
+        end else if (do_start) begin
+            cur_reg <= sq_idx;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
+    // Entry RAM and start RAM
+    // ---------------------------------------------------------------------------------------------
+    wire rd_en = pick || do_start;
+    wire [EW-1:0] rd_addr = pick ? cand_idx : sq_idx;
+    // Start of a queued entry lowered to the duplicate's packet, or set for a re-queued one
+    wire st_wr = do_new || hit_queued || hit_idle;
+    wire [EW-1:0] st_addr = do_new ? tail_reg : cur_reg;
+    wire [PSN_W-1:0] st_data = do_new ? {PSN_W{1'b0}} :
+        ((hit_queued && (start_rd < ev_k)) ? start_rd : ev_k);
+
+    omr_ram_1r1w #(
+        .WIDTH(REC_W),
+        .DEPTH(ENTRIES)
+    ) u_entry_ram (
+        .clk    (clk),
+        .wr_en  (do_new),
+        .wr_addr(tail_reg),
+        .wr_data(in_data[REC_W-1:0]),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rec_rd)
+    );
+
+    omr_ram_1r1w #(
+        .WIDTH(PSN_W),
+        .DEPTH(ENTRIES)
+    ) u_start_ram (
+        .clk    (clk),
+        .wr_en  (st_wr),
+        .wr_addr(st_addr),
+        .wr_data(st_data),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(start_rd)
+    );
+
+    // ---------------------------------------------------------------------------------------------
+    // Segmentation engine
+    // ---------------------------------------------------------------------------------------------
+    wire evt_pkt;
+
+    omr_rdrsp_seg #(
+        .QPN_W(QPN_W),
+        .EW   (EW)
+    ) u_seg (
+        .clk                (clk),
+        .rst                (rst),
+        .s_load             (start_load),
+        .s_load_idx         (cur_reg),
+        .s_load_start       (start_rd),
+        .s_load_qpn         (rec_rd[O_QPN+:QPN_W]),
+        .s_load_psn         (rec_rd[O_PSN+:PSN_W]),
+        .s_load_cnt_m1      (rec_rd[O_CNT+:PSN_W]),
+        .s_load_addr        (rec_rd[O_ADDR+:`OMR_ADDR_W]),
+        .s_load_len         (rec_rd[O_LEN+:`OMR_MSG_LEN_W]),
+        .s_load_msn         (rec_rd[O_MSN+:`OMR_MSN_W]),
+        .s_load_mtu         (rec_rd[O_MTU+:`OMR_MTU_CODE_W]),
+        .s_load_dmac        (rec_rd[O_DEST+DEST_W-`OMR_MAC_W+:`OMR_MAC_W]),
+        .s_load_dip         (rec_rd[O_DEST+DEST_W-`OMR_MAC_W-`OMR_IP_W+:`OMR_IP_W]),
+        .s_load_vlan_en     (rec_rd[O_DEST+6+`OMR_UDP_PORT_W+`OMR_QPN_FIELD_W+`OMR_VLAN_TCI_W]),
+        .s_load_vlan_tci    (rec_rd[O_DEST+6+`OMR_UDP_PORT_W+`OMR_QPN_FIELD_W+:`OMR_VLAN_TCI_W]),
+        .s_load_rqpn        (rec_rd[O_DEST+6+`OMR_UDP_PORT_W+:`OMR_QPN_FIELD_W]),
+        .s_load_sport       (rec_rd[O_DEST+6+:`OMR_UDP_PORT_W]),
+        .s_load_dscp        (rec_rd[O_DEST+:6]),
+        .s_restart          (hit_restart),
+        .s_restart_k        (ev_k),
+        .active             (seg_active),
+        .active_idx         (seg_idx),
+        .next_idx           (seg_next_idx),
+        .m_rdrsp_valid      (m_rdrsp_valid),
+        .m_rdrsp_ready      (m_rdrsp_ready),
+        .m_rdrsp_qpn        (m_rdrsp_qpn),
+        .m_rdrsp_opcode     (m_rdrsp_opcode),
+        .m_rdrsp_psn        (m_rdrsp_psn),
+        .m_rdrsp_ack_req    (m_rdrsp_ack_req),
+        .m_rdrsp_solicited  (m_rdrsp_solicited),
+        .m_rdrsp_msn        (m_rdrsp_msn),
+        .m_rdrsp_raddr      (m_rdrsp_raddr),
+        .m_rdrsp_rkey       (m_rdrsp_rkey),
+        .m_rdrsp_msg_len    (m_rdrsp_msg_len),
+        .m_rdrsp_imm        (m_rdrsp_imm),
+        .m_rdrsp_payload_len(m_rdrsp_payload_len),
+        .m_rdrsp_nslices    (m_rdrsp_nslices),
+        .m_rdrsp_dmac       (m_rdrsp_dmac),
+        .m_rdrsp_dip        (m_rdrsp_dip),
+        .m_rdrsp_vlan_en    (m_rdrsp_vlan_en),
+        .m_rdrsp_vlan_tci   (m_rdrsp_vlan_tci),
+        .m_rdrsp_rqpn       (m_rdrsp_rqpn),
+        .m_rdrsp_sport      (m_rdrsp_sport),
+        .m_rdrsp_dscp       (m_rdrsp_dscp),
+        .m_rdrsp_slice_valid(m_rdrsp_slice_valid),
+        .m_rdrsp_slice_ready(m_rdrsp_slice_ready),
+        .m_rdrsp_slice_addr (m_rdrsp_slice_addr),
+        .m_rdrsp_slice_len  (m_rdrsp_slice_len),
+        .m_rdrsp_slice_last (m_rdrsp_slice_last),
+        .evt_pkt            (evt_pkt)
+    );
+
+    // ---------------------------------------------------------------------------------------------
+    // Events (registered pulses)
+    // ---------------------------------------------------------------------------------------------
+    reg [3:0] evt_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            evt_reg <= 4'd0;
+        end else begin
+            evt_reg <= {evt_pkt, pick_none || hit_drop, hit_ok, do_new};
+        end
+    end
+
+    assign evt = evt_reg;
+
+endmodule
+
+`default_nettype wire
