@@ -3,8 +3,9 @@ TX frame builder
 
 The TX frame builder (``rtl/txb``, top module ``omr_tx_builder``) turns packet commands into
 frames on the AXI4-Stream TX port: request packets from the segmenter (``pkt`` and ``slice``),
-read-response packets (``rdrsp`` and ``rdrsp_slice``, specified below, not driven yet) and ACK
-frames from the responder (``ackq``). It gathers payload through DMA read client 2, builds the
+read-response packets from the RDMA Read responder (``rdrsp`` and ``rdrsp_slice``) and ACK
+frames from the responder (``ackq``). It gathers request payload through DMA read client 2 and
+read-response payload through DMA read client 5 (its own gather path), builds the
 Ethernet (optional 802.1Q), IPv4, UDP and transport headers and the CRC-32 trailer exactly as
 :doc:`../transport`, and crosses to ``mac_clk``.
 
@@ -16,11 +17,13 @@ Module                      Function
 =========================== ====================================================================
 ``omr_tx_builder``          top: job FIFO, wiring, events
 ``omr_txb_gather``          command slices and slice FIFOs per class, admission (read responses
-                            before requests), buffer allocation, header arithmetic, slice
-                            sequencer to ``rd_req``
+                            before requests), buffer allocation, header arithmetic, one slice
+                            sequencer per class (``rd_req``, ``rsp_rd_req``)
 ``omr_txb_pkt_buf``         packet buffer RAM and its two rings (requests, read responses)
 ``omr_txb_writer``          message builder (transport header + gathered payload) into the
-                            buffer, CRC-32 (``omr_crc32``), checksum tree (``omr_csum_tree``)
+                            buffer, one job queue input per class, read responses first at
+                            message boundaries; the one CRC-32 (``omr_crc32``) and checksum tree
+                            (``omr_csum_tree``) of the block
 ``omr_txb_ack_path``        ACK frames: transport header, CRC and checksum of their own
 ``omr_txb_hdr_calc``        lengths, UDP source port, IPv4 checksum, pseudo-header sum (3 stages)
 ``omr_txb_csum_final``      joins CRC and sums per frame, completes the UDP checksum
@@ -39,7 +42,9 @@ Parameters
 (4096 / 1024), enclosure-100g / boot-25g. Derived (``localparam``): buffer lines
 ``TXBUF_BYTES / (DATA_W/8)`` (512 / 256); read-response ring ``max(lines / 4, one largest
 message)`` (128 / 66 lines), request ring the rest (384 / 190 lines, at least two largest
-messages); request frames queued 64 / 8, read-response frames 16 / 4, writer jobs 32 / 8, ACKs 8.
+messages); request frames queued 64 / 8, read-response frames 16 / 4, writer request jobs 32 / 8
+and read-response jobs 16 / 4 (both job queues in ``omr_ram_1r1w`` behind a two-entry output
+buffer), ACKs 8.
 Checked at elaboration.
 
 Ports
@@ -55,15 +60,18 @@ Ports
 ``psn[24]``, ``msn[24]``, ``synd[8]``, ``dmac[48]``, ``dip[32]``, ``vlan_en``,
 ``vlan_tci[16]``, ``rqpn[24]``, ``sport[16]``, ``dscp[6]``); DMA read client ``m_rd_req_*``
 (``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``) and ``s_rd_data_*`` (``valid``,
-``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``); ``m_axis_tx_tdata[DATA_W]``,
+``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``); the read-response gather client
+``m_rsp_rd_req_*`` and ``s_rsp_rd_data_*`` (the same fields; DMA read client 5,
+``OMR_DMA_RD_RDRSP``); ``m_axis_tx_tdata[DATA_W]``,
 ``tkeep[DATA_W/8]``, ``tlast``, ``tuser``, ``tvalid``, ``tready`` on ``mac_clk``; ``evt[8]``.
 
-Read-response path (specified here, driven later by the responder): ``s_rdrsp_*`` carries one
+Read-response path, driven by the RDMA Read responder (:doc:`rdrsp`): ``s_rdrsp_*`` carries one
 command per read-response packet with the fields of ``pkt`` (opcode ``READ_RESP_*``, PSN, MSN,
-``raddr`` = offset, ``msg_len``; ``rkey`` and ``imm`` are sent as given, so zero them) and
-``s_rdrsp_slice_*`` its gather slices, with the same rules as ``pkt``/``slice``. Until the
-responder drives it, ``omr_top`` ties ``s_rdrsp_valid`` and ``s_rdrsp_slice_valid`` low (other
-inputs any value).
+``raddr`` = offset, ``msg_len``; ``rkey`` and ``imm`` are sent as given, zero) and
+``s_rdrsp_slice_*`` its gather slice, with the same rules as ``pkt``/``slice``. The builder
+gathers these slices itself on its read-response client: the RDMA Read responder passes an
+address and a length, never data, and the gathered bytes go straight into the read-response
+ring and through the same writer, CRC and checksum engine as requests.
 
 Command contract (checked by ``omr_tx_builder_chk``): ``payload_len <= MAX_MTU``;
 ``nslices == 0`` exactly when ``payload_len == 0``; slice lengths 1..4096 that add up to
@@ -132,9 +140,13 @@ Buffer partitioning, credits and ACK priority
 * Arbitration at frame boundaries: when a frame's last beat is issued, the next frame is taken
   from the ACK queue if an ACK is complete, else from the read-response queue, else from the
   request queue. An ACK waits at most for the frame being sent.
-* Read responses are admitted before requests, but their gather data returns in the DMA client's
-  request order, so a read response can wait behind the request gathers already issued (at most
-  the request ring, 24 KB). It never waits behind request frames at the emitter.
+* Read responses have their own slice sequencer and DMA read client, so their gathers never wait
+  behind request gathers. The writer keeps one job queue per class and, at each message
+  boundary, starts a read-response job whose first gather beat has arrived (or that has no
+  payload) before any request job, and a request job only once its first beat has arrived: a
+  read response waits at the writer for at most the request message being written (up to one
+  MTU, about 66 cycles for 4 KB at 512 bits), and a job whose data is still in memory never
+  holds the writer. At the emitter it waits for at most the frame being sent.
 
 Store and forward and underflow
 -------------------------------
@@ -174,7 +186,7 @@ Hazards and how they are handled
 Latency and throughput
 ----------------------
 
-* Command to ``rd_req`` valid 3 cycles; command to frame record 5 cycles.
+* Command to ``rd_req`` (``rsp_rd_req``) valid 3 cycles; command to frame record 5 cycles.
 * Last gather beat to the frame's first beat in the MAC FIFO about 15 cycles (buffer write,
   CRC LATENCY 6, join and two checksum stages, queue, emitter 2); an idle builder needs about
   16 cycles from ``ackq`` to the ACK's first beat in the MAC FIFO, and the MAC FIFO crossing
@@ -197,7 +209,8 @@ Bit Event (one pulse per occurrence, registered)
 1   ACK frame started
 2   read-response frame started
 3   frame dropped after a gather error
-4   gather read request issued (``rd_req`` handshake)
+4   gather read request issued (``rd_req`` or ``rsp_rd_req`` handshake; one pulse when both
+    happen in one cycle)
 5   cycle in which a command waits for packet-buffer space
 6   cycle in which a frame beat waits for room in the MAC FIFO (MAC backpressure)
 7   frame beat written towards the MAC FIFO
@@ -209,12 +222,12 @@ Checkers
 ``dv/assertions``: ``omr_tx_builder_chk`` (AXI4-Stream TX stability, tkeep shape, tuser only on
 a terminating beat, input and ``rd_req``/``rd_data`` handshake stability, the command contract
 above),
-``omr_txb_gather_chk`` (one class admitted per cycle, admission only with space, slices only for
-an admitted packet, credit bounds), ``omr_txb_pkt_buf_chk`` (allocation within free lines, release
+``omr_txb_gather_chk`` (one class admitted per cycle, admission only with space, each class's
+slices only for an admitted packet of that class, credit bounds), ``omr_txb_pkt_buf_chk`` (allocation within free lines, release
 within used lines, ring bounds), ``omr_txb_frame_queues_chk`` (no queue overflow, one-hot frame
 select), ``omr_txb_emitter_chk`` (output credits, no output FIFO overflow, beat counter, drops only
-while idle), ``omr_txb_writer_chk`` (gather data only in the payload phase, no join FIFO
-overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow).
+while idle), ``omr_txb_writer_chk`` (each class's gather data only in a payload phase of that
+class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow).
 
 What was run
 ------------
@@ -233,7 +246,8 @@ Not built or known weak
 -----------------------
 
 * A gather error drops the frame but does not yet report the QP (no ``qperr`` stream).
-* Read-response gathers share the DMA client with request gathers and can wait behind request
-  gathers already issued (bounded by the request ring).
+* The read-response gather client has a 1/16 share of the DMA reorder buffer (1 KB at
+  enclosure-100g, 256 bytes at boot-25g), which bounds the read-response bandwidth at high
+  memory latency (:doc:`rdrsp`).
 * An ACK arriving just after a frame started waits for that frame (up to 4,178 bytes, about 134
   core_clk cycles at 100 Gb/s).

@@ -151,29 +151,30 @@ module omr_rdrsp #(
         .level(in_level_unused)
     );
 
-    wire               in_dup = in_data[IN_W-1];
-    wire [  QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
-    wire [  PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
+    wire                     in_dup = in_data[IN_W-1];
+    wire [        QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
+    wire [        PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
 
     // ---------------------------------------------------------------------------------------------
     // Table state: tags, valid and queued bits (flops), allocation pointer, busy and room
     // ---------------------------------------------------------------------------------------------
-    reg  [        2:0] c_reg;
-    reg  [        2:0] c_next;
-    reg  [     EW-1:0] tail_reg;
-    reg  [ENTRIES-1:0] tag_v_reg;
-    reg  [ENTRIES-1:0] queued_reg;
-    reg  [ENTRIES-1:0] queued_next;
-    reg  [  QPN_W-1:0] tag_reg                                                      [0:ENTRIES-1];
-    reg                room_reg;
+    reg  [              2:0] c_reg;
+    reg  [              2:0] c_next;
+    reg  [           EW-1:0] tail_reg;
+    reg  [      ENTRIES-1:0] tag_v_reg;
+    reg  [      ENTRIES-1:0] queued_reg;
+    reg  [      ENTRIES-1:0] queued_next;
+    // QPN tags in flops (compared all at once), entry e at [e*QPN_W +: QPN_W]
+    reg  [ENTRIES*QPN_W-1:0] tag_reg;
+    reg                      room_reg;
 
-    wire               seg_active;
-    wire [     EW-1:0] seg_idx;
-    wire [  PSN_W-1:0] seg_next_idx;
-    wire [ENTRIES-1:0] seg_onehot = {{(ENTRIES - 1) {1'b0}}, seg_active} << seg_idx;
-    wire [ENTRIES-1:0] busy = queued_reg | seg_onehot;
-    wire [ MARGIN-1:0] ahead_busy;
-    wire               room_now = (ahead_busy == {MARGIN{1'b0}});
+    wire                     seg_active;
+    wire [           EW-1:0] seg_idx;
+    wire [        PSN_W-1:0] seg_next_idx;
+    wire [      ENTRIES-1:0] seg_onehot = {{(ENTRIES - 1) {1'b0}}, seg_active} << seg_idx;
+    wire [      ENTRIES-1:0] busy = queued_reg | seg_onehot;
+    wire [       MARGIN-1:0] ahead_busy;
+    wire                     room_now = (ahead_busy == {MARGIN{1'b0}});
 
     genvar g;
     generate
@@ -303,9 +304,22 @@ module omr_rdrsp #(
 
     always @* begin
         for (j = 0; j < ENTRIES; j = j + 1) begin
-            match[j] = tag_v_reg[j] && (tag_reg[j] == dup_qpn_reg);
+            match[j] = tag_v_reg[j] && (tag_reg[j*QPN_W+:QPN_W] == dup_qpn_reg);
         end
     end
+
+    // Tag write: one enable per entry (a decoded pointer, not a shifted vector)
+    generate
+        for (g = 0; g < ENTRIES; g = g + 1) begin : g_tag
+            localparam [EW-1:0] IDX = g;
+
+            always @(posedge clk) begin
+                if (do_new && (tail_reg == IDX)) begin
+                    tag_reg[g*QPN_W+:QPN_W] <= in_qpn;
+                end
+            end
+        end
+    endgenerate
 
     always @* begin
         cand_next = cand_reg;
@@ -347,9 +361,6 @@ module omr_rdrsp #(
 
     always @(posedge clk) begin
         cand_reg <= cand_next;
-        if (do_new) begin
-            tag_reg[tail_reg] <= in_qpn;
-        end
         if (do_dup) begin
             dup_qpn_reg <= in_qpn;
             dup_psn_reg <= in_psn;

@@ -19,7 +19,9 @@ module tb_dma_engine #(
     localparam int MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam int MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
     localparam int RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
-    localparam int NRD = `OMR_DMA_NUM_RD;
+    // Three read clients (descriptor, context, gather) with the shares and weights this test
+    // was written for; the block's own instance has more clients and passes its own
+    localparam int NRD = 3;
     localparam int NWR = `OMR_DMA_NUM_WR;
 
     logic clk;
@@ -120,7 +122,10 @@ module tb_dma_engine #(
         .AXI_WID_W   (WID_W),
         .MAX_RD_OUT  (MAX_RD_OUT),
         .MAX_WR_OUT  (MAX_WR_OUT),
-        .RD_ROB_BYTES(RD_ROB_BYTES)
+        .RD_ROB_BYTES(RD_ROB_BYTES),
+        .NUM_RD      (NRD),
+        .RD_SHARE    ({5'd10, 5'd2, 5'd4}),
+        .RD_WEIGHTS  (12'h211)
     ) dut (
         .clk             (clk),
         .rst             (rst),

@@ -399,8 +399,9 @@ class responder_test #(
         omr_log::info("RESP_PHASE", $sformatf("%s: done at cycle %0d", ph, cycle));
     endtask
 
-    // Send and Read requests at the expected PSN: NAK invalid request, the expected PSN stays
-    // (the packet then becomes the Write it was and is sent again)
+    // Send requests at the expected PSN: NAK invalid request, the expected PSN stays (the packet
+    // then becomes the Write it was and is sent again). Read requests are served (Transport,
+    // RDMA Read) and are checked by the top-level Read tests, not here.
     protected task phase_invalid();
         int unsigned n;
         n = 0;
@@ -413,8 +414,7 @@ class responder_test #(
             p        = qs[i].pkt(qs[i].np);
             op       = p.opcode;
             len      = p.payload_len;
-            p.opcode = (n % 3 == 2) ? `OMR_OP_READ_REQ : `OMR_OP_SEND_ONLY;
-            if (p.opcode == `OMR_OP_READ_REQ) p.payload_len = 0;
+            p.opcode = `OMR_OP_SEND_ONLY;
             send(p);
             quiesce("invalid request");
             p.opcode      = op;
