@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 3 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 6 read + 3 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,7 +64,7 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 3 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 6 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
@@ -72,6 +72,8 @@ RX parser, steering   rxp    RX async FIFO, 64 KB store-and-forward buffer, head
                              CRC checks, dispatch, tail drop with reasons
 responder             resp   PSN check, placement by scatter, ACK coalescing, NAK, receive none (context held)
                              WQE consumption, receive CQE requests
+RDMA Read responder   rdrsp  read-request table (256 entries), read-response segmentation, entries 256 x 312, start
+                             duplicate Reads answered from the table, table-full RNR NAK   256 x 24, send queue
 requester ACK         ack    unacknowledged window per QP, ACK/NAK processing, send CQE     outstanding-WQE records
 handling                     requests                                                      (multi-queue)
 completion unit       cmpl   CQ contexts, overflow detection, CQE writes after payload     CQ contexts 1 Ki x ~128
@@ -321,9 +323,10 @@ off in ``omr_top`` until that is built)
     writes never lose another unit's update; a unit with several requests in flight for one QP
     keeps its own read-modify-write sequence consistent.
 
-DMA read client ``i`` (``rd``): 0 descriptor cache, 1 context cache, 2 TX frame builder
-(request gather), 3 requester ACK handling (WQE re-read), 4 responder (receive WQE fetch), 5 TX
-frame builder (read-response gather)
+DMA read client ``i`` (``rd``)
+    Clients: 0 descriptor cache, 1 context cache, 2 TX frame builder (request gather), 3
+    requester ACK handling (WQE re-read), 4 responder (receive WQE fetch), 5 TX frame builder
+    (read-response gather).
     Request ``rd_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]`` (1 to 4096 bytes),
     ``tag[8]``.
     Data ``rd_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``

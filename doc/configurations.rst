@@ -26,7 +26,7 @@ Parameter                enclosure-100g       boot-25g        Source
 ``PAGE_ENTRIES``          256                  32              boot: chosen
 ``MAX_RD_OUT`` reads      64                   8               requirements
 ``MAX_WR_OUT`` writes     32                   8               boot: chosen
-``RD_ROB_BYTES``          16 KB                2 KB            requirements
+``RD_ROB_BYTES``          16 KB                4 KB            boot: requirements 2 KB, grown (six clients)
 ``TXBUF_BYTES``           32 KB                4 KB            requirements
 ``RXBUF_BYTES``           64 KB                8 KB            requirements
 ``MAX_MTU``               4,096 bytes          1,024 bytes     requirements

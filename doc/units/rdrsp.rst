@@ -155,7 +155,41 @@ Not built and known weak
   256 bytes at boot-25g; :doc:`dma`): at 200 cycles of memory latency that bounds the
   read-response bandwidth to about 2 GB/s at enclosure-100g.
 
+Area
+----
+
+Yosys census of the unit alone (``read_slang``, ``synth -run :fine``, ``techmap``; generic
+gates, not ASAP7 cells; RAMs left as memories), not the OpenROAD flow:
+
+================ ============= ========== ===============================================
+Configuration    Generic cells Flip-flops Memories
+================ ============= ========== ===============================================
+enclosure-100g   24,863        5,611      entry 256 x 312, start 256 x 24, send queue
+                                          256 x 8
+boot-25g         5,705         1,384      entry 16 x 304, start 16 x 24 (send queue in
+                                          flops)
+================ ============= ========== ===============================================
+
+At enclosure-100g 3,584 of the flip-flops are the QPN tags and 768 the valid, queued and
+candidate bits; the tag compare is most of the logic.
+
 What was run
 ------------
 
-Written before the RTL; updated with the runs at the end of this document's history.
+* ``verilator --lint-only -Wall`` and ``slang`` on ``omr_rdrsp`` at both configurations' sizes
+  and on ``omr_top`` (``make lint``'s commands): clean.
+* Private smoke bench of ``omr_rdrsp`` alone (boot-25g sizes, not in the repository, bound
+  checker on): 40 random new Reads (lengths 0 to 5,000 bytes, MTU 256 to 1,024, PSN wrap) with
+  random backpressure on both outputs, every command and slice compared with a model of the
+  Transport rules; a duplicate of an idle entry from its middle packet; a duplicate at packet 2
+  while packet 7 was being handed out (restart after packet 7, then 2 to the end, nothing
+  lost); a duplicate with no entry (dropped, event 2); room falling after 12 Reads with the
+  output blocked and coming back: 258 packets, no mismatch.
+* Private smoke bench of ``omr_rdrsp`` feeding ``omr_tx_builder`` (boot-25g sizes, both gather
+  clients modelled with random latency and backpressure, random ``tready`` on mac_clk, the
+  TX frame builder's checkers bound): 30 Reads beside 150 request packets and 40 ACKs, every
+  frame's opcode, PSN, offset, length, payload bytes and CRC-32 trailer checked, five seeds:
+  344 to 433 frames each, no mismatch.
+* Not run: a top-level test with Read traffic (written by the top-level test author from this
+  document and the Transport rules), and the duplicate-during-response corner case at the top
+  level.

@@ -232,6 +232,24 @@ class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FI
 What was run
 ------------
 
+With the read-response gather client and the writer's two job queues:
+
+* ``verilator --lint-only -Wall`` on ``omr_tx_builder`` at both configurations' parameters and
+  ``make lint``'s commands on ``omr_top``: clean.
+* Private smoke bench with the RDMA Read responder driving ``rdrsp`` (boot-25g parameters, not
+  in the repository; :doc:`rdrsp`, What was run): read responses, requests (one and two
+  slices, 0 to 1,024 bytes) and ACKs at once, both gather clients modelled, frames checked
+  byte for byte (payload, opcode, PSN, CRC-32 trailer), five seeds: passing. The enclosure-100g
+  width was not simulated with this version.
+* Top-level runs: listed in the README's measured results and in the final report of this
+  change (``top/write_basic_boot``, ``top/write_random_boot``, ``top/tput_4k_64qp_enc``,
+  ``top/lat_ack_enc``).
+* Yosys census (``synth -run :fine``, ``techmap``; generic gates, RAMs as memories), boot-25g:
+  49,968 generic cells and 19,244 flip-flops, against 50,033 and 20,169 before (the two job
+  queues moved into ``omr_ram_1r1w``); enclosure-100g: see the final figures in the README.
+
+Before the read-response gather client was split from the request gather (previous version):
+
 * ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``omr_tx_builder`` with the
   enclosure-100g parameters and with ``DATA_W=128 QPN_W=6 TXBUF_BYTES=4096 MAX_MTU=1024``:
   clean. Yosys (``read_slang``, ``proc``, ``flatten``, latch select, ``check -assert``): clean.

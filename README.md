@@ -6,8 +6,10 @@ memory port, an AXI4-Lite register port and eight level interrupts. Hand-written
 core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
-This release runs RDMA Write and Write with immediate end to end. Read, Send, retransmission
-and the other features in the known-issues list below are specified but not yet built.
+This release runs RDMA Write and Write with immediate end to end, and has the responder side of
+RDMA Read (read-request table and read responses; the requester side is not built). Send,
+retransmission and the other features in the known-issues list below are specified but not yet
+built.
 
 ## Block diagram
 
@@ -69,7 +71,15 @@ and the other features in the known-issues list below are specified but not yet 
   space reserved at issue, SLVERR/DECERR reported to the issuing client.
 - TX frame builder: packet buffer, Ethernet (optional 802.1Q), IPv4 and UDP headers with
   checksums from a pipelined checksum tree, transport header, CRC-32 trailer, ACKs ahead of
-  requests, Gray-pointer FIFO to mac_clk.
+  read responses ahead of requests at frame boundaries, read responses with their own gather
+  client and taken first by the writer at message boundaries (one CRC and checksum engine),
+  Gray-pointer FIFO to mac_clk.
+- RDMA Read responder (`rtl/rdrsp`): the responder checks a `READ_REQ`, advances `epsn` by the
+  response count and hands it over; a read-request table (256 entries, 16 at boot-25g) records
+  it, segments the response at the QP's MTU (`READ_RESP_FIRST/MIDDLE/LAST/ONLY`), answers
+  duplicate Reads from the table (restart from the duplicate's PSN), and answers a Read that
+  finds the table without room with an RNR NAK, so RX never waits for TX (Transport document,
+  RDMA Read). Checked in private smoke benches only so far (unit document).
 - RX parser: Gray-pointer FIFO from mac_clk, store-and-forward buffer with header credits sized
   from the buffer, checks of every header field (runts fail LENGTH), checksum and the CRC-32
   trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record (frames
@@ -184,8 +194,11 @@ Features not yet built (specified in `doc/`):
   link model drops and corrupts frames only of QPs whose messages a test marks as possibly lost
   (`top/write_loss_*`: nothing wrong placed, the drop reasons counted); the selective-repeat
   goodput target is not measured.
-- RDMA Read (requester, responder segmentation, read-request table) and Send / Send with
-  immediate (the responder answers them with NAK invalid request); RNR retry on the requester.
+- RDMA Read, requester side (the segmenter's Read request, checks and scatter of the responses,
+  implied NAK, the Read's CQE): a Read's responses are sent but nothing on the block consumes
+  them. No top-level test of Read runs yet (the RDMA Read responder is checked in private smoke
+  benches only). Send / Send with immediate (the responder answers them with NAK invalid
+  request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
   errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
   error still gives a success receive CQE. The context cache reports its QP errors (failed
@@ -265,8 +278,19 @@ Known weaknesses (found by review or tests, not fixed):
   scheduler does not hand out the SQ index, so the first WQE request waits for the context
   read. The window's `una_psn` and `sq_done` are read once per turn.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
-  core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
-  responses will share the gather client with requests.
+  core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; a read
+  response likewise, and at the writer behind the request message being written (one MTU).
+- RDMA Read responder: the read-response gather client has a 1/16 share of the read reorder
+  buffer (1 KB at enclosure-100g, 256 bytes at boot-25g), about 2 GB/s of read responses at
+  200 cycles of memory latency; to give it that share the descriptor and context shares went
+  from 4 and 2 to 2 and 1 sixteenths, and boot-25g's reorder buffer from the requirements'
+  2 KB to 4 KB (six clients of at least 256 bytes each). Not measured.
+- RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
+  while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
+  recorded in a drop record; an entry left by an earlier life of a QPN can answer a duplicate;
+  under selective repeat, packets placed out of order after a Read that was still missing are
+  not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
+  repeat when it is sent again).
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
   (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
   registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
@@ -286,7 +310,8 @@ Known weaknesses (found by review or tests, not fixed):
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
-- `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
+- `omr_tx_builder` (about 770 lines, mostly instance wiring) and `omr_responder` (about 700)
+  are past the 600-line split guideline.
 - Area: at boot-25g seven units are each past the 40,000 cells that one layout run takes
   (segmenter 135,874, context cache 115,080, TX frame builder 112,367, register file 69,221, responder 67,600, RX
   parser 58,362, DMA engine 43,332; `make synth`, first measurement, not yet worked on): the
