@@ -194,8 +194,9 @@ PSN, with the address and length of the rest of the message).
 
 Table full. A Read at ``e`` that passes the checks when the read-request table has no room is
 answered with an RNR NAK (kind 0b001, value ``min_rnr`` of the context, PSN ``e``), exactly like a
-missing receive WQE: nothing is recorded, ``e`` and ``rmsn`` stay, ``ack_pend`` clears, and the
-requester retries after the RNR timer. The table has no room when any of the next
+missing receive WQE: nothing is recorded, ``e`` and ``rmsn`` stay, ``ack_pend`` clears,
+``nak_sent`` is set (the out-of-sequence packets behind it are discarded without a further NAK
+until a packet at ``e`` is accepted), and the requester retries after the RNR timer. The table has no room when any of the next
 ``RRT_MARGIN`` (6) entries in ring order is still queued or being sent (the margin covers the Reads
 between the responder's decision and the table write); the responder never waits for the table.
 

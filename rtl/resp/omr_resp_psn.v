@@ -419,6 +419,10 @@ module omr_resp_psn #(
             s3_rs_next[`OMR_RS_ACK_PEND_LSB+:8] = 8'd0;
             s3_write                            = 1'b1;
         end
+        // RDMA Read hand-off: the table-full RNR NAK is its episode's NAK
+        if (k_rd_full) begin
+            s3_rs_next[`OMR_RS_NAK_SENT_LSB] = 1'b1;
+        end
         // Refused: the open message stays as it was; later out-of-sequence packets are neither
         // placed nor NAKed until an accept at epsn
         if (k_inv) begin
