@@ -11,7 +11,8 @@
 // - a refusal (Transport, refused requests) only of the expected packet, never with inorder;
 // - the written-back expected PSN: unchanged after a duplicate, out-of-sequence or refused packet;
 //   after an accepted expected packet, PSN + 1 (Go-Back-N) or PSN + 1 + the consecutive PSNs
-//   already received after it (selective repeat, from the bitmap of the state it matched);
+//   already received after it (selective repeat, from the bitmap of the state it matched); an
+//   accepted Read request moves it by the Read's response count (Transport, RDMA Read);
 // - every output is offered only while it has room.
 // Limitation: a fault that gives the class of the other state (the context where the record
 // applies, or the reverse) is not seen.
@@ -69,6 +70,8 @@ module omr_resp_psn_chk #(
         bit             sr;
         bit [PSN_W-1:0] ctx_epsn;
         bit [BM_W-1:0]  ctx_bitmap;
+        bit [31:0]      msg_len;
+        bit [2:0]       mtu;
     } entry_t;
 
     typedef struct {
@@ -82,6 +85,13 @@ module omr_resp_psn_chk #(
 
     function automatic bit write_op(bit [7:0] op);
         return op <= `OMR_OP_WRITE_ONLY_IMM;
+    endfunction
+
+    // PSNs a Read occupies: its response count (Transport, RDMA Read)
+    function automatic bit [PSN_W-1:0] read_span(bit [31:0] len, bit [2:0] mtu);
+        longint unsigned m;
+        m = 128 << mtu;
+        return (len == 0) ? PSN_W'(1) : PSN_W'((longint'(len) + m - 1) / m);
     endfunction
 
     function automatic bit imm_op(bit [7:0] op);
@@ -132,6 +142,8 @@ module omr_resp_psn_chk #(
                 e.sr         = s_ci[`OMR_CI_RETX_LSB];
                 e.ctx_epsn   = s_rs[`OMR_RS_EPSN_LSB+:PSN_W];
                 e.ctx_bitmap = s_rs[`OMR_RS_BITMAP_LSB+:BM_W];
+                e.msg_len    = s_sh[`OMR_SH_MSG_LEN_LSB+:32];
+                e.mtu        = s_ci[`OMR_CI_MTU_LSB+:3];
                 fifo.push_back(e);
                 if (fifo.size() > DEPTH)
                     $error(
@@ -249,7 +261,11 @@ module omr_resp_psn_chk #(
                 );
             if (exp && m_evt_inorder) begin
                 bit [PSN_W-1:0] want;
-                want = e.psn + 1 + (e.sr ? PSN_W'(trailing_ones(bitmap)) : '0);
+                if (e.opcode == `OMR_OP_READ_REQ) begin
+                    want = e.psn + read_span(e.msg_len, e.mtu);
+                end else begin
+                    want = e.psn + 1 + (e.sr ? PSN_W'(trailing_ones(bitmap)) : '0);
+                end
                 if (new_epsn != want)
                     $error(
                         "omr_resp_psn: QP %0d expected PSN 0x%06h after accepting PSN 0x%06h (%s), written back 0x%06h",
