@@ -190,6 +190,13 @@ What was run
   TX frame builder's checkers bound): 30 Reads beside 150 request packets and 40 ACKs, every
   frame's opcode, PSN, offset, length, payload bytes and CRC-32 trailer checked, five seeds:
   344 to 433 frames each, no mismatch.
-* Not run: a top-level test with Read traffic (written by the top-level test author from this
-  document and the Transport rules), and the duplicate-during-response corner case at the top
-  level.
+* The top-level Read tests ``top/read_resp_boot`` (Reads of 0 bytes to 64 KB + 7 on three QPs,
+  MTU 256 to 1,024, PSN wrap, Writes between them, then a burst of 100 one-MTU Reads that fills
+  the table) and ``top/read_dup_boot`` (a duplicate Read while its response is being sent, after
+  1, 2 and 3 response packets; a duplicate of a completed Read), written from this document and
+  the Transport rules by the top-level test author and not yet in this branch's test list, were
+  run privately against this branch's RTL: both pass (553 response frames checked; the table
+  full after 14 Reads answered, RNR NAK 0x21 at the 15th; the duplicate-during-response corner
+  case reached 3 times, each a restart at the duplicate's PSN).
+* Not run: the enclosure-100g top-level Read test; Read traffic beside request traffic at the
+  top level (no requester Read exists).

@@ -241,12 +241,16 @@ With the read-response gather client and the writer's two job queues:
   slices, 0 to 1,024 bytes) and ACKs at once, both gather clients modelled, frames checked
   byte for byte (payload, opcode, PSN, CRC-32 trailer), five seeds: passing. The enclosure-100g
   width was not simulated with this version.
-* Top-level runs: listed in the README's measured results and in the final report of this
-  change (``top/write_basic_boot``, ``top/write_random_boot``, ``top/tput_4k_64qp_enc``,
-  ``top/lat_ack_enc``).
-* Yosys census (``synth -run :fine``, ``techmap``; generic gates, RAMs as memories), boot-25g:
-  49,968 generic cells and 19,244 flip-flops, against 50,033 and 20,169 before (the two job
-  queues moved into ``omr_ram_1r1w``); enclosure-100g: see the final figures in the README.
+* Top-level runs (request traffic only; no Read test ran in the repository's suite):
+  ``top/write_basic_boot``, ``top/write_random_boot``, ``top/tput_4k_64qp_enc`` (TX idle 0.26 %
+  of ready cycles with work pending, target under 3 %), ``top/lat_ack_enc`` (55.04 cycles, target
+  60): passing.
+* Yosys census of the unit alone (``read_slang``, ``synth -run :fine``, ``techmap``; generic
+  gates, RAMs as memories; not the OpenROAD flow's ASAP7 cells): boot-25g 49,968 generic cells
+  and 19,244 flip-flops, against 50,033 and 20,169 before this change (both job queues now in
+  ``omr_ram_1r1w``); enclosure-100g 88,861 and 32,596, against 86,065 and 31,899 before (the
+  read-response job queue's two-entry output buffer and the second slice sequencer: 697
+  flip-flops more).
 
 Before the read-response gather client was split from the request gather (previous version):
 

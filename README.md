@@ -79,7 +79,9 @@ built.
   it, segments the response at the QP's MTU (`READ_RESP_FIRST/MIDDLE/LAST/ONLY`), answers
   duplicate Reads from the table (restart from the duplicate's PSN), and answers a Read that
   finds the table without room with an RNR NAK, so RX never waits for TX (Transport document,
-  RDMA Read). Checked in private smoke benches only so far (unit document).
+  RDMA Read). Checked in private smoke benches and by the top-level Read tests run privately
+  against this RTL (unit document, What was run); the duplicate-Read corner case was reached
+  there, not yet in `make test`.
 - RX parser: Gray-pointer FIFO from mac_clk, store-and-forward buffer with header credits sized
   from the buffer, checks of every header field (runts fail LENGTH), checksum and the CRC-32
   trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record (frames
@@ -196,8 +198,7 @@ Features not yet built (specified in `doc/`):
   goodput target is not measured.
 - RDMA Read, requester side (the segmenter's Read request, checks and scatter of the responses,
   implied NAK, the Read's CQE): a Read's responses are sent but nothing on the block consumes
-  them. No top-level test of Read runs yet (the RDMA Read responder is checked in private smoke
-  benches only). Send / Send with immediate (the responder answers them with NAK invalid
+  them. No top-level test of Read is in `make test` yet. Send / Send with immediate (the responder answers them with NAK invalid
   request); RNR retry on the requester.
 - QP error state and flush with error CQEs on access violations, retry exhaustion and AXI
   errors: errors are counted only. A gather SLVERR/DECERR drops the frame; a scatter write
