@@ -214,8 +214,9 @@ Features not yet built (specified in `doc/`):
   built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
   test and the Icarus reset-from-X check.
 - Corner cases not reached (their features are not built): an ACK in the cycle its timer fires,
-  a duplicate Read during its response, an SLVERR in mid-gather with other QPs' CQEs bound for
-  the same CQ. A PSN wrap inside a selective-repeat window is reached in the responder unit
+  an SLVERR in mid-gather with other QPs' CQEs bound for the same CQ. A duplicate Read during its
+  response is reached by the top-level Read test run privately against the RDMA Read responder,
+  not yet by `make test`. A PSN wrap inside a selective-repeat window is reached in the responder unit
   test only; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
 - Functional coverage from the covergroups is sampled but not collected by `make test`;
