@@ -209,9 +209,10 @@ it is handed to the read-request table, which looks for an entry of the QP whose
 - Found, response queued and not started: it starts at ``min(start, q)``.
 - Found, response being sent, ``m`` the next packet not yet handed to the TX frame builder: if
   ``q >= m`` nothing changes (packet ``q`` is still to come, in order); if ``q < m`` the
-  response restarts at ``q`` after the packet being handed out: packets ``q`` to ``m - 1`` are
-  sent again, after their first copies, then the rest once. So every packet from ``q`` to the
-  end is sent after the duplicate arrived, none is lost, and each pass is in PSN order.
+  response restarts at ``q`` at a packet boundary, after the packet being handed out (at most
+  one more): the packets from ``q`` to the last one handed out are sent again, after their
+  first copies, then the rest once. So every packet from ``q`` to the end is sent after the
+  duplicate arrived, none is lost, and each pass is in PSN order.
 - The duplicate's own address and length fields are not used: the table's are (the packet at
   ``q`` has offset ``(q - p) x MTU``).
 - Not found (the entry was reused by a later Read, ``q`` was never the PSN range of an accepted

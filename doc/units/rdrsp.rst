@@ -117,9 +117,13 @@ packet: index ``m``, PSN ``p + m``, DRAM address, byte offset and bytes left. Lo
 ``s`` takes two cycles (offset ``s << (7 + mtu)``, then address and bytes left). Each packet is
 one command on ``rdrsp`` and, when it has payload, one slice on ``rdrsp_slice`` (address, length
 ``min(MTU, bytes left)``, ``last`` 1): the two handshakes are independent and the packet is done
-when both have happened. The running values then step by one MTU. A restart request is applied
-between packets (never between a packet's command and its slice): the engine loads at ``k``
-instead of stepping, also when the packet just handed out was the last one.
+when both have happened. The running values then step by one MTU. A restart request is
+registered (its index comes from the look-up's compare stage) and applied at the next packet
+boundary (never between a packet's command and its slice): the engine loads at ``k`` instead of
+stepping, also when the packet just handed out was the last one. A request registered in the
+cycle a packet completes waits for the following packet, so the restart comes after the packet
+being handed out or, at most, the one after it; of two waiting requests the lower index is
+kept.
 
 Latency and throughput
 ----------------------

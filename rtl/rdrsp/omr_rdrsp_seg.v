@@ -5,8 +5,9 @@
 // steps by one MTU. Opcode: ONLY for a one-packet response, else FIRST, MIDDLE, LAST by index.
 // Load (s_load, from the table control) at packet s: cycle L0 sets m = s and the byte offset
 // s << (7 + mtu); cycle L1 the address, bytes left and PSN; packets follow from the next cycle.
-// Restart (s_restart, packet k before m): applied when the packet being handed out is done
-// (both of its handshakes), also after the last packet; never between a command and its slice.
+// Restart (s_restart, packet k before m): registered, then applied when the packet being handed
+// out is done (both of its handshakes), also after the last packet; never between a command and
+// its slice.
 // Handshakes: rdrsp and rdrsp_slice valid/ready, independent; a packet is done when both (or the
 // command alone, without payload) have been accepted. Latency: load to the first command valid
 // 2 cycles. Throughput: one packet per cycle.
@@ -138,47 +139,46 @@ module omr_rdrsp_seg #(
     end
 
     // MTU in bytes and the shift from packets to bytes
-    wire [PL_W-1:0] mtu_bytes = {{(PL_W - 8) {1'b0}}, 8'd128} << r_mtu_reg;
-    wire [4:0] mtu_sh = MTU_SH_BASE[4:0] + {2'b00, r_mtu_reg};
+    wire [       PL_W-1:0] mtu_bytes = {{(PL_W - 8) {1'b0}}, 8'd128} << r_mtu_reg;
+    wire [            4:0] mtu_sh = MTU_SH_BASE[4:0] + {2'b00, r_mtu_reg};
 
     // ---------------------------------------------------------------------------------------------
     // State and running values of the next packet
     // ---------------------------------------------------------------------------------------------
-    reg [1:0] st_reg;
-    reg [1:0] st_next;
-    reg [PSN_W-1:0] m_reg;  // packet index
-    reg [LEN_W-1:0] off_reg;  // byte offset in the message
-    reg [ADDR_W-1:0] cur_addr_reg;
-    reg [LEN_W-1:0] rem_reg;  // bytes left from off_reg
-    reg [PSN_W-1:0] cur_psn_reg;
-    reg cmd_done_reg;  // the packet's command has been accepted
-    reg sl_done_reg;  // the packet's slice has been accepted
-    reg rs_pend_reg;  // a restart waits for the packet boundary
-    reg [PSN_W-1:0] rs_k_reg;
+    reg  [            1:0] st_reg;
+    reg  [            1:0] st_next;
+    reg  [      PSN_W-1:0] m_reg;  // packet index
+    reg  [      LEN_W-1:0] off_reg;  // byte offset in the message
+    reg  [     ADDR_W-1:0] cur_addr_reg;
+    reg  [      LEN_W-1:0] rem_reg;  // bytes left from off_reg
+    reg  [      PSN_W-1:0] cur_psn_reg;
+    reg                    cmd_done_reg;  // the packet's command has been accepted
+    reg                    sl_done_reg;  // the packet's slice has been accepted
+    reg                    rs_pend_reg;  // a restart waits for the packet boundary
+    reg  [      PSN_W-1:0] rs_k_reg;
 
-    wire sending = (st_reg == ST_SEND);
-    wire rem_big = (rem_reg > {{(LEN_W - PL_W) {1'b0}}, mtu_bytes});
-    wire [PL_W-1:0] plen = rem_big ? mtu_bytes : rem_reg[PL_W-1:0];
-    wire has_data = (rem_reg != {LEN_W{1'b0}});
-    wire cmd_xfer = m_rdrsp_valid && m_rdrsp_ready;
-    wire sl_xfer = m_rdrsp_slice_valid && m_rdrsp_slice_ready;
-    wire cmd_ok = cmd_done_reg || cmd_xfer;
-    wire sl_ok = !has_data || sl_done_reg || sl_xfer;
-    wire pkt_fin = sending && cmd_ok && sl_ok;
-    wire is_last = (m_reg == r_cnt_m1_reg);
-    // A restart request of this cycle or one waiting, the lower packet index of the two
-    wire rs_any = rs_pend_reg || s_restart;
-    wire [        PSN_W-1:0] rs_k = (rs_pend_reg && (!s_restart || (rs_k_reg < s_restart_k))) ?
-        rs_k_reg : s_restart_k;
+    wire                   sending = (st_reg == ST_SEND);
+    wire                   rem_big = (rem_reg > {{(LEN_W - PL_W) {1'b0}}, mtu_bytes});
+    wire [       PL_W-1:0] plen = rem_big ? mtu_bytes : rem_reg[PL_W-1:0];
+    wire                   has_data = (rem_reg != {LEN_W{1'b0}});
+    wire                   cmd_xfer = m_rdrsp_valid && m_rdrsp_ready;
+    wire                   sl_xfer = m_rdrsp_slice_valid && m_rdrsp_slice_ready;
+    wire                   cmd_ok = cmd_done_reg || cmd_xfer;
+    wire                   sl_ok = !has_data || sl_done_reg || sl_xfer;
+    wire                   pkt_fin = sending && cmd_ok && sl_ok;
+    wire                   is_last = (m_reg == r_cnt_m1_reg);
+    // A restart request is registered first (its packet index comes from the table's look-up
+    // stage), then applied at the next packet boundary. Two requests keep the lower index.
+    wire                   do_restart = pkt_fin && rs_pend_reg;
+    wire                   rs_keep = rs_pend_reg && !do_restart && (rs_k_reg < s_restart_k);
     // Packet index to load: a start, or a restart at the packet boundary
-    wire do_restart = pkt_fin && rs_any;
-    wire do_load = s_load || do_restart;
-    wire [PSN_W-1:0] load_k = s_load ? s_load_start : rs_k;
+    wire                   do_load = s_load || do_restart;
+    wire [      PSN_W-1:0] load_k = s_load ? s_load_start : rs_k_reg;
     // Offset of the loaded packet: k << (7 + mtu), in message bytes (below 2^31)
-    wire [4:0] load_sh = s_load ? (MTU_SH_BASE[4:0] + {2'b00, s_load_mtu}) : mtu_sh;
+    wire [            4:0] load_sh = s_load ? (MTU_SH_BASE[4:0] + {2'b00, s_load_mtu}) : mtu_sh;
     wire [PSN_W+LEN_W-1:0] load_off_wide = {{LEN_W{1'b0}}, load_k} << load_sh;
-    wire [LEN_W-1:0] load_off = load_off_wide[LEN_W-1:0];
-    wire [PSN_W-1:0] unused_off_hi = load_off_wide[PSN_W+LEN_W-1:LEN_W];
+    wire [      LEN_W-1:0] load_off = load_off_wide[LEN_W-1:0];
+    wire [      PSN_W-1:0] unused_off_hi = load_off_wide[PSN_W+LEN_W-1:LEN_W];
 
     always @* begin
         st_next = st_reg;
@@ -207,18 +207,18 @@ module omr_rdrsp_seg #(
                 sl_done_reg  <= sl_done_reg || sl_xfer;
             end
             // A start replaces any restart of the previous entry; a restart is consumed at the
-            // boundary that applies it
-            if (s_load || do_restart) begin
-                rs_pend_reg <= 1'b0;
-            end else if (s_restart) begin
+            // boundary that applies it, unless a new one arrives in that cycle
+            if (s_restart) begin
                 rs_pend_reg <= 1'b1;
+            end else if (s_load || do_restart) begin
+                rs_pend_reg <= 1'b0;
             end
         end
     end
 
     always @(posedge clk) begin
-        if (s_restart && !do_restart && !s_load) begin
-            rs_k_reg <= rs_k;
+        if (s_restart && !rs_keep) begin
+            rs_k_reg <= s_restart_k;
         end
     end
 
