@@ -168,9 +168,9 @@ gates, not ASAP7 cells; RAMs left as memories), not the OpenROAD flow:
 ================ ============= ========== ===============================================
 Configuration    Generic cells Flip-flops Memories
 ================ ============= ========== ===============================================
-enclosure-100g   24,863        5,611      entry 256 x 312, start 256 x 24, send queue
+enclosure-100g   24,839        5,611      entry 256 x 312, start 256 x 24, send queue
                                           256 x 8
-boot-25g         5,705         1,384      entry 16 x 304, start 16 x 24 (send queue in
+boot-25g         5,681         1,384      entry 16 x 304, start 16 x 24 (send queue in
                                           flops)
 ================ ============= ========== ===============================================
 
@@ -180,8 +180,12 @@ candidate bits; the tag compare is most of the logic.
 What was run
 ------------
 
-* ``verilator --lint-only -Wall`` and ``slang`` on ``omr_rdrsp`` at both configurations' sizes
-  and on ``omr_top`` (``make lint``'s commands): clean.
+* ``verilator --lint-only -Wall`` and ``slang`` on ``omr_rdrsp`` at both configurations' sizes;
+  ``make lint`` and ``make elab`` on the whole design: clean.
+* Top-level runs of request traffic with this unit in ``omr_top`` (idle): ``top/write_basic_boot``,
+  ``top/write_random_boot``, ``top/tput_4k_64qp_enc``, ``top/lat_ack_enc``,
+  ``top/tput_64b_256qp_enc``, ``top/tput_ctx_miss_enc``, and ``unit/responder`` (six runs):
+  passing (before the last change to the restart register, which they do not reach).
 * Private smoke bench of ``omr_rdrsp`` alone (boot-25g sizes, not in the repository, bound
   checker on): 40 random new Reads (lengths 0 to 5,000 bytes, MTU 256 to 1,024, PSN wrap) with
   random backpressure on both outputs, every command and slice compared with a model of the
