@@ -205,6 +205,7 @@ What was run
   the Transport rules by the top-level test author and not yet in this branch's test list, were
   run privately against this branch's RTL: both pass (553 response frames checked; the table
   full after 14 Reads answered, RNR NAK 0x21 at the 15th; the duplicate-during-response corner
-  case reached 3 times, each a restart at the duplicate's PSN).
-* Not run: the enclosure-100g top-level Read test; Read traffic beside request traffic at the
-  top level (no requester Read exists).
+  case reached 3 times, each a restart at the duplicate's PSN), and ``top/read_resp_enc``
+  (enclosure-100g, six Reads back to back per QP) passes too (479 response frames checked).
+* Not run: Read traffic beside request traffic in the same direction at the top level (no
+  requester Read exists), so the wait of a read response behind request frames is not measured.
