@@ -154,9 +154,14 @@ module omr_tx_builder #(
     localparam integer REQ_FRAMES = (TXBUF_BYTES / 512 > 64) ? 64 : TXBUF_BYTES / 512;
     localparam integer RSP_FRAMES = (REQ_FRAMES / 4 < 4) ? 4 : REQ_FRAMES / 4;
     localparam integer JOB_DEPTH = (REQ_FRAMES / 2 < 8) ? 8 : REQ_FRAMES / 2;
+    // Writer jobs per class, JOB_DEPTH in all: two read-response jobs (with the gather latency
+    // of one MTU each they carry more than the read-response gather share), the rest requests
+    localparam integer RSP_JOBS = 2;
+    localparam integer REQ_JOBS = JOB_DEPTH - RSP_JOBS;
     localparam integer ACK_DEPTH = 8;
     localparam integer BTH_W = 8 * `OMR_BTH_BYTES;
     localparam integer JOB_W = LINE_W + 1 + BTH_W + 16 + 1;
+    localparam integer JOB_RAM_MIN = 4096 / JOB_W + 1;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -233,7 +238,8 @@ module omr_tx_builder #(
         .NB_W      (NB_W),
         .REQ_FRAMES(REQ_FRAMES),
         .RSP_FRAMES(RSP_FRAMES),
-        .JOB_DEPTH (JOB_DEPTH)
+        .JOB_DEPTH (REQ_JOBS),
+        .RSP_JOBS  (RSP_JOBS)
     ) u_gather (
         .clk                (clk),
         .rst                (rst),
@@ -301,6 +307,7 @@ module omr_tx_builder #(
         .s_meta_pop_req     (pop_req),
         .s_meta_pop_rsp     (pop_rsp),
         .s_job_pop          (job_pop),
+        .s_rjob_pop         (rjob_pop),
         .m_rd_req_valid     (m_rd_req_valid),
         .m_rd_req_ready     (m_rd_req_ready),
         .m_rd_req_addr      (m_rd_req_addr),
@@ -373,23 +380,24 @@ module omr_tx_builder #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Writer job queues (one per class, in RAM behind a two-entry output buffer) and frame writer
+    // Writer job queues (one per class; in omr_ram_1r1w behind a two-entry output buffer only
+    // when the array is above 4,096 bits, where the wrapper places a macro, else in flops)
     // ---------------------------------------------------------------------------------------------
-    wire jq_valid;
-    wire [JOB_W-1:0] jq_data;
-    wire jq_ready_unused;
-    wire [$clog2(JOB_DEPTH+1)-1:0] jq_level_unused;
-    wire rjq_valid;
-    wire [JOB_W-1:0] rjq_data;
-    wire rjq_ready_unused;
-    wire [$clog2(RSP_FRAMES+1)-1:0] rjq_level_unused;
-    wire [JOB_W-1:0] job_word = {job_line, job_has_data, job_bth, job_hdr_sum, job_p0};
+    wire                          jq_valid;
+    wire [             JOB_W-1:0] jq_data;
+    wire                          jq_ready_unused;
+    wire [$clog2(REQ_JOBS+1)-1:0] jq_level_unused;
+    wire                          rjq_valid;
+    wire [             JOB_W-1:0] rjq_data;
+    wire                          rjq_ready_unused;
+    wire [$clog2(RSP_JOBS+1)-1:0] rjq_level_unused;
+    wire [             JOB_W-1:0] job_word = {job_line, job_has_data, job_bth, job_hdr_sum, job_p0};
 
-    // Request jobs: JOB_DEPTH credits at admission
+    // Request jobs: REQ_JOBS credits at admission
     omr_fifo_sync #(
         .WIDTH        (JOB_W),
-        .DEPTH        (JOB_DEPTH),
-        .RAM_MIN_DEPTH(2)
+        .DEPTH        (REQ_JOBS),
+        .RAM_MIN_DEPTH(JOB_RAM_MIN)
     ) u_job_fifo (
         .clk    (clk),
         .rst    (rst),
@@ -402,11 +410,11 @@ module omr_tx_builder #(
         .level  (jq_level_unused)
     );
 
-    // Read-response jobs: at most RSP_FRAMES (a job leaves before its frame's queue entry)
+    // Read-response jobs: RSP_JOBS credits at admission
     omr_fifo_sync #(
         .WIDTH        (JOB_W),
-        .DEPTH        (RSP_FRAMES),
-        .RAM_MIN_DEPTH(2)
+        .DEPTH        (RSP_JOBS),
+        .RAM_MIN_DEPTH(JOB_RAM_MIN)
     ) u_rjob_fifo (
         .clk    (clk),
         .rst    (rst),

@@ -3,9 +3,8 @@
 // register slice (commands) and a FIFO (slices), each with its own slice sequencer and DMA read
 // client (requests: rd_req, read responses: rsp_rd_req), so a read response's gather never waits
 // behind request gathers. A command is admitted when its frame's message lines (transport header
-// + payload) fit in its class's packet-buffer ring, its class's frame queue has room (credits),
-// for a request the writer's request job queue too (the read-response job queue holds every
-// read-response frame queue entry), and its class's sequencer is free; read responses are
+// + payload) fit in its class's packet-buffer ring, its class's frame queue and writer job queue
+// have room (credits), and its class's sequencer is free; read responses are
 // admitted before requests. Admission allocates the lines, starts the header arithmetic
 // (omr_txb_hdr_calc, 3 cycles) whose result goes to the frame queue (meta) and the class's writer
 // job queue (transport header, first line, UDP header sum), and hands the packet's slices, one
@@ -26,7 +25,8 @@ module omr_txb_gather #(
     parameter integer NB_W       = 7,
     parameter integer REQ_FRAMES = 64,
     parameter integer RSP_FRAMES = 16,
-    parameter integer JOB_DEPTH  = 32
+    parameter integer JOB_DEPTH  = 30,
+    parameter integer RSP_JOBS   = 2
 ) (
     // Clock and reset
     input  wire                        clk,
@@ -102,6 +102,7 @@ module omr_txb_gather #(
     input  wire                        s_meta_pop_req,
     input  wire                        s_meta_pop_rsp,
     input  wire                        s_job_pop,
+    input  wire                        s_rjob_pop,
     // DMA gather read requests: requests
     output wire                        m_rd_req_valid,
     input  wire                        m_rd_req_ready,
@@ -181,6 +182,8 @@ module omr_txb_gather #(
     localparam [MCNT_W-1:0] REQ_FULL = REQ_FRAMES[MCNT_W-1:0];
     localparam [MCNT_W-1:0] RSP_FULL = RSP_FRAMES[MCNT_W-1:0];
     localparam [JCNT_W-1:0] JOB_FULL = JOB_DEPTH[JCNT_W-1:0];
+    localparam integer RCNT_W = $clog2(RSP_JOBS + 1);
+    localparam [RCNT_W-1:0] RJOB_FULL = RSP_JOBS[RCNT_W-1:0];
     localparam integer MSG_ROUND_I = `OMR_BTH_BYTES + BB - 1;
     localparam [PL_W:0] MSG_ROUND = MSG_ROUND_I[PL_W:0];
 
@@ -191,7 +194,8 @@ module omr_txb_gather #(
         if (LBB > 7 || DATA_W < 128) begin : g_bad_data_w
             omr_param_error_txb_gather_data_w u_error ();
         end
-        if (RSP_FRAMES > REQ_FRAMES || RSP_FRAMES < 2 || JOB_DEPTH < 2) begin : g_bad_depths
+        if (RSP_FRAMES > REQ_FRAMES || RSP_FRAMES < 2 || JOB_DEPTH < 2 || RSP_JOBS < 1)
+        begin : g_bad_depths
             omr_param_error_txb_gather_depths u_error ();
         end
         if ((1 << NMSG_W) <= (4096 + `OMR_BTH_BYTES) / BB + 1) begin : g_bad_nmsg_w
@@ -313,7 +317,9 @@ module omr_txb_gather #(
     wire [2*MCNT_W-1:0] meta_cnt;
     reg  [  JCNT_W-1:0] job_cnt_reg;
     wire [         1:0] seq_free;
+    reg  [  RCNT_W-1:0] rjob_cnt_reg;
     wire                job_ok = (job_cnt_reg != JOB_FULL);
+    wire                rjob_ok = (rjob_cnt_reg != RJOB_FULL);
 
     wire [         1:0] fits;
     wire [         1:0] ok;
@@ -331,8 +337,9 @@ module omr_txb_gather #(
 
             assign nmsg_vec[k*NMSG_W+:NMSG_W] = nmsg;
             assign fits[k] = ({{(LINE_W + 1 - NMSG_W) {1'b0}}, nmsg} <= free);
-            // Read-response jobs need no job credit: their queue holds RSP_FRAMES
-            assign ok[k] = head_valid[k] && fits[k] && mcred && ((k == 1) || job_ok) && seq_free[k];
+            // Writer job credits per class (one job queue per class)
+            assign ok[k] = head_valid[k] && fits[k] && mcred && ((k == 1) ? rjob_ok : job_ok) &&
+                seq_free[k];
         end
     endgenerate
 
@@ -372,10 +379,13 @@ module omr_txb_gather #(
 
     always @(posedge clk) begin
         if (rst) begin
-            job_cnt_reg <= {JCNT_W{1'b0}};
+            job_cnt_reg  <= {JCNT_W{1'b0}};
+            rjob_cnt_reg <= {RCNT_W{1'b0}};
         end else begin
             job_cnt_reg <= job_cnt_reg + {{(JCNT_W - 1) {1'b0}}, adm_req} -
                 {{(JCNT_W - 1) {1'b0}}, s_job_pop};
+            rjob_cnt_reg <= rjob_cnt_reg + {{(RCNT_W - 1) {1'b0}}, adm_rsp} -
+                {{(RCNT_W - 1) {1'b0}}, s_rjob_pop};
         end
     end
 
