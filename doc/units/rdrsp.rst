@@ -177,6 +177,11 @@ boot-25g         5,681         1,384      entry 16 x 304, start 16 x 24 (send qu
 At enclosure-100g 3,584 of the flip-flops are the QPN tags and 768 the valid, queued and
 candidate bits; the tag compare is most of the logic.
 
+OpenROAD flow (``syn/synth_units.sh 1``, boot-25g, slow corner, before placement): 10,985 cells,
+1,792 flip-flops, 7 macros (the entry RAM, 16 x 304 bits, above the wrapper's 4,096-bit macro
+threshold), worst setup slack +1,068.6 ps on core_clk at 400 MHz. enclosure-100g was not run
+through the flow.
+
 What was run
 ------------
 

@@ -42,9 +42,11 @@ Parameters
 (4096 / 1024), enclosure-100g / boot-25g. Derived (``localparam``): buffer lines
 ``TXBUF_BYTES / (DATA_W/8)`` (512 / 256); read-response ring ``max(lines / 4, one largest
 message)`` (128 / 66 lines), request ring the rest (384 / 190 lines, at least two largest
-messages); request frames queued 64 / 8, read-response frames 16 / 4, writer request jobs 32 / 8
-and read-response jobs 16 / 4 (both job queues in ``omr_ram_1r1w`` behind a two-entry output
-buffer), ACKs 8.
+messages); request frames queued 64 / 8, read-response frames 16 / 4, writer jobs 32 / 8 in all:
+2 read-response jobs and the rest (30 / 6) request jobs, each class with its own credits and job
+queue (a queue is in ``omr_ram_1r1w`` behind a two-entry output buffer only when its array is
+above 4,096 bits, where the wrapper places a macro: the request queue at enclosure-100g; else in
+flops), ACKs 8.
 Checked at elaboration.
 
 Ports
@@ -246,11 +248,15 @@ With the read-response gather client and the writer's two job queues:
   of ready cycles with work pending, target under 3 %), ``top/lat_ack_enc`` (55.04 cycles, target
   60): passing.
 * Yosys census of the unit alone (``read_slang``, ``synth -run :fine``, ``techmap``; generic
-  gates, RAMs as memories; not the OpenROAD flow's ASAP7 cells): boot-25g 49,968 generic cells
-  and 19,244 flip-flops, against 50,033 and 20,169 before this change (both job queues now in
-  ``omr_ram_1r1w``); enclosure-100g 88,861 and 32,596, against 86,065 and 31,899 before (the
-  read-response job queue's two-entry output buffer and the second slice sequencer: 697
-  flip-flops more).
+  gates, RAMs as memories; not the OpenROAD flow's ASAP7 cells), before this change: boot-25g
+  50,033 generic cells and 20,169 flip-flops, enclosure-100g 86,065 and 31,899. Final figures:
+  in the README's known-issues line of this unit.
+* ``syn/synth_units.sh 1`` (the OpenROAD flow, boot-25g, slow corner, before placement) on an
+  intermediate version (both job queues of 4 and 8 entries with output buffers, since reduced to
+  2 and 6 entries in flops): 129,242 cells, 23,733 flip-flops, 4 macros, worst setup slack
+  +636.7 ps on core_clk and +1,973.2 ps on mac_clk. The final version and the version before
+  this change were not run through the flow here (the README's 112,367 cells is an earlier
+  run).
 
 Before the read-response gather client was split from the request gather (previous version):
 
