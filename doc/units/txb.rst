@@ -249,8 +249,10 @@ With the read-response gather client and the writer's two job queues:
   60): passing.
 * Yosys census of the unit alone (``read_slang``, ``synth -run :fine``, ``techmap``; generic
   gates, RAMs as memories; not the OpenROAD flow's ASAP7 cells), before this change: boot-25g
-  50,033 generic cells and 20,169 flip-flops, enclosure-100g 86,065 and 31,899. Final figures:
-  in the README's known-issues line of this unit.
+  50,033 generic cells and 20,169 flip-flops, enclosure-100g 86,065 and 31,899; after it:
+  boot-25g 50,628 and 20,302, enclosure-100g 87,872 and 32,579 (the read-response slice
+  sequencer's DMA request slice, 138 flip-flops, and at enclosure-100g the two read-response job
+  entries in flops).
 * ``syn/synth_units.sh 1`` (the OpenROAD flow, boot-25g, slow corner, before placement) on an
   intermediate version (both job queues of 4 and 8 entries with output buffers, since reduced to
   2 and 6 entries in flops): 129,242 cells, 23,733 flip-flops, 4 macros, worst setup slack

@@ -282,6 +282,13 @@ Known weaknesses (found by review or tests, not fixed):
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; a read
   response likewise, and at the writer behind the request message being written (one MTU).
+- TX frame builder area: the read-response gather path (second slice sequencer and DMA request
+  slice, per-class job queues) adds flip-flops instead of removing them: Yosys census of the unit
+  alone (generic gates, not the flow) 50,628 cells and 20,302 flip-flops at boot-25g and 87,872
+  and 32,579 at enclosure-100g, against 50,033 / 20,169 and 86,065 / 31,899 before (+133 and
+  +680). The flow (`syn/synth_units.sh 1`) ran only on an intermediate version (129,242 cells,
+  23,733 flip-flops at boot-25g, +636.7 ps core_clk slack); the unit stays far past 40,000
+  cells. The RDMA Read responder: 10,985 cells at boot-25g in the flow (+1,068.6 ps).
 - RDMA Read responder: the read-response gather client has a 1/16 share of the read reorder
   buffer (1 KB at enclosure-100g, 256 bytes at boot-25g), about 2 GB/s of read responses at
   200 cycles of memory latency; to give it that share the descriptor and context shares went
