@@ -188,9 +188,10 @@ What was run
 * ``verilator --lint-only -Wall`` and ``slang`` on ``omr_rdrsp`` at both configurations' sizes;
   ``make lint`` and ``make elab`` on the whole design: clean.
 * Top-level runs of request traffic with this unit in ``omr_top`` (idle): ``top/write_basic_boot``,
-  ``top/write_random_boot``, ``top/tput_4k_64qp_enc``, ``top/lat_ack_enc``,
-  ``top/tput_64b_256qp_enc``, ``top/tput_ctx_miss_enc``, and ``unit/responder`` (six runs):
-  passing (before the last change to the restart register, which they do not reach).
+  ``top/write_random_boot``, ``top/tput_4k_64qp_enc``, ``top/lat_ack_enc`` on the final RTL;
+  ``top/tput_64b_256qp_enc`` (3.90 cycles per packet), ``top/tput_ctx_miss_enc`` (100 %) and
+  ``unit/responder`` (six runs) on the RTL before the restart register and the TX frame
+  builder's per-class job credits: all passing.
 * Private smoke bench of ``omr_rdrsp`` alone (boot-25g sizes, not in the repository, bound
   checker on): 40 random new Reads (lengths 0 to 5,000 bytes, MTU 256 to 1,024, PSN wrap) with
   random backpressure on both outputs, every command and slice compared with a model of the
