@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 5 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 6 read + 3 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,7 +64,7 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 5 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 6 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
@@ -73,13 +73,16 @@ RX parser, steering   rxp    RX async FIFO, 64 KB store-and-forward buffer, head
 responder             resp   PSN check, placement by scatter, ACK coalescing, NAK, receive receive-WQE slots 16 x
                              WQE fetch (own DMA read client), Send SGE walk, receive CQE   320 B (8 at boot-25g)
                              requests, QP error on scatter write errors
+RDMA Read responder   rdrsp  read-request table (256 entries), read-response segmentation, entries 256 x 312, start
+                             duplicate Reads answered from the table, table-full RNR NAK   256 x 24, send queue
 requester ACK         ack    unacknowledged window per QP, ACK/NAK processing, send CQE     outstanding-WQE records
 handling                     requests                                                      (multi-queue)
 completion unit       cmpl   CQ contexts, overflow detection, CQE writes after payload     CQ contexts 1 Ki x ~128
                              write responses, interrupt moderation, error event queue
 ===================== ====== ============================================================= ==========================
 
-The key and translation unit, requester retransmission with its timer wheel, RDMA Read, raw
+The key and translation unit, requester retransmission with its timer wheel, the requester
+side of RDMA Read, raw
 Ethernet queues with Toeplitz steering, the trace buffer and the error flush are specified in
 :doc:`transport` and :doc:`data_structures` and are not yet built; the README's known-issues list
 tracks them.
@@ -129,10 +132,13 @@ Acknowledgement and completion:
     unconsumed CQE), writes the CQE through the DMA completion client, advances the CQ producer
     index and raises the CQ's interrupt vector, subject to moderation.
 
-RDMA Read (specified, not yet built): a Read WQE becomes one Read request packet per
-message (length up to 2 GB); the responder segments the read response from its local memory
-through the TX frame builder's read-response path, which is served ahead of requests, with a
-256-entry read-request table replaying duplicate Reads.
+RDMA Read, responder side (built): the responder checks a ``READ_REQ`` like any request,
+advances ``epsn`` by the response count and hands it on ``rdreq`` to the RDMA Read responder
+(``rtl/rdrsp``), which records it in its 256-entry read-request table, segments the response at
+the QP's MTU and hands the packets to the TX frame builder's read-response path (its own gather
+client, served ahead of requests); duplicate Reads are answered from the table. The requester
+side (a Read WQE becomes one Read request packet per message, length up to 2 GB; responses
+scattered into the local SGEs) is specified, not yet built.
 
 Send and Send with immediate (responder side): the first packet of a Send message, and the last
 packet of a Write with immediate, fetch the QP's next receive WQE at ``rq_ci`` through the
@@ -275,6 +281,27 @@ ACK request: responder to TX frame builder (``ackq``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``psn[24]``, ``msn[24]``, ``synd[8]``, and the
     destination bundle.
 
+Read request: responder to RDMA Read responder (``rdreq``)
+    ``valid``, ``ready``, ``dup`` (1: duplicate Read), ``qpn[QPN_W]``, ``psn[24]``,
+    ``cnt[24]`` (response count), ``addr[48]``, ``len[32]``, ``msn[24]`` (``rmsn`` after the
+    Read), ``mtu[3]`` (MTU code), and the destination bundle (``sport`` the final source port).
+    A push stream: ``ready`` (the read-request table's input FIFO) does not depend on
+    ``valid``, and the responder raises ``valid`` only in the cycle it retires the packet with
+    ``ready`` high. One per accepted ``READ_REQ`` and one per duplicate ``READ_REQ``
+    (:doc:`transport`, RDMA Read). Beside it the level ``rdreq_room`` (RDMA Read responder to
+    responder): a new Read decided while it is 1 finds its table entry; while it is 0 a Read
+    at ``epsn`` gets the table-full RNR NAK.
+
+Read-response packet: RDMA Read responder to TX frame builder (``rdrsp``, ``rdrsp_slice``)
+    The fields of ``pkt`` and ``slice``: one command per response packet (opcode
+    ``READ_RESP_*``, ``raddr`` the byte offset, ``rkey``, ``imm``, ``ack_req``, ``solicited``
+    zero) and one slice of at most one MTU per packet with payload (``last`` 1). The TX frame
+    builder gathers read-response slices through its own DMA read client
+    (``OMR_DMA_RD_RDRSP``) into the read-response ring of its packet buffer, and its writer
+    takes read-response messages before request messages at message boundaries, so a read
+    response waits neither for request gathers nor for request frames beyond the one being
+    sent.
+
 Received request: RX parser to responder (``rxreq``), header then payload
     Header stream ``rxreq_hdr``: ``valid``, ``ready``, ``qpn[QPN_W]``, ``opcode[8]``,
     ``psn[24]``, ``ack_req``, ``solicited``, ``msn[24]``, ``raddr[64]``, ``key[32]``,
@@ -346,8 +373,8 @@ completion, register file; the completion unit's port only writes the QP error s
     keeps its own read-modify-write sequence consistent.
 
 DMA read client ``i`` (``rd``): descriptor cache (0), context cache (1), TX frame builder
-(gather, 2), requester ACK handling (3, send WQE re-reads), responder (4, receive WQE fetch: up
-to 320 bytes per WQE)
+(request gather, 2), requester ACK handling (3, send WQE re-reads), responder (4, receive WQE
+fetch: up to 320 bytes per WQE), TX frame builder (5, read-response gather)
     Request ``rd_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]`` (1 to 4096 bytes),
     ``tag[8]``.
     Data ``rd_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``

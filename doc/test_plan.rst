@@ -110,9 +110,10 @@ Test                    Stimulus                                                
                         and far-future ones (e + 2^23 - 1) on Go-Back-N, window and
                         beyond-window PSNs on selective repeat; responses, memory,
                         drop records and counters
-``rx_refuse``           the refused requests of the Transport document: Send and     both
-                        Read opcodes, opcode sequence, MTU and message length, remote
-                        address beyond 48 bits, the check order, the refused flag, a
+``rx_refuse``           the refused requests of the Transport document: a Send       both
+                        offset, a Read request with a payload, opcode sequence, MTU
+                        and message length, remote address beyond 48 bits, the
+                        check order, the refused flag, a
                         refused Write with immediate, selective repeat, recovery by
                         an accept at e and by creating the QP again: NAK syndrome,
                         PSN and MSN, nothing placed, no CQE, ``REFUSED`` drop record

@@ -2,9 +2,11 @@ DMA engine
 ==========
 
 The DMA engine (``rtl/dma``, top module ``omr_dma_engine``) is the block's only AXI4 manager.
-It serves ``NUM_RD`` = 3 read clients (0 descriptor cache, 1 context cache fills, 2 TX frame
-builder gather) and ``NUM_WR`` = 3 write clients (0 context write-back, 1 responder scatter,
-2 completion unit), client indices as ``OMR_DMA_*`` in ``omr_defs.vh``. Client streams are the
+It serves ``NUM_RD`` = 6 read clients in the block (0 descriptor cache, 1 context cache fills,
+2 TX frame builder request gather, 3 requester ACK handling WQE re-read, 4 responder receive WQE
+fetch, 5 TX frame builder read-response gather; the unit test drives the first three) and
+``NUM_WR`` = 3 write clients (0 context write-back, 1 responder scatter, 2 completion unit),
+client indices as ``OMR_DMA_*`` in ``omr_defs.vh``. Client streams are the
 ``rd_req``/``rd_data`` and ``wr_req``/``wr_data``/``wr_rsp`` streams of :doc:`../architecture`,
 as packed vectors (client ``i`` at ``[i*W +: W]``).
 
@@ -41,11 +43,18 @@ Parameter                 enclosure-100g   boot-25g     Meaning
 ``AXI_WID_W``             5                3            AWID width, ``MAX_WR_OUT <= 2^AXI_WID_W``
 ``MAX_RD_OUT``            64               8            read bursts outstanding (one ARID each)
 ``MAX_WR_OUT``            32               8            write bursts outstanding (power of two)
-``RD_ROB_BYTES``          16384            2048         read reorder buffer
-``NUM_RD``, ``NUM_WR``    3, 3             3, 3         clients
-``RD_SHARE``              {10, 2, 4}       {10, 2, 4}   reorder share per read client, sixteenths
-                                                        (client 2 gather, 1 context, 0 descriptor)
-``RD_WEIGHTS``            {2, 1, 1}        same         read arbitration weights, 4 bits each
+``RD_ROB_BYTES``          16384            4096         read reorder buffer (``omr_top``; boot-25g
+                                                        grown from 2048 so that each of six
+                                                        partitions holds 256 bytes; unit test 2048)
+``NUM_RD``, ``NUM_WR``    6, 3             6, 3         clients (unit test: 3, 3)
+``RD_SHARE``              {1, 1, 1, 10,    same         reorder share per read client, sixteenths,
+                          1, 2}                         client 5 first (``omr_top``: gather 10,
+                                                        descriptor 2, the others 1); engine
+                                                        default {2, 2, 2, 6, 2, 2} for six
+                                                        clients, {10, 2, 4} for three (unit test)
+``RD_WEIGHTS``            {2, 1, 1, 2,     same         read arbitration weights, 4 bits each,
+                          1, 1}                         client 5 first (the gathers 2); for three
+                                                        clients {2, 1, 1}
 ``WR_WEIGHTS``            {1, 2, 1}        same         write arbitration weights (scatter 2)
 ``SCATTER_IDX``           1                1            write client counted by ``scatter_done_seq``
 ========================= ================ ============ ==========================================

@@ -171,8 +171,10 @@ The checks of :doc:`../transport` (Refused requests) are built as specified ther
   carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and 4 are masked while
   ``msg_state`` is resynchronizing; a Send middle or last packet with no receive WQE bound is
   refused in every state.
-- P3 takes the registered check bits: an expected Write packet failing any of them, or an
-  expected Send or Read request (step 1), is refused (``k_inv``): NAK with PSN ``e``, syndrome
+- P3 takes the registered check bits: an expected Write or Send packet failing any of them, an
+  expected opcode not served (step 1), or an expected Read request failing its own checks (a
+  payload, a message open, a length above 2^31, or the address range: 0x62), is refused
+  (``k_inv``): NAK with PSN ``e``, syndrome
   0x62 when only step 5 fails, else 0x61; ``ack_pend`` cleared; ``nak_sent`` and ``refused``
   set; ``msg_state`` and ``recv_off`` unchanged; no action is placed (the payload is discarded),
   no receive WQE consumed, no CQE. Refusal comes before the RNR check: an invalid Write with

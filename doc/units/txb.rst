@@ -3,8 +3,9 @@ TX frame builder
 
 The TX frame builder (``rtl/txb``, top module ``omr_tx_builder``) turns packet commands into
 frames on the AXI4-Stream TX port: request packets from the segmenter (``pkt`` and ``slice``),
-read-response packets (``rdrsp`` and ``rdrsp_slice``, specified below, not driven yet) and ACK
-frames from the responder (``ackq``). It gathers payload through DMA read client 2, builds the
+read-response packets from the RDMA Read responder (``rdrsp`` and ``rdrsp_slice``) and ACK
+frames from the responder (``ackq``). It gathers request payload through DMA read client 2 and
+read-response payload through DMA read client 5 (its own gather path), builds the
 Ethernet (optional 802.1Q), IPv4, UDP and transport headers and the CRC-32 trailer exactly as
 :doc:`../transport`, and crosses to ``mac_clk``.
 
@@ -16,11 +17,13 @@ Module                      Function
 =========================== ====================================================================
 ``omr_tx_builder``          top: job FIFO, wiring, events
 ``omr_txb_gather``          command slices and slice FIFOs per class, admission (read responses
-                            before requests), buffer allocation, header arithmetic, slice
-                            sequencer to ``rd_req``
+                            before requests), buffer allocation, header arithmetic, one slice
+                            sequencer per class (``rd_req``, ``rsp_rd_req``)
 ``omr_txb_pkt_buf``         packet buffer RAM and its two rings (requests, read responses)
 ``omr_txb_writer``          message builder (transport header + gathered payload) into the
-                            buffer, CRC-32 (``omr_crc32``), checksum tree (``omr_csum_tree``)
+                            buffer, one job queue input per class, read responses first at
+                            message boundaries; the one CRC-32 (``omr_crc32``) and checksum tree
+                            (``omr_csum_tree``) of the block
 ``omr_txb_ack_path``        ACK frames: transport header, CRC and checksum of their own
 ``omr_txb_hdr_calc``        lengths, UDP source port, IPv4 checksum, pseudo-header sum (3 stages)
 ``omr_txb_csum_final``      joins CRC and sums per frame, completes the UDP checksum
@@ -39,7 +42,11 @@ Parameters
 (4096 / 1024), enclosure-100g / boot-25g. Derived (``localparam``): buffer lines
 ``TXBUF_BYTES / (DATA_W/8)`` (512 / 256); read-response ring ``max(lines / 4, one largest
 message)`` (128 / 66 lines), request ring the rest (384 / 190 lines, at least two largest
-messages); request frames queued 64 / 8, read-response frames 16 / 4, writer jobs 32 / 8, ACKs 8.
+messages); request frames queued 64 / 8, read-response frames 16 / 4, writer jobs 32 / 8 in all:
+2 read-response jobs and the rest (30 / 6) request jobs, each class with its own credits and job
+queue (a queue is in ``omr_ram_1r1w`` behind a two-entry output buffer only when its array is
+above 4,096 bits, where the wrapper places a macro: the request queue at enclosure-100g; else in
+flops), ACKs 8.
 Checked at elaboration.
 
 Ports
@@ -55,15 +62,18 @@ Ports
 ``psn[24]``, ``msn[24]``, ``synd[8]``, ``dmac[48]``, ``dip[32]``, ``vlan_en``,
 ``vlan_tci[16]``, ``rqpn[24]``, ``sport[16]``, ``dscp[6]``); DMA read client ``m_rd_req_*``
 (``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``) and ``s_rd_data_*`` (``valid``,
-``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``); ``m_axis_tx_tdata[DATA_W]``,
+``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``, ``err``); the read-response gather client
+``m_rsp_rd_req_*`` and ``s_rsp_rd_data_*`` (the same fields; DMA read client 5,
+``OMR_DMA_RD_RDRSP``); ``m_axis_tx_tdata[DATA_W]``,
 ``tkeep[DATA_W/8]``, ``tlast``, ``tuser``, ``tvalid``, ``tready`` on ``mac_clk``; ``evt[8]``.
 
-Read-response path (specified here, driven later by the responder): ``s_rdrsp_*`` carries one
+Read-response path, driven by the RDMA Read responder (:doc:`rdrsp`): ``s_rdrsp_*`` carries one
 command per read-response packet with the fields of ``pkt`` (opcode ``READ_RESP_*``, PSN, MSN,
-``raddr`` = offset, ``msg_len``; ``rkey`` and ``imm`` are sent as given, so zero them) and
-``s_rdrsp_slice_*`` its gather slices, with the same rules as ``pkt``/``slice``. Until the
-responder drives it, ``omr_top`` ties ``s_rdrsp_valid`` and ``s_rdrsp_slice_valid`` low (other
-inputs any value).
+``raddr`` = offset, ``msg_len``; ``rkey`` and ``imm`` are sent as given, zero) and
+``s_rdrsp_slice_*`` its gather slice, with the same rules as ``pkt``/``slice``. The builder
+gathers these slices itself on its read-response client: the RDMA Read responder passes an
+address and a length, never data, and the gathered bytes go straight into the read-response
+ring and through the same writer, CRC and checksum engine as requests.
 
 Command contract (checked by ``omr_tx_builder_chk``): ``payload_len <= MAX_MTU``;
 ``nslices == 0`` exactly when ``payload_len == 0``; slice lengths 1..4096 that add up to
@@ -132,9 +142,13 @@ Buffer partitioning, credits and ACK priority
 * Arbitration at frame boundaries: when a frame's last beat is issued, the next frame is taken
   from the ACK queue if an ACK is complete, else from the read-response queue, else from the
   request queue. An ACK waits at most for the frame being sent.
-* Read responses are admitted before requests, but their gather data returns in the DMA client's
-  request order, so a read response can wait behind the request gathers already issued (at most
-  the request ring, 24 KB). It never waits behind request frames at the emitter.
+* Read responses have their own slice sequencer and DMA read client, so their gathers never wait
+  behind request gathers. The writer keeps one job queue per class and, at each message
+  boundary, starts a read-response job whose first gather beat has arrived (or that has no
+  payload) before any request job, and a request job only once its first beat has arrived: a
+  read response waits at the writer for at most the request message being written (up to one
+  MTU, about 66 cycles for 4 KB at 512 bits), and a job whose data is still in memory never
+  holds the writer. At the emitter it waits for at most the frame being sent.
 
 Store and forward and underflow
 -------------------------------
@@ -174,7 +188,7 @@ Hazards and how they are handled
 Latency and throughput
 ----------------------
 
-* Command to ``rd_req`` valid 3 cycles; command to frame record 5 cycles.
+* Command to ``rd_req`` (``rsp_rd_req``) valid 3 cycles; command to frame record 5 cycles.
 * Last gather beat to the frame's first beat in the MAC FIFO about 15 cycles (buffer write,
   CRC LATENCY 6, join and two checksum stages, queue, emitter 2); an idle builder needs about
   16 cycles from ``ackq`` to the ACK's first beat in the MAC FIFO, and the MAC FIFO crossing
@@ -197,7 +211,8 @@ Bit Event (one pulse per occurrence, registered)
 1   ACK frame started
 2   read-response frame started
 3   frame dropped after a gather error
-4   gather read request issued (``rd_req`` handshake)
+4   gather read request issued (``rd_req`` or ``rsp_rd_req`` handshake; one pulse when both
+    happen in one cycle)
 5   cycle in which a command waits for packet-buffer space
 6   cycle in which a frame beat waits for room in the MAC FIFO (MAC backpressure)
 7   frame beat written towards the MAC FIFO
@@ -209,15 +224,43 @@ Checkers
 ``dv/assertions``: ``omr_tx_builder_chk`` (AXI4-Stream TX stability, tkeep shape, tuser only on
 a terminating beat, input and ``rd_req``/``rd_data`` handshake stability, the command contract
 above),
-``omr_txb_gather_chk`` (one class admitted per cycle, admission only with space, slices only for
-an admitted packet, credit bounds), ``omr_txb_pkt_buf_chk`` (allocation within free lines, release
+``omr_txb_gather_chk`` (one class admitted per cycle, admission only with space, each class's
+slices only for an admitted packet of that class, credit bounds), ``omr_txb_pkt_buf_chk`` (allocation within free lines, release
 within used lines, ring bounds), ``omr_txb_frame_queues_chk`` (no queue overflow, one-hot frame
 select), ``omr_txb_emitter_chk`` (output credits, no output FIFO overflow, beat counter, drops only
-while idle), ``omr_txb_writer_chk`` (gather data only in the payload phase, no join FIFO
-overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow).
+while idle), ``omr_txb_writer_chk`` (each class's gather data only in a payload phase of that
+class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow).
 
 What was run
 ------------
+
+With the read-response gather client and the writer's two job queues:
+
+* ``verilator --lint-only -Wall`` on ``omr_tx_builder`` at both configurations' parameters and
+  ``make lint``'s commands on ``omr_top``: clean.
+* Private smoke bench with the RDMA Read responder driving ``rdrsp`` (boot-25g parameters, not
+  in the repository; :doc:`rdrsp`, What was run): read responses, requests (one and two
+  slices, 0 to 1,024 bytes) and ACKs at once, both gather clients modelled, frames checked
+  byte for byte (payload, opcode, PSN, CRC-32 trailer), five seeds: passing. The enclosure-100g
+  width was not simulated with this version.
+* Top-level runs (request traffic only; no Read test ran in the repository's suite):
+  ``top/write_basic_boot``, ``top/write_random_boot``, ``top/tput_4k_64qp_enc`` (TX idle 0.26 %
+  of ready cycles with work pending, target under 3 %), ``top/lat_ack_enc`` (55.04 cycles, target
+  60): passing.
+* Yosys census of the unit alone (``read_slang``, ``synth -run :fine``, ``techmap``; generic
+  gates, RAMs as memories; not the OpenROAD flow's ASAP7 cells), before this change: boot-25g
+  50,033 generic cells and 20,169 flip-flops, enclosure-100g 86,065 and 31,899; after it:
+  boot-25g 50,628 and 20,302, enclosure-100g 87,872 and 32,579 (the read-response slice
+  sequencer's DMA request slice, 138 flip-flops, and at enclosure-100g the two read-response job
+  entries in flops).
+* ``syn/synth_units.sh 1`` (the OpenROAD flow, boot-25g, slow corner, before placement) on an
+  intermediate version (both job queues of 4 and 8 entries with output buffers, since reduced to
+  2 and 6 entries in flops): 129,242 cells, 23,733 flip-flops, 4 macros, worst setup slack
+  +636.7 ps on core_clk and +1,973.2 ps on mac_clk. The final version and the version before
+  this change were not run through the flow here (the README's 112,367 cells is an earlier
+  run).
+
+Before the read-response gather client was split from the request gather (previous version):
 
 * ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``omr_tx_builder`` with the
   enclosure-100g parameters and with ``DATA_W=128 QPN_W=6 TXBUF_BYTES=4096 MAX_MTU=1024``:
@@ -233,7 +276,8 @@ Not built or known weak
 -----------------------
 
 * A gather error drops the frame but does not yet report the QP (no ``qperr`` stream).
-* Read-response gathers share the DMA client with request gathers and can wait behind request
-  gathers already issued (bounded by the request ring).
+* The read-response gather client has a 1/16 share of the DMA reorder buffer (1 KB at
+  enclosure-100g, 256 bytes at boot-25g), which bounds the read-response bandwidth at high
+  memory latency (:doc:`rdrsp`).
 * An ACK arriving just after a frame started waits for that frame (up to 4,178 bytes, about 134
   core_clk cycles at 100 Gb/s).

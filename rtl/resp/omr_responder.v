@@ -1,5 +1,5 @@
-// omr_responder: responder for RDMA Write, Write with immediate, Send and Send with immediate
-// (PSN check, placement, ACK coalescing, NAK, RNR NAK, receive WQEs, receive CQE requests).
+// omr_responder: responder for RDMA Write, Write with immediate, Send, Send with immediate and
+// the Read hand-off (PSN check, placement, ACK coalescing, NAK, RNR NAK, receive WQEs, CQEs).
 // Intake: a received header or an internal entry (a scatter error, an expired ACK timer) takes
 // one of SLOTS slots and issues its context read at once (tag = slot), so reads run ahead of
 // processing; responses may return out of order and are written into the slot's context RAM.
@@ -9,7 +9,8 @@
 // fetch (omr_resp_rwqe, DMA read client, RWQE_SLOTS slots). Placement (omr_resp_place) writes
 // Write payloads at their address and Send payloads along the receive WQE's SGEs; receive CQEs
 // leave (omr_resp_cmpl) once the responses of their message's writes are in, with an error
-// status after a failed write; a failed write also gives m_qperr_* and a NAK.
+// status after a failed write; a failed write also gives m_qperr_* and a NAK. Accepted and
+// duplicate Read requests go to the read-request table (m_rdreq_*, push at retire).
 // Outputs: write-back of context words 10, 12, 13, 14; ACK/NAK requests (4-entry FIFO).
 // Latency: header accepted to ACK request valid = context read latency + 7 cycles (plus the
 // receive-WQE fetch for a packet that consumes one).
@@ -134,6 +135,26 @@ module omr_responder #(
     input  wire                      m_qperr_ready,
     output wire [         QPN_W-1:0] m_qperr_qpn,
     output wire [    `OMR_CQS_W-1:0] m_qperr_status,
+    // RDMA Read hand-off: Read requests to the read-request table (push stream; ready does not
+    // depend on valid) and the table's room for a new Read
+    output wire                      m_rdreq_valid,
+    input  wire                      m_rdreq_ready,
+    output wire                      m_rdreq_dup,
+    output wire [         QPN_W-1:0] m_rdreq_qpn,
+    output wire [              23:0] m_rdreq_psn,
+    output wire [              23:0] m_rdreq_cnt,
+    output wire [   `OMR_ADDR_W-1:0] m_rdreq_addr,
+    output wire [              31:0] m_rdreq_len,
+    output wire [              23:0] m_rdreq_msn,
+    output wire [               2:0] m_rdreq_mtu,
+    output wire [              47:0] m_rdreq_dmac,
+    output wire [              31:0] m_rdreq_dip,
+    output wire                      m_rdreq_vlan_en,
+    output wire [              15:0] m_rdreq_vlan_tci,
+    output wire [              23:0] m_rdreq_rqpn,
+    output wire [              15:0] m_rdreq_sport,
+    output wire [               5:0] m_rdreq_dscp,
+    input  wire                      rdreq_room,
     // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
@@ -449,6 +470,8 @@ module omr_responder #(
         .s_cqe_ready           (cqef_ready),
         .s_tmr_ready           (tmr_ready),
         .s_fqerr_ready         (fqerr_ready),
+        .s_rdreq_ready         (m_rdreq_ready),
+        .s_rdreq_room          (rdreq_room),
         .m_ret_valid           (ret_valid),
         .m_ret_slot            (ret_slot),
         .m_ret_write           (ret_write),
@@ -470,6 +493,11 @@ module omr_responder #(
         .m_rc_data             (rc_data),
         .m_fqerr_valid         (fqerr_valid),
         .m_tmr_valid           (tmr_push),
+        .m_rdreq_valid         (m_rdreq_valid),
+        .m_rdreq_dup           (m_rdreq_dup),
+        .m_rdreq_len           (m_rdreq_len),
+        .m_rdreq_psn           (m_rdreq_psn),
+        .m_rdreq_cnt           (m_rdreq_cnt),
         .m_evt_inorder         (evt_inorder),
         .m_evt_dup             (evt_dup),
         .m_evt_ooo             (evt_ooo),
@@ -824,6 +852,24 @@ module omr_responder #(
     assign m_ackq_dscp     = ackq_out[0+:6];
 
     // ---------------------------------------------------------------------------------------------
+    // RDMA Read hand-off: the fields the read-request table records, from the retiring entry
+    // ---------------------------------------------------------------------------------------------
+    wire [15:0] rd_sport = ack_ci[`OMR_CI_SPORT_LSB+:16];
+    wire [15:0] rd_qpn16 = {{(16 - QPN_W) {1'b0}}, ret_qpn};
+
+    assign m_rdreq_qpn      = ret_qpn;
+    assign m_rdreq_addr     = act_addr;
+    assign m_rdreq_msn      = ack_msn;
+    assign m_rdreq_mtu      = ack_ci[`OMR_CI_MTU_LSB+:3];
+    assign m_rdreq_dmac     = ack_ci[`OMR_CI_DMAC_LSB+:48];
+    assign m_rdreq_dip      = ack_ci[`OMR_CI_DIP_LSB+:32];
+    assign m_rdreq_vlan_en  = ack_ci[`OMR_CI_VLAN_EN_LSB];
+    assign m_rdreq_vlan_tci = ack_ci[`OMR_CI_VLAN_TCI_LSB+:16];
+    assign m_rdreq_rqpn     = ack_ci[`OMR_CI_RQPN_LSB+:24];
+    assign m_rdreq_sport    = (rd_sport != 16'd0) ? rd_sport : (SPORT_BASE | (rd_qpn16 & 16'h3FFF));
+    assign m_rdreq_dscp     = ack_ci[`OMR_CI_DSCP_LSB+:6];
+
+    // ---------------------------------------------------------------------------------------------
     // Events
     // ---------------------------------------------------------------------------------------------
     reg  [               7:0] evt_reg;
@@ -886,7 +932,7 @@ module omr_responder #(
                         cd[63:61], cd[55:32], cd[15], cd[9:3]};
     // Context fields carried to P4 for the ACK bundle but not used there
     wire unused_ack_ci = &{1'b0, ack_ci[`OMR_CI_RCQ_LSB+:32], ack_ci[`OMR_CI_MIN_RNR_LSB+:5],
-                           ack_ci[`OMR_CI_MTU_LSB+:3], ack_ci[`OMR_CI_RQ_BASE_LSB+:52],
+                           ack_ci[`OMR_CI_RQ_BASE_LSB+:52],
                            ack_ci[3:0]};
 
 endmodule

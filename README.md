@@ -7,8 +7,9 @@ core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
 This release runs RDMA Write and Write with immediate end to end; the responder side of Send
-and Send with immediate is built. Read, retransmission and the other features in the
-known-issues list below are specified but not yet built.
+and Send with immediate is built, and so is the responder side of RDMA Read (read-request table
+and read responses; the requester side of Read is not built). Retransmission and the other
+features in the known-issues list below are specified but not yet built.
 
 ## Block diagram
 
@@ -77,7 +78,9 @@ known-issues list below are specified but not yet built.
   space reserved at issue, SLVERR/DECERR reported to the issuing client.
 - TX frame builder: packet buffer, Ethernet (optional 802.1Q), IPv4 and UDP headers with
   checksums from a pipelined checksum tree, transport header, CRC-32 trailer, ACKs ahead of
-  requests, Gray-pointer FIFO to mac_clk.
+  read responses ahead of requests at frame boundaries, read responses with their own gather
+  client and taken first by the writer at message boundaries (one CRC and checksum engine),
+  Gray-pointer FIFO to mac_clk.
 - RX parser: Gray-pointer FIFO from mac_clk (entries on two-clock RAM macros), store-and-forward
   buffer with header credits sized from the buffer, header records written once into a header RAM
   and passed on as slot handles, checks of every header field (runts fail LENGTH), checksum and the
@@ -91,7 +94,16 @@ known-issues list below are specified but not yet built.
   `min_rnr`) when no receive WQE is posted, NAK and local length error CQE for a Send longer
   than its receive buffer, ACK coalescing, receive CQEs (wr_id from the receive WQE) after the
   message's write responses, scatter write errors to NAK remote operational error, error
-  receive CQEs and a QP error report.
+  receive CQEs and a QP error report; accepted and duplicate Read requests handed to the
+  read-request table (`rdreq`).
+- RDMA Read responder (`rtl/rdrsp`): the responder checks a `READ_REQ`, advances `epsn` by the
+  response count and hands it over; a read-request table (256 entries, 16 at boot-25g) records
+  it, segments the response at the QP's MTU (`READ_RESP_FIRST/MIDDLE/LAST/ONLY`), answers
+  duplicate Reads from the table (restart from the duplicate's PSN), and answers a Read that
+  finds the table without room with an RNR NAK, so RX never waits for TX (Transport document,
+  RDMA Read). Checked in private smoke benches and by the top-level Read tests
+  (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
+  tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it, eight jobs in a staged
   pipeline; WQEs released in order by re-reading them from the send queue (own DMA read
@@ -213,7 +225,8 @@ Features not yet built (specified in `doc/`):
   limits are built and wired; implied NAK (Read responses) and replay inside a Read WQE are
   not built.
 - RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
-  responses, its send CQE); the responder side is built.
+  responses, its send CQE); the responder side is built, and a Read's responses are sent but
+  nothing on the block consumes them.
 - QP error flush when the QP's send-queue ring or context line itself cannot be read (the
   flush re-reads the WQEs; `top/axi_err_desc_boot`, `top/axi_err_ctx_boot`): the error state
   and the asynchronous event are written, but the victim's WQEs get no CQE.
@@ -224,8 +237,8 @@ Features not yet built (specified in `doc/`):
   built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
   test and the Icarus reset-from-X check.
 - Corner cases not reached (their features are not built): an ACK in the cycle its timer fires,
-  a duplicate Read during its response, an SLVERR in mid-gather with other QPs' CQEs bound for
-  the same CQ. A PSN wrap inside a selective-repeat window is reached in the responder unit
+  an SLVERR in mid-gather with other QPs' CQEs bound for the same CQ. A duplicate Read during its
+  response is reached by `top/read_dup_boot`. A PSN wrap inside a selective-repeat window is reached in the responder unit
   test only; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
 - Functional coverage from the covergroups is sampled but not collected by `make test`;
@@ -316,8 +329,26 @@ Known weaknesses (found by review or tests, not fixed):
   (the QP error stream is the error path's). The per-slot arrays are still flops, not
   `omr_ram_*` RAMs.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
-  core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; read
-  responses will share the gather client with requests.
+  core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; a read
+  response likewise, and at the writer behind the request message being written (one MTU).
+- TX frame builder area: the read-response gather path (second slice sequencer and DMA request
+  slice, per-class job queues) adds flip-flops instead of removing them: Yosys census of the unit
+  alone (generic gates, not the flow) 50,628 cells and 20,302 flip-flops at boot-25g and 87,872
+  and 32,579 at enclosure-100g, against 50,033 / 20,169 and 86,065 / 31,899 before (+133 and
+  +680). The flow (`syn/synth_units.sh 1`) ran only on an intermediate version (129,242 cells,
+  23,733 flip-flops at boot-25g, +636.7 ps core_clk slack); the unit stays far past 40,000
+  cells. The RDMA Read responder: 10,985 cells at boot-25g in the flow (+1,068.6 ps).
+- RDMA Read responder: the read-response gather client has a 1/16 share of the read reorder
+  buffer (1 KB at enclosure-100g, 256 bytes at boot-25g), about 2 GB/s of read responses at
+  200 cycles of memory latency; to give it that share the descriptor and context shares went
+  from 4 and 2 to 2 and 1 sixteenths, and boot-25g's reorder buffer from the requirements'
+  2 KB to 4 KB (six clients of at least 256 bytes each). Not measured.
+- RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
+  while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
+  recorded in a drop record; an entry left by an earlier life of a QPN can answer a duplicate;
+  under selective repeat, packets placed out of order after a Read that was still missing are
+  not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
+  repeat when it is sent again).
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
   (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
   registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
@@ -340,7 +371,8 @@ Known weaknesses (found by review or tests, not fixed):
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
-- `omr_tx_builder` (about 640 lines) is past the 600-line split guideline.
+- `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
+  `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g four units are each past the 40,000 cells that one layout run takes
   (segmenter 135,874, context cache 115,080, TX frame builder 112,367, responder 67,600;
   `make synth`, first measurement): the segmenter's per-slot arrays and the TX frame builder's
@@ -405,14 +437,15 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   latencies still add up past the budget. The register file now releases an SQ doorbell only
   once the context cache has accepted its write of `sq_pi` into word 11 (for the error flush),
   which added about 1.3 cycles (75.2 before).
-- The runs of this round's features fail on this branch's RTL, each listed with its signature:
-  `top/send_basic_boot`, `top/send_random_boot`, `top/send_random_enc`, `top/send_rnr_boot`
-  (Send refused with an invalid-request NAK, a Write with immediate's receive CQE with wr_id 0:
-  the receive-WQE path is not merged), `top/retx_gbn_boot`, `top/retx_sr_boot`,
-  `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the progress watchdog
-  ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes),
-  `top/read_resp_boot`, `top/read_resp_enc`, `top/read_dup_boot` (READ_REQ refused: the Read
-  responder is not merged). The environment switches every run to the resend mode and to the
+- Runs of this round's features that still fail, each listed with its signature:
+  `top/send_basic_boot`, `top/send_random_enc`, `top/send_rnr_boot` (listed with the Send
+  refusal of the tree before the receive-WQE path; with it `top/send_basic_boot` fails first on
+  a sequence-error NAK with no link fault, see the responder document, and `top/write_random_boot`
+  fails the same way; neither is yet listed with that signature), `top/retx_gbn_boot`,
+  `top/retx_sr_boot`, `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the
+  progress watchdog ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes).
+  `top/send_random_boot`, `top/read_resp_boot`, `top/read_dup_boot` and `top/read_resp_enc`
+  pass since the receive-WQE path and the RDMA Read responder were merged. The environment switches every run to the resend mode and to the
   receive WQE's wr_id in a Write with immediate's receive CQE when the RTL defines the
   retransmission and receive-WQE symbols (`OMR_TMR_OP_W` with `OMR_EVT_RETX_LSB`,
   `OMR_RWQE_SLOT_W`); the earlier lossy runs (`top/write_loss_*`, `top/write_dup_reorder_*`)
