@@ -89,6 +89,8 @@ rtl/ack/omr_ack_wqe_parse.v
 rtl/ack/omr_ack_rd_req.v
 rtl/ack/omr_ack_jobs.v
 rtl/ack/omr_ack_decide.v
+rtl/rdrsp/omr_rdrsp_seg.v
+rtl/rdrsp/omr_rdrsp.v
 rtl/ack/omr_ack_handler.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v

@@ -24,8 +24,9 @@ module omr_dma_engine #(
     parameter integer                RD_ROB_BYTES = 16384,
     parameter integer                NUM_RD       = `OMR_DMA_NUM_RD,
     parameter integer                NUM_WR       = `OMR_DMA_NUM_WR,
-    // Reorder-buffer share of read client c at [5c +: 5], in sixteenths (sum 16): descriptor 4,
-    // context 2, gather 10 (see the DMA engine document, reorder-buffer sizing)
+    // Reorder-buffer share of read client c at [5c +: 5], in sixteenths (sum 16): by default 2
+    // each and the request gather 6 for six clients, descriptor 4, context 2, gather 10 for
+    // three; omr_top passes its own (see the DMA engine document, reorder-buffer sizing)
     parameter         [NUM_RD*5-1:0] RD_SHARE     = `OMR_DMA_RD_SHARE_DFLT(NUM_RD),
     // Client index counted by scatter_done_seq
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,

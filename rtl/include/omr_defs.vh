@@ -335,17 +335,20 @@
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
 // ---------------------------------------------------------------------------------------------
-`define OMR_DMA_NUM_RD 5
+`define OMR_DMA_NUM_RD 6
 `define OMR_DMA_RD_DESC 0      // descriptor cache refills
 `define OMR_DMA_RD_CTX 1       // context cache fills
-`define OMR_DMA_RD_GATHER 2    // TX payload gather
+`define OMR_DMA_RD_GATHER 2    // TX payload gather (requests)
 `define OMR_DMA_RD_ACK 3       // requester ACK handling: send WQE re-read
 `define OMR_DMA_RD_RWQE 4      // responder: receive WQE fetch
+`define OMR_DMA_RD_RDRSP 5     // TX payload gather (read responses)
 // Engine defaults for n read clients (client c at [5c +: 5] and [4c +: 4]): reorder shares in
-// sixteenths (five clients: 256 bytes each in a 2 KB buffer; three: descriptor 4, context 2,
-// gather 10) and arbitration weights; omr_top sets its own shares per configuration
-`define OMR_DMA_RD_SHARE_DFLT(n) (((n) == 5) ? {5'd2, 5'd2, 5'd8, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
-`define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 5) ? 20'h11211 : 12'h211)
+// sixteenths (six clients: 2 each and the request gather 6, 256 bytes each in a 2 KB buffer;
+// three: descriptor 4, context 2, gather 10) and arbitration weights (the gathers 2, the others
+// 1); omr_top sets its own shares per configuration
+`define OMR_DMA_RD_SHARE_DFLT(n) \
+    (((n) == 6) ? {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
+`define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 6) ? 24'h211211 : 12'h211)
 `define OMR_DMA_NUM_WR 3
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
@@ -443,6 +446,8 @@
 `define OMR_EVT_REGS_LSB 88        // 8: register file
 `define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
 `define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
+`define OMR_EVT_RDRSP_LSB 108      // 4: RDMA Read responder (read-request table)
+`define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
 

@@ -1,9 +1,9 @@
 // rx_refuse: the requests a reliable-connection responder refuses, played into instance B by the
 // test as its peer (rx_inject_test), from the Transport document ("Refused requests"): for each,
 // on a Go-Back-N QP of MTU 256:
-// - the NAK of the specification's step (invalid request 0x61: Send or Read opcode, opcode
-//   sequence against the open message, payload against the MTU, message length; remote access
-//   error 0x62: remote address beyond 48 bits) with PSN e and MSN rmsn;
+// - the NAK of the specification's step (invalid request 0x61: Send opcode, a Read request
+//   with a payload, opcode sequence against the open message, payload against the MTU, message
+//   length; remote access error 0x62: remote address beyond 48 bits) with PSN e and MSN rmsn;
 // - nothing placed (the packet's buffer and its guard bytes stay unwritten; the scoreboard flags
 //   any other write), no receive WQE consumed and no CQE;
 // - the drop total advanced by one and the last-drop record REFUSED with the QPN;
@@ -121,8 +121,9 @@ class rx_refuse_test #(
     task opcode_cases(omr_fw_qp q);
         refuse("SEND_ONLY", q, `OMR_OP_SEND_ONLY, 64, 64, 8'h61);
         recover("SEND_ONLY", q);
-        refuse("READ_REQ", q, `OMR_OP_READ_REQ, 0, 4096, 8'h61);
-        recover("READ_REQ", q);
+        // A Read request is served (Transport, RDMA Read); one with a payload is refused
+        refuse("READ_REQ with a payload", q, `OMR_OP_READ_REQ, 64, 4096, 8'h61);
+        recover("READ_REQ with a payload", q);
         refuse("WRITE_MIDDLE with no message open", q, `OMR_OP_WRITE_MIDDLE, MTU, 1024, 8'h61);
         recover("WRITE_MIDDLE with no message open", q);
         refuse("WRITE_LAST with no message open", q, `OMR_OP_WRITE_LAST, 100, 100, 8'h61);

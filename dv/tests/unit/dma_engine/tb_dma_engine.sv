@@ -19,7 +19,9 @@ module tb_dma_engine #(
     localparam int MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam int MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
     localparam int RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 2048);
-    localparam int NRD = 3;  // the three read clients this test drives
+    // Three read clients (descriptor, context, gather) with the shares and weights this test
+    // was written for; the block's own instance has more clients and passes its own
+    localparam int NRD = 3;
     localparam int NWR = `OMR_DMA_NUM_WR;
 
     logic clk;
