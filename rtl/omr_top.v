@@ -23,8 +23,9 @@ module omr_top #(
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
     parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
-    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); not in the register
-    // map (the Retransmit timer wheel document, "Codes")
+    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); 0 stops the wheel,
+    // else at least `OMR_RETX_TICK_MIN; not in the register map (the Retransmit timer wheel
+    // document, "Codes" and "Shortest tick")
     parameter integer RETX_TICK = 1024
 ) (
     // Clocks and synchronous active-high resets
@@ -165,6 +166,10 @@ module omr_top #(
             `OMR_CFG_SEL(CONFIG, 5, 3)
             )) begin : g_bad_id_w
             omr_param_error_top_axi_id_w u_error ();
+        end
+        if ((RETX_TICK != 0) && ((RETX_TICK < `OMR_RETX_TICK_MIN) || (RETX_TICK > 65535)))
+        begin : g_bad_retx_tick
+            omr_param_error_top_retx_tick u_error ();
         end
     endgenerate
 

@@ -34,7 +34,8 @@ All streams follow the valid/ready rules of the Architecture document, "Streams 
 Ports                           Function
 =============================== ==========================================================================
 ``clk``, ``rst``                core clock, synchronous reset
-``cfg_retx_tick[15:0]``         core_clk cycles per wheel tick; 0 stops the wheel (no tick, no fire)
+``cfg_retx_tick[15:0]``         core_clk cycles per wheel tick; 0 stops the wheel (no tick, no fire);
+                                else at least 4 (``OMR_RETX_TICK_MIN``, see "Shortest tick")
 ``s_tmr_arm_valid``, ``_ready`` arm from the segmenter, at the end of a turn that sent packets
 ``s_tmr_arm_qpn[QPN_W]``        QP
 ``s_tmr_arm_code[5]``           timeout code of context word 0 (table below; 0: no timer)
@@ -144,11 +145,29 @@ QP's one timeout code, so ``T' = T`` except after an RNR wait: ``a + 2T + 2`` ti
 one-round timeouts.
 
 When the walk falls behind its ticks (a full fire FIFO, or more entries in a slot than a tick
-walks), ticks are counted as pending (at most ``min(255, SLOTS / 2 - 2)``: 255 at enclosure-100g,
-30 at boot-25g) and slots are visited back to back until the count is used up. Links are made
+walks), ticks are counted as pending and slots are visited back to back until the count is used
+up. The cap on pending ticks is ``min(255, SLOTS / 2 - 2)`` (the 8-bit count, and half a round
+less two slots): 255 at enclosure-100g (1,024 slots), 30 at boot-25g (64 slots), 6 with 16 slots. Links are made
 from the tick position, not from the last visit, so timeouts then fire late, never early; the
 cap keeps every one-round link within the visits still to come. A tick beyond the cap is lost
 (``evt`` bit 2) and makes timeouts later still.
+
+A tick ends when the cycle count within it reaches ``cfg_retx_tick - 1`` or more, so a tick
+changed to a value below the running count ends at once (the next tick is then a full
+one of the new length); a raised tick takes effect within the tick running.
+
+Shortest tick
+-------------
+
+A visit takes 4 cycles from its issue to the next visit's issue for an empty slot (S0 to S3), and
+2 cycles more for each entry of the slot's list (one walk step every second cycle), or longer
+while the fire FIFO is full. The shortest tick is therefore 4 cycles: below it (2 or 3 cycles)
+the visits fall behind the ticks at every tick, the pending count reaches its cap and ticks are
+lost all the time. At 4 cycles only an empty wheel keeps up; a tick of ``4 + 2n`` cycles keeps up
+with ``n`` entries walked per slot on average, and any shorter one makes the wheel fall behind
+(late fires, then lost ticks) under that load. ``omr_top`` checks its parameter ``RETX_TICK`` at
+elaboration (0, or 4 to 65,535); the wheel's ``cfg_retx_tick`` input itself is not checked (a
+value of 1 to 3 there loses ticks as said, it does not hang the wheel).
 
 Pipeline
 --------

@@ -124,6 +124,7 @@
 `define OMR_QPS_ERROR 3'd3
 `define OMR_RETX_GBN 1'b0
 `define OMR_RETX_SR 1'b1
+`define OMR_RETX_TICK_MIN 4     // shortest timer-wheel tick in cycles (0 stops the wheel)
 `define OMR_MTU_CODE_W 3       // MTU bytes = 128 << code
 `define OMR_MTU_256 3'd1
 `define OMR_MTU_512 3'd2

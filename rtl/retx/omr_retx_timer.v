@@ -145,7 +145,9 @@ module omr_retx_timer #(
     // ---------------------------------------------------------------------------------------------
     reg [15:0] tick_cnt_reg;
     reg [PEND_W-1:0] pend_reg;
-    wire tick = running && (cfg_retx_tick != 16'd0) && (tick_cnt_reg == (cfg_retx_tick - 16'd1));
+    // A tick ends at a count of cfg_retx_tick - 1 or more, so a tick lowered below the running
+    // count ends at once instead of waiting for the count to wrap
+    wire tick = running && (cfg_retx_tick != 16'd0) && (tick_cnt_reg >= (cfg_retx_tick - 16'd1));
     wire issue_visit;
 
     always @(posedge clk) begin
