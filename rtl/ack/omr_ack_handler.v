@@ -180,6 +180,10 @@ module omr_ack_handler #(
     wire sel_fire = s_tmr_fire_valid && (!hdr_valid ||
         (fire_turn_reg && (s_tmr_fire_qpn != s_rxrsp_hdr_qpn)));
     wire in_s_ready;
+    // The buffer is offered an event only when it is ready (its ready is a register), so the
+    // pick is made in the cycle of the transfer and the buffer's input never waits with valid
+    // high: a header arriving while a fire of its QP waits still goes first
+    wire in_s_valid = (hdr_valid || s_tmr_fire_valid) && in_s_ready;
     wire [EV_W-1:0] ev_hdr = {s_rxrsp_hdr_qpn, hdr_kind, hdr_ub, s_rxrsp_hdr_msn, synd_val};
     wire [EV_W-1:0] ev_fire = {
         s_tmr_fire_qpn,
@@ -214,7 +218,7 @@ module omr_ack_handler #(
     ) u_in_reg (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(hdr_valid || s_tmr_fire_valid),
+        .s_valid(in_s_valid),
         .s_ready(in_s_ready),
         .s_data (sel_fire ? ev_fire : ev_hdr),
         .m_valid(ev_valid),
