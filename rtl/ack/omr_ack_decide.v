@@ -189,8 +189,10 @@ module omr_ack_decide #(
         end
     end
 
-    wire wake_need = !c_flush && !qperr && (replay || ((other || c_retry || c_rfire) && prog) ||
-        fin_rel);
+    // The first case of the decision table that applies gives the wake: a replay its kick wake,
+    // progress or a release a plain wake only when no NAK, fire or error case applies (an RNR
+    // wait lets no packet out before it ends; a QP error and a flush send none)
+    wire wake_need = replay || (other && (prog || fin_rel));
     wire write_need = c_flush || c_dma || c_rem || c_rnr || c_retry || c_rfire || prog ||
         fin_rel || (fin_nnak != 8'd0);
 
