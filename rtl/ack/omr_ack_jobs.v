@@ -676,7 +676,10 @@ module omr_ack_jobs #(
                     rel_reg[j]                <= 1'b0;
                 end else if (ps_j && ps_rel) begin
                     w9_reg[64*j+W9_SQD+:SQ_W]    <= ps_sqd_new;
-                    w9_reg[64*j+W9_WPSN+:PSN_W]  <= ps_end;
+                    if (!ps_flush) begin
+                        // a flush leaves una_psn and una_wqe_psn unchanged
+                        w9_reg[64*j+W9_WPSN+:PSN_W] <= ps_end;
+                    end
                     w15_reg[64*j+W15_MSN+:PSN_W] <= ps_msn_new;
                     rel_reg[j]                   <= 1'b1;
                 end
