@@ -144,7 +144,10 @@ A response (ACK or NAK) carries its MSN: the responder's count of completed mess
 
 ACK/NAK headers and timer fires share one input buffer (a two-entry skid buffer, so its ready
 is a register); when both are valid, a header and a fire for the same QP take the header first;
-otherwise they alternate. Flush requests have their own two-entry buffer.
+otherwise they alternate. The buffer is offered an event only in a cycle its (registered)
+ready is high, so the pick is made in the cycle of the transfer and the buffer's input never
+waits with valid high (a header that arrives while a fire of its QP waits still goes first).
+Flush requests have their own two-entry buffer.
 
 A *job* holds one QP's events from allocation to its write-back. A job accepts merges from its
 allocation until its write-back enters the context request register; at most one such job
@@ -226,6 +229,9 @@ a WQE released                   wake (``kick`` 0)
 ================================ ==================================================================
 
 A timeout with ``prog`` or without ``out`` and an RNR wait over without ``out`` are dropped.
+Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
+even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
+WQEs' CQEs still go out), and a replay sends its one wake with ``kick``.
 Every NAK and RNR NAK adds one to ``nak_count``. Words 9 and 15 are written (both, in one
 masked write) when anything above happened, a NAK was counted or a WQE was released; a job that
 changed nothing writes nothing and sends nothing. The wake, timer command and QP error of a

@@ -283,24 +283,18 @@ Known weaknesses (found by review or tests, not fixed):
   which `top/tput_64b_256qp_enc` ended on its watchdog with the last WQE of 46 QPs
   uncompleted, most likely ACKs dropped as `BUF_FULL` behind the slower unit: not confirmed),
   4 at boot-25g; the ACK rate per cycle of the unit alone is not measured.
-- Requester ACK handling, found by its unit test (`unit/ack_handler`, listed in
-  dv/tests/known_failures.txt): the input changes its pick between a header and a timer fire
-  while its skid buffer waits (the buffer's checker stops `random_boot`); a job whose decision
-  is an RNR wait, a replay or a QP error also sends a wake when it released WQEs, where the
-  unit's document takes only the first case of its decision table (most runs); the flush job
-  writes `una_wqe_psn` advanced by the flushed WQEs, where the document writes it unchanged
-  (`retry`, `rnr`, `axierr`, `race_boot`); boot-25g takes 11.06 cycles per ACK (4 job slots)
-  against at most 5 (`tput_boot`; enclosure-100g 2.44 with 32 slots).
+- Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
+  dv/tests/known_failures.txt): boot-25g takes 11.06 cycles per ACK with the bench's 4 job
+  slots against at most 5 (enclosure-100g 2.44 with 32 slots).
 - Requester ACK handling unit test: the document leaves open, and the model accepts either
   reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
   the retry count written on retry exhaustion; not run are reset under traffic and Read
   responses (not built); nak_count near saturation is not started (it would hide merged NAKs
   from the words the model matches).
-- Retransmit timer wheel, found by its unit test: a tick lowered below the running count (64 to
-  5 cycles) stalls the wheel until the 16-bit tick count wraps (`unit/retx_timer/tick_enc`,
-  `tick_boot`); at a tick of 2 cycles the wheel loses ticks all the time and fires almost
-  nothing (not in the test lists: the document states no shortest tick); the pending-tick cap
-  is 30 at boot-25g (SLOTS / 2 - 2) where the document says 255.
+- Retransmit timer wheel: the shortest tick is 4 cycles (an empty slot's visit), and a tick
+  keeps up only when it is at least 4 + 2 cycles per entry walked per slot on average; below
+  that the wheel falls behind and loses ticks (at 2 cycles all the time). `omr_top` checks its
+  `RETX_TICK` parameter (0 or 4 to 65,535); the wheel's `cfg_retx_tick` input is not checked.
 - Responder: packets are processed in arrival order, so a context miss holds other QPs'
   packets behind it.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
