@@ -675,7 +675,7 @@ module omr_ack_jobs #(
                     w15_reg[64*j+:64]         <= ctx_rsp_data[64*`OMR_CTXW_COUNTS+:64];
                     rel_reg[j]                <= 1'b0;
                 end else if (ps_j && ps_rel) begin
-                    w9_reg[64*j+W9_SQD+:SQ_W]    <= ps_sqd_new;
+                    w9_reg[64*j+W9_SQD+:SQ_W] <= ps_sqd_new;
                     if (!ps_flush) begin
                         // a flush leaves una_psn and una_wqe_psn unchanged
                         w9_reg[64*j+W9_WPSN+:PSN_W] <= ps_end;
