@@ -348,8 +348,15 @@ Yosys ``read_slang`` of the unit's files with ``-G CONFIG=n``; ``synth -run :fin
 Configuration  Cells       Flop bits Memories
 ============== =========== ========= =========================================================
 enclosure-100g 67,524      14,850    none (32 jobs in flops; the 4-entry queues in flops)
-boot-25g       12,985      3,046     none (4 jobs)
+boot-25g       13,015      3,046     none (4 jobs)
 ============== =========== ========= =========================================================
+
+The enclosure-100g figures are from before the fixes of the input pick, the wake rule and the
+flush's ``una_wqe_psn`` (boot-25g then measured 12,985 cells); boot-25g was measured again after
+them (``synth -flatten -run :fine; techmap; opt -fast; stat``). With ``NJOBS`` 8 at boot-25g the
+unit measured 20,511 cells and 4,682 flop bits, and a private copy of the unit bench's
+``tput_boot`` with 8 slots 5.86 cycles per ACK (4 slots: 11.06; target at most 5): still a miss,
+and about 43,000 ASAP7 cells, past one 40,000-cell layout run, so boot-25g keeps 4 jobs.
 
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
 comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one
@@ -371,9 +378,12 @@ Not built
 Verification status
 -------------------
 
-The unit testbench ``dv/tests/unit/ack_handler`` was written for the former ports and does not
-build against this design; its rewrite from this document is in progress by someone other than
-the designer. Run so far:
+The unit testbench ``dv/tests/unit/ack_handler`` is written from this document by someone other
+than the designer. Its 22 runs, both configurations: 21 pass; ``tput_boot`` misses its target
+(11.06 cycles per ACK against at most 5, listed as a known failure). Before the last three fixes
+it found: the input changing its pick while its skid buffer waited; a wake sent by a job whose
+case is an RNR NAK, a replay or a QP error when it had released WQEs; the flush job advancing
+``una_wqe_psn``. Earlier runs, before that testbench:
 
 - Verilator ``--lint-only -Wall`` of the unit alone and ``make lint`` (whole design), both
   configurations; Yosys figures above.

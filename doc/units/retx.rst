@@ -313,4 +313,7 @@ four rounds), 3 seeds: passed. Not run: a full fire FIFO holding the walk for lo
 pending-tick cap (no tick was lost in any run), reset under traffic.
 
 The unit testbench is written by someone other than the designer (``dv/tests/unit/retx_timer``)
-from this document.
+from this document. After the tick fix (a tick ends at a count of ``cfg_retx_tick - 1`` or more)
+its 30 runs, both configurations, passed (``tick_enc`` and ``tick_boot`` failed before: a tick
+lowered from 64 to 5 cycles stalled the wheel until the 16-bit count wrapped). Ticks below 4
+cycles are not in its lists.

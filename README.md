@@ -284,8 +284,11 @@ Known weaknesses (found by review or tests, not fixed):
   uncompleted, most likely ACKs dropped as `BUF_FULL` behind the slower unit: not confirmed),
   4 at boot-25g; the ACK rate per cycle of the unit alone is not measured.
 - Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
-  dv/tests/known_failures.txt): boot-25g takes 11.06 cycles per ACK with the bench's 4 job
-  slots against at most 5 (enclosure-100g 2.44 with 32 slots).
+  dv/tests/known_failures.txt): boot-25g takes 11.06 cycles per ACK with its 4 job slots
+  against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy of the
+  bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits against
+  13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run), so boot-25g
+  keeps 4 slots.
 - Requester ACK handling unit test: the document leaves open, and the model accepts either
   reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
   the retry count written on retry exhaustion; not run are reset under traffic and Read
