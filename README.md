@@ -289,7 +289,7 @@ Known weaknesses (found by review or tests, not fixed):
   bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits against
   13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run), so boot-25g
   keeps 4 slots.
-- `top/tput_64b_256qp_enc` (listed, signature `ERROR WATCHDOG: progress`): the last Write of
+- `top/tput_64b_256qp_enc` (listed, signature `WATCHDOG`): the last Write of
   69 of the 256 QPs gets no send CQE although all packets were seen, and the run ends on its
   progress watchdog; it fails identically on the merged tree before the fixes of the ACK
   handling and the timer wheel, so the 4.19 cycles per packet above are from before that
