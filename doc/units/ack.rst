@@ -383,7 +383,11 @@ than the designer. Its 22 runs, both configurations: 21 pass; ``tput_boot`` miss
 (11.06 cycles per ACK against at most 5, listed as a known failure). Before the last three fixes
 it found: the input changing its pick while its skid buffer waited; a wake sent by a job whose
 case is an RNR NAK, a replay or a QP error when it had released WQEs; the flush job advancing
-``una_wqe_psn``. Earlier runs, before that testbench:
+``una_wqe_psn``. After those fixes ``make lint`` and ``make elab`` are clean, and the top-level
+runs ``top/write_basic_boot``, ``top/write_imm_boot`` and ``top/write_random_boot`` pass;
+``top/tput_64b_256qp_enc`` ends on its progress watchdog with the last Write of 69 QPs without a
+send CQE, the same way at the merged commit before the fixes (listed as a known failure; cause
+not found). Earlier runs, before that testbench:
 
 - Verilator ``--lint-only -Wall`` of the unit alone and ``make lint`` (whole design), both
   configurations; Yosys figures above.
