@@ -206,6 +206,7 @@ module omr_ack_jobs #(
     wire [        NJOBS-1:0] is_calc;
     wire [        NJOBS-1:0] is_read;
     wire [        NJOBS-1:0] full;
+    wire [        NJOBS-1:0] past_ctx;  // next_psn of the job's context read is held
 
     function [SLOT_W-1:0] oh_idx;  // index of the set bit of a one-hot (or zero) vector
         input [NJOBS-1:0] oh;
@@ -247,6 +248,8 @@ module omr_ack_jobs #(
             assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
             assign is_calc[j] = (ph == PH_CALC);
             assign is_read[j] = (ph == PH_READ);
+            assign past_ctx[j] = (ph == PH_CALC) || (ph == PH_WALK) || (ph == PH_READ) ||
+                (ph == PH_FIN);
             assign full[j] = (nrsp_reg[CNT_W*j+:CNT_W] == CNT_MAX) ||
                 (nnak_reg[CNT_W*j+:CNT_W] == CNT_MAX);
         end
@@ -267,14 +270,19 @@ module omr_ack_jobs #(
 
     // match has at most one bit set (checked): it is the one-hot merge select
     wire              match_any = |match;
-    wire              ev_merge = ev_valid && match_any && !(|(match & full));
+    // The matched job's boundary and next_psn (selected below)
+    wire [ PSN_W-1:0] m_ub;
+    wire [ PSN_W-1:0] m_npsn;
+    // A response whose boundary lies past the matched job's next_psn, once the job has read it
+    // (calculation phase on), is not merged: its cap would drop the PSNs the segmenter sent after
+    // that read. It waits until the job has finished and starts a job with a fresh context read.
+    wire              ev_past_cap = ev_rsp && (|(match & past_ctx)) && psn_before(m_npsn, ev_ub);
+    wire              ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap;
     wire              ev_alloc = ev_valid && !match_any && free_any;
     wire              fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
     wire [ NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
     // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
     // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
-    wire [ PSN_W-1:0] m_ub;
-    wire [ PSN_W-1:0] m_npsn;
     wire [SLOT_W-1:0] match_idx = oh_idx(match);
     wire [SLOT_W-1:0] calc_idx = oh_idx(is_calc);
 
