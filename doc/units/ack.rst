@@ -144,7 +144,10 @@ A response (ACK or NAK) carries its MSN: the responder's count of completed mess
 
 ACK/NAK headers and timer fires share one input buffer (a two-entry skid buffer, so its ready
 is a register); when both are valid, a header and a fire for the same QP take the header first;
-otherwise they alternate. Flush requests have their own two-entry buffer.
+otherwise they alternate. The buffer is offered an event only in a cycle its (registered)
+ready is high, so the pick is made in the cycle of the transfer and the buffer's input never
+waits with valid high (a header that arrives while a fire of its QP waits still goes first).
+Flush requests have their own two-entry buffer.
 
 A *job* holds one QP's events from allocation to its write-back. A job accepts merges from its
 allocation until its write-back enters the context request register; at most one such job
@@ -226,6 +229,9 @@ a WQE released                   wake (``kick`` 0)
 ================================ ==================================================================
 
 A timeout with ``prog`` or without ``out`` and an RNR wait over without ``out`` are dropped.
+Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
+even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
+WQEs' CQEs still go out), and a replay sends its one wake with ``kick``.
 Every NAK and RNR NAK adds one to ``nak_count``. Words 9 and 15 are written (both, in one
 masked write) when anything above happened, a NAK was counted or a WQE was released; a job that
 changed nothing writes nothing and sends nothing. The wake, timer command and QP error of a
@@ -342,8 +348,15 @@ Yosys ``read_slang`` of the unit's files with ``-G CONFIG=n``; ``synth -run :fin
 Configuration  Cells       Flop bits Memories
 ============== =========== ========= =========================================================
 enclosure-100g 67,524      14,850    none (32 jobs in flops; the 4-entry queues in flops)
-boot-25g       12,985      3,046     none (4 jobs)
+boot-25g       13,015      3,046     none (4 jobs)
 ============== =========== ========= =========================================================
+
+The enclosure-100g figures are from before the fixes of the input pick, the wake rule and the
+flush's ``una_wqe_psn`` (boot-25g then measured 12,985 cells); boot-25g was measured again after
+them (``synth -flatten -run :fine; techmap; opt -fast; stat``). With ``NJOBS`` 8 at boot-25g the
+unit measured 20,511 cells and 4,682 flop bits, and a private copy of the unit bench's
+``tput_boot`` with 8 slots 5.86 cycles per ACK (4 slots: 11.06; target at most 5): still a miss,
+and about 43,000 ASAP7 cells, past one 40,000-cell layout run, so boot-25g keeps 4 jobs.
 
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
 comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one
@@ -365,9 +378,16 @@ Not built
 Verification status
 -------------------
 
-The unit testbench ``dv/tests/unit/ack_handler`` was written for the former ports and does not
-build against this design; its rewrite from this document is in progress by someone other than
-the designer. Run so far:
+The unit testbench ``dv/tests/unit/ack_handler`` is written from this document by someone other
+than the designer. Its 22 runs, both configurations: 21 pass; ``tput_boot`` misses its target
+(11.06 cycles per ACK against at most 5, listed as a known failure). Before the last three fixes
+it found: the input changing its pick while its skid buffer waited; a wake sent by a job whose
+case is an RNR NAK, a replay or a QP error when it had released WQEs; the flush job advancing
+``una_wqe_psn``. After those fixes ``make lint`` and ``make elab`` are clean, and the top-level
+runs ``top/write_basic_boot``, ``top/write_imm_boot`` and ``top/write_random_boot`` pass;
+``top/tput_64b_256qp_enc`` ends on its progress watchdog with the last Write of 69 QPs without a
+send CQE, the same way at the merged commit before the fixes (listed as a known failure; cause
+not found). Earlier runs, before that testbench:
 
 - Verilator ``--lint-only -Wall`` of the unit alone and ``make lint`` (whole design), both
   configurations; Yosys figures above.

@@ -289,30 +289,34 @@ Known weaknesses (found by review or tests, not fixed):
   which `top/tput_64b_256qp_enc` ended on its watchdog with the last WQE of 46 QPs
   uncompleted, most likely ACKs dropped as `BUF_FULL` behind the slower unit: not confirmed),
   4 at boot-25g; the ACK rate per cycle of the unit alone is not measured.
-- Requester ACK handling, found by its unit test (`unit/ack_handler`, listed in
-  dv/tests/known_failures.txt): the input changes its pick between a header and a timer fire
-  while its skid buffer waits (the buffer's checker stops `random_boot`); a job whose decision
-  is an RNR wait, a replay or a QP error also sends a wake when it released WQEs, where the
-  unit's document takes only the first case of its decision table (most runs); the flush job
-  writes `una_wqe_psn` advanced by the flushed WQEs, where the document writes it unchanged
-  (`retry`, `rnr`, `axierr`, `race_boot`); boot-25g takes 11.06 cycles per ACK (4 job slots)
-  against at most 5 (`tput_boot`; enclosure-100g 2.44 with 32 slots).
+- Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
+  dv/tests/known_failures.txt): boot-25g takes 11.06 cycles per ACK with its 4 job slots
+  against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy of the
+  bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits against
+  13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run), so boot-25g
+  keeps 4 slots.
+- `top/tput_64b_256qp_enc` (listed, signature `WATCHDOG`): the last Write of
+  69 of the 256 QPs gets no send CQE although all packets were seen, and the run ends on its
+  progress watchdog; it fails identically on the merged tree before the fixes of the ACK
+  handling and the timer wheel, so the 4.19 cycles per packet above are from before that
+  merge. Cause not found (dropped ACKs with no timeout within the watchdog is the likely path,
+  not confirmed).
 - Requester ACK handling unit test: the document leaves open, and the model accepts either
   reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
   the retry count written on retry exhaustion; not run are reset under traffic and Read
   responses (not built); nak_count near saturation is not started (it would hide merged NAKs
   from the words the model matches).
-- Retransmit timer wheel, found by its unit test: a tick lowered below the running count (64 to
-  5 cycles) stalls the wheel until the 16-bit tick count wraps (`unit/retx_timer/tick_enc`,
-  `tick_boot`); at a tick of 2 cycles the wheel loses ticks all the time and fires almost
-  nothing (not in the test lists: the document states no shortest tick); the pending-tick cap
-  is 30 at boot-25g (SLOTS / 2 - 2) where the document says 255.
+- Retransmit timer wheel: the shortest tick is 4 cycles (an empty slot's visit), and a tick
+  keeps up only when it is at least 4 + 2 cycles per entry walked per slot on average; below
+  that the wheel falls behind and loses ticks (at 2 cycles all the time). `omr_top` checks its
+  `RETX_TICK` parameter (0 or 4 to 65,535); the wheel's `cfg_retx_tick` input is not checked.
 - Responder: with receive WQEs, Send placement and the error path it grew (Yosys generic census
   of the unit alone, boot-25g: 35,156 cells and 10,622 flip-flop bits against 26,500 and 8,845
   before; enclosure-100g 45,875 and 12,276 against 28,572 and 9,869; not run through the flow),
-  `omr_resp_psn` and `omr_responder` are past the 600-line guideline, and
-  `top/write_random_boot` shows one frame dropped as `BUF_FULL` while the responder waited for
-  receive-WQE fetches (masked in the known-failures list by its first error, the `wr_id` rule).
+  `omr_resp_psn` and `omr_responder` are past the 600-line guideline, and a
+  receive-WQE fetch that no prefetch covers holds every QP's packets behind it, so under load the
+  RX buffer can drop a frame as `BUF_FULL` (then resent by the requester; `top/send_basic_boot`
+  fails on the sequence-error NAK this causes on a loss-free link).
 - Responder: packets are processed in arrival order, so a context miss, or a receive-WQE
   fetch (one memory read per Send message or Write with immediate, not prefetched), holds
   other QPs' packets behind it. Each fetch reads five segments (320 bytes) whatever the
