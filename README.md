@@ -106,8 +106,8 @@ features in the known-issues list below are specified but not yet built.
   (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
-  cumulative ACKs and NAKs for a QP with a job in flight merge into it, eight jobs in a staged
-  pipeline; WQEs released in order by re-reading them from the send queue (own DMA read
+  cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
+  job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
   client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
   NAK, timeout and RNR NAK decisions with retry and RNR limits, remote-error NAKs to the QP
   error stream, error flush of a QP's WQEs; wake (with kick on a replay) and timer commands.
@@ -181,18 +181,19 @@ where a line names another run:
 
 | Target (specification) | Measured | Test |
 |---|---|---|
-| Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 55.0 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 76.5 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`): **missed** | `top/lat_doorbell_enc` |
-| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.13% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.19 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 100.0% of all-hit (99.95 against 99.95 Gb/s, 2,048 frames) | `top/tput_ctx_miss_enc` |
-| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | not measured (retransmission not built) | none |
+| Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
+| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 77.9 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`): **missed** | `top/lat_doorbell_enc` |
+| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.01% idle (256 frames) | `top/tput_4k_64qp_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 95.2% of all-hit (2,048 frames) | `top/tput_ctx_miss_enc` |
+| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.17 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.51 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
 request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
-(256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g (63 on 63, 4 slots; **missed**),
+(256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g with the unit's default of 4 slots
+(63 on 63; **missed**; 5.86 with the 8 slots `omr_top` sets, on a private copy of the bench),
 context hits of 8 cycles and 20-cycle DRAM for the WQE re-read, against at most 5, the
 specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
@@ -237,10 +238,11 @@ Features not yet built (specified in `doc/`):
   (boot-25g is far past the flow's whole-design size, and the unit-by-unit layout flow is not
   built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
   test and the Icarus reset-from-X check.
-- Corner cases not reached (their features are not built): an ACK in the cycle its timer fires,
-  an SLVERR in mid-gather with other QPs' CQEs bound for the same CQ. A duplicate Read during its
-  response is reached by `top/read_dup_boot`. A PSN wrap inside a selective-repeat window is reached in the responder unit
-  test only; a context write-back racing a miss on the same QP in the context-cache unit test
+- Corner cases not reached: an ACK in the cycle its timer fires (the retransmission tests do
+  not reach it; directed stimulus is still to add), an SLVERR in mid-gather with other QPs'
+  CQEs bound for the same CQ (no test targets it). A duplicate Read during its
+  response is reached by `top/read_dup_boot`. A PSN wrap inside a selective-repeat window with a loss is reached by
+  `top/retx_sr_boot`; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
 - Functional coverage from the covergroups is sampled but not collected by `make test`;
   `make coverage` collects line, branch and covergroup coverage but has been run on two unit
@@ -259,12 +261,18 @@ Known weaknesses (found by review or tests, not fixed):
   and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
   whole block; the producer index belongs in the QP context.
 - Retransmit timer wheel: 24 on-chip bits per QP at enclosure-100g (14 list link, 10 entry:
-  state, kind, exponent, round group); with the scheduler's 19 once its producer index moves,
-  43 against the budget of 32: over by 11 (Retransmit timer wheel document, "On-chip state per
-  QP"). Its re-arm is lazy (a timeout fires between T and about 2T after the last re-arm), its
-  event outputs are wired to the counter block at indices 104 to 107 (the register document
-  still lists them unassigned), and its tick is a parameter of `omr_top`, not a register.
-
+  state, kind, exponent, round group); with the scheduler's 35 the block holds 59 per QP
+  against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
+  is lazy (a timeout fires between T and about 2T after the last re-arm), its event outputs are
+  wired to the counter block at indices 104 to 107 and the read-request table's at 108 to 111
+  (the register document still lists them unassigned), and its tick is a parameter of
+  `omr_top`, not a register, so a test cannot shorten the timeouts below one tick of 1,024
+  cycles.
+- DMA engine: each read client costs about 7,200 cells at boot-25g; with the six read clients
+  of this round (ACK handling re-reads, receive-WQE fetches and read-response gathers added)
+  the unit is estimated at about 60,000 cells, past the 40,000 per unit (the 38,524 figure
+  above is for three clients; not re-run). Sharing one client among the small readers is the
+  likely way down.
 - Context cache: set-bits, clear-bits and field writes are applied atomically at the data
   stage, but there is no read-for-update lock: two clients that each read a word and write it
   back whole (operation 0) can still lose an update. The unit testbench drives operation 0
@@ -285,22 +293,22 @@ Known weaknesses (found by review or tests, not fixed):
   request in flight per job: one segment first, then up to 8), so an ACK that covers many WQEs
   of several segments needs several memory round trips; each job also waits for a context read,
   so throughput across QPs rests on the job count: 32 jobs at enclosure-100g (67,524 generic
-  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs, with
-  which `top/tput_64b_256qp_enc` ended on its watchdog with the last WQE of 46 QPs
-  uncompleted, most likely ACKs dropped as `BUF_FULL` behind the slower unit: not confirmed),
-  4 at boot-25g; the ACK rate per cycle of the unit alone is not measured.
+  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs), 8 at
+  boot-25g. The RX parser still drops an ACK that finds the response queue full (it cannot
+  supersede a queued ACK of the same QP); the lost ACK's WQEs then wait for their timeout.
 - Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
-  dv/tests/known_failures.txt): boot-25g takes 11.06 cycles per ACK with its 4 job slots
-  against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy of the
-  bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits against
-  13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run), so boot-25g
-  keeps 4 slots.
-- `top/tput_64b_256qp_enc` (listed, signature `WATCHDOG`): the last Write of
-  69 of the 256 QPs gets no send CQE although all packets were seen, and the run ends on its
-  progress watchdog; it fails identically on the merged tree before the fixes of the ACK
-  handling and the timer wheel, so the 4.19 cycles per packet above are from before that
-  merge. Cause not found (dropped ACKs with no timeout within the watchdog is the likely path,
-  not confirmed).
+  dv/tests/known_failures.txt): the unit's boot-25g default of 4 job slots takes 11.06 cycles
+  per ACK against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
+  of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
+  against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
+  `omr_top` sets 8 at boot-25g all the same: with 4, the response queue overflowed under 48
+  QPs of 64-byte Writes and lost final ACKs left WQEs waiting for their retransmit timeout
+  (`top/sched_drr_boot` ended on its progress watchdog).
+- Requester ACK handling: a merged ACK past the job's `next_psn` (read when the job started)
+  used to be capped there and its release lost, so the last WQE of a QP could stay without
+  its CQE when no later ACK came (`top/tput_64b_256qp_enc`, 69 QPs); such a response now waits
+  for the job to finish and starts a job with a fresh context read, holding the input (and
+  other QPs' responses behind it) meanwhile.
 - Requester ACK handling unit test: the document leaves open, and the model accepts either
   reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
   the retry count written on retry exhaustion; not run are reset under traffic and Read
@@ -414,55 +422,48 @@ Known weaknesses (found by review or tests, not fixed):
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
 
-- `top/write_imm_multiseg_enc`, `top/write_imm_boot`, `top/write_imm_s1_boot`,
-  `top/write_random_boot` (signature `ERROR SB_CQE: sb: observed/expected: wr_id`): the
-  reference model still predicts `wr_id` 0 in the receive CQE of a Write with immediate (the
-  rule before the responder read receive WQEs); the responder now returns the receive WQE's
-  `wr_id` (Data structures, CQE). Every other field of those CQEs matches, `wqe_idx` included
-  (the RQ index moves by each WQE's `nseg`).
-- `unit/responder` (all six runs, signature `synd 0x63`): the bench's model predates two rules
-  of the Transport document ("Send and receive WQEs"): its injected scatter write errors are
-  now answered with NAK remote operational error and the QP's packets dropped, and an RNR NAK
+- Missed target: doorbell to first TX beat, 77.9 cycles against 60 (`top/lat_doorbell_enc`,
+  signature `MISSED lat_doorbell_0B`: the run fails on the miss alone). The doorbell starts the
+  WQE refill at once and the WQE request waits for it, so the path is one refill: about 4
+  cycles from the doorbell to the refill request, the DMA engine's 4 + 5 cycles around the
+  20-cycle read, 4 cycles from the landing to the WQE response, then the segmenter (about 8
+  cycles to the packet command) and the TX frame builder (about 16 cycles plus the MAC FIFO
+  crossing); the register file also releases an SQ doorbell only once the context cache has
+  accepted its write of `sq_pi` into word 11 (75.2 before that).
+- Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 11.06 cycles per ACK with
+  4 job slots against 5; see the known weaknesses above).
+- `top/axi_err_desc_boot`, `top/axi_err_ctx_boot` (`AXI_ERR_NO_CQE`): the victim's error is
+  reported, its error state written, one asynchronous event queued and one flush request sent,
+  and the other QPs complete byte-exact, but the flush re-reads the victim's WQEs from a
+  send-queue ring whose reads keep failing (descriptor case) or needs a context line that
+  cannot be read (context case), so the victim's WQEs get no CQE. The gather, scatter and CQE
+  write cases pass.
+- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`
+  (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
+  frame as `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`;
+  the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
+  requester resends, but the test allows sequence NAKs only where the link lost or reordered a
+  frame. The last two passed before the receive-WQE path was merged.
+- `top/send_rnr_boot`, `top/retx_exhaust_boot` (`WATCHDOG`): the progress watchdog ends them
+  with messages outstanding (after the RNR NAKs; before the unplugged QP's retries are
+  exhausted): not analysed.
+- `top/retx_sr_boot` (`CORNER_ACK_TIMER`): everything is delivered under drops, corruptions,
+  duplicates and reorders and the PSN wrap inside a selective-repeat window with a loss is
+  reached, but not the corner case it must also reach, an ACK at the ACK handling in the cycle
+  its QP's timer fires. `top/retx_gbn_boot` (`status 6/0`): a Go-Back-N QP's WQE completes with
+  retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
+  wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
+  same unreached corner case).
+- `unit/responder` (all six runs, `synd 0x63`): the bench's model predates two rules of the
+  Transport document ("Send and receive WQEs"): its injected scatter write errors are now
+  answered with NAK remote operational error and the QP's packets dropped, and an RNR NAK
   starts a NAK episode. The bench was adapted to the responder's new ports only.
-- Missed target in the one-Write-per-QP variant of the 64-byte case: 256 QPs with one 64-byte
-  Write each (`top/tput_64b_256qp_enc` run by hand with `+qps=256 +wqes=1`) reach 5.59 cycles
-  per packet against 5, measured by hand on the segmenter's branch before the other units of
-  this round were merged, not measured again (the listed run, 8 Writes per QP, reaches 3.88
-  on the merged tree). Each packet takes two
-  segmenter turns (its first WQE request misses in the descriptor cache and ends with `RETRY`),
-  and the scheduler's one-event-per-cycle pipeline then carries about 1,280 hand-outs, turn
-  dones and doorbells for 256 packets; the segmenter alone sustains 2.0 to 2.4 cycles per
-  packet in this case (WQE parser and segmenter document, "Slot count").
-- Missed target: doorbell to first TX beat, 76.5 cycles against 60 (`top/lat_doorbell_enc`,
-  signature `MISSED lat_doorbell_0B`: the run fails on the miss alone). The doorbell now starts the WQE refill at once and
-  the WQE request waits for it, so the path is one refill: about 4 cycles from the doorbell to
-  the refill request, the DMA engine's 4 + 5 cycles around the 20-cycle read, 4 cycles from the
-  landing to the WQE response, then the segmenter (about 8 cycles to the packet command) and
-  the TX frame builder (about 16 cycles plus the MAC FIFO crossing); the units' pipeline
-  latencies still add up past the budget. The register file now releases an SQ doorbell only
-  once the context cache has accepted its write of `sq_pi` into word 11 (for the error flush),
-  which added about 1.3 cycles (75.2 before).
-- Runs of this round's features that still fail, each listed with its signature:
-  `top/send_basic_boot`, `top/send_random_enc`, `top/send_rnr_boot` (listed with the Send
-  refusal of the tree before the receive-WQE path; with it `top/send_basic_boot` fails first on
-  a sequence-error NAK with no link fault, see the responder document, and `top/write_random_boot`
-  fails the same way; neither is yet listed with that signature), `top/retx_gbn_boot`,
-  `top/retx_sr_boot`, `top/retx_random_enc`, `top/retx_exhaust_boot` (no retransmission: the
-  progress watchdog ends them), `top/tput_sr_loss_enc` (its first lossy phase never completes).
-  `top/send_random_boot`, `top/read_resp_boot`, `top/read_dup_boot` and `top/read_resp_enc`
-  pass since the receive-WQE path and the RDMA Read responder were merged. The environment switches every run to the resend mode and to the
-  receive WQE's wr_id in a Write with immediate's receive CQE when the RTL defines the
-  retransmission and receive-WQE symbols (`OMR_TMR_OP_W` with `OMR_EVT_RETX_LSB`,
-  `OMR_RWQE_SLOT_W`); the earlier lossy runs (`top/write_loss_*`, `top/write_dup_reorder_*`)
-  were written for a requester that never resends and have not been run against one. The
-  ACK/timer race that `top/retx_gbn_boot` and `top/retx_sr_boot` must reach was not reached in
-  a scratch merge with the timer wheel and ACK handling (153 timer fires, 1,248 ACKs, never the
-  same QP in one cycle): directed stimulus is still to add.
-- `top/axi_err_*` (SLVERR and DECERR on the descriptor, context, gather and scatter clients of
-- `make test` is not yet within the ten-minute aim: `.ci/run` (lint, test, elab) in a clean clone
-  of the merged tree took 19.5 minutes of wall time on this 8-core machine (103 CPU-minutes;
-  `make test` 231 passed, 0 failed, 9 known; a niced synthesis job ran beside it). From the CPU
-  time, about 55 to 60 minutes on 2 cores (an estimate, not measured). Where the time goes: the
-  two top-level builds (about 3 to 6 minutes each), 71 builds in all, and the enclosure-100g
-  runs, each starting with a 16,400-cycle init walk (the ACK handling's per-QPN queues); still
-  to do: fold the remaining unit sweeps into fewer builds and remove that init walk.
+- Not in the lists, measured by hand before this round's merges: 256 QPs with one 64-byte Write
+  each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
+  against 5 (each packet takes two segmenter turns: its first WQE request misses in the
+  descriptor cache and ends with `RETRY`); not measured again.
+- `make test` is not within the ten-minute aim: the whole suite (294 runs, 74 builds) took 982 s
+  of wall time at 8 runs at a time on this 8-core machine (4,502 s in builds and 3,629 s in
+  runs summed, so about 68 CPU-minutes; `make test`'s default is half the cores at a time);
+  on 2 cores that is about 35 to 40 minutes, an estimate from the CPU time, not measured. The
+  top-level builds take 5 to 10 minutes each and `top/tput_sr_loss_enc` alone runs about 10.
