@@ -481,8 +481,12 @@ retransmission pair whose timer streams and wake ``kick`` were connected by hand
   timeout, not on its sequence-error NAK; ``write_random`` there failed on a sequence-error
   NAK on a loss-free link. ``retx_exhaust_boot`` needs the error path as well.
 
-No run was made with every branch merged, so no new run has passed end to end except
-``read_dup_boot`` and ``send_random_boot``; the ACK/timer race has not been reached (directed
+On the merged tree (every design merged; the whole suite, 8 runs at a time): ``send_random_boot``,
+``send_random_enc``, ``retx_random_enc``, ``tput_sr_loss_enc`` (92.6 % of loss-free),
+``read_resp_boot``, ``read_resp_enc`` and ``read_dup_boot`` pass; ``send_basic_boot``,
+``send_rnr_boot``, ``retx_gbn_boot``, ``retx_sr_boot`` and ``retx_exhaust_boot`` fail, each listed
+with its signature in ``dv/tests/known_failures.txt``. Before the merge, in the scratch merges
+above, the ACK/timer race has not been reached (directed
 stimulus, e.g. ACK latency near the timeout, is still to add).
 
 On the shared 8-core machine (load average 12 to 37 from the other builds), with the runner as

@@ -172,9 +172,8 @@ the context cache to accept the state write, every context read of the QP issued
 **Flush stream** ``m_flush`` (valid, ready, qpn, status[8]) to the requester ACK handling, from a
 four-entry queue: the ACK handling completes the QP's WQEs from ``sq_done`` up to ``sq_pi``
 (context word 11, written by the register file on every SQ doorbell) in order with error CQEs,
-the first with the cause and the rest ``WR_FLUSH`` (3). That side is built on the ACK handling's
-branch; on this branch ``omr_top`` takes every flush request (ready tied high) and no error CQE
-is written yet.
+the first with the cause and the rest ``WR_FLUSH`` (3) (Requester ACK handling document; run by
+``top/axi_err_gather_*`` and ``top/axi_err_scatter_*``, which pass).
 
 **An errored QP sends nothing more**: the segmenter reads word 0 at the start of each turn and
 ends the turn (``STOPPED``) in any state other than ready-to-send, so the QP sends no packet in
@@ -217,10 +216,8 @@ Bit Counts
 Not built yet
 -------------
 
-- The flush side in the requester ACK handling (error CQEs from ``sq_done`` to ``sq_pi``): built
-  on the ACK handling's branch; here flush requests are taken and dropped in ``omr_top``.
-- QP error reports of the responder (scatter write errors) and the ACK handling (retry, RNR,
-  remote NAKs): their inputs are tied off in ``omr_top``.
+- Error CQEs for a QP whose send-queue ring or context line cannot be read: the flush re-reads
+  the WQEs, so it completes none (``top/axi_err_desc_boot``, ``top/axi_err_ctx_boot``).
 - The segmenter's report carries status 8 for a WQE failing its checks as well (the
   specification gives 1, local length error, for a length error); the segmenter does not yet
   report ``WR_FLUSH`` (3) for a doorbell of an errored QP.

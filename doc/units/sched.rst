@@ -268,7 +268,7 @@ What was run
 
 The wake's ``kick`` (this round): ``make lint`` and ``make elab`` only; the unit testbench
 (``unit/doorbell_sched``) does not drive it (its port is left at 0 there), so a kicked IDLE QP is
-not tested in this branch; the ACK handling drives it on its own branch.
+tested only at the top level, where the ACK handling drives it (the retransmission runs).
 
 
 Verilator ``--lint-only -Wall`` and slang on the module at the enclosure-100g and boot-25g

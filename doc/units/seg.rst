@@ -133,8 +133,8 @@ since the last ack request [63:56].
 
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
-should also report ``qperr`` status 3, WR flush, so that its WQEs are flushed: the QP error
-stream is not in this branch; the error path adds it at this decision); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+should also report ``qperr`` status 3, WR flush, so that WQEs posted after the error are
+flushed: not built); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -395,13 +395,10 @@ length and gather slices (address and length) as the first time, and leaves word
 selective repeat sends exactly that one packet, with ``ack_req``, and leaves words 6 and 7 as they
 were; ``replay_seen`` equals ``replay_seq`` afterwards; the third turn sends nothing; at every
 packet command with ``ack_req`` the model's word 6 already holds a ``next_psn`` past it; a timer
-arm at the end of each turn that sent packets. Replay at the top level cannot run in this branch
-(the ACK handling that steps ``replay_seq`` is on its own branch). In this branch alone the
-top-level Write runs fail on a missing send CQE (``top/write_basic_boot``, ``write_imm_boot``,
-``write_random_boot`` run: every packet sent and seen, then the watchdog), because the ACK
-handling of this branch still completes WQEs only from ``sent`` records, which are tied off.
-With the ``sent`` records restored by a private shim (a copy of the tree outside the
-repository, the records pushed beside this round's segmenter), 24 top-level runs passed:
+arm at the end of each turn that sent packets. At the top level replay runs in the
+retransmission tests of the merged tree (``top/retx_*``, ``top/tput_sr_loss_enc``; results in the
+README). Before the merge, with the ``sent`` records restored by a private shim (a copy of the
+tree outside the repository), 24 top-level runs passed:
 ``write_basic``, ``write_imm``, ``write_random`` at boot-25g, ``write_basic_enc``,
 ``write_random_enc``, ``write_basic_16sge_boot``, ``write_imm_s1_boot``,
 ``write_random_long_boot``, the ``write_backpressure`` and ``write_reset`` runs, ``write_loss_boot``,
@@ -467,9 +464,7 @@ Defines
 ``OMR_CTX_ACKCNT_LSB`` (word 8 bits 63:56, moved from 55:48 to make room for ``replay_seen``),
 and the ACK handling's ``OMR_CTX_UNA_WQE_PSN_LSB``, ``OMR_CTX_MSN_DONE_LSB``,
 ``OMR_CTX_REPLAY_SEQ_LSB`` and ``OMR_REPLAY_SEQ_W`` with the values of the ACK handling's own
-block (its block replaces these). ``OMR_CTX_SQ_DONE_LSB`` is the ACK handling's; in this branch
-it still has its old value (word 9 bits 47:32), which overlaps ``una_wqe_psn``, so replay is
-correct only with the ACK handling's layout (bits 63:48).
+block. ``OMR_CTX_SQ_DONE_LSB`` is the ACK handling's (word 9 bits 63:48).
 
 Not built
 ---------
@@ -483,8 +478,7 @@ Not built
   the window only for the next turn (the scheduler's wake covers it).
 - Replay inside a Read WQE at a PSN other than its first (Replay, above).
 - ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
-  and the segmenter's other ``qperr`` reports: the QP error stream belongs to the error path's
-  branch (a one-line hook there).
+  (the refill-error report is built).
 - Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
   length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
   is ignored); Read responses and their gather (responder side).
