@@ -462,8 +462,9 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
   against 5 (each packet takes two segmenter turns: its first WQE request misses in the
   descriptor cache and ends with `RETRY`); not measured again.
-- `make test` is not within the ten-minute aim: the whole suite (294 runs, 74 builds) took 982 s
-  of wall time at 8 runs at a time on this 8-core machine (4,502 s in builds and 3,629 s in
-  runs summed, so about 68 CPU-minutes; `make test`'s default is half the cores at a time);
-  on 2 cores that is about 35 to 40 minutes, an estimate from the CPU time, not measured. The
-  top-level builds take 5 to 10 minutes each and `top/tput_sr_loss_enc` alone runs about 10.
+- `make test` is not within the ten-minute aim: in `.ci/run` on a clean clone of this tree
+  (lint, test, elab; about 20 minutes of wall time on this 8-core machine), `make test` took
+  981 s at its default of 4 runs at a time (294 runs, 74 builds: 3,897 s in builds and 2,374 s
+  in runs summed, about 105 CPU-minutes with the checks around them); on 2 cores that is
+  roughly 55 to 60 minutes, an estimate from the CPU time, not measured. The top-level builds
+  take 3.5 to 6 minutes each and `top/tput_sr_loss_enc` alone runs about 10.
