@@ -268,6 +268,12 @@ Known weaknesses (found by review or tests, not fixed):
   (the register document still lists them unassigned), and its tick is a parameter of
   `omr_top`, not a register, so a test cannot shorten the timeouts below one tick of 1,024
   cycles.
+- Code written twice in this round: `rtl/rxp/omr_rx_afifo.v` repeats the pointers,
+  synchronizers and reset handling of `rtl/common/omr_fifo_async.v` with its entries in a
+  two-clock RAM, and `rtl/common/omr_ram_2c.v` repeats the macro tiling of
+  `rtl/common/omr_ram_1r1w.v` with a clock per port; one FIFO cell with a storage choice and one
+  RAM wrapper with an optional second clock should serve both (not done: the shared cells'
+  tests and both top-level builds would have to run again).
 - DMA engine: each read client costs about 7,200 cells at boot-25g; with the six read clients
   of this round (ACK handling re-reads, receive-WQE fetches and read-response gathers added)
   the unit is estimated at about 60,000 cells, past the 40,000 per unit (the 38,524 figure
