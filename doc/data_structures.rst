@@ -198,12 +198,56 @@ Held on chip in the completion unit, one per CQ (``NUM_CQ``): base (48, 32-byte 
 log_size (4; rings up to 2^15 CQEs, as CQ indices are 16-bit), producer index (16), consumer index (16, written by firmware), owner phase,
 interrupt vector (3), enabled. Set through the register file's CQ command.
 
-Key table entry (specified; the key and translation unit is not yet built)
---------------------------------------------------------------------------
+Key table entry
+---------------
 
-32 bytes at ``KEY_BASE + 32 * key[31:8]``: valid, access rights (local write, remote read,
-remote write, local read), paged (translate through the page table), tag (must equal
-``key[7:0]``), protection domain (16), region start address (64), region length (64), page
-table base (48). Page table entry: 8 bytes, bit 0 valid, bits 47:12 physical page address, for
-4 KB pages. Until the unit is built, addresses in SGEs and in Write packets are used as DRAM
-addresses without a key check.
+32 bytes at ``KEY_BASE + 32 * key[31:8]`` (``KEY_BASE`` 32-byte aligned; the table holds
+``2^log_size`` entries), read by the key and translation unit (:doc:`units/key`); written by
+firmware only. A key is ``key[31:8]`` the entry index and ``key[7:0]`` the variant, which must
+equal the entry's ``tag`` (so a re-registered entry refuses the keys of its earlier variant).
+
+========== ========== ===========================================================
+Bits       Field      Meaning
+========== ========== ===========================================================
+0          valid      1: the entry describes a region
+4:1        rights     bit ``1 + acc`` grants access kind ``acc``: bit 1 local write,
+                      bit 2 remote read, bit 3 remote write, bit 4 local read
+5          paged      1: translate through the page table at ``base``; 0: the region
+                      is contiguous in DRAM at ``base``
+7:6        reserved   zero
+15:8       tag        key variant
+31:16      pd         protection domain
+63:32      reserved   zero
+127:64     start      address of the region's first byte (the address space that
+                      SGEs and remote addresses use)
+191:128    length     bytes in the region
+239:192    base       paged: DRAM address of the page table (8-byte aligned, bits 2:0
+                      ignored); unpaged: DRAM address of the byte at ``start``
+255:240    reserved   zero
+========== ========== ===========================================================
+
+The region is bytes ``start`` to ``start + length - 1``; an access of ``n`` bytes at ``va`` is
+inside it when ``start <= va`` and ``va + n <= start + length`` and ``va + n <= 2^64`` (no
+wrap). Unpaged: byte ``va`` is at ``base + (va - start)`` (modulo 2^48; firmware keeps
+``base + length <= 2^48``).
+
+Page table entry
+----------------
+
+8 bytes; the page table of a paged key entry is an array of them at ``base``, one per 4 KB page
+of the region, the first for the page that holds ``start``: the entry for ``va`` is at
+``base + 8 * (floor(va / 4096) - floor(start / 4096))`` (modulo 2^48). Written by firmware
+only.
+
+========== ========== ===========================================================
+Bits       Field      Meaning
+========== ========== ===========================================================
+0          valid      1: the page is mapped
+11:1       reserved   zero
+47:12      page       DRAM address of the page, bits 47:12 (byte ``va`` is at
+                      ``page * 4096 + va mod 4096``)
+63:48      reserved   zero
+========== ========== ===========================================================
+
+Until the key and translation unit is wired to its callers, addresses in SGEs and in Write and
+Read packets are used as DRAM addresses without a key check.

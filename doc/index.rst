@@ -23,6 +23,7 @@ Omaha-RNIC
    units/ack
    units/retx
    units/cmpl
+   units/key
    units/regs
    verification
    test_plan

@@ -332,6 +332,28 @@
 `define OMR_ACC_LOCAL_READ 3
 `define OMR_PTE_BYTES 8                // [0] valid, [47:12] physical page number * 4096
 `define OMR_PAGE_SHIFT 12
+`define OMR_KEYE_BASE_LSB 192          // [239:192] paged: page table base; unpaged: DRAM base
+`define OMR_KEYE_START_LSB 64          // [127:64] same field as OMR_KEYE_VA_LSB
+`define OMR_PTE_VALID_LSB 0            // [0]
+`define OMR_PTE_PAGE_LSB 12            // [47:12] DRAM page address bits 47:12
+`define OMR_PAGE_BYTES 4096
+// Key and translation unit: access kinds (s_req_acc, the rights bit 1 + acc) use OMR_ACC_*;
+// response codes (Key and translation unit document, "Lookup")
+`define OMR_KEY_CODE_W 4
+`define OMR_KEY_OK 4'd0
+`define OMR_KEY_RANGE 4'd1        // key index beyond the table
+`define OMR_KEY_INVALID 4'd2      // entry not valid
+`define OMR_KEY_TAG 4'd3          // key variant differs from the entry's tag
+`define OMR_KEY_PD 4'd4           // protection domain mismatch
+`define OMR_KEY_RIGHTS 4'd5       // access right missing
+`define OMR_KEY_BOUNDS 4'd6       // access not inside the region
+`define OMR_KEY_PAGE 4'd7         // page table entry not valid
+`define OMR_KEY_KEY_ERR 4'd8      // key table read: SLVERR or DECERR
+`define OMR_KEY_PTE_ERR 4'd9      // page table read: SLVERR or DECERR
+`define OMR_KEY_INV_ONE 2'd0      // s_inv_op: one key
+`define OMR_KEY_INV_KEYS 2'd1     // every key
+`define OMR_KEY_INV_PAGES 2'd2    // every page
+`define OMR_KEY_INV_ALL 2'd3      // keys and pages
 
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
@@ -451,6 +473,7 @@
 `define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
+`define OMR_EVT_KEY_LSB 112        // 8: key and translation unit
 
 // Requester replay fields of the segmenter (word 8); the ACK handling's (words 9 and 15) are
 // in the context block above
