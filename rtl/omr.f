@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/rxp
 +incdir+rtl/resp
++incdir+rtl/key
 rtl/common/omr_arb_drr.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_clock_gate.v
@@ -98,4 +99,9 @@ rtl/cmpl/omr_completion_irq.v
 rtl/cmpl/omr_completion_out.v
 rtl/cmpl/omr_completion_qperr.v
 rtl/cmpl/omr_completion_wr.v
+rtl/key/omr_key_cache.v
+rtl/key/omr_key_walk.v
+rtl/key/omr_key_slots.v
+rtl/key/omr_key_pipe.v
+rtl/key/omr_key_unit.v
 rtl/omr_top.v
