@@ -23,7 +23,8 @@ Parameter            enclosure-100g   boot-25g     Meaning
 ``DATA_W``           512              128          DMA data width (128 to 1024, power of two)
 ``KEY_ENTRIES``      128              16           key cache entries (power of two, >= 8)
 ``PAGE_ENTRIES``     256              32           page cache entries (power of two, >= 8)
-``WALKS``            4                4            table reads in flight (2 to 8)
+``WALKS``            4                4            table reads in flight (2 to 4, power of
+                                                   two; see "Landing")
 ``REQ_SLOTS``        16               16           lookups inside the unit at a time (8 to 64,
                                                    power of two): pipeline, parked and response
                                                    FIFO together
@@ -146,26 +147,28 @@ Pipeline
    s_req --+                                          park (request slot state) <--+----------+
            v                                                                       |          |
    replay -> A -> B: key way RAMs out, tag compare, -> C: checks; key miss --------+          |
-   (record        way mux or walk slot; va + len       parks or starts a walk                 |
+   (record        way mux; va + len                    parks or starts a walk                 |
    RAM read)                                        -> D: code; page way RAM read             |
-                                                    -> E: page tag compare, way mux or walk --+
-                                                          slot; page miss parks
+                                                    -> E: page tag compare, way mux; ---------+
+                                                          page miss parks
                                                     -> F: response -> response FIFO -> m_rsp
 
 - **A**: the request register, loaded from ``s_req`` or from a parked lookup's record (read
   from the record RAM in the cycle before). The key cache's way RAMs are read at set
   ``I mod KEY_SETS``; the set's valid bits are read from flops in the same cycle.
 - **B**: per way, the stored tag (``I / KEY_SETS``) is compared with the request's; the hit
-  way's entry (or, for a lookup replayed after its key walk, the walk slot's entry) is
-  registered; ``V + N`` is computed beside it.
+  way's entry is registered (a lookup replayed after its key walk hits the way its walk
+  filled, or takes the walk slot's error and ``valid`` flags when the walk cached nothing);
+  ``V + N`` is computed beside it.
 - **C**: ``RANGE``, the entry checks and the bounds compare (``V >= S``, ``V + N <= S + L``
   and the carry of ``V + N``), each one compare of at most 65 bits; the page table entry
   address and the unpaged address (one 48-bit add each, from a base the fill stored
   pre-subtracted). A key miss parks here.
 - **D**: the code from the check results (the order above); a granted paged lookup reads the
   page cache's way RAMs at set ``(pte_addr / 8) mod PAGE_SETS``.
-- **E**: page tag compare (``pte_addr / (8 * PAGE_SETS)``), way mux (or the walk slot's entry),
-  page valid check, address composition. A page miss parks here.
+- **E**: page tag compare (``pte_addr / (8 * PAGE_SETS)``), way mux (a lookup replayed after
+  its page walk hits the way its walk filled, or takes the walk slot's flags), page valid
+  check, address composition. A page miss parks here.
 - **F**: the response register, pushed into the response FIFO.
 
 Latency: a lookup accepted in cycle ``t`` that hits (or needs no page table entry, or fails a
@@ -183,8 +186,9 @@ Misses and walks
 ----------------
 
 A walk slot (``WALKS`` of them) is one table read in flight: its kind (key or page), the
-entry's identity (key index, or page table entry address bits 47:3), the landed entry and its
-error flag. A lookup that misses at C (key) or E (page):
+entry's identity (key index, or page table entry address bits 47:3), and, once landed, the
+cache way it filled (if any), its error flag and the entry's ``valid`` bit. The entry itself
+is kept only in the cache. A lookup that misses at C (key) or E (page):
 
 1. if a walk slot of the same kind and identity is busy, parks on it (a merge: no second read);
    if that walk has already landed, the lookup is ready to replay at once;
@@ -195,23 +199,33 @@ error flag. A lookup that misses at C (key) or E (page):
    and then looks both caches up again from the start.
 
 A parked lookup holds no pipeline stage. Ready lookups re-enter at A, the lowest request slot
-first, ahead of new requests. A lookup replayed after its walk takes the walk slot's landed
-entry at B (key) or E (page) instead of the cache, so it never misses again on the entry it
-waited for; after a key walk it goes on to the page cache like a new lookup.
+first, ahead of new requests. A lookup replayed after its walk reads the cache again (after a
+page walk, at the walk's page table entry address, without repeating the key checks it passed)
+and hits the way its walk filled, which stays pinned until the walk slot is freed, so it never
+misses again on the entry it waited for; when the walk cached nothing (read error, or
+``valid`` 0) it takes the walk slot's flags, which give code ``KEY_ERR``, ``INVALID``,
+``PTE_ERR`` or ``PAGE``. After a key walk it goes on to the page cache like a new lookup.
 
 Landing: the read data (one beat for 32 bytes at ``DATA_W`` 512, two at 128; one beat for a
-page table entry) is gathered by tag; in the next cycle the fill fields are computed (region
-end ``S + L``, the pre-subtracted base) and in the one after the entry is written into its walk
-slot and, unless the read had an error or the entry's ``valid`` bit is 0, into the cache:
-victim = the lowest-index invalid way of the set, else the way named by the set's
-replacement pointer; the pointer then names the way after the victim (modulo 4). Entries read
-with an error or with ``valid`` 0 are not cached (a later lookup reads them again), so
-registering a key or a page needs no invalidation.
+page table entry) is gathered in request order (the tag names the walk slot); in the cycle of
+the last beat the fill fields are computed (region end ``S + L``, the pre-subtracted base) and
+registered; in the next cycle the entry is written into the cache unless the read had an error
+or the entry's ``valid`` bit is 0, and the walk slot records the way, the error and the
+``valid`` bit; it is landed from the cycle after. Victim: the lowest-index invalid way of the
+set, else the first way that is not pinned, from the way named by the set's replacement
+pointer on; the pointer then names the way after the victim (modulo 4). A way is pinned while
+the walk that filled it is busy. When a walk fills, at most ``WALKS - 1`` other walks are
+landed, so with ``WALKS`` at most 4 at most three ways of a set are pinned and a victim always
+exists (hence the parameter's limit). Entries read with an error or with ``valid`` 0 are not
+cached (a later lookup reads them again), so registering a key or a page needs no
+invalidation.
 
 A walk slot is freed when its walk has landed and no parked lookup or replay in flight refers to
-it. Since every lookup that read the cache before the fill reaches its miss stage before the
-last waiting lookup's replay has passed its bypass point, such a lookup merges onto the still
-busy slot: one entry is never cached twice, and no set holds two ways with one tag.
+it (a replay refers to its walk slot from its selection until it has read the cache: stage B
+after a key walk, stage E after a page walk). Since every lookup that read the cache before the
+fill reaches its miss stage before the last waiting lookup's replay has read the cache, such a
+lookup merges onto the still busy slot: one entry is never cached twice, and no set holds two
+ways with one tag.
 
 Reset clears every cache valid bit, replacement pointer, request slot and walk slot (no
 initialization walk); a walk's data still arriving after a reset of the unit alone is the DMA
@@ -267,13 +281,20 @@ Bit Event
 7   response with a table read error (code 8 or 9)
 === ===========================================================================
 
-Passes of replays after their walk (bypass) and of ``RANGE`` lookups count in neither 0 nor 1;
+Passes of replays after their walk and of ``RANGE`` lookups count in neither 0 nor 1;
 in pass-through mode no event pulses.
 
 Checks
 ------
 
-A bound checker is not yet written.
+``dv/assertions/omr_key_unit_chk.sv`` (bound): handshake rules on every stream; table reads
+of 32 bytes at 32-byte aligned addresses or 8 bytes at 8-byte aligned addresses, tagged with a
+busy walk slot, and table data only for a busy walk slot; at most ``WALKS`` reads in flight;
+one response per accepted lookup, matched by tag in any order; no lookup accepted while
+``inv_busy``; at most one way hit per key or page cache lookup (an entry is never cached
+twice); a lookup replayed after a walk that cached its entry hits it (pinned way); room in
+the response FIFO for every push; a request slot allocated only when one is free and released
+only when in use.
 
 Decisions and limits
 --------------------

@@ -7,9 +7,10 @@
 // (tag compare and way multiplexer). A fill or invalidation in cycle t is not seen by the
 // lookup of cycle t (the RAM returns the old word and the old valid bits are sampled), so a
 // lookup sees one consistent state of its set.
-// Fill: fill_en writes {fill_tag, fill_data} into the set's victim way: the lowest-index invalid
-// way, else the way named by the set's pointer; the pointer then names the way after the
-// victim. The caller never fills an entry the set already holds.
+// Fill: fill_en writes {fill_tag, fill_data} into the set's victim way (fill_way): the
+// lowest-index invalid way, else the first way not pinned (fill_pin) from the one named by the
+// set's pointer on; the pointer then names the way after the victim. The caller never fills an
+// entry the set already holds and leaves at least one way unpinned.
 // inv_one clears the valid bit of one way of one set; inv_all clears every valid bit.
 `default_nettype none
 
@@ -33,6 +34,8 @@ module omr_key_cache #(
     input  wire [$clog2(SETS)-1:0] fill_set,
     input  wire [       TAG_W-1:0] fill_tag,
     input  wire [          DW-1:0] fill_data,
+    input  wire [             3:0] fill_pin,
+    output wire [             1:0] fill_way,
     // Invalidation
     input  wire                    inv_one,
     input  wire [$clog2(SETS)-1:0] inv_set,
@@ -59,33 +62,39 @@ module omr_key_cache #(
     // ---------------------------------------------------------------------------------------------
     // Valid bits and replacement pointers
     // ---------------------------------------------------------------------------------------------
-    reg  [  SETS*WAYS-1:0] valid_reg;
-    reg  [  SETS*WAYS-1:0] valid_next;
-    reg  [     SETS*2-1:0] ptr_reg;
-    reg  [     SETS*2-1:0] ptr_next;
-    reg  [       WAYS-1:0] rd_valid_reg;
-    reg  [      TAG_W-1:0] rd_tag_reg;
-    wire [       WAYS-1:0] fill_valid = valid_reg[fill_set*WAYS+:WAYS];
-    wire [            1:0] fill_ptr = ptr_reg[fill_set*2+:2];
-    reg  [            1:0] victim;
-    wire [WAYS*WORD_W-1:0] way_word;
+    reg     [  SETS*WAYS-1:0] valid_reg;
+    reg     [  SETS*WAYS-1:0] valid_next;
+    reg     [     SETS*2-1:0] ptr_reg;
+    reg     [     SETS*2-1:0] ptr_next;
+    reg     [       WAYS-1:0] rd_valid_reg;
+    reg     [      TAG_W-1:0] rd_tag_reg;
+    wire    [       WAYS-1:0] fill_valid = valid_reg[fill_set*WAYS+:WAYS];
+    wire    [            1:0] fill_ptr = ptr_reg[fill_set*2+:2];
+    wire    [WAYS*WORD_W-1:0] way_word;
 
-    // Victim: lowest-index invalid way, else the pointer's way
+    // Victim: lowest-index invalid way, else the first unpinned way from the pointer's on
+    reg     [            1:0] victim;
+    reg     [            1:0] pick;
+    reg                       found;
+    integer                   q;
     always @* begin
+        found  = 1'b0;
         victim = fill_ptr;
-        if (!fill_valid[3]) begin
-            victim = 2'd3;
+        for (q = 0; q < WAYS; q = q + 1) begin
+            pick = fill_ptr + q[1:0];
+            if (!found && !fill_pin[pick]) begin
+                victim = pick;
+                found  = 1'b1;
+            end
         end
-        if (!fill_valid[2]) begin
-            victim = 2'd2;
-        end
-        if (!fill_valid[1]) begin
-            victim = 2'd1;
-        end
-        if (!fill_valid[0]) begin
-            victim = 2'd0;
+        for (q = WAYS - 1; q >= 0; q = q - 1) begin
+            if (!fill_valid[q]) begin
+                victim = q[1:0];
+            end
         end
     end
+
+    assign fill_way = victim;
 
     always @* begin
         valid_next = valid_reg;

@@ -22,53 +22,57 @@ module omr_key_pipe #(
     parameter WALKS        = 4
 ) (
     // Clock and reset
-    input  wire                         clk,
-    input  wire                         rst,
+    input  wire                           clk,
+    input  wire                           rst,
     // Configuration
-    input  wire                         cfg_key_en,
-    input  wire [                  4:0] cfg_key_log,
+    input  wire                           cfg_key_en,
+    input  wire [                    4:0] cfg_key_log,
     // Stage A input: a new request, a replay or an invalidation
-    input  wire                         s_a_valid,
-    input  wire [$clog2(REQ_SLOTS)-1:0] s_a_slot,
-    input  wire [     `OMR_KMODE_W-1:0] s_a_mode,
-    input  wire [    $clog2(WALKS)-1:0] s_a_walk,
-    input  wire [      `OMR_KREC_W-1:0] s_a_rec,
+    input  wire                           s_a_valid,
+    input  wire [  $clog2(REQ_SLOTS)-1:0] s_a_slot,
+    input  wire [       `OMR_KMODE_W-1:0] s_a_mode,
+    input  wire [      $clog2(WALKS)-1:0] s_a_walk,
+    input  wire [        `OMR_KREC_W-1:0] s_a_rec,
     // Key miss at C (to the walk unit and the request slots)
-    output wire                         kmiss_valid,
-    output wire [    `OMR_KINDEX_W-1:0] kmiss_ident,
-    output wire [$clog2(REQ_SLOTS)-1:0] kmiss_slot,
+    output wire                           kmiss_valid,
+    output wire [      `OMR_KINDEX_W-1:0] kmiss_ident,
+    output wire [  $clog2(REQ_SLOTS)-1:0] kmiss_slot,
     // Page miss at E
-    output wire                         pmiss_valid,
-    output wire [    `OMR_KIDENT_W-1:0] pmiss_ident,
-    output wire [$clog2(REQ_SLOTS)-1:0] pmiss_slot,
+    output wire                           pmiss_valid,
+    output wire [      `OMR_KIDENT_W-1:0] pmiss_ident,
+    output wire [  $clog2(REQ_SLOTS)-1:0] pmiss_slot,
     // Walk slots: entries for the bypass, and cache fills
-    input  wire [WALKS*`OMR_KENT_W-1:0] walk_data,
-    input  wire [            WALKS-1:0] walk_dvalid,
-    input  wire [            WALKS-1:0] walk_err,
-    input  wire                         kfill_en,
-    input  wire [    `OMR_KINDEX_W-1:0] kfill_ident,
-    input  wire [      `OMR_KENT_W-1:0] kfill_data,
-    input  wire                         pfill_en,
-    input  wire [    `OMR_KIDENT_W-1:0] pfill_ident,
-    input  wire [     `OMR_KPAGE_W-1:0] pfill_data,
-    output wire [            WALKS-1:0] pipe_ref,
+    input  wire [WALKS*`OMR_KIDENT_W-1:0] walk_ident,
+    input  wire [              WALKS-1:0] walk_dvalid,
+    input  wire [              WALKS-1:0] walk_err,
+    input  wire                           kfill_en,
+    input  wire [      `OMR_KINDEX_W-1:0] kfill_ident,
+    input  wire [        `OMR_KENT_W-1:0] kfill_data,
+    input  wire                           pfill_en,
+    input  wire [      `OMR_KIDENT_W-1:0] pfill_ident,
+    input  wire [       `OMR_KPAGE_W-1:0] pfill_data,
+    input  wire [                    3:0] kfill_pin,
+    input  wire [                    3:0] pfill_pin,
+    output wire [                    1:0] kfill_way,
+    output wire [                    1:0] pfill_way,
+    output wire [              WALKS-1:0] pipe_ref,
     // Invalidation of every entry (one cycle) and completion of a one-key invalidation
-    input  wire                         inv_keys,
-    input  wire                         inv_pages,
-    output wire                         inv_one_done,
+    input  wire                           inv_keys,
+    input  wire                           inv_pages,
+    output wire                           inv_one_done,
     // Stage F: the response
-    output wire                         f_valid,
-    output wire [$clog2(REQ_SLOTS)-1:0] f_slot,
-    output wire [   `OMR_DMA_TAG_W-1:0] f_tag,
-    output wire [  `OMR_KEY_CODE_W-1:0] f_code,
-    output wire [      `OMR_ADDR_W-1:0] f_addr,
-    output wire [                 31:0] f_xlen,
+    output wire                           f_valid,
+    output wire [  $clog2(REQ_SLOTS)-1:0] f_slot,
+    output wire [     `OMR_DMA_TAG_W-1:0] f_tag,
+    output wire [    `OMR_KEY_CODE_W-1:0] f_code,
+    output wire [        `OMR_ADDR_W-1:0] f_addr,
+    output wire [                   31:0] f_xlen,
     // Status and events
-    output wire                         busy,
-    output wire                         evt_khit,
-    output wire                         evt_kmiss,
-    output wire                         evt_phit,
-    output wire                         evt_pmiss
+    output wire                           busy,
+    output wire                           evt_khit,
+    output wire                           evt_kmiss,
+    output wire                           evt_phit,
+    output wire                           evt_pmiss
 );
 
     localparam SLOT_W = $clog2(REQ_SLOTS);
@@ -140,8 +144,9 @@ module omr_key_pipe #(
     end
 
     wire [INDEX_W-1:0] a_index = a_key_reg[31:8];
-    wire a_kread = a_valid_reg && ((cfg_key_en && a_mode_reg == `OMR_KMODE_NORMAL) ||
-        a_mode_reg == `OMR_KMODE_INV);
+    // A replay after its key walk reads the cache too: its way is pinned, so it hits
+    wire a_kread = a_valid_reg && ((cfg_key_en && (a_mode_reg == `OMR_KMODE_NORMAL ||
+        a_mode_reg == `OMR_KMODE_KEY_BYP)) || a_mode_reg == `OMR_KMODE_INV);
 
     // ---------------------------------------------------------------------------------------------
     // Stage B: key cache result (the cache registers its lookup's tag and valid bits)
@@ -156,7 +161,6 @@ module omr_key_pipe #(
     reg [63:0] b_va_reg;
     reg [31:0] b_len_reg;
     reg [TAG_W-1:0] b_tag_reg;
-    reg [END_W-1:0] b_vend_reg;
     wire khit;
     wire [1:0] khit_way;
     wire [KENT_W-1:0] khit_data;
@@ -183,6 +187,8 @@ module omr_key_pipe #(
         .fill_set (kfill_ident[KSET_W-1:0]),
         .fill_tag (kfill_ident[INDEX_W-1:KSET_W]),
         .fill_data(kfill_data),
+        .fill_pin (kfill_pin),
+        .fill_way (kfill_way),
         .inv_one  (c_inv_one),
         .inv_set  (c_inv_set),
         .inv_way  (c_inv_way),
@@ -208,13 +214,14 @@ module omr_key_pipe #(
             b_va_reg   <= a_va_reg;
             b_len_reg  <= a_len_reg;
             b_tag_reg  <= a_tag_reg;
-            b_vend_reg <= {1'b0, a_va_reg} + {33'd0, a_len_reg};
         end
     end
 
     // Entry: from the walk slot for a replay after its key walk, else from the cache
     wire              b_kbyp = b_mode_reg == `OMR_KMODE_KEY_BYP;
-    wire [KENT_W-1:0] b_ent = b_kbyp ? walk_data[b_walk_reg*KENT_W+:KENT_W] : khit_data;
+    // The entry of a replay after its key walk is the cache's (pinned way), unless the walk
+    // had an error or read an entry not valid, which are not cached
+    wire [KENT_W-1:0] b_ent = khit_data;
     wire              b_hit = b_kbyp || khit;
     wire              b_ent_valid = b_kbyp ? walk_dvalid[b_walk_reg] : 1'b1;
     wire              b_ent_err = b_kbyp ? walk_err[b_walk_reg] : 1'b0;
@@ -256,7 +263,7 @@ module omr_key_pipe #(
             c_va_reg        <= b_va_reg;
             c_len_reg       <= b_len_reg;
             c_tag_reg       <= b_tag_reg;
-            c_vend_reg      <= b_vend_reg;
+            c_vend_reg      <= {1'b0, b_va_reg} + {33'd0, b_len_reg};
             c_hit_reg       <= b_hit;
             c_way_reg       <= khit_way;
             c_ent_reg       <= b_ent;
@@ -353,6 +360,19 @@ module omr_key_pipe #(
         end
     end
 
+    reg [WID_W-1:0] c_walk_reg;
+    reg [WID_W-1:0] d_walk_reg;
+
+    // The walk slot of a page-bypass replay travels with it from B to E
+    always @(posedge clk) begin
+        if (b_valid_reg) begin
+            c_walk_reg <= b_walk_reg;
+        end
+        if (c_valid_reg) begin
+            d_walk_reg <= c_walk_reg;
+        end
+    end
+
     // ---------------------------------------------------------------------------------------------
     // Stage D: code by priority, page cache read
     // ---------------------------------------------------------------------------------------------
@@ -385,13 +405,27 @@ module omr_key_pipe #(
         end
     end
 
-    wire               d_granted = d_code == `OMR_KEY_OK;
-    wire               d_need_page = !d_pass_reg && d_granted && d_paged_reg;
-    wire               d_pread = d_valid_reg && d_need_page && d_mode_reg != `OMR_KMODE_PAGE_BYP;
-    wire [       12:0] d_page_left = PAGE_BYTES - {1'b0, d_va_reg[PAGE_SHIFT-1:0]};
-    wire               d_len_short = d_len_reg < {19'd0, d_page_left};
-    wire [       31:0] d_xlen_page = d_len_short ? d_len_reg : {19'd0, d_page_left};
-    wire [IDENT_W-1:0] d_pident = d_xsum_reg[ADDR_W-1:3];
+    wire                  d_granted = d_code == `OMR_KEY_OK;
+    wire                  d_need_page = !d_pass_reg && d_granted && d_paged_reg;
+    wire                  d_pbyp = d_mode_reg == `OMR_KMODE_PAGE_BYP;
+    wire                  d_pread = d_valid_reg && d_need_page;
+    wire    [       12:0] d_page_left = PAGE_BYTES - {1'b0, d_va_reg[PAGE_SHIFT-1:0]};
+    wire                  d_len_short = d_len_reg < {19'd0, d_page_left};
+    wire    [       31:0] d_xlen_page = d_len_short ? d_len_reg : {19'd0, d_page_left};
+    // A replay after its page walk reads the walk's own entry address (its key entry was not
+    // read again)
+    reg     [IDENT_W-1:0] d_walk_ident;
+    integer               m;
+    always @* begin
+        d_walk_ident = {IDENT_W{1'b0}};
+        for (m = 0; m < WALKS; m = m + 1) begin
+            if (d_walk_reg == m[WID_W-1:0]) begin
+                d_walk_ident = walk_ident[m*IDENT_W+:IDENT_W];
+            end
+        end
+    end
+
+    wire [IDENT_W-1:0] d_pident = d_pbyp ? d_walk_ident : d_xsum_reg[ADDR_W-1:3];
     wire               phit;
     wire [        1:0] phit_way;
     wire [KPAGE_W-1:0] phit_data;
@@ -413,6 +447,8 @@ module omr_key_pipe #(
         .fill_set (pfill_ident[PSET_W-1:0]),
         .fill_tag (pfill_ident[IDENT_W-1:PSET_W]),
         .fill_data(pfill_data),
+        .fill_pin (pfill_pin),
+        .fill_way (pfill_way),
         .inv_one  (1'b0),
         .inv_set  ({PSET_W{1'b0}}),
         .inv_way  (2'd0),
@@ -430,18 +466,6 @@ module omr_key_pipe #(
     reg [ ADDR_W-1:0] e_addr_reg;
     reg [       31:0] e_xlen_reg;
     reg [       11:0] e_va_low_reg;
-    reg [  WID_W-1:0] d_walk_reg;
-    reg [  WID_W-1:0] c_walk_reg;
-
-    // The walk slot of a page-bypass replay travels with it from B to E
-    always @(posedge clk) begin
-        if (b_valid_reg) begin
-            c_walk_reg <= b_walk_reg;
-        end
-        if (c_valid_reg) begin
-            d_walk_reg <= c_walk_reg;
-        end
-    end
 
     always @(posedge clk) begin
         if (rst) begin
@@ -481,7 +505,7 @@ module omr_key_pipe #(
     // Stage E: page result
     // ---------------------------------------------------------------------------------------------
     wire               e_pbyp = e_mode_reg == `OMR_KMODE_PAGE_BYP;
-    wire [KPAGE_W-1:0] e_page = e_pbyp ? walk_data[e_walk_reg*KENT_W+:KPAGE_W] : phit_data;
+    wire [KPAGE_W-1:0] e_page = phit_data;
     wire               e_phit = e_pbyp || phit;
     wire               e_pvalid = e_pbyp ? walk_dvalid[e_walk_reg] : 1'b1;
     wire               e_perr = e_pbyp ? walk_err[e_walk_reg] : 1'b0;

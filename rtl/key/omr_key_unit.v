@@ -89,69 +89,73 @@ module omr_key_unit #(
     // ---------------------------------------------------------------------------------------------
     // Submodule nets
     // ---------------------------------------------------------------------------------------------
-    wire                         slot_avail;
-    wire [           SLOT_W-1:0] alloc_slot;
-    wire                         r1_valid;
-    wire [           SLOT_W-1:0] r1_slot;
-    wire [     `OMR_KMODE_W-1:0] r1_mode;
-    wire [            WID_W-1:0] r1_walk;
-    wire [            REC_W-1:0] r1_rec;
-    wire [            WALKS-1:0] park_ref;
-    wire                         parked_any;
-    wire                         kmiss_valid;
-    wire [    `OMR_KINDEX_W-1:0] kmiss_ident;
-    wire [           SLOT_W-1:0] kmiss_slot;
-    wire                         kmiss_walk_en;
-    wire [            WID_W-1:0] kmiss_walk;
-    wire                         pmiss_valid;
-    wire [    `OMR_KIDENT_W-1:0] pmiss_ident;
-    wire [           SLOT_W-1:0] pmiss_slot;
-    wire                         pmiss_walk_en;
-    wire [            WID_W-1:0] pmiss_walk;
-    wire [            WALKS-1:0] walk_landed;
-    wire                         walk_free_any;
-    wire                         walk_busy_any;
-    wire [WALKS*`OMR_KENT_W-1:0] walk_data;
-    wire [            WALKS-1:0] walk_dvalid;
-    wire [            WALKS-1:0] walk_err;
-    wire                         kfill_en;
-    wire [    `OMR_KINDEX_W-1:0] kfill_ident;
-    wire [      `OMR_KENT_W-1:0] kfill_data;
-    wire                         pfill_en;
-    wire [    `OMR_KIDENT_W-1:0] pfill_ident;
-    wire [     `OMR_KPAGE_W-1:0] pfill_data;
-    wire [            WALKS-1:0] pipe_ref;
-    wire                         inv_one_done;
-    wire                         f_valid;
-    wire [           SLOT_W-1:0] f_slot;
-    wire [            TAG_W-1:0] f_tag;
-    wire [           CODE_W-1:0] f_code;
-    wire [           ADDR_W-1:0] f_addr;
-    wire [                 31:0] f_xlen;
-    wire                         pipe_busy;
-    wire                         evt_khit;
-    wire                         evt_kmiss;
-    wire                         evt_phit;
-    wire                         evt_pmiss;
-    wire                         evt_kwalk;
-    wire                         evt_pwalk;
-    wire                         rsp_valid;
-    wire [            RSP_W-1:0] rsp_data;
+    wire slot_avail;
+    wire [SLOT_W-1:0] alloc_slot;
+    wire r1_valid;
+    wire [SLOT_W-1:0] r1_slot;
+    wire [`OMR_KMODE_W-1:0] r1_mode;
+    wire [WID_W-1:0] r1_walk;
+    wire [REC_W-1:0] r1_rec;
+    wire [WALKS-1:0] park_ref;
+    wire parked_any;
+    wire kmiss_valid;
+    wire [`OMR_KINDEX_W-1:0] kmiss_ident;
+    wire [SLOT_W-1:0] kmiss_slot;
+    wire kmiss_walk_en;
+    wire [WID_W-1:0] kmiss_walk;
+    wire pmiss_valid;
+    wire [`OMR_KIDENT_W-1:0] pmiss_ident;
+    wire [SLOT_W-1:0] pmiss_slot;
+    wire pmiss_walk_en;
+    wire [WID_W-1:0] pmiss_walk;
+    wire [WALKS-1:0] walk_landed;
+    wire walk_free_any;
+    wire walk_busy_any;
+    wire [WALKS*`OMR_KIDENT_W-1:0] walk_ident;
+    wire [3:0] kfill_pin;
+    wire [3:0] pfill_pin;
+    wire [1:0] kfill_way;
+    wire [1:0] pfill_way;
+    wire [WALKS-1:0] walk_dvalid;
+    wire [WALKS-1:0] walk_err;
+    wire kfill_en;
+    wire [`OMR_KINDEX_W-1:0] kfill_ident;
+    wire [`OMR_KENT_W-1:0] kfill_data;
+    wire pfill_en;
+    wire [`OMR_KIDENT_W-1:0] pfill_ident;
+    wire [`OMR_KPAGE_W-1:0] pfill_data;
+    wire [WALKS-1:0] pipe_ref;
+    wire inv_one_done;
+    wire f_valid;
+    wire [SLOT_W-1:0] f_slot;
+    wire [TAG_W-1:0] f_tag;
+    wire [CODE_W-1:0] f_code;
+    wire [ADDR_W-1:0] f_addr;
+    wire [31:0] f_xlen;
+    wire pipe_busy;
+    wire evt_khit;
+    wire evt_kmiss;
+    wire evt_phit;
+    wire evt_pmiss;
+    wire evt_kwalk;
+    wire evt_pwalk;
+    wire rsp_valid;
+    wire [RSP_W-1:0] rsp_data;
 
     // ---------------------------------------------------------------------------------------------
     // Invalidation control
     // ---------------------------------------------------------------------------------------------
-    reg                          inv_pend_reg;
-    reg                          inv_run_reg;
-    reg  [                  1:0] inv_op_reg;
-    reg  [    `OMR_KINDEX_W-1:0] inv_index_reg;
-    wire                         inv_take = s_inv_valid && !inv_pend_reg && !rst;
-    wire                         drained = !pipe_busy && !parked_any && !r1_valid && !walk_busy_any;
-    wire                         inv_go = inv_pend_reg && !inv_run_reg && drained;
-    wire                         inv_one = inv_op_reg == `OMR_KEY_INV_ONE;
-    wire                         inv_inject = inv_go && inv_one;
-    wire                         inv_flat = inv_go && !inv_one;
-    wire                         inv_end = inv_flat || (inv_run_reg && inv_one_done);
+    reg inv_pend_reg;
+    reg inv_run_reg;
+    reg [1:0] inv_op_reg;
+    reg [`OMR_KINDEX_W-1:0] inv_index_reg;
+    wire inv_take = s_inv_valid && !inv_pend_reg && !rst;
+    wire drained = !pipe_busy && !parked_any && !r1_valid && !walk_busy_any;
+    wire inv_go = inv_pend_reg && !inv_run_reg && drained;
+    wire inv_one = inv_op_reg == `OMR_KEY_INV_ONE;
+    wire inv_inject = inv_go && inv_one;
+    wire inv_flat = inv_go && !inv_one;
+    wire inv_end = inv_flat || (inv_run_reg && inv_one_done);
 
     always @(posedge clk) begin
         if (rst) begin
@@ -298,7 +302,7 @@ module omr_key_unit #(
         .pmiss_valid (pmiss_valid),
         .pmiss_ident (pmiss_ident),
         .pmiss_slot  (pmiss_slot),
-        .walk_data   (walk_data),
+        .walk_ident  (walk_ident),
         .walk_dvalid (walk_dvalid),
         .walk_err    (walk_err),
         .kfill_en    (kfill_en),
@@ -307,6 +311,10 @@ module omr_key_unit #(
         .pfill_en    (pfill_en),
         .pfill_ident (pfill_ident),
         .pfill_data  (pfill_data),
+        .kfill_pin   (kfill_pin),
+        .pfill_pin   (pfill_pin),
+        .kfill_way   (kfill_way),
+        .pfill_way   (pfill_way),
         .pipe_ref    (pipe_ref),
         .inv_keys    (inv_flat && inv_op_reg != `OMR_KEY_INV_PAGES),
         .inv_pages   (inv_flat && inv_op_reg != `OMR_KEY_INV_KEYS),
@@ -326,7 +334,9 @@ module omr_key_unit #(
 
     omr_key_walk #(
         .DATA_W(DATA_W),
-        .WALKS (WALKS)
+        .WALKS (WALKS),
+        .KSET_W($clog2(KEY_ENTRIES / 4)),
+        .PSET_W($clog2(PAGE_ENTRIES / 4))
     ) u_walk (
         .clk            (clk),
         .rst            (rst),
@@ -343,7 +353,7 @@ module omr_key_unit #(
         .walk_landed    (walk_landed),
         .walk_free_any  (walk_free_any),
         .walk_busy_any  (walk_busy_any),
-        .walk_data      (walk_data),
+        .walk_ident     (walk_ident),
         .walk_dvalid    (walk_dvalid),
         .walk_err       (walk_err),
         .kfill_en       (kfill_en),
@@ -352,6 +362,10 @@ module omr_key_unit #(
         .pfill_en       (pfill_en),
         .pfill_ident    (pfill_ident),
         .pfill_data     (pfill_data),
+        .kfill_pin      (kfill_pin),
+        .pfill_pin      (pfill_pin),
+        .kfill_way      (kfill_way),
+        .pfill_way      (pfill_way),
         .m_rd_req_valid (m_rd_req_valid),
         .m_rd_req_ready (m_rd_req_ready),
         .m_rd_req_addr  (m_rd_req_addr),

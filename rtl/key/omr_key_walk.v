@@ -4,12 +4,15 @@
 // stage (pmiss) merges onto a busy slot of the same kind and identity, else takes the lowest
 // free slot (a page miss before a key miss in the same cycle), else gets none (the lookup waits
 // for a free slot); the decision is combinational, in the miss's cycle.
-// Landing: beats are gathered by tag (data returns in request order); stage L1 derives the
-// cached fields (region end, pre-subtracted base), stage L2 writes the walk slot's entry, sets
-// landed and fills the key or page cache unless the read had an error or the entry is not
-// valid. A slot is freed once landed when nothing refers to it (walk_ref: parked lookups and
-// replays before their bypass point) and no miss merges onto it in that cycle.
-// Latency: miss to m_rd_req_valid 1 cycle (issue register); last data beat to landed 2 cycles.
+// Landing: beats are gathered in request order; at the last beat the cached fields are derived
+// (region end, pre-subtracted base) into L1, which fills the key or page cache (unless the read
+// had an error or the entry is not valid) and lands the walk slot with the filled way, the
+// error and the entry's valid bit. The filled way stays pinned (never chosen as a victim) while
+// its walk slot is busy, so the lookups replayed after the walk hit it. A slot is freed once
+// landed when nothing refers to it (walk_ref: parked lookups and replays before their bypass
+// point) and no miss merges onto it in that cycle.
+// Latency: miss to m_rd_req_valid 1 cycle (issue register); last data beat to the fill 1 cycle,
+// to walk_landed 2 cycles.
 // Handshakes: m_rd_req valid/ready (held until accepted); s_rd_data_ready is high outside reset.
 `default_nettype none
 
@@ -18,54 +21,60 @@
 
 module omr_key_walk #(
     parameter DATA_W = 512,
-    parameter WALKS  = 4
+    parameter WALKS  = 4,
+    parameter KSET_W = 5,
+    parameter PSET_W = 6
 ) (
     // Clock and reset
-    input  wire                         clk,
-    input  wire                         rst,
+    input  wire                           clk,
+    input  wire                           rst,
     // Configuration
-    input  wire [      `OMR_ADDR_W-1:0] cfg_key_base,
+    input  wire [        `OMR_ADDR_W-1:0] cfg_key_base,
     // Key miss (key stage): merge or allocation decided in the same cycle
-    input  wire                         kmiss_valid,
-    input  wire [    `OMR_KINDEX_W-1:0] kmiss_ident,
-    output wire                         kmiss_walk_en,
-    output wire [    $clog2(WALKS)-1:0] kmiss_walk,
+    input  wire                           kmiss_valid,
+    input  wire [      `OMR_KINDEX_W-1:0] kmiss_ident,
+    output wire                           kmiss_walk_en,
+    output wire [      $clog2(WALKS)-1:0] kmiss_walk,
     // Page miss (page stage): identity = page table entry address bits 47:3
-    input  wire                         pmiss_valid,
-    input  wire [    `OMR_KIDENT_W-1:0] pmiss_ident,
-    output wire                         pmiss_walk_en,
-    output wire [    $clog2(WALKS)-1:0] pmiss_walk,
+    input  wire                           pmiss_valid,
+    input  wire [      `OMR_KIDENT_W-1:0] pmiss_ident,
+    output wire                           pmiss_walk_en,
+    output wire [      $clog2(WALKS)-1:0] pmiss_walk,
     // Walk slot state
-    input  wire [            WALKS-1:0] walk_ref,
-    output wire [            WALKS-1:0] walk_landed,
-    output wire                         walk_free_any,
-    output wire                         walk_busy_any,
-    output wire [WALKS*`OMR_KENT_W-1:0] walk_data,
-    output wire [            WALKS-1:0] walk_dvalid,
-    output wire [            WALKS-1:0] walk_err,
+    input  wire [              WALKS-1:0] walk_ref,
+    output wire [              WALKS-1:0] walk_landed,
+    output wire                           walk_free_any,
+    output wire                           walk_busy_any,
+    output wire [WALKS*`OMR_KIDENT_W-1:0] walk_ident,
+    output wire [              WALKS-1:0] walk_dvalid,
+    output wire [              WALKS-1:0] walk_err,
     // Cache fills
-    output wire                         kfill_en,
-    output wire [    `OMR_KINDEX_W-1:0] kfill_ident,
-    output wire [      `OMR_KENT_W-1:0] kfill_data,
-    output wire                         pfill_en,
-    output wire [    `OMR_KIDENT_W-1:0] pfill_ident,
-    output wire [     `OMR_KPAGE_W-1:0] pfill_data,
+    output wire                           kfill_en,
+    output wire [      `OMR_KINDEX_W-1:0] kfill_ident,
+    output wire [        `OMR_KENT_W-1:0] kfill_data,
+    output wire                           pfill_en,
+    output wire [      `OMR_KIDENT_W-1:0] pfill_ident,
+    output wire [       `OMR_KPAGE_W-1:0] pfill_data,
+    output wire [                    3:0] kfill_pin,
+    output wire [                    3:0] pfill_pin,
+    input  wire [                    1:0] kfill_way,
+    input  wire [                    1:0] pfill_way,
     // DMA read client: table reads
-    output wire                         m_rd_req_valid,
-    input  wire                         m_rd_req_ready,
-    output wire [      `OMR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [   `OMR_DMA_LEN_W-1:0] m_rd_req_len,
-    output wire [   `OMR_DMA_TAG_W-1:0] m_rd_req_tag,
+    output wire                           m_rd_req_valid,
+    input  wire                           m_rd_req_ready,
+    output wire [        `OMR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [     `OMR_DMA_LEN_W-1:0] m_rd_req_len,
+    output wire [     `OMR_DMA_TAG_W-1:0] m_rd_req_tag,
     // DMA read client: table data, in request order
-    input  wire                         s_rd_data_valid,
-    output wire                         s_rd_data_ready,
-    input  wire [           DATA_W-1:0] s_rd_data_data,
-    input  wire                         s_rd_data_last,
-    input  wire [   `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
-    input  wire                         s_rd_data_err,
+    input  wire                           s_rd_data_valid,
+    output wire                           s_rd_data_ready,
+    input  wire [             DATA_W-1:0] s_rd_data_data,
+    input  wire                           s_rd_data_last,
+    input  wire [     `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
+    input  wire                           s_rd_data_err,
     // Events: a key table read, a page table read issued
-    output wire                         evt_kwalk,
-    output wire                         evt_pwalk
+    output wire                           evt_kwalk,
+    output wire                           evt_pwalk
 );
 
     localparam WID_W = $clog2(WALKS);
@@ -87,8 +96,9 @@ module omr_key_walk #(
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
     // ---------------------------------------------------------------------------------------------
+    // At most four walks: a fill must find an unpinned way among the four of its set
     generate
-        if (WALKS < 2 || WALKS > 8 || (1 << WID_W) != WALKS) begin : g_bad_walks
+        if (WALKS < 2 || WALKS > 4 || (1 << WID_W) != WALKS) begin : g_bad_walks
             omr_param_error_key_walk_walks u_error ();
         end
         if (DATA_W < 128 || DATA_W > 1024 || (DATA_W & (DATA_W - 1)) != 0) begin : g_bad_data_w
@@ -105,7 +115,8 @@ module omr_key_walk #(
     wire    [        WALKS-1:0] landed;
     wire    [        WALKS-1:0] pend;
     wire    [WALKS*IDENT_W-1:0] ident;
-    wire    [ WALKS*KENT_W-1:0] data;
+    wire    [      WALKS*2-1:0] way;
+    wire    [        WALKS-1:0] cached;
     wire    [        WALKS-1:0] dvalid;
     wire    [        WALKS-1:0] err;
 
@@ -185,16 +196,25 @@ module omr_key_walk #(
     // ---------------------------------------------------------------------------------------------
     // Issue: lowest pending slot into the request register
     // ---------------------------------------------------------------------------------------------
-    reg req_valid_reg;
-    reg [ADDR_W-1:0] req_addr_reg;
-    reg [`OMR_DMA_LEN_W-1:0] req_len_reg;
-    reg [WID_W-1:0] req_walk_reg;
-    reg req_kind_reg;
-    wire pend_any;
-    wire [WID_W-1:0] pend_idx;
-    wire req_load = pend_any && (!req_valid_reg || m_rd_req_ready);
-    wire req_fire = req_valid_reg && m_rd_req_ready;
-    wire [IDENT_W-1:0] pend_ident = ident[pend_idx*IDENT_W+:IDENT_W];
+    reg                          req_valid_reg;
+    reg     [        ADDR_W-1:0] req_addr_reg;
+    reg     [`OMR_DMA_LEN_W-1:0] req_len_reg;
+    reg     [         WID_W-1:0] req_walk_reg;
+    reg                          req_kind_reg;
+    wire                         pend_any;
+    wire    [         WID_W-1:0] pend_idx;
+    wire                         req_load = pend_any && (!req_valid_reg || m_rd_req_ready);
+    wire                         req_fire = req_valid_reg && m_rd_req_ready;
+    reg     [       IDENT_W-1:0] pend_ident;
+    integer                      n;
+    always @* begin
+        pend_ident = {IDENT_W{1'b0}};
+        for (n = 0; n < WALKS; n = n + 1) begin
+            if (pend_idx == n[WID_W-1:0]) begin
+                pend_ident = ident[n*IDENT_W+:IDENT_W];
+            end
+        end
+    end
     wire pend_kind = kind[pend_idx];
     // Key entry address: (base + 32 * index) mod 2^48, in 32-byte units
     wire [ADDR_W-KEY_SHIFT-1:0] key_addr_hi = cfg_key_base[ADDR_W-1:KEY_SHIFT] +
@@ -241,23 +261,36 @@ module omr_key_walk #(
     assign evt_pwalk      = req_fire && req_kind_reg == KIND_PAGE;
 
     // ---------------------------------------------------------------------------------------------
-    // Landing: gather beats (request order), L1 derive, L2 write slot and fill
+    // Landing: beats gathered in request order; the fields derived at the last beat go into L1,
+    // which fills the cache and lands the walk slot
     // ---------------------------------------------------------------------------------------------
-    reg     [    BEAT_W-1:0] beat_reg;
-    reg     [ENTRY_BITS-1:0] asm_reg;
-    reg                      asm_err_reg;
-    reg     [ENTRY_BITS-1:0] asm_now;
-    wire                     beat_fire = s_rd_data_valid && !rst;
-    wire                     land_fire = beat_fire && s_rd_data_last;
-    integer                  b;
-    always @* begin
-        asm_now = asm_reg;
-        for (b = 0; b < BEATS; b = b + 1) begin
-            if (beat_reg == b[BEAT_W-1:0]) begin
-                asm_now[b*BEAT_BITS+:BEAT_BITS] = s_rd_data_data[BEAT_BITS-1:0];
+    localparam ASM_W = (BEATS > 1) ? (BEATS - 1) * BEAT_BITS : 1;
+    reg  [    BEAT_W-1:0] beat_reg;
+    reg  [     ASM_W-1:0] asm_reg;
+    reg                   asm_err_reg;
+    wire                  beat_fire = s_rd_data_valid && !rst;
+    wire                  land_fire = beat_fire && s_rd_data_last;
+    wire [ENTRY_BITS-1:0] key_raw;
+    wire [          63:0] pte_raw = s_rd_data_data[63:0];
+    wire [     WID_W-1:0] land_walk = s_rd_data_tag[WID_W-1:0];
+    wire                  land_kind = kind[land_walk];
+
+    generate
+        if (BEATS > 1) begin : g_asm
+            // A key entry's earlier beats; its last beat is on the data bus
+            assign key_raw = {s_rd_data_data[BEAT_BITS-1:0], asm_reg};
+            always @(posedge clk) begin
+                if (beat_fire && !s_rd_data_last) begin
+                    asm_reg[beat_reg*BEAT_BITS+:BEAT_BITS] <= s_rd_data_data[BEAT_BITS-1:0];
+                end
+            end
+        end else begin : g_one_beat
+            assign key_raw = s_rd_data_data[ENTRY_BITS-1:0];
+            always @(posedge clk) begin
+                asm_reg <= 1'b0;
             end
         end
-    end
+    endgenerate
 
     always @(posedge clk) begin
         if (rst) begin
@@ -274,17 +307,39 @@ module omr_key_walk #(
         end
     end
 
-    always @(posedge clk) begin
-        if (beat_fire) begin
-            asm_reg <= asm_now;
+    // Cached key entry fields, derived from the raw entry
+    wire [     ADDR_W-1:0] raw_base = key_raw[`OMR_KEYE_BASE_LSB+:ADDR_W];
+    wire [           63:0] raw_start = key_raw[`OMR_KEYE_START_LSB+:64];
+    wire [           63:0] raw_len = key_raw[`OMR_KEYE_LEN_LSB+:64];
+    wire                   raw_paged = key_raw[`OMR_KEYE_PAGED_LSB];
+    wire [`OMR_KEND_W-1:0] raw_end = {1'b0, raw_start} + {1'b0, raw_len};
+    // Paged: page table base (bits 2:0 zero) - 8 * floor(start / 4096), modulo 2^48
+    wire [     ADDR_W-4:0] pt_rel = raw_base[ADDR_W-1:3] - raw_start[ADDR_W+8:12];
+    wire [     ADDR_W-1:0] ub_rel = raw_base - raw_start[ADDR_W-1:0];
+    wire [     ADDR_W-1:0] raw_xbase = raw_paged ? {pt_rel, 3'b000} : ub_rel;
+    reg  [     KENT_W-1:0] land_data;
+    always @* begin
+        land_data                                 = {KENT_W{1'b0}};
+        land_data[`OMR_KENT_XBASE_LSB+:ADDR_W]    = raw_xbase;
+        land_data[`OMR_KENT_END_LSB+:`OMR_KEND_W] = raw_end;
+        land_data[`OMR_KENT_START_LSB+:64]        = raw_start;
+        land_data[`OMR_KENT_PD_LSB+:16]           = key_raw[`OMR_KEYE_PD_LSB+:16];
+        land_data[`OMR_KENT_VTAG_LSB+:8]          = key_raw[`OMR_KEYE_TAG_LSB+:8];
+        land_data[`OMR_KENT_PAGED]                = raw_paged;
+        land_data[`OMR_KENT_RIGHTS_LSB+:4]        = key_raw[`OMR_KEYE_ACC_LSB+:4];
+        if (land_kind == KIND_PAGE) begin
+            land_data              = {KENT_W{1'b0}};
+            land_data[KPAGE_W-1:0] = pte_raw[`OMR_PTE_PAGE_LSB+:KPAGE_W];
         end
     end
 
-    // L1: the landed raw entry
-    reg                  l1_valid_reg;
-    reg [     WID_W-1:0] l1_walk_reg;
-    reg                  l1_err_reg;
-    reg [ENTRY_BITS-1:0] l1_raw_reg;
+    // L1: the derived entry; fills its cache and lands its walk slot
+    reg              l1_valid_reg;
+    reg [ WID_W-1:0] l1_walk_reg;
+    reg              l1_kind_reg;
+    reg              l1_err_reg;
+    reg              l1_dvalid_reg;
+    reg [KENT_W-1:0] l1_data_reg;
     always @(posedge clk) begin
         if (rst) begin
             l1_valid_reg <= 1'b0;
@@ -295,72 +350,57 @@ module omr_key_walk #(
 
     always @(posedge clk) begin
         if (land_fire) begin
-            l1_walk_reg <= s_rd_data_tag[WID_W-1:0];
-            l1_err_reg  <= asm_err_reg || s_rd_data_err;
-            l1_raw_reg  <= asm_now;
+            l1_walk_reg <= land_walk;
+            l1_kind_reg <= land_kind;
+            l1_err_reg <= asm_err_reg || s_rd_data_err;
+            l1_dvalid_reg <= (land_kind == KIND_PAGE) ? pte_raw[`OMR_PTE_VALID_LSB] :
+                key_raw[`OMR_KEYE_VALID_LSB];
+            l1_data_reg <= land_data;
         end
     end
 
-    // L1 derivation of the cached key entry fields
-    wire [     ADDR_W-1:0] raw_base = l1_raw_reg[`OMR_KEYE_BASE_LSB+:ADDR_W];
-    wire [           63:0] raw_start = l1_raw_reg[`OMR_KEYE_START_LSB+:64];
-    wire [           63:0] raw_len = l1_raw_reg[`OMR_KEYE_LEN_LSB+:64];
-    wire                   raw_paged = l1_raw_reg[`OMR_KEYE_PAGED_LSB];
-    wire [`OMR_KEND_W-1:0] raw_end = {1'b0, raw_start} + {1'b0, raw_len};
-    // Paged: page table base (bits 2:0 zero) - 8 * floor(start / 4096), modulo 2^48
-    wire [     ADDR_W-4:0] pt_rel = raw_base[ADDR_W-1:3] - raw_start[ADDR_W+8:12];
-    wire [     ADDR_W-1:0] ub_rel = raw_base - raw_start[ADDR_W-1:0];
-    wire [     ADDR_W-1:0] raw_xbase = raw_paged ? {pt_rel, 3'b000} : ub_rel;
-    wire                   l1_kind = kind[l1_walk_reg];
-    reg  [     KENT_W-1:0] l1_kent;
+    wire                  l1_cache = l1_valid_reg && !l1_err_reg && l1_dvalid_reg;
+    reg     [IDENT_W-1:0] l1_ident;
+    integer               m;
     always @* begin
-        l1_kent                                 = {KENT_W{1'b0}};
-        l1_kent[`OMR_KENT_XBASE_LSB+:ADDR_W]    = raw_xbase;
-        l1_kent[`OMR_KENT_END_LSB+:`OMR_KEND_W] = raw_end;
-        l1_kent[`OMR_KENT_START_LSB+:64]        = raw_start;
-        l1_kent[`OMR_KENT_PD_LSB+:16]           = l1_raw_reg[`OMR_KEYE_PD_LSB+:16];
-        l1_kent[`OMR_KENT_VTAG_LSB+:8]          = l1_raw_reg[`OMR_KEYE_TAG_LSB+:8];
-        l1_kent[`OMR_KENT_PAGED]                = raw_paged;
-        l1_kent[`OMR_KENT_RIGHTS_LSB+:4]        = l1_raw_reg[`OMR_KEYE_ACC_LSB+:4];
-        if (l1_kind == KIND_PAGE) begin
-            l1_kent              = {KENT_W{1'b0}};
-            l1_kent[KPAGE_W-1:0] = l1_raw_reg[`OMR_PTE_PAGE_LSB+:KPAGE_W];
+        l1_ident = {IDENT_W{1'b0}};
+        for (m = 0; m < WALKS; m = m + 1) begin
+            if (l1_walk_reg == m[WID_W-1:0]) begin
+                l1_ident = ident[m*IDENT_W+:IDENT_W];
+            end
+        end
+    end
+    assign kfill_en    = l1_cache && l1_kind_reg == KIND_KEY;
+    assign kfill_ident = l1_ident[INDEX_W-1:0];
+    assign kfill_data  = l1_data_reg;
+    assign pfill_en    = l1_cache && l1_kind_reg == KIND_PAGE;
+    assign pfill_ident = l1_ident;
+    assign pfill_data  = l1_data_reg[KPAGE_W-1:0];
+
+    // Pinned ways: a landed, cached walk's way stays in its set until the walk slot is freed
+    // (its waiting lookups replay and must hit), so a fill of the same cache never evicts it.
+    // At most WALKS - 1 other walks are landed when one fills, so a set of four ways always
+    // has an unpinned way.
+    reg     [3:0] kpin;
+    reg     [3:0] ppin;
+    integer       j;
+    always @* begin
+        kpin = 4'd0;
+        ppin = 4'd0;
+        for (j = 0; j < WALKS; j = j + 1) begin
+            if (busy[j] && landed[j] && cached[j] && kind[j] == KIND_KEY &&
+                ident[j*IDENT_W+:KSET_W] == kfill_ident[KSET_W-1:0]) begin
+                kpin[way[j*2+:2]] = 1'b1;
+            end
+            if (busy[j] && landed[j] && cached[j] && kind[j] == KIND_PAGE &&
+                ident[j*IDENT_W+:PSET_W] == pfill_ident[PSET_W-1:0]) begin
+                ppin[way[j*2+:2]] = 1'b1;
+            end
         end
     end
 
-    // L2: the derived entry, written into its walk slot and the cache
-    reg              l2_valid_reg;
-    reg [ WID_W-1:0] l2_walk_reg;
-    reg              l2_kind_reg;
-    reg              l2_err_reg;
-    reg              l2_dvalid_reg;
-    reg [KENT_W-1:0] l2_data_reg;
-    always @(posedge clk) begin
-        if (rst) begin
-            l2_valid_reg <= 1'b0;
-        end else begin
-            l2_valid_reg <= l1_valid_reg;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (l1_valid_reg) begin
-            l2_walk_reg   <= l1_walk_reg;
-            l2_kind_reg   <= l1_kind;
-            l2_err_reg    <= l1_err_reg;
-            l2_dvalid_reg <= l1_raw_reg[`OMR_KEYE_VALID_LSB];
-            l2_data_reg   <= l1_kent;
-        end
-    end
-
-    wire               l2_cache = l2_valid_reg && !l2_err_reg && l2_dvalid_reg;
-    wire [IDENT_W-1:0] l2_ident = ident[l2_walk_reg*IDENT_W+:IDENT_W];
-    assign kfill_en    = l2_cache && l2_kind_reg == KIND_KEY;
-    assign kfill_ident = l2_ident[INDEX_W-1:0];
-    assign kfill_data  = l2_data_reg;
-    assign pfill_en    = l2_cache && l2_kind_reg == KIND_PAGE;
-    assign pfill_ident = l2_ident;
-    assign pfill_data  = l2_data_reg[KPAGE_W-1:0];
+    assign kfill_pin = kpin;
+    assign pfill_pin = ppin;
 
     // ---------------------------------------------------------------------------------------------
     // Slot state: allocate, issue, land, free
@@ -374,13 +414,14 @@ module omr_key_walk #(
             wire [  WID_W-1:0] widx = w;
             wire               p_take = palloc && pfree_idx == widx;
             wire               k_take = kalloc && kfree_idx == widx;
-            wire               landed_now = l2_valid_reg && l2_walk_reg == widx;
+            wire               landed_now = l1_valid_reg && l1_walk_reg == widx;
             reg                busy_reg;
             reg                kind_reg;
             reg                landed_reg;
             reg                pend_reg;
             reg  [IDENT_W-1:0] ident_reg;
-            reg  [ KENT_W-1:0] data_reg;
+            reg  [        1:0] way_reg;
+            reg                cached_reg;
             reg                dvalid_reg;
             reg                err_reg;
             always @(posedge clk) begin
@@ -419,9 +460,10 @@ module omr_key_walk #(
 
             always @(posedge clk) begin
                 if (landed_now) begin
-                    data_reg   <= l2_data_reg;
-                    dvalid_reg <= l2_dvalid_reg;
-                    err_reg    <= l2_err_reg;
+                    way_reg    <= (l1_kind_reg == KIND_KEY) ? kfill_way : pfill_way;
+                    cached_reg <= l1_cache;
+                    dvalid_reg <= l1_dvalid_reg;
+                    err_reg    <= l1_err_reg;
                 end
             end
 
@@ -430,7 +472,8 @@ module omr_key_walk #(
             assign landed[w]                 = landed_reg;
             assign pend[w]                   = pend_reg;
             assign ident[w*IDENT_W+:IDENT_W] = ident_reg;
-            assign data[w*KENT_W+:KENT_W]    = data_reg;
+            assign way[w*2+:2]               = way_reg;
+            assign cached[w]                 = cached_reg;
             assign dvalid[w]                 = dvalid_reg;
             assign err[w]                    = err_reg;
         end
@@ -439,14 +482,15 @@ module omr_key_walk #(
     assign walk_landed     = landed;
     assign walk_free_any   = !(&busy);
     assign walk_busy_any   = |busy;
-    assign walk_data       = data;
+    assign walk_ident      = ident;
     assign walk_dvalid     = dvalid;
     assign walk_err        = err;
     assign s_rd_data_ready = !rst;
 
-    // The beat register's unused data bits and tag bits above the walk index
-    wire unused_ok = &{1'b0, s_rd_data_data, s_rd_data_tag, l1_raw_reg, kfree_onehot, pmatch_any,
-        kmatch_any, pmatch_onehot, kmatch_onehot, pend_onehot, cfg_key_base[KEY_SHIFT-1:0]};
+    // Data bits above the entry, tag bits above the walk index, unused encoder outputs
+    wire unused_ok = &{1'b0, s_rd_data_data, s_rd_data_tag, key_raw, pte_raw, kfree_onehot,
+        pmatch_any, kmatch_any, pmatch_onehot, kmatch_onehot, pend_onehot,
+        cfg_key_base[KEY_SHIFT-1:0], beat_reg, asm_reg};
 
 endmodule
 
