@@ -146,30 +146,41 @@ Pipeline
 
    s_req --+                                          park (request slot state) <--+----------+
            v                                                                       |          |
-   replay -> A -> B: key way RAMs out, tag compare, -> C: checks; key miss --------+          |
-   (record        way mux; va + len                    parks or starts a walk                 |
-   RAM read)                                        -> D: code; page way RAM read             |
-                                                    -> E: page tag compare, way mux; ---------+
+   replay -> A -> B: key tag RAMs out, tag compare, -> C: checks on the entry; key miss -+    |
+   (record        entry RAM read; va + len             parks or starts a walk            |    |
+   RAM read)                                        -> D: code; page tag RAM read           |    |
+                                                    -> E: page tag compare, entry RAM read; -+----+
                                                           page miss parks
-                                                    -> F: response -> response FIFO -> m_rsp
+                                                    -> F: response (page address from the
+                                                          entry RAM) -> response FIFO -> m_rsp
 
 - **A**: the request register, loaded from ``s_req`` or from a parked lookup's record (read
-  from the record RAM in the cycle before). The key cache's way RAMs are read at set
-  ``I mod KEY_SETS``; the set's valid bits are read from flops in the same cycle.
-- **B**: per way, the stored tag (``I / KEY_SETS``) is compared with the request's; the hit
-  way's entry is registered (a lookup replayed after its key walk hits the way its walk
-  filled, or takes the walk slot's error and ``valid`` flags when the walk cached nothing);
-  ``V + N`` is computed beside it.
-- **C**: ``RANGE``, the entry checks and the bounds compare (``V >= S``, ``V + N <= S + L``
+  from the record RAM in the cycle before). The key cache's tag RAMs (one per way) are read at
+  set ``I mod KEY_SETS``; the set's valid bits are read from flops in the same cycle.
+- **B**: per way, the stored tag (``I / KEY_SETS``) is compared with the request's, and the
+  entry RAM is read at the hit way (a lookup replayed after its key walk hits the way its
+  walk filled, or takes the walk slot's error and ``valid`` flags when the walk cached
+  nothing); ``V + N`` is computed beside it.
+- **C**: on the entry RAM's output, ``RANGE``, the entry checks and the bounds compare (``V >= S``, ``V + N <= S + L``
   and the carry of ``V + N``), each one compare of at most 65 bits; the page table entry
   address and the unpaged address (one 48-bit add each, from a base the fill stored
   pre-subtracted). A key miss parks here.
 - **D**: the code from the check results (the order above); a granted paged lookup reads the
-  page cache's way RAMs at set ``(pte_addr / 8) mod PAGE_SETS``.
-- **E**: page tag compare (``pte_addr / (8 * PAGE_SETS)``), way mux (a lookup replayed after
-  its page walk hits the way its walk filled, or takes the walk slot's flags), page valid
-  check, address composition. A page miss parks here.
-- **F**: the response register, pushed into the response FIFO.
+  page cache's tag RAMs at set ``(pte_addr / 8) mod PAGE_SETS``.
+- **E**: page tag compare (``pte_addr / (8 * PAGE_SETS)``) and the entry RAM read at the hit
+  way (a lookup replayed after its page walk hits the way its walk filled, or takes the walk
+  slot's flags), page valid check. A page miss parks here.
+- **F**: the response register, its paged address composed from the page entry RAM's output,
+  pushed into the response FIFO.
+
+Cache storage: each cache keeps its tags in one RAM per way (``SETS`` words), its entries in
+one RAM of ``ENTRIES`` words at ``{set, way}`` (key entries of 206 bits: the pre-subtracted
+base, ``S + L``, ``S``, protection domain, variant, paged, rights; page entries of 36 bits:
+the page address), and the valid bits and replacement pointers in flops. Arrays of more than
+1,024 bits are RAM macros (the RAM policy of about 1 Kbit). A fill writes the tag, the entry
+and the valid bit in one cycle; a lookup whose tag compare falls in the cycle after a fill
+and finds the filled way's old tag (an entry just evicted) is taken as a miss, since its entry
+read comes after the fill's write.
 
 Latency: a lookup accepted in cycle ``t`` that hits (or needs no page table entry, or fails a
 check before it) has ``m_rsp_valid`` in cycle ``t + 7`` when the response FIFO is empty, and

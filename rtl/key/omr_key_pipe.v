@@ -1,15 +1,16 @@
 // omr_key_pipe: lookup pipeline of the key and translation unit, stages A to F, with the key
 // cache and the page cache (omr_key_cache). One pass per cycle, never stalled.
-// A: request register; key cache read (set = key index mod KEY_SETS). B: key tag compare and
-// way multiplexer, or the walk slot's entry for a replay after a key walk; va + len. C: range,
-// entry, protection-domain, rights and bounds checks, the translation add (one 48-bit add from
-// the pre-subtracted base); a key miss leaves here (kmiss) and parks. D: violation code by
-// priority; page cache read for a granted paged lookup. E: page tag compare and way
-// multiplexer, or the walk slot's entry for a replay after a page walk; a page miss leaves here
-// (pmiss). F: response register (f_*), pushed by the caller into the response FIFO.
+// A: request register; key cache tag read (set = key index mod KEY_SETS). B: key tag compare,
+// entry RAM read at the hit way (a replay after its key walk hits its pinned way); va + len.
+// C: on the entry RAM output, range, entry, protection-domain, rights and bounds checks, the
+// translation add (one 48-bit add from the pre-subtracted base); a key miss leaves here
+// (kmiss) and parks. D: violation code by priority; page cache tag read for a granted paged
+// lookup. E: page tag compare, entry RAM read at the hit way (a replay after its page walk
+// hits its pinned way); a page miss leaves here (pmiss). F: response register (f_*), the page
+// address from the page entry RAM output, pushed by the caller into the response FIFO.
 // An invalidation of one key passes A to C (mode INV) and clears the hit way's valid bit at C.
 // Latency: s_a to f_valid 6 cycles (A is loaded at the end of the input cycle).
-// pipe_ref[w]: a replay before its bypass point (B for key, E for page) refers to walk slot w.
+// pipe_ref[w]: a replay before its cache read (B for key, E for page) refers to walk slot w.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -41,7 +42,7 @@ module omr_key_pipe #(
     output wire                           pmiss_valid,
     output wire [      `OMR_KIDENT_W-1:0] pmiss_ident,
     output wire [  $clog2(REQ_SLOTS)-1:0] pmiss_slot,
-    // Walk slots: entries for the bypass, and cache fills
+    // Walk slots: identities and flags for replays, and cache fills
     input  wire [WALKS*`OMR_KIDENT_W-1:0] walk_ident,
     input  wire [              WALKS-1:0] walk_dvalid,
     input  wire [              WALKS-1:0] walk_err,
@@ -217,11 +218,9 @@ module omr_key_pipe #(
         end
     end
 
-    // Entry: from the walk slot for a replay after its key walk, else from the cache
+    // A replay after its key walk hits the cache (pinned way), unless the walk had an error or
+    // read an entry not valid, which are not cached: then the walk slot's flags give the code
     wire              b_kbyp = b_mode_reg == `OMR_KMODE_KEY_BYP;
-    // The entry of a replay after its key walk is the cache's (pinned way), unless the walk
-    // had an error or read an entry not valid, which are not cached
-    wire [KENT_W-1:0] b_ent = khit_data;
     wire              b_hit = b_kbyp || khit;
     wire              b_ent_valid = b_kbyp ? walk_dvalid[b_walk_reg] : 1'b1;
     wire              b_ent_err = b_kbyp ? walk_err[b_walk_reg] : 1'b0;
@@ -241,7 +240,6 @@ module omr_key_pipe #(
     reg  [ END_W-1:0] c_vend_reg;
     reg               c_hit_reg;
     reg  [       1:0] c_way_reg;
-    reg  [KENT_W-1:0] c_ent_reg;
     reg               c_ent_valid_reg;
     reg               c_ent_err_reg;
 
@@ -266,7 +264,6 @@ module omr_key_pipe #(
             c_vend_reg      <= {1'b0, b_va_reg} + {33'd0, b_len_reg};
             c_hit_reg       <= b_hit;
             c_way_reg       <= khit_way;
-            c_ent_reg       <= b_ent;
             c_ent_valid_reg <= b_ent_valid;
             c_ent_err_reg   <= b_ent_err;
         end
@@ -285,13 +282,15 @@ module omr_key_pipe #(
         end
     end
 
-    wire [ADDR_W-1:0] c_xbase = c_ent_reg[`OMR_KENT_XBASE_LSB+:ADDR_W];
-    wire [END_W-1:0] c_end = c_ent_reg[`OMR_KENT_END_LSB+:END_W];
-    wire [63:0] c_start = c_ent_reg[`OMR_KENT_START_LSB+:64];
-    wire [15:0] c_epd = c_ent_reg[`OMR_KENT_PD_LSB+:16];
-    wire [7:0] c_vtag = c_ent_reg[`OMR_KENT_VTAG_LSB+:8];
-    wire c_paged_ent = c_ent_reg[`OMR_KENT_PAGED];
-    wire [3:0] c_rights = c_ent_reg[`OMR_KENT_RIGHTS_LSB+:4];
+    // The key entry is the cache's entry RAM output, read at B (stage C is its second cycle)
+    wire [KENT_W-1:0] c_ent = khit_data;
+    wire [ADDR_W-1:0] c_xbase = c_ent[`OMR_KENT_XBASE_LSB+:ADDR_W];
+    wire [END_W-1:0] c_end = c_ent[`OMR_KENT_END_LSB+:END_W];
+    wire [63:0] c_start = c_ent[`OMR_KENT_START_LSB+:64];
+    wire [15:0] c_epd = c_ent[`OMR_KENT_PD_LSB+:16];
+    wire [7:0] c_vtag = c_ent[`OMR_KENT_VTAG_LSB+:8];
+    wire c_paged_ent = c_ent[`OMR_KENT_PAGED];
+    wire [3:0] c_rights = c_ent[`OMR_KENT_RIGHTS_LSB+:4];
     wire c_pass = !cfg_key_en;
     wire c_pbyp = c_mode_reg == `OMR_KMODE_PAGE_BYP;
     wire c_inv = c_mode_reg == `OMR_KMODE_INV;
@@ -316,7 +315,7 @@ module omr_key_pipe #(
         c_hit_reg;
     assign evt_kmiss = c_miss;
 
-    // C to D: check flags in order; a page-bypass replay passed them before
+    // C to D: check flags in order; a replay after its page walk passed them before
     reg              d_valid_reg;
     reg [SLOT_W-1:0] d_slot_reg;
     reg [MODE_W-1:0] d_mode_reg;
@@ -363,7 +362,7 @@ module omr_key_pipe #(
     reg [WID_W-1:0] c_walk_reg;
     reg [WID_W-1:0] d_walk_reg;
 
-    // The walk slot of a page-bypass replay travels with it from B to E
+    // The walk slot of a replay after its page walk travels with it from B to E
     always @(posedge clk) begin
         if (b_valid_reg) begin
             c_walk_reg <= b_walk_reg;
@@ -504,19 +503,18 @@ module omr_key_pipe #(
     // ---------------------------------------------------------------------------------------------
     // Stage E: page result
     // ---------------------------------------------------------------------------------------------
-    wire               e_pbyp = e_mode_reg == `OMR_KMODE_PAGE_BYP;
-    wire [KPAGE_W-1:0] e_page = phit_data;
-    wire               e_phit = e_pbyp || phit;
-    wire               e_pvalid = e_pbyp ? walk_dvalid[e_walk_reg] : 1'b1;
-    wire               e_perr = e_pbyp ? walk_err[e_walk_reg] : 1'b0;
-    wire               e_pmiss = e_valid_reg && e_need_page_reg && !e_phit;
-    reg  [ CODE_W-1:0] e_code;
-    reg  [ ADDR_W-1:0] e_addr;
-    reg  [       31:0] e_xlen;
+    wire              e_pbyp = e_mode_reg == `OMR_KMODE_PAGE_BYP;
+    wire              e_phit = e_pbyp || phit;
+    wire              e_pvalid = e_pbyp ? walk_dvalid[e_walk_reg] : 1'b1;
+    wire              e_perr = e_pbyp ? walk_err[e_walk_reg] : 1'b0;
+    wire              e_pmiss = e_valid_reg && e_need_page_reg && !e_phit;
+    reg  [CODE_W-1:0] e_code;
+    reg  [      31:0] e_xlen;
+    reg               e_page_ok;
     always @* begin
-        e_code = e_code_reg;
-        e_addr = e_addr_reg;
-        e_xlen = e_xlen_reg;
+        e_code    = e_code_reg;
+        e_xlen    = e_xlen_reg;
+        e_page_ok = 1'b0;
         if (e_need_page_reg) begin
             if (e_perr) begin
                 e_code = `OMR_KEY_PTE_ERR;
@@ -525,7 +523,7 @@ module omr_key_pipe #(
                 e_code = `OMR_KEY_PAGE;
                 e_xlen = 32'd0;
             end else begin
-                e_addr = {e_page, e_va_low_reg};
+                e_page_ok = 1'b1;
             end
         end
     end
@@ -537,9 +535,12 @@ module omr_key_pipe #(
     assign evt_pmiss   = e_pmiss;
 
     // ---------------------------------------------------------------------------------------------
-    // Stage F: response register
+    // Stage F: response register; a translated paged address takes its page from the page
+    // cache's entry RAM output (read at E)
     // ---------------------------------------------------------------------------------------------
     reg              f_valid_reg;
+    reg              f_page_reg;
+    reg [      11:0] f_va_low_reg;
     reg [SLOT_W-1:0] f_slot_reg;
     reg [ TAG_W-1:0] f_tag_reg;
     reg [CODE_W-1:0] f_code_reg;
@@ -556,11 +557,13 @@ module omr_key_pipe #(
 
     always @(posedge clk) begin
         if (e_valid_reg) begin
-            f_slot_reg <= e_slot_reg;
-            f_tag_reg  <= e_tag_reg;
-            f_code_reg <= e_code;
-            f_addr_reg <= e_addr;
-            f_xlen_reg <= e_xlen;
+            f_slot_reg   <= e_slot_reg;
+            f_tag_reg    <= e_tag_reg;
+            f_code_reg   <= e_code;
+            f_addr_reg   <= e_addr_reg;
+            f_xlen_reg   <= e_xlen;
+            f_page_reg   <= e_page_ok;
+            f_va_low_reg <= e_va_low_reg;
         end
     end
 
@@ -568,11 +571,11 @@ module omr_key_pipe #(
     assign f_slot  = f_slot_reg;
     assign f_tag   = f_tag_reg;
     assign f_code  = f_code_reg;
-    assign f_addr  = f_addr_reg;
+    assign f_addr  = f_page_reg ? {phit_data, f_va_low_reg} : f_addr_reg;
     assign f_xlen  = f_xlen_reg;
 
     // ---------------------------------------------------------------------------------------------
-    // Walk references of replays before their bypass point, and status
+    // Walk references of replays before their cache read, and status
     // ---------------------------------------------------------------------------------------------
     reg [WALKS-1:0] ref_acc;
     always @* begin

@@ -221,7 +221,7 @@ module omr_key_slots #(
         .rd_data(r1_rec)
     );
 
-    // The replay in R1 still refers to its walk slot (bypass at stage B or E)
+    // The replay in R1 still refers to its walk slot (its cache read is at stage B or E)
     reg [WALKS-1:0] ref_r1;
     always @* begin
         ref_r1 = {WALKS{1'b0}};

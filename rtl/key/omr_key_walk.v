@@ -9,8 +9,8 @@
 // had an error or the entry is not valid) and lands the walk slot with the filled way, the
 // error and the entry's valid bit. The filled way stays pinned (never chosen as a victim) while
 // its walk slot is busy, so the lookups replayed after the walk hit it. A slot is freed once
-// landed when nothing refers to it (walk_ref: parked lookups and replays before their bypass
-// point) and no miss merges onto it in that cycle.
+// landed when nothing refers to it (walk_ref: parked lookups and replays before their cache
+// read) and no miss merges onto it in that cycle.
 // Latency: miss to m_rd_req_valid 1 cycle (issue register); last data beat to the fill 1 cycle,
 // to walk_landed 2 cycles.
 // Handshakes: m_rd_req valid/ready (held until accepted); s_rd_data_ready is high outside reset.
@@ -334,12 +334,25 @@ module omr_key_walk #(
     end
 
     // L1: the derived entry; fills its cache and lands its walk slot
-    reg              l1_valid_reg;
-    reg [ WID_W-1:0] l1_walk_reg;
-    reg              l1_kind_reg;
-    reg              l1_err_reg;
-    reg              l1_dvalid_reg;
-    reg [KENT_W-1:0] l1_data_reg;
+    reg                   l1_valid_reg;
+    reg     [  WID_W-1:0] l1_walk_reg;
+    reg                   l1_kind_reg;
+    reg                   l1_err_reg;
+    reg                   l1_dvalid_reg;
+    reg     [ KENT_W-1:0] l1_data_reg;
+    // The landing walk's identity, registered so that the fill's set comes from a flop (it
+    // selects the set's valid bits and pointer and drives every valid bit's update)
+    reg     [IDENT_W-1:0] l1_ident_reg;
+    reg     [IDENT_W-1:0] land_ident;
+    integer               m;
+    always @* begin
+        land_ident = {IDENT_W{1'b0}};
+        for (m = 0; m < WALKS; m = m + 1) begin
+            if (land_walk == m[WID_W-1:0]) begin
+                land_ident = ident[m*IDENT_W+:IDENT_W];
+            end
+        end
+    end
     always @(posedge clk) begin
         if (rst) begin
             l1_valid_reg <= 1'b0;
@@ -356,25 +369,16 @@ module omr_key_walk #(
             l1_dvalid_reg <= (land_kind == KIND_PAGE) ? pte_raw[`OMR_PTE_VALID_LSB] :
                 key_raw[`OMR_KEYE_VALID_LSB];
             l1_data_reg <= land_data;
+            l1_ident_reg <= land_ident;
         end
     end
 
-    wire                  l1_cache = l1_valid_reg && !l1_err_reg && l1_dvalid_reg;
-    reg     [IDENT_W-1:0] l1_ident;
-    integer               m;
-    always @* begin
-        l1_ident = {IDENT_W{1'b0}};
-        for (m = 0; m < WALKS; m = m + 1) begin
-            if (l1_walk_reg == m[WID_W-1:0]) begin
-                l1_ident = ident[m*IDENT_W+:IDENT_W];
-            end
-        end
-    end
+    wire l1_cache = l1_valid_reg && !l1_err_reg && l1_dvalid_reg;
     assign kfill_en    = l1_cache && l1_kind_reg == KIND_KEY;
-    assign kfill_ident = l1_ident[INDEX_W-1:0];
+    assign kfill_ident = l1_ident_reg[INDEX_W-1:0];
     assign kfill_data  = l1_data_reg;
     assign pfill_en    = l1_cache && l1_kind_reg == KIND_PAGE;
-    assign pfill_ident = l1_ident;
+    assign pfill_ident = l1_ident_reg;
     assign pfill_data  = l1_data_reg[KPAGE_W-1:0];
 
     // Pinned ways: a landed, cached walk's way stays in its set until the walk slot is freed

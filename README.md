@@ -220,8 +220,9 @@ ps); the other units' enclosure-100g figures were not run. The whole boot-25g ne
 
 Features not yet built (specified in `doc/`):
 
-- Key and translation unit (key cache, page cache, walks): remote addresses are used as DRAM
-  addresses and keys are not checked.
+- Key and translation unit: built (`rtl/key`: key cache, page cache, four walks in flight) and
+  tested alone (`unit/key_unit`), but not wired into the datapath and its registers are not
+  in the register file: remote addresses are used as DRAM addresses and keys are not checked.
 - Requester retransmission: Go-Back-N and selective repeat (replay from `una_psn` after a
   sequence-error NAK or a timeout, and after an RNR NAK's wait), timer wheel, retry and RNR
   limits are built and wired; implied NAK (Read responses) and replay inside a Read WQE are
