@@ -228,6 +228,40 @@ these units were measured only inside the whole-design run below (``u_regs`` 69,
 writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their priority encoders.
 
 
+Key and translation unit alone (``make synth SYN_UNITS=key``, that is ``syn/synth_units.sh 1``
+and ``0`` with the unit ``key``, ``SYN_NUM_CORES=2``), on this round's ``rtl/key``, which is
+not yet instantiated in ``omr_top``. Three steps of the unit, each on both configurations:
+
+1. a RAM per way holding tag and entry, read in full every lookup; request records and
+   response FIFO in flops;
+2. tags in a RAM per way, the entries in one RAM read at the hit way in the next cycle, the
+   fill's identity from a register;
+3. as 2, with the request record RAM and the tag RAMs of 256 bits or more on macros (the
+   committed unit).
+
+==== ============== ======= ========== ====== ================= ===========
+Step Configuration  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps
+==== ============== ======= ========== ====== ================= ===========
+1    boot-25g       75,738  13,867     0      11,067            +1,079.5
+1    enclosure-100g 42,437  6,902      28     9,307             -80.4
+2    boot-25g       49,624  8,321      6      7,368             +1,073.6
+2    enclosure-100g 42,305  6,675      14     8,685             +1,091.1
+3    boot-25g       27,828  4,191      14     4,856             +1,101.3
+3    enclosure-100g 29,526  4,167      18     7,069             +1,021.2
+==== ============== ======= ========== ====== ================= ===========
+
+Step 3 is within the 40,000 cells of a layout run at boot-25g and has no failing endpoint on
+either configuration. Its macros: boot-25g 14 ``fakeregfile_32x46`` (key entries 16 x 206 bits
+on 5, page entries 32 x 36 bits on 1, the four page tag RAMs of 8 x 42 bits on 4, request
+records 16 x 154 bits on 4); enclosure-100g 6 ``fakeregfile_128x64`` (key entries 128 x 206
+bits on 4, page entries 256 x 36 bits on 2), 4 ``fakeregfile_64x64`` (the page tag RAMs of
+64 x 40 bits) and 8 ``fakeregfile_32x46`` (the key tag RAMs of 32 x 19 bits on 4, request
+records on 4). Step 1 failed at enclosure-100g on 230 endpoints: the fill's set came through a
+multiplexer from the landing walk slot and selected the set's valid bits over an unbuffered
+net of large fanout (928 ps on one inverter). The largest flop arrays left are the response
+FIFO (16 x 96 bits, in ``omr_fifo_sync``, whose RAM wrapper keeps arrays of 4,096 bits or less
+in flops) and the pipeline registers.
+
 What was run, on the sources as they stood when this section was written, with
 ``SYN_NUM_CORES=2`` on a machine shared with other jobs:
 

@@ -176,8 +176,10 @@ Pipeline
 Cache storage: each cache keeps its tags in one RAM per way (``SETS`` words), its entries in
 one RAM of ``ENTRIES`` words at ``{set, way}`` (key entries of 206 bits: the pre-subtracted
 base, ``S + L``, ``S``, protection domain, variant, paged, rights; page entries of 36 bits:
-the page address), and the valid bits and replacement pointers in flops. Arrays of more than
-1,024 bits are RAM macros (the RAM policy of about 1 Kbit). A fill writes the tag, the entry
+the page address), and the valid bits and replacement pointers in flops. Entry RAMs and the
+record RAM of more than 1,024 bits are RAM macros (the RAM policy of about 1 Kbit), and so are
+tag RAMs of more than 256 bits (at boot-25g the page tag RAMs, 8 x 42 bits: this keeps the
+unit within the 40,000 cells of a layout run, :doc:`../synthesis`). A fill writes the tag, the entry
 and the valid bit in one cycle; a lookup whose tag compare falls in the cycle after a fill
 and finds the filled way's old tag (an entry just evicted) is taken as a miss, since its entry
 read comes after the fill's write.

@@ -15,7 +15,7 @@
 // set's pointer on; the pointer then names the way after the victim. The caller never fills an
 // entry the set already holds, leaves at least one way unpinned, and fills at most once a cycle.
 // inv_one clears the valid bit of one way of one set; inv_all clears every valid bit.
-// Storage: arrays above RAM_MIN_BITS bits are RAM macros (RAM policy: about 1 Kbit).
+// Storage: entry RAMs above 1,024 bits and tag RAMs above 256 bits are RAM macros.
 `default_nettype none
 
 module omr_key_cache #(
@@ -50,6 +50,9 @@ module omr_key_cache #(
     localparam WAYS = 4;
     localparam SET_W = $clog2(SETS);
     localparam RAM_MIN_BITS = 1024;
+    // Tag RAMs from 256 bits are macros too: that keeps the unit within the 40,000 cells of a
+    // layout run at boot-25g (a flop array costs about five cells a bit with its multiplexers)
+    localparam TAG_RAM_MIN_BITS = 256;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -176,7 +179,7 @@ module omr_key_cache #(
             omr_ram_1r1w #(
                 .WIDTH         (TAG_W),
                 .DEPTH         (SETS),
-                .MACRO_MIN_BITS(RAM_MIN_BITS)
+                .MACRO_MIN_BITS(TAG_RAM_MIN_BITS)
             ) u_tag_ram (
                 .clk    (clk),
                 .wr_en  (fill_en && victim == way_idx),

@@ -208,9 +208,11 @@ module omr_key_slots #(
         end
     end
 
+    // Record RAM: REQ_SLOTS x 154 bits, a macro under the RAM policy of about 1 Kbit
     omr_ram_1r1w #(
-        .WIDTH(`OMR_KREC_W),
-        .DEPTH(REQ_SLOTS)
+        .WIDTH         (`OMR_KREC_W),
+        .DEPTH         (REQ_SLOTS),
+        .MACRO_MIN_BITS(1024)
     ) u_rec (
         .clk    (clk),
         .wr_en  (alloc_en),
