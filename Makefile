@@ -17,11 +17,11 @@ RTL_SRC      := $(shell find rtl -name '*.v' -o -name '*.vh' | sort)
 DV_SRC       := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_SRC   := $(filter %.v %.sv,$(RTL_SRC) $(DV_SRC))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-regs lint-driver test sim coverage elab regs clean
+.PHONY: all lint lint-verilator lint-slang lint-units lint-format lint-regs lint-driver test sim coverage elab regs clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-regs lint-driver
+lint: lint-verilator lint-slang lint-units lint-format lint-regs lint-driver
 
 # Verilator -Wall on each shipped configuration; waivers (each with its reason) in lint/verilator.vlt
 lint-verilator:
@@ -36,6 +36,21 @@ lint-slang:
 	@for c in $(CONFIGS); do \
 	  echo "lint: slang CONFIG=$$c"; \
 	  slang -q --error-limit 50 -Werror -f $(FILELIST) --top $(TOP) -G CONFIG=$$c || exit 1; \
+	done
+
+# Units built but not yet instantiated in omr_top, linted alone with the parameters of each
+# shipped configuration (Verilator -Wall and slang): <module>:<enclosure-100g>:<boot-25g>
+LINT_UNITS   := omr_key_unit:DATA_W=512,KEY_ENTRIES=128,PAGE_ENTRIES=256:DATA_W=128,KEY_ENTRIES=16,PAGE_ENTRIES=32
+lint-units:
+	@for u in $(LINT_UNITS); do \
+	  top=$${u%%:*}; rest=$${u#*:}; \
+	  for params in "$${rest%%:*}" "$${rest#*:}"; do \
+	    gv=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	    gs=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	    echo "lint: $$top $$params"; \
+	    verilator --lint-only -Wall lint/verilator.vlt -f $(FILELIST) --top-module $$top $$gv || exit 1; \
+	    slang -q --error-limit 50 -Werror -f $(FILELIST) --top $$top $$gs || exit 1; \
+	  done; \
 	done
 
 # Verible's format check over every RTL and testbench source
@@ -89,8 +104,8 @@ coverage:
 	  $(COVERAGE_SEL) || status=1; \
 	python3 dv/scripts/coverage_report.py $(BUILD)/coverage || status=1; exit $$status
 
-# Yosys reads the whole design (read_slang) on each configuration and fails on any latch,
-# combinational loop, undriven or multiply driven net
+# Yosys reads the whole design (read_slang) on each configuration, and each unit of LINT_UNITS
+# alone, and fails on any latch, combinational loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for c in $(CONFIGS); do \
@@ -99,6 +114,19 @@ elab:
 	    -G CONFIG=$$c; hierarchy -top $(TOP); proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert -noinit" || { echo "elab failed: see $(BUILD)/elab/elab_$$c.log"; exit 1; }; \
+	done
+	@for u in $(LINT_UNITS); do \
+	  top=$${u%%:*}; rest=$${u#*:}; n=0; \
+	  for params in "$${rest%%:*}" "$${rest#*:}"; do \
+	    gs=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G /' | tr '\n' ' '); \
+	    echo "elab: yosys $$top CONFIG=$$n"; \
+	    yosys -q -l $(BUILD)/elab/elab_$${top}_$$n.log -p "read_slang -f $(FILELIST) --top $$top \
+	      $$gs; hierarchy -top $$top; proc; flatten; opt_clean; \
+	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	      check -assert -noinit" || \
+	      { echo "elab failed: see $(BUILD)/elab/elab_$${top}_$$n.log"; exit 1; }; \
+	    n=$$((n + 1)); \
+	  done; \
 	done
 
 # Regenerate the register header and register reference from the SystemRDL source

@@ -11,8 +11,10 @@ them apart). One lookup is accepted per cycle. Uses ``omr_ram_1r1w``, ``omr_fifo
 ``omr_prio_enc``. Entry formats: :doc:`../data_structures`, "Key table entry" and "Page table
 entry".
 
-The unit is built and checked alone; it is not yet instantiated in ``omr_top`` (no caller
-looks a key up yet, and its registers are not yet in the register file: see "Registers").
+The unit is built and checked alone (``make lint`` and ``make elab`` take it alone on both
+configurations, ``make synth`` synthesizes it); it is not yet instantiated in ``omr_top`` (no
+caller looks a key up yet, and its registers are not yet in the register file: see
+"Registers").
 
 Parameters
 ----------

@@ -151,7 +151,8 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
     make lint test elab
 
 - `make lint`: Verilator -Wall and slang on both configurations (waivers with reasons in
-  `lint/verilator.vlt`), Verible format check, register outputs against the SystemRDL source.
+  `lint/verilator.vlt`), the same on each unit built but not yet in `omr_top` (`LINT_UNITS`),
+  alone with each configuration's parameters, Verible format check, register outputs against the SystemRDL source.
 - `make test`: the frame checker's self-test, then every run in `dv/tests/**/tests.list`
   (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on).
   Each result is printed as it finishes, with a running count; the last line is
@@ -160,8 +161,9 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
   at its cycle limit (`+max_cycles` in `tests.list`) or the top-level progress watchdog.
   Known failures (`dv/tests/known_failures.txt`) are matched by the signature of their first
   error; any other failure of a listed run fails.
-- `make elab`: Yosys reads the whole design through slang on both configurations and fails on a
-  latch, combinational loop, undriven or multiply driven net.
+- `make elab`: Yosys reads the whole design through slang on both configurations, and each unit
+  of `LINT_UNITS` alone, and fails on a latch, combinational loop, undriven or multiply driven
+  net.
 - One run or a group: `python3 dv/scripts/run_tests.py --build build/tests <substring>`
   (for example `top/write_basic_boot` or `unit/ctx_cache`).
 - `make coverage` (outside CI for now): coverage builds with Verilator line, branch and user
