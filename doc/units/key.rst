@@ -311,6 +311,11 @@ twice); a lookup replayed after a walk that cached its entry hits it (pinned way
 the response FIFO for every push; a request slot allocated only when one is free and released
 only when in use.
 
+Tests: ``unit/key_unit`` checks every response and table read against a model of this
+document (misses, merges, evictions, four walks in flight, every code, invalidation);
+``unit/key_rate`` checks one lookup per cycle and the latency of 7 cycles in pass-through mode
+and on hits of an unpaged and a paged key, with the bound checker.
+
 Decisions and limits
 --------------------
 
