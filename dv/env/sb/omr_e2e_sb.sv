@@ -47,6 +47,10 @@ class omr_e2e_sb extends omr_component;
     omr_ref_resp resp_model;
     omr_ref_resp::resp_t obs_resp[string][$];  // ACK frames per responder QP, in TX order
     omr_ref_msg msgs[$];
+    // msgs[0 .. done_ptr-1] were each seen done (complete or allowed lost) by a progress query:
+    // the polling queries below scan from there, so a poll costs the messages still open, not
+    // every message of the run; all_done() still checks every message before it says yes.
+    int unsigned done_ptr;
     omr_fw_qp qp_of[string];
     string conn_of[string];  // "<src inst>><dqpn>" -> requester QP key
     omr_ref_pkt pkt_q[string][$];
@@ -220,15 +224,31 @@ class omr_e2e_sb extends omr_component;
             foreach (abandoned[k]) resp_model.forget(k, "abandoned by the test");
     endfunction
 
+    protected function bit msg_done(int unsigned i);
+        return msgs[i].may_be_lost || msgs[i].complete();
+    endfunction
+
+    protected function void advance_done_ptr();
+        while (done_ptr < msgs.size() && msg_done(done_ptr)) done_ptr++;
+    endfunction
+
     function bit all_done();
-        foreach (msgs[i]) if (!msgs[i].may_be_lost && !msgs[i].complete()) return 1'b0;
+        advance_done_ptr();
+        if (done_ptr < msgs.size()) return 1'b0;
+        foreach (msgs[i])
+        if (!msg_done(i)) begin
+            done_ptr = i;
+            return 1'b0;
+        end
         return 1'b1;
     endfunction
 
+    // Messages not yet done, counted from done_ptr (a progress figure for pacing and reports)
     function int unsigned n_incomplete();
         int unsigned n;
+        advance_done_ptr();
         n = 0;
-        foreach (msgs[i]) if (!msgs[i].may_be_lost && !msgs[i].complete()) n++;
+        for (int unsigned i = done_ptr; i < msgs.size(); i++) if (!msg_done(i)) n++;
         return n;
     endfunction
 
