@@ -113,9 +113,9 @@ Constraints
   clock.
 - ``set_clock_groups -asynchronous`` between the two clocks (named ``core_mac_async``). Reason:
   the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``;
-  the RX parser's ``omr_rx_afifo``, whose entries are in ``omr_ram_2c`` macros with a write clock
-  pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port is timed in its own
-  clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
+  the RX parser's instance with ``RAM_STORAGE`` 1, whose entries are in ``omr_ram_2c`` macros
+  with a write clock pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port
+  is timed in its own clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
   lands on a two-flop synchronizer, and a pointer changes one bit at a time; a FIFO entry
   register is read in the other domain only after the write pointer covering it has passed the
   synchronizer, at least two destination cycles after the write. So no timing relation between
@@ -307,8 +307,8 @@ after 19 minutes with the shared machine out of memory. ``make synth-top`` needs
 more free memory (or the unit-by-unit flow) to report enclosure-100g's slack.
 
 Both frame FIFOs between the clock domains (``omr_fifo_async``, about 50,000 cells each) held
-their entries in registers in this run. Since then the RX parser's (``omr_rx_afifo``) holds them
-in the two-clock wrapper ``omr_ram_2c`` (13 ``fakeregfile_32x46`` at enclosure-100g); the TX
+their entries in registers in this run. Since then the RX parser's (``omr_fifo_async`` with ``RAM_STORAGE`` 1) holds
+them in the two-clock wrapper ``omr_ram_2c`` (13 ``fakeregfile_32x46`` at enclosure-100g); the TX
 frame builder's is unchanged.
 
 Not run

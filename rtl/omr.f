@@ -69,7 +69,6 @@ rtl/txb/omr_txb_hdr_calc.v
 rtl/txb/omr_txb_mac_fifo.v
 rtl/txb/omr_txb_pkt_buf.v
 rtl/txb/omr_txb_writer.v
-rtl/rxp/omr_rx_afifo.v
 rtl/rxp/omr_rx_buf_write.v
 rtl/rxp/omr_rx_check.v
 rtl/rxp/omr_rx_parse.v

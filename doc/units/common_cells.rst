@@ -56,7 +56,9 @@ omr_ram_1r1w
 ------------
 
 ============== =================================================================================
-Function       one-read-port, one-write-port synchronous RAM technology wrapper, one clock
+Function       one-read-port, one-write-port synchronous RAM technology wrapper, one clock:
+               ``omr_ram_2c`` with both ports on ``clk`` and ``MACRO_MIN_BITS`` 4,096 (arrays
+               of up to 4,096 bits stay in flops, the flow's memory limit)
 Parameters     ``WIDTH`` (>= 1), ``DEPTH`` (>= 2, any value)
 Ports          ``clk``; write ``wr_en``, ``wr_addr``, ``wr_data``; read ``rd_en``, ``rd_addr``,
                ``rd_data``
@@ -72,16 +74,36 @@ Test           ``tb_ram_1r1w`` against an array model: random independent reads 
                covering the three register-file macros and non-power-of-two depths)
 ============== =================================================================================
 
+omr_ram_2c
+----------
+
+============== =================================================================================
+Function       one-read-port, one-write-port synchronous RAM technology wrapper with a clock per
+               port (the storage of ``omr_fifo_async`` with ``RAM_STORAGE`` 1, and the body of
+               ``omr_ram_1r1w``)
+Parameters     ``WIDTH`` (>= 1), ``DEPTH`` (>= 2), ``MACRO_MIN_BITS`` (>= 0; under
+               ``OMR_ASAP7_MACROS`` arrays of more than this many bits are tiled from macros;
+               0, the default, puts every array on macros)
+Ports          write ``wr_clk``, ``wr_en``, ``wr_addr``, ``wr_data``; read ``rd_clk``, ``rd_en``,
+               ``rd_addr``, ``rd_data``
+Latency        ``rd_data`` registered in ``rd_clk``, one cycle after ``rd_en``; holds otherwise
+Hazards        one clock: as ``omr_ram_1r1w``. Two clocks: a word is never read while it is
+               being written from the other clock (the caller's pointers guarantee it)
+Test           through ``omr_ram_1r1w`` (one clock) and ``tb_fifo_async``'s ``ram_*`` runs (two
+               clocks); no test of its own
+============== =================================================================================
+
 ASAP7 mapping of the RAM wrappers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Without ``OMR_ASAP7_MACROS`` both wrappers are behavioural arrays. With it, arrays of more than
-4,096 bits (the flow's limit for inferred memories) are tiled from macros:
+Without ``OMR_ASAP7_MACROS`` the wrappers are behavioural arrays. With it, arrays of more than
+4,096 bits (the flow's limit for inferred memories; for ``omr_ram_2c`` used directly, more than
+``MACRO_MIN_BITS``) are tiled from macros:
 
 - ``omr_ram_sp`` from the one-port ``fakeram7_*`` / ``fakeram_*`` macros (15 sizes, 32 to 2,048
   words of 8 to 256 bits);
-- ``omr_ram_1r1w`` from the ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
-  ``fakeregfile_128x64`` macros (one read and one write port). Two one-port banks were not used:
+- ``omr_ram_1r1w`` and ``omr_ram_2c`` from the ``fakeregfile_32x46``, ``fakeregfile_64x64`` and
+  ``fakeregfile_128x64`` macros (one read and one write port, each with its own clock pin). Two one-port banks were not used:
   they cannot take a read and a write of the same bank in one cycle.
 
 The wrapper picks, at elaboration, the macro whose tiling (``ROWS`` deep by ``COLS`` wide) has
@@ -133,7 +155,7 @@ omr_fifo_async
 ============== =================================================================================
 Function       dual-clock FIFO with Gray-code pointers
 Parameters     ``WIDTH`` (>= 1), ``LOG_DEPTH`` (>= 2): ``2**LOG_DEPTH`` entries plus the output
-               register
+               register; ``RAM_STORAGE`` (0 or 1) chooses the entries' storage
 Ports          write side (``s_clk``): ``s_rst``, ``s_valid``, ``s_ready``, ``s_data``; read side
                (``m_clk``): ``m_rst``, ``m_valid``, ``m_ready``, ``m_data``
 Latency        About ``PTR_SYNC_STAGES + 2`` = 5 ``m_clk`` cycles from a push to ``m_valid``;
@@ -142,9 +164,12 @@ Pointers       binary and Gray registers on each side; the Gray pointer crosses 
                ``omr_sync_bit`` with ``PTR_SYNC_STAGES`` = 3 flops. Full and empty are compared
                in Gray code and registered (``s_ready``, and an empty flag feeding the
                first-word-fall-through output register).
-Storage        flop entries written on ``s_clk`` (no RAM); the read side reads an entry through
-               the read-pointer mux into its output register only after seeing the write through
-               the synchronized pointer
+Storage        ``RAM_STORAGE`` 0: flop entries written on ``s_clk``, read through the
+               read-pointer mux into the output register. 1: the two-clock RAM ``omr_ram_2c``
+               (write port on ``s_clk``, read port on ``m_clk``, on macros under
+               ``OMR_ASAP7_MACROS``), whose read register is the output register. Either way the
+               read side reads an entry only after seeing its write through the synchronized
+               pointer, and the write side writes it again only after seeing the read
 Checker        handshake rules, one-bit steps of both Gray pointers, Gray pointer equal to the
                Gray code of its binary pointer, entries stored within 0..``DEPTH`` (from both
                binary pointers, a simulation-only view), each side empty after a flush
@@ -152,8 +177,9 @@ Test           ``tb_fifo_async`` against a queue model with two unrelated clocks
                valid/ready, both sides always on (the slower side must move data on at least
                90 % of its cycles at ``LOG_DEPTH`` >= 4), reset of both sides under traffic,
                drain; order, occupancy bound, hold rules, latency bounds and no word from before
-               a reset. 10 runs: 400/312.5 MHz both ways, 4:1 clock ratios, depths 4 to 64,
-               widths 1 to 64
+               a reset. 12 runs: 400/312.5 MHz both ways, 4:1 clock ratios, depths 4 to 64,
+               widths 1 to 64; two of them (``ram_*``) with ``RAM_STORAGE`` 1 (behavioural
+               array; the macro models are not run in ``dv/``)
 ============== =================================================================================
 
 Resets. Each side has its own synchronous reset. Each side is also reset by the other side's

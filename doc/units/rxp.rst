@@ -80,12 +80,10 @@ at the two queues' outputs, and the buffer absorbs it.
 Clock crossing
 --------------
 
-``omr_rx_afifo`` (16 entries of ``tdata``, ``tkeep``, ``tlast``, ``tuser``; the pointers,
-synchronizers, resets and handshakes of ``omr_fifo_async``, with the entries in the two-clock RAM
-wrapper ``omr_ram_2c``, on ``fakeregfile_32x46`` macros whose write port is clocked by
-``mac_clk`` and read port by ``core_clk``, the RAM's read register being the FIFO's output
-register) is written in
-``mac_clk`` whenever ``tvalid`` is high and read in ``core_clk`` with ``m_ready`` tied high: the
+``omr_fifo_async`` with ``RAM_STORAGE`` 1 (16 entries of ``tdata``, ``tkeep``, ``tlast``,
+``tuser``; the entries in the two-clock RAM wrapper ``omr_ram_2c``, on ``fakeregfile_32x46``
+macros whose write port is clocked by ``mac_clk`` and read port by ``core_clk``, the RAM's read
+register being the FIFO's output register) is written in ``mac_clk`` whenever ``tvalid`` is high and read in ``core_clk`` with ``m_ready`` tied high: the
 core side takes one beat in every cycle in which one is visible. It never fills:
 
 - The MAC writes at most one beat per ``mac_clk`` cycle, every 3.2 ns; the core side removes one
@@ -390,10 +388,12 @@ fail with their signatures); at enclosure-100g ``top/write_basic``, ``write_rand
 ``rx_refuse``, ``regs_check``, ``cq_overflow`` and ``lat_ack`` pass (``lat_ack`` 56.32 cycles
 against at most 60). ``make synth SYN_UNITS=rxp``: 37,859 cells at boot-25g (was 58,362), 99,336 at
 enclosure-100g with +1,039.8 ps (core_clk) and +1,505.7 ps (mac_clk) before placement. No test of
-the parser alone exists in ``dv/``. A private bench (outside the repository) of ``omr_rx_afifo``
-alone, 147-bit words at 312.5 MHz in and 400 MHz out with random valid and ready, once with the
+the parser alone exists in ``dv/``. Before it was merged into ``omr_fifo_async``
+(``RAM_STORAGE`` 1, now run by ``unit/fifo_async/ram_*``), a private bench (outside the
+repository) of the parser's own FIFO alone, 147-bit words at 312.5 MHz in and 400 MHz out with random valid and ready, once with the
 behavioural array and once with ``OMR_ASAP7_MACROS`` and the ``fakeregfile`` simulation models,
-passed 174,982 words in order each; ``omr_ram_2c`` has no test of its own in ``dv/``.
+passed 174,982 words in order each; ``omr_ram_2c`` is run in ``dv/`` only through
+``omr_ram_1r1w`` and ``omr_fifo_async``.
 
 Earlier:
 

@@ -3,21 +3,25 @@
 // s_ready, m_valid and m_data are registers; m_ is first word fall through.
 // Pointers: binary and Gray registers on each side; the Gray pointer crosses through omr_sync_bit
 // (PTR_SYNC_STAGES flops). Latency s_ push to m_valid: about PTR_SYNC_STAGES + 2 m_clk cycles.
-// Storage: flops written on s_clk, read by m_clk through the read-pointer mux into m_data; an entry
-// is read only after its write is seen through the synchronized Gray pointer.
+// Storage: RAM_STORAGE 0: flops written on s_clk, read by m_clk through the read-pointer mux into
+// the output register; 1: a two-clock RAM (omr_ram_2c, on macros), whose read register is the
+// output register. An entry is read only after its write is seen through the synchronized Gray
+// pointer, and written again only after its read is seen back.
 // Resets: s_rst and m_rst are synchronous to their own clocks. Each side is also reset by the
 // other side's reset, taken through omr_sync_reset, so a reset on either side flushes the whole
 // FIFO (words held are lost). Assert both together at power-up; either may later be asserted alone.
 // Either way a reset must stay high for at least 8 cycles of the slower clock. The pointer
 // synchronizer is one stage longer than the reset synchronizer: the multi-bit pointer jump to
 // zero caused by one side's reset reaches the other side's logic only after that side is in reset.
-// Timing: the paths into the first synchronizer stages and from the entry flops to m_data are
-// asynchronous; constrain them with a maximum delay of one destination clock period.
+// Timing: the paths into the first synchronizer stages and (flops) from the entry flops to m_data
+// are asynchronous; constrain them with a maximum delay of one destination clock period. The RAM's
+// ports are each timed in their own clock.
 `default_nettype none
 
 module omr_fifo_async #(
-    parameter WIDTH     = 8,
-    parameter LOG_DEPTH = 4
+    parameter WIDTH       = 8,
+    parameter LOG_DEPTH   = 4,
+    parameter RAM_STORAGE = 0   // 0: entries in flops; 1: entries in a two-clock RAM
 ) (
     // Write side (s_clk domain)
     input  wire             s_clk,
@@ -47,6 +51,9 @@ module omr_fifo_async #(
         end
         if (LOG_DEPTH < 2) begin : g_bad_log_depth
             omr_param_error_fifo_async_log_depth u_error ();
+        end
+        if ((RAM_STORAGE != 0) && (RAM_STORAGE != 1)) begin : g_bad_ram_storage
+            omr_param_error_fifo_async_ram_storage u_error ();
         end
     endgenerate
 
@@ -91,24 +98,6 @@ module omr_fifo_async #(
 
     assign s_ready = s_ready_reg;
 
-    // Entry flops, written on s_clk
-    wire [DEPTH*WIDTH-1:0] entries;
-
-    genvar i;
-    generate
-        for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
-            reg [WIDTH-1:0] data_reg;
-
-            always @(posedge s_clk) begin
-                if (push && (wr_bin_reg[LOG_DEPTH-1:0] == i)) begin
-                    data_reg <= s_data;
-                end
-            end
-
-            assign entries[i*WIDTH+:WIDTH] = data_reg;
-        end
-    endgenerate
-
     // ---------------------------------------------------------------------------------------------
     // Read side
     // ---------------------------------------------------------------------------------------------
@@ -124,7 +113,6 @@ module omr_fifo_async #(
     reg              empty_next;
     reg              m_valid_reg;
     reg              m_valid_next;
-    reg  [WIDTH-1:0] m_data_reg;
 
     // Read an entry into the output register when one is stored and the register is free
     wire             rd_inc = !empty_reg && (!m_valid_reg || m_ready);
@@ -153,14 +141,51 @@ module omr_fifo_async #(
         end
     end
 
-    always @(posedge m_clk) begin
-        if (rd_inc) begin
-            m_data_reg <= entries[rd_bin_reg[LOG_DEPTH-1:0]*WIDTH+:WIDTH];
+    // Entries: written on s_clk at the write pointer, read on m_clk into the output register
+    genvar i;
+    generate
+        if (RAM_STORAGE == 0) begin : g_flops
+            wire [DEPTH*WIDTH-1:0] entries;
+            reg  [      WIDTH-1:0] m_data_reg;
+
+            for (i = 0; i < DEPTH; i = i + 1) begin : g_entry
+                reg [WIDTH-1:0] data_reg;
+
+                always @(posedge s_clk) begin
+                    if (push && (wr_bin_reg[LOG_DEPTH-1:0] == i)) begin
+                        data_reg <= s_data;
+                    end
+                end
+
+                assign entries[i*WIDTH+:WIDTH] = data_reg;
+            end
+
+            always @(posedge m_clk) begin
+                if (rd_inc) begin
+                    m_data_reg <= entries[rd_bin_reg[LOG_DEPTH-1:0]*WIDTH+:WIDTH];
+                end
+            end
+
+            assign m_data = m_data_reg;
+        end else begin : g_ram
+            // The RAM's read register holds the word until the next read: the output register
+            omr_ram_2c #(
+                .WIDTH(WIDTH),
+                .DEPTH(DEPTH)
+            ) u_ram (
+                .wr_clk (s_clk),
+                .wr_en  (push),
+                .wr_addr(wr_bin_reg[LOG_DEPTH-1:0]),
+                .wr_data(s_data),
+                .rd_clk (m_clk),
+                .rd_en  (rd_inc),
+                .rd_addr(rd_bin_reg[LOG_DEPTH-1:0]),
+                .rd_data(m_data)
+            );
         end
-    end
+    endgenerate
 
     assign m_valid = m_valid_reg;
-    assign m_data  = m_data_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Crossings

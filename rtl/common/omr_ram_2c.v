@@ -1,21 +1,22 @@
 // omr_ram_2c: one-read-port, one-write-port synchronous RAM technology wrapper with a clock per
-// port, DEPTH words of WIDTH bits, for the storage of a clock-crossing FIFO.
+// port, DEPTH words of WIDTH bits (omr_ram_1r1w is this cell with both ports on one clock).
 // Write: wr_en writes wr_data to word wr_addr at the wr_clk edge.
 // Read: rd_en reads word rd_addr at the rd_clk edge; rd_data is registered in rd_clk, carries the
 // word the cycle after rd_en and holds its value in every other cycle. Contents are not reset.
-// Hazard: the caller never reads a word in the window where it is being written from the other
-// clock (a FIFO reads an entry only after its write pointer has crossed a synchronizer, and
-// writes it again only after the read pointer has crossed back).
-// Implementation: a behavioural array by default. With OMR_ASAP7_MACROS defined the array is tiled
-// from the ASAP7 fakeregfile macro, whose read and write ports have their own clock pins (rclk,
-// wclk), choosing the macro of smallest total area with its placement halo, at any size (a flop
-// array read from the other clock domain is what this wrapper replaces). A registered row select
-// (rd_clk) picks the read row's output.
+// Hazard: with one clock, a read and a write of the same word in one cycle return the OLD word.
+// With two clocks the caller never reads a word in the window where it is being written from the
+// other clock (a FIFO reads an entry only after its write pointer has crossed a synchronizer).
+// Implementation: a behavioural array by default. With OMR_ASAP7_MACROS defined and WIDTH*DEPTH
+// above MACRO_MIN_BITS, the array is tiled from the ASAP7 fakeregfile macro (read and write ports
+// with their own clock pins, rclk and wclk, and the same old-word behaviour), choosing the macro
+// of smallest total area with its placement halo: ROWS macros deep, COLS macros wide. Each port
+// enables only its addressed row; a registered row select (rd_clk) picks the read row's output.
 `default_nettype none
 
 module omr_ram_2c #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 256
+    parameter WIDTH          = 32,
+    parameter DEPTH          = 256,
+    parameter MACRO_MIN_BITS = 0     // arrays of more bits go on macros (0: every array)
 ) (
     // Write port (wr_clk)
     input  wire                     wr_clk,
@@ -41,10 +42,13 @@ module omr_ram_2c #(
         if (DEPTH < 2) begin : g_bad_depth
             omr_param_error_ram_2c_depth u_error ();
         end
+        if (MACRO_MIN_BITS < 0) begin : g_bad_macro_min
+            omr_param_error_ram_2c_macro_min_bits u_error ();
+        end
     endgenerate
 
 `ifdef OMR_ASAP7_MACROS
-    localparam USE_MACROS = 1;
+    localparam USE_MACROS = (WIDTH * DEPTH > MACRO_MIN_BITS);
 `else
     localparam USE_MACROS = 0;
 `endif

@@ -221,9 +221,10 @@ module omr_rx_parser #(
     // ---------------------------------------------------------------------------------------------
     // Clock crossing
     // ---------------------------------------------------------------------------------------------
-    omr_rx_afifo #(
-        .WIDTH    (AFIFO_W),
-        .LOG_DEPTH(AFIFO_LOG_DEPTH)
+    omr_fifo_async #(
+        .WIDTH      (AFIFO_W),
+        .LOG_DEPTH  (AFIFO_LOG_DEPTH),
+        .RAM_STORAGE(1)
     ) u_rx_afifo (
         .s_clk  (mac_clk),
         .s_rst  (mac_rst),

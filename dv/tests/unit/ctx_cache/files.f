@@ -13,6 +13,7 @@ dv/tests/unit/ctx_cache/ctx_tb_pkg.sv
 rtl/common/omr_prio_enc.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/common/omr_multi_queue.v
 rtl/ctx/omr_ctx_req_arb.v

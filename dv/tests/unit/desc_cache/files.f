@@ -10,6 +10,7 @@ dv/assertions/omr_desc_cache_chk.sv
 dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/desc/omr_desc_refill.v
 rtl/desc/omr_desc_rsp.v

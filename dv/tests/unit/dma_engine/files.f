@@ -23,6 +23,7 @@ rtl/common/omr_prio_enc.v
 rtl/common/omr_arb_drr.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/common/omr_skid_buffer.v
 rtl/dma/omr_dma_burst_split.v

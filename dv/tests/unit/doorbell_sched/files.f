@@ -14,6 +14,7 @@ dv/assertions/omr_arb_drr_chk.sv
 dv/assertions/omr_prio_enc_chk.sv
 rtl/common/omr_prio_enc.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_arb_drr.v

@@ -2,6 +2,7 @@
 rtl/common/omr_sync_bit.v
 rtl/common/omr_sync_reset.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_async.v
 dv/assertions/omr_sync_bit_chk.sv
 dv/assertions/omr_sync_reset_chk.sv

@@ -12,9 +12,10 @@
 // of the slower clock after reset; nothing from before a reset appears after it.
 // +seed=N (default 1). A cycle watchdog ends a hung run as a failure.
 module tb_fifo_async #(
-    parameter int WIDTH     = 16,
-    parameter int LOG_DEPTH = 4,
-    parameter int CYCLES    = 20000
+    parameter int WIDTH       = 16,
+    parameter int LOG_DEPTH   = 4,
+    parameter int RAM_STORAGE = 0,
+    parameter int CYCLES      = 20000
 );
 
     localparam int DEPTH = 1 << LOG_DEPTH;
@@ -50,8 +51,9 @@ module tb_fifo_async #(
     end
 
     omr_fifo_async #(
-        .WIDTH(WIDTH),
-        .LOG_DEPTH(LOG_DEPTH)
+        .WIDTH      (WIDTH),
+        .LOG_DEPTH  (LOG_DEPTH),
+        .RAM_STORAGE(RAM_STORAGE)
     ) dut (
         .s_clk  (s_clk),
         .s_rst  (s_rst),

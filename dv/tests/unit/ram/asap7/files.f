@@ -21,6 +21,7 @@ rtl/common/asap7/fakeregfile_32x46.v
 rtl/common/asap7/fakeregfile_64x64.v
 rtl/common/omr_ram_sp.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 dv/assertions/omr_ram_sp_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 dv/tests/unit/ram/tb_ram_sp.sv
