@@ -1,5 +1,5 @@
 # Omaha-RNIC build: lint, test, elab (CI), plus sim (one RDMA Write with a transcript),
-# coverage (outside CI for now) and regs (regenerate the register outputs).
+# coverage (outside CI for now) and regs (regenerate the register outputs and the FuseSoC cores).
 # Every target fails when a tool it needs is missing or a step cannot run.
 
 SHELL        := /bin/bash
@@ -17,11 +17,11 @@ RTL_SRC      := $(shell find rtl -name '*.v' -o -name '*.vh' | sort)
 DV_SRC       := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
 FORMAT_SRC   := $(filter %.v %.sv,$(RTL_SRC) $(DV_SRC))
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-regs lint-driver test sim coverage elab regs clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-regs lint-cores lint-driver test sim coverage elab regs clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-regs lint-driver
+lint: lint-verilator lint-slang lint-format lint-regs lint-cores lint-driver
 
 # Verilator -Wall on each shipped configuration; waivers (each with its reason) in lint/verilator.vlt
 lint-verilator:
@@ -57,6 +57,10 @@ lint-driver:
 lint-regs:
 	python3 sw/gen_regs.py --check
 	python3 dv/scripts/gen_reg_table.py --check
+
+# The FuseSoC core files of both configurations match rtl/omr.f
+lint-cores:
+	python3 dv/scripts/gen_cores.py --check
 
 # Self-checking unit and top-level tests; one summary line "N passed, M failed".
 # PARALLEL=N: builds and runs at a time (default: half the cores); TOP_JOBS=N: compile jobs of
@@ -104,6 +108,8 @@ elab:
 # Regenerate the register header and register reference from the SystemRDL source
 regs:
 	python3 sw/gen_regs.py
+	python3 dv/scripts/gen_reg_table.py
+	python3 dv/scripts/gen_cores.py
 
 clean:
 	rm -rf $(BUILD)

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Generate sw/omr_regs.h and doc/registers.rst from rtl/regs/omr_regs.rdl.
+"""Generate sw/omr_regs.h, sw/omr_regs.xml and doc/registers.rst from rtl/regs/omr_regs.rdl.
 
-The C header comes from the PeakRDL C-header exporter; the reStructuredText reference is printed
-from the systemrdl-compiler register model. Run from the repository root:
+The C header comes from the PeakRDL C-header exporter, the IP-XACT (IEEE 1685-2014) memory map
+from the PeakRDL IP-XACT exporter; the reStructuredText reference is printed from the
+systemrdl-compiler register model. Run from the repository root:
 
-    python3 sw/gen_regs.py           write both files
-    python3 sw/gen_regs.py --check   fail if either committed file differs from a fresh output
+    python3 sw/gen_regs.py           write the three files
+    python3 sw/gen_regs.py --check   fail if any committed file differs from a fresh output
 """
 import argparse
 import os
@@ -13,12 +14,14 @@ import sys
 import tempfile
 
 from peakrdl_cheader.exporter import CHeaderExporter
+from peakrdl_ipxact import IPXACTExporter
 from systemrdl import RDLCompiler
 from systemrdl.node import FieldNode, RegNode, RegfileNode
 from systemrdl.rdltypes import OnWriteType
 
 RDL = "rtl/regs/omr_regs.rdl"
 HEADER = "sw/omr_regs.h"
+IPXACT = "sw/omr_regs.xml"
 DOC = "doc/registers.rst"
 NUM_QP = 16384
 NOTE = ("Generated from " + RDL + " by `python3 sw/gen_regs.py`; do not edit. "
@@ -38,6 +41,19 @@ def make_header(top):
         with open(path) as f:
             body = f.read()
     return "// " + NOTE + "\n" + body
+
+
+def make_ipxact(top):
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "omr_regs.xml")
+        IPXACTExporter(vendor="omaha-rnic", library="omr", version="1.0").export(
+            top, path, component_name="omr_regs")
+        with open(path) as f:
+            body = f.read()
+    decl, sep, rest = body.partition("?>")
+    if not sep:
+        sys.exit("gen_regs: IP-XACT output has no XML declaration")
+    return decl + sep + "\n<!-- " + NOTE + " -->" + rest
 
 
 def one_line(text):
@@ -135,7 +151,7 @@ def main():
     parser.add_argument("--check", action="store_true", help="compare instead of writing")
     args = parser.parse_args()
     top = compile_rdl()
-    outputs = {HEADER: make_header(top), DOC: make_doc(top)}
+    outputs = {HEADER: make_header(top), IPXACT: make_ipxact(top), DOC: make_doc(top)}
     stale = []
     for path, text in outputs.items():
         if args.check:
