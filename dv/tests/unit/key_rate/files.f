@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/key
 rtl/common/omr_prio_enc.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_fifo_sync.v
 rtl/key/omr_key_cache.v
