@@ -57,9 +57,10 @@ omr_ram_1r1w
 
 ============== =================================================================================
 Function       one-read-port, one-write-port synchronous RAM technology wrapper, one clock:
-               ``omr_ram_2c`` with both ports on ``clk`` and ``MACRO_MIN_BITS`` 4,096 (arrays
-               of up to 4,096 bits stay in flops, the flow's memory limit)
-Parameters     ``WIDTH`` (>= 1), ``DEPTH`` (>= 2, any value)
+               ``omr_ram_2c`` with both ports on ``clk`` and its ``MACRO_MIN_BITS``
+Parameters     ``WIDTH`` (>= 1), ``DEPTH`` (>= 2, any value), ``MACRO_MIN_BITS`` (default 4,096:
+               arrays of up to 4,096 bits stay in flops, the flow's memory limit; a caller that
+               follows the RAM policy of about 1 Kbit passes a smaller value)
 Ports          ``clk``; write ``wr_en``, ``wr_addr``, ``wr_data``; read ``rd_en``, ``rd_addr``,
                ``rd_data``
 Latency        ``rd_data`` registered, one cycle after ``rd_en``; holds otherwise
@@ -97,8 +98,8 @@ ASAP7 mapping of the RAM wrappers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Without ``OMR_ASAP7_MACROS`` the wrappers are behavioural arrays. With it, arrays of more than
-4,096 bits (the flow's limit for inferred memories; for ``omr_ram_2c`` used directly, more than
-``MACRO_MIN_BITS``) are tiled from macros:
+4,096 bits (the flow's limit for inferred memories; for ``omr_ram_1r1w`` and ``omr_ram_2c``,
+more than ``MACRO_MIN_BITS``) are tiled from macros:
 
 - ``omr_ram_sp`` from the one-port ``fakeram7_*`` / ``fakeram_*`` macros (15 sizes, 32 to 2,048
   words of 8 to 256 bits);
