@@ -237,7 +237,9 @@ not yet instantiated in ``omr_top``. Three steps of the unit, each on both confi
 2. tags in a RAM per way, the entries in one RAM read at the hit way in the next cycle, the
    fill's identity from a register;
 3. as 2, with the request record RAM and the tag RAMs of 256 bits or more on macros (the
-   committed unit).
+   committed unit, measured on the tree whose ``omr_ram_1r1w`` is built on ``omr_ram_2c``;
+   before that wrapper change the same unit gave 27,828 cells and +1,101.3 ps at boot-25g,
+   29,526 cells and +1,021.2 ps at enclosure-100g).
 
 ==== ============== ======= ========== ====== ================= ===========
 Step Configuration  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps
@@ -246,8 +248,8 @@ Step Configuration  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps
 1    enclosure-100g 42,437  6,902      28     9,307             -80.4
 2    boot-25g       49,624  8,321      6      7,368             +1,073.6
 2    enclosure-100g 42,305  6,675      14     8,685             +1,091.1
-3    boot-25g       27,828  4,191      14     4,856             +1,101.3
-3    enclosure-100g 29,526  4,167      18     7,069             +1,021.2
+3    boot-25g       28,202  4,191      14     4,893             +1,071.5
+3    enclosure-100g 29,453  4,167      18     7,071             +1,048.7
 ==== ============== ======= ========== ====== ================= ===========
 
 Step 3 is within the 40,000 cells of a layout run at boot-25g and has no failing endpoint on

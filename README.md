@@ -221,7 +221,7 @@ their rework): segmenter 135,874, context cache 115,080, TX frame builder 112,36
 and DMA engine (38,524, was 43,332) are within it (`make synth SYN_UNITS="regs rxp dma"`); at
 enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
 ps); the other units' enclosure-100g figures were not run. The key and translation unit (built,
-not yet wired) is 27,828 cells at boot-25g and 29,526 at enclosure-100g, +1,101.3 and +1,021.2
+not yet wired) is 28,202 cells at boot-25g and 29,453 at enclosure-100g, +1,071.5 and +1,048.7
 ps (`make synth SYN_UNITS=key`). The whole boot-25g netlist
 (`make synth-boot`, before this round) was 711,330 cells.
 
