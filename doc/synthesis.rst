@@ -229,7 +229,7 @@ writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their pr
 
 
 Key and translation unit alone (``make synth SYN_UNITS=key``, that is ``syn/synth_units.sh 1``
-and ``0`` with the unit ``key``, ``SYN_NUM_CORES=2``), on this round's ``rtl/key``, which is
+and ``0`` with the unit ``key``, ``SYN_NUM_CORES=2`` or 3), on ``rtl/key``, which is
 not yet instantiated in ``omr_top``. Three steps of the unit, each on both configurations:
 
 1. a RAM per way holding tag and entry, read in full every lookup; request records and
