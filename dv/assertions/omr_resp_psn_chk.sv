@@ -186,11 +186,16 @@ module omr_resp_psn_chk #(
         if (e.timer) begin
             if (m_evt_inorder || m_evt_dup || m_evt_ooo || m_evt_qp_state)
                 $error("omr_resp_psn: event at the retire of an ACK timer entry (QP %0d)", e.qpn);
-        end else if (!e.rts || (st.exists(e.qpn) && st[e.qpn].rsp_err)) begin
+        end else if (!e.rts) begin
             if (!m_evt_qp_state)
                 $error(
                     "omr_resp_psn: packet for QP %0d not in RTS retired without qp_state", e.qpn
                 );
+        end else if (st.exists(e.qpn) && st[e.qpn].rsp_err && m_evt_qp_state) begin
+            // dropped after the QP's scatter write error of the checker's record, which the
+            // slot's context can predate (a read before that write-back); a packet served
+            // instead is judged below against the slot's context too, as firmware may have
+            // re-created the QP since (its context without the error)
         end else begin
             int unsigned             got;
             int unsigned             n_cand;

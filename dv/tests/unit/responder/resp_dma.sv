@@ -4,6 +4,15 @@
 // random latency, SLVERR/DECERR on some responses. Each completed write (request and all its
 // packed beats, last on the final one) is checked against the model's next placement: address,
 // length and bytes, and the tag equal to the request count modulo 256.
+// Error responses: at most one per QP until the QP is re-created, on at most ERR_QPS QPs at a
+// time (the responder's scatter-error table holds 4), ten times as often on writes of a
+// message with immediate (so that a receive CQE waits for the failed write). From the moment
+// an error is chosen the source holds the QP's new headers (model.hold), and the error
+// response is presented only while no header of the QP is presented, so the responder takes
+// it with every header of the QP accepted before it and none after it until its NAK is seen;
+// if a header of the QP stays presented for ERR_WAIT cycles the response goes out without
+// the error. When the responder takes an error response the model is told
+// (scatter_error).
 class resp_dma #(
     int DATA_W = 512
 ) extends omr_component;
@@ -17,7 +26,11 @@ class resp_dma #(
         bit [7:0] tag;
         longint unsigned due;
         bit err;
+        int unsigned qpn;
+        int unsigned idx;  // request number since the reset
     } rsp_t;
+    localparam int unsigned ERR_QPS = 2;
+    localparam int unsigned ERR_WAIT = 64;
 
     virtual tb_resp_if #(.DATA_W(DATA_W)) vif;
     resp_model model;
@@ -30,10 +43,14 @@ class resp_dma #(
     protected bit lasts[$];
     protected rsp_t rsps[$];
     protected bit bvalid;
+    protected rsp_t cur_rsp;  // the response presented while bvalid
+    protected int unsigned err_wait;
     int unsigned n_req;  // since the last reset (the tag count)
     int unsigned n_total;
     int unsigned n_err;
     int unsigned n_placed_bytes;
+    int unsigned n_err_cancel;  // errors not given: a header of the QP stayed presented
+    protected int unsigned req_idx[$];  // request number of each queued request
 
     function new(string name, virtual tb_resp_if #(.DATA_W(DATA_W)) vif, resp_model model);
         super.new(name);
@@ -47,7 +64,19 @@ class resp_dma #(
         n_total        = 0;
         n_err          = 0;
         n_placed_bytes = 0;
+        n_err_cancel   = 0;
+        err_wait       = 0;
         cycle          = 0;
+    endfunction
+
+    // An error may be chosen for a write of this QP: ready-to-send, no error of its own yet
+    // (until re-created), and fewer than ERR_QPS QPs held or failed
+    protected function bit may_fail(int unsigned qpn);
+        int unsigned n;
+        if (model.hold.exists(qpn) || model.qps[qpn].rsp_err) return 1'b0;
+        n = model.hold.size();
+        foreach (model.qps[q]) if (model.qps[q].rsp_err && !model.hold.exists(q)) n++;
+        return n < ERR_QPS;
     endfunction
 
     function bit idle();
@@ -60,8 +89,9 @@ class resp_dma #(
             int unsigned        nb;
             resp_model::place_t w;
             rsp_t               b;
-            r  = reqs.pop_front();
-            nb = (r.len + DB - 1) / DB;
+            r     = reqs.pop_front();
+            b.idx = req_idx.pop_front();
+            nb    = (r.len + DB - 1) / DB;
             if (model.exp_place.size() == 0) begin
                 omr_log::error("RESP_WR_UNEXPECTED", $sformatf(
                                "write addr 0x%012h len %0d: no placement expected", r.addr, r.len));
@@ -109,7 +139,16 @@ class resp_dma #(
             n_placed_bytes += r.len;
             b.tag = r.tag;
             b.due = cycle + 64'(rng.range(5, 60));
-            b.err = rng.percent(err_pct);
+            b.qpn = w.pkt.qpn;
+            b.err = 1'b0;
+            if (err_pct != 0 && may_fail(
+                    b.qpn
+                ) && rng.percent(
+                    w.pkt.is_imm() ? 10 * err_pct : err_pct
+                )) begin
+                b.err             = 1'b1;
+                model.hold[b.qpn] = 1'b1;
+            end
             rsps.push_back(b);
         end
     endfunction
@@ -118,6 +157,7 @@ class resp_dma #(
         if (vif.rst) begin
             n_req = 0;
             reqs.delete();
+            req_idx.delete();
             beats.delete();
             lasts.delete();
             rsps.delete();
@@ -135,6 +175,7 @@ class resp_dma #(
                     "write request %0d has tag %0d, not the request count modulo 256", n_req, r.tag
                     ));
             end
+            req_idx.push_back(n_req);
             n_req++;
             n_total++;
             reqs.push_back(r);
@@ -144,7 +185,10 @@ class resp_dma #(
             lasts.push_back(vif.wr_data_last);
         end
         match();
-        if (bvalid && vif.wr_rsp_ready) bvalid = 1'b0;
+        if (bvalid && vif.wr_rsp_ready) begin
+            bvalid = 1'b0;
+            if (cur_rsp.err) model.scatter_error(cur_rsp.qpn, cur_rsp.idx);
+        end
     endfunction
 
     function void drive();
@@ -157,12 +201,25 @@ class resp_dma #(
         vif.wr_req_ready  <= rng.percent(req_ready_pct);
         vif.wr_data_ready <= rng.percent(data_ready_pct);
         if (!bvalid && rsps.size() != 0 && rsps[0].due <= cycle) begin
-            rsp_t b;
-            b = rsps.pop_front();
-            vif.wr_rsp_tag <= b.tag;
-            vif.wr_rsp_err <= b.err;
-            if (b.err) n_err++;
-            bvalid = 1'b1;
+            // an error response waits while a header of its QP is presented (see above)
+            if (rsps[0].err && model.src_cur_qpn == int'(rsps[0].qpn)) begin
+                err_wait++;
+                if (err_wait >= ERR_WAIT) begin
+                    rsps[0].err = 1'b0;
+                    model.hold.delete(rsps[0].qpn);
+                    n_err_cancel++;
+                end
+            end
+            if (!rsps[0].err || model.src_cur_qpn != int'(rsps[0].qpn)) begin
+                rsp_t b;
+                b        = rsps.pop_front();
+                err_wait = 0;
+                vif.wr_rsp_tag <= b.tag;
+                vif.wr_rsp_err <= b.err;
+                if (b.err) n_err++;
+                cur_rsp = b;
+                bvalid  = 1'b1;
+            end
         end
         vif.wr_rsp_valid <= bvalid;
     endfunction

@@ -23,6 +23,14 @@ class resp_pkt extends omr_transaction;
         return opcode <= `OMR_OP_WRITE_ONLY_IMM;
     endfunction
 
+    function bit is_send();
+        return opcode >= `OMR_OP_SEND_FIRST && opcode <= `OMR_OP_SEND_ONLY_IMM;
+    endfunction
+
+    function bit is_read_req();
+        return opcode == `OMR_OP_READ_REQ;
+    endfunction
+
     function bit is_imm();
         return opcode == `OMR_OP_WRITE_LAST_IMM || opcode == `OMR_OP_WRITE_ONLY_IMM;
     endfunction

@@ -1,7 +1,8 @@
 // resp_qp: one QP of the responder unit test: its context configuration (state, retransmission
 // mode, peer address bundle, receive CQ, RQ producer index), the reference state of the
 // responder's words (expected PSN, MSN, RQ consumer index, pending-ACK count, NAK-sent flag,
-// selective-repeat bitmap, open message and refused flag) kept by resp_model, and the
+// selective-repeat bitmap, open message, refused flag, and whether a scatter write of the QP
+// failed) kept by resp_model, and the
 // requester-side packet generator state (the packet each PSN stands for, the next new PSN, the
 // message being generated: every packet of a message carries its whole length).
 class resp_qp extends omr_component;
@@ -29,6 +30,8 @@ class resp_qp extends omr_component;
     bit [1:0] msg_state;  // OMR_MSG_*
     bit [31:0] recv_off;  // payload bytes of the open message
     bit refused;
+    bit rsp_err;  // a scatter write failed: the QP's packets are dropped until it is re-created
+    bit rnr_episode;  // the NAK episode open since the last NAK was started by an RNR NAK
     // Generator
     resp_pkt by_psn[int unsigned];
     bit [23:0] next_new;  // first PSN never generated
@@ -70,6 +73,8 @@ class resp_qp extends omr_component;
         msg_state     = `OMR_MSG_NONE;
         recv_off      = 0;
         refused       = 1'b0;
+        rsp_err       = 1'b0;
+        rnr_episode   = 1'b0;
         next_new      = epsn;
         np            = epsn;
         in_msg        = 1'b0;
@@ -77,6 +82,30 @@ class resp_qp extends omr_component;
         ack_last_pct  = 100;
         ack_other_pct = 10;
         msg_base      = region;
+    endfunction
+
+    // Firmware re-creates the QP (data structures document, QP context: words 6 to 15 zero
+    // except the initial PSN, then receive WQEs posted by the RQ doorbell); the configuration
+    // words stay. The requester side starts again from the new PSN with no message open.
+    function void recreate();
+        epsn        = rng.percent(40) ? 24'(24'hffffff - rng.range(0, 40)) : 24'(rng.next32());
+        rmsn        = 24'd0;
+        rq_ci       = 16'd0;
+        rq_pi       = 16'(rng.range(50, 1000));
+        ack_pend    = 0;
+        nak_sent    = 1'b0;
+        bitmap      = '0;
+        msg_state   = `OMR_MSG_NONE;
+        recv_off    = 0;
+        refused     = 1'b0;
+        rsp_err     = 1'b0;
+        rnr_episode = 1'b0;
+        by_psn.delete();
+        next_new = epsn;
+        np       = epsn;
+        in_msg   = 1'b0;
+        mid_left = 0;
+        msg_off  = 0;
     endfunction
 
     // MTU code of context word 0: MTU = 128 << code (data structures document, word 0)

@@ -1,7 +1,9 @@
 // resp_src: the RX parser side: presents the queued packets' headers in order with random
 // valid gaps, hands each accepted header to the reference model (the responder processes in
 // header order), and sends the payloads in the same order on the payload stream (packed, last
-// on the final beat, no beats for an empty payload), independently of later headers.
+// on the final beat, no beats for an empty payload), independently of later headers. A packet
+// of a QP the model holds (a scatter write error of the QP is on its way, resp_dma) is taken
+// off the queue without being sent; the QP of the presented header is shown to the model.
 class resp_src #(
     int DATA_W = 512
 ) extends omr_component;
@@ -18,6 +20,7 @@ class resp_src #(
     protected int unsigned dbeat;
     protected bit dvalid;
     int unsigned n_hdr;
+    int unsigned n_held;  // packets not sent: their QP was held
     longint unsigned last_hdr_cycle;
 
     function new(string name, virtual tb_resp_if #(.DATA_W(DATA_W)) vif, resp_model model);
@@ -30,6 +33,7 @@ class resp_src #(
         dbeat      = 0;
         dvalid     = 1'b0;
         n_hdr      = 0;
+        n_held     = 0;
         cycle      = 0;
     endfunction
 
@@ -49,7 +53,8 @@ class resp_src #(
             cur.acc_cycle = cycle;
             model.process(cur, cycle);
             if (cur.payload_len != 0) dq.push_back(cur);
-            cur = null;
+            cur               = null;
+            model.src_cur_qpn = -1;
             n_hdr++;
             last_hdr_cycle = cycle;
         end
@@ -69,7 +74,16 @@ class resp_src #(
             vif.data_valid <= 1'b0;
             return;
         end
-        if (cur == null && todo.size() != 0 && rng.percent(hdr_pct)) cur = todo.pop_front();
+        while (cur == null && todo.size() != 0 && model.hold.exists(
+            todo[0].qpn
+        )) begin
+            void'(todo.pop_front());
+            n_held++;
+        end
+        if (cur == null && todo.size() != 0 && rng.percent(hdr_pct)) begin
+            cur               = todo.pop_front();
+            model.src_cur_qpn = int'(cur.qpn);
+        end
         vif.hdr_valid <= (cur != null);
         if (cur != null) begin
             vif.hdr_qpn         <= 16'(cur.qpn);

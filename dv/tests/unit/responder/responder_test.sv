@@ -13,12 +13,16 @@
 //              from the expected PSN, selective repeat only the missing one), duplicates and
 //              packets beyond the selective-repeat window; coalescing count 1, 4, 16 (with a
 //              slow ACK consumer and slow context reads) and 0; SLVERR on some write
-//              responses; each phase ends with every gap repaired and the RQs of the RNR QPs
-//              filled;
+//              responses (the QP's NAK 0x63, its QP error report, its receive CQEs with status
+//              8 and its later packets dropped; re-created by firmware at the phase end); RNR
+//              NAKs followed by out-of-sequence packets without a sequence-error NAK (the RNR
+//              NAK's episode); each phase ends with every gap repaired and the RQs of the RNR
+//              QPs filled;
 //   timer    - coalescing count 255, ack-request bits mostly clear, bursts on up to 40 QPs and
 //              then silence: an ACK per QP left unacknowledged, not before the programmed time,
 //              and immediate ACKs once the 32-entry timer queue is full;
-//   invalid  - Send and Read requests at the expected PSN: NAK invalid request, PSN kept;
+//   invalid  - Send packets made of the expected Write packet (a Write message open, or the
+//              offset field not 0): refused with NAK invalid request, PSN kept;
 //   refused  - directed refusals of the transport document (Refused requests, steps 2 to 5) on
 //              Go-Back-N and selective-repeat QPs of both MTUs, with no message open and with
 //              one open: the model's NAK (PSN e, syndrome 0x61 or 0x62, MSN), nothing placed,
@@ -133,7 +137,8 @@ class responder_test #(
             @(posedge clk_vif.clk);
             n++;
             if (!src.idle() || !ctx.idle() || !dma.idle() || model.acks_owed() != 0 ||
-                model.exp_place.size() != 0 || model.exp_cqe.size() != 0)
+                model.exp_place.size() != 0 || model.exp_cqe.size() != 0 ||
+                model.exp_qperr.size() != 0)
                 quiet = 0;
             else quiet++;
             if (n == limit) begin
@@ -186,8 +191,11 @@ class responder_test #(
             int unsigned guard;
             q     = qs[i];
             guard = 0;
-            if (q.state != `OMR_QPS_RTS) continue;
-            while (q.epsn != q.next_new && guard < 2000) begin
+            if (q.state != `OMR_QPS_RTS || q.rsp_err) continue;
+            // a QP whose scatter write fails meanwhile is left as it is (re-created later)
+            while (q.epsn != q.next_new && guard < 2000 && !q.rsp_err && !model.hold.exists(
+                q.qpn
+            )) begin
                 send(q.pkt(q.epsn));
                 while (!src.idle()) @(posedge clk_vif.clk);
                 guard++;
@@ -197,16 +205,29 @@ class responder_test #(
         quiesce({phase, " after repair"});
     endtask
 
+    // The responder's words of each QP's context against the model. A QP whose scatter write
+    // failed: rsp_err set, ack_pend and nak_sent not compared (the specification does not give
+    // them after the error's NAK)
     protected function void check_context(string phase);
         foreach (qs[i]) begin
             resp_qp          q;
             bit     [1023:0] l;
+            bit              pend_ok;
             q = qs[i];
             l = ctx.lines[q.qpn];
+            pend_ok = q.rsp_err || (l[`OMR_CTX_ACK_PEND_LSB+:8] == 8'(q.ack_pend) &&
+                                    l[`OMR_CTX_NAK_SENT_LSB] == q.nak_sent);
+            if (l[`OMR_CTX_RSP_ERR_LSB] != q.rsp_err) begin
+                omr_log::error("RESP_CTX_STATE", $sformatf(
+                               "%s: QP %0d context rsp_err %0d, expected %0d",
+                               phase,
+                               q.qpn,
+                               l[`OMR_CTX_RSP_ERR_LSB],
+                               q.rsp_err
+                               ));
+            end
             if (l[`OMR_CTX_EPSN_LSB+:24] != q.epsn || l[`OMR_CTX_RMSN_LSB+:24] != q.rmsn ||
-                l[`OMR_CTX_RQ_CI_LSB+:16] != q.rq_ci ||
-                l[`OMR_CTX_ACK_PEND_LSB+:8] != 8'(q.ack_pend) ||
-                l[`OMR_CTX_NAK_SENT_LSB] != q.nak_sent ||
+                l[`OMR_CTX_RQ_CI_LSB+:16] != q.rq_ci || !pend_ok ||
                 l[`OMR_CTX_SR_BITMAP_LSB+:128] != q.bitmap) begin
                 omr_log::error("RESP_CTX_STATE", $sformatf(
                                {
@@ -241,6 +262,7 @@ class responder_test #(
             bit              off_ok;
             q = qs[i];
             l = ctx.lines[q.qpn];
+            if (q.rsp_err) continue;  // its open message is not given after the error
             off_ok = (q.msg_state == `OMR_MSG_RESYNC) || l[`OMR_CTX_RECV_OFF_LSB+:32] == q.recv_off;
             if (l[`OMR_CTX_MSG_STATE_LSB+:2] != q.msg_state ||
                 l[`OMR_CTX_REFUSED_LSB] != q.refused || !off_ok) begin
@@ -273,7 +295,7 @@ class responder_test #(
     // for an ACK, and sent in order by repair_all), so that no message is open afterwards
     protected task close_messages(string phase);
         foreach (qs[i]) begin
-            while (qs[i].in_msg) begin
+            while (qs[i].in_msg && !qs[i].rsp_err) begin
                 resp_pkt p;
                 p         = qs[i].pkt(qs[i].next_new);
                 p.ack_req = 1'b1;
@@ -382,6 +404,17 @@ class responder_test #(
         check_msg_state("refused");
     endtask
 
+    // Firmware re-creates every QP whose scatter write failed (transport document, Send and
+    // receive WQEs: the QP's packets are dropped until then), with the responder idle
+    protected function void recreate_failed(string phase);
+        foreach (qs[i]) begin
+            if (!qs[i].rsp_err) continue;
+            omr_log::info("RESP_RECREATE", $sformatf("%s: QP %0d re-created", phase, qs[i].qpn));
+            qs[i].recreate();
+            ctx.lines[qs[i].qpn] = qs[i].line();
+        end
+    endfunction
+
     protected task phase_stream(int unsigned count, int unsigned n);
         string ph;
         ph = $sformatf("stream count %0d", count);
@@ -392,10 +425,11 @@ class responder_test #(
             q = qs[rng.range(0, qs.size()-1)];
             send(next_pkt(q));
         end
-        repair_all(ph);
         dma.err_pct = 0;
+        repair_all(ph);
         check_context(ph);
         check_msg_state(ph);
+        recreate_failed(ph);
         omr_log::info("RESP_PHASE", $sformatf("%s: done at cycle %0d", ph, cycle));
     endtask
 
@@ -593,6 +627,23 @@ class responder_test #(
                            {"MEASURE resp refusals (model): opcode %0d, sequence %0d, MTU %0d, ",
                             "length %0d, address %0d"}, model.n_refused[1], model.n_refused[2],
                                model.n_refused[3], model.n_refused[4], model.n_refused[5]));
+        $display("%s", $sformatf(
+                           {"MEASURE resp scatter errors (model): %0d QPs failed, %0d packets ",
+                            "dropped after, %0d CQEs with status 8 (%0d required), %0d ",
+                            "errors not given, %0d packets held back; %0d out-of-sequence ",
+                            "packets in RNR NAK episodes"}, model.n_scatter_err, model.n_err_drops,
+                               sink.n_cqe_err, model.n_cqe_err_must, dma.n_err_cancel, src.n_held,
+                               model.n_rnr_quiet));
+        if (sink.n_qperr != model.n_scatter_err || model.exp_qperr.size() != 0) begin
+            omr_log::error(
+                "RESP_QPERR", $sformatf(
+                "%0d QP error reports for %0d scatter errors", sink.n_qperr, model.n_scatter_err));
+        end
+        if (model.n_scatter_err == 0 || model.n_err_drops == 0 || model.n_cqe_err_must == 0 ||
+            model.n_rnr_quiet == 0) begin
+            omr_log::error("RESP_NOT_REACHED",
+                           "a scatter-error or RNR-episode case was not reached");
+        end
         if (model.n_wraps == 0 || model.n_gap_fill_acks == 0 || model.n_timer_acks == 0 ||
             model.n_timer_full == 0 || model.n_sr_wrap == 0 || sink.n_cqe == 0 ||
             model.n_invalid == 0 || model.n_refused[2] == 0 || model.n_refused[3] == 0 ||

@@ -1,8 +1,8 @@
 // tb_resp_if: the ports of omr_responder for its unit test: the received request header and
 // payload streams, the context cache client, the DMA scatter write client, the ACK request
-// and receive CQE request outputs, the configuration and the counter events. QPNs are 16 bits
-// here; the top module connects the low QPN_W bits. Testbench classes sample at the rising
-// edge and drive with nonblocking assignments after it.
+// and receive CQE request outputs, the QP error report, the configuration and the counter
+// events. QPNs are 16 bits here; the top module connects the low QPN_W bits. Testbench
+// classes sample at the rising edge and drive with nonblocking assignments after it.
 interface tb_resp_if #(
     parameter int DATA_W = 512
 ) (
@@ -89,6 +89,11 @@ interface tb_resp_if #(
     logic [       7:0] cqe_flags;
     logic [      15:0] cqe_wqe_idx;
     logic [      15:0] cqe_wait_seq;
+    // QP error report
+    logic              qperr_valid;
+    logic              qperr_ready;
+    logic [      15:0] qperr_qpn;
+    logic [       7:0] qperr_status;
     // Events
     logic [       7:0] evt;
 endinterface

@@ -46,6 +46,7 @@ module tb_responder #(
     assign rif.ctx_req_qpn[15:QPN_W] = '0;
     assign rif.ack_qpn[15:QPN_W]     = '0;
     assign rif.cqe_qpn[15:QPN_W]     = '0;
+    assign rif.qperr_qpn[15:QPN_W]   = '0;
 
     // Receive-WQE read client: every read returns one-segment WQEs with no SGEs and wr_id 0
     // (nseg 1 in byte 3 of every beat), one request at a time, in order
@@ -139,10 +140,10 @@ module tb_responder #(
         .s_rd_data_last         (rwqe_data_last),
         .s_rd_data_tag          (8'd0),
         .s_rd_data_err          (1'b0),
-        .m_qperr_valid          (),
-        .m_qperr_ready          (1'b1),
-        .m_qperr_qpn            (),
-        .m_qperr_status         (),
+        .m_qperr_valid          (rif.qperr_valid),
+        .m_qperr_ready          (rif.qperr_ready),
+        .m_qperr_qpn            (rif.qperr_qpn[QPN_W-1:0]),
+        .m_qperr_status         (rif.qperr_status),
         // Read hand-off: this bench sends no Read request; the table always has room
         .m_rdreq_valid          (),
         .m_rdreq_dup            (),

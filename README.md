@@ -460,10 +460,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
   wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
   same unreached corner case).
-- `unit/responder` (all six runs, `synd 0x63`): the bench's model predates two rules of the
-  Transport document ("Send and receive WQEs"): its injected scatter write errors are now
-  answered with NAK remote operational error and the QP's packets dropped, and an RNR NAK
-  starts a NAK episode. The bench was adapted to the responder's new ports only.
+- `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
+  (a scatter write of its message, or of its QP, failed) carries the byte count and the
+  immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
+  0 and flags receive side only for an error CQE. The bench's model follows the Transport
+  document's rules for scatter write errors (NAK remote operational error with PSN `e`, the QP
+  error report, the QP's later packets dropped) and RNR NAK episodes, which the responder meets.
 - Not in the lists, measured by hand before this round's merges: 256 QPs with one 64-byte Write
   each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
   against 5 (each packet takes two segmenter turns: its first WQE request misses in the
