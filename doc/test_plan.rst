@@ -190,7 +190,32 @@ Test                    Stimulus                                                
 ``read_dup``            a 48-packet Read duplicated after 1, 2 and 3 of its          boot
                         responses have left B (while it is being sent); a duplicate
                         of a completed Read; a new Read after the duplicates
+``read_req``            RDMA Read end to end, requester and responder: ``directed``  both
+                        on four pairs (MTU 256 Go-Back-N across the PSN wrap, the
+                        largest MTU selective repeat, MTU 512, MTU 1,024 from B):
+                        Reads of 0, 1, MTU - 1, MTU, MTU + 1, 3 MTU + 5 and 5,000
+                        bytes over 1 to 16 local SGEs (zero-length ones included),
+                        each between Writes and Sends on the same QP, then one Read
+                        of 1 MB + 3 bytes into 16 SGEs; ``random``: Reads, Writes
+                        with and without immediate, Sends at random on 6 pairs (4
+                        at enclosure-100g) both ways, 0 B to 256 KB (64 KB), both
+                        policies, PSNs near the wrap, duplicated frames;
+                        ``lossy_boot``: responses dropped at random and by rules (a
+                        middle response, a last response), fails unless an implied
+                        NAK was counted and a shortened ``READ_REQ`` seen
 ======================= ============================================================ ==========
+
+``read_req`` checks, from the Transport document ("RDMA Read", "RDMA Read, requester"): the
+model predicts each Read's one ``READ_REQ`` (span ``n = max(1, ceil(L / MTU))`` PSNs, the next
+request at ``p + n``), the responder's ``n`` response frames (opcode by position, PSN, offset,
+length, MSN, payload from the source in the peer's memory, addressing) and the send CQE
+(opcode READ, ``byte_len L``, status 0); every response frame is the requester QP's next
+predicted response or one already sent (a duplicate Read answered from the table), compared
+field by field; a resent ``READ_REQ`` inside a Read must be the shortened one (PSN ``p + k``,
+address ``+ k x MTU``, length ``L - k x MTU``); the requester's memory along the WQE's SGEs is
+checked byte for byte at the send CQE and at the end, with the guard bytes around each SGE
+unwritten, and the CQE's write must be issued after every placement write of the Read is
+answered; every response frame must be seen and every CQE once.
 
 Every top-level test also compares the responders with the reference model's responder
 prediction (``dv/env/model/omr_ref_resp.sv``), fed by every frame the link delivers: at the end
@@ -353,7 +378,8 @@ Unit tests
 ----------
 
 ``dv/tests/unit/<unit>/`` holds a testbench of its own for the hardest units and for the common
-cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched``, ``ack_handler`` and the
+cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched``, ``ack_handler``,
+``key_unit`` and the
 common cells (arbiters, FIFOs, multi-queue, priority encoder, RAM wrappers, skid buffer,
 synchronizers, checksum tree, CRC-32, Toeplitz hash, clock gate), and ``dv_selftest``, which
 runs the environment without the DUT (:doc:`verification`, "Self-tests of the environment").
@@ -408,6 +434,37 @@ exhaustion one retry early, ``>=`` for ``>``), ``retry_boot`` and ``random_bp_bo
 (``ACK_WRITE``), run with the diagnostic knobs ``+diag_flush_una +diag_wake_prog`` (which take
 the RTL's reading of the two points where it differs from the document, listed in the known
 failures) and passing with them on the unchanged tree.
+
+Key and translation unit (``key_unit``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_key`` (``CONFIG`` 0: 512-bit data, 128 keys, 256 pages; 1: 128-bit data, 16 keys, 32
+pages; 4 walks and 16 request slots in both) runs ``omr_key_unit`` with the checkers of its
+cells. The test plays the caller (lookups with random ready on the responses) and DRAM
+(``key_mem``: the key table and page tables, random request ready, data in request order after
+10 to 120 or 150 to 400 cycles, SLVERR on chosen entries). The model (``key_model``) is written
+from :doc:`units/key` ("Lookup") and :doc:`data_structures` ("Key table entry", "Page table
+entry"): the first failing check in the document's order, or the translation (contiguous, or
+through the page table entry of the address's page, ``xlen`` to the end of the page), and
+pass-through. Tables: three times as many keys as the key cache holds, at random indices of a
+table four times larger, valid or not, random rights, tags and four protection domains,
+contiguous or paged regions (up to 48 pages, a tenth of the page table entries invalid), some
+ending at 2^64. Checks: every response by tag against the model (code, address, length; out of
+request order allowed), none missing or unexpected; every table read against the lookups in
+flight (a key read only for a lookup whose index is in range, a page table read only for one
+that passed every key check on a paged entry, never a second read of an entry while one is in
+flight, tags below ``WALKS``, lengths 32 and 8); events 4 to 7 against the reads and responses
+seen; no read and no event in pass-through. Phases: pass-through, random lookups at both
+latencies, one lookup of each code 1 to 9, invalidations (ops 0 to 3 after entries changed in
+memory, each followed by lookups that must see the new entries; op 3 under traffic). The run
+fails unless four reads were in flight at once, every code 0 to 9 was answered, every cache hit
+and miss event pulsed and a key and a page table entry were read again while valid with no
+invalidation between (evicted). Runs: ``enc_s1``, ``boot_s1``, ``boot_s2``.
+
+Shown to fail, each with one line of the unit changed in a copy of the tree (``boot_s1``): the
+bounds compare ``V + N > S + L`` taken as ``>=`` (``KEY_RSP``: a zero-length access at the
+region's end refused with code 6), and entries read with an error written into the cache
+(``KEY_RSP``: a later lookup of the key granted instead of code 8).
 
 Retransmit timer wheel (``retx_timer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,6 +33,18 @@
 // requester's retry bring it there), and bound() lists each message when its receive WQE is
 // known. recv_wr_id: the receive CQE of a Write with immediate carries the receive WQE's wr_id
 // (the receive-WQE path built) instead of 0.
+// predict_read() (Transport, "RDMA Read" and "RDMA Read, requester"): the Read's one READ_REQ
+// (PSN p from the QP's next PSN, ack-request bit set, solicited clear, remote address, key,
+// length L, MSN the QP's send message count, no payload, span n = max(1, ceil(L / MTU)) PSNs);
+// the responder's n response packets (READ_RESP_ONLY, or FIRST, MIDDLE..., LAST; PSN p + i;
+// bytes i x MTU .. min(L, (i + 1) x MTU) of the source at the remote address in the peer's
+// memory; remote address field the offset i x MTU, length L, MSN the responder's message count
+// after the Read (the Read's message number + 1), key, immediate, flags and syndrome 0,
+// addressed from the responder QP's context); the payload placed in the requester's memory
+// along the WQE's SGEs, zero-length SGEs skipped; the send CQE when signaled: opcode READ,
+// byte_len L, status 0, flags 0. The next request of the QP has PSN p + n.
+// read_req_at() gives the shortened READ_REQ of a replay k PSNs into the Read (PSN p + k,
+// remote address + k x MTU, length L - k x MTU, the rest as the original).
 // resp (omr_ref_resp) predicts the responder's PSN check and responses from the frames the
 // link delivers; add_qp() and add_recv() keep it informed.
 class omr_ref_model;
@@ -158,6 +170,163 @@ class omr_ref_model;
         if (m < 256) m = 256;
         if (m > max_mtu) m = max_mtu;
         return m;
+    endfunction
+
+    function omr_ref_msg predict_read(omr_fw_qp q, omr_fw_wqe w, omr_mem_access src_mem);
+        omr_ref_msg  m;
+        req_state_t  s;
+        string       k;
+        int unsigned mtu;
+        int unsigned len;
+        int unsigned n;
+        omr_ref_pkt  p;
+        omr_fw_qp    r;
+        k = key(q.inst, q.qpn);
+        if (!req.exists(k)) begin
+            omr_log::error("MODEL", $sformatf("post on unknown QP %s", k));
+            add_qp(q);
+        end
+        s          = req[k];
+        r          = q.peer;
+        m          = new();
+        m.req_inst = q.inst;
+        m.rsp_inst = r.inst;
+        m.req_qpn  = q.qpn;
+        m.rsp_qpn  = r.qpn;
+        m.wqe      = w;
+        m.dst_addr = 0;
+        m.guard    = 64;
+        m.seq      = s.n_msgs;
+        m.msn      = s.ssn;
+        m.rsp_q    = r;
+        len        = w.length;
+        for (int unsigned b = 0; b < len; b++)
+        m.payload.push_back(src_mem.read_byte(w.raddr + 64'(b)));
+        begin
+            int unsigned left;
+            left = len;
+            foreach (w.sge_len[i]) begin
+                int unsigned l;
+                if (left == 0) break;
+                if (w.sge_len[i] == 0) continue;
+                l = (w.sge_len[i] < left) ? w.sge_len[i] : left;
+                m.dst_seg_addr.push_back(w.sge_addr[i]);
+                m.dst_seg_len.push_back(l);
+                left -= l;
+            end
+            if (left != 0 || w.sge_sum() != 64'(len))
+                omr_log::error("MODEL", $sformatf(
+                               "%s: Read of %0d bytes into SGEs of %0d bytes", k, len, w.sge_sum()
+                               ));
+        end
+        mtu         = mtu_of(q);
+        m.mtu       = mtu;
+        n           = (len == 0) ? 1 : (len + mtu - 1) / mtu;
+        m.first_psn = s.npsn;
+        m.last_psn  = s.npsn + 24'(n - 1);
+        // the request
+        p           = new();
+        p.index     = 0;
+        p.first     = 1'b1;
+        p.last      = 1'b1;
+        p.opcode    = `OMR_OP_READ_REQ;
+        p.psn       = s.npsn;
+        p.span      = n;
+        p.dqpn      = q.rqpn;
+        p.msn       = s.ssn;
+        p.raddr     = w.raddr;
+        p.rkey      = w.rkey;
+        p.msg_len   = len;
+        p.imm       = '0;
+        p.solicited = 1'b0;
+        p.ack_req   = 1'b1;
+        s.ack_cnt   = 0;
+        p.dmac      = q.dmac;
+        p.smac      = src_mac[q.inst];
+        p.vlan_en   = q.vlan_en;
+        p.vlan_tci  = q.vlan_tci;
+        p.sip       = src_ip[q.inst];
+        p.dip       = q.dip;
+        p.dscp      = q.dscp;
+        p.sport     = (q.sport != 0) ? q.sport : (16'hC000 | 16'(q.qpn & 32'h3FFF));
+        p.dport     = udp_port[q.inst];
+        p.msg       = m;
+        m.pkts.push_back(p);
+        // the responses, from the responder QP
+        for (int unsigned i = 0; i < n; i++) begin
+            omr_ref_pkt  a;
+            int unsigned off;
+            int unsigned plen;
+            a       = new();
+            off     = i * mtu;
+            plen    = (len == 0) ? 0 : ((len - off < mtu) ? len - off : mtu);
+            a.index = i;
+            a.first = (i == 0);
+            a.last  = (i == n - 1);
+            if (n == 1) a.opcode = `OMR_OP_READ_RESP_ONLY;
+            else if (a.first) a.opcode = `OMR_OP_READ_RESP_FIRST;
+            else if (a.last) a.opcode = `OMR_OP_READ_RESP_LAST;
+            else a.opcode = `OMR_OP_READ_RESP_MIDDLE;
+            a.psn       = s.npsn + 24'(i);
+            a.dqpn      = r.rqpn;
+            a.msn       = 24'(s.n_msgs + 1);
+            a.raddr     = 64'(off);
+            a.rkey      = '0;
+            a.msg_len   = len;
+            a.imm       = '0;
+            a.solicited = 1'b0;
+            a.ack_req   = 1'b0;
+            for (int unsigned b = 0; b < plen; b++) a.payload.push_back(m.payload[off+b]);
+            a.dmac     = r.dmac;
+            a.smac     = src_mac[r.inst];
+            a.vlan_en  = r.vlan_en;
+            a.vlan_tci = r.vlan_tci;
+            a.sip      = src_ip[r.inst];
+            a.dip      = r.dip;
+            a.dscp     = r.dscp;
+            a.sport    = (r.sport != 0) ? r.sport : (16'hC000 | 16'(r.qpn & 32'h3FFF));
+            a.dport    = udp_port[r.inst];
+            a.msg      = m;
+            m.resp_pkts.push_back(a);
+        end
+        s.npsn += 24'(n);
+        s.ssn += 24'd1;
+        s.n_msgs++;
+        req[k] = s;
+        if (w.signaled) begin
+            omr_cqe c;
+            c          = new();
+            c.inst     = q.inst;
+            c.cqn      = q.scq;
+            c.wr_id    = w.wr_id;
+            c.byte_len = len;
+            c.imm      = '0;
+            c.qpn      = 24'(q.qpn);
+            c.opcode   = `OMR_CQE_OP_READ;
+            c.status   = `OMR_CQS_SUCCESS;
+            c.flags    = '0;
+            c.wqe_idx  = w.idx;
+            m.send_cqe = c;
+            m.send_cqn = q.scq;
+        end
+        n_msgs++;
+        n_pkts += 1;
+        return m;
+    endfunction
+
+    // The READ_REQ a replay sends k PSNs into Read m (k = 0: the original)
+    static function omr_ref_pkt read_req_at(omr_ref_msg m, int unsigned k);
+        omr_ref_pkt o;
+        omr_ref_pkt p;
+        o = m.pkts[0];
+        if (k == 0) return o;
+        p = new();
+        p.copy_from(o);
+        p.psn     = o.psn + 24'(k);
+        p.span    = o.span - k;
+        p.raddr   = o.raddr + 64'(k * m.mtu);
+        p.msg_len = o.msg_len - 32'(k * m.mtu);
+        return p;
     endfunction
 
     function omr_ref_msg predict_write(omr_fw_qp q, omr_fw_wqe w, omr_mem_access src_mem,

@@ -4,7 +4,10 @@
 // message consumes, in dst_seg_addr / dst_seg_len, filled when the model binds the receive WQE),
 // the request packets, the send CQE (when signaled) and the receive CQE (Write with immediate,
 // Send, Send with immediate; null until a receive WQE is bound). State flags are set by the
-// scoreboard as the results are observed.
+// scoreboard as the results are observed. An RDMA Read (Transport, "RDMA Read, requester"):
+// the payload is the source bytes in the responder's memory at the WQE's remote address, the
+// destination is the requester's own memory along the WQE's SGEs (dst_seg_addr / dst_seg_len),
+// pkts holds its one READ_REQ and resp_pkts the response packets the responder sends.
 class omr_ref_msg extends omr_transaction;
     string req_inst;
     string rsp_inst;
@@ -20,7 +23,10 @@ class omr_ref_msg extends omr_transaction;
     bit needs_recv;  // consumes a receive WQE (Write with immediate, Send, Send with immediate)
     omr_fw_wqe rwqe;  // the receive WQE it consumes, once bound
     omr_fw_qp rsp_q;  // the responder QP
-    longint unsigned dst_seg_addr[$];  // Send: where each run of payload bytes is placed
+    omr_ref_pkt resp_pkts[$];  // Read: the response packets, PSN order
+    int unsigned resp_seen;  // Read: response packets seen at least once
+    int unsigned mtu;  // MTU of the requester QP (a Read's response size)
+    longint unsigned dst_seg_addr[$];  // Send, Read: where each run of payload bytes is placed
     int unsigned dst_seg_len[$];
     // Error completion (retry exhaustion, flush): the packets may stop at any point and the
     // destination may stay partly unwritten; the send CQE is still required
@@ -49,6 +55,9 @@ class omr_ref_msg extends omr_transaction;
         super.new();
         payload.delete();
         pkts.delete();
+        resp_pkts.delete();
+        resp_seen       = 0;
+        mtu             = 0;
         wqe             = null;
         send_cqe        = null;
         recv_cqe        = null;
@@ -77,12 +86,22 @@ class omr_ref_msg extends omr_transaction;
         return wqe.opcode == `OMR_WQE_OP_SEND || wqe.opcode == `OMR_WQE_OP_SEND_IMM;
     endfunction
 
+    function bit is_read();
+        return wqe.opcode == `OMR_WQE_OP_READ;
+    endfunction
+
+    // The instance whose memory receives the payload (the requester's for a Read)
+    function string dest_inst();
+        return is_read() ? req_inst : rsp_inst;
+    endfunction
+
     function string op_name();
         case (wqe.opcode)
             `OMR_WQE_OP_WRITE:     return "WRITE";
             `OMR_WQE_OP_WRITE_IMM: return "WRITE_IMM";
             `OMR_WQE_OP_SEND:      return "SEND";
             `OMR_WQE_OP_SEND_IMM:  return "SEND_IMM";
+            `OMR_WQE_OP_READ:      return "READ";
             default:               return "OP?";
         endcase
     endfunction
@@ -91,7 +110,7 @@ class omr_ref_msg extends omr_transaction;
     // SGEs; ~0 when not placed)
     function longint unsigned dest_of(int unsigned i);
         int unsigned o;
-        if (!is_send()) return dst_addr + 64'(i);
+        if (!is_send() && !is_read()) return dst_addr + 64'(i);
         o = i;
         foreach (dst_seg_len[k]) begin
             if (o < dst_seg_len[k]) return dst_seg_addr[k] + 64'(o);
@@ -102,7 +121,8 @@ class omr_ref_msg extends omr_transaction;
 
     function bit complete();
         return (pkts_optional || pkts_seen == pkts.size()) && (send_cqe == null || send_cqe_seen) &&
-            (!needs_recv || recv_cqe != null) && (recv_cqe == null || recv_cqe_seen);
+            (!needs_recv || recv_cqe != null) && (recv_cqe == null || recv_cqe_seen) &&
+            (pkts_optional || resp_seen == resp_pkts.size());
     endfunction
 
     virtual function string convert2string();

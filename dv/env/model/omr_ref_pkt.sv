@@ -1,6 +1,7 @@
 // omr_ref_pkt: one request packet as the reference model predicts it (Transport, "Transport
 // header"; Architecture, "Work-queue model"): transport header fields, payload bytes and the
-// frame's addressing (Ethernet, IPv4, UDP). msg links it to its message.
+// frame's addressing (Ethernet, IPv4, UDP). msg links it to its message. A READ_REQ spans the
+// PSNs of its response count (span); a Read response packet is predicted by the same class.
 class omr_ref_pkt extends omr_transaction;
     bit [7:0] opcode;
     bit [23:0] psn;
@@ -23,6 +24,7 @@ class omr_ref_pkt extends omr_transaction;
     bit [5:0] dscp;
     bit [15:0] sport;
     bit [15:0] dport;
+    int unsigned span;  // PSNs the packet occupies: 1, or a Read's response count
     // Position in the message
     int unsigned index;
     bit first;
@@ -32,7 +34,37 @@ class omr_ref_pkt extends omr_transaction;
     function new();
         super.new();
         payload.delete();
-        msg = null;
+        msg  = null;
+        span = 1;
+    endfunction
+
+    // Every field of o (the payload too), for a variant of a predicted packet
+    function void copy_from(omr_ref_pkt o);
+        opcode    = o.opcode;
+        psn       = o.psn;
+        ack_req   = o.ack_req;
+        solicited = o.solicited;
+        dqpn      = o.dqpn;
+        msn       = o.msn;
+        raddr     = o.raddr;
+        rkey      = o.rkey;
+        msg_len   = o.msg_len;
+        imm       = o.imm;
+        payload   = o.payload;
+        dmac      = o.dmac;
+        smac      = o.smac;
+        vlan_en   = o.vlan_en;
+        vlan_tci  = o.vlan_tci;
+        sip       = o.sip;
+        dip       = o.dip;
+        dscp      = o.dscp;
+        sport     = o.sport;
+        dport     = o.dport;
+        span      = o.span;
+        index     = o.index;
+        first     = o.first;
+        last      = o.last;
+        msg       = o.msg;
     endfunction
 
     virtual function string convert2string();

@@ -27,6 +27,13 @@
 // the packets behind it until e is received; they may arrive out of sequence without a link
 // impairment) and the QP stays predicted; under selective repeat only Write packets without
 // immediate are recorded in the bitmap.
+// Read requests (serve_read set, Transport, "RDMA Read"): a READ_REQ at e is accepted (the
+// read-request table never full in the tests that set it: a Read fence allows one Read per QP
+// outstanding) and e advances by its response count n = max(1, ceil(L / MTU)) (under
+// selective repeat the bitmap shifts by n); no response is required of it (its response
+// frames are the scoreboard's). A READ_REQ before e is a duplicate Read: answered from the
+// table, not acknowledged, so nothing is required. The responder's event counters for Reads are
+// not specified: the instance's counters stop being compared once a Read arrives.
 // Per instance it counts in-order, duplicate and out-of-sequence packets, NAKs (sequence and
 // invalid request) and RNR NAKs as the responder's events 0, 1, 2, 4 and 5 count them, and the
 // expected drops per reason. A QP stops being predicted after an event the model does not
@@ -52,6 +59,7 @@ class omr_ref_resp;
         int unsigned rq_used;
         bit          predicted;
         bit          rnr_episode;
+        int unsigned mtu;
     } qp_t;
 
     qp_t qps[string];
@@ -69,11 +77,13 @@ class omr_ref_resp;
     int unsigned num_qp;
     bit serve_send;
     bit rnr_retry;
+    bit serve_read;
 
     function new(int unsigned num_qp);
         this.num_qp = num_qp;
         serve_send  = 1'b0;
         rnr_retry   = 1'b0;
+        serve_read  = 1'b0;
     endfunction
 
     static function string key(string inst, int unsigned qpn);
@@ -108,6 +118,7 @@ class omr_ref_resp;
         s.rq_used     = 0;
         s.predicted   = 1'b1;
         s.rnr_episode = 1'b0;
+        s.mtu         = 128 << q.mtu_code;
         qps[k]        = s;
         exp_resp[k].delete();
     endfunction
@@ -211,6 +222,21 @@ class omr_ref_resp;
         s = qps[k];
         if (!s.predicted) return;
         d = w.psn - s.epsn;
+        if (serve_read && w.opcode == `OMR_OP_READ_REQ) begin
+            counters_predicted[inst] = 1'b0;
+            if (d == 0) begin
+                int unsigned n;
+                n = (w.msg_len == 0) ? 1 : (int'(w.msg_len) + s.mtu - 1) / s.mtu;
+                s.epsn += 24'(n);
+                s.nak_sent    = 1'b0;
+                s.rnr_episode = 1'b0;
+                if (s.sr) s.bitmap = (n >= 128) ? '0 : (s.bitmap >> n);
+                qps[k] = s;
+                return;
+            end else if (24'(s.epsn - w.psn) >= 24'd1 && 24'(s.epsn - w.psn) <= 24'h80_0000) begin
+                return;  // a duplicate Read: answered from the read-request table
+            end
+        end
         if (d == 0) begin
             if (!is_write_op(w.opcode) && !(serve_send && is_send_op(w.opcode))) begin
                 n_nak[inst]++;

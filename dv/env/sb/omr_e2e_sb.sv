@@ -29,6 +29,14 @@
 // Send and Send with immediate: bind_recv() registers the receive CQE and the receive SGE
 // buffers once the model knows the receive WQE; placement is checked through the SGEs (bytes
 // past the message in its last SGE and the guard bytes around each SGE stay unwritten).
+// RDMA Read (Transport, "RDMA Read, requester"): the READ_REQ is a request packet spanning its
+// response count in PSNs (ACK coverage counts PSNs); the responder's response frames are each
+// the next predicted response of the requester QP, or again one already sent (a duplicate Read
+// answered from the read-request table), compared field by field with its prediction; with
+// retransmission a resent READ_REQ at PSN p + k inside the Read must be the shortened request
+// (omr_ref_model::read_req_at). The payload lands in the requester's memory along the WQE's
+// SGEs (checked at the Read's send CQE and at the end, guard bytes around each SGE unwritten),
+// and the send CQE's write is issued only after every placement write of the Read is answered.
 // Responder predictions (resp_model, omr_ref_resp, fed by add_delivery() with the frames the
 // link delivers to each instance): for a QP the model predicts, a sequence-error NAK is an
 // error at once unless the link reordered, dropped or corrupted a request frame of that QP, and
@@ -54,6 +62,15 @@ class omr_e2e_sb extends omr_component;
     omr_ref_msg req_msgs[string][$];
     int unsigned ack_ptr[string];
     int unsigned req_pkts_seen[string];
+    int unsigned req_psns_seen[string];  // PSNs of the new request packets seen (Read spans)
+    omr_ref_pkt resp_q[string][$];  // Read responses not yet seen, per requester QP
+    omr_ref_pkt resp_sent[string][int unsigned];  // Read responses seen, by PSN
+    omr_ref_msg read_of[string][int unsigned];  // Reads by each PSN of their span
+    omr_ref_msg read_by_idx[string];  // Reads by "inst.qpn.wqe_idx", for the CQE order
+    int unsigned n_resp_frames;
+    int unsigned n_resp_again;  // response frames sent again (duplicate Reads)
+    int unsigned n_read_resent;  // READ_REQs resent (k = 0) or shortened (k > 0)
+    int unsigned n_read_short;
     omr_ref_msg recv_by_idx[string];
     bit abandoned[string];
     bit no_msn_check[string];
@@ -110,6 +127,10 @@ class omr_e2e_sb extends omr_component;
         n_write_bursts = 0;
         n_lenient      = 0;
         n_pkt_errors   = 0;
+        n_resp_frames  = 0;
+        n_resp_again   = 0;
+        n_read_resent  = 0;
+        n_read_short   = 0;
         pending["A"]   = 0;
         pending["B"]   = 0;
         resp_model     = null;
@@ -174,6 +195,10 @@ class omr_e2e_sb extends omr_component;
         req_msgs[k].delete();
         ack_ptr[k]       = 0;
         req_pkts_seen[k] = 0;
+        req_psns_seen[k] = 0;
+        resp_q[k].delete();
+        if (resp_sent.exists(k)) resp_sent[k].delete();
+        if (read_of.exists(k)) read_of[k].delete();
         if (abandoned.exists(k)) abandoned.delete(k);
     endfunction
 
@@ -187,8 +212,17 @@ class omr_e2e_sb extends omr_component;
         if (m.send_cqe != null)
             cqe_q[$sformatf("%s.c%0d.q%0d.s", m.req_inst, m.send_cqn, m.req_qpn)].push_back(m);
         if (m.recv_cqe != null) bind_recv(m);
-        if (m.payload.size() != 0 && !m.is_send())
+        if (m.payload.size() != 0 && !m.is_send() && !m.is_read())
             add_region(m.rsp_inst, m.dst_addr, m.payload.size(), "dest", m);
+        if (m.is_read()) begin
+            foreach (m.resp_pkts[i]) resp_q[k].push_back(m.resp_pkts[i]);
+            foreach (m.wqe.sge_len[i])
+            if (m.wqe.sge_len[i] != 0)
+                add_region(m.req_inst, m.wqe.sge_addr[i], m.wqe.sge_len[i], "dest", m);
+            for (int unsigned j = 0; j < m.pkts[0].span; j++)
+            read_of[k][int'(24'(m.first_psn+24'(j)))] = m;
+            read_by_idx[$sformatf("%s.%0d.%0d", m.req_inst, m.req_qpn, m.wqe.idx)] = m;
+        end
     endfunction
 
     // Message m (already added) has its receive WQE: expect its receive CQE and, for a Send,
@@ -331,6 +365,38 @@ class omr_e2e_sb extends omr_component;
                 k
             ) && (pkt_q[k].size() == 0 || pkt_q[k][0].psn != w.psn)) begin
             resend_t r;
+            if (w.opcode == `OMR_OP_READ_REQ && read_of.exists(
+                    k
+                ) && read_of[k].exists(
+                    int'(w.psn)
+                ) && read_of[k][int'(w.psn)].pkts_seen != 0) begin
+                // a replay inside a Read: the shortened READ_REQ for its rest
+                omr_ref_msg  rm;
+                int unsigned kk;
+                rm = read_of[k][int'(w.psn)];
+                kk = int'(24'(w.psn - rm.first_psn));
+                p  = omr_ref_model::read_req_at(rm, kk);
+                n_read_resent++;
+                if (kk != 0) n_read_short++;
+                diff = compare_pkt(p, w, f, 1'b1);
+                if (diff != "") begin
+                    n_pkt_errors++;
+                    omr_log::error("SB_PKT", $sformatf(
+                                   "%s: QP %s READ_REQ resent %0d PSNs into %s: observed/expected:%s\n  expected %s\n  observed %s",
+                                   name,
+                                   k,
+                                   kk,
+                                   rm.convert2string(),
+                                   diff,
+                                   p.convert2string(),
+                                   w.convert2string()
+                                   ));
+                end
+                if (!n_resent.exists(k)) n_resent[k] = 0;
+                n_resent[k]++;
+                n_resent_total++;
+                return;
+            end
             if (!sent_pkt.exists(k) || !sent_pkt[k].exists(int'(w.psn))) begin
                 omr_log::error("SB_FRAME", $sformatf(
                                "%s: %s sent PSN 0x%06h on QP %s: neither its next new packet (%s) nor a packet already sent: %s",
@@ -419,6 +485,7 @@ class omr_e2e_sb extends omr_component;
         end
         p.msg.pkts_seen++;
         req_pkts_seen[k]++;
+        req_psns_seen[k] += p.span;
         if (qp_of.exists(k)) cov.sample_pkt(w.opcode, qp_of[k].mtu_code);
     endfunction
 
@@ -463,14 +530,14 @@ class omr_e2e_sb extends omr_component;
             `OMR_SYND_KIND_ACK: begin
                 if (w.synd[4:0] != 0) diff = {diff, $sformatf(" ACK syndrome %02h", w.synd)};
                 covered = int'(24'(w.psn - base + 24'd1));
-                if (covered > req_pkts_seen[k])
+                if (covered > req_psns_seen[k])
                     diff = {
                         diff,
                         $sformatf(
-                            " ACK PSN %06h covers %0d packets, %0d sent",
+                            " ACK PSN %06h covers %0d PSNs, %0d sent",
                             w.psn,
                             covered,
-                            req_pkts_seen[k]
+                            req_psns_seen[k]
                         )
                     };
                 else if (check_msn && !no_msn_check.exists(k)) begin
@@ -514,12 +581,10 @@ class omr_e2e_sb extends omr_component;
                 end else if (w.synd[4:0] != `OMR_NAK_PSN_SEQ || !allow_nak_seq)
                     diff = {diff, $sformatf(" NAK syndrome %02h not expected", w.synd)};
                 covered = int'(24'(w.psn - base));
-                if (covered > req_pkts_seen[k])
+                if (covered > req_psns_seen[k])
                     diff = {
                         diff,
-                        $sformatf(
-                            " NAK PSN %06h beyond the %0d packets sent", w.psn, req_pkts_seen[k]
-                        )
+                        $sformatf(" NAK PSN %06h beyond the %0d PSNs sent", w.psn, req_psns_seen[k])
                     };
             end
             default: diff = {diff, $sformatf(" syndrome kind %03b", w.synd[7:5])};
@@ -535,6 +600,66 @@ class omr_e2e_sb extends omr_component;
                            ));
     endfunction
 
+    // ----- Read response frames -----
+    protected function void on_read_resp(string src, omr_wire_pkt w, omr_eth_frame f);
+        string      k;
+        string      diff;
+        omr_ref_pkt p;
+        bit         again;
+        n_resp_frames++;
+        k = qkey(other[src], w.dqpn);  // the requester QP the response is for
+        if (!qp_of.exists(k)) begin
+            omr_log::error("SB_RESP_FRAME", $sformatf(
+                           "%s: %s sent a Read response for unknown QP %s: %s",
+                           name,
+                           src,
+                           k,
+                           w.convert2string()
+                           ));
+            return;
+        end
+        if (abandoned.exists(k)) return;
+        again = 1'b0;
+        if (resp_q[k].size() != 0 && resp_q[k][0].psn == w.psn) begin
+            p                         = resp_q[k].pop_front();
+            resp_sent[k][int'(w.psn)] = p;
+            p.msg.resp_seen++;
+        end else if (resp_sent.exists(k) && resp_sent[k].exists(int'(w.psn))) begin
+            p     = resp_sent[k][int'(w.psn)];
+            again = 1'b1;
+            n_resp_again++;
+        end else begin
+            omr_log::error("SB_RESP_FRAME", $sformatf(
+                           "%s: %s sent Read response PSN 0x%06h for QP %s: neither its next response (%s) nor one already sent: %s",
+                           name,
+                           src,
+                           w.psn,
+                           k,
+                           (resp_q[k].size() != 0) ? $sformatf(
+                               "0x%06h", resp_q[k][0].psn
+                           ) : "none",
+                           w.convert2string()
+                           ));
+            return;
+        end
+        diff = compare_pkt(p, w, f);
+        if (diff != "") begin
+            n_pkt_errors++;
+            omr_log::error("SB_RESP_PKT", $sformatf(
+                           "%s: QP %s Read response %0d%s of %s: observed/expected:%s\n  expected %s\n  observed %s",
+                           name,
+                           k,
+                           p.index,
+                           again ? " (sent again)" : "",
+                           p.msg.convert2string(),
+                           diff,
+                           p.convert2string(),
+                           w.convert2string()
+                           ));
+        end
+        if (qp_of.exists(k)) cov.sample_pkt(w.opcode, qp_of[k].mtu_code);
+    endfunction
+
     function void on_frame(string src, omr_eth_frame f);
         omr_wire_pkt w;
         n_frames++;
@@ -548,6 +673,7 @@ class omr_e2e_sb extends omr_component;
         end
         if (w.is_ack()) on_ack(src, w);
         else if (w.is_request()) on_request(src, w, f);
+        else if (w.is_read_resp()) on_read_resp(src, w, f);
         else
             omr_log::error("SB_FRAME", $sformatf(
                            "%s: %s sent opcode 0x%02h: %s", name, src, w.opcode, w.convert2string()
@@ -607,6 +733,8 @@ class omr_e2e_sb extends omr_component;
             check_dest(m, !m.may_be_lost && !m.dest_lenient, "at its receive CQE");
         end else begin
             m.send_cqe_seen = 1'b1;
+            if (m.is_read() && c.status == `OMR_CQS_SUCCESS)
+                check_dest(m, !m.may_be_lost && !m.dest_lenient, "at its send CQE");
         end
     endfunction
 
@@ -681,8 +809,21 @@ class omr_e2e_sb extends omr_component;
             if (!full) continue;
             c = new();
             c.unpack(v);
-            if (!c.is_recv()) continue;
             rk = $sformatf("%s.%0d.%0d", inst, c.qpn, c.wqe_idx);
+            if (!c.is_recv()) begin
+                // a Read's send CQE: after every placement write of the Read is answered
+                if (c.opcode != `OMR_CQE_OP_READ || !read_by_idx.exists(rk)) continue;
+                read_by_idx[rk].cqe_aw_cycle = b.addr_cycle;
+                if (read_by_idx[rk].payload_done >= b.addr_cycle)
+                    omr_log::error("SB_CQE_ORDER", $sformatf(
+                                   "%s: Read CQE write issued at cycle %0d, placement write answered at cycle %0d: %s",
+                                   name,
+                                   b.addr_cycle,
+                                   read_by_idx[rk].payload_done,
+                                   read_by_idx[rk].convert2string()
+                                   ));
+                continue;
+            end
             if (!recv_by_idx.exists(rk)) continue;
             recv_by_idx[rk].cqe_aw_cycle = b.addr_cycle;
             if (recv_by_idx[rk].payload_done >= b.addr_cycle)
@@ -702,7 +843,7 @@ class omr_e2e_sb extends omr_component;
         int            bad;
         int            first_bad;
         int            unwritten;
-        mm        = mem[m.rsp_inst];
+        mm        = mem[m.dest_inst()];
         bad       = 0;
         unwritten = 0;
         first_bad = -1;
@@ -738,16 +879,19 @@ class omr_e2e_sb extends omr_component;
                            m.payload[first_bad],
                            m.convert2string()
                            ));
-        if (m.is_send()) begin
-            // each receive SGE: the bytes past the message and the guard bytes stay unwritten
+        if (m.is_send() || m.is_read()) begin
+            // each receive SGE (a Read's own SGEs): the bytes past the message and the guard
+            // bytes stay unwritten
             int unsigned used;
+            omr_fw_wqe   sw;
             used = 0;
-            foreach (m.rwqe.sge_len[k]) begin
+            sw   = m.is_read() ? m.wqe : m.rwqe;
+            foreach (sw.sge_len[k]) begin
                 longint unsigned a0;
                 int unsigned     l;
                 int unsigned     placed;
-                l  = m.rwqe.sge_len[k];
-                a0 = m.rwqe.sge_addr[k];
+                l  = sw.sge_len[k];
+                a0 = sw.sge_addr[k];
                 if (l == 0) continue;
                 placed = (m.payload.size() - used < l) ? m.payload.size() - used : l;
                 used += placed;
@@ -840,10 +984,12 @@ class omr_e2e_sb extends omr_component;
                 n_missing++;
                 if (n_missing <= 10)
                     omr_log::error("SB_MISSING", $sformatf(
-                                   "%s: incomplete at end of test: %0d of %0d packets, send CQE %s, receive CQE %s: %s",
+                                   "%s: incomplete at end of test: %0d of %0d packets, %0d of %0d Read responses, send CQE %s, receive CQE %s: %s",
                                    name,
                                    m.pkts_seen,
                                    m.pkts.size(),
+                                   m.resp_seen,
+                                   m.resp_pkts.size(),
                                    (m.send_cqe == null) ? "none expected" : (m.send_cqe_seen ? "seen" : "MISSING"),
                                    (m.recv_cqe == null) ? "none expected" : (m.recv_cqe_seen ? "seen" : "MISSING"),
                                    m.convert2string()
@@ -1015,12 +1161,16 @@ class omr_e2e_sb extends omr_component;
     virtual function void report();
         string s;
         s = $sformatf(
-            "%s: %0d messages, %0d frames (%0d requests, %0d ACK/NAK), %0d CQEs, %0d write bursts, %0d lenient matches",
+            "%s: %0d messages, %0d frames (%0d requests, %0d ACK/NAK, %0d Read responses, %0d of them sent again), %0d READ_REQs resent (%0d shortened), %0d CQEs, %0d write bursts, %0d lenient matches",
             name,
             msgs.size(),
             n_frames,
             n_req_frames,
             n_ack_frames,
+            n_resp_frames,
+            n_resp_again,
+            n_read_resent,
+            n_read_short,
             n_cqes,
             n_write_bursts,
             n_lenient

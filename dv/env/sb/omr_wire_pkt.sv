@@ -55,6 +55,10 @@ class omr_wire_pkt;
         return opcode == `OMR_OP_ACK;
     endfunction
 
+    function bit is_read_resp();
+        return opcode >= `OMR_OP_READ_RESP_FIRST && opcode <= `OMR_OP_READ_RESP_ONLY;
+    endfunction
+
     function bit is_request();
         return opcode[7:3] == `OMR_OPC_WRITE || opcode[7:3] == `OMR_OPC_SEND ||
             opcode == `OMR_OP_READ_REQ;

@@ -124,6 +124,7 @@ class omr_top_env #(
         add_counter("resp_refuse_inv", 100);
         add_counter("resp_refuse_acc", 101);
         add_counter("resp_wr_err", `OMR_EVT_RESP_LSB + 7);
+
         // The features of the RTL under test, from the definitions its units add to omr_defs.vh:
         // the receive-WQE path (its slot pool, OMR_RWQE_SLOT_W) and retransmission (the ACK
         // handling's timer commands, OMR_TMR_OP_W, and the timer wheel's events,
@@ -312,6 +313,56 @@ class omr_top_env #(
         return w;
     endfunction
 
+    // A Read WQE of len bytes into nsge local SGEs of requester QP q (random cuts of len,
+    // zero-length SGEs allowed when zero_sge_ok; each SGE its own buffer at a random offset with
+    // 64 guard bytes, left unwritten), from a source buffer in the peer's memory at a random
+    // offset, filled with random bytes (never written again).
+    function omr_fw_wqe make_read(omr_fw_qp q, int unsigned len, int unsigned nsge,
+                                  bit zero_sge_ok = 1'b1);
+        omr_fw_wqe   w;
+        int unsigned cuts[$];
+        omr_fw_agent f;
+        omr_fw_agent fp;
+        f  = fw(q.inst);
+        fp = fw(q.peer.inst);
+        w  = new();
+        if (nsge == 0) nsge = 1;
+        cuts.push_back(0);
+        for (int unsigned i = 1; i < nsge; i++) begin
+            int unsigned c;
+            c = rng.range(0, len);
+            if (!zero_sge_ok && len >= nsge) c = rng.range(1, len - 1);
+            cuts.push_back(c);
+        end
+        cuts.push_back(len);
+        cuts.sort();
+        for (int unsigned i = 0; i < nsge; i++) begin
+            int unsigned l;
+            l = cuts[i+1] - cuts[i];
+            w.add_sge(f.alloc_buffer(l, rng.range(0, 63), 64), l, 32'h300 + i);
+        end
+        w.opcode = `OMR_WQE_OP_READ;
+        w.length = len;
+        w.raddr  = fp.alloc_buffer(len, rng.range(0, 63), 16);
+        fp.fill_random(w.raddr, len);
+        w.rkey      = rng.next32();
+        w.imm       = '0;
+        w.solicited = 1'b0;
+        w.wr_id     = rng.next64();
+        return w;
+    endfunction
+
+    // Post a Read WQE on requester QP q: the send WQE, the model's prediction (source bytes
+    // read from the peer's memory now) to the scoreboard, then the SQ doorbell when ring.
+    task post_read(omr_fw_qp q, omr_fw_wqe w, output omr_ref_msg m, input bit ring = 1'b1);
+        fw(q.inst).post_send(q, w);
+        m = model.predict_read(q, w, acc(q.peer.inst));
+        if (err_cause.exists(omr_ref_model::key(q.inst, q.qpn))) expect_error(q, w, m);
+        cov.sample_msg(m, q.mtu_code, q.retx_mode);
+        sb.add_msg(m);
+        if (ring) fw(q.inst).ring_sq(q);
+    endtask
+
     // Post a Write WQE on requester QP q: a destination buffer in the peer's memory (random
     // offset, 64 guard bytes), for a Write with immediate a receive WQE of recv_nsge SGEs on
     // the peer (and its RQ doorbell) unless no_recv, the send WQE, the model's prediction to
@@ -407,7 +458,8 @@ class omr_top_env #(
         c.imm = '0;
         c.qpn = 24'(q.qpn);
         c.opcode   = (w.opcode == `OMR_WQE_OP_SEND || w.opcode == `OMR_WQE_OP_SEND_IMM) ?
-            `OMR_CQE_OP_SEND : `OMR_CQE_OP_WRITE;
+            `OMR_CQE_OP_SEND : ((w.opcode == `OMR_WQE_OP_READ) ? `OMR_CQE_OP_READ :
+                               `OMR_CQE_OP_WRITE);
         c.status = err_first_done.exists(k) ? `OMR_CQS_WR_FLUSH_ERR : err_cause[k];
         c.flags = '0;
         c.wqe_idx = w.idx;
@@ -433,6 +485,12 @@ class omr_top_env #(
     function void enable_recv();
         model.recv_wr_id      = 1'b1;
         model.resp.serve_send = 1'b1;
+    endfunction
+
+    // RDMA Read on both sides: the responder model accepts Read requests (their response count
+    // in PSNs) and answers duplicates from the table; the scoreboard checks the responses.
+    function void enable_read();
+        model.resp.serve_read = 1'b1;
     endfunction
 
     task ring(omr_fw_qp q);

@@ -10,6 +10,9 @@
 // With retransmission: ACK frames to the QPNs in ack_ok[dir] are dropped at random
 // (ack_drop_ppm) and duplicated at the direction's dup rate, and unplug(dir, qpn) drops every
 // frame to that QPN in that direction (a peer that went away), counted in n_unplugged.
+// RDMA Read responses: a rule matches them too (by the requester's QPN and the response PSN),
+// and random drops and corruption apply to responses to the QPNs in resp_loss_ok (the
+// requester's implied NAK and timeout recover them).
 class omr_top_link #(
     int DATA_W = 512
 ) extends omr_link #(DATA_W);
@@ -24,6 +27,7 @@ class omr_top_link #(
     rule_t rules[$];
     bit reorder_ok[2][int unsigned];
     bit loss_ok[2][int unsigned];
+    bit resp_loss_ok[2][int unsigned];
     bit ack_ok[2][int unsigned];
     int unsigned ack_drop_ppm;
     bit unplugged[2][int unsigned];
@@ -82,7 +86,7 @@ class omr_top_link #(
         if (w.ok) begin
             foreach (rules[i]) begin
                 if (!rules[i].spent && rules[i].dir == d && rules[i].dqpn == int'(w.dqpn) &&
-                    rules[i].psn == w.psn && w.is_request()) begin
+                    rules[i].psn == w.psn && (w.is_request() || w.is_read_resp())) begin
                     rules[i].spent = 1'b1;
                     n_rule_hits++;
                     a = '0;
@@ -116,6 +120,10 @@ class omr_top_link #(
             return a;
         end
         if (!w.ok || !w.is_request() || !reorder_ok[di].exists(int'(w.dqpn))) a[ACT_REORDER] = 1'b0;
+        if (w.ok && w.is_read_resp() && resp_loss_ok[di].exists(int'(w.dqpn))) begin
+            a[ACT_REORDER] = 1'b0;
+            return a;
+        end
         if (!w.ok || !w.is_request() || !loss_ok[di].exists(int'(w.dqpn))) begin
             a[ACT_DROP]    = 1'b0;
             a[ACT_CORRUPT] = 1'b0;

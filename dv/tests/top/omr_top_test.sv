@@ -273,9 +273,12 @@ class omr_top_test #(
     // max_inflight messages outstanding.
     // send_pct: share of the messages sent as Send (or Send with immediate when the immediate
     // was drawn), each with its receive WQE of 1 to max_sge SGEs posted on the peer first.
+    // read_pct: share of the messages sent as RDMA Read (1 to max_sge local SGEs, the source
+    // in the peer's memory).
     task random_traffic(omr_fw_qp qps[$], int unsigned n_msgs, int unsigned max_len,
                         int unsigned max_sge, int unsigned max_inflight, int unsigned imm_pct = 40,
-                        bit imm_ok_sr = 1'b1, int unsigned send_pct = 0);
+                        bit imm_ok_sr = 1'b1, int unsigned send_pct = 0,
+                        int unsigned read_pct = 0);
         omr_fw_qp unrung[$];
         traffic_running++;
         for (int unsigned i = 0; i < n_msgs && !stop_traffic; i++) begin
@@ -292,7 +295,12 @@ class omr_top_test #(
             w.solicited = rng.percent(20);
             while (e.sb.n_incomplete() >= max_inflight && !stop_traffic) e.wait_cycles(32);
             if (stop_traffic) break;
-            if (send_pct != 0) begin
+            if (read_pct != 0 && rng.percent(read_pct)) begin
+                omr_fw_wqe r;
+                r          = e.make_read(q, len, rng.range(1, max_sge));
+                r.signaled = w.signaled;
+                e.post_read(q, r, m, 1'b0);
+            end else if (send_pct != 0) begin
                 if (rng.percent(send_pct))
                     w.opcode = imm ? `OMR_WQE_OP_SEND_IMM : `OMR_WQE_OP_SEND;
                 e.post_write(q, w, m, 1'b0, 1'b0, rng.range(1, max_sge));

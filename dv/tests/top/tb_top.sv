@@ -565,6 +565,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "read_req": begin
+                read_req_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "driver_write": begin
                 driver_write_test #(CONFIG) x;
                 x = new(v);

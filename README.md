@@ -228,7 +228,9 @@ Features not yet built (specified in `doc/`):
   not built.
 - RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
   responses, its send CQE); the responder side is built, and a Read's responses are sent but
-  nothing on the block consumes them.
+  nothing on the block consumes them. Meanwhile a Read WQE is completed with a success CQE when
+  an ACK of a later request covers its PSNs, with nothing placed: known data corruption, caught
+  by `top/read_req_*` (failing tests below).
 - QP error flush when the QP's send-queue ring or context line itself cannot be read (the
   flush re-reads the WQEs; `top/axi_err_desc_boot`, `top/axi_err_ctx_boot`): the error state
   and the asynchronous event are written, but the victim's WQEs get no CQE.
@@ -460,6 +462,13 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
   wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
   same unreached corner case).
+- `top/read_req_directed_boot`, `top/read_req_random_boot` (`SB_MEM: sb: at its send CQE:
+  destination`): the RDMA Read requester is not built on this tree. The responder sends each
+  Read's response frames (checked field by field against the model), but the requester drops
+  them, places nothing, and releases the Read WQE with a success CQE once an ACK of a later
+  request of the QP covers its PSNs: the first Read with a payload completes with its local
+  buffer unwritten. `top/read_req_lossy_boot` and `top/read_req_random_enc` fail the same way
+  (see `dv/tests/known_failures.txt` for their signatures).
 - `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
   (a scatter write of its message, or of its QP, failed) carries the byte count and the
   immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
