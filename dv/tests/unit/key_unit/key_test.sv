@@ -8,8 +8,8 @@
 // translated length; out of request order allowed), every table read against the lookups in
 // flight (a key read only for a lookup whose index is in range, a page table read only for a
 // lookup that passed every key check on a paged entry, no second read of an entry while one is
-// in flight: merges), the read tags below WALKS, and the events 4 to 7 against the reads and
-// responses seen. Phases:
+// in flight: merges), the read tags below WALKS, no lookup accepted while inv_busy is high,
+// and the events 4 to 7 against the reads and responses seen. Phases:
 //   pass      - enable 0: code 0, address va mod 2^48, length len; no read, no event;
 //   random    - random lookups (mostly inside a region, some across its bounds, some with a
 //               wrong tag, PD or right, some out of range or at unused indices), memory
@@ -316,6 +316,12 @@ class key_test #(
                 // the head read ended when the queue shrank beyond the reads just added
                 if (n_before != 0 && mem.issued.size() + 1 == n_before + mem.new_reads.size())
                     read_landed(head);
+                // no lookup is accepted while an accepted invalidation has not taken effect
+                if (vif.req_valid && vif.req_ready && vif.inv_busy)
+                    omr_log::error("KEY_INV_ACCEPT", $sformatf(
+                                   "lookup %s accepted while an invalidation is pending",
+                                   (cur != null) ? cur.convert2string() : "?"
+                                   ));
                 if (cur != null && vif.req_valid && vif.req_ready) begin
                     cur.acc_cycle = cycle;
                     model.compute(cur);
