@@ -462,13 +462,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
   wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
   same unreached corner case).
-- `top/read_req_directed_boot`, `top/read_req_random_boot` (`SB_MEM: sb: at its send CQE:
-  destination`): the RDMA Read requester is not built on this tree. The responder sends each
-  Read's response frames (checked field by field against the model), but the requester drops
-  them, places nothing, and releases the Read WQE with a success CQE once an ACK of a later
-  request of the QP covers its PSNs: the first Read with a payload completes with its local
-  buffer unwritten. `top/read_req_lossy_boot` and `top/read_req_random_enc` fail the same way
-  (see `dv/tests/known_failures.txt` for their signatures).
+- `top/read_req_directed_boot`, `top/read_req_random_boot`, `top/read_req_lossy_boot`,
+  `top/read_req_random_enc` (`SB_MEM: sb: at its send CQE: destination`): the RDMA Read
+  requester is not built on this tree. The responder sends each Read's response frames (checked
+  field by field against the model), but the requester drops them, places nothing, and
+  releases the Read WQE with a success CQE once an ACK of a later request of the QP covers its
+  PSNs: the first Read with a payload completes with its local buffer unwritten.
 - `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
   (a scatter write of its message, or of its QP, failed) carries the byte count and the
   immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
