@@ -238,7 +238,9 @@ Features not yet built (specified in `doc/`):
   not built.
 - RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
   responses, its send CQE); the responder side is built, and a Read's responses are sent but
-  nothing on the block consumes them.
+  nothing on the block consumes them. Meanwhile a Read WQE is completed with a success CQE when
+  an ACK of a later request covers its PSNs, with nothing placed: known data corruption, caught
+  by `top/read_req_*` (failing tests below).
 - QP error flush when the QP's send-queue ring or context line itself cannot be read (the
   flush re-reads the WQEs; `top/axi_err_desc_boot`, `top/axi_err_ctx_boot`): the error state
   and the asynchronous event are written, but the victim's WQEs get no CQE.
@@ -464,10 +466,18 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
   wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
   same unreached corner case).
-- `unit/responder` (all six runs, `synd 0x63`): the bench's model predates two rules of the
-  Transport document ("Send and receive WQEs"): its injected scatter write errors are now
-  answered with NAK remote operational error and the QP's packets dropped, and an RNR NAK
-  starts a NAK episode. The bench was adapted to the responder's new ports only.
+- `top/read_req_directed_boot`, `top/read_req_random_boot`, `top/read_req_lossy_boot`,
+  `top/read_req_random_enc` (`SB_MEM: sb: at its send CQE: destination`): the RDMA Read
+  requester is not built on this tree. The responder sends each Read's response frames (checked
+  field by field against the model), but the requester drops them, places nothing, and
+  releases the Read WQE with a success CQE once an ACK of a later request of the QP covers its
+  PSNs: the first Read with a payload completes with its local buffer unwritten.
+- `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
+  (a scatter write of its message, or of its QP, failed) carries the byte count and the
+  immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
+  0 and flags receive side only for an error CQE. The bench's model follows the Transport
+  document's rules for scatter write errors (NAK remote operational error with PSN `e`, the QP
+  error report, the QP's later packets dropped) and RNR NAK episodes, which the responder meets.
 - Not in the lists, measured by hand before this round's merges: 256 QPs with one 64-byte Write
   each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
   against 5 (each packet takes two segmenter turns: its first WQE request misses in the
