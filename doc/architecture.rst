@@ -340,8 +340,11 @@ QP error: units to completion unit (``qperr``), one stream per source
     Sources (``OMR_QPERR_*``): context cache (failed fill, write-back that failed every retry;
     8), segmenter (WQE load failed; 8), TX frame builder (gather SLVERR/DECERR of a request frame;
     8), responder (scatter write error or failed receive-WQE fetch on its own QP; 8) and requester ACK handling (retry 6,
-    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8). The segmenter and the TX frame builder report single-cycle
-    pulses (no ``ready``) that ``omr_top`` queues (four entries each). A QP may be reported
+    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8; the segmenter gives 1 for
+    a WQE whose SGE sum is short of its length). Every source holds a report until it is taken,
+    so none is lost (the segmenter in its turn's slot, the TX frame builder in a queue with an
+    entry reserved per admitted request frame); ``omr_top`` passes the segmenter's and the TX
+    frame builder's through four-entry queues with back-pressure. A QP may be reported
     several times; the completion unit opens one flush episode per errored QP
     (:doc:`units/cmpl`, "QP error path").
 
@@ -350,7 +353,9 @@ Flush: completion unit to requester ACK handling (``flush``)
     first report's cause), plus one with status 3 (``WR_FLUSH``) for each report of work posted
     to a QP already in error. Sent only after the QP's error state write was accepted by the
     context cache. The ACK handling completes the QP's WQEs from ``sq_done`` to ``sq_pi`` (word
-    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``.
+    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``; when the
+    send-queue ring cannot be read, one CQE completes the rest (:doc:`units/cmpl`, "Flush
+    outcomes").
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port only writes the QP error state)

@@ -68,8 +68,10 @@ Bits       Field      Meaning
 159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side); 8 RECV, 9 RECV_IMM,
                       10 RECV_WRITE_IMM (receive side)
 167:160    status     below
-175:168    flags      bit 0 immediate valid, bit 1 receive side
-191:176    wqe_idx    SQ or RQ segment index of the WQE
+175:168    flags      bit 0 immediate valid, bit 1 receive side, bit 2 WQEs not read
+                      (below)
+191:176    wqe_idx    SQ or RQ segment index of the WQE; with flags bit 2, the SQ
+                      index after the last WQE the CQE completes
 247:192    reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero
@@ -78,6 +80,13 @@ Bits       Field      Meaning
 Status codes: 0 success, 1 local length error, 2 local protection error, 3 WR flush error,
 4 remote access error, 5 remote operational error, 6 retry count exceeded, 7 RNR retry count
 exceeded, 8 local DMA (AXI) error, 9 remote invalid request.
+
+A send-side error CQE with flags bit 2 (*WQEs not read*, written by the error flush when the
+send-queue ring cannot be read) completes every WQE of the QP not completed before, whose first
+segment's SQ index lies before ``wqe_idx`` (modulo 2^16, half range): the first of them with
+the CQE's status, the rest with 3 (WR flush error). It carries opcode 0xFF, ``wr_id`` 0 and
+``byte_len`` 0; the driver takes ``wr_id`` and opcode from its own records (Completion unit
+document, "Flush outcomes").
 
 Receive CQEs (responder): opcode 8 RECV (Send), 9 RECV_IMM (Send with immediate), 10
 RECV_WRITE_IMM (Write with immediate); ``wr_id`` from the receive WQE; ``wqe_idx`` the RQ index
@@ -179,9 +188,12 @@ Bits       Field      Meaning
 ========== ========== ===========================================================
 23:0       id         CQN (codes 1 to 3); code 4: bits 15:0 QPN, bits 23:16 the
                       CQE status code of the error (8 local DMA error, 6 retry
-                      exceeded, ...)
+                      exceeded, ...); code 5 as code 4
 31:24      code       1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE
-                      write error response, 4 QP moved to the error state
+                      write error response, 4 QP moved to the error state, 5 QP
+                      context lost (QP moved to the error state; its context
+                      line cannot be read or written back, so no CQE of its WQEs
+                      follows: firmware completes them)
 247:32     reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero

@@ -201,7 +201,14 @@ is flushed by its own job. Then words 9 and 15 are written (``una_psn`` and ``un
 unchanged) and the timer is disarmed (op 1); no wake.
 
 An AXI error on a re-read (``err`` on a beat) stops the walk of that job: nothing is released
-from that beat on, and the decision is a QP error with status 8.
+from that beat on, and the decision is a QP error with status 8. In a flush job the first such
+beat also completes every WQE left, from ``sq_done`` up to ``sq_pi``, with one error CQE (the
+WQEs cannot be read, so neither their count nor their ``wr_id`` is known): ``wqe_idx`` =
+``sq_pi``, flags bit 2 (``OMR_CQE_FLAG_UNREAD``), opcode 0xFF (``OMR_CQE_OP_UNREAD``), ``wr_id``
+and ``byte_len`` 0, status the flush's status if no CQE of the job came before it, else 3; the
+job's ``sq_done`` becomes ``sq_pi`` and ``msn_done`` is unchanged; none when ``sq_done`` already
+equals ``sq_pi``. The flush decision then applies (a flush job's decision is the flush's, not a
+QP error). Completion unit document, "Flush outcomes".
 
 Decision
 --------

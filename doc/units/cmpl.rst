@@ -31,7 +31,10 @@ Structure and pipeline
 =============================== ================================================================
 Module                          Function
 =============================== ================================================================
-``omr_completion``              input queues, S0/S1/S2 pipeline, CQ context RAM, init walk
+``omr_completion``              top: the output queue (4 entries) between S2 and the write-out,
+                                the submodules, the event bits
+``omr_completion_cq``           input queues, S0/S1/S2 pipeline, CQ context RAM, init walk, CQ
+                                events (overflow, invalid CQ)
 ``omr_completion_qperr``        QP error path: report merge, episode table, error state write,
                                 event, flush queue
 ``omr_completion_out``          write sharing (CQEs, event queue entries), and the three below
@@ -97,10 +100,19 @@ disabled or out-of-range CQ is dropped and reported each time (``CQ_ERR.invalid`
 Interrupts
 ----------
 
-Per vector: a pending count (saturating at 255) and a timer that counts from the first pending
-CQE. The vector fires when the count reaches ``cfg_irq_mod_count`` (0 means 1) or the timer
-reaches ``cfg_irq_mod_timer`` (0: no timer); firing sets the status bit and clears count and
-timer. ``irq[v]`` is the registered AND of status and ``cfg_irq_enable[v]``; status bits are
+Per vector: a pending count (saturating at 255) and a timer that counts units of the shared
+moderation time base from the first pending CQE. The vector fires when the count reaches
+``cfg_irq_mod_count`` (0 means 1) or the timer reaches ``cfg_irq_mod_timer`` (0: no timer);
+firing sets the status bit and clears count and timer.
+
+Time base: one counter for all vectors, a registered pulse every ``cfg_irq_mod_tick`` core_clk
+cycles (``IRQ_MOD_TICK``, 16 bits; 0 and 1 mean every cycle, the reset value 1 keeps the timer in
+cycles). A vector's timer advances on each pulse while CQEs are pending, so the first unit ends
+at the next pulse: the timer fires between ``(timer - 1) * tick + 1`` and ``timer * tick``
+cycles after the first pending CQE (plus the one-cycle compare). The longest hold is
+65,535 x 65,535 cycles, 10.7 s at 400 MHz; ``tick`` 400 gives 1 us units and holds up to
+65.5 ms, the millisecond-scale holds of the requirements (Completion unit). The time base costs
+one 16-bit counter and compare; the per-vector timers stay 16 bits. ``irq[v]`` is the registered AND of status and ``cfg_irq_enable[v]``; status bits are
 cleared by ``cfg_irq_clear`` (``IRQ_STATUS`` write 1 to clear; a fire in the same cycle wins).
 CQs created with ``irq_en = 0`` are polled and do not count. There is no per-CQ arm or solicited
 event filter.
@@ -110,7 +122,9 @@ Asynchronous error event queue
 
 Events are ``{code[7:0], id[23:0]}``. Codes: 1 CQ overflow, 2 CQE for an invalid or disabled
 CQ, 3 CQE write error (id = CQN), 4 QP error (``id[15:0]`` = QPN, ``id[23:16]`` = the CQE status
-code of the report that opened the flush episode, 8 local DMA error for the reports built here).
+code of the report that opened the flush episode, 8 local DMA error for the reports built here),
+5 QP context lost (the same id; the QP's context line cannot be read or written, so no CQE of
+its WQEs follows: section "Flush outcomes").
 Three sources: the context stage (codes 1 and 2, taken at once), the write
 responses (code 3, held one entry until a free cycle) and the QP error path (a valid/ready
 stream, taken when neither of the others pushes).
@@ -147,10 +161,20 @@ QP error path
 1 segmenter (WQE load failed: descriptor refill error or a WQE failing its checks; status 8),
 2 TX frame builder (a request frame's gather got SLVERR or DECERR; status 8), 3 responder
 (scatter write error on its own QP), 4 requester ACK handling (retry and RNR exhaustion, remote
-error NAKs). Sources 3 and 4 are tied off in ``omr_top`` until their units drive them. The
-segmenter's and the TX frame builder's reports are single-cycle pulses (hooks without a ready);
-``omr_top`` puts each through a four-entry queue, and a report that finds it full is lost (four
-reports pending at once; not reached in the runs below).
+error NAKs). Every source holds its report until the merge takes it, so no report is lost:
+
+- Segmenter: a stopped WQE load (refill error, status 8; a WQE whose SGE sum is short of its
+  length, status 1 local length error; any other failed check, status 8) marks a report pending
+  in the turn's slot; the slot's turn done waits until the report has moved into the
+  segmenter's output register, which holds it (valid/ready) until taken. At most one report per
+  slot is pending, so a slow completion unit holds only the turns that stopped on an error.
+- TX frame builder: a request frame whose gather got SLVERR or DECERR pushes its QPN into a
+  report queue of ``REQ_FRAMES + 4`` entries (12 at boot-25g, 68 at enclosure-100g); a request
+  command is admitted only while the commands accepted and not yet resulted plus the reports
+  waiting leave an entry free, so every failed frame finds room. Only a run of error reports
+  that the completion unit has not taken holds the builder's request input.
+- ``omr_top`` keeps a four-entry queue between each of these two sources and the completion
+  unit; its ready goes back to the source (back-pressure), so the queue only decouples.
 
 **Flush episode.** The first report of a QP that has no open episode opens one: it (1) sets the
 QP's error state with one posted write of context word 0 through the completion unit's context
@@ -163,7 +187,11 @@ absorbed (no write, no event, no flush), except status 3 (``WR_FLUSH``: work pos
 QP, reported by the segmenter), which queues a flush with status 3 only. An episode is held in
 an ``EPI_ENTRIES`` (8) table of QPNs in flops; it closes when its QP is configured again by
 firmware (a register-file QP command write with word 0, observed on the ``qpcfg`` stream) or
-when its entry is replaced by a ninth episode (oldest first). A report after that opens a new
+when its entry is replaced by a ninth episode (oldest first). A report of the context cache
+(source 0: the context line could not be read, or its write-back failed every attempt) writes
+its event with code 5 (QP context lost) instead of 4, both when it opens the episode and, as
+one more event (no state write, no flush), when the episode is already open: firmware then
+learns that the hardware cannot complete the QP's WQEs. A report after that opens a new
 episode: a repeated state write, event and flush, which completes nothing twice, since the ACK
 handling's flush completes from the QP's ``sq_done``. Because the event and the flush wait for
 the context cache to accept the state write, every context read of the QP issued after the flush
@@ -173,7 +201,61 @@ the context cache to accept the state write, every context read of the QP issued
 four-entry queue: the ACK handling completes the QP's WQEs from ``sq_done`` up to ``sq_pi``
 (context word 11, written by the register file on every SQ doorbell) in order with error CQEs,
 the first with the cause and the rest ``WR_FLUSH`` (3) (Requester ACK handling document; run by
-``top/axi_err_gather_*`` and ``top/axi_err_scatter_*``, which pass).
+``top/axi_err_gather_*`` and ``top/axi_err_scatter_*``, which pass). What the flush reports when
+the WQEs or the context cannot be read is in "Flush outcomes" below.
+
+Flush outcomes
+--------------
+
+A flush reports every posted WQE of the errored QP exactly once, in send-queue order, as far as
+the QP's state can be read. Three cases, by what can be read (the practice of commercial RDMA
+NICs: an error completion carries the send-queue position, a WQE counter, so the driver
+completes its own records when the hardware cannot read them; and a QP whose context is lost is
+reported by an asynchronous event alone):
+
+1. **WQEs readable** (the usual case: gather, scatter, remote and retry errors): one error CQE
+   per WQE from ``sq_done`` to ``sq_pi``, signaled or not, in order: ``wr_id``, opcode and
+   ``wqe_idx`` (the WQE's first segment) from the WQE, the first CQE with the cause, the rest
+   status 3 (``WR_FLUSH``), flags 0.
+2. **Send-queue ring unreadable** (the flush's re-read of the ring gets SLVERR or DECERR): the
+   WQEs completed before the failing beat keep their CQEs (case 1); then *one* error CQE
+   completes every WQE left, from ``sq_done`` up to ``sq_pi``: ``wqe_idx`` = ``sq_pi`` (the SQ
+   index after the last WQE it completes), flags bit 2 (``WQE not read``, 0x04), opcode 0xFF,
+   ``wr_id`` 0, ``byte_len`` 0, ``imm`` 0, the QPN, status = the cause if no CQE of the flush
+   came before it, else 3. The driver completes every WQE it posted to the QP, not yet
+   completed, whose first segment's SQ index lies before ``wqe_idx`` (modulo 2^16, half range):
+   the first of them with the CQE's status, the rest with status 3. The QP's ``sq_done``
+   becomes ``sq_pi``; ``msn_done`` is not advanced (the WQE count is not known; the QP is in the
+   error state until firmware creates it again). A later flush (a doorbell after the error)
+   reports its own WQEs the same way. No CQE is written when ``sq_done`` already equals
+   ``sq_pi``.
+3. **Context line unreadable** (the context cache's fill of the line got SLVERR or DECERR, or
+   its write-back failed every attempt): the send CQ number, ``sq_done`` and ``sq_pi`` live in
+   that line, so no CQE can be addressed. The report is the asynchronous event with code 5
+   (``{0x05, cause, QPN}``); the flush still runs but finds the context cache's error line
+   (every word zero but the error state: ``sq_done`` = ``sq_pi`` = 0) and completes nothing,
+   and its write-back is dropped by the cache. Firmware completes every WQE it posted to the
+   QP with status 3 by itself after this event. The write-back is retried by the context cache
+   (three attempts); the fill is not retried (Context cache document, "Errors": a DECERR is
+   permanent, an SLVERR means the memory could not return the data, and the unit testbench of
+   the context cache checks the error line after one failed fill).
+
+Expected behaviour of the two top-level runs of these cases (the test engineer's expectations;
+``dv/tests/top/axi_err_test.sv`` today requires one CQE per WQE and fails with
+``AXI_ERR_NO_CQE`` until it follows this section):
+
+- ``top/axi_err_desc_boot`` (SLVERR on every read of the victim's send-queue ring, QP 8, two
+  signaled one-segment Writes posted from SQ index 0, one doorbell with ``sq_pi`` 2): the
+  segmenter's refill error opens the episode (state write, event ``{4, 8, 8}`` =
+  ``0x04080008`` at ``AEQ_DATA``, flush with status 8); exactly one CQE in the victim's send CQ:
+  status 8, flags 0x04, opcode 0xFF, ``wr_id`` 0, ``byte_len`` 0, QPN 8, ``wqe_idx`` 2,
+  completing both WQEs; no success CQE; every other QP byte-exact.
+- ``top/axi_err_ctx_boot`` (DECERR on every read and write of the victim's context line): no
+  CQE of the victim's WQEs; at least one event ``{5, 8, 8}`` = ``0x05080008`` (one per context
+  cache report of QP 8: its failed write-back and any failed fill), and no event with code 4 for
+  QP 8 when the context cache's report is the first (the usual order: the line is evicted and
+  its write-back fails before the victim's doorbell); no success CQE; every other QP
+  byte-exact.
 
 **An errored QP sends nothing more**: the segmenter reads word 0 at the start of each turn and
 ends the turn (``STOPPED``) in any state other than ready-to-send, so the QP sends no packet in
@@ -216,11 +298,14 @@ Bit Counts
 Not built yet
 -------------
 
-- Error CQEs for a QP whose send-queue ring or context line cannot be read: the flush re-reads
-  the WQEs, so it completes none (``top/axi_err_desc_boot``, ``top/axi_err_ctx_boot``).
-- The segmenter's report carries status 8 for a WQE failing its checks as well (the
-  specification gives 1, local length error, for a length error); the segmenter does not yet
-  report ``WR_FLUSH`` (3) for a doorbell of an errored QP.
+- The test expectations of "Flush outcomes" for ``top/axi_err_desc_boot`` and
+  ``top/axi_err_ctx_boot`` (the runs still require one CQE per WQE).
+- A retry of a failed context fill (see "Flush outcomes", case 3), and the CQN kept by an error
+  report for a QP whose context is lost (only the event reports it).
+- The shipped driver (``sw/omr_driver.c``) does not yet complete its records from a CQE with
+  flags bit 2 or from an event with code 5.
+- The segmenter does not yet report ``WR_FLUSH`` (3) for a doorbell of an errored QP; a WQE that
+  fails a check other than the length (opcode, ``nsge``, ``nseg``) is reported with status 8.
 - Counter events of the error path: the unit's eight event bits are all in use; event 6 counts
   every queued asynchronous event, QP errors included.
 - Fatal DMA errors and context write-back poisoning as events of their own (a failed write-back

@@ -185,6 +185,15 @@ with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the
 ``sq_pi``, so the scheduler does not serve the QP again until a new doorbell; the position of
 packets already sent in the turn is still written back.
 
+A refill error or an invalid WQE is also a QP error report ``qperr`` (``m_qperr_valid``,
+``m_qperr_ready``, ``qpn``, ``status[8]``) to the completion unit: status 1 (local length error)
+for a well-formed WQE whose SGE sum is short of its length, 8 (local DMA error) for a refill
+error or any other failed check (opcode, ``nsge``, ``nseg``). The report is marked pending in
+the turn's slot at the WQE loader's result; a slot's turn done waits while its report is
+pending (the slot, and so its QPN, stays allocated), and the lowest pending slot moves its
+report into an output register, which holds it until ``m_qperr_ready``. No report is lost;
+only the turns that stopped on an error wait for the completion unit.
+
 Packet engine
 -------------
 
@@ -477,8 +486,9 @@ Not built
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
 - Replay inside a Read WQE at a PSN other than its first (Replay, above).
-- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
-  (the refill-error report is built).
-- Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
-  length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
-  is ignored); Read responses and their gather (responder side).
+- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted
+  (the refill-error and WQE-check reports are built; the completion unit moves the QP to the
+  error state and the ACK handling flushes its WQEs); a status of its own for a WQE failing a
+  check other than the length (reported as 8); the key check of local SGE keys (the key unit);
+  fence handling (WQE flag bit 2 is ignored); Read responses and their gather (responder
+  side).

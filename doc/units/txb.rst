@@ -168,7 +168,14 @@ byte, ``tlast``, ``tuser`` = 1: discard) before anything else is sent. A frame s
 the FIFO is flushed whole. ``tuser`` is set on no other beat.
 
 A frame whose gather had an error (``rd_data err``) is dropped whole: its lines are freed and
-nothing is sent (event 3). Reporting the QP error is left to the QP error stream (not yet built).
+nothing is sent (event 3). A request frame's gather error is reported on the QP error stream
+(``m_qperr_valid``, ``m_qperr_ready``, ``qpn``, status 8) to the completion unit: the QPN (from a
+queue of the accepted commands' QPNs, in frame order) is pushed into a report queue of
+``REQ_FRAMES + 4`` entries, which holds it until taken. A request command is admitted
+(``s_pkt_ready``) only while the accepted commands without a result plus the reports waiting
+leave an entry free (a 2-level add and compare of the two queue levels), so every failed frame
+finds room and no report is lost; reports that the completion unit has not taken hold only
+new request commands. A read-response frame's gather error drops the frame without a report.
 
 Hazards and how they are handled
 --------------------------------
@@ -275,7 +282,6 @@ Before the read-response gather client was split from the request gather (previo
 Not built or known weak
 -----------------------
 
-* A gather error drops the frame but does not yet report the QP (no ``qperr`` stream).
 * The read-response gather client has a 1/16 share of the DMA reorder buffer (1 KB at
   enclosure-100g, 256 bytes at boot-25g), which bounds the read-response bandwidth at high
   memory latency (:doc:`rdrsp`).
