@@ -13,7 +13,7 @@ Write responses are held, never dropped: a doorbell write whose doorbell cannot 
 
 Reserved for later work, and unmapped (SLVERR) until it is built: 0x0000_1000 to 0x0000_1FFF, trace buffer control (QPN and opcode filters, trigger, pre- and post-trigger depth) and trace read-out; 0x0000_2000 to 0x0000_2FFF, debug window for descriptor cells, timer-wheel slots and key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug window for context lines and is built.
 
-Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
+Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_MOD_TICK cfg_irq_mod_tick; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
 Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser 16 bits); CNT_SEL selects an index. Slices: 0 doorbell scheduler, 8 descriptor cache, 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit, 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder second slice (4 bits: refusals by NAK), 104 to 127 unassigned (never pulse). The meaning of each bit is listed in the unit's microarchitecture document.
 
@@ -126,6 +126,9 @@ Map
    * - ``0x00000304``
      - ``IRQ_ENABLE``
      - Interrupt enable
+   * - ``0x00000308``
+     - ``IRQ_MOD_TICK``
+     - Interrupt moderation time base
    * - ``0x00000320 + 0x4 * n``
      - ``IRQ_MOD[8]``
      - Interrupt moderation
@@ -916,10 +919,30 @@ IRQ_ENABLE (0x00000304)
      - 0x0
      - Enable of the irq output per vector.
 
+IRQ_MOD_TICK (0x00000308)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unit of the moderation timers (IRQ_MOD.timer) of every vector: one timer unit is tick core_clk cycles. A vector's timer counts units from its first pending CQE, the first unit ending at the next boundary of the shared time base, so the interrupt comes between (timer - 1) * tick + 1 and timer * tick cycles after that CQE. At 400 MHz, tick 400 makes the unit 1 us and the longest hold 65.5 ms; tick 65535 gives up to 10.7 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``tick``
+     - RW
+     - 0x1
+     - core_clk cycles per moderation timer unit; 0 and 1 mean one cycle.
+
 IRQ_MOD[8] (0x00000320 + 0x4 * n)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of the vector's CQs have been written since it last fired, or timer core_clk cycles after the first such CQE, whichever comes first.
+Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of the vector's CQs have been written since it last fired, or timer units of IRQ_MOD_TICK after the first such CQE, whichever comes first.
 
 .. list-table::
    :header-rows: 1
@@ -939,7 +962,7 @@ Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of 
      - ``timer``
      - RW
      - 0x0
-     - Cycles from the first pending CQE to the interrupt; 0: no timer.
+     - Time from the first pending CQE to the interrupt, in units of IRQ_MOD_TICK; 0: no timer.
 
 AEQ_DATA (0x00000400)
 ~~~~~~~~~~~~~~~~~~~~~

@@ -94,6 +94,7 @@ rtl/rdrsp/omr_rdrsp.v
 rtl/ack/omr_ack_handler.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v
+rtl/cmpl/omr_completion_cq.v
 rtl/cmpl/omr_completion_irq.v
 rtl/cmpl/omr_completion_out.v
 rtl/cmpl/omr_completion_qperr.v

@@ -204,6 +204,7 @@ module omr_top #(
     wire [                15:0] cfg_seg_limit;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
+    wire [                15:0] cfg_irq_mod_tick;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear;
     wire                        cfg_aeq_pop;
@@ -512,9 +513,8 @@ module omr_top #(
     };
 
     // QP error reports to the completion unit, source i at [i*W +: W] (OMR_QPERR_* indices).
-    // The segmenter's and TX frame builder's reports are pulses: each goes through a small
-    // queue (a report finding it full is lost; see the Completion unit document). The
-    // responder and the ACK handling do not report yet.
+    // The segmenter and the TX frame builder hold a report until taken (valid/ready), so none is
+    // lost; each passes a four-entry queue here (back-pressure reaches the source).
     localparam integer NQE = `OMR_QPERR_NUM_SRC;
     localparam integer CQS_W = `OMR_CQS_W;
     wire [      NQE-1:0] qperr_valid;
@@ -566,7 +566,7 @@ module omr_top #(
         .level(txb_qperr_level)
     );
 
-    // Queue levels and ready of the pulse sources' queues are observed by the checkers only
+    // Queue levels are observed by the checkers only (the readies also go to the sources)
     wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_level,
                           txb_qperr_level};
 
@@ -714,6 +714,7 @@ module omr_top #(
         .cfg_seg_limit         (cfg_seg_limit),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick      (cfg_irq_mod_tick),
         .cfg_irq_enable        (cfg_irq_enable),
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_aeq_pop           (cfg_aeq_pop),
@@ -886,6 +887,7 @@ module omr_top #(
         .m_tmr_arm_code      (tmr_arm_code),
         // QP error reports
         .m_qperr_valid       (seg_qperr_valid),
+        .m_qperr_ready       (seg_qperr_fifo_ready),
         .m_qperr_qpn         (seg_qperr_qpn),
         .m_qperr_status      (seg_qperr_status),
         // Configuration and events
@@ -1215,6 +1217,7 @@ module omr_top #(
         .m_axis_tx_tready   (m_axis_tx_tready),
         // QP error reports
         .m_qperr_valid      (txb_qperr_valid),
+        .m_qperr_ready      (txb_qperr_fifo_ready),
         .m_qperr_qpn        (txb_qperr_qpn),
         .m_qperr_status     (txb_qperr_status),
         // Events
@@ -1731,6 +1734,7 @@ module omr_top #(
         // Interrupt moderation and error event queue controls
         .cfg_irq_mod_count (cfg_irq_mod_count),
         .cfg_irq_mod_timer (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick  (cfg_irq_mod_tick),
         .cfg_irq_enable    (cfg_irq_enable),
         .cfg_irq_clear     (cfg_irq_clear),
         .cfg_aeq_pop       (cfg_aeq_pop),

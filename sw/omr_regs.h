@@ -285,6 +285,12 @@ extern "C" {
 #define OMR_REGS__IRQ_ENABLE__ENABLE_bw 8
 #define OMR_REGS__IRQ_ENABLE__ENABLE_reset 0x0
 
+// reg - omr_regs::IRQ_MOD_TICK
+#define OMR_REGS__IRQ_MOD_TICK__TICK_bm 0xffff
+#define OMR_REGS__IRQ_MOD_TICK__TICK_bp 0
+#define OMR_REGS__IRQ_MOD_TICK__TICK_bw 16
+#define OMR_REGS__IRQ_MOD_TICK__TICK_reset 0x1
+
 // reg - omr_regs::irq_mod_t
 #define OMR_REGS__IRQ_MOD_T__COUNT_bm 0xff
 #define OMR_REGS__IRQ_MOD_T__COUNT_bp 0
@@ -468,7 +474,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_224_2ff[0xdc];
     uint32_t IRQ_STATUS;
     uint32_t IRQ_ENABLE;
-    uint8_t RESERVED_308_31f[0x18];
+    uint32_t IRQ_MOD_TICK;
+    uint8_t RESERVED_30c_31f[0x14];
     uint32_t IRQ_MOD[8];
     uint8_t RESERVED_340_3ff[0xc0];
     uint32_t AEQ_DATA;

@@ -326,7 +326,7 @@ bind omr_completion omr_completion_chk #(
     .s_rcqe_wqe_idx  (s_rcqe_wqe_idx),
     .s_rcqe_wait_seq (s_rcqe_wait_seq),
     .scatter_done_seq(scatter_done_seq),
-    .out_push        (s2_valid_reg),
+    .out_push        (s2_valid),
     .out_room        (out_fifo_ready),
     .head_aeq        (head_aeq)
 );

@@ -1,5 +1,5 @@
 // omr_segmenter_chk: bound checker of the WQE parser and segmenter.
-// Handshake rules on every stream, packet command shape (payload within the MTU limit, slices
+// Handshake rules on every stream (the QP error report included), packet command shape (payload within the MTU limit, slices
 // only with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an
 // error is one beat), no overflow of the output FIFOs, and slot ownership of context and WQE
 // responses. Per-packet slice accounting is in omr_seg_engine_chk, the word-6 write ordering in
@@ -66,7 +66,11 @@ module omr_segmenter_chk #(
     input logic             slice_push,
     input logic             slicef_s_ready,
     input logic             w6_push,
-    input logic             w6f_s_ready
+    input logic             w6f_s_ready,
+    input logic             m_qperr_valid,
+    input logic             m_qperr_ready,
+    input logic [QPN_W-1:0] m_qperr_qpn,
+    input logic [      7:0] m_qperr_status
 );
 
     localparam int SLOT_W = $clog2(SLOTS);
@@ -76,6 +80,10 @@ module omr_segmenter_chk #(
     default disable iff (rst);
 
     // Handshakes on the outputs
+    a_qperr_hold :
+    assert property (m_qperr_valid && !m_qperr_ready |=> m_qperr_valid && $stable(
+        {m_qperr_qpn, m_qperr_status}
+    ));
     a_turn_hold :
     assert property (m_turn_valid && !m_turn_ready |=> m_turn_valid && $stable(
         {m_turn_qpn, m_turn_sq_next, m_turn_pkts, m_turn_reason}
@@ -212,5 +220,9 @@ bind omr_segmenter omr_segmenter_chk #(
     .slice_push       (slice_push),
     .slicef_s_ready   (slicef_s_ready),
     .w6_push          (w6_push),
-    .w6f_s_ready      (w6f_s_ready)
+    .w6f_s_ready      (w6f_s_ready),
+    .m_qperr_valid    (m_qperr_valid),
+    .m_qperr_ready    (m_qperr_ready),
+    .m_qperr_qpn      (m_qperr_qpn),
+    .m_qperr_status   (m_qperr_status)
 );

@@ -131,7 +131,7 @@ module omr_ack_handler #(
     localparam CQE_DEPTH = 4;
     localparam CQE_LVL_W = $clog2(CQE_DEPTH + 1);
     localparam [CQE_LVL_W-1:0] CQE_FULL = CQE_DEPTH;
-    localparam CQE_W = `OMR_CQN_W + QPN_W + `OMR_WRID_W + `OMR_MSG_LEN_W + `OMR_WQE_OP_W +
+    localparam CQE_W = 1 + `OMR_CQN_W + QPN_W + `OMR_WRID_W + `OMR_MSG_LEN_W + `OMR_WQE_OP_W +
         `OMR_CQS_W + `OMR_SEG_IDX_W;
 
     // ---------------------------------------------------------------------------------------------
@@ -308,6 +308,7 @@ module omr_ack_handler #(
     wire [    `OMR_CQN_W-1:0] cqe_cqn;
     wire [    `OMR_CQS_W-1:0] cqe_status;
     wire [`OMR_SEG_IDX_W-1:0] cqe_wqe_idx;
+    wire                      cqe_unread;
     wire                      rel_pulse;
     wire                      fin_any;
     wire [        SLOT_W-1:0] fin_idx;
@@ -381,6 +382,7 @@ module omr_ack_handler #(
         .cqe_cqn        (cqe_cqn),
         .cqe_status     (cqe_status),
         .cqe_wqe_idx    (cqe_wqe_idx),
+        .cqe_unread     (cqe_unread),
         .rel_pulse      (rel_pulse),
         .fin_any        (fin_any),
         .fin_idx        (fin_idx),
@@ -487,10 +489,14 @@ module omr_ack_handler #(
     // ---------------------------------------------------------------------------------------------
     // Send CQE queue; never full at a push (the data-ready rule above)
     // ---------------------------------------------------------------------------------------------
-    wire                     cqe_fifo_ready;
-    wire [        CQE_W-1:0] cqe_out;
-    wire [`OMR_WQE_OP_W-1:0] out_wqe_op;
-    reg  [              7:0] out_cqe_op;
+    wire                      cqe_fifo_ready;
+    wire [         CQE_W-1:0] cqe_out;
+    wire [ `OMR_WQE_OP_W-1:0] out_wqe_op;
+    reg  [               7:0] out_cqe_op;
+    wire                      out_unread;
+    // A CQE for WQEs that could not be read carries no wr_id, length or opcode of the beat
+    wire [   `OMR_WRID_W-1:0] cqe_wr_id = cqe_unread ? {`OMR_WRID_W{1'b0}} : p_wr_id;
+    wire [`OMR_MSG_LEN_W-1:0] cqe_len = cqe_unread ? {`OMR_MSG_LEN_W{1'b0}} : p_len;
 
     omr_fifo_sync #(
         .WIDTH(CQE_W),
@@ -500,15 +506,15 @@ module omr_ack_handler #(
         .rst    (rst),
         .s_valid(cqe_valid),
         .s_ready(cqe_fifo_ready),
-        .s_data ({cqe_cqn, cqe_qpn, p_wr_id, p_len, p_op, cqe_status, cqe_wqe_idx}),
+        .s_data ({cqe_unread, cqe_cqn, cqe_qpn, cqe_wr_id, cqe_len, p_op, cqe_status, cqe_wqe_idx}),
         .m_valid(m_scqe_valid),
         .m_ready(m_scqe_ready),
         .m_data (cqe_out),
         .level  (cqe_level)
     );
 
-    assign {m_scqe_cqn, m_scqe_qpn, m_scqe_wr_id, m_scqe_byte_len, out_wqe_op, m_scqe_status,
-            m_scqe_wqe_idx} = cqe_out;
+    assign {out_unread, m_scqe_cqn, m_scqe_qpn, m_scqe_wr_id, m_scqe_byte_len, out_wqe_op,
+            m_scqe_status, m_scqe_wqe_idx} = cqe_out;
 
     always @* begin
         case (out_wqe_op)
@@ -516,11 +522,14 @@ module omr_ack_handler #(
             `OMR_WQE_OP_READ:                       out_cqe_op = `OMR_CQE_OP_READ;
             default:                                out_cqe_op = `OMR_CQE_OP_WRITE;
         endcase
+        if (out_unread) begin
+            out_cqe_op = `OMR_CQE_OP_UNREAD;
+        end
     end
 
     assign m_scqe_op       = out_cqe_op;
     assign m_scqe_imm      = {`OMR_IMM_W{1'b0}};
-    assign m_scqe_flags    = 8'd0;
+    assign m_scqe_flags    = {7'd0, out_unread} << `OMR_CQE_FLAG_UNREAD;
     assign m_scqe_wait_seq = 16'd0;
 
     // ---------------------------------------------------------------------------------------------

@@ -6,8 +6,9 @@
 // from omr_ack_wqe_parse): at a control segment (segment index pos equal to sq_done) a WQE is
 // released when una_wqe_psn + span is at or before ubx (sq_done += nseg, una_wqe_psn += span,
 // msn_done += 1, a CQE request if signaled), else the walk stops; a flush job releases every WQE
-// up to sq_pi with error CQEs. Picks, lowest slot first: context read, walk (into the re-read
-// request stage), write-back (the chosen job's fields go to omr_ack_decide), drop report.
+// up to sq_pi with error CQEs (after a re-read error, one CQE for the rest: cqe_unread). Picks,
+// lowest slot first: context read, walk (into the re-read request stage), write-back (the chosen
+// job's fields go to omr_ack_decide), drop report.
 // Latency: event to context read pick 1 cycle; response to walk pick 2 cycles; beat to CQE
 // request valid (cqe_valid, combinational) in the cycle the parsed beat is presented.
 // Handshakes: ev/fl valid/ready (ready combinational from valid); rq valid/ready; the context
@@ -76,6 +77,7 @@ module omr_ack_jobs #(
     output wire [           `OMR_CQN_W-1:0] cqe_cqn,
     output wire [           `OMR_CQS_W-1:0] cqe_status,
     output wire [       `OMR_SEG_IDX_W-1:0] cqe_wqe_idx,
+    output wire                             cqe_unread,
     output wire                             rel_pulse,
     // Write-back pick and the chosen job's fields; fin_done: loaded or skipped, slot freed
     output wire                             fin_any,
@@ -528,16 +530,20 @@ module omr_ack_jobs #(
     wire ps_cover = ps_flush ? !ps_flush_end : !ps_rem_diff[PSN_W];
     wire ps_rel = ps_at_ctl && ps_cover;
     wire ps_stop = (ps_at_ctl && !ps_cover) || (p_valid && p_err);
+    // A flush whose re-read fails completes every WQE left up to sq_pi with one error CQE that
+    // names sq_pi (the WQEs cannot be read, so neither their count nor their wr_id is known)
+    wire ps_unread = p_valid && ps_in_read && p_err && ps_flush && !ps_halt && !ps_flush_end;
     // Fields advanced by a release: sq_done, una_wqe_psn (word 9), msn_done (word 15)
     wire [SQ_W-1:0] ps_sqd_new = ps_sqd + {{(SQ_W - 3) {1'b0}}, p_nseg};
     wire [PSN_W-1:0] ps_msn_new = ps_msn + 1'b1;
 
-    assign cqe_valid = ps_rel && (ps_flush || p_signaled);
+    assign cqe_valid = (ps_rel && (ps_flush || p_signaled)) || ps_unread;
     assign cqe_qpn = ps_qpn;
     assign cqe_cqn = ps_scq;
     assign cqe_status = !ps_flush ? `OMR_CQS_SUCCESS :
         (fl_first_reg[p_slot] ? ps_fl_status : `OMR_CQS_WR_FLUSH_ERR);
-    assign cqe_wqe_idx = ps_sqd;
+    assign cqe_wqe_idx = ps_unread ? ps_sqpi : ps_sqd;
+    assign cqe_unread = ps_unread;
     assign rel_pulse = ps_rel;
 
     // ---------------------------------------------------------------------------------------------
@@ -640,7 +646,7 @@ module omr_ack_jobs #(
                     if (ps_j && p_err) begin
                         flag_reg[6*j+F_DMAERR] <= 1'b1;
                     end
-                    if (ps_j && ps_rel && ps_flush) begin
+                    if (ps_j && (ps_rel || ps_unread) && ps_flush) begin
                         fl_first_reg[j] <= 1'b0;
                     end
                 end
@@ -682,6 +688,10 @@ module omr_ack_jobs #(
                     w9_reg[64*j+:64]          <= ctx_rsp_data[64*`OMR_CTXW_ACK+:64];
                     w15_reg[64*j+:64]         <= ctx_rsp_data[64*`OMR_CTXW_COUNTS+:64];
                     rel_reg[j]                <= 1'b0;
+                end else if (ps_j && ps_unread) begin
+                    // msn_done is not advanced: the count of the unread WQEs is not known
+                    w9_reg[64*j+W9_SQD+:SQ_W] <= ps_sqpi;
+                    rel_reg[j]                <= 1'b1;
                 end else if (ps_j && ps_rel) begin
                     w9_reg[64*j+W9_SQD+:SQ_W] <= ps_sqd_new;
                     if (!ps_flush) begin

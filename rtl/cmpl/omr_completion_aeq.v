@@ -1,9 +1,9 @@
 // omr_completion_aeq: asynchronous error event queue and CQ error status of the completion unit.
 // Events {code[7:0], id[23:0]} come from three sources: a (the CQ context pipeline) is taken at
 // once, b (write responses) waits in a one-entry register for the next free cycle, c (the QP
-// error path, a valid/ready stream; id = {cause[7:0], qpn[15:0]}) is taken when neither a nor b
-// pushes. With cfg_aeq_en 0 events go to an on-chip DEPTH-entry queue: firmware reads the head
-// (sts_aeq_valid, sts_aeq_data) and removes it with cfg_aeq_pop.
+// error path, a valid/ready stream with its code; id = {cause[7:0], qpn[15:0]}) is taken when
+// neither a nor b pushes. With cfg_aeq_en 0 events go to an on-chip DEPTH-entry queue: firmware
+// reads the head (sts_aeq_valid, sts_aeq_data) and removes it with cfg_aeq_pop.
 // With cfg_aeq_en 1 events go to a ring of 2^cfg_aeq_log_size 32-byte entries in DRAM at
 // cfg_aeq_base (aligned to the ring size, so the entry address is the base ORed with the slot):
 // each event takes the slot of the producer index sts_aeq_pi (owner bit 1 on the first pass of
@@ -35,6 +35,7 @@ module omr_completion_aeq #(
     output wire                     s_qp_ready,
     input  wire [             15:0] s_qp_qpn,
     input  wire [   `OMR_CQS_W-1:0] s_qp_cause,
+    input  wire [              7:0] s_qp_code,
     // CQ error status inputs
     input  wire [              2:0] err_set,
     input  wire [   `OMR_CQN_W-1:0] err_cqn,
@@ -72,8 +73,6 @@ module omr_completion_aeq #(
     localparam EV_W = 32;
     localparam IDX_W = `OMR_CQ_IDX_W;
     localparam BASE_W = `OMR_ADDR_W - 5;
-    // Event codes
-    localparam [7:0] CODE_QP_ERR = `OMR_AEQ_QP_ERR;
 
     generate
         if ((DEPTH < 2) || (DEPTH > 63)) begin : g_bad_depth
@@ -92,7 +91,7 @@ module omr_completion_aeq #(
     wire push_b = !a_valid && b_pend_reg;
     wire push_qp = !a_valid && !b_pend_reg && s_qp_valid;
     wire [EV_W-1:0] push_data = a_valid ? a_data :
-        (b_pend_reg ? b_data_reg : {CODE_QP_ERR, s_qp_cause, s_qp_qpn});
+        (b_pend_reg ? b_data_reg : {s_qp_code, s_qp_cause, s_qp_qpn});
     // A QP error waits for a free destination; a CQ event finding none is lost
     wire push_lost = (a_valid || b_pend_reg) && !dst_ready;
     wire b_lost = b_valid && b_pend_reg && !push_b;

@@ -2,8 +2,10 @@
 // unit, one per vector.
 // A CQE whose write response has arrived (done_valid, done_vector) counts towards its vector.
 // Vector v fires when cfg_irq_mod_count (0 means 1) CQEs are pending, or cfg_irq_mod_timer
-// (0: no timer) cycles after its first pending CQE; firing sets the status bit and clears the
-// pending count and the timer. A CQE arriving in the firing cycle is part of that interrupt.
+// (0: no timer) units of the shared time base after its first pending CQE (one unit every
+// cfg_irq_mod_tick cycles, 0 and 1 meaning every cycle; the first unit ends at the next time base
+// boundary); firing sets the status bit and clears the pending count and the timer. A CQE
+// arriving in the firing cycle is part of that interrupt.
 // Status bits are cleared by cfg_irq_clear pulses (write 1 to clear); a fire in the same cycle
 // wins. irq[v] = status[v] && cfg_irq_enable[v], registered.
 // Latency: done_valid to irq 2 cycles when the count threshold is 1.
@@ -20,6 +22,7 @@ module omr_completion_irq (
     // Configuration
     input  wire [ `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     input  wire [`OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
+    input  wire [               15:0] cfg_irq_mod_tick,
     input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_enable,
     input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_clear,
     // Status, interrupt outputs, event
@@ -31,6 +34,21 @@ module omr_completion_irq (
     localparam NIRQ = `OMR_NUM_IRQ;
 
     wire [NIRQ-1:0] fire;
+
+    // Time base: tick_reg pulses once every cfg_irq_mod_tick cycles (registered)
+    reg [15:0] base_cnt_reg;
+    reg tick_reg;
+    wire base_wrap = (cfg_irq_mod_tick <= 16'd1) || (base_cnt_reg >= cfg_irq_mod_tick - 16'd1);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            base_cnt_reg <= 16'd0;
+            tick_reg     <= 1'b0;
+        end else begin
+            base_cnt_reg <= base_wrap ? 16'd0 : base_cnt_reg + 16'd1;
+            tick_reg     <= base_wrap;
+        end
+    end
 
     genvar v;
     generate
@@ -60,7 +78,7 @@ module omr_completion_irq (
                 if (fire[v]) begin
                     count_next = 8'd0;
                     timer_next = 16'd0;
-                end else if (pending && (timer_reg != 16'hFFFF)) begin
+                end else if (pending && tick_reg && (timer_reg != 16'hFFFF)) begin
                     timer_next = timer_reg + 16'd1;
                 end
             end

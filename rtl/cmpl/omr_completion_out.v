@@ -38,6 +38,7 @@ module omr_completion_out #(
     output wire                       s_qpevt_ready,
     input  wire [               15:0] s_qpevt_qpn,
     input  wire [     `OMR_CQS_W-1:0] s_qpevt_cause,
+    input  wire [                7:0] s_qpevt_code,
     // DMA completion write client
     output wire                       m_wr_req_valid,
     input  wire                       m_wr_req_ready,
@@ -55,6 +56,7 @@ module omr_completion_out #(
     // Configuration
     input  wire [ `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     input  wire [`OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
+    input  wire [               15:0] cfg_irq_mod_tick,
     input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_enable,
     input  wire [   `OMR_NUM_IRQ-1:0] cfg_irq_clear,
     input  wire                       cfg_aeq_pop,
@@ -175,6 +177,7 @@ module omr_completion_out #(
         .done_vector      (done_vector),
         .cfg_irq_mod_count(cfg_irq_mod_count),
         .cfg_irq_mod_timer(cfg_irq_mod_timer),
+        .cfg_irq_mod_tick (cfg_irq_mod_tick),
         .cfg_irq_enable   (cfg_irq_enable),
         .cfg_irq_clear    (cfg_irq_clear),
         .sts_irq_status   (sts_irq_status),
@@ -199,6 +202,7 @@ module omr_completion_out #(
         .s_qp_ready        (s_qpevt_ready),
         .s_qp_qpn          (s_qpevt_qpn),
         .s_qp_cause        (s_qpevt_cause),
+        .s_qp_code         (s_qpevt_code),
         .err_set           (err_set),
         .err_cqn           (err_cqn),
         .cfg_aeq_en        (cfg_aeq_en),

@@ -5,7 +5,9 @@
 // state field, so a concurrent firmware write of the word is never lost), then queues one
 // asynchronous event (code QP error, the QPN, the cause) and one flush (QPN, cause) to the
 // requester ACK handling. Later reports of a QP with an open episode are absorbed, except a
-// WR_FLUSH report (work posted to an errored QP), which queues a flush with that status only.
+// WR_FLUSH report (work posted to an errored QP), which queues a flush with that status only,
+// and a context cache report (context line lost), which queues one event only. An event opened
+// or added by a context cache report has the code QP context lost (no CQE follows), else QP error.
 // Episodes are held in an EPI_ENTRIES table (flops, oldest replaced); one closes when its QP is
 // configured again (s_qpcfg) or its entry is replaced: a report after that opens a new episode
 // (a repeated state write, event and flush; the flush completes from the QP's send position, so
@@ -50,6 +52,7 @@ module omr_completion_qperr #(
     input  wire                          m_evt_ready,
     output wire [                  15:0] m_evt_qpn,
     output wire [        `OMR_CQS_W-1:0] m_evt_cause,
+    output wire [                   7:0] m_evt_code,
     // Flush requests to the requester ACK handling
     output wire                          m_flush_valid,
     input  wire                          m_flush_ready,
@@ -67,6 +70,10 @@ module omr_completion_qperr #(
     localparam integer LAST_EPI = EPI_ENTRIES - 1;
     localparam [EPI_W-1:0] EPI_LAST = LAST_EPI[EPI_W-1:0];
     localparam [`OMR_CTX_TAG_W-1:0] WR_TAG = 0;
+    localparam integer SRC_CTX_I = `OMR_QPERR_CTX;
+    localparam [SRC_W-1:0] SRC_CTX = SRC_CTX_I[SRC_W-1:0];
+    localparam [7:0] CODE_QP_ERR = `OMR_AEQ_QP_ERR;
+    localparam [7:0] CODE_CTX_LOST = `OMR_AEQ_QP_CTX_LOST;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -92,6 +99,7 @@ module omr_completion_qperr #(
     reg                e1_valid_reg;
     reg  [  QPN_W-1:0] e1_qpn_reg;
     reg  [  STS_W-1:0] e1_status_reg;
+    reg                e1_lost_reg;  // the report is the context cache's: the line is lost
     wire               e1_move;
     wire [NUM_SRC-1:0] grant;
     wire               grant_valid;
@@ -125,6 +133,7 @@ module omr_completion_qperr #(
         if (take) begin
             e1_qpn_reg    <= s_qperr_qpn[grant_idx*QPN_W+:QPN_W];
             e1_status_reg <= s_qperr_status[grant_idx*STS_W+:STS_W];
+            e1_lost_reg   <= (grant_idx == SRC_CTX);
         end
     end
 
@@ -140,6 +149,8 @@ module omr_completion_qperr #(
     reg                       e2_valid_reg;
     reg                       e2_open_reg;
     reg                       e2_flush_reg;
+    reg                       e2_evt_reg;
+    reg                       e2_lost_reg;
     reg     [      QPN_W-1:0] e2_qpn_reg;
     reg     [      STS_W-1:0] e2_status_reg;
     wire                      e2_pop;
@@ -157,6 +168,8 @@ module omr_completion_qperr #(
     wire e1_in_episode = (|epi_hit) || e1_fwd;
     wire e1_open = !e1_in_episode;
     wire e1_flush = e1_open || (e1_status_reg == STS_FLUSH);
+    wire e1_evt = e1_open || e1_lost_reg;
+    wire e1_keep = e1_flush || e1_evt;
 
     assign e1_move = !e2_valid_reg || e2_pop;
 
@@ -198,7 +211,7 @@ module omr_completion_qperr #(
     wire flush_s_ready;
     wire ctx_take = m_ctx_req_valid && m_ctx_req_ready;
     wire ctx_finished = !e2_open_reg || ctx_done_reg || ctx_take;
-    wire evt_room = !e2_open_reg || evt_s_ready;
+    wire evt_room = !e2_evt_reg || evt_s_ready;
     wire flush_room = !e2_flush_reg || flush_s_ready;
 
     assign e2_pop = e2_valid_reg && ctx_finished && evt_room && flush_room;
@@ -209,7 +222,7 @@ module omr_completion_qperr #(
             ctx_done_reg <= 1'b0;
         end else begin
             if (e1_move) begin
-                e2_valid_reg <= e1_valid_reg && e1_flush;
+                e2_valid_reg <= e1_valid_reg && e1_keep;
             end
             if (e2_pop) begin
                 ctx_done_reg <= 1'b0;
@@ -223,12 +236,14 @@ module omr_completion_qperr #(
         if (e1_move && e1_valid_reg) begin
             e2_open_reg   <= e1_open;
             e2_flush_reg  <= e1_flush;
+            e2_evt_reg    <= e1_evt;
+            e2_lost_reg   <= e1_lost_reg;
             e2_qpn_reg    <= e1_qpn_reg;
             e2_status_reg <= e1_status_reg;
         end
     end
 
-    assign evt_absorbed = e1_move && e1_valid_reg && !e1_flush;
+    assign evt_absorbed = e1_move && e1_valid_reg && !e1_keep;
 
     // Word 0 with the error state in the state field: ORed into the field, it gives the error
     // state from reset, init and ready-to-send
@@ -249,6 +264,7 @@ module omr_completion_qperr #(
     reg             evt_valid_reg;
     reg [QPN_W-1:0] evt_qpn_reg;
     reg [STS_W-1:0] evt_cause_reg;
+    reg             evt_lost_reg;
 
     assign evt_s_ready = !evt_valid_reg || m_evt_ready;
 
@@ -256,20 +272,22 @@ module omr_completion_qperr #(
         if (rst) begin
             evt_valid_reg <= 1'b0;
         end else if (evt_s_ready) begin
-            evt_valid_reg <= e2_pop && e2_open_reg;
+            evt_valid_reg <= e2_pop && e2_evt_reg;
         end
     end
 
     always @(posedge clk) begin
-        if (e2_pop && e2_open_reg && evt_s_ready) begin
+        if (e2_pop && e2_evt_reg && evt_s_ready) begin
             evt_qpn_reg   <= e2_qpn_reg;
             evt_cause_reg <= e2_status_reg;
+            evt_lost_reg  <= e2_lost_reg;
         end
     end
 
     assign m_evt_valid = evt_valid_reg;
     assign m_evt_qpn   = {{(16 - QPN_W) {1'b0}}, evt_qpn_reg};
     assign m_evt_cause = evt_cause_reg;
+    assign m_evt_code  = evt_lost_reg ? CODE_CTX_LOST : CODE_QP_ERR;
 
     wire [                 FL_W-1:0] flush_m_data;
     wire [$clog2(FLUSH_DEPTH+1)-1:0] flush_level;

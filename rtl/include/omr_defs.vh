@@ -186,6 +186,7 @@
 `define OMR_CQE_OWNER_LSB 248      // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_CQE_FLAG_IMM 0
 `define OMR_CQE_FLAG_RECV 1
+`define OMR_CQE_FLAG_UNREAD 2      // error CQE for WQEs not read: completes every WQE before wqe_idx
 // CQE opcodes
 `define OMR_CQE_OP_WRITE 8'd0
 `define OMR_CQE_OP_SEND 8'd2
@@ -193,6 +194,7 @@
 `define OMR_CQE_OP_RECV 8'd8
 `define OMR_CQE_OP_RECV_IMM 8'd9
 `define OMR_CQE_OP_RECV_WRITE_IMM 8'd10
+`define OMR_CQE_OP_UNREAD 8'hFF    // opcode of a CQE with OMR_CQE_FLAG_UNREAD (WQE not read)
 // CQE status codes
 `define OMR_CQS_W 8
 `define OMR_CQS_SUCCESS 8'd0
@@ -396,6 +398,7 @@
 `define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}; QP error: id = {cause, qpn[15:0]}
 `define OMR_AEQE_OWNER_LSB 248 // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_AEQ_QP_ERR 8'd4    // event code: QP moved to the error state (id = QPN)
+`define OMR_AEQ_QP_CTX_LOST 8'd5 // event code: as 4, the QP context cannot be read: no CQE follows
 
 // ---------------------------------------------------------------------------------------------
 // RX drop reasons (4 bits; one event counter each)

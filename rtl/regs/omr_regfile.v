@@ -111,6 +111,7 @@ module omr_regfile #(
     output wire [                15:0] cfg_seg_limit,
     output wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     output wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
+    output wire [                15:0] cfg_irq_mod_tick,
     // Configuration of the completion unit's interrupt, event queue and error status
     output wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable,
     output wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear,
@@ -188,7 +189,7 @@ module omr_regfile #(
                 12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h028,
                 12'h02C, 12'h030, 12'h034, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054,
                 12'h058, 12'h05C, 12'h060, 12'h064, 12'h300, 12'h304, 12'h400, 12'h404, 12'h408,
-                12'h410, 12'h414:
+                12'h410, 12'h414, 12'h308:
                 bank_hit = 1'b1;
                 default: bank_hit = (off[11:5] == 7'h19);  // IRQ_MOD, 0x320 to 0x33C
             endcase
@@ -414,6 +415,7 @@ module omr_regfile #(
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick      (cfg_irq_mod_tick),
         .cfg_aeq_pop           (cfg_aeq_pop),
         .cfg_aeq_clear_lost    (cfg_aeq_clear_lost)
     );

@@ -60,6 +60,7 @@ module omr_regfile_bank #(
     output wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear,
     output wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     output wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
+    output wire [                15:0] cfg_irq_mod_tick,
     output wire                        cfg_aeq_pop,
     output wire                        cfg_aeq_clear_lost
 );
@@ -88,6 +89,7 @@ module omr_regfile_bank #(
     localparam [11:0] A_SEND_WINDOW = 12'h064;
     localparam [11:0] A_IRQ_STATUS = 12'h300;
     localparam [11:0] A_IRQ_ENABLE = 12'h304;
+    localparam [11:0] A_IRQ_MOD_TICK = 12'h308;
     localparam [11:0] A_IRQ_MOD = 12'h320;  // eight registers, stride 4
     localparam [11:0] A_AEQ_DATA = 12'h400;
     localparam [11:0] A_AEQ_STATUS = 12'h404;
@@ -106,6 +108,7 @@ module omr_regfile_bank #(
     localparam [15:0] PSN_WINDOW_RESET = 16'd256;
     localparam [15:0] SEG_LIMIT_RESET = 16'd128;
     localparam [7:0] IRQ_COUNT_RESET = 8'd1;
+    localparam [15:0] IRQ_TICK_RESET = 16'd1;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -142,6 +145,7 @@ module omr_regfile_bank #(
     wire        we_irq_status = wr_en && (wr_addr == A_IRQ_STATUS);
     wire        we_irq_enable = wr_en && (wr_addr == A_IRQ_ENABLE);
     wire        we_irq_mod = wr_en && (wr_addr[11:5] == A_IRQ_MOD[11:5]);
+    wire        we_irq_tick = wr_en && (wr_addr == A_IRQ_MOD_TICK);
     wire        we_aeq_ctrl = wr_en && (wr_addr == A_AEQ_CTRL);
 
     // ---------------------------------------------------------------------------------------------
@@ -274,6 +278,8 @@ module omr_regfile_bank #(
     reg [ NIRQ*8-1:0] irq_count_next;
     reg [NIRQ*16-1:0] irq_timer_reg;
     reg [NIRQ*16-1:0] irq_timer_next;
+    reg [       15:0] irq_tick_reg;
+    reg [       15:0] irq_tick_next;
     reg [   NIRQ-1:0] irq_clear_reg;
     reg [   NIRQ-1:0] irq_clear_next;
     reg               aeq_pop_reg;
@@ -287,6 +293,10 @@ module omr_regfile_bank #(
         irq_enable_next = irq_enable_reg;
         irq_count_next  = irq_count_reg;
         irq_timer_next  = irq_timer_reg;
+        irq_tick_next   = irq_tick_reg;
+        if (we_irq_tick) begin
+            irq_tick_next = (irq_tick_reg & ~wr_be[15:0]) | (wr_data[15:0] & wr_be[15:0]);
+        end
         if (we_irq_enable) begin
             irq_enable_next = (irq_enable_reg & ~wr_be[NIRQ-1:0]) |
                 (wr_data[NIRQ-1:0] & wr_be[NIRQ-1:0]);
@@ -331,6 +341,7 @@ module omr_regfile_bank #(
             irq_enable_reg     <= {NIRQ{1'b0}};
             irq_count_reg      <= {NIRQ{IRQ_COUNT_RESET}};
             irq_timer_reg      <= {NIRQ * 16{1'b0}};
+            irq_tick_reg       <= IRQ_TICK_RESET;
             irq_clear_reg      <= {NIRQ{1'b0}};
             aeq_pop_reg        <= 1'b0;
             aeq_clear_lost_reg <= 1'b0;
@@ -354,6 +365,7 @@ module omr_regfile_bank #(
             irq_enable_reg     <= irq_enable_next;
             irq_count_reg      <= irq_count_next;
             irq_timer_reg      <= irq_timer_next;
+            irq_tick_reg       <= irq_tick_next;
             irq_clear_reg      <= irq_clear_next;
             aeq_pop_reg        <= aeq_pop_next;
             aeq_clear_lost_reg <= aeq_clear_lost_next;
@@ -395,6 +407,7 @@ module omr_regfile_bank #(
             A_SEND_WINDOW: rd_data_next = {seg_limit_reg, psn_window_reg};
             A_IRQ_STATUS: rd_data_next = {24'd0, sts_irq_status};
             A_IRQ_ENABLE: rd_data_next = {24'd0, irq_enable_reg};
+            A_IRQ_MOD_TICK: rd_data_next = {16'd0, irq_tick_reg};
             A_AEQ_DATA: rd_data_next = sts_aeq_valid ? sts_aeq_data : 32'd0;
             A_AEQ_STATUS: rd_data_next = {23'd0, sts_aeq_lost, 2'd0, sts_aeq_count};
             A_RX_DROP_LAST: rd_data_next = {sts_last_drop_qpn, 4'd0, sts_last_drop_reason};
@@ -441,6 +454,7 @@ module omr_regfile_bank #(
     assign cfg_irq_clear          = irq_clear_reg;
     assign cfg_irq_mod_count      = irq_count_reg;
     assign cfg_irq_mod_timer      = irq_timer_reg;
+    assign cfg_irq_mod_tick       = irq_tick_reg;
     assign cfg_aeq_pop            = aeq_pop_reg;
     assign cfg_aeq_clear_lost     = aeq_clear_lost_reg;
 

@@ -43,8 +43,8 @@ SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pu
 DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL
 cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer;
 SEND_WINDOW cfg_psn_window and cfg_seg_limit;
-IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE
-cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
+IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_MOD_TICK
+cfg_irq_mod_tick; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
 CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
 Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser
@@ -496,16 +496,29 @@ response has arrived, so the CQE is in memory before the interrupt.";
         } enable[7:0] = 0;
     } IRQ_ENABLE @ 0x304;
 
+    reg {
+        name = "Interrupt moderation time base";
+        desc = "Unit of the moderation timers (IRQ_MOD.timer) of every vector: one timer unit is
+tick core_clk cycles. A vector's timer counts units from its first pending CQE, the first unit
+ending at the next boundary of the shared time base, so the interrupt comes between
+(timer - 1) * tick + 1 and timer * tick cycles after that CQE. At 400 MHz, tick 400 makes the
+unit 1 us and the longest hold 65.5 ms; tick 65535 gives up to 10.7 s.";
+        field {
+            desc = "core_clk cycles per moderation timer unit; 0 and 1 mean one cycle.";
+        } tick[15:0] = 1;
+    } IRQ_MOD_TICK @ 0x308;
+
     reg irq_mod_t {
         name = "Interrupt moderation";
         desc = "Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of
-the vector's CQs have been written since it last fired, or timer core_clk cycles after the
-first such CQE, whichever comes first.";
+the vector's CQs have been written since it last fired, or timer units of IRQ_MOD_TICK after
+the first such CQE, whichever comes first.";
         field {
             desc = "CQEs per interrupt; 0 means 1.";
         } count[7:0] = 1;
         field {
-            desc = "Cycles from the first pending CQE to the interrupt; 0: no timer.";
+            desc = "Time from the first pending CQE to the interrupt, in units of IRQ_MOD_TICK;
+0: no timer.";
         } timer[31:16] = 0;
     };
     irq_mod_t IRQ_MOD[8] @ 0x320 += 4;

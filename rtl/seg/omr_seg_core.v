@@ -41,6 +41,7 @@ module omr_seg_core #(
     output wire                          ld_ok,
     output wire                          ld_retry,
     output wire                          ld_stop,
+    output wire                          ld_len_err,
     // Engine: slots ready (WQE loaded, tokens refilled), slot served and its turn values
     input  wire [             SLOTS-1:0] eng_req,
     output wire [             SLOTS-1:0] eng_clr,
@@ -125,6 +126,7 @@ module omr_seg_core #(
     wire              ld_hit;
     wire              ld_err;
     wire              ld_rsp_err;
+    wire              ld_len_bad;
     wire [      31:0] ld_sge_off;
     wire [       4:0] ld_sge_idx;
     wire [      31:0] ldv_msg_off;
@@ -173,6 +175,7 @@ module omr_seg_core #(
         .done_hit       (ld_hit),
         .done_err       (ld_err),
         .done_rsp_err   (ld_rsp_err),
+        .done_len_err   (ld_len_bad),
         .done_sge_off   (ld_sge_off),
         .done_sge_idx   (ld_sge_idx),
         .es_slot        (eng_slot),
@@ -196,9 +199,11 @@ module omr_seg_core #(
 
     // A WQE is served when it hit and is valid; a miss retries the turn; a refill error or an
     // invalid WQE stops the QP
-    assign ld_ok    = ld_done && ld_hit && !ld_err;
-    assign ld_retry = ld_done && !ld_hit && !ld_rsp_err;
-    assign ld_stop  = ld_done && (ld_rsp_err || (ld_hit && ld_err));
+    assign ld_ok      = ld_done && ld_hit && !ld_err;
+    assign ld_retry   = ld_done && !ld_hit && !ld_rsp_err;
+    assign ld_stop    = ld_done && (ld_rsp_err || (ld_hit && ld_err));
+    // the stop is a local length error (not a refill error or another failed check)
+    assign ld_len_err = !ld_rsp_err && ld_len_bad;
 
     omr_ram_1r1w #(
         .WIDTH(80),

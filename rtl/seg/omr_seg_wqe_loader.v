@@ -49,6 +49,7 @@ module omr_seg_wqe_loader #(
     output wire                      done_hit,
     output wire                      done_err,
     output wire                      done_rsp_err,
+    output wire                      done_len_err,
     output wire [              31:0] done_sge_off,
     output wire [               4:0] done_sge_idx,
     // Per-slot WQE fields, walk start and first-packet plan inputs, read at es_slot
@@ -266,6 +267,7 @@ module omr_seg_wqe_loader #(
     reg d2_hit_reg;
     reg d2_err_reg;
     reg d2_rsp_err_reg;
+    reg d2_len_err_reg;
     reg [ADDR_W-1:0] d2_addr_reg;
     reg [31:0] d2_avail_reg;
     reg [31:0] d2_off_reg;
@@ -309,6 +311,8 @@ module omr_seg_wqe_loader #(
             d2_hit_reg <= d1_hit_reg;
             d2_err_reg <= d1_hit_reg && !(d1_shape_ok_reg && d1_len_ok);
             d2_rsp_err_reg <= d1_rsp_err_reg;
+            // a well-formed WQE whose SGE sum is short of its length: local length error
+            d2_len_err_reg <= d1_hit_reg && d1_shape_ok_reg && !d1_len_ok;
             d2_addr_reg <= d1_found_reg ? (rs_addr_reg + {{(ADDR_W - 32) {1'b0}}, rs_off_reg}) :
                 {ADDR_W{1'b0}};
             d2_avail_reg <= d1_found_reg ? (rs_len_reg - rs_off_reg) : 32'd0;
@@ -363,6 +367,7 @@ module omr_seg_wqe_loader #(
     assign done_hit      = d2_hit_reg;
     assign done_err      = d2_err_reg;
     assign done_rsp_err  = d2_rsp_err_reg;
+    assign done_len_err  = d2_len_err_reg;
     assign done_sge_off  = d2_off_reg;
     assign done_sge_idx  = d2_idx_reg;
     assign es_sge_addr   = pl_sge_addr[es_slot];

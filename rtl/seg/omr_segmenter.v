@@ -15,7 +15,8 @@
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
 // Handshakes: valid/ready on every stream; s_ctx_rsp_ready is always high. A packet command
 // that requests an ACK is released on m_pkt after the write of context word 6 it leaves has
-// been accepted by the context cache.
+// been accepted by the context cache. A QP error report (m_qperr, valid/ready) is kept per slot
+// until taken, and the slot's turn does not end before, so no report is lost.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -105,8 +106,10 @@ module omr_segmenter #(
     input  wire                          m_tmr_arm_ready,
     output wire [             QPN_W-1:0] m_tmr_arm_qpn,
     output wire [                   4:0] m_tmr_arm_code,
-    // QP error report (a pulse, no ready): the WQE load failed and the QP's turn stopped
+    // QP error report: the WQE load failed and the QP's turn stopped (status 1 local length
+    // error, 8 refill error or another failed check)
     output wire                          m_qperr_valid,
+    input  wire                          m_qperr_ready,
     output wire [             QPN_W-1:0] m_qperr_qpn,
     output wire [        `OMR_CQS_W-1:0] m_qperr_status,
     // Configuration
@@ -159,6 +162,8 @@ module omr_segmenter #(
     reg  [ SLOTS-1:0] retire_reg;  // turn over: write-back and turn done to do
     reg  [ SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
     reg  [ SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
+    reg  [ SLOTS-1:0] qerr_pend_reg;  // QP error report not yet in the output register
+    reg  [ SLOTS-1:0] qerr_len_reg;  // the pending report is a local length error
 
     // Turn: QP and the producer index handed out
     reg  [ QPN_W-1:0] sl_qpn                                                            [0:SLOTS-1];
@@ -379,6 +384,7 @@ module omr_segmenter #(
     wire               ld_ok;
     wire               ld_retry;
     wire               ld_stop;
+    wire               ld_len_err;
     wire [  SLOTS-1:0] eng_clr;
     wire               pkt_push;
     wire               pktf_s_ready;
@@ -420,6 +426,7 @@ module omr_segmenter #(
         .ld_ok               (ld_ok),
         .ld_retry            (ld_retry),
         .ld_stop             (ld_stop),
+        .ld_len_err          (ld_len_err),
         .eng_req             (loaded_reg & tok_done_reg),
         .eng_clr             (eng_clr),
         .eng_slot            (es),
@@ -514,7 +521,7 @@ module omr_segmenter #(
         .m_w6_ready     (w6_ready),
         .m_w6_data      (w6_out),
         .w6_done        (w6_done),
-        .turn_req       (turn_rdy_reg),
+        .turn_req       (turn_rdy_reg & ~qerr_pend_reg),
         .tn_idx         (tn_idx),
         .tn_clr         (tn_clr),
         .v_qpn          (sl_qpn[tn_idx]),
@@ -589,12 +596,58 @@ module omr_segmenter #(
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
-    wire unused_ok = &{1'b0, s_sched_class, free_idx};
+    wire              unused_ok = &{1'b0, s_sched_class, free_idx};
 
-    // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error)
-    assign m_qperr_valid  = ld_stop;
-    assign m_qperr_qpn    = sl_qpn[ld_done_slot];
-    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
+    // ---------------------------------------------------------------------------------------------
+    // QP error report: a refill error or a WQE failing its checks stops the turn; the report is
+    // kept in the slot (its turn done waits) until it moves into the output register, which
+    // holds it until taken. Lowest slot first.
+    // ---------------------------------------------------------------------------------------------
+    reg               qerr_valid_reg;
+    reg  [ QPN_W-1:0] qerr_qpn_reg;
+    reg               qerr_len_out_reg;
+    wire              qerr_any;
+    wire [SLOT_W-1:0] qerr_idx;
+    wire [ SLOTS-1:0] qerr_onehot;
+    wire              qerr_load = qerr_any && (!qerr_valid_reg || m_qperr_ready);
+    wire [ SLOTS-1:0] qerr_clr = qerr_load ? qerr_onehot : NONE;
+
+    omr_prio_enc #(
+        .N(SLOTS)
+    ) u_qerr_enc (
+        .in        (qerr_pend_reg),
+        .out_valid (qerr_any),
+        .out_idx   (qerr_idx),
+        .out_onehot(qerr_onehot)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            qerr_pend_reg  <= NONE;
+            qerr_valid_reg <= 1'b0;
+        end else begin
+            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr) | ld_stop_set;
+            if (qerr_load) begin
+                qerr_valid_reg <= 1'b1;
+            end else if (m_qperr_ready) begin
+                qerr_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (ld_stop) begin
+            qerr_len_reg[ld_done_slot] <= ld_len_err;
+        end
+        if (qerr_load) begin
+            qerr_qpn_reg     <= sl_qpn[qerr_idx];
+            qerr_len_out_reg <= qerr_len_reg[qerr_idx];
+        end
+    end
+
+    assign m_qperr_valid  = qerr_valid_reg;
+    assign m_qperr_qpn    = qerr_qpn_reg;
+    assign m_qperr_status = qerr_len_out_reg ? `OMR_CQS_LOC_LEN_ERR : `OMR_CQS_LOC_DMA_ERR;
 
 endmodule
 

@@ -14,7 +14,8 @@
 // cycles; ackq to the ACK's first beat in the MAC FIFO about 16 cycles.
 // Throughput: one beat per core_clk cycle on the gather and emit sides; small frames every
 // 3 cycles in the writer (DATA_W 512).
-// Handshakes: valid/ready on every stream; tready backpressure honoured. Events: see
+// Handshakes: valid/ready on every stream; tready backpressure honoured. A request command is
+// admitted only with a QP error report entry free for it, so no report is lost. Events: see
 // the TX frame builder document.
 `default_nettype none
 `include "omr_defs.vh"
@@ -138,8 +139,9 @@ module omr_tx_builder #(
     output wire                        m_axis_tx_tuser,
     output wire                        m_axis_tx_tvalid,
     input  wire                        m_axis_tx_tready,
-    // QP error report (a pulse, no ready): a request frame's gather got SLVERR or DECERR
+    // QP error report: a request frame's gather got SLVERR or DECERR
     output wire                        m_qperr_valid,
+    input  wire                        m_qperr_ready,
     output wire [           QPN_W-1:0] m_qperr_qpn,
     output wire [      `OMR_CQS_W-1:0] m_qperr_status,
     // Counter events
@@ -234,6 +236,17 @@ module omr_tx_builder #(
     wire              evt_rd_req;
     wire              evt_space_stall;
 
+    // Request command admission: a QP error report entry is kept free for every accepted command
+    localparam integer QERR_DEPTH = REQ_FRAMES + 4;
+    localparam integer QERR_LVL_W = $clog2(QERR_DEPTH + 1);
+    localparam [QERR_LVL_W:0] QERR_ENTRIES = QERR_DEPTH[QERR_LVL_W:0];
+    wire [QERR_LVL_W-1:0] rq_qpn_level;
+    wire [QERR_LVL_W-1:0] qerr_level;
+    wire                  gather_pkt_ready;
+    wire                  qerr_room = ({1'b0, rq_qpn_level} + {1'b0, qerr_level}) < QERR_ENTRIES;
+
+    assign s_pkt_ready = gather_pkt_ready && qerr_room;
+
     omr_txb_gather #(
         .DATA_W    (DATA_W),
         .QPN_W     (QPN_W),
@@ -249,8 +262,8 @@ module omr_tx_builder #(
         .rst                (rst),
         .cfg_src_ip         (cfg_src_ip),
         .cfg_udp_port       (cfg_udp_port),
-        .s_pkt_valid        (s_pkt_valid),
-        .s_pkt_ready        (s_pkt_ready),
+        .s_pkt_valid        (s_pkt_valid && qerr_room),
+        .s_pkt_ready        (gather_pkt_ready),
         .s_pkt_qpn          (s_pkt_qpn),
         .s_pkt_opcode       (s_pkt_opcode),
         .s_pkt_psn          (s_pkt_psn),
@@ -481,12 +494,15 @@ module omr_tx_builder #(
         .m_res_err          (res_err)
     );
 
-    // QP error hook: request frames leave the writer in command order, so the QPNs of accepted
-    // commands (at most REQ_FRAMES admitted plus the two in the command register slice) name them
-    wire                            rq_qpn_valid_unused;
-    wire [               QPN_W-1:0] rq_qpn_head;
-    wire [$clog2(REQ_FRAMES+5)-1:0] rq_qpn_level_unused;
-    wire                            rq_qpn_ready_unused;
+    // QP error reports: request frames leave the writer in command order, so the QPNs of
+    // accepted commands (at most REQ_FRAMES admitted plus the two in the command register slice)
+    // name them. The report queue has an entry for every command accepted and not yet resulted
+    // (a command is admitted only while the accepted commands and the reports waiting leave one
+    // free), so a failed frame's report always finds room and waits there until taken.
+    wire             rq_qpn_valid_unused;
+    wire [QPN_W-1:0] rq_qpn_head;
+    wire             rq_qpn_ready_unused;
+    wire             qerr_push_ready;
 
     omr_fifo_sync #(
         .WIDTH(QPN_W),
@@ -500,12 +516,28 @@ module omr_tx_builder #(
         .m_valid(rq_qpn_valid_unused),
         .m_ready(res_valid && !res_rsp),
         .m_data (rq_qpn_head),
-        .level  (rq_qpn_level_unused)
+        .level  (rq_qpn_level)
     );
 
-    assign m_qperr_valid  = res_valid && !res_rsp && res_err;
-    assign m_qperr_qpn    = rq_qpn_head;
+    omr_fifo_sync #(
+        .WIDTH(QPN_W),
+        .DEPTH(QERR_DEPTH)
+    ) u_qperr_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(res_valid && !res_rsp && res_err),
+        .s_ready(qerr_push_ready),
+        .s_data (rq_qpn_head),
+        .m_valid(m_qperr_valid),
+        .m_ready(m_qperr_ready),
+        .m_data (m_qperr_qpn),
+        .level  (qerr_level)
+    );
+
     assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
+
+    // The push never finds the queue full (the admission rule; checked by the bound checker)
+    wire            unused_qerr_push = qerr_push_ready;
 
     // ---------------------------------------------------------------------------------------------
     // ACK path
