@@ -240,9 +240,8 @@ reported by an asynchronous event alone):
    permanent, an SLVERR means the memory could not return the data, and the unit testbench of
    the context cache checks the error line after one failed fill).
 
-Expected behaviour of the two top-level runs of these cases (the test engineer's expectations;
-``dv/tests/top/axi_err_test.sv`` today requires one CQE per WQE and fails with
-``AXI_ERR_NO_CQE`` until it follows this section):
+Expected behaviour of the two top-level runs of these cases (checked by
+``dv/tests/top/axi_err_test.sv``; both pass):
 
 - ``top/axi_err_desc_boot`` (SLVERR on every read of the victim's send-queue ring, QP 8, two
   signaled one-segment Writes posted from SQ index 0, one doorbell with ``sq_pi`` 2): the
@@ -298,8 +297,6 @@ Bit Counts
 Not built yet
 -------------
 
-- The test expectations of "Flush outcomes" for ``top/axi_err_desc_boot`` and
-  ``top/axi_err_ctx_boot`` (the runs still require one CQE per WQE).
 - A retry of a failed context fill (see "Flush outcomes", case 3), and the CQN kept by an error
   report for a QP whose context is lost (only the event reports it).
 - The shipped driver (``sw/omr_driver.c``) does not yet complete its records from a CQE with
@@ -314,17 +311,22 @@ Not built yet
 Verification status
 -------------------
 
-Run on this version (the designer ran no test of this unit's own; its error path and event
-queue ring have no unit testbench):
+Run on this version (the unit has no testbench of its own; the top-level runs below check it
+through the registers, the interrupt outputs and the memory model; the expectations of
+``top/axi_err_desc_boot``, ``_ctx_boot`` and ``top/irq_aeq_boot`` were written from this
+document by the unit's designer, not by an independent test engineer):
 
 - ``make lint`` (Verilator ``-Wall``, slang, Verible format, register outputs) passes on both
-  configurations; ``make elab``: see the README's measured results for the last run.
-- Top level, boot-25g: ``top/write_basic_boot``, ``top/write_random_boot``,
-  ``top/regs_check_boot``, ``top/cq_overflow_boot`` and ``top/axi_err_cmpl_boot`` pass;
-  ``top/axi_err_desc_boot``, ``_ctx_boot``, ``_gather_boot``, ``_gather_decerr_boot`` end as
-  known failures ``AXI_ERR_NO_CQE`` (no error CQE: the ACK handling's flush side is not in this
-  tree) and ``top/axi_err_scatter_boot``, ``_scatter_decerr_boot`` as ``AXI_ERR_SUCCESS`` (the
-  responder does not report yet). Enclosure-100g: see the README.
+  configurations.
+- Top level, boot-25g: ``top/write_basic_boot``, ``top/regs_check_boot``,
+  ``top/cq_overflow_boot``, ``top/axi_err_desc_boot``, ``_ctx_boot``, ``_gather_boot``,
+  ``_scatter_boot``, ``_cmpl_boot`` and ``top/irq_aeq_boot`` pass. ``top/irq_aeq_boot``
+  measured: count moderation (count 3) fires 7 cycles after the third CQE's write response at
+  the memory; the timer (timer 4, tick 250) 946 cycles after the CQE (window 751 to 1,000 plus
+  the response path), timer 2 at tick 1,000 after 1,542 cycles (window 1,001 to 2,000); each
+  event ring entry raises its vector 7 cycles after its write response. The requester ACK
+  handling's unit runs (``unit/ack_handler/*``) pass, ``tput_boot`` as its known miss.
+  Enclosure-100g: not run on this version.
 - A private monitor bound into the top-level testbench (outside the repository, not part of
   ``dv/``) printed the error path's actions in the four boot-25g runs of the descriptor,
   context and gather clients: each victim (QP 8) got exactly one state write (word 0 went from
@@ -363,7 +365,8 @@ paths for 400 MHz: E1 (8 equality compares of ``QPN_W`` bits and the E2 forward,
 decision register) and the ring's full check (16-bit subtract and compare, then the push select
 and the producer index add).
 
-Not run: a testbench of the unit against a model (the error path's episode rule, the ring's
-wrap and owner bit on the second pass, the event queue's interaction with CQ overflow events
-under load), the enclosure-100g smoke, and any test of the two-entry pulse queues in
-``omr_top`` filling up.
+Not run: a testbench of the unit against a model (the error path's episode rule under
+concurrent reports, the event queue's interaction with CQ overflow events under load; the
+ring's wrap and owner bit on the second pass are run by ``top/irq_aeq_boot`` with one event at
+a time), the enclosure-100g smoke, and any test of the two-entry pulse queues in ``omr_top``
+filling up.

@@ -11,6 +11,12 @@
 // error status for the peer's scatter error); for a CQE write error, CQ_ERR.write_err and the
 // asynchronous event (code 3, the CQN) instead; every other QP completes byte-exact with its
 // CQEs. The test fails unless the memory answered at least one error in the victim's range.
+// When the flush cannot read what it completes (Completion unit, "Flush outcomes"): for desc, the
+// victim's send-queue ring unreadable, exactly one error CQE covers both WQEs (status 8, flags
+// bit 2, opcode 0xFF, wr_id 0, byte_len 0, the QPN, wqe_idx = the SQ producer index) and the
+// event queue holds one QP error event {4, 8, QPN}; for ctx, the victim's context line
+// unreadable, no CQE of its WQEs and at least one QP context lost event {5, 8, QPN}, every event
+// of the QP cause 8, and no code 4 event after a first code 5 event.
 // The victim's CQs are watched by the test (the scoreboard leaves their CQEs to it) and its
 // messages are marked as possibly lost (their frames matched by PSN), so their destination bytes
 // must be unwritten or right. The other QPs must finish within +done_timeout cycles (400,000),
@@ -18,9 +24,99 @@
 class axi_err_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
+    localparam bit [31:0] REG_AEQ_CTRL = 32'h0000_0408;  // Registers document, AEQ_CTRL
+
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("axi_err", vifs, 3000000);
     endfunction
+
+    // Read and pop every entry of the on-chip event queue (AEQ_DATA, AEQ_STATUS, AEQ_CTRL.pop).
+    task drain_events(ref bit [31:0] ev[$]);
+        bit [31:0] st;
+        bit [31:0] d;
+        e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, st);
+        repeat (int'(st[5:0])) begin
+            e.fw_a.rd(omr_fw_agent::REG_AEQ_DATA, d);
+            ev.push_back(d);
+            e.fw_a.wr(REG_AEQ_CTRL, 32'h1);
+        end
+    endtask
+
+    // Send-queue ring unreadable: one CQE completes every WQE of the victim (flags bit 2).
+    task check_desc(omr_fw_qp v, int unsigned n_wqe, bit [7:0] cause);
+        bit [31:0] ev[$];
+        int unsigned n_qp_ev;
+        if (e.sb.watched.size() != 1)
+            omr_log::error("AXI_ERR_DESC", $sformatf(
+                           "the victim's %0d WQEs got %0d CQEs; expected one CQE with flags bit 2",
+                           n_wqe, e.sb.watched.size()));
+        foreach (e.sb.watched[i]) begin
+            omr_cqe c;
+            c = e.sb.watched[i];
+            if (c.status != cause || c.flags != 8'(1 << `OMR_CQE_FLAG_UNREAD) ||
+                c.opcode != `OMR_CQE_OP_UNREAD || c.wr_id != 64'd0 || c.byte_len != 32'd0 ||
+                c.qpn != 24'(v.qpn) || c.wqe_idx != v.sq_pi || !c.reserved_zero())
+                omr_log::error("AXI_ERR_DESC", $sformatf(
+                               {"CQE %0d of the victim: %s; expected status %0d, flags 0x04, ",
+                                "opcode 0xFF, wr_id 0, byte_len 0, QPN %0d, wqe_idx %0d"},
+                               i, c.convert2string(), cause, v.qpn, v.sq_pi));
+        end
+        drain_events(ev);
+        n_qp_ev = 0;
+        foreach (ev[i]) begin
+            if (ev[i][15:0] == 16'(v.qpn) && ev[i][31:24] inside {8'd4, 8'd5}) begin
+                n_qp_ev++;
+                if (ev[i] != {`OMR_AEQ_QP_ERR, cause, 16'(v.qpn)})
+                    omr_log::error("AXI_ERR_DESC", $sformatf(
+                                   "event 0x%08h for the victim; expected 0x%08h", ev[i],
+                                   {`OMR_AEQ_QP_ERR, cause, 16'(v.qpn)}));
+            end else begin
+                omr_log::error("AXI_ERR_DESC", $sformatf("unexpected event 0x%08h", ev[i]));
+            end
+        end
+        if (n_qp_ev != 1)
+            omr_log::error("AXI_ERR_DESC", $sformatf(
+                           "%0d QP error events for the victim; expected one", n_qp_ev));
+    endtask
+
+    // Context line unreadable: no CQE of the victim, its events code 5 (after a first code 4 at
+    // most), cause 8.
+    task check_ctx(omr_fw_qp v, bit [7:0] cause);
+        bit [31:0] ev[$];
+        int unsigned n_lost;
+        int unsigned n_qp_ev;
+        bit          first_lost;
+        if (e.sb.watched.size() != 0)
+            omr_log::error("AXI_ERR_CTX", $sformatf(
+                           "%0d CQEs of the victim, whose context line cannot be read: %s",
+                           e.sb.watched.size(), e.sb.watched[0].convert2string()));
+        drain_events(ev);
+        n_lost     = 0;
+        n_qp_ev    = 0;
+        first_lost = 1'b0;
+        foreach (ev[i]) begin
+            if (ev[i][15:0] == 16'(v.qpn) && ev[i][31:24] inside {8'd4, 8'd5}) begin
+                if (ev[i][23:16] != cause)
+                    omr_log::error("AXI_ERR_CTX", $sformatf(
+                                   "event 0x%08h for the victim: cause %0d, expected %0d", ev[i],
+                                   ev[i][23:16], cause));
+                if (ev[i][31:24] == `OMR_AEQ_QP_CTX_LOST) begin
+                    n_lost++;
+                    if (n_qp_ev == 0) first_lost = 1'b1;
+                end else if (first_lost || n_qp_ev != 0) begin
+                    omr_log::error("AXI_ERR_CTX", $sformatf(
+                                   "QP error event 0x%08h after the victim's first event", ev[i]));
+                end
+                n_qp_ev++;
+            end else begin
+                omr_log::error("AXI_ERR_CTX", $sformatf("unexpected event 0x%08h", ev[i]));
+            end
+        end
+        if (n_lost == 0)
+            omr_log::error("AXI_ERR_CTX", $sformatf(
+                           "no QP context lost event (0x%08h) among %0d events",
+                           {`OMR_AEQ_QP_CTX_LOST, cause, 16'(v.qpn)}, ev.size()));
+    endtask
 
     virtual task body();
         omr_fw_cq        cq;
@@ -139,6 +235,18 @@ class axi_err_test #(
             if (d[31:24] != 8'd3 || d[23:0] != 24'd2)
                 omr_log::error("AXI_ERR", $sformatf(
                                "AEQ_DATA 0x%08h: expected code 3 (CQE write error) for CQN 2", d));
+        end
+        if (client == "desc" || client == "ctx") begin
+            // wait for the flush's CQE (desc) or give the flush the same time to write none (ctx)
+            t = 0;
+            while ((client == "ctx" || e.sb.watched.size() == 0) && t < 20000) begin
+                e.wait_cycles(64);
+                t += 64;
+            end
+            e.wait_cycles(2000);
+            if (client == "desc") check_desc(v, vm.size(), cause);
+            else check_ctx(v, cause);
+            return;
         end
         // every WQE of the victim completes with an error CQE, none with success
         t = 0;

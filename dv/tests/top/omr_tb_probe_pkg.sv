@@ -9,4 +9,8 @@ package omr_tb_probe_pkg;
     longint unsigned race_fires = 0;  // timer fire handshakes
     longint unsigned race_acks = 0;  // RX response header handshakes
     int unsigned race_last_qpn = 0;
+    // Interrupt outputs of instance A and B, copied by tb_top at each core_clk edge
+    bit irq_on = 1'b0;
+    bit [7:0] irq_a = '0;
+    bit [7:0] irq_b = '0;
 endpackage

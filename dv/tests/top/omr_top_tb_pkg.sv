@@ -59,6 +59,7 @@ package omr_top_tb_pkg;
     `include "write_loss_test.sv"
     `include "axi_err_test.sv"
     `include "cq_overflow_test.sv"
+    `include "irq_aeq_test.sv"
     `include "write_reset_cut_test.sv"
     `include "sim_write_test.sv"
     `include "rate_limit_test.sv"

@@ -397,6 +397,13 @@ module tb_top #(
         t.finish();
     endfunction
 
+    // The interrupt outputs for the tests that check them (omr_tb_probe_pkg)
+    initial omr_tb_probe_pkg::irq_on = 1'b1;
+    always @(posedge core_clk) begin
+        omr_tb_probe_pkg::irq_a = 8'(irq_a);
+        omr_tb_probe_pkg::irq_b = 8'(irq_b);
+    end
+
     initial begin
         omr_top_vifs #(DATA_W, WID_W, RID_W) v;
         string                               name;
@@ -502,6 +509,11 @@ module tb_top #(
             end
             "cq_overflow": begin
                 cq_overflow_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "irq_aeq": begin
+                irq_aeq_test #(CONFIG) x;
                 x = new(v);
                 t = x;
             end

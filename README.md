@@ -233,13 +233,10 @@ Features not yet built (specified in `doc/`):
 - RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
   responses, its send CQE); the responder side is built, and a Read's responses are sent but
   nothing on the block consumes them.
-- QP error flush when the QP's send-queue ring or context line itself cannot be read: the
-  specification (Completion unit, "Flush outcomes") and the RTL give one error CQE with flags
-  bit 2 naming the SQ index it completes up to (ring unreadable) and an event with code 5 and no
-  CQE (context lost); `top/axi_err_desc_boot` and `top/axi_err_ctx_boot` still expect one CQE
-  per WQE and fail (`AXI_ERR_NO_CQE`) until their expectations follow that section. A failed
-  context fill is not retried, and the shipped driver does not yet complete its records from
-  such a CQE or event.
+- The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
+  send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
+  failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
+  outcomes are built and run by `top/axi_err_desc_boot` and `top/axi_err_ctx_boot`).
 - Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - CI targets coverage (`make coverage` exists outside CI), formal and mutants; `make pnr`
@@ -446,12 +443,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 11.06 cycles per ACK with
   4 job slots against 5; see the known weaknesses above).
-- `top/axi_err_desc_boot`, `top/axi_err_ctx_boot` (`AXI_ERR_NO_CQE`): the victim's error is
-  reported, its error state written, one asynchronous event queued and one flush request sent,
-  and the other QPs complete byte-exact; the specification now reports an unreadable
-  send-queue ring with one error CQE for all the victim's WQEs (flags bit 2) and a lost context
-  with an event of code 5 and no CQE (Completion unit, "Flush outcomes"), while the test still
-  expects one CQE per WQE. The gather, scatter and CQE write cases pass.
 - `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`
   (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
   frame as `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`;
