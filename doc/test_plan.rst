@@ -141,13 +141,14 @@ Test                    Stimulus                                                
 ``cq_overflow``         a 4-entry send CQ left unconsumed and 7 CQEs: 4 written as   both
                         predicted, 3 dropped without overwrite, CQ_STATE, CQ_ERR, one
                         event-queue entry, the full-CQ counter; the CQ created again
-``irq_aeq``             the interrupt outputs: count moderation (no fire before the  boot
+``irq_aeq``             the interrupt outputs: count moderation (no fire before the  both
                         count, a fire within 16 cycles of the last CQE's write
                         response, IRQ_STATUS, clear, IRQ_ENABLE masking), timer
                         moderation at IRQ_MOD_TICK 250 and 1,000 inside the
                         specified window; the event queue ring in DRAM: entries,
                         owner bit on both passes, overflow without overwrite,
-                        AEQ_PI, AEQ_CI, clear_lost, its own vector
+                        AEQ_PI, AEQ_CI, clear_lost, its own vector, a CQ overflow
+                        event through the ring
 ``write_reset_cut``     a reset of one domain timed to cut work in flight: an        boot (one
                         AXI4-Lite access and AXI4 bursts (core), a frame being       enc run)
                         received (mac); fails unless it cut them; phase 2 traffic

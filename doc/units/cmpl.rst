@@ -324,9 +324,12 @@ document by the unit's designer, not by an independent test engineer):
   measured: count moderation (count 3) fires 7 cycles after the third CQE's write response at
   the memory; the timer (timer 4, tick 250) 946 cycles after the CQE (window 751 to 1,000 plus
   the response path), timer 2 at tick 1,000 after 1,542 cycles (window 1,001 to 2,000); each
-  event ring entry raises its vector 7 cycles after its write response. The requester ACK
+  event ring entry (the CQ overflow event through the ring included) raises its vector 7
+  cycles after its write response; the victim's events read at ``AEQ_DATA``: ``0x04080008``
+  (descriptor client), ``0x05080008`` (context client). The requester ACK
   handling's unit runs (``unit/ack_handler/*``) pass, ``tput_boot`` as its known miss.
-  Enclosure-100g: not run on this version.
+  Enclosure-100g: ``top/write_basic_enc``, ``top/axi_err_gather_enc``, ``top/cq_overflow_enc``
+  and ``top/irq_aeq_enc`` pass (timer 4 at tick 250: 910 cycles; timer 2 at tick 1,000: 1,690).
 - A private monitor bound into the top-level testbench (outside the repository, not part of
   ``dv/``) printed the error path's actions in the four boot-25g runs of the descriptor,
   context and gather clients: each victim (QP 8) got exactly one state write (word 0 went from
@@ -368,5 +371,5 @@ and the producer index add).
 Not run: a testbench of the unit against a model (the error path's episode rule under
 concurrent reports, the event queue's interaction with CQ overflow events under load; the
 ring's wrap and owner bit on the second pass are run by ``top/irq_aeq_boot`` with one event at
-a time), the enclosure-100g smoke, and any test of the two-entry pulse queues in ``omr_top``
-filling up.
+a time), the other enclosure-100g runs, and any test of the two-entry pulse queues in
+``omr_top`` filling up.

@@ -38,6 +38,7 @@ class axi_err_test #(
         repeat (int'(st[5:0])) begin
             e.fw_a.rd(omr_fw_agent::REG_AEQ_DATA, d);
             ev.push_back(d);
+            omr_log::info("TEST", $sformatf("event queue entry 0x%08h", d));
             e.fw_a.wr(REG_AEQ_CTRL, 32'h1);
         end
     endtask

@@ -14,7 +14,10 @@
 //   (event word, owner bit 1, the rest zero) and each raises vector 3 after its write
 //   response, the third finds the ring full, is not written and sets AEQ_PI.overflow; after
 //   AEQ_CI 2 and AEQ_CTRL.clear_lost the fourth goes to slot 0 with owner bit 0 and AEQ_PI
-//   reads 3; the on-chip queue (AEQ_STATUS) stays empty throughout.
+//   reads 3; the on-chip queue (AEQ_STATUS) stays empty throughout;
+// - CQ overflow into the ring: a one-entry send CQ (7) that firmware does not consume gets two
+//   CQEs; the second is dropped and its event {1, 7} goes to slot 1 with owner bit 0, raises
+//   vector 3, and AEQ_PI reads 4; CQ_ERR shows the overflow with CQN 7.
 // The test fails when the interrupt probe of the testbench top is not compiled in.
 class irq_aeq_test #(
     int CONFIG = 0
@@ -54,18 +57,29 @@ class irq_aeq_test #(
         end
     endtask
 
+    // First byte a write burst wrote: its beat address may lie below the data (a 32-byte
+    // write on a 64-byte bus starts at the beat boundary), so the first strobe counts.
+    static function longint unsigned first_byte(omr_axi_burst b);
+        longint unsigned aligned;
+        aligned = b.addr & ~((64'd1 << b.size) - 64'd1);
+        for (int unsigned j = 0; j < (1 << b.size); j++)
+        if (b.beat_strb[0][j]) return aligned + 64'(j);
+        return b.addr;
+    endfunction
+
     // Write responses of A's memory: CQE writes by CQ, entry writes of the event ring.
     task write_monitor();
         mailbox #(omr_axi_burst) mbx;
         mbx = new();
         e.mem_a.subscribe_writes(mbx);
         forever begin
-            omr_axi_burst b;
+            omr_axi_burst    b;
+            longint unsigned a;
             mbx.get(b);
-            if (aeq_len != 0 && b.addr >= aeq_base && b.addr < aeq_base + aeq_len)
-                aeq_wr.push_back(b);
+            a = first_byte(b);
+            if (aeq_len != 0 && a >= aeq_base && a < aeq_base + aeq_len) aeq_wr.push_back(b);
             foreach (cqs[n])
-            if (b.addr >= cqs[n].base && b.addr < cqs[n].base + 32 * longint'(cqs[n].size()))
+            if (a >= cqs[n].base && a < cqs[n].base + 32 * longint'(cqs[n].size()))
                 cq_done[n].push_back(b.done_cycle);
         end
     endtask
@@ -218,9 +232,9 @@ class irq_aeq_test #(
     function void check_entry(omr_axi_burst b, int unsigned slot, bit owner, bit [31:0] ev);
         bit [255:0] v;
         bit [255:0] x;
-        if (b.addr != aeq_base + 32 * longint'(slot))
+        if (first_byte(b) != aeq_base + 32 * longint'(slot))
             omr_log::error("IRQ_AEQ", $sformatf("event entry written at 0x%0h, expected slot %0d",
-                                                b.addr, slot));
+                                                first_byte(b), slot));
         v = e.acc_a.read_le(aeq_base + 32 * longint'(slot), 32);
         x = '0;
         x[`OMR_AEQE_EVENT_LSB+:32] = ev;
@@ -303,11 +317,42 @@ class irq_aeq_test #(
         e.fw_a.wr(omr_fw_agent::REG_CQ_ERR, 32'h7);
     endtask
 
+    task phase_cq_overflow(omr_fw_qp q);
+        omr_fw_cq    cq;
+        bit   [31:0] d;
+        int unsigned n0;
+        e.fw_a.create_cq(7, 0, cq);
+        cq.enabled = 1'b0;  // firmware does not consume it
+        e.sb.add_region("A", cq.base, 32, "cq");
+        e.sb.watch_cq["A.7"] = 1'b1;
+        n0 = irq_rise[3].size();
+        post_one(q, 1'b1);
+        post_one(q, 1'b1);
+        wait_aeq(4, 1'b0);
+        if (aeq_wr.size() != 4) begin
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "%0d event entries written, expected 4 after the CQ overflow",
+                           aeq_wr.size()));
+            return;
+        end
+        check_entry(aeq_wr[3], 1, 1'b0, {8'd1, 24'd7});
+        expect_rise(3, aeq_wr[3].done_cycle, 0, IRQ_SLACK, n0, "CQ overflow event entry");
+        clear_vector(3);
+        e.fw_a.rd(REG_AEQ_PI, d);
+        if (d[17:0] != 18'd4)
+            omr_log::error("IRQ_AEQ", $sformatf("AEQ_PI 0x%08h, expected pi 4", d));
+        e.fw_a.rd(omr_fw_agent::REG_CQ_ERR, d);
+        if (!d[0] || d[31:16] != 16'd7)
+            omr_log::error("IRQ_AEQ", $sformatf("CQ_ERR 0x%08h: expected overflow with CQN 7", d));
+        e.fw_a.wr(omr_fw_agent::REG_CQ_ERR, 32'h7);
+    endtask
+
     virtual task body();
         omr_fw_cq cq;
         omr_fw_qp qc;
         omr_fw_qp qt;
         omr_fw_qp qe;
+        omr_fw_qp qo;
         aeq_len = 0;
         if (!omr_tb_probe_pkg::irq_on) begin
             omr_log::error("IRQ_AEQ", "the interrupt probe of the testbench top is not compiled in");
@@ -323,7 +368,9 @@ class irq_aeq_test #(
         qe = pair_on(10, 34, 6);  // CQ 6 is never created
         e.create_pair(qc);
         e.create_pair(qt);
+        qo = pair_on(11, 35, 7);  // CQ 7: one entry, created in phase_cq_overflow
         e.create_pair(qe);
+        e.create_pair(qo);
         e.fw_a.wr(omr_fw_agent::REG_IRQ_ENABLE, 32'h0000_00FF);
         fork
             irq_monitor();
@@ -333,6 +380,7 @@ class irq_aeq_test #(
         phase_timer(qt, 250, 4, 1);
         phase_timer(qt, 1000, 2, 2);
         phase_aeq(qe);
+        phase_cq_overflow(qo);
         e.wait_done();
         if (irq_rise[0].size() != 0)
             omr_log::error("IRQ_AEQ", $sformatf("vector 0 (no CQ with interrupts) rose %0d times",
