@@ -10,8 +10,10 @@ dv/env/omr_dv_pkg.sv
 dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 dv/assertions/omr_prio_enc_chk.sv
+dv/assertions/omr_key_unit_chk.sv
 rtl/common/omr_prio_enc.v
 rtl/common/omr_ram_1r1w.v
+rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/key/omr_key_cache.v
 rtl/key/omr_key_walk.v
