@@ -13,7 +13,7 @@ Write responses are held, never dropped: a doorbell write whose doorbell cannot 
 
 Reserved for later work, and unmapped (SLVERR) until it is built: 0x0000_1000 to 0x0000_1FFF, trace buffer control (QPN and opcode filters, trigger, pre- and post-trigger depth) and trace read-out; 0x0000_2000 to 0x0000_2FFF, debug window for descriptor cells, timer-wheel slots and key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug window for context lines and is built.
 
-Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
+Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; RETX_TICK cfg_retx_tick; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
 Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser 16 bits); CNT_SEL selects an index. Slices: 0 doorbell scheduler, 8 descriptor cache, 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit, 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder second slice (4 bits: refusals by NAK), 104 to 127 unassigned (never pulse). The meaning of each bit is listed in the unit's microarchitecture document.
 
@@ -84,6 +84,9 @@ Map
    * - ``0x00000064``
      - ``SEND_WINDOW``
      - Send window
+   * - ``0x00000068``
+     - ``RETX_TICK``
+     - Retransmit timer tick
    * - ``0x00000100``
      - ``QP_CMD``
      - QP command
@@ -579,6 +582,26 @@ Requester send window, applied by the segmenter to every QP before each packet a
      - RW
      - 0x80
      - The segmenter loads a WQE only while sq_next - sq_done (mod 2^16) is below this many SQ segments; 0: no limit.
+
+RETX_TICK (0x00000068)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Tick of the retransmit timer wheel (Retransmit timer wheel, Codes): timeout code c (1 to 31) of a QP is 2^(c-1) ticks, an RNR wait 2^(2 + code/4) ticks. The reset value is the block's RETX_TICK parameter (1,024 cycles, 2.56 us at 400 MHz). A change takes effect within the tick running; timers already running keep their tick counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``tick``
+     - RW
+     - 0x400
+     - core_clk cycles per wheel tick; 0 stops the wheel (no check, no timeout). Values 1 to 3 are below the wheel's shortest tick of 4 cycles: the wheel then falls behind and loses ticks, so timeouts come late.
 
 QP_CMD (0x00000100)
 ~~~~~~~~~~~~~~~~~~~

@@ -154,6 +154,12 @@ extern "C" {
 #define OMR_REGS__SEND_WINDOW__SEG_LIMIT_bw 16
 #define OMR_REGS__SEND_WINDOW__SEG_LIMIT_reset 0x80
 
+// reg - omr_regs::RETX_TICK
+#define OMR_REGS__RETX_TICK__TICK_bm 0xffff
+#define OMR_REGS__RETX_TICK__TICK_bp 0
+#define OMR_REGS__RETX_TICK__TICK_bw 16
+#define OMR_REGS__RETX_TICK__TICK_reset 0x400
+
 // reg - omr_regs::QP_CMD
 #define OMR_REGS__QP_CMD__QPN_bm 0xffff
 #define OMR_REGS__QP_CMD__QPN_bp 0
@@ -451,7 +457,8 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t ACK_REQ_INTERVAL;
     uint32_t ACK_COALESCE;
     uint32_t SEND_WINDOW;
-    uint8_t RESERVED_68_ff[0x98];
+    uint32_t RETX_TICK;
+    uint8_t RESERVED_6c_ff[0x94];
     uint32_t QP_CMD;
     uint32_t QP_CTX_MASK;
     uint8_t RESERVED_108_17f[0x78];

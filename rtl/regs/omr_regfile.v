@@ -20,12 +20,14 @@
 `include "omr_defs.vh"
 
 module omr_regfile #(
-    parameter CONFIG   = `OMR_CFG_ENCLOSURE_100G,
-    parameter NUM_QP   = `OMR_CFG_SEL(CONFIG, 16384, 64),
-    parameter QPN_W    = `OMR_CFG_SEL(CONFIG, 14, 6),
-    parameter NUM_CQ   = `OMR_CFG_SEL(CONFIG, 1024, 16),
-    parameter CQN_W    = `OMR_CFG_SEL(CONFIG, 10, 4),
-    parameter NUM_INIT = 8
+    parameter CONFIG    = `OMR_CFG_ENCLOSURE_100G,
+    parameter NUM_QP    = `OMR_CFG_SEL(CONFIG, 16384, 64),
+    parameter QPN_W     = `OMR_CFG_SEL(CONFIG, 14, 6),
+    parameter NUM_CQ    = `OMR_CFG_SEL(CONFIG, 1024, 16),
+    parameter CQN_W     = `OMR_CFG_SEL(CONFIG, 10, 4),
+    parameter NUM_INIT  = 8,
+    // Reset value of RETX_TICK (core_clk cycles per timer-wheel tick)
+    parameter RETX_TICK = 1024
 ) (
     // Clock and reset
     input  wire                        clk,
@@ -109,6 +111,7 @@ module omr_regfile #(
     output wire [                15:0] cfg_ack_coalesce_timer,
     output wire [                15:0] cfg_psn_window,
     output wire [                15:0] cfg_seg_limit,
+    output wire [                15:0] cfg_retx_tick,
     output wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
     output wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer,
     // Configuration of the completion unit's interrupt, event queue and error status
@@ -188,7 +191,7 @@ module omr_regfile #(
                 12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h028,
                 12'h02C, 12'h030, 12'h034, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054,
                 12'h058, 12'h05C, 12'h060, 12'h064, 12'h300, 12'h304, 12'h400, 12'h404, 12'h408,
-                12'h410, 12'h414:
+                12'h410, 12'h414, 12'h068:
                 bank_hit = 1'b1;
                 default: bank_hit = (off[11:5] == 7'h19);  // IRQ_MOD, 0x320 to 0x33C
             endcase
@@ -373,7 +376,8 @@ module omr_regfile #(
         .CONFIG  (CONFIG),
         .QPN_W   (QPN_W),
         .CQN_W   (CQN_W),
-        .NUM_INIT(NUM_INIT)
+        .NUM_INIT(NUM_INIT),
+        .RETX_TICK(RETX_TICK)
     ) u_bank (
         .clk                   (clk),
         .rst                   (rst),
@@ -410,6 +414,7 @@ module omr_regfile #(
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
         .cfg_psn_window        (cfg_psn_window),
         .cfg_seg_limit         (cfg_seg_limit),
+        .cfg_retx_tick         (cfg_retx_tick),
         .cfg_irq_enable        (cfg_irq_enable),
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_irq_mod_count     (cfg_irq_mod_count),

@@ -12,10 +12,12 @@
 `include "omr_defs.vh"
 
 module omr_regfile_bank #(
-    parameter CONFIG   = `OMR_CFG_ENCLOSURE_100G,
-    parameter QPN_W    = 14,
-    parameter CQN_W    = 10,
-    parameter NUM_INIT = 8
+    parameter CONFIG    = `OMR_CFG_ENCLOSURE_100G,
+    parameter QPN_W     = 14,
+    parameter CQN_W     = 10,
+    parameter NUM_INIT  = 8,
+    // Reset value of RETX_TICK (omr_top's RETX_TICK parameter)
+    parameter RETX_TICK = 1024
 ) (
     // Clock and reset
     input  wire                        clk,
@@ -56,6 +58,7 @@ module omr_regfile_bank #(
     output wire [                15:0] cfg_ack_coalesce_timer,
     output wire [                15:0] cfg_psn_window,
     output wire [                15:0] cfg_seg_limit,
+    output wire [                15:0] cfg_retx_tick,
     output wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable,
     output wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear,
     output wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count,
@@ -86,6 +89,7 @@ module omr_regfile_bank #(
     localparam [11:0] A_ACK_REQ_INTERVAL = 12'h05C;
     localparam [11:0] A_ACK_COALESCE = 12'h060;
     localparam [11:0] A_SEND_WINDOW = 12'h064;
+    localparam [11:0] A_RETX_TICK = 12'h068;
     localparam [11:0] A_IRQ_STATUS = 12'h300;
     localparam [11:0] A_IRQ_ENABLE = 12'h304;
     localparam [11:0] A_IRQ_MOD = 12'h320;  // eight registers, stride 4
@@ -106,6 +110,7 @@ module omr_regfile_bank #(
     localparam [15:0] PSN_WINDOW_RESET = 16'd256;
     localparam [15:0] SEG_LIMIT_RESET = 16'd128;
     localparam [7:0] IRQ_COUNT_RESET = 8'd1;
+    localparam [15:0] RETX_TICK_RESET = RETX_TICK[15:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -139,6 +144,7 @@ module omr_regfile_bank #(
     wire        we_ack_int = wr_en && (wr_addr == A_ACK_REQ_INTERVAL);
     wire        we_coalesce = wr_en && (wr_addr == A_ACK_COALESCE);
     wire        we_send_window = wr_en && (wr_addr == A_SEND_WINDOW);
+    wire        we_retx_tick = wr_en && (wr_addr == A_RETX_TICK);
     wire        we_irq_status = wr_en && (wr_addr == A_IRQ_STATUS);
     wire        we_irq_enable = wr_en && (wr_addr == A_IRQ_ENABLE);
     wire        we_irq_mod = wr_en && (wr_addr[11:5] == A_IRQ_MOD[11:5]);
@@ -218,6 +224,8 @@ module omr_regfile_bank #(
     reg [15:0] psn_window_next;
     reg [15:0] seg_limit_reg;
     reg [15:0] seg_limit_next;
+    reg [15:0] retx_tick_reg;
+    reg [15:0] retx_tick_next;
 
 
     always @* begin : p_quantum_next
@@ -240,6 +248,7 @@ module omr_regfile_bank #(
         ack_timer_next  = ack_timer_reg;
         psn_window_next = psn_window_reg;
         seg_limit_next  = seg_limit_reg;
+        retx_tick_next  = retx_tick_reg;
         if (we_sched_ctrl) begin
             freeze_next = (freeze_reg & ~wr_be[0]) | (wr_data[0] & wr_be[0]);
         end
@@ -259,6 +268,9 @@ module omr_regfile_bank #(
         if (we_send_window) begin
             psn_window_next = (psn_window_reg & ~wr_be[15:0]) | (wr_data[15:0] & wr_be[15:0]);
             seg_limit_next  = (seg_limit_reg & ~wr_be[31:16]) | (wr_data[31:16] & wr_be[31:16]);
+        end
+        if (we_retx_tick) begin
+            retx_tick_next = (retx_tick_reg & ~wr_be[15:0]) | (wr_data[15:0] & wr_be[15:0]);
         end
     end
 
@@ -328,6 +340,7 @@ module omr_regfile_bank #(
             ack_timer_reg      <= ACK_TIMER_RESET;
             psn_window_reg     <= PSN_WINDOW_RESET;
             seg_limit_reg      <= SEG_LIMIT_RESET;
+            retx_tick_reg      <= RETX_TICK_RESET;
             irq_enable_reg     <= {NIRQ{1'b0}};
             irq_count_reg      <= {NIRQ{IRQ_COUNT_RESET}};
             irq_timer_reg      <= {NIRQ * 16{1'b0}};
@@ -351,6 +364,7 @@ module omr_regfile_bank #(
             ack_timer_reg      <= ack_timer_next;
             psn_window_reg     <= psn_window_next;
             seg_limit_reg      <= seg_limit_next;
+            retx_tick_reg      <= retx_tick_next;
             irq_enable_reg     <= irq_enable_next;
             irq_count_reg      <= irq_count_next;
             irq_timer_reg      <= irq_timer_next;
@@ -393,6 +407,7 @@ module omr_regfile_bank #(
             A_ACK_REQ_INTERVAL: rd_data_next = {24'd0, ack_int_reg};
             A_ACK_COALESCE: rd_data_next = {ack_timer_reg, 8'd0, ack_count_reg};
             A_SEND_WINDOW: rd_data_next = {seg_limit_reg, psn_window_reg};
+            A_RETX_TICK: rd_data_next = {16'd0, retx_tick_reg};
             A_IRQ_STATUS: rd_data_next = {24'd0, sts_irq_status};
             A_IRQ_ENABLE: rd_data_next = {24'd0, irq_enable_reg};
             A_AEQ_DATA: rd_data_next = sts_aeq_valid ? sts_aeq_data : 32'd0;
@@ -437,6 +452,7 @@ module omr_regfile_bank #(
     assign cfg_ack_coalesce_timer = ack_timer_reg;
     assign cfg_psn_window         = psn_window_reg;
     assign cfg_seg_limit          = seg_limit_reg;
+    assign cfg_retx_tick          = retx_tick_reg;
     assign cfg_irq_enable         = irq_enable_reg;
     assign cfg_irq_clear          = irq_clear_reg;
     assign cfg_irq_mod_count      = irq_count_reg;

@@ -42,7 +42,7 @@ cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:1
 SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse);
 DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL
 cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer;
-SEND_WINDOW cfg_psn_window and cfg_seg_limit;
+SEND_WINDOW cfg_psn_window and cfg_seg_limit; RETX_TICK cfg_retx_tick;
 IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE
 cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
 CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
@@ -272,6 +272,19 @@ below this many PSNs; 0: no PSN window.";
 this many SQ segments; 0: no limit.";
         } seg_limit[31:16] = 128;
     } SEND_WINDOW @ 0x064;
+
+    reg {
+        name = "Retransmit timer tick";
+        desc = "Tick of the retransmit timer wheel (Retransmit timer wheel, Codes): timeout code c
+(1 to 31) of a QP is 2^(c-1) ticks, an RNR wait 2^(2 + code/4) ticks. The reset value is the
+block's RETX_TICK parameter (1,024 cycles, 2.56 us at 400 MHz). A change takes effect within
+the tick running; timers already running keep their tick counts.";
+        field {
+            desc = "core_clk cycles per wheel tick; 0 stops the wheel (no check, no timeout).
+Values 1 to 3 are below the wheel's shortest tick of 4 cycles: the wheel then falls behind and
+loses ticks, so timeouts come late.";
+        } tick[15:0] = 1024;
+    } RETX_TICK @ 0x068;
 
     // ---------------------------------------------------------------------------------------------
     // QP setup and context debug window

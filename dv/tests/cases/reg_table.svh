@@ -61,6 +61,8 @@ function automatic void omr_reg_table(ref omr_reg_entry_t t[$]);
                  32'hFFFF00FF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0});
     t.push_back('{"SEND_WINDOW", 32'h00000064, 32'h00800100, 32'hFFFFFFFF,
                  32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0});
+    t.push_back('{"RETX_TICK", 32'h00000068, 32'h00000400, 32'h0000FFFF,
+                 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b0});
     t.push_back('{"QP_CMD", 32'h00000100, 32'h00000000, 32'h0001FFFF,
                  32'h0001FFFF, 32'h80000000, 32'h00000000, 32'h00000000, 32'h00000000, 1'b1});
     t.push_back('{"QP_CTX_MASK", 32'h00000104, 32'h0000FFFF, 32'h0000FFFF,
