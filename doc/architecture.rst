@@ -204,16 +204,19 @@ Wake: requester ACK handling to scheduler (``wake``)
 
 Timer arm: segmenter to retransmit timer wheel (``tmr_arm``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``code[5]`` (timeout code of context word 0). At the end
-    of a turn that sent packets; arms a disarmed QP, leaves an armed one alone.
+    of a turn that sent packets; links a QP that is not armed, leaves an armed one alone.
 
 Timer command: requester ACK handling to timer wheel (``tmr_cmd``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
-    2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2 the RNR NAK's timer code). At
-    most one per ACK handling job, sent after its context write-back was accepted.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``k[5]``: link the QP again for ``2^k`` ticks (at most
+    the wheel's longest link). Only as the result of a timer check, after the check job's
+    context write-back was accepted; dropped by the wheel for a QP already armed.
 
-Timer fire: timer wheel to requester ACK handling (``tmr_fire``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kind`` (0 timeout, 1 RNR wait over). An ACK and a
-    fire of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`).
+Timer fire (timer check): timer wheel to requester ACK handling (``tmr_fire``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``; and ``tmr_now[32]``, the wheel's tick position (a
+    level). Every visit of a slot hands each QP linked there over as a check; the ACK handling
+    decides from context word 15 (timeout, RNR wait over, link again, or stop). An ACK and a
+    check of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`,
+    "Timer").
 
 Flush: completion unit to requester ACK handling (``flush``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The ACK handling completes every WQE of
@@ -414,16 +417,16 @@ doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
 doorbell scheduler          class-list next pointer                       14
 doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      none (state in context words 9 and 15)        0
-retransmit timer wheel      entry (state, kind, exponent, round group)    10
+retransmit timer wheel      armed bit (the timer's fields in word 15)     1
 retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 59 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context (the register file now writes it into word 11, but the scheduler
-still keeps its own copy); with it gone the block would hold 43, the timer wheel's 24 (its
-exponent and kind, 6 bits, could come from the context instead; :doc:`units/retx`, "On-chip
-state per QP"). The descriptor cache's cells are chosen by
+In all 50 bits per QP against the budget of 32: **missed** while the scheduler keeps its
+producer index copy. The scheduler's producer index belongs in the QP context (the register
+file now writes it into word 11, but the scheduler still keeps its own copy); with it gone the
+block holds 34. The timer wheel's part is 15 bits (:doc:`units/retx`, "On-chip state per
+QP"), which leaves the scheduler 17 within the budget. The descriptor cache's cells are chosen by
 the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
 
 Clock domains and reset

@@ -141,9 +141,15 @@ Word Writer                  Fields             Meaning
 15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
                                                 WQE at sq_done); retry_cnt (3), rnr_cnt (3),
                                                 replay_seq (2): stepped on every replay
-                                                decision; retx_count (16) replay decisions and
-                                                nak_count (16) NAKs received, both saturating,
-                                                readable through the debug window
+                                                decision; retx_count (12) [43:32] replay
+                                                decisions and nak_count (12) [55:44] NAKs
+                                                received, both saturating at 4,095, readable
+                                                through the debug window; retransmit timer:
+                                                tmr_st (2) [57:56] (0 idle, 1 running, 2
+                                                touched), tmr_kind [58] (0 timeout, 1 RNR
+                                                wait), tmr_grp (2) [60:59] (round group),
+                                                tmr_rnr (3) [63:61] (RNR wait exponent - 2);
+                                                :doc:`units/ack`, "Timer"
 ==== ======================= ================== ===============================================
 
 Word 0 has two writers: firmware (whole-word writes through the register file's QP command) and
@@ -161,11 +167,12 @@ the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_ps
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 
-The retransmit timer wheel applies the timeout code (word 0) and the RNR timer code of an RNR
-NAK as powers of two of its tick (``RETX_TICK`` core_clk cycles, 2.56 us by default): timeout
-code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)`` ticks,
-``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer wheel
-document, "Codes".
+The retransmit timer applies the timeout code (word 0) and the RNR timer code of an RNR
+NAK as powers of two of its tick (register ``RETX_TICK``, core_clk cycles, 2.56 us by default):
+timeout code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)``
+ticks, ``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer
+wheel document, "Codes". The timer's state is in word 15 (written by the requester ACK handling
+only); the wheel keeps on chip only an armed bit and a slot-list link per QP.
 
 Asynchronous event queue entry
 ------------------------------

@@ -23,8 +23,8 @@ module omr_top #(
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
     parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
-    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); 0 stops the wheel,
-    // else at least `OMR_RETX_TICK_MIN; not in the register map (the Retransmit timer wheel
+    // Reset value of the RETX_TICK register: timer wheel tick in core_clk cycles (2.56 us at
+    // 400 MHz); 0 stops the wheel, else at least `OMR_RETX_TICK_MIN (the Retransmit timer wheel
     // document, "Codes" and "Shortest tick")
     parameter integer RETX_TICK = 1024
 ) (
@@ -150,6 +150,8 @@ module omr_top #(
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
     localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
+    // Longest timer-wheel link, 2^k ticks: a touched timer (an RNR wait) takes effect within it
+    localparam integer TIMER_LINK_K = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -202,6 +204,7 @@ module omr_top #(
     wire [                15:0] cfg_ack_coalesce_timer;
     wire [                15:0] cfg_psn_window;
     wire [                15:0] cfg_seg_limit;
+    wire [                15:0] cfg_retx_tick;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
@@ -631,7 +634,8 @@ module omr_top #(
         .QPN_W   (QPN_W),
         .NUM_CQ  (NUM_CQ),
         .CQN_W   (CQN_W),
-        .NUM_INIT(NUM_INIT)
+        .NUM_INIT(NUM_INIT),
+        .RETX_TICK(RETX_TICK)
     ) u_regs (
         .clk                   (core_clk),
         .rst                   (core_rst),
@@ -712,6 +716,7 @@ module omr_top #(
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
         .cfg_psn_window        (cfg_psn_window),
         .cfg_seg_limit         (cfg_seg_limit),
+        .cfg_retx_tick         (cfg_retx_tick),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
         .cfg_irq_enable        (cfg_irq_enable),
@@ -1505,24 +1510,24 @@ module omr_top #(
     wire                       tmr_cmd_valid;
     wire                       tmr_cmd_ready;
     wire [          QPN_W-1:0] tmr_cmd_qpn;
-    wire [  `OMR_TMR_OP_W-1:0] tmr_cmd_op;
-    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_code;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_k;
     wire                       tmr_fire_valid;
     wire                       tmr_fire_ready;
     wire [          QPN_W-1:0] tmr_fire_qpn;
-    wire                       tmr_fire_kind;
+    wire [               31:0] tmr_now;
     assign ack_init_done = 1'b1;
 
     // Job slots: 32 at enclosure-100g (the unit's default); 8 at boot-25g, where the unit's
     // default of 4 takes 11 cycles per ACK and the response queue overflows with 48 QPs of
     // 64-byte Writes (ACK handling document, "Parameters")
     omr_ack_handler #(
-        .CONFIG (CONFIG),
-        .NUM_QP (NUM_QP),
-        .QPN_W  (QPN_W),
-        .DATA_W (DATA_W),
+        .CONFIG(CONFIG),
+        .NUM_QP(NUM_QP),
+        .QPN_W(QPN_W),
+        .DATA_W(DATA_W),
         .MAX_MTU(MAX_MTU),
-        .NJOBS  (`OMR_CFG_SEL(CONFIG, 32, 8))
+        .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .TMR_LINK_K(TIMER_LINK_K)
     ) u_ack (
         .clk               (core_clk),
         .rst               (core_rst),
@@ -1541,7 +1546,7 @@ module omr_top #(
         .s_tmr_fire_valid  (tmr_fire_valid),
         .s_tmr_fire_ready  (tmr_fire_ready),
         .s_tmr_fire_qpn    (tmr_fire_qpn),
-        .s_tmr_fire_kind   (tmr_fire_kind),
+        .tmr_now           (tmr_now),
         // Flush requests
         .s_flush_valid     (flush_valid),
         .s_flush_ready     (flush_ready),
@@ -1593,8 +1598,7 @@ module omr_top #(
         .m_tmr_cmd_valid   (tmr_cmd_valid),
         .m_tmr_cmd_ready   (tmr_cmd_ready),
         .m_tmr_cmd_qpn     (tmr_cmd_qpn),
-        .m_tmr_cmd_op      (tmr_cmd_op),
-        .m_tmr_cmd_code    (tmr_cmd_code),
+        .m_tmr_cmd_k       (tmr_cmd_k),
         // QP errors
         .m_qperr_valid     (qperr_valid[`OMR_QPERR_ACK]),
         .m_qperr_ready     (qperr_ready[`OMR_QPERR_ACK]),
@@ -1614,11 +1618,12 @@ module omr_top #(
     omr_retx_timer #(
         .QPN_W     (QPN_W),
         .SLOTS     (TIMER_SLOTS),
-        .FIRE_DEPTH(4)
+        .FIRE_DEPTH(4),
+        .LINK_K    (TIMER_LINK_K)
     ) u_retx_timer (
         .clk             (core_clk),
         .rst             (core_rst),
-        .cfg_retx_tick   (RETX_TICK[15:0]),
+        .cfg_retx_tick   (cfg_retx_tick),
         .s_tmr_arm_valid (tmr_arm_valid),
         .s_tmr_arm_ready (tmr_arm_ready),
         .s_tmr_arm_qpn   (tmr_arm_qpn),
@@ -1626,12 +1631,11 @@ module omr_top #(
         .s_tmr_cmd_valid (tmr_cmd_valid),
         .s_tmr_cmd_ready (tmr_cmd_ready),
         .s_tmr_cmd_qpn   (tmr_cmd_qpn),
-        .s_tmr_cmd_op    (tmr_cmd_op),
-        .s_tmr_cmd_code  (tmr_cmd_code),
+        .s_tmr_cmd_k     (tmr_cmd_k),
         .m_tmr_fire_valid(tmr_fire_valid),
         .m_tmr_fire_ready(tmr_fire_ready),
         .m_tmr_fire_qpn  (tmr_fire_qpn),
-        .m_tmr_fire_kind (tmr_fire_kind),
+        .now             (tmr_now),
         .evt             (evt_retx),
         .init_done       (retx_init_done)
     );

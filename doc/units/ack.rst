@@ -47,6 +47,9 @@ Parameter      Meaning
 ``MAX_MTU``    largest MTU in bytes, the segmenter's (4,096; 1,024)
 ``READ_SEGS``  most 64-byte segments in one WQE re-read request, 1 to 16 (8)
 ``OUT_DEPTH``  entries of each output queue (wake, timer command, QP error), 2 to 16 (4)
+``TMR_LINK_K`` the timer wheel's longest link, ``2^TMR_LINK_K`` ticks (its ``LINK_K``), 2 to 10
+               (8; 4): timers of ``2^k`` ticks with ``k`` above it are checked at that interval
+               and timed by their round group
 ============== ================================================================================
 
 Ports
@@ -66,10 +69,10 @@ Port                        Use
 ``s_rxrsp_data_valid``,     ``rxrsp`` payload beats: ``ready`` is always 1, beats are drained
 ``s_rxrsp_data_ready``,     (Read responses are not built).
 ``s_rxrsp_data_last``
-``s_tmr_fire_valid``,       ``tmr_fire`` from the timer: ``qpn[QPN_W]``, ``kind`` (0 timeout,
-``s_tmr_fire_ready``,       1 RNR wait over).
-``s_tmr_fire_qpn``,
-``s_tmr_fire_kind``
+``s_tmr_fire_valid``,       ``tmr_fire`` from the timer wheel: ``qpn[QPN_W]``, a timer check of
+``s_tmr_fire_ready``,       the QP (its slot was visited; "Timer" below). ``tmr_now[32]``: the
+``s_tmr_fire_qpn``,         wheel's tick position, for the round groups.
+``tmr_now``
 ``s_flush_valid``,          ``flush`` from the completion unit's error path: ``qpn[QPN_W]``,
 ``s_flush_ready``,          ``status[8]`` (the cause, written into the first error CQE).
 ``s_flush_qpn``,
@@ -91,11 +94,10 @@ Port                        Use
 ``m_wake_ready``,           even when it is idle, for a replay).
 ``m_wake_qpn``,
 ``m_wake_kick``
-``m_tmr_cmd_valid``,        ``tmr_cmd`` to the timer: ``qpn[QPN_W]``, ``op[2]`` (0 re-arm, 1
-``m_tmr_cmd_ready``,        disarm, 2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2
-``m_tmr_cmd_qpn``,          the RNR NAK's timer code).
-``m_tmr_cmd_op``,
-``m_tmr_cmd_code``
+``m_tmr_cmd_valid``,        ``tmr_cmd`` to the timer wheel: ``qpn[QPN_W]``, ``k[5]``: link the
+``m_tmr_cmd_ready``,        QP for ``2^k`` ticks (at most ``2^TMR_LINK_K``); only as the
+``m_tmr_cmd_qpn``,          result of a timer check.
+``m_tmr_cmd_k``
 ``m_qperr_valid``,          ``qperr`` to the completion unit: ``qpn[QPN_W]``, ``status[8]``
 ``m_qperr_ready``,          (6 retry count exceeded, 7 RNR retry count exceeded, 9, 4, 5 for
 ``m_qperr_qpn``,            the remote NAKs invalid request, remote access, remote operational,
@@ -105,10 +107,7 @@ Port                        Use
 ``evt[7:0]``                events, below.
 =========================== ====================================================================
 
-There is no ``sent`` input and no ``init_done`` output (no state to initialize). In ``omr_top``
-until the other ends are built: ``tmr_cmd_ready`` 1, ``tmr_fire_valid`` 0, ``flush_valid`` 0,
-``qperr_ready`` 1, and the scheduler takes ``wake`` without ``kick``; the segmenter's ``sent``
-records are accepted and dropped there (``sent_ready`` 1) until the segmenter stops sending them.
+There is no ``sent`` input and no ``init_done`` output (no state to initialize).
 
 Context fields
 --------------
@@ -121,8 +120,12 @@ their one writer):
 - Word 9: ``una_psn`` [23:0] (oldest unacknowledged PSN), ``una_wqe_psn`` [47:24] (first PSN of
   the WQE at ``sq_done``), ``sq_done`` [63:48] (SQ index of the oldest unreleased WQE).
 - Word 15: ``msn_done`` [23:0] (WQEs released, modulo 2^24), ``retry_cnt`` [26:24],
-  ``rnr_cnt`` [29:27], ``replay_seq`` [31:30], ``retx_count`` [47:32] (replay decisions,
-  saturating), ``nak_count`` [63:48] (NAKs and RNR NAKs received, saturating).
+  ``rnr_cnt`` [29:27], ``replay_seq`` [31:30], ``retx_count`` [43:32] (replay decisions,
+  saturating at 4,095), ``nak_count`` [55:44] (NAKs and RNR NAKs received, saturating at
+  4,095), and the timer fields: ``tmr_st`` [57:56] (0 idle, 1 running, 2 touched), ``tmr_kind``
+  [58] (0 timeout, 1 RNR wait), ``tmr_grp`` [60:59] (round group: bits ``k+1:k`` of the tick
+  position when the timer started), ``tmr_rnr`` [63:61] (the RNR wait's exponent less 2: bits
+  4:2 of the RNR NAK's timer code).
 
 Firmware creates the QP with ``una_psn``, ``una_wqe_psn`` and ``next_psn`` equal to the initial
 PSN and the other fields of words 9 and 15 zero.
@@ -137,7 +140,8 @@ Each input becomes an *event* for one QP:
 - NAK (sequence error code 0; invalid request 1, remote access 2, remote operational 3) and
   RNR NAK with PSN ``p``: acknowledge the PSNs before ``p``, ``ub = p``. A NAK with a code above
   3 is taken as a sequence error.
-- Timer fire: timeout (kind 0) or RNR wait over (kind 1); no boundary.
+- Timer check (``tmr_fire``): no boundary; whether it is a timeout, the end of an RNR wait or
+  neither is decided from word 15 ("Timer" below).
 - Flush: status.
 
 A response (ACK or NAK) carries its MSN: the responder's count of completed messages.
@@ -154,7 +158,7 @@ allocation until its write-back enters the context request register; at most one
 exists per QP. An ACK, NAK or timer fire for a QP with a job that accepts merges is merged into
 it: the boundary becomes the later of the two (PSN order modulo 2^24, half range; the merged
 response's MSN goes with the later boundary), a NAK adds to the job's NAK count and sets the
-job's NAK kind, a fire sets the job's timeout or RNR-over flag. Otherwise the event takes a free
+job's NAK kind, a timer check sets the job's check flag. Otherwise the event takes a free
 slot. The input buffer's head waits only when the event needs a new job and no slot is free, or when
 its QP's job already holds 255 responses. No ACK waits behind another QP's work.
 
@@ -213,33 +217,79 @@ old ``una_psn``; ``out``: ``una'`` differs from ``next_psn`` (packets outstandin
 ================================ ==================================================================
 Case                             Result
 ================================ ==================================================================
-re-read AXI error                ``qperr`` status 8, timer disarm
-NAK invalid request, remote      ``qperr`` status 9, 4 or 5, timer disarm
+re-read AXI error                ``qperr`` status 8
+NAK invalid request, remote      ``qperr`` status 9, 4 or 5
 access, remote operational
 RNR NAK                          ``rnr_cnt + 1`` (saturating at 7); beyond ``rnr_limit`` (unless the
-                                 limit is 7, infinite): ``qperr`` status 7 and disarm; else timer
-                                 op 2 with the NAK's timer code
-sequence NAK, or timeout without ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6 and
-``prog``, with ``out``           disarm; else ``replay_seq + 1``, ``retx_count + 1``, timer re-arm
-                                 (op 0), wake with ``kick``
-RNR wait over, with ``out``      ``replay_seq + 1``, ``retx_count + 1``, timer re-arm, wake with
-                                 ``kick`` (the counts unchanged)
-``prog``                         timer re-arm if ``out``, else disarm; wake (``kick`` 0)
+                                 limit is 7, infinite): ``qperr`` status 7; else an RNR wait (the
+                                 timer touched with kind 1 and the NAK's exponent)
+sequence NAK, or timeout without ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6;
+``prog``, with ``out``           else ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick``
+RNR wait over, with ``out``      ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick`` (the
+                                 counts unchanged)
+``prog``                         wake (``kick`` 0)
 a WQE released                   wake (``kick`` 0)
 ================================ ==================================================================
 
-A timeout with ``prog`` or without ``out`` and an RNR wait over without ``out`` are dropped.
+A timeout or an RNR wait over is a timer check found due ("Timer" below); one with ``prog`` or
+without ``out`` is dropped (no replay).
 Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
 even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
 WQEs' CQEs still go out), and a replay sends its one wake with ``kick``.
 Every NAK and RNR NAK adds one to ``nak_count``. Words 9 and 15 are written (both, in one
-masked write) when anything above happened, a NAK was counted or a WQE was released; a job that
-changed nothing writes nothing and sends nothing. The wake, timer command and QP error of a
+masked write) when anything above happened, a NAK was counted, a WQE was released or the job
+holds a timer check; a job that changed nothing writes nothing and sends nothing. The wake, timer command and QP error of a
 write-back are pushed into their output queues in the cycle the context cache accepts the
 write, so the segmenter's next context read sees the new ``replay_seq``, ``una_psn`` and
 ``sq_done``; the write-back enters the request register only when each queue it needs has room
 (counting the entry of the write-back already in the register), so none is ever dropped. A
 wake for the QP at the wake queue's tail is merged into it (``kick`` ORed).
+
+Timer
+-----
+
+The retransmit timer wheel keeps only an armed bit and a slot-list link per QP
+(:doc:`retx`); the timer's fields are in word 15 (``tmr_st``, ``tmr_kind``, ``tmr_grp``,
+``tmr_rnr``), written only by this unit, and every visit of a QP's slot hands the QP here as a
+timer check. The timer's exponent ``k`` is ``timeout code - 1`` (word 0) for kind 0 and
+``2 + tmr_rnr`` for kind 1; kind 0 with timeout code 0 is no timer. ``stamp`` is bits ``k+1:k``
+of ``tmr_now``; a timer is *long* when ``k > TMR_LINK_K`` (the wheel links it for ``2^TMR_LINK_K`` ticks).
+
+Touch (lazy re-arm). A job whose case is an RNR wait, a replay, or that has ``prog`` (whether
+or not the window is then empty) *touches* the timer: ``tmr_kind`` 1 with ``tmr_rnr`` from the
+RNR NAK's code for an RNR wait, else 0; ``tmr_grp`` = ``stamp`` with the new ``k``; ``tmr_st``
+touched. For a replay or progress no command goes to the wheel: the QP is linked (or its check
+is on its way, or the segmenter's arm that follows its packets links it), and its next check
+applies the touch. An RNR wait also sends a link command with the RNR exponent: a QP whose
+timeout code is 0 is never armed by the segmenter, and the wheel drops the command for a QP
+that is armed (whose next check then applies the touch). When that command links the QP, its
+first check finds the timer touched and links it again, so such an RNR wait takes up to twice
+its time (late, never early).
+
+Due. A job with a check and the state read (before the job's own touch) is due when a timer is
+set and ``tmr_st`` is not touched and either the timer is not long (a one-round link reaches its
+check after its full time, from the segmenter's arm or from the last check) or ``tmr_st`` is
+running and ``(stamp - tmr_grp) mod 4`` is 2 or 3. Due with ``tmr_kind`` 0 is a timeout, with 1
+the end of an RNR wait (the decision table above).
+
+Result of a check, after the decision: when the QP is not flushed or in a QP error, packets are
+outstanding (``out``) and a timer is set (with the job's touch applied), ``tmr_st`` becomes
+running and the job sends a link command with the (new) ``k``; ``tmr_grp`` becomes ``stamp`` when
+the job touched the timer or the state read was idle (a fresh arm: a long timer starts here),
+else it is kept (a running long timer not yet due, or a touched one keeps the stamp of its
+touch). Otherwise ``tmr_st`` becomes idle and nothing is sent: the timer stops, the QP is not
+armed in the wheel, and the segmenter's next arm starts it again. A flush sets ``tmr_st`` idle.
+A check whose QP is not in ready-to-send is dropped like any job of such a QP (nothing written,
+no link): the QP's timer stops.
+
+An ACK and a check of one QP. The ACK is taken first (input rule above) and the check merges
+into its job or takes a later one. In one job, the ACK's ``prog`` touches the timer, so the
+check is not due (``prog`` drops a timeout) and links the QP again for a full timeout from the
+check. In a later job the check reads the context the ACK's job wrote: touched, so again not
+due. A check can only cause one replay (one ``replay_seq`` step per job); the ACK's boundary
+is applied before any decision; so no replay is doubled and no ACK lost. The wheel's side holds
+nothing that could disagree: while a check is here the QP is not armed, and a segmenter arm
+meanwhile links it, which makes the check's own link command a drop (armed already).
 
 Send CQEs
 ---------
@@ -253,14 +303,10 @@ WQEs in order); the queue holds 4 and the parse pipeline never overfills it.
 ACK and timer fire of one QP
 ----------------------------
 
-Presented in the same cycle, the ACK is taken first and the fire in a later cycle. The fire
-merges into the ACK's job if that job still accepts merges; the job then applies the ACK first
-and takes the timeout only if the ACK did not advance ``una_psn`` (a timer entry re-armed by an
-advancing ACK would not have fired). A fire that comes after the job's write-back takes a job
-of its own, which reads the context written by the ACK's job: with the window empty it is
-dropped; else it is a replay from the new ``una_psn``, one per fire. So an ACK is never lost
-(its boundary is applied before any decision of the fire) and a replay is never doubled (one
-``replay_seq`` step per job, and one job per fire).
+Presented in the same cycle, the ACK is taken first and the timer check in a later cycle; the
+result is the one of "An ACK and a check of one QP" in "Timer" above: the check merged into the
+ACK's job, or read after it, finds the timer touched and links it again for a full timeout; no
+replay follows from it, and the ACK is applied.
 
 The cap at ``next_psn``
 -----------------------

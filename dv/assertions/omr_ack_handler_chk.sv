@@ -39,8 +39,7 @@ module omr_ack_handler_chk #(
     input wire             m_tmr_cmd_valid,
     input wire             m_tmr_cmd_ready,
     input wire [QPN_W-1:0] m_tmr_cmd_qpn,
-    input wire [      1:0] m_tmr_cmd_op,
-    input wire [      4:0] m_tmr_cmd_code,
+    input wire [      4:0] m_tmr_cmd_k,
     input wire             m_qperr_valid,
     input wire             m_qperr_ready,
     input wire [QPN_W-1:0] m_qperr_qpn,
@@ -91,13 +90,13 @@ module omr_ack_handler_chk #(
     assert property (@(posedge clk) disable iff (rst)
         m_tmr_cmd_valid && !m_tmr_cmd_ready |=> m_tmr_cmd_valid &&
         $stable(
-        {m_tmr_cmd_qpn, m_tmr_cmd_op, m_tmr_cmd_code}
+        {m_tmr_cmd_qpn, m_tmr_cmd_k}
     ))
     else $error("omr_ack_handler: tmr_cmd valid dropped or payload changed before ready");
 
-    a_tmr_op :
-    assert property (@(posedge clk) disable iff (rst) m_tmr_cmd_valid |-> (m_tmr_cmd_op != 2'd3))
-    else $error("omr_ack_handler: timer command with op 3");
+    a_tmr_k :
+    assert property (@(posedge clk) disable iff (rst) m_tmr_cmd_valid |-> (m_tmr_cmd_k <= 5'd30))
+    else $error("omr_ack_handler: timer link command with an exponent above 30");
 
     a_qperr_hold :
     assert property (@(posedge clk) disable iff (rst)
@@ -155,8 +154,7 @@ bind omr_ack_handler omr_ack_handler_chk #(
     .m_tmr_cmd_valid(m_tmr_cmd_valid),
     .m_tmr_cmd_ready(m_tmr_cmd_ready),
     .m_tmr_cmd_qpn  (m_tmr_cmd_qpn),
-    .m_tmr_cmd_op   (m_tmr_cmd_op),
-    .m_tmr_cmd_code (m_tmr_cmd_code),
+    .m_tmr_cmd_k    (m_tmr_cmd_k),
     .m_qperr_valid  (m_qperr_valid),
     .m_qperr_ready  (m_qperr_ready),
     .m_qperr_qpn    (m_qperr_qpn),

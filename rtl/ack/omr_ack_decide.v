@@ -1,6 +1,7 @@
 // omr_ack_decide: decision and write-back of the requester ACK handling. For the job chosen by
 // the job table it forms words 9 and 15 and the job's actions (the unit document's decision
-// table: QP error, RNR wait, replay, timer re-arm or disarm, wake with or without kick), and
+// table: QP error, RNR wait, replay, wake with or without kick; the timer fields of word 15 and,
+// for a timer check, its result: timeout, link again for 2^k ticks, or nothing), and
 // loads the context request register: write-backs first, then context reads of new jobs, one
 // per cycle. A job that changed nothing is freed without a write (fin_skip). The wake, timer
 // command and QP error of a write-back are pushed into their output FIFOs in the cycle the
@@ -15,11 +16,14 @@
 
 module omr_ack_decide #(
     // QPN width, 1 to 14
-    parameter QPN_W     = 14,
+    parameter QPN_W      = 14,
     // Job slot index width
-    parameter SLOT_W    = 3,
+    parameter SLOT_W     = 3,
     // Entries of each output FIFO, 2 to 16
-    parameter OUT_DEPTH = 4
+    parameter OUT_DEPTH  = 4,
+    // The timer wheel's longest link 2^TMR_LINK_K ticks: longer timers are checked at that
+    // interval and timed by their round group
+    parameter TMR_LINK_K = 8
 ) (
     // Clock and reset
     input  wire                       clk,
@@ -46,6 +50,8 @@ module omr_ack_decide #(
     input  wire [                2:0] fin_retry_limit,
     input  wire [                2:0] fin_rnr_limit,
     input  wire [                4:0] fin_timeout,
+    // Timer wheel's tick position
+    input  wire [               31:0] tmr_now,
     // Context read pick of the job table
     input  wire                       rd_any,
     input  wire [         SLOT_W-1:0] rd_idx,
@@ -64,12 +70,11 @@ module omr_ack_decide #(
     input  wire                       m_wake_ready,
     output wire [          QPN_W-1:0] m_wake_qpn,
     output wire                       m_wake_kick,
-    // Timer commands
+    // Timer link commands (2^k ticks)
     output wire                       m_tmr_cmd_valid,
     input  wire                       m_tmr_cmd_ready,
     output wire [          QPN_W-1:0] m_tmr_cmd_qpn,
-    output wire [  `OMR_TMR_OP_W-1:0] m_tmr_cmd_op,
-    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_code,
+    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_k,
     // QP errors
     output wire                       m_qperr_valid,
     input  wire                       m_qperr_ready,
@@ -86,9 +91,8 @@ module omr_ack_decide #(
     localparam [LVL_W-1:0] LVL_ONE = 1;
     // Job flags
     localparam F_SEQ = 0;
-    localparam F_TMO = 1;
+    localparam F_TMO = 1;  // timer check
     localparam F_RNR = 2;
-    localparam F_RFIRE = 3;
     localparam F_RERR = 4;
     localparam F_DMAERR = 5;
     // Fields of words 9 and 15
@@ -99,6 +103,17 @@ module omr_ack_decide #(
     localparam W15_RSEQ = `OMR_CTX_REPLAY_SEQ_LSB - 64 * `OMR_CTXW_COUNTS;
     localparam W15_RETX = `OMR_CTX_RETX_COUNT_LSB - 64 * `OMR_CTXW_COUNTS;
     localparam W15_NAK = `OMR_CTX_NAK_COUNT_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_TST = `OMR_CTX_TMR_ST_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_TKIND = `OMR_CTX_TMR_KIND_BIT - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_TGRP = `OMR_CTX_TMR_GRP_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_TRNR = `OMR_CTX_TMR_RNR_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam CNT_W = `OMR_CTX_COUNT_W;
+    localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+    // Timer states (word 15)
+    localparam [1:0] TS_IDLE = 2'd0;  // not started: a check finds a fresh arm or nothing
+    localparam [1:0] TS_RUN = 2'd1;  // counting since the round group's stamp
+    localparam [1:0] TS_TOUCHED = 2'd2;  // restart at the next check (lazy re-arm)
+    localparam [4:0] TMR_LINK_K_K = TMR_LINK_K[4:0];
     localparam [2:0] LIMIT_INFINITE = 3'd7;
 
     // ---------------------------------------------------------------------------------------------
@@ -111,6 +126,9 @@ module omr_ack_decide #(
         if ((OUT_DEPTH < 2) || (OUT_DEPTH > 16)) begin : g_bad_depth
             omr_param_error_ack_decide_out_depth u_error ();
         end
+        if ((TMR_LINK_K < 2) || (TMR_LINK_K > 10)) begin : g_bad_tmr_link_k
+            omr_param_error_ack_decide_tmr_link_k u_error ();
+        end
     endgenerate
 
     function psn_before;  // PSN a is before PSN b (half range)
@@ -122,6 +140,39 @@ module omr_ack_decide #(
             psn_before = (d != {PSN_W{1'b0}}) && !d[PSN_W-1];
         end
     endfunction
+
+    // Round group: bits k+1:k of the tick position (k 0 to 30; 31, no timer, gives bits 1:0)
+    function [1:0] stamp;
+        input [31:0] t;
+        input [4:0] k;
+        integer i;
+        begin
+            stamp = t[1:0];
+            for (i = 1; i < 31; i = i + 1) begin
+                if (k == i[4:0]) begin
+                    stamp = t[i+:2];
+                end
+            end
+        end
+    endfunction
+
+    // ---------------------------------------------------------------------------------------------
+    // Timer check: the state before the job (word 15) and whether the timer is due
+    // ---------------------------------------------------------------------------------------------
+    wire chk = fin_flags[F_TMO];
+    wire [1:0] tst0 = fin_w15[W15_TST+:2];
+    wire tkind0 = fin_w15[W15_TKIND];
+    wire [1:0] tgrp0 = fin_w15[W15_TGRP+:2];
+    wire [2:0] trnr0 = fin_w15[W15_TRNR+:3];
+    wire tmo_on = (fin_timeout != 5'd0);
+    wire [4:0] k_tmo = fin_timeout - 5'd1;
+    wire [4:0] k0 = tkind0 ? (5'd2 + {2'b00, trnr0}) : k_tmo;
+    wire long0 = (k0 > TMR_LINK_K_K);
+    wire [1:0] age0 = stamp(tmr_now, k0) - tgrp0;
+    // Due: a one-round timer at the check after its link (fresh arm or running), a longer one
+    // once its age in units of 2^k ticks reaches 2; a touched timer restarts instead
+    wire       due = chk && (tkind0 || tmo_on) && (tst0 != TS_TOUCHED) &&
+        (!long0 || ((tst0 == TS_RUN) && age0[1]));
 
     // ---------------------------------------------------------------------------------------------
     // Decision
@@ -137,8 +188,8 @@ module omr_ack_decide #(
     wire dma_err = fin_flags[F_DMAERR];
     wire rem_err = fin_flags[F_RERR];
     wire rnr_nak = fin_flags[F_RNR];
-    wire retry_ev = (fin_flags[F_SEQ] || (fin_flags[F_TMO] && !prog)) && outstanding;
-    wire rfire_ev = fin_flags[F_RFIRE] && outstanding;
+    wire retry_ev = (fin_flags[F_SEQ] || (due && !tkind0 && !prog)) && outstanding;
+    wire rfire_ev = due && tkind0 && !prog && outstanding;
     wire rnr_over = (fin_rnr_limit != LIMIT_INFINITE) && (rnr1 > fin_rnr_limit);
     wire retry_over = (retry1 > {1'b0, fin_retry_limit});
 
@@ -171,48 +222,63 @@ module omr_ack_decide #(
         end
     end
 
-    // Timer command: disarm on a flush or QP error, RNR wait, re-arm on a replay or on progress
-    // with packets outstanding, disarm on progress that empties the window
-    wire                       tmr_need = c_flush || qperr || c_rnr || replay || (other && prog);
-    reg  [  `OMR_TMR_OP_W-1:0] tmr_op;
-    wire [`OMR_TMR_CODE_W-1:0] tmr_code = (c_rnr && !qperr) ? fin_rnr_code : fin_timeout;
+    // Timer fields: an RNR wait, a replay or progress touches the timer (restart at the next
+    // check; an RNR wait with the NAK's exponent); a check applies the touch at once and links
+    // the QP again while packets are outstanding, the QP is not in error and a timer is set
+    wire rnr_wait = c_rnr && !qperr;
+    wire touch = rnr_wait || replay || prog;
+    wire tkind1 = touch ? rnr_wait : tkind0;
+    wire [2:0] trnr1 = rnr_wait ? fin_rnr_code[4:2] : trnr0;
+    wire [4:0] k1 = tkind1 ? (5'd2 + {2'b00, trnr1}) : k_tmo;
+    wire relink = chk && !c_flush && !qperr && outstanding && (tkind1 || tmo_on);
+    // An RNR wait also links the QP itself: a QP without a timeout timer is not armed by the
+    // segmenter (the wheel drops the link of an armed QP, whose next check applies the touch)
+    wire tmr_need = relink || rnr_wait;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_k = k1;
+    reg [1:0] tst_new;
 
     always @* begin
-        if (c_flush || qperr) begin
-            tmr_op = `OMR_TMR_DISARM;
-        end else if (c_rnr) begin
-            tmr_op = `OMR_TMR_RNR_WAIT;
-        end else if (replay || outstanding) begin
-            tmr_op = `OMR_TMR_REARM;
+        if (chk) begin
+            tst_new = relink ? TS_RUN : TS_IDLE;
+        end else if (c_flush) begin
+            tst_new = TS_IDLE;
+        end else if (touch) begin
+            tst_new = TS_TOUCHED;
         end else begin
-            tmr_op = `OMR_TMR_DISARM;
+            tst_new = tst0;
         end
     end
+
+    wire [1:0] tgrp_new = (touch || (chk && (tst0 == TS_IDLE))) ? stamp(tmr_now, k1) : tgrp0;
 
     // The first case of the decision table that applies gives the wake: a replay its kick wake,
     // progress or a release a plain wake only when no NAK, fire or error case applies (an RNR
     // wait lets no packet out before it ends; a QP error and a flush send none)
     wire wake_need = replay || (other && (prog || fin_rel));
     wire write_need = c_flush || c_dma || c_rem || c_rnr || c_retry || c_rfire || prog ||
-        fin_rel || (fin_nnak != 8'd0);
+        fin_rel || (fin_nnak != 8'd0) || chk;
 
     // New words 9 and 15
-    wire [15:0] retx_old = fin_w15[W15_RETX+:16];
-    wire [15:0] nak_old = fin_w15[W15_NAK+:16];
-    wire [16:0] nak_sum = {1'b0, nak_old} + {9'd0, fin_nnak};
+    wire [CNT_W-1:0] retx_old = fin_w15[W15_RETX+:CNT_W];
+    wire [CNT_W-1:0] nak_old = fin_w15[W15_NAK+:CNT_W];
+    wire [CNT_W:0] nak_sum = {1'b0, nak_old} + {{(CNT_W - 7) {1'b0}}, fin_nnak};
     reg [63:0] w9_new;
     reg [63:0] w15_new;
 
     always @* begin
-        w9_new                = fin_w9;
+        w9_new = fin_w9;
         w9_new[W9_UNA+:PSN_W] = una_new;
-        w15_new               = fin_w15;
+        w15_new = fin_w15;
         w15_new[W15_RETRY+:3] = (c_retry && !c_flush) ? (retry_over ? 3'd7 : retry1[2:0]) : retry0;
-        w15_new[W15_RNR+:3]   = c_rnr ? rnr1 : rnr0;
-        w15_new[W15_NAK+:16]  = nak_sum[16] ? 16'hFFFF : nak_sum[15:0];
+        w15_new[W15_RNR+:3] = c_rnr ? rnr1 : rnr0;
+        w15_new[W15_NAK+:CNT_W] = nak_sum[CNT_W] ? CNT_MAX : nak_sum[CNT_W-1:0];
+        w15_new[W15_TST+:2] = tst_new;
+        w15_new[W15_TKIND] = tkind1;
+        w15_new[W15_TGRP+:2] = tgrp_new;
+        w15_new[W15_TRNR+:3] = trnr1;
         if (replay) begin
-            w15_new[W15_RSEQ+:2]  = fin_w15[W15_RSEQ+:2] + 2'd1;
-            w15_new[W15_RETX+:16] = (retx_old == 16'hFFFF) ? retx_old : retx_old + 16'd1;
+            w15_new[W15_RSEQ+:2]     = fin_w15[W15_RSEQ+:2] + 2'd1;
+            w15_new[W15_RETX+:CNT_W] = (retx_old == CNT_MAX) ? retx_old : retx_old + 1'b1;
         end
     end
 
@@ -230,8 +296,7 @@ module omr_ack_decide #(
     reg creq_wake_reg;
     reg creq_kick_reg;
     reg creq_tmr_reg;
-    reg [`OMR_TMR_OP_W-1:0] creq_tmr_op_reg;
-    reg [`OMR_TMR_CODE_W-1:0] creq_tmr_code_reg;
+    reg [`OMR_TMR_CODE_W-1:0] creq_tmr_k_reg;
     reg creq_err_reg;
     reg [`OMR_CQS_W-1:0] creq_status_reg;
     reg [QPN_W-1:0] creq_qpn_reg;
@@ -274,18 +339,17 @@ module omr_ack_decide #(
 
     always @(posedge clk) begin
         if (fin_load) begin
-            creq_write_reg    <= 1'b1;
-            creq_wake_reg     <= wake_need;
-            creq_kick_reg     <= replay;
-            creq_tmr_reg      <= tmr_need;
-            creq_tmr_op_reg   <= tmr_op;
-            creq_tmr_code_reg <= tmr_code;
-            creq_err_reg      <= qperr;
-            creq_status_reg   <= qperr_status;
-            creq_qpn_reg      <= fin_qpn;
-            creq_slot_reg     <= fin_idx;
-            creq_w9_reg       <= w9_new;
-            creq_w15_reg      <= w15_new;
+            creq_write_reg  <= 1'b1;
+            creq_wake_reg   <= wake_need;
+            creq_kick_reg   <= replay;
+            creq_tmr_reg    <= tmr_need;
+            creq_tmr_k_reg  <= tmr_k;
+            creq_err_reg    <= qperr;
+            creq_status_reg <= qperr_status;
+            creq_qpn_reg    <= fin_qpn;
+            creq_slot_reg   <= fin_idx;
+            creq_w9_reg     <= w9_new;
+            creq_w15_reg    <= w15_new;
         end else if (rd_load) begin
             creq_write_reg <= 1'b0;
             creq_wake_reg  <= 1'b0;
@@ -347,17 +411,17 @@ module omr_ack_decide #(
     wire tmr_fifo_ready;
 
     omr_fifo_sync #(
-        .WIDTH(QPN_W + `OMR_TMR_OP_W + `OMR_TMR_CODE_W),
+        .WIDTH(QPN_W + `OMR_TMR_CODE_W),
         .DEPTH(OUT_DEPTH)
     ) u_tmr_fifo (
         .clk    (clk),
         .rst    (rst),
         .s_valid(wb_done && creq_tmr_reg),
         .s_ready(tmr_fifo_ready),
-        .s_data ({creq_tmr_code_reg, creq_tmr_op_reg, creq_qpn_reg}),
+        .s_data ({creq_tmr_k_reg, creq_qpn_reg}),
         .m_valid(m_tmr_cmd_valid),
         .m_ready(m_tmr_cmd_ready),
-        .m_data ({m_tmr_cmd_code, m_tmr_cmd_op, m_tmr_cmd_qpn}),
+        .m_data ({m_tmr_cmd_k, m_tmr_cmd_qpn}),
         .level  (tmr_level)
     );
 
@@ -380,7 +444,8 @@ module omr_ack_decide #(
 
     // The room checks keep every FIFO's s_ready high at a push (checked by the bound checker);
     // a job not in ready-to-send never reaches the write-back (it is dropped)
-    wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts};
+    wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts, fin_rnr_code[1:0],
+        age0[0]};
 
 endmodule
 

@@ -18,20 +18,22 @@
 `include "omr_defs.vh"
 
 module omr_ack_handler #(
-    parameter CONFIG    = `OMR_CFG_ENCLOSURE_100G,
+    parameter CONFIG     = `OMR_CFG_ENCLOSURE_100G,
     // Number of QPs (a power of two, 2 to 16,384) and log2 of it
-    parameter NUM_QP    = `OMR_CFG_SEL(CONFIG, 16384, 64),
-    parameter QPN_W     = `OMR_CFG_SEL(CONFIG, 14, 6),
+    parameter NUM_QP     = `OMR_CFG_SEL(CONFIG, 16384, 64),
+    parameter QPN_W      = `OMR_CFG_SEL(CONFIG, 14, 6),
     // DMA read data width: 128, 256 or 512
-    parameter DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
+    parameter DATA_W     = `OMR_CFG_SEL(CONFIG, 512, 128),
     // Largest MTU in bytes (the segmenter's MAX_MTU)
-    parameter MAX_MTU   = `OMR_CFG_SEL(CONFIG, 4096, 1024),
+    parameter MAX_MTU    = `OMR_CFG_SEL(CONFIG, 4096, 1024),
     // Job slots (a power of two, 2 to 32)
-    parameter NJOBS     = `OMR_CFG_SEL(CONFIG, 32, 4),
+    parameter NJOBS      = `OMR_CFG_SEL(CONFIG, 32, 4),
     // Most 64-byte segments per WQE re-read request (1 to 16)
-    parameter READ_SEGS = 8,
+    parameter READ_SEGS  = 8,
     // Entries of the wake, timer-command and QP-error queues (2 to 16)
-    parameter OUT_DEPTH = 4
+    parameter OUT_DEPTH  = 4,
+    // The timer wheel's longest link 2^TMR_LINK_K ticks (its LINK_K), 2 to 10
+    parameter TMR_LINK_K = `OMR_CFG_SEL(CONFIG, 8, 4)
 ) (
     // Clock and reset
     input  wire                       clk,
@@ -47,11 +49,12 @@ module omr_ack_handler #(
     input  wire                       s_rxrsp_data_valid,
     output wire                       s_rxrsp_data_ready,
     input  wire                       s_rxrsp_data_last,
-    // Timer fires
+    // Timer fires (a timer check of the QP, from a visit of its wheel slot) and the wheel's tick
+    // position
     input  wire                       s_tmr_fire_valid,
     output wire                       s_tmr_fire_ready,
     input  wire [          QPN_W-1:0] s_tmr_fire_qpn,
-    input  wire                       s_tmr_fire_kind,
+    input  wire [               31:0] tmr_now,
     // Flush requests from the completion unit's error path
     input  wire                       s_flush_valid,
     output wire                       s_flush_ready,
@@ -99,12 +102,11 @@ module omr_ack_handler #(
     input  wire                       m_wake_ready,
     output wire [          QPN_W-1:0] m_wake_qpn,
     output wire                       m_wake_kick,
-    // Timer commands
+    // Timer link commands (2^k ticks), the result of a timer check
     output wire                       m_tmr_cmd_valid,
     input  wire                       m_tmr_cmd_ready,
     output wire [          QPN_W-1:0] m_tmr_cmd_qpn,
-    output wire [  `OMR_TMR_OP_W-1:0] m_tmr_cmd_op,
-    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_code,
+    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_k,
     // QP errors to the completion unit
     output wire                       m_qperr_valid,
     input  wire                       m_qperr_ready,
@@ -185,13 +187,7 @@ module omr_ack_handler #(
     // high: a header arriving while a fire of its QP waits still goes first
     wire in_s_valid = (hdr_valid || s_tmr_fire_valid) && in_s_ready;
     wire [EV_W-1:0] ev_hdr = {s_rxrsp_hdr_qpn, hdr_kind, hdr_ub, s_rxrsp_hdr_msn, synd_val};
-    wire [EV_W-1:0] ev_fire = {
-        s_tmr_fire_qpn,
-        (s_tmr_fire_kind == `OMR_TMR_FIRE_RNR) ? K_RFIRE : K_TMO,
-        {PSN_W{1'b0}},
-        {`OMR_MSN_W{1'b0}},
-        5'd0
-    };
+    wire [EV_W-1:0] ev_fire = {s_tmr_fire_qpn, K_TMO, {PSN_W{1'b0}}, {`OMR_MSN_W{1'b0}}, 5'd0};
 
     always @(posedge clk) begin
         if (rst) begin
@@ -426,9 +422,10 @@ module omr_ack_handler #(
     );
 
     omr_ack_decide #(
-        .QPN_W    (QPN_W),
-        .SLOT_W   (SLOT_W),
-        .OUT_DEPTH(OUT_DEPTH)
+        .QPN_W     (QPN_W),
+        .SLOT_W    (SLOT_W),
+        .OUT_DEPTH (OUT_DEPTH),
+        .TMR_LINK_K(TMR_LINK_K)
     ) u_decide (
         .clk            (clk),
         .rst            (rst),
@@ -453,6 +450,7 @@ module omr_ack_handler #(
         .fin_retry_limit(fin_retry_limit),
         .fin_rnr_limit  (fin_rnr_limit),
         .fin_timeout    (fin_timeout),
+        .tmr_now        (tmr_now),
         .rd_any         (rd_any),
         .rd_idx         (rd_idx),
         .rd_qpn         (rd_qpn),
@@ -471,8 +469,7 @@ module omr_ack_handler #(
         .m_tmr_cmd_valid(m_tmr_cmd_valid),
         .m_tmr_cmd_ready(m_tmr_cmd_ready),
         .m_tmr_cmd_qpn  (m_tmr_cmd_qpn),
-        .m_tmr_cmd_op   (m_tmr_cmd_op),
-        .m_tmr_cmd_code (m_tmr_cmd_code),
+        .m_tmr_cmd_k    (m_tmr_cmd_k),
         .m_qperr_valid  (m_qperr_valid),
         .m_qperr_ready  (m_qperr_ready),
         .m_qperr_qpn    (m_qperr_qpn),

@@ -293,8 +293,13 @@
 `define OMR_CTX_RETRY_CNT_LSB 984      // [986:984]
 `define OMR_CTX_RNR_CNT_LSB 987        // [989:987]
 `define OMR_CTX_REPLAY_SEQ_LSB 990     // [991:990] stepped on every replay decision
-`define OMR_CTX_RETX_COUNT_LSB 992     // [1007:992] replay decisions (saturating)
-`define OMR_CTX_NAK_COUNT_LSB 1008     // [1023:1008] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_RETX_COUNT_LSB 992     // [1003:992] replay decisions (saturating)
+`define OMR_CTX_NAK_COUNT_LSB 1004     // [1015:1004] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_COUNT_W 12             // width of retx_count and nak_count
+`define OMR_CTX_TMR_ST_LSB 1016        // [1017:1016] timer state: 0 idle, 1 running, 2 touched
+`define OMR_CTX_TMR_KIND_BIT 1018      // timer kind: 0 timeout, 1 RNR wait
+`define OMR_CTX_TMR_GRP_LSB 1019       // [1020:1019] round group (tick position bits k+1:k)
+`define OMR_CTX_TMR_RNR_LSB 1021       // [1023:1021] RNR wait exponent - 2 (RNR code bits 4:2)
 `define OMR_REPLAY_SEQ_W 2
 // Word indices (for write masks)
 `define OMR_CTXW_CFG 0
@@ -461,12 +466,7 @@
 // ---------------------------------------------------------------------------------------------
 // Requester ACK handling, timer wheel and QP error streams
 // ---------------------------------------------------------------------------------------------
-`define OMR_TMR_OP_W 2         // tmr_cmd op
-`define OMR_TMR_REARM 2'd0     // restart the timeout
-`define OMR_TMR_DISARM 2'd1
-`define OMR_TMR_RNR_WAIT 2'd2  // wait the RNR time given by code
-`define OMR_TMR_CODE_W 5
-`define OMR_TMR_FIRE_TIMEOUT 1'b0  // tmr_fire kind
-`define OMR_TMR_FIRE_RNR 1'b1
+`define OMR_TMR_CODE_W 5        // timeout code, RNR code, and the exponent k of a tmr_cmd link
+`define OMR_TMR_NOW_W 32        // tmr_now: the timer wheel's tick position
 
 `endif

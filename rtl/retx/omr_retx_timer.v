@@ -1,29 +1,31 @@
-// omr_retx_timer: retransmit timer wheel. One timer entry per QP (state, kind, exponent k, round
-// group), packed 16 to a word of the entry RAM, and a next pointer per QP linking the entries of
-// each of the SLOTS slots (slot heads in their own RAM; the last entry points to itself). Arms
-// (s_tmr_arm, segmenter) link an idle QP; commands (s_tmr_cmd, ACK handling) re-arm, disarm or
-// start an RNR wait; a re-arm of a linked entry only marks it (lazy re-arm, applied when its slot
-// is visited). Every cfg_retx_tick cycles one slot is visited: its list is taken whole and walked
-// one entry every second cycle; an entry fires (m_tmr_fire, through a FIRE_DEPTH FIFO), is
-// dropped, or is linked again. Timeouts are 2^k ticks; k below log2(SLOTS) is one wheel round,
-// longer ones count rounds with a 2-bit group of the round counter.
-// Pipeline: one operation per cycle (init, visit, walk step, command or arm) through S0 (read the
-// entry word and next pointer), S1 (forward, apply the rule, register the next pointer), S2
-// (write the entry word, read the slot head, push a fire) and S3 (forward, link or take the
-// list). No RAM output addresses a RAM in the same cycle.
-// Latency: a command is in the entry RAM 3 cycles after its handshake (forwarded from cycle 1);
-// tick to the first fire of its slot on m_tmr_fire_valid 8 cycles.
+// omr_retx_timer: retransmit timer wheel. On chip per QP only an armed bit (16 to a word of the
+// armed RAM) and a next pointer linking the armed QPs of each of the SLOTS slots (slot heads in
+// their own RAM; the last entry points to itself); the timer's fields (state, kind, round group)
+// are in QP context word 15, kept by the requester ACK handling. An arm (s_tmr_arm, segmenter)
+// or a link command (s_tmr_cmd, ACK handling) links a QP that is not armed, 2^min(k, LINK_K) + 1
+// slots past the tick position (longer timers are checked every 2^LINK_K ticks); either is
+// dropped for an armed QP. Every cfg_retx_tick cycles one slot is visited:
+// its list is taken whole and walked one entry every second cycle; each entry is unarmed and
+// handed to the ACK handling as a timer check (m_tmr_fire, through a FIRE_DEPTH FIFO), which
+// decides from the context and links the QP again when its timer is to go on.
+// Pipeline: one operation per cycle (init, visit, walk step, link) through S0 (read the armed
+// word and the next pointer), S1 (forward, apply the rule, register the next pointer), S2 (write
+// the armed word, read the slot head, push a check) and S3 (forward, link or take the list). No
+// RAM output addresses a RAM in the same cycle. now: the tick position (ticks counted), for the
+// ACK handling's round groups.
+// Latency: tick to the first check of its slot on m_tmr_fire_valid 8 cycles.
 // Handshakes: valid/ready; s_tmr_arm_ready and s_tmr_cmd_ready are grants of the issue arbiter
 // (they depend on their valid) and are low during the init walk; a full fire FIFO holds the walk
-// only. After reset the slot heads and entry words are cleared (max(SLOTS, NUM_QP/16) cycles).
+// only. After reset the slot heads and armed words are cleared (max(SLOTS, NUM_QP/16) cycles).
 `default_nettype none
 
 `include "omr_defs.vh"
 
 module omr_retx_timer #(
-    parameter QPN_W      = 14,    // QPN width, 5 to 14 (NUM_QP = 2^QPN_W, two entry words or more)
+    parameter QPN_W      = 14,    // QPN width, 5 to 14 (NUM_QP = 2^QPN_W, two armed words or more)
     parameter SLOTS      = 1024,  // wheel slots, power of two, 16 to 4096
-    parameter FIRE_DEPTH = 4      // fire FIFO entries, 2 to 16
+    parameter FIRE_DEPTH = 4,     // fire (timer check) FIFO entries, 2 to 16
+    parameter LINK_K     = 8      // longest link 2^LINK_K ticks, 2 to log2(SLOTS) - 2
 ) (
     // Clock and reset
     input  wire             clk,
@@ -35,56 +37,36 @@ module omr_retx_timer #(
     output wire             s_tmr_arm_ready,
     input  wire [QPN_W-1:0] s_tmr_arm_qpn,
     input  wire [      4:0] s_tmr_arm_code,
-    // Commands from the requester ACK handling
+    // Link commands from the requester ACK handling (result of a timer check)
     input  wire             s_tmr_cmd_valid,
     output wire             s_tmr_cmd_ready,
     input  wire [QPN_W-1:0] s_tmr_cmd_qpn,
-    input  wire [      1:0] s_tmr_cmd_op,
-    input  wire [      4:0] s_tmr_cmd_code,
-    // Fires to the requester ACK handling
+    input  wire [      4:0] s_tmr_cmd_k,
+    // Timer checks to the requester ACK handling
     output wire             m_tmr_fire_valid,
     input  wire             m_tmr_fire_ready,
     output wire [QPN_W-1:0] m_tmr_fire_qpn,
-    output wire             m_tmr_fire_kind,
-    // Counter events and status
+    // Tick position, counter events and status
+    output wire [     31:0] now,
     output wire [      3:0] evt,
     output wire             init_done
 );
 
     localparam NUM_QP = 1 << QPN_W;
     localparam SLOT_W = $clog2(SLOTS);
-    // Commands
-    localparam [1:0] CMD_REARM = 2'd0;
-    localparam [1:0] CMD_DISARM = 2'd1;
-    localparam [1:0] CMD_RNR = 2'd2;
-    // Entry: {grp[2], k[5], kind, st[2]}; PACK entries per entry-RAM word
-    localparam ST_W = 2;
     localparam K_W = 5;
-    localparam GRP_W = 2;
-    localparam ENT_W = ST_W + 1 + K_W + GRP_W;
-    localparam ENT_ST_LSB = 0;
-    localparam ENT_KIND_LSB = ST_W;
-    localparam ENT_K_LSB = ENT_KIND_LSB + 1;
-    localparam ENT_GRP_LSB = ENT_K_LSB + K_W;
-    localparam [ST_W-1:0] ST_IDLE = 2'd0;  // not linked
-    localparam [ST_W-1:0] ST_ARMED = 2'd1;  // linked, counting
-    localparam [ST_W-1:0] ST_TOUCHED = 2'd2;  // linked, restart the timeout at the slot's visit
-    localparam [ST_W-1:0] ST_DISARMED = 2'd3;  // linked, dropped at the slot's visit
     localparam LANE_W = 4;
     localparam PACK = 1 << LANE_W;
-    localparam WORD_W = PACK * ENT_W;
     localparam NUM_WORDS = NUM_QP / PACK;
     localparam WA_W = QPN_W - LANE_W;
     // Slot head: {valid, qpn}
     localparam HEAD_W = 1 + QPN_W;
-    // Round counter: bit m + 1 for the largest k (2^5 - 1 - 1 = 30) is bit 31 - SLOT_W
-    localparam RND_W = 32 - SLOT_W;
     // Pending ticks: at most SLOTS/2 - 2 (and 255), so that a link at 2^k + 1 slots past the tick
     // position, k < log2(SLOTS), stays within one round of the visits still to come
     localparam PEND_W = 8;
     localparam integer PEND_MAX_I = (SLOTS / 2 - 2 < 255) ? SLOTS / 2 - 2 : 255;
     localparam [PEND_W-1:0] PEND_MAX = PEND_MAX_I[PEND_W-1:0];
-    localparam POS_W = RND_W + SLOT_W;
+    localparam POS_W = 32;
     // Init walk over max(SLOTS, NUM_WORDS) addresses
     localparam INIT_N = (SLOTS > NUM_WORDS) ? SLOTS : NUM_WORDS;
     localparam INIT_W = $clog2(INIT_N);
@@ -92,14 +74,13 @@ module omr_retx_timer #(
     localparam [INIT_W-1:0] INIT_LAST = INIT_LAST_I[INIT_W-1:0];
     localparam [INIT_W:0] NUM_WORDS_L = NUM_WORDS[INIT_W:0];
     localparam [INIT_W:0] SLOTS_L = SLOTS[INIT_W:0];
-    localparam [K_W-1:0] SLOT_W_K = SLOT_W[K_W-1:0];
+    localparam [K_W-1:0] LINK_K_K = LINK_K[K_W-1:0];
     // Operations
-    localparam [1:0] OP_CMD = 2'd0;  // command or arm
+    localparam [1:0] OP_LINK = 2'd0;  // arm or link command
     localparam [1:0] OP_WALK = 2'd1;  // one entry of the visited slot's list
     localparam [1:0] OP_VISIT = 2'd2;  // take the list of slot cur + 1
     localparam LVL_W = $clog2(FIRE_DEPTH + 1);
     localparam [LVL_W-1:0] FIRE_DEPTH_L = FIRE_DEPTH[LVL_W-1:0];
-    localparam FIRE_W = 1 + QPN_W;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -114,10 +95,13 @@ module omr_retx_timer #(
         if (FIRE_DEPTH < 2 || FIRE_DEPTH > 16) begin : g_bad_fire_depth
             omr_param_error_retx_timer_fire_depth u_error ();
         end
+        if (LINK_K < 2 || LINK_K > SLOT_W - 2) begin : g_bad_link_k
+            omr_param_error_retx_timer_link_k u_error ();
+        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Init walk: one slot head and one entry word cleared per cycle
+    // Init walk: one slot head and one armed word cleared per cycle
     // ---------------------------------------------------------------------------------------------
     reg               init_busy_reg;
     reg  [INIT_W-1:0] init_addr_reg;
@@ -137,7 +121,7 @@ module omr_retx_timer #(
 
     assign init_done = running;
 
-    wire init_ent_we = init_busy_reg && ({1'b0, init_addr_reg} < NUM_WORDS_L);
+    wire init_arm_we = init_busy_reg && ({1'b0, init_addr_reg} < NUM_WORDS_L);
     wire init_head_we = init_busy_reg && ({1'b0, init_addr_reg} < SLOTS_L);
 
     // ---------------------------------------------------------------------------------------------
@@ -173,6 +157,8 @@ module omr_retx_timer #(
         end
     end
 
+    assign now = tpos_reg;
+
     always @(posedge clk) begin
         if (rst) begin
             pend_reg <= {PEND_W{1'b0}};
@@ -184,10 +170,9 @@ module omr_retx_timer #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Wheel position: cur (slot whose visit started last), round counter, walk state
+    // Wheel position: cur (slot whose visit started last), walk state
     // ---------------------------------------------------------------------------------------------
     reg  [SLOT_W-1:0] cur_reg;
-    reg  [ RND_W-1:0] round_reg;
     reg               walk_busy_reg;  // a visit issued, its walk not yet ended
     reg               walk_ptr_valid_reg;  // walk_ptr_reg names the next entry to walk
     reg  [ QPN_W-1:0] walk_ptr_reg;
@@ -195,45 +180,20 @@ module omr_retx_timer #(
 
     always @(posedge clk) begin
         if (rst) begin
-            cur_reg   <= {SLOT_W{1'b0}};
-            round_reg <= {RND_W{1'b0}};
+            cur_reg <= {SLOT_W{1'b0}};
         end else if (issue_visit) begin
             cur_reg <= visit_slot;
-            if (visit_slot == {SLOT_W{1'b0}}) begin
-                round_reg <= round_reg + 1'b1;
-            end
         end
     end
 
-    // Round group per exponent, bits m+1:m of a round count, m = k - SLOT_W (0 for k below): at
-    // an arm from the tick position's rounds (so a lagging walk never fires early), at a visit
-    // from the visits' rounds (round_reg)
-    wire [GRP_W-1:0] grp_arm_of_k[0:(1<<K_W)-1];
-    wire [GRP_W-1:0] grp_vis_of_k[0:(1<<K_W)-1];
-
-    genvar gk;
-    generate
-        for (gk = 0; gk < (1 << K_W); gk = gk + 1) begin : g_grp
-            if (gk >= SLOT_W && gk - SLOT_W + 1 < RND_W) begin : g_multi
-                assign grp_arm_of_k[gk] = tpos_reg[gk+:GRP_W];
-                assign grp_vis_of_k[gk] = round_reg[gk-SLOT_W+:GRP_W];
-            end else begin : g_single
-                assign grp_arm_of_k[gk] = {GRP_W{1'b0}};
-                assign grp_vis_of_k[gk] = {GRP_W{1'b0}};
-            end
-        end
-    endgenerate
-
-    // Link slot from the tick position's slot: + 2^k + 1 for one-round timeouts, + 0 for longer
+    // Link slot from the tick position's slot: + 2^min(k, LINK_K) + 1
     function [SLOT_W-1:0] link_slot;
         input [SLOT_W-1:0] cur;
         input [K_W-1:0] k;
+        reg [K_W-1:0] kl;
         begin
-            if (k < SLOT_W_K) begin
-                link_slot = cur + ({{(SLOT_W - 1) {1'b0}}, 1'b1} << k) + 1'b1;
-            end else begin
-                link_slot = cur;
-            end
+            kl        = (k < LINK_K_K) ? k : LINK_K_K;
+            link_slot = cur + ({{(SLOT_W - 1) {1'b0}}, 1'b1} << kl) + 1'b1;
         end
     endfunction
 
@@ -269,55 +229,17 @@ module omr_retx_timer #(
         end
     end
 
-    // Normalized input: arm (link an idle entry, touch a disarmed one), re-arm or disarm
-    reg             in_arm;
-    reg             in_rearm;
-    reg             in_disarm;
-    reg             in_kind;
-    reg [  K_W-1:0] in_k;
-    reg [QPN_W-1:0] in_qpn;
-
-    always @* begin
-        in_arm    = 1'b0;
-        in_rearm  = 1'b0;
-        in_disarm = 1'b0;
-        in_kind   = 1'b0;
-        in_k      = s_tmr_cmd_code - 1'b1;
-        in_qpn    = s_tmr_cmd_qpn;
-        if (take_arm) begin
-            in_qpn = s_tmr_arm_qpn;
-            in_k   = s_tmr_arm_code - 1'b1;
-            in_arm = (s_tmr_arm_code != 5'd0);
-        end else begin
-            case (s_tmr_cmd_op)
-                CMD_REARM: begin
-                    in_rearm  = (s_tmr_cmd_code != 5'd0);
-                    in_disarm = (s_tmr_cmd_code == 5'd0);
-                end
-                CMD_RNR: begin
-                    in_rearm = 1'b1;
-                    in_kind  = 1'b1;
-                    in_k     = 5'd2 + {2'b00, s_tmr_cmd_code[4:2]};
-                end
-                CMD_DISARM: begin
-                    in_disarm = 1'b1;
-                end
-                default: begin
-                    in_disarm = 1'b1;
-                end
-            endcase
-        end
-    end
+    // Normalized input: a link with exponent k (an arm with code 0 links nothing)
+    wire             in_link = take_arm ? (s_tmr_arm_code != 5'd0) : 1'b1;
+    wire [  K_W-1:0] in_k = take_arm ? (s_tmr_arm_code - 1'b1) : s_tmr_cmd_k;
+    wire [QPN_W-1:0] in_qpn = take_arm ? s_tmr_arm_qpn : s_tmr_cmd_qpn;
 
     wire             issue = issue_visit || issue_walk || take_cmd || take_arm;
     wire [QPN_W-1:0] issue_qpn = issue_walk ? walk_ptr_reg : in_qpn;
     wire             issue_reads = issue_walk || take_cmd || take_arm;
 
     reg  [QPN_W-1:0] p1_qpn_reg;
-    reg              p1_arm_reg;
-    reg              p1_rearm_reg;
-    reg              p1_disarm_reg;
-    reg              p1_kind_reg;
+    reg              p1_link_reg;
     reg  [  K_W-1:0] p1_k_reg;
 
     always @(posedge clk) begin
@@ -330,24 +252,21 @@ module omr_retx_timer #(
 
     always @(posedge clk) begin
         if (issue) begin
-            p1_op_reg     <= issue_visit ? OP_VISIT : (issue_walk ? OP_WALK : OP_CMD);
-            p1_qpn_reg    <= issue_qpn;
-            p1_arm_reg    <= in_arm && !issue_visit && !issue_walk;
-            p1_rearm_reg  <= in_rearm && !issue_visit && !issue_walk;
-            p1_disarm_reg <= in_disarm && !issue_visit && !issue_walk;
-            p1_kind_reg   <= in_kind;
-            p1_k_reg      <= in_k;
+            p1_op_reg   <= issue_visit ? OP_VISIT : (issue_walk ? OP_WALK : OP_LINK);
+            p1_qpn_reg  <= issue_qpn;
+            p1_link_reg <= in_link && !issue_visit && !issue_walk;
+            p1_k_reg    <= in_k;
         end
     end
 
     // ---------------------------------------------------------------------------------------------
-    // RAMs: entry words (read S0, write S2), next pointers (read S0, write S3), slot heads (read
+    // RAMs: armed words (read S0, write S2), next pointers (read S0, write S3), slot heads (read
     // S2, write S3)
     // ---------------------------------------------------------------------------------------------
-    wire              ent_we;
-    wire [  WA_W-1:0] ent_waddr;
-    wire [WORD_W-1:0] ent_wdata;
-    wire [WORD_W-1:0] ent_rdata;
+    wire              arm_we;
+    wire [  WA_W-1:0] arm_waddr;
+    wire [  PACK-1:0] arm_wdata;
+    wire [  PACK-1:0] arm_rdata;
     wire              nxt_we;
     wire [ QPN_W-1:0] nxt_waddr;
     wire [ QPN_W-1:0] nxt_wdata;
@@ -360,16 +279,16 @@ module omr_retx_timer #(
     wire [HEAD_W-1:0] head_rdata;
 
     omr_ram_1r1w #(
-        .WIDTH(WORD_W),
+        .WIDTH(PACK),
         .DEPTH(NUM_WORDS)
-    ) u_ent_ram (
+    ) u_arm_ram (
         .clk    (clk),
-        .wr_en  (ent_we),
-        .wr_addr(ent_waddr),
-        .wr_data(ent_wdata),
+        .wr_en  (arm_we),
+        .wr_addr(arm_waddr),
+        .wr_data(arm_wdata),
         .rd_en  (issue_reads),
         .rd_addr(issue_qpn[QPN_W-1:LANE_W]),
-        .rd_data(ent_rdata)
+        .rd_data(arm_rdata)
     );
 
     omr_ram_1r1w #(
@@ -399,104 +318,39 @@ module omr_retx_timer #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Stage S1: forward the entry word, apply the command or the walk rule
+    // Stage S1: forward the armed word, apply the link or the walk rule
     // ---------------------------------------------------------------------------------------------
     reg  [  WA_W-1:0] p2_waddr_reg;
     reg               p2_we_reg;
-    reg  [WORD_W-1:0] p2_word_reg;
+    reg  [  PACK-1:0] p2_word_reg;
     reg               p3_valid_reg;
     reg  [  WA_W-1:0] p3_waddr_reg;
     reg               p3_we_reg;
-    reg  [WORD_W-1:0] p3_word_reg;
+    reg  [  PACK-1:0] p3_word_reg;
 
     wire [  WA_W-1:0] p1_waddr = p1_qpn_reg[QPN_W-1:LANE_W];
     wire [LANE_W-1:0] p1_lane = p1_qpn_reg[LANE_W-1:0];
     // p2 writes its word in this cycle, after p1's read; p3 wrote it in p1's read cycle
     wire              fwd2 = p2_valid_reg && p2_we_reg && (p2_waddr_reg == p1_waddr);
     wire              fwd3 = p3_valid_reg && p3_we_reg && (p3_waddr_reg == p1_waddr);
-    wire [WORD_W-1:0] p1_word = fwd2 ? p2_word_reg : (fwd3 ? p3_word_reg : ent_rdata);
-    wire [ ENT_W-1:0] p1_ent = p1_word[p1_lane*ENT_W+:ENT_W];
-    wire [  ST_W-1:0] e_st = p1_ent[ENT_ST_LSB+:ST_W];
-    wire              e_kind = p1_ent[ENT_KIND_LSB];
-    wire [   K_W-1:0] e_k = p1_ent[ENT_K_LSB+:K_W];
-    wire [ GRP_W-1:0] e_grp = p1_ent[ENT_GRP_LSB+:GRP_W];
-    wire              e_single = (e_k < SLOT_W_K);
-    wire [ GRP_W-1:0] e_age = grp_vis_of_k[e_k] - e_grp;
-    wire              is_cmd = p1_valid_reg && (p1_op_reg == OP_CMD);
+    wire [  PACK-1:0] p1_word = fwd2 ? p2_word_reg : (fwd3 ? p3_word_reg : arm_rdata);
+    wire              e_armed = p1_word[p1_lane];
+    wire              is_link = p1_valid_reg && (p1_op_reg == OP_LINK);
     wire              is_walk = p1_valid_reg && (p1_op_reg == OP_WALK);
     wire              is_visit = p1_valid_reg && (p1_op_reg == OP_VISIT);
     wire              walk_last = (nxt_rdata == p1_qpn_reg);
 
-    reg               s1_we;
-    reg  [  ST_W-1:0] s1_st;
-    reg               s1_kind;
-    reg  [   K_W-1:0] s1_k;
-    reg  [ GRP_W-1:0] s1_grp;
-    reg               s1_link;
-    reg               s1_fire;
-    reg               s1_stay;  // a long timeout not yet due: linked again into the visited slot
-
-    always @* begin
-        s1_we   = 1'b0;
-        s1_st   = e_st;
-        s1_kind = e_kind;
-        s1_k    = e_k;
-        s1_grp  = e_grp;
-        s1_link = 1'b0;
-        s1_fire = 1'b0;
-        s1_stay = 1'b0;
-        if (is_cmd) begin
-            if (e_st == ST_IDLE) begin
-                if (p1_arm_reg || p1_rearm_reg) begin
-                    s1_we   = 1'b1;
-                    s1_link = 1'b1;
-                    s1_st   = ST_ARMED;
-                    s1_kind = p1_kind_reg;
-                    s1_k    = p1_k_reg;
-                    s1_grp  = grp_arm_of_k[p1_k_reg];
-                end
-            end else if (p1_disarm_reg) begin
-                s1_we = (e_st != ST_DISARMED);
-                s1_st = ST_DISARMED;
-            end else if (p1_rearm_reg || (p1_arm_reg && e_st == ST_DISARMED)) begin
-                s1_we   = 1'b1;
-                s1_st   = ST_TOUCHED;
-                s1_kind = p1_kind_reg;
-                s1_k    = p1_k_reg;
-            end
-        end else if (is_walk) begin
-            case (e_st)
-                ST_TOUCHED: begin
-                    s1_we   = 1'b1;
-                    s1_link = 1'b1;
-                    s1_st   = ST_ARMED;
-                    s1_grp  = grp_arm_of_k[e_k];
-                end
-                ST_ARMED: begin
-                    if (e_single || e_age == 2'd2) begin
-                        s1_we   = 1'b1;
-                        s1_fire = 1'b1;
-                        s1_st   = ST_IDLE;
-                    end else begin
-                        s1_link = 1'b1;
-                        s1_stay = 1'b1;
-                    end
-                end
-                default: begin
-                    // DISARMED (and IDLE, never walked: the checker flags it): unlinked
-                    s1_we = (e_st != ST_IDLE);
-                    s1_st = ST_IDLE;
-                end
-            endcase
-        end
-    end
+    // A link of a QP not armed arms and links it; a walk step unarms the entry and checks it
+    wire              s1_link = is_link && p1_link_reg && !e_armed;
+    wire              s1_fire = is_walk;
+    wire              s1_we = s1_link || is_walk;
 
     // New word: the lane of p1's QP replaced
-    reg [WORD_W-1:0] s1_word;
+    reg  [  PACK-1:0] s1_word;
 
     always @* begin
-        s1_word                       = p1_word;
-        s1_word[p1_lane*ENT_W+:ENT_W] = {s1_grp, s1_k, s1_kind, s1_st};
+        s1_word          = p1_word;
+        s1_word[p1_lane] = s1_link;
     end
 
     // Walk pointer: the next entry, registered before it addresses the next-pointer RAM
@@ -532,7 +386,6 @@ module omr_retx_timer #(
 
     reg [ QPN_W-1:0] p2_qpn_reg;
     reg              p2_link_reg;
-    reg              p2_kind_reg;
     reg [SLOT_W-1:0] p2_slot_reg;
 
     always @(posedge clk) begin
@@ -552,19 +405,18 @@ module omr_retx_timer #(
             p2_word_reg  <= s1_word;
             p2_link_reg  <= s1_link;
             p2_fire_reg  <= s1_fire;
-            p2_kind_reg  <= e_kind;
-            p2_slot_reg  <= (is_visit || s1_stay) ? cur_reg : link_slot(tpos_reg[SLOT_W-1:0], s1_k);
+            p2_slot_reg  <= is_visit ? cur_reg : link_slot(tpos_reg[SLOT_W-1:0], p1_k_reg);
         end
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Stage S2: write the entry word, read the slot head, push a fire
+    // Stage S2: write the armed word, read the slot head, push a check
     // ---------------------------------------------------------------------------------------------
     wire p2_visit = p2_valid_reg && (p2_op_reg == OP_VISIT);
 
-    assign ent_we     = init_ent_we || (p2_valid_reg && p2_we_reg);
-    assign ent_waddr  = init_busy_reg ? init_addr_reg[WA_W-1:0] : p2_waddr_reg;
-    assign ent_wdata  = init_busy_reg ? {WORD_W{1'b0}} : p2_word_reg;
+    assign arm_we     = init_arm_we || (p2_valid_reg && p2_we_reg);
+    assign arm_waddr  = init_busy_reg ? init_addr_reg[WA_W-1:0] : p2_waddr_reg;
+    assign arm_wdata  = init_busy_reg ? {PACK{1'b0}} : p2_word_reg;
     assign head_re    = p2_valid_reg && (p2_link_reg || p2_visit);
     assign head_raddr = p2_slot_reg;
 
@@ -572,17 +424,17 @@ module omr_retx_timer #(
     wire fire_s_ready;
 
     omr_fifo_sync #(
-        .WIDTH(FIRE_W),
+        .WIDTH(QPN_W),
         .DEPTH(FIRE_DEPTH)
     ) u_fire_fifo (
         .clk    (clk),
         .rst    (rst),
         .s_valid(fire_push),
         .s_ready(fire_s_ready),
-        .s_data ({p2_kind_reg, p2_qpn_reg}),
+        .s_data (p2_qpn_reg),
         .m_valid(m_tmr_fire_valid),
         .m_ready(m_tmr_fire_ready),
-        .m_data ({m_tmr_fire_kind, m_tmr_fire_qpn}),
+        .m_data (m_tmr_fire_qpn),
         .level  (fire_level)
     );
 
@@ -654,7 +506,8 @@ module omr_retx_timer #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Counter events
+    // Counter events: 0 check taken by the ACK handling, 1 link dropped (QP already armed),
+    // 2 tick lost, 3 walk held for a full fire FIFO
     // ---------------------------------------------------------------------------------------------
     reg [3:0] evt_reg;
 
@@ -662,8 +515,8 @@ module omr_retx_timer #(
         if (rst) begin
             evt_reg <= 4'd0;
         end else begin
-            evt_reg[0] <= m_tmr_fire_valid && m_tmr_fire_ready && !m_tmr_fire_kind;
-            evt_reg[1] <= m_tmr_fire_valid && m_tmr_fire_ready && m_tmr_fire_kind;
+            evt_reg[0] <= m_tmr_fire_valid && m_tmr_fire_ready;
+            evt_reg[1] <= is_link && p1_link_reg && e_armed;
             evt_reg[2] <= tick_lost;
             evt_reg[3] <= running && walk_ptr_valid_reg && !fire_room;
         end

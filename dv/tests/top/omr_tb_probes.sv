@@ -4,11 +4,11 @@
 // ACK from the RX parser) and the timer wheel's fire stream (s_tmr_fire_*); a hit is a cycle in
 // which both are valid for the same QPN (the ACK arrives in the cycle its QP's timer fires,
 // whichever the ACK handling then takes first). It is compiled only where the timer stream
-// exists: the ACK handling with the s_tmr_fire_* ports defines the timer command codes
-// (OMR_TMR_OP_W in omr_defs.vh); without them the probe is not bound and the tests that need
+// exists: the ACK handling with the s_tmr_fire_* ports and the wheel's tick position
+// (OMR_TMR_NOW_W in omr_defs.vh); without them the probe is not bound and the tests that need
 // the corner fail.
 `include "omr_defs.vh"
-`ifdef OMR_TMR_OP_W
+`ifdef OMR_TMR_NOW_W
 `define OMR_TB_HAS_TMR_FIRE
 `endif
 

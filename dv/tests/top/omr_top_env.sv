@@ -126,12 +126,12 @@ class omr_top_env #(
         add_counter("resp_wr_err", `OMR_EVT_RESP_LSB + 7);
         // The features of the RTL under test, from the definitions its units add to omr_defs.vh:
         // the receive-WQE path (its slot pool, OMR_RWQE_SLOT_W) and retransmission (the ACK
-        // handling's timer commands, OMR_TMR_OP_W, and the timer wheel's events,
+        // handling's timer checks, OMR_TMR_NOW_W, and the timer wheel's events,
         // OMR_EVT_RETX_LSB): every run then expects what the specification says of them
 `ifdef OMR_RWQE_SLOT_W
         enable_recv();
 `endif
-`ifdef OMR_TMR_OP_W
+`ifdef OMR_TMR_NOW_W
 `ifdef OMR_EVT_RETX_LSB
         enable_retx();
 `endif

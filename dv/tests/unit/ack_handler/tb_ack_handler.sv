@@ -52,6 +52,20 @@ module tb_ack_handler #(
     assign aif.tmr_qpn[15:QPN_W]     = '0;
     assign aif.qperr_qpn[15:QPN_W]   = '0;
     assign aif.drop_qpn[15:QPN_W]    = '0;
+    // The timer command carries only an exponent now (op 0 = link), the fire no kind; the wheel's
+    // tick position is a free-running count of 64-cycle ticks here
+    assign aif.tmr_op                = 2'd0;
+    logic [31:0] tmr_now;
+    logic [ 5:0] tmr_div;
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            tmr_now <= '0;
+            tmr_div <= '0;
+        end else begin
+            tmr_div <= tmr_div + 1'b1;
+            if (tmr_div == 6'd63) tmr_now <= tmr_now + 1'b1;
+        end
+    end
 
     omr_ack_handler #(
         .CONFIG   (CONFIG),
@@ -78,7 +92,7 @@ module tb_ack_handler #(
         .s_tmr_fire_valid  (aif.fire_valid),
         .s_tmr_fire_ready  (aif.fire_ready),
         .s_tmr_fire_qpn    (aif.fire_qpn[QPN_W-1:0]),
-        .s_tmr_fire_kind   (aif.fire_kind),
+        .tmr_now           (tmr_now),
         .s_flush_valid     (aif.flush_valid),
         .s_flush_ready     (aif.flush_ready),
         .s_flush_qpn       (aif.flush_qpn[QPN_W-1:0]),
@@ -124,8 +138,7 @@ module tb_ack_handler #(
         .m_tmr_cmd_valid   (aif.tmr_valid),
         .m_tmr_cmd_ready   (aif.tmr_ready),
         .m_tmr_cmd_qpn     (aif.tmr_qpn[QPN_W-1:0]),
-        .m_tmr_cmd_op      (aif.tmr_op),
-        .m_tmr_cmd_code    (aif.tmr_code),
+        .m_tmr_cmd_k       (aif.tmr_code),
         .m_qperr_valid     (aif.qperr_valid),
         .m_qperr_ready     (aif.qperr_ready),
         .m_qperr_qpn       (aif.qperr_qpn[QPN_W-1:0]),
