@@ -207,7 +207,7 @@ themselves. Every targeted rule of the link model must fire.
 The runs of this round's features (``send_*``, ``retx_*``, ``tput_sr_loss_enc``, ``read_*``)
 switch the environment to the features they need, and every run does so when the RTL under test
 has them (the environment looks for the definitions the units add to ``omr_defs.vh``:
-``OMR_RWQE_SLOT_W`` for the receive-WQE path, ``OMR_TMR_OP_W`` with ``OMR_EVT_RETX_LSB`` for
+``OMR_RWQE_SLOT_W`` for the receive-WQE path, ``OMR_TMR_NOW_W`` with ``OMR_EVT_RETX_LSB`` for
 retransmission): ``enable_recv()`` (the responder serves Send; a Write with immediate's receive
 CQE carries its receive WQE's wr_id, where an RTL without the receive-WQE path gives 0) and
 ``enable_retx()`` (the scoreboard
@@ -412,38 +412,32 @@ failures) and passing with them on the unchanged tree.
 Retransmit timer wheel (``retx_timer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_retx_timer`` (``CONFIG`` 0: 16,384 QPs, 1,024 slots; 1: 64 QPs, 64 slots; 4 fire FIFO
-entries, as ``omr_top`` sets them; one run with 16 slots and 2 entries) runs ``omr_retx_timer``
-with its bound checkers. The test plays the segmenter (arms) and the ACK handling (re-arm,
-disarm, RNR wait, fire ready). The model (``tmr_model``, from :doc:`units/retx`) keeps each QP's
-entry (IDLE, ARMED, TOUCHED, DISARMED) as the entry table defines it and, since a slot's visit is
-seen only through its fire, the set of states the document allows with the cycle window of the
-next visit: a link at cycle ``t`` of ``T = 2^k`` ticks fires in ``t + T P .. t + (T + 1) P``
-(``2T + SLOTS`` ticks for long timeouts) plus the pipeline, never early; the end widened by the
-stalled fire cycles, lost ticks (event 2), a catch-up allowance after them, and 2 cycles per armed
-QP of walk. Checks: every fire (QPN, kind, window) matches a state, none lost, none doubled; at
-most one of arm and command accepted per cycle; readies low until ``init_done`` and never held
-over 12 cycles (not even with the fire FIFO full); the fire stream's protocol; events 0 and 1
-against the fires; no fire while the tick is 0.
+``tb_retx_timer`` (``CONFIG`` 0: 16,384 QPs, 1,024 slots, ``LINK_K`` 8; 1: 64 QPs, 64 slots,
+``LINK_K`` 4; 4 check FIFO entries, as ``omr_top`` sets them; runs with 16 slots, ``LINK_K`` 2
+and 2 entries) runs ``omr_retx_timer`` with its bound checkers. The test plays the segmenter
+(arms with a timeout code) and the ACK handling (link commands for ``2^k`` ticks, checks
+answered by links, check ready). The model (``tmr_model``, from :doc:`units/retx`) arms a QP at
+a link that finds it not armed and expects its check in ``t + L P .. t + (L + 1) P`` plus the
+pipeline, ``L = 2^min(k, LINK_K)`` ticks of ``P`` cycles, never early; the end widened by the
+stalled check cycles, lost ticks (event 2), a tick of 0, and 2 cycles per armed QP of walk. A
+link of a QP with no check outstanding must be taken, one of a QP whose check is not yet near
+must be dropped; in between (the walk step that unarms the QP is not visible) either is allowed,
+and the drop event (event 1, 2 cycles after the link) tells which. Checks: every check (QPN,
+window) matches a link, none lost, none doubled; at most one of arm and command accepted per
+cycle; readies low until ``init_done`` and never held over 12 cycles (not even with the check
+FIFO full); the check stream's protocol; the tick position (one step per tick of the setting, no
+step while the tick is 0); events 0 and 1 against the model's checks and drops.
 
-Runs: ``basic``, ``rearm`` (re-armed before the timeout again and again, other codes too),
-``disarm``, ``rnr``, ``slot_wide`` (many QPs in one slot at a 512-cycle tick), ``slot_walk``
-(more entries in a slot than a tick walks), ``long`` (several rounds), ``tick`` (4, 16, 7, 64,
-5 cycles, each phase started idle; a new setting may wait for the end of an old tick), ``stop``, ``bp`` (fire ready low for 3,000 and 400 cycles,
-arms and commands going on; fails unless the stall outlasted the FIFO and event 3 pulsed),
-``same`` (an arm and a command for one QP presented together; commands inside the QP's fire
-window, fails unless both orders, fire first and command first, were seen), ``random``; each
-``_enc`` and ``_boot``, plus ``random_small_boot`` and ``bp_small_boot``, and ``basic_t64_*``,
-``rearm_t64_boot``, ``same_t64_boot`` at a 64-cycle tick (at 8 cycles the visit-to-fire
-pipeline hides a fire one tick early).
-
-Shown to fail, with one line of ``omr_retx_timer`` changed in a copy of the tree (boot-25g
-runs): the link slot one tick short (``cur + 2^k`` instead of ``cur + 2^k + 1``) fails
-``basic_t64``, ``rearm_t64``, ``same_t64``, ``slot_wide`` and ``tick`` (``TMR_FIRE_EARLY``) and
-passes the runs at an 8-cycle tick, which is why the 64-cycle runs exist; an arm of an ARMED
-entry taken as a re-arm while an arm of a DISARMED one is ignored fails ``basic``, ``disarm``,
-``same``, ``random`` (``TMR_FIRE_LATE``, ``TMR_FIRE_LOST``, ``TMR_FIRE_STATE``); long timeouts
-firing one round early (age 1 for 2) fail ``long`` and ``random`` (``TMR_FIRE_EARLY``).
+Runs: ``basic``, ``relink`` (every check answered by a link, exponents also above ``LINK_K``;
+arms and links of armed QPs), ``slot_wide`` (many QPs in one slot at a 512-cycle tick),
+``slot_walk`` (more entries in a slot than a tick walks), ``long`` (exponents above ``LINK_K``
+up to 30, fails unless such a check came), ``tick`` (4, 16, 7, 64, 5 cycles, each phase started
+idle), ``stop``, ``bp`` (check ready low for 3,000 and 400 cycles, arms and links going on;
+fails unless the stall outlasted the FIFO and event 3 pulsed), ``same`` (an arm and a link for
+one QP presented together; links around the QP's check, fails unless both outcomes, dropped and
+taken, were seen), ``random``; each ``_enc`` and ``_boot``, plus ``random_small_boot`` and
+``bp_small_boot``, and ``basic_t64_*``, ``relink_t64_boot``, ``same_t64_boot`` at a 64-cycle
+tick (at 8 cycles the visit-to-check pipeline hides a check one tick early).
 
 What was run
 ------------

@@ -1,8 +1,8 @@
 // tb_retx_timer: top of the retransmit timer wheel unit test. CONFIG selects the parameters
 // omr_top gives the unit in a shipped configuration: 0 enclosure-100g (16,384 QPs, 1,024
 // slots), 1 boot-25g (64 QPs, 64 slots); 4 fire FIFO entries. SLOTS and FIRE_DEPTH may be
-// overridden (0: the configuration's value). core_clk with a power-on reset ORed with the
-// omr_clk_if reset request; the test is tmr_test.
+// overridden (0: the configuration's value); LINK_K is log2(SLOTS) - 2, omr_top's figure. core_clk
+// with a power-on reset ORed with the omr_clk_if reset request; the test is tmr_test.
 `include "omr_defs.vh"
 
 module tb_retx_timer #(
@@ -48,10 +48,14 @@ module tb_retx_timer #(
 
     assign tif.evt[7:4]           = '0;
 
+    // The longest link of omr_top's configurations: log2(SLOTS) - 2 (8 at 1,024 slots, 4 at 64)
+    localparam int LINK_K = $clog2(NSLOTS) - 2;
+
     omr_retx_timer #(
         .QPN_W     (QPN_W),
         .SLOTS     (NSLOTS),
-        .FIRE_DEPTH(FDEPTH)
+        .FIRE_DEPTH(FDEPTH),
+        .LINK_K    (LINK_K)
     ) dut (
         .clk             (clk),
         .rst             (rst),
@@ -62,12 +66,11 @@ module tb_retx_timer #(
         .s_tmr_cmd_valid (tif.cmd_valid),
         .s_tmr_cmd_ready (tif.cmd_ready),
         .s_tmr_cmd_qpn   (tif.cmd_qpn[QPN_W-1:0]),
-        .s_tmr_cmd_op    (tif.cmd_op),
-        .s_tmr_cmd_code  (tif.cmd_code),
+        .s_tmr_cmd_k     (tif.cmd_k),
         .m_tmr_fire_valid(tif.fire_valid),
         .m_tmr_fire_ready(tif.fire_ready),
         .m_tmr_fire_qpn  (tif.fire_qpn[QPN_W-1:0]),
-        .m_tmr_fire_kind (tif.fire_kind),
+        .now             (tif.now),
         .cfg_retx_tick   (tif.cfg_tick),
         .init_done       (tif.init_done),
         .evt             (tif.evt[3:0])
@@ -75,7 +78,7 @@ module tb_retx_timer #(
 
     initial begin
         tmr_test t;
-        t = new(ci, tif, NUM_QP, NSLOTS, FDEPTH);
+        t = new(ci, tif, NUM_QP, NSLOTS, FDEPTH, LINK_K);
         t.run();
     end
 endmodule

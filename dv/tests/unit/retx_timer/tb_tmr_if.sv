@@ -1,8 +1,8 @@
 // tb_tmr_if: the ports of the requester timer wheel for its unit test: the arm stream from the
-// segmenter (tmr_arm), the command stream from the ACK handling (tmr_cmd), the fire stream to
-// the ACK handling (tmr_fire), the tick setting, init_done and the counter events. QPNs are 16
-// bits here; the top module connects the low QPN_W bits. Testbench classes sample at the rising
-// edge and drive with nonblocking assignments after it.
+// segmenter (tmr_arm), the link command stream from the ACK handling (tmr_cmd), the timer-check
+// stream to the ACK handling (tmr_fire), the tick position (now), the tick setting, init_done
+// and the counter events. QPNs are 16 bits here; the top module connects the low QPN_W bits.
+// Testbench classes sample at the rising edge and drive with nonblocking assignments after it.
 interface tb_tmr_if (
     input logic clk,
     input logic rst
@@ -12,18 +12,17 @@ interface tb_tmr_if (
     logic        arm_ready;
     logic [15:0] arm_qpn;
     logic [ 4:0] arm_code;
-    // tmr_cmd: ACK handling to timer
+    // tmr_cmd: ACK handling to timer (link for 2^k ticks)
     logic        cmd_valid;
     logic        cmd_ready;
     logic [15:0] cmd_qpn;
-    logic [ 1:0] cmd_op;
-    logic [ 4:0] cmd_code;
-    // tmr_fire: timer to ACK handling
+    logic [ 4:0] cmd_k;
+    // tmr_fire: timer check to the ACK handling
     logic        fire_valid;
     logic        fire_ready;
     logic [15:0] fire_qpn;
-    logic        fire_kind;
-    // Configuration, initialization, events
+    // Tick position, configuration, initialization, events
+    logic [31:0] now;
     logic [15:0] cfg_tick;
     logic        init_done;
     logic [ 7:0] evt;

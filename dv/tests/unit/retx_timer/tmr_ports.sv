@@ -1,11 +1,14 @@
 // tmr_ports: drives the timer wheel's tmr_arm and tmr_cmd streams and the tmr_fire ready, and
-// samples the handshakes. Arms and commands come from arm_q and cmd_q, one at a time each,
+// samples the handshakes. Arms and link commands come from arm_q and cmd_q, one at a time each,
 // valid held (fields stable) until accepted, with random idle cycles (gap_pct); an entry with
 // `pair` set waits for the head of the other queue, so that both are presented from the same
 // cycle (an arm and a command for one QP in one cycle). Fire ready: high with probability
-// fire_pct, or low for the whole cycle range [hold_from, hold_to). Hands every accepted input
-// and fire to the model in the cycle it is taken, and checks: the fire stream's protocol (qpn
-// and kind stable while valid is held, valid not dropped before ready); at most one of arm and
+// fire_pct, or low for the whole cycle range [hold_from, hold_to). Plays the ACK handling's part
+// of a timer check: a check taken is answered, with probability relink_pct, by a link command
+// for the same QP (exponent relink_kmin..relink_kmax). Hands every accepted input and check to
+// the model in the cycle it is taken, and checks: the check stream's protocol (qpn stable while
+// valid is held, valid not dropped before ready); the tick position now (one step per tick of
+// cfg_tick cycles, a lost tick skipped, no step while the tick is 0); at most one of arm and
 // command accepted per cycle (one operation enters the wheel per cycle); both readies low until
 // init_done; an arm or a command never held more than max_held cycles in a row (the readies
 // are grants of the issue arbiter and wait for no QP's state and not for the fire FIFO);
@@ -13,8 +16,7 @@
 class tmr_ports extends omr_component;
     typedef struct {
         int unsigned qpn;
-        bit [1:0] op;
-        bit [4:0] code;
+        bit [4:0] val;  // arm: timeout code; link command: exponent k
         bit pair;
     } item_t;
 
@@ -42,6 +44,18 @@ class tmr_ports extends omr_component;
     int unsigned max_arm_run;
     int unsigned max_cmd_run;
     int unsigned evt_count[4];
+    int unsigned relink_pct;
+    int unsigned relink_kmin;
+    int unsigned relink_kmax;
+    int unsigned n_relink;
+    // Tick position check
+    longint unsigned now_steps;
+    protected bit now_seen;
+    protected longint unsigned now_prev;
+    protected longint unsigned now_last_step;
+    protected bit now_lost;  // a tick lost since the last step
+    protected longint unsigned tick_set_cycle;  // last cycle the tick setting changed
+    protected bit [15:0] tick_prev;
     int unsigned n_both_valid;  // cycles with an arm and a command presented together
     protected bit arm_on;
     protected bit cmd_on;
@@ -50,7 +64,6 @@ class tmr_ports extends omr_component;
     protected bit fv_prev;
     protected bit fr_prev;
     protected int unsigned fq_prev;
-    protected bit fk_prev;
     protected longint unsigned stall_run;
 
     function new(string name, virtual tb_tmr_if vif, tmr_model model);
@@ -75,6 +88,15 @@ class tmr_ports extends omr_component;
         max_arm_run     = 0;
         max_cmd_run     = 0;
         n_both_valid    = 0;
+        relink_pct      = 0;
+        relink_kmin     = 1;
+        relink_kmax     = 4;
+        n_relink        = 0;
+        now_steps       = 0;
+        now_seen        = 1'b0;
+        now_lost        = 1'b0;
+        tick_set_cycle  = 0;
+        tick_prev       = 16'd0;
         foreach (evt_count[i]) evt_count[i] = 0;
         arm_on    = 1'b0;
         cmd_on    = 1'b0;
@@ -91,17 +113,15 @@ class tmr_ports extends omr_component;
     function void arm(int unsigned q, bit [4:0] code, bit pair = 1'b0);
         item_t it;
         it.qpn  = q;
-        it.op   = 2'd0;
-        it.code = code;
+        it.val  = code;
         it.pair = pair;
         arm_q.push_back(it);
     endfunction
 
-    function void cmd(int unsigned q, bit [1:0] op, bit [4:0] code, bit pair = 1'b0);
+    function void cmd(int unsigned q, bit [4:0] k, bit pair = 1'b0);
         item_t it;
         it.qpn  = q;
-        it.op   = op;
-        it.code = code;
+        it.val  = k;
         it.pair = pair;
         cmd_q.push_back(it);
     endfunction
@@ -143,10 +163,8 @@ class tmr_ports extends omr_component;
         if (arm_on && !vif.arm_ready) n_arm_held++;
         if (cmd_on && !vif.cmd_ready) n_cmd_held++;
         model.cycle = longint'(cycle);
-        if (arm_t) model.input_op(arm_cur.qpn, 0, arm_cur.code);
-        if (cmd_t)
-            model.input_op(cmd_cur.qpn, (cmd_cur.op == 2'd3) ? 2 : 1 + int'(cmd_cur.op),
-                           cmd_cur.code);
+        if (arm_t) model.input_link(arm_cur.qpn, 1'b1, arm_cur.val);
+        if (cmd_t) model.input_link(cmd_cur.qpn, 1'b0, cmd_cur.val);
         if (arm_t) begin
             n_arm++;
             arm_on = 1'b0;
@@ -160,21 +178,22 @@ class tmr_ports extends omr_component;
             if (!vif.fire_valid) begin
                 omr_log::error("TMR_FIRE_PROTO", $sformatf(
                                "fire valid dropped before ready (QP %0d)", fq_prev));
-            end else if (int'(vif.fire_qpn) != fq_prev || vif.fire_kind != fk_prev) begin
+            end else if (int'(vif.fire_qpn) != fq_prev) begin
                 omr_log::error("TMR_FIRE_PROTO", $sformatf(
-                               "fire changed while held: QP %0d kind %0d -> QP %0d kind %0d",
-                               fq_prev,
-                               fk_prev,
-                               vif.fire_qpn,
-                               vif.fire_kind
+                               "check changed while held: QP %0d -> QP %0d", fq_prev, vif.fire_qpn
                                ));
             end
         end
         if (vif.fire_valid && vif.fire_ready) begin
             n_fire++;
             last_fire_cycle = cycle;
-            model.fire(int'(vif.fire_qpn), vif.fire_kind);
+            model.fire(int'(vif.fire_qpn));
+            if (relink_pct != 0 && rng.percent(relink_pct)) begin
+                cmd(int'(vif.fire_qpn), 5'(rng.range(relink_kmin, relink_kmax)));
+                n_relink++;
+            end
         end
+        check_now();
         if (vif.fire_valid && !vif.fire_ready) begin
             n_stall++;
             stall_run++;
@@ -182,11 +201,53 @@ class tmr_ports extends omr_component;
         end else begin
             stall_run = 0;
         end
-        model.end_cycle(vif.fire_valid && !vif.fire_ready, vif.evt[2]);
+        model.end_cycle(vif.fire_valid && !vif.fire_ready, vif.evt[2], vif.evt[1]);
         fv_prev = vif.fire_valid;
         fr_prev = vif.fire_ready;
         fq_prev = int'(vif.fire_qpn);
-        fk_prev = vif.fire_kind;
+    endfunction
+
+    // The tick position steps by one at every tick; a tick lasts cfg_tick cycles (Retransmit
+    // timer wheel, "Shortest tick" and the tick rule); a lost tick (evt bit 2, registered) is
+    // not counted; no step while the tick is 0. The first step after a setting change may come
+    // at any time (the tick running ends by the old or the new count).
+    protected function void check_now();
+        longint unsigned n;
+        n = longint'(vif.now);
+        if (vif.cfg_tick != tick_prev) begin
+            tick_set_cycle = cycle;
+            tick_prev      = vif.cfg_tick;
+        end
+        if (vif.evt[2]) now_lost = 1'b1;
+        if (!vif.init_done) return;
+        if (!now_seen) begin
+            // the first step after this is not timed (the tick running started before)
+            now_seen       = 1'b1;
+            now_prev       = n;
+            now_last_step  = cycle;
+            tick_set_cycle = cycle;
+            return;
+        end
+        if (n != now_prev) begin
+            now_steps++;
+            if (n != now_prev + 1) begin
+                omr_log::error("TMR_NOW", $sformatf(
+                               "tick position %0d -> %0d at cycle %0d", now_prev, n, cycle));
+            end else if (vif.cfg_tick == 16'd0 && cycle > tick_set_cycle + 2) begin
+                omr_log::error("TMR_NOW", $sformatf(
+                               "tick position stepped at cycle %0d with the tick 0", cycle));
+            end else if (!now_lost && now_last_step > tick_set_cycle + 1 &&
+                         cycle - now_last_step != longint'(vif.cfg_tick)) begin
+                omr_log::error("TMR_NOW", $sformatf(
+                               "tick position stepped %0d cycles after the last, tick %0d",
+                               cycle - now_last_step,
+                               vif.cfg_tick
+                               ));
+            end
+            now_prev      = n;
+            now_last_step = cycle;
+            now_lost      = 1'b0;
+        end
     endfunction
 
     function void drive();
@@ -211,11 +272,10 @@ class tmr_ports extends omr_component;
         end
         vif.arm_valid <= !vif.rst && arm_on;
         vif.arm_qpn   <= 16'(arm_cur.qpn);
-        vif.arm_code  <= arm_cur.code;
+        vif.arm_code  <= arm_cur.val;
         vif.cmd_valid <= !vif.rst && cmd_on;
         vif.cmd_qpn   <= 16'(cmd_cur.qpn);
-        vif.cmd_op    <= cmd_cur.op;
-        vif.cmd_code  <= cmd_cur.code;
+        vif.cmd_k     <= cmd_cur.val;
         if (cycle + 1 >= hold_from && cycle + 1 < hold_to) vif.fire_ready <= 1'b0;
         else vif.fire_ready <= rng.percent(fire_pct);
     endfunction

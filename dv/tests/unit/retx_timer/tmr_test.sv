@@ -1,35 +1,35 @@
 // tmr_test: unit test of the retransmit timer wheel (Retransmit timer wheel; Architecture,
-// streams tmr_arm, tmr_cmd and tmr_fire). The test plays the segmenter (arms) and the ACK
-// handling (re-arm, disarm and RNR-wait commands, fire ready); tmr_model checks every fire
-// (QPN, kind, cycle window) and that none is lost or doubled. Timeout codes c give T = 2^(c-1)
-// ticks, RNR codes 2^(2 + c/4). +test=
-//   basic  - QPs armed with random codes (code 0 now and then: no timer), left to fire;
-//   rearm  - QPs re-armed again and again before their timeout, also with other codes (no fire
-//            may come before T after the last re-arm), then left to fire; arms of armed QPs;
-//   disarm - arm then disarm before the timeout, disarm and arm again (the DISARMED entry
-//            touched), re-arm with code 0, disarm of an idle QP;
-//   rnr    - RNR waits on idle and armed QPs, re-armed or disarmed during the wait now and then;
+// streams tmr_arm, tmr_cmd and tmr_fire). The test plays the segmenter (arms with a timeout
+// code) and the ACK handling (link commands for 2^k ticks, the check stream's ready, and link
+// commands in answer to checks); tmr_model checks every check (QPN, cycle window) and that none
+// is lost or doubled, and the event counts against its own. Timeout codes c give k = c - 1;
+// links are for 2^min(k, LINK_K) ticks. +test=
+//   basic  - QPs armed with random codes (code 0 now and then: no link), left to be checked;
+//   relink - QPs armed, and every check answered by a link command (as the ACK handling does
+//            while packets are outstanding), some with exponents above LINK_K, then let go;
+//            arms and link commands of armed QPs (dropped);
 //   slot   - many QPs armed back to back with one code: within one tick (one slot) at a long
 //            tick, or over a few short ticks (more entries in a slot than a tick walks);
-//   long   - timeouts of one wheel round and more (several rounds), re-armed now and then;
+//   long   - exponents above LINK_K up to 30: linked for 2^LINK_K ticks; fails unless reached;
 //   tick   - phases at different tick settings (4, 16, 7, 64, 5 cycles; +tick0..4), each started
 //            with the wheel idle, the new setting allowed to wait for the end of an old tick;
-//   stop   - the tick set to 0 with QPs armed: no fire while stopped, all fire after the
+//   stop   - the tick set to 0 with QPs armed: no check while stopped, all come after the
 //            restart, late by the stop;
-//   bp     - fire ready held low for long stretches while many QPs expire, arms and commands
-//            going on (a full fire FIFO, ticks lost): fails unless the stall outlasted the FIFO
-//            and evt bit 3 pulsed;
-//   same   - an arm and a command for one QP presented in the same cycle (each command kind),
-//            and commands for a QP in the cycles around its due fire (its slot visit): fails
-//            unless both orders (fire before the command, command before the fire) were seen;
-//   random - all kinds of input mixed over many QPs, random fire ready.
-// Every run also checks the event counts (evt 0 and 1 against the fires). A cycle watchdog
-// (+max_cycles) ends a hung run. Knobs: +qps, +iters, +tick, +fire_pct, +gap_pct, +debug.
+//   bp     - check ready held low for long stretches while many QPs come due, arms and links
+//            going on (a full FIFO, ticks lost): fails unless the stall outlasted the FIFO and
+//            evt bit 3 pulsed;
+//   same   - an arm and a link command for one QP presented in the same cycle (one is dropped),
+//            and links for a QP in the cycles around its check: fails unless both outcomes (the
+//            link dropped, the link taken as a new one after the walk) were seen;
+//   random - all kinds of input mixed over many QPs, random check ready, checks answered.
+// Every run also checks the tick position and the event counts. A cycle watchdog (+max_cycles)
+// ends a hung run. Knobs: +qps, +iters, +tick, +fire_pct, +gap_pct, +debug.
 class tmr_test extends omr_test;
     virtual tb_tmr_if vif;
     int unsigned num_qp;
     int unsigned slots;
     int unsigned fire_depth;
+    int unsigned link_k;
     string mode;
     tmr_model model;
     tmr_ports ports;
@@ -37,22 +37,21 @@ class tmr_test extends omr_test;
     int unsigned nq;
     int unsigned iters;
     int unsigned tick;
-    int unsigned n_visit_cmd;  // commands accepted inside their QP's fire window
-    int unsigned n_fire_first;  // ... after the QP's fire
-    int unsigned n_cmd_first;  // ... before it
-    int unsigned n_stop_fire;  // fires while the wheel was stopped (after the drain margin)
+    int unsigned n_visit_cmd;  // links accepted around their QP's check
+    int unsigned n_stop_fire;  // checks while the wheel was stopped (after the drain margin)
 
     function new(virtual omr_clk_if ci, virtual tb_tmr_if vif, int unsigned num_qp,
-                 int unsigned slots, int unsigned fire_depth);
+                 int unsigned slots, int unsigned fire_depth, int unsigned link_k);
         super.new("tmr_test", ci, 3000000);
         this.vif        = vif;
         this.num_qp     = num_qp;
         this.slots      = slots;
         this.fire_depth = fire_depth;
+        this.link_k     = link_k;
         mode            = "random";
         void'($value$plusargs("test=%s", mode));
         env   = new("env");
-        model = new("model", num_qp, slots);
+        model = new("model", num_qp, slots, link_k);
         ports = new("ports", vif, model);
         env.add_child(model);
         env.add_child(ports);
@@ -67,10 +66,8 @@ class tmr_test extends omr_test;
         void'($value$plusargs("fire_pct=%d", ports.fire_pct));
         void'($value$plusargs("gap_pct=%d", ports.gap_pct));
         if ($test$plusargs("debug")) omr_log::verbosity = 2;
-        n_visit_cmd  = 0;
-        n_fire_first = 0;
-        n_cmd_first  = 0;
-        n_stop_fire  = 0;
+        n_visit_cmd = 0;
+        n_stop_fire = 0;
     endfunction
 
     // ----- Per-cycle loop -----
@@ -162,23 +159,16 @@ class tmr_test extends omr_test;
         return 5'(rng.range(kmin, kmax) + 1);
     endfunction
 
-    // RNR timer code with exponent in kmin..kmax (2 + code / 4, 2 to 9)
-    protected function bit [4:0] rcode(int unsigned kmin, int unsigned kmax);
-        if (kmin < 2) kmin = 2;
-        if (kmax > 9) kmax = 9;
-        if (kmax < kmin) kmax = kmin;
-        return 5'((rng.range(kmin, kmax) - 2) * 4 + rng.range(0, 3));
-    endfunction
-
+    // Cycles a link of timeout code c waits for its check (at least)
     protected function longint unsigned tlen(bit [4:0] c);
-        return (longint'(1) << tmr_model::timeout_k(c)) * tick;
+        return model.link_ticks(tmr_model::timeout_k(c)) * tick;
     endfunction
 
-    // An arm and a command for QP q presented from the same cycle (both queues empty first)
-    protected task push_pair(int unsigned q, bit [4:0] c, bit [1:0] op, bit [4:0] c2);
+    // An arm and a link command for QP q presented from the same cycle (both queues empty first)
+    protected task push_pair(int unsigned q, bit [4:0] c, bit [4:0] k);
         wait_inputs();
         ports.arm(q, c, 1'b1);
-        ports.cmd(q, op, c2, 1'b1);
+        ports.cmd(q, k, 1'b1);
     endtask
 
     // ----- Phases -----
@@ -191,102 +181,27 @@ class tmr_test extends omr_test;
         drain();
     endtask
 
-    // QPs re-armed k times each before their timeout, sometimes with another code, then left
-    protected task phase_rearm(int unsigned n, int unsigned reps, int unsigned kmin,
-                               int unsigned kmax);
-        int unsigned           q   [$];
-        bit              [4:0] c   [$];
-        longint unsigned       len;
+    // n QPs armed; every check answered by a link (exponents kmin..kmax, some above LINK_K)
+    // for dur cycles, with arms and links of armed QPs meanwhile; then the checks are let go
+    protected task phase_relink(int unsigned n, int unsigned kmin, int unsigned kmax,
+                                longint unsigned dur);
+        int unsigned     q  [$];
+        longint unsigned t0;
         pick_distinct(n, q);
-        foreach (q[i]) begin
-            c.push_back(tcode(kmin, kmax));
-            ports.arm(q[i], c[i]);
-        end
-        len = 0;
-        foreach (c[i]) if (len == 0 || tlen(c[i]) < len) len = tlen(c[i]);
-        for (int unsigned r = 0; r < reps; r++) begin
+        ports.relink_pct  = 100;
+        ports.relink_kmin = kmin;
+        ports.relink_kmax = kmax;
+        foreach (q[i]) ports.arm(q[i], tcode(kmin, kmax));
+        t0 = cycle;
+        while (cycle < t0 + dur) begin
+            int unsigned x;
+            x = q[rng.range(0, q.size()-1)];
+            if (rng.percent(50)) ports.arm(x, tcode(kmin, kmax));
+            else ports.cmd(x, 5'(rng.range(kmin, kmax)));
             wait_inputs();
-            repeat (rng.range(int'(len / 4), int'(len * 3 / 5)) + 1) @(posedge clk_vif.clk);
-            foreach (q[i]) begin
-                if (rng.percent(15)) c[i] = tcode(kmin, kmax);
-                ports.cmd(q[i], 2'd0, c[i]);
-                if (rng.percent(20)) ports.arm(q[i], tcode(kmin, kmax));
-            end
-            len = 0;
-            foreach (c[i]) if (len == 0 || tlen(c[i]) < len) len = tlen(c[i]);
+            repeat (rng.range(1, 2 * tick)) @(posedge clk_vif.clk);
         end
-        drain();
-    endtask
-
-    protected task phase_disarm(int unsigned n, int unsigned kmin, int unsigned kmax);
-        for (int unsigned i = 0; i < n; i++) begin
-            int unsigned       q;
-            bit          [4:0] c;
-            q = pick_qp();
-            c = tcode(kmin, kmax);
-            case (rng.range(
-                0, 4
-            ))
-                0: begin
-                    ports.arm(q, c);
-                    wait_inputs();
-                    repeat (rng.range(0, int'(tlen(c) * 4 / 5))) @(posedge clk_vif.clk);
-                    ports.cmd(q, 2'd1, 5'(rng.range(0, 31)));
-                end
-                1: begin
-                    // disarmed, then armed again while still linked: TOUCHED
-                    ports.arm(q, c);
-                    wait_inputs();
-                    repeat (rng.range(0, int'(tlen(c) / 2))) @(posedge clk_vif.clk);
-                    ports.cmd(q, 2'd1, 5'd0);
-                    wait_inputs();
-                    repeat (rng.range(0, 5)) @(posedge clk_vif.clk);
-                    if (rng.percent(50)) ports.arm(q, tcode(kmin, kmax));
-                    else ports.cmd(q, 2'd0, tcode(kmin, kmax));
-                end
-                2: ports.cmd(q, 2'd1, 5'd0);  // disarm of an idle QP
-                3: begin
-                    // re-arm with code 0 disarms
-                    ports.arm(q, c);
-                    wait_inputs();
-                    repeat (rng.range(0, int'(tlen(c) / 2))) @(posedge clk_vif.clk);
-                    ports.cmd(q, 2'd0, 5'd0);
-                end
-                default: begin
-                    ports.cmd(q, 2'd0, c);  // re-arm of an idle QP links it
-                    wait_inputs();
-                    if (rng.percent(50)) ports.cmd(q, 2'd1, 5'd0);
-                end
-            endcase
-            if (rng.percent(40)) repeat (rng.range(1, 2 * tick)) @(posedge clk_vif.clk);
-        end
-        drain();
-    endtask
-
-    protected task phase_rnr(int unsigned n, int unsigned kmin, int unsigned kmax);
-        for (int unsigned i = 0; i < n; i++) begin
-            int unsigned       q;
-            bit          [4:0] c;
-            bit          [4:0] rc;
-            q  = pick_qp();
-            c  = tcode(kmin, kmax);
-            rc = rcode(kmin, kmax);
-            if (rng.percent(50)) begin
-                ports.arm(q, c);
-                wait_inputs();
-                repeat (rng.range(0, int'(tlen(c) / 2))) @(posedge clk_vif.clk);
-            end
-            ports.cmd(q, 2'd2, rc);
-            if (rng.percent(25)) begin
-                wait_inputs();
-                repeat (rng.range(0, 4 * tick)) @(posedge clk_vif.clk);
-                ports.cmd(q, rng.percent(50) ? 2'd0 : 2'd1, c);
-            end else if (rng.percent(20)) begin
-                ports.arm(q, c);  // an arm during an RNR wait leaves it alone
-            end
-            if (rng.percent(40)) repeat (rng.range(1, 4 * tick)) @(posedge clk_vif.clk);
-            if (ports.cmd_q.size() > 4) wait_inputs();
-        end
+        ports.relink_pct = 0;
         drain();
     endtask
 
@@ -322,13 +237,8 @@ class tmr_test extends omr_test;
         while (cycle < ports.hold_to) begin
             int unsigned x;
             x = pick_qp();
-            case (rng.range(
-                0, 3
-            ))
-                0, 1: ports.arm(x, tcode(kmin, kmax));
-                2: ports.cmd(x, 2'(rng.range(0, 1)), tcode(kmin, kmax));
-                default: ports.cmd(x, 2'd2, rcode(kmin, kmax));
-            endcase
+            if (rng.percent(60)) ports.arm(x, tcode(kmin, kmax));
+            else ports.cmd(x, 5'(rng.range(kmin, kmax)));
             wait_inputs();
             repeat (rng.range(0, 3 * tick)) @(posedge clk_vif.clk);
         end
@@ -345,7 +255,8 @@ class tmr_test extends omr_test;
                       ));
     endtask
 
-    // An arm and a command for one QP presented in the same cycle, each command kind
+    // An arm and a link command for one QP presented in the same cycle: one enters the wheel,
+    // the other finds the QP armed and is dropped
     protected task phase_same(int unsigned n, int unsigned kmin, int unsigned kmax);
         int unsigned gap;
         gap           = ports.gap_pct;
@@ -353,16 +264,14 @@ class tmr_test extends omr_test;
         for (int unsigned i = 0; i < n; i++) begin
             int unsigned       q;
             bit          [4:0] c;
-            bit          [1:0] op;
-            q  = pick_qp();
-            c  = tcode(kmin, kmax);
-            op = 2'(i % 3);
+            q = pick_qp();
+            c = tcode(kmin, kmax);
             if (rng.percent(50)) begin
                 ports.arm(q, c);
                 wait_inputs();
                 repeat (rng.range(0, int'(tlen(c)))) @(posedge clk_vif.clk);
             end
-            push_pair(q, c, op, (op == 2'd2) ? rcode(kmin, kmax) : tcode(kmin, kmax));
+            push_pair(q, c, 5'(rng.range(kmin, kmax)));
             wait_inputs();
             repeat (rng.range(0, 4)) @(posedge clk_vif.clk);
         end
@@ -370,7 +279,8 @@ class tmr_test extends omr_test;
         drain();
     endtask
 
-    // A command for QP q inside its fire window (around the visit of its slot)
+    // A link command for QP q in the cycles around its check (the visit of its slot): dropped
+    // while the QP is armed, a new link once the walk has handed it over
     protected task phase_visit(int unsigned n, int unsigned kmin, int unsigned kmax);
         int unsigned gap;
         gap           = ports.gap_pct;
@@ -380,24 +290,18 @@ class tmr_test extends omr_test;
             bit              [4:0] c;
             longint unsigned       t;
             longint unsigned       due;
-            int unsigned           fires0;
-            bit              [1:0] op;
             q = pick_qp();
             if (!model.idle()) drain();
             c = tcode(kmin, kmax);
             ports.arm(q, c);
             wait_inputs();
-            t      = cycle;
-            // the fire comes T to T + 1 ticks after the arm, plus the pipeline
-            due    = t + tlen(c) + longint'(rng.range(0, tick + 12));
-            fires0 = ports.n_fire;
+            t   = cycle;
+            // the check comes L to L + 1 ticks after the arm, plus the pipeline
+            due = t + tlen(c) + longint'(rng.range(0, tick + 12));
             while (cycle + 1 < due) @(posedge clk_vif.clk);
-            op = 2'(rng.range(0, 2));
-            ports.cmd(q, op, (op == 2'd2) ? rcode(kmin, kmax) : c);
+            ports.cmd(q, 5'(rng.range(kmin, kmax)));
             wait_inputs();
             n_visit_cmd++;
-            if (ports.n_fire != fires0) n_fire_first++;
-            else n_cmd_first++;
         end
         ports.gap_pct = gap;
         drain();
@@ -430,6 +334,9 @@ class tmr_test extends omr_test;
     endtask
 
     protected task phase_random(int unsigned n, int unsigned kmin, int unsigned kmax);
+        ports.relink_pct  = 40;
+        ports.relink_kmin = kmin;
+        ports.relink_kmax = kmax;
         for (int unsigned i = 0; i < n; i++) begin
             int unsigned q;
             q = pick_qp();
@@ -437,14 +344,13 @@ class tmr_test extends omr_test;
                 0, 9
             ))
                 0, 1, 2, 3: ports.arm(q, rng.percent(3) ? 5'd0 : tcode(kmin, kmax));
-                4, 5: ports.cmd(q, 2'd0, tcode(kmin, kmax));
-                6: ports.cmd(q, 2'd1, 5'd0);
-                7: ports.cmd(q, 2'd2, rcode(kmin, kmax));
-                8: push_pair(q, tcode(kmin, kmax), 2'(rng.range(0, 2)), tcode(kmin, kmax));
+                4, 5: ports.cmd(q, 5'(rng.range(kmin, kmax)));
+                6: push_pair(q, tcode(kmin, kmax), 5'(rng.range(kmin, kmax)));
                 default: repeat (rng.range(1, 4 * tick)) @(posedge clk_vif.clk);
             endcase
             if (ports.arm_q.size() > 4 || ports.cmd_q.size() > 4) wait_inputs();
         end
+        ports.relink_pct = 0;
         drain();
     endtask
 
@@ -466,12 +372,10 @@ class tmr_test extends omr_test;
                 phase_basic(iters, 1, 5);
                 phase_basic(iters, 0, 2);
             end
-            "rearm": begin
-                phase_rearm(iters / 4 + 1, 6, 3, 6);
-                phase_rearm(iters / 4 + 1, 4, 1, 3);
+            "relink": begin
+                phase_relink(iters / 4 + 1, 1, 4, 60 * tick * 16);
+                phase_relink(iters / 4 + 1, 2, link_k + 2, 20 * tick * (1 << link_k));
             end
-            "disarm": phase_disarm(iters, 2, 5);
-            "rnr": phase_rnr(iters, 2, 5);
             "slot": begin
                 // run at a long tick (+tick): every arm of a phase within one tick; at a short
                 // one: more entries in a slot than a tick walks
@@ -480,9 +384,8 @@ class tmr_test extends omr_test;
                 phase_slot((nq > 128) ? 128 : nq, 1, 50);
             end
             "long": begin
-                phase_basic(iters / 4 + 1, ls, ls + 1);
-                phase_rearm(4, 2, ls, ls + 1);
-                phase_rnr(iters / 4 + 1, ls - 1, ls + 1);
+                phase_basic(iters / 4 + 1, link_k, 30);
+                phase_relink(8, link_k - 1, 30, 6 * tick * (1 << link_k));
             end
             "tick": begin
                 int unsigned ticks[5] = '{4, 16, 7, 64, 5};
@@ -494,7 +397,7 @@ class tmr_test extends omr_test;
                 foreach (ticks[i]) begin
                     set_tick(ticks[i]);
                     phase_basic(iters / 2, 1, 4);
-                    phase_rearm(4, 2, 2, 4);
+                    phase_relink(4, 1, 3, 8 * 64 * ticks[i]);
                 end
             end
             "stop": begin
@@ -513,23 +416,33 @@ class tmr_test extends omr_test;
             end
             default: begin
                 phase_random(iters * 20, 1, 6);
-                phase_random(iters * 2, ls - 1, ls + 1);
+                phase_random(iters * 2, link_k - 1, link_k + 3);
             end
         endcase
     endtask
 
     virtual function void final_check();
-        model.end_cycle(1'b0, 1'b0);
+
         omr_log::info("TEST", $sformatf(
                       {
-                          "%0d arms, %0d commands, %0d fires; fire stalled %0d cycles ",
+                          "%0d arms (%0d code 0), %0d link commands (%0d answering checks), ",
+                          "%0d checks (%0d of links above LINK_K); links: %0d new, %0d dropped, ",
+                          "%0d near a check (%0d taken, %0d dropped); check stalled %0d cycles ",
                           "(longest %0d); arm held %0d (longest %0d), command held %0d ",
                           "(longest %0d); both presented %0d cycles; events %0d %0d %0d %0d; ",
-                          "%0d commands in a fire window (%0d after the fire, %0d before)"
+                          "%0d tick steps; checks at %0.3f to %0.3f of their link time"
                       },
-                      ports.n_arm,
-                      ports.n_cmd,
-                      ports.n_fire,
+                      model.n_arm,
+                      model.n_arm_nop,
+                      model.n_link,
+                      ports.n_relink,
+                      model.n_fire,
+                      model.n_clamped,
+                      model.n_new,
+                      model.n_drop,
+                      model.n_near,
+                      model.n_near_taken,
+                      model.n_near_drop,
                       ports.n_stall,
                       ports.max_stall_run,
                       ports.n_arm_held,
@@ -541,58 +454,58 @@ class tmr_test extends omr_test;
                       ports.evt_count[1],
                       ports.evt_count[2],
                       ports.evt_count[3],
-                      n_visit_cmd,
-                      n_fire_first,
-                      n_cmd_first
+                      ports.now_steps,
+                      model.min_pos,
+                      model.max_pos
                       ));
         if (!model.idle()) begin
-            omr_log::error("TMR_END", $sformatf("%0d QPs still armed at the end", model.n_active()
-                           ));
+            omr_log::error("TMR_END", $sformatf(
+                           "%0d QPs still armed at the end: %s", model.n_active(), model.dump(4)));
         end
-        if (ports.n_fire == 0) omr_log::error("TMR_NOT_REACHED", "no fire at all");
-        if (ports.evt_count[0] != model.n_fire_to || ports.evt_count[1] != model.n_fire_rnr) begin
+        if (ports.n_fire == 0) omr_log::error("TMR_NOT_REACHED", "no check at all");
+        if (ports.now_steps == 0)
+            omr_log::error("TMR_NOT_REACHED", "the tick position never moved");
+        if (ports.evt_count[0] != model.n_fire || ports.evt_count[1] != model.n_drop) begin
             omr_log::error("TMR_EVT", $sformatf(
-                           "events 0/1 counted %0d/%0d, fires taken %0d timeout, %0d RNR",
+                           "events 0/1 counted %0d/%0d; checks taken %0d, links dropped %0d",
                            ports.evt_count[0],
                            ports.evt_count[1],
-                           model.n_fire_to,
-                           model.n_fire_rnr
+                           model.n_fire,
+                           model.n_drop
                            ));
         end
         case (mode)
             "same": begin
-                if (ports.n_both_valid == 0 || n_fire_first == 0 || n_cmd_first == 0) begin
+                if (ports.n_both_valid == 0 || model.n_near_taken == 0 ||
+                    model.n_near_drop == 0) begin
                     omr_log::error("TMR_NOT_REACHED", $sformatf(
                                    {
-                                       "%0d cycles with arm and command presented; commands ",
-                                       "in a fire window: %0d after the fire, %0d before"
+                                       "%0d cycles with arm and command presented; links near ",
+                                       "a check: %0d taken, %0d dropped"
                                    },
                                    ports.n_both_valid,
-                                   n_fire_first,
-                                   n_cmd_first
+                                   model.n_near_taken,
+                                   model.n_near_drop
                                    ));
                 end
             end
             "long": begin
-                if (model.n_long == 0) begin
-                    omr_log::error("TMR_NOT_REACHED", "no fire of a timeout of a wheel round");
+                if (model.n_clamped == 0) begin
+                    omr_log::error("TMR_NOT_REACHED", "no check of a link above LINK_K");
                 end
             end
             "bp": begin
                 if (ports.max_stall_run <= fire_depth + 8 || ports.evt_count[3] == 0) begin
                     omr_log::error("TMR_NOT_REACHED", $sformatf(
-                                   "longest fire stall %0d cycles, walk held %0d cycles",
+                                   "longest check stall %0d cycles, walk held %0d cycles",
                                    ports.max_stall_run,
                                    ports.evt_count[3]
                                    ));
                 end
             end
-            "rnr": begin
-                if (model.n_fire_rnr == 0) omr_log::error("TMR_NOT_REACHED", "no RNR fire");
-            end
-            "rearm": begin
-                if (model.n_rearm == 0 || model.n_fire_to == 0) begin
-                    omr_log::error("TMR_NOT_REACHED", "no re-arm or no fire");
+            "relink": begin
+                if (ports.n_relink == 0 || model.n_drop == 0) begin
+                    omr_log::error("TMR_NOT_REACHED", "no check answered or no link dropped");
                 end
             end
             default: ;
