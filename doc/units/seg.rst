@@ -133,8 +133,9 @@ since the last ack request [63:56].
 
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
-should also report ``qperr`` status 3, WR flush, so that WQEs posted after the error are
-flushed: not built); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+past ``sq_next`` also reports ``qperr`` status 3, WR flush, so that WQEs posted after the error
+are flushed: queued in a 2-entry FIFO and sent in a cycle without a DMA error report; a report
+finding the FIFO full is dropped, and the QP's next doorbell reports again); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -477,8 +478,6 @@ Not built
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
 - Replay inside a Read WQE at a PSN other than its first (Replay, above).
-- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
-  (the refill-error report is built).
 - Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
   length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
   is ignored); Read responses and their gather (responder side).

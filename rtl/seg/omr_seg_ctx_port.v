@@ -70,6 +70,9 @@ module omr_seg_ctx_port #(
     input  wire [    `OMR_SEG_IDX_W-1:0] c1_sq_pi,
     output wire                          c1_go,
     output wire                          c1_stop,
+    // The turn found the QP in the error state with WQEs posted past sq_next (work posted to an
+    // errored QP: a WR_FLUSH report)
+    output wire                          c1_flush,
     output wire [`OMR_TURN_REASON_W-1:0] c1_reason,
     output wire [       `OMR_ADDR_W-1:0] c1_sq_base,
     output wire [                   3:0] c1_sq_log,
@@ -417,6 +420,7 @@ module omr_seg_ctx_port #(
     assign c1_slot    = c1_slot_reg;
     assign c1_go      = c1_valid_reg && rts && !drained && window_ok && segs_ok;
     assign c1_stop    = c1_valid_reg && !rts;
+    assign c1_flush   = c1_valid_reg && (c1_state_reg == `OMR_QPS_ERROR) && !drained;
     assign c1_reason  = reason;
     assign c1_sq_base = c1_sq_base_reg;
     assign c1_sq_log  = c1_sq_log_reg;

@@ -204,6 +204,7 @@ module omr_segmenter #(
     wire [SLOT_W-1:0] c1_slot;
     wire              c1_go;
     wire              c1_stop;
+    wire              c1_flush;
     wire [ RSN_W-1:0] c1_reason;
     wire [ADDR_W-1:0] c1_sq_base;
     wire [       3:0] c1_sq_log;
@@ -290,6 +291,7 @@ module omr_segmenter #(
         .c1_sq_pi       (sl_sq_pi[c1_slot]),
         .c1_go          (c1_go),
         .c1_stop        (c1_stop),
+        .c1_flush       (c1_flush),
         .c1_reason      (c1_reason),
         .c1_sq_base     (c1_sq_base),
         .c1_sq_log      (c1_sq_log),
@@ -589,12 +591,36 @@ module omr_segmenter #(
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
-    wire unused_ok = &{1'b0, s_sched_class, free_idx};
+    wire             unused_ok = &{1'b0, s_sched_class, free_idx};
 
-    // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error)
-    assign m_qperr_valid  = ld_stop;
-    assign m_qperr_qpn    = sl_qpn[ld_done_slot];
-    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
+    // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error),
+    // and work posted to an errored QP (WR_FLUSH, so that the error path flushes it), queued in
+    // a 2-entry FIFO and sent in a cycle without a DMA error report
+    wire             fl_q_valid;
+    wire [QPN_W-1:0] fl_q_qpn;
+    wire             fl_q_in_ready;
+    wire [      1:0] fl_q_level;
+
+    omr_fifo_sync #(
+        .WIDTH(QPN_W),
+        .DEPTH(2)
+    ) u_flush_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(c1_flush),
+        .s_ready(fl_q_in_ready),
+        .s_data (sl_qpn[c1_slot]),
+        .m_valid(fl_q_valid),
+        .m_ready(!ld_stop),
+        .m_data (fl_q_qpn),
+        .level  (fl_q_level)
+    );
+
+    assign m_qperr_valid  = ld_stop || fl_q_valid;
+    assign m_qperr_qpn    = ld_stop ? sl_qpn[ld_done_slot] : fl_q_qpn;
+    assign m_qperr_status = ld_stop ? `OMR_CQS_LOC_DMA_ERR : `OMR_CQS_WR_FLUSH_ERR;
+    // A report that finds the FIFO full is dropped: the next doorbell of the QP reports again
+    wire unused_fl = ^{fl_q_in_ready, fl_q_level};
 
 endmodule
 
