@@ -14,7 +14,12 @@
 // Corner cases that the run must reach when asked (it fails otherwise):
 // - +need_race=1: an ACK arriving at the ACK handling in the cycle its QP's timer fires (the
 //   ACK/timer race probe, omr_tb_probes.sv); timeouts are short (+timeout) and the B to A
-//   direction may be delayed (+lat, mac_clk cycles) so that timers fire while ACKs arrive;
+//   direction may be delayed (+lat, mac_clk cycles) so that timers fire while ACKs arrive.
+//   Directed stimulus for it: after the random traffic, a race phase sets A's RETX_TICK to 4
+//   cycles (Registers) and runs +race_msgs one-packet Writes over four more loss-free pairs
+//   (A.28..31 to B.52..55, default timeout code, +race_inflight in flight), so that A's timer
+//   wheel hands each of those QPs to the ACK handling every few tens of cycles while each of
+//   their messages brings an ACK; then RETX_TICK returns to its reset value;
 // - +need_wrap=1: a PSN wrap inside a selective-repeat window with a loss inside it: one more
 //   selective-repeat pair (A.9 to B.11, MTU 256, initial PSN 0xFFFFF0, no random impairments,
 //   timeout code +wrap_timeout) sends a 32-packet Write whose packet at PSN 0xFFFFFE is dropped
@@ -29,6 +34,7 @@ class retx_random_test #(
     endfunction
 
     int unsigned timeout_code;
+    int policy_sr;
     omr_fw_qp wrap_q;
 
     virtual function void pair_hook(omr_fw_qp q);
@@ -51,6 +57,7 @@ class retx_random_test #(
         int unsigned ack_drop;
         if (!$value$plusargs("policy=%s", policy)) policy = "mix";
         sr_mode      = (policy == "gbn") ? 0 : (policy == "sr") ? 1 : -1;
+        policy_sr    = sr_mode;
         timeout_code = plusarg_int("timeout", 2);
         drop         = plusarg_int("drop_ppm", 10000);
         corrupt      = plusarg_int("corrupt_ppm", 5000);
@@ -108,7 +115,24 @@ class retx_random_test #(
         e.link.latency_cycles[1] = plusarg_int("lat", 0);
         random_traffic(req, plusarg_int("msgs", 150), plusarg_int("max_len", 65536),
                        plusarg_int("max_sge", 16), plusarg_int("inflight", 32), 30);
+        if (plusarg_int("need_race", 0) != 0) race_phase();
         e.wait_done();
+    endtask
+
+    // Directed stimulus for the ACK/timer race (header above)
+    task race_phase();
+        omr_fw_qp rq[$];
+        bit [31:0] tick0;
+        e.wait_done();
+        make_pairs(4, 28, 52, 0, 4, rq, 1'b0, 3, 1, 16, 1, (policy_sr < 0) ? 0 : policy_sr);
+        e.fw("A").rd(32'h0000_0068, tick0);
+        e.fw("A").wr(32'h0000_0068, 32'd4);
+        random_traffic(rq, plusarg_int("race_msgs", 600), 256, 1,
+                       plusarg_int("race_inflight", 8), 0);
+        e.wait_done();
+        e.fw("A").wr(32'h0000_0068, tick0);
+        omr_log::info("RETX", $sformatf("race phase done: %0d ACK/timer race hits so far",
+                                        omr_tb_probe_pkg::race_hits));
     endtask
 
     virtual function void final_check();
