@@ -250,7 +250,12 @@ an ACK arriving in the cycle its timer fires    ``retx_gbn_boot``, ``retx_sr_boo
                                                 same QPN (an ACK presented in the cycle its QP's
                                                 timer fires, whichever is taken first); without
                                                 the timer stream in the RTL the probe is not
-                                                bound and the runs fail
+                                                bound and the runs fail. Stimulus: after the
+                                                random traffic a race phase sets A's
+                                                ``RETX_TICK`` to 4 cycles and runs one-packet
+                                                Writes on four loss-free pairs, so their timer
+                                                checks come every few tens of cycles while
+                                                their ACKs arrive
 PSN wrap inside a selective-repeat window with  ``retx_sr_boot`` (fails unless reached): pair
 a loss inside it                                9/11, initial PSN 0xFFFFF0, a 32-packet Write,
                                                 PSN 0xFFFFFE dropped by a rule; reached when its
@@ -474,6 +479,13 @@ retransmission pair whose timer streams and wake ``kick`` were connected by hand
   ACK/timer race (211 fires, 693 ACKs), but the lost packet was resent only at the pair's
   timeout, not on its sequence-error NAK; ``write_random`` there failed on a sequence-error
   NAK on a loss-free link. ``retx_exhaust_boot`` needs the error path as well.
+
+With the timer's fields in context word 15 (the wheel keeping only the armed bit and the link),
+the ``RETX_TICK`` register and the race phase of ``retx_random`` (boot-25g, built from this
+tree): ``retx_gbn_boot`` and ``retx_sr_boot`` pass and reach the ACK/timer race (3 and 6 hits,
+1,142 and 1,129 timer checks), ``send_rnr_boot`` passes (11 RNR NAKs sent and counted), and
+``retx_exhaust_boot`` fails on ``RETX_LIMIT`` (one resend of the victim's first PSN for two
+counted timeouts; README, known issues). The timer wheel's unit runs (``tests.list``) pass.
 
 On the merged tree (every design merged; the whole suite, 8 runs at a time): ``send_random_boot``,
 ``send_random_enc``, ``retx_random_enc``, ``tput_sr_loss_enc`` (92.6 % of loss-free),

@@ -267,10 +267,13 @@ first check finds the timer touched and links it again, so such an RNR wait take
 its time (late, never early).
 
 Due. A job with a check and the state read (before the job's own touch) is due when a timer is
-set and ``tmr_st`` is not touched and either the timer is not long (a one-round link reaches its
-check after its full time, from the segmenter's arm or from the last check) or ``tmr_st`` is
-running and ``(stamp - tmr_grp) mod 4`` is 2 or 3. Due with ``tmr_kind`` 0 is a timeout, with 1
-the end of an RNR wait (the decision table above).
+set and ``tmr_st`` is not touched and either the timer is not long (its link reaches its check
+after its full time, from the segmenter's arm or from the last check) or ``tmr_st`` is running
+and ``(stamp - tmr_grp) mod 4`` is 2 or 3. Due with ``tmr_kind`` 0 is a timeout, with 1 the end
+of an RNR wait (the decision table above). A timeout is counted whether or not the segmenter has
+yet taken the previous replay decision: when the QP's turns come later than its timeout (other
+QPs' long messages ahead of it), two decisions can step ``replay_seq`` before the segmenter
+reads it, and it replays once for both.
 
 Result of a check, after the decision: when the QP is not flushed or in a QP error, packets are
 outstanding (``out``) and a timer is set (with the job's touch applied), ``tmr_st`` becomes

@@ -66,8 +66,11 @@ features in the known-issues list below are specified but not yet built.
   from the PSN offset), a timer arm at the end of each turn that sent packets, per-QP
   token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
 - Retransmit timer wheel (`rtl/retx`): 1,024 slots (64 at boot-25g), one slot visited per tick
-  (`RETX_TICK`, default 1,024 cycles), per-slot lists linked by QPN, lazy re-arm, timeouts and
-  RNR waits as powers of two of the tick, fires through a small FIFO.
+  (register `RETX_TICK`, reset value 1,024 cycles), on chip only an armed bit and a slot-list
+  link per QP (15 bits at enclosure-100g); the timer's fields (state, kind, round group, RNR
+  exponent) are in QP context word 15, and every visit hands the QP to the ACK handling as a
+  timer check; links of at most 2^8 ticks (2^4 at boot-25g), longer timeouts timed by a round
+  group; lazy re-arm; timeouts and RNR waits as powers of two of the tick.
 - Non-blocking context cache: hit and miss FIFOs, logical queues only for QPs with requests
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
@@ -110,7 +113,10 @@ features in the known-issues list below are specified but not yet built.
   job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
   client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
   NAK, timeout and RNR NAK decisions with retry and RNR limits, remote-error NAKs to the QP
-  error stream, error flush of a QP's WQEs; wake (with kick on a replay) and timer commands.
+  error stream, error flush of a QP's WQEs; wake (with kick on a replay); timer checks decided
+  from context word 15 (timeout, RNR wait over, link again, or stop); an ACK and a timer check
+  of one QP in the same cycle: the ACK first, the check then finds the timer touched (no
+  replay, no lost ACK).
 - Completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses; QP error path (reports of the
   context cache, segmenter and TX frame builder merged into one flush episode per QP: error
@@ -238,9 +244,9 @@ Features not yet built (specified in `doc/`):
   (boot-25g is far past the flow's whole-design size, and the unit-by-unit layout flow is not
   built: `make synth` synthesizes and times the units alone but lays none out), the gate-level
   test and the Icarus reset-from-X check.
-- Corner cases not reached: an ACK in the cycle its timer fires (the retransmission tests do
-  not reach it; directed stimulus is still to add), an SLVERR in mid-gather with other QPs'
-  CQEs bound for the same CQ (no test targets it). A duplicate Read during its
+- Corner cases not reached: an SLVERR in mid-gather with other QPs' CQEs bound for the same
+  CQ (no test targets it). An ACK in the cycle its timer fires is reached by `top/retx_gbn_boot`
+  and `top/retx_sr_boot` (a race phase at `RETX_TICK` 4 cycles). A duplicate Read during its
   response is reached by `top/read_dup_boot`. A PSN wrap inside a selective-repeat window with a loss is reached by
   `top/retx_sr_boot`; a context write-back racing a miss on the same QP in the context-cache unit test
   only.
@@ -260,14 +266,14 @@ Known weaknesses (found by review or tests, not fixed):
   so the scheduler alone holds 35 bits per QP in QPN-indexed arrays at enclosure-100g (5 state
   and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
   whole block; the producer index belongs in the QP context.
-- Retransmit timer wheel: 24 on-chip bits per QP at enclosure-100g (14 list link, 10 entry:
-  state, kind, exponent, round group); with the scheduler's 35 the block holds 59 per QP
-  against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
-  is lazy (a timeout fires between T and about 2T after the last re-arm), its event outputs are
-  wired to the counter block at indices 104 to 107 and the read-request table's at 108 to 111
-  (the register document still lists them unassigned), and its tick is a parameter of
-  `omr_top`, not a register, so a test cannot shorten the timeouts below one tick of 1,024
-  cycles.
+- Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
+  bit); with the scheduler's 35 the block holds 50 per QP against the budget of 32
+  (Architecture document, "On-chip state indexed by QPN"). Its re-arm is lazy (a timeout fires
+  between T and about 2T after the last re-arm; a touch such as an RNR wait takes effect within
+  2^8 + 1 ticks, 2^4 + 1 at boot-25g); every armed QP costs the ACK handling one timer check
+  (a context read and write) per link, at most every 2^8 ticks. Its event outputs are wired to
+  the counter block at indices 104 to 107 and the read-request table's at 108 to 111 (the
+  register document still lists them unassigned).
 - Code written twice in this round: `rtl/rxp/omr_rx_afifo.v` repeats the pointers,
   synchronizers and reset handling of `rtl/common/omr_fifo_async.v` with its entries in a
   two-clock RAM, and `rtl/common/omr_ram_2c.v` repeats the macro tiling of
@@ -316,7 +322,7 @@ Known weaknesses (found by review or tests, not fixed):
   for the job to finish and starts a job with a fresh context read, holding the input (and
   other QPs' responses behind it) meanwhile.
 - Requester ACK handling unit test: the document leaves open, and the model accepts either
-  reading of, which merged NAK sets a job's kind and whose RNR code goes with timer op 2, and
+  reading of, which merged NAK sets a job's kind and whose RNR code an RNR wait's link uses, and
   the retry count written on retry exhaustion; not run are reset under traffic and Read
   responses (not built); nak_count near saturation is not started (it would hide merged NAKs
   from the words the model matches).
@@ -450,16 +456,15 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
   requester resends, but the test allows sequence NAKs only where the link lost or reordered a
   frame. The last two passed before the receive-WQE path was merged.
-- `top/send_rnr_boot`, `top/retx_exhaust_boot` (`WATCHDOG`): the progress watchdog ends them
-  with messages outstanding (after the RNR NAKs; before the unplugged QP's retries are
-  exhausted): not analysed.
-- `top/retx_sr_boot` (`CORNER_ACK_TIMER`): everything is delivered under drops, corruptions,
-  duplicates and reorders and the PSN wrap inside a selective-repeat window with a loss is
-  reached, but not the corner case it must also reach, an ACK at the ACK handling in the cycle
-  its QP's timer fires. `top/retx_gbn_boot` (`status 6/0`): a Go-Back-N QP's WQE completes with
-  retry count exceeded under the impairments: not analysed (first seen with the ACK handling's
-  wait for responses past `next_psn` and 8 job slots at boot-25g; before, it failed only on the
-  same unreached corner case).
+- `top/retx_exhaust_boot` (`RETX_LIMIT`): the unplugged victim's WQEs complete with status 6
+  (retry count exceeded) and WR_FLUSH and the other QPs complete, but the victim's first PSN is
+  resent once instead of retry-limit (2) times: behind the other pairs' 32 KB messages its replay
+  turn comes about 10 us after the first timeout, so the second timeout steps `replay_seq` again
+  before the segmenter has read it, and the two decisions give one rewind. A timeout counted only
+  once the previous replay is taken (the segmenter's `replay_seen` in word 8, with the kick wake
+  repeated while it is not) is the likely fix, not yet built: a first try without the repeated
+  wake kept `top/retx_gbn_boot` running for 26 minutes with no new frame (stopped there, not
+  analysed).
 - `unit/responder` (all six runs, `synd 0x63`): the bench's model predates two rules of the
   Transport document ("Send and receive WQEs"): its injected scatter write errors are now
   answered with NAK remote operational error and the QP's packets dropped, and an RNR NAK
