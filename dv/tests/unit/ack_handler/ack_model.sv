@@ -56,6 +56,10 @@ class ack_model extends omr_component;
     int unsigned drops[int unsigned];
     int unsigned rsps_down[int unsigned];  // responses accepted for QPs never in RTS
     longint unsigned cycle;
+    // The timer wheel's tick position and the cycle it last stepped; the wheel's longest link
+    longint tmr_now;
+    longint unsigned tmr_now_step;
+    int unsigned tmr_link_k;
     // Diagnostic knobs (used by no listed run): accept the RTL's reading where it differs from
     // the document, to look past a known difference (+diag_flush_una, +diag_wake_prog)
     bit diag_flush_una;
@@ -102,6 +106,9 @@ class ack_model extends omr_component;
         n_rnr_wait      = 0;
         n_drop_total    = 0;
         cycle           = 0;
+        tmr_now         = 0;
+        tmr_now_step    = 0;
+        tmr_link_k      = 4;
         diag_flush_una  = $test$plusargs("diag_flush_una");
         diag_wake_prog  = $test$plusargs("diag_wake_prog");
     endfunction
@@ -123,6 +130,14 @@ class ack_model extends omr_component;
             return null;
         end
         return qps[q];
+    endfunction
+
+    // Round group: bits k+1:k of the tick position (bits 1:0 for k 31, no timer)
+    static function bit [1:0] stamp(longint t, int unsigned k);
+        bit [31:0] tt;
+        tt = 32'(t);
+        if (k >= 31) return tt[1:0];
+        return 2'(tt >> k);
     endfunction
 
     // ----- The specification's job outcome -----
@@ -147,8 +162,24 @@ class ack_model extends omr_component;
         bit             [ 2:0] retry;
         bit             [ 2:0] rnr;
         bit             [ 1:0] rseq;
-        bit             [15:0] retx;
-        bit             [15:0] naks;
+        bit             [11:0] retx;
+        bit             [11:0] naks;
+        bit             [ 1:0] tst;
+        bit                    tkind;
+        bit             [ 1:0] tgrp;
+        bit             [ 2:0] trnr;
+        bit                    chk;
+        bit             [ 4:0] k_tmo;
+        bit             [ 4:0] k0;
+        bit             [ 4:0] k1;
+        bit                    due;
+        bit                    rnr_wait;
+        bit                    touch;
+        bit                    tkind1;
+        bit             [ 2:0] trnr1;
+        bit                    relink;
+        bit             [ 1:0] tst1;
+        bit             [ 1:0] tgrp1;
         bit                    prog;
         bit                    out;
         bit                    act;
@@ -162,8 +193,13 @@ class ack_model extends omr_component;
         retry = L[986:984];
         rnr   = L[989:987];
         rseq  = L[991:990];
-        retx  = L[1007:992];
-        naks  = L[1023:1008];
+        retx  = L[1003:992];
+        naks  = L[1015:1004];
+        tst   = L[1017:1016];
+        tkind = L[1018];
+        tgrp  = L[1020:1019];
+        trnr  = L[1023:1021];
+        k_tmo = 5'(L[52:48] - 5'd1);
         mtu   = ack_qp::clamp_mtu(L[14:12]);
         // a flush job (alone in its job)
         if (evs.size() == 1 && evs[0].kind == ack_evt::E_FLUSH) begin
@@ -197,11 +233,9 @@ class ack_model extends omr_component;
                 end
                 o.w9 = {sqd, u2, una};
             end
-            o.w15      = {naks, retx, rseq, rnr, retry, msn};
-            o.tmr_v    = 1'b1;
-            o.tmr_op   = 2'd1;
-            o.tmr_code = L[52:48];
-            o.why      = "flush";
+            // a flush stops the timer: state idle, the other timer fields kept, no command
+            o.w15 = {trnr, tgrp, tkind, 2'd0, naks, retx, rseq, rnr, retry, msn};
+            o.why = "flush";
             return o;
         end
         // aggregate of the job's events
@@ -274,82 +308,88 @@ class ack_model extends omr_component;
             end
         end
         prog = psn_before(una, ubx);
-        out  = (prog ? ubx : una) != nxt;
+        out = (prog ? ubx : una) != nxt;
+        // Timer check (Requester ACK handling, "Timer"): due from the state read, before the
+        // job's own touch
+        chk = f_to || f_rnr;
+        k0 = tkind ? 5'(2 + trnr) : k_tmo;
+        due  = chk && (tkind || L[52:48] != 5'd0) && tst != 2'd2 &&
+            (k0 <= 5'(tmr_link_k) || (tst == 2'd1 && 2'(stamp(tmr_now, k0) - tgrp) >= 2'd2));
+        // a long timer's age, or a stamp, read across a step of the tick position: the model
+        // cannot tell the job's decision cycle from the write's, so the round group is open
+        if (cycle - tmr_now_step < 128) o.w15_dc[60:59] = 2'b11;
+        rnr_wait = 1'b0;
         if (prog) begin
             retry = 3'd0;
             rnr   = 3'd0;
         end
-        naks = (32'(naks) + nnak > 32'hFFFF) ? 16'hFFFF : 16'(naks + nnak);
+        naks = (32'(naks) + nnak > 32'hFFF) ? 12'hFFF : 12'(naks + nnak);
         act  = 1'b1;
         if (err) begin
             o.err_v      = 1'b1;
             o.err_status = 8'd8;
-            o.tmr_v      = 1'b1;
-            o.tmr_op     = 2'd1;
             o.una_alt_ok = 1'b1;
             o.una_alt    = una;
         end else if (nak_seen && nak_kind == ack_evt::E_NAK && nak_code >= 5'd1 &&
                      nak_code <= 5'd3) begin
             o.err_v      = 1'b1;
             o.err_status = (nak_code == 5'd1) ? 8'd9 : (nak_code == 5'd2) ? 8'd4 : 8'd5;
-            o.tmr_v      = 1'b1;
-            o.tmr_op     = 2'd1;
         end else if (nak_seen && nak_kind == ack_evt::E_RNR) begin
             rnr = (rnr == 3'd7) ? 3'd7 : 3'(rnr + 1);
             if (L[46:44] != 3'd7 && rnr > L[46:44]) begin
                 o.err_v      = 1'b1;
                 o.err_status = 8'd7;
-                o.tmr_v      = 1'b1;
-                o.tmr_op     = 2'd1;
                 n_rnr_exh++;
             end else begin
-                o.tmr_v    = 1'b1;
-                o.tmr_op   = 2'd2;
-                o.tmr_code = nak_code;
+                rnr_wait = 1'b1;
             end
-        end else if (((nak_seen && nak_kind == ack_evt::E_NAK) || (f_to && !prog)) && out) begin
+        end else if (((nak_seen && nak_kind == ack_evt::E_NAK) || (due && !tkind && !prog)) &&
+                     out) begin
             if (4'(retry) + 4'd1 > 4'(L[42:40])) begin
                 // the count written on this path is not stated: not checked
                 o.w15_dc[26:24] = 3'b111;
                 o.err_v         = 1'b1;
                 o.err_status    = 8'd6;
-                o.tmr_v         = 1'b1;
-                o.tmr_op        = 2'd1;
             end else begin
                 retry       = 3'(retry + 1);
                 rseq        = 2'(rseq + 1);
-                retx        = (retx == 16'hFFFF) ? retx : 16'(retx + 1);
-                o.tmr_v     = 1'b1;
-                o.tmr_op    = 2'd0;
-                o.tmr_code  = L[52:48];
+                retx        = (retx == 12'hFFF) ? retx : 12'(retx + 1);
                 o.wake_v    = 1'b1;
                 o.wake_kick = 1'b1;
                 o.replay    = 1'b1;
             end
-        end else if (f_rnr && out) begin
+        end else if (due && tkind && !prog && out) begin
             rseq        = 2'(rseq + 1);
-            retx        = (retx == 16'hFFFF) ? retx : 16'(retx + 1);
-            o.tmr_v     = 1'b1;
-            o.tmr_op    = 2'd0;
-            o.tmr_code  = L[52:48];
+            retx        = (retx == 12'hFFF) ? retx : 12'(retx + 1);
             o.wake_v    = 1'b1;
             o.wake_kick = 1'b1;
             o.replay    = 1'b1;
         end else if (prog) begin
-            o.tmr_v    = 1'b1;
-            o.tmr_op   = out ? 2'd0 : 2'd1;
-            o.tmr_code = L[52:48];
-            o.wake_v   = 1'b1;
+            o.wake_v = 1'b1;
         end else if (o.n_rel != 0) begin
             o.wake_v = 1'b1;
         end else begin
             act = 1'b0;
         end
-        if (o.tmr_v && o.tmr_op == 2'd1) o.tmr_code = 5'd0;
+        // Timer fields and the result of a check: an RNR wait, a replay or progress touches the
+        // timer; a check links the QP again while packets are outstanding, the QP is not in
+        // error and a timer is set; an RNR wait links it too
+        touch      = rnr_wait || o.replay || prog;
+        tkind1     = touch ? rnr_wait : tkind;
+        trnr1      = rnr_wait ? nak_code[4:2] : trnr;
+        k1         = tkind1 ? 5'(2 + trnr1) : k_tmo;
+        relink     = chk && !o.err_v && out && (tkind1 || L[52:48] != 5'd0);
+        tst1       = chk ? (relink ? 2'd1 : 2'd0) : (touch ? 2'd2 : tst);
+        tgrp1      = (touch || (chk && tst == 2'd0)) ? stamp(tmr_now, k1) : tgrp;
+        o.tmr_v    = relink || rnr_wait;
+        o.tmr_code = k1;
+        o.rnr_wait = rnr_wait;
+        // a job with RNR NAKs of different codes: the document does not say whose code
+        if (rnr_wait) o.w15_dc[63:61] = 3'b111;
         if (diag_wake_prog && !o.err_v && o.n_rel != 0) o.wake_v = 1'b1;
-        o.write = act || nnak != 0 || o.n_rel != 0;
+        o.write = act || nnak != 0 || o.n_rel != 0 || chk;
         o.w9    = {sqd, uw, prog ? ubx : una};
-        o.w15   = {naks, retx, rseq, rnr, retry, msn};
+        o.w15   = {trnr1, tgrp1, tkind1, tst1, naks, retx, rseq, rnr, retry, msn};
         if (o.err_v && o.err_status == 8'd6) o.why = {o.why, " retry exhausted"};
         // MSN check: boundary from a response, not capped, at or after una_psn, no AXI error
         o.msn_bad = has_rsp && ubx == b && psn_at_or_before(una, b) && !err && msn != rmsn;
@@ -435,7 +475,7 @@ class ack_model extends omr_component;
                         end
                         dup = 1'b0;
                         foreach (sols[k]) if (sols[k] == sbase + b) dup = 1'b1;
-                        if (!dup && sols.size() < 8) sols.push_back(sbase + b);
+                        if (!dup && sols.size() < 64) sols.push_back(sbase + b);
                         found = 1'b1;
                         break;
                     end
@@ -562,7 +602,7 @@ class ack_model extends omr_component;
         if (o9[23:0] < rline[q][$][599:576]) n_wrap++;
         if (best.msn_bad) n_msn_bad++;
         if (best.replay) n_replays++;
-        if (best.tmr_v && best.tmr_op == 2'd2) n_rnr_wait++;
+        if (best.rnr_wait) n_rnr_wait++;
         if (best.err_v && best.err_status == 8'd6) n_retry_exh++;
         if (P[ba].kind == ack_evt::E_FLUSH) n_flushed += best.n_rel;
         else n_released += best.n_rel;
@@ -577,7 +617,7 @@ class ack_model extends omr_component;
         if (best.tmr_v) begin
             tmr_ob_t t;
             t.cycle     = c;
-            t.op        = best.tmr_op;
+            t.op        = best.rnr_wait ? 2'd2 : 2'd0;
             t.code      = best.tmr_code;
             t.rnr_codes = '0;
             for (int i = ba; i < bb; i++)
@@ -703,24 +743,27 @@ class ack_model extends omr_component;
         end
     endfunction
 
+    // A link command (op unused, code = k): k of an RNR wait from one of the job's RNR NAKs
     function void tmr_seen(int unsigned q, bit [1:0] op, bit [4:0] code, longint unsigned c);
+        bit ok;
         n_tmr++;
         if (!tmr_ob.exists(q) || tmr_ob[q].size() == 0 || tmr_ob[q][0].cycle >= c) begin
-            omr_log::error(
-                "ACK_TMR", $sformatf(
-                "QP %0d: timer command op %0d code %0d with no write-back before it", q, op, code));
+            omr_log::error("ACK_TMR", $sformatf(
+                           "QP %0d: timer link command k %0d with no write-back before it", q, code
+                           ));
             return;
         end
-        // op 2 of a job with several RNR NAKs: the document does not say whose code
-        if (tmr_ob[q][0].op != op || (op == 2'd0 && tmr_ob[q][0].code != code) ||
-            (op == 2'd2 && !tmr_ob[q][0].rnr_codes[code])) begin
+        ok = (tmr_ob[q][0].op != 2'd2) ? (tmr_ob[q][0].code == code) : 1'b0;
+        if (tmr_ob[q][0].op == 2'd2)
+            for (int r = 0; r < 32; r++)
+            if (tmr_ob[q][0].rnr_codes[r] && code == 5'(2 + (r >> 2))) ok = 1'b1;
+        if (!ok) begin
             omr_log::error("ACK_TMR", $sformatf(
-                           "QP %0d: timer command op %0d code %0d, expected op %0d code %0d",
+                           "QP %0d: timer link command k %0d, expected k %0d%s",
                            q,
-                           op,
                            code,
-                           tmr_ob[q][0].op,
-                           tmr_ob[q][0].code
+                           tmr_ob[q][0].code,
+                           (tmr_ob[q][0].op == 2'd2) ? " (an RNR wait)" : ""
                            ));
         end
         void'(tmr_ob[q].pop_front());

@@ -1,6 +1,7 @@
 // ack_out: the outcome of one job of the ACK handling as its specification defines it (job
 // processing, decision, send CQEs, flush walk): whether it writes, words 9 and 15, the timer
-// command, the wake and the QP error it sends, and the send CQEs of the WQEs it released or
+// link command (the timer fields of word 15 and the result of a timer check), the wake and the
+// QP error it sends, and the send CQEs of the WQEs it released or
 // flushed, in order. una_alt: a second allowed una_psn (an AXI error on the re-read, where the
 // document leaves it open).
 class ack_out;
@@ -23,7 +24,8 @@ class ack_out;
     bit [23:0] una_alt;
     bit tmr_v;
     bit [1:0] tmr_op;
-    bit [4:0] tmr_code;
+    bit [4:0] tmr_code;  // link command: exponent k
+    bit rnr_wait;  // the job starts an RNR wait (its link's k from one of its RNR NAKs)
     bit wake_v;
     bit wake_kick;
     bit err_v;
@@ -46,6 +48,7 @@ class ack_out;
         tmr_v      = 1'b0;
         tmr_op     = '0;
         tmr_code   = '0;
+        rnr_wait   = 1'b0;
         wake_v     = 1'b0;
         wake_kick  = 1'b0;
         err_v      = 1'b0;

@@ -70,6 +70,10 @@ class ack_ports extends omr_component;
             return;
         end
         model.cycle = cycle;
+        if (longint'(vif.tmr_now) != model.tmr_now) begin
+            model.tmr_now      = longint'(vif.tmr_now);
+            model.tmr_now_step = cycle;
+        end
         for (int b = 0; b < 8; b++) if (vif.evt[b]) evt_count[b]++;
         if (!vif.data_ready) omr_log::error("ACK_DATA_READY", "s_rxrsp_data_ready low");
         if (vif.ctx_rsp_valid && !vif.ctx_rsp_ready) begin

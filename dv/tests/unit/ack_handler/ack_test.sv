@@ -79,11 +79,13 @@ class ack_test extends omr_test;
         mode        = "random";
         void'($value$plusargs("test=%s", mode));
         if ($test$plusargs("debug")) omr_log::verbosity = 2;
-        env   = new("env");
-        model = new("model");
-        ctx   = new("ctx", vif, model, njobs);
-        mem   = new("mem", vif, data_w, njobs, read_segs);
-        ports = new("ports", vif, model);
+        env              = new("env");
+        model            = new("model");
+        // the ACK handling's TMR_LINK_K at its defaults: 8 at enclosure-100g, 4 at boot-25g
+        model.tmr_link_k = (num_qp > 64) ? 8 : 4;
+        ctx              = new("ctx", vif, model, njobs);
+        mem              = new("mem", vif, data_w, njobs, read_segs);
+        ports            = new("ports", vif, model);
         env.add_child(model);
         env.add_child(ctx);
         env.add_child(mem);

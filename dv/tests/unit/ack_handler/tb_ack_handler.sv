@@ -52,18 +52,19 @@ module tb_ack_handler #(
     assign aif.tmr_qpn[15:QPN_W]     = '0;
     assign aif.qperr_qpn[15:QPN_W]   = '0;
     assign aif.drop_qpn[15:QPN_W]    = '0;
-    // The timer command carries only an exponent now (op 0 = link), the fire no kind; the wheel's
-    // tick position is a free-running count of 64-cycle ticks here
-    assign aif.tmr_op                = 2'd0;
+    // The timer link command carries an exponent (tmr_code; tmr_op is unused, 0); the timer
+    // check carries no kind. The wheel's tick position (tmr_now) is a count of 1,024-cycle ticks
     logic [31:0] tmr_now;
-    logic [ 5:0] tmr_div;
+    logic [ 9:0] tmr_div;
+    assign aif.tmr_op  = 2'd0;
+    assign aif.tmr_now = tmr_now;
     always_ff @(posedge clk) begin
         if (rst) begin
             tmr_now <= '0;
             tmr_div <= '0;
         end else begin
             tmr_div <= tmr_div + 1'b1;
-            if (tmr_div == 6'd63) tmr_now <= tmr_now + 1'b1;
+            if (tmr_div == 10'd1023) tmr_now <= tmr_now + 1'b1;
         end
     end
 

@@ -77,6 +77,7 @@ interface tb_ack_if (
     logic [  15:0] tmr_qpn;
     logic [   1:0] tmr_op;
     logic [   4:0] tmr_code;
+    logic [  31:0] tmr_now;  // the timer wheel's tick position (driven by the bench)
     // QP errors
     logic          qperr_valid;
     logic          qperr_ready;
