@@ -444,6 +444,10 @@ taken, were seen), ``random``; each ``_enc`` and ``_boot``, plus ``random_small_
 ``bp_small_boot``, and ``basic_t64_*``, ``relink_t64_boot``, ``same_t64_boot`` at a 64-cycle
 tick (at 8 cycles the visit-to-check pipeline hides a check one tick early).
 
+Shown to fail, with one line of ``omr_retx_timer`` changed in a copy of the tree (boot-25g): the
+link slot one tick short (``cur + 2^k`` instead of ``cur + 2^k + 1``) fails ``basic_t64_boot``
+and ``relink_t64_boot`` (``TMR_FIRE_EARLY``) and passes ``basic_boot`` at an 8-cycle tick.
+
 What was run
 ------------
 
