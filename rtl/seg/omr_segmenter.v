@@ -154,27 +154,28 @@ module omr_segmenter #(
     // ---------------------------------------------------------------------------------------------
     // Slot flags (control, reset) and slot storage (datapath, no reset)
     // ---------------------------------------------------------------------------------------------
-    reg  [ SLOTS-1:0] busy_reg;  // allocated to a turn
-    reg  [ SLOTS-1:0] ctx_rd_reg;  // context read to issue
-    reg  [ SLOTS-1:0] wqe_rq_reg;  // WQE request to issue
-    reg  [ SLOTS-1:0] loaded_reg;  // WQE loaded, waiting for the engine
-    reg  [ SLOTS-1:0] tok_done_reg;  // rate-limiter refill done for this turn
-    reg  [ SLOTS-1:0] retire_reg;  // turn over: write-back and turn done to do
-    reg  [ SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
-    reg  [ SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
-    reg  [ SLOTS-1:0] qerr_pend_reg;  // QP error report not yet in the output register
-    reg  [ SLOTS-1:0] qerr_len_reg;  // the pending report is a local length error
+    reg [SLOTS-1:0] busy_reg;  // allocated to a turn
+    reg [SLOTS-1:0] ctx_rd_reg;  // context read to issue
+    reg [SLOTS-1:0] wqe_rq_reg;  // WQE request to issue
+    reg [SLOTS-1:0] loaded_reg;  // WQE loaded, waiting for the engine
+    reg [SLOTS-1:0] tok_done_reg;  // rate-limiter refill done for this turn
+    reg [SLOTS-1:0] retire_reg;  // turn over: write-back and turn done to do
+    reg [SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
+    reg [SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
+    reg [SLOTS-1:0] qerr_pend_reg;  // QP error report not yet in the output register
+    reg [SLOTS-1:0] qerr_len_reg;  // the pending report is a local length error
+    reg [SLOTS-1:0] qerr_fl_reg;  // the pending report is a flush of work on an errored QP
 
     // Turn: QP and the producer index handed out
-    reg  [ QPN_W-1:0] sl_qpn                                                            [0:SLOTS-1];
-    reg  [  SQ_W-1:0] sl_sq_pi                                                          [0:SLOTS-1];
+    reg [QPN_W-1:0] sl_qpn[0:SLOTS-1];
+    reg [SQ_W-1:0] sl_sq_pi[0:SLOTS-1];
 
     // ---------------------------------------------------------------------------------------------
     // Slot allocation on s_sched
     // ---------------------------------------------------------------------------------------------
-    wire              free_valid;
+    wire free_valid;
     wire [SLOT_W-1:0] free_idx;
-    wire [ SLOTS-1:0] free_onehot;
+    wire [SLOTS-1:0] free_onehot;
 
     omr_prio_enc #(
         .N        (SLOTS),
@@ -209,6 +210,7 @@ module omr_segmenter #(
     wire [SLOT_W-1:0] c1_slot;
     wire              c1_go;
     wire              c1_stop;
+    wire              c1_flush;
     wire [ RSN_W-1:0] c1_reason;
     wire [ADDR_W-1:0] c1_sq_base;
     wire [       3:0] c1_sq_log;
@@ -295,6 +297,7 @@ module omr_segmenter #(
         .c1_sq_pi       (sl_sq_pi[c1_slot]),
         .c1_go          (c1_go),
         .c1_stop        (c1_stop),
+        .c1_flush       (c1_flush),
         .c1_reason      (c1_reason),
         .c1_sq_base     (c1_sq_base),
         .c1_sq_log      (c1_sq_log),
@@ -599,18 +602,21 @@ module omr_segmenter #(
     wire              unused_ok = &{1'b0, s_sched_class, free_idx};
 
     // ---------------------------------------------------------------------------------------------
-    // QP error report: a refill error or a WQE failing its checks stops the turn; the report is
-    // kept in the slot (its turn done waits) until it moves into the output register, which
-    // holds it until taken. Lowest slot first.
+    // QP error report: a refill error or a WQE failing its checks stops the turn, and so does
+    // work posted to an errored QP (reported as WR_FLUSH, so that the error path flushes it); the
+    // report is kept in the slot (its turn done waits) until it moves into the output register,
+    // which holds it until taken. Lowest slot first.
     // ---------------------------------------------------------------------------------------------
     reg               qerr_valid_reg;
     reg  [ QPN_W-1:0] qerr_qpn_reg;
     reg               qerr_len_out_reg;
+    reg               qerr_fl_out_reg;
     wire              qerr_any;
     wire [SLOT_W-1:0] qerr_idx;
     wire [ SLOTS-1:0] qerr_onehot;
     wire              qerr_load = qerr_any && (!qerr_valid_reg || m_qperr_ready);
     wire [ SLOTS-1:0] qerr_clr = qerr_load ? qerr_onehot : NONE;
+    wire [ SLOTS-1:0] c1_flush_set = c1_flush ? c1_onehot : NONE;
 
     omr_prio_enc #(
         .N(SLOTS)
@@ -626,7 +632,7 @@ module omr_segmenter #(
             qerr_pend_reg  <= NONE;
             qerr_valid_reg <= 1'b0;
         end else begin
-            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr) | ld_stop_set;
+            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr) | ld_stop_set | c1_flush_set;
             if (qerr_load) begin
                 qerr_valid_reg <= 1'b1;
             end else if (m_qperr_ready) begin
@@ -638,16 +644,22 @@ module omr_segmenter #(
     always @(posedge clk) begin
         if (ld_stop) begin
             qerr_len_reg[ld_done_slot] <= ld_len_err;
+            qerr_fl_reg[ld_done_slot]  <= 1'b0;
+        end
+        if (c1_flush) begin
+            qerr_fl_reg[c1_slot] <= 1'b1;
         end
         if (qerr_load) begin
             qerr_qpn_reg     <= sl_qpn[qerr_idx];
             qerr_len_out_reg <= qerr_len_reg[qerr_idx];
+            qerr_fl_out_reg  <= qerr_fl_reg[qerr_idx];
         end
     end
 
-    assign m_qperr_valid  = qerr_valid_reg;
-    assign m_qperr_qpn    = qerr_qpn_reg;
-    assign m_qperr_status = qerr_len_out_reg ? `OMR_CQS_LOC_LEN_ERR : `OMR_CQS_LOC_DMA_ERR;
+    assign m_qperr_valid = qerr_valid_reg;
+    assign m_qperr_qpn = qerr_qpn_reg;
+    assign m_qperr_status = qerr_fl_out_reg  ? `OMR_CQS_WR_FLUSH_ERR :
+                            qerr_len_out_reg ? `OMR_CQS_LOC_LEN_ERR  : `OMR_CQS_LOC_DMA_ERR;
 
 endmodule
 
