@@ -6,15 +6,18 @@
 // Hazard: a read and a write of the same word in one cycle return the OLD word; a caller that
 // needs the new one bypasses it. Both addresses must be below DEPTH when their enable is high.
 // Implementation: a behavioural array by default. With OMR_ASAP7_MACROS defined and WIDTH*DEPTH
-// above 4,096 bits, the array is tiled from the ASAP7 fakeregfile macro (one read and one write
+// above MACRO_MIN_BITS (4,096 by default; a caller following the RAM policy of about 1 Kbit
+// passes a smaller value), the array is tiled from the ASAP7 fakeregfile macro (one read and one write
 // port, the same old-word behaviour) that gives the smallest total area with its placement halo:
 // ROWS macros deep, COLS macros wide. Each port enables only its addressed row; a registered
 // row select picks the read row's output.
 `default_nettype none
 
 module omr_ram_1r1w #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 256
+    parameter WIDTH          = 32,
+    parameter DEPTH          = 256,
+    // Arrays of more bits than this are built from macros (with OMR_ASAP7_MACROS)
+    parameter MACRO_MIN_BITS = 4096
 ) (
     // Clock
     input  wire                     clk,
@@ -40,10 +43,13 @@ module omr_ram_1r1w #(
         if (DEPTH < 2) begin : g_bad_depth
             omr_param_error_ram_1r1w_depth u_error ();
         end
+        if (MACRO_MIN_BITS < 0) begin : g_bad_macro_min_bits
+            omr_param_error_ram_1r1w_macro_min_bits u_error ();
+        end
     endgenerate
 
 `ifdef OMR_ASAP7_MACROS
-    localparam USE_MACROS = (WIDTH * DEPTH > 4096);
+    localparam USE_MACROS = (WIDTH * DEPTH > MACRO_MIN_BITS);
 `else
     localparam USE_MACROS = 0;
 `endif

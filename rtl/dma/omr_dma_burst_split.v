@@ -4,7 +4,9 @@
 // count (1..BOUND_BYTES/(DATA_W/8)) and whether it is the request's last. s_user travels with
 // every burst of its request on m_user.
 // Handshakes: valid/ready. One burst per cycle; a new request loads in the cycle its predecessor's
-// last burst is taken, so back-to-back requests lose no cycle.
+// last burst is taken, so back-to-back requests lose no cycle. With READY_REG = 1, s_ready is a
+// register (high while no request is held; no path from m_ready), and a new request loads one
+// cycle after its predecessor's last burst is taken.
 // Latency: the first burst of a request is on m_ the cycle after s_ accepts it; m_ is
 // combinational from registers (place a register slice behind it).
 `default_nettype none
@@ -14,7 +16,8 @@ module omr_dma_burst_split #(
     parameter integer DATA_W      = 512,
     parameter integer BOUND_BYTES = 1024,
     parameter integer LEN_W       = 13,
-    parameter integer USER_W      = 1
+    parameter integer USER_W      = 1,
+    parameter integer READY_REG   = 0
 ) (
     // Clock and reset
     input  wire                                        clk,
@@ -86,7 +89,7 @@ module omr_dma_burst_split #(
     wire take_burst = active_reg && m_ready;
     wire load = s_valid && s_ready;
 
-    assign s_ready = !active_reg || (m_ready && fits);
+    assign s_ready = (READY_REG != 0) ? !active_reg : (!active_reg || (m_ready && fits));
     assign m_valid = active_reg;
     assign m_addr  = {addr_reg[`OMR_ADDR_W-1:LBB], {LBB{1'b0}}};
     assign m_beats = {{(BEATS_W - (LB - LBB)) {1'b0}}, beats_m1} + 1'b1;

@@ -32,7 +32,8 @@ module omr_dma_engine #(
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
     parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = `OMR_DMA_RD_WEIGHTS_DFLT(NUM_RD),
-    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = 12'h121
+    // (by default context write-back 1, scatter 2, completion 1, any further client 1)
+    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = {{(NUM_WR - 2) {4'h1}}, 8'h21}
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -212,9 +213,10 @@ module omr_dma_engine #(
     // ---------------------------------------------------------------------------------------------
     localparam integer ORD_W = `OMR_DMA_TAG_W + 2 * $clog2(BB) + $clog2(4096 / BB + 2) + 1;
 
-    wire [        NUM_RD-1:0] ord_valid;
-    wire [        NUM_RD-1:0] ord_ready;
-    wire [  NUM_RD*ORD_W-1:0] ord_data;
+    wire                      ord_valid;
+    wire [$clog2(NUM_RD)-1:0] ord_client;
+    wire [         ORD_W-1:0] ord_data;
+    wire [        NUM_RD-1:0] ord_room;
     wire                      slot_valid;
     wire [     AXI_RID_W-1:0] slot_id;
     wire [$clog2(NUM_RD)-1:0] slot_client;
@@ -248,8 +250,9 @@ module omr_dma_engine #(
         .s_rd_req_len   (s_rd_req_len),
         .s_rd_req_tag   (s_rd_req_tag),
         .m_ord_valid    (ord_valid),
-        .m_ord_ready    (ord_ready),
+        .m_ord_client   (ord_client),
         .m_ord_data     (ord_data),
+        .s_ord_room     (ord_room),
         .m_slot_valid   (slot_valid),
         .m_slot_id      (slot_id),
         .m_slot_client  (slot_client),
@@ -291,8 +294,9 @@ module omr_dma_engine #(
         .s_slot_client  (slot_client),
         .s_slot_line    (slot_line),
         .s_ord_valid    (ord_valid),
-        .s_ord_ready    (ord_ready),
+        .s_ord_client   (ord_client),
         .s_ord_data     (ord_data),
+        .m_ord_room     (ord_room),
         .m_line_free    (line_free),
         .m_id_free_valid(id_free_valid),
         .m_id_free_id   (id_free_id),

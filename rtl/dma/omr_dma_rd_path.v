@@ -1,14 +1,16 @@
-// omr_dma_rd_path: request side of the DMA engine's reads. Per client: a register slice on
-// rd_req, the request's order record (tag, start offset, beat counts) pushed to the reorder
-// buffer, and a burst splitter (client boundary PART_BOUND, at most 1 KB) into a register slice.
-// A weighted deficit round-robin arbiter (cost = beats) picks one burst per cycle among clients
-// whose next burst fits in their reorder-buffer partition while an AXI ID is free; the grant
+// omr_dma_rd_path: request side of the DMA engine's reads. Per client: a burst splitter (client
+// boundary PART_BOUND, at most 1 KB) loaded straight from rd_req (registered ready: one request
+// per two cycles per client), which carries the request's order record (tag, start offset, beat
+// counts) beside its bursts. A weighted deficit round-robin arbiter (cost = beats) picks one
+// burst per cycle among clients whose next burst fits in their reorder-buffer partition (and,
+// for a request's first burst, whose order ring has room) while an AXI ID is free; the grant
 // reserves the burst's lines (reorder space is reserved at issue), records the burst's slot
-// (ARID) with its first line in the reorder buffer, and issues the burst on AR through a
-// register slice.
-// Handshakes: valid/ready on rd_req, the order records and AR. s_line_free returns one line of
-// a client's partition; s_id_free returns an ARID after the burst's last beat.
-// Latency: request accepted to AR valid: 4 cycles when nothing waits.
+// (ARID) with its first line, writes a first burst's order record into the reorder buffer's
+// shared order RAM, and issues the burst on AR through a register slice.
+// Handshakes: valid/ready on rd_req and AR. s_ord_room: a client's order ring has a free entry.
+// s_line_free returns one line of a client's partition; s_id_free returns an ARID after the
+// burst's last beat.
+// Latency: request accepted to AR valid: 2 cycles when nothing waits.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -42,10 +44,11 @@ module omr_dma_rd_path #(
     input  wire [   NUM_RD*`OMR_ADDR_W-1:0] s_rd_req_addr,
     input  wire [NUM_RD*`OMR_DMA_LEN_W-1:0] s_rd_req_len,
     input  wire [NUM_RD*`OMR_DMA_TAG_W-1:0] s_rd_req_tag,
-    // Order records to the reorder buffer, one per request
-    output wire [               NUM_RD-1:0] m_ord_valid,
-    input  wire [               NUM_RD-1:0] m_ord_ready,
-    output wire [         NUM_RD*ORD_W-1:0] m_ord_data,
+    // Order records to the reorder buffer's order RAM, one per request (at its first burst)
+    output wire                             m_ord_valid,
+    output wire [       $clog2(NUM_RD)-1:0] m_ord_client,
+    output wire [                ORD_W-1:0] m_ord_data,
+    input  wire [               NUM_RD-1:0] s_ord_room,
     // Burst records to the reorder buffer: ARID, client, first reserved line
     output wire                             m_slot_valid,
     output wire [            AXI_RID_W-1:0] m_slot_id,
@@ -84,7 +87,7 @@ module omr_dma_rd_path #(
     localparam integer ADDR_W = `OMR_ADDR_W;
     localparam integer REQ_W = ADDR_W + LEN_W + TAG_W;
     localparam integer BADDR_W = ADDR_W - LBB;
-    localparam integer CAND_W = BADDR_W + BEATS_W;
+    localparam integer CAND_W = ORD_W + BADDR_W + BEATS_W;
     localparam integer USED_W = LINE_W + 1;
     localparam integer QUANTUM_W = BEATS_W + 4;
     localparam integer AR_W = AXI_RID_W + BADDR_W + 8;
@@ -111,6 +114,7 @@ module omr_dma_rd_path #(
     // Per-client request slice, order record, splitter and burst candidate
     // ---------------------------------------------------------------------------------------------
     wire [          NUM_RD-1:0] cand_valid;
+    wire [          NUM_RD-1:0] cand_first;
     wire [          NUM_RD-1:0] cand_fits;
     wire [          NUM_RD-1:0] cand_req;
     wire [   NUM_RD*CAND_W-1:0] cand_data;
@@ -141,95 +145,78 @@ module omr_dma_rd_path #(
             localparam [QUANTUM_W-1:0] QUANTUM =
                 {{(QUANTUM_W - 4) {1'b0}}, RD_WEIGHTS[c*4+:4]} * MAX_BEATS;
 
-            // Request slice
-            wire             q_valid;
-            wire             q_ready;
-            wire [REQ_W-1:0] q_data;
+            // The client's request loads straight into the splitter (registered ready)
+            wire q_valid = s_rd_req_valid[c];
+            wire q_ready;
+            wire [REQ_W-1:0] q_data = {
+                s_rd_req_addr[c*ADDR_W+:ADDR_W],
+                s_rd_req_len[c*LEN_W+:LEN_W],
+                s_rd_req_tag[c*TAG_W+:TAG_W]
+            };
 
-            omr_skid_buffer #(
-                .WIDTH(REQ_W)
-            ) u_req_slice (
-                .clk(clk),
-                .rst(rst),
-                .s_valid(s_rd_req_valid[c]),
-                .s_ready(s_rd_req_ready[c]),
-                .s_data({
-                    s_rd_req_addr[c*ADDR_W+:ADDR_W],
-                    s_rd_req_len[c*LEN_W+:LEN_W],
-                    s_rd_req_tag[c*TAG_W+:TAG_W]
-                }),
-                .m_valid(q_valid),
-                .m_ready(q_ready),
-                .m_data(q_data)
-            );
+            assign s_rd_req_ready[c] = q_ready;
 
-            wire [   ADDR_W-1:0] q_addr = q_data[REQ_W-1-:ADDR_W];
-            wire [    LEN_W-1:0] q_len = q_data[TAG_W+:LEN_W];
-            wire [    TAG_W-1:0] q_tag = q_data[TAG_W-1:0];
+            wire [ADDR_W-1:0] q_addr = q_data[REQ_W-1-:ADDR_W];
+            wire [LEN_W-1:0] q_len = q_data[TAG_W+:LEN_W];
+            wire [TAG_W-1:0] q_tag = q_data[TAG_W-1:0];
 
             // Order record: raw (memory-aligned) beats n_raw, packed beats n_out; a final
             // flush step is needed when the start offset is nonzero and n_raw == n_out
-            wire [      LBB-1:0] q_off = q_addr[LBB-1:0];
-            wire [    LEN_W-1:0] len_m1 = q_len - 1'b1;
-            wire [      LEN_W:0] span_m1 = {1'b0, len_m1} + {{(LEN_W + 1 - LBB) {1'b0}}, q_off};
+            wire [LBB-1:0] q_off = q_addr[LBB-1:0];
+            wire [LEN_W-1:0] len_m1 = q_len - 1'b1;
+            wire [LEN_W:0] span_m1 = {1'b0, len_m1} + {{(LEN_W + 1 - LBB) {1'b0}}, q_off};
             wire [LEN_W-LBB+1:0] n_raw_full = {1'b0, span_m1[LEN_W:LBB]} + 1'b1;
             wire [LEN_W-LBB+1:0] n_out_full = {2'b00, len_m1[LEN_W-1:LBB]} + 1'b1;
-            wire                 flush = (q_off != {LBB{1'b0}}) && (n_raw_full == n_out_full);
-            wire [      LBB-1:0] span_lo_unused = span_m1[LBB-1:0];
+            wire flush = (q_off != {LBB{1'b0}}) && (n_raw_full == n_out_full);
+            wire [LBB-1:0] span_lo_unused = span_m1[LBB-1:0];
+            wire [ORD_W-1:0] q_ord = {q_tag, q_off, len_m1[LBB-1:0], n_raw_full[NRAW_W-1:0], flush};
 
-            wire                 split_ready;
-
-            assign m_ord_data[c*ORD_W+:ORD_W] = {
-                q_tag, q_off, len_m1[LBB-1:0], n_raw_full[NRAW_W-1:0], flush
-            };
-            assign m_ord_valid[c] = q_valid && split_ready;
-            assign q_ready = split_ready && m_ord_ready[c];
-
-            // Splitter into bursts within the client's boundary
-            wire                b_valid;
-            wire                b_ready;
-            wire [  ADDR_W-1:0] b_addr;
+            // Splitter into bursts within the client's boundary; its registers are the client's
+            // burst candidate (address, beats) and carry the order record as user bits
+            wire granted = take && grant[c];
+            wire [ADDR_W-1:0] b_addr;
             wire [CBEATS_W-1:0] b_beats;
-            wire                b_last_unused;
-            wire                b_user_unused;
+            wire b_last;
+            wire [ORD_W-1:0] b_ord;
 
             omr_dma_burst_split #(
                 .DATA_W     (DATA_W),
                 .BOUND_BYTES(BOUND),
                 .LEN_W      (LEN_W),
-                .USER_W     (1)
+                .USER_W     (ORD_W),
+                .READY_REG  (1)
             ) u_split (
                 .clk    (clk),
                 .rst    (rst),
-                .s_valid(q_valid && m_ord_ready[c]),
-                .s_ready(split_ready),
+                .s_valid(q_valid),
+                .s_ready(q_ready),
                 .s_addr (q_addr),
                 .s_len  (q_len),
-                .s_user (1'b0),
-                .m_valid(b_valid),
-                .m_ready(b_ready),
+                .s_user (q_ord),
+                .m_valid(cand_valid[c]),
+                .m_ready(granted),
                 .m_addr (b_addr),
                 .m_beats(b_beats),
-                .m_last (b_last_unused),
-                .m_user (b_user_unused)
+                .m_last (b_last),
+                .m_user (b_ord)
             );
 
             wire [BEATS_W-1:0] b_beats_ext = {{(BEATS_W - CBEATS_W) {1'b0}}, b_beats};
             wire [    LBB-1:0] b_addr_lo_unused = b_addr[LBB-1:0];
 
-            omr_skid_buffer #(
-                .WIDTH(CAND_W)
-            ) u_burst_slice (
-                .clk    (clk),
-                .rst    (rst),
-                .s_valid(b_valid),
-                .s_ready(b_ready),
-                .s_data ({b_addr[ADDR_W-1:LBB], b_beats_ext}),
-                .m_valid(cand_valid[c]),
-                .m_ready(take && grant[c]),
-                .m_data (cand_data[c*CAND_W+:CAND_W])
-            );
+            // First burst of the splitter's request: its grant writes the order record
+            reg                first_reg;
 
+            always @(posedge clk) begin
+                if (rst) begin
+                    first_reg <= 1'b1;
+                end else if (granted) begin
+                    first_reg <= b_last;
+                end
+            end
+
+            assign cand_data[c*CAND_W+:CAND_W]     = {b_ord, b_addr[ADDR_W-1:LBB], b_beats_ext};
+            assign cand_first[c]                   = first_reg;
             assign cand_beats[c*BEATS_W+:BEATS_W]  = cand_data[c*CAND_W+:BEATS_W];
             assign quantum[c*QUANTUM_W+:QUANTUM_W] = QUANTUM;
 
@@ -244,10 +231,9 @@ module omr_dma_rd_path #(
 
             wire [    LINE_W:0] alloc_sum = {1'b0, alloc_reg} +
                 {{(LINE_W + 1 - BEATS_W) {1'b0}}, beats_c};
-            wire granted = take && grant[c];
 
             assign cand_fits[c] = ({{(USED_W - BEATS_W) {1'b0}}, beats_c} <= free_reg);
-            assign cand_req[c]  = cand_valid[c] && cand_fits[c];
+            assign cand_req[c]  = cand_valid[c] && cand_fits[c] && (!first_reg || s_ord_room[c]);
 
             always @* begin
                 free_next = free_reg;
@@ -319,13 +305,16 @@ module omr_dma_rd_path #(
 
     wire [ CAND_W-1:0] sel_cand = cand_data[grant_idx*CAND_W+:CAND_W];
     wire [BEATS_W-1:0] sel_beats = sel_cand[BEATS_W-1:0];
-    wire [BADDR_W-1:0] sel_baddr = sel_cand[CAND_W-1:BEATS_W];
+    wire [BADDR_W-1:0] sel_baddr = sel_cand[BEATS_W+:BADDR_W];
     wire [        7:0] sel_len = {{(8 - BEATS_W) {1'b0}}, sel_beats - 1'b1};
 
     assign m_slot_valid  = take;
     assign m_slot_id     = id_next;
     assign m_slot_client = grant_idx;
     assign m_slot_line   = alloc_line[grant_idx*LINE_W+:LINE_W];
+    assign m_ord_valid   = take && cand_first[grant_idx];
+    assign m_ord_client  = grant_idx;
+    assign m_ord_data    = sel_cand[CAND_W-1-:ORD_W];
 
     // ---------------------------------------------------------------------------------------------
     // AR channel register slice

@@ -2,14 +2,16 @@
 // high) are written at the line their burst reserved at issue: a slot table per ARID holds the
 // next line of the burst. The buffer is omr_ram_1r1w of ROB_LINES x (DATA_W + 1) (data and error
 // flag), split into one ring partition per client. A line-valid bit per line marks data present.
-// Release: per client, the order FIFO gives the requests in issue order; the client's release
-// pointer walks its ring and may step when its next line is valid and the client's output FIFO
-// has room (credits), so a slow client holds only its own partition. A round-robin arbiter picks
-// one client step per cycle for the RAM read port. Then: rotate down by the request's start
-// offset (P1), merge into packed beats per client (omr_dma_rd_realign, P2), output FIFO per
-// client driving rd_data.
-// Latency: R beat to rd_data valid 5 cycles (R register, RAM write, release, RAM read, rotate).
-// Handshakes: rd_data valid/ready per client; order records valid/ready.
+// Order records (one per request, written at its first burst's grant) share one order RAM, a ring
+// of ORD_DEPTH records per client, which prefetches into a 2-entry head FIFO per client.
+// Release: per client, the head record gives the request in issue order; the client's release
+// pointer walks its ring and may step when its next line is valid and the client's 2-entry output
+// FIFO has room (credits, counting the pop of the same cycle), so a slow client holds only its
+// own partition. A round-robin arbiter picks one client step per cycle for the RAM read port.
+// Then (P1) one shared realigner rotates the beat down by the request's start offset, merges it
+// with the client's held beat into a packed beat and pushes the client's output FIFO.
+// Latency: R beat to rd_data valid 4 cycles (R register, RAM write, release and RAM read, P1).
+// Handshakes: rd_data valid/ready per client.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -20,7 +22,7 @@ module omr_dma_rd_rob #(
     parameter integer AXI_RID_W = 6,
     parameter integer ROB_LINES = 256,
     parameter integer LINE_W = 8,
-    parameter integer ORD_DEPTH = 64,
+    parameter integer ORD_DEPTH = 64,  // order records per client (power of two)
     parameter [NUM_RD*16-1:0] PART_BASE = 48'h0080_0040_0000,
     parameter [NUM_RD*16-1:0] PART_LINES = 48'h0080_0040_0040,
     // Derived, not to be overridden: order record width
@@ -38,10 +40,12 @@ module omr_dma_rd_rob #(
     input  wire [            AXI_RID_W-1:0] s_slot_id,
     input  wire [       $clog2(NUM_RD)-1:0] s_slot_client,
     input  wire [               LINE_W-1:0] s_slot_line,
-    // Order records, one per request, per client
-    input  wire [               NUM_RD-1:0] s_ord_valid,
-    output wire [               NUM_RD-1:0] s_ord_ready,
-    input  wire [         NUM_RD*ORD_W-1:0] s_ord_data,
+    // Order records, one per request, in each client's request order
+    input  wire                             s_ord_valid,
+    input  wire [       $clog2(NUM_RD)-1:0] s_ord_client,
+    input  wire [                ORD_W-1:0] s_ord_data,
+    // A client's order ring has a free entry (registered)
+    output wire [               NUM_RD-1:0] m_ord_room,
     // Lines released, one pulse per line and client
     output wire [               NUM_RD-1:0] m_line_free,
     // ARID released after the last beat of its burst
@@ -72,11 +76,18 @@ module omr_dma_rd_rob #(
     localparam integer NRAW_W = $clog2(4096 / BB + 2);
     localparam integer TAG_W = `OMR_DMA_TAG_W;
     localparam integer SLOTS_P = 1 << AXI_RID_W;
-    // Credits cover the 4-cycle loop from a release grant to the pop that returns its credit
-    localparam integer OUT_DEPTH = 4;
+    // Two entries cover the 2-cycle loop from a release grant to the pop that returns its credit
+    // (the credit is usable in the cycle of the pop)
+    localparam integer OUT_DEPTH = 2;
     localparam integer OCNT_W = $clog2(OUT_DEPTH + 1);
     localparam [OCNT_W-1:0] OUT_FULL = OUT_DEPTH[OCNT_W-1:0];
     localparam integer OUT_W = DATA_W + 1 + TAG_W + 1;
+    localparam integer OPTR_W = $clog2(ORD_DEPTH);
+    localparam integer OCNT_RING_W = OPTR_W + 1;
+    localparam [OCNT_RING_W-1:0] ORD_FULL = ORD_DEPTH[OCNT_RING_W-1:0];
+    localparam integer HEAD_DEPTH = 2;
+    // RAM policy: arrays above about 1 Kbit in macros
+    localparam integer RAM_MACRO_MIN_BITS = 1024;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -90,6 +101,9 @@ module omr_dma_rd_rob #(
         end
         if (ORD_W != TAG_W + 2 * LBB + NRAW_W + 1) begin : g_bad_ord_w
             omr_param_error_dma_rd_rob_ord_w u_error ();
+        end
+        if (ORD_DEPTH < 2 || (ORD_DEPTH & (ORD_DEPTH - 1)) != 0) begin : g_bad_ord_depth
+            omr_param_error_dma_rd_rob_ord_depth u_error ();
         end
     endgenerate
 
@@ -188,8 +202,28 @@ module omr_dma_rd_rob #(
     wire [     DATA_W:0] ram_rd_data;
     reg  [ROB_LINES-1:0] line_valid_reg;
 
-    wire [ROB_LINES-1:0] set_vec = {{(ROB_LINES - 1) {1'b0}}, r_valid_reg} << r_line;
-    wire [ROB_LINES-1:0] clr_vec = {{(ROB_LINES - 1) {1'b0}}, rel_read} << rel_read_line;
+    wire [ROB_LINES-1:0] set_vec;
+    wire [ROB_LINES-1:0] clr_vec;
+
+    // One-hot line selects, predecoded by address halves (one AND per line)
+    localparam integer DEC_LO_W = LINE_W / 2;
+    localparam integer DEC_HI_W = LINE_W - DEC_LO_W;
+
+    wire [(1<<DEC_LO_W)-1:0] set_lo = {{((1 << DEC_LO_W) - 1) {1'b0}}, r_valid_reg} <<
+        r_line[DEC_LO_W-1:0];
+    wire [(1<<DEC_HI_W)-1:0] set_hi = {{((1 << DEC_HI_W) - 1) {1'b0}}, 1'b1} <<
+        r_line[LINE_W-1:DEC_LO_W];
+    wire [(1<<DEC_LO_W)-1:0] clr_lo = {{((1 << DEC_LO_W) - 1) {1'b0}}, rel_read} <<
+        rel_read_line[DEC_LO_W-1:0];
+    wire [(1<<DEC_HI_W)-1:0] clr_hi = {{((1 << DEC_HI_W) - 1) {1'b0}}, 1'b1} <<
+        rel_read_line[LINE_W-1:DEC_LO_W];
+
+    generate
+        for (s = 0; s < ROB_LINES; s = s + 1) begin : g_line_sel
+            assign set_vec[s] = set_lo[s%(1<<DEC_LO_W)] && set_hi[s/(1<<DEC_LO_W)];
+            assign clr_vec[s] = clr_lo[s%(1<<DEC_LO_W)] && clr_hi[s/(1<<DEC_LO_W)];
+        end
+    endgenerate
 
     // A line is written (set) only while reserved and empty, and read (cleared) only while
     // valid, so one line is never set and cleared in the same cycle.
@@ -215,6 +249,63 @@ module omr_dma_rd_rob #(
     );
 
     // ---------------------------------------------------------------------------------------------
+    // Order RAM: one ring of ORD_DEPTH records per client at {client, pointer}, prefetched into a
+    // 2-entry head FIFO per client. One record write (at a first burst's grant) and one prefetch
+    // read per cycle; a client's prefetch is asked when its head FIFO, counting the read in
+    // flight and the pop of this cycle, would keep a free entry.
+    // ---------------------------------------------------------------------------------------------
+    wire [       NUM_RD-1:0] h_pop;
+    wire [       NUM_RD-1:0] pf_need;
+    wire [       NUM_RD-1:0] pf_grant;
+    wire                     pf_valid;
+    wire [        CLI_W-1:0] pf_idx;
+    wire [NUM_RD*OPTR_W-1:0] ord_rptr;
+    wire [NUM_RD*OPTR_W-1:0] ord_wptr;
+    wire [        ORD_W-1:0] ord_rd_data;
+    reg                      pf_land_reg;
+    reg  [        CLI_W-1:0] pf_land_client_reg;
+
+    omr_ram_1r1w #(
+        .WIDTH         (ORD_W),
+        .DEPTH         (NUM_RD * ORD_DEPTH),
+        .MACRO_MIN_BITS(RAM_MACRO_MIN_BITS)
+    ) u_ord_ram (
+        .clk    (clk),
+        .wr_en  (s_ord_valid),
+        .wr_addr({s_ord_client, ord_wptr[s_ord_client*OPTR_W+:OPTR_W]}),
+        .wr_data(s_ord_data),
+        .rd_en  (pf_valid),
+        .rd_addr({pf_idx, ord_rptr[pf_idx*OPTR_W+:OPTR_W]}),
+        .rd_data(ord_rd_data)
+    );
+
+    omr_arb_rr #(
+        .N(NUM_RD)
+    ) u_pf_arb (
+        .clk        (clk),
+        .rst        (rst),
+        .req        (pf_need),
+        .accept     (pf_valid),
+        .grant      (pf_grant),
+        .grant_valid(pf_valid),
+        .grant_idx  (pf_idx)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            pf_land_reg <= 1'b0;
+        end else begin
+            pf_land_reg <= pf_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pf_valid) begin
+            pf_land_client_reg <= pf_idx;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
     // Release scheduling per client
     // ---------------------------------------------------------------------------------------------
     wire [       NUM_RD-1:0] elig;
@@ -233,26 +324,80 @@ module omr_dma_rd_rob #(
     generate
         for (c = 0; c < NUM_RD; c = c + 1) begin : g_rel
             localparam [LINE_W-1:0] FIRST = PART_BASE[c*16+:LINE_W];
+            localparam integer LINES = {16'd0, PART_LINES[c*16+:16]};
+            localparam integer REL_W = (LINES > 1) ? $clog2(LINES) : 1;
+            localparam integer REL_LAST_I = LINES - 1;
+            localparam [REL_W-1:0] REL_LAST = REL_LAST_I[REL_W-1:0];
 
-            wire                           h_valid;
-            wire [              ORD_W-1:0] h_data;
-            wire                           h_pop;
-            wire [$clog2(ORD_DEPTH+1)-1:0] ord_level_unused;
+            // Order ring of this client in the order RAM
+            reg  [     OPTR_W-1:0] wptr_reg;
+            reg  [     OPTR_W-1:0] rptr_reg;
+            reg  [OCNT_RING_W-1:0] cnt_reg;
+            reg  [OCNT_RING_W-1:0] cnt_next;
+            reg                    room_reg;
+
+            wire                   ord_wr = s_ord_valid && (s_ord_client == c);
+            wire                   ord_rd = pf_valid && pf_grant[c];
+            wire                   landing = pf_land_reg && (pf_land_client_reg == c);
+
+            always @* begin
+                cnt_next = cnt_reg;
+                if (ord_wr) begin
+                    cnt_next = cnt_next + 1'b1;
+                end
+                if (ord_rd) begin
+                    cnt_next = cnt_next - 1'b1;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    wptr_reg <= {OPTR_W{1'b0}};
+                    rptr_reg <= {OPTR_W{1'b0}};
+                    cnt_reg  <= {OCNT_RING_W{1'b0}};
+                    room_reg <= 1'b1;
+                end else begin
+                    cnt_reg  <= cnt_next;
+                    // At most one write per cycle: room for the next one if below full after it
+                    room_reg <= (cnt_next != ORD_FULL);
+                    if (ord_wr) begin
+                        wptr_reg <= wptr_reg + 1'b1;
+                    end
+                    if (ord_rd) begin
+                        rptr_reg <= rptr_reg + 1'b1;
+                    end
+                end
+            end
+
+            assign ord_wptr[c*OPTR_W+:OPTR_W] = wptr_reg;
+            assign ord_rptr[c*OPTR_W+:OPTR_W] = rptr_reg;
+            assign m_ord_room[c]              = room_reg;
+
+            // Head FIFO of prefetched records
+            wire                            h_valid;
+            wire [               ORD_W-1:0] h_data;
+            wire                            head_ready_unused;
+            wire [$clog2(HEAD_DEPTH+1)-1:0] head_level;
 
             omr_fifo_sync #(
                 .WIDTH(ORD_W),
-                .DEPTH(ORD_DEPTH)
-            ) u_ord (
+                .DEPTH(HEAD_DEPTH)
+            ) u_head (
                 .clk    (clk),
                 .rst    (rst),
-                .s_valid(s_ord_valid[c]),
-                .s_ready(s_ord_ready[c]),
-                .s_data (s_ord_data[c*ORD_W+:ORD_W]),
+                .s_valid(landing),
+                .s_ready(head_ready_unused),
+                .s_data (ord_rd_data),
                 .m_valid(h_valid),
-                .m_ready(h_pop),
+                .m_ready(h_pop[c]),
                 .m_data (h_data),
-                .level  (ord_level_unused)
+                .level  (head_level)
             );
+
+            // Entries held after this cycle if this client's prefetch is not granted: at most one
+            // below the depth leaves room for a read that lands next cycle
+            wire [2:0] head_after = {1'b0, head_level} + {2'b00, landing} - {2'b00, h_pop[c]};
+            assign pf_need[c] = (cnt_reg != {OCNT_RING_W{1'b0}}) && (head_after < 3'd2);
 
             // Order record fields: tag, start offset, last-beat bytes - 1, raw beats, flush
             wire [ TAG_W-1:0] h_tag = h_data[ORD_W-1-:TAG_W];
@@ -261,22 +406,27 @@ module omr_dma_rd_rob #(
             wire [NRAW_W-1:0] h_nraw = h_data[1+:NRAW_W];
             wire              h_flush = h_data[0];
 
+            // Release pointer: absolute line (RAM address) and the same line within the
+            // partition (line-valid select over the partition only)
             reg  [  NRAW_W:0] step_reg;
             reg  [LINE_W-1:0] line_reg;
+            reg  [ REL_W-1:0] rel_reg;
             reg  [OCNT_W-1:0] ocnt_reg;
             reg  [OCNT_W-1:0] ocnt_next;
+
+            wire [ LINES-1:0] part_valid = line_valid_reg[FIRST+:LINES];
 
             // Steps 0 .. n_raw - 1 read raw beats; step n_raw is the flush step if any
             wire              is_raw = (step_reg != {1'b0, h_nraw});
             wire              last_step = h_flush ? !is_raw : (step_reg == {1'b0, h_nraw} - 1'b1);
             wire              first = (step_reg == {(NRAW_W + 1) {1'b0}});
             wire              produces = (h_off == {LBB{1'b0}}) || !first;
-            wire              line_ok = !is_raw || line_valid_reg[line_reg];
-            wire              credit_ok = !produces || (ocnt_reg != OUT_FULL);
+            wire              line_ok = !is_raw || part_valid[rel_reg];
+            wire              credit_ok = !produces || (ocnt_reg != OUT_FULL) || out_pop[c];
             wire              taken = grant_valid && grant[c];
 
             assign elig[c]                    = h_valid && line_ok && credit_ok;
-            assign h_pop                      = taken && last_step;
+            assign h_pop[c]                   = taken && last_step;
             assign m_line_free[c]             = taken && is_raw;
             assign rel_line[c*LINE_W+:LINE_W] = line_reg;
             assign step_raw[c]                = is_raw;
@@ -300,14 +450,20 @@ module omr_dma_rd_rob #(
                 if (rst) begin
                     step_reg <= {(NRAW_W + 1) {1'b0}};
                     line_reg <= FIRST;
+                    rel_reg  <= {REL_W{1'b0}};
                     ocnt_reg <= {OCNT_W{1'b0}};
                 end else begin
                     ocnt_reg <= ocnt_next;
                     if (taken) begin
                         step_reg <= last_step ? {(NRAW_W + 1) {1'b0}} : step_reg + 1'b1;
                         if (is_raw) begin
-                            line_reg <= (line_reg == part_last[c*LINE_W+:LINE_W]) ? FIRST :
-                                line_reg + 1'b1;
+                            if (rel_reg == REL_LAST) begin
+                                line_reg <= FIRST;
+                                rel_reg  <= {REL_W{1'b0}};
+                            end else begin
+                                line_reg <= line_reg + 1'b1;
+                                rel_reg  <= rel_reg + 1'b1;
+                            end
                         end
                     end
                 end
@@ -331,7 +487,8 @@ module omr_dma_rd_rob #(
     assign rel_read_line = rel_line[grant_idx*LINE_W+:LINE_W];
 
     // ---------------------------------------------------------------------------------------------
-    // P1: RAM data; rotate down by the start offset; masks for the merge
+    // P1: RAM data; rotate down by the start offset and merge with the client's held beat (one
+    // realigner shared by all clients) into the client's output FIFO
     // ---------------------------------------------------------------------------------------------
     reg             p1_valid_reg;
     reg [CLI_W-1:0] p1_client_reg;
@@ -380,75 +537,43 @@ module omr_dma_rd_rob #(
     assign p1_hold_mask = {BB{1'b1}} >> p1_off_reg;
     assign p1_keep_mask = {BB{1'b1}} >> (~p1_lbm1_reg);
 
+    wire [NUM_RD-1:0] push;
+    wire [DATA_W-1:0] push_data;
+    wire              push_last;
+    wire [ TAG_W-1:0] push_tag;
+    wire              push_err;
+
+    omr_dma_rd_realign #(
+        .DATA_W(DATA_W),
+        .NUM_RD(NUM_RD)
+    ) u_realign (
+        .clk        (clk),
+        .s_valid    (p1_valid_reg),
+        .s_client   (p1_client_reg),
+        .s_raw      (p1_raw_reg),
+        .s_produces (p1_produces_reg),
+        .s_last     (p1_last_reg),
+        .s_off_zero (p1_off_reg == {LBB{1'b0}}),
+        .s_rot      (p1_rot),
+        .s_err      (p1_raw_reg && ram_rd_data[DATA_W]),
+        .s_hold_mask(p1_hold_mask),
+        .s_keep_mask(p1_keep_mask),
+        .s_tag      (p1_tag_reg),
+        .m_valid    (push),
+        .m_data     (push_data),
+        .m_last     (push_last),
+        .m_tag      (push_tag),
+        .m_err      (push_err)
+    );
+
     // ---------------------------------------------------------------------------------------------
-    // P2: merge per client into its output FIFO
+    // Output FIFO per client
     // ---------------------------------------------------------------------------------------------
-    reg              p2_valid_reg;
-    reg [ CLI_W-1:0] p2_client_reg;
-    reg              p2_raw_reg;
-    reg              p2_last_reg;
-    reg              p2_produces_reg;
-    reg              p2_off_zero_reg;
-    reg [DATA_W-1:0] p2_rot_reg;
-    reg              p2_err_reg;
-    reg [    BB-1:0] p2_hold_mask_reg;
-    reg [    BB-1:0] p2_keep_mask_reg;
-    reg [ TAG_W-1:0] p2_tag_reg;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            p2_valid_reg <= 1'b0;
-        end else begin
-            p2_valid_reg <= p1_valid_reg;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (p1_valid_reg) begin
-            p2_client_reg    <= p1_client_reg;
-            p2_raw_reg       <= p1_raw_reg;
-            p2_last_reg      <= p1_last_reg;
-            p2_produces_reg  <= p1_produces_reg;
-            p2_off_zero_reg  <= (p1_off_reg == {LBB{1'b0}});
-            p2_rot_reg       <= p1_rot;
-            p2_err_reg       <= p1_raw_reg && ram_rd_data[DATA_W];
-            p2_hold_mask_reg <= p1_hold_mask;
-            p2_keep_mask_reg <= p1_keep_mask;
-            p2_tag_reg       <= p1_tag_reg;
-        end
-    end
-
     generate
         for (c = 0; c < NUM_RD; c = c + 1) begin : g_out
-            wire                           push;
-            wire [             DATA_W-1:0] push_data;
-            wire                           push_last;
-            wire [              TAG_W-1:0] push_tag;
-            wire                           push_err;
             wire [              OUT_W-1:0] pop_data;
             wire                           fifo_ready_unused;
             wire [$clog2(OUT_DEPTH+1)-1:0] fifo_level_unused;
-
-            omr_dma_rd_realign #(
-                .DATA_W(DATA_W)
-            ) u_realign (
-                .clk        (clk),
-                .s_valid    (p2_valid_reg && (p2_client_reg == c)),
-                .s_raw      (p2_raw_reg),
-                .s_produces (p2_produces_reg),
-                .s_last     (p2_last_reg),
-                .s_off_zero (p2_off_zero_reg),
-                .s_rot      (p2_rot_reg),
-                .s_err      (p2_err_reg),
-                .s_hold_mask(p2_hold_mask_reg),
-                .s_keep_mask(p2_keep_mask_reg),
-                .s_tag      (p2_tag_reg),
-                .m_valid    (push),
-                .m_data     (push_data),
-                .m_last     (push_last),
-                .m_tag      (push_tag),
-                .m_err      (push_err)
-            );
 
             // Credits (ocnt) guarantee room: s_ready is high whenever push is
             omr_fifo_sync #(
@@ -457,7 +582,7 @@ module omr_dma_rd_rob #(
             ) u_out (
                 .clk    (clk),
                 .rst    (rst),
-                .s_valid(push),
+                .s_valid(push[c]),
                 .s_ready(fifo_ready_unused),
                 .s_data ({push_data, push_last, push_tag, push_err}),
                 .m_valid(m_rd_data_valid[c]),

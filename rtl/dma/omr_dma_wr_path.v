@@ -1,5 +1,5 @@
-// omr_dma_wr_path: writes of the DMA engine. Per client: a register slice on wr_req and a ring of
-// request records (tag, bursts still without a write response, error). A weighted deficit
+// omr_dma_wr_path: writes of the DMA engine. Per client: a one-entry register on wr_req (ready is
+// its empty flag: one request per two cycles per client) and a ring of request records (tag, bursts still without a write response, error). A weighted deficit
 // round-robin arbiter (cost = packed beats) grants one request at a time to the data path
 // (omr_dma_wr_realign) and to the AW side: an AW request FIFO, a 1 KB burst splitter and AWID
 // allocation, with a burst table (client, record) per AWID. Write data of a burst goes out only
@@ -19,7 +19,7 @@ module omr_dma_wr_path #(
     parameter integer                AXI_WID_W   = 5,
     parameter integer                SCATTER_IDX = `OMR_DMA_WR_SCATTER,
     // Per client c at [4c +: 4]: arbitration weight (quantum = weight x one 1 KB burst)
-    parameter         [NUM_WR*4-1:0] WR_WEIGHTS  = 12'h121
+    parameter         [NUM_WR*4-1:0] WR_WEIGHTS  = {{(NUM_WR - 2) {4'h1}}, 8'h21}
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -163,27 +163,41 @@ module omr_dma_wr_path #(
             wire [  NB_W-1:0] in_nbursts = blk_span[LEN_W-1-:NB_W] + 1'b1;
             wire [      10:0] blk_span_unused = {blk_span[LEN_W], blk_span[9:0]};
 
-            omr_skid_buffer #(
-                .WIDTH(REQ_W)
-            ) u_req_slice (
-                .clk(clk),
-                .rst(rst),
-                .s_valid(s_wr_req_valid[c]),
-                .s_ready(s_wr_req_ready[c]),
-                .s_data({
-                    in_addr,
-                    in_len,
-                    s_wr_req_tag[c*TAG_W+:TAG_W],
-                    in_nin,
-                    in_nin_m1,
-                    in_flush,
-                    span_m1[LBB-1:0],
-                    in_nbursts
-                }),
-                .m_valid(q_valid[c]),
-                .m_ready(take && grant[c]),
-                .m_data(q_data[c*REQ_W+:REQ_W])
-            );
+            // One-entry request register: s_ready is the register's empty flag, so one client
+            // enters a request at most every two cycles (one request per cycle across clients)
+            reg               q_valid_reg;
+            reg  [ REQ_W-1:0] q_data_reg;
+
+            wire              q_load = s_wr_req_valid[c] && !q_valid_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    q_valid_reg <= 1'b0;
+                end else if (q_load) begin
+                    q_valid_reg <= 1'b1;
+                end else if (take && grant[c]) begin
+                    q_valid_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (q_load) begin
+                    q_data_reg <= {
+                        in_addr,
+                        in_len,
+                        s_wr_req_tag[c*TAG_W+:TAG_W],
+                        in_nin,
+                        in_nin_m1,
+                        in_flush,
+                        span_m1[LBB-1:0],
+                        in_nbursts
+                    };
+                end
+            end
+
+            assign s_wr_req_ready[c]      = !q_valid_reg;
+            assign q_valid[c]             = q_valid_reg;
+            assign q_data[c*REQ_W+:REQ_W] = q_data_reg;
 
             wire [          TAG_W-1:0] q_tag = q_data[c*REQ_W+GEO_W+:TAG_W];
             wire [          NIN_W-1:0] q_nin = q_data[c*REQ_W+GEO_W-1-:NIN_W];
