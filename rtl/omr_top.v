@@ -1024,7 +1024,8 @@ module omr_top #(
         .NUM_WR      (NWR),
         .RD_SHARE    (RD_SHARE),
         .RD_WEIGHTS  (RD_WEIGHTS),
-        .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
+        .SCATTER_IDX (`OMR_DMA_WR_SCATTER),
+        .RD_ALIGNED  (`OMR_DMA_RD_ALIGNED)
     ) u_dma (
         .clk             (core_clk),
         .rst             (core_rst),
@@ -1096,6 +1097,24 @@ module omr_top #(
         // Events
         .evt             (evt_dma)
     );
+
+    // DMA write client of RDMA Read response placement: idle until the Read requester's
+    // placement unit drives it (no request, every response taken)
+    assign wr_req_valid[`OMR_DMA_WR_RDPLACE]                = 1'b0;
+    assign wr_req_addr[`OMR_DMA_WR_RDPLACE*AW+:AW]          = {AW{1'b0}};
+    assign wr_req_len[`OMR_DMA_WR_RDPLACE*LW+:LW]           = {LW{1'b0}};
+    assign wr_req_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG]       = {DTAG{1'b0}};
+    assign wr_data_valid[`OMR_DMA_WR_RDPLACE]               = 1'b0;
+    assign wr_data_data[`OMR_DMA_WR_RDPLACE*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+    assign wr_data_last[`OMR_DMA_WR_RDPLACE]                = 1'b0;
+    assign wr_rsp_ready[`OMR_DMA_WR_RDPLACE]                = 1'b1;
+    wire unused_rdplace_wr = ^{
+        wr_req_ready[`OMR_DMA_WR_RDPLACE],
+        wr_data_ready[`OMR_DMA_WR_RDPLACE],
+        wr_rsp_valid[`OMR_DMA_WR_RDPLACE],
+        wr_rsp_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG],
+        wr_rsp_err[`OMR_DMA_WR_RDPLACE]
+    };
 
     // -----------------------------------------------------------------------------------------
     // TX frame builder (core_clk, with the MAC side of its frame FIFO on mac_clk)

@@ -5,8 +5,10 @@ The DMA engine (``rtl/dma``, top module ``omr_dma_engine``) is the block's only 
 It serves ``NUM_RD`` = 6 read clients in the block (0 descriptor cache, 1 context cache fills,
 2 TX frame builder request gather, 3 requester ACK handling WQE re-read, 4 responder receive WQE
 fetch, 5 TX frame builder read-response gather; the unit test drives the first three) and
-``NUM_WR`` = 3 write clients (0 context write-back, 1 responder scatter, 2 completion unit),
-client indices as ``OMR_DMA_*`` in ``omr_defs.vh``. Client streams are the
+``NUM_WR`` write clients (0 context write-back, 1 responder scatter, 2 completion unit, and
+from ``OMR_DMA_NUM_WR`` = 4 on, 3 the RDMA Read requester's response placement), client indices
+as ``OMR_DMA_*`` in ``omr_defs.vh``. Both counts are parameters only: a further client is a
+wider port vector and, if its weight is not the default 1, one more ``WR_WEIGHTS`` nibble. Client streams are the
 ``rd_req``/``rd_data`` and ``wr_req``/``wr_data``/``wr_rsp`` streams of :doc:`../architecture`,
 as packed vectors (client ``i`` at ``[i*W +: W]``).
 
@@ -17,13 +19,15 @@ Modules
 Module                      Function
 =========================== ====================================================================
 ``omr_dma_engine``          top: partitions of the reorder buffer, read and write paths, events
-``omr_dma_rd_path``         per-client request slice, order record, burst splitter; weighted
-                            burst arbitration; reorder space reserved at issue; ARID allocation;
-                            AR register slice
-``omr_dma_rd_rob``          R capture, slot table, reorder RAM and line-valid bits, per-client
-                            release, rotation, per-client realignment and output FIFOs
-``omr_dma_rd_realign``      per-client merge of rotated raw beats into packed beats
-``omr_dma_wr_path``         per-client request slice and response records; weighted request
+``omr_dma_rd_path``         per-client burst splitter carrying the order record; weighted
+                            burst arbitration; reorder space reserved at issue; order record
+                            write at a request's first burst; ARID allocation; AR register
+``omr_dma_rd_rob``          R capture, slot table, reorder RAM and line-valid bits, the shared
+                            order RAM with a 2-entry head FIFO per client, per-client release,
+                            rotation, the shared realigner, per-client 2-entry output FIFOs
+``omr_dma_rd_realign``      one realigner for all clients: a hold register per client and one
+                            merge of rotated raw beats into packed beats
+``omr_dma_wr_path``         per-client request register and response records; weighted request
                             arbitration; AW request FIFO, burst splitter, AWID allocation, burst
                             table; B handling; per-client responses; ``scatter_done_seq``
 ``omr_dma_wr_realign``      write data path: client data mux, rotation, merge, strobes, wlast
@@ -46,7 +50,8 @@ Parameter                 enclosure-100g   boot-25g     Meaning
 ``RD_ROB_BYTES``          16384            4096         read reorder buffer (``omr_top``; boot-25g
                                                         grown from 2048 so that each of six
                                                         partitions holds 256 bytes; unit test 2048)
-``NUM_RD``, ``NUM_WR``    6, 3             6, 3         clients (unit test: 3, 3)
+``NUM_RD``, ``NUM_WR``    6, 4             6, 4         clients (``OMR_DMA_NUM_RD``,
+                                                        ``OMR_DMA_NUM_WR``; unit test: 3, 3)
 ``RD_SHARE``              {1, 1, 1, 10,    same         reorder share per read client, sixteenths,
                           1, 2}                         client 5 first (``omr_top``: gather 10,
                                                         descriptor 2, the others 1); engine
@@ -55,8 +60,17 @@ Parameter                 enclosure-100g   boot-25g     Meaning
 ``RD_WEIGHTS``            {2, 1, 1, 2,     same         read arbitration weights, 4 bits each,
                           1, 1}                         client 5 first (the gathers 2); for three
                                                         clients {2, 1, 1}
-``WR_WEIGHTS``            {1, 2, 1}        same         write arbitration weights (scatter 2)
+``WR_WEIGHTS``            {1, 2, 1}        same         write arbitration weights (scatter 2);
+                                                        default 1 for clients 3 and up
 ``SCATTER_IDX``           1                1            write client counted by ``scatter_done_seq``
+``RD_ALIGNED``            6'b011011        same         read clients whose requests start at a beat
+                                                        boundary (``OMR_DMA_RD_ALIGNED``: descriptor,
+                                                        context, ACK WQE re-read, receive WQE; the
+                                                        send and receive queues are 64-byte and the
+                                                        contexts 128-byte aligned): no realignment
+                                                        hold register; the start offset is taken as
+                                                        0 and checked by ``omr_dma_rd_path_chk``;
+                                                        engine default none (unit test)
 ========================= ================ ============ ==========================================
 
 Weights are parameters (no configuration register): a client's deficit round-robin quantum is
@@ -96,38 +110,59 @@ Read path
 
 ::
 
-   rd_req[c] -> slice -> order record ----------------------------> order FIFO[c] (ROB side)
-                     \-> burst splitter -> slice --+
-   (per client c)                                  |  DRR (cost = beats), only clients whose next
-                                                   v  burst fits their partition, with a free ARID
-                                            grant: reserve lines, slot[ARID] = {c, first line}
-                                                   |
-                                                AR slice -> m_axi_ar
+   rd_req[c] -> burst splitter[c] (registers: burst address, beats, the request's order record)
+   (per client c)                    |  DRR (cost = beats), only clients whose next burst fits
+                                     v  their partition (a first burst also needs order-ring room),
+                                        with a free ARID
+                 grant: reserve lines, slot[ARID] = {c, first line};
+                        first burst: order RAM[c][wptr] = order record
+                                     |
+                                  AR register -> m_axi_ar
 
    m_axi_r -> R0 register -> R1 slot table: line = slot.next_line, next_line++ (ring wrap)
            -> reorder RAM write {err, data}; line_valid[line] = 1; rlast frees the ARID
 
-   per client: release pointer, order FIFO head (offset, beats, flush step), output credits
-   -> round-robin among clients whose next line is valid (or flush step) and have a credit
-   -> RAM read (P0) -> rotate down by offset (P1) -> merge into packed beat (P2, per client)
-   -> output FIFO[c] (4 entries) -> m_rd_data[c]
+   order RAM (one ring of MAX_RD_OUT records per client) -> prefetch, one read per cycle
+   -> head FIFO[c] (2 entries)
 
-* **Arbitration.** A client requests when its next burst fits in its ring; a free ARID and room
-  in the AR slice gate the accept, not the requests, so a shared stall does not clear deficits.
+   per client: release pointer, head record (offset, beats, flush step), output credits
+   -> round-robin among clients whose next line is valid (or flush step) and have a credit
+   -> RAM read (P0) -> rotate down by offset, merge with the client's held beat (P1, one shared
+      realigner) -> output FIFO[c] (2 entries) -> m_rd_data[c]
+
+* **Requests.** A client's request loads straight into its burst splitter, whose ready is a
+  register (high while the splitter holds no request): one request per two cycles per client,
+  one burst per cycle in all. The splitter's registers are the client's burst candidate and
+  carry the request's order record (tag, start offset, last-beat bytes, raw beats, flush flag).
+* **Arbitration.** A client requests when its next burst fits in its ring and, for a request's
+  first burst, its order ring has a free entry; a free ARID and room in the AR register gate the
+  accept, not the requests, so a shared stall does not clear deficits.
+* **Order records in one RAM.** The grant of a request's first burst writes its order record
+  into the order RAM (``omr_ram_1r1w``, ``NUM_RD x MAX_RD_OUT`` records, one ring per client at
+  ``{client, pointer}``; in macros from 1 Kbit, the RAM policy): one write per cycle, since one
+  burst is granted per cycle. Each client's ring prefetches into a 2-entry head FIFO, one
+  prefetch read per cycle (round-robin among clients whose head FIFO, counting the read landing
+  and the pop of the same cycle, keeps a free entry), so a client's release never waits for the
+  RAM while records wait. A client holds up to ``MAX_RD_OUT`` + 2 requests between its first
+  burst and its last packed beat.
 * **Reorder space reserved at issue.** The reorder buffer (``omr_ram_1r1w``, ``RD_ROB_BYTES /
   (DATA_W/8)`` lines of ``DATA_W + 1`` bits: data and the error flag) is split into one ring per
   client (``RD_SHARE``). A burst is granted only when its beats fit in the client's ring; its
   lines are reserved in the client's request order, so a request's memory-aligned beats lie in
   consecutive lines. A line is freed when the client's release pointer reads it.
 * **Per-client in-order release; a slow client never blocks the others.** Each client's release
-  pointer walks only its own ring, and steps only when the client's output FIFO has a credit.
+  pointer walks only its own ring (its line-valid bits are selected over its partition only),
+  and steps only when the client's output FIFO has a credit; a credit freed by a pop is usable
+  in the same cycle, so the 2-entry output FIFO covers the 2-cycle loop from a release grant to
+  the pop.
   A client that does not take its data fills its output FIFO and then its own ring; its bursts
   stop being granted; the other clients' rings, credits and release steps are unaffected. The
   RAM read port serves one client step per cycle, round-robin.
 * **Realignment to packed data.** With ``o`` the request's start offset in its first beat, packed
   beat ``k`` is bytes ``o..BB-1`` of raw beat ``k`` and bytes ``0..o-1`` of raw beat ``k+1``.
-  P1 rotates each raw beat down by ``o``; P2 keeps the previous rotated beat per client and
-  merges. A request with ``o != 0`` whose last packed beat needs no more raw bytes gets a flush
+  P1 rotates each raw beat down by ``o`` and merges it with the client's previous rotated beat,
+  kept in the client's hold register of the one shared realigner (``omr_dma_rd_realign``), so
+  steps of different clients interleave freely. A request with ``o != 0`` whose last packed beat needs no more raw bytes gets a flush
   step (no RAM read). Bytes past the request's end in its last beat are zero.
 * **Errors.** ``rresp[1]`` (SLVERR, DECERR) is stored with the beat. ``m_rd_data_err`` of a packed
   beat is set if a raw beat that supplied bytes to it had an error response, so every beat is
@@ -138,16 +173,16 @@ Write path
 
 ::
 
-   wr_req[c] -> slice -> record ring[c] {tag, bursts pending, err}  (MAX_WR_OUT records)
+   wr_req[c] -> register -> record ring[c] {tag, bursts pending, err}  (MAX_WR_OUT records)
                      |
    DRR (cost = packed beats) among clients with a request, a free record, the data path free
                      |
    grant --> data path: client data mux (D0) -> rotate up by offset (D1)
          |   -> merge with previous beat, strobes, wlast at 1 KB blocks (D2) -> W slice -> m_axi_w
-         +-> AW FIFO -> 1 KB splitter -> AWID, burst[AWID] = {c, record} -> AW slice -> m_axi_aw
+         +-> AW FIFO -> 1 KB splitter -> AWID, burst[AWID] = {c, record} -> AW register -> m_axi_aw
 
    m_axi_b -> B register -> burst[BID]: record.pending--, record.err |= bresp[1]; AWID freed
-   record ring head with pending == 0 -> wr_rsp slice[c] -> m_wr_rsp[c]; scatter: count + 1
+   record ring head with pending == 0 -> wr_rsp register[c] -> m_wr_rsp[c]; scatter: count + 1
 
 * One granted request owns the data path until its last beat (arbitration per request, up to
   4 KB); back-to-back one-beat requests are granted every cycle. While the data path or the AW
@@ -159,10 +194,10 @@ Write path
 * The number of bursts of a request, ``((addr[9:0] + len - 1) >> 10) + 1`` (1..5), is written into
   its record at grant; each B decrements it.
 * **Responses per client in request order.** Each client retires its oldest record when all its
-  bursts have their B, into its own response slice: a client that does not take its responses
+  bursts have their B, into its own response register: a client that does not take its responses
   blocks only its own ring.
 * ``scatter_done_seq`` counts retired records of the scatter client (modulo 2^16), in request
-  order; it advances when the response enters the scatter client's response slice, i.e. one
+  order; it advances when the response enters the scatter client's response register, i.e. one
   cycle before ``m_wr_rsp_valid`` of that response can be seen.
 * The engine counts a request's data beats from its length; ``s_wr_data_last`` is not used by the
   logic and is checked against the length by the bound checker.
@@ -209,14 +244,21 @@ Hazards and how they are handled
 Latency and throughput
 ----------------------
 
-* Read: request to AR valid 4 cycles; R beat to ``rd_data`` valid 5 cycles (R register, RAM
-  write, release and RAM read, rotate, merge into the output FIFO); for a request with a start
-  offset the first packed beat also needs the second raw beat.
+* Read: request to AR valid 2 cycles (splitter, AR slice); R beat to ``rd_data`` valid 4 cycles
+  (R register, RAM write, release and RAM read, rotate and merge into the output FIFO); for a
+  request with a start offset the first packed beat also needs the second raw beat. One request
+  per two cycles per client.
 * Write: request to AW valid 4 cycles, client beat to W valid 3 cycles (and not before its AW),
   last B to ``wr_rsp`` valid 3 cycles.
-* One AR, one R beat, one AW and one W beat per cycle; one client step per cycle on the reorder
-  read port (one beat per cycle to one client: its 4 credits cover the 4-cycle loop from a
-  release grant to the pop that returns the credit).
+* AR and AW: one burst per two cycles each (one-entry channel registers whose ready is their
+  empty flag, so no path runs from ``arready`` or ``awready`` into the arbiters; a burst of two
+  or more beats occupies its data channel at least as long). Write responses: one per two
+  cycles per client (one-entry response registers).
+* One R beat and one W beat per cycle; one client step per cycle on the reorder
+  read port (one beat per cycle to one client: its 2 credits cover the 2-cycle loop from a
+  release grant to the pop, whose credit is usable in the same cycle).
+* Writes: one request per two cycles per client (a one-entry request register whose ready is
+  its empty flag), one per cycle across clients.
 
 Counter events (``evt``, index ``OMR_EVT_DMA_LSB + bit``)
 -----------------------------------------------------------
@@ -250,27 +292,43 @@ double free), ``omr_dma_burst_split_chk`` (burst stability and shape).
 Area
 ----
 
-Per-submodule statistics (Yosys ``synth`` with the hierarchy kept, generic cells, boot-25g
-parameters): the three read output FIFOs (6 entries of 138 bits in flops, 2,267 generic cells
-each) were the largest part, 27 % of the unit; then the write path (about 6,500 with its
-realignment and arbiter), the order FIFOs (651 each), the realignment registers (423 each) and
-the burst splitters (about 310 each). The output FIFOs now have 4 entries, the depth the 4-cycle
-credit loop needs for one beat per cycle to one client (release grant, P1, P2 and push, pop):
-``make synth SYN_UNITS=dma`` (boot-25g) 38,524 cells, 6,760 flip-flops, 3 macros, +1,156.8 ps,
-from 43,332, 7,594 and +1,133.3 ps. Each read client still has its own output FIFO,
-realignment register, order FIFO, splitter and request slices (about 3,000 generic cells at
-128 bits), so clients 3 to 5 add to the unit's size in proportion; ``NUM_RD`` stays a
-parameter.
+``make synth SYN_UNITS=dma`` (``syn/synth_units.sh 1 build/syn dma``), boot-25g with the
+parameters ``omr_top`` passes (``syn/units.txt``: 128-bit data, 4 KB reorder buffer, shares
+{1, 1, 1, 10, 1, 2}, 8 reads and 8 writes outstanding, ``RD_ALIGNED``), six read and four write
+clients: **37,362 cells**, 5,875 flip-flops, 7 macros (6 ``fakeregfile_128x64``: the reorder
+RAM, 256 x 129; 1 ``fakeregfile_64x64``: the order RAM, 48 x 26), 6,908.6 um\ :sup:`2`, worst
+setup slack **+856.6 ps** on core_clk (400 MHz) at the slow corner before placement, no failing
+endpoint; ``omr_dma_rd_rob`` 16,578, ``omr_dma_wr_path`` 12,695, ``omr_dma_rd_path`` 7,628
+cells.
+
+How it came down from 60,108 cells (six read clients, three write clients, each read client
+with its own request slice, order FIFO, realignment register and 4-entry output FIFO):
+
+* order records in one shared order RAM (one ring per client, a 2-entry head FIFO each) instead
+  of a flop FIFO per client; the request loads straight into the client's burst splitter, whose
+  registers carry the order record (no request or burst slices);
+* one realigner for all clients (a hold register per client, one merge), 2-entry output FIFOs
+  (a pop's credit is usable in its own cycle);
+* one-entry request registers on the write side: 40,313 cells with four write clients at the
+  unit's default parameters (2 KB buffer), 40,802 at ``omr_top``'s (4 KB);
+* one-entry AR, AW and write-response registers (ready is their empty flag), ``n_in - 1``
+  formed after the request select instead of stored per client, and no hold register for the
+  four aligned clients: 37,362.
 
 What was run
 ------------
 
-* This round (output FIFOs of 4 entries): the unit testbench, enc_s1..s3 and boot_s1..s3,
-  passes; the boot-25g top-level runs pass or fail only as listed in the known failures;
-  ``make synth SYN_UNITS=dma``: 38,524 cells at boot-25g, 131,186 at enclosure-100g with
-  +785.7 ps before placement; the six-client projection above with the same flow.
+* Shared order RAM, shared realigner, one-entry registers, four write clients, ``RD_ALIGNED``:
+  the unit testbench (three read clients, all unaligned-capable, and the four write clients),
+  enc_s1..s3 and boot_s1..s3; ``make lint``; ``make synth SYN_UNITS=dma`` at boot-25g (above);
+  top-level boot-25g runs listed in the synthesis document. Enclosure-100g was not synthesized
+  again.
 
 Earlier:
+
+* Output FIFOs of 4 entries: the unit testbench, enc_s1..s3 and boot_s1..s3, passes;
+  ``make synth SYN_UNITS=dma``: 38,524 cells at boot-25g (three read clients), 131,186 at
+  enclosure-100g with +785.7 ps before placement.
 
 
 * ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``omr_dma_engine`` with the

@@ -33,7 +33,11 @@ module omr_dma_engine #(
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
     parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = `OMR_DMA_RD_WEIGHTS_DFLT(NUM_RD),
     // (by default context write-back 1, scatter 2, completion 1, any further client 1)
-    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = {{(NUM_WR - 2) {4'h1}}, 8'h21}
+    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = {{(NUM_WR - 2) {4'h1}}, 8'h21},
+    // Read client c's requests all start at a beat boundary (bit c): its data needs no
+    // realignment, and the client has no realignment hold register (omr_top: the clients whose
+    // addresses are 64-byte aligned by the specification, OMR_DMA_RD_ALIGNED)
+    parameter         [  NUM_RD-1:0] RD_ALIGNED   = {NUM_RD{1'b0}}
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -240,7 +244,8 @@ module omr_dma_engine #(
         .PART_BASE (PART_BASE),
         .PART_LINES(PART_LINES),
         .PART_BOUND(PART_BOUND),
-        .RD_WEIGHTS(RD_WEIGHTS)
+        .RD_WEIGHTS(RD_WEIGHTS),
+        .RD_ALIGNED(RD_ALIGNED)
     ) u_rd_path (
         .clk            (clk),
         .rst            (rst),
@@ -285,7 +290,8 @@ module omr_dma_engine #(
         .LINE_W    (LINE_W),
         .ORD_DEPTH (MAX_RD_OUT),
         .PART_BASE (PART_BASE),
-        .PART_LINES(PART_LINES)
+        .PART_LINES(PART_LINES),
+        .RD_ALIGNED(RD_ALIGNED)
     ) u_rd_rob (
         .clk            (clk),
         .rst            (rst),

@@ -27,6 +27,8 @@ module omr_dma_rd_path #(
     parameter [NUM_RD*16-1:0] PART_BOUND = 48'h0400_0400_0400,
     // Per client c at [4c +: 4]: arbitration weight (quantum = weight x one 1 KB burst)
     parameter [NUM_RD*4-1:0] RD_WEIGHTS = 12'h211,
+    // Client c's requests start at a beat boundary (bit c): its start offset is taken as 0
+    parameter [NUM_RD-1:0] RD_ALIGNED = {NUM_RD{1'b0}},
     // Derived, not to be overridden: order record width (tag, offset, last-beat bytes, beats,
     // flush flag)
     parameter integer ORD_W = `OMR_DMA_TAG_W + 2 * $clog2(
@@ -162,7 +164,7 @@ module omr_dma_rd_path #(
 
             // Order record: raw (memory-aligned) beats n_raw, packed beats n_out; a final
             // flush step is needed when the start offset is nonzero and n_raw == n_out
-            wire [LBB-1:0] q_off = q_addr[LBB-1:0];
+            wire [LBB-1:0] q_off = RD_ALIGNED[c] ? {LBB{1'b0}} : q_addr[LBB-1:0];
             wire [LEN_W-1:0] len_m1 = q_len - 1'b1;
             wire [LEN_W:0] span_m1 = {1'b0, len_m1} + {{(LEN_W + 1 - LBB) {1'b0}}, q_off};
             wire [LEN_W-LBB+1:0] n_raw_full = {1'b0, span_m1[LEN_W:LBB]} + 1'b1;
@@ -317,22 +319,31 @@ module omr_dma_rd_path #(
     assign m_ord_data    = sel_cand[CAND_W-1-:ORD_W];
 
     // ---------------------------------------------------------------------------------------------
-    // AR channel register slice
+    // AR channel register: one entry, its ready is its empty flag (a register: no path from
+    // m_axi_arready to the grant), so one burst is issued at most every two cycles; every burst
+    // but a one-beat one occupies the R channel at least as long
     // ---------------------------------------------------------------------------------------------
-    wire [AR_W-1:0] ar_data;
+    reg            ar_valid_reg;
+    reg [AR_W-1:0] ar_data;
 
-    omr_skid_buffer #(
-        .WIDTH(AR_W)
-    ) u_ar_slice (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(take),
-        .s_ready(ar_ready),
-        .s_data ({id_next, sel_baddr, sel_len}),
-        .m_valid(m_axi_arvalid),
-        .m_ready(m_axi_arready),
-        .m_data (ar_data)
-    );
+    always @(posedge clk) begin
+        if (rst) begin
+            ar_valid_reg <= 1'b0;
+        end else if (take) begin
+            ar_valid_reg <= 1'b1;
+        end else if (m_axi_arready) begin
+            ar_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (take) begin
+            ar_data <= {id_next, sel_baddr, sel_len};
+        end
+    end
+
+    assign ar_ready      = !ar_valid_reg;
+    assign m_axi_arvalid = ar_valid_reg;
 
     assign m_axi_arid    = ar_data[AR_W-1-:AXI_RID_W];
     assign m_axi_araddr  = {ar_data[8+:BADDR_W], {LBB{1'b0}}};

@@ -3,7 +3,8 @@
 // packed beats (byte 0 of the request at byte 0 of the first beat): packed beat k is the low
 // DATA_W/8 - o bytes of rotated raw beat k (held from the client's previous step) and the top o
 // bytes of rotated raw beat k + 1. One hold register per client keeps the client's last rotated
-// raw beat, so steps of different clients may interleave. The first raw step of a request with
+// raw beat, so steps of different clients may interleave; a client marked in RD_ALIGNED (its
+// requests start at a beat boundary) has none. The first raw step of a request with
 // o != 0 only fills the hold register; a flush step (no raw beat) emits the held bytes as the last
 // packed beat. Bytes past the request's end in its last beat are zero.
 // err of a packed beat: any raw beat that contributed bytes to it had SLVERR or DECERR.
@@ -13,8 +14,11 @@
 `include "omr_defs.vh"
 
 module omr_dma_rd_realign #(
-    parameter integer DATA_W = 512,
-    parameter integer NUM_RD = 3
+    parameter integer              DATA_W     = 512,
+    parameter integer              NUM_RD     = 3,
+    // Clients whose requests start at a beat boundary: they never take bytes from a hold
+    // register, so they have none
+    parameter         [NUM_RD-1:0] RD_ALIGNED = {NUM_RD{1'b0}}
 ) (
     // Clock
     input  wire                      clk,
@@ -41,8 +45,8 @@ module omr_dma_rd_realign #(
     localparam integer BB = DATA_W / 8;
 
     // Hold registers, client c at [c*DATA_W +: DATA_W]; datapath registers, no reset
-    reg     [NUM_RD*DATA_W-1:0] hold_reg;
-    reg     [       NUM_RD-1:0] hold_err_reg;
+    wire    [NUM_RD*DATA_W-1:0] hold_reg;
+    wire    [       NUM_RD-1:0] hold_err_reg;
 
     reg     [       DATA_W-1:0] hold;
     reg                         hold_err;
@@ -75,11 +79,23 @@ module omr_dma_rd_realign #(
 
             assign m_valid[c] = step && s_produces;
 
-            always @(posedge clk) begin
-                if (step && s_raw) begin
-                    hold_reg[c*DATA_W+:DATA_W] <= s_rot;
-                    hold_err_reg[c]            <= s_err;
+            if (RD_ALIGNED[c]) begin : g_aligned
+                // s_off_zero is always set for this client: the hold is never read
+                assign hold_reg[c*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+                assign hold_err_reg[c]            = 1'b0;
+            end else begin : g_unaligned
+                reg [DATA_W-1:0] data_reg;
+                reg              err_reg;
+
+                always @(posedge clk) begin
+                    if (step && s_raw) begin
+                        data_reg <= s_rot;
+                        err_reg  <= s_err;
+                    end
                 end
+
+                assign hold_reg[c*DATA_W+:DATA_W] = data_reg;
+                assign hold_err_reg[c]            = err_reg;
             end
         end
     endgenerate

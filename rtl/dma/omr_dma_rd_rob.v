@@ -25,6 +25,8 @@ module omr_dma_rd_rob #(
     parameter integer ORD_DEPTH = 64,  // order records per client (power of two)
     parameter [NUM_RD*16-1:0] PART_BASE = 48'h0080_0040_0000,
     parameter [NUM_RD*16-1:0] PART_LINES = 48'h0080_0040_0040,
+    // Clients whose requests start at a beat boundary (no realignment hold register)
+    parameter [NUM_RD-1:0] RD_ALIGNED = {NUM_RD{1'b0}},
     // Derived, not to be overridden: order record width
     parameter integer ORD_W = `OMR_DMA_TAG_W + 2 * $clog2(
         DATA_W / 8
@@ -544,8 +546,9 @@ module omr_dma_rd_rob #(
     wire              push_err;
 
     omr_dma_rd_realign #(
-        .DATA_W(DATA_W),
-        .NUM_RD(NUM_RD)
+        .DATA_W    (DATA_W),
+        .NUM_RD    (NUM_RD),
+        .RD_ALIGNED(RD_ALIGNED)
     ) u_realign (
         .clk        (clk),
         .s_valid    (p1_valid_reg),

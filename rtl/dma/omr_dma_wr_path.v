@@ -80,7 +80,7 @@ module omr_dma_wr_path #(
     localparam integer NIN_W = LEN_W - LBB + 1;
     // Request slice: address, length, tag, then the precomputed geometry: packed beats (the DRR
     // cost), packed beats - 1, flush step, last lane, bursts
-    localparam integer GEO_W = NIN_W + NIN_W + 1 + LBB + 3;
+    localparam integer GEO_W = NIN_W + 1 + LBB + 3;
     localparam integer BB_M1_I = BB - 1;
     localparam [LEN_W:0] BB_M1 = BB_M1_I[LEN_W:0];
     localparam integer REQ_W = ADDR_W + LEN_W + TAG_W + GEO_W;
@@ -187,7 +187,6 @@ module omr_dma_wr_path #(
                         in_len,
                         s_wr_req_tag[c*TAG_W+:TAG_W],
                         in_nin,
-                        in_nin_m1,
                         in_flush,
                         span_m1[LBB-1:0],
                         in_nbursts
@@ -266,20 +265,29 @@ module omr_dma_wr_path #(
                 end
             end
 
-            wire [TAG_W:0] rsp_data;
+            // One-entry response register, its ready its empty flag: one response per two
+            // cycles per client
+            reg           rsp_valid_reg;
+            reg [TAG_W:0] rsp_data;
 
-            omr_skid_buffer #(
-                .WIDTH(TAG_W + 1)
-            ) u_rsp_slice (
-                .clk    (clk),
-                .rst    (rst),
-                .s_valid(head_done),
-                .s_ready(rsp_ready),
-                .s_data ({tag_flat[head_reg*TAG_W+:TAG_W], err_flat[head_reg]}),
-                .m_valid(m_wr_rsp_valid[c]),
-                .m_ready(m_wr_rsp_ready[c]),
-                .m_data (rsp_data)
-            );
+            always @(posedge clk) begin
+                if (rst) begin
+                    rsp_valid_reg <= 1'b0;
+                end else if (head_done && rsp_ready) begin
+                    rsp_valid_reg <= 1'b1;
+                end else if (m_wr_rsp_ready[c]) begin
+                    rsp_valid_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (head_done && rsp_ready) begin
+                    rsp_data <= {tag_flat[head_reg*TAG_W+:TAG_W], err_flat[head_reg]};
+                end
+            end
+
+            assign rsp_ready                    = !rsp_valid_reg;
+            assign m_wr_rsp_valid[c]            = rsp_valid_reg;
 
             assign m_wr_rsp_tag[c*TAG_W+:TAG_W] = rsp_data[TAG_W:1];
             assign m_wr_rsp_err[c]              = rsp_data[0];
@@ -305,26 +313,27 @@ module omr_dma_wr_path #(
         .grant_idx  (grant_idx)
     );
 
-    wire [REQ_W-1:0] sel_req = q_data[grant_idx*REQ_W+:REQ_W];
-    wire [ADDR_W-1:0] sel_addr = sel_req[REQ_W-1-:ADDR_W];
-    wire [LEN_W-1:0] sel_len = sel_req[TAG_W+GEO_W+:LEN_W];
-    wire [NIN_W-1:0] sel_nin_m1 = sel_req[GEO_W-NIN_W-1-:NIN_W];
-    wire sel_flush = sel_req[LBB+NB_W];
-    wire [LBB-1:0] sel_last_lane = sel_req[NB_W+:LBB];
-    wire [REC_W-1:0] sel_rec = rec_tail[grant_idx*REC_W+:REC_W];
+    wire [     REQ_W-1:0] sel_req = q_data[grant_idx*REQ_W+:REQ_W];
+    wire [    ADDR_W-1:0] sel_addr = sel_req[REQ_W-1-:ADDR_W];
+    wire [     LEN_W-1:0] sel_len = sel_req[TAG_W+GEO_W+:LEN_W];
+    wire [     NIN_W-1:0] sel_nin = sel_req[GEO_W-1-:NIN_W];
+    // n_in - 1 from n_in (n_in >= 1): one small decrement after the select instead of a copy
+    // in every client's request register
+    wire [     NIN_W-1:0] sel_nin_m1 = sel_nin - 1'b1;
+    wire                  sel_flush = sel_req[LBB+NB_W];
+    wire [       LBB-1:0] sel_last_lane = sel_req[NB_W+:LBB];
+    wire [     REC_W-1:0] sel_rec = rec_tail[grant_idx*REC_W+:REC_W];
     // The tag and the burst count stay in the record; the cost only serves the arbiter
-    wire [TAG_W+NIN_W+NB_W-1:0] sel_unused = {
-        sel_req[GEO_W+:TAG_W], sel_req[GEO_W-1-:NIN_W], sel_req[NB_W-1:0]
-    };
+    wire [TAG_W+NB_W-1:0] sel_unused = {sel_req[GEO_W+:TAG_W], sel_req[NB_W-1:0]};
 
     // ---------------------------------------------------------------------------------------------
     // Data path
     // ---------------------------------------------------------------------------------------------
-    wire w_valid;
-    wire w_ready;
-    reg [AWCNT_W-1:0] aw_ahead_reg;
-    reg w_early_reg;
-    wire w_allowed;
+    wire                  w_valid;
+    wire                  w_ready;
+    reg  [   AWCNT_W-1:0] aw_ahead_reg;
+    reg                   w_early_reg;
+    wire                  w_allowed;
 
     omr_dma_wr_realign #(
         .DATA_W(DATA_W),
@@ -476,21 +485,31 @@ module omr_dma_wr_path #(
         end
     endgenerate
 
-    wire [AW_W-1:0] aw_data;
+    reg  [AW_W-1:0] aw_data;
     wire [     7:0] aw_len = {{(8 - BEATS_W) {1'b0}}, bs_beats - 1'b1};
 
-    omr_skid_buffer #(
-        .WIDTH(AW_W)
-    ) u_aw_slice (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(aw_issue),
-        .s_ready(aw_ready),
-        .s_data ({id_next, bs_addr[ADDR_W-1:LBB], aw_len}),
-        .m_valid(m_axi_awvalid),
-        .m_ready(m_axi_awready),
-        .m_data (aw_data)
-    );
+    // One-entry AW register, its ready its empty flag (no path from m_axi_awready): one burst
+    // at most every two cycles
+    reg             aw_valid_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            aw_valid_reg <= 1'b0;
+        end else if (aw_issue) begin
+            aw_valid_reg <= 1'b1;
+        end else if (m_axi_awready) begin
+            aw_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (aw_issue) begin
+            aw_data <= {id_next, bs_addr[ADDR_W-1:LBB], aw_len};
+        end
+    end
+
+    assign aw_ready      = !aw_valid_reg;
+    assign m_axi_awvalid = aw_valid_reg;
 
     assign m_axi_awid    = aw_data[AW_W-1-:AXI_WID_W];
     assign m_axi_awaddr  = {aw_data[8+:ADDR_W-LBB], {LBB{1'b0}}};

@@ -350,10 +350,14 @@
 `define OMR_DMA_RD_SHARE_DFLT(n) \
     (((n) == 6) ? {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
 `define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 6) ? 24'h211211 : 12'h211)
-`define OMR_DMA_NUM_WR 3
+// Read clients whose requests start 64-byte aligned (the send and receive queues and the
+// contexts are 64- and 128-byte aligned): descriptor, context, ACK WQE re-read, receive WQE
+`define OMR_DMA_RD_ALIGNED 6'b011011
+`define OMR_DMA_NUM_WR 4
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
 `define OMR_DMA_WR_CMPL 2      // CQE writes
+`define OMR_DMA_WR_RDPLACE 3   // RDMA Read response placement
 `define OMR_AXI_RESP_OKAY 2'b00
 `define OMR_AXI_RESP_EXOKAY 2'b01
 `define OMR_AXI_RESP_SLVERR 2'b10

@@ -1,9 +1,9 @@
 // dma_engine_test: unit test of omr_dma_engine (architecture document, DMA read and write client
-// ports; DMA engine document; requirements: AXI4 manager). Three read clients and three write
-// clients with random requests against omr_axi_mem (latency, read data out of order across IDs, B
-// responses out of order, backpressure on every channel); the bound omr_axi4_manager_chk checks the
-// AXI4 rules and the outstanding limits. Phases, each ending when every client and the bus are
-// idle:
+// ports; DMA engine document; requirements: AXI4 manager). Three read clients and the four
+// write clients (OMR_DMA_NUM_WR) with random requests against omr_axi_mem (latency, read data out
+// of order across IDs, B responses out of order, backpressure on every channel); the bound
+// omr_axi4_manager_chk checks the AXI4 rules and the outstanding limits. Phases, each ending
+// when every client and the bus are idle:
 //   random   - mixed lengths 1..4096, boundary-crossing addresses, random ready everywhere;
 //   errors   - whole 4 KB pages answer SLVERR or DECERR (reads and writes), requests aimed at
 //              them: err reported on exactly the affected requests, every beat delivered;
@@ -27,6 +27,8 @@ class dma_engine_test #(
     int MAX_WR_OUT = 32
 ) extends omr_test;
     localparam int DB = DATA_W / 8;
+    localparam int NRD = 3;  // read clients of the engine under test
+    localparam int NWR = `OMR_DMA_NUM_WR;  // write clients
     localparam longint unsigned RD_BASE = 64'h0000_0A5A_0000_0000;
     localparam int unsigned RD_SIZE = 256 * 1024;
     localparam longint unsigned WR_BASE = 64'h0000_0123_4000_0000;
@@ -37,8 +39,8 @@ class dma_engine_test #(
     virtual tb_dma_if #(.DATA_W(DATA_W)) vif;
     omr_axi_mem #(DATA_W, 48, WID_W, RID_W) mem;
     dma_shared sh;
-    dma_rd_client #(DATA_W) rd[3];
-    dma_wr_client #(DATA_W) wr[3];
+    dma_rd_client #(DATA_W) rd[NRD];
+    dma_wr_client #(DATA_W) wr[NWR];
     dma_axi_wr_mon #(DATA_W, WID_W, RID_W) wmon;
     // Scatter completion count check
     protected longint unsigned sc_done;  // completions reported by scatter_done_seq
@@ -68,8 +70,10 @@ class dma_engine_test #(
         env.add_child(mem);
         sh   = new(RD_BASE, RD_SIZE);
         wmon = new("wmon", axi, sh);
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             rd[i] = new($sformatf("rd%0d", i), vif, sh, i);
+        end
+        for (int i = 0; i < NWR; i++) begin
             wr[i] = new($sformatf("wr%0d", i), vif, sh, i, WR_BASE + WR_STRIDE * i);
         end
         sc_done     = 0;
@@ -132,7 +136,7 @@ class dma_engine_test #(
     endfunction
 
     protected function void check_progress();
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             if (!rd[i].stall && rd[i].oldest_age() > LATENCY_LIMIT) begin
                 omr_log::error(
                     "DMA_RD_HANG", $sformatf(
@@ -147,18 +151,19 @@ class dma_engine_test #(
             @(posedge clk_vif.clk);
             sh.cycle++;
             wmon.sample();
-            for (int i = 0; i < 3; i++) rd[i].sample();
-            for (int i = 0; i < 3; i++) wr[i].sample();
+            for (int i = 0; i < NRD; i++) rd[i].sample();
+            for (int i = 0; i < NWR; i++) wr[i].sample();
             check_scatter();
             check_progress();
-            for (int i = 0; i < 3; i++) rd[i].drive();
-            for (int i = 0; i < 3; i++) wr[i].drive();
+            for (int i = 0; i < NRD; i++) rd[i].drive();
+            for (int i = 0; i < NWR; i++) wr[i].drive();
         end
     endtask
 
     // ----- Phase helpers -----
     protected function bit all_idle();
-        for (int i = 0; i < 3; i++) if (!rd[i].idle() || !wr[i].idle()) return 1'b0;
+        for (int i = 0; i < NRD; i++) if (!rd[i].idle()) return 1'b0;
+        for (int i = 0; i < NWR; i++) if (!wr[i].idle()) return 1'b0;
         return mem.idle() && wmon.outstanding() == 0;
     endfunction
 
@@ -193,24 +198,28 @@ class dma_engine_test #(
     endtask
 
     protected function void randomize_clients();
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             rd[i].req_pct        = rng.range(20, 90);
             rd[i].ready_pct      = rng.range(40, 100);
             rd[i].max_pending    = rng.range(4, 32);
             rd[i].len_max        = 4096;
             rd[i].err_target_pct = 0;
             rd[i].stall          = 1'b0;
-            wr[i].req_pct        = rng.range(20, 90);
-            wr[i].ready_pct      = rng.range(40, 100);
-            wr[i].data_pct       = rng.range(50, 100);
-            wr[i].max_pending    = rng.range(4, 32);
-            wr[i].len_max        = 4096;
+        end
+        for (int i = 0; i < NWR; i++) begin
+            wr[i].req_pct     = rng.range(20, 90);
+            wr[i].ready_pct   = rng.range(40, 100);
+            wr[i].data_pct    = rng.range(50, 100);
+            wr[i].max_pending = rng.range(4, 32);
+            wr[i].len_max     = 4096;
         end
     endfunction
 
     protected function void issue_all(int unsigned n_rd, int unsigned n_wr);
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             rd[i].to_issue = n_rd;
+        end
+        for (int i = 0; i < NWR; i++) begin
             wr[i].to_issue = n_wr;
         end
     endfunction
@@ -234,7 +243,7 @@ class dma_engine_test #(
                                 (k == 0) ? `OMR_AXI_RESP_SLVERR : `OMR_AXI_RESP_DECERR, 1'b1, 1'b0,
                                 0);
         end
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NWR; i++) begin
             for (int k = 0; k < 2; k++) begin
                 p                 = ((wr[i].region_next + 64'd6000 + 64'(k) * 64'd30000) >> 12);
                 sh.wr_err_page[p] = 1'b1;
@@ -249,14 +258,14 @@ class dma_engine_test #(
         mem.clear_error_ranges();
         sh.rd_err_page.delete();
         sh.wr_err_page.delete();
-        for (int i = 0; i < 3; i++) rd[i].err_target_pct = 0;
+        for (int i = 0; i < NRD; i++) rd[i].err_target_pct = 0;
     endtask
 
     protected task phase_stall();
-        int unsigned     done0   [3];
-        int unsigned     wdone0  [3];
-        longint unsigned bytes0  [3];
-        longint unsigned max_age [3];
+        int unsigned     done0   [NRD];
+        int unsigned     wdone0  [NWR];
+        longint unsigned bytes0  [NRD];
+        longint unsigned max_age [NRD];
         int unsigned     stalled;
         int unsigned     window;
         stalled = `OMR_DMA_RD_GATHER;
@@ -269,26 +278,30 @@ class dma_engine_test #(
         rd[stalled].len_max     = 4096;
         rd[stalled].to_issue    = 64;
         rd[stalled].stall       = 1'b1;
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             if (i != stalled) rd[i].to_issue = 100000;
+        end
+        for (int i = 0; i < NWR; i++) begin
             wr[i].to_issue = 100000;
         end
         // Let the stalled client fill its share of the reorder buffer
         repeat (1000) @(posedge clk_vif.clk);
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             done0[i]   = rd[i].n_done;
             bytes0[i]  = rd[i].n_bytes;
-            wdone0[i]  = wr[i].n_done;
             max_age[i] = 0;
         end
-        for (int i = 0; i < 3; i++) omr_log::info("DMA_STALL", wr[i].status());
+        for (int i = 0; i < NWR; i++) begin
+            wdone0[i] = wr[i].n_done;
+        end
+        for (int i = 0; i < NWR; i++) omr_log::info("DMA_STALL", wr[i].status());
         for (int unsigned c = 0; c < window; c++) begin
             @(posedge clk_vif.clk);
-            for (int i = 0; i < 3; i++) begin
+            for (int i = 0; i < NRD; i++) begin
                 if (rd[i].oldest_age() > max_age[i]) max_age[i] = rd[i].oldest_age();
             end
         end
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             if (i == stalled) continue;
             $display("%s", $sformatf(
                                {"MEASURE dma stall: read client %0d completed %0d requests (%0d ",
@@ -308,7 +321,7 @@ class dma_engine_test #(
                                ));
             end
         end
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NWR; i++) begin
             $display("MEASURE dma stall: write client %0d completed %0d requests in %0d cycles", i,
                      wr[i].n_done - wdone0[i], window);
             if (wr[i].n_done - wdone0[i] < MIN_PROGRESS) begin
@@ -333,8 +346,10 @@ class dma_engine_test #(
                            rd[stalled].n_done - done0[stalled]
                            ));
         end
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             rd[i].to_issue = 0;
+        end
+        for (int i = 0; i < NWR; i++) begin
             wr[i].to_issue = 0;
         end
         rd[stalled].stall = 1'b0;
@@ -348,12 +363,14 @@ class dma_engine_test #(
         mem.set_backpressure(100, 0);
         gather_mem_stats();
         mem.clear_stats();
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             rd[i].req_pct     = 100;
             rd[i].ready_pct   = 100;
             rd[i].max_pending = 64;
             rd[i].len_max     = 64;
             wr[i].req_pct     = 100;
+        end
+        for (int i = 0; i < NWR; i++) begin
             wr[i].ready_pct   = 100;
             wr[i].data_pct    = 100;
             wr[i].max_pending = 64;
@@ -399,7 +416,7 @@ class dma_engine_test #(
     // ----- End checks -----
     protected function void scan_writes();
         int unsigned n_err;
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NWR; i++) begin
             int unsigned     k;
             longint unsigned a_end;
             dma_req          q     [$];
@@ -523,19 +540,20 @@ class dma_engine_test #(
         end
         total_rd = 0;
         total_wr = 0;
-        for (int i = 0; i < 3; i++) begin
+        for (int i = 0; i < NRD; i++) begin
             total_rd += rd[i].n_done;
-            total_wr += wr[i].n_done;
             omr_log::info("DMA_STATS", $sformatf(
-                          {
-                              "rd%0d: %0d requests, %0d bytes, max latency %0d; wr%0d: ",
-                              "%0d requests, ",
-                              "%0d bytes, max latency %0d"
-                          },
+                          "rd%0d: %0d requests, %0d bytes, max latency %0d",
                           i,
                           rd[i].n_done,
                           rd[i].n_bytes,
-                          rd[i].max_latency,
+                          rd[i].max_latency
+                          ));
+        end
+        for (int i = 0; i < NWR; i++) begin
+            total_wr += wr[i].n_done;
+            omr_log::info("DMA_STATS", $sformatf(
+                          "wr%0d: %0d requests, %0d bytes, max latency %0d",
                           i,
                           wr[i].n_done,
                           wr[i].n_bytes,

@@ -1,7 +1,7 @@
-// tb_dma_if: the client side of omr_dma_engine for the unit test: three read clients and three
-// write clients as unpacked arrays (client i at index i), the scatter completion count and the
-// counter events. The top module packs them into the engine's port vectors. Testbench classes
-// sample at the rising edge and drive with nonblocking assignments after it.
+// tb_dma_if: the client side of omr_dma_engine for the unit test: three read clients and the
+// OMR_DMA_NUM_WR write clients as unpacked arrays (client i at index i), the scatter completion
+// count and the counter events. The top module packs them into the engine's port vectors.
+// Testbench classes sample at the rising edge and drive with nonblocking assignments after it.
 interface tb_dma_if #(
     parameter int DATA_W = 512
 ) (
@@ -9,7 +9,7 @@ interface tb_dma_if #(
     input logic rst
 );
     localparam int NRD = 3;
-    localparam int NWR = 3;
+    localparam int NWR = `OMR_DMA_NUM_WR;
     // Read clients: requests
     logic              rd_req_valid     [NRD];
     logic              rd_req_ready     [NRD];
