@@ -48,7 +48,7 @@ Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
 entries (16 / 8: 16 when there are at least 64 sets), write-back entries 16 / 8 (16, at most one per
 set; each holds a victim's line until its write response), ``WB_RETRIES`` = 2
-more write attempts after a failed one, poisoned-QP table 8 entries, hit FIFO 2 entries, logical
+more write attempts after a failed one, poisoned-QP table 8 entries, hit FIFO one register stage, logical
 queues ``CTX_QDS`` =
 ``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
 to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
@@ -173,7 +173,8 @@ slot is free; nothing else. A miss that finds the blocked-miss table or the desc
 exhausted waits in the spill queue (section "Spill queue"), so a shortage of miss resources holds
 only the misses that need them: hits, and the register-file client's writes, keep flowing.
 
-Stage 2 pushes the hit FIFO (two flop entries) directly; every other output it drives (the
+Stage 2 pushes the hit FIFO (one register stage: X1 takes every operation the cycle after its
+push) directly; every other output it drives (the
 enqueue into the logical queues, the drain job, the fill command, the descriptor release) goes
 through a stage 3 register, so no path from the tag compare and the decision reaches the enable
 or address of a deep RAM (the multi-queue's state RAMs and cell free list, the job and miss
@@ -250,9 +251,19 @@ Execute stage
 -------------
 
 The hit FIFO feeds the data RAM (``omr_ram_1r1w``, ``CTX_ENTRIES`` x 1024 bits) in order, one
-operation per cycle, and is taken every cycle (2 entries suffice; it never fills):
+operation per cycle, and is taken every cycle, so it is one register stage (a second entry would
+never fill; the per-line hit-FIFO counts keep their 2 bits):
+
+Operations carry handles, not lines: a write's data is written once, at its acceptance, into
+the write-data RAM (``omr_ram_1r1w``, ``CTX_ROB_ENTRIES`` x 1024 bits) at an entry taken from
+the write-data free list (``CTX_ROB_ENTRIES`` entries, so a write is never refused an entry
+while it has a credit), and the arbiter register, the lookup stages, the logical queues, the
+re-injection FIFO and the hit register carry only the entry index (in the slot field). A fill
+carries no line either: the fill-done register holds it until the fill's operation reaches X2,
+a fixed four cycles after the arbiter takes it (no stage between them stalls).
 
 - X1: data RAM read of the line, hit FIFO pop (hit-FIFO count - 1, a write's credit returns);
+  a write's data read from the write-data RAM, its entry returned to the free list;
 - X2: the line comes from X3 if X3 holds the same line (not yet written), else from X4 (written
   in the cycle of this read, which returns the old word), else from the RAM; a write modifies the
   words of its mask by its operation (replace, OR, AND NOT, or the field write: a 64-bit 4:1
@@ -278,7 +289,10 @@ Fill and write-back engines
 Fill: the miss FIFO (one entry per set at most) issues one DMA read per command at
 ``cfg_ctx_base + 128 * qpn``, length 128, tag = fill sequence number; an order FIFO names the
 line of each returning burst (the DMA read client returns data in request order); beats are
-assembled and the completed line waits in a 2-entry fill-done FIFO for the arbiter. A fill
+assembled and the completed line waits in a fill-done register for the arbiter, which takes it
+the next cycle (fills come first once the cache runs); the register keeps the line for the
+execute stage's X2 and takes the next fill four cycles after the take (one fill per five
+cycles at most: at 512 bits a fill is two beats, at 128 bits eight). A fill
 command marked *refuse* (its QP is poisoned) issues no read and completes from the head of the
 miss FIFO as the error line (section "Errors").
 
@@ -324,9 +338,10 @@ Logical queues and drain
 ------------------------
 
 ``omr_multi_queue`` with ``CTX_QDS`` queues (256 / 16; queue id = descriptor, never the QPN) and
-``CTX_ROB_ENTRIES + 8`` cells of one request each (QPN, client, tag, write, mask, data, slot).
-Every queued request holds a credit, so ``CTX_ROB_ENTRIES`` cells suffice; 8 more cover cells on
-their way back to the multi-queue's free list. Drain jobs ("pop n requests of queue q") come from
+``CTX_ROB_ENTRIES + 8`` cells of one request each (QPN, client, tag, write, mask, slot; a
+write's data stays in the write-data RAM). Every queued request holds a credit, so
+``CTX_ROB_ENTRIES`` cells suffice; 8 more cover cells on their way back to the multi-queue's free
+list. Drain jobs ("pop n requests of queue q") come from
 stage 2 (the fill completion covers every request queued before it; a request queued behind a
 filled line brings its own job) and from the spill controller (one request of the spill queue),
 so the drain pops exactly what was queued. The drain engine issues one dequeue per cycle while the
@@ -491,6 +506,61 @@ Deadlock freedom.
    entries free as parked misses allocate, descriptors as queues drain, and neither waits for the
    spill queue, so a spilled request is always sent back eventually.
 
+Updates without a read-for-update lock
+--------------------------------------
+
+The cache has no read-for-update lock (a read that holds the QP's later requests until the
+reader's write arrives). No update is lost without one, for the following reasons, word by word.
+
+A lost update needs two writers of one 64-bit word and a writer that computes the new word from
+an earlier read of it: the cache applies every write at X2 to the current line in acceptance
+order and replaces only the words of its mask, so two writes of different words never interfere,
+and a write that does not depend on a read cannot be made stale. The writers of each word
+(:doc:`../data_structures`, QP context, and the ``m_ctx_req_wmask`` each client drives):
+
+======= =================================== ===============================================
+Word    Writers (operation)                 Why no update is lost
+======= =================================== ===============================================
+0       firmware (write, register file QP   the error path's set-bits operation is applied
+        command); completion unit QP error  at X2 to the word as it is then, after every
+        path (set bits ``3'b011`` into the  earlier firmware write; a later firmware write
+        state field)                        replaces it, which is how firmware leaves the
+                                            error state. Neither writer computes the word
+                                            from a read.
+1 to 5  firmware (write)                    one writer
+6 to 8  segmenter (write)                   one writer; one turn per QP at a time (the
+                                            scheduler hands a QP out once), so its reads and
+                                            writes of a QP do not overlap
+9, 15   requester ACK handling (write)      one writer; one job per QP (a later ACK merges
+                                            into the QP's job), so its read and write of a QP
+                                            do not overlap
+10,     responder (write)                   one writer, in the QP's packet order
+12 to
+14
+11      register file: RQ doorbell and SQ   each doorbell is a field write (operation 3) of
+        doorbell (field write of bits 15:0  its own 16 bits with the producer index it
+        or 31:16)                           carries, applied at X2 to the word as it is
+                                            then; no read
+======= =================================== ===============================================
+
+So every word with two writers (0 and 11) is written only by operations applied at the data
+stage (set bits, field write) or by a whole-word value that does not come from a read (firmware),
+and every word updated from a read (6 to 10, 12 to 15) has one writing unit, which keeps its own
+read and write of one QP in order. The rule for any further writer of a word (for example the
+retransmission timer entry in word 15, if a unit other than the ACK handling writes it): either
+the word keeps one writing unit, or every writer but one updates only its own bits with an
+operation applied at the data stage (set bits, clear bits, or the field write of bits 31:0
+under its mask), never with a whole-word value computed from an earlier read; the
+specification's list of writers per field (:doc:`../data_structures`) names which.
+
+The one exception is firmware's write of words owned by a unit: creating a QP (the whole line)
+and the register file's whole-line rewrite that clears an error line or a poisoned QP. Such a
+write is correct only while no unit has a read-modify-write of that QP in flight (the QP in the
+reset state, or in the error state with its flush complete); the cache does not check this, and
+a unit write that lands after it overwrites the word firmware wrote. This is firmware's
+obligation and is listed among the known issues; a read-for-update lock would
+not remove it, as firmware's write is not a read-modify-write.
+
 Per-QP order
 ------------
 
@@ -527,8 +597,9 @@ Latency and throughput
 - Hit, no contention: request accepted to ``m_ctx_rsp_valid`` 8 cycles (arbiter register, L1,
   L2, hit FIFO/X1, X2, X3, completion FIFO, reorder-buffer read, response register).
 - Miss: memory latency plus about 26 cycles (lookup, stage 3 register, miss FIFO, DMA request
-  register, beat assembly, fill-done FIFO, re-entry, drain, execute, response).
+  register, beat assembly, fill-done register, re-entry, drain, execute, response).
 - Accepted requests: one per cycle. Responses: one per cycle, one per two cycles per client.
+  Fills: at most one per five cycles (the fill-done register keeps each line until X2).
 - A miss costs its own QP the miss latency; other QPs' hits keep one per cycle, minus the
   pipeline slots taken by fill completions and re-injected requests (one each).
 - Misses: one fill per set in flight; fills in flight are bounded by the sets, the DMA read limit
@@ -590,7 +661,9 @@ Storage                         enclosure-100g          boot-25g                
 tag RAM                         128 x 124               8 x 38                  ``omr_ram_1r1w``
 data RAM                        512 x 1024 (64 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 reorder buffer                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
-logical queues: cells           264 x 1074              24 x 1062               ``omr_multi_queue``
+write-data RAM                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
+write-data free list            256 x 8                 16 x 4                  ``omr_fifo_sync``
+logical queues: cells           264 x 50                24 x 38                 ``omr_multi_queue``
 logical queues: queue state     256 queues              16 queues               ``omr_multi_queue``
 descriptor free list            256 x 8, head 4 x 8     16 x 4, head 4 x 4      ``omr_fifo_sync``
 completion FIFOs                5 x 256 x 16            5 x 16 x 12             ``omr_fifo_sync``
@@ -598,12 +671,12 @@ slot free list                  256 x 8                 16 x 4                  
 drain job FIFO                  256 x 17                16 x 9                  ``omr_fifo_sync``
 miss FIFO, order FIFO           128 x 16, 128 x 24      8 x 7, 8 x 15           ``omr_fifo_sync``
 write-back line RAM             16 x 1024               8 x 1024                ``omr_ram_1r1w``
-hit FIFO, re-injection FIFO     2 x 1074, 4 x 1074      2 x 1065, 4 x 1062      flops
-fill-done FIFO                  2 x 1041                2 x 1032                flops
+hit register, re-injection FIFO 1 x 50, 4 x 50          1 x 41, 4 x 38          flops
+fill-done register              1 x 1041                1 x 1032                flops
 response registers              5 x 1032                5 x 1032                flops
 hit-FIFO counts, table          512 x 2, 16             16 x 2, 8               flops
 write-back entries, poisoned    16, 8                   8, 8                    flops
-stage 3 registers               about 1,110 bits        about 1,090 bits        flops
+stage 3 registers               about 90 bits           about 70 bits           flops
 =============================== ======================= ======================= ===============
 
 After reset the tag RAM is cleared (one set per cycle), the slot free list and the descriptor
@@ -661,13 +734,19 @@ Not built, limits
 - Read-modify-write is per request: a write modifies the words of its mask on the current line,
   in acceptance order. The cache does not hold a line between one client's read and its later
   write, so two clients that each read a context and write back the same word with op 0 can lose
-  an update; such clients write disjoint words, use the set, clear or field operations, or one
-  unit owns each read-modify-write sequence.
+  an update; section "Updates without a read-for-update lock" shows that no pair of clients
+  does so today, and names the one condition left to firmware.
 - Run with the ``op`` field (this version): ``make lint``, ``make elab`` on both configurations;
   ``unit/ctx_cache`` 26 of 26 pass (with the new ``a_req_op`` check of ``omr_ctx_cache_chk``
   bound); top level ``top/write_basic_boot``, ``top/write_random_boot``,
   ``top/regs_check_boot``, ``top/cq_overflow_boot``, ``_enc`` pass, the ``top/axi_err_*``
   runs end as their listed known failures.
+- Run with write data and fill lines by handle: ``make lint``; ``unit/ctx_cache`` 25 of 26 pass,
+  ``ctx_err_boot`` fails (its eviction setup is not reached in its seed, a setup miss that other
+  seeds show before this change too; listed in the known failures); top level
+  ``top/write_basic_boot``, ``top/write_backpressure_boot``, ``top/axi_err_gather_boot``,
+  ``top/read_resp_boot``, ``top/read_dup_boot`` pass, ``top/send_random_boot`` fails (the
+  synthesis document); ``make synth SYN_UNITS=ctx`` at boot-25g (section "Census" and below).
 - The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client; its
   port hookup was changed for that, nothing else): the
   set, clear and field operations are exercised only by the top-level runs through the register
@@ -764,7 +843,17 @@ operation select on all sixteen words the boot-25g gate count was 61,983 (+12 %)
 ``OMR_CTX_OP_WORDS``. The enclosure-100g gate difference (+4 %) was not traced further (the
 added logic is the same as at boot-25g, whose count did not grow; ``abc`` results on a netlist
 of this size move by a few per cent with small changes). The flow's figure (115,080 cells at
-boot-25g, ``make synth``) was not run again.
+boot-25g, ``make synth``) was not run again then.
+
+With write data and fill lines passed by handle (section "Execute stage"), ``make synth
+SYN_UNITS=ctx`` (``syn/synth_units.sh 1 build/syn ctx``) gives at boot-25g 76,503 cells, 13,932
+flip-flops, 92 macros, 18,288 um\ :sup:`2`, worst setup slack +118.7 ps at 400 MHz before
+placement (from 115,080 cells, 24,157 flip-flops, +70.7 ps): still past the 40,000 cells of one
+layout run. Whole lines remain in the five response registers, X3 and X4 with the forwarding
+select and the merge, the fill assembly and the fill-done register, and the 5:1 select of the
+clients' write data, because the client ports carry whole lines; the word-granular ports (a
+request names its words and a response returns only those, no wider than the data path) are
+not built. Enclosure-100g was not synthesized again.
 
 Timing: nothing was timed; the paths changed for 400 MHz are named in section "Structure"
 (stage 3 registers on the enqueue, drain job, fill command and descriptor release; descriptor

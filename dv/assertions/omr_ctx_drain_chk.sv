@@ -22,7 +22,7 @@ module omr_ctx_drain_chk #(
     input wire                                 m_reinj_valid,
     input wire                                 m_reinj_ready,
     input wire [                    QPN_W-1:0] m_reinj_qpn,
-    input wire [                       1023:0] m_reinj_wdata,
+    input wire [  $clog2(CTX_ROB_ENTRIES)-1:0] m_reinj_slot,
     input wire                                 rsp_valid,
     input wire                                 rsp_empty,
     input wire                                 ri_s_ready,
@@ -73,17 +73,17 @@ module omr_ctx_drain_chk #(
         int'(ri_level) + int'(inflight_reg) <= REINJ_DEPTH)
     else $error("omr_ctx_drain: more dequeues in flight than re-injection room");
 
-    logic [QPN_W+1024-1:0] reinj_prev;
-    logic                  reinj_wait_prev;
+    logic [QPN_W+$clog2(CTX_ROB_ENTRIES)-1:0] reinj_prev;
+    logic                                     reinj_wait_prev;
 
     always @(posedge clk) begin
-        reinj_prev      <= {m_reinj_qpn, m_reinj_wdata};
+        reinj_prev      <= {m_reinj_qpn, m_reinj_slot};
         reinj_wait_prev <= !rst && m_reinj_valid && !m_reinj_ready;
     end
 
     a_reinj_hold :
     assert property (@(posedge clk) disable iff (rst)
-        reinj_wait_prev |-> m_reinj_valid && ({m_reinj_qpn, m_reinj_wdata} == reinj_prev))
+        reinj_wait_prev |-> m_reinj_valid && ({m_reinj_qpn, m_reinj_slot} == reinj_prev))
     else $error("omr_ctx_drain: re-injected request dropped or changed before ready");
 
     c_draining :

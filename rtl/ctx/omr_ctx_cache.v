@@ -172,7 +172,6 @@ module omr_ctx_cache #(
     wire              reinj_write;
     wire [  OP_W-1:0] reinj_wr_op;
     wire [ WORDS-1:0] reinj_wmask;
-    wire [LINE_W-1:0] reinj_wdata;
     wire [SLOT_W-1:0] reinj_slot;
     wire              reinj_spill;
     // Blocked-miss retries
@@ -182,6 +181,11 @@ module omr_ctx_cache #(
     wire [ QPN_W-1:0] retry_qpn;
     // Credits
     wire              wr_credit_ret;
+    wire [SLOT_W-1:0] wr_entry_free;
+    // Write data into the write-data RAM at acceptance
+    wire              wd_valid;
+    wire [SLOT_W-1:0] wd_entry;
+    wire [LINE_W-1:0] wd_data;
     wire              slot_free_valid;
     wire [SLOT_W-1:0] slot_free;
     // Arbiter to lookup stage 1
@@ -197,7 +201,6 @@ module omr_ctx_cache #(
     wire              op_write;
     wire [  OP_W-1:0] op_wr_op;
     wire [ WORDS-1:0] op_wmask;
-    wire [LINE_W-1:0] op_data;
     wire [SLOT_W-1:0] op_slot;
     wire [ WAY_W-1:0] op_way;
     wire [ BMT_W-1:0] op_bmt;
@@ -264,7 +267,6 @@ module omr_ctx_cache #(
     wire              hit_write;
     wire [  OP_W-1:0] hit_wr_op;
     wire [ WORDS-1:0] hit_wmask;
-    wire [LINE_W-1:0] hit_data;
     wire [SLOT_W-1:0] hit_slot;
     wire [  WB_W-1:0] hit_wb_idx;
     wire              hc_dec_valid;
@@ -288,7 +290,6 @@ module omr_ctx_cache #(
     wire              enq_write;
     wire [  OP_W-1:0] enq_wr_op;
     wire [ WORDS-1:0] enq_wmask;
-    wire [LINE_W-1:0] enq_wdata;
     wire [SLOT_W-1:0] enq_slot;
     wire              job_valid;
     wire              job_ready;
@@ -346,7 +347,6 @@ module omr_ctx_cache #(
         .s_fill_ready   (fill_ready),
         .s_fill_qpn     (fill_qpn),
         .s_fill_way     (fill_way),
-        .s_fill_data    (fill_data),
         .s_fill_err     (fill_err),
         .s_reinj_valid  (reinj_valid),
         .s_reinj_ready  (reinj_ready),
@@ -356,7 +356,6 @@ module omr_ctx_cache #(
         .s_reinj_write  (reinj_write),
         .s_reinj_wr_op  (reinj_wr_op),
         .s_reinj_wmask  (reinj_wmask),
-        .s_reinj_wdata  (reinj_wdata),
         .s_reinj_slot   (reinj_slot),
         .s_reinj_spill  (reinj_spill),
         .s_retry_valid  (retry_valid),
@@ -364,8 +363,12 @@ module omr_ctx_cache #(
         .s_retry_idx    (retry_idx),
         .s_retry_qpn    (retry_qpn),
         .wr_credit_ret  (wr_credit_ret),
+        .wr_entry_free  (wr_entry_free),
         .slot_free_valid(slot_free_valid),
         .slot_free      (slot_free),
+        .m_wd_valid     (wd_valid),
+        .m_wd_entry     (wd_entry),
+        .m_wd_data      (wd_data),
         .m_op_valid     (op_valid),
         .m_op_client_req(op_client_req),
         .m_op_reinj     (op_reinj),
@@ -378,7 +381,6 @@ module omr_ctx_cache #(
         .m_op_write     (op_write),
         .m_op_wr_op     (op_wr_op),
         .m_op_wmask     (op_wmask),
-        .m_op_data      (op_data),
         .m_op_slot      (op_slot),
         .m_op_way       (op_way),
         .m_op_bmt       (op_bmt),
@@ -415,7 +417,6 @@ module omr_ctx_cache #(
         .s_op_write        (op_write),
         .s_op_wr_op        (op_wr_op),
         .s_op_wmask        (op_wmask),
-        .s_op_data         (op_data),
         .s_op_slot         (op_slot),
         .s_op_way          (op_way),
         .s_op_bmt          (op_bmt),
@@ -475,7 +476,6 @@ module omr_ctx_cache #(
         .m_hit_write       (hit_write),
         .m_hit_wr_op       (hit_wr_op),
         .m_hit_wmask       (hit_wmask),
-        .m_hit_data        (hit_data),
         .m_hit_slot        (hit_slot),
         .m_hit_wb_idx      (hit_wb_idx),
         .m_enq_valid       (enq_valid),
@@ -487,7 +487,6 @@ module omr_ctx_cache #(
         .m_enq_write       (enq_write),
         .m_enq_wr_op       (enq_wr_op),
         .m_enq_wmask       (enq_wmask),
-        .m_enq_wdata       (enq_wdata),
         .m_enq_slot        (enq_slot),
         .m_job_valid       (job_valid),
         .m_job_ready       (job_ready),
@@ -571,7 +570,6 @@ module omr_ctx_cache #(
         .s_enq_write       (enq_write),
         .s_enq_wr_op       (enq_wr_op),
         .s_enq_wmask       (enq_wmask),
-        .s_enq_wdata       (enq_wdata),
         .s_enq_slot        (enq_slot),
         .s_job_valid       (job_valid),
         .s_job_ready       (job_ready),
@@ -594,7 +592,6 @@ module omr_ctx_cache #(
         .m_reinj_write     (reinj_write),
         .m_reinj_wr_op     (reinj_wr_op),
         .m_reinj_wmask     (reinj_wmask),
-        .m_reinj_wdata     (reinj_wdata),
         .m_reinj_slot      (reinj_slot),
         .m_reinj_spill     (reinj_spill),
         .init_done         (drain_init_done)
@@ -623,12 +620,16 @@ module omr_ctx_cache #(
         .s_hit_write  (hit_write),
         .s_hit_wr_op  (hit_wr_op),
         .s_hit_wmask  (hit_wmask),
-        .s_hit_data   (hit_data),
         .s_hit_slot   (hit_slot),
         .s_hit_wb_idx (hit_wb_idx),
+        .s_wd_valid   (wd_valid),
+        .s_wd_entry   (wd_entry),
+        .s_wd_data    (wd_data),
+        .s_fill_line  (fill_data),
         .hc_dec_valid (hc_dec_valid),
         .hc_dec_line  (hc_dec_line),
         .wr_credit_ret(wr_credit_ret),
+        .wr_entry_free(wr_entry_free),
         .cmp_valid    (cmp_valid),
         .cmp_client   (cmp_client),
         .cmp_slot     (cmp_slot),

@@ -41,7 +41,6 @@ module omr_ctx_drain #(
     input  wire                                 s_enq_write,
     input  wire [            `OMR_CTX_OP_W-1:0] s_enq_wr_op,
     input  wire [           `OMR_CTX_WORDS-1:0] s_enq_wmask,
-    input  wire [               `OMR_CTX_W-1:0] s_enq_wdata,
     input  wire [  $clog2(CTX_ROB_ENTRIES)-1:0] s_enq_slot,
     // Drain jobs
     input  wire                                 s_job_valid,
@@ -68,7 +67,6 @@ module omr_ctx_drain #(
     output wire                                 m_reinj_write,
     output wire [            `OMR_CTX_OP_W-1:0] m_reinj_wr_op,
     output wire [           `OMR_CTX_WORDS-1:0] m_reinj_wmask,
-    output wire [               `OMR_CTX_W-1:0] m_reinj_wdata,
     output wire [  $clog2(CTX_ROB_ENTRIES)-1:0] m_reinj_slot,
     output wire                                 m_reinj_spill,
     // Status
@@ -76,7 +74,6 @@ module omr_ctx_drain #(
 );
 
     localparam CL_W = $clog2(NUM_CLIENTS);
-    localparam LINE_W = `OMR_CTX_W;
     localparam WORDS = `OMR_CTX_WORDS;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam SLOT_W = $clog2(CTX_ROB_ENTRIES);
@@ -90,14 +87,14 @@ module omr_ctx_drain #(
     localparam [QD_W-1:0] QD_FIRST = 1;
     // Free-list head buffer (flops): the lookup pops it; it refills from the RAM free list
     localparam QD_HEAD_DEPTH = 4;
-    // Queued request: {qpn, slot, wdata, wmask, wr_op, write, tag, client}
+    // Queued request: {qpn, slot, wmask, wr_op, write, tag, client}; a write's data stays in the
+    // write-data RAM, the slot field names its entry
     localparam Q_CLIENT = 0;
     localparam Q_TAG = CL_W;
     localparam Q_WRITE = CL_W + TAGC_W;
     localparam Q_WR_OP = Q_WRITE + 1;
     localparam Q_WMASK = Q_WR_OP + `OMR_CTX_OP_W;
-    localparam Q_WDATA = Q_WMASK + WORDS;
-    localparam Q_SLOT = Q_WDATA + LINE_W;
+    localparam Q_SLOT = Q_WMASK + WORDS;
     localparam Q_QPN = Q_SLOT + SLOT_W;
     localparam QREQ_W = Q_QPN + QPN_W;
     // Re-injection FIFO: {queued request, spilled}; depth covers the dequeue latency plus two
@@ -134,14 +131,7 @@ module omr_ctx_drain #(
     wire                          mq_init_done;
 
     assign enq_data = {
-        s_enq_qpn,
-        s_enq_slot,
-        s_enq_wdata,
-        s_enq_wmask,
-        s_enq_wr_op,
-        s_enq_write,
-        s_enq_tag,
-        s_enq_client
+        s_enq_qpn, s_enq_slot, s_enq_wmask, s_enq_wr_op, s_enq_write, s_enq_tag, s_enq_client
     };
 
     omr_multi_queue #(
@@ -359,7 +349,6 @@ module omr_ctx_drain #(
     assign m_reinj_write  = ri_req[Q_WRITE];
     assign m_reinj_wr_op  = ri_req[Q_WR_OP+:`OMR_CTX_OP_W];
     assign m_reinj_wmask  = ri_req[Q_WMASK+:WORDS];
-    assign m_reinj_wdata  = ri_req[Q_WDATA+:LINE_W];
     assign m_reinj_slot   = ri_req[Q_SLOT+:SLOT_W];
 
     // Observed by the bound checker only: the FIFO always has room, no dequeue finds its queue

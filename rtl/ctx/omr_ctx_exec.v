@@ -5,7 +5,8 @@
 //            and write it back (posted, no response);
 //   victim   read the line being evicted into its write-back buffer entry;
 //   fill     write the line from DRAM (or the error state) into its way.
-// Pipeline: X1 = hit FIFO head (data RAM read issued, FIFO popped), X2 = RAM data, forwarding and
+// Pipeline: X1 = hit register (data RAM read issued; the hit FIFO is one register stage, as X1
+// takes every operation the cycle after its push), X2 = RAM data, forwarding and
 // merge, X3 = RAM write, reorder-buffer write, completion and write-back outputs, X4 = record of
 // the X3 line for forwarding. An X2 operation takes the line from X3 if X3 holds the same line
 // (its write is not in the RAM yet), else from X4 (written while this read was issued: the RAM
@@ -38,13 +39,19 @@ module omr_ctx_exec #(
     input  wire                               s_hit_write,
     input  wire [          `OMR_CTX_OP_W-1:0] s_hit_wr_op,
     input  wire [         `OMR_CTX_WORDS-1:0] s_hit_wmask,
-    input  wire [             `OMR_CTX_W-1:0] s_hit_data,
     input  wire [$clog2(CTX_ROB_ENTRIES)-1:0] s_hit_slot,
     input  wire [     $clog2(WB_ENTRIES)-1:0] s_hit_wb_idx,
+    // Write data of accepted writes, one entry each (written at acceptance, read at X1)
+    input  wire                               s_wd_valid,
+    input  wire [$clog2(CTX_ROB_ENTRIES)-1:0] s_wd_entry,
+    input  wire [             `OMR_CTX_W-1:0] s_wd_data,
+    // The line of the fill at X2: the fill unit holds it until the fill's operation leaves X2
+    input  wire [             `OMR_CTX_W-1:0] s_fill_line,
     // A request left the hit FIFO (line count, write credit)
     output wire                               hc_dec_valid,
     output wire [    $clog2(CTX_ENTRIES)-1:0] hc_dec_line,
     output wire                               wr_credit_ret,
+    output wire [$clog2(CTX_ROB_ENTRIES)-1:0] wr_entry_free,
     // Read completion: reorder-buffer write and the slot for the client's response queue
     output wire                               cmp_valid,
     output wire [    $clog2(NUM_CLIENTS)-1:0] cmp_client,
@@ -68,8 +75,8 @@ module omr_ctx_exec #(
     localparam LIDX_W = $clog2(CTX_ENTRIES);
     localparam SLOT_W = $clog2(CTX_ROB_ENTRIES);
     localparam WB_W = $clog2(WB_ENTRIES);
-    // Hit FIFO word: {wb_idx, slot, data, wmask, wr_op, write, tag, client, line, fill, victim,
-    // req}
+    // Hit FIFO word: {wb_idx, slot, wmask, wr_op, write, tag, client, line, fill, victim, req};
+    // a write's slot field is its write-data entry
     localparam H_REQ = 0;
     localparam H_VICTIM = 1;
     localparam H_FILL = 2;
@@ -79,8 +86,7 @@ module omr_ctx_exec #(
     localparam H_WRITE = H_TAG + TAGC_W;
     localparam H_WR_OP = H_WRITE + 1;
     localparam H_WMASK = H_WR_OP + `OMR_CTX_OP_W;
-    localparam H_DATA = H_WMASK + WORDS;
-    localparam H_SLOT = H_DATA + LINE_W;
+    localparam H_SLOT = H_WMASK + WORDS;
     localparam H_WB = H_SLOT + SLOT_W;
     localparam HOP_W = H_WB + WB_W;
 
@@ -97,17 +103,18 @@ module omr_ctx_exec #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Hit FIFO (X1 is its head; the head is taken every cycle)
+    // Hit register (X1): the lookup's hit output is taken the next cycle, every cycle, so one
+    // register stage holds it (a FIFO would never hold a second entry)
     // ---------------------------------------------------------------------------------------------
-    wire [              HOP_W-1:0] hit_s_data;
-    wire                           x1_valid;
-    wire [              HOP_W-1:0] x1_data;
-    wire [$clog2(HIT_DEPTH+1)-1:0] hit_level;
+    wire [HOP_W-1:0] hit_s_data;
+    reg              x1_valid_reg;
+    reg  [HOP_W-1:0] x1_data_reg;
+    wire             x1_valid = x1_valid_reg;
+    wire [HOP_W-1:0] x1_data = x1_data_reg;
 
     assign hit_s_data = {
         s_hit_wb_idx,
         s_hit_slot,
-        s_hit_data,
         s_hit_wmask,
         s_hit_wr_op,
         s_hit_write,
@@ -119,20 +126,21 @@ module omr_ctx_exec #(
         s_hit_req
     };
 
-    omr_fifo_sync #(
-        .WIDTH(HOP_W),
-        .DEPTH(HIT_DEPTH)
-    ) u_hit_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(s_hit_valid),
-        .s_ready(s_hit_ready),
-        .s_data (hit_s_data),
-        .m_valid(x1_valid),
-        .m_ready(1'b1),
-        .m_data (x1_data),
-        .level  (hit_level)
-    );
+    always @(posedge clk) begin
+        if (rst) begin
+            x1_valid_reg <= 1'b0;
+        end else begin
+            x1_valid_reg <= s_hit_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_hit_valid) begin
+            x1_data_reg <= hit_s_data;
+        end
+    end
+
+    assign s_hit_ready = 1'b1;
 
     wire              x1_req = x1_valid && x1_data[H_REQ];
     wire [LIDX_W-1:0] x1_line = x1_data[H_LINE+:LIDX_W];
@@ -140,6 +148,24 @@ module omr_ctx_exec #(
     assign hc_dec_valid  = x1_req;
     assign hc_dec_line   = x1_line;
     assign wr_credit_ret = x1_req && x1_data[H_WRITE];
+    assign wr_entry_free = x1_data[H_SLOT+:SLOT_W];
+
+    // Write-data RAM: one line per write in flight, at the entry its acceptance took; read at X1
+    // (the entry is freed in the same cycle: its next write is at least two cycles later)
+    wire [LINE_W-1:0] wd_rd_data;
+
+    omr_ram_1r1w #(
+        .WIDTH(LINE_W),
+        .DEPTH(CTX_ROB_ENTRIES)
+    ) u_wd_ram (
+        .clk    (clk),
+        .wr_en  (s_wd_valid),
+        .wr_addr(s_wd_entry),
+        .wr_data(s_wd_data),
+        .rd_en  (wr_credit_ret),
+        .rd_addr(wr_entry_free),
+        .rd_data(wd_rd_data)
+    );
 
     // ---------------------------------------------------------------------------------------------
     // X2: RAM data, forwarding, merge
@@ -178,7 +204,7 @@ module omr_ctx_exec #(
     wire                     x2_write = x2_data_reg[H_WRITE];
     wire [`OMR_CTX_OP_W-1:0] x2_wr_op = x2_data_reg[H_WR_OP+:`OMR_CTX_OP_W];
     wire [        WORDS-1:0] x2_wmask = x2_data_reg[H_WMASK+:WORDS];
-    wire [       LINE_W-1:0] x2_wdata = x2_data_reg[H_DATA+:LINE_W];
+    wire [       LINE_W-1:0] x2_wdata = x2_fill ? s_fill_line : wd_rd_data;
 
     // The youngest older copy of the line wins.
     always @* begin
@@ -299,9 +325,6 @@ module omr_ctx_exec #(
     assign wbd_valid  = x3_valid_reg && x3_victim_reg;
     assign wbd_idx    = x3_wb_reg;
     assign wbd_data   = x3_line_data_reg;
-
-    // The hit FIFO level is observed by the bound checker only.
-    wire unused_hit_level = ^hit_level;
 
 endmodule
 

@@ -3,15 +3,17 @@
 // context at cfg_ctx_base + qpn * 128 (1024 / DATA_W beats). The DMA read client returns data in
 // request order, so an order FIFO of the outstanding fills names the line each beat belongs to;
 // the DMA tag carries a fill sequence number that the checker compares. The beats are assembled
-// into the line; on the last beat the completed fill enters the fill-done FIFO, from which the
-// request arbiter takes it first. A fill whose burst reported an error (SLVERR/DECERR on any
-// beat) completes as the error line (every word zero except the state field, set to the error
-// state), flagged as an error, and is reported as a QP error (m_qerr, the QP is poisoned). A
-// refused fill (the QP is poisoned) issues no read and completes as the error line at once.
+// into the line; on the last beat the completed fill enters the fill-done register, from which
+// the request arbiter takes it first (the next cycle, once the cache runs); the line stays in
+// the register until the execute stage has read it (at most one fill per five cycles). A fill
+// whose burst reported an error (SLVERR/DECERR on any beat) completes as the error line (every
+// word zero except the state field, set to the error state), flagged as an error, and is
+// reported as a QP error (m_qerr, the QP is poisoned). A refused fill (the QP is poisoned)
+// issues no read and completes as the error line at once.
 // Both FIFOs hold one entry per set (a set has at most one fill in flight), so they never fill.
 // Latency: miss FIFO push to m_rd_req_valid two cycles; last data beat to m_fill_valid one cycle.
-// Handshakes: valid/ready; s_rd_data_ready is low while the fill-done FIFO or the QP error report
-// FIFO is full, or a refused fill completes (all registered).
+// Handshakes: valid/ready; s_rd_data_ready is low while the fill-done register is occupied or
+// held, or the QP error report FIFO is full, or a refused fill completes.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -50,6 +52,7 @@ module omr_ctx_fill #(
     input  wire                        m_fill_ready,
     output wire [           QPN_W-1:0] m_fill_qpn,
     output wire [$clog2(CTX_WAYS)-1:0] m_fill_way,
+    // The line, held until the fill's operation has left the execute stage's X2
     output wire [      `OMR_CTX_W-1:0] m_fill_data,
     output wire                        m_fill_err,
     // QP error reports: fills that returned an error
@@ -77,6 +80,9 @@ module omr_ctx_fill #(
     localparam integer LAST_BEAT_I = BEATS - 1;
     localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
     localparam QERR_DEPTH = 2;
+    // Cycles after the arbiter's take in which the line must stay (it is read at X2)
+    localparam HOLD_W = 2;
+    localparam [HOLD_W-1:0] FILL_HOLD = 3;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -227,25 +233,45 @@ module omr_ctx_fill #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Fill-done FIFO
+    // Fill-done register
     // ---------------------------------------------------------------------------------------------
-    wire [DONE_W-1:0] done_m_data;
-    wire [       1:0] done_level;
+    // One register: the request arbiter takes a completed fill the next cycle once the cache runs
+    // (fills come first). The line is not copied along the pipeline: the execute stage reads it
+    // here at X2, FILL_HOLD cycles after the take (arbiter register, lookup stages 1 and 2, X1;
+    // no stage stalls), so the register takes no new fill until then.
+    reg               done_valid_reg;
+    reg  [DONE_W-1:0] done_m_data;
+    reg  [HOLD_W-1:0] hold_reg;
+    wire              done_push = beat_done || refuse_done;
 
-    omr_fifo_sync #(
-        .WIDTH(DONE_W),
-        .DEPTH(2)
-    ) u_done_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(beat_done || refuse_done),
-        .s_ready(done_s_ready),
-        .s_data (refuse_done ? {1'b1, line, miss_data} : {fill_err, line, ord_data[CMD_W-1:0]}),
-        .m_valid(m_fill_valid),
-        .m_ready(m_fill_ready),
-        .m_data (done_m_data),
-        .level  (done_level)
-    );
+    assign done_s_ready = !done_valid_reg && (hold_reg == {HOLD_W{1'b0}});
+
+    always @(posedge clk) begin
+        if (rst) begin
+            done_valid_reg <= 1'b0;
+            hold_reg       <= {HOLD_W{1'b0}};
+        end else begin
+            if (done_push && done_s_ready) begin
+                done_valid_reg <= 1'b1;
+            end else if (m_fill_ready) begin
+                done_valid_reg <= 1'b0;
+            end
+            if (done_valid_reg && m_fill_ready) begin
+                hold_reg <= FILL_HOLD;
+            end else if (hold_reg != {HOLD_W{1'b0}}) begin
+                hold_reg <= hold_reg - 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (done_push && done_s_ready) begin
+            done_m_data <= refuse_done ? {1'b1, line, miss_data} :
+                {fill_err, line, ord_data[CMD_W-1:0]};
+        end
+    end
+
+    assign m_fill_valid   = done_valid_reg;
 
     assign m_fill_qpn     = done_m_data[QPN_W-1:0];
     assign m_fill_way     = done_m_data[QPN_W+:WAY_W];
@@ -277,7 +303,7 @@ module omr_ctx_fill #(
 
     // Observed by the bound checker only: the last flag and the tag match the order FIFO.
     wire unused_fill = s_rd_data_last ^ (^s_rd_data_tag) ^ ord_valid ^
-        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ (^ord_level) ^ (^done_level) ^
+        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ (^ord_level) ^
         (^qerr_level) ^ done_m_data[CMD_W-1];
 
 endmodule

@@ -46,7 +46,6 @@ module omr_ctx_lookup #(
     input  wire                                    s_op_write,
     input  wire [               `OMR_CTX_OP_W-1:0] s_op_wr_op,
     input  wire [              `OMR_CTX_WORDS-1:0] s_op_wmask,
-    input  wire [                  `OMR_CTX_W-1:0] s_op_data,
     input  wire [     $clog2(CTX_ROB_ENTRIES)-1:0] s_op_slot,
     input  wire [            $clog2(CTX_WAYS)-1:0] s_op_way,
     input  wire [         $clog2(BMT_ENTRIES)-1:0] s_op_bmt,
@@ -114,7 +113,6 @@ module omr_ctx_lookup #(
     output wire                                    m_hit_write,
     output wire [               `OMR_CTX_OP_W-1:0] m_hit_wr_op,
     output wire [              `OMR_CTX_WORDS-1:0] m_hit_wmask,
-    output wire [                  `OMR_CTX_W-1:0] m_hit_data,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_hit_slot,
     output wire [          $clog2(WB_ENTRIES)-1:0] m_hit_wb_idx,
     // Logical queue enqueue (registered)
@@ -127,7 +125,6 @@ module omr_ctx_lookup #(
     output wire                                    m_enq_write,
     output wire [               `OMR_CTX_OP_W-1:0] m_enq_wr_op,
     output wire [              `OMR_CTX_WORDS-1:0] m_enq_wmask,
-    output wire [                  `OMR_CTX_W-1:0] m_enq_wdata,
     output wire [     $clog2(CTX_ROB_ENTRIES)-1:0] m_enq_slot,
     // Drain job: pop this many requests of this queue (registered)
     output wire                                    m_job_valid,
@@ -150,7 +147,6 @@ module omr_ctx_lookup #(
 );
 
     localparam CL_W = $clog2(NUM_CLIENTS);
-    localparam LINE_W = `OMR_CTX_W;
     localparam WORDS = `OMR_CTX_WORDS;
     localparam TAGC_W = `OMR_CTX_TAG_W;
     localparam WAYS = CTX_WAYS;
@@ -249,7 +245,6 @@ module omr_ctx_lookup #(
     reg                     l2_write_reg;
     reg [`OMR_CTX_OP_W-1:0] l2_wr_op_reg;
     reg [        WORDS-1:0] l2_wmask_reg;
-    reg [       LINE_W-1:0] l2_data_reg;
     reg [       SLOT_W-1:0] l2_slot_reg;
     reg [        WAY_W-1:0] l2_way_reg;
     reg [        BMT_W-1:0] l2_bmt_reg;
@@ -281,7 +276,6 @@ module omr_ctx_lookup #(
             l2_write_reg      <= s_op_write;
             l2_wr_op_reg      <= s_op_wr_op;
             l2_wmask_reg      <= s_op_wmask;
-            l2_data_reg       <= s_op_data;
             l2_slot_reg       <= s_op_slot;
             l2_way_reg        <= s_op_way;
             l2_bmt_reg        <= s_op_bmt;
@@ -594,7 +588,6 @@ module omr_ctx_lookup #(
     assign m_hit_write  = l2_write_reg;
     assign m_hit_wr_op  = l2_wr_op_reg;
     assign m_hit_wmask  = drop_write ? {WORDS{1'b0}} : l2_wmask_reg;
-    assign m_hit_data   = l2_data_reg;
     assign m_hit_slot   = l2_slot_reg;
     assign m_hit_wb_idx = wb_free_idx;
 
@@ -616,7 +609,6 @@ module omr_ctx_lookup #(
     reg                      enq_write_reg;
     reg  [`OMR_CTX_OP_W-1:0] enq_wr_op_reg;
     reg  [        WORDS-1:0] enq_wmask_reg;
-    reg  [       LINE_W-1:0] enq_wdata_reg;
     reg  [       SLOT_W-1:0] enq_slot_reg;
     reg                      job_valid_reg;
     reg  [         QD_W-1:0] job_qid_reg;
@@ -664,7 +656,6 @@ module omr_ctx_lookup #(
             enq_write_reg  <= l2_write_reg;
             enq_wr_op_reg  <= l2_wr_op_reg;
             enq_wmask_reg  <= l2_wmask_reg;
-            enq_wdata_reg  <= l2_data_reg;
             enq_slot_reg   <= l2_slot_reg;
         end
         // A request queued behind a line already filled is drained by its own job; the fill's
@@ -691,7 +682,6 @@ module omr_ctx_lookup #(
     assign m_enq_write        = enq_write_reg;
     assign m_enq_wr_op        = enq_wr_op_reg;
     assign m_enq_wmask        = enq_wmask_reg;
-    assign m_enq_wdata        = enq_wdata_reg;
     assign m_enq_slot         = enq_slot_reg;
 
     assign m_job_valid        = job_valid_reg;

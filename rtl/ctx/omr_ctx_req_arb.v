@@ -2,9 +2,12 @@
 // lookup pipeline: a completed fill first, then a request coming back from a per-QP queue, then
 // round-robin over the client ports and the blocked-miss retry. Holds the reorder-buffer
 // credits (one per accepted client request, returned when a write executes or a read response
-// leaves) and the free list of reorder-buffer slots (one per read, filled with every slot by an
-// init walk after reset).
-// A client request is accepted when a credit is free and, for a read, a slot is free: nothing
+// leaves), the free list of reorder-buffer slots (one per read) and the free list of write-data
+// entries (one per write), both filled with every index by one init walk after reset. A write's
+// data is written once, at acceptance, into the execute stage's write-data RAM at its entry; the
+// operation carries the entry index (in the slot field) instead of the data.
+// A client request is accepted when a credit is free and a slot (read) or a write-data entry
+// (write) is free: nothing
 // else (a full blocked-miss table or descriptor pool holds only the misses that need them, in
 // the spill queue), so hits keep flowing. A request coming back from a logical queue is either
 // a queued request of a line or a spilled request (decided again like a client request).
@@ -42,7 +45,6 @@ module omr_ctx_req_arb #(
     output wire                                  s_fill_ready,
     input  wire [                     QPN_W-1:0] s_fill_qpn,
     input  wire [          $clog2(CTX_WAYS)-1:0] s_fill_way,
-    input  wire [                `OMR_CTX_W-1:0] s_fill_data,
     input  wire                                  s_fill_err,
     // Requests coming back from the per-QP queues
     input  wire                                  s_reinj_valid,
@@ -53,7 +55,6 @@ module omr_ctx_req_arb #(
     input  wire                                  s_reinj_write,
     input  wire [             `OMR_CTX_OP_W-1:0] s_reinj_wr_op,
     input  wire [            `OMR_CTX_WORDS-1:0] s_reinj_wmask,
-    input  wire [                `OMR_CTX_W-1:0] s_reinj_wdata,
     input  wire [   $clog2(CTX_ROB_ENTRIES)-1:0] s_reinj_slot,
     input  wire                                  s_reinj_spill,
     // Blocked-miss retry
@@ -61,10 +62,16 @@ module omr_ctx_req_arb #(
     output wire                                  s_retry_ready,
     input  wire [       $clog2(BMT_ENTRIES)-1:0] s_retry_idx,
     input  wire [                     QPN_W-1:0] s_retry_qpn,
-    // Credit returns: a write executed; a read response left (its slot is free)
+    // Credit returns: a write executed (its write-data entry is free); a read response left (its
+    // slot is free)
     input  wire                                  wr_credit_ret,
+    input  wire [   $clog2(CTX_ROB_ENTRIES)-1:0] wr_entry_free,
     input  wire                                  slot_free_valid,
     input  wire [   $clog2(CTX_ROB_ENTRIES)-1:0] slot_free,
+    // Write data of an accepted write to the write-data RAM (at its entry)
+    output wire                                  m_wd_valid,
+    output wire [   $clog2(CTX_ROB_ENTRIES)-1:0] m_wd_entry,
+    output wire [                `OMR_CTX_W-1:0] m_wd_data,
     // Operation to lookup stage 1 (one-hot kind)
     output wire                                  m_op_valid,
     output wire                                  m_op_client_req,
@@ -78,7 +85,6 @@ module omr_ctx_req_arb #(
     output wire                                  m_op_write,
     output wire [             `OMR_CTX_OP_W-1:0] m_op_wr_op,
     output wire [            `OMR_CTX_WORDS-1:0] m_op_wmask,
-    output wire [                `OMR_CTX_W-1:0] m_op_data,
     output wire [   $clog2(CTX_ROB_ENTRIES)-1:0] m_op_slot,
     output wire [          $clog2(CTX_WAYS)-1:0] m_op_way,
     output wire [       $clog2(BMT_ENTRIES)-1:0] m_op_bmt,
@@ -132,10 +138,20 @@ module omr_ctx_req_arb #(
     wire              fl_m_ready;
     wire [SLOT_W-1:0] fl_m_data;
     wire [CRED_W-1:0] fl_level;
+    wire              wl_s_valid;
+    wire              wl_s_ready;
+    wire [SLOT_W-1:0] wl_s_data;
+    wire              wl_m_valid;
+    wire              wl_m_ready;
+    wire [SLOT_W-1:0] wl_m_data;
+    wire [CRED_W-1:0] wl_level;
 
     assign fl_s_valid = free_init_done_reg ? slot_free_valid : 1'b1;
     assign fl_s_data  = free_init_done_reg ? slot_free : init_slot_reg;
+    assign wl_s_valid = free_init_done_reg ? wr_credit_ret : 1'b1;
+    assign wl_s_data  = free_init_done_reg ? wr_entry_free : init_slot_reg;
 
+    // Both lists are empty during the walk, so each takes one index per cycle
     always @(posedge clk) begin
         if (rst) begin
             free_init_done_reg <= 1'b0;
@@ -163,6 +179,21 @@ module omr_ctx_req_arb #(
         .m_ready(fl_m_ready),
         .m_data (fl_m_data),
         .level  (fl_level)
+    );
+
+    omr_fifo_sync #(
+        .WIDTH(SLOT_W),
+        .DEPTH(CTX_ROB_ENTRIES)
+    ) u_wd_free_list (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(wl_s_valid),
+        .s_ready(wl_s_ready),
+        .s_data (wl_s_data),
+        .m_valid(wl_m_valid),
+        .m_ready(wl_m_ready),
+        .m_data (wl_m_data),
+        .level  (wl_level)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -211,10 +242,11 @@ module omr_ctx_req_arb #(
     wire    [CL_W-1:0] client_idx;
     integer            c;
 
-    // A read also needs a free slot; a write only a credit.
+    // A read also needs a free slot, a write a free write-data entry.
     always @* begin
         for (c = 0; c < NC; c = c + 1) begin
-            rr_req[c] = s_ctx_req_valid[c] && client_ok && (s_ctx_req_write[c] || fl_m_valid);
+            rr_req[c] = s_ctx_req_valid[c] && client_ok &&
+                (s_ctx_req_write[c] ? wl_m_valid : fl_m_valid);
         end
         rr_req[RETRY_REQ] = s_retry_valid && run && !internal_valid;
     end
@@ -239,6 +271,12 @@ module omr_ctx_req_arb #(
     assign retry_accept    = rr_grant[RETRY_REQ];
     assign client_idx      = rr_grant_idx[CL_W-1:0];
     assign fl_m_ready      = client_accept && !s_ctx_req_write[client_idx];
+    assign wl_m_ready      = client_accept && s_ctx_req_write[client_idx];
+
+    // The write data goes straight into the write-data RAM; only its entry travels on
+    assign m_wd_valid      = wl_m_ready;
+    assign m_wd_entry      = wl_m_data;
+    assign m_wd_data       = s_ctx_req_wdata[client_idx*LINE_W+:LINE_W];
 
     wire fill_take = s_fill_valid && s_fill_ready;
     wire reinj_take = s_reinj_valid && s_reinj_ready;
@@ -259,7 +297,6 @@ module omr_ctx_req_arb #(
     reg              l1_write_reg;
     reg [  OP_W-1:0] l1_wr_op_reg;
     reg [ WORDS-1:0] l1_wmask_reg;
-    reg [LINE_W-1:0] l1_data_reg;
     reg [SLOT_W-1:0] l1_slot_reg;
     reg [ WAY_W-1:0] l1_way_reg;
     reg [ BMT_W-1:0] l1_bmt_reg;
@@ -286,10 +323,9 @@ module omr_ctx_req_arb #(
     // Payload: the fill wins, then the returning request, then the granted client or retry.
     always @(posedge clk) begin
         if (fill_take) begin
-            l1_qpn_reg  <= s_fill_qpn;
-            l1_data_reg <= s_fill_data;
-            l1_way_reg  <= s_fill_way;
-            l1_err_reg  <= s_fill_err;
+            l1_qpn_reg <= s_fill_qpn;
+            l1_way_reg <= s_fill_way;
+            l1_err_reg <= s_fill_err;
         end else if (reinj_take) begin
             l1_qpn_reg        <= s_reinj_qpn;
             l1_client_idx_reg <= s_reinj_client;
@@ -297,7 +333,6 @@ module omr_ctx_req_arb #(
             l1_write_reg      <= s_reinj_write;
             l1_wr_op_reg      <= s_reinj_wr_op;
             l1_wmask_reg      <= s_reinj_wmask;
-            l1_data_reg       <= s_reinj_wdata;
             l1_slot_reg       <= s_reinj_slot;
         end else if (retry_accept) begin
             l1_qpn_reg <= s_retry_qpn;
@@ -309,8 +344,7 @@ module omr_ctx_req_arb #(
             l1_write_reg      <= s_ctx_req_write[client_idx];
             l1_wr_op_reg      <= s_ctx_req_op[client_idx*OP_W+:OP_W];
             l1_wmask_reg      <= s_ctx_req_wmask[client_idx*WORDS+:WORDS];
-            l1_data_reg       <= s_ctx_req_wdata[client_idx*LINE_W+:LINE_W];
-            l1_slot_reg       <= fl_m_data;
+            l1_slot_reg       <= s_ctx_req_write[client_idx] ? wl_m_data : fl_m_data;
         end
     end
 
@@ -326,14 +360,13 @@ module omr_ctx_req_arb #(
     assign m_op_write      = l1_write_reg;
     assign m_op_wr_op      = l1_wr_op_reg;
     assign m_op_wmask      = l1_wmask_reg;
-    assign m_op_data       = l1_data_reg;
     assign m_op_slot       = l1_slot_reg;
     assign m_op_way        = l1_way_reg;
     assign m_op_bmt        = l1_bmt_reg;
     assign m_op_err        = l1_err_reg;
 
-    // The free-list level is observed by the bound checker only.
-    wire unused_fl_level = ^fl_level;
+    // The free-list levels are observed by the bound checker only.
+    wire unused_fl_level = (^fl_level) ^ (^wl_level) ^ wl_s_ready;
 
 endmodule
 
