@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 6 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 6 read + 4 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,7 +64,7 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 6 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 6 read + 4 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
@@ -381,8 +381,12 @@ fetch: up to 320 bytes per WQE), TX frame builder (5, read-response gather)
     (the AXI response of the burst that carried this beat was SLVERR or DECERR; every beat is
     still delivered). The data is packed (byte 0 of the request at byte 0 of the first beat) and
     returns in the client's request order.
+    Clients 0, 1, 3 and 4 request only from 64-byte aligned addresses (the queues' segments
+    and the contexts are aligned): the engine reads them from the beat boundary without
+    realignment (``OMR_DMA_RD_ALIGNED``).
 
-DMA write client ``j`` (``wr``): context cache (write-back), responder (scatter), completion unit
+DMA write client ``j`` (``wr``): context cache (write-back, 0), responder (scatter, 1), completion
+unit (2), RDMA Read response placement (3, ``OMR_DMA_WR_RDPLACE``; idle until its unit is wired)
     Request ``wr_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``. A client
     may present the data of a request before the request is accepted.
     Data ``wr_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``; packed as for reads; the

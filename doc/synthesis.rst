@@ -141,6 +141,46 @@ layout timing is the sign-off.
 Results
 -------
 
+DMA engine and context cache, boot-25g (``make synth SYN_UNITS="dma ctx"``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_units.sh 1 build/syn dma`` and ``syn/synth_units.sh 1 build/syn ctx`` (the boot-25g
+half of ``make synth SYN_UNITS="dma ctx"``), ``SYN_NUM_CORES=2``, on this tree: the DMA engine
+with six read and four write clients and the parameters ``omr_top`` passes at boot-25g
+(``syn/units.txt``: 4 KB reorder buffer, its shares, ``RD_ALIGNED``); the context cache with
+write data and fill lines passed by handle (DMA engine and Context cache documents, "Area" and
+"Execute stage"). Cells are the flow's standard cells and macros after synthesis; slack is the
+worst setup slack on core_clk (400 MHz) at the slow corner before placement; no failing
+endpoint in either.
+
+===== ======= ========== ====== ================= =========== ===============================
+Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps Before (cells)
+===== ======= ========== ====== ================= =========== ===============================
+dma   37,362  5,875      7      6,908.6           +856.6      60,108 (six read, three write)
+ctx   76,503  13,932     92     18,288.0          +118.7      115,080 (whole lines in flops)
+===== ======= ========== ====== ================= =========== ===============================
+
+The DMA engine is within the 40,000 cells per layout run; the context cache is not (missed,
+in the README's known issues). Of the context cache's 10,225 fewer flip-flops, the write data
+and the fill line no longer travel with the operation: the arbiter register, the lookup's stage
+2 and stage 3 registers, the four re-injection FIFO entries, the hit register and X2 carried
+1,024 bits each, and the logical-queue cells 1,024 bits each (now a 16 x 1,024 write-data RAM,
+in macros). What still holds whole lines in flops at boot-25g: the five response registers
+(5 x 1,032), X3 and X4 of the execute stage with the forwarding select and the merge
+(2 x 1,024), the fill assembly and fill-done register (896 + 1,033), and the 5:1 select of the
+clients' 1,024-bit write data at acceptance. Going under 40,000 needs the word-granular client
+ports (a request names its words, a response returns only those, over a path no wider than
+the data path), which change every client unit and are not built.
+
+The DMA engine's and the context cache's rows in the table below are superseded by these
+figures. Run on the same tree: ``make lint``; the unit tests ``unit/dma_engine`` (6 of 6) and
+``unit/ctx_cache`` (25 of 26; ``ctx_err_boot`` in the known failures); top-level boot-25g runs
+``top/write_basic_boot``, ``top/write_backpressure_boot``, ``top/axi_err_gather_boot``,
+``top/read_resp_boot`` and ``top/read_dup_boot`` pass; ``top/send_random_boot`` fails with the
+responder's known sequence-error NAK on a loss-free link (one request frame dropped for lack of
+buffer, counter ``rx_drop_12``, as in ``top/send_basic_boot``). Enclosure-100g was not
+synthesized again for these two units.
+
 Units alone, boot-25g (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -209,9 +209,11 @@ Synthesis, each unit alone (`make synth`, boot-25g, OpenROAD flow on ASAP7, slow
 placement; table and what each figure was run on in `doc/synthesis.rst`): all eleven units meet
 400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +70.7 ps, the context
 cache), but four are past the 40,000 cells per unit that the layout flow takes (measured before
-their rework): segmenter 135,874, context cache 115,080, TX frame builder 112,367, responder
-67,600. This round's register file (34,881 cells, was 69,221), RX parser (37,859, was 58,362)
-and DMA engine (38,524, was 43,332) are within it (`make synth SYN_UNITS="regs rxp dma"`); at
+their rework): segmenter 135,874, context cache 115,080 (76,503 after its write data and fill
+lines went to handles, `make synth SYN_UNITS=ctx`), TX frame builder 112,367, responder
+67,600. The register file (34,881 cells, was 69,221), RX parser (37,859, was 58,362)
+and DMA engine (37,362 with six read and four write clients at `omr_top`'s parameters, from
+60,108; `make synth SYN_UNITS=dma`) are within it; at
 enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
 ps); the other units' enclosure-100g figures were not run. The whole boot-25g netlist
 (`make synth-boot`, before this round) was 711,330 cells.
@@ -274,11 +276,6 @@ Known weaknesses (found by review or tests, not fixed):
   `rtl/common/omr_ram_1r1w.v` with a clock per port; one FIFO cell with a storage choice and one
   RAM wrapper with an optional second clock should serve both (not done: the shared cells'
   tests and both top-level builds would have to run again).
-- DMA engine: each read client costs about 7,200 cells at boot-25g; with the six read clients
-  of this round (ACK handling re-reads, receive-WQE fetches and read-response gathers added)
-  the unit is estimated at about 60,000 cells, past the 40,000 per unit (the 38,524 figure
-  above is for three clients; not re-run). Sharing one client among the small readers is the
-  likely way down.
 - Context cache: set-bits, clear-bits and field writes are applied atomically at the data
   stage, but there is no read-for-update lock: two clients that each read a word and write it
   back whole (operation 0) can still lose an update. The unit testbench drives operation 0
@@ -393,14 +390,16 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g four units are each past the 40,000 cells that one layout run takes
-  (segmenter 135,874, context cache 115,080, TX frame builder 112,367, responder 67,600;
-  `make synth`, first measurement): the segmenter's per-slot arrays and the TX frame builder's
-  records sit in flops. The register file (34,881), RX parser (37,859) and DMA engine (38,524)
-  are within it, the last two by under 2,200 cells.
-- DMA engine: every read client has its own output FIFO (4 x 138 bits at boot-25g),
-  realignment register, order FIFO, burst splitter and request slices, so the unit grows by about
-  7,200 cells per read client: with the six read clients of this round (`NUM_RD=6`) it is 60,108
-  cells at boot-25g, past the 40,000 (a shared output RAM and a shared order RAM are not built).
+  (segmenter 135,874, context cache 76,503, TX frame builder 112,367, responder 67,600;
+  `make synth`): the segmenter's per-slot arrays and the TX frame builder's records sit in
+  flops; the context cache keeps whole 1,024-bit lines in its five response registers, its
+  execute stage and its fill assembly, as its client ports carry whole lines (word-granular
+  client ports, which change every client unit, are not built). The register file (34,881),
+  RX parser (37,859) and DMA engine (37,362) are within it.
+- DMA engine: AR and AW each take one burst per two cycles (one-entry channel registers), so a
+  stream of one-beat bursts cannot use every R or W cycle; the four read clients whose addresses
+  are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
+  boundary whatever their low address bits (a bound assertion checks them).
 - Counters: a `CNT_SEL` write is held until the sweep visits its counter, a `CNT_CTRL` snapshot
   while the previous snapshot is being folded, and a shadow read of a row not yet folded (each
   at most one sweep round, about 100 cycles); counting depends on a sweep round staying under
@@ -450,6 +449,11 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
   requester resends, but the test allows sequence NAKs only where the link lost or reordered a
   frame. The last two passed before the receive-WQE path was merged.
+- `unit/ctx_cache/ctx_err_boot` (`RSP_DATA: cycle 27944: response to client 0 read QP 25`): the
+  test's eviction setup is not reached in this seed (the dirty QP stays cached after the
+  write-back the test waits for); the same miss occurs in other seeds before (2 of 29 tried)
+  and after (4 of 35) the context cache passed write data and fill lines by handle, which moved
+  this run's timing; not analysed.
 - `top/send_rnr_boot`, `top/retx_exhaust_boot` (`WATCHDOG`): the progress watchdog ends them
   with messages outstanding (after the RNR NAKs; before the unplugged QP's retries are
   exhausted): not analysed.
