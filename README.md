@@ -443,12 +443,14 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   send-queue ring whose reads keep failing (descriptor case) or needs a context line that
   cannot be read (context case), so the victim's WQEs get no CQE. The gather, scatter and CQE
   write cases pass.
-- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`
-  (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
+- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`,
+  `top/send_random_boot` (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
   frame as `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`;
   the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
   requester resends, but the test allows sequence NAKs only where the link lost or reordered a
-  frame. The last two passed before the receive-WQE path was merged.
+  frame. The second and third passed before the receive-WQE path was merged, the last before
+  the DMA engine's rework (one-entry AR and AW registers, shared order RAM and realigner)
+  moved its timing (one frame dropped for lack of RX buffer, `rx_drop_12`).
 - `unit/ctx_cache/ctx_err_boot` (`RSP_DATA: cycle 27944: response to client 0 read QP 25`): the
   test's eviction setup is not reached in this seed (the dirty QP stays cached after the
   write-back the test waits for); the same miss occurs in other seeds before (2 of 29 tried)
