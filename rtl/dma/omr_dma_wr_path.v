@@ -1,5 +1,5 @@
-// omr_dma_wr_path: writes of the DMA engine. Per client: a register slice on wr_req and a ring of
-// request records (tag, bursts still without a write response, error). A weighted deficit
+// omr_dma_wr_path: writes of the DMA engine. Per client: a one-entry register on wr_req (ready is
+// its empty flag: one request per two cycles per client) and a ring of request records (tag, bursts still without a write response, error). A weighted deficit
 // round-robin arbiter (cost = packed beats) grants one request at a time to the data path
 // (omr_dma_wr_realign) and to the AW side: an AW request FIFO, a 1 KB burst splitter and AWID
 // allocation, with a burst table (client, record) per AWID. Write data of a burst goes out only
@@ -19,7 +19,7 @@ module omr_dma_wr_path #(
     parameter integer                AXI_WID_W   = 5,
     parameter integer                SCATTER_IDX = `OMR_DMA_WR_SCATTER,
     // Per client c at [4c +: 4]: arbitration weight (quantum = weight x one 1 KB burst)
-    parameter         [NUM_WR*4-1:0] WR_WEIGHTS  = 12'h121
+    parameter         [NUM_WR*4-1:0] WR_WEIGHTS  = {{(NUM_WR - 2) {4'h1}}, 8'h21}
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -80,7 +80,7 @@ module omr_dma_wr_path #(
     localparam integer NIN_W = LEN_W - LBB + 1;
     // Request slice: address, length, tag, then the precomputed geometry: packed beats (the DRR
     // cost), packed beats - 1, flush step, last lane, bursts
-    localparam integer GEO_W = NIN_W + NIN_W + 1 + LBB + 3;
+    localparam integer GEO_W = NIN_W + 1 + LBB + 3;
     localparam integer BB_M1_I = BB - 1;
     localparam [LEN_W:0] BB_M1 = BB_M1_I[LEN_W:0];
     localparam integer REQ_W = ADDR_W + LEN_W + TAG_W + GEO_W;
@@ -163,27 +163,40 @@ module omr_dma_wr_path #(
             wire [  NB_W-1:0] in_nbursts = blk_span[LEN_W-1-:NB_W] + 1'b1;
             wire [      10:0] blk_span_unused = {blk_span[LEN_W], blk_span[9:0]};
 
-            omr_skid_buffer #(
-                .WIDTH(REQ_W)
-            ) u_req_slice (
-                .clk(clk),
-                .rst(rst),
-                .s_valid(s_wr_req_valid[c]),
-                .s_ready(s_wr_req_ready[c]),
-                .s_data({
-                    in_addr,
-                    in_len,
-                    s_wr_req_tag[c*TAG_W+:TAG_W],
-                    in_nin,
-                    in_nin_m1,
-                    in_flush,
-                    span_m1[LBB-1:0],
-                    in_nbursts
-                }),
-                .m_valid(q_valid[c]),
-                .m_ready(take && grant[c]),
-                .m_data(q_data[c*REQ_W+:REQ_W])
-            );
+            // One-entry request register: s_ready is the register's empty flag, so one client
+            // enters a request at most every two cycles (one request per cycle across clients)
+            reg               q_valid_reg;
+            reg  [ REQ_W-1:0] q_data_reg;
+
+            wire              q_load = s_wr_req_valid[c] && !q_valid_reg;
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    q_valid_reg <= 1'b0;
+                end else if (q_load) begin
+                    q_valid_reg <= 1'b1;
+                end else if (take && grant[c]) begin
+                    q_valid_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (q_load) begin
+                    q_data_reg <= {
+                        in_addr,
+                        in_len,
+                        s_wr_req_tag[c*TAG_W+:TAG_W],
+                        in_nin,
+                        in_flush,
+                        span_m1[LBB-1:0],
+                        in_nbursts
+                    };
+                end
+            end
+
+            assign s_wr_req_ready[c]      = !q_valid_reg;
+            assign q_valid[c]             = q_valid_reg;
+            assign q_data[c*REQ_W+:REQ_W] = q_data_reg;
 
             wire [          TAG_W-1:0] q_tag = q_data[c*REQ_W+GEO_W+:TAG_W];
             wire [          NIN_W-1:0] q_nin = q_data[c*REQ_W+GEO_W-1-:NIN_W];
@@ -252,20 +265,29 @@ module omr_dma_wr_path #(
                 end
             end
 
-            wire [TAG_W:0] rsp_data;
+            // One-entry response register, its ready its empty flag: one response per two
+            // cycles per client
+            reg           rsp_valid_reg;
+            reg [TAG_W:0] rsp_data;
 
-            omr_skid_buffer #(
-                .WIDTH(TAG_W + 1)
-            ) u_rsp_slice (
-                .clk    (clk),
-                .rst    (rst),
-                .s_valid(head_done),
-                .s_ready(rsp_ready),
-                .s_data ({tag_flat[head_reg*TAG_W+:TAG_W], err_flat[head_reg]}),
-                .m_valid(m_wr_rsp_valid[c]),
-                .m_ready(m_wr_rsp_ready[c]),
-                .m_data (rsp_data)
-            );
+            always @(posedge clk) begin
+                if (rst) begin
+                    rsp_valid_reg <= 1'b0;
+                end else if (head_done && rsp_ready) begin
+                    rsp_valid_reg <= 1'b1;
+                end else if (m_wr_rsp_ready[c]) begin
+                    rsp_valid_reg <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (head_done && rsp_ready) begin
+                    rsp_data <= {tag_flat[head_reg*TAG_W+:TAG_W], err_flat[head_reg]};
+                end
+            end
+
+            assign rsp_ready                    = !rsp_valid_reg;
+            assign m_wr_rsp_valid[c]            = rsp_valid_reg;
 
             assign m_wr_rsp_tag[c*TAG_W+:TAG_W] = rsp_data[TAG_W:1];
             assign m_wr_rsp_err[c]              = rsp_data[0];
@@ -291,26 +313,27 @@ module omr_dma_wr_path #(
         .grant_idx  (grant_idx)
     );
 
-    wire [REQ_W-1:0] sel_req = q_data[grant_idx*REQ_W+:REQ_W];
-    wire [ADDR_W-1:0] sel_addr = sel_req[REQ_W-1-:ADDR_W];
-    wire [LEN_W-1:0] sel_len = sel_req[TAG_W+GEO_W+:LEN_W];
-    wire [NIN_W-1:0] sel_nin_m1 = sel_req[GEO_W-NIN_W-1-:NIN_W];
-    wire sel_flush = sel_req[LBB+NB_W];
-    wire [LBB-1:0] sel_last_lane = sel_req[NB_W+:LBB];
-    wire [REC_W-1:0] sel_rec = rec_tail[grant_idx*REC_W+:REC_W];
+    wire [     REQ_W-1:0] sel_req = q_data[grant_idx*REQ_W+:REQ_W];
+    wire [    ADDR_W-1:0] sel_addr = sel_req[REQ_W-1-:ADDR_W];
+    wire [     LEN_W-1:0] sel_len = sel_req[TAG_W+GEO_W+:LEN_W];
+    wire [     NIN_W-1:0] sel_nin = sel_req[GEO_W-1-:NIN_W];
+    // n_in - 1 from n_in (n_in >= 1): one small decrement after the select instead of a copy
+    // in every client's request register
+    wire [     NIN_W-1:0] sel_nin_m1 = sel_nin - 1'b1;
+    wire                  sel_flush = sel_req[LBB+NB_W];
+    wire [       LBB-1:0] sel_last_lane = sel_req[NB_W+:LBB];
+    wire [     REC_W-1:0] sel_rec = rec_tail[grant_idx*REC_W+:REC_W];
     // The tag and the burst count stay in the record; the cost only serves the arbiter
-    wire [TAG_W+NIN_W+NB_W-1:0] sel_unused = {
-        sel_req[GEO_W+:TAG_W], sel_req[GEO_W-1-:NIN_W], sel_req[NB_W-1:0]
-    };
+    wire [TAG_W+NB_W-1:0] sel_unused = {sel_req[GEO_W+:TAG_W], sel_req[NB_W-1:0]};
 
     // ---------------------------------------------------------------------------------------------
     // Data path
     // ---------------------------------------------------------------------------------------------
-    wire w_valid;
-    wire w_ready;
-    reg [AWCNT_W-1:0] aw_ahead_reg;
-    reg w_early_reg;
-    wire w_allowed;
+    wire                  w_valid;
+    wire                  w_ready;
+    reg  [   AWCNT_W-1:0] aw_ahead_reg;
+    reg                   w_early_reg;
+    wire                  w_allowed;
 
     omr_dma_wr_realign #(
         .DATA_W(DATA_W),
@@ -462,21 +485,31 @@ module omr_dma_wr_path #(
         end
     endgenerate
 
-    wire [AW_W-1:0] aw_data;
+    reg  [AW_W-1:0] aw_data;
     wire [     7:0] aw_len = {{(8 - BEATS_W) {1'b0}}, bs_beats - 1'b1};
 
-    omr_skid_buffer #(
-        .WIDTH(AW_W)
-    ) u_aw_slice (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(aw_issue),
-        .s_ready(aw_ready),
-        .s_data ({id_next, bs_addr[ADDR_W-1:LBB], aw_len}),
-        .m_valid(m_axi_awvalid),
-        .m_ready(m_axi_awready),
-        .m_data (aw_data)
-    );
+    // One-entry AW register, its ready its empty flag (no path from m_axi_awready): one burst
+    // at most every two cycles
+    reg             aw_valid_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            aw_valid_reg <= 1'b0;
+        end else if (aw_issue) begin
+            aw_valid_reg <= 1'b1;
+        end else if (m_axi_awready) begin
+            aw_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (aw_issue) begin
+            aw_data <= {id_next, bs_addr[ADDR_W-1:LBB], aw_len};
+        end
+    end
+
+    assign aw_ready      = !aw_valid_reg;
+    assign m_axi_awvalid = aw_valid_reg;
 
     assign m_axi_awid    = aw_data[AW_W-1-:AXI_WID_W];
     assign m_axi_awaddr  = {aw_data[8+:ADDR_W-LBB], {LBB{1'b0}}};

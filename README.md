@@ -226,9 +226,11 @@ Synthesis, each unit alone (`make synth`, boot-25g, OpenROAD flow on ASAP7, slow
 placement; table and what each figure was run on in `doc/synthesis.rst`): all eleven units meet
 400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +70.7 ps, the context
 cache), but four are past the 40,000 cells per unit that the layout flow takes (measured before
-their rework): segmenter 135,874, context cache 115,080, TX frame builder 112,367, responder
-67,600. This round's register file (34,881 cells, was 69,221), RX parser (37,859, was 58,362)
-and DMA engine (38,524, was 43,332) are within it (`make synth SYN_UNITS="regs rxp dma"`); at
+their rework): segmenter 135,874, context cache 115,080 (76,503 after its write data and fill
+lines went to handles, `make synth SYN_UNITS=ctx`), TX frame builder 112,367, responder
+67,600. The register file (34,881 cells, was 69,221), RX parser (37,859, was 58,362)
+and DMA engine (37,362 with six read and four write clients at `omr_top`'s parameters, from
+60,108; `make synth SYN_UNITS=dma`) are within it; at
 enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
 ps); the other units' enclosure-100g figures were not run. The key and translation unit (built,
 not yet wired) is 28,202 cells at boot-25g and 29,453 at enclosure-100g, +1,071.5 and +1,048.7
@@ -291,11 +293,6 @@ Known weaknesses (found by review or tests, not fixed):
   (a context read and write) per link, at most every 2^8 ticks. Its event outputs are wired to
   the counter block at indices 104 to 107 and the read-request table's at 108 to 111 (the
   register document still lists them unassigned).
-- DMA engine: each read client costs about 7,200 cells at boot-25g; with the six read clients
-  of this round (ACK handling re-reads, receive-WQE fetches and read-response gathers added)
-  the unit is estimated at about 60,000 cells, past the 40,000 per unit (the 38,524 figure
-  above is for three clients; not re-run). Sharing one client among the small readers is the
-  likely way down.
 - Context cache: set-bits, clear-bits and field writes are applied atomically at the data
   stage, but there is no read-for-update lock: two clients that each read a word and write it
   back whole (operation 0) can still lose an update. The unit testbench drives operation 0
@@ -410,14 +407,16 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g four units are each past the 40,000 cells that one layout run takes
-  (segmenter 135,874, context cache 115,080, TX frame builder 112,367, responder 67,600;
-  `make synth`, first measurement): the segmenter's per-slot arrays and the TX frame builder's
-  records sit in flops. The register file (34,881), RX parser (37,859) and DMA engine (38,524)
-  are within it, the last two by under 2,200 cells.
-- DMA engine: every read client has its own output FIFO (4 x 138 bits at boot-25g),
-  realignment register, order FIFO, burst splitter and request slices, so the unit grows by about
-  7,200 cells per read client: with the six read clients of this round (`NUM_RD=6`) it is 60,108
-  cells at boot-25g, past the 40,000 (a shared output RAM and a shared order RAM are not built).
+  (segmenter 135,874, context cache 76,503, TX frame builder 112,367, responder 67,600;
+  `make synth`): the segmenter's per-slot arrays and the TX frame builder's records sit in
+  flops; the context cache keeps whole 1,024-bit lines in its five response registers, its
+  execute stage and its fill assembly, as its client ports carry whole lines (word-granular
+  client ports, which change every client unit, are not built). The register file (34,881),
+  RX parser (37,859) and DMA engine (37,362) are within it.
+- DMA engine: AR and AW each take one burst per two cycles (one-entry channel registers), so a
+  stream of one-beat bursts cannot use every R or W cycle; the four read clients whose addresses
+  are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
+  boundary whatever their low address bits (a bound assertion checks them).
 - Counters: a `CNT_SEL` write is held until the sweep visits its counter, a `CNT_CTRL` snapshot
   while the previous snapshot is being folded, and a shadow read of a row not yet folded (each
   at most one sweep round, about 100 cycles); counting depends on a sweep round staying under
@@ -455,12 +454,19 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 11.06 cycles per ACK with
   4 job slots against 5; see the known weaknesses above).
-- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`
-  (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
+- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`,
+  `top/send_random_boot` (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
   frame as `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`;
   the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
   requester resends, but the test allows sequence NAKs only where the link lost or reordered a
-  frame. The last two passed before the receive-WQE path was merged.
+  frame. The second and third passed before the receive-WQE path was merged, the last before
+  the DMA engine's rework (one-entry AR and AW registers, shared order RAM and realigner)
+  moved its timing (one frame dropped for lack of RX buffer, `rx_drop_12`).
+- `unit/ctx_cache/ctx_err_boot` (`RSP_DATA: cycle 27944: response to client 0 read QP 25`): the
+  test's eviction setup is not reached in this seed (the dirty QP stays cached after the
+  write-back the test waits for); the same miss occurs in other seeds before (2 of 29 tried)
+  and after (4 of 35) the context cache passed write data and fill lines by handle, which moved
+  this run's timing; not analysed.
 - `top/retx_exhaust_boot` (`RETX_LIMIT`): the unplugged victim's WQEs complete with status 6
   (retry count exceeded) and WR_FLUSH and the other QPs complete, but the victim's first PSN is
   resent once instead of retry-limit (2) times: behind the other pairs' 32 KB messages its replay
