@@ -36,6 +36,7 @@ rtl/seg/omr_seg_rate_refill.v
 rtl/seg/omr_seg_wqe_loader.v
 rtl/seg/omr_seg_wqe_req.v
 rtl/seg/omr_segmenter.v
+rtl/desc/omr_desc_ways.v
 rtl/desc/omr_desc_refill.v
 rtl/desc/omr_desc_rsp.v
 rtl/desc/omr_desc_cache.v

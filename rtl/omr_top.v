@@ -904,7 +904,8 @@ module omr_top #(
         .NUM_QP    (NUM_QP),
         .QPN_W     (QPN_W),
         .DESC_CELLS(DESC_CELLS),
-        .DESC_SLOTS(DESC_SLOTS)
+        .DESC_SLOTS(DESC_SLOTS),
+        .DESC_WAYS (`OMR_CFG_SEL(CONFIG, 4, 2))
     ) u_desc (
         .clk                   (core_clk),
         .rst                   (core_rst),
@@ -928,6 +929,9 @@ module omr_top #(
         .s_db_hint_valid       (db_valid && db_ready),
         .s_db_hint_qpn         (db_qpn),
         .s_db_hint_sq_pi       (db_sq_pi),
+        // QP notice: each write of a QP's context word 0 (creation included)
+        .s_qp_new_valid        (qpcfg_valid && qpcfg_ready),
+        .s_qp_new_qpn          (qpcfg_qpn),
         // DMA read client: refills
         .m_rd_req_valid        (rd_req_valid[`OMR_DMA_RD_DESC]),
         .m_rd_req_ready        (rd_req_ready[`OMR_DMA_RD_DESC]),

@@ -1,17 +1,22 @@
 Descriptor cache
 ================
 
-``rtl/desc/omr_desc_cache.v`` with ``rtl/desc/omr_desc_refill.v`` (refill issue and return).
-Holds recent send-queue segments of the QPs in a queue cache of cells and slots (JingZhao: A
-Framework for Rapid NIC Prototyping, section 4.1.2): ``DESC_CELLS`` cells of ``DESC_SLOTS``
-64-byte slots, one cell per QP chosen by the low QPN bits and marked with its owner. It answers
+``rtl/desc/omr_desc_cache.v`` with ``rtl/desc/omr_desc_refill.v`` (refill issue and return)
+and ``rtl/desc/omr_desc_ways.v`` (cell choice). Holds recent send-queue segments of the QPs in a
+queue cache of cells and slots (JingZhao: A Framework for Rapid NIC Prototyping, section
+4.1.2): ``DESC_CELLS`` cells of ``DESC_SLOTS`` 64-byte slots, in sets of ``DESC_WAYS`` cells; a
+QP's set is chosen by its low QPN bits and its cell is the way marked with its owner tag, or a
+victim way of the set (below), so a cell follows the QPs that are active rather than their
+numbers. It answers
 the segmenter's WQE requests, refills cells by DMA (descriptor read client), lets a request whose
 WQE is on its way wait for it, and prefetches from doorbell hints. Uses ``omr_ram_1r1w`` and
 ``omr_fifo_sync``.
 
 Parameters: ``DATA_W`` (512 or 128: a segment is 1 or 4 beats), ``NUM_QP``, ``QPN_W``,
 ``DESC_CELLS`` (power of two, below ``NUM_QP``), ``DESC_SLOTS`` (4 or 8: at least one less than
-the largest WQE, 5 segments).
+the largest WQE, 5 segments), ``DESC_WAYS`` (cells per set, a power of two below
+``DESC_CELLS``; 1 is direct-mapped by the low QPN bits). ``omr_top`` uses 4 ways (64 sets) in
+enclosure-100g and 2 ways (4 sets) in boot-25g.
 
 Interfaces
 ----------
@@ -25,6 +30,9 @@ Ports                            Function
                                  ``last``; out of request order (Architecture, "WQE
                                  response")
 ``s_db_hint_*``                  doorbell hint: ``valid``, ``qpn``, ``sq_pi``; no ready
+``s_qp_new_*``                   QP notice: ``valid``, ``qpn``; no ready. In ``omr_top`` each
+                                 write of a QP's context word 0 by the register file's QP
+                                 command (creation included)
 ``m_rd_req_*``                   DMA read requests: ``addr``, ``len``, ``tag``
 ``s_rd_data_*``                  DMA read data: ``data[DATA_W]``, ``last``, ``tag``, ``err``
 ``cfg_desc_refill_thresh[3:0]``  refill threshold in segments
@@ -37,9 +45,11 @@ RAMs and records
 - Data RAM: ``omr_ram_1r1w``, ``DESC_CELLS * DESC_SLOTS`` words of 512 bits (128 KB in
   enclosure-100g, 2 KB in boot-25g). Segment ``i`` of the owner's SQ lives in slot
   ``i mod DESC_SLOTS`` of the cell, so the cell is a sliding window over the SQ and a WQE that
-  wraps at the ring end or at the slot end needs no special case.
+  wraps at the ring end or at the slot end needs no special case. Cell ``c`` is way
+  ``c mod DESC_WAYS`` of set ``c / DESC_WAYS``.
 - Record RAM: ``omr_ram_1r1w``, one record per cell (177 bits in enclosure-100g, 161 in
-  boot-25g): ``valid``, ``owner`` (QPN bits above the cell index), the window ``base`` (SQ index
+  boot-25g with one way; 2 bits more with 4 ways, 1 with 2): ``valid``, ``owner`` (QPN bits
+  above the set index), the window ``base`` (SQ index
   of the oldest valid segment), ``end`` and ``count`` (kept both, so that no decision adds them),
   ``infl`` (a refill for the current owner and sequence is in flight), ``seq`` (refill sequence
   number, 5 bits), ``used`` (the owner has had a hit since it took the cell), ``deny`` (requests
@@ -49,6 +59,9 @@ RAMs and records
   ``idx``, ``sq_pi``), and the WQE length of each slot (3 bits per slot: the control-segment
   ``nseg`` byte of the segment in that slot, 0 or above 5 counted as 1, decoded when the segment
   lands). Cleared by an init walk after reset (``DESC_CELLS`` cycles).
+- Cell choice copies (``omr_desc_ways``, flops, with more than one way): each cell's owner tag and
+  its ``valid``, ``used`` and held (``wait`` or ``woken``) bits, written with every record write
+  (the init walk included), so that a request's cell is known when it enters stage 1.
 - Replay FIFO (16 entries of tag, QPN, index, producer index, in flops): woken requests on their
   way back to stage 1.
 - Response FIFO (4 entries), issue and tracking FIFOs (16 entries each), in flops.
@@ -67,9 +80,23 @@ Pipeline
                                           response FIFO (4) <- first beat     s_rd_data beats
                                           m_wqe_rsp          / sequencer      -> segment (refill unit)
 
-Stage 1 takes a landed refill segment or a request (they alternate priority when both wait); a
-request is a replayed waiting request if one is in the replay FIFO, otherwise a new one; a hint
-goes when neither does. A request reads its cell record and the slot of its index; a landing or a
+Stage 1 takes a QP notice first; otherwise a landed refill segment or a request (they alternate
+priority when both wait); a request is a replayed waiting request if one is in the replay FIFO,
+otherwise a new one; a hint goes when neither does (with more than one way, also not while a new
+request is offered, since the cell choice serves one QPN per cycle).
+
+Cell choice (``omr_desc_ways``, combinational before stage 1's record read): for the notice, else
+the offered new request, else the hint, the QP's set is read from the copies: the way whose
+valid owner tag matches; without a match the victim: an invalid way; else the rotating way if
+its owner has used it and nothing is held in it; else the lowest way that is so; else the
+rotating way. The rotating way steps at every takeover. Stage 2 then applies the rules below to
+the chosen cell's record as before (a victim with an unused window is not taken before ``deny``
+reaches 255, and never while a request waits in it). A replayed request and a landing carry
+their cell. The copies are written with the record, so a lookup sees every record write of an
+earlier cycle; a record written in the lookup's own cycle is a landing, a hint or a notice
+(requests are never back to back in stage 2), none of which gives a QP a cell, so a QP never
+holds two cells of its set. A hint or notice whose QP takes a cell in that same cycle misses it
+(the hint is then dropped, the notice leaves that window; see Decisions and limits). A request reads its cell record and the slot of its index; a landing or a
 hint reads the record of its cell. Stage 2 decides and writes the record back in the same cycle.
 A request is admitted only when stage 2 holds no request and the response sequencer is idle:
 then all data reads of a request are done before the next request can change a window, and the
@@ -135,6 +162,16 @@ request of the QP refetches once. A replay whose cell has another owner is answe
 and never takes the cell (the record's ``sq_base`` would be another QP's). Hits of other cells
 pass waiting requests, so responses leave out of request order; the tag tells them apart.
 
+QP notice. A notice is held in a register and taken by stage 1 in the next cycle (ahead of every
+other event; notices come from firmware QP commands, many cycles apart). In stage 2, if the
+chosen cell's record has the QP as its owner and no request waits in it (``wait`` and ``woken``
+clear), the record is made invalid (``valid``, ``infl``, ``err``, ``used``, ``count`` and
+``deny`` cleared). Refill segments still on their way find the record invalid and are dropped;
+the next owner's reset advances the sequence number past them. So a QP created again with the
+QPN of an earlier one is never served the earlier window: its first request takes a cell and
+refills from its own SQ base. A notice for a QP whose request waits leaves the window (that QP
+is running, not being created).
+
 Doorbell hint. The hint is held in a register until stage 1 takes it (a newer hint replaces one
 not yet taken). In stage 2, if the record's owner is the hint's QP, no refill is in flight, the
 cell has a free slot, the SQ holds segments past the window end (rule above) and a credit is
@@ -192,23 +229,27 @@ sizing, issue FIFO).
 Storage arithmetic and the 1,024-QP case
 ----------------------------------------
 
-Cells are direct-mapped by the low QPN bits (256 cells of 8 slots in enclosure-100g, 8 of 4 in
-boot-25g). With 1,024 active QPs served round-robin one packet per turn (the 1,024-QP context-miss
-measurement), four QPs share each cell and the other three take a turn between two turns of a
-QP, so every turn finds its cell taken and refills: one DMA read latency per turn. Waiting for
-the landing turns that from a turn without a packet into a turn that is one memory latency
-longer; the segmenter's 8 turns in flight hide it if 8 turns fit in the latency, about (200-cycle
-memory read + context fill + about 20 cycles) / 8 < 131 cycles per 4 KB packet at 100 Gb/s.
+Cells are in sets of ``DESC_WAYS`` (256 cells of 8 slots as 64 sets of 4 in enclosure-100g, 8 of
+4 slots as 4 sets of 2 in boot-25g). Up to 256 active QPs (four per set in enclosure-100g) are each held in a cell whatever their numbers: QPs whose low QPN bits agree no
+longer evict each other, as they did with one cell per low-bits value. Set conflicts remain:
+more than four active QPs in one set of 64 (QPNs equal modulo 64) share its four cells.
 
-Storage that follows active QPs is not built. Its arithmetic: set-associative cells (for example
-64 sets of 4 ways with the same 256 cells) still hold at most 256 QPs, and with round-robin over
-1,024 QPs any replacement evicts a QP's window before its next turn, so every turn still
-refills. What removes the refills is a shared pool of the 2,048 slots with a per-QP list: 2,048
+With 1,024 active QPs served round-robin one packet per turn (the 1,024-QP context-miss
+measurement), 16 QPs share each set of four cells and twelve others take a turn between two
+turns of a QP, so with any replacement a QP's window is evicted before its next turn and every
+turn refills: one DMA read latency per turn. Waiting for the landing turns that from a turn
+without a packet into a turn that is one memory latency longer; the segmenter's 16 turns in
+flight hide it if they fit in the latency, about (200-cycle memory read + context fill + about
+20 cycles) / 16 per 4 KB packet against 131 cycles per packet at 100 Gb/s. The takeover rule
+(an unused window is kept until ``deny`` reaches 255) keeps two QPs of one cell from evicting
+each other's fills before either uses them.
+
+What would remove those refills is a shared pool of the 2,048 slots with per-QP lists: 2,048
 slots / 1,024 QPs = 2 slots per active QP, enough for the next WQE of every QP when WQEs are one
-or two segments, filled by the threshold refill at the end of each turn. Its per-QP state (list
-head 11 bits and count 4 bits, 15 bits) would have to fit the specification's 32-bit per-QP
-on-chip budget beside the scheduler's bits, or live in the QP context. In boot-25g the 32 slots
-cover the 64 QPs only at half a slot each.
+or two segments. Its per-QP state (list head 11 bits and count 4 bits) would have to fit the
+32-bit per-QP on-chip budget beside the scheduler's 16 and the timer wheel's bits (Architecture,
+"On-chip state indexed by QPN"), or live in the QP context; it is not built. In boot-25g the 8
+cells cover the 64 QPs at one cell for 8 QPs.
 
 Decisions and limits
 --------------------
@@ -227,10 +268,14 @@ Decisions and limits
   segmenter's request refills the segments past that refill.
 - ``m_rd_req_tag`` counts refill requests (mod 256); the data's tag is not needed, as data
   returns in request order.
-- The cache is not told when a QP is created again: a QP created with the QPN of an earlier
-  one whose window is still in its cell may be served from that window (and a hint may extend
-  it from the earlier SQ base) until a request outside the window restarts it. A reset clears
-  every record.
+- Any write of word 0 (a class change under traffic, leaving the error state) also drops the
+  QP's window: one refill more, never a wrong WQE.
+- A notice in the cycle in which a request of the same QP takes a cell misses that cell (the
+  cell choice is one cycle old); firmware sends the notice of a creation while the QP is in the
+  reset state, when none of its requests is in flight.
+- The cell choice copies sit in flops (enclosure-100g: 256 cells x 12 bits of owner tag and 3
+  flags); the lookup is a set select, four compares and a priority choice in front of the record
+  RAM's read address.
 
 Counter events
 --------------

@@ -1,33 +1,34 @@
 // omr_desc_cache: descriptor cache. DESC_CELLS cells of DESC_SLOTS 64-byte WQE segments in one
-// data RAM; the cell of a QP is its low QPN bits. A cell record (record RAM) holds the owner tag,
-// a window [base, end) of the owner's SQ (slot = SQ index mod DESC_SLOTS), the length of the WQE
-// starting in each slot (decoded at landing, so no decision reads the data RAM), the owner's SQ
-// base and size, a refill-in-flight flag, a refill sequence number and one waiting request.
-// Stage 1 takes a refill segment, a request (a replayed waiting request first) or a doorbell
-// hint and reads the record (a request also the slot of its index); stage 2 decides and writes
-// the record back. A hit returns the WQE's segments, one beat each. A request whose WQE a refill
-// in flight (or one it starts) will bring waits in the record; when the landing covers its WQE,
-// or the refill ends, it is replayed through stage 1 and answered, so responses leave out of
-// request order. hit = 0 (one beat): no refill credit, no room to wait, or the cell is held by
-// another QP; err = 1: the refill it waited for returned an AXI error (not refetched for it).
-// A doorbell hint for the owner of a cell starts the refill of the segments past the window.
-// Record RAM cleared after reset (DESC_CELLS cycles, s_wqe_req_ready low meanwhile).
-// omr_desc_refill issues refills and returns their segments in request order (stage 2 writes
-// one only if the record still has its owner, sequence and next index); omr_desc_rsp answers.
-// Latency: request to first response beat 2 cycles on a hit; a waiting request is answered
-// 4 cycles after the landing of its WQE's last segment. Throughput: one request per 2 cycles
-// (per 1 + nseg cycles for multi-segment WQEs); one refill segment per cycle between them.
-// Handshakes: valid/ready; s_db_hint has no ready (a newer hint replaces one not yet taken).
+// data RAM, in sets of DESC_WAYS cells: a QP's set is its low QPN bits, its cell the way its
+// owner tag holds or a victim way (omr_desc_ways). A cell record (record RAM) holds the owner
+// tag, a window [base, end) of the owner's SQ (slot = SQ index mod DESC_SLOTS), the length of the
+// WQE starting in each slot (decoded at landing), the owner's SQ base and size, a refill-in-
+// flight flag, a refill sequence number and one waiting request. Stage 1 takes a QP notice, a
+// refill segment, a request (a replayed waiting request first) or a doorbell hint and reads the
+// record (a request also the slot of its index); stage 2 decides and writes the record back. A
+// hit returns the WQE's segments, one beat each. A request whose WQE a refill in flight (or one
+// it starts) will bring waits in the record and is replayed through stage 1 when the landing
+// covers its WQE or the refill ends, so responses leave out of request order. hit = 0 (one
+// beat): no refill credit, no room to wait, or the cell is held by another QP; err = 1: the
+// refill it waited for returned an AXI error. A hint for the owner of a cell starts the refill
+// past the window; a notice (the QP's context word 0 written) drops the QP's window unless a
+// request waits in it. Record RAM cleared after reset (DESC_CELLS cycles, ready low meanwhile).
+// omr_desc_refill issues refills and returns their segments in request order; omr_desc_rsp
+// answers. Latency: request to first response beat 2 cycles on a hit; a waiting request is
+// answered 4 cycles after its WQE's last segment lands. Throughput: one request per 2 cycles (per
+// 1 + nseg cycles for multi-segment WQEs); one refill segment per cycle between them.
+// Handshakes: valid/ready; s_db_hint and s_qp_new have no ready (a newer hint replaces one).
 `default_nettype none
 
 `include "omr_defs.vh"
 
 module omr_desc_cache #(
-    parameter DATA_W     = 512,
-    parameter NUM_QP     = 16384,
-    parameter QPN_W      = 14,
+    parameter DATA_W = 512,
+    parameter NUM_QP = 16384,
+    parameter QPN_W = 14,
     parameter DESC_CELLS = 256,
-    parameter DESC_SLOTS = 8
+    parameter DESC_SLOTS = 8,
+    parameter DESC_WAYS = 1  // cells per set, power of two below DESC_CELLS (1: direct-mapped)
 ) (
     // Clock and reset
     input  wire                       clk,
@@ -53,6 +54,9 @@ module omr_desc_cache #(
     input  wire                       s_db_hint_valid,
     input  wire [          QPN_W-1:0] s_db_hint_qpn,
     input  wire [ `OMR_SEG_IDX_W-1:0] s_db_hint_sq_pi,
+    // QP (re)configured: firmware wrote the QP's context word 0 (creation included); no ready
+    input  wire                       s_qp_new_valid,
+    input  wire [          QPN_W-1:0] s_qp_new_qpn,
     // DMA read client: refill requests
     output wire                       m_rd_req_valid,
     input  wire                       m_rd_req_ready,
@@ -80,7 +84,9 @@ module omr_desc_cache #(
     localparam CELL_W = $clog2(DESC_CELLS);
     localparam SLOT_W = $clog2(DESC_SLOTS);
     localparam CNT_W = SLOT_W + 1;
-    localparam OWN_W = QPN_W - CELL_W;
+    localparam WAY_W = $clog2(DESC_WAYS);
+    localparam SET_W = CELL_W - WAY_W;
+    localparam OWN_W = QPN_W - SET_W;
     localparam DADDR_W = CELL_W + SLOT_W;
     // WQE length of a slot (1 to 5 segments)
     localparam NSEG_W = 3;
@@ -131,6 +137,9 @@ module omr_desc_cache #(
         end
         if (DESC_CELLS != (1 << CELL_W) || DESC_CELLS < 2 || CELL_W >= QPN_W) begin : g_bad_cells
             omr_param_error_desc_cache_cells u_error ();
+        end
+        if (DESC_WAYS != (1 << WAY_W) || WAY_W >= CELL_W) begin : g_bad_ways
+            omr_param_error_desc_cache_ways u_error ();
         end
         if (DESC_SLOTS != (1 << SLOT_W) || DESC_SLOTS < `OMR_WQE_MAX_SEG - 1 || DESC_SLOTS > 8)
         begin : g_bad_slots
@@ -253,6 +262,31 @@ module omr_desc_cache #(
     end
 
     // ---------------------------------------------------------------------------------------------
+    // QP notice: held until stage 1 takes it, ahead of every other event (the next cycle out of
+    // the init walk), so a notice is never replaced by a newer one: notices come from firmware
+    // QP commands, many cycles apart
+    // ---------------------------------------------------------------------------------------------
+    reg              new_valid_reg;
+    reg  [QPN_W-1:0] new_qpn_reg;
+    wire             new_grant = new_valid_reg && !init_busy_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            new_valid_reg <= 1'b0;
+        end else if (s_qp_new_valid) begin
+            new_valid_reg <= 1'b1;
+        end else if (new_grant) begin
+            new_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_qp_new_valid) begin
+            new_qpn_reg <= s_qp_new_qpn;
+        end
+    end
+
+    // ---------------------------------------------------------------------------------------------
     // Replay FIFO: cells whose waiting request is woken (its WQE has landed or its refill
     // ended), to stage 1 ahead of new requests; the request itself stays in the record, and the
     // park count reserves room for every waiting request
@@ -284,6 +318,39 @@ module omr_desc_cache #(
     wire [SLOT_W-1:0] rp_slot = rp_data[SLOT_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
+    // Cell choice (omr_desc_ways): one lookup per cycle, for the notice, else a new request, else
+    // the hint; with several ways a hint waits while a new request is offered (the lookup is
+    // the request's). Replays and landings carry their cell.
+    // ---------------------------------------------------------------------------------------------
+    wire [ QPN_W-1:0] lk_qpn = new_valid_reg ? new_qpn_reg : (s_wqe_req_valid ? s_wqe_req_qpn :
+        hint_qpn_reg);
+    wire [CELL_W-1:0] lk_cell;
+    wire hint_lk_ok = (WAY_W == 0) || !s_wqe_req_valid;
+    reg rec_wr_en;
+    reg [CELL_W-1:0] rec_wr_addr;
+    reg [REC_W-1:0] rec_wr_data;
+    wire way_step;
+
+    omr_desc_ways #(
+        .QPN_W (QPN_W),
+        .CELL_W(CELL_W),
+        .WAY_W (WAY_W),
+        .OWN_W (OWN_W)
+    ) u_ways (
+        .clk     (clk),
+        .rst     (rst),
+        .wr_en   (rec_wr_en),
+        .wr_cell (rec_wr_addr),
+        .wr_valid(rec_wr_data[R_VALID]),
+        .wr_used (rec_wr_data[R_USED]),
+        .wr_held (rec_wr_data[R_WAIT] || rec_wr_data[R_WOKEN]),
+        .wr_owner(rec_wr_data[R_OWN_LSB+:OWN_W]),
+        .step    (way_step),
+        .lk_qpn  (lk_qpn),
+        .lk_cell (lk_cell)
+    );
+
+    // ---------------------------------------------------------------------------------------------
     // Stage 1: a landing, a request (replay first) or a hint reads the cell record; a request
     // also reads the slot of its index. A request is admitted only when stage 2 holds no request
     // and the response sequencer is idle, so all data reads of one request finish before the
@@ -293,6 +360,7 @@ module omr_desc_cache #(
     reg s2_valid_reg;
     reg s2_req_reg;
     reg s2_hint_reg;
+    reg s2_new_reg;
     reg s2_replay_reg;
     wire rsp_room;
     wire seq_busy;
@@ -303,14 +371,16 @@ module omr_desc_cache #(
 
     wire req_any = rp_valid || s_wqe_req_valid;
     wire req_cand = req_any && !init_busy_reg && !(s2_valid_reg && s2_req_reg) && !seq_busy &&
-        rsp_room;
+        rsp_room && !new_valid_reg;
     wire req_grant = req_cand && (!land_valid || !prio_land_reg);
     wire land_fire = land_valid && land_grant;
 
-    assign land_grant = land_valid && !init_busy_reg && land_seq_ok && (!req_cand || prio_land_reg);
+    assign land_grant = land_valid && !init_busy_reg && land_seq_ok && !new_valid_reg &&
+        (!req_cand || prio_land_reg);
     assign rp_grant = req_grant && rp_valid;
     assign s_wqe_req_ready = req_grant && !rp_valid;
-    assign hint_grant = hint_valid_reg && !init_busy_reg && !req_grant && !land_fire;
+    assign hint_grant = hint_valid_reg && !init_busy_reg && !req_grant && !land_fire &&
+        !new_grant && hint_lk_ok;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -322,27 +392,29 @@ module omr_desc_cache #(
         end
     end
 
-    wire              s1_valid = req_grant || land_fire || hint_grant;
-    wire [CELL_W-1:0] req_cell = rp_valid ? rp_cell : s_wqe_req_qpn[CELL_W-1:0];
-    wire [CELL_W-1:0] hint_cell = hint_qpn_reg[CELL_W-1:0];
-    wire [CELL_W-1:0] s1_cell = req_grant ? req_cell : (land_fire ? land_cell : hint_cell);
+    wire s1_valid = req_grant || land_fire || hint_grant || new_grant;
+    wire [CELL_W-1:0] req_cell = rp_valid ? rp_cell : lk_cell;
+    wire [CELL_W-1:0] hint_cell = (WAY_W == 0) ? hint_qpn_reg[CELL_W-1:0] : lk_cell;
+    wire [CELL_W-1:0] s1_cell = (req_grant && rp_valid) ? rp_cell : (land_fire ? land_cell :
+        (hint_grant ? hint_cell : lk_cell));
     wire [SLOT_W-1:0] s1_slot = rp_valid ? rp_slot : s_wqe_req_idx[SLOT_W-1:0];
 
     // Stage 2 registers
-    reg  [  SQ_W-1:0] s2_idx_reg;
-    reg  [ADDR_W-1:0] s2_sq_base_reg;
-    reg  [       3:0] s2_sq_log_reg;
-    reg  [ TAG_W-1:0] s2_tag_reg;
-    reg  [ SEQ_W-1:0] s2_seq_reg;
-    reg               s2_last_reg;
-    reg               s2_err_reg;
-    reg  [NSEG_W-1:0] s2_nseg_reg;
-    reg  [ SEG_W-1:0] s2_data_reg;
-    reg               s2_rec_fwd_reg;
-    reg               s2_data_fwd_reg;
-    wire              s2_req = s2_valid_reg && s2_req_reg;
-    wire              s2_hint = s2_valid_reg && s2_hint_reg;
-    wire              s2_land = s2_valid_reg && !s2_req_reg && !s2_hint_reg;
+    reg [SQ_W-1:0] s2_idx_reg;
+    reg [ADDR_W-1:0] s2_sq_base_reg;
+    reg [3:0] s2_sq_log_reg;
+    reg [TAG_W-1:0] s2_tag_reg;
+    reg [SEQ_W-1:0] s2_seq_reg;
+    reg s2_last_reg;
+    reg s2_err_reg;
+    reg [NSEG_W-1:0] s2_nseg_reg;
+    reg [SEG_W-1:0] s2_data_reg;
+    reg s2_rec_fwd_reg;
+    reg s2_data_fwd_reg;
+    wire s2_req = s2_valid_reg && s2_req_reg;
+    wire s2_hint = s2_valid_reg && s2_hint_reg;
+    wire s2_new = s2_valid_reg && s2_new_reg;
+    wire s2_land = s2_valid_reg && !s2_req_reg && !s2_hint_reg && !s2_new_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -355,11 +427,13 @@ module omr_desc_cache #(
     always @(posedge clk) begin
         if (s1_valid) begin
             s2_req_reg <= req_grant;
-            s2_hint_reg <= !req_grant && !land_fire;
+            s2_hint_reg <= hint_grant;
+            s2_new_reg <= new_grant;
             s2_replay_reg <= rp_grant;
             s2_cell_reg <= s1_cell;
-            s2_owner_reg <= req_grant ? s_wqe_req_qpn[QPN_W-1:CELL_W] :
-                (land_fire ? land_owner : hint_qpn_reg[QPN_W-1:CELL_W]);
+            s2_owner_reg <= new_grant ? new_qpn_reg[QPN_W-1:SET_W] :
+                (req_grant ? s_wqe_req_qpn[QPN_W-1:SET_W] :
+                (land_fire ? land_owner : hint_qpn_reg[QPN_W-1:SET_W]));
             s2_idx_reg <= req_grant ? s_wqe_req_idx : land_idx;
             s2_sq_pi_reg <= req_grant ? s_wqe_req_sq_pi : hint_sq_pi_reg;
             s2_sq_base_reg <= s_wqe_req_sq_base;
@@ -386,9 +460,6 @@ module omr_desc_cache #(
     // ---------------------------------------------------------------------------------------------
     // RAMs: cell records and segment data
     // ---------------------------------------------------------------------------------------------
-    reg                rec_wr_en;
-    reg  [ CELL_W-1:0] rec_wr_addr;
-    reg  [  REC_W-1:0] rec_wr_data;
     wire [  REC_W-1:0] rec_rd_data;
     wire               dat_wr_en;
     wire [  SEG_W-1:0] dat_rd_data;
@@ -566,6 +637,18 @@ module omr_desc_cache #(
             if (wake) begin
                 rec_new[R_WOKEN] = 1'b1;
             end
+        end else if (s2_new) begin
+            // The QP was configured again (a new QP may have its QPN): its window is dropped,
+            // unless a request of the QP waits. Refill segments on their way find the record
+            // invalid and are dropped; a new owner's reset advances the sequence past them.
+            if (owner_match && !r_wait && !r_woken) begin
+                rec_new[R_VALID]            = 1'b0;
+                rec_new[R_INFL]             = 1'b0;
+                rec_new[R_ERR]              = 1'b0;
+                rec_new[R_USED]             = 1'b0;
+                rec_new[R_CNT_LSB+:CNT_W]   = {CNT_W{1'b0}};
+                rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
+            end
         end else if (s2_hint) begin
             // Prefetch for the owner: the segments past the window that the doorbell announces
             want_refill = owner_match && !r_infl && (r_cnt < SLOTS_C) && sq_more_at_end &&
@@ -686,6 +769,9 @@ module omr_desc_cache #(
             dat_fwd_data_reg <= s2_data_reg;
         end
     end
+
+    // A takeover steps the rotating way of the cell choice
+    assign way_step = s2_req && take_cell;
 
     // Waiting requests: a new request that waits takes a place; a replayed request that is
     // answered gives it back

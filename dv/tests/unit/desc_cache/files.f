@@ -11,6 +11,7 @@ dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_fifo_sync.v
+rtl/desc/omr_desc_ways.v
 rtl/desc/omr_desc_refill.v
 rtl/desc/omr_desc_rsp.v
 rtl/desc/omr_desc_cache.v

@@ -72,6 +72,8 @@ module tb_desc_cache #(
         .s_db_hint_valid       (dif.hint_valid),
         .s_db_hint_qpn         (dif.hint_qpn[QPN_W-1:0]),
         .s_db_hint_sq_pi       (dif.hint_sq_pi),
+        .s_qp_new_valid        (1'b0),
+        .s_qp_new_qpn          ('0),
         .m_rd_req_valid        (dif.rd_req_valid),
         .m_rd_req_ready        (dif.rd_req_ready),
         .m_rd_req_addr         (dif.rd_req_addr),
