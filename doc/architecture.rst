@@ -96,18 +96,21 @@ RDMA Write (requester side):
    DRAM and writes the new SQ producer index (in segments) to the QP's doorbell page.
 2. The register file pushes ``(qpn, sq_pi)`` into the doorbell scheduler's 64-deep FIFO; a full
    FIFO holds the AXI4-Lite write response.
-3. The scheduler sets the QP's bit in the active-QP bitmap and queues the QP in its class queue,
-   or, if the bit was already set, only updates the stored producer index (coalescing).
-4. When the QP wins arbitration the scheduler hands ``(qpn, sq_pi)`` to the segmenter.
+3. If the QP is idle, the scheduler marks it active and queues it in its class list (the class
+   read from context word 0); if it is already active the doorbell is coalesced (a doorbell
+   during the QP's turn is remembered with the turn).
+4. When the QP wins arbitration the scheduler hands ``qpn`` to the segmenter.
 5. The segmenter reads the QP context through the context cache (WQE position, next PSN, MTU,
-   rate-limiter state, peer address), then asks the descriptor cache for the WQE at ``sq_next``.
+   rate-limiter state, peer address, ``sq_pi`` of word 11, class), then asks the descriptor
+   cache for the WQE at ``sq_next``.
 6. The descriptor cache returns the WQE's segments from its cell, or reports a miss and refills
    the cell by DMA; below the refill threshold it prefetches the following segments.
 7. The segmenter walks the SGE list and emits one packet command per packet, with the gather
    slices of the SGE list that make the packet's payload, until the message ends, the burst
    ends or the QP runs out of rate-limiter tokens. It writes the new position back into the
    context, reports each fully segmented WQE to the requester ACK handling, and returns the QP
-   to the scheduler with its new ``sq_next``; the scheduler re-queues the QP if work remains.
+   to the scheduler with its new ``sq_next``, whether ``sq_pi`` lies beyond it and its class; the
+   scheduler re-queues the QP if work remains.
 8. The TX frame builder gathers each packet's payload through the DMA engine into its packet
    buffer, computing the CRC-32 trailer and the UDP checksum on the way, and sends the frame
    with its Ethernet, IPv4, UDP and transport headers once it is complete.
@@ -161,18 +164,22 @@ Doorbell: register file to scheduler (``db``)
     ``valid`` only once the context cache has accepted that write, so every later context read
     of the QP (the error flush's included) sees the posted producer index.
 
-QP scheduling configuration: register file to scheduler (``qpcfg``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]``. Sent when firmware writes context word 0
-    through the register file.
+QP notice: register file to descriptor cache (``qpcfg``)
+    ``valid``, ``qpn[QPN_W]``, ``class[2]`` (``ready`` tied high in ``omr_top``). Sent when
+    firmware writes context word 0 through the register file; the descriptor cache drops the
+    QP's cached window, so a QP created again never gets the earlier QP's window. The completion
+    unit observes it too. The scheduler takes the class from the context instead.
 
 Scheduled QP: scheduler to segmenter (``sched``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_pi[16]``, ``class[2]``.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (not used by the segmenter).
 
 Turn done: segmenter to scheduler (``turn``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_next[16]`` (SQ index of the next WQE still to
-    segment), ``pkts[9]`` (packets sent in this turn), ``reason[3]`` (``OMR_TURN_*``). A QP is
-    given to the segmenter at most once at a time. The scheduler's rule at turn done, where
-    "work remains" means ``sq_next`` differs from the latest producer index of a doorbell:
+    segment), ``more`` (``sq_next`` differs from the ``sq_pi`` read at the turn's start),
+    ``class[2]`` (read at the turn's start), ``pkts[9]`` (packets sent in this turn),
+    ``reason[3]`` (``OMR_TURN_*``). A QP is given to the segmenter at most once at a time. The
+    scheduler's rule at turn done, where "work remains" means ``more``, or a doorbell taken
+    during the turn whose producer index differs from ``sq_next``:
 
     ========= ==================================================================================
     Reason    Scheduler
@@ -410,21 +417,25 @@ enclosure-100g (16,384 QPs):
 =========================== ============================================= ============
 Unit                        Array                                         Bits per QP
 =========================== ============================================= ============
-doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
+doorbell scheduler          state (eight QPs to a 16-bit word)            2
 doorbell scheduler          class-list next pointer                       14
-doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      none (state in context words 9 and 15)        0
 retransmit timer wheel      entry (state, kind, exponent, round group)    10
 retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 59 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context (the register file now writes it into word 11, but the scheduler
-still keeps its own copy); with it gone the block would hold 43, the timer wheel's 24 (its
-exponent and kind, 6 bits, could come from the context instead; :doc:`units/retx`, "On-chip
-state per QP"). The descriptor cache's cells are chosen by
-the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
+The budget is shared out as at most 17 bits per QP for the doorbell scheduler and 15 for the
+retransmit timer wheel (its slot-list link, 14, and an armed bit). The scheduler holds 16: its
+2-bit state and the list link. Neither the SQ producer index nor the service class is held per
+QP: both are in the QP context (words 11 and 0), read by the segmenter at each turn's start and
+returned with the turn done, and by the scheduler's class lookup when a QP is queued at another
+time (:doc:`units/sched`); doorbells and wakes during a turn are kept in a table of the QPs in
+their turn (32 entries), not per QPN. With the timer wheel's 24 bits as in the table the block
+holds 40 bits per QP against 32: **missed** until the wheel keeps only its 15 (its entry fields
+moving into the context; :doc:`units/retx`, "On-chip state per QP"), which gives 31. The
+descriptor cache's cells (256, in sets of four chosen by the low QPN bits) hold only the active
+QPs' windows, not one entry per QP.
 
 Clock domains and reset
 -----------------------

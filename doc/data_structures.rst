@@ -155,6 +155,12 @@ fields are written by field writes (context cache operation 3), so an RQ doorbel
 doorbell of one QP never overwrite each other; the SQ doorbell's write is accepted by the cache
 before the doorbell reaches the scheduler.
 
+The segmenter reads ``sq_pi`` (word 11) and the class (word 0) with the context at the start of
+each turn, and the doorbell scheduler reads word 0 for the class of a QP it queues at another
+time (its class lookup); neither keeps a copy per QP. Each write of word 0 through the QP
+command also tells the descriptor cache that the QP was configured (it drops the QP's cached
+window).
+
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,
 ``una_psn`` and ``una_wqe_psn`` equal, and ``epsn``, as agreed with the peer), then writes word 0 with the ready-to-send

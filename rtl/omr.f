@@ -26,6 +26,9 @@ rtl/regs/omr_regfile_cq_cmd.v
 rtl/regs/omr_regfile_db.v
 rtl/regs/omr_regfile_qp_cmd.v
 rtl/sched/omr_sched_class_lists.v
+rtl/sched/omr_sched_class_arb.v
+rtl/sched/omr_sched_turn_table.v
+rtl/sched/omr_sched_cls_lookup.v
 rtl/sched/omr_doorbell_sched.v
 rtl/seg/omr_seg_core.v
 rtl/seg/omr_seg_ctx_port.v

@@ -305,12 +305,13 @@ module omr_top #(
     wire                        sched_valid;
     wire                        sched_ready;
     wire [           QPN_W-1:0] sched_qpn;
-    wire [  `OMR_SEG_IDX_W-1:0] sched_sq_pi;
     wire [    `OMR_CLASS_W-1:0] sched_class;
     wire                        turn_valid;
     wire                        turn_ready;
     wire [           QPN_W-1:0] turn_qpn;
     wire [  `OMR_SEG_IDX_W-1:0] turn_sq_next;
+    wire                        turn_more;
+    wire [    `OMR_CLASS_W-1:0] turn_class;
     wire [                 8:0] turn_pkts;
     wire [      TURN_RSN_W-1:0] turn_reason;
     // WQE requests and responses
@@ -754,10 +755,23 @@ module omr_top #(
     wire [QPN_W-1:0] wake_qpn;
     wire             wake_kick;
 
+    // The scheduler's context client only reads (class lookups); the class of a QP is taken
+    // from context word 0, so the register file's class stream is not needed here
+    assign ctx_req_write[`OMR_CTXC_SCHED]                 = 1'b0;
+    assign ctx_req_op[`OMR_CTXC_SCHED*CTX_OP_W+:CTX_OP_W] = `OMR_CTX_OP_WRITE;
+    assign ctx_req_wmask[`OMR_CTXC_SCHED*CTXM+:CTXM]      = {CTXM{1'b0}};
+    assign ctx_req_wdata[`OMR_CTXC_SCHED*CTXW+:CTXW]      = {CTXW{1'b0}};
+    assign qpcfg_ready                                    = 1'b1;
+    wire unused_sched_ctx_rsp = ^{
+        ctx_rsp_data[`OMR_CTXC_SCHED*CTXW+64+:CTXW-64], qpcfg_class, sched_class
+    };
+
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
         .QPN_W        (QPN_W),
-        .DB_FIFO_DEPTH(DB_FIFO_DEPTH)
+        .DB_FIFO_DEPTH(DB_FIFO_DEPTH),
+        .TURN_ENTRIES (`OMR_CFG_SEL(CONFIG, 32, 16)),
+        .CLS_LOOKUPS  (`OMR_CFG_SEL(CONFIG, 32, 8))
     ) u_sched (
         .clk              (core_clk),
         .rst              (core_rst),
@@ -766,20 +780,17 @@ module omr_top #(
         .s_db_ready       (db_ready),
         .s_db_qpn         (db_qpn),
         .s_db_sq_pi       (db_sq_pi),
-        .s_qpcfg_valid    (qpcfg_valid),
-        .s_qpcfg_ready    (qpcfg_ready),
-        .s_qpcfg_qpn      (qpcfg_qpn),
-        .s_qpcfg_class    (qpcfg_class),
         // Scheduled QPs to the segmenter and their turn reports
         .m_sched_valid    (sched_valid),
         .m_sched_ready    (sched_ready),
         .m_sched_qpn      (sched_qpn),
-        .m_sched_sq_pi    (sched_sq_pi),
         .m_sched_class    (sched_class),
         .s_turn_valid     (turn_valid),
         .s_turn_ready     (turn_ready),
         .s_turn_qpn       (turn_qpn),
         .s_turn_sq_next   (turn_sq_next),
+        .s_turn_more      (turn_more),
+        .s_turn_class     (turn_class),
         .s_turn_pkts      (turn_pkts),
         .s_turn_reason    (turn_reason),
         // Wakes from the requester ACK handling
@@ -787,6 +798,15 @@ module omr_top #(
         .s_wake_ready     (wake_ready),
         .s_wake_qpn       (wake_qpn),
         .s_wake_kick      (wake_kick),
+        // Class lookups: reads of context word 0
+        .m_ctx_req_valid  (ctx_req_valid[`OMR_CTXC_SCHED]),
+        .m_ctx_req_ready  (ctx_req_ready[`OMR_CTXC_SCHED]),
+        .m_ctx_req_qpn    (ctx_req_qpn[`OMR_CTXC_SCHED*QPN_W+:QPN_W]),
+        .m_ctx_req_tag    (ctx_req_tag[`OMR_CTXC_SCHED*CTAG+:CTAG]),
+        .s_ctx_rsp_valid  (ctx_rsp_valid[`OMR_CTXC_SCHED]),
+        .s_ctx_rsp_ready  (ctx_rsp_ready[`OMR_CTXC_SCHED]),
+        .s_ctx_rsp_tag    (ctx_rsp_tag[`OMR_CTXC_SCHED*CTAG+:CTAG]),
+        .s_ctx_rsp_word0  (ctx_rsp_data[`OMR_CTXC_SCHED*CTXW+:64]),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -816,12 +836,12 @@ module omr_top #(
         .s_sched_valid       (sched_valid),
         .s_sched_ready       (sched_ready),
         .s_sched_qpn         (sched_qpn),
-        .s_sched_sq_pi       (sched_sq_pi),
-        .s_sched_class       (sched_class),
         .m_turn_valid        (turn_valid),
         .m_turn_ready        (turn_ready),
         .m_turn_qpn          (turn_qpn),
         .m_turn_sq_next      (turn_sq_next),
+        .m_turn_more         (turn_more),
+        .m_turn_class        (turn_class),
         .m_turn_pkts         (turn_pkts),
         .m_turn_reason       (turn_reason),
         // Context cache client

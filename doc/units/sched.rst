@@ -1,16 +1,24 @@
 Doorbell scheduler
 ==================
 
-``rtl/sched/omr_doorbell_sched.v`` with ``rtl/sched/omr_sched_class_lists.v``. Takes doorbells
-from the register file, keeps a state per QP, queues active QPs in four per-class ready lists,
-picks QPs by deficit round-robin across the classes and round-robin within a class, hands them to
-the segmenter one turn at a time and applies the rule of each turn's reason at turn done; wakes
-from the requester ACK handling queue parked QPs, and a wake with ``kick`` (a replay decision)
-queues an idle QP too. Uses ``omr_fifo_sync``, ``omr_ram_1r1w``,
-``omr_arb_rr`` and ``omr_arb_drr`` from ``rtl/common``.
+``rtl/sched/omr_doorbell_sched.v`` with ``rtl/sched/omr_sched_class_lists.v``,
+``rtl/sched/omr_sched_turn_table.v`` and ``rtl/sched/omr_sched_cls_lookup.v``. Takes doorbells
+from the register file, keeps a 2-bit state per QP, queues active QPs in four per-class ready
+lists, picks QPs by deficit round-robin across the classes and round-robin within a class, hands
+them to the segmenter one turn at a time and applies the rule of each turn's reason at turn
+done; wakes from the requester ACK handling queue parked QPs, and a wake with ``kick`` (a replay
+decision) queues an idle QP too. The SQ producer index and the service class are not kept per
+QP: both are in the QP context (words 11 and 0). The segmenter reads them with the context at
+the start of each turn and returns at turn done whether work remains and the class; a QP queued
+at any other time has its class read from context word 0 (class lookup). Uses
+``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_prio_enc``, ``omr_arb_rr`` and ``omr_arb_drr`` from
+``rtl/common``.
 
-Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64; at least 2).
-Each is checked at elaboration.
+Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64; at least 2),
+``TURN_ENTRIES`` (QPs in their turn at most, 4 to 64; 32 in enclosure-100g, 16 in boot-25g:
+at least the segmenter's slots plus the hand-out FIFO's 4 entries, or decisions wait for a
+turn to end), ``CLS_LOOKUPS`` (class lookups in flight, a power of two, 4 to 64; 32 in
+enclosure-100g, 8 in boot-25g). Each is checked at elaboration.
 
 Interfaces
 ----------
@@ -21,13 +29,19 @@ All streams follow the valid/ready rules of the Architecture document, "Streams 
 Ports                           Function
 =============================== ==========================================================
 ``clk``, ``rst``                core clock, synchronous reset
-``s_db_*``                      doorbell: ``qpn[QPN_W]``, ``sq_pi[16]``
-``s_qpcfg_*``                   QP service class: ``qpn[QPN_W]``, ``class[2]``
-``m_sched_*``                   scheduled QP to the segmenter: ``qpn[QPN_W]``, ``sq_pi[16]``,
-                                ``class[2]``
-``s_turn_*``                    turn done: ``qpn[QPN_W]``, ``sq_next[16]``, ``pkts[9]``,
-                                ``reason[3]`` (``OMR_TURN_*``)
+``s_db_*``                      doorbell: ``qpn[QPN_W]``, ``sq_pi[16]`` (the register file has
+                                written ``sq_pi`` into context word 11 before)
+``m_sched_*``                   scheduled QP to the segmenter: ``qpn[QPN_W]``, ``class[2]``
+                                (the list it was taken from; 0 for a bypass without a class
+                                lookup, below; the segmenter does not use it)
+``s_turn_*``                    turn done: ``qpn[QPN_W]``, ``sq_next[16]`` (position reached),
+                                ``more`` (``sq_next`` short of the ``sq_pi`` the segmenter read
+                                at the turn's start), ``class[2]`` (word 0 as read then),
+                                ``pkts[9]``, ``reason[3]`` (``OMR_TURN_*``)
 ``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``, ``kick``
+``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client ``OMR_CTXC_SCHED``: reads (``qpn``,
+                                ``tag``) for class lookups; the response's word 0 (``word0[64]``)
+                                with its ``tag``; ``s_ctx_rsp_ready`` is always high
 ``cfg_enable``                  0: no decision and no hand-out; every event is still taken
 ``cfg_sched_quantum[63:0]``     DRR quantum of class ``c`` at ``[16c+:16]``, in packets
 ``cfg_sched_freeze``            1: no decision and no hand-out except for a step
@@ -37,41 +51,51 @@ Ports                           Function
 =============================== ==========================================================
 
 ``s_db_ready`` is the doorbell FIFO's room (low only while it is full or during the init walk).
-``s_wake_ready``, ``s_turn_ready`` and ``s_qpcfg_ready`` are grants of the event arbiter and so
-depend on their valid; after ``init_done`` each is low while its valid is high only in a cycle
-in which another event takes the pipeline slot, never because of a QP's state or a full queue.
-In ``omr_top`` the wake's ``kick`` is tied to 0 until the ACK handling drives it.
+``s_wake_ready`` and ``s_turn_ready`` are grants of the event arbiter and so depend on their
+valid; after ``init_done`` a waiting turn done loses a cycle only to another event, never
+because of a QP's state or a full queue. A wake and the doorbell FIFO's head may start a class
+lookup, so they are also held while no lookup entry is free beside the one the event in stage M
+may take (``CLS_LOOKUPS`` lookups in flight); turn done, lookup results and decisions go on
+meanwhile. The register file's class stream is not used: the class is read from the context.
 
 QP states
 ---------
 
 ========= =================================================================================
-State     Meaning
+State     Meaning (2 bits: IDLE 0, QUEUED 1, TURN 2, PARKED 3)
 ========= =================================================================================
 IDLE      not queued and not in a turn (every QP after reset)
-QUEUED    in its class list, or taken from it by the class arbiter and not yet handed out
-TURN      handed out (or about to be, in the hand-out FIFO); its turn done not yet processed
-WOKEN     in its turn, and a wake arrived during it
+QUEUED    in a class lookup, in its class list, or taken from it by the class arbiter and not
+          yet handed out
+TURN      handed out (or about to be, in the hand-out FIFO); its turn done not yet processed.
+          The QP has an entry in the turn table: a flag for a wake during the turn, and a flag
+          with the producer index of the latest doorbell during the turn
 PARKED    its last turn ended on the send window; waits for a wake
 ========= =================================================================================
 
-The architecture's active bit is "state is not IDLE". A QP is in at most one list, at most once.
+The architecture's active bit is "state is not IDLE". A QP is in at most one list, at most once,
+and has at most one turn-table entry or one class lookup.
 
 Rules per event
 ---------------
 
 "Queue" below means: append the QP to the tail of its class list, or, through the bypass, hand
-it out at once (state TURN). "Work remains" means ``sq_next`` differs from the latest producer
-index stored for the QP.
+it out at once (state TURN). "Queue by lookup" means: the QP becomes QUEUED and a class lookup
+reads its context word 0; the lookup's result (an event of its own, below) queues it in that
+class. "Work remains" means the turn's ``more`` is 1, or a doorbell came during the turn whose
+producer index differs from the turn's ``sq_next``.
 
-- Doorbell: store ``sq_pi`` as the latest producer index. IDLE: queue. Any other state: no
-  change (coalesced; a PARKED QP stays parked, its wake queues it).
-- Wake: PARKED: queue. TURN: becomes WOKEN (remembered). IDLE, QUEUED, WOKEN: ignored.
+- Doorbell: IDLE: queue by lookup. TURN: the turn-table entry records the doorbell and its
+  ``sq_pi``. Any other state: no change (coalesced: a QUEUED QP's turn reads ``sq_pi`` from the
+  context later; a PARKED QP stays parked, its wake queues it).
+- Wake: PARKED: queue by lookup. TURN: the turn-table entry records the wake. IDLE, QUEUED:
+  ignored.
 - Wake with ``kick`` 1 (the ACK handling decided a replay: sequence NAK, timeout, RNR wait over):
-  as a wake, and IDLE: queue too (a QP whose packets are all sent is idle although its replay
-  has work to do; its next turn reads ``replay_seq`` from the context and replays). The hand-out
-  carries the QP's stored producer index: the QP sent packets, so a doorbell has written it.
-- Turn done, by ``reason``, for a QP in TURN or WOKEN:
+  as a wake, and IDLE: queue by lookup too (a QP whose packets are all sent is idle although its
+  replay has work to do; its next turn reads ``replay_seq`` from the context and replays).
+- Lookup result, for a QUEUED QP: queue in the class read.
+- Turn done, by ``reason``, for a QP in TURN (its turn-table entry is freed; the class queued in
+  is the turn's ``class``):
 
   ============ ==============================================================================
   Reason       Rule
@@ -80,51 +104,70 @@ index stored for the QP.
   1 DRAINED    queue if work remains (a doorbell arrived during the turn), else IDLE
   2 TOKENS     queue
   3 RETRY      queue
-  4 WINDOW     WOKEN: queue (the wake came during the turn). TURN: PARKED
+  4 WINDOW     a wake came during the turn: queue. Otherwise: PARKED
   5 STOPPED    IDLE (the next doorbell queues it)
   6, 7         not used; handled as BURST (the bound checker flags them)
   ============ ==============================================================================
 
   The turn's ``pkts`` are added to the owed packets of the QP's class. A turn done for a QP in
   another state is a protocol error: the bound checker flags it and the event changes nothing.
-- Class write: store ``class``. A QUEUED QP stays in its current list; it moves to the new class
-  at its next queueing. Its next hand-out carries the class of the list it was taken from.
-- Hand-out (a list head taken by the class arbiter): the QP becomes TURN and
-  ``(qpn, latest sq_pi, list class)`` enters the hand-out FIFO.
+- A class change (firmware writes word 0) is seen at the QP's next class lookup or the start of
+  its next turn; a QUEUED QP stays in its current list, and its hand-out carries the class of the
+  list it was taken from.
+- Hand-out (a list head taken by the class arbiter): the QP becomes TURN, takes a turn-table
+  entry and ``(qpn, list class)`` enters the hand-out FIFO.
+
+Why a doorbell during the turn is compared with ``sq_next``: the register file writes ``sq_pi``
+into the context before the doorbell reaches the scheduler, and the segmenter reads the context
+after the hand-out, so a doorbell taken while the QP is QUEUED is always seen by the turn; one
+taken in TURN may or may not be (its hand-out may still be in the hand-out FIFO, or the context
+read may come after it). If its index is the one the turn reached, the turn has seen it; if not,
+there is work the turn did not see (or an older index from a doorbell that the turn passed,
+which costs one turn that ends DRAINED with no packet).
 
 Bypass: a QP to be queued while every class list is empty, no enqueue is waiting in stage W and
 no decision is in flight is handed out directly instead, if a decision could be taken in that
 cycle (``cfg_enable`` 1, not frozen or a step armed with the hand-out path empty, room in the
-hand-out FIFO). It would have been the next decision anyway, so the order of service is that of
-the lists. The bypass clears its class's owed packets as a decision does. Its hand-out carries
-the QP's current class.
+hand-out FIFO and in the turn table). It would have been the next decision anyway, so the order
+of service is that of the lists. A QP to be queued by lookup is bypassed only while no class
+lookup is in flight either (it would otherwise pass QPs queued before it); it then needs no
+lookup, and its hand-out carries class 0 (its class comes with its turn done). So a doorbell
+for an idle QP in an idle scheduler costs no context read. Another bypass's hand-out carries
+the class it was to be queued in.
 
 State
 -----
 
-QPN-indexed arrays (on-chip bits per QP, all in ``omr_ram_1r1w``):
+QPN-indexed arrays (on-chip bits per QP, both in ``omr_ram_1r1w``):
 
 =================== ============================= ============================== =========
 Array               enclosure-100g                boot-25g                       Bits/QP
 =================== ============================= ============================== =========
-state and class     2,048 words x 40 bits         8 words x 40 bits              5
+state               2,048 words x 16 bits         8 words x 16 bits              2
 next pointer        16,384 x 14 bits              64 x 6 bits                    ``QPN_W``
-producer index      16,384 x 16 bits              64 x 16 bits                   16
 =================== ============================= ============================== =========
 
-The state RAM packs eight QPs per word: QP ``q`` is field ``q mod 8`` (5 bits: state in bits
-2:0, encoded IDLE 0, QUEUED 1, TURN 2, WOKEN 3, PARKED 4, and class in bits 4:3) of word
-``q / 8``. After reset an init walk writes one word of zeros per cycle: ``NUM_QP / 8`` cycles
-(2,048 at enclosure-100g, 8 at boot-25g); until it is done every ready is low and ``init_done``
-is low. The next-pointer and producer-index RAMs need no init: a next pointer is read only for
-a QP in a list behind another, after its predecessor's enqueue wrote it, and a producer index is
-read only for a QP made active by a doorbell, which wrote it.
+Per QP at enclosure-100g this is 16 on-chip bits, within the 17 the Architecture document,
+"On-chip state indexed by QPN", gives the scheduler. No producer index and no class is kept per
+QP.
 
-Per QP at enclosure-100g this is 35 on-chip bits: 19 in the arrays the specification lists
-(state including the active bit, list link, class) and 16 for the latest SQ producer index,
-which is over the specification's budget of 32 bits per QP for the whole block. The producer
-index belongs in the QP context (the register file writing it at the doorbell, the segmenter
-reading it with the context); that move is not built.
+The state RAM packs eight QPs per word: QP ``q`` is field ``q mod 8`` (2 bits) of word ``q / 8``.
+After reset an init walk writes one word of zeros per cycle: ``NUM_QP / 8`` cycles (2,048 at
+enclosure-100g, 8 at boot-25g); until it is done every ready is low and ``init_done`` is low.
+The next-pointer RAM needs no init: a next pointer is read only for a QP in a list behind
+another, after its predecessor's enqueue wrote it.
+
+Per turn and per lookup, in flops (not per QPN):
+
+- Turn table (``omr_sched_turn_table``): ``TURN_ENTRIES`` entries of valid, QPN, doorbell flag,
+  wake flag and the doorbell's producer index (16 bits). An entry is taken at the hand-out's
+  stage M (decision or bypass) and freed at its turn done; a decision is taken only while the
+  entries in use plus the decisions in flight are fewer than ``TURN_ENTRIES``. An event finds its
+  QP's entry by comparing its QPN with every valid entry in stage R (no RAM is searched).
+- Class lookups (``omr_sched_cls_lookup``): ``CLS_LOOKUPS`` entries of QPN and class, the entry
+  index being the context request's tag, an issue FIFO of the reads and a result register.
+  Responses may return in any order; the lowest answered entry moves to the result register,
+  which is an event source of the arbiter (its QP is queued in stage M).
 
 Class lists (``omr_sched_class_lists``): one intrusive list per class, linked through the next-
 pointer RAM (word ``q`` names the QP after ``q``); head, tail and entry count (``QPN_W+1`` bits)
@@ -144,24 +187,25 @@ Pipeline
    s_db -> [doorbell FIFO 64] --+
    s_wake ----------------------+
    s_turn ----------------------+-> R: event arbiter (round-robin), read state word,
-   s_qpcfg ---------------------+      read or write producer index
+   lookup result register ------+      match the turn table
    decision register -----------+         |
         ^                                 v
-        |                           M: forward, apply the rule, bypass choice
-   D: DRR over the class lists        |                 |
-        ^                             v                 v
+        |                           M: forward, apply the rule, bypass choice, turn-table
+        |                              update, class lookup start -> m_ctx_req ... s_ctx_rsp
+   D: DRR over the class lists        |                 |                        |
+        ^                             v                 v              lookup result register
         |                       W: write state word,   hand-out FIFO (4) -> gate -> m_sched
         +---- class lists <--------- enqueue, owed
 
 - D (decision): the DRR arbiter's grant is taken when ``cfg_enable`` is 1, freeze allows it,
   the hand-out FIFO has room for it beside every decision in flight, the decision register is
   empty and the granted class may be dequeued. The list head goes into the decision register.
-- R: one event per cycle, round-robin over the decision register, wake, turn done, class write
-  and doorbell. The state RAM word of the QP is read. A doorbell writes its producer index into
-  the producer-index RAM; every other event reads it. Reads follow every earlier doorbell's
-  write by at least a cycle, so the producer-index RAM needs no forwarding.
+- R: one event per cycle, round-robin over the decision register, wake, turn done, lookup
+  result and doorbell. The state RAM word of the QP is read and its QPN compared with the turn
+  table's entries (registered one-hot match).
 - M: the state word arrives; the rule of the event gives the QP's new field, whether it is
-  queued or bypassed, and the hand-out FIFO push (decision or bypass).
+  queued, queued by lookup (a lookup entry taken, its read queued) or bypassed, the hand-out
+  FIFO push (decision or bypass) and the turn-table update (entry taken, freed, or a flag set).
 - W: the new word is written; an enqueue is applied to the class list; a turn's packets are
   added to its class's owed count.
 
@@ -178,11 +222,17 @@ word). The newer one wins. Words written two or more cycles before the read are 
 consecutive events for QPs of one word see each other's updates in order, for example:
 
 - turn done then doorbell of one QP in adjacent cycles: the turn (no work, IDLE) is seen by the
-  doorbell, which queues the QP; no doorbell is lost and the QP is not queued twice;
-- doorbell then turn done: the turn reads the new producer index (work remains) and re-queues;
+  doorbell, which queues the QP by lookup; no doorbell is lost and the QP is not queued twice;
+- doorbell then turn done: the doorbell is recorded in the turn-table entry that the turn done
+  reads in the next cycle;
 - wake during the cycles between a decision and its hand-out event: the QP is still QUEUED, the
   wake is ignored (the segmenter's context read comes later);
-- wake right after the hand-out event: the QP is TURN, the wake is remembered (WOKEN).
+- wake right after the hand-out event: the QP is TURN, the wake is remembered in its entry.
+
+The turn table is updated at the end of stage M. An event in R compares its QPN with the table
+before the update of the event then in M; if both are of one QP, stage M takes that update from
+the W registers (the entry the previous event took, or none if it freed the entry). Flags are
+read in stage M from the table itself, so they include every earlier event's update.
 
 Arbitration
 -----------
@@ -221,16 +271,21 @@ Latency and throughput
 Cycle 0 is the cycle of the accepting handshake; figures are to the first cycle with
 ``m_sched_valid`` high, with an idle pipeline, ``cfg_enable`` 1 and no freeze.
 
-- Doorbell for an idle QP with every list empty (bypass): 3 cycles (doorbell FIFO head and R in
-  1, M pushes the hand-out FIFO in 2, valid in 3).
+- Doorbell for an idle QP with every list empty and no class lookup in flight (bypass): 3 cycles
+  (doorbell FIFO head and R in 1, M pushes the hand-out FIFO in 2, valid in 3).
 - Turn done that re-queues, every list empty (bypass): 2 cycles (R in 0, M in 1, valid in 2).
 - A QP at the head of a list: 3 cycles from its decision (D in 0, decision register and R in 1,
   M in 2, valid in 3).
-- Doorbell for an idle QP with other QPs queued: enqueued in W (cycle 3), then served in list
-  order.
+- Doorbell for an idle QP with other QPs queued or lookups in flight: the lookup's read is at
+  ``m_ctx_req`` in cycle 3; its response in cycle ``t`` is in the result register in ``t + 2``, is
+  granted in R (``t + 2`` at the earliest) and enqueued in W (``t + 4``), then served in list
+  order. The lookup runs beside the descriptor cache's refill started by the doorbell's hint,
+  and a lookup that misses in the context cache fills the line the QP's turn reads next.
 
 Throughput: one event per cycle through R, M and W. Every turn costs two events (its hand-out and
-its turn done), plus one per doorbell and per wake. At most one decision every two cycles (the
+its turn done), plus one per doorbell and per wake, and one per class lookup (its result).
+Doorbells and wakes of idle or parked QPs are started at up to ``CLS_LOOKUPS`` per context read
+latency. At most one decision every two cycles (the
 decision register is refilled the cycle after it is emptied; a class's head reload takes a
 cycle). When all five event sources request in every cycle, each gets one cycle in five.
 
@@ -256,12 +311,14 @@ Each pulses one cycle after the event is accepted (bits 0 and 2) or leaves stage
 Checks
 ------
 
-``dv/assertions/omr_doorbell_sched_chk.sv`` (bound): handshake rules on all five streams, turn
-reason at most 5 and ``pkts`` at most 256, no accept and no hand-out before ``init_done``, wake
-and turn-done ready low only while another event is granted, one-hot event grant, no hand-out
-FIFO overflow, the in-flight decision bound, no decision in the cycle after a decision, dequeues only from a class that may be dequeued,
-the bypass only with every list empty and no decision in the same cycle, turn done only for a
-QP in its turn, hand-out only of a QUEUED QP.
+``dv/assertions/omr_doorbell_sched_chk.sv`` (bound): handshake rules on the doorbell, hand-out,
+turn, wake and context request streams, turn reason at most 5 and ``pkts`` at most 256, no
+accept and no hand-out before ``init_done``, turn-done ready low only while another event is
+granted and wake ready only then or while no lookup is free, one-hot event grant, no hand-out
+FIFO overflow, the in-flight decision bound, no decision in the cycle after a decision, dequeues
+only from a class that may be dequeued, the bypass only with every list empty and no decision in
+the same cycle, turn done only for a QP in its turn, hand-out only of a QUEUED QP, exactly one
+turn-table entry for a QP in TURN and none otherwise (at turn done, hand-out and flag updates).
 
 What was run
 ------------

@@ -45,9 +45,10 @@ Interfaces
 ================================= ==================================================================
 Ports                             Function
 ================================= ==================================================================
-``s_sched_*``                     scheduled QP: ``qpn``, ``sq_pi``, ``class``
-``m_turn_*``                      turn done: ``qpn``, ``sq_next``, ``pkts[9]``,
-                                  ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
+``s_sched_*``                     scheduled QP: ``qpn``
+``m_turn_*``                      turn done: ``qpn``, ``sq_next``, ``more`` (``sq_next`` differs
+                                  from the turn's ``sq_pi``), ``class`` (word 0 as read at C1),
+                                  ``pkts[9]``, ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
 ``m_ctx_req_*``, ``s_ctx_rsp_*``  context cache client (segmenter port), tag = slot
 ``m_wqe_req_*``                   WQE request, tag = slot
 ``s_wqe_rsp_*``                   WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
@@ -134,7 +135,8 @@ since the last ack request [63:56].
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
 should also report ``qperr`` status 3, WR flush, so that WQEs posted after the error are
-flushed: not built); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+flushed: not built); ``sq_next`` equal to ``sq_pi`` (word 11 of the response, kept in the slot
+with the class of word 0 for the turn done): ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -181,7 +183,7 @@ SQ left after the WQE (``sq_next + nseg != sq_pi``); segment limit; a Read's PSN
 
 Responses with ``hit`` 0 are one beat: ``err`` 0 ends the turn with ``RETRY`` (real
 ``sq_next``), ``err`` 1 (refill SLVERR or DECERR) with ``STOPPED``. An invalid WQE also ends
-with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the handed
+with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the turn's
 ``sq_pi``, so the scheduler does not serve the QP again until a new doorbell; the position of
 packets already sent in the turn is still written back.
 
@@ -298,14 +300,14 @@ Reason      When
 =========== ==================================================================================
 0 BURST     the burst is used up (also in mid-message: the position is saved in words 6-7 and
             the next turn continues it)
-1 DRAINED   ``sq_next`` reached the handed ``sq_pi`` (after a WQE, or at turn start)
+1 DRAINED   ``sq_next`` reached the turn's ``sq_pi`` (after a WQE, or at turn start)
 2 TOKENS    no rate-limiter tokens before a packet (the QP is re-queued and asks again)
 3 RETRY     the descriptor cache answered ``hit`` 0 without ``err``; ``sq_next`` is the real one
 4 WINDOW    the PSN window or the segment limit is reached (before a packet, before a WQE, or
             at turn start); the scheduler parks the QP until the ACK handling's wake
 5 STOPPED   not ready-to-send, invalid WQE (opcode above 4, ``nsge`` above 16, ``nseg`` not
             matching ``nsge`` or the segments delivered, SGE lengths not covering the length),
-            or a refill error (``err``); ``sq_next`` reported equal to the handed ``sq_pi``
+            or a refill error (``err``); ``sq_next`` reported equal to the turn's ``sq_pi``
 =========== ==================================================================================
 
 When two apply before a packet, WINDOW is reported over TOKENS (the window's wake will come; a

@@ -5,7 +5,7 @@
 // credit bound, no decision in the cycle after a decision, dequeues only from a class that may
 // be dequeued, the bypass only with every list
 // empty, and the QP states each event relies on (turn done for a QP in its turn, hand-out of a
-// queued QP).
+// queued QP, one turn-table entry for a QP in its turn and none for another).
 module omr_doorbell_sched_chk #(
     parameter int QPN_W = 14
 ) (
@@ -16,25 +16,26 @@ module omr_doorbell_sched_chk #(
     input logic             s_db_ready,
     input logic [QPN_W-1:0] s_db_qpn,
     input logic [     15:0] s_db_sq_pi,
-    input logic             s_qpcfg_valid,
-    input logic             s_qpcfg_ready,
-    input logic [QPN_W-1:0] s_qpcfg_qpn,
-    input logic [      1:0] s_qpcfg_class,
     input logic             m_sched_valid,
     input logic             m_sched_ready,
     input logic [QPN_W-1:0] m_sched_qpn,
-    input logic [     15:0] m_sched_sq_pi,
     input logic [      1:0] m_sched_class,
     input logic             s_turn_valid,
     input logic             s_turn_ready,
     input logic [QPN_W-1:0] s_turn_qpn,
     input logic [     15:0] s_turn_sq_next,
+    input logic             s_turn_more,
+    input logic [      1:0] s_turn_class,
     input logic [      8:0] s_turn_pkts,
     input logic [      2:0] s_turn_reason,
     input logic             s_wake_valid,
     input logic             s_wake_ready,
     input logic [QPN_W-1:0] s_wake_qpn,
     input logic             init_done,
+    input logic             m_ctx_req_valid,
+    input logic             m_ctx_req_ready,
+    input logic [QPN_W-1:0] m_ctx_req_qpn,
+    input logic [      7:0] m_ctx_req_tag,
     // Internals
     input logic [      4:0] ev_grant,
     input logic             ho_push,
@@ -49,11 +50,15 @@ module omr_doorbell_sched_chk #(
     input logic             m_turn,
     input logic             m_dec,
     input logic             cur_in_turn,
-    input logic [      2:0] cur_st
+    input logic [      1:0] cur_st,
+    input logic             lk_room,
+    input logic [     31:0] tt_sel,
+    input logic             set_db,
+    input logic             set_woken
 );
 
     localparam logic [2:0] REASON_LAST = 3'd5;  // OMR_TURN_STOPPED
-    localparam logic [2:0] ST_QUEUED = 3'd1;
+    localparam logic [1:0] ST_QUEUED = 2'd1;
 
     default clocking cb @(posedge clk);
     endclocking
@@ -62,18 +67,18 @@ module omr_doorbell_sched_chk #(
     // Handshakes: output stream held until taken
     a_sched_hold :
     assert property (m_sched_valid && !m_sched_ready |=> m_sched_valid && $stable(
-        {m_sched_qpn, m_sched_sq_pi, m_sched_class}
+        {m_sched_qpn, m_sched_class}
     ));
     // Input streams (checks on the neighbouring units)
     a_db_hold :
     assert property (s_db_valid && !s_db_ready |=> s_db_valid && $stable({s_db_qpn, s_db_sq_pi}));
-    a_qpcfg_hold :
-    assert property (s_qpcfg_valid && !s_qpcfg_ready |=> s_qpcfg_valid && $stable(
-        {s_qpcfg_qpn, s_qpcfg_class}
+    a_ctx_req_hold :
+    assert property (m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid && $stable(
+        {m_ctx_req_qpn, m_ctx_req_tag}
     ));
     a_turn_hold :
     assert property (s_turn_valid && !s_turn_ready |=> s_turn_valid && $stable(
-        {s_turn_qpn, s_turn_sq_next, s_turn_pkts, s_turn_reason}
+        {s_turn_qpn, s_turn_sq_next, s_turn_more, s_turn_class, s_turn_pkts, s_turn_reason}
     ));
     a_wake_hold :
     assert property (s_wake_valid && !s_wake_ready |=> s_wake_valid && $stable(s_wake_qpn));
@@ -84,11 +89,12 @@ module omr_doorbell_sched_chk #(
 
     // Nothing is accepted before the state RAM is initialized
     a_no_accept_in_init :
-    assert property (!init_done |-> !s_db_ready && !s_qpcfg_ready && !s_turn_ready &&
+    assert property (!init_done |-> !s_db_ready && !s_turn_ready &&
                      !s_wake_ready && !m_sched_valid);
-    // After init a waiting wake or turn done loses its cycle only to another event
+    // After init a waiting wake loses its cycle only to another event or for want of a free
+    // class lookup; a waiting turn done only to another event
     a_wake_ready_only_busy :
-    assert property (init_done && s_wake_valid && !s_wake_ready |-> ev_grant != 5'd0);
+    assert property (init_done && s_wake_valid && !s_wake_ready |-> ev_grant != 5'd0 || !lk_room);
     a_turn_ready_only_busy :
     assert property (init_done && s_turn_valid && !s_turn_ready |-> ev_grant != 5'd0);
 
@@ -114,6 +120,11 @@ module omr_doorbell_sched_chk #(
     assert property (m_turn |-> cur_in_turn);
     a_handout_of_queued :
     assert property (m_dec |-> cur_st == ST_QUEUED);
+    // A QP in its turn has exactly one turn-table entry, any other QP none
+    a_turn_table_entry :
+    assert property (m_turn || m_dec || set_db || set_woken |-> (cur_in_turn ? $onehot(
+        tt_sel
+    ) : (tt_sel == '0)));
 
 endmodule
 
@@ -126,25 +137,26 @@ bind omr_doorbell_sched omr_doorbell_sched_chk #(
     .s_db_ready     (s_db_ready),
     .s_db_qpn       (s_db_qpn),
     .s_db_sq_pi     (s_db_sq_pi),
-    .s_qpcfg_valid  (s_qpcfg_valid),
-    .s_qpcfg_ready  (s_qpcfg_ready),
-    .s_qpcfg_qpn    (s_qpcfg_qpn),
-    .s_qpcfg_class  (s_qpcfg_class),
     .m_sched_valid  (m_sched_valid),
     .m_sched_ready  (m_sched_ready),
     .m_sched_qpn    (m_sched_qpn),
-    .m_sched_sq_pi  (m_sched_sq_pi),
     .m_sched_class  (m_sched_class),
     .s_turn_valid   (s_turn_valid),
     .s_turn_ready   (s_turn_ready),
     .s_turn_qpn     (s_turn_qpn),
     .s_turn_sq_next (s_turn_sq_next),
+    .s_turn_more    (s_turn_more),
+    .s_turn_class   (s_turn_class),
     .s_turn_pkts    (s_turn_pkts),
     .s_turn_reason  (s_turn_reason),
     .s_wake_valid   (s_wake_valid),
     .s_wake_ready   (s_wake_ready),
     .s_wake_qpn     (s_wake_qpn),
     .init_done      (init_done),
+    .m_ctx_req_valid(m_ctx_req_valid),
+    .m_ctx_req_ready(m_ctx_req_ready),
+    .m_ctx_req_qpn  (m_ctx_req_qpn),
+    .m_ctx_req_tag  (m_ctx_req_tag),
     .ev_grant       (ev_grant),
     .ho_push        (ho_push),
     .hof_s_ready    (hof_s_ready),
@@ -158,5 +170,9 @@ bind omr_doorbell_sched omr_doorbell_sched_chk #(
     .m_turn         (m_turn),
     .m_dec          (m_dec),
     .cur_in_turn    (cur_in_turn),
-    .cur_st         (cur_st)
+    .cur_st         (cur_st),
+    .lk_room        (lk_room),
+    .tt_sel         (32'(tt_sel)),
+    .set_db         (set_db),
+    .set_woken      (set_woken)
 );

@@ -15,11 +15,12 @@ module omr_segmenter_chk #(
     input logic             s_sched_valid,
     input logic             s_sched_ready,
     input logic [QPN_W-1:0] s_sched_qpn,
-    input logic [     15:0] s_sched_sq_pi,
     input logic             m_turn_valid,
     input logic             m_turn_ready,
     input logic [QPN_W-1:0] m_turn_qpn,
     input logic [     15:0] m_turn_sq_next,
+    input logic             m_turn_more,
+    input logic [      1:0] m_turn_class,
     input logic [      8:0] m_turn_pkts,
     input logic [      2:0] m_turn_reason,
     input logic             m_ctx_req_valid,
@@ -78,7 +79,7 @@ module omr_segmenter_chk #(
     // Handshakes on the outputs
     a_turn_hold :
     assert property (m_turn_valid && !m_turn_ready |=> m_turn_valid && $stable(
-        {m_turn_qpn, m_turn_sq_next, m_turn_pkts, m_turn_reason}
+        {m_turn_qpn, m_turn_sq_next, m_turn_more, m_turn_class, m_turn_pkts, m_turn_reason}
     ));
     a_ctx_hold :
     assert property (m_ctx_req_valid && !m_ctx_req_ready |=> m_ctx_req_valid && $stable(
@@ -102,9 +103,7 @@ module omr_segmenter_chk #(
         {m_tmr_arm_qpn, m_tmr_arm_code}
     ));
     a_sched_hold :
-    assert property (s_sched_valid && !s_sched_ready |=> s_sched_valid && $stable(
-        {s_sched_qpn, s_sched_sq_pi}
-    ));
+    assert property (s_sched_valid && !s_sched_ready |=> s_sched_valid && $stable(s_sched_qpn));
 
     // Packet command shape
     a_pkt_payload_max :
@@ -162,11 +161,12 @@ bind omr_segmenter omr_segmenter_chk #(
     .s_sched_valid    (s_sched_valid),
     .s_sched_ready    (s_sched_ready),
     .s_sched_qpn      (s_sched_qpn),
-    .s_sched_sq_pi    (s_sched_sq_pi),
     .m_turn_valid     (m_turn_valid),
     .m_turn_ready     (m_turn_ready),
     .m_turn_qpn       (m_turn_qpn),
     .m_turn_sq_next   (m_turn_sq_next),
+    .m_turn_more      (m_turn_more),
+    .m_turn_class     (m_turn_class),
     .m_turn_pkts      (m_turn_pkts),
     .m_turn_reason    (m_turn_reason),
     .m_ctx_req_valid  (m_ctx_req_valid),

@@ -365,12 +365,13 @@
 // ---------------------------------------------------------------------------------------------
 // Context cache clients
 // ---------------------------------------------------------------------------------------------
-`define OMR_CTX_NUM_CLIENTS 5
+`define OMR_CTX_NUM_CLIENTS 6
 `define OMR_CTXC_SEGMENTER 0
 `define OMR_CTXC_ACK 1         // requester ACK handling
 `define OMR_CTXC_RESPONDER 2
 `define OMR_CTXC_CMPL 3        // completion unit (CQ numbers, error state)
 `define OMR_CTXC_REGS 4        // register file: QP setup, RQ doorbells, debug window
+`define OMR_CTXC_SCHED 5       // doorbell scheduler: class lookups (reads of word 0)
 
 // Context cache write operations (request field op): applied to each 64-bit word in the mask at
 // the cache's data stage, in the QP's request order

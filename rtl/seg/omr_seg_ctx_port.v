@@ -5,7 +5,8 @@
 // the turn start (replay: a new replay_seq rewinds the position for Go-Back-N or sets up the one
 // packet at una_psn for selective repeat; ready-to-send, SQ not drained, PSN window and segment
 // limit) and runs the token-bucket refill (omr_seg_rate_refill) beside it. Keeps the rate-limiter
-// tick. A new turn's read goes straight to the port when nothing else waits.
+// tick. A new turn's read goes straight to the port when nothing else waits. C1 also gives the
+// turn's SQ producer index (word 11) and service class (word 0).
 // Latency: read request 1 cycle after the slot's request (or the hand-out); C1 results 1 cycle
 // after the response; refilled tokens 4 cycles after C1.
 // Handshakes: m_ctx_req valid/ready (registered, held until accepted); s_ctx_rsp_ready is
@@ -67,7 +68,8 @@ module omr_seg_ctx_port #(
     output wire                          c1_valid,
     output wire [            SLOT_W-1:0] c1_slot,
     input  wire [             QPN_W-1:0] c1_qpn,
-    input  wire [    `OMR_SEG_IDX_W-1:0] c1_sq_pi,
+    output wire [    `OMR_SEG_IDX_W-1:0] c1_sq_pi,
+    output wire [      `OMR_CLASS_W-1:0] c1_class,
     output wire                          c1_go,
     output wire                          c1_stop,
     output wire [`OMR_TURN_REASON_W-1:0] c1_reason,
@@ -111,6 +113,7 @@ module omr_seg_ctx_port #(
     localparam ADDR_W = `OMR_ADDR_W;
     localparam PSN_W = `OMR_PSN_W;
     localparam SQ_W = `OMR_SEG_IDX_W;
+    localparam CLS_W = `OMR_CLASS_W;
     localparam MAX_MTU_LOG = $clog2(MAX_MTU);
     localparam [3:0] MTU_LOG_MIN = 4'd8;
     localparam [3:0] MTU_LOG_MAX = MAX_MTU_LOG[3:0];
@@ -289,6 +292,8 @@ module omr_seg_ctx_port #(
     reg  [ PSN_W-1:0] c1_inflight_reg;
     reg  [  SQ_W-1:0] c1_segs_out_reg;
     reg  [       4:0] c1_tmo_reg;
+    reg  [  SQ_W-1:0] c1_sq_pi_reg;
+    reg  [ CLS_W-1:0] c1_class_reg;
     // Replay inputs: replay_seq (ACK handling) against replay_seen (segmenter), the window's
     // oldest position and the PSN offset of una_psn inside the WQE at sq_done
     reg               c1_rpl_new_reg;
@@ -344,6 +349,8 @@ module omr_seg_ctx_port #(
             c1_inflight_reg <= rsp_npsn - rsp_una;
             c1_segs_out_reg <= rsp_sq_next - rsp_sq_done;
             c1_tmo_reg      <= s_ctx_rsp_data[`OMR_CTX_TIMEOUT_LSB+:5];
+            c1_sq_pi_reg    <= s_ctx_rsp_data[`OMR_CTX_SQ_PI_LSB+:SQ_W];
+            c1_class_reg    <= s_ctx_rsp_data[`OMR_CTX_CLASS_LSB+:CLS_W];
             c1_rpl_new_reg  <= (rsp_rpl_seq != rsp_rpl_seen);
             c1_rpl_seq_reg  <= rsp_rpl_seq;
             c1_sr_mode_reg  <= s_ctx_rsp_data[`OMR_CTX_RETX_MODE_LSB];
@@ -396,7 +403,7 @@ module omr_seg_ctx_port #(
     // ---------------------------------------------------------------------------------------------
     // C1 decision: the turn goes on to its first WQE request, or ends at once
     // ---------------------------------------------------------------------------------------------
-    wire drained = (e_sq_next == c1_sq_pi);
+    wire drained = (e_sq_next == c1_sq_pi_reg);
     wire window_ok = (cfg_psn_window == 16'd0) || (e_inflight < {8'd0, cfg_psn_window});
     wire segs_ok = (cfg_seg_limit == 16'd0) || (e_segs_out < cfg_seg_limit);
     reg [`OMR_TURN_REASON_W-1:0] reason;
@@ -419,6 +426,8 @@ module omr_seg_ctx_port #(
     assign c1_stop    = c1_valid_reg && !rts;
     assign c1_reason  = reason;
     assign c1_sq_base = c1_sq_base_reg;
+    assign c1_sq_pi   = c1_sq_pi_reg;
+    assign c1_class   = c1_class_reg;
     assign c1_sq_log  = c1_sq_log_reg;
 
     wire [15:0] c1_sport = (c1_sport_reg != 16'd0) ? c1_sport_reg :

@@ -56,6 +56,8 @@ module omr_seg_out #(
     output wire [             SLOTS-1:0] tn_clr,
     input  wire [             QPN_W-1:0] v_qpn,
     input  wire [    `OMR_SEG_IDX_W-1:0] v_sq_next,
+    input  wire                          v_more,
+    input  wire [      `OMR_CLASS_W-1:0] v_class,
     input  wire [                   8:0] v_pkts,
     input  wire [`OMR_TURN_REASON_W-1:0] v_reason,
     input  wire [                   4:0] v_tmo_code,
@@ -63,6 +65,8 @@ module omr_seg_out #(
     input  wire                          m_turn_ready,
     output wire [             QPN_W-1:0] m_turn_qpn,
     output wire [    `OMR_SEG_IDX_W-1:0] m_turn_sq_next,
+    output wire                          m_turn_more,
+    output wire [      `OMR_CLASS_W-1:0] m_turn_class,
     output wire [                   8:0] m_turn_pkts,
     output wire [`OMR_TURN_REASON_W-1:0] m_turn_reason,
     // Timer arm at the end of a turn that sent packets
@@ -72,7 +76,6 @@ module omr_seg_out #(
     output wire [                   4:0] m_tmr_arm_code
 );
 
-    localparam SQ_W = `OMR_SEG_IDX_W;
     localparam SLICE_DEPTH = 16;  // the most slices one packet can have
     localparam CMD_DEPTH = 4;  // packet commands and word-6 writes
     localparam ARM_DEPTH = 2;
@@ -169,7 +172,9 @@ module omr_seg_out #(
     wire                          tn_valid;
     reg                           tn_out_valid_reg;
     reg  [             QPN_W-1:0] tn_out_qpn_reg;
-    reg  [              SQ_W-1:0] tn_out_sq_next_reg;
+    reg  [    `OMR_SEG_IDX_W-1:0] tn_out_sq_next_reg;
+    reg                           tn_out_more_reg;
+    reg  [      `OMR_CLASS_W-1:0] tn_out_class_reg;
     reg  [                   8:0] tn_out_pkts_reg;
     reg  [`OMR_TURN_REASON_W-1:0] tn_out_reason_reg;
     wire                          arm_room;
@@ -201,6 +206,8 @@ module omr_seg_out #(
         if (tn_accept) begin
             tn_out_qpn_reg     <= v_qpn;
             tn_out_sq_next_reg <= v_sq_next;
+            tn_out_more_reg    <= v_more;
+            tn_out_class_reg   <= v_class;
             tn_out_pkts_reg    <= v_pkts;
             tn_out_reason_reg  <= v_reason;
         end
@@ -209,6 +216,8 @@ module omr_seg_out #(
     assign m_turn_valid   = tn_out_valid_reg;
     assign m_turn_qpn     = tn_out_qpn_reg;
     assign m_turn_sq_next = tn_out_sq_next_reg;
+    assign m_turn_more    = tn_out_more_reg;
+    assign m_turn_class   = tn_out_class_reg;
     assign m_turn_pkts    = tn_out_pkts_reg;
     assign m_turn_reason  = tn_out_reason_reg;
     assign tn_clr         = tn_accept ? tn_grant : {SLOTS{1'b0}};

@@ -33,13 +33,13 @@ module omr_segmenter #(
     input  wire                          s_sched_valid,
     output wire                          s_sched_ready,
     input  wire [             QPN_W-1:0] s_sched_qpn,
-    input  wire [    `OMR_SEG_IDX_W-1:0] s_sched_sq_pi,
-    input  wire [      `OMR_CLASS_W-1:0] s_sched_class,
     // Turn done to the scheduler
     output wire                          m_turn_valid,
     input  wire                          m_turn_ready,
     output wire [             QPN_W-1:0] m_turn_qpn,
     output wire [    `OMR_SEG_IDX_W-1:0] m_turn_sq_next,
+    output wire                          m_turn_more,
+    output wire [      `OMR_CLASS_W-1:0] m_turn_class,
     output wire [                   8:0] m_turn_pkts,
     output wire [`OMR_TURN_REASON_W-1:0] m_turn_reason,
     // Context cache client: request
@@ -123,6 +123,7 @@ module omr_segmenter #(
     localparam PSN_W = `OMR_PSN_W;
     localparam ADDR_W = `OMR_ADDR_W;
     localparam RSN_W = `OMR_TURN_REASON_W;
+    localparam CLS_W = `OMR_CLASS_W;
     localparam MAX_MTU_LOG = $clog2(MAX_MTU);
     localparam PKT_W = QPN_W + 8 + PSN_W + 2 + 24 + 64 + 32 + 32 + 32 + 13 + 5 + 48 + 32 + 1 + 16 +
         24 + 16 + 6 + 1;
@@ -160,9 +161,12 @@ module omr_segmenter #(
     reg  [ SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
     reg  [ SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
 
-    // Turn: QP and the producer index handed out
+    // Turn: QP handed out; SQ producer index and class read with the context (C1)
     reg  [ QPN_W-1:0] sl_qpn                                                            [0:SLOTS-1];
     reg  [  SQ_W-1:0] sl_sq_pi                                                          [0:SLOTS-1];
+    reg  [ CLS_W-1:0] sl_cls                                                            [0:SLOTS-1];
+    wire [  SQ_W-1:0] c1_sq_pi;
+    wire [ CLS_W-1:0] c1_class;
 
     // ---------------------------------------------------------------------------------------------
     // Slot allocation on s_sched
@@ -287,7 +291,8 @@ module omr_segmenter #(
         .c1_valid       (c1_valid),
         .c1_slot        (c1_slot),
         .c1_qpn         (sl_qpn[c1_slot]),
-        .c1_sq_pi       (sl_sq_pi[c1_slot]),
+        .c1_sq_pi       (c1_sq_pi),
+        .c1_class       (c1_class),
         .c1_go          (c1_go),
         .c1_stop        (c1_stop),
         .c1_reason      (c1_reason),
@@ -355,7 +360,7 @@ module omr_segmenter #(
         .c1_slot          (c1_slot),
         .c1_qpn           (sl_qpn[c1_slot]),
         .c1_sq_next       (c1_sq_next),
-        .c1_sq_pi         (sl_sq_pi[c1_slot]),
+        .c1_sq_pi         (c1_sq_pi),
         .c1_sq_base       (c1_sq_base),
         .c1_sq_log        (c1_sq_log),
         .wq_direct        (wq_direct),
@@ -519,6 +524,8 @@ module omr_segmenter #(
         .tn_clr         (tn_clr),
         .v_qpn          (sl_qpn[tn_idx]),
         .v_sq_next      (stop_reg[tn_idx] ? sl_sq_pi[tn_idx] : tn_sq_next),
+        .v_more         (!stop_reg[tn_idx] && (tn_sq_next != sl_sq_pi[tn_idx])),
+        .v_class        (sl_cls[tn_idx]),
         .v_pkts         (tn_pkts),
         .v_reason       (tn_reason),
         .v_tmo_code     (tn_tmo_code),
@@ -526,6 +533,8 @@ module omr_segmenter #(
         .m_turn_ready   (m_turn_ready),
         .m_turn_qpn     (m_turn_qpn),
         .m_turn_sq_next (m_turn_sq_next),
+        .m_turn_more    (m_turn_more),
+        .m_turn_class   (m_turn_class),
         .m_turn_pkts    (m_turn_pkts),
         .m_turn_reason  (m_turn_reason),
         .m_tmr_arm_valid(m_tmr_arm_valid),
@@ -572,8 +581,14 @@ module omr_segmenter #(
     // ---------------------------------------------------------------------------------------------
     always @(posedge clk) begin
         if (sched_fire) begin
-            sl_qpn[free_idx]   <= s_sched_qpn;
-            sl_sq_pi[free_idx] <= s_sched_sq_pi;
+            sl_qpn[free_idx] <= s_sched_qpn;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (c1_valid) begin
+            sl_sq_pi[c1_slot] <= c1_sq_pi;
+            sl_cls[c1_slot]   <= c1_class;
         end
     end
 
@@ -589,7 +604,7 @@ module omr_segmenter #(
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
-    wire unused_ok = &{1'b0, s_sched_class, free_idx};
+    wire unused_ok = &{1'b0, free_idx};
 
     // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error)
     assign m_qperr_valid  = ld_stop;

@@ -15,7 +15,7 @@ module tb_ctx_cache #(
     import omr_dv_pkg::*;
     import ctx_tb_pkg::*;
 
-    localparam int NC = `OMR_CTX_NUM_CLIENTS;
+    localparam int NC = 5;  // the five clients the test drives (OMR_CTXC_* 0 to 4)
     localparam int CW = `OMR_CTX_W;
     localparam int TW = `OMR_CTX_TAG_W;
     localparam int MW = `OMR_CTX_WORDS;

@@ -41,10 +41,90 @@ module tb_doorbell_sched #(
         .rst(rst)
     );
 
+    // Port adapter: the scheduler hands out no producer index and takes no class stream. The QP
+    // context fields these stand for are kept here, as the register file and the segmenter see
+    // them: sq_pi (word 11) from each accepted doorbell, the class (word 0) from each class
+    // write. The hand-out's producer index is the QP's sq_pi when it is taken (the segmenter
+    // reads it with the context); turn done reports work remaining as sq_next short of that
+    // index, with the QP's class, both held from the first cycle of its valid; the scheduler's
+    // class lookups are answered in request order, 3 to 10 cycles later, with the class then.
+    logic            [     15:0] ctx_sq_pi     [NUM_QP];
+    logic            [      1:0] ctx_class     [NUM_QP];
+    logic            [     15:0] ho_sq_pi      [NUM_QP];
+    logic            [QPN_W-1:0] dut_sched_qpn;
+    logic            [QPN_W-1:0] lk_req_qpn;
+    logic            [      7:0] lk_req_tag;
+    logic                        lk_req_valid;
+    logic                        lk_rsp_valid;
+    logic            [      7:0] lk_rsp_tag;
+    logic            [     63:0] lk_rsp_word0;
+    longint unsigned             adp_cycle;
+    typedef struct {
+        longint unsigned due;
+        logic [7:0] tag;
+        int unsigned qpn;
+    } lk_t;
+    lk_t lk_q[$];
+    logic turn_held;
+    logic turn_more_h;
+    logic [1:0] turn_cls_h;
+    wire [QPN_W-1:0] turn_q = sif.turn_qpn[QPN_W-1:0];
+    wire turn_more_c = turn_held ? turn_more_h : (sif.turn_sq_next != ho_sq_pi[turn_q]);
+    wire [1:0] turn_cls_c = turn_held ? turn_cls_h : ctx_class[turn_q];
+
+    assign sif.qpcfg_ready          = sif.init_done;
+    assign sif.sched_sq_pi          = ctx_sq_pi[dut_sched_qpn];
+    assign sif.sched_qpn[QPN_W-1:0] = dut_sched_qpn;
+
+    always @(posedge clk) begin
+        adp_cycle   <= adp_cycle + 1;
+        turn_held   <= !rst && sif.turn_valid && !sif.turn_ready;
+        turn_more_h <= turn_more_c;
+        turn_cls_h  <= turn_cls_c;
+        if (rst) begin
+            lk_q.delete();
+            lk_rsp_valid <= 1'b0;
+        end else begin
+            if (sif.db_valid && sif.db_ready) ctx_sq_pi[sif.db_qpn[QPN_W-1:0]] <= sif.db_sq_pi;
+            if (sif.qpcfg_valid && sif.qpcfg_ready)
+                ctx_class[sif.qpcfg_qpn[QPN_W-1:0]] <= sif.qpcfg_class;
+            if (sif.sched_valid && sif.sched_ready) ho_sq_pi[dut_sched_qpn] <= sif.sched_sq_pi;
+            if (lk_req_valid) begin
+                lk_t             e;
+                longint unsigned last;
+                last  = (lk_q.size() != 0) ? lk_q[$].due : adp_cycle;
+                e.due = adp_cycle + 64'($urandom_range(3, 10));
+                if (e.due < last) e.due = last;
+                e.tag = lk_req_tag;
+                e.qpn = int'(lk_req_qpn);
+                lk_q.push_back(e);
+            end
+            lk_rsp_valid <= 1'b0;
+            if (lk_q.size() != 0 && lk_q[0].due <= adp_cycle) begin
+                lk_t e;
+                e = lk_q.pop_front();
+                lk_rsp_valid <= 1'b1;
+                lk_rsp_tag   <= e.tag;
+                lk_rsp_word0 <= 64'(ctx_class[e.qpn]) << `OMR_CTX_CLASS_LSB;
+            end
+        end
+    end
+
+    initial begin
+        adp_cycle = 0;
+        foreach (ctx_sq_pi[q]) begin
+            ctx_sq_pi[q] = '0;
+            ctx_class[q] = '0;
+            ho_sq_pi[q]  = '0;
+        end
+    end
+
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
         .QPN_W        (QPN_W),
-        .DB_FIFO_DEPTH(DB_DEPTH)
+        .DB_FIFO_DEPTH(DB_DEPTH),
+        .TURN_ENTRIES (`OMR_CFG_SEL(CONFIG, 32, 16)),
+        .CLS_LOOKUPS  (`OMR_CFG_SEL(CONFIG, 32, 8))
     ) dut (
         .clk              (clk),
         .rst              (rst),
@@ -52,25 +132,30 @@ module tb_doorbell_sched #(
         .s_db_ready       (sif.db_ready),
         .s_db_qpn         (sif.db_qpn[QPN_W-1:0]),
         .s_db_sq_pi       (sif.db_sq_pi),
-        .s_qpcfg_valid    (sif.qpcfg_valid),
-        .s_qpcfg_ready    (sif.qpcfg_ready),
-        .s_qpcfg_qpn      (sif.qpcfg_qpn[QPN_W-1:0]),
-        .s_qpcfg_class    (sif.qpcfg_class),
         .m_sched_valid    (sif.sched_valid),
         .m_sched_ready    (sif.sched_ready),
-        .m_sched_qpn      (sif.sched_qpn[QPN_W-1:0]),
-        .m_sched_sq_pi    (sif.sched_sq_pi),
+        .m_sched_qpn      (dut_sched_qpn),
         .m_sched_class    (sif.sched_class),
         .s_turn_valid     (sif.turn_valid),
         .s_turn_ready     (sif.turn_ready),
         .s_turn_qpn       (sif.turn_qpn[QPN_W-1:0]),
         .s_turn_sq_next   (sif.turn_sq_next),
+        .s_turn_more      (turn_more_c),
+        .s_turn_class     (turn_cls_c),
         .s_turn_pkts      (sif.turn_pkts),
         .s_turn_reason    (sif.turn_reason),
         .s_wake_valid     (sif.wake_valid),
         .s_wake_ready     (sif.wake_ready),
         .s_wake_qpn       (sif.wake_qpn[QPN_W-1:0]),
         .s_wake_kick      (1'b0),
+        .m_ctx_req_valid  (lk_req_valid),
+        .m_ctx_req_ready  (1'b1),
+        .m_ctx_req_qpn    (lk_req_qpn),
+        .m_ctx_req_tag    (lk_req_tag),
+        .s_ctx_rsp_valid  (lk_rsp_valid),
+        .s_ctx_rsp_ready  (),
+        .s_ctx_rsp_tag    (lk_rsp_tag),
+        .s_ctx_rsp_word0  (lk_rsp_word0),
         .cfg_enable       (sif.enable),
         .cfg_sched_quantum(sif.quantum),
         .cfg_sched_freeze (sif.freeze),
