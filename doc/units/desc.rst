@@ -61,7 +61,8 @@ RAMs and records
   lands). Cleared by an init walk after reset (``DESC_CELLS`` cycles).
 - Cell choice copies (``omr_desc_ways``, flops, with more than one way): each cell's owner tag and
   its ``valid``, ``used`` and held (``wait`` or ``woken``) bits, written with every record write
-  (the init walk included), so that a request's cell is known when it enters stage 1.
+  (the init walk included), so that a request's cell is known when it enters stage 1; and one
+  rotating way number per set (2 bits x 64 sets in enclosure-100g, 1 bit x 4 in boot-25g).
 - Replay FIFO (16 entries of tag, QPN, index, producer index, in flops): woken requests on their
   way back to stage 1.
 - Response FIFO (4 entries), issue and tracking FIFOs (16 entries each), in flops.
@@ -89,7 +90,12 @@ Cell choice (``omr_desc_ways``, combinational before stage 1's record read): for
 the offered new request, else the hint, the QP's set is read from the copies: the way whose
 valid owner tag matches; without a match the victim: an invalid way; else the rotating way if
 its owner has used it and nothing is held in it; else the lowest way that is so; else the
-rotating way. The rotating way steps at every takeover. Stage 2 then applies the rules below to
+rotating way. Each set has its own rotating way, which steps by one at every takeover in that set
+(with the record write of the taken cell), so the cells of a set are taken in turn, oldest
+takeover first, whatever the order in which the QPs of other sets come. (One rotating way for the
+whole cache, stepped by every takeover, lets a regular pattern of QPs across sets take the same
+way of a set each time, so that two active QPs of one set could evict each other with two other
+ways of the set idle.) Stage 2 then applies the rules below to
 the chosen cell's record as before (a victim with an unused window is not taken before ``deny``
 reaches 255, and never while a request waits in it). A replayed request and a landing carry
 their cell. The copies are written with the record, so a lookup sees every record write of an
@@ -230,14 +236,19 @@ Storage arithmetic and the 1,024-QP case
 ----------------------------------------
 
 Cells are in sets of ``DESC_WAYS`` (256 cells of 8 slots as 64 sets of 4 in enclosure-100g, 8 of
-4 slots as 4 sets of 2 in boot-25g). Up to 256 active QPs (four per set in enclosure-100g) are each held in a cell whatever their numbers: QPs whose low QPN bits agree no
-longer evict each other, as they did with one cell per low-bits value. Set conflicts remain:
-more than four active QPs in one set of 64 (QPNs equal modulo 64) share its four cells.
+4 slots as 4 sets of 2 in boot-25g). Up to 256 active QPs (four per set in enclosure-100g) are
+each held in a cell whatever their numbers: QPs whose low QPN bits agree no longer evict each
+other, as they did with one cell per low-bits value, and with the per-set rotating way the cells
+of a set are taken in turn, so four active QPs of a set settle in its four cells whatever order
+their doorbells come in. Set conflicts remain: more than four active QPs in one set of 64 (QPNs
+equal modulo 64) share its four cells.
 
 With 1,024 active QPs served round-robin one packet per turn (the 1,024-QP context-miss
-measurement), 16 QPs share each set of four cells and twelve others take a turn between two
-turns of a QP, so with any replacement a QP's window is evicted before its next turn and every
-turn refills: one DMA read latency per turn. Waiting for the landing turns that from a turn
+measurement), 16 QPs share each set of four cells and fifteen others of the set take a turn
+between two turns of a QP, so with any replacement (least recently used included) a QP's window
+is evicted before its next turn and every turn refills: one DMA read latency per turn. A
+doorbell hint then finds no cell of its QP and is dropped (the hint refills only a cell its QP
+owns, whose record holds the SQ base and size), so prefetch does not help there. Waiting for the landing turns that from a turn
 without a packet into a turn that is one memory latency longer; the segmenter's 16 turns in
 flight hide it if they fit in the latency, about (200-cycle memory read + context fill + about
 20 cycles) / 16 per 4 KB packet against 131 cycles per packet at 100 Gb/s. The takeover rule
@@ -263,7 +274,9 @@ Decisions and limits
 - An ``nseg`` field of 0 or above 5 is treated as 1 (the segmenter reports the WQE as invalid).
 - A WQE whose producer index does not cover it when only part of it is in the cell (a firmware
   error): no refill can bring the rest, the answer is ``hit`` 0.
-- ``err`` goes to the segmenter; the QP error path is not built.
+- ``err`` goes to the segmenter, which stops the QP and reports it to the QP error path with
+  status local DMA error (Architecture, "WQE response"); the cache never refetches the failed
+  refill for the request that waited for it.
 - A hint that arrives while a refill of the cell is in flight is dropped, so only the
   segmenter's request refills the segments past that refill.
 - ``m_rd_req_tag`` counts refill requests (mod 256); the data's tag is not needed, as data
@@ -308,6 +321,29 @@ What was run
 ------------
 
 - ``make lint`` and ``make elab``: clean on both configurations.
+- Set-associative cells (4 ways at enclosure-100g, 2 at boot-25g, as ``omr_top`` sets them; one
+  rotating way per set): the unit test ``dv/tests/unit/desc_cache`` runs at those ways
+  (``enc_s1`` to ``enc_s3``, ``boot_s1`` to ``boot_s3``) and direct-mapped (``enc_dm_s1``,
+  ``boot_dm_s1``, ``WAYS=1``). Its reference model chooses each request's cell by the rule
+  above (matching way, lowest invalid way, the set's rotating way if used and not held, lowest
+  such way, rotating way) and predicted every answer, refill and counter event of the ordered
+  phases at both sizes. Directed, from this document: a request for the first WQE of a hint's
+  refill still in flight waits for the landing and is answered then with no refill of its own;
+  a set whose every cell holds a waiting request refuses another QP 260 times with no takeover;
+  with every cell of a set owned by a QP whose refill failed, a QP takes a cell at its 256th
+  request; the reassignment race (the owner's refill held while another QP of the set takes the
+  cell; its data dropped, the taker answered with its own) six times; refill errors answered
+  once with ``err`` and not refetched; a QP created again (QP notice) with new WQEs at the same
+  SQ indices answered with them after a refill, a notice while a request waits leaving it.
+  Prefetch over many QPs: as many QPs as cells, 4 per set (2 at boot-25g) with QPNs equal in
+  their low 8 bits (3 at boot-25g), which a direct-mapped cache would put in one cell: after each
+  took a cell, 768 of 768 doorbell hints refilled (24 of 24 at boot-25g) and 768 of 768 requests
+  were hits without waiting and without a refill of their own. 1,024 QPs in turn (all 64 at
+  boot-25g), a hint before each request: 2,048 requests (128), each took over a used cell and
+  waited for one refill (1.00 refill per request), none refused, no hint refilled (its QP had
+  lost its cell), as the storage arithmetic above predicts. Then random traffic over the 1,024
+  QPs with a hint at every doorbell and up to 16 requests in flight, DMA errors and latency 20
+  to 200 cycles: every hit's segments checked, every request answered, every QP drained.
 - A private smoke simulation outside the repository (the unit testbench's send queues and DMA
   model, with responses matched by tag instead of request order, doorbell hints on half of the
   posts, DMA errors on 2 % of segments, the three random phases including reset under traffic)
@@ -364,5 +400,5 @@ What was run
 Not built
 ---------
 
-The debug window read of descriptor cells. Reporting refill errors to the QP error path (``err``
-reaches the segmenter only). Storage that follows active QPs (above).
+The debug window read of descriptor cells. A shared pool of slots with per-QP lists (above), which
+would keep the next WQE of each of 1,024 active QPs resident.

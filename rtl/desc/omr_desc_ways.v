@@ -5,7 +5,9 @@
 // lookup is known before its record is read: the way whose valid tag matches; without a match
 // the victim, an invalid way, else the rotating way if its owner has used it and nothing is
 // held in it, else the lowest such way, else the rotating way (stage 2 then applies the takeover
-// rules to its record). The rotating way steps on every takeover (step).
+// rules to its record). Each set has its own rotating way, which steps on every takeover in that
+// set (step, with the record write of the taken cell), so the ways of a set are taken in turn
+// (first in, first out) whatever the order of the QPs of other sets.
 // With WAYS 1 the cell is the QP's low QPN bits (direct-mapped).
 // Latency: combinational lookup; a record write in cycle t is seen by lookups from cycle t+1.
 `default_nettype none
@@ -26,7 +28,7 @@ module omr_desc_ways #(
     input  wire              wr_used,
     input  wire              wr_held,
     input  wire [ OWN_W-1:0] wr_owner,
-    // Takeover decided: the rotating way steps
+    // Takeover decided (with the record write of the taken cell): its set's rotating way steps
     input  wire              step,
     // Lookup
     input  wire [ QPN_W-1:0] lk_qpn,
@@ -36,6 +38,7 @@ module omr_desc_ways #(
     localparam SET_W = CELL_W - WAY_W;
     localparam CELLS = 1 << CELL_W;
     localparam WAYS = 1 << WAY_W;
+    localparam SETS = 1 << SET_W;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -57,7 +60,7 @@ module omr_desc_ways #(
             reg  [CELLS-1:0] used_reg;
             reg  [CELLS-1:0] held_reg;
             reg  [OWN_W-1:0] owner_reg                   [0:CELLS-1];
-            reg  [WAY_W-1:0] rot_reg;
+            reg  [WAY_W-1:0] rot_reg                     [ 0:SETS-1];
 
             wire [SET_W-1:0] set = lk_qpn[SET_W-1:0];
             wire [OWN_W-1:0] own = lk_qpn[QPN_W-1:SET_W];
@@ -83,13 +86,19 @@ module omr_desc_ways #(
                 end
             end
 
-            always @(posedge clk) begin
-                if (rst) begin
-                    rot_reg <= {WAY_W{1'b0}};
-                end else if (step) begin
-                    rot_reg <= rot_reg + 1'b1;
+            genvar r;
+            for (r = 0; r < SETS; r = r + 1) begin : g_rot
+                localparam [SET_W-1:0] RI = r;
+                always @(posedge clk) begin
+                    if (rst) begin
+                        rot_reg[r] <= {WAY_W{1'b0}};
+                    end else if (step && wr_en && (wr_cell[CELL_W-1:WAY_W] == RI)) begin
+                        rot_reg[r] <= rot_reg[r] + 1'b1;
+                    end
                 end
             end
+
+            wire [WAY_W-1:0] rot = rot_reg[set];
 
             genvar w;
             for (w = 0; w < WAYS; w = w + 1) begin : g_way
@@ -123,8 +132,8 @@ module omr_desc_ways #(
                 end
             end
 
-            wire [WAY_W-1:0] way = (|hit) ? hit_way : ((|free) ? free_way : (elig[rot_reg] ?
-                rot_reg : ((|elig) ? elig_way : rot_reg)));
+            wire [WAY_W-1:0] way = (|hit) ? hit_way : ((|free) ? free_way : (elig[rot] ? rot : (
+                (|elig) ? elig_way : rot)));
 
             assign lk_cell = {set, way};
         end

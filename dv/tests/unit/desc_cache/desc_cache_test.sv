@@ -1,41 +1,57 @@
 // desc_cache_test: unit test of omr_desc_cache (Descriptor cache document; Architecture,
 // "WQE response" and "Doorbell hint"; requirements: descriptor cache). The segmenter side
 // (desc_seg_drv) asks for WQEs of QPs whose send queues (desc_sq) firmware fills and hints; the
-// DMA read client (desc_dma) answers refills from the rings. QPs are chosen so that several
-// share each cell (QPN = cell + k x cells). Phases:
+// DMA read client (desc_dma) answers refills from the rings. QPs are chosen so that more share
+// each set than it has cells (QPN = set + k x sets). Phases:
 //   ordered - one request at a time: the reference model (desc_model) predicts every answer
 //             (hit at once, hit after waiting for the landing, hit 0, err), every refill request
-//             (address, length or none, in DMA order, a woken request's second refill included)
-//             and the counter events; random WQE sizes (0..16 SGEs; in boot-25g a 5-segment WQE
-//             is one longer than the cell), thresholds, DMA errors, doorbell hints (current,
-//             stale, for QPs that do not own their cell), QPs taking cells from each other;
+//             (address, length or none, in DMA order, a woken request's second refill included),
+//             the cell each request takes and the counter events; random WQE sizes (0..16 SGEs;
+//             in boot-25g a 5-segment WQE is one longer than the cell), thresholds, DMA errors,
+//             doorbell hints (current, stale, for QPs that own no cell), takeovers;
 //   hint    - prefetch: a hint fills the owner's cell and the next request is a hit without
-//             waiting, at the hit latency; a stale producer index and a hint of a QP that does
-//             not own the cell start nothing;
+//             waiting, at the hit latency; a stale producer index and a hint of a QP that owns
+//             no cell start nothing; a request for the first WQE of a hint's refill still on its
+//             way waits for the landing and is answered then, with no refill of its own;
 //   error   - a refill error answered once with err, not refetched, the next request refetches;
-//   deny    - a cell with a waiting request is never taken over (refusals past the bound of 255
-//             while the refill is held), then the bound itself: a QP refused 255 times takes the
+//   deny    - a set whose every cell holds a waiting request: another QP of the set is refused
+//             past the bound of 255 and takes no cell; then the bound itself: with every cell of
+//             the set owned by a QP whose refill failed (unused), a QP refused 255 times takes a
 //             cell on its 256th request;
-//   race    - QP A's refill is held in the DMA model while QP B of the same cell takes the cell
-//             over and waits; A asks again and is answered (hit 0), not lost; A's data then
-//             returns and is dropped, B is answered with its own data; A then takes the cell
-//             back and is answered with its own; the run fails unless the race is reached (B's
-//             refill accepted behind A's before A's data);
+//   race    - QP A's refill is held in the DMA model while QP B of the same set takes A's cell
+//             over and waits (with one way A asks again and is answered hit 0, not lost); A's
+//             data then returns and is dropped, B is answered with its own data; A then takes a
+//             cell back and is answered with its own; the run fails unless the race is reached
+//             (B's refill accepted behind A's before A's data);
 //   credit  - (enclosure-100g) 16 requests wait in 16 cells with the 16 refill credits in use: a
 //             17th that needs a refill is answered hit 0 at once, a hit of another cell passes
 //             them, then all 16 are answered with their data;
+//   notice  - a QP created again (notice) with new WQEs at the same SQ indices is answered with
+//             them after a refill, never from its predecessor's window; a notice while a request
+//             waits in the cell leaves it;
+//   wide    - as many QPs as cells, several per set with QPNs equal in their low cell-index bits:
+//             after each took a cell, every doorbell hint refills and every request is a hit
+//             without waiting or a refill of its own; then 1,024 QPs (all 64 in boot-25g) in
+//             turn, a hint before each request: every request takes over a used cell and waits
+//             for one refill, none is refused;
 //   random  - requests of many QPs in flight with hints, DMA latency 20..200 (then 20..600),
 //             backpressure on every stream, DMA errors: every hit is checked against the send
 //             queue, every refill against the rings, every request answered, every QP drains;
-//             answers out of request order and waiting requests passed by hits of other cells
-//             are counted and required; reassignment races counted;
+//             answers out of request order and waiting requests passed by hits of other sets
+//             are counted and required; refills of two QPs of one set in flight counted; then
+//             the same over the 1,024 QPs of the wide phase with a hint at every doorbell and up
+//             to 16 requests in flight (the segmenter's turns);
 //   reset   - a reset under random traffic, then random traffic again.
 // Expected values come from the send queues and the reference model, never from the design.
 class desc_cache_test #(
     int DATA_W = 512
 ) extends omr_test;
     localparam longint unsigned SQ_REGION = 64'h0000_0000_4000_0000;
+    // cycles a QP with work may go without a WQE handed in the random phases (eight times as
+    // long in the many-QP phase: its QPs are drawn at random among 1,024, or 64 over 8 cells in
+    // boot-25g, where most requests find their cell held and are answered hit 0)
     localparam longint unsigned STARVE_LIMIT = 40000;
+    protected longint unsigned starve_limit = STARVE_LIMIT;
     localparam longint unsigned ANSWER_LIMIT = 20000;  // cycles a request may stay unanswered
     localparam int unsigned HIT_LATENCY = 2;  // request to first beat (Descriptor cache document)
     localparam int unsigned HINT_LATENCY = 4;  // hint to refill request at the DMA port (same)
@@ -45,6 +61,8 @@ class desc_cache_test #(
     int unsigned num_qp;
     int unsigned cells;
     int unsigned slots;
+    int unsigned ways;
+    int unsigned sets;
     desc_sq sq[$];
     desc_sq by_qpn[int unsigned];
     desc_dma #(DATA_W) dma;
@@ -67,6 +85,7 @@ class desc_cache_test #(
         bit [15:0]   sq_pi;
     } hint_t;
     protected hint_t hint_q[$];
+    protected int unsigned notice_q[$];  // QP notices to drive, one per cycle
     // Random phase state
     protected bit random_on;
     protected bit busy[int unsigned];
@@ -78,6 +97,9 @@ class desc_cache_test #(
     int unsigned n_model_checked;
     int unsigned n_race_directed;
     int unsigned n_prefetch_hit;
+    int unsigned n_wait_infl;  // requests that waited for a refill in flight and were answered
+    int unsigned n_notice_checked;
+    desc_sq wide[$];  // the QPs of the many-QP phases
     int unsigned n_hints;
     int unsigned max_hit_lat;
     longint unsigned last_hint_cycle;
@@ -86,60 +108,67 @@ class desc_cache_test #(
     int unsigned n_late_passed;  // optional refills not issued (the replay came earlier)
 
     function new(virtual omr_clk_if ci, virtual tb_desc_if #(.DATA_W(DATA_W)) vif,
-                 int unsigned num_qp, int unsigned cells, int unsigned slots);
-        super.new("desc_cache_test", ci, 4000000);
+                 int unsigned num_qp, int unsigned cells, int unsigned slots, int unsigned ways);
+        super.new("desc_cache_test", ci, 8000000);
         this.vif    = vif;
         this.num_qp = num_qp;
         this.cells  = cells;
         this.slots  = slots;
+        this.ways   = ways;
+        this.sets   = cells / ways;
         env         = new("env");
-        dma         = new("dma", vif, cells, slots);
-        drv         = new("drv", vif, slots, cells);
+        dma         = new("dma", vif, sets, slots);
+        drv         = new("drv", vif, slots, sets);
         drv.dma     = dma;
-        model       = new("model", cells, slots);
+        model       = new("model", cells, slots, ways);
         cycle       = 0;
         foreach (n_evt[i]) n_evt[i] = 0;
-        ordered_on      = 1'b0;
-        n_matched       = 0;
-        random_on       = 1'b0;
-        post_left       = 0;
-        max_out         = 4;
-        consume_pct     = 85;
-        hint_pct        = 0;
-        n_model_checked = 0;
-        n_race_directed = 0;
-        n_prefetch_hit  = 0;
-        n_hints         = 0;
-        max_hit_lat     = 0;
-        n_late_taken    = 0;
-        max_hint_lat    = 0;
-        last_hint_cycle = 0;
-        n_late_passed   = 0;
+        ordered_on       = 1'b0;
+        n_matched        = 0;
+        random_on        = 1'b0;
+        post_left        = 0;
+        max_out          = 4;
+        consume_pct      = 85;
+        hint_pct         = 0;
+        n_model_checked  = 0;
+        n_race_directed  = 0;
+        n_prefetch_hit   = 0;
+        n_wait_infl      = 0;
+        n_notice_checked = 0;
+        n_hints          = 0;
+        max_hit_lat      = 0;
+        n_late_taken     = 0;
+        max_hint_lat     = 0;
+        last_hint_cycle  = 0;
+        n_late_passed    = 0;
         build_queues();
     endfunction
 
-    // Three QPs on each of the first six cells, one QP alone on two more cells, and where there
-    // are more cells (enclosure-100g) twelve more QPs alone on theirs, so that refills of many
-    // cells are in flight at once; rings of 16 to 128 segments (small rings wrap often and put
-    // refills against the ring end)
+    // ways + 2 QPs on each of the first six sets (QPN = set + k x sets: more QPs than the set
+    // has cells), one QP alone on each of the next sets up to 20 (enclosure-100g) or 8 (boot-25g
+    // direct-mapped), so that refills of many cells are in flight at once; rings of 16 to 128
+    // segments (small rings wrap often and put refills against the ring end)
     protected function void build_queues();
         int unsigned c_used;
-        c_used = (cells > 20) ? 20 : 8;
+        c_used = (sets > 20) ? 20 : ((sets > 8) ? 8 : sets);
         for (int unsigned c = 0; c < c_used; c++) begin
             int unsigned nq;
-            nq = (c < 6) ? 3 : 1;
+            nq = (c < 6) ? ways + 2 : 1;
             for (int unsigned k = 0; k < nq; k++) begin
-                int unsigned q;
-                desc_sq      s;
-                q = c + k * cells;
-                if (q >= num_qp) continue;
-                s = new($sformatf("sq%0d", q), q, SQ_REGION + 64'(q) * 64'h10_0000,
-                        rng.range(4, 7));
-                sq.push_back(s);
-                by_qpn[q]  = s;
-                dma.sqs[q] = s;
+                void'(make_sq(c + k * sets));
             end
         end
+    endfunction
+
+    // The send queue of a QP, made if the test has none yet
+    protected function desc_sq make_sq(int unsigned q, bit listed = 1'b1);
+        desc_sq s;
+        if (by_qpn.exists(q)) return by_qpn[q];
+        s = new($sformatf("sq%0d", q), q, SQ_REGION + 64'(q) * 64'h10_0000, rng.range(4, 7));
+        if (listed) sq.push_back(s);
+        by_qpn[q]  = s;
+        dma.sqs[q] = s;
+        return s;
     endfunction
 
     // ----- Per-cycle activity: monitors, model, traffic, then drives -----
@@ -157,6 +186,7 @@ class desc_cache_test #(
             if (ordered_on) ordered_sync();
             if (random_on) random_step();
             drive_hint();
+            drive_notice();
             dma.drive();
             drv.drive();
         end
@@ -176,6 +206,15 @@ class desc_cache_test #(
             vif.hint_sq_pi <= h.sq_pi;
             n_hints++;
         end
+    endfunction
+
+    protected function void drive_notice();
+        if (vif.rst || notice_q.size() == 0) begin
+            vif.qp_new_valid <= 1'b0;
+            return;
+        end
+        vif.qp_new_valid <= 1'b1;
+        vif.qp_new_qpn   <= 16'(notice_q.pop_front());
     endfunction
 
     protected function void send_hint(int unsigned qpn, bit [15:0] sq_pi);
@@ -210,7 +249,7 @@ class desc_cache_test #(
         while (quiet < 40) begin
             @(posedge clk_vif.clk);
             if (vif.rd_req_valid || vif.rsp_valid || dma.n_req != n0 ||
-                !(dma.hold || dma.idle()) || hint_q.size() != 0) begin
+                !(dma.hold || dma.idle()) || hint_q.size() != 0 || notice_q.size() != 0) begin
                 quiet = 0;
                 n0    = dma.n_req;
             end else begin
@@ -536,10 +575,10 @@ class desc_cache_test #(
     // Prefetch from doorbell hints
     protected task phase_hint();
         desc_sq             a;
-        desc_sq             b;
         desc_wreq           r;
         bit                 filled;
         bit          [15:0] pi_prev;
+        bit          [15:0] pi_hold;
         int unsigned        n0;
         int unsigned        n_hint_infl;
         n_hint_infl  = 0;
@@ -548,7 +587,6 @@ class desc_cache_test #(
         vif.thresh <= 4'd1;
         for (int unsigned k = 0; k < 4; k++) begin
             a = by_qpn[3+(k%2)];
-            b = by_qpn[3+(k%2)+cells];
             // a owns the cell; its one WQE handed, nothing more posted
             fresh_owner(a, 1);
             a.consume(cycle);
@@ -579,14 +617,15 @@ class desc_cache_test #(
             if (filled)
                 omr_log::error("DESC_HINT_STALE", $sformatf(
                                "QP %0d: a stale producer index started a refill", a.qpn));
-            // a hint of a QP that does not own the cell does nothing
-            if (b.pending_segs() == 0) void'(b.post(1));
-            ordered_hint(b.qpn, b.sq_pi, filled);
+            // a hint of a QP of the same set that owns no cell does nothing
+            ordered_hint(a.qpn + sets * (ways + 3), 16'(a.sq_pi + 16'd3), filled);
             if (filled)
-                omr_log::error("DESC_HINT_OWNER", $sformatf(
-                               "QP %0d: hint filled the cell of QP %0d", b.qpn, a.qpn));
+                omr_log::error(
+                    "DESC_HINT_OWNER", $sformatf(
+                    "QP %0d: hint of a QP without a cell filled one", a.qpn + sets * (ways + 3)));
             // a hint while the cell's refill is on its way (held in the DMA model) is dropped
             dma.hold = 1'b1;
+            pi_hold  = a.sq_pi;
             void'(a.post(1));
             ordered_hint(a.qpn, a.sq_pi, filled);
             if (filled) begin
@@ -596,13 +635,51 @@ class desc_cache_test #(
                     omr_log::error("DESC_HINT_INFL", $sformatf(
                                    "QP %0d: hint refilled with a refill in flight", a.qpn));
                 n_hint_infl++;
+                // the segmenter asks for the first WQE of that refill while it is on its way:
+                // the request waits for the landing and is answered then, with no refill of its
+                // own (Descriptor cache document: owner outside the window, refill in flight)
+                while (a.ci != pi_hold) a.consume(cycle);
+                n0 = dma.n_req;
+                r  = issue_req(a);
+                repeat (100) @(posedge clk_vif.clk);
+                if (!model.waiting(r) || r.done || dma.n_req != n0) begin
+                    omr_log::error("DESC_WAIT_INFL", $sformatf(
+                                   "%s: answered=%0d with the refill held, %0d refills, model %s",
+                                   r.convert2string(),
+                                   r.done,
+                                   dma.n_req - n0,
+                                   model.waiting(
+                                       r
+                                   ) ? "waits" : "answers"
+                                   ));
+                end
+                dma.hold = 1'b0;
+                wait_done(r, "hint wait");
+                wait_quiet();
+                check_answer(r);
+                check_no_pending("hint wait");
+                if (!r.hit || dma.n_req != n0) begin
+                    omr_log::error("DESC_WAIT_INFL", $sformatf(
+                                   "%s: hit=%0d after the landing, %0d refills (expected 0)",
+                                   r.convert2string(),
+                                   r.hit,
+                                   dma.n_req - n0
+                                   ));
+                end else begin
+                    n_wait_infl++;
+                end
+                if (r.hit) a.consume(cycle);
             end
             dma.hold = 1'b0;
             wait_quiet();
             ordered_req(a, r, 100);
         end
-        if (n_hint_infl == 0) begin
-            omr_log::error("DESC_NOT_REACHED", "no hint met a refill in flight");
+        if (n_hint_infl == 0 || n_wait_infl == 0) begin
+            omr_log::error("DESC_NOT_REACHED", $sformatf(
+                           "hints meeting a refill in flight %0d, requests waiting on one %0d",
+                           n_hint_infl,
+                           n_wait_infl
+                           ));
         end
         $display(
             "%s",
@@ -619,7 +696,7 @@ class desc_cache_test #(
         int unsigned n0;
         int unsigned e0;
         for (int unsigned k = 0; k < 3; k++) begin
-            a = by_qpn[1+k*cells];
+            a = by_qpn[1+k*sets];
             fresh_owner(a, 1);
             a.consume(cycle);
             // the next WQE is not in the cell: the request waits for a refill that fails
@@ -649,95 +726,162 @@ class desc_cache_test #(
         end
     endtask
 
-    // A cell with a waiting request is never taken over; the bound on refusals of an unused cell
+    // The QPs of g (at most ways per set) each own a cell of their set and have used it. The
+    // windows of other QPs in those sets are dropped first by QP notices (an unused window of
+    // another QP is kept against takeovers until its bound, so members could otherwise evict
+    // each other); a takeover can still evict an earlier member, so members without a cell ask
+    // again.
+    protected task own_set(desc_sq g[$], string where);
+        bit all_own;
+        bit member  [int unsigned];
+        bit seen    [int unsigned];
+        bit dropped;
+        foreach (g[i]) member[g[i].qpn] = 1'b1;
+        foreach (g[i]) begin
+            int unsigned st;
+            st = g[i].qpn % sets;
+            if (seen.exists(st)) continue;
+            seen[st] = 1'b1;
+            for (int unsigned w = 0; w < ways; w++) begin
+                int unsigned c;
+                int unsigned oq;
+                c  = st * ways + w;
+                oq = model.rec[c].owner * sets + st;
+                if (model.rec[c].valid && !member.exists(oq)) ordered_notice(oq, dropped);
+            end
+        end
+        for (int unsigned pass = 0; pass < 6; pass++) begin
+            all_own = 1'b1;
+            foreach (g[i]) begin
+                if (pass == 0 || model.owner_cell(g[i].qpn) < 0) begin
+                    fresh_owner(g[i], 1);
+                    g[i].consume(cycle);
+                end
+            end
+            foreach (g[i]) if (model.owner_cell(g[i].qpn) < 0) all_own = 1'b0;
+            if (all_own) break;
+        end
+        if (!all_own) begin
+            omr_log::error("DESC_SETUP", $sformatf(
+                           "%s: the %0d QPs do not all hold a cell of their set", where, g.size()));
+        end
+    endtask
+
+    // A QP notice, checked against the model; returns whether the model drops a window
+    protected task ordered_notice(int unsigned qpn, output bit dropped);
+        dropped = model.notice(qpn);
+        notice_q.push_back(qpn);
+        wait_quiet();
+    endtask
+
+    // A cell with a waiting request is never taken over; the bound on refusals of an unused cell.
+    // g: the ways QPs that fill set 2, b: one more QP of that set.
     protected task phase_deny();
-        desc_sq      a;
+        desc_sq      g        [$];
         desc_sq      b;
-        desc_wreq    ra;
+        desc_wreq    w        [$];
         desc_wreq    r;
         int unsigned n;
         int unsigned d0;
         int unsigned t0;
         int unsigned rf0;
         int unsigned refused;
-        a            = by_qpn[2];
-        b            = by_qpn[2+cells];
+        int unsigned answered;
+        bit          dropped;
+        for (int unsigned k = 0; k < ways; k++) g.push_back(by_qpn[2+k*sets]);
+        b            = by_qpn[2+ways*sets];
         dma.err_ppm  = 0;
         model.thresh = 1;
         vif.thresh <= 4'd1;
-        // a owns the cell and has used it; its next WQE is not in the cell and waits for a
-        // refill held in the DMA model
-        fresh_owner(a, 1);
-        a.consume(cycle);
-        void'(a.post(1));
-        if (b.pending_segs() == 0) void'(b.post(1));
+        // every cell of the set is owned by a member of g that has used it; each member's next
+        // WQE is not in its cell and waits for a refill held in the DMA model
+        own_set(g, "deny");
         dma.hold = 1'b1;
-        rf0      = dma.n_req;
-        ra       = issue_req(a);
-        while (dma.n_req == rf0) @(posedge clk_vif.clk);
-        if (!model.waiting(ra)) begin
-            omr_log::error("DESC_DENY", $sformatf("%s: the model does not wait", ra.convert2string()
-                           ));
+        foreach (g[i]) begin
+            void'(g[i].post(1));
+            rf0 = dma.n_req;
+            r   = issue_req(g[i]);
+            t0  = cycle;
+            while (dma.n_req == rf0 && cycle - t0 < 2000) @(posedge clk_vif.clk);
+            if (!model.waiting(r)) begin
+                omr_log::error("DESC_DENY", $sformatf(
+                               "%s: the model does not wait", r.convert2string()));
+            end
+            w.push_back(r);
         end
-        // b, whose cell's owner has used it, is refused for as long as a waits, past the bound
+        if (b.pending_segs() == 0) void'(b.post(1));
+        // b is refused for as long as they wait, past the bound: no cell of the set is free
         t0      = n_evt[3];
-        d0      = model.n_denied;
         refused = 0;
         for (int unsigned i = 0; i < 260; i++) begin
             ordered_req(b, r, 0);
             if (!r.hit && !r.err) refused++;
         end
-        if (refused != 260 || n_evt[3] != t0 || ra.done) begin
+        answered = 0;
+        foreach (w[i]) if (w[i].done) answered++;
+        if (refused != 260 || n_evt[3] != t0 || answered != 0) begin
             omr_log::error("DESC_DENY_WAIT", $sformatf(
                            {
-                               "QP %0d refused %0d of 260 times, %0d takeovers, QP %0d ",
-                               "answered=%0d while it waits"
+                               "QP %0d refused %0d of 260 times, %0d takeovers, %0d of the %0d ",
+                               "waiting requests answered"
                            },
                            b.qpn,
                            refused,
                            n_evt[3] - t0,
-                           a.qpn,
-                           ra.done
+                           answered,
+                           w.size()
                            ));
         end
-        // the refill lands: a is answered with its own WQE; then b takes the used cell
+        // the refills land: each waiting request is answered with its own WQE; then b takes a
+        // used cell at its first request
         dma.hold = 1'b0;
-        wait_done(ra, "deny");
+        foreach (w[i]) wait_done(w[i], "deny");
         wait_quiet();
-        check_answer(ra);
         check_no_pending("deny");
-        if (!ra.hit)
-            omr_log::error("DESC_DENY_WAIT", $sformatf(
-                           "%s: not a hit after its refill landed", ra.convert2string()));
-        a.consume(cycle);
+        foreach (w[i]) begin
+            check_answer(w[i]);
+            if (!w[i].hit)
+                omr_log::error("DESC_DENY_WAIT", $sformatf(
+                               "%s: not a hit after its refill landed", w[i].convert2string()));
+            else w[i].sq.consume(cycle);
+        end
         own_cell(b, n, 100);
         if (n != 1)
             omr_log::error("DESC_DENY_WAIT", $sformatf(
                            "QP %0d: %0d requests to take a used cell", b.qpn, n));
-        // The bound: a takes the cell and its refill fails (err answer, the cell not used); b is
-        // refused until the bound lets it take the cell
-        a.ci = a.sq_pi;
-        void'(a.post(1));
-        dma.force_err_qpn = int'(a.qpn);
-        dma.force_err_seg = 0;
-        ordered_req(a, r, 0);
-        if (!r.err) omr_log::error("DESC_DENY", $sformatf("%s: err expected", r.convert2string()));
+        // The bound: the set's windows are dropped by QP notices, each member of g takes a cell
+        // and its refill fails (err answer, the cell not used); b is refused until the bound
+        // lets it take a cell
+        foreach (g[i]) ordered_notice(g[i].qpn, dropped);
+        ordered_notice(b.qpn, dropped);
+        foreach (g[i]) begin
+            g[i].ci = g[i].sq_pi;
+            void'(g[i].post(1));
+            dma.force_err_qpn = int'(g[i].qpn);
+            dma.force_err_seg = 0;
+            ordered_req(g[i], r, 0);
+            if (!r.err)
+                omr_log::error("DESC_DENY", $sformatf("%s: err expected", r.convert2string()));
+        end
+        dma.force_err_qpn = -1;
         if (b.pending_segs() == 0) void'(b.post(1));
         d0 = model.n_denied;
         own_cell(b, n);
         $display(
             "%s",
             $sformatf(
-                {"MEASURE desc deny: QP %0d needed %0d requests to take the unused cell of QP ",
-                 "%0d (%0d refusals; the bound is 255), refused %0d times while QP %0d waited"},
-                    b.qpn, n, a.qpn, n - 1, refused, a.qpn));
+                {"MEASURE desc deny: QP %0d needed %0d requests to take a cell of its set, all ",
+                 "%0d owned by QPs that had not used them (%0d refusals; the bound is 255), ",
+                 "refused %0d times while a request waited in every cell of the set"}, b.qpn, n,
+                    ways, n - 1, refused));
         if (n != 256 || model.n_denied - d0 != 255) begin
             omr_log::error("DESC_DENY", $sformatf(
                            "%0d requests, model %0d refusals", n, model.n_denied - d0));
         end
     endtask
 
-    // The reassignment race on the cell of QPs a and b = a + cells
+    // The reassignment race on the cell of QP a, which QP b of the same set takes over (a's
+    // cell is the victim b's request is decided on)
     protected task race_once(desc_sq a, desc_sq b);
         desc_wreq        r;
         desc_wreq        rb;
@@ -777,18 +921,27 @@ class desc_cache_test #(
         races0 = dma.n_races;
         drop0  = model.n_dropped;
         evt6_0 = n_evt[6];
-        rb     = issue_req(b);
-        t0     = cycle;
+        if (model.pick(b.qpn) != model.owner_cell(a.qpn)) begin
+            omr_log::error(
+                "DESC_SETUP", $sformatf(
+                "race: QP %0d's request is not decided on the cell of QP %0d", b.qpn, a.qpn));
+        end
+        rb = issue_req(b);
+        t0 = cycle;
         while (dma.n_req != n0 + 2 && cycle - t0 < 2000) @(posedge clk_vif.clk);
         if (!model.waiting(rb) || dma.n_req != n0 + 2) begin
             omr_log::error("DESC_RACE", $sformatf(
                            "%s: no takeover refill behind the held one", rb.convert2string()));
         end
-        // a, whose cell was taken, asks again: answered (hit 0, the cell is held), not lost
-        ordered_req(a, r, 0);
-        if (r.hit)
-            omr_log::error("DESC_RACE", $sformatf(
-                           "QP %0d: hit in a cell taken by a waiting QP", a.qpn));
+        // a, whose cell was taken, asks again: answered (hit 0, the cell is held), not lost.
+        // With more than one way a would take another cell of the set and wait for a refill
+        // that the DMA model holds, so it asks only after the landing (below).
+        if (ways == 1) begin
+            ordered_req(a, r, 0);
+            if (r.hit)
+                omr_log::error("DESC_RACE", $sformatf(
+                               "QP %0d: hit in a cell taken by a waiting QP", a.qpn));
+        end
         dma.hold = 1'b0;
         wait_done(rb, "race");
         wait_quiet();
@@ -832,8 +985,8 @@ class desc_cache_test #(
         desc_sq          h;
         int unsigned     rf0;
         longint unsigned t0;
-        if (cells < 20) begin
-            omr_log::info("DESC_PHASE", "credit: not run (fewer than 20 cells with QPs)");
+        if (sets < 20) begin
+            omr_log::info("DESC_PHASE", "credit: not run (fewer than 20 sets with QPs)");
             return;
         end
         dma.err_ppm  = 0;
@@ -899,13 +1052,237 @@ class desc_cache_test #(
                  "the 17th answered hit 0, a hit of another cell passed them"}, w.size()));
     endtask
 
+    // In each of sets 0 to 2, twice: every cell of the set owned by a QP that has used it
+    // (ways QPs of the set other than b), then b takes over the cell its request is decided on
+    // while the owner's refill is on its way
     protected task phase_race();
         for (int unsigned c = 0; c < 3; c++) begin
-            race_once(by_qpn[c], by_qpn[c+cells]);
-            race_once(by_qpn[c+cells], by_qpn[c+2*cells]);
+            for (int unsigned j = 1; j <= 2; j++) begin
+                desc_sq g [$];
+                desc_sq b;
+                int     v;
+                b = by_qpn[c+j*sets];
+                for (int unsigned k = 0; k < ways + 2 && g.size() < ways; k++) begin
+                    if (k != j) g.push_back(by_qpn[c+k*sets]);
+                end
+                own_set(g, "race");
+                v = int'(model.pick(b.qpn));
+                if (!model.rec[v].valid) begin
+                    omr_log::error("DESC_SETUP", $sformatf(
+                                   "race: QP %0d's victim cell %0d is not owned", b.qpn, v));
+                    continue;
+                end
+                race_once(by_qpn[c+model.rec[v].owner*sets], b);
+            end
         end
         $display("MEASURE desc race: %0d directed reassignment races reached and checked",
                  n_race_directed);
+    endtask
+
+    // QP notice: a QP created again with the QPN and SQ indices of one whose window is in its
+    // cell is never served that window: the notice drops it and the first request is answered
+    // with the new WQE after a refill; a notice while a request waits in the cell leaves it
+    protected task phase_notice();
+        desc_sq             a;
+        desc_wreq           r;
+        bit                 dropped;
+        bit          [15:0] idx0;
+        int unsigned        n0;
+        a            = by_qpn[5];
+        dma.err_ppm  = 0;
+        model.thresh = 1;
+        vif.thresh <= 4'd1;
+        for (int unsigned k = 0; k < 3; k++) begin
+            // a's window holds its next WQEs, the first handed, none consumed
+            fresh_owner(a, 3);
+            idx0 = a.ci;
+            ordered_notice(a.qpn, dropped);
+            if (!dropped) begin
+                omr_log::error("DESC_NOTICE", $sformatf(
+                               "QP %0d: the model keeps the window after the notice", a.qpn));
+            end
+            // firmware writes the new QP's WQEs at the same SQ indices (other contents): the
+            // request is answered with them after a refill (the segments' check against the
+            // send queue fails on the earlier window's contents)
+            a.restart_at(idx0);
+            for (int unsigned i = 0; i < 3; i++) void'(a.post(rng.range(0, 2)));
+            n0 = dma.n_req;
+            ordered_req(a, r, 100);
+            if (!r.hit || model.exp_ans[r.id].direct || dma.n_req == n0) begin
+                omr_log::error("DESC_NOTICE", $sformatf(
+                               "%s: hit=%0d, %0d refills: expected a hit after a refill",
+                               r.convert2string(),
+                               r.hit,
+                               dma.n_req - n0
+                               ));
+            end else begin
+                n_notice_checked++;
+            end
+            // a notice while a's request waits in its cell: the window stays, the request is
+            // answered with its WQE
+            void'(a.post(1));
+            while (a.ci != 16'(a.sq_pi - 16'd1)) a.consume(cycle);
+            dma.hold = 1'b1;
+            n0       = dma.n_req;
+            r        = issue_req(a);
+            while (dma.n_req == n0 && !r.done) @(posedge clk_vif.clk);
+            ordered_notice(a.qpn, dropped);
+            if (dropped) begin
+                omr_log::error(
+                    "DESC_NOTICE", $sformatf(
+                    "%s: the model drops a window with a request waiting", r.convert2string()));
+            end
+            dma.hold = 1'b0;
+            wait_done(r, "notice");
+            wait_quiet();
+            check_answer(r);
+            check_no_pending("notice");
+            if (r.hit) a.consume(cycle);
+        end
+        $display("MEASURE desc notice: %0d QPs created again answered with their own WQEs",
+                 n_notice_checked);
+    endtask
+
+    // Prefetch over many QPs, one request at a time against the model.
+    // (1) as many QPs as there are cells, QPNs base + set + j x stride (j < ways; stride a
+    // multiple of the cell count, so that a cell chosen by the low QPN bits would be shared by
+    // all j): each takes a cell, then every round each QP's doorbell hint refills its cell and
+    // every request is a hit without waiting and without a refill of its own (storage that
+    // follows the active QPs, Descriptor cache document, "Storage arithmetic").
+    // (2) 1,024 QPs in enclosure-100g (16 per set of 4 cells), all 64 in boot-25g, in turn, a
+    // doorbell hint before each request: a QP's window is taken by others of its set before its
+    // next turn, so its hint finds no cell and is dropped, and every request takes over a cell
+    // whose owner has used it and waits for one refill; no request is refused.
+    protected task phase_wide();
+        desc_sq          a       [$];
+        desc_sq          q       [$];
+        desc_wreq        r;
+        bit              filled;
+        int unsigned     base;
+        int unsigned     stride;
+        int unsigned     n_wide;
+        int unsigned     n_req;
+        int unsigned     n_pref;
+        int unsigned     n_fill;
+        int unsigned     n_wait;
+        int unsigned     n_miss;
+        int unsigned     n_hfill;
+        int unsigned     rf0;
+        int unsigned     rf_wide;
+        longint unsigned t0;
+        dma.err_ppm   = 0;
+        dma.ready_pct = 100;
+        dma.lat_min   = 5;
+        dma.lat_max   = 30;
+        model.thresh  = 1;
+        vif.thresh <= 4'd1;
+        base   = (num_qp > 4096) ? 2048 : 16;
+        stride = (num_qp > 4096) ? 1024 : 32;
+        for (int unsigned j = 0; j < ways; j++) begin
+            for (int unsigned c = 0; c < sets; c++) a.push_back(make_sq(base + c + j * stride, 0));
+        end
+        // in a random order (doorbells come in any order)
+        for (int unsigned i = a.size() - 1; i > 0; i--) begin
+            desc_sq      t;
+            int unsigned k;
+            k    = rng.range(0, i);
+            t    = a[i];
+            a[i] = a[k];
+            a[k] = t;
+        end
+        own_set(a, "prefetch");
+        n_req  = 0;
+        n_pref = 0;
+        n_fill = 0;
+        for (int unsigned round = 0; round < 3; round++) begin
+            foreach (a[i]) begin
+                void'(a[i].post(rng.range(0, 2)));
+                if (rng.percent(30)) void'(a[i].post(rng.range(0, 2)));
+                ordered_hint(a[i].qpn, a[i].sq_pi, filled);
+                if (filled) n_fill++;
+            end
+            rf0 = dma.n_req;
+            foreach (a[i]) begin
+                ordered_req(a[i], r, 100);
+                n_req++;
+                if (r.hit && model.exp_ans[r.id].direct) n_pref++;
+            end
+            if (dma.n_req != rf0) begin
+                omr_log::error(
+                    "DESC_WIDE_PREFETCH", $sformatf(
+                    "round %0d: %0d refills by the requests, expected none", round, dma.n_req - rf0
+                    ));
+            end
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc prefetch %0d QPs (%0d per set, QPNs equal in their low %0d bits ",
+                 "%0d at a time): %0d of %0d hints refilled, %0d of %0d requests hits without ",
+                 "waiting (expected all)"}, a.size(), ways, $clog2(cells), ways, n_fill,
+                    3 * a.size(), n_pref, n_req));
+        if (n_fill != 3 * a.size() || n_pref != n_req) begin
+            omr_log::error("DESC_WIDE_PREFETCH", $sformatf(
+                           "%0d of %0d hints refilled, %0d of %0d requests hit without waiting",
+                           n_fill,
+                           3 * a.size(),
+                           n_pref,
+                           n_req
+                           ));
+        end
+        // (2)
+        n_wide = (num_qp > 4096) ? 1024 : num_qp;
+        for (int unsigned i = 0; i < n_wide; i++) begin
+            q.push_back(make_sq((num_qp > 4096) ? 8192 + i : i, 0));
+        end
+        foreach (q[i]) q[i].ci = q[i].sq_pi;
+        n_req   = 0;
+        n_wait  = 0;
+        n_miss  = 0;
+        n_hfill = 0;
+        rf_wide = dma.n_req;
+        t0      = cycle;
+        for (int unsigned round = 0; round < 2; round++) begin
+            foreach (q[i]) begin
+                void'(q[i].post(rng.range(0, 2)));
+                ordered_hint(q[i].qpn, q[i].sq_pi, filled);
+                if (filled) n_hfill++;
+                ordered_req(q[i], r, 100);
+                n_req++;
+                if (!r.hit) n_miss++;
+                else if (!model.exp_ans[r.id].direct) n_wait++;
+                // a QP that was refused comes back until it is handed its WQE
+                while (!r.hit && q[i].pending_segs() != 0) begin
+                    ordered_req(q[i], r, 100);
+                    n_req++;
+                end
+            end
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc wide %0d QPs in turn over %0d cells: %0d requests, %0d answered ",
+                 "after waiting for a refill, %0d refused, %0d hints refilled, %0d refills ",
+                 "(%0.2f per request), %0d cycles"}, n_wide, cells, n_req, n_wait, n_miss, n_hfill,
+                    dma.n_req - rf_wide, real'(dma.n_req - rf_wide) / real'(n_req), cycle - t0));
+        if (n_miss != 0 || n_wait != n_req) begin
+            omr_log::error(
+                "DESC_WIDE", $sformatf(
+                "%0d requests: %0d refused, %0d waited (expected all)", n_req, n_miss, n_wait));
+        end
+        wide = q;
+    endtask
+
+    // Many QPs at once: the random phase over the wide QP set of phase_wide, a hint with every
+    // doorbell, up to 16 requests in flight (the segmenter's turns)
+    protected task phase_wide_random(int unsigned n_posts);
+        desc_sq keep[$];
+        keep         = sq;
+        sq           = wide;
+        starve_limit = 8 * STARVE_LIMIT;
+        phase_random(n_posts, 1'b0, 200, 16, 100);
+        starve_limit = STARVE_LIMIT;
+        sq           = keep;
     endtask
 
     // ----- Random mode: many requests in flight -----
@@ -950,7 +1327,7 @@ class desc_cache_test #(
         end
         // starvation
         foreach (sq[i]) begin
-            if (sq[i].pending_segs() != 0 && cycle - sq[i].last_progress > STARVE_LIMIT) begin
+            if (sq[i].pending_segs() != 0 && cycle - sq[i].last_progress > starve_limit) begin
                 omr_log::error("DESC_STARVED", $sformatf(
                                "QP %0d: no WQE handed for %0d cycles (ci %0d, sq_pi %0d)",
                                sq[i].qpn,
@@ -977,7 +1354,7 @@ class desc_cache_test #(
     endfunction
 
     protected task phase_random(int unsigned n_posts, bit with_reset, int unsigned lat_max = 200,
-                                int unsigned outstanding = 4);
+                                int unsigned outstanding = 4, int unsigned hints = 50);
         longint unsigned t0;
         string           what;
         int unsigned     races0;
@@ -997,9 +1374,11 @@ class desc_cache_test #(
         dma.err_ppm   = 20000;
         drv.ready_pct = 70;
         max_out       = outstanding;
-        hint_pct      = 50;
+        hint_pct      = hints;
         vif.thresh <= 4'(rng.range(1, slots));
         random_reset_state();
+        // answers of the ordered phases are not this phase's (their SQ indices can come again)
+        drv.done_q.delete();
         post_left = n_posts;
         t0        = cycle;
         random_on = 1'b1;
@@ -1054,10 +1433,13 @@ class desc_cache_test #(
         phase_deny();
         phase_race();
         phase_credit();
+        phase_notice();
+        phase_wide();
         ordered_on = 1'b0;
         phase_random(1500, 1'b0);
         // long DMA latency and more requests in flight: up to the 16 refills in flight
         phase_random(600, 1'b0, 600, 8);
+        phase_wide_random(2000);
         phase_random(600, 1'b1);
     endtask
 

@@ -16,7 +16,7 @@ class desc_dma #(
 
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     desc_sq sqs[int unsigned];  // by QPN
-    int unsigned cells;
+    int unsigned sets;  // a QP's set is its QPN modulo sets (with one way, its cell)
     int unsigned slots;
     longint unsigned cycle;
     // Settings
@@ -40,11 +40,11 @@ class desc_dma #(
     int unsigned max_out;
     protected int unsigned err_refills[int unsigned];
 
-    function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned cells,
+    function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned sets,
                  int unsigned slots);
         super.new(name);
         this.vif      = vif;
-        this.cells    = cells;
+        this.sets     = sets;
         this.slots    = slots;
         ready_pct     = 100;
         beat_pct      = 100;
@@ -148,12 +148,13 @@ class desc_dma #(
             r.acc_cycle = cycle;
             classify(r);
             check_req(r);
-            // A refill of another QP of the same cell behind a refill whose data has not
-            // started: the cell was taken over while the earlier refill was on its way
+            // A refill of another QP of the same set behind a refill whose data has not
+            // started (with one way: the cell was taken over while the earlier refill was on
+            // its way)
             foreach (pend[i]) begin
                 if (!pend[i].started && pend[i].qpn >= 0 && r.qpn >= 0 &&
                     pend[i].qpn != r.qpn &&
-                    (pend[i].qpn % int'(cells)) == (r.qpn % int'(cells))) begin
+                    (pend[i].qpn % int'(sets)) == (r.qpn % int'(sets))) begin
                     pend[i].raced = 1'b1;
                 end
             end

@@ -5,7 +5,13 @@
 // request, or a refill held on purpose). It predicts each request's answer (hit with its beats,
 // hit 0, err, or a wait answered when a landing wakes it), every refill request (address,
 // length, in DMA order) and which landing segments are written, dropped or carry errors.
-// A cell is chosen by the low QPN bits; its owner tag is the QPN bits above them.
+// Cells form sets of `ways` cells (cell c is way c mod ways of set c / ways); a QP's set is
+// its low QPN bits and its owner tag the QPN bits above them. Its cell is the way whose valid
+// owner tag matches; without a match the victim: the lowest invalid way, else the rotating way
+// if its owner has used it and no request is held in it, else the lowest way that is so, else
+// the rotating way; each set has its own rotating way number, which advances by one at every
+// takeover in that set (with one way the cell is the low QPN bits). A replay and a landing keep
+// their cell.
 // One point is left open by the documents' timing: a request woken by a landing before its
 // refill's last segment is decided when its replay reaches stage 2, which may be before or
 // after that last segment; only the threshold refill of the replay depends on it, so the model
@@ -54,6 +60,9 @@ class desc_model extends omr_component;
     localparam int unsigned WAIT_MAX = 16;
     int unsigned cells;
     int unsigned slots;
+    int unsigned ways;
+    int unsigned sets;
+    int unsigned rot[];  // the rotating way of each set
     rec_t rec[];
     desc_sq osq[];  // the owner's send queue (its sq_base and sq_log), learned from requests
     desc_wreq wreq[];  // the waiting request
@@ -77,11 +86,15 @@ class desc_model extends omr_component;
     int unsigned n_err_ans;
     int unsigned n_hint_fill;
     int unsigned n_hint_none;
+    int unsigned n_notice_drop;  // notices that dropped their QP's window
 
-    function new(string name, int unsigned cells, int unsigned slots);
+    function new(string name, int unsigned cells, int unsigned slots, int unsigned ways);
         super.new(name);
         this.cells = cells;
         this.slots = slots;
+        this.ways  = ways;
+        this.sets  = cells / ways;
+        rot        = new[sets];
         rec        = new[cells];
         osq        = new[cells];
         wreq       = new[cells];
@@ -107,21 +120,55 @@ class desc_model extends omr_component;
         end
         infl_total = 0;
         n_waiting  = 0;
+        foreach (rot[i]) rot[i] = 0;
         pred.delete();
         exp_ans.delete();
-        n_takeover   = 0;
-        n_written    = 0;
-        n_dropped    = 0;
-        n_err        = 0;
-        n_denied     = 0;
-        n_restart    = 0;
-        n_long       = 0;
-        n_waits      = 0;
-        n_rewait     = 0;
-        n_early_wake = 0;
-        n_err_ans    = 0;
-        n_hint_fill  = 0;
-        n_hint_none  = 0;
+        n_takeover    = 0;
+        n_written     = 0;
+        n_dropped     = 0;
+        n_err         = 0;
+        n_denied      = 0;
+        n_restart     = 0;
+        n_long        = 0;
+        n_waits       = 0;
+        n_rewait      = 0;
+        n_early_wake  = 0;
+        n_err_ans     = 0;
+        n_hint_fill   = 0;
+        n_hint_none   = 0;
+        n_notice_drop = 0;
+    endfunction
+
+    // The QP's owner tag
+    function int unsigned own_of(int unsigned qpn);
+        return qpn / sets;
+    endfunction
+
+    // The cell whose valid owner tag is the QP's, or -1
+    function int owner_cell(int unsigned qpn);
+        int unsigned s0;
+        s0 = (qpn % sets) * ways;
+        for (int unsigned w = 0; w < ways; w++) begin
+            if (rec[s0+w].valid && rec[s0+w].owner == own_of(qpn)) return int'(s0 + w);
+        end
+        return -1;
+    endfunction
+
+    // The cell a QP's request, hint or notice is decided on: its own, else the victim
+    function int unsigned pick(int unsigned qpn);
+        int unsigned s0;
+        int unsigned rw;
+        int          c;
+        s0 = (qpn % sets) * ways;
+        rw = rot[qpn%sets];
+        c  = owner_cell(qpn);
+        if (c >= 0) return c;
+        for (int unsigned w = 0; w < ways; w++) if (!rec[s0+w].valid) return s0 + w;
+        if (rec[s0+rw].used && !rec[s0+rw].waits) return s0 + rw;
+        for (int unsigned w = 0; w < ways; w++) begin
+            if (rec[s0+w].used && !rec[s0+w].waits) return s0 + w;
+        end
+        return s0 + rw;
     endfunction
 
     // Segments the control segment says the WQE has (0 and values above 5 count as 1)
@@ -219,8 +266,8 @@ class desc_model extends omr_component;
         ) <= rec[c].count;
     endfunction
 
-    // A request (new, or the replay of a woken one) decided in stage 2
-    protected function void decide(desc_wreq wr, bit replay);
+    // A request (new, or the replay of a woken one, in the cell it waited in) decided in stage 2
+    protected function void decide(desc_wreq wr, bit replay, int unsigned c_replay = 0);
         int unsigned        c;
         int unsigned        own;
         int unsigned        off;
@@ -231,8 +278,8 @@ class desc_model extends omr_component;
         sq    = wr.sq;
         idx   = wr.idx;
         sq_pi = wr.sq_pi;
-        c     = sq.qpn % cells;
-        own   = sq.qpn / cells;
+        c     = replay ? c_replay : pick(sq.qpn);
+        own   = own_of(sq.qpn);
         if (replay) begin
             rec[c].waits = 1'b0;
             wreq[c]      = null;
@@ -255,6 +302,7 @@ class desc_model extends omr_component;
                 rec[c].late  = 1'b0;
                 osq[c]       = sq;
                 n_takeover++;
+                rot[c/ways] = (rot[c/ways] + 1) % ways;
                 void'(size_refill(c, sq_pi));
                 wait_in(c, wr, replay);
             end else begin
@@ -342,9 +390,10 @@ class desc_model extends omr_component;
     // A doorbell hint: the owner's refill past the window end when nothing is in flight
     function bit hint(int unsigned qpn, bit [15:0] sq_pi);
         int unsigned c;
-        c = qpn % cells;
-        if (rec[c].valid && rec[c].owner == qpn / cells && !rec[c].infl && osq[c] != null &&
-            rec[c].count < slots && size_refill(
+        c = pick(qpn);
+        if (rec[c].valid && rec[c].owner == own_of(
+                qpn
+            ) && !rec[c].infl && osq[c] != null && rec[c].count < slots && size_refill(
                 c, sq_pi
             )) begin
             rec[c].late = 1'b0;
@@ -353,6 +402,23 @@ class desc_model extends omr_component;
         end
         n_hint_none++;
         return 1'b0;
+    endfunction
+
+    // A QP notice (the QP created again): its window is dropped unless a request waits in it
+    function bit notice(int unsigned qpn);
+        int c;
+        c = owner_cell(qpn);
+        if (c < 0 || rec[c].waits) return 1'b0;
+        rec[c].valid = 1'b0;
+        rec[c].infl  = 1'b0;
+        rec[c].err   = 1'b0;
+        rec[c].used  = 1'b0;
+        rec[c].count = 0;
+        rec[c].deny  = 0;
+        rec[c].late  = 1'b0;
+        osq[c]       = null;
+        n_notice_drop++;
+        return 1'b1;
     endfunction
 
     // A landed refill segment: written when the record still has its owner and sequence and it
@@ -399,7 +465,7 @@ class desc_model extends omr_component;
                     n_early_wake++;
                     late_pi[c] = wr.sq_pi;
                 end
-                decide(wr, 1'b1);
+                decide(wr, 1'b1, c);
                 if (!last && exp_ans[wr.id].ans == ANS_HIT) rec[c].late = 1'b1;
             end
         end

@@ -8,14 +8,14 @@
 // 1; the test's send queues always hold whole WQEs), each equal to the segment posted at that SQ
 // index, last on the final beat. A WQE longer than the cell gets its last segment from a refill:
 // zeros if the DMA answered that segment with an error. Counts answers that overtook a request
-// accepted earlier, and requests answered as hits after a hit of another cell, accepted later,
+// accepted earlier, and requests answered as hits after a hit of another set, accepted later,
 // passed them. Completed requests go to the done queue for the test.
 class desc_seg_drv #(
     int DATA_W = 512
 ) extends omr_component;
     virtual tb_desc_if #(.DATA_W(DATA_W)) vif;
     int unsigned slots;
-    int unsigned cells;
+    int unsigned sets;  // a QP's set is its QPN modulo sets (with one way, its cell)
     longint unsigned cycle;
     int unsigned ready_pct;
     desc_wreq todo[$];  // to present, in order
@@ -33,17 +33,17 @@ class desc_seg_drv #(
     int unsigned n_trunc;  // hits of WQEs longer than a cell
     int unsigned n_ooo;  // answers that overtook a request accepted earlier
     int unsigned n_ooo_hit;  // of which hits of another QP, data checked
-    int unsigned n_wait_passed;  // hits after a hit of another cell passed them
+    int unsigned n_wait_passed;  // hits after a hit of another set passed them
     int unsigned err_ans[int unsigned];  // err answers by QPN
     desc_dma #(DATA_W) dma;  // refill records: error flags, refills with errors by QPN
     int unsigned n_hit_beats[9];  // hits by number of beats
 
     function new(string name, virtual tb_desc_if #(.DATA_W(DATA_W)) vif, int unsigned slots,
-                 int unsigned cells);
+                 int unsigned sets);
         super.new(name);
         this.vif      = vif;
         this.slots    = slots;
-        this.cells    = cells;
+        this.sets     = sets;
         ready_pct     = 100;
         cur           = null;
         rsp           = null;
@@ -121,7 +121,7 @@ class desc_seg_drv #(
         foreach (acc[t]) begin
             if (acc[t].acc_seq < r.acc_seq) begin
                 overtook = 1'b1;
-                if (r.hit && (acc[t].sq.qpn % cells) != (r.sq.qpn % cells)) acc[t].passed = 1'b1;
+                if (r.hit && (acc[t].sq.qpn % sets) != (r.sq.qpn % sets)) acc[t].passed = 1'b1;
             end
         end
         if (overtook) begin

@@ -98,6 +98,11 @@ class desc_sq extends omr_component;
     // The consumer moves past the WQE at ci
     function void consume(longint unsigned cycle);
         bit [15:0] old;
+        if (cur_nseg() > pending_segs()) begin
+            omr_log::error("DESC_TB_CONSUME", $sformatf(
+                           "QP %0d: WQE at %0d consumed past the producer index %0d", qpn, ci, sq_pi
+                           ));
+        end
         old = ci;
         ci  = 16'(ci + 16'(cur_nseg()));
         nseg_at.delete(int'(old));

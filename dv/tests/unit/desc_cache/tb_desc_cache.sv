@@ -1,12 +1,14 @@
 // tb_desc_cache: top of the descriptor cache unit test. CONFIG selects the parameters of a
 // shipped configuration: 0 enclosure-100g (512-bit data, 16,384 QPs, 256 cells of 8 slots),
-// 1 boot-25g (128-bit data, 64 QPs, 8 cells of 4 slots). core_clk with a power-on reset ORed
-// with the omr_clk_if reset request. The design's bound checker (omr_desc_cache_chk) comes with
-// its file in files.f; the test is desc_cache_test.
+// 1 boot-25g (128-bit data, 64 QPs, 8 cells of 4 slots); WAYS the cells per set (0: as omr_top
+// sets it, 4 in enclosure-100g and 2 in boot-25g; 1: direct-mapped). core_clk with a power-on
+// reset ORed with the omr_clk_if reset request. The design's bound checker (omr_desc_cache_chk)
+// comes with its file in files.f; the test is desc_cache_test.
 `include "omr_defs.vh"
 
 module tb_desc_cache #(
-    parameter int CONFIG = 0
+    parameter int CONFIG = 0,
+    parameter int WAYS   = 0
 );
     import omr_dv_pkg::*;
     import tb_desc_cache_pkg::*;
@@ -16,6 +18,7 @@ module tb_desc_cache #(
     localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
     localparam int CELLS = `OMR_CFG_SEL(CONFIG, 256, 8);
     localparam int SLOTS = `OMR_CFG_SEL(CONFIG, 8, 4);
+    localparam int NWAYS = (WAYS != 0) ? WAYS : `OMR_CFG_SEL(CONFIG, 4, 2);
 
     logic clk;
     logic por;
@@ -50,7 +53,8 @@ module tb_desc_cache #(
         .NUM_QP    (NUM_QP),
         .QPN_W     (QPN_W),
         .DESC_CELLS(CELLS),
-        .DESC_SLOTS(SLOTS)
+        .DESC_SLOTS(SLOTS),
+        .DESC_WAYS (NWAYS)
     ) dut (
         .clk                   (clk),
         .rst                   (rst),
@@ -72,8 +76,8 @@ module tb_desc_cache #(
         .s_db_hint_valid       (dif.hint_valid),
         .s_db_hint_qpn         (dif.hint_qpn[QPN_W-1:0]),
         .s_db_hint_sq_pi       (dif.hint_sq_pi),
-        .s_qp_new_valid        (1'b0),
-        .s_qp_new_qpn          ('0),
+        .s_qp_new_valid        (dif.qp_new_valid),
+        .s_qp_new_qpn          (dif.qp_new_qpn[QPN_W-1:0]),
         .m_rd_req_valid        (dif.rd_req_valid),
         .m_rd_req_ready        (dif.rd_req_ready),
         .m_rd_req_addr         (dif.rd_req_addr),
@@ -92,7 +96,7 @@ module tb_desc_cache #(
 
     initial begin
         desc_cache_test #(DATA_W) t;
-        t = new(ci, dif, NUM_QP, CELLS, SLOTS);
+        t = new(ci, dif, NUM_QP, CELLS, SLOTS, NWAYS);
         t.run();
     end
 endmodule

@@ -1,8 +1,8 @@
 // tb_desc_if: the ports of omr_desc_cache for its unit test: the WQE request and response
-// streams of the segmenter side, the doorbell hint, the DMA read client (refill requests and
-// data), the refill threshold, the counter events and init_done. QPNs are 16 bits wide here;
-// the top module connects the low QPN_W bits. Testbench classes sample at the rising edge and
-// drive with nonblocking assignments after it.
+// streams of the segmenter side, the doorbell hint, the QP notice, the DMA read client (refill
+// requests and data), the refill threshold, the counter events and init_done. QPNs are 16 bits
+// wide here; the top module connects the low QPN_W bits. Testbench classes sample at the rising
+// edge and drive with nonblocking assignments after it.
 interface tb_desc_if #(
     parameter int DATA_W = 512
 ) (
@@ -30,6 +30,9 @@ interface tb_desc_if #(
     logic              hint_valid;
     logic [      15:0] hint_qpn;
     logic [      15:0] hint_sq_pi;
+    // QP notice (no ready): the QP's context word 0 was written (creation)
+    logic              qp_new_valid;
+    logic [      15:0] qp_new_qpn;
     // DMA read client: refill requests
     logic              rd_req_valid;
     logic              rd_req_ready;
