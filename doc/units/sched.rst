@@ -166,8 +166,12 @@ Per turn and per lookup, in flops (not per QPN):
   QP's entry by comparing its QPN with every valid entry in stage R (no RAM is searched).
 - Class lookups (``omr_sched_cls_lookup``): ``CLS_LOOKUPS`` entries of QPN and class, the entry
   index being the context request's tag, an issue FIFO of the reads and a result register.
-  Responses may return in any order; the lowest answered entry moves to the result register,
-  which is an event source of the arbiter (its QP is queued in stage M).
+  Responses may return in any order; the results are taken in allocation order (an order FIFO
+  of entry indices): the oldest lookup moves to the result register once it is answered, which
+  is an event source of the arbiter (its QP is queued in stage M). So QPs queued by lookup enter
+  their lists in the order of their doorbells and wakes; a lookup that misses in the context
+  cache holds the results behind it for one miss (their reads are in flight meanwhile, and the
+  hand-outs of QPs already queued go on).
 
 Class lists (``omr_sched_class_lists``): one intrusive list per class, linked through the next-
 pointer RAM (word ``q`` names the QP after ``q``); head, tail and entry count (``QPN_W+1`` bits)
@@ -323,6 +327,20 @@ turn-table entry for a QP in TURN and none otherwise (at turn done, hand-out and
 What was run
 ------------
 
+Without the per-QP producer index and class (this tree): ``make lint`` clean on both
+configurations; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with
+every list empty; top-level runs at boot-25g ``write_basic``, ``write_basic_16sge``,
+``write_imm``, ``write_random_long``, ``write_backpressure``, ``write_reset_core_b``,
+``write_reset_mac_a``, ``write_loss``, ``write_dup_reorder``, ``driver_write`` and at
+enclosure-100g ``write_basic`` pass. ``top/sched_drr_boot`` met its DRR shares (0.1055 /
+0.1996 / 0.2951 / 0.3997 against quanta 1:2:3:4) but failed its single-step check while class
+lookup results were taken lowest entry first: two QPs of one class rung while frozen entered
+their list out of doorbell order (step 0 served the second). Results are now taken in
+allocation order (State, class lookups); then ``top/sched_drr_boot`` passes (shares 0.1094 /
+0.1965 / 0.2960 / 0.3980, the single steps in list order), as do ``unit/doorbell_sched`` and
+the boot-25g ``write_basic``, ``write_backpressure`` and ``rate_limit`` runs. The
+enclosure-100g runs above (``write_basic``, ``lat_doorbell``) were run before that change.
+
 The wake's ``kick`` (this round): ``make lint`` and ``make elab`` only; the unit testbench
 (``unit/doorbell_sched``) does not drive it (its port is left at 0 there), so a kicked IDLE QP is
 tested only at the top level, where the ACK handling drives it (the retransmission runs).
@@ -392,5 +410,5 @@ Not built
 ---------
 
 The trace of scheduling decisions (trace buffer not built). No status output of list depths.
-The producer index is kept here, not in the QP context (see State). The rate limiter's wait
-for tokens still re-queues (reason TOKENS) rather than parking on an eligibility time.
+The rate limiter's wait for tokens still re-queues (reason TOKENS) rather than parking on an
+eligibility time.

@@ -6,8 +6,11 @@
 // Allocate (s_alloc_*): takes the lowest free entry and queues its read request (issue FIFO of
 // ENTRIES in flops); never back-pressured (the caller reserves room from used). Request
 // (m_ctx_req_*): read of the QP's context, tag = entry. Response (s_ctx_rsp_*): always ready;
-// marks the entry done with the class of word 0. Result (m_done_*): the lowest done entry is
-// moved into the result register (the entry is free from then on) and offered until taken.
+// marks the entry done with the class of word 0. Result (m_done_*): the oldest lookup (order
+// FIFO of entry indices, in allocation order) is moved into the result register once it is done
+// (the entry is free from then on) and offered until taken, so QPs enter their class lists in
+// the order of their events; a lookup that misses in the context cache holds the results
+// behind it for that miss (their reads are in flight meanwhile).
 // Latency: allocate in cycle t, request valid in t+1; response in cycle t, result valid in t+2.
 `default_nettype none
 
@@ -76,6 +79,7 @@ module omr_sched_cls_lookup #(
     wire               pick_valid;
     wire [  IDX_W-1:0] pick_idx;
     wire [ENTRIES-1:0] pick_onehot;
+    wire               ord_valid;
 
     omr_prio_enc #(
         .N        (ENTRIES),
@@ -85,16 +89,6 @@ module omr_sched_cls_lookup #(
         .out_valid (free_valid),
         .out_idx   (free_idx),
         .out_onehot(free_onehot)
-    );
-
-    omr_prio_enc #(
-        .N        (ENTRIES),
-        .MSB_FIRST(0)
-    ) u_done_enc (
-        .in        (done_reg),
-        .out_valid (pick_valid),
-        .out_idx   (pick_idx),
-        .out_onehot(pick_onehot)
     );
 
     wire alloc = s_alloc_valid && free_valid;
@@ -110,6 +104,28 @@ module omr_sched_cls_lookup #(
     wire done_load_ok = !done_valid_reg || m_done_ready;
     wire take = pick_valid && done_load_ok;
     wire [ENTRIES-1:0] take_clr = take ? pick_onehot : {ENTRIES{1'b0}};
+
+    // Order FIFO: entry indices in allocation order; its head is the next result
+    wire ord_fifo_ready;
+    wire [$clog2(ENTRIES+1)-1:0] ord_fifo_level;
+
+    omr_fifo_sync #(
+        .WIDTH(IDX_W),
+        .DEPTH(ENTRIES)
+    ) u_ord_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(alloc),
+        .s_ready(ord_fifo_ready),
+        .s_data (free_idx),
+        .m_valid(ord_valid),
+        .m_ready(take),
+        .m_data (pick_idx),
+        .level  (ord_fifo_level)
+    );
+
+    assign pick_valid  = ord_valid && done_reg[pick_idx];
+    assign pick_onehot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << pick_idx;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -190,7 +206,8 @@ module omr_sched_cls_lookup #(
     assign m_ctx_req_tag = {{(`OMR_CTX_TAG_W - IDX_W) {1'b0}}, req_idx};
 
     // The FIFO has a place for every entry; the other word-0 bits are other units' fields
-    wire unused_ok = &{1'b0, req_fifo_ready, req_fifo_level, s_ctx_rsp_tag, s_ctx_rsp_word0};
+    wire unused_ok = &{1'b0, req_fifo_ready, req_fifo_level, ord_fifo_ready, ord_fifo_level,
+        s_ctx_rsp_tag, s_ctx_rsp_word0};
 
 endmodule
 
