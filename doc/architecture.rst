@@ -431,11 +431,14 @@ retransmit timer wheel (its slot-list link, 14, and an armed bit). The scheduler
 QP: both are in the QP context (words 11 and 0), read by the segmenter at each turn's start and
 returned with the turn done, and by the scheduler's class lookup when a QP is queued at another
 time (:doc:`units/sched`); doorbells and wakes during a turn are kept in a table of the QPs in
-their turn (32 entries), not per QPN. With the timer wheel's 24 bits as in the table the block
-holds 40 bits per QP against 32: **missed** until the wheel keeps only its 15 (its entry fields
-moving into the context; :doc:`units/retx`, "On-chip state per QP"), which gives 31. The
-descriptor cache's cells (256, in sets of four chosen by the low QPN bits) hold only the active
-QPs' windows, not one entry per QP.
+their turn (32 entries), not per QPN. The per-QP figure at enclosure-100g is therefore 16 bits for
+the scheduler (262,144 bits: 32,768 of state and 229,376 of links) and, with the timer wheel's 24
+as in the table, 40 bits per QP for the block against the budget of 32: **missed** until the
+wheel keeps only its 15 (its entry fields moving into the context; :doc:`units/retx`, "On-chip
+state per QP"), which gives 31. At boot-25g (64 QPs, 6-bit links) the same arrays hold 8 bits per
+QP for the scheduler. The descriptor cache's cells (256, in sets of four chosen by the low QPN
+bits, each way by its owner tag) hold only the active QPs' windows, not one entry per QP; its
+cell-choice copies are per cell (256 x 15 flops) and per set (64 rotating ways of 2 bits).
 
 Clock domains and reset
 -----------------------

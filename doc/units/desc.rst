@@ -343,7 +343,14 @@ What was run
   waited for one refill (1.00 refill per request), none refused, no hint refilled (its QP had
   lost its cell), as the storage arithmetic above predicts. Then random traffic over the 1,024
   QPs with a hint at every doorbell and up to 16 requests in flight, DMA errors and latency 20
-  to 200 cycles: every hit's segments checked, every request answered, every QP drained.
+  to 200 cycles: every hit's segments checked, every request answered, every QP drained
+  (enclosure-100g seed 1: 2,362 hits in 65,828 cycles). All eight runs pass. Top-level runs
+  with these cells: boot-25g ``write_basic``, ``write_basic_16sge``, ``write_imm``,
+  ``write_random_long``, ``write_backpressure``, ``write_reset_core_b``, ``write_reset_mac_a``,
+  ``write_loss``, ``write_dup_reorder``, ``driver_write``, ``rate_limit`` and ``sched_drr``, and
+  enclosure-100g ``write_basic`` pass; ``lat_doorbell`` measured 77.94 cycles against 60
+  (missed, as before); ``tput_ctx_miss`` did not finish within the runner's 30-minute wall-clock
+  guard on the loaded shared machine, so its figure was not measured with these cells.
 - A private smoke simulation outside the repository (the unit testbench's send queues and DMA
   model, with responses matched by tag instead of request order, doorbell hints on half of the
   posts, DMA errors on 2 % of segments, the three random phases including reset under traffic)

@@ -47,13 +47,18 @@ features in the known-issues list below are specified but not yet built.
 
 ## Features built
 
-- Doorbell pages with a 64-deep doorbell FIFO, coalescing through a per-QP state in RAM (eight
-  QPs per word, 2,048-cycle init walk), intrusive per-class ready lists linked by QPN, deficit
+- Doorbell pages with a 64-deep doorbell FIFO, coalescing through a 2-bit per-QP state in RAM
+  (eight QPs per word, 2,048-cycle init walk), intrusive per-class ready lists linked by QPN (16
+  on-chip bits per QP in all; the SQ producer index and the service class are read from the QP
+  context, doorbells during a turn kept in a 32-entry turn table), deficit
   round-robin over four service classes and round-robin within a class, an empty-class bypass
   (doorbell to hand-out in 3 cycles), turn-done rules per reason, parking on the send window
   with wake-ups from the ACK handling, burst
   re-queue, scheduler freeze and single-step.
-- Descriptor cache of cells and slots with owner tags and threshold refill; stale refills dropped;
+- Descriptor cache of cells and slots with owner tags and threshold refill, the cells in sets of
+  four (two at boot-25g) chosen by owner tag with a rotating victim per set, so the cells follow
+  the active QPs; a QP notice at each write of context word 0 drops the QP's window (a QP created
+  again is never served its predecessor's WQEs); stale refills dropped;
   a request whose refill is in flight waits in the cache and is answered when its WQE lands
   (responses matched by tag), a refill error is answered with `err`, and each doorbell starts
   the refill of its QP's cell (prefetch).
@@ -182,15 +187,17 @@ where a line names another run:
 | Target (specification) | Measured | Test |
 |---|---|---|
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 77.9 cycles (worst of 6, zero-length Write; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`): **missed** | `top/lat_doorbell_enc` |
+| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 77.9 cycles (worst of 6, zero-length Write, best 77.3; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`; measured again with the set-associative descriptor cache and the scheduler without per-QP producer index and class: 77.94): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.01% idle (256 frames) | `top/tput_4k_64qp_enc` |
 | 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 95.2% of all-hit (2,048 frames) | `top/tput_ctx_miss_enc` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 95.2% of all-hit (2,048 frames), before the set-associative descriptor cache and the scheduler's context reads of `sq_pi` and class; not measured again: on this tree the run reached the runner's 30-minute wall-clock guard on the shared machine (load about 39 on 8 cores) without printing its figure | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.17 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.51 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
-request 4 cycles (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
+request 4 cycles, and with 256 QPs four to a set (QPNs equal in their low 8 bits) 768 of 768
+requests after a doorbell hint were hits without waiting, while 1,024 QPs in turn took one
+refill per request (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
 (256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g with the unit's default of 4 slots
 (63 on 63; **missed**; 5.86 with the 8 slots `omr_top` sets, on a private copy of the bench),
@@ -256,13 +263,12 @@ Features not yet built (specified in `doc/`):
 
 Known weaknesses (found by review or tests, not fixed):
 
-- Doorbell scheduler: the latest SQ producer index is kept on chip per QP (16,384 x 16 bits),
-  so the scheduler alone holds 35 bits per QP in QPN-indexed arrays at enclosure-100g (5 state
-  and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
-  whole block; the producer index belongs in the QP context.
-- Retransmit timer wheel: 24 on-chip bits per QP at enclosure-100g (14 list link, 10 entry:
-  state, kind, exponent, round group); with the scheduler's 35 the block holds 59 per QP
-  against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
+- On-chip state per QP: 40 bits per QP in QPN-indexed arrays at enclosure-100g against the
+  specification's budget of 32 (Architecture document, "On-chip state indexed by QPN"): the
+  doorbell scheduler's 16 (2-bit state, 14-bit list link; within its share of 17) and the
+  retransmit timer wheel's 24 (14 list link, 10 entry: state, kind, exponent, round group;
+  its share is 15, the entry fields belonging in context word 15).
+- Retransmit timer wheel: its re-arm
   is lazy (a timeout fires between T and about 2T after the last re-arm), its event outputs are
   wired to the counter block at indices 104 to 107 and the read-request table's at 108 to 111
   (the register document still lists them unassigned), and its tick is a parameter of
@@ -382,11 +388,13 @@ Known weaknesses (found by review or tests, not fixed):
 - Responder: the address of a Write packet is not compared with the previous packet's of its
   message (the 48-bit start would not fit in the context word); after a refusal the responder's
   own QP stays ready-to-send (the responder does not report to the QP error path yet).
-- Descriptor cache: cells are still chosen by the low QPN bits (storage that follows active
-  QPs is not built; `doc/units/desc.rst` gives the arithmetic), so with 1,024 active QPs every
-  turn refills its cell and waits one memory read latency. The cache is not told
-  when a QP is created again, so a new QP with the QPN of one whose window is still cached can
-  be served from that window. After a DMA error on the last segment of a WQE longer than the
+- Descriptor cache: with 1,024 active QPs served in turn (16 per set of four cells) every turn
+  takes over a cell and waits one memory read latency (`unit/desc_cache`: 2,048 requests, 1.00
+  refill per request, none refused), and a doorbell hint of a QP that has lost its cell is
+  dropped (the cell record holds the SQ base and size), so the doorbell prefetch covers only the
+  QPs that keep a cell, up to four per set (there 768 of 768 requests were prefetched hits);
+  a shared pool of the slots with per-QP lists is not built (`doc/units/desc.rst`, "Storage
+  arithmetic"). After a DMA error on the last segment of a WQE longer than the
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
