@@ -349,8 +349,9 @@ What was run
   ``write_random_long``, ``write_backpressure``, ``write_reset_core_b``, ``write_reset_mac_a``,
   ``write_loss``, ``write_dup_reorder``, ``driver_write``, ``rate_limit`` and ``sched_drr``, and
   enclosure-100g ``write_basic`` pass; ``lat_doorbell`` measured 77.94 cycles against 60
-  (missed, as before); ``tput_ctx_miss`` did not finish within the runner's 30-minute wall-clock
-  guard on the loaded shared machine, so its figure was not measured with these cells.
+  (missed, as before); ``tput_ctx_miss`` measured 97.6 % of all-hit (97.57 against 99.95 Gb/s,
+  1,024 QPs; target at least 90 %), run alone after it reached the runner's 30-minute wall-clock
+  guard on the loaded shared machine.
 - A private smoke simulation outside the repository (the unit testbench's send queues and DMA
   model, with responses matched by tag instead of request order, doorbell hints on half of the
   posts, DMA errors on 2 % of segments, the three random phases including reset under traffic)

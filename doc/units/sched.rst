@@ -339,7 +339,8 @@ their list out of doorbell order (step 0 served the second). Results are now tak
 allocation order (State, class lookups); then ``top/sched_drr_boot`` passes (shares 0.1094 /
 0.1965 / 0.2960 / 0.3980, the single steps in list order), as do ``unit/doorbell_sched`` and
 the boot-25g ``write_basic``, ``write_backpressure`` and ``rate_limit`` runs. The
-enclosure-100g runs above (``write_basic``, ``lat_doorbell``) were run before that change.
+enclosure-100g runs (``write_basic``; ``lat_doorbell`` 77.94 cycles against 60, missed;
+``tput_ctx_miss`` 97.6 % of all-hit against at least 90 %) were run before that change.
 
 The wake's ``kick`` (this round): ``make lint`` and ``make elab`` only; the unit testbench
 (``unit/doorbell_sched``) does not drive it (its port is left at 0 there), so a kicked IDLE QP is

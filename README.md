@@ -190,7 +190,7 @@ where a line names another run:
 | Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 77.9 cycles (worst of 6, zero-length Write, best 77.3; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`; measured again with the set-associative descriptor cache and the scheduler without per-QP producer index and class: 77.94): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.01% idle (256 frames) | `top/tput_4k_64qp_enc` |
 | 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 95.2% of all-hit (2,048 frames), before the set-associative descriptor cache and the scheduler's context reads of `sq_pi` and class; not measured again: on this tree the run reached the runner's 30-minute wall-clock guard on the shared machine (load about 39 on 8 cores) without printing its figure | `top/tput_ctx_miss_enc` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.6% of all-hit (97.57 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) with the set-associative descriptor cache and the scheduler reading `sq_pi` and the class from the context (run from the enclosure-100g build before the class lookups' in-order results; under the runner it reached its 30-minute wall-clock guard on the loaded shared machine, so it was run alone: 739 s); 95.2% before | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.17 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.51 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
