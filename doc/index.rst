@@ -18,6 +18,7 @@ Omaha-RNIC
    units/dma
    units/txb
    units/rxp
+   units/raw
    units/resp
    units/rdrsp
    units/ack

@@ -310,7 +310,8 @@ Toeplitz hash (``omr_toeplitz``, Microsoft RSS definition) over the IPv4 5-tuple
   per frame in the queue's completion ring and the raw queue's interrupt vector.
 - Counters: frames per raw queue and raw drops for lack of a posted buffer.
 
-Until then such frames are dropped with the reason of the check they fail.
+The classification, hash and table are specified and built alone as :doc:`raw`. Until the raw
+path is wired in, such frames are dropped with the reason of the check they fail.
 
 Events and status
 -----------------
