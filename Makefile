@@ -43,7 +43,10 @@ lint-slang:
 # shipped configuration (Verilator -Wall and slang): <module>:<enclosure-100g>:<boot-25g>
 LINT_KEY_0   := DATA_W=512,KEY_ENTRIES=128,PAGE_ENTRIES=256
 LINT_KEY_1   := DATA_W=128,KEY_ENTRIES=16,PAGE_ENTRIES=32
-LINT_UNITS   := omr_key_unit:$(LINT_KEY_0):$(LINT_KEY_1)
+LINT_RAW_0   := RAW_QUEUES=64,RSS_ENTRIES=128,MAX_MTU=4096,TAG_W=9
+LINT_RAW_1   := RAW_QUEUES=4,RSS_ENTRIES=16,MAX_MTU=1024,TAG_W=6
+LINT_UNITS   := omr_key_unit:$(LINT_KEY_0):$(LINT_KEY_1) \
+                omr_raw_steer:$(LINT_RAW_0):$(LINT_RAW_1)
 lint-units:
 	@for u in $(LINT_UNITS); do \
 	  top=$${u%%:*}; rest=$${u#*:}; \

@@ -2,6 +2,7 @@
 +incdir+rtl/rxp
 +incdir+rtl/resp
 +incdir+rtl/key
++incdir+rtl/raw
 rtl/common/omr_arb_drr.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_clock_gate.v
@@ -104,4 +105,7 @@ rtl/key/omr_key_walk.v
 rtl/key/omr_key_slots.v
 rtl/key/omr_key_pipe.v
 rtl/key/omr_key_unit.v
+rtl/raw/omr_raw_parse.v
+rtl/raw/omr_raw_table.v
+rtl/raw/omr_raw_steer.v
 rtl/omr_top.v

@@ -9,6 +9,7 @@ filesets:
     files:
       - include/omr_defs.vh: {is_include_file: true}
       - key/omr_key_defs.vh: {is_include_file: true}
+      - raw/omr_raw_defs.vh: {is_include_file: true}
       - resp/omr_resp_defs.vh: {is_include_file: true}
       - rxp/omr_rx_hdr.vh: {is_include_file: true}
       - common/omr_arb_drr.v
@@ -113,6 +114,9 @@ filesets:
       - key/omr_key_slots.v
       - key/omr_key_pipe.v
       - key/omr_key_unit.v
+      - raw/omr_raw_parse.v
+      - raw/omr_raw_table.v
+      - raw/omr_raw_steer.v
       - omr_top.v
 
 parameters:
