@@ -237,3 +237,17 @@ verification vectors, random frames of every class (tagged and untagged, IPv4 op
 on and off the transport port, fragments, other protocols, non-IP, short, MAC error, too long),
 and table and key rewrites with commits under back-to-back traffic, every result checked
 against a model of this document.
+
+What was run
+------------
+
+- ``verilator --lint-only -Wall`` and slang with ``-Werror`` on ``omr_raw_steer`` alone with the
+  parameters of each configuration (``LINT_UNITS`` of the ``Makefile``, run by ``make lint``):
+  clean. Yosys ``read_slang`` elaboration of the unit alone on both (as ``make elab`` does):
+  no latch, loop, undriven or multiply driven net. Verible's format check: clean.
+- ``make synth SYN_UNITS=raw``: figures in :doc:`../synthesis` (boot-25g 12,224 cells,
+  enclosure-100g 20,449 cells, no negative slack on either).
+- A designer's smoke simulation outside the repository (Verilator, checker bound, a few
+  directed records including the RSS verification vector for 66.9.149.187:2794 to
+  161.142.100.80:1766 and a commit under back-to-back records) agreed with this document. It is
+  not the unit test; the unit testbench above is written separately from this document.
