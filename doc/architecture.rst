@@ -85,7 +85,8 @@ The key and translation unit, requester retransmission with its timer wheel, the
 side of RDMA Read, raw
 Ethernet queues with Toeplitz steering, the trace buffer and the error flush are specified in
 :doc:`transport` and :doc:`data_structures` and are not yet built; the README's known-issues list
-tracks them.
+tracks them. Of the raw queues, the RX steering (classification, hash and indirection table) is
+specified in :doc:`units/raw` and built alone, not yet wired.
 
 Work-queue model
 ----------------

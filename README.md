@@ -226,7 +226,9 @@ and DMA engine (38,524, was 43,332) are within it (`make synth SYN_UNITS="regs r
 enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
 ps); the other units' enclosure-100g figures were not run. The key and translation unit (built,
 not yet wired) is 28,202 cells at boot-25g and 29,453 at enclosure-100g, +1,071.5 and +1,048.7
-ps (`make synth SYN_UNITS=key`). The whole boot-25g netlist
+ps (`make synth SYN_UNITS=key`); the raw-queue RX steering unit (built, not yet wired) is 12,224
+cells at boot-25g and 20,449 at enclosure-100g, +1,209.9 and +1,231.8 ps
+(`make synth SYN_UNITS=raw`). The whole boot-25g netlist
 (`make synth-boot`, before this round) was 711,330 cells.
 
 ## Known issues
@@ -249,7 +251,11 @@ Features not yet built (specified in `doc/`):
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
   outcomes are built and run by `top/axi_err_desc_boot` and `top/axi_err_ctx_boot`).
-- Raw Ethernet queues with Toeplitz steering (the hash cell is built and tested, not wired).
+- Raw Ethernet queues: the RX steering unit is built alone (`rtl/raw`: classification of
+  frames that are not the transport, Toeplitz hash, indirection table with a torn-free commit;
+  lint, elab and synthesis only, its unit testbench not yet in the suite) and not wired; the raw
+  receive rings, raw send queues and their registers are not built, so frames that are not the
+  transport are dropped with the reason of the check they fail.
 - Trace buffer; the debug window reads context lines only (not descriptor cells, timers, keys).
 - CI targets coverage (`make coverage` exists outside CI), formal and mutants; `make pnr`
   (boot-25g is far past the flow's whole-design size, and the unit-by-unit layout flow is not
