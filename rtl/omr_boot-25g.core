@@ -37,6 +37,9 @@ filesets:
       - regs/omr_regfile_db.v
       - regs/omr_regfile_qp_cmd.v
       - sched/omr_sched_class_lists.v
+      - sched/omr_sched_class_arb.v
+      - sched/omr_sched_turn_table.v
+      - sched/omr_sched_cls_lookup.v
       - sched/omr_doorbell_sched.v
       - seg/omr_seg_core.v
       - seg/omr_seg_ctx_port.v
@@ -47,6 +50,7 @@ filesets:
       - seg/omr_seg_wqe_loader.v
       - seg/omr_seg_wqe_req.v
       - seg/omr_segmenter.v
+      - desc/omr_desc_ways.v
       - desc/omr_desc_refill.v
       - desc/omr_desc_rsp.v
       - desc/omr_desc_cache.v
