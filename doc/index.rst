@@ -24,6 +24,7 @@ Omaha-RNIC
    units/retx
    units/cmpl
    units/key
+   units/trace
    units/regs
    verification
    test_plan

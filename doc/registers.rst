@@ -7,11 +7,11 @@ AXI4-Lite subordinate, 32-bit data, 32-bit byte address. Every register is 32 bi
 
 Unmapped addresses (anything not listed here, including the doorbell pages of QPNs at or above the QP count and the page offsets other than 0x0 and 0x8) answer SLVERR on reads and on writes; a read of an unmapped address returns 0 and a write to one has no effect. Writes to read-only registers and fields are ignored and answer OKAY. Reads of write-only registers return 0. AWPROT and ARPROT are ignored.
 
-Byte strobes: a write with some WSTRB bits clear updates only the enabled bytes of a storage register; to a doorbell or command register (SQ_DB, RQ_DB, QP_CMD, CQ_CMD, CQ_CI_DB, AEQ_CTRL, CNT_CTRL, SCHED_CTRL.step and the write-1-to-clear registers IRQ_STATUS and CQ_ERR) it acts on the whole written word as if every strobe were set. A write with no strobe set has no effect and answers OKAY.
+Byte strobes: a write with some WSTRB bits clear updates only the enabled bytes of a storage register; to a doorbell or command register (SQ_DB, RQ_DB, QP_CMD, CQ_CMD, CQ_CI_DB, AEQ_CTRL, CNT_CTRL, SCHED_CTRL.step, TRACE_CTRL.start, stop and force_trig and the write-1-to-clear registers IRQ_STATUS and CQ_ERR) it acts on the whole written word as if every strobe were set. A write with no strobe set has no effect and answers OKAY.
 
 Write responses are held, never dropped: a doorbell write whose doorbell cannot be accepted (doorbell FIFO of the scheduler full, context port busy) keeps its write response back until it is accepted; a write to the QP setup registers while QP_CMD.busy is set, or to the CQ setup registers while CQ_CMD.busy is set, is held until the command completes.
 
-Reserved for later work, and unmapped (SLVERR) until it is built: 0x0000_1000 to 0x0000_1FFF, trace buffer control (QPN and opcode filters, trigger, pre- and post-trigger depth) and trace read-out; 0x0000_2000 to 0x0000_2FFF, debug window for descriptor cells, timer-wheel slots and key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug window for context lines and is built.
+The trace buffer's registers (TRACE_*, the Trace buffer document) occupy 0x0000_1000 to 0x0000_104C; the rest of its page, 0x0000_1050 to 0x0000_1FFF, is unmapped. Reserved for later work, and unmapped (SLVERR) until it is built: 0x0000_2000 to 0x0000_2FFF, debug window for descriptor cells, timer-wheel slots and key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug window for context lines and is built.
 
 Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
@@ -171,6 +171,57 @@ Map
    * - ``0x00000A04 + 0x8 * n``
      - ``CNT_SHADOW[64].HI``
      - Counter shadow, high
+   * - ``0x00001000``
+     - ``TRACE_CTRL``
+     - Trace control
+   * - ``0x00001004``
+     - ``TRACE_STATUS``
+     - Trace status
+   * - ``0x00001008``
+     - ``TRACE_WR_PTR``
+     - Trace write index
+   * - ``0x0000100C``
+     - ``TRACE_TRIG_IDX``
+     - Trace trigger index
+   * - ``0x00001010``
+     - ``TRACE_COUNT``
+     - Trace record count
+   * - ``0x00001014``
+     - ``TRACE_LOST``
+     - Trace lost records
+   * - ``0x00001018``
+     - ``TRACE_PRE``
+     - Trace pre-trigger depth
+   * - ``0x0000101C``
+     - ``TRACE_POST``
+     - Trace post-trigger depth
+   * - ``0x00001020``
+     - ``TRACE_QPN_MATCH``
+     - Trace QPN filter value
+   * - ``0x00001024``
+     - ``TRACE_QPN_MASK``
+     - Trace QPN filter mask
+   * - ``0x00001028``
+     - ``TRACE_OPC_FILTER``
+     - Trace opcode filter
+   * - ``0x0000102C``
+     - ``TRACE_TRIG_CTRL``
+     - Trace trigger control
+   * - ``0x00001030``
+     - ``TRACE_TRIG_QPN_MATCH``
+     - Trace trigger QPN value
+   * - ``0x00001034``
+     - ``TRACE_TRIG_QPN_MASK``
+     - Trace trigger QPN mask
+   * - ``0x00001038``
+     - ``TRACE_DEPTH``
+     - Trace depth
+   * - ``0x0000103C``
+     - ``TRACE_RD_IDX``
+     - Trace read index
+   * - ``0x00001040 + 0x4 * n``
+     - ``TRACE_RD_DATA[4]``
+     - Trace read data
    * - ``0x04000000 + 0x1000 * n``
      - ``DB[16384].SQ_DB``
      - SQ doorbell
@@ -1242,6 +1293,356 @@ CNT_SHADOW[64].HI (0x00000A04 + 0x8 * n)
      - RO
      - 0x0
      - Bits 47:32.
+
+TRACE_CTRL (0x00001000)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 0
+     - ``start``
+     - WO, pulse
+     - 0x0
+     - Write 1: start a capture (state PRE; write index, TRACE_COUNT, TRACE_LOST, the timestamp and the triggered and wrapped flags set to 0). Reads 0.
+   * - 1
+     - ``stop``
+     - WO, pulse
+     - 0x0
+     - Write 1 (with start 0): stop the capture (state IDLE). Reads 0.
+   * - 2
+     - ``force_trig``
+     - WO, pulse
+     - 0x0
+     - Write 1 in state PRE: the next record written is the trigger record. Reads 0.
+   * - 14:8
+     - ``src_en``
+     - RW
+     - 0x0
+     - Source enables, bit s for source s (0 TX request header, 1 TX read response, 2 TX ACK or NAK, 3 RX request header, 4 RX response header, 5 scheduler hand-out, 6 context cache miss).
+
+TRACE_STATUS (0x00001004)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 1:0
+     - ``state``
+     - RO
+     - hardware
+     - State: 0 IDLE, 1 PRE (capturing, before the trigger), 2 POST (capturing after the trigger), 3 DONE. 0 after reset.
+   * - 2
+     - ``triggered``
+     - RO
+     - hardware
+     - 1: the trigger record was written (TRACE_TRIG_IDX is valid).
+   * - 3
+     - ``wrapped``
+     - RO
+     - hardware
+     - 1: the write index wrapped since the start (the oldest record is at TRACE_WR_PTR).
+
+TRACE_WR_PTR (0x00001008)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``index``
+     - RO
+     - hardware
+     - Index of the next record to be written, modulo the trace depth.
+
+TRACE_TRIG_IDX (0x0000100C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``index``
+     - RO
+     - hardware
+     - Index of the trigger record (valid while TRACE_STATUS.triggered is 1).
+
+TRACE_COUNT (0x00001010)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 31:0
+     - ``count``
+     - RO
+     - hardware
+     - Records written since the start, saturating at 2^32 - 1.
+
+TRACE_LOST (0x00001014)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 31:0
+     - ``count``
+     - RO
+     - hardware
+     - Records that passed the filter but found their source's input register still waiting for the write port, since the start, saturating at 2^32 - 1.
+
+TRACE_PRE (0x00001018)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``depth``
+     - RW
+     - 0x0
+     - Records written after the start before a record may trigger.
+
+TRACE_POST (0x0000101C)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``depth``
+     - RW
+     - 0x0
+     - Records written after the trigger record before the state becomes DONE.
+
+TRACE_QPN_MATCH (0x00001020)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 23:0
+     - ``qpn``
+     - RW
+     - 0x0
+     - QPN compared under TRACE_QPN_MASK.
+
+TRACE_QPN_MASK (0x00001024)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 23:0
+     - ``mask``
+     - RW
+     - 0x0
+     - QPN bits the filter compares (0: every QP passes).
+
+TRACE_OPC_FILTER (0x00001028)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Applies to sources 0 to 4 (the header records).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 7:0
+     - ``match``
+     - RW
+     - 0x0
+     - Opcode compared under mask.
+   * - 15:8
+     - ``mask``
+     - RW
+     - 0x0
+     - Opcode bits the filter compares (0: every opcode passes).
+
+TRACE_TRIG_CTRL (0x0000102C)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 6:0
+     - ``src_mask``
+     - RW
+     - 0x0
+     - Sources whose records may trigger, bit s for source s (0: no trigger).
+   * - 15:8
+     - ``opc_match``
+     - RW
+     - 0x0
+     - Opcode the trigger compares under opc_mask (sources 0 to 4).
+   * - 23:16
+     - ``opc_mask``
+     - RW
+     - 0x0
+     - Opcode bits the trigger compares.
+
+TRACE_TRIG_QPN_MATCH (0x00001030)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 23:0
+     - ``qpn``
+     - RW
+     - 0x0
+     - QPN the trigger compares under TRACE_TRIG_QPN_MASK.
+
+TRACE_TRIG_QPN_MASK (0x00001034)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 23:0
+     - ``mask``
+     - RW
+     - 0x0
+     - QPN bits the trigger compares (0: any QP).
+
+TRACE_DEPTH (0x00001038)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 16:0
+     - ``depth``
+     - RO
+     - hardware
+     - Records in the trace buffer: 4,096 at enclosure-100g, 256 at boot-25g.
+
+TRACE_RD_IDX (0x0000103C)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 15:0
+     - ``index``
+     - RW
+     - 0x0
+     - Record that TRACE_RD_DATA reads, modulo the trace depth.
+
+TRACE_RD_DATA[4] (0x00001040 + 0x4 * n)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Word n (bits 32n+31:32n) of the record at TRACE_RD_IDX. Reads have no side effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 10 56
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - 31:0
+     - ``data``
+     - RO
+     - hardware
+     - Record word.
 
 DB[16384].SQ_DB (0x04000000 + 0x1000 * n)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,4 +103,6 @@ rtl/key/omr_key_walk.v
 rtl/key/omr_key_slots.v
 rtl/key/omr_key_pipe.v
 rtl/key/omr_key_unit.v
+rtl/trace/omr_trace_src.v
+rtl/trace/omr_trace.v
 rtl/omr_top.v

@@ -112,6 +112,8 @@ filesets:
       - key/omr_key_slots.v
       - key/omr_key_pipe.v
       - key/omr_key_unit.v
+      - trace/omr_trace_src.v
+      - trace/omr_trace.v
       - omr_top.v
 
 parameters:

@@ -150,6 +150,7 @@ module omr_top #(
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
     localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
+    localparam integer TRACE_DEPTH = `OMR_CFG_SEL(CONFIG, 4096, 256);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -622,6 +623,15 @@ module omr_top #(
     wire [LW-1:0] rdrsp_slice_len;
     wire rdrsp_slice_last;
 
+    // Trace buffer register accesses
+    wire trc_wr_en;
+    wire [11:0] trc_wr_addr;
+    wire [31:0] trc_wr_data;
+    wire [23:0] trc_wr_be;
+    wire trc_rd_en;
+    wire [11:0] trc_rd_addr;
+    wire [31:0] trc_rd_data;
+
     // -----------------------------------------------------------------------------------------
     // Register file: AXI4-Lite, configuration, doorbells, QP and CQ setup, counters
     // -----------------------------------------------------------------------------------------
@@ -740,6 +750,14 @@ module omr_top #(
         .sts_drop_count        (sts_drop_count),
         .sts_last_drop_reason  (sts_last_drop_reason),
         .sts_last_drop_qpn     (sts_last_drop_qpn),
+        // Trace buffer registers
+        .m_trc_wr_en           (trc_wr_en),
+        .m_trc_wr_addr         (trc_wr_addr),
+        .m_trc_wr_data         (trc_wr_data),
+        .m_trc_wr_be           (trc_wr_be),
+        .m_trc_rd_en           (trc_rd_en),
+        .m_trc_rd_addr         (trc_rd_addr),
+        .s_trc_rd_data         (trc_rd_data),
         // Counter events
         .events                (events),
         .evt                   (evt_regs)
@@ -1756,6 +1774,91 @@ module omr_top #(
         .irq               (irq),
         .init_done         (cmpl_init_done),
         .evt               (evt_cmpl)
+    );
+
+    // -----------------------------------------------------------------------------------------
+    // Trace buffer: observes existing handshakes (Trace buffer document, Sources), drives none
+    // -----------------------------------------------------------------------------------------
+    localparam integer TRC_QPN_PAD = 24 - QPN_W;
+    wire [      6:0] trc_valid;
+    wire [ 24*7-1:0] trc_qpn;
+    wire [  8*7-1:0] trc_opcode;
+    wire [ 24*7-1:0] trc_psn;
+    wire [ 32*7-1:0] trc_info;
+    wire [QPN_W-1:0] trc_miss_qpn;
+    wire [     31:0] trc_miss_addr = rd_req_addr[`OMR_DMA_RD_CTX*AW+:32];
+
+    // Context line of a fill: both the address and the base are 128-byte aligned
+    assign trc_miss_qpn = trc_miss_addr[7+:QPN_W] - cfg_ctx_base[7+:QPN_W];
+    assign trc_valid = {
+        rd_req_valid[`OMR_DMA_RD_CTX] && rd_req_ready[`OMR_DMA_RD_CTX],
+        sched_valid && sched_ready,
+        rxrsp_hdr_valid && rxrsp_hdr_ready,
+        rxreq_hdr_valid && rxreq_hdr_ready,
+        ackq_valid && ackq_ready,
+        rdrsp_valid && rdrsp_ready,
+        pkt_valid && pkt_ready
+    };
+    assign trc_qpn = {
+        {TRC_QPN_PAD{1'b0}},
+        trc_miss_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        sched_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        rxrsp_hdr_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        rxreq_hdr_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        ackq_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        rdrsp_qpn,
+        {TRC_QPN_PAD{1'b0}},
+        pkt_qpn
+    };
+    assign trc_opcode = {
+        8'd0,
+        6'd0,
+        sched_class,
+        rxrsp_hdr_opcode,
+        rxreq_hdr_opcode,
+        `OMR_OP_ACK,
+        rdrsp_opcode,
+        pkt_opcode
+    };
+    assign trc_psn = {24'd0, 24'd0, rxrsp_hdr_psn, rxreq_hdr_psn, ackq_psn, rdrsp_psn, pkt_psn};
+    assign trc_info = {
+        trc_miss_addr[31:0],
+        16'd0,
+        sched_sq_pi,
+        rxrsp_hdr_synd,
+        rxrsp_hdr_msn,
+        {(32 - `OMR_PKT_LEN_W) {1'b0}},
+        rxreq_hdr_payload_len,
+        ackq_synd,
+        ackq_msn,
+        {(32 - `OMR_PKT_LEN_W) {1'b0}},
+        rdrsp_payload_len,
+        {(32 - `OMR_PKT_LEN_W) {1'b0}},
+        pkt_payload_len
+    };
+
+    omr_trace #(
+        .DEPTH(TRACE_DEPTH)
+    ) u_trace (
+        .clk       (core_clk),
+        .rst       (core_rst),
+        .wr_en     (trc_wr_en),
+        .wr_addr   (trc_wr_addr),
+        .wr_data   (trc_wr_data),
+        .wr_be     (trc_wr_be),
+        .rd_en     (trc_rd_en),
+        .rd_addr   (trc_rd_addr),
+        .rd_data   (trc_rd_data),
+        .src_valid (trc_valid),
+        .src_qpn   (trc_qpn),
+        .src_opcode(trc_opcode),
+        .src_psn   (trc_psn),
+        .src_info  (trc_info)
     );
 
 endmodule

@@ -407,6 +407,131 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HI;
 } omr_regs__cnt_shadow_t_t;
 
+// reg - omr_regs::TRACE_CTRL
+#define OMR_REGS__TRACE_CTRL__START_bm 0x1
+#define OMR_REGS__TRACE_CTRL__START_bp 0
+#define OMR_REGS__TRACE_CTRL__START_bw 1
+#define OMR_REGS__TRACE_CTRL__START_reset 0x0
+#define OMR_REGS__TRACE_CTRL__STOP_bm 0x2
+#define OMR_REGS__TRACE_CTRL__STOP_bp 1
+#define OMR_REGS__TRACE_CTRL__STOP_bw 1
+#define OMR_REGS__TRACE_CTRL__STOP_reset 0x0
+#define OMR_REGS__TRACE_CTRL__FORCE_TRIG_bm 0x4
+#define OMR_REGS__TRACE_CTRL__FORCE_TRIG_bp 2
+#define OMR_REGS__TRACE_CTRL__FORCE_TRIG_bw 1
+#define OMR_REGS__TRACE_CTRL__FORCE_TRIG_reset 0x0
+#define OMR_REGS__TRACE_CTRL__SRC_EN_bm 0x7f00
+#define OMR_REGS__TRACE_CTRL__SRC_EN_bp 8
+#define OMR_REGS__TRACE_CTRL__SRC_EN_bw 7
+#define OMR_REGS__TRACE_CTRL__SRC_EN_reset 0x0
+
+// reg - omr_regs::TRACE_STATUS
+#define OMR_REGS__TRACE_STATUS__STATE_bm 0x3
+#define OMR_REGS__TRACE_STATUS__STATE_bp 0
+#define OMR_REGS__TRACE_STATUS__STATE_bw 2
+#define OMR_REGS__TRACE_STATUS__TRIGGERED_bm 0x4
+#define OMR_REGS__TRACE_STATUS__TRIGGERED_bp 2
+#define OMR_REGS__TRACE_STATUS__TRIGGERED_bw 1
+#define OMR_REGS__TRACE_STATUS__WRAPPED_bm 0x8
+#define OMR_REGS__TRACE_STATUS__WRAPPED_bp 3
+#define OMR_REGS__TRACE_STATUS__WRAPPED_bw 1
+
+// reg - omr_regs::TRACE_WR_PTR
+#define OMR_REGS__TRACE_WR_PTR__INDEX_bm 0xffff
+#define OMR_REGS__TRACE_WR_PTR__INDEX_bp 0
+#define OMR_REGS__TRACE_WR_PTR__INDEX_bw 16
+
+// reg - omr_regs::TRACE_TRIG_IDX
+#define OMR_REGS__TRACE_TRIG_IDX__INDEX_bm 0xffff
+#define OMR_REGS__TRACE_TRIG_IDX__INDEX_bp 0
+#define OMR_REGS__TRACE_TRIG_IDX__INDEX_bw 16
+
+// reg - omr_regs::TRACE_COUNT
+#define OMR_REGS__TRACE_COUNT__COUNT_bm 0xffffffff
+#define OMR_REGS__TRACE_COUNT__COUNT_bp 0
+#define OMR_REGS__TRACE_COUNT__COUNT_bw 32
+
+// reg - omr_regs::TRACE_LOST
+#define OMR_REGS__TRACE_LOST__COUNT_bm 0xffffffff
+#define OMR_REGS__TRACE_LOST__COUNT_bp 0
+#define OMR_REGS__TRACE_LOST__COUNT_bw 32
+
+// reg - omr_regs::TRACE_PRE
+#define OMR_REGS__TRACE_PRE__DEPTH_bm 0xffff
+#define OMR_REGS__TRACE_PRE__DEPTH_bp 0
+#define OMR_REGS__TRACE_PRE__DEPTH_bw 16
+#define OMR_REGS__TRACE_PRE__DEPTH_reset 0x0
+
+// reg - omr_regs::TRACE_POST
+#define OMR_REGS__TRACE_POST__DEPTH_bm 0xffff
+#define OMR_REGS__TRACE_POST__DEPTH_bp 0
+#define OMR_REGS__TRACE_POST__DEPTH_bw 16
+#define OMR_REGS__TRACE_POST__DEPTH_reset 0x0
+
+// reg - omr_regs::TRACE_QPN_MATCH
+#define OMR_REGS__TRACE_QPN_MATCH__QPN_bm 0xffffff
+#define OMR_REGS__TRACE_QPN_MATCH__QPN_bp 0
+#define OMR_REGS__TRACE_QPN_MATCH__QPN_bw 24
+#define OMR_REGS__TRACE_QPN_MATCH__QPN_reset 0x0
+
+// reg - omr_regs::TRACE_QPN_MASK
+#define OMR_REGS__TRACE_QPN_MASK__MASK_bm 0xffffff
+#define OMR_REGS__TRACE_QPN_MASK__MASK_bp 0
+#define OMR_REGS__TRACE_QPN_MASK__MASK_bw 24
+#define OMR_REGS__TRACE_QPN_MASK__MASK_reset 0x0
+
+// reg - omr_regs::TRACE_OPC_FILTER
+#define OMR_REGS__TRACE_OPC_FILTER__MATCH_bm 0xff
+#define OMR_REGS__TRACE_OPC_FILTER__MATCH_bp 0
+#define OMR_REGS__TRACE_OPC_FILTER__MATCH_bw 8
+#define OMR_REGS__TRACE_OPC_FILTER__MATCH_reset 0x0
+#define OMR_REGS__TRACE_OPC_FILTER__MASK_bm 0xff00
+#define OMR_REGS__TRACE_OPC_FILTER__MASK_bp 8
+#define OMR_REGS__TRACE_OPC_FILTER__MASK_bw 8
+#define OMR_REGS__TRACE_OPC_FILTER__MASK_reset 0x0
+
+// reg - omr_regs::TRACE_TRIG_CTRL
+#define OMR_REGS__TRACE_TRIG_CTRL__SRC_MASK_bm 0x7f
+#define OMR_REGS__TRACE_TRIG_CTRL__SRC_MASK_bp 0
+#define OMR_REGS__TRACE_TRIG_CTRL__SRC_MASK_bw 7
+#define OMR_REGS__TRACE_TRIG_CTRL__SRC_MASK_reset 0x0
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MATCH_bm 0xff00
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MATCH_bp 8
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MATCH_bw 8
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MATCH_reset 0x0
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MASK_bm 0xff0000
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MASK_bp 16
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MASK_bw 8
+#define OMR_REGS__TRACE_TRIG_CTRL__OPC_MASK_reset 0x0
+
+// reg - omr_regs::TRACE_TRIG_QPN_MATCH
+#define OMR_REGS__TRACE_TRIG_QPN_MATCH__QPN_bm 0xffffff
+#define OMR_REGS__TRACE_TRIG_QPN_MATCH__QPN_bp 0
+#define OMR_REGS__TRACE_TRIG_QPN_MATCH__QPN_bw 24
+#define OMR_REGS__TRACE_TRIG_QPN_MATCH__QPN_reset 0x0
+
+// reg - omr_regs::TRACE_TRIG_QPN_MASK
+#define OMR_REGS__TRACE_TRIG_QPN_MASK__MASK_bm 0xffffff
+#define OMR_REGS__TRACE_TRIG_QPN_MASK__MASK_bp 0
+#define OMR_REGS__TRACE_TRIG_QPN_MASK__MASK_bw 24
+#define OMR_REGS__TRACE_TRIG_QPN_MASK__MASK_reset 0x0
+
+// reg - omr_regs::TRACE_DEPTH
+#define OMR_REGS__TRACE_DEPTH__DEPTH_bm 0x1ffff
+#define OMR_REGS__TRACE_DEPTH__DEPTH_bp 0
+#define OMR_REGS__TRACE_DEPTH__DEPTH_bw 17
+
+// reg - omr_regs::TRACE_RD_IDX
+#define OMR_REGS__TRACE_RD_IDX__INDEX_bm 0xffff
+#define OMR_REGS__TRACE_RD_IDX__INDEX_bp 0
+#define OMR_REGS__TRACE_RD_IDX__INDEX_bw 16
+#define OMR_REGS__TRACE_RD_IDX__INDEX_reset 0x0
+
+// reg - omr_regs::trace_rd_data_t
+#define OMR_REGS__TRACE_RD_DATA_T__DATA_bm 0xffffffff
+#define OMR_REGS__TRACE_RD_DATA_T__DATA_bp 0
+#define OMR_REGS__TRACE_RD_DATA_T__DATA_bw 32
+
 // reg - omr_regs::db_page_t::SQ_DB
 #define OMR_REGS__DB_PAGE_T__SQ_DB__PI_bm 0xffff
 #define OMR_REGS__DB_PAGE_T__SQ_DB__PI_bp 0
@@ -488,7 +613,25 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t CNT_CTRL;
     uint8_t RESERVED_904_9ff[0xfc];
     omr_regs__cnt_shadow_t_t CNT_SHADOW[64];
-    uint8_t RESERVED_c00_3ffffff[0x3fff400];
+    uint8_t RESERVED_c00_fff[0x400];
+    uint32_t TRACE_CTRL;
+    uint32_t TRACE_STATUS;
+    uint32_t TRACE_WR_PTR;
+    uint32_t TRACE_TRIG_IDX;
+    uint32_t TRACE_COUNT;
+    uint32_t TRACE_LOST;
+    uint32_t TRACE_PRE;
+    uint32_t TRACE_POST;
+    uint32_t TRACE_QPN_MATCH;
+    uint32_t TRACE_QPN_MASK;
+    uint32_t TRACE_OPC_FILTER;
+    uint32_t TRACE_TRIG_CTRL;
+    uint32_t TRACE_TRIG_QPN_MATCH;
+    uint32_t TRACE_TRIG_QPN_MASK;
+    uint32_t TRACE_DEPTH;
+    uint32_t TRACE_RD_IDX;
+    uint32_t TRACE_RD_DATA[4];
+    uint8_t RESERVED_1050_3ffffff[0x3ffefb0];
     omr_regs__db_page_t__stride1000_t DB[16384];
 } omr_regs_t;
 

@@ -50,7 +50,12 @@ Address decode
 --------------
 
 Bits 31:12 zero select the register page; the offsets listed in :doc:`../registers` are mapped,
-every other offset is unmapped. Bits 31:26 equal to 1 select the doorbell region: the page is
+every other offset is unmapped. Bits 31:12 equal to 1 select the trace page: offsets 0x000 to
+0x04C (the ``TRACE_*`` registers) go to the trace buffer (:doc:`trace`), which ``omr_top``
+instantiates beside the register file: the access is passed through the ``m_trc_*`` port
+(``wr_en``, offset, data, the byte mask of bits 23:0; ``rd_en``, offset) and the trace returns
+its registered read data on ``s_trc_rd_data`` one cycle after ``rd_en``, like every target here;
+trace writes are never held. The rest of the trace page is unmapped. Bits 31:26 equal to 1 select the doorbell region: the page is
 ``qpn = addr[25:12]``; it is mapped only for ``qpn < NUM_QP`` and page offsets 0x0 (SQ) and 0x8
 (RQ). Address bits 1:0 are ignored (accesses are 32-bit). Unmapped accesses answer SLVERR, reads
 return 0, writes have no effect. Writes to read-only registers are ignored with OKAY; reads of
@@ -188,8 +193,8 @@ Bit Counts
 Not built yet
 -------------
 
-The trace control registers (0x1000 to 0x1FFF) and the debug window for descriptor cells,
-timer-wheel slots and key entries (0x2000 to 0x2FFF) are reserved and answer SLVERR. The per-QP
+The debug window for descriptor cells, timer-wheel slots and key entries (0x2000 to 0x2FFF) is
+reserved and answers SLVERR. The per-QP
 retransmit and NAK counts are in context word 15 and read through the QP read command.
 
 Verification status

@@ -5,8 +5,10 @@
 // registers (omr_regfile_bank), QP command engine with the context client port and qpcfg
 // (omr_regfile_qp_cmd), CQ setup with cqcmd/cqrsp (omr_regfile_cq_cmd), doorbell decoder with
 // the db stream (omr_regfile_db), counters (omr_counters), the event queue ring registers
-// (omr_regfile_aeq). An SQ doorbell also writes its producer index into context word 11 (posted
-// field write on the context client port) before it is released to the scheduler.
+// (omr_regfile_aeq); the trace page (TRACE_*, 0x1000 to 0x104C) is passed through the m_trc_*
+// port to the trace buffer in omr_top. An SQ doorbell also writes its producer index into
+// context word 11 (posted field write on the context client port) before it is released to the
+// scheduler.
 // Writes: performed in the cycle the addressed target can take them; a doorbell or command
 // target that cannot (doorbell FIFO full, context request or command busy, a counter snapshot
 // while the previous one is being swept) holds the write and its response. Unmapped addresses
@@ -138,6 +140,14 @@ module omr_regfile #(
     input  wire [                31:0] sts_drop_count,
     input  wire [  `OMR_RX_DROP_W-1:0] sts_last_drop_reason,
     input  wire [`OMR_QPN_FIELD_W-1:0] sts_last_drop_qpn,
+    // Trace buffer registers (page 0x1000, offsets 0x000 to 0x04C): accesses passed through
+    output wire                        m_trc_wr_en,
+    output wire [                11:0] m_trc_wr_addr,
+    output wire [`OMR_AXIL_DATA_W-1:0] m_trc_wr_data,
+    output wire [                23:0] m_trc_wr_be,
+    output wire                        m_trc_rd_en,
+    output wire [                11:0] m_trc_rd_addr,
+    input  wire [`OMR_AXIL_DATA_W-1:0] s_trc_rd_data,
     // Counter events of every unit, and this unit's own
     input  wire [ `OMR_NUM_EVENTS-1:0] events,
     output wire [ `OMR_EVT_UNIT_W-1:0] evt
@@ -147,18 +157,21 @@ module omr_regfile #(
     localparam DW = `OMR_AXIL_DATA_W;
     // Address regions
     localparam [AW-13:0] REG_PAGE = 0;  // registers: 0x0000_0000 to 0x0000_0FFF
+    localparam [AW-13:0] TRC_PAGE = 1;  // trace buffer: 0x0000_1000 to 0x0000_104C
+    localparam [11:0] TRC_END = 12'h050;
     localparam [5:0] DB_REGION = 6'd1;  // doorbell pages: 0x0400_0000 + qpn * 0x1000
     localparam [11:0] DB_SQ_OFF = 12'h000;
     localparam [11:0] DB_RQ_OFF = 12'h008;
     // Targets
-    localparam [2:0] T_NONE = 3'd0;  // unmapped
-    localparam [2:0] T_BANK = 3'd1;
-    localparam [2:0] T_QP = 3'd2;
-    localparam [2:0] T_CQ = 3'd3;
-    localparam [2:0] T_CNT = 3'd4;
-    localparam [2:0] T_SQ_DB = 3'd5;
-    localparam [2:0] T_RQ_DB = 3'd6;
-    localparam [2:0] T_AEQ = 3'd7;
+    localparam [3:0] T_NONE = 4'd0;  // unmapped
+    localparam [3:0] T_BANK = 4'd1;
+    localparam [3:0] T_QP = 4'd2;
+    localparam [3:0] T_CQ = 4'd3;
+    localparam [3:0] T_CNT = 4'd4;
+    localparam [3:0] T_SQ_DB = 4'd5;
+    localparam [3:0] T_RQ_DB = 4'd6;
+    localparam [3:0] T_AEQ = 4'd7;
+    localparam [3:0] T_TRC = 4'd8;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -178,7 +191,7 @@ module omr_regfile #(
     // ---------------------------------------------------------------------------------------------
     // Address decode (register offsets of Registers, Map)
     // ---------------------------------------------------------------------------------------------
-    function [2:0] decode;
+    function [3:0] decode;
         input [AW-1:0] addr;
         reg [11:0] off;
         reg        bank_hit;
@@ -205,6 +218,8 @@ module omr_regfile #(
                 end else if ((off[11:8] == 4'h8) || (off == 12'h900) || (off[11:9] == 3'h5)) begin
                     decode = T_CNT;
                 end
+            end else if ((addr[AW-1:12] == TRC_PAGE) && (off < TRC_END)) begin
+                decode = T_TRC;
             end else if ((addr[AW-1:26] == DB_REGION) && ({18'd0, addr[25:12]} < NUM_QP)) begin
                 if (addr[11:0] == DB_SQ_OFF) begin
                     decode = T_SQ_DB;
@@ -270,7 +285,7 @@ module omr_regfile #(
     // ---------------------------------------------------------------------------------------------
     // Write routing: a write is performed when its target does not hold it
     // ---------------------------------------------------------------------------------------------
-    wire [   2:0] wr_tgt = decode(wr_addr);
+    wire [   3:0] wr_tgt = decode(wr_addr);
     wire          wr_any_strb = (wr_strb != 4'd0);
     wire [  11:0] wr_off = {wr_addr[11:2], 2'b00};
     wire [DW-1:0] wr_be = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
@@ -301,6 +316,7 @@ module omr_regfile #(
     wire we_sq_db = wr_perform && (wr_tgt == T_SQ_DB);
     wire we_rq_db = wr_perform && (wr_tgt == T_RQ_DB);
     wire we_aeq = wr_perform && (wr_tgt == T_AEQ);
+    wire we_trc = wr_perform && (wr_tgt == T_TRC);
 
     assign wr_ready = !(wr_any_strb && hold);
     assign wr_err   = (wr_tgt == T_NONE);
@@ -309,14 +325,14 @@ module omr_regfile #(
     // Read routing: every target registers its read data in the cycle of the request; the target
     // is selected one cycle later
     // ---------------------------------------------------------------------------------------------
-    wire [2:0] rd_tgt = decode(rd_addr);
+    wire [3:0] rd_tgt = decode(rd_addr);
     wire       cnt_rd_hold;
     // A counter shadow read waits while its row takes the last snapshot (omr_counters)
     assign rd_ready = !((rd_tgt == T_CNT) && cnt_rd_hold);
     wire          rd_perform = rd_valid && rd_ready;
     wire [  11:0] rd_off = {rd_addr[11:2], 2'b00};
     reg           rd_stage_valid_reg;
-    reg  [   2:0] rd_stage_tgt_reg;
+    reg  [   3:0] rd_stage_tgt_reg;
     wire [DW-1:0] bank_rd_data;
     wire [DW-1:0] qp_rd_data;
     wire [DW-1:0] cq_rd_data;
@@ -345,6 +361,7 @@ module omr_regfile #(
             T_CQ:    rd_mux = cq_rd_data;
             T_CNT:   rd_mux = cnt_rd_data;
             T_AEQ:   rd_mux = aeq_rd_data;
+            T_TRC:   rd_mux = s_trc_rd_data;
             default: rd_mux = {DW{1'b0}};
         endcase
     end
@@ -560,6 +577,14 @@ module omr_regfile #(
         .rd_data     (cnt_rd_data),
         .evt_snapshot(evt_snapshot)
     );
+
+    // Trace buffer (omr_trace in omr_top): its read data is registered there in the request cycle
+    assign m_trc_wr_en   = we_trc;
+    assign m_trc_wr_addr = wr_off;
+    assign m_trc_wr_data = wr_data;
+    assign m_trc_wr_be   = wr_be[23:0];
+    assign m_trc_rd_en   = rd_perform && (rd_tgt == T_TRC);
+    assign m_trc_rd_addr = rd_off;
 
     // ---------------------------------------------------------------------------------------------
     // Events (registered)

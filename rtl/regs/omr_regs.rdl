@@ -22,7 +22,7 @@ return 0. AWPROT and ARPROT are ignored.
 
 Byte strobes: a write with some WSTRB bits clear updates only the enabled bytes of a storage
 register; to a doorbell or command register (SQ_DB, RQ_DB, QP_CMD, CQ_CMD, CQ_CI_DB,
-AEQ_CTRL, CNT_CTRL, SCHED_CTRL.step and the write-1-to-clear registers IRQ_STATUS and CQ_ERR)
+AEQ_CTRL, CNT_CTRL, SCHED_CTRL.step, TRACE_CTRL.start, stop and force_trig and the write-1-to-clear registers IRQ_STATUS and CQ_ERR)
 it acts on the whole written word as if every strobe were set. A write with no strobe set has no effect and answers OKAY.
 
 Write responses are held, never dropped: a doorbell write whose doorbell cannot be accepted
@@ -30,10 +30,10 @@ Write responses are held, never dropped: a doorbell write whose doorbell cannot 
 it is accepted; a write to the QP setup registers while QP_CMD.busy is set, or to the CQ setup
 registers while CQ_CMD.busy is set, is held until the command completes.
 
-Reserved for later work, and unmapped (SLVERR) until it is built: 0x0000_1000 to 0x0000_1FFF,
-trace buffer control (QPN and opcode filters, trigger, pre- and post-trigger depth) and trace
-read-out; 0x0000_2000 to 0x0000_2FFF, debug window for descriptor cells, timer-wheel slots and
-key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug
+The trace buffer's registers (TRACE_*, the Trace buffer document) occupy 0x0000_1000 to
+0x0000_104C; the rest of its page, 0x0000_1050 to 0x0000_1FFF, is unmapped. Reserved for later
+work, and unmapped (SLVERR) until it is built: 0x0000_2000 to 0x0000_2FFF, debug window for
+descriptor cells, timer-wheel slots and key entries. The QP context staging window (QP_CTX_DATA with QP_CMD.op = read) is the debug
 window for context lines and is built.
 
 Configuration outputs of the register file (plain core_clk levels, changed only while the
@@ -696,6 +696,186 @@ that cycle) into their shadows and clear them; no event is lost or counted twice
         } HI @ 0x4;
     };
     cnt_shadow_t CNT_SHADOW[64] @ 0xA00 += 8;
+
+    // ---------------------------------------------------------------------------------------------
+    // Trace buffer (the Trace buffer document: sources, record format, filter, trigger, states)
+    // ---------------------------------------------------------------------------------------------
+    reg {
+        name = "Trace control";
+        field {
+            sw = w;
+            singlepulse = true;
+            desc = "Write 1: start a capture (state PRE; write index, TRACE_COUNT, TRACE_LOST,
+the timestamp and the triggered and wrapped flags set to 0). Reads 0.";
+        } start[0:0] = 0;
+        field {
+            sw = w;
+            singlepulse = true;
+            desc = "Write 1 (with start 0): stop the capture (state IDLE). Reads 0.";
+        } stop[1:1] = 0;
+        field {
+            sw = w;
+            singlepulse = true;
+            desc = "Write 1 in state PRE: the next record written is the trigger record. Reads 0.";
+        } force_trig[2:2] = 0;
+        field {
+            desc = "Source enables, bit s for source s (0 TX request header, 1 TX read response,
+2 TX ACK or NAK, 3 RX request header, 4 RX response header, 5 scheduler hand-out, 6 context
+cache miss).";
+        } src_en[14:8] = 0;
+    } TRACE_CTRL @ 0x1000;
+
+    reg {
+        name = "Trace status";
+        field {
+            sw = r;
+            hw = w;
+            desc = "State: 0 IDLE, 1 PRE (capturing, before the trigger), 2 POST (capturing after
+the trigger), 3 DONE. 0 after reset.";
+        } state[1:0];
+        field {
+            sw = r;
+            hw = w;
+            desc = "1: the trigger record was written (TRACE_TRIG_IDX is valid).";
+        } triggered[2:2];
+        field {
+            sw = r;
+            hw = w;
+            desc = "1: the write index wrapped since the start (the oldest record is at
+TRACE_WR_PTR).";
+        } wrapped[3:3];
+    } TRACE_STATUS @ 0x1004;
+
+    reg {
+        name = "Trace write index";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Index of the next record to be written, modulo the trace depth.";
+        } index[15:0];
+    } TRACE_WR_PTR @ 0x1008;
+
+    reg {
+        name = "Trace trigger index";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Index of the trigger record (valid while TRACE_STATUS.triggered is 1).";
+        } index[15:0];
+    } TRACE_TRIG_IDX @ 0x100C;
+
+    reg {
+        name = "Trace record count";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Records written since the start, saturating at 2^32 - 1.";
+        } count[31:0];
+    } TRACE_COUNT @ 0x1010;
+
+    reg {
+        name = "Trace lost records";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Records that passed the filter but found their source's input register
+still waiting for the write port, since the start, saturating at 2^32 - 1.";
+        } count[31:0];
+    } TRACE_LOST @ 0x1014;
+
+    reg {
+        name = "Trace pre-trigger depth";
+        field {
+            desc = "Records written after the start before a record may trigger.";
+        } depth[15:0] = 0;
+    } TRACE_PRE @ 0x1018;
+
+    reg {
+        name = "Trace post-trigger depth";
+        field {
+            desc = "Records written after the trigger record before the state becomes DONE.";
+        } depth[15:0] = 0;
+    } TRACE_POST @ 0x101C;
+
+    reg {
+        name = "Trace QPN filter value";
+        field {
+            desc = "QPN compared under TRACE_QPN_MASK.";
+        } qpn[23:0] = 0;
+    } TRACE_QPN_MATCH @ 0x1020;
+
+    reg {
+        name = "Trace QPN filter mask";
+        field {
+            desc = "QPN bits the filter compares (0: every QP passes).";
+        } mask[23:0] = 0;
+    } TRACE_QPN_MASK @ 0x1024;
+
+    reg {
+        name = "Trace opcode filter";
+        desc = "Applies to sources 0 to 4 (the header records).";
+        field {
+            desc = "Opcode compared under mask.";
+        } match[7:0] = 0;
+        field {
+            desc = "Opcode bits the filter compares (0: every opcode passes).";
+        } mask[15:8] = 0;
+    } TRACE_OPC_FILTER @ 0x1028;
+
+    reg {
+        name = "Trace trigger control";
+        field {
+            desc = "Sources whose records may trigger, bit s for source s (0: no trigger).";
+        } src_mask[6:0] = 0;
+        field {
+            desc = "Opcode the trigger compares under opc_mask (sources 0 to 4).";
+        } opc_match[15:8] = 0;
+        field {
+            desc = "Opcode bits the trigger compares.";
+        } opc_mask[23:16] = 0;
+    } TRACE_TRIG_CTRL @ 0x102C;
+
+    reg {
+        name = "Trace trigger QPN value";
+        field {
+            desc = "QPN the trigger compares under TRACE_TRIG_QPN_MASK.";
+        } qpn[23:0] = 0;
+    } TRACE_TRIG_QPN_MATCH @ 0x1030;
+
+    reg {
+        name = "Trace trigger QPN mask";
+        field {
+            desc = "QPN bits the trigger compares (0: any QP).";
+        } mask[23:0] = 0;
+    } TRACE_TRIG_QPN_MASK @ 0x1034;
+
+    reg {
+        name = "Trace depth";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Records in the trace buffer: 4,096 at enclosure-100g, 256 at boot-25g.";
+        } depth[16:0];
+    } TRACE_DEPTH @ 0x1038;
+
+    reg {
+        name = "Trace read index";
+        field {
+            desc = "Record that TRACE_RD_DATA reads, modulo the trace depth.";
+        } index[15:0] = 0;
+    } TRACE_RD_IDX @ 0x103C;
+
+    reg trace_rd_data_t {
+        name = "Trace read data";
+        desc = "Word n (bits 32n+31:32n) of the record at TRACE_RD_IDX. Reads have no side
+effect.";
+        field {
+            sw = r;
+            hw = w;
+            desc = "Record word.";
+        } data[31:0];
+    };
+    trace_rd_data_t TRACE_RD_DATA[4] @ 0x1040 += 4;
 
     // ---------------------------------------------------------------------------------------------
     // Doorbell pages

@@ -47,6 +47,7 @@ package omr_top_tb_pkg;
     `include "write_reset_test.sv"
     `include "rx_malformed_test.sv"
     `include "regs_check_test.sv"
+    `include "trace_test.sv"
     `include "lat_doorbell_test.sv"
     `include "lat_ack_test.sv"
     `include "tput_4k_64qp_test.sv"

@@ -9,9 +9,10 @@
 //   beyond the configuration (ignored; a CQ read of one returns zeros), CQ_CI_DB, AEQ_CTRL pop
 //   of an empty queue, CNT_CTRL, SCHED_CTRL.step, the doorbells of QP 0 and of the last QP;
 // - byte strobes on SCRATCH (partial update, no strobe: no effect);
-// - SLVERR and read data 0 on every unmapped word of the register page, the reserved trace and
-//   debug pages, the unmapped doorbell page offsets and pages at or above the QP count, and no
-//   effect of those writes (every register still at its reset value at the end).
+// - SLVERR and read data 0 on every unmapped word of the register page, the unmapped rest of the
+//   trace page, the reserved debug page, the unmapped doorbell page offsets and pages at or
+//   above the QP count, and no effect of those writes (every register still at its reset value
+//   at the end).
 class regs_check_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -163,7 +164,7 @@ class regs_check_test #(
             expect_read(a, 32'hFFFF_FFFF, 32'h0, 2'b10, "unmapped register word");
             expect_write(a, 32'hFFFF_FFFF, 4'hF, 2'b10, "unmapped register word");
         end
-        unmapped = '{32'h1000, 32'h1FFC, 32'h2000, 32'h2FFC, 32'h3000, 32'h0010_0000,
+        unmapped = '{32'h1050, 32'h1FFC, 32'h2000, 32'h2FFC, 32'h3000, 32'h0010_0000,
                      32'h0100_0000, 32'h0400_0004, 32'h0400_000C, 32'h0400_0010, 32'h0400_0FFC,
                      32'h0400_0000 + 32'h1000 * num_qp, 32'h0400_0008 + 32'h1000 * num_qp,
                      32'h07FF_FFFC, 32'h0800_0000, 32'hFFFF_FFFC};

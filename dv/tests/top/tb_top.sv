@@ -420,6 +420,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "trace": begin
+                trace_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "write_imm": begin
                 write_imm_test #(CONFIG) x;
                 x = new(v);
