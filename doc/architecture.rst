@@ -79,11 +79,13 @@ requester ACK         ack    unacknowledged window per QP, ACK/NAK processing, s
 handling                     requests                                                      (multi-queue)
 completion unit       cmpl   CQ contexts, overflow detection, CQE writes after payload     CQ contexts 1 Ki x ~128
                              write responses, interrupt moderation, error event queue
+trace buffer          trace  records of TX/RX headers, hand-outs and context misses from   records 4 Ki x 128
+                             observed handshakes, QPN/opcode filters, trigger, read-out
 ===================== ====== ============================================================= ==========================
 
 The key and translation unit, requester retransmission with its timer wheel, the requester
 side of RDMA Read, raw
-Ethernet queues with Toeplitz steering, the trace buffer and the error flush are specified in
+Ethernet queues with Toeplitz steering and the error flush are specified in
 :doc:`transport` and :doc:`data_structures` and are not yet built; the README's known-issues list
 tracks them.
 

@@ -78,6 +78,11 @@ Test                    Stimulus                                                
 ``regs_check``          the register map against the table generated from the        both
                         SystemRDL source: reset values, read-write patterns, read-only
                         and write-1-to-clear bits, strobes, unmapped addresses
+``trace``               the trace buffer of A over Writes of two QPs: filtered to one   boot
+                        QP and the Write opcodes, triggered on its first WRITE_LAST
+                        after 4 records, 4 after it; the read-out against the request
+                        frames the MAC sink saw from that QP (opcode, PSN, length, in
+                        order), state, trigger index, count, no loss
 ``sim_write``           one Write of 3,000 bytes in 3 SGEs, with a transcript        boot
 ``driver_write``        the shipped driver (``sw/omr_driver.c``) in the loop through boot
                         DPI-C: init, CQ and QP creation, receive and send posting,
@@ -444,6 +449,26 @@ passes the runs at an 8-cycle tick, which is why the 64-cycle runs exist; an arm
 entry taken as a re-arm while an arm of a DISARMED one is ignored fails ``basic``, ``disarm``,
 ``same``, ``random`` (``TMR_FIRE_LATE``, ``TMR_FIRE_LOST``, ``TMR_FIRE_STATE``); long timeouts
 firing one round early (age 1 for 2) fail ``long`` and ``random`` (``TMR_FIRE_EARLY``).
+
+Trace buffer (``trace``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_trace`` (``DEPTH`` 256, boot-25g; 4,096, enclosure-100g) drives the seven sources and the
+register port of ``omr_trace``. The model (``trc_model``, from :doc:`units/trace`) takes each
+cycle's events and register write and keeps the input registers, the ring, the state, the write
+and trigger indices and the counts. Each round programs random QPN and opcode filters (values
+from small sets so that they hit), a trigger (sometimes none), pre- and post-trigger depths
+(sometimes 0 or past the ring), a partial-strobe write, starts, drives event phases from idle to
+every source every cycle, sometimes forces the trigger or stops early; then reads the status
+registers and every ring entry and compares them with the model, while events keep coming
+(ignored outside a capture). The run fails unless some round triggered, some reached DONE and
+some record was lost. Runs: ``trace_boot``, ``trace_boot_s2`` (16 rounds each), ``trace_enc``
+(4 rounds).
+
+Shown to fail, with one line of ``omr_trace`` or ``omr_trace_src`` changed in a copy of the
+tree: the trigger without the pre-trigger condition, the post-trigger end one record late, the
+wrapped flag never set, an input register not reloaded in the cycle it is written, and a loss
+counted whenever the register is full, each fail ``trace_boot`` and ``trace_boot_s2``.
 
 What was run
 ------------

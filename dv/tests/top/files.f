@@ -65,6 +65,7 @@ dv/assertions/omr_skid_buffer_chk.sv
 dv/assertions/omr_sync_bit_chk.sv
 dv/assertions/omr_sync_reset_chk.sv
 dv/assertions/omr_toeplitz_chk.sv
+dv/assertions/omr_trace_chk.sv
 dv/assertions/omr_tx_builder_chk.sv
 dv/assertions/omr_txb_ack_path_chk.sv
 dv/assertions/omr_txb_emitter_chk.sv
