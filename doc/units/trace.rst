@@ -176,9 +176,11 @@ to 7 per cycle). Flops: 7 input registers of about 120 bits, the configuration r
 180 bits) and the counters; the records are in the RAM (``omr_ram_1r1w``, 128 bits wide, one
 macro tile set with ``OMR_ASAP7_MACROS``). The unit must stay within 40,000 cells at boot-25g.
 
-Measured with ``make synth SYN_UNITS=trace`` (``syn/synth_units.sh``, the flow's synthesis,
-slow corner, before placement) at boot-25g (``DEPTH=256``): 8,336 cells, 1,229 flip-flops,
-4 macros, 2,210 um2, worst setup slack on core_clk +971 ps at 400 MHz.
+Measured with ``make synth SYN_UNITS=trace`` (``syn/synth_units.sh``, the flow's synthesis, slow
+corner, before placement) at boot-25g (``DEPTH=256``): 8,336 cells, 1,229 flip-flops, 4 macros
+(``fakeregfile_128x64``), 2,210 um2, worst setup slack on core_clk +971 ps at 400 MHz; at
+enclosure-100g (``DEPTH=4096``): 16,827 cells, 1,241 flip-flops, 64 macros (``fakeregfile_128x64``),
+19,577 um2, slack +988 ps.
 
 Verification
 ------------
