@@ -151,7 +151,8 @@ the tree before those merges; ``ctx`` on the tree with the previous round's cont
 (137,570 cells in the whole-design run below, before its redesign). ``regs``, ``rxp`` and
 ``dma`` on this round's register file, RX parser and DMA engine (``make synth SYN_UNITS="regs
 rxp dma"``, that is ``syn/synth_units.sh 1 build/syn regs rxp dma``); their figures before this
-round are in the second table. Cells are
+round are in the second table. ``trace`` on this round's trace buffer (``make synth
+SYN_UNITS=trace``; at enclosure-100g 16,827 cells, 64 macros, +988.0 ps). Cells are
 the flow's standard cells and macros after synthesis, flip-flops the ``DFF`` cells, slack the
 worst setup slack at the slow corner before placement with the reset inputs left out.
 
@@ -169,6 +170,7 @@ dma   38,524  6,760      3      6,193             +1,156.8    -
 txb   112,367 20,906     4      17,243            +1,056.9    +1,973.2
 cmpl  39,218  7,923      0      5,771             +913.7      -
 ctx   115,080 24,157     93     24,707            +70.7       -
+trace 8,336   1,229      4      2,210             +971.4      -
 ===== ======= ========== ====== ================= =========== ==========
 
 No failing endpoint in any of them; the context cache's +70.7 ps is the thinnest margin.
