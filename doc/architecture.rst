@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 6 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 6 read + 4 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,7 +64,7 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 6 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 6 read + 4 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
@@ -206,16 +206,19 @@ Wake: requester ACK handling to scheduler (``wake``)
 
 Timer arm: segmenter to retransmit timer wheel (``tmr_arm``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``code[5]`` (timeout code of context word 0). At the end
-    of a turn that sent packets; arms a disarmed QP, leaves an armed one alone.
+    of a turn that sent packets; links a QP that is not armed, leaves an armed one alone.
 
 Timer command: requester ACK handling to timer wheel (``tmr_cmd``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
-    2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2 the RNR NAK's timer code). At
-    most one per ACK handling job, sent after its context write-back was accepted.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``k[5]``: link the QP again for ``2^k`` ticks (at most
+    the wheel's longest link). Only as the result of a timer check, after the check job's
+    context write-back was accepted; dropped by the wheel for a QP already armed.
 
-Timer fire: timer wheel to requester ACK handling (``tmr_fire``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kind`` (0 timeout, 1 RNR wait over). An ACK and a
-    fire of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`).
+Timer fire (timer check): timer wheel to requester ACK handling (``tmr_fire``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``; and ``tmr_now[32]``, the wheel's tick position (a
+    level). Every visit of a slot hands each QP linked there over as a check; the ACK handling
+    decides from context word 15 (timeout, RNR wait over, link again, or stop). An ACK and a
+    check of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`,
+    "Timer").
 
 Flush: completion unit to requester ACK handling (``flush``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The ACK handling completes every WQE of
@@ -342,8 +345,11 @@ QP error: units to completion unit (``qperr``), one stream per source
     Sources (``OMR_QPERR_*``): context cache (failed fill, write-back that failed every retry;
     8), segmenter (WQE load failed; 8), TX frame builder (gather SLVERR/DECERR of a request frame;
     8), responder (scatter write error or failed receive-WQE fetch on its own QP; 8) and requester ACK handling (retry 6,
-    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8). The segmenter and the TX frame builder report single-cycle
-    pulses (no ``ready``) that ``omr_top`` queues (four entries each). A QP may be reported
+    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8; the segmenter gives 1 for
+    a WQE whose SGE sum is short of its length). Every source holds a report until it is taken,
+    so none is lost (the segmenter in its turn's slot, the TX frame builder in a queue with an
+    entry reserved per admitted request frame); ``omr_top`` passes the segmenter's and the TX
+    frame builder's through four-entry queues with back-pressure. A QP may be reported
     several times; the completion unit opens one flush episode per errored QP
     (:doc:`units/cmpl`, "QP error path").
 
@@ -352,7 +358,9 @@ Flush: completion unit to requester ACK handling (``flush``)
     first report's cause), plus one with status 3 (``WR_FLUSH``) for each report of work posted
     to a QP already in error. Sent only after the QP's error state write was accepted by the
     context cache. The ACK handling completes the QP's WQEs from ``sq_done`` to ``sq_pi`` (word
-    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``.
+    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``; when the
+    send-queue ring cannot be read, one CQE completes the rest (:doc:`units/cmpl`, "Flush
+    outcomes").
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port only writes the QP error state)
@@ -383,8 +391,12 @@ fetch: up to 320 bytes per WQE), TX frame builder (5, read-response gather)
     (the AXI response of the burst that carried this beat was SLVERR or DECERR; every beat is
     still delivered). The data is packed (byte 0 of the request at byte 0 of the first beat) and
     returns in the client's request order.
+    Clients 0, 1, 3 and 4 request only from 64-byte aligned addresses (the queues' segments
+    and the contexts are aligned): the engine reads them from the beat boundary without
+    realignment (``OMR_DMA_RD_ALIGNED``).
 
-DMA write client ``j`` (``wr``): context cache (write-back), responder (scatter), completion unit
+DMA write client ``j`` (``wr``): context cache (write-back, 0), responder (scatter, 1), completion
+unit (2), RDMA Read response placement (3, ``OMR_DMA_WR_RDPLACE``; idle until its unit is wired)
     Request ``wr_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``. A client
     may present the data of a request before the request is accepted.
     Data ``wr_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``; packed as for reads; the
@@ -416,16 +428,16 @@ doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
 doorbell scheduler          class-list next pointer                       14
 doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      none (state in context words 9 and 15)        0
-retransmit timer wheel      entry (state, kind, exponent, round group)    10
+retransmit timer wheel      armed bit (the timer's fields in word 15)     1
 retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 59 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context (the register file now writes it into word 11, but the scheduler
-still keeps its own copy); with it gone the block would hold 43, the timer wheel's 24 (its
-exponent and kind, 6 bits, could come from the context instead; :doc:`units/retx`, "On-chip
-state per QP"). The descriptor cache's cells are chosen by
+In all 50 bits per QP against the budget of 32: **missed** while the scheduler keeps its
+producer index copy. The scheduler's producer index belongs in the QP context (the register
+file now writes it into word 11, but the scheduler still keeps its own copy); with it gone the
+block holds 34. The timer wheel's part is 15 bits (:doc:`units/retx`, "On-chip state per
+QP"), which leaves the scheduler 17 within the budget. The descriptor cache's cells are chosen by
 the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
 
 Clock domains and reset

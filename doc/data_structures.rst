@@ -68,8 +68,10 @@ Bits       Field      Meaning
 159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side); 8 RECV, 9 RECV_IMM,
                       10 RECV_WRITE_IMM (receive side)
 167:160    status     below
-175:168    flags      bit 0 immediate valid, bit 1 receive side
-191:176    wqe_idx    SQ or RQ segment index of the WQE
+175:168    flags      bit 0 immediate valid, bit 1 receive side, bit 2 WQEs not read
+                      (below)
+191:176    wqe_idx    SQ or RQ segment index of the WQE; with flags bit 2, the SQ
+                      index after the last WQE the CQE completes
 247:192    reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero
@@ -78,6 +80,13 @@ Bits       Field      Meaning
 Status codes: 0 success, 1 local length error, 2 local protection error, 3 WR flush error,
 4 remote access error, 5 remote operational error, 6 retry count exceeded, 7 RNR retry count
 exceeded, 8 local DMA (AXI) error, 9 remote invalid request.
+
+A send-side error CQE with flags bit 2 (*WQEs not read*, written by the error flush when the
+send-queue ring cannot be read) completes every WQE of the QP not completed before, whose first
+segment's SQ index lies before ``wqe_idx`` (modulo 2^16, half range): the first of them with
+the CQE's status, the rest with 3 (WR flush error). It carries opcode 0xFF, ``wr_id`` 0 and
+``byte_len`` 0; the driver takes ``wr_id`` and opcode from its own records (Completion unit
+document, "Flush outcomes").
 
 Receive CQEs (responder): opcode 8 RECV (Send), 9 RECV_IMM (Send with immediate), 10
 RECV_WRITE_IMM (Write with immediate); ``wr_id`` from the receive WQE; ``wqe_idx`` the RQ index
@@ -141,9 +150,15 @@ Word Writer                  Fields             Meaning
 15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
                                                 WQE at sq_done); retry_cnt (3), rnr_cnt (3),
                                                 replay_seq (2): stepped on every replay
-                                                decision; retx_count (16) replay decisions and
-                                                nak_count (16) NAKs received, both saturating,
-                                                readable through the debug window
+                                                decision; retx_count (12) [43:32] replay
+                                                decisions and nak_count (12) [55:44] NAKs
+                                                received, both saturating at 4,095, readable
+                                                through the debug window; retransmit timer:
+                                                tmr_st (2) [57:56] (0 idle, 1 running, 2
+                                                touched), tmr_kind [58] (0 timeout, 1 RNR
+                                                wait), tmr_grp (2) [60:59] (round group),
+                                                tmr_rnr (3) [63:61] (RNR wait exponent - 2);
+                                                :doc:`units/ack`, "Timer"
 ==== ======================= ================== ===============================================
 
 Word 0 has two writers: firmware (whole-word writes through the register file's QP command) and
@@ -161,11 +176,12 @@ the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_ps
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 
-The retransmit timer wheel applies the timeout code (word 0) and the RNR timer code of an RNR
-NAK as powers of two of its tick (``RETX_TICK`` core_clk cycles, 2.56 us by default): timeout
-code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)`` ticks,
-``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer wheel
-document, "Codes".
+The retransmit timer applies the timeout code (word 0) and the RNR timer code of an RNR
+NAK as powers of two of its tick (register ``RETX_TICK``, core_clk cycles, 2.56 us by default):
+timeout code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)``
+ticks, ``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer
+wheel document, "Codes". The timer's state is in word 15 (written by the requester ACK handling
+only); the wheel keeps on chip only an armed bit and a slot-list link per QP.
 
 Asynchronous event queue entry
 ------------------------------
@@ -179,9 +195,12 @@ Bits       Field      Meaning
 ========== ========== ===========================================================
 23:0       id         CQN (codes 1 to 3); code 4: bits 15:0 QPN, bits 23:16 the
                       CQE status code of the error (8 local DMA error, 6 retry
-                      exceeded, ...)
+                      exceeded, ...); code 5 as code 4
 31:24      code       1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE
-                      write error response, 4 QP moved to the error state
+                      write error response, 4 QP moved to the error state, 5 QP
+                      context lost (QP moved to the error state; its context
+                      line cannot be read or written back, so no CQE of its WQEs
+                      follows: firmware completes them)
 247:32     reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero

@@ -103,6 +103,7 @@ filesets:
       - ack/omr_ack_handler.v
       - cmpl/omr_completion.v
       - cmpl/omr_completion_aeq.v
+      - cmpl/omr_completion_cq.v
       - cmpl/omr_completion_irq.v
       - cmpl/omr_completion_out.v
       - cmpl/omr_completion_qperr.v

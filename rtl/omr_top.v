@@ -23,8 +23,8 @@ module omr_top #(
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
     parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
-    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); 0 stops the wheel,
-    // else at least `OMR_RETX_TICK_MIN; not in the register map (the Retransmit timer wheel
+    // Reset value of the RETX_TICK register: timer wheel tick in core_clk cycles (2.56 us at
+    // 400 MHz); 0 stops the wheel, else at least `OMR_RETX_TICK_MIN (the Retransmit timer wheel
     // document, "Codes" and "Shortest tick")
     parameter integer RETX_TICK = 1024
 ) (
@@ -151,6 +151,8 @@ module omr_top #(
     localparam integer DB_FIFO_DEPTH = 64;
     localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
     localparam integer TRACE_DEPTH = `OMR_CFG_SEL(CONFIG, 4096, 256);
+    // Longest timer-wheel link, 2^k ticks: a touched timer (an RNR wait) takes effect within it
+    localparam integer TIMER_LINK_K = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -203,8 +205,10 @@ module omr_top #(
     wire [                15:0] cfg_ack_coalesce_timer;
     wire [                15:0] cfg_psn_window;
     wire [                15:0] cfg_seg_limit;
+    wire [                15:0] cfg_retx_tick;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
+    wire [                15:0] cfg_irq_mod_tick;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear;
     wire                        cfg_aeq_pop;
@@ -513,9 +517,8 @@ module omr_top #(
     };
 
     // QP error reports to the completion unit, source i at [i*W +: W] (OMR_QPERR_* indices).
-    // The segmenter's and TX frame builder's reports are pulses: each goes through a small
-    // queue (a report finding it full is lost; see the Completion unit document). The
-    // responder and the ACK handling do not report yet.
+    // The segmenter and the TX frame builder hold a report until taken (valid/ready), so none is
+    // lost; each passes a four-entry queue here (back-pressure reaches the source).
     localparam integer NQE = `OMR_QPERR_NUM_SRC;
     localparam integer CQS_W = `OMR_CQS_W;
     wire [      NQE-1:0] qperr_valid;
@@ -567,7 +570,7 @@ module omr_top #(
         .level(txb_qperr_level)
     );
 
-    // Queue levels and ready of the pulse sources' queues are observed by the checkers only
+    // Queue levels are observed by the checkers only (the readies also go to the sources)
     wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_level,
                           txb_qperr_level};
 
@@ -641,7 +644,8 @@ module omr_top #(
         .QPN_W   (QPN_W),
         .NUM_CQ  (NUM_CQ),
         .CQN_W   (CQN_W),
-        .NUM_INIT(NUM_INIT)
+        .NUM_INIT(NUM_INIT),
+        .RETX_TICK(RETX_TICK)
     ) u_regs (
         .clk                   (core_clk),
         .rst                   (core_rst),
@@ -722,8 +726,10 @@ module omr_top #(
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
         .cfg_psn_window        (cfg_psn_window),
         .cfg_seg_limit         (cfg_seg_limit),
+        .cfg_retx_tick         (cfg_retx_tick),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick      (cfg_irq_mod_tick),
         .cfg_irq_enable        (cfg_irq_enable),
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_aeq_pop           (cfg_aeq_pop),
@@ -904,6 +910,7 @@ module omr_top #(
         .m_tmr_arm_code      (tmr_arm_code),
         // QP error reports
         .m_qperr_valid       (seg_qperr_valid),
+        .m_qperr_ready       (seg_qperr_fifo_ready),
         .m_qperr_qpn         (seg_qperr_qpn),
         .m_qperr_status      (seg_qperr_status),
         // Configuration and events
@@ -1042,7 +1049,8 @@ module omr_top #(
         .NUM_WR      (NWR),
         .RD_SHARE    (RD_SHARE),
         .RD_WEIGHTS  (RD_WEIGHTS),
-        .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
+        .SCATTER_IDX (`OMR_DMA_WR_SCATTER),
+        .RD_ALIGNED  (`OMR_DMA_RD_ALIGNED)
     ) u_dma (
         .clk             (core_clk),
         .rst             (core_rst),
@@ -1114,6 +1122,24 @@ module omr_top #(
         // Events
         .evt             (evt_dma)
     );
+
+    // DMA write client of RDMA Read response placement: idle until the Read requester's
+    // placement unit drives it (no request, every response taken)
+    assign wr_req_valid[`OMR_DMA_WR_RDPLACE]                = 1'b0;
+    assign wr_req_addr[`OMR_DMA_WR_RDPLACE*AW+:AW]          = {AW{1'b0}};
+    assign wr_req_len[`OMR_DMA_WR_RDPLACE*LW+:LW]           = {LW{1'b0}};
+    assign wr_req_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG]       = {DTAG{1'b0}};
+    assign wr_data_valid[`OMR_DMA_WR_RDPLACE]               = 1'b0;
+    assign wr_data_data[`OMR_DMA_WR_RDPLACE*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+    assign wr_data_last[`OMR_DMA_WR_RDPLACE]                = 1'b0;
+    assign wr_rsp_ready[`OMR_DMA_WR_RDPLACE]                = 1'b1;
+    wire unused_rdplace_wr = ^{
+        wr_req_ready[`OMR_DMA_WR_RDPLACE],
+        wr_data_ready[`OMR_DMA_WR_RDPLACE],
+        wr_rsp_valid[`OMR_DMA_WR_RDPLACE],
+        wr_rsp_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG],
+        wr_rsp_err[`OMR_DMA_WR_RDPLACE]
+    };
 
     // -----------------------------------------------------------------------------------------
     // TX frame builder (core_clk, with the MAC side of its frame FIFO on mac_clk)
@@ -1233,6 +1259,7 @@ module omr_top #(
         .m_axis_tx_tready   (m_axis_tx_tready),
         // QP error reports
         .m_qperr_valid      (txb_qperr_valid),
+        .m_qperr_ready      (txb_qperr_fifo_ready),
         .m_qperr_qpn        (txb_qperr_qpn),
         .m_qperr_status     (txb_qperr_status),
         // Events
@@ -1523,24 +1550,24 @@ module omr_top #(
     wire                       tmr_cmd_valid;
     wire                       tmr_cmd_ready;
     wire [          QPN_W-1:0] tmr_cmd_qpn;
-    wire [  `OMR_TMR_OP_W-1:0] tmr_cmd_op;
-    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_code;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_k;
     wire                       tmr_fire_valid;
     wire                       tmr_fire_ready;
     wire [          QPN_W-1:0] tmr_fire_qpn;
-    wire                       tmr_fire_kind;
+    wire [               31:0] tmr_now;
     assign ack_init_done = 1'b1;
 
     // Job slots: 32 at enclosure-100g (the unit's default); 8 at boot-25g, where the unit's
     // default of 4 takes 11 cycles per ACK and the response queue overflows with 48 QPs of
     // 64-byte Writes (ACK handling document, "Parameters")
     omr_ack_handler #(
-        .CONFIG (CONFIG),
-        .NUM_QP (NUM_QP),
-        .QPN_W  (QPN_W),
-        .DATA_W (DATA_W),
+        .CONFIG(CONFIG),
+        .NUM_QP(NUM_QP),
+        .QPN_W(QPN_W),
+        .DATA_W(DATA_W),
         .MAX_MTU(MAX_MTU),
-        .NJOBS  (`OMR_CFG_SEL(CONFIG, 32, 8))
+        .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .TMR_LINK_K(TIMER_LINK_K)
     ) u_ack (
         .clk               (core_clk),
         .rst               (core_rst),
@@ -1559,7 +1586,7 @@ module omr_top #(
         .s_tmr_fire_valid  (tmr_fire_valid),
         .s_tmr_fire_ready  (tmr_fire_ready),
         .s_tmr_fire_qpn    (tmr_fire_qpn),
-        .s_tmr_fire_kind   (tmr_fire_kind),
+        .tmr_now           (tmr_now),
         // Flush requests
         .s_flush_valid     (flush_valid),
         .s_flush_ready     (flush_ready),
@@ -1611,8 +1638,7 @@ module omr_top #(
         .m_tmr_cmd_valid   (tmr_cmd_valid),
         .m_tmr_cmd_ready   (tmr_cmd_ready),
         .m_tmr_cmd_qpn     (tmr_cmd_qpn),
-        .m_tmr_cmd_op      (tmr_cmd_op),
-        .m_tmr_cmd_code    (tmr_cmd_code),
+        .m_tmr_cmd_k       (tmr_cmd_k),
         // QP errors
         .m_qperr_valid     (qperr_valid[`OMR_QPERR_ACK]),
         .m_qperr_ready     (qperr_ready[`OMR_QPERR_ACK]),
@@ -1632,11 +1658,12 @@ module omr_top #(
     omr_retx_timer #(
         .QPN_W     (QPN_W),
         .SLOTS     (TIMER_SLOTS),
-        .FIRE_DEPTH(4)
+        .FIRE_DEPTH(4),
+        .LINK_K    (TIMER_LINK_K)
     ) u_retx_timer (
         .clk             (core_clk),
         .rst             (core_rst),
-        .cfg_retx_tick   (RETX_TICK[15:0]),
+        .cfg_retx_tick   (cfg_retx_tick),
         .s_tmr_arm_valid (tmr_arm_valid),
         .s_tmr_arm_ready (tmr_arm_ready),
         .s_tmr_arm_qpn   (tmr_arm_qpn),
@@ -1644,12 +1671,11 @@ module omr_top #(
         .s_tmr_cmd_valid (tmr_cmd_valid),
         .s_tmr_cmd_ready (tmr_cmd_ready),
         .s_tmr_cmd_qpn   (tmr_cmd_qpn),
-        .s_tmr_cmd_op    (tmr_cmd_op),
-        .s_tmr_cmd_code  (tmr_cmd_code),
+        .s_tmr_cmd_k     (tmr_cmd_k),
         .m_tmr_fire_valid(tmr_fire_valid),
         .m_tmr_fire_ready(tmr_fire_ready),
         .m_tmr_fire_qpn  (tmr_fire_qpn),
-        .m_tmr_fire_kind (tmr_fire_kind),
+        .now             (tmr_now),
         .evt             (evt_retx),
         .init_done       (retx_init_done)
     );
@@ -1749,6 +1775,7 @@ module omr_top #(
         // Interrupt moderation and error event queue controls
         .cfg_irq_mod_count (cfg_irq_mod_count),
         .cfg_irq_mod_timer (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick  (cfg_irq_mod_tick),
         .cfg_irq_enable    (cfg_irq_enable),
         .cfg_irq_clear     (cfg_irq_clear),
         .cfg_aeq_pop       (cfg_aeq_pop),

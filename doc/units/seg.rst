@@ -133,8 +133,9 @@ since the last ack request [63:56].
 
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
-should also report ``qperr`` status 3, WR flush, so that WQEs posted after the error are
-flushed: not built); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+past ``sq_next`` also reports ``qperr`` status 3, WR flush, so that WQEs posted after the error
+are flushed: queued in a 2-entry FIFO and sent in a cycle without a DMA error report; a report
+finding the FIFO full is dropped, and the QP's next doorbell reports again); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -184,6 +185,15 @@ Responses with ``hit`` 0 are one beat: ``err`` 0 ends the turn with ``RETRY`` (r
 with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the handed
 ``sq_pi``, so the scheduler does not serve the QP again until a new doorbell; the position of
 packets already sent in the turn is still written back.
+
+A refill error or an invalid WQE is also a QP error report ``qperr`` (``m_qperr_valid``,
+``m_qperr_ready``, ``qpn``, ``status[8]``) to the completion unit: status 1 (local length error)
+for a well-formed WQE whose SGE sum is short of its length, 8 (local DMA error) for a refill
+error or any other failed check (opcode, ``nsge``, ``nseg``). The report is marked pending in
+the turn's slot at the WQE loader's result; a slot's turn done waits while its report is
+pending (the slot, and so its QPN, stays allocated), and the lowest pending slot moves its
+report into an output register, which holds it until ``m_qperr_ready``. No report is lost;
+only the turns that stopped on an error wait for the completion unit.
 
 Packet engine
 -------------
@@ -477,8 +487,6 @@ Not built
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
 - Replay inside a Read WQE at a PSN other than its first (Replay, above).
-- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
-  (the refill-error report is built).
-- Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
-  length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
-  is ignored); Read responses and their gather (responder side).
+- A status of its own for a WQE failing a check other than the length (reported as 8); the key
+  check of local SGE keys (the key unit); fence handling (WQE flag bit 2 is ignored); Read
+  responses and their gather (responder side).

@@ -186,6 +186,7 @@
 `define OMR_CQE_OWNER_LSB 248      // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_CQE_FLAG_IMM 0
 `define OMR_CQE_FLAG_RECV 1
+`define OMR_CQE_FLAG_UNREAD 2      // error CQE for WQEs not read: completes every WQE before wqe_idx
 // CQE opcodes
 `define OMR_CQE_OP_WRITE 8'd0
 `define OMR_CQE_OP_SEND 8'd2
@@ -193,6 +194,7 @@
 `define OMR_CQE_OP_RECV 8'd8
 `define OMR_CQE_OP_RECV_IMM 8'd9
 `define OMR_CQE_OP_RECV_WRITE_IMM 8'd10
+`define OMR_CQE_OP_UNREAD 8'hFF    // opcode of a CQE with OMR_CQE_FLAG_UNREAD (WQE not read)
 // CQE status codes
 `define OMR_CQS_W 8
 `define OMR_CQS_SUCCESS 8'd0
@@ -293,8 +295,13 @@
 `define OMR_CTX_RETRY_CNT_LSB 984      // [986:984]
 `define OMR_CTX_RNR_CNT_LSB 987        // [989:987]
 `define OMR_CTX_REPLAY_SEQ_LSB 990     // [991:990] stepped on every replay decision
-`define OMR_CTX_RETX_COUNT_LSB 992     // [1007:992] replay decisions (saturating)
-`define OMR_CTX_NAK_COUNT_LSB 1008     // [1023:1008] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_RETX_COUNT_LSB 992     // [1003:992] replay decisions (saturating)
+`define OMR_CTX_NAK_COUNT_LSB 1004     // [1015:1004] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_COUNT_W 12             // width of retx_count and nak_count
+`define OMR_CTX_TMR_ST_LSB 1016        // [1017:1016] timer state: 0 idle, 1 running, 2 touched
+`define OMR_CTX_TMR_KIND_BIT 1018      // timer kind: 0 timeout, 1 RNR wait
+`define OMR_CTX_TMR_GRP_LSB 1019       // [1020:1019] round group (tick position bits k+1:k)
+`define OMR_CTX_TMR_RNR_LSB 1021       // [1023:1021] RNR wait exponent - 2 (RNR code bits 4:2)
 `define OMR_REPLAY_SEQ_W 2
 // Word indices (for write masks)
 `define OMR_CTXW_CFG 0
@@ -372,10 +379,14 @@
 `define OMR_DMA_RD_SHARE_DFLT(n) \
     (((n) == 6) ? {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
 `define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 6) ? 24'h211211 : 12'h211)
-`define OMR_DMA_NUM_WR 3
+// Read clients whose requests start 64-byte aligned (the send and receive queues and the
+// contexts are 64- and 128-byte aligned): descriptor, context, ACK WQE re-read, receive WQE
+`define OMR_DMA_RD_ALIGNED 6'b011011
+`define OMR_DMA_NUM_WR 4
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
 `define OMR_DMA_WR_CMPL 2      // CQE writes
+`define OMR_DMA_WR_RDPLACE 3   // RDMA Read response placement
 `define OMR_AXI_RESP_OKAY 2'b00
 `define OMR_AXI_RESP_EXOKAY 2'b01
 `define OMR_AXI_RESP_SLVERR 2'b10
@@ -418,6 +429,7 @@
 `define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}; QP error: id = {cause, qpn[15:0]}
 `define OMR_AEQE_OWNER_LSB 248 // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_AEQ_QP_ERR 8'd4    // event code: QP moved to the error state (id = QPN)
+`define OMR_AEQ_QP_CTX_LOST 8'd5 // event code: as 4, the QP context cannot be read: no CQE follows
 
 // ---------------------------------------------------------------------------------------------
 // RX drop reasons (4 bits; one event counter each)
@@ -484,12 +496,7 @@
 // ---------------------------------------------------------------------------------------------
 // Requester ACK handling, timer wheel and QP error streams
 // ---------------------------------------------------------------------------------------------
-`define OMR_TMR_OP_W 2         // tmr_cmd op
-`define OMR_TMR_REARM 2'd0     // restart the timeout
-`define OMR_TMR_DISARM 2'd1
-`define OMR_TMR_RNR_WAIT 2'd2  // wait the RNR time given by code
-`define OMR_TMR_CODE_W 5
-`define OMR_TMR_FIRE_TIMEOUT 1'b0  // tmr_fire kind
-`define OMR_TMR_FIRE_RNR 1'b1
+`define OMR_TMR_CODE_W 5        // timeout code, RNR code, and the exponent k of a tmr_cmd link
+`define OMR_TMR_NOW_W 32        // tmr_now: the timer wheel's tick position
 
 `endif
