@@ -540,7 +540,9 @@ some record was lost. Runs: ``trace_boot``, ``trace_boot_s2`` (16 rounds each), 
 Shown to fail, with one line of ``omr_trace`` or ``omr_trace_src`` changed in a copy of the
 tree: the trigger without the pre-trigger condition, the post-trigger end one record late, the
 wrapped flag never set, an input register not reloaded in the cycle it is written, and a loss
-counted whenever the register is full, each fail ``trace_boot`` and ``trace_boot_s2``.
+counted whenever the register is full, each fail ``trace_boot`` and ``trace_boot_s2``. A QPN
+filter that also passes QPNs with bit 2 set (so QP 4's requests are recorded) fails
+``top/trace_boot`` (``TRC``: trigger index 8, expected 5).
 
 What was run
 ------------

@@ -197,10 +197,11 @@ compares the read-out TX request headers with the frames the testbench's link mo
 that QP, in order. Bound checker ``omr_trace_chk`` (one-hot write select, writes only in ``PRE``
 and ``POST``, write index by one per record, empty input registers outside a capture).
 
-Run on this tree: ``unit/trace/trace_boot``, ``trace_boot_s2`` and ``trace_enc`` pass (16, 16
-and 4 rounds; the first saw 5,205 lost records, 6 triggered rounds, 5 reaching ``DONE``, 3,844
-ring entries compared); five one-line faults planted in a copy (the test plan lists them) each
-fail both boot-25g runs. ``top/trace_boot`` passes (10 records compared, trigger at index 5),
-and ``top/regs_check_boot`` and ``top/write_basic_boot`` pass with the trace wired in. Not run:
-the top-level test at enclosure-100g, and the sources 1, 2, 5 and 6 are checked in the unit
-testbench only (the top-level test enables sources 0 and 4).
+Run on this tree: ``unit/trace/trace_boot``, ``trace_boot_s2`` and ``trace_enc`` pass (16, 16 and 4
+rounds; the first saw 5,205 lost records, 6 triggered rounds, 5 reaching ``DONE``, 3,844 ring
+entries compared); five one-line faults planted in a copy (the test plan lists them) each fail both
+boot-25g runs; a QPN filter fault planted in a copy fails ``top/trace_boot``; on the unchanged tree
+it passes (10 records compared, trigger at index 5), and ``top/regs_check_boot`` and
+``top/write_basic_boot`` pass with the trace wired in (also after merging the current main). Not run: the top-level test at
+enclosure-100g, and the sources 1, 2, 5 and 6 are checked in the unit testbench only (the top-level
+test enables sources 0 and 4).
