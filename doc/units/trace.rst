@@ -202,6 +202,6 @@ rounds; the first saw 5,205 lost records, 6 triggered rounds, 5 reaching ``DONE`
 entries compared); five one-line faults planted in a copy (the test plan lists them) each fail both
 boot-25g runs; a QPN filter fault planted in a copy fails ``top/trace_boot``; on the unchanged tree
 it passes (10 records compared, trigger at index 5), and ``top/regs_check_boot`` and
-``top/write_basic_boot`` pass with the trace wired in (also after merging the current main). Not run: the top-level test at
-enclosure-100g, and the sources 1, 2, 5 and 6 are checked in the unit testbench only (the top-level
-test enables sources 0 and 4).
+``top/write_basic_boot`` pass with the trace wired in (also after merging the current main). Not
+run: the top-level test at enclosure-100g, and the sources 1, 2, 5 and 6 are checked in the unit
+testbench only (the top-level test enables sources 0 and 4).
