@@ -25,6 +25,7 @@ Omaha-RNIC
    units/retx
    units/cmpl
    units/key
+   units/trace
    units/regs
    verification
    test_plan

@@ -112,4 +112,6 @@ rtl/key/omr_key_unit.v
 rtl/raw/omr_raw_parse.v
 rtl/raw/omr_raw_table.v
 rtl/raw/omr_raw_steer.v
+rtl/trace/omr_trace_src.v
+rtl/trace/omr_trace.v
 rtl/omr_top.v

@@ -121,6 +121,8 @@ filesets:
       - raw/omr_raw_parse.v
       - raw/omr_raw_table.v
       - raw/omr_raw_steer.v
+      - trace/omr_trace_src.v
+      - trace/omr_trace.v
       - omr_top.v
 
 parameters:
