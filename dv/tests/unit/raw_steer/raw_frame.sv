@@ -34,10 +34,32 @@ class raw_frame;
 
     function string describe();
         return $sformatf(
-            "frame %0d %s/%s len %0d err %0d vlan %0d type %04h ihl %0d proto %0d %0d.%0d.%0d.%0d:%0d > %0d.%0d.%0d.%0d:%0d frag %04h bytes %0d",
-            id, kind, cls.name(), len, err, vlan, ethertype, ihl, proto, src_ip[0], src_ip[1], src_ip[2],
-            src_ip[3], src_port, dst_ip[0], dst_ip[1], dst_ip[2], dst_ip[3], dst_port, frag,
-            data.size());
+            {
+                "frame %0d %s/%s len %0d err %0d vlan %0d type %04h ihl %0d proto %0d ",
+                "%0d.%0d.%0d.%0d:%0d > %0d.%0d.%0d.%0d:%0d frag %04h bytes %0d"
+            },
+            id,
+            kind,
+            cls.name(),
+            len,
+            err,
+            vlan,
+            ethertype,
+            ihl,
+            proto,
+            src_ip[0],
+            src_ip[1],
+            src_ip[2],
+            src_ip[3],
+            src_port,
+            dst_ip[0],
+            dst_ip[1],
+            dst_ip[2],
+            dst_ip[3],
+            dst_port,
+            frag,
+            data.size()
+        );
     endfunction
 
     local function void push16(int v);
@@ -67,7 +89,9 @@ class raw_frame;
         foreach (src_ip[i]) src_ip[i] = rng.next8();
         foreach (dst_ip[i]) dst_ip[i] = rng.next8();
         if (c == RAW_CLS_NON_IP) begin
-            case (rng.range(0, 4))
+            case (rng.range(
+                0, 4
+            ))
                 0: ethertype = 16'h0806;  // ARP
                 1: ethertype = 16'h86dd;  // IPv6
                 2: ethertype = 16'h88cc;  // LLDP
@@ -90,7 +114,9 @@ class raw_frame;
                 RAW_CLS_TRANSPORT, RAW_CLS_UDP: proto = 8'd17;
                 RAW_CLS_TCP: proto = 8'd6;
                 default: begin
-                    case (rng.range(0, 3))
+                    case (rng.range(
+                        0, 3
+                    ))
                         0: proto = 8'd1;  // ICMP
                         1: proto = 8'd47;  // GRE
                         2: proto = 8'd50;  // ESP
@@ -106,11 +132,21 @@ class raw_frame;
             if (c == RAW_CLS_TRANSPORT) dst_port = udp_port;
             else if (c == RAW_CLS_UDP && dst_port == udp_port) dst_port = (udp_port + 1) & 16'hffff;
             if (rng.percent(frag_pct)) begin
-                frag = 16'(rng.range(0, 1) << 13) | 16'(rng.range(0, 8191));
-                if (frag == 16'h0000) frag = 16'h2000;  // more fragments
+                // a first (MF, offset 0), middle (MF, offset) or last (offset) fragment; the
+                // reserved and DF bits random
+                case (rng.range(
+                    0, 2
+                ))
+                    0: frag = 16'h2000;
+                    1: frag = 16'h2000 | 16'(rng.range(1, 8191));
+                    default: frag = 16'(rng.range(1, 8191));
+                endcase
+                frag |= 16'(rng.range(0, 3) << 14);
+            end else if (rng.percent(50)) begin
+                frag = 16'h0000;
             end
-            l4_len  = (proto == 8'd6) ? 20 : 8;
-            payload = rng.range(0, 120);
+            l4_len   = (proto == 8'd6) ? 20 : 8;
+            payload  = rng.range(0, 120);
             ip_start = data.size();
             data.push_back(8'(8'h40 | ihl));
             data.push_back(8'h00);
@@ -126,7 +162,7 @@ class raw_frame;
             begin
                 int sum = 0;
                 for (int i = 0; i < ihl * 4; i += 2)
-                    sum += (int'(data[ip_start+i]) << 8) | int'(data[ip_start+i+1]);
+                sum += (int'(data[ip_start+i]) << 8) | int'(data[ip_start+i+1]);
                 while (sum >> 16 != 0) sum = (sum & 16'hffff) + (sum >> 16);
                 data[ip_start+10] = 8'(~sum >> 8);
                 data[ip_start+11] = 8'(~sum);

@@ -74,7 +74,7 @@ class raw_model;
             for (int i = 0; i < 4; i++) stage_key[4*addr+i] = data[31-8*i-:8];
         end else if (addr >= ADDR_TABLE && addr < ADDR_TABLE + tbl_words) begin
             for (int i = 0; i < 4; i++)
-                stage_tbl[4*(addr-ADDR_TABLE)+i] = int'(data[8*i+:8]) & ((1 << queue_w) - 1);
+            stage_tbl[4*(addr-ADDR_TABLE)+i] = int'(data[8*i+:8]) & ((1 << queue_w) - 1);
         end
     endfunction
 
@@ -99,9 +99,9 @@ class raw_model;
         int unsigned p;
         int unsigned proto;
         int unsigned frag;
-        bit mf;
+        bit          mf;
         int unsigned foff;
-        bit ports;
+        bit          ports;
         hin.delete();
         if (err || len > 78 + max_mtu + 4) return CLS_DROP;
         o = (len >= 14 && be16(b, 12) == 16'h8100) ? 4 : 0;
@@ -127,7 +127,7 @@ class raw_model;
 
     // Expected result of a record presented now (active copies as they are now)
     function raw_result_t steer(byte unsigned b[HDR_BYTES], int unsigned len, bit err);
-        raw_result_t r;
+        raw_result_t  r;
         byte unsigned hin[$];
         r.cls   = classify(b, len, err, hin);
         r.raw   = r.cls >= CLS_L2;

@@ -40,7 +40,7 @@ class raw_test extends omr_test;
 
     typedef struct {
         int unsigned addr;
-        bit [31:0] data;
+        bit [31:0]   data;
     } wr_t;
 
     virtual tb_raw_if vif;
@@ -100,11 +100,11 @@ class raw_test extends omr_test;
         this.tag_w       = tag_w;
         mode             = "random";
         void'($value$plusargs("test=%s", mode));
-        model    = new(raw_queues, rss_entries, max_mtu);
-        records  = 20000;
-        idle_pct = 20;
-        vlan_pct = 30;
-        rd_pct   = 5;
+        model      = new(raw_queues, rss_entries, max_mtu);
+        records    = 20000;
+        idle_pct   = 20;
+        vlan_pct   = 30;
+        rd_pct     = 5;
         wr_gap_pct = 30;
         min_class  = 20;
         resets     = 4;
@@ -153,9 +153,9 @@ class raw_test extends omr_test;
         exp_t e;
         if (!vif.steer_valid) return;
         if (exp_q.size() == 0 || exp_q[0].due > cycle) begin
-            omr_log::error("RAW_EXTRA", $sformatf(
-                           "m_steer_valid at cycle %0d with no result due (tag %0h)", cycle,
-                           vif.steer_tag));
+            omr_log::error(
+                "RAW_EXTRA", $sformatf(
+                "m_steer_valid at cycle %0d with no result due (tag %0h)", cycle, vif.steer_tag));
             return;
         end
         e = exp_q.pop_front();
@@ -174,14 +174,19 @@ class raw_test extends omr_test;
                            "hash %08h, expected %08h: %s", vif.steer_hash, e.r.hash, e.what));
         if (32'(vif.steer_queue) != e.r.queue)
             omr_log::error("RAW_QUEUE", $sformatf(
-                           "queue %0d, expected %0d (hash %08h, entry %0d): %s", vif.steer_queue,
-                           e.r.queue, e.r.hash, e.r.hash & (rss_entries - 1), e.what));
+                           "queue %0d, expected %0d (hash %08h, entry %0d): %s",
+                           vif.steer_queue,
+                           e.r.queue,
+                           e.r.hash,
+                           e.r.hash & (rss_entries - 1),
+                           e.what
+                           ));
         if (e.has_pub) begin
             n_pub++;
             if (vif.steer_hash != e.pub_hash)
                 omr_log::error("RAW_RSS_VECTOR", $sformatf(
-                               "hash %08h, published %08h: %s", vif.steer_hash, e.pub_hash,
-                               e.what));
+                               "hash %08h, published %08h: %s", vif.steer_hash, e.pub_hash, e.what
+                               ));
         end
     endfunction
 
@@ -196,13 +201,13 @@ class raw_test extends omr_test;
     function void check_read();
         if (rd_pending) begin
             if (!vif.reg_rd_ack)
-                omr_log::error("RAW_RD_ACK", $sformatf(
-                               "no m_reg_rd_valid one cycle after the read of word %0d",
-                               rd_addr_prev));
+                omr_log::error(
+                    "RAW_RD_ACK", $sformatf(
+                    "no m_reg_rd_valid one cycle after the read of word %0d", rd_addr_prev));
             else if (vif.reg_rd_data != rd_expect)
-                omr_log::error("RAW_RD_DATA", $sformatf(
-                               "word %0d read %08h, expected %08h", rd_addr_prev,
-                               vif.reg_rd_data, rd_expect));
+                omr_log::error(
+                    "RAW_RD_DATA", $sformatf(
+                    "word %0d read %08h, expected %08h", rd_addr_prev, vif.reg_rd_data, rd_expect));
             rd_last = rd_expect;
             rd_seen = 1'b1;
         end else begin
@@ -212,12 +217,14 @@ class raw_test extends omr_test;
             else if (rd_seen && vif.reg_rd_data != rd_last)
                 omr_log::error("RAW_RD_HOLD", $sformatf(
                                "m_reg_rd_data changed to %08h without a read (last %08h)",
-                               vif.reg_rd_data, rd_last));
+                               vif.reg_rd_data,
+                               rd_last
+                               ));
         end
         rd_pending = 1'b0;
     endfunction
 
-    function void sample();
+    function void sample ();
         byte unsigned b[HDR_BYTES];
         if (vif.rst) begin
             if (vif.reg_wr_ready)
@@ -242,16 +249,19 @@ class raw_test extends omr_test;
         if (vif.reg_wr_ready == commit_busy())
             omr_log::error("RAW_WR_READY", $sformatf(
                            "s_reg_wr_ready %0d at cycle %0d, %0d cycles after the last commit",
-                           vif.reg_wr_ready, cycle, cycle - commit_cycle));
+                           vif.reg_wr_ready,
+                           cycle,
+                           cycle - commit_cycle
+                           ));
         // A record of this cycle, steered by the active copies as they are now
         if (vif.hdr_valid) begin
-            exp_t e;
+            exp_t        e;
             raw_result_t alt;
             int unsigned len = vif.hdr_len;
             for (int k = 0; k < HDR_BYTES; k++) b[k] = vif.hdr_data[8*k+:8];
-            e.r   = model.steer(b, len, vif.hdr_err);
-            e.due = cycle + LATENCY;
-            e.tag = vif.hdr_tag & tag_mask();
+            e.r       = model.steer(b, len, vif.hdr_err);
+            e.due     = cycle + LATENCY;
+            e.tag     = vif.hdr_tag & tag_mask();
             e.has_pub = 1'b0;
             e.what    = "";
             if (frame_meta.size() != 0) begin
@@ -269,14 +279,14 @@ class raw_test extends omr_test;
                 m2.udp_port   = model.udp_port;
                 m2.active_key = model.stage_key;
                 m2.active_tbl = model.stage_tbl;
-                alt = m2.steer(b, len, vif.hdr_err);
+                alt           = m2.steer(b, len, vif.hdr_err);
                 if (alt.queue != e.r.queue || alt.hash != e.r.hash) n_edge_old++;
             end else if (committed_once && cycle == commit_cycle + 1 && prev_valid) begin
                 raw_model m2 = new(raw_queues, rss_entries, max_mtu);
                 m2.udp_port   = model.udp_port;
                 m2.active_key = prev_key;
                 m2.active_tbl = prev_tbl;
-                alt = m2.steer(b, len, vif.hdr_err);
+                alt           = m2.steer(b, len, vif.hdr_err);
                 if (alt.queue != e.r.queue || alt.hash != e.r.hash) n_edge_new++;
             end
             exp_q.push_back(e);
@@ -293,9 +303,9 @@ class raw_test extends omr_test;
         if (vif.reg_wr_valid && !vif.reg_wr_ready) n_wr_wait++;
         if (vif.reg_wr_valid && vif.reg_wr_ready) begin
             if (vif.reg_wr_addr == 6'd16) begin
-                prev_key       = model.active_key;
-                prev_tbl       = model.active_tbl;
-                prev_valid     = 1'b1;
+                prev_key   = model.active_key;
+                prev_tbl   = model.active_tbl;
+                prev_valid = 1'b1;
                 model.commit();
                 commit_cycle   = cycle;
                 committed_once = 1'b1;
@@ -317,7 +327,7 @@ class raw_test extends omr_test;
 
     function void drive();
         raw_frame f;
-        bit send;
+        bit       send;
         // Header records
         send = 1'b0;
         if (!vif.rst && traffic_on) begin
@@ -378,7 +388,7 @@ class raw_test extends omr_test;
         forever begin
             @(posedge clk_vif.clk);
             cycle++;
-            sample();
+            sample ();
             drive();
         end
     endtask
@@ -397,14 +407,13 @@ class raw_test extends omr_test;
     endfunction
 
     function void queue_key(byte unsigned key[40]);
-        for (int w = 0; w < 10; w++)
-            queue_write(w, {key[4*w], key[4*w+1], key[4*w+2], key[4*w+3]});
+        for (int w = 0; w < 10; w++) queue_write(w, {key[4*w], key[4*w+1], key[4*w+2], key[4*w+3]});
     endfunction
 
     // Table words with random entries (random upper bits in each byte, ignored by the unit)
     function void queue_table_words(int unsigned first, int unsigned count);
         for (int j = first; j < first + count && j < rss_entries / 4; j++)
-            queue_write(32 + j, rng.next32());
+        queue_write(32 + j, rng.next32());
     endfunction
 
     function void random_key(output byte unsigned key[40]);
@@ -414,7 +423,9 @@ class raw_test extends omr_test;
     // Writes to reserved words (ignored) now and then
     function void queue_reserved();
         int unsigned a;
-        case (rng.range(0, 2))
+        case (rng.range(
+            0, 2
+        ))
             0: a = rng.range(10, 15);
             1: a = rng.range(17, 31);
             default: a = (rss_entries / 4 + 32 <= 63) ? rng.range(32 + rss_entries / 4, 63) : 15;
@@ -463,16 +474,18 @@ class raw_test extends omr_test;
         } vec_t;
         vec_t v[5];
         // The published IPv4 table, typed in again (raw_toeplitz checks its own copy)
-        v[0] = '{'{161, 142, 100, 80}, 1766, '{66, 9, 149, 187}, 2794, 32'h323e8fc2,
-                 32'h51ccc178};
-        v[1] = '{'{65, 69, 140, 83}, 4739, '{199, 92, 111, 2}, 14230, 32'hd718262a,
-                 32'hc626b0ea};
-        v[2] = '{'{12, 22, 207, 184}, 38024, '{24, 19, 198, 95}, 12898, 32'hd2d0a5de,
-                 32'h5c2b394a};
-        v[3] = '{'{209, 142, 163, 6}, 2217, '{38, 27, 205, 30}, 48228, 32'h82989176,
-                 32'hafc7327f};
-        v[4] = '{'{202, 188, 127, 2}, 1303, '{153, 39, 163, 191}, 44251, 32'h5d1809c5,
-                 32'h10e828a2};
+        v[0] = '{'{161, 142, 100, 80}, 1766, '{66, 9, 149, 187}, 2794, 32'h323e8fc2, 32'h51ccc178};
+        v[1] = '{'{65, 69, 140, 83}, 4739, '{199, 92, 111, 2}, 14230, 32'hd718262a, 32'hc626b0ea};
+        v[2] = '{'{12, 22, 207, 184}, 38024, '{24, 19, 198, 95}, 12898, 32'hd2d0a5de, 32'h5c2b394a};
+        v[3] = '{'{209, 142, 163, 6}, 2217, '{38, 27, 205, 30}, 48228, 32'h82989176, 32'hafc7327f};
+        v[4] = '{
+            '{202, 188, 127, 2},
+            1303,
+            '{153, 39, 163, 191},
+            44251,
+            32'h5d1809c5,
+            32'h10e828a2
+        };
         raw_toeplitz::rss_key(key);
         queue_key(key);
         queue_table_words(0, rss_entries / 4);
@@ -481,7 +494,7 @@ class raw_test extends omr_test;
         for (int round = 0; round < 8; round++) begin
             foreach (v[i]) begin
                 for (int c = 0; c < 3; c++) begin
-                    raw_frame f = new();
+                    raw_frame   f = new();
                     raw_class_e cls;
                     cls = (c == 0) ? RAW_CLS_TCP : (c == 1) ? RAW_CLS_UDP : RAW_CLS_IPV4_OTHER;
                     f.build(rng, cls, int'(model.udp_port), (round % 2) * 100,
@@ -534,7 +547,9 @@ class raw_test extends omr_test;
         set_udp_port(rng.range(0, 65535));
         n_random_left = records;
         while (n_random_left > 50) begin
-            case (rng.range(0, 9))
+            case (rng.range(
+                0, 9
+            ))
                 0, 1, 2, 3: begin  // whole table
                     queue_table_words(0, rss_entries / 4);
                     queue_commit();
@@ -574,8 +589,14 @@ class raw_test extends omr_test;
         read_all();
         if (n_edge_old == 0 || n_edge_new == 0)
             omr_log::error("RAW_COMMIT_EDGE", $sformatf(
-                           "commit rule not reached on both sides: %0d records in a commit's cycle and %0d in the next one with old and new results differing",
-                           n_edge_old, n_edge_new));
+                           {
+                               "commit rule not reached on both sides: %0d records in a commit's",
+                               " cycle and %0d in the next one",
+                               " with old and new results differing"
+                           },
+                           n_edge_old,
+                           n_edge_new
+                           ));
     endtask
 
     task run_resets();
@@ -622,7 +643,12 @@ class raw_test extends omr_test;
         repeat (3) @(posedge clk_vif.clk);
         omr_log::info("TEST", $sformatf(
                       "raw_steer %s: RAW_QUEUES %0d, RSS_ENTRIES %0d, MAX_MTU %0d, TAG_W %0d",
-                      mode, raw_queues, rss_entries, max_mtu, tag_w));
+                      mode,
+                      raw_queues,
+                      rss_entries,
+                      max_mtu,
+                      tag_w
+                      ));
         case (mode)
             "vectors": run_vectors();
             "reset":   run_reset();
@@ -638,13 +664,35 @@ class raw_test extends omr_test;
 
     virtual function void final_check();
         omr_log::info("RAW", $sformatf(
-                      "%0d records sent, %0d results checked (%0d against published vectors), %0d writes, %0d commits, %0d cycles a write waited, %0d reads, %0d resets",
-                      n_sent, n_checked, n_pub, n_writes, n_commits, n_wr_wait, n_reads,
-                      n_resets));
+                      {
+                          "%0d records sent, %0d results checked (%0d against published vectors),",
+                          " %0d writes, %0d commits, %0d cycles a write waited,",
+                          " %0d reads, %0d resets"
+                      },
+                      n_sent,
+                      n_checked,
+                      n_pub,
+                      n_writes,
+                      n_commits,
+                      n_wr_wait,
+                      n_reads,
+                      n_resets
+                      ));
         omr_log::info("RAW", $sformatf(
-                      "classes: transport %0d, drop %0d, L2 %0d, IPv4 %0d, IPv4 TCP %0d, IPv4 UDP %0d; commit edges: %0d old side, %0d new side",
-                      n_class[0], n_class[1], n_class[2], n_class[3], n_class[4], n_class[5],
-                      n_edge_old, n_edge_new));
+                      {
+                          "classes: transport %0d, drop %0d, L2 %0d, IPv4 %0d, IPv4 TCP %0d,",
+                          " IPv4 UDP %0d;",
+                          " commit edges: %0d old side, %0d new side"
+                      },
+                      n_class[0],
+                      n_class[1],
+                      n_class[2],
+                      n_class[3],
+                      n_class[4],
+                      n_class[5],
+                      n_edge_old,
+                      n_edge_new
+                      ));
         if (exp_q.size() != 0)
             omr_log::error("RAW_MISSING", $sformatf("%0d results never came", exp_q.size()));
         if (n_checked == 0) omr_log::error("RAW_NOTHING", "no result was checked");
@@ -652,8 +700,11 @@ class raw_test extends omr_test;
             for (int c = 0; c < 6; c++) begin
                 if (n_class[c] < min_class)
                     omr_log::error("RAW_CLASS_COVER", $sformatf(
-                                   "class %0d produced %0d times, at least %0d needed", c,
-                                   n_class[c], min_class));
+                                   "class %0d produced %0d times, at least %0d needed",
+                                   c,
+                                   n_class[c],
+                                   min_class
+                                   ));
             end
         end
     endfunction

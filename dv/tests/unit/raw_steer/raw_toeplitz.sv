@@ -13,7 +13,7 @@ class raw_toeplitz;
     // Hash of a byte stream under a 40-byte key (key[0] leftmost)
     static function bit [31:0] hash(byte unsigned in[$], byte unsigned key[KEY_BYTES]);
         bit [KEY_BYTES*8-1:0] k;
-        bit [31:0] result;
+        bit [           31:0] result;
         for (int i = 0; i < KEY_BYTES; i++) k[(KEY_BYTES-1-i)*8+:8] = key[i];
         result = '0;
         foreach (in[n]) begin
@@ -28,11 +28,46 @@ class raw_toeplitz;
     // The verification key of the RSS documentation, byte 0 first
     static function void rss_key(output byte unsigned key[KEY_BYTES]);
         byte unsigned k[KEY_BYTES] = '{
-            8'h6d, 8'h5a, 8'h56, 8'hda, 8'h25, 8'h5b, 8'h0e, 8'hc2,
-            8'h41, 8'h67, 8'h25, 8'h3d, 8'h43, 8'ha3, 8'h8f, 8'hb0,
-            8'hd0, 8'hca, 8'h2b, 8'hcb, 8'hae, 8'h7b, 8'h30, 8'hb4,
-            8'h77, 8'hcb, 8'h2d, 8'ha3, 8'h80, 8'h30, 8'hf2, 8'h0c,
-            8'h6a, 8'h42, 8'hb7, 8'h3b, 8'hbe, 8'hac, 8'h01, 8'hfa
+            8'h6d,
+            8'h5a,
+            8'h56,
+            8'hda,
+            8'h25,
+            8'h5b,
+            8'h0e,
+            8'hc2,
+            8'h41,
+            8'h67,
+            8'h25,
+            8'h3d,
+            8'h43,
+            8'ha3,
+            8'h8f,
+            8'hb0,
+            8'hd0,
+            8'hca,
+            8'h2b,
+            8'hcb,
+            8'hae,
+            8'h7b,
+            8'h30,
+            8'hb4,
+            8'h77,
+            8'hcb,
+            8'h2d,
+            8'ha3,
+            8'h80,
+            8'h30,
+            8'hf2,
+            8'h0c,
+            8'h6a,
+            8'h42,
+            8'hb7,
+            8'h3b,
+            8'hbe,
+            8'hac,
+            8'h01,
+            8'hfa
         };
         key = k;
     endfunction
@@ -64,20 +99,22 @@ class raw_toeplitz;
             bit [31:0] hash_ip;
             bit [31:0] hash_ports;
         } vec_t;
-        vec_t v[5];
-        byte unsigned key[KEY_BYTES];
-        byte unsigned q[$];
-        int bad;
-        v[0] = '{'{161, 142, 100, 80}, 1766, '{66, 9, 149, 187}, 2794, 32'h323e8fc2,
-                 32'h51ccc178};
-        v[1] = '{'{65, 69, 140, 83}, 4739, '{199, 92, 111, 2}, 14230, 32'hd718262a,
-                 32'hc626b0ea};
-        v[2] = '{'{12, 22, 207, 184}, 38024, '{24, 19, 198, 95}, 12898, 32'hd2d0a5de,
-                 32'h5c2b394a};
-        v[3] = '{'{209, 142, 163, 6}, 2217, '{38, 27, 205, 30}, 48228, 32'h82989176,
-                 32'hafc7327f};
-        v[4] = '{'{202, 188, 127, 2}, 1303, '{153, 39, 163, 191}, 44251, 32'h5d1809c5,
-                 32'h10e828a2};
+        vec_t         v   [        5];
+        byte unsigned key [KEY_BYTES];
+        byte unsigned q   [        $];
+        int           bad;
+        v[0] = '{'{161, 142, 100, 80}, 1766, '{66, 9, 149, 187}, 2794, 32'h323e8fc2, 32'h51ccc178};
+        v[1] = '{'{65, 69, 140, 83}, 4739, '{199, 92, 111, 2}, 14230, 32'hd718262a, 32'hc626b0ea};
+        v[2] = '{'{12, 22, 207, 184}, 38024, '{24, 19, 198, 95}, 12898, 32'hd2d0a5de, 32'h5c2b394a};
+        v[3] = '{'{209, 142, 163, 6}, 2217, '{38, 27, 205, 30}, 48228, 32'h82989176, 32'hafc7327f};
+        v[4] = '{
+            '{202, 188, 127, 2},
+            1303,
+            '{153, 39, 163, 191},
+            44251,
+            32'h5d1809c5,
+            32'h10e828a2
+        };
         rss_key(key);
         bad = 0;
         foreach (v[i]) begin
@@ -86,21 +123,23 @@ class raw_toeplitz;
             h = hash(q, key);
             if (h != v[i].hash_ip) begin
                 bad++;
-                omr_log::error(id, $sformatf(
-                               "RSS vector %0d, IPv4 only: hash %08h, published %08h", i, h,
-                               v[i].hash_ip));
+                omr_log::error(
+                    id, $sformatf(
+                    "RSS vector %0d, IPv4 only: hash %08h, published %08h", i, h, v[i].hash_ip));
             end
             tuple_bytes(v[i].src, v[i].dst, v[i].src_port, v[i].dst_port, 1'b1, q);
             h = hash(q, key);
             if (h != v[i].hash_ports) begin
                 bad++;
                 omr_log::error(id, $sformatf(
-                               "RSS vector %0d, IPv4 with ports: hash %08h, published %08h", i,
-                               h, v[i].hash_ports));
+                               "RSS vector %0d, IPv4 with ports: hash %08h, published %08h",
+                               i,
+                               h,
+                               v[i].hash_ports
+                               ));
             end
         end
-        if (bad == 0)
-            omr_log::info(id, "testbench Toeplitz matches the 10 published RSS vectors");
+        if (bad == 0) omr_log::info(id, "testbench Toeplitz matches the 10 published RSS vectors");
         return bad;
     endfunction
 endclass

@@ -43,7 +43,7 @@ module tb_raw_steer #(
         .rst(rst)
     );
 
-    assign rif.steer_tag[15:TAG_W]     = '0;
+    assign rif.steer_tag[15:TAG_W]    = '0;
     assign rif.steer_queue[7:QUEUE_W] = '0;
 
     omr_raw_steer #(
