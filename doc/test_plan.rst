@@ -514,6 +514,49 @@ entry taken as a re-arm while an arm of a DISARMED one is ignored fails ``basic`
 ``same``, ``random`` (``TMR_FIRE_LATE``, ``TMR_FIRE_LOST``, ``TMR_FIRE_STATE``); long timeouts
 firing one round early (age 1 for 2) fail ``long`` and ``random`` (``TMR_FIRE_EARLY``).
 
+Raw-queue RX steering (``raw_steer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_raw_steer`` (``CONFIG`` 0: 64 raw queues, 128 table entries, ``MAX_MTU`` 4096, 9-bit tag;
+1: 4, 16, 1024, 6, as :doc:`units/raw` gives them) runs ``omr_raw_steer``. The model
+(``raw_model``, from :doc:`units/raw`) classifies each header record from its bytes, length and
+error flag in the document's order, hashes it with the testbench's own Toeplitz (``raw_toeplitz``,
+written from the Microsoft RSS definition, not from ``omr_toeplitz``) and looks the queue up in
+its active table; it keeps the staging and active key and table, written and committed in the
+cycle the unit accepts the write. Before any expected value is computed, the testbench's hash is
+checked against the ten published IPv4 figures of the RSS verification vectors (with and without
+ports), typed in. Checks: every result (class, raw flag, hash, queue, tag) exactly 5 cycles after
+its record, in order, none missing or extra; every read one cycle later against the staging copy
+(reserved words 0, the commit status, the old word when its write is accepted in the read's
+cycle), the read data held between reads; ``s_reg_wr_ready`` low in the 4 cycles after each
+commit and in reset, high otherwise; each class 0 to 5 produced at least 20 times.
+
+Records are random frames of every kind: the transport's UDP port (also first fragments), UDP
+on other ports, TCP, other IPv4 protocols, first, middle and last fragments, other EtherTypes
+(ARP, IPv6, LLDP, a second 802.1Q tag, random), malformed IPv4 (version, IHL below 5), frames
+cut at any byte, MAC errors, too long (at the limit and past it), 802.1Q tags on 30 %, IPv4
+options, random bytes past the length, lengths beyond the 82 presented bytes.
+
+Runs: ``vectors`` (the verification key committed; TCP, UDP and other-protocol frames of the
+published vectors, tagged, untagged, with options: each hash also compared with its published
+figure), ``reset`` (reset values read back and used), ``random`` (a random key and table,
+idle cycles, the transport port changed between phases with the pipeline empty), ``b2b_boot``
+(back to back), ``rewrite`` (back-to-back records while the table, some of its words or the key
+are rewritten and committed, words left uncommitted for a while, commits back to back; fails
+unless records in a commit's cycle and in the next one had old and new results that differ,
+each side at least once, and unless the two read corners above were reached), ``resets``
+(resets under traffic and rewrites: results of records before a reset not expected); each
+``_enc`` and ``_boot``.
+
+Shown to fail, each with one line of ``rtl/raw`` changed in a copy of the tree (boot-25g, the
+five modes at seed 3): the active table loaded one cycle early (``rewrite``, ``resets``:
+``RAW_QUEUE``) and the active key one cycle late (``rewrite``, ``resets``: ``RAW_HASH``); a first
+fragment taken as carrying ports (``RAW_CLASS``; survived until the generator made first,
+middle and last fragments); the too-long limit one byte short (``RAW_CLASS``); the ports hashed
+for class 3 (``RAW_HASH`` in every mode but ``reset``, whose key is 0); a reserved word read as
+1 and the commit status read as 0 (``RAW_RD_DATA``); 5 busy cycles after a commit
+(``RAW_WR_READY``).
+
 What was run
 ------------
 

@@ -17,7 +17,9 @@
 //             committed again and again, the key rewritten and committed now and then, words
 //             written and left uncommitted for a while, random reads: fails unless commits met
 //             records in their cycle and in the next one whose old and new results differ (the
-//             torn-free rule fired and was observed on both sides);
+//             torn-free rule fired and was observed on both sides), and unless the commit
+//             status was read during a commit and a word read in the cycle its write was
+//             accepted (the old word returned);
 //   resets  - random traffic and rewrites with the unit reset under traffic (+resets): results
 //             of records presented before a reset are not expected, and the model returns to
 //             its reset values.
@@ -89,6 +91,8 @@ class raw_test extends omr_test;
     int unsigned n_edge_old;  // a record in its commit's cycle whose new result differs
     int unsigned n_edge_new;  // a record in the cycle after a commit whose old result differs
     int unsigned n_resets;
+    int unsigned n_rd_busy;  // reads of the commit status while a commit was in progress
+    int unsigned n_rd_wr_same;  // reads of a word in the cycle a write of it was accepted
 
     function new(virtual omr_clk_if ci, virtual tb_raw_if vif, int unsigned raw_queues,
                  int unsigned rss_entries, int unsigned max_mtu, int unsigned tag_w);
@@ -129,14 +133,16 @@ class raw_test extends omr_test;
         rst_prev       = 1'b1;
         n_checked      = 0;
         foreach (n_class[i]) n_class[i] = 0;
-        n_pub      = 0;
-        n_reads    = 0;
-        n_writes   = 0;
-        n_commits  = 0;
-        n_wr_wait  = 0;
-        n_edge_old = 0;
-        n_edge_new = 0;
-        n_resets   = 0;
+        n_pub        = 0;
+        n_reads      = 0;
+        n_writes     = 0;
+        n_commits    = 0;
+        n_wr_wait    = 0;
+        n_edge_old   = 0;
+        n_edge_new   = 0;
+        n_resets     = 0;
+        n_rd_busy    = 0;
+        n_rd_wr_same = 0;
     endfunction
 
     // ----- Sampling and checks (values of the cycle that ends at this edge) -----
@@ -296,6 +302,10 @@ class raw_test extends omr_test;
             n_reads++;
             rd_pending   = 1'b1;
             rd_addr_prev = vif.reg_rd_addr;
+            if (vif.reg_rd_addr == 6'd16 && commit_busy()) n_rd_busy++;
+            if (vif.reg_wr_valid && vif.reg_wr_ready && vif.reg_wr_addr == vif.reg_rd_addr &&
+                vif.reg_rd_addr != 6'd16)
+                n_rd_wr_same++;
             if (vif.reg_rd_addr == 6'd16) rd_expect = {31'd0, commit_busy()};
             else rd_expect = model.read_word(vif.reg_rd_addr);
         end
@@ -375,6 +385,14 @@ class raw_test extends omr_test;
         if (!vif.rst && rd_q.size() != 0) begin
             vif.reg_rd_valid <= 1'b1;
             vif.reg_rd_addr  <= 6'(rd_q.pop_front());
+        end else if (!vif.rst && wr_on && rng.percent(2 * rd_pct)) begin
+            // the word being written (a read and a write of one word in one cycle)
+            vif.reg_rd_valid <= 1'b1;
+            vif.reg_rd_addr  <= 6'(wr_cur.addr);
+        end else if (!vif.rst && !vif.reg_wr_ready && rng.percent(30)) begin
+            // the commit status while a commit is in progress
+            vif.reg_rd_valid <= 1'b1;
+            vif.reg_rd_addr  <= 6'd16;
         end else if (!vif.rst && rng.percent(rd_pct)) begin
             vif.reg_rd_valid <= 1'b1;
             vif.reg_rd_addr  <= 6'(rng.range(0, 63));
@@ -597,6 +615,15 @@ class raw_test extends omr_test;
                            n_edge_old,
                            n_edge_new
                            ));
+        if (n_rd_busy == 0 || n_rd_wr_same == 0)
+            omr_log::error("RAW_READ_CORNER", $sformatf(
+                           {
+                               "reads not reached: %0d of the commit status during a commit, %0d",
+                               " of a word in the cycle its write was accepted"
+                           },
+                           n_rd_busy,
+                           n_rd_wr_same
+                           ));
     endtask
 
     task run_resets();
@@ -667,7 +694,9 @@ class raw_test extends omr_test;
                       {
                           "%0d records sent, %0d results checked (%0d against published vectors),",
                           " %0d writes, %0d commits, %0d cycles a write waited,",
-                          " %0d reads, %0d resets"
+                          " %0d reads (%0d of the commit status during a commit,",
+                          " %0d with a write of their word),",
+                          " %0d resets"
                       },
                       n_sent,
                       n_checked,
@@ -676,6 +705,8 @@ class raw_test extends omr_test;
                       n_commits,
                       n_wr_wait,
                       n_reads,
+                      n_rd_busy,
+                      n_rd_wr_same,
                       n_resets
                       ));
         omr_log::info("RAW", $sformatf(
