@@ -7,6 +7,7 @@ dv/env/if/omr_axi_if.sv
 dv/env/if/omr_axil_if.sv
 dv/env/if/omr_axis_if.sv
 dv/env/omr_dv_pkg.sv
+dv/assertions/omr_raw_steer_chk.sv
 rtl/common/omr_toeplitz.v
 rtl/raw/omr_raw_parse.v
 rtl/raw/omr_raw_table.v
