@@ -518,10 +518,11 @@ Raw-queue RX steering (``raw_steer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``tb_raw_steer`` (``CONFIG`` 0: 64 raw queues, 128 table entries, ``MAX_MTU`` 4096, 9-bit tag;
-1: 4, 16, 1024, 6, as :doc:`units/raw` gives them) runs ``omr_raw_steer``. The model
-(``raw_model``, from :doc:`units/raw`) classifies each header record from its bytes, length and
-error flag in the document's order, hashes it with the testbench's own Toeplitz (``raw_toeplitz``,
-written from the Microsoft RSS definition, not from ``omr_toeplitz``) and looks the queue up in
+1: 4, 16, 1024, 6, as :doc:`units/raw` gives them) runs ``omr_raw_steer`` with its bound
+checker. The model (``raw_model``, from :doc:`units/raw`) classifies each header record from its
+bytes, length and error flag in the document's order, hashes it with the testbench's own
+Toeplitz (``raw_toeplitz``, written from the Microsoft RSS definition, not from
+``omr_toeplitz``) and looks the queue up in
 its active table; it keeps the staging and active key and table, written and committed in the
 cycle the unit accepts the write. Before any expected value is computed, the testbench's hash is
 checked against the ten published IPv4 figures of the RSS verification vectors (with and without
@@ -546,7 +547,9 @@ are rewritten and committed, words left uncommitted for a while, commits back to
 unless records in a commit's cycle and in the next one had old and new results that differ,
 each side at least once, and unless the two read corners above were reached), ``resets``
 (resets under traffic and rewrites: results of records before a reset not expected); each
-``_enc`` and ``_boot``.
+``_enc`` and ``_boot``; ``rewrite`` again with other parameters inside the document's ranges,
+``wide_boot`` (256 queues, 4 entries, ``MAX_MTU`` 256, 16-bit tag) and ``narrow_enc`` (2
+queues, 128 entries, 1-bit tag). All 13 runs pass against ``omr_raw_steer`` of this tree.
 
 Shown to fail, each with one line of ``rtl/raw`` changed in a copy of the tree (boot-25g, the
 five modes at seed 3): the active table loaded one cycle early (``rewrite``, ``resets``:

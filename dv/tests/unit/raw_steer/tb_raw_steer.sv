@@ -1,20 +1,25 @@
 // tb_raw_steer: top of the raw-queue RX steering unit test. CONFIG selects the parameters of a
 // shipped configuration as the specification gives them (Raw-queue RX steering, Parameters):
 // 0 enclosure-100g (64 raw queues, 128 table entries, MAX_MTU 4096, 9-bit tag), 1 boot-25g (4,
-// 16, 1024, 6). core_clk with a power-on reset ORed with the omr_clk_if reset request; the test
+// 16, 1024, 6). QUEUES, ENTRIES, MTU and TAG_BITS override a value inside the document's ranges
+// (0: the configuration's). core_clk with a power-on reset ORed with the omr_clk_if reset request; the test
 // is raw_test.
 `include "omr_defs.vh"
 
 module tb_raw_steer #(
-    parameter int CONFIG = 0
+    parameter int CONFIG   = 0,
+    parameter int QUEUES   = 0,
+    parameter int ENTRIES  = 0,
+    parameter int MTU      = 0,
+    parameter int TAG_BITS = 0
 );
     import omr_dv_pkg::*;
     import tb_raw_steer_pkg::*;
 
-    localparam int RAW_QUEUES = `OMR_CFG_SEL(CONFIG, 64, 4);
-    localparam int RSS_ENTRIES = `OMR_CFG_SEL(CONFIG, 128, 16);
-    localparam int MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
-    localparam int TAG_W = `OMR_CFG_SEL(CONFIG, 9, 6);
+    localparam int RAW_QUEUES = (QUEUES != 0) ? QUEUES : `OMR_CFG_SEL(CONFIG, 64, 4);
+    localparam int RSS_ENTRIES = (ENTRIES != 0) ? ENTRIES : `OMR_CFG_SEL(CONFIG, 128, 16);
+    localparam int MAX_MTU = (MTU != 0) ? MTU : `OMR_CFG_SEL(CONFIG, 4096, 1024);
+    localparam int TAG_W = (TAG_BITS != 0) ? TAG_BITS : `OMR_CFG_SEL(CONFIG, 9, 6);
     localparam int QUEUE_W = $clog2(RAW_QUEUES);
 
     logic clk;
@@ -43,8 +48,12 @@ module tb_raw_steer #(
         .rst(rst)
     );
 
-    assign rif.steer_tag[15:TAG_W]    = '0;
-    assign rif.steer_queue[7:QUEUE_W] = '0;
+    if (TAG_W < 16) begin : g_tag_pad
+        assign rif.steer_tag[15:TAG_W] = '0;
+    end
+    if (QUEUE_W < 8) begin : g_queue_pad
+        assign rif.steer_queue[7:QUEUE_W] = '0;
+    end
 
     omr_raw_steer #(
         .RAW_QUEUES (RAW_QUEUES),
