@@ -411,7 +411,7 @@ class raw_test extends omr_test;
         end
     endtask
 
-    // ----- Stimulus helpers -----
+    // ----- Stimulus -----
 
     function void queue_write(int unsigned addr, bit [31:0] data);
         wr_t w;
