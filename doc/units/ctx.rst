@@ -747,6 +747,13 @@ Not built, limits
   ``top/write_basic_boot``, ``top/write_backpressure_boot``, ``top/axi_err_gather_boot``,
   ``top/read_resp_boot``, ``top/read_dup_boot`` pass, ``top/send_random_boot`` fails (the
   synthesis document); ``make synth SYN_UNITS=ctx`` at boot-25g (section "Census" and below).
+- The ``ctx_err_boot`` failure of that run was the test's setup, not the cache: in its seed a
+  write of the test's QP that a background client had drawn before the test excluded the QP's
+  set was accepted just after the QP's eviction (made by a parked background miss's retry),
+  parked behind the write-back, as section "Hazards and races" requires, and filled the QP again,
+  so the reads the test meant to merge into a failing fill hit. With the drain and the
+  precondition check of the error test (section "Verification status") ``ctx_err_boot`` passes,
+  as do seeds 1 to 40 at boot-25g and 1 to 12 at enclosure-100g run by hand.
 - The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client; its
   port hookup was changed for that, nothing else): the
   set, clear and field operations are exercised only by the top-level runs through the register
@@ -783,7 +790,11 @@ at its eviction and the next read fills from DRAM; a write-back answered with on
 sent again (two or three write requests in all, no report, DRAM then holds the line, a read issued
 during the retries returns the latest line); a write-back failing three times takes exactly three
 write requests, is reported, and the read issued during the retries issues no fill and returns the
-error line. The reset test with ``+reset_in_init=1`` resets at a random cycle 1 to ``CTX_QDS - 2``
+error line. Each iteration first drains the background traffic (what a background client drew
+before the test excluded the QP's set still reaches the set), and fails (``ERR_SETUP``) if a
+request of the QP other than the setup's own is accepted, or a fill of it requested, between the
+setup and the variant's first request: a write-back shows that the line was replaced, and only a
+miss of the QP allocates it again. The reset test with ``+reset_in_init=1`` resets at a random cycle 1 to ``CTX_QDS - 2``
 after the reset ends, inside the walk of section "RAMs and storage", and fails unless ``init_done``
 was still low then (``init_done`` was seen 257 cycles after reset in enclosure-100g, 17 in boot-25g:
 ``CTX_QDS`` + 1, against the walk of ``CTX_QDS`` cycles above). The spill test (``ctx_spill_enc``,

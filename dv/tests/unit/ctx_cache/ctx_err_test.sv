@@ -1,8 +1,12 @@
 // ctx_err_test: DMA errors on fills and write-backs (the Context cache document, "Errors", "Fill
 // and write-back engines", "Hazards and races"). Background traffic from clients 1 and 3 on hot
 // QPs of the other sets; the QP error output's ready is random. Per iteration, for a random
-// working QP X of set s (kept away from the background traffic), X is first written and read
-// (cached, dirty) and evicted until its write-back is answered; then by variant (iteration mod 4):
+// working QP X of set s, the background traffic is kept away from s (excluded from it, and what it
+// drew before the exclusion, held at a port or in the cache, drained first); X is first written
+// and read (cached, dirty) and evicted until its write-back is answered. The write-back shows
+// that X's line was replaced, and only a miss of X allocates it again, so X is not cached while
+// no other request of X is accepted and no fill of X requested: checked (ERR_SETUP) before the
+// variant's first request of X. Then by variant (iteration mod 4):
 // 0. X's next fill fails (err on every beat or on one beat): reads of X from clients 0 and 4 and
 //    partial writes of both, merged into the failing fill, see the error line (every word zero but
 //    the state field, OMR_QPS_ERROR) and the writes are dropped; one report of X on the QP error
@@ -147,6 +151,33 @@ class ctx_err_test extends ctx_test_base;
         end
     endtask
 
+    // Precondition of a variant's first request of X, after the write-back that evicted X: since
+    // the setup began (nothing of X in flight then) the only requests of X accepted are the
+    // setup's write and read (a_exp: the count before them plus 2), and no fill of X was
+    // requested since the write-back (f_wb: the count then). X is then not cached (the Context
+    // cache document: a write-back is that of a dirty victim, and only a miss of X allocates
+    // X's line, at its decision or at its parked retry). ERR_SETUP otherwise.
+    protected function bit check_evicted(int unsigned it, int unsigned x, longint unsigned a_exp,
+                                         longint unsigned f_wb);
+        if (e.mon.accepts(x) == a_exp && e.dma.fill_requests(x) == f_wb) return 1'b1;
+        omr_log::error("ERR_SETUP", $sformatf(
+                       {
+                           "iteration %0d: QP %0d: %0d requests accepted since its setup began ",
+                           "(expected 2) and %0d fills since its write-back (expected 0): it ",
+                           "may be cached again"
+                       },
+                       it,
+                       x,
+                       e.mon.accepts(
+                           x
+                       ) - (a_exp - 2),
+                       e.dma.fill_requests(
+                           x
+                       ) - f_wb
+                       ));
+        return 1'b0;
+    endfunction
+
     protected task wait_report(int unsigned x);
         for (int unsigned i = 0; i < 5000 && e.mon.qperr_pending(x) != 0; i++) e.wait_cycles(1);
         if (e.mon.qperr_pending(x) != 0) begin
@@ -288,7 +319,8 @@ class ctx_err_test extends ctx_test_base;
         end
     endtask
 
-    protected task wb_err_iter(int unsigned it, int unsigned x, int unsigned n_err);
+    protected task wb_err_iter(int unsigned it, int unsigned x, int unsigned n_err,
+                               longint unsigned a_exp);
         bit                       seen;
         longint unsigned          w0;
         longint unsigned          f0;
@@ -304,6 +336,7 @@ class ctx_err_test extends ctx_test_base;
                            "iteration %0d: no write-back of dirty QP %0d", it, x));
             return;
         end
+        if (!check_evicted(it, x, a_exp, e.dma.fill_requests(x))) return;
         // A read of X while its write-back (and its retries) are under way
         if (n_err == 3) e.model.set_error(x, 3);
         r = rd(x, 1 + 2 * rng.range(0, 1));
@@ -368,27 +401,37 @@ class ctx_err_test extends ctx_test_base;
     endtask
 
     protected task one_iter(int unsigned it, int unsigned x, int unsigned variant);
-        bit     seen;
-        ctx_req w;
-        ctx_req r;
+        bit              seen;
+        ctx_req          w;
+        ctx_req          r;
+        longint unsigned a_exp;
+        longint unsigned f_wb;
         e.stim.exclude_en  = 1'b1;
         e.stim.exclude_set = cfg.set_of(x);
+        // A request of X's set that a background client drew before the exclusion (held at its
+        // port, or parked, queued or spilled in the cache) would still reach the set; one of X
+        // itself, accepted after X's eviction, would fill X again. Let them all finish first.
+        e.start_traffic(5'b00000);
+        e.wait_quiet();
+        e.start_traffic(5'b01010);
         // X cached and dirty, then written back (a clean start for every variant)
-        w                  = wr(x);
-        r                  = rd(x);
+        a_exp = e.mon.accepts(x) + 2;
+        w     = wr(x);
+        r     = rd(x);
         e.drv[0].push(w);
         e.drv[0].push(r);
         wait_done(r);
         if (variant >= 2) begin
-            wb_err_iter(it, x, (variant == 3) ? 3 : 1 + rng.range(0, 1));
+            wb_err_iter(it, x, (variant == 3) ? 3 : 1 + rng.range(0, 1), a_exp);
         end else begin
             evict_wb(x, seen);
+            f_wb = e.dma.fill_requests(x);
             if (!seen) begin
                 omr_log::error("ERR_SETUP", $sformatf(
                                "iteration %0d: no write-back of dirty QP %0d", it, x));
             end else begin
                 wait_wb_settled(x);
-                fill_err_iter(it, x, variant);
+                if (check_evicted(it, x, a_exp, f_wb)) fill_err_iter(it, x, variant);
             end
         end
         omr_log::info(name, $sformatf("iteration %0d variant %0d: QP %0d done", it, variant, x));

@@ -8,7 +8,8 @@
 // - checks that the cache holds valid and payload until accepted on its response ports and DMA
 //   requests (HOLD_*);
 // - counts, from the last reset on, accepted requests, stall cycles (a request valid and none
-//   accepted) and each counter event, for the environment's consistency checks;
+//   accepted) and each counter event, for the environment's consistency checks; and, from the
+//   start, accepted requests per client and per QP (accepts), for the tests' preconditions;
 // - samples coverage: each event pulse, each accepted request with its classification;
 // - takes the QP error reports (m_qperr_*, the Context cache document, "Errors"): valid and
 //   payload held until taken (HOLD), status OMR_CQS_LOC_DMA_ERR (QPERR_STATUS), each report one
@@ -39,6 +40,8 @@ class ctx_monitor extends omr_component;
     longint unsigned                init_cycles;
     // Requests accepted per client since the start (all epochs)
     longint unsigned                n_accept_client            [5];
+    // Requests accepted per QP since the start (all epochs)
+    longint unsigned                n_accept_qp[int unsigned];
     // Requests accepted while the QP's write-back had no response, per QP
     longint unsigned                race_accepts[int unsigned];
     // Previous-cycle values for the hold checks
@@ -131,6 +134,10 @@ class ctx_monitor extends omr_component;
 
     function longint unsigned races(int unsigned qpn);
         return race_accepts.exists(qpn) ? race_accepts[qpn] : 0;
+    endfunction
+
+    function longint unsigned accepts(int unsigned qpn);
+        return n_accept_qp.exists(qpn) ? n_accept_qp[qpn] : 0;
     endfunction
 
     protected function void hold_error(string what, longint unsigned cyc);
@@ -240,6 +247,7 @@ class ctx_monitor extends omr_component;
                 drv[c].on_accept();
                 ep_accept++;
                 n_accept_client[c]++;
+                n_accept_qp[r.qpn] = accepts(r.qpn) + 1;
                 if (!r.write) ep_accept_rd++;
             end
         end

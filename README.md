@@ -467,11 +467,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   frame. The second and third passed before the receive-WQE path was merged, the last before
   the DMA engine's rework (one-entry AR and AW registers, shared order RAM and realigner)
   moved its timing (one frame dropped for lack of RX buffer, `rx_drop_12`).
-- `unit/ctx_cache/ctx_err_boot` (`RSP_DATA: cycle 27944: response to client 0 read QP 25`): the
-  test's eviction setup is not reached in this seed (the dirty QP stays cached after the
-  write-back the test waits for); the same miss occurs in other seeds before (2 of 29 tried)
-  and after (4 of 35) the context cache passed write data and fill lines by handle, which moved
-  this run's timing; not analysed.
 - `top/retx_exhaust_boot` (`RETX_LIMIT`): the unplugged victim's WQEs complete with status 6
   (retry count exceeded) and WR_FLUSH and the other QPs complete, but the victim's first PSN is
   resent once instead of retry-limit (2) times: behind the other pairs' 32 KB messages its replay
