@@ -753,7 +753,10 @@ Not built, limits
   parked behind the write-back, as section "Hazards and races" requires, and filled the QP again,
   so the reads the test meant to merge into a failing fill hit. With the drain and the
   precondition check of the error test (section "Verification status") ``ctx_err_boot`` passes,
-  as do seeds 1 to 40 at boot-25g and 1 to 12 at enclosure-100g run by hand.
+  as do seeds 1 to 40 at boot-25g and 1 to 12 at enclosure-100g run by hand; ``unit/ctx_cache``
+  26 of 26 pass. A copy of the test without the drain fails in that seed with ``ERR_SETUP`` (a
+  third request of the QP accepted and a fill since its write-back) as its first error, and in
+  seeds 6, 10 and 36 with ``ERR_SETUP`` too.
 - The ``op`` field is not yet checked by the unit testbench (it drives 0 on every client; its
   port hookup was changed for that, nothing else): the
   set, clear and field operations are exercised only by the top-level runs through the register
