@@ -250,6 +250,9 @@ Replay through the context
     copy ``replay_seen`` (word 8) and rewinds to ``una_psn`` (Go-Back-N) or sends the one packet
     at ``una_psn`` (selective repeat), recomputing the position inside the WQE at ``sq_done`` from
     ``una_psn - una_wqe_psn`` (:doc:`units/seg`, "Replay"). No stream carries the decision.
+    A timeout is counted only once the segmenter has taken the last replay (``replay_seen``
+    equals ``replay_seq``); before that a timer check only kicks the QP again
+    (:doc:`units/ack`, "Timer").
 
 Doorbell hint: register file to descriptor cache (``db_hint``)
     ``valid``, ``qpn[QPN_W]``, ``sq_pi[16]``; no ``ready``. A copy of each doorbell the

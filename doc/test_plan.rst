@@ -560,6 +560,15 @@ tree): ``retx_gbn_boot`` and ``retx_sr_boot`` pass and reach the ACK/timer race 
 ``retx_exhaust_boot`` fails on ``RETX_LIMIT`` (one resend of the victim's first PSN for two
 counted timeouts; README, known issues). The timer wheel's unit runs (``tests.list``) pass.
 
+With a timeout counted only once the segmenter has taken the last replay (``replay_seen`` in
+word 8 equal to ``replay_seq``; before that a timer check only sends the kick wake again, the
+Requester ACK handling document, "Timer"), boot-25g, built from this tree:
+``retx_exhaust_boot`` passes (the victim's first PSN resent 2 times, its retry limit), and
+``retx_gbn_boot``, ``retx_sr_boot`` and ``send_rnr_boot`` pass; the ACK handling's unit runs
+pass (``tput_boot`` still misses its target, known issue), among them ``pending_enc`` and
+``pending_boot``, which reach timeouts with the replay pending; the timer wheel's unit runs
+pass.
+
 On the merged tree (every design merged; the whole suite, 8 runs at a time): ``send_random_boot``,
 ``send_random_enc``, ``retx_random_enc``, ``tput_sr_loss_enc`` (92.6 % of loss-free),
 ``read_resp_boot``, ``read_resp_enc`` and ``read_dup_boot`` pass; ``send_basic_boot``,

@@ -113,8 +113,9 @@ Context fields
 --------------
 
 Read from the line: word 0 (state, MTU code, retry limit, RNR limit, timeout code), word 3
-(``sq_base``, ``sq_log``), word 4 (send CQ), word 6 (``next_psn``), word 9, word 11 (``sq_pi``,
-bits 31:16, written by the register file on each SQ doorbell) and word 15. Written (this unit is
+(``sq_base``, ``sq_log``), word 4 (send CQ), word 6 (``next_psn``), word 8 (``replay_seen``,
+bits 49:48, the segmenter's copy of ``replay_seq``), word 9, word 11 (``sq_pi``, bits 31:16,
+written by the register file on each SQ doorbell) and word 15. Written (this unit is
 their one writer):
 
 - Word 9: ``una_psn`` [23:0] (oldest unacknowledged PSN), ``una_wqe_psn`` [47:24] (first PSN of
@@ -231,15 +232,20 @@ RNR NAK                          ``rnr_cnt + 1`` (saturating at 7); beyond ``rnr
                                  limit is 7, infinite): ``qperr`` status 7; else an RNR wait (the
                                  timer touched with kind 1 and the NAK's exponent)
 sequence NAK, or timeout without ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6;
-``prog``, with ``out``           else ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick``
+``prog`` with the last replay    else ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick``
+taken, with ``out``
 RNR wait over, with ``out``      ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick`` (the
                                  counts unchanged)
+timeout without ``prog``, the    replay pending: wake with ``kick`` again, the timer touched;
+last replay not yet taken, with  ``retry_cnt``, ``replay_seq`` and ``retx_count`` unchanged
+``out``
 ``prog``                         wake (``kick`` 0)
 a WQE released                   wake (``kick`` 0)
 ================================ ==================================================================
 
 A timeout or an RNR wait over is a timer check found due ("Timer" below); one with ``prog`` or
-without ``out`` is dropped (no replay).
+without ``out`` is dropped (no replay). The last replay is *taken* when word 8's ``replay_seen``
+equals ``replay_seq`` in the line the job read ("Replay pending" in "Timer" below).
 Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
 even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
 WQEs' CQEs still go out), and a replay sends its one wake with ``kick``.
@@ -262,8 +268,8 @@ timer check. The timer's exponent ``k`` is ``timeout code - 1`` (word 0) for kin
 ``2 + tmr_rnr`` for kind 1; kind 0 with timeout code 0 is no timer. ``stamp`` is bits ``k+1:k``
 of ``tmr_now``; a timer is *long* when ``k > TMR_LINK_K`` (the wheel links it for ``2^TMR_LINK_K`` ticks).
 
-Touch (lazy re-arm). A job whose case is an RNR wait, a replay, or that has ``prog`` (whether
-or not the window is then empty) *touches* the timer: ``tmr_kind`` 1 with ``tmr_rnr`` from the
+Touch (lazy re-arm). A job whose case is an RNR wait, a replay, a timeout with the replay
+pending, or that has ``prog`` (whether or not the window is then empty) *touches* the timer: ``tmr_kind`` 1 with ``tmr_rnr`` from the
 RNR NAK's code for an RNR wait, else 0; ``tmr_grp`` = ``stamp`` with the new ``k``; ``tmr_st``
 touched. For a replay or progress no command goes to the wheel: the QP is linked (or its check
 is on its way, or the segmenter's arm that follows its packets links it), and its next check
@@ -277,10 +283,26 @@ Due. A job with a check and the state read (before the job's own touch) is due w
 set and ``tmr_st`` is not touched and either the timer is not long (its link reaches its check
 after its full time, from the segmenter's arm or from the last check) or ``tmr_st`` is running
 and ``(stamp - tmr_grp) mod 4`` is 2 or 3. Due with ``tmr_kind`` 0 is a timeout, with 1 the end
-of an RNR wait (the decision table above). A timeout is counted whether or not the segmenter has
-yet taken the previous replay decision: when the QP's turns come later than its timeout (other
-QPs' long messages ahead of it), two decisions can step ``replay_seq`` before the segmenter
-reads it, and it replays once for both.
+of an RNR wait (the decision table above).
+
+Replay pending. A timeout is counted (``retry_cnt + 1``, ``replay_seq + 1``) only when the
+segmenter has taken the last replay decision: ``replay_seen`` (word 8, the segmenter's copy,
+written at the end of the turn that takes the replay, :doc:`seg`, "Replay") equals
+``replay_seq`` in the line the job read. When the QP's turns come later than its timeout (other
+QPs' long messages ahead of it), a second timeout would otherwise step ``replay_seq`` before the
+segmenter reads it, and the segmenter would replay once for two counted timeouts. A timeout with
+the replay pending changes no count; it touches the timer (the check links the QP again for a
+full timeout from here) and sends the wake with ``kick`` again. The repeated kick is needed: a
+kick that reaches the scheduler while the QP is in a turn which read the context before the
+replay decision is only recorded for the turn (:doc:`sched`, "Rules per event"), and a turn
+that then ends with no work left leaves the QP idle; the next check's kick queues it. So the wait
+for the segmenter is woken by events only: the QP's turn that takes the replay, or the next check
+of its timer, which re-links itself while the replay is pending. After the replay is taken, the
+next timeout is counted at the QP's next due check, which comes at most one timeout after the
+last pending check (the time from the replay itself to that timeout may be shorter). A sequence
+NAK and the end of an RNR wait step ``replay_seq`` as before, whether or not a replay is
+pending (a NAK comes from the peer for a packet it received; the segmenter replays once for
+both).
 
 Result of a check, after the decision: when the QP is not flushed or in a QP error, packets are
 outstanding (``out``) and a timer is set (with the job's touch applied), ``tmr_st`` becomes
@@ -435,8 +457,13 @@ Verification status
 -------------------
 
 The unit testbench ``dv/tests/unit/ack_handler`` is written from this document by someone other
-than the designer. Its 22 runs, both configurations: 21 pass; ``tput_boot`` misses its target
-(11.06 cycles per ACK against at most 5, listed as a known failure). Before the last three fixes
+than the designer. Its 24 runs, both configurations: 23 pass; ``tput_boot`` misses its target
+(11.06 cycles per ACK against at most 5, listed as a known failure). The rule "Replay pending"
+("Timer") was added to the bench's model from this document by its designer, not by an
+independent author: the bench plays the segmenter by setting ``replay_seen`` to ``replay_seq``
+at a wake with ``kick`` (at ``+take_pct`` of them; 100 unless set), and the runs ``pending_enc``
+and ``pending_boot`` (timeouts only, 30 %) reach a timeout with the replay pending. Before the
+last three fixes
 it found: the input changing its pick while its skid buffer waited; a wake sent by a job whose
 case is an RNR NAK, a replay or a QP error when it had released WQEs; the flush job advancing
 ``una_wqe_psn``. After those fixes ``make lint`` and ``make elab`` are clean, and the top-level

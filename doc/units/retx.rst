@@ -110,7 +110,10 @@ A check is not yet a timeout: the ACK handling decides from word 15 (:doc:`ack`,
 - a longer timer: due when its age (bits ``k+1:k`` of ``now`` less the round group stamped when
   it started, modulo 4) is 2 or 3, else linked again (for ``2^LINK_K`` ticks);
 - due: a timeout (kind 0: the retry decisions) or the end of an RNR wait (kind 1), then linked
-  again for the full timeout unless the retry limit was passed.
+  again for the full timeout unless the retry limit was passed. A timeout found while the
+  segmenter has not yet taken the last replay (``replay_seen`` in word 8 differs from
+  ``replay_seq``) is not counted: the QP is woken with ``kick`` again and linked for the full
+  timeout, so the wait for the segmenter ends at its turn or is woken again by the next check.
 
 When it fires
 -------------

@@ -260,6 +260,10 @@ differ and the QP is ready-to-send:
 - nothing outstanding: only ``replay_seen := replay_seq`` (written back with words 6-8 at the
   end of the turn, which runs as usual).
 
+Until a turn writes ``replay_seen``, the replay is pending: the ACK handling counts no further
+timeout of the QP and, at each check of its timer, wakes it with ``kick`` again
+(:doc:`ack`, "Timer", "Replay pending"), so every counted timeout gives its own rewind.
+
 The WQE loader finds the SGE and the offset inside it from ``msg_off`` alone (the first
 non-empty SGE whose lengths up to and including it exceed ``msg_off``), for a replay as for a
 saved position; the SGE index it finds replaces the context's ``sge_idx``. A packet may span

@@ -1,7 +1,8 @@
 // omr_ack_decide: decision and write-back of the requester ACK handling. For the job chosen by
 // the job table it forms words 9 and 15 and the job's actions (the unit document's decision
-// table: QP error, RNR wait, replay, wake with or without kick; the timer fields of word 15 and,
-// for a timer check, its result: timeout, link again for 2^k ticks, or nothing), and
+// table: QP error, RNR wait, replay, a timeout with the last replay not yet taken (kick only),
+// wake with or without kick; the timer fields of word 15 and, for a timer check, its result:
+// timeout, link again for 2^k ticks, or nothing), and
 // loads the context request register: write-backs first, then context reads of new jobs, one
 // per cycle. A job that changed nothing is freed without a write (fin_skip). The wake, timer
 // command and QP error of a write-back are pushed into their output FIFOs in the cycle the
@@ -41,6 +42,7 @@ module omr_ack_decide #(
     input  wire [     `OMR_MSN_W-1:0] fin_msn,
     input  wire                       fin_has_ub,
     input  wire                       fin_rel,
+    input  wire                       fin_rpend,
     input  wire [                7:0] fin_nnak,
     input  wire [                5:0] fin_flags,
     input  wire [                4:0] fin_rnr_code,
@@ -188,7 +190,11 @@ module omr_ack_decide #(
     wire dma_err = fin_flags[F_DMAERR];
     wire rem_err = fin_flags[F_RERR];
     wire rnr_nak = fin_flags[F_RNR];
-    wire retry_ev = (fin_flags[F_SEQ] || (due && !tkind0 && !prog)) && outstanding;
+    // A timeout is counted only once the segmenter has taken the previous replay (word 8's
+    // replay_seen equals replay_seq); before that it only kicks the QP again, so two timeouts
+    // never step replay_seq for one rewind
+    wire tmo_ev = due && !tkind0 && !prog && outstanding;
+    wire retry_ev = (fin_flags[F_SEQ] || (tmo_ev && !fin_rpend)) && outstanding;
     wire rfire_ev = due && tkind0 && !prog && outstanding;
     wire rnr_over = (fin_rnr_limit != LIMIT_INFINITE) && (rnr1 > fin_rnr_limit);
     wire retry_over = (retry1 > {1'b0, fin_retry_limit});
@@ -200,9 +206,10 @@ module omr_ack_decide #(
     wire c_rnr = !c_flush && !c_dma && !c_rem && rnr_nak;
     wire c_retry = !c_flush && !c_dma && !c_rem && !c_rnr && retry_ev;
     wire c_rfire = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && rfire_ev;
+    wire c_tpend = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire && tmo_ev;
     wire replay = (c_retry && !retry_over) || c_rfire;
     wire qperr = c_dma || c_rem || (c_rnr && rnr_over) || (c_retry && retry_over);
-    wire other = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire;
+    wire other = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire && !c_tpend;
 
     reg [`OMR_CQS_W-1:0] qperr_status;
 
@@ -222,11 +229,12 @@ module omr_ack_decide #(
         end
     end
 
-    // Timer fields: an RNR wait, a replay or progress touches the timer (restart at the next
-    // check; an RNR wait with the NAK's exponent); a check applies the touch at once and links
-    // the QP again while packets are outstanding, the QP is not in error and a timer is set
+    // Timer fields: an RNR wait, a replay, a timeout whose replay is pending or progress touches
+    // the timer (restart at the next check; an RNR wait with the NAK's exponent); a check applies
+    // the touch at once and links the QP again while packets are outstanding, the QP is not in
+    // error and a timer is set
     wire rnr_wait = c_rnr && !qperr;
-    wire touch = rnr_wait || replay || prog;
+    wire touch = rnr_wait || replay || c_tpend || prog;
     wire tkind1 = touch ? rnr_wait : tkind0;
     wire [2:0] trnr1 = rnr_wait ? fin_rnr_code[4:2] : trnr0;
     wire [4:0] k1 = tkind1 ? (5'd2 + {2'b00, trnr1}) : k_tmo;
@@ -254,8 +262,9 @@ module omr_ack_decide #(
     // The first case of the decision table that applies gives the wake: a replay its kick wake,
     // progress or a release a plain wake only when no NAK, fire or error case applies (an RNR
     // wait lets no packet out before it ends; a QP error and a flush send none)
-    wire wake_need = replay || (other && (prog || fin_rel));
-    wire write_need = c_flush || c_dma || c_rem || c_rnr || c_retry || c_rfire || prog ||
+    wire kick_need = replay || c_tpend;
+    wire wake_need = kick_need || (other && (prog || fin_rel));
+    wire write_need = c_flush || c_dma || c_rem || c_rnr || c_retry || c_rfire || c_tpend || prog ||
         fin_rel || (fin_nnak != 8'd0) || chk;
 
     // New words 9 and 15
@@ -341,7 +350,7 @@ module omr_ack_decide #(
         if (fin_load) begin
             creq_write_reg  <= 1'b1;
             creq_wake_reg   <= wake_need;
-            creq_kick_reg   <= replay;
+            creq_kick_reg   <= kick_need;
             creq_tmr_reg    <= tmr_need;
             creq_tmr_k_reg  <= tmr_k;
             creq_err_reg    <= qperr;

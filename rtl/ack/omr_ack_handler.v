@@ -318,6 +318,7 @@ module omr_ack_handler #(
     wire [    `OMR_MSN_W-1:0] fin_msn;
     wire                      fin_has_ub;
     wire                      fin_rel;
+    wire                      fin_rpend;
     wire [               7:0] fin_nnak;
     wire [               5:0] fin_flags;
     wire [               4:0] fin_rnr_code;
@@ -392,6 +393,7 @@ module omr_ack_handler #(
         .fin_msn        (fin_msn),
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
+        .fin_rpend      (fin_rpend),
         .fin_nnak       (fin_nnak),
         .fin_flags      (fin_flags),
         .fin_rnr_code   (fin_rnr_code),
@@ -443,6 +445,7 @@ module omr_ack_handler #(
         .fin_msn        (fin_msn),
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
+        .fin_rpend      (fin_rpend),
         .fin_nnak       (fin_nnak),
         .fin_flags      (fin_flags),
         .fin_rnr_code   (fin_rnr_code),

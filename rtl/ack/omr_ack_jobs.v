@@ -92,6 +92,8 @@ module omr_ack_jobs #(
     output wire [           `OMR_MSN_W-1:0] fin_msn,
     output wire                             fin_has_ub,
     output wire                             fin_rel,
+    // The replay decided last is not yet taken by the segmenter (replay_seen != replay_seq)
+    output wire                             fin_rpend,
     output wire [                      7:0] fin_nnak,
     output wire [                      5:0] fin_flags,
     output wire [                      4:0] fin_rnr_code,
@@ -198,6 +200,7 @@ module omr_ack_jobs #(
     reg  [   NJOBS*SQ_W-1:0] pos_reg;  // SQ index of the next data segment
     reg  [        NJOBS-1:0] stop_reg;  // walk stopped in this request
     reg  [        NJOBS-1:0] rel_reg;  // a WQE was released
+    reg  [        NJOBS-1:0] rpend_reg;  // replay_seen (word 8) differs from replay_seq (word 15)
     reg  [  NJOBS*PSN_W-1:0] rem_reg;  // PSNs from una_wqe_psn to ubx, as at the walk pick
 
     wire [        NJOBS-1:0] is_free;
@@ -406,6 +409,10 @@ module omr_ack_jobs #(
     wire [2:0] rsp_mtu_raw = ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
     wire [2:0] rsp_mtu = (rsp_mtu_raw < `OMR_MTU_256) ? `OMR_MTU_256 :
         ((rsp_mtu_raw > MTU_CODE_MAX) ? MTU_CODE_MAX : rsp_mtu_raw);
+    // Word 8's replay_seen and word 15's replay_seq read in one line: the segmenter has not yet
+    // taken the last replay decision when they differ
+    wire rsp_rpend = ctx_rsp_data[`OMR_CTX_REPLAY_SEEN_LSB+:`OMR_REPLAY_SEQ_W] !=
+        ctx_rsp_data[`OMR_CTX_REPLAY_SEQ_LSB+:`OMR_REPLAY_SEQ_W];
     wire [15:0] rsp_limits = {
         3'd0,
         ctx_rsp_data[`OMR_CTX_TIMEOUT_LSB+:5],
@@ -688,6 +695,7 @@ module omr_ack_jobs #(
                     w9_reg[64*j+:64]          <= ctx_rsp_data[64*`OMR_CTXW_ACK+:64];
                     w15_reg[64*j+:64]         <= ctx_rsp_data[64*`OMR_CTXW_COUNTS+:64];
                     rel_reg[j]                <= 1'b0;
+                    rpend_reg[j]              <= rsp_rpend;
                 end else if (ps_j && ps_unread) begin
                     // msn_done is not advanced: the count of the unread WQEs is not known
                     w9_reg[64*j+W9_SQD+:SQ_W] <= ps_sqpi;
@@ -783,6 +791,7 @@ module omr_ack_jobs #(
 
     assign fin_has_ub      = has_ub_reg[fin_idx];
     assign fin_rel         = rel_reg[fin_idx];
+    assign fin_rpend       = rpend_reg[fin_idx];
     assign fin_flush       = flush_reg[fin_idx];
     assign fin_rts         = rts_reg[fin_idx];
     assign fin_retry_limit = fin_limits[2:0];

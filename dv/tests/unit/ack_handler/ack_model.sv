@@ -76,6 +76,7 @@ class ack_model extends omr_component;
     int unsigned n_tmr;
     int unsigned n_qperr;
     int unsigned n_replays;
+    int unsigned n_tpend;  // timeouts found with the last replay not yet taken
     int unsigned n_capped;
     int unsigned n_wrap;  // writes whose una_psn wrapped past 2^24
     int unsigned n_msn_bad;  // jobs whose MSN check must fail
@@ -98,6 +99,7 @@ class ack_model extends omr_component;
         n_tmr           = 0;
         n_qperr         = 0;
         n_replays       = 0;
+        n_tpend         = 0;
         n_capped        = 0;
         n_wrap          = 0;
         n_msn_bad       = 0;
@@ -183,6 +185,8 @@ class ack_model extends omr_component;
         bit                    prog;
         bit                    out;
         bit                    act;
+        bit                    rpend;
+        bit                    tmo;
         int unsigned           mtu;
         o     = new();
         una   = L[599:576];
@@ -193,6 +197,8 @@ class ack_model extends omr_component;
         retry = L[986:984];
         rnr   = L[989:987];
         rseq  = L[991:990];
+        // the segmenter's replay_seen (word 8): the last replay decision is not yet taken
+        rpend = L[561:560] != L[991:990];
         retx  = L[1003:992];
         naks  = L[1015:1004];
         tst   = L[1017:1016];
@@ -319,6 +325,7 @@ class ack_model extends omr_component;
         // cannot tell the job's decision cycle from the write's, so the round group is open
         if (cycle - tmr_now_step < 128) o.w15_dc[60:59] = 2'b11;
         rnr_wait = 1'b0;
+        tmo      = due && !tkind && !prog && out;
         if (prog) begin
             retry = 3'd0;
             rnr   = 3'd0;
@@ -343,8 +350,7 @@ class ack_model extends omr_component;
             end else begin
                 rnr_wait = 1'b1;
             end
-        end else if (((nak_seen && nak_kind == ack_evt::E_NAK) || (due && !tkind && !prog)) &&
-                     out) begin
+        end else if (((nak_seen && nak_kind == ack_evt::E_NAK) || (tmo && !rpend)) && out) begin
             if (4'(retry) + 4'd1 > 4'(L[42:40])) begin
                 // the count written on this path is not stated: not checked
                 o.w15_dc[26:24] = 3'b111;
@@ -364,6 +370,12 @@ class ack_model extends omr_component;
             o.wake_v    = 1'b1;
             o.wake_kick = 1'b1;
             o.replay    = 1'b1;
+        end else if (tmo) begin
+            // a timeout before the segmenter took the last replay: counted later; the QP is
+            // kicked again and its timer restarted
+            o.wake_v    = 1'b1;
+            o.wake_kick = 1'b1;
+            o.tpend     = 1'b1;
         end else if (prog) begin
             o.wake_v = 1'b1;
         end else if (o.n_rel != 0) begin
@@ -374,7 +386,7 @@ class ack_model extends omr_component;
         // Timer fields and the result of a check: an RNR wait, a replay or progress touches the
         // timer; a check links the QP again while packets are outstanding, the QP is not in
         // error and a timer is set; an RNR wait links it too
-        touch      = rnr_wait || o.replay || prog;
+        touch      = rnr_wait || o.replay || o.tpend || prog;
         tkind1     = touch ? rnr_wait : tkind;
         trnr1      = rnr_wait ? nak_code[4:2] : trnr;
         k1         = tkind1 ? 5'(2 + trnr1) : k_tmo;
@@ -602,6 +614,7 @@ class ack_model extends omr_component;
         if (o9[23:0] < rline[q][$][599:576]) n_wrap++;
         if (best.msn_bad) n_msn_bad++;
         if (best.replay) n_replays++;
+        if (best.tpend) n_tpend++;
         if (best.rnr_wait) n_rnr_wait++;
         if (best.err_v && best.err_status == 8'd6) n_retry_exh++;
         if (P[ba].kind == ack_evt::E_FLUSH) n_flushed += best.n_rel;

@@ -31,6 +31,7 @@ class ack_out;
     bit err_v;
     bit [7:0] err_status;
     bit replay;
+    bit tpend;  // a timeout with the last replay not yet taken: kick only, not counted
     bit msn_bad;
     int unsigned n_rel;
     cqe_t cqes[$];
@@ -54,6 +55,7 @@ class ack_out;
         err_v      = 1'b0;
         err_status = '0;
         replay     = 1'b0;
+        tpend      = 1'b0;
         msn_bad    = 1'b0;
         n_rel      = 0;
         why        = "";

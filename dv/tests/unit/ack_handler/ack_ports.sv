@@ -20,6 +20,7 @@ class ack_ports extends omr_component;
     int unsigned wake_pct;
     int unsigned tmr_pct;
     int unsigned err_pct;
+    int unsigned take_pct;  // kick wakes at which the segmenter's turn takes the replay
     int unsigned evt_count[8];
     int unsigned n_hdr_held;
     int unsigned n_fire_held;
@@ -41,6 +42,7 @@ class ack_ports extends omr_component;
         wake_pct        = 100;
         tmr_pct         = 100;
         err_pct         = 100;
+        take_pct        = 100;
         pair_next       = 1'b0;
         n_hdr_held      = 0;
         n_fire_held     = 0;
@@ -122,6 +124,17 @@ class ack_ports extends omr_component;
         end
         if (vif.wake_valid && vif.wake_ready) begin
             model.wake_seen(int'(vif.wake_qpn), vif.wake_kick, cycle);
+            // the segmenter's turn after a kick takes the replay: replay_seen (word 8) :=
+            // replay_seq (word 15); until then a timeout is not counted
+            if (vif.wake_kick && model.qps.exists(
+                    int'(vif.wake_qpn)
+                ) && (take_pct >= 100 || rng.percent(
+                    take_pct
+                ))) begin
+                ack_qp p;
+                p               = model.qps[int'(vif.wake_qpn)];
+                p.line[561:560] = p.line[991:990];
+            end
         end
         if (vif.tmr_valid && vif.tmr_ready) begin
             model.tmr_seen(int'(vif.tmr_qpn), vif.tmr_op, vif.tmr_code, cycle);

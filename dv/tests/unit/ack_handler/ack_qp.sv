@@ -93,6 +93,8 @@ class ack_qp;
         idx              = near_wrap ? 16'(16'hFFFF - 16'(rng.range(0, 12))) : 16'(rng.next32());
         // word 6: next_psn (the rest of the word is the segmenter's)
         line[407:384]    = psn;
+        // word 8: replay_seen equal to replay_seq (0), as the QP is created
+        line[561:560]    = 2'd0;
         // word 9: una_psn = una_wqe_psn = next_psn, sq_done
         line[599:576]    = psn;
         line[623:600]    = psn;

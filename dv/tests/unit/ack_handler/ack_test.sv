@@ -15,6 +15,9 @@
 //            or more events;
 //   retry  - sequence NAKs and timeouts without progress until the retry limit: qperr 6,
 //            flush; fails unless reached;
+//   pending - timeouts only (no NAKs), the segmenter taking a replay at only +take_pct of its
+//            kick wakes: a timeout with the last replay not yet taken (replay_seen in word 8)
+//            must only kick again; fails unless such a timeout and a retry exhaustion occur;
 //   rnr    - RNR NAKs and RNR-wait fires; limits 0 to 7 (7 infinite): qperr 7 and RNR waits
 //            past 8 on an infinite QP; fails unless both reached;
 //   remote - remote error NAKs (invalid request, remote access, remote operational): qperr 9,
@@ -33,7 +36,8 @@
 //            cycles per ACK (the specification's 64-byte Write rate: one packet, one ACK, every
 //            5 cycles) and fails when missed.
 // Knobs: +qps, +rsps, +lat_min, +lat_max, +ctx_ready_pct, +mem_lat_min, +mem_lat_max,
-// +mem_ready_pct, +beat_pct, +cqe_pct, +wake_pct, +tmr_pct, +err_pct, +fire_pct, +debug.
+// +mem_ready_pct, +beat_pct, +cqe_pct, +wake_pct, +tmr_pct, +err_pct, +fire_pct, +take_pct
+// (kick wakes at which the test, playing the segmenter, takes the replay), +debug.
 class ack_test extends omr_test;
     virtual tb_ack_if vif;
     int unsigned num_qp;
@@ -122,6 +126,7 @@ class ack_test extends omr_test;
         void'($value$plusargs("tmr_pct=%d", ports.tmr_pct));
         void'($value$plusargs("err_pct=%d", ports.err_pct));
         void'($value$plusargs("fire_pct=%d", fire_pct));
+        void'($value$plusargs("take_pct=%d", ports.take_pct));
     endfunction
 
     // QPs on distinct QPNs spread over the range, the first and last QPN among them; the last
@@ -407,7 +412,8 @@ class ack_test extends omr_test;
         case (mode)
             "tput": body_tput();
             "merge": body_merge();
-            "retry": body_retry();
+            "retry": body_retry(1'b0);
+            "pending": body_retry(1'b1);
             "rnr": body_rnr();
             "remote": body_remote();
             "flush": body_flush();
@@ -449,19 +455,20 @@ class ack_test extends omr_test;
         ack_all();
     endtask
 
-    // Sequence NAKs and timeouts without progress until the retry limit
-    protected task body_retry();
+    // Sequence NAKs and timeouts without progress until the retry limit (fires_only: timeouts
+    // only, over more rounds)
+    protected task body_retry(bit fires_only);
         build_qps((nq < 16) ? nq : 16, 0);
         foreach (all[i]) all[i].line[42:40] = 3'(i % 4);  // retry limits 0 to 3
         wait_reset();
         foreach (all[i]) post(all[i], 3);
         drain();
-        for (int k = 0; k < 6; k++) begin
+        for (int k = 0; k < (fires_only ? 24 : 6); k++) begin
             foreach (all[i]) begin
                 ack_qp p;
                 p = all[i];
                 if (p.errored) continue;
-                if (rng.percent(50)) begin
+                if (!fires_only && rng.percent(50)) begin
                     ports.rsp_q.push_back(
                         ack_evt::make(p.qpn, ack_evt::E_NAK, p.peer_ub, p.msn_for(p.peer_ub), 5'd0
                         ));
@@ -703,7 +710,8 @@ class ack_test extends omr_test;
                           "fire), %0d WQEs released, %0d flushed, %0d CQEs, %0d wakes (%0d kick), ",
                           "%0d timer ",
                           "commands (%0d RNR waits), %0d qperr (6: %0d retry, 7: %0d RNR), %0d ",
-                          "replays, %0d capped, %0d una_psn wraps, %0d MSN mismatches, %0d drops, ",
+                          "replays (%0d timeouts with the replay pending), %0d capped, ",
+                          "%0d una_psn wraps, %0d MSN mismatches, %0d drops, ",
                           "%0d flushes, %0d re-reads (%0d segments, %0d with err), %0d paired ",
                           "ACK+fire, input held %0d/%0d cycles"
                       },
@@ -721,6 +729,7 @@ class ack_test extends omr_test;
                       model.n_retry_exh,
                       model.n_rnr_exh,
                       model.n_replays,
+                      model.n_tpend,
                       model.n_capped,
                       model.n_wrap,
                       model.n_msn_bad,
@@ -740,6 +749,10 @@ class ack_test extends omr_test;
             "retry":
             if (model.n_retry_exh == 0 || model.n_replays == 0)
                 omr_log::error("ACK_NOT_REACHED", "no retry exhaustion or no replay");
+            "pending":
+            if (model.n_retry_exh == 0 || model.n_tpend == 0)
+                omr_log::error("ACK_NOT_REACHED",
+                               "no retry exhaustion or no timeout with the replay pending");
             "rnr":
             if (model.n_rnr_exh == 0 || model.n_rnr_wait < 8)
                 omr_log::error("ACK_NOT_REACHED", "no RNR exhaustion or few RNR waits");

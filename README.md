@@ -472,15 +472,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   write-back the test waits for); the same miss occurs in other seeds before (2 of 29 tried)
   and after (4 of 35) the context cache passed write data and fill lines by handle, which moved
   this run's timing; not analysed.
-- `top/retx_exhaust_boot` (`RETX_LIMIT`): the unplugged victim's WQEs complete with status 6
-  (retry count exceeded) and WR_FLUSH and the other QPs complete, but the victim's first PSN is
-  resent once instead of retry-limit (2) times: behind the other pairs' 32 KB messages its replay
-  turn comes about 10 us after the first timeout, so the second timeout steps `replay_seq` again
-  before the segmenter has read it, and the two decisions give one rewind. A timeout counted only
-  once the previous replay is taken (the segmenter's `replay_seen` in word 8, with the kick wake
-  repeated while it is not) is the likely fix, not yet built: a first try without the repeated
-  wake kept `top/retx_gbn_boot` running for 26 minutes with no new frame (stopped there, not
-  analysed).
 - `top/read_req_directed_boot`, `top/read_req_random_boot`, `top/read_req_lossy_boot`,
   `top/read_req_random_enc` (`SB_MEM: sb: at its send CQE: destination`): the RDMA Read
   requester is not built on this tree. The responder sends each Read's response frames (checked
