@@ -462,7 +462,9 @@ than the designer. Its 24 runs, both configurations: 23 pass; ``tput_boot`` miss
 ("Timer") was added to the bench's model from this document by its designer, not by an
 independent author: the bench plays the segmenter by setting ``replay_seen`` to ``replay_seq``
 at a wake with ``kick`` (at ``+take_pct`` of them; 100 unless set), and the runs ``pending_enc``
-and ``pending_boot`` (timeouts only, 30 %) reach a timeout with the replay pending. Before the
+and ``pending_boot`` (timeouts only, 30 %) reach a timeout with the replay pending; with the
+rule removed in a copy of the RTL (every due timeout counted), ``pending_boot`` fails on
+``ACK_WRITE`` (``replay_seq`` stepped by a timeout the model does not count). Before the
 last three fixes
 it found: the input changing its pick while its skid buffer waited; a wake sent by a job whose
 case is an RNR NAK, a replay or a QP error when it had released WQEs; the flush job advancing
