@@ -31,6 +31,7 @@ Each result is printed as it finishes, with a running count; the last line is
 import argparse
 import concurrent.futures
 import hashlib
+import heapq
 import os
 import pathlib
 import re
@@ -314,8 +315,23 @@ def main():
 
     # Verilator concatenates its C++ into as many files as build jobs unless told otherwise:
     # keep OUTPUT_GROUPS files so no single compile grows huge. The large top-level builds go
-    # first, with more jobs each; a build's runs start as soon as it is done.
+    # first, with more jobs each. A built run waits in a queue ordered by its place in the test
+    # lists (the top-level list first, its longest runs at its head), and each free run slot takes
+    # the first one waiting, so a long run of a build that finishes late still starts early.
     order = sorted(keys.items(), key=lambda kv: "dv/tests/top" not in kv[0][0])
+    place = {r["name"]: i for i, r in enumerate(all_runs)}
+    waiting = []
+    waiting_lock = threading.Lock()
+
+    def run_next():
+        with waiting_lock:
+            _, r, mdir = heapq.heappop(waiting)
+        try:
+            return r["name"], run_one(r, mdir, args.timeout)
+        except Exception as exc:  # a runner fault fails the run, never passes it
+            return r["name"], {"ok": False, "log": "(none)", "wall": False, "measures": [],
+                               "first_error": f"ERROR runner: {exc!r}"}
+
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as bpool, \
             concurrent.futures.ThreadPoolExecutor(args.parallel) as rpool:
         bfuts = [bpool.submit(build, k, r, build_root,
@@ -323,12 +339,8 @@ def main():
                  for k, r in order]
         rfuts = []
 
-        def done(fut, name):
-            try:
-                res = fut.result()
-            except Exception as exc:  # a runner fault fails the run, never passes it
-                res = {"ok": False, "log": "(none)", "wall": False, "measures": [],
-                       "first_error": f"ERROR runner: {exc!r}"}
+        def done(fut):
+            name, res = fut.result()
             finish(name, res)
 
         for f in concurrent.futures.as_completed(bfuts):
@@ -343,8 +355,10 @@ def main():
                 if (str(r["dir"]), r["top"], tuple(r["params"])) != key:
                     continue
                 if ok:
-                    rf = rpool.submit(run_one, r, mdir, args.timeout)
-                    rf.add_done_callback(lambda fut, name=r["name"]: done(fut, name))
+                    with waiting_lock:
+                        heapq.heappush(waiting, (place[r["name"]], r, mdir))
+                    rf = rpool.submit(run_next)
+                    rf.add_done_callback(done)
                     rfuts.append(rf)
                 else:
                     finish(r["name"], {"ok": False, "log": log, "wall": False, "measures": [],
