@@ -31,7 +31,7 @@ Parameter                enclosure-100g       boot-25g        Source
 ``RXBUF_BYTES``           64 KB                8 KB            requirements
 ``MAX_MTU``               4,096 bytes          1,024 bytes     requirements
 ``RAW_QUEUES``            64                   4               requirements
-``RSS_ENTRIES``           128                  16              boot: chosen
+``RSS_ENTRIES``           128                  128             requirements
 ``TRACE_DEPTH``           4,096 x 128 bits     256 x 128 bits  requirements
 ``NUM_CQ``                1,024                16              chosen
 ``DB_FIFO_DEPTH``         64                   64              requirements (main)

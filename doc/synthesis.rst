@@ -312,15 +312,17 @@ Raw-queue RX steering alone (``make synth SYN_UNITS=raw``, ``SYN_NUM_CORES=2``),
 ============== ======= ========== ====== ================= ===========
 Configuration  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps
 ============== ======= ========== ====== ================= ===========
-boot-25g       12,224  966        0      1,560             +1,209.9
+boot-25g       14,770  1,414      0      1,918             +1,186.9
 enclosure-100g 20,449  2,457      0      2,719             +1,231.8
 ============== ======= ========== ====== ================= ===========
 
 No failing endpoint; within the 40,000 cells of a layout run at boot-25g. The flip-flops are
 the staging and active keys (2 x 320 bits), the staging and active tables (2 x 768 bits at
-enclosure-100g, 2 x 32 at boot-25g) and the pipeline registers; the rest is mostly the Toeplitz
+enclosure-100g, 2 x 256 at boot-25g, both 128 entries; the boot-25g row was measured again
+after its table went from 16 entries to the requirements' 128) and the pipeline registers; the rest is mostly the Toeplitz
 hash's AND and XOR trees (96 input bits by 32 hash bits) and, at enclosure-100g, the 128-way
-table select. The worst path at both configurations ends in stage P1's port-word select (at enclosure-100g
+table select (at both since the boot-25g table has 128 entries). The worst path at both
+configurations ends in stage P1's port-word select (at enclosure-100g
 from ``s_hdr_len`` through the 802.1Q decision, 17 logic levels; at boot-25g from the EtherType
 bytes of ``s_hdr_data``), with more than 1.2 ns to spare.
 

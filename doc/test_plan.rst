@@ -579,8 +579,10 @@ each side at least once, and unless the two read corners above were reached), ``
 (resets under traffic and rewrites: results of records before a reset not expected); each
 ``_enc`` and ``_boot``; ``rewrite`` again with other parameters inside the document's ranges,
 ``wide_boot`` (256 queues, 4 entries, ``MAX_MTU`` 256, 16-bit tag) and ``narrow_enc`` (2
-queues, 128 entries, 1-bit tag), ``boot_e128`` (4 queues, 128 entries). All 14 runs pass
-against ``omr_raw_steer`` of this tree.
+queues, 128 entries, 1-bit tag), ``boot_e128`` (4 queues, 128 entries, since made
+boot-25g's own table size, the requirements' 128) and ``boot_e16`` (4 queues, 16 entries). The
+first 14 runs passed against ``omr_raw_steer`` before the table size change; ``boot_e16`` was
+added with it.
 
 Shown to fail, each with one line of ``rtl/raw`` changed in a copy of the tree (boot-25g, the
 five modes at seed 3): the active table loaded one cycle early (``rewrite``, ``resets``:

@@ -4,8 +4,8 @@ Raw-queue RX steering
 ``rtl/raw`` (top module ``omr_raw_steer``). Classifies each received frame as the transport, a
 drop, or firmware traffic for the raw Ethernet queues (``RAW_QUEUES``: 64, 4 in boot-25g), and
 steers raw frames to a raw queue by a Toeplitz hash (``omr_toeplitz``, Microsoft RSS definition)
-over the IPv4 addresses and ports through an indirection table (``RSS_ENTRIES`` entries: 128,
-16 in boot-25g). The secret key (320 bits) and the table are written from the register side
+over the IPv4 addresses and ports through an indirection table (``RSS_ENTRIES`` entries: 128 in
+both configurations, as the requirements give it). The secret key (320 bits) and the table are written from the register side
 into a staging copy and take effect together at a commit, so a rewrite under traffic never
 sends a frame to a wrong or torn entry. One frame per cycle, no backpressure, fixed latency.
 This is the "Raw queues and hashed steering" function of :doc:`rxp`.
@@ -23,7 +23,7 @@ Parameters
 Parameter            enclosure-100g   boot-25g     Meaning
 ==================== ================ ============ ===============================================
 ``RAW_QUEUES``       64               4            raw queues (power of two, 2 to 256)
-``RSS_ENTRIES``      128              16           indirection table entries (power of two, 4 to
+``RSS_ENTRIES``      128              128          indirection table entries (power of two, 4 to
                                                    128)
 ``MAX_MTU``          4096             1024         largest transport payload; sets the too-long
                                                    limit 78 + ``MAX_MTU`` + 4 bytes (256 to 4096)
@@ -245,7 +245,7 @@ What was run
   parameters of each configuration (``LINT_UNITS`` of the ``Makefile``, run by ``make lint``):
   clean. Yosys ``read_slang`` elaboration of the unit alone on both (as ``make elab`` does):
   no latch, loop, undriven or multiply driven net. Verible's format check: clean.
-- ``make synth SYN_UNITS=raw``: figures in :doc:`../synthesis` (boot-25g 12,224 cells,
+- ``make synth SYN_UNITS=raw``: figures in :doc:`../synthesis` (boot-25g 14,770 cells with its 128-entry table,
   enclosure-100g 20,449 cells, no negative slack on either).
 - A designer's smoke simulation outside the repository (Verilator, checker bound, a few
   directed records including the RSS verification vector for 66.9.149.187:2794 to

@@ -1,7 +1,7 @@
 // tb_raw_steer: top of the raw-queue RX steering unit test. CONFIG selects the parameters of a
 // shipped configuration as the specification gives them (Raw-queue RX steering, Parameters):
 // 0 enclosure-100g (64 raw queues, 128 table entries, MAX_MTU 4096, 9-bit tag), 1 boot-25g (4,
-// 16, 1024, 6). QUEUES, ENTRIES, MTU and TAG_BITS override a value inside the document's ranges
+// 128, 1024, 6). QUEUES, ENTRIES, MTU and TAG_BITS override a value inside the document's ranges
 // (0: the configuration's). core_clk with a power-on reset ORed with the omr_clk_if reset request; the test
 // is raw_test.
 `include "omr_defs.vh"
@@ -17,7 +17,7 @@ module tb_raw_steer #(
     import tb_raw_steer_pkg::*;
 
     localparam int RAW_QUEUES = (QUEUES != 0) ? QUEUES : `OMR_CFG_SEL(CONFIG, 64, 4);
-    localparam int RSS_ENTRIES = (ENTRIES != 0) ? ENTRIES : `OMR_CFG_SEL(CONFIG, 128, 16);
+    localparam int RSS_ENTRIES = (ENTRIES != 0) ? ENTRIES : `OMR_CFG_SEL(CONFIG, 128, 128);
     localparam int MAX_MTU = (MTU != 0) ? MTU : `OMR_CFG_SEL(CONFIG, 4096, 1024);
     localparam int TAG_W = (TAG_BITS != 0) ? TAG_BITS : `OMR_CFG_SEL(CONFIG, 9, 6);
     localparam int QUEUE_W = $clog2(RAW_QUEUES);

@@ -248,8 +248,8 @@ and DMA engine (37,362 with six read and four write clients at `omr_top`'s param
 enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
 ps); the other units' enclosure-100g figures were not run. The key and translation unit (built,
 not yet wired) is 28,202 cells at boot-25g and 29,453 at enclosure-100g, +1,071.5 and +1,048.7
-ps (`make synth SYN_UNITS=key`); the raw-queue RX steering unit (built, not yet wired) is 12,224
-cells at boot-25g and 20,449 at enclosure-100g, +1,209.9 and +1,231.8 ps
+ps (`make synth SYN_UNITS=key`); the raw-queue RX steering unit (built, not yet wired) is 14,770
+cells at boot-25g (its 128-entry table) and 20,449 at enclosure-100g, +1,186.9 and +1,231.8 ps
 (`make synth SYN_UNITS=raw`). The whole boot-25g netlist
 (`make synth-boot`, before this round) was 711,330 cells.
 
@@ -275,7 +275,8 @@ Features not yet built (specified in `doc/`):
   outcomes are built and run by `top/axi_err_desc_boot` and `top/axi_err_ctx_boot`).
 - Raw Ethernet queues: the RX steering unit is built alone (`rtl/raw`: classification of
   frames that are not the transport, Toeplitz hash, indirection table with a torn-free commit;
-  lint, elab and synthesis only, its unit testbench not yet in the suite) and not wired; the raw
+  tested alone by `unit/raw_steer` against its own Toeplitz hash and the RSS verification
+  vectors) and not wired; the raw
   receive rings, raw send queues and their registers are not built, so frames that are not the
   transport are dropped with the reason of the check they fail.
 - The debug window reads context lines only (not descriptor cells, timers, keys).
@@ -373,10 +374,8 @@ Known weaknesses (found by review or tests, not fixed):
   its cell held by another QP) ends with `RETRY` and polls the same way; the
   scheduler does not hand out the SQ index, so the first WQE request waits for the context
   read. The window's `una_psn` and `sq_done` are read once per turn. A selective-repeat replay
-  takes a turn of its own (one packet); the next turn goes on from the saved position. A turn
-  that finds the QP in the error state with work posted does not yet report `qperr` status 3
-  (the QP error stream is the error path's). The per-slot arrays are still flops, not
-  `omr_ram_*` RAMs.
+  takes a turn of its own (one packet); the next turn goes on from the saved position. The
+  per-slot arrays are still flops, not `omr_ram_*` RAMs.
 - TX frame builder: an ACK can wait behind one request frame already started (up to about 134
   core_clk cycles for 4 KB), beyond the 60-cycle ACK target under two-way traffic; a read
   response likewise, and at the writer behind the request message being written (one MTU).
