@@ -216,7 +216,7 @@ Storage
 -------
 
 Flops: staging and active key (2 x 320 bits), staging and active table (2 x ``RSS_ENTRIES`` x
-``QUEUE_W`` bits: 2 x 768 at enclosure-100g, 2 x 32 at boot-25g), the pipeline registers. Each
+``QUEUE_W`` bits: 2 x 768 at enclosure-100g, 2 x 256 at boot-25g), the pipeline registers. Each
 array is below the RAM policy's 1 Kbit, so none is in a macro; the table is a flop array
 because its read (stage T) must have no RAM latency in the commit rule.
 
