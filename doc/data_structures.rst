@@ -116,9 +116,14 @@ Word Writer                  Fields             Meaning
 8    segmenter               tokens (32, signed bytes), token_time (16, rate tick of last refill),
                                                 replay_seen [49:48] (the segmenter's copy of
                                                 ``replay_seq``: a replay is pending while they
-                                                differ), packets since the last ack request
-                                                [63:56]
-9    requester ACK handling  una_psn (24): oldest unacknowledged PSN; una_wqe_psn (24):
+                                                differ), rd_fence [50] (a Read was the
+                                                last request sent and is not yet released:
+                                                nothing more is sent; :doc:`transport`, RDMA
+                                                Read, requester), packets since the last ack
+                                                request [63:56]
+9    requester ACK handling  una_psn (24): oldest unacknowledged PSN (never past the expected
+                                                response PSN of an outstanding Read);
+                                                una_wqe_psn (24):
                                                 first PSN of the WQE at sq_done; sq_done (16):
                                                 SQ index of the oldest unreleased WQE
 10   responder               epsn (24), rmsn (24), rq_ci (16)

@@ -20,6 +20,7 @@ Omaha-RNIC
    units/rxp
    units/resp
    units/rdrsp
+   units/rdq
    units/ack
    units/retx
    units/cmpl

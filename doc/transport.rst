@@ -150,13 +150,14 @@ request frames.
 RDMA Read
 ---------
 
-The responder side is built (the read-request table, :doc:`units/rdrsp`); the requester side
-(the segmenter's Read request, the checks and scatter of the responses, the Read's CQE) is
-specified here and not yet built.
+The responder side is the read-request table (:doc:`units/rdrsp`); the requester side is the
+segmenter's Read request, the requester ACK handling's response checks and the Read response
+placement unit (:doc:`units/rdq`), specified in "RDMA Read, requester" below.
 
 Request. A Read WQE sends one ``READ_REQ`` packet per message: no payload, PSN ``p``, the
 remote start address (48 bits used), the remote key, the message length ``L`` (0 to 2^31
-bytes) and the requester's MSN; the ack-request bit is ignored by the responder.
+bytes) and the requester's MSN; the ack-request bit is ignored by the responder. A replay
+inside the Read sends a shorter ``READ_REQ`` (below).
 
 Response count. ``n = 1`` when ``L = 0``, else ``n = ceil(L / MTU)``, with the MTU of the QP
 context (both ends of a connection use the same MTU code). The Read occupies the PSNs ``p`` to
@@ -184,14 +185,8 @@ below, with room in the read-request table):
   PSN goes backwards.
 
 Read responses and ACKs. The TX frame builder sends ACKs before read responses, so an ACK with a
-PSN at or past ``p`` can reach the requester before the Read's response packets. Rules for the
-requester: an ACK acknowledges request packets only; a Read WQE completes only when its last
-response packet (PSN ``p + n - 1``) has arrived and its scatter writes have their responses, and
-the WQEs after it complete in order after it. The first response packet of a Read acknowledges
-every request packet before ``p``. Response packets are checked against the requester's
-expected response PSN: one before it is a duplicate (discarded), one after it means lost
-response packets (implied NAK: the requester sends the Read again from its expected response
-PSN, with the address and length of the rest of the message).
+PSN at or past ``p`` can reach the requester before the Read's response packets. The requester's
+rules are in "RDMA Read, requester" below.
 
 Table full. A Read at ``e`` that passes the checks when the read-request table has no room is
 answered with an RNR NAK (kind 0b001, value ``min_rnr`` of the context, PSN ``e``), exactly like a
@@ -228,6 +223,109 @@ response follows every response queued before it, of any QP; a duplicate whose e
 is queued behind them, so a QP's replayed Read may be answered after the response of a later
 Read of the same QP (the requester discards that one as beyond its expected response PSN and
 replays the later Read in turn, as Go-Back-N does).
+
+RDMA Read, requester
+--------------------
+
+Units: the segmenter sends the request (:doc:`units/seg`), the requester ACK handling checks
+every response against the QP context and decides (:doc:`units/ack`), the Read response
+placement unit writes the payload into local memory (:doc:`units/rdq`). Terms: a Read WQE with
+first PSN ``p``, length ``L``, remote address ``raddr``; ``MTU`` is ``128 << mtu`` of context
+word 0 clamped to 256 .. ``MAX_MTU`` (as the segmenter clamps it); ``n = max(1, ceil(L / MTU))``
+is its response count and PSN span. PSN comparisons are those of PSN arithmetic (above).
+
+Request. One ``READ_REQ`` per Read WQE: opcode 0x10, PSN ``p``, flags: ack request 1 (the
+message's last packet; the responder ignores it), solicited 0; remote address ``raddr``, remote
+key ``rkey``, length ``L``, MSN the WQE's SSN, immediate 0, no payload. The requester's next
+packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts the ``n`` PSNs.
+
+Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
+until that Read WQE is released (step 4 below; or the QP is replayed or flushed): the Read is
+always the newest outstanding WQE of its QP, so every ACK or NAK the requester receives while
+its responses are outstanding has a boundary at or before its last PSN, and at most one Read per
+QP is outstanding. WQEs before the Read may still be outstanding. Other QPs are not affected.
+(Pipelining Reads behind each other, or Writes behind a Read, needs the acknowledged request
+PSN of an ACK that overtook the Read's responses to be kept in the context beside ``una_psn``; the
+context has no 24 bits left for it.)
+
+Acknowledgement position. Context word 9's ``una_psn`` is the oldest unacknowledged PSN, with
+one more rule: it never passes a PSN of a Read whose response packet at that PSN has not been
+accepted. So while the Read is outstanding and its earlier WQEs are acknowledged, ``una_psn``
+is its *expected response PSN* ``e``: ``p`` before any of its responses is accepted, ``p + i``
+after responses ``0 .. i - 1``. No other per-QP state is kept for a Read.
+
+ACKs and NAKs. An ACK or NAK acknowledges the request packets before its boundary (Acknowledgement,
+above), but the release stops at an outstanding Read WQE (it is released only by step 4 below)
+and ``una_psn`` moves at most to that Read's ``e``. The NAK decisions (sequence, RNR, invalid
+request, remote access, remote operational) are unchanged for NAKs of Read PSNs: a remote
+access NAK (0x62) of a ``READ_REQ`` moves the QP to the error state with status 4, and the flush
+completes the Read with that status (its first error CQE).
+
+Response packets (``READ_RESP_FIRST/MIDDLE/LAST/ONLY``, opcodes 0x11 to 0x14) with PSN ``q``, of a
+QP in ready-to-send (a QP in any other state: dropped as ``QP_STATE``, as for ACKs), are
+processed one at a time per QP, in arrival order:
+
+1. Release: ``q`` acknowledges every request packet before ``q``: the WQEs before it are
+   released in order as for an ACK with boundary ``q`` (capped at ``next_psn``), up to the
+   outstanding Read WQE (never past it); ``una_psn`` moves as for that ACK.
+2. Expected PSN: ``S`` is the oldest WQE not released after step 1, if any, with first PSN
+   ``w``. When ``S`` is a Read (span ``n``, length ``L``): ``e = una_psn`` if ``una_psn`` is at
+   or after ``w``, else ``e = w``. Otherwise ``e = una_psn``.
+3. Classify ``q``, in this order:
+
+   - ``q`` before ``e``: duplicate (of an accepted or completed response); dropped, reason
+     ``DUP``.
+   - no ``S``, ``S`` not a Read, or ``q`` at or after the context's ``next_psn``: dropped,
+     reason ``UNEXPECTED``.
+   - ``q`` after ``e``: implied NAK (the responses ``e .. q - 1`` were lost): dropped, reason
+     ``IMPLIED_NAK``; ``una_psn := e`` and the decision of a sequence-error NAK with PSN ``e``
+     follows (retry count + 1; past ``retry_limit`` the QP error with status 6; else
+     ``replay_seq`` + 1, ``retx_count`` + 1, timer re-arm, wake with kick), in both
+     retransmission modes (responses are never placed out of order); ``nak_count`` is not
+     incremented (no NAK was received).
+   - ``q == e``: position ``i = q - w``. The packet must have the opcode ``READ_RESP_ONLY`` when
+     ``n = 1``, else ``READ_RESP_FIRST`` for ``i = 0``, ``READ_RESP_LAST`` for ``i = n - 1`` and
+     ``READ_RESP_MIDDLE`` between, and a payload of exactly ``min(MTU, L - i x MTU)`` bytes (0
+     when ``L = 0``); otherwise it is dropped, reason ``MALFORMED``, and nothing else changes
+     (the retransmit timer recovers). A packet that passes is *accepted*: ``una_psn := q + 1``
+     (progress: timer re-armed, wake, as for an advancing ACK), and its payload is written to
+     byte offset ``i x MTU`` of the Read's local buffer: SGEs 0 .. ``nsge`` - 1 of the WQE in
+     order, zero-length SGEs skipped; a packet may span SGEs.
+
+   A drop changes nothing but what step 1 released (its ``una_psn`` and WQE releases are
+   written) and, for an implied NAK, the decision stated. The header's MSN, remote address
+   (offset) and length fields are not checked: placement follows the PSN. A dropped packet's
+   payload is discarded. Every drop is recorded as one pulse of the placement unit's counter
+   event of its reason (``DUP``, ``UNEXPECTED``, ``MALFORMED``, ``IMPLIED_NAK``, ``QP_STATE``;
+   :doc:`units/rdq`, Events); a ``QP_STATE`` drop is also reported to the RX parser's drop record
+   like an ACK's.
+4. Completion: when the Read's last response (``i = n - 1``) has been accepted and every
+   placement write of all its responses has its write response without error, the Read WQE is
+   released: ``sq_done`` and ``una_wqe_psn`` pass it, ``msn_done`` + 1, and, if it is signaled,
+   a send CQE with ``wr_id`` of the WQE, ``byte_len = L``, ``imm`` 0, opcode 4 (READ), status 0,
+   flags 0, ``wqe_idx`` the WQE's SQ index. The WQEs after it are released after it, in SQ
+   order, so its CQE precedes theirs. A zero-length Read completes when its one
+   ``READ_RESP_ONLY`` is accepted.
+5. Placement errors: a placement write answered with SLVERR or DECERR, or an error on the
+   placement unit's WQE read, moves the QP to the error state with status 8 (local DMA error);
+   the Read is not released by step 4; the error flush completes it (status 8, the first flushed
+   WQE) and the WQEs after it (status 3). Payloads of later responses of that QP are still
+   consumed; nothing reports success after the error.
+
+Replay inside a Read. A Go-Back-N replay (sequence NAK, timeout, RNR wait over, implied NAK)
+from ``una_psn = p + k`` with ``0 < k < n`` sends the ``READ_REQ`` for the rest of the Read:
+PSN ``p + k``, remote address ``raddr + k x MTU``, length ``L - k x MTU``, key, MSN (the WQE's
+SSN) and flags as the original, span ``n - k``; then the WQEs after it as usual. ``k = 0`` sends
+the whole Read again. The responder finds the original Read in its read-request table (the
+PSN ``p + k`` is before its ``e``: a duplicate Read, above) and sends responses ``p + k`` on with
+the original's offsets and length, which the requester places by PSN. A selective-repeat replay
+of a Read PSN sends the same shortened ``READ_REQ`` (its one packet of the turn).
+
+Ordering of responses and payload. The placement unit takes the response payloads in their
+arrival order (the RX parser's response queue is one stream), so a response waiting for its
+check or its WQE read holds the payloads of the responses behind it, of every QP; the
+placement writes of one QP are issued in PSN order and their write responses return in issue
+order.
 
 Retransmission (specified, not yet built)
 -----------------------------------------

@@ -60,12 +60,20 @@ Port                        Use
 =========================== ====================================================================
 ``clk``, ``rst``            core clock, synchronous reset
 ``s_rxrsp_hdr_valid``,      ``rxrsp`` header from the RX parser: ``qpn[QPN_W]``, ``opcode[8]``,
-``s_rxrsp_hdr_ready``,      ``psn[24]``, ``synd[8]``, ``msn[24]``. Headers other than ACK/NAK
-``s_rxrsp_hdr_*``           (opcode ``ACK`` with syndrome kind ACK, RNR NAK or NAK) are taken
-                            and dropped at once.
-``s_rxrsp_data_valid``,     ``rxrsp`` payload beats: ``ready`` is always 1, beats are drained
-``s_rxrsp_data_ready``,     (Read responses are not built).
-``s_rxrsp_data_last``
+``s_rxrsp_hdr_ready``,      ``psn[24]``, ``synd[8]``, ``msn[24]``, ``payload_len[13]``. ACK/NAK
+``s_rxrsp_hdr_*``           headers (opcode ``ACK`` with syndrome kind ACK, RNR NAK or NAK) and
+                            Read responses (0x11 to 0x14) are events; other headers are taken and
+                            dropped at once. The payload beats go to the placement unit.
+``rdq_free_valid``,         placement unit: a free placement slot and its index; ``m_rdq_alloc``
+``rdq_free_idx``,           pulses (with ``m_rdq_alloc_plen[13]``, the payload length) when a
+``m_rdq_alloc``,            response enters the job table and takes that slot.
+``m_rdq_alloc_plen``
+``m_rdq_dec_*``             decision per response (no ready: always accepted): ``valid``,
+                            ``slot``, ``place``, ``reason[3]``, ``qpn[QPN_W]``, ``last``,
+                            ``sq_base[42]`` (address / 64), ``sq_log[4]``, ``sq_idx[16]``,
+                            ``nseg[3]``, ``off[32]`` (byte offset in the Read's local buffer).
+``s_rdq_done_*``            placement report: ``valid``, ``ready``, ``slot``, ``qpn[QPN_W]``,
+                            ``last``, ``err``.
 ``s_tmr_fire_valid``,       ``tmr_fire`` from the timer: ``qpn[QPN_W]``, ``kind`` (0 timeout,
 ``s_tmr_fire_ready``,       1 RNR wait over).
 ``s_tmr_fire_qpn``,
@@ -82,7 +90,8 @@ Port                        Use
 ``m_rd_req_*``,             DMA read client ``OMR_DMA_RD_ACK`` (3): request ``valid``,
 ``s_rd_data_*``             ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]`` (= job slot); data
                             ``valid``, ``ready``, ``data[DATA_W]``, ``last``, ``tag[8]``,
-                            ``err``.
+                            ``err``. The client is shared with the placement unit's WQE reads
+                            (``omr_rdq_rd_share``: tags below 128 are this unit's).
 ``m_scqe_*``                ``scqe`` stream to the completion unit, unchanged: ``cqn[16]``,
                             ``qpn[QPN_W]``, ``wr_id[64]``, ``byte_len[32]``, ``imm[32]`` (0),
                             ``op[8]``, ``status[8]``, ``flags[8]`` (0), ``wqe_idx[16]``,
@@ -241,6 +250,79 @@ write, so the segmenter's next context read sees the new ``replay_seq``, ``una_p
 (counting the entry of the write-back already in the register), so none is ever dropped. A
 wake for the QP at the wake queue's tail is merged into it (``kick`` ORed).
 
+Read responses
+--------------
+
+The requester rules are the Transport document's, "RDMA Read, requester"; this section says how
+the unit applies them. The placement itself is the Read response placement unit's
+(:doc:`rdq`).
+
+Input. A header with opcode ``READ_RESP_FIRST``, ``MIDDLE``, ``LAST`` or ``ONLY`` becomes an
+event of kind *response* with the header's PSN ``q`` as its boundary (``ub = q``: it
+acknowledges the PSNs before ``q``), its position (first and last bits from the opcode: ONLY is
+both), its payload length and, once it enters the job table, a placement slot of the placement
+unit (``rdq_slot``). A response never merges into a job; it takes a
+new job when a job slot and a placement slot are free (the input buffer's head waits
+otherwise), and the placement unit is told in that cycle (``m_rdq_alloc``, with the payload
+length), so placement slots are taken in header order, the order of the payloads. The payload
+beats (``s_rxrsp_data_*``) go to the placement unit, not to this unit.
+
+Placement reports (``s_rdq_done_*`` from the placement unit: slot, QPN, last, err) are taken at
+once when they name the last response of a Read (its job waits for it, below); a report with
+``err`` for a response that is not the last becomes an event of kind *placement error* for the
+QP, offered to the input buffer ahead of a header (the header's ``ready`` is low in that cycle):
+it merges into the QP's job or takes a new one, and its decision is the QP error with status 8,
+like an AXI error on a re-read.
+
+Jobs of one QP. At most one job per QP accepts merges: the newest. A response's job is
+allocated while older jobs of its QP may still run; those stop accepting merges, and the new job
+reads the context only when every older job of its QP has been freed (a mask of those jobs per
+job, cleared as they free), so its read follows their write-backs and it sees ``una_psn`` after
+the earlier responses. ACKs, NAKs and fires that arrive meanwhile merge into the response's
+job; they never wait behind it.
+
+Walk. Two rules for every job: a Read WQE's control segment is never covered by a boundary
+(the walk stops there, so a Read is released only by its completion, below), except in the
+completing job; and when the walk stops at a Read WQE with first PSN ``w``, the capped boundary
+becomes ``min(ubx, e)`` with ``e = una_psn`` of the context if it is at or after ``w``, else
+``w`` (so ``una_psn`` never passes the Read's expected response PSN). A response job re-reads
+until it has seen the control segment where its walk stops, even when no PSN is left
+(``una_wqe_psn`` equal to ``ubx``): its first request reads one segment. At the stop the job
+keeps: Read or not, the WQE's first PSN ``w``, span ``n``, length ``L``, ``nseg`` and SQ index
+(``sq_done`` there). A walk that ends with no WQE left before ``ubx`` and no control segment
+seen has no stop WQE.
+
+Classification. When a response job's walk has ended (or it is a drop job because the QP is not
+in ready-to-send), one job per cycle (lowest slot first) is classified as the Transport document
+says, with ``una_psn`` and ``next_psn`` from the job's context read, and its decision is sent to
+the placement unit (``m_rdq_dec_*``, always accepted):
+
+=============== ==============================================================================
+Result          Job effect; decision to the placement unit
+=============== ==============================================================================
+QP_STATE        (drop job) nothing written; discard, reason 5
+DUP             ``ubx`` as the walk left it; discard, reason 1
+UNEXPECTED      the same; discard, reason 2
+MALFORMED       the same; discard, reason 3
+IMPLIED_NAK     ``ubx := e`` and the sequence-NAK flag set (the decision table's sequence NAK case:
+                replay, or the QP error with status 6 past ``retry_limit``); no NAK counted;
+                discard, reason 4
+accepted        ``ubx := q + 1``; place: QPN, SQ base and ``sq_log``, the Read WQE's SQ index and
+                ``nseg``, byte offset ``(q - w) x MTU``, last (``q = w + n - 1``)
+=============== ==============================================================================
+
+Then the job goes to its write-back as any other, except an accepted last response: its job
+waits for the placement unit's report of that slot. With ``err`` 0 the job is marked
+*completing* and walks again from ``sq_done``: the Read WQE at ``w`` is covered (its span ends at
+``q + 1``) and released with its send CQE (opcode 4, ``byte_len`` its length), then the walk goes
+on as usual up to ``ubx`` (nothing more, by the Read fence); with ``err`` 1 the job takes the
+re-read AXI error case (QP error status 8, no release). The MSN check is not made for a job that
+holds a response (a Read response's MSN counts the Read, which is not yet released).
+
+The response job's other effects are those of its boundary: releases of the WQEs before the Read,
+``una_psn`` (the progress case: timer re-arm and wake), and merged ACKs, NAKs and fires as
+usual.
+
 Send CQEs
 ---------
 
@@ -370,8 +452,6 @@ register stage after the pick would cut it (not built).
 Not built
 ---------
 
-- Read responses (opcodes 0x11 to 0x14) are dropped; implied NAKs from Read responses are not
-  detected.
 - Selective-repeat NAK bitmaps: a sequence NAK names only its PSN; the replay rule (Go-Back-N or
   selective repeat) is the segmenter's.
 

@@ -5,7 +5,8 @@ The DMA engine (``rtl/dma``, top module ``omr_dma_engine``) is the block's only 
 It serves ``NUM_RD`` = 6 read clients in the block (0 descriptor cache, 1 context cache fills,
 2 TX frame builder request gather, 3 requester ACK handling WQE re-read, 4 responder receive WQE
 fetch, 5 TX frame builder read-response gather; the unit test drives the first three) and
-``NUM_WR`` = 3 write clients (0 context write-back, 1 responder scatter, 2 completion unit),
+``NUM_WR`` = 4 write clients (0 context write-back, 1 responder scatter, 2 completion unit, 3 Read
+response placement),
 client indices as ``OMR_DMA_*`` in ``omr_defs.vh``. Client streams are the
 ``rd_req``/``rd_data`` and ``wr_req``/``wr_data``/``wr_rsp`` streams of :doc:`../architecture`,
 as packed vectors (client ``i`` at ``[i*W +: W]``).

@@ -11,7 +11,8 @@ the read-response ring of its packet buffer, so the data never passes through th
 rules it implements are in :doc:`../transport` (RDMA Read).
 
 The requester side of Read (the segmenter's ``READ_REQ``, the checks and scatter of the
-responses, implied NAK detection, the Read's CQE) is not built.
+responses, implied NAK detection, the Read's CQE) is specified in :doc:`../transport` (RDMA
+Read, requester) and :doc:`rdq`.
 
 Modules
 -------

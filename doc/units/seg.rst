@@ -128,8 +128,8 @@ bucket, next PSN, ``sq_next``, SSN, message position, tokens, ``replay_seen``, `
   and without a replay writes nothing: the token refill is recomputed from the same stored
   state next time.
 
-Word 8 holds ``tokens`` [31:0], ``token_time`` [47:32], ``replay_seen`` [49:48] and the packets
-since the last ack request [63:56].
+Word 8 holds ``tokens`` [31:0], ``token_time`` [47:32], ``replay_seen`` [49:48], ``rd_fence``
+[50] (Read fence, below) and the packets since the last ack request [63:56].
 
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
@@ -256,10 +256,23 @@ fetched again through the descriptor cache (a request behind the QP's cached win
 the window there and waits for its refill, Descriptor cache document) and the payload is
 gathered again by the TX frame builder.
 
-Not covered: replay inside a Read WQE (the Read is sent again from its start only when
-``una_psn`` is its first PSN; a PSN offset inside a Read would need a shorter Read request, not
-built); ``una_psn`` of a selective-repeat NAK other than the oldest unacknowledged PSN (the ACK
-handling names the packet through ``una_psn``).
+Replay inside a Read WQE: when ``una_psn`` is ``k`` PSNs into a Read (``msg_off = k x MTU``),
+the ``READ_REQ`` is sent for the rest of the Read (Packet fields, below; the Transport document,
+"RDMA Read, requester"). Not covered: ``una_psn`` of a selective-repeat NAK other than the
+oldest unacknowledged PSN (the ACK handling names the packet through ``una_psn``).
+
+Read fence
+----------
+
+A turn ends after the ``READ_REQ`` of a Read WQE (the Transport document, "RDMA Read,
+requester", Read fence): with ``DRAINED`` when the SQ holds nothing after the Read, else
+``WINDOW`` (``BURST`` when the burst is used up), and the turn-end write of word 8 sets
+``rd_fence`` (bit 50); a turn that ends otherwise after sending packets clears it. At C1, after
+the replay step, a QP with ``rd_fence`` set whose ``sq_done`` differs from the turn's
+``sq_next`` (the Read not yet released: nothing is sent after a Read, so its release makes them
+equal) ends the turn at once with ``WINDOW``, writing nothing; the scheduler parks it until the
+ACK handling's wake, which the Read's release sends. A Go-Back-N replay sets ``sq_next :=
+sq_done``, so it passes the fence (and sends the Read again, which sets it again).
 
 Timer arm
 ---------
@@ -272,9 +285,10 @@ Packet fields
 -------------
 
 - ``psn``: next PSN from context word 6, +1 per packet, 24-bit wrap. A Read request takes
-  ``max(1, ceil(length / MTU))`` PSNs (the response packets' PSNs).
+  ``max(1, ceil((length - msg_off) / MTU))`` PSNs (the response packets' PSNs).
 - ``raddr``: Write: WQE remote address + message offset of the packet; Send: message offset;
-  Read: WQE remote address. ``rkey``: WQE key (0 for Send). ``msg_len``: WQE length.
+  Read: WQE remote address + ``msg_off`` (0 except in a replay inside the Read). ``rkey``: WQE
+  key (0 for Send). ``msg_len``: WQE length; for a Read, length - ``msg_off``.
 - ``msn``: SSN from context word 6 (the sequence of the message, starting at the value firmware
   wrote, +1 per message). ``imm``: on the last packet of a ``_IMM`` opcode, 0 otherwise.
 - ``solicited``: WQE flag bit 1 on the last packet.
@@ -302,7 +316,8 @@ Reason      When
 2 TOKENS    no rate-limiter tokens before a packet (the QP is re-queued and asks again)
 3 RETRY     the descriptor cache answered ``hit`` 0 without ``err``; ``sq_next`` is the real one
 4 WINDOW    the PSN window or the segment limit is reached (before a packet, before a WQE, or
-            at turn start); the scheduler parks the QP until the ACK handling's wake
+            at turn start), or the Read fence (after a Read's request with more posted, or at
+            turn start); the scheduler parks the QP until the ACK handling's wake
 5 STOPPED   not ready-to-send, invalid WQE (opcode above 4, ``nsge`` above 16, ``nseg`` not
             matching ``nsge`` or the segments delivered, SGE lengths not covering the length),
             or a refill error (``err``); ``sq_next`` reported equal to the handed ``sq_pi``
@@ -476,7 +491,6 @@ Not built
   with ``TOKENS`` and is re-queued, so it asks again (polls) until the bucket has refilled.
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
-- Replay inside a Read WQE at a PSN other than its first (Replay, above).
 - ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
   (the refill-error report is built).
 - Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local

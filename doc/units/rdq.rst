@@ -1,0 +1,140 @@
+Read response placement
+=======================
+
+The Read response placement unit (``rtl/rdq``, top module ``omr_rdq``) writes the payload of
+every accepted RDMA Read response packet into the Read WQE's local buffer through DMA write
+client ``OMR_DMA_WR_RDPLACE`` (3), discards the payload of every dropped one, and reports to the
+requester ACK handling when the placement of a Read's last response, and so of the whole Read,
+has all its write responses. The rules are the Transport document's, "RDMA Read, requester";
+the checks and decisions are the requester ACK handling's (:doc:`ack`, Read responses). The unit
+holds no state per QP: its state is a table of ``SLOTS`` placement slots, one per response
+packet between its header's acceptance and the end of its placement.
+
+Modules
+-------
+
+======================== ======================================================================
+Module                   Function
+======================== ======================================================================
+``omr_rdq``              top: slot table (allocation, decision, phases), arrival-order queue,
+                         WQE read requests, write-response accounting, reports, events
+``omr_rdq_sge``          WQE loader: the Read WQE's segments into the SGE RAM, from the SGE
+                         holding the response's byte offset on
+``omr_rdq_place``        placement in arrival order: write requests along the SGEs, payload
+                         packing and realignment, discards
+``omr_rdq_rd_share``     DMA read client ``OMR_DMA_RD_ACK`` shared by the ACK handling's WQE
+                         re-reads and this unit's WQE reads
+======================== ======================================================================
+
+Parameters
+----------
+
+=========== ====================================================================================
+Parameter   Meaning
+=========== ====================================================================================
+``CONFIG``  0 enclosure-100g, 1 boot-25g; sets the defaults below
+``QPN_W``   QP number width (14; 6)
+``DATA_W``  payload and DMA data width, 128, 256 or 512 (512; 128)
+``SLOTS``   placement slots, a power of two, 2 to 64 (16; 8): at most ``SLOTS`` responses are
+            between header acceptance and the end of their placement
+=========== ====================================================================================
+
+Ports
+-----
+
+=========================== ====================================================================
+Port                        Use
+=========================== ====================================================================
+``clk``, ``rst``            core clock, synchronous reset
+``free_valid``,             a free slot exists; the index of the lowest free slot (registered)
+``free_idx``
+``alloc``, ``alloc_plen``   the ACK handling took slot ``free_idx`` for a response header with
+                            this payload length (bytes, 0 to ``MAX_MTU``)
+``s_dec_*``                 decision for a slot (no ready): ``valid``, ``slot``, ``place``,
+                            ``reason[3]``, ``qpn``, ``last``, ``sq_base[42]``, ``sq_log[4]``,
+                            ``sq_idx[16]``, ``nseg[3]``, ``off[32]``
+``s_data_*``                response payload beats from the RX parser: ``valid``, ``ready``,
+                            ``data[DATA_W]``, ``last`` (byte 0 of the payload at byte 0 of the
+                            first beat; a response without payload has no beat)
+``m_rd_req_*``,             WQE reads (to ``omr_rdq_rd_share``): ``addr``, ``len``, ``tag`` =
+``s_rd_data_*``             128 + slot; data ``tag``, ``err``, ``last``
+``m_wr_req_*``,             DMA write client 3: request ``addr[48]``, ``len[13]``, ``tag`` =
+``m_wr_data_*``,            slot; data beats packed from byte 0; response ``tag``, ``err`` (in
+``s_wr_rsp_*``              request order, the DMA engine's rule)
+``m_done_*``                report: ``valid``, ``ready``, ``slot``, ``qpn``, ``last``, ``err``
+``evt[7:0]``                counter events (below)
+=========================== ====================================================================
+
+Slot life
+---------
+
+1. *Allocated* (``alloc``): the slot enters the arrival-order queue (``SLOTS`` entries of the slot
+   index) with its payload length. Slots are allocated in header order, which is the payload
+   order of ``s_data``.
+2. *Decided* (``s_dec``): a discard (``place`` 0) is ready for placement at once; a place
+   decision queues the slot for its WQE read.
+3. *WQE read*: ``nseg`` segments from SQ index ``sq_idx`` (one request, or two when the WQE wraps
+   at the ring's end: segments to the end, then from the ring's start), in decision order, one
+   request per cycle at most. The loader takes the beats (any slot, in request order; a beat of
+   ``DATA_W / 128`` SGE-sized quads is taken one quad per cycle), reads ``nsge`` from the control
+   segment and writes into the slot's 16 SGE RAM entries the non-empty SGEs from the one holding
+   byte ``off`` on, the first with its address advanced and its length shortened by the offset
+   inside it. The slot is then ready for placement. An ``err`` on any beat, or SGEs that end
+   before ``off + plen``, make it a failed placement: its payload is discarded and it is reported
+   with ``err`` 1.
+4. *Placement*, in arrival order: the slot at the head of the queue starts when it is ready. A
+   discard, or a failed placement, consumes the payload beats (none when the length is 0). A
+   placement issues one write request per piece, ``min(bytes left in the payload, bytes left in
+   the SGE entry)``, at the entry's address (pieces go through the DMA engine's 1 KB burst
+   split), and packs the payload into each piece from byte 0 (a piece that starts inside a beat
+   is realigned from that beat and the next). A payload of length 0 issues nothing.
+5. *Write responses*: each response (``tag`` = slot) counts down the slot's requests; an ``err``
+   marks the slot failed. When all its requests are issued and answered the slot ends.
+6. *End*: a slot that was placed and is the Read's last response, or that failed, is reported on
+   ``m_done`` (slot, QPN, last, err); then, and at once for the others, the slot is free. A
+   discard is never reported.
+
+Because the DMA engine returns one client's write responses in request order and a QP's
+responses are placed in PSN order, the report of a Read's last response comes after every write
+response of that Read.
+
+Holds. A slot at the head that waits for its decision or its WQE read holds the payloads behind
+it (of every QP); ``alloc`` waits when no slot is free (the ACK handling's input waits). A
+report waits for ``m_done_ready`` and holds only its slot.
+
+Events
+------
+
+``evt[7:0]`` (registered), counter indices 112 + bit:
+
+=== ============================================================================================
+Bit Counts
+=== ============================================================================================
+0   response accepted (decision place)
+1   response dropped, ``DUP``
+2   response dropped, ``UNEXPECTED``
+3   response dropped, ``MALFORMED``
+4   response dropped, ``IMPLIED_NAK``
+5   response dropped, ``QP_STATE``
+6   placement failed (write response error, WQE read error, SGEs too short)
+7   Read placement completed (report of a last response without error)
+=== ============================================================================================
+
+Reasons of ``s_dec_reason``: 0 none (place), 1 ``DUP``, 2 ``UNEXPECTED``, 3 ``MALFORMED``, 4
+``IMPLIED_NAK``, 5 ``QP_STATE``.
+
+Shared read client
+------------------
+
+``omr_rdq_rd_share`` joins the ACK handling's re-read requests and this unit's WQE reads onto
+DMA read client 3 (round-robin between two requesters, one request per cycle) and returns each
+data beat by its tag: below 128 to the ACK handling, 128 and above to this unit; ``ready`` of the
+client port is that of the beat's owner.
+
+Not built
+---------
+
+- Merging consecutive responses of one Read into one job of the ACK handling, and reading the
+  Read WQE once per Read rather than once per response.
+- A response waiting at the head (decision, WQE read) holds the payloads of other QPs' responses
+  behind it; payload handles (placement out of arrival order) are not built.
