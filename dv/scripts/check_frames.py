@@ -260,14 +260,27 @@ def check_bth(t, plen, wire, opts):
     return errors
 
 
+# MTUs a connection may use (Transport document, "RDMA Read": a Read request takes the PSNs of
+# its response packets)
+MTUS = (256, 512, 1024, 2048, 4096)
+
+
+def read_span(msg_len, mtu):
+    """PSNs taken by a Read request of msg_len bytes at this MTU: max(1, ceil(len / MTU))."""
+    return max(1, (msg_len + mtu - 1) // mtu)
+
+
 class SequenceChecker:
-    """Per connection (destination IP, destination QPN): request PSNs advance by one, message
+    """Per connection (destination IP, destination QPN): request PSNs advance by one (by the
+    Read's response count after a Read request: at the --mtu MTU, else at the connection's MTU
+    once a first or middle packet has shown it, else at any MTU of 256 to 4096 bytes), message
     sequence numbers by one per message, and within a message the opcodes run first, middle...,
     last with constant message length and, for Writes, remote addresses that advance by each
     packet's payload."""
 
-    def __init__(self, wire):
+    def __init__(self, wire, mtu=None):
         self.wire = wire
+        self.mtu = mtu
         self.state = {}
 
     def check(self, f):
@@ -276,10 +289,20 @@ class SequenceChecker:
         if op not in w.requests:
             return []
         errors = []
-        st = self.state.setdefault(f["conn"], {"psn": None, "msn": None, "msg": None})
-        if st["psn"] is not None and f["psn"] != (st["psn"] + 1) & 0xFFFFFF:
-            errors.append(f"PSN {f['psn']} after {st['psn']} on QPN {f['dqpn']}")
+        st = self.state.setdefault(f["conn"], {"psn": None, "msn": None, "msg": None,
+                                               "adv": {1}, "mtu": self.mtu})
+        if st["psn"] is not None:
+            ok = {(st["psn"] + a) & 0xFFFFFF for a in st["adv"]}
+            if f["psn"] not in ok:
+                errors.append(f"PSN {f['psn']} after {st['psn']} on QPN {f['dqpn']}")
         st["psn"] = f["psn"]
+        if st["mtu"] is None and (op in w.first or op in w.middle):
+            st["mtu"] = f["payload_len"]
+        if op == w.op["READ_REQ"]:
+            mtus = (st["mtu"],) if st["mtu"] is not None else MTUS
+            st["adv"] = {read_span(f["msg_len"], m) for m in mtus}
+        else:
+            st["adv"] = {1}
         starts = op in w.first or op in w.only or op == w.op["READ_REQ"]
         if starts:
             if st["msg"] is not None:
@@ -340,7 +363,7 @@ def main(argv=None):
         return 2
     if opts.udp_port is None:
         opts.udp_port = wire.udp_port
-    seq = SequenceChecker(wire) if opts.sequence else None
+    seq = SequenceChecker(wire, opts.mtu) if opts.sequence else None
     checked = 0
     bad = 0
     try:

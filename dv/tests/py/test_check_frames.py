@@ -258,6 +258,23 @@ def sequence_errors():
 
 
 @test
+def read_request_takes_its_response_psns():
+    # A Read of 8192 bytes at MTU 256 takes 32 PSNs (Transport document, "RDMA Read")
+    fr = good_frames()[:6]
+    after = tx_frame(tx_body(OP["WRITE_ONLY"], b"", psn=15 + 32, msn=5, raddr=0x8000, key=0x201))
+    rc, out = run_check(fr + [after], "--sequence")
+    assert rc == 0, out
+    rc, out = run_check(fr + [after], "--sequence", "--mtu", "256")
+    assert rc == 0, out
+    one = tx_frame(tx_body(OP["WRITE_ONLY"], b"", psn=16, msn=5, raddr=0x8000, key=0x201))
+    rc, out = run_check(fr + [one], "--sequence")
+    assert rc == 1 and "PSN 16 after 15" in out, out
+    # at 1024 (given) the Read takes 8 PSNs, so 32 is wrong
+    rc, out = run_check(fr[5:6] + [after], "--sequence", "--mtu", "1024")
+    assert rc == 1 and "PSN 47 after 15" in out, out
+
+
+@test
 def empty_and_unreadable_files():
     rc, out = run_check([])
     assert rc == 1 and "holds no frame" in out and "frames: 0 checked, 0 bad" in out, out
