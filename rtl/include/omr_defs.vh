@@ -456,6 +456,7 @@
 // in the context block above
 `define OMR_CTX_REPLAY_SEEN_LSB 560    // [561:560] word 8 [49:48]: segmenter's copy of replay_seq
 `define OMR_CTX_ACKCNT_LSB 568         // [575:568] word 8 [63:56]: packets since the last ack request
+`define OMR_CTX_RD_FENCE_BIT 562       // word 8 [50]: a Read was sent last and is not released
 `define OMR_EVT_UNIT_W 8
 
 // ---------------------------------------------------------------------------------------------

@@ -222,6 +222,7 @@ module omr_seg_core #(
     wire              start_ready;
     wire              start_fire = start_valid && start_ready;
     wire              save_msg_done;
+    wire              save_rd_fence;
     wire [ PSN_W-1:0] save_npsn;
     wire [      23:0] save_ssn;
     wire [  SQ_W-1:0] save_sq_next;
@@ -285,6 +286,7 @@ module omr_seg_core #(
         .save_valid   (save_valid),
         .save_slot    (eng_slot),
         .save_msg_done(save_msg_done),
+        .save_rd_fence(save_rd_fence),
         .save_reason  (save_reason),
         .save_npsn    (save_npsn),
         .save_ssn     (save_ssn),
@@ -391,6 +393,7 @@ module omr_seg_core #(
         .save_reason         (save_reason),
         .save_carry          (save_carry),
         .save_msg_done       (save_msg_done),
+        .save_rd_fence       (save_rd_fence),
         .save_npsn           (save_npsn),
         .save_ssn            (save_ssn),
         .save_sq_next        (save_sq_next),

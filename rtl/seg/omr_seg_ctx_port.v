@@ -298,6 +298,7 @@ module omr_seg_ctx_port #(
     reg  [  SQ_W-1:0] c1_sq_done_reg;
     reg  [      23:0] c1_msn_done_reg;
     reg  [ PSN_W-1:0] c1_pkt_off_reg;
+    reg               c1_fence_reg;  // word 8's Read fence
 
     wire [ PSN_W-1:0] rsp_npsn = s_ctx_rsp_data[`OMR_CTX_NPSN_LSB+:PSN_W];
     wire [ PSN_W-1:0] rsp_una = s_ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
@@ -351,6 +352,7 @@ module omr_seg_ctx_port #(
             c1_sq_done_reg  <= rsp_sq_done;
             c1_msn_done_reg <= s_ctx_rsp_data[`OMR_CTX_MSN_DONE_LSB+:24];
             c1_pkt_off_reg  <= rsp_una - rsp_una_wqe;
+            c1_fence_reg    <= s_ctx_rsp_data[`OMR_CTX_RD_FENCE_BIT];
         end
     end
 
@@ -399,6 +401,8 @@ module omr_seg_ctx_port #(
     wire drained = (e_sq_next == c1_sq_pi);
     wire window_ok = (cfg_psn_window == 16'd0) || (e_inflight < {8'd0, cfg_psn_window});
     wire segs_ok = (cfg_seg_limit == 16'd0) || (e_segs_out < cfg_seg_limit);
+    // Read fence: the Read sent last is not released yet (a replay has moved sq_next to sq_done)
+    wire fence_ok = !c1_fence_reg || (e_sq_next == c1_sq_done_reg);
     reg [`OMR_TURN_REASON_W-1:0] reason;
 
     always @* begin
@@ -406,7 +410,7 @@ module omr_seg_ctx_port #(
             reason = `OMR_TURN_STOPPED;
         end else if (drained) begin
             reason = `OMR_TURN_DRAINED;
-        end else if (!(window_ok && segs_ok)) begin
+        end else if (!(window_ok && segs_ok && fence_ok)) begin
             reason = `OMR_TURN_WINDOW;
         end else begin
             reason = `OMR_TURN_DRAINED;
@@ -415,7 +419,7 @@ module omr_seg_ctx_port #(
 
     assign c1_valid   = c1_valid_reg;
     assign c1_slot    = c1_slot_reg;
-    assign c1_go      = c1_valid_reg && rts && !drained && window_ok && segs_ok;
+    assign c1_go      = c1_valid_reg && rts && !drained && window_ok && segs_ok && fence_ok;
     assign c1_stop    = c1_valid_reg && !rts;
     assign c1_reason  = reason;
     assign c1_sq_base = c1_sq_base_reg;

@@ -92,6 +92,7 @@ module omr_seg_engine #(
     output wire [`OMR_TURN_REASON_W-1:0] save_reason,
     output wire                          save_carry,
     output wire                          save_msg_done,
+    output wire                          save_rd_fence,
     output wire [        `OMR_PSN_W-1:0] save_npsn,
     output wire [        `OMR_MSN_W-1:0] save_ssn,
     output wire [    `OMR_SEG_IDX_W-1:0] save_sq_next,
@@ -257,7 +258,8 @@ module omr_seg_engine #(
 
     // After the packet: end of service or the next packet. The segment limit (v_segs_ok0) is
     // checked before the next WQE is loaded.
-    wire more_wqe = !p_burst_end_reg && v_sq_more0;
+    // The Read fence: nothing follows a Read's request in its turn
+    wire more_wqe = !p_burst_end_reg && v_sq_more0 && !is_read;
     wire end_wqe_next = commit && p_last_reg && more_wqe && v_segs_ok0;
     wire end_finish_pkt = commit && !end_wqe_next && (p_last_reg || p_burst_end_reg);
     wire end_plan = (state_reg == ST_PLAN) && !(tokens_ok && window_ok);
@@ -314,31 +316,31 @@ module omr_seg_engine #(
     always @(posedge clk) begin
         case (state_reg)
             ST_LOAD: begin
-                w_npsn_reg <= v_npsn;
-                w_ssn_reg <= v_ssn;
-                w_sq_next_reg <= v_sq_next;
-                w_msg_off_reg <= v_msg_off;
-                w_rem_reg <= v_rem0;
-                w_raddr_reg <= is_send ? {32'd0, v_msg_off} : (is_read ? v_raddr :
-                    (v_raddr + {32'd0, v_msg_off}));
-                w_sge_idx_reg <= v_sge_idx;
-                w_sge_addr_reg <= v_sge_addr;
+                w_npsn_reg      <= v_npsn;
+                w_ssn_reg       <= v_ssn;
+                w_sq_next_reg   <= v_sq_next;
+                w_msg_off_reg   <= v_msg_off;
+                w_rem_reg       <= v_rem0;
+                // A Read replayed from inside it asks for the rest of its remote buffer
+                w_raddr_reg     <= is_send ? {32'd0, v_msg_off} : (v_raddr + {32'd0, v_msg_off});
+                w_sge_idx_reg   <= v_sge_idx;
+                w_sge_addr_reg  <= v_sge_addr;
                 w_sge_avail_reg <= v_sge_avail;
-                w_sge_off_reg <= v_sge_off;
-                w_tokens_reg <= v_tokens;
-                w_ackcnt_reg <= v_ackcnt;
-                w_pkts_reg <= v_pkts;
-                w_inflight_reg <= v_inflight;
-                p_payload_reg <= l_payload;
-                p_wire_reg <= l_payload + ovh;
-                p_left_reg <= l_payload;
-                p_last_reg <= l_last;
-                p_opcode_reg <= l_opcode;
-                p_ack_req_reg <= l_ack_req;
-                p_ackcnt_reg <= l_ack_req ? 8'd0 : (v_ackcnt + 8'd1);
-                p_psn_adv_reg <= psn_adv;
+                w_sge_off_reg   <= v_sge_off;
+                w_tokens_reg    <= v_tokens;
+                w_ackcnt_reg    <= v_ackcnt;
+                w_pkts_reg      <= v_pkts;
+                w_inflight_reg  <= v_inflight;
+                p_payload_reg   <= l_payload;
+                p_wire_reg      <= l_payload + ovh;
+                p_left_reg      <= l_payload;
+                p_last_reg      <= l_last;
+                p_opcode_reg    <= l_opcode;
+                p_ack_req_reg   <= l_ack_req;
+                p_ackcnt_reg    <= l_ack_req ? 8'd0 : (v_ackcnt + 8'd1);
+                p_psn_adv_reg   <= psn_adv;
                 p_burst_end_reg <= (v_pkts + 9'd1 == v_burst);
-                p_nsl_reg <= 5'd0;
+                p_nsl_reg       <= 5'd0;
             end
             ST_PLAN: begin
                 p_payload_reg   <= plan_payload;
@@ -399,6 +401,8 @@ module omr_seg_engine #(
     wire [    `OMR_KEY_W-1:0] pkt_rkey = is_send ? {`OMR_KEY_W{1'b0}} : v_rkey;
     wire [    `OMR_IMM_W-1:0] pkt_imm = (p_last_reg && with_imm) ? v_imm : {`OMR_IMM_W{1'b0}};
     wire                      pkt_solicited = p_last_reg && v_flags[`OMR_WQE_FLAG_SOLICITED];
+    // A Read's request carries the length still to be read (the whole length unless replayed)
+    wire [`OMR_MSG_LEN_W-1:0] pkt_msg_len = is_read ? v_rem0 : v_len;
 
     assign pkt_push = commit;
     assign pkt_data = {
@@ -410,7 +414,7 @@ module omr_seg_engine #(
         w_ssn_reg,
         w_raddr_reg,
         pkt_rkey,
-        v_len,
+        pkt_msg_len,
         pkt_imm,
         pkt_payload_len,
         pkt_nslices,
@@ -445,6 +449,8 @@ module omr_seg_engine #(
             end_reason = `OMR_TURN_BURST;
         end else if (p_last_reg && !v_sq_more0) begin
             end_reason = `OMR_TURN_DRAINED;
+        end else if (p_last_reg && is_read) begin
+            end_reason = `OMR_TURN_WINDOW;
         end else if (p_last_reg && !v_segs_ok0) begin
             end_reason = `OMR_TURN_WINDOW;
         end else begin
@@ -457,6 +463,7 @@ module omr_seg_engine #(
     assign save_reason   = end_reason;
     assign save_carry    = end_finish_pkt && !p_last_reg;
     assign save_msg_done = msg_done;
+    assign save_rd_fence = msg_done && is_read;
     assign save_npsn     = end_plan ? w_npsn_reg : c_npsn;
     assign save_inflight = end_plan ? w_inflight_reg : c_inflight;
     assign save_ssn      = msg_done ? (w_ssn_reg + 24'd1) : w_ssn_reg;

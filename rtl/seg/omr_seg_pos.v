@@ -43,6 +43,7 @@ module omr_seg_pos #(
     input  wire                          save_valid,
     input  wire [            SLOT_W-1:0] save_slot,
     input  wire                          save_msg_done,
+    input  wire                          save_rd_fence,
     input  wire [`OMR_TURN_REASON_W-1:0] save_reason,
     input  wire [        `OMR_PSN_W-1:0] save_npsn,
     input  wire [        `OMR_MSN_W-1:0] save_ssn,
@@ -111,6 +112,17 @@ module omr_seg_pos #(
     reg [PSN_W-1:0] p_inflight[0:SLOTS-1];  // next PSN - oldest unacknowledged PSN
     reg [ SQ_W-1:0] p_segs_out[0:SLOTS-1];  // sq_next - sq_done
     reg [RSN_W-1:0] p_reason  [0:SLOTS-1];
+    // Read fence: cleared when a turn goes ahead at C1, set when a Read's request is sent
+    reg             p_fence   [0:SLOTS-1];
+
+    always @(posedge clk) begin
+        if (c1_valid) begin
+            p_fence[c1_slot] <= 1'b0;
+        end
+        if (save_valid && save_rd_fence) begin
+            p_fence[save_slot] <= 1'b1;
+        end
+    end
 
     always @(posedge clk) begin
         if (c1_valid) begin
@@ -185,7 +197,9 @@ module omr_seg_pos #(
     // in bits 49:48, packets since the last ack request in bits 63:56)
     wire [63:0] word6 = {p_ssn[ret_slot], p_sq_next[ret_slot], p_npsn[ret_slot]};
     wire [63:0] word7 = {p_sge_off[ret_slot][23:0], 3'd0, p_sge_idx[ret_slot], p_msg_off[ret_slot]};
-    wire [63:0] word8 = {p_ackcnt[ret_slot], 6'd0, ret_seen, ret_tok_time, p_tokens[ret_slot]};
+    wire [63:0] word8 = {
+        p_ackcnt[ret_slot], 5'd0, p_fence[ret_slot], ret_seen, ret_tok_time, p_tokens[ret_slot]
+    };
 
     assign ret_words    = {word8, word7, word6};
     assign ret_has_pkts = (p_pkts[ret_slot] != 9'd0);

@@ -302,7 +302,8 @@ module omr_seg_wqe_loader #(
             d1_sq_after_reg   <= ld_sq_next + {8'd0, nseg_reg};
             d1_sq_pi_reg      <= ld_sq_pi;
             d1_segs_after_reg <= {1'b0, ld_segs_out} + {9'd0, nseg_reg};
-            d1_rd_round_reg   <= {1'b0, len_reg} + {20'd0, ld_mtu_m1};
+            // a Read replayed from inside it spans the response PSNs of the rest only
+            d1_rd_round_reg   <= {1'b0, len_reg - ld_msg_off} + {20'd0, ld_mtu_m1};
         end
         if (d1_valid_reg) begin
             d2_slot_reg <= d1_slot_reg;
@@ -320,7 +321,7 @@ module omr_seg_wqe_loader #(
             d2_segs_ok_reg <= (cfg_seg_limit == 16'd0) ||
                 (d1_segs_after_reg < {1'b0, cfg_seg_limit});
             d2_segs_after_reg <= d1_segs_after_reg[15:0];
-            d2_psn_adv_reg <= (d1_len_reg == 32'd0) ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
+            d2_psn_adv_reg <= (d1_rem_reg == 32'd0) ? {{(PSN_W - 1) {1'b0}}, 1'b1} :
                 d1_rd_pkts[PSN_W-1:0];
         end
     end
