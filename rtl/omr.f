@@ -92,6 +92,10 @@ rtl/ack/omr_ack_decide.v
 rtl/rdrsp/omr_rdrsp_seg.v
 rtl/rdrsp/omr_rdrsp.v
 rtl/ack/omr_ack_handler.v
+rtl/rdq/omr_rdq_rd_share.v
+rtl/rdq/omr_rdq_sge.v
+rtl/rdq/omr_rdq_place.v
+rtl/rdq/omr_rdq.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v
 rtl/cmpl/omr_completion_irq.v

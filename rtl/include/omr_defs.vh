@@ -354,6 +354,7 @@
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
 `define OMR_DMA_WR_CMPL 2      // CQE writes
+`define OMR_DMA_WR_RDPLACE 3   // RDMA Read response placement (requester)
 `define OMR_AXI_RESP_OKAY 2'b00
 `define OMR_AXI_RESP_EXOKAY 2'b01
 `define OMR_AXI_RESP_SLVERR 2'b10
@@ -451,6 +452,7 @@
 `define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
+`define OMR_EVT_RDQ_LSB 112        // 8: Read response placement
 
 // Requester replay fields of the segmenter (word 8); the ACK handling's (words 9 and 15) are
 // in the context block above

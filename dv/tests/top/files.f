@@ -46,6 +46,7 @@ dv/assertions/omr_prio_enc_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 dv/assertions/omr_ram_sp_chk.sv
 dv/assertions/omr_rdrsp_chk.sv
+dv/assertions/omr_rdq_chk.sv
 dv/assertions/omr_regfile_chk.sv
 dv/assertions/omr_resp_fwd_chk.sv
 dv/assertions/omr_resp_place_chk.sv
