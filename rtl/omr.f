@@ -92,6 +92,7 @@ rtl/ack/omr_ack_decide.v
 rtl/rdrsp/omr_rdrsp_seg.v
 rtl/rdrsp/omr_rdrsp.v
 rtl/ack/omr_ack_handler.v
+rtl/ack/omr_ack_rsp.v
 rtl/rdq/omr_rdq_rd_share.v
 rtl/rdq/omr_rdq_sge.v
 rtl/rdq/omr_rdq_place.v

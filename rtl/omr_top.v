@@ -140,6 +140,8 @@ module omr_top #(
     localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE = {5'd1, 5'd1, 5'd1, 5'd10, 5'd1, 5'd2};
     // Read arbitration weights, client c at [4c +: 4]: the gathers 2, the others 1
     localparam [`OMR_DMA_NUM_RD*4-1:0] RD_WEIGHTS = 24'h211211;
+    // Write arbitration weights, client c at [4c +: 4]: scatter 2, the others 1
+    localparam [`OMR_DMA_NUM_WR*4-1:0] WR_WEIGHTS = 16'h1121;
     localparam integer RWQE_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
     localparam integer RRT_ENTRIES = `OMR_CFG_SEL(CONFIG, 256, 16);
     localparam integer TXBUF_BYTES = `OMR_CFG_SEL(CONFIG, 32768, 4096);
@@ -256,11 +258,13 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_regs;
     wire [  `OMR_EVT_EXT_W-1:0] evt_retx;
     wire [`OMR_EVT_RDRSP_W-1:0] evt_rdrsp;
+    wire [ `OMR_EVT_UNIT_W-1:0] evt_rdq;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 112 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 120 to 127 are unused.
     assign events = {
-        16'd0,
+        8'd0,
+        evt_rdq,
         evt_rdrsp,
         evt_retx,
         evt_resp_ext,
@@ -409,6 +413,8 @@ module omr_top #(
     wire                        rxrsp_data_valid;
     wire                        rxrsp_data_ready;
     wire                        rxrsp_data_last;
+    wire [          DATA_W-1:0] rxrsp_data_data;
+    wire [                12:0] rxrsp_hdr_plen;
     // Send and receive CQE requests
     wire                        scqe_valid;
     wire                        scqe_ready;
@@ -1024,6 +1030,7 @@ module omr_top #(
         .NUM_WR      (NWR),
         .RD_SHARE    (RD_SHARE),
         .RD_WEIGHTS  (RD_WEIGHTS),
+        .WR_WEIGHTS  (WR_WEIGHTS),
         .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
     ) u_dma (
         .clk             (core_clk),
@@ -1282,7 +1289,7 @@ module omr_top #(
         .m_rxrsp_hdr_key        (),
         .m_rxrsp_hdr_msg_len    (),
         .m_rxrsp_hdr_imm        (),
-        .m_rxrsp_hdr_payload_len(),
+        .m_rxrsp_hdr_payload_len(rxrsp_hdr_plen),
         .m_rxrsp_hdr_smac       (),
         .m_rxrsp_hdr_sip        (),
         .m_rxrsp_hdr_sport      (),
@@ -1290,7 +1297,7 @@ module omr_top #(
         .m_rxrsp_hdr_vlan_tci   (),
         .m_rxrsp_data_valid     (rxrsp_data_valid),
         .m_rxrsp_data_ready     (rxrsp_data_ready),
-        .m_rxrsp_data_data      (),
+        .m_rxrsp_data_data      (rxrsp_data_data),
         .m_rxrsp_data_last      (rxrsp_data_last),
         // QP-state drops reported by the responder and the requester ACK handling
         .s_qps_drop_valid       ({ack_qps_drop_valid, resp_qps_drop_valid}),
@@ -1513,97 +1520,255 @@ module omr_top #(
     wire                       tmr_fire_kind;
     assign ack_init_done = 1'b1;
 
+    // Read response placement (omr_rdq) and the ACK handling's read client shared with it
+    localparam integer RDQ_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8);
+    localparam integer RDQ_SW = $clog2(RDQ_SLOTS);
+    wire                      ack_rxrsp_data_ready_unused;
+    wire                      rdq_free_valid;
+    wire [        RDQ_SW-1:0] rdq_free_idx;
+    wire                      rdq_alloc;
+    wire [              12:0] rdq_alloc_plen;
+    wire                      rdq_dec_valid;
+    wire [        RDQ_SW-1:0] rdq_dec_slot;
+    wire                      rdq_dec_place;
+    wire [               2:0] rdq_dec_reason;
+    wire [         QPN_W-1:0] rdq_dec_qpn;
+    wire                      rdq_dec_last;
+    wire [            AW-7:0] rdq_dec_sq_base;
+    wire [               3:0] rdq_dec_sq_log;
+    wire [`OMR_SEG_IDX_W-1:0] rdq_dec_sq_idx;
+    wire [               2:0] rdq_dec_nseg;
+    wire [              31:0] rdq_dec_off;
+    wire                      rdq_done_valid;
+    wire                      rdq_done_ready;
+    wire [        RDQ_SW-1:0] rdq_done_slot;
+    wire [         QPN_W-1:0] rdq_done_qpn;
+    wire                      rdq_done_last;
+    wire                      rdq_done_err;
+    wire                      ackrd_req_valid;
+    wire                      ackrd_req_ready;
+    wire [            AW-1:0] ackrd_req_addr;
+    wire [            LW-1:0] ackrd_req_len;
+    wire [          DTAG-1:0] ackrd_req_tag;
+    wire                      ackrd_data_valid;
+    wire                      ackrd_data_ready;
+    wire                      rdqrd_req_valid;
+    wire                      rdqrd_req_ready;
+    wire [            AW-1:0] rdqrd_req_addr;
+    wire [            LW-1:0] rdqrd_req_len;
+    wire [          DTAG-1:0] rdqrd_req_tag;
+    wire                      rdqrd_data_valid;
+    wire                      rdqrd_data_ready;
+
     // Job slots: 32 at enclosure-100g (the unit's default); 8 at boot-25g, where the unit's
     // default of 4 takes 11 cycles per ACK and the response queue overflows with 48 QPs of
     // 64-byte Writes (ACK handling document, "Parameters")
     omr_ack_handler #(
-        .CONFIG (CONFIG),
-        .NUM_QP (NUM_QP),
-        .QPN_W  (QPN_W),
-        .DATA_W (DATA_W),
+        .CONFIG(CONFIG),
+        .NUM_QP(NUM_QP),
+        .QPN_W(QPN_W),
+        .DATA_W(DATA_W),
         .MAX_MTU(MAX_MTU),
-        .NJOBS  (`OMR_CFG_SEL(CONFIG, 32, 8))
+        .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .READ_RESP(1),
+        .RDQ_SLOTS(RDQ_SLOTS)
     ) u_ack (
-        .clk               (core_clk),
-        .rst               (core_rst),
+        .clk                    (core_clk),
+        .rst                    (core_rst),
         // Received ACKs, NAKs and responses
-        .s_rxrsp_hdr_valid (rxrsp_hdr_valid),
-        .s_rxrsp_hdr_ready (rxrsp_hdr_ready),
-        .s_rxrsp_hdr_qpn   (rxrsp_hdr_qpn),
-        .s_rxrsp_hdr_opcode(rxrsp_hdr_opcode),
-        .s_rxrsp_hdr_psn   (rxrsp_hdr_psn),
-        .s_rxrsp_hdr_synd  (rxrsp_hdr_synd),
-        .s_rxrsp_hdr_msn   (rxrsp_hdr_msn),
-        .s_rxrsp_data_valid(rxrsp_data_valid),
-        .s_rxrsp_data_ready(rxrsp_data_ready),
-        .s_rxrsp_data_last (rxrsp_data_last),
+        .s_rxrsp_hdr_valid      (rxrsp_hdr_valid),
+        .s_rxrsp_hdr_ready      (rxrsp_hdr_ready),
+        .s_rxrsp_hdr_qpn        (rxrsp_hdr_qpn),
+        .s_rxrsp_hdr_opcode     (rxrsp_hdr_opcode),
+        .s_rxrsp_hdr_psn        (rxrsp_hdr_psn),
+        .s_rxrsp_hdr_synd       (rxrsp_hdr_synd),
+        .s_rxrsp_hdr_msn        (rxrsp_hdr_msn),
+        .s_rxrsp_hdr_payload_len(rxrsp_hdr_plen),
+        // the payload beats go to the Read response placement unit
+        .s_rxrsp_data_valid     (1'b0),
+        .s_rxrsp_data_ready     (ack_rxrsp_data_ready_unused),
+        .s_rxrsp_data_last      (1'b0),
+        // Read response placement
+        .rdq_free_valid         (rdq_free_valid),
+        .rdq_free_idx           (rdq_free_idx),
+        .m_rdq_alloc            (rdq_alloc),
+        .m_rdq_alloc_plen       (rdq_alloc_plen),
+        .m_rdq_dec_valid        (rdq_dec_valid),
+        .m_rdq_dec_slot         (rdq_dec_slot),
+        .m_rdq_dec_place        (rdq_dec_place),
+        .m_rdq_dec_reason       (rdq_dec_reason),
+        .m_rdq_dec_qpn          (rdq_dec_qpn),
+        .m_rdq_dec_last         (rdq_dec_last),
+        .m_rdq_dec_sq_base      (rdq_dec_sq_base),
+        .m_rdq_dec_sq_log       (rdq_dec_sq_log),
+        .m_rdq_dec_sq_idx       (rdq_dec_sq_idx),
+        .m_rdq_dec_nseg         (rdq_dec_nseg),
+        .m_rdq_dec_off          (rdq_dec_off),
+        .s_rdq_done_valid       (rdq_done_valid),
+        .s_rdq_done_ready       (rdq_done_ready),
+        .s_rdq_done_slot        (rdq_done_slot),
+        .s_rdq_done_qpn         (rdq_done_qpn),
+        .s_rdq_done_last        (rdq_done_last),
+        .s_rdq_done_err         (rdq_done_err),
         // Timer fires
-        .s_tmr_fire_valid  (tmr_fire_valid),
-        .s_tmr_fire_ready  (tmr_fire_ready),
-        .s_tmr_fire_qpn    (tmr_fire_qpn),
-        .s_tmr_fire_kind   (tmr_fire_kind),
+        .s_tmr_fire_valid       (tmr_fire_valid),
+        .s_tmr_fire_ready       (tmr_fire_ready),
+        .s_tmr_fire_qpn         (tmr_fire_qpn),
+        .s_tmr_fire_kind        (tmr_fire_kind),
         // Flush requests
-        .s_flush_valid     (flush_valid),
-        .s_flush_ready     (flush_ready),
-        .s_flush_qpn       (flush_qpn),
-        .s_flush_status    (flush_status),
+        .s_flush_valid          (flush_valid),
+        .s_flush_ready          (flush_ready),
+        .s_flush_qpn            (flush_qpn),
+        .s_flush_status         (flush_status),
         // Context cache client
-        .m_ctx_req_valid   (ctx_req_valid[`OMR_CTXC_ACK]),
-        .m_ctx_req_ready   (ctx_req_ready[`OMR_CTXC_ACK]),
-        .m_ctx_req_qpn     (ctx_req_qpn[`OMR_CTXC_ACK*QPN_W+:QPN_W]),
-        .m_ctx_req_write   (ctx_req_write[`OMR_CTXC_ACK]),
-        .m_ctx_req_wmask   (ctx_req_wmask[`OMR_CTXC_ACK*CTXM+:CTXM]),
-        .m_ctx_req_wdata   (ctx_req_wdata[`OMR_CTXC_ACK*CTXW+:CTXW]),
-        .m_ctx_req_tag     (ctx_req_tag[`OMR_CTXC_ACK*CTAG+:CTAG]),
-        .s_ctx_rsp_valid   (ctx_rsp_valid[`OMR_CTXC_ACK]),
-        .s_ctx_rsp_ready   (ctx_rsp_ready[`OMR_CTXC_ACK]),
-        .s_ctx_rsp_tag     (ctx_rsp_tag[`OMR_CTXC_ACK*CTAG+:CTAG]),
-        .s_ctx_rsp_data    (ctx_rsp_data[`OMR_CTXC_ACK*CTXW+:CTXW]),
-        // DMA read client: WQE re-reads
-        .m_rd_req_valid    (rd_req_valid[`OMR_DMA_RD_ACK]),
-        .m_rd_req_ready    (rd_req_ready[`OMR_DMA_RD_ACK]),
-        .m_rd_req_addr     (rd_req_addr[`OMR_DMA_RD_ACK*AW+:AW]),
-        .m_rd_req_len      (rd_req_len[`OMR_DMA_RD_ACK*LW+:LW]),
-        .m_rd_req_tag      (rd_req_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
-        .s_rd_data_valid   (rd_data_valid[`OMR_DMA_RD_ACK]),
-        .s_rd_data_ready   (rd_data_ready[`OMR_DMA_RD_ACK]),
-        .s_rd_data_data    (rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W]),
-        .s_rd_data_last    (rd_data_last[`OMR_DMA_RD_ACK]),
-        .s_rd_data_tag     (rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
-        .s_rd_data_err     (rd_data_err[`OMR_DMA_RD_ACK]),
+        .m_ctx_req_valid        (ctx_req_valid[`OMR_CTXC_ACK]),
+        .m_ctx_req_ready        (ctx_req_ready[`OMR_CTXC_ACK]),
+        .m_ctx_req_qpn          (ctx_req_qpn[`OMR_CTXC_ACK*QPN_W+:QPN_W]),
+        .m_ctx_req_write        (ctx_req_write[`OMR_CTXC_ACK]),
+        .m_ctx_req_wmask        (ctx_req_wmask[`OMR_CTXC_ACK*CTXM+:CTXM]),
+        .m_ctx_req_wdata        (ctx_req_wdata[`OMR_CTXC_ACK*CTXW+:CTXW]),
+        .m_ctx_req_tag          (ctx_req_tag[`OMR_CTXC_ACK*CTAG+:CTAG]),
+        .s_ctx_rsp_valid        (ctx_rsp_valid[`OMR_CTXC_ACK]),
+        .s_ctx_rsp_ready        (ctx_rsp_ready[`OMR_CTXC_ACK]),
+        .s_ctx_rsp_tag          (ctx_rsp_tag[`OMR_CTXC_ACK*CTAG+:CTAG]),
+        .s_ctx_rsp_data         (ctx_rsp_data[`OMR_CTXC_ACK*CTXW+:CTXW]),
+        // DMA read client: WQE re-reads (shared with the placement unit's WQE reads)
+        .m_rd_req_valid         (ackrd_req_valid),
+        .m_rd_req_ready         (ackrd_req_ready),
+        .m_rd_req_addr          (ackrd_req_addr),
+        .m_rd_req_len           (ackrd_req_len),
+        .m_rd_req_tag           (ackrd_req_tag),
+        .s_rd_data_valid        (ackrd_data_valid),
+        .s_rd_data_ready        (ackrd_data_ready),
+        .s_rd_data_data         (rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W]),
+        .s_rd_data_last         (rd_data_last[`OMR_DMA_RD_ACK]),
+        .s_rd_data_tag          (rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
+        .s_rd_data_err          (rd_data_err[`OMR_DMA_RD_ACK]),
         // Send CQE requests to the completion unit
-        .m_scqe_valid      (scqe_valid),
-        .m_scqe_ready      (scqe_ready),
-        .m_scqe_cqn        (scqe_cqn),
-        .m_scqe_qpn        (scqe_qpn),
-        .m_scqe_wr_id      (scqe_wr_id),
-        .m_scqe_byte_len   (scqe_byte_len),
-        .m_scqe_imm        (scqe_imm),
-        .m_scqe_op         (scqe_op),
-        .m_scqe_status     (scqe_status),
-        .m_scqe_flags      (scqe_flags),
-        .m_scqe_wqe_idx    (scqe_wqe_idx),
-        .m_scqe_wait_seq   (scqe_wait_seq),
+        .m_scqe_valid           (scqe_valid),
+        .m_scqe_ready           (scqe_ready),
+        .m_scqe_cqn             (scqe_cqn),
+        .m_scqe_qpn             (scqe_qpn),
+        .m_scqe_wr_id           (scqe_wr_id),
+        .m_scqe_byte_len        (scqe_byte_len),
+        .m_scqe_imm             (scqe_imm),
+        .m_scqe_op              (scqe_op),
+        .m_scqe_status          (scqe_status),
+        .m_scqe_flags           (scqe_flags),
+        .m_scqe_wqe_idx         (scqe_wqe_idx),
+        .m_scqe_wait_seq        (scqe_wait_seq),
         // Wakes to the scheduler
-        .m_wake_valid      (wake_valid),
-        .m_wake_ready      (wake_ready),
-        .m_wake_qpn        (wake_qpn),
-        .m_wake_kick       (wake_kick),
+        .m_wake_valid           (wake_valid),
+        .m_wake_ready           (wake_ready),
+        .m_wake_qpn             (wake_qpn),
+        .m_wake_kick            (wake_kick),
         // Timer commands
-        .m_tmr_cmd_valid   (tmr_cmd_valid),
-        .m_tmr_cmd_ready   (tmr_cmd_ready),
-        .m_tmr_cmd_qpn     (tmr_cmd_qpn),
-        .m_tmr_cmd_op      (tmr_cmd_op),
-        .m_tmr_cmd_code    (tmr_cmd_code),
+        .m_tmr_cmd_valid        (tmr_cmd_valid),
+        .m_tmr_cmd_ready        (tmr_cmd_ready),
+        .m_tmr_cmd_qpn          (tmr_cmd_qpn),
+        .m_tmr_cmd_op           (tmr_cmd_op),
+        .m_tmr_cmd_code         (tmr_cmd_code),
         // QP errors
-        .m_qperr_valid     (qperr_valid[`OMR_QPERR_ACK]),
-        .m_qperr_ready     (qperr_ready[`OMR_QPERR_ACK]),
-        .m_qperr_qpn       (qperr_qpn[`OMR_QPERR_ACK*QPN_W+:QPN_W]),
-        .m_qperr_status    (qperr_status[`OMR_QPERR_ACK*CQS_W+:CQS_W]),
+        .m_qperr_valid          (qperr_valid[`OMR_QPERR_ACK]),
+        .m_qperr_ready          (qperr_ready[`OMR_QPERR_ACK]),
+        .m_qperr_qpn            (qperr_qpn[`OMR_QPERR_ACK*QPN_W+:QPN_W]),
+        .m_qperr_status         (qperr_status[`OMR_QPERR_ACK*CQS_W+:CQS_W]),
         // QP-state drop report and events
-        .m_qps_drop_valid  (ack_qps_drop_valid),
-        .m_qps_drop_qpn    (ack_qps_drop_qpn),
-        .evt               (evt_ack)
+        .m_qps_drop_valid       (ack_qps_drop_valid),
+        .m_qps_drop_qpn         (ack_qps_drop_qpn),
+        .evt                    (evt_ack)
+    );
+
+    // -----------------------------------------------------------------------------------------
+    // Read response placement: RDMA Read response payloads into the Read WQEs' local buffers
+    // (DMA write client OMR_DMA_WR_RDPLACE); its WQE reads share the ACK handling's read client
+    // -----------------------------------------------------------------------------------------
+    omr_rdq_rd_share #(
+        .DATA_W(DATA_W)
+    ) u_rdq_rd_share (
+        .clk            (core_clk),
+        .rst            (core_rst),
+        .s_a_req_valid  (ackrd_req_valid),
+        .s_a_req_ready  (ackrd_req_ready),
+        .s_a_req_addr   (ackrd_req_addr),
+        .s_a_req_len    (ackrd_req_len),
+        .s_a_req_tag    (ackrd_req_tag),
+        .m_a_data_valid (ackrd_data_valid),
+        .m_a_data_ready (ackrd_data_ready),
+        .s_b_req_valid  (rdqrd_req_valid),
+        .s_b_req_ready  (rdqrd_req_ready),
+        .s_b_req_addr   (rdqrd_req_addr),
+        .s_b_req_len    (rdqrd_req_len),
+        .s_b_req_tag    (rdqrd_req_tag),
+        .m_b_data_valid (rdqrd_data_valid),
+        .m_b_data_ready (rdqrd_data_ready),
+        .m_rd_req_valid (rd_req_valid[`OMR_DMA_RD_ACK]),
+        .m_rd_req_ready (rd_req_ready[`OMR_DMA_RD_ACK]),
+        .m_rd_req_addr  (rd_req_addr[`OMR_DMA_RD_ACK*AW+:AW]),
+        .m_rd_req_len   (rd_req_len[`OMR_DMA_RD_ACK*LW+:LW]),
+        .m_rd_req_tag   (rd_req_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
+        .s_rd_data_valid(rd_data_valid[`OMR_DMA_RD_ACK]),
+        .s_rd_data_ready(rd_data_ready[`OMR_DMA_RD_ACK]),
+        .s_rd_data_tag  (rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG])
+    );
+
+    omr_rdq #(
+        .CONFIG(CONFIG),
+        .QPN_W (QPN_W),
+        .DATA_W(DATA_W),
+        .SLOTS (RDQ_SLOTS)
+    ) u_rdq (
+        .clk            (core_clk),
+        .rst            (core_rst),
+        .free_valid     (rdq_free_valid),
+        .free_idx       (rdq_free_idx),
+        .alloc          (rdq_alloc),
+        .alloc_plen     (rdq_alloc_plen),
+        .s_dec_valid    (rdq_dec_valid),
+        .s_dec_slot     (rdq_dec_slot),
+        .s_dec_place    (rdq_dec_place),
+        .s_dec_reason   (rdq_dec_reason),
+        .s_dec_qpn      (rdq_dec_qpn),
+        .s_dec_last     (rdq_dec_last),
+        .s_dec_sq_base  (rdq_dec_sq_base),
+        .s_dec_sq_log   (rdq_dec_sq_log),
+        .s_dec_sq_idx   (rdq_dec_sq_idx),
+        .s_dec_nseg     (rdq_dec_nseg),
+        .s_dec_off      (rdq_dec_off),
+        .s_data_valid   (rxrsp_data_valid),
+        .s_data_ready   (rxrsp_data_ready),
+        .s_data_data    (rxrsp_data_data),
+        .s_data_last    (rxrsp_data_last),
+        .m_rd_req_valid (rdqrd_req_valid),
+        .m_rd_req_ready (rdqrd_req_ready),
+        .m_rd_req_addr  (rdqrd_req_addr),
+        .m_rd_req_len   (rdqrd_req_len),
+        .m_rd_req_tag   (rdqrd_req_tag),
+        .s_rd_data_valid(rdqrd_data_valid),
+        .s_rd_data_ready(rdqrd_data_ready),
+        .s_rd_data_data (rd_data_data[`OMR_DMA_RD_ACK*DATA_W+:DATA_W]),
+        .s_rd_data_tag  (rd_data_tag[`OMR_DMA_RD_ACK*DTAG+:DTAG]),
+        .s_rd_data_err  (rd_data_err[`OMR_DMA_RD_ACK]),
+        .m_wr_req_valid (wr_req_valid[`OMR_DMA_WR_RDPLACE]),
+        .m_wr_req_ready (wr_req_ready[`OMR_DMA_WR_RDPLACE]),
+        .m_wr_req_addr  (wr_req_addr[`OMR_DMA_WR_RDPLACE*AW+:AW]),
+        .m_wr_req_len   (wr_req_len[`OMR_DMA_WR_RDPLACE*LW+:LW]),
+        .m_wr_req_tag   (wr_req_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG]),
+        .m_wr_data_valid(wr_data_valid[`OMR_DMA_WR_RDPLACE]),
+        .m_wr_data_ready(wr_data_ready[`OMR_DMA_WR_RDPLACE]),
+        .m_wr_data_data (wr_data_data[`OMR_DMA_WR_RDPLACE*DATA_W+:DATA_W]),
+        .m_wr_data_last (wr_data_last[`OMR_DMA_WR_RDPLACE]),
+        .s_wr_rsp_valid (wr_rsp_valid[`OMR_DMA_WR_RDPLACE]),
+        .s_wr_rsp_ready (wr_rsp_ready[`OMR_DMA_WR_RDPLACE]),
+        .s_wr_rsp_tag   (wr_rsp_tag[`OMR_DMA_WR_RDPLACE*DTAG+:DTAG]),
+        .s_wr_rsp_err   (wr_rsp_err[`OMR_DMA_WR_RDPLACE]),
+        .m_done_valid   (rdq_done_valid),
+        .m_done_ready   (rdq_done_ready),
+        .m_done_slot    (rdq_done_slot),
+        .m_done_qpn     (rdq_done_qpn),
+        .m_done_last    (rdq_done_last),
+        .m_done_err     (rdq_done_err),
+        .evt            (evt_rdq)
     );
 
     // -----------------------------------------------------------------------------------------

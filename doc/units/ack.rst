@@ -30,6 +30,9 @@ File                            Function
                                 error), the context request register and the output queues for
                                 wakes, timer commands and QP errors
 ``omr_ack_sel.v``               select of one job's fields by a binary index (a mux tree)
+``omr_ack_rsp.v``               Read response classification (two stages after the stop of a
+                                response job's walk, or a pick in the write-back phase) and the
+                                decision register to the placement unit
 =============================== ===============================================================
 
 Parameters
@@ -47,6 +50,10 @@ Parameter      Meaning
 ``MAX_MTU``    largest MTU in bytes, the segmenter's (4,096; 1,024)
 ``READ_SEGS``  most 64-byte segments in one WQE re-read request, 1 to 16 (8)
 ``OUT_DEPTH``  entries of each output queue (wake, timer command, QP error), 2 to 16 (4)
+``READ_RESP``  1: Read responses are events (Read responses, below), with the placement unit;
+               0: Read response headers are taken and dropped at once, as before the Read
+               requester was built (0; ``omr_top`` sets 1). The unit testbench runs with 0.
+``RDQ_SLOTS``  placement slots of the placement unit, a power of two, 2 to 64 (16; 8)
 ============== ================================================================================
 
 Ports

@@ -34,6 +34,10 @@ module omr_ack_decide #(
     input  wire [     `OMR_PSN_W-1:0] fin_ub,
     input  wire [     `OMR_PSN_W-1:0] fin_ubx,
     input  wire [     `OMR_PSN_W-1:0] fin_npsn,
+    // Progress: not a flush and fin_ubx after una_psn; packets outstanding after the new
+    // una_psn (formed by the job table per job, before the pick's select)
+    input  wire                       fin_prog,
+    input  wire                       fin_outst,
     input  wire [     `OMR_MSN_W-1:0] fin_msn,
     input  wire                       fin_has_ub,
     input  wire                       fin_rel,
@@ -127,9 +131,9 @@ module omr_ack_decide #(
     // Decision
     // ---------------------------------------------------------------------------------------------
     wire [PSN_W-1:0] una_old = fin_w9[W9_UNA+:PSN_W];
-    wire prog = !fin_flush && psn_before(una_old, fin_ubx);
+    wire prog = fin_prog;
     wire [PSN_W-1:0] una_new = prog ? fin_ubx : una_old;
-    wire outstanding = (una_new != fin_npsn);
+    wire outstanding = fin_outst;
     wire [2:0] retry0 = prog ? 3'd0 : fin_w15[W15_RETRY+:3];
     wire [2:0] rnr0 = prog ? 3'd0 : fin_w15[W15_RNR+:3];
     wire [3:0] retry1 = {1'b0, retry0} + 4'd1;
@@ -380,7 +384,8 @@ module omr_ack_decide #(
 
     // The room checks keep every FIFO's s_ready high at a push (checked by the bound checker);
     // a job not in ready-to-send never reaches the write-back (it is dropped)
-    wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts};
+    // fin_npsn: the outstanding term comes formed by the job table (fin_outst)
+    wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts, fin_npsn};
 
 endmodule
 

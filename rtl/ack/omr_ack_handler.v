@@ -11,6 +11,8 @@
 // while the queue has room for the beats in the parse pipeline.
 // Latency (by construction): header accepted to context read valid 3 cycles; context response
 // to re-read request valid 4; first data beat to CQE valid 3; write accepted to wake valid 1.
+// Read responses (READ_RESP 1): each takes a job and a placement slot of omr_rdq (omr_ack_rsp
+// classifies it and decides its placement); placement reports of errors become events.
 // Handshakes: valid/ready on every stream; s_rxrsp_data_ready and s_ctx_rsp_ready are always 1.
 // evt[7:0]: 0 ACK, 1 NAK, 2 RNR NAK, 3 QP-state drop, 4 WQE released, 5 MSN check failed,
 // 6 replay decided, 7 timer fire taken.
@@ -31,90 +33,117 @@ module omr_ack_handler #(
     // Most 64-byte segments per WQE re-read request (1 to 16)
     parameter READ_SEGS = 8,
     // Entries of the wake, timer-command and QP-error queues (2 to 16)
-    parameter OUT_DEPTH = 4
+    parameter OUT_DEPTH = 4,
+    // Read responses are events (1, with omr_rdq; omr_top) or taken and dropped at once (0)
+    parameter READ_RESP = 0,
+    // Placement slots of omr_rdq (a power of two, 2 to 64)
+    parameter RDQ_SLOTS = `OMR_CFG_SEL(CONFIG, 16, 8)
 ) (
     // Clock and reset
-    input  wire                       clk,
-    input  wire                       rst,
+    input  wire                         clk,
+    input  wire                         rst,
     // Received responses (RX parser): header and payload
-    input  wire                       s_rxrsp_hdr_valid,
-    output wire                       s_rxrsp_hdr_ready,
-    input  wire [          QPN_W-1:0] s_rxrsp_hdr_qpn,
-    input  wire [  `OMR_OPCODE_W-1:0] s_rxrsp_hdr_opcode,
-    input  wire [     `OMR_PSN_W-1:0] s_rxrsp_hdr_psn,
-    input  wire [    `OMR_SYND_W-1:0] s_rxrsp_hdr_synd,
-    input  wire [     `OMR_MSN_W-1:0] s_rxrsp_hdr_msn,
-    input  wire                       s_rxrsp_data_valid,
-    output wire                       s_rxrsp_data_ready,
-    input  wire                       s_rxrsp_data_last,
+    input  wire                         s_rxrsp_hdr_valid,
+    output wire                         s_rxrsp_hdr_ready,
+    input  wire [            QPN_W-1:0] s_rxrsp_hdr_qpn,
+    input  wire [    `OMR_OPCODE_W-1:0] s_rxrsp_hdr_opcode,
+    input  wire [       `OMR_PSN_W-1:0] s_rxrsp_hdr_psn,
+    input  wire [      `OMR_SYND_W-1:0] s_rxrsp_hdr_synd,
+    input  wire [       `OMR_MSN_W-1:0] s_rxrsp_hdr_msn,
+    input  wire [                 12:0] s_rxrsp_hdr_payload_len,
+    input  wire                         s_rxrsp_data_valid,
+    output wire                         s_rxrsp_data_ready,
+    input  wire                         s_rxrsp_data_last,
+    // Read response placement (omr_rdq): slots, decisions, reports
+    input  wire                         rdq_free_valid,
+    input  wire [$clog2(RDQ_SLOTS)-1:0] rdq_free_idx,
+    output wire                         m_rdq_alloc,
+    output wire [                 12:0] m_rdq_alloc_plen,
+    output wire                         m_rdq_dec_valid,
+    output wire [$clog2(RDQ_SLOTS)-1:0] m_rdq_dec_slot,
+    output wire                         m_rdq_dec_place,
+    output wire [                  2:0] m_rdq_dec_reason,
+    output wire [            QPN_W-1:0] m_rdq_dec_qpn,
+    output wire                         m_rdq_dec_last,
+    output wire [      `OMR_ADDR_W-7:0] m_rdq_dec_sq_base,
+    output wire [                  3:0] m_rdq_dec_sq_log,
+    output wire [   `OMR_SEG_IDX_W-1:0] m_rdq_dec_sq_idx,
+    output wire [                  2:0] m_rdq_dec_nseg,
+    output wire [                 31:0] m_rdq_dec_off,
+    input  wire                         s_rdq_done_valid,
+    output wire                         s_rdq_done_ready,
+    input  wire [$clog2(RDQ_SLOTS)-1:0] s_rdq_done_slot,
+    input  wire [            QPN_W-1:0] s_rdq_done_qpn,
+    input  wire                         s_rdq_done_last,
+    input  wire                         s_rdq_done_err,
     // Timer fires
-    input  wire                       s_tmr_fire_valid,
-    output wire                       s_tmr_fire_ready,
-    input  wire [          QPN_W-1:0] s_tmr_fire_qpn,
-    input  wire                       s_tmr_fire_kind,
+    input  wire                         s_tmr_fire_valid,
+    output wire                         s_tmr_fire_ready,
+    input  wire [            QPN_W-1:0] s_tmr_fire_qpn,
+    input  wire                         s_tmr_fire_kind,
     // Flush requests from the completion unit's error path
-    input  wire                       s_flush_valid,
-    output wire                       s_flush_ready,
-    input  wire [          QPN_W-1:0] s_flush_qpn,
-    input  wire [     `OMR_CQS_W-1:0] s_flush_status,
+    input  wire                         s_flush_valid,
+    output wire                         s_flush_ready,
+    input  wire [            QPN_W-1:0] s_flush_qpn,
+    input  wire [       `OMR_CQS_W-1:0] s_flush_status,
     // Context cache client port
-    output wire                       m_ctx_req_valid,
-    input  wire                       m_ctx_req_ready,
-    output wire [          QPN_W-1:0] m_ctx_req_qpn,
-    output wire                       m_ctx_req_write,
-    output wire [ `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
-    output wire [     `OMR_CTX_W-1:0] m_ctx_req_wdata,
-    output wire [ `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
-    input  wire                       s_ctx_rsp_valid,
-    output wire                       s_ctx_rsp_ready,
-    input  wire [ `OMR_CTX_TAG_W-1:0] s_ctx_rsp_tag,
-    input  wire [     `OMR_CTX_W-1:0] s_ctx_rsp_data,
+    output wire                         m_ctx_req_valid,
+    input  wire                         m_ctx_req_ready,
+    output wire [            QPN_W-1:0] m_ctx_req_qpn,
+    output wire                         m_ctx_req_write,
+    output wire [   `OMR_CTX_WORDS-1:0] m_ctx_req_wmask,
+    output wire [       `OMR_CTX_W-1:0] m_ctx_req_wdata,
+    output wire [   `OMR_CTX_TAG_W-1:0] m_ctx_req_tag,
+    input  wire                         s_ctx_rsp_valid,
+    output wire                         s_ctx_rsp_ready,
+    input  wire [   `OMR_CTX_TAG_W-1:0] s_ctx_rsp_tag,
+    input  wire [       `OMR_CTX_W-1:0] s_ctx_rsp_data,
     // DMA read client: WQE re-reads
-    output wire                       m_rd_req_valid,
-    input  wire                       m_rd_req_ready,
-    output wire [    `OMR_ADDR_W-1:0] m_rd_req_addr,
-    output wire [ `OMR_DMA_LEN_W-1:0] m_rd_req_len,
-    output wire [ `OMR_DMA_TAG_W-1:0] m_rd_req_tag,
-    input  wire                       s_rd_data_valid,
-    output wire                       s_rd_data_ready,
-    input  wire [         DATA_W-1:0] s_rd_data_data,
-    input  wire                       s_rd_data_last,
-    input  wire [ `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
-    input  wire                       s_rd_data_err,
+    output wire                         m_rd_req_valid,
+    input  wire                         m_rd_req_ready,
+    output wire [      `OMR_ADDR_W-1:0] m_rd_req_addr,
+    output wire [   `OMR_DMA_LEN_W-1:0] m_rd_req_len,
+    output wire [   `OMR_DMA_TAG_W-1:0] m_rd_req_tag,
+    input  wire                         s_rd_data_valid,
+    output wire                         s_rd_data_ready,
+    input  wire [           DATA_W-1:0] s_rd_data_data,
+    input  wire                         s_rd_data_last,
+    input  wire [   `OMR_DMA_TAG_W-1:0] s_rd_data_tag,
+    input  wire                         s_rd_data_err,
     // Send CQE requests to the completion unit
-    output wire                       m_scqe_valid,
-    input  wire                       m_scqe_ready,
-    output wire [     `OMR_CQN_W-1:0] m_scqe_cqn,
-    output wire [          QPN_W-1:0] m_scqe_qpn,
-    output wire [    `OMR_WRID_W-1:0] m_scqe_wr_id,
-    output wire [ `OMR_MSG_LEN_W-1:0] m_scqe_byte_len,
-    output wire [     `OMR_IMM_W-1:0] m_scqe_imm,
-    output wire [                7:0] m_scqe_op,
-    output wire [     `OMR_CQS_W-1:0] m_scqe_status,
-    output wire [                7:0] m_scqe_flags,
-    output wire [ `OMR_SEG_IDX_W-1:0] m_scqe_wqe_idx,
-    output wire [               15:0] m_scqe_wait_seq,
+    output wire                         m_scqe_valid,
+    input  wire                         m_scqe_ready,
+    output wire [       `OMR_CQN_W-1:0] m_scqe_cqn,
+    output wire [            QPN_W-1:0] m_scqe_qpn,
+    output wire [      `OMR_WRID_W-1:0] m_scqe_wr_id,
+    output wire [   `OMR_MSG_LEN_W-1:0] m_scqe_byte_len,
+    output wire [       `OMR_IMM_W-1:0] m_scqe_imm,
+    output wire [                  7:0] m_scqe_op,
+    output wire [       `OMR_CQS_W-1:0] m_scqe_status,
+    output wire [                  7:0] m_scqe_flags,
+    output wire [   `OMR_SEG_IDX_W-1:0] m_scqe_wqe_idx,
+    output wire [                 15:0] m_scqe_wait_seq,
     // Wake to the scheduler (kick: queue the QP even when idle)
-    output wire                       m_wake_valid,
-    input  wire                       m_wake_ready,
-    output wire [          QPN_W-1:0] m_wake_qpn,
-    output wire                       m_wake_kick,
+    output wire                         m_wake_valid,
+    input  wire                         m_wake_ready,
+    output wire [            QPN_W-1:0] m_wake_qpn,
+    output wire                         m_wake_kick,
     // Timer commands
-    output wire                       m_tmr_cmd_valid,
-    input  wire                       m_tmr_cmd_ready,
-    output wire [          QPN_W-1:0] m_tmr_cmd_qpn,
-    output wire [  `OMR_TMR_OP_W-1:0] m_tmr_cmd_op,
-    output wire [`OMR_TMR_CODE_W-1:0] m_tmr_cmd_code,
+    output wire                         m_tmr_cmd_valid,
+    input  wire                         m_tmr_cmd_ready,
+    output wire [            QPN_W-1:0] m_tmr_cmd_qpn,
+    output wire [    `OMR_TMR_OP_W-1:0] m_tmr_cmd_op,
+    output wire [  `OMR_TMR_CODE_W-1:0] m_tmr_cmd_code,
     // QP errors to the completion unit
-    output wire                       m_qperr_valid,
-    input  wire                       m_qperr_ready,
-    output wire [          QPN_W-1:0] m_qperr_qpn,
-    output wire [     `OMR_CQS_W-1:0] m_qperr_status,
+    output wire                         m_qperr_valid,
+    input  wire                         m_qperr_ready,
+    output wire [            QPN_W-1:0] m_qperr_qpn,
+    output wire [       `OMR_CQS_W-1:0] m_qperr_status,
     // QP-state drop report (to the RX parser's drop record)
-    output wire                       m_qps_drop_valid,
-    output wire [          QPN_W-1:0] m_qps_drop_qpn,
+    output wire                         m_qps_drop_valid,
+    output wire [            QPN_W-1:0] m_qps_drop_qpn,
     // Events
-    output wire [`OMR_EVT_UNIT_W-1:0] evt
+    output wire [  `OMR_EVT_UNIT_W-1:0] evt
 );
 
     localparam PSN_W = `OMR_PSN_W;
@@ -126,7 +155,10 @@ module omr_ack_handler #(
     localparam [2:0] K_RNR = 3'd3;
     localparam [2:0] K_TMO = 3'd4;
     localparam [2:0] K_RFIRE = 3'd5;
-    localparam EV_W = QPN_W + 3 + PSN_W + `OMR_MSN_W + 5;
+    localparam [2:0] K_PLERR = 3'd6;
+    localparam [2:0] K_RSP = 3'd7;
+    localparam RSLOT_W = $clog2(RDQ_SLOTS);
+    localparam EV_W = QPN_W + 3 + PSN_W + `OMR_MSN_W + 5 + 2 + 13;
     // Send CQE queue
     localparam CQE_DEPTH = 4;
     localparam CQE_LVL_W = $clog2(CQE_DEPTH + 1);
@@ -147,6 +179,9 @@ module omr_ack_handler #(
         if ((NJOBS < 2) || (NJOBS > 32) || (NJOBS != (1 << SLOT_W))) begin : g_bad_jobs
             omr_param_error_ack_handler_njobs u_error ();
         end
+        if ((RDQ_SLOTS < 2) || (RDQ_SLOTS > 64) || (RDQ_SLOTS != (1 << RSLOT_W))) begin : g_bad_rdq
+            omr_param_error_ack_handler_rdq_slots u_error ();
+        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
@@ -154,15 +189,27 @@ module omr_ack_handler #(
     // ---------------------------------------------------------------------------------------------
     wire [2:0] synd_kind = s_rxrsp_hdr_synd[7:5];
     wire [4:0] synd_val = s_rxrsp_hdr_synd[4:0];
-    wire hdr_ack = (s_rxrsp_hdr_opcode == `OMR_OP_ACK) &&
+    wire hdr_ack_only = (s_rxrsp_hdr_opcode == `OMR_OP_ACK) &&
         ((synd_kind == `OMR_SYND_KIND_ACK) || (synd_kind == `OMR_SYND_KIND_NAK) ||
          (synd_kind == `OMR_SYND_KIND_RNR));
+    // Read responses: FIRST, MIDDLE, LAST, ONLY
+    wire hdr_rd = (READ_RESP != 0) && (s_rxrsp_hdr_opcode >= `OMR_OP_READ_RESP_FIRST) &&
+        (s_rxrsp_hdr_opcode <= `OMR_OP_READ_RESP_ONLY);
+    wire [1:0] hdr_rpos = {
+        (s_rxrsp_hdr_opcode == `OMR_OP_READ_RESP_FIRST) ||
+            (s_rxrsp_hdr_opcode == `OMR_OP_READ_RESP_ONLY),
+        (s_rxrsp_hdr_opcode == `OMR_OP_READ_RESP_LAST) ||
+            (s_rxrsp_hdr_opcode == `OMR_OP_READ_RESP_ONLY)
+    };
+    wire hdr_ack = hdr_ack_only || hdr_rd;
     wire hdr_rem_err = (synd_val == `OMR_NAK_INV_REQ) || (synd_val == `OMR_NAK_REM_ACCESS) ||
         (synd_val == `OMR_NAK_REM_OP);
     reg [2:0] hdr_kind;
 
     always @* begin
-        if (synd_kind == `OMR_SYND_KIND_ACK) begin
+        if (hdr_rd) begin
+            hdr_kind = K_RSP;
+        end else if (synd_kind == `OMR_SYND_KIND_ACK) begin
             hdr_kind = K_ACK;
         end else if (synd_kind == `OMR_SYND_KIND_RNR) begin
             hdr_kind = K_RNR;
@@ -175,22 +222,40 @@ module omr_ack_handler #(
 
     // An ACK acknowledges its PSN, a NAK and an RNR NAK the PSNs before it
     wire [PSN_W-1:0] hdr_ub = (hdr_kind == K_ACK) ? s_rxrsp_hdr_psn + 1'b1 : s_rxrsp_hdr_psn;
-    wire hdr_valid = s_rxrsp_hdr_valid && hdr_ack;
+    // The header side of the input: a placement error report (a response other than a Read's
+    // last) goes ahead of a received header
+    wire pl_valid = s_rdq_done_valid && !s_rdq_done_last;
+    wire hdr_valid = (s_rxrsp_hdr_valid && hdr_ack) || pl_valid;
+    wire [QPN_W-1:0] hdr_qpn = pl_valid ? s_rdq_done_qpn : s_rxrsp_hdr_qpn;
     reg fire_turn_reg;  // a fire goes first when both are valid for different QPs
     wire sel_fire = s_tmr_fire_valid && (!hdr_valid ||
-        (fire_turn_reg && (s_tmr_fire_qpn != s_rxrsp_hdr_qpn)));
+        (fire_turn_reg && (s_tmr_fire_qpn != hdr_qpn)));
     wire in_s_ready;
     // The buffer is offered an event only when it is ready (its ready is a register), so the
     // pick is made in the cycle of the transfer and the buffer's input never waits with valid
     // high: a header arriving while a fire of its QP waits still goes first
     wire in_s_valid = (hdr_valid || s_tmr_fire_valid) && in_s_ready;
-    wire [EV_W-1:0] ev_hdr = {s_rxrsp_hdr_qpn, hdr_kind, hdr_ub, s_rxrsp_hdr_msn, synd_val};
+    wire [EV_W-1:0] ev_rx = {
+        s_rxrsp_hdr_qpn,
+        hdr_kind,
+        hdr_ub,
+        s_rxrsp_hdr_msn,
+        synd_val,
+        hdr_rd ? hdr_rpos : 2'b00,
+        s_rxrsp_hdr_payload_len
+    };
+    wire [EV_W-1:0] ev_pl = {
+        s_rdq_done_qpn, K_PLERR, {PSN_W{1'b0}}, {`OMR_MSN_W{1'b0}}, 5'd0, 2'b00, 13'd0
+    };
+    wire [EV_W-1:0] ev_hdr = pl_valid ? ev_pl : ev_rx;
     wire [EV_W-1:0] ev_fire = {
         s_tmr_fire_qpn,
         (s_tmr_fire_kind == `OMR_TMR_FIRE_RNR) ? K_RFIRE : K_TMO,
         {PSN_W{1'b0}},
         {`OMR_MSN_W{1'b0}},
-        5'd0
+        5'd0,
+        2'b00,
+        13'd0
     };
 
     always @(posedge clk) begin
@@ -201,7 +266,9 @@ module omr_ack_handler #(
         end
     end
 
-    assign s_rxrsp_hdr_ready  = hdr_ack ? (in_s_ready && !sel_fire) : 1'b1;
+    assign s_rxrsp_hdr_ready  = hdr_ack ? (in_s_ready && !sel_fire && !pl_valid) : 1'b1;
+    // a Read's last report goes to its waiting job at once; an error report waits for the input
+    assign s_rdq_done_ready   = s_rdq_done_last || (in_s_ready && !sel_fire);
     assign s_tmr_fire_ready   = in_s_ready && sel_fire;
     assign s_rxrsp_data_ready = 1'b1;
 
@@ -212,6 +279,8 @@ module omr_ack_handler #(
     wire [     PSN_W-1:0] ev_ub;
     wire [`OMR_MSN_W-1:0] ev_msn;
     wire [           4:0] ev_code;
+    wire [           1:0] ev_rpos;
+    wire [          12:0] ev_plen;
 
     omr_skid_buffer #(
         .WIDTH(EV_W)
@@ -223,7 +292,7 @@ module omr_ack_handler #(
         .s_data (sel_fire ? ev_fire : ev_hdr),
         .m_valid(ev_valid),
         .m_ready(ev_ready),
-        .m_data ({ev_qpn, ev_kind, ev_ub, ev_msn, ev_code})
+        .m_data ({ev_qpn, ev_kind, ev_ub, ev_msn, ev_code, ev_rpos, ev_plen})
     );
 
     wire                  fl_valid;
@@ -318,6 +387,8 @@ module omr_ack_handler #(
     wire [         PSN_W-1:0] fin_ub;
     wire [         PSN_W-1:0] fin_ubx;
     wire [         PSN_W-1:0] fin_npsn;
+    wire                      fin_prog;
+    wire                      fin_outst;
     wire [    `OMR_MSN_W-1:0] fin_msn;
     wire                      fin_has_ub;
     wire                      fin_rel;
@@ -338,7 +409,9 @@ module omr_ack_handler #(
         .QPN_W    (QPN_W),
         .NJOBS    (NJOBS),
         .READ_SEGS(READ_SEGS),
-        .MAX_MTU  (MAX_MTU)
+        .MAX_MTU  (MAX_MTU),
+        .READ_RESP(READ_RESP),
+        .RSLOT_W  (RSLOT_W)
     ) u_jobs (
         .clk            (clk),
         .rst            (rst),
@@ -349,6 +422,11 @@ module omr_ack_handler #(
         .ev_ub          (ev_ub),
         .ev_msn         (ev_msn),
         .ev_code        (ev_code),
+        .ev_rpos        (ev_rpos),
+        .ev_plen        (ev_plen),
+        .rdq_free_valid (rdq_free_valid),
+        .rdq_free_idx   (rdq_free_idx),
+        .rdq_alloc      (m_rdq_alloc),
         .fl_valid       (fl_valid),
         .fl_ready       (fl_ready),
         .fl_qpn         (fl_qpn),
@@ -376,6 +454,8 @@ module omr_ack_handler #(
         .p_signaled     (p_signaled),
         .p_nseg         (p_nseg),
         .p_span         (p_span),
+        .p_op           (p_op),
+        .p_len          (p_len),
         .cqe_valid      (cqe_valid),
         .cqe_qpn        (cqe_qpn),
         .cqe_cqn        (cqe_cqn),
@@ -391,6 +471,8 @@ module omr_ack_handler #(
         .fin_ub         (fin_ub),
         .fin_ubx        (fin_ubx),
         .fin_npsn       (fin_npsn),
+        .fin_prog       (fin_prog),
+        .fin_outst      (fin_outst),
         .fin_msn        (fin_msn),
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
@@ -404,8 +486,24 @@ module omr_ack_handler #(
         .fin_rnr_limit  (fin_rnr_limit),
         .fin_timeout    (fin_timeout),
         .drop_valid     (drop_valid),
-        .drop_qpn       (m_qps_drop_qpn)
+        .drop_qpn       (m_qps_drop_qpn),
+        .m_dec_valid    (m_rdq_dec_valid),
+        .m_dec_slot     (m_rdq_dec_slot),
+        .m_dec_place    (m_rdq_dec_place),
+        .m_dec_reason   (m_rdq_dec_reason),
+        .m_dec_qpn      (m_rdq_dec_qpn),
+        .m_dec_last     (m_rdq_dec_last),
+        .m_dec_sq_base  (m_rdq_dec_sq_base),
+        .m_dec_sq_log   (m_rdq_dec_sq_log),
+        .m_dec_sq_idx   (m_rdq_dec_sq_idx),
+        .m_dec_nseg     (m_rdq_dec_nseg),
+        .m_dec_off      (m_rdq_dec_off),
+        .pl_done_valid  (s_rdq_done_valid && s_rdq_done_last),
+        .pl_done_slot   (s_rdq_done_slot),
+        .pl_done_err    (s_rdq_done_err)
     );
+
+    assign m_rdq_alloc_plen = ev_plen;
 
     omr_ack_rd_req #(
         .SLOT_W(SLOT_W)
@@ -441,6 +539,8 @@ module omr_ack_handler #(
         .fin_ub         (fin_ub),
         .fin_ubx        (fin_ubx),
         .fin_npsn       (fin_npsn),
+        .fin_prog       (fin_prog),
+        .fin_outst      (fin_outst),
         .fin_msn        (fin_msn),
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
@@ -549,7 +649,7 @@ module omr_ack_handler #(
 
     assign evt = evt_reg;
 
-    // Not used: payload beats (Read responses are not built), the CQE queue's s_ready (checked
+    // Not used: payload beats (they go to the placement unit), the CQE queue's s_ready (checked
     // by the bound checker to be high at every push)
     wire unused_ok = ^{s_rxrsp_data_valid, s_rxrsp_data_last, cqe_fifo_ready};
 

@@ -8,6 +8,11 @@
 // msn_done += 1, a CQE request if signaled), else the walk stops; a flush job releases every WQE
 // up to sq_pi with error CQEs. Picks, lowest slot first: context read, walk (into the re-read
 // request stage), write-back (the chosen job's fields go to omr_ack_decide), drop report.
+// Read responses (kind response): a new job each, with a placement slot, reading the context
+// only after the older jobs of its QP are freed; its walk reads up to the control segment where
+// it stops, omr_ack_rsp classifies it and decides its placement; an accepted last response waits
+// for the placement report, then walks again to release the Read. A Read WQE is never covered
+// by a boundary, and a walk stopping at one caps the boundary at the Read's expected PSN.
 // Latency: event to context read pick 1 cycle; response to walk pick 2 cycles; beat to CQE
 // request valid (cqe_valid, combinational) in the cycle the parsed beat is presented.
 // Handshakes: ev/fl valid/ready (ready combinational from valid); rq valid/ready; the context
@@ -24,7 +29,11 @@ module omr_ack_jobs #(
     parameter READ_SEGS = 8,
     // Largest MTU in bytes (256 to 4096, a power of two): a QP's MTU code is clamped to it, as
     // the segmenter does
-    parameter MAX_MTU   = 4096
+    parameter MAX_MTU   = 4096,
+    // Read responses handled (1) or not: no response events arrive (0)
+    parameter READ_RESP = 1,
+    // Placement slot index width
+    parameter RSLOT_W   = 4
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -37,6 +46,12 @@ module omr_ack_jobs #(
     input  wire [           `OMR_PSN_W-1:0] ev_ub,
     input  wire [           `OMR_MSN_W-1:0] ev_msn,
     input  wire [                      4:0] ev_code,
+    input  wire [                      1:0] ev_rpos,
+    input  wire [                     12:0] ev_plen,
+    // Placement slots: a free one, and its allocation by a response event
+    input  wire                             rdq_free_valid,
+    input  wire [              RSLOT_W-1:0] rdq_free_idx,
+    output wire                             rdq_alloc,
     // Flush requests
     input  wire                             fl_valid,
     output wire                             fl_ready,
@@ -70,6 +85,8 @@ module omr_ack_jobs #(
     input  wire                             p_signaled,
     input  wire [                      2:0] p_nseg,
     input  wire [           `OMR_PSN_W-1:0] p_span,
+    input  wire [        `OMR_WQE_OP_W-1:0] p_op,
+    input  wire [       `OMR_MSG_LEN_W-1:0] p_len,
     // CQE request of the beat (one per released signaled or flushed WQE)
     output wire                             cqe_valid,
     output wire [                QPN_W-1:0] cqe_qpn,
@@ -87,6 +104,10 @@ module omr_ack_jobs #(
     output wire [           `OMR_PSN_W-1:0] fin_ub,
     output wire [           `OMR_PSN_W-1:0] fin_ubx,
     output wire [           `OMR_PSN_W-1:0] fin_npsn,
+    // Progress (the capped boundary passes una_psn) and packets left outstanding after it,
+    // formed per job in parallel with the pick
+    output wire                             fin_prog,
+    output wire                             fin_outst,
     output wire [           `OMR_MSN_W-1:0] fin_msn,
     output wire                             fin_has_ub,
     output wire                             fin_rel,
@@ -101,7 +122,22 @@ module omr_ack_jobs #(
     output wire [                      4:0] fin_timeout,
     // QP-state drop report (one per response of a dropped job)
     output wire                             drop_valid,
-    output wire [                QPN_W-1:0] drop_qpn
+    output wire [                QPN_W-1:0] drop_qpn,
+    // Read responses: decision to the placement unit, report of a placed last response
+    output wire                             m_dec_valid,
+    output wire [              RSLOT_W-1:0] m_dec_slot,
+    output wire                             m_dec_place,
+    output wire [                      2:0] m_dec_reason,
+    output wire [                QPN_W-1:0] m_dec_qpn,
+    output wire                             m_dec_last,
+    output wire [          `OMR_ADDR_W-7:0] m_dec_sq_base,
+    output wire [                      3:0] m_dec_sq_log,
+    output wire [       `OMR_SEG_IDX_W-1:0] m_dec_sq_idx,
+    output wire [                      2:0] m_dec_nseg,
+    output wire [                     31:0] m_dec_off,
+    input  wire                             pl_done_valid,
+    input  wire [              RSLOT_W-1:0] pl_done_slot,
+    input  wire                             pl_done_err
 );
 
     localparam PSN_W = `OMR_PSN_W;
@@ -125,6 +161,8 @@ module omr_ack_jobs #(
     localparam [2:0] K_RNR = 3'd3;
     localparam [2:0] K_TMO = 3'd4;
     localparam [2:0] K_RFIRE = 3'd5;
+    localparam [2:0] K_PLERR = 3'd6;  // placement error of a response (not a Read's last)
+    localparam [2:0] K_RSP = 3'd7;  // Read response
     // Job flags (fin_flags)
     localparam F_SEQ = 0;  // sequence NAK
     localparam F_TMO = 1;  // timeout fire
@@ -133,6 +171,7 @@ module omr_ack_jobs #(
     localparam F_RERR = 4;  // remote error NAK
     localparam F_DMAERR = 5;  // AXI error on a re-read
     // Context fields relative to words 9 and 15
+    localparam W9_UNA = `OMR_CTX_UNA_PSN_LSB - 64 * `OMR_CTXW_ACK;
     localparam W9_WPSN = `OMR_CTX_UNA_WQE_PSN_LSB - 64 * `OMR_CTXW_ACK;
     localparam W9_SQD = `OMR_CTX_SQ_DONE_LSB - 64 * `OMR_CTXW_ACK;
     localparam W15_MSN = `OMR_CTX_MSN_DONE_LSB - 64 * `OMR_CTXW_COUNTS;
@@ -197,16 +236,35 @@ module omr_ack_jobs #(
     reg  [        NJOBS-1:0] stop_reg;  // walk stopped in this request
     reg  [        NJOBS-1:0] rel_reg;  // a WQE was released
     reg  [  NJOBS*PSN_W-1:0] rem_reg;  // PSNs from una_wqe_psn to ubx, as at the walk pick
+    // Read responses
+    reg  [        NJOBS-1:0] rsp_reg;  // the job holds a Read response
+    reg  [  NJOBS*PSN_W-1:0] rq_reg;  // its PSN
+    reg  [      NJOBS*2-1:0] rpos_reg;  // {first, last} from its opcode
+    reg  [     NJOBS*13-1:0] rplen_reg;  // its payload length
+    reg  [NJOBS*RSLOT_W-1:0] rslot_reg;  // its placement slot
+    reg  [  NJOBS*NJOBS-1:0] pred_reg;  // older jobs of its QP not yet freed
+    reg  [        NJOBS-1:0] closed_reg;  // a newer job of its QP exists: no more merges
+    reg  [        NJOBS-1:0] seen_reg;  // its walk stopped at a control segment
+    reg  [        NJOBS-1:0] cls_reg;  // classified, decision sent
+    reg  [        NJOBS-1:0] force_reg;  // the write-back's capped boundary is fval
+    reg  [  NJOBS*PSN_W-1:0] fval_reg;
+    reg  [        NJOBS-1:0] pwait_reg;  // waits for the placement report of its last response
+    reg  [        NJOBS-1:0] compl_reg;  // completing: its Read WQE may be released
+    // Barrier: the walk stopped at a Read WQE; the boundary is capped at the Read's expected PSN
+    reg  [        NJOBS-1:0] bar_v_reg;
+    reg  [  NJOBS*PSN_W-1:0] bar_reg;
 
     wire [        NJOBS-1:0] is_free;
     wire [        NJOBS-1:0] mergeable;
     wire [        NJOBS-1:0] match;
     wire [        NJOBS-1:0] fl_busy;
     wire [NJOBS*2*PSN_W-1:0] pn_vec;  // {ub, next_psn} per job
+    wire [  NJOBS*PSN_W-1:0] una_vec;  // una_psn of each job's context read
     wire [        NJOBS-1:0] is_calc;
     wire [        NJOBS-1:0] is_read;
     wire [        NJOBS-1:0] full;
     wire [        NJOBS-1:0] past_ctx;  // next_psn of the job's context read is held
+    wire [        NJOBS-1:0] same_q;  // allocated, same QP as the event
 
     function [SLOT_W-1:0] oh_idx;  // index of the set bit of a one-hot (or zero) vector
         input [NJOBS-1:0] oh;
@@ -232,8 +290,10 @@ module omr_ack_jobs #(
     // ---------------------------------------------------------------------------------------------
     // Match, merge and allocation
     // ---------------------------------------------------------------------------------------------
+    // A Read response never merges: it takes a new job with a placement slot
+    wire ev_is_rsp = (READ_RESP != 0) && (ev_kind == K_RSP);
     wire ev_rsp = (ev_kind == K_ACK) || (ev_kind == K_NAK_SEQ) || (ev_kind == K_NAK_ERR) ||
-        (ev_kind == K_RNR);
+        (ev_kind == K_RNR) || ev_is_rsp;
     wire ev_nak = ev_rsp && (ev_kind != K_ACK);
 
     genvar j;
@@ -242,10 +302,12 @@ module omr_ack_jobs #(
             wire [ PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
             wire [QPN_W-1:0] q = qpn_reg[QPN_W*j+:QPN_W];
             assign is_free[j] = (ph == PH_FREE);
-            assign mergeable[j] = !is_free[j] && (ph != PH_DROP) && !flush_reg[j];
-            assign match[j] = mergeable[j] && (q == ev_qpn);
+            assign mergeable[j] = !is_free[j] && (ph != PH_DROP) && !flush_reg[j] && !closed_reg[j];
+            assign same_q[j] = !is_free[j] && (q == ev_qpn);
+            assign match[j] = mergeable[j] && same_q[j];
             assign fl_busy[j] = !is_free[j] && (q == fl_qpn);
             assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
+            assign una_vec[PSN_W*j+:PSN_W] = w9_reg[64*j+W9_UNA+:PSN_W];
             assign is_calc[j] = (ph == PH_CALC);
             assign is_read[j] = (ph == PH_READ);
             assign past_ctx[j] = (ph == PH_CALC) || (ph == PH_WALK) || (ph == PH_READ) ||
@@ -269,18 +331,18 @@ module omr_ack_jobs #(
     );
 
     // match has at most one bit set (checked): it is the one-hot merge select
-    wire              match_any = |match;
+    wire match_any = |match;
     // The matched job's boundary and next_psn (selected below)
-    wire [ PSN_W-1:0] m_ub;
-    wire [ PSN_W-1:0] m_npsn;
+    wire [PSN_W-1:0] m_ub;
+    wire [PSN_W-1:0] m_npsn;
     // A response whose boundary lies past the matched job's next_psn, once the job has read it
     // (calculation phase on), is not merged: its cap would drop the PSNs the segmenter sent after
     // that read. It waits until the job has finished and starts a job with a fresh context read.
-    wire              ev_past_cap = ev_rsp && (|(match & past_ctx)) && psn_before(m_npsn, ev_ub);
-    wire              ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap;
-    wire              ev_alloc = ev_valid && !match_any && free_any;
-    wire              fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
-    wire [ NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
+    wire ev_past_cap = ev_rsp && (|(match & past_ctx)) && psn_before(m_npsn, ev_ub);
+    wire ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap && !ev_is_rsp;
+    wire ev_alloc = ev_valid && free_any && (ev_is_rsp ? rdq_free_valid : !match_any);
+    wire fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
+    wire [NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
     // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
     // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
     wire [SLOT_W-1:0] match_idx = oh_idx(match);
@@ -314,8 +376,9 @@ module omr_ack_jobs #(
     );
 
     wire [PSN_W-1:0] cap_own = psn_before(c_npsn, c_ub) ? c_npsn : c_ub;
-    assign ev_ready = ev_merge || ev_alloc;
-    assign fl_ready = fl_alloc;
+    assign ev_ready  = ev_merge || ev_alloc;
+    assign rdq_alloc = ev_alloc && ev_is_rsp;
+    assign fl_ready  = fl_alloc;
 
     // ---------------------------------------------------------------------------------------------
     // Picks: context read, walk, write-back, drop report (lowest slot first)
@@ -329,12 +392,13 @@ module omr_ack_jobs #(
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_req
             wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
-            assign rd_req[j]   = (ph == PH_ALLOC);
+            assign rd_req[j] = (ph == PH_ALLOC) && (pred_reg[NJOBS*j+:NJOBS] == {NJOBS{1'b0}});
             assign walk_req[j] = (ph == PH_WALK);
             // A job merged into in this cycle, or whose boundary moved after its walk (it walks
             // again), waits
-            assign rewalk[j]   = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
-            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j];
+            assign rewalk[j] = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
+            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j] &&
+                (!rsp_reg[j] || cls_reg[j]) && !pwait_reg[j];
             assign drop_req[j] = (ph == PH_DROP) && (nrsp_reg[CNT_W*j+:CNT_W] != {CNT_W{1'b0}});
         end
     endgenerate
@@ -417,7 +481,7 @@ module omr_ack_jobs #(
     // Walk pick: another re-read while WQEs may be covered (flush: up to sq_pi), else done.
     // Segments: the least of READ_SEGS, the PSNs (or flush segments) left and the ring's end.
     // ---------------------------------------------------------------------------------------------
-    localparam WK_W = BASE_W + 4 + SQ_W + PSN_W + PSN_W + SQ_W;
+    localparam WK_W = BASE_W + 4 + SQ_W + PSN_W + PSN_W + SQ_W + PSN_W;
     wire [NJOBS*WK_W-1:0] wk_vec;
     wire [     PSN_W-1:0] wk_wpsn;
     wire [      SQ_W-1:0] wk_sqd;
@@ -425,6 +489,7 @@ module omr_ack_jobs #(
     wire [      SQ_W-1:0] wk_sqpi;
     wire [           3:0] wk_log;
     wire [    BASE_W-1:0] wk_base;
+    wire [     PSN_W-1:0] wk_npsn;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_wk_vec
@@ -434,7 +499,8 @@ module omr_ack_jobs #(
                 sqpi_reg[SQ_W*j+:SQ_W],
                 ubx_reg[PSN_W*j+:PSN_W],
                 w9_reg[64*j+W9_WPSN+:PSN_W],
-                w9_reg[64*j+W9_SQD+:SQ_W]
+                w9_reg[64*j+W9_SQD+:SQ_W],
+                npsn_reg[PSN_W*j+:PSN_W]
             };
         end
     endgenerate
@@ -445,7 +511,7 @@ module omr_ack_jobs #(
     ) u_walk_sel (
         .in (wk_vec),
         .idx(walk_idx),
-        .out({wk_base, wk_log, wk_sqpi, wk_ubx, wk_wpsn, wk_sqd})
+        .out({wk_base, wk_log, wk_sqpi, wk_ubx, wk_wpsn, wk_sqd, wk_npsn})
     );
 
     wire wk_flush = flush_reg[walk_idx];
@@ -455,16 +521,21 @@ module omr_ack_jobs #(
     wire [SQ_W-1:0] wk_mask = ~({SQ_W{1'b1}} << wk_log);
     wire [SQ_W-1:0] wk_idx = wk_sqd & wk_mask;
     wire [SQ_W:0] wk_to_end = ({1'b0, wk_mask} + 1'b1) - {1'b0, wk_idx};
-    wire wk_need = !wk_err && (wk_flush ? (wk_left_seg != {SQ_W{1'b0}}) : psn_before(
+    // A response job reads on until it has seen the control segment where its walk stops,
+    // while a WQE is outstanding (una_wqe_psn before next_psn)
+    wire wk_rsp_more = rsp_reg[walk_idx] && !seen_reg[walk_idx] && psn_before(wk_wpsn, wk_npsn);
+    wire wk_need = !wk_err && (wk_flush ? (wk_left_seg != {SQ_W{1'b0}}) : (psn_before(
         wk_wpsn, wk_ubx
-    ));
+    ) || wk_rsp_more));
     // A job's first request reads one segment (the control segment at sq_done is all that an ACK
     // inside one long WQE needs); after a release, or in a flush, up to READ_SEGS
     wire wk_wide = wk_flush || rel_reg[walk_idx];
     wire [4:0] wk_max = wk_wide ? READ_MAX : 5'd1;
-    wire [      4:0] wk_n_left = wk_flush ? ((wk_left_seg < {11'd0, wk_max}) ?
+    wire [      4:0] wk_n_calc = wk_flush ? ((wk_left_seg < {11'd0, wk_max}) ?
         wk_left_seg[4:0] : wk_max) : ((wk_left_psn < {19'd0, wk_max}) ? wk_left_psn[4:0] :
         wk_max);
+    // no PSN left: a response job's read of the control segment at sq_done
+    wire [4:0] wk_n_left = (wk_n_calc == 5'd0) ? 5'd1 : wk_n_calc;
     wire [4:0] wk_n = (wk_to_end < {12'd0, wk_n_left}) ? wk_to_end[4:0] : wk_n_left;
     wire wk_take = walk_any && (rq_ready || !wk_need);
 
@@ -478,7 +549,7 @@ module omr_ack_jobs #(
     // ---------------------------------------------------------------------------------------------
     // Release step on a parsed beat of job p_slot
     // ---------------------------------------------------------------------------------------------
-    localparam PS_W = PSN_W + SQ_W + PSN_W + PSN_W + SQ_W + SQ_W + QPN_W + 16 + 8;
+    localparam PS_W = PSN_W + SQ_W + PSN_W + PSN_W + SQ_W + SQ_W + QPN_W + 16 + 8 + PSN_W;
     wire [NJOBS*PS_W-1:0] ps_vec;
     wire [     NJOBS-1:0] p_oh = {{(NJOBS - 1) {1'b0}}, p_valid} << p_slot;
     wire [     PSN_W-1:0] ps_wpsn;
@@ -490,6 +561,7 @@ module omr_ack_jobs #(
     wire [     QPN_W-1:0] ps_qpn;
     wire [          15:0] ps_scq;
     wire [           7:0] ps_fl_status;
+    wire [     PSN_W-1:0] ps_una;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_ps_vec
@@ -502,7 +574,8 @@ module omr_ack_jobs #(
                 sqpi_reg[SQ_W*j+:SQ_W],
                 qpn_reg[QPN_W*j+:QPN_W],
                 scq_reg[16*j+:16],
-                fl_status_reg[8*j+:8]
+                fl_status_reg[8*j+:8],
+                w9_reg[64*j+W9_UNA+:PSN_W]
             };
         end
     endgenerate
@@ -511,9 +584,11 @@ module omr_ack_jobs #(
         .W(PS_W),
         .N(NJOBS)
     ) u_ps_sel (
-        .in (ps_vec),
+        .in(ps_vec),
         .idx(p_slot),
-        .out({ps_wpsn, ps_sqd, ps_msn, ps_rem, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status})
+        .out({
+            ps_wpsn, ps_sqd, ps_msn, ps_rem, ps_pos, ps_sqpi, ps_qpn, ps_scq, ps_fl_status, ps_una
+        })
     );
 
     wire ps_flush = flush_reg[p_slot];
@@ -525,9 +600,18 @@ module omr_ack_jobs #(
     // 2^23 or more, as an unwritten segment read as a WQE may give, is never covered)
     wire [PSN_W:0] ps_rem_diff = {1'b0, ps_rem} - {1'b0, p_span};
     wire ps_flush_end = (ps_sqpi == ps_sqd);
-    wire ps_cover = ps_flush ? !ps_flush_end : !ps_rem_diff[PSN_W];
+    // A Read WQE is released only by its completing job (never covered by a boundary alone)
+    wire ps_is_read = (READ_RESP != 0) && (p_op == `OMR_WQE_OP_READ);
+    wire ps_cover = ps_flush ? !ps_flush_end :
+        (!ps_rem_diff[PSN_W] && (!ps_is_read || compl_reg[p_slot]));
     wire ps_rel = ps_at_ctl && ps_cover;
     wire ps_stop = (ps_at_ctl && !ps_cover) || (p_valid && p_err);
+    // The walk stops at a control segment: a Read's sets the barrier, a response job's is
+    // classified (once)
+    wire ps_stop_ctl = ps_at_ctl && !ps_cover && !ps_flush;
+    wire ps_bar_set = ps_stop_ctl && ps_is_read;
+    wire [PSN_W-1:0] ps_bar = psn_before(ps_una, ps_wpsn) ? ps_wpsn : ps_una;
+    wire ps_cls = ps_stop_ctl && rsp_reg[p_slot] && !seen_reg[p_slot] && !cls_reg[p_slot];
     // Fields advanced by a release: sq_done, una_wqe_psn (word 9), msn_done (word 15)
     wire [SQ_W-1:0] ps_sqd_new = ps_sqd + {{(SQ_W - 3) {1'b0}}, p_nseg};
     wire [PSN_W-1:0] ps_msn_new = ps_msn + 1'b1;
@@ -544,6 +628,23 @@ module omr_ack_jobs #(
     // Job next state: the stages act on jobs in different phases, except merges, which may meet
     // any stage of their job (they touch only the input fields and moved_reg)
     // ---------------------------------------------------------------------------------------------
+    // Classification results and placement reports, by job
+    wire              res_valid;
+    wire [SLOT_W-1:0] res_slot;
+    wire              res_force;
+    wire [ PSN_W-1:0] res_fval;
+    wire              res_pwait;
+    wire              res_seq;
+    wire [ NJOBS-1:0] res_oh = {{(NJOBS - 1) {1'b0}}, res_valid} << res_slot;
+    wire [ NJOBS-1:0] pld_oh;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_pld
+            assign pld_oh[j] = pl_done_valid && pwait_reg[j] &&
+                (rslot_reg[RSLOT_W*j+:RSLOT_W] == pl_done_slot);
+        end
+    endgenerate
+
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_job
             wire [ PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
@@ -557,6 +658,10 @@ module omr_ack_jobs #(
             wire             fin_j = fin_done && fin_onehot[j];
             wire             drop_j = drop_any && drop_onehot[j];
             wire [CNT_W-1:0] nrsp = nrsp_reg[CNT_W*j+:CNT_W];
+            wire             res_j = res_oh[j];
+            wire             pld_j = pld_oh[j];
+            wire             cls_ok = !rsp_reg[j] || cls_reg[j];
+            wire [PSN_W-1:0] q_next = rq_reg[PSN_W*j+:PSN_W] + 1'b1;
 
             always @* begin
                 ph_next[PH_W*j+:PH_W] = ph;
@@ -576,8 +681,8 @@ module omr_ack_jobs #(
                     ph_next[PH_W*j+:PH_W] = PH_WALK;
                 end else if (fin_j) begin
                     ph_next[PH_W*j+:PH_W] = PH_FREE;
-                end else if ((ph == PH_DROP) && ((nrsp == {CNT_W{1'b0}}) ||
-                                                 (drop_j && (nrsp == 8'd1)))) begin
+                end else if ((ph == PH_DROP) && cls_ok && ((nrsp == {CNT_W{1'b0}}) ||
+                                                           (drop_j && (nrsp == 8'd1)))) begin
                     ph_next[PH_W*j+:PH_W] = PH_FREE;
                 end
             end
@@ -592,7 +697,7 @@ module omr_ack_jobs #(
                     nrsp_reg[CNT_W*j+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, alloc_j && ev_rsp};
                     nnak_reg[CNT_W*j+:CNT_W] <= {{(CNT_W - 1) {1'b0}}, alloc_j && ev_nak};
                     flag_reg[6*j+:6] <= alloc_j ? {
-                        1'b0,
+                        ev_kind == K_PLERR,
                         ev_kind == K_NAK_ERR,
                         ev_kind == K_RFIRE,
                         ev_kind == K_RNR,
@@ -634,11 +739,22 @@ module omr_ack_jobs #(
                             flag_reg[6*j+F_RERR]  <= 1'b1;
                             rerr_code_reg[2*j+:2] <= ev_code[1:0];
                         end
+                        if (ev_kind == K_PLERR) begin
+                            flag_reg[6*j+F_DMAERR] <= 1'b1;
+                        end
                     end else if (drop_j) begin
                         nrsp_reg[CNT_W*j+:CNT_W] <= nrsp - 1'b1;
                     end
-                    if (ps_j && p_err) begin
+                    if ((ps_j && p_err) || (pld_j && pl_done_err)) begin
                         flag_reg[6*j+F_DMAERR] <= 1'b1;
+                    end
+                    if (res_j && res_seq) begin
+                        // implied NAK: the sequence-NAK decision (replay from e)
+                        flag_reg[6*j+F_SEQ] <= 1'b1;
+                    end
+                    if (pld_j && !pl_done_err) begin
+                        // the completing walk's boundary: the end of the Read
+                        ub_reg[PSN_W*j+:PSN_W] <= q_next;
                     end
                     if (ps_j && ps_rel && ps_flush) begin
                         fl_first_reg[j] <= 1'b0;
@@ -648,7 +764,9 @@ module omr_ack_jobs #(
 
             // Capped boundary: follows a moving merge at once, and is set in the settle phase
             always @(posedge clk) begin
-                if (moved[j]) begin
+                if (pld_j && !pl_done_err) begin
+                    ubx_reg[PSN_W*j+:PSN_W] <= q_next;
+                end else if (moved[j]) begin
                     ubx_reg[PSN_W*j+:PSN_W] <= cap_ev;
                 end else if (ph == PH_CALC) begin
                     ubx_reg[PSN_W*j+:PSN_W] <= cap_own;
@@ -661,10 +779,75 @@ module omr_ack_jobs #(
             always @(posedge clk) begin
                 if (alloc_j || flalloc_j) begin
                     moved_reg[j] <= 1'b0;
-                end else if (moved[j]) begin
+                end else if (moved[j] || (pld_j && !pl_done_err)) begin
                     moved_reg[j] <= 1'b1;
                 end else if (walk_j) begin
                     moved_reg[j] <= 1'b0;
+                end
+            end
+
+            // Read response fields and state
+            always @(posedge clk) begin
+                if (rst) begin
+                    rsp_reg[j]               <= 1'b0;
+                    closed_reg[j]            <= 1'b0;
+                    seen_reg[j]              <= 1'b0;
+                    cls_reg[j]               <= 1'b0;
+                    force_reg[j]             <= 1'b0;
+                    pwait_reg[j]             <= 1'b0;
+                    compl_reg[j]             <= 1'b0;
+                    bar_v_reg[j]             <= 1'b0;
+                    pred_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
+                end else if (alloc_j || flalloc_j) begin
+                    rsp_reg[j]               <= alloc_j && ev_is_rsp;
+                    closed_reg[j]            <= 1'b0;
+                    seen_reg[j]              <= 1'b0;
+                    cls_reg[j]               <= 1'b0;
+                    force_reg[j]             <= 1'b0;
+                    pwait_reg[j]             <= 1'b0;
+                    compl_reg[j]             <= 1'b0;
+                    bar_v_reg[j]             <= 1'b0;
+                    // a response reads the context after every older job of its QP is freed
+                    pred_reg[NJOBS*j+:NJOBS] <= (alloc_j && ev_is_rsp) ? same_q : {NJOBS{1'b0}};
+                end else begin
+                    // cleared the cycle after an older job is freed (a job freed at this edge
+                    // is still set in same_q; the registered phase clears it next): the free
+                    // phase is a register, so no pick or decision path reaches pred_reg
+                    pred_reg[NJOBS*j+:NJOBS] <= pred_reg[NJOBS*j+:NJOBS] & ~is_free;
+                    if (ev_alloc && ev_is_rsp && same_q[j]) begin
+                        closed_reg[j] <= 1'b1;
+                    end
+                    if (ps_j && ps_cls) begin
+                        seen_reg[j] <= 1'b1;
+                    end
+                    if (res_j) begin
+                        cls_reg[j]   <= 1'b1;
+                        force_reg[j] <= res_force;
+                        pwait_reg[j] <= res_pwait;
+                    end else if (pld_j) begin
+                        pwait_reg[j] <= 1'b0;
+                        compl_reg[j] <= !pl_done_err;
+                    end
+                    if (walk_j) begin
+                        bar_v_reg[j] <= 1'b0;
+                    end else if (ps_j && ps_bar_set) begin
+                        bar_v_reg[j] <= 1'b1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (alloc_j) begin
+                    rq_reg[PSN_W*j+:PSN_W]        <= ev_ub;
+                    rpos_reg[2*j+:2]              <= ev_rpos;
+                    rplen_reg[13*j+:13]           <= ev_plen;
+                    rslot_reg[RSLOT_W*j+:RSLOT_W] <= rdq_free_idx;
+                end
+                if (res_j) begin
+                    fval_reg[PSN_W*j+:PSN_W] <= res_fval;
+                end
+                if (ps_j && ps_bar_set) begin
+                    bar_reg[PSN_W*j+:PSN_W] <= ps_bar;
                 end
             end
 
@@ -723,28 +906,108 @@ module omr_ack_jobs #(
     end
 
     // ---------------------------------------------------------------------------------------------
+    // Read response classification (omr_ack_rsp): at the stop of a response job's walk, or in the
+    // write-back phase for one without a stop
+    // ---------------------------------------------------------------------------------------------
+    wire [NJOBS-1:0] fin_cand;
+    wire [NJOBS-1:0] fin_drop;
+    wire [NJOBS-1:0] fin_dmaerr;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_cand
+            wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
+            assign fin_cand[j] = rsp_reg[j] && !cls_reg[j] && !seen_reg[j] && !rewalk[j] &&
+                !merge_oh[j] && ((ph == PH_FIN) || (ph == PH_DROP));
+            assign fin_drop[j] = (ph == PH_DROP);
+            assign fin_dmaerr[j] = flag_reg[6*j+F_DMAERR];
+        end
+    endgenerate
+
+    omr_ack_rsp #(
+        .QPN_W  (QPN_W),
+        .NJOBS  (NJOBS),
+        .RSLOT_W(RSLOT_W)
+    ) u_rsp (
+        .clk          (clk),
+        .rst          (rst),
+        .s_stop_valid (p_valid && ps_in_read && ps_cls),
+        .s_stop_slot  (p_slot),
+        .s_stop_read  (ps_is_read),
+        .s_stop_span  (p_span),
+        .s_stop_len   (p_len),
+        .s_stop_nseg  (p_nseg),
+        .s_stop_w     (ps_wpsn),
+        .s_stop_sqd   (ps_sqd),
+        .job_q        (rq_reg),
+        .job_rpos     (rpos_reg),
+        .job_plen     (rplen_reg),
+        .job_una      (una_vec),
+        .job_npsn     (npsn_reg),
+        .job_mtu      (mtu_reg),
+        .job_qpn      (qpn_reg),
+        .job_rslot    (rslot_reg),
+        .job_sqb      (sqb_reg),
+        .job_sqlog    (sqlog_reg),
+        .fin_cand     (fin_cand),
+        .fin_drop     (fin_drop),
+        .fin_dmaerr   (fin_dmaerr),
+        .res_valid    (res_valid),
+        .res_slot     (res_slot),
+        .res_force    (res_force),
+        .res_fval     (res_fval),
+        .res_pwait    (res_pwait),
+        .res_seq      (res_seq),
+        .m_dec_valid  (m_dec_valid),
+        .m_dec_slot   (m_dec_slot),
+        .m_dec_place  (m_dec_place),
+        .m_dec_reason (m_dec_reason),
+        .m_dec_qpn    (m_dec_qpn),
+        .m_dec_last   (m_dec_last),
+        .m_dec_sq_base(m_dec_sq_base),
+        .m_dec_sq_log (m_dec_sq_log),
+        .m_dec_sq_idx (m_dec_sq_idx),
+        .m_dec_nseg   (m_dec_nseg),
+        .m_dec_off    (m_dec_off)
+    );
+
+    // ---------------------------------------------------------------------------------------------
     // Write-back pick: the chosen job's fields (a drop job writes nothing: omr_ack_decide skips a
     // job that is not in ready-to-send and holds no flush)
     // ---------------------------------------------------------------------------------------------
-    localparam FN_W = QPN_W + 64 + 64 + 4 * PSN_W + CNT_W + 6 + 5 + 2 + 16;
+    localparam FN_W = QPN_W + 64 + 64 + 4 * PSN_W + CNT_W + 6 + 5 + 2 + 16 + 2;
     wire [NJOBS*FN_W-1:0] fn_vec;
     wire [          15:0] fin_limits;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_fn_vec
+            // The capped boundary of the write-back, per job in parallel with the pick: forced
+            // by a response's classification, else capped at the barrier of a Read the walk
+            // stopped at (una_psn never passes its expected PSN)
+            wire [PSN_W-1:0] ubx = ubx_reg[PSN_W*j+:PSN_W];
+            wire [PSN_W-1:0] bar = bar_reg[PSN_W*j+:PSN_W];
+            wire bar_cap = bar_v_reg[j] && psn_before(bar, ubx);
+            wire [PSN_W-1:0] ubx_wb = force_reg[j] ? fval_reg[PSN_W*j+:PSN_W] :
+                (bar_cap ? bar : ubx);
+            // The decision's progress and outstanding terms (omr_ack_decide), per job, so that
+            // the write-back's timing path holds only the pick and the select
+            wire [PSN_W-1:0] una = w9_reg[64*j+W9_UNA+:PSN_W];
+            wire prog = !flush_reg[j] && psn_before(una, ubx_wb);
+            wire outst = ((prog ? ubx_wb : una) != npsn_reg[PSN_W*j+:PSN_W]);
             assign fn_vec[FN_W*j+:FN_W] = {
                 qpn_reg[QPN_W*j+:QPN_W],
                 w9_reg[64*j+:64],
                 w15_reg[64*j+:64],
                 ub_reg[PSN_W*j+:PSN_W],
-                ubx_reg[PSN_W*j+:PSN_W],
+                ubx_wb,
                 npsn_reg[PSN_W*j+:PSN_W],
                 msn_reg[PSN_W*j+:PSN_W],
                 nnak_reg[CNT_W*j+:CNT_W],
                 flag_reg[6*j+:6],
                 rnr_code_reg[5*j+:5],
                 rerr_code_reg[2*j+:2],
-                limits_reg[16*j+:16]
+                limits_reg[16*j+:16],
+                prog,
+                outst
             };
         end
     endgenerate
@@ -767,11 +1030,14 @@ module omr_ack_jobs #(
             fin_flags,
             fin_rnr_code,
             fin_rerr_code,
-            fin_limits
+            fin_limits,
+            fin_prog,
+            fin_outst
         })
     );
 
-    assign fin_has_ub      = has_ub_reg[fin_idx];
+    // no MSN check for a job holding a Read response (its MSN counts the Read, not released)
+    assign fin_has_ub      = has_ub_reg[fin_idx] && !rsp_reg[fin_idx];
     assign fin_rel         = rel_reg[fin_idx];
     assign fin_flush       = flush_reg[fin_idx];
     assign fin_rts         = rts_reg[fin_idx];

@@ -350,7 +350,7 @@
 `define OMR_DMA_RD_SHARE_DFLT(n) \
     (((n) == 6) ? {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
 `define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 6) ? 24'h211211 : 12'h211)
-`define OMR_DMA_NUM_WR 3
+`define OMR_DMA_NUM_WR 4
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
 `define OMR_DMA_WR_CMPL 2      // CQE writes

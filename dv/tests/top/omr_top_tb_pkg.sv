@@ -72,4 +72,5 @@ package omr_top_tb_pkg;
     `include "tput_sr_loss_test.sv"
     `include "read_resp_test.sv"
     `include "read_dup_test.sv"
+    `include "rdsmoke_test.sv"
 endpackage

@@ -565,6 +565,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "rdsmoke": begin
+                rdsmoke_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "driver_write": begin
                 driver_write_test #(CONFIG) x;
                 x = new(v);

@@ -18,6 +18,7 @@ rtl/common/omr_skid_buffer.v
 rtl/ack/omr_ack_sel.v
 rtl/ack/omr_ack_wqe_parse.v
 rtl/ack/omr_ack_rd_req.v
+rtl/ack/omr_ack_rsp.v
 rtl/ack/omr_ack_jobs.v
 rtl/ack/omr_ack_decide.v
 rtl/ack/omr_ack_handler.v

@@ -1,0 +1,156 @@
+// rdsmoke: RDMA Read requester smoke run. Instance A posts +n Read WQEs (lengths 0, 1, 1023,
+// 1024, 1025, 3077, 8192, 20000, then random up to 40,000 bytes; 1 to 5 local SGEs each) to B,
+// with +mix percent-30 Writes among them when +mix=1, doorbells every +batch WQEs. Optional
+// impairments: +drop1/+drop2 drop the Nth frame B to A (a lost response: implied NAK or timeout),
+// +dropa the Nth frame A to B; +wrap=1 starts the PSNs just below the 24-bit wrap. Checks: every
+// WQE completes once, in order, with status 0, its opcode (READ 4, WRITE 0) and length, and A's
+// local buffers hold B's source bytes (Reads) or B holds A's (Writes) byte for byte. The end-to-
+// end scoreboard is not used for A and B (its model has no Read requester yet).
+class rdsmoke_test #(
+    int CONFIG = 0
+) extends omr_top_test #(CONFIG);
+    function new(`OMR_TB_VIFS_T(CONFIG) vifs);
+        super.new("rdsmoke", vifs, 6000000);
+    endfunction
+
+    typedef struct {
+        longint unsigned src;
+        int unsigned     len;
+        longint unsigned dst[$];
+        int unsigned     dlen[$];
+        bit [63:0]       wr_id;
+        bit              is_write;
+    } rd_t;
+
+    virtual task body();
+        omr_fw_cq    cqa;
+        omr_fw_cq    cqb;
+        omr_fw_qp    q;
+        omr_fw_agent fa;
+        omr_fw_agent fb;
+        rd_t         rds[$];
+        int unsigned n;
+        int unsigned lens[$];
+        int unsigned nerr;
+        int unsigned mix;
+        int unsigned batch;
+        e.bring_up();
+        e.create_cq("A", 1, 8, cqa);
+        e.create_cq("B", 2, 6, cqb);
+        q          = e.new_pair(3, 5, plusarg_int("mtu", `OMR_MTU_1024));
+        q.scq      = 1;
+        q.rcq      = 1;
+        q.peer.scq = 2;
+        q.peer.rcq = 2;
+        if (plusarg_int("wrap", 0) != 0) begin
+            q.init_psn = 24'hFFFFF0;
+        end
+        q.timeout      = 5'(plusarg_int("timeout", 14));
+        q.peer.timeout = 5'(plusarg_int("timeout", 14));
+        e.create_pair(q);
+        if (plusarg_int("drop1", 0) != 0) begin
+            e.link.target(OMR_LINK_B2A, plusarg_int("drop1", 0), OMR_LINK_DROP);
+        end
+        if (plusarg_int("drop2", 0) != 0) begin
+            e.link.target(OMR_LINK_B2A, plusarg_int("drop2", 0), OMR_LINK_DROP);
+        end
+        if (plusarg_int("dropa", 0) != 0) begin
+            e.link.target(OMR_LINK_A2B, plusarg_int("dropa", 0), OMR_LINK_DROP);
+        end
+        e.sb.ignore["A"] = 1'b1;
+        e.sb.ignore["B"] = 1'b1;
+        fa = e.fw("A");
+        fb = e.fw("B");
+        n = plusarg_int("n", 8);
+        mix = plusarg_int("mix", 0);
+        batch = plusarg_int("batch", 1);
+        lens = '{0, 1, 1023, 1024, 1025, 3077, 8192, 20000};
+        for (int unsigned k = 0; k < n; k++) begin
+            rd_t         r;
+            omr_fw_wqe   w;
+            int unsigned nsge;
+            int unsigned left;
+            r.len = (k < lens.size()) ? lens[k] : rng.range(0, 40000);
+            r.is_write = (mix != 0) && rng.percent(30);
+            nsge = (r.len == 0) ? 0 : rng.range(1, 5);
+            if (nsge > r.len) nsge = r.len;
+            r.src = fb.alloc_buffer(r.len, rng.range(0, 63), 64);
+            if (!r.is_write) fb.fill_random(r.src, r.len);
+            e.sb.add_region("B", r.src, r.len + 1, "scratch");
+            w = new();
+            left = r.len;
+            for (int unsigned i = 0; i < nsge; i++) begin
+                int unsigned     l;
+                longint unsigned a;
+                l = (i == nsge - 1) ? left : rng.range(1, left - (nsge - 1 - i));
+                left -= l;
+                a = fa.alloc_buffer(l, rng.range(0, 63), 16);
+                if (r.is_write) fa.fill_random(a, l);
+                e.sb.add_region("A", a, l + 1, "scratch");
+                w.add_sge(a, l, 32'h100 + i);
+                r.dst.push_back(a);
+                r.dlen.push_back(l);
+            end
+            w.opcode = r.is_write ? `OMR_WQE_OP_WRITE : `OMR_WQE_OP_READ;
+            w.length = r.len;
+            w.raddr  = r.src;
+            w.rkey   = 32'h55;
+            w.wr_id  = 64'h1000 + k;
+            r.wr_id  = w.wr_id;
+            fa.post_send(q, w);
+            if (((k + 1) % batch) == 0 || k == n - 1) fa.ring_sq(q);
+            rds.push_back(r);
+        end
+        // wait for all CQEs on A
+        begin
+            longint unsigned t;
+            t = 0;
+            while (e.sb.n_cqes < n && t < 5000000) begin
+                e.wait_cycles(100);
+                t += 100;
+            end
+            omr_log::info("RDSMOKE", $sformatf("CQEs seen %0d of %0d after %0d cycles",
+                                               e.sb.n_cqes, n, t));
+            if (e.sb.n_cqes < n) begin
+                omr_log::error("RDSMOKE_HANG", $sformatf("only %0d of %0d CQEs", e.sb.n_cqes, n));
+            end
+        end
+        nerr = 0;
+        for (int unsigned k = 0; k < n; k++) begin
+            byte unsigned b[$];
+            bit [255:0]   v;
+            omr_cqe       c;
+            e.acc("A").read_bytes(cqa.slot_addr(16'(k)), 32, b);
+            for (int i = 0; i < 32; i++) v[8*i+:8] = b[i];
+            c = new();
+            c.unpack(v);
+            if (c.wr_id != rds[k].wr_id || c.status != 0 ||
+                c.opcode != (rds[k].is_write ? 8'd0 : 8'd4) || c.byte_len != rds[k].len) begin
+                omr_log::error("RDSMOKE_CQE", $sformatf("CQE %0d: %s (len %0d)", k,
+                                                        c.convert2string(), rds[k].len));
+                nerr++;
+            end
+        end
+        for (int unsigned k = 0; k < n; k++) begin
+            byte unsigned s[$];
+            int unsigned  o;
+            e.acc("B").read_bytes(rds[k].src, rds[k].len, s);
+            o = 0;
+            for (int unsigned i = 0; i < rds[k].dst.size(); i++) begin
+                byte unsigned d[$];
+                e.acc("A").read_bytes(rds[k].dst[i], rds[k].dlen[i], d);
+                for (int unsigned j = 0; j < rds[k].dlen[i]; j++) begin
+                    if (d[j] != s[o+j]) begin
+                        omr_log::error("RDSMOKE_MEM", $sformatf(
+                                       "Read %0d SGE %0d byte %0d: %02h != %02h", k, i, j, d[j],
+                                       s[o+j]));
+                        nerr++;
+                        break;
+                    end
+                end
+                o += rds[k].dlen[i];
+            end
+        end
+        omr_log::info("RDSMOKE", $sformatf("done: %0d errors", nerr));
+    endtask
+endclass
