@@ -208,6 +208,28 @@ dma   43,332 -> 38,524  7,594 -> 6,760    3 -> 3         +1,133.3 -> +1,156.8  -
   ``omr_dma_rd_path`` 13,340): each read client keeps its own output FIFO, realignment register,
   order FIFO, splitter and request slices, about 7,200 cells per client at 128 bits.
 
+RDMA Read requester units, boot-25g (``syn/synth_units.sh 1 build/syn rdq ack``, ``SYN_NUM_CORES``
+2 or 3): the Read response placement unit and the requester ACK handling with Read responses
+(``NJOBS=8 READ_RESP=1``, as ``omr_top`` instantiates it at boot-25g). The ACK handling's figure
+before the Read requester is the same script on the previous tree with ``NJOBS=8`` (the table
+above has the unit's default of 4 job slots):
+
+===== ================= ================= ====== ================= ===================
+Unit  Cells             Flip-flops        Macros Area um\ :sup:`2` core_clk ps
+===== ================= ================= ====== ================= ===================
+rdq   17,879            2,359             2      2,822             +798.4
+ack   33,497 -> 52,967  4,691 -> 5,991    0      4,431 -> 6,577    -46.3 -> +14.6
+===== ================= ================= ====== ================= ===================
+
+No failing endpoint in either (the ACK handling had 17 before). The ACK handling's critical path
+is the write-back pick: event input, merge match, pick, field select, decision, job phase; the
+Read fields' terms of the decision (capped boundary at a Read's expected PSN, progress,
+packets outstanding) are formed per job beside the pick, so the path holds only the select.
+The ACK handling is over the 40,000 cells of a layout run: the per-job Read response fields
+(PSN, position, length, placement slot, older-job mask, forced boundary, barrier) and the
+classification's two job-field selects add about 19,000 cells. ``rdq``'s macros are the SGE RAM
+(8 slots x 16 entries x 80 bits on 2 ``fakeregfile_128x64``). The enclosure-100g figures of both were not run.
+
 Units alone, enclosure-100g (``syn/synth_units.sh 0 build/syn regs rxp dma``), this round's
 register file, RX parser and DMA engine only (the other units were not run):
 

@@ -8,9 +8,10 @@ core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 
 This release runs RDMA Write, Write with immediate, Send and Send with immediate end to end,
 with Go-Back-N and selective-repeat retransmission, RNR retries and the QP error flush, and
-serves RDMA Read requests (read-request table and read responses); the firmware driver runs in
-the top-level testbench. RDMA Read on the requester side, protection keys and the other
-features in the known-issues list below are specified but not yet built.
+RDMA Read on both sides (requester: Read request, response checks, implied NAK, placement and
+the Read's CQE; responder: read-request table and read responses); the firmware driver runs in
+the top-level testbench. Protection keys and the other features in the known-issues list below
+are specified but not yet built.
 
 ## Block diagram
 
@@ -105,6 +106,16 @@ features in the known-issues list below are specified but not yet built.
   RDMA Read). Checked in private smoke benches and by the top-level Read tests
   (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
+- RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
+  (nothing more is sent on the QP until the Read is released), response packets checked in the
+  requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
+  malformed, implied NAK with a Go-Back-N replay of the rest of the Read by a shortened
+  `READ_REQ`), payload placed by the Read response placement unit (`rtl/rdq`: placement slots,
+  the WQE's SGEs read on the ACK handling's read client, writes on DMA write client 3), the
+  Read's send CQE only after every placement write of it has its write response, placement
+  write or WQE read errors to the QP error state (Transport document, "RDMA Read, requester").
+  Checked by `top/rdsmoke_boot` and `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
+  SGEs, memory byte for byte and every CQE).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
   job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
@@ -224,11 +235,13 @@ Features not yet built (specified in `doc/`):
   addresses and keys are not checked.
 - Requester retransmission: Go-Back-N and selective repeat (replay from `una_psn` after a
   sequence-error NAK or a timeout, and after an RNR NAK's wait), timer wheel, retry and RNR
-  limits are built and wired; implied NAK (Read responses) and replay inside a Read WQE are
-  not built.
-- RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
-  responses, its send CQE); the responder side is built, and a Read's responses are sent but
-  nothing on the block consumes them.
+  limits are built and wired, with the implied NAK of Read responses and replay inside a Read
+  WQE.
+- RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
+  Read wait for its completion), each response re-reads its Read WQE, and a response waiting
+  for its check or WQE read holds the response payloads of other QPs behind it (Read response
+  placement document, "Not built"). The end-to-end scoreboard's model has no Read requester
+  yet: `top/rdsmoke_*` check memory and CQEs themselves.
 - QP error flush when the QP's send-queue ring or context line itself cannot be read (the
   flush re-reads the WQEs; `top/axi_err_desc_boot`, `top/axi_err_ctx_boot`): the error state
   and the asynchronous event are written, but the victim's WQEs get no CQE.
@@ -256,6 +269,9 @@ Features not yet built (specified in `doc/`):
 
 Known weaknesses (found by review or tests, not fixed):
 
+- Requester ACK handling with Read responses: 52,967 cells at boot-25g (33,497 before the Read
+  requester, both with 8 job slots; `syn/synth_units.sh 1 build/syn ack`), over the 40,000 cells
+  of a layout run; slack +14.6 ps (`doc/synthesis.rst`).
 - Doorbell scheduler: the latest SQ producer index is kept on chip per QP (16,384 x 16 bits),
   so the scheduler alone holds 35 bits per QP in QPN-indexed arrays at enclosure-100g (5 state
   and class, 14 list link, 16 producer index) against the specification's budget of 32 for the
