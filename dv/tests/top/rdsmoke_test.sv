@@ -1,11 +1,12 @@
 // rdsmoke: RDMA Read requester smoke run. Instance A posts +n Read WQEs (lengths 0, 1, 1023,
 // 1024, 1025, 3077, 8192, 20000, then random up to 40,000 bytes; 1 to 5 local SGEs each) to B,
 // with +mix percent-30 Writes among them when +mix=1, doorbells every +batch WQEs. Optional
-// impairments: +drop1/+drop2 drop the Nth frame B to A (a lost response: implied NAK or timeout),
-// +dropa the Nth frame A to B; +wrap=1 starts the PSNs just below the 24-bit wrap. Checks: every
-// WQE completes once, in order, with status 0, its opcode (READ 4, WRITE 0) and length, and A's
-// local buffers hold B's source bytes (Reads) or B holds A's (Writes) byte for byte. The end-to-
-// end scoreboard is not used for A and B (its model has no Read requester yet).
+// impairments: +drop1/+drop2=K drop B's frame to A with PSN init_psn + K (a lost response:
+// implied NAK, or a timeout for a last response), +dropa=K A's request with that PSN (the link
+// model fails the run unless each rule fired); +wrap=1 starts the PSNs just below the 24-bit
+// wrap. Checks: every WQE completes once, in order, with status 0, its opcode (READ 4, WRITE 0)
+// and length, and A's local buffers hold B's source bytes (Reads) or B holds A's (Writes) byte
+// for byte. The end-to-end scoreboard is not used for A and B (its model has no Read requester).
 class rdsmoke_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -48,14 +49,19 @@ class rdsmoke_test #(
         q.timeout      = 5'(plusarg_int("timeout", 14));
         q.peer.timeout = 5'(plusarg_int("timeout", 14));
         e.create_pair(q);
+        // +drop1/+drop2=K: drop the response frame to A's QP with PSN init_psn + K (the first
+        // frame B sends with that PSN: a Read response), +dropa=K the request A sends with it
         if (plusarg_int("drop1", 0) != 0) begin
-            e.link.target(OMR_LINK_B2A, plusarg_int("drop1", 0), OMR_LINK_DROP);
+            e.link.add_rule(OMR_LINK_B2A, q.qpn, q.init_psn + 24'(plusarg_int("drop1", 0)),
+                            OMR_LINK_DROP);
         end
         if (plusarg_int("drop2", 0) != 0) begin
-            e.link.target(OMR_LINK_B2A, plusarg_int("drop2", 0), OMR_LINK_DROP);
+            e.link.add_rule(OMR_LINK_B2A, q.qpn, q.init_psn + 24'(plusarg_int("drop2", 0)),
+                            OMR_LINK_DROP);
         end
         if (plusarg_int("dropa", 0) != 0) begin
-            e.link.target(OMR_LINK_A2B, plusarg_int("dropa", 0), OMR_LINK_DROP);
+            e.link.add_rule(OMR_LINK_A2B, q.peer.qpn, q.init_psn + 24'(plusarg_int("dropa", 0)),
+                            OMR_LINK_DROP);
         end
         e.sb.ignore["A"] = 1'b1;
         e.sb.ignore["B"] = 1'b1;

@@ -114,8 +114,9 @@ are specified but not yet built.
   the WQE's SGEs read on the ACK handling's read client, writes on DMA write client 3), the
   Read's send CQE only after every placement write of it has its write response, placement
   write or WQE read errors to the QP error state (Transport document, "RDMA Read, requester").
-  Checked by `top/rdsmoke_boot` and `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
-  SGEs, memory byte for byte and every CQE).
+  Checked by `top/rdsmoke_boot`, `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
+  SGEs, memory byte for byte and every CQE) and `top/rdsmoke_mix_boot` (30 WQEs, Writes among
+  the Reads, PSNs across the 24-bit wrap).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
   job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
@@ -241,7 +242,9 @@ Features not yet built (specified in `doc/`):
   Read wait for its completion), each response re-reads its Read WQE, and a response waiting
   for its check or WQE read holds the response payloads of other QPs behind it (Read response
   placement document, "Not built"). The end-to-end scoreboard's model has no Read requester
-  yet: `top/rdsmoke_*` check memory and CQEs themselves.
+  yet: `top/rdsmoke_*` check memory and CQEs themselves. `top/rdsmoke_loss_boot` fails (known
+  failure): its drop rules name the wrong PSNs and never fire, so no run of the suite reaches
+  the implied NAK or a replay inside a Read yet.
 - QP error flush when the QP's send-queue ring or context line itself cannot be read (the
   flush re-reads the WQEs; `top/axi_err_desc_boot`, `top/axi_err_ctx_boot`): the error state
   and the asynchronous event are written, but the victim's WQEs get no CQE.
