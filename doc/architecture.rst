@@ -33,7 +33,7 @@ Block diagram
              |           gather    |      | ACKs   +-------^-------+                            |
              v           reads     |      +------------+   | ACK/NAK                            |
    +---------------------------------+                 |   |                                    |
-   | DMA engine: 6 read + 3 write    |<---scatter------+---+--------+                           |
+   | DMA engine: 6 read + 4 write    |<---scatter------+---+--------+                           |
    | clients, 16 KB read reorder buf |    writes       |   |        |                           |
    +----------------+----------------+          +------+---+---+  +-+---------+                 |
                     |                           | responder     |<-| RX parser |                 |
@@ -64,7 +64,7 @@ descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
 context cache         ctx    512 x 128 B, 4-way, non-blocking (hit/miss FIFOs, logical     data 64 KB, tags, reorder
                              queues from a pool, 256-entry reorder buffer), write-back     buffer 256 x 128 B
-DMA engine            dma    AXI4 manager, 6 read + 3 write clients, weighted arbitration,  read reorder buffer 16 KB
+DMA engine            dma    AXI4 manager, 6 read + 4 write clients, weighted arbitration,  read reorder buffer 16 KB
                              1 KB / 4 KB burst split, read reorder buffer, error report
 TX frame builder      txb    packet buffer, header insertion, IPv4/UDP checksums, CRC-32,   packet buffer 32 KB
                              ACK > read response > request arbitration, TX async FIFO
@@ -96,18 +96,21 @@ RDMA Write (requester side):
    DRAM and writes the new SQ producer index (in segments) to the QP's doorbell page.
 2. The register file pushes ``(qpn, sq_pi)`` into the doorbell scheduler's 64-deep FIFO; a full
    FIFO holds the AXI4-Lite write response.
-3. The scheduler sets the QP's bit in the active-QP bitmap and queues the QP in its class queue,
-   or, if the bit was already set, only updates the stored producer index (coalescing).
-4. When the QP wins arbitration the scheduler hands ``(qpn, sq_pi)`` to the segmenter.
+3. If the QP is idle, the scheduler marks it active and queues it in its class list (the class
+   read from context word 0); if it is already active the doorbell is coalesced (a doorbell
+   during the QP's turn is remembered with the turn).
+4. When the QP wins arbitration the scheduler hands ``qpn`` to the segmenter.
 5. The segmenter reads the QP context through the context cache (WQE position, next PSN, MTU,
-   rate-limiter state, peer address), then asks the descriptor cache for the WQE at ``sq_next``.
+   rate-limiter state, peer address, ``sq_pi`` of word 11, class), then asks the descriptor
+   cache for the WQE at ``sq_next``.
 6. The descriptor cache returns the WQE's segments from its cell, or reports a miss and refills
    the cell by DMA; below the refill threshold it prefetches the following segments.
 7. The segmenter walks the SGE list and emits one packet command per packet, with the gather
    slices of the SGE list that make the packet's payload, until the message ends, the burst
    ends or the QP runs out of rate-limiter tokens. It writes the new position back into the
    context, reports each fully segmented WQE to the requester ACK handling, and returns the QP
-   to the scheduler with its new ``sq_next``; the scheduler re-queues the QP if work remains.
+   to the scheduler with its new ``sq_next``, whether ``sq_pi`` lies beyond it and its class; the
+   scheduler re-queues the QP if work remains.
 8. The TX frame builder gathers each packet's payload through the DMA engine into its packet
    buffer, computing the CRC-32 trailer and the UDP checksum on the way, and sends the frame
    with its Ethernet, IPv4, UDP and transport headers once it is complete.
@@ -161,18 +164,22 @@ Doorbell: register file to scheduler (``db``)
     ``valid`` only once the context cache has accepted that write, so every later context read
     of the QP (the error flush's included) sees the posted producer index.
 
-QP scheduling configuration: register file to scheduler (``qpcfg``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]``. Sent when firmware writes context word 0
-    through the register file.
+QP notice: register file to descriptor cache (``qpcfg``)
+    ``valid``, ``qpn[QPN_W]``, ``class[2]`` (``ready`` tied high in ``omr_top``). Sent when
+    firmware writes context word 0 through the register file; the descriptor cache drops the
+    QP's cached window, so a QP created again never gets the earlier QP's window. The completion
+    unit observes it too. The scheduler takes the class from the context instead.
 
 Scheduled QP: scheduler to segmenter (``sched``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_pi[16]``, ``class[2]``.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (not used by the segmenter).
 
 Turn done: segmenter to scheduler (``turn``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``sq_next[16]`` (SQ index of the next WQE still to
-    segment), ``pkts[9]`` (packets sent in this turn), ``reason[3]`` (``OMR_TURN_*``). A QP is
-    given to the segmenter at most once at a time. The scheduler's rule at turn done, where
-    "work remains" means ``sq_next`` differs from the latest producer index of a doorbell:
+    segment), ``more`` (``sq_next`` differs from the ``sq_pi`` read at the turn's start),
+    ``class[2]`` (read at the turn's start), ``pkts[9]`` (packets sent in this turn),
+    ``reason[3]`` (``OMR_TURN_*``). A QP is given to the segmenter at most once at a time. The
+    scheduler's rule at turn done, where "work remains" means ``more``, or a doorbell taken
+    during the turn whose producer index differs from ``sq_next``:
 
     ========= ==================================================================================
     Reason    Scheduler
@@ -204,16 +211,19 @@ Wake: requester ACK handling to scheduler (``wake``)
 
 Timer arm: segmenter to retransmit timer wheel (``tmr_arm``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``code[5]`` (timeout code of context word 0). At the end
-    of a turn that sent packets; arms a disarmed QP, leaves an armed one alone.
+    of a turn that sent packets; links a QP that is not armed, leaves an armed one alone.
 
 Timer command: requester ACK handling to timer wheel (``tmr_cmd``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``op[2]`` (0 re-arm: restart the timeout, 1 disarm,
-    2 RNR wait), ``code[5]`` (word 0's timeout code; for op 2 the RNR NAK's timer code). At
-    most one per ACK handling job, sent after its context write-back was accepted.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``k[5]``: link the QP again for ``2^k`` ticks (at most
+    the wheel's longest link). Only as the result of a timer check, after the check job's
+    context write-back was accepted; dropped by the wheel for a QP already armed.
 
-Timer fire: timer wheel to requester ACK handling (``tmr_fire``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``kind`` (0 timeout, 1 RNR wait over). An ACK and a
-    fire of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`).
+Timer fire (timer check): timer wheel to requester ACK handling (``tmr_fire``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``; and ``tmr_now[32]``, the wheel's tick position (a
+    level). Every visit of a slot hands each QP linked there over as a check; the ACK handling
+    decides from context word 15 (timeout, RNR wait over, link again, or stop). An ACK and a
+    check of one QP presented in the same cycle: the ACK is taken first (:doc:`units/ack`,
+    "Timer").
 
 Flush: completion unit to requester ACK handling (``flush``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The ACK handling completes every WQE of
@@ -340,8 +350,11 @@ QP error: units to completion unit (``qperr``), one stream per source
     Sources (``OMR_QPERR_*``): context cache (failed fill, write-back that failed every retry;
     8), segmenter (WQE load failed; 8), TX frame builder (gather SLVERR/DECERR of a request frame;
     8), responder (scatter write error or failed receive-WQE fetch on its own QP; 8) and requester ACK handling (retry 6,
-    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8). The segmenter and the TX frame builder report single-cycle
-    pulses (no ``ready``) that ``omr_top`` queues (four entries each). A QP may be reported
+    RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8; the segmenter gives 1 for
+    a WQE whose SGE sum is short of its length). Every source holds a report until it is taken,
+    so none is lost (the segmenter in its turn's slot, the TX frame builder in a queue with an
+    entry reserved per admitted request frame); ``omr_top`` passes the segmenter's and the TX
+    frame builder's through four-entry queues with back-pressure. A QP may be reported
     several times; the completion unit opens one flush episode per errored QP
     (:doc:`units/cmpl`, "QP error path").
 
@@ -350,7 +363,9 @@ Flush: completion unit to requester ACK handling (``flush``)
     first report's cause), plus one with status 3 (``WR_FLUSH``) for each report of work posted
     to a QP already in error. Sent only after the QP's error state write was accepted by the
     context cache. The ACK handling completes the QP's WQEs from ``sq_done`` to ``sq_pi`` (word
-    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``.
+    11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``; when the
+    send-queue ring cannot be read, one CQE completes the rest (:doc:`units/cmpl`, "Flush
+    outcomes").
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port only writes the QP error state)
@@ -381,8 +396,12 @@ fetch: up to 320 bytes per WQE), TX frame builder (5, read-response gather)
     (the AXI response of the burst that carried this beat was SLVERR or DECERR; every beat is
     still delivered). The data is packed (byte 0 of the request at byte 0 of the first beat) and
     returns in the client's request order.
+    Clients 0, 1, 3 and 4 request only from 64-byte aligned addresses (the queues' segments
+    and the contexts are aligned): the engine reads them from the beat boundary without
+    realignment (``OMR_DMA_RD_ALIGNED``).
 
-DMA write client ``j`` (``wr``): context cache (write-back), responder (scatter), completion unit
+DMA write client ``j`` (``wr``): context cache (write-back, 0), responder (scatter, 1), completion
+unit (2), RDMA Read response placement (3, ``OMR_DMA_WR_RDPLACE``; idle until its unit is wired)
     Request ``wr_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``. A client
     may present the data of a request before the request is accepted.
     Data ``wr_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``; packed as for reads; the
@@ -410,21 +429,28 @@ enclosure-100g (16,384 QPs):
 =========================== ============================================= ============
 Unit                        Array                                         Bits per QP
 =========================== ============================================= ============
-doorbell scheduler          state and class (eight QPs to a 40-bit word)  5
+doorbell scheduler          state (eight QPs to a 16-bit word)            2
 doorbell scheduler          class-list next pointer                       14
-doorbell scheduler          latest SQ producer index                      16
 requester ACK handling      none (state in context words 9 and 15)        0
-retransmit timer wheel      entry (state, kind, exponent, round group)    10
+retransmit timer wheel      armed bit (the timer's fields in word 15)     1
 retransmit timer wheel      slot-list next pointer                        14
 context cache               none (queue descriptors are a pool of 256)    0
 =========================== ============================================= ============
 
-In all 59 bits per QP against the budget of 32: **missed**. The scheduler's producer index
-belongs in the QP context (the register file now writes it into word 11, but the scheduler
-still keeps its own copy); with it gone the block would hold 43, the timer wheel's 24 (its
-exponent and kind, 6 bits, could come from the context instead; :doc:`units/retx`, "On-chip
-state per QP"). The descriptor cache's cells are chosen by
-the low QPN bits but hold only the active QPs' windows (256 cells), not one entry per QP.
+The budget is shared out as at most 17 bits per QP for the doorbell scheduler and 15 for the
+retransmit timer wheel (its slot-list link, 14, and an armed bit; the timer's fields are in
+context word 15, :doc:`units/retx`, "On-chip state per QP"). The scheduler holds 16: its 2-bit
+state and the list link. Neither the SQ producer index nor the service class is held per QP:
+both are in the QP context (words 11 and 0), read by the segmenter at each turn's start and
+returned with the turn done, and by the scheduler's class lookup when a QP is queued at another
+time (:doc:`units/sched`); doorbells and wakes during a turn are kept in a table of the QPs in
+their turn (32 entries), not per QPN. In all, at enclosure-100g, 31 bits per QP against the
+budget of 32: 16 for the scheduler (262,144 bits: 32,768 of state and 229,376 of links) and 15
+for the timer wheel (245,760 bits). At boot-25g (64 QPs, 6-bit links) the same arrays hold 8
+bits per QP for the scheduler. The descriptor cache's cells (256, in sets of four chosen by the
+low QPN bits, each way by its owner tag) hold only the active QPs' windows, not one entry per
+QP; its cell-choice copies are per cell (256 x 15 flops) and per set (64 rotating ways of 2
+bits).
 
 Clock domains and reset
 -----------------------

@@ -68,8 +68,10 @@ Bits       Field      Meaning
 159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side); 8 RECV, 9 RECV_IMM,
                       10 RECV_WRITE_IMM (receive side)
 167:160    status     below
-175:168    flags      bit 0 immediate valid, bit 1 receive side
-191:176    wqe_idx    SQ or RQ segment index of the WQE
+175:168    flags      bit 0 immediate valid, bit 1 receive side, bit 2 WQEs not read
+                      (below)
+191:176    wqe_idx    SQ or RQ segment index of the WQE; with flags bit 2, the SQ
+                      index after the last WQE the CQE completes
 247:192    reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero
@@ -78,6 +80,13 @@ Bits       Field      Meaning
 Status codes: 0 success, 1 local length error, 2 local protection error, 3 WR flush error,
 4 remote access error, 5 remote operational error, 6 retry count exceeded, 7 RNR retry count
 exceeded, 8 local DMA (AXI) error, 9 remote invalid request.
+
+A send-side error CQE with flags bit 2 (*WQEs not read*, written by the error flush when the
+send-queue ring cannot be read) completes every WQE of the QP not completed before, whose first
+segment's SQ index lies before ``wqe_idx`` (modulo 2^16, half range): the first of them with
+the CQE's status, the rest with 3 (WR flush error). It carries opcode 0xFF, ``wr_id`` 0 and
+``byte_len`` 0; the driver takes ``wr_id`` and opcode from its own records (Completion unit
+document, "Flush outcomes").
 
 Receive CQEs (responder): opcode 8 RECV (Send), 9 RECV_IMM (Send with immediate), 10
 RECV_WRITE_IMM (Write with immediate); ``wr_id`` from the receive WQE; ``wqe_idx`` the RQ index
@@ -146,9 +155,15 @@ Word Writer                  Fields             Meaning
 15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
                                                 WQE at sq_done); retry_cnt (3), rnr_cnt (3),
                                                 replay_seq (2): stepped on every replay
-                                                decision; retx_count (16) replay decisions and
-                                                nak_count (16) NAKs received, both saturating,
-                                                readable through the debug window
+                                                decision; retx_count (12) [43:32] replay
+                                                decisions and nak_count (12) [55:44] NAKs
+                                                received, both saturating at 4,095, readable
+                                                through the debug window; retransmit timer:
+                                                tmr_st (2) [57:56] (0 idle, 1 running, 2
+                                                touched), tmr_kind [58] (0 timeout, 1 RNR
+                                                wait), tmr_grp (2) [60:59] (round group),
+                                                tmr_rnr (3) [63:61] (RNR wait exponent - 2);
+                                                :doc:`units/ack`, "Timer"
 ==== ======================= ================== ===============================================
 
 Word 0 has two writers: firmware (whole-word writes through the register file's QP command) and
@@ -160,17 +175,24 @@ fields are written by field writes (context cache operation 3), so an RQ doorbel
 doorbell of one QP never overwrite each other; the SQ doorbell's write is accepted by the cache
 before the doorbell reaches the scheduler.
 
+The segmenter reads ``sq_pi`` (word 11) and the class (word 0) with the context at the start of
+each turn, and the doorbell scheduler reads word 0 for the class of a QP it queues at another
+time (its class lookup); neither keeps a copy per QP. Each write of word 0 through the QP
+command also tells the descriptor cache that the QP was configured (it drops the QP's cached
+window).
+
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,
 ``una_psn`` and ``una_wqe_psn`` equal, and ``epsn``, as agreed with the peer), then writes word 0 with the ready-to-send
 state. Initial PSNs are arbitrary 24-bit values, so PSN wrap is exercised by starting near
 2^24.
 
-The retransmit timer wheel applies the timeout code (word 0) and the RNR timer code of an RNR
-NAK as powers of two of its tick (``RETX_TICK`` core_clk cycles, 2.56 us by default): timeout
-code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)`` ticks,
-``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer wheel
-document, "Codes".
+The retransmit timer applies the timeout code (word 0) and the RNR timer code of an RNR
+NAK as powers of two of its tick (register ``RETX_TICK``, core_clk cycles, 2.56 us by default):
+timeout code ``c`` 1 to 31 is ``2^(c-1)`` ticks (0: no timer), RNR code ``c`` is ``2^(2 + c/4)``
+ticks, ``c/4`` rounded down (10.24 us to 1.31 ms at the default tick); the Retransmit timer
+wheel document, "Codes". The timer's state is in word 15 (written by the requester ACK handling
+only); the wheel keeps on chip only an armed bit and a slot-list link per QP.
 
 Asynchronous event queue entry
 ------------------------------
@@ -184,9 +206,12 @@ Bits       Field      Meaning
 ========== ========== ===========================================================
 23:0       id         CQN (codes 1 to 3); code 4: bits 15:0 QPN, bits 23:16 the
                       CQE status code of the error (8 local DMA error, 6 retry
-                      exceeded, ...)
+                      exceeded, ...); code 5 as code 4
 31:24      code       1 CQ overflow, 2 CQE for an invalid or disabled CQ, 3 CQE
-                      write error response, 4 QP moved to the error state
+                      write error response, 4 QP moved to the error state, 5 QP
+                      context lost (QP moved to the error state; its context
+                      line cannot be read or written back, so no CQE of its WQEs
+                      follows: firmware completes them)
 247:32     reserved   zero
 248        owner      phase bit: 1 on the first pass of the ring, flipping on each pass
 255:249    reserved   zero
@@ -203,12 +228,56 @@ Held on chip in the completion unit, one per CQ (``NUM_CQ``): base (48, 32-byte 
 log_size (4; rings up to 2^15 CQEs, as CQ indices are 16-bit), producer index (16), consumer index (16, written by firmware), owner phase,
 interrupt vector (3), enabled. Set through the register file's CQ command.
 
-Key table entry (specified; the key and translation unit is not yet built)
---------------------------------------------------------------------------
+Key table entry
+---------------
 
-32 bytes at ``KEY_BASE + 32 * key[31:8]``: valid, access rights (local write, remote read,
-remote write, local read), paged (translate through the page table), tag (must equal
-``key[7:0]``), protection domain (16), region start address (64), region length (64), page
-table base (48). Page table entry: 8 bytes, bit 0 valid, bits 47:12 physical page address, for
-4 KB pages. Until the unit is built, addresses in SGEs and in Write packets are used as DRAM
-addresses without a key check.
+32 bytes at ``KEY_BASE + 32 * key[31:8]`` (``KEY_BASE`` 32-byte aligned; the table holds
+``2^log_size`` entries), read by the key and translation unit (:doc:`units/key`); written by
+firmware only. A key is ``key[31:8]`` the entry index and ``key[7:0]`` the variant, which must
+equal the entry's ``tag`` (so a re-registered entry refuses the keys of its earlier variant).
+
+========== ========== ===========================================================
+Bits       Field      Meaning
+========== ========== ===========================================================
+0          valid      1: the entry describes a region
+4:1        rights     bit ``1 + acc`` grants access kind ``acc``: bit 1 local write,
+                      bit 2 remote read, bit 3 remote write, bit 4 local read
+5          paged      1: translate through the page table at ``base``; 0: the region
+                      is contiguous in DRAM at ``base``
+7:6        reserved   zero
+15:8       tag        key variant
+31:16      pd         protection domain
+63:32      reserved   zero
+127:64     start      address of the region's first byte (the address space that
+                      SGEs and remote addresses use)
+191:128    length     bytes in the region
+239:192    base       paged: DRAM address of the page table (8-byte aligned, bits 2:0
+                      ignored); unpaged: DRAM address of the byte at ``start``
+255:240    reserved   zero
+========== ========== ===========================================================
+
+The region is bytes ``start`` to ``start + length - 1``; an access of ``n`` bytes at ``va`` is
+inside it when ``start <= va`` and ``va + n <= start + length`` and ``va + n <= 2^64`` (no
+wrap). Unpaged: byte ``va`` is at ``base + (va - start)`` (modulo 2^48; firmware keeps
+``base + length <= 2^48``).
+
+Page table entry
+----------------
+
+8 bytes; the page table of a paged key entry is an array of them at ``base``, one per 4 KB page
+of the region, the first for the page that holds ``start``: the entry for ``va`` is at
+``base + 8 * (floor(va / 4096) - floor(start / 4096))`` (modulo 2^48). Written by firmware
+only.
+
+========== ========== ===========================================================
+Bits       Field      Meaning
+========== ========== ===========================================================
+0          valid      1: the page is mapped
+11:1       reserved   zero
+47:12      page       DRAM address of the page, bits 47:12 (byte ``va`` is at
+                      ``page * 4096 + va mod 4096``)
+63:48      reserved   zero
+========== ========== ===========================================================
+
+Until the key and translation unit is wired to its callers, addresses in SGEs and in Write and
+Read packets are used as DRAM addresses without a key check.

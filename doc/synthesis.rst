@@ -113,9 +113,9 @@ Constraints
   clock.
 - ``set_clock_groups -asynchronous`` between the two clocks (named ``core_mac_async``). Reason:
   the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``;
-  the RX parser's ``omr_rx_afifo``, whose entries are in ``omr_ram_2c`` macros with a write clock
-  pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port is timed in its own
-  clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
+  the RX parser's instance with ``RAM_STORAGE`` 1, whose entries are in ``omr_ram_2c`` macros
+  with a write clock pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port
+  is timed in its own clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
   lands on a two-flop synchronizer, and a pointer changes one bit at a time; a FIFO entry
   register is read in the other domain only after the write pointer covering it has passed the
   synchronizer, at least two destination cycles after the write. So no timing relation between
@@ -140,6 +140,46 @@ layout timing is the sign-off.
 
 Results
 -------
+
+DMA engine and context cache, boot-25g (``make synth SYN_UNITS="dma ctx"``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_units.sh 1 build/syn dma`` and ``syn/synth_units.sh 1 build/syn ctx`` (the boot-25g
+half of ``make synth SYN_UNITS="dma ctx"``), ``SYN_NUM_CORES=2``, on this tree: the DMA engine
+with six read and four write clients and the parameters ``omr_top`` passes at boot-25g
+(``syn/units.txt``: 4 KB reorder buffer, its shares, ``RD_ALIGNED``); the context cache with
+write data and fill lines passed by handle (DMA engine and Context cache documents, "Area" and
+"Execute stage"). Cells are the flow's standard cells and macros after synthesis; slack is the
+worst setup slack on core_clk (400 MHz) at the slow corner before placement; no failing
+endpoint in either.
+
+===== ======= ========== ====== ================= =========== ===============================
+Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps Before (cells)
+===== ======= ========== ====== ================= =========== ===============================
+dma   37,362  5,875      7      6,908.6           +856.6      60,108 (six read, three write)
+ctx   76,503  13,932     92     18,288.0          +118.7      115,080 (whole lines in flops)
+===== ======= ========== ====== ================= =========== ===============================
+
+The DMA engine is within the 40,000 cells per layout run; the context cache is not (missed,
+in the README's known issues). Of the context cache's 10,225 fewer flip-flops, the write data
+and the fill line no longer travel with the operation: the arbiter register, the lookup's stage
+2 and stage 3 registers, the four re-injection FIFO entries, the hit register and X2 carried
+1,024 bits each, and the logical-queue cells 1,024 bits each (now a 16 x 1,024 write-data RAM,
+in macros). What still holds whole lines in flops at boot-25g: the five response registers
+(5 x 1,032), X3 and X4 of the execute stage with the forwarding select and the merge
+(2 x 1,024), the fill assembly and fill-done register (896 + 1,033), and the 5:1 select of the
+clients' 1,024-bit write data at acceptance. Going under 40,000 needs the word-granular client
+ports (a request names its words, a response returns only those, over a path no wider than
+the data path), which change every client unit and are not built.
+
+The DMA engine's and the context cache's rows in the table below are superseded by these
+figures. Run on the same tree: ``make lint``; the unit tests ``unit/dma_engine`` (6 of 6) and
+``unit/ctx_cache`` (25 of 26; ``ctx_err_boot`` in the known failures); top-level boot-25g runs
+``top/write_basic_boot``, ``top/write_backpressure_boot``, ``top/axi_err_gather_boot``,
+``top/read_resp_boot`` and ``top/read_dup_boot`` pass; ``top/send_random_boot`` fails with the
+responder's known sequence-error NAK on a loss-free link (one request frame dropped for lack of
+buffer, counter ``rx_drop_12``, as in ``top/send_basic_boot``). Enclosure-100g was not
+synthesized again for these two units.
 
 Units alone, boot-25g (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -250,6 +290,42 @@ these units were measured only inside the whole-design run below (``u_regs`` 69,
 writer is 18,702 cells, mostly the two 512-slot header-slot bitmaps and their priority encoders.
 
 
+Key and translation unit alone (``make synth SYN_UNITS=key``, that is ``syn/synth_units.sh 1``
+and ``0`` with the unit ``key``, ``SYN_NUM_CORES=2`` or 3), on ``rtl/key``, which is
+not yet instantiated in ``omr_top``. Three steps of the unit, each on both configurations:
+
+1. a RAM per way holding tag and entry, read in full every lookup; request records and
+   response FIFO in flops;
+2. tags in a RAM per way, the entries in one RAM read at the hit way in the next cycle, the
+   fill's identity from a register;
+3. as 2, with the request record RAM and the tag RAMs of 256 bits or more on macros (the
+   committed unit, measured on the tree whose ``omr_ram_1r1w`` is built on ``omr_ram_2c``;
+   before that wrapper change the same unit gave 27,828 cells and +1,101.3 ps at boot-25g,
+   29,526 cells and +1,021.2 ps at enclosure-100g).
+
+==== ============== ======= ========== ====== ================= ===========
+Step Configuration  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps
+==== ============== ======= ========== ====== ================= ===========
+1    boot-25g       75,738  13,867     0      11,067            +1,079.5
+1    enclosure-100g 42,437  6,902      28     9,307             -80.4
+2    boot-25g       49,624  8,321      6      7,368             +1,073.6
+2    enclosure-100g 42,305  6,675      14     8,685             +1,091.1
+3    boot-25g       28,202  4,191      14     4,893             +1,071.5
+3    enclosure-100g 29,453  4,167      18     7,071             +1,048.7
+==== ============== ======= ========== ====== ================= ===========
+
+Step 3 is within the 40,000 cells of a layout run at boot-25g and has no failing endpoint on
+either configuration. Its macros: boot-25g 14 ``fakeregfile_32x46`` (key entries 16 x 206 bits
+on 5, page entries 32 x 36 bits on 1, the four page tag RAMs of 8 x 42 bits on 4, request
+records 16 x 154 bits on 4); enclosure-100g 6 ``fakeregfile_128x64`` (key entries 128 x 206
+bits on 4, page entries 256 x 36 bits on 2), 4 ``fakeregfile_64x64`` (the page tag RAMs of
+64 x 40 bits) and 8 ``fakeregfile_32x46`` (the key tag RAMs of 32 x 19 bits on 4, request
+records on 4). Step 1 failed at enclosure-100g on 230 endpoints: the fill's set came through a
+multiplexer from the landing walk slot and selected the set's valid bits over an unbuffered
+net of large fanout (928 ps on one inverter). The largest flop arrays left are the response
+FIFO (16 x 96 bits, in ``omr_fifo_sync``, whose RAM wrapper keeps arrays of 4,096 bits or less
+in flops) and the pipeline registers.
+
 What was run, on the sources as they stood when this section was written, with
 ``SYN_NUM_CORES=2`` on a machine shared with other jobs:
 
@@ -329,8 +405,8 @@ after 19 minutes with the shared machine out of memory. ``make synth-top`` needs
 more free memory (or the unit-by-unit flow) to report enclosure-100g's slack.
 
 Both frame FIFOs between the clock domains (``omr_fifo_async``, about 50,000 cells each) held
-their entries in registers in this run. Since then the RX parser's (``omr_rx_afifo``) holds them
-in the two-clock wrapper ``omr_ram_2c`` (13 ``fakeregfile_32x46`` at enclosure-100g); the TX
+their entries in registers in this run. Since then the RX parser's (``omr_fifo_async`` with ``RAM_STORAGE`` 1) holds
+them in the two-clock wrapper ``omr_ram_2c`` (13 ``fakeregfile_32x46`` at enclosure-100g); the TX
 frame builder's is unchanged.
 
 Not run

@@ -133,10 +133,22 @@ Test                    Stimulus                                                
                         context, gather, scatter, completion) of a victim QP while   enc run)
                         other QPs run: every victim WQE must complete with an error
                         CQE, none with success; a CQE write error must set CQ_ERR
-                        and the event queue; fails unless the range was hit
+                        and the event queue; an unreadable send-queue ring: one
+                        CQE with flags bit 2 up to ``sq_pi`` and one QP error
+                        event; an unreadable context line: no CQE and a QP context
+                        lost event (Completion unit, "Flush outcomes"); fails
+                        unless the range was hit
 ``cq_overflow``         a 4-entry send CQ left unconsumed and 7 CQEs: 4 written as   both
                         predicted, 3 dropped without overwrite, CQ_STATE, CQ_ERR, one
                         event-queue entry, the full-CQ counter; the CQ created again
+``irq_aeq``             the interrupt outputs: count moderation (no fire before the  both
+                        count, a fire within 16 cycles of the last CQE's write
+                        response, IRQ_STATUS, clear, IRQ_ENABLE masking), timer
+                        moderation at IRQ_MOD_TICK 250 and 1,000 inside the
+                        specified window; the event queue ring in DRAM: entries,
+                        owner bit on both passes, overflow without overwrite,
+                        AEQ_PI, AEQ_CI, clear_lost, its own vector, a CQ overflow
+                        event through the ring
 ``write_reset_cut``     a reset of one domain timed to cut work in flight: an        boot (one
                         AXI4-Lite access and AXI4 bursts (core), a frame being       enc run)
                         received (mac); fails unless it cut them; phase 2 traffic
@@ -190,7 +202,32 @@ Test                    Stimulus                                                
 ``read_dup``            a 48-packet Read duplicated after 1, 2 and 3 of its          boot
                         responses have left B (while it is being sent); a duplicate
                         of a completed Read; a new Read after the duplicates
+``read_req``            RDMA Read end to end, requester and responder: ``directed``  both
+                        on four pairs (MTU 256 Go-Back-N across the PSN wrap, the
+                        largest MTU selective repeat, MTU 512, MTU 1,024 from B):
+                        Reads of 0, 1, MTU - 1, MTU, MTU + 1, 3 MTU + 5 and 5,000
+                        bytes over 1 to 16 local SGEs (zero-length ones included),
+                        each between Writes and Sends on the same QP, then one Read
+                        of 1 MB + 3 bytes into 16 SGEs; ``random``: Reads, Writes
+                        with and without immediate, Sends at random on 6 pairs (4
+                        at enclosure-100g) both ways, 0 B to 256 KB (64 KB), both
+                        policies, PSNs near the wrap, duplicated frames;
+                        ``lossy_boot``: responses dropped at random and by rules (a
+                        middle response, a last response), fails unless an implied
+                        NAK was counted and a shortened ``READ_REQ`` seen
 ======================= ============================================================ ==========
+
+``read_req`` checks, from the Transport document ("RDMA Read", "RDMA Read, requester"): the
+model predicts each Read's one ``READ_REQ`` (span ``n = max(1, ceil(L / MTU))`` PSNs, the next
+request at ``p + n``), the responder's ``n`` response frames (opcode by position, PSN, offset,
+length, MSN, payload from the source in the peer's memory, addressing) and the send CQE
+(opcode READ, ``byte_len L``, status 0); every response frame is the requester QP's next
+predicted response or one already sent (a duplicate Read answered from the table), compared
+field by field; a resent ``READ_REQ`` inside a Read must be the shortened one (PSN ``p + k``,
+address ``+ k x MTU``, length ``L - k x MTU``); the requester's memory along the WQE's SGEs is
+checked byte for byte at the send CQE and at the end, with the guard bytes around each SGE
+unwritten, and the CQE's write must be issued after every placement write of the Read is
+answered; every response frame must be seen and every CQE once.
 
 Every top-level test also compares the responders with the reference model's responder
 prediction (``dv/env/model/omr_ref_resp.sv``), fed by every frame the link delivers: at the end
@@ -207,7 +244,7 @@ themselves. Every targeted rule of the link model must fire.
 The runs of this round's features (``send_*``, ``retx_*``, ``tput_sr_loss_enc``, ``read_*``)
 switch the environment to the features they need, and every run does so when the RTL under test
 has them (the environment looks for the definitions the units add to ``omr_defs.vh``:
-``OMR_RWQE_SLOT_W`` for the receive-WQE path, ``OMR_TMR_OP_W`` with ``OMR_EVT_RETX_LSB`` for
+``OMR_RWQE_SLOT_W`` for the receive-WQE path, ``OMR_TMR_NOW_W`` with ``OMR_EVT_RETX_LSB`` for
 retransmission): ``enable_recv()`` (the responder serves Send; a Write with immediate's receive
 CQE carries its receive WQE's wr_id, where an RTL without the receive-WQE path gives 0) and
 ``enable_retx()`` (the scoreboard
@@ -250,7 +287,12 @@ an ACK arriving in the cycle its timer fires    ``retx_gbn_boot``, ``retx_sr_boo
                                                 same QPN (an ACK presented in the cycle its QP's
                                                 timer fires, whichever is taken first); without
                                                 the timer stream in the RTL the probe is not
-                                                bound and the runs fail
+                                                bound and the runs fail. Stimulus: after the
+                                                random traffic a race phase sets A's
+                                                ``RETX_TICK`` to 4 cycles and runs one-packet
+                                                Writes on four loss-free pairs, so their timer
+                                                checks come every few tens of cycles while
+                                                their ACKs arrive
 PSN wrap inside a selective-repeat window with  ``retx_sr_boot`` (fails unless reached): pair
 a loss inside it                                9/11, initial PSN 0xFFFFF0, a 32-packet Write,
                                                 PSN 0xFFFFFE dropped by a rule; reached when its
@@ -353,7 +395,8 @@ Unit tests
 ----------
 
 ``dv/tests/unit/<unit>/`` holds a testbench of its own for the hardest units and for the common
-cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched``, ``ack_handler`` and the
+cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched``, ``ack_handler``,
+``key_unit`` and the
 common cells (arbiters, FIFOs, multi-queue, priority encoder, RAM wrappers, skid buffer,
 synchronizers, checksum tree, CRC-32, Toeplitz hash, clock gate), and ``dv_selftest``, which
 runs the environment without the DUT (:doc:`verification`, "Self-tests of the environment").
@@ -409,41 +452,70 @@ exhaustion one retry early, ``>=`` for ``>``), ``retry_boot`` and ``random_bp_bo
 the RTL's reading of the two points where it differs from the document, listed in the known
 failures) and passing with them on the unchanged tree.
 
+Key and translation unit (``key_unit``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_key`` (``CONFIG`` 0: 512-bit data, 128 keys, 256 pages; 1: 128-bit data, 16 keys, 32
+pages; 4 walks and 16 request slots in both) runs ``omr_key_unit`` with the checkers of its
+cells. The test plays the caller (lookups with random ready on the responses) and DRAM
+(``key_mem``: the key table and page tables, random request ready, data in request order after
+10 to 120 or 150 to 400 cycles, SLVERR on chosen entries). The model (``key_model``) is written
+from :doc:`units/key` ("Lookup") and :doc:`data_structures` ("Key table entry", "Page table
+entry"): the first failing check in the document's order, or the translation (contiguous, or
+through the page table entry of the address's page, ``xlen`` to the end of the page), and
+pass-through. Tables: three times as many keys as the key cache holds, at random indices of a
+table four times larger, valid or not, random rights, tags and four protection domains,
+contiguous or paged regions (up to 48 pages, a tenth of the page table entries invalid), some
+ending at 2^64. Checks: every response by tag against the model (code, address, length; out of
+request order allowed), none missing or unexpected; every table read against the lookups in
+flight (a key read only for a lookup whose index is in range, a page table read only for one
+that passed every key check on a paged entry, never a second read of an entry while one is in
+flight, tags below ``WALKS``, lengths 32 and 8); events 4 to 7 against the reads and responses
+seen; no read and no event in pass-through. Phases: pass-through, random lookups at both
+latencies, one lookup of each code 1 to 9, invalidations (ops 0 to 3 after entries changed in
+memory, each followed by lookups that must see the new entries; op 3 under traffic). The run
+fails unless four reads were in flight at once, every code 0 to 9 was answered, every cache hit
+and miss event pulsed and a key and a page table entry were read again while valid with no
+invalidation between (evicted). Runs: ``enc_s1``, ``boot_s1``, ``boot_s2``.
+
+Shown to fail, each with one line of the unit changed in a copy of the tree (``boot_s1``): the
+bounds compare ``V + N > S + L`` taken as ``>=`` (``KEY_RSP``: a zero-length access at the
+region's end refused with code 6), and entries read with an error written into the cache
+(``KEY_RSP``: a later lookup of the key granted instead of code 8).
+
 Retransmit timer wheel (``retx_timer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``tb_retx_timer`` (``CONFIG`` 0: 16,384 QPs, 1,024 slots; 1: 64 QPs, 64 slots; 4 fire FIFO
-entries, as ``omr_top`` sets them; one run with 16 slots and 2 entries) runs ``omr_retx_timer``
-with its bound checkers. The test plays the segmenter (arms) and the ACK handling (re-arm,
-disarm, RNR wait, fire ready). The model (``tmr_model``, from :doc:`units/retx`) keeps each QP's
-entry (IDLE, ARMED, TOUCHED, DISARMED) as the entry table defines it and, since a slot's visit is
-seen only through its fire, the set of states the document allows with the cycle window of the
-next visit: a link at cycle ``t`` of ``T = 2^k`` ticks fires in ``t + T P .. t + (T + 1) P``
-(``2T + SLOTS`` ticks for long timeouts) plus the pipeline, never early; the end widened by the
-stalled fire cycles, lost ticks (event 2), a catch-up allowance after them, and 2 cycles per armed
-QP of walk. Checks: every fire (QPN, kind, window) matches a state, none lost, none doubled; at
-most one of arm and command accepted per cycle; readies low until ``init_done`` and never held
-over 12 cycles (not even with the fire FIFO full); the fire stream's protocol; events 0 and 1
-against the fires; no fire while the tick is 0.
+``tb_retx_timer`` (``CONFIG`` 0: 16,384 QPs, 1,024 slots, ``LINK_K`` 8; 1: 64 QPs, 64 slots,
+``LINK_K`` 4; 4 check FIFO entries, as ``omr_top`` sets them; runs with 16 slots, ``LINK_K`` 2
+and 2 entries) runs ``omr_retx_timer`` with its bound checkers. The test plays the segmenter
+(arms with a timeout code) and the ACK handling (link commands for ``2^k`` ticks, checks
+answered by links, check ready). The model (``tmr_model``, from :doc:`units/retx`) arms a QP at
+a link that finds it not armed and expects its check in ``t + L P .. t + (L + 1) P`` plus the
+pipeline, ``L = 2^min(k, LINK_K)`` ticks of ``P`` cycles, never early; the end widened by the
+stalled check cycles, lost ticks (event 2), a tick of 0, and 2 cycles per armed QP of walk. A
+link of a QP with no check outstanding must be taken, one of a QP whose check is not yet near
+must be dropped; in between (the walk step that unarms the QP is not visible) either is allowed,
+and the drop event (event 1, 2 cycles after the link) tells which. Checks: every check (QPN,
+window) matches a link, none lost, none doubled; at most one of arm and command accepted per
+cycle; readies low until ``init_done`` and never held over 12 cycles (not even with the check
+FIFO full); the check stream's protocol; the tick position (one step per tick of the setting, no
+step while the tick is 0); events 0 and 1 against the model's checks and drops.
 
-Runs: ``basic``, ``rearm`` (re-armed before the timeout again and again, other codes too),
-``disarm``, ``rnr``, ``slot_wide`` (many QPs in one slot at a 512-cycle tick), ``slot_walk``
-(more entries in a slot than a tick walks), ``long`` (several rounds), ``tick`` (4, 16, 7, 64,
-5 cycles, each phase started idle; a new setting may wait for the end of an old tick), ``stop``, ``bp`` (fire ready low for 3,000 and 400 cycles,
-arms and commands going on; fails unless the stall outlasted the FIFO and event 3 pulsed),
-``same`` (an arm and a command for one QP presented together; commands inside the QP's fire
-window, fails unless both orders, fire first and command first, were seen), ``random``; each
-``_enc`` and ``_boot``, plus ``random_small_boot`` and ``bp_small_boot``, and ``basic_t64_*``,
-``rearm_t64_boot``, ``same_t64_boot`` at a 64-cycle tick (at 8 cycles the visit-to-fire
-pipeline hides a fire one tick early).
+Runs: ``basic``, ``relink`` (every check answered by a link, exponents also above ``LINK_K``;
+arms and links of armed QPs), ``slot_wide`` (many QPs in one slot at a 512-cycle tick),
+``slot_walk`` (more entries in a slot than a tick walks), ``long`` (exponents above ``LINK_K``
+up to 30, fails unless such a check came), ``tick`` (4, 16, 7, 64, 5 cycles, each phase started
+idle), ``stop``, ``bp`` (check ready low for 3,000 and 400 cycles, arms and links going on;
+fails unless the stall outlasted the FIFO and event 3 pulsed), ``same`` (an arm and a link for
+one QP presented together; links around the QP's check, fails unless both outcomes, dropped and
+taken, were seen), ``random``; each ``_enc`` and ``_boot``, plus ``random_small_boot`` and
+``bp_small_boot``, and ``basic_t64_*``, ``relink_t64_boot``, ``same_t64_boot`` at a 64-cycle
+tick (at 8 cycles the visit-to-check pipeline hides a check one tick early).
 
-Shown to fail, with one line of ``omr_retx_timer`` changed in a copy of the tree (boot-25g
-runs): the link slot one tick short (``cur + 2^k`` instead of ``cur + 2^k + 1``) fails
-``basic_t64``, ``rearm_t64``, ``same_t64``, ``slot_wide`` and ``tick`` (``TMR_FIRE_EARLY``) and
-passes the runs at an 8-cycle tick, which is why the 64-cycle runs exist; an arm of an ARMED
-entry taken as a re-arm while an arm of a DISARMED one is ignored fails ``basic``, ``disarm``,
-``same``, ``random`` (``TMR_FIRE_LATE``, ``TMR_FIRE_LOST``, ``TMR_FIRE_STATE``); long timeouts
-firing one round early (age 1 for 2) fail ``long`` and ``random`` (``TMR_FIRE_EARLY``).
+Shown to fail, with one line of ``omr_retx_timer`` changed in a copy of the tree (boot-25g): the
+link slot one tick short (``cur + 2^k`` instead of ``cur + 2^k + 1``) fails ``basic_t64_boot``
+and ``relink_t64_boot`` (``TMR_FIRE_EARLY``) and passes ``basic_boot`` at an 8-cycle tick.
 
 What was run
 ------------
@@ -480,6 +552,13 @@ retransmission pair whose timer streams and wake ``kick`` were connected by hand
   ACK/timer race (211 fires, 693 ACKs), but the lost packet was resent only at the pair's
   timeout, not on its sequence-error NAK; ``write_random`` there failed on a sequence-error
   NAK on a loss-free link. ``retx_exhaust_boot`` needs the error path as well.
+
+With the timer's fields in context word 15 (the wheel keeping only the armed bit and the link),
+the ``RETX_TICK`` register and the race phase of ``retx_random`` (boot-25g, built from this
+tree): ``retx_gbn_boot`` and ``retx_sr_boot`` pass and reach the ACK/timer race (3 and 6 hits,
+1,142 and 1,129 timer checks), ``send_rnr_boot`` passes (11 RNR NAKs sent and counted), and
+``retx_exhaust_boot`` fails on ``RETX_LIMIT`` (one resend of the victim's first PSN for two
+counted timeouts; README, known issues). The timer wheel's unit runs (``tests.list``) pass.
 
 On the merged tree (every design merged; the whole suite, 8 runs at a time): ``send_random_boot``,
 ``send_random_enc``, ``retx_random_enc``, ``tput_sr_loss_enc`` (92.6 % of loss-free),

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/rxp
 +incdir+rtl/resp
++incdir+rtl/key
 rtl/common/omr_arb_drr.v
 rtl/common/omr_arb_rr.v
 rtl/common/omr_clock_gate.v
@@ -26,6 +27,9 @@ rtl/regs/omr_regfile_cq_cmd.v
 rtl/regs/omr_regfile_db.v
 rtl/regs/omr_regfile_qp_cmd.v
 rtl/sched/omr_sched_class_lists.v
+rtl/sched/omr_sched_class_arb.v
+rtl/sched/omr_sched_turn_table.v
+rtl/sched/omr_sched_cls_lookup.v
 rtl/sched/omr_doorbell_sched.v
 rtl/seg/omr_seg_core.v
 rtl/seg/omr_seg_ctx_port.v
@@ -36,6 +40,7 @@ rtl/seg/omr_seg_rate_refill.v
 rtl/seg/omr_seg_wqe_loader.v
 rtl/seg/omr_seg_wqe_req.v
 rtl/seg/omr_segmenter.v
+rtl/desc/omr_desc_ways.v
 rtl/desc/omr_desc_refill.v
 rtl/desc/omr_desc_rsp.v
 rtl/desc/omr_desc_cache.v
@@ -69,7 +74,6 @@ rtl/txb/omr_txb_hdr_calc.v
 rtl/txb/omr_txb_mac_fifo.v
 rtl/txb/omr_txb_pkt_buf.v
 rtl/txb/omr_txb_writer.v
-rtl/rxp/omr_rx_afifo.v
 rtl/rxp/omr_rx_buf_write.v
 rtl/rxp/omr_rx_check.v
 rtl/rxp/omr_rx_parse.v
@@ -99,8 +103,14 @@ rtl/rdq/omr_rdq_place.v
 rtl/rdq/omr_rdq.v
 rtl/cmpl/omr_completion.v
 rtl/cmpl/omr_completion_aeq.v
+rtl/cmpl/omr_completion_cq.v
 rtl/cmpl/omr_completion_irq.v
 rtl/cmpl/omr_completion_out.v
 rtl/cmpl/omr_completion_qperr.v
 rtl/cmpl/omr_completion_wr.v
+rtl/key/omr_key_cache.v
+rtl/key/omr_key_walk.v
+rtl/key/omr_key_slots.v
+rtl/key/omr_key_pipe.v
+rtl/key/omr_key_unit.v
 rtl/omr_top.v

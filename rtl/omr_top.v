@@ -23,8 +23,8 @@ module omr_top #(
     parameter integer DATA_W    = `OMR_CFG_SEL(CONFIG, 512, 128),
     parameter integer AXI_RID_W = `OMR_CFG_SEL(CONFIG, 6, 3),
     parameter integer AXI_WID_W = `OMR_CFG_SEL(CONFIG, 5, 3),
-    // Retransmit timer wheel tick in core_clk cycles (2.56 us at 400 MHz); 0 stops the wheel,
-    // else at least `OMR_RETX_TICK_MIN; not in the register map (the Retransmit timer wheel
+    // Reset value of the RETX_TICK register: timer wheel tick in core_clk cycles (2.56 us at
+    // 400 MHz); 0 stops the wheel, else at least `OMR_RETX_TICK_MIN (the Retransmit timer wheel
     // document, "Codes" and "Shortest tick")
     parameter integer RETX_TICK = 1024
 ) (
@@ -152,6 +152,8 @@ module omr_top #(
     localparam integer TURN_RSN_W = `OMR_TURN_REASON_W;
     localparam integer DB_FIFO_DEPTH = 64;
     localparam integer TIMER_SLOTS = `OMR_CFG_SEL(CONFIG, 1024, 64);
+    // Longest timer-wheel link, 2^k ticks: a touched timer (an RNR wait) takes effect within it
+    localparam integer TIMER_LINK_K = `OMR_CFG_SEL(CONFIG, 8, 4);
     localparam integer NUM_INIT = 8;
     localparam integer NCTX = `OMR_CTX_NUM_CLIENTS;
     localparam integer NRD = `OMR_DMA_NUM_RD;
@@ -204,8 +206,10 @@ module omr_top #(
     wire [                15:0] cfg_ack_coalesce_timer;
     wire [                15:0] cfg_psn_window;
     wire [                15:0] cfg_seg_limit;
+    wire [                15:0] cfg_retx_tick;
     wire [  `OMR_NUM_IRQ*8-1:0] cfg_irq_mod_count;
     wire [ `OMR_NUM_IRQ*16-1:0] cfg_irq_mod_timer;
+    wire [                15:0] cfg_irq_mod_tick;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_enable;
     wire [    `OMR_NUM_IRQ-1:0] cfg_irq_clear;
     wire                        cfg_aeq_pop;
@@ -261,7 +265,8 @@ module omr_top #(
     wire [ `OMR_EVT_UNIT_W-1:0] evt_rdq;
     wire [ `OMR_NUM_EVENTS-1:0] events;
 
-    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 120 to 127 are unused.
+    // Event vector in the order of the OMR_EVT_*_LSB indices; indices 120 to 127 are the key
+    // unit's (OMR_EVT_KEY_LSB), not yet wired.
     assign events = {
         8'd0,
         evt_rdq,
@@ -309,12 +314,13 @@ module omr_top #(
     wire                        sched_valid;
     wire                        sched_ready;
     wire [           QPN_W-1:0] sched_qpn;
-    wire [  `OMR_SEG_IDX_W-1:0] sched_sq_pi;
     wire [    `OMR_CLASS_W-1:0] sched_class;
     wire                        turn_valid;
     wire                        turn_ready;
     wire [           QPN_W-1:0] turn_qpn;
     wire [  `OMR_SEG_IDX_W-1:0] turn_sq_next;
+    wire                        turn_more;
+    wire [    `OMR_CLASS_W-1:0] turn_class;
     wire [                 8:0] turn_pkts;
     wire [      TURN_RSN_W-1:0] turn_reason;
     // WQE requests and responses
@@ -518,9 +524,8 @@ module omr_top #(
     };
 
     // QP error reports to the completion unit, source i at [i*W +: W] (OMR_QPERR_* indices).
-    // The segmenter's and TX frame builder's reports are pulses: each goes through a small
-    // queue (a report finding it full is lost; see the Completion unit document). The
-    // responder and the ACK handling do not report yet.
+    // The segmenter and the TX frame builder hold a report until taken (valid/ready), so none is
+    // lost; each passes a four-entry queue here (back-pressure reaches the source).
     localparam integer NQE = `OMR_QPERR_NUM_SRC;
     localparam integer CQS_W = `OMR_CQS_W;
     wire [      NQE-1:0] qperr_valid;
@@ -572,7 +577,7 @@ module omr_top #(
         .level(txb_qperr_level)
     );
 
-    // Queue levels and ready of the pulse sources' queues are observed by the checkers only
+    // Queue levels are observed by the checkers only (the readies also go to the sources)
     wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_level,
                           txb_qperr_level};
 
@@ -637,7 +642,8 @@ module omr_top #(
         .QPN_W   (QPN_W),
         .NUM_CQ  (NUM_CQ),
         .CQN_W   (CQN_W),
-        .NUM_INIT(NUM_INIT)
+        .NUM_INIT(NUM_INIT),
+        .RETX_TICK(RETX_TICK)
     ) u_regs (
         .clk                   (core_clk),
         .rst                   (core_rst),
@@ -718,8 +724,10 @@ module omr_top #(
         .cfg_ack_coalesce_timer(cfg_ack_coalesce_timer),
         .cfg_psn_window        (cfg_psn_window),
         .cfg_seg_limit         (cfg_seg_limit),
+        .cfg_retx_tick         (cfg_retx_tick),
         .cfg_irq_mod_count     (cfg_irq_mod_count),
         .cfg_irq_mod_timer     (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick      (cfg_irq_mod_tick),
         .cfg_irq_enable        (cfg_irq_enable),
         .cfg_irq_clear         (cfg_irq_clear),
         .cfg_aeq_pop           (cfg_aeq_pop),
@@ -760,10 +768,23 @@ module omr_top #(
     wire [QPN_W-1:0] wake_qpn;
     wire             wake_kick;
 
+    // The scheduler's context client only reads (class lookups); the class of a QP is taken
+    // from context word 0, so the register file's class stream is not needed here
+    assign ctx_req_write[`OMR_CTXC_SCHED]                 = 1'b0;
+    assign ctx_req_op[`OMR_CTXC_SCHED*CTX_OP_W+:CTX_OP_W] = `OMR_CTX_OP_WRITE;
+    assign ctx_req_wmask[`OMR_CTXC_SCHED*CTXM+:CTXM]      = {CTXM{1'b0}};
+    assign ctx_req_wdata[`OMR_CTXC_SCHED*CTXW+:CTXW]      = {CTXW{1'b0}};
+    assign qpcfg_ready                                    = 1'b1;
+    wire unused_sched_ctx_rsp = ^{
+        ctx_rsp_data[`OMR_CTXC_SCHED*CTXW+64+:CTXW-64], qpcfg_class, sched_class
+    };
+
     omr_doorbell_sched #(
         .NUM_QP       (NUM_QP),
         .QPN_W        (QPN_W),
-        .DB_FIFO_DEPTH(DB_FIFO_DEPTH)
+        .DB_FIFO_DEPTH(DB_FIFO_DEPTH),
+        .TURN_ENTRIES (`OMR_CFG_SEL(CONFIG, 32, 16)),
+        .CLS_LOOKUPS  (`OMR_CFG_SEL(CONFIG, 32, 8))
     ) u_sched (
         .clk              (core_clk),
         .rst              (core_rst),
@@ -772,20 +793,17 @@ module omr_top #(
         .s_db_ready       (db_ready),
         .s_db_qpn         (db_qpn),
         .s_db_sq_pi       (db_sq_pi),
-        .s_qpcfg_valid    (qpcfg_valid),
-        .s_qpcfg_ready    (qpcfg_ready),
-        .s_qpcfg_qpn      (qpcfg_qpn),
-        .s_qpcfg_class    (qpcfg_class),
         // Scheduled QPs to the segmenter and their turn reports
         .m_sched_valid    (sched_valid),
         .m_sched_ready    (sched_ready),
         .m_sched_qpn      (sched_qpn),
-        .m_sched_sq_pi    (sched_sq_pi),
         .m_sched_class    (sched_class),
         .s_turn_valid     (turn_valid),
         .s_turn_ready     (turn_ready),
         .s_turn_qpn       (turn_qpn),
         .s_turn_sq_next   (turn_sq_next),
+        .s_turn_more      (turn_more),
+        .s_turn_class     (turn_class),
         .s_turn_pkts      (turn_pkts),
         .s_turn_reason    (turn_reason),
         // Wakes from the requester ACK handling
@@ -793,6 +811,15 @@ module omr_top #(
         .s_wake_ready     (wake_ready),
         .s_wake_qpn       (wake_qpn),
         .s_wake_kick      (wake_kick),
+        // Class lookups: reads of context word 0
+        .m_ctx_req_valid  (ctx_req_valid[`OMR_CTXC_SCHED]),
+        .m_ctx_req_ready  (ctx_req_ready[`OMR_CTXC_SCHED]),
+        .m_ctx_req_qpn    (ctx_req_qpn[`OMR_CTXC_SCHED*QPN_W+:QPN_W]),
+        .m_ctx_req_tag    (ctx_req_tag[`OMR_CTXC_SCHED*CTAG+:CTAG]),
+        .s_ctx_rsp_valid  (ctx_rsp_valid[`OMR_CTXC_SCHED]),
+        .s_ctx_rsp_ready  (ctx_rsp_ready[`OMR_CTXC_SCHED]),
+        .s_ctx_rsp_tag    (ctx_rsp_tag[`OMR_CTXC_SCHED*CTAG+:CTAG]),
+        .s_ctx_rsp_word0  (ctx_rsp_data[`OMR_CTXC_SCHED*CTXW+:64]),
         // Configuration
         .cfg_enable       (cfg_enable),
         .cfg_sched_quantum(cfg_sched_quantum),
@@ -822,12 +849,12 @@ module omr_top #(
         .s_sched_valid       (sched_valid),
         .s_sched_ready       (sched_ready),
         .s_sched_qpn         (sched_qpn),
-        .s_sched_sq_pi       (sched_sq_pi),
-        .s_sched_class       (sched_class),
         .m_turn_valid        (turn_valid),
         .m_turn_ready        (turn_ready),
         .m_turn_qpn          (turn_qpn),
         .m_turn_sq_next      (turn_sq_next),
+        .m_turn_more         (turn_more),
+        .m_turn_class        (turn_class),
         .m_turn_pkts         (turn_pkts),
         .m_turn_reason       (turn_reason),
         // Context cache client
@@ -892,6 +919,7 @@ module omr_top #(
         .m_tmr_arm_code      (tmr_arm_code),
         // QP error reports
         .m_qperr_valid       (seg_qperr_valid),
+        .m_qperr_ready       (seg_qperr_fifo_ready),
         .m_qperr_qpn         (seg_qperr_qpn),
         .m_qperr_status      (seg_qperr_status),
         // Configuration and events
@@ -910,7 +938,8 @@ module omr_top #(
         .NUM_QP    (NUM_QP),
         .QPN_W     (QPN_W),
         .DESC_CELLS(DESC_CELLS),
-        .DESC_SLOTS(DESC_SLOTS)
+        .DESC_SLOTS(DESC_SLOTS),
+        .DESC_WAYS (`OMR_CFG_SEL(CONFIG, 4, 2))
     ) u_desc (
         .clk                   (core_clk),
         .rst                   (core_rst),
@@ -934,6 +963,9 @@ module omr_top #(
         .s_db_hint_valid       (db_valid && db_ready),
         .s_db_hint_qpn         (db_qpn),
         .s_db_hint_sq_pi       (db_sq_pi),
+        // QP notice: each write of a QP's context word 0 (creation included)
+        .s_qp_new_valid        (qpcfg_valid && qpcfg_ready),
+        .s_qp_new_qpn          (qpcfg_qpn),
         // DMA read client: refills
         .m_rd_req_valid        (rd_req_valid[`OMR_DMA_RD_DESC]),
         .m_rd_req_ready        (rd_req_ready[`OMR_DMA_RD_DESC]),
@@ -1031,7 +1063,8 @@ module omr_top #(
         .RD_SHARE    (RD_SHARE),
         .RD_WEIGHTS  (RD_WEIGHTS),
         .WR_WEIGHTS  (WR_WEIGHTS),
-        .SCATTER_IDX (`OMR_DMA_WR_SCATTER)
+        .SCATTER_IDX (`OMR_DMA_WR_SCATTER),
+        .RD_ALIGNED  (`OMR_DMA_RD_ALIGNED)
     ) u_dma (
         .clk             (core_clk),
         .rst             (core_rst),
@@ -1222,6 +1255,7 @@ module omr_top #(
         .m_axis_tx_tready   (m_axis_tx_tready),
         // QP error reports
         .m_qperr_valid      (txb_qperr_valid),
+        .m_qperr_ready      (txb_qperr_fifo_ready),
         .m_qperr_qpn        (txb_qperr_qpn),
         .m_qperr_status     (txb_qperr_status),
         // Events
@@ -1512,12 +1546,11 @@ module omr_top #(
     wire                       tmr_cmd_valid;
     wire                       tmr_cmd_ready;
     wire [          QPN_W-1:0] tmr_cmd_qpn;
-    wire [  `OMR_TMR_OP_W-1:0] tmr_cmd_op;
-    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_code;
+    wire [`OMR_TMR_CODE_W-1:0] tmr_cmd_k;
     wire                       tmr_fire_valid;
     wire                       tmr_fire_ready;
     wire [          QPN_W-1:0] tmr_fire_qpn;
-    wire                       tmr_fire_kind;
+    wire [               31:0] tmr_now;
     assign ack_init_done = 1'b1;
 
     // Read response placement (omr_rdq) and the ACK handling's read client shared with it
@@ -1571,7 +1604,8 @@ module omr_top #(
         .MAX_MTU(MAX_MTU),
         .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 8)),
         .READ_RESP(1),
-        .RDQ_SLOTS(RDQ_SLOTS)
+        .RDQ_SLOTS(RDQ_SLOTS),
+        .TMR_LINK_K(TIMER_LINK_K)
     ) u_ack (
         .clk                    (core_clk),
         .rst                    (core_rst),
@@ -1614,7 +1648,7 @@ module omr_top #(
         .s_tmr_fire_valid       (tmr_fire_valid),
         .s_tmr_fire_ready       (tmr_fire_ready),
         .s_tmr_fire_qpn         (tmr_fire_qpn),
-        .s_tmr_fire_kind        (tmr_fire_kind),
+        .tmr_now                (tmr_now),
         // Flush requests
         .s_flush_valid          (flush_valid),
         .s_flush_ready          (flush_ready),
@@ -1666,8 +1700,7 @@ module omr_top #(
         .m_tmr_cmd_valid        (tmr_cmd_valid),
         .m_tmr_cmd_ready        (tmr_cmd_ready),
         .m_tmr_cmd_qpn          (tmr_cmd_qpn),
-        .m_tmr_cmd_op           (tmr_cmd_op),
-        .m_tmr_cmd_code         (tmr_cmd_code),
+        .m_tmr_cmd_k            (tmr_cmd_k),
         // QP errors
         .m_qperr_valid          (qperr_valid[`OMR_QPERR_ACK]),
         .m_qperr_ready          (qperr_ready[`OMR_QPERR_ACK]),
@@ -1779,11 +1812,12 @@ module omr_top #(
     omr_retx_timer #(
         .QPN_W     (QPN_W),
         .SLOTS     (TIMER_SLOTS),
-        .FIRE_DEPTH(4)
+        .FIRE_DEPTH(4),
+        .LINK_K    (TIMER_LINK_K)
     ) u_retx_timer (
         .clk             (core_clk),
         .rst             (core_rst),
-        .cfg_retx_tick   (RETX_TICK[15:0]),
+        .cfg_retx_tick   (cfg_retx_tick),
         .s_tmr_arm_valid (tmr_arm_valid),
         .s_tmr_arm_ready (tmr_arm_ready),
         .s_tmr_arm_qpn   (tmr_arm_qpn),
@@ -1791,12 +1825,11 @@ module omr_top #(
         .s_tmr_cmd_valid (tmr_cmd_valid),
         .s_tmr_cmd_ready (tmr_cmd_ready),
         .s_tmr_cmd_qpn   (tmr_cmd_qpn),
-        .s_tmr_cmd_op    (tmr_cmd_op),
-        .s_tmr_cmd_code  (tmr_cmd_code),
+        .s_tmr_cmd_k     (tmr_cmd_k),
         .m_tmr_fire_valid(tmr_fire_valid),
         .m_tmr_fire_ready(tmr_fire_ready),
         .m_tmr_fire_qpn  (tmr_fire_qpn),
-        .m_tmr_fire_kind (tmr_fire_kind),
+        .now             (tmr_now),
         .evt             (evt_retx),
         .init_done       (retx_init_done)
     );
@@ -1896,6 +1929,7 @@ module omr_top #(
         // Interrupt moderation and error event queue controls
         .cfg_irq_mod_count (cfg_irq_mod_count),
         .cfg_irq_mod_timer (cfg_irq_mod_timer),
+        .cfg_irq_mod_tick  (cfg_irq_mod_tick),
         .cfg_irq_enable    (cfg_irq_enable),
         .cfg_irq_clear     (cfg_irq_clear),
         .cfg_aeq_pop       (cfg_aeq_pop),

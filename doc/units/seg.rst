@@ -45,9 +45,10 @@ Interfaces
 ================================= ==================================================================
 Ports                             Function
 ================================= ==================================================================
-``s_sched_*``                     scheduled QP: ``qpn``, ``sq_pi``, ``class``
-``m_turn_*``                      turn done: ``qpn``, ``sq_next``, ``pkts[9]``,
-                                  ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
+``s_sched_*``                     scheduled QP: ``qpn``
+``m_turn_*``                      turn done: ``qpn``, ``sq_next``, ``more`` (``sq_next`` differs
+                                  from the turn's ``sq_pi``), ``class`` (word 0 as read at C1),
+                                  ``pkts[9]``, ``reason[OMR_TURN_REASON_W]`` (``OMR_TURN_*``)
 ``m_ctx_req_*``, ``s_ctx_rsp_*``  context cache client (segmenter port), tag = slot
 ``m_wqe_req_*``                   WQE request, tag = slot
 ``s_wqe_rsp_*``                   WQE response: ``tag``, ``hit``, ``err``, ``seg``, ``last``
@@ -133,8 +134,10 @@ Word 8 holds ``tokens`` [31:0], ``token_time`` [47:32], ``replay_seen`` [49:48],
 
 C1 (the cycle after the response) first applies a replay (Replay, below), then decides the turn
 start, in this order: not ready-to-send: ``STOPPED`` (a QP in the error state with work posted
-should also report ``qperr`` status 3, WR flush, so that WQEs posted after the error are
-flushed: not built); ``sq_next`` equal to the handed ``sq_pi``: ``DRAINED``; outside the send window
+also reports ``qperr`` status 3, WR flush, so that WQEs posted after the error are flushed; the
+report is held in its slot, the turn done waiting, until the output register takes it, so none
+is lost); ``sq_next`` equal to ``sq_pi`` (word 11 of the response, kept in the slot with the
+class of word 0 for the turn done): ``DRAINED``; outside the send window
 (below): ``WINDOW``; otherwise the first WQE request goes out. The differences ``next_psn -
 una_psn`` (mod 2^24) and ``sq_next - sq_done`` (mod 2^16) are taken when the response is
 captured and kept per slot.
@@ -181,9 +184,18 @@ SQ left after the WQE (``sq_next + nseg != sq_pi``); segment limit; a Read's PSN
 
 Responses with ``hit`` 0 are one beat: ``err`` 0 ends the turn with ``RETRY`` (real
 ``sq_next``), ``err`` 1 (refill SLVERR or DECERR) with ``STOPPED``. An invalid WQE also ends
-with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the handed
+with ``STOPPED``. For ``STOPPED`` the turn done reports ``sq_next`` equal to the turn's
 ``sq_pi``, so the scheduler does not serve the QP again until a new doorbell; the position of
 packets already sent in the turn is still written back.
+
+A refill error or an invalid WQE is also a QP error report ``qperr`` (``m_qperr_valid``,
+``m_qperr_ready``, ``qpn``, ``status[8]``) to the completion unit: status 1 (local length error)
+for a well-formed WQE whose SGE sum is short of its length, 8 (local DMA error) for a refill
+error or any other failed check (opcode, ``nsge``, ``nseg``). The report is marked pending in
+the turn's slot at the WQE loader's result; a slot's turn done waits while its report is
+pending (the slot, and so its QPN, stays allocated), and the lowest pending slot moves its
+report into an output register, which holds it until ``m_qperr_ready``. No report is lost;
+only the turns that stopped on an error wait for the completion unit.
 
 Packet engine
 -------------
@@ -312,7 +324,7 @@ Reason      When
 =========== ==================================================================================
 0 BURST     the burst is used up (also in mid-message: the position is saved in words 6-7 and
             the next turn continues it)
-1 DRAINED   ``sq_next`` reached the handed ``sq_pi`` (after a WQE, or at turn start)
+1 DRAINED   ``sq_next`` reached the turn's ``sq_pi`` (after a WQE, or at turn start)
 2 TOKENS    no rate-limiter tokens before a packet (the QP is re-queued and asks again)
 3 RETRY     the descriptor cache answered ``hit`` 0 without ``err``; ``sq_next`` is the real one
 4 WINDOW    the PSN window or the segment limit is reached (before a packet, before a WQE, or
@@ -320,7 +332,7 @@ Reason      When
             turn start); the scheduler parks the QP until the ACK handling's wake
 5 STOPPED   not ready-to-send, invalid WQE (opcode above 4, ``nsge`` above 16, ``nseg`` not
             matching ``nsge`` or the segments delivered, SGE lengths not covering the length),
-            or a refill error (``err``); ``sq_next`` reported equal to the handed ``sq_pi``
+            or a refill error (``err``); ``sq_next`` reported equal to the turn's ``sq_pi``
 =========== ==================================================================================
 
 When two apply before a packet, WINDOW is reported over TOKENS (the window's wake will come; a
@@ -491,8 +503,6 @@ Not built
   with ``TOKENS`` and is re-queued, so it asks again (polls) until the bucket has refilled.
 - The window's ``una_psn`` and ``sq_done`` are read once per turn; an ACK during the turn opens
   the window only for the next turn (the scheduler's wake covers it).
-- ``qperr`` (status 3, WR flush) when a turn finds the QP in the error state with work posted,
-  (the refill-error report is built).
-- Moving the QP to the error state and flushing its WQEs (invalid WQE, refill error, local
-  length error); the key check of local SGE keys (the key unit); fence handling (WQE flag bit 2
-  is ignored); Read responses and their gather (responder side).
+- A status of its own for a WQE failing a check other than the length (reported as 8); the key
+  check of local SGE keys (the key unit); fence handling (WQE flag bit 2 is ignored); Read
+  responses and their gather (responder side).

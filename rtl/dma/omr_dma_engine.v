@@ -32,7 +32,12 @@ module omr_dma_engine #(
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
     parameter         [NUM_RD*4-1:0] RD_WEIGHTS   = `OMR_DMA_RD_WEIGHTS_DFLT(NUM_RD),
-    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = 12'h121
+    // (by default context write-back 1, scatter 2, completion 1, any further client 1)
+    parameter         [NUM_WR*4-1:0] WR_WEIGHTS   = {{(NUM_WR - 2) {4'h1}}, 8'h21},
+    // Read client c's requests all start at a beat boundary (bit c): its data needs no
+    // realignment, and the client has no realignment hold register (omr_top: the clients whose
+    // addresses are 64-byte aligned by the specification, OMR_DMA_RD_ALIGNED)
+    parameter         [  NUM_RD-1:0] RD_ALIGNED   = {NUM_RD{1'b0}}
 ) (
     // Clock and reset
     input  wire                             clk,
@@ -212,9 +217,10 @@ module omr_dma_engine #(
     // ---------------------------------------------------------------------------------------------
     localparam integer ORD_W = `OMR_DMA_TAG_W + 2 * $clog2(BB) + $clog2(4096 / BB + 2) + 1;
 
-    wire [        NUM_RD-1:0] ord_valid;
-    wire [        NUM_RD-1:0] ord_ready;
-    wire [  NUM_RD*ORD_W-1:0] ord_data;
+    wire                      ord_valid;
+    wire [$clog2(NUM_RD)-1:0] ord_client;
+    wire [         ORD_W-1:0] ord_data;
+    wire [        NUM_RD-1:0] ord_room;
     wire                      slot_valid;
     wire [     AXI_RID_W-1:0] slot_id;
     wire [$clog2(NUM_RD)-1:0] slot_client;
@@ -238,7 +244,8 @@ module omr_dma_engine #(
         .PART_BASE (PART_BASE),
         .PART_LINES(PART_LINES),
         .PART_BOUND(PART_BOUND),
-        .RD_WEIGHTS(RD_WEIGHTS)
+        .RD_WEIGHTS(RD_WEIGHTS),
+        .RD_ALIGNED(RD_ALIGNED)
     ) u_rd_path (
         .clk            (clk),
         .rst            (rst),
@@ -248,8 +255,9 @@ module omr_dma_engine #(
         .s_rd_req_len   (s_rd_req_len),
         .s_rd_req_tag   (s_rd_req_tag),
         .m_ord_valid    (ord_valid),
-        .m_ord_ready    (ord_ready),
+        .m_ord_client   (ord_client),
         .m_ord_data     (ord_data),
+        .s_ord_room     (ord_room),
         .m_slot_valid   (slot_valid),
         .m_slot_id      (slot_id),
         .m_slot_client  (slot_client),
@@ -282,7 +290,8 @@ module omr_dma_engine #(
         .LINE_W    (LINE_W),
         .ORD_DEPTH (MAX_RD_OUT),
         .PART_BASE (PART_BASE),
-        .PART_LINES(PART_LINES)
+        .PART_LINES(PART_LINES),
+        .RD_ALIGNED(RD_ALIGNED)
     ) u_rd_rob (
         .clk            (clk),
         .rst            (rst),
@@ -291,8 +300,9 @@ module omr_dma_engine #(
         .s_slot_client  (slot_client),
         .s_slot_line    (slot_line),
         .s_ord_valid    (ord_valid),
-        .s_ord_ready    (ord_ready),
+        .s_ord_client   (ord_client),
         .s_ord_data     (ord_data),
+        .m_ord_room     (ord_room),
         .m_line_free    (line_free),
         .m_id_free_valid(id_free_valid),
         .m_id_free_id   (id_free_id),

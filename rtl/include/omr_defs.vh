@@ -186,6 +186,7 @@
 `define OMR_CQE_OWNER_LSB 248      // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_CQE_FLAG_IMM 0
 `define OMR_CQE_FLAG_RECV 1
+`define OMR_CQE_FLAG_UNREAD 2      // error CQE for WQEs not read: completes every WQE before wqe_idx
 // CQE opcodes
 `define OMR_CQE_OP_WRITE 8'd0
 `define OMR_CQE_OP_SEND 8'd2
@@ -193,6 +194,7 @@
 `define OMR_CQE_OP_RECV 8'd8
 `define OMR_CQE_OP_RECV_IMM 8'd9
 `define OMR_CQE_OP_RECV_WRITE_IMM 8'd10
+`define OMR_CQE_OP_UNREAD 8'hFF    // opcode of a CQE with OMR_CQE_FLAG_UNREAD (WQE not read)
 // CQE status codes
 `define OMR_CQS_W 8
 `define OMR_CQS_SUCCESS 8'd0
@@ -293,8 +295,13 @@
 `define OMR_CTX_RETRY_CNT_LSB 984      // [986:984]
 `define OMR_CTX_RNR_CNT_LSB 987        // [989:987]
 `define OMR_CTX_REPLAY_SEQ_LSB 990     // [991:990] stepped on every replay decision
-`define OMR_CTX_RETX_COUNT_LSB 992     // [1007:992] replay decisions (saturating)
-`define OMR_CTX_NAK_COUNT_LSB 1008     // [1023:1008] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_RETX_COUNT_LSB 992     // [1003:992] replay decisions (saturating)
+`define OMR_CTX_NAK_COUNT_LSB 1004     // [1015:1004] NAKs and RNR NAKs received (saturating)
+`define OMR_CTX_COUNT_W 12             // width of retx_count and nak_count
+`define OMR_CTX_TMR_ST_LSB 1016        // [1017:1016] timer state: 0 idle, 1 running, 2 touched
+`define OMR_CTX_TMR_KIND_BIT 1018      // timer kind: 0 timeout, 1 RNR wait
+`define OMR_CTX_TMR_GRP_LSB 1019       // [1020:1019] round group (tick position bits k+1:k)
+`define OMR_CTX_TMR_RNR_LSB 1021       // [1023:1021] RNR wait exponent - 2 (RNR code bits 4:2)
 `define OMR_REPLAY_SEQ_W 2
 // Word indices (for write masks)
 `define OMR_CTXW_CFG 0
@@ -332,6 +339,28 @@
 `define OMR_ACC_LOCAL_READ 3
 `define OMR_PTE_BYTES 8                // [0] valid, [47:12] physical page number * 4096
 `define OMR_PAGE_SHIFT 12
+`define OMR_KEYE_BASE_LSB 192          // [239:192] paged: page table base; unpaged: DRAM base
+`define OMR_KEYE_START_LSB 64          // [127:64] same field as OMR_KEYE_VA_LSB
+`define OMR_PTE_VALID_LSB 0            // [0]
+`define OMR_PTE_PAGE_LSB 12            // [47:12] DRAM page address bits 47:12
+`define OMR_PAGE_BYTES 4096
+// Key and translation unit: access kinds (s_req_acc, the rights bit 1 + acc) use OMR_ACC_*;
+// response codes (Key and translation unit document, "Lookup")
+`define OMR_KEY_CODE_W 4
+`define OMR_KEY_OK 4'd0
+`define OMR_KEY_RANGE 4'd1        // key index beyond the table
+`define OMR_KEY_INVALID 4'd2      // entry not valid
+`define OMR_KEY_TAG 4'd3          // key variant differs from the entry's tag
+`define OMR_KEY_PD 4'd4           // protection domain mismatch
+`define OMR_KEY_RIGHTS 4'd5       // access right missing
+`define OMR_KEY_BOUNDS 4'd6       // access not inside the region
+`define OMR_KEY_PAGE 4'd7         // page table entry not valid
+`define OMR_KEY_KEY_ERR 4'd8      // key table read: SLVERR or DECERR
+`define OMR_KEY_PTE_ERR 4'd9      // page table read: SLVERR or DECERR
+`define OMR_KEY_INV_ONE 2'd0      // s_inv_op: one key
+`define OMR_KEY_INV_KEYS 2'd1     // every key
+`define OMR_KEY_INV_PAGES 2'd2    // every page
+`define OMR_KEY_INV_ALL 2'd3      // keys and pages
 
 // ---------------------------------------------------------------------------------------------
 // DMA engine clients. Read clients and write clients are separate port vectors.
@@ -350,6 +379,9 @@
 `define OMR_DMA_RD_SHARE_DFLT(n) \
     (((n) == 6) ? {5'd2, 5'd2, 5'd2, 5'd6, 5'd2, 5'd2} : {5'd10, 5'd2, 5'd4})
 `define OMR_DMA_RD_WEIGHTS_DFLT(n) (((n) == 6) ? 24'h211211 : 12'h211)
+// Read clients whose requests start 64-byte aligned (the send and receive queues and the
+// contexts are 64- and 128-byte aligned): descriptor, context, ACK WQE re-read, receive WQE
+`define OMR_DMA_RD_ALIGNED 6'b011011
 `define OMR_DMA_NUM_WR 4
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
@@ -366,12 +398,13 @@
 // ---------------------------------------------------------------------------------------------
 // Context cache clients
 // ---------------------------------------------------------------------------------------------
-`define OMR_CTX_NUM_CLIENTS 5
+`define OMR_CTX_NUM_CLIENTS 6
 `define OMR_CTXC_SEGMENTER 0
 `define OMR_CTXC_ACK 1         // requester ACK handling
 `define OMR_CTXC_RESPONDER 2
 `define OMR_CTXC_CMPL 3        // completion unit (CQ numbers, error state)
 `define OMR_CTXC_REGS 4        // register file: QP setup, RQ doorbells, debug window
+`define OMR_CTXC_SCHED 5       // doorbell scheduler: class lookups (reads of word 0)
 
 // Context cache write operations (request field op): applied to each 64-bit word in the mask at
 // the cache's data stage, in the QP's request order
@@ -397,6 +430,7 @@
 `define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}; QP error: id = {cause, qpn[15:0]}
 `define OMR_AEQE_OWNER_LSB 248 // [248] owner (phase) bit, flips on each pass of the ring
 `define OMR_AEQ_QP_ERR 8'd4    // event code: QP moved to the error state (id = QPN)
+`define OMR_AEQ_QP_CTX_LOST 8'd5 // event code: as 4, the QP context cannot be read: no CQE follows
 
 // ---------------------------------------------------------------------------------------------
 // RX drop reasons (4 bits; one event counter each)
@@ -453,6 +487,7 @@
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
 `define OMR_EVT_RDQ_LSB 112        // 8: Read response placement
+`define OMR_EVT_KEY_LSB 120        // 8: key and translation unit (not yet wired)
 
 // Requester replay fields of the segmenter (word 8); the ACK handling's (words 9 and 15) are
 // in the context block above
@@ -464,12 +499,7 @@
 // ---------------------------------------------------------------------------------------------
 // Requester ACK handling, timer wheel and QP error streams
 // ---------------------------------------------------------------------------------------------
-`define OMR_TMR_OP_W 2         // tmr_cmd op
-`define OMR_TMR_REARM 2'd0     // restart the timeout
-`define OMR_TMR_DISARM 2'd1
-`define OMR_TMR_RNR_WAIT 2'd2  // wait the RNR time given by code
-`define OMR_TMR_CODE_W 5
-`define OMR_TMR_FIRE_TIMEOUT 1'b0  // tmr_fire kind
-`define OMR_TMR_FIRE_RNR 1'b1
+`define OMR_TMR_CODE_W 5        // timeout code, RNR code, and the exponent k of a tmr_cmd link
+`define OMR_TMR_NOW_W 32        // tmr_now: the timer wheel's tick position
 
 `endif

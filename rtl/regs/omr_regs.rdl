@@ -42,9 +42,9 @@ cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:1
 SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse);
 DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL
 cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer;
-SEND_WINDOW cfg_psn_window and cfg_seg_limit;
-IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_ENABLE
-cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
+SEND_WINDOW cfg_psn_window and cfg_seg_limit; RETX_TICK cfg_retx_tick;
+IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_MOD_TICK
+cfg_irq_mod_tick; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost,
 CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
 Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser
@@ -273,6 +273,19 @@ this many SQ segments; 0: no limit.";
         } seg_limit[31:16] = 128;
     } SEND_WINDOW @ 0x064;
 
+    reg {
+        name = "Retransmit timer tick";
+        desc = "Tick of the retransmit timer wheel (Retransmit timer wheel, Codes): timeout code c
+(1 to 31) of a QP is 2^(c-1) ticks, an RNR wait 2^(2 + code/4) ticks. The reset value is the
+block's RETX_TICK parameter (1,024 cycles, 2.56 us at 400 MHz). A change takes effect within
+the tick running; timers already running keep their tick counts.";
+        field {
+            desc = "core_clk cycles per wheel tick; 0 stops the wheel (no check, no timeout).
+Values 1 to 3 are below the wheel's shortest tick of 4 cycles: the wheel then falls behind and
+loses ticks, so timeouts come late.";
+        } tick[15:0] = 1024;
+    } RETX_TICK @ 0x068;
+
     // ---------------------------------------------------------------------------------------------
     // QP setup and context debug window
     // ---------------------------------------------------------------------------------------------
@@ -496,16 +509,29 @@ response has arrived, so the CQE is in memory before the interrupt.";
         } enable[7:0] = 0;
     } IRQ_ENABLE @ 0x304;
 
+    reg {
+        name = "Interrupt moderation time base";
+        desc = "Unit of the moderation timers (IRQ_MOD.timer) of every vector: one timer unit is
+tick core_clk cycles. A vector's timer counts units from its first pending CQE, the first unit
+ending at the next boundary of the shared time base, so the interrupt comes between
+(timer - 1) * tick + 1 and timer * tick cycles after that CQE. At 400 MHz, tick 400 makes the
+unit 1 us and the longest hold 65.5 ms; tick 65535 gives up to 10.7 s.";
+        field {
+            desc = "core_clk cycles per moderation timer unit; 0 and 1 mean one cycle.";
+        } tick[15:0] = 1;
+    } IRQ_MOD_TICK @ 0x308;
+
     reg irq_mod_t {
         name = "Interrupt moderation";
         desc = "Moderation of vector n (register n): IRQ_STATUS bit n is set when count CQEs of
-the vector's CQs have been written since it last fired, or timer core_clk cycles after the
-first such CQE, whichever comes first.";
+the vector's CQs have been written since it last fired, or timer units of IRQ_MOD_TICK after
+the first such CQE, whichever comes first.";
         field {
             desc = "CQEs per interrupt; 0 means 1.";
         } count[7:0] = 1;
         field {
-            desc = "Cycles from the first pending CQE to the interrupt; 0: no timer.";
+            desc = "Time from the first pending CQE to the interrupt, in units of IRQ_MOD_TICK;
+0: no timer.";
         } timer[31:16] = 0;
     };
     irq_mod_t IRQ_MOD[8] @ 0x320 += 4;

@@ -15,7 +15,8 @@
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
 // Handshakes: valid/ready on every stream; s_ctx_rsp_ready is always high. A packet command
 // that requests an ACK is released on m_pkt after the write of context word 6 it leaves has
-// been accepted by the context cache.
+// been accepted by the context cache. A QP error report (m_qperr, valid/ready) is kept per slot
+// until taken, and the slot's turn does not end before, so no report is lost.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -33,13 +34,13 @@ module omr_segmenter #(
     input  wire                          s_sched_valid,
     output wire                          s_sched_ready,
     input  wire [             QPN_W-1:0] s_sched_qpn,
-    input  wire [    `OMR_SEG_IDX_W-1:0] s_sched_sq_pi,
-    input  wire [      `OMR_CLASS_W-1:0] s_sched_class,
     // Turn done to the scheduler
     output wire                          m_turn_valid,
     input  wire                          m_turn_ready,
     output wire [             QPN_W-1:0] m_turn_qpn,
     output wire [    `OMR_SEG_IDX_W-1:0] m_turn_sq_next,
+    output wire                          m_turn_more,
+    output wire [      `OMR_CLASS_W-1:0] m_turn_class,
     output wire [                   8:0] m_turn_pkts,
     output wire [`OMR_TURN_REASON_W-1:0] m_turn_reason,
     // Context cache client: request
@@ -105,8 +106,10 @@ module omr_segmenter #(
     input  wire                          m_tmr_arm_ready,
     output wire [             QPN_W-1:0] m_tmr_arm_qpn,
     output wire [                   4:0] m_tmr_arm_code,
-    // QP error report (a pulse, no ready): the WQE load failed and the QP's turn stopped
+    // QP error report: the WQE load failed and the QP's turn stopped (status 1 local length
+    // error, 8 refill error or another failed check)
     output wire                          m_qperr_valid,
+    input  wire                          m_qperr_ready,
     output wire [             QPN_W-1:0] m_qperr_qpn,
     output wire [        `OMR_CQS_W-1:0] m_qperr_status,
     // Configuration
@@ -123,6 +126,7 @@ module omr_segmenter #(
     localparam PSN_W = `OMR_PSN_W;
     localparam ADDR_W = `OMR_ADDR_W;
     localparam RSN_W = `OMR_TURN_REASON_W;
+    localparam CLS_W = `OMR_CLASS_W;
     localparam MAX_MTU_LOG = $clog2(MAX_MTU);
     localparam PKT_W = QPN_W + 8 + PSN_W + 2 + 24 + 64 + 32 + 32 + 32 + 13 + 5 + 48 + 32 + 1 + 16 +
         24 + 16 + 6 + 1;
@@ -151,25 +155,31 @@ module omr_segmenter #(
     // ---------------------------------------------------------------------------------------------
     // Slot flags (control, reset) and slot storage (datapath, no reset)
     // ---------------------------------------------------------------------------------------------
-    reg  [ SLOTS-1:0] busy_reg;  // allocated to a turn
-    reg  [ SLOTS-1:0] ctx_rd_reg;  // context read to issue
-    reg  [ SLOTS-1:0] wqe_rq_reg;  // WQE request to issue
-    reg  [ SLOTS-1:0] loaded_reg;  // WQE loaded, waiting for the engine
-    reg  [ SLOTS-1:0] tok_done_reg;  // rate-limiter refill done for this turn
-    reg  [ SLOTS-1:0] retire_reg;  // turn over: write-back and turn done to do
-    reg  [ SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
-    reg  [ SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
+    reg [SLOTS-1:0] busy_reg;  // allocated to a turn
+    reg [SLOTS-1:0] ctx_rd_reg;  // context read to issue
+    reg [SLOTS-1:0] wqe_rq_reg;  // WQE request to issue
+    reg [SLOTS-1:0] loaded_reg;  // WQE loaded, waiting for the engine
+    reg [SLOTS-1:0] tok_done_reg;  // rate-limiter refill done for this turn
+    reg [SLOTS-1:0] retire_reg;  // turn over: write-back and turn done to do
+    reg [SLOTS-1:0] turn_rdy_reg;  // write-back accepted (or none): turn done to send
+    reg [SLOTS-1:0] stop_reg;  // report sq_next = sq_pi (QP not served further)
+    reg [SLOTS-1:0] qerr_pend_reg;  // QP error report not yet in the output register
+    reg [SLOTS-1:0] qerr_len_reg;  // the pending report is a local length error
+    reg [SLOTS-1:0] qerr_fl_reg;  // the pending report is a flush of work on an errored QP
 
-    // Turn: QP and the producer index handed out
-    reg  [ QPN_W-1:0] sl_qpn                                                            [0:SLOTS-1];
-    reg  [  SQ_W-1:0] sl_sq_pi                                                          [0:SLOTS-1];
+    // Turn: QP handed out; SQ producer index and class read with the context (C1)
+    reg [QPN_W-1:0] sl_qpn[0:SLOTS-1];
+    reg [SQ_W-1:0] sl_sq_pi[0:SLOTS-1];
+    reg [CLS_W-1:0] sl_cls[0:SLOTS-1];
+    wire [SQ_W-1:0] c1_sq_pi;
+    wire [CLS_W-1:0] c1_class;
 
     // ---------------------------------------------------------------------------------------------
     // Slot allocation on s_sched
     // ---------------------------------------------------------------------------------------------
-    wire              free_valid;
+    wire free_valid;
     wire [SLOT_W-1:0] free_idx;
-    wire [ SLOTS-1:0] free_onehot;
+    wire [SLOTS-1:0] free_onehot;
 
     omr_prio_enc #(
         .N        (SLOTS),
@@ -204,6 +214,7 @@ module omr_segmenter #(
     wire [SLOT_W-1:0] c1_slot;
     wire              c1_go;
     wire              c1_stop;
+    wire              c1_flush;
     wire [ RSN_W-1:0] c1_reason;
     wire [ADDR_W-1:0] c1_sq_base;
     wire [       3:0] c1_sq_log;
@@ -287,9 +298,11 @@ module omr_segmenter #(
         .c1_valid       (c1_valid),
         .c1_slot        (c1_slot),
         .c1_qpn         (sl_qpn[c1_slot]),
-        .c1_sq_pi       (sl_sq_pi[c1_slot]),
+        .c1_sq_pi       (c1_sq_pi),
+        .c1_class       (c1_class),
         .c1_go          (c1_go),
         .c1_stop        (c1_stop),
+        .c1_flush       (c1_flush),
         .c1_reason      (c1_reason),
         .c1_sq_base     (c1_sq_base),
         .c1_sq_log      (c1_sq_log),
@@ -355,7 +368,7 @@ module omr_segmenter #(
         .c1_slot          (c1_slot),
         .c1_qpn           (sl_qpn[c1_slot]),
         .c1_sq_next       (c1_sq_next),
-        .c1_sq_pi         (sl_sq_pi[c1_slot]),
+        .c1_sq_pi         (c1_sq_pi),
         .c1_sq_base       (c1_sq_base),
         .c1_sq_log        (c1_sq_log),
         .wq_direct        (wq_direct),
@@ -379,6 +392,7 @@ module omr_segmenter #(
     wire               ld_ok;
     wire               ld_retry;
     wire               ld_stop;
+    wire               ld_len_err;
     wire [  SLOTS-1:0] eng_clr;
     wire               pkt_push;
     wire               pktf_s_ready;
@@ -420,6 +434,7 @@ module omr_segmenter #(
         .ld_ok               (ld_ok),
         .ld_retry            (ld_retry),
         .ld_stop             (ld_stop),
+        .ld_len_err          (ld_len_err),
         .eng_req             (loaded_reg & tok_done_reg),
         .eng_clr             (eng_clr),
         .eng_slot            (es),
@@ -514,11 +529,13 @@ module omr_segmenter #(
         .m_w6_ready     (w6_ready),
         .m_w6_data      (w6_out),
         .w6_done        (w6_done),
-        .turn_req       (turn_rdy_reg),
+        .turn_req       (turn_rdy_reg & ~qerr_pend_reg),
         .tn_idx         (tn_idx),
         .tn_clr         (tn_clr),
         .v_qpn          (sl_qpn[tn_idx]),
         .v_sq_next      (stop_reg[tn_idx] ? sl_sq_pi[tn_idx] : tn_sq_next),
+        .v_more         (!stop_reg[tn_idx] && (tn_sq_next != sl_sq_pi[tn_idx])),
+        .v_class        (sl_cls[tn_idx]),
         .v_pkts         (tn_pkts),
         .v_reason       (tn_reason),
         .v_tmo_code     (tn_tmo_code),
@@ -526,6 +543,8 @@ module omr_segmenter #(
         .m_turn_ready   (m_turn_ready),
         .m_turn_qpn     (m_turn_qpn),
         .m_turn_sq_next (m_turn_sq_next),
+        .m_turn_more    (m_turn_more),
+        .m_turn_class   (m_turn_class),
         .m_turn_pkts    (m_turn_pkts),
         .m_turn_reason  (m_turn_reason),
         .m_tmr_arm_valid(m_tmr_arm_valid),
@@ -572,8 +591,14 @@ module omr_segmenter #(
     // ---------------------------------------------------------------------------------------------
     always @(posedge clk) begin
         if (sched_fire) begin
-            sl_qpn[free_idx]   <= s_sched_qpn;
-            sl_sq_pi[free_idx] <= s_sched_sq_pi;
+            sl_qpn[free_idx] <= s_sched_qpn;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (c1_valid) begin
+            sl_sq_pi[c1_slot] <= c1_sq_pi;
+            sl_cls[c1_slot]   <= c1_class;
         end
     end
 
@@ -589,12 +614,67 @@ module omr_segmenter #(
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
-    wire unused_ok = &{1'b0, s_sched_class, free_idx};
+    wire              unused_ok = &{1'b0, free_idx};
 
-    // QP error hook: a refill error or a WQE failing its checks (both reported as a DMA error)
-    assign m_qperr_valid  = ld_stop;
-    assign m_qperr_qpn    = sl_qpn[ld_done_slot];
-    assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
+    // ---------------------------------------------------------------------------------------------
+    // QP error report: a refill error or a WQE failing its checks stops the turn, and so does
+    // work posted to an errored QP (reported as WR_FLUSH, so that the error path flushes it); the
+    // report is kept in the slot (its turn done waits) until it moves into the output register,
+    // which holds it until taken. Lowest slot first.
+    // ---------------------------------------------------------------------------------------------
+    reg               qerr_valid_reg;
+    reg  [ QPN_W-1:0] qerr_qpn_reg;
+    reg               qerr_len_out_reg;
+    reg               qerr_fl_out_reg;
+    wire              qerr_any;
+    wire [SLOT_W-1:0] qerr_idx;
+    wire [ SLOTS-1:0] qerr_onehot;
+    wire              qerr_load = qerr_any && (!qerr_valid_reg || m_qperr_ready);
+    wire [ SLOTS-1:0] qerr_clr = qerr_load ? qerr_onehot : NONE;
+    wire [ SLOTS-1:0] c1_flush_set = c1_flush ? c1_onehot : NONE;
+
+    omr_prio_enc #(
+        .N(SLOTS)
+    ) u_qerr_enc (
+        .in        (qerr_pend_reg),
+        .out_valid (qerr_any),
+        .out_idx   (qerr_idx),
+        .out_onehot(qerr_onehot)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            qerr_pend_reg  <= NONE;
+            qerr_valid_reg <= 1'b0;
+        end else begin
+            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr) | ld_stop_set | c1_flush_set;
+            if (qerr_load) begin
+                qerr_valid_reg <= 1'b1;
+            end else if (m_qperr_ready) begin
+                qerr_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (ld_stop) begin
+            qerr_len_reg[ld_done_slot] <= ld_len_err;
+            qerr_fl_reg[ld_done_slot]  <= 1'b0;
+        end
+        if (c1_flush) begin
+            qerr_fl_reg[c1_slot] <= 1'b1;
+        end
+        if (qerr_load) begin
+            qerr_qpn_reg     <= sl_qpn[qerr_idx];
+            qerr_len_out_reg <= qerr_len_reg[qerr_idx];
+            qerr_fl_out_reg  <= qerr_fl_reg[qerr_idx];
+        end
+    end
+
+    assign m_qperr_valid = qerr_valid_reg;
+    assign m_qperr_qpn = qerr_qpn_reg;
+    assign m_qperr_status = qerr_fl_out_reg  ? `OMR_CQS_WR_FLUSH_ERR :
+                            qerr_len_out_reg ? `OMR_CQS_LOC_LEN_ERR  : `OMR_CQS_LOC_DMA_ERR;
 
 endmodule
 

@@ -397,6 +397,13 @@ module tb_top #(
         t.finish();
     endfunction
 
+    // The interrupt outputs for the tests that check them (omr_tb_probe_pkg)
+    initial omr_tb_probe_pkg::irq_on = 1'b1;
+    always @(posedge core_clk) begin
+        omr_tb_probe_pkg::irq_a = 8'(irq_a);
+        omr_tb_probe_pkg::irq_b = 8'(irq_b);
+    end
+
     initial begin
         omr_top_vifs #(DATA_W, WID_W, RID_W) v;
         string                               name;
@@ -505,6 +512,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "irq_aeq": begin
+                irq_aeq_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "write_reset_cut": begin
                 write_reset_cut_test #(CONFIG) x;
                 x = new(v);
@@ -567,6 +579,11 @@ module tb_top #(
             end
             "rdsmoke": begin
                 rdsmoke_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_req": begin
+                read_req_test #(CONFIG) x;
                 x = new(v);
                 t = x;
             end
