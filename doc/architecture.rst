@@ -401,7 +401,7 @@ fetch: up to 320 bytes per WQE), TX frame builder (5, read-response gather)
     realignment (``OMR_DMA_RD_ALIGNED``).
 
 DMA write client ``j`` (``wr``): context cache (write-back, 0), responder (scatter, 1), completion
-unit (2), RDMA Read response placement (3, ``OMR_DMA_WR_RDPLACE``; idle until its unit is wired)
+unit (2), RDMA Read response placement (3, ``OMR_DMA_WR_RDPLACE``)
     Request ``wr_req``: ``valid``, ``ready``, ``addr[48]``, ``len[13]``, ``tag[8]``. A client
     may present the data of a request before the request is accepted.
     Data ``wr_data``: ``valid``, ``ready``, ``data[DATA_W]``, ``last``; packed as for reads; the
