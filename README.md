@@ -123,8 +123,11 @@ are specified but not yet built.
   Read's send CQE only after every placement write of it has its write response, placement
   write or WQE read errors to the QP error state (Transport document, "RDMA Read, requester").
   Checked by `top/rdsmoke_boot`, `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
-  SGEs, memory byte for byte and every CQE) and `top/rdsmoke_mix_boot` (30 WQEs, Writes among
-  the Reads, PSNs across the 24-bit wrap).
+  SGEs, memory byte for byte and every CQE), `top/rdsmoke_mix_boot` (30 WQEs, Writes among
+  the Reads, PSNs across the 24-bit wrap) and the end-to-end Read runs against the reference
+  model, `top/read_req_directed_boot` (up to a 1 MB Read into 16 SGEs) and
+  `top/read_req_random_enc`; `top/read_req_random_boot` and `top/read_req_lossy_boot` fail
+  (below).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
   job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
@@ -270,10 +273,10 @@ Features not yet built (specified in `doc/`):
 - RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
   Read wait for its completion), each response re-reads its Read WQE, and a response waiting
   for its check or WQE read holds the response payloads of other QPs behind it (Read response
-  placement document, "Not built"). The end-to-end scoreboard's model has no Read requester
-  yet: `top/rdsmoke_*` check memory and CQEs themselves. `top/rdsmoke_loss_boot` fails (known
-  failure): its drop rules name the wrong PSNs and never fire, so no run of the suite reaches
-  the implied NAK or a replay inside a Read yet.
+  placement document, "Not built"). An implied NAK is counted (retry count + 1) for every
+  response after a lost one, not once per episode, so a loss inside a long Read exhausts the
+  retry limit (`top/read_req_lossy_boot`, below). `top/rdsmoke_loss_boot` fails (known
+  failure): its drop rules name the wrong PSNs and never fire.
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -499,12 +502,19 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   repeated while it is not) is the likely fix, not yet built: a first try without the repeated
   wake kept `top/retx_gbn_boot` running for 26 minutes with no new frame (stopped there, not
   analysed).
-- `top/read_req_directed_boot`, `top/read_req_random_boot`, `top/read_req_lossy_boot`,
-  `top/read_req_random_enc` (`SB_MEM: sb: at its send CQE: destination`): the RDMA Read
-  requester is not built on this tree. The responder sends each Read's response frames (checked
-  field by field against the model), but the requester drops them, places nothing, and
-  releases the Read WQE with a success CQE once an ACK of a later request of the QP covers its
-  PSNs: the first Read with a payload completes with its local buffer unwritten.
+- `top/read_req_lossy_boot` (`SB_CQE: sb: observed/expected: status 6/0`): a 59,864-byte Read
+  (234 responses at MTU 256) ends with status 6 (retry count exceeded) after random response
+  drops. The Transport document ("RDMA Read, requester", step 3) makes every response after a
+  lost one an implied NAK with the sequence-NAK decision, so each response still in flight
+  behind the loss adds one retry before the shortened `READ_REQ`'s responses arrive; one
+  implied NAK per episode (as the responder sends one sequence NAK per episode) is needed, in
+  the specification and the ACK handling, and is not built.
+- `top/read_req_random_boot` (`byte_len 19837/363 status 6/0`): a 19,837-byte Read ends with
+  status 6 on a link that only duplicates frames, and its QP's later WQEs are flushed; the
+  implied-NAK count above is the likely path, not confirmed.
+- `top/rdsmoke_loss_boot` (`LINK_RULE`): the smoke run's drop rules name PSNs from the pair's
+  `init_psn`, which is not the first PSN the requester sends, so neither rule fires and the
+  link model's rule check ends the run (every Read completes and matches).
 - `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
   (a scatter write of its message, or of its QP, failed) carries the byte count and the
   immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
