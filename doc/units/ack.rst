@@ -296,8 +296,8 @@ Jobs of one QP. At most one job per QP accepts merges: the newest. A response's 
 allocated while older jobs of its QP may still run; those stop accepting merges, and the new job
 reads the context only when every older job of its QP has been freed (a mask of those jobs per
 job, cleared as they free), so its read follows their write-backs and it sees ``una_psn`` after
-the earlier responses. ACKs, NAKs and fires that arrive meanwhile merge into the response's
-job; they never wait behind it.
+the earlier responses. ACKs, NAKs and timer checks that arrive meanwhile merge into the
+response's job; they never wait behind it.
 
 Walk. Two rules for every job: a Read WQE's control segment is never covered by a boundary
 (the walk stops there, so a Read is released only by its completion, below), except in the
@@ -338,7 +338,7 @@ re-read AXI error case (QP error status 8, no release). The MSN check is not mad
 holds a response (a Read response's MSN counts the Read, which is not yet released).
 
 The response job's other effects are those of its boundary: releases of the WQEs before the Read,
-``una_psn`` (the progress case: timer re-arm and wake), and merged ACKs, NAKs and fires as
+``una_psn`` (the progress case: timer touch and wake), and merged ACKs, NAKs and timer checks as
 usual.
 =======
 Timer
