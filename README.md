@@ -275,8 +275,7 @@ Features not yet built (specified in `doc/`):
   for its check or WQE read holds the response payloads of other QPs behind it (Read response
   placement document, "Not built"). An implied NAK is counted (retry count + 1) for every
   response after a lost one, not once per episode, so a loss inside a long Read exhausts the
-  retry limit (`top/read_req_lossy_boot`, below). `top/rdsmoke_loss_boot` fails (known
-  failure): its drop rules name the wrong PSNs and never fire.
+  retry limit (`top/read_req_lossy_boot`, below). `top/rdsmoke_loss_boot` fails (below).
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -512,9 +511,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
 - `top/read_req_random_boot` (`byte_len 19837/363 status 6/0`): a 19,837-byte Read ends with
   status 6 on a link that only duplicates frames, and its QP's later WQEs are flushed; the
   implied-NAK count above is the likely path, not confirmed.
-- `top/rdsmoke_loss_boot` (`LINK_RULE`): the smoke run's drop rules name PSNs from the pair's
-  `init_psn`, which is not the first PSN the requester sends, so neither rule fires and the
-  link model's rule check ends the run (every Read completes and matches).
+- `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
+  the run no longer ends: traffic goes on and the cycle limit ends it; before, every Read
+  completed and only the link model's rule check failed (its drop rules name PSNs from the
+  pair's `init_psn`, not the first PSN the requester sends). Not analysed.
 - `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
   (a scatter write of its message, or of its QP, failed) carries the byte count and the
   immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
