@@ -21,6 +21,7 @@ Omaha-RNIC
    units/raw
    units/resp
    units/rdrsp
+   units/rdq
    units/ack
    units/retx
    units/cmpl

@@ -106,6 +106,11 @@ filesets:
       - rdrsp/omr_rdrsp_seg.v
       - rdrsp/omr_rdrsp.v
       - ack/omr_ack_handler.v
+      - ack/omr_ack_rsp.v
+      - rdq/omr_rdq_rd_share.v
+      - rdq/omr_rdq_sge.v
+      - rdq/omr_rdq_place.v
+      - rdq/omr_rdq.v
       - cmpl/omr_completion.v
       - cmpl/omr_completion_aeq.v
       - cmpl/omr_completion_cq.v

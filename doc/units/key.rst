@@ -279,7 +279,7 @@ Register         Fields
 Counter events
 --------------
 
-``evt[n]`` is event index ``112 + n`` (``OMR_EVT_KEY_LSB``) when wired. A pass is one trip of
+``evt[n]`` is event index ``120 + n`` (``OMR_EVT_KEY_LSB``) when wired. A pass is one trip of
 a lookup through the pipeline (a replay is a new pass), so the hit and miss counts depend on
 timing (merges, walk-slot waits); each response counts once in events 6 and 7.
 

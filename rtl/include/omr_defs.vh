@@ -386,7 +386,7 @@
 `define OMR_DMA_WR_CTX 0       // context cache write-backs
 `define OMR_DMA_WR_SCATTER 1   // RX payload placement
 `define OMR_DMA_WR_CMPL 2      // CQE writes
-`define OMR_DMA_WR_RDPLACE 3   // RDMA Read response placement
+`define OMR_DMA_WR_RDPLACE 3   // RDMA Read response placement (requester)
 `define OMR_AXI_RESP_OKAY 2'b00
 `define OMR_AXI_RESP_EXOKAY 2'b01
 `define OMR_AXI_RESP_SLVERR 2'b10
@@ -486,12 +486,14 @@
 `define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4
 `define OMR_EVT_RETX_LSB 104       // 4: retransmit timer wheel
-`define OMR_EVT_KEY_LSB 112        // 8: key and translation unit
+`define OMR_EVT_RDQ_LSB 112        // 8: Read response placement
+`define OMR_EVT_KEY_LSB 120        // 8: key and translation unit (not yet wired)
 
 // Requester replay fields of the segmenter (word 8); the ACK handling's (words 9 and 15) are
 // in the context block above
 `define OMR_CTX_REPLAY_SEEN_LSB 560    // [561:560] word 8 [49:48]: segmenter's copy of replay_seq
 `define OMR_CTX_ACKCNT_LSB 568         // [575:568] word 8 [63:56]: packets since the last ack request
+`define OMR_CTX_RD_FENCE_BIT 562       // word 8 [50]: a Read was sent last and is not released
 `define OMR_EVT_UNIT_W 8
 
 // ---------------------------------------------------------------------------------------------

@@ -582,6 +582,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "rdsmoke": begin
+                rdsmoke_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "read_req": begin
                 read_req_test #(CONFIG) x;
                 x = new(v);

@@ -8,9 +8,10 @@ core_clk 400 MHz and mac_clk 312.5 MHz, ASAP7. The specification is in `doc/`
 
 This release runs RDMA Write, Write with immediate, Send and Send with immediate end to end,
 with Go-Back-N and selective-repeat retransmission, RNR retries and the QP error flush, and
-serves RDMA Read requests (read-request table and read responses); the firmware driver runs in
-the top-level testbench. RDMA Read on the requester side, protection keys and the other
-features in the known-issues list below are specified but not yet built.
+RDMA Read on both sides (requester: Read request, response checks, implied NAK, placement and
+the Read's CQE; responder: read-request table and read responses); the firmware driver runs in
+the top-level testbench. Protection keys and the other features in the known-issues list below
+are specified but not yet built.
 
 ## Block diagram
 
@@ -113,6 +114,20 @@ features in the known-issues list below are specified but not yet built.
   RDMA Read). Checked in private smoke benches and by the top-level Read tests
   (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
+- RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
+  (nothing more is sent on the QP until the Read is released), response packets checked in the
+  requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
+  malformed, implied NAK with a Go-Back-N replay of the rest of the Read by a shortened
+  `READ_REQ`), payload placed by the Read response placement unit (`rtl/rdq`: placement slots,
+  the WQE's SGEs read on the ACK handling's read client, writes on DMA write client 3), the
+  Read's send CQE only after every placement write of it has its write response, placement
+  write or WQE read errors to the QP error state (Transport document, "RDMA Read, requester").
+  Checked by `top/rdsmoke_boot`, `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
+  SGEs, memory byte for byte and every CQE), `top/rdsmoke_mix_boot` (30 WQEs, Writes among
+  the Reads, PSNs across the 24-bit wrap) and the end-to-end Read runs against the reference
+  model, `top/read_req_directed_boot` (up to a 1 MB Read into 16 SGEs) and
+  `top/read_req_random_enc`; `top/read_req_random_boot` and `top/read_req_lossy_boot` fail
+  (below).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
   job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
@@ -262,13 +277,14 @@ Features not yet built (specified in `doc/`):
   in the register file: remote addresses are used as DRAM addresses and keys are not checked.
 - Requester retransmission: Go-Back-N and selective repeat (replay from `una_psn` after a
   sequence-error NAK or a timeout, and after an RNR NAK's wait), timer wheel, retry and RNR
-  limits are built and wired; implied NAK (Read responses) and replay inside a Read WQE are
-  not built.
-- RDMA Read on the requester side (the Read request from a Read WQE, the scatter of its
-  responses, its send CQE); the responder side is built, and a Read's responses are sent but
-  nothing on the block consumes them. Meanwhile a Read WQE is completed with a success CQE when
-  an ACK of a later request covers its PSNs, with nothing placed: known data corruption, caught
-  by `top/read_req_*` (failing tests below).
+  limits are built and wired, with the implied NAK of Read responses and replay inside a Read
+  WQE.
+- RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
+  Read wait for its completion), each response re-reads its Read WQE, and a response waiting
+  for its check or WQE read holds the response payloads of other QPs behind it (Read response
+  placement document, "Not built"). An implied NAK is counted (retry count + 1) for every
+  response after a lost one, not once per episode, so a loss inside a long Read exhausts the
+  retry limit (`top/read_req_lossy_boot`, below). `top/rdsmoke_loss_boot` fails (below).
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -302,6 +318,10 @@ Features not yet built (specified in `doc/`):
 
 Known weaknesses (found by review or tests, not fixed):
 
+- Requester ACK handling with Read responses: 52,967 cells at boot-25g (33,497 before the Read
+  requester, both with 8 job slots; `syn/synth_units.sh 1 build/syn ack`), over the 40,000 cells
+  of a layout run; slack +14.6 ps (`doc/synthesis.rst`); measured before the timer checks
+  from context word 15 were merged, not re-run.
 - Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
   bit); with the scheduler's 16 (2-bit state, 14-bit list link) the block holds 31 per QP
   against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
@@ -479,12 +499,20 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   frame. The second and third passed before the receive-WQE path was merged, the last before
   the DMA engine's rework (one-entry AR and AW registers, shared order RAM and realigner)
   moved its timing (one frame dropped for lack of RX buffer, `rx_drop_12`).
-- `top/read_req_directed_boot`, `top/read_req_random_boot`, `top/read_req_lossy_boot`,
-  `top/read_req_random_enc` (`SB_MEM: sb: at its send CQE: destination`): the RDMA Read
-  requester is not built on this tree. The responder sends each Read's response frames (checked
-  field by field against the model), but the requester drops them, places nothing, and
-  releases the Read WQE with a success CQE once an ACK of a later request of the QP covers its
-  PSNs: the first Read with a payload completes with its local buffer unwritten.
+- `top/read_req_lossy_boot` (`SB_CQE: sb: observed/expected: status 6/0`): a 59,864-byte Read
+  (234 responses at MTU 256) ends with status 6 (retry count exceeded) after random response
+  drops. The Transport document ("RDMA Read, requester", step 3) makes every response after a
+  lost one an implied NAK with the sequence-NAK decision, so each response still in flight
+  behind the loss adds one retry before the shortened `READ_REQ`'s responses arrive; one
+  implied NAK per episode (as the responder sends one sequence NAK per episode) is needed, in
+  the specification and the ACK handling, and is not built.
+- `top/read_req_random_boot` (`byte_len 19837/363 status 6/0`): a 19,837-byte Read ends with
+  status 6 on a link that only duplicates frames, and its QP's later WQEs are flushed; the
+  implied-NAK count above is the likely path, not confirmed.
+- `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
+  the run no longer ends: traffic goes on and the cycle limit ends it; before, every Read
+  completed and only the link model's rule check failed (its drop rules name PSNs from the
+  pair's `init_psn`, not the first PSN the requester sends). Not analysed.
 - `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
   (a scatter write of its message, or of its QP, failed) carries the byte count and the
   immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
