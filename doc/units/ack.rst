@@ -543,11 +543,11 @@ Not built
 Verification status
 -------------------
 
-The unit testbench ``dv/tests/unit/ack_handler`` is written from this document by someone other
-than the designer. Its 24 runs, both configurations: 23 pass; ``tput_boot`` misses its target
+The unit testbench ``dv/tests/unit/ack_handler`` is written from this document, independently of
+the RTL. Its 24 runs, both configurations: 23 pass; ``tput_boot`` misses its target
 (11.06 cycles per ACK against at most 5, listed as a known failure). The rule "Replay pending"
-("Timer") was added to the bench's model from this document by its designer, not by an
-independent author: the bench plays the segmenter by setting ``replay_seen`` to ``replay_seq``
+("Timer") was added to the bench's model from this document together with the RTL change,
+so that part of the model is not independent of the RTL: the bench plays the segmenter by setting ``replay_seen`` to ``replay_seq``
 at a wake with ``kick`` (at ``+take_pct`` of them; 100 unless set), and the runs ``pending_enc``
 and ``pending_boot`` (timeouts only, 30 %) reach a timeout with the replay pending; with the
 rule removed in a copy of the RTL (every due timeout counted), ``pending_boot`` fails on

@@ -314,7 +314,7 @@ Verification status
 Run on this version (the unit has no testbench of its own; the top-level runs below check it
 through the registers, the interrupt outputs and the memory model; the expectations of
 ``top/axi_err_desc_boot``, ``_ctx_boot`` and ``top/irq_aeq_boot`` were written from this
-document by the unit's designer, not by an independent test engineer):
+document together with the RTL, not independently of it):
 
 - ``make lint`` (Verilator ``-Wall``, slang, Verible format, register outputs) passes on both
   configurations.

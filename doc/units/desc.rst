@@ -360,7 +360,7 @@ What was run
   response tag bit inverted; an issue FIFO of 2 entries) were caught by ``a_rsp_has_req`` and
   ``a_issue_fifo_room``.
 - The unit test ``dv/tests/unit/desc_cache`` (written from this document and the Architecture
-  document's "WQE response" and "Doorbell hint" by someone other than the designer): six runs,
+  document's "WQE response" and "Doorbell hint", independently of the RTL): six runs,
   both configurations, seeds 1 to 3, random initial state, the bound checker on; all pass
   (run by hand as well: boot-25g seeds 1 to 12, enclosure-100g seeds 1 to 8, all pass).
   Its reference model predicts, for one request at a time, every answer (hit at once, hit after

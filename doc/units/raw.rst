@@ -231,7 +231,7 @@ class below 6; ``s_reg_wr_ready`` low for exactly ``COMMIT_BUSY`` cycles after a
 Test
 ----
 
-``dv/tests/unit/raw_steer`` (written from this document by someone other than the designer):
+``dv/tests/unit/raw_steer`` (written from this document, independently of the RTL):
 its own Toeplitz hash from the Microsoft RSS definition checked against the published RSS
 verification vectors, random frames of every class (tagged and untagged, IPv4 options, TCP, UDP
 on and off the transport port, fragments, other protocols, non-IP, short, MAC error, too long),
@@ -247,7 +247,7 @@ What was run
   no latch, loop, undriven or multiply driven net. Verible's format check: clean.
 - ``make synth SYN_UNITS=raw``: figures in :doc:`../synthesis` (boot-25g 14,770 cells with its 128-entry table,
   enclosure-100g 20,449 cells, no negative slack on either).
-- A designer's smoke simulation outside the repository (Verilator, checker bound, a few
+- A smoke simulation outside the repository (Verilator, checker bound, a few
   directed records including the RSS verification vector for 66.9.149.187:2794 to
   161.142.100.80:1766 and a commit under back-to-back records) agreed with this document. It is
   not the unit test; the unit testbench above is written separately from this document.

@@ -368,7 +368,7 @@ in 3,000 cycles, and each of 12 steps one frame from the head of its class list,
 nothing queued none.
 
 Unit test ``unit/doorbell_sched`` (``dv/tests/unit/doorbell_sched``, written from this document and
-the Architecture document by someone other than the designer; its reference model sees the ports
+the Architecture document, independently of the RTL; its reference model sees the ports
 only): both configurations (NUM_QP 16,384 with QPN_W 14, and 64 with 6), seeds 1 and 2, random
 initial state, assertions on, with ``omr_doorbell_sched_chk`` and the checkers of
 ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_arb_rr``, ``omr_arb_drr`` and ``omr_prio_enc`` bound.
