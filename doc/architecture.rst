@@ -56,9 +56,9 @@ Unit                  Folder Function                                           
 ===================== ====== ============================================================= ==========================
 register file         regs   AXI4-Lite subordinate, registers, doorbell pages, QP setup,   context staging 128 B
                              counters (64 x 48 bit), interrupt registers, debug window      (flops)
-doorbell scheduler    sched  64-deep doorbell FIFO, per-QP state and class, intrusive       state and class 2 Ki x 40
-                             class lists, DRR over 4 classes, burst re-queue, parking       (8 QPs a word), SQ PI
-                             until a wake                                                   and next 16 Ki x 30
+doorbell scheduler    sched  64-deep doorbell FIFO, 2-bit per-QP state, intrusive class  state 2 Ki x 16 (8 QPs
+                             lists, DRR over 4 classes, burst re-queue, parking until a     a word), next pointer
+                             wake, class read from the context, turn table                  16 Ki x 14
 descriptor cache      desc   256 cells x 8 slots x 64 B WQE segments, owner tags, refill   128 KB data 1r1w,
                              by DMA below a threshold, stale refills dropped               cell records 256 x 177
 WQE parser/segmenter  seg    SGE walk, per-packet commands, PSNs, rate limiter, burst       none
@@ -83,12 +83,12 @@ trace buffer          trace  records of TX/RX headers, hand-outs and context mis
                              observed handshakes, QPN/opcode filters, trigger, read-out
 ===================== ====== ============================================================= ==========================
 
-The key and translation unit, requester retransmission with its timer wheel, the requester
-side of RDMA Read, raw
-Ethernet queues with Toeplitz steering and the error flush are specified in
-:doc:`transport` and :doc:`data_structures` and are not yet built; the README's known-issues list
-tracks them. Of the raw queues, the RX steering (classification, hash and indirection table) is
-specified in :doc:`units/raw` and built alone, not yet wired.
+Requester retransmission with its timer wheel (:doc:`units/retx`), the requester side of RDMA
+Read (:doc:`units/rdq`) and the error flush are built. The key and translation unit
+(:doc:`units/key`) and the raw queues' RX steering (classification, hash and indirection
+table, :doc:`units/raw`) are built alone, not yet wired; the raw receive rings and send queues
+are specified in :doc:`transport` and :doc:`data_structures` and not yet built. The README's
+known-issues list tracks them.
 
 Work-queue model
 ----------------
