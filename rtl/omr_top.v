@@ -1581,16 +1581,17 @@ module omr_top #(
     wire [               31:0] tmr_now;
     assign ack_init_done = 1'b1;
 
-    // Job slots: 32 at enclosure-100g (the unit's default); 8 at boot-25g, where the unit's
-    // default of 4 takes 11 cycles per ACK and the response queue overflows with 48 QPs of
-    // 64-byte Writes (ACK handling document, "Parameters")
+    // Job slots: 32 at enclosure-100g (the unit's default); 16 at boot-25g, where a job's
+    // context read misses the 16-entry context cache under many QPs and its WQE re-read shares
+    // 8 outstanding reads, so with 4 or 8 slots the response queue overflows with 48 QPs of
+    // 64-byte Writes (ACK handling document, "Parameters" and "Synthesis")
     omr_ack_handler #(
         .CONFIG(CONFIG),
         .NUM_QP(NUM_QP),
         .QPN_W(QPN_W),
         .DATA_W(DATA_W),
         .MAX_MTU(MAX_MTU),
-        .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .NJOBS(`OMR_CFG_SEL(CONFIG, 32, 16)),
         .TMR_LINK_K(TIMER_LINK_K)
     ) u_ack (
         .clk               (core_clk),

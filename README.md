@@ -115,7 +115,7 @@ features in the known-issues list below are specified but not yet built.
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
-  job's `next_psn` waits for a fresh job), 32 job slots (8 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
+  job's `next_psn` waits for a fresh job), 32 job slots (16 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
   client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
   NAK, timeout and RNR NAK decisions with retry and RNR limits, remote-error NAKs to the QP
   error stream, error flush of a QP's WQEs; wake (with kick on a replay); timer checks decided
@@ -224,7 +224,7 @@ requests after a doorbell hint were hits without waiting, while 1,024 QPs in tur
 refill per request (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
 (256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g with the unit's default of 4 slots
-(63 on 63; **missed**; 5.86 with the 8 slots `omr_top` sets, on a private copy of the bench),
+(63 on 63; **missed**; 5.86 with 8 slots, on a private copy of the bench; `omr_top` sets 16),
 context hits of 8 cycles and 20-cycle DRAM for the WQE re-read, against at most 5, the
 specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
@@ -329,7 +329,7 @@ Known weaknesses (found by review or tests, not fixed):
   request in flight per job: one segment first, then up to 8), so an ACK that covers many WQEs
   of several segments needs several memory round trips; each job also waits for a context read,
   so throughput across QPs rests on the job count: 32 jobs at enclosure-100g (67,524 generic
-  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs), 8 at
+  cells and 14,850 flop bits for the unit alone, against 20,649 and 4,666 with 8 jobs), 16 at
   boot-25g. The RX parser still drops an ACK that finds the response queue full (it cannot
   supersede a queued ACK of the same QP); the lost ACK's WQEs then wait for their timeout.
 - Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
@@ -337,9 +337,14 @@ Known weaknesses (found by review or tests, not fixed):
   per ACK against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
   of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
   against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
-  `omr_top` sets 8 at boot-25g all the same: with 4, the response queue overflowed under 48
+  `omr_top` sets 16 at boot-25g all the same (36,980 generic cells and 7,912 flop bits, about
+  78,000 ASAP7 cells, past one layout run): with 4, the response queue overflowed under 48
   QPs of 64-byte Writes and lost final ACKs left WQEs waiting for their retransmit timeout
-  (`top/sched_drr_boot` ended on its progress watchdog).
+  (`top/sched_drr_boot` ended on its progress watchdog); with 8 it was at the edge and, after
+  the DMA engine, timer and completion changes moved the run's timing (the DMA read throughput
+  in the run unchanged), dropped 71 ACKs as `BUF_FULL`: a job's context read mostly misses the
+  16-entry context cache and its WQE re-read shares 8 outstanding reads, so a job takes
+  hundreds of cycles against an ACK about every 59 cycles.
 - Requester ACK handling: a merged ACK past the job's `next_psn` (read when the job started)
   used to be capped there and its release lost, so the last WQE of a QP could stay without
   its CQE when no later ACK came (`top/tput_64b_256qp_enc`, 69 QPs); such a response now waits
