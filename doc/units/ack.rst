@@ -413,16 +413,18 @@ them (``synth -flatten -run :fine; techmap; opt -fast; stat``). With ``NJOBS`` 8
 unit measured 20,511 cells and 4,682 flop bits, and a private copy of the unit bench's
 ``tput_boot`` with 8 slots 5.86 cycles per ACK (4 slots: 11.06; target at most 5): still a miss,
 and about 43,000 ASAP7 cells, past one 40,000-cell layout run, so the unit's boot-25g default
-stays 4 jobs. ``omr_top`` sets 16 at boot-25g (measured on today's unit: 8 jobs 21,464 cells and
-4,660 flop bits, 16 jobs 36,980 and 7,912, about 78,000 ASAP7 cells). With 48 QPs of one-packet
-64-byte Writes (``top/sched_drr_boot``) a job's context read misses the 16-entry context cache
-most of the time and its WQE re-read shares the 8 outstanding DMA reads with the context fills
-and the gathers, so a job takes hundreds of cycles; ACKs arrive about every 59 cycles. With 8
-jobs that was at the edge: the run passed on a tree without the later DMA engine, timer and
-completion changes, and failed after them with 71 ACKs dropped as ``BUF_FULL``, the response
-queue's 64 headers full, although the DMA engine's read throughput in the run was unchanged
-(13,167 read bursts and 97,727 beats against 13,267 and 98,471; A's TX 7.37 against 7.49 Gb/s).
-With 16 jobs it drops none.
+stays 4 jobs. ``omr_top`` sets 16 at boot-25g (measured on this tree's unit: 8 jobs 21,464
+cells and 4,660 flop bits, 16 jobs 36,980 and 7,912, about 78,000 ASAP7 cells; a private copy
+of the bench's ``tput_boot`` with 16 slots takes 4.63 cycles per ACK, within the 5). With 48 QPs
+of one-packet 64-byte Writes (``top/sched_drr_boot``) ACKs arrive about every 59 cycles, so 8
+jobs keep up only while a job takes at most about 470 cycles; a job's context read misses the
+16-entry context cache most of the time and its WQE re-read shares the 8 outstanding DMA reads
+with the context fills and the gathers (per-job latency not measured). With 8 jobs the run was
+at the edge: it passed on a tree without the later DMA engine, timer and completion changes,
+and failed after them with 71 ACKs dropped as ``BUF_FULL`` (the response queue's 64 headers
+full), although the DMA engine's read throughput in the run was unchanged (13,167 read bursts
+and 97,727 beats against 13,267 and 98,471; A's TX 7.37 against 7.49 Gb/s). With 16 jobs it
+drops none.
 
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
 comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one

@@ -224,7 +224,8 @@ requests after a doorbell hint were hits without waiting, while 1,024 QPs in tur
 refill per request (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
 (256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g with the unit's default of 4 slots
-(63 on 63; **missed**; 5.86 with 8 slots, on a private copy of the bench; `omr_top` sets 16),
+(63 on 63; **missed**; 5.86 with 8 slots and 4.63 with the 16 `omr_top` sets, on a private
+copy of the bench),
 context hits of 8 cycles and 20-cycle DRAM for the WQE re-read, against at most 5, the
 specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
@@ -337,14 +338,15 @@ Known weaknesses (found by review or tests, not fixed):
   per ACK against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
   of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
   against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
-  `omr_top` sets 16 at boot-25g all the same (36,980 generic cells and 7,912 flop bits, about
-  78,000 ASAP7 cells, past one layout run): with 4, the response queue overflowed under 48
-  QPs of 64-byte Writes and lost final ACKs left WQEs waiting for their retransmit timeout
-  (`top/sched_drr_boot` ended on its progress watchdog); with 8 it was at the edge and, after
-  the DMA engine, timer and completion changes moved the run's timing (the DMA read throughput
-  in the run unchanged), dropped 71 ACKs as `BUF_FULL`: a job's context read mostly misses the
-  16-entry context cache and its WQE re-read shares 8 outstanding reads, so a job takes
-  hundreds of cycles against an ACK about every 59 cycles.
+  `omr_top` sets 16 at boot-25g all the same (4.63 cycles per ACK on a private copy of the
+  bench; 36,980 generic cells and 7,912 flop bits, about 78,000 ASAP7 cells, past one layout
+  run): with 4, the response queue overflowed under 48 QPs of 64-byte Writes and lost final
+  ACKs left WQEs waiting for their retransmit timeout (`top/sched_drr_boot` ended on its
+  progress watchdog); with 8 it was at the edge and, once the DMA engine, timer and completion
+  changes moved the run's timing (the DMA read throughput in the run unchanged), dropped 71
+  ACKs as `BUF_FULL`: ACKs arrive about every 59 cycles, so 8 jobs allow about 470 cycles per
+  job, and a job's context read mostly misses the 16-entry context cache and its WQE re-read
+  shares 8 outstanding reads.
 - Requester ACK handling: a merged ACK past the job's `next_psn` (read when the job started)
   used to be capped there and its release lost, so the last WQE of a QP could stay without
   its CQE when no later ACK came (`top/tput_64b_256qp_enc`, 69 QPs); such a response now waits
