@@ -220,17 +220,17 @@ systemrdl-compiler, peakrdl-cheader and peakrdl-ipxact.
 
 Cycle counts printed by the tests (`MEASURE` lines of `make test`; a missed target fails its
 run, listed as a known failure), enclosure-100g unless named, beside the specification's
-targets. Figures from one `make test` of the merged tree on the shared 8-core machine, except
-where a line names another run:
+targets. Figures from the `make test` of `.ci/run` on a clean clone of this tree (8-core machine),
+except where a line names another run:
 
 | Target (specification) | Measured | Test |
 |---|---|---|
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 77.9 cycles (worst of 6, zero-length Write, best 77.3; the doorbell starts the WQE refill; 75.2 before the doorbell waited for its context write of `sq_pi`; measured again with the set-associative descriptor cache and the scheduler without per-QP producer index and class: 77.94): **missed** | `top/lat_doorbell_enc` |
-| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.01% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets; 3.88 before the ACK handling re-read its WQEs from the send queue); by hand with one Write per QP: 5.59 on the segmenter's branch (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.6% of all-hit (97.57 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) with the set-associative descriptor cache and the scheduler reading `sq_pi` and the class from the context (run from the enclosure-100g build before the class lookups' in-order results; under the runner it reached its 30-minute wall-clock guard on the loaded shared machine, so it was run alone: 739 s); 95.2% before | `top/tput_ctx_miss_enc` |
-| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.17 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.51 Gb/s) | `top/tput_sr_loss_enc` |
+| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 74.5 cycles (worst of 6, zero-length Write, best 74.1; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
+| 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP, on an earlier tree: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.9% of all-hit (97.82 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
+| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
@@ -276,10 +276,6 @@ Features not yet built (specified in `doc/`):
 - Key and translation unit: built (`rtl/key`: key cache, page cache, four walks in flight) and
   tested alone (`unit/key_unit`), but not wired into the datapath and its registers are not
   in the register file: remote addresses are used as DRAM addresses and keys are not checked.
-- Requester retransmission: Go-Back-N and selective repeat (replay from `una_psn` after a
-  sequence-error NAK or a timeout, and after an RNR NAK's wait), timer wheel, retry and RNR
-  limits are built and wired, with the implied NAK of Read responses and replay inside a Read
-  WQE.
 - RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
   Read wait for its completion), each response re-reads its Read WQE, and a response waiting
   for its check or WQE read holds the response payloads of other QPs behind it (Read response
@@ -490,7 +486,7 @@ Known weaknesses (found by review or tests, not fixed):
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
 
-- Missed target: doorbell to first TX beat, 77.9 cycles against 60 (`top/lat_doorbell_enc`,
+- Missed target: doorbell to first TX beat, 74.5 cycles against 60 (`top/lat_doorbell_enc`,
   signature `MISSED lat_doorbell_0B`: the run fails on the miss alone). The doorbell starts the
   WQE refill at once and the WQE request waits for it, so the path is one refill: about 4
   cycles from the doorbell to the refill request, the DMA engine's 4 + 5 cycles around the
@@ -500,14 +496,19 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 11.06 cycles per ACK with
   4 job slots against 5; see the known weaknesses above).
-- `top/send_basic_boot`, `top/write_random_boot`, `top/write_reset_cut_mac_a_boot`,
-  `top/send_random_boot` (`sequence-error NAK, but the link never`): on a loss-free link the responder drops a request
-  frame as `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`;
-  the likely path in the other two, not confirmed), then answers with a sequence-error NAK; the
-  requester resends, but the test allows sequence NAKs only where the link lost or reordered a
-  frame. The second and third passed before the receive-WQE path was merged, the last before
-  the DMA engine's rework (one-entry AR and AW registers, shared order RAM and realigner)
-  moved its timing (one frame dropped for lack of RX buffer, `rx_drop_12`).
+- `top/send_basic_boot`, `top/write_random_boot`, `top/send_random_boot` (`sequence-error
+  NAK, but the link never`): on a loss-free link the responder drops a request frame as
+  `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`; the likely
+  path in the others, not confirmed), then answers with a sequence-error NAK; the requester
+  resends, but the test allows sequence NAKs only where the link lost or reordered a frame.
+  `top/write_random_boot` passed before the receive-WQE path was merged; it and
+  `top/send_basic_boot` now go on after the NAK without finishing (traffic continues, so the
+  progress watchdog does not fire) until their cycle limit ends them (not analysed; the limit
+  is 400,000 cycles, where the 2,000,000 before cost about 15 minutes each);
+  `top/send_random_boot` passed before the DMA engine's rework (one-entry AR and AW
+  registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
+  buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
+  this tree.
 - `top/read_req_lossy_boot` (`SB_CQE: sb: observed/expected: status 6/0`): a 59,864-byte Read
   (234 responses at MTU 256) ends with status 6 (retry count exceeded) after random response
   drops. The Transport document ("RDMA Read, requester", step 3) makes every response after a
@@ -532,9 +533,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
   against 5 (each packet takes two segmenter turns: its first WQE request misses in the
   descriptor cache and ends with `RETRY`); not measured again.
-- `make test` is not within the ten-minute aim: in `.ci/run` on a clean clone of this tree
-  (lint, test, elab; about 20 minutes of wall time on this 8-core machine), `make test` took
-  981 s at its default of 4 runs at a time (294 runs, 74 builds: 3,897 s in builds and 2,374 s
-  in runs summed, about 105 CPU-minutes with the checks around them); on 2 cores that is
-  roughly 55 to 60 minutes, an estimate from the CPU time, not measured. The top-level builds
-  take 3.5 to 6 minutes each and `top/tput_sr_loss_enc` alone runs about 10.
+- `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
+  (8-core machine), `make test` took 1,867 s at its default of 4 runs at a
+  time (330 runs, 90 builds: 5,492 s in builds and 5,601 s in runs summed). Its longest runs
+  were the two known failures `top/write_random_boot` (936 s) and `top/send_basic_boot` (774 s),
+  which ran to their 2,000,000-cycle limits; their limit is now 400,000 cycles (about a fifth of
+  that time; not measured again in `.ci/run`). Next come `top/retx_sr_boot` (528 s),
+  `top/tput_sr_loss_enc` (316 s) and `top/tput_ctx_miss_enc` (288 s); the top-level builds took
+  303 s (boot-25g) and 405 s (enclosure-100g). The runner now starts the waiting runs in list
+  order, the longest listed first. On 2 cores it was not measured.
