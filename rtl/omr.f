@@ -11,6 +11,7 @@ rtl/common/omr_csum_tree.v
 rtl/common/omr_fifo_async.v
 rtl/common/omr_fifo_sync.v
 rtl/common/omr_multi_queue.v
+rtl/common/omr_place_align.v
 rtl/common/omr_prio_enc.v
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_ram_2c.v

@@ -20,6 +20,7 @@ filesets:
       - common/omr_fifo_async.v
       - common/omr_fifo_sync.v
       - common/omr_multi_queue.v
+      - common/omr_place_align.v
       - common/omr_prio_enc.v
       - common/omr_ram_1r1w.v
       - common/omr_ram_2c.v

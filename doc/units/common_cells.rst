@@ -362,6 +362,24 @@ Test           ``tb_clock_gate`` against a software model of a clock gate: enabl
                with the latch removed fails it (glitches in the high phase).
 ============== =================================================================================
 
+omr_place_align
+---------------
+
+============== =================================================================================
+Function       data side of a DMA scatter writer: a 4-entry queue of jobs {discard, last piece of
+               the payload, bytes} in request order; a placement job packs its bytes from byte 0
+               of its first write beat (a piece starting inside a payload beat is built from the
+               held rest of that beat and the next, two byte shifters); a discard job consumes
+               the payload's beats up to ``s_data_last``; the write data leave through a
+               register slice
+Parameters     ``DATA_W``
+Users          ``omr_resp_place`` (responder) and ``omr_rdq_place`` (Read response placement)
+Checker        ``omr_place_align_chk``: no payload beat consumed without a job, no job pushed
+               into a full queue
+Test           through the responder unit test and the top-level Write, Send and Read runs; no
+               test of its own
+============== =================================================================================
+
 omr_multi_queue
 ---------------
 

@@ -87,7 +87,8 @@ Slot life
    placement issues one write request per piece, ``min(bytes left in the payload, bytes left in
    the SGE entry)``, at the entry's address (pieces go through the DMA engine's 1 KB burst
    split), and packs the payload into each piece from byte 0 (a piece that starts inside a beat
-   is realigned from that beat and the next). A payload of length 0 issues nothing.
+   is realigned from that beat and the next; the common cell ``omr_place_align``, shared with the
+   responder's placement). A payload of length 0 issues nothing.
 5. *Write responses*: each response (``tag`` = slot) counts down the slot's requests; an ``err``
    marks the slot failed. When all its requests are issued and answered the slot ends.
 6. *End*: a slot that was placed and is the Read's last response, or that failed, is reported on

@@ -289,7 +289,8 @@ each Write packet carries its own address), send (slot, ``payload_len``, first),
   rule). A piece that starts inside a payload beat (the second piece of a packet spanning SGEs)
   is built from the held rest of that beat and the next beat (two byte shifters); a piece that
   starts at a beat boundary passes through, so a Write packet or a one-piece Send packet moves
-  at one beat per cycle. A discard job consumes the packet's beats up to ``last``.
+  at one beat per cycle. A discard job consumes the packet's beats up to ``last``. The data side
+  is the common cell ``omr_place_align``, shared with the Read response placement.
 
 Receive CQEs and write responses
 --------------------------------

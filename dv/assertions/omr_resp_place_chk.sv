@@ -1,8 +1,8 @@
 // omr_resp_place_chk: bound checker of omr_resp_place.
-// Payload beats are consumed only for a job of the data side; a write request is queued only
-// into a free slice entry; the action queue accepts a pushed action (the processing pipeline
-// checks room first); write tags count up by one per request; a pushed job and wait sequence
-// find room.
+// A write request is queued only into a free slice entry; the action queue accepts a pushed
+// action (the processing pipeline checks room first); write tags count up by one per request; a
+// pushed job and wait sequence find room. That payload beats are consumed only for a job of the
+// data side is checked by omr_place_align_chk.
 `default_nettype none
 
 module omr_resp_place_chk (
@@ -10,7 +10,6 @@ module omr_resp_place_chk (
     input wire       rst,
     input wire       s_data_valid,
     input wire       s_data_ready,
-    input wire       job_valid,
     input wire       job_push,
     input wire       job_ready,
     input wire       req_push,
@@ -33,10 +32,6 @@ module omr_resp_place_chk (
             next_tag <= next_tag + 1'b1;
         end
     end
-
-    a_beat_job :
-    assert property (@(posedge clk) disable iff (rst) s_data_ready |-> job_valid)
-    else $error("omr_resp_place: payload beat accepted without a job");
 
     a_req_room :
     assert property (@(posedge clk) disable iff (rst) req_push |-> req_ready)

@@ -50,6 +50,7 @@ dv/assertions/omr_rdq_chk.sv
 dv/assertions/omr_regfile_chk.sv
 dv/assertions/omr_resp_fwd_chk.sv
 dv/assertions/omr_resp_place_chk.sv
+dv/assertions/omr_place_align_chk.sv
 dv/assertions/omr_resp_psn_chk.sv
 dv/assertions/omr_resp_timer_chk.sv
 dv/assertions/omr_responder_chk.sv

@@ -12,6 +12,7 @@ dv/assertions/omr_resp_psn_chk.sv
 dv/assertions/omr_resp_fwd_chk.sv
 dv/assertions/omr_resp_timer_chk.sv
 dv/assertions/omr_resp_place_chk.sv
+dv/assertions/omr_place_align_chk.sv
 dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_skid_buffer_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
@@ -21,6 +22,7 @@ rtl/common/omr_ram_1r1w.v
 rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
 rtl/common/omr_skid_buffer.v
+rtl/common/omr_place_align.v
 rtl/resp/omr_resp_fwd.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_resp_place.v
