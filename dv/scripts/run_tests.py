@@ -48,7 +48,8 @@ CYCLE_LIMIT_DIRS = ("top",)  # test directories whose runs must carry +max_cycle
 MEASURE_DIRS = ("top",)  # test directories whose MEASURE lines are judged measurements
 CHECK_FRAMES = ROOT / "dv/scripts/check_frames.py"
 KNOWN_FILE = ROOT / "dv/tests/known_failures.txt"
-VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+# --main --exe --timing is --binary without --build: the runner calls make itself (see build())
+VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--x-assign", "unique", "--x-initial", "unique", "-O2",
                    "--output-split-cfuncs", "1000"]
 OUTPUT_GROUPS = 16
@@ -116,19 +117,49 @@ def parse_known():
 
 
 def build(key, run, build_root, jobs, extra):
+    """Verilate one (directory, top, -G set), then compile it with make.
+
+    The Verilator runtime (verilated*.o) is the same C++ for every build with the same extra
+    flags, and compiling it takes most of a small unit build. The first build of a flag set that
+    compiles it leaves a copy in <build>/runtime_<digest>/; each later build of that flag set
+    starts from that copy (made newer than its makefiles, so make keeps it) and compiles only
+    its model. A build that finds no copy yet compiles the runtime itself.
+    """
     tdir, top, params = run["dir"], run["top"], run["params"]
     digest = hashlib.sha1(" ".join([top] + params + extra).encode()).hexdigest()[:10]
     mdir = build_root / tdir.relative_to(ROOT) / f"{top}_{digest}"
     log = mdir / "build.log"
     mdir.mkdir(parents=True, exist_ok=True)
+    runtime = build_root / ("runtime_" + hashlib.sha1(" ".join(extra).encode()).hexdigest()[:10])
     cmd = (["verilator"] + VERILATOR_FLAGS + extra + ["-j", str(jobs), "--output-groups",
            str(OUTPUT_GROUPS), "-f",
            str((tdir / "files.f").relative_to(ROOT)), "--top-module", top, "-Mdir", str(mdir),
            "-o", "sim"] + params)
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs)]
     t0 = time.monotonic()
     with open(log, "w") as out:
         res = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return key, res.returncode == 0, mdir, log, time.monotonic() - t0
+        if res.returncode == 0:
+            if runtime.is_dir():
+                now = time.time()
+                for obj in runtime.glob("verilated*.o"):
+                    shutil.copy(obj, mdir / obj.name)
+                    os.utime(mdir / obj.name, (now, now))
+                out.write(f"runner: Verilator runtime objects taken from {runtime}\n")
+            out.flush()
+            res = subprocess.run(make, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+    ok = res.returncode == 0
+    if ok and not runtime.is_dir():
+        tmp = build_root / f"{runtime.name}.tmp_{digest}"
+        shutil.rmtree(tmp, ignore_errors=True)
+        tmp.mkdir(parents=True)
+        for obj in mdir.glob("verilated*.o"):
+            shutil.copy(obj, tmp / obj.name)
+        try:
+            tmp.rename(runtime)  # atomic: a concurrent build's copy may have won
+        except OSError:
+            shutil.rmtree(tmp, ignore_errors=True)
+    return key, ok, mdir, log, time.monotonic() - t0
 
 
 def check_dumps(rundir):
