@@ -284,8 +284,8 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("select", nargs="*", help="substrings of run names to run (default: all)")
     ap.add_argument("--build", default=str(ROOT / "build/tests"))
-    ap.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                    help="builds and runs at a time (each pool)")
+    ap.add_argument("--parallel", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2),
+                    help="builds and runs at a time (each pool; default half the CPUs this process may use)")
     ap.add_argument("--top-jobs", type=int, default=4,
                     help="verilator -j of each top-level build (unit builds use 1)")
     ap.add_argument("--timeout", type=int, default=1800,
