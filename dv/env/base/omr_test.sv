@@ -1,7 +1,8 @@
 // omr_test: base of every class-based test. The constructor reads +seed=N (default 1) into
 // omr_rng::global_seed before a derived constructor builds its environment, and the cycle limit
 // +max_cycles=N (cycles of clk_vif.clk; +watchdog=N is the older name; default given by the
-// test). run() starts the cycle watchdog and the environment, calls body(), then wait_idle(),
+// test) and +max_errors=N (the unexpected errors that end a run, omr_log::max_errors; 0 = never).
+// run() starts the cycle watchdog and the environment, calls body(), then wait_idle(),
 // report() and final_check(), and ends the simulation with "TEST PASSED" or "TEST FAILED:
 // <first error>". The cycle watchdog ends a run that reaches its limit as a failure whose
 // error names the watchdog (ERROR WATCHDOG). measure_target() prints a measured figure
@@ -26,6 +27,7 @@ class omr_test;
         void'($value$plusargs("seed=%d", seed));
         if ($value$plusargs("watchdog=%d", wd)) this.watchdog_cycles = wd;
         if ($value$plusargs("max_cycles=%d", wd)) this.watchdog_cycles = wd;
+        void'($value$plusargs("max_errors=%d", omr_log::max_errors));
         omr_rng::global_seed = seed;
         rng                  = new(name);
         finished             = 1'b0;

@@ -19,7 +19,9 @@
 //   cycles (Registers) and runs +race_msgs one-packet Writes over four more loss-free pairs
 //   (A.28..31 to B.52..55, default timeout code, +race_inflight in flight), so that A's timer
 //   wheel hands each of those QPs to the ACK handling every few tens of cycles while each of
-//   their messages brings an ACK; then RETX_TICK returns to its reset value;
+//   their messages brings an ACK; then RETX_TICK returns to its reset value; +race_stop=N
+//   ends the phase's posting once the race has been reached N times (the Writes posted
+//   complete and are checked; 0, the default, posts all +race_msgs);
 // - +need_wrap=1: a PSN wrap inside a selective-repeat window with a loss inside it: one more
 //   selective-repeat pair (A.9 to B.11, MTU 256, initial PSN 0xFFFFF0, no random impairments,
 //   timeout code +wrap_timeout) sends a 32-packet Write whose packet at PSN 0xFFFFFE is dropped
@@ -123,12 +125,26 @@ class retx_random_test #(
     task race_phase();
         omr_fw_qp rq[$];
         bit [31:0] tick0;
+        longint unsigned race_stop;
+        bit race_watch_done;
         e.wait_done();
         make_pairs(4, 28, 52, 0, 4, rq, 1'b0, 3, 1, 16, 1, (policy_sr < 0) ? 0 : policy_sr);
         e.fw("A").rd(32'h0000_0068, tick0);
         e.fw("A").wr(32'h0000_0068, 32'd4);
+        race_stop = plusarg_int("race_stop", 0);
+        race_watch_done = 1'b0;
+        if (race_stop != 0)
+            fork
+                begin
+                    while (omr_tb_probe_pkg::race_hits < race_stop && !race_watch_done)
+                        e.wait_cycles(64);
+                    if (!race_watch_done) stop_traffic = 1'b1;
+                end
+            join_none
         random_traffic(rq, plusarg_int("race_msgs", 600), 256, 1,
                        plusarg_int("race_inflight", 8), 0);
+        race_watch_done = 1'b1;
+        stop_traffic    = 1'b0;
         e.wait_done();
         e.fw("A").wr(32'h0000_0068, tick0);
         omr_log::info("RETX", $sformatf("race phase done: %0d ACK/timer race hits so far",
