@@ -45,15 +45,14 @@ Clocks and resets
 
 - Both resets are synchronous and active high. Assert both for at least 16 cycles of the slower
   clock, with both clocks running; release them in any order.
-- After ``core_rst`` falls, units clear their RAM-held state (the largest walks are the context
-  cache's and the requester ACK handling's 16,384 per-QP queues: about 16,400 core_clk cycles
-  in enclosure-100g). Firmware polls ``STATUS.init_done`` before writing any register other than
-  the identification registers.
+- After ``core_rst`` falls, units clear their RAM-held state (the longest walk is the doorbell
+  scheduler's state walk: about 2,050 core_clk cycles in enclosure-100g). Firmware polls
+  ``STATUS.init_done`` before writing any register other than the identification registers.
 - Either reset may be asserted alone later, for at least 8 cycles of the slower clock; the
   frame FIFOs between the domains see the other side's reset through reset synchronizers and
-  flush. Frames in flight are lost; the reliable transport recovers them (retransmission is not
-  yet built; see the README). AXI4 transactions outstanding at a ``core_rst`` are not fenced,
-  so the AXI fabric must be reset with ``core_rst`` or be idle.
+  flush. Frames in flight are lost; the reliable transport recovers them. AXI4 transactions
+  outstanding at a ``core_rst`` are not fenced, so the AXI fabric must be reset with
+  ``core_rst`` or be idle.
 - The only crossings are the TX and RX frame FIFOs (Gray-code pointers) and the reset
   synchronizers (``omr_fifo_async``, ``omr_sync_reset`` in ``rtl/common``).
 

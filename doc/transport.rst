@@ -327,8 +327,8 @@ check or its WQE read holds the payloads of the responses behind it, of every QP
 placement writes of one QP are issued in PSN order and their write responses return in issue
 order.
 
-Retransmission (specified, not yet built)
------------------------------------------
+Retransmission
+--------------
 
 Each QP has a retransmit timer (``timeout`` code in the context, in 1,024-slot timer-wheel ticks)
 armed while packets are outstanding and re-armed on progress, and a retry limit; on expiry or a
