@@ -29,8 +29,11 @@ Port group                   Direction Domain   Notes
 ``s_axil_*``                 in/out    core     AXI4-Lite subordinate, 32-bit, 32-bit address
                                                 (:doc:`registers`)
 ``m_axis_tx_*``              out/in    mac      AXI4-Stream TX: ``tdata`` ``DATA_W``, ``tkeep``,
-                                                ``tlast``, ``tuser`` (always 0: frames are never
-                                                aborted), ``tvalid``, ``tready``
+                                                ``tlast``, ``tuser`` (0 but on the one
+                                                terminating beat, ``tlast`` and ``tuser`` 1, that
+                                                ends a frame already started when ``core_rst`` is
+                                                asserted alone: :doc:`units/txb`), ``tvalid``,
+                                                ``tready``
 ``s_axis_rx_*``              in        mac      AXI4-Stream RX: ``tdata``, ``tkeep``, ``tlast``,
                                                 ``tuser`` (error on the last beat), ``tvalid``; no
                                                 ``tready``
