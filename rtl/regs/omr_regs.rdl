@@ -52,8 +52,9 @@ Counter events: every unit drives an 8-bit slice of the 128-entry event vector (
 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop
 reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit,
 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder
-second slice (4 bits: refusals by NAK), 104 to 127 unassigned (never pulse). The meaning of each bit is listed in the
-unit's microarchitecture document.";
+second slice (4 bits: refusals by NAK), 104 retransmit timer wheel (4 bits), 108 read-request
+table (4 bits), 112 Read response placement (8 bits), 120 to 127 unassigned (never pulse). The
+meaning of each bit is listed in the unit's microarchitecture document.";
 
     default regwidth = 32;
     default accesswidth = 32;
@@ -112,7 +113,8 @@ unit's microarchitecture document.";
         name = "Global control";
         field {
             desc = "Block enable. 0: the scheduler hands out no QP and the RX parser drops every
-frame without counting a drop reason. Set it after STATUS.init_done reads 1 and the
+frame with drop reason DISABLED, counted and recorded as every drop is (Transport, Checks on
+receive). Set it after STATUS.init_done reads 1 and the
 configuration registers are written.";
         } enable[0:0] = 0;
     } CTRL @ 0x010;
