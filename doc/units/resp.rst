@@ -153,8 +153,9 @@ resends it after the gap is repaired.
 
 Send packets are classified the same way. Under selective repeat an out-of-sequence Send
 packet is not placed (its position in the receive buffer needs the packets before it): it is
-discarded and NAKed like a packet beyond the window. Read requests (not built here) are
-classified too; an expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
+discarded and NAKed like a packet beyond the window. Read requests are classified too; an
+accepted one and a duplicate are handed to the read-request table (``m_rdreq``,
+:doc:`rdrsp`). Packets for a QP not in the ready-to-send state are
 discarded without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
 
 Refused requests
@@ -425,14 +426,12 @@ top-level build with the testbench of the main line, unless said otherwise).
 Not built, simplified or open
 -----------------------------
 
-- Read requests (the 256-entry read-request table, read responses): answered with NAK invalid
-  request.
 - No key check. The address of a Write packet is not compared with the previous packet's of its
   message (:doc:`../transport`, Refused requests).
 - After a refusal the responder's own QP stays in the ready-to-send state; after a scatter
   error it drops the QP's packets (``rsp_err``), and the QP's error state itself is set by the
-  completion unit's error path from ``qperr`` (not built here; ``m_qperr_ready`` is tied high in
-  ``omr_top``).
+  completion unit's error path from ``qperr`` (in ``omr_top`` ``m_qperr`` is wired to the
+  completion unit).
 - An ACK sent before a failed write's error response is not recalled (the ACK means the write
   was issued): the requester can complete that message with success before the NAK arrives.
 - Selective repeat: out-of-sequence packets that complete a message with immediate, and
