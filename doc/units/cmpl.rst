@@ -301,8 +301,8 @@ Not built yet
   report for a QP whose context is lost (only the event reports it).
 - The shipped driver (``sw/omr_driver.c``) does not yet complete its records from a CQE with
   flags bit 2 or from an event with code 5.
-- The segmenter does not yet report ``WR_FLUSH`` (3) for a doorbell of an errored QP; a WQE that
-  fails a check other than the length (opcode, ``nsge``, ``nseg``) is reported with status 8.
+- A WQE that fails a check other than the length (opcode, ``nsge``, ``nseg``) is reported with
+  status 8.
 - Counter events of the error path: the unit's eight event bits are all in use; event 6 counts
   every queued asynchronous event, QP errors included.
 - Fatal DMA errors and context write-back poisoning as events of their own (a failed write-back
