@@ -331,8 +331,8 @@ used or written back:
   one report per failed fill and per write-back that failed every attempt, status
   ``OMR_CQS_LOC_DMA_ERR``; two 2-entry FIFOs (fill engine, write-back engine) merged with the
   fill side first. A full FIFO holds its source (read data, write responses) until the report is
-  taken. Event 7 counts the reports taken. In ``omr_top`` the stream ends on wires with ready
-  tied high until the completion unit's error path is built.
+  taken. Event 7 counts the reports taken. In ``omr_top`` the stream is wired to the
+  completion unit.
 
 Logical queues and drain
 ------------------------
