@@ -62,10 +62,13 @@ CQE
 Bits       Field      Meaning
 ========== ========== ===========================================================
 63:0       wr_id      from the WQE (receive side: from the receive WQE)
-95:64      byte_len   bytes transferred (receive: bytes of the message; 0 in an error CQE)
+95:64      byte_len   receive side: bytes of the message, 0 in an error CQE; send
+                      side: the WQE's length, also in an error CQE (0 with flags
+                      bit 2)
 127:96     imm        immediate data, when flags bit 0
 151:128    qpn        local QP
-159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side); 8 RECV, 9 RECV_IMM,
+159:152    opcode     0 WRITE, 2 SEND, 4 READ (send side; a WQE with an opcode
+                      above 4 completes with opcode 0); 8 RECV, 9 RECV_IMM,
                       10 RECV_WRITE_IMM (receive side)
 167:160    status     below
 175:168    flags      bit 0 immediate valid, bit 1 receive side, bit 2 WQEs not read
@@ -95,7 +98,8 @@ immediate of a successful CQE. Status 0 success; 1 local length error (a Send lo
 receive buffer: the WQE is consumed with this CQE); 8 local DMA error (a scatter write of the
 message, or of another message of the QP still waiting for its CQE, got SLVERR or DECERR; or
 the receive WQE could not be read: ``wr_id`` is then whatever was read). A receive WQE bound to
-a Send message that a scatter error ends also completes with status 8.
+a Send message that a scatter error ends also completes with status 8. A Send left open by an
+error completes with opcode 8 RECV (its immediate is not known).
 
 QP context
 ----------
