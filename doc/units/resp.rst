@@ -198,7 +198,7 @@ the update) and ``msn = rmsn`` is sent, and ``ack_pend`` cleared, when the packe
 ack-request bit, when ``ack_pend`` reaches ``cfg_ack_coalesce_count`` (0 means 1), or when the
 packet filled a selective-repeat gap (``e`` moved by more than one: the requester is waiting for
 exactly this acknowledgement). NAKs and RNR NAKs also clear ``ack_pend``: they acknowledge the
-packets before their PSN.
+packets before their PSN. A duplicate's ACK also clears ``ack_pend``.
 
 Timer: when a packet makes ``ack_pend`` nonzero without an ACK and ``cfg_ack_coalesce_timer`` is
 nonzero, the QP is pushed into the timer queue (``omr_resp_timer``, 32 entries) with the current
