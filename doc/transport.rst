@@ -368,7 +368,8 @@ the frame is dropped with the reason of ``OMR_DROP_*`` (code in parentheses):
 
 Every drop increments its reason's counter event, the drop total (``RX_DROP_TOTAL``) and
 updates the last-drop record (``RX_DROP_LAST``: reason and the destination QPN field, or 0
-when the frame failed one of steps 1 to 5).
+when the frame failed one of steps 1 to 5; a frame dropped as ``DISABLED``: its QPN field when
+it would pass steps 1 to 5, else 0).
 
 Fields that are not checked and never cause a drop: the IPv4 TTL (0 included), DSCP and ECN
 bits (any value; an ECN mark is neither acted on nor counted), identification, the DF flag and
