@@ -235,8 +235,9 @@ word 0 clamped to 256 .. ``MAX_MTU`` (as the segmenter clamps it); ``n = max(1, 
 is its response count and PSN span. PSN comparisons are those of PSN arithmetic (above).
 
 Request. One ``READ_REQ`` per Read WQE: opcode 0x10, PSN ``p``, flags: ack request 1 (the
-message's last packet; the responder ignores it), solicited 0; remote address ``raddr``, remote
-key ``rkey``, length ``L``, MSN the WQE's SSN, immediate 0, no payload. The requester's next
+message's last packet; the responder ignores it), solicited: the WQE's flag bit 1 (the
+responder ignores it); remote address ``raddr``, remote key ``rkey``, length ``L``, MSN the
+WQE's SSN, immediate 0, no payload. The requester's next
 packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts the ``n`` PSNs.
 
 Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
