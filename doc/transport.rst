@@ -241,7 +241,8 @@ WQE's SSN, immediate 0, no payload. The requester's next
 packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts the ``n`` PSNs.
 
 Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
-until that Read WQE is released (step 4 below; or the QP is replayed or flushed): the Read is
+until that Read WQE is released (step 4 below; or a Go-Back-N replay rewinds to or before it,
+or the QP is flushed): the Read is
 always the newest outstanding WQE of its QP, so every ACK or NAK the requester receives while
 its responses are outstanding has a boundary at or before its last PSN, and at most one Read per
 QP is outstanding. WQEs before the Read may still be outstanding. Other QPs are not affected.
