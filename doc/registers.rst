@@ -615,7 +615,7 @@ ACK_COALESCE (0x00000060)
 SEND_WINDOW (0x00000064)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Requester send window, applied by the segmenter to every QP before each packet and each WQE (Architecture, Send window). A QP that reaches either limit ends its turn and is parked until an ACK moves its window. Change only while the requester is idle.
+Requester send window, applied by the segmenter to every QP before each packet and each WQE (Architecture, Send window). A QP that reaches either limit ends its turn and is parked until an ACK moves its window. Change only while the requester is idle. Set ACK_REQ_INTERVAL, or the peer's ACK_COALESCE timer, whenever psn_window is not above the peer's ACK_COALESCE count: otherwise a message longer than the window waits at each window edge for a retransmit timeout.
 
 .. list-table::
    :header-rows: 1

@@ -140,7 +140,9 @@ ACK coalescing: the responder sends an ACK for the newest in-order PSN when a pa
 ack-request bit arrives, when ``ACK_COALESCE.count`` packets have arrived since the last ACK, or
 when ``ACK_COALESCE.timer`` core_clk cycles have passed since an unacknowledged packet arrived.
 The requester sets the ack-request bit on the last packet of each message and on every
-``ACK_REQ_INTERVAL``-th packet.
+``ACK_REQ_INTERVAL``-th packet. Set ``ACK_REQ_INTERVAL``, or the peer's ``ACK_COALESCE`` timer,
+whenever ``psn_window`` is not above the peer's ``ACK_COALESCE`` count: otherwise a message
+longer than the window waits at each window edge for a retransmit timeout.
 
 ACKs and read responses never wait behind request data: the TX frame builder arbitrates at frame
 boundaries with ACKs first, read responses second, requests last, and keeps request payloads in

@@ -264,7 +264,10 @@ unacknowledged packet; 0: off.";
         name = "Send window";
         desc = "Requester send window, applied by the segmenter to every QP before each packet
 and each WQE (Architecture, Send window). A QP that reaches either limit ends its turn and is
-parked until an ACK moves its window. Change only while the requester is idle.";
+parked until an ACK moves its window. Change only while the requester is idle. Set
+ACK_REQ_INTERVAL, or the peer's ACK_COALESCE timer, whenever psn_window is not above the peer's
+ACK_COALESCE count: otherwise a message longer than the window waits at each window edge for a
+retransmit timeout.";
         field {
             desc = "The segmenter sends a packet only while next_psn - una_psn (mod 2^24) is
 below this many PSNs; 0: no PSN window.";
