@@ -490,8 +490,10 @@ message (``o`` is the packet's offset field plus its byte index) goes to the rec
 byte ``o``, the buffer being SGEs 0 to ``nsge`` - 1 in order, zero-length SGEs skipped; a packet
 may span SGEs.
 
-- No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or the responder has
-  no free receive-WQE slot: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
+- No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or a posted receive
+  WQE the responder cannot take yet: no free receive-WQE slot (16 at enclosure-100g, 8 at
+  boot-25g, held by open Send messages, messages waiting for their receive CQE and prefetches)
+  or no room in the 4-entry receive-WQE fetch queue: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
   0). Nothing is placed and ``e`` does not advance; the requester retries the packet after the
   RNR time.
 - A Send whose message length (the header's ``length``, on every packet) is above the receive
