@@ -91,10 +91,13 @@ Test                    Stimulus                                                
                         random Writes and Writes with immediate; the context line
                         read back equals the layout's, the driver's producer indices
                         follow the segment counts
-``lat_doorbell``        doorbell to first TX beat with context and descriptor warm   enc
+``lat_doorbell``        doorbell to first TX beat, context warm: a zero-length       enc
+                        Write; its one memory read is the WQE refill that the
+                        doorbell starts
 ``lat_ack``             last RX beat of a request to the first beat of its ACK       enc
 ``tput_4k_64qp``        4 KB Writes on 64 pairs, warm, MAC paced at 100 Gb/s         enc
-``tput_64b_256qp``      64-byte Writes on 256 pairs, MAC always ready                enc
+``tput_64b_256qp``      64-byte Writes on 256 pairs, MAC always ready, each QP's     enc
+                        doorbell written back to back while the block sends
 ``tput_ctx_miss``       4 KB Writes on 1,024 pairs against the context cache, memory enc
                         latency 200 cycles, compared with 64 warm pairs
 ``rx_fields``           ``rx_malformed`` with ``fields.txt``: fields that are not    both
@@ -355,15 +358,17 @@ counters give. A missed target stays in the suite as a known failure (signature 
 <name>``) and in the README's known issues with its figure. The targets are the
 specification's (requirements, Targets), at enclosure-100g:
 
-- ``lat_doorbell_0B``: doorbell to first TX beat with context and descriptor hits, at most 40
-  core_clk cycles plus one memory read latency. The descriptor cache learns of a WQE only from
-  the segmenter's request after its doorbell, so the WQE read is always the one memory read: the
-  target is applied to a zero-length Write, whose path has no payload gather; the 64-byte Write
-  (WQE read and gather) is printed without a target;
+- ``lat_doorbell_0B``: doorbell to first TX beat, at most 40 core_clk cycles plus one memory
+  read latency (specified with descriptor and context hits). A fresh doorbell never finds its
+  WQE in the descriptor cache (the cache learns of a WQE only from the segmenter's request after
+  its doorbell), so the case measured is a zero-length Write with its context warm; its one
+  memory read is the WQE refill that the doorbell starts. The 64-byte Write (WQE read and
+  gather) is printed without a target;
 - ``lat_ack``: last RX beat to the first beat of the ACK, at most 60 core_clk cycles;
 - ``tput_4k_64qp_tx_idle``: TX idle on under 3 % of the mac_clk cycles in which the MAC is ready
   and request packets remain;
-- ``tput_64b_256qp``: at least one packet every 5 core_clk cycles;
+- ``tput_64b_256qp``: at least one packet every 5 core_clk cycles, each QP's doorbell written
+  back to back while the block sends;
 - ``tput_ctx_miss_ratio``: throughput with 1,024 QPs against 512 context entries at least 90 %
   of the all-hit case;
 - ``tput_sr_loss_goodput``: selective repeat with one drop per 1,000 request frames (frames
