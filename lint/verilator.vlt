@@ -1,14 +1,22 @@
 `verilator_config
 // Lint waivers. Each names its rule, its file and its reason.
-// omr_top: the requester ACK handling uses only the opcode, PSN, QPN and syndrome of received
-// responses until RDMA Read responses are built; the other header fields and the payload data
-// of the rxrsp stream are left open.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_*"
-// omr_top: context cache client 3 (completion unit) is reserved for the error flush, which is
-// not built yet; its response and ready bits are unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omr_top.v" -match "*'ctx_r*'[*"
-// omr_top: the TX frame builder's read-response path has no driver until RDMA Read is built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/omr_top.v" -match "*'rdrsp_*"
+// omr_top: of a received ACK, NAK or Read response header, the requester side (ACK handling,
+// Read response placement) uses only the QPN, opcode, PSN, syndrome, MSN and payload length: a
+// response is matched to its WQE and placed by its PSN (Transport, "RDMA Read, requester"), and
+// its flags, remote address, key, length, immediate, source addresses, port and VLAN tag are not
+// checked. These RX parser response-header outputs are left open; every other pin of the
+// response stream, the payload included, is connected.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_ack_req'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_solicited'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_raddr'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_key'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_msg_len'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_imm'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_smac'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_sip'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_sport'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_vlan_en'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/omr_top.v" -match "*'m_rxrsp_hdr_vlan_tci'*"
 // omr_clock_gate: the enable latch of the behavioural clock gate is intended (transparent while
 // clk is low, then ANDed with clk), as in an integrated clock-gate cell.
 lint_off -rule LATCH -file "*rtl/common/omr_clock_gate.v" -match "*en_latched*"
