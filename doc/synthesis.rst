@@ -16,10 +16,11 @@ File                            Contents
                                 ``rtl/omr.f``, the ``OMR_ASAP7_MACROS`` define, the RAM macros'
                                 LEF and Liberty views, corners, floorplan settings
 ``syn/config_enclosure.mk``     the same for enclosure-100g (``CONFIG=0``)
-``syn/constraints.sdc``         clocks, clock groups, port delays (both configurations, every
-                                flow stage)
+``syn/constraints.sdc``         clocks, crossing bounds, port delays, loads and drive (both
+                                configurations, every flow stage)
 ``syn/report_paths.tcl``        post-synthesis report: worst setup paths, worst slack per clock
                                 and per unit, cells and area per unit, clock-domain crossings
+``syn/check_crossings.tcl``     the crossing check both report scripts run
 ``syn/rules-boot-25g.json``     the layout sign-off limits ``make pnr`` checks
 ``syn/syn.mk``                  the make targets below
 =============================== ===============================================================
@@ -111,16 +112,29 @@ Constraints
 - ``core_clk``, period 2,500 ps (400 MHz), and ``mac_clk``, period 3,200 ps (312.5 MHz), at their
   ports. ``core_clk`` comes first: the flow takes the synthesis delay target from the first
   clock.
-- ``set_clock_groups -asynchronous`` between the two clocks (named ``core_mac_async``). Reason:
-  the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``;
-  the RX parser's instance with ``RAM_STORAGE`` 1, whose entries are in ``omr_ram_2c`` macros
-  with a write clock pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port
-  is timed in its own clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
-  lands on a two-flop synchronizer, and a pointer changes one bit at a time; a FIFO entry
-  register is read in the other domain only after the write pointer covering it has passed the
-  synchronizer, at least two destination cycles after the write. So no timing relation between
-  the clocks is needed. ``syn/report_paths.tcl`` lifts the groups and lists every crossing
-  endpoint to check this (``synth_crossings.rpt``). This is the only timing exception.
+- Clock-domain crossings: the only paths between the clocks are those of the TX and RX frame
+  FIFOs (``omr_fifo_async``) and of the reset synchronizers (``omr_sync_reset``). Every
+  Gray-code pointer bit and reset lands on the first stage of a flop synchronizer, and a FIFO
+  entry register is read into the other domain's output register only after the write pointer
+  covering it has passed the synchronizer (the RX parser's instance, with ``RAM_STORAGE`` 1,
+  keeps its entries in ``omr_ram_2c`` macros whose write and read clock pins are each timed in
+  their own clock, so it has no such path). These paths are bounded as the Common cells
+  document requires (``omr_fifo_async``, "Constraints for integration"), clock latency not
+  counted (``set_max_delay -ignore_clock_latency``, the datapath-only bound): every path
+  between the clocks at most one destination clock period (3,200 ps into ``mac_clk``, 2,500 ps
+  into ``core_clk``); every path into the first stage of a Gray-pointer synchronizer at most
+  the shorter period, 2,500 ps, both ways. OpenSTA has no ``set_max_skew``: as each bit's delay
+  lies between 0 and that bound, the skew between the bits of one pointer stays within one
+  period of either clock. Hold is not checked between the clocks (``set_false_path -hold``): with
+  no phase relation a hold check has no meaning, and a first synchronizer stage that goes
+  metastable is resolved by the next. ``syn/check_crossings.tcl`` (run by both report scripts)
+  classifies every setup path between the clocks and fails when one is neither a synchronizer
+  input nor a FIFO output path, is timed without its bound, has a bound above the one stated
+  or has negative slack, or when no crossing or no Gray-pointer path is found
+  (``synth_crossings.rpt``, ``synth_unit_crossings.rpt``). A path from a reset input port is
+  checked for its bound; its slack is written but not failed before placement (the reset nets
+  are unbuffered, below), and the flow's setup checks after placement time it against the same
+  bound.
 - Input and output delays on every port but the clocks: 30% of the port's clock period outside
   the block (750 ps on ``core_clk`` ports, 960 ps on ``mac_clk`` ports), 70% inside. The
   ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*`` and ``m_axis_tx_*``; every other port is
@@ -452,10 +466,6 @@ Known limits
 
 - The post-synthesis slacks are estimates (no wires, ideal clocks, unbuffered high-fanout
   nets); boot-25g's margin of +714 ps is not a layout result.
-- ``set_clock_groups -asynchronous`` leaves the skew between the bits of a Gray pointer, and
-  the delay from a FIFO entry register to the other domain's output register, unconstrained.
-  Both are bounded in practice by the two-flop synchronizer latency, but no ``set_max_delay``
-  checks it.
 - Registers are 40.5% of boot-25g's area (128,496 flip-flops): every array of 4,096 bits or
   less is built from registers, and so were the two frame FIFOs' entries (the RX one is on
   macros since). The units' RAM

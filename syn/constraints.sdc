@@ -13,17 +13,44 @@ current_design omr_top
 create_clock -name core_clk -period 2500 [get_ports core_clk]
 create_clock -name mac_clk -period 3200 [get_ports mac_clk]
 
-# core_clk and mac_clk are asynchronous to each other. The only paths between them are those of
-# the TX and RX frame FIFOs (omr_fifo_async) and of the reset synchronizers (omr_sync_reset):
-# - each Gray-code pointer bit and each reset lands on a two-flop synchronizer, and a multi-bit
-#   pointer changes one bit at a time, so a sampled value is either the old or the new one;
-# - a FIFO entry register (written on the source clock) is read by the destination clock only
-#   after the write pointer that covers it has passed the synchronizer, at least two destination
-#   cycles after the write, so the entry is stable when it is read.
-# No timing relation between the clocks is needed, so they are asynchronous groups. The group is
-# named so that syn/report_paths.tcl can lift it to list the crossing paths.
-set_clock_groups -name core_mac_async -asynchronous -group [get_clocks core_clk] \
-    -group [get_clocks mac_clk]
+# ---------------------------------------------------------------------------------------------
+# Clock-domain crossings. core_clk and mac_clk have no phase relation. The only paths between
+# them are those of the TX and RX frame FIFOs (omr_fifo_async) and of the reset synchronizers
+# (omr_sync_reset):
+# - each Gray-code pointer bit and each reset lands on the first stage of a flop synchronizer
+#   (omr_sync_bit), and a pointer changes one bit at a time, so a sampled value is either the old
+#   or the new one while its bits arrive within one source period of each other;
+# - a FIFO entry register (written on the source clock) is read into the output register by the
+#   destination clock only after the write pointer that covers it has passed the synchronizer,
+#   at least two destination cycles after the write. The RX FIFO keeps its entries in two-clock
+#   RAM macros, whose ports are each timed in their own clock: it has no such path.
+# No clock relation times these paths, so each gets a maximum delay from the launching register
+# (or input port) to the capturing register, clock latency not counted (the datapath-only
+# bound; -ignore_clock_latency in OpenSTA), as the Common cells document requires (omr_fifo_async,
+# "Constraints for integration"):
+# - every path between the clocks: one destination clock period;
+# - the paths into the first stage of a Gray-pointer synchronizer: the shorter of the two periods.
+#   Each bit's delay lies between 0 and this bound, so the skew between the bits of one pointer
+#   stays within one period of either clock (OpenSTA has no set_max_skew: this bound implies it).
+# Hold is not checked between the clocks (false path for hold only): with no phase relation a
+# hold check has no meaning; a first synchronizer stage may go metastable, and the next stage
+# resolves it. syn/check_crossings.tcl fails on a crossing path without its bound or with
+# negative slack.
+# ---------------------------------------------------------------------------------------------
+set core_period [get_property [get_clocks core_clk] period]
+set mac_period [get_property [get_clocks mac_clk] period]
+set gray_sync_regs [get_cells -quiet -hierarchical *gray_sync*sync_reg*]
+
+set_max_delay $mac_period -ignore_clock_latency -from [get_clocks core_clk] \
+    -to [get_clocks mac_clk]
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks mac_clk] \
+    -to [get_clocks core_clk]
+set_max_delay [expr {min($core_period, $mac_period)}] -ignore_clock_latency \
+    -from [get_clocks core_clk] -to $gray_sync_regs
+set_max_delay [expr {min($core_period, $mac_period)}] -ignore_clock_latency \
+    -from [get_clocks mac_clk] -to $gray_sync_regs
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks mac_clk]
+set_false_path -hold -from [get_clocks mac_clk] -to [get_clocks core_clk]
 
 # ---------------------------------------------------------------------------------------------
 # Port delays: 30% of the period of the port's clock is taken outside the block on every input

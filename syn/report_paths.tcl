@@ -10,17 +10,23 @@
 #   synth_clocks.rpt         worst setup slack per clock and the reset inputs' paths;
 #   synth_area_units.rpt     standard cells, macros and area per unit, as far as cell names
 #                            carry the unit;
-#   synth_crossings.rpt      every endpoint of a path between core_clk and mac_clk, by kind,
-#                            to check the reason given for the asynchronous clock groups.
+#   synth_crossings.rpt      every path between core_clk and mac_clk by kind, checked against
+#                            its crossing bound (syn/check_crossings.tcl; the script fails when
+#                            that check fails).
 # No wire parasitics exist before placement and synthesis leaves high-fanout nets unbuffered, so
 # the slacks are estimates (Synthesis and timing, "Constraints").
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] check_crossings.tcl]
 load_design 1_2_yosys.v 1_synth.sdc
 
 set corner WC
 set rpt_dir $::env(REPORTS_DIR)
 set reset_ports [get_ports {core_rst mac_rst}]
+
+# Clock-domain crossings (syn/check_crossings.tcl), on the constraints as loaded, before the
+# reset inputs are lifted below; the script fails after writing every report when it fails
+set crossing_failures [omr_check_crossings $corner $rpt_dir/synth_crossings.rpt]
 
 # The unit of an instance or pin name: the first level of its hierarchical name
 proc unit_of { name } {
@@ -193,43 +199,10 @@ foreach unit [lsort [dict keys $unit_cells]] {
 puts $out [format "%-20s %10d %7d %14.1f" total $total_cells $total_macros $total_area]
 close $out
 
-# ---------------------------------------------------------------------------------------------
-# Clock-domain crossings: with the asynchronous clock groups lifted, every endpoint reached from
-# the other clock must be a synchronizer's first flop (sync_reg) or an asynchronous FIFO's output
-# register reading an entry register (g_entry[].data_reg). Any other endpoint is listed as
-# unexpected.
-# This is done last, as it changes the constraints loaded for this report.
-# ---------------------------------------------------------------------------------------------
 report_tns -digits 1
 report_wns -digits 1
 
-sta::unset_clock_groups_asynchronous core_mac_async
-set out [open $rpt_dir/synth_crossings.rpt w]
-set unexpected 0
-foreach {from_clk to_clk} {core_clk mac_clk mac_clk core_clk} {
-    set kinds [dict create synchronizer 0 fifo_output 0 unexpected 0]
-    set others {}
-    set ends [find_timing_paths -path_delay max -corner $corner -from [get_clocks $from_clk] \
-        -to [get_clocks $to_clk] -group_path_count 1000000 -endpoint_path_count 1]
-    foreach path_end $ends {
-        set end_name [get_full_name [get_property $path_end endpoint]]
-        set start_name [get_full_name [get_property $path_end startpoint]]
-        if { [string match "*sync_reg*" $end_name] } {
-            dict incr kinds synchronizer
-        } elseif { [string match "*g_entry*data_reg*" $start_name] } {
-            dict incr kinds fifo_output
-        } else {
-            dict incr kinds unexpected
-            lappend others "[get_full_name [get_property $path_end startpoint]] -> $end_name"
-        }
-    }
-    puts $out [format "%s -> %s: %d endpoints: synchronizer %d, FIFO output %d, unexpected %d" \
-        $from_clk $to_clk [llength $ends] [dict get $kinds synchronizer] \
-        [dict get $kinds fifo_output] [dict get $kinds unexpected]]
-    foreach other $others {
-        puts $out "  unexpected: $other"
-    }
-    incr unexpected [dict get $kinds unexpected]
+puts "crossings: $crossing_failures failures (synth_crossings.rpt)"
+if { $crossing_failures > 0 } {
+    error "crossing check: $crossing_failures failures (synth_crossings.rpt)"
 }
-close $out
-puts "crossings: $unexpected unexpected endpoints (synth_crossings.rpt)"
