@@ -59,6 +59,35 @@ Clocks and resets
 - The only crossings are the TX and RX frame FIFOs (Gray-code pointers) and the reset
   synchronizers (``omr_fifo_async``, ``omr_sync_reset`` in ``rtl/common``).
 
+Timing budget at the ports
+--------------------------
+
+Every port but the clocks is timed against its domain's clock (``mac_clk``: ``mac_rst``,
+``s_axis_rx_*``, ``m_axis_tx_*``; ``core_clk``: every other port). A path through a port is one
+period of that clock (2,500 ps on ``core_clk``, 3,200 ps on ``mac_clk``), split between the SoC
+and the block (``syn/constraints.sdc``):
+
+================================ ============================= ==============================
+Budget                           SoC side                      Block
+================================ ============================= ==============================
+input, setup                     at most 30 % of the period    70 %: port to its register
+                                 from its register to the port
+output, setup                    at most 30 % of the period    70 %: its register to the port
+                                 from the port to its register
+                                 (setup included)
+input, hold (fast corner)        may change at the clock edge  covers its own registers' hold
+                                 (minimum external delay 0)    and clock latency
+output, hold (fast corner)       needs the output held 50 ps   holds each output 50 ps after
+                                 after the clock edge          the edge (minimum external
+                                                               delay -50 ps)
+drive and load                   drives each input like an     drives 3 fF on each output
+                                 ASAP7 ``BUFx2`` cell
+================================ ============================= ==============================
+
+The SoC side's 30 % and the block's 70 % add up to one period on each port. The paths between
+the two clock domains stay inside the block, where they are bounded (:doc:`synthesis`,
+"Constraints").
+
 Memory
 ------
 

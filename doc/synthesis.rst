@@ -135,10 +135,14 @@ Constraints
   checked for its bound; its slack is written but not failed before placement (the reset nets
   are unbuffered, below), and the flow's setup checks after placement time it against the same
   bound.
-- Input and output delays on every port but the clocks: 30% of the port's clock period outside
-  the block (750 ps on ``core_clk`` ports, 960 ps on ``mac_clk`` ports), 70% inside. The
-  ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*`` and ``m_axis_tx_*``; every other port is
-  ``core_clk``.
+- Port delays, drive and load, every port but the clocks (the port budget of the Integration
+  document, "Timing budget at the ports"): maximum external delay 30 % of the port's clock
+  period on every input and output (750 ps on ``core_clk`` ports, 960 ps on ``mac_clk`` ports),
+  so the SoC side's 30 % and the block's 70 % add up to one period; minimum external delay 0 on
+  inputs and -50 ps on outputs, for the hold checks; every input driven by an ASAP7 ``BUFx2``
+  cell, every output loaded with 3 fF. The ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*``
+  and ``m_axis_tx_*``; every other port is ``core_clk``. Hold is checked only in layout
+  (``make pnr``, fast corner, after the clock tree); the post-synthesis reports give setup only.
 
 Report-only setting: before placement ``core_rst`` and ``mac_rst`` each drive every reset
 register of their domain through one unbuffered net (the flow builds their buffer trees at

@@ -53,21 +53,42 @@ set_false_path -hold -from [get_clocks core_clk] -to [get_clocks mac_clk]
 set_false_path -hold -from [get_clocks mac_clk] -to [get_clocks core_clk]
 
 # ---------------------------------------------------------------------------------------------
-# Port delays: 30% of the period of the port's clock is taken outside the block on every input
-# and every output (the SoC fabric and the MAC client logic keep the other 70% for their own
-# register-to-port and port-to-register paths), leaving 70% inside the block.
+# Port delays (the port budget of the Integration document, "Timing budget at the ports"). Each
+# path through a port is one period of the port's clock, split between the SoC side and the
+# block: the SoC side takes 30% (from its register to the input port, or from the output port
+# to its register, setup included), the block the other 70% (from the input port to its
+# register, or from its register to the output port). So the maximum external delay is 30%.
+# Minimum external delays, for the hold checks at the fast corner:
+# - inputs 0: an input may change as early as the clock edge (the SoC side's clock-to-output,
+#   logic and wire counted as nothing), so the block's input-to-register paths alone must cover
+#   its registers' hold time and clock tree latency;
+# - outputs -50 ps: an output must stay unchanged for 50 ps after the clock edge (the SoC
+#   register's hold time at the fast corner and the skew between the two clock trees).
+# Drive and load: every input but the clocks is driven by an ASAP7 BUFx2 cell; every output
+# drives 3 fF (a few ASAP7 cell inputs and a short wire on the SoC side).
 # The mac_clk domain holds the MAC client streams and mac_rst; every other port is core_clk.
 # ---------------------------------------------------------------------------------------------
 set io_budget 0.30
-set core_io_delay [expr {2500 * $io_budget}]
-set mac_io_delay [expr {3200 * $io_budget}]
+set core_io_delay [expr {$core_period * $io_budget}]
+set mac_io_delay [expr {$mac_period * $io_budget}]
+set input_min_delay 0
+set output_min_delay -50
+set output_load 3
+set input_drive_cell BUFx2_ASAP7_75t_R
 
 set mac_inputs [get_ports {mac_rst s_axis_rx_* m_axis_tx_tready}]
 set mac_outputs [get_ports -filter "direction == output" {m_axis_tx_*}]
 set core_inputs [get_ports -filter "direction == input" {core_rst m_axi_* s_axil_*}]
 set core_outputs [get_ports -filter "direction == output" {m_axi_* s_axil_* irq*}]
 
-set_input_delay $core_io_delay -clock [get_clocks core_clk] $core_inputs
-set_output_delay $core_io_delay -clock [get_clocks core_clk] $core_outputs
-set_input_delay $mac_io_delay -clock [get_clocks mac_clk] $mac_inputs
-set_output_delay $mac_io_delay -clock [get_clocks mac_clk] $mac_outputs
+set_input_delay -max $core_io_delay -clock [get_clocks core_clk] $core_inputs
+set_input_delay -min $input_min_delay -clock [get_clocks core_clk] $core_inputs
+set_output_delay -max $core_io_delay -clock [get_clocks core_clk] $core_outputs
+set_output_delay -min $output_min_delay -clock [get_clocks core_clk] $core_outputs
+set_input_delay -max $mac_io_delay -clock [get_clocks mac_clk] $mac_inputs
+set_input_delay -min $input_min_delay -clock [get_clocks mac_clk] $mac_inputs
+set_output_delay -max $mac_io_delay -clock [get_clocks mac_clk] $mac_outputs
+set_output_delay -min $output_min_delay -clock [get_clocks mac_clk] $mac_outputs
+
+set_driving_cell -lib_cell $input_drive_cell -pin Y [concat $core_inputs $mac_inputs]
+set_load $output_load [concat $core_outputs $mac_outputs]
