@@ -37,12 +37,14 @@ repository root, with ``syn/syn.mk`` included by the ``Makefile``:
     the flow's synthesis with ``syn/unit_config.mk`` (the settings of ``syn/config.mk`` but the
     top module and its parameters) and one constraints file for every unit,
     ``syn/unit_constraints.sdc`` (``clk`` at 400 MHz, ``mac_clk`` at 312.5 MHz where the unit
-    has one, 30 % of the period outside the unit on every port), then
-    ``syn/report_unit.tcl``. It writes one table per configuration,
+    has one, the crossing bounds of ``syn/constraints.sdc``, and the unit port budgets under
+    Constraints), then ``syn/report_unit.tcl``. It writes one table per configuration,
     ``$(SYN_BUILD)/units/units-<configuration>.txt``: unit, cells, flip-flops, macros, area,
-    worst setup slack on ``core_clk`` and ``mac_clk`` at the slow corner before placement (reset
-    inputs left out, as they are unbuffered before placement) and the number of failing
-    endpoints. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
+    worst setup slack at the slow corner before placement (reset inputs left out, as they are
+    unbuffered before placement) on ``core_clk`` and ``mac_clk`` for the paths with a register
+    at one end at least, and for the unit's combinational input-to-output paths, and the number
+    of failing endpoints of all of them. A unit with both clocks also gets the crossing check
+    (``synth_unit_crossings.rpt``); the target fails when it fails. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
     unit's synthesis or report fails or a figure is missing; it reports negative slack but does
     not fail on it.
 
@@ -143,6 +145,20 @@ Constraints
   cell, every output loaded with 3 fF. The ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*``
   and ``m_axis_tx_*``; every other port is ``core_clk``. Hold is checked only in layout
   (``make pnr``, fast corner, after the clock tree); the post-synthesis reports give setup only.
+
+- Units alone (``syn/unit_constraints.sdc``, ``make synth``): the same clocks and crossing
+  bounds. A path between two units runs from a register of one unit through its output and the
+  next unit's input to a register of that unit in one period, so each unit gets half: every
+  port between units has a maximum external delay of 50 % of its clock period (1,250 ps on
+  ``core_clk``, 1,600 ps on ``mac_clk``), and the two halves add up to one period. A unit's
+  combinational input-to-output path (a valid/ready chain) is left no time by these budgets: its
+  slack is minus its own delay, and it is reported on its own (``through`` in the table); only a
+  timing run of the assembled design gives such a chain its share of the period. The ports of
+  the block itself, which keep their names in the units (``m_axi_*``, ``s_axil_*``,
+  ``m_axis_tx_*``, ``s_axis_rx_*``, ``irq``, and ``rst`` and ``mac_rst``, that is ``core_rst``
+  and ``mac_rst``), get the block's budget above (30 % outside). Minimum external delays: 0 on
+  inputs, 0 on outputs between units (the next unit's input check covers its own hold), -50 ps
+  on the block's outputs; drive and load as above.
 
 Report-only setting: before placement ``core_rst`` and ``mac_rst`` each drive every reset
 register of their domain through one unbuffered net (the flow builds their buffer trees at

@@ -72,7 +72,8 @@ proc omr_check_crossings { corner rpt_file } {
                 lappend fails "  FAIL ([join $why {, }]): $line"
             }
         }
-        puts $out [format "%s -> %s: %d endpoints: gray %d, sync %d, FIFO output %d, unexpected %d" \
+        puts $out [format \
+            "%s -> %s: %d endpoints: gray %d, sync %d, FIFO output %d, unexpected %d" \
             $from_clk $to_clk [llength $ends] [dict get $kinds gray] [dict get $kinds sync] \
             [dict get $kinds fifo_out] [dict get $kinds unexpected]]
         foreach key {gray sync fifo_out reset_input} {
