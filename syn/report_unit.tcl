@@ -64,8 +64,9 @@ if { [llength $through] == 0 } {
 foreach clk [all_clocks] {
     set ends [find_timing_paths -path_delay max -corner $corner -to $clk \
         -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
+    # One path per path group (the clock's and the crossing bounds'), worst first
     set worst [find_timing_paths -path_delay max -corner $corner -to $clk \
-        -group_path_count 1 -endpoint_path_count 1]
+        -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
     if { [llength $worst] == 0 } {
         puts $out [format "clock %s none 0" [get_name $clk]]
         continue
