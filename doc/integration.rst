@@ -29,8 +29,11 @@ Port group                   Direction Domain   Notes
 ``s_axil_*``                 in/out    core     AXI4-Lite subordinate, 32-bit, 32-bit address
                                                 (:doc:`registers`)
 ``m_axis_tx_*``              out/in    mac      AXI4-Stream TX: ``tdata`` ``DATA_W``, ``tkeep``,
-                                                ``tlast``, ``tuser`` (always 0: frames are never
-                                                aborted), ``tvalid``, ``tready``
+                                                ``tlast``, ``tuser`` (0 but on the one
+                                                terminating beat, ``tlast`` and ``tuser`` 1, that
+                                                ends a frame already started when ``core_rst`` is
+                                                asserted alone: :doc:`units/txb`), ``tvalid``,
+                                                ``tready``
 ``s_axis_rx_*``              in        mac      AXI4-Stream RX: ``tdata``, ``tkeep``, ``tlast``,
                                                 ``tuser`` (error on the last beat), ``tvalid``; no
                                                 ``tready``
@@ -45,17 +48,45 @@ Clocks and resets
 
 - Both resets are synchronous and active high. Assert both for at least 16 cycles of the slower
   clock, with both clocks running; release them in any order.
-- After ``core_rst`` falls, units clear their RAM-held state (the largest walks are the context
-  cache's and the requester ACK handling's 16,384 per-QP queues: about 16,400 core_clk cycles
-  in enclosure-100g). Firmware polls ``STATUS.init_done`` before writing any register other than
-  the identification registers.
+- After ``core_rst`` falls, units clear their RAM-held state (the longest walk is the doorbell
+  scheduler's state walk: about 2,050 core_clk cycles in enclosure-100g). Firmware polls
+  ``STATUS.init_done`` before writing any register other than the identification registers.
 - Either reset may be asserted alone later, for at least 8 cycles of the slower clock; the
   frame FIFOs between the domains see the other side's reset through reset synchronizers and
-  flush. Frames in flight are lost; the reliable transport recovers them (retransmission is not
-  yet built; see the README). AXI4 transactions outstanding at a ``core_rst`` are not fenced,
-  so the AXI fabric must be reset with ``core_rst`` or be idle.
+  flush. Frames in flight are lost; the reliable transport recovers them. AXI4 transactions
+  outstanding at a ``core_rst`` are not fenced, so the AXI fabric must be reset with
+  ``core_rst`` or be idle.
 - The only crossings are the TX and RX frame FIFOs (Gray-code pointers) and the reset
   synchronizers (``omr_fifo_async``, ``omr_sync_reset`` in ``rtl/common``).
+
+Timing budget at the ports
+--------------------------
+
+Every port but the clocks is timed against its domain's clock (``mac_clk``: ``mac_rst``,
+``s_axis_rx_*``, ``m_axis_tx_*``; ``core_clk``: every other port). A path through a port is one
+period of that clock (2,500 ps on ``core_clk``, 3,200 ps on ``mac_clk``), split between the SoC
+and the block (``syn/constraints.sdc``):
+
+================================ ============================= ==============================
+Budget                           SoC side                      Block
+================================ ============================= ==============================
+input, setup                     at most 30 % of the period    70 %: port to its register
+                                 from its register to the port
+output, setup                    at most 30 % of the period    70 %: its register to the port
+                                 from the port to its register
+                                 (setup included)
+input, hold (fast corner)        may change at the clock edge  covers its own registers' hold
+                                 (minimum external delay 0)    and clock latency
+output, hold (fast corner)       needs the output held 50 ps   holds each output 50 ps after
+                                 after the clock edge          the edge (minimum external
+                                                               delay -50 ps)
+drive and load                   drives each input like an     drives 3 fF on each output
+                                 ASAP7 ``BUFx2`` cell
+================================ ============================= ==============================
+
+The SoC side's 30 % and the block's 70 % add up to one period on each port. The paths between
+the two clock domains stay inside the block, where they are bounded (:doc:`synthesis`,
+"Constraints").
 
 Memory
 ------

@@ -16,10 +16,11 @@ File                            Contents
                                 ``rtl/omr.f``, the ``OMR_ASAP7_MACROS`` define, the RAM macros'
                                 LEF and Liberty views, corners, floorplan settings
 ``syn/config_enclosure.mk``     the same for enclosure-100g (``CONFIG=0``)
-``syn/constraints.sdc``         clocks, clock groups, port delays (both configurations, every
-                                flow stage)
+``syn/constraints.sdc``         clocks, crossing bounds, port delays, loads and drive (both
+                                configurations, every flow stage)
 ``syn/report_paths.tcl``        post-synthesis report: worst setup paths, worst slack per clock
                                 and per unit, cells and area per unit, clock-domain crossings
+``syn/check_crossings.tcl``     the crossing check both report scripts run
 ``syn/rules-boot-25g.json``     the layout sign-off limits ``make pnr`` checks
 ``syn/syn.mk``                  the make targets below
 =============================== ===============================================================
@@ -36,12 +37,14 @@ repository root, with ``syn/syn.mk`` included by the ``Makefile``:
     the flow's synthesis with ``syn/unit_config.mk`` (the settings of ``syn/config.mk`` but the
     top module and its parameters) and one constraints file for every unit,
     ``syn/unit_constraints.sdc`` (``clk`` at 400 MHz, ``mac_clk`` at 312.5 MHz where the unit
-    has one, 30 % of the period outside the unit on every port), then
-    ``syn/report_unit.tcl``. It writes one table per configuration,
+    has one, the crossing bounds of ``syn/constraints.sdc``, and the unit port budgets under
+    Constraints), then ``syn/report_unit.tcl``. It writes one table per configuration,
     ``$(SYN_BUILD)/units/units-<configuration>.txt``: unit, cells, flip-flops, macros, area,
-    worst setup slack on ``core_clk`` and ``mac_clk`` at the slow corner before placement (reset
-    inputs left out, as they are unbuffered before placement) and the number of failing
-    endpoints. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
+    worst setup slack at the slow corner before placement (reset inputs left out, as they are
+    unbuffered before placement) on ``core_clk`` and ``mac_clk`` for the paths with a register
+    at one end at least, and for the unit's combinational input-to-output paths, and the number
+    of failing endpoints of all of them. A unit with both clocks also gets the crossing check
+    (``synth_unit_crossings.rpt``); the target fails when it fails. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
     unit's synthesis or report fails or a figure is missing; it reports negative slack but does
     not fail on it.
 
@@ -111,20 +114,51 @@ Constraints
 - ``core_clk``, period 2,500 ps (400 MHz), and ``mac_clk``, period 3,200 ps (312.5 MHz), at their
   ports. ``core_clk`` comes first: the flow takes the synthesis delay target from the first
   clock.
-- ``set_clock_groups -asynchronous`` between the two clocks (named ``core_mac_async``). Reason:
-  the only paths between the domains are those of the TX and RX frame FIFOs (``omr_fifo_async``;
-  the RX parser's instance with ``RAM_STORAGE`` 1, whose entries are in ``omr_ram_2c`` macros
-  with a write clock pin on ``mac_clk`` and a read clock pin on ``core_clk``, so each macro port
-  is timed in its own clock) and of the reset synchronizers (``omr_sync_reset``). Every Gray-code pointer bit and reset
-  lands on a two-flop synchronizer, and a pointer changes one bit at a time; a FIFO entry
-  register is read in the other domain only after the write pointer covering it has passed the
-  synchronizer, at least two destination cycles after the write. So no timing relation between
-  the clocks is needed. ``syn/report_paths.tcl`` lifts the groups and lists every crossing
-  endpoint to check this (``synth_crossings.rpt``). This is the only timing exception.
-- Input and output delays on every port but the clocks: 30% of the port's clock period outside
-  the block (750 ps on ``core_clk`` ports, 960 ps on ``mac_clk`` ports), 70% inside. The
-  ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*`` and ``m_axis_tx_*``; every other port is
-  ``core_clk``.
+- Clock-domain crossings: the only paths between the clocks are those of the TX and RX frame
+  FIFOs (``omr_fifo_async``) and of the reset synchronizers (``omr_sync_reset``). Every
+  Gray-code pointer bit and reset lands on the first stage of a flop synchronizer, and a FIFO
+  entry register is read into the other domain's output register only after the write pointer
+  covering it has passed the synchronizer (the RX parser's instance, with ``RAM_STORAGE`` 1,
+  keeps its entries in ``omr_ram_2c`` macros whose write and read clock pins are each timed in
+  their own clock, so it has no such path). These paths are bounded as the Common cells
+  document requires (``omr_fifo_async``, "Constraints for integration"), clock latency not
+  counted (``set_max_delay -ignore_clock_latency``, the datapath-only bound): every path
+  between the clocks at most one destination clock period (3,200 ps into ``mac_clk``, 2,500 ps
+  into ``core_clk``); every path into the first stage of a Gray-pointer synchronizer at most
+  the shorter period, 2,500 ps, both ways. OpenSTA has no ``set_max_skew``: as each bit's delay
+  lies between 0 and that bound, the skew between the bits of one pointer stays within one
+  period of either clock. Hold is not checked between the clocks (``set_false_path -hold``): with
+  no phase relation a hold check has no meaning, and a first synchronizer stage that goes
+  metastable is resolved by the next. ``syn/check_crossings.tcl`` (run by both report scripts)
+  classifies every setup path between the clocks and fails when one is neither a synchronizer
+  input nor a FIFO output path, is timed without its bound, has a bound above the one stated
+  or has negative slack, or when no crossing or no Gray-pointer path is found
+  (``synth_crossings.rpt``, ``synth_unit_crossings.rpt``). A path from a reset input port is
+  checked for its bound; its slack is written but not failed before placement (the reset nets
+  are unbuffered, below), and the flow's setup checks after placement time it against the same
+  bound.
+- Port delays, drive and load, every port but the clocks (the port budget of the Integration
+  document, "Timing budget at the ports"): maximum external delay 30 % of the port's clock
+  period on every input and output (750 ps on ``core_clk`` ports, 960 ps on ``mac_clk`` ports),
+  so the SoC side's 30 % and the block's 70 % add up to one period; minimum external delay 0 on
+  inputs and -50 ps on outputs, for the hold checks; every input driven by an ASAP7 ``BUFx2``
+  cell, every output loaded with 3 fF. The ``mac_clk`` ports are ``mac_rst``, ``s_axis_rx_*``
+  and ``m_axis_tx_*``; every other port is ``core_clk``. Hold is checked only in layout
+  (``make pnr``, fast corner, after the clock tree); the post-synthesis reports give setup only.
+
+- Units alone (``syn/unit_constraints.sdc``, ``make synth``): the same clocks and crossing
+  bounds. A path between two units runs from a register of one unit through its output and the
+  next unit's input to a register of that unit in one period, so each unit gets half: every
+  port between units has a maximum external delay of 50 % of its clock period (1,250 ps on
+  ``core_clk``, 1,600 ps on ``mac_clk``), and the two halves add up to one period. A unit's
+  combinational input-to-output path (a valid/ready chain) is left no time by these budgets: its
+  slack is minus its own delay, and it is reported on its own (``through`` in the table); only a
+  timing run of the assembled design gives such a chain its share of the period. The ports of
+  the block itself, which keep their names in the units (``m_axi_*``, ``s_axil_*``,
+  ``m_axis_tx_*``, ``s_axis_rx_*``, ``irq``, and ``rst`` and ``mac_rst``, that is ``core_rst``
+  and ``mac_rst``), get the block's budget above (30 % outside). Minimum external delays: 0 on
+  inputs, 0 on outputs between units (the next unit's input check covers its own hold), -50 ps
+  on the block's outputs; drive and load as above.
 
 Report-only setting: before placement ``core_rst`` and ``mac_rst`` each drive every reset
 register of their domain through one unbuffered net (the flow builds their buffer trees at
@@ -452,10 +486,6 @@ Known limits
 
 - The post-synthesis slacks are estimates (no wires, ideal clocks, unbuffered high-fanout
   nets); boot-25g's margin of +714 ps is not a layout result.
-- ``set_clock_groups -asynchronous`` leaves the skew between the bits of a Gray pointer, and
-  the delay from a FIFO entry register to the other domain's output register, unconstrained.
-  Both are bounded in practice by the two-flop synchronizer latency, but no ``set_max_delay``
-  checks it.
 - Registers are 40.5% of boot-25g's area (128,496 flip-flops): every array of 4,096 bits or
   less is built from registers, and so were the two frame FIFOs' entries (the RX one is on
   macros since). The units' RAM

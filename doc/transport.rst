@@ -140,7 +140,9 @@ ACK coalescing: the responder sends an ACK for the newest in-order PSN when a pa
 ack-request bit arrives, when ``ACK_COALESCE.count`` packets have arrived since the last ACK, or
 when ``ACK_COALESCE.timer`` core_clk cycles have passed since an unacknowledged packet arrived.
 The requester sets the ack-request bit on the last packet of each message and on every
-``ACK_REQ_INTERVAL``-th packet.
+``ACK_REQ_INTERVAL``-th packet. Set ``ACK_REQ_INTERVAL``, or the peer's ``ACK_COALESCE`` timer,
+whenever ``psn_window`` is not above the peer's ``ACK_COALESCE`` count: otherwise a message
+longer than the window waits at each window edge for a retransmit timeout.
 
 ACKs and read responses never wait behind request data: the TX frame builder arbitrates at frame
 boundaries with ACKs first, read responses second, requests last, and keeps request payloads in
@@ -235,12 +237,14 @@ word 0 clamped to 256 .. ``MAX_MTU`` (as the segmenter clamps it); ``n = max(1, 
 is its response count and PSN span. PSN comparisons are those of PSN arithmetic (above).
 
 Request. One ``READ_REQ`` per Read WQE: opcode 0x10, PSN ``p``, flags: ack request 1 (the
-message's last packet; the responder ignores it), solicited 0; remote address ``raddr``, remote
-key ``rkey``, length ``L``, MSN the WQE's SSN, immediate 0, no payload. The requester's next
+message's last packet; the responder ignores it), solicited: the WQE's flag bit 1 (the
+responder ignores it); remote address ``raddr``, remote key ``rkey``, length ``L``, MSN the
+WQE's SSN, immediate 0, no payload. The requester's next
 packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts the ``n`` PSNs.
 
 Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
-until that Read WQE is released (step 4 below; or the QP is replayed or flushed): the Read is
+until that Read WQE is released (step 4 below; or a Go-Back-N replay rewinds to or before it,
+or the QP is flushed): the Read is
 always the newest outstanding WQE of its QP, so every ACK or NAK the requester receives while
 its responses are outstanding has a boundary at or before its last PSN, and at most one Read per
 QP is outstanding. WQEs before the Read may still be outstanding. Other QPs are not affected.
@@ -327,8 +331,8 @@ check or its WQE read holds the payloads of the responses behind it, of every QP
 placement writes of one QP are issued in PSN order and their write responses return in issue
 order.
 
-Retransmission (specified, not yet built)
------------------------------------------
+Retransmission
+--------------
 
 Each QP has a retransmit timer (``timeout`` code in the context, in 1,024-slot timer-wheel ticks)
 armed while packets are outstanding and re-armed on progress, and a retry limit; on expiry or a
@@ -368,7 +372,8 @@ the frame is dropped with the reason of ``OMR_DROP_*`` (code in parentheses):
 
 Every drop increments its reason's counter event, the drop total (``RX_DROP_TOTAL``) and
 updates the last-drop record (``RX_DROP_LAST``: reason and the destination QPN field, or 0
-when the frame failed one of steps 1 to 5).
+when the frame failed one of steps 1 to 5; a frame dropped as ``DISABLED``: its QPN field when
+it would pass steps 1 to 5, else 0).
 
 Fields that are not checked and never cause a drop: the IPv4 TTL (0 included), DSCP and ECN
 bits (any value; an ECN mark is neither acted on nor counted), identification, the DF flag and
@@ -485,8 +490,10 @@ message (``o`` is the packet's offset field plus its byte index) goes to the rec
 byte ``o``, the buffer being SGEs 0 to ``nsge`` - 1 in order, zero-length SGEs skipped; a packet
 may span SGEs.
 
-- No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or the responder has
-  no free receive-WQE slot: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
+- No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or a posted receive
+  WQE the responder cannot take yet: no free receive-WQE slot (16 at enclosure-100g, 8 at
+  boot-25g, held by open Send messages, messages waiting for their receive CQE and prefetches)
+  or no room in the 4-entry receive-WQE fetch queue: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
   0). Nothing is placed and ``e`` does not advance; the requester retries the packet after the
   RNR time.
 - A Send whose message length (the header's ``length``, on every packet) is above the receive

@@ -153,8 +153,9 @@ resends it after the gap is repaired.
 
 Send packets are classified the same way. Under selective repeat an out-of-sequence Send
 packet is not placed (its position in the receive buffer needs the packets before it): it is
-discarded and NAKed like a packet beyond the window. Read requests (not built here) are
-classified too; an expected one is refused (below, step 1). Packets for a QP not in the ready-to-send state are
+discarded and NAKed like a packet beyond the window. Read requests are classified too; an
+accepted one and a duplicate are handed to the read-request table (``m_rdreq``,
+:doc:`rdrsp`). Packets for a QP not in the ready-to-send state are
 discarded without a response or context change and counted (``evt[6]``, the ``QP_STATE`` drop).
 
 Refused requests
@@ -197,7 +198,7 @@ the update) and ``msn = rmsn`` is sent, and ``ack_pend`` cleared, when the packe
 ack-request bit, when ``ack_pend`` reaches ``cfg_ack_coalesce_count`` (0 means 1), or when the
 packet filled a selective-repeat gap (``e`` moved by more than one: the requester is waiting for
 exactly this acknowledgement). NAKs and RNR NAKs also clear ``ack_pend``: they acknowledge the
-packets before their PSN.
+packets before their PSN. A duplicate's ACK also clears ``ack_pend``.
 
 Timer: when a packet makes ``ack_pend`` nonzero without an ACK and ``cfg_ack_coalesce_timer`` is
 nonzero, the QP is pushed into the timer queue (``omr_resp_timer``, 32 entries) with the current
@@ -425,14 +426,12 @@ top-level build with the testbench of the main line, unless said otherwise).
 Not built, simplified or open
 -----------------------------
 
-- Read requests (the 256-entry read-request table, read responses): answered with NAK invalid
-  request.
 - No key check. The address of a Write packet is not compared with the previous packet's of its
   message (:doc:`../transport`, Refused requests).
 - After a refusal the responder's own QP stays in the ready-to-send state; after a scatter
   error it drops the QP's packets (``rsp_err``), and the QP's error state itself is set by the
-  completion unit's error path from ``qperr`` (not built here; ``m_qperr_ready`` is tied high in
-  ``omr_top``).
+  completion unit's error path from ``qperr`` (in ``omr_top`` ``m_qperr`` is wired to the
+  completion unit).
 - An ACK sent before a failed write's error response is not recalled (the ACK means the write
   was issued): the requester can complete that message with success before the NAK arrives.
 - Selective repeat: out-of-sequence packets that complete a message with immediate, and
