@@ -153,7 +153,12 @@ Word Writer                  Fields             Meaning
 13   responder               selective-repeat bitmap bits 63:0 (bit i: PSN epsn + 1 + i)
 14   responder               selective-repeat bitmap bits 127:64
 15   requester ACK handling  msn_done (24): WQEs released modulo 2^24 (the ssn of the
-                                                WQE at sq_done); retry_cnt (3), rnr_cnt (3),
+                                                WQE at sq_done); retry_cnt (3): replay
+                                                decisions by sequence NAK, implied NAK or
+                                                timeout since una_psn last moved (cleared
+                                                then), nonzero while a recovery episode is
+                                                open: an implied NAK then decides nothing
+                                                (:doc:`units/ack`, Decision); rnr_cnt (3),
                                                 replay_seq (2): stepped on every replay
                                                 decision; retx_count (12) [43:32] replay
                                                 decisions and nak_count (12) [55:44] NAKs

@@ -278,11 +278,18 @@ processed one at a time per QP, in arrival order:
    - no ``S``, ``S`` not a Read, or ``q`` at or after the context's ``next_psn``: dropped,
      reason ``UNEXPECTED``.
    - ``q`` after ``e``: implied NAK (the responses ``e .. q - 1`` were lost): dropped, reason
-     ``IMPLIED_NAK``; ``una_psn := e`` and the decision of a sequence-error NAK with PSN ``e``
-     follows (retry count + 1; past ``retry_limit`` the QP error with status 6; else
-     ``replay_seq`` + 1, ``retx_count`` + 1, timer re-arm, wake with kick), in both
-     retransmission modes (responses are never placed out of order); ``nak_count`` is not
-     incremented (no NAK was received).
+     ``IMPLIED_NAK``; ``una_psn := e``. One lost response is one recovery episode: every
+     response in flight behind it is an implied NAK, but only one of them decides a replay. The
+     implied NAK *opens an episode* when no replay has been decided since ``una_psn`` last moved
+     (``retry_cnt`` is 0, counting this response's own move of ``una_psn`` to ``e``): then the
+     decision of a sequence-error NAK with PSN ``e`` follows (retry count + 1; past
+     ``retry_limit`` the QP error with status 6; else ``replay_seq`` + 1, ``retx_count`` + 1,
+     timer re-arm, wake with kick), in both retransmission modes (responses are never placed
+     out of order). Otherwise it decides nothing: the replay already decided in the episode
+     starts at the same ``una_psn = e`` and resends the lost response; if that replay's
+     responses are lost as well, the retransmit timer recovers. The episode ends when a
+     response at ``e`` is accepted (``una_psn`` moves, ``retry_cnt`` clears). ``nak_count`` is
+     not incremented (no NAK was received).
    - ``q == e``: position ``i = q - w``. The packet must have the opcode ``READ_RESP_ONLY`` when
      ``n = 1``, else ``READ_RESP_FIRST`` for ``i = 0``, ``READ_RESP_LAST`` for ``i = n - 1`` and
      ``READ_RESP_MIDDLE`` between, and a payload of exactly ``min(MTU, L - i x MTU)`` bytes (0

@@ -171,17 +171,27 @@ waits with valid high (a header that arrives while a fire of its QP waits still 
 Flush requests have their own two-entry buffer.
 
 A *job* holds one QP's events from allocation to its write-back. A job accepts merges from its
-allocation until its write-back enters the context request register; at most one such job
-exists per QP. An ACK, NAK or timer fire for a QP with a job that accepts merges is merged into
-it: the boundary becomes the later of the two (PSN order modulo 2^24, half range; the merged
-response's MSN goes with the later boundary), a NAK adds to the job's NAK count and sets the
-job's NAK kind, a timer check sets the job's check flag. Otherwise the event takes a free
-slot. The input buffer's head waits only when the event needs a new job and no slot is free, or when
-its QP's job already holds 255 responses. No ACK waits behind another QP's work.
+allocation until its write-back enters the context request register, or until a newer job of its
+QP is allocated (below); at most one such job exists per QP. An ACK or NAK for a QP with a job
+that accepts merges is merged into it: the boundary becomes the later of the two (PSN order
+modulo 2^24, half range; the merged response's MSN goes with the later boundary), a NAK adds to
+the job's NAK count and sets the job's NAK kind. A timer check merges (it sets the job's check
+flag) only into a job whose context read has not been issued yet (allocation phase); when the
+QP's job has issued its read, the check takes a new job, as a Read response does ("Jobs of one
+QP" in "Read responses" below): the older job accepts no more merges, and the check's job reads
+the context only after every older job of its QP is freed (Timer, "A check's context read").
+Otherwise the event takes a free slot.
 
-A flush never merges: it takes a new job once no job of its QP exists (it holds only the flush
-input) and that job accepts no merges; an ACK or fire for the QP meanwhile takes a job of its
-own, which finds the QP in the error state and is dropped.
+One slot is kept for flush requests: an event takes a slot only while at least two are free.
+The input buffer's head waits only when the event needs a new job and fewer than two slots are
+free, or when its QP's job already holds 255 responses. No ACK waits behind another QP's work.
+
+A flush never merges and takes a slot as soon as one is free (events leave it the last one).
+When jobs of its QP exist, they accept no more merges and the flush's job reads the context only
+after every one of them is freed (the mask of older jobs, as for a Read response), so the flush
+walk starts from the ``sq_done`` their write-backs left. An ACK or fire for the QP that arrives
+after the flush takes a job of its own, which finds the QP in the error state (the completion
+unit writes it before it sends the flush) and is dropped.
 
 Job processing
 --------------
@@ -202,9 +212,11 @@ Job processing
    the WQE's PSN span: 1 for a length of 0, else ``ceil(length / MTU)`` (a Read's span is its
    response count, the same figure), with the QP's MTU clamped to 256 bytes .. ``MAX_MTU``
    exactly as the segmenter clamps it. The WQE is *covered* when its span is at most the PSNs
-   left, ``ubx - una_wqe_psn`` as counted at the request's pick and lowered by each release (an
-   unsigned comparison, so a segment never written, read as a WQE with a huge length, is never
-   covered): it is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
+   left, as counted at the request's pick and lowered by each release: ``ubx - una_wqe_psn``
+   when ``ubx`` is after ``una_wqe_psn``, else 0 (a boundary at or before the first PSN of the
+   WQE at ``sq_done``, such as a duplicate Read response's after the Read's release, covers
+   nothing). The comparison is unsigned, so a segment never written, read as a WQE with a huge
+   length, is never covered. A covered WQE is released (``sq_done += nseg``, ``una_wqe_psn += span``, ``msn_done +=
    1``, a success send CQE if it is signaled) and the walk looks at the next control segment;
    extension segments are skipped. A WQE not covered stops the walk; the rest of the request's
    data is drained. When a request's data ends and the walk has not stopped, the next request
@@ -247,9 +259,10 @@ access, remote operational
 RNR NAK                          ``rnr_cnt + 1`` (saturating at 7); beyond ``rnr_limit`` (unless the
                                  limit is 7, infinite): ``qperr`` status 7; else an RNR wait (the
                                  timer touched with kind 1 and the NAK's exponent)
-sequence NAK, or timeout without ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6;
-``prog`` with the last replay    else ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick``
-taken, with ``out``
+sequence NAK, implied NAK        ``retry_cnt + 1``; beyond ``retry_limit``: ``qperr`` status 6;
+opening an episode, or timeout   else ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick``
+without ``prog`` with the last
+replay taken, with ``out``
 RNR wait over, with ``out``      ``replay_seq + 1``, ``retx_count + 1``, wake with ``kick`` (the
                                  counts unchanged)
 timeout without ``prog``, the    replay pending: wake with ``kick`` again, the timer touched;
@@ -260,7 +273,13 @@ a WQE released                   wake (``kick`` 0)
 ================================ ==================================================================
 
 A timeout or an RNR wait over is a timer check found due ("Timer" below); one with ``prog`` or
-without ``out`` is dropped (no replay). The last replay is *taken* when word 8's ``replay_seen``
+without ``out`` is dropped (no replay). An implied NAK (a Read response past its expected PSN,
+"Read responses" below) *opens an episode* when ``retry_cnt`` is 0 after the job's ``prog``
+clearing: no replay has been decided since ``una_psn`` last moved. Otherwise the implied NAK
+changes no count and decides nothing: the replay decided earlier in the episode starts at the
+same ``una_psn`` (no progress since) and so resends the lost response; if its responses are lost
+too, the retransmit timer recovers. So the responses in flight behind one lost response give
+one replay, not one each. The last replay is *taken* when word 8's ``replay_seen``
 equals ``replay_seq`` in the line the job read ("Replay pending" in "Timer" below).
 Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
 even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
@@ -303,7 +322,8 @@ allocated while older jobs of its QP may still run; those stop accepting merges,
 reads the context only when every older job of its QP has been freed (a mask of those jobs per
 job, cleared as they free), so its read follows their write-backs and it sees ``una_psn`` after
 the earlier responses. ACKs, NAKs and timer checks that arrive meanwhile merge into the
-response's job; they never wait behind it.
+response's job (a timer check only while that job's read is still to be issued, else it takes a
+job of its own the same way); they never wait behind it.
 
 Walk. Two rules for every job: a Read WQE's control segment is never covered by a boundary
 (the walk stops there, so a Read is released only by its completion, below), except in the
@@ -321,16 +341,16 @@ in ready-to-send), one job per cycle (lowest slot first) is classified as the Tr
 says, with ``una_psn`` and ``next_psn`` from the job's context read, and its decision is sent to
 the placement unit (``m_rdq_dec_*``, always accepted):
 
-=============== =======================================================================
+=============== ==============================================================================
 Result          Job effect; decision to the placement unit
 =============== ==============================================================================
 QP_STATE        (drop job) nothing written; discard, reason 5
 DUP             ``ubx`` as the walk left it; discard, reason 1
 UNEXPECTED      the same; discard, reason 2
 MALFORMED       the same; discard, reason 3
-IMPLIED_NAK     ``ubx := e`` and the sequence-NAK flag set (the decision table's sequence NAK case:
-                replay, or the QP error with status 6 past ``retry_limit``); no NAK counted;
-                discard, reason 4
+IMPLIED_NAK     ``ubx := e`` and the implied-NAK flag set (the decision table: a replay, or the QP
+                error with status 6 past ``retry_limit``, when it opens an episode; else no
+                decision); no NAK counted; discard, reason 4
 accepted        ``ubx := q + 1``; place: QPN, SQ base and ``sq_log``, the Read WQE's SQ index and
                 ``nseg``, byte offset ``(q - w) x MTU``, last (``q = w + n - 1``)
 =============== ==============================================================================
@@ -346,7 +366,7 @@ holds a response (a Read response's MSN counts the Read, which is not yet releas
 The response job's other effects are those of its boundary: releases of the WQEs before the Read,
 ``una_psn`` (the progress case: timer touch and wake), and merged ACKs, NAKs and timer checks as
 usual.
-=======
+
 Timer
 -----
 
@@ -403,11 +423,26 @@ armed in the wheel, and the segmenter's next arm starts it again. A flush sets `
 A check whose QP is not in ready-to-send is dropped like any job of such a QP (nothing written,
 no link): the QP's timer stops.
 
+A check's context read. The decision of a check reads ``next_psn`` (word 6) from its job's
+context read, and that read is always issued after the check left the wheel: a check merges
+only into a job that has not issued its read, else it takes a job of its own that reads after
+the QP's older jobs are freed. This is what makes the stop (no packets outstanding: idle, no
+link) safe while the segmenter has planned packets past the ``next_psn`` the job read. The
+segmenter arms the QP at the end of every turn that sent packets, after the context cache has
+accepted the turn's write of words 6 to 8 (:doc:`seg`, "Timer arm"). Either that arm reaches
+the wheel after the visit that made this check (the visit unarmed the QP): it links the QP,
+and its check reads the turn's packets later; or it reached the wheel before the visit and was
+dropped (the QP was armed): the visit, and so the check's context read, comes after the turn's
+write of word 6, and the job sees every packet of that turn. A turn still running at the
+check's read ends with an arm that comes after the visit. So a packet the segmenter hands out
+is always either seen by the check that stops the timer, or followed by an arm that links the
+QP again.
+
 An ACK and a check of one QP. The ACK is taken first (input rule above) and the check merges
-into its job or takes a later one. In one job, the ACK's ``prog`` touches the timer, so the
-check is not due (``prog`` drops a timeout) and links the QP again for a full timeout from the
-check. In a later job the check reads the context the ACK's job wrote: touched, so again not
-due. A check can only cause one replay (one ``replay_seq`` step per job); the ACK's boundary
+into its job (while its context read is still to be issued) or takes a later one. In one job,
+the ACK's ``prog`` touches the timer, so the check is not due (``prog`` drops a timeout) and
+links the QP again for a full timeout from the check. In a later job the check reads the
+context the ACK's job wrote: touched, so again not due. A check can only cause one replay (one ``replay_seq`` step per job); the ACK's boundary
 is applied before any decision; so no replay is doubled and no ACK lost. The wheel's side holds
 nothing that could disagree: while a check is here the QP is not armed, and a segmenter arm
 meanwhile links it, which makes the check's own link command a drop (armed already).
@@ -426,8 +461,9 @@ ACK and timer fire of one QP
 
 Presented in the same cycle, the ACK is taken first and the timer check in a later cycle; the
 result is the one of "An ACK and a check of one QP" in "Timer" above: the check merged into the
-ACK's job, or read after it, finds the timer touched and links it again for a full timeout; no
-replay follows from it, and the ACK is applied.
+ACK's job (when that job's context read is still to be issued), or read after it, finds the
+timer touched and links it again for a full timeout; no replay follows from it, and the ACK is
+applied.
 
 The cap at ``next_psn``
 -----------------------
@@ -455,12 +491,50 @@ Stalls
 
 - ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input buffer is full
   (its head can neither merge nor take a free slot, or its QP's job holds 255 responses).
-- ``s_flush_ready``: low while the flush buffer is full (its head's QP has a job, or no slot is
-  free).
-- Write-back: waits for room in the output queues it needs.
+- ``s_flush_ready``: low while the flush buffer is full (its head finds no free slot).
+- Write-back: the pick is the lowest job in the write-back phase, except that a job whose
+  decision may be a QP error (it holds a NAK, a timer check, an implied NAK or a re-read error)
+  is passed over while the QP-error queue has no room; the picked write-back waits for room in
+  the output queues it needs.
 - Context requests: one per cycle; hold while ``m_ctx_req_ready`` is low.
 - WQE re-read: one request in flight per job; ``s_rd_data_ready`` is low while the send CQE
   queue lacks room for the beats in the parse pipeline.
+
+Waits between units
+-------------------
+
+A job holds its slot from allocation to its write-back; what it waits for on the way, and why
+none of it can close a cycle with the units that drain this one:
+
+- Context port, DMA read client, send CQE queue: the context cache, the DMA engine and the
+  completion unit's CQE path (``omr_completion_cq``) take requests and CQEs without waiting for
+  this unit's outputs.
+- Wake and timer-command queues: the scheduler's wake input and the timer wheel's command input
+  are grants of their arbiters, which wait for nothing of this unit (:doc:`sched`,
+  :doc:`retx`).
+- QP-error queue: the completion unit's QP error path takes a report only when it can queue that
+  report's flush request, and its flush queue drains only as this unit takes flush requests, each
+  into a free job slot (:doc:`cmpl`, "QP error path"). Four rules keep that loop open. (1) An
+  event never takes the last free slot, so a slot that frees while a flush request waits goes
+  to it. (2) A flush is taken into a free slot at once, even while jobs of its QP exist: its
+  context read waits for them, not its acceptance. (3) A job that exists when a flush of its QP
+  is taken reports no QP error (its decision and its write of words 9 and 15 are otherwise
+  unchanged): the completion unit sends a flush only after it has set the QP's error state, so
+  such a report would only be absorbed into the open episode (or repeat a flush that completes
+  nothing twice). So the jobs a flush waits for never need room in the QP-error queue. (4) The
+  write-back pick passes over the jobs whose decision may be a QP error while the QP-error queue
+  has no room, so a job that needs none (a flush job, an ACK job, a job of (3)) is never held
+  behind them.
+
+  Hence a flush job always ends: it needs no output queue, and the older jobs of its QP it
+  waits for need only the context port, the DMA read client, the send CQE queue and the wake
+  and timer-command queues, all drained without waiting for this unit, and by (4) their
+  write-backs and its own are never held behind a QP error. While the completion unit waits on
+  a flush request, either a slot is free and the flush is taken, or every slot is held; events
+  hold at most ``NJOBS - 1`` of them, so a flush job holds one, and when it ends its slot goes
+  to the waiting flush by (1). So the completion unit's flush queue always drains, its QP error
+  path takes every report in turn, and the QP-error queue drains: a job holding a QP error
+  waits for a bounded time, and ACKs of other QPs wait only for a free slot.
 
 Latency
 -------
@@ -485,7 +559,8 @@ Per-QP on-chip state
 
 None: zero bits per QP in both configurations, no array indexed by QPN and no init walk. All
 per-QP state is in context words 9 and 15; the job table holds ``NJOBS`` QPs being worked on.
-With 8 jobs at enclosure-100g the unit measured 20,649 cells and 4,666 flop bits.
+With 8 jobs at enclosure-100g the unit measured 20,649 cells and 4,666 flop bits (before the
+two flags per job of the implied NAK and of a later flush; not measured since).
 
 Events
 ------
@@ -556,8 +631,12 @@ Verification status
 -------------------
 
 The unit testbench ``dv/tests/unit/ack_handler`` is written from this document, independently of
-the RTL. Its 24 runs, both configurations: 23 pass; ``tput_boot`` misses its target
-(11.06 cycles per ACK against at most 5, listed as a known failure). The rule "Replay pending"
+the RTL. Its 24 runs, both configurations, on the current RTL (the slot kept for flushes, the
+check's merge rule, the walk's PSN count at a boundary behind ``una_wqe_psn``, the implied-NAK
+episode): 23 pass; ``tput_boot`` misses its target (14.48 cycles per ACK against at most 5,
+listed as a known failure; 11.06 before one of its 4 slots was kept for flushes; ``tput_enc``
+2.47). The bench runs with ``READ_RESP`` 0 and sends a flush only to a quiet QP, so it reaches
+neither the implied-NAK rule nor a flush taken while jobs of its QP exist. The rule "Replay pending"
 ("Timer") was added to the bench's model from this document together with the RTL change,
 so that part of the model is not independent of the RTL: the bench plays the segmenter by setting ``replay_seen`` to ``replay_seq``
 at a wake with ``kick`` (at ``+take_pct`` of them; 100 unless set), and the runs ``pending_enc``

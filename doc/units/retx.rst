@@ -103,7 +103,12 @@ Each QP has an armed bit: set while the QP is linked into a slot list, at most o
 A check is not yet a timeout: the ACK handling decides from word 15 (:doc:`ack`, "Timer"):
 
 - the window is empty (``una_psn`` = ``next_psn``), the QP is in error or has no timer: no
-  link; the timer state becomes idle;
+  link; the timer state becomes idle. The ``next_psn`` is that of a context read the ACK
+  handling issues after it took the check (:doc:`ack`, "Timer", "A check's context read"), so
+  the stop never loses packets the segmenter has handed out: an arm the wheel dropped because
+  the QP was linked came before the visit, after the segmenter's write of words 6 to 8 for those
+  packets, which the read then sees; packets of a turn still running at the read are followed
+  by that turn's arm, which comes after the visit and links the QP (not armed then);
 - the timer was touched (an ACK advanced the window, a replay, an RNR NAK) since the last check:
   the lazy re-arm: linked again for the full time ``2^k`` from the check;
 - a timer with ``k <= LINK_K``, linked for its full time: due;

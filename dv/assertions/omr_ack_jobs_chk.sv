@@ -1,7 +1,7 @@
 // omr_ack_jobs_chk: bound checker of omr_ack_jobs (the requester ACK handling's job table).
 // At most one job that accepts merges per QP (the per-QP read-modify-write order and the merge
 // rule depend on it); a context response names a job awaiting it; a parsed beat belongs to a
-// job with a re-read in flight; a flush is taken only when no job of its QP exists.
+// job with a re-read in flight; an event never takes the last free slot (kept for a flush).
 `default_nettype none
 
 module omr_ack_jobs_chk #(
@@ -14,8 +14,7 @@ module omr_ack_jobs_chk #(
     input wire [   NJOBS*PH_W-1:0] ph_reg,
     input wire [  NJOBS*QPN_W-1:0] qpn_reg,
     input wire [        NJOBS-1:0] mergeable,
-    input wire [        NJOBS-1:0] fl_busy,
-    input wire                     fl_alloc,
+    input wire                     ev_alloc,
     input wire                     ev_merge,
     input wire                     ctx_rsp_valid,
     input wire [              7:0] ctx_rsp_tag,
@@ -29,13 +28,16 @@ module omr_ack_jobs_chk #(
 
     logic dup_qpn;
     logic all_busy;
+    int   n_free;
 
     always_comb begin
         dup_qpn  = 1'b0;
         all_busy = 1'b1;
+        n_free   = 0;
         for (int a = 0; a < NJOBS; a++) begin
             if (ph_reg[PH_W*a+:PH_W] == PH_FREE) begin
                 all_busy = 1'b0;
+                n_free   = n_free + 1;
             end
             for (int b = a + 1; b < NJOBS; b++) begin
                 if (mergeable[a] && mergeable[b] &&
@@ -63,9 +65,9 @@ module omr_ack_jobs_chk #(
         p_valid |-> (ph_reg[PH_W*p_slot+:PH_W] == PH_READ))
     else $error("omr_ack_jobs: re-read beat for job %0d without a read in flight", p_slot);
 
-    a_flush_alone :
-    assert property (@(posedge clk) disable iff (rst) fl_alloc |-> (fl_busy == '0))
-    else $error("omr_ack_jobs: flush taken while its QP has a job");
+    a_flush_slot :
+    assert property (@(posedge clk) disable iff (rst) ev_alloc |-> (n_free >= 2))
+    else $error("omr_ack_jobs: event took the last free slot");
 
     c_merge :
     cover property (@(posedge clk) disable iff (rst) ev_merge);
@@ -85,8 +87,7 @@ bind omr_ack_jobs omr_ack_jobs_chk #(
     .ph_reg       (ph_reg),
     .qpn_reg      (qpn_reg),
     .mergeable    (mergeable),
-    .fl_busy      (fl_busy),
-    .fl_alloc     (fl_alloc),
+    .ev_alloc     (ev_alloc),
     .ev_merge     (ev_merge),
     .ctx_rsp_valid(ctx_rsp_valid),
     .ctx_rsp_tag  (ctx_rsp_tag),

@@ -33,6 +33,9 @@ module omr_ack_decide #(
     input  wire                       fin_any,
     input  wire [         SLOT_W-1:0] fin_idx,
     output wire                       fin_done,
+    // The QP-error FIFO has room for one more write-back (registers only: FIFO level and the
+    // request register), for the job table's pick
+    output wire                       fin_err_room,
     input  wire [          QPN_W-1:0] fin_qpn,
     input  wire [               63:0] fin_w9,
     input  wire [               63:0] fin_w15,
@@ -47,6 +50,11 @@ module omr_ack_decide #(
     input  wire                       fin_has_ub,
     input  wire                       fin_rel,
     input  wire                       fin_rpend,
+    // The job holds a Read response classified as an implied NAK
+    input  wire                       fin_impl,
+    // A flush of the job's QP is in the job table (the QP is in the error path already): a QP
+    // error of this job is not reported again
+    input  wire                       fin_flushed,
     input  wire [                7:0] fin_nnak,
     input  wire [                5:0] fin_flags,
     input  wire [                4:0] fin_rnr_code,
@@ -198,7 +206,13 @@ module omr_ack_decide #(
     // replay_seen equals replay_seq); before that it only kicks the QP again, so two timeouts
     // never step replay_seq for one rewind
     wire tmo_ev = due && !tkind0 && !prog && outstanding;
-    wire retry_ev = (fin_flags[F_SEQ] || (tmo_ev && !fin_rpend)) && outstanding;
+    // An implied NAK opens a recovery episode only when no replay was decided since the last
+    // progress (retry_cnt 0, after this job's own progress clears it): the responses in flight
+    // behind one lost response all find the gap, and that one replay from e (or the replay
+    // already decided, which also starts at e) covers it; a loss of the replayed responses is
+    // left to the timer
+    wire impl_ev = fin_impl && (retry0 == 3'd0);
+    wire retry_ev = (fin_flags[F_SEQ] || impl_ev || (tmo_ev && !fin_rpend)) && outstanding;
     wire rfire_ev = due && tkind0 && !prog && outstanding;
     wire rnr_over = (fin_rnr_limit != LIMIT_INFINITE) && (rnr1 > fin_rnr_limit);
     wire retry_over = (retry1 > {1'b0, fin_retry_limit});
@@ -213,6 +227,7 @@ module omr_ack_decide #(
     wire c_tpend = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire && tmo_ev;
     wire replay = (c_retry && !retry_over) || c_rfire;
     wire qperr = c_dma || c_rem || (c_rnr && rnr_over) || (c_retry && retry_over);
+    wire qperr_push = qperr && !fin_flushed;
     wire other = !c_flush && !c_dma && !c_rem && !c_rnr && !c_retry && !c_rfire && !c_tpend;
 
     reg [`OMR_CQS_W-1:0] qperr_status;
@@ -333,12 +348,13 @@ module omr_ack_decide #(
         {1'b0, OUT_FULL};
     wire fin_skip = fin_any && !write_need;
     wire fin_load = fin_any && write_need && creq_free && (!wake_need || wake_room) &&
-        (!tmr_need || tmr_room) && (!qperr || err_room);
+        (!tmr_need || tmr_room) && (!qperr_push || err_room);
 
-    assign fin_done    = fin_skip || fin_load;
-    assign rd_load     = rd_any && creq_free && !fin_load;
-    assign evt_msn_bad = fin_done && msn_bad;
-    assign evt_replay  = fin_load && replay;
+    assign fin_done     = fin_skip || fin_load;
+    assign fin_err_room = err_room;
+    assign rd_load      = rd_any && creq_free && !fin_load;
+    assign evt_msn_bad  = fin_done && msn_bad;
+    assign evt_replay   = fin_load && replay;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -357,7 +373,7 @@ module omr_ack_decide #(
             creq_kick_reg   <= kick_need;
             creq_tmr_reg    <= tmr_need;
             creq_tmr_k_reg  <= tmr_k;
-            creq_err_reg    <= qperr;
+            creq_err_reg    <= qperr_push;
             creq_status_reg <= qperr_status;
             creq_qpn_reg    <= fin_qpn;
             creq_slot_reg   <= fin_idx;

@@ -378,6 +378,9 @@ module omr_ack_handler #(
     wire                      fin_any;
     wire [        SLOT_W-1:0] fin_idx;
     wire                      fin_done;
+    wire                      fin_err_room;
+    wire                      fin_impl;
+    wire                      fin_flushed;
     wire [         QPN_W-1:0] fin_qpn;
     wire [              63:0] fin_w9;
     wire [              63:0] fin_w15;
@@ -464,6 +467,7 @@ module omr_ack_handler #(
         .fin_any        (fin_any),
         .fin_idx        (fin_idx),
         .fin_done       (fin_done),
+        .fin_err_room   (fin_err_room),
         .fin_qpn        (fin_qpn),
         .fin_w9         (fin_w9),
         .fin_w15        (fin_w15),
@@ -476,6 +480,8 @@ module omr_ack_handler #(
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
         .fin_rpend      (fin_rpend),
+        .fin_impl       (fin_impl),
+        .fin_flushed    (fin_flushed),
         .fin_nnak       (fin_nnak),
         .fin_flags      (fin_flags),
         .fin_rnr_code   (fin_rnr_code),
@@ -534,6 +540,7 @@ module omr_ack_handler #(
         .fin_any        (fin_any),
         .fin_idx        (fin_idx),
         .fin_done       (fin_done),
+        .fin_err_room   (fin_err_room),
         .fin_qpn        (fin_qpn),
         .fin_w9         (fin_w9),
         .fin_w15        (fin_w15),
@@ -546,6 +553,8 @@ module omr_ack_handler #(
         .fin_has_ub     (fin_has_ub),
         .fin_rel        (fin_rel),
         .fin_rpend      (fin_rpend),
+        .fin_impl       (fin_impl),
+        .fin_flushed    (fin_flushed),
         .fin_nnak       (fin_nnak),
         .fin_flags      (fin_flags),
         .fin_rnr_code   (fin_rnr_code),

@@ -1,6 +1,9 @@
 // omr_ack_jobs: job table of the requester ACK handling (flops, NJOBS slots). An event (ACK, NAK,
-// RNR NAK, timer fire) for a QP whose job accepts merges is merged into it, else it takes a free
-// slot; a flush takes a slot once no job of its QP exists and accepts no merges. Phases: context
+// RNR NAK, timer fire) for a QP whose job accepts merges is merged into it (a timer fire only
+// while that job's context read is still to be issued), else it takes a free slot, leaving the
+// last one for a flush; a flush takes a free slot at once and accepts no merges; a job that
+// could not merge and a flush read the context after the older jobs of their QP are freed, and
+// a job older than a flush of its QP reports no QP error. Phases: context
 // read to issue, response awaited, settle (capped boundary ubx), walk pick (next WQE re-read or
 // done), re-read in flight, write-back, drop reports. Release step (one data beat per cycle,
 // from omr_ack_wqe_parse): at a control segment (segment index pos equal to sq_done) a WQE is
@@ -8,7 +11,8 @@
 // msn_done += 1, a CQE request if signaled), else the walk stops; a flush job releases every WQE
 // up to sq_pi with error CQEs (after a re-read error, one CQE for the rest: cqe_unread). Picks,
 // lowest slot first: context read, walk (into the re-read request stage), write-back (the chosen
-// job's fields go to omr_ack_decide), drop report.
+// job's fields go to omr_ack_decide; a job that may report a QP error is passed over while the
+// QP-error queue is full), drop report.
 // Read responses (kind response): a new job each, with a placement slot, reading the context
 // only after the older jobs of its QP are freed; its walk reads up to the control segment where
 // it stops, omr_ack_rsp classifies it and decides its placement; an accepted last response waits
@@ -100,6 +104,8 @@ module omr_ack_jobs #(
     output wire                             fin_any,
     output wire [        $clog2(NJOBS)-1:0] fin_idx,
     input  wire                             fin_done,
+    // The QP-error queue has room for one more write-back (from omr_ack_decide's registers)
+    input  wire                             fin_err_room,
     output wire [                QPN_W-1:0] fin_qpn,
     output wire [                     63:0] fin_w9,
     output wire [                     63:0] fin_w15,
@@ -115,6 +121,10 @@ module omr_ack_jobs #(
     output wire                             fin_rel,
     // The replay decided last is not yet taken by the segmenter (replay_seen != replay_seq)
     output wire                             fin_rpend,
+    // The job's Read response is an implied NAK
+    output wire                             fin_impl,
+    // A flush of the job's QP was allocated after it
+    output wire                             fin_flushed,
     output wire [                      7:0] fin_nnak,
     output wire [                      5:0] fin_flags,
     output wire [                      4:0] fin_rnr_code,
@@ -255,6 +265,8 @@ module omr_ack_jobs #(
     reg  [  NJOBS*PSN_W-1:0] fval_reg;
     reg  [        NJOBS-1:0] pwait_reg;  // waits for the placement report of its last response
     reg  [        NJOBS-1:0] compl_reg;  // completing: its Read WQE may be released
+    reg  [        NJOBS-1:0] impl_reg;  // its response is an implied NAK
+    reg  [        NJOBS-1:0] flc_reg;  // a flush of its QP was allocated after it
     // Barrier: the walk stopped at a Read WQE; the boundary is capped at the Read's expected PSN
     reg  [        NJOBS-1:0] bar_v_reg;
     reg  [  NJOBS*PSN_W-1:0] bar_reg;
@@ -266,6 +278,7 @@ module omr_ack_jobs #(
     wire [NJOBS*2*PSN_W-1:0] pn_vec;  // {ub, next_psn} per job
     wire [  NJOBS*PSN_W-1:0] una_vec;  // una_psn of each job's context read
     wire [        NJOBS-1:0] is_calc;
+    wire [        NJOBS-1:0] is_alloc;
     wire [        NJOBS-1:0] is_read;
     wire [        NJOBS-1:0] full;
     wire [        NJOBS-1:0] past_ctx;  // next_psn of the job's context read is held
@@ -297,6 +310,7 @@ module omr_ack_jobs #(
     // ---------------------------------------------------------------------------------------------
     // A Read response never merges: it takes a new job with a placement slot
     wire ev_is_rsp = (READ_RESP != 0) && (ev_kind == K_RSP);
+    wire ev_chk = (ev_kind == K_TMO);
     wire ev_rsp = (ev_kind == K_ACK) || (ev_kind == K_NAK_SEQ) || (ev_kind == K_NAK_ERR) ||
         (ev_kind == K_RNR) || ev_is_rsp;
     wire ev_nak = ev_rsp && (ev_kind != K_ACK);
@@ -314,6 +328,7 @@ module omr_ack_jobs #(
             assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
             assign una_vec[PSN_W*j+:PSN_W] = w9_reg[64*j+W9_UNA+:PSN_W];
             assign is_calc[j] = (ph == PH_CALC);
+            assign is_alloc[j] = (ph == PH_ALLOC);
             assign is_read[j] = (ph == PH_READ);
             assign past_ctx[j] = (ph == PH_CALC) || (ph == PH_WALK) || (ph == PH_READ) ||
                 (ph == PH_FIN);
@@ -335,6 +350,9 @@ module omr_ack_jobs #(
         .out_onehot(free_onehot)
     );
 
+    // A second free slot besides the lowest one
+    wire free_two = |(is_free & ~free_onehot);
+
     // match has at most one bit set (checked): it is the one-hot merge select
     wire match_any = |match;
     // The matched job's boundary and next_psn (selected below)
@@ -344,9 +362,22 @@ module omr_ack_jobs #(
     // (calculation phase on), is not merged: its cap would drop the PSNs the segmenter sent after
     // that read. It waits until the job has finished and starts a job with a fresh context read.
     wire ev_past_cap = ev_rsp && (|(match & past_ctx)) && psn_before(m_npsn, ev_ub);
-    wire ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap && !ev_is_rsp;
-    wire ev_alloc = ev_valid && free_any && (ev_is_rsp ? rdq_free_valid : !match_any);
-    wire fl_alloc = fl_valid && !(|fl_busy) && free_any && !ev_alloc;
+    // A timer check merges only into a job whose context read is still to be issued: the
+    // segmenter's arm that the wheel dropped for this QP (armed already) came before the check,
+    // after the segmenter's write of words 6-8, so only a read issued after the check is sure to
+    // see every packet that arm stands for. Otherwise the check takes a new job, which reads
+    // after the QP's older jobs are freed, as a response does.
+    wire ev_chk_late = ev_chk && (|(match & ~is_alloc));
+    wire ev_own = ev_is_rsp || ev_chk_late;
+    wire ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap && !ev_own;
+    // One free slot is kept for flush requests: an event takes a slot only while another one is
+    // free, so a flush always finds one once a job frees (the completion unit takes a QP error
+    // only as its flush is accepted, and the write-back of a QP error waits for room in the
+    // QP-error queue)
+    wire ev_alloc = ev_valid && free_two &&
+        (ev_is_rsp ? rdq_free_valid : (!match_any || ev_chk_late));
+    // A flush takes a slot at once; its context read waits until the QP's older jobs are freed
+    wire fl_alloc = fl_valid && free_any && !ev_alloc;
     wire [NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
     // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
     // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
@@ -397,13 +428,21 @@ module omr_ack_jobs #(
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_req
             wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
-            assign rd_req[j] = (ph == PH_ALLOC) && (pred_reg[NJOBS*j+:NJOBS] == {NJOBS{1'b0}});
+            assign rd_req[j]   = (ph == PH_ALLOC) && (pred_reg[NJOBS*j+:NJOBS] == {NJOBS{1'b0}});
             assign walk_req[j] = (ph == PH_WALK);
             // A job merged into in this cycle, or whose boundary moved after its walk (it walks
             // again), waits
-            assign rewalk[j] = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
+            assign rewalk[j]   = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
+            // A job whose decision may be a QP error is passed over while the QP-error queue is
+            // full, so the others (flushes among them) still write back. A job older than a
+            // flush of its QP reports no QP error (its QP is in the error path already), so the
+            // flush, which waits for it, never waits for that queue.
+            wire [5:0] fl = flag_reg[6*j+:6];
+            wire err_kind = fl[F_SEQ] || fl[F_TMO] || fl[F_RNR] || fl[F_RERR] || fl[F_DMAERR] ||
+                impl_reg[j];
+            wire may_err = !flush_reg[j] && !flc_reg[j] && err_kind;
             assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j] &&
-                (!rsp_reg[j] || cls_reg[j]) && !pwait_reg[j];
+                (!rsp_reg[j] || cls_reg[j]) && !pwait_reg[j] && (fin_err_room || !may_err);
             assign drop_req[j] = (ph == PH_DROP) && (nrsp_reg[CNT_W*j+:CNT_W] != {CNT_W{1'b0}});
         end
     endgenerate
@@ -525,7 +564,11 @@ module omr_ack_jobs #(
 
     wire wk_flush = flush_reg[walk_idx];
     wire wk_err = flag_reg[6*walk_idx+F_DMAERR];
-    wire [PSN_W-1:0] wk_left_psn = wk_ubx - wk_wpsn;
+    // PSNs left before ubx; none when ubx is at or before una_wqe_psn (a duplicate response, or
+    // an ACK older than the releases, whose boundary lies behind the WQE at sq_done: the modular
+    // difference would be about 2^24 and cover that WQE)
+    wire [PSN_W-1:0] wk_diff_psn = wk_ubx - wk_wpsn;
+    wire [PSN_W-1:0] wk_left_psn = psn_before(wk_wpsn, wk_ubx) ? wk_diff_psn : {PSN_W{1'b0}};
     wire [SQ_W-1:0] wk_left_seg = wk_sqpi - wk_sqd;
     wire [SQ_W-1:0] wk_mask = ~({SQ_W{1'b1}} << wk_log);
     wire [SQ_W-1:0] wk_idx = wk_sqd & wk_mask;
@@ -660,21 +703,25 @@ module omr_ack_jobs #(
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_job
-            wire [ PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
-            wire             alloc_j = ev_alloc && free_onehot[j];
-            wire             flalloc_j = fl_alloc && free_onehot[j];
-            wire             merge_j = merge_oh[j];
-            wire             rd_j = rd_load && rd_onehot[j];
-            wire             rsp_j = ctx_rsp_valid && (rsp_idx == j) && (ph == PH_CTX);
-            wire             walk_j = wk_take && walk_onehot[j];
-            wire             ps_j = p_valid && (p_slot == j) && (ph == PH_READ);
-            wire             fin_j = fin_done && fin_onehot[j];
-            wire             drop_j = drop_any && drop_onehot[j];
+            wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
+            wire alloc_j = ev_alloc && free_onehot[j];
+            wire flalloc_j = fl_alloc && free_onehot[j];
+            wire merge_j = merge_oh[j];
+            wire rd_j = rd_load && rd_onehot[j];
+            wire rsp_j = ctx_rsp_valid && (rsp_idx == j) && (ph == PH_CTX);
+            wire walk_j = wk_take && walk_onehot[j];
+            wire ps_j = p_valid && (p_slot == j) && (ph == PH_READ);
+            wire fin_j = fin_done && fin_onehot[j];
+            wire drop_j = drop_any && drop_onehot[j];
             wire [CNT_W-1:0] nrsp = nrsp_reg[CNT_W*j+:CNT_W];
-            wire             res_j = res_oh[j];
-            wire             pld_j = pld_oh[j];
-            wire             cls_ok = !rsp_reg[j] || cls_reg[j];
+            wire res_j = res_oh[j];
+            wire pld_j = pld_oh[j];
+            wire cls_ok = !rsp_reg[j] || cls_reg[j];
             wire [PSN_W-1:0] q_next = rq_reg[PSN_W*j+:PSN_W] + 1'b1;
+            // A response, a check that could not merge and a flush read the context after every
+            // older job of their QP is freed
+            wire [NJOBS-1:0] pred_init = (alloc_j && ev_own) ? same_q :
+                (flalloc_j ? fl_busy : {NJOBS{1'b0}});
 
             always @* begin
                 ph_next[PH_W*j+:PH_W] = ph;
@@ -761,10 +808,6 @@ module omr_ack_jobs #(
                     if ((ps_j && p_err) || (pld_j && pl_done_err)) begin
                         flag_reg[6*j+F_DMAERR] <= 1'b1;
                     end
-                    if (res_j && res_seq) begin
-                        // implied NAK: the sequence-NAK decision (replay from e)
-                        flag_reg[6*j+F_SEQ] <= 1'b1;
-                    end
                     if (pld_j && !pl_done_err) begin
                         // the completing walk's boundary: the end of the Read
                         ub_reg[PSN_W*j+:PSN_W] <= q_next;
@@ -809,6 +852,8 @@ module omr_ack_jobs #(
                     force_reg[j]             <= 1'b0;
                     pwait_reg[j]             <= 1'b0;
                     compl_reg[j]             <= 1'b0;
+                    impl_reg[j]              <= 1'b0;
+                    flc_reg[j]               <= 1'b0;
                     bar_v_reg[j]             <= 1'b0;
                     pred_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
                 end else if (alloc_j || flalloc_j) begin
@@ -819,16 +864,20 @@ module omr_ack_jobs #(
                     force_reg[j]             <= 1'b0;
                     pwait_reg[j]             <= 1'b0;
                     compl_reg[j]             <= 1'b0;
+                    impl_reg[j]              <= 1'b0;
+                    flc_reg[j]               <= 1'b0;
                     bar_v_reg[j]             <= 1'b0;
-                    // a response reads the context after every older job of its QP is freed
-                    pred_reg[NJOBS*j+:NJOBS] <= (alloc_j && ev_is_rsp) ? same_q : {NJOBS{1'b0}};
+                    pred_reg[NJOBS*j+:NJOBS] <= pred_init;
                 end else begin
                     // cleared the cycle after an older job is freed (a job freed at this edge
                     // is still set in same_q; the registered phase clears it next): the free
                     // phase is a register, so no pick or decision path reaches pred_reg
                     pred_reg[NJOBS*j+:NJOBS] <= pred_reg[NJOBS*j+:NJOBS] & ~is_free;
-                    if (ev_alloc && ev_is_rsp && same_q[j]) begin
+                    if ((ev_alloc && ev_own && same_q[j]) || (fl_alloc && fl_busy[j])) begin
                         closed_reg[j] <= 1'b1;
+                    end
+                    if (fl_alloc && fl_busy[j]) begin
+                        flc_reg[j] <= 1'b1;
                     end
                     if (ps_j && ps_cls) begin
                         seen_reg[j] <= 1'b1;
@@ -837,6 +886,9 @@ module omr_ack_jobs #(
                         cls_reg[j]   <= 1'b1;
                         force_reg[j] <= res_force;
                         pwait_reg[j] <= res_pwait;
+                        // implied NAK: the replay decision from e, once per recovery episode
+                        // (omr_ack_decide)
+                        impl_reg[j]  <= res_seq;
                     end else if (pld_j) begin
                         pwait_reg[j] <= 1'b0;
                         compl_reg[j] <= !pl_done_err;
@@ -1058,6 +1110,8 @@ module omr_ack_jobs #(
     assign fin_has_ub      = has_ub_reg[fin_idx] && !rsp_reg[fin_idx];
     assign fin_rel         = rel_reg[fin_idx];
     assign fin_rpend       = rpend_reg[fin_idx];
+    assign fin_impl        = impl_reg[fin_idx];
+    assign fin_flushed     = flc_reg[fin_idx];
     assign fin_flush       = flush_reg[fin_idx];
     assign fin_rts         = rts_reg[fin_idx];
     assign fin_retry_limit = fin_limits[2:0];
