@@ -490,7 +490,8 @@ Stalls
 ------
 
 - ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input buffer is full
-  (its head can neither merge nor take a free slot, or its QP's job holds 255 responses).
+  (its head can neither merge nor take a slot, as fewer than two are free, or its QP's job
+  holds 255 responses).
 - ``s_flush_ready``: low while the flush buffer is full (its head finds no free slot).
 - Write-back: the pick is the lowest job in the write-back phase, except that a job whose
   decision may be a QP error (it holds a NAK, a timer check, an implied NAK or a re-read error)
