@@ -44,7 +44,8 @@ repository root, with ``syn/syn.mk`` included by the ``Makefile``:
     unbuffered before placement) on ``core_clk`` and ``mac_clk`` for the paths with a register
     at one end at least, and for the unit's combinational input-to-output paths, and the number
     of failing endpoints of all of them. A unit with both clocks also gets the crossing check
-    (``synth_unit_crossings.rpt``); the target fails when it fails. ``SYN_UNITS="ack seg"`` limits the run to some units. The target fails when a
+    (``synth_unit_crossings.rpt``); the target fails when it fails. ``SYN_UNITS="ack seg"``
+    limits the run to some units. The target fails when a
     unit's synthesis or report fails or a figure is missing; it reports negative slack but does
     not fail on it.
 
@@ -175,6 +176,65 @@ layout timing is the sign-off.
 Results
 -------
 
+Units alone, boot-25g, with the constraints above (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_units.sh 1`` (the boot-25g half of ``make synth``) with ``SYN_NUM_CORES=3`` on a
+shared machine, every unit of ``syn/units.txt`` on this tree. The units ``regs`` to ``txb`` were
+synthesized before the last change of ``syn/unit_constraints.sdc`` and ``syn/report_unit.tcl``
+and timed again with the final files on the same netlists (the report step of the script alone;
+synthesis reads the SDC only for the clock period, which did not change). Cells are the flow's
+standard cells and macros after synthesis, flip-flops the ``DFF`` cells; slacks are the worst
+setup slack at the slow corner before placement, reset inputs left out: ``core_clk`` and
+``mac_clk`` over the paths with a register at one end at least, "through" over the unit's
+combinational input-to-output paths ("-": none); "failing" counts the failing endpoints of all
+of them; "crossings" the failures of the crossing check ("-": one clock only).
+
+===== ======= ====== ====== ================= =========== ========== ========== ======= =========
+Unit  Cells   Flops  Macros Area um\ :sup:`2` core_clk ps mac_clk ps through ps failing crossings
+===== ======= ====== ====== ================= =========== ========== ========== ======= =========
+regs  36,601  4,968  2      5,296             +124.5      -          -264.3     1       -
+sched 20,188  3,197  0      2,678             +444.0      -          -361.6     3       -
+seg   128,565 19,047 4      17,816            +35.0       -          -729.0     5       -
+desc  38,896  7,356  12     6,543             +145.2      -          -451.5     6       -
+ctx   83,702  15,174 92     19,286            -381.8      -          -563.5     86      -
+dma   37,481  5,875  7      6,926             +264.9      -          -          0       -
+txb   115,223 21,210 4      17,485            +476.7      +1,965.9   -407.2     2       0
+rxp   37,875  5,887  30     12,082            +614.9      +1,709.1   -          0       0
+resp  108,370 18,981 19     17,981            -48.3       -          -695.7     18      -
+rdrsp 11,015  1,792  7      2,078             +521.6      -          -          0       -
+ack   93,832  10,255 0      11,469            -1,044.2    -          -540.8     207     -
+rdq   17,682  2,359  2      2,812             +414.8      -          -195.7     1       -
+cmpl  45,953  8,767  0      6,597             +25.2       -          -722.4     49      -
+key   28,202  4,191  14     4,893             +547.2      -          -          0       -
+raw   14,770  1,414  0      1,918             +670.4      -          -          0       -
+trace 8,336   1,229  4      2,210             +461.3      -          -          0       -
+===== ======= ====== ====== ================= =========== ========== ========== ======= =========
+
+- Register paths: 13 of the 16 units have no failing endpoint on them. Three miss: ``ack``
+  (-1,044.2 ps, a register-to-register path from the input register ``u_in_reg`` through the job
+  table ``u_jobs`` to the decision register ``u_decide.creq_w15_reg``: logic depth, no stage over
+  101 ps), ``ctx`` (-381.8 ps, from the input ``m_ctx_rsp_ready[0]`` to the request arbiter's
+  slot free list ``u_req_arb/u_free_list``) and ``resp`` (-48.3 ps, from the input
+  ``m_qperr_ready`` to ``u_psn/m_lk_slot``): the last two are ready inputs that reach deep
+  logic, which the 50 % input budget does not leave room for.
+- Combinational input-to-output paths: 10 units have some (for example ``ctx``
+  ``s_ctx_req_write[1]`` to ``s_ctx_req_ready[0]``, ``txb`` ``s_rsp_rd_data_valid`` to
+  ``s_rd_data_ready``, ``seg`` ``cfg_psn_window[8]`` to ``evt[3]``); under the unit budgets each
+  fails by its own delay (195.7 to 729.0 ps). Whether such a chain fits one period across the
+  units it passes is not known: the assembled design was not timed with these budgets.
+- Crossings: both units with two clocks pass the crossing check. ``txb``: 151 paths into
+  ``mac_clk`` (5 Gray, 1 reset synchronizer, 145 FIFO entry to output) and 6 back, worst Gray
+  slack +2,376.7 ps against its 2,500 ps bound; ``rxp``: 6 each way (its entries are in macros),
+  worst Gray slack +2,375.7 ps.
+- Cells: seg (128,565), txb (115,223), resp (108,370), ack (93,832), ctx (83,702) and cmpl
+  (45,953) are past the 40,000 cells per unit that a layout run takes.
+
+The figures below were measured under the previous constraints (30 % of the period outside
+every port of a unit or of the block, the two clocks as asynchronous groups without crossing
+bounds), each on the tree its paragraph names; their slacks are not comparable with the table
+above.
+
 DMA engine and context cache, boot-25g (``make synth SYN_UNITS="dma ctx"``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -214,44 +274,6 @@ figures. Run on the same tree: ``make lint``; the unit tests ``unit/dma_engine``
 responder's known sequence-error NAK on a loss-free link (one request frame dropped for lack of
 buffer, counter ``rx_drop_12``, as in ``top/send_basic_boot``). Enclosure-100g was not
 synthesized again for these two units.
-
-Units alone, boot-25g (``make synth``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``syn/synth_units.sh 1`` with ``SYN_NUM_CORES=2`` or 1 on the shared machine, unit by unit:
-``sched``, ``seg``, ``desc``, ``resp`` and ``ack`` on the tree with the previous round's
-scheduler, segmenter, descriptor cache, receive side and ACK handling; ``txb`` and ``cmpl`` on
-the tree before those merges; ``ctx`` on the tree with the previous round's context cache
-(137,570 cells in the whole-design run below, before its redesign). ``regs``, ``rxp`` and
-``dma`` on this round's register file, RX parser and DMA engine (``make synth SYN_UNITS="regs
-rxp dma"``, that is ``syn/synth_units.sh 1 build/syn regs rxp dma``); their figures before this
-round are in the second table. ``trace`` on this round's trace buffer (``make synth
-SYN_UNITS=trace``; at enclosure-100g 16,827 cells, 64 macros, +988.0 ps). Cells are
-the flow's standard cells and macros after synthesis, flip-flops the ``DFF`` cells, slack the
-worst setup slack at the slow corner before placement with the reset inputs left out.
-
-===== ======= ========== ====== ================= =========== ==========
-Unit  Cells   Flip-flops Macros Area um\ :sup:`2` core_clk ps mac_clk ps
-===== ======= ========== ====== ================= =========== ==========
-sched 22,987  3,895      0      3,147             +630.9      -
-seg   135,874 19,996     4      18,719            +356.6      -
-desc  39,402  7,276      12     6,526             +589.0      -
-rxp   37,859  5,887      30     12,083            +1,164.5    +1,720.2
-resp  67,600  12,428     10     10,206            +753.6      -
-ack   39,026  6,269      3      6,085             +832.0      -
-regs  34,881  4,833      2      5,109             +980.6      -
-dma   38,524  6,760      3      6,193             +1,156.8    -
-txb   112,367 20,906     4      17,243            +1,056.9    +1,973.2
-cmpl  39,218  7,923      0      5,771             +913.7      -
-ctx   115,080 24,157     93     24,707            +70.7       -
-trace 8,336   1,229      4      2,210             +971.4      -
-===== ======= ========== ====== ================= =========== ==========
-
-No failing endpoint in any of them; the context cache's +70.7 ps is the thinnest margin.
-Against the 40,000 cells per unit that a layout run takes, four units of this table are over
-(seg, ctx, txb, resp, each measured before this round's rework): the segmenter keeps its
-per-slot arrays in flops (16 slots at enclosure-100g, 8 here), the TX frame builder carries
-records in flops. The scheduler went from 27,046 cells before its redesign to 22,987.
 
 The register file, RX parser and DMA engine before and after this round (boot-25g, same script
 and settings; before: the first measurement above):
