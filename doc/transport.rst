@@ -421,8 +421,9 @@ Step Refused when                                                       NAK (syn
      above 2^31; a first or middle packet with ``r`` + MTU above ``L``;
      a last packet with ``r`` + payload not equal to ``L``; an only
      packet with a payload not equal to ``L``; for Send, an offset (the
-     remote address field) not equal to ``r``; a Send middle or last
-     packet with no receive WQE bound to the open message
+     remote address field) not equal to ``r``; a Send packet failing
+     its checks against the receive WQE (Send and receive WQEs, in
+     every message state)
 5    Remote address (Write packet with payload; Read request with       remote access error
      ``L`` > 0): bits 63:48 of the remote address not zero, or the       0x62
      address plus the payload length (``L`` for a Read) beyond 2^48
@@ -467,7 +468,9 @@ kind with ``r`` = MTU, a middle packet adds MTU, a last or only packet closes it
 Under selective repeat, when ``e`` moves past packets placed out of order (a gap filled), the
 responder has not seen their opcodes in order: the state becomes *resynchronizing*, in which
 steps 2 and 4 are not applied, until an accepted first or only packet opens or completes a
-message (then tracking resumes), or a last packet closes one (state none).
+message (then tracking resumes), or a last packet closes one (state none). The checks of a Send
+packet against its receive WQE (Send and receive WQEs, below) apply in every state, the
+resynchronizing one included.
 
 The address of a Write packet (the message start plus the packet's offset) is not compared
 with the previous packet's: that would need the 48-bit start address in the context, which
@@ -485,12 +488,25 @@ message (``o`` is the packet's offset field plus its byte index) goes to the rec
 byte ``o``, the buffer being SGEs 0 to ``nsge`` - 1 in order, zero-length SGEs skipped; a packet
 may span SGEs.
 
+Every Send packet at ``e`` is checked against its receive WQE, whatever the open message's
+state (resynchronizing included), so that nothing is written outside the receive buffer:
+
+- a first or only packet must have offset 0 and, once its receive WQE is read, a payload and a
+  message length no larger than the buffer's size (else the length error below);
+- a middle or last packet must find a receive WQE bound to the open message, an offset equal to
+  the bytes of the message placed so far, and its payload inside the buffer (offset plus
+  payload at most the buffer's size); else it is refused with NAK invalid request (0x61), like
+  the refusals above (Refused requests, step 4).
+
+The placement walks SGEs 0 to ``nsge`` - 1 only: a packet whose bytes would not fit in the
+rest of the buffer is discarded whole (these checks refuse it before, so this does not occur).
+
 - No receive WQE (``rq_ci`` equals ``rq_pi``, context words 10 and 11), or the responder has
   no free receive-WQE slot: RNR NAK with PSN ``e`` and the QP's ``min_rnr`` code (context word
   0). Nothing is placed and ``e`` does not advance; the requester retries the packet after the
   RNR time.
-- A Send whose message length (the header's ``length``, on every packet) is above the receive
-  buffer's size: refused at its first or only packet with NAK invalid request (0x61), like the
+- A Send whose message length (the header's ``length``, on every packet), or whose first or
+  only packet's payload, is above the receive buffer's size: refused at its first or only packet with NAK invalid request (0x61), like the
   refusals above (nothing placed, ``e`` unchanged, the refused flag set), and the receive WQE is
   consumed with a receive CQE of status 1 (local length error). The requester's QP goes to the
   error state.
@@ -498,6 +514,23 @@ may span SGEs.
   has its write response. Out of sequence, Send packets are not placed under selective repeat
   (the position in the receive buffer needs the packets in order); they are discarded and
   NAKed as in Go-Back-N, and resent.
+
+Receive-WQE slots. The responder holds each receive WQE it consumed in one of its slots until
+the message's receive CQE is written (or, for a slot that only served a WQE fetch, until it is
+released). A slot bound to an open Send message is named in the QP's context (word 12); the
+responder also records which QP owns it. It is taken back:
+
+- when its QP no longer names it (firmware created the QP again, which rewrites word 12, or a
+  later first packet bound another slot): the slot is released without a CQE, when the QP's next
+  packet is processed or when a receive WQE finds no free slot;
+- when its message has had no accepted packet for 3 to 4 periods of 2,048 core_clk cycles and
+  a receive WQE finds no free slot (the requester gave up, or stalls): the message ends (the
+  QP's open message becomes none, so its later packets are refused with NAK invalid request as
+  a middle or last packet with no message open) and its receive WQE completes with status 3
+  (WR flush error), byte count 0.
+
+So a slot taken by a message that never completes is not lost, and a Send that found no free
+slot (RNR NAK) finds one when it is retried.
 
 NAK episodes: a sequence-error NAK, a refusal and an RNR NAK each set the QP's ``nak_sent``:
 until a packet at ``e`` is accepted, the out-of-sequence packets behind it are discarded without
@@ -510,8 +543,14 @@ Scatter write errors. When a payload write of a QP gets SLVERR or DECERR, the re
   the QP is processed, behind the packets already accepted), and from then on drops every packet
   of the QP without a response (counted as ``QP_STATE`` drops), until firmware re-creates the
   QP;
-- writes every receive CQE of the QP that was still waiting for its writes' responses with
-  status 8, and completes the receive WQE of a Send message left open with status 8.
+- writes every receive CQE of the QP that was still waiting for its writes' responses, and of
+  the QP's packets already taken when the error response arrived, with status 8, and completes
+  the receive WQE of a Send message left open with status 8; an error CQE has byte count 0,
+  immediate 0 and flags 0x02 (receive side).
+
+This holds for any number of QPs at once: the responder takes every write response as it
+arrives (its error handling never holds the count of write responses that CQEs wait for), and
+another QP's traffic is served meanwhile.
 
 An ACK for packets of the failed message may already have been sent: an ACK means the writes
 were issued in order (Acknowledgement, above), not that they were answered. The NAK then reaches

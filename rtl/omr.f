@@ -84,6 +84,7 @@ rtl/rxp/omr_rx_queue.v
 rtl/rxp/omr_rx_verdict.v
 rtl/resp/omr_resp_fwd.v
 rtl/resp/omr_resp_place.v
+rtl/resp/omr_resp_own.v
 rtl/resp/omr_resp_rwqe.v
 rtl/resp/omr_resp_cmpl.v
 rtl/resp/omr_resp_psn.v

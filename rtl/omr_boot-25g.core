@@ -93,6 +93,7 @@ filesets:
       - rxp/omr_rx_verdict.v
       - resp/omr_resp_fwd.v
       - resp/omr_resp_place.v
+      - resp/omr_resp_own.v
       - resp/omr_resp_rwqe.v
       - resp/omr_resp_cmpl.v
       - resp/omr_resp_psn.v

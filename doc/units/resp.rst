@@ -18,10 +18,12 @@ Module                   Function
 ``omr_resp_timer``       ACK coalescing timer queue
 ``omr_resp_place``       placement: action queue, SGE walk of Sends, DMA write requests, data
                          realignment for pieces that start inside a beat, discards
-``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs, per-slot results), request
-                         queue and fetch
+``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs, per-slot results and message
+                         positions), request queue and fetch
+``omr_resp_own``         owners and idle ages of the slots bound to open Send messages, slot
+                         checks
 ``omr_resp_cmpl``        receive CQE records and wait sequences, write responses, scatter-error
-                         table, QP error output
+                         log, QP error output
 ======================== ======================================================================
 
 Ports
@@ -52,12 +54,14 @@ drop report (QP state, refusal)     ``m_qps_drop_valid``, ``m_qps_drop_qpn``,
                                     ``m_qps_drop_reason[4]`` (``QP_STATE`` with ``evt[6]``,
                                     ``REFUSED`` with ``evt_ext[0]`` or ``[1]``; to the RX parser's
                                     drop record, one cycle after the event)
-events                              ``evt[8]``, ``evt_ext[4]``
+events                              ``evt[8]``, ``evt_ext[4]`` (below)
 =================================== =============================================================
 
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
 128; 16), ``RWQE_SLOTS`` (receive-WQE slots, power of two, 2 to 16; 16, and 8 at boot-25g in
-``omr_top``), checked at elaboration.
+``omr_top``), ``ERR_LOG_DEPTH`` (scatter-error log entries, at least ``SLOTS`` + 48; 64; below,
+Scatter write errors), ``RWQE_IDLE_LOG`` (idle tick of the slots bound to open Send messages,
+2^``RWQE_IDLE_LOG`` cycles, 4 to 24; 11), checked at elaboration.
 
 Pipeline
 --------
@@ -169,8 +173,15 @@ The checks of :doc:`../transport` (Refused requests) are built as specified ther
   the 2^31 limit, for a Send the offset field against ``recv_off`` (step 4); for Write packets,
   the remote address check, bits 63:48 (one bit of the slot header, reduced at intake) and the
   carry of address + payload - 1 out of 48 bits (step 5). Steps 2 and 4 are masked while
-  ``msg_state`` is resynchronizing; a Send middle or last packet with no receive WQE bound is
-  refused in every state.
+  ``msg_state`` is resynchronizing. The checks of a Send packet against its receive WQE
+  (:doc:`../transport`, Send and receive WQEs) apply in every state: a Send first or only
+  packet with an offset other than 0 is refused; a Send middle or last packet is refused when
+  no slot is bound (``rwqe_valid``), when its offset differs from the bound slot's message
+  position (bytes of the message's accepted Send packets, a per-slot register of
+  ``omr_resp_rwqe`` set by the first packet's action and advanced by each later one at
+  retire), or when that position plus its payload (a 38-bit add) is above the slot's buffer
+  size. The slot's position and size are read by the slot named in the P2 state (a register
+  mux beside the add).
 - P3 takes the registered check bits: an expected Write or Send packet failing any of them, an
   expected opcode not served (step 1), or an expected Read request failing its own checks (a
   payload, a message open, a length above 2^31, or the address range: 0x62), is refused
@@ -251,7 +262,8 @@ checks first, then, in P3:
   names an old index and (b) the right one). A prefetch not used by its packet is released
   (freed at once, or when its fetch is done). Prefetches leave at least one slot free for P3's
   own requests.
-- With the WQE: a read error is answered with NAK remote operational error (0x63) and a QP
+- With the WQE: a Send whose first or only packet's payload is above the buffer size is a
+  length error like the message length below. A read error is answered with NAK remote operational error (0x63) and a QP
   error (``m_qperr_*``, status 8), the QP marked (``rsp_err``, below) and the WQE completed with
   status 8; a Send whose message length (header ``length``) is above the buffer size is refused
   with NAK invalid request (0x61, ``refused`` and ``nak_sent`` set, ``e`` unchanged, the refusal
@@ -263,9 +275,30 @@ A Send's first packet binds the slot to the open message in word 12 (``rwqe_vali
 ``rwqe_slot``); its middle and last packets use that slot (a Send middle or last packet with no
 slot bound is refused, step 4); the last packet clears the binding. A Send only packet and a
 Write with immediate use their slot for their CQE only. A slot is freed when its receive CQE
-leaves the responder. Slots are on-chip state referenced from the context: after a reset of the
-block, or when firmware re-creates a QP with a Send message open, the binding is stale; firmware
-re-creates QPs after a reset (words 6 to 15 zero), as for the other words.
+leaves the responder, or by a slot check (below).
+
+Slot checks (``omr_resp_own``, :doc:`../transport`, Send and receive WQEs): for each slot bound
+to an open Send message, the owner QPN (written at the retire of the binding first packet,
+cleared when the binding ends: last packet, scatter error, check), an idle age (2 bits,
+advanced every 2^``RWQE_IDLE_LOG`` cycles, cleared by each Send action of the slot at retire)
+and a check request. A check entry (internal entry kind 2, the slot in its PSN field; after a
+scatter error entry, before an ACK timer entry) enters the intake for a slot:
+
+- requested by the P2 entry of the owner QP when its state does not name the slot (the QP was
+  created again, or a newer first packet bound another slot; compared over the slots in
+  parallel): the binding is always visible to a later entry of the QP at P2, as the bind is
+  written at retire and P1 holds the QP's next entry until then;
+- under pressure: when P3 found no free slot for a receive WQE (its RNR NAK), the next owned
+  slot after the last one checked, round robin.
+
+P3 reads the checked slot's owner and age (a mux by the slot). If the slot is still owned by
+the entry's QP and the state does not name it, it is released: a mark action and a record
+without CQE, so the slot is freed only after the writes of every earlier action (an action
+still queued for the slot walks its SGEs before a new fetch can overwrite them). If the state
+names it and the age is 3, the message ends: ``rwqe_valid`` cleared, ``msg_state`` none,
+``recv_off`` 0, and its receive WQE completes with status 3 (WR flush error, byte count 0,
+opcode 8) through a mark action, freeing the slot. Otherwise nothing changes. A block reset
+clears the owners with the slots; firmware creates QPs again after it (words 6 to 15 zero).
 
 Send placement
 --------------
@@ -280,8 +313,12 @@ each Write packet carries its own address), send (slot, ``payload_len``, first),
   slot, reset by the message's first packet): read the SGE (address, length), take
   ``min(SGE length - offset, bytes left of the packet)`` bytes (a zero-length SGE is skipped),
   queue a request at ``address + offset`` and a job, move the position; three cycles per piece.
-  The request check (step 4 and the length check above) keeps the walk inside SGEs 0 to
-  ``nsge`` - 1. Requests are numbered in issue order (tag = count modulo 256, the count the DMA
+  The request checks (a Send packet against its receive WQE, in every state) keep the walk
+  inside SGEs 0 to ``nsge`` - 1; placement bounds it itself as well: it keeps the message's
+  bytes per slot and, in the first SGE read of a send action, compares them plus the action's
+  length with the slot's buffer size (the sum of SGEs 0 to ``nsge`` - 1); an action that does
+  not fit is discarded whole (a discard job: nothing of the packet was consumed yet) and
+  counted (``evt_ext[2]``). Requests are numbered in issue order (tag = count modulo 256, the count the DMA
   engine reports in ``scatter_done_seq``); each request's QPN goes into a 256-entry tag map.
   After the last request of an action with a receive CQE, the request count is pushed as the
   CQE's wait sequence.
@@ -295,30 +332,55 @@ each Write packet carries its own address), send (slot, ``payload_len``, first),
 Receive CQEs and write responses
 --------------------------------
 
-P4 pushes a CQE record (CQ from word 5, QPN, byte count, immediate, opcode, status, flags, slot)
-into a 4-entry queue; ``omr_resp_cmpl`` pairs it with the wait sequence of its action and takes
-it when the responder's own count of write responses has reached that sequence, so every write
-of the message is answered. The slot's ``wr_id`` and RQ index are read from the control RAM, and
-the request leaves on ``m_rcqe_*`` the next cycle: ``op`` 8 RECV (Send), 9 RECV_IMM (Send with
+P4 pushes a CQE record (CQ from word 5, QPN, byte count, immediate, opcode, status, flags, slot,
+and the scatter-error mark of its entry) into a 4-entry queue (flops, each entry with its mark);
+``omr_resp_cmpl`` pairs it with the wait sequence of its action and takes it when the
+responder's own count of write responses has reached that sequence, so every write of the
+message is answered. The slot's ``wr_id`` and RQ index are read from the control RAM, and the
+request leaves on ``m_rcqe_*`` the next cycle: ``op`` 8 RECV (Send), 9 RECV_IMM (Send with
 immediate) or 10 RECV_WRITE_IMM, ``flags`` receive side and, when successful with an immediate,
-immediate valid, ``wqe_idx`` the RQ index, ``byte_len`` the message length (0 in an error CQE),
-``wait_seq`` the sequence (the completion unit also waits for ``scatter_done_seq``).
+immediate valid, ``wqe_idx`` the RQ index, ``byte_len`` the message length, ``wait_seq`` the
+sequence (the completion unit also waits for ``scatter_done_seq``). A record marked by a scatter
+error, or with an error status, leaves as an error CQE, set in the output stage: status 8 (or
+its own error status), ``byte_len`` 0, ``imm`` 0, ``flags`` 0x02. A record of a slot check
+without CQE only releases its slot.
 
 Scatter write errors
 --------------------
 
-Write responses are taken at once; the tag map gives the response's QP. An error response
-(SLVERR or DECERR) whose QP is not in the scatter-error table (4 entries; when full, responses
-wait) enters the table, sends ``m_qperr_*`` (status 8) and an internal entry of the QP into the
-intake (ahead of the ACK timer and of headers). Processing that entry, P3 sends NAK remote
-operational error with PSN ``e``, sets ``rsp_err`` in word 12, completes a receive WQE bound to
-an open Send with status 8, and pushes a record that clears the table entry. A QP with
-``rsp_err`` is served like a QP out of the ready-to-send state: its packets are discarded
-without a response and counted as ``QP_STATE`` drops, so no ACK and no success CQE follow the
-internal entry. A receive CQE record whose QP is in the table when it is taken gets status 8
-(its own writes, or another message's of the QP, failed). An ACK sent before the internal entry
-(its writes issued but not yet answered) is not recalled (:doc:`../transport`, Send and receive
-WQEs).
+Write responses are taken every cycle (``s_wr_rsp_ready`` is high) and counted; the tag map
+gives the response's QP. Nothing on this path waits: the count that receive CQE records wait
+for never stops, so no scatter error, however many QPs fail at once, holds the DMA engine's
+write responses, its write requests or the records. An error response (SLVERR or DECERR) of
+QP ``q``:
+
+- marks every receive CQE record of ``q`` waiting in the record queue (a compare of the four
+  entries' QPNs; also a record entering in that cycle);
+- marks every entry of ``q`` in a slot (a compare of the slots' QPNs, kept in flops beside the
+  header RAM; also an entry taken in that cycle), so the records those entries make at retire
+  carry the mark;
+- enters the error log (``ERR_LOG_DEPTH`` entries of a QPN), unless ``q`` is the log's newest
+  entry. The log's head is the internal entry offered to the intake, ahead of slot checks,
+  ACK timer entries and headers; the intake takes no header while the log holds an entry, so
+  every later packet of ``q`` follows its internal entry.
+
+Log depth: the errors of one placement action are consecutive write responses, so the newest
+entry compare keeps at most one entry per action; while the log holds an entry no header is
+taken, so the actions whose writes can still fail are those taken before: at most ``SLOTS``
+entries in the slots, 8 in the action queue, and the writes already issued (the request slice,
+the DMA engine's request register and its 32 write records at enclosure-100g, the response
+stage): ``SLOTS`` + 48 = 64 covers them, so the log never fills.
+
+Processing the internal entry, P3 (if the QP has no ``rsp_err`` yet and is ready-to-send or
+already in the error state; a QP created again meanwhile, in reset or init, is left alone)
+sends NAK remote operational error with PSN ``e``, sets ``rsp_err`` in word 12, completes a
+receive WQE bound to an open Send with status 8, and at retire reports the QP on ``m_qperr_*``
+(status 8, one report register shared with the receive-WQE fetch errors). The condition does
+not read the state the report itself changes (the completion unit sets the error state in
+answer to it). A QP with ``rsp_err`` is served like a QP out of the ready-to-send state: its
+packets are discarded without a response and counted as ``QP_STATE`` drops, so no ACK and no
+success CQE follow the internal entry. An ACK sent before the internal entry (its writes issued
+but not yet answered) is not recalled (:doc:`../transport`, Send and receive WQEs).
 
 Events
 ------
@@ -337,7 +399,8 @@ Bit    Event (single-cycle pulse; counter index ``64 + bit``)
 ====== ===================================================================================
 
 ``evt_ext`` (counter index ``100 + bit``): bit 0 request refused with NAK invalid request, bit 1
-request refused with NAK remote access error, bits 2 and 3 zero.
+request refused with NAK remote access error, bit 2 a Send packet discarded by placement's
+receive-buffer bound (the request checks refuse such packets first), bit 3 zero.
 
 Latency and throughput
 ----------------------
@@ -366,9 +429,13 @@ Storage
   enclosure-100g (16 slots, 64 Kbit), ``RWQE_SLOTS`` x 32 rows x 128 bits at boot-25g (8 slots,
   20 of the 32 rows used, 32 Kbit); control RAM ``RWQE_SLOTS`` x 80 bits (wr_id, RQ index).
   Send positions in flops: ``RWQE_SLOTS`` x 37 bits.
-- Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error table 4 x (``QPN_W`` + 2) flops.
+- Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error log ``ERR_LOG_DEPTH`` x ``QPN_W``
+  (``omr_fifo_sync``, a RAM at 64 entries); slot QPNs and marks ``SLOTS`` x (``QPN_W`` + 1)
+  flops.
+- Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 4) flops; message positions ``RWQE_SLOTS`` x 32
+  (``omr_resp_rwqe``) and ``RWQE_SLOTS`` x 33 (placement) flops.
 - Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE record queue 4 x
-  (111 + ``QPN_W``) bits; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
+  (112 + ``QPN_W``) flops; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
   queue 4 x 15 bits.
 
 What was run
@@ -443,10 +510,9 @@ Not built, simplified or open
   boot-25g this has been seen to fill the RX parser's request buffer (``BUF_FULL`` drops). Each fetch reads five
   segments whatever the WQE's size. When the slots are all taken (open Send messages and
   prefetches), a packet that needs a WQE gets an RNR NAK.
-- Receive-WQE slots are on-chip state named by word 12: a QP re-created by firmware while a
-  Send message was open, or a block reset, leaves ``rwqe_valid`` naming a slot that is not its
-  own; firmware re-creates QPs with words 6 to 15 zero. A slot bound to a message that never
-  completes (the requester gives up) stays taken.
+- A slot bound to a message that stalls (no accepted packet for 3 to 4 idle ticks) is taken
+  back only when a receive WQE finds no free slot; a requester that is only slow then finds its
+  message ended (NAK invalid request on its next packet).
 - Modules: ``omr_resp_psn`` (815 lines, about 120 of them ports) and ``omr_responder`` (894,
   about 180 of them ports and most of the rest instance connections) are past the 600-line
   guideline and are to be split. The unit grew in flip-flops (figures above): per-stage

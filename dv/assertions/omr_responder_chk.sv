@@ -124,13 +124,15 @@ module omr_responder_chk #(
     else $error("omr_responder: write mask %h", m_ctx_req_wmask);
 
     // CQE requests
-    // Receive CQE opcodes only; status success, local length error or local DMA error
+    // Receive CQE opcodes only; status success, local length error, local DMA error or WR flush
+    // error (a receive WQE taken back from a message that stalled)
     a_rcqe_kind :
     assert property (@(posedge clk) disable iff (rst) m_rcqe_valid
         |-> ((m_rcqe_op == `OMR_CQE_OP_RECV_WRITE_IMM) || (m_rcqe_op == `OMR_CQE_OP_RECV) ||
              (m_rcqe_op == `OMR_CQE_OP_RECV_IMM)) &&
             ((m_rcqe_status == `OMR_CQS_SUCCESS) || (m_rcqe_status == `OMR_CQS_LOC_LEN_ERR) ||
-             (m_rcqe_status == `OMR_CQS_LOC_DMA_ERR)))
+             (m_rcqe_status == `OMR_CQS_LOC_DMA_ERR) ||
+             (m_rcqe_status == `OMR_CQS_WR_FLUSH_ERR)))
     else $error("omr_responder: CQE request opcode %0d status %0d", m_rcqe_op, m_rcqe_status);
 
     // Scatter data beats per request, in request order

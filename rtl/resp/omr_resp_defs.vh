@@ -53,11 +53,12 @@
 // Internal entry kinds (opcode field of an entry with OMR_SH_TIMER set)
 `define OMR_RESP_INT_ACK 8'h00     // ACK coalescing timer expired
 `define OMR_RESP_INT_SERR 8'h01    // a scatter write of the QP had an error response
+`define OMR_RESP_INT_CHK 8'h02     // check of a receive-WQE slot the QP owns (slot in the PSN)
 
-// Receive CQE request record (responder to its completion stage): kind bits, CQE fields and the
-// receive-WQE slot that supplies wr_id and wqe_idx
-`define OMR_RC_EMIT_LSB 0          // 1: write a CQE (else only the clear below)
-`define OMR_RC_CLEAR_LSB 1         // 1: the QP's scatter-error entry is done (clear it after)
+// Receive CQE request record (responder to its completion stage): kind bits, CQE fields, the
+// receive-WQE slot that supplies wr_id and wqe_idx, and the scatter-error mark of its entry
+`define OMR_RC_EMIT_LSB 0          // 1: write a CQE (else only the slot's release)
+`define OMR_RC_ERR_LSB 1           // 1: a scatter write of the QP failed (the intake's mark)
 `define OMR_RC_FREE_LSB 2          // 1: free the slot after the CQE
 `define OMR_RC_SLOT_LSB 3          // 4
 `define OMR_RC_OP_LSB 7            // 8

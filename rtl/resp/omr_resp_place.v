@@ -11,7 +11,11 @@
 // are packed from byte 0 of its first beat; a piece that starts inside a payload beat is
 // realigned from the held beat and the next one (two byte shifters), so a packet of one piece
 // passes at one beat per cycle.
-// Send position: SGE index and offset per receive-WQE slot, reset by an action with first set.
+// Send position: SGE index, offset and message bytes per receive-WQE slot, reset by an action
+// with first set. A send action whose bytes do not fit in the rest of the receive buffer (the
+// slot's size, the sum of SGEs 0 to nsge - 1) is discarded whole and counted (evt_bound), so
+// the walk never passes SGE nsge - 1; the request checks refuse such packets before, so this
+// does not occur in operation.
 // Handshakes: valid/ready everywhere; payload beats are never consumed without a job.
 `default_nettype none
 `include "omr_defs.vh"
@@ -47,6 +51,7 @@ module omr_resp_place #(
     output wire [                   3:0] m_sg_idx,
     input  wire [       `OMR_ADDR_W-1:0] s_sg_addr,
     input  wire [                  31:0] s_sg_len,
+    input  wire [                  36:0] s_sg_total,
     // DMA write client: request
     output wire                          m_wr_req_valid,
     input  wire                          m_wr_req_ready,
@@ -65,7 +70,9 @@ module omr_resp_place #(
     // Wait sequence of a receive CQE
     output wire                          m_seq_valid,
     input  wire                          m_seq_ready,
-    output wire [                  15:0] m_seq
+    output wire [                  15:0] m_seq,
+    // A send action discarded by the buffer bound (single-cycle pulse)
+    output wire                          evt_bound
 );
 
     localparam integer RSW = $clog2(RWQE_SLOTS);
@@ -125,34 +132,38 @@ module omr_resp_place #(
     localparam [1:0] RS_EVAL = 2'd2;
     localparam [1:0] RS_ISSUE = 2'd3;
 
-    reg  [            1:0] rs_reg;
-    reg  [            1:0] rs_next;
-    reg  [           15:0] req_cnt_reg;
-    reg  [            4:0] w_idx_reg;  // walk position: SGE index and offset in it
-    reg  [           31:0] w_off_reg;
-    reg  [         LW-1:0] w_rem_reg;  // bytes of the packet not yet in a request
-    reg  [         LW-1:0] w_piece_reg;
-    reg  [`OMR_ADDR_W-1:0] w_addr_reg;
-    reg                    w_whole_reg;  // the piece ends its SGE
-    reg  [            4:0] pos_idx_reg                                             [0:RWQE_SLOTS-1];
-    reg  [           31:0] pos_off_reg                                             [0:RWQE_SLOTS-1];
+    reg [1:0] rs_reg;
+    reg [1:0] rs_next;
+    reg [15:0] req_cnt_reg;
+    reg [4:0] w_idx_reg;  // walk position: SGE index and offset in it
+    reg [31:0] w_off_reg;
+    reg [LW-1:0] w_rem_reg;  // bytes of the packet not yet in a request
+    reg [LW-1:0] w_piece_reg;
+    reg [`OMR_ADDR_W-1:0] w_addr_reg;
+    reg w_whole_reg;  // the piece ends its SGE
+    reg [4:0] pos_idx_reg[0:RWQE_SLOTS-1];
+    reg [31:0] pos_off_reg[0:RWQE_SLOTS-1];
+    reg [32:0] pos_byte_reg[0:RWQE_SLOTS-1];
+    reg [32:0] w_end_reg;  // message bytes after this action
+    reg w_chk_reg;  // the first SGE read of the action: check the bound
+    reg w_over_reg;
 
-    wire                   req_ready;
-    wire                   job_ready;
-    reg                    req_push;
-    reg  [`OMR_ADDR_W-1:0] req_addr;
-    reg  [         LW-1:0] req_len;
-    reg                    job_push;
-    reg  [      JOB_W-1:0] job_in;
-    reg                    seq_push;
+    wire req_ready;
+    wire job_ready;
+    reg req_push;
+    reg [`OMR_ADDR_W-1:0] req_addr;
+    reg [LW-1:0] req_len;
+    reg job_push;
+    reg [JOB_W-1:0] job_in;
+    reg seq_push;
 
     // Piece of the current SGE: what is left of it, at most the bytes left of the packet
-    wire [           31:0] sg_avail = s_sg_len - w_off_reg;
-    wire                   sg_empty = (sg_avail == 32'd0);
-    wire                   sg_short = (sg_avail < {{(32 - LW) {1'b0}}, w_rem_reg});
-    wire [         LW-1:0] sg_piece = sg_short ? sg_avail[LW-1:0] : w_rem_reg;
-    wire                   w_final = (w_piece_reg == w_rem_reg);
-    wire                   seq_ok = !a_cqe || m_seq_ready;
+    wire [31:0] sg_avail = s_sg_len - w_off_reg;
+    wire sg_empty = (sg_avail == 32'd0);
+    wire sg_short = (sg_avail < {{(32 - LW) {1'b0}}, w_rem_reg});
+    wire [LW-1:0] sg_piece = sg_short ? sg_avail[LW-1:0] : w_rem_reg;
+    wire w_final = (w_piece_reg == w_rem_reg);
+    wire seq_ok = !a_cqe || m_seq_ready;
 
     always @* begin
         rs_next  = rs_reg;
@@ -199,7 +210,17 @@ module omr_resp_place #(
                 rs_next = RS_EVAL;
             end
             RS_EVAL: begin
-                rs_next = sg_empty ? RS_READ : RS_ISSUE;
+                if (w_chk_reg && w_over_reg) begin
+                    job_in = {1'b1, 1'b1, a_len};
+                    if (job_ready && seq_ok) begin
+                        job_push = 1'b1;
+                        seq_push = a_cqe;
+                        act_pop  = 1'b1;
+                        rs_next  = RS_IDLE;
+                    end
+                end else begin
+                    rs_next = sg_empty ? RS_READ : RS_ISSUE;
+                end
             end
             default: begin
                 req_addr = w_addr_reg;
@@ -226,19 +247,33 @@ module omr_resp_place #(
         if (rst) begin
             rs_reg      <= RS_IDLE;
             req_cnt_reg <= 16'd0;
+            w_chk_reg   <= 1'b0;
         end else begin
             rs_reg <= rs_next;
+            if (send_start) begin
+                w_chk_reg <= 1'b1;
+            end else if (rs_reg == RS_EVAL) begin
+                w_chk_reg <= 1'b0;
+            end
             if (req_push) begin
                 req_cnt_reg <= req_cnt_reg + 1'b1;
             end
         end
     end
 
+    wire [32:0] start_byte = a_first ? 33'd0 : pos_byte_reg[a_slot];
+    wire        bound_drop = (rs_reg == RS_EVAL) && w_chk_reg && w_over_reg && act_pop;
+
     always @(posedge clk) begin
         if (send_start) begin
             w_idx_reg <= a_first ? 5'd0 : pos_idx_reg[a_slot];
             w_off_reg <= a_first ? 32'd0 : pos_off_reg[a_slot];
             w_rem_reg <= a_len;
+            w_end_reg <= start_byte + {{(33 - LW) {1'b0}}, a_len};
+        end
+        // The bound: the slot's size is read in the SGE read cycle, used in the next
+        if (rs_reg == RS_READ) begin
+            w_over_reg <= ({4'd0, w_end_reg} > s_sg_total);
         end
         if (rs_reg == RS_EVAL) begin
             if (sg_empty) begin
@@ -266,8 +301,9 @@ module omr_resp_place #(
 
     always @(posedge clk) begin
         if ((rs_reg == RS_ISSUE) && req_push && w_final) begin
-            pos_idx_reg[a_slot] <= end_idx;
-            pos_off_reg[a_slot] <= end_off;
+            pos_idx_reg[a_slot]  <= end_idx;
+            pos_off_reg[a_slot]  <= end_off;
+            pos_byte_reg[a_slot] <= w_end_reg;
         end
     end
 
@@ -278,6 +314,18 @@ module omr_resp_place #(
     assign m_tag_wr_en = req_push;
     assign m_tag       = req_cnt_reg[`OMR_DMA_TAG_W-1:0];
     assign m_tag_qpn   = a_qpn;
+
+    reg evt_bound_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            evt_bound_reg <= 1'b0;
+        end else begin
+            evt_bound_reg <= bound_drop;
+        end
+    end
+
+    assign evt_bound   = evt_bound_reg;
 
     assign m_seq_valid = seq_push;
     assign m_seq       = req_cnt_reg + {15'd0, req_push};

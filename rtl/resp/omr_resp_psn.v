@@ -40,6 +40,14 @@ module omr_resp_psn #(
     output wire [        $clog2(SLOTS)-1:0] m_lk_slot,
     input  wire                             s_lk_hit,
     input  wire [            `OMR_RS_W-1:0] s_lk_state,
+    // P2 entry (for the slot ownership): valid, QPN, whether its state binds a slot, which
+    output wire                             m_p2_valid,
+    output wire [                QPN_W-1:0] m_p2_qpn,
+    output wire                             m_p2_bound,
+    // Message position and buffer size of the receive-WQE slot bound to the P2 entry's QP
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_b_slot,
+    input  wire [                     36:0] s_b_pos,
+    input  wire [                     36:0] s_b_total,
     // Receive-WQE fetch of the P3 entry: prefetched slot of its intake slot (s_pf_*), else a
     // request (m_fq_*); the slot's result (m_q_slot -> s_q_*); release of an unused prefetch
     input  wire                             s_pf_valid,
@@ -64,6 +72,17 @@ module omr_resp_psn #(
     output wire [       `OMR_SEG_IDX_W-1:0] m_nx_idx,
     output wire                             m_p3_adv,
     output wire [        $clog2(SLOTS)-1:0] m_p3_slot,
+    // Slot check entry in P3: the checked slot and QP, and that slot's owner and idle state
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_q3_slot,
+    output wire [                QPN_W-1:0] m_q3_qpn,
+    input  wire                             s_q3_own,
+    input  wire                             s_q3_idle,
+    // Slot ownership at retire: bind (an accepted Send first packet), unbind (the binding ends),
+    // pressure (a receive WQE found no free slot); slots on m_bind_slot, m_act_slot
+    output wire                             m_bind_valid,
+    output wire [     `OMR_RWQE_SLOT_W-1:0] m_bind_slot,
+    output wire                             m_unbind_valid,
+    output wire                             m_press,
     // Room in the outputs
     input  wire                             s_ctx_ready,
     input  wire                             s_ack_ready,
@@ -97,7 +116,7 @@ module omr_resp_psn #(
     // Receive CQE record
     output wire                             m_rc_valid,
     output wire [`OMR_RC_FIXED_W+QPN_W-1:0] m_rc_data,
-    // Receive-WQE fetch error (to the QP error output)
+    // QP error: a receive-WQE fetch error or a scatter error entry (to the QP error output)
     output wire                             m_fqerr_valid,
     // ACK timer push (QPN is m_ret_qpn)
     output wire                             m_tmr_valid,
@@ -277,9 +296,24 @@ module omr_resp_psn #(
     wire        p2_seq_bad = ((p2_msg == `OMR_MSG_NONE) && (p2_middle || p2_last)) ||
                              ((p2_msg == `OMR_MSG_WRITE) && (p2_first || p2_only || p2_send)) ||
                              ((p2_msg == `OMR_MSG_SEND) && (p2_first || p2_only || !p2_send));
-    // A Send middle or last packet needs the receive WQE bound by its first packet (also while
-    // resynchronizing: a Send is never placed out of sequence)
-    wire p2_nowqe_bad = p2_send && (p2_middle || p2_last) && !p2_rwqe_valid;
+    // A Send middle or last packet needs the receive WQE bound by its first packet, and its
+    // offset must be the bound slot's message position (the bytes of the message placed so far)
+    // with its payload inside the receive buffer: in every message state (also while
+    // resynchronizing: a Send is never placed out of sequence), so the SGE walk stays inside
+    // SGEs 0 to nsge - 1. A Send first or only packet starts at offset 0 (its size against the
+    // buffer is checked when its receive WQE is fetched, in P3).
+    assign m_b_slot   = p2_rs_reg[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W];
+    assign m_p2_valid = p2_valid_reg;
+    assign m_p2_qpn   = p2_qpn;
+    assign m_p2_bound = p2_rwqe_valid;
+    wire [`OMR_ADDR_W-1:0] p2_b_pos = {{(`OMR_ADDR_W - 37) {1'b0}}, s_b_pos};
+    // The end is summed from the offset field (registered), not the position read through the
+    // slot mux: a packet whose offset differs from the position is refused anyway
+    wire [37:0] p2_b_end = {1'b0, p2_raddr[36:0]} + {{(38 - `OMR_PKT_LEN_W) {1'b0}}, p2_plen};
+    wire p2_b_over = (p2_b_end > {1'b0, s_b_total});
+    wire p2_cont = p2_send && (p2_middle || p2_last);
+    wire p2_nowqe_bad = p2_cont && (!p2_rwqe_valid || (p2_raddr != p2_b_pos) || p2_b_over);
+    wire p2_start_bad = p2_send && (p2_first || p2_only) && (p2_raddr != {`OMR_ADDR_W{1'b0}});
     // Address width: bits 63:48 zero and the payload's last byte within the 48-bit space
     localparam integer ADDR_PAD = `OMR_ADDR_W + 1 - `OMR_PKT_LEN_W;
     wire [`OMR_PKT_LEN_W-1:0] p2_plen_less1 = p2_plen - 1'b1;
@@ -308,6 +342,7 @@ module omr_resp_psn #(
     reg p3_len_bad_reg;
     reg p3_addr_bad_reg;
     reg p3_nowqe_bad_reg;
+    reg p3_start_bad_reg;
     reg p3_first_reg;
     reg p3_middle_reg;
     reg p3_rd_inv_reg;
@@ -339,6 +374,7 @@ module omr_resp_psn #(
             p3_len_bad_reg   <= p2_len_bad;
             p3_addr_bad_reg  <= p2_addr_bad;
             p3_nowqe_bad_reg <= p2_nowqe_bad;
+            p3_start_bad_reg <= p2_start_bad;
             p3_first_reg     <= p2_first;
             p3_middle_reg    <= p2_middle;
             p3_roff_plen_reg <= p2_roff_plen[`OMR_MSG_LEN_W-1:0];
@@ -391,17 +427,33 @@ module omr_resp_psn #(
 
     // Entry kinds (exactly one is set for a valid entry)
     wire k_serr = s3_timer && (s3_op == `OMR_RESP_INT_SERR);
-    wire k_timer = s3_timer && !k_serr;
+    // A receive-WQE slot check (the slot in the PSN field)
+    wire k_chk = s3_timer && (s3_op == `OMR_RESP_INT_CHK);
+    wire k_timer = s3_timer && !k_serr && !k_chk;
     wire k_state = !s3_timer && !s3_rts;
     wire k_dup = !s3_timer && s3_rts && p3_dup_reg;
     wire k_ooo = !s3_timer && s3_rts && !p3_dup_reg && !p3_expected_reg;
     wire k_exp = !s3_timer && s3_rts && p3_expected_reg;
-    // A scatter error seen for the first time: NAK remote operational error, mark the QP
-    wire k_serr_new = k_serr && s3_rts;
+    // A scatter error seen for the first time: NAK remote operational error, mark the QP,
+    // report it. Not conditioned on the ready-to-send state: the completion unit may already
+    // have set the error state (a receive-WQE fetch error of the QP, another error path); only
+    // a QP created again meanwhile (reset or init) is left alone.
+    wire [`OMR_QPS_W-1:0] s3_state = p3_ci_reg[`OMR_CI_STATE_LSB+:`OMR_QPS_W];
+    wire s3_live = (s3_state == `OMR_QPS_RTS) || (s3_state == `OMR_QPS_ERROR);
+    wire k_serr_new = k_serr && s3_live && !s3_rsp_err;
+    // Slot check: a slot the QP owns but its state no longer names is released; one it names
+    // whose message is idle is taken back: the message ends (a later packet of it is refused)
+    // and its receive WQE completes with WR_FLUSH_ERR
+    wire [`OMR_RWQE_SLOT_W-1:0] chk_slot = p3_sh_reg[`OMR_SH_PSN_LSB+:`OMR_RWQE_SLOT_W];
+    wire chk_named = p3_rs_reg[`OMR_RS_RWQE_VALID_LSB] &&
+                     (p3_rs_reg[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W] == chk_slot);
+    wire k_chk_rel = k_chk && s_q3_own && !chk_named;
+    wire k_chk_end = k_chk && s_q3_own && chk_named && s_q3_idle;
     // Expected-packet outcomes. k_inv: refused (Transport, refused requests): an opcode not
     // served, or a packet failing a request check (a Read request its own checks); the NAK is
     // remote access error when only the address check fails, else invalid request.
-    wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg || p3_nowqe_bad_reg;
+    wire chk_inv = p3_seq_bad_reg || p3_mtu_bad_reg || p3_len_bad_reg || p3_nowqe_bad_reg ||
+                   p3_start_bad_reg;
     wire chk_bad = chk_inv || p3_addr_bad_reg;
     // RDMA Read hand-off: a READ_REQ has its own checks; accepted only with room in the table
     // (else an RNR NAK); a duplicate READ_REQ goes to the table instead of an ACK
@@ -487,15 +539,16 @@ module omr_resp_psn #(
         end
     end
 
-    // The Send message must fit in the receive WQE's SGEs
+    // The Send message, and the first packet's payload, must fit in the receive WQE's SGEs
     always @(posedge clk) begin
         if (f_start) begin
             fd_slot_reg <= pf_hit ? s_pf_slot : (nx_hit ? nx_slot_reg : s_fq_slot);
         end
         if ((fst_reg == F_WAIT) && s_q_rdy) begin
-            fd_nseg_reg    <= s_q_nseg;
-            fd_err_reg     <= s_q_err;
-            fd_len_err_reg <= ({5'd0, s3_msg_len} > s_q_total);
+            fd_nseg_reg <= s_q_nseg;
+            fd_err_reg <= s_q_err;
+            fd_len_err_reg <= ({5'd0, s3_msg_len} > s_q_total) ||
+                              ({{(37 - `OMR_PKT_LEN_W) {1'b0}}, s3_plen} > s_q_total);
         end
     end
 
@@ -612,6 +665,12 @@ module omr_resp_psn #(
         if (k_serr_new) begin
             s3_rs_next[`OMR_RS_RWQE_VALID_LSB] = 1'b0;
         end
+        if (k_chk_end) begin
+            s3_rs_next[`OMR_RS_RWQE_VALID_LSB]                  = 1'b0;
+            s3_rs_next[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W] = `OMR_MSG_NONE;
+            s3_rs_next[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W]    = {`OMR_MSG_LEN_W{1'b0}};
+            s3_write                                            = 1'b1;
+        end
         if (k_ooo) begin
             if (k_sr_place) begin
                 s3_rs_next[`OMR_RS_BITMAP_LSB+p3_bit_idx_reg] = 1'b1;
@@ -699,9 +758,14 @@ module omr_resp_psn #(
 
     // Placement action and receive CQE
     wire s3_fd_slot_use = s3_send_first || s3_send_only || s3_imm || k_lenerr || k_ferr;
-    wire [`OMR_RWQE_SLOT_W-1:0] s3_slot = s3_fd_slot_use ? fd_slot_reg : s3_rwqe_slot;
+    wire [`OMR_RWQE_SLOT_W-1:0] s3_slot = k_chk ? chk_slot :
+                                          (s3_fd_slot_use ? fd_slot_reg : s3_rwqe_slot);
     wire s3_cqe_ok = k_acc && (s3_imm || s3_send_last || s3_send_only);
-    wire s3_cqe = s3_cqe_ok || k_lenerr || k_ferr || (k_serr_new && s3_rwqe_valid);
+    wire s3_unbind = (k_acc && s3_send_last) || (k_serr_new && s3_rwqe_valid) || k_chk_rel ||
+                     k_chk_end;
+    // Records: a CQE, or (a released slot) only the slot's release after the earlier actions
+    wire s3_cqe = s3_cqe_ok || k_lenerr || k_ferr || (k_serr_new && s3_rwqe_valid) || k_chk_end;
+    wire s3_rec = s3_cqe || k_chk_rel;
     reg [`OMR_ACT_KIND_W-1:0] s3_act_kind;
     reg [7:0] s3_cqe_op;
     reg [7:0] s3_cqe_status;
@@ -730,6 +794,8 @@ module omr_resp_psn #(
             s3_cqe_status = `OMR_CQS_LOC_LEN_ERR;
         end else if (k_ferr || k_serr) begin
             s3_cqe_status = `OMR_CQS_LOC_DMA_ERR;
+        end else if (k_chk) begin
+            s3_cqe_status = `OMR_CQS_WR_FLUSH_ERR;
         end
     end
 
@@ -744,8 +810,10 @@ module omr_resp_psn #(
     reg                        p4_first_reg;
     reg [`OMR_RWQE_SLOT_W-1:0] p4_slot_sel_reg;
     reg                        p4_rc_reg;
-    reg                        p4_cqe_reg;
-    reg                        p4_clear_reg;
+    reg                        p4_emit_reg;
+    reg                        p4_bind_reg;
+    reg                        p4_unbind_reg;
+    reg                        p4_press_reg;
     reg                        p4_imm_flag_reg;
     reg [                 7:0] p4_cqe_op_reg;
     reg [                 7:0] p4_cqe_status_reg;
@@ -771,17 +839,19 @@ module omr_resp_psn #(
             p4_synd_reg        <= s3_synd;
             p4_ack_psn_reg     <= s3_ack_psn;
             p4_tmr_reg         <= s3_tmr;
-            p4_act_reg         <= (s3_has_data && !s3_timer) || s3_cqe;
+            p4_act_reg         <= (s3_has_data && !s3_timer) || s3_rec;
             p4_act_kind_reg    <= s3_act_kind;
             p4_first_reg       <= s3_send_first || s3_send_only;
             p4_slot_sel_reg    <= s3_slot;
-            p4_rc_reg          <= s3_cqe || k_serr;
-            p4_cqe_reg         <= s3_cqe;
-            p4_clear_reg       <= k_serr;
+            p4_rc_reg          <= s3_rec;
+            p4_emit_reg        <= s3_cqe;
+            p4_bind_reg        <= k_acc && s3_send_first;
+            p4_unbind_reg      <= s3_unbind;
+            p4_press_reg       <= k_cons && have_wqe && no_slot;
             p4_imm_flag_reg    <= s3_cqe_ok && (s3_imm || s3_send_imm);
             p4_cqe_op_reg      <= s3_cqe_op;
             p4_cqe_status_reg  <= s3_cqe_status;
-            p4_fqerr_reg       <= k_ferr;
+            p4_fqerr_reg       <= k_ferr || k_serr_new;
             p4_evt_inorder_reg <= k_acc || k_rd_acc;
             p4_evt_dup_reg     <= k_dup;
             p4_evt_ooo_reg     <= k_ooo;
@@ -833,7 +903,7 @@ module omr_resp_psn #(
 
     assign m_act_valid = p4_retire && p4_act_reg;
     assign m_act_kind  = p4_act_kind_reg;
-    assign m_act_cqe   = p4_cqe_reg;
+    assign m_act_cqe   = p4_rc_reg;
     assign m_act_first = p4_first_reg;
     assign m_act_addr  = p4_sh_reg[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W];
     assign m_act_slot  = p4_slot_sel_reg;
@@ -856,9 +926,16 @@ module omr_resp_psn #(
         p4_cqe_op_reg,
         p4_slot_sel_reg,
         1'b1,
-        p4_clear_reg,
-        p4_cqe_reg
+        1'b0,
+        p4_emit_reg
     };
+
+    assign m_q3_slot = chk_slot;
+    assign m_q3_qpn = p3_qpn;
+    assign m_bind_valid = p4_retire && p4_bind_reg;
+    assign m_bind_slot = p4_slot_sel_reg;
+    assign m_unbind_valid = p4_retire && p4_unbind_reg;
+    assign m_press = p4_retire && p4_press_reg;
 
     assign m_fqerr_valid = p4_retire && p4_fqerr_reg;
 

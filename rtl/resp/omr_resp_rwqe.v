@@ -10,6 +10,9 @@
 // response, or nseg 0 or above 5, or nsge above 16), read on s_q_*/m_q_*; s_rel_* frees it.
 // SGE read (s_sg_*): SGE idx of a slot, address and length the cycle after s_sg_rd_en.
 // Control read (s_ct_*): wr_id and RQ index of a slot, the cycle after s_ct_rd_en.
+// Message position of a slot (s_mp_*: the bytes of its Send message accepted in order, set by
+// the first packet's action, advanced by each later one) and its buffer size, read on s_b_* by
+// the request checks and on s_sg_slot by the placement (combinational, per-slot registers).
 // Latency: request at the queue head to the first read request 3 cycles; last beat to ready 2.
 // Handshakes: valid/ready on s_fq and the DMA request; read data is always accepted.
 `default_nettype none
@@ -50,6 +53,15 @@ module omr_resp_rwqe #(
     input  wire [               3:0] s_sg_idx,
     output wire [   `OMR_ADDR_W-1:0] m_sg_addr,
     output wire [              31:0] m_sg_len,
+    output wire [              36:0] m_sg_total,
+    // Message position: update at retire (a Send action) and read by the request checks
+    input  wire                      s_mp_valid,
+    input  wire [ $clog2(SLOTS)-1:0] s_mp_slot,
+    input  wire                      s_mp_first,
+    input  wire [`OMR_DMA_LEN_W-1:0] s_mp_len,
+    input  wire [ $clog2(SLOTS)-1:0] s_b_slot,
+    output wire [              36:0] m_b_pos,
+    output wire [              36:0] m_b_total,
     // Control read (completion)
     input  wire                      s_ct_rd_en,
     input  wire [ $clog2(SLOTS)-1:0] s_ct_slot,
@@ -219,10 +231,25 @@ module omr_resp_rwqe #(
         end
     end
 
-    assign m_q_rdy   = rdy_reg[s_q_slot];
-    assign m_q_nseg  = r_nseg_reg[s_q_slot];
-    assign m_q_total = r_total_reg[s_q_slot];
-    assign m_q_err   = r_err_reg[s_q_slot];
+    // Message position: the first packet's payload, then each later packet's added (the request
+    // checks keep it within the buffer size, so it never wraps)
+    reg  [36:0] mp_reg                                              [0:SLOTS-1];
+    wire [36:0] mp_len = {{(37 - `OMR_DMA_LEN_W) {1'b0}}, s_mp_len};
+
+    always @(posedge clk) begin
+        if (s_mp_valid) begin
+            mp_reg[s_mp_slot] <= s_mp_first ? mp_len : (mp_reg[s_mp_slot] + mp_len);
+        end
+    end
+
+    assign m_b_pos    = mp_reg[s_b_slot];
+    assign m_b_total  = r_total_reg[s_b_slot];
+    assign m_sg_total = r_total_reg[s_sg_slot];
+
+    assign m_q_rdy    = rdy_reg[s_q_slot];
+    assign m_q_nseg   = r_nseg_reg[s_q_slot];
+    assign m_q_total  = r_total_reg[s_q_slot];
+    assign m_q_err    = r_err_reg[s_q_slot];
 
     // ---------------------------------------------------------------------------------------------
     // Read requests: segments at the ring position, then the wrapped rest from the ring start

@@ -18,18 +18,25 @@
 // packet share the context port), one per four cycles on one QP.
 // evt: 0 packet accepted in order, 1 duplicate, 2 out of sequence, 3 ACK sent, 4 NAK sent
 // (kind 011), 5 RNR NAK sent, 6 dropped: QP not ready-to-send, 7 scatter write error response;
-// evt_ext: 0 request refused with invalid request, 1 refused with remote access error.
+// evt_ext: 0 request refused with invalid request, 1 refused with remote access error, 2 Send
+// packet discarded by the placement's receive-buffer bound.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
 
 module omr_responder #(
-    parameter integer DATA_W     = 512,
-    parameter integer NUM_QP     = 16384,
-    parameter integer QPN_W      = 14,
-    parameter integer SLOTS      = 16,
+    parameter integer DATA_W        = 512,
+    parameter integer NUM_QP        = 16384,
+    parameter integer QPN_W         = 14,
+    parameter integer SLOTS         = 16,
     // Receive-WQE slots (open Send messages and WQE fetches; power of two, 2 to 16)
-    parameter integer RWQE_SLOTS = 16
+    parameter integer RWQE_SLOTS    = 16,
+    // Scatter-error log entries: at least SLOTS + 8 (action queue) + 40 (write requests in the
+    // DMA engine and on the way to it); see the Responder document, Scatter write errors
+    parameter integer ERR_LOG_DEPTH = 64,
+    // Idle tick of the receive-WQE slots bound to open Send messages: 2^RWQE_IDLE_LOG cycles
+    // (a slot is idle after 3 to 4 ticks without an accepted packet of its message)
+    parameter integer RWQE_IDLE_LOG = 11
 ) (
     // Clock and reset
     input  wire                      clk,
@@ -191,6 +198,9 @@ module omr_responder #(
         if ((SLOTS < 4) || (SLOTS > 128) || ((SLOTS & (SLOTS - 1)) != 0)) begin : g_bad_slots
             omr_param_error_responder_slots u_error ();
         end
+        if (ERR_LOG_DEPTH < SLOTS + 48) begin : g_bad_err_log_depth
+            omr_param_error_responder_err_log_depth u_error ();
+        end
         if ((RWQE_SLOTS < 2) || (RWQE_SLOTS > (1 << `OMR_RWQE_SLOT_W)) ||
             ((RWQE_SLOTS & (RWQE_SLOTS - 1)) != 0)) begin : g_bad_rwqe_slots
             omr_param_error_responder_rwqe_slots u_error ();
@@ -214,6 +224,11 @@ module omr_responder #(
     wire [QPN_W-1:0] tmr_exp_qpn;
     wire             serr_valid;
     wire [QPN_W-1:0] serr_qpn;
+    wire             werr_valid;
+    wire [QPN_W-1:0] werr_qpn;
+    wire             chk_valid;
+    wire [QPN_W-1:0] chk_qpn;
+    wire [  RSW-1:0] chk_slot;
     wire             ret_valid;
     wire [   SW-1:0] ret_slot;
     wire             ret_write;
@@ -222,17 +237,20 @@ module omr_responder #(
     wire             load_ready;
 
     // Write-backs go first on the ordered request path; an intake needs a free slot and the path.
-    // Internal entries (a scatter error, then an expired ACK timer) go before headers.
+    // Internal entries (a scatter error, a receive-WQE slot check, then an expired ACK timer) go
+    // before headers.
     wire             wb_valid = ret_valid && ret_write;
     wire             can_intake = (slot_cnt_reg != SLOTS_FULL) && creq_ready && !wb_valid;
+    wire             int_wait = serr_valid || chk_valid || tmr_exp_valid;
     wire             intake_serr = serr_valid && can_intake;
-    wire             intake_tmr = tmr_exp_valid && can_intake && !serr_valid;
-    wire             intake_int = intake_serr || intake_tmr;
-    wire             intake_hdr = s_rxreq_hdr_valid && can_intake && !serr_valid && !tmr_exp_valid;
+    wire             intake_chk = chk_valid && can_intake && !serr_valid;
+    wire             intake_tmr = tmr_exp_valid && can_intake && !serr_valid && !chk_valid;
+    wire             intake_int = intake_serr || intake_chk || intake_tmr;
+    wire             intake_hdr = s_rxreq_hdr_valid && can_intake && !int_wait;
     wire             intake = intake_int || intake_hdr;
     wire             load = rdy_reg[head_reg] && load_ready;
 
-    assign s_rxreq_hdr_ready = can_intake && !serr_valid && !tmr_exp_valid;
+    assign s_rxreq_hdr_ready = can_intake && !int_wait;
 
     always @* begin
         slot_cnt_next = slot_cnt_reg;
@@ -288,11 +306,13 @@ module omr_responder #(
     wire [SH_W-1:0] sh_in;
     wire [SH_W-1:0] sh_out;
 
-    wire [     7:0] int_kind = intake_serr ? `OMR_RESP_INT_SERR : `OMR_RESP_INT_ACK;
+    wire [     7:0] int_kind = intake_serr ? `OMR_RESP_INT_SERR :
+                            (intake_chk ? `OMR_RESP_INT_CHK : `OMR_RESP_INT_ACK);
+    wire [23:0] chk_psn = {{(24 - RSW) {1'b0}}, chk_slot};
 
     assign sh_in[`OMR_SH_TIMER_LSB] = intake_int;
     assign sh_in[`OMR_SH_OPCODE_LSB+:8] = intake_int ? int_kind : s_rxreq_hdr_opcode;
-    assign sh_in[`OMR_SH_PSN_LSB+:24] = s_rxreq_hdr_psn;
+    assign sh_in[`OMR_SH_PSN_LSB+:24] = intake_chk ? chk_psn : s_rxreq_hdr_psn;
     assign sh_in[`OMR_SH_ACKREQ_LSB] = s_rxreq_hdr_ack_req;
     assign sh_in[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W] = s_rxreq_hdr_raddr[`OMR_ADDR_W-1:0];
     assign sh_in[`OMR_SH_MSG_LEN_LSB+:32] = s_rxreq_hdr_msg_len;
@@ -300,6 +320,7 @@ module omr_responder #(
     assign sh_in[`OMR_SH_PLEN_LSB+:13] = intake_int ? 13'd0 : s_rxreq_hdr_payload_len;
     assign sh_in[`OMR_SH_RADDR_HI_LSB] = (s_rxreq_hdr_raddr[63:`OMR_ADDR_W] != 16'd0);
     assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = intake_serr ? serr_qpn :
+                                                   intake_chk ? chk_qpn :
                                                    intake_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
 
     omr_ram_1r1w #(
@@ -314,6 +335,27 @@ module omr_responder #(
         .rd_addr(head_reg),
         .rd_data(sh_out)
     );
+
+    // Scatter-error marks: a write response with an error marks every entry of its QP in a slot
+    // (also the one taken in that cycle), so the receive CQE records those entries make leave
+    // with an error status; the QP's packets after them wait behind its internal entry (the
+    // intake takes no header while the error log holds one). The QPN of each slot is kept in
+    // flops for this compare.
+    reg     [QPN_W-1:0] slot_qpn_reg                               [0:SLOTS-1];
+    reg     [SLOTS-1:0] mark_reg;
+    wire    [QPN_W-1:0] intake_qpn = sh_in[`OMR_SH_QPN_LSB+:QPN_W];
+    integer             km;
+
+    always @(posedge clk) begin
+        for (km = 0; km < SLOTS; km = km + 1) begin
+            if (intake && (tail_reg == km[SW-1:0])) begin
+                slot_qpn_reg[km] <= intake_qpn;
+                mark_reg[km]     <= werr_valid && (werr_qpn == intake_qpn);
+            end else if (werr_valid && occ_reg[km] && (slot_qpn_reg[km] == werr_qpn)) begin
+                mark_reg[km] <= 1'b1;
+            end
+        end
+    end
 
     // Context RAM: the fields the responder uses, written when the read response arrives
     wire [      RS_W-1:0] rs_in;
@@ -374,6 +416,21 @@ module omr_responder #(
     wire [QPN_W-1:0] lk_qpn;
     wire [   SW-1:0] lk_slot;
     wire             lk_hit;
+    wire [      3:0] b_slot;
+    wire             p2_valid;
+    wire [QPN_W-1:0] p2_qpn;
+    wire             p2_bound;
+    wire [      3:0] q3_slot;
+    wire [QPN_W-1:0] q3_qpn;
+    wire             q3_own;
+    wire             q3_idle;
+    wire             bind_valid;
+    wire [      3:0] bind_slot;
+    wire             unbind_valid;
+    wire             press;
+    wire             mp_valid;
+    wire [     36:0] b_pos;
+    wire [     36:0] b_total;
     wire [ RS_W-1:0] lk_state;
     wire             ackf_ready;
     wire             act_ready;
@@ -393,6 +450,7 @@ module omr_responder #(
     wire [     12:0] act_len;
     wire             rc_valid;
     wire [ RC_W-1:0] rc_data;
+    reg  [ RC_W-1:0] rc_data_marked;
     wire             fqerr_valid;
     wire             fqerr_ready;
     wire             fq_valid;
@@ -460,10 +518,24 @@ module omr_responder #(
         .m_nx_idx              (nx_idx),
         .m_p3_adv              (p3_adv),
         .m_p3_slot             (p3_slot),
+        .m_q3_slot             (q3_slot),
+        .m_q3_qpn              (q3_qpn),
+        .s_q3_own              (q3_own),
+        .s_q3_idle             (q3_idle),
+        .m_bind_valid          (bind_valid),
+        .m_bind_slot           (bind_slot),
+        .m_unbind_valid        (unbind_valid),
+        .m_press               (press),
         .m_lk_qpn              (lk_qpn),
         .m_lk_slot             (lk_slot),
         .s_lk_hit              (lk_hit),
         .s_lk_state            (lk_state),
+        .m_p2_valid            (p2_valid),
+        .m_p2_qpn              (p2_qpn),
+        .m_p2_bound            (p2_bound),
+        .m_b_slot              (b_slot),
+        .s_b_pos               (b_pos),
+        .s_b_total             (b_total),
         .s_ctx_ready           (creq_ready),
         .s_ack_ready           (ackf_ready),
         .s_act_ready           (act_ready),
@@ -504,6 +576,42 @@ module omr_responder #(
         .m_evt_qp_state        (evt_qp_state),
         .m_evt_refuse_inv      (evt_refuse_inv),
         .m_evt_refuse_acc      (evt_refuse_acc)
+    );
+
+    // The record of a marked entry carries the mark
+    always @* begin
+        rc_data_marked                  = rc_data;
+        rc_data_marked[`OMR_RC_ERR_LSB] = rc_data[`OMR_RC_ERR_LSB] || mark_reg[ret_slot];
+    end
+
+    // Ownership of the receive-WQE slots bound to open Send messages, and their checks
+    omr_resp_own #(
+        .QPN_W   (QPN_W),
+        .SLOTS   (RWQE_SLOTS),
+        .IDLE_LOG(RWQE_IDLE_LOG)
+    ) u_own (
+        .clk           (clk),
+        .rst           (rst),
+        .s_bind_valid  (bind_valid),
+        .s_bind_slot   (bind_slot[RSW-1:0]),
+        .s_bind_qpn    (ret_qpn),
+        .s_unbind_valid(unbind_valid),
+        .s_unbind_slot (act_slot[RSW-1:0]),
+        .s_prog_valid  (mp_valid),
+        .s_prog_slot   (act_slot[RSW-1:0]),
+        .s_p2_valid    (p2_valid),
+        .s_p2_qpn      (p2_qpn),
+        .s_p2_bound    (p2_bound),
+        .s_p2_slot     (b_slot[RSW-1:0]),
+        .s_press       (press),
+        .m_chk_valid   (chk_valid),
+        .m_chk_ready   (intake_chk),
+        .m_chk_qpn     (chk_qpn),
+        .m_chk_slot    (chk_slot),
+        .s_q3_slot     (q3_slot[RSW-1:0]),
+        .s_q3_qpn      (q3_qpn),
+        .m_q3_own      (q3_own),
+        .m_q3_idle     (q3_idle)
     );
 
     // Stale mask of a write-back: the other slots whose reads are already on the request path
@@ -644,12 +752,16 @@ module omr_responder #(
     // ---------------------------------------------------------------------------------------------
     // Receive-WQE slots, placement, receive CQEs and write responses
     // ---------------------------------------------------------------------------------------------
-    wire             evt_wr_err;
-    wire             sg_rd_en;
-    wire [  RSW-1:0] sg_slot;
-    wire [      3:0] sg_idx;
-    wire [     47:0] sg_addr;
-    wire [     31:0] sg_len;
+    wire           evt_wr_err;
+    wire           sg_rd_en;
+    wire [RSW-1:0] sg_slot;
+    wire [    3:0] sg_idx;
+    wire [   47:0] sg_addr;
+    wire [   31:0] sg_len;
+    wire [   36:0] sg_total;
+    wire           evt_bound;
+    // A Send action retires: the message position of its slot moves by its payload
+    assign mp_valid = act_valid && (act_kind == `OMR_ACT_SEND);
     wire             ct_rd_en;
     wire [  RSW-1:0] ct_slot;
     wire [     63:0] ct_wr_id;
@@ -692,6 +804,14 @@ module omr_responder #(
         .s_sg_idx       (sg_idx),
         .m_sg_addr      (sg_addr),
         .m_sg_len       (sg_len),
+        .m_sg_total     (sg_total),
+        .s_mp_valid     (mp_valid),
+        .s_mp_slot      (act_slot[RSW-1:0]),
+        .s_mp_first     (act_first),
+        .s_mp_len       (act_len),
+        .s_b_slot       (b_slot[RSW-1:0]),
+        .m_b_pos        (b_pos),
+        .m_b_total      (b_total),
         .s_ct_rd_en     (ct_rd_en),
         .s_ct_slot      (ct_slot),
         .m_ct_wr_id     (ct_wr_id),
@@ -737,6 +857,7 @@ module omr_responder #(
         .m_sg_idx       (sg_idx),
         .s_sg_addr      (sg_addr),
         .s_sg_len       (sg_len),
+        .s_sg_total     (sg_total),
         .m_wr_req_valid (m_wr_req_valid),
         .m_wr_req_ready (m_wr_req_ready),
         .m_wr_req_addr  (m_wr_req_addr),
@@ -751,19 +872,20 @@ module omr_responder #(
         .m_tag_qpn      (tag_qpn),
         .m_seq_valid    (seq_valid),
         .m_seq_ready    (seq_ready),
-        .m_seq          (seq)
+        .m_seq          (seq),
+        .evt_bound      (evt_bound)
     );
 
     omr_resp_cmpl #(
-        .QPN_W      (QPN_W),
-        .RWQE_SLOTS (RWQE_SLOTS),
-        .ERR_ENTRIES(4)
+        .QPN_W        (QPN_W),
+        .RWQE_SLOTS   (RWQE_SLOTS),
+        .ERR_LOG_DEPTH(ERR_LOG_DEPTH)
     ) u_cmpl (
         .clk            (clk),
         .rst            (rst),
         .s_rc_valid     (rc_valid),
         .s_rc_ready     (cqef_ready),
-        .s_rc_data      (rc_data),
+        .s_rc_data      (rc_data_marked),
         .s_seq_valid    (seq_valid),
         .s_seq_ready    (seq_ready),
         .s_seq          (seq),
@@ -774,6 +896,8 @@ module omr_responder #(
         .s_wr_rsp_ready (s_wr_rsp_ready),
         .s_wr_rsp_tag   (s_wr_rsp_tag),
         .s_wr_rsp_err   (s_wr_rsp_err),
+        .m_werr_valid   (werr_valid),
+        .m_werr_qpn     (werr_qpn),
         .m_serr_valid   (serr_valid),
         .m_serr_ready   (intake_serr),
         .m_serr_qpn     (serr_qpn),
@@ -909,7 +1033,8 @@ module omr_responder #(
         end else begin
             evt_ext_reg[0]                  <= evt_refuse_inv;
             evt_ext_reg[1]                  <= evt_refuse_acc;
-            evt_ext_reg[`OMR_EVT_EXT_W-1:2] <= {(`OMR_EVT_EXT_W - 2) {1'b0}};
+            evt_ext_reg[2]                  <= evt_bound;
+            evt_ext_reg[`OMR_EVT_EXT_W-1:3] <= {(`OMR_EVT_EXT_W - 3) {1'b0}};
         end
     end
 
@@ -926,7 +1051,7 @@ module omr_responder #(
                         s_rxreq_hdr_vlan_en, s_rxreq_hdr_vlan_tci, s_ctx_rsp_tag[7:SW]};
 
     // Context words and fields the responder does not read
-    wire unused_slot = &{1'b0, act_slot, q_slot, rel_slot};
+    wire unused_slot = &{1'b0, act_slot, q_slot, rel_slot, b_slot, q3_slot, bind_slot};
     wire unused_ctx = &{1'b0, cd[1023:960], cd[799:786], cd[767:720], cd[639:336], cd[319:304],
                         cd[255:248], cd[243:190],
                         cd[63:61], cd[55:32], cd[15], cd[9:3]};

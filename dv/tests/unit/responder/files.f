@@ -27,6 +27,7 @@ rtl/resp/omr_resp_fwd.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_resp_place.v
 rtl/resp/omr_resp_rwqe.v
+rtl/resp/omr_resp_own.v
 rtl/resp/omr_resp_cmpl.v
 rtl/resp/omr_resp_psn.v
 rtl/resp/omr_responder.v
