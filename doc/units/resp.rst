@@ -498,8 +498,7 @@ Not built, simplified or open
   message (:doc:`../transport`, Refused requests).
 - After a refusal the responder's own QP stays in the ready-to-send state; after a scatter
   error it drops the QP's packets (``rsp_err``), and the QP's error state itself is set by the
-  completion unit's error path from ``qperr`` (not built here; ``m_qperr_ready`` is tied high in
-  ``omr_top``).
+  completion unit's QP error path from ``m_qperr_*``.
 - An ACK sent before a failed write's error response is not recalled (the ACK means the write
   was issued): the requester can complete that message with success before the NAK arrives.
 - Selective repeat: out-of-sequence packets that complete a message with immediate, and
@@ -513,7 +512,7 @@ Not built, simplified or open
 - A slot bound to a message that stalls (no accepted packet for 3 to 4 idle ticks) is taken
   back only when a receive WQE finds no free slot; a requester that is only slow then finds its
   message ended (NAK invalid request on its next packet).
-- Modules: ``omr_resp_psn`` (815 lines, about 120 of them ports) and ``omr_responder`` (894,
-  about 180 of them ports and most of the rest instance connections) are past the 600-line
+- Modules: ``omr_resp_psn`` (962 lines, about 140 of them ports) and ``omr_responder`` (1,065,
+  about 190 of them ports and most of the rest instance connections) are past the 600-line
   guideline and are to be split. The unit grew in flip-flops (figures above): per-stage
   copies of the receive-queue fields, FIFOs in flops, the realignment register.

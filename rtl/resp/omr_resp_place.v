@@ -250,9 +250,10 @@ module omr_resp_place #(
             w_chk_reg   <= 1'b0;
         end else begin
             rs_reg <= rs_next;
+            // the bound is checked once per action: at its first SGE evaluation
             if (send_start) begin
                 w_chk_reg <= 1'b1;
-            end else if (rs_reg == RS_EVAL) begin
+            end else if ((rs_reg == RS_EVAL) && (rs_next != RS_EVAL)) begin
                 w_chk_reg <= 1'b0;
             end
             if (req_push) begin
