@@ -441,53 +441,23 @@ Storage
 What was run
 ------------
 
-See the end of this section for the figures; runs named here were run on this branch (boot-25g
-top-level build with the testbench of the main line, unless said otherwise).
+Runs of this branch (the testbench of the main line unless said otherwise):
 
-- ``make lint`` and ``make elab``: clean (both configurations).
-- ``top/write_basic_boot`` passes. ``top/write_imm_boot``, ``top/write_imm_s1_boot``,
-  ``top/write_random_boot`` and ``top/write_imm_multiseg_enc``: every receive CQE differs from
-  the testbench's prediction in ``wr_id`` only (the reference model still predicts ``wr_id`` 0, the
-  rule before receive WQEs were read; the specification now takes it from the receive WQE);
-  ``wqe_idx`` (the RQ index moved by each WQE's ``nseg``), byte count, immediate, opcode and
-  flags match. Listed in the known failures with that signature.
-- ``unit/responder`` (six runs): its model predates two rules of this round and fails on them:
-  a scatter write error (injected at 3 % in its stream phase) is now answered with NAK remote
-  operational error and the QP is dropped (the model expects only the error event), and an RNR
-  NAK now starts a NAK episode (the model expects a sequence-error NAK for the packets behind
-  it). The bench was adapted to the new ports only (a receive-WQE read client answering
-  one-segment WQEs with ``wr_id`` 0, ``qperr`` ready high); its checks are unchanged. A private
-  copy with the error injection off and the RNR episode rule taken out of the RTL passed every
-  check of ``boot_s1`` except the one that requires an injected error to be reached.
-- Private smoke bench (outside the repository, responder alone at boot-25g sizes, random
-  backpressure on payload, write requests and write data): a Send of 712 bytes over a receive
-  WQE of four SGEs (10 bytes, a zero-length SGE, 1,000 bytes at an address not 16-byte aligned,
-  5 bytes; a packet spanning SGEs), a Write with immediate (``wr_id`` and ``wqe_idx`` of a
-  one-segment WQE after a two-segment one), a Send longer than its receive buffer (NAK 0x61, CQE
-  status 1, ``rq_ci`` moved), its retry into a 16-SGE WQE (15 pieces, CQE RECV_IMM), an RNR NAK
-  (0x20 | ``min_rnr``) with no WQE posted, then four back-to-back Send only messages on one QP
-  (each WQE taken from a prefetch): placed bytes, CQEs and ``rq_ci`` as expected.
-- ``top/axi_err_scatter_boot`` and ``top/axi_err_scatter_decerr_boot``: the victim gets no
-  success CQE any more; they fail on the missing error CQE (the requester's error completion is
-  not built) and, first, on the ``wr_id`` rule above.
-- ``top/write_random_boot`` also shows one sequence-error NAK with no link fault: most likely a
-  frame dropped by the RX parser (``BUF_FULL``) while the responder waited for receive-WQE
-  fetches; the link's duplicate of that frame repaired it and the run completed. This is a
-  regression of the responder's throughput with Writes with immediate (see Not built).
-- The Send top-level tests written on the test branch were run on a private copy of this RTL
-  with that branch's testbench (uncommitted there, so not repeatable from this repository):
-  ``top/send_random_boot`` passes; ``top/send_basic_boot`` fails on one sequence-error NAK in the
-  16 KB Write with immediate that follows its Sends (a ``BUF_FULL`` drop at B's RX parser, seen
-  with a debug print before the prefetches were added; without retransmission the run then
-  stops); ``top/send_rnr_boot`` stops because the requester's RNR retry is not built here.
-- Size (Yosys generic census of ``omr_responder`` alone: ``synth -run :fine``, memories kept,
-  generic gates counted; figures of the same script on the tree before this work in brackets):
-  boot-25g 35,156 cells (26,500), 10,622 flip-flop bits (8,845), 13 arrays (3);
-  enclosure-100g 45,875 (28,572), 12,276 (9,869), 13 (3). The arrays are the five RAM wrappers
-  (slot header, slot context, SGE, control, tag map) and small flop arrays (Send positions,
-  per-slot results, prefetch map, scatter-error QPNs). Not run through the OpenROAD flow;
-  ``make synth``'s figure for the unit (67,600 cells at boot-25g) predates this work.
-- Not run: the enclosure-100g top-level runs other than ``write_imm_multiseg_enc``.
+- ``make lint-verilator lint-slang``: clean. Yosys (``read_slang``, ``proc``, ``flatten``, the
+  latch and ``check -assert`` steps of ``make elab``) on ``omr_responder`` alone with the
+  parameters of both configurations: clean.
+- ``unit/responder``, all six runs (``enc_s1`` to ``enc_s3``, ``boot_s1`` to ``boot_s3``): pass,
+  error CQE fields included (status 8 with byte count 0 and flags 0x02).
+- Top level, boot-25g: ``send_rnr_boot``, ``write_basic_boot``, ``write_imm_boot``,
+  ``rx_protocol_boot``, ``rx_refuse_boot``, ``axi_err_scatter_boot``,
+  ``axi_err_scatter_decerr_boot``, ``read_resp_boot``, ``read_dup_boot`` pass;
+  ``send_basic_boot`` fails as listed in the known failures (a ``BUF_FULL`` drop, then a
+  sequence-error NAK on a loss-free link). Enclosure-100g: ``send_random_enc``,
+  ``write_basic_enc``, ``write_imm_multiseg_enc``, ``rx_protocol_enc``, ``rx_refuse_enc`` pass.
+- Not run: the rest of the suite, the OpenROAD flow and a size census of this state; the
+  tests of scatter errors on several QPs, receive-WQE slots of abandoned Sends, Send packets
+  past the receive buffer while resynchronizing and error CQE fields are written outside this
+  branch (see the test plan).
 
 Not built, simplified or open
 -----------------------------
@@ -514,5 +484,6 @@ Not built, simplified or open
   message ended (NAK invalid request on its next packet).
 - Modules: ``omr_resp_psn`` (962 lines, about 140 of them ports) and ``omr_responder`` (1,065,
   about 190 of them ports and most of the rest instance connections) are past the 600-line
-  guideline and are to be split. The unit grew in flip-flops (figures above): per-stage
-  copies of the receive-queue fields, FIFOs in flops, the realignment register.
+  guideline and are to be split. The unit grew in flip-flops: per-stage copies of the
+  receive-queue fields, FIFOs in flops, the realignment register, the per-slot message
+  positions, owners and marks.
