@@ -491,8 +491,9 @@ may span SGEs.
 Every Send packet at ``e`` is checked against its receive WQE, whatever the open message's
 state (resynchronizing included), so that nothing is written outside the receive buffer:
 
-- a first or only packet must have offset 0 and, once its receive WQE is read, a payload and a
-  message length no larger than the buffer's size (else the length error below);
+- a first or only packet with an offset other than 0 is refused with NAK invalid request
+  (0x61); once its receive WQE is read, a payload or a message length above the buffer's size
+  is the length error below;
 - a middle or last packet must find a receive WQE bound to the open message, an offset equal to
   the bytes of the message placed so far, and its payload inside the buffer (offset plus
   payload at most the buffer's size); else it is refused with NAK invalid request (0x61), like
@@ -506,9 +507,10 @@ rest of the buffer is discarded whole (these checks refuse it before, so this do
   0). Nothing is placed and ``e`` does not advance; the requester retries the packet after the
   RNR time.
 - A Send whose message length (the header's ``length``, on every packet), or whose first or
-  only packet's payload, is above the receive buffer's size: refused at its first or only packet with NAK invalid request (0x61), like the
-  refusals above (nothing placed, ``e`` unchanged, the refused flag set), and the receive WQE is
-  consumed with a receive CQE of status 1 (local length error). The requester's QP goes to the
+  only packet's payload, is above the receive buffer's size: refused at its first or only
+  packet with NAK invalid request (0x61), like the refusals above (nothing placed, ``e``
+  unchanged, the refused flag set), and the receive WQE is consumed with a receive CQE of
+  status 1 (local length error). The requester's QP goes to the
   error state.
 - The receive CQE of a message (status 0) is written after every payload write of the message
   has its write response. Out of sequence, Send packets are not placed under selective repeat
