@@ -264,8 +264,8 @@ checks first, then, in P3:
   own requests.
 - With the WQE: a Send whose first or only packet's payload is above the buffer size is a
   length error like the message length below. A read error is answered with NAK remote
-  operational error (0x63) and a QP error (``m_qperr_*``, status 8), the QP marked (``rsp_err``, below) and the WQE completed with
-  status 8; a Send whose message length (header ``length``) is above the buffer size is refused
+  operational error (0x63) and a QP error (``m_qperr_*``, status 8), the QP marked
+  (``rsp_err``, below) and the WQE completed with status 8; a Send whose message length (header ``length``) is above the buffer size is refused
   with NAK invalid request (0x61, ``refused`` and ``nak_sent`` set, ``e`` unchanged, the refusal
   event and drop report as for the other refusals) and the WQE is consumed with a receive CQE of
   status 1 (local length error); otherwise the packet is accepted and ``rq_ci`` moves by the
