@@ -265,7 +265,8 @@ checks first, then, in P3:
 - With the WQE: a Send whose first or only packet's payload is above the buffer size is a
   length error like the message length below. A read error is answered with NAK remote
   operational error (0x63) and a QP error (``m_qperr_*``, status 8), the QP marked
-  (``rsp_err``, below) and the WQE completed with status 8; a Send whose message length (header ``length``) is above the buffer size is refused
+  (``rsp_err``, below) and the WQE completed with status 8; a Send whose message length
+  (header ``length``) is above the buffer size is refused
   with NAK invalid request (0x61, ``refused`` and ``nak_sent`` set, ``e`` unchanged, the refusal
   event and drop report as for the other refusals) and the WQE is consumed with a receive CQE of
   status 1 (local length error); otherwise the packet is accepted and ``rq_ci`` moves by the
@@ -319,7 +320,8 @@ each Write packet carries its own address), send (slot, ``payload_len``, first),
   length with the slot's buffer size (the sum of SGEs 0 to ``nsge`` - 1); an action that does
   not fit is discarded whole (a discard job: nothing of the packet was consumed yet) and
   counted (``evt_ext[2]``). Requests are numbered in issue order (tag = count modulo 256, the
-  count the DMA engine reports in ``scatter_done_seq``); each request's QPN goes into a 256-entry tag map.
+  count the DMA engine reports in ``scatter_done_seq``); each request's QPN goes into a
+  256-entry tag map.
   After the last request of an action with a receive CQE, the request count is pushed as the
   CQE's wait sequence.
 - Data side: each job's bytes are packed from byte 0 of its first beat (the DMA write client's
