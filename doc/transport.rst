@@ -323,7 +323,9 @@ of a Read PSN sends the same shortened ``READ_REQ`` (its one packet of the turn)
 
 Ordering of responses and payload. The placement unit takes the response payloads in their
 arrival order (the RX parser's response queue is one stream), so a response waiting for its
-check or its WQE read holds the payloads of the responses behind it, of every QP; the
+check or its Read's WQE read (once per Read: the placement keeps the Read's SGE list and walk
+position in a Read record, :doc:`units/rdq`) holds the payloads of the responses behind it, of
+every QP; the
 placement writes of one QP are issued in PSN order and their write responses return in issue
 order.
 

@@ -8,7 +8,9 @@ requester ACK handling when the placement of a Read's last response, and so of t
 has all its write responses. The rules are the Transport document's, "RDMA Read, requester";
 the checks and decisions are the requester ACK handling's (:doc:`ack`, Read responses). The unit
 holds no state per QP: its state is a table of ``SLOTS`` placement slots, one per response
-packet between its header's acceptance and the end of its placement.
+packet between its header's acceptance and the end of its placement, and ``SLOTS`` Read
+records, each the SGE list of one Read read once from its WQE and the walk position of the
+Read's next response.
 
 Modules
 -------
@@ -16,12 +18,14 @@ Modules
 ======================== ======================================================================
 Module                   Function
 ======================== ======================================================================
-``omr_rdq``              top: slot table (allocation, decision, phases), arrival-order queue,
-                         WQE read requests, write-response accounting, reports, events
-``omr_rdq_sge``          WQE loader: the Read WQE's segments into the SGE RAM, from the SGE
-                         holding the response's byte offset on
-``omr_rdq_place``        placement in arrival order: write requests along the SGEs, payload
-                         packing and realignment, discards
+``omr_rdq``              top: slot table (allocation, decision, phases), Read records,
+                         arrival-order queue, WQE read requests, write-response accounting,
+                         reports, events
+``omr_rdq_sge``          WQE loader: the Read WQE's non-empty SGEs into the record's SGE RAM
+                         entries, their sum and the walk position of the loading response's
+                         byte offset
+``omr_rdq_place``        placement in arrival order: write requests along the record's SGEs from
+                         its walk position, payload packing and realignment, discards
 ``omr_rdq_rd_share``     DMA read client ``OMR_DMA_RD_ACK`` shared by the ACK handling's WQE
                          re-reads and this unit's WQE reads
 ======================== ======================================================================
@@ -35,8 +39,8 @@ Parameter   Meaning
 ``CONFIG``  0 enclosure-100g, 1 boot-25g; sets the defaults below
 ``QPN_W``   QP number width (14; 6)
 ``DATA_W``  payload and DMA data width, 128, 256 or 512 (512; 128)
-``SLOTS``   placement slots, a power of two, 2 to 64 (16; 8): at most ``SLOTS`` responses are
-            between header acceptance and the end of their placement
+``SLOTS``   placement slots and Read records, a power of two, 2 to 64 (16; 8): at most
+            ``SLOTS`` responses are between header acceptance and the end of their placement
 =========== ====================================================================================
 
 Ports
@@ -57,7 +61,7 @@ Port                        Use
                             ``data[DATA_W]``, ``last`` (byte 0 of the payload at byte 0 of the
                             first beat; a response without payload has no beat)
 ``m_rd_req_*``,             WQE reads (to ``omr_rdq_rd_share``): ``addr``, ``len``, ``tag`` =
-``s_rd_data_*``             128 + slot; data ``tag``, ``err``, ``last``
+``s_rd_data_*``             128 + record; data ``tag``, ``err``, ``last``
 ``m_wr_req_*``,             DMA write client 3: request ``addr[48]``, ``len[13]``, ``tag`` =
 ``m_wr_data_*``,            slot; data beats packed from byte 0; response ``tag``, ``err`` (in
 ``s_wr_rsp_*``              request order, the DMA engine's rule)
@@ -72,23 +76,28 @@ Slot life
    index) with its payload length. Slots are allocated in header order, which is the payload
    order of ``s_data``.
 2. *Decided* (``s_dec``): a discard (``place`` 0) is ready for placement at once; a place
-   decision queues the slot for its WQE read.
-3. *WQE read*: ``nseg`` segments from SQ index ``sq_idx`` (one request, or two when the WQE wraps
-   at the ring's end: segments to the end, then from the ring's start), in decision order, one
-   request per cycle at most. The loader takes the beats (any slot, in request order; a beat of
-   ``DATA_W / 128`` SGE-sized quads is taken one quad per cycle), reads ``nsge`` from the control
-   segment and writes into the slot's 16 SGE RAM entries the non-empty SGEs from the one holding
-   byte ``off`` on, the first with its address advanced and its length shortened by the offset
-   inside it. The slot is then ready for placement. An ``err`` on any beat, or SGEs that end
-   before ``off + plen``, make it a failed placement: its payload is discarded and it is reported
-   with ``err`` 1.
+   decision names a Read record (below): the record of its Read when the packet continues it,
+   else a new record, whose WQE read it queues. The slot is ready for placement when its record
+   is loaded.
+3. *WQE read* (new records only): ``nseg`` segments from SQ index ``sq_idx`` (one request, or two
+   when the WQE wraps at the ring's end: segments to the end, then from the ring's start), in
+   decision order, one request per cycle at most. The loader takes the beats (any record, in
+   request order; a beat of ``DATA_W / 128`` SGE-sized quads is taken one quad per cycle), reads
+   ``nsge`` from the control segment, writes the non-empty SGEs in order into the record's 16 SGE
+   RAM entries and records their sum and the walk position of byte ``off`` of the loading
+   decision (the entry holding it and the offset inside that entry). An ``err`` on any beat marks
+   the record failed.
 4. *Placement*, in arrival order: the slot at the head of the queue starts when it is ready. A
-   discard, or a failed placement, consumes the payload beats (none when the length is 0). A
-   placement issues one write request per piece, ``min(bytes left in the payload, bytes left in
-   the SGE entry)``, at the entry's address (pieces go through the DMA engine's 1 KB burst
-   split), and packs the payload into each piece from byte 0 (a piece that starts inside a beat
-   is realigned from that beat and the next; the common cell ``omr_place_align``, shared with the
-   responder's placement). A payload of length 0 issues nothing.
+   slot whose record failed, or whose ``off + plen`` is beyond the record's SGE sum, is a failed
+   placement: its payload is discarded and it is reported with ``err`` 1. A discard, or a failed
+   placement, consumes the payload beats (none when the length is 0). A placement starts at the
+   record's walk position and issues one write request per piece, ``min(bytes left in the
+   payload, bytes left in the SGE entry)``, at the entry's address plus the offset inside it
+   (pieces go through the DMA engine's 1 KB burst split), and packs the payload into each piece
+   from byte 0 (a piece that starts inside a beat is realigned from that beat and the next; the
+   common cell ``omr_place_align``, shared with the responder's placement); after its last piece
+   it writes the position where it ended back into the record. A payload of length 0 issues
+   nothing.
 5. *Write responses*: each response (``tag`` = slot) counts down the slot's requests; an ``err``
    marks the slot failed. When all its requests are issued and answered the slot ends.
 6. *End*: a slot that was placed and is the Read's last response, or that failed, is reported on
@@ -99,9 +108,42 @@ Because the DMA engine returns one client's write responses in request order and
 responses are placed in PSN order, the report of a Read's last response comes after every write
 response of that Read.
 
-Holds. A slot at the head that waits for its decision or its WQE read holds the payloads behind
-it (of every QP); ``alloc`` waits when no slot is free (the ACK handling's input waits). A
-report waits for ``m_done_ready`` and holds only its slot.
+Read records
+------------
+
+A record holds, in flops, the Read's QPN and SQ index (its tag), a valid bit, the number of
+place decisions that reference it, ``nseg`` and the loading decision's offset, a loaded and a
+failed bit, the SGE sum (33 bits), the walk position (entry, offset inside it) and the offset at
+which the Read's last place decision ended (``off + plen``); its SGEs are the SGE RAM entries
+``{record, 0 .. 15}`` (``SLOTS x 16`` entries of 80 bits).
+
+* Continue: a place decision whose QPN and SQ index match a valid record, with ``off`` equal to
+  that record's end offset and not 0, names that record (no WQE read). The ACK handling places a
+  Read's responses in PSN order without gaps (a lost response is replayed before the ones after
+  it are accepted), so every response after a Read's first continues its record.
+* New: any other place decision takes an unreferenced record (one without a valid tag first),
+  sets its tag, clears its loaded bit, queues its WQE read, and clears the valid bit of the older
+  record of the same Read, if any (its referencing slots still use it). The decision of a Read's
+  last response clears its record's valid bit too (nothing continues it). A Read's first response
+  (``off`` 0) always takes a new record, so a WQE written since into the same SQ entry, of a
+  later Read or of a QP created again, is never taken for the old one's.
+* References: a place decision adds one; its job's requests (or its discard) being queued
+  removes it. A slot references at most one record, and the deciding slot none yet, so at most
+  ``SLOTS - 1`` records are referenced at a decision and a new record is always free (a bound
+  checker asserts it). A record is loaded only while unreferenced by a job, so the loader and the
+  placement never write one walk position at once.
+* The walk position is read by the placement when it starts a job and written after the job's
+  last piece; jobs are taken one at a time in arrival order, so a Read's next response starts
+  where the previous one ended.
+
+A Read's WQE is so read once per Read. It is read again only when its record was taken by a new
+record while unreferenced between two of the Read's responses, which needs every record to be
+referenced or valid, that is about ``SLOTS`` Reads in progress at once; the Read then goes on
+from the loading response's offset.
+
+Holds. A slot at the head that waits for its decision or its record's WQE read holds the
+payloads behind it (of every QP); ``alloc`` waits when no slot is free (the ACK handling's input
+waits). A report waits for ``m_done_ready`` and holds only its slot.
 
 Events
 ------
@@ -117,7 +159,7 @@ Bit Counts
 3   response dropped, ``MALFORMED``
 4   response dropped, ``IMPLIED_NAK``
 5   response dropped, ``QP_STATE``
-6   placement failed (write response error, WQE read error, SGEs too short)
+6   placement failed (write response error, WQE read error of its record, SGEs too short)
 7   Read placement completed (report of a last response without error)
 === ============================================================================================
 
@@ -135,7 +177,6 @@ client port is that of the beat's owner.
 Not built
 ---------
 
-- Merging consecutive responses of one Read into one job of the ACK handling, and reading the
-  Read WQE once per Read rather than once per response.
+- Merging consecutive responses of one Read into one job of the ACK handling.
 - A response waiting at the head (decision, WQE read) holds the payloads of other QPs' responses
   behind it; payload handles (placement out of arrival order) are not built.

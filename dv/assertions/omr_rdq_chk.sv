@@ -2,7 +2,8 @@
 // request, report) held and stable until taken; a slot is allocated only when one is free; a
 // decision names an allocated slot that has none yet; a write response names an allocated slot
 // with a request not yet answered; a placement ends only after all its requests are answered;
-// the arrival-order and WQE-read queues are never pushed while full.
+// the arrival-order and WQE-read queues are never pushed while full; a place decision that starts
+// a new Read record finds an unreferenced one.
 `default_nettype none
 
 module omr_rdq_chk #(
@@ -34,7 +35,9 @@ module omr_rdq_chk #(
     input wire [  SLOTS*CNT_W-1:0] nrsp_reg,
     input wire                     ord_ready_unused,
     input wire                     wq_ready_unused,
-    input wire                     s_dec_place
+    input wire                     s_dec_place,
+    input wire                     dec_new,
+    input wire [        SLOTS-1:0] rfree
 );
 
     logic [SLOTS-1:0] decided;
@@ -99,6 +102,10 @@ module omr_rdq_chk #(
         (s_dec_valid && s_dec_place) |-> wq_ready_unused)
     else $error("omr_rdq: WQE read queue pushed while full");
 
+    a_rec_free :
+    assert property (@(posedge clk) disable iff (rst) dec_new |-> (rfree != '0))
+    else $error("omr_rdq: new Read record with every record referenced");
+
     c_placed :
     cover property (@(posedge clk) disable iff (rst) m_done_valid && m_done_last && !m_done_err);
 
@@ -133,5 +140,7 @@ bind omr_rdq omr_rdq_chk #(
     .nrsp_reg        (nrsp_reg),
     .ord_ready_unused(ord_ready_unused),
     .wq_ready_unused (wq_ready_unused),
-    .s_dec_place     (s_dec_place)
+    .s_dec_place     (s_dec_place),
+    .dec_new         (dec_new),
+    .rfree           (rfree)
 );

@@ -2,10 +2,14 @@
 // acceptance by the requester ACK handling (alloc, in header order, which is the payload order)
 // to the end of its placement. A decision per slot (s_dec) says discard or place (QPN, the Read
 // WQE's place in the send queue, the byte offset of the packet in the Read's local buffer,
-// last response). A place decision queues a WQE read (one or two requests on the shared DMA
-// read client, tag = 128 + slot) whose beats omr_rdq_sge turns into the slot's SGE entries from
-// the offset on. omr_rdq_place takes the slots in arrival order as each is ready and writes or
-// discards its payload (DMA write client, tag = slot). Write responses come back in request
+// last response). A place decision names a Read record (SLOTS records: the Read's SGE list in
+// the SGE RAM, its sum and the walk position of its next response): the record of the same
+// Read (QPN, SQ index) when the packet continues it (its offset is where the Read's previous
+// placed response ended, and not 0), else a free record, loaded by a WQE read (one or two
+// requests on the shared DMA read client, tag = 128 + record) whose beats omr_rdq_sge turns
+// into the record's SGE entries. So a Read's WQE is read once, not once per response.
+// omr_rdq_place takes the slots in arrival order as each is ready (its record loaded) and writes
+// or discards its payload (DMA write client, tag = slot). Write responses come back in request
 // order; a slot whose requests are all answered ends: a placed last response, or a failed slot
 // (WQE read error, SGEs too short, write error), is reported on m_done; then the slot is free.
 // Latency: decision to WQE read request 2 cycles; last WQE quad to placement start 2 cycles.
@@ -113,35 +117,41 @@ module omr_rdq #(
     // ---------------------------------------------------------------------------------------------
     // Slot table: control bits (reset) and the decision record (datapath)
     // ---------------------------------------------------------------------------------------------
-    reg  [      SLOTS-1:0] busy_reg;  // allocated
-    reg  [      SLOTS-1:0] ready_reg;  // decided, and loaded when placed: the engine may take it
-    reg  [      SLOTS-1:0] place_reg;  // placement (else discard)
-    reg  [      SLOTS-1:0] fail_reg;  // failed placement: payload discarded, reported with err
-    reg  [      SLOTS-1:0] issued_reg;  // every request (or the discard) is queued
-    reg  [SLOTS*CNT_W-1:0] nreq_reg;  // requests issued
-    reg  [SLOTS*CNT_W-1:0] nrsp_reg;  // write responses received
-    reg  [      SLOTS-1:0] last_reg;
-    reg  [SLOTS*QPN_W-1:0] qpn_reg;
-    reg  [   SLOTS*LW-1:0] plen_reg;
-    reg  [   SLOTS*32-1:0] off_reg;
-    reg  [   SLOTS*32-1:0] end_reg;  // off + plen: the SGEs must reach it
+    reg  [       SLOTS-1:0] busy_reg;  // allocated
+    reg  [       SLOTS-1:0] ready_reg;  // decided, and loaded when placed: the engine may take it
+    reg  [       SLOTS-1:0] place_reg;  // placement (else discard)
+    reg  [       SLOTS-1:0] fail_reg;  // failed placement: payload discarded, reported with err
+    reg  [       SLOTS-1:0] issued_reg;  // every request (or the discard) is queued
+    reg  [ SLOTS*CNT_W-1:0] nreq_reg;  // requests issued
+    reg  [ SLOTS*CNT_W-1:0] nrsp_reg;  // write responses received
+    reg  [       SLOTS-1:0] last_reg;
+    reg  [ SLOTS*QPN_W-1:0] qpn_reg;
+    reg  [    SLOTS*LW-1:0] plen_reg;
+    reg  [    SLOTS*32-1:0] end_reg;  // off + plen: the SGEs must reach it
+    reg  [SLOTS*SLOT_W-1:0] srec_reg;  // Read record of a place decision
 
-    wire [      SLOTS-1:0] alloc_oh = alloc ? (ONE << free_idx) : {SLOTS{1'b0}};
-    wire [      SLOTS-1:0] dec_oh = s_dec_valid ? (ONE << s_dec_slot) : {SLOTS{1'b0}};
-    wire [      SLOTS-1:0] free_oh;
-    wire [      SLOTS-1:0] unused_free_oh;
-    wire [      SLOTS-1:0] ld_oh;
-    wire [      SLOTS-1:0] iss_oh;
-    wire [      SLOTS-1:0] req_oh;
-    wire [      SLOTS-1:0] rsp_oh;
-    wire                   ld_done_valid;
-    wire [     SLOT_W-1:0] ld_done_slot;
-    wire                   ld_done_fail;
-    wire                   eng_take;
-    wire [     SLOT_W-1:0] head_slot;
-    wire                   pl_req;
-    wire                   pl_issued;
-    wire [     SLOT_W-1:0] pl_slot;
+    wire [       SLOTS-1:0] alloc_oh = alloc ? (ONE << free_idx) : {SLOTS{1'b0}};
+    wire [       SLOTS-1:0] dec_oh = s_dec_valid ? (ONE << s_dec_slot) : {SLOTS{1'b0}};
+    wire [       SLOTS-1:0] free_oh;
+    wire [       SLOTS-1:0] unused_free_oh;
+    wire [       SLOTS-1:0] tf_oh;
+    wire [       SLOTS-1:0] iss_oh;
+    wire [       SLOTS-1:0] req_oh;
+    wire [       SLOTS-1:0] rsp_oh;
+    wire                    ld_done_valid;
+    wire [      SLOT_W-1:0] ld_done_slot;
+    wire                    ld_done_fail;
+    wire [            32:0] ld_done_total;
+    wire [             3:0] ld_done_pos_idx;
+    wire [            31:0] ld_done_pos_in;
+    wire                    take_fail;
+    wire [      SLOT_W-1:0] dec_rec;
+    wire [            31:0] dec_end;
+    wire                    eng_take;
+    wire [      SLOT_W-1:0] head_slot;
+    wire                    pl_req;
+    wire                    pl_issued;
+    wire [      SLOT_W-1:0] pl_slot;
 
     omr_prio_enc #(
         .N(SLOTS)
@@ -152,7 +162,7 @@ module omr_rdq #(
         .out_onehot(unused_free_oh)
     );
 
-    assign ld_oh  = ld_done_valid ? (ONE << ld_done_slot) : {SLOTS{1'b0}};
+    assign tf_oh  = eng_take && take_fail ? (ONE << head_slot) : {SLOTS{1'b0}};
     assign iss_oh = pl_issued ? (ONE << pl_slot) : {SLOTS{1'b0}};
     assign req_oh = pl_req ? (ONE << pl_slot) : {SLOTS{1'b0}};
     assign rsp_oh = s_wr_rsp_valid ? (ONE << s_wr_rsp_tag[SLOT_W-1:0]) : {SLOTS{1'b0}};
@@ -183,11 +193,11 @@ module omr_rdq #(
                     end
                     if (dec_oh[k]) begin
                         place_reg[k] <= s_dec_place;
-                        ready_reg[k] <= !s_dec_place;
-                    end
-                    if (ld_oh[k]) begin
                         ready_reg[k] <= 1'b1;
-                        fail_reg[k]  <= ld_done_fail;
+                    end
+                    // a place decision whose record failed its load or is too short
+                    if (tf_oh[k]) begin
+                        fail_reg[k] <= 1'b1;
                     end
                     if (iss_oh[k]) begin
                         issued_reg[k] <= 1'b1;
@@ -209,10 +219,10 @@ module omr_rdq #(
                     plen_reg[LW*k+:LW] <= alloc_plen;
                 end
                 if (dec_oh[k]) begin
-                    last_reg[k]             <= s_dec_last;
-                    qpn_reg[QPN_W*k+:QPN_W] <= s_dec_qpn;
-                    off_reg[32*k+:32]       <= s_dec_off;
-                    end_reg[32*k+:32]       <= s_dec_off + {{(32 - LW) {1'b0}}, plen_reg[LW*k+:LW]};
+                    last_reg[k]                <= s_dec_last;
+                    qpn_reg[QPN_W*k+:QPN_W]    <= s_dec_qpn;
+                    end_reg[32*k+:32]          <= dec_end;
+                    srec_reg[SLOT_W*k+:SLOT_W] <= dec_rec;
                 end
             end
         end
@@ -227,7 +237,7 @@ module omr_rdq #(
     wire                       ord_valid;
     wire                       ord_ready_unused;
     wire [$clog2(SLOTS+1)-1:0] ord_level_unused;
-    wire                       head_ready = ord_valid && ready_reg[head_slot];
+    wire                       head_ready;
     wire                       pl_job_ready;
 
     omr_fifo_sync #(
@@ -248,8 +258,171 @@ module omr_rdq #(
     assign eng_take = head_ready && pl_job_ready;
 
     // ---------------------------------------------------------------------------------------------
-    // WQE read queue: place decisions in order; one or two requests per WQE (wrap at the ring's
-    // end), tag = 128 + slot
+    // Read records: a Read's SGE list (SGE RAM entries {record, 0 .. 15}), read once from its WQE,
+    // with the sum of its lengths and the walk position of its next response. A record is
+    // referenced by every place decision naming it until that response's requests are queued
+    // (m_issued); only an unreferenced record is taken for a new Read, so at most SLOTS - 1 are
+    // referenced when a decision comes and one is always free. Same-Read match: QPN and SQ index
+    // of a valid record, and the packet's offset where the Read's previous place decision ended
+    // (not 0: a Read's first response, and so a WQE since written into the same SQ entry, always
+    // loads its own record; a new record of a Read invalidates the older one of the same Read,
+    // and the decision of a Read's last response its record).
+    // ---------------------------------------------------------------------------------------------
+    localparam REF_W = SLOT_W + 1;
+    reg  [      SLOTS-1:0] rv_reg;  // the Read's later responses may use the record
+    reg  [      SLOTS-1:0] rload_reg;  // SGEs loaded
+    reg  [      SLOTS-1:0] rfail_reg;  // the WQE read had an error
+    reg  [SLOTS*REF_W-1:0] rref_reg;  // place decisions referencing the record
+    reg  [SLOTS*QPN_W-1:0] rqpn_reg;
+    reg  [ SLOTS*SQ_W-1:0] ridx_reg;
+    reg  [   SLOTS*32-1:0] rnext_reg;  // offset at which the last place decision ended
+    reg  [    SLOTS*3-1:0] rnseg_reg;
+    reg  [   SLOTS*32-1:0] roff_reg;  // offset of the decision that loads the record
+    reg  [   SLOTS*33-1:0] rtotal_reg;  // sum of the SGE lengths
+    reg  [    SLOTS*4-1:0] rpos_idx_reg;  // walk position: entry and offset inside it
+    reg  [   SLOTS*32-1:0] rpos_in_reg;
+
+    wire                   dec_pl = s_dec_valid && s_dec_place;
+    wire [         LW-1:0] dec_plen = plen_reg[LW*s_dec_slot+:LW];
+
+    assign dec_end = s_dec_off + {{(32 - LW) {1'b0}}, dec_plen};
+    wire [SLOTS-1:0] tag_hit;
+    wire [SLOTS-1:0] cont_hit;
+    wire [SLOTS-1:0] rfree;
+
+    generate
+        for (k = 0; k < SLOTS; k = k + 1) begin : g_rec_match
+            assign tag_hit[k] = rv_reg[k] && (rqpn_reg[QPN_W*k+:QPN_W] == s_dec_qpn) &&
+                (ridx_reg[SQ_W*k+:SQ_W] == s_dec_sq_idx);
+            assign cont_hit[k] = tag_hit[k] && (rnext_reg[32*k+:32] == s_dec_off);
+            assign rfree[k] = (rref_reg[REF_W*k+:REF_W] == {REF_W{1'b0}});
+        end
+    endgenerate
+
+    wire              cont_any;
+    wire [SLOT_W-1:0] cont_idx;
+    wire [ SLOTS-1:0] cont_oh_unused;
+    wire              fresh_any;
+    wire [SLOT_W-1:0] fresh_idx;
+    wire [ SLOTS-1:0] fresh_oh_unused;
+    wire              free_any_unused;
+    wire [SLOT_W-1:0] rfree_idx;
+    wire [ SLOTS-1:0] rfree_oh_unused;
+
+    omr_prio_enc #(
+        .N(SLOTS)
+    ) u_cont_enc (
+        .in        (cont_hit),
+        .out_valid (cont_any),
+        .out_idx   (cont_idx),
+        .out_onehot(cont_oh_unused)
+    );
+
+    // a free record without a valid tag first, so the records of Reads in progress stay
+    omr_prio_enc #(
+        .N(SLOTS)
+    ) u_fresh_enc (
+        .in        (rfree & ~rv_reg),
+        .out_valid (fresh_any),
+        .out_idx   (fresh_idx),
+        .out_onehot(fresh_oh_unused)
+    );
+
+    omr_prio_enc #(
+        .N(SLOTS)
+    ) u_rfree_enc (
+        .in        (rfree),
+        .out_valid (free_any_unused),
+        .out_idx   (rfree_idx),
+        .out_onehot(rfree_oh_unused)
+    );
+
+    wire              dec_cont = cont_any && (s_dec_off != 32'd0);
+    wire              dec_new = dec_pl && !dec_cont;
+    wire [SLOT_W-1:0] new_rec = fresh_any ? fresh_idx : rfree_idx;
+
+    assign dec_rec = dec_cont ? cont_idx : new_rec;
+
+    // Reference release: the job of a place decision has queued its requests (or its discard)
+    wire              rel = pl_issued && place_reg[pl_slot];
+    wire [SLOT_W-1:0] rel_rec = srec_reg[SLOT_W*pl_slot+:SLOT_W];
+    wire              pos_wr;
+    wire [       3:0] pos_wr_idx;
+    wire [      31:0] pos_wr_in;
+    reg  [SLOT_W-1:0] job_rec_reg;
+
+    generate
+        for (k = 0; k < SLOTS; k = k + 1) begin : g_rec
+            localparam [SLOT_W-1:0] IDX = k;
+            wire inc = dec_pl && (dec_rec == IDX);
+            wire dec = rel && (rel_rec == IDX);
+            wire nw = dec_new && (new_rec == IDX);
+            wire ld = ld_done_valid && (ld_done_slot == IDX);
+
+            always @(posedge clk) begin
+                if (rst) begin
+                    rv_reg[k]                <= 1'b0;
+                    rload_reg[k]             <= 1'b0;
+                    rref_reg[REF_W*k+:REF_W] <= {REF_W{1'b0}};
+                end else begin
+                    if (inc && !dec) begin
+                        rref_reg[REF_W*k+:REF_W] <= rref_reg[REF_W*k+:REF_W] + 1'b1;
+                    end else if (dec && !inc) begin
+                        rref_reg[REF_W*k+:REF_W] <= rref_reg[REF_W*k+:REF_W] - 1'b1;
+                    end
+                    // the older record of the same Read is no longer continued, nor a record
+                    // whose Read's last response is decided
+                    if ((dec_new && tag_hit[k]) || (inc && s_dec_last)) begin
+                        rv_reg[k] <= 1'b0;
+                    end
+                    if (nw) begin
+                        rv_reg[k]    <= !s_dec_last;
+                        rload_reg[k] <= 1'b0;
+                    end else if (ld) begin
+                        rload_reg[k] <= 1'b1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (nw) begin
+                    rqpn_reg[QPN_W*k+:QPN_W] <= s_dec_qpn;
+                    ridx_reg[SQ_W*k+:SQ_W]   <= s_dec_sq_idx;
+                    rnseg_reg[3*k+:3]        <= s_dec_nseg;
+                    roff_reg[32*k+:32]       <= s_dec_off;
+                end
+                if (inc) begin
+                    rnext_reg[32*k+:32] <= dec_end;
+                end
+                if (ld) begin
+                    rfail_reg[k]         <= ld_done_fail;
+                    rtotal_reg[33*k+:33] <= ld_done_total;
+                end
+                // a record is loaded only while unreferenced by a job: never both at once
+                if (ld) begin
+                    rpos_idx_reg[4*k+:4]  <= ld_done_pos_idx;
+                    rpos_in_reg[32*k+:32] <= ld_done_pos_in;
+                end else if (pos_wr && (job_rec_reg == IDX)) begin
+                    rpos_idx_reg[4*k+:4]  <= pos_wr_idx;
+                    rpos_in_reg[32*k+:32] <= pos_wr_in;
+                end
+            end
+        end
+    endgenerate
+
+    // The head slot may start when decided and, for a place decision, its record is loaded; it
+    // fails there (payload discarded, reported with err) when the load failed or the Read's SGEs
+    // end before the packet's end
+    wire [SLOT_W-1:0] head_rec = srec_reg[SLOT_W*head_slot+:SLOT_W];
+
+    assign head_ready = ord_valid && ready_reg[head_slot] &&
+        (!place_reg[head_slot] || rload_reg[head_rec]);
+    assign take_fail = place_reg[head_slot] && (rfail_reg[head_rec] ||
+        ({1'b0, end_reg[32*head_slot+:32]} > rtotal_reg[33*head_rec+:33]));
+
+    // ---------------------------------------------------------------------------------------------
+    // WQE read queue: the loads of new records in decision order; one or two requests per WQE
+    // (wrap at the ring's end), tag = 128 + record
     // ---------------------------------------------------------------------------------------------
     localparam WQ_W = SLOT_W + BASE_W + 4 + SQ_W + 3;
     wire                       wq_valid;
@@ -264,9 +437,9 @@ module omr_rdq #(
     ) u_wq_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(s_dec_valid && s_dec_place),
+        .s_valid(dec_new),
         .s_ready(wq_ready_unused),
-        .s_data ({s_dec_slot, s_dec_sq_base, s_dec_sq_log, s_dec_sq_idx, s_dec_nseg}),
+        .s_data ({dec_rec, s_dec_sq_base, s_dec_sq_log, s_dec_sq_idx, s_dec_nseg}),
         .m_valid(wq_valid),
         .m_ready(wq_pop),
         .m_data (wq_data),
@@ -332,51 +505,39 @@ module omr_rdq #(
     assign m_rd_req_tag   = {1'b1, {(`OMR_DMA_TAG_W - 1 - SLOT_W) {1'b0}}, rq_slot_reg};
 
     // ---------------------------------------------------------------------------------------------
-    // WQE loader and SGE RAM (16 entries per slot)
+    // WQE loader and SGE RAM (16 entries per record)
     // ---------------------------------------------------------------------------------------------
-    wire               sge_wr_en;
-    wire [ SLOT_W+3:0] sge_wr_addr;
-    wire [       79:0] sge_wr_data;
-    wire               sge_rd_en;
-    wire [ SLOT_W+3:0] sge_rd_addr;
-    wire [       79:0] sge_rd_data;
-    wire [ SLOT_W-1:0] ld_slot;
-    reg  [        2:0] ld_nseg;
-
-    // nseg of the loading slot, kept per slot from its decision
-    reg  [SLOTS*3-1:0] nseg_reg;
-
-    always @(posedge clk) begin
-        if (s_dec_valid) begin
-            nseg_reg[3*s_dec_slot+:3] <= s_dec_nseg;
-        end
-    end
-
-    always @* begin
-        ld_nseg = nseg_reg[3*ld_slot+:3];
-    end
+    wire              sge_wr_en;
+    wire [SLOT_W+3:0] sge_wr_addr;
+    wire [      79:0] sge_wr_data;
+    wire              sge_rd_en;
+    wire [SLOT_W+3:0] sge_rd_addr;
+    wire [      79:0] sge_rd_data;
+    wire [SLOT_W-1:0] ld_slot;
 
     omr_rdq_sge #(
         .DATA_W(DATA_W),
         .SLOTS (SLOTS)
     ) u_sge (
-        .clk          (clk),
-        .rst          (rst),
-        .s_data_valid (s_rd_data_valid),
-        .s_data_ready (s_rd_data_ready),
-        .s_data_data  (s_rd_data_data),
-        .s_data_slot  (s_rd_data_tag[SLOT_W-1:0]),
-        .s_data_err   (s_rd_data_err),
-        .ld_slot      (ld_slot),
-        .ld_nseg      (ld_nseg),
-        .ld_off       (off_reg[32*ld_slot+:32]),
-        .ld_end       (end_reg[32*ld_slot+:32]),
-        .m_sge_wr_en  (sge_wr_en),
-        .m_sge_wr_addr(sge_wr_addr),
-        .m_sge_wr_data(sge_wr_data),
-        .m_done_valid (ld_done_valid),
-        .m_done_slot  (ld_done_slot),
-        .m_done_fail  (ld_done_fail)
+        .clk           (clk),
+        .rst           (rst),
+        .s_data_valid  (s_rd_data_valid),
+        .s_data_ready  (s_rd_data_ready),
+        .s_data_data   (s_rd_data_data),
+        .s_data_slot   (s_rd_data_tag[SLOT_W-1:0]),
+        .s_data_err    (s_rd_data_err),
+        .ld_slot       (ld_slot),
+        .ld_nseg       (rnseg_reg[3*ld_slot+:3]),
+        .ld_off        (roff_reg[32*ld_slot+:32]),
+        .m_sge_wr_en   (sge_wr_en),
+        .m_sge_wr_addr (sge_wr_addr),
+        .m_sge_wr_data (sge_wr_data),
+        .m_done_valid  (ld_done_valid),
+        .m_done_slot   (ld_done_slot),
+        .m_done_fail   (ld_done_fail),
+        .m_done_total  (ld_done_total),
+        .m_done_pos_idx(ld_done_pos_idx),
+        .m_done_pos_in (ld_done_pos_in)
     );
 
     omr_ram_1r1w #(
@@ -393,7 +554,8 @@ module omr_rdq #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Placement in arrival order: the head slot's job (a failed slot discards its payload)
+    // Placement in arrival order: the head slot's job (a failed slot discards its payload); the
+    // job names the record whose SGEs and walk position it uses
     // ---------------------------------------------------------------------------------------------
     reg               job_valid_reg;
     reg  [SLOT_W-1:0] job_slot_reg;
@@ -416,7 +578,8 @@ module omr_rdq #(
     always @(posedge clk) begin
         if (eng_take) begin
             job_slot_reg  <= head_slot;
-            job_place_reg <= place_reg[head_slot] && !fail_reg[head_slot];
+            job_rec_reg   <= head_rec;
+            job_place_reg <= place_reg[head_slot] && !take_fail;
             job_len_reg   <= plen_reg[LW*head_slot+:LW];
         end
     end
@@ -430,8 +593,14 @@ module omr_rdq #(
         .s_job_valid    (job_valid_reg),
         .s_job_ready    (job_ready),
         .s_job_slot     (job_slot_reg),
+        .s_job_rec      (job_rec_reg),
         .s_job_place    (job_place_reg),
         .s_job_len      (job_len_reg),
+        .s_pos_idx      (rpos_idx_reg[4*job_rec_reg+:4]),
+        .s_pos_in       (rpos_in_reg[32*job_rec_reg+:32]),
+        .m_pos_wr       (pos_wr),
+        .m_pos_idx      (pos_wr_idx),
+        .m_pos_in       (pos_wr_in),
         .s_data_valid   (s_data_valid),
         .s_data_ready   (s_data_ready),
         .s_data_data    (s_data_data),
@@ -535,7 +704,8 @@ module omr_rdq #(
 
     // The queues never overflow: each holds at most SLOTS entries, one per allocated slot
     wire unused_ok = ^{ord_ready_unused, ord_level_unused, wq_ready_unused, wq_level_unused,
-        rpt_level_unused, s_wr_rsp_tag, s_rd_data_tag};
+        rpt_level_unused, s_wr_rsp_tag, s_rd_data_tag, cont_oh_unused, fresh_oh_unused,
+        free_any_unused, rfree_oh_unused};
 
 endmodule
 

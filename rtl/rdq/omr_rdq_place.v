@@ -1,7 +1,10 @@
 // omr_rdq_place: payload placement of the Read response placement unit, in arrival order. Takes
 // one job per response (s_job_*): discard (the payload beats are consumed and dropped; none for
-// a payload of length 0) or place (write requests along the slot's SGE RAM entries from entry
-// 0, one request per piece of min(bytes left, entry length), tag = slot). Request side: a
+// a payload of length 0) or place (write requests along the Read record's SGE RAM entries from
+// the record's walk position, one request per piece of min(bytes left, bytes left in the
+// entry), tag = slot). The walk position (entry, offset inside it) is read by record when the
+// job starts and written back after its last piece, for the Read's next response; jobs are
+// taken one at a time, so the next job of the record reads what this one wrote. Request side: a
 // discard takes one cycle; a piece takes three (entry read, piece size, issue). Data side (in
 // order, through a job queue of pieces): each piece's bytes are packed from byte 0 of its first
 // beat; a piece that starts inside a payload beat is realigned from the held beat and the next
@@ -23,8 +26,15 @@ module omr_rdq_place #(
     input  wire                      s_job_valid,
     output wire                      s_job_ready,
     input  wire [ $clog2(SLOTS)-1:0] s_job_slot,
+    input  wire [ $clog2(SLOTS)-1:0] s_job_rec,
     input  wire                      s_job_place,
     input  wire [`OMR_DMA_LEN_W-1:0] s_job_len,
+    // Walk position of record s_job_rec (read at the job's start) and its write-back
+    input  wire [               3:0] s_pos_idx,
+    input  wire [              31:0] s_pos_in,
+    output wire                      m_pos_wr,
+    output wire [               3:0] m_pos_idx,
+    output wire [              31:0] m_pos_in,
     // Payload beats (RX parser response queue)
     input  wire                      s_data_valid,
     output wire                      s_data_ready,
@@ -78,9 +88,11 @@ module omr_rdq_place #(
     reg  [            1:0] rs_reg;
     reg  [            1:0] rs_next;
     reg  [            3:0] w_idx_reg;  // SGE RAM entry of the next piece
+    reg  [           31:0] w_in_reg;  // bytes of that entry already placed
     reg  [         LW-1:0] w_rem_reg;  // bytes of the payload not yet in a request
     reg  [         LW-1:0] w_piece_reg;
     reg  [`OMR_ADDR_W-1:0] w_addr_reg;
+    reg                    w_whole_reg;  // the piece ends its entry
 
     wire                   req_ready;
     wire                   job_ready;
@@ -90,9 +102,12 @@ module omr_rdq_place #(
     reg                    issued;
     reg                    job_pop_in;
 
+    // Piece of the current entry: what is left of it, at most the bytes left of the payload
     wire [           31:0] sg_len = s_sge_rd_data[31:0];
-    wire                   sg_short = (sg_len < {{(32 - LW) {1'b0}}, w_rem_reg});
-    wire [         LW-1:0] sg_piece = sg_short ? sg_len[LW-1:0] : w_rem_reg;
+    wire [           31:0] sg_avail = sg_len - w_in_reg;
+    wire                   sg_short = (sg_avail < {{(32 - LW) {1'b0}}, w_rem_reg});
+    wire [         LW-1:0] sg_piece = sg_short ? sg_avail[LW-1:0] : w_rem_reg;
+    wire                   sg_whole = (sg_avail <= {{(32 - LW) {1'b0}}, w_rem_reg});
     wire                   w_final = (w_piece_reg == w_rem_reg);
     wire                   len_zero = (s_job_len == {LW{1'b0}});
 
@@ -153,21 +168,33 @@ module omr_rdq_place #(
 
     always @(posedge clk) begin
         if ((rs_reg == RS_IDLE) && s_job_valid) begin
-            w_idx_reg <= 4'd0;
+            w_idx_reg <= s_pos_idx;
+            w_in_reg  <= s_pos_in;
             w_rem_reg <= s_job_len;
         end
         if (rs_reg == RS_EVAL) begin
             w_piece_reg <= sg_piece;
-            w_addr_reg  <= s_sge_rd_data[79:32];
+            w_whole_reg <= sg_whole;
+            w_addr_reg  <= s_sge_rd_data[79:32] + {16'd0, w_in_reg};
         end
         if ((rs_reg == RS_ISSUE) && req_push) begin
             w_rem_reg <= w_rem_reg - w_piece_reg;
-            w_idx_reg <= w_idx_reg + 4'd1;
+            if (w_whole_reg) begin
+                w_idx_reg <= w_idx_reg + 4'd1;
+                w_in_reg  <= 32'd0;
+            end else begin
+                w_in_reg <= w_in_reg + {{(32 - LW) {1'b0}}, w_piece_reg};
+            end
         end
     end
 
+    // The position after a job's last piece, for the Read's next response
+    assign m_pos_wr      = (rs_reg == RS_ISSUE) && req_push && w_final;
+    assign m_pos_idx     = w_whole_reg ? (w_idx_reg + 4'd1) : w_idx_reg;
+    assign m_pos_in      = w_whole_reg ? 32'd0 : (w_in_reg + {{(32 - LW) {1'b0}}, w_piece_reg});
+
     assign m_sge_rd_en   = (rs_reg == RS_READ);
-    assign m_sge_rd_addr = {s_job_slot, w_idx_reg};
+    assign m_sge_rd_addr = {s_job_rec, w_idx_reg};
     assign m_req         = req_push;
     assign m_issued      = issued;
     assign m_slot        = s_job_slot;
@@ -208,7 +235,7 @@ module omr_rdq_place #(
         .m_data_last (m_wr_data_last)
     );
 
-    wire unused_sg_len = &{1'b0, sg_len[31:LW]};
+    wire unused_sg_avail = &{1'b0, sg_avail[31:LW]};
 
 endmodule
 
