@@ -183,6 +183,18 @@ below, with room in the read-request table):
 - The responder hands response packets to the TX frame builder in PSN order, Read by Read in the
   order of the table's send queue (below); a restart (duplicate Read) is the only case where a
   PSN goes backwards.
+- Writes before the Read. A QP's requests are executed in PSN order, so a Read returns the data
+  of every Write and Send of its QP before it. AXI4 orders a read after a write to the same
+  address only once the write's response has come, and the memory may make a write visible only
+  at its response. So no gather read of a Read's response is issued before every scatter write
+  of the request packets the responder processed before the ``READ_REQ`` (of its QP and, as the
+  simple bound, of every other QP) has its write response: the read-request table records with
+  the Read the responder placement's count of actions taken at that moment, and the entry being
+  sent hands out nothing until the placement has turned those actions into requests and the
+  scatter write responses (the DMA engine's ``scatter_done_seq``) have reached the request count
+  then (:doc:`units/rdrsp`, Read ordering). A duplicate Read queued again waits likewise for the
+  writes before the duplicate. The wait is bounded by the write latency of the packets before
+  the Read; it holds the read responses queued behind it, which would wait for the same writes.
 
 Read responses and ACKs. The TX frame builder sends ACKs before read responses, so an ACK with a
 PSN at or past ``p`` can reach the requester before the Read's response packets. The requester's

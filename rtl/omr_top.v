@@ -607,6 +607,10 @@ module omr_top #(
     wire [15:0] rdreq_sport;
     wire [5:0] rdreq_dscp;
     wire rdreq_room;
+    // Read ordering: the responder placement's counts to the read-request table
+    wire [39:0] scatter_act_in_cnt;
+    wire [39:0] scatter_act_done_cnt;
+    wire [15:0] scatter_req_cnt;
     wire rdrsp_valid;
     wire rdrsp_ready;
     wire [QPN_W-1:0] rdrsp_qpn;
@@ -1489,6 +1493,9 @@ module omr_top #(
         .m_rdreq_sport          (rdreq_sport),
         .m_rdreq_dscp           (rdreq_dscp),
         .rdreq_room             (rdreq_room),
+        .m_scatter_act_in_cnt   (scatter_act_in_cnt),
+        .m_scatter_act_done_cnt (scatter_act_done_cnt),
+        .m_scatter_req_cnt      (scatter_req_cnt),
         // QP-state drop report and events
         .m_qps_drop_valid       (resp_qps_drop_valid),
         .m_qps_drop_qpn         (resp_qps_drop_qpn),
@@ -1524,6 +1531,10 @@ module omr_top #(
         .s_rdreq_rqpn       (rdreq_rqpn),
         .s_rdreq_sport      (rdreq_sport),
         .s_rdreq_dscp       (rdreq_dscp),
+        .s_act_in_cnt       (scatter_act_in_cnt),
+        .s_act_done_cnt     (scatter_act_done_cnt),
+        .s_scatter_req_cnt  (scatter_req_cnt),
+        .s_scatter_done_seq (scatter_done_seq),
         .rdreq_room         (rdreq_room),
         // Read-response packets to the TX frame builder
         .m_rdrsp_valid      (rdrsp_valid),

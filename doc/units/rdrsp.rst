@@ -49,6 +49,11 @@ Read requests from the responder    ``s_rdreq_valid``, ``s_rdreq_ready``, ``s_rd
                                     destination bundle ``s_rdreq_dmac[48]``, ``dip[32]``,
                                     ``vlan_en``, ``vlan_tci[16]``, ``rqpn[24]``, ``sport[16]``
                                     (the final source port), ``dscp[6]``
+Read ordering counts (from the      ``s_act_in_cnt[40]`` (actions the placement has taken; read
+responder's placement and the DMA   with each ``rdreq`` push), ``s_act_done_cnt[40]`` (actions
+engine)                             whose requests are all queued), ``s_scatter_req_cnt[16]``
+                                    (scatter write requests queued), ``s_scatter_done_seq[16]``
+                                    (scatter write responses, the DMA engine's count)
 table room (to the responder)       ``rdreq_room``: level, registered; 1 when a new Read decided
                                     now is sure to find its entry
 read-response commands (to the TX   ``m_rdrsp_valid``, ``ready``, ``qpn``, ``opcode[8]``,
@@ -77,7 +82,8 @@ Read-request table
 
 * Entry RAM (``omr_ram_1r1w``, ``ENTRIES`` words): QPN, first PSN ``p``, ``n - 1``, start address,
   ``L``, MSN, MTU code, destination bundle (the record is written once, at allocation).
-* Start RAM (``omr_ram_1r1w``, ``ENTRIES`` x 24): the packet index a queued entry starts at.
+* Start RAM (``omr_ram_1r1w``, ``ENTRIES`` x 64): the packet index a queued entry starts at, and
+  its wait count (Read ordering, below).
 * QPN tags and a valid bit per entry in flops (the duplicate look-up compares all of them in one
   cycle), a queued bit per entry in flops.
 * Send queue: ``omr_fifo_sync`` of entry indices, ``ENTRIES`` deep (each entry is queued at most
@@ -96,13 +102,14 @@ Table control
 
 One operation at a time, from the input FIFO (priority) or the send queue:
 
-* **New Read** (1 cycle): writes the entry and start 0, sets the tag and the queued bit, pushes
-  the index to the send queue, advances the pointer.
+* **New Read** (1 cycle): writes the entry, start 0 and the Read's wait count, sets the tag and
+  the queued bit, pushes the index to the send queue, advances the pointer.
 * **Duplicate** (2 + 2 per candidate cycles): compares the QPN with every valid tag (registered
   match vector); then for each candidate, lowest index first, reads the entry and the start RAM
   and checks ``(q - p) mod 2^24 <= n - 1``. On a hit with offset ``k = q - p``: the entry being
   sent gets a restart request at ``k`` when ``k`` is before its next packet; a queued entry gets
-  start ``min(start, k)``; an idle entry gets start ``k``, its queued bit, and a send-queue push.
+  start ``min(start, k)`` (its wait count stays); an idle entry gets start ``k``, the duplicate's
+  wait count, its queued bit, and a send-queue push.
   A hit inside the margin, or no hit after the last candidate, drops the duplicate (event 2).
 * **Start** (2 cycles, when the segmentation engine is idle and the send queue is not empty):
   pops an index, reads the entry and the start RAM, clears the queued bit and loads the engine.
@@ -127,11 +134,40 @@ cycle a packet completes waits for the following packet, so the restart comes af
 being handed out or, at most, the one after it; of two waiting requests the lower index is
 kept.
 
+Read ordering
+-------------
+
+A Read returns the data of the Writes before it (:doc:`../transport`, RDMA Read, "Writes before
+the Read"), so the entry being sent hands out no command and no slice (the outputs' valid and
+the engine's ready are gated) until the scatter writes of every request packet the responder
+processed before the Read have their write responses:
+
+* Wait count: the responder's placement counts the actions it takes (``s_act_in_cnt``, one per
+  packet with payload or a CQE, in packet order) and those whose requests are all queued
+  (``s_act_done_cnt``); the count taken into the input FIFO with a Read's ``rdreq`` push is the
+  number of actions before the Read. A new Read records it; a duplicate queued again records its
+  own.
+* When the engine is loaded (start), wait 1 holds until ``s_act_done_cnt`` has reached the
+  entry's wait count: every action before the Read has queued its requests, so the scatter
+  request count ``s_scatter_req_cnt`` (registered in the same cycle as the done count, a
+  consistent pair) bounds them; it is kept. Wait 2 holds until ``s_scatter_done_seq`` has reached
+  it (16-bit modulo compare; the two are at most a few hundred apart). Then the entry goes.
+* The counts are registered at the unit's inputs (one cycle); a restart (duplicate) of the entry
+  being sent does not wait again.
+* Bounded: both waits end once the placement and the DMA engine have served the packets before
+  the Read. The 40-bit action counts wrap after 2^40 actions (more than an hour at one action
+  per cycle), far beyond any wait of an entry in the table; the table control never waits, so RX
+  still never waits on TX.
+* The wait is for every earlier scatter write, of the Read's QP and of the others: no state per
+  QP. It holds the entries queued behind, whose own waits include the same writes.
+
 Latency and throughput
 ----------------------
 
 * ``rdreq`` to the first response command: 2 cycles into the FIFO and table, 3 to start, 2 to
-  load: about 7 cycles with the engine idle.
+  load: about 7 cycles with the engine idle and no scatter write outstanding (the two waits of
+  Read ordering take 2 cycles beside the load, at most one more); with writes before the Read,
+  until their write responses have come.
 * One response packet per cycle when the TX frame builder takes one per cycle (it takes about
   one per three cycles for small packets).
 * New Reads: one per cycle; duplicates: 2 + 2 per candidate entry of the QP.
@@ -150,6 +186,9 @@ Not built and known weak
 
 * The responder's QP error path, keys and address bounds are not checked beyond the 48-bit
   address (as for Writes).
+* A response packet whose gather read fails is handled by the TX frame builder (:doc:`txb`: QP
+  error report and NAK remote operational error); the table does not learn of it and hands out
+  the rest of the Read's packets.
 * A duplicate's look-up walks the candidate entries of its QP one by one (2 cycles each); new
   Reads behind it in the input FIFO wait meanwhile (the responder's P4 then waits for
   ``s_rdreq_ready``): a wait on the table, not on TX.
@@ -170,19 +209,21 @@ gates, not ASAP7 cells; RAMs left as memories), not the OpenROAD flow:
 ================ ============= ========== ===============================================
 Configuration    Generic cells Flip-flops Memories
 ================ ============= ========== ===============================================
-enclosure-100g   24,839        5,611      entry 256 x 312, start 256 x 24, send queue
+enclosure-100g   25,553        5,859      entry 256 x 312, start 256 x 64, send queue
                                           256 x 8
-boot-25g         5,681         1,384      entry 16 x 304, start 16 x 24 (send queue in
+boot-25g         6,394         1,632      entry 16 x 304, start 16 x 64 (send queue in
                                           flops)
 ================ ============= ========== ===============================================
 
 At enclosure-100g 3,584 of the flip-flops are the QPN tags and 768 the valid, queued and
-candidate bits; the tag compare is most of the logic.
+candidate bits; the tag compare is most of the logic. Read ordering adds 248 flip-flops (the
+wait count in the two input FIFO words, the duplicate's and the engine's wait counts, the
+registered counts) and 40 bits per start RAM word.
 
-OpenROAD flow (``syn/synth_units.sh 1``, boot-25g, slow corner, before placement): 10,985 cells,
-1,792 flip-flops, 7 macros (the entry RAM, 16 x 304 bits, above the wrapper's 4,096-bit macro
-threshold), worst setup slack +1,068.6 ps on core_clk at 400 MHz. enclosure-100g was not run
-through the flow.
+OpenROAD flow (``syn/synth_units.sh 1``, boot-25g, slow corner, before placement), on the
+version before Read ordering: 10,985 cells, 1,792 flip-flops, 7 macros (the entry RAM, 16 x 304
+bits, above the wrapper's 4,096-bit macro threshold), worst setup slack +1,068.6 ps on core_clk
+at 400 MHz. The present version and enclosure-100g were not run through the flow.
 
 What was run
 ------------

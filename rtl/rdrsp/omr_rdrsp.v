@@ -42,6 +42,12 @@ module omr_rdrsp #(
     input  wire [`OMR_QPN_FIELD_W-1:0] s_rdreq_rqpn,
     input  wire [ `OMR_UDP_PORT_W-1:0] s_rdreq_sport,
     input  wire [                 5:0] s_rdreq_dscp,
+    // Read ordering: the responder placement's action counts (the taken count read with each
+    // rdreq push) and scatter request count, and the scatter write responses (DMA engine)
+    input  wire [                39:0] s_act_in_cnt,
+    input  wire [                39:0] s_act_done_cnt,
+    input  wire [                15:0] s_scatter_req_cnt,
+    input  wire [                15:0] s_scatter_done_seq,
     // Table room for a new Read (level, registered)
     output wire                        rdreq_room,
     // Read-response packet commands to the TX frame builder
@@ -78,6 +84,7 @@ module omr_rdrsp #(
 
     localparam integer EW = $clog2(ENTRIES);
     localparam integer PSN_W = `OMR_PSN_W;
+    localparam integer ACT_W = 40;
     localparam integer DEST_W = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
         `OMR_UDP_PORT_W + 6;
     // Entry record, least significant field first
@@ -90,7 +97,9 @@ module omr_rdrsp #(
     localparam integer O_PSN = O_CNT + PSN_W;
     localparam integer O_QPN = O_PSN + PSN_W;
     localparam integer REC_W = O_QPN + QPN_W;
-    localparam integer IN_W = 1 + REC_W;
+    localparam integer IN_W = 1 + REC_W + ACT_W;
+    // Start RAM word: {actions before the Read (its wait count), start packet}
+    localparam integer ST_W = ACT_W + PSN_W;
     localparam [2:0] C_IDLE = 3'd0;
     localparam [2:0] C_MATCH = 3'd1;  // register the tag match vector of a duplicate
     localparam [2:0] C_PICK = 3'd2;  // next candidate: read its entry and start
@@ -129,6 +138,7 @@ module omr_rdrsp #(
         .s_valid(s_rdreq_valid),
         .s_ready(s_rdreq_ready),
         .s_data({
+            s_act_in_cnt,
             s_rdreq_dup,
             s_rdreq_qpn,
             s_rdreq_psn,
@@ -151,7 +161,8 @@ module omr_rdrsp #(
         .level(in_level_unused)
     );
 
-    wire                     in_dup = in_data[IN_W-1];
+    wire [        ACT_W-1:0] in_act = in_data[IN_W-1-:ACT_W];
+    wire                     in_dup = in_data[REC_W];
     wire [        QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
     wire [        PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
 
@@ -229,11 +240,13 @@ module omr_rdrsp #(
     reg  [     EW-1:0] cur_reg;  // entry being read (candidate or start)
     reg  [  QPN_W-1:0] dup_qpn_reg;
     reg  [  PSN_W-1:0] dup_psn_reg;
+    reg  [  ACT_W-1:0] dup_act_reg;
     reg  [ENTRIES-1:0] cand_reg;
     reg  [ENTRIES-1:0] cand_next;
 
     wire [  REC_W-1:0] rec_rd;
     wire [  PSN_W-1:0] start_rd;
+    wire [  ACT_W-1:0] st_act_rd;
 
     // Idle: a new Read (its entry is free by the room rule), a duplicate, or a start
     wire               idle = (c_reg == C_IDLE);
@@ -364,6 +377,7 @@ module omr_rdrsp #(
         if (do_dup) begin
             dup_qpn_reg <= in_qpn;
             dup_psn_reg <= in_psn;
+            dup_act_reg <= in_act;
         end
         if (pick) begin
             cur_reg <= cand_idx;
@@ -377,11 +391,13 @@ module omr_rdrsp #(
     // ---------------------------------------------------------------------------------------------
     wire rd_en = pick || do_start;
     wire [EW-1:0] rd_addr = pick ? cand_idx : sq_idx;
-    // Start of a queued entry lowered to the duplicate's packet, or set for a re-queued one
+    // Start of a queued entry lowered to the duplicate's packet, or set for a re-queued one. The
+    // wait count: a new Read's, kept for a queued entry, the duplicate's for a re-queued one
     wire st_wr = do_new || hit_queued || hit_idle;
     wire [EW-1:0] st_addr = do_new ? tail_reg : cur_reg;
-    wire [PSN_W-1:0] st_data = do_new ? {PSN_W{1'b0}} :
+    wire [PSN_W-1:0] st_start = do_new ? {PSN_W{1'b0}} :
         ((hit_queued && (start_rd < ev_k)) ? start_rd : ev_k);
+    wire [ACT_W-1:0] st_act = do_new ? in_act : (hit_queued ? st_act_rd : dup_act_reg);
 
     omr_ram_1r1w #(
         .WIDTH(REC_W),
@@ -397,22 +413,77 @@ module omr_rdrsp #(
     );
 
     omr_ram_1r1w #(
-        .WIDTH(PSN_W),
+        .WIDTH(ST_W),
         .DEPTH(ENTRIES)
     ) u_start_ram (
         .clk    (clk),
         .wr_en  (st_wr),
         .wr_addr(st_addr),
-        .wr_data(st_data),
+        .wr_data({st_act, st_start}),
         .rd_en  (rd_en),
         .rd_addr(rd_addr),
-        .rd_data(start_rd)
+        .rd_data({st_act_rd, start_rd})
     );
+
+    // ---------------------------------------------------------------------------------------------
+    // Read ordering: the entry being sent hands out nothing (so no gather read is issued) until
+    // the scatter writes of the packets before its Read have their write responses. Wait 1: the
+    // responder's placement has taken every action before the Read into its requests (done count
+    // at the Read's wait count); the request count then bounds those writes. Wait 2: the scatter
+    // write responses reach it. Every Write before the Read in PSN order, of its QP or another,
+    // is so answered, and AXI orders the gather read after it. 40-bit action counts do not wrap
+    // in practice; the 16-bit request count is compared only against a count a few hundred apart.
+    // ---------------------------------------------------------------------------------------------
+    localparam [1:0] W_ACT = 2'd0;
+    localparam [1:0] W_RSP = 2'd1;
+    localparam [1:0] W_GO = 2'd2;
+
+    reg  [      1:0] w_reg;
+    reg  [ACT_W-1:0] w_act_reg;
+    reg  [     15:0] w_seq_reg;
+    reg  [ACT_W-1:0] act_done_reg;
+    reg  [     15:0] req_cnt_reg;
+    reg  [     15:0] done_seq_reg;
+    // act_done - w_act and done - w_seq: not negative once reached
+    wire [ACT_W-1:0] w_act_gap = act_done_reg - w_act_reg;
+    wire [     15:0] w_seq_gap = done_seq_reg - w_seq_reg;
+    wire             seg_go = (w_reg == W_GO);
+    wire             unused_gap = &{1'b0, w_act_gap[ACT_W-2:0], w_seq_gap[14:0]};
+
+    // The done and request counts are registered together, so they stay a consistent pair
+    always @(posedge clk) begin
+        act_done_reg <= s_act_done_cnt;
+        req_cnt_reg  <= s_scatter_req_cnt;
+        done_seq_reg <= s_scatter_done_seq;
+        if (start_load) begin
+            w_act_reg <= st_act_rd;
+        end
+        if ((w_reg == W_ACT) && !w_act_gap[ACT_W-1]) begin
+            w_seq_reg <= req_cnt_reg;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            w_reg <= W_GO;
+        end else if (start_load) begin
+            w_reg <= W_ACT;
+        end else if ((w_reg == W_ACT) && !w_act_gap[ACT_W-1]) begin
+            w_reg <= W_RSP;
+        end else if ((w_reg == W_RSP) && !w_seq_gap[15]) begin
+            w_reg <= W_GO;
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // Segmentation engine
     // ---------------------------------------------------------------------------------------------
     wire evt_pkt;
+    wire seg_rdrsp_valid;
+    wire seg_slice_valid;
+
+    assign m_rdrsp_valid       = seg_rdrsp_valid && seg_go;
+    assign m_rdrsp_slice_valid = seg_slice_valid && seg_go;
 
     omr_rdrsp_seg #(
         .QPN_W(QPN_W),
@@ -442,8 +513,8 @@ module omr_rdrsp #(
         .active             (seg_active),
         .active_idx         (seg_idx),
         .next_idx           (seg_next_idx),
-        .m_rdrsp_valid      (m_rdrsp_valid),
-        .m_rdrsp_ready      (m_rdrsp_ready),
+        .m_rdrsp_valid      (seg_rdrsp_valid),
+        .m_rdrsp_ready      (m_rdrsp_ready && seg_go),
         .m_rdrsp_qpn        (m_rdrsp_qpn),
         .m_rdrsp_opcode     (m_rdrsp_opcode),
         .m_rdrsp_psn        (m_rdrsp_psn),
@@ -463,8 +534,8 @@ module omr_rdrsp #(
         .m_rdrsp_rqpn       (m_rdrsp_rqpn),
         .m_rdrsp_sport      (m_rdrsp_sport),
         .m_rdrsp_dscp       (m_rdrsp_dscp),
-        .m_rdrsp_slice_valid(m_rdrsp_slice_valid),
-        .m_rdrsp_slice_ready(m_rdrsp_slice_ready),
+        .m_rdrsp_slice_valid(seg_slice_valid),
+        .m_rdrsp_slice_ready(m_rdrsp_slice_ready && seg_go),
         .m_rdrsp_slice_addr (m_rdrsp_slice_addr),
         .m_rdrsp_slice_len  (m_rdrsp_slice_len),
         .m_rdrsp_slice_last (m_rdrsp_slice_last),

@@ -65,7 +65,11 @@ module omr_resp_place #(
     // Wait sequence of a receive CQE
     output wire                          m_seq_valid,
     input  wire                          m_seq_ready,
-    output wire [                  15:0] m_seq
+    output wire [                  15:0] m_seq,
+    // Read ordering counts: actions taken, actions with all their requests queued, requests
+    output wire [                  39:0] m_act_in_cnt,
+    output wire [                  39:0] m_act_done_cnt,
+    output wire [                  15:0] m_req_cnt
 );
 
     localparam integer RSW = $clog2(RWQE_SLOTS);
@@ -315,6 +319,30 @@ module omr_resp_place #(
         .m_data_data (m_wr_data_data),
         .m_data_last (m_wr_data_last)
     );
+
+    // ---------------------------------------------------------------------------------------------
+    // Read ordering counts (read-request table): when act_done_cnt has reached the act_in_cnt a Read saw, every
+    // request of the actions before it is in req_cnt (both registers change in the same cycle)
+    reg [39:0] act_in_cnt_reg;
+    reg [39:0] act_done_cnt_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            act_in_cnt_reg   <= 40'd0;
+            act_done_cnt_reg <= 40'd0;
+        end else begin
+            if (s_act_valid && s_act_ready) begin
+                act_in_cnt_reg <= act_in_cnt_reg + 1'b1;
+            end
+            if (act_pop) begin
+                act_done_cnt_reg <= act_done_cnt_reg + 1'b1;
+            end
+        end
+    end
+
+    assign m_act_in_cnt   = act_in_cnt_reg;
+    assign m_act_done_cnt = act_done_cnt_reg;
+    assign m_req_cnt      = req_cnt_reg;
 
 endmodule
 

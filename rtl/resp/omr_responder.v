@@ -155,6 +155,10 @@ module omr_responder #(
     output wire [              15:0] m_rdreq_sport,
     output wire [               5:0] m_rdreq_dscp,
     input  wire                      rdreq_room,
+    // Read ordering counts of the placement (to the read-request table)
+    output wire [              39:0] m_scatter_act_in_cnt,
+    output wire [              39:0] m_scatter_act_done_cnt,
+    output wire [              15:0] m_scatter_req_cnt,
     // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
@@ -751,7 +755,10 @@ module omr_responder #(
         .m_tag_qpn      (tag_qpn),
         .m_seq_valid    (seq_valid),
         .m_seq_ready    (seq_ready),
-        .m_seq          (seq)
+        .m_seq          (seq),
+        .m_act_in_cnt   (m_scatter_act_in_cnt),
+        .m_act_done_cnt (m_scatter_act_done_cnt),
+        .m_req_cnt      (m_scatter_req_cnt)
     );
 
     omr_resp_cmpl #(
