@@ -530,3 +530,19 @@ Scatter write errors. When a payload write of a QP gets SLVERR or DECERR, the re
 An ACK for packets of the failed message may already have been sent: an ACK means the writes
 were issued in order (Acknowledgement, above), not that they were answered. The NAK then reaches
 the requester after that ACK; no success CQE is written by the responder after the error.
+
+Read-response gather errors. When a gather read of a Read response packet gets SLVERR or DECERR,
+the TX frame builder (:doc:`units/txb`):
+
+- drops the packet (nothing of it is sent; frame-dropped event);
+- reports the QP on its QP error output (status 8, local DMA error): the completion unit moves
+  the QP to the error state and writes the asynchronous event ``{4, 8, QPN}``; from then on the
+  responder drops every packet of the QP without a response (``QP_STATE``), as after a scatter
+  write error, until firmware re-creates the QP;
+- sends NAK remote operational error (0x63) with the dropped packet's PSN and the Read's MSN,
+  through its ACK path (ahead of the responder's ACK requests), so the requester moves its QP
+  to the error state.
+
+Each failed packet gives one report and one NAK. Response packets of the Read already handed to
+the TX frame builder are still sent when their gathers succeed; the requester then sees a
+response after the missing one (an implied NAK) before or after the NAK.

@@ -75,6 +75,7 @@ rtl/txb/omr_txb_gather.v
 rtl/txb/omr_txb_hdr_calc.v
 rtl/txb/omr_txb_mac_fifo.v
 rtl/txb/omr_txb_pkt_buf.v
+rtl/txb/omr_txb_rsp_err.v
 rtl/txb/omr_txb_writer.v
 rtl/rxp/omr_rx_buf_write.v
 rtl/rxp/omr_rx_check.v

@@ -84,6 +84,7 @@ filesets:
       - txb/omr_txb_hdr_calc.v
       - txb/omr_txb_mac_fifo.v
       - txb/omr_txb_pkt_buf.v
+      - txb/omr_txb_rsp_err.v
       - txb/omr_txb_writer.v
       - rxp/omr_rx_buf_write.v
       - rxp/omr_rx_check.v

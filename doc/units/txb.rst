@@ -25,6 +25,8 @@ Module                      Function
                             message boundaries; the one CRC-32 (``omr_crc32``) and checksum tree
                             (``omr_csum_tree``) of the block
 ``omr_txb_ack_path``        ACK frames: transport header, CRC and checksum of their own
+``omr_txb_rsp_err``         read-response gather errors: ring of the accepted read-response
+                            commands' fields, QP error report and NAK of a failed frame
 ``omr_txb_hdr_calc``        lengths, UDP source port, IPv4 checksum, pseudo-header sum (3 stages)
 ``omr_txb_csum_final``      joins CRC and sums per frame, completes the UDP checksum
 ``omr_txb_frame_queues``    per-class frame records and results; ACK > read response > request
@@ -175,7 +177,22 @@ queue of the accepted commands' QPNs, in frame order) is pushed into a report qu
 (``s_pkt_ready``) only while the accepted commands without a result plus the reports waiting
 leave an entry free (a 2-level add and compare of the two queue levels), so every failed frame
 finds room and no report is lost; reports that the completion unit has not taken hold only
-new request commands. A read-response frame's gather error drops the frame without a report.
+new request commands.
+
+A read-response frame's gather error (:doc:`../transport`, Read-response gather errors) gives a
+QP error report on the same stream (status 8) and a NAK remote operational error (syndrome
+0x63, PSN of the dropped packet, the Read's MSN, its destination bundle) through the ACK path.
+``omr_txb_rsp_err`` writes each accepted read-response command's QPN, PSN, MSN and destination
+bundle into a ring of ``RSP_ERR_DEPTH`` words (``RSP_FRAMES + 4`` rounded up to a power of two:
+32 at enclosure-100g, 8 at boot-25g; an ``omr_ram_1r1w``); each read-response frame result (in
+frame order) marks its word failed or not. A release pointer follows the results one word per
+cycle: a word that did not fail is freed at once; a failed word is read and held in a register
+until the report and the NAK have both been taken, then freed. A read-response command is
+admitted only while a word is free, so every failed frame has its word and no report or NAK is
+lost; words waiting to be taken hold only new read-response commands. The report stream takes a
+request report first; a report offered and not taken stays selected until taken. The NAK goes
+into the ACK path ahead of the responder's ``ackq`` (``ackq`` waits while a NAK is offered), so
+it needs no buffer space and never waits behind request or read-response data.
 
 Hazards and how they are handled
 --------------------------------
@@ -241,6 +258,23 @@ class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FI
 What was run
 ------------
 
+With the read-response gather error ring (``omr_txb_rsp_err``):
+
+* ``make lint-verilator lint-slang`` and Yosys elaboration of the unit alone at both
+  configurations' parameters (``read_slang``, ``proc``, ``flatten``, latch select,
+  ``check -assert``): clean.
+* Yosys census as below, boot-25g: 51,758 generic cells and 20,697 flip-flops (the ring's words
+  in a memory; the output register, pointers and flags in flops). enclosure-100g was not
+  counted, and the version was not run through the OpenROAD flow.
+* Top-level runs: ``top/axi_err_gather_enc``, ``top/axi_err_gather_boot`` (request-frame
+  gather errors through the merged report stream), ``top/axi_err_scatter_boot``, the Read tests
+  (``top/read_resp_boot``, ``top/read_resp_enc``, ``top/read_dup_boot``, ``top/rdsmoke_boot``,
+  ``top/rdsmoke_enc``, ``top/rdsmoke_mix_boot``, ``top/read_req_directed_boot``,
+  ``top/read_req_random_enc``), ``top/write_basic_boot``, ``top/write_basic_enc``,
+  ``top/lat_ack_enc`` (56.32 cycles, target 60) and ``top/tput_4k_64qp_enc`` (0.00 % idle):
+  passing. No run made a read-response gather fail, so the report and NAK of one were not
+  simulated here.
+
 With the read-response gather client and the writer's two job queues:
 
 * ``verilator --lint-only -Wall`` on ``omr_tx_builder`` at both configurations' parameters and
@@ -285,5 +319,8 @@ Not built or known weak
 * The read-response gather client has a 1/16 share of the DMA reorder buffer (1 KB at
   enclosure-100g, 256 bytes at boot-25g), which bounds the read-response bandwidth at high
   memory latency (:doc:`rdrsp`).
+* After a read-response gather error the read-request table still hands out the rest of the
+  Read's packets (their frames are sent when their gathers succeed); the QP's later requests are
+  dropped by the responder once the completion unit has set the error state.
 * An ACK arriving just after a frame started waits for that frame (up to 4,178 bytes, about 134
   core_clk cycles at 100 Gb/s).

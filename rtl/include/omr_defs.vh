@@ -424,7 +424,7 @@
 `define OMR_QPERR_NUM_SRC 5
 `define OMR_QPERR_CTX 0        // context cache: failed fill, write-back failed every retry
 `define OMR_QPERR_SEG 1        // segmenter: descriptor refill error, WQE errors
-`define OMR_QPERR_TXB 2        // TX frame builder: gather SLVERR/DECERR of a request frame
+`define OMR_QPERR_TXB 2        // TX frame builder: gather SLVERR/DECERR of a frame
 `define OMR_QPERR_RESP 3       // responder: scatter write error on its own QP
 `define OMR_QPERR_ACK 4        // requester ACK handling: retry and RNR exhaustion, remote NAKs
 `define OMR_AEQE_EVENT_LSB 0   // [31:0] {code[7:0], id[23:0]}; QP error: id = {cause, qpn[15:0]}

@@ -15,8 +15,9 @@
 // Throughput: one beat per core_clk cycle on the gather and emit sides; small frames every
 // 3 cycles in the writer (DATA_W 512).
 // Handshakes: valid/ready on every stream; tready backpressure honoured. A request command is
-// admitted only with a QP error report entry free for it, so no report is lost. Events: see
-// the TX frame builder document.
+// admitted only with a QP error report entry free for it, so no report is lost; a read-response
+// command likewise (omr_txb_rsp_err: its failed frame gives a QP error report and a NAK remote
+// operational error through the ACK path). Events: see the TX frame builder document.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -139,7 +140,7 @@ module omr_tx_builder #(
     output wire                        m_axis_tx_tuser,
     output wire                        m_axis_tx_tvalid,
     input  wire                        m_axis_tx_tready,
-    // QP error report: a request frame's gather got SLVERR or DECERR
+    // QP error report: a request or read-response frame's gather got SLVERR or DECERR
     output wire                        m_qperr_valid,
     input  wire                        m_qperr_ready,
     output wire [           QPN_W-1:0] m_qperr_qpn,
@@ -247,6 +248,14 @@ module omr_tx_builder #(
 
     assign s_pkt_ready = gather_pkt_ready && qerr_room;
 
+    // Read-response command admission: a word of the read-response error ring is free for it
+    localparam integer RSP_ERR_DEPTH = (RSP_FRAMES + 4 <= 8) ? 8 :
+        ((RSP_FRAMES + 4 <= 16) ? 16 : ((RSP_FRAMES + 4 <= 32) ? 32 : 64));
+    wire gather_rdrsp_ready;
+    wire rsp_err_room;
+
+    assign s_rdrsp_ready = gather_rdrsp_ready && rsp_err_room;
+
     omr_txb_gather #(
         .DATA_W    (DATA_W),
         .QPN_W     (QPN_W),
@@ -288,8 +297,8 @@ module omr_tx_builder #(
         .s_slice_addr       (s_slice_addr),
         .s_slice_len        (s_slice_len),
         .s_slice_last       (s_slice_last),
-        .s_rdrsp_valid      (s_rdrsp_valid),
-        .s_rdrsp_ready      (s_rdrsp_ready),
+        .s_rdrsp_valid      (s_rdrsp_valid && rsp_err_room),
+        .s_rdrsp_ready      (gather_rdrsp_ready),
         .s_rdrsp_qpn        (s_rdrsp_qpn),
         .s_rdrsp_opcode     (s_rdrsp_opcode),
         .s_rdrsp_psn        (s_rdrsp_psn),
@@ -503,6 +512,9 @@ module omr_tx_builder #(
     wire [QPN_W-1:0] rq_qpn_head;
     wire             rq_qpn_ready_unused;
     wire             qerr_push_ready;
+    wire             req_qerr_valid;
+    wire             req_qerr_ready;
+    wire [QPN_W-1:0] req_qerr_qpn;
 
     omr_fifo_sync #(
         .WIDTH(QPN_W),
@@ -528,20 +540,103 @@ module omr_tx_builder #(
         .s_valid(res_valid && !res_rsp && res_err),
         .s_ready(qerr_push_ready),
         .s_data (rq_qpn_head),
-        .m_valid(m_qperr_valid),
-        .m_ready(m_qperr_ready),
-        .m_data (m_qperr_qpn),
+        .m_valid(req_qerr_valid),
+        .m_ready(req_qerr_ready),
+        .m_data (req_qerr_qpn),
         .level  (qerr_level)
     );
 
+    // Read-response gather errors: a QP error report and a NAK remote operational error each
+    wire             rsp_qerr_valid;
+    wire             rsp_qerr_ready;
+    wire [QPN_W-1:0] rsp_qerr_qpn;
+    wire             nak_valid;
+    wire             nak_ready;
+    wire [QPN_W-1:0] nak_qpn;
+    wire [     23:0] nak_psn;
+    wire [     23:0] nak_msn;
+    wire [      7:0] nak_synd;
+    wire [     47:0] nak_dmac;
+    wire [     31:0] nak_dip;
+    wire             nak_vlan_en;
+    wire [     15:0] nak_vlan_tci;
+    wire [     23:0] nak_rqpn;
+    wire [     15:0] nak_sport;
+    wire [      5:0] nak_dscp;
+
+    omr_txb_rsp_err #(
+        .QPN_W(QPN_W),
+        .DEPTH(RSP_ERR_DEPTH)
+    ) u_rsp_err (
+        .clk           (clk),
+        .rst           (rst),
+        .s_cmd_valid   (s_rdrsp_valid && s_rdrsp_ready),
+        .s_cmd_qpn     (s_rdrsp_qpn),
+        .s_cmd_psn     (s_rdrsp_psn),
+        .s_cmd_msn     (s_rdrsp_msn),
+        .s_cmd_dmac    (s_rdrsp_dmac),
+        .s_cmd_dip     (s_rdrsp_dip),
+        .s_cmd_vlan_en (s_rdrsp_vlan_en),
+        .s_cmd_vlan_tci(s_rdrsp_vlan_tci),
+        .s_cmd_rqpn    (s_rdrsp_rqpn),
+        .s_cmd_sport   (s_rdrsp_sport),
+        .s_cmd_dscp    (s_rdrsp_dscp),
+        .s_res_valid   (res_valid && res_rsp),
+        .s_res_err     (res_err),
+        .room          (rsp_err_room),
+        .m_qperr_valid (rsp_qerr_valid),
+        .m_qperr_ready (rsp_qerr_ready),
+        .m_qperr_qpn   (rsp_qerr_qpn),
+        .m_nak_valid   (nak_valid),
+        .m_nak_ready   (nak_ready),
+        .m_nak_qpn     (nak_qpn),
+        .m_nak_psn     (nak_psn),
+        .m_nak_msn     (nak_msn),
+        .m_nak_synd    (nak_synd),
+        .m_nak_dmac    (nak_dmac),
+        .m_nak_dip     (nak_dip),
+        .m_nak_vlan_en (nak_vlan_en),
+        .m_nak_vlan_tci(nak_vlan_tci),
+        .m_nak_rqpn    (nak_rqpn),
+        .m_nak_sport   (nak_sport),
+        .m_nak_dscp    (nak_dscp)
+    );
+
+    // One report stream: a request report first; a report offered and not taken stays selected
+    // (both sources hold theirs until taken), so the stream is stable until ready
+    reg  qsel_lock_reg;
+    reg  qsel_rsp_reg;
+    wire qsel_rsp = qsel_lock_reg ? qsel_rsp_reg : !req_qerr_valid;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            qsel_lock_reg <= 1'b0;
+            qsel_rsp_reg  <= 1'b0;
+        end else begin
+            qsel_lock_reg <= m_qperr_valid && !m_qperr_ready;
+            qsel_rsp_reg  <= qsel_rsp;
+        end
+    end
+
+    assign m_qperr_valid  = qsel_rsp ? rsp_qerr_valid : req_qerr_valid;
+    assign m_qperr_qpn    = qsel_rsp ? rsp_qerr_qpn : req_qerr_qpn;
+    assign req_qerr_ready = m_qperr_ready && !qsel_rsp;
+    assign rsp_qerr_ready = m_qperr_ready && qsel_rsp;
     assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
 
     // The push never finds the queue full (the admission rule; checked by the bound checker)
-    wire            unused_qerr_push = qerr_push_ready;
+    wire unused_qerr_push = qerr_push_ready;
 
     // ---------------------------------------------------------------------------------------------
     // ACK path
     // ---------------------------------------------------------------------------------------------
+    // ACK path input: a read-response gather error's NAK (a register of omr_txb_rsp_err) before
+    // the responder's ackq; ackq's ready does not depend on its valid
+    wire ack_in_ready;
+
+    assign s_ackq_ready = ack_in_ready && !nak_valid;
+    assign nak_ready    = ack_in_ready;
+
     wire            ackm_valid;
     wire [    47:0] ackm_dmac;
     wire [    31:0] ackm_dip;
@@ -573,19 +668,19 @@ module omr_tx_builder #(
         .rst             (rst),
         .cfg_src_ip      (cfg_src_ip),
         .cfg_udp_port    (cfg_udp_port),
-        .s_ackq_valid    (s_ackq_valid),
-        .s_ackq_ready    (s_ackq_ready),
-        .s_ackq_qpn      (s_ackq_qpn),
-        .s_ackq_psn      (s_ackq_psn),
-        .s_ackq_msn      (s_ackq_msn),
-        .s_ackq_synd     (s_ackq_synd),
-        .s_ackq_dmac     (s_ackq_dmac),
-        .s_ackq_dip      (s_ackq_dip),
-        .s_ackq_vlan_en  (s_ackq_vlan_en),
-        .s_ackq_vlan_tci (s_ackq_vlan_tci),
-        .s_ackq_rqpn     (s_ackq_rqpn),
-        .s_ackq_sport    (s_ackq_sport),
-        .s_ackq_dscp     (s_ackq_dscp),
+        .s_ackq_valid    (s_ackq_valid || nak_valid),
+        .s_ackq_ready    (ack_in_ready),
+        .s_ackq_qpn      (nak_valid ? nak_qpn : s_ackq_qpn),
+        .s_ackq_psn      (nak_valid ? nak_psn : s_ackq_psn),
+        .s_ackq_msn      (nak_valid ? nak_msn : s_ackq_msn),
+        .s_ackq_synd     (nak_valid ? nak_synd : s_ackq_synd),
+        .s_ackq_dmac     (nak_valid ? nak_dmac : s_ackq_dmac),
+        .s_ackq_dip      (nak_valid ? nak_dip : s_ackq_dip),
+        .s_ackq_vlan_en  (nak_valid ? nak_vlan_en : s_ackq_vlan_en),
+        .s_ackq_vlan_tci (nak_valid ? nak_vlan_tci : s_ackq_vlan_tci),
+        .s_ackq_rqpn     (nak_valid ? nak_rqpn : s_ackq_rqpn),
+        .s_ackq_sport    (nak_valid ? nak_sport : s_ackq_sport),
+        .s_ackq_dscp     (nak_valid ? nak_dscp : s_ackq_dscp),
         .s_ack_pop       (pop_ack),
         .m_meta_valid    (ackm_valid),
         .m_meta_dmac     (ackm_dmac),
