@@ -74,7 +74,7 @@ responder             resp   PSN check, placement by scatter, ACK coalescing, NA
                              WQE fetch (own DMA read client), Send SGE walk, receive CQE   320 B (8 at boot-25g)
                              requests, QP error on scatter write errors
 RDMA Read responder   rdrsp  read-request table (256 entries), read-response segmentation, entries 256 x 312, start
-                             duplicate Reads answered from the table, table-full RNR NAK   256 x 24, send queue
+                             duplicate Reads answered from the table, table-full RNR NAK   256 x 64, send queue
 requester ACK         ack    unacknowledged window per QP, ACK/NAK processing, send CQE     outstanding-WQE records
 handling                     requests                                                      (multi-queue)
 completion unit       cmpl   CQ contexts, overflow detection, CQE writes after payload     CQ contexts 1 Ki x ~128
@@ -142,7 +142,8 @@ RDMA Read, responder side (built): the responder checks a ``READ_REQ`` like any 
 advances ``epsn`` by the response count and hands it on ``rdreq`` to the RDMA Read responder
 (``rtl/rdrsp``), which records it in its 256-entry read-request table, segments the response at
 the QP's MTU and hands the packets to the TX frame builder's read-response path (its own gather
-client, served ahead of requests); duplicate Reads are answered from the table. The requester
+client, served ahead of requests) once the scatter writes of the packets before the Read have
+their write responses; duplicate Reads are answered from the table. The requester
 side (a Read WQE becomes one Read request packet per message, length up to 2 GB; responses
 scattered into the local SGEs) is specified, not yet built.
 
@@ -341,9 +342,19 @@ Receive CQE request: responder to completion unit (``rcqe``)
     ``wait_seq[16]`` (receive side: the CQE may be written only once the DMA scatter client's
     count of completed write requests has reached this value; ignored on the send side).
 
-Write completion count: DMA engine to completion unit (``scatter_done_seq[16]``)
+Write completion count: DMA engine to completion unit and RDMA Read responder
+(``scatter_done_seq[16]``)
     Count of scatter write requests whose write responses have all arrived, modulo 2^16, in
     request order. The responder numbers its scatter requests with the same counter.
+
+Read ordering counts: responder to RDMA Read responder (``scatter_act_in_cnt[40]``,
+``scatter_act_done_cnt[40]``, ``scatter_req_cnt[16]``)
+    Registers of the responder's placement: the placement actions taken (one per packet with
+    payload or a CQE, in packet order), those whose scatter write requests are all queued, and
+    the scatter write requests queued (the counter that numbers them). The read-request table
+    takes the first with each ``rdreq`` push and holds a Read's gather reads until the second
+    has reached it and ``scatter_done_seq`` the third (:doc:`transport`, RDMA Read, "Writes
+    before the Read").
 
 CQ commands: register file to completion unit (``cqcmd``) and its response (``cqrsp``)
     ``cqcmd``: ``valid``, ``ready``, ``op[2]`` (create, read, consumer-index update),
