@@ -6,6 +6,8 @@
 // PSN ranges one by one through the entry RAM and restarts, lowers the start of, or re-queues the
 // entry that holds its PSN (Transport, RDMA Read); a start pops the send queue and loads the
 // entry into omr_rdrsp_seg, which hands packet commands and slices to the TX frame builder.
+// Read ordering: the loaded entry hands out nothing until the scatter writes of the packets
+// before its Read have their write responses (placement action counts, scatter_done_seq).
 // rdreq_room: none of the MARGIN entries from the allocation pointer is queued or being sent, so
 // a Read the responder accepts now finds its entry without waiting for TX.
 // Latency: rdreq to the first response command about 7 cycles with the engine idle.
