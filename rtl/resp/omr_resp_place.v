@@ -321,8 +321,10 @@ module omr_resp_place #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // Read ordering counts (read-request table): when act_done_cnt has reached the act_in_cnt a Read saw, every
-    // request of the actions before it is in req_cnt (both registers change in the same cycle)
+    // Read ordering counts (to the read-request table)
+    // ---------------------------------------------------------------------------------------------
+    // When act_done_cnt has reached the act_in_cnt a Read saw, every request of the actions before
+    // it is in req_cnt (both registers change in the same cycle)
     reg [39:0] act_in_cnt_reg;
     reg [39:0] act_done_cnt_reg;
 
