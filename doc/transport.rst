@@ -185,6 +185,18 @@ below, with room in the read-request table):
 - The responder hands response packets to the TX frame builder in PSN order, Read by Read in the
   order of the table's send queue (below); a restart (duplicate Read) is the only case where a
   PSN goes backwards.
+- Writes before the Read. A QP's requests are executed in PSN order, so a Read returns the data
+  of every Write and Send of its QP before it. AXI4 orders a read after a write to the same
+  address only once the write's response has come, and the memory may make a write visible only
+  at its response. So no gather read of a Read's response is issued before every scatter write
+  of the request packets the responder processed before the ``READ_REQ`` (of its QP and, as the
+  simple bound, of every other QP) has its write response: the read-request table records with
+  the Read the responder placement's count of actions taken at that moment, and the entry being
+  sent hands out nothing until the placement has turned those actions into requests and the
+  scatter write responses (the DMA engine's ``scatter_done_seq``) have reached the request count
+  then (:doc:`units/rdrsp`, Read ordering). A duplicate Read queued again waits likewise for the
+  writes before the duplicate. The wait is bounded by the write latency of the packets before
+  the Read; it holds the read responses queued behind it, which would wait for the same writes.
 
 Read responses and ACKs. The TX frame builder sends ACKs before read responses, so an ACK with a
 PSN at or past ``p`` can reach the requester before the Read's response packets. The requester's
@@ -334,7 +346,9 @@ of a Read PSN sends the same shortened ``READ_REQ`` (its one packet of the turn)
 
 Ordering of responses and payload. The placement unit takes the response payloads in their
 arrival order (the RX parser's response queue is one stream), so a response waiting for its
-check or its WQE read holds the payloads of the responses behind it, of every QP; the
+check or its Read's WQE read (once per Read: the placement keeps the Read's SGE list and walk
+position in a Read record, :doc:`units/rdq`) holds the payloads of the responses behind it, of
+every QP; the
 placement writes of one QP are issued in PSN order and their write responses return in issue
 order.
 
@@ -571,3 +585,19 @@ another QP's traffic is served meanwhile.
 An ACK for packets of the failed message may already have been sent: an ACK means the writes
 were issued in order (Acknowledgement, above), not that they were answered. The NAK then reaches
 the requester after that ACK; no success CQE is written by the responder after the error.
+
+Read-response gather errors. When a gather read of a Read response packet gets SLVERR or DECERR,
+the TX frame builder (:doc:`units/txb`):
+
+- drops the packet (nothing of it is sent; frame-dropped event);
+- reports the QP on its QP error output (status 8, local DMA error): the completion unit moves
+  the QP to the error state and writes the asynchronous event ``{4, 8, QPN}``; from then on the
+  responder drops every packet of the QP without a response (``QP_STATE``), as after a scatter
+  write error, until firmware re-creates the QP;
+- sends NAK remote operational error (0x63) with the dropped packet's PSN and the Read's MSN,
+  through its ACK path (ahead of the responder's ACK requests), so the requester moves its QP
+  to the error state.
+
+Each failed packet gives one report and one NAK. Response packets of the Read already handed to
+the TX frame builder are still sent when their gathers succeed; the requester then sees a
+response after the missing one (an implied NAK) before or after the NAK.
