@@ -230,6 +230,29 @@ trace 8,336   1,229  4      2,210             +461.3      -          -          
 - Cells: seg (128,565), txb (115,223), resp (108,370), ack (93,832), ctx (83,702) and cmpl
   (45,953) are past the 40,000 cells per unit that a layout run takes.
 
+boot-25g whole, with the constraints above (``make synth-boot``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-boot SYN_NUM_CORES=3`` on this tree (about 25 minutes for synthesis, 5 for
+``syn/report_paths.tcl``): the assembled netlist, so a path through several units is timed
+whole against ``syn/constraints.sdc``. 729,131 cells, of which 177 RAM macros and 119,094
+flip-flops; cell area 122,982 um\ :sup:`2`.
+
+- Setup at the slow corner before placement, reset inputs left out (``synth_clocks.rpt``):
+  **-895.8 ps on core_clk** with 235 failing endpoints, +1,644.3 ps on mac_clk. The failing
+  endpoints are in two units (``synth_worst_units.rpt``): ``u_ack``, 203 endpoints, worst
+  -895.8 ps (from ``u_ack.u_in_reg`` through ``u_jobs`` to ``u_jobs/ph_reg`` and
+  ``u_decide.creq_w15_reg``, 101 to 110 logic levels), and ``u_trace``, 32 endpoints, worst
+  -330.2 ps (from the context cache's ``u_ctx/u_lookup/init_busy_reg`` to ``u_trace.lost_reg``,
+  63 levels). Every other unit's worst endpoint is positive, the thinnest ``u_rxp`` (+1.3 ps)
+  and ``u_resp`` (+81.7 ps), both from ``u_ctx/u_lookup/init_busy_reg``; output ports
+  +1,512.8 ps.
+- Reset inputs: ``core_rst`` +1,118.9 ps, ``mac_rst`` +1,498.1 ps (unbuffered nets).
+- Crossings (``synth_crossings.rpt``): check passed, no failure. core_clk to mac_clk 157
+  endpoints (10 Gray-pointer synchronizer inputs, 2 reset synchronizer inputs, 145 TX FIFO entry
+  to output paths), mac_clk to core_clk 12 (10 Gray, 2 reset); worst Gray-pointer slack
+  +2,375.7 ps against its 2,500 ps bound, worst TX FIFO output path +2,872.8 ps against 3,200 ps.
+
 The figures below were measured under the previous constraints (30 % of the period outside
 every port of a unit or of the block, the two clocks as asynchronous groups without crossing
 bounds), each on the tree its paragraph names; their slacks are not comparable with the table
@@ -409,46 +432,8 @@ What was run, on the sources as they stood when this section was written, with
 
 - ``make synth-top`` (enclosure-100g, whole): synthesis completed (31 minutes); its timing did not
   (below).
-- ``make synth-boot`` (boot-25g): synthesis (17 minutes) and ``syn/report_paths.tcl``
-  (4 minutes) completed.
+- ``make synth-boot`` (boot-25g): run again with the constraints above (first section).
 - ``make pnr``: not run (below).
-
-boot-25g (``make synth-boot``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-711,330 cells, of which 137 RAM macros; cell area 115,546 um\ :sup:`2`, of which 46,837
-um\ :sup:`2` (40.5%) is registers.
-
-Setup timing at the slow corner, before placement (``synth_clocks.rpt``): worst slack
-**+714.2 ps on core_clk** and **+1,819.7 ps on mac_clk**, no failing endpoint. The reset inputs'
-worst paths: ``core_rst`` +945.8 ps, ``mac_rst`` +2,057.8 ps. The worst path (21 logic levels,
-``u_ctx/u_rsp`` to the ``u_ctx/u_req_arb`` slot free list) spends 761 ps of its 1,767 ps on
-one unbuffered net of 115 fF, which the flow buffers at placement.
-
-============ ============ ======= ==================== =============== ============
-Unit         Cells        Macros  Area (um\ :sup:`2`)  Worst slack ps  Logic levels
-============ ============ ======= ==================== =============== ============
-``u_ctx``    137,570      69      25,823               +714.2          21
-``u_txb``    111,844      4       17,215               +1,410.5        31
-``u_rxp``    68,119       34      13,856               +801.3          39
-``u_seg``    70,750       2       10,086               +1,081.5        34
-``u_resp``   64,995       10      9,934                +1,393.2        24
-``u_regs``   69,919       0       9,322                +1,228.0        21
-``u_ack``    49,431       3       7,749                +1,200.3        27
-``u_dma``    38,095       3       6,334                +1,409.7        9
-``u_cmpl``   39,263       0       5,786                +1,351.5        30
-``u_desc``   28,235       12      5,231                +1,366.3        19
-``u_sched``  27,059       0       3,665                +1,287.7        30
-other        5,913        0       545
-============ ============ ======= ==================== =============== ============
-
-The unit of a path is its endpoint's; "other" is the top level's glue and the cells the mapper
-created in flattened levels. Output ports: worst slack +1,537.9 ps.
-
-Crossings (``synth_crossings.rpt``, the clock groups lifted): 155 endpoints from core_clk to
-mac_clk and 156 back, all of them either a synchronizer's first register (10 each way) or the
-output register of the TX or RX frame FIFO reading one of its entry registers, as the reason
-given for the asynchronous clock groups states.
 
 enclosure-100g (``make synth-top``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -492,7 +477,8 @@ Not run
 
 - Post-synthesis timing of enclosure-100g (memory, see above): the main configuration's worst
   slack, failing paths and crossings are unknown.
-- ``make pnr``: boot-25g synthesizes to 711,330 cells, past the 40,000 cells above which the
+- The units alone at enclosure-100g with the constraints above (``syn/synth_units.sh 0``).
+- ``make pnr``: boot-25g synthesizes to 729,131 cells, past the 40,000 cells above which the
   specification takes the flow unit by unit. That flow (each unit synthesized and laid out on
   its own from the same configuration and SDC, a repeated unit once) is not built, and a
   whole-design layout of this size would need far more than the machine's memory. So no
@@ -507,8 +493,7 @@ Known limits
 ------------
 
 - The post-synthesis slacks are estimates (no wires, ideal clocks, unbuffered high-fanout
-  nets); boot-25g's margin of +714 ps is not a layout result.
-- Registers are 40.5% of boot-25g's area (128,496 flip-flops): every array of 4,096 bits or
-  less is built from registers, and so were the two frame FIFOs' entries (the RX one is on
-  macros since). The units' RAM
-  choices, not the flow, set these sizes.
+  nets), and so is boot-25g's whole-design figure.
+- Registers: boot-25g's whole netlist has 119,094 flip-flops: every array of 4,096 bits or less
+  is built from registers, and so are the TX frame FIFO's entries (the RX one is on macros). The
+  units' RAM choices, not the flow, set these sizes.
