@@ -57,9 +57,9 @@ repository root, with ``syn/syn.mk`` included by the ``Makefile``:
     (the flow's cell list and area), ``synth_worst_paths.rpt`` (the 10 worst setup paths in
     full), ``synth_worst_summary.rpt`` (the same, one line each with logic levels),
     ``synth_clocks.rpt`` (worst slack per clock, and the reset inputs), ``synth_worst_units.rpt``,
-    ``synth_area_units.rpt`` and ``synth_crossings.rpt``. The target fails when a step fails
-    or a report is missing; it reports negative slack but does not fail on it (layout
-    sign-off is ``make pnr``).
+    ``synth_area_units.rpt`` and ``synth_crossings.rpt``. The target fails when a step fails,
+    a report is missing or the crossing check fails; it reports other negative slack but does
+    not fail on it (layout sign-off is ``make pnr``).
 
 ``make synth-boot``
     the same for boot-25g, under ``$(SYN_BUILD)/boot-25g``.
