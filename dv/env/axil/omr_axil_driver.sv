@@ -6,6 +6,7 @@
 // probability bready_pct / rready_pct while a response is awaited. An access that has no
 // handshake or response within timeout_cycles is reported as an error and abandoned. Items
 // put() into the request mailbox are carried out in order through the same tasks.
+// write_pipelined() carries out a list of writes back to back, without waiting for responses.
 // A reset of the port's domain (vif.rst) cuts an access in flight: it ends at once without an
 // error, with cut set (write_cut(), read_cut(); write32() and read32() report it as information),
 // and counts in n_cut, so that a test can reset the domain under AXI4-Lite traffic.
@@ -209,6 +210,86 @@ class omr_axil_driver extends omr_driver #(omr_axil_item);
         omr_log::debug("AXIL", $sformatf("%s: read 0x%08h = 0x%08h resp %0d", name, addr, data, resp
                        ));
         rd_lock.put();
+    endtask
+
+    // Pipelined writes, all strobes: AW and W stay valid from one write to the next (each
+    // address and its data presented together, the next pair in the cycle after the handshake,
+    // without waiting for earlier responses) and bready is high throughout; returns once every
+    // response has come. An error response or a missing handshake or response is an error.
+    task write_pipelined(bit [31:0] addrs[$], bit [31:0] data[$]);
+        int unsigned n_resp;
+        int unsigned t;
+        wr_lock.get();
+        n_active++;
+        n_resp = 0;
+        vif.bready <= 1'b1;
+        fork
+            begin
+                foreach (addrs[i]) begin
+                    bit aw_done;
+                    bit w_done;
+                    vif.awaddr  <= addrs[i];
+                    vif.awprot  <= '0;
+                    vif.awvalid <= 1'b1;
+                    vif.wdata   <= data[i];
+                    vif.wstrb   <= 4'hf;
+                    vif.wvalid  <= 1'b1;
+                    aw_done = 1'b0;
+                    w_done  = 1'b0;
+                    t       = 0;
+                    while (!(aw_done && w_done) && t < timeout_cycles) begin
+                        @(posedge vif.clk);
+                        t++;
+                        if (vif.awvalid && vif.awready) begin
+                            aw_done = 1'b1;
+                            vif.awvalid <= 1'b0;
+                        end
+                        if (vif.wvalid && vif.wready) begin
+                            w_done = 1'b1;
+                            vif.wvalid <= 1'b0;
+                        end
+                    end
+                    if (!(aw_done && w_done)) begin
+                        omr_log::error("AXIL_TIMEOUT", $sformatf(
+                                       "%s: pipelined write 0x%08h: no %s handshake in %0d cycles",
+                                       name,
+                                       addrs[i],
+                                       aw_done ? "W" : "AW",
+                                       timeout_cycles
+                                       ));
+                        break;
+                    end
+                end
+                vif.awvalid <= 1'b0;
+                vif.wvalid  <= 1'b0;
+            end
+            begin
+                int unsigned tb;
+                tb = 0;
+                while (n_resp < addrs.size() && tb < timeout_cycles) begin
+                    @(posedge vif.clk);
+                    tb++;
+                    if (vif.bvalid && vif.bready) begin
+                        tb = 0;
+                        if (vif.bresp != `OMR_AXI_RESP_OKAY) begin
+                            n_err_resp++;
+                            omr_log::error(
+                                "AXIL_RESP", $sformatf(
+                                "%s: pipelined write %0d answered %0d", name, n_resp, vif.bresp));
+                        end
+                        n_resp++;
+                    end
+                end
+                if (n_resp < addrs.size())
+                    omr_log::error(
+                        "AXIL_TIMEOUT", $sformatf(
+                        "%s: pipelined writes: %0d of %0d responses", name, n_resp, addrs.size()));
+            end
+        join
+        vif.bready <= 1'b0;
+        n_writes += n_resp;
+        n_active--;
+        wr_lock.put();
     endtask
 
     // Write with all strobes; an error response is reported as an error.

@@ -9,6 +9,11 @@ package omr_tb_probe_pkg;
     longint unsigned race_fires = 0;  // timer fire handshakes
     longint unsigned race_acks = 0;  // RX response header handshakes
     int unsigned race_last_qpn = 0;
+    // Retransmit timer wheel: timer fires of a QP within ARM_FIRE_WIN cycles after an arm of
+    // the same QP (a turn of the QP ended just before the wheel handed it to the ACK handling
+    // as a timer check), per QPN, over both instances' wheels
+    bit arm_fire_on = 1'b0;
+    longint unsigned arm_fire_hits[int unsigned];
     // Interrupt outputs of instance A and B, copied by tb_top at each core_clk edge
     bit irq_on = 1'b0;
     bit [7:0] irq_a = '0;

@@ -1,6 +1,7 @@
 // omr_top_link: the link model of tb_top with impairments chosen by frame content. A rule
 // (direction, destination QPN, PSN, action) applies its action to the first frame that matches
-// it (then the rule is spent). Random impairments of the base class apply only where the test
+// it (then the rule is spent; a rule added with every set applies to every matching frame and
+// must match at least one). Random impairments of the base class apply only where the test
 // allows them: random reordering only to frames whose destination QPN is in reorder_ok (QPs
 // that can take it without retransmission: selective repeat, no Write with immediate), random
 // drops and corruption only to frames whose destination QPN is in loss_ok. Every request frame
@@ -9,7 +10,8 @@
 // that targets an impairment fails when its frame never came), and report() prints the rules.
 // With retransmission: ACK frames to the QPNs in ack_ok[dir] are dropped at random
 // (ack_drop_ppm) and duplicated at the direction's dup rate, and unplug(dir, qpn) drops every
-// frame to that QPN in that direction (a peer that went away), counted in n_unplugged.
+// frame to that QPN in that direction (a peer that went away), counted in n_unplugged, until
+// replug(dir, qpn).
 // RDMA Read responses: a rule matches them too (by the requester's QPN and the response PSN),
 // and random drops and corruption apply to responses to the QPNs in resp_loss_ok (the
 // requester's implied NAK and timeout recover them).
@@ -21,7 +23,9 @@ class omr_top_link #(
         int unsigned dqpn;
         bit [23:0] psn;
         omr_link_action_e action;
+        bit every;
         bit spent;
+        int unsigned hits;
     } rule_t;
 
     rule_t rules[$];
@@ -47,15 +51,30 @@ class omr_top_link #(
         unplugged[(dir==OMR_LINK_B2A)?1 : 0][qpn] = 1'b1;
     endfunction
 
+    function void replug(omr_link_dir_e dir, int unsigned qpn);
+        unplugged[(dir==OMR_LINK_B2A)?1 : 0].delete(qpn);
+    endfunction
+
     function void add_rule(omr_link_dir_e dir, int unsigned dqpn, bit [23:0] psn,
-                           omr_link_action_e action);
+                           omr_link_action_e action, bit every = 1'b0);
         rule_t r;
         r.dir    = dir;
         r.dqpn   = dqpn;
         r.psn    = psn;
         r.action = action;
+        r.every  = every;
         r.spent  = 1'b0;
+        r.hits   = 0;
         rules.push_back(r);
+    endfunction
+
+    // Frames the rules matched so far for (direction, destination QPN, PSN)
+    function int unsigned rule_hits(omr_link_dir_e dir, int unsigned dqpn, bit [23:0] psn);
+        int unsigned n;
+        n = 0;
+        foreach (rules[i])
+        if (rules[i].dir == dir && rules[i].dqpn == dqpn && rules[i].psn == psn) n += rules[i].hits;
+        return n;
     endfunction
 
     function bit idle();
@@ -87,7 +106,8 @@ class omr_top_link #(
             foreach (rules[i]) begin
                 if (!rules[i].spent && rules[i].dir == d && rules[i].dqpn == int'(w.dqpn) &&
                     rules[i].psn == w.psn && (w.is_request() || w.is_read_resp())) begin
-                    rules[i].spent = 1'b1;
+                    rules[i].spent = !rules[i].every;
+                    rules[i].hits++;
                     n_rule_hits++;
                     a = '0;
                     case (rules[i].action)
@@ -133,8 +153,11 @@ class omr_top_link #(
     endfunction
 
     virtual function void report();
+        int unsigned n_fired;
+        n_fired = 0;
         foreach (rules[i]) begin
-            if (!rules[i].spent)
+            if (rules[i].hits != 0) n_fired++;
+            if (rules[i].hits == 0)
                 omr_log::error("LINK_RULE", $sformatf(
                                "%s: targeted %s of the frame to QP %0d PSN 0x%06h (%s) never fired",
                                name,
@@ -146,7 +169,7 @@ class omr_top_link #(
         end
         if (rules.size() != 0)
             omr_log::info("LINK", $sformatf(
-                          "%s: %0d of %0d targeted rules fired", name, n_rule_hits, rules.size()));
+                          "%s: %0d of %0d targeted rules fired", name, n_fired, rules.size()));
         super.report();
     endfunction
 endclass

@@ -76,4 +76,12 @@ package omr_top_tb_pkg;
     `include "read_dup_test.sv"
     `include "rdsmoke_test.sv"
     `include "read_req_test.sv"
+    `include "read_dup_release_test.sv"
+    `include "park_recreate_test.sv"
+    `include "retx_arm_lost_test.sv"
+    `include "retx_exhaust_many_test.sv"
+    `include "read_long_test.sv"
+    `include "read_fence_sr_test.sv"
+    `include "sr_rnr_resend_test.sv"
+    `include "tput_64b_db_test.sv"
 endpackage

@@ -592,6 +592,46 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "read_dup_release": begin
+                read_dup_release_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "park_recreate": begin
+                park_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "retx_arm_lost": begin
+                retx_arm_lost_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "retx_exhaust_many": begin
+                retx_exhaust_many_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_long": begin
+                read_long_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_fence_sr": begin
+                read_fence_sr_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "sr_rnr_resend": begin
+                sr_rnr_resend_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "tput_64b_db": begin
+                tput_64b_db_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "driver_write": begin
                 driver_write_test #(CONFIG) x;
                 x = new(v);
