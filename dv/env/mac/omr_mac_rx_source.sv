@@ -9,7 +9,7 @@
 // omr_mac_tx_sink), which leaves tvalid low for some cycles inside frames when the bus is faster
 // than the line; OMR_PACE_RANDOM inserts 1..16 idle cycles before a frame with probability
 // idle_pct. In every mode gap_pct inserts 1..4 idle cycles before a beat other than the first.
-// No frame starts while vif.rst is high; a frame already started is completed.
+// No frame starts while vif.rst or hold is high; a frame already started is completed.
 // Stream faults (omr_eth_frame tuser_beat, keep_hole_byte, no_tlast) are driven as asked. Such a
 // frame breaks the stream rules that the bound AXI4-Stream checker of the DUT's RX port asserts,
 // so assertions are switched off ($assertoff) from its first beat until the cycle after its last
@@ -33,6 +33,7 @@ class omr_mac_rx_source #(
     int unsigned fcs_bytes;
     int unsigned min_frame_bytes;
     bit junk_fill;
+    bit hold;  // while set no frame starts: frames queue, to be sent back to back after
 
     longint unsigned cycle;
     longint unsigned n_frames;
@@ -58,6 +59,7 @@ class omr_mac_rx_source #(
         fcs_bytes       = 4;
         min_frame_bytes = 60;
         junk_fill       = 1'b1;
+        hold            = 1'b0;
         cycle           = 0;
         n_frames        = 0;
         n_bytes         = 0;
@@ -113,7 +115,7 @@ class omr_mac_rx_source #(
             omr_log::error("MAC_RX_EMPTY", $sformatf("%s: empty frame not sent", name));
             return;
         end
-        while (vif.rst) idle_cycles(1);
+        while (vif.rst || hold) idle_cycles(1);
         if (pace == OMR_PACE_RANDOM && rng.percent(idle_pct)) idle_cycles(rng.range(1, 16));
         if (f.has_stream_fault()) begin
             if (asserts_off == 0) $assertoff;

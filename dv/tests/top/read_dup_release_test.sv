@@ -9,10 +9,11 @@
 // first READ_REQ at p + 1, so that its responses come back again after the Read's release
 // whatever number of replays the implied NAKs decide. Expected, from the reference model: the
 // Read's CQE with success and its bytes in place; the Send's CQE with status 6 (retry count
-// exceeded) after its first copy and its 2 retries were all lost, and one QP error event
-// {4, 6, QPN}. The test judges the QP's CQEs itself (the scoreboard watches its CQ), each against
-// the model's prediction; the run fails unless the Send was sent at least once and its copies
-// were lost by the link.
+// exceeded) after every copy was lost (the replays of the implied NAKs count in the same retry
+// count, so the number of copies is not judged), and one QP error event {4, 6, QPN}. The test
+// judges the QP's CQEs itself (the scoreboard watches its CQ), each against the model's
+// prediction; the run fails unless the Send was sent at least once, and with +dup_req=1 unless
+// a duplicate response was dropped (placement unit event DUP).
 class read_dup_release_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
@@ -136,10 +137,6 @@ class read_dup_release_test #(
                                snd.send_cqe.convert2string(), c.convert2string()));
             snd.send_cqe_seen = 1'b1;
             e.sb.close_qp("A.8");
-            if (c.status == `OMR_CQS_RETRY_EXC_ERR && n_send != q.retry_limit + 1)
-                omr_log::error("READ_DUP_RETRY", $sformatf(
-                               "the Send was sent %0d times before status 6, retry limit %0d",
-                               n_send, q.retry_limit));
         end
         if (n_send == 0)
             omr_log::error("READ_DUP_NOT_REACHED", "the Send was never sent");
@@ -170,6 +167,8 @@ class read_dup_release_test #(
                        "implied NAKs %0d"},
                       e.sb.n_read_resent, e.sb.n_read_short, e.counter("A", "rdq_dup"),
                       e.counter("A", "rdq_implied_nak")));
+        if (plusarg_int("dup_req", 0) != 0 && e.counter("A", "rdq_dup") == 0)
+            omr_log::error("READ_DUP_NOT_REACHED", "no duplicate Read response came to A");
         super.final_check();
     endfunction
 endclass

@@ -5,10 +5,11 @@
 // - loss: MTU 256, retry limit 7, a Read of 7,680 bytes (30 responses); the link loses the
 //   response at PSN p + +drop_k (1) once. The responses behind the loss are one episode: the
 //   requester replays the rest of the Read with one shortened READ_REQ, and the Read completes.
-// - linerate: MTU 1,024, 20-cycle DRAM, a loss-free link, a Read of +len (262,144) bytes; B
-//   sends its responses back to back and A's MAC delivers them at the configuration's line rate
-//   (100 Gb/s, 25 Gb/s at boot-25g). The Read completes and A's RX parser drops no response for
-//   a full buffer (RX drop reason BUF_FULL).
+// - linerate: MTU 1,024, 20-cycle DRAM, a loss-free link, a Read of +len (262,144) bytes whose
+//   responses reach A back to back at the configuration's line rate (100 Gb/s, 25 Gb/s at
+//   boot-25g): A's MAC holds B's responses until B has sent them all (B's responder sends them
+//   more slowly than the line), then delivers them at the line rate. The Read completes and A's
+//   RX parser drops no response for a full buffer (RX drop reason BUF_FULL).
 // The test judges the QP's CQE itself (the scoreboard watches its CQ) against the model's
 // prediction, within +done_cycles; the scoreboard checks the Read's bytes and every response.
 class read_long_test #(
@@ -72,7 +73,19 @@ class read_long_test #(
                             OMR_LINK_DROP);
             e.link.resp_loss_ok[1][q.qpn] = 1'b1;
         end
+        if (mode == "linerate") e.mac_a.rx.hold = 1'b1;
         e.ring(q);
+        if (mode == "linerate") begin
+            t = 0;
+            while (rd.resp_seen != rd.resp_pkts.size() && t < limit) begin
+                e.wait_cycles(64);
+                t += 64;
+            end
+            omr_log::info("TEST", $sformatf(
+                          "%0d of %0d responses sent by B in %0d cycles, held at A's MAC",
+                          rd.resp_seen, rd.resp_pkts.size(), t));
+            e.mac_a.rx.hold = 1'b0;
+        end
         t = 0;
         while (e.sb.watched.size() == 0 && t < limit) begin
             e.wait_cycles(64);
