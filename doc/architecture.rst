@@ -167,11 +167,13 @@ Doorbell: register file to scheduler (``db``)
     ``valid`` only once the context cache has accepted that write, so every later context read
     of the QP (the error flush's included) sees the posted producer index.
 
-QP notice: register file to descriptor cache (``qpcfg``)
-    ``valid``, ``qpn[QPN_W]``, ``class[2]`` (``ready`` tied high in ``omr_top``). Sent when
-    firmware writes context word 0 through the register file; the descriptor cache drops the
-    QP's cached window, so a QP created again never gets the earlier QP's window. The completion
-    unit observes it too. The scheduler takes the class from the context instead.
+QP notice: register file to descriptor cache and scheduler (``qpcfg``)
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (``ready`` is the scheduler's: its notice
+    register is empty). Sent when firmware writes context word 0 through the register file; the
+    descriptor cache drops the QP's cached window, so a QP created again never gets the earlier
+    QP's window; the scheduler takes it as a wake, so a parked QP created again is served at its
+    next doorbell. The completion unit observes it too. The scheduler takes the class from the
+    context instead.
 
 Scheduled QP: scheduler to segmenter (``sched``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (not used by the segmenter).
@@ -201,7 +203,8 @@ Turn done: segmenter to scheduler (``turn``)
     ========= ==================================================================================
 
     A doorbell for a parked QP only updates its producer index (the QP stays parked; the wake
-    queues it). Reasons 6 and 7 are not used.
+    queues it, and a QP notice or flush notice also ends the parking: :doc:`units/sched`).
+    Reasons 6 and 7 are not used.
 
 Wake: requester ACK handling to scheduler (``wake``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``kick``. One per ACK handling job that moved the QP's
@@ -231,7 +234,9 @@ Timer fire (timer check): timer wheel to requester ACK handling (``tmr_fire``)
 Flush: completion unit to requester ACK handling (``flush``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``status[8]``. The ACK handling completes every WQE of
     the QP from ``sq_done`` up to ``sq_pi`` (context word 11) in order with error CQEs, the
-    first with ``status``, the rest with status 3.
+    first with ``status``, the rest with status 3. ``omr_top`` gives each flush request to the
+    doorbell scheduler too (flush notice: a parked QP becomes idle); the transfer takes place
+    when both are ready.
 
 Send window (segmenter, from the context and ``SEND_WINDOW``)
     Before the first packet of a turn and before each later packet the segmenter checks
@@ -371,7 +376,7 @@ Flush: completion unit to requester ACK handling (``flush``)
     context cache. The ACK handling completes the QP's WQEs from ``sq_done`` to ``sq_pi`` (word
     11) in order with error CQEs, the first with ``status``, the rest ``WR_FLUSH``; when the
     send-queue ring cannot be read, one CQE completes the rest (:doc:`units/cmpl`, "Flush
-    outcomes").
+    outcomes"). The doorbell scheduler takes the same transfer as its flush notice.
 
 Context cache client port ``c`` (``ctx``), one per client (segmenter, ACK handling, responder,
 completion, register file; the completion unit's port only writes the QP error state)

@@ -587,6 +587,10 @@ module omr_top #(
     wire [QPN_W-1:0] flush_qpn;
     wire [CQS_W-1:0] flush_status;
     wire flush_ready;
+    // Each flush request also goes to the doorbell scheduler as a flush notice (a fork: taken
+    // when both readies, registers in both units, are high, so neither valid is withdrawn)
+    wire flush_ack_ready;
+    wire flush_note_ready;
 
     // RDMA Read: responder to read-request table (rdreq), table to TX frame builder (rdrsp)
     wire rdreq_valid;
@@ -792,7 +796,7 @@ module omr_top #(
     assign ctx_req_op[`OMR_CTXC_SCHED*CTX_OP_W+:CTX_OP_W] = `OMR_CTX_OP_WRITE;
     assign ctx_req_wmask[`OMR_CTXC_SCHED*CTXM+:CTXM]      = {CTXM{1'b0}};
     assign ctx_req_wdata[`OMR_CTXC_SCHED*CTXW+:CTXW]      = {CTXW{1'b0}};
-    assign qpcfg_ready                                    = 1'b1;
+    assign flush_ready                                    = flush_ack_ready && flush_note_ready;
     wire unused_sched_ctx_rsp = ^{
         ctx_rsp_data[`OMR_CTXC_SCHED*CTXW+64+:CTXW-64], qpcfg_class, sched_class
     };
@@ -829,6 +833,14 @@ module omr_top #(
         .s_wake_ready     (wake_ready),
         .s_wake_qpn       (wake_qpn),
         .s_wake_kick      (wake_kick),
+        // QP notices (each write of context word 0, also seen by the descriptor cache and the
+        // completion unit in the same transfer) and flush notices (QP errors)
+        .s_qp_valid       (qpcfg_valid),
+        .s_qp_ready       (qpcfg_ready),
+        .s_qp_qpn         (qpcfg_qpn),
+        .s_flush_valid    (flush_valid && flush_ack_ready),
+        .s_flush_ready    (flush_note_ready),
+        .s_flush_qpn      (flush_qpn),
         // Class lookups: reads of context word 0
         .m_ctx_req_valid  (ctx_req_valid[`OMR_CTXC_SCHED]),
         .m_ctx_req_ready  (ctx_req_ready[`OMR_CTXC_SCHED]),
@@ -1669,8 +1681,8 @@ module omr_top #(
         .s_tmr_fire_qpn         (tmr_fire_qpn),
         .tmr_now                (tmr_now),
         // Flush requests
-        .s_flush_valid          (flush_valid),
-        .s_flush_ready          (flush_ready),
+        .s_flush_valid          (flush_valid && flush_note_ready),
+        .s_flush_ready          (flush_ack_ready),
         .s_flush_qpn            (flush_qpn),
         .s_flush_status         (flush_status),
         // Context cache client

@@ -197,7 +197,8 @@ handling's flush completes from the QP's ``sq_done``. Because the event and the 
 the context cache to accept the state write, every context read of the QP issued after the flush
 (the ACK handling's included) finds the error state.
 
-**Flush stream** ``m_flush`` (valid, ready, qpn, status[8]) to the requester ACK handling, from a
+**Flush stream** ``m_flush`` (valid, ready, qpn, status[8]) to the requester ACK handling (and,
+as its flush notice, to the doorbell scheduler: ``omr_top`` forks the stream), from a
 four-entry queue: the ACK handling completes the QP's WQEs from ``sq_done`` up to ``sq_pi``
 (context word 11, written by the register file on every SQ doorbell) in order with error CQEs,
 the first with the cause and the rest ``WR_FLUSH`` (3) (Requester ACK handling document; run by

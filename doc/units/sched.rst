@@ -7,8 +7,9 @@ from the register file, keeps a 2-bit state per QP, queues active QPs in four pe
 lists, picks QPs by deficit round-robin across the classes and round-robin within a class, hands
 them to the segmenter one turn at a time and applies the rule of each turn's reason at turn
 done; wakes from the requester ACK handling queue parked QPs, and a wake with ``kick`` (a replay
-decision) queues an idle QP too. The SQ producer index and the service class are not kept per
-QP: both are in the QP context (words 11 and 0). The segmenter reads them with the context at
+decision) queues an idle QP too. A QP notice (firmware wrote context word 0) acts as a wake,
+and a flush notice (the QP error path's flush request) returns a parked QP to idle. The SQ
+producer index and the service class are not kept per QP: both are in the QP context (words 11 and 0). The segmenter reads them with the context at
 the start of each turn and returns at turn done whether work remains and the class; a QP queued
 at any other time has its class read from context word 0 (class lookup). Uses
 ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_prio_enc``, ``omr_arb_rr`` and ``omr_arb_drr`` from
@@ -39,6 +40,13 @@ Ports                           Function
                                 at the turn's start), ``class[2]`` (word 0 as read then),
                                 ``pkts[9]``, ``reason[3]`` (``OMR_TURN_*``)
 ``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``, ``kick``
+``s_qp_*``                      QP notice from the register file's QP command: ``qpn[QPN_W]``, one
+                                per command write that includes context word 0 (the same
+                                transfer the descriptor cache and the completion unit observe)
+``s_flush_*``                   flush notice: ``qpn[QPN_W]``, a copy of each flush request of the
+                                completion unit's QP error path (sent once the QP's error state
+                                is written); ``omr_top`` forks the flush stream, taken when the
+                                ACK handling and the scheduler are both ready
 ``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client ``OMR_CTXC_SCHED``: reads (``qpn``,
                                 ``tag``) for class lookups; the response's word 0 (``word0[64]``)
                                 with its ``tag``; ``s_ctx_rsp_ready`` is always high
@@ -57,6 +65,15 @@ because of a QP's state or a full queue. A wake and the doorbell FIFO's head may
 lookup, so they are also held while no lookup entry is free beside the one the event in stage M
 may take (``CLS_LOOKUPS`` lookups in flight); turn done, lookup results and decisions go on
 meanwhile. The register file's class stream is not used: the class is read from the context.
+``s_qp_ready`` and ``s_flush_ready`` are registers: each notice waits in a one-entry register
+(the source waits while it is full) until it takes the wake's event slot, ahead of the wake
+input (a flush notice first). A QP notice may queue its QP, so it waits for a free lookup entry
+like a wake; a flush notice never queues and is granted without one. Notices are rare (firmware
+commands, QP errors), so a source seldom waits more than a few cycles. Neither wait can close a
+cycle: a flush notice is granted within one round of the event arbiter, whatever the state of
+the other units; a QP notice waits at most for a class lookup to end, and lookups are reads
+answered by the context cache, which waits for nothing from the register file's QP command
+engine (the command's context write was accepted before its notice is sent).
 
 QP states
 ---------
@@ -70,7 +87,8 @@ QUEUED    in a class lookup, in its class list, or taken from it by the class ar
 TURN      handed out (or about to be, in the hand-out FIFO); its turn done not yet processed.
           The QP has an entry in the turn table: a flag for a wake during the turn, and a flag
           with the producer index of the latest doorbell during the turn
-PARKED    its last turn ended on the send window; waits for a wake
+PARKED    its last turn ended on the send window (or the Read fence); waits for a wake, a QP
+          notice or a flush notice
 ========= =================================================================================
 
 The architecture's active bit is "state is not IDLE". A QP is in at most one list, at most once,
@@ -87,9 +105,21 @@ producer index differs from the turn's ``sq_next``.
 
 - Doorbell: IDLE: queue by lookup. TURN: the turn-table entry records the doorbell and its
   ``sq_pi``. Any other state: no change (coalesced: a QUEUED QP's turn reads ``sq_pi`` from the
-  context later; a PARKED QP stays parked, its wake queues it).
+  context later; a PARKED QP stays parked, its wake, a QP notice or a flush notice ends that).
 - Wake: PARKED: queue by lookup. TURN: the turn-table entry records the wake. IDLE, QUEUED:
   ignored.
+- QP notice (firmware wrote word 0: a QP created again, leaving the error state, a class
+  change): as a wake (``kick`` 0). A parked QP whose context firmware rewrote is so served at
+  its next doorbell, and a parked QP whose window was still full parks again at its next turn.
+- Flush notice (the QP is in the error state): PARKED: IDLE. TURN: the turn-table entry records
+  it as a wake (a turn that read the context before the error and ends WINDOW is queued again;
+  its next turn finds the error state and ends STOPPED). IDLE, QUEUED: ignored (a QUEUED QP's turn
+  reads the context after the flush request, so it finds the error state). The flush completes
+  the WQEs posted up to then; a QP in the error state is idle, so the doorbell of work posted
+  to it later queues it, and its turn ends STOPPED with the ``WR_FLUSH`` report that flushes that
+  work (Segmenter document, "Context"). Only the notices end the parking of a QP that errors
+  or is created again while parked: no wake comes for an errored QP (the ACK handling sends none
+  for a QP error or a flush), and a doorbell does not queue a parked QP.
 - Wake with ``kick`` 1 (the ACK handling decided a replay: sequence NAK, timeout, RNR wait over):
   as a wake, and IDLE: queue by lookup too (a QP whose packets are all sent is idle although its
   replay has work to do; its next turn reads ``replay_seq`` from the context and replays).
@@ -189,7 +219,7 @@ Pipeline
 ::
 
    s_db -> [doorbell FIFO 64] --+
-   s_wake ----------------------+
+   s_wake, notices -------------+
    s_turn ----------------------+-> R: event arbiter (round-robin), read state word,
    lookup result register ------+      match the turn table
    decision register -----------+         |
@@ -204,9 +234,9 @@ Pipeline
 - D (decision): the DRR arbiter's grant is taken when ``cfg_enable`` is 1, freeze allows it,
   the hand-out FIFO has room for it beside every decision in flight, the decision register is
   empty and the granted class may be dequeued. The list head goes into the decision register.
-- R: one event per cycle, round-robin over the decision register, wake, turn done, lookup
-  result and doorbell. The state RAM word of the QP is read and its QPN compared with the turn
-  table's entries (registered one-hot match).
+- R: one event per cycle, round-robin over the decision register, wake (or notice), turn done,
+  lookup result and doorbell. The state RAM word of the QP is read and its QPN compared with
+  the turn table's entries (registered one-hot match).
 - M: the state word arrives; the rule of the event gives the QP's new field, whether it is
   queued, queued by lookup (a lookup entry taken, its read queued) or bypassed, the hand-out
   FIFO push (decision or bypass) and the turn-table update (entry taken, freed, or a flag set).
@@ -307,7 +337,7 @@ Bit Event
 5   turn done: QP queued again (list or bypass)
 6   turn done: QP parked (reason WINDOW, no wake during the turn)
 7   wake acted on (queued a PARKED QP, or an IDLE QP for a kick, or remembered for a QP in its
-    turn)
+    turn); notices are not counted
 === ===========================================================================
 
 Each pulses one cycle after the event is accepted (bits 0 and 2) or leaves stage M.

@@ -2,20 +2,21 @@
 // QP it keeps 2 bits of state (idle, queued, in its turn, parked), packed eight QPs to a state
 // RAM word, and the class lists' link (omr_sched_class_lists); nothing else per QPN. QPs in
 // their turn are held in a table (omr_sched_turn_table) that remembers a doorbell or a wake
-// during the turn. A QP to be queued other than at its turn end (doorbell of an idle QP, wake of
+// during the turn. A QP notice (word 0 written) acts as a wake; a flush notice (QP error) makes a
+// parked QP idle. A QP to be queued other than at its turn end (doorbell of an idle QP, wake of
 // a parked one, kick of an idle one) has its class read from context word 0 (class lookup,
 // omr_sched_cls_lookup) and is queued when the class returns; at turn end the segmenter returns
 // the class and whether work remains. Deficit round-robin over the classes (quanta
 // cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched
 // (round-robin within the class). While every list is empty and no lookup is in flight, a QP to
-// be queued is handed out directly (bypass), without a lookup.
-// Pipeline: one per-QP event per cycle (hand-out, wake, turn done, lookup result, doorbell;
-// round-robin) through stage R (read the state word, match the turn table), M (forward, modify)
-// and W (write, enqueue).
+// be queued is handed out directly (bypass), without a lookup. Pipeline: one per-QP event per
+// cycle (hand-out, wake or notice, turn done, lookup result, doorbell; round-robin) through stage
+// R (read the state word, match the turn table), M (forward, modify) and W (write, enqueue).
 // Latency: doorbell accepted to m_sched_valid 3 cycles through the bypass; a list head decided
 // to m_sched_valid 3 cycles; turn done accepted to m_sched_valid 2 cycles through the bypass.
-// Handshakes: valid/ready on every stream; s_wake_ready and s_turn_ready depend on their valid
-// (event arbitration); s_wake_ready and the doorbell FIFO's output also wait for a free lookup.
+// Handshakes: valid/ready; s_wake_ready, s_turn_ready depend on their valid (event arbitration);
+// s_wake_ready and the doorbell FIFO's output also wait for a free lookup; s_qp_ready and
+// s_flush_ready are registers (one notice held each).
 // cfg_sched_freeze stops hand-outs and decisions; a cfg_sched_step pulse while frozen hands out
 // exactly one QP. After reset the state RAM is cleared (NUM_QP/8 cycles) before any accept.
 `default_nettype none
@@ -57,6 +58,16 @@ module omr_doorbell_sched #(
     output wire                           s_wake_ready,
     input  wire [              QPN_W-1:0] s_wake_qpn,
     input  wire                           s_wake_kick,
+    // QP notice from the register file: each write of a QP's context word 0 (creation, leaving
+    // the error state, class change)
+    input  wire                           s_qp_valid,
+    output wire                           s_qp_ready,
+    input  wire [              QPN_W-1:0] s_qp_qpn,
+    // Flush notice: a copy of each flush request of the completion unit's QP error path (sent
+    // once the QP's error state is written)
+    input  wire                           s_flush_valid,
+    output wire                           s_flush_ready,
+    input  wire [              QPN_W-1:0] s_flush_qpn,
     // Context cache client: class lookups (reads; word 0 of the response is used)
     output wire                           m_ctx_req_valid,
     input  wire                           m_ctx_req_ready,
@@ -185,6 +196,55 @@ module omr_doorbell_sched #(
     assign s_db_ready = dbf_s_ready && running;
 
     // ---------------------------------------------------------------------------------------------
+    // Notice registers: a QP notice and a flush notice take the wake's event slot, in that order
+    // ahead of the wake input, and their readies are registers. A flush notice needs no class
+    // lookup (it never queues a QP), so it is granted while no lookup entry is free; a QP notice
+    // may queue, so it waits for a free entry like a wake. Notices are rare (firmware commands,
+    // QP errors): a source waits for its register to empty.
+    // ---------------------------------------------------------------------------------------------
+    reg              qpn_valid_reg;
+    reg  [QPN_W-1:0] qpn_qpn_reg;
+    reg              fln_valid_reg;
+    reg  [QPN_W-1:0] fln_qpn_reg;
+    wire             qpn_take;
+    wire             fln_take;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            qpn_valid_reg <= 1'b0;
+        end else if (s_qp_valid && s_qp_ready) begin
+            qpn_valid_reg <= 1'b1;
+        end else if (qpn_take) begin
+            qpn_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_qp_valid && s_qp_ready) begin
+            qpn_qpn_reg <= s_qp_qpn;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fln_valid_reg <= 1'b0;
+        end else if (s_flush_valid && s_flush_ready) begin
+            fln_valid_reg <= 1'b1;
+        end else if (fln_take) begin
+            fln_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_flush_valid && s_flush_ready) begin
+            fln_qpn_reg <= s_flush_qpn;
+        end
+    end
+
+    assign s_qp_ready    = running && !qpn_valid_reg;
+    assign s_flush_ready = running && !fln_valid_reg;
+
+    // ---------------------------------------------------------------------------------------------
     // Stage R: one event per cycle, round-robin over the decision register, wake, turn done,
     // lookup result and doorbell. A wake or doorbell may start a class lookup in stage M, so it
     // is granted only with a lookup entry free beside the one the event in M may take. No event
@@ -213,8 +273,11 @@ module omr_doorbell_sched #(
     wire ev_grant_valid;
     wire [2:0] ev_grant_idx;
 
+    // The wake's slot: a flush notice without a free lookup, a QP notice or a wake with one
+    wire wake_slot_req = fln_valid_reg || ((s_wake_valid || qpn_valid_reg) && lk_room);
+
     assign ev_req[EV_DEC]  = running && dec_valid_reg;
-    assign ev_req[EV_WAKE] = running && s_wake_valid && lk_room;
+    assign ev_req[EV_WAKE] = running && wake_slot_req;
     assign ev_req[EV_TURN] = running && s_turn_valid;
     assign ev_req[EV_CLS]  = running && lk_done_valid;
     assign ev_req[EV_DB]   = running && dbf_m_valid && lk_room;
@@ -231,7 +294,9 @@ module omr_doorbell_sched #(
         .grant_idx  (ev_grant_idx)
     );
 
-    assign s_wake_ready = ev_grant[EV_WAKE];
+    assign fln_take     = ev_grant[EV_WAKE] && fln_valid_reg;
+    assign qpn_take     = ev_grant[EV_WAKE] && !fln_valid_reg && qpn_valid_reg;
+    assign s_wake_ready = ev_grant[EV_WAKE] && !fln_valid_reg && !qpn_valid_reg;
     assign s_turn_ready = ev_grant[EV_TURN];
     assign dbf_m_ready  = ev_grant[EV_DB];
     wire             lk_done_ready = ev_grant[EV_CLS];
@@ -251,6 +316,10 @@ module omr_doorbell_sched #(
         if (ev_grant[EV_DEC]) begin
             r_qpn = dec_qpn_reg;
             r_cls = dec_cls_reg;
+        end else if (fln_take) begin
+            r_qpn = fln_qpn_reg;
+        end else if (qpn_take) begin
+            r_qpn = qpn_qpn_reg;
         end else if (ev_grant[EV_WAKE]) begin
             r_qpn = s_wake_qpn;
         end else if (ev_grant[EV_TURN]) begin
@@ -271,6 +340,8 @@ module omr_doorbell_sched #(
     reg  [ RSN_W-1:0] m_reason_reg;
     reg               m_more_reg;
     reg               m_kick_reg;
+    reg               m_fln_reg;
+    reg               m_qpn_note_reg;
     reg               m_fwd_w_reg;
     reg               m_fwd_wp_reg;
     reg               m_fwd_tt_reg;
@@ -309,7 +380,9 @@ module omr_doorbell_sched #(
             m_pkts_reg     <= s_turn_pkts;
             m_reason_reg   <= s_turn_reason;
             m_more_reg     <= s_turn_more;
-            m_kick_reg     <= s_wake_kick;
+            m_kick_reg     <= s_wake_kick && s_wake_ready;
+            m_fln_reg      <= fln_take;
+            m_qpn_note_reg <= qpn_take;
             m_fwd_w_reg    <= fwd_w_next;
             m_fwd_wp_reg   <= fwd_wp_next;
             m_fwd_tt_reg   <= fwd_tt_next;
@@ -383,9 +456,14 @@ module omr_doorbell_sched #(
         if (m_cls && (cur_st == ST_QUEUED)) begin
             want_queue = 1'b1;
         end
+        // A notice is a wake without kick, except that a flush notice makes a PARKED QP IDLE:
+        // the flush completes the WQEs posted so far, and the next doorbell (work posted to the
+        // errored QP) queues the QP, whose turn ends STOPPED and asks for their flush
         if (m_wake) begin
             // A kick (replay decision) queues an idle QP too: its next turn takes the replay
-            if ((cur_st == ST_PARKED) || (m_kick_reg && (cur_st == ST_IDLE))) begin
+            if ((cur_st == ST_PARKED) && m_fln_reg) begin
+                rule_st = ST_IDLE;
+            end else if ((cur_st == ST_PARKED) || (m_kick_reg && (cur_st == ST_IDLE))) begin
                 want_lookup = 1'b1;
             end else if (cur_in_turn) begin
                 set_woken = 1'b1;
@@ -701,8 +779,8 @@ module omr_doorbell_sched #(
             evt_reg[4] <= m_turn;
             evt_reg[5] <= m_turn && want_queue;
             evt_reg[6] <= m_turn && turn_park;
-            evt_reg[7] <= m_wake && ((cur_st == ST_PARKED) || cur_in_turn ||
-                (m_kick_reg && (cur_st == ST_IDLE)));
+            evt_reg[7] <= m_wake && !m_fln_reg && !m_qpn_note_reg && ((cur_st == ST_PARKED) ||
+                cur_in_turn || (m_kick_reg && (cur_st == ST_IDLE)));
         end
     end
 
