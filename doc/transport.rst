@@ -240,7 +240,10 @@ key ``rkey``, length ``L``, MSN the WQE's SSN, immediate 0, no payload. The requ
 packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts the ``n`` PSNs.
 
 Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
-until that Read WQE is released (step 4 below; or the QP is replayed or flushed): the Read is
+until that Read WQE is released (step 4 below), or a Go-Back-N replay (which rewinds to or
+before the Read, the newest outstanding WQE, and sends the Read again) or the error flush passes
+the fence; a one-packet selective-repeat replay (Retransmission, below) sends its packet and
+keeps the fence: the Read is
 always the newest outstanding WQE of its QP, so every ACK or NAK the requester receives while
 its responses are outstanding has a boundary at or before its last PSN, and at most one Read per
 QP is outstanding. WQEs before the Read may still be outstanding. Other QPs are not affected.
@@ -327,15 +330,37 @@ check or its WQE read holds the payloads of the responses behind it, of every QP
 placement writes of one QP are issued in PSN order and their write responses return in issue
 order.
 
-Retransmission (specified, not yet built)
------------------------------------------
+Retransmission
+--------------
 
 Each QP has a retransmit timer (``timeout`` code in the context, in 1,024-slot timer-wheel ticks)
-armed while packets are outstanding and re-armed on progress, and a retry limit; on expiry or a
-sequence-error NAK, Go-Back-N resends from the oldest unacknowledged PSN, selective repeat
-resends only the NAKed packet (or the oldest on timeout). Replay re-fetches the WQE and
-re-gathers the payload. An RNR NAK waits the RNR timer and retries up to the RNR retry limit.
-Exhausted retries move the QP to the error state; its WQEs are flushed with error CQEs.
+armed while packets are outstanding and re-armed on progress, and a retry limit. The requester
+ACK handling decides a replay on a sequence-error NAK, on a timeout and at the end of an RNR
+wait (:doc:`units/ack`); the segmenter's next turn of the QP replays from the oldest
+unacknowledged PSN ``una_psn`` (:doc:`units/seg`, "Replay"):
+
+- Go-Back-N: it resends every packet from ``una_psn`` on (a rewind).
+- Selective repeat: the responder has placed the packets after a missing one, so the replay
+  resends only the packet at ``una_psn`` (the NAKed packet, or the oldest on timeout). It rewinds
+  as Go-Back-N instead where the responder has discarded the packets after that one:
+
+  - after an RNR NAK (the QP's RNR NAK count, word 15, is not 0: no progress since one): the
+    responder discards every packet behind the packet it answered with the RNR NAK (NAK episodes,
+    below), so the replay at the end of the RNR wait resends them all;
+  - when the WQE that holds ``una_psn`` (the one at ``sq_done``) is a Send, a Send with immediate
+    or a Write with immediate: out of sequence the responder discards Send packets and the last
+    packet of a Write with immediate (Send and receive WQEs, below), so the packets after the
+    missing one were discarded too.
+
+  So the packets the responder discarded are resent right after the RNR wait or the NAK, not one
+  per retransmit timeout. A missing Write packet followed by Send packets of later WQEs: its
+  one-packet replay fills the gap, and the Send packets discarded behind it are resent by the
+  next replay (a sequence NAK, or the timeout), whose ``una_psn`` then lies in a Send: a rewind.
+  Resent packets the responder had placed are duplicates, acknowledged and not placed again.
+
+Replay re-fetches the WQE and re-gathers the payload. An RNR NAK waits the RNR timer and retries
+up to the RNR retry limit. Exhausted retries move the QP to the error state; its WQEs are flushed
+with error CQEs.
 
 Checks on receive
 -----------------

@@ -121,10 +121,10 @@ bucket, next PSN, ``sq_next``, SSN, message position, tokens, ``replay_seen``, `
 - word 6 (``next_psn``, ``sq_next``, ``ssn``) alone, before any packet command with ``ack_req``
   is released (Word-6 ordering, below);
 - words 6, 7 and 8 (``wmask`` bits 6-8) at the end of a turn that sent packets or took a
-  Go-Back-N replay or a ``replay_seen`` update, and word 8 alone at the end of a selective-repeat
-  replay turn (Replay). The turn-done record is sent only after the context cache has accepted
-  that write, so the next turn of the QP (which the scheduler hands out only after turn done)
-  reads the new position. This write is issued only when no word-6 write is queued, so it
+  Go-Back-N replay or a ``replay_seen`` update, and word 8 alone at the end of a one-packet
+  selective-repeat replay turn (Replay). The turn-done record is sent only after the context
+  cache has accepted that write, so the next turn of the QP (which the scheduler hands out only
+  after turn done) reads the new position. This write is issued only when no word-6 write is queued, so it
   follows the turn's word-6 writes in the context cache's per-QP order. A turn without packets
   and without a replay writes nothing: the token refill is recomputed from the same stored
   state next time.
@@ -229,7 +229,7 @@ their command lets the command FIFO's head go when it is marked). The ACK for th
 processed later by the ACK handling, whose context read is ordered after the write by the
 context cache's per-QP order, so it never finds a ``next_psn`` older than the acknowledged
 packet, even while the segmenter's turn is still running or the QP is parked on its window.
-Commands without ``ack_req`` are not held. A selective-repeat replay packet (PSN below
+Commands without ``ack_req`` are not held. A one-packet selective-repeat replay packet (PSN below
 ``next_psn``) writes no word 6 and is not held.
 
 This cannot deadlock: the context cache accepts posted writes without waiting for the
@@ -250,13 +250,25 @@ differ and the QP is ready-to-send:
   ``sq_done``), and the send-window differences become 0. The turn then runs as any other from
   that position and writes it back at its end, even when it sends nothing (a descriptor
   ``RETRY`` or no tokens), with ``replay_seen := replay_seq``;
-- packets outstanding, selective repeat (``retx_mode`` 1): the same position, but the turn's
-  burst is 1 and its packet requests an ACK: it sends the one packet at ``una_psn``. At the end
-  only word 8 is written (tokens, ``replay_seen := replay_seq``), so words 6 and 7 keep the
-  saved position and the next turn goes on from there (the turn ends with ``BURST`` and reports
-  ``sq_done``, or the index after that WQE, as ``sq_next``, so the scheduler re-queues the QP
-  while work is posted). If that packet is not sent (no tokens, ``RETRY``), nothing is written
-  and the next turn takes the replay again;
+- packets outstanding, selective repeat (``retx_mode`` 1), one-packet replay: the same position,
+  but the turn's burst is 1 and its packet requests an ACK: it sends the one packet at
+  ``una_psn``. At the end only word 8 is written (tokens, ``replay_seen := replay_seq``, the Read
+  fence kept: Read fence, below), so words 6 and 7 keep the saved position and the next turn
+  goes on from there (the turn ends with ``BURST`` and reports ``sq_done``, or the index after
+  that WQE, as ``sq_next``, so the scheduler re-queues the QP while work is posted). If that
+  packet is not sent (no tokens, ``RETRY``), nothing is written and the next turn takes the
+  replay again;
+- packets outstanding, selective repeat, where the responder has discarded the packets after
+  ``una_psn`` (the Transport document, "Retransmission"): the replay is a Go-Back-N rewind, as in
+  the first case. Decided at C1 when word 15's ``rnr_cnt`` is not 0 (an RNR NAK without progress
+  since: the responder discards the packets behind an RNR NAK). Otherwise decided by the packet
+  engine at LOAD of the replay's WQE (the one at ``sq_done``, the only WQE a one-packet turn
+  serves), when it is a Send, a Send with immediate or a Write with immediate (out of sequence
+  the responder discards Send packets and the last packet of a Write with immediate): its first
+  packet is planned as a Go-Back-N packet (burst, ``ack_req`` and word-6 write as usual) and the
+  slot's selective-repeat mark is cleared (``sr_rewind``), so the rest of the turn and its
+  write-back (words 6-8, when packets were sent) are those of Go-Back-N; if no packet is sent,
+  nothing is written and the next turn takes the replay again;
 - nothing outstanding: only ``replay_seen := replay_seq`` (written back with words 6-8 at the
   end of the turn, which runs as usual).
 
@@ -283,12 +295,19 @@ Read fence
 A turn ends after the ``READ_REQ`` of a Read WQE (the Transport document, "RDMA Read,
 requester", Read fence): with ``DRAINED`` when the SQ holds nothing after the Read, else
 ``WINDOW`` (``BURST`` when the burst is used up), and the turn-end write of word 8 sets
-``rd_fence`` (bit 50); a turn that ends otherwise after sending packets clears it. At C1, after
-the replay step, a QP with ``rd_fence`` set whose ``sq_done`` differs from the turn's
-``sq_next`` (the Read not yet released: nothing is sent after a Read, so its release makes them
-equal) ends the turn at once with ``WINDOW``, writing nothing; the scheduler parks it until the
-ACK handling's wake, which the Read's release sends. A Go-Back-N replay sets ``sq_next :=
-sq_done``, so it passes the fence (and sends the Read again, which sets it again).
+``rd_fence`` (bit 50); a turn that ends otherwise after sending packets clears it, except a
+one-packet selective-repeat replay turn, which keeps it. At C1, after the replay step, a QP with
+``rd_fence`` set whose ``sq_done`` differs from the turn's ``sq_next`` (the Read not yet
+released: nothing is sent after a Read, so its release makes them equal) ends the turn at once
+with ``WINDOW``, writing nothing; the scheduler parks it until the ACK handling's wake, which the
+Read's release sends. A replay sets the turn's ``sq_next := sq_done``, so it passes the check.
+A Go-Back-N replay (a rewind in either mode) then clears the fence: it rewinds to or before the
+Read (the newest outstanding WQE) and sends it again, which sets the fence again. A one-packet
+selective-repeat replay keeps it (the position table's fence bit is loaded at C1 with the
+context's ``rd_fence``, and cleared when the engine turns the replay into a rewind): it sends
+its one packet (before the Read, or the ``READ_REQ`` for the rest of the Read) and writes word 8
+with ``rd_fence`` set, and the next turn goes on from the saved position behind the Read, which
+the check holds until the Read is released. So at most one Read is outstanding per QP.
 
 Timer arm
 ---------
@@ -312,7 +331,8 @@ Packet fields
   256 .. ``MAX_MTU``. First and middle packets carry one MTU.
 - ``ack_req``: on the last packet of a message and when ``cfg_ack_req_interval`` is N > 0 on
   every Nth packet of the QP counted since the last ack request (the count is kept in context
-  word 8 bits 63:56, written by the segmenter); and on a selective-repeat replay packet.
+  word 8 bits 63:56, written by the segmenter); and on a one-packet selective-repeat replay
+  packet.
 - Destination bundle from context words 0-2; ``sport`` is the context's, or ``0xC000 | QPN``
   when it is 0.
 - A zero-length Write is one ``WRITE_ONLY`` with ``payload_len`` 0 and ``nslices`` 0.

@@ -76,6 +76,8 @@ module omr_seg_ctx_port #(
     // errored QP: a WR_FLUSH report)
     output wire                          c1_flush,
     output wire [`OMR_TURN_REASON_W-1:0] c1_reason,
+    // Read fence kept through the turn (a one-packet selective-repeat replay), else cleared
+    output wire                          c1_fence,
     output wire [       `OMR_ADDR_W-1:0] c1_sq_base,
     output wire [                   3:0] c1_sq_log,
     output wire [        `OMR_PSN_W-1:0] c1_npsn,
@@ -101,6 +103,8 @@ module omr_seg_ctx_port #(
     output wire [                  15:0] ret_tok_time,
     output wire [ `OMR_REPLAY_SEQ_W-1:0] ret_seen,
     output wire                          es_sr,
+    // The engine's selective-repeat replay at es_slot became a Go-Back-N rewind (its WQE kind)
+    input  wire                          sr_rewind,
     input  wire [            SLOT_W-1:0] tn_slot,
     output wire [                   4:0] tn_tmo_code,
     // Refilled tokens
@@ -307,6 +311,7 @@ module omr_seg_ctx_port #(
     reg  [      23:0] c1_msn_done_reg;
     reg  [ PSN_W-1:0] c1_pkt_off_reg;
     reg               c1_fence_reg;  // word 8's Read fence
+    reg               c1_rnr_reg;  // word 15's RNR NAK count is not 0 (no progress since one)
 
     wire [ PSN_W-1:0] rsp_npsn = s_ctx_rsp_data[`OMR_CTX_NPSN_LSB+:PSN_W];
     wire [ PSN_W-1:0] rsp_una = s_ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
@@ -363,6 +368,7 @@ module omr_seg_ctx_port #(
             c1_msn_done_reg <= s_ctx_rsp_data[`OMR_CTX_MSN_DONE_LSB+:24];
             c1_pkt_off_reg  <= rsp_una - rsp_una_wqe;
             c1_fence_reg    <= s_ctx_rsp_data[`OMR_CTX_RD_FENCE_BIT];
+            c1_rnr_reg      <= (s_ctx_rsp_data[`OMR_CTX_RNR_CNT_LSB+:3] != 3'd0);
         end
     end
 
@@ -389,8 +395,10 @@ module omr_seg_ctx_port #(
     // position at una_psn inside the WQE at sq_done (message offset = PSN offset x MTU; the WQE
     // loader finds the SGE). Go-Back-N keeps it (the turn goes on from there); selective repeat
     // sends that one packet (burst 1) and writes back only word 8, so the saved position of words
-    // 6 and 7 is where the next turn goes on. Without packets outstanding only replay_seen moves.
-    // A QP not in ready-to-send takes no replay (nothing is written).
+    // 6 and 7 is where the next turn goes on, and keeps the Read fence (the Read stays
+    // outstanding); a selective-repeat replay after an RNR NAK, or whose WQE is of a kind the
+    // responder discards out of sequence (the engine's sr_rewind), is a Go-Back-N rewind. Without
+    // packets outstanding only replay_seen moves. A QP not in ready-to-send takes no replay.
     // ---------------------------------------------------------------------------------------------
     wire [3:0] mtu_log_raw = {1'b0, c1_mtu_reg} + 4'd7;
     wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
@@ -398,7 +406,9 @@ module omr_seg_ctx_port #(
     wire [15:0] qpn16 = {{(16 - QPN_W) {1'b0}}, c1_qpn};
     wire rts = (c1_state_reg == `OMR_QPS_RTS);
     wire rpl = rts && c1_rpl_new_reg && (c1_inflight_reg != {PSN_W{1'b0}});
-    wire rpl_sr = rpl && c1_sr_mode_reg;
+    // A replay after an RNR NAK rewinds as Go-Back-N in both modes: the responder discarded
+    // every packet behind the one it refused
+    wire rpl_sr = rpl && c1_sr_mode_reg && !c1_rnr_reg;
     wire rpl_seen_only = rts && c1_rpl_new_reg && !rpl;
     wire [SQ_W-1:0] e_sq_next = rpl ? c1_sq_done_reg : c1_sq_next_reg;
     wire [PSN_W-1:0] e_inflight = rpl ? {PSN_W{1'b0}} : c1_inflight_reg;
@@ -433,6 +443,7 @@ module omr_seg_ctx_port #(
     assign c1_stop    = c1_valid_reg && !rts;
     assign c1_flush   = c1_valid_reg && (c1_state_reg == `OMR_QPS_ERROR) && !drained;
     assign c1_reason  = reason;
+    assign c1_fence   = rpl_sr && c1_fence_reg;
     assign c1_sq_base = c1_sq_base_reg;
     assign c1_sq_pi   = c1_sq_pi_reg;
     assign c1_class   = c1_class_reg;
@@ -460,8 +471,7 @@ module omr_seg_ctx_port #(
     always @(posedge clk) begin
         if (c1_valid_reg) begin
             cf_mtu_log[c1_slot_reg] <= c1_mtu_log;
-            cf_burst[c1_slot_reg] <= rpl_sr ? 9'd1 :
-                ((c1_burst_reg == 8'd0) ? 9'd256 : {1'b0, c1_burst_reg});
+            cf_burst[c1_slot_reg] <= (c1_burst_reg == 8'd0) ? 9'd256 : {1'b0, c1_burst_reg};
             cf_rate[c1_slot_reg] <= c1_rate_reg;
             cf_vlan_en[c1_slot_reg] <= c1_vlan_en_reg;
             cf_dest[c1_slot_reg] <= {
@@ -480,6 +490,10 @@ module omr_seg_ctx_port #(
             cf_sr[c1_slot_reg] <= rpl_sr;
             cf_wr8[c1_slot_reg] <= (rpl && !rpl_sr) || rpl_seen_only;
             cf_tmo[c1_slot_reg] <= c1_tmo_reg;
+        end
+        // After C1 (a slot is at C1 or in the engine, never both)
+        if (sr_rewind) begin
+            cf_sr[es_slot] <= 1'b0;
         end
     end
 

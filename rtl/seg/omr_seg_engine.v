@@ -6,8 +6,8 @@
 // before it; EMIT walks the SGEs, one gather slice per cycle (a packet may span SGEs, an SGE may
 // span packets), and pushes the packet command with its last slice (nslices is then known) and,
 // with a packet that requests an ACK, the context word 6 it leaves (next PSN, sq_next, SSN after
-// it) for the write that must precede its release; a selective-repeat replay packet (v_sr) always
-// requests an ACK and writes nothing. After the packet it plans the next one, or
+// it) for the write that must precede its release; a one-packet selective-repeat replay packet
+// always requests an ACK and writes nothing. After the packet it plans the next one, or
 // ends: at the end of a WQE with burst, SQ and segment limit left (next WQE wanted), at the end
 // of the burst, when the SQ is drained, at the segment limit, or before a packet without tokens
 // or outside the PSN window (LOAD then hands over to PLAN, which ends the service). The slot's
@@ -72,6 +72,9 @@ module omr_seg_engine #(
     input  wire [                   8:0] v_pkts,
     input  wire [        `OMR_PSN_W-1:0] v_inflight,
     input  wire                          v_sr,
+    // A selective-repeat replay slot whose WQE is of a kind the responder discards out of
+    // sequence: the replay rewinds as Go-Back-N (pulse at LOAD; the slot is eng_slot)
+    output wire                          sr_rewind,
     // SGE RAM read port: {address[47:0], length[31:0]}, read latency 1
     output wire                          sge_rd_en,
     output wire [            SLOT_W+3:0] sge_rd_addr,
@@ -165,35 +168,34 @@ module omr_seg_engine #(
     // ---------------------------------------------------------------------------------------------
     // State and working registers
     // ---------------------------------------------------------------------------------------------
-    reg  [       1:0] state_reg;
-    reg  [SLOT_W-1:0] slot_reg;
-    reg  [ PSN_W-1:0] w_npsn_reg;
-    reg  [      23:0] w_ssn_reg;
-    reg  [      15:0] w_sq_next_reg;
-    reg  [      31:0] w_msg_off_reg;
-    reg  [      31:0] w_rem_reg;
-    reg  [      63:0] w_raddr_reg;
-    reg  [       4:0] w_sge_idx_reg;
-    reg  [ADDR_W-1:0] w_sge_addr_reg;
-    reg  [      31:0] w_sge_avail_reg;
-    reg  [      31:0] w_sge_off_reg;
-    reg  [      31:0] w_tokens_reg;
-    reg  [       7:0] w_ackcnt_reg;
-    reg  [       8:0] w_pkts_reg;
-    reg  [ PSN_W-1:0] w_inflight_reg;
+    reg [       1:0] state_reg;
+    reg [SLOT_W-1:0] slot_reg;
+    reg [ PSN_W-1:0] w_npsn_reg;
+    reg [      23:0] w_ssn_reg;
+    reg [      15:0] w_sq_next_reg;
+    reg [      31:0] w_msg_off_reg;
+    reg [      31:0] w_rem_reg;
+    reg [      63:0] w_raddr_reg;
+    reg [       4:0] w_sge_idx_reg;
+    reg [ADDR_W-1:0] w_sge_addr_reg;
+    reg [      31:0] w_sge_avail_reg;
+    reg [      31:0] w_sge_off_reg;
+    reg [      31:0] w_tokens_reg;
+    reg [       7:0] w_ackcnt_reg;
+    reg [       8:0] w_pkts_reg;
+    reg [ PSN_W-1:0] w_inflight_reg;
 
     // Packet plan
-    reg  [ LEN_W-1:0] p_payload_reg;
-    reg  [ LEN_W-1:0] p_wire_reg;
-    reg  [ LEN_W-1:0] p_left_reg;
-    reg               p_last_reg;
-    reg  [       7:0] p_opcode_reg;
-    reg               p_ack_req_reg;
-    reg  [       7:0] p_ackcnt_reg;
-    reg  [ PSN_W-1:0] p_psn_adv_reg;
-    reg               p_burst_end_reg;
-    reg  [       4:0] p_nsl_reg;
-    wire              w6_hold = p_ack_req_reg && !v_sr;
+    reg [ LEN_W-1:0] p_payload_reg;
+    reg [ LEN_W-1:0] p_wire_reg;
+    reg [ LEN_W-1:0] p_left_reg;
+    reg              p_last_reg;
+    reg [       7:0] p_opcode_reg;
+    reg              p_ack_req_reg;
+    reg [       7:0] p_ackcnt_reg;
+    reg [ PSN_W-1:0] p_psn_adv_reg;
+    reg              p_burst_end_reg;
+    reg [       4:0] p_nsl_reg;
 
     assign eng_slot = slot_reg;
 
@@ -206,6 +208,17 @@ module omr_seg_engine #(
     wire [PSN_W-1:0] psn_adv = is_read ? v_psn_adv0 : {{(PSN_W - 1) {1'b0}}, 1'b1};
     wire window_off = (cfg_psn_window == 16'd0);
     wire rate_off = (v_rate == 16'd0);
+    // Selective-repeat replay: the responder places an out-of-sequence Write packet, but discards
+    // an out-of-sequence Send packet and an out-of-sequence last packet of a Write with immediate,
+    // so the packets after a lost one of those kinds were all discarded. The one-packet replay
+    // applies to the other kinds; a replay whose WQE (the one at sq_done, which holds una_psn) is
+    // a Send or a Write with immediate goes on from there as a Go-Back-N rewind (the slot's
+    // selective-repeat mark is cleared at LOAD, so the rest of the turn and its write-back are
+    // those of Go-Back-N). Only one WQE is served in a one-packet replay turn (burst 1).
+    wire sr_discard_kind = is_send || with_imm;
+    wire sr_one = v_sr && !sr_discard_kind;
+    wire [8:0] burst_eff = sr_one ? 9'd1 : v_burst;
+    wire w6_hold = p_ack_req_reg && !sr_one;
 
     // ---------------------------------------------------------------------------------------------
     // LOAD: plan of the first packet from the slot view (the loader's precomputed values)
@@ -218,7 +231,7 @@ module omr_seg_engine #(
     wire l_first = (v_msg_off == 32'd0);
     wire l_ack_interval = (cfg_ack_req_interval != 8'd0) &&
         ({1'b0, v_ackcnt} + 9'd1 >= {1'b0, cfg_ack_req_interval});
-    wire l_ack_req = l_last || l_ack_interval || v_sr;
+    wire l_ack_req = l_last || l_ack_interval || sr_one;
 
     // ---------------------------------------------------------------------------------------------
     // PLAN: size a later packet and check tokens and the PSN window
@@ -266,6 +279,7 @@ module omr_seg_engine #(
     wire service_end = end_wqe_next || end_finish_pkt || end_plan;
 
     assign start_ready = (state_reg == ST_IDLE) || service_end;
+    assign sr_rewind   = (state_reg == ST_LOAD) && v_sr && sr_discard_kind;
     wire start_fire = start_valid && start_ready;
 
     always @(posedge clk) begin
@@ -339,7 +353,7 @@ module omr_seg_engine #(
                 p_ack_req_reg   <= l_ack_req;
                 p_ackcnt_reg    <= l_ack_req ? 8'd0 : (v_ackcnt + 8'd1);
                 p_psn_adv_reg   <= psn_adv;
-                p_burst_end_reg <= (v_pkts + 9'd1 == v_burst);
+                p_burst_end_reg <= (v_pkts + 9'd1 == burst_eff);
                 p_nsl_reg       <= 5'd0;
             end
             ST_PLAN: begin
@@ -351,7 +365,7 @@ module omr_seg_engine #(
                 p_ack_req_reg   <= plan_ack_req;
                 p_ackcnt_reg    <= plan_ack_req ? 8'd0 : (w_ackcnt_reg + 8'd1);
                 p_psn_adv_reg   <= psn_adv;
-                p_burst_end_reg <= (pkts_inc == v_burst);
+                p_burst_end_reg <= (pkts_inc == burst_eff);
                 p_nsl_reg       <= 5'd0;
             end
             ST_EMIT: begin

@@ -216,6 +216,8 @@ module omr_segmenter #(
     wire              c1_stop;
     wire              c1_flush;
     wire [ RSN_W-1:0] c1_reason;
+    wire              c1_fence;
+    wire              sr_rewind;
     wire [ADDR_W-1:0] c1_sq_base;
     wire [       3:0] c1_sq_log;
     wire [ PSN_W-1:0] c1_npsn;
@@ -304,6 +306,7 @@ module omr_segmenter #(
         .c1_stop        (c1_stop),
         .c1_flush       (c1_flush),
         .c1_reason      (c1_reason),
+        .c1_fence       (c1_fence),
         .c1_sq_base     (c1_sq_base),
         .c1_sq_log      (c1_sq_log),
         .c1_npsn        (c1_npsn),
@@ -328,6 +331,7 @@ module omr_segmenter #(
         .ret_tok_time   (ret_tok_time),
         .ret_seen       (ret_seen),
         .es_sr          (es_sr),
+        .sr_rewind      (sr_rewind),
         .tn_slot        (tn_idx),
         .tn_tmo_code    (tn_tmo_code),
         .rf_valid       (rf_valid),
@@ -445,6 +449,7 @@ module omr_segmenter #(
         .es_rate             (es_rate),
         .es_vlan_en          (es_vlan_en),
         .es_sr               (es_sr),
+        .sr_rewind           (sr_rewind),
         .c1_valid            (c1_valid),
         .c1_slot             (c1_slot),
         .c1_npsn             (c1_npsn),
@@ -456,6 +461,7 @@ module omr_segmenter #(
         .c1_inflight         (c1_inflight),
         .c1_segs_out         (c1_segs_out),
         .c1_reason           (c1_reason),
+        .c1_fence            (c1_fence),
         .rf_valid            (rf_valid),
         .rf_slot             (rf_slot),
         .rf_tokens           (rf_tokens),
