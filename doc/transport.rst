@@ -347,16 +347,18 @@ unacknowledged PSN ``una_psn`` (:doc:`units/seg`, "Replay"):
   - after an RNR NAK (the QP's RNR NAK count, word 15, is not 0: no progress since one): the
     responder discards every packet behind the packet it answered with the RNR NAK (NAK episodes,
     below), so the replay at the end of the RNR wait resends them all;
-  - when the WQE that holds ``una_psn`` (the one at ``sq_done``) is a Send, a Send with immediate
-    or a Write with immediate: out of sequence the responder discards Send packets and the last
-    packet of a Write with immediate (Send and receive WQEs, below), so the packets after the
-    missing one were discarded too.
+  - when the WQE that holds ``una_psn`` (the one at ``sq_done``) is a Send or a Send with
+    immediate: out of sequence the responder discards every Send packet (Send and receive WQEs,
+    below), so the packets after the missing one were discarded too.
 
   So the packets the responder discarded are resent right after the RNR wait or the NAK, not one
   per retransmit timeout. A missing Write packet followed by Send packets of later WQEs: its
   one-packet replay fills the gap, and the Send packets discarded behind it are resent by the
   next replay (a sequence NAK, or the timeout), whose ``una_psn`` then lies in a Send: a rewind.
-  Resent packets the responder had placed are duplicates, acknowledged and not placed again.
+  A Write with immediate takes the one-packet replay: of its packets only the last one (with the
+  immediate) is discarded out of sequence, and it is resent by the next replay, whose
+  ``una_psn`` is then that packet. Resent packets the responder had placed are duplicates,
+  acknowledged and not placed again.
 
 Replay re-fetches the WQE and re-gathers the payload. An RNR NAK waits the RNR timer and retries
 up to the RNR retry limit. Exhausted retries move the QP to the error state; its WQEs are flushed

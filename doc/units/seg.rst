@@ -263,12 +263,11 @@ differ and the QP is ready-to-send:
   the first case. Decided at C1 when word 15's ``rnr_cnt`` is not 0 (an RNR NAK without progress
   since: the responder discards the packets behind an RNR NAK). Otherwise decided by the packet
   engine at LOAD of the replay's WQE (the one at ``sq_done``, the only WQE a one-packet turn
-  serves), when it is a Send, a Send with immediate or a Write with immediate (out of sequence
-  the responder discards Send packets and the last packet of a Write with immediate): its first
-  packet is planned as a Go-Back-N packet (burst, ``ack_req`` and word-6 write as usual) and the
-  slot's selective-repeat mark is cleared (``sr_rewind``), so the rest of the turn and its
-  write-back (words 6-8, when packets were sent) are those of Go-Back-N; if no packet is sent,
-  nothing is written and the next turn takes the replay again;
+  serves), when it is a Send or a Send with immediate (out of sequence the responder discards
+  every Send packet): its first packet is planned as a Go-Back-N packet (burst, ``ack_req`` and
+  word-6 write as usual) and the slot's selective-repeat mark is cleared (``sr_rewind``), so the
+  rest of the turn and its write-back (words 6-8, when packets were sent) are those of
+  Go-Back-N; if no packet is sent, nothing is written and the next turn takes the replay again;
 - nothing outstanding: only ``replay_seen := replay_seq`` (written back with words 6-8 at the
   end of the turn, which runs as usual).
 

@@ -208,14 +208,13 @@ module omr_seg_engine #(
     wire [PSN_W-1:0] psn_adv = is_read ? v_psn_adv0 : {{(PSN_W - 1) {1'b0}}, 1'b1};
     wire window_off = (cfg_psn_window == 16'd0);
     wire rate_off = (v_rate == 16'd0);
-    // Selective-repeat replay: the responder places an out-of-sequence Write packet, but discards
-    // an out-of-sequence Send packet and an out-of-sequence last packet of a Write with immediate,
-    // so the packets after a lost one of those kinds were all discarded. The one-packet replay
-    // applies to the other kinds; a replay whose WQE (the one at sq_done, which holds una_psn) is
-    // a Send or a Write with immediate goes on from there as a Go-Back-N rewind (the slot's
-    // selective-repeat mark is cleared at LOAD, so the rest of the turn and its write-back are
-    // those of Go-Back-N). Only one WQE is served in a one-packet replay turn (burst 1).
-    wire sr_discard_kind = is_send || with_imm;
+    // Selective-repeat replay: the responder places an out-of-sequence Write packet but discards
+    // every out-of-sequence Send packet, so the packets of a Send after a lost one were all
+    // discarded. A replay whose WQE (the one at sq_done, which holds una_psn) is a Send goes on
+    // from there as a Go-Back-N rewind (the slot's selective-repeat mark is cleared at LOAD, so
+    // the rest of the turn and its write-back are those of Go-Back-N); other kinds take the
+    // one-packet replay. Only one WQE is served in a one-packet replay turn (burst 1).
+    wire sr_discard_kind = is_send;
     wire sr_one = v_sr && !sr_discard_kind;
     wire [8:0] burst_eff = sr_one ? 9'd1 : v_burst;
     wire w6_hold = p_ack_req_reg && !sr_one;
