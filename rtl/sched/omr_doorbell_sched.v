@@ -244,6 +244,10 @@ module omr_doorbell_sched #(
     assign s_qp_ready    = running && !qpn_valid_reg;
     assign s_flush_ready = running && !fln_valid_reg;
 
+    // The wake slot's QPN, chosen from the registers and the wake input beside the arbitration
+    wire [QPN_W-1:0] wake_slot_qpn = fln_valid_reg ? fln_qpn_reg :
+        (qpn_valid_reg ? qpn_qpn_reg : s_wake_qpn);
+
     // ---------------------------------------------------------------------------------------------
     // Stage R: one event per cycle, round-robin over the decision register, wake, turn done,
     // lookup result and doorbell. A wake or doorbell may start a class lookup in stage M, so it
@@ -316,12 +320,8 @@ module omr_doorbell_sched #(
         if (ev_grant[EV_DEC]) begin
             r_qpn = dec_qpn_reg;
             r_cls = dec_cls_reg;
-        end else if (fln_take) begin
-            r_qpn = fln_qpn_reg;
-        end else if (qpn_take) begin
-            r_qpn = qpn_qpn_reg;
         end else if (ev_grant[EV_WAKE]) begin
-            r_qpn = s_wake_qpn;
+            r_qpn = wake_slot_qpn;
         end else if (ev_grant[EV_TURN]) begin
             r_qpn = s_turn_qpn;
             r_sq  = s_turn_sq_next;
