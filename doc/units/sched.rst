@@ -372,7 +372,20 @@ the boot-25g ``write_basic``, ``write_backpressure`` and ``rate_limit`` runs. Th
 enclosure-100g runs (``write_basic``; ``lat_doorbell`` 77.94 cycles against 60, missed;
 ``tput_ctx_miss`` 97.6 % of all-hit against at least 90 %) were run before that change.
 
-The wake's ``kick`` (this round): ``make lint`` and ``make elab`` only; the unit testbench
+The QP notice and the flush notice (this round): ``make lint-verilator lint-slang`` clean, and the
+unit alone elaborates in Yosys at both configurations' sizes; the unit testbench
+(``unit/doorbell_sched``, four runs, pass) ties both notice inputs to 0, so the notices run only at
+the top level; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr`` (shares 0.1089 /
+0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``, ``rate_limit``, ``write_basic``,
+``rdsmoke_mix`` and ``read_req_directed`` pass on this tree; at enclosure-100g ``write_basic``,
+``tput_sr_loss`` (goodput 92.57 % of loss-free, target at least 90 %) and ``tput_64b_256qp`` (4.28
+cycles per packet) pass on the tree before the one-packet replay for a Write with immediate and the
+wake slot's QPN multiplexer, not run again on this tree. By hand, ``tput_64b_256qp`` with one Write
+per QP (``+wqes=1``) measured 6.59 cycles per packet against at most 5 (missed; the scheduler's
+class lookup and the descriptor cache's ``hit`` 0 answers that cost a second turn are unchanged). No
+run yet drives a QP that errors or is created again while parked.
+
+The wake's ``kick`` (an earlier round): ``make lint`` and ``make elab`` only; the unit testbench
 (``unit/doorbell_sched``) does not drive it (its port is left at 0 there), so a kicked IDLE QP is
 tested only at the top level, where the ACK handling drives it (the retransmission runs).
 
