@@ -456,10 +456,12 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   ``send_basic_boot`` fails as listed in the known failures (a ``BUF_FULL`` drop, then a
   sequence-error NAK on a loss-free link). Enclosure-100g: ``send_random_enc``,
   ``write_basic_enc``, ``write_imm_multiseg_enc``, ``rx_protocol_enc``, ``rx_refuse_enc`` pass.
-- Not run: the rest of the suite, the OpenROAD flow and a size census of this state; the
-  tests of scatter errors on several QPs, receive-WQE slots of abandoned Sends, Send packets
-  past the receive buffer while resynchronizing and error CQE fields are written outside this
-  branch (see the test plan).
+- The top-level tests of these cases, on a merge of this branch with the branch that adds
+  them (their testbench): ``resp_serr_multi_enc`` and ``resp_serr_multi_mix_enc`` (scatter
+  errors on several QPs at once), ``rwqe_slot_leak_boot`` (slots of abandoned Sends, QPs created
+  again), ``send_sr_resync_boot`` (Send packets past the receive buffer while resynchronizing),
+  ``resp_err_cqe_boot`` (error CQE fields) and ``resp_recreate_psn_boot`` pass.
+- Not run: the rest of the suite, the OpenROAD flow and a size census of this state.
 
 Not built, simplified or open
 -----------------------------
