@@ -7,8 +7,10 @@
 // Timing, all in cycles of vif.clk:
 // - AW, W and AR ready are high in each cycle with probability aw/w/ar_ready_pct, and low while
 //   max_wr_accept / max_rd_accept bursts are outstanding in the model (0 = no limit).
-// - A write's data is written to memory when its last beat arrives; its B response may be
-//   presented wr_lat_fixed + random(0..wr_lat_rand) cycles later. A read's first beat may be
+// - A write's data is written to memory when its last beat arrives (or, with
+//   wr_visible_at_resp, at its B handshake, as AXI4 allows: a read issued before the response
+//   may return the old bytes); its B response may be presented wr_lat_fixed +
+//   random(0..wr_lat_rand) cycles after the last beat. A read's first beat may be
 //   presented rd_lat_fixed + random(0..rd_lat_rand) cycles after its AR handshake.
 // - rd_reorder = 1 returns read bursts in any order across IDs (random choice among the ready
 //   bursts that are the oldest of their ID), always in order within one ID; 0 returns them in
@@ -55,6 +57,7 @@ class omr_axi_mem #(
     int unsigned max_rd_accept;
     int unsigned max_wr_accept;
     bit write_on_error;
+    bit wr_visible_at_resp;  // a write's bytes reach the memory at its B handshake (set it idle)
     byte unsigned err_data_byte;
     byte unsigned uninit_byte;
     bit uninit_pattern;
@@ -114,28 +117,29 @@ class omr_axi_mem #(
             .RID_W (RID_W)
         ) vif);
         super.new(name);
-        this.vif          = vif;
-        rd_lat_fixed      = 20;
-        rd_lat_rand       = 0;
-        wr_lat_fixed      = 10;
-        wr_lat_rand       = 0;
-        rd_reorder        = 1'b1;
-        wr_reorder        = 1'b1;
-        aw_ready_pct      = 100;
-        w_ready_pct       = 100;
-        ar_ready_pct      = 100;
-        b_gap_pct         = 0;
-        r_gap_pct         = 0;
-        max_rd_accept     = 0;
-        max_wr_accept     = 0;
-        write_on_error    = 1'b0;
-        err_data_byte     = 8'hEE;
-        uninit_byte       = 8'h00;
-        uninit_pattern    = 1'b0;
-        check_full_size   = 1'b0;
-        check_idle_at_end = 1'b1;
-        max_burst_bytes   = 1024;
-        boundary_bytes    = 4096;
+        this.vif           = vif;
+        rd_lat_fixed       = 20;
+        rd_lat_rand        = 0;
+        wr_lat_fixed       = 10;
+        wr_lat_rand        = 0;
+        rd_reorder         = 1'b1;
+        wr_reorder         = 1'b1;
+        aw_ready_pct       = 100;
+        w_ready_pct        = 100;
+        ar_ready_pct       = 100;
+        b_gap_pct          = 0;
+        r_gap_pct          = 0;
+        max_rd_accept      = 0;
+        max_wr_accept      = 0;
+        write_on_error     = 1'b0;
+        wr_visible_at_resp = 1'b0;
+        err_data_byte      = 8'hEE;
+        uninit_byte        = 8'h00;
+        uninit_pattern     = 1'b0;
+        check_full_size    = 1'b0;
+        check_idle_at_end  = 1'b1;
+        max_burst_bytes    = 1024;
+        boundary_bytes     = 4096;
         if (DATA_W < 8 || DATA_W > 512 || (DATA_W & (DATA_W - 1)) != 0) begin
             omr_log::error("AXI_MEM_CFG", $sformatf(
                            "%s: DATA_W %0d not a power of two in 8..512", name, DATA_W));
@@ -543,9 +547,17 @@ class omr_axi_mem #(
     endfunction
 
     protected function void complete_write(omr_axi_burst b);
+        b.data_cycle = cycle;
+        if (!wr_visible_at_resp) apply_write(b);
+        if (b.resp != `OMR_AXI_RESP_OKAY) n_wr_err++;
+        b.due_cycle = cycle + 64'(latency(wr_lat_fixed, wr_lat_rand));
+        b_pend.push_back(b);
+    endfunction
+
+    // The burst's bytes into the memory (none for an error response unless write_on_error)
+    protected function void apply_write(omr_axi_burst b);
         int unsigned lo;
         int unsigned hi;
-        b.data_cycle = cycle;
         if (b.resp == `OMR_AXI_RESP_OKAY || write_on_error) begin
             foreach (b.beat_data[i]) begin
                 longint unsigned          a;
@@ -558,9 +570,6 @@ class omr_axi_mem #(
                                b.beat_strb[i][DB-1:0] & m);
             end
         end
-        if (b.resp != `OMR_AXI_RESP_OKAY) n_wr_err++;
-        b.due_cycle = cycle + 64'(latency(wr_lat_fixed, wr_lat_rand));
-        b_pend.push_back(b);
     endfunction
 
     protected function void sample_ar();
@@ -584,6 +593,7 @@ class omr_axi_mem #(
 
     protected function void sample_b();
         if (!(b_valid_q && vif.bready)) return;
+        if (wr_visible_at_resp) apply_write(cur_b);
         cur_b.done_cycle = cycle;
         foreach (wr_subs[i]) void'(wr_subs[i].try_put(cur_b));
         cur_b     = null;

@@ -33,9 +33,13 @@ class omr_mac_rx_source #(
     int unsigned fcs_bytes;
     int unsigned min_frame_bytes;
     bit junk_fill;
+    // The MAC starts a new frame after its reset (Transport, "A frame cut by a reset"): with
+    // abort_on_reset, a frame whose beat meets vif.rst at a clock edge is not driven further
+    bit abort_on_reset;
 
     longint unsigned cycle;
-    longint unsigned n_frames;
+    longint unsigned n_frames;  // frames driven, cut ones included
+    int unsigned n_cut_frames;  // frames ended by a reset (abort_on_reset)
     longint unsigned n_bytes;
     int unsigned n_tuser_frames;
     int unsigned n_fault_frames;
@@ -58,6 +62,8 @@ class omr_mac_rx_source #(
         fcs_bytes       = 4;
         min_frame_bytes = 60;
         junk_fill       = 1'b1;
+        abort_on_reset  = 1'b0;
+        n_cut_frames    = 0;
         cycle           = 0;
         n_frames        = 0;
         n_bytes         = 0;
@@ -160,6 +166,12 @@ class omr_mac_rx_source #(
                 end
             end
             @(posedge vif.clk);
+            if (abort_on_reset && vif.rst) begin
+                n_cut_frames++;
+                omr_log::info("MAC_RX", $sformatf(
+                              "%s: frame cut by a reset at beat %0d of %0d", name, b, nbeats));
+                break;
+            end
         end
         vif.tvalid <= 1'b0;
         vif.tlast  <= 1'b0;
