@@ -12,10 +12,13 @@
 // - the written-back expected PSN: unchanged after a duplicate, out-of-sequence or refused packet;
 //   after an accepted expected packet, PSN + 1 (Go-Back-N) or PSN + 1 + the consecutive PSNs
 //   already received after it (selective repeat, from the bitmap of the state it matched); an
-//   accepted Read request moves it by the Read's response count (Transport, RDMA Read);
+//   accepted Read request moves it by the Read's response count (Transport, RDMA Read). The
+//   rule holds against one of the states the reported class matches: firmware may have created
+//   the QP again with a new epsn since the record (Data structures, QP context), and the record
+//   may be newer than the slot's context; from the ports the two cannot be told apart;
 // - every output is offered only while it has room.
 // Limitation: a fault that gives the class of the other state (the context where the record
-// applies, or the reverse) is not seen.
+// applies, or the reverse), or a written-back PSN that follows the other state, is not seen.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
@@ -160,16 +163,19 @@ module omr_resp_psn_chk #(
     end
 
     task automatic retire();
-        entry_t             e;
-        bit     [PSN_W-1:0] epsn;
-        bit     [ BM_W-1:0] bitmap;
-        bit     [PSN_W-1:0] d;
-        bit     [PSN_W-1:0] new_epsn;
-        bit                 dup;
-        bit                 exp;
-        bit                 refused;
-        bit                 matched;
+        entry_t                  e;
+        bit          [PSN_W-1:0] epsn;
+        bit          [PSN_W-1:0] d;
+        bit          [PSN_W-1:0] new_epsn;
+        bit                      dup;
+        bit                      exp;
+        bit                      refused;
+        bit                      matched;
+        int unsigned             n_match;
+        bit          [PSN_W-1:0] m_epsn   [2];
+        bit          [ BM_W-1:0] m_bitmap [2];
         refused = 1'b0;
+        n_match = 0;
         if (fifo.size() == 0) begin
             $error("omr_resp_psn: retire with no entry loaded");
             return;
@@ -211,11 +217,14 @@ module omr_resp_psn_chk #(
             cand_epsn[n_cand]   = e.ctx_epsn;
             cand_bitmap[n_cand] = e.ctx_bitmap;
             n_cand++;
+            // every state of the reported class is kept: the written-back PSN must follow one
             for (int i = 0; i < n_cand; i++) begin
-                if (!matched && psn_class(e.psn, cand_epsn[i]) == got) begin
-                    matched = 1'b1;
-                    epsn    = cand_epsn[i];
-                    bitmap  = cand_bitmap[i];
+                if (psn_class(e.psn, cand_epsn[i]) == got) begin
+                    if (!matched) epsn = cand_epsn[i];
+                    matched           = 1'b1;
+                    m_epsn[n_match]   = cand_epsn[i];
+                    m_bitmap[n_match] = cand_bitmap[i];
+                    n_match++;
                 end
             end
             if (m_evt_qp_state) $error("omr_resp_psn: qp_state event for QP %0d in RTS", e.qpn);
@@ -256,10 +265,31 @@ module omr_resp_psn_chk #(
                     e.psn
                 );
         end
-        // Written-back expected PSN
+        // Written-back expected PSN, against each state of the reported class (the first one
+        // named when none fits)
         if (m_ret_write && matched) begin
+            bit             fits;
+            bit [PSN_W-1:0] want;
+            bit [PSN_W-1:0] want0;
             new_epsn = m_ret_state[`OMR_RS_EPSN_LSB+:PSN_W];
-            if ((dup || !exp || refused) && new_epsn != epsn)
+            fits     = 1'b0;
+            want0    = epsn;
+            for (int i = 0; i < n_match; i++) begin
+                if (exp && m_evt_inorder && !refused) begin
+                    if (e.opcode == `OMR_OP_READ_REQ) begin
+                        want = e.psn + read_span(e.msg_len, e.mtu);
+                    end else begin
+                        want = e.psn + 1 + (e.sr ? PSN_W'(trailing_ones(m_bitmap[i])) : '0);
+                    end
+                end else if (dup || !exp || refused) begin
+                    want = m_epsn[i];
+                end else begin
+                    want = new_epsn;  // an expected packet not accepted: no rule
+                end
+                if (i == 0) want0 = want;
+                if (new_epsn == want) fits = 1'b1;
+            end
+            if (!fits && (dup || !exp || refused))
                 $error(
                     "omr_resp_psn: QP %0d expected PSN moved from 0x%06h to 0x%06h on a %s packet",
                     e.qpn,
@@ -267,23 +297,15 @@ module omr_resp_psn_chk #(
                     new_epsn,
                     dup ? "duplicate" : (refused ? "refused" : "out-of-sequence")
                 );
-            if (exp && m_evt_inorder) begin
-                bit [PSN_W-1:0] want;
-                if (e.opcode == `OMR_OP_READ_REQ) begin
-                    want = e.psn + read_span(e.msg_len, e.mtu);
-                end else begin
-                    want = e.psn + 1 + (e.sr ? PSN_W'(trailing_ones(bitmap)) : '0);
-                end
-                if (new_epsn != want)
-                    $error(
-                        "omr_resp_psn: QP %0d expected PSN 0x%06h after accepting PSN 0x%06h (%s), written back 0x%06h",
-                        e.qpn,
-                        want,
-                        e.psn,
-                        e.sr ? "selective repeat" : "Go-Back-N",
-                        new_epsn
-                    );
-            end
+            else if (!fits)
+                $error(
+                    "omr_resp_psn: QP %0d expected PSN 0x%06h after accepting PSN 0x%06h (%s), written back 0x%06h",
+                    e.qpn,
+                    want0,
+                    e.psn,
+                    e.sr ? "selective repeat" : "Go-Back-N",
+                    new_epsn
+                );
         end
         if (m_ret_write) begin
             qp_state_t s;  // m_ret_write is qualified by m_ret_valid
