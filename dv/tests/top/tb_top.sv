@@ -597,6 +597,56 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "resp_serr_multi": begin
+                resp_serr_multi_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "rwqe_slot_leak": begin
+                rwqe_slot_leak_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "send_sr_resync": begin
+                send_sr_resync_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "resp_err_cqe": begin
+                resp_err_cqe_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_after_write": begin
+                read_after_write_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "read_gather_err": begin
+                read_gather_err_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "resp_recreate_psn": begin
+                resp_recreate_psn_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "aeq_full": begin
+                aeq_full_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "ctx_poison": begin
+                ctx_poison_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "rx_cut": begin
+                rx_cut_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
