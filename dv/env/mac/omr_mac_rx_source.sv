@@ -40,6 +40,7 @@ class omr_mac_rx_source #(
     longint unsigned cycle;
     longint unsigned n_frames;  // frames driven, cut ones included
     int unsigned n_cut_frames;  // frames ended by a reset (abort_on_reset)
+    int cur_beat;  // index of the beat on the stream, -1 between frames
     longint unsigned n_bytes;
     int unsigned n_tuser_frames;
     int unsigned n_fault_frames;
@@ -64,6 +65,7 @@ class omr_mac_rx_source #(
         junk_fill       = 1'b1;
         abort_on_reset  = 1'b0;
         n_cut_frames    = 0;
+        cur_beat        = -1;
         cycle           = 0;
         n_frames        = 0;
         n_bytes         = 0;
@@ -147,8 +149,9 @@ class omr_mac_rx_source #(
                     accrue();
                 end
             end
-            last = (b == nbeats - 1);
-            n    = last ? len - b * DB : DB;
+            last     = (b == nbeats - 1);
+            n        = last ? len - b * DB : DB;
+            cur_beat = int'(b);
             for (int unsigned i = 0; i < DB; i++) begin
                 d[8*i+:8] = (i < n) ? f.data[b*DB+i] : (junk_fill ? rng.next8() : 8'h00);
                 keep[i]   = (i < n) && (int'(b * DB + i) != f.keep_hole_byte);
@@ -176,6 +179,7 @@ class omr_mac_rx_source #(
         vif.tvalid <= 1'b0;
         vif.tlast  <= 1'b0;
         vif.tuser  <= 1'b0;
+        cur_beat = -1;
         if (asserts_off != 0 && !f.no_tlast) begin
             asserts_off--;
             if (asserts_off == 0) begin

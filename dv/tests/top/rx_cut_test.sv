@@ -19,17 +19,10 @@ class rx_cut_test #(
     // Assert mac_rst of B for n mac_clk cycles from the edge that would take beat k + 1 of the
     // next frame (k beats taken); started while B's RX line is idle.
     task cut_at(int unsigned k, int unsigned n);
-        int unsigned beats;
-        // the RX stream has no tready: a beat valid at a falling edge is taken at the next
-        // rising edge, so the beats valid at falling edges are the beats of the frame in order
-        beats = 0;
-        forever begin
-            @(negedge vifs.rx_b.clk);
-            if (vifs.rx_b.tvalid) begin
-                if (beats == k) break;
-                beats++;
-            end
-        end
+        // the RX stream has no tready: the beat on the stream at a falling edge (the source's
+        // index, as its first beat may start after a falling edge) is taken at the next rising
+        // edge, which the reset then meets
+        do @(negedge vifs.rx_b.clk); while (e.mac_b.rx.cur_beat != int'(k));
         vifs.mac_b.rst_req <= 1'b1;
         repeat (n) @(posedge vifs.mac_b.clk);
         vifs.mac_b.rst_req <= 1'b0;
