@@ -2,11 +2,12 @@
 // their requesters on A, against the Transport document ("Scatter write errors") and the
 // requirements (Errors: other QPs keep running). Every payload write into the failing QPs'
 // destination or receive buffers is answered SLVERR or DECERR (alternately per QP) by B's
-// memory. Each failing responder QP must send NAK remote operational error (0x63), so that its
-// requester's WQE completes with status 5 (remote operational error; without the NAK it ends
-// with 6, retry count exceeded, after retrying into the responder's QP_STATE drops); it must be
-// in the error state with rsp_err set and give the event {4, 8, QPN}; a failed Send's receive
-// CQE has status 8. Go-Back-N pairs of MTU 256; the failing pairs have retry limit 1 and
+// memory. Each failing responder QP must send NAK remote operational error (0x63): B's NAK
+// count grows by one per failing QP, and the requester's WQE completes with status 5 (remote
+// operational error), or 0 when its ACK came before the NAK (Transport, "Scatter write
+// errors"), never 6 (retry count exceeded, after retrying into the responder's QP_STATE drops
+// for want of the NAK); the QP must be in the error state with rsp_err set and give the event
+// {4, 8, QPN}; a failed Send's receive CQE has status 8. Go-Back-N pairs of MTU 256; the failing pairs have retry limit 1 and
 // timeout code 3, their send CQEs go to A's CQ 2 and their receive CQEs to B's CQ 3 (judged by
 // the test); their frames are matched leniently.
 // +case=write (default): +rounds rounds (3) of +qps fresh pairs (4), each with one Write of
@@ -96,8 +97,9 @@ class resp_serr_multi_test #(
     // The checks of the failing pairs fails[from..], after waiting up to timeout cycles for
     // their requesters' CQEs.
     task check_fails(int unsigned from, int unsigned timeout);
-        int unsigned t;
-        int unsigned n;
+        int unsigned     t;
+        int unsigned     n;
+        longint unsigned naks;
         t = 0;
         do begin
             n = 0;
@@ -108,6 +110,14 @@ class resp_serr_multi_test #(
             t += 64;
         end while (t < timeout);
         drain_b_events();
+        // one NAK 0x63 per failing responder QP (a loss-free link: no other NAK is due); each
+        // snapshot clears the counters
+        e.read_counters("B");
+        naks = e.counter("B", "resp_nak_sent");
+        if (naks != 64'(fails.size() - from))
+            omr_log::error("SERR_NAK", $sformatf(
+                           "B sent %0d NAKs for %0d responder QPs with scatter write errors; one NAK 0x63 each expected",
+                           naks, fails.size() - from));
         for (int unsigned i = from; i < fails.size(); i++) begin
             fail_t               f;
             omr_cqe              c;
@@ -121,9 +131,9 @@ class resp_serr_multi_test #(
                 omr_log::error("SERR_NAK", $sformatf(
                                "requester QP %0d: no CQE of its %s within %0d cycles after the scatter write errors of responder QP %0d",
                                f.q.qpn, f.send_op ? "Send" : "Write", timeout, f.q.peer.qpn));
-            else if (c.status != `OMR_CQS_REM_OP_ERR)
+            else if (c.status != `OMR_CQS_REM_OP_ERR && c.status != `OMR_CQS_SUCCESS)
                 omr_log::error("SERR_NAK", $sformatf(
-                               "requester QP %0d: %s CQE status %0d, expected %0d (remote operational error): responder QP %0d sent no NAK 0x63 after its scatter write errors: %s",
+                               "requester QP %0d: %s CQE status %0d, expected %0d (remote operational error, or 0 when the message was acknowledged before the NAK): responder QP %0d sent no NAK 0x63 after its scatter write errors: %s",
                                f.q.qpn, f.send_op ? "Send" : "Write", c.status,
                                `OMR_CQS_REM_OP_ERR, f.q.peer.qpn, c.convert2string()));
             e.fw_b.read_ctx(f.q.peer.qpn, line);
@@ -215,6 +225,8 @@ class resp_serr_multi_test #(
         e.sb.watch_cq["A.2"] = 1'b1;
         e.sb.watch_cq["B.3"] = 1'b1;
         e.done_timeout = 100000;
+        // the test snapshots B's counters itself (a snapshot clears them)
+        e.read_counters_at_end = 1'b0;
         if (!$value$plusargs("case=%s", c)) c = "write";
         if (c == "mix") case_mix();
         else case_write();
