@@ -41,6 +41,7 @@ class ctx_poison_test #(
 
     virtual task body();
         omr_fw_cq        cq;
+        omr_fw_cq        cq_a;
         omr_fw_qp        qs[$];
         omr_ref_msg      ms[$];
         int unsigned     nq;
@@ -52,7 +53,7 @@ class ctx_poison_test #(
         bit       [31:0] st;
         nq = plusarg_int("qps", 10);
         e.bring_up();
-        e.create_cq("A", 0, 10, cq);
+        e.create_cq("A", 0, 10, cq_a);
         e.create_cq("B", 1, 10, cq);
         make_pairs(nq, QPN0, 30, 0, 1, qs, 1'b0, `OMR_MTU_1024);
         // DRAM holds each created line
@@ -111,11 +112,22 @@ class ctx_poison_test #(
             omr_log::error("POISON_STALE", $sformatf(
                            "%0d frames on the link after one Write was rung on each of %0d QPs whose context write-backs all failed: a QP was served from its stale DRAM copy",
                            e.sb.n_frames - frames0, nq));
-        foreach (qs[i])
-        if (qs[i].sq_free != free0[i])
-            omr_log::error("POISON_STALE", $sformatf(
-                           "QP %0d, whose context write-backs all failed, wrote a CQE (SQ freed to %0d from %0d): served from its stale DRAM copy",
-                           qs[i].qpn, qs[i].sq_free, free0[i]));
+        foreach (qs[i]) begin
+            if (qs[i].sq_free != free0[i]) begin
+                string what;
+                what = "";
+                // the CQE, from A's CQ 0 ring (the WQE posted last has index free0[i])
+                for (int unsigned sl = 0; sl < cq_a.size(); sl++) begin
+                    omr_cqe c;
+                    c = new();
+                    c.unpack(e.acc_a.read_le(cq_a.slot_addr(16'(sl)), 32));
+                    if (c.qpn == 24'(qs[i].qpn) && c.wqe_idx >= free0[i]) what = c.convert2string();
+                end
+                omr_log::error("POISON_STALE", $sformatf(
+                               "QP %0d, whose context write-backs all failed (its context lost: nothing more may be done for it), wrote a CQE (SQ freed to %0d from %0d): %s",
+                               qs[i].qpn, qs[i].sq_free, free0[i], what));
+            end
+        end
         e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, st);
         repeat (int'(st[5:0])) begin
             bit [31:0] d;
