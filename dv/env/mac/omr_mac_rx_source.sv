@@ -33,10 +33,15 @@ class omr_mac_rx_source #(
     int unsigned fcs_bytes;
     int unsigned min_frame_bytes;
     bit junk_fill;
-    bit hold;  // while set no frame starts: frames queue, to be sent back to back after
+    bit hold;  // while set no frame starts: frames queue, sent back to back once it clears
+    // The MAC starts a new frame after its reset (Transport, "A frame cut by a reset"): with
+    // abort_on_reset, a frame whose beat meets vif.rst at a clock edge is not driven further
+    bit abort_on_reset;
 
     longint unsigned cycle;
-    longint unsigned n_frames;
+    longint unsigned n_frames;  // frames driven, cut ones included
+    int unsigned n_cut_frames;  // frames ended by a reset (abort_on_reset)
+    int cur_beat;  // index of the beat on the stream, -1 between frames
     longint unsigned n_bytes;
     int unsigned n_tuser_frames;
     int unsigned n_fault_frames;
@@ -60,6 +65,9 @@ class omr_mac_rx_source #(
         min_frame_bytes = 60;
         junk_fill       = 1'b1;
         hold            = 1'b0;
+        abort_on_reset  = 1'b0;
+        n_cut_frames    = 0;
+        cur_beat        = -1;
         cycle           = 0;
         n_frames        = 0;
         n_bytes         = 0;
@@ -143,8 +151,9 @@ class omr_mac_rx_source #(
                     accrue();
                 end
             end
-            last = (b == nbeats - 1);
-            n    = last ? len - b * DB : DB;
+            last     = (b == nbeats - 1);
+            n        = last ? len - b * DB : DB;
+            cur_beat = int'(b);
             for (int unsigned i = 0; i < DB; i++) begin
                 d[8*i+:8] = (i < n) ? f.data[b*DB+i] : (junk_fill ? rng.next8() : 8'h00);
                 keep[i]   = (i < n) && (int'(b * DB + i) != f.keep_hole_byte);
@@ -162,10 +171,17 @@ class omr_mac_rx_source #(
                 end
             end
             @(posedge vif.clk);
+            if (abort_on_reset && vif.rst) begin
+                n_cut_frames++;
+                omr_log::info("MAC_RX", $sformatf(
+                              "%s: frame cut by a reset at beat %0d of %0d", name, b, nbeats));
+                break;
+            end
         end
         vif.tvalid <= 1'b0;
         vif.tlast  <= 1'b0;
         vif.tuser  <= 1'b0;
+        cur_beat = -1;
         if (asserts_off != 0 && !f.no_tlast) begin
             asserts_off--;
             if (asserts_off == 0) begin
