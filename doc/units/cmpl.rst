@@ -47,7 +47,9 @@ Module                          Function
 - **S0** chooses one request per cycle: a CQ command first, otherwise the send or receive queue
   head in round robin. The receive head is eligible only when ``scatter_done_seq`` (registered)
   has reached its ``wait_seq``: ``(scatter_done_seq - wait_seq) mod 2^16 < 2^15``. A CQE is issued
-  only with an output-queue credit. The CQ context is read from RAM.
+  only with an output-queue credit and, with the event ring enabled, only while the event queue
+  has two free entries (section "Asynchronous error event queue"). The CQ context is read from
+  RAM.
 - **S1** takes the context (from the RAM, or from the word written by the previous request when
   it was for the same CQ: the one-read-one-write RAM returns the old word in that cycle), checks
   the CQ and writes the updated context back. For a CQE: an out-of-range or disabled CQ drops it
@@ -127,29 +129,42 @@ code of the report that opened the flush episode, 8 local DMA error for the repo
 its WQEs follows: section "Flush outcomes").
 Three sources: the context stage (codes 1 and 2, taken at once), the write
 responses (code 3, held one entry until a free cycle) and the QP error path (a valid/ready
-stream, taken when neither of the others pushes).
+stream, taken when neither of the others pushes). Every event enters one 16-entry queue.
 
 Two destinations, chosen by ``AEQ_CFG.enable``:
 
-- **On chip** (enable 0, the state after reset): a 16-entry queue read at ``AEQ_DATA``, popped
-  by ``AEQ_CTRL.pop``. An event that finds it full is lost and sets
-  ``AEQ_STATUS.lost``.
+- **On chip** (enable 0, the state after reset): the 16-entry queue is the destination, read at
+  ``AEQ_DATA``, popped by ``AEQ_CTRL.pop``. An event that finds it full is lost and sets
+  ``AEQ_STATUS.lost``; this holds for a QP error event too, which the queue takes in the cycle
+  it is offered, so a queue that firmware does not pop never holds the QP error path (the QP's
+  state write and flush proceed, and the context cache's reports keep flowing).
 - **Ring in DRAM** (enable 1): ``2^AEQ_CFG.log_size`` entries of 32 bytes at ``AEQ_BASE``, which
   must be aligned to the ring's size (the entry address is the base ORed with the slot, no
-  adder). Each event takes the slot of the producer index (``AEQ_PI``; set to 0 by every write of
-  ``AEQ_CFG``) with the owner bit ``!pi[log_size]`` (1 on the first pass, as CQEs), waits in a
-  one-entry write register (event word, owner bit and slot; the address is formed at the
-  output) and is written through the DMA completion write client, taking turns
+  adder). The 16-entry queue then only stages events for the ring write (``AEQ_DATA`` shows no
+  entry and ``AEQ_STATUS.count`` reads 0): its head takes the slot of the producer index
+  (``AEQ_PI``; set to 0 by every write of ``AEQ_CFG``) with the owner bit ``!pi[log_size]`` (1 on
+  the first pass, as CQEs) into a one-entry write register (event word, owner bit and slot; the
+  address is formed at the output) and is written through the DMA completion write client,
+  taking turns
   with the CQE output queue at entry boundaries (``omr_completion_out``; a presented request
   never changes). When its write response arrives the entry raises the queue's own interrupt
   vector ``AEQ_CFG.vector``, moderated like the CQ vectors (firmware gives the queue a vector no
   CQ uses). Firmware consumes entries by the owner bit and writes its consumer index to
-  ``AEQ_CI``. Overflow: an event that finds the ring full (``pi - AEQ_CI >= size``) is not
+  ``AEQ_CI``. Overflow: a queue head that finds the ring full (``pi - AEQ_CI >= size``) is not
   written, so no unread entry is overwritten, and sets ``AEQ_PI.overflow`` (sticky); the entries
   already in the ring have raised the vector, so firmware is interrupted and finds the flag. An
   error response to an entry write sets ``AEQ_PI.write_err`` (no further event: it could fail the
-  same way). ``AEQ_CTRL.clear_lost`` clears ``lost``, ``overflow`` and ``write_err``. A CQ event
-  that finds the write register full is lost (``AEQ_STATUS.lost``); a QP error event waits.
+  same way). ``AEQ_CTRL.clear_lost`` clears ``lost``, ``overflow`` and ``write_err``. No event is
+  lost while the ring has room: a QP error event waits (its handshake) for room in the staging
+  queue; a CQ event (codes 1 and 2) always finds room, because the context stage issues a CQE
+  only while the queue has two free entries (the CQE raises its event at S1, the cycle after its
+  issue, and one other event may enter first; the queue's level is a register, so the check is
+  one compare); a write error event (code 3) waits in its one-entry register and is lost
+  (``AEQ_STATUS.lost``) only when a second one arrives while it still waits for room. The
+  staging costs nothing while the ring keeps up: it holds the context stage only while 15 or
+  more events wait for their ring writes.
+- A change of ``AEQ_CFG.enable`` applies to the events still in the queue: firmware changes the
+  destination while the queue is empty.
 
 The entry format is in the Data structures document, "Asynchronous event queue entry".
 
@@ -311,10 +326,20 @@ Not built yet
 Verification status
 -------------------
 
-Run on this version (the unit has no testbench of its own; the top-level runs below check it
-through the registers, the interrupt outputs and the memory model; the expectations of
-``top/axi_err_desc_boot``, ``_ctx_boot`` and ``top/irq_aeq_boot`` were written from this
-document together with the RTL, not independently of it):
+Run on the event queue as described above (QP error events taken at once on chip, the queue
+staging ring events, the context stage's room check): ``make lint-verilator lint-slang
+lint-format`` and Yosys elaboration of ``omr_completion`` alone pass on both configurations;
+boot-25g ``top/write_basic_boot``, ``top/cq_overflow_boot``, ``top/irq_aeq_boot`` and the eight
+``top/axi_err_*_boot`` runs pass, with the bound checker ``omr_completion_aeq_chk`` (no CQ event
+meets a full staging queue and no QP error event is taken without room while the ring is
+enabled); enclosure-100g ``top/write_basic_enc``, ``top/irq_aeq_enc``, ``top/cq_overflow_enc`` and
+``top/axi_err_gather_enc`` pass. The new top-level runs of a full on-chip queue and of a burst
+into the ring are written separately from this design and were not part of this list. Census
+(``synth -flatten -run :fine``, coarse cells) at boot-25g: 1,014 before, 1,023 after. Earlier
+runs, on the version before this change (the unit has no testbench of its own; the top-level
+runs below check it through the registers, the interrupt outputs and the memory model; the
+expectations of ``top/axi_err_desc_boot``, ``_ctx_boot`` and ``top/irq_aeq_boot`` were written
+from this document together with the RTL, not independently of it):
 
 - ``make lint`` (Verilator ``-Wall``, slang, Verible format, register outputs) passes on both
   configurations.

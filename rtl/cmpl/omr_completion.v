@@ -177,6 +177,7 @@ module omr_completion #(
     wire                   out_pop;
     wire                   cq_evt_valid;
     wire [           31:0] cq_evt_data;
+    wire                   cq_evt_room;
     wire [            1:0] cq_err_set;
     wire [ `OMR_CQN_W-1:0] cq_err_cqn;
     wire [            4:0] evt_cq;
@@ -241,6 +242,7 @@ module omr_completion #(
         .m_img_addr      (s2_addr),
         .m_img_cqe       (s2_cqe),
         .out_pop         (out_pop),
+        .evt_room        (cq_evt_room),
         .cq_evt_valid    (cq_evt_valid),
         .cq_evt_data     (cq_evt_data),
         .cq_err_set      (cq_err_set),
@@ -344,6 +346,7 @@ module omr_completion #(
         .s_cqe_data        (out_data[`OMR_CQE_W-1:0]),
         .cq_evt_valid      (cq_evt_valid),
         .cq_evt_data       (cq_evt_data),
+        .cq_evt_room       (cq_evt_room),
         .cq_err_set        (cq_err_set),
         .cq_err_cqn        (cq_err_cqn),
         .s_qpevt_valid     (qpevt_valid),

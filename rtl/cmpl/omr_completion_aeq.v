@@ -2,19 +2,19 @@
 // Events {code[7:0], id[23:0]} come from three sources: a (the CQ context pipeline) is taken at
 // once, b (write responses) waits in a one-entry register for the next free cycle, c (the QP
 // error path, a valid/ready stream with its code; id = {cause[7:0], qpn[15:0]}) is taken when
-// neither a nor b pushes. With cfg_aeq_en 0 events go to an on-chip DEPTH-entry queue: firmware
-// reads the head (sts_aeq_valid, sts_aeq_data) and removes it with cfg_aeq_pop.
-// With cfg_aeq_en 1 events go to a ring of 2^cfg_aeq_log_size 32-byte entries in DRAM at
-// cfg_aeq_base (aligned to the ring size, so the entry address is the base ORed with the slot):
-// each event takes the slot of the producer index sts_aeq_pi (owner bit 1 on the first pass of
-// the ring, flipping on each pass), waits in a one-entry write register (the slot is kept; the
-// address is the base ORed with it) and leaves as a write on m_aeqw, which the completion unit
-// writes through its DMA write client like a CQE, raising the queue's own vector when the write
-// is complete. Overflow: an event that finds the ring full (pi - cfg_aeq_ci >= size) is not
-// written (no entry is overwritten) and sets sts_aeq_ovf.
-// An event that finds the on-chip queue or the write register full, or source b's register still
-// occupied, is lost and sets sts_aeq_lost. cfg_aeq_clear_lost clears lost, ovf and wr_err;
-// cfg_aeq_reset (a write of the ring configuration) sets the producer index to 0.
+// neither a nor b pushes. All enter a DEPTH-entry queue.
+// cfg_aeq_en 0: the queue is the destination; firmware reads the head (sts_aeq_valid, _data) and
+// pops it (cfg_aeq_pop). An event that finds it full, a QP error too, is lost (sts_aeq_lost).
+// cfg_aeq_en 1: the queue stages events for a ring of 2^cfg_aeq_log_size 32-byte entries at
+// cfg_aeq_base (aligned to its size: address = base ORed with the slot). The head takes the slot
+// of the producer index sts_aeq_pi (owner bit 1 on the first pass, flipping on each pass) into a
+// one-entry write register and leaves on m_aeqw, written through the DMA write client like a
+// CQE; a head that finds the ring full (pi - cfg_aeq_ci >= size) is not written and sets
+// sts_aeq_ovf. No event is lost while the ring has room: a QP error waits for queue room, a is
+// given room by a_room (the CQ pipeline issues a CQE only while two entries are free), and only
+// a second b while the first still waits is lost (sts_aeq_lost).
+// cfg_aeq_clear_lost clears lost, ovf and wr_err; cfg_aeq_reset (a write of the ring
+// configuration) sets the producer index to 0.
 // CQ error status: sticky bits {write_err, invalid, overflow} with the CQN of the latest, set by
 // err_set pulses, cleared by cfg_cq_err_clear (write 1 to clear; a set in the same cycle wins).
 `default_nettype none
@@ -29,6 +29,8 @@ module omr_completion_aeq #(
     // Event sources: a_data, b_data {code, id}
     input  wire                     a_valid,
     input  wire [             31:0] a_data,
+    // Room for an event of source a in the cycle after this one (gates the CQ pipeline's issue)
+    output wire                     a_room,
     input  wire                     b_valid,
     input  wire [             31:0] b_data,
     input  wire                     s_qp_valid,
@@ -83,26 +85,36 @@ module omr_completion_aeq #(
     // ---------------------------------------------------------------------------------------------
     // Source b holding register and push selection (a > b > QP errors)
     // ---------------------------------------------------------------------------------------------
+    // Every event enters the DEPTH-entry queue. With the ring disabled the queue is the
+    // destination: an event that finds it full is lost (a QP error is taken and lost, so the QP
+    // error path never waits for firmware). With the ring enabled the queue only stages events
+    // for the ring write, so an event waits for room instead: a QP error by its handshake, b in
+    // its register, and a never finds the queue full, since the CQ pipeline issues a CQE only
+    // while two entries are free (a_room: the CQE raises its event the cycle after its issue,
+    // and one other push may come first).
     reg b_pend_reg;
     reg b_pend_next;
     reg [31:0] b_data_reg;
-    wire dst_ready;
-    wire push_valid = a_valid || b_pend_reg || s_qp_valid;
+    wire fifo_ready;
     wire push_b = !a_valid && b_pend_reg;
     wire push_qp = !a_valid && !b_pend_reg && s_qp_valid;
     wire [EV_W-1:0] push_data = a_valid ? a_data :
         (b_pend_reg ? b_data_reg : {s_qp_code, s_qp_cause, s_qp_qpn});
-    // A QP error waits for a free destination; a CQ event finding none is lost
-    wire push_lost = (a_valid || b_pend_reg) && !dst_ready;
-    wire b_lost = b_valid && b_pend_reg && !push_b;
+    // b and QP errors are taken when the queue has room, or at once on chip (lost if full)
+    wire take_b = push_b && (fifo_ready || !cfg_aeq_en);
+    wire take_qp = push_qp && (fifo_ready || !cfg_aeq_en);
+    wire push_valid = a_valid || take_b || take_qp;
+    wire push_lost = push_valid && !fifo_ready;
+    // A new b while the held one still waits (behind a, or for room in the ring's staging queue)
+    wire b_lost = b_valid && b_pend_reg && !take_b;
 
-    assign s_qp_ready = push_qp && dst_ready;
+    assign s_qp_ready = take_qp;
 
     always @* begin
         b_pend_next = b_pend_reg;
         if (b_valid) begin
             b_pend_next = 1'b1;
-        end else if (push_b) begin
+        end else if (take_b) begin
             b_pend_next = 1'b0;
         end
     end
@@ -123,12 +135,14 @@ module omr_completion_aeq #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // On-chip queue (ring disabled)
+    // Event queue: the destination on chip (ring disabled), the ring's staging queue otherwise
     // ---------------------------------------------------------------------------------------------
     wire [LEVEL_W-1:0] level;
-    wire               fifo_ready;
+    wire               fifo_valid;
+    wire               fifo_pop;
     wire [   EV_W-1:0] fifo_m_data;
-    wire               fifo_push = push_valid && !cfg_aeq_en && fifo_ready;
+    wire               fifo_push = push_valid && fifo_ready;
+    localparam [LEVEL_W-1:0] ROOM_LEVEL = DEPTH - 2;
 
     omr_fifo_sync #(
         .WIDTH(EV_W),
@@ -139,16 +153,19 @@ module omr_completion_aeq #(
         .s_valid(fifo_push),
         .s_ready(fifo_ready),
         .s_data (push_data),
-        .m_valid(sts_aeq_valid),
-        .m_ready(cfg_aeq_pop),
+        .m_valid(fifo_valid),
+        .m_ready(fifo_pop),
         .m_data (fifo_m_data),
         .level  (level)
     );
 
-    assign sts_aeq_data = fifo_m_data;
+    assign sts_aeq_valid = fifo_valid && !cfg_aeq_en;
+    assign sts_aeq_data  = fifo_m_data;
+    // The level is a register: two entries free now leave one for the event of a CQE issued now
+    assign a_room        = !cfg_aeq_en || (level <= ROOM_LEVEL);
 
     // ---------------------------------------------------------------------------------------------
-    // Ring in DRAM: slot, full check, entry write register
+    // Ring in DRAM: slot, full check, entry write register (fed by the queue head)
     // ---------------------------------------------------------------------------------------------
     reg  [IDX_W-1:0] pi_reg;
     wire [IDX_W-1:0] ring_size = {{(IDX_W - 1) {1'b0}}, 1'b1} << cfg_aeq_log_size;
@@ -156,14 +173,15 @@ module omr_completion_aeq #(
     wire             ring_full = (ring_used >= ring_size);
     reg              wq_valid_reg;
     wire             wq_ready = !wq_valid_reg || m_aeqw_ready;
-    // A full ring drops the event (it is not written, ovf is set): the destination is free
-    wire             ring_ready = ring_full || wq_ready;
-    wire             ring_push = push_valid && cfg_aeq_en && ring_ready;
-    wire             ring_write = ring_push && !ring_full;
+    wire             ring_head = fifo_valid && cfg_aeq_en;
+    // The head leaves when the write register is free; a full ring drops it (not written, ovf
+    // set), so no unread entry is overwritten
+    wire             ring_drop = ring_head && ring_full;
+    wire             ring_write = ring_head && !ring_full && wq_ready;
     wire [IDX_W-1:0] slot = pi_reg & (ring_size - 1'b1);
     wire             owner = !pi_reg[cfg_aeq_log_size];
 
-    assign dst_ready = cfg_aeq_en ? ring_ready : fifo_ready;
+    assign fifo_pop = cfg_aeq_en ? (ring_drop || ring_write) : cfg_aeq_pop;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -190,7 +208,7 @@ module omr_completion_aeq #(
     always @(posedge clk) begin
         if (ring_write) begin
             wq_owner_reg <= owner;
-            wq_event_reg <= push_data;
+            wq_event_reg <= fifo_m_data;
             wq_slot_reg  <= slot;
         end
     end
@@ -229,7 +247,7 @@ module omr_completion_aeq #(
             end else if (cfg_aeq_clear_lost) begin
                 lost_reg <= 1'b0;
             end
-            if (ring_push && ring_full) begin
+            if (ring_drop) begin
                 ovf_reg <= 1'b1;
             end else if (cfg_aeq_clear_lost) begin
                 ovf_reg <= 1'b0;
@@ -242,11 +260,12 @@ module omr_completion_aeq #(
         end
     end
 
-    assign sts_aeq_count  = {{(6 - LEVEL_W) {1'b0}}, level};
+    assign sts_aeq_count  = cfg_aeq_en ? 6'd0 : {{(6 - LEVEL_W) {1'b0}}, level};
     assign sts_aeq_lost   = lost_reg;
     assign sts_aeq_ovf    = ovf_reg;
     assign sts_aeq_wr_err = wr_err_reg;
-    assign evt_queued     = fifo_push || ring_write;
+    // Queued: an entry in the on-chip queue, or an entry written to the ring
+    assign evt_queued     = cfg_aeq_en ? ring_write : fifo_push;
 
     // ---------------------------------------------------------------------------------------------
     // CQ error status

@@ -7,7 +7,8 @@
 // CQ drops the CQE, a full CQ drops it and sets the overflow flag (never overwrites); S2 forms
 // the CQE address and the 32-byte image (owner bit 1 on the ring's first pass). A CQE is issued
 // at S0 only with a credit of the output queue (OUT_DEPTH entries, outside this module; out_pop
-// returns one, as does a drop at S1), so S1 and S2 never stall. One request per cycle.
+// returns one, as does a drop at S1), so S1 and S2 never stall, and only while evt_room says the
+// event queue can take the event the CQE may raise at S1. One request per cycle.
 // After reset an init walk clears every context (NUM_CQ cycles); init_done then rises.
 // Latency: request to m_img_valid 3 cycles (queue, S0/S1, S2) with empty queues.
 // Outputs: m_img (no ready; the credit guarantees room), CQ events {code, CQN} for the event
@@ -81,6 +82,8 @@ module omr_completion_cq #(
     output wire [   `OMR_ADDR_W-1:0] m_img_addr,
     output wire [    `OMR_CQE_W-1:0] m_img_cqe,
     input  wire                      out_pop,
+    // The event queue has room for the event the issued CQE may raise at S1
+    input  wire                      evt_room,
     // CQ events {code, CQN} (overflow on the first drop, invalid CQ on every drop) and the CQ
     // error status bits {invalid, overflow} with the CQN
     output wire                      cq_evt_valid,
@@ -251,7 +254,10 @@ module omr_completion_cq #(
     wire cmd_issue = s_cqcmd_valid && init_done_reg && !cqrsp_valid_reg && !s1_read;
     wire pick_send = sq_valid && (!rq_eligible || !rr_recv_reg);
     wire pick_recv = rq_eligible && (!sq_valid || rr_recv_reg);
-    wire cqe_issue = !cmd_issue && init_done_reg && (credit_reg != 0) && (pick_send || pick_recv);
+    // A CQE may raise one event at S1, the cycle after its issue, which the event queue must take
+    // (evt_room; a command raises none)
+    wire cqe_issue = !cmd_issue && init_done_reg && (credit_reg != 0) && evt_room &&
+        (pick_send || pick_recv);
     wire send_issue = cqe_issue && pick_send;
     wire recv_issue = cqe_issue && pick_recv;
     wire [REQ_W-1:0] s0_req = pick_send ? sq_data : rq_data[REQ_W-1:0];

@@ -31,6 +31,7 @@ module omr_completion_out #(
     // CQ events of the context stage {code, id}
     input  wire                       cq_evt_valid,
     input  wire [               31:0] cq_evt_data,
+    output wire                       cq_evt_room,
     input  wire [                1:0] cq_err_set,
     input  wire [     `OMR_CQN_W-1:0] cq_err_cqn,
     // QP error events
@@ -196,6 +197,7 @@ module omr_completion_out #(
         .rst               (rst),
         .a_valid           (cq_evt_valid),
         .a_data            (cq_evt_data),
+        .a_room            (cq_evt_room),
         .b_valid           (wr_err_valid),
         .b_data            (aeq_b_data),
         .s_qp_valid        (s_qpevt_valid),

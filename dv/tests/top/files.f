@@ -17,6 +17,7 @@ dv/assertions/omr_axi4_manager_chk.sv
 dv/assertions/omr_axil_sub_chk.sv
 dv/assertions/omr_axis_chk.sv
 dv/assertions/omr_clock_gate_chk.sv
+dv/assertions/omr_completion_aeq_chk.sv
 dv/assertions/omr_completion_chk.sv
 dv/assertions/omr_completion_qperr_chk.sv
 dv/assertions/omr_counters_chk.sv
