@@ -48,7 +48,8 @@ Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
 entries (16 / 8: 16 when there are at least 64 sets), write-back entries 16 / 8 (16, at most one per
 set; each holds a victim's line until its write response), ``WB_RETRIES`` = 2
-more write attempts after a failed one, poisoned-QP table 8 entries, hit FIFO one register stage, logical
+more write attempts after a failed one, poisoned-QP table 8 entries (section "Errors": failed
+write-back entries and error lines hold the marks beyond it), hit FIFO one register stage, logical
 queues ``CTX_QDS`` =
 ``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
 to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
@@ -316,23 +317,45 @@ used or written back:
   an ordinary dirty line.
 - Write-back error (``s_wr_rsp_err``): the write-back entry keeps the line until the write
   response, so the same line is written again, up to ``WB_RETRIES`` = 2 more times (three
-  attempts in all). A success frees the entry as usual. After the third failure the entry frees,
-  the QP is poisoned (its DRAM copy is stale) and reported.
-- Poisoned QP: a small table of ``POISON_ENTRIES`` = 8 QPNs (flops, compared in parallel with the
-  QP in stage 2, beside the pending write-back compare; not indexed by QPN). A fill of a poisoned
-  QP is refused: its fill command carries a refuse flag, the fill engine issues no read and
-  completes it at once as the error line (``err`` way, clean), so the QP's requests see the error
-  state. The entry is cleared when the register-file client writes the QP's whole line (all 16
-  mask bits) and that write reaches the hit FIFO or allocates a line without a fill; the line is
-  then dirty and reaches DRAM at its eviction. A QP poisoned while the table is full is reported
-  but not recorded (a later fill of it reads DRAM); the table holds 8 QPs in error awaiting
-  firmware, far more than a working system has.
+  attempts in all). A success frees the entry as usual. After the third failure the QP is
+  poisoned (its DRAM copy is stale) and reported; the entry stays allocated as the QP's poison
+  record (below) and frees only when the record is no longer needed and its report was taken.
+- Poisoned QP: a QP whose write-back failed every attempt is never filled from its stale DRAM
+  copy again until the register-file client rewrites its whole line, however many QPs are
+  poisoned; a QP whose fill failed is marked while the table has room. The poison mark lives in
+  one of two places, each found by the stage 2 decision without a search and neither indexed by
+  QPN:
+
+  1. the poisoned-QP table: ``POISON_ENTRIES`` = 8 QPNs in flops, compared in parallel with the
+     QP in stage 2, beside the pending write-back compare;
+  2. a write-back entry that failed every attempt (*held*): its QPN is compared with the QP in
+     stage 2 like a pending write-back (the same 16 or 8 comparators), but it counts as a poison
+     mark, not as a pending write-back. Held entries move into the table one at a time while it
+     has a free entry (the lowest held entry is chosen into a register, then written into the
+     table the next cycle; until then the entry keeps the mark), and a held entry whose QP is
+     rewritten by firmware drops its mark. So when the table is full a failed write-back is not
+     retired: it keeps its entry, and the QP's fills are refused meanwhile. When every entry is
+     held, no dirty line can be evicted (a miss whose only victims are dirty parks until an entry
+     frees); clean victims still serve misses.
+
+  A failed fill takes a table entry before a held entry moves in, when both need the last one;
+  a failed fill that finds the table full is reported but not recorded (its DRAM copy is not
+  stale: no cached copy of the line existed). A fill of a marked QP is refused: its fill command
+  carries a refuse flag, the fill engine issues no read and completes it at once as the error
+  line (``err`` way, clean), so the QP's requests see the error state. A table entry is cleared,
+  and a held entry's mark dropped, when the register-file client writes the QP's whole line (all
+  16 mask bits) and that write reaches the hit FIFO or allocates a line without a fill; the line
+  is then dirty and reaches DRAM at its eviction. Entries stay held only while firmware has not
+  rewritten the QPs it was told of (an event with code 5 per report), which is what frees room.
 - QP error output (``m_qperr_*``, architecture stream "QP error: any unit to completion unit"):
   one report per failed fill and per write-back that failed every attempt, status
-  ``OMR_CQS_LOC_DMA_ERR``; two 2-entry FIFOs (fill engine, write-back engine) merged with the
-  fill side first. A full FIFO holds its source (read data, write responses) until the report is
-  taken. Event 7 counts the reports taken. In ``omr_top`` the stream ends on wires with ready
-  tied high until the completion unit's error path is built.
+  ``OMR_CQS_LOC_DMA_ERR``; two FIFOs (fill engine, write-back engine) merged with the fill side
+  first. Neither holds a data path while reports wait: the fill engine's FIFO has one entry per
+  set (128, 8 in boot-25g) and a fill read is issued only while the fills in flight and the
+  reports not yet taken leave an entry free, so a failed fill always finds room and read data
+  is never refused for a report (a backlog of untaken reports holds only the issue of new fill
+  reads); the write-back engine's FIFO has one entry per write-back entry, and an entry that
+  failed stays allocated until its report is taken. Event 7 counts the reports taken.
 
 Logical queues and drain
 ------------------------
@@ -431,10 +454,13 @@ Write-back racing a new miss on the same QP (the required corner case).
    are never pending together (checked by an assertion).
 
 Failed write-back and a miss of the same QP.
-   A's write-back entry stays allocated through its retries and, after the last failure, until
-   its QP error report is taken, so a miss of A parks as above. A is poisoned in the cycle of the
-   last failure, before the entry frees; the retry that then allocates A's line finds A poisoned
-   and its fill is refused, so the stale DRAM copy is never read.
+   A's write-back entry stays allocated through its retries, so a miss of A parks as above. The
+   last failure, in cycle t, turns the entry into A's held poison record from t+1 and wakes the
+   parked misses; a miss of A decided in t still parks (it sees the pending write-back) and is
+   retried. From t+1 the decision finds A marked and refuses its fill, so the stale DRAM copy is
+   never read. The record moves into the table in the cycle its hold ends (both registers change
+   at the same edge), so no decision finds A unmarked; the entry frees only after that and after
+   A's report was taken.
 
 Fill error and the QP's requests.
    The error line, its ``err`` way bit and the poison are set by the same fill completion, before
@@ -670,6 +696,7 @@ completion FIFOs                5 x 256 x 16            5 x 16 x 12             
 slot free list                  256 x 8                 16 x 4                  ``omr_fifo_sync``
 drain job FIFO                  256 x 17                16 x 9                  ``omr_fifo_sync``
 miss FIFO, order FIFO           128 x 16, 128 x 24      8 x 7, 8 x 15           ``omr_fifo_sync``
+fill error report FIFO          128 x 14                8 x 6                   ``omr_fifo_sync``
 write-back line RAM             16 x 1024               8 x 1024                ``omr_ram_1r1w``
 hit register, re-injection FIFO 1 x 50, 4 x 50          1 x 41, 4 x 38          flops
 fill-done register              1 x 1041                1 x 1032                flops
@@ -704,6 +731,12 @@ Decisions taken here
   written back; writes to it are dropped until the register file rewrites the whole line.
 - A write-back is retried from its own entry (which keeps the line until the response), at most
   twice, before the QP is poisoned.
+- A poisoned QP's mark is kept on chip without a per-QPN array: in the poisoned-QP table, or,
+  when the table is full and a write-back failed, in the write-back entry the failure already
+  occupies, which is not released until the table has room or firmware rewrites the QP. A full
+  table thus costs dirty evictions, never a stale fill; the alternative of making the completion
+  unit's record of the report the mark would need a place that every fill checks, which only
+  the context line itself is.
 
 Not built, limits
 -----------------
@@ -712,8 +745,14 @@ Not built, limits
 - No invalidate or flush command: firmware must change contexts through the cache (the register
   file client), not in DRAM; a context in DRAM is stale while its line is cached and dirty.
 - ``cfg_ctx_base`` may change only while the cache is idle and holds no line (after reset).
-- A QP poisoned while the poisoned-QP table (8 entries) is full is reported but not recorded,
-  so a later fill of it reads the stale DRAM copy.
+- Write-back poison marks beyond the table's 8 entries each hold a write-back entry until
+  firmware rewrites the QP or the table has room; when all entries are held, no dirty line is
+  evicted (misses with only dirty victims park and, past the blocked-miss table, spill).
+- A QP whose fill failed while the table was full is reported but not recorded: a later fill
+  reads DRAM again, and if that read succeeds the QP runs from its DRAM context (not stale, but
+  firmware was told the context is lost). Keeping such a mark on chip was built as an error
+  line pinned in its set and taken out: with more failed QPs than ways it stopped every miss of
+  the set, and at boot-25g (16 lines) 40 failed fills stopped the whole cache.
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.
@@ -766,7 +805,20 @@ Not built, limits
 Verification status
 -------------------
 
-Run on this version: ``make lint`` (Verilator -Wall, slang, format) and ``make elab`` (Yosys, no
+Run on the poison marks and the fill report reservation of section "Errors": ``make
+lint-verilator lint-slang lint-format`` and Yosys elaboration of ``omr_ctx_cache`` alone pass on
+both configurations; ``unit/ctx_cache`` 26 of 26 pass; top level, boot-25g: ``top/write_basic``,
+the eight ``top/axi_err_*`` runs, ``top/irq_aeq``, ``top/cq_overflow`` and the eight
+``top/write_reset*`` runs pass. The enclosure-100g runs (``top/write_basic``, ``top/irq_aeq``,
+``top/cq_overflow``, ``top/axi_err_gather``, ``top/write_reset_core_a``,
+``top/write_reset_cut_core_b``, ``top/rx_malformed``) passed on the same design with the pinned
+error line of section "Not built, limits" still in (a victim exclusion and a dirty bit that no
+run without a full table of failed fills reaches). No run in ``dv/`` yet fails more write-backs
+than the table holds. Census at boot-25g (coarse cells, ``synth -flatten -run :fine``): 3,223
+before, 3,492 with the pinned line (the final figure was not taken). The earlier runs below were
+made on the versions they name.
+
+Run on the version before: ``make lint`` (Verilator -Wall, slang, format) and ``make elab`` (Yosys, no
 latch, loop, undriven or multiply driven net) on both configurations; the unit testbench runs
 ``python3 dv/scripts/run_tests.py --build build/tests unit/ctx_cache``: 20 of 24 passed on the
 design as merged (the error test and the reset-during-initialization test then described the earlier

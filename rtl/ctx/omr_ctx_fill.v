@@ -12,8 +12,10 @@
 // issues no read and completes as the error line at once.
 // Both FIFOs hold one entry per set (a set has at most one fill in flight), so they never fill.
 // Latency: miss FIFO push to m_rd_req_valid two cycles; last data beat to m_fill_valid one cycle.
+// QP error reports wait in a FIFO of one entry per set; a read is issued only while the fills in
+// flight and the reports not yet taken leave an entry free, so a report never holds read data.
 // Handshakes: valid/ready; s_rd_data_ready is low while the fill-done register is occupied or
-// held, or the QP error report FIFO is full, or a refused fill completes.
+// held, or a refused fill completes.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -79,7 +81,11 @@ module omr_ctx_fill #(
     localparam [`OMR_DMA_LEN_W-1:0] CTX_LEN = `OMR_CTX_BYTES;
     localparam integer LAST_BEAT_I = BEATS - 1;
     localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_I[BEAT_W-1:0];
-    localparam QERR_DEPTH = 2;
+    // One report entry per fill that can be in flight (one per set), reserved at the read issue
+    localparam QERR_DEPTH = NUM_SETS;
+    localparam LVL_W = $clog2(NUM_SETS + 1);
+    localparam integer QERR_ROOM_I = NUM_SETS;
+    localparam [LVL_W:0] QERR_ROOM = QERR_ROOM_I[LVL_W:0];
     // Cycles after the arbiter's take in which the line must stay (it is read at X2)
     localparam HOLD_W = 2;
     localparam [HOLD_W-1:0] FILL_HOLD = 3;
@@ -127,8 +133,16 @@ module omr_ctx_fill #(
     reg [DTAG_W-1:0] rd_tag_reg;
     reg [DTAG_W-1:0] seq_reg;
     wire ord_s_ready;
+    wire [LVL_W-1:0] ord_level;
+    wire [LVL_W-1:0] qerr_level;
+    // Report room is reserved when the read is issued: the fills in flight and the reports not
+    // yet taken never exceed the report FIFO, so a failed fill always finds room and read data
+    // is never held for a report (the levels are registers; one read is issued per cycle)
+    wire [LVL_W:0] resv_used = {1'b0, ord_level} + {1'b0, qerr_level};
+    wire qerr_room = (resv_used < QERR_ROOM);
     wire miss_refuse = miss_data[CMD_W-1];
-    wire load = miss_valid && !miss_refuse && ord_s_ready && (!rd_valid_reg || m_rd_req_ready);
+    wire load = miss_valid && !miss_refuse && ord_s_ready && qerr_room &&
+        (!rd_valid_reg || m_rd_req_ready);
     wire [QPN_W-1:0] miss_qpn = miss_data[QPN_W-1:0];
     wire done_s_ready;
     // A refused fill completes from the miss FIFO head while no read data is taken.
@@ -166,10 +180,9 @@ module omr_ctx_fill #(
     // ---------------------------------------------------------------------------------------------
     // Order FIFO of the fills in flight
     // ---------------------------------------------------------------------------------------------
-    wire                          ord_valid;
-    wire                          ord_ready;
-    wire [             ORD_W-1:0] ord_data;
-    wire [$clog2(NUM_SETS+1)-1:0] ord_level;
+    wire             ord_valid;
+    wire             ord_ready;
+    wire [ORD_W-1:0] ord_data;
 
     omr_fifo_sync #(
         .WIDTH(ORD_W),
@@ -198,7 +211,8 @@ module omr_ctx_fill #(
     wire                        qerr_s_ready;
     integer                     b;
 
-    assign s_rd_data_ready = done_s_ready && qerr_s_ready && !refuse_done;
+    // The report FIFO has room by the reservation at issue (checked by the bound checker)
+    assign s_rd_data_ready = done_s_ready && !refuse_done;
     assign ord_ready       = beat_take && beat_last;
 
     always @(posedge clk) begin
@@ -284,8 +298,6 @@ module omr_ctx_fill #(
     // ---------------------------------------------------------------------------------------------
     // QP error reports of failed fills
     // ---------------------------------------------------------------------------------------------
-    wire [$clog2(QERR_DEPTH+1)-1:0] qerr_level;
-
     omr_fifo_sync #(
         .WIDTH(QPN_W),
         .DEPTH(QERR_DEPTH)
@@ -303,8 +315,8 @@ module omr_ctx_fill #(
 
     // Observed by the bound checker only: the last flag and the tag match the order FIFO.
     wire unused_fill = s_rd_data_last ^ (^s_rd_data_tag) ^ ord_valid ^
-        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ (^ord_level) ^
-        (^qerr_level) ^ done_m_data[CMD_W-1];
+        (^ord_data[CMD_W+:DTAG_W]) ^ (^miss_level) ^ qerr_s_ready ^
+        done_m_data[CMD_W-1];
 
 endmodule
 

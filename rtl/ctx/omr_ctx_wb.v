@@ -1,20 +1,19 @@
-// omr_ctx_wb: write-back engine and poisoned-QP table of the context cache. A dirty victim takes,
-// at the lookup decision, a write-back entry (WB_ENTRIES), which holds the victim's QPN and its
-// 128-byte line (line RAM) until the write response. The execute stage writes the victim line
-// into the entry when it reaches the victim operation (after every older request of that line).
-// The line then becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry),
-// sent as 1024 / DATA_W beats straight from the line RAM. A write response without error frees
-// the entry. A response with an error sends the same line again, up to WB_RETRIES times; after
-// the last failure the QP is poisoned (its DRAM copy is stale) and reported on the QP error
-// output; the entry frees when its report is taken (so reports never exceed the entries).
+// omr_ctx_wb: write-back engine and poison marks of the context cache. A dirty victim takes, at
+// the lookup decision, a write-back entry (WB_ENTRIES) holding its QPN and, once the execute stage
+// has copied it (after every older request of the line), its 128-byte line (line RAM). The line
+// becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry), 1024 / DATA_W
+// beats from the line RAM. A write response without error frees the entry; one with an error
+// sends the line again, up to WB_RETRIES times. After the last failure the QP is poisoned (its
+// DRAM copy is stale) and reported, and the entry is held as the QP's poison mark until the mark
+// has moved into the poisoned-QP table or firmware rewrote the line, and its report was taken.
 // Poisoned-QP table (POISON_ENTRIES, parallel compare with the QP in lookup stage 2): set by a
-// write-back that failed every retry and by a fill that returned an error; a fill of a poisoned
-// QP is refused (the lookup marks its fill command). An entry is cleared when the register-file
-// client writes the QP's whole line. A QP poisoned while the table is full is reported but not
-// recorded (the context cache document, section "Errors").
-// Write-back race: while an entry holds a QP, pend_match tells the lookup and a new miss of that
-// QP waits (parked) until the write response, so its fill never reads the DRAM copy before the
-// write-back has reached it. ev_free wakes parked misses whenever an entry frees.
+// failed fill (first) and by held entries, one at a time. poison_match covers the table and the
+// held entries (the lookup refuses the QP's fill); a whole-line write of the register-file client
+// clears the QP's marks. A failed fill finding the table full is reported but not recorded
+// (context cache document, section "Errors").
+// Write-back race: while an entry has a write-back pending, pend_match makes a new miss of that QP
+// wait (parked) until the write response, so its fill never reads DRAM before the write-back has
+// reached it; ev_free wakes parked misses when an entry frees or fails.
 // Latency: victim data to m_wr_req_valid two cycles; first data beat one cycle after the request
 // is taken. Handshakes: valid/ready; s_wr_rsp_ready is always high.
 `default_nettype none
@@ -108,10 +107,14 @@ module omr_ctx_wb #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Write-back entries: allocated at the decision, free at the write response (or the last
-    // failed retry)
+    // Write-back entries: allocated at the decision; free at the write response, or, after the
+    // last failed attempt, once the entry is no longer the QP's poison record and its report was
+    // taken
     // ---------------------------------------------------------------------------------------------
-    wire [      N-1:0] valid_vec;
+    wire [      N-1:0] alloc_vec;  // allocated entries
+    wire [      N-1:0] valid_vec;  // entries with a write-back pending (not failed)
+    wire [      N-1:0] hold_vec;  // failed entries holding their QP's poison record
+    wire [      N-1:0] retire_vec;  // failed entries to free this cycle
     wire [N*QPN_W-1:0] qpn_vec;
     wire [N*TRY_W-1:0] tries_vec;
     wire [      N-1:0] free_onehot;
@@ -119,7 +122,6 @@ module omr_ctx_wb #(
     wire [  IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
     wire               rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
     wire [  TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
-    wire [  QPN_W-1:0] rsp_qpn = qpn_vec[rsp_idx*QPN_W+:QPN_W];
     // Response kinds: done (no error), retry (error, attempts left), failed (error, none left)
     wire               rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
     wire               rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
@@ -128,12 +130,16 @@ module omr_ctx_wb #(
     wire               rep_valid;
     wire [  IDX_W-1:0] rep_idx;
     wire               rep_take = rep_valid && m_qerr_ready;
+    // A held record moves into the poisoned-QP table (set_wb, the cycle after its choice)
+    wire               set_wb;
+    reg                mv_valid_reg;
+    reg  [  IDX_W-1:0] mv_idx_reg;
 
     omr_prio_enc #(
         .N        (N),
         .MSB_FIRST(0)
     ) u_free_enc (
-        .in        (~valid_vec),
+        .in        (~alloc_vec),
         .out_valid (free_any),
         .out_idx   (free_idx),
         .out_onehot(free_onehot)
@@ -144,19 +150,47 @@ module omr_ctx_wb #(
         for (i = 0; i < N; i = i + 1) begin : g_entry
             localparam [IDX_W-1:0] IDX = i;
             reg              valid_e_reg;
+            reg              failed_e_reg;
+            reg              hold_e_reg;
+            reg              rep_e_reg;  // the report of the failure is not yet taken
             reg  [QPN_W-1:0] qpn_e_reg;
             reg  [TRY_W-1:0] tries_e_reg;
             wire             alloc_here = alloc_valid && free_onehot[i];
             wire             rsp_here = rsp_take && (rsp_idx == IDX);
             wire             rep_here = rep_take && (rep_idx == IDX);
+            wire             mv_here = set_wb && (mv_idx_reg == IDX);
+            wire             clr_here = poison_clr_valid && (qpn_e_reg == poison_clr_qpn);
+
+            assign retire_vec[i] = valid_e_reg && failed_e_reg && !hold_e_reg && !rep_e_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
-                    valid_e_reg <= 1'b0;
-                end else if (alloc_here) begin
-                    valid_e_reg <= 1'b1;
-                end else if ((rsp_here && rsp_done) || rep_here) begin
-                    valid_e_reg <= 1'b0;
+                    valid_e_reg  <= 1'b0;
+                    failed_e_reg <= 1'b0;
+                    hold_e_reg   <= 1'b0;
+                    rep_e_reg    <= 1'b0;
+                end else begin
+                    if (alloc_here) begin
+                        valid_e_reg <= 1'b1;
+                    end else if ((rsp_here && rsp_done) || retire_vec[i]) begin
+                        valid_e_reg <= 1'b0;
+                    end
+                    if (alloc_here) begin
+                        failed_e_reg <= 1'b0;
+                    end else if (rsp_here && rsp_failed) begin
+                        failed_e_reg <= 1'b1;
+                    end
+                    // The record holds until the table has it or firmware rewrote the line
+                    if (rsp_here && rsp_failed) begin
+                        hold_e_reg <= 1'b1;
+                    end else if (mv_here || clr_here) begin
+                        hold_e_reg <= 1'b0;
+                    end
+                    if (rsp_here && rsp_failed) begin
+                        rep_e_reg <= 1'b1;
+                    end else if (rep_here) begin
+                        rep_e_reg <= 1'b0;
+                    end
                 end
             end
 
@@ -169,25 +203,31 @@ module omr_ctx_wb #(
                 end
             end
 
-            assign valid_vec[i]              = valid_e_reg;
+            assign alloc_vec[i]              = valid_e_reg;
+            assign valid_vec[i]              = valid_e_reg && !failed_e_reg;
+            assign hold_vec[i]               = valid_e_reg && hold_e_reg;
             assign qpn_vec[i*QPN_W+:QPN_W]   = qpn_e_reg;
             assign tries_vec[i*TRY_W+:TRY_W] = tries_e_reg;
         end
     endgenerate
 
-    // Parallel compare of every pending write-back with the QP in lookup stage 2
-    reg     [N-1:0] match_vec;
+    // Parallel compare of every entry with the QP in lookup stage 2: a pending write-back (the
+    // miss waits for its response) or a held poison record (the fill is refused)
+    reg     [N-1:0] eq_vec;
     integer         k;
 
     always @* begin
         for (k = 0; k < N; k = k + 1) begin
-            match_vec[k] = valid_vec[k] && (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
+            eq_vec[k] = (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
         end
     end
 
-    assign pend_match = |match_vec;
+    wire hold_match = |(eq_vec & hold_vec);
+
+    assign pend_match = |(eq_vec & valid_vec);
     assign free_valid = free_any;
-    assign ev_free    = rsp_done || rep_take;
+    // A failed write-back wakes the QP's parked misses too: their fills are now refused
+    assign ev_free    = rsp_done || rsp_failed || (|retire_vec);
 
     // ---------------------------------------------------------------------------------------------
     // Poisoned-QP table
@@ -203,24 +243,62 @@ module omr_ctx_wb #(
     reg     [      NP-1:0] pcmp_vec;
     reg     [      NP-1:0] pset_wb_vec;
     reg     [      NP-1:0] pset_fill_vec;
+    reg     [   QPN_W-1:0] mv_qpn_reg;
     integer                kp;
 
     always @* begin
         for (kp = 0; kp < NP; kp = kp + 1) begin
             pcmp_vec[kp]      = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == cmp_qpn);
-            pset_wb_vec[kp]   = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == rsp_qpn);
+            pset_wb_vec[kp]   = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == mv_qpn_reg);
             pset_fill_vec[kp] = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == poison_set_qpn);
         end
     end
 
-    assign poison_match = |pcmp_vec;
+    assign poison_match = (|pcmp_vec) || hold_match;
 
-    // A QP already in the table is not recorded twice. The failed write-back takes the lowest
-    // free entry, the fill error the highest; with one entry free the fill error is not recorded.
-    wire set_wb = rsp_failed && !(|pset_wb_vec);
-    wire set_fill = poison_set_valid && !(|pset_fill_vec) &&
-        !(set_wb && (poison_set_qpn == rsp_qpn)) &&
-        !(set_wb && (pfree_lo_idx == pfree_hi_idx));
+    // Held records move in one at a time: the lowest held entry is chosen into a register while
+    // none is moving, then enters the table the next cycle if it still holds (a rewrite may have
+    // cleared it) and an entry is free. A fill error takes the highest free entry and goes first:
+    // with one entry free the held record waits (it stays the record meanwhile).
+    wire             hold_any;
+    wire [IDX_W-1:0] hold_idx;
+    wire [    N-1:0] hold_onehot;
+
+    omr_prio_enc #(
+        .N        (N),
+        .MSB_FIRST(0)
+    ) u_hold_enc (
+        .in        (hold_vec),
+        .out_valid (hold_any),
+        .out_idx   (hold_idx),
+        .out_onehot(hold_onehot)
+    );
+
+    wire set_fill = poison_set_valid && !(|pset_fill_vec) && pfree_any_hi;
+    wire mv_live = mv_valid_reg && hold_vec[mv_idx_reg];
+    wire mv_clr = poison_clr_valid && (poison_clr_qpn == mv_qpn_reg);
+    wire mv_room = pfree_any_lo && !(set_fill && (pfree_lo_idx == pfree_hi_idx));
+    wire mv_dup = (|pset_wb_vec) || (set_fill && (poison_set_qpn == mv_qpn_reg));
+    // Entering the table (or found there already): the entry's hold ends
+    assign set_wb = mv_live && !mv_clr && (mv_room || mv_dup);
+    wire set_wb_new = set_wb && !mv_dup;
+    wire mv_end = !mv_valid_reg || set_wb || !mv_live || mv_clr;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            mv_valid_reg <= 1'b0;
+        end else if (mv_end) begin
+            // The entry whose move ends now still shows its hold this cycle: not chosen again
+            mv_valid_reg <= hold_any && !(mv_valid_reg && (hold_idx == mv_idx_reg));
+        end
+    end
+
+    always @(posedge clk) begin
+        if (mv_end && hold_any) begin
+            mv_idx_reg <= hold_idx;
+            mv_qpn_reg <= qpn_vec[hold_idx*QPN_W+:QPN_W];
+        end
+    end
 
     omr_prio_enc #(
         .N        (NP),
@@ -246,7 +324,7 @@ module omr_ctx_wb #(
         for (i = 0; i < NP; i = i + 1) begin : g_poison
             reg pvalid_e_reg;
             reg [QPN_W-1:0] pqpn_e_reg;
-            wire set_wb_here = set_wb && pfree_lo_onehot[i];
+            wire set_wb_here = set_wb_new && pfree_lo_onehot[i];
             wire set_fill_here = set_fill && pfree_hi_onehot[i];
             wire clr_here = poison_clr_valid && pvalid_e_reg && (pqpn_e_reg == poison_clr_qpn);
 
@@ -262,7 +340,7 @@ module omr_ctx_wb #(
 
             always @(posedge clk) begin
                 if (set_wb_here) begin
-                    pqpn_e_reg <= rsp_qpn;
+                    pqpn_e_reg <= mv_qpn_reg;
                 end else if (set_fill_here) begin
                     pqpn_e_reg <= poison_set_qpn;
                 end
@@ -457,7 +535,7 @@ module omr_ctx_wb #(
     // Observed by the bound checker only.
     wire unused_wb = iss_s_ready ^ dord_s_ready ^ rty_s_ready ^ qerr_s_ready ^ (^iss_level) ^
         (^dord_level) ^
-        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ pfree_any_lo ^ pfree_any_hi;
+        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ (^hold_onehot);
 
 endmodule
 
