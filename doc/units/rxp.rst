@@ -106,8 +106,24 @@ owes a *reset marker*, a FIFO word with its own flag bit, pushed in the first cy
 word again (before any beat; a MAC beat offered in that very cycle is cut like one that meets the
 flush). On the core side the marker closes a frame whose beats were cut off by the flush, as a last
 beat with the error flag, so it is dropped as ``MAC_ERR`` and the next frame is parsed from its
-first beat; between frames (after a power-up reset, say) the marker is discarded and counts nothing.
-Since the marker travels in the FIFO behind the flush, it cannot resolve a cycle apart from it. The
+first beat. Since the marker travels in the FIFO behind the flush, it cannot resolve a cycle apart
+from it.
+
+A frame cut by ``mac_rst`` after its first few beats may leave nothing on the core side: the
+FIFO's reset synchronizer (2 stages) is one stage shorter than its pointer synchronizer (3), so
+the beats written in the last mac_clk cycles before the reset are flushed on the core side before
+their write pointer has crossed, and the core side is still between frames when the marker
+arrives. The marker therefore carries the MAC side's word on the cut (``tkeep`` bit 0): set when,
+at the reset, a frame had started and not ended on the MAC side, a beat was offered in the
+reset's first cycle, or a cut frame's marker frame (below) was still owed; gathered over the
+reset and cleared when the marker is pushed. Between frames, a marker with that bit set is taken
+as a one-byte frame with the error flag (the marker frame's shape), dropped as ``MAC_ERR``; one
+without it (after a reset between frames) is discarded and counts nothing. So a frame cut by
+``mac_rst`` is one ``MAC_ERR`` drop however many of its beats crossed: none (the marker stands
+for it), some (the marker closes it). The first word after a core-side reset is never taken as
+such a frame: a loss before the core-side reset is not counted (Transport document, "Checks on
+receive"), and after a power-up, when both resets are asserted, the MAC side's bit is undefined
+(it is gathered from state that only the reset defines). The
 FIFO refuses beats only while a reset of either side flushes it (and in the cycle after); a mac_clk
 gate in ``omr_rx_parser`` then presents a beat only when the FIFO is ready, so its handshake holds.
 A beat that meets the flush, or a flush during a frame, loses the rest of that frame: its later
@@ -378,6 +394,14 @@ RAMs and storage
 
 What was run
 ------------
+
+The reset marker's cut report (section "Clock crossing"): ``make lint-verilator lint-slang
+lint-format`` and Yosys elaboration of ``omr_rx_parser`` alone pass on both configurations; the
+boot-25g runs ``top/rx_malformed``, ``top/write_basic`` and the eight ``top/write_reset*`` runs
+(mac and core resets under traffic, cut frames) pass, as do at enclosure-100g
+``top/rx_malformed``, ``top/write_basic``, ``top/write_reset_core_a`` and
+``top/write_reset_cut_core_b``. A frame cut after one or two beats is run by a new top-level
+test written separately from this design; that test was not part of this list.
 
 This round (header handles, the RAM-backed crossing, the shared record FIFO): ``make lint`` and
 ``make elab`` clean; slang elaboration of every RX module alone at its defaults; the boot-25g

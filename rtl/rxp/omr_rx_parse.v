@@ -12,11 +12,11 @@
 //   decision came with its header-done beat (it ends there and never takes a header credit).
 //   The record stays on m_hrec_data until the next frame's stage X.
 // - m_info_*: 2 cycles after the R1 last beat: the frame length and the flags of the checks.
-// Reset marker (s_mark, pushed by the MAC side after each mac_rst): closes a frame left open by
-// the FIFO flush as a last beat with the error flag, and is ignored between frames, so every
-// frame seen here ends with exactly one last beat. Beats are masked by tkeep at R1, and the
-// header register's later beats are cleared at a frame's first beat, so the header fields use
-// only bytes of the current frame.
+// Reset marker (s_mark, pushed by the MAC side after each mac_rst): closes an open frame as a last
+// beat with the error flag; between frames it is ignored unless it reports a frame cut by the
+// reset (s_keep bit 0, not the first word after a core reset): it then is a one-byte error frame.
+// Beats are masked by tkeep at R1, and the header register's later beats are cleared at a frame's
+// first beat, so the header fields use only bytes of the current frame.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_rx_hdr.vh"
@@ -204,11 +204,17 @@ module omr_rx_parse #(
     reg     [ IDX_W-1:0] next_idx_reg;
     reg     [ IDX_W-1:0] next_idx_next;
 
-    // A reset marker closes an open frame (no data, error flag) and is dropped between frames
-    wire                 in_valid = s_valid && (!s_mark || in_frame_reg);
+    reg                  fresh_reg;  // no word taken since the core-side reset
+    // A reset marker closes an open frame (no data, error flag). Between frames it is dropped,
+    // unless it reports a frame cut by the reset (tkeep bit 0) that this side never saw: it is
+    // then a one-byte frame with the error flag, dropped as MAC_ERR. The first word after a
+    // core-side reset is never such a frame: the loss came before the reset (and after a
+    // power-up the MAC side's report is undefined).
+    wire                 mark_cut = s_keep[0] && !fresh_reg;
+    wire                 in_valid = s_valid && (!s_mark || in_frame_reg || mark_cut);
     wire                 in_last = s_mark || s_last;
     wire                 in_user = s_mark || s_user;
-    wire    [ BYTES-1:0] in_keep = s_mark ? {BYTES{1'b0}} : s_keep;
+    wire    [ BYTES-1:0] in_keep = (s_mark && in_frame_reg) ? {BYTES{1'b0}} : s_keep;
     reg     [DATA_W-1:0] in_keep_mask;
 
     integer              kb;
@@ -240,9 +246,13 @@ module omr_rx_parse #(
         if (rst) begin
             in_frame_reg <= 1'b0;
             next_idx_reg <= {IDX_W{1'b0}};
+            fresh_reg    <= 1'b1;
         end else begin
             in_frame_reg <= in_frame_next;
             next_idx_reg <= next_idx_next;
+            if (s_valid) begin
+                fresh_reg <= 1'b0;
+            end
         end
     end
 

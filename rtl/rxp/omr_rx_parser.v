@@ -158,6 +158,7 @@ module omr_rx_parser #(
     reg mac_lost_reg;  // a marker frame is owed
     reg mac_lost_next;
     reg mac_rmark_reg;  // a reset marker is owed (set by mac_rst)
+    reg mac_rcut_reg;  // the owed reset marker reports a frame cut by mac_rst
 
     wire mac_beat = s_axis_rx_tvalid;
     wire mac_end = mac_beat && s_axis_rx_tlast;
@@ -175,7 +176,10 @@ module omr_rx_parser #(
     wire [AFIFO_W-1:0] mac_marker_word = {
         1'b0, 1'b1, 1'b1, {{(BYTES - 1) {1'b0}}, 1'b1}, {DATA_W{1'b0}}
     };
-    wire [AFIFO_W-1:0] mac_rmark_word = {1'b1, 1'b1, 1'b1, {BYTES{1'b0}}, {DATA_W{1'b0}}};
+    // A reset marker's tkeep bit 0 reports a frame cut by the reset (see mac_rcut_reg)
+    wire [AFIFO_W-1:0] mac_rmark_word = {
+        1'b1, 1'b1, 1'b1, {{(BYTES - 1) {1'b0}}, mac_rcut_reg}, {DATA_W{1'b0}}
+    };
 
     always @* begin
         mac_in_frame_next = mac_in_frame_reg;
@@ -215,6 +219,23 @@ module omr_rx_parser #(
             if (mac_rmark) begin
                 mac_rmark_reg <= 1'b0;
             end
+        end
+    end
+
+    // A frame cut by mac_rst: its beats pushed in the last cycles before the reset may be flushed
+    // on the core side before their write pointer crosses (the FIFO's reset synchronizer is
+    // shorter than its pointer synchronizer), so the core side may never see the frame. The
+    // reset marker therefore says whether the reset cut a frame: one started and not ended (or
+    // offered in the reset's first cycle), or one already cut whose marker frame was still owed.
+    // Gathered over the reset (in its first cycle no marker is owed yet; the state registers
+    // are cleared after it) and cleared when the marker is pushed. Its value after power-up is
+    // not used: the core side discards the first marker after its own reset.
+    always @(posedge mac_clk) begin
+        if (mac_rst) begin
+            mac_rcut_reg <= mac_rcut_reg || mac_lost_reg ||
+                (!mac_rmark_reg && (mac_in_frame_reg || mac_beat));
+        end else if (mac_rmark) begin
+            mac_rcut_reg <= 1'b0;
         end
     end
 
