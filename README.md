@@ -54,7 +54,8 @@ are specified but not yet built.
   context, doorbells during a turn kept in a 32-entry turn table), deficit
   round-robin over four service classes and round-robin within a class, an empty-class bypass
   (doorbell to hand-out in 3 cycles), turn-done rules per reason, parking on the send window
-  with wake-ups from the ACK handling, burst
+  with wake-ups from the ACK handling, a parked QP queued again when firmware rewrites its
+  context word 0 (QP notice) or its flush request is issued (flush notice), burst
   re-queue, scheduler freeze and single-step.
 - Descriptor cache of cells and slots with owner tags and threshold refill, the cells in sets of
   four (two at boot-25g) chosen by owner tag with a rotating victim per set, so the cells follow
@@ -69,7 +70,9 @@ are specified but not yet built.
   (`SEND_WINDOW`), context word 6 written before every packet that requests an ACK is
   released, replay at turn start from the context's `replay_seq` (Go-Back-N rewind to
   `una_psn`, or the one selective-repeat packet there, the position inside the WQE recomputed
-  from the PSN offset), a timer arm at the end of each turn that sent packets, per-QP
+  from the PSN offset; a selective-repeat replay after an RNR NAK, or at a Send, rewinds as
+  Go-Back-N, since the responder discards what follows; a one-packet replay keeps the Read
+  fence), a timer arm at the end of each turn that sent packets, per-QP
   token-bucket rate limiter charging wire bytes (headers, payload, CRC trailer).
 - Retransmit timer wheel (`rtl/retx`): 1,024 slots (64 at boot-25g), one slot visited per tick
   (register `RETX_TICK`, reset value 1,024 cycles), on chip only an armed bit and a slot-list
@@ -81,7 +84,9 @@ are specified but not yet built.
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
   per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
-  write-back, read-modify-write, atomic set-bits, clear-bits and field writes at the data stage
+  write-back (a failed write-back's entry stays allocated as a poison mark while the table is
+  full, so no poisoned QP is ever filled from its stale copy), error reports that never hold
+  read data, read-modify-write, atomic set-bits, clear-bits and field writes at the data stage
   for the words with two writers (0 and 11).
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
   clients, INCR bursts up to 1 KB never crossing 4 KB, out-of-order read data by ID, read reorder
@@ -95,56 +100,69 @@ are specified but not yet built.
   buffer with header credits sized from the buffer, header records written once into a header RAM
   and passed on as slot handles, checks of every header field (runts fail LENGTH), checksum and the
   CRC-32 trailer, dispatch by QPN, tail drop with a counter per reason and a last-drop record
-  (frames received while disabled and requests the responder refuses included).
+  (frames received while disabled, requests the responder refuses and a frame cut by `mac_rst`
+  after any number of beats included).
 - Responder for Write, Write with immediate, Send and Send with immediate: PSN check
   (expected, duplicate, out of sequence with one NAK per episode), refusal of invalid requests
   (opcode sequence, MTU, message length, Send offset, 48-bit address) with a NAK, receive WQEs
   of up to 16 SGEs fetched on its own DMA read client into a pool of slots, Send payloads
   scattered along the receive SGEs (a packet may span SGEs), RNR NAK (with the QP's
   `min_rnr`) when no receive WQE is posted, NAK and local length error CQE for a Send longer
-  than its receive buffer, ACK coalescing, receive CQEs (wr_id from the receive WQE) after the
-  message's write responses, scatter write errors to NAK remote operational error, error
-  receive CQEs and a QP error report; accepted and duplicate Read requests handed to the
+  than its receive buffer, every Send packet checked against its receive WQE in every message
+  state (nothing written outside the receive buffer), receive-WQE slots taken back from QPs
+  created again and from Send messages that stall, ACK coalescing, receive CQEs (wr_id from the
+  receive WQE) after the message's write responses, scatter write errors on any number of QPs
+  to NAK remote operational error, error receive CQEs (byte count 0) and a QP error report,
+  without a wait on the write-response count; accepted and duplicate Read requests handed to the
   read-request table (`rdreq`).
 - RDMA Read responder (`rtl/rdrsp`): the responder checks a `READ_REQ`, advances `epsn` by the
   response count and hands it over; a read-request table (256 entries, 16 at boot-25g) records
   it, segments the response at the QP's MTU (`READ_RESP_FIRST/MIDDLE/LAST/ONLY`), answers
   duplicate Reads from the table (restart from the duplicate's PSN), and answers a Read that
   finds the table without room with an RNR NAK, so RX never waits for TX (Transport document,
-  RDMA Read). Checked in private smoke benches and by the top-level Read tests
+  RDMA Read); a Read's gather reads wait for the write responses of the scatter writes before
+  it; a gather error moves the QP to the error state and sends NAK remote operational error.
+  Checked in private smoke benches and by the top-level Read tests
   (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
   requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
   malformed, implied NAK with a Go-Back-N replay of the rest of the Read by a shortened
-  `READ_REQ`), payload placed by the Read response placement unit (`rtl/rdq`: placement slots,
-  the WQE's SGEs read on the ACK handling's read client, writes on DMA write client 3), the
+  `READ_REQ`, one replay per loss episode), payload placed by the Read response placement unit
+  (`rtl/rdq`: placement slots, the WQE's SGEs read once per Read into a Read record on the ACK
+  handling's read client, writes on DMA write client 3), the
   Read's send CQE only after every placement write of it has its write response, placement
   write or WQE read errors to the QP error state (Transport document, "RDMA Read, requester").
   Checked by `top/rdsmoke_boot`, `top/rdsmoke_enc` (Reads of 0 B to 20,000 B over 1 to 5
   SGEs, memory byte for byte and every CQE), `top/rdsmoke_mix_boot` (30 WQEs, Writes among
   the Reads, PSNs across the 24-bit wrap) and the end-to-end Read runs against the reference
   model, `top/read_req_directed_boot` (up to a 1 MB Read into 16 SGEs) and
-  `top/read_req_random_enc`; `top/read_req_random_boot` and `top/read_req_lossy_boot` fail
-  (below).
+  `top/read_req_random_enc`, `top/read_req_random_boot`, `top/read_req_lossy_boot` and
+  `top/read_long_loss_boot` (one lost response of a 30-response Read).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
-  job's `next_psn` waits for a fresh job), 32 job slots (16 at boot-25g); WQEs released in order by re-reading them from the send queue (own DMA read
+  job's `next_psn` waits for a fresh job), 32 job slots (16 at boot-25g), one of them kept
+  for flush requests (so retry exhaustion on many QPs at once cannot deadlock it with the
+  completion unit); WQEs released in order by re-reading them from the send queue (own DMA read
   client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
   NAK, timeout and RNR NAK decisions with retry and RNR limits, remote-error NAKs to the QP
   error stream, error flush of a QP's WQEs; wake (with kick on a replay); timer checks decided
   from context word 15 (timeout, RNR wait over, link again, or stop); an ACK and a timer check
   of one QP in the same cycle: the ACK first, the check then finds the timer touched (no
-  replay, no lost ACK).
+  replay, no lost ACK); a timer check merges only into a job whose context read is still to
+  be issued; a response before `una_wqe_psn` releases nothing.
 - Completion unit: CQ contexts with overflow detection, CQEs
   written only after their message's payload write responses; QP error path (reports of the
   context cache, segmenter and TX frame builder merged into one flush episode per QP: error
   state set atomically in the context, one asynchronous event, one flush request to the ACK
   handling; every source holds its report until taken, none is lost); the flush's outcomes when
   the send-queue ring cannot be read (one error CQE naming the SQ index it completes up to) and
-  when the context line is lost (an event of its own, code 5); asynchronous event queue on chip
-  or as a ring in DRAM with its own interrupt vector and overflow detection; interrupt
+  when the context line is lost (an event of its own, code 5, queued apart from the episodes);
+  asynchronous event queue on chip or as a ring in DRAM with its own interrupt vector and
+  overflow detection (an event that finds the on-chip queue full is lost and counted in
+  `AEQ_STATUS.lost` and never holds the QP error path; ring events are staged, none lost while
+  the ring has room); interrupt
   moderation by count and by timer in a programmable time base (`IRQ_MOD_TICK`, holds up to
   10.7 s).
 - Register file: AXI4-Lite map from one SystemRDL source (`rtl/regs/omr_regs.rdl`; the C header
