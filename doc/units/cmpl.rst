@@ -203,12 +203,18 @@ QP, reported by the segmenter), which queues a flush with status 3 only. An epis
 an ``EPI_ENTRIES`` (8) table of QPNs in flops; it closes when its QP is configured again by
 firmware (a register-file QP command write with word 0, observed on the ``qpcfg`` stream) or
 when its entry is replaced by a ninth episode (oldest first). A report of the context cache
-(source 0: the context line could not be read, or its write-back failed every attempt) writes
-its event with code 5 (QP context lost) instead of 4, both when it opens the episode and, as
-one more event (no state write, no flush), when the episode is already open: firmware then
-learns that the hardware cannot complete the QP's WQEs. A report after that opens a new
-episode: a repeated state write, event and flush, which completes nothing twice, since the ACK
-handling's flush completes from the QP's ``sq_done``. Because the event and the flush wait for
+(source 0: the context line could not be read, or its write-back failed every attempt) does not
+enter the merge: it takes a register of its own and queues one event with code 5 (QP context
+lost), nothing else (no state write, no flush, no episode): the QP's line is the cache's error
+line (the error state, ``sq_done`` = ``sq_pi`` = 0), so the state write would be dropped and the
+flush would complete nothing. Firmware learns that the hardware cannot complete the QP's WQEs.
+This report never waits for the context cache or the ACK handling: were it to wait behind a
+state write (which needs a cache credit) or a flush (whose context read needs a fill), the
+cache's fills, whose error reports wait here, would close a cycle with them. E2's event goes
+before it when both are ready. A report of another source opens an episode as above, also
+after a context cache report: a state write (dropped on the error line), an event with code 4
+and a flush that completes nothing, since the ACK handling's flush completes from the QP's
+``sq_done``. Because the event and the flush wait for
 the context cache to accept the state write, every context read of the QP issued after the flush
 (the ACK handling's included) finds the error state.
 
@@ -247,9 +253,8 @@ reported by an asynchronous event alone):
 3. **Context line unreadable** (the context cache's fill of the line got SLVERR or DECERR, or
    its write-back failed every attempt): the send CQ number, ``sq_done`` and ``sq_pi`` live in
    that line, so no CQE can be addressed. The report is the asynchronous event with code 5
-   (``{0x05, cause, QPN}``); the flush still runs but finds the context cache's error line
-   (every word zero but the error state: ``sq_done`` = ``sq_pi`` = 0) and completes nothing,
-   and its write-back is dropped by the cache. Firmware completes every WQE it posted to the
+   (``{0x05, cause, QPN}``), with no flush (a flush would find the context cache's error line,
+   every word zero but the error state: ``sq_done`` = ``sq_pi`` = 0, and complete nothing). Firmware completes every WQE it posted to the
    QP with status 3 by itself after this event. The write-back is retried by the context cache
    (three attempts); the fill is not retried (Context cache document, "Errors": a DECERR is
    permanent, an SLVERR means the memory could not return the data, and the unit testbench of
@@ -276,7 +281,7 @@ ends the turn (``STOPPED``) in any state other than ready-to-send, so the QP sen
 any turn that starts after the state write; packets of a turn already running when the error is
 reported (up to the turn's burst) are still sent.
 
-Pipeline: round-robin merge into E1; E1 compares the QPN with the episode table (8 equality
+Pipeline: round-robin merge of sources 1 to 4 into E1 (source 0 has its own register); E1 compares the QPN with the episode table (8 equality
 compares of ``QPN_W`` bits) and with E2 (an episode opened there is not in the table yet), and
 drops an absorbed report; E2 issues the context write and, when it is accepted and the event
 register and flush queue have room, pushes them and updates the table. Three cycles from a
@@ -332,8 +337,9 @@ lint-format`` and Yosys elaboration of ``omr_completion`` alone pass on both con
 boot-25g ``top/write_basic_boot``, ``top/cq_overflow_boot``, ``top/irq_aeq_boot`` and the eight
 ``top/axi_err_*_boot`` runs pass, with the bound checker ``omr_completion_aeq_chk`` (no CQ event
 meets a full staging queue and no QP error event is taken without room while the ring is
-enabled); enclosure-100g ``top/write_basic_enc``, ``top/irq_aeq_enc``, ``top/cq_overflow_enc`` and
-``top/axi_err_gather_enc`` pass. The new top-level runs of a full on-chip queue and of a burst
+enabled), also after the context cache's reports got their own register (event only);
+enclosure-100g ``top/write_basic_enc``, ``top/irq_aeq_enc``, ``top/cq_overflow_enc`` and
+``top/axi_err_gather_enc`` passed before that last change and were not run again. The new top-level runs of a full on-chip queue and of a burst
 into the ring are written separately from this design and were not part of this list. Census
 (``synth -flatten -run :fine``, coarse cells) at boot-25g: 1,014 before, 1,023 after. Earlier
 runs, on the version before this change (the unit has no testbench of its own; the top-level

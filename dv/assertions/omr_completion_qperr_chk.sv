@@ -28,9 +28,13 @@ module omr_completion_qperr_chk #(
     input wire [         QPN_W-1:0] e2_qpn
 );
 
+    // The context cache's reports (source OMR_QPERR_CTX) have their own register beside the merge
+    localparam int CTX_SRC = `OMR_QPERR_CTX;
+    wire [NUM_SRC-1:0] merged_ready = s_qperr_ready & ~(NUM_SRC'(1) << CTX_SRC);
+
     a_grant :
     assert property (@(posedge clk) disable iff (rst) $onehot0(
-        s_qperr_ready
+        merged_ready
     ) && ((s_qperr_ready & ~s_qperr_valid) == '0))
     else $error("omr_completion_qperr: ready %b for requests %b", s_qperr_ready, s_qperr_valid);
 

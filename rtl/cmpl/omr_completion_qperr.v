@@ -1,23 +1,23 @@
 // omr_completion_qperr: QP error path of the completion unit. Merges the QP error reports of
-// NUM_SRC units (round robin, one report per cycle) and opens one flush episode per errored QP:
-// the first report of a QP without an open episode sets the QP's error state (one posted write
-// of context word 0 with the context cache's set-bits operation: the error state ORed into the
-// state field, so a concurrent firmware write of the word is never lost), then queues one
-// asynchronous event (code QP error, the QPN, the cause) and one flush (QPN, cause) to the
-// requester ACK handling. Later reports of a QP with an open episode are absorbed, except a
-// WR_FLUSH report (work posted to an errored QP), which queues a flush with that status only,
-// and a context cache report (context line lost), which queues one event only. An event opened
-// or added by a context cache report has the code QP context lost (no CQE follows), else QP error.
+// NUM_SRC - 1 units (round robin, one report per cycle) and opens one flush episode per errored
+// QP: the first report of a QP without an open episode sets the QP's error state (one posted
+// write of context word 0 with the context cache's set-bits operation, so a concurrent firmware
+// write of the word is never lost), then queues one asynchronous event (code QP error, the QPN,
+// the cause) and one flush (QPN, cause) to the requester ACK handling. Later reports of a QP
+// with an open episode are absorbed, except a WR_FLUSH report (work posted to an errored QP),
+// which queues a flush with that status only. The context cache's reports (its QP's line is
+// lost: the cache's error line) skip the merge: each takes its own register and queues one event
+// with code QP context lost, nothing else, and never waits for the cache or the ACK handling.
 // Episodes are held in an EPI_ENTRIES table (flops, oldest replaced); one closes when its QP is
 // configured again (s_qpcfg) or its entry is replaced: a report after that opens a new episode
-// (a repeated state write, event and flush; the flush completes from the QP's send position, so
-// nothing is completed twice).
+// (the flush completes from the QP's send position, so nothing is completed twice).
 // Ordering: the event and the flush are queued only after the context cache accepted the state
 // write, so every later context read of the QP (the flush included) sees the error state.
 // Pipeline: E1 (merged report, episode table compare, forwarding from E2) -> E2 (decision;
 // context write, then event and flush push). Latency from a report to the flush: three cycles
 // plus the context cache's acceptance. Handshakes: valid/ready; s_qperr_ready is the
-// round-robin grant while E1 is free; m_flush is a FIFO head.
+// round-robin grant while E1 is free (the context cache's: its register free); m_flush is a FIFO
+// head.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -99,27 +99,30 @@ module omr_completion_qperr #(
     reg                e1_valid_reg;
     reg  [  QPN_W-1:0] e1_qpn_reg;
     reg  [  STS_W-1:0] e1_status_reg;
-    reg                e1_lost_reg;  // the report is the context cache's: the line is lost
     wire               e1_move;
     wire [NUM_SRC-1:0] grant;
     wire               grant_valid;
     wire [  SRC_W-1:0] grant_idx;
     wire               e1_free = !e1_valid_reg || e1_move;
     wire               take = grant_valid && e1_free;
+    // The context cache's reports do not enter the merge (their own register, below)
+    wire [NUM_SRC-1:0] merge_req = s_qperr_valid & ~({{(NUM_SRC - 1) {1'b0}}, 1'b1} << SRC_CTX);
+    wire               cx_ready;
 
     omr_arb_rr #(
         .N(NUM_SRC)
     ) u_arb (
         .clk        (clk),
         .rst        (rst),
-        .req        (s_qperr_valid),
+        .req        (merge_req),
         .accept     (take),
         .grant      (grant),
         .grant_valid(grant_valid),
         .grant_idx  (grant_idx)
     );
 
-    assign s_qperr_ready = e1_free ? grant : {NUM_SRC{1'b0}};
+    assign s_qperr_ready = (e1_free ? grant : {NUM_SRC{1'b0}}) |
+        ({{(NUM_SRC - 1) {1'b0}}, cx_ready && s_qperr_valid[SRC_CTX_I]} << SRC_CTX);
 
     always @(posedge clk) begin
         if (rst) begin
@@ -133,7 +136,6 @@ module omr_completion_qperr #(
         if (take) begin
             e1_qpn_reg    <= s_qperr_qpn[grant_idx*QPN_W+:QPN_W];
             e1_status_reg <= s_qperr_status[grant_idx*STS_W+:STS_W];
-            e1_lost_reg   <= (grant_idx == SRC_CTX);
         end
     end
 
@@ -150,7 +152,6 @@ module omr_completion_qperr #(
     reg                       e2_open_reg;
     reg                       e2_flush_reg;
     reg                       e2_evt_reg;
-    reg                       e2_lost_reg;
     reg     [      QPN_W-1:0] e2_qpn_reg;
     reg     [      STS_W-1:0] e2_status_reg;
     wire                      e2_pop;
@@ -168,7 +169,7 @@ module omr_completion_qperr #(
     wire e1_in_episode = (|epi_hit) || e1_fwd;
     wire e1_open = !e1_in_episode;
     wire e1_flush = e1_open || (e1_status_reg == STS_FLUSH);
-    wire e1_evt = e1_open || e1_lost_reg;
+    wire e1_evt = e1_open;
     wire e1_keep = e1_flush || e1_evt;
 
     assign e1_move = !e2_valid_reg || e2_pop;
@@ -237,7 +238,6 @@ module omr_completion_qperr #(
             e2_open_reg   <= e1_open;
             e2_flush_reg  <= e1_flush;
             e2_evt_reg    <= e1_evt;
-            e2_lost_reg   <= e1_lost_reg;
             e2_qpn_reg    <= e1_qpn_reg;
             e2_status_reg <= e1_status_reg;
         end
@@ -261,26 +261,58 @@ module omr_completion_qperr #(
     // ---------------------------------------------------------------------------------------------
     // Event register and flush queue
     // ---------------------------------------------------------------------------------------------
-    reg             evt_valid_reg;
-    reg [QPN_W-1:0] evt_qpn_reg;
-    reg [STS_W-1:0] evt_cause_reg;
-    reg             evt_lost_reg;
+    // A context cache report (its QP's line is lost) takes one register and queues one event
+    // with code QP context lost, nothing else: the QP's line is the cache's error line (the
+    // error state, sq_done = sq_pi = 0), so a state write would be dropped and a flush would
+    // complete nothing. It never waits for the context cache or the ACK handling, which closes
+    // no cycle with the cache's fills (their reports wait here) and the QP error path's state
+    // write and flush. E2's event goes first.
+    reg              cx_valid_reg;
+    reg  [QPN_W-1:0] cx_qpn_reg;
+    reg  [STS_W-1:0] cx_status_reg;
+    reg              evt_valid_reg;
+    reg  [QPN_W-1:0] evt_qpn_reg;
+    reg  [STS_W-1:0] evt_cause_reg;
+    reg              evt_lost_reg;
+    wire             e2_evt_push = e2_pop && e2_evt_reg;
+    wire             cx_move = cx_valid_reg && evt_s_ready && !e2_evt_push;
+    wire             cx_take = s_qperr_valid[SRC_CTX_I] && cx_ready;
 
     assign evt_s_ready = !evt_valid_reg || m_evt_ready;
+    assign cx_ready    = !cx_valid_reg || cx_move;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            cx_valid_reg <= 1'b0;
+        end else if (cx_ready) begin
+            cx_valid_reg <= s_qperr_valid[SRC_CTX_I];
+        end
+    end
+
+    always @(posedge clk) begin
+        if (cx_take) begin
+            cx_qpn_reg    <= s_qperr_qpn[SRC_CTX_I*QPN_W+:QPN_W];
+            cx_status_reg <= s_qperr_status[SRC_CTX_I*STS_W+:STS_W];
+        end
+    end
 
     always @(posedge clk) begin
         if (rst) begin
             evt_valid_reg <= 1'b0;
         end else if (evt_s_ready) begin
-            evt_valid_reg <= e2_pop && e2_evt_reg;
+            evt_valid_reg <= e2_evt_push || cx_move;
         end
     end
 
     always @(posedge clk) begin
-        if (e2_pop && e2_evt_reg && evt_s_ready) begin
+        if (e2_evt_push && evt_s_ready) begin
             evt_qpn_reg   <= e2_qpn_reg;
             evt_cause_reg <= e2_status_reg;
-            evt_lost_reg  <= e2_lost_reg;
+            evt_lost_reg  <= 1'b0;
+        end else if (cx_move) begin
+            evt_qpn_reg   <= cx_qpn_reg;
+            evt_cause_reg <= cx_status_reg;
+            evt_lost_reg  <= 1'b1;
         end
     end
 
