@@ -174,8 +174,8 @@ QP error path
 ``omr_completion_qperr`` takes QP error reports ``{qpn, status[8]}`` on five valid/ready streams
 (index ``OMR_QPERR_*``): 0 context cache (failed fill, write-back failed every retry; status 8),
 1 segmenter (WQE load failed: descriptor refill error or a WQE failing its checks; status 8),
-2 TX frame builder (a request frame's gather got SLVERR or DECERR; status 8), 3 responder
-(scatter write error on its own QP), 4 requester ACK handling (retry and RNR exhaustion, remote
+2 TX frame builder (a request or read-response frame's gather got SLVERR or DECERR; status 8),
+3 responder (scatter write error on its own QP), 4 requester ACK handling (retry and RNR exhaustion, remote
 error NAKs). Every source holds its report until the merge takes it, so no report is lost:
 
 - Segmenter: a stopped WQE load (refill error, status 8; a WQE whose SGE sum is short of its
