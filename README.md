@@ -244,9 +244,9 @@ except where a line names another run:
 | Target (specification) | Measured | Test |
 |---|---|---|
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
-| Doorbell to first TX beat, descriptor and context hits: at most 40 cycles plus one memory read (20) | 74.5 cycles (worst of 6, zero-length Write, best 74.1; the doorbell starts the WQE refill): **missed** | `top/lat_doorbell_enc` |
+| Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP, on an earlier tree: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP, on an earlier tree: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.9% of all-hit (97.82 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
@@ -270,22 +270,17 @@ measured 3.9988, 5.9974 and 8.0032, `top/rate_limit_enc`); four classes at quant
 packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a frozen scheduler
 lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
-Synthesis, each unit alone (`make synth`, boot-25g, OpenROAD flow on ASAP7, slow corner, before
-placement; table and what each figure was run on in `doc/synthesis.rst`): all eleven units meet
-400 MHz on core_clk and 312.5 MHz on mac_clk with positive slack (worst +70.7 ps, the context
-cache), but four are past the 40,000 cells per unit that the layout flow takes (measured before
-their rework): segmenter 135,874, context cache 115,080 (76,503 after its write data and fill
-lines went to handles, `make synth SYN_UNITS=ctx`), TX frame builder 112,367, responder
-67,600. The register file (34,881 cells, was 69,221), RX parser (37,859, was 58,362)
-and DMA engine (37,362 with six read and four write clients at `omr_top`'s parameters, from
-60,108; `make synth SYN_UNITS=dma`) are within it; at
-enclosure-100g they time with positive slack (+1,120.0, +1,039.8 / +1,505.7 on mac_clk, +785.7
-ps); the other units' enclosure-100g figures were not run. The key and translation unit (built,
-not yet wired) is 28,202 cells at boot-25g and 29,453 at enclosure-100g, +1,071.5 and +1,048.7
-ps (`make synth SYN_UNITS=key`); the raw-queue RX steering unit (built, not yet wired) is 14,770
-cells at boot-25g (its 128-entry table) and 20,449 at enclosure-100g, +1,186.9 and +1,231.8 ps
-(`make synth SYN_UNITS=raw`). The whole boot-25g netlist
-(`make synth-boot`, before this round) was 711,330 cells.
+Synthesis (OpenROAD flow on ASAP7, boot-25g, slow corner, before placement; `doc/synthesis.rst`),
+with crossing bounds on every path between the clocks and unit budgets that add up to one
+period per interface (50 % outside each port between units; the block's ports 30 %), measured
+before this round's RTL changes: each unit alone (`make synth`), 13 of the 16 units have no
+failing register path (thinnest +25.2 ps, the completion unit); the requester ACK handling
+(-1,044.2 ps), the context cache (-381.8 ps) and the responder (-48.3 ps) miss. Ten units have
+combinational input-to-output paths, which these budgets leave no time (-195.7 to -729.0 ps).
+The whole boot-25g netlist (`make synth-boot`, 729,131 cells) has -895.8 ps on core_clk (235
+endpoints, in the ACK handling and the trace buffer) and +1,644.3 ps on mac_clk; its crossings
+pass their check (worst Gray pointer +2,375.7 ps against 2,500 ps). Enclosure-100g was not run
+with these constraints.
 
 ## Known issues
 
@@ -295,11 +290,10 @@ Features not yet built (specified in `doc/`):
   tested alone (`unit/key_unit`), but not wired into the datapath and its registers are not
   in the register file: remote addresses are used as DRAM addresses and keys are not checked.
 - RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
-  Read wait for its completion), each response re-reads its Read WQE, and a response waiting
-  for its check or WQE read holds the response payloads of other QPs behind it (Read response
-  placement document, "Not built"). An implied NAK is counted (retry count + 1) for every
-  response after a lost one, not once per episode, so a loss inside a long Read exhausts the
-  retry limit (`top/read_req_lossy_boot`, below). `top/rdsmoke_loss_boot` fails (below).
+  Read wait for its completion), and a response waiting for its check or its Read's WQE read
+  (once per Read) holds the response payloads of other QPs behind it (Read response placement
+  document, "Not built"). A 256 KB Read whose responses arrive at line rate does not complete
+  (`top/read_long_linerate_enc`, below). `top/rdsmoke_loss_boot` fails (below).
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -333,12 +327,9 @@ Features not yet built (specified in `doc/`):
 
 Known weaknesses (found by review or tests, not fixed):
 
-- Requester ACK handling with Read responses: 52,967 cells at boot-25g (33,497 before the Read
-  requester, both with 8 job slots; `syn/synth_units.sh 1 build/syn ack`), over the 40,000 cells
-  of a layout run; slack +14.6 ps (`doc/synthesis.rst`); measured before the timer checks
-  from context word 15 were merged and before `omr_top` went to 16 job slots at boot-25g,
-  not re-run (with 16 slots, without Read responses, a Yosys generic census gives about twice
-  the cells of 8 slots).
+- Requester ACK handling with Read responses: 93,832 cells at boot-25g with 16 job slots
+  (`make synth`, unit alone), over the 40,000 cells of a layout run, and -1,044.2 ps of setup
+  slack (below).
 - Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
   bit); with the scheduler's 16 (2-bit state, 14-bit list link) the block holds 31 per QP
   against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
@@ -371,8 +362,9 @@ Known weaknesses (found by review or tests, not fixed):
   boot-25g. The RX parser still drops an ACK that finds the response queue full (it cannot
   supersede a queued ACK of the same QP); the lost ACK's WQEs then wait for their timeout.
 - Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
-  dv/tests/known_failures.txt): the unit's boot-25g default of 4 job slots takes 11.06 cycles
-  per ACK against at most 5 (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
+  dv/tests/known_failures.txt): the unit's boot-25g default of 4 job slots, one of them kept
+  for flush requests, takes 14.48 cycles per ACK against at most 5 (11.06 with all four open
+  to events) (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
   of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
   against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
   `omr_top` sets 16 at boot-25g all the same (4.63 cycles per ACK on a private copy of the
@@ -409,8 +401,10 @@ Known weaknesses (found by review or tests, not fixed):
   fetch (one memory read per Send message or Write with immediate, not prefetched), holds
   other QPs' packets behind it. Each fetch reads five segments (320 bytes) whatever the
   WQE's size. Out-of-sequence Send packets are not placed under selective repeat (resent).
-  A receive-WQE slot bound to an open Send message is on-chip state named by the context: a
-  QP re-created with a Send message open, or a block reset, leaves it stale.
+  A receive-WQE slot bound to a Send message that stalls (no accepted packet for 3 to 4
+  periods of 2,048 cycles) is taken back only when a receive WQE finds no free slot; a
+  requester that is only slow then finds its message ended (NAK invalid request on its next
+  packet).
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
   whose WQE request the descriptor cache answers with hit 0 (no refill credit, no room to wait,
@@ -440,6 +434,17 @@ Known weaknesses (found by review or tests, not fixed):
   under selective repeat, packets placed out of order after a Read that was still missing are
   not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
   repeat when it is sent again).
+- RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
+  read-request table is not told, and sends the Read's remaining response packets.
+- Context cache: a context fill that fails while the 8-entry poisoned-QP table is full is
+  reported but not recorded (a later fill reads DRAM again); once every write-back entry holds
+  a poison mark waiting for room in the table, no dirty line is evicted until firmware
+  rewrites a poisoned QP.
+- Completion unit: in event-ring mode a second CQE write-error event that arrives while the
+  first still waits is lost (`AEQ_STATUS.lost`).
+- Retransmit timer stopped by a timer check while packets are outstanding: the ACK handling
+  now reads the context for such a check only after the QP's older jobs, but no test
+  reproduces the original case (`top/retx_arm_lost_boot` passes before and after the change).
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
   (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
   registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
@@ -466,13 +471,24 @@ Known weaknesses (found by review or tests, not fixed):
   the segment is never handed).
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
-- Area: at boot-25g four units are each past the 40,000 cells that one layout run takes
-  (segmenter 135,874, context cache 76,503, TX frame builder 112,367, responder 67,600;
-  `make synth`): the segmenter's per-slot arrays and the TX frame builder's records sit in
-  flops; the context cache keeps whole 1,024-bit lines in its five response registers, its
-  execute stage and its fill assembly, as its client ports carry whole lines (word-granular
-  client ports, which change every client unit, are not built). The register file (34,881),
-  RX parser (37,859) and DMA engine (37,362) are within it.
+- Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
+  (`make synth`, units alone): segmenter 128,565, TX frame builder 115,223, responder 108,370,
+  requester ACK handling 93,832, context cache 83,702, completion unit 45,953: the segmenter's
+  per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
+  whole 1,024-bit lines in its five response registers, its execute stage and its fill
+  assembly, as its client ports carry whole lines (word-granular client ports, which change
+  every client unit, are not built). Measured before this round's RTL changes of the
+  responder, ACK handling, completion unit, context cache and Read paths.
+- Missed timing, boot-25g units alone (`make synth`, slow corner, before placement, with the
+  crossing bounds and unit budgets of `syn/unit_constraints.sdc`): requester ACK handling
+  -1,044.2 ps (`u_in_reg` through `u_jobs` to `u_decide`, logic depth), context cache -381.8
+  ps (`m_ctx_rsp_ready` into the request arbiter's free list), responder -48.3 ps
+  (`m_qperr_ready` into `u_psn`); ten units' combinational input-to-output paths fail the
+  unit budgets by their own delay (-195.7 to -729.0 ps). The whole boot-25g netlist
+  (`make synth-boot`): core_clk -895.8 ps, 235 endpoints (ACK handling 203; trace buffer 32,
+  -330.2 ps from the context cache's `init_busy_reg`). Measured before this round's RTL
+  changes; enclosure-100g not run with these constraints. Hold is not checked: only layout
+  checks it, and `make pnr` is not run.
 - DMA engine: AR and AW each take one burst per two cycles (one-entry channel registers), so a
   stream of one-beat bursts cannot use every R or W cycle; the four read clients whose addresses
   are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
@@ -512,8 +528,8 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   cycles to the packet command) and the TX frame builder (about 16 cycles plus the MAC FIFO
   crossing); the register file also releases an SQ doorbell only once the context cache has
   accepted its write of `sq_pi` into word 11 (75.2 before that).
-- Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 11.06 cycles per ACK with
-  4 job slots against 5; see the known weaknesses above).
+- Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
+  4 job slots, one kept for flushes, against 5; see the known weaknesses above).
 - `top/send_basic_boot`, `top/write_random_boot`, `top/send_random_boot` (`sequence-error
   NAK, but the link never`): on a loss-free link the responder drops a request frame as
   `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`; the likely
@@ -521,36 +537,22 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   resends, but the test allows sequence NAKs only where the link lost or reordered a frame.
   `top/write_random_boot` passed before the receive-WQE path was merged; it and
   `top/send_basic_boot` now go on after the NAK without finishing (traffic continues, so the
-  progress watchdog does not fire) until their cycle limit ends them (not analysed; the limit
-  is 400,000 cycles, where the 2,000,000 before cost about 15 minutes each);
+  progress watchdog does not fire; not analysed); listed runs end at their first error
+  (`+max_errors=1`);
   `top/send_random_boot` passed before the DMA engine's rework (one-entry AR and AW
   registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
   buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
   this tree.
-- `top/read_req_lossy_boot` (`SB_CQE: sb: observed/expected: status 6/0`): a 59,864-byte Read
-  (234 responses at MTU 256) ends with status 6 (retry count exceeded) after random response
-  drops. The Transport document ("RDMA Read, requester", step 3) makes every response after a
-  lost one an implied NAK with the sequence-NAK decision, so each response still in flight
-  behind the loss adds one retry before the shortened `READ_REQ`'s responses arrive; one
-  implied NAK per episode (as the responder sends one sequence NAK per episode) is needed, in
-  the specification and the ACK handling, and is not built.
-- `top/read_req_random_boot` (`byte_len 19837/363 status 6/0`): a 19,837-byte Read ends with
-  status 6 on a link that only duplicates frames, and its QP's later WQEs are flushed; the
-  implied-NAK count above is the likely path, not confirmed.
 - `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
-  the run no longer ends: traffic goes on and the cycle limit ends it; before, every Read
+  the run no longer ends: traffic goes on and the cycle limit (150,000 cycles) ends it; before, every Read
   completed and only the link model's rule check failed (its drop rules name PSNs from the
   pair's `init_psn`, not the first PSN the requester sends). Not analysed.
-- `unit/responder` (all six runs, `RESP_CQE_ERR_FIELDS`): a receive CQE request with status 8
-  (a scatter write of its message, or of its QP, failed) carries the byte count and the
-  immediate-valid flag of a success CQE; the Data structures document ("CQE") gives byte count
-  0 and flags receive side only for an error CQE. The bench's model follows the Transport
-  document's rules for scatter write errors (NAK remote operational error with PSN `e`, the QP
-  error report, the QP's later packets dropped) and RNR NAK episodes, which the responder meets.
-- Not in the lists, measured by hand before this round's merges: 256 QPs with one 64-byte Write
-  each (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`) reached 5.59 cycles per packet
-  against 5 (each packet takes two segmenter turns: its first WQE request misses in the
-  descriptor cache and ends with `RETRY`); not measured again.
+- Not in the lists, measured by hand: 256 QPs with one 64-byte Write each
+  (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`), doorbells rung while the block sends:
+  6.59 cycles per packet against 5 (**missed**): the class lookup of each doorbell of an idle
+  QP, and a second segmenter turn when the first WQE request is answered hit 0 for want of a
+  refill credit. `top/tput_64b_db_enc` measures the same case with the doorbells written
+  back to back by a pipelined AXI4-Lite manager (below).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine), `make test` took 1,867 s at its default of 4 runs at a
   time (330 runs, 90 builds: 5,492 s in builds and 5,601 s in runs summed). Its longest runs
