@@ -292,8 +292,13 @@ Features not yet built (specified in `doc/`):
 - RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
   Read wait for its completion), and a response waiting for its check or its Read's WQE read
   (once per Read) holds the response payloads of other QPs behind it (Read response placement
-  document, "Not built"). A 256 KB Read whose responses arrive at line rate does not complete
-  (`top/read_long_linerate_enc`, below). `top/rdsmoke_loss_boot` fails (below).
+  document, "Not built"). The ACK handling classifies one Read response of a QP per job (a
+  context read after the QP's older job is freed and a re-read of the Read's control segment:
+  47 cycles per response at enclosure-100g with 20-cycle DRAM), slower than a 100 Gb/s line at
+  MTU 1,024 (36 cycles per response): responses from a peer at line rate overflow the RX
+  parser's response partition and are dropped as `BUF_FULL`, and when a replay's first
+  response is among them the Read waits for the retransmit timer (`top/read_long_linerate_enc`,
+  below). `top/rdsmoke_loss_boot` fails (below).
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -543,6 +548,9 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
   buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
   this tree.
+- `top/read_long_linerate_enc` (`WATCHDOG`): the 256 KB Read at line rate above; 88 responses
+  dropped as `BUF_FULL` on a loss-free link, and the Read left waiting for its retransmit
+  timeout (2^11 ticks) past the run's 30,000-cycle stall window.
 - `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
   the run no longer ends: traffic goes on and the cycle limit (150,000 cycles) ends it; before, every Read
   completed and only the link model's rule check failed (its drop rules name PSNs from the
