@@ -551,6 +551,11 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
 - `top/read_long_linerate_enc` (`WATCHDOG`): the 256 KB Read at line rate above; 88 responses
   dropped as `BUF_FULL` on a loss-free link, and the Read left waiting for its retransmit
   timeout (2^11 ticks) past the run's 30,000-cycle stall window.
+- `top/read_fence_sr_boot` (`WATCHDOG`): under selective repeat the Read fence now holds (no
+  packet after the Read leaves while it is outstanding), but a `READ_REQ` that the responder
+  discarded as out of sequence behind a lost Write packet is resent only by the retransmit
+  timer: the replay's Go-Back-N rewind covers a Send at `sq_done` and an RNR NAK, not a Read
+  behind the replayed packet.
 - `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
   the run no longer ends: traffic goes on and the cycle limit (150,000 cycles) ends it; before, every Read
   completed and only the link model's rule check failed (its drop rules name PSNs from the
