@@ -548,6 +548,9 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
   buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
   this tree.
+- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 6.65 cycles per packet against
+  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back (see the
+  by-hand figure below for the causes).
 - `top/read_long_linerate_enc` (`WATCHDOG`): the 256 KB Read at line rate above; 88 responses
   dropped as `BUF_FULL` on a loss-free link, and the Read left waiting for its retransmit
   timeout (2^11 ticks) past the run's 30,000-cycle stall window.
