@@ -246,7 +246,7 @@ except where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); by hand with one Write per QP, on an earlier tree: 5.59 (**missed**, see known issues) | `top/tput_64b_256qp_enc`, and with `+qps=256 +wqes=1` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 6.65 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.9% of all-hit (97.82 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
