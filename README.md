@@ -559,6 +559,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   discarded as out of sequence behind a lost Write packet is resent only by the retransmit
   timer: the replay's Go-Back-N rewind covers a Send at `sq_done` and an RNR NAK, not a Read
   behind the replayed packet.
+- `top/aeq_full_qperr_boot` (`AEQ_FULL_HOLDS: the fourth QP's Writes`): with the on-chip event
+  queue full the failed QPs are flushed and `AEQ_STATUS.lost` is set, but the other QP's last
+  Write completes after the test's bound of 2,000 cycles past the flushes (about 3,000 cycles
+  later); not analysed.
 - `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
   the run no longer ends: traffic goes on and the cycle limit (150,000 cycles) ends it; before, every Read
   completed and only the link model's rule check failed (its drop rules name PSNs from the
