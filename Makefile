@@ -85,8 +85,8 @@ lint-cores:
 	python3 dv/scripts/gen_cores.py --check
 
 # Self-checking unit and top-level tests; one summary line "N passed, M failed".
-# PARALLEL=N: builds and runs at a time (default: half the cores); TOP_JOBS=N: compile jobs of
-# each top-level build (default 4).
+# PARALLEL=N: builds at a time (default: half the cores), and runs at a time while builds
+# remain (then one run per core); TOP_JOBS=N: compile jobs of each top-level build (default 4).
 PARALLEL     ?=
 TOP_JOBS     ?=
 RUN_TESTS    := python3 dv/scripts/run_tests.py --build $(BUILD)/tests \

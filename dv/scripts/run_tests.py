@@ -49,7 +49,8 @@ MEASURE_DIRS = ("top",)  # test directories whose MEASURE lines are judged measu
 CHECK_FRAMES = ROOT / "dv/scripts/check_frames.py"
 KNOWN_FILE = ROOT / "dv/tests/known_failures.txt"
 # --main --exe --timing is --binary without --build: the runner calls make itself (see build())
-VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+                   "-Wno-style",
                    "--x-assign", "unique", "--x-initial", "unique", "-O2",
                    "--output-split-cfuncs", "1000"]
 OUTPUT_GROUPS = 16
@@ -284,8 +285,12 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("select", nargs="*", help="substrings of run names to run (default: all)")
     ap.add_argument("--build", default=str(ROOT / "build/tests"))
-    ap.add_argument("--parallel", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2),
-                    help="builds and runs at a time (each pool; default half the CPUs this process may use)")
+    cpus = len(os.sched_getaffinity(0))
+    ap.add_argument("--parallel", type=int, default=max(1, cpus // 2),
+                    help="builds at a time (default: half the CPUs this process may use)")
+    ap.add_argument("--runs", type=int, default=0,
+                    help="runs at a time (default: --parallel while builds remain, then every "
+                         "CPU this process may use, at least --parallel)")
     ap.add_argument("--top-jobs", type=int, default=4,
                     help="verilator -j of each top-level build (unit builds use 1)")
     ap.add_argument("--timeout", type=int, default=1800,
@@ -313,7 +318,9 @@ def main():
     for r in runs:
         keys.setdefault((str(r["dir"]), r["top"], tuple(r["params"])), r)
     total = len(runs)
-    say(f"{total} runs in {len(keys)} builds, {args.parallel} at a time")
+    run_slots = args.runs or max(args.parallel, cpus)
+    say(f"{total} runs in {len(keys)} builds, {args.parallel} builds and up to {run_slots} runs "
+        "at a time")
     state = {"done": 0, "passed": 0, "failed": 0, "known": 0, "build_s": 0.0, "run_s": 0.0}
     verdicts = {}
 
@@ -351,20 +358,33 @@ def main():
     # the first one waiting, so a long run of a build that finishes late still starts early.
     order = sorted(keys.items(), key=lambda kv: "dv/tests/top" not in kv[0][0])
     place = {r["name"]: i for i, r in enumerate(all_runs)}
+    # Run slots: --parallel while builds remain (the builds take the other CPUs), then run_slots.
     waiting = []
     waiting_lock = threading.Lock()
+    slots = threading.Condition()
+    slot_state = {"active": 0, "builds_left": len(order)}
 
     def run_next():
-        with waiting_lock:
-            _, r, mdir = heapq.heappop(waiting)
+        with slots:
+            while slot_state["active"] >= (args.parallel if slot_state["builds_left"] else
+                                           run_slots):
+                slots.wait()
+            slot_state["active"] += 1
         try:
-            return r["name"], run_one(r, mdir, args.timeout)
-        except Exception as exc:  # a runner fault fails the run, never passes it
-            return r["name"], {"ok": False, "log": "(none)", "wall": False, "measures": [],
-                               "first_error": f"ERROR runner: {exc!r}"}
+            with waiting_lock:
+                _, r, mdir = heapq.heappop(waiting)
+            try:
+                return r["name"], run_one(r, mdir, args.timeout)
+            except Exception as exc:  # a runner fault fails the run, never passes it
+                return r["name"], {"ok": False, "log": "(none)", "wall": False, "measures": [],
+                                   "first_error": f"ERROR runner: {exc!r}"}
+        finally:
+            with slots:
+                slot_state["active"] -= 1
+                slots.notify_all()
 
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as bpool, \
-            concurrent.futures.ThreadPoolExecutor(args.parallel) as rpool:
+            concurrent.futures.ThreadPoolExecutor(run_slots) as rpool:
         bfuts = [bpool.submit(build, k, r, build_root,
                               args.top_jobs if "dv/tests/top" in k[0] else 1, extra)
                  for k, r in order]
@@ -377,6 +397,9 @@ def main():
         for f in concurrent.futures.as_completed(bfuts):
             key, ok, mdir, log, secs = f.result()
             state["build_s"] += secs
+            with slots:
+                slot_state["builds_left"] -= 1
+                slots.notify_all()
             desc = f"{pathlib.Path(key[0]).relative_to(ROOT)} {key[1]} {' '.join(key[2])}"
             if not ok:
                 say(f"BUILD FAILED {desc} ({secs:.0f} s): see {log}")
@@ -407,7 +430,8 @@ def main():
         for m in res.get("measures", []):
             print(f"        {m[2]}")
     print(f"time: {time.monotonic() - t_start:.0f} s wall; {state['build_s']:.0f} s in builds, "
-          f"{state['run_s']:.0f} s in runs (summed over {args.parallel} at a time)")
+          f"{state['run_s']:.0f} s in runs (summed; {args.parallel} builds and up to "
+          f"{run_slots} runs at a time)")
     if state["known"]:
         print(f"{state['known']} known failures, listed in the README's known issues")
     print(f"{state['passed']} passed, {state['failed']} failed", flush=True)

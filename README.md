@@ -216,8 +216,10 @@ Test command (what CI runs, through `.ci/run`, which installs what it uses first
 - `make test`: the frame checker's self-test, then every run in `dv/tests/**/tests.list`
   (unit and two-instance top-level tests, fixed seeds, random initial state, assertions on).
   Each result is printed as it finishes, with a running count; the last line is
-  `N passed, M failed`. `PARALLEL=N` sets the builds and runs at a time (default half the
-  cores). A measurement test fails on a missed target or on too few samples; a hung run ends
+  `N passed, M failed`. `PARALLEL=N` sets the builds at a time (default half the cores),
+  and the runs at a time while builds remain; then one run per core. The runner compiles the
+  Verilator runtime once per flag set and the top-level models' run-time code with -O2. A
+  measurement test fails on a missed target or on too few samples; a hung run ends
   at its cycle limit (`+max_cycles` in `tests.list`) or the top-level progress watchdog.
   Known failures (`dv/tests/known_failures.txt`) are matched by the signature of their first
   error; any other failure of a listed run fails.
