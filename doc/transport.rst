@@ -257,14 +257,13 @@ packet has PSN ``p + n``; the send window (``SEND_WINDOW.psn_window``) counts th
 Read fence. After a ``READ_REQ`` the segmenter sends nothing more on the QP (its turn ends)
 until that Read WQE is released (step 4 below), or a Go-Back-N replay (which rewinds to or
 before the Read, the newest outstanding WQE, and sends the Read again) or the error flush passes
-the fence; a one-packet selective-repeat replay (Retransmission, below) sends its packet and
-keeps the fence: the Read is
-always the newest outstanding WQE of its QP, so every ACK or NAK the requester receives while
-its responses are outstanding has a boundary at or before its last PSN, and at most one Read per
-QP is outstanding. WQEs before the Read may still be outstanding. Other QPs are not affected.
-(Pipelining Reads behind each other, or Writes behind a Read, needs the acknowledged request
-PSN of an ACK that overtook the Read's responses to be kept in the context beside ``una_psn``; the
-context has no 24 bits left for it.)
+the fence; a selective-repeat replay while the fence is set is such a rewind (Retransmission,
+below). The Read is always the newest outstanding WQE of its QP, so every ACK or NAK the
+requester receives while its responses are outstanding has a boundary at or before its last
+PSN, and at most one Read per QP is outstanding. WQEs before the Read may still be
+outstanding. Other QPs are not affected. (Pipelining Reads behind each other, or Writes behind
+a Read, needs the acknowledged request PSN of an ACK that overtook the Read's responses to be
+kept in the context beside ``una_psn``; the context has no 24 bits left for it.)
 
 Acknowledgement position. Context word 9's ``una_psn`` is the oldest unacknowledged PSN, with
 one more rule: it never passes a PSN of a Read whose response packet at that PSN has not been
@@ -373,7 +372,10 @@ unacknowledged PSN ``una_psn`` (:doc:`units/seg`, "Replay"):
     below), so the replay at the end of the RNR wait resends them all;
   - when the WQE that holds ``una_psn`` (the one at ``sq_done``) is a Send or a Send with
     immediate: out of sequence the responder discards every Send packet (Send and receive WQEs,
-    below), so the packets after the missing one were discarded too.
+    below), so the packets after the missing one were discarded too;
+  - while the Read fence is set (RDMA Read, requester): a Read is outstanding behind ``una_psn``,
+    and the responder accepts a ``READ_REQ`` only at its expected PSN (RDMA Read), so after a
+    loss it discarded the Read's request; the rewind sends the Read again, and nothing after it.
 
   So the packets the responder discarded are resent right after the RNR wait or the NAK, not one
   per retransmit timeout. A missing Write packet followed by Send packets of later WQEs: its

@@ -253,7 +253,7 @@ differ and the QP is ready-to-send:
 - packets outstanding, selective repeat (``retx_mode`` 1), one-packet replay: the same position,
   but the turn's burst is 1 and its packet requests an ACK: it sends the one packet at
   ``una_psn``. At the end only word 8 is written (tokens, ``replay_seen := replay_seq``, the Read
-  fence kept: Read fence, below), so words 6 and 7 keep the saved position and the next turn
+  fence clear: Read fence, below), so words 6 and 7 keep the saved position and the next turn
   goes on from there (the turn ends with ``BURST`` and reports ``sq_done``, or the index after
   that WQE, as ``sq_next``, so the scheduler re-queues the QP while work is posted). If that
   packet is not sent (no tokens, ``RETRY``), nothing is written and the next turn takes the
@@ -261,13 +261,15 @@ differ and the QP is ready-to-send:
 - packets outstanding, selective repeat, where the responder has discarded the packets after
   ``una_psn`` (the Transport document, "Retransmission"): the replay is a Go-Back-N rewind, as in
   the first case. Decided at C1 when word 15's ``rnr_cnt`` is not 0 (an RNR NAK without progress
-  since: the responder discards the packets behind an RNR NAK). Otherwise decided by the packet
-  engine at LOAD of the replay's WQE (the one at ``sq_done``, the only WQE a one-packet turn
-  serves), when it is a Send or a Send with immediate (out of sequence the responder discards
-  every Send packet): its first packet is planned as a Go-Back-N packet (burst, ``ack_req`` and
-  word-6 write as usual) and the slot's selective-repeat mark is cleared (``sr_rewind``), so the
-  rest of the turn and its write-back (words 6-8, when packets were sent) are those of
-  Go-Back-N; if no packet is sent, nothing is written and the next turn takes the replay again;
+  since: the responder discards the packets behind an RNR NAK) or word 8's ``rd_fence`` is set (a
+  Read is outstanding behind ``una_psn``: the responder discards an out-of-sequence ``READ_REQ``;
+  Read fence, below), both taken from registers of the context response. Otherwise decided by the
+  packet engine at LOAD of the replay's WQE (the one at ``sq_done``, the only WQE a one-packet turn
+  serves), when it is a Send or a Send with immediate (out of sequence the responder discards every
+  Send packet): its first packet is planned as a Go-Back-N packet (burst, ``ack_req`` and word-6
+  write as usual) and the slot's selective-repeat mark is cleared (``sr_rewind``), so the rest of
+  the turn and its write-back (words 6-8, when packets were sent) are those of Go-Back-N; if no
+  packet is sent, nothing is written and the next turn takes the replay again;
 - nothing outstanding: only ``replay_seen := replay_seq`` (written back with words 6-8 at the
   end of the turn, which runs as usual).
 
@@ -291,22 +293,20 @@ oldest unacknowledged PSN (the ACK handling names the packet through ``una_psn``
 Read fence
 ----------
 
-A turn ends after the ``READ_REQ`` of a Read WQE (the Transport document, "RDMA Read,
-requester", Read fence): with ``DRAINED`` when the SQ holds nothing after the Read, else
-``WINDOW`` (``BURST`` when the burst is used up), and the turn-end write of word 8 sets
-``rd_fence`` (bit 50); a turn that ends otherwise after sending packets clears it, except a
-one-packet selective-repeat replay turn, which keeps it. At C1, after the replay step, a QP with
-``rd_fence`` set whose ``sq_done`` differs from the turn's ``sq_next`` (the Read not yet
-released: nothing is sent after a Read, so its release makes them equal) ends the turn at once
-with ``WINDOW``, writing nothing; the scheduler parks it until the ACK handling's wake, which the
-Read's release sends. A replay sets the turn's ``sq_next := sq_done``, so it passes the check.
-A Go-Back-N replay (a rewind in either mode) then clears the fence: it rewinds to or before the
-Read (the newest outstanding WQE) and sends it again, which sets the fence again. A one-packet
-selective-repeat replay keeps it (the position table's fence bit is loaded at C1 with the
-context's ``rd_fence``, and cleared when the engine turns the replay into a rewind): it sends
-its one packet (before the Read, or the ``READ_REQ`` for the rest of the Read) and writes word 8
-with ``rd_fence`` set, and the next turn goes on from the saved position behind the Read, which
-the check holds until the Read is released. So at most one Read is outstanding per QP.
+A turn ends after the ``READ_REQ`` of a Read WQE (the Transport document, "RDMA Read, requester",
+Read fence): with ``DRAINED`` when the SQ holds nothing after the Read, else ``WINDOW`` (``BURST``
+when the burst is used up), and the turn-end write of word 8 sets ``rd_fence`` (bit 50); a turn that
+ends otherwise after sending packets clears it. At C1, after the replay step, a QP with ``rd_fence``
+set whose ``sq_done`` differs from the turn's ``sq_next`` (the Read not yet released: nothing is
+sent after a Read, so its release makes them equal) ends the turn at once with ``WINDOW``, writing
+nothing; the scheduler parks it until the ACK handling's wake, which the Read's release sends. A
+replay sets the turn's ``sq_next := sq_done``, so it passes the check. A Go-Back-N replay (a rewind
+in either mode) then clears the fence: it rewinds to or before the Read (the newest outstanding WQE)
+and sends it again, which sets the fence again. A selective-repeat replay with ``rd_fence`` set is
+such a rewind (Replay, above), never a one-packet replay: the responder discarded the Read's
+``READ_REQ`` if it came after the lost packet, and a one-packet replay would leave it to the
+retransmit timer. So the position table's fence bit is cleared at C1 and set only by a Read's
+request, and at most one Read is outstanding per QP.
 
 Timer arm
 ---------
@@ -429,9 +429,18 @@ the timer arm's handshake. The arbiters' one-hot grants are checked by ``omr_arb
 What was run
 ------------
 
-The Read fence kept by a one-packet selective-repeat replay and the selective-repeat rewinds (this
-round): ``make lint-verilator lint-slang`` clean, and the segmenter alone elaborates in Yosys at
-both configurations' sizes; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr``
+The selective-repeat rewind while the Read fence is set (this round): ``make lint-verilator
+lint-slang`` clean; top-level runs at boot-25g ``sr_rnr_resend``, ``write_basic``, ``rdsmoke_mix``
+and ``read_req_directed`` pass; ``read_fence_sr`` now completes every message with the fence held
+(nothing after the first Read left before its responses) but fails the scoreboard's responder check:
+the reference model records an out-of-sequence ``READ_REQ`` as received in the selective-repeat
+bitmap and so predicts the gap-filling ACK one PSN too far (the responder document discards it). At
+enclosure-100g ``tput_sr_loss`` passes (goodput 92.57 % of loss-free, target at least 90 %).
+``retx_sr`` at boot-25g was not run to its end on this tree.
+
+The Read fence kept by a one-packet selective-repeat replay and the selective-repeat rewinds (an
+earlier round): ``make lint-verilator lint-slang`` clean, and the segmenter alone elaborates in
+Yosys at both configurations' sizes; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr``
 (shares 0.1089 / 0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``, ``rate_limit``,
 ``write_basic``, ``rdsmoke_mix`` and ``read_req_directed`` pass on this tree; at enclosure-100g
 ``write_basic``, ``tput_sr_loss`` (goodput 92.57 % of loss-free, target at least 90 %) and

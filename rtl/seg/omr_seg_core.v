@@ -65,7 +65,6 @@ module omr_seg_core #(
     input  wire [        `OMR_PSN_W-1:0] c1_inflight,
     input  wire [    `OMR_SEG_IDX_W-1:0] c1_segs_out,
     input  wire [`OMR_TURN_REASON_W-1:0] c1_reason,
-    input  wire                          c1_fence,
     // A selective-repeat replay of the engine's slot (eng_slot) turned into a Go-Back-N rewind
     output wire                          sr_rewind,
     input  wire                          rf_valid,
@@ -282,8 +281,6 @@ module omr_seg_core #(
         .c1_inflight  (c1_inflight),
         .c1_segs_out  (c1_segs_out),
         .c1_reason    (c1_reason),
-        .c1_fence     (c1_fence),
-        .sr_rewind    (sr_rewind),
         .ld_done      (ld_done),
         .ld_slot      (ld_done_slot),
         .ld_sge_off   (ld_sge_off),

@@ -76,8 +76,6 @@ module omr_seg_ctx_port #(
     // errored QP: a WR_FLUSH report)
     output wire                          c1_flush,
     output wire [`OMR_TURN_REASON_W-1:0] c1_reason,
-    // Read fence kept through the turn (a one-packet selective-repeat replay), else cleared
-    output wire                          c1_fence,
     output wire [       `OMR_ADDR_W-1:0] c1_sq_base,
     output wire [                   3:0] c1_sq_log,
     output wire [        `OMR_PSN_W-1:0] c1_npsn,
@@ -395,10 +393,10 @@ module omr_seg_ctx_port #(
     // position at una_psn inside the WQE at sq_done (message offset = PSN offset x MTU; the WQE
     // loader finds the SGE). Go-Back-N keeps it (the turn goes on from there); selective repeat
     // sends that one packet (burst 1) and writes back only word 8, so the saved position of words
-    // 6 and 7 is where the next turn goes on, and keeps the Read fence (the Read stays
-    // outstanding); a selective-repeat replay after an RNR NAK, or whose WQE is of a kind the
-    // responder discards out of sequence (the engine's sr_rewind), is a Go-Back-N rewind. Without
-    // packets outstanding only replay_seen moves. A QP not in ready-to-send takes no replay.
+    // 6 and 7 is where the next turn goes on; a selective-repeat replay after an RNR NAK, with
+    // the Read fence set, or whose WQE is of a kind the responder discards out of sequence (the
+    // engine's sr_rewind), is a Go-Back-N rewind. Without packets outstanding only replay_seen
+    // moves. A QP not in ready-to-send takes no replay.
     // ---------------------------------------------------------------------------------------------
     wire [3:0] mtu_log_raw = {1'b0, c1_mtu_reg} + 4'd7;
     wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
@@ -407,8 +405,11 @@ module omr_seg_ctx_port #(
     wire rts = (c1_state_reg == `OMR_QPS_RTS);
     wire rpl = rts && c1_rpl_new_reg && (c1_inflight_reg != {PSN_W{1'b0}});
     // A replay after an RNR NAK rewinds as Go-Back-N in both modes: the responder discarded
-    // every packet behind the one it refused
-    wire rpl_sr = rpl && c1_sr_mode_reg && !c1_rnr_reg;
+    // every packet behind the one it refused. So does a replay with the Read fence set: the Read
+    // sent last is outstanding behind una_psn, and the responder discarded its out-of-sequence
+    // READ_REQ after a loss; the rewind sends the Read again and sets the fence again (a
+    // one-packet replay would leave the fence to a turn that goes on behind the Read).
+    wire rpl_sr = rpl && c1_sr_mode_reg && !c1_rnr_reg && !c1_fence_reg;
     wire rpl_seen_only = rts && c1_rpl_new_reg && !rpl;
     wire [SQ_W-1:0] e_sq_next = rpl ? c1_sq_done_reg : c1_sq_next_reg;
     wire [PSN_W-1:0] e_inflight = rpl ? {PSN_W{1'b0}} : c1_inflight_reg;
@@ -443,7 +444,6 @@ module omr_seg_ctx_port #(
     assign c1_stop    = c1_valid_reg && !rts;
     assign c1_flush   = c1_valid_reg && (c1_state_reg == `OMR_QPS_ERROR) && !drained;
     assign c1_reason  = reason;
-    assign c1_fence   = rpl_sr && c1_fence_reg;
     assign c1_sq_base = c1_sq_base_reg;
     assign c1_sq_pi   = c1_sq_pi_reg;
     assign c1_class   = c1_class_reg;

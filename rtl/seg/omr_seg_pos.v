@@ -28,9 +28,6 @@ module omr_seg_pos #(
     input  wire [        `OMR_PSN_W-1:0] c1_inflight,
     input  wire [    `OMR_SEG_IDX_W-1:0] c1_segs_out,
     input  wire [`OMR_TURN_REASON_W-1:0] c1_reason,
-    input  wire                          c1_fence,
-    // Selective-repeat replay turned into a Go-Back-N rewind (engine LOAD, at save_slot)
-    input  wire                          sr_rewind,
     // WQE loader done
     input  wire                          ld_done,
     input  wire [            SLOT_W-1:0] ld_slot,
@@ -115,17 +112,14 @@ module omr_seg_pos #(
     reg [PSN_W-1:0] p_inflight[0:SLOTS-1];  // next PSN - oldest unacknowledged PSN
     reg [ SQ_W-1:0] p_segs_out[0:SLOTS-1];  // sq_next - sq_done
     reg [RSN_W-1:0] p_reason  [0:SLOTS-1];
-    // Read fence: at C1 kept only by a one-packet selective-repeat replay (c1_fence), else
-    // cleared (the turn passed the fence check: the Read is released, or a Go-Back-N rewind sends
-    // it again); cleared when a replay becomes a rewind; set when a Read's request is sent
+    // Read fence: cleared at C1 (a turn that goes on passed the fence check: the Read is
+    // released, or a Go-Back-N rewind sends it again; a one-packet selective-repeat replay is
+    // never taken with the fence set); set when a Read's request is sent
     reg             p_fence   [0:SLOTS-1];
 
     always @(posedge clk) begin
         if (c1_valid) begin
-            p_fence[c1_slot] <= c1_fence;
-        end
-        if (sr_rewind) begin
-            p_fence[save_slot] <= 1'b0;
+            p_fence[c1_slot] <= 1'b0;
         end
         if (save_valid && save_rd_fence) begin
             p_fence[save_slot] <= 1'b1;

@@ -216,7 +216,6 @@ module omr_segmenter #(
     wire              c1_stop;
     wire              c1_flush;
     wire [ RSN_W-1:0] c1_reason;
-    wire              c1_fence;
     wire              sr_rewind;
     wire [ADDR_W-1:0] c1_sq_base;
     wire [       3:0] c1_sq_log;
@@ -306,7 +305,6 @@ module omr_segmenter #(
         .c1_stop        (c1_stop),
         .c1_flush       (c1_flush),
         .c1_reason      (c1_reason),
-        .c1_fence       (c1_fence),
         .c1_sq_base     (c1_sq_base),
         .c1_sq_log      (c1_sq_log),
         .c1_npsn        (c1_npsn),
@@ -461,7 +459,6 @@ module omr_segmenter #(
         .c1_inflight         (c1_inflight),
         .c1_segs_out         (c1_segs_out),
         .c1_reason           (c1_reason),
-        .c1_fence            (c1_fence),
         .rf_valid            (rf_valid),
         .rf_slot             (rf_slot),
         .rf_tokens           (rf_tokens),
