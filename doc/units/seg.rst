@@ -440,12 +440,12 @@ enclosure-100g ``tput_sr_loss`` passes (goodput 92.57 % of loss-free, target at 
 
 The Read fence kept by a one-packet selective-repeat replay and the selective-repeat rewinds (an
 earlier round): ``make lint-verilator lint-slang`` clean, and the segmenter alone elaborates in
-Yosys at both configurations' sizes; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr``
-(shares 0.1089 / 0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``, ``rate_limit``,
-``write_basic``, ``rdsmoke_mix`` and ``read_req_directed`` pass on this tree; at enclosure-100g
-``write_basic``, ``tput_sr_loss`` (goodput 92.57 % of loss-free, target at least 90 %) and
-``tput_64b_256qp`` (4.28 cycles per packet) pass on the tree before the one-packet replay for a
-Write with immediate and the wake slot's QPN multiplexer, not run again on this tree. By hand,
+Yosys at both configurations' sizes; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``,
+``sched_drr`` (shares 0.1089 / 0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``,
+``rate_limit``, ``write_basic``, ``rdsmoke_mix`` and ``read_req_directed`` pass on this tree; at
+enclosure-100g ``write_basic``, ``tput_sr_loss`` (goodput 92.57 % of loss-free, target at least 90
+%) and ``tput_64b_256qp`` (4.28 cycles per packet) pass on the tree before the one-packet replay for
+a Write with immediate and the wake slot's QPN multiplexer, not run again on this tree. By hand,
 ``tput_64b_256qp`` with one Write per QP (``+wqes=1``) measured 6.59 cycles per packet against at
 most 5 (missed; the scheduler's class lookup and the descriptor cache's ``hit`` 0 answers that cost
 a second turn are unchanged). No run yet sends a Read behind a selective-repeat replay, or meets an
