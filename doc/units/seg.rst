@@ -436,7 +436,7 @@ and ``read_req_directed`` pass; ``read_fence_sr`` now completes every message wi
 the reference model records an out-of-sequence ``READ_REQ`` as received in the selective-repeat
 bitmap and so predicts the gap-filling ACK one PSN too far (the responder document discards it). At
 enclosure-100g ``tput_sr_loss`` passes (goodput 92.57 % of loss-free, target at least 90 %).
-``retx_sr`` at boot-25g was not run to its end on this tree.
+``retx_sr`` at boot-25g passes.
 
 The Read fence kept by a one-packet selective-repeat replay and the selective-repeat rewinds (an
 earlier round): ``make lint-verilator lint-slang`` clean, and the segmenter alone elaborates in
