@@ -556,11 +556,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
 - `top/read_long_linerate_enc` (`WATCHDOG`): the 256 KB Read at line rate above; 88 responses
   dropped as `BUF_FULL` on a loss-free link, and the Read left waiting for its retransmit
   timeout (2^11 ticks) past the run's 30,000-cycle stall window.
-- `top/read_fence_sr_boot` (`WATCHDOG`): under selective repeat the Read fence now holds (no
-  packet after the Read leaves while it is outstanding), but a `READ_REQ` that the responder
-  discarded as out of sequence behind a lost Write packet is resent only by the retransmit
-  timer: the replay's Go-Back-N rewind covers a Send at `sq_done` and an RNR NAK, not a Read
-  behind the replayed packet.
 - `top/aeq_full_qperr_boot` (`AEQ_FULL_HOLDS: the fourth QP's Writes`): with the on-chip event
   queue full the failed QPs are flushed and `AEQ_STATUS.lost` is set, but the other QP's last
   Write completes after the test's bound of 2,000 cycles past the flushes (about 3,000 cycles
