@@ -287,8 +287,11 @@ class omr_ref_resp;
                 push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ}, s.epsn, $sformatf(
                           "out of sequence PSN 0x%06h", w.psn));
             end
-            if (s.sr && d >= 24'd1 && d <= 24'd128 && !is_imm_op(w.opcode) &&
-                !is_send_op(w.opcode) && w.opcode != `OMR_OP_READ_REQ)
+            if (s.sr && d >= 24'd1 && d <= 24'd128 && !is_imm_op(
+                    w.opcode
+                ) && !is_send_op(
+                    w.opcode
+                ) && w.opcode != `OMR_OP_READ_REQ)
                 s.bitmap[int'(d)-1] = 1'b1;
             if (!impaired(inst, w.dqpn) && !s.rnr_episode)
                 omr_log::error("MODEL_RESP", $sformatf(
