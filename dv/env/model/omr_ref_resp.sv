@@ -183,6 +183,12 @@ class omr_ref_resp;
         return op[7:3] == `OMR_OPC_SEND;
     endfunction
 
+    // Placed out of sequence under selective repeat: a Write packet without immediate (the
+    // responder discards out-of-sequence Send packets and Read requests)
+    static function bit is_sr_placed_op(bit [7:0] op);
+        return !is_imm_op(op) && !is_send_op(op) && op != `OMR_OP_READ_REQ;
+    endfunction
+
     // The packet that takes a receive WQE: a Write with immediate's last or only packet, a
     // Send's first or only packet
     static function bit takes_rwqe(bit [7:0] op);
@@ -287,11 +293,7 @@ class omr_ref_resp;
                 push_resp(k, {`OMR_SYND_KIND_NAK, `OMR_NAK_PSN_SEQ}, s.epsn, $sformatf(
                           "out of sequence PSN 0x%06h", w.psn));
             end
-            if (s.sr && d >= 24'd1 && d <= 24'd128 && !is_imm_op(
-                    w.opcode
-                ) && !is_send_op(
-                    w.opcode
-                ) && w.opcode != `OMR_OP_READ_REQ)
+            if (s.sr && d >= 24'd1 && d <= 24'd128 && is_sr_placed_op(w.opcode))
                 s.bitmap[int'(d)-1] = 1'b1;
             if (!impaired(inst, w.dqpn) && !s.rnr_episode)
                 omr_log::error("MODEL_RESP", $sformatf(
