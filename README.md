@@ -520,6 +520,9 @@ Known weaknesses (found by review or tests, not fixed):
   a QP parked on its send window (`WINDOW`) would wait for a wake that never comes. The
   segmenter now writes word 6 before it releases any packet that requests an ACK, which removes
   that case.
+- The new top-level error tests repeat setup code of the older ones (pair creation, CQ and
+  counter reads; e.g. `tput_64b_db_test.sv` and `tput_64b_256qp_test.sv`,
+  `park_recreate_test.sv` and `read_dup_release_test.sv`): not folded into shared tasks yet.
 - `make lint`'s format check: `verible-verilog-format --verify` exits 0 on a file it cannot
   parse (the top-level test classes with the `OMR_TB_VIFS_T` macro in a constructor), so those
   files are not format-checked.
