@@ -574,11 +574,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   refill credit. `top/tput_64b_db_enc` measures the same case with the doorbells written
   back to back by a pipelined AXI4-Lite manager (below).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine), `make test` took 1,867 s at its default of 4 runs at a
-  time (330 runs, 90 builds: 5,492 s in builds and 5,601 s in runs summed). Its longest runs
-  were the two known failures `top/write_random_boot` (936 s) and `top/send_basic_boot` (774 s),
-  which ran to their 2,000,000-cycle limits; their limit is now 400,000 cycles (about a fifth of
-  that time; not measured again in `.ci/run`). Next come `top/retx_sr_boot` (528 s),
-  `top/tput_sr_loss_enc` (316 s) and `top/tput_ctx_miss_enc` (288 s); the top-level builds took
-  303 s (boot-25g) and 405 s (enclosure-100g). The runner now starts the waiting runs in list
-  order, the longest listed first. On 2 cores it was not measured.
+  (8-core machine, another build and 9 runs sharing it for its first 13 minutes), `make test`
+  took 1,503 s (354 runs, 90 builds: 4,900 s in builds and 4,485 s in runs summed; the whole
+  `.ci/run` 1,653 s). The longest runs: `top/retx_sr_boot` (608 s), `top/tput_sr_loss_enc`
+  (400 s), `top/tput_ctx_miss_enc` (385 s), `top/read_req_directed_boot` (170 s); the
+  top-level builds took 529 s (boot-25g) and 623 s (enclosure-100g). In an earlier run of the same
+  suite on this tree without the last runner change (runs 4 at a time, fewer other jobs on the
+  machine), `make test` took 1,346 s (3,423 s in builds, 3,903 s in runs summed). A 2-core machine was not measured this
+  stop: there the runs, about 3,900 s of one core, now share both cores once the builds are
+  done.
