@@ -452,6 +452,14 @@ Known weaknesses (found by review or tests, not fixed):
 - Retransmit timer stopped by a timer check while packets are outstanding: the ACK handling
   now reads the context for such a check only after the QP's older jobs, but no test
   reproduces the original case (`top/retx_arm_lost_boot` passes before and after the change).
+- TX frame builder: a read-response frame whose gather failed keeps its word of the error ring
+  (32 words) until the completion unit has taken its QP error report and the ACK path its NAK;
+  while every word waits, new read-response commands of every QP are held (found by review,
+  not reached by a test).
+- Responder: while its scatter-error log holds an entry, the intake takes no header of any QP
+  until that internal entry is taken (a short hold, not measured).
+- RDMA Read responder: a Read's responses wait for every earlier scatter write of every QP, not
+  only its own QP's (no per-QP state), so one QP's slow write responses delay other QPs' Reads.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
   (tag compare to the hit FIFO push and tag word; its enqueue, job, fill and release outputs are
   registered), descriptor-cache stage 2 (it now decides from the cell record only, without the data RAM),
