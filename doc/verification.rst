@@ -64,7 +64,8 @@ Conventions
   finish (``ERROR WATCHDOG: cycle limit ...``), and the top-level testbench's progress
   watchdog ends a run in which neither instance makes an AXI4 handshake (CQE writes included)
   or a MAC stream beat for ``+stall_cycles=N`` core_clk cycles (default 100,000, longer than
-  the enclosure-100g init walk) while the scoreboard still waits for messages
+  the enclosure-100g init walk) while the scoreboard still waits for messages, or a test that
+  checks some QPs itself still waits for their completions (``omr_top_test::n_pending()``)
   (``ERROR WATCHDOG: progress ...``, followed by the outstanding WQEs per requester QP and the
   first messages not completed). The runner's wall-clock guard is a last resort.
 - Reset: every model watches its interface's ``rst`` at each clock edge and drops what it has

@@ -130,6 +130,13 @@ class omr_top_test #(
         check_pcap("B", root);
     endfunction
 
+    // Work still awaited, for tb_top's progress watchdog (it reports a stall only while this is
+    // not 0): the scoreboard's messages not completed. A test that checks some QPs itself (the
+    // scoreboard told to ignore their instance) adds the completions it still waits for.
+    virtual function int unsigned n_pending();
+        return e.sb.n_incomplete();
+    endfunction
+
     function void tx_arm();
         tx_on            = 1'b1;
         tx_ready_pending = 0;

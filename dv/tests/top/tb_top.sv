@@ -285,10 +285,12 @@ module tb_top #(
     // Progress watchdog. Progress is a handshake on any AXI4 channel of either instance (CQE
     // writes included) or a beat on any of the four MAC streams. When there has been none for
     // +stall_cycles core_clk cycles (default 100,000: longer than the enclosure-100g init walk)
-    // and the scoreboard still waits for messages, the run fails and prints what was pending:
-    // outstanding WQEs per requester QP and the first messages not completed. With nothing
-    // pending the count starts again (a test between phases, or one only reading registers);
-    // a run that keeps making handshakes without ending is ended by the cycle limit.
+    // and work is still awaited (the scoreboard's messages not completed, and the completions a
+    // test that checks its QPs itself waits for: omr_top_test::n_pending()), the run fails and
+    // prints what was pending: outstanding WQEs per requester QP and the first messages not
+    // completed. With nothing pending the count starts again (a test between phases, or one
+    // only reading registers); a run that keeps making handshakes without ending is ended by
+    // the cycle limit.
     localparam int STALL_SHOW = 8;  // messages printed in full
     localparam int STALL_QPS = 32;  // requester QPs listed
     longint unsigned stall_limit;
@@ -329,7 +331,7 @@ module tb_top #(
             mac_beats_seen <= mac_beats;
         end else if (stall_cnt + 1 >= stall_limit) begin
             stall_cnt <= 0;
-            if (t != null && t.e.sb.n_incomplete() != 0) stall_report();
+            if (t != null && t.n_pending() != 0) stall_report();
         end else begin
             stall_cnt <= stall_cnt + 1;
         end
@@ -352,7 +354,7 @@ module tb_top #(
         omr_log::error("WATCHDOG", $sformatf(
                        "progress: no AXI handshake or MAC beat on either instance for %0d core_clk cycles with %0d messages not completed (+stall_cycles)",
                        stall_limit,
-                       sb.n_incomplete()
+                       t.n_pending()
                        ));
         foreach (sb.msgs[i]) begin
             if (!sb.msgs[i].may_be_lost && !sb.msgs[i].complete())
