@@ -1,17 +1,32 @@
 // rdsmoke: RDMA Read requester smoke run. Instance A posts +n Read WQEs (lengths 0, 1, 1023,
 // 1024, 1025, 3077, 8192, 20000, then random up to 40,000 bytes; 1 to 5 local SGEs each) to B,
 // with +mix percent-30 Writes among them when +mix=1, doorbells every +batch WQEs. Optional
-// impairments: +drop1/+drop2=K drop B's frame to A with PSN init_psn + K (a lost response:
-// implied NAK, or a timeout for a last response), +dropa=K A's request with that PSN (the link
-// model fails the run unless each rule fired); +wrap=1 starts the PSNs just below the 24-bit
-// wrap. Checks: every WQE completes once, in order, with status 0, its opcode (READ 4, WRITE 0)
-// and length, and A's local buffers hold B's source bytes (Reads) or B holds A's (Writes) byte
-// for byte. The end-to-end scoreboard is not used for A and B (its model has no Read requester).
+// impairments: +drop1/+drop2=K drop B's frame to A with PSN init_psn + K (init_psn is the PSN
+// of A's first request; a lost middle response: implied NAK, a lost last response: A's
+// retransmit timeout), +dropa=K A's request with that PSN (the link model fails the run unless
+// each rule fired); +wrap=1 starts the PSNs just below the 24-bit wrap. +timeout is both QPs'
+// timeout code (default 14: 2^13 ticks, about 8.4 million cycles at the reset RETX_TICK), so a
+// run that loses a last response or a request sets a short one. Checks: every WQE completes
+// once, in order, with status 0, its opcode (READ 4, WRITE 0) and length, A's local buffers
+// hold B's source bytes (Reads) or B holds A's (Writes) byte for byte, and A's QP made one
+// replay decision per dropped frame (+nak_check=1: and counted no NAK). The end-to-end
+// scoreboard is not used for A and B (its model has no Read requester); the CQEs not yet seen
+// are the work the progress watchdog waits for (n_pending).
 class rdsmoke_test #(
     int CONFIG = 0
 ) extends omr_top_test #(CONFIG);
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("rdsmoke", vifs, 6000000);
+        cqes_awaited = 0;
+    endfunction
+
+    int unsigned cqes_awaited;  // CQEs on A the body still waits for
+
+    virtual function int unsigned n_pending();
+        int unsigned n;
+        n = super.n_pending();
+        if (e.sb.n_cqes < cqes_awaited) n += cqes_awaited - e.sb.n_cqes;
+        return n;
     endfunction
 
     typedef struct {
@@ -63,6 +78,9 @@ class rdsmoke_test #(
             e.link.add_rule(OMR_LINK_A2B, q.peer.qpn, q.init_psn + 24'(plusarg_int("dropa", 0)),
                             OMR_LINK_DROP);
         end
+        // A replay resends from una_psn, so A's request PSNs go back after a loss; the
+        // scoreboard, which would count the resent requests, ignores A and B here
+        if (e.link.rules.size() != 0) frame_sequence = 1'b0;
         e.sb.ignore["A"] = 1'b1;
         e.sb.ignore["B"] = 1'b1;
         fa = e.fw("A");
@@ -104,6 +122,7 @@ class rdsmoke_test #(
             w.wr_id  = 64'h1000 + k;
             r.wr_id  = w.wr_id;
             fa.post_send(q, w);
+            cqes_awaited = k + 1;
             if (((k + 1) % batch) == 0 || k == n - 1) fa.ring_sq(q);
             rds.push_back(r);
         end
@@ -155,6 +174,35 @@ class rdsmoke_test #(
                     end
                 end
                 o += rds[k].dlen[i];
+            end
+        end
+        // One replay decision per lost frame (Transport, "RDMA Read, requester" step 3, and
+        // "Retransmission"): a lost middle response opens one implied-NAK episode (the
+        // responses behind it decide nothing more), a lost last response or a lost request is
+        // one timeout. With no other impairment A's retx_count (context word 15) is the number
+        // of drop rules. +nak_check=1: and its nak_count is 0 (B sends no NAK to a Read or a
+        // Write on such a link, and neither a Read response nor an implied NAK counts as one).
+        begin
+            bit [`OMR_CTX_W-1:0] line;
+            int unsigned         n_retx;
+            int unsigned         n_nak;
+            fa.read_ctx(q.qpn, line);
+            n_retx = int'(line[`OMR_CTX_RETX_COUNT_LSB+:12]);
+            n_nak  = int'(line[`OMR_CTX_NAK_COUNT_LSB+:12]);
+            omr_log::info("RDSMOKE", $sformatf(
+                          "QP A.%0d: %0d replay decisions, nak_count %0d, %0d frames dropped",
+                          q.qpn, n_retx, n_nak, e.link.rules.size()));
+            if (n_retx != e.link.rules.size()) begin
+                omr_log::error("RDSMOKE_RETX", $sformatf(
+                               "QP A.%0d: %0d replay decisions, expected %0d (one per lost frame)",
+                               q.qpn, n_retx, e.link.rules.size()));
+                nerr++;
+            end
+            if (plusarg_int("nak_check", 0) != 0 && n_nak != 0) begin
+                omr_log::error("RDSMOKE_NAKS", $sformatf(
+                               "QP A.%0d: nak_count %0d, expected 0 (no NAK was sent)", q.qpn,
+                               n_nak));
+                nerr++;
             end
         end
         omr_log::info("RDSMOKE", $sformatf("done: %0d errors", nerr));
