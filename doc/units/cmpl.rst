@@ -41,7 +41,8 @@ Module                          Function
 ``omr_completion_wr``           write requests and data beats, outstanding-write queue
 ``omr_completion_irq``          per-vector moderation by count and timer, status, ``irq``
 ``omr_completion_aeq``          asynchronous error event queue (16 x 32 bit on chip, or the
-                                ring in DRAM), ``CQ_ERR`` status
+                                ring in DRAM), write error event queue and its credit,
+                                ``CQ_ERR`` status
 =============================== ================================================================
 
 - **S0** chooses one request per cycle: a CQ command first, otherwise the send or receive queue
@@ -82,7 +83,9 @@ output queue when both are done. Each issued request records ``{cqn, irq_en, vec
 in-order queue of ``MAX_WR_OUT`` entries (32; 8 in boot-25g); a full queue holds new requests.
 Each write response pops it. A CQE counts towards its vector's interrupt only when its write
 response has arrived, so the CQE is in memory before the interrupt. An error response reports
-the CQN (``CQ_ERR.write_err``, event queue code 3).
+the CQN (``CQ_ERR.write_err``, event queue code 3). The output queue's head is presented only
+while the write error queue has a place for the event the CQE may raise (section
+"Asynchronous error event queue", write error events).
 
 A receive CQE is written only after its message's payload writes have their responses: the
 responder numbers its scatter requests like the DMA engine's ``scatter_done_seq`` and gives the
@@ -128,8 +131,9 @@ code of the report that opened the flush episode, 8 local DMA error for the repo
 5 QP context lost (the same id; the QP's context line cannot be read or written, so no CQE of
 its WQEs follows: section "Flush outcomes").
 Three sources: the context stage (codes 1 and 2, taken at once), the write
-responses (code 3, held one entry until a free cycle) and the QP error path (a valid/ready
-stream, taken when neither of the others pushes). Every event enters one 16-entry queue.
+responses (code 3, in a write error queue of ``MAX_WR_OUT`` entries until a free cycle) and the
+QP error path (a valid/ready stream, taken when neither of the others pushes). Every event
+enters one 16-entry queue.
 
 Two destinations, chosen by ``AEQ_CFG.enable``:
 
@@ -159,14 +163,32 @@ Two destinations, chosen by ``AEQ_CFG.enable``:
   queue; a CQ event (codes 1 and 2) always finds room, because the context stage issues a CQE
   only while the queue has two free entries (the CQE raises its event at S1, the cycle after its
   issue, and one other event may enter first; the queue's level is a register, so the check is
-  one compare); a write error event (code 3) waits in its one-entry register and is lost
-  (``AEQ_STATUS.lost``) only when a second one arrives while it still waits for room. The
+  one compare); a write error event (code 3) always finds a place in the write error queue,
+  where it waits for room in the staging queue (section "Write error events" below). The
   staging costs nothing while the ring keeps up: it holds the context stage only while 15 or
   more events wait for their ring writes.
 - A change of ``AEQ_CFG.enable`` applies to the events still in the queue: firmware changes the
   destination while the queue is empty.
 
 The entry format is in the Data structures document, "Asynchronous event queue entry".
+
+Write error events. Each CQE write raises at most one event (code 3, its CQN) when its write
+response is an error, and the responses are taken as they arrive (they are never held: the
+DMA engine's records of the completion client retire only as its responses are taken, and the
+ring's own entry writes go through the same client). The events wait in a first-in first-out
+queue of ``MAX_WR_OUT`` entries (32; 8 at boot-25g) of ``CQN_W`` bits, which a credit keeps from
+overflowing: a counter holds the CQE writes started and not yet answered plus the events in the
+queue; a CQE head is presented to the write-out only while the counter is below
+``MAX_WR_OUT``, and its place is taken when the head is written. An error response moves the
+place from the write to its event (the counter is unchanged); a success response, or the
+event's move into the staging queue (or its loss on chip), frees it. The counter is a register
+compared with a constant, so the check adds nothing to the write-out's path. The queue drains
+into the staging queue, which drains by ring writes; a CQE head without a place is not
+presented, so the write selection turns to the ring's entry writes, which free places: no cycle
+closes, and a held CQE waits only while events wait for the ring's writes. On chip the queue
+drains at once (an event that finds the on-chip queue full is lost and counted, as any other).
+In the usual case (no write errors) the counter follows the outstanding CQE writes, which the
+outstanding-write queue bounds to the same ``MAX_WR_OUT``, so it holds no CQE.
 
 QP error path
 -------------
@@ -332,8 +354,41 @@ Not built yet
 Verification status
 -------------------
 
-Run on the event queue as described above (QP error events taken at once on chip, the queue
-staging ring events, the context stage's room check): ``make lint-verilator lint-slang
+Run on the write error queue and its credit (this version): ``make lint-verilator
+lint-slang`` and ``make elab`` pass on both configurations, and Verible's format check on the
+changed files;
+enclosure-100g ``top/write_basic_enc``, ``top/axi_err_gather_enc``, ``top/cq_overflow_enc``,
+``top/irq_aeq_enc`` and boot-25g ``top/write_basic_boot``, ``top/write_basic_16sge_boot``, the
+seven ``top/axi_err_*_boot`` runs, ``top/cq_overflow_boot``, ``top/irq_aeq_boot``,
+``top/aeq_full_ctx_boot`` and ``top/aeq_full_ring_boot`` pass; ``top/aeq_full_qperr_boot``
+fails with its listed signature (below). No top-level run gets a CQE write error with the ring
+enabled. A private smoke bench of ``omr_completion_out`` alone (outside the repository, not
+part of ``dv/``; boot-25g parameters, the FIFO and event queue checkers bound): the ring
+enabled, write requests accepted on 15 % of cycles, 70 % of the CQE writes answered with an
+error, CQ and QP error events besides, 400 CQEs; on four seeds every write error event (266 to
+295 a run) reached the ring in response order, ``AEQ_STATUS.lost`` stayed 0 and every CQE was
+written; the version before this change lost 60 and 66 of them on two seeds and set ``lost``.
+Census (``synth -flatten -run :fine``), before and after: coarse cells 1,053 and 1,128 at
+enclosure-100g, 1,029 and 1,081 at boot-25g; flip-flop bits 7,139 and 7,175, 6,961 and 6,993;
+at enclosure-100g one more memory (the write error queue, 32 x 10, in the FIFO's RAM). The
+new logic on a timing path: the credit's compare of a register with a constant, one AND into
+the write selection, and the counter's update (a 4-input select of an add or subtract of 6
+bits).
+
+``top/aeq_full_qperr_boot`` traced from its waveform (boot-25g, before this change; the change
+does not touch the on-chip path it runs): the unit took every send CQE request, QP error
+report and flush in the cycle it was offered, and the three flushes completed 1,280 cycles
+after the doorbells. The fourth QP's eight Writes (16,221 bytes, 28 frames) share the TX link
+(1,102-byte frames, 87 core_clk cycles each) with the failed QPs' frames of the turns already
+running (12 frames; the six whose gathers failed are dropped after their reads); its last
+Write's last frame leaves the MAC at cycle 7,634 (doorbells at 4,225 to 4,242), its ACK reaches
+the ACK handling 172 cycles later and its CQE request 46 cycles after that, taken at once. The
+same run with no error injected (a private copy of the test) completes that Write 3,602 cycles
+after the doorbells, against 3,622 with the errors: the run's bound of 2,048 cycles after the
+flushes ends about 3,330 cycles after the doorbells.
+
+Earlier, on the event queue as described above (QP error events taken at once on chip, the
+queue staging ring events, the context stage's room check): ``make lint-verilator lint-slang
 lint-format`` and Yosys elaboration of ``omr_completion`` alone pass on both configurations;
 boot-25g ``top/write_basic_boot``, ``top/cq_overflow_boot``, ``top/irq_aeq_boot`` and the eight
 ``top/axi_err_*_boot`` runs pass, with the bound checker ``omr_completion_aeq_chk`` (no CQ event
@@ -403,5 +458,6 @@ and the producer index add).
 Not run: a testbench of the unit against a model (the error path's episode rule under
 concurrent reports, the event queue's interaction with CQ overflow events under load; the
 ring's wrap and owner bit on the second pass are run by ``top/irq_aeq_boot`` with one event at
-a time), the other enclosure-100g runs, and any test of the two-entry pulse queues in
-``omr_top`` filling up.
+a time), a top-level run of CQE write errors while the ring's writes lag (write error events
+waiting, CQEs held by the credit), the other enclosure-100g runs, and any test of the
+two-entry pulse queues in ``omr_top`` filling up.

@@ -333,7 +333,8 @@ module omr_completion #(
     omr_completion_out #(
         .DATA_W    (DATA_W),
         .MAX_WR_OUT(MAX_WR_OUT),
-        .AEQ_DEPTH (AEQ_DEPTH)
+        .AEQ_DEPTH (AEQ_DEPTH),
+        .CQN_W     (CQN_W)
     ) u_out (
         .clk               (clk),
         .rst               (rst),

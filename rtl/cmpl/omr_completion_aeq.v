@@ -1,8 +1,8 @@
 // omr_completion_aeq: asynchronous error event queue and CQ error status of the completion unit.
 // Events {code[7:0], id[23:0]} come from three sources: a (the CQ context pipeline) is taken at
-// once, b (write responses) waits in a one-entry register for the next free cycle, c (the QP
-// error path, a valid/ready stream with its code; id = {cause[7:0], qpn[15:0]}) is taken when
-// neither a nor b pushes. All enter a DEPTH-entry queue.
+// once, b (CQE write error responses: code 3, id = CQN) waits in a B_DEPTH-entry queue for the
+// next free cycle, c (the QP error path, a valid/ready stream with its code; id = {cause[7:0],
+// qpn[15:0]}) is taken when neither a nor b pushes. All enter a DEPTH-entry queue.
 // cfg_aeq_en 0: the queue is the destination; firmware reads the head (sts_aeq_valid, _data) and
 // pops it (cfg_aeq_pop). An event that finds it full, a QP error too, is lost (sts_aeq_lost).
 // cfg_aeq_en 1: the queue stages events for a ring of 2^cfg_aeq_log_size 32-byte entries at
@@ -11,8 +11,10 @@
 // one-entry write register and leaves on m_aeqw, written through the DMA write client like a
 // CQE; a head that finds the ring full (pi - cfg_aeq_ci >= size) is not written and sets
 // sts_aeq_ovf. No event is lost while the ring has room: a QP error waits for queue room, a is
-// given room by a_room (the CQ pipeline issues a CQE only while two entries are free), and only
-// a second b while the first still waits is lost (sts_aeq_lost).
+// given room by a_room (the CQ pipeline issues a CQE only while two entries are free), and b by
+// a credit: a CQE write starts (b_start) only while b_room says its b queue has a place for the
+// event it may raise; the place returns at its success response (b_done) or when its event
+// leaves the b queue.
 // cfg_aeq_clear_lost clears lost, ovf and wr_err; cfg_aeq_reset (a write of the ring
 // configuration) sets the producer index to 0.
 // CQ error status: sticky bits {write_err, invalid, overflow} with the CQN of the latest, set by
@@ -21,18 +23,31 @@
 `include "omr_defs.vh"
 
 module omr_completion_aeq #(
-    parameter DEPTH = 16
+    // Event queue entries (2 to 63): the on-chip destination, or the ring's staging queue
+    parameter DEPTH   = 16,
+    // CQ number bits of a write error event (1 to 16)
+    parameter CQN_W   = 10,
+    // Write error events that may wait (2 or more): CQE writes in flight, the write client's
+    // outstanding limit
+    parameter B_DEPTH = 32
 ) (
     // Clock and reset
     input  wire                     clk,
     input  wire                     rst,
-    // Event sources: a_data, b_data {code, id}
+    // Source a: a CQ event {code, id}
     input  wire                     a_valid,
     input  wire [             31:0] a_data,
     // Room for an event of source a in the cycle after this one (gates the CQ pipeline's issue)
     output wire                     a_room,
+    // Source b: a CQE write error response (its CQN)
     input  wire                     b_valid,
-    input  wire [             31:0] b_data,
+    input  wire [        CQN_W-1:0] b_cqn,
+    // Source b's credit: a CQE write started (it may end in a b event), a CQE write ended
+    // without error (it raises none); b_room: a CQE write may start (a register)
+    input  wire                     b_start,
+    input  wire                     b_done,
+    output wire                     b_room,
+    // Source c: QP error events
     input  wire                     s_qp_valid,
     output wire                     s_qp_ready,
     input  wire [             15:0] s_qp_qpn,
@@ -72,7 +87,12 @@ module omr_completion_aeq #(
 );
 
     localparam LEVEL_W = $clog2(DEPTH + 1);
+    localparam B_LEVEL_W = $clog2(B_DEPTH + 1);
+    localparam [B_LEVEL_W-1:0] B_FULL = B_DEPTH[B_LEVEL_W-1:0];
+    localparam [B_LEVEL_W-1:0] B_ONE = 1;
+    localparam [B_LEVEL_W-1:0] B_TWO = 2;
     localparam EV_W = 32;
+    localparam [7:0] CODE_CQE_WRITE_ERR = 8'd3;
     localparam IDX_W = `OMR_CQ_IDX_W;
     localparam BASE_W = `OMR_ADDR_W - 5;
 
@@ -80,59 +100,91 @@ module omr_completion_aeq #(
         if ((DEPTH < 2) || (DEPTH > 63)) begin : g_bad_depth
             omr_param_error_completion_aeq_depth u_error ();
         end
+        if ((CQN_W < 1) || (CQN_W > 16)) begin : g_bad_cqn_w
+            omr_param_error_completion_aeq_cqn_w u_error ();
+        end
+        if (B_DEPTH < 2) begin : g_bad_b_depth
+            omr_param_error_completion_aeq_b_depth u_error ();
+        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Source b holding register and push selection (a > b > QP errors)
+    // Source b queue and its credit, push selection (a > b > QP errors)
     // ---------------------------------------------------------------------------------------------
     // Every event enters the DEPTH-entry queue. With the ring disabled the queue is the
     // destination: an event that finds it full is lost (a QP error is taken and lost, so the QP
     // error path never waits for firmware). With the ring enabled the queue only stages events
     // for the ring write, so an event waits for room instead: a QP error by its handshake, b in
-    // its register, and a never finds the queue full, since the CQ pipeline issues a CQE only
+    // its queue, and a never finds the queue full, since the CQ pipeline issues a CQE only
     // while two entries are free (a_room: the CQE raises its event the cycle after its issue,
     // and one other push may come first).
-    reg b_pend_reg;
-    reg b_pend_next;
-    reg [31:0] b_data_reg;
+    // The b queue never overflows: b_cnt counts the CQE writes started and not yet ended plus
+    // the events in the b queue, each write raises at most one event, and a write starts only
+    // while b_cnt is below B_DEPTH. A write's error response moves its place from the writes
+    // to the queue (b_cnt unchanged); its success response or its event's pop frees it. The b
+    // queue drains into the event queue, which drains by ring writes that never wait for b_room
+    // (omr_completion_out: a CQE head without room is not presented), so no cycle closes.
+    reg [B_LEVEL_W-1:0] b_cnt_reg;
+    reg [B_LEVEL_W-1:0] b_cnt_next;
+    wire b_q_valid;
+    wire [CQN_W-1:0] b_q_cqn;
+    wire b_q_ready;
+    wire [B_LEVEL_W-1:0] b_q_level;
     wire fifo_ready;
-    wire push_b = !a_valid && b_pend_reg;
-    wire push_qp = !a_valid && !b_pend_reg && s_qp_valid;
-    wire [EV_W-1:0] push_data = a_valid ? a_data :
-        (b_pend_reg ? b_data_reg : {s_qp_code, s_qp_cause, s_qp_qpn});
+    wire push_b = !a_valid && b_q_valid;
+    wire push_qp = !a_valid && !b_q_valid && s_qp_valid;
+    wire [EV_W-1:0] b_event = {CODE_CQE_WRITE_ERR, 8'd0, {(16 - CQN_W) {1'b0}}, b_q_cqn};
+    wire [   EV_W-1:0] push_data = a_valid ? a_data :
+        (b_q_valid ? b_event : {s_qp_code, s_qp_cause, s_qp_qpn});
     // b and QP errors are taken when the queue has room, or at once on chip (lost if full)
     wire take_b = push_b && (fifo_ready || !cfg_aeq_en);
     wire take_qp = push_qp && (fifo_ready || !cfg_aeq_en);
     wire push_valid = a_valid || take_b || take_qp;
     wire push_lost = push_valid && !fifo_ready;
-    // A new b while the held one still waits (behind a, or for room in the ring's staging queue)
-    wire b_lost = b_valid && b_pend_reg && !take_b;
 
     assign s_qp_ready = take_qp;
 
+    omr_fifo_sync #(
+        .WIDTH(CQN_W),
+        .DEPTH(B_DEPTH)
+    ) u_b_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(b_valid),
+        .s_ready(b_q_ready),
+        .s_data (b_cqn),
+        .m_valid(b_q_valid),
+        .m_ready(take_b),
+        .m_data (b_q_cqn),
+        .level  (b_q_level)
+    );
+
+    // The credit guarantees room (b_q_ready, checked by the queue's bound checker)
+    wire unused_b_q = ^{b_q_ready, b_q_level};
+
     always @* begin
-        b_pend_next = b_pend_reg;
-        if (b_valid) begin
-            b_pend_next = 1'b1;
-        end else if (take_b) begin
-            b_pend_next = 1'b0;
-        end
+        b_cnt_next = b_cnt_reg;
+        case ({
+            b_start, b_done, take_b
+        })
+            3'b100:  b_cnt_next = b_cnt_reg + B_ONE;
+            3'b010:  b_cnt_next = b_cnt_reg - B_ONE;
+            3'b001:  b_cnt_next = b_cnt_reg - B_ONE;
+            3'b011:  b_cnt_next = b_cnt_reg - B_TWO;
+            3'b111:  b_cnt_next = b_cnt_reg - B_ONE;
+            default: b_cnt_next = b_cnt_reg;
+        endcase
     end
 
     always @(posedge clk) begin
         if (rst) begin
-            b_pend_reg <= 1'b0;
+            b_cnt_reg <= {B_LEVEL_W{1'b0}};
         end else begin
-            b_pend_reg <= b_pend_next;
+            b_cnt_reg <= b_cnt_next;
         end
     end
 
-    // The held event is replaced only after it was pushed (or counted lost)
-    always @(posedge clk) begin
-        if (b_valid) begin
-            b_data_reg <= b_data;
-        end
-    end
+    assign b_room = (b_cnt_reg != B_FULL);
 
     // ---------------------------------------------------------------------------------------------
     // Event queue: the destination on chip (ring disabled), the ring's staging queue otherwise
@@ -242,7 +294,7 @@ module omr_completion_aeq #(
             ovf_reg    <= 1'b0;
             wr_err_reg <= 1'b0;
         end else begin
-            if (push_lost || b_lost) begin
+            if (push_lost) begin
                 lost_reg <= 1'b1;
             end else if (cfg_aeq_clear_lost) begin
                 lost_reg <= 1'b0;

@@ -6,16 +6,24 @@
 // request never changes. An event queue entry raises cfg_aeq_vector when its write completes
 // (the queue's own vector, moderated like the CQ vectors); a CQE raises its CQ's vector.
 // Events a (CQ overflow or invalid CQ, from the context stage) and the QP error events (s_qpevt)
-// enter the event queue; CQE write error responses add code 3 with the CQN.
+// enter the event queue; CQE write error responses add code 3 with the CQN. A CQE head is
+// presented only while the event queue has a place for the write error event it may raise
+// (b_room; the place is taken when the head is written): a CQE head without it lets the
+// event queue's entry writes go first, which free places.
 // Latency: a CQE head to its write request one cycle (omr_completion_wr); write response to
 // irq two cycles.
 `default_nettype none
 `include "omr_defs.vh"
 
 module omr_completion_out #(
+    // DMA data width (128, 256 or 512)
     parameter DATA_W     = 512,
+    // Outstanding writes of the client (2 or more); as many write error events may wait
     parameter MAX_WR_OUT = 32,
-    parameter AEQ_DEPTH  = 16
+    // Event queue entries (2 to 63)
+    parameter AEQ_DEPTH  = 16,
+    // CQ number bits (1 to 16)
+    parameter CQN_W      = 10
 ) (
     // Clock and reset
     input  wire                       clk,
@@ -90,8 +98,6 @@ module omr_completion_out #(
     output wire                       head_aeq
 );
 
-    localparam [7:0] AEQ_CQE_WRITE_ERR = 8'd3;
-
     // ---------------------------------------------------------------------------------------------
     // Write sharing between CQEs and event queue entries
     // ---------------------------------------------------------------------------------------------
@@ -100,11 +106,15 @@ module omr_completion_out #(
     wire [`OMR_ADDR_W-1:0] aeqw_addr;
     wire [ `OMR_CQE_W-1:0] aeqw_data;
     wire                   head_ready;
+    wire                   b_room;
     reg                    sel_aeq_reg;
     reg                    sel_aeq_next;
 
-    wire                   head_valid = sel_aeq_reg ? aeqw_valid : s_cqe_valid;
-    wire                   other_valid = sel_aeq_reg ? s_cqe_valid : aeqw_valid;
+    // b_room only rises while a CQE head is presented (places return, the head's is taken at
+    // its pop), so a presented CQE request never changes
+    wire                   cqe_valid = s_cqe_valid && b_room;
+    wire                   head_valid = sel_aeq_reg ? aeqw_valid : cqe_valid;
+    wire                   other_valid = sel_aeq_reg ? cqe_valid : aeqw_valid;
     wire                   head_pop = head_valid && head_ready;
 
     // The selection moves only while nothing is presented or as the head is written
@@ -133,6 +143,7 @@ module omr_completion_out #(
     wire                  done_valid;
     wire                  done_irq_en;
     wire [           2:0] done_vector;
+    wire                  done_aeq;
     wire [`OMR_CQN_W-1:0] wr_err_cqn;
     wire                  aeqw_err;
 
@@ -166,6 +177,7 @@ module omr_completion_out #(
         .done_valid     (done_valid),
         .done_irq_en    (done_irq_en),
         .done_vector    (done_vector),
+        .done_aeq       (done_aeq),
         .err_valid      (wr_err_valid),
         .err_cqn        (wr_err_cqn),
         .aeq_err_valid  (aeqw_err)
@@ -186,12 +198,16 @@ module omr_completion_out #(
         .evt_fire         (evt_fire)
     );
 
-    wire [31:0] aeq_b_data = {AEQ_CQE_WRITE_ERR, 8'd0, wr_err_cqn};
     wire [ 2:0] err_set = {wr_err_valid, cq_err_set};
     wire [15:0] err_cqn = (cq_err_set != 2'd0) ? cq_err_cqn : wr_err_cqn;
+    // A CQE write starts at its head's pop and ends at its write response
+    wire        cqe_start = s_cqe_valid && s_cqe_ready;
+    wire        cqe_ok = done_valid && !done_aeq;
 
     omr_completion_aeq #(
-        .DEPTH(AEQ_DEPTH)
+        .DEPTH  (AEQ_DEPTH),
+        .CQN_W  (CQN_W),
+        .B_DEPTH(MAX_WR_OUT)
     ) u_aeq (
         .clk               (clk),
         .rst               (rst),
@@ -199,7 +215,10 @@ module omr_completion_out #(
         .a_data            (cq_evt_data),
         .a_room            (cq_evt_room),
         .b_valid           (wr_err_valid),
-        .b_data            (aeq_b_data),
+        .b_cqn             (wr_err_cqn[CQN_W-1:0]),
+        .b_start           (cqe_start),
+        .b_done            (cqe_ok),
+        .b_room            (b_room),
         .s_qp_valid        (s_qpevt_valid),
         .s_qp_ready        (s_qpevt_ready),
         .s_qp_qpn          (s_qpevt_qpn),

@@ -6,9 +6,9 @@
 // The head may also be an asynchronous event queue entry (s_cqe_aeq, same 32-byte size).
 // Each issued request records {cqn, irq_en, vector, aeq} in an in-order outstanding queue (up to
 // MAX_OUT; a full queue holds new requests). Each write response pops it: success reports the
-// entry as in memory (done_valid, for interrupt moderation when irq_en), an error response reports
-// err_valid with the CQN for a CQE (the CQE was not reliably written), aeq_err_valid for an
-// event queue entry.
+// entry as in memory (done_valid, for interrupt moderation when irq_en; done_aeq for an event
+// queue entry), an error response reports err_valid with the CQN for a CQE (the CQE was not
+// reliably written), aeq_err_valid for an event queue entry.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -46,6 +46,7 @@ module omr_completion_wr #(
     output wire                      done_valid,
     output wire                      done_irq_en,
     output wire [               2:0] done_vector,
+    output wire                      done_aeq,
     output wire                      err_valid,
     output wire [    `OMR_CQN_W-1:0] err_cqn,
     output wire                      aeq_err_valid
@@ -176,6 +177,7 @@ module omr_completion_wr #(
     reg                  aeq_err_valid_reg;
     reg                  done_irq_en_reg;
     reg [           2:0] done_vector_reg;
+    reg                  done_aeq_reg;
     reg [`OMR_CQN_W-1:0] err_cqn_reg;
 
     always @(posedge clk) begin
@@ -194,6 +196,7 @@ module omr_completion_wr #(
         if (s_wr_rsp_valid) begin
             done_irq_en_reg <= rec_data[4];
             done_vector_reg <= rec_data[3:1];
+            done_aeq_reg    <= rec_data[0];
             err_cqn_reg     <= rec_data[REC_W-1:5];
         end
     end
@@ -202,6 +205,7 @@ module omr_completion_wr #(
     assign done_valid     = done_valid_reg;
     assign done_irq_en    = done_irq_en_reg;
     assign done_vector    = done_vector_reg;
+    assign done_aeq       = done_aeq_reg;
     assign err_valid      = err_valid_reg;
     assign err_cqn        = err_cqn_reg;
     assign aeq_err_valid  = aeq_err_valid_reg;
