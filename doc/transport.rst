@@ -298,15 +298,24 @@ processed one at a time per QP, in arrival order:
      ``IMPLIED_NAK``; ``una_psn := e``. One lost response is one recovery episode: every
      response in flight behind it is an implied NAK, but only one of them decides a replay. The
      implied NAK *opens an episode* when no replay has been decided since ``una_psn`` last moved
-     (``retry_cnt`` is 0, counting this response's own move of ``una_psn`` to ``e``): then the
-     decision of a sequence-error NAK with PSN ``e`` follows (retry count + 1; past
-     ``retry_limit`` the QP error with status 6; else ``replay_seq`` + 1, ``retx_count`` + 1,
-     timer re-arm, wake with kick), in both retransmission modes (responses are never placed
-     out of order). Otherwise it decides nothing: the replay already decided in the episode
-     starts at the same ``una_psn = e`` and resends the lost response; if that replay's
-     responses are lost as well, the retransmit timer recovers. The episode ends when a
-     response at ``e`` is accepted (``una_psn`` moves, ``retry_cnt`` clears). ``nak_count`` is
-     not incremented (no NAK was received).
+     (``retry_cnt`` is 0, counting this response's own move of ``una_psn`` to ``e``), or when
+     ``q = e + 1``: then the decision of a sequence-error NAK with PSN ``e`` follows (retry
+     count + 1; past ``retry_limit`` the QP error with status 6; else ``replay_seq`` + 1,
+     ``retx_count`` + 1, timer re-arm, wake with kick), in both retransmission modes (responses
+     are never placed out of order). Otherwise it decides nothing: the replay already decided in
+     the episode starts at the same ``una_psn = e`` and resends the lost response. The response
+     at ``e + 1`` arrives once in each pass of the Read's responses (the first pass, and each
+     pass the responder sends again from ``e`` for a replay), and in a pass that delivers ``e``
+     it is accepted, not an implied NAK. So an implied NAK at ``e + 1`` with ``retry_cnt`` above
+     0 comes from a pass that lost ``e`` after a replay from ``e`` was decided: in the common
+     case the replay's own pass, which lost its first response; it opens the next episode (one
+     more replay, counted against ``retry_limit``) instead of leaving the Read to the
+     retransmit timer. (When the replay was decided by a NAK or a timeout before the first
+     pass's ``e + 1`` arrived, that response costs one replay more, a duplicate Read the
+     responder answers again.) A pass that loses both ``e`` and ``e + 1`` after the episode's
+     replay is left to the timer.
+     The episode ends when a response at ``e`` is accepted (``una_psn`` moves, ``retry_cnt``
+     clears). ``nak_count`` is not incremented (no NAK was received).
    - ``q == e``: position ``i = q - w``. The packet must have the opcode ``READ_RESP_ONLY`` when
      ``n = 1``, else ``READ_RESP_FIRST`` for ``i = 0``, ``READ_RESP_LAST`` for ``i = n - 1`` and
      ``READ_RESP_MIDDLE`` between, and a payload of exactly ``min(MTU, L - i x MTU)`` bytes (0

@@ -31,7 +31,8 @@ File                            Function
                                 wakes, timer commands and QP errors
 ``omr_ack_sel.v``               select of one job's fields by a binary index (a mux tree)
 ``omr_ack_rsp.v``               Read response classification (two stages after the stop of a
-                                response job's walk, or a pick in the write-back phase) and the
+                                response job's walk or the pick of a merged response, or a pick
+                                in the write-back phase), the stop WQE kept per job, and the
                                 decision register to the placement unit
 =============================== ===============================================================
 
@@ -177,14 +178,15 @@ that accepts merges is merged into it: the boundary becomes the later of the two
 modulo 2^24, half range; the merged response's MSN goes with the later boundary), a NAK adds to
 the job's NAK count and sets the job's NAK kind. A timer check merges (it sets the job's check
 flag) only into a job whose context read has not been issued yet (allocation phase); when the
-QP's job has issued its read, the check takes a new job, as a Read response does ("Jobs of one
-QP" in "Read responses" below): the older job accepts no more merges, and the check's job reads
+QP's job has issued its read, the check takes a new job, as a Read response that does not merge
+does ("Jobs of one QP" in "Read responses" below): the older job accepts no more merges, and the check's job reads
 the context only after every older job of its QP is freed (Timer, "A check's context read").
 Otherwise the event takes a free slot.
 
 One slot is kept for flush requests: an event takes a slot only while at least two are free.
 The input buffer's head waits only when the event needs a new job and fewer than two slots are
-free, or when its QP's job already holds 255 responses. No ACK waits behind another QP's work.
+free (a Read response: or no placement slot is free), or when its QP's job already holds 255
+responses. No ACK waits behind another QP's work.
 
 A flush never merges and takes a slot as soon as one is free (events leave it the last one).
 When jobs of its QP exist, they accept no more merges and the flush's job reads the context only
@@ -275,11 +277,16 @@ a WQE released                   wake (``kick`` 0)
 A timeout or an RNR wait over is a timer check found due ("Timer" below); one with ``prog`` or
 without ``out`` is dropped (no replay). An implied NAK (a Read response past its expected PSN,
 "Read responses" below) *opens an episode* when ``retry_cnt`` is 0 after the job's ``prog``
-clearing: no replay has been decided since ``una_psn`` last moved. Otherwise the implied NAK
-changes no count and decides nothing: the replay decided earlier in the episode starts at the
-same ``una_psn`` (no progress since) and so resends the lost response; if its responses are lost
-too, the retransmit timer recovers. So the responses in flight behind one lost response give
-one replay, not one each. The last replay is *taken* when word 8's ``replay_seen``
+clearing (no replay has been decided since ``una_psn`` last moved), or when its PSN is ``e + 1``
+(the response after the lost one, which comes once per pass of the Read's responses: with
+``retry_cnt`` above 0 it is a replay's pass that lost its first response; Transport document,
+"RDMA Read, requester", step 3). Otherwise the implied NAK changes no count and decides
+nothing: the replay decided earlier in the episode starts at the same ``una_psn`` (no progress
+since) and so resends the lost response; a replay's pass that loses both ``e`` and ``e + 1`` is
+left to the retransmit timer. So the responses in flight behind one lost response give one
+replay, not one each. A job holding several implied NAKs decides at most one replay; the
+episode rule is formed per job before the write-back pick (``fin_impl``), from the job's
+``prog``, the ``retry_cnt`` read and a flag set by any of its implied NAKs at ``e + 1``. The last replay is *taken* when word 8's ``replay_seen``
 equals ``replay_seq`` in the line the job read ("Replay pending" in "Timer" below).
 Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
 even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
@@ -304,11 +311,12 @@ Input. A header with opcode ``READ_RESP_FIRST``, ``MIDDLE``, ``LAST`` or ``ONLY`
 event of kind *response* with the header's PSN ``q`` as its boundary (``ub = q``: it
 acknowledges the PSNs before ``q``), its position (first and last bits from the opcode: ONLY is
 both), its payload length and, once it enters the job table, a placement slot of the placement
-unit (``rdq_slot``). A response never merges into a job; it takes a
-new job when a job slot and a placement slot are free (the input buffer's head waits
-otherwise), and the placement unit is told in that cycle (``m_rdq_alloc``, with the payload
-length), so placement slots are taken in header order, the order of the payloads. The payload
-beats (``s_rxrsp_data_*``) go to the placement unit, not to this unit.
+unit (``rdq_slot``). A response merges into its QP's job when it is that job's *next response*
+(below); otherwise it takes a new job. Either needs a free placement slot, and a new job a job
+slot as well (the input buffer's head waits otherwise); the placement unit is told in the cycle
+the response enters the job table (``m_rdq_alloc``, with the payload length), so placement slots
+are taken in header order, the order of the payloads. The payload beats (``s_rxrsp_data_*``) go
+to the placement unit, not to this unit.
 
 Placement reports (``s_rdq_done_*`` from the placement unit: slot, QPN, last, err) are taken at
 once when they name the last response of a Read (its job waits for it, below); a report with
@@ -317,13 +325,41 @@ QP, offered to the input buffer ahead of a header (the header's ``ready`` is low
 it merges into the QP's job or takes a new one, and its decision is the QP error with status 8,
 like an AXI error on a re-read.
 
-Jobs of one QP. At most one job per QP accepts merges: the newest. A response's job is
-allocated while older jobs of its QP may still run; those stop accepting merges, and the new job
-reads the context only when every older job of its QP has been freed (a mask of those jobs per
-job, cleared as they free), so its read follows their write-backs and it sees ``una_psn`` after
-the earlier responses. ACKs, NAKs and timer checks that arrive meanwhile merge into the
-response's job (a timer check only while that job's read is still to be issued, else it takes a
-job of its own the same way); they never wait behind it.
+Jobs of one QP. At most one job per QP accepts merges: the newest. A response that does not
+merge takes a job while older jobs of its QP may still run; those stop accepting merges, and the
+new job reads the context only when every older job of its QP has been freed (a mask of those
+jobs per job, cleared as they free), so its read follows their write-backs and it sees
+``una_psn`` after the earlier responses. ACKs, NAKs and timer checks that arrive meanwhile merge
+into the response's job (a timer check only while that job's read is still to be issued, else
+it takes a job of its own the same way); they never wait behind it.
+
+Merged responses. A job allocated by a response is a *response job*; the response it holds is
+its *head*. A response is the job's next response when the job accepts merges, its PSN is the
+PSN after the job's last response (the head's, or that of the last one merged), that last
+response's opcode is neither ``READ_RESP_LAST`` nor ``ONLY`` (a Read's last response ends the
+merges: its job completes the Read), the job holds no placement or re-read error and fewer than
+255 responses. The comparison of the PSN with a register of the job runs beside the QPN match,
+so a response merge adds no logic depth to the merge select. A merged response takes only a
+placement slot: no job slot, no context read and no re-read. It waits behind the head in PSN
+order (a count per job, the first and the last waiting placement slot per job, and per placement
+slot the slot of the response merged behind it, with its opcode bits and payload length); when
+the head's classification has its result, the first waiting response becomes the head (its PSN
+the old head's + 1; one job per cycle), and it is classified against the stop WQE the job's walk
+kept (below), with ``una_psn`` as the job's earlier results left it. So a job classifies its
+merged responses one every 4 cycles after the head's (Latency, below), faster than a line
+delivers them, and a QP's responses keep the order and the rules of "one at a time per QP" (Transport
+document, "RDMA Read, requester"): each is classified against the state the one before it left,
+as a job of its own reading the context after it would. The job writes back once all its
+responses are classified; a response that arrives after that takes a new job, which merges the
+ones behind it in turn.
+
+A merged response's boundary moves no boundary of the job: a Read response releases no WQE past
+the Read, and the job's walk has already stopped there. (When the job's walk stopped at a WQE
+that is not a Read, or saw none, its responses are all peer protocol errors, ``UNEXPECTED`` or
+``DUP``, and a merged one's boundary releases nothing; the next ACK does.) A merged response is
+checked against the context the job read: a QP error set after that read stops the merges when
+its flush request is taken (the flush closes the job), as a job allocated before the error
+completes with that read too.
 
 Walk. Two rules for every job: a Read WQE's control segment is never covered by a boundary
 (the walk stops there, so a Read is released only by its completion, below), except in the
@@ -333,13 +369,18 @@ becomes ``min(ubx, e)`` with ``e = una_psn`` of the context if it is at or after
 until it has seen the control segment where its walk stops, even when no PSN is left
 (``una_wqe_psn`` equal to ``ubx``): its first request reads one segment. At the stop the job
 keeps: Read or not, the WQE's first PSN ``w``, span ``n``, length ``L``, ``nseg`` and SQ index
-(``sq_done`` there). A walk that ends with no WQE left before ``ubx`` and no control segment
-seen has no stop WQE.
+(``sq_done`` there; ``w`` and the SQ index are the job's ``una_wqe_psn`` and ``sq_done``,
+which a stop leaves and a walk again leaves too, until the Read completes). A walk that ends
+with no WQE left before ``ubx`` and no control segment seen has no stop WQE.
 
-Classification. When a response job's walk has ended (or it is a drop job because the QP is not
-in ready-to-send), one job per cycle (lowest slot first) is classified as the Transport document
-says, with ``una_psn`` and ``next_psn`` from the job's context read, and its decision is sent to
-the placement unit (``m_rdq_dec_*``, always accepted):
+Classification. A response job's head is classified at the stop beat of its walk, or, for a
+head advanced from the merged responses, from the kept stop WQE (one job per cycle, lowest slot
+first, after the stop beats); a head of a job without a stop WQE (a drop job because the QP is
+not in ready-to-send, a re-read error, no WQE outstanding) is classified once the job's walk has
+ended (one per cycle when the two stages are idle). The classification is the Transport
+document's, with ``next_psn`` from the job's context read and ``una_psn`` as the job's results
+left it (the context's, or the last forced boundary below), and its decision is sent to the
+placement unit (``m_rdq_dec_*``, always accepted):
 
 =============== ==============================================================================
 Result          Job effect; decision to the placement unit
@@ -348,15 +389,18 @@ QP_STATE        (drop job) nothing written; discard, reason 5
 DUP             ``ubx`` as the walk left it; discard, reason 1
 UNEXPECTED      the same; discard, reason 2
 MALFORMED       the same; discard, reason 3
-IMPLIED_NAK     ``ubx := e`` and the implied-NAK flag set (the decision table: a replay, or the QP
-                error with status 6 past ``retry_limit``, when it opens an episode; else no
-                decision); no NAK counted; discard, reason 4
+IMPLIED_NAK     ``ubx := e`` and the implied-NAK flag set, and a second flag when ``q = e + 1``
+                (the decision table: a replay, or the QP error with status 6 past
+                ``retry_limit``, when it opens an episode; else no decision); no NAK counted;
+                discard, reason 4
 accepted        ``ubx := q + 1``; place: QPN, SQ base and ``sq_log``, the Read WQE's SQ index and
                 ``nseg``, byte offset ``(q - w) x MTU``, last (``q = w + n - 1``)
 =============== ==============================================================================
 
-Then the job goes to its write-back as any other, except an accepted last response: its job
-waits for the placement unit's report of that slot. With ``err`` 0 the job is marked
+``ubx :=`` is the job's forced boundary: a DUP, UNEXPECTED or MALFORMED result leaves the
+forced boundary of an earlier result of the job. When its last response is classified, the job
+goes to its write-back as any other, except an accepted last response: its job waits for the
+placement unit's report of that slot. With ``err`` 0 the job is marked
 *completing* and walks again from ``sq_done``: the Read WQE at ``w`` is covered (its span ends at
 ``q + 1``) and released with its send CQE (opcode 4, ``byte_len`` its length), then the walk goes
 on as usual up to ``ubx`` (nothing more, by the Read fence); with ``err`` 1 the job takes the
@@ -491,7 +535,7 @@ Stalls
 
 - ``s_rxrsp_hdr_ready`` and ``s_tmr_fire_ready``: low while the shared input buffer is full
   (its head can neither merge nor take a slot, as fewer than two are free, or its QP's job
-  holds 255 responses).
+  holds 255 responses; a Read response also while no placement slot is free).
 - ``s_flush_ready``: low while the flush buffer is full (its head finds no free slot).
 - Write-back: the pick is the lowest job in the write-back phase, except that a job whose
   decision may be a QP error (it holds a NAK, a timer check, an implied NAK or a re-read error)
@@ -544,7 +588,10 @@ Latency
 read request valid: 3 cycles. Context response to the WQE re-read request valid: 4 cycles
 (settle, walk pick, two request stages). First data beat to send CQE valid: 3 cycles. Last beat
 of the walk to the write-back request valid: 3 cycles; wake, timer command and QP error valid
-one cycle after the write is accepted.
+one cycle after the write is accepted. Read responses: stop beat to the decision to the placement
+unit valid 3 cycles; a merged response's classification starts 2 cycles after the result of the
+one before it in its job (advance, then the pick), and its decision is valid 3 cycles after that,
+so a job classifies one merged response every 4 cycles.
 
 Pipelining (400 MHz)
 --------------------

@@ -50,7 +50,8 @@ module omr_ack_decide #(
     input  wire                       fin_has_ub,
     input  wire                       fin_rel,
     input  wire                       fin_rpend,
-    // The job holds a Read response classified as an implied NAK
+    // The job holds a Read response classified as an implied NAK that opens a recovery episode
+    // (the job table's rule: no replay since una_psn last moved, or the implied NAK at e + 1)
     input  wire                       fin_impl,
     // A flush of the job's QP is in the job table (the QP is in the error path already): a QP
     // error of this job is not reported again
@@ -206,12 +207,11 @@ module omr_ack_decide #(
     // replay_seen equals replay_seq); before that it only kicks the QP again, so two timeouts
     // never step replay_seq for one rewind
     wire tmo_ev = due && !tkind0 && !prog && outstanding;
-    // An implied NAK opens a recovery episode only when no replay was decided since the last
-    // progress (retry_cnt 0, after this job's own progress clears it): the responses in flight
-    // behind one lost response all find the gap, and that one replay from e (or the replay
-    // already decided, which also starts at e) covers it; a loss of the replayed responses is
-    // left to the timer
-    wire impl_ev = fin_impl && (retry0 == 3'd0);
+    // An implied NAK decides a replay only when it opens a recovery episode (the job table's
+    // fin_impl): the responses in flight behind one lost response all find the gap, and one
+    // replay from e covers it; the implied NAK at e + 1 of a replay's pass whose first response
+    // was lost opens the next episode
+    wire impl_ev = fin_impl;
     wire retry_ev = (fin_flags[F_SEQ] || impl_ev || (tmo_ev && !fin_rpend)) && outstanding;
     wire rfire_ev = due && tkind0 && !prog && outstanding;
     wire rnr_over = (fin_rnr_limit != LIMIT_INFINITE) && (rnr1 > fin_rnr_limit);

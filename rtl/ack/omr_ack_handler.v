@@ -11,8 +11,9 @@
 // while the queue has room for the beats in the parse pipeline.
 // Latency (by construction): header accepted to context read valid 3 cycles; context response
 // to re-read request valid 4; first data beat to CQE valid 3; write accepted to wake valid 1.
-// Read responses (READ_RESP 1): each takes a job and a placement slot of omr_rdq (omr_ack_rsp
-// classifies it and decides its placement); placement reports of errors become events.
+// Read responses (READ_RESP 1): each takes a placement slot of omr_rdq and a job, or merges
+// into its QP's job as the next response in sequence (omr_ack_rsp classifies each and decides
+// its placement); placement reports of errors become events.
 // Handshakes: valid/ready on every stream; s_rxrsp_data_ready and s_ctx_rsp_ready are always 1.
 // evt[7:0]: 0 ACK, 1 NAK, 2 RNR NAK, 3 QP-state drop, 4 WQE released, 5 MSN check failed,
 // 6 replay decided, 7 timer fire taken.

@@ -13,11 +13,11 @@
 // lowest slot first: context read, walk (into the re-read request stage), write-back (the chosen
 // job's fields go to omr_ack_decide; a job that may report a QP error is passed over while the
 // QP-error queue is full), drop report.
-// Read responses (kind response): a new job each, with a placement slot, reading the context
-// only after the older jobs of its QP are freed; its walk reads up to the control segment where
-// it stops, omr_ack_rsp classifies it and decides its placement; an accepted last response waits
-// for the placement report, then walks again to release the Read. A Read WQE is never covered
-// by a boundary, and a walk stopping at one caps the boundary at the Read's expected PSN.
+// Read responses: one in sequence after its QP's response job merges into it (queued behind the
+// job's head, classified in turn against the stop WQE the job kept); another takes a job that
+// reads the context after the QP's older jobs and walks to the control segment where it stops.
+// omr_ack_rsp classifies and decides placement; an accepted last response waits for the
+// placement report, then walks again to release the Read (a boundary never covers a Read WQE).
 // Latency: event to context read pick 1 cycle; response to walk pick 2 cycles; beat to CQE
 // request valid (cqe_valid, combinational) in the cycle the parsed beat is presented.
 // Handshakes: ev/fl valid/ready (ready combinational from valid); rq valid/ready; the context
@@ -189,11 +189,16 @@ module omr_ack_jobs #(
     localparam W9_WPSN = `OMR_CTX_UNA_WQE_PSN_LSB - 64 * `OMR_CTXW_ACK;
     localparam W9_SQD = `OMR_CTX_SQ_DONE_LSB - 64 * `OMR_CTXW_ACK;
     localparam W15_MSN = `OMR_CTX_MSN_DONE_LSB - 64 * `OMR_CTXW_COUNTS;
+    localparam W15_RETRY = `OMR_CTX_RETRY_CNT_LSB - 64 * `OMR_CTXW_COUNTS;
     localparam CNT_W = 8;
     localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
     localparam [4:0] READ_MAX = READ_SEGS;
     localparam integer MAX_CODE = $clog2(MAX_MTU) - 7;
     localparam [2:0] MTU_CODE_MAX = MAX_CODE[2:0];
+    localparam RSLOTS = 1 << RSLOT_W;
+    localparam NP_W = RSLOT_W + 1;
+    localparam TN_W = RSLOT_W + NP_W;
+    localparam SNXT_W = RSLOTS * RSLOT_W;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -253,10 +258,16 @@ module omr_ack_jobs #(
     reg  [  NJOBS*PSN_W-1:0] rem_reg;  // PSNs from una_wqe_psn to ubx, as at the walk pick
     // Read responses
     reg  [        NJOBS-1:0] rsp_reg;  // the job holds a Read response
-    reg  [  NJOBS*PSN_W-1:0] rq_reg;  // its PSN
-    reg  [      NJOBS*2-1:0] rpos_reg;  // {first, last} from its opcode
-    reg  [     NJOBS*13-1:0] rplen_reg;  // its payload length
-    reg  [NJOBS*RSLOT_W-1:0] rslot_reg;  // its placement slot
+    reg  [  NJOBS*PSN_W-1:0] rq_reg;  // PSN of its head response (the one classified next)
+    reg  [NJOBS*RSLOT_W-1:0] rslot_reg;  // the head response's placement slot
+    // Responses merged behind the head, in PSN order (the head's PSN + 1, + 2, ...): how many,
+    // the first one's placement slot, the last one's, and the PSN a merge must carry
+    reg  [   NJOBS*NP_W-1:0] npend_reg;
+    reg  [NJOBS*RSLOT_W-1:0] nslot_reg;
+    reg  [NJOBS*RSLOT_W-1:0] tail_reg;
+    reg  [  NJOBS*PSN_W-1:0] nexp_reg;
+    reg  [        NJOBS-1:0] open_reg;  // a response job whose last response is not a Read's last
+    reg  [        NJOBS-1:0] cq_reg;  // its head response is in the classification stages
     reg  [  NJOBS*NJOBS-1:0] pred_reg;  // older jobs of its QP not yet freed
     reg  [        NJOBS-1:0] closed_reg;  // a newer job of its QP exists: no more merges
     reg  [        NJOBS-1:0] seen_reg;  // its walk stopped at a control segment
@@ -265,11 +276,19 @@ module omr_ack_jobs #(
     reg  [  NJOBS*PSN_W-1:0] fval_reg;
     reg  [        NJOBS-1:0] pwait_reg;  // waits for the placement report of its last response
     reg  [        NJOBS-1:0] compl_reg;  // completing: its Read WQE may be released
-    reg  [        NJOBS-1:0] impl_reg;  // its response is an implied NAK
+    reg  [        NJOBS-1:0] impl_reg;  // it holds an implied NAK
+    reg  [        NJOBS-1:0] inext_reg;  // an implied NAK with PSN e + 1 (a new episode)
     reg  [        NJOBS-1:0] flc_reg;  // a flush of its QP was allocated after it
     // Barrier: the walk stopped at a Read WQE; the boundary is capped at the Read's expected PSN
     reg  [        NJOBS-1:0] bar_v_reg;
     reg  [  NJOBS*PSN_W-1:0] bar_reg;
+    // Per placement slot: the response's {first, last} (from its opcode) and payload length,
+    // written when the slot is taken and read while the response waits for its classification;
+    // and the slot of the response merged behind it, written and read only while the response is
+    // pending behind its job's head (so never after its slot was freed and taken again)
+    reg  [     RSLOTS*2-1:0] srpos_reg;
+    reg  [    RSLOTS*13-1:0] splen_reg;
+    reg  [       SNXT_W-1:0] snxt_reg;
 
     wire [        NJOBS-1:0] is_free;
     wire [        NJOBS-1:0] mergeable;
@@ -283,6 +302,7 @@ module omr_ack_jobs #(
     wire [        NJOBS-1:0] full;
     wire [        NJOBS-1:0] past_ctx;  // next_psn of the job's context read is held
     wire [        NJOBS-1:0] same_q;  // allocated, same QP as the event
+    wire [   NJOBS*TN_W-1:0] tn_vec;  // {last pending slot, pending count} per job
 
     function [SLOT_W-1:0] oh_idx;  // index of the set bit of a one-hot (or zero) vector
         input [NJOBS-1:0] oh;
@@ -308,12 +328,15 @@ module omr_ack_jobs #(
     // ---------------------------------------------------------------------------------------------
     // Match, merge and allocation
     // ---------------------------------------------------------------------------------------------
-    // A Read response never merges: it takes a new job with a placement slot
+    // A Read response merges only as the next response of a response job (rsp_next below);
+    // otherwise it takes a new job with a placement slot
     wire ev_is_rsp = (READ_RESP != 0) && (ev_kind == K_RSP);
     wire ev_chk = (ev_kind == K_TMO);
     wire ev_rsp = (ev_kind == K_ACK) || (ev_kind == K_NAK_SEQ) || (ev_kind == K_NAK_ERR) ||
         (ev_kind == K_RNR) || ev_is_rsp;
-    wire ev_nak = ev_rsp && (ev_kind != K_ACK);
+    // NAKs and RNR NAKs received (a Read response is not one, nor is an implied NAK)
+    wire ev_nak = (ev_kind == K_NAK_SEQ) || (ev_kind == K_NAK_ERR) || (ev_kind == K_RNR);
+    wire [NJOBS-1:0] rsp_next;  // the job takes the response as its next one
 
     genvar j;
     generate
@@ -326,7 +349,11 @@ module omr_ack_jobs #(
             assign match[j] = mergeable[j] && same_q[j];
             assign fl_busy[j] = !is_free[j] && (q == fl_qpn);
             assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
-            assign una_vec[PSN_W*j+:PSN_W] = w9_reg[64*j+W9_UNA+:PSN_W];
+            // una_psn as the job's classifications left it: the boundary forced by an accepted
+            // response or an implied NAK, else the context's
+            assign una_vec[PSN_W*j+:PSN_W] = force_reg[j] ? fval_reg[PSN_W*j+:PSN_W] :
+                w9_reg[64*j+W9_UNA+:PSN_W];
+            assign tn_vec[TN_W*j+:TN_W] = {tail_reg[RSLOT_W*j+:RSLOT_W], npend_reg[NP_W*j+:NP_W]};
             assign is_calc[j] = (ph == PH_CALC);
             assign is_alloc[j] = (ph == PH_ALLOC);
             assign is_read[j] = (ph == PH_READ);
@@ -334,6 +361,13 @@ module omr_ack_jobs #(
                 (ph == PH_FIN);
             assign full[j] = (nrsp_reg[CNT_W*j+:CNT_W] == CNT_MAX) ||
                 (nnak_reg[CNT_W*j+:CNT_W] == CNT_MAX);
+            // The next response of a response job: its PSN follows the job's last response, and
+            // that one was not a Read's last (the job would complete the Read) nor the job hit by
+            // a placement or re-read error. Each term is a register or a comparison with the
+            // event in parallel with the QPN match, so the merge select is no deeper than for an
+            // ACK.
+            assign rsp_next[j] = rsp_reg[j] && open_reg[j] && !flag_reg[6*j+F_DMAERR] &&
+                (nexp_reg[PSN_W*j+:PSN_W] == ev_ub) && !full[j];
         end
     endgenerate
 
@@ -369,16 +403,24 @@ module omr_ack_jobs #(
     // after the QP's older jobs are freed, as a response does.
     wire ev_chk_late = ev_chk && (|(match & ~is_alloc));
     wire ev_own = ev_is_rsp || ev_chk_late;
-    wire ev_merge = ev_valid && match_any && !(|(match & full)) && !ev_past_cap && !ev_own;
+    wire ev_merge_ack = ev_valid && match_any && !(|(match & full)) && !ev_past_cap && !ev_own;
+    // A Read response in sequence merges into its QP's newest job (no context read, no re-read:
+    // it is classified against the job's context and the WQE its walk stopped at); it needs a
+    // placement slot only
+    wire [NJOBS-1:0] rsp_merge_oh = {NJOBS{ev_valid && ev_is_rsp && rdq_free_valid}} & match &
+        rsp_next;
+    wire rsp_merge = |rsp_merge_oh;
+    wire ev_merge = ev_merge_ack || rsp_merge;
     // One free slot is kept for flush requests: an event takes a slot only while another one is
     // free, so a flush always finds one once a job frees (the completion unit takes a QP error
     // only as its flush is accepted, and the write-back of a QP error waits for room in the
     // QP-error queue)
     wire ev_alloc = ev_valid && free_two &&
-        (ev_is_rsp ? rdq_free_valid : (!match_any || ev_chk_late));
+        (ev_is_rsp ? (rdq_free_valid && !rsp_merge) : (!match_any || ev_chk_late));
     // A flush takes a slot at once; its context read waits until the QP's older jobs are freed
     wire fl_alloc = fl_valid && free_any && !ev_alloc;
-    wire [NJOBS-1:0] merge_oh = ev_merge ? match : {NJOBS{1'b0}};
+    wire [NJOBS-1:0] merge_ack_oh = ev_merge_ack ? match : {NJOBS{1'b0}};
+    wire [NJOBS-1:0] merge_oh = merge_ack_oh | rsp_merge_oh;
     // The matched job's boundary and next_psn (one merge per cycle): moved, and the new capped
     // boundary (next_psn is valid from the settle phase on; before it ubx is not used)
     wire [SLOT_W-1:0] match_idx = oh_idx(match);
@@ -395,7 +437,9 @@ module omr_ack_jobs #(
 
     wire             m_later = !(|(has_ub_reg & match)) || psn_before(m_ub, ev_ub);
     wire [PSN_W-1:0] cap_ev = psn_before(m_npsn, ev_ub) ? m_npsn : ev_ub;
-    wire [NJOBS-1:0] moved = merge_oh & {NJOBS{m_later && ev_rsp}};
+    // A merged Read response moves no boundary: it releases nothing past the WQE its job's walk
+    // stopped at (the release never passes an outstanding Read)
+    wire [NJOBS-1:0] moved = merge_ack_oh & {NJOBS{m_later && ev_rsp}};
 
     // The job in the settle phase (at most one: it enters from the context response, one per
     // cycle, and stays one cycle): its capped boundary
@@ -413,7 +457,7 @@ module omr_ack_jobs #(
 
     wire [PSN_W-1:0] cap_own = psn_before(c_npsn, c_ub) ? c_npsn : c_ub;
     assign ev_ready  = ev_merge || ev_alloc;
-    assign rdq_alloc = ev_alloc && ev_is_rsp;
+    assign rdq_alloc = (ev_alloc && ev_is_rsp) || rsp_merge;
     assign fl_ready  = fl_alloc;
 
     // ---------------------------------------------------------------------------------------------
@@ -424,6 +468,11 @@ module omr_ack_jobs #(
     wire [NJOBS-1:0] fin_req;
     wire [NJOBS-1:0] drop_req;
     wire [NJOBS-1:0] rewalk;
+    // Response jobs: every response classified (none pending); head classified with responses
+    // pending (advance to the next); head to classify from the stop WQE the walk saw
+    wire [NJOBS-1:0] cls_done;
+    wire [NJOBS-1:0] adv_req;
+    wire [NJOBS-1:0] cont_req;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_req
@@ -441,8 +490,12 @@ module omr_ack_jobs #(
             wire err_kind = fl[F_SEQ] || fl[F_TMO] || fl[F_RNR] || fl[F_RERR] || fl[F_DMAERR] ||
                 impl_reg[j];
             wire may_err = !flush_reg[j] && !flc_reg[j] && err_kind;
-            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j] &&
-                (!rsp_reg[j] || cls_reg[j]) && !pwait_reg[j] && (fin_err_room || !may_err);
+            wire pend = (npend_reg[NP_W*j+:NP_W] != {NP_W{1'b0}});
+            assign cls_done[j] = !rsp_reg[j] || (cls_reg[j] && !pend);
+            assign adv_req[j] = rsp_reg[j] && cls_reg[j] && pend;
+            assign cont_req[j] = rsp_reg[j] && seen_reg[j] && !cls_reg[j] && !cq_reg[j];
+            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j] && cls_done[j] &&
+                !pwait_reg[j] && (fin_err_room || !may_err);
             assign drop_req[j] = (ph == PH_DROP) && (nrsp_reg[CNT_W*j+:CNT_W] != {CNT_W{1'b0}});
         end
     endgenerate
@@ -499,6 +552,71 @@ module omr_ack_jobs #(
         .in (qpn_reg),
         .idx(rd_idx),
         .out(rd_qpn)
+    );
+
+    // Advance: a job whose head is classified takes its first pending response as the new head
+    // (one job per cycle); the slot behind that one is read from the slot table, where it was
+    // written when it merged (it is pending, so its slot was not freed since)
+    wire               adv_any;
+    wire [ SLOT_W-1:0] adv_idx;
+    wire [  NJOBS-1:0] adv_onehot;
+    wire [RSLOT_W-1:0] adv_nslot;
+    wire [RSLOT_W-1:0] adv_nxt;
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_adv_enc (
+        .in        (adv_req),
+        .out_valid (adv_any),
+        .out_idx   (adv_idx),
+        .out_onehot(adv_onehot)
+    );
+
+    omr_ack_sel #(
+        .W(RSLOT_W),
+        .N(NJOBS)
+    ) u_adv_sel (
+        .in (nslot_reg),
+        .idx(adv_idx),
+        .out(adv_nslot)
+    );
+
+    omr_ack_sel #(
+        .W(RSLOT_W),
+        .N(RSLOTS)
+    ) u_adv_nxt_sel (
+        .in (snxt_reg),
+        .idx(adv_nslot),
+        .out(adv_nxt)
+    );
+
+    // Classification of a head from the stop WQE the job's walk saw (the stop beat itself goes
+    // first: omr_ack_rsp takes one job per cycle)
+    wire              cont_any;
+    wire [SLOT_W-1:0] cont_idx;
+    wire [ NJOBS-1:0] cont_onehot;
+
+    omr_prio_enc #(
+        .N(NJOBS)
+    ) u_cont_enc (
+        .in        (cont_req),
+        .out_valid (cont_any),
+        .out_idx   (cont_idx),
+        .out_onehot(cont_onehot)
+    );
+
+    // The job that merges a response: its last pending slot and pending count, for the slot
+    // table's link
+    wire [RSLOT_W-1:0] mrg_tail;
+    wire [   NP_W-1:0] mrg_npend;
+
+    omr_ack_sel #(
+        .W(TN_W),
+        .N(NJOBS)
+    ) u_mrg_sel (
+        .in (tn_vec),
+        .idx(match_idx),
+        .out({mrg_tail, mrg_npend})
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -680,6 +798,12 @@ module omr_ack_jobs #(
     assign cqe_unread = ps_unread;
     assign rel_pulse = ps_rel;
 
+    // Into the classification stages: a response job's stop beat, else the pick of a head
+    // advanced from its merged responses
+    wire              stop_valid = p_valid && ps_in_read && ps_cls;
+    wire              s1_take = stop_valid || cont_any;
+    wire [SLOT_W-1:0] s1_slot = stop_valid ? p_slot : cont_idx;
+
     // ---------------------------------------------------------------------------------------------
     // Job next state: the stages act on jobs in different phases, except merges, which may meet
     // any stage of their job (they touch only the input fields and moved_reg)
@@ -691,6 +815,7 @@ module omr_ack_jobs #(
     wire [ PSN_W-1:0] res_fval;
     wire              res_pwait;
     wire              res_seq;
+    wire              res_inext;
     wire [ NJOBS-1:0] res_oh = {{(NJOBS - 1) {1'b0}}, res_valid} << res_slot;
     wire [ NJOBS-1:0] pld_oh;
 
@@ -716,8 +841,11 @@ module omr_ack_jobs #(
             wire [CNT_W-1:0] nrsp = nrsp_reg[CNT_W*j+:CNT_W];
             wire res_j = res_oh[j];
             wire pld_j = pld_oh[j];
-            wire cls_ok = !rsp_reg[j] || cls_reg[j];
             wire [PSN_W-1:0] q_next = rq_reg[PSN_W*j+:PSN_W] + 1'b1;
+            wire mrg_j = rsp_merge_oh[j];
+            wire adv_j = adv_any && adv_onehot[j];
+            wire s1_j = s1_take && (s1_slot == j);
+            wire [NP_W-1:0] npend = npend_reg[NP_W*j+:NP_W];
             // A response, a check that could not merge and a flush read the context after every
             // older job of their QP is freed
             wire [NJOBS-1:0] pred_init = (alloc_j && ev_own) ? same_q :
@@ -741,7 +869,7 @@ module omr_ack_jobs #(
                     ph_next[PH_W*j+:PH_W] = PH_WALK;
                 end else if (fin_j) begin
                     ph_next[PH_W*j+:PH_W] = PH_FREE;
-                end else if ((ph == PH_DROP) && cls_ok && ((nrsp == {CNT_W{1'b0}}) ||
+                end else if ((ph == PH_DROP) && cls_done[j] && ((nrsp == {CNT_W{1'b0}}) ||
                                                            (drop_j && (nrsp == 8'd1)))) begin
                     ph_next[PH_W*j+:PH_W] = PH_FREE;
                 end
@@ -853,8 +981,12 @@ module omr_ack_jobs #(
                     pwait_reg[j]             <= 1'b0;
                     compl_reg[j]             <= 1'b0;
                     impl_reg[j]              <= 1'b0;
+                    inext_reg[j]             <= 1'b0;
                     flc_reg[j]               <= 1'b0;
                     bar_v_reg[j]             <= 1'b0;
+                    open_reg[j]              <= 1'b0;
+                    cq_reg[j]                <= 1'b0;
+                    npend_reg[NP_W*j+:NP_W]  <= {NP_W{1'b0}};
                     pred_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
                 end else if (alloc_j || flalloc_j) begin
                     rsp_reg[j]               <= alloc_j && ev_is_rsp;
@@ -865,8 +997,13 @@ module omr_ack_jobs #(
                     pwait_reg[j]             <= 1'b0;
                     compl_reg[j]             <= 1'b0;
                     impl_reg[j]              <= 1'b0;
+                    inext_reg[j]             <= 1'b0;
                     flc_reg[j]               <= 1'b0;
                     bar_v_reg[j]             <= 1'b0;
+                    // a Read's last response (LAST or ONLY) ends the merges: its job completes
+                    open_reg[j]              <= alloc_j && ev_is_rsp && !ev_rpos[0];
+                    cq_reg[j]                <= 1'b0;
+                    npend_reg[NP_W*j+:NP_W]  <= {NP_W{1'b0}};
                     pred_reg[NJOBS*j+:NJOBS] <= pred_init;
                 end else begin
                     // cleared the cycle after an older job is freed (a job freed at this edge
@@ -882,13 +1019,38 @@ module omr_ack_jobs #(
                     if (ps_j && ps_cls) begin
                         seen_reg[j] <= 1'b1;
                     end
+                    if (mrg_j) begin
+                        open_reg[j] <= !ev_rpos[0];
+                    end
+                    // pending responses: one more per merge, one less per advance
+                    npend_reg[NP_W*j+:NP_W] <= npend + {{(NP_W - 1) {1'b0}}, mrg_j} -
+                        {{(NP_W - 1) {1'b0}}, adv_j};
+                    // head in the classification stages: from its entry into them to its result
+                    if (s1_j) begin
+                        cq_reg[j] <= 1'b1;
+                    end else if (res_j) begin
+                        cq_reg[j] <= 1'b0;
+                    end
+                    if (adv_j) begin
+                        cls_reg[j] <= 1'b0;
+                    end else if (res_j) begin
+                        cls_reg[j] <= 1'b1;
+                    end
                     if (res_j) begin
-                        cls_reg[j]   <= 1'b1;
-                        force_reg[j] <= res_force;
+                        // the job's boundary is that of its latest accepted response or implied
+                        // NAK; a drop (DUP, UNEXPECTED, MALFORMED) leaves it
+                        if (res_force) begin
+                            force_reg[j] <= 1'b1;
+                        end
                         pwait_reg[j] <= res_pwait;
                         // implied NAK: the replay decision from e, once per recovery episode
-                        // (omr_ack_decide)
-                        impl_reg[j]  <= res_seq;
+                        // (omr_ack_decide); one at e + 1 opens a new episode
+                        if (res_seq) begin
+                            impl_reg[j] <= 1'b1;
+                        end
+                        if (res_inext) begin
+                            inext_reg[j] <= 1'b1;
+                        end
                     end else if (pld_j) begin
                         pwait_reg[j] <= 1'b0;
                         compl_reg[j] <= !pl_done_err;
@@ -901,14 +1063,28 @@ module omr_ack_jobs #(
                 end
             end
 
+            // Head and pending responses. Merged responses follow the last one by PSN, so the head's
+            // PSN steps by one at each advance. When a merge meets the advance of the job's only
+            // pending response, the merged one becomes the first pending at once.
             always @(posedge clk) begin
                 if (alloc_j) begin
                     rq_reg[PSN_W*j+:PSN_W]        <= ev_ub;
-                    rpos_reg[2*j+:2]              <= ev_rpos;
-                    rplen_reg[13*j+:13]           <= ev_plen;
                     rslot_reg[RSLOT_W*j+:RSLOT_W] <= rdq_free_idx;
+                end else if (adv_j) begin
+                    rq_reg[PSN_W*j+:PSN_W]        <= q_next;
+                    rslot_reg[RSLOT_W*j+:RSLOT_W] <= nslot_reg[RSLOT_W*j+:RSLOT_W];
                 end
-                if (res_j) begin
+                if (mrg_j && ((npend == {NP_W{1'b0}}) ||
+                              (adv_j && (npend == {{(NP_W - 1) {1'b0}}, 1'b1})))) begin
+                    nslot_reg[RSLOT_W*j+:RSLOT_W] <= rdq_free_idx;
+                end else if (adv_j) begin
+                    nslot_reg[RSLOT_W*j+:RSLOT_W] <= adv_nxt;
+                end
+                if (alloc_j || mrg_j) begin
+                    tail_reg[RSLOT_W*j+:RSLOT_W] <= rdq_free_idx;
+                    nexp_reg[PSN_W*j+:PSN_W]     <= ev_ub + 1'b1;
+                end
+                if (res_j && res_force) begin
                     fval_reg[PSN_W*j+:PSN_W] <= res_fval;
                 end
                 if (ps_j && ps_bar_set) begin
@@ -975,19 +1151,43 @@ module omr_ack_jobs #(
         end
     end
 
+    // Slot table: written when a response takes a placement slot (a new job or a merge), and the
+    // link from a job's last pending response to the one merged behind it
+    generate
+        for (j = 0; j < RSLOTS; j = j + 1) begin : g_slot
+            always @(posedge clk) begin
+                if (rdq_alloc && (rdq_free_idx == j)) begin
+                    srpos_reg[2*j+:2]   <= ev_rpos;
+                    splen_reg[13*j+:13] <= ev_plen;
+                end
+                if (rsp_merge && (mrg_npend != {NP_W{1'b0}}) && (mrg_tail == j)) begin
+                    snxt_reg[RSLOT_W*j+:RSLOT_W] <= rdq_free_idx;
+                end
+            end
+        end
+    endgenerate
+
     // ---------------------------------------------------------------------------------------------
-    // Read response classification (omr_ack_rsp): at the stop of a response job's walk, or in the
-    // write-back phase for one without a stop
+    // Read response classification (omr_ack_rsp): at the stop of a response job's walk, from the
+    // stop WQE it saw for a head advanced from the pending responses, or in the write-back phase
+    // for one without a stop
     // ---------------------------------------------------------------------------------------------
-    wire [NJOBS-1:0] fin_cand;
-    wire [NJOBS-1:0] fin_drop;
-    wire [NJOBS-1:0] fin_dmaerr;
+    wire [NJOBS*PSN_W-1:0] wpsn_vec;
+    wire [ NJOBS*SQ_W-1:0] sqd_vec;
+    wire [      NJOBS-1:0] fin_cand;
+    wire [      NJOBS-1:0] fin_drop;
+    wire [      NJOBS-1:0] fin_dmaerr;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_cand
             wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
             assign fin_cand[j] = rsp_reg[j] && !cls_reg[j] && !seen_reg[j] && !rewalk[j] &&
                 !merge_oh[j] && ((ph == PH_FIN) || (ph == PH_DROP));
+            // The stop WQE's first PSN and SQ index: una_wqe_psn and sq_done as the walk left them
+            // (a stop releases nothing, and a walk again stops at the same WQE until the Read
+            // completes)
+            assign wpsn_vec[PSN_W*j+:PSN_W] = w9_reg[64*j+W9_WPSN+:PSN_W];
+            assign sqd_vec[SQ_W*j+:SQ_W] = w9_reg[64*j+W9_SQD+:SQ_W];
             assign fin_drop[j] = (ph == PH_DROP);
             assign fin_dmaerr[j] = flag_reg[6*j+F_DMAERR];
         end
@@ -1000,17 +1200,19 @@ module omr_ack_jobs #(
     ) u_rsp (
         .clk          (clk),
         .rst          (rst),
-        .s_stop_valid (p_valid && ps_in_read && ps_cls),
+        .s_stop_valid (stop_valid),
         .s_stop_slot  (p_slot),
         .s_stop_read  (ps_is_read),
         .s_stop_span  (p_span),
         .s_stop_len   (p_len),
         .s_stop_nseg  (p_nseg),
-        .s_stop_w     (ps_wpsn),
-        .s_stop_sqd   (ps_sqd),
+        .s_cont_valid (cont_any && !stop_valid),
+        .s_cont_slot  (cont_idx),
         .job_q        (rq_reg),
-        .job_rpos     (rpos_reg),
-        .job_plen     (rplen_reg),
+        .job_w        (wpsn_vec),
+        .job_sqd      (sqd_vec),
+        .slot_rpos    (srpos_reg),
+        .slot_plen    (splen_reg),
         .job_una      (una_vec),
         .job_npsn     (npsn_reg),
         .job_mtu      (mtu_reg),
@@ -1027,6 +1229,7 @@ module omr_ack_jobs #(
         .res_fval     (res_fval),
         .res_pwait    (res_pwait),
         .res_seq      (res_seq),
+        .res_inext    (res_inext),
         .m_dec_valid  (m_dec_valid),
         .m_dec_slot   (m_dec_slot),
         .m_dec_place  (m_dec_place),
@@ -1047,6 +1250,7 @@ module omr_ack_jobs #(
     localparam FN_W = QPN_W + 64 + 64 + 4 * PSN_W + CNT_W + 6 + 5 + 2 + 16 + 2;
     wire [NJOBS*FN_W-1:0] fn_vec;
     wire [          15:0] fin_limits;
+    wire [     NJOBS-1:0] impl_open;
 
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_fn_vec
@@ -1063,6 +1267,11 @@ module omr_ack_jobs #(
             wire [PSN_W-1:0] una = w9_reg[64*j+W9_UNA+:PSN_W];
             wire prog = !flush_reg[j] && psn_before(una, ubx_wb);
             wire outst = ((prog ? ubx_wb : una) != npsn_reg[PSN_W*j+:PSN_W]);
+            // The job's implied NAK opens a recovery episode: no replay decided since una_psn
+            // last moved (retry_cnt 0, or this job moves it), or one at e + 1 (its pass of the
+            // Read's responses lost its first response)
+            assign impl_open[j] = impl_reg[j] && (inext_reg[j] || prog ||
+                (w15_reg[64*j+W15_RETRY+:3] == 3'd0));
             assign fn_vec[FN_W*j+:FN_W] = {
                 qpn_reg[QPN_W*j+:QPN_W],
                 w9_reg[64*j+:64],
@@ -1110,7 +1319,7 @@ module omr_ack_jobs #(
     assign fin_has_ub      = has_ub_reg[fin_idx] && !rsp_reg[fin_idx];
     assign fin_rel         = rel_reg[fin_idx];
     assign fin_rpend       = rpend_reg[fin_idx];
-    assign fin_impl        = impl_reg[fin_idx];
+    assign fin_impl        = impl_open[fin_idx];
     assign fin_flushed     = flc_reg[fin_idx];
     assign fin_flush       = flush_reg[fin_idx];
     assign fin_rts         = rts_reg[fin_idx];
@@ -1151,7 +1360,7 @@ module omr_ack_jobs #(
 
     // Checked by the bound checker: at most one job matches, responses come only for jobs
     // awaiting them, parsed beats only for jobs with a re-read in flight
-    wire unused_ok = ^{free_idx, drop_idx, fin_limits[15:13], fin_limits[7], fin_limits[3], ctx_rsp_tag, ctx_rsp_data, rd_onehot, walk_onehot, fin_onehot, drop_onehot};
+    wire unused_ok = ^{free_idx, drop_idx, fin_limits[15:13], fin_limits[7], fin_limits[3], ctx_rsp_tag, ctx_rsp_data, rd_onehot, walk_onehot, fin_onehot, drop_onehot, cont_onehot};
 
 endmodule
 

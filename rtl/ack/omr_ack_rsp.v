@@ -1,23 +1,28 @@
 // omr_ack_rsp: classification of RDMA Read responses for the requester ACK handling's job table
-// (Transport, "RDMA Read, requester", step 3). Two ways in:
-// - a response job's walk stops at a control segment (s_stop_*, from the release step): stage S1
-//   takes the stop WQE (Read or not, first PSN w, span n, length L, nseg, SQ index) and the job's
-//   fields and finds e (una_psn, or w when una_psn is before w) and the order of q against e and
-//   next_psn; stage S2 checks position and payload length of a response at e and gives the
-//   result: DUP, UNEXPECTED, IMPLIED_NAK (force ubx := e, sequence-NAK flag), MALFORMED, or
-//   accepted (force ubx := q + 1; wait for the placement report when it is the last response);
+// (Transport, "RDMA Read, requester", step 3), one job's head response at a time. Three ways in:
+// - a response job's walk stops at a control segment (s_stop_*, from the release step): the stop
+//   WQE (Read or not, span n, length L, nseg) is kept for the job, and its head is classified;
+// - a job's head advanced from its merged responses (s_cont_*, when no stop comes): classified
+//   against the kept stop WQE; stage S1 takes the stop WQE (its first PSN w and SQ index are the
+//   job's una_wqe_psn and sq_done) and the job's fields and finds e (the job's una_psn, or w
+//   when that is before w) and the order of q against e and next_psn; stage S2 checks position
+//   and payload length of a response at e and gives the result: DUP, UNEXPECTED, IMPLIED_NAK
+//   (force ubx := e; e + 1 flagged), MALFORMED, or accepted (force ubx := q + 1; wait for the
+//   placement report when it is the last response);
 // - a response job without a stop (drop job, re-read AXI error, no WQE outstanding) is picked in
 //   the write-back phase (fin_cand, lowest first, when S2 is idle): QP_STATE, UNEXPECTED or DUP.
 // Each result updates its job (res_*) and registers one decision to the placement unit (m_dec).
-// Latency: stop beat to result 2 cycles, to decision valid 3 cycles; a pick to result 0 cycles.
+// Latency: stop beat or cont to result 2 cycles, to decision valid 3 cycles; a pick to result 0.
 // Handshakes: none (the job table never stalls a stop; the decision output is always taken).
 `default_nettype none
 `include "omr_defs.vh"
 
 module omr_ack_rsp #(
+    // QPN width, 1 to 14
     parameter QPN_W   = 14,
+    // Job slots, a power of two from 2 to 32
     parameter NJOBS   = 8,
-    // Placement slot index width
+    // Placement slot index width, 1 to 6
     parameter RSLOT_W = 4
 ) (
     // Clock and reset
@@ -30,13 +35,18 @@ module omr_ack_rsp #(
     input  wire [           `OMR_PSN_W-1:0] s_stop_span,
     input  wire [       `OMR_MSG_LEN_W-1:0] s_stop_len,
     input  wire [                      2:0] s_stop_nseg,
-    input  wire [           `OMR_PSN_W-1:0] s_stop_w,
-    input  wire [       `OMR_SEG_IDX_W-1:0] s_stop_sqd,
-    // Job fields: response PSN, {first, last}, payload length, una_psn and next_psn read, MTU
-    // code (clamped), QPN, placement slot, SQ base and log
+    // Head of a job with a kept stop WQE to classify (never with s_stop_valid)
+    input  wire                             s_cont_valid,
+    input  wire [        $clog2(NJOBS)-1:0] s_cont_slot,
+    // Job fields: head response PSN, una_wqe_psn and sq_done (the stop WQE's first PSN and SQ
+    // index), una_psn as the job's classifications left it, next_psn read, MTU code (clamped),
+    // QPN, the head's placement slot, SQ base and log
     input  wire [     NJOBS*`OMR_PSN_W-1:0] job_q,
-    input  wire [              NJOBS*2-1:0] job_rpos,
-    input  wire [             NJOBS*13-1:0] job_plen,
+    input  wire [     NJOBS*`OMR_PSN_W-1:0] job_w,
+    input  wire [ NJOBS*`OMR_SEG_IDX_W-1:0] job_sqd,
+    // Per placement slot: the response's {first, last} and payload length
+    input  wire [         (2<<RSLOT_W)-1:0] slot_rpos,
+    input  wire [        (13<<RSLOT_W)-1:0] slot_plen,
     input  wire [     NJOBS*`OMR_PSN_W-1:0] job_una,
     input  wire [     NJOBS*`OMR_PSN_W-1:0] job_npsn,
     input  wire [              NJOBS*3-1:0] job_mtu,
@@ -55,6 +65,8 @@ module omr_ack_rsp #(
     output wire [           `OMR_PSN_W-1:0] res_fval,
     output wire                             res_pwait,
     output wire                             res_seq,
+    // The implied NAK's PSN is e + 1
+    output wire                             res_inext,
     // Decision to the placement unit (registered)
     output reg                              m_dec_valid,
     output reg  [              RSLOT_W-1:0] m_dec_slot,
@@ -79,7 +91,11 @@ module omr_ack_rsp #(
     localparam [2:0] R_MALF = 3'd3;
     localparam [2:0] R_IMPL = 3'd4;
     localparam [2:0] R_QPS = 3'd5;
-    localparam JF_W = PSN_W + 2 + 13 + PSN_W + PSN_W + 3 + QPN_W + RSLOT_W + BASE_W + 4;
+    localparam RSLOTS = 1 << RSLOT_W;
+    localparam LEN_W = `OMR_MSG_LEN_W;
+    localparam JF_W = PSN_W + PSN_W + SQ_W + PSN_W + PSN_W + 3 + QPN_W + RSLOT_W + BASE_W + 4 +
+        1 + PSN_W + LEN_W + 3;
+    localparam FF_W = PSN_W + PSN_W + QPN_W + RSLOT_W;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -104,62 +120,76 @@ module omr_ack_rsp #(
     endfunction
 
     // ---------------------------------------------------------------------------------------------
+    // Stop WQE per job, kept from the stop beat for the job's later heads
+    // ---------------------------------------------------------------------------------------------
+    reg [      NJOBS-1:0] st_read_reg;
+    reg [NJOBS*PSN_W-1:0] st_span_reg;
+    reg [NJOBS*LEN_W-1:0] st_len_reg;
+    reg [    NJOBS*3-1:0] st_nseg_reg;
+    genvar j;
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_st
+            always @(posedge clk) begin
+                if (s_stop_valid && (s_stop_slot == j)) begin
+                    st_read_reg[j]              <= s_stop_read;
+                    st_span_reg[PSN_W*j+:PSN_W] <= s_stop_span;
+                    st_len_reg[LEN_W*j+:LEN_W]  <= s_stop_len;
+                    st_nseg_reg[3*j+:3]         <= s_stop_nseg;
+                end
+            end
+        end
+    endgenerate
+
+    // ---------------------------------------------------------------------------------------------
     // Job fields by slot (one select for S1, one for the write-back pick)
     // ---------------------------------------------------------------------------------------------
     wire [NJOBS*JF_W-1:0] jf_vec;
-    genvar j;
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_jf
             assign jf_vec[JF_W*j+:JF_W] = {
                 job_q[PSN_W*j+:PSN_W],
-                job_rpos[2*j+:2],
-                job_plen[13*j+:13],
+                job_w[PSN_W*j+:PSN_W],
+                job_sqd[SQ_W*j+:SQ_W],
                 job_una[PSN_W*j+:PSN_W],
                 job_npsn[PSN_W*j+:PSN_W],
                 job_mtu[3*j+:3],
                 job_qpn[QPN_W*j+:QPN_W],
                 job_rslot[RSLOT_W*j+:RSLOT_W],
                 job_sqb[BASE_W*j+:BASE_W],
-                job_sqlog[4*j+:4]
+                job_sqlog[4*j+:4],
+                st_read_reg[j],
+                st_span_reg[PSN_W*j+:PSN_W],
+                st_len_reg[LEN_W*j+:LEN_W],
+                st_nseg_reg[3*j+:3]
             };
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // S1: the stop WQE and the job's fields; e and the PSN order of q
+    // S1: the stop WQE and the job's fields; e and the PSN order of q. The job's fields are read
+    // here, a cycle after the stop beat or the cont pick: a stop releases nothing, and a result
+    // (S2) updates its job's una_psn before the next head of that job can be picked.
     // ---------------------------------------------------------------------------------------------
     reg              v1_reg;
     reg [SLOT_W-1:0] slot1_reg;
-    reg              read1_reg;
-    reg [ PSN_W-1:0] span1_reg;
-    reg [      31:0] len1_reg;
-    reg [       2:0] nseg1_reg;
-    reg [ PSN_W-1:0] w1_reg;
-    reg [  SQ_W-1:0] sqd1_reg;
 
     always @(posedge clk) begin
         if (rst) begin
             v1_reg <= 1'b0;
         end else begin
-            v1_reg <= s_stop_valid;
+            v1_reg <= s_stop_valid || s_cont_valid;
         end
     end
 
     always @(posedge clk) begin
-        if (s_stop_valid) begin
-            slot1_reg <= s_stop_slot;
-            read1_reg <= s_stop_read;
-            span1_reg <= s_stop_span;
-            len1_reg  <= s_stop_len;
-            nseg1_reg <= s_stop_nseg;
-            w1_reg    <= s_stop_w;
-            sqd1_reg  <= s_stop_sqd;
+        if (s_stop_valid || s_cont_valid) begin
+            slot1_reg <= s_stop_valid ? s_stop_slot : s_cont_slot;
         end
     end
 
     wire [  PSN_W-1:0] q1;
-    wire [        1:0] rpos1;
-    wire [       12:0] plen1;
+    wire [  PSN_W-1:0] w1;
+    wire [   SQ_W-1:0] sqd1;
     wire [  PSN_W-1:0] una1;
     wire [  PSN_W-1:0] npsn1;
     wire [        2:0] mtu1;
@@ -167,20 +197,44 @@ module omr_ack_rsp #(
     wire [RSLOT_W-1:0] rslot1;
     wire [ BASE_W-1:0] sqb1;
     wire [        3:0] sqlog1;
+    wire               read1;
+    wire [  PSN_W-1:0] span1;
+    wire [  LEN_W-1:0] len1;
+    wire [        2:0] nseg1;
+    wire [        1:0] rpos1;
+    wire [       12:0] plen1;
 
     omr_ack_sel #(
         .W(JF_W),
         .N(NJOBS)
     ) u_s1_sel (
-        .in (jf_vec),
+        .in(jf_vec),
         .idx(slot1_reg),
-        .out({q1, rpos1, plen1, una1, npsn1, mtu1, qpn1, rslot1, sqb1, sqlog1})
+        .out({
+            q1, w1, sqd1, una1, npsn1, mtu1, qpn1, rslot1, sqb1, sqlog1, read1, span1, len1, nseg1
+        })
     );
 
-    wire [  PSN_W-1:0] e1 = (read1_reg && psn_before(una1, w1_reg)) ? w1_reg : una1;
-    wire [  PSN_W-1:0] i1 = q1 - w1_reg;
+    wire [RSLOTS*15-1:0] sf_vec;
+    generate
+        for (j = 0; j < RSLOTS; j = j + 1) begin : g_sf
+            assign sf_vec[15*j+:15] = {slot_rpos[2*j+:2], slot_plen[13*j+:13]};
+        end
+    endgenerate
+
+    omr_ack_sel #(
+        .W(15),
+        .N(RSLOTS)
+    ) u_s1_slot_sel (
+        .in (sf_vec),
+        .idx(rslot1),
+        .out({rpos1, plen1})
+    );
+
+    wire [  PSN_W-1:0] e1 = (read1 && psn_before(una1, w1)) ? w1 : una1;
+    wire [  PSN_W-1:0] i1 = q1 - w1;
     wire               dup1 = psn_before(q1, e1);
-    wire               unexp1 = !read1_reg || !psn_before(q1, npsn1);
+    wire               unexp1 = !read1 || !psn_before(q1, npsn1);
     wire               impl1 = psn_before(e1, q1);
 
     // ---------------------------------------------------------------------------------------------
@@ -219,10 +273,10 @@ module omr_ack_rsp #(
             cls2_reg   <= dup1 ? R_DUP : (unexp1 ? R_UNEXP : (impl1 ? R_IMPL : R_NONE));
             i2_reg     <= i1;
             first2_reg <= (i1 == {PSN_W{1'b0}});
-            last2_reg  <= (i1 == span1_reg - 1'b1);
+            last2_reg  <= (i1 == span1 - 1'b1);
             rpos2_reg  <= rpos1;
             plen2_reg  <= plen1;
-            len2_reg   <= len1_reg;
+            len2_reg   <= len1;
             mlog2_reg  <= {1'b0, mtu1} + 4'd7;
             e2_reg     <= e1;
             q2_reg     <= q1;
@@ -230,8 +284,8 @@ module omr_ack_rsp #(
             rslot2_reg <= rslot1;
             sqb2_reg   <= sqb1;
             sqlog2_reg <= sqlog1;
-            sqd2_reg   <= sqd1_reg;
-            nseg2_reg  <= nseg1_reg;
+            sqd2_reg   <= sqd1;
+            nseg2_reg  <= nseg1;
         end
     end
 
@@ -260,35 +314,30 @@ module omr_ack_rsp #(
         .out_onehot(unused_f_oh)
     );
 
-    wire [  PSN_W-1:0] qf;
-    wire [        1:0] unused_rposf;
-    wire [       12:0] unused_plenf;
-    wire [  PSN_W-1:0] unaf;
-    wire [  PSN_W-1:0] unused_npsnf;
-    wire [        2:0] unused_mtuf;
-    wire [  QPN_W-1:0] qpnf;
-    wire [RSLOT_W-1:0] rslotf;
-    wire [ BASE_W-1:0] unused_sqbf;
-    wire [        3:0] unused_sqlogf;
+    wire [NJOBS*FF_W-1:0] ff_vec;
+    wire [     PSN_W-1:0] qf;
+    wire [     PSN_W-1:0] unaf;
+    wire [     QPN_W-1:0] qpnf;
+    wire [   RSLOT_W-1:0] rslotf;
+
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_ff
+            assign ff_vec[FF_W*j+:FF_W] = {
+                job_q[PSN_W*j+:PSN_W],
+                job_una[PSN_W*j+:PSN_W],
+                job_qpn[QPN_W*j+:QPN_W],
+                job_rslot[RSLOT_W*j+:RSLOT_W]
+            };
+        end
+    endgenerate
 
     omr_ack_sel #(
-        .W(JF_W),
+        .W(FF_W),
         .N(NJOBS)
     ) u_f_sel (
-        .in(jf_vec),
+        .in (ff_vec),
         .idx(f_idx),
-        .out({
-            qf,
-            unused_rposf,
-            unused_plenf,
-            unaf,
-            unused_npsnf,
-            unused_mtuf,
-            qpnf,
-            rslotf,
-            unused_sqbf,
-            unused_sqlogf
-        })
+        .out({qf, unaf, qpnf, rslotf})
     );
 
     wire f_take = f_any && !v2_reg;
@@ -297,11 +346,12 @@ module omr_ack_rsp #(
     )) ? R_UNEXP : R_DUP);
 
     assign res_valid = v2_reg || f_take;
-    assign res_slot  = v2_reg ? slot2_reg : f_idx;
+    assign res_slot = v2_reg ? slot2_reg : f_idx;
     assign res_force = v2_reg && (acc2 || (cls2_reg == R_IMPL));
-    assign res_fval  = acc2 ? (q2_reg + 1'b1) : e2_reg;
+    assign res_fval = acc2 ? (q2_reg + 1'b1) : e2_reg;
     assign res_pwait = v2_reg && acc2 && last2_reg;
-    assign res_seq   = v2_reg && (cls2_reg == R_IMPL);
+    assign res_seq = v2_reg && (cls2_reg == R_IMPL);
+    assign res_inext = v2_reg && (cls2_reg == R_IMPL) && (q2_reg - e2_reg == {{(PSN_W - 1) {1'b0}}, 1'b1});
 
     // ---------------------------------------------------------------------------------------------
     // Decision register
