@@ -179,8 +179,9 @@ modulo 2^24, half range; the merged response's MSN goes with the later boundary)
 the job's NAK count and sets the job's NAK kind. A timer check merges (it sets the job's check
 flag) only into a job whose context read has not been issued yet (allocation phase); when the
 QP's job has issued its read, the check takes a new job, as a Read response that does not merge
-does ("Jobs of one QP" in "Read responses" below): the older job accepts no more merges, and the check's job reads
-the context only after every older job of its QP is freed (Timer, "A check's context read").
+does ("Jobs of one QP" in "Read responses" below): the older job accepts no more merges, and the
+check's job reads the context only after every older job of its QP is freed (Timer, "A check's
+context read").
 Otherwise the event takes a free slot.
 
 One slot is kept for flush requests: an event takes a slot only while at least two are free.
@@ -286,7 +287,8 @@ since) and so resends the lost response; a replay's pass that loses both ``e`` a
 left to the retransmit timer. So the responses in flight behind one lost response give one
 replay, not one each. A job holding several implied NAKs decides at most one replay; the
 episode rule is formed per job before the write-back pick (``fin_impl``), from the job's
-``prog``, the ``retry_cnt`` read and a flag set by any of its implied NAKs at ``e + 1``. The last replay is *taken* when word 8's ``replay_seen``
+``prog``, the ``retry_cnt`` read and a flag set by any of its implied NAKs at ``e + 1``.
+The last replay is *taken* when word 8's ``replay_seen``
 equals ``replay_seq`` in the line the job read ("Replay pending" in "Timer" below).
 Only the first case's wake is sent: a job whose case is an RNR NAK or a QP error sends no wake
 even when it released WQEs (so no new packet leaves before the RNR wait ends; the released
@@ -347,13 +349,13 @@ the head's classification has its result, the first waiting response becomes the
 the old head's + 1; one job per cycle), and it is classified against the stop WQE the job's walk
 kept (below), with ``una_psn`` as the job's earlier results left it. So a job classifies its
 merged responses one every 4 cycles after the head's (Latency, below), faster than a line
-delivers them, and a QP's responses keep the order and the rules of "one at a time per QP" (Transport
-document, "RDMA Read, requester"): each is classified against the state the one before it left,
-as a job of its own reading the context after it would. The job writes back once all its
-responses are classified; a response that arrives after that takes a new job, which merges the
-ones behind it in turn.
+delivers them, and a QP's responses keep the order and the rules of "one at a time per QP"
+(Transport document, "RDMA Read, requester"): each is classified against the state the one
+before it left, as a job of its own reading the context after it would. The job writes back
+once all its responses are classified; a response that arrives after that takes a new job,
+which merges the ones behind it in turn.
 
-A merged response's boundary moves no boundary of the job: a Read response releases no WQE past
+A merged response moves no boundary of the job: a Read response releases no WQE past
 the Read, and the job's walk has already stopped there. (When the job's walk stopped at a WQE
 that is not a Read, or saw none, its responses are all peer protocol errors, ``UNEXPECTED`` or
 ``DUP``, and a merged one's boundary releases nothing; the next ACK does.) A merged response is
@@ -660,6 +662,14 @@ full), although the DMA engine's read throughput in the run was unchanged (13,16
 and 97,727 beats against 13,267 and 98,471; A's TX 7.37 against 7.49 Gb/s). With 16 jobs it
 drops none.
 
+With the parameters ``make synth`` uses (``READ_RESP`` 1, and ``NJOBS`` 16 at boot-25g as
+``omr_top`` sets it; ``syn/units.txt``), the flow above measures 128,063 cells and 22,466 flop
+bits at enclosure-100g and 65,109 cells and 11,594 flop bits at boot-25g; the merged Read
+responses account for about 2,900 and 1,400 of those flop bits (the stop WQE kept per job, the
+waiting responses per job, the slot table). The longest path of the boot-25g netlist after
+``abc`` to generic gates (``ltp -noff``) runs from the input register through the job table's
+merge select and write-back pick to the decision's request register: 102 gates.
+
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
 comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one
 (per-QP multi-queue) measured 12,584 cells, 3,066 flop bits and 909,312 memory bits at
@@ -677,6 +687,19 @@ Not built
 
 Verification status
 -------------------
+
+Read responses (``READ_RESP`` 1) are reached only by the top-level runs. On the current RTL (merged
+Read responses, the implied NAK at ``e + 1``) these pass: ``top/read_long_linerate_enc`` (a 256 KB
+Read at MTU 1,024 delivered at 100 Gb/s with 20-cycle DRAM: 256 responses accepted, none dropped as
+``BUF_FULL``), ``top/read_long_loss_boot`` (one lost response of 30: 11 implied NAKs, one shortened
+``READ_REQ``), ``top/read_req_directed_boot``, ``top/read_req_random_boot``,
+``top/read_req_random_enc``, ``top/read_req_lossy_boot``, ``top/read_resp_boot``,
+``top/read_dup_boot``, ``top/read_dup_release_boot``, ``top/read_dup_release_sr_boot``,
+``top/read_fence_sr_boot``, ``top/read_after_write_boot``, ``top/rdsmoke_mix_boot``,
+``top/retx_gbn_boot`` and ``top/tput_64b_256qp_enc`` (4.28 cycles per packet). No run reaches an
+implied NAK at ``e + 1`` with ``retry_cnt`` above 0 (a replay's pass that loses its first
+response), a response merged into a job that then finds its QP not in ready-to-send, or a merge in
+the cycle the job's only waiting response becomes its head.
 
 The unit testbench ``dv/tests/unit/ack_handler`` is written from this document, independently of
 the RTL. Its 24 runs, both configurations, on the current RTL (the slot kept for flushes, the
