@@ -695,11 +695,13 @@ Read at MTU 1,024 delivered at 100 Gb/s with 20-cycle DRAM: 256 responses accept
 ``READ_REQ``), ``top/read_req_directed_boot``, ``top/read_req_random_boot``,
 ``top/read_req_random_enc``, ``top/read_req_lossy_boot``, ``top/read_resp_boot``,
 ``top/read_dup_boot``, ``top/read_dup_release_boot``, ``top/read_dup_release_sr_boot``,
-``top/read_fence_sr_boot``, ``top/read_after_write_boot``, ``top/rdsmoke_mix_boot``,
-``top/retx_gbn_boot`` and ``top/tput_64b_256qp_enc`` (4.28 cycles per packet). No run reaches an
-implied NAK at ``e + 1`` with ``retry_cnt`` above 0 (a replay's pass that loses its first
-response), a response merged into a job that then finds its QP not in ready-to-send, or a merge in
-the cycle the job's only waiting response becomes its head.
+``top/read_fence_sr_boot``, ``top/read_after_write_boot``, ``top/read_resp_enc``,
+``top/read_gather_err_boot``, ``top/rdsmoke_boot``, ``top/rdsmoke_enc``, ``top/rdsmoke_mix_boot``,
+``top/retx_gbn_boot`` and ``top/tput_64b_256qp_enc`` (4.28 cycles per packet);
+``top/rdsmoke_loss_boot`` still ends on its cycle limit (a known failure, not analysed). No run
+reaches an implied NAK at ``e + 1`` with ``retry_cnt`` above 0 (a replay's pass that loses its
+first response), a response merged into a job that then finds its QP not in ready-to-send, or a
+merge in the cycle the job's only waiting response becomes its head.
 
 The unit testbench ``dv/tests/unit/ack_handler`` is written from this document, independently of
 the RTL. Its 24 runs, both configurations, on the current RTL (the slot kept for flushes, the
