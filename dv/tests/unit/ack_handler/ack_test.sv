@@ -27,6 +27,13 @@
 //   race   - an ACK and a timer fire of one QP presented in the same cycle (and fires
 //            merged into ACK jobs): fails unless reached;
 //   axierr - an AXI error on a WQE re-read: qperr 8, then flush;
+//   chk_read - a timer check that arrives while an ACK job of its QP has read the context
+//            (read held +chk_lat cycles, 200 unless set) and after the segmenter's later write
+//            of next_psn (word 6; its arm dropped, the QP linked): the check's decision must see
+//            those packets (Requester ACK handling, "Timer", "A check's context read"): tmr_st
+//            running and a link command, not a stop; the next check of that link is a timeout
+//            with a replay (Retransmit timer wheel: a check stops the timer only when the window
+//            is empty); fails otherwise;
 //   msn    - ACKs with a wrong MSN now and then: evt bit 5 counts at least the writing jobs
 //            whose MSN check fails and at most the responses with a wrong MSN (0 in every
 //            other test), nothing else changes;
@@ -419,6 +426,7 @@ class ack_test extends omr_test;
             "flush": body_flush();
             "race": body_race();
             "axierr": body_axierr();
+            "chk_read": body_chk_read();
             "msn": body_msn();
             default: body_random();
         endcase
@@ -586,6 +594,99 @@ class ack_test extends omr_test;
                 ));
             p.peer_ub = p.sent_psn;
             drain();
+        end
+        ack_all();
+    endtask
+
+    // Wait for the next context read of QP q accepted by the context port
+    protected task wait_ctx_read(int unsigned q);
+        do
+            @(posedge clk_vif.clk);
+        while (!(vif.ctx_req_valid && vif.ctx_req_ready && !vif.ctx_req_write &&
+                 int'(vif.ctx_req_qpn) == q));
+    endtask
+
+    // A timer check must decide from a context read issued after it arrived. The QP has one WQE
+    // outstanding; an ACK of all of it takes a job whose context read is held; while it is held
+    // the segmenter's turn sends a second WQE (word 6 next_psn written) and ends with an arm the
+    // wheel drops (the QP is linked); the wheel's visit then hands the QP here as a check. The
+    // second WQE's packets are outstanding, so the check must leave the timer running and link
+    // the QP (not stop it), and the check at the end of that link must find the timeout and
+    // decide a replay.
+    protected task body_chk_read();
+        ack_qp              p;
+        bit          [23:0] n0;
+        bit          [23:0] n1;
+        int unsigned        tmr0;
+        int unsigned        rpl0;
+        bit          [ 1:0] rseq0;
+        ctx.lat_min = 200;
+        void'($value$plusargs("chk_lat=%d", ctx.lat_min));
+        ctx.lat_max   = ctx.lat_min;
+        ctx.slow_pct  = 0;
+        ctx.ready_pct = 100;
+        ports.gap_pct = 0;
+        build_qps(2, 0);
+        p             = all[0];
+        // retry limit 3, timeout code 3: k = 2, not long at either configuration
+        p.line[42:40] = 3'd3;
+        p.line[52:48] = 5'd3;
+        wait_reset();
+        post(p, 2);
+        n0 = p.sent_psn;
+        ports.rsp_q.push_back(ack_evt::make(p.qpn, ack_evt::E_ACK, 24'(n0 - 24'd1), p.msn_for(n0)));
+        p.peer_ub = n0;
+        wait_ctx_read(p.qpn);
+        // the segmenter's turn: word 6 written while the ACK job's read is held
+        repeat (8) @(posedge clk_vif.clk);
+        do post(p, 2); while (p.sent_psn == n0);
+        n1 = p.sent_psn;
+        // the wheel's visit (the turn's arm was dropped: the QP was linked)
+        repeat (8) @(posedge clk_vif.clk);
+        tmr0 = model.n_tmr;
+        ports.fire_q.push_back(ack_evt::make(p.qpn, ack_evt::E_FIRE_TO));
+        drain();
+        if (p.una_psn() != n0 || p.next_psn() != n1 || p.line[1017:1016] != 2'd1 ||
+            model.n_tmr == tmr0) begin
+            omr_log::error("ACK_CHK_STOPPED", $sformatf(
+                           {
+                               "QP %0d: after the check, una_psn %06h and next_psn %06h (expected ",
+                               "%06h and %06h: PSNs outstanding), timer state %0d (expected 1 ",
+                               "running), %0d link commands (expected 1): the check decided from ",
+                               "a context read issued before it arrived"
+                           },
+                           p.qpn,
+                           p.una_psn(),
+                           p.next_psn(),
+                           n0,
+                           n1,
+                           p.line[1017:1016],
+                           model.n_tmr - tmr0
+                           ));
+        end else begin
+            omr_log::info("TEST", $sformatf(
+                          "QP %0d: the check kept the timer running with %06h..%06h outstanding",
+                          p.qpn,
+                          n0,
+                          24'(n1 - 24'd1)
+                          ));
+            // the check at the end of that link: a timeout, a replay from una_psn
+            rpl0  = model.n_replays;
+            rseq0 = p.line[991:990];
+            ports.fire_q.push_back(ack_evt::make(p.qpn, ack_evt::E_FIRE_TO));
+            drain();
+            if (model.n_replays != rpl0 + 1 || p.line[991:990] != 2'(rseq0 + 1)) begin
+                omr_log::error("ACK_CHK_NO_REPLAY", $sformatf(
+                               {
+                                   "QP %0d: the check after the link decided %0d replays ",
+                                   "(replay_seq %0d, was %0d): expected one timeout and replay"
+                               },
+                               p.qpn,
+                               model.n_replays - rpl0,
+                               p.line[991:990],
+                               rseq0
+                               ));
+            end
         end
         ack_all();
     endtask
