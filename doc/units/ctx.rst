@@ -26,7 +26,7 @@ Module                      Function
 ``omr_ctx_rsp``             reorder buffer RAM, per-client completion FIFOs, response registers
 ``omr_ctx_fill``            miss FIFO, DMA read client, fill assembly
 ``omr_ctx_wb``              write-back entries (line held to the response), retries,
-                            poisoned-QP table, DMA write client
+                            poison slots, DMA write client
 =========================== ========================================================================
 
 Parameters
@@ -48,8 +48,8 @@ Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
 entries (16 / 8: 16 when there are at least 64 sets), write-back entries 16 / 8 (16, at most one per
 set; each holds a victim's line until its write response), ``WB_RETRIES`` = 2
-more write attempts after a failed one, poisoned-QP table 8 entries (section "Errors": failed
-write-back entries and error lines hold the marks beyond it), hit FIFO one register stage, logical
+more write attempts after a failed one, ``POISON_WAYS`` poison slots per set, 2 / 4 (2 when
+there are at least 64 sets: 256 / 32 slots; section "Errors"), hit FIFO one register stage, logical
 queues ``CTX_QDS`` =
 ``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
 to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
@@ -191,8 +191,9 @@ data), ``qcnt`` (requests of the line in its queue), ``qd`` (the line's queue de
 queued mode), ``spill`` (spill mark: the line was allocated by a spilled request, so its QP may
 still have requests in the spill queue; cleared by any decision in the set while the spill queue
 is empty), ``err`` (the line is the error line of a failed or refused fill, section "Errors"),
-then one not-recently-used bit per way. 124 bits x 128 sets in enclosure-100g (tag 7, qcnt 9, qd
-8: 30 bits per way; 38 x 8 in boot-25g). The word written by stage 2 in the
+``pin`` (the error line is its QP's poison mark and is never a victim, section "Errors"), then
+one not-recently-used bit per way. 128 bits x 128 sets in enclosure-100g (tag 7, qcnt 9, qd 8:
+31 bits per way; 40 x 8 in boot-25g). The word written by stage 2 in the
 cycle a stage 1 read is issued is forwarded (a read and a write of one word in one cycle return
 the old word).
 
@@ -236,12 +237,14 @@ A spilled request is counted as *hit*, *miss* or *merge* when it comes back and 
 again, so each client request is counted once in those three events.
 
 Allocation is possible when the set has no fill in flight (no ``valid qmode !filled`` way: one
-fill per set), a victim exists (a way that is free, or ready with no request in the hit FIFO;
-dirty only if a write-back entry is free; preference free, not recently used, lowest way), and
-no write-back of this QP is pending. Replacement thus never evicts a line with requests pending.
+fill per set), a victim exists (a way that is free, or ready with no request in the hit FIFO and
+not pinned; dirty only if a write-back entry is free; preference free, not recently used, lowest
+way), and no write-back of this QP is pending. Replacement thus never evicts a line with requests
+pending, nor a poison mark.
 
 Fill completion: the way becomes ``filled`` (and ``err`` if the fill failed or was refused; it
-stays clean), a fill-write operation carrying the line enters the hit FIFO, and a drain job for all
+stays clean; a failed fill marks its QP, section "Errors"), a fill-write operation carrying the
+line enters the hit FIFO, and a drain job for all
 ``qcnt``
 queued requests is pushed. Re-injected request: push to the hit FIFO, ``qcnt - 1``; the last one
 (``qcnt`` was 1) ends queued mode and releases the line's descriptor to the pool. Retry: allocate
@@ -298,8 +301,10 @@ command marked *refuse* (its QP is poisoned) issues no read and completes from t
 miss FIFO as the error line (section "Errors").
 
 Write-back: a dirty victim takes a write-back entry (16 in enclosure-100g, 8 in boot-25g), which
-holds the victim's QPN and its 128-byte line (line RAM) until the write response. The victim read
-in the hit FIFO copies the line into the entry after every older request of that line executed.
+holds the victim's QPN and its 128-byte line (line RAM) until the write response, and reserves a
+free poison slot of its set, if there is one, for the mark its failure would leave (section
+"Errors"). The victim read in the hit FIFO copies the line into the entry after every older
+request of that line executed.
 The DMA write (tag = entry) is issued, then its beats; a write response without error frees the
 entry, one with an error sends the same line again (section "Errors").
 
@@ -317,36 +322,52 @@ used or written back:
   an ordinary dirty line.
 - Write-back error (``s_wr_rsp_err``): the write-back entry keeps the line until the write
   response, so the same line is written again, up to ``WB_RETRIES`` = 2 more times (three
-  attempts in all). A success frees the entry as usual. After the third failure the QP is
-  poisoned (its DRAM copy is stale) and reported; the entry stays allocated as the QP's poison
-  record (below) and frees only when the record is no longer needed and its report was taken.
-- Poisoned QP: a QP whose write-back failed every attempt is never filled from its stale DRAM
-  copy again until the register-file client rewrites its whole line, however many QPs are
-  poisoned; a QP whose fill failed is marked while the table has room. The poison mark lives in
-  one of two places, each found by the stage 2 decision without a search and neither indexed by
-  QPN:
+  attempts in all). A success frees the entry and its reserved poison slot. After the third
+  failure the QP is poisoned (its DRAM copy is stale) and reported; its mark is the reserved slot,
+  or, if the set had no free slot at the eviction, the entry itself (below). The entry frees once
+  its report was taken and it is no longer the mark.
+- Poisoned QP: no QP reported on the QP error output (a failed fill, a write-back that failed
+  every attempt) is filled from DRAM again until the register-file client rewrites its whole
+  line, however many QPs are poisoned. Its mark is found by the stage 2 decision without a search
+  and without a per-QPN array, in one of three places:
 
-  1. the poisoned-QP table: ``POISON_ENTRIES`` = 8 QPNs in flops, compared in parallel with the
-     QP in stage 2, beside the pending write-back compare;
-  2. a write-back entry that failed every attempt (*held*): its QPN is compared with the QP in
-     stage 2 like a pending write-back (the same 16 or 8 comparators), but it counts as a poison
-     mark, not as a pending write-back. Held entries move into the table one at a time while it
-     has a free entry (the lowest held entry is chosen into a register, then written into the
-     table the next cycle; until then the entry keeps the mark), and a held entry whose QP is
-     rewritten by firmware drops its mark. So when the table is full a failed write-back is not
-     retired: it keeps its entry, and the QP's fills are refused meanwhile. When every entry is
-     held, no dirty line can be evicted (a miss whose only victims are dirty parks until an entry
-     frees); clean victims still serve misses.
+  1. a poison slot of its set: ``POISON_WAYS`` slots per set (2 in enclosure-100g, 4 in
+     boot-25g; 256 / 32 in all) in flops, each *free*, *reserved* (by a pending write-back of a
+     victim of the set) or a *mark* (the QP's tag). Stage 2 reads the slots of its QP's set (a
+     select by the set index, like the per-line hit-FIFO counts) and compares the tags in
+     parallel, beside the way compare. A dirty eviction reserves a free slot of its set at its
+     decision, if there is one; the write response frees it (success) or turns it into the mark
+     (last failure). A failed fill is marked in a free slot of its set by the decision of its
+     fill completion;
+  2. the QP's own error line, *pinned* (way bit ``pin``): a failed fill whose set has no free
+     slot keeps its error line as the mark. A pinned line is never a victim, so the mark is never
+     lost by an eviction;
+  3. the write-back entry, *held*: a write-back that failed every attempt without a reserved
+     slot keeps its entry as the mark. Its QPN is compared in stage 2 like a pending write-back
+     (the same 16 or 8 comparators), but it counts as a mark.
 
-  A failed fill takes a table entry before a held entry moves in, when both need the last one;
-  a failed fill that finds the table full is reported but not recorded (its DRAM copy is not
-  stale: no cached copy of the line existed). A fill of a marked QP is refused: its fill command
-  carries a refuse flag, the fill engine issues no read and completes it at once as the error
-  line (``err`` way, clean), so the QP's requests see the error state. A table entry is cleared,
-  and a held entry's mark dropped, when the register-file client writes the QP's whole line (all
-  16 mask bits) and that write reaches the hit FIFO or allocates a line without a fill; the line
-  is then dirty and reaches DRAM at its eviction. Entries stay held only while firmware has not
-  rewritten the QPs it was told of (an event with code 5 per report), which is what frees room.
+  The last failure of a write-back, in cycle t, makes the mark (slot or held entry) and ends the
+  pending write-back at the same edge, so from t + 1 the decision finds the QP marked, and no
+  decision finds it both unmarked and without its pending write-back. A fill of a marked QP is
+  refused: its fill command carries a refuse flag, the fill engine issues no read and completes
+  it at once as the error line (``err`` way, clean, not pinned: the mark is elsewhere, so the
+  line may be evicted), so the QP's requests see the error state and the units do nothing more
+  for it (Completion unit document, event code 5).
+  A pinned QP's requests hit its error line alike. The marks are cleared (the slot freed, the
+  pin or the hold ended) when the register-file client writes the QP's whole line (all 16 mask
+  bits) and that write reaches the hit FIFO (a QP command of firmware that writes the whole
+  line; merged into a refused or failed fill, it clears the mark when it is re-injected: the
+  requests queued before it see the error line, those after it its data); the line is then dirty
+  and reaches DRAM at its eviction. Such a clear wakes the parked misses of the set, and the end
+  of a hold frees the entry.
+
+  Room is bounded, and a shortage holds only what shares the exhausted place, never drops a mark:
+  a failed fill beyond its set's slots pins its line, and while every way of a set is pinned no
+  miss of the set's other QPs allocates (they park and, past the blocked-miss table, spill) until
+  firmware rewrites one of those QPs; a failed write-back in a set whose slots were all taken
+  holds its entry, and while every write-back entry is held no dirty line is evicted (a miss
+  whose only victims are dirty parks; clean and free ways still serve misses). A slot freed
+  later does not take over a pin or a hold: they end only with their QP's rewrite.
 - QP error output (``m_qperr_*``, architecture stream "QP error: any unit to completion unit"):
   one report per failed fill and per write-back that failed every attempt, status
   ``OMR_CQS_LOC_DMA_ERR``; two FIFOs (fill engine, write-back engine) merged with the fill side
@@ -456,18 +477,31 @@ Write-back racing a new miss on the same QP (the required corner case).
 
 Failed write-back and a miss of the same QP.
    A's write-back entry stays allocated through its retries, so a miss of A parks as above. The
-   last failure, in cycle t, turns the entry into A's held poison record from t+1 and wakes the
-   parked misses; a miss of A decided in t still parks (it sees the pending write-back) and is
-   retried. From t+1 the decision finds A marked and refuses its fill, so the stale DRAM copy is
-   never read. The record moves into the table in the cycle its hold ends (both registers change
-   at the same edge), so no decision finds A unmarked; the entry frees only after that and after
-   A's report was taken.
+   last failure, in cycle t, turns A's reserved poison slot into its mark (or, with no slot
+   reserved, the entry into a held mark) and the entry into a failed one (no longer pending) at
+   the same edge, so from t+1 the decision finds A marked and refuses its fill, and no decision
+   finds A both unmarked and without its pending write-back: the stale DRAM copy is never read.
+   The failure wakes the parked misses; a miss of A decided in t still parks (it sees the pending
+   write-back) and is retried. The entry frees after A's report was taken (and, if held, after
+   A's rewrite); a slot mark stays in the slot.
 
 Fill error and the QP's requests.
-   The error line, its ``err`` way bit and the poison are set by the same fill completion, before
-   any request queued behind the fill is re-injected: every one of them sees the error line, and
-   a write among them is dropped unless it is the register file's whole-line write, which clears
-   both (the requests after it see its data).
+   The error line, its ``err`` way bit and the mark (a free slot of the set, or the ``pin`` bit)
+   are set by the same fill completion decision, before any request queued behind the fill is
+   re-injected: every one of them sees the error line, and a write among them is dropped unless
+   it is the register file's whole-line write, which clears both (the requests after it see its
+   data). The fill engine reports the QP when the last beat arrives, a few cycles before that
+   decision; meanwhile the line is still being filled, so no other fill of the QP can start. The
+   decision tells a failed fill from a refused one by the mark: a QP whose fill was issued was not
+   marked, and nothing marks it while its fill is in flight (it has no pending write-back and no
+   other fill), so an error completion of an unmarked QP is a failure to record.
+
+Poison slot writers.
+   The stage 2 decision reserves a free slot (dirty victim), marks a free slot (failed fill) or
+   frees a marked slot (whole-line write), one of them per cycle and only in the set it decides;
+   a write response frees or marks the slot its entry reserved, which no decision writes while
+   reserved. So no two writers meet on a slot in a cycle, and a slot freed in cycle t serves a
+   decision from t+1.
 
 Victim with requests pending.
    A line in queued mode (requests in its QP's queue) or with requests in the hit FIFO is not a
@@ -685,7 +719,7 @@ RAMs and storage
 =============================== ======================= ======================= ===============
 Storage                         enclosure-100g          boot-25g                Kind
 =============================== ======================= ======================= ===============
-tag RAM                         128 x 124               8 x 38                  ``omr_ram_1r1w``
+tag RAM                         128 x 128               8 x 40                  ``omr_ram_1r1w``
 data RAM                        512 x 1024 (64 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 reorder buffer                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 write-data RAM                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
@@ -703,7 +737,8 @@ hit register, re-injection FIFO 1 x 50, 4 x 50          1 x 41, 4 x 38          
 fill-done register              1 x 1041                1 x 1032                flops
 response registers              5 x 1032                5 x 1032                flops
 hit-FIFO counts, table          512 x 2, 16             16 x 2, 8               flops
-write-back entries, poisoned    16, 8                   8, 8                    flops
+write-back entries              16                      8                       flops
+poison slots (state, tag)       128 x 2 x 9             8 x 4 x 5               flops
 stage 3 registers               about 90 bits           about 70 bits           flops
 =============================== ======================= ======================= ===============
 
@@ -732,12 +767,15 @@ Decisions taken here
   written back; writes to it are dropped until the register file rewrites the whole line.
 - A write-back is retried from its own entry (which keeps the line until the response), at most
   twice, before the QP is poisoned.
-- A poisoned QP's mark is kept on chip without a per-QPN array: in the poisoned-QP table, or,
-  when the table is full and a write-back failed, in the write-back entry the failure already
-  occupies, which is not released until the table has room or firmware rewrites the QP. A full
-  table thus costs dirty evictions, never a stale fill; the alternative of making the completion
-  unit's record of the report the mark would need a place that every fill checks, which only
-  the context line itself is.
+- A poisoned QP's mark is kept on chip without a per-QPN array, first in its set: a poison slot
+  (set associative like the lines, read with the set's other state and compared in parallel),
+  then its own pinned error line (a failed fill) or its write-back entry (a failed write-back
+  whose set had no free slot when it was evicted). A dirty eviction reserves a slot when one is
+  free but does not wait for one, so marks never hold an eviction; a shortage of slots costs the
+  set a way per pinned QP, or the cache a write-back entry per held QP, never a dropped mark. DRAM
+  cannot hold the mark: a write-back that failed every attempt shows that the line cannot be
+  written there, and a filled line in the error state could not be told from a QP that firmware
+  or the completion unit put in the error state.
 
 Not built, limits
 -----------------
@@ -746,14 +784,13 @@ Not built, limits
 - No invalidate or flush command: firmware must change contexts through the cache (the register
   file client), not in DRAM; a context in DRAM is stale while its line is cached and dirty.
 - ``cfg_ctx_base`` may change only while the cache is idle and holds no line (after reset).
-- Write-back poison marks beyond the table's 8 entries each hold a write-back entry until
-  firmware rewrites the QP or the table has room; when all entries are held, no dirty line is
-  evicted (misses with only dirty victims park and, past the blocked-miss table, spill).
-- A QP whose fill failed while the table was full is reported but not recorded: a later fill
-  reads DRAM again, and if that read succeeds the QP runs from its DRAM context (not stale, but
-  firmware was told the context is lost). Keeping such a mark on chip was built as an error
-  line pinned in its set and taken out: with more failed QPs than ways it stopped every miss of
-  the set, and at boot-25g (16 lines) 40 failed fills stopped the whole cache.
+- Poison room is bounded (section "Errors"): beyond the ``POISON_WAYS`` slots of a set, each
+  failed fill of the set pins a way and each failed write-back of the set holds a write-back
+  entry until firmware rewrites the QP. A set whose ways are all pinned allocates no line for its
+  other QPs, and with every write-back entry held no dirty line is evicted; the misses so held
+  park, and once they fill the blocked-miss table the misses of other sets spill and wait too. A
+  pin or a hold does not move into a slot that frees later. At boot-25g ``top/aeq_full_ctx_boot``
+  fails 40 fills over 8 sets (5 per set): 4 slots and one pinned way in each set.
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.

@@ -100,11 +100,12 @@ module omr_ctx_cache #(
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam BMTC_W = $clog2(BMT_ENTRIES + 1);
     // Write-back entries (each holds a victim's line until its write response), write attempts
-    // after a failed one, poisoned-QP table entries
+    // after a failed one, poison slots per set (poisoned QPs' marks, and one reserved by each
+    // pending write-back)
     localparam WB_ENTRIES = (NUM_SETS >= 16) ? 16 : NUM_SETS;
     localparam WB_W = $clog2(WB_ENTRIES);
     localparam WB_RETRIES = 2;
-    localparam POISON_ENTRIES = 8;
+    localparam POISON_WAYS = (NUM_SETS >= 64) ? 2 : 4;
     localparam HIT_DEPTH = 2;
     // Logical queues: queue 0 is the spill queue, the others the descriptor pool (context cache
     // document, section "Queue descriptor pool")
@@ -237,14 +238,14 @@ module omr_ctx_cache #(
     wire [ QPN_W-1:0] wb_cmp_qpn;
     wire              wb_pend_match;
     wire              poison_match;
+    wire              poison_room;
+    wire              poison_set_valid;
     wire              poison_clr_valid;
-    wire [ QPN_W-1:0] poison_clr_qpn;
     wire              miss_refuse;
     wire              fqerr_valid;
     wire              fqerr_ready;
     wire [ QPN_W-1:0] fqerr_qpn;
-    wire              fqerr_set;
-    wire [ QPN_W-1:0] fqerr_set_qpn;
+    wire              fqerr_pushed;
     wire              wqerr_valid;
     wire              wqerr_ready;
     wire [ QPN_W-1:0] wqerr_qpn;
@@ -318,8 +319,8 @@ module omr_ctx_cache #(
     assign run = arb_init_done && lookup_init_done && drain_init_done;
 
     // The table's free count is observed by its bound checker only (the decision uses the
-    // registered free flag).
-    wire unused_bmt_free_count = ^bmt_free_count;
+    // registered free flag), and so is the fill engine's report push.
+    wire unused_bmt_free_count = ^bmt_free_count ^ fqerr_pushed;
     assign init_done = run;
 
     // ---------------------------------------------------------------------------------------------
@@ -451,8 +452,9 @@ module omr_ctx_cache #(
         .wb_cmp_qpn        (wb_cmp_qpn),
         .wb_pend_match     (wb_pend_match),
         .poison_match      (poison_match),
+        .poison_room       (poison_room),
+        .poison_set_valid  (poison_set_valid),
         .poison_clr_valid  (poison_clr_valid),
-        .poison_clr_qpn    (poison_clr_qpn),
         .wb_free_valid     (wb_free_valid),
         .wb_free_idx       (wb_free_idx),
         .wb_alloc_valid    (wb_alloc_valid),
@@ -699,19 +701,19 @@ module omr_ctx_cache #(
         .m_qerr_valid   (fqerr_valid),
         .m_qerr_ready   (fqerr_ready),
         .m_qerr_qpn     (fqerr_qpn),
-        .m_poison_valid (fqerr_set),
-        .m_poison_qpn   (fqerr_set_qpn)
+        .m_poison_valid (fqerr_pushed)
     );
 
     // ---------------------------------------------------------------------------------------------
     // Write-back engine (DMA write client)
     // ---------------------------------------------------------------------------------------------
     omr_ctx_wb #(
-        .QPN_W         (QPN_W),
-        .DATA_W        (DATA_W),
-        .WB_ENTRIES    (WB_ENTRIES),
-        .WB_RETRIES    (WB_RETRIES),
-        .POISON_ENTRIES(POISON_ENTRIES)
+        .QPN_W      (QPN_W),
+        .NUM_SETS   (NUM_SETS),
+        .DATA_W     (DATA_W),
+        .WB_ENTRIES (WB_ENTRIES),
+        .WB_RETRIES (WB_RETRIES),
+        .POISON_WAYS(POISON_WAYS)
     ) u_wb (
         .clk             (clk),
         .rst             (rst),
@@ -719,10 +721,9 @@ module omr_ctx_cache #(
         .cmp_qpn         (wb_cmp_qpn),
         .pend_match      (wb_pend_match),
         .poison_match    (poison_match),
-        .poison_set_valid(fqerr_set),
-        .poison_set_qpn  (fqerr_set_qpn),
+        .poison_room     (poison_room),
+        .poison_set_valid(poison_set_valid),
         .poison_clr_valid(poison_clr_valid),
-        .poison_clr_qpn  (poison_clr_qpn),
         .free_valid      (wb_free_valid),
         .free_idx        (wb_free_idx),
         .alloc_valid     (wb_alloc_valid),
@@ -751,8 +752,10 @@ module omr_ctx_cache #(
     );
 
     // ---------------------------------------------------------------------------------------------
-    // QP error output: fill errors first, then failed write-backs (both from two-entry FIFOs).
-    // A failed fill poisons its QP when its report enters the fill engine's FIFO.
+    // QP error output: fill errors first, then failed write-backs (each from its engine's report
+    // FIFO). A failed fill's QP is marked by the lookup decision of its fill completion, before
+    // any request merged into the fill sees the error line; the fill engine's report push
+    // (fqerr_pushed) is observed by its bound checker only.
     // ---------------------------------------------------------------------------------------------
     assign m_qperr_valid  = fqerr_valid || wqerr_valid;
     assign m_qperr_qpn    = fqerr_valid ? fqerr_qpn : wqerr_qpn;

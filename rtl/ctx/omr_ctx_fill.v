@@ -8,8 +8,8 @@
 // the register until the execute stage has read it (at most one fill per five cycles). A fill
 // whose burst reported an error (SLVERR/DECERR on any beat) completes as the error line (every
 // word zero except the state field, set to the error state), flagged as an error, and is
-// reported as a QP error (m_qerr, the QP is poisoned). A refused fill (the QP is poisoned)
-// issues no read and completes as the error line at once.
+// reported as a QP error (m_qerr; the lookup marks the QP poisoned at the fill's completion). A
+// refused fill (the QP is poisoned) issues no read and completes as the error line at once.
 // Both FIFOs hold one entry per set (a set has at most one fill in flight), so they never fill.
 // Latency: miss FIFO push to m_rd_req_valid two cycles; last data beat to m_fill_valid one cycle.
 // QP error reports wait in a FIFO of one entry per set; a read is issued only while the fills in
@@ -61,9 +61,8 @@ module omr_ctx_fill #(
     output wire                        m_qerr_valid,
     input  wire                        m_qerr_ready,
     output wire [           QPN_W-1:0] m_qerr_qpn,
-    // Poison the QP of a failed fill (the cycle its report is pushed)
-    output wire                        m_poison_valid,
-    output wire [           QPN_W-1:0] m_poison_qpn
+    // A failed fill's report is pushed (this cycle); its QP is marked at the fill's completion
+    output wire                        m_poison_valid
 );
 
     localparam LINE_W = `OMR_CTX_W;
@@ -293,7 +292,6 @@ module omr_ctx_fill #(
     assign m_fill_err     = done_m_data[CMD_W+LINE_W];
 
     assign m_poison_valid = beat_done && fill_err;
-    assign m_poison_qpn   = ord_data[QPN_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // QP error reports of failed fills

@@ -87,10 +87,12 @@ module omr_ctx_lookup #(
     input  wire [          $clog2(WB_ENTRIES)-1:0] wb_free_idx,
     output wire                                    wb_alloc_valid,
     output wire [                       QPN_W-1:0] wb_alloc_qpn,
-    // Poisoned QPs: compare (fills refused), clear by a whole-line register-file write
+    // Poison marks of the stage 2 QP: its mark (fills refused), a free slot in its set; a failed
+    // fill marks it, a whole-line register-file write clears it
     input  wire                                    poison_match,
+    input  wire                                    poison_room,
+    output wire                                    poison_set_valid,
     output wire                                    poison_clr_valid,
-    output wire [                       QPN_W-1:0] poison_clr_qpn,
     // Queue descriptor pool: head of the free list, take, release (registered)
     input  wire                                    qd_avail,
     input  wire [             $clog2(CTX_QDS)-1:0] qd_free_idx,
@@ -160,13 +162,15 @@ module omr_ctx_lookup #(
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam HCNT_W = $clog2(HIT_DEPTH + 1);
     localparam QD_W = $clog2(CTX_QDS);
-    // Way state fields inside the tag word: {error, spill mark, qd, qcnt, filled, qmode, dirty,
-    // valid, tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the line was
-    // allocated by a spilled request (or from a table entry so marked), so its QP may still have
-    // requests in the spill queue; meaningful only while the spill queue is active. Error: the
-    // line holds the error line of a failed or refused fill (only its state field is defined):
-    // reads return it, writes are dropped, it is never written back; a whole-line write of the
-    // register-file client makes it an ordinary dirty line.
+    // Way state fields inside the tag word: {pin, error, spill mark, qd, qcnt, filled, qmode,
+    // dirty, valid, tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the
+    // line was allocated by a spilled request (or from a table entry so marked), so its QP may
+    // still have requests in the spill queue; meaningful only while the spill queue is active.
+    // Error: the line holds the error line of a failed or refused fill (only its state field is
+    // defined): reads return it, writes are dropped, it is never written back; a whole-line write
+    // of the register-file client makes it an ordinary dirty line. Pin: the error line of a
+    // failed fill that found no free poison slot in its set is its QP's poison mark itself, so it
+    // is never a victim; the whole-line write that clears the error clears the pin.
     localparam F_TAG = 0;
     localparam F_VALID = TAG_W;
     localparam F_DIRTY = TAG_W + 1;
@@ -176,7 +180,8 @@ module omr_ctx_lookup #(
     localparam F_QD = F_QCNT + CNT_W;
     localparam F_SPILL = F_QD + QD_W;
     localparam F_ERR = F_SPILL + 1;
-    localparam WAYB = F_ERR + 1;
+    localparam F_PIN = F_ERR + 1;
+    localparam WAYB = F_PIN + 1;
     localparam [CL_W-1:0] CLIENT_REGS = `OMR_CTXC_REGS;
     // Queue 0 is the spill queue; descriptors 1 .. CTX_QDS - 1 form the pool
     localparam [QD_W-1:0] QD_SPILL = 0;
@@ -373,6 +378,7 @@ module omr_ctx_lookup #(
     reg     [ WAYS*QD_W-1:0] way_qd;
     reg     [      WAYS-1:0] way_spill;
     reg     [      WAYS-1:0] way_err;
+    reg     [      WAYS-1:0] way_pin;
     reg     [      WAYS-1:0] nru;
     reg     [      WAYS-1:0] hit_vec;
     reg     [     WAY_W-1:0] hit_way;
@@ -393,6 +399,7 @@ module omr_ctx_lookup #(
             way_qd[w_field*QD_W+:QD_W]     = cur_word[w_field*WAYB+F_QD+:QD_W];
             way_spill[w_field]             = cur_word[w_field*WAYB+F_SPILL];
             way_err[w_field]               = cur_word[w_field*WAYB+F_ERR];
+            way_pin[w_field]               = cur_word[w_field*WAYB+F_PIN];
             way_pend[w_field]              = (hcnt_vec[(l2_set*WAYS+w_field)*HCNT_W+:HCNT_W] != 0);
         end
         nru = cur_word[F_NRU+:WAYS];
@@ -419,17 +426,19 @@ module omr_ctx_lookup #(
     wire [ QD_W-1:0] sel_qd = way_qd[sel_way*QD_W+:QD_W];
     wire             sel_spill = way_spill[sel_way];
     wire             sel_err = way_err[sel_way];
+    wire             sel_pin = way_pin[sel_way];
 
-    // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO; a dirty
-    // one only when a write-back buffer entry is free. Preference: invalid, not recently used,
-    // any; lowest way first.
+    // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO and not
+    // pinned (a poison mark); a dirty one only when a write-back entry is free. Preference:
+    // invalid, not recently used, any; lowest way first.
     reg  [ WAYS-1:0] cand;
     reg  [WAY_W-1:0] vic_way;
     reg              vic_found;
 
     always @* begin
         for (w_cand = 0; w_cand < WAYS; w_cand = w_cand + 1) begin
-            cand[w_cand] = (!way_valid[w_cand] || (!way_qmode[w_cand] && !way_pend[w_cand])) &&
+            cand[w_cand] = (!way_valid[w_cand] ||
+                            (!way_qmode[w_cand] && !way_pend[w_cand] && !way_pin[w_cand])) &&
                 (!way_valid[w_cand] || !way_dirty[w_cand] || wb_free_valid);
         end
     end
@@ -503,6 +512,12 @@ module omr_ctx_lookup #(
     wire wr_effective = l2_write_reg && !drop_write;
     // A poisoned QP's fill is refused (its fill command is marked).
     wire fill_push = act_alloc;
+    // A failed fill (an error line not refused: a QP whose fill was issued is not marked, and only
+    // its own failure can mark it while the fill is in flight) is marked in a free poison slot of
+    // the set, or else its line stays pinned as the mark.
+    wire fill_failed = act_fill && l2_err_reg && !poison_match;
+    wire fill_mark = fill_failed && poison_room;
+    wire fill_pin = fill_failed && !poison_room;
     wire reinj_last = act_hit_reinj && (sel_qcnt == CNT_ONE);
     // A new miss takes the head of the descriptor pool
     wire act_new_qd = act_alloc_client || act_park;
@@ -543,16 +558,19 @@ module omr_ctx_lookup #(
         end
         if (hit_push_any && regs_rewrite) begin
             new_word[sel_way*WAYB+F_ERR] = 1'b0;
+            new_word[sel_way*WAYB+F_PIN] = 1'b0;
         end
         if (act_fill) begin
             // A failed or refused fill leaves the error line: clean, never written back.
             new_word[sel_way*WAYB+F_FILLED] = 1'b1;
             new_word[sel_way*WAYB+F_ERR]    = l2_err_reg;
+            new_word[sel_way*WAYB+F_PIN]    = fill_pin;
         end
         if (act_alloc) begin
             new_word[vic_way*WAYB+F_QD+:QD_W]    = alloc_qd;
             new_word[vic_way*WAYB+F_SPILL]       = alloc_spill;
             new_word[vic_way*WAYB+F_ERR]         = 1'b0;
+            new_word[vic_way*WAYB+F_PIN]         = 1'b0;
             new_word[vic_way*WAYB+F_TAG+:TAG_W]  = l2_qtag;
             new_word[vic_way*WAYB+F_VALID]       = 1'b1;
             new_word[vic_way*WAYB+F_DIRTY]       = 1'b0;
@@ -699,8 +717,8 @@ module omr_ctx_lookup #(
     assign m_miss_way         = miss_way_reg;
     assign m_miss_refuse      = miss_refuse_reg;
 
+    assign poison_set_valid   = fill_mark;
     assign poison_clr_valid   = regs_rewrite && hit_push_any;
-    assign poison_clr_qpn     = l2_qpn_reg;
 
     assign wb_cmp_qpn         = l2_qpn_reg;
     assign wb_alloc_valid     = victim_push;
@@ -719,16 +737,18 @@ module omr_ctx_lookup #(
     assign bmt_fail_valid     = act_retry_fail;
     assign bmt_fail_idx       = l2_bmt_reg;
 
-    // Set events: the fill ended the set's busy time, a retry left the table, or the last
-    // queued request of a line left queued mode (its way may become a victim).
-    assign ev_set_valid       = act_fill || act_alloc_retry || reinj_last;
-    assign ev_set             = l2_set;
+    // Set events: the fill ended the set's busy time, a retry left the table, the last queued
+    // request of a line left queued mode (its way may become a victim), or a whole-line write
+    // cleared a poison mark (a pinned line is no longer pinned, or a slot of the set is free).
+    wire poison_freed = poison_clr_valid && (poison_match || sel_pin);
+    assign ev_set_valid = act_fill || act_alloc_retry || reinj_last || poison_freed;
+    assign ev_set       = l2_set;
 
-    assign evt_hit            = act_hit_client || (act_queue_line && sel_filled);
-    assign evt_miss           = act_alloc_client || act_park;
-    assign evt_merge          = (act_queue_line && !sel_filled) || act_queue_bmt;
-    assign evt_evict          = act_alloc && vic_valid;
-    assign evt_park           = act_park;
+    assign evt_hit      = act_hit_client || (act_queue_line && sel_filled);
+    assign evt_miss     = act_alloc_client || act_park;
+    assign evt_merge    = (act_queue_line && !sel_filled) || act_queue_bmt;
+    assign evt_evict    = act_alloc && vic_valid;
+    assign evt_park     = act_park;
 
     // Readys are checked by the bound assertions: the pipeline never waits for them.
     wire unused_readys = m_hit_ready ^ m_enq_ready ^ m_job_ready ^ m_miss_ready;

@@ -1,19 +1,19 @@
 // omr_ctx_wb: write-back engine and poison marks of the context cache. A dirty victim takes, at
-// the lookup decision, a write-back entry (WB_ENTRIES) holding its QPN and, once the execute stage
-// has copied it (after every older request of the line), its 128-byte line (line RAM). The line
-// becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry), 1024 / DATA_W
-// beats from the line RAM. A write response without error frees the entry; one with an error
-// sends the line again, up to WB_RETRIES times. After the last failure the QP is poisoned (its
-// DRAM copy is stale) and reported, and the entry is held as the QP's poison mark until the mark
-// has moved into the poisoned-QP table or firmware rewrote the line, and its report was taken.
-// Poisoned-QP table (POISON_ENTRIES, parallel compare with the QP in lookup stage 2): set by a
-// failed fill (first) and by held entries, one at a time. poison_match covers the table and the
-// held entries (the lookup refuses the QP's fill); a whole-line write of the register-file client
-// clears the QP's marks. A failed fill finding the table full is reported but not recorded
-// (context cache document, section "Errors").
+// the lookup decision, a write-back entry (WB_ENTRIES: its QPN, then its 128-byte line in the line
+// RAM once the execute stage has copied it) and reserves a free poison slot of its set, if any.
+// The line becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry). A
+// write response without error frees the entry and its slot; one with an error sends the line
+// again, up to WB_RETRIES times. After the last failure the QP is poisoned (its DRAM copy is
+// stale) and reported: the reserved slot becomes its mark and the entry frees once the report
+// was taken; without a slot the entry itself stays the mark (held) until firmware rewrites it.
+// Poison slots: POISON_WAYS per set in flops, each free, reserved or a mark (tag). The lookup
+// reads its stage 2 QP's set (no search): poison_match (the QP is marked, in a slot or a held
+// entry: its fill is refused), poison_room (a slot is free: a failed fill is marked there). A
+// failed fill marks the stage 2 QP (poison_set); the register file's whole-line write clears its
+// marks (poison_clr). Context cache document, section "Errors".
 // Write-back race: while an entry has a write-back pending, pend_match makes a new miss of that QP
 // wait (parked) until the write response, so its fill never reads DRAM before the write-back has
-// reached it; ev_free wakes parked misses when an entry frees or fails.
+// reached it; ev_free wakes parked misses when an entry frees or a write-back fails.
 // Latency: victim data to m_wr_req_valid two cycles; first data beat one cycle after the request
 // is taken. Handshakes: valid/ready; s_wr_rsp_ready is always high.
 `default_nettype none
@@ -21,30 +21,32 @@
 `include "omr_defs.vh"
 
 module omr_ctx_wb #(
-    parameter QPN_W          = 14,
-    parameter DATA_W         = 512,
-    parameter WB_ENTRIES     = 16,
-    parameter WB_RETRIES     = 2,
-    parameter POISON_ENTRIES = 8
+    parameter QPN_W       = 14,
+    parameter NUM_SETS    = 128,
+    parameter DATA_W      = 512,
+    parameter WB_ENTRIES  = 16,
+    parameter WB_RETRIES  = 2,
+    parameter POISON_WAYS = 4
 ) (
     // Clock and reset
     input  wire                          clk,
     input  wire                          rst,
     // Configuration
     input  wire [       `OMR_ADDR_W-1:0] cfg_ctx_base,
-    // Lookup: pending write-back or poison of a QP, free entries, allocation
+    // Lookup stage 2 QP: pending write-back, poison mark, free slot of its set; free entry for a
+    // dirty victim, allocation (the victim is of the stage 2 set)
     input  wire [             QPN_W-1:0] cmp_qpn,
     output wire                          pend_match,
     output wire                          poison_match,
+    output wire                          poison_room,
     output wire                          free_valid,
     output wire [$clog2(WB_ENTRIES)-1:0] free_idx,
     input  wire                          alloc_valid,
     input  wire [             QPN_W-1:0] alloc_qpn,
-    // Poisoned-QP table updates: fill error (set), whole-line write by the register file (clear)
+    // Poison marks of the stage 2 QP: a failed fill (set, with poison_room), whole-line write by
+    // the register file (clear)
     input  wire                          poison_set_valid,
-    input  wire [             QPN_W-1:0] poison_set_qpn,
     input  wire                          poison_clr_valid,
-    input  wire [             QPN_W-1:0] poison_clr_qpn,
     // Victim line from the execute stage
     input  wire                          s_wbd_valid,
     input  wire [$clog2(WB_ENTRIES)-1:0] s_wbd_idx,
@@ -74,8 +76,20 @@ module omr_ctx_wb #(
 
     localparam N = WB_ENTRIES;
     localparam IDX_W = $clog2(WB_ENTRIES);
-    localparam NP = POISON_ENTRIES;
-    localparam PIDX_W = $clog2(POISON_ENTRIES);
+    localparam SET_W = $clog2(NUM_SETS);
+    localparam TAG_W = QPN_W - SET_W;
+    localparam PW = POISON_WAYS;
+    localparam PWAY_W = $clog2(POISON_WAYS);
+    // Poison slots in all (set s, way w at index s * PW + w)
+    localparam POISON_SLOTS = NUM_SETS * POISON_WAYS;
+    localparam PIDX_W = $clog2(POISON_SLOTS);
+    // Marks shown to the bound checker: the slots of the stage 2 set
+    localparam POISON_ENTRIES = POISON_WAYS;
+    // Slot states
+    localparam PST_W = 2;
+    localparam [PST_W-1:0] PST_FREE = 2'd0;
+    localparam [PST_W-1:0] PST_RESV = 2'd1;
+    localparam [PST_W-1:0] PST_MARK = 2'd2;
     localparam TRY_W = $clog2(WB_RETRIES + 1);
     localparam LINE_W = `OMR_CTX_W;
     localparam ADDR_W = `OMR_ADDR_W;
@@ -101,39 +115,85 @@ module omr_ctx_wb #(
         if (WB_RETRIES < 1 || WB_RETRIES > 7) begin : g_bad_retries
             omr_param_error_ctx_wb_retries u_error ();
         end
-        if (POISON_ENTRIES < 2) begin : g_bad_poison
-            omr_param_error_ctx_wb_poison_entries u_error ();
+        if (NUM_SETS < 2 || (NUM_SETS & (NUM_SETS - 1)) != 0 || TAG_W < 1) begin : g_bad_sets
+            omr_param_error_ctx_wb_sets u_error ();
+        end
+        if (POISON_WAYS < 2 || (POISON_WAYS & (POISON_WAYS - 1)) != 0) begin : g_bad_poison
+            omr_param_error_ctx_wb_poison_ways u_error ();
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Write-back entries: allocated at the decision; free at the write response, or, after the
-    // last failed attempt, once the entry is no longer the QP's poison record and its report was
-    // taken
+    // Poison slots of the stage 2 QP's set (read without a search: the set selects them)
     // ---------------------------------------------------------------------------------------------
-    wire [      N-1:0] alloc_vec;  // allocated entries
-    wire [      N-1:0] valid_vec;  // entries with a write-back pending (not failed)
-    wire [      N-1:0] hold_vec;  // failed entries holding their QP's poison record
-    wire [      N-1:0] retire_vec;  // failed entries to free this cycle
-    wire [N*QPN_W-1:0] qpn_vec;
-    wire [N*TRY_W-1:0] tries_vec;
-    wire [      N-1:0] free_onehot;
-    wire               free_any;
-    wire [  IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
-    wire               rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
-    wire [  TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
+    wire    [POISON_SLOTS*PST_W-1:0] pst_vec;
+    wire    [POISON_SLOTS*TAG_W-1:0] ptag_vec;
+    wire    [             SET_W-1:0] cmp_set = cmp_qpn[SET_W-1:0];
+    wire    [             TAG_W-1:0] cmp_tag = cmp_qpn[QPN_W-1:SET_W];
+    wire    [          PW*PST_W-1:0] cset_st = pst_vec[cmp_set*PW*PST_W+:PW*PST_W];
+    wire    [          PW*TAG_W-1:0] cset_tag = ptag_vec[cmp_set*PW*TAG_W+:PW*TAG_W];
+    reg     [                PW-1:0] cset_free;
+    reg     [                PW-1:0] cset_hit;
+    wire    [                PW-1:0] pfree_onehot;
+    wire    [            PWAY_W-1:0] pfree_way;
+    integer                          kw;
+
+    always @* begin
+        for (kw = 0; kw < PW; kw = kw + 1) begin
+            cset_free[kw] = (cset_st[kw*PST_W+:PST_W] == PST_FREE);
+            cset_hit[kw]  = (cset_st[kw*PST_W+:PST_W] == PST_MARK) &&
+                (cset_tag[kw*TAG_W+:TAG_W] == cmp_tag);
+        end
+    end
+
+    omr_prio_enc #(
+        .N        (PW),
+        .MSB_FIRST(0)
+    ) u_pfree_enc (
+        .in        (cset_free),
+        .out_valid (poison_room),
+        .out_idx   (pfree_way),
+        .out_onehot(pfree_onehot)
+    );
+
+    // At most one mark of a QP exists (a marked QP's fills are refused, and its line, the error
+    // line, is never written back), so the compares need no priority.
+    wire hold_match;
+
+    assign poison_match = (|cset_hit) || hold_match;
+
+    // ---------------------------------------------------------------------------------------------
+    // Write-back entries: allocated at the decision, with a reserved slot of the victim's set if
+    // one is free; free at the write response, or, after the last failed attempt, once its report
+    // was taken and, if no slot was reserved (the entry is then the QP's mark, held), once
+    // firmware rewrote the QP's line
+    // ---------------------------------------------------------------------------------------------
+    wire [       N-1:0] alloc_vec;  // allocated entries
+    wire [       N-1:0] valid_vec;  // entries with a write-back pending (not failed)
+    wire [       N-1:0] retire_vec;  // failed entries to free this cycle
+    wire [ N*QPN_W-1:0] qpn_vec;
+    wire [ N*TRY_W-1:0] tries_vec;
+    wire [N*PIDX_W-1:0] pslot_vec;
+    wire [       N-1:0] pres_vec;  // entries with a reserved slot
+    wire [       N-1:0] hold_vec;  // failed entries holding their QP's mark
+    wire [       N-1:0] free_onehot;
+    wire                free_any;
+    wire [   IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
+    wire                rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
+    wire [   TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
+    wire [  PIDX_W-1:0] rsp_pslot = pslot_vec[rsp_idx*PIDX_W+:PIDX_W];
+    wire                rsp_pres = pres_vec[rsp_idx];
     // Response kinds: done (no error), retry (error, attempts left), failed (error, none left)
-    wire               rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
-    wire               rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
-    wire               rsp_done = rsp_take && !s_wr_rsp_err;
+    wire                rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
+    wire                rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
+    wire                rsp_done = rsp_take && !s_wr_rsp_err;
     // Reports of failed write-backs: the entry index waits in the report FIFO
-    wire               rep_valid;
-    wire [  IDX_W-1:0] rep_idx;
-    wire               rep_take = rep_valid && m_qerr_ready;
-    // A held record moves into the poisoned-QP table (set_wb, the cycle after its choice)
-    wire               set_wb;
-    reg                mv_valid_reg;
-    reg  [  IDX_W-1:0] mv_idx_reg;
+    wire                rep_valid;
+    wire [   IDX_W-1:0] rep_idx;
+    wire                rep_take = rep_valid && m_qerr_ready;
+    // The slot the allocation reserves: the lowest free one of the stage 2 set (the victim's), if
+    // any
+    wire [  PIDX_W-1:0] resv_pslot = {cmp_set, pfree_way};
 
     omr_prio_enc #(
         .N        (N),
@@ -145,30 +205,42 @@ module omr_ctx_wb #(
         .out_onehot(free_onehot)
     );
 
+    // Parallel compare of every entry with the QP in lookup stage 2: a pending write-back (the
+    // miss waits for its response), a held mark (the fill is refused; a rewrite ends the hold)
+    reg     [N-1:0] eq_vec;
+    integer         k;
+
+    always @* begin
+        for (k = 0; k < N; k = k + 1) begin
+            eq_vec[k] = (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
+        end
+    end
+
     genvar i;
     generate
         for (i = 0; i < N; i = i + 1) begin : g_entry
             localparam [IDX_W-1:0] IDX = i;
-            reg              valid_e_reg;
-            reg              failed_e_reg;
-            reg              hold_e_reg;
-            reg              rep_e_reg;  // the report of the failure is not yet taken
-            reg  [QPN_W-1:0] qpn_e_reg;
-            reg  [TRY_W-1:0] tries_e_reg;
-            wire             alloc_here = alloc_valid && free_onehot[i];
-            wire             rsp_here = rsp_take && (rsp_idx == IDX);
-            wire             rep_here = rep_take && (rep_idx == IDX);
-            wire             mv_here = set_wb && (mv_idx_reg == IDX);
-            wire             clr_here = poison_clr_valid && (qpn_e_reg == poison_clr_qpn);
+            reg               valid_e_reg;
+            reg               failed_e_reg;
+            reg               rep_e_reg;  // the report of the failure is not yet taken
+            reg  [ QPN_W-1:0] qpn_e_reg;
+            reg  [ TRY_W-1:0] tries_e_reg;
+            reg  [PIDX_W-1:0] pslot_e_reg;
+            reg               pres_e_reg;  // a slot of the set was free and is reserved
+            reg               hold_e_reg;  // failed with no slot: the entry is the QP's mark
+            wire              alloc_here = alloc_valid && free_onehot[i];
+            wire              rsp_here = rsp_take && (rsp_idx == IDX);
+            wire              rep_here = rep_take && (rep_idx == IDX);
+            wire              clr_here = poison_clr_valid && eq_vec[i];
 
-            assign retire_vec[i] = valid_e_reg && failed_e_reg && !hold_e_reg && !rep_e_reg;
+            assign retire_vec[i] = valid_e_reg && failed_e_reg && !rep_e_reg && !hold_e_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
                     valid_e_reg  <= 1'b0;
                     failed_e_reg <= 1'b0;
-                    hold_e_reg   <= 1'b0;
                     rep_e_reg    <= 1'b0;
+                    hold_e_reg   <= 1'b0;
                 end else begin
                     if (alloc_here) begin
                         valid_e_reg <= 1'b1;
@@ -180,16 +252,16 @@ module omr_ctx_wb #(
                     end else if (rsp_here && rsp_failed) begin
                         failed_e_reg <= 1'b1;
                     end
-                    // The record holds until the table has it or firmware rewrote the line
-                    if (rsp_here && rsp_failed) begin
-                        hold_e_reg <= 1'b1;
-                    end else if (mv_here || clr_here) begin
-                        hold_e_reg <= 1'b0;
-                    end
                     if (rsp_here && rsp_failed) begin
                         rep_e_reg <= 1'b1;
                     end else if (rep_here) begin
                         rep_e_reg <= 1'b0;
+                    end
+                    // Held until firmware rewrites the line
+                    if (rsp_here && rsp_failed && !pres_e_reg) begin
+                        hold_e_reg <= 1'b1;
+                    end else if (clr_here) begin
+                        hold_e_reg <= 1'b0;
                     end
                 end
             end
@@ -198,158 +270,87 @@ module omr_ctx_wb #(
                 if (alloc_here) begin
                     qpn_e_reg   <= alloc_qpn;
                     tries_e_reg <= {TRY_W{1'b0}};
+                    pslot_e_reg <= resv_pslot;
+                    pres_e_reg  <= poison_room;
                 end else if (rsp_here && rsp_retry) begin
                     tries_e_reg <= tries_e_reg + 1'b1;
                 end
             end
 
-            assign alloc_vec[i]              = valid_e_reg;
-            assign valid_vec[i]              = valid_e_reg && !failed_e_reg;
-            assign hold_vec[i]               = valid_e_reg && hold_e_reg;
-            assign qpn_vec[i*QPN_W+:QPN_W]   = qpn_e_reg;
-            assign tries_vec[i*TRY_W+:TRY_W] = tries_e_reg;
+            assign alloc_vec[i]                = valid_e_reg;
+            assign valid_vec[i]                = valid_e_reg && !failed_e_reg;
+            assign qpn_vec[i*QPN_W+:QPN_W]     = qpn_e_reg;
+            assign tries_vec[i*TRY_W+:TRY_W]   = tries_e_reg;
+            assign pslot_vec[i*PIDX_W+:PIDX_W] = pslot_e_reg;
+            assign pres_vec[i]                 = pres_e_reg;
+            assign hold_vec[i]                 = valid_e_reg && hold_e_reg;
         end
     endgenerate
 
-    // Parallel compare of every entry with the QP in lookup stage 2: a pending write-back (the
-    // miss waits for its response) or a held poison record (the fill is refused)
-    reg     [N-1:0] eq_vec;
-    integer         k;
-
-    always @* begin
-        for (k = 0; k < N; k = k + 1) begin
-            eq_vec[k] = (qpn_vec[k*QPN_W+:QPN_W] == cmp_qpn);
-        end
-    end
-
-    wire hold_match = |(eq_vec & hold_vec);
-
     assign pend_match = |(eq_vec & valid_vec);
+    assign hold_match = |(eq_vec & hold_vec);
     assign free_valid = free_any;
     // A failed write-back wakes the QP's parked misses too: their fills are now refused
     assign ev_free    = rsp_done || rsp_failed || (|retire_vec);
 
     // ---------------------------------------------------------------------------------------------
-    // Poisoned-QP table
+    // Poison slots. Writers of one slot never meet in a cycle: the stage 2 decision reserves or
+    // marks a free slot and clears a marked one (one operation per cycle, in the stage 2 set);
+    // a write response frees or marks the reserved slot of its entry. A slot freed or marked in
+    // cycle t is seen by the decision from t + 1, so a failed write-back's QP is marked from the
+    // cycle its entry stops showing the write-back pending.
     // ---------------------------------------------------------------------------------------------
-    wire    [      NP-1:0] pvalid_vec;
-    wire    [NP*QPN_W-1:0] pqpn_vec;
-    wire    [      NP-1:0] pfree_lo_onehot;
-    wire    [      NP-1:0] pfree_hi_onehot;
-    wire                   pfree_any_lo;
-    wire                   pfree_any_hi;
-    wire    [  PIDX_W-1:0] pfree_lo_idx;
-    wire    [  PIDX_W-1:0] pfree_hi_idx;
-    reg     [      NP-1:0] pcmp_vec;
-    reg     [      NP-1:0] pset_wb_vec;
-    reg     [      NP-1:0] pset_fill_vec;
-    reg     [   QPN_W-1:0] mv_qpn_reg;
-    integer                kp;
-
-    always @* begin
-        for (kp = 0; kp < NP; kp = kp + 1) begin
-            pcmp_vec[kp]      = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == cmp_qpn);
-            pset_wb_vec[kp]   = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == mv_qpn_reg);
-            pset_fill_vec[kp] = pvalid_vec[kp] && (pqpn_vec[kp*QPN_W+:QPN_W] == poison_set_qpn);
-        end
-    end
-
-    assign poison_match = (|pcmp_vec) || hold_match;
-
-    // Held records move in one at a time: the lowest held entry is chosen into a register while
-    // none is moving, then enters the table the next cycle if it still holds (a rewrite may have
-    // cleared it) and an entry is free. A fill error takes the highest free entry and goes first:
-    // with one entry free the held record waits (it stays the record meanwhile).
-    wire             hold_any;
-    wire [IDX_W-1:0] hold_idx;
-    wire [    N-1:0] hold_onehot;
-
-    omr_prio_enc #(
-        .N        (N),
-        .MSB_FIRST(0)
-    ) u_hold_enc (
-        .in        (hold_vec),
-        .out_valid (hold_any),
-        .out_idx   (hold_idx),
-        .out_onehot(hold_onehot)
-    );
-
-    wire set_fill = poison_set_valid && !(|pset_fill_vec) && pfree_any_hi;
-    wire mv_live = mv_valid_reg && hold_vec[mv_idx_reg];
-    wire mv_clr = poison_clr_valid && (poison_clr_qpn == mv_qpn_reg);
-    wire mv_room = pfree_any_lo && !(set_fill && (pfree_lo_idx == pfree_hi_idx));
-    wire mv_dup = (|pset_wb_vec) || (set_fill && (poison_set_qpn == mv_qpn_reg));
-    // Entering the table (or found there already): the entry's hold ends
-    assign set_wb = mv_live && !mv_clr && (mv_room || mv_dup);
-    wire set_wb_new = set_wb && !mv_dup;
-    wire mv_end = !mv_valid_reg || set_wb || !mv_live || mv_clr;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            mv_valid_reg <= 1'b0;
-        end else if (mv_end) begin
-            // The entry whose move ends now still shows its hold this cycle: not chosen again
-            mv_valid_reg <= hold_any && !(mv_valid_reg && (hold_idx == mv_idx_reg));
-        end
-    end
-
-    always @(posedge clk) begin
-        if (mv_end && hold_any) begin
-            mv_idx_reg <= hold_idx;
-            mv_qpn_reg <= qpn_vec[hold_idx*QPN_W+:QPN_W];
-        end
-    end
-
-    omr_prio_enc #(
-        .N        (NP),
-        .MSB_FIRST(0)
-    ) u_pfree_lo (
-        .in        (~pvalid_vec),
-        .out_valid (pfree_any_lo),
-        .out_idx   (pfree_lo_idx),
-        .out_onehot(pfree_lo_onehot)
-    );
-
-    omr_prio_enc #(
-        .N        (NP),
-        .MSB_FIRST(1)
-    ) u_pfree_hi (
-        .in        (~pvalid_vec),
-        .out_valid (pfree_any_hi),
-        .out_idx   (pfree_hi_idx),
-        .out_onehot(pfree_hi_onehot)
-    );
+    wire [TAG_W-1:0] alloc_tag = alloc_qpn[QPN_W-1:SET_W];
+    wire             pfree_take = alloc_valid || poison_set_valid;
 
     generate
-        for (i = 0; i < NP; i = i + 1) begin : g_poison
-            reg pvalid_e_reg;
-            reg [QPN_W-1:0] pqpn_e_reg;
-            wire set_wb_here = set_wb_new && pfree_lo_onehot[i];
-            wire set_fill_here = set_fill && pfree_hi_onehot[i];
-            wire clr_here = poison_clr_valid && pvalid_e_reg && (pqpn_e_reg == poison_clr_qpn);
+        for (i = 0; i < POISON_SLOTS; i = i + 1) begin : g_poison
+            localparam [PIDX_W-1:0] PIDX = i;
+            localparam integer PSET_I = i / PW;
+            localparam integer PWAY_I = i % PW;
+            localparam [SET_W-1:0] PSET = PSET_I[SET_W-1:0];
+            reg  [PST_W-1:0] pst_e_reg;
+            reg  [TAG_W-1:0] ptag_e_reg;
+            wire             in_set = (cmp_set == PSET);
+            wire             take_here = pfree_take && in_set && pfree_onehot[PWAY_I];
+            wire             clr_here = poison_clr_valid && in_set && cset_hit[PWAY_I];
+            wire             rsp_here = (rsp_done || rsp_failed) && rsp_pres && (rsp_pslot == PIDX);
 
             always @(posedge clk) begin
                 if (rst) begin
-                    pvalid_e_reg <= 1'b0;
-                end else if (set_wb_here || set_fill_here) begin
-                    pvalid_e_reg <= 1'b1;
-                end else if (clr_here) begin
-                    pvalid_e_reg <= 1'b0;
+                    pst_e_reg <= PST_FREE;
+                end else if (take_here) begin
+                    pst_e_reg <= alloc_valid ? PST_RESV : PST_MARK;
+                end else if (clr_here || (rsp_here && rsp_done)) begin
+                    pst_e_reg <= PST_FREE;
+                end else if (rsp_here && rsp_failed) begin
+                    pst_e_reg <= PST_MARK;
                 end
             end
 
             always @(posedge clk) begin
-                if (set_wb_here) begin
-                    pqpn_e_reg <= mv_qpn_reg;
-                end else if (set_fill_here) begin
-                    pqpn_e_reg <= poison_set_qpn;
+                if (take_here) begin
+                    ptag_e_reg <= alloc_valid ? alloc_tag : cmp_tag;
                 end
             end
 
-            assign pvalid_vec[i]            = pvalid_e_reg;
-            assign pqpn_vec[i*QPN_W+:QPN_W] = pqpn_e_reg;
+            assign pst_vec[i*PST_W+:PST_W]  = pst_e_reg;
+            assign ptag_vec[i*TAG_W+:TAG_W] = ptag_e_reg;
         end
     endgenerate
+
+    // The marks of the stage 2 set as QPNs, for the bound checker (no QP is marked twice: a QP's
+    // marks can only be in its own set, and every decision in the set sees them)
+    reg     [      POISON_ENTRIES-1:0] pvalid_vec;
+    reg     [POISON_ENTRIES*QPN_W-1:0] pqpn_vec;
+    integer                            km;
+
+    always @* begin
+        for (km = 0; km < PW; km = km + 1) begin
+            pvalid_vec[km]            = (cset_st[km*PST_W+:PST_W] == PST_MARK);
+            pqpn_vec[km*QPN_W+:QPN_W] = {cset_tag[km*TAG_W+:TAG_W], cmp_set};
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // QP error reports of failed write-backs
@@ -535,7 +536,7 @@ module omr_ctx_wb #(
     // Observed by the bound checker only.
     wire unused_wb = iss_s_ready ^ dord_s_ready ^ rty_s_ready ^ qerr_s_ready ^ (^iss_level) ^
         (^dord_level) ^
-        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ (^hold_onehot);
+        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ (^pvalid_vec) ^ (^pqpn_vec);
 
 endmodule
 
