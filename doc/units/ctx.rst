@@ -789,8 +789,9 @@ Not built, limits
   entry until firmware rewrites the QP. A set whose ways are all pinned allocates no line for its
   other QPs, and with every write-back entry held no dirty line is evicted; the misses so held
   park, and once they fill the blocked-miss table the misses of other sets spill and wait too. A
-  pin or a hold does not move into a slot that frees later. At boot-25g ``top/aeq_full_ctx_boot``
-  fails 40 fills over 8 sets (5 per set): 4 slots and one pinned way in each set.
+  pin or a hold does not move into a slot that frees later. ``top/aeq_full_ctx_boot`` fails the
+  fills of 40 QPs at boot-25g, 5 in each of the 8 sets: by count, 4 slots and one pinned way in
+  each set, and the other QPs' Writes complete on the set's other way.
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.
@@ -842,6 +843,31 @@ Not built, limits
 
 Verification status
 -------------------
+
+Run on the poison slots, pinned lines and held entries of section "Errors" (this version):
+``make lint-verilator lint-slang`` pass on both configurations and Verible's format check on
+the changed files; ``unit/ctx_cache`` 26 of 26 pass; top level ``top/ctx_poison_boot``,
+``top/axi_err_ctx_boot``, ``top/aeq_full_ctx_boot`` (40 failed fills at boot-25g, past the slots
+of every set) and ``top/write_basic_boot`` pass, and ``top/tput_ctx_miss_enc`` passes at 97.87 %
+of the all-hit throughput (target at least 90 %). Not reached by any run: a held write-back
+entry, a set with every way pinned, and the register file's rewrite of a pinned or held QP (the
+unit error test rewrites QPs marked in slots); the pinned ways of ``top/aeq_full_ctx_boot``
+follow from its count of failed fills and were not observed. Yosys census of ``omr_ctx_cache``
+alone (``read_slang``, ``synth -flatten -run :fine``, then ``techmap`` and ``abc`` to generic
+gates; flip-flop bits counted on the generic netlist), before (poisoned-QP table) and after:
+
+=================== ================== ================== ================== ==================
+Figure              enclosure-100g     enclosure-100g     boot-25g           boot-25g
+                    before             after              before             after
+=================== ================== ================== ================== ==================
+cells (coarse)      11,409             14,903             3,477              3,735
+generic gates       54,870             64,180             38,204             38,318
+flip-flop bits      14,208             16,409             13,457             13,577
+=================== ================== ================== ================== ==================
+
+The enclosure-100g growth is the 256 poison slots (2,304 flip-flop bits with their state, and
+per slot its set decode and write selects) against the 8-entry table; the tag RAM grows by one
+bit per way (128 x 124 to 128 x 128 bits, 8 x 38 to 8 x 40 at boot-25g).
 
 Run on the poison marks and the fill report reservation of section "Errors": ``make
 lint-verilator lint-slang lint-format`` and Yosys elaboration of ``omr_ctx_cache`` alone pass on
