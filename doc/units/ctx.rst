@@ -869,6 +869,13 @@ The enclosure-100g growth is the 256 poison slots (2,304 flip-flop bits with the
 per slot its set decode and write selects) against the 8-entry table; the tag RAM grows by one
 bit per way (128 x 124 to 128 x 128 bits, 8 x 38 to 8 x 40 at boot-25g).
 
+``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn ctx``, 2 cores):
+84,696 cells, 15,412 flip-flops, 92 macros, 19,438 um\ :sup:`2` (83,702, 15,174 and 19,286
+before); worst setup slack -388.9 ps before placement, on the path from ``m_ctx_rsp_ready[0]``
+to the request arbiter's slot free list as before (-381.8 ps); all 125 failing endpoints start
+at ``m_ctx_rsp_ready`` or ``s_ctx_req_write`` (the combinational grant, -563.5 ps as before),
+and no path from a register fails. Enclosure-100g was not run through the flow.
+
 Run on the poison marks and the fill report reservation of section "Errors": ``make
 lint-verilator lint-slang lint-format`` and Yosys elaboration of ``omr_ctx_cache`` alone pass on
 both configurations; ``unit/ctx_cache`` 26 of 26 pass; top level, boot-25g: ``top/write_basic``,
