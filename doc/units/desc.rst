@@ -129,7 +129,7 @@ Request (stage 2), with ``ahead = end - idx``:
   still reads slots of this response (so none overwrites a slot still to be sent); the response
   then waits for that segment and sends it as its last beat from stage 2 (it is also written
   into the cell, for the following WQEs). Requests wait meanwhile, for one DMA read latency.
-  Without a refill credit the answer is ``hit`` 0.
+  Without a refill credit the request waits for one (credit wait, below).
 - Owner matches but ``idx`` is outside the window: if a refill is in flight and ``idx`` is less
   than ``DESC_SLOTS`` ahead of ``base``, wait for it; otherwise the window restarts at ``idx``
   (``count = 0``, ``seq + 1``), which drops whatever refill is still on its way, and the request
@@ -145,7 +145,10 @@ Request (stage 2), with ``ahead = end - idx``:
 - Refill: after a slide, when fewer than ``cfg_desc_refill_thresh`` valid segments remain from
   the request index to the window end (the requested WQE's own segments count) or the WQE is not
   yet all in, no refill is in flight, the cell has a free slot and the SQ holds segments past
-  the window; and always after a restart or takeover. It needs one of the 16 refill credits.
+  the window; and always after a restart or takeover. It needs one of the 16 refill credits;
+  a request whose WQE needs the refill (not all in the window, no refill in flight), a restart
+  or a takeover finds none free waits for one (credit wait, below); a refill that only tops up
+  the window past a WQE that is all in is not started.
 - The SQ holds segments past an index when ``sq_pi - index`` (mod 2^16) is nonzero and below
   2^15: a difference with the top bit set comes from an older producer index (a request or hint
   carrying the producer index of an earlier doorbell, while a later hint has already extended
@@ -168,6 +171,22 @@ request of the QP refetches once. A replay whose cell has another owner is answe
 and never takes the cell (the record's ``sq_base`` would be another QP's). Hits of other cells
 pass waiting requests, so responses leave out of request order; the tag tells them apart.
 
+Credit wait. A request that would start a refill (a slide whose WQE is not all in, a long WQE's
+tail, a restart or a takeover) when no refill credit is free waits in its record like any
+waiting request (counted among the 16, the same ``hit`` 0 when it may not wait), marked
+``cwait``, and its cell enters the credit wait FIFO (16 entries of cell and slot, in flops: one
+per waiting request at most). A takeover takes the cell at once (owner, ``sq_base``,
+``sq_log``, ``base = end = idx``, ``count = 0``, ``used = 0``, ``infl`` cleared, ``seq + 1``:
+no earlier refill of the cell matches it); a slide or restart leaves the window as it is. While the FIFO holds an entry no other decision starts a
+refill (hints and requests see no credit), and each free credit is reserved for the FIFO's head,
+which moves to the replay FIFO (in a cycle without a landing in stage 2, whose wake has the
+replay FIFO's input). The replay is decided like a new request with its reserved credit, so it
+starts its refill (or, if a landing meanwhile brought its WQE, is answered) and gives the
+reservation back in that stage 2 cycle. A landing does not wake a request marked ``cwait`` (its
+wake is the credit's). So a shortage of credits makes a request wait for the refill it needs,
+woken by a credit, and never ends its turn with ``hit`` 0 (which the segmenter would answer with
+a second turn).
+
 QP notice. A notice is held in a register and taken by stage 1 in the next cycle (ahead of every
 other event; notices come from firmware QP commands, many cycles apart). In stage 2, if the
 chosen cell's record has the QP as its owner and no request waits in it (``wait`` and ``woken``
@@ -181,8 +200,9 @@ is running, not being created).
 Doorbell hint. The hint is held in a register until stage 1 takes it (a newer hint replaces one
 not yet taken). In stage 2, if the record's owner is the hint's QP, no refill is in flight, the
 cell has a free slot, the SQ holds segments past the window end (rule above) and a credit is
-free, the refill of the segments past the window starts with the record's ``sq_base`` and
-``sq_log``. Otherwise the hint is dropped; the segmenter's request refills anyway.
+free (none is while requests wait for credits), the refill of the segments past the window
+starts with the record's ``sq_base`` and ``sq_log``. Otherwise the hint is dropped; the
+segmenter's request refills anyway.
 
 Refill issue and return (``omr_desc_refill``): a registered sizing stage computes ``n = min(free
 slots, sq_pi - e, segments to the ring end)`` from the refill's first index ``e``, address
@@ -213,7 +233,11 @@ Hazards and how they are handled
   sequencer has read the cell's slots.
 - A stale refill meeting its own sequence number again: the sequence number has one bit more
   than needed to count the 16 refills that can be in flight, and it advances only when a refill
-  is decided, so it cannot wrap while a stale refill is outstanding.
+  of the cell is decided or at a takeover that waits for a credit (whose replay is the cell's
+  next decision and decides its refill). Refills return in request order, so while a stale
+  refill is outstanding at most 15 refills decided after it are, and the cell's sequence number
+  advances at most 31 times (15 refills, 15 takeovers before them, one takeover still waiting):
+  it cannot come back to the stale value (32 values).
 - A waiting request lost: a request waits only in a record; the record is not taken over or
   restarted while it waits (a takeover needs no waiting request; a second request of the same
   QP, which the segmenter never sends, is answered ``hit`` 0), and the refill it waits for always

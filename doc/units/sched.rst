@@ -11,7 +11,8 @@ decision) queues an idle QP too. A QP notice (firmware wrote context word 0) act
 and a flush notice (the QP error path's flush request) returns a parked QP to idle. The SQ
 producer index and the service class are not kept per QP: both are in the QP context (words 11 and 0). The segmenter reads them with the context at
 the start of each turn and returns at turn done whether work remains and the class; a QP queued
-at any other time has its class read from context word 0 (class lookup). Uses
+at any other time has its class read from context word 0 (class lookup), whose result enters
+its class list without passing the event pipeline. Uses
 ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_prio_enc``, ``omr_arb_rr`` and ``omr_arb_drr`` from
 ``rtl/common``.
 
@@ -123,7 +124,11 @@ producer index differs from the turn's ``sq_next``.
 - Wake with ``kick`` 1 (the ACK handling decided a replay: sequence NAK, timeout, RNR wait over):
   as a wake, and IDLE: queue by lookup too (a QP whose packets are all sent is idle although its
   replay has work to do; its next turn reads ``replay_seq`` from the context and replays).
-- Lookup result, for a QUEUED QP: queue in the class read.
+- Lookup result: the QP enters the list of the class read. It is not an event of the pipeline:
+  a QP is QUEUED from the start of its lookup until that enqueue, and no event changes a QUEUED
+  QP that is in no list (a doorbell is coalesced, a wake, notice or turn done ignored, and only
+  list heads are decided), so the result needs no state read. It is enqueued from the lookup's
+  result register in a cycle in which stage W does not enqueue (stage W goes first).
 - Turn done, by ``reason``, for a QP in TURN (its turn-table entry is freed; the class queued in
   is the turn's ``class``):
 
@@ -155,15 +160,16 @@ read may come after it). If its index is the one the turn reached, the turn has 
 there is work the turn did not see (or an older index from a doorbell that the turn passed,
 which costs one turn that ends DRAINED with no packet).
 
-Bypass: a QP to be queued while every class list is empty, no enqueue is waiting in stage W and
-no decision is in flight is handed out directly instead, if a decision could be taken in that
+Bypass: a QP to be queued while every class list is empty, no enqueue is waiting in stage W or
+in the lookup result register and no decision is in flight is handed out directly instead, if a decision could be taken in that
 cycle (``cfg_enable`` 1, not frozen or a step armed with the hand-out path empty, room in the
 hand-out FIFO and in the turn table). It would have been the next decision anyway, so the order
 of service is that of the lists. A QP to be queued by lookup is bypassed only while no class
 lookup is in flight either (it would otherwise pass QPs queued before it); it then needs no
 lookup, and its hand-out carries class 0 (its class comes with its turn done). So a doorbell
-for an idle QP in an idle scheduler costs no context read. Another bypass's hand-out carries
-the class it was to be queued in.
+for an idle QP in an idle scheduler costs no context read. Another bypass (a turn done that
+re-queues) carries the class it was to be queued in; a lookup result is never bypassed (it
+enters its list and is decided from there).
 
 State
 -----
@@ -197,15 +203,16 @@ Per turn and per lookup, in flops (not per QPN):
 - Class lookups (``omr_sched_cls_lookup``): ``CLS_LOOKUPS`` entries of QPN and class, the entry
   index being the context request's tag, an issue FIFO of the reads and a result register.
   Responses may return in any order; the results are taken in allocation order (an order FIFO
-  of entry indices): the oldest lookup moves to the result register once it is answered, which
-  is an event source of the arbiter (its QP is queued in stage M). So QPs queued by lookup enter
-  their lists in the order of their doorbells and wakes; a lookup that misses in the context
+  of entry indices): the oldest lookup moves to the result register once it is answered, and
+  from there its QP enters its class list (the lists' enqueue port, when stage W does not use
+  it). So QPs queued by lookup enter their lists in the order of their doorbells and wakes; a lookup that misses in the context
   cache holds the results behind it for one miss (their reads are in flight meanwhile, and the
   hand-outs of QPs already queued go on).
 
 Class lists (``omr_sched_class_lists``): one intrusive list per class, linked through the next-
 pointer RAM (word ``q`` names the QP after ``q``); head, tail and entry count (``QPN_W+1`` bits)
-per class in flops. No separate data RAM or free list. Enqueue (from stage W) writes the old
+per class in flops. No separate data RAM or free list. Enqueue (from stage W, or else from the
+lookup result register) writes the old
 tail's next pointer and moves the tail; into an empty class, or into a one-entry class whose
 entry is dequeued in the same cycle, the QP becomes head and tail at once. Dequeue takes the
 head from its flop; when entries remain it reads the head's next pointer, and the RAM's
@@ -221,27 +228,29 @@ Pipeline
    s_db -> [doorbell FIFO 64] --+
    s_wake, notices -------------+
    s_turn ----------------------+-> R: event arbiter (round-robin), read state word,
-   lookup result register ------+      match the turn table
-   decision register -----------+         |
-        ^                                 v
+   decision register -----------+      match the turn table
+        ^                                 |
+        |                                 v
         |                           M: forward, apply the rule, bypass choice, turn-table
         |                              update, class lookup start -> m_ctx_req ... s_ctx_rsp
    D: DRR over the class lists        |                 |                        |
         ^                             v                 v              lookup result register
-        |                       W: write state word,   hand-out FIFO (4) -> gate -> m_sched
-        +---- class lists <--------- enqueue, owed
+        |                       W: write state word,   hand-out FIFO (4) -> gate    |
+        +---- class lists <--------- enqueue, owed <---------------------------------+
+                                     (W first)           m_sched
 
 - D (decision): the DRR arbiter's grant is taken when ``cfg_enable`` is 1, freeze allows it,
   the hand-out FIFO has room for it beside every decision in flight, the decision register is
   empty and the granted class may be dequeued. The list head goes into the decision register.
-- R: one event per cycle, round-robin over the decision register, wake (or notice), turn done,
-  lookup result and doorbell. The state RAM word of the QP is read and its QPN compared with
+- R: one event per cycle, round-robin over the decision register, wake (or notice), turn done
+  and doorbell. The state RAM word of the QP is read and its QPN compared with
   the turn table's entries (registered one-hot match).
 - M: the state word arrives; the rule of the event gives the QP's new field, whether it is
   queued, queued by lookup (a lookup entry taken, its read queued) or bypassed, the hand-out
   FIFO push (decision or bypass) and the turn-table update (entry taken, freed, or a flag set).
 - W: the new word is written; an enqueue is applied to the class list; a turn's packets are
-  added to its class's owed count.
+  added to its class's owed count. In a cycle without an enqueue from W, the lookup result
+  register's QP (if any) is enqueued instead.
 
 No event waits for a resource once it is granted: the pipeline never stalls.
 
@@ -311,17 +320,18 @@ Cycle 0 is the cycle of the accepting handshake; figures are to the first cycle 
 - A QP at the head of a list: 3 cycles from its decision (D in 0, decision register and R in 1,
   M in 2, valid in 3).
 - Doorbell for an idle QP with other QPs queued or lookups in flight: the lookup's read is at
-  ``m_ctx_req`` in cycle 3; its response in cycle ``t`` is in the result register in ``t + 2``, is
-  granted in R (``t + 2`` at the earliest) and enqueued in W (``t + 4``), then served in list
+  ``m_ctx_req`` in cycle 3; its response in cycle ``t`` is in the result register in ``t + 2`` and
+  enqueued then (later while stage W enqueues), in the list from ``t + 3``, then served in list
   order. The lookup runs beside the descriptor cache's refill started by the doorbell's hint,
   and a lookup that misses in the context cache fills the line the QP's turn reads next.
 
 Throughput: one event per cycle through R, M and W. Every turn costs two events (its hand-out and
-its turn done), plus one per doorbell and per wake, and one per class lookup (its result).
+its turn done), plus one per doorbell and per wake; a class lookup's result costs none (it takes
+the lists' enqueue port in a cycle stage W leaves free).
 Doorbells and wakes of idle or parked QPs are started at up to ``CLS_LOOKUPS`` per context read
 latency. At most one decision every two cycles (the
 decision register is refilled the cycle after it is emptied; a class's head reload takes a
-cycle). When all five event sources request in every cycle, each gets one cycle in five.
+cycle). When all four event sources request in every cycle, each gets one cycle in four.
 
 Counter events
 --------------

@@ -124,10 +124,20 @@ bucket, next PSN, ``sq_next``, SSN, message position, tokens, ``replay_seen``, `
   Go-Back-N replay or a ``replay_seen`` update, and word 8 alone at the end of a one-packet
   selective-repeat replay turn (Replay). The turn-done record is sent only after the context
   cache has accepted that write, so the next turn of the QP (which the scheduler hands out only
-  after turn done) reads the new position. This write is issued only when no word-6 write is queued, so it
-  follows the turn's word-6 writes in the context cache's per-QP order. A turn without packets
-  and without a replay writes nothing: the token refill is recomputed from the same stored
-  state next time.
+  after turn done) reads the new position. This write is issued only when no word-6 write is
+  queued, so it follows the turn's word-6 writes in the context cache's per-QP order. A turn
+  without packets and without a replay writes nothing: the token refill is recomputed from the
+  same stored state next time;
+- words 6, 7 and 8 together, as the word-6 write of the turn's last packet, when that packet
+  requests an ACK and the turn ends with it (end of the burst, or of its WQE with no further WQE
+  to load: the SQ drained, the segment limit reached), outside a selective-repeat replay turn
+  and not for a Read's request (whose turn end sets ``rd_fence``): the record carries words 6
+  and 7 and word 8's tokens and packet count as the turn end leaves them, and the context port
+  adds the slot's ``token_time`` and ``replay_seen``. That write stands for the turn-end
+  write-back: the slot retires without another write once it has been accepted (until then
+  its write-back would wait behind the word-6 FIFO, and the slot is marked only at the
+  acceptance), so the turn done still follows the write. A one-packet turn (the 64-byte case)
+  then costs the context cache two requests, its read and this write, instead of three.
 
 Word 8 holds ``tokens`` [31:0], ``token_time`` [47:32], ``replay_seen`` [49:48], ``rd_fence``
 [50] (Read fence, below) and the packets since the last ack request [63:56].
@@ -222,8 +232,10 @@ Word-6 ordering
 
 Every packet command with ``ack_req`` set is pushed together with the context word 6 it leaves
 (``next_psn`` after the packet, and ``sq_next`` and ``ssn`` after it: past its WQE when it is the
-WQE's last packet). The word-6 record goes to the context port at once, ahead of write-backs and
-reads, as a posted masked write of word 6; the command is released on ``m_pkt`` only after the
+WQE's last packet), and with words 7 and 8 when the turn ends with it (Context, above). The
+word-6 record (4 entries of turn-end flag, slot, QPN, packet count, tokens and words 7 and 6)
+goes to the context port at once, ahead of write-backs and reads, as a posted masked write of
+word 6 (or words 6-8); the command is released on ``m_pkt`` only after the
 context cache has accepted that write (``omr_seg_out``: a count of writes accepted ahead of
 their command lets the command FIFO's head go when it is marked). The ACK for that packet is
 processed later by the ACK handling, whose context read is ordered after the write by the

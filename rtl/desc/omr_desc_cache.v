@@ -111,7 +111,8 @@ module omr_desc_cache #(
     localparam R_WAIT = 3;
     localparam R_WOKEN = 4;
     localparam R_ERR = 5;
-    localparam R_OWN_LSB = 6;
+    localparam R_CWAIT = 6;  // the waiting request waits for a refill credit, not a landing
+    localparam R_OWN_LSB = 7;
     localparam R_BASE_LSB = R_OWN_LSB + OWN_W;
     localparam R_END_LSB = R_BASE_LSB + SQ_W;
     localparam R_CNT_LSB = R_END_LSB + SQ_W;
@@ -511,6 +512,7 @@ module omr_desc_cache #(
     wire r_wait = rec[R_WAIT];
     wire r_woken = rec[R_WOKEN];
     wire r_err = rec[R_ERR];
+    wire r_cwait = rec[R_CWAIT];
     wire [OWN_W-1:0] r_owner = rec[R_OWN_LSB+:OWN_W];
     wire [SQ_W-1:0] r_base = rec[R_BASE_LSB+:SQ_W];
     wire [SQ_W-1:0] r_end = rec[R_END_LSB+:SQ_W];
@@ -550,6 +552,9 @@ module omr_desc_cache #(
     wire [4:0] deliver = long_wqe ? SLOTS_5 : nseg_5;
     wire fits = ({{(5 - CNT_W) {1'b0}}, ahead} >= deliver);
     wire credit_ok;
+    // A replayed request that waited for a refill credit holds the one reserved at its wake
+    wire cw_replay = s2_replay_reg && r_cwait;
+    wire credit_req = credit_ok || cw_replay;
     // Producer index ahead of the window end or of the request index: a difference with the top
     // bit set is an older producer index (the ring holds at most 2^15 segments), never more work
     wire [SQ_W-1:0] pi_to_end = q_sq_pi_w - r_end;
@@ -561,8 +566,8 @@ module omr_desc_cache #(
     // If the producer index does not cover the whole WQE, the cell's worth is answered and the
     // segmenter rejects the WQE.
     wire long_tail = long_wqe && !pi_ahead[SQ_W-1] && (pi_ahead > {{(SQ_W - 5) {1'b0}}, SLOTS_5});
-    wire hit_tail = s2_req && in_win && fits && long_tail && credit_ok;
-    wire hit = s2_req && in_win && fits && (!long_tail || credit_ok);
+    wire hit_tail = s2_req && in_win && fits && long_tail && credit_req;
+    wire hit = s2_req && in_win && fits && (!long_tail || credit_req);
     wire below_thresh = ({{(5 - CNT_W) {1'b0}}, ahead} < {1'b0, cfg_desc_refill_thresh});
     wire can_take = (!r_valid || r_used || (r_deny == DENY_MAX)) && !r_wait;
     // Waiting: one request per record (the record's waiting request is the replayed request's
@@ -572,6 +577,16 @@ module omr_desc_cache #(
     wire park_ok = s2_replay_reg || (!r_wait && (park_cnt_reg < PARK_MAX));
     // A replayed request whose refill returned an error: answered with err, not refetched
     wire replay_err = s2_replay_reg && r_err && !r_infl;
+    // A request that would start a refill but finds no credit free: its WQE not all in the
+    // window and no refill in flight, a long WQE's tail, an index outside the owner's window,
+    // or a takeover. It waits in the record until a credit is handed to it (credit wait, below),
+    // if it may wait; otherwise it is answered hit 0.
+    wire need_slide = in_win && !fits && !r_infl && (ahead < SLOTS_C) && sq_more_at_end;
+    wire need_tail = in_win && fits && long_tail && !r_infl;
+    wire need_reset = !in_win && owner_match && !(r_infl && off_small) && sq_more_at_idx;
+    wire need_take = !owner_match && !s2_replay_reg && can_take && sq_more_at_idx;
+    wire cpark = s2_req && !credit_req && !replay_err && park_ok &&
+        (need_slide || need_tail || need_reset || need_take);
     wire [ADDR_W-1:0] eff_sq_base = s2_replay_reg ? r_sq_base : s2_sq_base_reg;
     wire [3:0] eff_sq_log = s2_replay_reg ? r_sq_log : s2_sq_log_reg;
 
@@ -589,7 +604,8 @@ module omr_desc_cache #(
         (w_span[CNT_W-1:0] != {CNT_W{1'b0}}) && (w_span[CNT_W-1:0] <= r_cnt + 1'b1);
     wire w_covered = land_write && w_in && ({{(5 - CNT_W) {1'b0}}, w_span[CNT_W-1:0]} >=
         {{(5 - NSEG_W) {1'b0}}, w_nseg});
-    wire wake = s2_land && land_match && r_wait && !r_woken && (s2_last_reg || w_covered);
+    wire wake = s2_land && land_match && r_wait && !r_woken && !r_cwait &&
+        (s2_last_reg || w_covered);
 
     assign dat_wr_en = land_write;
 
@@ -610,7 +626,7 @@ module omr_desc_cache #(
     // slot, more in the SQ, a credit; not for a replayed request whose refill failed
     always @* begin
         slide_refill = (below_thresh || !fits) && !r_infl && (ahead < SLOTS_C) && sq_more_at_end &&
-            credit_ok && !replay_err;
+            credit_req && !replay_err;
     end
 
     always @* begin
@@ -657,6 +673,7 @@ module omr_desc_cache #(
             if (s2_replay_reg && owner_match) begin
                 rec_new[R_WAIT]  = 1'b0;
                 rec_new[R_WOKEN] = 1'b0;
+                rec_new[R_CWAIT] = 1'b0;
             end
             if (hit_tail) begin
                 // The cell holds only the WQE's first DESC_SLOTS segments: restart the window
@@ -686,13 +703,13 @@ module omr_desc_cache #(
                 if (r_infl && off_small) begin
                     park = park_ok;
                 end else if (!replay_err) begin
-                    do_reset = sq_more_at_idx && credit_ok && park_ok;
+                    do_reset = sq_more_at_idx && credit_req && park_ok;
                     park     = do_reset;
                 end
                 rsp_push = !park;
                 rsp_err  = !park && replay_err;
             end else if (!s2_replay_reg && can_take) begin
-                take_cell = sq_more_at_idx && credit_ok && park_ok;
+                take_cell = sq_more_at_idx && credit_req && park_ok;
                 do_reset  = take_cell;
                 park      = take_cell;
                 rsp_push  = !take_cell;
@@ -702,6 +719,30 @@ module omr_desc_cache #(
                 rsp_push = 1'b1;
                 if (!s2_replay_reg) begin
                     rec_new[R_DENY_LSB+:DENY_W] = r_deny + 1'b1;
+                end
+            end
+            // Credit wait: the request waits in the record, marked, until a credit is handed to
+            // it, and is then replayed and decided again. A takeover takes the cell now (owner,
+            // SQ base and size, an empty window at the index, no refill in flight, the sequence
+            // number stepped so that no earlier refill of the cell matches); its replay restarts
+            // the window with its refill.
+            if (cpark) begin
+                park             = 1'b1;
+                rsp_push         = 1'b0;
+                rsp_err          = 1'b0;
+                rec_new[R_CWAIT] = 1'b1;
+                rec_new[R_ERR]   = 1'b0;
+                if (need_take) begin
+                    take_cell                   = 1'b1;
+                    rec_new[R_VALID]            = 1'b1;
+                    rec_new[R_INFL]             = 1'b0;
+                    rec_new[R_USED]             = 1'b0;
+                    rec_new[R_OWN_LSB+:OWN_W]   = q_owner_w;
+                    rec_new[R_BASE_LSB+:SQ_W]   = q_idx;
+                    rec_new[R_END_LSB+:SQ_W]    = q_idx;
+                    rec_new[R_CNT_LSB+:CNT_W]   = {CNT_W{1'b0}};
+                    rec_new[R_SEQ_LSB+:SEQ_W]   = r_seq + 1'b1;
+                    rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
                 end
             end
             if (do_reset) begin
@@ -787,8 +828,6 @@ module omr_desc_cache #(
         end
     end
 
-    assign rp_s_valid = wake;
-    assign rp_s_data  = {s2_cell_reg, r_widx[SLOT_W-1:0]};
 
     // ---------------------------------------------------------------------------------------------
     // Responses: stage 2 pushes the first beat (or the one beat of hit 0 or err); the sequencer
@@ -848,8 +887,6 @@ module omr_desc_cache #(
     reg  [ROUT_W-1:0] refill_out_reg;
     wire              refill_new = (s2_req || s2_hint) && want_refill;
 
-    assign credit_ok = (refill_out_reg < REFILL_OUT);
-
     always @(posedge clk) begin
         if (rst) begin
             refill_out_reg <= {ROUT_W{1'b0}};
@@ -858,6 +895,53 @@ module omr_desc_cache #(
                 {{(ROUT_W - 1) {1'b0}}, refill_done};
         end
     end
+
+    // ---------------------------------------------------------------------------------------------
+    // Credit wait FIFO: the cells whose waiting request waits for a refill credit, in the order
+    // they began to wait (one per cell, within the park count, so it never overflows). While it
+    // holds an entry, a free credit is reserved for its head, which moves to the replay FIFO,
+    // and no other decision starts a refill: credits go to the waiting requests in order, and a
+    // woken request always finds its own. A move waits for a cycle without a landing in stage 2
+    // (the landing's wake takes the replay FIFO's input).
+    // ---------------------------------------------------------------------------------------------
+    reg  [ROUT_W-1:0] cw_rsv_reg;
+    wire              cw_valid;
+    wire [  RP_W-1:0] cw_data;
+    wire              cw_s_ready;
+    wire [PARK_W-1:0] cw_level;
+    wire [  ROUT_W:0] cred_used = {1'b0, refill_out_reg} + {1'b0, cw_rsv_reg};
+    wire              cred_free = (cred_used < REFILL_OUT);
+    wire              cw_wake = cw_valid && cred_free && !s2_land;
+
+    omr_fifo_sync #(
+        .WIDTH(RP_W),
+        .DEPTH(PARK_MAX)
+    ) u_cwait_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(cpark),
+        .s_ready(cw_s_ready),
+        .s_data ({s2_cell_reg, q_idx[SLOT_W-1:0]}),
+        .m_valid(cw_valid),
+        .m_ready(cw_wake),
+        .m_data (cw_data),
+        .level  (cw_level)
+    );
+
+    // Reserved credits: one per request moved to the replay FIFO, given back (or turned into its
+    // refill) when it reaches stage 2
+    always @(posedge clk) begin
+        if (rst) begin
+            cw_rsv_reg <= {ROUT_W{1'b0}};
+        end else begin
+            cw_rsv_reg <= cw_rsv_reg + {{(ROUT_W - 1) {1'b0}}, cw_wake} -
+                {{(ROUT_W - 1) {1'b0}}, s2_req && cw_replay};
+        end
+    end
+
+    assign credit_ok  = cred_free && !cw_valid;
+    assign rp_s_valid = wake || cw_wake;
+    assign rp_s_data  = wake ? {s2_cell_reg, r_widx[SLOT_W-1:0]} : cw_data;
 
     // Refill to omr_desc_refill: from the window end after the update (a slide keeps the end, a
     // hint starts there), from the request index after a restart or a takeover, from the index
@@ -885,7 +969,7 @@ module omr_desc_cache #(
     assign evt[6] = s2_land && !s2_err_reg && !land_write;
     assign evt[7] = s2_land && s2_err_reg;
 
-    wire unused_ok = &{1'b0, rp_s_ready, rp_level};
+    wire unused_ok = &{1'b0, rp_s_ready, rp_level, cw_s_ready, cw_level};
 
 endmodule
 

@@ -5,13 +5,13 @@
 // during the turn. A QP notice (word 0 written) acts as a wake; a flush notice (QP error) makes a
 // parked QP idle. A QP to be queued other than at its turn end (doorbell of an idle QP, wake of
 // a parked one, kick of an idle one) has its class read from context word 0 (class lookup,
-// omr_sched_cls_lookup) and is queued when the class returns; at turn end the segmenter returns
-// the class and whether work remains. Deficit round-robin over the classes (quanta
+// omr_sched_cls_lookup), and the result enters its class list directly; at turn end the segmenter
+// returns the class and whether work remains. Deficit round-robin over the classes (quanta
 // cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched
 // (round-robin within the class). While every list is empty and no lookup is in flight, a QP to
 // be queued is handed out directly (bypass), without a lookup. Pipeline: one per-QP event per
-// cycle (hand-out, wake or notice, turn done, lookup result, doorbell; round-robin) through stage
-// R (read the state word, match the turn table), M (forward, modify) and W (write, enqueue).
+// cycle (hand-out, wake or notice, turn done, doorbell; round-robin) through stage R (read the
+// state word, match the turn table), M (forward, modify) and W (write, enqueue).
 // Latency: doorbell accepted to m_sched_valid 3 cycles through the bypass; a list head decided
 // to m_sched_valid 3 cycles; turn done accepted to m_sched_valid 2 cycles through the bypass.
 // Handshakes: valid/ready; s_wake_ready, s_turn_ready depend on their valid (event arbitration);
@@ -111,13 +111,13 @@ module omr_doorbell_sched #(
     localparam NUM_WORDS = NUM_QP / QPW;
     localparam WA_W = QPN_W - QPW_W;
     localparam [WA_W-1:0] LAST_WORD = {WA_W{1'b1}};
-    // Events, in the order of the event arbiter's requests
-    localparam EV_N = 5;
-    localparam [2:0] EV_DEC = 3'd0;  // hand-out of a list head taken by the class arbiter
-    localparam [2:0] EV_WAKE = 3'd1;
-    localparam [2:0] EV_TURN = 3'd2;
-    localparam [2:0] EV_CLS = 3'd3;  // class lookup result: queue the QP in its class
-    localparam [2:0] EV_DB = 3'd4;
+    // Events, in the order of the event arbiter's requests (a class lookup result is no event:
+    // it enters its class list directly, below)
+    localparam EV_N = 4;
+    localparam [1:0] EV_DEC = 2'd0;  // hand-out of a list head taken by the class arbiter
+    localparam [1:0] EV_WAKE = 2'd1;
+    localparam [1:0] EV_TURN = 2'd2;
+    localparam [1:0] EV_DB = 2'd3;
     // Hand-out FIFO (flops); room is reserved for each decision before it is taken
     localparam HO_DEPTH = 4;
     localparam HO_LVL_W = $clog2(HO_DEPTH + 1);
@@ -249,23 +249,24 @@ module omr_doorbell_sched #(
         (qpn_valid_reg ? qpn_qpn_reg : s_wake_qpn);
 
     // ---------------------------------------------------------------------------------------------
-    // Stage R: one event per cycle, round-robin over the decision register, wake, turn done,
-    // lookup result and doorbell. A wake or doorbell may start a class lookup in stage M, so it
-    // is granted only with a lookup entry free beside the one the event in M may take. No event
-    // waits once granted: the pipeline never stalls.
+    // Stage R: one event per cycle, round-robin over the decision register, wake, turn done and
+    // doorbell. A wake or doorbell may start a class lookup in stage M, so it is granted only
+    // with a lookup entry free beside the one the event in M may take. No event waits once
+    // granted: the pipeline never stalls.
     // ---------------------------------------------------------------------------------------------
     reg dec_valid_reg;
     reg [QPN_W-1:0] dec_qpn_reg;
     reg [CLS_W-1:0] dec_cls_reg;
 
     wire lk_done_valid;
+    wire lk_done_ready;
     wire [QPN_W-1:0] lk_done_qpn;
     wire [CLS_W-1:0] lk_done_cls;
     wire [LK_CNT_W-1:0] lk_used;
 
     // Stage M registers (declared here for the room and forwarding terms)
     reg m_valid_reg;
-    reg [2:0] m_type_reg;
+    reg [1:0] m_type_reg;
     reg [QPN_W-1:0] m_qpn_reg;
 
     wire m_may_lookup = m_valid_reg && ((m_type_reg == EV_WAKE) || (m_type_reg == EV_DB));
@@ -275,7 +276,7 @@ module omr_doorbell_sched #(
     wire [EV_N-1:0] ev_req;
     wire [EV_N-1:0] ev_grant;
     wire ev_grant_valid;
-    wire [2:0] ev_grant_idx;
+    wire [1:0] ev_grant_idx;
 
     // The wake's slot: a flush notice without a free lookup, a QP notice or a wake with one
     wire wake_slot_req = fln_valid_reg || ((s_wake_valid || qpn_valid_reg) && lk_room);
@@ -283,7 +284,6 @@ module omr_doorbell_sched #(
     assign ev_req[EV_DEC]  = running && dec_valid_reg;
     assign ev_req[EV_WAKE] = running && wake_slot_req;
     assign ev_req[EV_TURN] = running && s_turn_valid;
-    assign ev_req[EV_CLS]  = running && lk_done_valid;
     assign ev_req[EV_DB]   = running && dbf_m_valid && lk_room;
 
     omr_arb_rr #(
@@ -303,14 +303,13 @@ module omr_doorbell_sched #(
     assign s_wake_ready = ev_grant[EV_WAKE] && !fln_valid_reg && !qpn_valid_reg;
     assign s_turn_ready = ev_grant[EV_TURN];
     assign dbf_m_ready  = ev_grant[EV_DB];
-    wire             lk_done_ready = ev_grant[EV_CLS];
 
     // The granted event's fields (cls: the list a decision came from, a lookup's class or the
     // class a turn done returns)
-    reg              r_valid;
-    reg  [QPN_W-1:0] r_qpn;
-    reg  [CLS_W-1:0] r_cls;
-    reg  [ SQ_W-1:0] r_sq;
+    reg             r_valid;
+    reg [QPN_W-1:0] r_qpn;
+    reg [CLS_W-1:0] r_cls;
+    reg [ SQ_W-1:0] r_sq;
 
     always @* begin
         r_valid = ev_grant_valid;
@@ -325,9 +324,6 @@ module omr_doorbell_sched #(
         end else if (ev_grant[EV_TURN]) begin
             r_qpn = s_turn_qpn;
             r_sq  = s_turn_sq_next;
-        end else if (ev_grant[EV_CLS]) begin
-            r_qpn = lk_done_qpn;
-            r_cls = lk_done_cls;
         end
     end
 
@@ -431,7 +427,6 @@ module omr_doorbell_sched #(
     wire m_dec = m_valid_reg && (m_type_reg == EV_DEC);
     wire m_wake = m_valid_reg && (m_type_reg == EV_WAKE);
     wire m_turn = m_valid_reg && (m_type_reg == EV_TURN);
-    wire m_cls = m_valid_reg && (m_type_reg == EV_CLS);
     wire m_db = m_valid_reg && (m_type_reg == EV_DB);
 
     // The QP's next state before the bypass choice. want_queue: queue in class m_cls_reg (known);
@@ -452,9 +447,6 @@ module omr_doorbell_sched #(
         set_woken   = 1'b0;
         if (m_dec) begin
             rule_st = ST_TURN;
-        end
-        if (m_cls && (cur_st == ST_QUEUED)) begin
-            want_queue = 1'b1;
         end
         // A notice is a wake without kick, except that a flush notice makes a PARKED QP IDLE:
         // the flush completes the WQEs posted so far, and the next doorbell (work posted to the
@@ -548,7 +540,7 @@ module omr_doorbell_sched #(
         .used        (tt_used)
     );
 
-    // Class lookups: started in M, results come back as EV_CLS events
+    // Class lookups: started in M; each result enters its class list (lk_enq, below)
     omr_sched_cls_lookup #(
         .ENTRIES(CLS_LOOKUPS),
         .QPN_W  (QPN_W)
@@ -634,6 +626,16 @@ module omr_doorbell_sched #(
     wire [ NCLS-1:0] lists_nonempty;
     wire [ NCLS-1:0] lists_deq_ok;
     wire             w_enq = w_valid_reg && w_enq_reg;
+    // A lookup result enters its class list without an event: its QP is QUEUED from the lookup's
+    // start until that enqueue (no event changes a QUEUED QP that is in no list), so it needs no
+    // state read. It waits in the result register while stage W enqueues.
+    wire             lk_enq = lk_done_valid && !w_enq;
+
+    assign lk_done_ready = lk_enq;
+
+    wire             enq_valid = w_enq || lk_enq;
+    wire [CLS_W-1:0] enq_cls = w_enq ? w_cls_reg : lk_done_cls;
+    wire [QPN_W-1:0] enq_qpn = w_enq ? w_qpn_reg : lk_done_qpn;
 
     omr_sched_class_lists #(
         .NUM_QP(NUM_QP),
@@ -641,9 +643,9 @@ module omr_doorbell_sched #(
     ) u_class_lists (
         .clk        (clk),
         .rst        (rst),
-        .s_enq_valid(w_enq),
-        .s_enq_cls  (w_cls_reg),
-        .s_enq_qpn  (w_qpn_reg),
+        .s_enq_valid(enq_valid),
+        .s_enq_cls  (enq_cls),
+        .s_enq_qpn  (enq_qpn),
         .deq_valid  (drr_take),
         .deq_cls    (drr_grant_idx),
         .deq_qpn    (lists_deq_qpn),
@@ -686,8 +688,9 @@ module omr_doorbell_sched #(
     wire decide_ok = running && cfg_enable && freeze_ok && ho_room && tt_room;
 
     assign drr_take = drr_grant_valid && decide_ok && !dec_valid_reg && lists_deq_ok[drr_grant_idx];
-    // Every list empty (so no decision this cycle), no enqueue about to land, none in flight
-    assign bypass_ok = decide_ok && !(|lists_nonempty) && !w_enq &&
+    // Every list empty (so no decision this cycle), no enqueue about to land (from W or a lookup
+    // result, which would otherwise be passed), none in flight
+    assign bypass_ok = decide_ok && !(|lists_nonempty) && !w_enq && !lk_done_valid &&
         (ho_inflight_reg == {HO_LVL_W{1'b0}});
 
     always @(posedge clk) begin

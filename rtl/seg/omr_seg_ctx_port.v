@@ -42,6 +42,13 @@ module omr_seg_ctx_port #(
     output wire                          s_w6_ready,
     input  wire [             QPN_W-1:0] s_w6_qpn,
     input  wire [                  63:0] s_w6_word,
+    // The turn ends with the write's packet: words 6-8 are written (word 8 from the fields below
+    // and the slot's token time and replay_seen), and the slot's turn end writes nothing more
+    input  wire                          s_w6_turn_end,
+    input  wire [            SLOT_W-1:0] s_w6_slot,
+    input  wire [                   7:0] s_w6_ackcnt,
+    input  wire [                  31:0] s_w6_tokens,
+    input  wire [                  63:0] s_w6_word7,
     output wire                          w6_done,
     output wire [             SLOTS-1:0] ret_clr,
     output wire [             SLOTS-1:0] rd_clr,
@@ -179,6 +186,7 @@ module omr_seg_ctx_port #(
     reg  [ QPN_W-1:0] ctx_out_qpn_reg;
     reg  [SLOT_W-1:0] ctx_out_slot_reg;
     reg  [     191:0] ctx_out_words_reg;
+    wire [      63:0] w6_word8;  // word 8 of a turn-end word-6 write
 
     wire              ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
     wire              ctx_load_ok = !ctx_out_valid_reg || m_ctx_req_ready;
@@ -225,10 +233,11 @@ module omr_seg_ctx_port #(
     always @(posedge clk) begin
         if (w6_accept) begin
             ctx_out_write_reg <= 1'b1;
-            ctx_out_w6_reg    <= 1'b1;
-            ctx_out_mask3_reg <= M3_W6;
-            ctx_out_qpn_reg   <= s_w6_qpn;
-            ctx_out_words_reg <= {128'd0, s_w6_word};
+            ctx_out_w6_reg <= 1'b1;
+            ctx_out_mask3_reg <= s_w6_turn_end ? M3_ALL : M3_W6;
+            ctx_out_qpn_reg <= s_w6_qpn;
+            ctx_out_words_reg <= s_w6_turn_end ? {w6_word8, s_w6_word7, s_w6_word} :
+                {128'd0, s_w6_word};
         end else if (ret_accept && ret_write) begin
             ctx_out_write_reg <= 1'b1;
             ctx_out_w6_reg    <= 1'b0;
@@ -466,6 +475,8 @@ module omr_seg_ctx_port #(
     reg [RSQ_W-1:0] cf_seen[0:SLOTS-1];
     reg cf_sr[0:SLOTS-1];  // selective-repeat replay turn: one packet, only word 8 written
     reg cf_wr8[0:SLOTS-1];  // write back even without packets (Go-Back-N rewind, replay_seen)
+    // The turn's words 6-8 went with the word-6 write of its last packet: no write-back
+    reg cf_wb_sent[0:SLOTS-1];
     reg [4:0] cf_tmo[0:SLOTS-1];
 
     always @(posedge clk) begin
@@ -490,6 +501,12 @@ module omr_seg_ctx_port #(
             cf_sr[c1_slot_reg] <= rpl_sr;
             cf_wr8[c1_slot_reg] <= (rpl && !rpl_sr) || rpl_seen_only;
             cf_tmo[c1_slot_reg] <= c1_tmo_reg;
+            cf_wb_sent[c1_slot_reg] <= 1'b0;
+        end
+        // After C1: the slot's turn-end write was accepted, and its new turn's read (which
+        // writes C1) is accepted only after it
+        if (w6_accept && s_w6_turn_end) begin
+            cf_wb_sent[s_w6_slot] <= 1'b1;
         end
         // After C1 (a slot is at C1 or in the engine, never both)
         if (sr_rewind) begin
@@ -497,28 +514,34 @@ module omr_seg_ctx_port #(
         end
     end
 
-    assign es_mtu_log   = cf_mtu_log[es_slot];
-    assign es_burst     = cf_burst[es_slot];
-    assign es_rate      = cf_rate[es_slot];
-    assign es_vlan_en   = cf_vlan_en[es_slot];
-    assign es_dest      = cf_dest[es_slot];
-    assign wq_sq_base   = cf_sq_base[wq_slot];
-    assign wq_sq_log    = cf_sq_log[wq_slot];
-    assign ld_mtu_log   = cf_mtu_log[ld_slot];
+    assign es_mtu_log = cf_mtu_log[es_slot];
+    assign es_burst = cf_burst[es_slot];
+    assign es_rate = cf_rate[es_slot];
+    assign es_vlan_en = cf_vlan_en[es_slot];
+    assign es_dest = cf_dest[es_slot];
+    assign wq_sq_base = cf_sq_base[wq_slot];
+    assign wq_sq_log = cf_sq_log[wq_slot];
+    assign ld_mtu_log = cf_mtu_log[ld_slot];
+    assign w6_word8 = {
+        s_w6_ackcnt, 5'd0, 1'b0, cf_seen[s_w6_slot], cf_tok_time[s_w6_slot], s_w6_tokens
+    };
     assign ret_tok_time = cf_tok_time[ret_idx];
-    assign ret_seen     = cf_seen[ret_idx];
-    assign ret_write    = ret_has_pkts || cf_wr8[ret_idx];
-    assign ret_mask3    = cf_sr[ret_idx] ? M3_W8 : M3_ALL;
-    assign es_sr        = cf_sr[es_slot];
-    assign tn_tmo_code  = cf_tmo[tn_slot];
-    assign c1_npsn      = rpl ? c1_una_reg : c1_npsn_reg;
-    assign c1_sq_next   = e_sq_next;
-    assign c1_ssn       = rpl ? c1_msn_done_reg : c1_ssn_reg;
-    assign c1_msg_off   = rpl ? rpl_msg_off : c1_msg_off_reg;
-    assign c1_sge_idx   = rpl ? 5'd0 : c1_sge_idx_reg;
-    assign c1_ackcnt    = c1_ackcnt_reg;
-    assign c1_inflight  = e_inflight;
-    assign c1_segs_out  = e_segs_out;
+    assign ret_seen = cf_seen[ret_idx];
+    // A slot whose turn-end write went with its last word-6 write retires once that write has
+    // been accepted (until then the flag is clear and the write-back waits behind the word-6
+    // FIFO), so its turn done still follows the write
+    assign ret_write = !cf_wb_sent[ret_idx] && (ret_has_pkts || cf_wr8[ret_idx]);
+    assign ret_mask3 = cf_sr[ret_idx] ? M3_W8 : M3_ALL;
+    assign es_sr = cf_sr[es_slot];
+    assign tn_tmo_code = cf_tmo[tn_slot];
+    assign c1_npsn = rpl ? c1_una_reg : c1_npsn_reg;
+    assign c1_sq_next = e_sq_next;
+    assign c1_ssn = rpl ? c1_msn_done_reg : c1_ssn_reg;
+    assign c1_msg_off = rpl ? rpl_msg_off : c1_msg_off_reg;
+    assign c1_sge_idx = rpl ? 5'd0 : c1_sge_idx_reg;
+    assign c1_ackcnt = c1_ackcnt_reg;
+    assign c1_inflight = e_inflight;
+    assign c1_segs_out = e_segs_out;
 
     // The context line carries other units' words; only the fields above are used here
     wire unused_ok = &{1'b0, ret_valid, rd_valid, qpn16[15:14], s_ctx_rsp_tag, s_ctx_rsp_data};

@@ -27,7 +27,7 @@ module omr_seg_engine #(
     parameter DEST_W  = 8,   // destination bundle bits of the packet command
     parameter PKT_W   = 8,   // packet command record: the pkt stream's fields, word-6 hold in bit 0
     parameter SLICE_W = 8,   // gather slice record: address, length, last
-    parameter W6_W    = 8    // word-6 write record: QPN and context word 6
+    parameter W6_W    = 8    // word-6 write record: turn-end flag, slot, QPN, words 6-8 fields
 ) (
     // Clock and reset
     input  wire                          clk,
@@ -131,7 +131,7 @@ module omr_seg_engine #(
         end
         if (PKT_W != QPN_W + DEST_W + 8 + 2 * `OMR_PSN_W + 2 + 64 + 3 * 32 + 13 + 5 + 1 ||
             SLICE_W != `OMR_ADDR_W + 13 + 1 ||
-            W6_W != QPN_W + 64) begin : g_bad_w
+            W6_W != 1 + SLOT_W + QPN_W + 8 + 32 + 64 + 64) begin : g_bad_w
             omr_param_error_seg_engine_record_widths u_error ();
         end
     endgenerate
@@ -437,9 +437,26 @@ module omr_seg_engine #(
     assign slice_push = emit_go && want_slice;
     assign slice_data = {w_sge_addr_reg, slice_len, slice_last};
     // Context word 6 after the packet, written before the packet is released (an ACK for it must
-    // find the context's next PSN past it)
+    // find the context's next PSN past it). When the turn ends with this packet (no next WQE or
+    // packet), the record also carries words 7 and 8 as the turn end leaves them (the context
+    // port adds the slot's token time and replay_seen), and that write stands for the turn-end
+    // write-back; not for a Read's request (the turn end sets the Read fence in word 8) nor in a
+    // selective-repeat replay turn.
+    wire        w6_turn_end = end_finish_pkt && !is_read && !v_sr;
+    wire [63:0] w6_word7 = {save_sge_off[23:0], 3'd0, save_sge_idx, save_msg_off};
+
     assign w6_push = commit && w6_hold;
-    assign w6_data = {v_qpn, save_ssn, save_sq_next, c_npsn};
+    assign w6_data = {
+        w6_turn_end,
+        slot_reg,
+        v_qpn,
+        save_ackcnt,
+        save_tokens,
+        w6_word7,
+        save_ssn,
+        save_sq_next,
+        c_npsn
+    };
 
     // ---------------------------------------------------------------------------------------------
     // Saved position: after the last packet of a WQE the position moves to the next WQE

@@ -131,7 +131,9 @@ module omr_segmenter #(
     localparam PKT_W = QPN_W + 8 + PSN_W + 2 + 24 + 64 + 32 + 32 + 32 + 13 + 5 + 48 + 32 + 1 + 16 +
         24 + 16 + 6 + 1;
     localparam SLICE_W = ADDR_W + 13 + 1;
-    localparam W6_W = QPN_W + 64;
+    // Word-6 write record: turn-end flag, slot, QPN, packets since the last ack request, tokens,
+    // words 7 and 6
+    localparam W6_W = 1 + SLOT_W + QPN_W + 8 + 32 + 64 + 64;
     localparam DEST_W = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
         `OMR_UDP_PORT_W + 6;
     localparam [SLOTS-1:0] ONE = {{(SLOTS - 1) {1'b0}}, 1'b1};
@@ -274,7 +276,12 @@ module omr_segmenter #(
         .rd_qpn         (sl_qpn[rd_idx]),
         .s_w6_valid     (w6_valid),
         .s_w6_ready     (w6_ready),
-        .s_w6_qpn       (w6_out[W6_W-1:64]),
+        .s_w6_turn_end  (w6_out[W6_W-1]),
+        .s_w6_slot      (w6_out[W6_W-2-:SLOT_W]),
+        .s_w6_qpn       (w6_out[168+:QPN_W]),
+        .s_w6_ackcnt    (w6_out[160+:8]),
+        .s_w6_tokens    (w6_out[128+:32]),
+        .s_w6_word7     (w6_out[64+:64]),
         .s_w6_word      (w6_out[63:0]),
         .w6_done        (w6_done),
         .ret_clr        (ret_clr),
