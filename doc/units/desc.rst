@@ -344,6 +344,20 @@ with ``hit`` 0).
 What was run
 ------------
 
+- The credit wait (this round): ``make lint-verilator lint-slang`` clean; ``unit/desc_cache``
+  (eight runs) pass (its credit phase fills the 16 waiting places, so its 17th request is still
+  answered ``hit`` 0; no run of it is known to reach the credit wait itself); top-level runs at
+  enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28 before), ``rate_limit`` (4.0012,
+  5.9950 and 8.0017 bytes per cycle) and ``write_random`` pass, ``tput_64b_db`` (5.70 cycles per
+  packet against at most 5, 6.65 before) and ``lat_doorbell`` (74.5 cycles against 60, unchanged)
+  miss their targets as listed known failures; at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 /
+  0.2934 / 0.3981 against quanta 1:2:3:4), ``park_recreate`` (cases a and b), ``write_basic`` and
+  ``retx_sr`` pass. On the probe build described in the Segmenter document, ``top/tput_64b_db_enc``
+  answered 256 of its 257 measured WQE requests as hits before this change (one ``hit`` 0, a second
+  turn) and all 256 after it. Yosys census of the unit alone (word-level cells after ``synth -run
+  :fine``, flop bits), before and after: enclosure-100g 1,322 and 6,731 against 1,435 and 6,928;
+  boot-25g 833 and 5,894 against 946 and 5,995 (the credit wait FIFO of 16 cell and slot entries,
+  the reservation count; the record RAM one bit wider).
 - ``make lint`` and ``make elab``: clean on both configurations.
 - Set-associative cells (4 ways at enclosure-100g, 2 at boot-25g, as ``omr_top`` sets them; one
   rotating way per set): the unit test ``dv/tests/unit/desc_cache`` runs at those ways

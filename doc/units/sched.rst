@@ -367,7 +367,28 @@ turn-table entry for a QP in TURN and none otherwise (at turn done, hand-out and
 What was run
 ------------
 
-Without the per-QP producer index and class (this tree): ``make lint`` clean on both
+Lookup results entering their lists without an event (this round): ``make lint-verilator
+lint-slang`` clean; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with
+every list empty; top-level runs at enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28
+before), ``rate_limit`` (4.0012, 5.9950 and 8.0017 bytes per cycle) and ``write_random`` pass,
+``tput_64b_db`` (5.70 cycles per packet against at most 5, 6.65 before) and ``lat_doorbell`` (74.5
+cycles against 60, unchanged) miss their targets as listed known failures; at boot-25g ``sched_drr``
+(shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against quanta 1:2:3:4), ``park_recreate`` (cases a and
+b), ``write_basic`` and ``retx_sr`` pass. On a build of the top-level testbench with a private probe
+(outside the repository) printing the handshakes of the scheduler, the segmenter and the context
+cache's client ports, ``tput_64b_db_enc`` before this round: 256 doorbells accepted at 3.40 cycles
+each, one event pipeline cycle per doorbell, lookup result, decision and turn done (1,241 events in
+the 1,695 cycles of the measurement), turn done held 282 cycles for want of an event slot, and the
+segmenter refusing hand-outs (all slots busy) in 1,385 cycles: a slot was held 105 cycles per turn
+on average, of which 50 from the hand-out to the turn's context read being accepted. With the
+results off the pipeline: 1,004 events, turn done held 168 cycles; the bound is the context cache of
+the sending instance (Segmenter document, "Latency and throughput"). Yosys census of the unit alone
+(``proc; flatten; opt; memory -nomap``, then ``synth -run :fine``; word-level cells and flop bits),
+before and after: enclosure-100g 1,844 and 1,155 against 1,833 and 1,153; boot-25g 1,286 and 828
+against 1,275 and 826 (the arbiter's fifth request and the result event's stage-R select gone; the
+lists' enqueue select added).
+
+Without the per-QP producer index and class (an earlier tree): ``make lint`` clean on both
 configurations; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with
 every list empty; top-level runs at boot-25g ``write_basic``, ``write_basic_16sge``,
 ``write_imm``, ``write_random_long``, ``write_backpressure``, ``write_reset_core_b``,
@@ -382,8 +403,8 @@ the boot-25g ``write_basic``, ``write_backpressure`` and ``rate_limit`` runs. Th
 enclosure-100g runs (``write_basic``; ``lat_doorbell`` 77.94 cycles against 60, missed;
 ``tput_ctx_miss`` 97.6 % of all-hit against at least 90 %) were run before that change.
 
-The QP notice and the flush notice (this round): ``make lint-verilator lint-slang`` clean, and the
-unit alone elaborates in Yosys at both configurations' sizes; the unit testbench
+The QP notice and the flush notice (an earlier round): ``make lint-verilator lint-slang`` clean,
+and the unit alone elaborates in Yosys at both configurations' sizes; the unit testbench
 (``unit/doorbell_sched``, four runs, pass) ties both notice inputs to 0, so the notices run only at
 the top level; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr`` (shares 0.1089 /
 0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``, ``rate_limit``, ``write_basic``,
@@ -466,3 +487,7 @@ Not built
 The trace of scheduling decisions (trace buffer not built). No status output of list depths.
 The rate limiter's wait for tokens still re-queues (reason TOKENS) rather than parking on an
 eligibility time.
+The class of an idle or parked QP is not kept on chip: each doorbell or wake that queues one
+while other QPs are queued or looked up costs a context read (class lookup). In the 64-byte case
+with a doorbell per Write that read is 0.92 of the 5.54 context requests per packet that bound the
+sending instance (Segmenter document, "Latency and throughput").

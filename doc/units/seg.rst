@@ -399,14 +399,19 @@ later. The engine needs 2 cycles for a one-packet WQE of one slice and ``1 + sli
 per later packet of a longer message. With one QP alone a turn of one-packet WQEs costs the
 next WQE's round trip through the descriptor cache per WQE.
 
-Measured (enclosure-100g, ``top/tput_64b_256qp_enc``, MAC always ready): 256 QPs with 8
-64-byte Writes each, 3.97 cycles per packet (seed 1; 4.02 with seed 2) against the target of
-at most 5; with one Write per QP (``+qps=256 +wqes=1``, run by hand) 5.59, missed: each packet
-then takes two turns (the first WQE request after the warm-up misses in the descriptor cache
-and ends with ``RETRY``), so the scheduler, whose single per-QP event pipeline takes one
-hand-out, turn done or doorbell per cycle, has about 1,280 events for 256 packets (1,425
-cycles). The segmenter alone does the same case at 2.00 to 2.38 cycles per packet (smoke run
-above).
+Measured (enclosure-100g, MAC always ready): ``top/tput_64b_256qp_enc``, 256 QPs with 8 64-byte
+Writes each, 4.20 cycles per packet against the target of at most 5; ``top/tput_64b_db_enc``, one
+Write per QP on 256 QPs with the doorbells written back to back while the block sends, 5.70, missed.
+There the sending instance's context cache is the bound: it accepts one request per cycle, and on a
+build with a private probe of its client ports (outside the repository) it accepted 0.96 requests
+per cycle over the measurement, per packet 1.00 ``sq_pi`` write of the register file (one per
+doorbell), 0.92 class lookups of the scheduler (a doorbell of an idle QP while other QPs are
+queued), 2.00 of the segmenter (the turn's read and the word-6 write that carries the turn's end;
+2.96 before that write took the turn-end write-back's place, 6.55 cycles per packet) and 1.63 of the
+ACK handling. Every turn's first WQE request was a hit (doorbell prefetch). The segmenter's slots
+were all busy meanwhile: a turn held its slot 89 cycles on average, 40 of them from the hand-out to
+its context read being accepted. The segmenter alone does the same case at 2.00 to 2.38 cycles per
+packet (smoke run above).
 
 Counter events
 --------------
@@ -441,7 +446,19 @@ the timer arm's handshake. The arbiters' one-hot grants are checked by ``omr_arb
 What was run
 ------------
 
-The selective-repeat rewind while the Read fence is set (this round): ``make lint-verilator
+The turn-end words with the last word-6 write (this round): ``make lint-verilator lint-slang``
+clean; top-level runs at enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28 before),
+``rate_limit`` (4.0012, 5.9950 and 8.0017 bytes per cycle) and ``write_random`` pass,
+``tput_64b_db`` (5.70 cycles per packet against at most 5, 6.65 before) and ``lat_doorbell`` (74.5
+cycles against 60, unchanged) miss their targets as listed known failures; at boot-25g ``sched_drr``
+(shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against quanta 1:2:3:4), ``park_recreate`` (cases a and
+b), ``write_basic`` and ``retx_sr`` pass. Yosys census of ``omr_segmenter`` alone (as below:
+word-level cells after ``synth -run :fine``, flop bits), before and after: enclosure-100g 1,957 and
+5,911 against 1,970 and 6,463; boot-25g 1,493 and 5,669 against 1,506 and 6,217 (the word-6 FIFO's 4
+entries grew from 78 to 187 bits at enclosure-100g and from 70 to 178 at boot-25g, the context
+port's record register and a 1-bit per-slot flag). The per-slot arrays and the FIFO sit in flops.
+
+The selective-repeat rewind while the Read fence is set (an earlier round): ``make lint-verilator
 lint-slang`` clean; top-level runs at boot-25g ``sr_rnr_resend``, ``write_basic``, ``rdsmoke_mix``
 and ``read_req_directed`` pass; ``read_fence_sr`` now completes every message with the fence held
 (nothing after the first Read left before its responses) but fails the scoreboard's responder check:
