@@ -84,8 +84,9 @@ are specified but not yet built.
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
   per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
-  write-back (a failed write-back's entry stays allocated as a poison mark while the table is
-  full, so no poisoned QP is ever filled from its stale copy), error reports that never hold
+  write-back (marks in per-set poison slots, else the QP's pinned error line or held
+  write-back entry, so no poisoned QP is ever filled from DRAM until firmware rewrites it),
+  error reports that never hold
   read data, read-modify-write, atomic set-bits, clear-bits and field writes at the data stage
   for the words with two writers (0 and 11).
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
@@ -139,10 +140,15 @@ are specified but not yet built.
   the Reads, PSNs across the 24-bit wrap) and the end-to-end Read runs against the reference
   model, `top/read_req_directed_boot` (up to a 1 MB Read into 16 SGEs) and
   `top/read_req_random_enc`, `top/read_req_random_boot`, `top/read_req_lossy_boot` and
-  `top/read_long_loss_boot` (one lost response of a 30-response Read).
+  `top/read_long_loss_boot` (one lost response of a 30-response Read),
+  `top/read_long_linerate_enc` (a 256 KB Read delivered at 100 Gb/s, no response dropped) and
+  `top/rdsmoke_loss_boot` (a lost middle response: one implied-NAK replay by a shortened
+  `READ_REQ`; a lost last response: one timeout replay).
 - Requester ACK handling: no state per QP (its position is in context words 9 and 15);
   cumulative ACKs and NAKs for a QP with a job in flight merge into it (a response past the
-  job's `next_psn` waits for a fresh job), 32 job slots (16 at boot-25g), one of them kept
+  job's `next_psn` waits for a fresh job); Read responses in sequence merge into their QP's
+  response job (no context read or re-read per response), and an implied NAK at `e + 1` opens
+  a new recovery episode (a replay that lost its first response is replayed again); 32 job slots (16 at boot-25g), one of them kept
   for flush requests (so retry exhaustion on many QPs at once cannot deadlock it with the
   completion unit); WQEs released in order by re-reading them from the send queue (own DMA read
   client), with their PSN span from length and MTU, checked against the ACK's MSN; sequence
@@ -248,7 +254,7 @@ except where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.28 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 6.65 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 5.70 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.9% of all-hit (97.82 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
@@ -294,13 +300,9 @@ Features not yet built (specified in `doc/`):
 - RDMA Read requester: one Read per QP outstanding (the Read fence: Writes and Reads behind a
   Read wait for its completion), and a response waiting for its check or its Read's WQE read
   (once per Read) holds the response payloads of other QPs behind it (Read response placement
-  document, "Not built"). The ACK handling classifies one Read response of a QP per job (a
-  context read after the QP's older job is freed and a re-read of the Read's control segment:
-  47 cycles per response at enclosure-100g with 20-cycle DRAM), slower than a 100 Gb/s line at
-  MTU 1,024 (36 cycles per response): responses from a peer at line rate overflow the RX
-  parser's response partition and are dropped as `BUF_FULL`, and when a replay's first
-  response is among them the Read waits for the retransmit timer (`top/read_long_linerate_enc`,
-  below). `top/rdsmoke_loss_boot` fails (below).
+  document, "Not built"). A merged Read response is checked against the context its job read
+  earlier, so a QP error set in that window lets responses be accepted until the flush request
+  is taken.
 - The shipped driver does not yet complete its records from an error CQE with flags bit 2 (the
   send-queue ring could not be read) or from an event with code 5 (QP context lost), and a
   failed context fill is not retried (Completion unit, "Flush outcomes"; both hardware
@@ -414,8 +416,8 @@ Known weaknesses (found by review or tests, not fixed):
   packet).
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
-  whose WQE request the descriptor cache answers with hit 0 (no refill credit, no room to wait,
-  its cell held by another QP) ends with `RETRY` and polls the same way; the
+  whose WQE request the descriptor cache answers with hit 0 (no room to wait, its cell held
+  by another QP; a request short of a refill credit waits for one) ends with `RETRY` and polls the same way; the
   scheduler does not hand out the SQ index, so the first WQE request waits for the context
   read. The window's `una_psn` and `sq_done` are read once per turn. A selective-repeat replay
   takes a turn of its own (one packet); the next turn goes on from the saved position. The
@@ -443,15 +445,18 @@ Known weaknesses (found by review or tests, not fixed):
   repeat when it is sent again).
 - RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
   read-request table is not told, and sends the Read's remaining response packets.
-- Context cache: a context fill that fails while the 8-entry poisoned-QP table is full is
-  reported but not recorded (a later fill reads DRAM again); once every write-back entry holds
-  a poison mark waiting for room in the table, no dirty line is evicted until firmware
-  rewrites a poisoned QP.
-- Completion unit: in event-ring mode a second CQE write-error event that arrives while the
-  first still waits is lost (`AEQ_STATUS.lost`).
-- Retransmit timer stopped by a timer check while packets are outstanding: the ACK handling
-  now reads the context for such a check only after the QP's older jobs, but no test
-  reproduces the original case (`top/retx_arm_lost_boot` passes before and after the change).
+- Context cache: poison marks are bounded per set (2 slots per set at enclosure-100g, 4 at
+  boot-25g): beyond them each failed fill pins its error line in a way and each failed
+  write-back holds a write-back entry until firmware rewrites the QP; a set with every way
+  pinned allocates no line for its other QPs, and with every entry held no dirty line is
+  evicted (no poisoned QP is ever filled from DRAM). No run reaches a held entry or a fully
+  pinned set.
+- QP error flush: packet commands of a flushed QP that the TX frame builder has already taken
+  are still gathered and sent after the QP's WQEs are flushed (traced in
+  `top/aeq_full_qperr_boot`: a WQE's flush CQE, status 3, at cycle 4,551, its packets taken at
+  4,690 and 4,778 and sent from 5,039), so firmware may reuse a source buffer that is still
+  being read, and the peer may place those packets; the flush walk does not wait for the QP's
+  packets in the TX frame builder (found by analysis, no test checks it).
 - TX frame builder: a read-response frame whose gather failed keeps its word of the error ring
   (32 words) until the completion unit has taken its QP error report and the ACK path its NAK;
   while every word waits, new read-response commands of every QP are held (found by review,
@@ -561,26 +566,18 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
   buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
   this tree.
-- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 6.65 cycles per packet against
-  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back (see the
-  by-hand figure below for the causes).
-- `top/read_long_linerate_enc` (`WATCHDOG`): the 256 KB Read at line rate above; 88 responses
-  dropped as `BUF_FULL` on a loss-free link, and the Read left waiting for its retransmit
-  timeout (2^11 ticks) past the run's 30,000-cycle stall window.
+- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 5.70 cycles per packet against
+  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back (second
+  attempt; 6.65 before it): the sending instance's context cache (one request per cycle) is the
+  bound, at 5.54 requests per packet (the register file's `sq_pi` write 1.00, the scheduler's
+  class lookup of the idle QP 0.92, the segmenter's read and turn-end write 2.00, the ACK
+  handling 1.63). Below 5 needs about one request per packet fewer: the class of an idle QP on
+  chip (past the 32-bit-per-QP budget), one request per ACK fewer, or a context cache that takes
+  more than one request per cycle; none is built.
 - `top/aeq_full_qperr_boot` (`AEQ_FULL_HOLDS: the fourth QP's Writes`): with the on-chip event
   queue full the failed QPs are flushed and `AEQ_STATUS.lost` is set, but the other QP's last
   Write completes after the test's bound of 2,000 cycles past the flushes (about 3,000 cycles
   later); not analysed.
-- `top/rdsmoke_loss_boot` (`WATCHDOG`): since the merge of the timer checks (context word 15)
-  the run no longer ends: traffic goes on and the cycle limit (150,000 cycles) ends it; before, every Read
-  completed and only the link model's rule check failed (its drop rules name PSNs from the
-  pair's `init_psn`, not the first PSN the requester sends). Not analysed.
-- Not in the lists, measured by hand: 256 QPs with one 64-byte Write each
-  (`top/tput_64b_256qp_enc` with `+qps=256 +wqes=1`), doorbells rung while the block sends:
-  6.59 cycles per packet against 5 (**missed**): the class lookup of each doorbell of an idle
-  QP, and a second segmenter turn when the first WQE request is answered hit 0 for want of a
-  refill credit. `top/tput_64b_db_enc` measures the same case with the doorbells written
-  back to back by a pipelined AXI4-Lite manager (below).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine, another build and 9 runs sharing it for its first 13 minutes), `make test`
   took 1,503 s (354 runs, 90 builds: 4,900 s in builds and 4,485 s in runs summed; the whole
