@@ -437,7 +437,29 @@ distinct (folder, top module, ``-G`` set) of the selected runs once with Verilat
 them, ``--parallel`` builds and ``--parallel`` runs at a time (default half the cores;
 top-level builds use ``--top-jobs`` (4) compile jobs each, unit builds one). Each result is
 printed as the run finishes, with a running count (``[ 12/196] PASS unit/...``), and flushed;
-the summary ends with the time spent in builds and runs and the line ``N passed, M failed``.
+the summary ends with the time spent in builds and runs (wall seconds and CPU seconds, user
+plus system, each summed) and the line ``N passed, M failed``. The CPU sum does not grow with
+the machine's load as the wall sum does: divided by the cores of a CI machine it bounds the
+suite's wall time there from below.
+
+Build settings, and why (``UNIT_MAKE_VARS`` and ``TOP_MAKE_VARS`` in the runner, make
+variables of Verilator's generated makefile). Every build keeps ``--assert``, ``--timing`` and
+the random initial state (``--x-assign unique --x-initial unique``); only the C++ compile
+differs. CPU seconds (user plus system) as measured on this suite:
+
+- Unit builds compile the model as one file (``VM_PARALLEL_BUILDS=0``, ``V<top>__ALL.cpp``).
+  Verilator writes a unit bench as about 80 small files, each of which loads the precompiled
+  header of every testbench class, so the compiler's start-up work took most of a build. With
+  ``OPT_FAST=-O1`` (below), ten unit builds took 379 s instead of 1,031 s to compile, and their
+  62 runs 236 s instead of 291 s. ``OPT_FAST=-O0`` ran the benches about five times slower.
+- Top-level builds compile in parallel (``--top-jobs``) from 16 output groups and Verilator's
+  split files; the construction and initialisation code (``OPT_SLOW``) stays unoptimised.
+- Both kinds compile the model's evaluation code at ``OPT_FAST=-O1`` (Verilator's default is
+  ``-Os``): for ``tb_top`` at boot-25g those files took 421 s instead of 528 s (the rest of its
+  build, 166 s, is the same), and three of its runs 153 s instead of 169 s, with the same
+  transcripts and TX dumps.
+- The Verilator runtime (``OPT_GLOBAL``, ``-Os``) is compiled once per ``--extra`` flag set and
+  shared by every later build (see the runner's ``build()``).
 
 A run passes when the simulation exits 0, prints ``TEST PASSED`` and no ``TEST FAILED``,
 ``%Error`` or ``%Fatal``, every ``MEASURE`` line of a top-level run can be read, and, for

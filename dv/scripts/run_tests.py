@@ -25,8 +25,9 @@ for a run whose only failure is that missed target. A listed run that fails with
 is KNOWN; a listed run that fails otherwise, a listed run that passes (until it leaves the
 list) and a listed name that matches no run in the lists are failures.
 
-Each result is printed as it finishes, with a running count; the last line is
-"N passed, M failed" (KNOWN runs are counted apart), and the exit code is non-zero if M > 0.
+Each result is printed as it finishes, with a running count; the summary gives the wall time,
+the wall and CPU (user+sys) seconds summed over builds and over runs, and ends with the line
+"N passed, M failed" (KNOWN runs are counted apart); the exit code is non-zero if M > 0.
 """
 import argparse
 import concurrent.futures
@@ -35,8 +36,10 @@ import heapq
 import os
 import pathlib
 import re
+import resource
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -54,6 +57,23 @@ VERILATOR_FLAGS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wn
                    "--x-assign", "unique", "--x-initial", "unique", "-O2",
                    "--output-split-cfuncs", "1000"]
 OUTPUT_GROUPS = 16
+# C++ compile of the model, per build kind, as make variables of Verilator's verilated.mk
+# (OPT_FAST: the model's evaluation code; OPT_SLOW, left empty, unoptimised: its construction
+# and initialisation code; OPT_GLOBAL: the Verilator runtime). Assertions, timing and the random
+# initial state are the same in every build. CPU seconds (user+sys) measured on this suite:
+# - Unit builds: Verilator writes a unit bench as about 80 small files, each of which loads the
+#   precompiled header of every testbench class, so the compiler's start-up work, not its
+#   optimisation, took most of a build. VM_PARALLEL_BUILDS=0 compiles the model as one file
+#   (V<top>__ALL.cpp, all of it at OPT_FAST). Ten unit builds and their 62 runs: 1,031 s to
+#   compile and 291 s to run with the defaults, 379 s and 236 s with these settings; at
+#   OPT_FAST=-O0 the benches ran about five times slower.
+# - Both build kinds: OPT_FAST=-O1 instead of Verilator's -Os compiles faster and runs faster.
+#   tb_top at boot-25g: the OPT_FAST files took 528 s to compile at -Os, 421 s at -O1 (the
+#   rest of the build, 166 s, is the same); three of its runs 169 s at -Os, 153 s at -O1, with
+#   the same transcripts and TX dumps.
+# OPT_GLOBAL stays Verilator's (-Os), so both build kinds share one runtime (see build()).
+UNIT_MAKE_VARS = ["VM_PARALLEL_BUILDS=0", "OPT_FAST=-O1"]
+TOP_MAKE_VARS = ["OPT_FAST=-O1"]
 # An error line, for the first-error signature: ERROR (not an omr_log EXPECTED-ERROR line),
 # TEST FAILED, %Error or %Fatal
 ERROR_RE = re.compile(r"(?<!EXPECTED-)ERROR|TEST FAILED|%Error|%Fatal")
@@ -117,8 +137,41 @@ def parse_known():
     return known
 
 
-def build(key, run, build_root, jobs, extra):
-    """Verilate one (directory, top, -G set), then compile it with make.
+def run_cpu(cmd, cwd, out, timeout=None):
+    """Run cmd with its output to the open file out; return (exit code, CPU seconds, timed out).
+
+    The CPU seconds are the user and system time of cmd and of every process it waited for
+    (make's compiler jobs), from wait4. A command still running after timeout seconds is killed
+    and reported as timed out. The child is reaped only after the guard can no longer signal it,
+    so the guard never signals a process id that has been reused.
+    """
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT)
+    lock = threading.Lock()
+    state = {"exited": False, "killed": False}
+
+    def guard():
+        with lock:
+            if not state["exited"]:
+                state["killed"] = True
+                os.kill(proc.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, guard) if timeout else None
+    if timer:
+        timer.start()
+    try:
+        os.waitid(os.P_PID, proc.pid, os.WEXITED | os.WNOWAIT)
+        with lock:
+            state["exited"] = True
+        _, status, usage = os.wait4(proc.pid, 0)
+    finally:
+        if timer:
+            timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, usage.ru_utime + usage.ru_stime, state["killed"]
+
+
+def build(key, run, build_root, jobs, extra, make_vars):
+    """Verilate one (directory, top, -G set), then compile it with make and make_vars.
 
     The Verilator runtime (verilated*.o) is the same C++ for every build with the same extra
     flags, and compiling it takes most of a small unit build. The first build of a flag set that
@@ -127,29 +180,37 @@ def build(key, run, build_root, jobs, extra):
     its model. A build that finds no copy yet compiles the runtime itself.
     """
     tdir, top, params = run["dir"], run["top"], run["params"]
-    digest = hashlib.sha1(" ".join([top] + params + extra).encode()).hexdigest()[:10]
+    # make does not rebuild objects when only its variables change: they name the folder
+    digest = hashlib.sha1(" ".join([top] + params + extra + make_vars).encode()).hexdigest()[:10]
     mdir = build_root / tdir.relative_to(ROOT) / f"{top}_{digest}"
     log = mdir / "build.log"
     mdir.mkdir(parents=True, exist_ok=True)
-    runtime = build_root / ("runtime_" + hashlib.sha1(" ".join(extra).encode()).hexdigest()[:10])
+    # the runtime is compiled at OPT_GLOBAL, the same for both build kinds unless make_vars set it
+    rt_flags = extra + [v for v in make_vars if v.startswith("OPT_GLOBAL=")]
+    runtime = build_root / ("runtime_" + hashlib.sha1(" ".join(rt_flags).encode()).hexdigest()[:10])
     cmd = (["verilator"] + VERILATOR_FLAGS + extra + ["-j", str(jobs), "--output-groups",
            str(OUTPUT_GROUPS), "-f",
            str((tdir / "files.f").relative_to(ROOT)), "--top-module", top, "-Mdir", str(mdir),
            "-o", "sim"] + params)
-    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs)]
+    make = ["make", "-C", str(mdir), "-f", f"V{top}.mk", "-j", str(jobs)] + make_vars
     t0 = time.monotonic()
     with open(log, "w") as out:
-        res = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-        if res.returncode == 0:
+        out.write(f"runner: {shlex.join(cmd)}\n")
+        out.flush()
+        code, cpu, _ = run_cpu(cmd, ROOT, out)
+        if code == 0:
             if runtime.is_dir():
                 now = time.time()
                 for obj in runtime.glob("verilated*.o"):
                     shutil.copy(obj, mdir / obj.name)
                     os.utime(mdir / obj.name, (now, now))
                 out.write(f"runner: Verilator runtime objects taken from {runtime}\n")
+            out.write(f"runner: {shlex.join(make)}\n")
             out.flush()
-            res = subprocess.run(make, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    ok = res.returncode == 0
+            code, make_cpu, _ = run_cpu(make, ROOT, out)
+            cpu += make_cpu
+        out.write(f"runner: build exit {code}, {time.monotonic() - t0:.0f} s, {cpu:.0f} s CPU\n")
+    ok = code == 0
     if ok and not runtime.is_dir():
         tmp = build_root / f"{runtime.name}.tmp_{digest}"
         shutil.rmtree(tmp, ignore_errors=True)
@@ -160,7 +221,7 @@ def build(key, run, build_root, jobs, extra):
             tmp.rename(runtime)  # atomic: a concurrent build's copy may have won
         except OSError:
             shutil.rmtree(tmp, ignore_errors=True)
-    return key, ok, mdir, log, time.monotonic() - t0
+    return key, ok, mdir, log, time.monotonic() - t0, cpu
 
 
 def check_dumps(rundir):
@@ -207,17 +268,13 @@ def run_one(run, mdir, timeout):
     cmd = [str(mdir / "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
            f"+repo_root={ROOT}"]
     cmd += run["plusargs"]
-    wall = False
     t0 = time.monotonic()
-    try:
-        res = subprocess.run(cmd, cwd=rundir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             timeout=timeout, text=True, errors="replace")
-        text, code = res.stdout, res.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout or b""
-        text = out.decode(errors="replace") if isinstance(out, bytes) else out
-        code, wall = -1, True
+    with open(log, "w") as out:
+        code, cpu, wall = run_cpu(cmd, rundir, out, timeout)
     secs = time.monotonic() - t0
+    text = log.read_text(errors="replace")
+    if wall:
+        code = -1
     lines = text.splitlines()
     errors = [l for l in lines if ERROR_RE.search(l)]
     failed_line = any(m in text for m in FAIL_MARKS)
@@ -238,8 +295,9 @@ def run_one(run, mdir, timeout):
     errors += [n for n in notes if n.startswith("ERROR")]
     if wall:
         errors.insert(0, notes[0])  # the guard's note, whatever the run printed before it
-    log.write_text(text + ("\n" if text and not text.endswith("\n") else "") +
-                   "".join(n + "\n" for n in notes))
+    with open(log, "a") as out:
+        out.write(("\n" if text and not text.endswith("\n") else "") +
+                  "".join(n + "\n" for n in notes))
     measures = []
     for l in lines:
         m = MEASURE_RE.match(l)
@@ -251,7 +309,7 @@ def run_one(run, mdir, timeout):
             ok = False
             errors.append(f"ERROR runner: unreadable measurement line: {l}")
     return {"ok": ok, "log": log, "first_error": errors[0] if errors else "", "wall": wall,
-            "measures": measures, "secs": secs, "rundir": rundir}
+            "measures": measures, "secs": secs, "cpu": cpu, "rundir": rundir}
 
 
 def judge(name, res, known):
@@ -321,7 +379,8 @@ def main():
     run_slots = args.runs or max(args.parallel, cpus)
     say(f"{total} runs in {len(keys)} builds, {args.parallel} builds and up to {run_slots} runs "
         "at a time")
-    state = {"done": 0, "passed": 0, "failed": 0, "known": 0, "build_s": 0.0, "run_s": 0.0}
+    state = {"done": 0, "passed": 0, "failed": 0, "known": 0, "build_s": 0.0, "run_s": 0.0,
+             "build_cpu": 0.0, "run_cpu": 0.0}
     verdicts = {}
 
     def finish(name, res):
@@ -332,6 +391,7 @@ def main():
             state["failed"] += bad
             state["known"] += word == "KNOWN"
             state["run_s"] += res.get("secs", 0.0)
+            state["run_cpu"] += res.get("cpu", 0.0)
             verdicts[name] = (word, why, res)
             line = f"[{state['done']:>3}/{total}] {word:5} {name}"
             if "secs" in res:
@@ -386,7 +446,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as bpool, \
             concurrent.futures.ThreadPoolExecutor(run_slots) as rpool:
         bfuts = [bpool.submit(build, k, r, build_root,
-                              args.top_jobs if "dv/tests/top" in k[0] else 1, extra)
+                              args.top_jobs if "dv/tests/top" in k[0] else 1, extra,
+                              TOP_MAKE_VARS if "dv/tests/top" in k[0] else UNIT_MAKE_VARS)
                  for k, r in order]
         rfuts = []
 
@@ -395,8 +456,9 @@ def main():
             finish(name, res)
 
         for f in concurrent.futures.as_completed(bfuts):
-            key, ok, mdir, log, secs = f.result()
+            key, ok, mdir, log, secs, cpu = f.result()
             state["build_s"] += secs
+            state["build_cpu"] += cpu
             with slots:
                 slot_state["builds_left"] -= 1
                 slots.notify_all()
@@ -404,7 +466,7 @@ def main():
             if not ok:
                 say(f"BUILD FAILED {desc} ({secs:.0f} s): see {log}")
             elif "dv/tests/top" in key[0]:
-                say(f"built {desc} in {secs:.0f} s")
+                say(f"built {desc} in {secs:.0f} s ({cpu:.0f} s CPU)")
             for r in runs:
                 if (str(r["dir"]), r["top"], tuple(r["params"])) != key:
                     continue
@@ -432,6 +494,12 @@ def main():
     print(f"time: {time.monotonic() - t_start:.0f} s wall; {state['build_s']:.0f} s in builds, "
           f"{state['run_s']:.0f} s in runs (summed; {args.parallel} builds and up to "
           f"{run_slots} runs at a time)")
+    # CPU seconds (user+sys) do not grow with the machine's load as wall seconds do: their sum
+    # over the available cores bounds the suite's wall time from below
+    all_cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"cpu: {state['build_cpu']:.0f} s in builds, {state['run_cpu']:.0f} s in runs, "
+          f"{all_cpu.ru_utime + all_cpu.ru_stime:.0f} s in all (user+sys, with the frame "
+          "checks)")
     if state["known"]:
         print(f"{state['known']} known failures, listed in the README's known issues")
     print(f"{state['passed']} passed, {state['failed']} failed", flush=True)
