@@ -457,7 +457,8 @@ differs. CPU seconds (user plus system) as measured on this suite:
 - Both kinds compile the model's evaluation code at ``OPT_FAST=-O1`` (Verilator's default is
   ``-Os``): for ``tb_top`` at boot-25g those files took 421 s instead of 528 s (the rest of its
   build, 166 s, is the same), and three of its runs 153 s instead of 169 s. Those three and 20
-  more of its runs gave the same transcripts and TX dumps at both levels.
+  more of its runs, and three at enclosure-100g, gave the same transcripts and TX dumps at both
+  levels.
 - The Verilator runtime (``OPT_GLOBAL``, ``-Os``) is compiled once per ``--extra`` flag set and
   shared by every later build (see the runner's ``build()``).
 

@@ -70,7 +70,8 @@ OUTPUT_GROUPS = 16
 # - Both build kinds: OPT_FAST=-O1 instead of Verilator's -Os compiles faster and runs faster.
 #   tb_top at boot-25g: the OPT_FAST files took 528 s to compile at -Os, 421 s at -O1 (the
 #   rest of the build, 166 s, is the same); three of its runs 169 s at -Os, 153 s at -O1. Those
-#   and 20 more of its runs gave the same transcripts and TX dumps at both levels.
+#   and 20 more of its runs, and three at enclosure-100g, gave the same transcripts and TX
+#   dumps at both levels.
 # OPT_GLOBAL stays Verilator's (-Os), so both build kinds share one runtime (see build()).
 UNIT_MAKE_VARS = ["VM_PARALLEL_BUILDS=0", "OPT_FAST=-O1"]
 TOP_MAKE_VARS = ["OPT_FAST=-O1"]
