@@ -42,6 +42,15 @@
 //             the same over the 1,024 QPs of the wide phase with a hint at every doorbell and up
 //             to 16 requests in flight (the segmenter's turns);
 //   reset   - a reset under random traffic, then random traffic again.
+// With +phase=cwait only the credit wait phase runs (enclosure-100g; boot-25g's 8 cells cannot
+// hold all 16 refill credits with a cell left free for another QP's request):
+//   cwait   - 16 doorbell-hint refills held in the DMA model use every refill credit, and no
+//             request waits; then 17 QPs of other sets ask for WQEs that need a refill (takeovers
+//             of invalid cells): the first 16 wait for a credit (no answer, no refill), the 17th
+//             finds the 16 waiting places full and is answered hit 0; once the held refills
+//             return, each freed credit starts the refill of the oldest waiting request (refill
+//             order at the DMA port is the order the requests began to wait), and each of the 16
+//             is answered once, a hit with its WQE (the send queue's contents).
 // Expected values come from the send queues and the reference model, never from the design.
 class desc_cache_test #(
     int DATA_W = 512
@@ -106,6 +115,7 @@ class desc_cache_test #(
     int unsigned max_hint_lat;
     int unsigned n_late_taken;  // optional refills of replays decided after the last landing
     int unsigned n_late_passed;  // optional refills not issued (the replay came earlier)
+    protected bit only_cwait;  // +phase=cwait: the credit wait phase alone
 
     function new(virtual omr_clk_if ci, virtual tb_desc_if #(.DATA_W(DATA_W)) vif,
                  int unsigned num_qp, int unsigned cells, int unsigned slots, int unsigned ways);
@@ -141,6 +151,7 @@ class desc_cache_test #(
         max_hint_lat     = 0;
         last_hint_cycle  = 0;
         n_late_passed    = 0;
+        only_cwait       = 1'b0;
         build_queues();
     endfunction
 
@@ -1052,6 +1063,213 @@ class desc_cache_test #(
                  "the 17th answered hit 0, a hit of another cell passed them"}, w.size()));
     endtask
 
+    // A request sent without the reference model (the credit wait phase checks its answers
+    // itself): the WQE at the QP's consumer index
+    protected function desc_wreq issue_unmodelled(desc_sq s);
+        desc_wreq r;
+        r = new(s, s.ci);
+        drv.todo.push_back(r);
+        return r;
+    endfunction
+
+    // The credit wait (Descriptor cache document, "Credit wait" and "Waiting requests"): every
+    // refill credit held by a doorbell-hint refill whose data the DMA model holds, so that no
+    // request waits when the first request that needs a refill comes. Owners of the hint cells
+    // are QPs 32 to 47 (sets 32 to 47), the requesters QPs 1 to 17 (sets 1 to 17), each of which
+    // finds an invalid cell of its set to take over.
+    localparam int unsigned CREDITS = 16;  // refill credits (Descriptor cache document)
+    localparam int unsigned WAIT_MAX = 16;  // waiting requests at most (same)
+    localparam int unsigned CWAIT_SETTLE = 40;  // cycles a request is given to be answered
+    protected task phase_cwait();
+        desc_sq          own   [$];
+        desc_sq          wq    [$];
+        desc_wreq        w     [$];
+        desc_wreq        r;
+        desc_wreq        extra;
+        int unsigned     rf0;
+        int unsigned     n_ans [int unsigned];
+        longint unsigned t0;
+        longint unsigned t_rel;
+        if (sets < 48) begin
+            omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                           "%0d sets: the credit wait cannot be reached (it needs 48)", sets));
+            return;
+        end
+        dma.err_ppm   = 0;
+        dma.ready_pct = 100;
+        dma.beat_pct  = 100;
+        dma.lat_min   = 5;
+        dma.lat_max   = 20;
+        drv.ready_pct = 100;
+        vif.thresh <= 4'd1;
+        // each owner takes a cell with a one-segment WQE and is handed it (the cell is used)
+        for (int unsigned i = 0; i < CREDITS; i++) begin
+            desc_sq s;
+            s    = make_sq(32 + i, 0);
+            s.ci = s.sq_pi;
+            void'(s.post(0));
+            r = issue_unmodelled(s);
+            wait_done(r, "cwait owner");
+            if (!r.hit || r.err) begin
+                omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                               "%s: hit=%0d err=%0d, expected a hit after its refill",
+                               r.convert2string(),
+                               r.hit,
+                               r.err
+                               ));
+            end
+            s.consume(cycle);
+            own.push_back(s);
+        end
+        repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+        if (!dma.idle()) omr_log::error("DESC_CWAIT_SETUP", "refills still on their way");
+        // the doorbell of one more WQE of each owner: its hint refills the cell; the data is held
+        dma.hold = 1'b1;
+        foreach (own[i]) begin
+            void'(own[i].post(0));
+            rf0 = dma.n_req;
+            send_hint(own[i].qpn, own[i].sq_pi);
+            t0 = cycle;
+            while (dma.n_req == rf0 && cycle - t0 < CWAIT_SETTLE) @(posedge clk_vif.clk);
+            if (dma.n_req == rf0) begin
+                omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                               "hint QP %0d sq_pi %0d: no refill", own[i].qpn, own[i].sq_pi));
+            end
+        end
+        if (dma.pend.size() != CREDITS) begin
+            omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                           "%0d refills held, expected %0d (every credit)", dma.pend.size(), CREDITS
+                           ));
+        end
+        drv.done_q.delete();
+        // 17 requests of other QPs, one at a time, each needing a refill: the first 16 wait for
+        // a credit (no answer, no refill while the credits are held); the 17th finds the 16
+        // waiting places full and is answered hit 0
+        rf0 = dma.n_req;
+        for (int unsigned k = 0; k <= WAIT_MAX; k++) begin
+            desc_sq s;
+            s = make_sq(1 + k, 0);
+            // a WQE clear of the ring end, so that one refill brings it all
+            if ((int'(s.sq_pi) & (s.ring_size() - 1)) + 5 > s.ring_size()) begin
+                s.restart_at(16'((int'(s.sq_pi) | (s.ring_size() - 1)) + 1));
+            end else begin
+                s.ci = s.sq_pi;
+            end
+            void'(s.post(rand_nsge()));
+            wq.push_back(s);
+            r = issue_unmodelled(s);
+            if (k < WAIT_MAX) begin
+                w.push_back(r);
+                repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+                if (r.done || !drv.acc.exists(r.tag) || dma.n_req != rf0) begin
+                    omr_log::error("DESC_CWAIT_ANSWERED", $sformatf(
+                                   {
+                                       "%s (waiting request %0d): answered=%0d hit=%0d ",
+                                       "accepted=%0d, %0d refills, with no refill credit free: ",
+                                       "expected to wait for a credit"
+                                   },
+                                   r.convert2string(),
+                                   k + 1,
+                                   r.done,
+                                   r.hit,
+                                   drv.acc.exists(
+                                       r.tag
+                                   ) || r.done,
+                                   dma.n_req - rf0
+                                   ));
+                end
+            end else begin
+                extra = r;
+                wait_done(r, "cwait 17th");
+                if (!r.done || r.hit || r.err || dma.n_req != rf0) begin
+                    omr_log::error("DESC_CWAIT_FULL", $sformatf(
+                                   {
+                                       "%s with 16 requests waiting: answered=%0d hit=%0d ",
+                                       "err=%0d, %0d refills: expected hit 0 and no refill"
+                                   },
+                                   r.convert2string(),
+                                   r.done,
+                                   r.hit,
+                                   r.err,
+                                   dma.n_req - rf0
+                                   ));
+                end
+            end
+        end
+        // the held refills return: each credit freed goes to the oldest waiting request
+        t_rel    = cycle;
+        dma.hold = 1'b0;
+        foreach (w[i]) wait_done(w[i], "cwait");
+        repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+        if (dma.n_req - rf0 != WAIT_MAX) begin
+            omr_log::error("DESC_CWAIT_REFILLS", $sformatf(
+                           "%0d refills for the %0d waiting requests, expected one each",
+                           dma.n_req - rf0,
+                           WAIT_MAX
+                           ));
+        end
+        for (int unsigned k = 0; k < WAIT_MAX && rf0 + k < dma.all.size(); k++) begin
+            desc_refill a;
+            a = dma.all[rf0+k];
+            if (a.qpn != int'(wq[k].qpn) || a.slot != (int'(wq[k].ci) & (wq[k].ring_size() - 1))) begin
+                omr_log::error("DESC_CWAIT_ORDER", $sformatf(
+                               "refill %0d after the credits freed: %s, expected QP %0d slot %0d",
+                               k + 1,
+                               a.convert2string(),
+                               wq[k].qpn,
+                               int'(wq[k].ci) & (wq[k].ring_size() - 1)
+                               ));
+            end
+        end
+        // each answered once, a hit with its WQE (the data is checked beat by beat against the
+        // send queue by the segmenter driver); nothing else answered
+        while (drv.done_q.size() != 0) begin
+            r = drv.done_q.pop_front();
+            if (!n_ans.exists(r.id)) n_ans[r.id] = 0;
+            n_ans[r.id]++;
+        end
+        foreach (w[i]) begin
+            if (!w[i].done || !w[i].hit || w[i].err || !n_ans.exists(
+                    w[i].id
+                ) || n_ans[w[i].id] != 1) begin
+                omr_log::error("DESC_CWAIT_HIT", $sformatf(
+                               "%s: answered %0d times, hit=%0d err=%0d: expected one hit",
+                               w[i].convert2string(),
+                               n_ans.exists(
+                                   w[i].id
+                               ) ? n_ans[w[i].id] : 0,
+                               w[i].hit,
+                               w[i].err
+                               ));
+            end else begin
+                w[i].sq.consume(cycle);
+            end
+        end
+        if (n_ans.size() != WAIT_MAX + 1 || !n_ans.exists(extra.id) || n_ans[extra.id] != 1) begin
+            omr_log::error(
+                "DESC_CWAIT_ANSWERS", $sformatf(
+                "%0d requests answered, expected %0d, each once", n_ans.size(), WAIT_MAX + 1));
+        end
+        // the refused 17th asks again with credits free: it takes a cell and is handed its WQE
+        r = issue_unmodelled(extra.sq);
+        wait_done(r, "cwait 17th again");
+        if (!r.hit || r.err) begin
+            omr_log::error("DESC_CWAIT_FULL", $sformatf(
+                           "%s: hit=%0d err=%0d asked again with credits free, expected a hit",
+                           r.convert2string(),
+                           r.hit,
+                           r.err
+                           ));
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc cwait: %0d requests waited for a refill credit with the 16 ",
+                 "credits held by hint refills, refilled in the order they began to wait and ",
+                 "answered with their WQEs %0d cycles after the held refills were let go; the ",
+                 "17th answered hit 0"}, w.size(), cycle - t_rel - CWAIT_SETTLE));
+    endtask
+
     // In each of sets 0 to 2, twice: every cell of the set owned by a QP that has used it
     // (ways QPs of the set other than b), then b takes over the cell its request is decided on
     // while the owner's refill is on its way
@@ -1421,10 +1639,18 @@ class desc_cache_test #(
         vif.thresh <= 4'd4;
         model.thresh = 4;
         if ($test$plusargs("debug")) omr_log::verbosity = 2;
+        begin
+            string ph;
+            if ($value$plusargs("phase=%s", ph)) only_cwait = (ph == "cwait");
+        end
         // the power-on reset, then the record clear
         while (clk_vif.rst !== 1'b1) @(posedge clk_vif.clk);
         while (clk_vif.rst !== 1'b0 || vif.init_done !== 1'b1) @(posedge clk_vif.clk);
         repeat (2) @(posedge clk_vif.clk);
+        if (only_cwait) begin
+            phase_cwait();
+            return;
+        end
         n_matched  = dma.all.size();
         ordered_on = 1'b1;
         phase_ordered(600);
@@ -1457,6 +1683,8 @@ class desc_cache_test #(
             omr_log::error("DESC_REFILL_CREDIT", $sformatf(
                            "%0d refills in flight at the DMA port, more than 16", dma.max_out));
         end
+        // the reach checks below are the whole run's; the credit wait phase alone checks its own
+        if (only_cwait) return;
         if (drv.n_hit_beats[(slots<5)?slots : 5] == 0) begin
             omr_log::error("DESC_NOT_REACHED", "no hit of a WQE of the largest size");
         end
