@@ -346,7 +346,10 @@ What was run
 
 - The credit wait (this round): ``make lint-verilator lint-slang`` clean; ``unit/desc_cache``
   (eight runs) pass (its credit phase fills the 16 waiting places, so its 17th request is still
-  answered ``hit`` 0; no run of it is known to reach the credit wait itself); top-level runs at
+  answered ``hit`` 0); the credit wait itself is reached by ``enc_cwait_s1``, ``enc_cwait_s2`` and
+  ``enc_dm_cwait_s1`` (16 takeovers waiting with every credit held by hint refills, woken in
+  order; enclosure-100g only: boot-25g's 8 cells cannot hold 16 refills with a cell free for
+  another QP's request); top-level runs at
   enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28 before), ``rate_limit`` (4.0012,
   5.9950 and 8.0017 bytes per cycle) and ``write_random`` pass, ``tput_64b_db`` (5.70 cycles per
   packet against at most 5, 6.65 before) and ``lat_doorbell`` (74.5 cycles against 60, unchanged)

@@ -451,6 +451,11 @@ Known weaknesses (found by review or tests, not fixed):
   pinned allocates no line for its other QPs, and with every entry held no dirty line is
   evicted (no poisoned QP is ever filled from DRAM). No run reaches a held entry or a fully
   pinned set.
+- Descriptor cache: the credit wait is tested only at enclosure-100g (`unit/desc_cache`
+  `enc_cwait_s1`, `enc_cwait_s2`, `enc_dm_cwait_s1`: takeovers waiting for a credit with every
+  credit held by hint refills); boot-25g's 8 cells cannot hold all 16 refill credits with a cell
+  left free for another QP's request, and the unit's reference model still answers hit 0
+  without a credit (the phase checks its answers itself).
 - QP error flush: packet commands of a flushed QP that the TX frame builder has already taken
   are still gathered and sent after the QP's WQEs are flushed (traced in
   `top/aeq_full_qperr_boot`: a WQE's flush CQE, status 3, at cycle 4,551, its packets taken at
