@@ -246,23 +246,38 @@ checks first, then, in P3:
   and waits until its slot is ready (P3 holds; the entries behind it wait, as behind a context
   miss). A request takes the lowest free slot at once and queues (4 entries); the fetches' read
   requests are issued one fetch after another, with up to 4 fetches in flight (the data returns
-  in request order): five segments (320 bytes) from ``rq_base + 64 * (rq_ci mod 2^rq_log)`` on DMA read
-  client 4, in two requests when the ring wraps inside them; the beats go into the slot's rows
-  of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and the
-  lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last beat
-  the slot is ready, with ``nseg``, the buffer size and an error flag (an error response on a
-  beat, or ``nseg`` 0 or above 5, or ``nsge`` above 16) in per-slot registers; ``wr_id`` and the
-  RQ index go into the slot's control RAM entry.
+  in request order): the segments posted from the WQE's index, ``min(5, rq_pi - index)``
+  (``rq_pi`` of the context the request was made from; a doorbell follows a whole WQE, so a
+  posted WQE never extends past it), from ``rq_base + 64 * (index mod 2^rq_log)`` on DMA read
+  client 4, in two requests when the ring wraps inside them: a WQE posted last is read without
+  the segments after it, so a one-segment WQE is one 64-byte read. The beats go into the slot's
+  rows of the SGE RAM, the control fields (``nsge``, ``nseg``, ``wr_id``) into registers, and
+  the lengths of SGEs 0 to ``nsge`` - 1 are added as the beats land. Two cycles after the last
+  beat the slot is ready, with ``nseg``, the buffer size and an error flag in per-slot
+  registers: an error response on a beat, ``nseg`` 0, above 5 or above the segments read (the
+  WQE extends past ``rq_pi``), or ``nsge`` above 16 or above the SGEs of the segments read (2 in
+  the first, 4 in each further one), so the SGE walk never reads a row the fetch did not
+  write; ``wr_id`` and the RQ index go into the slot's control RAM entry.
 - Prefetches, so that the fetch overlaps earlier packets' processing: (a) when the context of
-  a packet whose opcode consumes a WQE arrives (ready-to-send, ``rq_ci != rq_pi``), a fetch of
-  the WQE at the context's ``rq_ci`` starts, recorded with the packet's intake slot (slot and
-  index, per intake slot); (b) when P3 consumes a WQE and another is posted, the WQE at the new
-  ``rq_ci`` is fetched and recorded in a one-entry next-WQE register (QPN, index, slot; a newer
-  one releases the older). P3 uses a prefetch whose index equals the QP's current ``rq_ci``
-  (the context read of a packet can be older than an earlier packet's consumption: then (a)
-  names an old index and (b) the right one). A prefetch not used by its packet is released
-  (freed at once, or when its fetch is done). Prefetches leave at least one slot free for P3's
-  own requests.
+  a packet whose opcode consumes a WQE arrives (ready-to-send, ``rq_ci != rq_pi``), the request
+  is registered and, the next cycle, a fetch of the WQE at the context's ``rq_ci`` starts,
+  recorded with the packet's intake slot (slot and index, per intake slot; at least three
+  cycles before the entry reaches P3); (b) when P3 consumes a WQE and another is posted, the
+  WQE at the new ``rq_ci`` is fetched and recorded in a one-entry next-WQE register (QPN,
+  index, slot; a newer one releases the older), and has priority over (a). P3 uses a prefetch
+  whose index equals the QP's current ``rq_ci`` (the context read of a packet can be older than
+  an earlier packet's consumption: then (a) names an old index and (b) the right one). A
+  prefetch not used by its packet is released (freed at once, or when its fetch is done).
+  Prefetches leave at least one slot free for P3's own requests.
+- Fetches run one after another on one DMA read client, so a needless fetch delays the one a
+  packet waits for (in ``top/send_basic_boot`` before this filter, a Send waited 262 cycles
+  while the fetch it needed queued behind a stale and a duplicate fetch). A prefetch (a) is
+  therefore not issued when its WQE was already fetched or consumed: when the newest
+  consumption (a one-entry register: QPN and ``rq_ci`` after it) is of the same QP with another
+  ``rq_ci`` (the context was read before that consumption's write-back), when the next-WQE
+  register holds that WQE, or when the last prefetch (a) issued (QPN and index) was that WQE
+  (packets of one QP whose contexts were read before either consumed). The filter is a hint:
+  a packet that finds no prefetch fetches its WQE itself.
 - With the WQE: a Send whose first or only packet's payload is above the buffer size is a
   length error like the message length below. A read error is answered with NAK remote
   operational error (0x63) and a QP error (``m_qperr_*``, status 8), the QP marked
@@ -412,7 +427,10 @@ Header accepted to ACK request valid: 1 (request slice) + the context latency (r
 to response valid) + 1 (slot RAM read, P0) + 4 (P1 to P4) + 1 (ACK FIFO) = context latency + 7
 cycles. A packet that consumes a receive WQE adds, in P3, the part of its fetch that
 its prefetch did not cover (a whole fetch: about 3 cycles to the read request, the DMA read
-latency, the 320 bytes' beats, 2 cycles; its CQE also waits for its writes' responses). Throughput: a packet per cycle in processing for different
+latency, the beats of its segments, 2 cycles; its CQE also waits for its writes' responses).
+At boot-25g the read client's reorder-buffer share is 256 bytes, so a fetch of five segments
+(320 bytes) is two bursts, the second issued only once the first's data has left the
+reorder buffer; a fetch of four segments or fewer fits the share. Throughput: a packet per cycle in processing for different
 QPs; the context port carries a read and a write-back per packet, so a stream of packets on
 different QPs sustains one packet per 2 cycles, and one QP one packet per 4 cycles (the P1 hold).
 A development simulation of the responder alone with a fixed 8-cycle context model measured 2.0
@@ -437,6 +455,9 @@ Storage
   flops.
 - Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 4) flops; message positions ``RWQE_SLOTS`` x 32
   (``omr_resp_rwqe``) and ``RWQE_SLOTS`` x 33 (placement) flops.
+- Prefetch request register and its filter (flops): request (slot, QPN, ring base and size,
+  ``rq_ci``, ``rq_pi``: 120 bits at enclosure-100g), newest consumption and last prefetch (QPN
+  and index each).
 - Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE record queue 4 x
   (112 + ``QPN_W``) flops; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
   queue 4 x 15 bits.
@@ -478,10 +499,13 @@ Not built, simplified or open
   out-of-sequence Send packets, are not placed; ``rmsn`` counts last packets when they are
   placed, also out of order.
 - A context miss, and a receive-WQE fetch that no prefetch covered, hold later packets of other
-  QPs (processing is in arrival order, as the payload stream is); under two-way traffic at
-  boot-25g this has been seen to fill the RX parser's request buffer (``BUF_FULL`` drops). Each fetch reads five
-  segments whatever the WQE's size. When the slots are all taken (open Send messages and
-  prefetches), a packet that needs a WQE gets an RNR NAK.
+  QPs (processing is in arrival order, as the payload stream is; a packet waiting for its WQE
+  is not parked). The first WQE of a QP, and a WQE posted after the consumption of the one
+  before it, are fetched from the context of the packet that needs them (the RQ doorbell
+  reaches the context only): that fetch overlaps the packets before it, not the packet's own
+  processing. A WQE that extends past ``rq_pi`` (a doorbell in the middle of a WQE) is treated
+  as a read error. When the slots are all taken (open Send messages and prefetches), a packet
+  that needs a WQE gets an RNR NAK.
 - A slot bound to a message that stalls (no accepted packet for 3 to 4 idle ticks) is taken
   back only when a receive WQE finds no free slot; a requester that is only slow then finds its
   message ended (NAK invalid request on its next packet).

@@ -58,6 +58,8 @@ module omr_resp_psn #(
     output wire [          `OMR_ADDR_W-1:0] m_fq_base,
     output wire [                      3:0] m_fq_log,
     output wire [       `OMR_SEG_IDX_W-1:0] m_fq_idx,
+    // RQ producer index of the entry's context (the fetch reads no segment past it)
+    output wire [       `OMR_SEG_IDX_W-1:0] m_fq_pi,
     input  wire [     `OMR_RWQE_SLOT_W-1:0] s_fq_slot,
     output wire [     `OMR_RWQE_SLOT_W-1:0] m_q_slot,
     input  wire                             s_q_rdy,
@@ -70,6 +72,14 @@ module omr_resp_psn #(
     output wire                             m_nx_valid,
     input  wire                             s_nx_ready,
     output wire [       `OMR_SEG_IDX_W-1:0] m_nx_idx,
+    // The next-WQE register (QP and index of the WQE it holds) and the newest consumption (QP
+    // and its rq_ci after it), for the filter of the context-arrival prefetches
+    output wire                             m_nxh_valid,
+    output wire [                QPN_W-1:0] m_nxh_qpn,
+    output wire [       `OMR_SEG_IDX_W-1:0] m_nxh_idx,
+    output wire                             m_lc_valid,
+    output wire [                QPN_W-1:0] m_lc_qpn,
+    output wire [       `OMR_SEG_IDX_W-1:0] m_lc_ci,
     output wire                             m_p3_adv,
     output wire [        $clog2(SLOTS)-1:0] m_p3_slot,
     // Slot check entry in P3: the checked slot and QP, and that slot's owner and idle state
@@ -504,6 +514,7 @@ module omr_resp_psn #(
     assign m_fq_base  = p3_ci_reg[`OMR_CI_RQ_BASE_LSB+:`OMR_ADDR_W];
     assign m_fq_log   = p3_ci_reg[`OMR_CI_RQ_LOG_LSB+:4];
     assign m_fq_idx   = s3_rq_ci;
+    assign m_fq_pi    = s3_rq_pi;
     assign m_q_slot   = fd_slot_reg;
     // A prefetch for another RQ index (an earlier packet of the QP consumed a WQE after this
     // entry's context was read) or for an entry that consumes none is released
@@ -582,6 +593,34 @@ module omr_resp_psn #(
             nx_slot_reg <= s_fq_slot;
         end
     end
+
+    // Newest consumption: the QP and its rq_ci after it
+    reg                       lc_valid_reg;
+    reg  [         QPN_W-1:0] lc_qpn_reg;
+    reg  [`OMR_SEG_IDX_W-1:0] lc_ci_reg;
+    wire                      lc_take = p3_adv && took;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            lc_valid_reg <= 1'b0;
+        end else if (lc_take) begin
+            lc_valid_reg <= 1'b1;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (lc_take) begin
+            lc_qpn_reg <= p3_qpn;
+            lc_ci_reg  <= rq_ci_adv;
+        end
+    end
+
+    assign m_nxh_valid = nx_valid_reg;
+    assign m_nxh_qpn   = nx_qpn_reg;
+    assign m_nxh_idx   = nx_idx_reg;
+    assign m_lc_valid  = lc_valid_reg;
+    assign m_lc_qpn    = lc_qpn_reg;
+    assign m_lc_ci     = lc_ci_reg;
 
     // Out-of-sequence packet placed under selective repeat: a Write packet that does not
     // complete a message with immediate (its CQE needs the whole message in order), not one

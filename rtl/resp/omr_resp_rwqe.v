@@ -1,13 +1,15 @@
 // omr_resp_rwqe: receive-WQE slots of the responder and their fetch (DMA read client
 // OMR_DMA_RD_RWQE). A pool of SLOTS slots, each holding one receive WQE while its message is
-// open: the raw WQE in the SGE RAM (five 64-byte segments per slot), wr_id and the RQ index in
-// the control RAM. Slots are handed out lowest free first and freed by s_free_*.
-// Requests (s_fq_* from the processing pipeline, s_pf_* prefetches at context arrival, which
-// leave one slot free) take their slot at once and queue; up to 4 fetches are in flight: the
-// WQE at RQ index idx is read as five segments from rq_base + 64 * (idx mod 2^log), in two
-// requests when the ring wraps inside them, and the lengths of SGEs 0 .. nsge-1 are summed as
-// the beats land (in request order). Two cycles after the last beat the slot is ready, with nseg, the sum and err (an error
-// response, or nseg 0 or above 5, or nsge above 16), read on s_q_*/m_q_*; s_rel_* frees it.
+// open: the raw WQE in the SGE RAM (up to five 64-byte segments per slot), wr_id and the RQ
+// index in the control RAM. Slots are handed out lowest free first and freed by s_free_*.
+// Requests (s_fq_* from the processing pipeline, s_pf_* prefetches, which leave one slot free)
+// take their slot at once and queue; up to 4 fetches are in flight: the WQE at RQ index idx is
+// read as min(5, pi - idx) segments (pi: the RQ producer index the requester saw) from
+// rq_base + 64 * (idx mod 2^log), in two requests when the ring wraps inside them, and the
+// lengths of SGEs 0 .. nsge-1 are summed as the beats land (in request order). Two cycles after
+// the last beat the slot is ready, with nseg, the sum and err (an error response; nseg 0, above
+// 5 or above the segments read; nsge above 16 or past the segments read), read on s_q_*/m_q_*;
+// s_rel_* frees it.
 // SGE read (s_sg_*): SGE idx of a slot, address and length the cycle after s_sg_rd_en.
 // Control read (s_ct_*): wr_id and RQ index of a slot, the cycle after s_ct_rd_en.
 // Message position of a slot (s_mp_*: the bytes of its Send message accepted in order, set by
@@ -32,11 +34,13 @@ module omr_resp_rwqe #(
     input  wire [   `OMR_ADDR_W-1:0] s_fq_base,
     input  wire [               3:0] s_fq_log,
     input  wire [`OMR_SEG_IDX_W-1:0] s_fq_idx,
+    input  wire [`OMR_SEG_IDX_W-1:0] s_fq_pi,
     input  wire                      s_pf_valid,
     output wire                      s_pf_ready,
     input  wire [   `OMR_ADDR_W-1:0] s_pf_base,
     input  wire [               3:0] s_pf_log,
     input  wire [`OMR_SEG_IDX_W-1:0] s_pf_idx,
+    input  wire [`OMR_SEG_IDX_W-1:0] s_pf_pi,
     output wire [ $clog2(SLOTS)-1:0] m_fq_slot,
     // Fetch result of a slot (combinational)
     input  wire [ $clog2(SLOTS)-1:0] s_q_slot,
@@ -93,6 +97,8 @@ module omr_resp_rwqe #(
     localparam integer WQE_BYTES = `OMR_WQE_MAX_SEG * `OMR_SEG_BYTES;
     localparam integer NB = WQE_BYTES / BB;
     localparam integer ROW_W = $clog2(NB);
+    // Beats per 64-byte segment, as a power of two
+    localparam integer SEG_BEATS_LOG = $clog2(`OMR_SEG_BYTES / BB);
     localparam integer CT_W = 64 + `OMR_SEG_IDX_W;
     localparam [2:0] MAX_SEG = `OMR_WQE_MAX_SEG;
     localparam [7:0] MAX_SGE = `OMR_WQE_MAX_SGE;
@@ -146,7 +152,7 @@ module omr_resp_rwqe #(
     );
 
     // Requests wait in a queue with their slot; the fetches run one at a time
-    localparam integer RQ_W = SW + `OMR_ADDR_W + 4 + `OMR_SEG_IDX_W;
+    localparam integer RQ_W = SW + `OMR_ADDR_W + 4 + 2 * `OMR_SEG_IDX_W;
 
     wire             rq_ready;
     wire             rq_valid;
@@ -177,8 +183,8 @@ module omr_resp_rwqe #(
         .rst(rst),
         .s_valid(take),
         .s_ready(rq_ready),
-        .s_data (fq_take ? {alloc_slot, s_fq_base, s_fq_log, s_fq_idx} :
-                           {alloc_slot, s_pf_base, s_pf_log, s_pf_idx}),
+        .s_data (fq_take ? {alloc_slot, s_fq_base, s_fq_log, s_fq_idx, s_fq_pi} :
+                           {alloc_slot, s_pf_base, s_pf_log, s_pf_idx, s_pf_pi}),
         .m_valid(rq_valid),
         .m_ready(rq_pop),
         .m_data(rq_out),
@@ -265,13 +271,24 @@ module omr_resp_rwqe #(
     reg [3:0] log_reg;
     reg [`OMR_SEG_IDX_W-1:0] idx_reg;
     reg [`OMR_SEG_IDX_W-1:0] pos_reg;
-    reg [2:0] seg1_reg;  // segments read at the position (1 .. 5)
+    reg [2:0] nread_reg;  // segments of the fetch (1 .. 5)
+    reg [2:0] seg1_reg;  // segments read at the position (1 .. nread)
     reg [`OMR_ADDR_W-1:0] addr1_reg;
+
+    // Segments read: those posted from the WQE's index (rq_pi - idx, at most 5), so a WQE posted
+    // last is read without the segments after it. A posted WQE never extends past rq_pi (the
+    // doorbell follows the whole WQE); the requester asks only when idx != rq_pi (0 reads 5).
+    wire [`OMR_SEG_IDX_W-1:0] pop_pi = rq_out[0+:`OMR_SEG_IDX_W];
+    wire [`OMR_SEG_IDX_W-1:0] pop_idx = rq_out[`OMR_SEG_IDX_W+:`OMR_SEG_IDX_W];
+    wire [`OMR_SEG_IDX_W-1:0] pop_avail = pop_pi - pop_idx;
+    wire pop_few = (pop_avail != {`OMR_SEG_IDX_W{1'b0}}) &&
+                   (pop_avail < {{(`OMR_SEG_IDX_W - 3) {1'b0}}, MAX_SEG});
+    wire [2:0] pop_nread = pop_few ? pop_avail[2:0] : MAX_SEG;
 
     wire [`OMR_SEG_IDX_W:0] ring_size = {{`OMR_SEG_IDX_W{1'b0}}, 1'b1} << log_reg;
     wire [`OMR_SEG_IDX_W:0] room = ring_size - {1'b0, pos_reg};
-    wire [2:0] seg1 = (room < {{(`OMR_SEG_IDX_W - 2) {1'b0}}, MAX_SEG}) ? room[2:0] : MAX_SEG;
-    wire [2:0] seg2 = MAX_SEG - seg1_reg;
+    wire [2:0] seg1 = (room < {{(`OMR_SEG_IDX_W - 2) {1'b0}}, nread_reg}) ? room[2:0] : nread_reg;
+    wire [2:0] seg2 = nread_reg - seg1_reg;
     wire [`OMR_SEG_IDX_W-1:0] pos_mask = ring_size[`OMR_SEG_IDX_W-1:0] - 1'b1;
 
     always @* begin
@@ -284,7 +301,7 @@ module omr_resp_rwqe #(
             end
             ST_REQ1: begin
                 if (m_rd_req_ready) begin
-                    st_next = (seg1_reg == MAX_SEG) ? ST_IDLE : ST_REQ2;
+                    st_next = (seg1_reg == nread_reg) ? ST_IDLE : ST_REQ2;
                 end
             end
             default: begin
@@ -323,7 +340,8 @@ module omr_resp_rwqe #(
     // Position and sizes: accept -> position (calc 1) -> first request fields (calc 2)
     always @(posedge clk) begin
         if (rq_pop) begin
-            {slot_reg, base_reg, log_reg, idx_reg} <= rq_out;
+            {slot_reg, base_reg, log_reg, idx_reg} <= rq_out[RQ_W-1:`OMR_SEG_IDX_W];
+            nread_reg                              <= pop_nread;
         end
         if (calc_reg == 2'd1) begin
             pos_reg <= idx_reg & pos_mask;
@@ -348,44 +366,64 @@ module omr_resp_rwqe #(
     reg  [             255:0] ctrl_reg;
     wire                      beat = s_rd_data_valid;
     wire                      beat_first = beat && (bcnt_reg == {ROW_W{1'b0}});
-    wire                      beat_last = beat && (bcnt_reg == NB[ROW_W-1:0] - 1'b1);
-    // Fetches in flight, in request order (the data returns in that order): slot and RQ index
+    // Fetches in flight, in request order (the data returns in that order): slot, RQ index and
+    // segments read
     wire [            SW-1:0] infl_slot;
     wire [`OMR_SEG_IDX_W-1:0] infl_idx;
+    wire [               2:0] infl_nread;
     reg  [            SW-1:0] d_slot_reg;
     reg  [`OMR_SEG_IDX_W-1:0] d_idx_reg;
-    wire [            SW-1:0] beat_slot = (bcnt_reg == {ROW_W{1'b0}}) ? infl_slot : d_slot_reg;
-    wire [`OMR_SEG_IDX_W-1:0] beat_idx = (bcnt_reg == {ROW_W{1'b0}}) ? infl_idx : d_idx_reg;
+    reg  [               2:0] d_nread_reg;
+    wire                      bcnt_zero = (bcnt_reg == {ROW_W{1'b0}});
+    wire [            SW-1:0] beat_slot = bcnt_zero ? infl_slot : d_slot_reg;
+    wire [`OMR_SEG_IDX_W-1:0] beat_idx = bcnt_zero ? infl_idx : d_idx_reg;
+    wire [               2:0] beat_nread = bcnt_zero ? infl_nread : d_nread_reg;
+    // Last beat of the fetch: nread segments of SEG_BEATS beats
+    wire [               7:0] beat_end = ({5'd0, beat_nread} << SEG_BEATS_LOG) - 8'd1;
+    wire                      beat_last = beat && (bcnt_reg == beat_end[ROW_W-1:0]);
     wire                      unused_infl_valid;
     wire [               2:0] unused_infl_level;
 
     omr_fifo_sync #(
-        .WIDTH(SW + `OMR_SEG_IDX_W),
+        .WIDTH(SW + `OMR_SEG_IDX_W + 3),
         .DEPTH(4)
     ) u_infl_fifo (
         .clk    (clk),
         .rst    (rst),
         .s_valid(rq_pop),
         .s_ready(infl_ready),
-        .s_data ({rq_out[`OMR_SEG_IDX_W+4+`OMR_ADDR_W+:SW], rq_out[0+:`OMR_SEG_IDX_W]}),
+        .s_data ({rq_out[2*`OMR_SEG_IDX_W+4+`OMR_ADDR_W+:SW], pop_idx, pop_nread}),
         .m_valid(unused_infl_valid),
         .m_ready(beat_first),
-        .m_data ({infl_slot, infl_idx}),
+        .m_data ({infl_slot, infl_idx, infl_nread}),
         .level  (unused_infl_level)
     );
 
+    // The WQE's control fields as of this beat: a one-beat fetch (one segment at 512 bits) has
+    // them only on the beat itself
+    wire [255:0] ctrl_cur;
+    wire         err_cur = (!beat_first && err_reg) || s_rd_data_err;
+    // SGEs held by the segments read: 2 in the control segment, 4 in each further one
+    wire [  7:0] sge_cap = {3'd0, beat_nread, 2'd0} - 8'd2;
+    wire [  7:0] nseg_c = ctrl_cur[`OMR_WQE_NSEG_LSB+:8];
+    wire [  7:0] nsge_c = ctrl_cur[`OMR_WQE_NSGE_LSB+:8];
+    // Besides a malformed WQE: one that extends past the segments posted, or whose SGEs do
+    // not all lie in the segments read
+    wire         bad_read = (nseg_c > {5'd0, beat_nread}) || (nsge_c > sge_cap);
+
     always @(posedge clk) begin
         if (beat_first) begin
-            d_slot_reg <= infl_slot;
-            d_idx_reg  <= infl_idx;
+            d_slot_reg  <= infl_slot;
+            d_idx_reg   <= infl_idx;
+            d_nread_reg <= infl_nread;
         end
         if (beat_last) begin
             fin_slot_reg <= beat_slot;
             fin_idx_reg  <= beat_idx;
-            fin_wrid_reg <= ctrl_reg[`OMR_WQE_WRID_LSB+:64];
-            fin_nseg_reg <= ctrl_reg[`OMR_WQE_NSEG_LSB+:3];
-            fin_bad_reg  <= bad_wqe;
-            fin_err_reg  <= err_reg || s_rd_data_err;
+            fin_wrid_reg <= ctrl_cur[`OMR_WQE_WRID_LSB+:64];
+            fin_nseg_reg <= ctrl_cur[`OMR_WQE_NSEG_LSB+:3];
+            fin_bad_reg  <= bad_wqe || bad_read;
+            fin_err_reg  <= err_cur;
         end
     end
 
@@ -408,7 +446,11 @@ module omr_resp_rwqe #(
                     ctrl_reg <= s_rd_data_data[255:0];
                 end
             end
+            assign ctrl_cur = bcnt_zero ? s_rd_data_data[255:0] : ctrl_reg;
         end else begin : g_ctrl_many
+            // A fetch has at least one segment, four or more beats: the control fields are
+            // complete before its last beat
+            assign ctrl_cur = ctrl_reg;
             for (gb = 0; gb < 32 / BB; gb = gb + 1) begin : g_part
                 always @(posedge clk) begin
                     if (beat && (bcnt_reg == gb)) begin
@@ -484,9 +526,8 @@ module omr_resp_rwqe #(
         end
     end
 
-    assign nseg_f = ctrl_reg[`OMR_WQE_NSEG_LSB+:8];
-    wire [7:0] nsge_f = ctrl_reg[`OMR_WQE_NSGE_LSB+:8];
-    assign bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_f > MAX_SGE);
+    assign nseg_f  = nseg_c;
+    assign bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_c > MAX_SGE);
 
 
     // ---------------------------------------------------------------------------------------------
@@ -559,8 +600,8 @@ module omr_resp_rwqe #(
     // Fields of the WQE the responder does not use: opcode, flags, length, raddr, rkey, imm; the
     // data tag and last flag (data comes in request order, counted by beats); SGE keys and
     // address bits 63:48 (no key unit yet)
-    wire unused_rd = &{1'b0, s_rd_data_tag, s_rd_data_last, ctrl_reg[191:32], ctrl_reg[15:0],
-                       sg_sel[127:80], sg_sel[63:48]};
+    wire unused_rd = &{1'b0, s_rd_data_tag, s_rd_data_last, ctrl_cur[191:32], ctrl_cur[15:0],
+                       sg_sel[127:80], sg_sel[63:48], beat_end[7:ROW_W]};
 
 endmodule
 

@@ -462,6 +462,7 @@ module omr_responder #(
     wire [     47:0] fq_base;
     wire [      3:0] fq_log;
     wire [     15:0] fq_idx;
+    wire [     15:0] fq_pi;
     wire [  RSW-1:0] fq_slot;
     wire [      3:0] fq_slot_x = {{(`OMR_RWQE_SLOT_W - RSW) {1'b0}}, fq_slot};
     wire [      3:0] q_slot;
@@ -476,6 +477,17 @@ module omr_responder #(
     reg  [     15:0] pf_idx_reg                                               [0:SLOTS-1];
     wire             nx_valid;
     wire [     15:0] nx_idx;
+    // Prefetch filters (below): the last context-arrival prefetch issued, the next-WQE register,
+    // the newest consumption
+    reg              la_valid_reg;
+    reg  [QPN_W-1:0] la_qpn_reg;
+    reg  [     15:0] la_idx_reg;
+    wire             nxh_valid;
+    wire [QPN_W-1:0] nxh_qpn;
+    wire [     15:0] nxh_idx;
+    wire             lc_valid;
+    wire [QPN_W-1:0] lc_qpn;
+    wire [     15:0] lc_ci;
     wire [      3:0] rel_slot;
     wire             p3_adv;
     wire [   SW-1:0] p3_slot;
@@ -509,6 +521,7 @@ module omr_responder #(
         .m_fq_base             (fq_base),
         .m_fq_log              (fq_log),
         .m_fq_idx              (fq_idx),
+        .m_fq_pi               (fq_pi),
         .s_fq_slot             (fq_slot_x),
         .m_q_slot              (q_slot),
         .s_q_rdy               (q_rdy),
@@ -520,6 +533,12 @@ module omr_responder #(
         .m_nx_valid            (nx_valid),
         .s_nx_ready            (pf_ready),
         .m_nx_idx              (nx_idx),
+        .m_nxh_valid           (nxh_valid),
+        .m_nxh_qpn             (nxh_qpn),
+        .m_nxh_idx             (nxh_idx),
+        .m_lc_valid            (lc_valid),
+        .m_lc_qpn              (lc_qpn),
+        .m_lc_ci               (lc_ci),
         .m_p3_adv              (p3_adv),
         .m_p3_slot             (p3_slot),
         .m_q3_slot             (q3_slot),
@@ -715,6 +734,12 @@ module omr_responder #(
     // arrives and shows one posted, its fetch starts (at the context's rq_ci), so that the fetch
     // overlaps the processing of earlier packets; P3 uses it if rq_ci is still that index.
     // Per intake slot: the opcode flag (set at intake) and the prefetched receive-WQE slot.
+    // The request is registered (pq), then issued unless it would fetch a WQE already fetched
+    // or consumed: fetches run one after another on one DMA read client, so a needless one
+    // delays the fetch a packet waits for. Skipped when the QP's newest consumption (lc) moved
+    // rq_ci past the context's index (the context was read before that write-back), when the
+    // next-WQE register holds that WQE, or when the last context-arrival prefetch was that WQE
+    // (packets of one QP whose contexts were read before either consumed).
     reg [SLOTS-1:0] cons_reg;
     wire [7:0] hop = s_rxreq_hdr_opcode;
     wire                  hdr_cons = (hop == `OMR_OP_SEND_FIRST) || (hop == `OMR_OP_SEND_ONLY) ||
@@ -726,9 +751,49 @@ module omr_responder #(
                                    (cd[`OMR_CTX_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
                                    !cd[`OMR_CTX_RSP_ERR_LSB] &&
                                    (cd[`OMR_CTX_RQ_CI_LSB+:16] != cd[`OMR_CTX_RQ_PI_LSB+:16]);
+    reg pq_valid_reg;
+    reg [SW-1:0] pq_slot_reg;
+    reg [QPN_W-1:0] pq_qpn_reg;
+    reg [`OMR_ADDR_W-1:0] pq_base_reg;
+    reg [3:0] pq_log_reg;
+    reg [15:0] pq_ci_reg;
+    reg [15:0] pq_pi_reg;
+    wire pq_moved = lc_valid && (lc_qpn == pq_qpn_reg) && (lc_ci != pq_ci_reg);
+    wire pq_in_nx = nxh_valid && (nxh_qpn == pq_qpn_reg) && (nxh_idx == pq_ci_reg);
+    wire pq_dup = la_valid_reg && (la_qpn_reg == pq_qpn_reg) && (la_idx_reg == pq_ci_reg);
+    wire pq_go = pq_valid_reg && !pq_moved && !pq_in_nx && !pq_dup;
     // A next-WQE prefetch of the processing pipeline goes first
-    wire pf_take = pf_req && pf_ready && !nx_valid;
+    wire pf_take = pq_go && pf_ready && !nx_valid;
 
+    always @(posedge clk) begin
+        if (rst) begin
+            pq_valid_reg <= 1'b0;
+            la_valid_reg <= 1'b0;
+        end else begin
+            pq_valid_reg <= pf_req;
+            if (pf_take) begin
+                la_valid_reg <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pf_req) begin
+            pq_slot_reg <= rsp_slot;
+            pq_qpn_reg  <= slot_qpn_reg[rsp_slot];
+            pq_base_reg <= cd[`OMR_CTX_RQ_BASE_LSB+:`OMR_ADDR_W];
+            pq_log_reg  <= cd[`OMR_CTX_RQ_LOG_LSB+:4];
+            pq_ci_reg   <= cd[`OMR_CTX_RQ_CI_LSB+:16];
+            pq_pi_reg   <= cd[`OMR_CTX_RQ_PI_LSB+:16];
+        end
+        if (pf_take) begin
+            la_qpn_reg <= pq_qpn_reg;
+            la_idx_reg <= pq_ci_reg;
+        end
+    end
+
+    // The prefetch is recorded at least three cycles before its entry reaches P3 (context
+    // arrival, ready bit, load, P1, P2)
     always @(posedge clk) begin
         if (rst) begin
             cons_reg     <= {SLOTS{1'b0}};
@@ -741,15 +806,15 @@ module omr_responder #(
                 pf_valid_reg[p3_slot] <= 1'b0;
             end
             if (pf_take) begin
-                pf_valid_reg[rsp_slot] <= 1'b1;
+                pf_valid_reg[pq_slot_reg] <= 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
         if (pf_take) begin
-            pf_slot_reg[rsp_slot] <= fq_slot_x;
-            pf_idx_reg[rsp_slot]  <= cd[`OMR_CTX_RQ_CI_LSB+:16];
+            pf_slot_reg[pq_slot_reg] <= fq_slot_x;
+            pf_idx_reg[pq_slot_reg]  <= pq_ci_reg;
         end
     end
 
@@ -790,11 +855,13 @@ module omr_responder #(
         .s_fq_base      (fq_base),
         .s_fq_log       (fq_log),
         .s_fq_idx       (fq_idx),
-        .s_pf_valid     (nx_valid || pf_req),
+        .s_fq_pi        (fq_pi),
+        .s_pf_valid     (nx_valid || pq_go),
         .s_pf_ready     (pf_ready),
-        .s_pf_base      (nx_valid ? fq_base : cd[`OMR_CTX_RQ_BASE_LSB+:`OMR_ADDR_W]),
-        .s_pf_log       (nx_valid ? fq_log : cd[`OMR_CTX_RQ_LOG_LSB+:4]),
-        .s_pf_idx       (nx_valid ? nx_idx : cd[`OMR_CTX_RQ_CI_LSB+:`OMR_SEG_IDX_W]),
+        .s_pf_base      (nx_valid ? fq_base : pq_base_reg),
+        .s_pf_log       (nx_valid ? fq_log : pq_log_reg),
+        .s_pf_idx       (nx_valid ? nx_idx : pq_ci_reg),
+        .s_pf_pi        (nx_valid ? fq_pi : pq_pi_reg),
         .m_fq_slot      (fq_slot),
         .s_q_slot       (q_slot[RSW-1:0]),
         .m_q_rdy        (q_rdy),
