@@ -270,13 +270,12 @@ checks first, then, in P3:
   prefetch not used by its packet is released (freed at once, or when its fetch is done).
   Prefetches leave at least one slot free for P3's own requests.
 - Fetches run one after another on one DMA read client, so a needless fetch delays the one a
-  packet waits for (in ``top/send_basic_boot`` before this filter, a Send waited 262 cycles
-  while the fetch it needed queued behind a stale and a duplicate fetch). A prefetch (a) is
-  therefore not issued when its WQE was already fetched or consumed: when the newest
-  consumption (a one-entry register: QPN and ``rq_ci`` after it) is of the same QP with another
-  ``rq_ci`` (the context was read before that consumption's write-back), when the next-WQE
-  register holds that WQE, or when the last prefetch (a) issued (QPN and index) was that WQE
-  (packets of one QP whose contexts were read before either consumed). The filter is a hint:
+  packet waits for. A prefetch (a) is therefore not issued when its WQE was already fetched or
+  consumed: when the newest consumption (a one-entry register: QPN and ``rq_ci`` after it) is
+  of the same QP with another ``rq_ci`` (the context was read before that consumption's
+  write-back), when the next-WQE register holds that WQE, or when the last prefetch (a) issued
+  (QPN and index) was that WQE (packets of one QP whose contexts were read before either
+  consumed). The filter is a hint:
   a packet that finds no prefetch fetches its WQE itself.
 - With the WQE: a Send whose first or only packet's payload is above the buffer size is a
   length error like the message length below. A read error is answered with NAK remote
@@ -506,6 +505,13 @@ Not built, simplified or open
   processing. A WQE that extends past ``rq_pi`` (a doorbell in the middle of a WQE) is treated
   as a read error. When the slots are all taken (open Send messages and prefetches), a packet
   that needs a WQE gets an RNR NAK.
+- A fetch reads ``min(5, rq_pi - index)`` segments, not the WQE's own ``nseg`` (unknown until
+  its control segment arrives): with more WQEs posted behind it, a WQE of one to four segments
+  is read as five. At boot-25g such a fetch is two bursts one after the other (the 256-byte
+  reorder-buffer share of the read client): in ``top/send_basic_boot`` (two-way traffic, the
+  peer's gather reads on the same DMA engine) the fetches of three consuming messages in a row
+  took about 185 to 210 cycles each, and the Write packets behind the third filled the RX
+  request partition (a ``BUF_FULL`` drop, then a sequence-error NAK).
 - A slot bound to a message that stalls (no accepted packet for 3 to 4 idle ticks) is taken
   back only when a receive WQE finds no free slot; a requester that is only slow then finds its
   message ended (NAK invalid request on its next packet).

@@ -123,7 +123,8 @@ module omr_resp_rwqe #(
     reg  [   SW-1:0] slot_reg;
     wire [      7:0] nseg_f;
     wire             bad_wqe;
-    // Results of the fetch whose last beat has landed (its sum completes two cycles later)
+    // Results of the fetch whose sum completes with done_reg (the fetch's last beat landed
+    // three cycles before)
     reg  [   SW-1:0] fin_slot_reg;
     reg  [     15:0] fin_idx_reg;
     reg  [     63:0] fin_wrid_reg;
@@ -417,14 +418,6 @@ module omr_resp_rwqe #(
             d_idx_reg   <= infl_idx;
             d_nread_reg <= infl_nread;
         end
-        if (beat_last) begin
-            fin_slot_reg <= beat_slot;
-            fin_idx_reg  <= beat_idx;
-            fin_wrid_reg <= ctrl_cur[`OMR_WQE_WRID_LSB+:64];
-            fin_nseg_reg <= ctrl_cur[`OMR_WQE_NSEG_LSB+:3];
-            fin_bad_reg  <= bad_wqe || bad_read;
-            fin_err_reg  <= err_cur;
-        end
     end
 
     assign s_rd_data_ready = 1'b1;
@@ -529,6 +522,33 @@ module omr_resp_rwqe #(
     assign nseg_f  = nseg_c;
     assign bad_wqe = (nseg_f == 8'd0) || (nseg_f > {5'd0, MAX_SEG}) || (nsge_c > MAX_SGE);
 
+
+    // The results travel beside the length sum (rb, part stages): a fetch can be one beat long
+    // (one segment at 512 bits), so the next fetch's last beat may land while a fetch's sum is
+    // still being added
+    localparam integer FIN_W = SW + `OMR_SEG_IDX_W + 64 + 3 + 2;
+    reg [FIN_W-1:0] lb_fin_reg;  // at the last beat
+    reg [FIN_W-1:0] rb_fin_reg;  // beside rb_reg
+
+    always @(posedge clk) begin
+        if (beat_last) begin
+            lb_fin_reg <= {
+                beat_slot,
+                beat_idx,
+                ctrl_cur[`OMR_WQE_WRID_LSB+:64],
+                ctrl_cur[`OMR_WQE_NSEG_LSB+:3],
+                bad_wqe || bad_read,
+                err_cur
+            };
+        end
+        if (rb_valid_reg && rb_last_reg) begin
+            rb_fin_reg <= lb_fin_reg;
+        end
+        if (part_valid_reg && part_last_reg) begin
+            {fin_slot_reg, fin_idx_reg, fin_wrid_reg, fin_nseg_reg, fin_bad_reg, fin_err_reg} <=
+                rb_fin_reg;
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // SGE RAM: raw beats, row = beat of the slot's WQE
