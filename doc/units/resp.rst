@@ -429,8 +429,8 @@ its prefetch did not cover (a whole fetch: about 3 cycles to the read request, t
 latency, the beats of its segments, 2 cycles; its CQE also waits for its writes' responses).
 At boot-25g the read client's reorder-buffer share is 256 bytes, so a fetch of five segments
 (320 bytes) is two bursts, the second issued only once the first's data has left the
-reorder buffer; a fetch of four segments or fewer fits the share. Throughput: a packet per cycle in processing for different
-QPs; the context port carries a read and a write-back per packet, so a stream of packets on
+reorder buffer; a fetch of four segments or fewer fits the share. Throughput: a packet per
+cycle in processing for different QPs; the context port carries a read and a write-back per packet, so a stream of packets on
 different QPs sustains one packet per 2 cycles, and one QP one packet per 4 cycles (the P1 hold).
 A development simulation of the responder alone with a fixed 8-cycle context model measured 2.0
 cycles per 64-byte packet across 256 QPs and 4.0 on one QP; with the RX parser, 31 to 33 cycles
@@ -466,23 +466,23 @@ What was run
 
 Runs of this branch (the testbench of the main line unless said otherwise):
 
-- ``make lint-verilator lint-slang``: clean. Yosys (``read_slang``, ``proc``, ``flatten``, the
-  latch and ``check -assert`` steps of ``make elab``) on ``omr_responder`` alone with the
-  parameters of both configurations: clean.
-- ``unit/responder``, all six runs (``enc_s1`` to ``enc_s3``, ``boot_s1`` to ``boot_s3``): pass,
-  error CQE fields included (status 8 with byte count 0 and flags 0x02).
-- Top level, boot-25g: ``send_rnr_boot``, ``write_basic_boot``, ``write_imm_boot``,
-  ``rx_protocol_boot``, ``rx_refuse_boot``, ``axi_err_scatter_boot``,
-  ``axi_err_scatter_decerr_boot``, ``read_resp_boot``, ``read_dup_boot`` pass;
+- Verilator ``-Wall`` and slang on ``omr_responder`` alone with the parameters of both
+  configurations, and Verible's format check of ``rtl/resp``: clean.
+- ``unit/responder``, all six runs (``enc_s1`` to ``enc_s3``, ``boot_s1`` to ``boot_s3``): pass.
+  Its receive-WQE read model answers one request at a time, so back-to-back one-beat fetches
+  are reached only at the top level (``top/write_random_enc``).
+- Top level, boot-25g: ``write_random_boot``, ``send_random_boot``, ``send_rnr_boot``,
+  ``write_basic_boot``, ``write_imm_boot``, ``write_imm_s1_boot``, ``rdsmoke_mix_boot``,
+  ``rwqe_slot_leak_boot``, ``send_sr_resync_boot``, ``resp_err_cqe_boot``,
+  ``read_after_write_boot``, ``resp_recreate_psn_boot``: pass.
   ``send_basic_boot`` fails as listed in the known failures (a ``BUF_FULL`` drop, then a
-  sequence-error NAK on a loss-free link). Enclosure-100g: ``send_random_enc``,
-  ``write_basic_enc``, ``write_imm_multiseg_enc``, ``rx_protocol_enc``, ``rx_refuse_enc`` pass.
-- The top-level tests of these cases, on a merge of this branch with the branch that adds
-  them (their testbench): ``resp_serr_multi_enc`` and ``resp_serr_multi_mix_enc`` (scatter
-  errors on several QPs at once), ``rwqe_slot_leak_boot`` (slots of abandoned Sends, QPs created
-  again), ``send_sr_resync_boot`` (Send packets past the receive buffer while resynchronizing),
-  ``resp_err_cqe_boot`` (error CQE fields) and ``resp_recreate_psn_boot`` pass.
-- Not run: the rest of the suite, the OpenROAD flow and a size census of this state.
+  sequence-error NAK on a loss-free link, at PSN 0x93A8D7 of responder QP B.2; below).
+  Enclosure-100g: ``write_random_enc``, ``write_imm_multiseg_enc``, ``resp_serr_multi_enc``,
+  ``resp_serr_multi_mix_enc``: pass.
+- Yosys census of ``omr_responder`` alone (``read_slang``, ``synth -flatten``: generic cells,
+  the RAMs mapped to flip-flops, not the flow): boot-25g 133,296 cells and 42,090 flip-flops,
+  enclosure-100g 213,353 and 63,890.
+- Not run: the rest of the suite and the OpenROAD flow.
 
 Not built, simplified or open
 -----------------------------
