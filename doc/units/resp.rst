@@ -430,8 +430,9 @@ latency, the beats of its segments, 2 cycles; its CQE also waits for its writes'
 At boot-25g the read client's reorder-buffer share is 256 bytes, so a fetch of five segments
 (320 bytes) is two bursts, the second issued only once the first's data has left the
 reorder buffer; a fetch of four segments or fewer fits the share. Throughput: a packet per
-cycle in processing for different QPs; the context port carries a read and a write-back per packet, so a stream of packets on
-different QPs sustains one packet per 2 cycles, and one QP one packet per 4 cycles (the P1 hold).
+cycle in processing for different QPs; the context port carries a read and a write-back per
+packet, so a stream of packets on different QPs sustains one packet per 2 cycles, and one QP
+one packet per 4 cycles (the P1 hold).
 A development simulation of the responder alone with a fixed 8-cycle context model measured 2.0
 cycles per 64-byte packet across 256 QPs and 4.0 on one QP; with the RX parser, 31 to 33 cycles
 from the last RX beat to the ACK request. The top-level tests are the reference measurements of
