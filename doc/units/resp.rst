@@ -480,9 +480,11 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   sequence-error NAK on a loss-free link, at PSN 0x93A8D7 of responder QP B.2; below).
   Enclosure-100g: ``write_random_enc``, ``write_imm_multiseg_enc``, ``resp_serr_multi_enc``,
   ``resp_serr_multi_mix_enc``: pass.
-- Yosys census of ``omr_responder`` alone (``read_slang``, ``synth -flatten``: generic cells,
-  the RAMs mapped to flip-flops, not the flow): boot-25g 133,296 cells and 42,090 flip-flops,
-  enclosure-100g 213,353 and 63,890.
+- Yosys census of ``omr_responder`` alone (generic cells and flip-flops, not the flow): with
+  the RAMs kept as memories (``proc``, ``flatten``, ``opt``, ``memory -nomap``, ``techmap``,
+  ``abc``) boot-25g 42,868 cells and 10,963 flip-flops, enclosure-100g 58,917 and 12,640; with
+  the RAMs mapped to flip-flops (``synth -flatten``) 133,296 and 42,090, and 213,353 and
+  63,890.
 - Not run: the rest of the suite and the OpenROAD flow.
 
 Not built, simplified or open
