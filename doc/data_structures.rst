@@ -46,10 +46,12 @@ send WQE's layout: ``nsge`` (0 to 16), ``nseg`` (1 to 5, as for a send WQE), ``w
 SGEs are used; ``opcode``, ``flags``, ``length``, ``raddr``, ``rkey`` and ``imm`` are ignored.
 A Send message is placed into its SGEs in order, from SGE 0 byte 0, skipping zero-length SGEs;
 a Write with immediate consumes it without placing data into it. Consuming a receive WQE moves
-the responder's ``rq_ci`` by the WQE's ``nseg``. The responder reads five segments from the
-WQE's position (wrapping at the ring's end), so the four segments after a short WQE must be
-readable memory of the ring (they are, as the ring is at least 8 segments). A WQE with ``nseg``
-0 or above 5, or ``nsge`` above 16, is treated like a read error (:doc:`units/resp`). The
+the responder's ``rq_ci`` by the WQE's ``nseg``. The responder reads min(5, ``rq_pi`` -
+``rq_ci``) segments from the WQE's position (wrapping at the ring's end), so the segments after
+a short WQE that are read must be readable memory of the ring (they are, as the ring is at
+least 8 segments). A WQE with ``nseg`` 0 or above 5, ``nsge`` above 16, ``nseg`` past the
+segments read (past ``rq_pi``) or SGEs past them is treated like a read error
+(:doc:`units/resp`). The
 receive buffer is the sum of the lengths of SGEs 0 to ``nsge`` - 1; a Send longer than it is
 refused (:doc:`transport`, Send and receive WQEs).
 

@@ -399,21 +399,21 @@ Known weaknesses (found by review or tests, not fixed):
   keeps up only when it is at least 4 + 2 cycles per entry walked per slot on average; below
   that the wheel falls behind and loses ticks (at 2 cycles all the time). `omr_top` checks its
   `RETX_TICK` parameter (0 or 4 to 65,535); the wheel's `cfg_retx_tick` input is not checked.
-- Responder: with receive WQEs, Send placement and the error path it grew (Yosys generic census
-  of the unit alone, boot-25g: 35,156 cells and 10,622 flip-flop bits against 26,500 and 8,845
-  before; enclosure-100g 45,875 and 12,276 against 28,572 and 9,869; not run through the flow),
-  `omr_resp_psn` and `omr_responder` are past the 600-line guideline, and a
-  receive-WQE fetch that no prefetch covers holds every QP's packets behind it, so under load the
-  RX buffer can drop a frame as `BUF_FULL` (then resent by the requester; `top/send_basic_boot`
-  fails on the sequence-error NAK this causes on a loss-free link).
-- Responder: packets are processed in arrival order, so a context miss, or a receive-WQE
-  fetch (one memory read per Send message or Write with immediate, not prefetched), holds
-  other QPs' packets behind it. Each fetch reads five segments (320 bytes) whatever the
-  WQE's size. Out-of-sequence Send packets are not placed under selective repeat (resent).
-  A receive-WQE slot bound to a Send message that stalls (no accepted packet for 3 to 4
-  periods of 2,048 cycles) is taken back only when a receive WQE finds no free slot; a
-  requester that is only slow then finds its message ended (NAK invalid request on its next
-  packet).
+- Responder: with receive WQEs, Send placement and the error path it grew (Yosys census of the
+  unit alone, RAMs kept as memories: boot-25g 42,868 cells and 10,963 flip-flops,
+  enclosure-100g 58,917 and 12,640; not run through the flow), `omr_resp_psn` and
+  `omr_responder` are past the 600-line guideline.
+- Responder: packets are processed in arrival order, so a context miss, or a receive-WQE fetch
+  that no prefetch covered, holds other QPs' packets behind it (a waiting packet is not
+  parked). A fetch reads min(5, `rq_pi` - `rq_ci`) segments, not the WQE's own `nseg`, so with
+  more WQEs posted a short WQE is still read as five; at boot-25g that is two bursts one after
+  the other (256-byte reorder-buffer share), about 190 cycles under two-way traffic, and
+  back-to-back messages that consume receive WQEs can fill the RX request partition
+  (`BUF_FULL`, then a sequence-error NAK: `top/send_basic_boot`). Out-of-sequence Send packets
+  are not placed under selective repeat (resent). A receive-WQE slot bound to a Send message
+  that stalls (no accepted packet for 3 to 4 periods of 2,048 cycles) is taken back only when a
+  receive WQE finds no free slot; a requester that is only slow then finds its message ended
+  (NAK invalid request on its next packet).
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
   whose WQE request the descriptor cache answers with hit 0 (no room to wait, its cell held
@@ -558,19 +558,14 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
-- `top/send_basic_boot`, `top/write_random_boot`, `top/send_random_boot` (`sequence-error
-  NAK, but the link never`): on a loss-free link the responder drops a request frame as
-  `BUF_FULL` while it waits for a receive-WQE fetch (seen in `top/send_basic_boot`; the likely
-  path in the others, not confirmed), then answers with a sequence-error NAK; the requester
-  resends, but the test allows sequence NAKs only where the link lost or reordered a frame.
-  `top/write_random_boot` passed before the receive-WQE path was merged; it and
-  `top/send_basic_boot` now go on after the NAK without finishing (traffic continues, so the
-  progress watchdog does not fire; not analysed); listed runs end at their first error
-  (`+max_errors=1`);
-  `top/send_random_boot` passed before the DMA engine's rework (one-entry AR and AW
-  registers, shared order RAM and realigner) moved its timing (one frame dropped for lack of RX
-  buffer, `rx_drop_12`). `top/write_reset_cut_mac_a_boot`, listed with them before, passes on
-  this tree.
+- `top/send_basic_boot` (`sequence-error NAK, but the link never`): on a loss-free link the
+  responder drops a request frame as `BUF_FULL`: three messages that consume receive WQEs
+  arrive back to back and each waits about 185 to 210 cycles for its receive-WQE fetch (see
+  the Responder weakness above), then the next packet gets a sequence-error NAK; the requester
+  resends, but the test allows sequence NAKs only where the link lost or reordered a frame. The
+  listed run ends at its first error (`+max_errors=1`). `top/write_random_boot` and
+  `top/send_random_boot`, listed with it before, pass since the fetch reads only the posted
+  segments and skips needless prefetches.
 - Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 5.70 cycles per packet against
   5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back (second
   attempt; 6.65 before it): the sending instance's context cache (one request per cycle) is the
