@@ -574,10 +574,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   handling 1.63). Below 5 needs about one request per packet fewer: the class of an idle QP on
   chip (past the 32-bit-per-QP budget), one request per ACK fewer, or a context cache that takes
   more than one request per cycle; none is built.
-- `top/aeq_full_qperr_boot` (`AEQ_FULL_HOLDS: the fourth QP's Writes`): with the on-chip event
-  queue full the failed QPs are flushed and `AEQ_STATUS.lost` is set, but the other QP's last
-  Write completes after the test's bound of 2,000 cycles past the flushes (about 3,000 cycles
-  later); not analysed.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine, another build and 9 runs sharing it for its first 13 minutes), `make test`
   took 1,503 s (354 runs, 90 builds: 4,900 s in builds and 4,485 s in runs summed; the whole
