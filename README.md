@@ -167,8 +167,10 @@ are specified but not yet built.
   when the context line is lost (an event of its own, code 5, queued apart from the episodes);
   asynchronous event queue on chip or as a ring in DRAM with its own interrupt vector and
   overflow detection (an event that finds the on-chip queue full is lost and counted in
-  `AEQ_STATUS.lost` and never holds the QP error path; ring events are staged, none lost while
-  the ring has room); interrupt
+  `AEQ_STATUS.lost` and never holds the QP error path; ring events are staged and CQE
+  write-error events wait in a queue with a credit, none lost while the ring has room:
+  `top/aeq_full_qperr_boot`, `top/aeq_full_ctx_boot`, `top/aeq_full_ring_boot`,
+  `top/aeq_full_ring_werr_boot`); interrupt
   moderation by count and by timer in a programmable time base (`IRQ_MOD_TICK`, holds up to
   10.7 s).
 - Register file: AXI4-Lite map from one SystemRDL source (`rtl/regs/omr_regs.rdl`; the C header
