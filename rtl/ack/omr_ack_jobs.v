@@ -1063,9 +1063,9 @@ module omr_ack_jobs #(
                 end
             end
 
-            // Head and pending responses. Merged responses follow the last one by PSN, so the head's
-            // PSN steps by one at each advance. When a merge meets the advance of the job's only
-            // pending response, the merged one becomes the first pending at once.
+            // Head and pending responses. Merged responses follow the last one by PSN, so the
+            // head's PSN steps by one at each advance. When a merge meets the advance of the job's
+            // only pending response, the merged one becomes the first pending at once.
             always @(posedge clk) begin
                 if (alloc_j) begin
                     rq_reg[PSN_W*j+:PSN_W]        <= ev_ub;

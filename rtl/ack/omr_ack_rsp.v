@@ -346,12 +346,15 @@ module omr_ack_rsp #(
     )) ? R_UNEXP : R_DUP);
 
     assign res_valid = v2_reg || f_take;
-    assign res_slot = v2_reg ? slot2_reg : f_idx;
+    assign res_slot  = v2_reg ? slot2_reg : f_idx;
     assign res_force = v2_reg && (acc2 || (cls2_reg == R_IMPL));
-    assign res_fval = acc2 ? (q2_reg + 1'b1) : e2_reg;
+    assign res_fval  = acc2 ? (q2_reg + 1'b1) : e2_reg;
     assign res_pwait = v2_reg && acc2 && last2_reg;
-    assign res_seq = v2_reg && (cls2_reg == R_IMPL);
-    assign res_inext = v2_reg && (cls2_reg == R_IMPL) && (q2_reg - e2_reg == {{(PSN_W - 1) {1'b0}}, 1'b1});
+    assign res_seq   = v2_reg && (cls2_reg == R_IMPL);
+    // An implied NAK at e + 1: the response after the lost one
+    localparam [PSN_W-1:0] PSN_ONE = {{(PSN_W - 1) {1'b0}}, 1'b1};
+    wire [PSN_W-1:0] q2_minus_e2 = q2_reg - e2_reg;
+    assign res_inext = v2_reg && (cls2_reg == R_IMPL) && (q2_minus_e2 == PSN_ONE);
 
     // ---------------------------------------------------------------------------------------------
     // Decision register
