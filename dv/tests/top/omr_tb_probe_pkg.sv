@@ -14,6 +14,10 @@ package omr_tb_probe_pkg;
     // as a timer check), per QPN, over both instances' wheels
     bit arm_fire_on = 1'b0;
     longint unsigned arm_fire_hits[int unsigned];
+    // Requester ACK handling: Read responses merged into their QP's response job, over both
+    // instances
+    bit rsp_merge_on = 1'b0;
+    longint unsigned rsp_merges = 0;
     // Interrupt outputs of instance A and B, copied by tb_top at each core_clk edge
     bit irq_on = 1'b0;
     bit [7:0] irq_a = '0;

@@ -8,7 +8,9 @@
 // (OMR_TMR_NOW_W in omr_defs.vh); without them the probe is not bound and the tests that need
 // the corner fail. The arm/fire probe watches the timer wheel's arm input (s_tmr_arm_*, a turn
 // that sent packets ended) and fire output (m_tmr_fire_*, a timer check handed to the ACK
-// handling): a hit is a fire of a QP at most WIN cycles after an arm of the same QP.
+// handling): a hit is a fire of a QP at most WIN cycles after an arm of the same QP. The
+// response-merge probe counts Read responses merged into their QP's response job (Requester ACK
+// handling document, "Merged responses"): a test of a Read at line rate needs some.
 `include "omr_defs.vh"
 `ifdef OMR_TMR_NOW_W
 `define OMR_TB_HAS_TMR_FIRE
@@ -72,6 +74,22 @@ module omr_tb_arm_fire_probe #(
         end
     end
 endmodule
+
+module omr_tb_rsp_merge_probe (
+    input wire clk,
+    input wire rst,
+    input wire merge  // a Read response merges into its QP's job (taken in this cycle)
+);
+    initial omr_tb_probe_pkg::rsp_merge_on = 1'b1;
+    always @(posedge clk) if (!rst && merge) omr_tb_probe_pkg::rsp_merges++;
+endmodule
+
+// rsp_merge exists only in the ACK handling's job table with merged Read responses
+bind omr_ack_jobs omr_tb_rsp_merge_probe u_tb_rsp_merge_probe (
+    .clk  (clk),
+    .rst  (rst),
+    .merge(rsp_merge)
+);
 
 `ifdef OMR_TB_HAS_TMR_FIRE
 bind omr_retx_timer omr_tb_arm_fire_probe #(
