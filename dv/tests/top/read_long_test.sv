@@ -68,6 +68,7 @@ class read_long_test #(
         bit [`OMR_CTX_W-1:0] line;
         bit [RETX_COUNT_W-1:0] retx_count;
         bit [NAK_COUNT_W-1:0] nak_count;
+        string       held;
         if (!$value$plusargs("mode=%s", mode)) mode = "loss";
         limit     = plusarg_int("done_cycles", 200000);
         short_mtu = (mode == "loss" || mode == "loss2");
@@ -164,14 +165,18 @@ class read_long_test #(
         rd.send_cqe_seen = 1'b1;
         if (e.sb.watched[0].status == `OMR_CQS_SUCCESS) begin
             e.sb.check_dest(rd, 1'b1, "at its send CQE");
+            held = "";
+            if (mode == "linerate")
+                held = $sformatf(" (%0d after A's MAC let the responses in)", t);
             omr_log::info("TEST", $sformatf(
-                          {"%s: the %0d-byte Read completed %0d cycles after its doorbell (%0d ",
-                           "after the hold) against one retransmit timeout of %0d cycles"},
-                          mode, len, t_read, t, t_out));
+                          {"%s: the %0d-byte Read completed %0d cycles after its doorbell%s, ",
+                           "against one retransmit timeout of %0d cycles"},
+                          mode, len, t_read, held, t_out));
             if (longint'(t_read) >= t_out)
                 omr_log::error("READ_LONG_TIMER", $sformatf(
-                               {"%s: the Read completed %0d cycles after its doorbell, not before ",
-                                "one retransmit timeout (%0d cycles): a replay waited for the timer"},
+                               {"%s: the Read completed %0d cycles after its doorbell, not ",
+                                "before one retransmit timeout (%0d cycles): a replay waited for ",
+                                "the timer"},
                                mode, t_read, t_out));
             e.fw_a.read_ctx(q.qpn, line);
             retx_count = line[`OMR_CTX_RETX_COUNT_LSB+:RETX_COUNT_W];
