@@ -141,6 +141,10 @@ are specified but not yet built.
   model, `top/read_req_directed_boot` (up to a 1 MB Read into 16 SGEs) and
   `top/read_req_random_enc`, `top/read_req_random_boot`, `top/read_req_lossy_boot` and
   `top/read_long_loss_boot` (one lost response of a 30-response Read),
+  `top/read_long_loss2_boot` (the replay's first response lost too: two shortened
+  `READ_REQ`s, `retx_count` 2, `nak_count` 0, well before the retransmit timeout),
+  `top/read_long_linerate_loss_boot` (a 16 KB Read at MTU 256 delivered at 25 Gb/s, responses
+  merged into jobs, the same response lost in the first pass and in the replay's pass),
   `top/read_long_linerate_enc` (a 256 KB Read delivered at 100 Gb/s, no response dropped) and
   `top/rdsmoke_loss_boot` (a lost middle response: one implied-NAK replay by a shortened
   `READ_REQ`; a lost last response: one timeout replay).
