@@ -164,7 +164,8 @@ Word Writer                  Fields             Meaning
                                                 timeout since una_psn last moved (cleared
                                                 then), nonzero while a recovery episode is
                                                 open: an implied NAK then decides nothing
-                                                (:doc:`units/ack`, Decision); rnr_cnt (3),
+                                                unless its PSN is e + 1 (:doc:`units/ack`,
+                                                Decision); rnr_cnt (3),
                                                 replay_seq (2): stepped on every replay
                                                 decision; retx_count (12) [43:32] replay
                                                 decisions and nak_count (12) [55:44] NAKs

@@ -275,48 +275,59 @@ One run per case, each reproducing a defect's input and judging the specificatio
 (expected values from the scoreboard, the reference model or the rule itself); a failure names
 the cause.
 
-=============================  ==============================================================
-Run                            Case and check
-=============================  ==============================================================
-``read_dup_release_*``         a duplicate Read response after its Read's release: the next
-                               WQE (a Send, every copy lost) must end with status 6, never 0
-``park_recreate_a/b_boot``     a QP parked on its Read fence (a) or send window (b) errs and is
-                               created again: its next doorbell is served
-``retx_arm_lost_boot``         ACKs held while a turn is planned: every WQE completes by timeout
-                               and replay (a timer check within 256 cycles of an arm required)
-``retx_exhaust_many_boot``     retry exhaustion on more QPs than ACK-handling jobs: every QP
-                               flushed with status 6, the other pairs complete
-``read_long_loss_boot``        one lost response of a 30-response Read: one recovery episode,
-                               the Read completes
-``read_long_linerate_enc``     a 256 KB Read whose responses arrive at line rate, loss-free:
-                               completes with no ``BUF_FULL`` drop
-``read_fence_sr_boot``         a selective-repeat replay before a Read: nothing after the Read
-                               leaves while it is outstanding
-``sr_rnr_resend_boot``         a 4-packet Send under selective repeat answered by an RNR NAK:
-                               completes after the RNR wait, not one timeout per packet
-``tput_64b_db_enc``            64-byte Writes on 256 QPs, one doorbell each from a pipelined
-                               AXI4-Lite manager: at most 5 cycles per packet (Targets)
-``resp_serr_multi_*_enc``      scatter write errors on several QPs at once: one NAK 0x63, the
-                               error state, ``rsp_err`` and status-8 receive CQEs per QP
-``rwqe_slot_leak_boot``        receive-WQE slots of abandoned Sends and of QPs created again
-                               are taken back: a new QP's Send completes
-``send_sr_resync_boot``        Send packets past the receive buffer while the open message
-                               resynchronizes: nothing written outside any buffer
-``resp_err_cqe_boot``          a status-8 receive CQE: byte_len 0, flags 0x02, immediate 0
-``read_after_write_boot``      a Read right behind a Write of the same bytes, write responses
-                               600 to 900 cycles late: the Read returns the Write's bytes
-``read_gather_err_boot``       a Read response's data read fails: NAK 0x63, the QP in error,
-                               event {4, 8, QPN}
-``resp_recreate_psn_boot``     out-of-sequence packets to a QP created again with a new epsn:
-                               NAKs with the new e, and no false checker report
-``rx_cut_boot``                an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
-                               ``MAC_ERR`` drop each time
-``aeq_full_*_boot``            a full on-chip event queue (QP errors; context read errors) and
-                               a ring with room: flushes and other QPs go on, events lost only
-                               when full
-``ctx_poison_boot``            context write-backs failing on more QPs than the poisoned-QP
-                               table holds: none of them sends or completes again
-=============================  ==============================================================
+=================================  ==============================================================
+Run                                Case and check
+=================================  ==============================================================
+``read_dup_release_*``             a duplicate Read response after its Read's release: the next
+                                   WQE (a Send, every copy lost) must end with status 6, never 0
+``park_recreate_a/b_boot``         a QP parked on its Read fence (a) or send window (b) errs and is
+                                   created again: its next doorbell is served
+``retx_arm_lost_boot``             ACKs held while a turn is planned: every WQE completes by timeout
+                                   and replay (a timer check within 256 cycles of an arm required)
+``retx_exhaust_many_boot``         retry exhaustion on more QPs than ACK-handling jobs: every QP
+                                   flushed with status 6, the other pairs complete
+``read_long_loss_boot``            one lost response of a 30-response Read: one recovery episode,
+                                   the Read completes
+``read_long_linerate_enc``         a 256 KB Read whose responses arrive at line rate, loss-free:
+                                   completes with no ``BUF_FULL`` drop
+``read_long_loss2_boot``           a lost response whose replay loses it again: two shortened
+                                   ``READ_REQ``\ s, the Read completes before one timeout
+``read_long_linerate_loss_boot``   a 16 KB Read at line rate with the loss2 case: responses
+                                   merged into jobs, two replays, completes
+``read_fence_sr_boot``             a selective-repeat replay before a Read: nothing after the Read
+                                   leaves while it is outstanding
+``sr_rnr_resend_boot``             a 4-packet Send under selective repeat answered by an RNR NAK:
+                                   completes after the RNR wait, not one timeout per packet
+``tput_64b_db_enc``                64-byte Writes on 256 QPs, one doorbell each from a pipelined
+                                   AXI4-Lite manager: at most 5 cycles per packet (Targets)
+``resp_serr_multi_*_enc``          scatter write errors on several QPs at once: one NAK 0x63, the
+                                   error state, ``rsp_err`` and status-8 receive CQEs per QP
+``rwqe_slot_leak_boot``            receive-WQE slots of abandoned Sends and of QPs created again
+                                   are taken back: a new QP's Send completes
+``send_sr_resync_boot``            Send packets past the receive buffer while the open message
+                                   resynchronizes: nothing written outside any buffer
+``resp_err_cqe_boot``              a status-8 receive CQE: byte_len 0, flags 0x02, immediate 0
+``read_after_write_boot``          a Read right behind a Write of the same bytes, write responses
+                                   600 to 900 cycles late: the Read returns the Write's bytes
+``read_gather_err_boot``           a Read response's data read fails: NAK 0x63, the QP in error,
+                                   event {4, 8, QPN}
+``resp_recreate_psn_boot``         out-of-sequence packets to a QP created again with a new epsn:
+                                   NAKs with the new e, and no false checker report
+``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
+                                   ``MAC_ERR`` drop each time
+``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a
+                                   baseline run; context read errors), a ring with room and a ring
+                                   with CQE write errors: flushes and other QPs go on, events lost
+                                   only when full
+``ctx_poison_boot``                context write-backs failing on more QPs than a set's poison slots
+                                   hold: none of them sends or completes again
+``ctx_poison_fill_boot``           context fills failing on 11 QPs: none is filled from DRAM, sends
+                                   or completes once DRAM answers; a QP created again runs
+``rdsmoke_naks_boot``              Reads on a loss-free link: ``nak_count`` stays 0
+``unit/ack_handler/chk_read_*``    a timer check after its QP's job read the context and after a
+                                   later ``next_psn`` write: the timer keeps running
+``unit/desc_cache/*cwait*``        WQE requests waiting for a refill credit: woken in order
+=================================  ==============================================================
 
 Corner cases of the specification
 ---------------------------------

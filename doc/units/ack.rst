@@ -704,7 +704,7 @@ first response), a response merged into a job that then finds its QP not in read
 merge in the cycle the job's only waiting response becomes its head.
 
 The unit testbench ``dv/tests/unit/ack_handler`` is written from this document, independently of
-the RTL. Its 24 runs, both configurations, on the current RTL (the slot kept for flushes, the
+the RTL. Its 24 runs (26 with ``chk_read_enc`` and ``chk_read_boot``, which pass), both configurations, on the current RTL (the slot kept for flushes, the
 check's merge rule, the walk's PSN count at a boundary behind ``una_wqe_psn``, the implied-NAK
 episode): 23 pass; ``tput_boot`` misses its target (14.48 cycles per ACK against at most 5,
 listed as a known failure; 11.06 before one of its 4 slots was kept for flushes; ``tput_enc``

@@ -177,6 +177,5 @@ client port is that of the beat's owner.
 Not built
 ---------
 
-- Merging consecutive responses of one Read into one job of the ACK handling.
 - A response waiting at the head (decision, WQE read) holds the payloads of other QPs' responses
   behind it; payload handles (placement out of arrival order) are not built.

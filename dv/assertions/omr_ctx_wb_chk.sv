@@ -3,7 +3,9 @@
 // only for an allocated entry; no two entries of one QP (the lookup parks a miss of a QP whose
 // write-back is pending, so a QP cannot be written back twice at once); the issue, retry and
 // data-order FIFOs and the error report FIFO never refuse a push; a retry never exceeds the
-// bound; no two poisoned-table entries of one QP; request and data streams hold until taken.
+// bound; no two poison marks of one QP among the poison slots shown (those of the set in the
+// lookup's stage 2: a QP's marks can only be in its own set); request and data streams hold until
+// taken.
 `default_nettype none
 
 module omr_ctx_wb_chk #(
