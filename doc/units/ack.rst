@@ -651,7 +651,8 @@ unit measured 20,511 cells and 4,682 flop bits, and a private copy of the unit b
 and about 43,000 ASAP7 cells, past one 40,000-cell layout run, so the unit's boot-25g default
 stays 4 jobs. ``omr_top`` sets 16 at boot-25g (measured on this tree's unit: 8 jobs 21,464
 cells and 4,660 flop bits, 16 jobs 36,980 and 7,912, about 78,000 ASAP7 cells; a private copy
-of the bench's ``tput_boot`` with 16 slots takes 4.63 cycles per ACK, within the 5). With 48 QPs
+of the bench's ``tput_boot`` with 16 slots took 4.63 cycles per ACK, within the 5; the bench's
+``tput_boot16`` runs that configuration: 4.63). With 48 QPs
 of one-packet 64-byte Writes (``top/sched_drr_boot``) ACKs arrive about every 59 cycles, so 8
 jobs keep up only while a job takes at most about 470 cycles; a job's context read misses the
 16-entry context cache most of the time and its WQE re-read shares the 8 outstanding DMA reads

@@ -6,7 +6,9 @@
 `include "omr_defs.vh"
 
 module tb_ack_handler #(
-    parameter int CONFIG = 0
+    parameter int CONFIG     = 0,
+    // Job slots at boot-25g: the unit's default (4) unless set; omr_top instantiates 16
+    parameter int NJOBS_BOOT = 4
 );
     import omr_dv_pkg::*;
     import tb_ack_handler_pkg::*;
@@ -15,7 +17,7 @@ module tb_ack_handler #(
     localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
     localparam int DATA_W = `OMR_CFG_SEL(CONFIG, 512, 128);
     localparam int MAX_MTU = `OMR_CFG_SEL(CONFIG, 4096, 1024);
-    localparam int NJOBS = `OMR_CFG_SEL(CONFIG, 32, 4);
+    localparam int NJOBS = `OMR_CFG_SEL(CONFIG, 32, NJOBS_BOOT);
     localparam int READ_SEGS = 8;
     localparam int OUT_DEPTH = 4;
 

@@ -270,11 +270,11 @@ request 4 cycles, and with 256 QPs four to a set (QPNs equal in their low 8 bits
 requests after a doorbell hint were hits without waiting, while 1,024 QPs in turn took one
 refill per request (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
 (`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
-(256 ACKs on 256 QPs, 32 job slots) and 11.06 at boot-25g with the unit's default of 4 slots
-(63 on 63; **missed**; 5.86 with 8 slots and 4.63 with the 16 `omr_top` sets, on a private
-copy of the bench),
+(256 ACKs on 256 QPs, 32 job slots) and 14.48 at boot-25g with the unit's default of 4 slots,
+one kept for flushes (63 on 63; **missed**; 5.86 with 8 slots on a private copy of the bench),
+4.63 with the 16 slots `omr_top` sets at boot-25g (`unit/ack_handler/tput_boot16`),
 context hits of 8 cycles and 20-cycle DRAM for the WQE re-read, against at most 5, the
-specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
+specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`, `tput_boot16`); the doorbell scheduler hands out a doorbell for an idle QP 3 cycles after
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
@@ -382,8 +382,7 @@ Known weaknesses (found by review or tests, not fixed):
   to events) (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
   of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
   against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
-  `omr_top` sets 16 at boot-25g all the same (4.63 cycles per ACK on a private copy of the
-  bench; 36,980 generic cells and 7,912 flop bits, about 78,000 ASAP7 cells, past one layout
+  `omr_top` sets 16 at boot-25g all the same (4.63 cycles per ACK, `unit/ack_handler/tput_boot16`; 36,980 generic cells and 7,912 flop bits, about 78,000 ASAP7 cells, past one layout
   run): with 4, the response queue overflowed under 48 QPs of 64-byte Writes and lost final
   ACKs left WQEs waiting for their retransmit timeout (`top/sched_drr_boot` ended on its
   progress watchdog); with 8 it was at the edge and, once the DMA engine, timer and completion
