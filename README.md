@@ -261,7 +261,7 @@ except where a line names another run:
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
 | 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 5.70 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.9% of all-hit (97.82 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.5% of all-hit (97.42 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
@@ -269,7 +269,7 @@ Unit-level figures: context cache hit latency 8 cycles and one request accepted 
 request 4 cycles, and with 256 QPs four to a set (QPNs equal in their low 8 bits) 768 of 768
 requests after a doorbell hint were hits without waiting, while 1,024 QPs in turn took one
 refill per request (`unit/desc_cache`); the DMA engine reaches 64 reads and 32 writes outstanding
-(`unit/dma_engine`); the requester ACK handling takes 2.44 cycles per ACK at enclosure-100g
+(`unit/dma_engine`); the requester ACK handling takes 2.47 cycles per ACK at enclosure-100g
 (256 ACKs on 256 QPs, 32 job slots) and 14.48 at boot-25g with the unit's default of 4 slots,
 one kept for flushes (63 on 63; **missed**; 5.86 with 8 slots on a private copy of the bench),
 4.63 with the 16 slots `omr_top` sets at boot-25g (`unit/ack_handler/tput_boot16`),
@@ -278,10 +278,10 @@ specification's 64-byte Write rate (`unit/ack_handler/tput_enc`, `tput_boot`, `t
 its handshake with every list empty (the unit document's figure) and, with four classes at
 quanta 4:8:12:24, gives packet shares within 0.02 of deficit round-robin (`unit/doorbell_sched`).
 At the top level (boot-25g, MAC always ready): three QPs limited to 1, 1.5 and 2 bytes per
-core_clk cycle send 1.0037, 1.4967 and 2.0015 bytes of frames per cycle (within 2 %) beside an
-unlimited QP at 7.51 (`top/rate_limit_boot`; at enclosure-100g 4, 6 and 8 bytes per cycle
-measured 3.9988, 5.9974 and 8.0032, `top/rate_limit_enc`); four classes at quanta 1:2:3:4 with burst 1 get
-packet shares of 0.1066/0.1971/0.2966/0.3998 on the wire (within 0.02), and a frozen scheduler
+core_clk cycle send 0.9981, 1.5005 and 1.9909 bytes of frames per cycle (within 2 %) beside an
+unlimited QP at 7.44 (`top/rate_limit_boot`; at enclosure-100g 4, 6 and 8 bytes per cycle
+measured 4.0012, 5.9950 and 8.0017, `top/rate_limit_enc`); four classes at quanta 1:2:3:4 with burst 1 get
+packet shares of 0.1062/0.2024/0.2934/0.3981 on the wire (within 0.02), and a frozen scheduler
 lets one turn through per step (`top/sched_drr_boot`). All are printed by `make test`.
 
 Synthesis (OpenROAD flow on ASAP7, boot-25g, slow corner, before placement; `doc/synthesis.rst`),
@@ -379,7 +379,7 @@ Known weaknesses (found by review or tests, not fixed):
 - Requester ACK handling, found by its unit test (`unit/ack_handler/tput_boot`, listed in
   dv/tests/known_failures.txt): the unit's boot-25g default of 4 job slots, one of them kept
   for flush requests, takes 14.48 cycles per ACK against at most 5 (11.06 with all four open
-  to events) (enclosure-100g 2.44 with 32 slots). With 8 slots (a private copy
+  to events) (enclosure-100g 2.47 with 32 slots). With 8 slots (a private copy
   of the bench) it takes 5.86, still a miss, for 20,511 generic cells and 4,682 flop bits
   against 13,015 and 3,046 (about 43,000 ASAP7 cells, past one 40,000-cell layout run).
   `omr_top` sets 16 at boot-25g all the same (4.63 cycles per ACK, `unit/ack_handler/tput_boot16`; 36,980 generic cells and 7,912 flop bits, about 78,000 ASAP7 cells, past one layout
@@ -580,12 +580,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   chip (past the 32-bit-per-QP budget), one request per ACK fewer, or a context cache that takes
   more than one request per cycle; none is built.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine, another build and 9 runs sharing it for its first 13 minutes), `make test`
-  took 1,503 s (354 runs, 90 builds: 4,900 s in builds and 4,485 s in runs summed; the whole
-  `.ci/run` 1,653 s). The longest runs: `top/retx_sr_boot` (608 s), `top/tput_sr_loss_enc`
-  (400 s), `top/tput_ctx_miss_enc` (385 s), `top/read_req_directed_boot` (170 s); the
-  top-level builds took 529 s (boot-25g) and 623 s (enclosure-100g). In an earlier run of the same
-  suite on this tree without the last runner change (runs 4 at a time, fewer other jobs on the
-  machine), `make test` took 1,346 s (3,423 s in builds, 3,903 s in runs summed). A 2-core machine was not measured this
-  stop: there the runs, about 3,900 s of one core, now share both cores once the builds are
-  done.
+  (8-core machine), `make test` took 832 s (364 runs, 90 builds: 2,250 s in builds and 2,960 s
+  in runs summed wall, 2,942 s and 2,885 s of CPU, user+sys, 6,003 s in all with the frame
+  checks; the whole `.ci/run` 960 s). The longest runs: `top/tput_sr_loss_enc` (318 s),
+  `top/tput_ctx_miss_enc` (287 s), `top/read_req_directed_boot` (117 s); the top-level builds
+  took 282 s (boot-25g) and 375 s (enclosure-100g). A 2-core machine was not measured: from the
+  CPU sums, `make test` there is about 6,003 / 2 s (50 minutes) plus lint and elaboration on one
+  core (about 3 minutes), an estimate, not a measurement.
