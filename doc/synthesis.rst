@@ -230,6 +230,53 @@ trace 8,336   1,229  4      2,210             +461.3      -          -          
 - Cells: seg (128,565), txb (115,223), resp (108,370), ack (93,832), ctx (83,702) and cmpl
   (45,953) are past the 40,000 cells per unit that a layout run takes.
 
+Units changed this round, boot-25g, with the constraints above (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``syn/synth_units.sh 1 <build folder> <unit>`` (the boot-25g half of ``make synth
+SYN_UNITS=<unit>``), one unit per run, two runs at a time with ``SYN_NUM_CORES`` 1 (``ack``: 2), on
+a shared machine, on this round's requester ACK handling, responder, segmenter, completion unit,
+descriptor cache and doorbell scheduler. These rows supersede those units' rows in the table above
+(repeated here as "before"); the context cache's figure of this round is in the Context cache
+document. Columns as above; none of these units has ``mac_clk``.
+
+========= ======= ====== ====== ================= =========== ========== =======
+Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
+========= ======= ====== ====== ================= =========== ========== =======
+ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
+(before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
+resp      122,013 21,331 19     19,914            +201.8      -543.6     3
+(before)  108,370 18,981 19     17,981            -48.3       -695.7     18
+seg       129,957 19,496 4      18,089            -35.7       -736.0     6
+(before)  128,565 19,047 4      17,816            +35.0       -729.0     5
+cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
+(before)  45,953  8,767  0      6,597             +25.2       -722.4     49
+desc      39,287  7,466  12     6,634             +208.7      -410.8     6
+(before)  38,896  7,356  12     6,543             +145.2      -451.5     6
+sched     20,366  3,211  0      2,701             +464.1      -381.9     3
+(before)  20,188  3,197  0      2,678             +444.0      -361.6     3
+========= ======= ====== ====== ================= =========== ========== =======
+
+- ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
+  ``rdq_free_valid`` (its 1,250 ps budget outside) through the job table ``u_jobs`` to the
+  decision register ``u_decide.creq_w15_reg``, 84 cells, none over 74 ps: logic depth. Its
+  through path: ``rdq_free_valid`` to ``m_rdq_alloc`` (4 failing endpoints).
+- ``resp``: no failing endpoint on core_clk; the worst path is still from the input
+  ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``). Through: ``m_qperr_ready`` to
+  ``s_rxreq_hdr_ready`` (3 failing endpoints).
+- ``seg``: core_clk -35.7 ps with 1 failing endpoint, from the engine's slot register
+  ``u_core/u_engine.eng_slot`` to the output ``evt`` (its 1,250 ps budget outside), 29 cells.
+  Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints).
+- ``cmpl``: core_clk -78.4 ps with 5 failing endpoints, from the CQ stage register
+  ``u_cq/s1_idx_reg`` to the output ``s_qperr_ready`` (its 1,250 ps budget outside), 34 cells.
+  Through: ``cfg_aeq_en`` to ``s_qperr_ready`` (55 failing endpoints).
+- ``desc``: no failing endpoint on core_clk (worst from ``s2_idx_reg`` to the output ``evt``).
+  Through: ``cfg_desc_refill_thresh`` to ``evt`` (6).
+- ``sched``: no failing endpoint on core_clk (worst from the input ``cfg_sched_freeze`` to
+  ``u_turn_table.qpn_reg``). Through: ``s_wake_valid`` to ``s_turn_ready`` (3).
+- Cells: ``seg``, ``resp``, ``ack`` and ``cmpl`` remain past the 40,000 cells of one layout run;
+  ``desc`` (39,287) and ``sched`` are within it.
+
 boot-25g whole, with the constraints above (``make synth-boot``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

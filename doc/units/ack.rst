@@ -674,11 +674,19 @@ merge select and write-back pick to the decision's request register: 102 gates.
 At about 2.1 ASAP7 cells per generic cell (the Synthesis document's rule of thumb) boot-25g
 comes to about 27,300 cells, within the 40,000 of one layout run. The design before this one
 (per-QP multi-queue) measured 12,584 cells, 3,066 flop bits and 909,312 memory bits at
-enclosure-100g. Not run: the layout flow and timing. The path most at risk at 400 MHz is the
+enclosure-100g. Not run: the layout flow. The path most at risk at 400 MHz is the
 write-back pick: input register, QPN match (a job merged into in the cycle is not picked),
 priority encoder, the job's fields, the decision (``una_psn`` comparison, ``next_psn``
 comparison, the case priority), the queue room checks and the request register's load; a
 register stage after the pick would cut it (not built).
+
+``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn ack``; ``NJOBS``
+16, ``READ_RESP`` 1, as ``syn/units.txt`` gives): 106,579 cells, 11,643 flip-flops, no macros,
+12,995 um\ :sup:`2`; worst setup slack on core_clk -1,353.5 ps at the slow corner before
+placement, 203 failing endpoints, the worst path from the input ``rdq_free_valid`` through the
+job table ``u_jobs`` to the decision register ``u_decide.creq_w15_reg`` (84 cells: logic
+depth); combinational input-to-output paths -734.0 ps (``rdq_free_valid`` to ``m_rdq_alloc``, 4
+failing endpoints). Enclosure-100g was not run through the flow.
 
 Not built
 ---------

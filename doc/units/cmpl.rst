@@ -449,11 +449,15 @@ memories            1024 x 85, 32 x 20 1024 x 85, 32 x    16 x 85            16 
 
 The growth: the QP error path (about 780 gates at boot-25g: merge, episode table, E1/E2, flush
 queue), the ring (producer index, full check, write register, about 1,000 more gates in
-``omr_completion_aeq``) and the 256-bit write selection between CQEs and ring entries (about
-550). The flow's figure was not run (``make synth``); the unit was not timed. Deepest new
-paths for 400 MHz: E1 (8 equality compares of ``QPN_W`` bits and the E2 forward, then the
-decision register) and the ring's full check (16-bit subtract and compare, then the push select
-and the producer index add).
+``omr_completion_aeq``) and the 256-bit write selection between CQEs and ring entries (about 550).
+``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1``, the boot-25g half of ``make
+synth SYN_UNITS=cmpl``, on the current unit): 46,260 cells, 8,810 flip-flops, no macros, 6,631
+um\ :sup:`2`; worst setup slack on core_clk -78.4 ps at the slow corner before placement, 5 failing
+endpoints, from the CQ stage register ``u_cq/s1_idx_reg`` to the output ``s_qperr_ready``;
+combinational input-to-output paths -516.0 ps (``cfg_aeq_en`` to ``s_qperr_ready``, 55 failing
+endpoints); enclosure-100g not run through the flow. Deepest new paths for 400 MHz: E1 (8 equality
+compares of ``QPN_W`` bits and the E2 forward, then the decision register) and the ring's full check
+(16-bit subtract and compare, then the push select and the producer index add).
 
 Not run: a testbench of the unit against a model (the error path's episode rule under
 concurrent reports, the event queue's interaction with CQ overflow events under load; the

@@ -445,6 +445,11 @@ What was run
   (records) and 2,048 x 512 (data); boot-25g 15,188 cells, 5,827 flops, RAMs 8 x 161 and
   32 x 512. Most flops are 512-bit segment registers (landing, forwarding, the 4-entry response
   FIFO).
+- ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1``, the boot-25g half of
+  ``make synth SYN_UNITS=desc``): 39,287 cells, 7,466 flip-flops, 12 macros, 6,634 um\ :sup:`2`;
+  worst setup slack on core_clk +208.7 ps at the slow corner before placement (from ``s2_idx_reg``
+  to the output ``evt``); combinational input-to-output paths -410.8 ps (``cfg_desc_refill_thresh``
+  to ``evt``, 6 failing endpoints). Enclosure-100g was not run through the flow.
 
 Not built
 ---------

@@ -485,7 +485,12 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   ``abc``) boot-25g 42,868 cells and 10,963 flip-flops, enclosure-100g 58,917 and 12,640; with
   the RAMs mapped to flip-flops (``synth -flatten``) 133,296 and 42,090, and 213,353 and
   63,890.
-- Not run: the rest of the suite and the OpenROAD flow.
+- ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn resp``):
+  122,013 cells, 21,331 flip-flops, 19 macros, 19,914 um\ :sup:`2`; worst setup slack on
+  core_clk +201.8 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
+  ``u_psn``; combinational input-to-output paths -543.6 ps (``m_qperr_ready`` to
+  ``s_rxreq_hdr_ready``, 3 failing endpoints).
+- Not run: the rest of the suite, the OpenROAD flow at enclosure-100g, and layout.
 
 Not built, simplified or open
 -----------------------------

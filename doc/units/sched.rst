@@ -474,12 +474,17 @@ bypass, back-to-back events of QPs sharing a state word in fixed cycles.
 Timing
 ------
 
-Not yet timed in the flow. Every RAM is read in one stage and its output registered before any
-use as an address: the state word goes from stage M to the W register, the next pointer into
-the head flop. A generic-gate depth estimate (Yosys ``synth``, ``abc`` to two-input gates and
-multiplexers, ``ltp -noff``, boot-25g sizes with the RAMs mapped to flops) gives 58 levels on
-the longest path: from the DRR arbiter's deficit register through its two adders, the grant and
-the head select to the next-pointer RAM's read address (the RAM's read multiplexer included).
+``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1``, the boot-25g half of ``make
+synth SYN_UNITS=sched``): 20,366 cells, 3,211 flip-flops, no macros, 2,701 um\ :sup:`2`; worst setup
+slack on core_clk +464.1 ps at the slow corner before placement (from the input ``cfg_sched_freeze``
+to ``u_turn_table.qpn_reg``); combinational input-to-output paths -381.9 ps (``s_wake_valid`` to
+``s_turn_ready``, 3 failing endpoints). Enclosure-100g was not run through the flow. Every RAM is
+read in one stage and its output registered before any use as an address: the state word goes from
+stage M to the W register, the next pointer into the head flop. A generic-gate depth estimate (Yosys
+``synth``, ``abc`` to two-input gates and multiplexers, ``ltp -noff``, boot-25g sizes with the RAMs
+mapped to flops) gives 58 levels on the longest path: from the DRR arbiter's deficit register
+through its two adders, the grant and the head select to the next-pointer RAM's read address (the
+RAM's read multiplexer included).
 
 Not built
 ---------

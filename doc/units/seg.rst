@@ -554,7 +554,12 @@ Cells are Yosys's word-level cells after ``synth -run :fine``; the per-slot arra
 lays out in flops (flops plus per-slot arrays) went down by 855 bits at enclosure-100g and 439 at
 boot-25g (the ``sent`` FIFO of 154-bit records and the per-slot ``wr_id`` gave way to a 70-bit
 word-6 FIFO, an 11-bit arm FIFO and 9 bits per slot of replay and timer state), so the
-segmenter is not larger than the flow's 135,874 cells at boot-25g; the flow was not run again.
+segmenter is not larger than the flow's 135,874 cells at boot-25g. ``make synth`` of the current
+unit alone at boot-25g (``syn/synth_units.sh 1 build/syn seg``): 129,957 cells, 19,496
+flip-flops, 4 macros, 18,089 um\ :sup:`2`; worst setup slack on core_clk -35.7 ps at the slow
+corner before placement, 1 failing endpoint, from ``u_core/u_engine.eng_slot`` to the output
+``evt``; combinational input-to-output paths -736.0 ps (``cfg_psn_window`` to ``evt``, 5 failing
+endpoints). Enclosure-100g was not run through the flow.
 The per-slot arrays were not moved into ``omr_ram_*`` wrappers: they are read combinationally at
 up to four slots per cycle (engine, WQE request, loader, retire), which needs a RAM copy per
 read port and a registered read in each path; not done this round.
