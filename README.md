@@ -286,12 +286,13 @@ lets one turn through per step (`top/sched_drr_boot`). All are printed by `make 
 
 Synthesis (OpenROAD flow on ASAP7, boot-25g, slow corner, before placement; `doc/synthesis.rst`),
 with crossing bounds on every path between the clocks and unit budgets that add up to one
-period per interface (50 % outside each port between units; the block's ports 30 %), measured
-before this round's RTL changes: each unit alone (`make synth`), 13 of the 16 units have no
-failing register path (thinnest +25.2 ps, the completion unit); the requester ACK handling
-(-1,044.2 ps), the context cache (-381.8 ps) and the responder (-48.3 ps) miss. Ten units have
-combinational input-to-output paths, which these budgets leave no time (-195.7 to -729.0 ps).
-The whole boot-25g netlist (`make synth-boot`, 729,131 cells) has -895.8 ps on core_clk (235
+period per interface (50 % outside each port between units; the block's ports 30 %): each unit
+alone (`make synth`; the seven units changed this stop measured on the current RTL, the others
+before), 12 of the 16 units have no failing core_clk path; the requester ACK handling
+(-1,353.5 ps), the context cache (-388.9 ps), the completion unit (-78.4 ps) and the segmenter
+(-35.7 ps) miss. Ten units have combinational input-to-output paths, which these budgets leave
+no time (-195.7 to -736.0 ps). Measured before this stop's RTL changes: the whole boot-25g
+netlist (`make synth-boot`, 729,131 cells) has -895.8 ps on core_clk (235
 endpoints, in the ACK handling and the trace buffer) and +1,644.3 ps on mac_clk; its crossings
 pass their check (worst Gray pointer +2,375.7 ps against 2,500 ps). Enclosure-100g was not run
 with these constraints.
@@ -342,8 +343,8 @@ Features not yet built (specified in `doc/`):
 
 Known weaknesses (found by review or tests, not fixed):
 
-- Requester ACK handling with Read responses: 93,832 cells at boot-25g with 16 job slots
-  (`make synth`, unit alone), over the 40,000 cells of a layout run, and -1,044.2 ps of setup
+- Requester ACK handling with Read responses: 106,579 cells at boot-25g with 16 job slots
+  (`make synth`, unit alone), over the 40,000 cells of a layout run, and -1,353.5 ps of setup
   slack (below).
 - Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
   bit); with the scheduler's 16 (2-bit state, 14-bit list link) the block holds 31 per QP
@@ -502,23 +503,27 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
-  (`make synth`, units alone): segmenter 128,565, TX frame builder 115,223, responder 108,370,
-  requester ACK handling 93,832, context cache 83,702, completion unit 45,953: the segmenter's
+  (`make synth`, units alone): segmenter 129,957, responder 122,013, TX frame builder 115,223,
+  requester ACK handling 106,579, context cache 84,696, completion unit 46,260; the segmenter's
   per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
   whole 1,024-bit lines in its five response registers, its execute stage and its fill
   assembly, as its client ports carry whole lines (word-granular client ports, which change
-  every client unit, are not built). Measured before this round's RTL changes of the
-  responder, ACK handling, completion unit, context cache and Read paths.
+  every client unit, are not built). The TX frame builder was measured before this stop's RTL
+  changes; the other units on the current RTL.
 - Missed timing, boot-25g units alone (`make synth`, slow corner, before placement, with the
   crossing bounds and unit budgets of `syn/unit_constraints.sdc`): requester ACK handling
-  -1,044.2 ps (`u_in_reg` through `u_jobs` to `u_decide`, logic depth), context cache -381.8
-  ps (`m_ctx_rsp_ready` into the request arbiter's free list), responder -48.3 ps
-  (`m_qperr_ready` into `u_psn`); ten units' combinational input-to-output paths fail the
-  unit budgets by their own delay (-195.7 to -729.0 ps). The whole boot-25g netlist
-  (`make synth-boot`): core_clk -895.8 ps, 235 endpoints (ACK handling 203; trace buffer 32,
-  -330.2 ps from the context cache's `init_busy_reg`). Measured before this round's RTL
-  changes; enclosure-100g not run with these constraints. Hold is not checked: only layout
-  checks it, and `make pnr` is not run.
+  -1,353.5 ps, 203 endpoints (input `rdq_free_valid` through `u_jobs` to `u_decide`, logic
+  depth; from registers only -922.6 ps, `u_in_reg` through `u_jobs` to `u_decide`, timed by a
+  script outside the project), context cache -388.9 ps (`m_ctx_rsp_ready` into the request
+  arbiter's free list), completion unit -78.4 ps (`u_cq/s1_idx_reg` to the output
+  `s_qperr_ready`), segmenter -35.7 ps (`u_engine.eng_slot` to the output `evt`); ten units'
+  combinational input-to-output paths fail the unit budgets by their own delay (-195.7 to
+  -736.0 ps). Measured on the current RTL but for the register file, TX frame builder and Read
+  response placement unit (before this stop's RTL changes). The whole boot-25g netlist (`make
+  synth-boot`): core_clk -895.8 ps, 235 endpoints (ACK handling 203; trace buffer 32, -330.2 ps
+  from the context cache's `init_busy_reg`), measured before this stop's RTL changes;
+  enclosure-100g not run with these constraints. Hold is not checked: only layout checks it,
+  and `make pnr` is not run.
 - DMA engine: AR and AW each take one burst per two cycles (one-entry channel registers), so a
   stream of one-beat bursts cannot use every R or W cycle; the four read clients whose addresses
   are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
