@@ -42,7 +42,7 @@ class read_gather_err_test #(
         if (st != `OMR_QPS_ERROR)
             omr_log::error("READ_GATHER_ERR", $sformatf(
                            "QP %0d: state %0d after its Read response's data read got %s; expected %0d (error)",
-                           q.qpn, st, rs, `OMR_QPS_ERROR));
+                           q.qpn, st, rs, (`OMR_QPS_ERROR)));
         drain_events();
         if (!has_event({`OMR_AEQ_QP_ERR, `OMR_CQS_LOC_DMA_ERR, 16'(q.qpn)}))
             omr_log::error("READ_GATHER_ERR", $sformatf(

@@ -142,7 +142,7 @@ class resp_serr_multi_test #(
             if (st != `OMR_QPS_ERROR || !rerr)
                 omr_log::error("SERR_STATE", $sformatf(
                                "responder QP %0d after its scatter write errors: state %0d rsp_err %0d, expected state %0d (error) and rsp_err 1",
-                               f.q.peer.qpn, st, rerr, `OMR_QPS_ERROR));
+                               f.q.peer.qpn, st, rerr, (`OMR_QPS_ERROR)));
             ev = {`OMR_AEQ_QP_ERR, `OMR_CQS_LOC_DMA_ERR, 16'(f.q.peer.qpn)};
             rerr = 1'b0;
             foreach (b_events[j]) if (b_events[j] == ev) rerr = 1'b1;

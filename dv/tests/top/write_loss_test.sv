@@ -71,11 +71,11 @@ class write_loss_test #(
         omr_ref_resp r;
         r = e.model.resp;
         super.final_check();
-        if (r.drops_expected("B", `OMR_DROP_UDP_CSUM) < 1 || r.drops_expected("B", `OMR_DROP_MAC_ERR) < 1)
+        if (r.drops_expected("B", (`OMR_DROP_UDP_CSUM)) < 1 || r.drops_expected("B", (`OMR_DROP_MAC_ERR)) < 1)
             omr_log::error("RULE_EFFECT", $sformatf(
                            "corrupted frames delivered to B: %0d UDP_CSUM, %0d MAC_ERR; the rules give at least one each",
-                           r.drops_expected("B", `OMR_DROP_UDP_CSUM),
-                           r.drops_expected("B", `OMR_DROP_MAC_ERR)));
+                           r.drops_expected("B", (`OMR_DROP_UDP_CSUM)),
+                           r.drops_expected("B", (`OMR_DROP_MAC_ERR))));
         if (!e.sb.obs_resp.exists("B.32"))
             omr_log::error("RULE_EFFECT", "no ACK frame at all from responder QP B.32");
         else begin

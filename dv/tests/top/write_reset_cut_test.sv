@@ -37,6 +37,7 @@ class write_reset_cut_test #(
         string           keys[$];
         bit              core;
         string           inst;
+        omr_fw_agent fw;
         omr_axil_driver  axil;
         int unsigned     cut0;
         int unsigned     resets0;
@@ -47,6 +48,7 @@ class write_reset_cut_test #(
         if (!$value$plusargs("domain=%s", dom)) dom = "core_a";
         core = (dom.substr(0, 3) == "core");
         inst = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
+        fw   = e.fw(inst);
         axil = (inst == "A") ? e.axil_a : e.axil_b;
         frame_sequence = 1'b0;
         e.sb.allow_nak_seq = 1'b1;
@@ -99,7 +101,7 @@ class write_reset_cut_test #(
             // the instance is enabled again, would wait for good (a held doorbell write)
             set_reset(dom, 1'b1);
             stop_traffic       = 1'b1;
-            e.fw(inst).polling = 1'b0;
+            fw.polling = 1'b0;
             t = 0;
             while ((traffic_running != 0 || axil.n_active != 0 || t < 40) && t < 100000) begin
                 @(posedge vifs.core_a.clk);
@@ -122,9 +124,9 @@ class write_reset_cut_test #(
             if (((inst == "A") ? e.mem_a.n_resets : e.mem_b.n_resets) == resets0)
                 omr_log::error("RULE_EFFECT", $sformatf(
                                "the %s reset met no AXI4 burst outstanding", dom));
-            e.fw(inst).forget_all();
+            fw.forget_all();
             e.init_inst(inst);
-            e.fw(inst).polling = 1'b1;
+            fw.polling = 1'b1;
         end else begin
             e.wait_cycles(2000);
             e.read_counters(inst);

@@ -21,9 +21,11 @@ class write_reset_test #(
         string       keys[$];
         bit          core;
         string       inst;
+        omr_fw_agent fw;
         if (!$value$plusargs("domain=%s", dom)) dom = "core_a";
         core = (dom.substr(0, 3) == "core");
         inst = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
+        fw   = e.fw(inst);
         // frames of phase 1 may be cut by the reset: no per-connection sequence check
         frame_sequence = 1'b0;
         e.sb.allow_nak_seq = 1'b1;
@@ -41,7 +43,7 @@ class write_reset_test #(
         stop_traffic = 1'b1;
         while (traffic_running != 0) e.wait_cycles(4);
         if (core) begin
-            e.fw(inst).polling = 1'b0;
+            fw.polling = 1'b0;
             e.wait_cycles(64);
         end
         omr_log::info("TEST", $sformatf("resetting %s under traffic (%0d messages incomplete)",
@@ -56,9 +58,9 @@ class write_reset_test #(
         e.wait_cycles(200);
         e.sb.abandon(keys);
         if (core) begin
-            e.fw(inst).forget_all();
+            fw.forget_all();
             e.init_inst(inst);
-            e.fw(inst).polling = 1'b1;
+            fw.polling = 1'b1;
         end
         stop_traffic = 1'b0;
         // phase 2: new CQs and QPs on both instances
