@@ -64,8 +64,8 @@ class aeq_full_test #(
     endtask
 
     task wait_aeq_count(int unsigned n);
-        bit [31:0] st;
-        int unsigned t;
+        bit          [31:0] st;
+        int unsigned        t;
         t = 0;
         do begin
             e.wait_cycles(64);
@@ -73,8 +73,8 @@ class aeq_full_test #(
             e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, st);
         end while (st[5:0] < n && t < 20000);
         if (st[5:0] != n)
-            omr_log::error("AEQ_SETUP", $sformatf("AEQ_STATUS 0x%08h: %0d events, expected %0d",
-                                                  st, st[5:0], n));
+            omr_log::error("AEQ_SETUP", $sformatf(
+                           "AEQ_STATUS 0x%08h: %0d events, expected %0d", st, st[5:0], n));
     endtask
 
     // Every message of ms complete within limit cycles, else an error naming what is held;
@@ -94,7 +94,15 @@ class aeq_full_test #(
         if (n != 0)
             omr_log::error("AEQ_FULL_HOLDS", $sformatf(
                            "%s: %0d of %0d messages not complete after %0d cycles (bound %0d) with the on-chip event queue full (an event that finds it full must be lost, not wait): first %s",
-                           what, n, ms.size(), t, limit, first_open(ms)));
+                           what,
+                           n,
+                           ms.size(),
+                           t,
+                           limit,
+                           first_open(
+                               ms
+                           )
+                           ));
     endtask
 
     // What the errors may add to the fourth QP's time in +case=qperr over the baseline: they
@@ -120,9 +128,9 @@ class aeq_full_test #(
         bit [31:0] st;
         e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, st);
         if (!st[8])
-            omr_log::error("AEQ_LOST", $sformatf(
-                           "AEQ_STATUS 0x%08h: lost is 0 after events found the on-chip queue full",
-                           st));
+            omr_log::error(
+                "AEQ_LOST", $sformatf(
+                "AEQ_STATUS 0x%08h: lost is 0 after events found the on-chip queue full", st));
         else omr_log::info("TEST", $sformatf("AEQ_STATUS 0x%08h: events lost and counted", st));
     endtask
 
@@ -131,8 +139,8 @@ class aeq_full_test #(
     // together; t_o: the cycles from the doorbells until o's Writes are complete (steps of 64).
     task qperr_round(omr_fw_qp v[$], omr_fw_qp o, int unsigned lens[$], bit fail,
                      int unsigned bound, output int unsigned t_o);
-        omr_ref_msg  vm[$];
-        omr_ref_msg  om[$];
+        omr_ref_msg  vm  [$];
+        omr_ref_msg  om  [$];
         string       keys[$];
         int unsigned t_v;
         foreach (v[i]) begin
@@ -168,15 +176,14 @@ class aeq_full_test #(
         fork
             wait_msgs(vm, plusarg_int("done_cycles", 15000),
                       fail ? "the failed QPs' flush" : "the baseline's three QPs", t_v);
-            wait_msgs(om, bound, fail ? "the fourth QP's Writes" : "the baseline's fourth QP",
-                      t_o);
+            wait_msgs(om, bound, fail ? "the fourth QP's Writes" : "the baseline's fourth QP", t_o);
         join
     endtask
 
     task case_qperr();
-        omr_fw_qp    v[$];
-        omr_fw_qp    o[$];
-        int unsigned lens[$];
+        omr_fw_qp    v      [$];
+        omr_fw_qp    o      [$];
+        int unsigned lens   [$];
         int unsigned t_base;
         int unsigned t_err;
         int unsigned margin;
@@ -196,14 +203,18 @@ class aeq_full_test #(
         qperr_round(v, o[0], lens, 1'b1, t_base + margin, t_err);
         omr_log::info("TEST", $sformatf(
                       "the fourth QP's Writes complete %0d cycles after the doorbells with the errors, %0d without (bound: %0d plus %0d)",
-                      t_err, t_base, t_base, margin));
+                      t_err,
+                      t_base,
+                      t_base,
+                      margin
+                      ));
         check_lost();
     endtask
 
     task case_ctx();
-        omr_fw_qp    bad[$];
-        omr_fw_qp    p[$];
-        omr_ref_msg  pm[$];
+        omr_fw_qp    bad     [$];
+        omr_fw_qp    p       [$];
+        omr_ref_msg  pm      [$];
         int unsigned nb;
         int unsigned t_pairs;
         nb = plusarg_int("bad", (CONFIG == `OMR_CFG_BOOT_25G) ? 40 : 24);
@@ -227,8 +238,8 @@ class aeq_full_test #(
         foreach (bad[i]) begin
             longint unsigned lo;
             lo = e.fw_a.ctx_base + 128 * longint'(bad[i].qpn);
-            e.mem_a.add_error_range(lo, lo + 127, (i % 2) ? `OMR_AXI_RESP_DECERR :
-                                    `OMR_AXI_RESP_SLVERR, 1'b1, 1'b0);
+            e.mem_a.add_error_range(
+                lo, lo + 127, (i % 2) ? `OMR_AXI_RESP_DECERR : `OMR_AXI_RESP_SLVERR, 1'b1, 1'b0);
         end
         foreach (bad[i]) begin
             omr_fw_wqe w;
@@ -276,8 +287,8 @@ class aeq_full_test #(
 
     // Wait until AEQ_PI reaches n or overflows (at most 20,000 cycles), then 500 cycles more.
     task wait_ring_pi(int unsigned n);
-        bit [31:0] d;
-        int unsigned t;
+        bit          [31:0] d;
+        int unsigned        t;
         t = 0;
         while (t < 20000) begin
             e.fw_a.rd(REG_AEQ_PI, d);
@@ -289,16 +300,16 @@ class aeq_full_test #(
     endtask
 
     task case_ring_werr();
-        longint unsigned base;
-        omr_fw_cq        wcq;
-        omr_fw_qp        w;
-        int unsigned     n_werr;
-        int unsigned     err0;
-        int unsigned     n_err;
-        int unsigned     n_ev;
-        int unsigned     n_cq_ev;
-        int unsigned     n_wr_ev;
-        bit       [31:0] d;
+        longint unsigned        base;
+        omr_fw_cq               wcq;
+        omr_fw_qp               w;
+        int unsigned            n_werr;
+        int unsigned            err0;
+        int unsigned            n_err;
+        int unsigned            n_ev;
+        int unsigned            n_cq_ev;
+        int unsigned            n_wr_ev;
+        bit              [31:0] d;
         ring_setup(base);
         n_werr = plusarg_int("werr", 6);
         e.create_cq("A", WERR_CQ, 6, wcq);
@@ -332,13 +343,20 @@ class aeq_full_test #(
         if (n_err != n_werr)
             omr_log::error("AEQ_RING_WERR", $sformatf(
                            "%0d CQE writes of CQ %0d answered SLVERR, expected %0d (one a Write)",
-                           n_err, WERR_CQ, n_werr));
+                           n_err,
+                           WERR_CQ,
+                           n_werr
+                           ));
         n_ev = 24 + n_err;
         e.fw_a.rd(REG_AEQ_PI, d);
         if (d[15:0] != 16'(n_ev) || d[16] || d[17])
             omr_log::error("AEQ_RING_LOST", $sformatf(
                            "AEQ_PI 0x%08h after %0d events (24 CQ events, %0d write errors) into an empty 64-entry ring: expected pi %0d, overflow and write_err 0",
-                           d, n_ev, n_err, n_ev));
+                           d,
+                           n_ev,
+                           n_err,
+                           n_ev
+                           ));
         e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, d);
         if (d[8])
             omr_log::error("AEQ_RING_LOST", $sformatf(
@@ -356,33 +374,44 @@ class aeq_full_test #(
                 if (ev == {8'd2, 24'(BAD_CQ)}) n_cq_ev++;
                 else if (ev == {8'd3, 24'(WERR_CQ)}) n_wr_ev++;
                 x[`OMR_AEQE_EVENT_LSB+:32] = ev;
-                x[`OMR_AEQE_OWNER_LSB] = 1'b1;
+                x[`OMR_AEQE_OWNER_LSB]     = 1'b1;
             end
             if (v != x || (s < n_ev && ev != {8'd2, 24'(BAD_CQ)} && ev != {8'd3, 24'(WERR_CQ)}))
             begin
                 omr_log::error("AEQ_RING_LOST", $sformatf(
-                               "event ring slot %0d: 0x%064h, expected %s", s, v,
+                               "event ring slot %0d: 0x%064h, expected %s",
+                               s,
+                               v,
                                (s < n_ev) ? "event {2, 6} or {3, 2} with owner bit 1" :
-                               "an empty slot"));
+                               "an empty slot"
+                               ));
                 break;
             end
         end
         if (n_cq_ev != 24 || n_wr_ev != n_err)
             omr_log::error("AEQ_RING_LOST", $sformatf(
                            "event ring: %0d events {2, %0d} and %0d events {3, %0d}, expected 24 and %0d",
-                           n_cq_ev, BAD_CQ, n_wr_ev, WERR_CQ, n_err));
+                           n_cq_ev,
+                           BAD_CQ,
+                           n_wr_ev,
+                           WERR_CQ,
+                           n_err
+                           ));
         else
             omr_log::info("TEST", $sformatf(
                           "event ring: %0d CQ events and %0d CQE write error events, AEQ_PI %0d",
-                          n_cq_ev, n_wr_ev, n_ev));
+                          n_cq_ev,
+                          n_wr_ev,
+                          n_ev
+                          ));
     endtask
 
     task case_ring();
-        mailbox #(omr_axi_burst) mbx;
-        longint unsigned base;
-        int unsigned     n_wr;
-        int unsigned     t;
-        bit       [31:0] d;
+        mailbox #(omr_axi_burst)        mbx;
+        longint unsigned                base;
+        int unsigned                    n_wr;
+        int unsigned                    t;
+        bit                      [31:0] d;
         ring_setup(base);
         mbx = new();
         e.mem_a.subscribe_writes(mbx);
@@ -402,14 +431,15 @@ class aeq_full_test #(
         if (d[16] || d[15:0] != 16'd24)
             omr_log::error("AEQ_RING_LOST", $sformatf(
                            "AEQ_PI 0x%08h after 24 events into an empty 64-entry ring: expected pi 24 and no overflow (an event dropped while the ring had room)",
-                           d));
+                           d
+                           ));
         for (int unsigned s = 0; s < 24; s++) begin
             bit [255:0] v;
             bit [255:0] x;
-            v = e.acc_a.read_le(base + 32 * longint'(s), 32);
-            x = '0;
+            v                          = e.acc_a.read_le(base + 32 * longint'(s), 32);
+            x                          = '0;
             x[`OMR_AEQE_EVENT_LSB+:32] = {8'd2, 24'(BAD_CQ)};
-            x[`OMR_AEQE_OWNER_LSB] = 1'b1;
+            x[`OMR_AEQE_OWNER_LSB]     = 1'b1;
             if (v != x) begin
                 omr_log::error("AEQ_RING_LOST", $sformatf(
                                "event ring slot %0d: 0x%064h, expected 0x%064h", s, v, x));
@@ -426,10 +456,10 @@ class aeq_full_test #(
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         // the context case needs most QPNs of boot-25g: the event QP then takes A.1 and B.63
-        qe          = (c == "ctx") ? e.new_pair(1, 63, `OMR_MTU_1024, 1'b0) :
-                                     e.new_pair(10, 34, `OMR_MTU_1024, 1'b0);
-        qe.scq      = BAD_CQ;
-        qe.rcq      = 0;
+        qe = (c == "ctx") ? e.new_pair(1, 63, `OMR_MTU_1024, 1'b0) :
+            e.new_pair(10, 34, `OMR_MTU_1024, 1'b0);
+        qe.scq = BAD_CQ;
+        qe.rcq = 0;
         qe.peer.scq = 1;
         qe.peer.rcq = 1;
         e.create_pair(qe);

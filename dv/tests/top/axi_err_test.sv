@@ -45,12 +45,14 @@ class axi_err_test #(
 
     // Send-queue ring unreadable: one CQE completes every WQE of the victim (flags bit 2).
     task check_desc(omr_fw_qp v, int unsigned n_wqe, bit [7:0] cause);
-        bit [31:0] ev[$];
-        int unsigned n_qp_ev;
+        bit          [31:0] ev      [$];
+        int unsigned        n_qp_ev;
         if (e.sb.watched.size() != 1)
             omr_log::error("AXI_ERR_DESC", $sformatf(
                            "the victim's %0d WQEs got %0d CQEs; expected one CQE with flags bit 2",
-                           n_wqe, e.sb.watched.size()));
+                           n_wqe,
+                           e.sb.watched.size()
+                           ));
         foreach (e.sb.watched[i]) begin
             omr_cqe c;
             c = e.sb.watched[i];
@@ -58,9 +60,16 @@ class axi_err_test #(
                 c.opcode != `OMR_CQE_OP_UNREAD || c.wr_id != 64'd0 || c.byte_len != 32'd0 ||
                 c.qpn != 24'(v.qpn) || c.wqe_idx != v.sq_pi || !c.reserved_zero())
                 omr_log::error("AXI_ERR_DESC", $sformatf(
-                               {"CQE %0d of the victim: %s; expected status %0d, flags 0x04, ",
-                                "opcode 0xFF, wr_id 0, byte_len 0, QPN %0d, wqe_idx %0d"},
-                               i, c.convert2string(), cause, v.qpn, v.sq_pi));
+                               {
+                                   "CQE %0d of the victim: %s; expected status %0d, flags 0x04, ",
+                                   "opcode 0xFF, wr_id 0, byte_len 0, QPN %0d, wqe_idx %0d"
+                               },
+                               i,
+                               c.convert2string(),
+                               cause,
+                               v.qpn,
+                               v.sq_pi
+                               ));
         end
         drain_events(ev);
         n_qp_ev = 0;
@@ -69,8 +78,12 @@ class axi_err_test #(
                 n_qp_ev++;
                 if (ev[i] != {`OMR_AEQ_QP_ERR, cause, 16'(v.qpn)})
                     omr_log::error("AXI_ERR_DESC", $sformatf(
-                                   "event 0x%08h for the victim; expected 0x%08h", ev[i],
-                                   {`OMR_AEQ_QP_ERR, cause, 16'(v.qpn)}));
+                                   "event 0x%08h for the victim; expected 0x%08h",
+                                   ev[i],
+                                   {
+                                       `OMR_AEQ_QP_ERR, cause, 16'(v.qpn)
+                                   }
+                                   ));
             end else begin
                 omr_log::error("AXI_ERR_DESC", $sformatf("unexpected event 0x%08h", ev[i]));
             end
@@ -83,14 +96,16 @@ class axi_err_test #(
     // Context line unreadable: no CQE of the victim, its events code 5 (after a first code 4 at
     // most), cause 8.
     task check_ctx(omr_fw_qp v, bit [7:0] cause);
-        bit [31:0] ev[$];
-        int unsigned n_lost;
-        int unsigned n_qp_ev;
-        bit          first_lost;
+        bit          [31:0] ev         [$];
+        int unsigned        n_lost;
+        int unsigned        n_qp_ev;
+        bit                 first_lost;
         if (e.sb.watched.size() != 0)
             omr_log::error("AXI_ERR_CTX", $sformatf(
                            "%0d CQEs of the victim, whose context line cannot be read: %s",
-                           e.sb.watched.size(), e.sb.watched[0].convert2string()));
+                           e.sb.watched.size(),
+                           e.sb.watched[0].convert2string()
+                           ));
         drain_events(ev);
         n_lost     = 0;
         n_qp_ev    = 0;
@@ -99,8 +114,11 @@ class axi_err_test #(
             if (ev[i][15:0] == 16'(v.qpn) && ev[i][31:24] inside {8'd4, 8'd5}) begin
                 if (ev[i][23:16] != cause)
                     omr_log::error("AXI_ERR_CTX", $sformatf(
-                                   "event 0x%08h for the victim: cause %0d, expected %0d", ev[i],
-                                   ev[i][23:16], cause));
+                                   "event 0x%08h for the victim: cause %0d, expected %0d",
+                                   ev[i],
+                                   ev[i][23:16],
+                                   cause
+                                   ));
                 if (ev[i][31:24] == `OMR_AEQ_QP_CTX_LOST) begin
                     n_lost++;
                     if (n_qp_ev == 0) first_lost = 1'b1;
@@ -116,24 +134,28 @@ class axi_err_test #(
         if (n_lost == 0)
             omr_log::error("AXI_ERR_CTX", $sformatf(
                            "no QP context lost event (0x%08h) among %0d events",
-                           {`OMR_AEQ_QP_CTX_LOST, cause, 16'(v.qpn)}, ev.size()));
+                           {
+                               `OMR_AEQ_QP_CTX_LOST, cause, 16'(v.qpn)
+                           },
+                           ev.size()
+                           ));
     endtask
 
     virtual task body();
-        omr_fw_cq        cq;
-        omr_fw_cq        vcq;
-        omr_fw_qp        others[$];
-        omr_fw_qp        v;
-        omr_ref_msg      vm[$];
-        string           client;
-        string           resp_s;
-        bit        [1:0] resp;
-        longint unsigned lo;
-        longint unsigned hi;
-        int unsigned     n_err0;
-        int unsigned     n_err1;
-        int unsigned     t;
-        bit        [7:0] cause;
+        omr_fw_cq              cq;
+        omr_fw_cq              vcq;
+        omr_fw_qp              others [$];
+        omr_fw_qp              v;
+        omr_ref_msg            vm     [$];
+        string                 client;
+        string                 resp_s;
+        bit              [1:0] resp;
+        longint unsigned       lo;
+        longint unsigned       hi;
+        int unsigned           n_err0;
+        int unsigned           n_err1;
+        int unsigned           t;
+        bit              [7:0] cause;
         if (!$value$plusargs("client=%s", client)) client = "gather";
         if (!$value$plusargs("resp=%s", resp_s)) resp_s = "slverr";
         resp  = (resp_s == "decerr") ? `OMR_AXI_RESP_DECERR : `OMR_AXI_RESP_SLVERR;
@@ -161,7 +183,7 @@ class axi_err_test #(
         // the victim's frames may stop or skip after its error: its responder may see gaps
         e.model.resp.mark_impaired("B", 32);
         // the other QPs finish in well under this; a run that holds them fails here
-        e.done_timeout = plusarg_int("done_timeout", 400000);
+        e.done_timeout         = plusarg_int("done_timeout", 400000);
         // a post that finds its ring full for 32,000 cycles fails (other QPs held)
         e.fw_a.ring_wait_limit = 2000;
         e.fw_b.ring_wait_limit = 2000;
@@ -169,7 +191,7 @@ class axi_err_test #(
         for (int i = 0; i < plusarg_int("victim_msgs", 2); i++) begin
             omr_fw_wqe  w;
             omr_ref_msg m;
-            w = e.make_write(v, 3 * 1024, 1, 1'b0);
+            w          = e.make_write(v, 3 * 1024, 1, 1'b0);
             w.signaled = 1'b1;
             e.post_write(v, w, m, 1'b0);
             vm.push_back(m);
@@ -210,8 +232,9 @@ class axi_err_test #(
             e.mem_a.add_error_range(lo, hi, resp);
             n_err0 = e.mem_a.n_wr_err + e.mem_a.n_rd_err;
         end
-        omr_log::info("TEST", $sformatf("%s errors on the %s client for QP %0d: 0x%0h..0x%0h",
-                                        resp_s, client, v.qpn, lo, hi));
+        omr_log::info(
+            "TEST", $sformatf(
+            "%s errors on the %s client for QP %0d: 0x%0h..0x%0h", resp_s, client, v.qpn, lo, hi));
         fork
             random_traffic(others, plusarg_int("msgs", 30), 16384, 4, 16, 30);
             begin
@@ -230,8 +253,9 @@ class axi_err_test #(
             bit [31:0] d;
             e.fw_a.rd(omr_fw_agent::REG_CQ_ERR, d);
             if (!d[2] || d[31:16] != 16'd2)
-                omr_log::error("AXI_ERR", $sformatf(
-                               "CQ_ERR 0x%08h: expected write_err with CQN 2 after a CQE write error", d));
+                omr_log::error(
+                    "AXI_ERR", $sformatf(
+                    "CQ_ERR 0x%08h: expected write_err with CQN 2 after a CQE write error", d));
             e.fw_a.rd(omr_fw_agent::REG_AEQ_DATA, d);
             if (d[31:24] != 8'd3 || d[23:0] != 24'd2)
                 omr_log::error("AXI_ERR", $sformatf(
@@ -260,16 +284,26 @@ class axi_err_test #(
             c = e.sb.watched[i];
             if (c.status == `OMR_CQS_SUCCESS)
                 omr_log::error("AXI_ERR_SUCCESS", $sformatf(
-                               "success CQE for a WQE of the victim QP after a %s %s: %s", client,
-                               resp_s, c.convert2string()));
+                               "success CQE for a WQE of the victim QP after a %s %s: %s",
+                               client,
+                               resp_s,
+                               c.convert2string()
+                               ));
             else if (i == 0 && client != "scatter" && c.status != cause)
                 omr_log::error("AXI_ERR", $sformatf(
                                "first error CQE of the victim has status %0d, expected %0d: %s",
-                               c.status, cause, c.convert2string()));
+                               c.status,
+                               cause,
+                               c.convert2string()
+                               ));
         end
         if (client != "cmpl" && e.sb.watched.size() < vm.size())
             omr_log::error("AXI_ERR_NO_CQE", $sformatf(
                            "the victim QP's %0d WQEs got %0d CQEs after a %s %s (error completion not built)",
-                           vm.size(), e.sb.watched.size(), client, resp_s));
+                           vm.size(),
+                           e.sb.watched.size(),
+                           client,
+                           resp_s
+                           ));
     endtask
 endclass

@@ -40,31 +40,35 @@ class cq_overflow_test #(
             c.inst = "A";
             c.cqn  = cq.cqn;
             if (e.acc_a.read_byte(cq.slot_addr(16'(k)) + 31) != 8'h01)
-                omr_log::error("CQ_OVERFLOW", $sformatf("%s: slot %0d holds no CQE of the first pass",
-                                                        what, k));
+                omr_log::error("CQ_OVERFLOW", $sformatf(
+                               "%s: slot %0d holds no CQE of the first pass", what, k));
             else if (!exp[from+k].compare(c, diff))
-                omr_log::error("CQ_OVERFLOW", $sformatf("%s: slot %0d: %s\n  expected %s\n  observed %s",
-                                                        what, k, diff,
-                                                        exp[from+k].convert2string(),
-                                                        c.convert2string()));
+                omr_log::error("CQ_OVERFLOW", $sformatf(
+                               "%s: slot %0d: %s\n  expected %s\n  observed %s",
+                               what,
+                               k,
+                               diff,
+                               exp[from+k].convert2string(),
+                               c.convert2string()
+                               ));
         end
     endfunction
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_cq    vcq;
-        omr_fw_qp    others[$];
-        omr_fw_qp    v;
-        omr_cqe      exp[$];
-        bit   [31:0] d;
-        bit   [31:0] pi;
-        bit   [31:0] st;
-        int unsigned t;
+        omr_fw_cq           cq;
+        omr_fw_cq           vcq;
+        omr_fw_qp           others[$];
+        omr_fw_qp           v;
+        omr_cqe             exp   [$];
+        bit          [31:0] d;
+        bit          [31:0] pi;
+        bit          [31:0] st;
+        int unsigned        t;
         e.bring_up();
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         e.create_cq("A", 3, 2, vcq);
-        vcq.enabled = 1'b0;  // firmware does not consume it
+        vcq.enabled          = 1'b0;  // firmware does not consume it
         e.sb.watch_cq["A.3"] = 1'b1;
         make_pairs(plusarg_int("qps", 3), 16, 40, 0, 1, others, 1'b1);
         v          = e.new_pair(8, 32, `OMR_MTU_1024, 1'b0);
@@ -80,18 +84,22 @@ class cq_overflow_test #(
         check_slots(vcq, exp, 0, 4, "full CQ");
         e.fw_a.read_cq(3, pi, st);
         if (pi[15:0] != 16'd4 || !st[0] || !st[1])
-            omr_log::error("CQ_OVERFLOW", $sformatf(
-                           "CQ_PI 0x%08h CQ_STATE 0x%08h: expected producer index 4, enabled, overflow",
-                           pi, st));
+            omr_log::error(
+                "CQ_OVERFLOW", $sformatf(
+                "CQ_PI 0x%08h CQ_STATE 0x%08h: expected producer index 4, enabled, overflow", pi, st
+                ));
         e.fw_a.rd(omr_fw_agent::REG_CQ_ERR, d);
         if (!d[0] || d[31:16] != 16'd3)
-            omr_log::error("CQ_OVERFLOW", $sformatf("CQ_ERR 0x%08h: expected overflow with CQN 3", d));
+            omr_log::error("CQ_OVERFLOW", $sformatf("CQ_ERR 0x%08h: expected overflow with CQN 3", d
+                           ));
         e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, st);
         e.fw_a.rd(omr_fw_agent::REG_AEQ_DATA, d);
         if (st[5:0] != 6'd1 || d != {8'd1, 24'd3})
             omr_log::error("CQ_OVERFLOW", $sformatf(
                            "event queue: %0d entries, head 0x%08h; expected one entry, code 1 CQN 3",
-                           st[5:0], d));
+                           st[5:0],
+                           d
+                           ));
         e.fw_a.wr(REG_AEQ_CTRL, 32'h1);
         e.fw_a.wr(omr_fw_agent::REG_CQ_ERR, 32'h7);
         begin
@@ -101,11 +109,14 @@ class cq_overflow_test #(
             if (e.counter("A", "cmpl_cq_full") - full0 != 3)
                 omr_log::error("CQ_OVERFLOW", $sformatf(
                                "full-CQ event counted %0d drops, expected 3",
-                               e.counter("A", "cmpl_cq_full") - full0));
+                               e.counter(
+                                   "A", "cmpl_cq_full"
+                               ) - full0
+                               ));
         end
         if (e.sb.watched.size() != 0)
-            omr_log::error("CQ_OVERFLOW", $sformatf("%0d CQEs of the unconsumed CQ were polled",
-                                                    e.sb.watched.size()));
+            omr_log::error("CQ_OVERFLOW", $sformatf(
+                           "%0d CQEs of the unconsumed CQ were polled", e.sb.watched.size()));
         // created again: the overflow is cleared and new CQEs go to the new ring's first slots
         e.create_cq("A", 3, 2, vcq);
         vcq.enabled = 1'b0;
@@ -114,7 +125,9 @@ class cq_overflow_test #(
         post_n(v, 2, exp);
         e.wait_done();
         t = 0;
-        while (e.acc_a.read_byte(vcq.slot_addr(1) + 31) != 8'h01 && t < 20000) begin
+        while (e.acc_a.read_byte(
+            vcq.slot_addr(1) + 31
+        ) != 8'h01 && t < 20000) begin
             e.wait_cycles(16);
             t += 16;
         end

@@ -83,13 +83,28 @@ import "DPI-C" function int omr_drv_post_recv(
     input int     qpn,
     input longint wr_id
 );
-import "DPI-C" function int omr_drv_ring_sq(input int inst, input int qpn);
-import "DPI-C" function int omr_drv_ring_rq(input int inst, input int qpn);
-import "DPI-C" function int omr_drv_sq_pi(input int inst, input int qpn);
-import "DPI-C" function int omr_drv_rq_pi(input int inst, input int qpn);
-import "DPI-C" function int omr_drv_cq_poll(input int inst, input int cqn);
+import "DPI-C" function int omr_drv_ring_sq(
+    input int inst,
+    input int qpn
+);
+import "DPI-C" function int omr_drv_ring_rq(
+    input int inst,
+    input int qpn
+);
+import "DPI-C" function int omr_drv_sq_pi(
+    input int inst,
+    input int qpn
+);
+import "DPI-C" function int omr_drv_rq_pi(
+    input int inst,
+    input int qpn
+);
+import "DPI-C" function int omr_drv_cq_poll(
+    input int inst,
+    input int cqn
+);
 import "DPI-C" function void omr_drv_cqe(
-    input int      inst,
+    input  int     inst,
     output longint wr_id,
     output int     byte_len,
     output int     imm,
@@ -128,8 +143,8 @@ class driver_write_test #(
                input bit also_empty = 1'b0);
         rc = -1;
         if (started != 0) begin
-            omr_log::error("DRV_CALL", $sformatf("%s: the bridge refused the call (%0d)", what,
-                                                 started));
+            omr_log::error("DRV_CALL", $sformatf(
+                           "%s: the bridge refused the call (%0d)", what, started));
             return;
         end
         forever begin
@@ -162,15 +177,15 @@ class driver_write_test #(
                     omr_drv_reply(0);
                 end
                 default: begin
-                    omr_log::error("DRV_CALL", $sformatf("%s: unknown request kind %0d", what,
-                                                         kind));
+                    omr_log::error("DRV_CALL", $sformatf("%s: unknown request kind %0d", what, kind
+                                   ));
                     omr_drv_reply(0);
                 end
             endcase
         end
         if (rc != expect_rc && !(also_empty && rc == DRV_EMPTY))
-            omr_log::error("DRV_RC", $sformatf("%s returned %0d, expected %0d", what, rc,
-                                               expect_rc));
+            omr_log::error("DRV_RC", $sformatf("%s returned %0d, expected %0d", what, rc, expect_rc
+                           ));
     endtask
 
     // omr_init on one instance, then what the environment's bring-up does besides the
@@ -179,12 +194,25 @@ class driver_write_test #(
         omr_fw_agent f;
         int          rc;
         f = e.fw(inst);
-        serve({"omr_init ", inst}, omr_drv_init(inst_id(inst), longint'(f.src_mac),
-                                                int'(f.src_ip), int'(f.udp_port),
-                                                longint'(f.ctx_base), 4000), rc);
+        serve({"omr_init ", inst}, omr_drv_init(
+              inst_id(
+                  inst
+              ),
+              longint'(f.src_mac),
+              int'(f.src_ip),
+              int'(f.udp_port),
+              longint'(f.ctx_base),
+              4000
+              ), rc);
         if (omr_drv_num_qp(inst_id(inst)) != int'(e.num_qp))
-            omr_log::error("DRV_CONFIG", $sformatf("%s: driver reads %0d QPs, expected %0d", inst,
-                                                   omr_drv_num_qp(inst_id(inst)), e.num_qp));
+            omr_log::error("DRV_CONFIG", $sformatf(
+                           "%s: driver reads %0d QPs, expected %0d",
+                           inst,
+                           omr_drv_num_qp(
+                               inst_id(inst)
+                           ),
+                           e.num_qp
+                           ));
         e.sb.add_region(inst, f.ctx_base, 128 * longint'(e.num_qp), "ctx");
         foreach (e.cnt_evt[n]) f.cnt_select(n, e.cnt_evt[n]);
         f.cnt_snapshot();
@@ -198,28 +226,46 @@ class driver_write_test #(
         base = f.ring_alloc.alloc(32 * (longint'(1) << CQ_LOG), 4096, 0, 0);
         for (longint unsigned a = 0; a < 32 * (longint'(1) << CQ_LOG); a += 32)
             f.mem.write_le(base + a, '0, 32);
-        serve($sformatf("omr_cq_create %s CQ %0d", inst, cqn),
-              omr_drv_cq_create(inst_id(inst), int'(cqn), longint'(base), CQ_LOG, 0, 0), rc);
+        serve($sformatf("omr_cq_create %s CQ %0d", inst, cqn), omr_drv_cq_create(
+              inst_id(inst), int'(cqn), longint'(base), CQ_LOG, 0, 0), rc);
         e.sb.add_region(inst, base, 32 * (longint'(1) << CQ_LOG), "cq");
         cqn_of[inst] = cqn;
     endtask
 
     task drv_qp(omr_fw_qp q);
-        omr_fw_agent              f;
-        int                       rc;
-        bit [`OMR_CTX_W-1:0] got;
-        bit [`OMR_CTX_W-1:0] exp;
+        omr_fw_agent                  f;
+        int                           rc;
+        bit          [`OMR_CTX_W-1:0] got;
+        bit          [`OMR_CTX_W-1:0] exp;
         f         = e.fw(q.inst);
         q.sq_base = f.ring_alloc.alloc(64 * q.sq_size(), 4096, 0);
         q.rq_base = f.ring_alloc.alloc(64 * q.rq_size(), 4096, 0);
-        serve($sformatf("omr_qp_create %s QP %0d", q.inst, q.qpn),
-              omr_drv_qp_create(inst_id(q.inst), int'(q.qpn), int'(q.cls), int'(q.retx_mode),
-                                int'(q.mtu_code), int'(q.burst), int'(q.retry_limit),
-                                int'(q.rnr_limit), int'(q.timeout), int'(q.min_rnr),
-                                longint'(q.dmac), int'(q.sport), int'(q.dip), int'(q.rqpn),
-                                longint'(q.sq_base), int'(q.sq_log), longint'(q.rq_base),
-                                int'(q.rq_log), int'(q.scq), int'(q.rcq), int'(q.init_psn),
-                                int'(q.init_epsn)), rc);
+        serve($sformatf("omr_qp_create %s QP %0d", q.inst, q.qpn), omr_drv_qp_create(
+              inst_id(
+                  q.inst
+              ),
+              int'(q.qpn),
+              int'(q.cls),
+              int'(q.retx_mode),
+              int'(q.mtu_code),
+              int'(q.burst),
+              int'(q.retry_limit),
+              int'(q.rnr_limit),
+              int'(q.timeout),
+              int'(q.min_rnr),
+              longint'(q.dmac),
+              int'(q.sport),
+              int'(q.dip),
+              int'(q.rqpn),
+              longint'(q.sq_base),
+              int'(q.sq_log),
+              longint'(q.rq_base),
+              int'(q.rq_log),
+              int'(q.scq),
+              int'(q.rcq),
+              int'(q.init_psn),
+              int'(q.init_epsn)
+              ), rc);
         q.sq_pi      = '0;
         q.sq_free    = '0;
         q.sq_sig_end = '0;
@@ -230,21 +276,26 @@ class driver_write_test #(
         f.read_ctx(q.qpn, got);
         exp = q.ctx_line(`OMR_QPS_RTS);
         for (int w = 0; w < 16; w++)
-        if (got[64*w+:64] != exp[64*w+:64])
-            omr_log::error("DRV_CTX", $sformatf(
-                           "%s QP %0d context word %0d: 0x%016h, the layout gives 0x%016h",
-                           q.inst, q.qpn, w, got[64*w+:64], exp[64*w+:64]));
+            if (got[64*w+:64] != exp[64*w+:64])
+                omr_log::error("DRV_CTX", $sformatf(
+                               "%s QP %0d context word %0d: 0x%016h, the layout gives 0x%016h",
+                               q.inst,
+                               q.qpn,
+                               w,
+                               got[64*w+:64],
+                               exp[64*w+:64]
+                               ));
     endtask
 
     // A connected pair created on both instances through the driver
     task drv_pair(int unsigned qpn_a, int unsigned qpn_b, int unsigned mtu_code,
                   output omr_fw_qp qa);
-        qa              = e.new_pair(qpn_a, qpn_b, mtu_code, 1'b0);
-        qa.scq          = cqn_of["A"];
-        qa.rcq          = cqn_of["A"];
-        qa.peer.scq     = cqn_of["B"];
-        qa.peer.rcq     = cqn_of["B"];
-        qa.init_epsn    = qa.peer.init_psn;
+        qa                = e.new_pair(qpn_a, qpn_b, mtu_code, 1'b0);
+        qa.scq            = cqn_of["A"];
+        qa.rcq            = cqn_of["A"];
+        qa.peer.scq       = cqn_of["B"];
+        qa.peer.rcq       = cqn_of["B"];
+        qa.init_epsn      = qa.peer.init_psn;
         qa.peer.init_epsn = qa.init_psn;
         drv_qp(qa);
         drv_qp(qa.peer);
@@ -270,24 +321,29 @@ class driver_write_test #(
             omr_fw_wqe rw;
             rw = new();
             rw.add_sge(fp.alloc_buffer(64, 0, 0), 64, 32'h200);
-            rw.wr_id  = rng.next64();
-            rw.idx    = q.peer.rq_pi;
+            rw.wr_id   = rng.next64();
+            rw.idx     = q.peer.rq_pi;
             rw.is_recv = 1'b1;
             drv_lock.get();
             foreach (rw.sge_addr[i])
             omr_drv_sge(inst_id(q.peer.inst), longint'(rw.sge_addr[i]), int'(rw.sge_len[i]),
                         int'(rw.sge_key[i]));
-            serve("omr_post_recv", omr_drv_post_recv(inst_id(q.peer.inst), int'(q.peer.qpn),
-                                                     longint'(rw.wr_id)), rc);
+            serve("omr_post_recv", omr_drv_post_recv(
+                  inst_id(q.peer.inst), int'(q.peer.qpn), longint'(rw.wr_id)), rc);
             drv_lock.put();
             q.peer.rq_nseg[int'(rw.idx)] = rw.nseg();
             q.peer.rq_pi += 16'(rw.nseg());
             q.peer.n_recv_posted++;
             if (omr_drv_rq_pi(inst_id(q.peer.inst), int'(q.peer.qpn)) != int'(q.peer.rq_pi))
                 omr_log::error("DRV_RQ_PI", $sformatf(
-                               "%s QP %0d: driver RQ PI %0d, expected %0d", q.peer.inst,
-                               q.peer.qpn, omr_drv_rq_pi(inst_id(q.peer.inst), int'(q.peer.qpn)),
-                               q.peer.rq_pi));
+                               "%s QP %0d: driver RQ PI %0d, expected %0d",
+                               q.peer.inst,
+                               q.peer.qpn,
+                               omr_drv_rq_pi(
+                                   inst_id(q.peer.inst), int'(q.peer.qpn)
+                               ),
+                               q.peer.rq_pi
+                               ));
             e.model.add_recv(q.peer, rw);
             drv_lock.get();
             serve("omr_ring_rq", omr_drv_ring_rq(inst_id(q.peer.inst), int'(q.peer.qpn)), rc);
@@ -297,21 +353,35 @@ class driver_write_test #(
         w.is_recv = 1'b0;
         drv_lock.get();
         foreach (w.sge_addr[i])
-        omr_drv_sge(inst_id(q.inst), longint'(w.sge_addr[i]), int'(w.sge_len[i]),
-                    int'(w.sge_key[i]));
-        serve("omr_post_send", omr_drv_post_send(inst_id(q.inst), int'(q.qpn), int'(w.opcode),
-                                                 int'(w.signaled), int'(w.solicited),
-                                                 longint'(w.wr_id), longint'(w.raddr),
-                                                 int'(w.rkey), int'(w.imm)), rc);
+            omr_drv_sge(inst_id(q.inst), longint'(w.sge_addr[i]), int'(w.sge_len[i]),
+                        int'(w.sge_key[i]));
+        serve("omr_post_send", omr_drv_post_send(
+              inst_id(
+                  q.inst
+              ),
+              int'(q.qpn),
+              int'(w.opcode),
+              int'(w.signaled),
+              int'(w.solicited),
+              longint'(w.wr_id),
+              longint'(w.raddr),
+              int'(w.rkey),
+              int'(w.imm)
+              ), rc);
         drv_lock.put();
         q.sq_nseg[int'(w.idx)] = w.nseg();
         q.sq_pi += 16'(w.nseg());
         q.n_posted++;
         if (omr_drv_sq_pi(inst_id(q.inst), int'(q.qpn)) != int'(q.sq_pi))
-            omr_log::error("DRV_SQ_PI", $sformatf("%s QP %0d: driver SQ PI %0d, expected %0d",
-                                                  q.inst, q.qpn,
-                                                  omr_drv_sq_pi(inst_id(q.inst), int'(q.qpn)),
-                                                  q.sq_pi));
+            omr_log::error("DRV_SQ_PI", $sformatf(
+                           "%s QP %0d: driver SQ PI %0d, expected %0d",
+                           q.inst,
+                           q.qpn,
+                           omr_drv_sq_pi(
+                               inst_id(q.inst), int'(q.qpn)
+                           ),
+                           q.sq_pi
+                           ));
         m = e.model.predict_write(q, w, e.acc(q.inst), dst, 64);
         e.cov.sample_msg(m, q.mtu_code, q.retx_mode);
         e.sb.add_msg(m);
@@ -329,9 +399,8 @@ class driver_write_test #(
                 int rc;
                 do begin
                     drv_lock.get();
-                    serve($sformatf("omr_cq_poll %s", insts[k]),
-                          omr_drv_cq_poll(inst_id(insts[k]), int'(cqn_of[insts[k]])), rc,
-                          DRV_OK, 1'b1);
+                    serve($sformatf("omr_cq_poll %s", insts[k]), omr_drv_cq_poll(
+                          inst_id(insts[k]), int'(cqn_of[insts[k]])), rc, DRV_OK, 1'b1);
                     if (rc == DRV_OK) hand_over(insts[k]);
                     drv_lock.put();
                 end while (rc == DRV_OK);
@@ -369,7 +438,7 @@ class driver_write_test #(
     endfunction
 
     virtual task body();
-        omr_fw_qp    pairs[$];
+        omr_fw_qp    pairs   [$];
         int unsigned n_pairs;
         int unsigned n_msgs;
         int unsigned max_len;
@@ -396,7 +465,7 @@ class driver_write_test #(
         join_none
         for (int unsigned k = 0; k < n_msgs; k++) begin
             omr_fw_qp q;
-            q = pairs[rng.range(0, n_pairs - 1)];
+            q = pairs[rng.range(0, n_pairs-1)];
             if (rng.range(0, 1) == 1) q = q.peer;
             drv_write(q, rng.range(0, max_len), rng.range(1, 16), rng.range(0, 3) == 0);
         end

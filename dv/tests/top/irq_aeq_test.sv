@@ -36,8 +36,8 @@ class irq_aeq_test #(
 
     longint unsigned irq_rise[8][$];  // memory-model cycle of each rising edge of irq_a[v]
     longint unsigned cq_done[int unsigned][$];  // write-response cycle of each CQE, per CQN
-    omr_axi_burst    aeq_wr[$];  // entry writes into the event queue ring
-    omr_fw_cq        cqs[int unsigned];
+    omr_axi_burst aeq_wr[$];  // entry writes into the event queue ring
+    omr_fw_cq cqs[int unsigned];
     longint unsigned aeq_base;
     longint unsigned aeq_len;
 
@@ -92,8 +92,9 @@ class irq_aeq_test #(
             t += 16;
         end
         if (cq_done[cqn].size() < n)
-            omr_log::error("IRQ_AEQ", $sformatf("CQ %0d: %0d CQE writes answered, expected %0d",
-                                                cqn, cq_done[cqn].size(), n));
+            omr_log::error(
+                "IRQ_AEQ", $sformatf(
+                "CQ %0d: %0d CQE writes answered, expected %0d", cqn, cq_done[cqn].size(), n));
     endtask
 
     // One signaled Write on q, its send CQE left to the scoreboard unless drop_cqe.
@@ -128,8 +129,9 @@ class irq_aeq_test #(
         bit [31:0] d;
         e.fw_a.rd(omr_fw_agent::REG_IRQ_STATUS, d);
         if ((d[7:0] & mask) != val)
-            omr_log::error("IRQ_AEQ", $sformatf("%s: IRQ_STATUS 0x%02h, expected 0x%02h in 0x%02h",
-                                                what, d[7:0], val, mask));
+            omr_log::error(
+                "IRQ_AEQ", $sformatf(
+                "%s: IRQ_STATUS 0x%02h, expected 0x%02h in 0x%02h", what, d[7:0], val, mask));
     endtask
 
     // Vector v rises once within [lo, hi] cycles of t0 and not before.
@@ -142,15 +144,30 @@ class irq_aeq_test #(
             t += 8;
         end
         if (irq_rise[v].size() != n_before + 1) begin
-            omr_log::error("IRQ_AEQ", $sformatf("%s: vector %0d rose %0d times, expected once",
-                                                what, v, irq_rise[v].size() - n_before));
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "%s: vector %0d rose %0d times, expected once",
+                           what,
+                           v,
+                           irq_rise[v].size() - n_before
+                           ));
         end else if (irq_rise[v][n_before] < t0 + lo || irq_rise[v][n_before] > t0 + hi) begin
             omr_log::error("IRQ_AEQ", $sformatf(
                            "%s: vector %0d rose %0d cycles after the CQE, expected %0d to %0d",
-                           what, v, longint'(irq_rise[v][n_before]) - longint'(t0), lo, hi));
+                           what,
+                           v,
+                           longint'(irq_rise[v][n_before]) - longint'(t0),
+                           lo,
+                           hi
+                           ));
         end else begin
-            omr_log::info("TEST", $sformatf("%s: vector %0d rose %0d cycles after (%0d to %0d)",
-                                            what, v, irq_rise[v][n_before] - t0, lo, hi));
+            omr_log::info("TEST", $sformatf(
+                          "%s: vector %0d rose %0d cycles after (%0d to %0d)",
+                          what,
+                          v,
+                          irq_rise[v][n_before] - t0,
+                          lo,
+                          hi
+                          ));
         end
     endtask
 
@@ -172,8 +189,8 @@ class irq_aeq_test #(
             if (i < 3) begin
                 e.wait_cycles(1500);
                 if (irq_rise[1].size() != n0)
-                    omr_log::error("IRQ_AEQ", $sformatf(
-                                   "count 3: vector 1 rose after %0d CQEs", i));
+                    omr_log::error("IRQ_AEQ", $sformatf("count 3: vector 1 rose after %0d CQEs", i
+                                   ));
                 expect_status(8'h02, 8'h00, "count 3 before the third CQE");
             end
         end
@@ -214,8 +231,8 @@ class irq_aeq_test #(
 
     // Wait until the ring has n entry writes answered, or AEQ_PI shows the overflow.
     task wait_aeq(int unsigned n, bit overflow);
-        int unsigned t;
-        bit   [31:0] d;
+        int unsigned        t;
+        bit          [31:0] d;
         t = 0;
         d = '0;
         while (t < 40000) begin
@@ -233,23 +250,23 @@ class irq_aeq_test #(
         bit [255:0] v;
         bit [255:0] x;
         if (first_byte(b) != aeq_base + 32 * longint'(slot))
-            omr_log::error("IRQ_AEQ", $sformatf("event entry written at 0x%0h, expected slot %0d",
-                                                first_byte(b), slot));
-        v = e.acc_a.read_le(aeq_base + 32 * longint'(slot), 32);
-        x = '0;
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "event entry written at 0x%0h, expected slot %0d", first_byte(b), slot));
+        v                          = e.acc_a.read_le(aeq_base + 32 * longint'(slot), 32);
+        x                          = '0;
         x[`OMR_AEQE_EVENT_LSB+:32] = ev;
-        x[`OMR_AEQE_OWNER_LSB] = owner;
+        x[`OMR_AEQE_OWNER_LSB]     = owner;
         if (v != x)
-            omr_log::error("IRQ_AEQ", $sformatf("event ring slot %0d: 0x%064h, expected 0x%064h",
-                                                slot, v, x));
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "event ring slot %0d: 0x%064h, expected 0x%064h", slot, v, x));
         if (b.resp != `OMR_AXI_RESP_OKAY)
             omr_log::error("IRQ_AEQ", "event entry write not answered OKAY");
     endfunction
 
     task phase_aeq(omr_fw_qp q);
-        bit [31:0] d;
-        bit [31:0] ev;
-        int unsigned n0;
+        bit          [31:0] d;
+        bit          [31:0] ev;
+        int unsigned        n0;
         ev       = {8'd2, 24'd6};
         aeq_base = e.fw_a.ring_alloc.alloc(64, 64);
         for (int i = 0; i < 64; i++) e.acc_a.write_byte(aeq_base + 64'(i), 8'h00);
@@ -265,13 +282,12 @@ class irq_aeq_test #(
             post_one(q, 1'b1);
             wait_aeq(i + 1, 1'b0);
             if (aeq_wr.size() != i + 1) begin
-                omr_log::error("IRQ_AEQ", $sformatf("%0d event entries written, expected %0d",
-                                                    aeq_wr.size(), i + 1));
+                omr_log::error("IRQ_AEQ", $sformatf(
+                               "%0d event entries written, expected %0d", aeq_wr.size(), i + 1));
                 return;
             end
             check_entry(aeq_wr[i], i, 1'b1, ev);
-            expect_rise(3, aeq_wr[i].done_cycle, 0, IRQ_SLACK, n0,
-                        $sformatf("event entry %0d", i));
+            expect_rise(3, aeq_wr[i].done_cycle, 0, IRQ_SLACK, n0, $sformatf("event entry %0d", i));
             clear_vector(3);
         end
         // the third event finds the ring full
@@ -282,10 +298,11 @@ class irq_aeq_test #(
         e.fw_a.rd(REG_AEQ_PI, d);
         if (d[17:0] != {1'b0, 1'b1, 16'd2})
             omr_log::error("IRQ_AEQ", $sformatf(
-                           "AEQ_PI 0x%08h after an event on a full ring; expected overflow, pi 2", d));
+                           "AEQ_PI 0x%08h after an event on a full ring; expected overflow, pi 2", d
+                           ));
         if (aeq_wr.size() != 2)
-            omr_log::error("IRQ_AEQ", $sformatf("%0d event entries written into a ring of 2",
-                                                aeq_wr.size()));
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "%0d event entries written into a ring of 2", aeq_wr.size()));
         if (irq_rise[3].size() != n0)
             omr_log::error("IRQ_AEQ", "vector 3 rose for an event not written");
         check_entry(aeq_wr[0], 0, 1'b1, ev);
@@ -299,8 +316,8 @@ class irq_aeq_test #(
         post_one(q, 1'b1);
         wait_aeq(3, 1'b0);
         if (aeq_wr.size() != 3) begin
-            omr_log::error("IRQ_AEQ", $sformatf("%0d event entries written, expected 3",
-                                                aeq_wr.size()));
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "%0d event entries written, expected 3", aeq_wr.size()));
             return;
         end
         check_entry(aeq_wr[2], 0, 1'b0, ev);
@@ -311,28 +328,28 @@ class irq_aeq_test #(
             omr_log::error("IRQ_AEQ", $sformatf("AEQ_PI 0x%08h, expected pi 3", d));
         e.fw_a.rd(omr_fw_agent::REG_AEQ_STATUS, d);
         if (d[5:0] != 6'd0)
-            omr_log::error("IRQ_AEQ", $sformatf(
-                           "AEQ_STATUS 0x%08h: the on-chip queue took events while the ring was on",
-                           d));
+            omr_log::error(
+                "IRQ_AEQ", $sformatf(
+                "AEQ_STATUS 0x%08h: the on-chip queue took events while the ring was on", d));
         e.fw_a.wr(omr_fw_agent::REG_CQ_ERR, 32'h7);
     endtask
 
     task phase_cq_overflow(omr_fw_qp q);
-        omr_fw_cq    cq;
-        bit   [31:0] d;
-        int unsigned n0;
+        omr_fw_cq           cq;
+        bit          [31:0] d;
+        int unsigned        n0;
         e.fw_a.create_cq(7, 0, cq);
         cq.enabled = 1'b0;  // firmware does not consume it
         e.sb.add_region("A", cq.base, 32, "cq");
         e.sb.watch_cq["A.7"] = 1'b1;
-        n0 = irq_rise[3].size();
+        n0                   = irq_rise[3].size();
         post_one(q, 1'b1);
         post_one(q, 1'b1);
         wait_aeq(4, 1'b0);
         if (aeq_wr.size() != 4) begin
-            omr_log::error("IRQ_AEQ", $sformatf(
-                           "%0d event entries written, expected 4 after the CQ overflow",
-                           aeq_wr.size()));
+            omr_log::error(
+                "IRQ_AEQ", $sformatf(
+                "%0d event entries written, expected 4 after the CQ overflow", aeq_wr.size()));
             return;
         end
         check_entry(aeq_wr[3], 1, 1'b0, {8'd1, 24'd7});
@@ -355,7 +372,8 @@ class irq_aeq_test #(
         omr_fw_qp qo;
         aeq_len = 0;
         if (!omr_tb_probe_pkg::irq_on) begin
-            omr_log::error("IRQ_AEQ", "the interrupt probe of the testbench top is not compiled in");
+            omr_log::error("IRQ_AEQ",
+                           "the interrupt probe of the testbench top is not compiled in");
             return;
         end
         e.bring_up();
@@ -383,7 +401,7 @@ class irq_aeq_test #(
         phase_cq_overflow(qo);
         e.wait_done();
         if (irq_rise[0].size() != 0)
-            omr_log::error("IRQ_AEQ", $sformatf("vector 0 (no CQ with interrupts) rose %0d times",
-                                                irq_rise[0].size()));
+            omr_log::error("IRQ_AEQ", $sformatf(
+                           "vector 0 (no CQ with interrupts) rose %0d times", irq_rise[0].size()));
     endtask
 endclass

@@ -45,8 +45,8 @@ class lat_ack_test #(
         real         best;
         real         sum;
         int unsigned got;
-        n     = plusarg_int("samples", 8);
-        got   = 0;
+        n   = plusarg_int("samples", 8);
+        got = 0;
         e.mem_a.set_latency(20, 0, 10, 0);
         e.mem_b.set_latency(20, 0, 10, 0);
         e.bring_up();
@@ -63,7 +63,7 @@ class lat_ack_test #(
         sum   = 0.0;
         for (int unsigned i = 0; i < n; i++) begin
             real c;
-            w = e.make_write(q, 64, 1, 1'b0);
+            w     = e.make_write(q, 64, 1, 1'b0);
             armed = 1'b1;
             e.post_write(q, w, m);
             e.wait_done();
@@ -78,8 +78,19 @@ class lat_ack_test #(
             if (c > worst) worst = c;
             if (c < best) best = c;
         end
-        void'(measure_target("lat_ack", worst, "cycles", "<=", 60.0, got, n, $sformatf(
-                             "worst of %0d; best %0.1f, mean %0.1f", got, best,
-                             (got != 0) ? sum / real'(got) : 0.0)));
+        void'(measure_target(
+            "lat_ack",
+            worst,
+            "cycles",
+            "<=",
+            60.0,
+            got,
+            n,
+            $sformatf(
+                "worst of %0d; best %0.1f, mean %0.1f",
+                got,
+                best,
+                (got != 0) ? sum / real'(got) : 0.0)
+        ));
     endtask
 endclass

@@ -40,7 +40,7 @@ class lat_doorbell_test #(
                     @(posedge vifs.axil_a.clk);
                     if (vifs.axil_a.awvalid && vifs.axil_a.awready) begin
                         aw_seen = 1'b1;
-                        t_aw    = longint'($time);
+                        t_aw = longint'($time);
                         is_db   = vifs.axil_a.awaddr[31:26] == 6'd1 &&
                             vifs.axil_a.awaddr[11:0] == 12'h0;
                     end
@@ -75,9 +75,9 @@ class lat_doorbell_test #(
         omr_ref_msg  m;
         int unsigned rd_lat;
         int unsigned n;
-        real         worst[2];
-        real         best[2];
-        int unsigned got[2];
+        real         worst  [2];
+        real         best   [2];
+        int unsigned got    [2];
         got    = '{0, 0};
         rd_lat = plusarg_int("rd_lat", 20);
         n      = plusarg_int("samples", 6);
@@ -114,17 +114,29 @@ class lat_doorbell_test #(
             c = (t_tx > t_db) ? real'(t_tx - t_db) / CORE_PS : -1.0;
             if (c < 0.0) omr_log::error("LAT", "first TX beat before the doorbell write");
             else got[v]++;
-            omr_log::info("LAT", $sformatf("%0d-byte Write: doorbell to first TX beat %0.1f cycles",
-                                           (v == 0) ? 0 : 64, c));
+            omr_log::info(
+                "LAT", $sformatf(
+                "%0d-byte Write: doorbell to first TX beat %0.1f cycles", (v == 0) ? 0 : 64, c));
             if (c > worst[v]) worst[v] = c;
             if (c < best[v]) best[v] = c;
         end
-        void'(measure_target("lat_doorbell_0B", worst[0], "cycles", "<=", 40.0 + real'(rd_lat),
-                             got[0], n, $sformatf(
-                             "worst of %0d; best %0.1f; 40 + read latency %0d", got[0], best[0],
-                             rd_lat)));
+        void'(measure_target(
+            "lat_doorbell_0B",
+            worst[0],
+            "cycles",
+            "<=",
+            40.0 + real'(rd_lat),
+            got[0],
+            n,
+            $sformatf(
+                "worst of %0d; best %0.1f; 40 + read latency %0d", got[0], best[0], rd_lat)
+        ));
         omr_log::info("LAT", $sformatf(
                       "lat_doorbell_64B: worst %0.2f cycles of %0d (no target: refill and gather, two reads of %0d cycles; best %0.1f)",
-                      worst[1], got[1], rd_lat, best[1]));
+                      worst[1],
+                      got[1],
+                      rd_lat,
+                      best[1]
+                      ));
     endtask
 endclass

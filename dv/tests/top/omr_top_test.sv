@@ -35,18 +35,17 @@ class omr_top_test #(
     bit stop_traffic;  // random_traffic() stops posting when set
     int unsigned traffic_running;  // random_traffic() calls in progress
 
-    function new(string name, `OMR_TB_VIFS_T(CONFIG) vifs,
-                 longint unsigned watchdog_cycles);
+    function new(string name, `OMR_TB_VIFS_T(CONFIG) vifs, longint unsigned watchdog_cycles);
         super.new(name, vifs.core_a, watchdog_cycles);
-        this.vifs      = vifs;
-        cfg_name       = (CONFIG == `OMR_CFG_BOOT_25G) ? "boot-25g" : "enclosure-100g";
-        e              = new("env", vifs, $sformatf("%s_cfg%0d", name, CONFIG));
-        env            = e;
-        frame_sequence = 1'b1;
-        stop_traffic   = 1'b0;
-        pair_hook_on   = 1'b0;
-        tx_on          = 1'b0;
-        traffic_running = 0;
+        this.vifs              = vifs;
+        cfg_name               = (CONFIG == `OMR_CFG_BOOT_25G) ? "boot-25g" : "enclosure-100g";
+        e                      = new("env", vifs, $sformatf("%s_cfg%0d", name, CONFIG));
+        env                    = e;
+        frame_sequence         = 1'b1;
+        stop_traffic           = 1'b0;
+        pair_hook_on           = 1'b0;
+        tx_on                  = 1'b0;
+        traffic_running        = 0;
         pcap_may_be_empty["A"] = 1'b0;
         pcap_may_be_empty["B"] = 1'b0;
         omr_log::info("TEST", $sformatf("%s on %s", name, cfg_name));
@@ -71,15 +70,20 @@ class omr_top_test #(
         string r;
         int    fd;
         if ($value$plusargs("repo_root=%s", r)) return r;
-        void'($system({"d=$PWD; while [ \"$d\" != / ] && [ ! -f \"$d/dv/scripts/check_frames.py\" ];",
-                       " do d=$(dirname \"$d\"); done; echo \"$d\" > omr_repo_root.txt"}));
+        void'($system(
+            {
+                "d=$PWD; while [ \"$d\" != / ] && [ ! -f \"$d/dv/scripts/check_frames.py\" ];",
+                " do d=$(dirname \"$d\"); done; echo \"$d\" > omr_repo_root.txt"
+            }
+        ));
         fd = $fopen("omr_repo_root.txt", "r");
         r  = "";
         if (fd != 0) begin
             void'($fgets(r, fd));
             $fclose(fd);
         end
-        while (r.len() > 0 && (r[r.len()-1] == "\n" || r[r.len()-1] == "\r")) r = r.substr(0, r.len() - 2);
+        while (r.len() > 0 && (r[r.len()-1] == "\n" || r[r.len()-1] == "\r"))
+        r = r.substr(0, r.len() - 2);
         return r;
     endfunction
 
@@ -92,13 +96,22 @@ class omr_top_test #(
         string       cmd;
         int          rc;
         int          fd;
-        f    = e.fw(inst);
+        f = e.fw(inst);
         file = {e.pcap_prefix, "_", inst, ".pcap"};
-        opts = $sformatf("--src-mac %s --src-ip %s --udp-port 0x%04h --num-qp %0d%s%s",
-                         mac_str(f.src_mac), ip_str(f.src_ip), f.udp_port, e.num_qp,
-                         (frame_sequence && e.sb.n_resent_total == 0) ? " --sequence" : "",
-                         pcap_may_be_empty[inst] ? " --allow-empty" : "");
-        fd   = $fopen({file, ".args"}, "w");
+        opts = $sformatf(
+            "--src-mac %s --src-ip %s --udp-port 0x%04h --num-qp %0d%s%s",
+            mac_str(
+                f.src_mac
+            ),
+            ip_str(
+                f.src_ip
+            ),
+            f.udp_port,
+            e.num_qp,
+            (frame_sequence && e.sb.n_resent_total == 0) ? " --sequence" : "",
+            pcap_may_be_empty[inst] ? " --allow-empty" : ""
+        );
+        fd = $fopen({file, ".args"}, "w");
         if (fd == 0) begin
             omr_log::error("FRAME_CHECK", $sformatf("cannot write %s.args", file));
             return;
@@ -107,7 +120,7 @@ class omr_top_test #(
         $fclose(fd);
         cmd = $sformatf("python3 %s/dv/scripts/check_frames.py %s %s > %s.log 2>&1", root, file,
                         opts, file);
-        rc  = $system(cmd);
+        rc = $system(cmd);
         void'($system({"tail -n 4 ", file, ".log | sed 's/^/  check_frames: /'"}));
         if (rc != 0)
             omr_log::error("FRAME_CHECK", $sformatf(
@@ -154,7 +167,7 @@ class omr_top_test #(
     task tx_monitor();
         fork
             begin
-                bit in_frame;
+                bit          in_frame;
                 int unsigned cur;
                 in_frame = 1'b0;
                 cur      = 0;
@@ -176,7 +189,7 @@ class omr_top_test #(
                             if (vifs.tx_a.tlast) begin
                                 tx_frames++;
                                 tx_bytes += cur;
-                                cur = 0;
+                                cur           = 0;
                                 tx_t_last_end = longint'($time);
                             end
                         end
@@ -217,20 +230,25 @@ class omr_top_test #(
         max_code = (CONFIG == `OMR_CFG_BOOT_25G) ? 3 : 5;
         qps.delete();
         for (int unsigned i = 0; i < n; i++) begin
-            omr_fw_qp q;
+            omr_fw_qp    q;
             int unsigned code;
             code = rand_attr ? rng.range(1, max_code) : mtu_code;
-            q = e.new_pair(qpn_a0 + qpn_step * i, qpn_b0 + qpn_step * i, code,
-                           rand_attr ? rng.percent(50) : 1'b0);
+            q = e.new_pair(
+                qpn_a0 + qpn_step * i,
+                qpn_b0 + qpn_step * i,
+                code,
+                rand_attr ? rng.percent(
+                    50) : 1'b0
+            );
             if (sr_mode >= 0) begin
                 q.retx_mode      = sr_mode[0];
                 q.peer.retx_mode = sr_mode[0];
             end
             if (pair_hook_on) pair_hook(q);
-            q.scq      = cq_a + (i % cq_spread);
-            q.rcq      = cq_a + ((i + 1) % cq_spread);
-            q.peer.scq = cq_b + (i % cq_spread);
-            q.peer.rcq = cq_b + ((i + 1) % cq_spread);
+            q.scq        = cq_a + (i % cq_spread);
+            q.rcq        = cq_a + ((i + 1) % cq_spread);
+            q.peer.scq   = cq_b + (i % cq_spread);
+            q.peer.rcq   = cq_b + ((i + 1) % cq_spread);
             q.burst      = 8'(burst);
             q.peer.burst = 8'(burst);
             if (rand_attr) begin
@@ -284,20 +302,19 @@ class omr_top_test #(
     // in the peer's memory).
     task random_traffic(omr_fw_qp qps[$], int unsigned n_msgs, int unsigned max_len,
                         int unsigned max_sge, int unsigned max_inflight, int unsigned imm_pct = 40,
-                        bit imm_ok_sr = 1'b1, int unsigned send_pct = 0,
-                        int unsigned read_pct = 0);
+                        bit imm_ok_sr = 1'b1, int unsigned send_pct = 0, int unsigned read_pct = 0);
         omr_fw_qp unrung[$];
         traffic_running++;
         for (int unsigned i = 0; i < n_msgs && !stop_traffic; i++) begin
-            omr_fw_qp   q;
-            omr_fw_wqe  w;
-            omr_ref_msg m;
-            bit         imm;
+            omr_fw_qp    q;
+            omr_fw_wqe   w;
+            omr_ref_msg  m;
+            bit          imm;
             int unsigned len;
-            q   = qps[rng.range(0, qps.size() - 1)];
-            len = rand_len(q.mtu_bytes(), max_len);
-            imm = rng.percent(imm_pct) && (imm_ok_sr || !q.retx_mode);
-            w   = e.make_write(q, len, rng.range(1, max_sge), imm);
+            q           = qps[rng.range(0, qps.size()-1)];
+            len         = rand_len(q.mtu_bytes(), max_len);
+            imm         = rng.percent(imm_pct) && (imm_ok_sr || !q.retx_mode);
+            w           = e.make_write(q, len, rng.range(1, max_sge), imm);
             w.signaled  = rng.percent(80);
             w.solicited = rng.percent(20);
             while (e.sb.n_incomplete() >= max_inflight && !stop_traffic) e.wait_cycles(32);
@@ -308,8 +325,7 @@ class omr_top_test #(
                 r.signaled = w.signaled;
                 e.post_read(q, r, m, 1'b0);
             end else if (send_pct != 0) begin
-                if (rng.percent(send_pct))
-                    w.opcode = imm ? `OMR_WQE_OP_SEND_IMM : `OMR_WQE_OP_SEND;
+                if (rng.percent(send_pct)) w.opcode = imm ? `OMR_WQE_OP_SEND_IMM : `OMR_WQE_OP_SEND;
                 e.post_write(q, w, m, 1'b0, 1'b0, rng.range(1, max_sge));
             end else begin
                 e.post_write(q, w, m, 1'b0);

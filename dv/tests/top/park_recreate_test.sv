@@ -55,20 +55,20 @@ class park_recreate_test #(
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    q;
-        omr_fw_qp    bg[$];
-        omr_fw_wqe   w;
-        omr_ref_msg  m;
-        omr_ref_msg  vm[$];
-        omr_ref_msg  nm[$];
-        bit   [31:0] ev[$];
-        bit   [ 7:0] cause;
-        string       tcase;
-        string       resp_s;
-        bit          all;
-        int unsigned n_ev;
-        int unsigned serve;
+        omr_fw_cq           cq;
+        omr_fw_qp           q;
+        omr_fw_qp           bg     [$];
+        omr_fw_wqe          w;
+        omr_ref_msg         m;
+        omr_ref_msg         vm     [$];
+        omr_ref_msg         nm     [$];
+        bit          [31:0] ev     [$];
+        bit          [ 7:0] cause;
+        string              tcase;
+        string              resp_s;
+        bit                 all;
+        int unsigned        n_ev;
+        int unsigned        serve;
         if (!$value$plusargs("case=%s", tcase)) tcase = "a";
         if (!$value$plusargs("resp=%s", resp_s)) resp_s = "slverr";
         serve = plusarg_int("serve_cycles", 20000);
@@ -88,7 +88,7 @@ class park_recreate_test #(
         q.retry_limit      = 3'(plusarg_int("retry_limit", 1));
         q.peer.retry_limit = q.retry_limit;
         e.create_pair(q);
-        cause = (tcase == "a") ? `OMR_CQS_LOC_DMA_ERR : `OMR_CQS_RETRY_EXC_ERR;
+        cause              = (tcase == "a") ? `OMR_CQS_LOC_DMA_ERR : `OMR_CQS_RETRY_EXC_ERR;
         e.err_cause["A.8"] = cause;
         // the victim's frames may stop anywhere after its error: its responder may see gaps
         e.model.resp.mark_impaired("B", 24);
@@ -97,9 +97,9 @@ class park_recreate_test #(
             w.signaled = 1'b1;
             e.post_read(q, w, m, 1'b0);
             vm.push_back(m);
-            e.mem_a.add_error_range(w.sge_addr[0], w.sge_addr[0] + 64'(w.sge_len[0]) - 1,
-                                    (resp_s == "decerr") ? `OMR_AXI_RESP_DECERR :
-                                    `OMR_AXI_RESP_SLVERR, 1'b0, 1'b1);
+            e.mem_a.add_error_range(
+                w.sge_addr[0], w.sge_addr[0] + 64'(w.sge_len[0]) - 1,
+                (resp_s == "decerr") ? `OMR_AXI_RESP_DECERR : `OMR_AXI_RESP_SLVERR, 1'b0, 1'b1);
             w          = e.make_write(q, 100, 1, 1'b0);
             w.signaled = 1'b1;
             e.post_write(q, w, m, 1'b0);
@@ -121,7 +121,9 @@ class park_recreate_test #(
         if (!all) begin
             omr_log::error("PARK_ERROR_CQES", $sformatf(
                            "case %s: the victim's %0d WQEs did not all complete with error CQEs",
-                           tcase, vm.size()));
+                           tcase,
+                           vm.size()
+                           ));
             final_check();
             finish();
             return;
@@ -130,15 +132,23 @@ class park_recreate_test #(
         drain_events(ev);
         n_ev = 0;
         foreach (ev[i])
-        if (ev[i] == {`OMR_AEQ_QP_ERR, cause, 16'(q.qpn)}) n_ev++;
-        else
-            omr_log::error("PARK_EVENT", $sformatf(
-                           "unexpected event 0x%08h (expected 0x%08h)", ev[i],
-                           {`OMR_AEQ_QP_ERR, cause, 16'(q.qpn)}));
+            if (ev[i] == {`OMR_AEQ_QP_ERR, cause, 16'(q.qpn)}) n_ev++;
+            else
+                omr_log::error("PARK_EVENT", $sformatf(
+                               "unexpected event 0x%08h (expected 0x%08h)",
+                               ev[i],
+                               {
+                                   `OMR_AEQ_QP_ERR, cause, 16'(q.qpn)
+                               }
+                               ));
         if (n_ev != 1)
             omr_log::error("PARK_EVENT", $sformatf(
-                           "%0d QP error events 0x%08h, expected one", n_ev,
-                           {`OMR_AEQ_QP_ERR, cause, 16'(q.qpn)}));
+                           "%0d QP error events 0x%08h, expected one",
+                           n_ev,
+                           {
+                               `OMR_AEQ_QP_ERR, cause, 16'(q.qpn)
+                           }
+                           ));
         // create the pair again: new PSNs, new rings; the link and memory work again
         e.mem_a.clear_error_ranges();
         e.link.replug(OMR_LINK_A2B, 24);
@@ -156,11 +166,16 @@ class park_recreate_test #(
         wait_cqes(nm, serve, all);
         if (!all) begin
             omr_log::error("PARK_RECREATE", $sformatf(
-                           {"case %s: QP A.8, created again after its error while its doorbell ",
-                            "scheduler state was parked, was not served at its doorbell: %0d of ",
-                            "its packets sent and no CQE within %0d cycles (the scheduler keeps ",
-                            "a parked QP parked when it errs or is created again)"},
-                           tcase, m.pkts_seen, serve));
+                           {
+                               "case %s: QP A.8, created again after its error while its doorbell ",
+                               "scheduler state was parked, was not served at its doorbell: %0d of ",
+                               "its packets sent and no CQE within %0d cycles (the scheduler keeps ",
+                               "a parked QP parked when it errs or is created again)"
+                           },
+                           tcase,
+                           m.pkts_seen,
+                           serve
+                           ));
             final_check();
             finish();
             return;

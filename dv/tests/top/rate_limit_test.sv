@@ -38,10 +38,10 @@ class rate_limit_test #(
     task frame_monitor();
         fork
             begin
-                bit          in_frame;
-                int unsigned pos;
-                bit [23:0]   dqp;
-                real         t0;
+                bit                 in_frame;
+                int unsigned        pos;
+                bit          [23:0] dqp;
+                real                t0;
                 in_frame = 1'b0;
                 pos      = 0;
                 forever begin
@@ -92,8 +92,8 @@ class rate_limit_test #(
         n   = 0;
         foreach (f_t[qi][j]) begin
             if (f_t[qi][j] >= ta && f_t[qi][j] <= tb) begin
-                st  += f_t[qi][j];
-                sb  += cum;
+                st += f_t[qi][j];
+                sb += cum;
                 stt += f_t[qi][j] * f_t[qi][j];
                 stb += f_t[qi][j] * cum;
                 cum += real'(f_len[qi][j]);
@@ -106,26 +106,26 @@ class rate_limit_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        int unsigned rate[N_QP];
+        omr_fw_qp    qps         [   $];
+        int unsigned rate        [N_QP];
         int unsigned tick;
         int unsigned warm;
         int unsigned window;
-        int unsigned n_wr[N_QP];
+        int unsigned n_wr        [N_QP];
         int unsigned frame_bytes;
-        real         target[N_QP];
+        real         target      [N_QP];
         real         line;
         real         rest;
         real         ta;
         real         tb;
         int unsigned mtu_code;
-        tick    = plusarg_int("tick", 64);
-        rate[0] = plusarg_int("rate0", 64);
-        rate[1] = plusarg_int("rate1", 96);
-        rate[2] = plusarg_int("rate2", 128);
-        rate[3] = 0;
-        warm    = plusarg_int("warm", 6000);
-        window  = plusarg_int("window", 30000);
+        tick     = plusarg_int("tick", 64);
+        rate[0]  = plusarg_int("rate0", 64);
+        rate[1]  = plusarg_int("rate1", 96);
+        rate[2]  = plusarg_int("rate2", 128);
+        rate[3]  = 0;
+        warm     = plusarg_int("warm", 6000);
+        window   = plusarg_int("window", 30000);
         mtu_code = (CONFIG == `OMR_CFG_BOOT_25G) ? `OMR_MTU_1024 : `OMR_MTU_4096;
         fast_setup();
         e.fw_a.rate_tick = tick;
@@ -139,10 +139,10 @@ class rate_limit_test #(
         rest = line;
         for (int i = 0; i < N_QP; i++) begin
             omr_fw_qp q;
-            q = e.new_pair(20 + i, 40 + i, mtu_code, 1'b0);
-            q.rate      = 16'(rate[i]);
-            q.bucket    = (rate[i] != 0) ? 16'(BUCKET) : 16'd0;
-            q.sq_log    = 10;
+            q             = e.new_pair(20 + i, 40 + i, mtu_code, 1'b0);
+            q.rate        = 16'(rate[i]);
+            q.bucket      = (rate[i] != 0) ? 16'(BUCKET) : 16'd0;
+            q.sq_log      = 10;
             q.peer.sq_log = 6;
             e.create_pair(q);
             qps.push_back(q);
@@ -158,9 +158,10 @@ class rate_limit_test #(
         // line the unlimited QP takes its round-robin turns and no limited QP can be held to
         // its rate, so such settings are refused rather than measured.
         if (rest <= 0.0) begin
-            omr_log::error("RATE", $sformatf(
-                           "settings of %0.3f bytes/cycle in all exceed the line of %0.3f",
-                           line - rest, line));
+            omr_log::error(
+                "RATE", $sformatf(
+                "settings of %0.3f bytes/cycle in all exceed the line of %0.3f", line - rest, line
+                ));
             return;
         end
         // the unlimited QP: enough for the rest of the TX stream (DATA_W bits per mac_clk cycle)
@@ -170,7 +171,7 @@ class rate_limit_test #(
             for (int unsigned j = 0; j < n_wr[i]; j++) begin
                 omr_fw_wqe  w;
                 omr_ref_msg m;
-                w = e.make_write(qps[i], WRITE_LEN, 1, 1'b0);
+                w          = e.make_write(qps[i], WRITE_LEN, 1, 1'b0);
                 w.signaled = (j % 8 == 7) || (j == n_wr[i] - 1);
                 e.post_write(qps[i], w, m, 1'b0);
             end
@@ -181,8 +182,8 @@ class rate_limit_test #(
         e.wait_done();
         mon_on = 1'b0;
         if (n_unknown != 0)
-            omr_log::error("RATE", $sformatf("%0d frames on A's TX with an unknown QPN",
-                                             n_unknown));
+            omr_log::error("RATE", $sformatf("%0d frames on A's TX with an unknown QPN", n_unknown
+                           ));
         ta = t_first + real'(warm);
         tb = 1.0e30;
         foreach (qps[i]) begin
@@ -194,10 +195,15 @@ class rate_limit_test #(
         end
         omr_log::info("RATE", $sformatf(
                       "tick %0d, line %0.3f bytes/cycle, window %0.0f to %0.0f (%0.0f cycles)",
-                      tick, line, ta, tb, tb - ta));
+                      tick,
+                      line,
+                      ta,
+                      tb,
+                      tb - ta
+                      ));
         if (tb - ta < real'(window) / 2.0)
-            omr_log::error("RATE", $sformatf("steady-state window %0.0f cycles, below %0d",
-                                             tb - ta, window / 2));
+            omr_log::error("RATE", $sformatf(
+                           "steady-state window %0.0f cycles, below %0d", tb - ta, window / 2));
         foreach (qps[i]) begin
             int unsigned n;
             real         r;
@@ -207,8 +213,8 @@ class rate_limit_test #(
             nm = $sformatf("rate_qp%0d", qps[i].qpn);
             if (rate[i] != 0) begin
                 ok = (r >= 0.98 * target[i]) && (r <= 1.02 * target[i]) && n >= MIN_SAMPLES;
-                $display("MEASURE %s %0.4f bytes/cycle target %0.4f +-2%% : %s (%0d samples)",
-                         nm, r, target[i], ok ? "met" : "MISSED", n);
+                $display("MEASURE %s %0.4f bytes/cycle target %0.4f +-2%% : %s (%0d samples)", nm,
+                         r, target[i], ok ? "met" : "MISSED", n);
             end else begin
                 ok = (r >= rest) && n >= MIN_SAMPLES;
                 $display("MEASURE %s_unlimited %0.4f bytes/cycle target >= %0.4f : %s (%0d %s)",
@@ -216,8 +222,8 @@ class rate_limit_test #(
             end
             if (!ok)
                 omr_log::error("RATE", $sformatf(
-                               "%s: %0.4f bytes/cycle over %0d frames misses its target", nm, r,
-                               n));
+                               "%s: %0.4f bytes/cycle over %0d frames misses its target", nm, r, n
+                               ));
         end
     endtask
 endclass

@@ -44,9 +44,9 @@ class rdsmoke_test #(
         omr_fw_qp    q;
         omr_fw_agent fa;
         omr_fw_agent fb;
-        rd_t         rds[$];
+        rd_t         rds   [$];
         int unsigned n;
-        int unsigned lens[$];
+        int unsigned lens  [$];
         int unsigned nerr;
         int unsigned mix;
         int unsigned batch;
@@ -83,25 +83,25 @@ class rdsmoke_test #(
         if (e.link.rules.size() != 0) frame_sequence = 1'b0;
         e.sb.ignore["A"] = 1'b1;
         e.sb.ignore["B"] = 1'b1;
-        fa = e.fw("A");
-        fb = e.fw("B");
-        n = plusarg_int("n", 8);
-        mix = plusarg_int("mix", 0);
-        batch = plusarg_int("batch", 1);
-        lens = '{0, 1, 1023, 1024, 1025, 3077, 8192, 20000};
+        fa               = e.fw("A");
+        fb               = e.fw("B");
+        n                = plusarg_int("n", 8);
+        mix              = plusarg_int("mix", 0);
+        batch            = plusarg_int("batch", 1);
+        lens             = '{0, 1, 1023, 1024, 1025, 3077, 8192, 20000};
         for (int unsigned k = 0; k < n; k++) begin
             rd_t         r;
             omr_fw_wqe   w;
             int unsigned nsge;
             int unsigned left;
-            r.len = (k < lens.size()) ? lens[k] : rng.range(0, 40000);
+            r.len      = (k < lens.size()) ? lens[k] : rng.range(0, 40000);
             r.is_write = (mix != 0) && rng.percent(30);
-            nsge = (r.len == 0) ? 0 : rng.range(1, 5);
+            nsge       = (r.len == 0) ? 0 : rng.range(1, 5);
             if (nsge > r.len) nsge = r.len;
             r.src = fb.alloc_buffer(r.len, rng.range(0, 63), 64);
             if (!r.is_write) fb.fill_random(r.src, r.len);
             e.sb.add_region("B", r.src, r.len + 1, "scratch");
-            w = new();
+            w    = new();
             left = r.len;
             for (int unsigned i = 0; i < nsge; i++) begin
                 int unsigned     l;
@@ -134,30 +134,30 @@ class rdsmoke_test #(
                 e.wait_cycles(100);
                 t += 100;
             end
-            omr_log::info("RDSMOKE", $sformatf("CQEs seen %0d of %0d after %0d cycles",
-                                               e.sb.n_cqes, n, t));
+            omr_log::info("RDSMOKE", $sformatf(
+                          "CQEs seen %0d of %0d after %0d cycles", e.sb.n_cqes, n, t));
             if (e.sb.n_cqes < n) begin
                 omr_log::error("RDSMOKE_HANG", $sformatf("only %0d of %0d CQEs", e.sb.n_cqes, n));
             end
         end
         nerr = 0;
         for (int unsigned k = 0; k < n; k++) begin
-            byte unsigned b[$];
-            bit [255:0]   v;
-            omr_cqe       c;
+            byte unsigned         b [$];
+            bit           [255:0] v;
+            omr_cqe               c;
             e.acc("A").read_bytes(cqa.slot_addr(16'(k)), 32, b);
             for (int i = 0; i < 32; i++) v[8*i+:8] = b[i];
             c = new();
             c.unpack(v);
             if (c.wr_id != rds[k].wr_id || c.status != 0 ||
                 c.opcode != (rds[k].is_write ? 8'd0 : 8'd4) || c.byte_len != rds[k].len) begin
-                omr_log::error("RDSMOKE_CQE", $sformatf("CQE %0d: %s (len %0d)", k,
-                                                        c.convert2string(), rds[k].len));
+                omr_log::error("RDSMOKE_CQE", $sformatf(
+                               "CQE %0d: %s (len %0d)", k, c.convert2string(), rds[k].len));
                 nerr++;
             end
         end
         for (int unsigned k = 0; k < n; k++) begin
-            byte unsigned s[$];
+            byte unsigned s [$];
             int unsigned  o;
             e.acc("B").read_bytes(rds[k].src, rds[k].len, s);
             o = 0;
@@ -166,9 +166,9 @@ class rdsmoke_test #(
                 e.acc("A").read_bytes(rds[k].dst[i], rds[k].dlen[i], d);
                 for (int unsigned j = 0; j < rds[k].dlen[i]; j++) begin
                     if (d[j] != s[o+j]) begin
-                        omr_log::error("RDSMOKE_MEM", $sformatf(
-                                       "Read %0d SGE %0d byte %0d: %02h != %02h", k, i, j, d[j],
-                                       s[o+j]));
+                        omr_log::error(
+                            "RDSMOKE_MEM", $sformatf(
+                            "Read %0d SGE %0d byte %0d: %02h != %02h", k, i, j, d[j], s[o+j]));
                         nerr++;
                         break;
                     end
@@ -183,25 +183,32 @@ class rdsmoke_test #(
         // of drop rules. +nak_check=1: and its nak_count is 0 (B sends no NAK to a Read or a
         // Write on such a link, and neither a Read response nor an implied NAK counts as one).
         begin
-            bit [`OMR_CTX_W-1:0] line;
-            int unsigned         n_retx;
-            int unsigned         n_nak;
+            bit          [`OMR_CTX_W-1:0] line;
+            int unsigned                  n_retx;
+            int unsigned                  n_nak;
             fa.read_ctx(q.qpn, line);
             n_retx = int'(line[`OMR_CTX_RETX_COUNT_LSB+:12]);
             n_nak  = int'(line[`OMR_CTX_NAK_COUNT_LSB+:12]);
             omr_log::info("RDSMOKE", $sformatf(
                           "QP A.%0d: %0d replay decisions, nak_count %0d, %0d frames dropped",
-                          q.qpn, n_retx, n_nak, e.link.rules.size()));
+                          q.qpn,
+                          n_retx,
+                          n_nak,
+                          e.link.rules.size()
+                          ));
             if (n_retx != e.link.rules.size()) begin
                 omr_log::error("RDSMOKE_RETX", $sformatf(
                                "QP A.%0d: %0d replay decisions, expected %0d (one per lost frame)",
-                               q.qpn, n_retx, e.link.rules.size()));
+                               q.qpn,
+                               n_retx,
+                               e.link.rules.size()
+                               ));
                 nerr++;
             end
             if (plusarg_int("nak_check", 0) != 0 && n_nak != 0) begin
                 omr_log::error("RDSMOKE_NAKS", $sformatf(
-                               "QP A.%0d: nak_count %0d, expected 0 (no NAK was sent)", q.qpn,
-                               n_nak));
+                               "QP A.%0d: nak_count %0d, expected 0 (no NAK was sent)", q.qpn, n_nak
+                               ));
                 nerr++;
             end
         end

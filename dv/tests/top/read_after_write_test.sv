@@ -16,10 +16,10 @@ class read_after_write_test #(
     endfunction
 
     virtual task body();
-        omr_fw_qp    q;
-        bit   [23:0] psn;
-        int unsigned n_bad;
-        int unsigned n_pkts;
+        omr_fw_qp           q;
+        bit          [23:0] psn;
+        int unsigned        n_bad;
+        int unsigned        n_pkts;
         setup();
         start_collect();
         e.mem_b.set_latency(20, 0, plusarg_int("wr_lat", 600), 300);
@@ -63,7 +63,11 @@ class read_after_write_test #(
                 if (idx < 0) begin
                     omr_log::error("RAW_READ", $sformatf(
                                    "Read %0d (%0d bytes at PSN 0x%06h): no response packet %0d",
-                                   k, len, psn + 24'(nw), i));
+                                   k,
+                                   len,
+                                   psn + 24'(nw),
+                                   i
+                                   ));
                     return;
                 end
                 begin
@@ -75,8 +79,13 @@ class read_after_write_test #(
                     plen = (i + 1 < nr) ? MTU : len - i * MTU;
                     if (w.payload_len != plen) begin
                         omr_log::error("RAW_READ", $sformatf(
-                                       "Read %0d response %0d: %0d bytes, expected %0d: %s", k, i,
-                                       w.payload_len, plen, w.convert2string()));
+                                       "Read %0d response %0d: %0d bytes, expected %0d: %s",
+                                       k,
+                                       i,
+                                       w.payload_len,
+                                       plen,
+                                       w.convert2string()
+                                       ));
                         continue;
                     end
                     bad       = 0;
@@ -91,15 +100,23 @@ class read_after_write_test #(
                         n_bad++;
                         omr_log::error("RAW_STALE", $sformatf(
                                        "Read %0d response %0d (PSN 0x%06h): %0d of %0d bytes are not the Write's just before it in PSN order (first at byte %0d: 0x%02h, the Write's 0x%02h): the Read was served before the Write's data was written",
-                                       k, i, w.psn, bad, plen, i * MTU + first_bad,
+                                       k,
+                                       i,
+                                       w.psn,
+                                       bad,
+                                       plen,
+                                       i * MTU + first_bad,
                                        got_f[idx].data[w.payload_off+first_bad],
-                                       pat(i * MTU + first_bad, seed)));
+                                       pat(
+                                           i * MTU + first_bad, seed
+                                       )
+                                       ));
                     end
                 end
             end
             psn += 24'(nw + nr);
         end
-        omr_log::info("TEST", $sformatf("%0d Read response packets checked, %0d with stale bytes",
-                                        n_pkts, n_bad));
+        omr_log::info("TEST", $sformatf(
+                      "%0d Read response packets checked, %0d with stale bytes", n_pkts, n_bad));
     endtask
 endclass

@@ -49,20 +49,20 @@ class read_dup_release_test #(
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    q;
-        omr_fw_wqe   w;
-        omr_ref_msg  rd;
-        omr_ref_msg  snd;
-        bit   [23:0] p;
-        bit   [31:0] ev[$];
-        longint unsigned t_out;
-        longint unsigned limit;
-        longint unsigned t;
-        int unsigned tick;
-        int unsigned n_send;
-        int unsigned n_qp_ev;
-        string       diff;
+        omr_fw_cq               cq;
+        omr_fw_qp               q;
+        omr_fw_wqe              w;
+        omr_ref_msg             rd;
+        omr_ref_msg             snd;
+        bit              [23:0] p;
+        bit              [31:0] ev      [$];
+        longint unsigned        t_out;
+        longint unsigned        limit;
+        longint unsigned        t;
+        int unsigned            tick;
+        int unsigned            n_send;
+        int unsigned            n_qp_ev;
+        string                  diff;
         tick = plusarg_int("tick", 32);
         e.bring_up();
         e.fw_a.wr(REG_RETX_TICK, 32'(tick));
@@ -79,8 +79,8 @@ class read_dup_release_test #(
         q.peer.retry_limit = 3'd2;
         e.create_pair(q);
         e.sb.watch_cq["A.0"] = 1'b1;
-        w          = e.make_read(q, 1024, 1);
-        w.signaled = 1'b1;
+        w                    = e.make_read(q, 1024, 1);
+        w.signaled           = 1'b1;
         e.post_read(q, w, rd, 1'b0);
         // the Send is to end with status 6 and the QP in the error state
         e.err_cause["A.8"] = `OMR_CQS_RETRY_EXC_ERR;
@@ -95,7 +95,11 @@ class read_dup_release_test #(
             e.link.add_rule(OMR_LINK_A2B, q.peer.qpn, p + 24'd1, OMR_LINK_DUP);
         omr_log::info("TEST", $sformatf(
                       "Read PSNs 0x%06h..0x%06h, Send PSN 0x%06h; response 0x%06h lost once",
-                      p, p + 24'd3, p + 24'd4, p + 24'd1));
+                      p,
+                      p + 24'd3,
+                      p + 24'd4,
+                      p + 24'd1
+                      ));
         e.ring(q);
         // first copy and retry_limit retries, each within two timeouts (lazy re-arm)
         t_out = (longint'(1) << (q.timeout - 1)) * tick;
@@ -108,16 +112,22 @@ class read_dup_release_test #(
         n_send = e.link.rule_hits(OMR_LINK_A2B, q.peer.qpn, p + 24'd4);
         omr_log::info("TEST", $sformatf(
                       "%0d CQEs of A.8 after %0d cycles; %0d copies of the Send lost by the link",
-                      e.sb.watched.size(), t, n_send));
+                      e.sb.watched.size(),
+                      t,
+                      n_send
+                      ));
         if (e.sb.watched.size() < 2)
-            omr_log::error("READ_DUP_NO_CQE", $sformatf(
-                           "%0d of the 2 CQEs of QP A.8 within %0d cycles", e.sb.watched.size(),
-                           limit));
+            omr_log::error(
+                "READ_DUP_NO_CQE", $sformatf(
+                "%0d of the 2 CQEs of QP A.8 within %0d cycles", e.sb.watched.size(), limit));
         if (e.sb.watched.size() >= 1) begin
             if (!rd.send_cqe.compare(e.sb.watched[0], diff))
                 omr_log::error("READ_DUP_READ_CQE", $sformatf(
-                               "the Read's CQE: %s\n  expected %s\n  observed %s", diff,
-                               rd.send_cqe.convert2string(), e.sb.watched[0].convert2string()));
+                               "the Read's CQE: %s\n  expected %s\n  observed %s",
+                               diff,
+                               rd.send_cqe.convert2string(),
+                               e.sb.watched[0].convert2string()
+                               ));
             rd.send_cqe_seen = 1'b1;
             e.sb.check_dest(rd, 1'b1, "at its send CQE");
         end
@@ -126,24 +136,33 @@ class read_dup_release_test #(
             c = e.sb.watched[1];
             if (c.status == `OMR_CQS_SUCCESS)
                 omr_log::error("READ_DUP_RELEASE", $sformatf(
-                               {"the Send (PSN 0x%06h) completed with success, but the link lost ",
-                                "all %0d of its copies and no ACK covered it: a duplicate Read ",
-                                "response whose PSN is before the Send's first PSN released ",
-                                "it: %s"},
-                               p + 24'd4, n_send, c.convert2string()));
+                               {
+                                   "the Send (PSN 0x%06h) completed with success, but the link lost ",
+                                   "all %0d of its copies and no ACK covered it: a duplicate Read ",
+                                   "response whose PSN is before the Send's first PSN released ",
+                                   "it: %s"
+                               },
+                               p + 24'd4,
+                               n_send,
+                               c.convert2string()
+                               ));
             else if (!snd.send_cqe.compare(c, diff))
                 omr_log::error("READ_DUP_SEND_CQE", $sformatf(
-                               "the Send's CQE: %s\n  expected %s\n  observed %s", diff,
-                               snd.send_cqe.convert2string(), c.convert2string()));
+                               "the Send's CQE: %s\n  expected %s\n  observed %s",
+                               diff,
+                               snd.send_cqe.convert2string(),
+                               c.convert2string()
+                               ));
             snd.send_cqe_seen = 1'b1;
             e.sb.close_qp("A.8");
         end
-        if (n_send == 0)
-            omr_log::error("READ_DUP_NOT_REACHED", "the Send was never sent");
+        if (n_send == 0) omr_log::error("READ_DUP_NOT_REACHED", "the Send was never sent");
         if (e.sb.watched.size() > 2)
             omr_log::error("READ_DUP_CQE", $sformatf(
-                           "%0d CQEs of QP A.8, expected 2: %s", e.sb.watched.size(),
-                           e.sb.watched[2].convert2string()));
+                           "%0d CQEs of QP A.8, expected 2: %s",
+                           e.sb.watched.size(),
+                           e.sb.watched[2].convert2string()
+                           ));
         // the QP error event of the retry exhaustion
         e.wait_cycles(500);
         drain_events(ev);
@@ -152,8 +171,12 @@ class read_dup_release_test #(
             if (ev[i] == {`OMR_AEQ_QP_ERR, `OMR_CQS_RETRY_EXC_ERR, 16'(q.qpn)}) n_qp_ev++;
             else
                 omr_log::error("READ_DUP_EVENT", $sformatf(
-                               "unexpected event 0x%08h (expected only 0x%08h)", ev[i],
-                               {`OMR_AEQ_QP_ERR, `OMR_CQS_RETRY_EXC_ERR, 16'(q.qpn)}));
+                               "unexpected event 0x%08h (expected only 0x%08h)",
+                               ev[i],
+                               {
+                                   `OMR_AEQ_QP_ERR, `OMR_CQS_RETRY_EXC_ERR, 16'(q.qpn)
+                               }
+                               ));
         end
         if (n_qp_ev != 1)
             omr_log::error("READ_DUP_EVENT", $sformatf(
@@ -163,10 +186,19 @@ class read_dup_release_test #(
 
     virtual function void final_check();
         omr_log::info("READ_DUP", $sformatf(
-                      {"READ_REQs resent %0d (%0d shortened), duplicate responses dropped %0d, ",
-                       "implied NAKs %0d"},
-                      e.sb.n_read_resent, e.sb.n_read_short, e.counter("A", "rdq_dup"),
-                      e.counter("A", "rdq_implied_nak")));
+                      {
+                          "READ_REQs resent %0d (%0d shortened), duplicate responses dropped %0d, ",
+                          "implied NAKs %0d"
+                      },
+                      e.sb.n_read_resent,
+                      e.sb.n_read_short,
+                      e.counter(
+                          "A", "rdq_dup"
+                      ),
+                      e.counter(
+                          "A", "rdq_implied_nak"
+                      )
+                      ));
         if (plusarg_int("dup_req", 0) != 0 && e.counter("A", "rdq_dup") == 0)
             omr_log::error("READ_DUP_NOT_REACHED", "no duplicate Read response came to A");
         super.final_check();

@@ -22,14 +22,14 @@ class read_dup_test #(
 
     // Responses of Read r after its duplicate (all frames until B is quiet), judged as above
     task check_after_dup(string what, rd_t r, int unsigned seen_before);
-        int unsigned psns[$];
+        int unsigned psns     [$];
         int unsigned quiet;
         int unsigned restarts;
         int unsigned cur;
         bit          bad;
         quiet = 0;
         while (quiet < 6000) begin
-            rx_t x;
+            rx_t         x;
             int unsigned i;
             if (got.size() == 0) begin
                 e.wait_cycles(8);
@@ -37,11 +37,12 @@ class read_dup_test #(
                 continue;
             end
             quiet = 0;
-            x = got.pop_front();
-            i = int'(24'(x.w.psn - r.psn));
+            x     = got.pop_front();
+            i     = int'(24'(x.w.psn - r.psn));
             if (!x.w.ok || x.w.is_ack() || i >= r.npkt) begin
-                omr_log::error("READ_DUP", $sformatf("%s: frame outside the Read's responses: %s",
-                                                     what, x.w.convert2string()));
+                omr_log::error(
+                    "READ_DUP", $sformatf(
+                    "%s: frame outside the Read's responses: %s", what, x.w.convert2string()));
                 continue;
             end
             void'(check_resp(what, r, i, x));
@@ -61,11 +62,18 @@ class read_dup_test #(
         if (bad || cur != r.npkt)
             omr_log::error("READ_DUP", $sformatf(
                            "%s: after %0d responses, the duplicate was followed by response indices %p: not one in-order run to the last (%0d packets)",
-                           what, seen_before, psns, r.npkt));
+                           what,
+                           seen_before,
+                           psns,
+                           r.npkt
+                           ));
         else
-            omr_log::info("READ_DUP", $sformatf("%s: %s after %0d responses", what,
-                                                restarts ? "restarted" : "continued",
-                                                seen_before));
+            omr_log::info("READ_DUP", $sformatf(
+                          "%s: %s after %0d responses",
+                          what,
+                          restarts ? "restarted" : "continued",
+                          seen_before
+                          ));
     endtask
 
     virtual task body();
@@ -84,7 +92,7 @@ class read_dup_test #(
             int unsigned t;
             string       what;
             what = $sformatf("round %0d", rnd);
-            r = new_read(q, 64 * rnd, npkt * 256 - 3);
+            r    = new_read(q, 64 * rnd, npkt * 256 - 3);
             e.mac_b.send(read_frame(r));
             // wait until rnd + 1 responses have left B
             t = 0;
@@ -98,7 +106,10 @@ class read_dup_test #(
             else
                 omr_log::error("CORNER_READ_DUP", $sformatf(
                                "%s: the duplicate went in with %0d of %0d responses sent: not while the response was being sent",
-                               what, seen, r.npkt));
+                               what,
+                               seen,
+                               r.npkt
+                               ));
             for (int unsigned i = 0; i < seen; i++) begin
                 rx_t x;
                 x = got.pop_front();
@@ -117,17 +128,20 @@ class read_dup_test #(
             do_read({what, ": new Read after the duplicates"}, q, 5, 513);
         end
         if (n_reached == 0)
-            omr_log::error("CORNER_READ_DUP", "a duplicate Read while its response is still being sent was never reached");
+            omr_log::error(
+                "CORNER_READ_DUP",
+                "a duplicate Read while its response is still being sent was never reached");
         else
             omr_log::info("CORNER", $sformatf(
                           "duplicate Read while its response is still being sent: reached %0d times",
-                          n_reached));
+                          n_reached
+                          ));
         e.wait_cycles(2000);
         while (got.size() != 0) begin
             rx_t x;
             x = got.pop_front();
-            omr_log::error("READ_RESP", $sformatf("unexpected frame from B at the end: %s",
-                                                  x.w.convert2string()));
+            omr_log::error("READ_RESP", $sformatf(
+                           "unexpected frame from B at the end: %s", x.w.convert2string()));
         end
     endtask
 endclass

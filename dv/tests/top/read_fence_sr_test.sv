@@ -19,13 +19,13 @@ class read_fence_sr_test #(
     endfunction
 
     virtual task body();
-        omr_fw_cq   cq;
-        omr_fw_qp   q;
-        omr_fw_wqe  w;
-        omr_ref_msg ms[4];
+        omr_fw_cq    cq;
+        omr_fw_qp    q;
+        omr_fw_wqe   w;
+        omr_ref_msg  ms     [4];
         int unsigned t;
         int unsigned resp_at[2];
-        bit          seen[2];
+        bit          seen   [2];
         int unsigned n_err;
         e.bring_up();
         e.create_cq("A", 0, 8, cq);
@@ -38,16 +38,16 @@ class read_fence_sr_test #(
         q.timeout      = 5'd12;
         q.peer.timeout = 5'd12;
         e.create_pair(q);
-        w = e.make_write(q, 2 * 256, 1, 1'b0);
+        w          = e.make_write(q, 2 * 256, 1, 1'b0);
         w.signaled = 1'b1;
         e.post_write(q, w, ms[0], 1'b0);
-        w = e.make_read(q, 3 * 256, 1);
+        w          = e.make_read(q, 3 * 256, 1);
         w.signaled = 1'b1;
         e.post_read(q, w, ms[1], 1'b0);
-        w = e.make_write(q, 100, 1, 1'b0);
+        w          = e.make_write(q, 100, 1, 1'b0);
         w.signaled = 1'b1;
         e.post_write(q, w, ms[2], 1'b0);
-        w = e.make_read(q, 2 * 256, 1);
+        w          = e.make_read(q, 2 * 256, 1);
         w.signaled = 1'b1;
         e.post_read(q, w, ms[3], 1'b0);
         e.link.add_rule(OMR_LINK_A2B, q.peer.qpn, ms[0].first_psn, OMR_LINK_DROP);
@@ -76,12 +76,19 @@ class read_fence_sr_test #(
                                "%s never sent within %0d cycles", what, t));
             else if (resp_at[i] != ms[1].resp_pkts.size())
                 omr_log::error("READ_FENCE_SR", $sformatf(
-                               {"%s (PSN 0x%06h) left A while the first Read (PSNs ",
-                                "0x%06h..0x%06h) was outstanding, %0d of its %0d responses sent ",
-                                "by B: the selective-repeat replay of the first Write lifted the ",
-                                "Read fence"},
-                               what, ms[2+i].first_psn, ms[1].first_psn, ms[1].last_psn, resp_at[i],
-                               ms[1].resp_pkts.size()));
+                               {
+                                   "%s (PSN 0x%06h) left A while the first Read (PSNs ",
+                                   "0x%06h..0x%06h) was outstanding, %0d of its %0d responses sent ",
+                                   "by B: the selective-repeat replay of the first Write lifted the ",
+                                   "Read fence"
+                               },
+                               what,
+                               ms[2+i].first_psn,
+                               ms[1].first_psn,
+                               ms[1].last_psn,
+                               resp_at[i],
+                               ms[1].resp_pkts.size()
+                               ));
         end
         if (e.sb.n_resent_total == 0)
             omr_log::error("READ_FENCE_NOT_REACHED", "no packet was resent: the loss was not met");

@@ -13,14 +13,14 @@ class read_gather_err_test #(
     endfunction
 
     virtual task body();
-        omr_fw_qp        q;
-        longint unsigned src;
-        string           rs;
-        bit        [1:0] resp;
-        int              idx;
-        bit        [2:0] st;
-        bit              rerr;
-        int unsigned     n0;
+        omr_fw_qp              q;
+        longint unsigned       src;
+        string                 rs;
+        bit              [1:0] resp;
+        int                    idx;
+        bit              [2:0] st;
+        bit                    rerr;
+        int unsigned           n0;
         if (!$value$plusargs("resp=%s", rs)) rs = "slverr";
         resp = (rs == "decerr") ? `OMR_AXI_RESP_DECERR : `OMR_AXI_RESP_SLVERR;
         setup();
@@ -33,20 +33,28 @@ class read_gather_err_test #(
         send(req(q, `OMR_OP_READ_REQ, q.init_epsn, 0, src, 2048, 0, 1'b1));
         wait_resp(q, 8'h63, 6000, idx);
         if (e.mem_b.n_rd_err == n0)
-            omr_log::error("RULE_EFFECT", "no read of the Read response's data met the error range");
+            omr_log::error("RULE_EFFECT",
+                           "no read of the Read response's data met the error range");
         if (idx < 0)
             omr_log::error("READ_GATHER_ERR", $sformatf(
                            "QP %0d: no NAK remote operational error (0x63) to the peer after its Read response's data read got %s",
-                           q.qpn, rs));
+                           q.qpn,
+                           rs
+                           ));
         qp_status(q, st, rerr);
         if (st != `OMR_QPS_ERROR)
             omr_log::error("READ_GATHER_ERR", $sformatf(
                            "QP %0d: state %0d after its Read response's data read got %s; expected %0d (error)",
-                           q.qpn, st, rs, (`OMR_QPS_ERROR)));
+                           q.qpn,
+                           st,
+                           rs,
+                           (`OMR_QPS_ERROR)
+                           ));
         drain_events();
         if (!has_event({`OMR_AEQ_QP_ERR, `OMR_CQS_LOC_DMA_ERR, 16'(q.qpn)}))
-            omr_log::error("READ_GATHER_ERR", $sformatf(
-                           "QP %0d: no event {4, 8, QPN} after its Read response's data read got %s",
-                           q.qpn, rs));
+            omr_log::error(
+                "READ_GATHER_ERR", $sformatf(
+                "QP %0d: no event {4, 8, QPN} after its Read response's data read got %s", q.qpn, rs
+                ));
     endtask
 endclass

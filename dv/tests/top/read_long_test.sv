@@ -53,22 +53,22 @@ class read_long_test #(
     endfunction
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    q;
-        omr_fw_wqe   w;
-        omr_ref_msg  rd;
-        string       diff;
-        int unsigned len;
-        int unsigned t;
-        int unsigned t_read;
-        int unsigned limit;
-        bit          short_mtu;
-        bit [`OMR_MTU_CODE_W-1:0] mtu;
-        longint unsigned t_out;
-        bit [`OMR_CTX_W-1:0] line;
-        bit [RETX_COUNT_W-1:0] retx_count;
-        bit [NAK_COUNT_W-1:0] nak_count;
-        string       held;
+        omr_fw_cq                              cq;
+        omr_fw_qp                              q;
+        omr_fw_wqe                             w;
+        omr_ref_msg                            rd;
+        string                                 diff;
+        int unsigned                           len;
+        int unsigned                           t;
+        int unsigned                           t_read;
+        int unsigned                           limit;
+        bit                                    short_mtu;
+        bit              [`OMR_MTU_CODE_W-1:0] mtu;
+        longint unsigned                       t_out;
+        bit              [     `OMR_CTX_W-1:0] line;
+        bit              [   RETX_COUNT_W-1:0] retx_count;
+        bit              [    NAK_COUNT_W-1:0] nak_count;
+        string                                 held;
         if (!$value$plusargs("mode=%s", mode)) mode = "loss";
         limit     = plusarg_int("done_cycles", 200000);
         short_mtu = (mode == "loss" || mode == "loss2");
@@ -87,7 +87,7 @@ class read_long_test #(
         if (short_mtu || plusarg_int("mtu", 1024) == 256) mtu = `OMR_MTU_256;
         else if (plusarg_int("mtu", 1024) != 1024)
             omr_log::error("READ_LONG_ARGS", "+mtu takes 256 or 1024");
-        q = e.new_pair(8, 24, mtu);
+        q                  = e.new_pair(8, 24, mtu);
         q.scq              = 0;
         q.rcq              = 0;
         q.peer.scq         = 1;
@@ -98,10 +98,10 @@ class read_long_test #(
         q.peer.retry_limit = 3'd7;
         e.create_pair(q);
         e.sb.watch_cq["A.0"] = 1'b1;
-        t_out = (longint'(1) << (q.timeout - 1)) * RETX_TICK_RESET;
-        len   = short_mtu ? 7680 : plusarg_int("len", 262144);
-        w = e.make_read(q, len, 1);
-        w.signaled = 1'b1;
+        t_out                = (longint'(1) << (q.timeout - 1)) * RETX_TICK_RESET;
+        len                  = short_mtu ? 7680 : plusarg_int("len", 262144);
+        w                    = e.make_read(q, len, 1);
+        w.signaled           = 1'b1;
         e.post_read(q, w, rd, 1'b0);
         // one rule per drop: each is spent on the first response with that PSN it meets, so the
         // second rule takes the replay's copy of the response the first rule took
@@ -119,9 +119,12 @@ class read_long_test #(
             end
             omr_log::info("TEST", $sformatf(
                           "%0d of %0d responses sent by B in %0d cycles, held at A's MAC",
-                          rd.resp_seen, rd.resp_pkts.size(), t));
+                          rd.resp_seen,
+                          rd.resp_pkts.size(),
+                          t
+                          ));
             e.mac_a.rx.hold = 1'b0;
-            t_read = t;
+            t_read          = t;
         end
         t = 0;
         while (e.sb.watched.size() == 0 && t < limit) begin
@@ -131,9 +134,16 @@ class read_long_test #(
         t_read += t;
         if (e.sb.watched.size() == 0) begin
             omr_log::error("READ_LONG_NO_CQE", $sformatf(
-                           {"%s: the %0d-byte Read got no CQE within %0d cycles (%0d of %0d ",
-                            "responses sent)"},
-                           mode, len, limit, rd.resp_seen, rd.resp_pkts.size()));
+                           {
+                               "%s: the %0d-byte Read got no CQE within %0d cycles (%0d of %0d ",
+                               "responses sent)"
+                           },
+                           mode,
+                           len,
+                           limit,
+                           rd.resp_seen,
+                           rd.resp_pkts.size()
+                           ));
             final_check();
             finish();
             return;
@@ -144,24 +154,40 @@ class read_long_test #(
             string why;
             string exc;
             tag = "READ_LINE_RATE";
-            why = {"responses from a peer at line rate must be taken as fast as the link ",
-                   "delivers them, with no BUF_FULL drop"};
+            why = {
+                "responses from a peer at line rate must be taken as fast as the link ",
+                "delivers them, with no BUF_FULL drop"
+            };
             exc = "";
             if (drops != 0) begin
                 tag = "READ_LOSS_EPISODE";
-                why = {"one lost response must be one recovery episode (one replay), not one ",
-                       "retry per response behind it"};
+                why = {
+                    "one lost response must be one recovery episode (one replay), not one ",
+                    "retry per response behind it"
+                };
             end
             if (e.sb.watched[0].status == `OMR_CQS_RETRY_EXC_ERR) exc = " (retry count exceeded)";
             omr_log::error(tag, $sformatf(
-                           {"%s: the %0d-byte Read (%0d responses) ended with status %0d%s ",
-                            "after %0d cycles: %s"},
-                           mode, len, rd.resp_pkts.size(), e.sb.watched[0].status, exc, t, why));
-        end
-        else if (!rd.send_cqe.compare(e.sb.watched[0], diff))
+                           {
+                               "%s: the %0d-byte Read (%0d responses) ended with status %0d%s ",
+                               "after %0d cycles: %s"
+                           },
+                           mode,
+                           len,
+                           rd.resp_pkts.size(),
+                           e.sb.watched[0].status,
+                           exc,
+                           t,
+                           why
+                           ));
+        end else if (!rd.send_cqe.compare(e.sb.watched[0], diff))
             omr_log::error("READ_LONG_CQE", $sformatf(
-                           "%s: the Read's CQE: %s\n  expected %s\n  observed %s", mode, diff,
-                           rd.send_cqe.convert2string(), e.sb.watched[0].convert2string()));
+                           "%s: the Read's CQE: %s\n  expected %s\n  observed %s",
+                           mode,
+                           diff,
+                           rd.send_cqe.convert2string(),
+                           e.sb.watched[0].convert2string()
+                           ));
         rd.send_cqe_seen = 1'b1;
         if (e.sb.watched[0].status == `OMR_CQS_SUCCESS) begin
             e.sb.check_dest(rd, 1'b1, "at its send CQE");
@@ -169,28 +195,55 @@ class read_long_test #(
             if (mode == "linerate")
                 held = $sformatf(" (%0d after A's MAC let the responses in)", t);
             omr_log::info("TEST", $sformatf(
-                          {"%s: the %0d-byte Read completed %0d cycles after its doorbell%s, ",
-                           "against one retransmit timeout of %0d cycles"},
-                          mode, len, t_read, held, t_out));
+                          {
+                              "%s: the %0d-byte Read completed %0d cycles after its doorbell%s, ",
+                              "against one retransmit timeout of %0d cycles"
+                          },
+                          mode,
+                          len,
+                          t_read,
+                          held,
+                          t_out
+                          ));
             if (longint'(t_read) >= t_out)
                 omr_log::error("READ_LONG_TIMER", $sformatf(
-                               {"%s: the Read completed %0d cycles after its doorbell, not ",
-                                "before one retransmit timeout (%0d cycles): a replay waited for ",
-                                "the timer"},
-                               mode, t_read, t_out));
+                               {
+                                   "%s: the Read completed %0d cycles after its doorbell, not ",
+                                   "before one retransmit timeout (%0d cycles): a replay waited for ",
+                                   "the timer"
+                               },
+                               mode,
+                               t_read,
+                               t_out
+                               ));
             e.fw_a.read_ctx(q.qpn, line);
             retx_count = line[`OMR_CTX_RETX_COUNT_LSB+:RETX_COUNT_W];
             nak_count  = line[`OMR_CTX_NAK_COUNT_LSB+:NAK_COUNT_W];
             omr_log::info("TEST", $sformatf(
-                          {"%s: A.%0d context word 15: retx_count %0d (expected %0d), ",
-                           "nak_count %0d (expected 0)"},
-                          mode, q.qpn, retx_count, drops, nak_count));
+                          {
+                              "%s: A.%0d context word 15: retx_count %0d (expected %0d), ",
+                              "nak_count %0d (expected 0)"
+                          },
+                          mode,
+                          q.qpn,
+                          retx_count,
+                          drops,
+                          nak_count
+                          ));
             if (retx_count != RETX_COUNT_W'(drops) || nak_count != 0)
                 omr_log::error("READ_LONG_COUNTS", $sformatf(
-                               {"%s: A.%0d's retx_count %0d and nak_count %0d after %0d lost ",
-                                "responses: expected %0d replay decisions (one per lost ",
-                                "response) and no NAK"},
-                               mode, q.qpn, retx_count, nak_count, drops, drops));
+                               {
+                                   "%s: A.%0d's retx_count %0d and nak_count %0d after %0d lost ",
+                                   "responses: expected %0d replay decisions (one per lost ",
+                                   "response) and no NAK"
+                               },
+                               mode,
+                               q.qpn,
+                               retx_count,
+                               nak_count,
+                               drops,
+                               drops
+                               ));
         end else begin
             final_check();
             finish();
@@ -201,28 +254,55 @@ class read_long_test #(
 
     virtual function void final_check();
         omr_log::info("READ_LONG", $sformatf(
-                      {"READ_REQs resent %0d (%0d shortened), implied NAKs %0d, responses ",
-                       "accepted %0d, duplicates %0d, RX drops BUF_FULL %0d, responses merged ",
-                       "into a job %0d"},
-                      e.sb.n_read_resent, e.sb.n_read_short, e.counter("A", "rdq_implied_nak"),
-                      e.counter("A", "rdq_accepted"), e.counter("A", "rdq_dup"),
-                      e.counter("A", "rx_drop_12"), omr_tb_probe_pkg::rsp_merges));
+                      {
+                          "READ_REQs resent %0d (%0d shortened), implied NAKs %0d, responses ",
+                          "accepted %0d, duplicates %0d, RX drops BUF_FULL %0d, responses merged ",
+                          "into a job %0d"
+                      },
+                      e.sb.n_read_resent,
+                      e.sb.n_read_short,
+                      e.counter(
+                          "A", "rdq_implied_nak"
+                      ),
+                      e.counter(
+                          "A", "rdq_accepted"
+                      ),
+                      e.counter(
+                          "A", "rdq_dup"
+                      ),
+                      e.counter(
+                          "A", "rx_drop_12"
+                      ),
+                      omr_tb_probe_pkg::rsp_merges
+                      ));
         // only A requests Reads: the probe's count over both instances is A's
         if (mode == "linerate" && !omr_tb_probe_pkg::rsp_merge_on)
             omr_log::error("READ_LONG_NO_PROBE", "the response-merge probe is not compiled in");
         else if (mode == "linerate" && omr_tb_probe_pkg::rsp_merges == 0)
-            omr_log::error("READ_LONG_NOT_REACHED", {"no Read response was merged into its QP's ",
-                                                     "job: the line rate was not reached"});
+            omr_log::error(
+                "READ_LONG_NOT_REACHED", {
+                "no Read response was merged into its QP's ", "job: the line rate was not reached"
+                });
         if (mode == "linerate" && e.counter("A", "rx_drop_12") != 0)
             omr_log::error("READ_LINE_RATE_DROP", $sformatf(
                            "A's RX parser dropped %0d frames as BUF_FULL on a loss-free link",
-                           e.counter("A", "rx_drop_12")));
+                           e.counter(
+                               "A", "rx_drop_12"
+                           )
+                           ));
         // every lost response is replayed once, by a READ_REQ shortened to start at it
         if (e.sb.n_read_resent != drops || e.sb.n_read_short != ((drop_k != 0) ? drops : 0))
             omr_log::error("READ_LONG_REPLAYS", $sformatf(
-                           {"%s: %0d READ_REQs resent (%0d shortened) after %0d lost responses ",
-                            "at p + %0d: expected one replay per lost response"},
-                           mode, e.sb.n_read_resent, e.sb.n_read_short, drops, drop_k));
+                           {
+                               "%s: %0d READ_REQs resent (%0d shortened) after %0d lost responses ",
+                               "at p + %0d: expected one replay per lost response"
+                           },
+                           mode,
+                           e.sb.n_read_resent,
+                           e.sb.n_read_short,
+                           drops,
+                           drop_k
+                           ));
         super.final_check();
     endfunction
 endclass

@@ -90,7 +90,7 @@ class read_req_test #(
     endtask
 
     task directed();
-        omr_fw_qp    qs[$];
+        omr_fw_qp    qs       [$];
         omr_fw_qp    q;
         int unsigned max_code;
         int unsigned n_done;
@@ -131,11 +131,11 @@ class read_req_test #(
     endtask
 
     task lossy(int unsigned n_qp, int unsigned n_msgs, int unsigned max_len);
-        omr_fw_qp qs[$];
-        omr_fw_qp req[$];
-        omr_fw_qp q0;
-        omr_ref_msg m;
-        omr_fw_wqe w;
+        omr_fw_qp    qs  [$];
+        omr_fw_qp    req [$];
+        omr_fw_qp    q0;
+        omr_ref_msg  m;
+        omr_fw_wqe   w;
         int unsigned mtu;
         make_pairs(n_qp, 16, 40, 0, 4, qs, 1'b1, 3, 1, 16, 4);
         foreach (qs[i]) begin
@@ -163,10 +163,10 @@ class read_req_test #(
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    req[$];
-        string       mode;
+        omr_fw_cq cq;
+        omr_fw_qp qps  [$];
+        omr_fw_qp req  [$];
+        string    mode;
         if (!$value$plusargs("mode=%s", mode)) mode = "directed";
         timeout_code = plusarg_int("timeout", 3);
         pair_hook_on = 1'b1;

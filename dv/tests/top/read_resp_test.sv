@@ -93,7 +93,7 @@ class read_resp_test #(
 
     // A Read of len bytes at offset off of q's source buffer at the QP's next PSN.
     function rd_t new_read(omr_fw_qp q, int unsigned off, int unsigned len);
-        rd_t r;
+        rd_t         r;
         int unsigned mtu;
         mtu    = mtu_of(q);
         r.q    = q;
@@ -132,12 +132,12 @@ class read_resp_test #(
 
     // Check one frame against response packet i of Read r.
     function bit check_resp(string what, rd_t r, int unsigned i, rx_t x);
-        string           d;
-        omr_wire_pkt     w;
-        int unsigned     mtu;
-        int unsigned     off;
-        int unsigned     plen;
-        bit        [7:0] op;
+        string             d;
+        omr_wire_pkt       w;
+        int unsigned       mtu;
+        int unsigned       off;
+        int unsigned       plen;
+        bit          [7:0] op;
         w    = x.w;
         mtu  = mtu_of(r.q);
         off  = i * mtu;
@@ -150,7 +150,8 @@ class read_resp_test #(
         if (!w.ok) d = {d, $sformatf(" undecodable (%s)", w.err)};
         else begin
             if (w.opcode != op) d = {d, $sformatf(" opcode %02h/%02h", w.opcode, op)};
-            if (w.psn != r.psn + 24'(i)) d = {d, $sformatf(" psn %06h/%06h", w.psn, r.psn + 24'(i))};
+            if (w.psn != r.psn + 24'(i))
+                d = {d, $sformatf(" psn %06h/%06h", w.psn, r.psn + 24'(i))};
             if (w.dqpn != r.q.rqpn) d = {d, $sformatf(" dqpn %0d/%0d", w.dqpn, r.q.rqpn)};
             if (w.dmac != PEER_MAC) d = {d, " dmac"};
             if (w.dip != PEER_IP || w.sip != DUT_IP) d = {d, " ip addresses"};
@@ -161,14 +162,22 @@ class read_resp_test #(
             if (w.raddr != 64'(off)) d = {d, $sformatf(" offset %0d/%0d", w.raddr, off)};
             if (w.msg_len != r.len) d = {d, $sformatf(" msg_len %0d/%0d", w.msg_len, r.len)};
             if (w.key != 0) d = {d, $sformatf(" key %0h", w.key)};
-            if (w.payload_len != plen) d = {d, $sformatf(" payload %0d/%0d bytes", w.payload_len, plen)};
+            if (w.payload_len != plen)
+                d = {d, $sformatf(" payload %0d/%0d bytes", w.payload_len, plen)};
             else
                 for (int unsigned b = 0; b < plen; b++) begin
                     byte unsigned exp;
                     exp = e.acc_b.read_byte(r.addr + 64'(off + b));
                     if (x.f.data[w.payload_off+b] != exp) begin
-                        d = {d, $sformatf(" payload byte %0d %02h/%02h", off + b,
-                                          x.f.data[w.payload_off+b], exp)};
+                        d = {
+                            d,
+                            $sformatf(
+                                " payload byte %0d %02h/%02h",
+                                off + b,
+                                x.f.data[w.payload_off+b],
+                                exp
+                            )
+                        };
                         break;
                     end
                 end
@@ -176,7 +185,15 @@ class read_resp_test #(
         if (d != "") begin
             omr_log::error("READ_RESP", $sformatf(
                            "%s: response %0d of %0d of the Read at PSN 0x%06h (%0d bytes) on QP B.%0d: observed/expected:%s (%s)",
-                           what, i, r.npkt, r.psn, r.len, r.q.qpn, d, w.convert2string()));
+                           what,
+                           i,
+                           r.npkt,
+                           r.psn,
+                           r.len,
+                           r.q.qpn,
+                           d,
+                           w.convert2string()
+                           ));
             return 1'b0;
         end
         n_resp_ok++;
@@ -203,11 +220,11 @@ class read_resp_test #(
 
     // A Write of len bytes at the QP's next PSN, and its ACK
     task do_write(omr_fw_qp q, int unsigned len);
-        longint unsigned a;
-        bit       [23:0] p;
-        rx_t             x;
-        int unsigned     n0;
-        int unsigned     t;
+        longint unsigned        a;
+        bit              [23:0] p;
+        rx_t                    x;
+        int unsigned            n0;
+        int unsigned            t;
         a = new_buf(len);
         allow(a, len);
         p = next_psn[q.qpn];
@@ -222,7 +239,8 @@ class read_resp_test #(
         end
         if (n_acks == n0)
             omr_log::error("READ_WRITE", $sformatf(
-                           "QP B.%0d: no ACK for the Write at PSN 0x%06h after the Reads", q.qpn, p));
+                           "QP B.%0d: no ACK for the Write at PSN 0x%06h after the Reads", q.qpn, p
+                           ));
         placed($sformatf("Write after Reads on B.%0d", q.qpn), a, len, int'(p[7:0]));
     endtask
 
@@ -249,22 +267,22 @@ class read_resp_test #(
                 rs.push_back(new_read(qs[k], rng.range(0, 4096), len));
             end
             foreach (rs[i]) e.mac_b.send(read_frame(rs[i]));
-            foreach (rs[i]) expect_read($sformatf("pipelined Read %0d on QP B.%0d", i, qs[k].qpn),
-                                        rs[i]);
+            foreach (rs[i])
+            expect_read($sformatf("pipelined Read %0d on QP B.%0d", i, qs[k].qpn), rs[i]);
         end
     endtask
 
     // A burst of n one-MTU Reads on q, all injected at once
     task phase_table_full(omr_fw_qp q, int unsigned n);
-        rd_t         rs[$];
-        int unsigned mtu;
-        int unsigned k;
-        int          nak_at;
-        bit   [31:0] tot0;
-        bit   [31:0] tot1;
-        bit   [ 7:0] nak_synd;
-        int unsigned quiet;
-        bit   [23:0] msn0;
+        rd_t                rs       [$];
+        int unsigned        mtu;
+        int unsigned        k;
+        int                 nak_at;
+        bit          [31:0] tot0;
+        bit          [31:0] tot1;
+        bit          [ 7:0] nak_synd;
+        int unsigned        quiet;
+        bit          [23:0] msn0;
         mtu  = mtu_of(q);
         msn0 = rmsn[q.qpn];
         e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot0);
@@ -289,21 +307,25 @@ class read_resp_test #(
                     if (nak_at >= 0) begin
                         omr_log::error("READ_TABLE", $sformatf(
                                        "a second NAK in the burst (the first: syndrome 0x%02h at request %0d, PSN 0x%06h; the requests behind a NAK get no NAK of their own): %s",
-                                       nak_synd, nak_at, rs[nak_at].psn, x.w.convert2string()));
+                                       nak_synd,
+                                       nak_at,
+                                       rs[nak_at].psn,
+                                       x.w.convert2string()
+                                       ));
                         continue;
                     end
                     nak_at   = 0;
                     nak_synd = x.w.synd;
                     foreach (rs[i]) if (rs[i].psn == x.w.psn) nak_at = i;
                     if (rs[nak_at].psn != x.w.psn)
-                        omr_log::error("READ_TABLE", $sformatf(
-                                       "NAK at PSN 0x%06h, the PSN of no request of the burst",
-                                       x.w.psn));
+                        omr_log::error(
+                            "READ_TABLE", $sformatf(
+                            "NAK at PSN 0x%06h, the PSN of no request of the burst", x.w.psn));
                     continue;
                 end
                 if (k >= n) begin
-                    omr_log::error("READ_TABLE", $sformatf("a frame after all responses: %s",
-                                                           x.w.convert2string()));
+                    omr_log::error("READ_TABLE", $sformatf(
+                                   "a frame after all responses: %s", x.w.convert2string()));
                     continue;
                 end
                 void'(check_resp("table-full burst", rs[k], 0, x));
@@ -314,22 +336,33 @@ class read_resp_test #(
         if (tot1 != tot0)
             omr_log::error("READ_TABLE", $sformatf(
                            "%0d request frames of the burst dropped on receive (the table-full case needs them all received)",
-                           tot1 - tot0));
+                           tot1 - tot0
+                           ));
         if (nak_at < 0)
             omr_log::error("READ_TABLE", $sformatf(
                            "table full never reached: %0d of %0d Reads answered, no NAK", k, n));
         else if (nak_synd != {`OMR_SYND_KIND_RNR, q.min_rnr})
             omr_log::error("READ_TABLE", $sformatf(
                            "table full answered with syndrome 0x%02h, an RNR NAK 0x%02h expected",
-                           nak_synd, {`OMR_SYND_KIND_RNR, q.min_rnr}));
+                           nak_synd,
+                           {
+                               `OMR_SYND_KIND_RNR, q.min_rnr
+                           }
+                           ));
         else if (nak_at != int'(k))
             omr_log::error("READ_TABLE", $sformatf(
                            "NAK at request %0d (PSN 0x%06h), but %0d requests were answered",
-                           nak_at, rs[nak_at].psn, k));
+                           nak_at,
+                           rs[nak_at].psn,
+                           k
+                           ));
         else begin
             omr_log::info("CORNER", $sformatf(
                           "read-request table full: %0d Reads answered, NAK syndrome 0x%02h at request %0d",
-                          k, nak_synd, nak_at));
+                          k,
+                          nak_synd,
+                          nak_at
+                          ));
             // the requester resends from request K: served again
             next_psn[q.qpn] = rs[k].psn;
             rmsn[q.qpn]     = msn0 + 24'(k);
@@ -347,8 +380,8 @@ class read_resp_test #(
         qs.push_back(q);
         read_qp(4, 1'b1, `OMR_MTU_1024, 24'hFF_FFF8, q);
         qs.push_back(q);
-        read_qp(5, 1'b0, (CONFIG == `OMR_CFG_BOOT_25G) ? `OMR_MTU_1024 : `OMR_MTU_4096,
-                24'h7F_FFFE, q);
+        read_qp(5, 1'b0, (CONFIG == `OMR_CFG_BOOT_25G) ? `OMR_MTU_1024 : `OMR_MTU_4096, 24'h7F_FFFE,
+                q);
         qs.push_back(q);
         phase_basic(qs);
         phase_pipe(qs, plusarg_int("pipe", 8));
@@ -360,10 +393,10 @@ class read_resp_test #(
         while (got.size() != 0) begin
             rx_t x;
             x = got.pop_front();
-            omr_log::error("READ_RESP", $sformatf("unexpected frame from B at the end: %s",
-                                                  x.w.convert2string()));
+            omr_log::error("READ_RESP", $sformatf(
+                           "unexpected frame from B at the end: %s", x.w.convert2string()));
         end
-        omr_log::info("READ", $sformatf("%0d response frames checked, %0d ACK frames", n_resp_ok,
-                                        n_acks));
+        omr_log::info("READ", $sformatf(
+                      "%0d response frames checked, %0d ACK frames", n_resp_ok, n_acks));
     endtask
 endclass

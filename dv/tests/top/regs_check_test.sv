@@ -32,7 +32,14 @@ class regs_check_test #(
         if (r != resp || (v & mask) != (value & mask))
             omr_log::error("REG", $sformatf(
                            "%s (0x%08h): read 0x%08h resp %0d, expected 0x%08h under mask 0x%08h resp %0d",
-                           what, addr, v, r, value, mask, resp));
+                           what,
+                           addr,
+                           v,
+                           r,
+                           value,
+                           mask,
+                           resp
+                           ));
     endtask
 
     task expect_write(bit [31:0] addr, bit [31:0] data, bit [3:0] strb, bit [1:0] resp,
@@ -41,9 +48,9 @@ class regs_check_test #(
         d.write(addr, data, strb, r);
         n_checked++;
         if (r != resp)
-            omr_log::error("REG", $sformatf(
-                           "%s (0x%08h): write 0x%08h answered %0d, expected %0d", what, addr,
-                           data, r, resp));
+            omr_log::error(
+                "REG", $sformatf(
+                "%s (0x%08h): write 0x%08h answered %0d, expected %0d", what, addr, data, r, resp));
     endtask
 
     // Bits whose value the hardware may change by itself (status, counters, command results)
@@ -53,15 +60,15 @@ class regs_check_test #(
     endfunction
 
     virtual task body();
-        omr_reg_entry_t t[$];
-        bit             mapped[int unsigned];
-        int unsigned    num_qp;
-        bit [31:0]      exp_cfg;
-        bit             seen;
-        bit [31:0]      v;
-        bit [31:0]      unmapped[$];
-        d      = e.axil_a;
-        num_qp = e.num_qp;
+        omr_reg_entry_t        t       [$];
+        bit                    mapped  [int unsigned];
+        int unsigned           num_qp;
+        bit             [31:0] exp_cfg;
+        bit                    seen;
+        bit             [31:0] v;
+        bit             [31:0] unmapped[$];
+        d                      = e.axil_a;
+        num_qp                 = e.num_qp;
         // no traffic: both dumps may be empty, and any frame sent is checked
         pcap_may_be_empty["A"] = 1'b1;
         pcap_may_be_empty["B"] = 1'b1;
@@ -93,8 +100,8 @@ class regs_check_test #(
             expect_read(t[i].addr, t[i].reset_mask & ~(t[i].wo_mask | t[i].pulse_mask), t[i].reset,
                         2'b00, {t[i].name, " reset value"});
             if ((t[i].wo_mask | t[i].pulse_mask) != 0)
-                expect_read(t[i].addr, t[i].wo_mask | t[i].pulse_mask, 32'h0, 2'b00,
-                            {t[i].name, " write-only bits"});
+                expect_read(t[i].addr, t[i].wo_mask | t[i].pulse_mask, 32'h0, 2'b00, {
+                            t[i].name, " write-only bits"});
         end
         // storage registers: pattern, complement, restore; read-only bits unchanged
         foreach (t[i]) begin
@@ -108,8 +115,8 @@ class regs_check_test #(
                 expect_write(t[i].addr, p, 4'hF, 2'b00, {t[i].name, " write"});
                 expect_read(t[i].addr, t[i].rw_mask, p, 2'b00, {t[i].name, " read-write bits"});
                 if (!volatile_reg(t[i].name))
-                    expect_read(t[i].addr, t[i].ro_mask | t[i].w1c_mask, prev_val, 2'b00,
-                                {t[i].name, " read-only bits after a write"});
+                    expect_read(t[i].addr, t[i].ro_mask | t[i].w1c_mask, prev_val, 2'b00, {
+                                t[i].name, " read-only bits after a write"});
                 p = ~p;
             end
             expect_write(t[i].addr, t[i].reset, 4'hF, 2'b00, {t[i].name, " restore"});
@@ -164,10 +171,24 @@ class regs_check_test #(
             expect_read(a, 32'hFFFF_FFFF, 32'h0, 2'b10, "unmapped register word");
             expect_write(a, 32'hFFFF_FFFF, 4'hF, 2'b10, "unmapped register word");
         end
-        unmapped = '{32'h1050, 32'h1FFC, 32'h2000, 32'h2FFC, 32'h3000, 32'h0010_0000,
-                     32'h0100_0000, 32'h0400_0004, 32'h0400_000C, 32'h0400_0010, 32'h0400_0FFC,
-                     32'h0400_0000 + 32'h1000 * num_qp, 32'h0400_0008 + 32'h1000 * num_qp,
-                     32'h07FF_FFFC, 32'h0800_0000, 32'hFFFF_FFFC};
+        unmapped = '{
+            32'h1050,
+            32'h1FFC,
+            32'h2000,
+            32'h2FFC,
+            32'h3000,
+            32'h0010_0000,
+            32'h0100_0000,
+            32'h0400_0004,
+            32'h0400_000C,
+            32'h0400_0010,
+            32'h0400_0FFC,
+            32'h0400_0000 + 32'h1000 * num_qp,
+            32'h0400_0008 + 32'h1000 * num_qp,
+            32'h07FF_FFFC,
+            32'h0800_0000,
+            32'hFFFF_FFFC
+        };
         foreach (unmapped[i]) begin
             expect_read(unmapped[i], 32'hFFFF_FFFF, 32'h0, 2'b10, "unmapped address");
             expect_write(unmapped[i], 32'h0, 4'hF, 2'b10, "unmapped address");
@@ -178,7 +199,7 @@ class regs_check_test #(
             expect_read(t[i].addr, t[i].reset_mask & ~(t[i].wo_mask | t[i].pulse_mask), t[i].reset,
                         2'b00, {t[i].name, " at the end"});
         end
-        omr_log::info("REG", $sformatf("%0d registers in the table, %0d accesses checked",
-                                       t.size(), n_checked));
+        omr_log::info("REG", $sformatf(
+                      "%0d registers in the table, %0d accesses checked", t.size(), n_checked));
     endtask
 endclass

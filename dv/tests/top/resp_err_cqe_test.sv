@@ -17,12 +17,12 @@ class resp_err_cqe_test #(
     endfunction
 
     task one(string what, int unsigned qpn, bit [7:0] op, bit [1:0] resp);
-        omr_fw_qp        q;
-        longint unsigned rb;
-        longint unsigned wb;
-        longint unsigned bad;
-        bit       [63:0] id;
-        omr_cqe          c;
+        omr_fw_qp               q;
+        longint unsigned        rb;
+        longint unsigned        wb;
+        longint unsigned        bad;
+        bit              [63:0] id;
+        omr_cqe                 c;
         id = 64'hE000 + 64'(qpn);
         make_qp(qpn, 1'b0, `OMR_MTU_1024, 24'h40_0000 + 24'(qpn), q);
         post_recv_len(q, 1024, rb, id);
@@ -32,23 +32,41 @@ class resp_err_cqe_test #(
         bad = (op == `OMR_OP_WRITE_ONLY_IMM) ? wb : rb;
         e.mem_b.add_error_range(bad, bad + LEN - 1, resp);
         e.wait_cycles(500);
-        send(req(q, op, q.init_epsn, LEN, (op == `OMR_OP_WRITE_ONLY_IMM) ? wb : 0, LEN, 5, 1'b1,
-                 (op == `OMR_OP_SEND_ONLY) ? 32'h0 : 32'h1234_5678));
+        send(req(
+             q,
+             op,
+             q.init_epsn,
+             LEN,
+             (op == `OMR_OP_WRITE_ONLY_IMM) ? wb : 0,
+             LEN,
+             5,
+             1'b1,
+             (op == `OMR_OP_SEND_ONLY) ? 32'h0 : 32'h1234_5678
+             ));
         wait_cqe(qpn, 6000, c, 1'b1, id);
         if (c == null) begin
-            omr_log::error("ERR_CQE", $sformatf("%s (QP %0d): no receive CQE after its scatter write error",
-                                                what, qpn));
+            omr_log::error("ERR_CQE", $sformatf(
+                           "%s (QP %0d): no receive CQE after its scatter write error", what, qpn));
             return;
         end
         omr_log::info("TEST", $sformatf("%s: %s", what, c.convert2string()));
         if (c.status != `OMR_CQS_LOC_DMA_ERR)
             omr_log::error("ERR_CQE", $sformatf(
                            "%s (QP %0d): receive CQE status %0d after its scatter write error, expected 8: %s",
-                           what, qpn, c.status, c.convert2string()));
+                           what,
+                           qpn,
+                           c.status,
+                           c.convert2string()
+                           ));
         else if (c.byte_len != 0 || c.flags != 8'h02 || c.imm != 0)
             omr_log::error("ERR_CQE_FIELDS", $sformatf(
                            "%s (QP %0d): status-8 receive CQE with byte_len %0d flags 0x%02h immediate 0x%08h; an error CQE has byte_len 0, flags 0x02, immediate 0",
-                           what, qpn, c.byte_len, c.flags, c.imm));
+                           what,
+                           qpn,
+                           c.byte_len,
+                           c.flags,
+                           c.imm
+                           ));
     endtask
 
     virtual task body();

@@ -31,17 +31,22 @@ class resp_recreate_psn_test #(
         if (idx < 0 || got[idx].psn != rpsn)
             omr_log::error("RECREATE_PSN", $sformatf(
                            "%s: QP %0d Write at PSN 0x%06h: expected syndrome 0x%02h with PSN 0x%06h, got %s",
-                           what, q.qpn, psn, synd, rpsn,
+                           what,
+                           q.qpn,
+                           psn,
+                           synd,
+                           rpsn,
                            (idx < 0) ? ((got.size() > from) ? got[from].convert2string() : "nothing") :
-                                       got[idx].convert2string()));
+                                       got[idx].convert2string()
+                           ));
         if (placed_ok) placed(what, a, 64, int'(psn));
         else unwritten(what, a, 64);
     endtask
 
     task one(int unsigned qpn, bit sr);
-        omr_fw_qp  q;
-        bit [23:0] ep;
-        string     m;
+        omr_fw_qp        q;
+        bit       [23:0] ep;
+        string           m;
         m = sr ? "selective repeat" : "Go-Back-N";
         make_qp(qpn, sr, `OMR_MTU_256, 24'h00_0100, q);
         for (int i = 0; i < 3; i++)
@@ -50,9 +55,10 @@ class resp_recreate_psn_test #(
         make_qp(qpn, sr, `OMR_MTU_256, ep, q);
         write_at({m, ": created again, out of sequence"}, q, ep + 24'd2, 8'h60, ep, sr);
         write_at({m, ": created again, at e"}, q, ep, 8'h00, ep, 1'b1);
-        write_at({m, ": created again, at e + 1"}, q, ep + 24'd1, 8'h00, sr ? ep + 24'd2 :
-                 ep + 24'd1, 1'b1);
-        if (!sr) write_at({m, ": created again, e + 2 again"}, q, ep + 24'd2, 8'h00, ep + 24'd2, 1'b1);
+        write_at({m, ": created again, at e + 1"}, q, ep + 24'd1, 8'h00,
+                 sr ? ep + 24'd2 : ep + 24'd1, 1'b1);
+        if (!sr)
+            write_at({m, ": created again, e + 2 again"}, q, ep + 24'd2, 8'h00, ep + 24'd2, 1'b1);
     endtask
 
     virtual task body();

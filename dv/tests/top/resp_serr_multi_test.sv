@@ -27,9 +27,9 @@ class resp_serr_multi_test #(
         omr_ref_msg m;
     } fail_t;
 
-    fail_t       fails[$];
-    bit   [31:0] b_events[$];
-    int unsigned n_pairs;
+    fail_t              fails   [$];
+    bit          [31:0] b_events[$];
+    int unsigned        n_pairs;
 
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("resp_serr_multi", vifs, 4000000);
@@ -39,11 +39,11 @@ class resp_serr_multi_test #(
     // A failing pair (A.qpn -> B.qpn + 1000) with one message of len bytes whose buffer on B
     // answers errors; posted, not rung.
     task add_fail(bit send_op, int unsigned len);
-        fail_t     f;
-        omr_fw_wqe w;
-        omr_fw_wqe rw;
-        bit  [1:0] resp;
-        string     keys[$];
+        fail_t           f;
+        omr_fw_wqe       w;
+        omr_fw_wqe       rw;
+        bit        [1:0] resp;
+        string           keys [$];
         f.q = e.new_pair(16 + n_pairs, 1016 + n_pairs, `OMR_MTU_256, 1'b0);
         n_pairs++;
         f.q.scq              = 2;
@@ -56,9 +56,9 @@ class resp_serr_multi_test #(
         f.q.peer.timeout     = 5'd3;
         e.create_pair(f.q);
         e.model.resp.mark_impaired("B", f.q.peer.qpn);
-        f.send_op = send_op;
-        resp = (fails.size() % 2 == 0) ? `OMR_AXI_RESP_SLVERR : `OMR_AXI_RESP_DECERR;
-        w = e.make_write(f.q, len, 1, 1'b0);
+        f.send_op  = send_op;
+        resp       = (fails.size() % 2 == 0) ? `OMR_AXI_RESP_SLVERR : `OMR_AXI_RESP_DECERR;
+        w          = e.make_write(f.q, len, 1, 1'b0);
         w.signaled = 1'b1;
         if (send_op) begin
             w.opcode = `OMR_WQE_OP_SEND;
@@ -89,8 +89,7 @@ class resp_serr_multi_test #(
 
     function omr_cqe watched_cqe(string inst, int unsigned qpn);
         foreach (e.sb.watched[i])
-        if (e.sb.watched[i].inst == inst && e.sb.watched[i].qpn == 24'(qpn))
-            return e.sb.watched[i];
+        if (e.sb.watched[i].inst == inst && e.sb.watched[i].qpn == 24'(qpn)) return e.sb.watched[i];
         return null;
     endfunction
 
@@ -117,49 +116,70 @@ class resp_serr_multi_test #(
         if (naks != 64'(fails.size() - from))
             omr_log::error("SERR_NAK", $sformatf(
                            "B sent %0d NAKs for %0d responder QPs with scatter write errors; one NAK 0x63 each expected",
-                           naks, fails.size() - from));
+                           naks,
+                           fails.size() - from
+                           ));
         for (int unsigned i = from; i < fails.size(); i++) begin
-            fail_t               f;
-            omr_cqe              c;
-            bit [`OMR_CTX_W-1:0] line;
-            bit            [2:0] st;
-            bit                  rerr;
-            bit           [31:0] ev;
+            fail_t                   f;
+            omr_cqe                  c;
+            bit     [`OMR_CTX_W-1:0] line;
+            bit     [           2:0] st;
+            bit                      rerr;
+            bit     [          31:0] ev;
             f = fails[i];
             c = watched_cqe("A", f.q.qpn);
             if (c == null)
                 omr_log::error("SERR_NAK", $sformatf(
                                "requester QP %0d: no CQE of its %s within %0d cycles after the scatter write errors of responder QP %0d",
-                               f.q.qpn, f.send_op ? "Send" : "Write", timeout, f.q.peer.qpn));
+                               f.q.qpn,
+                               f.send_op ? "Send" : "Write",
+                               timeout,
+                               f.q.peer.qpn
+                               ));
             else if (c.status != `OMR_CQS_REM_OP_ERR && c.status != `OMR_CQS_SUCCESS)
                 omr_log::error("SERR_NAK", $sformatf(
                                "requester QP %0d: %s CQE status %0d, expected %0d (remote operational error, or 0 when the message was acknowledged before the NAK): responder QP %0d sent no NAK 0x63 after its scatter write errors: %s",
-                               f.q.qpn, f.send_op ? "Send" : "Write", c.status,
-                               `OMR_CQS_REM_OP_ERR, f.q.peer.qpn, c.convert2string()));
+                               f.q.qpn,
+                               f.send_op ? "Send" : "Write",
+                               c.status,
+                               `OMR_CQS_REM_OP_ERR,
+                               f.q.peer.qpn,
+                               c.convert2string()
+                               ));
             e.fw_b.read_ctx(f.q.peer.qpn, line);
             st   = line[`OMR_CTX_STATE_LSB+:3];
             rerr = line[`OMR_CTX_RSP_ERR_LSB];
             if (st != `OMR_QPS_ERROR || !rerr)
                 omr_log::error("SERR_STATE", $sformatf(
                                "responder QP %0d after its scatter write errors: state %0d rsp_err %0d, expected state %0d (error) and rsp_err 1",
-                               f.q.peer.qpn, st, rerr, (`OMR_QPS_ERROR)));
-            ev = {`OMR_AEQ_QP_ERR, `OMR_CQS_LOC_DMA_ERR, 16'(f.q.peer.qpn)};
+                               f.q.peer.qpn,
+                               st,
+                               rerr,
+                               (`OMR_QPS_ERROR)
+                               ));
+            ev   = {`OMR_AEQ_QP_ERR, `OMR_CQS_LOC_DMA_ERR, 16'(f.q.peer.qpn)};
             rerr = 1'b0;
             foreach (b_events[j]) if (b_events[j] == ev) rerr = 1'b1;
             if (!rerr)
                 omr_log::error("SERR_EVENT", $sformatf(
                                "responder QP %0d: no event 0x%08h {4, 8, QPN} after its scatter write errors",
-                               f.q.peer.qpn, ev));
+                               f.q.peer.qpn,
+                               ev
+                               ));
             if (f.send_op) begin
                 c = watched_cqe("B", f.q.peer.qpn);
                 if (c == null)
                     omr_log::error("SERR_CQE", $sformatf(
                                    "responder QP %0d: no receive CQE for its Send whose scatter writes failed (status 8 expected)",
-                                   f.q.peer.qpn));
+                                   f.q.peer.qpn
+                                   ));
                 else if (c.status != `OMR_CQS_LOC_DMA_ERR)
                     omr_log::error("SERR_CQE", $sformatf(
                                    "responder QP %0d: receive CQE of its failed Send has status %0d, expected 8: %s",
-                                   f.q.peer.qpn, c.status, c.convert2string()));
+                                   f.q.peer.qpn,
+                                   c.status,
+                                   c.convert2string()
+                                   ));
             end
         end
     endtask
@@ -199,14 +219,21 @@ class resp_serr_multi_test #(
         w.signaled = 1'b1;
         e.post_write(g, w, m);
         t = 0;
-        while (!m.complete() && t < plusarg_int("serve_timeout", 30000)) begin
+        while (!m.complete() && t < plusarg_int(
+            "serve_timeout", 30000
+        )) begin
             e.wait_cycles(64);
             t += 64;
         end
         if (!m.complete())
             omr_log::error("SERR_OTHER_QP", $sformatf(
                            "pair %0d -> %0d (no error): its Send not complete after %0d cycles while %0d other responder QPs have scatter write errors: %s",
-                           g.qpn, g.peer.qpn, t, fails.size(), m.convert2string()));
+                           g.qpn,
+                           g.peer.qpn,
+                           t,
+                           fails.size(),
+                           m.convert2string()
+                           ));
         check_fails(0, 4000);
     endtask
 
@@ -221,10 +248,10 @@ class resp_serr_multi_test #(
         e.create_cq("A", 2, 8, cq);
         e.create_cq("B", 3, 8, cq);
         // the failing pairs' requesters may resend before their NAK arrives
-        frame_sequence = 1'b0;
-        e.sb.watch_cq["A.2"] = 1'b1;
-        e.sb.watch_cq["B.3"] = 1'b1;
-        e.done_timeout = 100000;
+        frame_sequence         = 1'b0;
+        e.sb.watch_cq["A.2"]   = 1'b1;
+        e.sb.watch_cq["B.3"]   = 1'b1;
+        e.done_timeout         = 100000;
         // the test snapshots B's counters itself (a snapshot clears them)
         e.read_counters_at_end = 1'b0;
         if (!$value$plusargs("case=%s", c)) c = "write";

@@ -32,17 +32,17 @@ class retx_arm_lost_test #(
     endfunction
 
     virtual task body();
-        omr_fw_cq            cq;
-        omr_fw_qp            q[2];
-        omr_ref_msg          ms[$];
-        bit [`OMR_CTX_W-1:0] line;
-        longint unsigned     t_out;
-        longint unsigned     h0;
-        int unsigned         tick;
-        int unsigned         rounds;
-        int unsigned         t;
-        int unsigned         n_open;
-        bit                  dis;
+        omr_fw_cq                         cq;
+        omr_fw_qp                         q      [2];
+        omr_ref_msg                       ms     [$];
+        bit              [`OMR_CTX_W-1:0] line;
+        longint unsigned                  t_out;
+        longint unsigned                  h0;
+        int unsigned                      tick;
+        int unsigned                      rounds;
+        int unsigned                      t;
+        int unsigned                      n_open;
+        bit                               dis;
         dis    = plusarg_int("disable", 0) != 0;
         tick   = 32;
         rounds = plusarg_int("rounds", 3);
@@ -90,31 +90,41 @@ class retx_arm_lost_test #(
                 t += 64;
                 n_open = 0;
                 foreach (ms[i]) if (!ms[i].complete()) n_open++;
-            end while (n_open != 0 && t < plusarg_int("wait_t", 8) * t_out + 4000);
+            end while (n_open != 0 && t < plusarg_int(
+                "wait_t", 8
+            ) * t_out + 4000);
             if (n_open != 0) begin
                 e.fw_a.read_ctx(8, line);
                 omr_log::error("RETX_TIMER_STOPPED", $sformatf(
-                               {"round %0d: %0d of the victim's %0d WQEs not completed %0d cycles ",
-                                "after the link came back (timeout %0d cycles): QP A.8 next_psn ",
-                                "0x%06h, una_psn 0x%06h, timer state %0d (0 idle): a timer check ",
-                                "stopped the timer while the segmenter's packets were outstanding"},
-                               r, n_open, ms.size(), t, t_out,
-                               line[`OMR_CTX_NPSN_LSB+:24], line[`OMR_CTX_UNA_PSN_LSB+:24],
-                               line[`OMR_CTX_TMR_ST_LSB+:2]));
+                               {
+                                   "round %0d: %0d of the victim's %0d WQEs not completed %0d cycles ",
+                                   "after the link came back (timeout %0d cycles): QP A.8 next_psn ",
+                                   "0x%06h, una_psn 0x%06h, timer state %0d (0 idle): a timer check ",
+                                   "stopped the timer while the segmenter's packets were outstanding"
+                               },
+                               r,
+                               n_open,
+                               ms.size(),
+                               t,
+                               t_out,
+                               line[`OMR_CTX_NPSN_LSB+:24],
+                               line[`OMR_CTX_UNA_PSN_LSB+:24],
+                               line[`OMR_CTX_TMR_ST_LSB+:2]
+                               ));
                 final_check();
                 finish();
                 return;
             end
             omr_log::info("TEST", $sformatf(
-                          "round %0d: every WQE completed %0d cycles after the link came back", r,
-                          t));
+                          "round %0d: every WQE completed %0d cycles after the link came back", r, t
+                          ));
         end
-        omr_log::info("TEST", $sformatf("timer checks of A.8 right after its arm: %0d",
-                                        hits(8) - h0));
+        omr_log::info("TEST", $sformatf("timer checks of A.8 right after its arm: %0d", hits(8) - h0
+                      ));
         if (hits(8) == h0)
-            omr_log::error("RETX_NOT_REACHED", $sformatf(
-                           "no timer check of QP A.8 within 256 cycles after its arm in %0d rounds",
-                           rounds));
+            omr_log::error(
+                "RETX_NOT_REACHED", $sformatf(
+                "no timer check of QP A.8 within 256 cycles after its arm in %0d rounds", rounds));
         e.wait_done();
     endtask
 endclass

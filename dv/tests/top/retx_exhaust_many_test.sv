@@ -43,16 +43,16 @@ class retx_exhaust_many_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    vq[$];
-        omr_fw_qp    bg[$];
-        omr_ref_msg  vm[$];
-        omr_ref_msg  bm[$];
+        omr_fw_qp    vq        [$];
+        omr_fw_qp    bg        [$];
+        omr_ref_msg  vm        [$];
+        omr_ref_msg  bm        [$];
         int unsigned n_v;
         int unsigned n_flushed;
         int unsigned n_bg_done;
         int unsigned limit;
         int unsigned t;
-        bit          ev_seen[int unsigned];
+        bit          ev_seen   [int unsigned];
         n_v   = plusarg_int("victims", 40);
         limit = plusarg_int("flush_cycles", 40000);
         fast_setup();
@@ -118,29 +118,39 @@ class retx_exhaust_many_test #(
         foreach (events[i]) begin
             if (events[i][31:16] == {`OMR_AEQ_QP_ERR, `OMR_CQS_RETRY_EXC_ERR} &&
                 events[i][15:0] >= 16'd1 && events[i][15:0] <= 16'(n_v) &&
-                !ev_seen.exists(int'(events[i][15:0])))
+                !ev_seen.exists(
+                    int'(events[i][15:0])
+                ))
                 ev_seen[int'(events[i][15:0])] = 1'b1;
-            else
-                omr_log::error("EXHAUST_EVENT", $sformatf("unexpected event 0x%08h", events[i]));
+            else omr_log::error("EXHAUST_EVENT", $sformatf("unexpected event 0x%08h", events[i]));
         end
         if (n_flushed != vm.size() || n_bg_done != bm.size()) begin
             omr_log::error("EXHAUST_DEADLOCK", $sformatf(
-                           {"retry exhaustion on %0d QPs at once: %0d of their %0d WQEs got error ",
-                            "CQEs and %0d of the other pairs' %0d Writes completed within %0d ",
-                            "cycles; %0d QP error events (the ACK handling's write-back waits for ",
-                            "the QP error queue while the completion unit's flush waits for an ",
-                            "ACK job)"},
-                           n_v, n_flushed, vm.size(), n_bg_done, bm.size(), t, ev_seen.size()));
+                           {
+                               "retry exhaustion on %0d QPs at once: %0d of their %0d WQEs got error ",
+                               "CQEs and %0d of the other pairs' %0d Writes completed within %0d ",
+                               "cycles; %0d QP error events (the ACK handling's write-back waits for ",
+                               "the QP error queue while the completion unit's flush waits for an ",
+                               "ACK job)"
+                           },
+                           n_v,
+                           n_flushed,
+                           vm.size(),
+                           n_bg_done,
+                           bm.size(),
+                           t,
+                           ev_seen.size()
+                           ));
             final_check();
             finish();
             return;
         end
         if (ev_seen.size() != n_v)
-            omr_log::error("EXHAUST_EVENT", $sformatf(
-                           "%0d QP error events {4, 6, QPN} for %0d flushed QPs", ev_seen.size(),
-                           n_v));
-        omr_log::info("TEST", $sformatf("%0d QPs flushed and %0d Writes completed in %0d cycles",
-                                        n_v, bm.size(), t));
+            omr_log::error(
+                "EXHAUST_EVENT", $sformatf(
+                "%0d QP error events {4, 6, QPN} for %0d flushed QPs", ev_seen.size(), n_v));
+        omr_log::info("TEST", $sformatf(
+                      "%0d QPs flushed and %0d Writes completed in %0d cycles", n_v, bm.size(), t));
         e.wait_done();
     endtask
 endclass

@@ -38,14 +38,14 @@ class retx_exhaust_test #(
         e.create_cq("B", 2, 12, cq);
         pair_hook_on = 1'b1;
         make_pairs(4, 16, 40, 0, 2, qps, 1'b1);
-        pair_hook_on = 1'b0;
-        victim                  = e.new_pair(10, 12, `OMR_MTU_512, 1'b0);
-        victim.scq              = 1;
-        victim.rcq              = 1;
-        victim.peer.scq         = 2;
-        victim.peer.rcq         = 2;
-        victim.timeout          = 5'(timeout_code);
-        victim.retry_limit      = 3'(plusarg_int("retry_limit", 2));
+        pair_hook_on       = 1'b0;
+        victim             = e.new_pair(10, 12, `OMR_MTU_512, 1'b0);
+        victim.scq         = 1;
+        victim.rcq         = 1;
+        victim.peer.scq    = 2;
+        victim.peer.rcq    = 2;
+        victim.timeout     = 5'(timeout_code);
+        victim.retry_limit = 3'(plusarg_int("retry_limit", 2));
         e.create_pair(victim);
         e.link.unplug(OMR_LINK_A2B, 12);
         e.err_cause["A.10"] = `OMR_CQS_RETRY_EXC_ERR;
@@ -87,10 +87,13 @@ class retx_exhaust_test #(
         if (n_first != victim.retry_limit)
             omr_log::error("RETX_LIMIT", $sformatf(
                            "victim QP A.10 resent its first PSN 0x%06h %0d times, retry limit %0d",
-                           vmsg[0].first_psn, n_first, victim.retry_limit));
+                           vmsg[0].first_psn,
+                           n_first,
+                           victim.retry_limit
+                           ));
         else
-            omr_log::info("RETX", $sformatf("victim resent its first PSN %0d times (retry limit)",
-                                            n_first));
+            omr_log::info("RETX", $sformatf(
+                          "victim resent its first PSN %0d times (retry limit)", n_first));
         if (e.link.n_unplugged == 0)
             omr_log::error("RETX_UNPLUG", "the unplugged peer never saw a frame to drop");
     endfunction

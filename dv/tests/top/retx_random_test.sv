@@ -48,8 +48,8 @@ class retx_random_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    req[$];
+        omr_fw_qp    qps      [$];
+        omr_fw_qp    req      [$];
         string       policy;
         int          sr_mode;
         int unsigned drop;
@@ -95,69 +95,77 @@ class retx_random_test #(
         if (plusarg_int("need_wrap", 0) != 0) begin
             omr_fw_wqe  w;
             omr_ref_msg m;
-            wrap_q               = e.new_pair(9, 11, `OMR_MTU_256, 1'b1);
-            wrap_q.init_psn      = 24'hFF_FFF0;
-            wrap_q.scq           = 1;
-            wrap_q.rcq           = 1;
-            wrap_q.peer.scq      = 5;
-            wrap_q.peer.rcq      = 5;
-            wrap_q.timeout       = 5'(plusarg_int("wrap_timeout", 4));
-            wrap_q.retry_limit   = 3'd7;
+            wrap_q             = e.new_pair(9, 11, `OMR_MTU_256, 1'b1);
+            wrap_q.init_psn    = 24'hFF_FFF0;
+            wrap_q.scq         = 1;
+            wrap_q.rcq         = 1;
+            wrap_q.peer.scq    = 5;
+            wrap_q.peer.rcq    = 5;
+            wrap_q.timeout     = 5'(plusarg_int("wrap_timeout", 4));
+            wrap_q.retry_limit = 3'd7;
             e.create_pair(wrap_q);
             e.link.add_rule(OMR_LINK_A2B, 11, 24'hFF_FFFE, OMR_LINK_DROP);
             e.sb.no_msn_check["A.9"] = 1'b1;
-            w = e.make_write(wrap_q, 32 * 256, 3, 1'b0);
+            w                        = e.make_write(wrap_q, 32 * 256, 3, 1'b0);
             e.post_write(wrap_q, w, m);
         end
         e.link.set_rates(OMR_LINK_A2B, drop, dup, reorder, corrupt);
         e.link.set_rates(OMR_LINK_B2A, drop, dup, reorder, corrupt);
-        e.link.ack_drop_ppm = ack_drop;
+        e.link.ack_drop_ppm      = ack_drop;
         // +lat: delivery latency of the B to A direction (mac_clk cycles), so that A's ACKs
         // arrive near their QPs' timeouts (the ACK/timer race)
         e.link.latency_cycles[1] = plusarg_int("lat", 0);
-        random_traffic(req, plusarg_int("msgs", 150), plusarg_int("max_len", 65536),
-                       plusarg_int("max_sge", 16), plusarg_int("inflight", 32), 30);
+        random_traffic(req, plusarg_int("msgs", 150), plusarg_int("max_len", 65536), plusarg_int(
+                       "max_sge", 16), plusarg_int("inflight", 32), 30);
         if (plusarg_int("need_race", 0) != 0) race_phase();
         e.wait_done();
     endtask
 
     // Directed stimulus for the ACK/timer race (header above)
     task race_phase();
-        omr_fw_qp rq[$];
-        bit [31:0] tick0;
-        longint unsigned race_stop;
-        bit race_watch_done;
+        omr_fw_qp               rq              [$];
+        bit              [31:0] tick0;
+        longint unsigned        race_stop;
+        bit                     race_watch_done;
         e.wait_done();
         make_pairs(4, 28, 52, 0, 4, rq, 1'b0, 3, 1, 16, 1, (policy_sr < 0) ? 0 : policy_sr);
         e.fw("A").rd(32'h0000_0068, tick0);
         e.fw("A").wr(32'h0000_0068, 32'd4);
-        race_stop = plusarg_int("race_stop", 0);
+        race_stop       = plusarg_int("race_stop", 0);
         race_watch_done = 1'b0;
         if (race_stop != 0)
             fork
                 begin
                     while (omr_tb_probe_pkg::race_hits < race_stop && !race_watch_done)
-                        e.wait_cycles(64);
+                    e.wait_cycles(64);
                     if (!race_watch_done) stop_traffic = 1'b1;
                 end
             join_none
-        random_traffic(rq, plusarg_int("race_msgs", 600), 256, 1,
-                       plusarg_int("race_inflight", 8), 0);
+        random_traffic(rq, plusarg_int("race_msgs", 600), 256, 1, plusarg_int("race_inflight", 8),
+                       0);
         race_watch_done = 1'b1;
         stop_traffic    = 1'b0;
         e.wait_done();
         e.fw("A").wr(32'h0000_0068, tick0);
-        omr_log::info("RETX", $sformatf("race phase done: %0d ACK/timer race hits so far",
-                                        omr_tb_probe_pkg::race_hits));
+        omr_log::info("RETX", $sformatf(
+                      "race phase done: %0d ACK/timer race hits so far", omr_tb_probe_pkg::race_hits
+                      ));
     endtask
 
     virtual function void final_check();
         super.final_check();
         omr_log::info("RETX", $sformatf(
                       "%0d resends seen; link: %0d/%0d dropped, %0d/%0d corrupted, %0d/%0d duplicated, %0d/%0d reordered (A to B / B to A)",
-                      e.sb.n_resent_total, e.link.n_drop[0], e.link.n_drop[1],
-                      e.link.n_corrupt[0], e.link.n_corrupt[1], e.link.n_dup[0],
-                      e.link.n_dup[1], e.link.n_reorder[0], e.link.n_reorder[1]));
+                      e.sb.n_resent_total,
+                      e.link.n_drop[0],
+                      e.link.n_drop[1],
+                      e.link.n_corrupt[0],
+                      e.link.n_corrupt[1],
+                      e.link.n_dup[0],
+                      e.link.n_dup[1],
+                      e.link.n_reorder[0],
+                      e.link.n_reorder[1]
+                      ));
         if (e.link.n_drop[0] + e.link.n_drop[1] + e.link.n_corrupt[0] + e.link.n_corrupt[1] != 0 &&
             e.sb.n_resent_total == 0)
             omr_log::error("RETX_NONE", "frames were lost but no request was ever resent");
@@ -165,16 +173,22 @@ class retx_random_test #(
             if (!omr_tb_probe_pkg::race_on)
                 omr_log::error("CORNER_ACK_TIMER", {
                                "ACK/timer race not observable: the probe on the ACK handling's ",
-                               "timer fire stream is not compiled (no timer stream in this RTL)"});
+                               "timer fire stream is not compiled (no timer stream in this RTL)"
+                               });
             else if (omr_tb_probe_pkg::race_hits == 0)
                 omr_log::error("CORNER_ACK_TIMER", $sformatf(
                                "ACK/timer race never reached: %0d timer fires, %0d ACKs at the ACK handling, never the same QP in one cycle",
-                               omr_tb_probe_pkg::race_fires, omr_tb_probe_pkg::race_acks));
+                               omr_tb_probe_pkg::race_fires,
+                               omr_tb_probe_pkg::race_acks
+                               ));
             else
                 omr_log::info("CORNER", $sformatf(
                               "ACK/timer race reached %0d times (last QPN %0d; %0d fires, %0d ACKs)",
-                              omr_tb_probe_pkg::race_hits, omr_tb_probe_pkg::race_last_qpn,
-                              omr_tb_probe_pkg::race_fires, omr_tb_probe_pkg::race_acks));
+                              omr_tb_probe_pkg::race_hits,
+                              omr_tb_probe_pkg::race_last_qpn,
+                              omr_tb_probe_pkg::race_fires,
+                              omr_tb_probe_pkg::race_acks
+                              ));
         end
         if (wrap_q != null) begin
             bit reached;
@@ -183,19 +197,26 @@ class retx_random_test #(
                 foreach (e.sb.resends["A.9"][i]) begin
                     omr_e2e_sb::resend_t r;
                     r = e.sb.resends["A.9"][i];
-                    if (r.psn == 24'hFF_FFFE && r.front < r.psn &&
-                        omr_e2e_sb::psn_at_or_before(r.psn, r.front))
+                    if (r.psn == 24'hFF_FFFE && r.front < r.psn && omr_e2e_sb::psn_at_or_before(
+                            r.psn, r.front
+                        ))
                         reached = 1'b1;
                 end
             if (!reached)
                 omr_log::error("CORNER_SR_WRAP", $sformatf(
                                "PSN wrap inside a selective-repeat window with a loss never reached: no resend of PSN 0xFFFFFE on QP A.9 after PSN 0 was sent (%0d resends on the QP)",
-                               e.sb.n_resent.exists("A.9") ? e.sb.n_resent["A.9"] : 0));
+                               e.sb.n_resent.exists(
+                                   "A.9"
+                               ) ? e.sb.n_resent["A.9"] : 0
+                               ));
             else if (e.sb.n_resent["A.9"] != 1)
                 omr_log::error("SR_RESEND", $sformatf(
                                "selective repeat: QP A.9 lost one packet and resent %0d (one expected)",
-                               e.sb.n_resent["A.9"]));
-            else omr_log::info("CORNER", "PSN wrap inside a selective-repeat window with a loss reached");
+                               e.sb.n_resent["A.9"]
+                               ));
+            else
+                omr_log::info("CORNER",
+                              "PSN wrap inside a selective-repeat window with a loss reached");
         end
     endfunction
 endclass

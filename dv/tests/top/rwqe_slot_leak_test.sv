@@ -44,8 +44,11 @@ class rwqe_slot_leak_test #(
             if (idx < 0 || got[idx].synd[7:5] != `OMR_SYND_KIND_RNR) begin
                 omr_log::error("RWQE_SEND", $sformatf(
                                "%s: QP %0d: neither ACK nor RNR NAK for its Send (try %0d): %s",
-                               what, q.qpn, k + 1, (idx < 0) ? "nothing" :
-                               got[idx].convert2string()));
+                               what,
+                               q.qpn,
+                               k + 1,
+                               (idx < 0) ? "nothing" : got[idx].convert2string()
+                               ));
                 return;
             end
             n_rnr++;
@@ -54,21 +57,31 @@ class rwqe_slot_leak_test #(
         if (!acked) begin
             omr_log::error("RWQE_LEAK", $sformatf(
                            "%s: QP %0d: %0d RNR NAKs in a row for a Send with its receive WQE posted: no free receive-WQE slot (slots of abandoned Sends never freed)",
-                           what, q.qpn, n_rnr));
+                           what,
+                           q.qpn,
+                           n_rnr
+                           ));
             return;
         end
         wait_cqe(q.qpn, 2000, c, 1'b1, 64'hBEEF_0000 + 64'(q.qpn));
         if (c == null)
             omr_log::error("RWQE_SEND", $sformatf(
                            "%s: QP %0d: no receive CQE (wr_id 0x%0h) for its acknowledged Send",
-                           what, q.qpn, 64'hBEEF_0000 + 64'(q.qpn)));
+                           what,
+                           q.qpn,
+                           64'hBEEF_0000 + 64'(q.qpn)
+                           ));
         else if (c.status != 0 || c.byte_len != 200)
             omr_log::error("RWQE_SEND", $sformatf(
                            "%s: QP %0d: receive CQE %s; expected status 0, byte_len 200, wr_id 0x%0h",
-                           what, q.qpn, c.convert2string(), 64'hBEEF_0000 + 64'(q.qpn)));
+                           what,
+                           q.qpn,
+                           c.convert2string(),
+                           64'hBEEF_0000 + 64'(q.qpn)
+                           ));
         else placed(what, a, 200, 9);
-        omr_log::info("TEST", $sformatf("%s: QP %0d served after %0d RNR NAKs", what, q.qpn,
-                                        n_rnr));
+        omr_log::info("TEST", $sformatf("%s: QP %0d served after %0d RNR NAKs", what, q.qpn, n_rnr
+                      ));
     endtask
 
     virtual task body();
@@ -96,8 +109,9 @@ class rwqe_slot_leak_test #(
             int idx;
             idx = find_resp(qs[i], 8'h00, 8'hE0);
             if (idx >= 0)
-                omr_log::info("TEST", $sformatf("QP %0d: SEND_FIRST answered %s", qs[i].qpn,
-                                                got[idx].convert2string()));
+                omr_log::info("TEST", $sformatf(
+                              "QP %0d: SEND_FIRST answered %s", qs[i].qpn, got[idx].convert2string()
+                              ));
         end
         // the peers gave up: firmware creates the QPs again with new PSNs, no message open
         foreach (qs[i]) begin

@@ -30,7 +30,7 @@ class rx_cut_test #(
 
     virtual task body();
         omr_fw_qp    q;
-        int unsigned ks[$];
+        int unsigned ks     [$];
         string       s;
         int unsigned n_cuts;
         setup();
@@ -74,8 +74,8 @@ class rx_cut_test #(
                     continue;
                 end
                 n_cuts++;
-                expect_drop($sformatf("frame cut by mac_rst (%0d cycles) after %0d beats", n,
-                                      ks[j]), 1, `OMR_DROP_MAC_ERR);
+                expect_drop($sformatf("frame cut by mac_rst (%0d cycles) after %0d beats", n, ks[j]
+                            ), 1, `OMR_DROP_MAC_ERR);
                 unwritten($sformatf("frame cut after %0d beats", ks[j]), a, MTU);
                 // the next frame is served: the same PSN, as the cut one was dropped
                 a = new_buf(64);
@@ -86,7 +86,9 @@ class rx_cut_test #(
                 if (idx < 0 || got[idx].psn != q.init_epsn)
                     omr_log::error("RX_CUT", $sformatf(
                                    "Write after the cut after %0d beats: no ACK with PSN 0x%06h",
-                                   ks[j], q.init_epsn));
+                                   ks[j],
+                                   q.init_epsn
+                                   ));
                 else placed("Write after the cut", a, 64, 4);
                 q.init_epsn++;
                 e.wait_cycles(200);

@@ -129,16 +129,23 @@ class rx_inject_err_test #(
         n = (len + mtu - 1) / mtu;
         if (n == 0) n = 1;
         for (int unsigned i = 0; i < n; i++) begin
-            bit [7:0] op;
-            int unsigned plen;
+            bit          [7:0] op;
+            int unsigned       plen;
             plen = (i + 1 < n) ? mtu : len - i * mtu;
             if (n == 1) op = send_op ? `OMR_OP_SEND_ONLY : `OMR_OP_WRITE_ONLY;
             else if (i == 0) op = send_op ? `OMR_OP_SEND_FIRST : `OMR_OP_WRITE_FIRST;
             else if (i + 1 < n) op = send_op ? `OMR_OP_SEND_MIDDLE : `OMR_OP_WRITE_MIDDLE;
             else op = send_op ? `OMR_OP_SEND_LAST : `OMR_OP_WRITE_LAST;
-            e.mac_b.send(req(q, op, psn + 24'(i), plen,
-                             send_op ? 64'(i * mtu) : raddr + 64'(i * mtu), len, seed + int'(13 * i * mtu),
-                             i + 1 == n));
+            e.mac_b.send(req(
+                         q,
+                         op,
+                         psn + 24'(i),
+                         plen,
+                         send_op ? 64'(i * mtu) : raddr + 64'(i * mtu),
+                         len,
+                         seed + int'(13 * i * mtu),
+                         i + 1 == n
+                         ));
         end
     endfunction
 

@@ -41,11 +41,11 @@ class rx_inject_test #(
         e.fw_a.src_ip  = PEER_IP;
         e.link.set_enabled(OMR_LINK_B2A, 1'b0);
         e.sb.ignore["B"] = 1'b1;
-        e.fw_b.polling = 1'b0;
+        e.fw_b.polling   = 1'b0;
         e.sb.set_addr("B", e.fw_b.src_mac, e.fw_b.src_ip, e.fw_b.udp_port);
-        b_tx = e.mac_b.tx_frames();
+        b_tx                   = e.mac_b.tx_frames();
         pcap_may_be_empty["A"] = 1'b1;
-        frame_sequence = 1'b0;  // B's ACKs answer injected frames, not a requester of A
+        frame_sequence         = 1'b0;  // B's ACKs answer injected frames, not a requester of A
         e.read_counters_at_end = 1'b0;
         e.bring_up();
         e.create_cq("B", 1, 8, cq);
@@ -79,7 +79,8 @@ class rx_inject_test #(
         if (!ref_f.load_hex({repo_root(), "/dv/tests/cases/rx_malformed/good_write_only.hex"}))
             return;
         if (!ref_f.compare(f, diff))
-            omr_log::error("FRAME_BUILDER", {"built frame differs from good_write_only.hex: ", diff});
+            omr_log::error("FRAME_BUILDER", {"built frame differs from good_write_only.hex: ", diff
+                           });
     endtask
 
     // A QP on B: mode (GBN or SR), MTU code, expected PSN; in ready-to-send unless to_rts is 0.
@@ -165,9 +166,9 @@ class rx_inject_test #(
             t += 8;
         end
         if (b_tx.num() == 0) begin
-            omr_log::error("RX_RESP", $sformatf(
-                           "%s: no frame from B; expected syndrome 0x%02h PSN 0x%06h", what, synd,
-                           psn));
+            omr_log::error(
+                "RX_RESP", $sformatf(
+                "%s: no frame from B; expected syndrome 0x%02h PSN 0x%06h", what, synd, psn));
             return;
         end
         void'(b_tx.try_get(a));
@@ -177,8 +178,15 @@ class rx_inject_test #(
             (msn >= 0 && w.msn != 24'(msn)))
             omr_log::error("RX_RESP", $sformatf(
                            "%s: B sent %s; expected an ACK frame with syndrome 0x%02h PSN 0x%06h%s to QPN %0d",
-                           what, w.convert2string(), synd, psn,
-                           (msn >= 0) ? $sformatf(" MSN %0d", msn) : "", q.qpn + 7));
+                           what,
+                           w.convert2string(),
+                           synd,
+                           psn,
+                           (msn >= 0) ? $sformatf(
+                               " MSN %0d", msn
+                           ) : "",
+                           q.qpn + 7
+                           ));
         else n_resp_checked++;
     endtask
 
@@ -188,8 +196,9 @@ class rx_inject_test #(
         while (b_tx.num() != 0) begin
             omr_eth_frame a;
             void'(b_tx.try_get(a));
-            omr_log::error("RX_RESP", $sformatf("%s: unexpected frame from B: %s", what,
-                                                omr_wire_pkt::decode(a).convert2string()));
+            omr_log::error(
+                "RX_RESP", $sformatf(
+                "%s: unexpected frame from B: %s", what, omr_wire_pkt::decode(a).convert2string()));
         end
     endtask
 
@@ -199,22 +208,36 @@ class rx_inject_test #(
         int unsigned t;
         t = 0;
         // the write may still be in flight: wait for its last byte
-        while (len != 0 && !e.acc_b.is_written(raddr + 64'(len - 1)) && t < 2000) begin
+        while (len != 0 && !e.acc_b.is_written(
+            raddr + 64'(len - 1)
+        ) && t < 2000) begin
             e.wait_cycles(8);
             t += 8;
         end
         bad = 0;
         for (int unsigned i = 0; i < len; i++)
-        if (!e.acc_b.is_written(raddr + 64'(i)) || e.acc_b.read_byte(raddr + 64'(i)) != pat(i, seed))
-            bad++;
+            if (!e.acc_b.is_written(
+                    raddr + 64'(i)
+                ) || e.acc_b.read_byte(
+                    raddr + 64'(i)
+                ) != pat(
+                    i, seed
+                ))
+                bad++;
         for (int unsigned g = 1; g <= 64; g++)
-        if (e.acc_b.is_written(raddr - 64'(g)) || e.acc_b.is_written(raddr + 64'(len + g - 1))) begin
-            omr_log::error("RX_GUARD", $sformatf("%s: guard byte written around 0x%0h", what, raddr));
-            break;
-        end
+            if (e.acc_b.is_written(
+                    raddr - 64'(g)
+                ) || e.acc_b.is_written(
+                    raddr + 64'(len + g - 1)
+                )) begin
+                omr_log::error("RX_GUARD", $sformatf(
+                               "%s: guard byte written around 0x%0h", what, raddr));
+                break;
+            end
         if (bad != 0)
-            omr_log::error("RX_PLACE", $sformatf("%s: %0d of %0d bytes at 0x%0h not placed as sent",
-                                                 what, bad, len, raddr));
+            omr_log::error("RX_PLACE", $sformatf(
+                           "%s: %0d of %0d bytes at 0x%0h not placed as sent", what, bad, len, raddr
+                           ));
     endtask
 
     // Nothing of len bytes at raddr (nor the 64 guard bytes on each side) was written.
@@ -223,7 +246,10 @@ class rx_inject_test #(
             if (e.acc_b.is_written(a)) begin
                 omr_log::error("RX_PLACE", $sformatf(
                                "%s: byte 0x%0h written, but the packet to 0x%0h must place nothing",
-                               what, a, raddr));
+                               what,
+                               a,
+                               raddr
+                               ));
                 return;
             end
         end
@@ -237,9 +263,9 @@ class rx_inject_test #(
     // After a frame: exactly n more drops in RX_DROP_TOTAL; when n != 0 the last-drop record
     // has reason reason (any when negative) and QPN qpn (any when negative).
     task expect_drop(string what, int unsigned n, int reason = -1, int qpn = -1);
-        bit   [31:0] tot;
-        bit   [31:0] last;
-        int unsigned t;
+        bit          [31:0] tot;
+        bit          [31:0] last;
+        int unsigned        t;
         t = 0;
         do begin
             e.wait_cycles(16);
@@ -252,12 +278,23 @@ class rx_inject_test #(
         if (tot - drop_total != n)
             omr_log::error("RX_DROP", $sformatf(
                            "%s: RX_DROP_TOTAL %0d -> %0d, expected %0d more (last reason %0d qpn 0x%0h)",
-                           what, drop_total, tot, n, last[3:0], last[31:8]));
+                           what,
+                           drop_total,
+                           tot,
+                           n,
+                           last[3:0],
+                           last[31:8]
+                           ));
         else if (n != 0 && ((reason >= 0 && last[3:0] != 4'(reason)) ||
                             (qpn >= 0 && last[31:8] != 24'(qpn))))
             omr_log::error("RX_DROP", $sformatf(
                            "%s: RX_DROP_LAST reason %0d qpn 0x%0h, expected reason %0d qpn 0x%0h",
-                           what, last[3:0], last[31:8], reason, qpn));
+                           what,
+                           last[3:0],
+                           last[31:8],
+                           reason,
+                           qpn
+                           ));
         drop_total = tot;
     endtask
 
@@ -266,8 +303,8 @@ class rx_inject_test #(
         e.read_counters("B");
         foreach (exp[n]) begin
             if (e.counter("B", n) != exp[n])
-                omr_log::error("RX_COUNT", $sformatf("B counter %s: %0d, expected %0d", n,
-                                                     e.counter("B", n), exp[n]));
+                omr_log::error("RX_COUNT", $sformatf(
+                               "B counter %s: %0d, expected %0d", n, e.counter("B", n), exp[n]));
             else omr_log::info("RX_COUNT", $sformatf("B counter %s: %0d as expected", n, exp[n]));
         end
     endtask

@@ -52,15 +52,15 @@ class rx_malformed_test #(
     endfunction
 
     task make_qp(int unsigned qpn, output omr_fw_qp q);
-        q          = new("B", qpn);
-        q.dmac     = 48'h02_4f_4d_52_00_02;
-        q.dip      = 32'h0a_4d_00_02;
-        q.rqpn     = 24'(qpn + 7);
-        q.init_psn = 24'h000100;
+        q           = new("B", qpn);
+        q.dmac      = 48'h02_4f_4d_52_00_02;
+        q.dip       = 32'h0a_4d_00_02;
+        q.rqpn      = 24'(qpn + 7);
+        q.init_psn  = 24'h000100;
         q.init_epsn = 24'h000010;
-        q.rcq      = 1;
-        q.scq      = 1;
-        q.mtu_code = `OMR_MTU_1024;
+        q.rcq       = 1;
+        q.scq       = 1;
+        q.mtu_code  = `OMR_MTU_1024;
         e.fw_b.create_qp(q);
     endtask
 
@@ -88,7 +88,9 @@ class rx_malformed_test #(
             omr_log::error("RX_CASES", {"cannot open ", path});
             return 1'b0;
         end
-        while (!$feof(fd)) begin
+        while (!$feof(
+            fd
+        )) begin
             string fname;
             string r_enc;
             string r_boot;
@@ -114,12 +116,12 @@ class rx_malformed_test #(
     // Send one frame into B's RX and check its outcome: a drop with reason exp (and, when
     // qpn_zero, a last-drop QPN of 0), or for OMR_DROP_NONE the placement, ACK and CQE.
     task send_case(string fname, omr_eth_frame f, int exp, bit qpn_zero = 1'b0);
-        omr_wire_pkt     w;
-        bit       [31:0] tot0;
-        bit       [31:0] tot1;
-        bit       [31:0] last;
-        longint unsigned frames_before;
-        int unsigned     t;
+        omr_wire_pkt            w;
+        bit              [31:0] tot0;
+        bit              [31:0] tot1;
+        bit              [31:0] last;
+        longint unsigned        frames_before;
+        int unsigned            t;
         w = omr_wire_pkt::decode(f);
         if (exp == `OMR_DROP_NONE) prepare_qp(w.dqpn);
         e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot0);
@@ -147,47 +149,68 @@ class rx_malformed_test #(
             if (tot1 != tot0 + 1 || last[3:0] != 4'(exp))
                 omr_log::error("RX_DROP", $sformatf(
                                "%s: RX_DROP_TOTAL %0d -> %0d, RX_DROP_LAST reason %0d qpn 0x%0h; expected one drop with reason %0d",
-                               fname, tot0, tot1, last[3:0], last[31:8], exp));
+                               fname,
+                               tot0,
+                               tot1,
+                               last[3:0],
+                               last[31:8],
+                               exp
+                               ));
             else if (qpn_zero && last[31:8] != 0)
                 omr_log::error("RX_DROP", $sformatf(
                                "%s: RX_DROP_LAST qpn 0x%0h, expected 0 (dropped before the transport header)",
-                               fname, last[31:8]));
+                               fname,
+                               last[31:8]
+                               ));
             else if ((exp == `OMR_DROP_UDP_PORT || exp == `OMR_DROP_UDP_CSUM ||
                       exp == `OMR_DROP_CRC || exp == `OMR_DROP_OPCODE ||
                       exp == `OMR_DROP_QPN) && last[31:8] != w.dqpn)
                 omr_log::error("RX_DROP", $sformatf(
                                "%s: RX_DROP_LAST qpn 0x%0h, expected the frame's 0x%0h",
-                               fname, last[31:8], w.dqpn));
+                               fname,
+                               last[31:8],
+                               w.dqpn
+                               ));
             else n_checked++;
         end else begin
             if (tot1 != tot0)
                 omr_log::error("RX_DROP", $sformatf(
                                "%s: expected to pass, but RX_DROP_TOTAL %0d -> %0d (last reason %0d)",
-                               fname, tot0, tot1, last[3:0]));
+                               fname,
+                               tot0,
+                               tot1,
+                               last[3:0]
+                               ));
             check_passed(fname, f, w);
         end
         omr_log::info("RX_CASES", $sformatf(
                       "%s: expected %0d, drop total %0d -> %0d, last reason %0d qpn 0x%0h",
-                      fname, exp, tot0, tot1, last[3:0], last[31:8]));
+                      fname,
+                      exp,
+                      tot0,
+                      tot1,
+                      last[3:0],
+                      last[31:8]
+                      ));
     endtask
 
     virtual task body();
-        string        root;
-        string        dir;
-        string        index_name;
-        string        runts_name;
-        string        files[$];
-        int           reasons[string];
-        bit           tusers[string];
-        int unsigned  n_runts;
+        string       root;
+        string       dir;
+        string       index_name;
+        string       runts_name;
+        string       files      [$];
+        int          reasons    [string];
+        bit          tusers     [string];
+        int unsigned n_runts;
         root = repo_root();
         dir  = {root, "/dv/tests/cases/rx_malformed"};
         if (!$value$plusargs("index=%s", index_name)) index_name = "index.txt";
         if (!$value$plusargs("runts=%s", runts_name)) runts_name = "";
-        e.fw_b.src_mac  = 48'h02_4f_4d_52_00_01;
-        e.fw_b.src_ip   = 32'h0a_4d_00_01;
-        e.fw_a.src_mac  = 48'h02_4f_4d_52_00_02;
-        e.fw_a.src_ip   = 32'h0a_4d_00_02;
+        e.fw_b.src_mac = 48'h02_4f_4d_52_00_01;
+        e.fw_b.src_ip  = 32'h0a_4d_00_01;
+        e.fw_a.src_mac = 48'h02_4f_4d_52_00_02;
+        e.fw_a.src_ip  = 32'h0a_4d_00_02;
         e.link.set_enabled(OMR_LINK_B2A, 1'b0);
         e.sb.ignore["B"] = 1'b1;
         e.fw_b.polling   = 1'b0;
@@ -195,9 +218,9 @@ class rx_malformed_test #(
         n_frames         = 0;
         n_checked        = 0;
         e.sb.set_addr("B", e.fw_b.src_mac, e.fw_b.src_ip, e.fw_b.udp_port);
-        b_tx = e.mac_b.tx_frames();
+        b_tx                   = e.mac_b.tx_frames();
         pcap_may_be_empty["A"] = 1'b1;
-        frame_sequence = 1'b0;  // every ACK answers the same PSN of a recreated QP
+        frame_sequence         = 1'b0;  // every ACK answers the same PSN of a recreated QP
         e.bring_up();
         e.create_cq("B", 1, 6, cq);
         e.sb.add_region("B", 64'h10000, 64, "other");
@@ -205,8 +228,9 @@ class rx_malformed_test #(
         // the frames of index.txt are always loaded: the runts name them as predecessors
         if (!load_index({dir, "/index.txt"}, files, reasons, tusers)) return;
         if (index_name != "none") begin
-            if (index_name != "index.txt" &&
-                !load_index({dir, "/", index_name}, files, reasons, tusers))
+            if (index_name != "index.txt" && !load_index(
+                    {dir, "/", index_name}, files, reasons, tusers
+                ))
                 return;
             foreach (files[i]) begin
                 omr_eth_frame f;
@@ -216,7 +240,8 @@ class rx_malformed_test #(
                 send_case(files[i], f, reasons[files[i]]);
             end
             if (n_frames < 10)
-                omr_log::error("RX_CASES", $sformatf("only %0d frames in %s", n_frames, index_name));
+                omr_log::error("RX_CASES", $sformatf("only %0d frames in %s", n_frames, index_name
+                               ));
         end
         n_runts = 0;
         if (runts_name != "") begin
@@ -227,7 +252,9 @@ class rx_malformed_test #(
                 omr_log::error("RX_CASES", {"cannot open ", dir, "/", runts_name});
                 return;
             end
-            while (!$feof(fd)) begin
+            while (!$feof(
+                fd
+            )) begin
                 string        pred;
                 string        src;
                 int           len;
@@ -268,11 +295,16 @@ class rx_malformed_test #(
             if (r == `OMR_DROP_NONE) continue;
             if (e.counter("B", $sformatf("rx_drop_%0d", r)) != per_reason[r])
                 omr_log::error("RX_COUNT", $sformatf(
-                               "drop counter of reason %0d counts %0d, %0d frames sent", r,
-                               e.counter("B", $sformatf("rx_drop_%0d", r)), per_reason[r]));
+                               "drop counter of reason %0d counts %0d, %0d frames sent",
+                               r,
+                               e.counter(
+                                   "B", $sformatf("rx_drop_%0d", r)
+                               ),
+                               per_reason[r]
+                               ));
         end
-        omr_log::info("RX_CASES", $sformatf("%0d frames, %0d drops checked, %0d runts", n_frames,
-                                            n_checked, n_runts));
+        omr_log::info("RX_CASES", $sformatf(
+                      "%0d frames, %0d drops checked, %0d runts", n_frames, n_checked, n_runts));
         e.read_counters_at_end = 1'b0;
     endtask
 
@@ -287,8 +319,12 @@ class rx_malformed_test #(
             if (e.acc_b.read_byte(w.raddr + 64'(i)) != f.data[w.payload_off+i]) bad++;
         if (bad != 0)
             omr_log::error("RX_PLACE", $sformatf(
-                           "%s: %0d of %0d payload bytes at 0x%0h differ from the frame", fname,
-                           bad, w.payload_len, w.raddr));
+                           "%s: %0d of %0d payload bytes at 0x%0h differ from the frame",
+                           fname,
+                           bad,
+                           w.payload_len,
+                           w.raddr
+                           ));
         t = 0;
         while (b_tx.num() == 0 && t < 4000) begin
             e.wait_cycles(8);
@@ -303,13 +339,19 @@ class rx_malformed_test #(
         if (!aw.ok || !aw.is_ack() || aw.synd != 0 || aw.psn != w.psn || aw.msn != 24'd1 ||
             aw.dqpn != w.dqpn + 7 || aw.dmac != 48'h02_4f_4d_52_00_02 || aw.dip != 32'h0a_4d_00_02)
             omr_log::error("RX_ACK", $sformatf(
-                           "%s: ACK from B wrong: %s (expected PSN 0x%06h, MSN 1, QPN %0d)", fname,
-                           aw.convert2string(), w.psn, w.dqpn + 7));
+                           "%s: ACK from B wrong: %s (expected PSN 0x%06h, MSN 1, QPN %0d)",
+                           fname,
+                           aw.convert2string(),
+                           w.psn,
+                           w.dqpn + 7
+                           ));
         if (w.opcode == `OMR_OP_WRITE_ONLY_IMM) begin
             omr_cqe c;
             // read the next slot of CQ 1 through the backdoor (the scoreboard ignores B here)
             t = 0;
-            while (e.acc_b.read_byte(cq.slot_addr(16'(n_recv_cqes)) + 31) != 8'h01 && t < 4000) begin
+            while (e.acc_b.read_byte(
+                cq.slot_addr(16'(n_recv_cqes)) + 31
+            ) != 8'h01 && t < 4000) begin
                 e.wait_cycles(8);
                 t += 8;
             end
@@ -322,8 +364,8 @@ class rx_malformed_test #(
                          c.byte_len != w.msg_len || c.qpn != w.dqpn || c.wqe_idx != 0 ||
                          c.wr_id != 0 || c.flags != 8'h03 || c.status != 0 || !c.reserved_zero())
             begin
-                omr_log::error("RX_CQE", $sformatf("%s: receive CQE wrong: %s", fname,
-                                                   c.convert2string()));
+                omr_log::error("RX_CQE", $sformatf(
+                               "%s: receive CQE wrong: %s", fname, c.convert2string()));
             end
         end
     endtask

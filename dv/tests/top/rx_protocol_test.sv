@@ -26,9 +26,9 @@
 class rx_protocol_test #(
     int CONFIG = 0
 ) extends rx_inject_test #(CONFIG);
-    longint unsigned exp_cnt[string];
-    int unsigned     msn_of[int unsigned];
-    bit [23:0]       e_of[int unsigned];
+    longint unsigned        exp_cnt[string];
+    int unsigned            msn_of[int unsigned];
+    bit              [23:0] e_of[int unsigned];
 
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("rx_protocol", vifs, 8000000);
@@ -54,8 +54,8 @@ class rx_protocol_test #(
     endtask
 
     task qp_state_cases();
-        omr_fw_qp q;
-        bit [2:0] st[3];
+        omr_fw_qp       q;
+        bit       [2:0] st[3];
         st[0] = `OMR_QPS_INIT;
         st[1] = `OMR_QPS_RESET;
         st[2] = `OMR_QPS_ERROR;
@@ -76,15 +76,15 @@ class rx_protocol_test #(
     endtask
 
     task buf_full_burst();
-        omr_fw_qp        bq[$];
-        longint unsigned addr[$];
-        bit              acked[int unsigned];
-        int unsigned     n;
-        int unsigned     mtu_code;
-        int unsigned     len;
-        int unsigned     n_acked;
-        bit       [31:0] tot;
-        int unsigned     drops;
+        omr_fw_qp               bq       [$];
+        longint unsigned        addr     [$];
+        bit                     acked    [int unsigned];
+        int unsigned            n;
+        int unsigned            mtu_code;
+        int unsigned            len;
+        int unsigned            n_acked;
+        bit              [31:0] tot;
+        int unsigned            drops;
         n        = 40;
         mtu_code = (CONFIG == `OMR_CFG_BOOT_25G) ? `OMR_MTU_1024 : `OMR_MTU_4096;
         len      = 128 << mtu_code;
@@ -104,10 +104,10 @@ class rx_protocol_test #(
         while (e.mac_b.rx.pending() != 0) e.wait_cycles(16);
         e.wait_cycles(2000);
         e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot);
-        drops = tot - drop_total;
+        drops                = tot - drop_total;
         e.mem_b.aw_ready_pct = 100;
         // collect the ACKs
-        n_acked = 0;
+        n_acked              = 0;
         for (int unsigned t = 0; t < 20000 && n_acked + drops < n; t += 16) begin
             e.wait_cycles(16);
             while (b_tx.num() != 0) begin
@@ -116,9 +116,12 @@ class rx_protocol_test #(
                 void'(b_tx.try_get(a));
                 w = omr_wire_pkt::decode(a);
                 if (!w.ok || !w.is_ack() || w.synd != 0 || w.psn != 24'h200 || w.msn != 24'd1 ||
-                    w.dqpn < 27 || w.dqpn >= 27 + n || acked.exists(int'(w.dqpn) - 7)) begin
-                    omr_log::error("RX_BUF_FULL", {"unexpected frame from B after the burst: ",
-                                                   w.convert2string()});
+                    w.dqpn < 27 || w.dqpn >= 27 + n || acked.exists(
+                        int'(w.dqpn) - 7
+                    )) begin
+                    omr_log::error("RX_BUF_FULL", {
+                                   "unexpected frame from B after the burst: ", w.convert2string()
+                                   });
                     continue;
                 end
                 acked[int'(w.dqpn)-7] = 1'b1;
@@ -128,12 +131,12 @@ class rx_protocol_test #(
         expect_silence("BUF_FULL burst", 400);
         e.fw_b.rd(omr_fw_agent::REG_RX_DROP_TOTAL, tot);
         if (tot - drop_total != drops)
-            omr_log::error("RX_BUF_FULL", $sformatf(
-                           "drops went on after the memory ran again: %0d then %0d", drops,
-                           tot - drop_total));
+            omr_log::error(
+                "RX_BUF_FULL", $sformatf(
+                "drops went on after the memory ran again: %0d then %0d", drops, tot - drop_total));
         drop_total = tot;
-        omr_log::info("RX_BUF_FULL", $sformatf("%0d frames: %0d dropped, %0d acknowledged", n,
-                                               drops, n_acked));
+        omr_log::info("RX_BUF_FULL", $sformatf(
+                      "%0d frames: %0d dropped, %0d acknowledged", n, drops, n_acked));
         if (drops == 0)
             omr_log::error("RX_BUF_FULL", $sformatf(
                            "no frame of the %0d-frame burst was dropped: BUF_FULL not reached", n));
@@ -158,7 +161,9 @@ class rx_protocol_test #(
             if (last[3:0] != `OMR_DROP_BUF_FULL || acked.exists(int'(last[31:8])))
                 omr_log::error("RX_BUF_FULL", $sformatf(
                                "RX_DROP_LAST reason %0d qpn %0d, expected BUF_FULL and a QP not acknowledged",
-                               last[3:0], last[31:8]));
+                               last[3:0],
+                               last[31:8]
+                               ));
         end
     endtask
 
@@ -173,8 +178,8 @@ class rx_protocol_test #(
         msn_of[7] = 0;
         good_write("stream: first valid Write", q);
         // tuser on the second beat of a three-beat or longer frame
-        a       = new_buf(200);
-        f       = req(q, `OMR_OP_WRITE_ONLY, e_of[7], 200, a);
+        a            = new_buf(200);
+        f            = req(q, `OMR_OP_WRITE_ONLY, e_of[7], 200, a);
         f.tuser_beat = 1;
         send(f);
         expect_drop("stream: tuser on beat 1", 1, `OMR_DROP_MAC_ERR, 0);
@@ -186,8 +191,8 @@ class rx_protocol_test #(
         // specification states the tkeep rule for the MAC but not what the block does when it
         // is broken: either outcome is taken, as long as nothing other than the frame sent is
         // placed and a drop is counted with its reason.
-        a       = new_buf(200);
-        f       = req(q, `OMR_OP_WRITE_ONLY, e_of[7], 200, a);
+        a                = new_buf(200);
+        f                = req(q, `OMR_OP_WRITE_ONLY, e_of[7], 200, a);
         f.keep_hole_byte = 20;
         allow(a, 200);
         send(f);
@@ -211,8 +216,9 @@ class rx_protocol_test #(
                 e_of[7]++;
                 tally("resp_in_order");
                 tally("resp_ack_sent");
-                omr_log::info("RX_PROTOCOL",
-                              "tkeep hole: frame accepted as sent (tkeep ignored before the last beat)");
+                omr_log::info(
+                    "RX_PROTOCOL",
+                    "tkeep hole: frame accepted as sent (tkeep ignored before the last beat)");
             end
         end
         good_write("stream: valid Write after a tkeep hole", q);
@@ -233,15 +239,15 @@ class rx_protocol_test #(
     endtask
 
     task psn_gbn();
-        omr_fw_qp        q;
-        longint unsigned a;
-        longint unsigned first;
-        bit       [23:0] e0;
+        omr_fw_qp               q;
+        longint unsigned        a;
+        longint unsigned        first;
+        bit              [23:0] e0;
         make_qp(5, 1'b0, `OMR_MTU_1024, 24'hFF_FFF0, q);
         e_of[5]   = 24'hFF_FFF0;
         msn_of[5] = 0;
         // the first Write; its buffer is kept to send its duplicate to
-        first = new_buf(64);
+        first     = new_buf(64);
         allow(first, 64);
         send(req(q, `OMR_OP_WRITE_ONLY, e_of[5], 64, first, -1, 9));
         msn_of[5]++;
@@ -289,10 +295,10 @@ class rx_protocol_test #(
     endtask
 
     task psn_sr();
-        omr_fw_qp        q;
-        longint unsigned a2;
-        longint unsigned a;
-        bit       [23:0] f0;
+        omr_fw_qp               q;
+        longint unsigned        a2;
+        longint unsigned        a;
+        bit              [23:0] f0;
         f0 = 24'h00_0500;
         make_qp(6, 1'b1, `OMR_MTU_1024, f0, q);
         // F + 2 first: placed out of order, NAK with PSN F
@@ -346,10 +352,16 @@ class rx_protocol_test #(
         buf_full_burst();
         expect_silence("end", 1000);
         begin
-            longint unsigned c[string];
-            string names[$];
-            names = {"resp_in_order", "resp_duplicate", "resp_out_of_seq", "resp_nak_sent",
-                     "resp_ack_sent", "resp_qp_state_drop"};
+            longint unsigned c    [string];
+            string           names[$];
+            names = {
+                "resp_in_order",
+                "resp_duplicate",
+                "resp_out_of_seq",
+                "resp_nak_sent",
+                "resp_ack_sent",
+                "resp_qp_state_drop"
+            };
             for (int r = 1; r <= 15; r++) names.push_back($sformatf("rx_drop_%0d", r));
             foreach (names[i]) c[names[i]] = exp_cnt.exists(names[i]) ? exp_cnt[names[i]] : 0;
             check_counters(c);

@@ -30,14 +30,14 @@ class rx_refuse_test #(
     localparam int DROP_REFUSED = 15;
 `endif
 
-    longint unsigned exp_cnt[string];
-    bit [23:0]       e_of[int unsigned];
-    int unsigned     msn_of[int unsigned];
-    int unsigned     n_refused;
+    longint unsigned        exp_cnt[string];
+    bit              [23:0] e_of[int unsigned];
+    int unsigned            msn_of[int unsigned];
+    int unsigned            n_refused;
     // the open message of each QP as the responder must see it: length and bytes received
-    bit              open_of[int unsigned];
-    longint unsigned len_of[int unsigned];
-    longint unsigned r_of[int unsigned];
+    bit                     open_of[int unsigned];
+    longint unsigned        len_of[int unsigned];
+    longint unsigned        r_of[int unsigned];
 
     function new(`OMR_TB_VIFS_T(CONFIG) vifs);
         super.new("rx_refuse", vifs, 8000000);
@@ -189,8 +189,8 @@ class rx_refuse_test #(
                2 * MTU, 2 * MTU, 8'h61, 64'h8000_0000_0400_0000);
         recover("a packet failing steps 3 and 5", q);
         // the address check applies to packets with payload only
-        accept("zero-length WRITE_ONLY to an address with bit 50 set", q, `OMR_OP_WRITE_ONLY, 0,
-               0, 1'b1, 64'h0004_0000_0000_0000);
+        accept("zero-length WRITE_ONLY to an address with bit 50 set", q, `OMR_OP_WRITE_ONLY, 0, 0,
+               1'b1, 64'h0004_0000_0000_0000);
     endtask
 
     task flag_cases(omr_fw_qp q);
@@ -244,7 +244,9 @@ class rx_refuse_test #(
         tally("resp_in_order");
         tally("resp_ack_sent");
         t = 0;
-        while (e.acc_b.read_byte(cq.slot_addr(0) + 31) != 8'h01 && t < 4000) begin
+        while (e.acc_b.read_byte(
+            cq.slot_addr(0) + 31
+        ) != 8'h01 && t < 4000) begin
             e.wait_cycles(8);
             t += 8;
         end
@@ -254,10 +256,12 @@ class rx_refuse_test #(
             c.byte_len != 64 || c.qpn != q.qpn || c.wqe_idx != 0 || c.status != 0)
             omr_log::error("RX_CQE", $sformatf(
                            "receive CQE of the valid WRITE_ONLY_IMM (the first receive WQE, index 0): %s",
-                           c.convert2string()));
+                           c.convert2string()
+                           ));
         e.wait_cycles(400);
         if (e.acc_b.read_byte(cq.slot_addr(1) + 31) != 8'h00)
-            omr_log::error("RX_CQE", "a second CQE in CQ 1: a refused Write with immediate completed");
+            omr_log::error("RX_CQE",
+                           "a second CQE in CQ 1: a refused Write with immediate completed");
     endtask
 
     // Selective repeat: an out-of-sequence packet with a bad address is not placed and leaves
@@ -302,16 +306,24 @@ class rx_refuse_test #(
         recreate_case(q);
         expect_silence("end", 1000);
         begin
-            longint unsigned c[string];
-            string names[$];
-            names = {"resp_in_order", "resp_duplicate", "resp_out_of_seq", "resp_nak_sent",
-                     "resp_ack_sent", "resp_refuse_inv", "resp_refuse_acc", "rx_drop_15"};
+            longint unsigned c    [string];
+            string           names[$];
+            names = {
+                "resp_in_order",
+                "resp_duplicate",
+                "resp_out_of_seq",
+                "resp_nak_sent",
+                "resp_ack_sent",
+                "resp_refuse_inv",
+                "resp_refuse_acc",
+                "rx_drop_15"
+            };
             foreach (names[i]) c[names[i]] = exp_cnt.exists(names[i]) ? exp_cnt[names[i]] : 0;
             check_counters(c);
         end
         if (n_refused < 24)
             omr_log::error("RX_REFUSE", $sformatf("only %0d refusals exercised", n_refused));
-        omr_log::info("RX_REFUSE", $sformatf("%0d refused requests, %0d responses checked",
-                                             n_refused, n_resp_checked));
+        omr_log::info("RX_REFUSE", $sformatf(
+                      "%0d refused requests, %0d responses checked", n_refused, n_resp_checked));
     endtask
 endclass

@@ -43,9 +43,9 @@ class sched_drr_test #(
     task frame_monitor();
         fork
             begin
-                bit          in_frame;
-                int unsigned pos;
-                bit [23:0]   dqp;
+                bit                 in_frame;
+                int unsigned        pos;
+                bit          [23:0] dqp;
                 in_frame = 1'b0;
                 pos      = 0;
                 forever begin
@@ -75,7 +75,7 @@ class sched_drr_test #(
         for (int unsigned j = 0; j < n; j++) begin
             omr_fw_wqe  w;
             omr_ref_msg m;
-            w = e.make_write(q, 64, 1, 1'b0);
+            w          = e.make_write(q, 64, 1, 1'b0);
             w.signaled = (j % 16 == 15) || (j == n - 1);
             e.post_write(q, w, m, 1'b0);
         end
@@ -84,8 +84,8 @@ class sched_drr_test #(
     task drr_part(omr_fw_qp qps[$], int unsigned quantum[4]);
         int unsigned pkts;
         int unsigned qsum;
-        int unsigned last[N_QP];
-        int unsigned cnt[4];
+        int unsigned last [N_QP];
+        int unsigned cnt  [   4];
         int unsigned w0;
         int unsigned w1;
         pkts = plusarg_int("pkts", 2400);
@@ -94,8 +94,8 @@ class sched_drr_test #(
         foreach (qps[i]) begin
             int unsigned c;
             c = i / QPS_PER_CLASS;
-            post_n(qps[i], (pkts * quantum[c] + qsum * QPS_PER_CLASS - 1) /
-                   (qsum * QPS_PER_CLASS) + 4);
+            post_n(qps[i],
+                   (pkts * quantum[c] + qsum * QPS_PER_CLASS - 1) / (qsum * QPS_PER_CLASS) + 4);
         end
         f_qi.delete();
         mon_on = 1'b1;
@@ -108,12 +108,13 @@ class sched_drr_test #(
         w1 = f_qi.size();
         foreach (last[i]) if (last[i] < w1) w1 = last[i];
         foreach (cnt[c]) cnt[c] = 0;
-        for (int unsigned j = w0; j < w1; j++) cnt[f_qi[j] / QPS_PER_CLASS]++;
-        omr_log::info("DRR", $sformatf("%0d frames, window frames %0d to %0d", f_qi.size(), w0,
-                                       w1));
+        for (int unsigned j = w0; j < w1; j++) cnt[f_qi[j]/QPS_PER_CLASS]++;
+        omr_log::info("DRR", $sformatf("%0d frames, window frames %0d to %0d", f_qi.size(), w0, w1
+                      ));
         if (w1 < w0 + MIN_WINDOW) begin
-            omr_log::error("DRR", $sformatf("window of %0d packets, below %0d", (w1 > w0) ?
-                                            w1 - w0 : 0, MIN_WINDOW));
+            omr_log::error("DRR", $sformatf(
+                           "window of %0d packets, below %0d", (w1 > w0) ? w1 - w0 : 0, MIN_WINDOW
+                           ));
             return;
         end
         foreach (cnt[c]) begin
@@ -123,12 +124,17 @@ class sched_drr_test #(
             share        = real'(cnt[c]) / real'(w1 - w0);
             expect_share = real'(quantum[c]) / real'(qsum);
             ok           = (share >= expect_share - TOL) && (share <= expect_share + TOL);
-            $display("MEASURE drr_share_class%0d %0.4f target %0.4f +-%0.2f : %s (%0d samples)",
-                     c, share, expect_share, TOL, ok ? "met" : "MISSED", w1 - w0);
+            $display("MEASURE drr_share_class%0d %0.4f target %0.4f +-%0.2f : %s (%0d samples)", c,
+                     share, expect_share, TOL, ok ? "met" : "MISSED", w1 - w0);
             if (!ok)
                 omr_log::error("DRR", $sformatf(
                                "class %0d (quantum %0d): share %0.4f, expected %0.4f +- %0.2f",
-                               c, quantum[c], share, expect_share, TOL));
+                               c,
+                               quantum[c],
+                               share,
+                               expect_share,
+                               TOL
+                               ));
         end
     endtask
 
@@ -142,15 +148,15 @@ class sched_drr_test #(
     endtask
 
     task step_part(omr_fw_qp qps[$]);
-        omr_fw_qp    sel[$];
+        omr_fw_qp    sel   [$];
         int unsigned served[int];
-        int          queue[3][$];  // per class, the QP indices in list order
+        int          queue [3]   [$];  // per class, the QP indices in list order
         int unsigned n_ok;
         int unsigned seen;
         int unsigned from;
         for (int c = 0; c < 3; c++) begin
             for (int k = 0; k < 2; k++) begin
-                sel.push_back(qps[c * QPS_PER_CLASS + k]);
+                sel.push_back(qps[c*QPS_PER_CLASS+k]);
                 queue[c].push_back(c * QPS_PER_CLASS + k);
             end
         end
@@ -162,10 +168,9 @@ class sched_drr_test #(
         e.wait_cycles(FROZEN_WAIT);
         seen = f_qi.size() - from;
         // A check rather than a measurement (no MEASURE line): the error above fails the run
-        omr_log::info("STEP", $sformatf("%0d frames in %0d frozen cycles (0 expected)", seen,
-                                        FROZEN_WAIT));
-        if (seen != 0)
-            omr_log::error("STEP", $sformatf("%0d frames left A while frozen", seen));
+        omr_log::info("STEP", $sformatf(
+                      "%0d frames in %0d frozen cycles (0 expected)", seen, FROZEN_WAIT));
+        if (seen != 0) omr_log::error("STEP", $sformatf("%0d frames left A while frozen", seen));
         n_ok = 0;
         for (int s = 0; s < 2 * sel.size(); s++) begin
             from = f_qi.size();
@@ -181,12 +186,16 @@ class sched_drr_test #(
                 qi = f_qi[from];
                 c  = qi / QPS_PER_CLASS;
                 if (c > 2 || queue[c].size() == 0) begin
-                    omr_log::error("STEP", $sformatf("step %0d: frame of QP index %0d, not queued",
-                                                     s, qi));
+                    omr_log::error("STEP", $sformatf(
+                                   "step %0d: frame of QP index %0d, not queued", s, qi));
                 end else if (queue[c][0] != qi) begin
                     omr_log::error("STEP", $sformatf(
-                                   "step %0d: class %0d served QP index %0d, list head is %0d", s,
-                                   c, qi, queue[c][0]));
+                                   "step %0d: class %0d served QP index %0d, list head is %0d",
+                                   s,
+                                   c,
+                                   qi,
+                                   queue[c][0]
+                                   ));
                 end else begin
                     void'(queue[c].pop_front());
                     n_ok++;
@@ -194,8 +203,8 @@ class sched_drr_test #(
                     served[qi]++;
                     if (served[qi] < 2) queue[c].push_back(qi);
                 end
-                omr_log::info("STEP", $sformatf("step %0d: one frame, QP index %0d (class %0d)",
-                                                s, qi, c));
+                omr_log::info("STEP", $sformatf(
+                              "step %0d: one frame, QP index %0d (class %0d)", s, qi, c));
             end
         end
         from = f_qi.size();
@@ -204,15 +213,15 @@ class sched_drr_test #(
         seen = f_qi.size() - from;
         if (seen != 0)
             omr_log::error("STEP", $sformatf("step with nothing queued: %0d frames", seen));
-        omr_log::info("STEP", $sformatf("%0d of %0d steps gave one frame of the list head",
-                                        n_ok, 2 * sel.size()));
+        omr_log::info("STEP", $sformatf(
+                      "%0d of %0d steps gave one frame of the list head", n_ok, 2 * sel.size()));
         omr_log::info("STEP", $sformatf("%0d frames on the step with nothing queued", seen));
         e.fw_a.wr(REG_SCHED_CTRL, 32'h0);
     endtask
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
+        omr_fw_qp    qps    [$];
         int unsigned quantum[4];
         quantum[0] = plusarg_int("q0", 1);
         quantum[1] = plusarg_int("q1", 2);
@@ -225,7 +234,7 @@ class sched_drr_test #(
         e.create_cq("B", 0, 12, cq);
         for (int i = 0; i < N_QP; i++) begin
             omr_fw_qp q;
-            q = e.new_pair(qpn_b0 + i, qpn_b0 + i, `OMR_MTU_1024, 1'b0);
+            q             = e.new_pair(qpn_b0 + i, qpn_b0 + i, `OMR_MTU_1024, 1'b0);
             q.cls         = 2'(i / QPS_PER_CLASS);
             q.burst       = 8'd1;
             q.sq_log      = 8;
@@ -239,7 +248,6 @@ class sched_drr_test #(
         e.wait_done();
         mon_on = 1'b0;
         if (n_unknown != 0)
-            omr_log::error("DRR", $sformatf("%0d frames on A's TX with an unknown QPN",
-                                            n_unknown));
+            omr_log::error("DRR", $sformatf("%0d frames on A's TX with an unknown QPN", n_unknown));
     endtask
 endclass

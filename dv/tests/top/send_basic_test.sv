@@ -19,7 +19,7 @@ class send_basic_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    q[2];
+        omr_fw_qp    q   [2];
         int unsigned mtu;
         int unsigned lens[$];
         e.enable_recv();
@@ -28,28 +28,28 @@ class send_basic_test #(
         e.create_cq("A", 1, 8, cq);
         e.create_cq("B", 2, 8, cq);
         e.create_cq("B", 3, 8, cq);
-        q[0]          = e.new_pair(1, 2, `OMR_MTU_512, 1'b0);
-        q[0].scq      = 0;
-        q[0].rcq      = 1;
-        q[0].peer.scq = 2;
-        q[0].peer.rcq = 3;
+        q[0]             = e.new_pair(1, 2, `OMR_MTU_512, 1'b0);
+        q[0].scq         = 0;
+        q[0].rcq         = 1;
+        q[0].peer.scq    = 2;
+        q[0].peer.rcq    = 3;
         q[0].peer.rq_log = 8;
         e.create_pair(q[0]);
-        q[1]          = e.new_pair(5, 6, `OMR_MTU_256, 1'b1);
-        q[1]          = q[1].peer;  // requester on B
-        q[1].scq      = 2;
-        q[1].rcq      = 3;
-        q[1].peer.scq = 0;
-        q[1].peer.rcq = 1;
-        q[1].init_psn = 24'hFF_FFF0;
+        q[1]             = e.new_pair(5, 6, `OMR_MTU_256, 1'b1);
+        q[1]             = q[1].peer;  // requester on B
+        q[1].scq         = 2;
+        q[1].rcq         = 3;
+        q[1].peer.scq    = 0;
+        q[1].peer.rcq    = 1;
+        q[1].init_psn    = 24'hFF_FFF0;
         q[1].peer.rq_log = 8;
         e.create_pair(q[1].peer);
         for (int p = 0; p < 2; p++) begin
             mtu  = q[p].mtu_bytes();
             lens = '{0, 1, 63, mtu - 1, mtu, mtu + 1, 3 * mtu + 17, 16389, 0, 2 * mtu, 200};
             foreach (lens[i]) begin
-                omr_fw_wqe  w;
-                omr_ref_msg m;
+                omr_fw_wqe   w;
+                omr_ref_msg  m;
                 int unsigned kind;
                 kind = (i + p) % 4;  // 0 Send, 1 Send with immediate, 2 Write, 3 Write w/ imm
                 if (i < 3) kind = i % 2;

@@ -13,9 +13,9 @@ class send_random_test #(
     endfunction
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    req[$];
+        omr_fw_cq cq;
+        omr_fw_qp qps[$];
+        omr_fw_qp req[$];
         e.enable_recv();
         e.link.set_rates(OMR_LINK_A2B, 0, plusarg_int("dup_ppm", 3000), 0, 0);
         e.link.set_rates(OMR_LINK_B2A, 0, plusarg_int("dup_ppm", 3000), 0, 0);
@@ -29,9 +29,9 @@ class send_random_test #(
             req.push_back(qps[i]);
             if (i % 2 == 0) req.push_back(qps[i].peer);
         end
-        random_traffic(req, plusarg_int("msgs", 120), plusarg_int("max_len", 65536),
-                       plusarg_int("max_sge", 16), plusarg_int("inflight", 32), 40, 1'b1,
-                       plusarg_int("send_pct", 50));
+        random_traffic(req, plusarg_int("msgs", 120), plusarg_int("max_len", 65536), plusarg_int(
+                       "max_sge", 16), plusarg_int("inflight", 32), 40, 1'b1, plusarg_int(
+                       "send_pct", 50));
         e.wait_done();
     endtask
 endclass

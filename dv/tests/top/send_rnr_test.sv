@@ -41,21 +41,30 @@ class send_rnr_test #(
         string       k;
         int unsigned n0;
         int unsigned t;
-        k  = $sformatf("B.%0d", q.peer.qpn);
-        n0 = n_rnr_seen(k);
-        w  = e.make_write(q, len, (len == 0) ? 0 : 2, op == `OMR_WQE_OP_WRITE_IMM);
+        k        = $sformatf("B.%0d", q.peer.qpn);
+        n0       = n_rnr_seen(k);
+        w        = e.make_write(q, len, (len == 0) ? 0 : 2, op == `OMR_WQE_OP_WRITE_IMM);
         w.opcode = op;
         if (op == `OMR_WQE_OP_SEND_IMM) w.imm = rng.next32();
         e.post_write(q, w, m, 1'b1, 1'b1);
         t = 0;
-        while (n_rnr_seen(k) < n0 + wait_rnr && t < 400000) begin
+        while (n_rnr_seen(
+            k
+        ) < n0 + wait_rnr && t < 400000) begin
             e.wait_cycles(16);
             t += 16;
         end
         if (n_rnr_seen(k) < n0 + wait_rnr) begin
             omr_log::error("RNR_NONE", $sformatf(
                            "%s: %0d RNR NAKs from responder QP %s after %0d cycles, %0d awaited",
-                           m.convert2string(), n_rnr_seen(k) - n0, k, t, wait_rnr));
+                           m.convert2string(),
+                           n_rnr_seen(
+                               k
+                           ) - n0,
+                           k,
+                           t,
+                           wait_rnr
+                           ));
             return;
         end
         e.wait_cycles(50);
@@ -80,10 +89,9 @@ class send_rnr_test #(
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         for (int i = 0; i < 2; i++) begin
-            rnr_q[i]          = e.new_pair(3 + i, 7 + i, (i == 0) ? `OMR_MTU_256 : `OMR_MTU_1024,
-                                           1'b0);
-            rnr_q[i].scq      = 0;
-            rnr_q[i].rcq      = 0;
+            rnr_q[i] = e.new_pair(3 + i, 7 + i, (i == 0) ? `OMR_MTU_256 : `OMR_MTU_1024, 1'b0);
+            rnr_q[i].scq = 0;
+            rnr_q[i].rcq = 0;
             rnr_q[i].peer.scq = 1;
             rnr_q[i].peer.rcq = 1;
             rnr_q[i].rnr_limit = 3'd7;  // infinite
@@ -94,17 +102,17 @@ class send_rnr_test #(
         if (plusarg_int("rnr_exhaust", 0) != 0) begin
             omr_fw_wqe  w;
             omr_ref_msg m;
-            ex_q               = e.new_pair(12, 14, `OMR_MTU_256, 1'b0);
-            ex_q.scq           = 0;
-            ex_q.rcq           = 0;
-            ex_q.peer.scq      = 1;
-            ex_q.peer.rcq      = 1;
-            ex_q.rnr_limit     = 3'd1;
-            ex_q.peer.min_rnr  = 5'd1;
+            ex_q              = e.new_pair(12, 14, `OMR_MTU_256, 1'b0);
+            ex_q.scq          = 0;
+            ex_q.rcq          = 0;
+            ex_q.peer.scq     = 1;
+            ex_q.peer.rcq     = 1;
+            ex_q.rnr_limit    = 3'd1;
+            ex_q.peer.min_rnr = 5'd1;
             e.create_pair(ex_q);
             e.err_cause["A.12"] = `OMR_CQS_RNR_RETRY_EXC_ERR;
-            w = e.make_write(ex_q, 300, 1, 1'b0);
-            w.opcode = `OMR_WQE_OP_SEND;
+            w                   = e.make_write(ex_q, 300, 1, 1'b0);
+            w.opcode            = `OMR_WQE_OP_SEND;
             e.post_write(ex_q, w, m, 1'b1, 1'b1);
             w = e.make_write(ex_q, 100, 1, 1'b0);
             e.post_write(ex_q, w, m, 1'b1, 1'b1);
@@ -137,15 +145,19 @@ class send_rnr_test #(
         if (e.counter("A", "ack_rnr") != rnr_frames)
             omr_log::error("RNR_COUNT", $sformatf(
                            "A's ACK handling counted %0d RNR NAKs, B sent %0d (loss-free link)",
-                           e.counter("A", "ack_rnr"), rnr_frames));
-        else
-            omr_log::info("RNR_COUNT", $sformatf("%0d RNR NAKs sent and counted", rnr_frames));
+                           e.counter(
+                               "A", "ack_rnr"
+                           ),
+                           rnr_frames
+                           ));
+        else omr_log::info("RNR_COUNT", $sformatf("%0d RNR NAKs sent and counted", rnr_frames));
         // every RNR NAK is followed by a resend of its PSN by the requester
         foreach (e.sb.obs_resp[k]) begin
             string rk;
             rk = "";
             foreach (e.sb.qp_of[q])
-            if (e.sb.qp_of[q].inst == "A" && $sformatf("B.%0d", e.sb.qp_of[q].peer.qpn) == k) rk = q;
+            if (e.sb.qp_of[q].inst == "A" && $sformatf("B.%0d", e.sb.qp_of[q].peer.qpn) == k)
+                rk = q;
             foreach (e.sb.obs_resp[k][i]) begin
                 bit found;
                 if (e.sb.obs_resp[k][i].synd[7:5] != `OMR_SYND_KIND_RNR || rk == "") continue;
@@ -156,7 +168,9 @@ class send_rnr_test #(
                 if (!found && !(ex_q != null && rk == "A.12"))
                     omr_log::error("RNR_RETRY", $sformatf(
                                    "RNR NAK of responder QP %s at PSN 0x%06h was never followed by a resend",
-                                   k, e.sb.obs_resp[k][i].psn));
+                                   k,
+                                   e.sb.obs_resp[k][i].psn
+                                   ));
             end
         end
     endfunction

@@ -21,12 +21,12 @@ class send_sr_resync_test #(
     endfunction
 
     virtual task body();
-        omr_fw_qp        q;
-        longint unsigned rbuf;
-        longint unsigned others[$];
-        longint unsigned wbuf;
-        bit       [23:0] ep;
-        int              idx;
+        omr_fw_qp               q;
+        longint unsigned        rbuf;
+        longint unsigned        others[$];
+        longint unsigned        wbuf;
+        bit              [23:0] ep;
+        int                     idx;
         setup();
         start_collect();
         make_qp(12, 1'b1, `OMR_MTU_256, 24'h12_3400, q);
@@ -45,7 +45,8 @@ class send_sr_resync_test #(
         e.wait_cycles(150);
         wait_resp(q, 8'h00, 2000, idx);
         if (idx < 0) begin
-            omr_log::error("RESYNC_SETUP", "SEND_FIRST at e not acknowledged: the case is not reached");
+            omr_log::error("RESYNC_SETUP",
+                           "SEND_FIRST at e not acknowledged: the case is not reached");
             return;
         end
         send(req(q, `OMR_OP_WRITE_ONLY, ep + 24'd2, MTU, wbuf, MTU, 7));
@@ -53,8 +54,15 @@ class send_sr_resync_test #(
         send(req(q, `OMR_OP_SEND_MIDDLE, ep + 24'd1, MTU, MTU, 2 * MTU, 21 + 13 * MTU));
         e.wait_cycles(150);
         for (int unsigned k = 0; k < 3; k++) begin
-            send(req(q, `OMR_OP_SEND_MIDDLE, ep + 24'd3 + 24'(k), MTU, 64'((2 + k) * MTU), 2 * MTU,
-                     int'(21 + 13 * (2 + k) * MTU)));
+            send(req(
+                 q,
+                 `OMR_OP_SEND_MIDDLE,
+                 ep + 24'd3 + 24'(k),
+                 MTU,
+                 64'((2 + k) * MTU),
+                 2 * MTU,
+                 int'(21 + 13 * (2 + k) * MTU)
+                 ));
             e.wait_cycles(150);
         end
         e.wait_cycles(2000);
@@ -63,6 +71,7 @@ class send_sr_resync_test #(
         foreach (others[i])
             unwritten($sformatf(
                       "receive WQE %0d behind the bound one (Send packets past the message length and the buffer while resynchronizing)",
-                      i + 1), others[i], 2 * MTU);
+                      i + 1
+                      ), others[i], 2 * MTU);
     endtask
 endclass

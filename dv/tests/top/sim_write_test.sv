@@ -28,8 +28,8 @@ class sim_write_test #(
         string       done;
         len  = plusarg_int("len", 3000);
         nsge = plusarg_int("nsge", 3);
-        say($sformatf("configuration %s, two instances A and B joined by the link model",
-                      cfg_name));
+        say($sformatf("configuration %s, two instances A and B joined by the link model", cfg_name
+            ));
         e.bring_up();
         say("A and B out of reset, initialized through AXI4-Lite");
         e.create_cq("A", 1, 6, cq);
@@ -44,24 +44,49 @@ class sim_write_test #(
         // string variables, not ternaries of literals (which pad the shorter text with spaces)
         if (q.retx_mode) mode = "selective repeat";
         else mode = "Go-Back-N";
-        say($sformatf("QP %0d created on A (send PSN 0x%06h) and QP %0d on B (expected PSN 0x%06h), MTU %0d, %s",
-                      q.qpn, q.init_psn, q.peer.qpn, q.peer.init_epsn, q.mtu_bytes(), mode));
+        say($sformatf(
+            "QP %0d created on A (send PSN 0x%06h) and QP %0d on B (expected PSN 0x%06h), MTU %0d, %s",
+            q.qpn,
+            q.init_psn,
+            q.peer.qpn,
+            q.peer.init_epsn,
+            q.mtu_bytes(),
+            mode
+            ));
         w = e.make_write(q, len, nsge, 1'b0, 1'b0);
         e.post_write(q, w, msg, 1'b0);
-        say($sformatf("WQE posted on A QP %0d: RDMA Write of %0d bytes in %0d SGEs to B address 0x%0h, wr_id 0x%016h",
-                      q.qpn, len, nsge, w.raddr, w.wr_id));
+        say($sformatf(
+            "WQE posted on A QP %0d: RDMA Write of %0d bytes in %0d SGEs to B address 0x%0h, wr_id 0x%016h",
+            q.qpn,
+            len,
+            nsge,
+            w.raddr,
+            w.wr_id
+            ));
         e.ring(q);
-        say($sformatf("SQ doorbell of A QP %0d rung; expected: %0d request packets, PSN 0x%06h..0x%06h",
-                      q.qpn, msg.pkts.size(), msg.first_psn, msg.last_psn));
+        say($sformatf(
+            "SQ doorbell of A QP %0d rung; expected: %0d request packets, PSN 0x%06h..0x%06h",
+            q.qpn,
+            msg.pkts.size(),
+            msg.first_psn,
+            msg.last_psn
+            ));
         e.wait_done(200000);
         if (msg.send_cqe != null && msg.send_cqe_seen)
-            say($sformatf("CQE on A CQ %0d: send completion of wr_id 0x%016h, as the reference model predicted",
-                          msg.send_cqn, w.wr_id));
+            say($sformatf(
+                "CQE on A CQ %0d: send completion of wr_id 0x%016h, as the reference model predicted",
+                msg.send_cqn,
+                w.wr_id
+                ));
         else say("no send CQE seen on A");
         if (msg.complete()) done = "complete";
         else done = "incomplete";
-        say($sformatf("B memory at 0x%0h: %0d bytes checked against A's source buffers (%s)",
-                      msg.dst_addr, msg.payload.size(), done));
+        say($sformatf(
+            "B memory at 0x%0h: %0d bytes checked against A's source buffers (%s)",
+            msg.dst_addr,
+            msg.payload.size(),
+            done
+            ));
     endtask
 
     // After the dumps are checked: every frame of both dumps, decoded.
@@ -74,9 +99,14 @@ class sim_write_test #(
             inst = (k == 0) ? "A" : "B";
             say($sformatf("frames sent by %s (%s_%s.pcap):", inst, e.pcap_prefix, inst));
             $fflush();  // this output first, then the script's
-            void'($system($sformatf(
-                          "python3 %s/dv/scripts/check_frames.py -v --allow-empty %s_%s.pcap | sed 's/^/SIM    /'",
-                          root, e.pcap_prefix, inst)));
+            void'($system(
+                $sformatf(
+                    "python3 %s/dv/scripts/check_frames.py -v --allow-empty %s_%s.pcap | sed 's/^/SIM    /'",
+                    root,
+                    e.pcap_prefix,
+                    inst
+                )
+            ));
         end
     endfunction
 endclass

@@ -58,13 +58,15 @@ class sr_rnr_resend_test #(
         w.signaled = 1'b1;
         e.post_write(q, w, m, 1'b1, 1'b1);
         t = 0;
-        while (n_rnr_seen("B.24") == 0 && t < 20000) begin
+        while (n_rnr_seen(
+            "B.24"
+        ) == 0 && t < 20000) begin
             e.wait_cycles(16);
             t += 16;
         end
         if (n_rnr_seen("B.24") == 0) begin
-            omr_log::error("SR_RNR_NOT_REACHED", $sformatf("no RNR NAK from B.24 in %0d cycles",
-                                                           t));
+            omr_log::error("SR_RNR_NOT_REACHED", $sformatf("no RNR NAK from B.24 in %0d cycles", t
+                           ));
             final_check();
             finish();
             return;
@@ -81,13 +83,21 @@ class sr_rnr_resend_test #(
             pol = "Go-Back-N";
             if (q.retx_mode) pol = "selective repeat";
             omr_log::error("SR_RNR_DISCARDED", $sformatf(
-                           {"%s Send of %0d packets (PSNs 0x%06h..0x%06h): not completed %0d ",
-                            "cycles after its receive WQE was posted (RNR wait 128 cycles, ",
-                            "timeout 65,536): %0d resends; the packets the responder discarded ",
-                            "behind its RNR NAK were not sent again after the RNR wait"},
-                           pol, m.pkts.size(),
-                           m.first_psn, m.last_psn, t,
-                           e.sb.n_resent.exists("A.8") ? e.sb.n_resent["A.8"] : 0));
+                           {
+                               "%s Send of %0d packets (PSNs 0x%06h..0x%06h): not completed %0d ",
+                               "cycles after its receive WQE was posted (RNR wait 128 cycles, ",
+                               "timeout 65,536): %0d resends; the packets the responder discarded ",
+                               "behind its RNR NAK were not sent again after the RNR wait"
+                           },
+                           pol,
+                           m.pkts.size(),
+                           m.first_psn,
+                           m.last_psn,
+                           t,
+                           e.sb.n_resent.exists(
+                               "A.8"
+                           ) ? e.sb.n_resent["A.8"] : 0
+                           ));
             final_check();
             finish();
             return;

@@ -14,7 +14,7 @@ class tput_4k_64qp_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
+        omr_fw_qp    qps  [$];
         int unsigned n_qp;
         int unsigned k;
         real         idle;
@@ -39,7 +39,7 @@ class tput_4k_64qp_test #(
             foreach (qps[i]) begin
                 omr_fw_wqe  w;
                 omr_ref_msg m;
-                w = e.make_write(qps[i], 4096, 1, 1'b0);
+                w          = e.make_write(qps[i], 4096, 1, 1'b0);
                 w.signaled = (j == k - 1);
                 e.post_write(qps[i], w, m, 1'b0);
             end
@@ -53,10 +53,22 @@ class tput_4k_64qp_test #(
         if (tx_ready_pending == 0) omr_log::error("TPUT", "no ready cycle with work pending seen");
         omr_log::info("TPUT", $sformatf(
                       "%0d frames, %0d bytes, %0.2f Gb/s on the wire; %0d ready cycles with work, %0d idle",
-                      tx_frames, tx_bytes, tx_wire_gbps(), tx_ready_pending, tx_idle_pending));
-        void'(measure_target("tput_4k_64qp_tx_idle", idle, "%", "<", 3.0, tx_frames,
-                             longint'(n_qp) * k, $sformatf(
-                             "%0.2f Gb/s on the wire over %0d frames", tx_wire_gbps(), tx_frames
-                             )));
+                      tx_frames,
+                      tx_bytes,
+                      tx_wire_gbps(),
+                      tx_ready_pending,
+                      tx_idle_pending
+                      ));
+        void'(measure_target(
+            "tput_4k_64qp_tx_idle",
+            idle,
+            "%",
+            "<",
+            3.0,
+            tx_frames,
+            longint'(n_qp) * k,
+            $sformatf(
+                "%0.2f Gb/s on the wire over %0d frames", tx_wire_gbps(), tx_frames)
+        ));
     endtask
 endclass

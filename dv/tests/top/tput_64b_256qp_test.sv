@@ -12,7 +12,7 @@ class tput_64b_256qp_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
+        omr_fw_qp    qps  [$];
         int unsigned n_qp;
         int unsigned k;
         real         cpp;
@@ -35,7 +35,7 @@ class tput_64b_256qp_test #(
             foreach (qps[i]) begin
                 omr_fw_wqe  w;
                 omr_ref_msg m;
-                w = e.make_write(qps[i], 64, 1, 1'b0);
+                w          = e.make_write(qps[i], 64, 1, 1'b0);
                 w.signaled = (j == k - 1);
                 e.post_write(qps[i], w, m, 1'b0);
             end
@@ -46,9 +46,21 @@ class tput_64b_256qp_test #(
         tx_on = 1'b0;
         cpp = (tx_frames < 2) ? 1.0e9 :
             real'(tx_t_last_start - tx_t_first) / CORE_PS / real'(tx_frames - 1);
-        omr_log::info("TPUT", $sformatf("%0d frames in %0.1f core_clk cycles", tx_frames,
-                                        real'(tx_t_last_start - tx_t_first) / CORE_PS));
-        void'(measure_target("tput_64b_256qp", cpp, "cycles per packet", "<=", 5.0, tx_frames,
-                             longint'(n_qp) * k, $sformatf("%0d packets", tx_frames)));
+        omr_log::info("TPUT", $sformatf(
+                      "%0d frames in %0.1f core_clk cycles",
+                      tx_frames,
+                      real'(tx_t_last_start - tx_t_first) / CORE_PS
+                      ));
+        void'(measure_target(
+            "tput_64b_256qp",
+            cpp,
+            "cycles per packet",
+            "<=",
+            5.0,
+            tx_frames,
+            longint'(n_qp) * k,
+            $sformatf(
+                "%0d packets", tx_frames)
+        ));
     endtask
 endclass

@@ -13,12 +13,12 @@ class tput_64b_db_test #(
     endfunction
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        bit   [31:0] addrs[$];
-        bit   [31:0] data[$];
-        int unsigned n_qp;
-        real         cpp;
+        omr_fw_cq           cq;
+        omr_fw_qp           qps  [$];
+        bit          [31:0] addrs[$];
+        bit          [31:0] data [$];
+        int unsigned        n_qp;
+        real                cpp;
         n_qp = plusarg_int("qps", 256);
         fast_setup();
         e.mem_a.set_latency(20, 0, 10, 0);
@@ -50,10 +50,21 @@ class tput_64b_db_test #(
         tx_on = 1'b0;
         cpp = (tx_frames < 2) ? 1.0e9 :
             real'(tx_t_last_start - tx_t_first) / CORE_PS / real'(tx_frames - 1);
-        omr_log::info("TPUT", $sformatf("%0d frames in %0.1f core_clk cycles", tx_frames,
-                                        real'(tx_t_last_start - tx_t_first) / CORE_PS));
-        void'(measure_target("tput_64b_db", cpp, "cycles per packet", "<=", 5.0, tx_frames,
-                             longint'(n_qp), $sformatf("%0d packets, one doorbell each",
-                                                       tx_frames)));
+        omr_log::info("TPUT", $sformatf(
+                      "%0d frames in %0.1f core_clk cycles",
+                      tx_frames,
+                      real'(tx_t_last_start - tx_t_first) / CORE_PS
+                      ));
+        void'(measure_target(
+            "tput_64b_db",
+            cpp,
+            "cycles per packet",
+            "<=",
+            5.0,
+            tx_frames,
+            longint'(n_qp),
+            $sformatf(
+                "%0d packets, one doorbell each", tx_frames)
+        ));
     endtask
 endclass

@@ -20,7 +20,7 @@ class tput_ctx_miss_test #(
             foreach (qps[i]) begin
                 omr_fw_wqe  w;
                 omr_ref_msg m;
-                w = e.make_write(qps[i], 4096, 1, 1'b0);
+                w          = e.make_write(qps[i], 4096, 1, 1'b0);
                 w.signaled = (j == k - 1);
                 e.post_write(qps[i], w, m, 1'b0);
             end
@@ -28,25 +28,25 @@ class tput_ctx_miss_test #(
         tx_arm();
         foreach (qps[i]) e.ring(qps[i]);
         e.wait_done();
-        tx_on = 1'b0;
+        tx_on  = 1'b0;
         gbps   = tx_wire_gbps();
         frames = tx_frames;
-        omr_log::info("TPUT", $sformatf("%0d QPs: %0d frames, %0.2f Gb/s on the wire", qps.size(),
-                                        tx_frames, gbps));
+        omr_log::info("TPUT", $sformatf(
+                      "%0d QPs: %0d frames, %0.2f Gb/s on the wire", qps.size(), tx_frames, gbps));
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    hit[$];
-        omr_fw_qp    miss[$];
-        int unsigned lat;
-        real         g_hit;
-        real         g_miss;
+        omr_fw_cq        cq;
+        omr_fw_qp        hit      [$];
+        omr_fw_qp        miss     [$];
+        int unsigned     lat;
+        real             g_hit;
+        real             g_miss;
         longint unsigned f_hit;
         longint unsigned f_miss;
-        int unsigned hit_k;
-        int unsigned miss_qps;
-        int unsigned miss_k;
+        int unsigned     hit_k;
+        int unsigned     miss_qps;
+        int unsigned     miss_k;
         lat      = plusarg_int("lat", 200);
         hit_k    = plusarg_int("hit_wqes", 8);
         miss_qps = plusarg_int("qps", 1024);
@@ -76,12 +76,28 @@ class tput_ctx_miss_test #(
         make_pairs(miss_qps, 4096, 4096, 0, 0, miss, 1'b0, `OMR_MTU_4096, 1, 1);
         run_phase(miss, miss_k, g_miss, f_miss);
         e.read_counters("A");
-        omr_log::info("TPUT", $sformatf("context cache on A during phase 2: %0d hits, %0d misses, %0d evictions",
-                                        e.counter("A", "ctx_hit"), e.counter("A", "ctx_miss"),
-                                        e.counter("A", "ctx_evict")));
-        void'(measure_target("tput_ctx_miss_ratio", (g_hit > 0.0) ? 100.0 * g_miss / g_hit : 0.0,
-                             "%", ">=", 90.0, f_miss, longint'(miss_qps) * miss_k, $sformatf(
-                             "%0.2f Gb/s with %0d QPs, %0.2f Gb/s all hit", g_miss, miss_qps,
-                             g_hit)));
+        omr_log::info("TPUT", $sformatf(
+                      "context cache on A during phase 2: %0d hits, %0d misses, %0d evictions",
+                      e.counter(
+                          "A", "ctx_hit"
+                      ),
+                      e.counter(
+                          "A", "ctx_miss"
+                      ),
+                      e.counter(
+                          "A", "ctx_evict"
+                      )
+                      ));
+        void'(measure_target(
+            "tput_ctx_miss_ratio",
+            (g_hit > 0.0) ? 100.0 * g_miss / g_hit : 0.0,
+            "%",
+            ">=",
+            90.0,
+            f_miss,
+            longint'(miss_qps) * miss_k,
+            $sformatf(
+                "%0.2f Gb/s with %0d QPs, %0.2f Gb/s all hit", g_miss, miss_qps, g_hit)
+        ));
     endtask
 endclass

@@ -22,26 +22,26 @@ class trace_test #(
     virtual task body();
         omr_fw_cq cq;
         omr_fw_qp q3, q4;
-        omr_fw_wqe w;
-        omr_ref_msg m;
+        omr_fw_wqe               w;
+        omr_ref_msg              m;
         mailbox #(omr_eth_frame) tx;
-        omr_eth_frame f;
-        omr_wire_pkt exp[$];
+        omr_eth_frame            f;
+        omr_wire_pkt             exp[$];
         bit [31:0] v, st, cnt, lost, tidx, wptr, depth;
-        int trig;
+        int        trig;
         bit [31:0] last_ts;
         e.bring_up();
         tx = e.mac_a.tx_frames();
         e.create_cq("A", 1, 6, cq);
         e.create_cq("B", 2, 6, cq);
-        q3 = e.new_pair(3, 5, `OMR_MTU_1024);
-        q4 = e.new_pair(4, 6, `OMR_MTU_1024);
-        q3.scq = 1;
-        q3.rcq = 1;
+        q3          = e.new_pair(3, 5, `OMR_MTU_1024);
+        q4          = e.new_pair(4, 6, `OMR_MTU_1024);
+        q3.scq      = 1;
+        q3.rcq      = 1;
         q3.peer.scq = 2;
         q3.peer.rcq = 2;
-        q4.scq = 1;
-        q4.rcq = 1;
+        q4.scq      = 1;
+        q4.rcq      = 1;
         q4.peer.scq = 2;
         q4.peer.rcq = 2;
         e.create_pair(q3);
@@ -65,7 +65,9 @@ class trace_test #(
         end
         e.wait_done(2000000);
         // The testbench's record: A's request frames to QP 5, in order
-        while (tx.try_get(f)) begin
+        while (tx.try_get(
+            f
+        )) begin
             omr_wire_pkt p;
             p = omr_wire_pkt::decode(f);
             if (p.ok && p.is_request() && p.dqpn == 5) exp.push_back(p);
@@ -93,8 +95,9 @@ class trace_test #(
         if (tidx != trig)
             omr_log::error("TRC", $sformatf("TRACE_TRIG_IDX %0d, expected %0d", tidx, trig));
         if (cnt != trig + POST + 1 || wptr != cnt)
-            omr_log::error("TRC", $sformatf("TRACE_COUNT %0d, TRACE_WR_PTR %0d, expected %0d",
-                                            cnt, wptr, trig + POST + 1));
+            omr_log::error(
+                "TRC", $sformatf(
+                "TRACE_COUNT %0d, TRACE_WR_PTR %0d, expected %0d", cnt, wptr, trig + POST + 1));
         if (lost != 0) omr_log::error("TRC", $sformatf("TRACE_LOST %0d, expected 0", lost));
         for (int i = 0; i <= trig + POST; i++) begin
             bit [127:0] r;
@@ -106,13 +109,23 @@ class trace_test #(
             if (r[55:32] != 3 || r[59:56] != 0 || r[63:60] != 0 || r[95:88] != exp[i].opcode ||
                 r[87:64] != exp[i].psn || r[127:96] != exp[i].payload_len)
                 omr_log::error("TRC", $sformatf(
-                               {"record %0d: qpn %0d src %0d opcode 0x%02h psn %0d len %0d; ",
-                                "frame: opcode 0x%02h psn %0d len %0d"},
-                               i, r[55:32], r[59:56], r[95:88], r[87:64], r[127:96],
-                               exp[i].opcode, exp[i].psn, exp[i].payload_len));
+                               {
+                                   "record %0d: qpn %0d src %0d opcode 0x%02h psn %0d len %0d; ",
+                                   "frame: opcode 0x%02h psn %0d len %0d"
+                               },
+                               i,
+                               r[55:32],
+                               r[59:56],
+                               r[95:88],
+                               r[87:64],
+                               r[127:96],
+                               exp[i].opcode,
+                               exp[i].psn,
+                               exp[i].payload_len
+                               ));
             if (i > 0 && r[31:0] <= last_ts)
-                omr_log::error("TRC", $sformatf("record %0d: time stamp %0d not after %0d", i,
-                                                r[31:0], last_ts));
+                omr_log::error("TRC", $sformatf(
+                               "record %0d: time stamp %0d not after %0d", i, r[31:0], last_ts));
             last_ts = r[31:0];
         end
         omr_log::info("TRC", $sformatf("trace: %0d records checked, trigger at %0d", cnt, tidx));

@@ -12,18 +12,18 @@ class write_backpressure_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    req[$];
+        omr_fw_qp    qps       [$];
+        omr_fw_qp    req       [$];
         int unsigned ready_pct;
         ready_pct = plusarg_int("mem_ready_pct", 60);
         e.mem_a.set_latency(30, 120, 10, 80);
         e.mem_b.set_latency(30, 120, 10, 80);
         e.mem_a.set_backpressure(ready_pct, 25);
         e.mem_b.set_backpressure(ready_pct, 25);
-        e.mem_a.rd_reorder = 1'b1;
-        e.mem_b.rd_reorder = 1'b1;
-        e.mem_a.wr_reorder = 1'b1;
-        e.mem_b.wr_reorder = 1'b1;
+        e.mem_a.rd_reorder   = 1'b1;
+        e.mem_b.rd_reorder   = 1'b1;
+        e.mem_a.wr_reorder   = 1'b1;
+        e.mem_b.wr_reorder   = 1'b1;
         e.mac_a.tx.pace      = OMR_PACE_RANDOM;
         e.mac_b.tx.pace      = OMR_PACE_RANDOM;
         e.mac_a.tx.ready_pct = plusarg_int("tx_ready_pct", 40);
@@ -46,8 +46,7 @@ class write_backpressure_test #(
             req.push_back(qps[i]);
             if (i % 2 == 1) req.push_back(qps[i].peer);
         end
-        random_traffic(req, plusarg_int("msgs", 80), plusarg_int("max_len", 32768),
-                       e.max_sge, 32);
+        random_traffic(req, plusarg_int("msgs", 80), plusarg_int("max_len", 32768), e.max_sge, 32);
         e.wait_done();
     endtask
 endclass

@@ -31,32 +31,32 @@ class write_dup_reorder_test #(
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    srl[$];
-        bit   [23:0] psn;
-        int unsigned n_msgs;
+        omr_fw_cq           cq;
+        omr_fw_qp           qps    [$];
+        omr_fw_qp           srl    [$];
+        bit          [23:0] psn;
+        int unsigned        n_msgs;
         n_msgs = plusarg_int("msgs", 60);
         e.bring_up();
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         make_pairs(plusarg_int("qps", 4), 16, 40, 0, 1, qps, 1'b1);
         // the targeted pairs
-        gbn_ab = e.new_pair(8, 32, `OMR_MTU_256, 1'b0);
-        gbn_ba = e.new_pair(10, 34, `OMR_MTU_512, 1'b0);
-        sr_ab  = e.new_pair(12, 36, `OMR_MTU_256, 1'b1);
-        gbn_ab.scq = 0;
-        gbn_ab.rcq = 0;
+        gbn_ab          = e.new_pair(8, 32, `OMR_MTU_256, 1'b0);
+        gbn_ba          = e.new_pair(10, 34, `OMR_MTU_512, 1'b0);
+        sr_ab           = e.new_pair(12, 36, `OMR_MTU_256, 1'b1);
+        gbn_ab.scq      = 0;
+        gbn_ab.rcq      = 0;
         gbn_ab.peer.scq = 1;
         gbn_ab.peer.rcq = 1;
-        gbn_ba.scq = 0;
-        gbn_ba.rcq = 0;
+        gbn_ba.scq      = 0;
+        gbn_ba.rcq      = 0;
         gbn_ba.peer.scq = 1;
         gbn_ba.peer.rcq = 1;
-        sr_ab.scq = 0;
-        sr_ab.rcq = 0;
-        sr_ab.peer.scq = 1;
-        sr_ab.peer.rcq = 1;
+        sr_ab.scq       = 0;
+        sr_ab.rcq       = 0;
+        sr_ab.peer.scq  = 1;
+        sr_ab.peer.rcq  = 1;
         e.create_pair(gbn_ab);
         e.create_pair(gbn_ba);
         e.create_pair(sr_ab);
@@ -78,8 +78,8 @@ class write_dup_reorder_test #(
         e.link.add_rule(OMR_LINK_A2B, 36, psn + 24'd2, OMR_LINK_DUP);
         post_one(sr_ab, 4 * 256, 1'b0, psn);
         e.link.add_rule(OMR_LINK_A2B, 36, psn + 24'd1, OMR_LINK_REORDER);
-        e.link.set_rates(OMR_LINK_A2B, 0, plusarg_int("dup_ppm", 20000),
-                         plusarg_int("reorder_ppm", 30000), 0);
+        e.link.set_rates(OMR_LINK_A2B, 0, plusarg_int("dup_ppm", 20000), plusarg_int(
+                         "reorder_ppm", 30000), 0);
         e.link.set_rates(OMR_LINK_B2A, 0, plusarg_int("dup_ppm", 20000), 0, 0);
         fork
             begin
@@ -105,17 +105,19 @@ class write_dup_reorder_test #(
         if (r.n_dup["B"] < 2 || r.n_dup["A"] < 1)
             omr_log::error("RULE_EFFECT", $sformatf(
                            "duplicates delivered: %0d to B, %0d to A; the rules give at least 2 and 1",
-                           r.n_dup["B"], r.n_dup["A"]));
+                           r.n_dup["B"],
+                           r.n_dup["A"]
+                           ));
         foreach (dup_qps[i])
         if (!predicted_dup(dup_qps[i]))
             omr_log::error("RULE_EFFECT", $sformatf(
                            "responder QP %s: no duplicate delivered (its targeted duplicate had no effect)",
-                           dup_qps[i]));
+                           dup_qps[i]
+                           ));
         if (!has_resp("B.36", 8'h60))
             omr_log::error("RULE_EFFECT",
                            "the held-back frame of responder QP B.36 gave no sequence-error NAK");
-        if (r.n_oos["B"] < 1)
-            omr_log::error("RULE_EFFECT", "no out-of-sequence arrival at B");
+        if (r.n_oos["B"] < 1) omr_log::error("RULE_EFFECT", "no out-of-sequence arrival at B");
     endfunction
 
     // The model predicted a duplicate ACK of responder QP k (the scoreboard checks that every

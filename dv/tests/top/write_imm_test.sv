@@ -16,7 +16,7 @@ class write_imm_test #(
         omr_fw_cq    cq;
         omr_fw_qp    q;
         int unsigned mtu;
-        int unsigned lens[$];
+        int unsigned lens     [$];
         bit          multiseg;
         multiseg = plusarg_int("recv_multiseg", 0) != 0;
         e.bring_up();
@@ -36,10 +36,10 @@ class write_imm_test #(
             omr_ref_msg  m;
             bit          imm;
             int unsigned rn;
-            imm = (i % 3) != 2;
-            w   = e.make_write(q, lens[i], (i == 0) ? 0 : 1 + (i % 4), imm);
+            imm        = (i % 3) != 2;
+            w          = e.make_write(q, lens[i], (i == 0) ? 0 : 1 + (i % 4), imm);
             w.signaled = (i % 4) != 1;
-            rn = multiseg ? (i * 5) % 7 : 1;
+            rn         = multiseg ? (i * 5) % 7 : 1;
             e.post_write(q, w, m, 1'b1, 1'b0, rn);
             if (i % 3 == 0) e.wait_done(200000);
         end

@@ -25,21 +25,21 @@ class write_loss_test #(
         w = e.make_write(q, len, 2, 1'b0);
         e.post_write(q, w, m);
         m.may_be_lost = 1'b1;
-        psn = m.first_psn;
+        psn           = m.first_psn;
     endtask
 
     virtual task body();
-        omr_fw_cq    cq;
-        omr_fw_qp    clean[$];
-        omr_fw_qp    q;
-        bit   [23:0] psn;
+        omr_fw_cq        cq;
+        omr_fw_qp        clean[$];
+        omr_fw_qp        q;
+        bit       [23:0] psn;
         e.link.corrupt_min_offset = 46;
         e.bring_up();
         e.create_cq("A", 0, 10, cq);
         e.create_cq("B", 1, 10, cq);
         make_pairs(plusarg_int("qps", 4), 16, 40, 0, 1, clean, 1'b1);
         for (int i = 0; i < 3; i++) begin
-            q = e.new_pair(8 + i, 32 + i, `OMR_MTU_256, 1'b0);
+            q          = e.new_pair(8 + i, 32 + i, `OMR_MTU_256, 1'b0);
             q.peer.scq = 1;
             q.peer.rcq = 1;
             e.create_pair(q);
@@ -54,14 +54,14 @@ class write_loss_test #(
         e.link.add_rule(OMR_LINK_A2B, 33, psn + 24'd1, OMR_LINK_CORRUPT);
         post_lossy(lossy[2], 3 * 256, psn);
         e.link.add_rule(OMR_LINK_A2B, 34, psn + 24'd2, OMR_LINK_CORRUPT_FCS);
-        e.link.set_rates(OMR_LINK_A2B, plusarg_int("drop_ppm", 5000), 0, 0,
-                         plusarg_int("corrupt_ppm", 5000));
+        e.link.set_rates(OMR_LINK_A2B, plusarg_int("drop_ppm", 5000), 0, 0, plusarg_int(
+                         "corrupt_ppm", 5000));
         foreach (lossy[i]) e.sb.no_msn_check[$sformatf("A.%0d", lossy[i].qpn)] = 1'b1;
         fork
             random_traffic(clean, plusarg_int("msgs", 40), 16384, 4, 24, 30);
             begin
                 for (int n = 0; n < plusarg_int("lossy_msgs", 12); n++)
-                    post_lossy(lossy[n%3], rng.range(1, 2048), psn);
+                post_lossy(lossy[n%3], rng.range(1, 2048), psn);
             end
         join
         e.wait_done();
@@ -71,17 +71,27 @@ class write_loss_test #(
         omr_ref_resp r;
         r = e.model.resp;
         super.final_check();
-        if (r.drops_expected("B", (`OMR_DROP_UDP_CSUM)) < 1 || r.drops_expected("B", (`OMR_DROP_MAC_ERR)) < 1)
+        if (r.drops_expected(
+                "B", (`OMR_DROP_UDP_CSUM)
+            ) < 1 || r.drops_expected(
+                "B", (`OMR_DROP_MAC_ERR)
+            ) < 1)
             omr_log::error("RULE_EFFECT", $sformatf(
                            "corrupted frames delivered to B: %0d UDP_CSUM, %0d MAC_ERR; the rules give at least one each",
-                           r.drops_expected("B", (`OMR_DROP_UDP_CSUM)),
-                           r.drops_expected("B", (`OMR_DROP_MAC_ERR))));
+                           r.drops_expected(
+                               "B", (`OMR_DROP_UDP_CSUM)
+                           ),
+                           r.drops_expected(
+                               "B", (`OMR_DROP_MAC_ERR)
+                           )
+                           ));
         if (!e.sb.obs_resp.exists("B.32"))
             omr_log::error("RULE_EFFECT", "no ACK frame at all from responder QP B.32");
         else begin
             bit nak;
             nak = 1'b0;
-            foreach (e.sb.obs_resp["B.32"][i]) if (e.sb.obs_resp["B.32"][i].synd == 8'h60) nak = 1'b1;
+            foreach (e.sb.obs_resp["B.32"][i])
+            if (e.sb.obs_resp["B.32"][i].synd == 8'h60) nak = 1'b1;
             if (!nak)
                 omr_log::error("RULE_EFFECT",
                                "the dropped frame of QP B.32 gave no sequence-error NAK");

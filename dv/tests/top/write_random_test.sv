@@ -17,8 +17,8 @@ class write_random_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    qps[$];
-        omr_fw_qp    req[$];
+        omr_fw_qp    qps      [$];
+        omr_fw_qp    req      [$];
         omr_fw_qp    sr_q;
         omr_fw_qp    wrap_q;
         int unsigned n_qp;
@@ -46,18 +46,18 @@ class write_random_test #(
         end
         // one selective-repeat pair with Writes only, PSN starting just below the wrap, with
         // the frame at PSN 0xFFFFFF held back behind the one at PSN 0
-        sr_q               = e.new_pair(9, 11, `OMR_MTU_256, 1'b1);
-        sr_q.init_psn      = 24'hFF_FFFC;
-        sr_q.scq           = 1;
-        sr_q.rcq           = 1;
-        sr_q.peer.scq      = 5;
-        sr_q.peer.rcq      = 5;
+        sr_q          = e.new_pair(9, 11, `OMR_MTU_256, 1'b1);
+        sr_q.init_psn = 24'hFF_FFFC;
+        sr_q.scq      = 1;
+        sr_q.rcq      = 1;
+        sr_q.peer.scq = 5;
+        sr_q.peer.rcq = 5;
         e.create_pair(sr_q);
         e.link.add_rule(OMR_LINK_A2B, 11, 24'hFF_FFFF, OMR_LINK_REORDER);
         e.link.reorder_ok[0][11] = 1'b1;
-        e.link.set_rates(OMR_LINK_A2B, 0, plusarg_int("dup_ppm", 3000),
-                         plusarg_int("reorder_ppm", 20000), 0);
-        e.sb.allow_nak_seq = 1'b1;
+        e.link.set_rates(OMR_LINK_A2B, 0, plusarg_int("dup_ppm", 3000), plusarg_int(
+                         "reorder_ppm", 20000), 0);
+        e.sb.allow_nak_seq       = 1'b1;
         e.sb.no_msn_check["A.9"] = 1'b1;
         begin
             omr_fw_wqe  w;

@@ -31,13 +31,13 @@ class write_reset_cut_test #(
 
     virtual task body();
         omr_fw_cq        cq;
-        omr_fw_qp        p1[$];
-        omr_fw_qp        p2[$];
+        omr_fw_qp        p1       [$];
+        omr_fw_qp        p2       [$];
         string           dom;
-        string           keys[$];
+        string           keys     [$];
         bit              core;
         string           inst;
-        omr_fw_agent fw;
+        omr_fw_agent     fw;
         omr_axil_driver  axil;
         int unsigned     cut0;
         int unsigned     resets0;
@@ -46,11 +46,11 @@ class write_reset_cut_test #(
         int unsigned     inbeat;
         longint unsigned mac_err0;
         if (!$value$plusargs("domain=%s", dom)) dom = "core_a";
-        core = (dom.substr(0, 3) == "core");
-        inst = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
-        fw   = e.fw(inst);
-        axil = (inst == "A") ? e.axil_a : e.axil_b;
-        frame_sequence = 1'b0;
+        core               = (dom.substr(0, 3) == "core");
+        inst               = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
+        fw                 = e.fw(inst);
+        axil               = (inst == "A") ? e.axil_a : e.axil_b;
+        frame_sequence     = 1'b0;
         e.sb.allow_nak_seq = 1'b1;
         e.bring_up();
         e.create_cq("A", 0, 10, cq);
@@ -85,7 +85,7 @@ class write_reset_cut_test #(
                 mid    = (inst == "A") ? (vifs.rx_a.tvalid && !vifs.rx_a.tlast) :
                                          (vifs.rx_b.tvalid && !vifs.rx_b.tlast);
                 inbeat = mid ? inbeat + 1 : 0;
-                hit    = inbeat >= 6;
+                hit = inbeat >= 6;
             end
         end
         if (!hit)
@@ -93,16 +93,18 @@ class write_reset_cut_test #(
                            "no moment with work in flight on %s to cut in %0d cycles", dom, t));
         cut0    = axil.n_cut;
         resets0 = (inst == "A") ? e.mem_a.n_resets : e.mem_b.n_resets;
-        omr_log::info("TEST", $sformatf("resetting %s with work in flight (%0d messages incomplete)",
-                                        dom, e.sb.n_incomplete()));
+        omr_log::info(
+            "TEST", $sformatf(
+            "resetting %s with work in flight (%0d messages incomplete)", dom, e.sb.n_incomplete()
+            ));
         e.sb.abandon(keys);
         if (core) begin
             // held until firmware has stopped: an access issued after the release, before
             // the instance is enabled again, would wait for good (a held doorbell write)
             set_reset(dom, 1'b1);
-            stop_traffic       = 1'b1;
-            fw.polling = 1'b0;
-            t = 0;
+            stop_traffic = 1'b1;
+            fw.polling   = 1'b0;
+            t            = 0;
             while ((traffic_running != 0 || axil.n_active != 0 || t < 40) && t < 100000) begin
                 @(posedge vifs.core_a.clk);
                 t++;
@@ -120,7 +122,8 @@ class write_reset_cut_test #(
         e.sb.abandon(keys);
         if (core) begin
             if (axil.n_cut == cut0)
-                omr_log::error("RULE_EFFECT", $sformatf("the %s reset cut no AXI4-Lite access", dom));
+                omr_log::error("RULE_EFFECT", $sformatf("the %s reset cut no AXI4-Lite access", dom
+                               ));
             if (((inst == "A") ? e.mem_a.n_resets : e.mem_b.n_resets) == resets0)
                 omr_log::error("RULE_EFFECT", $sformatf(
                                "the %s reset met no AXI4 burst outstanding", dom));

@@ -15,19 +15,19 @@ class write_reset_test #(
 
     virtual task body();
         omr_fw_cq    cq;
-        omr_fw_qp    p1[$];
-        omr_fw_qp    p2[$];
+        omr_fw_qp    p1   [$];
+        omr_fw_qp    p2   [$];
         string       dom;
-        string       keys[$];
+        string       keys [$];
         bit          core;
         string       inst;
         omr_fw_agent fw;
         if (!$value$plusargs("domain=%s", dom)) dom = "core_a";
-        core = (dom.substr(0, 3) == "core");
-        inst = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
-        fw   = e.fw(inst);
+        core               = (dom.substr(0, 3) == "core");
+        inst               = (dom.substr(dom.len() - 1, dom.len() - 1) == "a") ? "A" : "B";
+        fw                 = e.fw(inst);
         // frames of phase 1 may be cut by the reset: no per-connection sequence check
-        frame_sequence = 1'b0;
+        frame_sequence     = 1'b0;
         e.sb.allow_nak_seq = 1'b1;
         e.bring_up();
         e.create_cq("A", 0, 10, cq);
@@ -46,14 +46,15 @@ class write_reset_test #(
             fw.polling = 1'b0;
             e.wait_cycles(64);
         end
-        omr_log::info("TEST", $sformatf("resetting %s under traffic (%0d messages incomplete)",
-                                        dom, e.sb.n_incomplete()));
+        omr_log::info(
+            "TEST", $sformatf(
+            "resetting %s under traffic (%0d messages incomplete)", dom, e.sb.n_incomplete()));
         e.sb.abandon(keys);
         case (dom)
             "core_a": vifs.core_a.pulse_reset(40);
             "core_b": vifs.core_b.pulse_reset(40);
-            "mac_a": vifs.mac_a.pulse_reset(40);
-            default: vifs.mac_b.pulse_reset(40);
+            "mac_a":  vifs.mac_a.pulse_reset(40);
+            default:  vifs.mac_b.pulse_reset(40);
         endcase
         e.wait_cycles(200);
         e.sb.abandon(keys);
