@@ -60,12 +60,35 @@ lint-units:
 	  done; \
 	done
 
-# Verible's format check over every RTL and testbench source
+# Verible's format check over every RTL and testbench source. verible-verilog-format exits 0
+# on a file it cannot parse or cannot format (a syntax error, or "Formatted output is
+# lexically different from the input"), with only a message on stderr; so a file fails as not
+# checked when Verible prints anything on stderr but its "Needs formatting." verdict, or exits
+# with a code other than 0, or 1 with that verdict. Verible does not parse a macro used as a
+# type, as the top-level test classes use FORMAT_MACRO in their constructors: each file is
+# checked as a temporary copy in which that macro is replaced by FORMAT_MACRO_ID, an
+# identifier of the same length, so that the copy's line lengths, columns and wrapping are
+# those of the file itself.
+FORMAT_MACRO    := `OMR_TB_VIFS_T(CONFIG)
+FORMAT_MACRO_ID := omr_tb_vifs_t_config__
 lint-format:
 	@echo "lint: verible-verilog-format --verify ($(words $(FORMAT_SRC)) files)"
-	@bad=0; for f in $(FORMAT_SRC); do \
-	  verible-verilog-format --flagfile=.verible-format --verify $$f >/dev/null 2>&1 || \
-	    { echo "needs formatting: $$f"; bad=1; }; \
+	@if [ $$(printf '%s' '$(FORMAT_MACRO)' | wc -c) -ne \
+	     $$(printf '%s' '$(FORMAT_MACRO_ID)' | wc -c) ]; then \
+	  echo "lint-format: FORMAT_MACRO and FORMAT_MACRO_ID differ in length"; exit 1; \
+	fi
+	@tmp=$$(mktemp -d); trap 'rm -rf "$$tmp"' EXIT; bad=0; \
+	for f in $(FORMAT_SRC); do \
+	  c="$$tmp/$$(basename $$f)"; \
+	  sed 's/$(FORMAT_MACRO)/$(FORMAT_MACRO_ID)/g' $$f > "$$c"; \
+	  rc=0; verible-verilog-format --flagfile=.verible-format --verify "$$c" \
+	    >/dev/null 2>"$$tmp/err" || rc=$$?; \
+	  if [ $$rc -eq 1 ] && [ "$$(cat "$$tmp/err")" = "$$c: Needs formatting." ]; then \
+	    echo "needs formatting: $$f"; bad=1; \
+	  elif [ $$rc -ne 0 ] || [ -s "$$tmp/err" ]; then \
+	    echo "NOT CHECKED (Verible exit $$rc, error below): $$f"; \
+	    head -n 3 "$$tmp/err" | sed "s|$$c|$$f|g"; bad=1; \
+	  fi; \
 	done; exit $$bad
 
 # The shipped driver compiles warning-free as C11 and as C++ (the top-level testbench runs it
