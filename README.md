@@ -551,9 +551,6 @@ Known weaknesses (found by review or tests, not fixed):
 - The new top-level error tests repeat setup code of the older ones (pair creation, CQ and
   counter reads; e.g. `tput_64b_db_test.sv` and `tput_64b_256qp_test.sv`,
   `park_recreate_test.sv` and `read_dup_release_test.sv`): not folded into shared tasks yet.
-- `make lint`'s format check: `verible-verilog-format --verify` exits 0 on a file it cannot
-  parse (the top-level test classes with the `OMR_TB_VIFS_T` macro in a constructor), so those
-  files are not format-checked.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
