@@ -582,10 +582,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   chip (past the 32-bit-per-QP budget), one request per ACK fewer, or a context cache that takes
   more than one request per cycle; none is built.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine), `make test` took 832 s (364 runs, 90 builds: 2,250 s in builds and 2,960 s
-  in runs summed wall, 2,942 s and 2,885 s of CPU, user+sys, 6,003 s in all with the frame
-  checks; the whole `.ci/run` 960 s). The longest runs: `top/tput_sr_loss_enc` (318 s),
-  `top/tput_ctx_miss_enc` (287 s), `top/read_req_directed_boot` (117 s); the top-level builds
-  took 282 s (boot-25g) and 375 s (enclosure-100g). A 2-core machine was not measured: from the
-  CPU sums, `make test` there is about 6,003 / 2 s (50 minutes) plus lint and elaboration on one
+  (8-core machine), `make test` took 967 s (365 runs, 91 builds: 2,676 s in builds and 3,532 s
+  in runs summed wall, 3,343 s and 3,376 s of CPU, user+sys, 6,930 s in all with the frame
+  checks; the whole `.ci/run` 1,113 s). The longest runs: `top/tput_sr_loss_enc` (357 s),
+  `top/tput_ctx_miss_enc` (351 s), `top/read_req_directed_boot` (130 s); the top-level builds
+  took 292 s (boot-25g) and 424 s (enclosure-100g). A 2-core machine was not measured: from the
+  CPU sums, `make test` there is about 6,930 / 2 s (58 minutes) plus lint and elaboration on one
   core (about 3 minutes), an estimate, not a measurement.
