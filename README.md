@@ -457,6 +457,18 @@ Known weaknesses (found by review or tests, not fixed):
   pinned allocates no line for its other QPs, and with every entry held no dirty line is
   evicted (no poisoned QP is ever filled from DRAM). No run reaches a held entry or a fully
   pinned set.
+- Segmenter: the word-6 write FIFO now carries, for a turn's last packet, words 7 and 8's
+  fields with it (about 190 bits per entry: turn-end flag, slot, QPN, word 6, word 7, ACK
+  count, tokens) where the slot index would do (the slot is not reused until that write is
+  accepted, so words 7 and 8 could be read from the slot's registers then); about 550 more
+  flip-flops at boot-25g (found by review, not changed).
+- Descriptor cache: while any request waits for a refill credit, every free credit goes to the
+  waiting requests in order and no other decision (a slide, a doorbell hint) starts a refill, so
+  one burst of takeovers delays the prefetches of QPs that hold their cells (not measured).
+- Requester ACK handling: the worst boot-25g path now starts at the placement unit's
+  `rdq_free_valid` input (a merged Read response and a new job's allocation both depend on it
+  and on the QPN match), -1,353.5 ps against the unit's input budget; the register-only worst
+  path is -922.6 ps (see Missed timing below).
 - Descriptor cache: the credit wait is tested only at enclosure-100g (`unit/desc_cache`
   `enc_cwait_s1`, `enc_cwait_s2`, `enc_dm_cwait_s1`: takeovers waiting for a credit with every
   credit held by hint refills); boot-25g's 8 cells cannot hold all 16 refill credits with a cell
