@@ -145,7 +145,7 @@ the QP's MTU and hands the packets to the TX frame builder's read-response path 
 client, served ahead of requests) once the scatter writes of the packets before the Read have
 their write responses; duplicate Reads are answered from the table. The requester
 side (a Read WQE becomes one Read request packet per message, length up to 2 GB; responses
-scattered into the local SGEs) is specified, not yet built.
+scattered into the local SGEs) is built: Transport, "RDMA Read, requester".
 
 Send and Send with immediate (responder side): the first packet of a Send message, and the last
 packet of a Write with immediate, fetch the QP's next receive WQE at ``rq_ci`` through the

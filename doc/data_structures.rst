@@ -35,7 +35,7 @@ Extension segments (1 to 4) hold four SGEs each, SGE ``2 + 4(s-1) + k`` at bits
 ``[128k+127:128k]`` of segment ``s``. An SGE is ``[63:0]`` address, ``[95:64]`` length (bytes,
 a zero-length SGE is skipped), ``[127:96]`` local key. The segmenter checks ``length`` against
 the SGE sum only as far as it walks; a mismatch is a local length error (completion with
-``LOC_LEN_ERR``; the error flush is not yet built).
+``LOC_LEN_ERR``).
 
 Receive WQE
 -----------

@@ -517,7 +517,7 @@ A refused packet:
   in the RX parser's refusal event (counter index 97).
 
 Both NAKs move the requester's QP to the error state. The responder's own QP stays in the
-ready-to-send state (moving it to the error state belongs to the QP error path, not yet built).
+ready-to-send state.
 Recovery is by firmware: it re-creates the QP at both ends (reset state, the QP command with the
 agreed initial PSNs, then ready-to-send), after which traffic is served from the new ``epsn``
 with no message open. Without re-creating the responder's QP, a valid packet at PSN ``e`` (one
