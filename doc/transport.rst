@@ -585,19 +585,25 @@ rest of the buffer is discarded whole (these checks refuse it before, so this do
 Receive-WQE slots. The responder holds each receive WQE it consumed in one of its slots until
 the message's receive CQE is written (or, for a slot that only served a WQE fetch, until it is
 released). A slot bound to an open Send message is named in the QP's context (word 12); the
-responder also records which QP owns it. It is taken back:
+responder also records which QP owns it. While the QP is in the ready-to-send state the
+message keeps its slot, however long it waits for its next packet: the requester's
+retransmit timer and retry limit, not the responder, decide that a message has failed. The
+slot is taken back only when the transport itself has ended the message:
 
 - when its QP no longer names it (firmware created the QP again, which rewrites word 12, or a
-  later first packet bound another slot): the slot is released without a CQE, when the QP's next
-  packet is processed or when a receive WQE finds no free slot;
-- when its message has had no accepted packet for 3 to 4 periods of 2,048 core_clk cycles and
-  a receive WQE finds no free slot (the requester gave up, or stalls): the message ends (the
-  QP's open message becomes none, so its later packets are refused with NAK invalid request as
-  a middle or last packet with no message open) and its receive WQE completes with status 3
-  (WR flush error), byte count 0.
+  later first packet bound another slot): the slot is released without a CQE;
+- when its QP is out of the ready-to-send state (the error state): its receive WQE completes
+  with status 3 (WR flush error), byte count 0, and the slot is freed; the context is not
+  changed.
 
-So a slot taken by a message that never completes is not lost, and a Send that found no free
-slot (RNR NAK) finds one when it is retried.
+The responder checks a slot when its QP's next packet is processed, and when a receive WQE
+finds no free slot (the owned slots in turn, one per such RNR NAK). So a slot whose message the
+transport ended is not lost, and a Send that found no free slot (RNR NAK) gets RNR NAKs until
+a slot frees, then finds it when it is retried.
+
+A receive WQE the responder read in a QP's earlier life (one it fetched ahead of the packet that
+would consume it) is never used after the QP is created again: firmware may have rewritten that
+ring entry and reused its buffer; the WQE is read again from the ring.
 
 NAK episodes: a sequence-error NAK, a refusal and an RNR NAK each set the QP's ``nak_sent``:
 until a packet at ``e`` is accepted, the out-of-sequence packets behind it are discarded without

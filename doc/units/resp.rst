@@ -20,8 +20,7 @@ Module                   Function
                          realignment for pieces that start inside a beat, discards
 ``omr_resp_rwqe``        receive-WQE slots (SGE and control RAMs, per-slot results and message
                          positions), request queue and fetch
-``omr_resp_own``         owners and idle ages of the slots bound to open Send messages, slot
-                         checks
+``omr_resp_own``         owners of the slots bound to open Send messages, slot checks
 ``omr_resp_cmpl``        receive CQE records and wait sequences, write responses, scatter-error
                          log, QP error output
 ======================== ======================================================================
@@ -60,8 +59,7 @@ events                              ``evt[8]``, ``evt_ext[4]`` (below)
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
 128; 16), ``RWQE_SLOTS`` (receive-WQE slots, power of two, 2 to 16; 16, and 8 at boot-25g in
 ``omr_top``), ``ERR_LOG_DEPTH`` (scatter-error log entries, at least ``SLOTS`` + 48; 64; below,
-Scatter write errors), ``RWQE_IDLE_LOG`` (idle tick of the slots bound to open Send messages,
-2^``RWQE_IDLE_LOG`` cycles, 4 to 24; 11), checked at elaboration.
+Scatter write errors), checked at elaboration.
 
 Pipeline
 --------
@@ -264,19 +262,35 @@ checks first, then, in P3:
   recorded with the packet's intake slot (slot and index, per intake slot; at least three
   cycles before the entry reaches P3); (b) when P3 consumes a WQE and another is posted, the
   WQE at the new ``rq_ci`` is fetched and recorded in a one-entry next-WQE register (QPN,
-  index, slot; a newer one releases the older), and has priority over (a). P3 uses a prefetch
-  whose index equals the QP's current ``rq_ci`` (the context read of a packet can be older than
-  an earlier packet's consumption: then (a) names an old index and (b) the right one). A
-  prefetch not used by its packet is released (freed at once, or when its fetch is done).
-  Prefetches leave at least one slot free for P3's own requests.
+  index, slot; a newer one releases the older), and has priority over (a); no such fetch is
+  made for index 0. P3 uses a prefetch whose index equals the QP's current ``rq_ci`` (the
+  context read of a packet can be older than an earlier packet's consumption: then (a) names
+  an old index and (b) the right one). A prefetch not used by its packet is released (freed at
+  once, or when its fetch is done). Prefetches leave at least one slot free for P3's own
+  requests.
+- A prefetch serves only the life of its QP in which it was fetched (a QP created again has
+  ``rq_ci`` 0 and may have rewritten its ring). Prefetch (a) is used only by its own packet,
+  whose context it was fetched from, and released when that packet leaves P3. The next-WQE
+  register is judged by every entry of its QP that reaches P3: an entry at another ``rq_ci``,
+  or of a QP out of the ready-to-send state, marks it stale, and it is released when the
+  release port is free. A QP created again starts at ``rq_ci`` 0, an index the register never
+  holds, and its ``rq_ci`` moves only when one of its entries is processed in P3, so the
+  first entry of the new life marks the register stale before any consumption of that life
+  could reach its index; a fetch still in flight is judged the same way (the register is
+  written when the fetch is requested). When a receive WQE finds no free slot, an unused
+  next-WQE register is released too, so it never keeps a slot from a packet that needs one,
+  also for a QP that errs and receives nothing more.
 - Fetches run one after another on one DMA read client, so a needless fetch delays the one a
   packet waits for. A prefetch (a) is therefore not issued when its WQE was already fetched or
   consumed: when the newest consumption (a one-entry register: QPN and ``rq_ci`` after it) is
-  of the same QP with another ``rq_ci`` (the context was read before that consumption's
-  write-back), when the next-WQE register holds that WQE, or when the last prefetch (a) issued
-  (QPN and index) was that WQE (packets of one QP whose contexts were read before either
-  consumed). The filter is a hint:
-  a packet that finds no prefetch fetches its WQE itself.
+  of the same QP with another ``rq_ci`` and the context was read before that consumption's
+  write-back (a mask of the intake slots whose reads precede it: all slots when the
+  consumption is recorded, then each slot as the intake takes it, set while the write-back is
+  still to come), when the next-WQE register holds that WQE, or when the last prefetch (a)
+  issued (QPN, index and intake slot) was that WQE and its packet has not left P3 yet
+  (packets of one QP whose contexts were read before either consumed). So no filter register
+  applies to a context read after the life it was set in. The filter is a hint: a packet
+  that finds no prefetch fetches its WQE itself.
 - With the WQE: a Send whose first or only packet's payload is above the buffer size is a
   length error like the message length below. A read error is answered with NAK remote
   operational error (0x63) and a QP error (``m_qperr_*``, status 8), the QP marked
@@ -293,28 +307,33 @@ slot bound is refused, step 4); the last packet clears the binding. A Send only 
 Write with immediate use their slot for their CQE only. A slot is freed when its receive CQE
 leaves the responder, or by a slot check (below).
 
-Slot checks (``omr_resp_own``, :doc:`../transport`, Send and receive WQEs): for each slot bound
-to an open Send message, the owner QPN (written at the retire of the binding first packet,
-cleared when the binding ends: last packet, scatter error, check), an idle age (2 bits,
-advanced every 2^``RWQE_IDLE_LOG`` cycles, cleared by each Send action of the slot at retire)
-and a check request. A check entry (internal entry kind 2, the slot in its PSN field; after a
-scatter error entry, before an ACK timer entry) enters the intake for a slot:
+Slot checks (``omr_resp_own``, :doc:`../transport`, Send and receive WQEs): a slot bound to an
+open Send message is taken back only when the transport has ended the message: the QP was
+created again, or is out of the ready-to-send state. A message of a ready-to-send QP keeps its
+slot however long it waits for its next packet. For each slot bound to an open Send message
+the module keeps the owner QPN (written at the retire of the binding first packet, cleared
+when the binding ends: last packet, scatter error, check) and a check request. A check entry
+(internal entry kind 2, the slot in its PSN field; after a scatter error entry, before an ACK
+timer entry) enters the intake for a slot:
 
 - requested by the P2 entry of the owner QP when its state does not name the slot (the QP was
-  created again, or a newer first packet bound another slot; compared over the slots in
-  parallel): the binding is always visible to a later entry of the QP at P2, as the bind is
-  written at retire and P1 holds the QP's next entry until then;
+  created again, or a newer first packet bound another slot), or names it while the QP is out
+  of the ready-to-send state (compared over the slots in parallel): the binding is always
+  visible to a later entry of the QP at P2, as the bind is written at retire and P1 holds the
+  QP's next entry until then;
 - under pressure: when P3 found no free slot for a receive WQE (its RNR NAK), the next owned
   slot after the last one checked, round robin.
 
-P3 reads the checked slot's owner and age (a mux by the slot). If the slot is still owned by
-the entry's QP and the state does not name it, it is released: a mark action and a record
-without CQE, so the slot is freed only after the writes of every earlier action (an action
-still queued for the slot walks its SGEs before a new fetch can overwrite them). If the state
-names it and the age is 3, the message ends: ``rwqe_valid`` cleared, ``msg_state`` none,
-``recv_off`` 0, and its receive WQE completes with status 3 (WR flush error, byte count 0,
-opcode 8) through a mark action, freeing the slot. Otherwise nothing changes. A block reset
-clears the owners with the slots; firmware creates QPs again after it (words 6 to 15 zero).
+P3 reads whether the checked slot is owned by the entry's QP (a mux by the slot). If it is and
+the state does not name it, it is released: a mark action and a record without CQE, so the
+slot is freed only after the writes of every earlier action (an action still queued for the
+slot walks its SGEs before a new fetch can overwrite them). If the state names it and the QP is
+out of the ready-to-send state, its receive WQE completes with status 3 (WR flush error, byte
+count 0, opcode 8) through a mark action, freeing the slot; the context is not written (a QP
+out of the ready-to-send state gets no context change). Otherwise nothing changes: a Send that
+finds every slot held by live messages gets an RNR NAK each time it is tried, until one of them
+completes. A block reset clears the owners with the slots; firmware creates QPs again after it
+(words 6 to 15 zero).
 
 Send placement
 --------------
@@ -453,11 +472,12 @@ Storage
 - Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error log ``ERR_LOG_DEPTH`` x ``QPN_W``
   (``omr_fifo_sync``, a RAM at 64 entries); slot QPNs and marks ``SLOTS`` x (``QPN_W`` + 1)
   flops.
-- Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 4) flops; message positions ``RWQE_SLOTS`` x 32
+- Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 2) flops; message positions ``RWQE_SLOTS`` x 32
   (``omr_resp_rwqe``) and ``RWQE_SLOTS`` x 33 (placement) flops.
 - Prefetch request register and its filter (flops): request (slot, QPN, ring base and size,
-  ``rq_ci``, ``rq_pi``: 120 bits at enclosure-100g), newest consumption and last prefetch (QPN
-  and index each).
+  ``rq_ci``, ``rq_pi``: 120 bits at enclosure-100g), newest consumption (QPN and index, and a
+  ``SLOTS``-bit mask of the intake slots read before its write-back) and last prefetch (QPN,
+  index and intake slot).
 - Timer queue 32 x (``QPN_W`` + 16) bits; ACK FIFO 4 x 213 bits; CQE record queue 4 x
   (112 + ``QPN_W``) flops; wait sequences 8 x 16; action queue 8 x (118 + ``QPN_W``) bits; job
   queue 4 x 15 bits.
@@ -520,9 +540,9 @@ Not built, simplified or open
   peer's gather reads on the same DMA engine) the fetches of three consuming messages in a row
   took about 185 to 210 cycles each, and the Write packets behind the third filled the RX
   request partition (a ``BUF_FULL`` drop, then a sequence-error NAK).
-- A slot bound to a message that stalls (no accepted packet for 3 to 4 idle ticks) is taken
-  back only when a receive WQE finds no free slot; a requester that is only slow then finds its
-  message ended (NAK invalid request on its next packet).
+- Open Send messages of ready-to-send QPs can hold every receive-WQE slot for as long as their
+  requesters wait (up to their retransmit timeouts and retry limits); Sends of other QPs that
+  need a slot meanwhile get RNR NAKs.
 - Modules: ``omr_resp_psn`` (962 lines, about 140 of them ports) and ``omr_responder`` (1,065,
   about 190 of them ports and most of the rest instance connections) are past the 600-line
   guideline and are to be split. The unit grew in flip-flops: per-stage copies of the

@@ -1,24 +1,25 @@
 // omr_resp_own: ownership of the receive-WQE slots bound to open Send messages, and the slot
-// checks that take back a slot whose message will not complete.
-// Per slot: bound (a Send message of QP own_qpn holds it through context word 12), the QPN,
-// an idle age (ticks of 2^IDLE_LOG cycles without an accepted packet of the message, saturating
-// at 3) and a check request. Bind and unbind come from the retire of the processing pipeline;
-// a Send action of the slot resets its age.
+// checks that take back a slot whose message the transport has ended.
+// Per slot: bound (a Send message of QP own_qpn holds it through context word 12), the QPN and
+// a check request. Bind and unbind come from the retire of the processing pipeline.
 // Check requests: (a) the P2 entry of a QP that owns a slot its responder state no longer
-// names (the QP was created again, or a newer first packet bound another slot); (b) pressure: a
-// receive WQE found no free slot, so the next owned slot after the last one checked (round
-// robin) is checked. One check entry per request or pressure event goes to the intake
-// (m_chk_*, QPN and slot); P3 decides with the slot's state read on s_q3_* (combinational):
-// owned by that QP and no longer named: the slot is released; named and idle: the message is
-// ended and its receive WQE completed with an error CQE; otherwise nothing.
+// names (the QP was created again, or a newer first packet bound another slot), or that it
+// names while the QP is out of the ready-to-send state; (b) pressure: a receive WQE found no
+// free slot, so the next owned slot after the last one checked (round robin) is checked. One
+// check entry per request or pressure event goes to the intake (m_chk_*, QPN and slot); P3
+// decides with the slot's owner read on s_q3_* (combinational): owned by that QP and no longer
+// named: the slot is released; named by a QP out of the ready-to-send state: its message is
+// ended and its receive WQE completed with an error CQE; otherwise (a message of a
+// ready-to-send QP, however slow) nothing.
 // Latency: request to m_chk_valid 1 cycle. Handshakes: valid/ready on m_chk.
 `default_nettype none
 `include "omr_defs.vh"
 
 module omr_resp_own #(
-    parameter integer QPN_W    = 14,
-    parameter integer SLOTS    = 16,
-    parameter integer IDLE_LOG = 11
+    // QPN width (1 to 24)
+    parameter integer QPN_W = 14,
+    // Receive-WQE slots (power of two, 2 to 16)
+    parameter integer SLOTS = 16
 ) (
     // Clock and reset
     input  wire                     clk,
@@ -29,14 +30,13 @@ module omr_resp_own #(
     input  wire [        QPN_W-1:0] s_bind_qpn,
     input  wire                     s_unbind_valid,
     input  wire [$clog2(SLOTS)-1:0] s_unbind_slot,
-    // A Send action of the slot retired (progress of its message)
-    input  wire                     s_prog_valid,
-    input  wire [$clog2(SLOTS)-1:0] s_prog_slot,
-    // P2 entry: its QP and the slot its responder state names (if any)
+    // P2 entry: its QP, the slot its responder state names (if any), and whether the QP is
+    // ready-to-send (its context's state, and no scatter error)
     input  wire                     s_p2_valid,
     input  wire [        QPN_W-1:0] s_p2_qpn,
     input  wire                     s_p2_bound,
     input  wire [$clog2(SLOTS)-1:0] s_p2_slot,
+    input  wire                     s_p2_rts,
     // A receive WQE found no free slot (single-cycle pulse)
     input  wire                     s_press,
     // Check entry to the intake
@@ -44,15 +44,13 @@ module omr_resp_own #(
     input  wire                     m_chk_ready,
     output wire [        QPN_W-1:0] m_chk_qpn,
     output wire [$clog2(SLOTS)-1:0] m_chk_slot,
-    // P3 check entry: the slot's owner and age
+    // P3 check entry: whether the slot is owned by the entry's QP
     input  wire [$clog2(SLOTS)-1:0] s_q3_slot,
     input  wire [        QPN_W-1:0] s_q3_qpn,
-    output wire                     m_q3_own,
-    output wire                     m_q3_idle
+    output wire                     m_q3_own
 );
 
     localparam integer SW = $clog2(SLOTS);
-    localparam [1:0] AGE_IDLE = 2'd3;
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -61,43 +59,34 @@ module omr_resp_own #(
         if ((SLOTS < 2) || ((SLOTS & (SLOTS - 1)) != 0)) begin : g_bad_slots
             omr_param_error_resp_own_slots u_error ();
         end
-        if ((IDLE_LOG < 4) || (IDLE_LOG > 24)) begin : g_bad_idle_log
-            omr_param_error_resp_own_idle_log u_error ();
+        if ((QPN_W < 1) || (QPN_W > 24)) begin : g_bad_qpn_w
+            omr_param_error_resp_own_qpn_w u_error ();
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Owner table and ages
+    // Owner table
     // ---------------------------------------------------------------------------------------------
-    reg  [   SLOTS-1:0] bound_reg;
-    reg  [   QPN_W-1:0] qpn_reg                                   [0:SLOTS-1];
-    reg  [         1:0] age_reg                                   [0:SLOTS-1];
-    reg  [   SLOTS-1:0] req_reg;
-    reg  [IDLE_LOG-1:0] tick_cnt_reg;
-    wire                tick = (tick_cnt_reg == {IDLE_LOG{1'b1}});
-    wire [   SLOTS-1:0] stale;
-    wire                chk_take = m_chk_valid && m_chk_ready;
+    reg  [SLOTS-1:0] bound_reg;
+    reg  [QPN_W-1:0] qpn_reg                               [0:SLOTS-1];
+    reg  [SLOTS-1:0] req_reg;
+    wire [SLOTS-1:0] stale;
+    wire             chk_take = m_chk_valid && m_chk_ready;
 
-    // A slot of the P2 entry's QP that its state does not name. The bind of a slot is written
-    // at the retire of its first packet, before any later entry of the QP reaches P2 (the same-QP
-    // hold of P1), so a bound slot of the QP is always named unless word 12 was rewritten.
+    // A slot of the P2 entry's QP that its state does not name, or names while the QP is out of
+    // the ready-to-send state (the transport has ended its message). The bind of a slot is
+    // written at the retire of its first packet, before any later entry of the QP reaches P2
+    // (the same-QP hold of P1), so a bound slot of the QP is always named unless word 12 was
+    // rewritten.
     genvar gs;
     generate
         for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_stale
             assign stale[gs] = s_p2_valid && bound_reg[gs] && (qpn_reg[gs] == s_p2_qpn) &&
-                               !(s_p2_bound && (s_p2_slot == gs[SW-1:0]));
+                               (!(s_p2_bound && (s_p2_slot == gs[SW-1:0])) || !s_p2_rts);
         end
     endgenerate
 
     integer k;
-
-    always @(posedge clk) begin
-        if (rst) begin
-            tick_cnt_reg <= {IDLE_LOG{1'b0}};
-        end else begin
-            tick_cnt_reg <= tick_cnt_reg + 1'b1;
-        end
-    end
 
     always @(posedge clk) begin
         if (rst) begin
@@ -115,14 +104,6 @@ module omr_resp_own #(
     always @(posedge clk) begin
         if (s_bind_valid) begin
             qpn_reg[s_bind_slot] <= s_bind_qpn;
-        end
-        for (k = 0; k < SLOTS; k = k + 1) begin
-            if ((s_bind_valid && (s_bind_slot == k[SW-1:0])) ||
-                (s_prog_valid && (s_prog_slot == k[SW-1:0]))) begin
-                age_reg[k] <= 2'd0;
-            end else if (tick && (age_reg[k] != AGE_IDLE)) begin
-                age_reg[k] <= age_reg[k] + 1'b1;
-            end
         end
     end
 
@@ -225,7 +206,6 @@ module omr_resp_own #(
     assign m_chk_qpn   = qpn_reg[chk_slot_reg];
 
     assign m_q3_own    = bound_reg[s_q3_slot] && (qpn_reg[s_q3_slot] == s_q3_qpn);
-    assign m_q3_idle   = (age_reg[s_q3_slot] == AGE_IDLE);
 
     wire unused_take = &{1'b0, chk_take};
 

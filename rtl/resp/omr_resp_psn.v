@@ -40,10 +40,12 @@ module omr_resp_psn #(
     output wire [        $clog2(SLOTS)-1:0] m_lk_slot,
     input  wire                             s_lk_hit,
     input  wire [            `OMR_RS_W-1:0] s_lk_state,
-    // P2 entry (for the slot ownership): valid, QPN, whether its state binds a slot, which
+    // P2 entry (for the slot ownership): valid, QPN, whether its state binds a slot (which: on
+    // m_b_slot), whether the QP is ready-to-send
     output wire                             m_p2_valid,
     output wire [                QPN_W-1:0] m_p2_qpn,
     output wire                             m_p2_bound,
+    output wire                             m_p2_rts,
     // Message position and buffer size of the receive-WQE slot bound to the P2 entry's QP
     output wire [     `OMR_RWQE_SLOT_W-1:0] m_b_slot,
     input  wire [                     36:0] s_b_pos,
@@ -73,20 +75,21 @@ module omr_resp_psn #(
     input  wire                             s_nx_ready,
     output wire [       `OMR_SEG_IDX_W-1:0] m_nx_idx,
     // The next-WQE register (QP and index of the WQE it holds) and the newest consumption (QP
-    // and its rq_ci after it), for the filter of the context-arrival prefetches
+    // and its rq_ci after it; m_lc_take when it is set), for the filter of the context-arrival
+    // prefetches
     output wire                             m_nxh_valid,
     output wire [                QPN_W-1:0] m_nxh_qpn,
     output wire [       `OMR_SEG_IDX_W-1:0] m_nxh_idx,
+    output wire                             m_lc_take,
     output wire                             m_lc_valid,
     output wire [                QPN_W-1:0] m_lc_qpn,
     output wire [       `OMR_SEG_IDX_W-1:0] m_lc_ci,
     output wire                             m_p3_adv,
     output wire [        $clog2(SLOTS)-1:0] m_p3_slot,
-    // Slot check entry in P3: the checked slot and QP, and that slot's owner and idle state
+    // Slot check entry in P3: the checked slot and QP, and whether that QP owns the slot
     output wire [     `OMR_RWQE_SLOT_W-1:0] m_q3_slot,
     output wire [                QPN_W-1:0] m_q3_qpn,
     input  wire                             s_q3_own,
-    input  wire                             s_q3_idle,
     // Slot ownership at retire: bind (an accepted Send first packet), unbind (the binding ends),
     // pressure (a receive WQE found no free slot); slots on m_bind_slot, m_act_slot
     output wire                             m_bind_valid,
@@ -306,6 +309,9 @@ module omr_resp_psn #(
     wire        p2_seq_bad = ((p2_msg == `OMR_MSG_NONE) && (p2_middle || p2_last)) ||
                              ((p2_msg == `OMR_MSG_WRITE) && (p2_first || p2_only || p2_send)) ||
                              ((p2_msg == `OMR_MSG_SEND) && (p2_first || p2_only || !p2_send));
+    // Ready-to-send: the context's state, and no scatter error of the QP
+    wire p2_rts = (p2_ci_reg[`OMR_CI_STATE_LSB+:`OMR_QPS_W] == `OMR_QPS_RTS) &&
+                  !p2_rs_reg[`OMR_RS_RSP_ERR_LSB];
     // A Send middle or last packet needs the receive WQE bound by its first packet, and its
     // offset must be the bound slot's message position (the bytes of the message placed so far)
     // with its payload inside the receive buffer: in every message state (also while
@@ -316,6 +322,7 @@ module omr_resp_psn #(
     assign m_p2_valid = p2_valid_reg;
     assign m_p2_qpn   = p2_qpn;
     assign m_p2_bound = p2_rwqe_valid;
+    assign m_p2_rts   = p2_rts;
     wire [`OMR_ADDR_W-1:0] p2_b_pos = {{(`OMR_ADDR_W - 37) {1'b0}}, s_b_pos};
     // The end is summed from the offset field (registered), not the position read through the
     // slot mux: a packet whose offset differs from the position is refused anyway
@@ -451,14 +458,17 @@ module omr_resp_psn #(
     wire [`OMR_QPS_W-1:0] s3_state = p3_ci_reg[`OMR_CI_STATE_LSB+:`OMR_QPS_W];
     wire s3_live = (s3_state == `OMR_QPS_RTS) || (s3_state == `OMR_QPS_ERROR);
     wire k_serr_new = k_serr && s3_live && !s3_rsp_err;
-    // Slot check: a slot the QP owns but its state no longer names is released; one it names
-    // whose message is idle is taken back: the message ends (a later packet of it is refused)
-    // and its receive WQE completes with WR_FLUSH_ERR
+    // Slot check: a slot the QP owns but its state no longer names (the QP was created again)
+    // is released; one it names while the QP is out of the ready-to-send state (the transport
+    // ended the message: the QP is in the error state, or being created again) is taken back:
+    // its receive WQE completes with WR_FLUSH_ERR. The context is not written (a QP out of the
+    // ready-to-send state gets no context change). A slot of a ready-to-send QP's open message
+    // is never taken back, however long the message waits.
     wire [`OMR_RWQE_SLOT_W-1:0] chk_slot = p3_sh_reg[`OMR_SH_PSN_LSB+:`OMR_RWQE_SLOT_W];
     wire chk_named = p3_rs_reg[`OMR_RS_RWQE_VALID_LSB] &&
                      (p3_rs_reg[`OMR_RS_RWQE_SLOT_LSB+:`OMR_RWQE_SLOT_W] == chk_slot);
     wire k_chk_rel = k_chk && s_q3_own && !chk_named;
-    wire k_chk_end = k_chk && s_q3_own && chk_named && s_q3_idle;
+    wire k_chk_end = k_chk && s_q3_own && chk_named && !s3_rts;
     // Expected-packet outcomes. k_inv: refused (Transport, refused requests): an opcode not
     // served, or a packet failing a request check (a Read request its own checks); the NAK is
     // remote access error when only the address check fails, else invalid request.
@@ -491,14 +501,25 @@ module omr_resp_psn #(
     reg fd_len_err_reg;
 
     reg pf_used_reg;
-    // Next-WQE prefetch, one entry: the WQE after the last one consumed, of the QP in nx_qpn
+    // Next-WQE prefetch, one entry: the WQE at the rq_ci that the newest consumption of the QP
+    // in nx_qpn left. It serves only the QP's current life: an entry of that QP in P3 with
+    // another rq_ci, or out of the ready-to-send state, finds it stale (nx_drop), and a QP
+    // created again starts at rq_ci 0, an index the register never holds (no next-WQE prefetch
+    // is made for index 0), so the first entry of the new life to reach P3 finds it stale
+    // before any consumption of that life can move rq_ci to its index. A fetch still in flight
+    // is judged the same way, as the register is loaded when the fetch is requested. A stale
+    // entry is released, and so is an unused one when a receive WQE finds no free slot, so the
+    // register never keeps a slot from a packet that needs one.
     reg nx_valid_reg;
     reg [QPN_W-1:0] nx_qpn_reg;
     reg [`OMR_SEG_IDX_W-1:0] nx_idx_reg;
     reg [`OMR_RWQE_SLOT_W-1:0] nx_slot_reg;
     reg nx_used_reg;
+    reg nx_drop_reg;
+    wire nx_live = nx_valid_reg && !nx_drop_reg;
+    wire nx_qp = (nx_qpn_reg == p3_qpn);
     wire pf_hit = s_pf_valid && (s_pf_idx == s3_rq_ci);
-    wire nx_hit = nx_valid_reg && !pf_hit && (nx_qpn_reg == p3_qpn) && (nx_idx_reg == s3_rq_ci);
+    wire nx_hit = nx_live && !pf_hit && nx_qp && (nx_idx_reg == s3_rq_ci);
     wire pre_hit = pf_hit || nx_hit;
     wire no_slot = (fst_reg == F_IDLE) && !pre_hit && !s_fq_ready;
     // An RNR NAK: no receive WQE (or no slot), or a Read with the read-request table full
@@ -520,17 +541,29 @@ module omr_resp_psn #(
     // entry's context was read) or for an entry that consumes none is released
     wire [`OMR_SEG_IDX_W-1:0] rq_ci_adv = s3_rq_ci + {{(`OMR_SEG_IDX_W - 3) {1'b0}}, fd_nseg_reg};
     wire                      own_rel = p3_adv && s_pf_valid && !pf_used_reg;
-    // After a consumption, the next WQE of the QP if one is posted; the entry it replaces is
-    // released, unless the release port is taken by this entry's own unused prefetch
+    // After a consumption, the next WQE of the QP if one is posted and its index is not 0; the
+    // entry it replaces is released, unless the release port is taken by this entry's own
+    // unused prefetch
     wire                      nx_old = nx_valid_reg && !nx_used_reg;
     wire                      took = fetched && (k_acc || k_lenerr);
+    wire                      nx_idx_ok = (rq_ci_adv != {`OMR_SEG_IDX_W{1'b0}});
 
-    assign m_nx_valid = p3_adv && took && (rq_ci_adv != s3_rq_pi) && !(own_rel && nx_old);
-    assign m_nx_idx   = rq_ci_adv;
+    assign m_nx_valid = p3_adv && took && (rq_ci_adv != s3_rq_pi) && nx_idx_ok &&
+                        !(own_rel && nx_old);
+    assign m_nx_idx = rq_ci_adv;
 
     wire nx_take = m_nx_valid && s_nx_ready;
+    // Stale: an entry of the register's QP in P3 that is not at its index, or whose QP is out
+    // of the ready-to-send state (neither can use it: exclusive with nx_hit). Pressure: the
+    // P3 entry found no free slot (its RNR NAK) while the register holds one unused.
+    wire nx_stale = p3_valid_reg && nx_live && !nx_used_reg && nx_qp &&
+                    ((nx_idx_reg != s3_rq_ci) || !s3_rts);
+    wire nx_press = p3_adv && k_cons && have_wqe && no_slot && nx_live && !nx_used_reg;
+    // A stale entry is released in a cycle the release port is free; a new entry's load
+    // releases it itself
+    wire nx_drop_go = nx_drop_reg && !own_rel && !nx_take;
 
-    assign m_rel_valid = own_rel || (nx_take && nx_old);
+    assign m_rel_valid = own_rel || (nx_take && nx_old) || nx_drop_go;
     assign m_rel_slot  = own_rel ? s_pf_slot : nx_slot_reg;
     assign m_p3_adv    = p3_adv;
     assign m_p3_slot   = p3_slot_reg;
@@ -565,11 +598,12 @@ module omr_resp_psn #(
 
 
     // The next-WQE entry: used by the P3 entry that hits it (nx_used until it leaves P3), set by
-    // an accepted next-WQE prefetch
+    // an accepted next-WQE prefetch, marked stale (nx_drop) until its release; a load overrides
     always @(posedge clk) begin
         if (rst) begin
             nx_valid_reg <= 1'b0;
             nx_used_reg  <= 1'b0;
+            nx_drop_reg  <= 1'b0;
         end else begin
             if (f_start && nx_hit) begin
                 nx_used_reg <= 1'b1;
@@ -580,8 +614,16 @@ module omr_resp_psn #(
                     nx_valid_reg <= 1'b0;
                 end
             end
+            if (nx_stale || nx_press) begin
+                nx_drop_reg <= 1'b1;
+            end
+            if (nx_drop_go) begin
+                nx_valid_reg <= 1'b0;
+                nx_drop_reg  <= 1'b0;
+            end
             if (nx_take) begin
                 nx_valid_reg <= 1'b1;
+                nx_drop_reg  <= 1'b0;
             end
         end
     end
@@ -594,7 +636,8 @@ module omr_resp_psn #(
         end
     end
 
-    // Newest consumption: the QP and its rq_ci after it
+    // Newest consumption: the QP and its rq_ci after it (the filter applies it only to contexts
+    // read before its write-back)
     reg                       lc_valid_reg;
     reg  [         QPN_W-1:0] lc_qpn_reg;
     reg  [`OMR_SEG_IDX_W-1:0] lc_ci_reg;
@@ -615,9 +658,10 @@ module omr_resp_psn #(
         end
     end
 
-    assign m_nxh_valid = nx_valid_reg;
+    assign m_nxh_valid = nx_live;
     assign m_nxh_qpn   = nx_qpn_reg;
     assign m_nxh_idx   = nx_idx_reg;
+    assign m_lc_take   = lc_take;
     assign m_lc_valid  = lc_valid_reg;
     assign m_lc_qpn    = lc_qpn_reg;
     assign m_lc_ci     = lc_ci_reg;
@@ -703,12 +747,6 @@ module omr_resp_psn #(
         end
         if (k_serr_new) begin
             s3_rs_next[`OMR_RS_RWQE_VALID_LSB] = 1'b0;
-        end
-        if (k_chk_end) begin
-            s3_rs_next[`OMR_RS_RWQE_VALID_LSB]                  = 1'b0;
-            s3_rs_next[`OMR_RS_MSG_STATE_LSB+:`OMR_MSG_STATE_W] = `OMR_MSG_NONE;
-            s3_rs_next[`OMR_RS_RECV_OFF_LSB+:`OMR_MSG_LEN_W]    = {`OMR_MSG_LEN_W{1'b0}};
-            s3_write                                            = 1'b1;
         end
         if (k_ooo) begin
             if (k_sr_place) begin

@@ -33,10 +33,7 @@ module omr_responder #(
     parameter integer RWQE_SLOTS    = 16,
     // Scatter-error log entries: at least SLOTS + 8 (action queue) + 40 (write requests in the
     // DMA engine and on the way to it); see the Responder document, Scatter write errors
-    parameter integer ERR_LOG_DEPTH = 64,
-    // Idle tick of the receive-WQE slots bound to open Send messages: 2^RWQE_IDLE_LOG cycles
-    // (a slot is idle after 3 to 4 ticks without an accepted packet of its message)
-    parameter integer RWQE_IDLE_LOG = 11
+    parameter integer ERR_LOG_DEPTH = 64
 ) (
     // Clock and reset
     input  wire                      clk,
@@ -424,10 +421,10 @@ module omr_responder #(
     wire             p2_valid;
     wire [QPN_W-1:0] p2_qpn;
     wire             p2_bound;
+    wire             p2_rts;
     wire [      3:0] q3_slot;
     wire [QPN_W-1:0] q3_qpn;
     wire             q3_own;
-    wire             q3_idle;
     wire             bind_valid;
     wire [      3:0] bind_slot;
     wire             unbind_valid;
@@ -485,6 +482,7 @@ module omr_responder #(
     wire             nxh_valid;
     wire [QPN_W-1:0] nxh_qpn;
     wire [     15:0] nxh_idx;
+    wire             lc_take;
     wire             lc_valid;
     wire [QPN_W-1:0] lc_qpn;
     wire [     15:0] lc_ci;
@@ -536,6 +534,7 @@ module omr_responder #(
         .m_nxh_valid           (nxh_valid),
         .m_nxh_qpn             (nxh_qpn),
         .m_nxh_idx             (nxh_idx),
+        .m_lc_take             (lc_take),
         .m_lc_valid            (lc_valid),
         .m_lc_qpn              (lc_qpn),
         .m_lc_ci               (lc_ci),
@@ -544,7 +543,6 @@ module omr_responder #(
         .m_q3_slot             (q3_slot),
         .m_q3_qpn              (q3_qpn),
         .s_q3_own              (q3_own),
-        .s_q3_idle             (q3_idle),
         .m_bind_valid          (bind_valid),
         .m_bind_slot           (bind_slot),
         .m_unbind_valid        (unbind_valid),
@@ -556,6 +554,7 @@ module omr_responder #(
         .m_p2_valid            (p2_valid),
         .m_p2_qpn              (p2_qpn),
         .m_p2_bound            (p2_bound),
+        .m_p2_rts              (p2_rts),
         .m_b_slot              (b_slot),
         .s_b_pos               (b_pos),
         .s_b_total             (b_total),
@@ -609,9 +608,8 @@ module omr_responder #(
 
     // Ownership of the receive-WQE slots bound to open Send messages, and their checks
     omr_resp_own #(
-        .QPN_W   (QPN_W),
-        .SLOTS   (RWQE_SLOTS),
-        .IDLE_LOG(RWQE_IDLE_LOG)
+        .QPN_W(QPN_W),
+        .SLOTS(RWQE_SLOTS)
     ) u_own (
         .clk           (clk),
         .rst           (rst),
@@ -620,12 +618,11 @@ module omr_responder #(
         .s_bind_qpn    (ret_qpn),
         .s_unbind_valid(unbind_valid),
         .s_unbind_slot (act_slot[RSW-1:0]),
-        .s_prog_valid  (mp_valid),
-        .s_prog_slot   (act_slot[RSW-1:0]),
         .s_p2_valid    (p2_valid),
         .s_p2_qpn      (p2_qpn),
         .s_p2_bound    (p2_bound),
         .s_p2_slot     (b_slot[RSW-1:0]),
+        .s_p2_rts      (p2_rts),
         .s_press       (press),
         .m_chk_valid   (chk_valid),
         .m_chk_ready   (intake_chk),
@@ -633,8 +630,7 @@ module omr_responder #(
         .m_chk_slot    (chk_slot),
         .s_q3_slot     (q3_slot[RSW-1:0]),
         .s_q3_qpn      (q3_qpn),
-        .m_q3_own      (q3_own),
-        .m_q3_idle     (q3_idle)
+        .m_q3_own      (q3_own)
     );
 
     // Stale mask of a write-back: the other slots whose reads are already on the request path
@@ -736,10 +732,15 @@ module omr_responder #(
     // Per intake slot: the opcode flag (set at intake) and the prefetched receive-WQE slot.
     // The request is registered (pq), then issued unless it would fetch a WQE already fetched
     // or consumed: fetches run one after another on one DMA read client, so a needless one
-    // delays the fetch a packet waits for. Skipped when the QP's newest consumption (lc) moved
-    // rq_ci past the context's index (the context was read before that write-back), when the
-    // next-WQE register holds that WQE, or when the last context-arrival prefetch was that WQE
-    // (packets of one QP whose contexts were read before either consumed).
+    // delays the fetch a packet waits for. Skipped when the context was read before the
+    // write-back of the QP's newest consumption (lc) and that consumption moved rq_ci past the
+    // context's index, when the next-WQE register holds that WQE, or when the last
+    // context-arrival prefetch (la) was that WQE and its packet has not left P3 yet (packets of
+    // one QP whose contexts were read before either consumed). So no filter register outlives
+    // the contexts it was set for: lc applies only to reads issued before its write-back, la
+    // only while its packet is processed, and the next-WQE register holds only a WQE of its
+    // QP's current life (omr_resp_psn); a QP created again is never filtered by its earlier
+    // life.
     reg [SLOTS-1:0] cons_reg;
     wire [7:0] hop = s_rxreq_hdr_opcode;
     wire                  hdr_cons = (hop == `OMR_OP_SEND_FIRST) || (hop == `OMR_OP_SEND_ONLY) ||
@@ -758,12 +759,40 @@ module omr_responder #(
     reg [3:0] pq_log_reg;
     reg [15:0] pq_ci_reg;
     reg [15:0] pq_pi_reg;
-    wire pq_moved = lc_valid && (lc_qpn == pq_qpn_reg) && (lc_ci != pq_ci_reg);
+    // Slots whose context read was issued before the write-back of the newest consumption:
+    // every slot when it is set, and a slot taken by the intake before that write-back (the
+    // intake waits in the cycle of a write-back)
+    reg [SLOTS-1:0] lc_old_reg;
+    reg lc_wb_pend_reg;
+    wire pq_moved = lc_valid && lc_old_reg[pq_slot_reg] && (lc_qpn == pq_qpn_reg) &&
+                    (lc_ci != pq_ci_reg);
     wire pq_in_nx = nxh_valid && (nxh_qpn == pq_qpn_reg) && (nxh_idx == pq_ci_reg);
     wire pq_dup = la_valid_reg && (la_qpn_reg == pq_qpn_reg) && (la_idx_reg == pq_ci_reg);
     wire pq_go = pq_valid_reg && !pq_moved && !pq_in_nx && !pq_dup;
     // A next-WQE prefetch of the processing pipeline goes first
     wire pf_take = pq_go && pf_ready && !nx_valid;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            lc_wb_pend_reg <= 1'b0;
+            lc_old_reg     <= {SLOTS{1'b0}};
+        end else begin
+            if (lc_take) begin
+                lc_wb_pend_reg <= 1'b1;
+            end else if (wb_valid) begin
+                lc_wb_pend_reg <= 1'b0;
+            end
+            if (lc_take) begin
+                lc_old_reg <= {SLOTS{1'b1}};
+            end else if (intake) begin
+                lc_old_reg[tail_reg] <= lc_wb_pend_reg;
+            end
+        end
+    end
+
+    // The last context-arrival prefetch is forgotten when its packet leaves P3 (used by it, or
+    // released)
+    reg [SW-1:0] la_slot_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -773,6 +802,8 @@ module omr_responder #(
             pq_valid_reg <= pf_req;
             if (pf_take) begin
                 la_valid_reg <= 1'b1;
+            end else if (p3_adv && (p3_slot == la_slot_reg)) begin
+                la_valid_reg <= 1'b0;
             end
         end
     end
@@ -787,8 +818,9 @@ module omr_responder #(
             pq_pi_reg   <= cd[`OMR_CTX_RQ_PI_LSB+:16];
         end
         if (pf_take) begin
-            la_qpn_reg <= pq_qpn_reg;
-            la_idx_reg <= pq_ci_reg;
+            la_slot_reg <= pq_slot_reg;
+            la_qpn_reg  <= pq_qpn_reg;
+            la_idx_reg  <= pq_ci_reg;
         end
     end
 

@@ -110,12 +110,13 @@ are specified but not yet built.
   scattered along the receive SGEs (a packet may span SGEs), RNR NAK (with the QP's
   `min_rnr`) when no receive WQE is posted, NAK and local length error CQE for a Send longer
   than its receive buffer, every Send packet checked against its receive WQE in every message
-  state (nothing written outside the receive buffer), receive-WQE slots taken back from QPs
-  created again and from Send messages that stall, ACK coalescing, receive CQEs (wr_id from the
-  receive WQE) after the message's write responses, scatter write errors on any number of QPs
-  to NAK remote operational error, error receive CQEs (byte count 0) and a QP error report,
-  without a wait on the write-response count; accepted and duplicate Read requests handed to the
-  read-request table (`rdreq`).
+  state (nothing written outside the receive buffer), receive-WQE slots taken back only when
+  the transport ends their message (QP created again or out of the ready-to-send state; a
+  waiting message keeps its slot, other Sends get RNR NAKs), ACK coalescing, receive CQEs
+  (wr_id from the receive WQE) after the message's write responses, scatter write errors on
+  any number of QPs to NAK remote operational error, error receive CQEs (byte count 0) and a QP
+  error report, without a wait on the write-response count; accepted and duplicate Read
+  requests handed to the read-request table (`rdreq`).
 - RDMA Read responder (`rtl/rdrsp`): the responder checks a `READ_REQ`, advances `epsn` by the
   response count and hands it over; a read-request table (256 entries, 16 at boot-25g) records
   it, segments the response at the QP's MTU (`READ_RESP_FIRST/MIDDLE/LAST/ONLY`), answers
@@ -416,10 +417,9 @@ Known weaknesses (found by review or tests, not fixed):
   the other (256-byte reorder-buffer share), about 190 cycles under two-way traffic, and
   back-to-back messages that consume receive WQEs can fill the RX request partition
   (`BUF_FULL`, then a sequence-error NAK: `top/send_basic_boot`). Out-of-sequence Send packets
-  are not placed under selective repeat (resent). A receive-WQE slot bound to a Send message
-  that stalls (no accepted packet for 3 to 4 periods of 2,048 cycles) is taken back only when a
-  receive WQE finds no free slot; a requester that is only slow then finds its message ended
-  (NAK invalid request on its next packet).
+  are not placed under selective repeat (resent). Open Send messages of ready-to-send QPs can
+  hold every receive-WQE slot for as long as their requesters wait; Sends of other QPs that need
+  a slot meanwhile get RNR NAKs.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
   whose WQE request the descriptor cache answers with hit 0 (no room to wait, its cell held
