@@ -488,27 +488,33 @@ What was run
 Runs of this branch (the testbench of the main line unless said otherwise):
 
 - Verilator ``-Wall`` and slang on ``omr_responder`` alone with the parameters of both
-  configurations, and Verible's format check of ``rtl/resp``: clean.
+  configurations and on ``omr_top`` (``make lint-verilator lint-slang``), Verible's format
+  check (``make lint-format``) and ``make elab``: clean.
 - ``unit/responder``, all six runs (``enc_s1`` to ``enc_s3``, ``boot_s1`` to ``boot_s3``): pass.
   Its receive-WQE read model answers one request at a time, so back-to-back one-beat fetches
   are reached only at the top level (``top/write_random_enc``).
-- Top level, boot-25g: ``write_random_boot``, ``send_random_boot``, ``send_rnr_boot``,
-  ``write_basic_boot``, ``write_imm_boot``, ``write_imm_s1_boot``, ``rdsmoke_mix_boot``,
-  ``rwqe_slot_leak_boot``, ``send_sr_resync_boot``, ``resp_err_cqe_boot``,
-  ``read_after_write_boot``, ``resp_recreate_psn_boot``: pass.
-  ``send_basic_boot`` fails as listed in the known failures (a ``BUF_FULL`` drop, then a
-  sequence-error NAK on a loss-free link, at PSN 0x93A8D7 of responder QP B.2; below).
-  Enclosure-100g: ``write_random_enc``, ``write_imm_multiseg_enc``, ``resp_serr_multi_enc``,
-  ``resp_serr_multi_mix_enc``: pass.
-- Yosys census of ``omr_responder`` alone (generic cells and flip-flops, not the flow): with
-  the RAMs kept as memories (``proc``, ``flatten``, ``opt``, ``memory -nomap``, ``techmap``,
-  ``abc``) boot-25g 42,868 cells and 10,963 flip-flops, enclosure-100g 58,917 and 12,640; with
-  the RAMs mapped to flip-flops (``synth -flatten``) 133,296 and 42,090, and 213,353 and
-  63,890.
+- Top level, boot-25g: ``write_random_boot``, ``write_random_long_boot``, ``send_random_boot``,
+  ``send_rnr_boot``, ``write_basic_boot``, ``write_basic_16sge_boot``, ``write_imm_boot``,
+  ``write_imm_s1_boot``, ``rdsmoke_mix_boot``, ``read_resp_boot``, ``rwqe_slot_leak_boot``,
+  ``send_sr_resync_boot``, ``resp_err_cqe_boot``, ``read_after_write_boot``,
+  ``resp_recreate_psn_boot``, ``park_recreate_a_boot``, ``park_recreate_b_boot``,
+  ``sr_rnr_resend_boot``: pass. ``send_basic_boot`` fails as listed in the known failures (a
+  ``BUF_FULL`` drop, then a sequence-error NAK on a loss-free link, at PSN 0x93A8D7 of
+  responder QP B.2; below). Enclosure-100g: ``write_random_enc``, ``write_basic_enc``,
+  ``send_random_enc``, ``write_imm_multiseg_enc``, ``resp_serr_multi_enc``,
+  ``resp_serr_multi_mix_enc``, ``read_resp_enc``, ``lat_ack_enc`` (56.32 cycles against at
+  most 60), ``tput_64b_256qp_enc`` (4.20 cycles per packet against at most 5): pass.
+- ``resp_recreate_rwqe_boot``, ``resp_recreate_rwqe_enc`` (a QP created again after a receive
+  WQE of its earlier life was fetched ahead) and ``rwqe_slot_live_enc`` (Send messages holding
+  every slot while their requesters wait, one of them for its retransmit timeout): pass.
+- Yosys census of ``omr_responder`` alone with the ``syn/units.txt`` parameters (generic cells
+  and flip-flops, not the flow; ``proc``, ``flatten``, ``opt``, ``memory -nomap``,
+  ``techmap``, ``abc``, RAMs kept as memories): boot-25g 45,221 cells and 11,081 flip-flops,
+  enclosure-100g 58,695 and 12,681.
 - ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn resp``):
-  122,013 cells, 21,331 flip-flops, 19 macros, 19,914 um\ :sup:`2`; worst setup slack on
-  core_clk +201.8 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
-  ``u_psn``; combinational input-to-output paths -543.6 ps (``m_qperr_ready`` to
+  121,356 cells, 21,310 flip-flops, 19 macros, 19,898 um\ :sup:`2`; worst setup slack on
+  core_clk +196.3 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
+  ``u_psn``; combinational input-to-output paths -544.3 ps (``m_qperr_ready`` to
   ``s_rxreq_hdr_ready``, 3 failing endpoints).
 - Not run: the rest of the suite, the OpenROAD flow at enclosure-100g, and layout.
 
