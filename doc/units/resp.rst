@@ -547,8 +547,9 @@ Not built, simplified or open
   took about 185 to 210 cycles each, and the Write packets behind the third filled the RX
   request partition (a ``BUF_FULL`` drop, then a sequence-error NAK).
 - Open Send messages of ready-to-send QPs can hold every receive-WQE slot for as long as their
-  requesters wait (up to their retransmit timeouts and retry limits); Sends of other QPs that
-  need a slot meanwhile get RNR NAKs.
+  requesters wait (up to their retransmit timeouts and retry limits; a message its peer
+  abandoned, until firmware moves its QP to the error state or creates it again); Sends of
+  other QPs that need a slot meanwhile get RNR NAKs.
 - Modules: ``omr_resp_psn`` (962 lines, about 140 of them ports) and ``omr_responder`` (1,065,
   about 190 of them ports and most of the rest instance connections) are past the 600-line
   guideline and are to be split. The unit grew in flip-flops: per-stage copies of the

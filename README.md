@@ -418,8 +418,9 @@ Known weaknesses (found by review or tests, not fixed):
   back-to-back messages that consume receive WQEs can fill the RX request partition
   (`BUF_FULL`, then a sequence-error NAK: `top/send_basic_boot`). Out-of-sequence Send packets
   are not placed under selective repeat (resent). Open Send messages of ready-to-send QPs can
-  hold every receive-WQE slot for as long as their requesters wait; Sends of other QPs that need
-  a slot meanwhile get RNR NAKs.
+  hold every receive-WQE slot for as long as their requesters wait (a message its peer
+  abandoned, until firmware moves its QP to the error state or creates it again); Sends of
+  other QPs that need a slot meanwhile get RNR NAKs.
 - Segmenter: a QP without rate-limiter tokens ends its turn (`TOKENS`) and is re-queued, so it
   polls until its bucket has refilled (parking until the eligibility time is not built); a QP
   whose WQE request the descriptor cache answers with hit 0 (no room to wait, its cell held
