@@ -304,6 +304,9 @@ Run                                Case and check
                                    error state, ``rsp_err`` and status-8 receive CQEs per QP
 ``rwqe_slot_leak_boot``            receive-WQE slots of abandoned Sends and of QPs created again
                                    are taken back: a new QP's Send completes
+``rwqe_slot_live_enc``             16 open Sends whose requesters wait (one SEND_LAST resent
+                                   30,000 cycles later) keep their slots: a 17th QP's Send is RNR
+                                   NAKed until one completes; no flush CQE, no NAK 0x61
 ``send_sr_resync_boot``            Send packets past the receive buffer while the open message
                                    resynchronizes: nothing written outside any buffer
 ``resp_err_cqe_boot``              a status-8 receive CQE: byte_len 0, flags 0x02, immediate 0
@@ -313,6 +316,9 @@ Run                                Case and check
                                    event {4, 8, QPN}
 ``resp_recreate_psn_boot``         out-of-sequence packets to a QP created again with a new epsn:
                                    NAKs with the new e, and no false checker report
+``resp_recreate_rwqe_*``           a QP errs (NAK 0x61 to its Write) after a Send, with its next
+                                   receive WQE posted, and is created again with the same RQ ring:
+                                   Sends land in the new WQEs' buffers with their wr_ids
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time
 ``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a

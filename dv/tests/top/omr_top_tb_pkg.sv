@@ -95,4 +95,6 @@ package omr_top_tb_pkg;
     `include "aeq_full_test.sv"
     `include "ctx_poison_test.sv"
     `include "rx_cut_test.sv"
+    `include "resp_recreate_rwqe_test.sv"
+    `include "rwqe_slot_live_test.sv"
 endpackage

@@ -689,6 +689,16 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "resp_recreate_rwqe": begin
+                resp_recreate_rwqe_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "rwqe_slot_live": begin
+                rwqe_slot_live_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
