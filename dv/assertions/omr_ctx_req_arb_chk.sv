@@ -19,6 +19,8 @@ module omr_ctx_req_arb_chk #(
     input wire [              NUM_CLIENTS-1:0] s_ctx_req_write,
     input wire                                 s_fill_valid,
     input wire                                 s_fill_ready,
+    input wire                                 s_pmark_valid,
+    input wire                                 s_pmark_ready,
     input wire                                 s_reinj_valid,
     input wire                                 s_reinj_ready,
     input wire                                 s_retry_valid,
@@ -31,6 +33,7 @@ module omr_ctx_req_arb_chk #(
     input wire                                 m_op_fill,
     input wire                                 m_op_retry,
     input wire                                 m_op_spill,
+    input wire                                 m_op_pmark,
     input wire                                 free_init_done,
     input wire [$clog2(CTX_ROB_ENTRIES+1)-1:0] credit_reg,
     input wire [$clog2(CTX_ROB_ENTRIES+1)-1:0] fl_level,
@@ -94,6 +97,7 @@ module omr_ctx_req_arb_chk #(
         {
             take_read || take_write,
             s_fill_valid && s_fill_ready,
+            s_pmark_valid && s_pmark_ready,
             s_reinj_valid && s_reinj_ready,
             s_retry_valid && s_retry_ready
         }
@@ -102,15 +106,17 @@ module omr_ctx_req_arb_chk #(
 
     a_op_kind :
     assert property (@(posedge clk) disable iff (rst)
-        m_op_valid == (m_op_client_req || m_op_reinj || m_op_fill || m_op_retry || m_op_spill) &&
+        m_op_valid == (m_op_client_req || m_op_reinj || m_op_fill || m_op_retry || m_op_spill ||
+                       m_op_pmark) &&
         $onehot0(
-        {m_op_client_req, m_op_reinj, m_op_fill, m_op_retry, m_op_spill}
+        {m_op_client_req, m_op_reinj, m_op_fill, m_op_retry, m_op_spill, m_op_pmark}
     ))
     else $error("omr_ctx_req_arb: operation kind not one-hot");
 
     a_run :
     assert property (@(posedge clk) disable iff (rst)
-        !run |-> !(|take) && !(s_fill_valid && s_fill_ready) && !(s_retry_valid && s_retry_ready))
+        !run |-> !(|take) && !(s_fill_valid && s_fill_ready) && !(s_retry_valid && s_retry_ready) &&
+        !(s_pmark_valid && s_pmark_ready))
     else $error("omr_ctx_req_arb: operation taken before init");
 
     c_no_credit :

@@ -2,17 +2,14 @@
 // Allocation only with a free entry; victim data only into an allocated entry; a write response
 // only for an allocated entry; no two entries of one QP (the lookup parks a miss of a QP whose
 // write-back is pending, so a QP cannot be written back twice at once); the issue, retry and
-// data-order FIFOs and the error report FIFO never refuse a push; a retry never exceeds the
-// bound; no two poison marks of one QP among the poison slots shown (those of the set in the
-// lookup's stage 2: a QP's marks can only be in its own set); request and data streams hold until
-// taken.
+// data-order FIFOs, the error report FIFO and the poison-write FIFO never refuse a push; a retry
+// never exceeds the bound; request and data streams hold until taken.
 `default_nettype none
 
 module omr_ctx_wb_chk #(
-    parameter int QPN_W          = 14,
-    parameter int WB_ENTRIES     = 16,
-    parameter int WB_RETRIES     = 2,
-    parameter int POISON_ENTRIES = 8
+    parameter int QPN_W      = 14,
+    parameter int WB_ENTRIES = 16,
+    parameter int WB_RETRIES = 2
 ) (
     input wire                            clk,
     input wire                            rst,
@@ -25,12 +22,11 @@ module omr_ctx_wb_chk #(
     input wire [                     7:0] s_wr_rsp_tag,
     input wire [          WB_ENTRIES-1:0] valid_vec,
     input wire [    WB_ENTRIES*QPN_W-1:0] qpn_vec,
-    input wire [      POISON_ENTRIES-1:0] pvalid_vec,
-    input wire [POISON_ENTRIES*QPN_W-1:0] pqpn_vec,
     input wire                            iss_s_ready,
     input wire                            rty_s_ready,
     input wire                            dord_s_ready,
     input wire                            qerr_s_ready,
+    input wire                            pm_s_ready,
     input wire                            rsp_retry,
     input wire                            rsp_failed,
     input wire [$clog2(WB_RETRIES+1)-1:0] rsp_tries,
@@ -73,6 +69,10 @@ module omr_ctx_wb_chk #(
     assert property (@(posedge clk) disable iff (rst) rsp_failed |-> qerr_s_ready)
     else $error("omr_ctx_wb: failed write-back with no room for its QP error report");
 
+    a_failed_pmark :
+    assert property (@(posedge clk) disable iff (rst) rsp_failed |-> pm_s_ready)
+    else $error("omr_ctx_wb: failed write-back with no room for its poison write");
+
     a_order_room :
     assert property (@(posedge clk) disable iff (rst) evt_wb |-> dord_s_ready)
     else $error("omr_ctx_wb: data-order FIFO full");
@@ -98,14 +98,6 @@ module omr_ctx_wb_chk #(
                     end
                 end
             end
-            for (int i = 0; i < POISON_ENTRIES; i++) begin
-                for (int j = i + 1; j < POISON_ENTRIES; j++) begin
-                    if (pvalid_vec[i] && pvalid_vec[j] &&
-                        (pqpn_vec[i*QPN_W+:QPN_W] == pqpn_vec[j*QPN_W+:QPN_W])) begin
-                        $error("omr_ctx_wb: QP %0d poisoned twice", pqpn_vec[i*QPN_W+:QPN_W]);
-                    end
-                end
-            end
         end
     end
 
@@ -121,10 +113,9 @@ module omr_ctx_wb_chk #(
 endmodule
 
 bind omr_ctx_wb omr_ctx_wb_chk #(
-    .QPN_W         (QPN_W),
-    .WB_ENTRIES    (WB_ENTRIES),
-    .WB_RETRIES    (WB_RETRIES),
-    .POISON_ENTRIES(POISON_ENTRIES)
+    .QPN_W     (QPN_W),
+    .WB_ENTRIES(WB_ENTRIES),
+    .WB_RETRIES(WB_RETRIES)
 ) u_omr_ctx_wb_chk (.*);
 
 `default_nettype wire

@@ -99,13 +99,11 @@ module omr_ctx_cache #(
     localparam BMT_ENTRIES = (NUM_SETS >= 64) ? 16 : 8;
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam BMTC_W = $clog2(BMT_ENTRIES + 1);
-    // Write-back entries (each holds a victim's line until its write response), write attempts
-    // after a failed one, poison slots per set (poisoned QPs' marks, and one reserved by each
-    // pending write-back)
+    // Write-back entries (each holds a victim's line until its write response) and write
+    // attempts after a failed one
     localparam WB_ENTRIES = (NUM_SETS >= 16) ? 16 : NUM_SETS;
     localparam WB_W = $clog2(WB_ENTRIES);
     localparam WB_RETRIES = 2;
-    localparam POISON_WAYS = (NUM_SETS >= 64) ? 2 : 4;
     localparam HIT_DEPTH = 2;
     // Logical queues: queue 0 is the spill queue, the others the descriptor pool (context cache
     // document, section "Queue descriptor pool")
@@ -164,6 +162,10 @@ module omr_ctx_cache #(
     wire [ WAY_W-1:0] fill_way;
     wire [LINE_W-1:0] fill_data;
     wire              fill_err;
+    // Poison writes of failed write-backs to the arbiter
+    wire              pmark_valid;
+    wire              pmark_ready;
+    wire [ QPN_W-1:0] pmark_qpn;
     // Requests back from the per-QP queues
     wire              reinj_valid;
     wire              reinj_ready;
@@ -196,6 +198,7 @@ module omr_ctx_cache #(
     wire              op_fill;
     wire              op_retry;
     wire              op_spill;
+    wire              op_pmark;
     wire [ QPN_W-1:0] op_qpn;
     wire [  CL_W-1:0] op_client;
     wire [TAGC_W-1:0] op_tag;
@@ -237,10 +240,8 @@ module omr_ctx_cache #(
     // Write-back buffer
     wire [ QPN_W-1:0] wb_cmp_qpn;
     wire              wb_pend_match;
-    wire              poison_match;
-    wire              poison_room;
-    wire              poison_set_valid;
-    wire              poison_clr_valid;
+    wire              wb_mark_match;
+    wire              wb_mark_clr_valid;
     wire              miss_refuse;
     wire              fqerr_valid;
     wire              fqerr_ready;
@@ -349,6 +350,9 @@ module omr_ctx_cache #(
         .s_fill_qpn     (fill_qpn),
         .s_fill_way     (fill_way),
         .s_fill_err     (fill_err),
+        .s_pmark_valid  (pmark_valid),
+        .s_pmark_ready  (pmark_ready),
+        .s_pmark_qpn    (pmark_qpn),
         .s_reinj_valid  (reinj_valid),
         .s_reinj_ready  (reinj_ready),
         .s_reinj_qpn    (reinj_qpn),
@@ -376,6 +380,7 @@ module omr_ctx_cache #(
         .m_op_fill      (op_fill),
         .m_op_retry     (op_retry),
         .m_op_spill     (op_spill),
+        .m_op_pmark     (op_pmark),
         .m_op_qpn       (op_qpn),
         .m_op_client    (op_client),
         .m_op_tag       (op_tag),
@@ -412,6 +417,7 @@ module omr_ctx_cache #(
         .s_op_fill         (op_fill),
         .s_op_retry        (op_retry),
         .s_op_spill        (op_spill),
+        .s_op_pmark        (op_pmark),
         .s_op_qpn          (op_qpn),
         .s_op_client       (op_client),
         .s_op_tag          (op_tag),
@@ -451,10 +457,8 @@ module omr_ctx_cache #(
         .ev_hc_set         (ev_hc_set),
         .wb_cmp_qpn        (wb_cmp_qpn),
         .wb_pend_match     (wb_pend_match),
-        .poison_match      (poison_match),
-        .poison_room       (poison_room),
-        .poison_set_valid  (poison_set_valid),
-        .poison_clr_valid  (poison_clr_valid),
+        .wb_mark_match     (wb_mark_match),
+        .wb_mark_clr_valid (wb_mark_clr_valid),
         .wb_free_valid     (wb_free_valid),
         .wb_free_idx       (wb_free_idx),
         .wb_alloc_valid    (wb_alloc_valid),
@@ -708,22 +712,21 @@ module omr_ctx_cache #(
     // Write-back engine (DMA write client)
     // ---------------------------------------------------------------------------------------------
     omr_ctx_wb #(
-        .QPN_W      (QPN_W),
-        .NUM_SETS   (NUM_SETS),
-        .DATA_W     (DATA_W),
-        .WB_ENTRIES (WB_ENTRIES),
-        .WB_RETRIES (WB_RETRIES),
-        .POISON_WAYS(POISON_WAYS)
+        .QPN_W     (QPN_W),
+        .DATA_W    (DATA_W),
+        .WB_ENTRIES(WB_ENTRIES),
+        .WB_RETRIES(WB_RETRIES)
     ) u_wb (
         .clk             (clk),
         .rst             (rst),
         .cfg_ctx_base    (cfg_ctx_base),
         .cmp_qpn         (wb_cmp_qpn),
         .pend_match      (wb_pend_match),
-        .poison_match    (poison_match),
-        .poison_room     (poison_room),
-        .poison_set_valid(poison_set_valid),
-        .poison_clr_valid(poison_clr_valid),
+        .mark_match      (wb_mark_match),
+        .mark_clr_valid  (wb_mark_clr_valid),
+        .m_pmark_valid   (pmark_valid),
+        .m_pmark_ready   (pmark_ready),
+        .m_pmark_qpn     (pmark_qpn),
         .free_valid      (wb_free_valid),
         .free_idx        (wb_free_idx),
         .alloc_valid     (wb_alloc_valid),

@@ -11,10 +11,16 @@
 // comes back later as a spilled request, decided like a client request. A completed fill asks
 // the drain for its queued requests; returning requests go to the hit FIFO and the last one ends
 // queued mode and frees the descriptor. A blocked-miss retry allocates with the entry's count.
+// Poisoned QPs: one bit per QP in the poison RAM (words of PBITS bits), read in stage 1 with the
+// tag word and written back by stage 2: a failed fill sets its QP's bit, so does the poison write
+// of a failed write-back (an operation of its own; until it is decided the write-back entry
+// carries the mark), and the register file's whole-line write clears it. A poisoned QP's miss
+// allocates like any other but its fill is refused (completed as the error line without a read).
 // Latency: two cycles (stage 1 read, stage 2 decision); enqueues, drain jobs and fill commands
 // leave through an output register (stage 3), so no decision path reaches a deep RAM's enable.
 // One operation per cycle, no stall: every output has room by sizing (checked by assertions).
-// After reset an init walk clears the tag RAM (one set per cycle); init_done rises after it.
+// After reset an init walk clears the tag RAM and the poison RAM (one word of each per cycle);
+// init_done rises after it.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -40,6 +46,7 @@ module omr_ctx_lookup #(
     input  wire                                    s_op_fill,
     input  wire                                    s_op_retry,
     input  wire                                    s_op_spill,
+    input  wire                                    s_op_pmark,
     input  wire [                       QPN_W-1:0] s_op_qpn,
     input  wire [         $clog2(NUM_CLIENTS)-1:0] s_op_client,
     input  wire [              `OMR_CTX_TAG_W-1:0] s_op_tag,
@@ -87,12 +94,10 @@ module omr_ctx_lookup #(
     input  wire [          $clog2(WB_ENTRIES)-1:0] wb_free_idx,
     output wire                                    wb_alloc_valid,
     output wire [                       QPN_W-1:0] wb_alloc_qpn,
-    // Poison marks of the stage 2 QP: its mark (fills refused), a free slot in its set; a failed
-    // fill marks it, a whole-line register-file write clears it
-    input  wire                                    poison_match,
-    input  wire                                    poison_room,
-    output wire                                    poison_set_valid,
-    output wire                                    poison_clr_valid,
+    // Marks of failed write-backs of the stage 2 QP still in their entries; their end (the bit
+    // written by the entry's poison write, or the register file's whole-line write)
+    input  wire                                    wb_mark_match,
+    output wire                                    wb_mark_clr_valid,
     // Queue descriptor pool: head of the free list, take, release (registered)
     input  wire                                    qd_avail,
     input  wire [             $clog2(CTX_QDS)-1:0] qd_free_idx,
@@ -162,15 +167,14 @@ module omr_ctx_lookup #(
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam HCNT_W = $clog2(HIT_DEPTH + 1);
     localparam QD_W = $clog2(CTX_QDS);
-    // Way state fields inside the tag word: {pin, error, spill mark, qd, qcnt, filled, qmode,
-    // dirty, valid, tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the
+    // Way state fields inside the tag word: {error, spill mark, qd, qcnt, filled, qmode, dirty,
+    // valid, tag}. qd: the line's queue descriptor while in queued mode. Spill mark: the
     // line was allocated by a spilled request (or from a table entry so marked), so its QP may
     // still have requests in the spill queue; meaningful only while the spill queue is active.
     // Error: the line holds the error line of a failed or refused fill (only its state field is
     // defined): reads return it, writes are dropped, it is never written back; a whole-line write
-    // of the register-file client makes it an ordinary dirty line. Pin: the error line of a
-    // failed fill that found no free poison slot in its set is its QP's poison mark itself, so it
-    // is never a victim; the whole-line write that clears the error clears the pin.
+    // of the register-file client makes it an ordinary dirty line. An error line is clean and
+    // may be evicted like any line: its QP's mark is in the poison RAM.
     localparam F_TAG = 0;
     localparam F_VALID = TAG_W;
     localparam F_DIRTY = TAG_W + 1;
@@ -180,18 +184,25 @@ module omr_ctx_lookup #(
     localparam F_QD = F_QCNT + CNT_W;
     localparam F_SPILL = F_QD + QD_W;
     localparam F_ERR = F_SPILL + 1;
-    localparam F_PIN = F_ERR + 1;
-    localparam WAYB = F_PIN + 1;
+    localparam WAYB = F_ERR + 1;
     localparam [CL_W-1:0] CLIENT_REGS = `OMR_CTXC_REGS;
     // Queue 0 is the spill queue; descriptors 1 .. CTX_QDS - 1 form the pool
     localparam [QD_W-1:0] QD_SPILL = 0;
     // Tag word: WAYS way fields, then WAYS not-recently-used bits
     localparam F_NRU = WAYS * WAYB;
     localparam TW_W = WAYS * WAYB + WAYS;
-    localparam integer LAST_SET = NUM_SETS - 1;
-    localparam [SET_W-1:0] SET_LAST = LAST_SET[SET_W-1:0];
     localparam [CNT_W-1:0] CNT_ONE = 1;
     localparam [HCNT_W-1:0] HCNT_ONE = 1;
+    // Poison RAM: one bit per QP, PBITS to a word (64, or half the QPs when fewer than 128)
+    localparam NUM_QP = 1 << QPN_W;
+    localparam PBITS = (QPN_W >= 7) ? 64 : (NUM_QP / 2);
+    localparam PB_W = $clog2(PBITS);
+    localparam PWORDS = NUM_QP / PBITS;
+    localparam PA_W = $clog2(PWORDS);
+    // Init walk: one word of each RAM per cycle, as many cycles as the deeper one has words
+    localparam INIT_W = (PA_W > SET_W) ? PA_W : SET_W;
+    localparam integer LAST_INIT = (1 << INIT_W) - 1;
+    localparam [INIT_W-1:0] INIT_LAST = LAST_INIT[INIT_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -216,22 +227,25 @@ module omr_ctx_lookup #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Tag RAM init walk
+    // Init walk of the tag RAM and the poison RAM (the shallower one is cleared more than once)
     // ---------------------------------------------------------------------------------------------
-    reg             init_busy_reg;
-    reg [SET_W-1:0] init_set_reg;
+    reg              init_busy_reg;
+    reg [INIT_W-1:0] init_cnt_reg;
 
     always @(posedge clk) begin
         if (rst) begin
             init_busy_reg <= 1'b1;
-            init_set_reg  <= {SET_W{1'b0}};
+            init_cnt_reg  <= {INIT_W{1'b0}};
         end else if (init_busy_reg) begin
-            init_set_reg <= init_set_reg + 1'b1;
-            if (init_set_reg == SET_LAST) begin
+            init_cnt_reg <= init_cnt_reg + 1'b1;
+            if (init_cnt_reg == INIT_LAST) begin
                 init_busy_reg <= 1'b0;
             end
         end
     end
+
+    wire [SET_W-1:0] init_set = init_cnt_reg[SET_W-1:0];
+    wire [ PA_W-1:0] init_pword = init_cnt_reg[PA_W-1:0];
 
     assign init_done = !init_busy_reg;
 
@@ -244,6 +258,7 @@ module omr_ctx_lookup #(
     reg                     l2_fill_reg;
     reg                     l2_retry_reg;
     reg                     l2_spill_reg;
+    reg                     l2_pmark_reg;
     reg [        QPN_W-1:0] l2_qpn_reg;
     reg [         CL_W-1:0] l2_client_idx_reg;
     reg [       TAGC_W-1:0] l2_tag_reg;
@@ -263,6 +278,7 @@ module omr_ctx_lookup #(
             l2_fill_reg   <= 1'b0;
             l2_retry_reg  <= 1'b0;
             l2_spill_reg  <= 1'b0;
+            l2_pmark_reg  <= 1'b0;
         end else begin
             l2_valid_reg  <= s_op_valid;
             l2_client_reg <= s_op_valid && s_op_client_req;
@@ -270,6 +286,7 @@ module omr_ctx_lookup #(
             l2_fill_reg   <= s_op_valid && s_op_fill;
             l2_retry_reg  <= s_op_valid && s_op_retry;
             l2_spill_reg  <= s_op_valid && s_op_spill;
+            l2_pmark_reg  <= s_op_valid && s_op_pmark;
         end
     end
 
@@ -307,7 +324,7 @@ module omr_ctx_lookup #(
     ) u_tag_ram (
         .clk    (clk),
         .wr_en  (init_busy_reg || l2_valid_reg),
-        .wr_addr(init_busy_reg ? init_set_reg : l2_set),
+        .wr_addr(init_busy_reg ? init_set : l2_set),
         .wr_data(init_busy_reg ? {TW_W{1'b0}} : new_word),
         .rd_en  (s_op_valid),
         .rd_addr(s_op_qpn[SET_W-1:0]),
@@ -378,7 +395,6 @@ module omr_ctx_lookup #(
     reg     [ WAYS*QD_W-1:0] way_qd;
     reg     [      WAYS-1:0] way_spill;
     reg     [      WAYS-1:0] way_err;
-    reg     [      WAYS-1:0] way_pin;
     reg     [      WAYS-1:0] nru;
     reg     [      WAYS-1:0] hit_vec;
     reg     [     WAY_W-1:0] hit_way;
@@ -399,7 +415,6 @@ module omr_ctx_lookup #(
             way_qd[w_field*QD_W+:QD_W]     = cur_word[w_field*WAYB+F_QD+:QD_W];
             way_spill[w_field]             = cur_word[w_field*WAYB+F_SPILL];
             way_err[w_field]               = cur_word[w_field*WAYB+F_ERR];
-            way_pin[w_field]               = cur_word[w_field*WAYB+F_PIN];
             way_pend[w_field]              = (hcnt_vec[(l2_set*WAYS+w_field)*HCNT_W+:HCNT_W] != 0);
         end
         nru = cur_word[F_NRU+:WAYS];
@@ -426,10 +441,9 @@ module omr_ctx_lookup #(
     wire [ QD_W-1:0] sel_qd = way_qd[sel_way*QD_W+:QD_W];
     wire             sel_spill = way_spill[sel_way];
     wire             sel_err = way_err[sel_way];
-    wire             sel_pin = way_pin[sel_way];
 
-    // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO and not
-    // pinned (a poison mark); a dirty one only when a write-back entry is free. Preference:
+    // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO; a dirty
+    // one only when a write-back entry is free. Preference:
     // invalid, not recently used, any; lowest way first.
     reg  [ WAYS-1:0] cand;
     reg  [WAY_W-1:0] vic_way;
@@ -438,7 +452,7 @@ module omr_ctx_lookup #(
     always @* begin
         for (w_cand = 0; w_cand < WAYS; w_cand = w_cand + 1) begin
             cand[w_cand] = (!way_valid[w_cand] ||
-                            (!way_qmode[w_cand] && !way_pend[w_cand] && !way_pin[w_cand])) &&
+                            (!way_qmode[w_cand] && !way_pend[w_cand])) &&
                 (!way_valid[w_cand] || !way_dirty[w_cand] || wb_free_valid);
         end
     end
@@ -512,12 +526,6 @@ module omr_ctx_lookup #(
     wire wr_effective = l2_write_reg && !drop_write;
     // A poisoned QP's fill is refused (its fill command is marked).
     wire fill_push = act_alloc;
-    // A failed fill (an error line not refused: a QP whose fill was issued is not marked, and only
-    // its own failure can mark it while the fill is in flight) is marked in a free poison slot of
-    // the set, or else its line stays pinned as the mark.
-    wire fill_failed = act_fill && l2_err_reg && !poison_match;
-    wire fill_mark = fill_failed && poison_room;
-    wire fill_pin = fill_failed && !poison_room;
     wire reinj_last = act_hit_reinj && (sel_qcnt == CNT_ONE);
     // A new miss takes the head of the descriptor pool
     wire act_new_qd = act_alloc_client || act_park;
@@ -525,6 +533,60 @@ module omr_ctx_lookup #(
     // while the spill queue is still active
     wire alloc_spill = act_alloc_retry ? (bmt_rd_spill && spill_active) : l2_spill_reg;
     wire [QD_W-1:0] alloc_qd = act_alloc_retry ? bmt_rd_qd : qd_free_idx;
+
+    // ---------------------------------------------------------------------------------------------
+    // Poison RAM: one bit per QP. Stage 1 reads the word of its QP with the tag word; stage 2
+    // writes it back when the decision changes the QP's bit (the word written in the cycle of a
+    // read is forwarded, as for the tag RAM). The bit is set by a fill completion with an error
+    // (a failed fill; a refused one finds it set already) and by the poison write of a failed
+    // write-back whose entry still carries the mark; it is cleared when the register file's
+    // whole-line write reaches the hit FIFO. A QP is poisoned while its bit is set or a failed
+    // write-back entry carries its mark: the entry's mark ends at the edge that writes the bit,
+    // so no decision finds the QP unmarked in between.
+    // ---------------------------------------------------------------------------------------------
+    wire [ PA_W-1:0] l2_pword = l2_qpn_reg[QPN_W-1:PB_W];
+    wire [ PB_W-1:0] l2_pbit = l2_qpn_reg[PB_W-1:0];
+    wire [PBITS-1:0] pword_rd_data;
+    reg              pfwd_valid_reg;
+    reg  [ PA_W-1:0] pfwd_word_idx_reg;
+    reg  [PBITS-1:0] pfwd_word_reg;
+    wire [PBITS-1:0] cur_pword = (pfwd_valid_reg && (pfwd_word_idx_reg == l2_pword)) ?
+        pfwd_word_reg : pword_rd_data;
+    wire [PBITS-1:0] pbit_onehot = {{(PBITS - 1) {1'b0}}, 1'b1} << l2_pbit;
+    wire             qp_poisoned = cur_pword[l2_pbit] || wb_mark_match;
+    wire             poison_set = (act_fill && l2_err_reg) || (l2_pmark_reg && wb_mark_match);
+    wire             poison_clr = hit_push_any && regs_rewrite;
+    wire             pword_wr = poison_set || poison_clr;
+    wire [PBITS-1:0] pword_new = poison_clr ? (cur_pword & ~pbit_onehot) :
+        (cur_pword | pbit_onehot);
+
+    omr_ram_1r1w #(
+        .WIDTH(PBITS),
+        .DEPTH(PWORDS)
+    ) u_poison_ram (
+        .clk    (clk),
+        .wr_en  (init_busy_reg || pword_wr),
+        .wr_addr(init_busy_reg ? init_pword : l2_pword),
+        .wr_data(init_busy_reg ? {PBITS{1'b0}} : pword_new),
+        .rd_en  (s_op_valid),
+        .rd_addr(s_op_qpn[QPN_W-1:PB_W]),
+        .rd_data(pword_rd_data)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            pfwd_valid_reg <= 1'b0;
+        end else begin
+            pfwd_valid_reg <= pword_wr;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (pword_wr) begin
+            pfwd_word_idx_reg <= l2_pword;
+            pfwd_word_reg     <= pword_new;
+        end
+    end
 
     // Not-recently-used bits after touching way t: set its bit; when all are set keep only it.
     function automatic [WAYS-1:0] nru_touch;
@@ -558,19 +620,16 @@ module omr_ctx_lookup #(
         end
         if (hit_push_any && regs_rewrite) begin
             new_word[sel_way*WAYB+F_ERR] = 1'b0;
-            new_word[sel_way*WAYB+F_PIN] = 1'b0;
         end
         if (act_fill) begin
             // A failed or refused fill leaves the error line: clean, never written back.
             new_word[sel_way*WAYB+F_FILLED] = 1'b1;
             new_word[sel_way*WAYB+F_ERR]    = l2_err_reg;
-            new_word[sel_way*WAYB+F_PIN]    = fill_pin;
         end
         if (act_alloc) begin
             new_word[vic_way*WAYB+F_QD+:QD_W]    = alloc_qd;
             new_word[vic_way*WAYB+F_SPILL]       = alloc_spill;
             new_word[vic_way*WAYB+F_ERR]         = 1'b0;
-            new_word[vic_way*WAYB+F_PIN]         = 1'b0;
             new_word[vic_way*WAYB+F_TAG+:TAG_W]  = l2_qtag;
             new_word[vic_way*WAYB+F_VALID]       = 1'b1;
             new_word[vic_way*WAYB+F_DIRTY]       = 1'b0;
@@ -683,7 +742,7 @@ module omr_ctx_lookup #(
             job_count_reg <= act_fill ? sel_qcnt : CNT_ONE;
         end
         if (fill_push) begin
-            miss_refuse_reg <= poison_match;
+            miss_refuse_reg <= qp_poisoned;
             miss_qpn_reg    <= l2_qpn_reg;
             miss_way_reg    <= vic_way;
         end
@@ -717,8 +776,7 @@ module omr_ctx_lookup #(
     assign m_miss_way         = miss_way_reg;
     assign m_miss_refuse      = miss_refuse_reg;
 
-    assign poison_set_valid   = fill_mark;
-    assign poison_clr_valid   = regs_rewrite && hit_push_any;
+    assign wb_mark_clr_valid  = l2_pmark_reg || poison_clr;
 
     assign wb_cmp_qpn         = l2_qpn_reg;
     assign wb_alloc_valid     = victim_push;
@@ -737,11 +795,9 @@ module omr_ctx_lookup #(
     assign bmt_fail_valid     = act_retry_fail;
     assign bmt_fail_idx       = l2_bmt_reg;
 
-    // Set events: the fill ended the set's busy time, a retry left the table, the last queued
-    // request of a line left queued mode (its way may become a victim), or a whole-line write
-    // cleared a poison mark (a pinned line is no longer pinned, or a slot of the set is free).
-    wire poison_freed = poison_clr_valid && (poison_match || sel_pin);
-    assign ev_set_valid = act_fill || act_alloc_retry || reinj_last || poison_freed;
+    // Set events: the fill ended the set's busy time, a retry left the table, or the last queued
+    // request of a line left queued mode (its way may become a victim).
+    assign ev_set_valid = act_fill || act_alloc_retry || reinj_last;
     assign ev_set       = l2_set;
 
     assign evt_hit      = act_hit_client || (act_queue_line && sel_filled);

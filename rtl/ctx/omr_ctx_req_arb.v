@@ -1,6 +1,7 @@
 // omr_ctx_req_arb: request entry of the context cache. Picks one operation per cycle for the
-// lookup pipeline: a completed fill first, then a request coming back from a per-QP queue, then
-// round-robin over the client ports and the blocked-miss retry. Holds the reorder-buffer
+// lookup pipeline: a completed fill first, then the poison write of a failed write-back, then a
+// request coming back from a per-QP queue, then round-robin over the client ports and the
+// blocked-miss retry. Holds the reorder-buffer
 // credits (one per accepted client request, returned when a write executes or a read response
 // leaves), the free list of reorder-buffer slots (one per read) and the free list of write-data
 // entries (one per write), both filled with every index by one init walk after reset. A write's
@@ -12,8 +13,8 @@
 // the spill queue), so hits keep flowing. A request coming back from a logical queue is either
 // a queued request of a line or a spilled request (decided again like a client request).
 // Latency: the chosen operation is in the output register (lookup stage 1) the next cycle.
-// Handshakes: s_ctx_req_ready and s_retry_ready depend on the valids (arbitration); s_fill_ready
-// and s_reinj_ready depend on run and s_fill_valid only. The output has no ready: the lookup
+// Handshakes: s_ctx_req_ready and s_retry_ready depend on the valids (arbitration); s_fill_ready,
+// s_pmark_ready and s_reinj_ready depend on run and the valids of the operations before them only. The output has no ready: the lookup
 // pipeline takes one operation every cycle.
 `default_nettype none
 
@@ -46,6 +47,10 @@ module omr_ctx_req_arb #(
     input  wire [                     QPN_W-1:0] s_fill_qpn,
     input  wire [          $clog2(CTX_WAYS)-1:0] s_fill_way,
     input  wire                                  s_fill_err,
+    // Poison writes of failed write-backs (the QP's bit in the poison RAM)
+    input  wire                                  s_pmark_valid,
+    output wire                                  s_pmark_ready,
+    input  wire [                     QPN_W-1:0] s_pmark_qpn,
     // Requests coming back from the per-QP queues
     input  wire                                  s_reinj_valid,
     output wire                                  s_reinj_ready,
@@ -79,6 +84,7 @@ module omr_ctx_req_arb #(
     output wire                                  m_op_fill,
     output wire                                  m_op_retry,
     output wire                                  m_op_spill,
+    output wire                                  m_op_pmark,
     output wire [                     QPN_W-1:0] m_op_qpn,
     output wire [       $clog2(NUM_CLIENTS)-1:0] m_op_client,
     output wire [            `OMR_CTX_TAG_W-1:0] m_op_tag,
@@ -207,7 +213,7 @@ module omr_ctx_req_arb #(
     wire              internal_valid;
     wire              client_ok;
 
-    assign internal_valid = s_fill_valid || s_reinj_valid;
+    assign internal_valid = s_fill_valid || s_pmark_valid || s_reinj_valid;
     assign client_ok      = run && !internal_valid && (credit_reg != {CRED_W{1'b0}});
 
     always @* begin
@@ -232,7 +238,8 @@ module omr_ctx_req_arb #(
     end
 
     // ---------------------------------------------------------------------------------------------
-    // Round-robin over the clients and the retry; fills and returning requests go first
+    // Round-robin over the clients and the retry; fills, poison writes and returning requests go
+    // first
     // ---------------------------------------------------------------------------------------------
     reg     [    NC:0] rr_req;
     wire    [    NC:0] rr_grant;
@@ -266,7 +273,8 @@ module omr_ctx_req_arb #(
     assign s_ctx_req_ready = rr_grant[NC-1:0];
     assign s_retry_ready   = rr_grant[RETRY_REQ];
     assign s_fill_ready    = run;
-    assign s_reinj_ready   = run && !s_fill_valid;
+    assign s_pmark_ready   = run && !s_fill_valid;
+    assign s_reinj_ready   = run && !s_fill_valid && !s_pmark_valid;
     assign client_accept   = rr_grant_valid && !rr_grant[RETRY_REQ];
     assign retry_accept    = rr_grant[RETRY_REQ];
     assign client_idx      = rr_grant_idx[CL_W-1:0];
@@ -279,8 +287,9 @@ module omr_ctx_req_arb #(
     assign m_wd_data       = s_ctx_req_wdata[client_idx*LINE_W+:LINE_W];
 
     wire fill_take = s_fill_valid && s_fill_ready;
+    wire pmark_take = s_pmark_valid && s_pmark_ready;
     wire reinj_take = s_reinj_valid && s_reinj_ready;
-    wire any_take = fill_take || reinj_take || rr_grant_valid;
+    wire any_take = fill_take || pmark_take || reinj_take || rr_grant_valid;
 
     assign evt_stall = (|s_ctx_req_valid) && !client_accept;
 
@@ -291,6 +300,7 @@ module omr_ctx_req_arb #(
     reg              l1_fill_reg;
     reg              l1_retry_reg;
     reg              l1_spill_reg;
+    reg              l1_pmark_reg;
     reg [ QPN_W-1:0] l1_qpn_reg;
     reg [  CL_W-1:0] l1_client_idx_reg;
     reg [TAGC_W-1:0] l1_tag_reg;
@@ -310,22 +320,27 @@ module omr_ctx_req_arb #(
             l1_fill_reg   <= 1'b0;
             l1_retry_reg  <= 1'b0;
             l1_spill_reg  <= 1'b0;
+            l1_pmark_reg  <= 1'b0;
         end else begin
             l1_valid_reg  <= any_take;
-            l1_client_reg <= client_accept && !fill_take && !reinj_take;
+            l1_client_reg <= client_accept && !fill_take && !pmark_take && !reinj_take;
             l1_reinj_reg  <= reinj_take && !s_reinj_spill;
             l1_spill_reg  <= reinj_take && s_reinj_spill;
             l1_fill_reg   <= fill_take;
-            l1_retry_reg  <= retry_accept && !fill_take && !reinj_take;
+            l1_pmark_reg  <= pmark_take;
+            l1_retry_reg  <= retry_accept && !fill_take && !pmark_take && !reinj_take;
         end
     end
 
-    // Payload: the fill wins, then the returning request, then the granted client or retry.
+    // Payload: the fill wins, then the poison write, then the returning request, then the granted
+    // client or retry.
     always @(posedge clk) begin
         if (fill_take) begin
             l1_qpn_reg <= s_fill_qpn;
             l1_way_reg <= s_fill_way;
             l1_err_reg <= s_fill_err;
+        end else if (pmark_take) begin
+            l1_qpn_reg <= s_pmark_qpn;
         end else if (reinj_take) begin
             l1_qpn_reg        <= s_reinj_qpn;
             l1_client_idx_reg <= s_reinj_client;
@@ -354,6 +369,7 @@ module omr_ctx_req_arb #(
     assign m_op_fill       = l1_fill_reg;
     assign m_op_retry      = l1_retry_reg;
     assign m_op_spill      = l1_spill_reg;
+    assign m_op_pmark      = l1_pmark_reg;
     assign m_op_qpn        = l1_qpn_reg;
     assign m_op_client     = l1_client_idx_reg;
     assign m_op_tag        = l1_tag_reg;

@@ -1,16 +1,14 @@
-// omr_ctx_wb: write-back engine and poison marks of the context cache. A dirty victim takes, at
-// the lookup decision, a write-back entry (WB_ENTRIES: its QPN, then its 128-byte line in the line
-// RAM once the execute stage has copied it) and reserves a free poison slot of its set, if any.
-// The line becomes one DMA write of 128 bytes at cfg_ctx_base + qpn * 128 (DMA tag = entry). A
-// write response without error frees the entry and its slot; one with an error sends the line
-// again, up to WB_RETRIES times. After the last failure the QP is poisoned (its DRAM copy is
-// stale) and reported: the reserved slot becomes its mark and the entry frees once the report
-// was taken; without a slot the entry itself stays the mark (held) until firmware rewrites it.
-// Poison slots: POISON_WAYS per set in flops, each free, reserved or a mark (tag). The lookup
-// reads its stage 2 QP's set (no search): poison_match (the QP is marked, in a slot or a held
-// entry: its fill is refused), poison_room (a slot is free: a failed fill is marked there). A
-// failed fill marks the stage 2 QP (poison_set); the register file's whole-line write clears its
-// marks (poison_clr). Context cache document, section "Errors".
+// omr_ctx_wb: write-back engine of the context cache. A dirty victim takes, at the lookup
+// decision, a write-back entry (WB_ENTRIES: its QPN, then its 128-byte line in the line RAM once
+// the execute stage has copied it). The line becomes one DMA write of 128 bytes at cfg_ctx_base
+// + qpn * 128 (DMA tag = entry). A write response without error frees the entry; one with an
+// error sends the line again, up to WB_RETRIES times. After the last failure the QP is poisoned
+// (its DRAM copy is stale) and reported: the entry carries its QP's mark (mark_match) until the
+// lookup has written the QP's bit in the per-QP poison RAM, which it does when the entry's
+// poison write (m_pmark, a lookup operation) reaches stage 2; mark_clr ends the entry's mark
+// then, or earlier when the register file rewrites the QP's line. The entry frees once its mark
+// ended, its poison write was taken and its report was taken. Context cache document, section
+// "Errors".
 // Write-back race: while an entry has a write-back pending, pend_match makes a new miss of that QP
 // wait (parked) until the write response, so its fill never reads DRAM before the write-back has
 // reached it; ev_free wakes parked misses when an entry frees or a write-back fails.
@@ -21,32 +19,32 @@
 `include "omr_defs.vh"
 
 module omr_ctx_wb #(
-    parameter QPN_W       = 14,
-    parameter NUM_SETS    = 128,
-    parameter DATA_W      = 512,
-    parameter WB_ENTRIES  = 16,
-    parameter WB_RETRIES  = 2,
-    parameter POISON_WAYS = 4
+    parameter QPN_W      = 14,
+    parameter DATA_W     = 512,
+    parameter WB_ENTRIES = 16,
+    parameter WB_RETRIES = 2
 ) (
     // Clock and reset
     input  wire                          clk,
     input  wire                          rst,
     // Configuration
     input  wire [       `OMR_ADDR_W-1:0] cfg_ctx_base,
-    // Lookup stage 2 QP: pending write-back, poison mark, free slot of its set; free entry for a
-    // dirty victim, allocation (the victim is of the stage 2 set)
+    // Lookup stage 2 QP: pending write-back, mark held by a failed entry; free entry for a dirty
+    // victim, allocation
     input  wire [             QPN_W-1:0] cmp_qpn,
     output wire                          pend_match,
-    output wire                          poison_match,
-    output wire                          poison_room,
+    output wire                          mark_match,
     output wire                          free_valid,
     output wire [$clog2(WB_ENTRIES)-1:0] free_idx,
     input  wire                          alloc_valid,
     input  wire [             QPN_W-1:0] alloc_qpn,
-    // Poison marks of the stage 2 QP: a failed fill (set, with poison_room), whole-line write by
-    // the register file (clear)
-    input  wire                          poison_set_valid,
-    input  wire                          poison_clr_valid,
+    // The marks of the stage 2 QP's entries end: its poison bit is written, or the register file
+    // rewrote its line
+    input  wire                          mark_clr_valid,
+    // Poison writes of failed write-backs (lookup operations)
+    output wire                          m_pmark_valid,
+    input  wire                          m_pmark_ready,
+    output wire [             QPN_W-1:0] m_pmark_qpn,
     // Victim line from the execute stage
     input  wire                          s_wbd_valid,
     input  wire [$clog2(WB_ENTRIES)-1:0] s_wbd_idx,
@@ -76,20 +74,6 @@ module omr_ctx_wb #(
 
     localparam N = WB_ENTRIES;
     localparam IDX_W = $clog2(WB_ENTRIES);
-    localparam SET_W = $clog2(NUM_SETS);
-    localparam TAG_W = QPN_W - SET_W;
-    localparam PW = POISON_WAYS;
-    localparam PWAY_W = $clog2(POISON_WAYS);
-    // Poison slots in all (set s, way w at index s * PW + w)
-    localparam POISON_SLOTS = NUM_SETS * POISON_WAYS;
-    localparam PIDX_W = $clog2(POISON_SLOTS);
-    // Marks shown to the bound checker: the slots of the stage 2 set
-    localparam POISON_ENTRIES = POISON_WAYS;
-    // Slot states
-    localparam PST_W = 2;
-    localparam [PST_W-1:0] PST_FREE = 2'd0;
-    localparam [PST_W-1:0] PST_RESV = 2'd1;
-    localparam [PST_W-1:0] PST_MARK = 2'd2;
     localparam TRY_W = $clog2(WB_RETRIES + 1);
     localparam LINE_W = `OMR_CTX_W;
     localparam ADDR_W = `OMR_ADDR_W;
@@ -115,85 +99,36 @@ module omr_ctx_wb #(
         if (WB_RETRIES < 1 || WB_RETRIES > 7) begin : g_bad_retries
             omr_param_error_ctx_wb_retries u_error ();
         end
-        if (NUM_SETS < 2 || (NUM_SETS & (NUM_SETS - 1)) != 0 || TAG_W < 1) begin : g_bad_sets
-            omr_param_error_ctx_wb_sets u_error ();
-        end
-        if (POISON_WAYS < 2 || (POISON_WAYS & (POISON_WAYS - 1)) != 0) begin : g_bad_poison
-            omr_param_error_ctx_wb_poison_ways u_error ();
-        end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // Poison slots of the stage 2 QP's set (read without a search: the set selects them)
+    // Write-back entries: allocated at the decision; free at the write response, or, after the
+    // last failed attempt, once the QP's mark left the entry (its poison bit written, or its line
+    // rewritten), its poison write was taken and its report was taken
     // ---------------------------------------------------------------------------------------------
-    wire    [POISON_SLOTS*PST_W-1:0] pst_vec;
-    wire    [POISON_SLOTS*TAG_W-1:0] ptag_vec;
-    wire    [             SET_W-1:0] cmp_set = cmp_qpn[SET_W-1:0];
-    wire    [             TAG_W-1:0] cmp_tag = cmp_qpn[QPN_W-1:SET_W];
-    wire    [          PW*PST_W-1:0] cset_st = pst_vec[cmp_set*PW*PST_W+:PW*PST_W];
-    wire    [          PW*TAG_W-1:0] cset_tag = ptag_vec[cmp_set*PW*TAG_W+:PW*TAG_W];
-    reg     [                PW-1:0] cset_free;
-    reg     [                PW-1:0] cset_hit;
-    wire    [                PW-1:0] pfree_onehot;
-    wire    [            PWAY_W-1:0] pfree_way;
-    integer                          kw;
-
-    always @* begin
-        for (kw = 0; kw < PW; kw = kw + 1) begin
-            cset_free[kw] = (cset_st[kw*PST_W+:PST_W] == PST_FREE);
-            cset_hit[kw]  = (cset_st[kw*PST_W+:PST_W] == PST_MARK) &&
-                (cset_tag[kw*TAG_W+:TAG_W] == cmp_tag);
-        end
-    end
-
-    omr_prio_enc #(
-        .N        (PW),
-        .MSB_FIRST(0)
-    ) u_pfree_enc (
-        .in        (cset_free),
-        .out_valid (poison_room),
-        .out_idx   (pfree_way),
-        .out_onehot(pfree_onehot)
-    );
-
-    // At most one mark of a QP exists (a marked QP's fills are refused, and its line, the error
-    // line, is never written back), so the compares need no priority.
-    wire hold_match;
-
-    assign poison_match = (|cset_hit) || hold_match;
-
-    // ---------------------------------------------------------------------------------------------
-    // Write-back entries: allocated at the decision, with a reserved slot of the victim's set if
-    // one is free; free at the write response, or, after the last failed attempt, once its report
-    // was taken and, if no slot was reserved (the entry is then the QP's mark, held), once
-    // firmware rewrote the QP's line
-    // ---------------------------------------------------------------------------------------------
-    wire [       N-1:0] alloc_vec;  // allocated entries
-    wire [       N-1:0] valid_vec;  // entries with a write-back pending (not failed)
-    wire [       N-1:0] retire_vec;  // failed entries to free this cycle
-    wire [ N*QPN_W-1:0] qpn_vec;
-    wire [ N*TRY_W-1:0] tries_vec;
-    wire [N*PIDX_W-1:0] pslot_vec;
-    wire [       N-1:0] pres_vec;  // entries with a reserved slot
-    wire [       N-1:0] hold_vec;  // failed entries holding their QP's mark
-    wire [       N-1:0] free_onehot;
-    wire                free_any;
-    wire [   IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
-    wire                rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
-    wire [   TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
-    wire [  PIDX_W-1:0] rsp_pslot = pslot_vec[rsp_idx*PIDX_W+:PIDX_W];
-    wire                rsp_pres = pres_vec[rsp_idx];
+    wire [      N-1:0] alloc_vec;  // allocated entries
+    wire [      N-1:0] valid_vec;  // entries with a write-back pending (not failed)
+    wire [      N-1:0] retire_vec;  // failed entries to free this cycle
+    wire [      N-1:0] mark_vec;  // failed entries carrying their QP's mark
+    wire [N*QPN_W-1:0] qpn_vec;
+    wire [N*TRY_W-1:0] tries_vec;
+    wire [      N-1:0] free_onehot;
+    wire               free_any;
+    wire [  IDX_W-1:0] rsp_idx = s_wr_rsp_tag[IDX_W-1:0];
+    wire               rsp_take = s_wr_rsp_valid && s_wr_rsp_ready;
+    wire [  TRY_W-1:0] rsp_tries = tries_vec[rsp_idx*TRY_W+:TRY_W];
     // Response kinds: done (no error), retry (error, attempts left), failed (error, none left)
-    wire                rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
-    wire                rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
-    wire                rsp_done = rsp_take && !s_wr_rsp_err;
+    wire               rsp_retry = rsp_take && s_wr_rsp_err && (rsp_tries != TRIES_MAX);
+    wire               rsp_failed = rsp_take && s_wr_rsp_err && (rsp_tries == TRIES_MAX);
+    wire               rsp_done = rsp_take && !s_wr_rsp_err;
     // Reports of failed write-backs: the entry index waits in the report FIFO
-    wire                rep_valid;
-    wire [   IDX_W-1:0] rep_idx;
-    wire                rep_take = rep_valid && m_qerr_ready;
-    // The slot the allocation reserves: the lowest free one of the stage 2 set (the victim's), if
-    // any
-    wire [  PIDX_W-1:0] resv_pslot = {cmp_set, pfree_way};
+    wire               rep_valid;
+    wire [  IDX_W-1:0] rep_idx;
+    wire               rep_take = rep_valid && m_qerr_ready;
+    // Poison writes of failed write-backs: the entry index waits in the poison-write FIFO
+    wire               pm_valid;
+    wire [  IDX_W-1:0] pm_idx;
+    wire               pm_take = pm_valid && m_pmark_ready;
 
     omr_prio_enc #(
         .N        (N),
@@ -206,7 +141,7 @@ module omr_ctx_wb #(
     );
 
     // Parallel compare of every entry with the QP in lookup stage 2: a pending write-back (the
-    // miss waits for its response), a held mark (the fill is refused; a rewrite ends the hold)
+    // miss waits for its response), a mark (the fill is refused)
     reg     [N-1:0] eq_vec;
     integer         k;
 
@@ -220,27 +155,29 @@ module omr_ctx_wb #(
     generate
         for (i = 0; i < N; i = i + 1) begin : g_entry
             localparam [IDX_W-1:0] IDX = i;
-            reg               valid_e_reg;
-            reg               failed_e_reg;
-            reg               rep_e_reg;  // the report of the failure is not yet taken
-            reg  [ QPN_W-1:0] qpn_e_reg;
-            reg  [ TRY_W-1:0] tries_e_reg;
-            reg  [PIDX_W-1:0] pslot_e_reg;
-            reg               pres_e_reg;  // a slot of the set was free and is reserved
-            reg               hold_e_reg;  // failed with no slot: the entry is the QP's mark
-            wire              alloc_here = alloc_valid && free_onehot[i];
-            wire              rsp_here = rsp_take && (rsp_idx == IDX);
-            wire              rep_here = rep_take && (rep_idx == IDX);
-            wire              clr_here = poison_clr_valid && eq_vec[i];
+            reg              valid_e_reg;
+            reg              failed_e_reg;
+            reg              rep_e_reg;  // the report of the failure is not yet taken
+            reg              mark_e_reg;  // the QP's poison bit is not yet written
+            reg              pm_e_reg;  // the poison write is not yet taken by the arbiter
+            reg  [QPN_W-1:0] qpn_e_reg;
+            reg  [TRY_W-1:0] tries_e_reg;
+            wire             alloc_here = alloc_valid && free_onehot[i];
+            wire             rsp_here = rsp_take && (rsp_idx == IDX);
+            wire             rep_here = rep_take && (rep_idx == IDX);
+            wire             pm_here = pm_take && (pm_idx == IDX);
+            wire             clr_here = mark_clr_valid && eq_vec[i];
 
-            assign retire_vec[i] = valid_e_reg && failed_e_reg && !rep_e_reg && !hold_e_reg;
+            assign retire_vec[i] = valid_e_reg && failed_e_reg && !rep_e_reg && !mark_e_reg &&
+                !pm_e_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
                     valid_e_reg  <= 1'b0;
                     failed_e_reg <= 1'b0;
                     rep_e_reg    <= 1'b0;
-                    hold_e_reg   <= 1'b0;
+                    mark_e_reg   <= 1'b0;
+                    pm_e_reg     <= 1'b0;
                 end else begin
                     if (alloc_here) begin
                         valid_e_reg <= 1'b1;
@@ -257,11 +194,17 @@ module omr_ctx_wb #(
                     end else if (rep_here) begin
                         rep_e_reg <= 1'b0;
                     end
-                    // Held until firmware rewrites the line
-                    if (rsp_here && rsp_failed && !pres_e_reg) begin
-                        hold_e_reg <= 1'b1;
+                    // The mark starts at the edge that ends the pending write-back, so no
+                    // decision finds the QP neither pending nor marked
+                    if (rsp_here && rsp_failed) begin
+                        mark_e_reg <= 1'b1;
                     end else if (clr_here) begin
-                        hold_e_reg <= 1'b0;
+                        mark_e_reg <= 1'b0;
+                    end
+                    if (rsp_here && rsp_failed) begin
+                        pm_e_reg <= 1'b1;
+                    end else if (pm_here) begin
+                        pm_e_reg <= 1'b0;
                     end
                 end
             end
@@ -270,87 +213,49 @@ module omr_ctx_wb #(
                 if (alloc_here) begin
                     qpn_e_reg   <= alloc_qpn;
                     tries_e_reg <= {TRY_W{1'b0}};
-                    pslot_e_reg <= resv_pslot;
-                    pres_e_reg  <= poison_room;
                 end else if (rsp_here && rsp_retry) begin
                     tries_e_reg <= tries_e_reg + 1'b1;
                 end
             end
 
-            assign alloc_vec[i]                = valid_e_reg;
-            assign valid_vec[i]                = valid_e_reg && !failed_e_reg;
-            assign qpn_vec[i*QPN_W+:QPN_W]     = qpn_e_reg;
-            assign tries_vec[i*TRY_W+:TRY_W]   = tries_e_reg;
-            assign pslot_vec[i*PIDX_W+:PIDX_W] = pslot_e_reg;
-            assign pres_vec[i]                 = pres_e_reg;
-            assign hold_vec[i]                 = valid_e_reg && hold_e_reg;
+            assign alloc_vec[i]              = valid_e_reg;
+            assign valid_vec[i]              = valid_e_reg && !failed_e_reg;
+            assign mark_vec[i]               = valid_e_reg && mark_e_reg;
+            assign qpn_vec[i*QPN_W+:QPN_W]   = qpn_e_reg;
+            assign tries_vec[i*TRY_W+:TRY_W] = tries_e_reg;
         end
     endgenerate
 
     assign pend_match = |(eq_vec & valid_vec);
-    assign hold_match = |(eq_vec & hold_vec);
+    assign mark_match = |(eq_vec & mark_vec);
     assign free_valid = free_any;
     // A failed write-back wakes the QP's parked misses too: their fills are now refused
     assign ev_free    = rsp_done || rsp_failed || (|retire_vec);
 
     // ---------------------------------------------------------------------------------------------
-    // Poison slots. Writers of one slot never meet in a cycle: the stage 2 decision reserves or
-    // marks a free slot and clears a marked one (one operation per cycle, in the stage 2 set);
-    // a write response frees or marks the reserved slot of its entry. A slot freed or marked in
-    // cycle t is seen by the decision from t + 1, so a failed write-back's QP is marked from the
-    // cycle its entry stops showing the write-back pending.
+    // Poison writes of failed write-backs. One per failed entry at most, and the entry stays
+    // allocated until it is taken, so the FIFO never refuses a push.
     // ---------------------------------------------------------------------------------------------
-    wire [TAG_W-1:0] alloc_tag = alloc_qpn[QPN_W-1:SET_W];
-    wire             pfree_take = alloc_valid || poison_set_valid;
+    wire                   pm_s_ready;
+    wire [$clog2(N+1)-1:0] pm_level;
 
-    generate
-        for (i = 0; i < POISON_SLOTS; i = i + 1) begin : g_poison
-            localparam [PIDX_W-1:0] PIDX = i;
-            localparam integer PSET_I = i / PW;
-            localparam integer PWAY_I = i % PW;
-            localparam [SET_W-1:0] PSET = PSET_I[SET_W-1:0];
-            reg  [PST_W-1:0] pst_e_reg;
-            reg  [TAG_W-1:0] ptag_e_reg;
-            wire             in_set = (cmp_set == PSET);
-            wire             take_here = pfree_take && in_set && pfree_onehot[PWAY_I];
-            wire             clr_here = poison_clr_valid && in_set && cset_hit[PWAY_I];
-            wire             rsp_here = (rsp_done || rsp_failed) && rsp_pres && (rsp_pslot == PIDX);
+    omr_fifo_sync #(
+        .WIDTH(IDX_W),
+        .DEPTH(N)
+    ) u_pmark_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(rsp_failed),
+        .s_ready(pm_s_ready),
+        .s_data (rsp_idx),
+        .m_valid(pm_valid),
+        .m_ready(m_pmark_ready),
+        .m_data (pm_idx),
+        .level  (pm_level)
+    );
 
-            always @(posedge clk) begin
-                if (rst) begin
-                    pst_e_reg <= PST_FREE;
-                end else if (take_here) begin
-                    pst_e_reg <= alloc_valid ? PST_RESV : PST_MARK;
-                end else if (clr_here || (rsp_here && rsp_done)) begin
-                    pst_e_reg <= PST_FREE;
-                end else if (rsp_here && rsp_failed) begin
-                    pst_e_reg <= PST_MARK;
-                end
-            end
-
-            always @(posedge clk) begin
-                if (take_here) begin
-                    ptag_e_reg <= alloc_valid ? alloc_tag : cmp_tag;
-                end
-            end
-
-            assign pst_vec[i*PST_W+:PST_W]  = pst_e_reg;
-            assign ptag_vec[i*TAG_W+:TAG_W] = ptag_e_reg;
-        end
-    endgenerate
-
-    // The marks of the stage 2 set as QPNs, for the bound checker (no QP is marked twice: a QP's
-    // marks can only be in its own set, and every decision in the set sees them)
-    reg     [      POISON_ENTRIES-1:0] pvalid_vec;
-    reg     [POISON_ENTRIES*QPN_W-1:0] pqpn_vec;
-    integer                            km;
-
-    always @* begin
-        for (km = 0; km < PW; km = km + 1) begin
-            pvalid_vec[km]            = (cset_st[km*PST_W+:PST_W] == PST_MARK);
-            pqpn_vec[km*QPN_W+:QPN_W] = {cset_tag[km*TAG_W+:TAG_W], cmp_set};
-        end
-    end
+    assign m_pmark_valid = pm_valid;
+    assign m_pmark_qpn   = qpn_vec[pm_idx*QPN_W+:QPN_W];
 
     // ---------------------------------------------------------------------------------------------
     // QP error reports of failed write-backs
@@ -536,7 +441,7 @@ module omr_ctx_wb #(
     // Observed by the bound checker only.
     wire unused_wb = iss_s_ready ^ dord_s_ready ^ rty_s_ready ^ qerr_s_ready ^ (^iss_level) ^
         (^dord_level) ^
-        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ (^pvalid_vec) ^ (^pqpn_vec);
+        (^rty_level) ^ (^qerr_level) ^ (^s_wr_rsp_tag) ^ pm_s_ready ^ (^pm_level);
 
 endmodule
 
