@@ -456,20 +456,23 @@ doorbell scheduler          class-list next pointer                       14
 requester ACK handling      none (state in context words 9 and 15)        0
 retransmit timer wheel      armed bit (the timer's fields in word 15)     1
 retransmit timer wheel      slot-list next pointer                        14
-context cache               none (queue descriptors are a pool of 256)    0
+context cache               poison bit (queue descriptors are a pool)     1
 =========================== ============================================= ============
 
-The budget is shared out as at most 17 bits per QP for the doorbell scheduler and 15 for the
+The budget is shared out as at most 16 bits per QP for the doorbell scheduler, 15 for the
 retransmit timer wheel (its slot-list link, 14, and an armed bit; the timer's fields are in
-context word 15, :doc:`units/retx`, "On-chip state per QP"). The scheduler holds 16: its 2-bit
-state and the list link. Neither the SQ producer index nor the service class is held per QP:
+context word 15, :doc:`units/retx`, "On-chip state per QP") and 1 for the context cache (a QP
+whose context was lost by a failed fill or write-back must never be filled from DRAM again until
+firmware rewrites it, however many QPs are so marked: :doc:`units/ctx`, "Errors"). The
+scheduler holds 16: its 2-bit state and the list link. Neither the SQ producer index nor the service class is held per QP:
 both are in the QP context (words 11 and 0), read by the segmenter at each turn's start and
 returned with the turn done, and by the scheduler's class lookup when a QP is queued at another
 time (:doc:`units/sched`); doorbells and wakes during a turn are kept in a table of the QPs in
-their turn (32 entries), not per QPN. In all, at enclosure-100g, 31 bits per QP against the
-budget of 32: 16 for the scheduler (262,144 bits: 32,768 of state and 229,376 of links) and 15
-for the timer wheel (245,760 bits). At boot-25g (64 QPs, 6-bit links) the same arrays hold 8
-bits per QP for the scheduler. The descriptor cache's cells (256, in sets of four chosen by the
+their turn (32 entries), not per QPN. In all, at enclosure-100g, 32 bits per QP against the
+budget of 32: 16 for the scheduler (262,144 bits: 32,768 of state and 229,376 of links), 15 for
+the timer wheel (245,760 bits) and 1 for the context cache's poison RAM (16,384 bits). At
+boot-25g (64 QPs, 6-bit links) the same arrays hold 8 bits per QP for the scheduler and 1 for the
+context cache. The descriptor cache's cells (256, in sets of four chosen by the
 low QPN bits, each way by its owner tag) hold only the active QPs' windows, not one entry per
 QP; its cell-choice copies are per cell (256 x 15 flops) and per set (64 rotating ways of 2
 bits).

@@ -9,16 +9,18 @@ non-blocking resource access of JingZhao: A Framework for Rapid NIC Prototyping,
 (Resource Subsystem): a lookup that sorts requests into a hit FIFO and a miss FIFO, per-connection
 logical queues in a dynamic multi-queue, and a reorder buffer larger than the memory
 bandwidth-delay product. A logical queue exists only while its QP has requests waiting: it is a
-queue descriptor taken from a pool on a miss and returned when the queue drains; no array in the
-cache is indexed by QPN. Uses ``omr_multi_queue``, ``omr_fifo_sync``, ``omr_ram_1r1w``,
-``omr_arb_rr`` and ``omr_prio_enc`` from ``rtl/common``.
+queue descriptor taken from a pool on a miss and returned when the queue drains. The only array
+in the cache indexed by QPN is the poison RAM, one bit per QP (section "Errors"; Architecture
+document, "On-chip state indexed by QPN"). Uses ``omr_multi_queue``, ``omr_fifo_sync``,
+``omr_ram_1r1w``, ``omr_arb_rr`` and ``omr_prio_enc`` from ``rtl/common``.
 
 =========================== ========================================================================
 Module                      Function
 =========================== ========================================================================
 ``omr_ctx_cache``           top: parameters, interconnect, counter events
 ``omr_ctx_req_arb``         operation arbiter, reorder-buffer credits, slot free list
-``omr_ctx_lookup``          tag RAM, parallel way compare, victim choice, decision (line state)
+``omr_ctx_lookup``          tag RAM, poison RAM, parallel way compare, victim choice, decision
+                            (line state)
 ``omr_ctx_bmt``             blocked-miss table (misses that cannot start a fill yet)
 ``omr_ctx_drain``           logical queues (``omr_multi_queue``), descriptor pool, spill queue,
                             drain jobs, re-injection
@@ -26,7 +28,7 @@ Module                      Function
 ``omr_ctx_rsp``             reorder buffer RAM, per-client completion FIFOs, response registers
 ``omr_ctx_fill``            miss FIFO, DMA read client, fill assembly
 ``omr_ctx_wb``              write-back entries (line held to the response), retries,
-                            poison slots, DMA write client
+                            poison writes of failed write-backs, DMA write client
 =========================== ========================================================================
 
 Parameters
@@ -48,8 +50,8 @@ Derived (localparams in ``omr_ctx_cache``): sets ``CTX_ENTRIES / CTX_WAYS`` (128
 index ``qpn[SET_W-1:0]`` and tag ``qpn[QPN_W-1:SET_W]`` (7 / 3 bits), blocked-miss table
 entries (16 / 8: 16 when there are at least 64 sets), write-back entries 16 / 8 (16, at most one per
 set; each holds a victim's line until its write response), ``WB_RETRIES`` = 2
-more write attempts after a failed one, ``POISON_WAYS`` poison slots per set, 2 / 4 (2 when
-there are at least 64 sets: 256 / 32 slots; section "Errors"), hit FIFO one register stage, logical
+more write attempts after a failed one, poison RAM ``NUM_QP`` bits in words of 64 (32 when there
+are fewer than 128 QPs): 256 x 64 / 2 x 32 (section "Errors"), hit FIFO one register stage, logical
 queues ``CTX_QDS`` =
 ``CTX_ROB_ENTRIES`` rounded up to a power of two (256 / 16): queue 0 is the spill queue, queues 1
 to ``CTX_QDS - 1`` the descriptor pool (255 / 15; section "Queue descriptor pool"). All parameters
@@ -145,8 +147,9 @@ Structure
 
    clients (5) --+
    fill done ----+--> request arbiter --> L1: tag RAM read --> L2: compare 4 ways, decide
-   re-injected --+    (credits, slots)                          |      |       |       |
+   re-injected --+    (credits, slots)    poison RAM read       |      |       |       |
    BMT retry ----+                                              |      |       |       |
+   poison write -+                                              |      |       |       |
                       +-------------------------------------- hit    enq    miss    drain job
                       v                                       FIFO    |     FIFO        |
         execute X1: data RAM read                              |      v       |          v
@@ -165,11 +168,12 @@ stalls (each FIFO push is checked by an assertion). Operation kinds:
 - client request (new, from a client port);
 - re-injected request (a queued request coming back from its QP's queue);
 - fill completion (a line arrived from DRAM);
-- blocked-miss retry (a parked miss tries to allocate again).
+- blocked-miss retry (a parked miss tries to allocate again);
+- poison write (a write-back failed its last attempt: its QP's bit is set, section "Errors").
 
-The arbiter gives a completed fill priority, then a request coming back from a logical queue
-(a queued request of a line, or a spilled request), then round-robin over the five clients and
-the retry. A client request is accepted when a reorder-buffer credit is free and, for a read, a
+The arbiter gives a completed fill priority, then a poison write, then a request coming back from
+a logical queue (a queued request of a line, or a spilled request), then round-robin over the
+five clients and the retry. A client request is accepted when a reorder-buffer credit is free and, for a read, a
 slot is free; nothing else. A miss that finds the blocked-miss table or the descriptor pool
 exhausted waits in the spill queue (section "Spill queue"), so a shortage of miss resources holds
 only the misses that need them: hits, and the register-file client's writes, keep flowing.
@@ -191,11 +195,16 @@ data), ``qcnt`` (requests of the line in its queue), ``qd`` (the line's queue de
 queued mode), ``spill`` (spill mark: the line was allocated by a spilled request, so its QP may
 still have requests in the spill queue; cleared by any decision in the set while the spill queue
 is empty), ``err`` (the line is the error line of a failed or refused fill, section "Errors"),
-``pin`` (the error line is its QP's poison mark and is never a victim, section "Errors"), then
-one not-recently-used bit per way. 128 bits x 128 sets in enclosure-100g (tag 7, qcnt 9, qd 8:
-31 bits per way; 40 x 8 in boot-25g). The word written by stage 2 in the
+then one not-recently-used bit per way. 124 bits x 128 sets in enclosure-100g (tag 7, qcnt 9, qd
+8: 30 bits per way; 38 x 8 in boot-25g). The word written by stage 2 in the
 cycle a stage 1 read is issued is forwarded (a read and a write of one word in one cycle return
 the old word).
+
+Poison RAM (``omr_ram_1r1w``, 256 x 64 bits in enclosure-100g, 2 x 32 in boot-25g): one bit per
+QP, set while the QP is poisoned (section "Errors"). Stage 1 reads the word of its QP beside the
+tag word, for every operation; stage 2 writes the word back when its decision sets or clears the
+QP's bit, and the word written in the cycle a stage 1 read is issued is forwarded, as for the tag
+RAM. Only stage 2 writes it (and the init walk).
 
 Per-line hit-FIFO count (flops, 2 bits per line): requests pushed into the hit FIFO and not yet
 taken by the execute stage. A line with a nonzero count is not a victim.
@@ -237,10 +246,10 @@ A spilled request is counted as *hit*, *miss* or *merge* when it comes back and 
 again, so each client request is counted once in those three events.
 
 Allocation is possible when the set has no fill in flight (no ``valid qmode !filled`` way: one
-fill per set), a victim exists (a way that is free, or ready with no request in the hit FIFO and
-not pinned; dirty only if a write-back entry is free; preference free, not recently used, lowest
-way), and no write-back of this QP is pending. Replacement thus never evicts a line with requests
-pending, nor a poison mark.
+fill per set), a victim exists (a way that is free, or ready with no request in the hit FIFO;
+dirty only if a write-back entry is free; preference free, not recently used, lowest way), and no
+write-back of this QP is pending. Replacement thus never evicts a line with requests pending. An
+error line is a clean line like any other and may be a victim.
 
 Fill completion: the way becomes ``filled`` (and ``err`` if the fill failed or was refused; it
 stays clean; a failed fill marks its QP, section "Errors"), a fill-write operation carrying the
@@ -301,9 +310,7 @@ command marked *refuse* (its QP is poisoned) issues no read and completes from t
 miss FIFO as the error line (section "Errors").
 
 Write-back: a dirty victim takes a write-back entry (16 in enclosure-100g, 8 in boot-25g), which
-holds the victim's QPN and its 128-byte line (line RAM) until the write response, and reserves a
-free poison slot of its set, if there is one, for the mark its failure would leave (section
-"Errors"). The victim read in the hit FIFO copies the line into the entry after every older
+holds the victim's QPN and its 128-byte line (line RAM) until the write response. The victim read in the hit FIFO copies the line into the entry after every older
 request of that line executed.
 The DMA write (tag = entry) is issued, then its beats; a write response without error frees the
 entry, one with an error sends the same line again (section "Errors").
@@ -322,52 +329,40 @@ used or written back:
   an ordinary dirty line.
 - Write-back error (``s_wr_rsp_err``): the write-back entry keeps the line until the write
   response, so the same line is written again, up to ``WB_RETRIES`` = 2 more times (three
-  attempts in all). A success frees the entry and its reserved poison slot. After the third
-  failure the QP is poisoned (its DRAM copy is stale) and reported; its mark is the reserved slot,
-  or, if the set had no free slot at the eviction, the entry itself (below). The entry frees once
-  its report was taken and it is no longer the mark.
+  attempts in all). A success frees the entry. After the third failure the QP is poisoned (its
+  DRAM copy is stale) and reported; the entry carries the QP's mark until the mark is in the
+  poison RAM (below), then frees once its report was taken.
 - Poisoned QP: no QP reported on the QP error output (a failed fill, a write-back that failed
   every attempt) is filled from DRAM again until the register-file client rewrites its whole
-  line, however many QPs are poisoned. Its mark is found by the stage 2 decision without a search
-  and without a per-QPN array, in one of three places:
+  line, however many QPs are poisoned, in one set or in all. Its mark is its bit in the poison
+  RAM (section "Line state"), which the stage 2 decision reads for every operation without a
+  search, and which takes nothing from the other QPs: no way, write-back entry, table entry,
+  descriptor or queue cell is kept for a mark.
 
-  1. a poison slot of its set: ``POISON_WAYS`` slots per set (2 in enclosure-100g, 4 in
-     boot-25g; 256 / 32 in all) in flops, each *free*, *reserved* (by a pending write-back of a
-     victim of the set) or a *mark* (the QP's tag). Stage 2 reads the slots of its QP's set (a
-     select by the set index, like the per-line hit-FIFO counts) and compares the tags in
-     parallel, beside the way compare. A dirty eviction reserves a free slot of its set at its
-     decision, if there is one; the write response frees it (success) or turns it into the mark
-     (last failure). A failed fill is marked in a free slot of its set by the decision of its
-     fill completion;
-  2. the QP's own error line, *pinned* (way bit ``pin``): a failed fill whose set has no free
-     slot keeps its error line as the mark. A pinned line is never a victim, so the mark is never
-     lost by an eviction;
-  3. the write-back entry, *held*: a write-back that failed every attempt without a reserved
-     slot keeps its entry as the mark. Its QPN is compared in stage 2 like a pending write-back
-     (the same 16 or 8 comparators), but it counts as a mark.
+  1. A failed fill sets the bit in the decision of its fill completion (the error line is
+     installed by the same decision), before any request queued behind the fill is re-injected.
+     A refused fill's completion sets it too (it is already set).
+  2. A write-back failing its last attempt, in cycle t, turns its entry from pending into
+     marked at the same edge: the decision compares the stage 2 QP with the marked entries (the
+     16 or 8 comparators of the pending write-backs), so from t + 1 the QP is poisoned, and no
+     decision finds it neither pending nor marked. The entry pushes a *poison write* (its index)
+     into a FIFO of one place per entry; the request arbiter takes it after a completed fill and
+     before re-injected requests and clients, as an operation of its own kind, and its stage 2
+     decision sets the QP's bit if an entry still carries the QP's mark, and ends the entry's mark
+     at the edge that writes the bit. The entry frees once its mark ended, its poison write was
+     taken and its report was taken.
+  3. The register file's whole-line write (all 16 mask bits, op 0) clears the bit, and ends any
+     entry mark of the QP, when that write reaches the hit FIFO (a hit on the QP's line, or
+     re-injected behind a refused or failed fill: the requests queued before it see the error
+     line, those after it its data); the line is then dirty and reaches DRAM at its eviction. A
+     poison write decided after such a clear finds no mark and leaves the bit clear.
 
-  The last failure of a write-back, in cycle t, makes the mark (slot or held entry) and ends the
-  pending write-back at the same edge, so from t + 1 the decision finds the QP marked, and no
-  decision finds it both unmarked and without its pending write-back. A fill of a marked QP is
-  refused: its fill command carries a refuse flag, the fill engine issues no read and completes
-  it at once as the error line (``err`` way, clean, not pinned: the mark is elsewhere, so the
-  line may be evicted), so the QP's requests see the error state and the units do nothing more
-  for it (Completion unit document, event code 5).
-  A pinned QP's requests hit its error line alike. The marks are cleared (the slot freed, the
-  pin or the hold ended) when the register-file client writes the QP's whole line (all 16 mask
-  bits) and that write reaches the hit FIFO (a QP command of firmware that writes the whole
-  line; merged into a refused or failed fill, it clears the mark when it is re-injected: the
-  requests queued before it see the error line, those after it its data); the line is then dirty
-  and reaches DRAM at its eviction. Such a clear wakes the parked misses of the set, and the end
-  of a hold frees the entry.
-
-  Room is bounded, and a shortage holds only what shares the exhausted place, never drops a mark:
-  a failed fill beyond its set's slots pins its line, and while every way of a set is pinned no
-  miss of the set's other QPs allocates (they park and, past the blocked-miss table, spill) until
-  firmware rewrites one of those QPs; a failed write-back in a set whose slots were all taken
-  holds its entry, and while every write-back entry is held no dirty line is evicted (a miss
-  whose only victims are dirty parks; clean and free ways still serve misses). A slot freed
-  later does not take over a pin or a hold: they end only with their QP's rewrite.
+  A fill of a poisoned QP is refused: its fill command carries a refuse flag, the fill engine
+  issues no read and completes it at once as the error line (``err`` way, clean), so the QP's
+  requests see the error state and the units do nothing more for it (Completion unit document,
+  event code 5). A poisoned QP's miss allocates a way and a descriptor like any other miss and
+  releases them alike: the error line is clean and is evicted like any line with no request
+  pending, and its next miss is refused again.
 - QP error output (``m_qperr_*``, architecture stream "QP error: any unit to completion unit"):
   one report per failed fill and per write-back that failed every attempt, status
   ``OMR_CQS_LOC_DMA_ERR``; two FIFOs (fill engine, write-back engine) merged with the fill side
@@ -477,31 +472,40 @@ Write-back racing a new miss on the same QP (the required corner case).
 
 Failed write-back and a miss of the same QP.
    A's write-back entry stays allocated through its retries, so a miss of A parks as above. The
-   last failure, in cycle t, turns A's reserved poison slot into its mark (or, with no slot
-   reserved, the entry into a held mark) and the entry into a failed one (no longer pending) at
-   the same edge, so from t+1 the decision finds A marked and refuses its fill, and no decision
-   finds A both unmarked and without its pending write-back: the stale DRAM copy is never read.
-   The failure wakes the parked misses; a miss of A decided in t still parks (it sees the pending
-   write-back) and is retried. The entry frees after A's report was taken (and, if held, after
-   A's rewrite); a slot mark stays in the slot.
+   last failure, in cycle t, turns the entry from pending into marked at the same edge, so from
+   t+1 the decision finds A marked and refuses its fill, and no decision finds A both unmarked
+   and without its pending write-back: the stale DRAM copy is never read. The failure wakes the
+   parked misses; a miss of A decided in t still parks (it sees the pending write-back) and is
+   retried. A's poison write, decided in stage 2 in cycle u > t, sets A's bit at the end of u and
+   ends the entry's mark at the same edge; a decision in u+1 reads the bit through the poison
+   RAM's forwarding, later ones from the RAM. The entry frees after A's report was taken.
 
 Fill error and the QP's requests.
-   The error line, its ``err`` way bit and the mark (a free slot of the set, or the ``pin`` bit)
-   are set by the same fill completion decision, before any request queued behind the fill is
-   re-injected: every one of them sees the error line, and a write among them is dropped unless
-   it is the register file's whole-line write, which clears both (the requests after it see its
-   data). The fill engine reports the QP when the last beat arrives, a few cycles before that
-   decision; meanwhile the line is still being filled, so no other fill of the QP can start. The
-   decision tells a failed fill from a refused one by the mark: a QP whose fill was issued was not
-   marked, and nothing marks it while its fill is in flight (it has no pending write-back and no
-   other fill), so an error completion of an unmarked QP is a failure to record.
+   The error line, its ``err`` way bit and the QP's poison bit are set by the same fill
+   completion decision, before any request queued behind the fill is re-injected: every one of
+   them sees the error line, and a write among them is dropped unless it is the register file's
+   whole-line write, which clears both (the requests after it see its data). The fill engine
+   reports the QP when the last beat arrives, a few cycles before that decision; meanwhile the
+   line is still being filled, so no other fill of the QP can start.
 
-Poison slot writers.
-   The stage 2 decision reserves a free slot (dirty victim), marks a free slot (failed fill) or
-   frees a marked slot (whole-line write), one of them per cycle and only in the set it decides;
-   a write response frees or marks the slot its entry reserved, which no decision writes while
-   reserved. So no two writers meet on a slot in a cycle, and a slot freed in cycle t serves a
-   decision from t+1.
+Rewrite of a poisoned QP with requests in flight.
+   The clearing write is decided only where it enters the hit FIFO, in the QP's request order:
+   a rewrite that joins the queue of a refused or failed fill clears the bit when it is
+   re-injected, after the requests before it (which see the error line); one that spills or
+   parks clears nothing until it comes back and reaches the line. While it waits the QP has a
+   line in queued mode, a table entry or spilled requests, so no other miss of the QP allocates
+   and reads the bit in between. A rewrite racing a failed write-back's poison write: if the
+   rewrite is decided first it ends the entry's mark, and the poison write then finds no mark and
+   writes nothing; if the poison write is decided first, the rewrite reads the bit it set (forwarded
+   in the next cycle) and clears it.
+
+Poison RAM writers.
+   Only the stage 2 decision writes the poison RAM, one word per cycle: the fill completion (set),
+   the poison write (set), the register file's whole-line write (clear); each reads the QP's word
+   in stage 1 and writes it back with one bit changed, and the word written in cycle t is
+   forwarded to the decision of t+1, whose read was issued in t. A write-back entry's mark is
+   started by the write response and ended by a decision, which never meet on one entry in a
+   cycle (a marked entry has no write response pending).
 
 Victim with requests pending.
    A line in queued mode (requests in its QP's queue) or with requests in the hit FIFO is not a
@@ -561,11 +565,12 @@ Lost wake-up of a parked miss.
    the entry again, so a failed retry is retried.
 
 Deadlock freedom.
-   Fills, write-backs, drains and the execute stage need no credit and never wait for a client
-   request; the lookup never stalls; only client acceptance waits (credits, slots). Every parked
-   miss is woken by the completion of the fill, drain, write-back or hit that blocks it; table
-   entries free as parked misses allocate, descriptors as queues drain, and neither waits for the
-   spill queue, so a spilled request is always sent back eventually.
+   Fills, write-backs, poison writes, drains and the execute stage need no credit and never wait
+   for a client request; the lookup never stalls; only client acceptance waits (credits, slots).
+   Every parked miss is woken by the completion of the fill, drain, write-back or hit that blocks
+   it; table entries free as parked misses allocate, descriptors as queues drain, and neither
+   waits for the spill queue, so a spilled request is always sent back eventually. No mark of a
+   poisoned QP holds a way, an entry or queue room, so no miss waits for firmware's rewrite.
 
 Updates without a read-for-update lock
 --------------------------------------
@@ -719,7 +724,8 @@ RAMs and storage
 =============================== ======================= ======================= ===============
 Storage                         enclosure-100g          boot-25g                Kind
 =============================== ======================= ======================= ===============
-tag RAM                         128 x 128               8 x 40                  ``omr_ram_1r1w``
+tag RAM                         128 x 124               8 x 38                  ``omr_ram_1r1w``
+poison RAM (one bit per QP)     256 x 64                2 x 32                  ``omr_ram_1r1w``
 data RAM                        512 x 1024 (64 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 reorder buffer                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
 write-data RAM                  256 x 1024 (32 KB)      16 x 1024 (2 KB)        ``omr_ram_1r1w``
@@ -738,14 +744,15 @@ fill-done register              1 x 1041                1 x 1032                
 response registers              5 x 1032                5 x 1032                flops
 hit-FIFO counts, table          512 x 2, 16             16 x 2, 8               flops
 write-back entries              16                      8                       flops
-poison slots (state, tag)       128 x 2 x 9             8 x 4 x 5               flops
+poison-write FIFO               16 x 4                  8 x 3                   ``omr_fifo_sync``
 stage 3 registers               about 90 bits           about 70 bits           flops
 =============================== ======================= ======================= ===============
 
-After reset the tag RAM is cleared (one set per cycle), the slot free list and the descriptor
-free list are filled (one entry per cycle) and the multi-queue clears its queue state (``CTX_QDS``
-cycles); the longest walk is 256 cycles in enclosure-100g (16 in boot-25g), the size of the
-largest pool, against 16,384 before. Every client ready is low until ``init_done``. Other RAM
+After reset the tag RAM and the poison RAM are cleared (one word of each per cycle: 256 cycles in
+enclosure-100g, the poison RAM's depth, and 8 in boot-25g, the tag RAM's), the slot free list and
+the descriptor free list are filled (one entry per cycle) and the multi-queue clears its queue
+state (``CTX_QDS`` cycles); the longest walk is 256 cycles in enclosure-100g (16 in boot-25g).
+Every client ready is low until ``init_done``. Other RAM
 contents
 are never read before written.
 
@@ -767,15 +774,20 @@ Decisions taken here
   written back; writes to it are dropped until the register file rewrites the whole line.
 - A write-back is retried from its own entry (which keeps the line until the response), at most
   twice, before the QP is poisoned.
-- A poisoned QP's mark is kept on chip without a per-QPN array, first in its set: a poison slot
-  (set associative like the lines, read with the set's other state and compared in parallel),
-  then its own pinned error line (a failed fill) or its write-back entry (a failed write-back
-  whose set had no free slot when it was evicted). A dirty eviction reserves a slot when one is
-  free but does not wait for one, so marks never hold an eviction; a shortage of slots costs the
-  set a way per pinned QP, or the cache a write-back entry per held QP, never a dropped mark. DRAM
-  cannot hold the mark: a write-back that failed every attempt shows that the line cannot be
+- A poisoned QP's mark is one bit per QP in an on-chip RAM (16,384 bits in enclosure-100g, one
+  of the 32 bits per QP of the Architecture document's budget). Any bounded store of marks
+  (slots per set, pinned lines, held entries) runs out when enough QPs of one set are poisoned,
+  and then either drops a mark (a stale fill) or takes a way, an entry or queue room from QPs
+  without an error, which firmware need not ever give back (it may leave a lost QP unrewritten).
+  DRAM cannot hold the mark: a write-back that failed every attempt shows that the line cannot be
   written there, and a filled line in the error state could not be told from a QP that firmware
-  or the completion unit put in the error state.
+  or the completion unit put in the error state. The bit is read for every operation in stage 1
+  beside the tag word, so the mark costs no search and no decision cycle.
+- A poisoned QP's miss allocates a way and refuses the fill (the error line without a read)
+  rather than being answered without a line: the refused fill keeps the QP's request order and
+  the register file's rewrite on the machinery of every other miss (the rewrite needs a line to
+  hold its data anyway), and the way it takes is a clean line, evicted like any other once its
+  requests are done.
 
 Not built, limits
 -----------------
@@ -784,14 +796,13 @@ Not built, limits
 - No invalidate or flush command: firmware must change contexts through the cache (the register
   file client), not in DRAM; a context in DRAM is stale while its line is cached and dirty.
 - ``cfg_ctx_base`` may change only while the cache is idle and holds no line (after reset).
-- Poison room is bounded (section "Errors"): beyond the ``POISON_WAYS`` slots of a set, each
-  failed fill of the set pins a way and each failed write-back of the set holds a write-back
-  entry until firmware rewrites the QP. A set whose ways are all pinned allocates no line for its
-  other QPs, and with every write-back entry held no dirty line is evicted; the misses so held
-  park, and once they fill the blocked-miss table the misses of other sets spill and wait too. A
-  pin or a hold does not move into a slot that frees later. ``top/aeq_full_ctx_boot`` fails the
-  fills of 40 QPs at boot-25g, 5 in each of the 8 sets: by count, 4 slots and one pinned way in
-  each set, and the other QPs' Writes complete on the set's other way.
+- A write-back entry that failed every attempt stays allocated until the completion unit takes
+  its QP error report (as the fill engine's report room, this bounds the reports waiting, not the
+  poisoned QPs); while the completion unit does not take reports, the failed entries are not
+  free for other dirty evictions.
+- A request of a poisoned QP that misses takes a way for the refused fill's error line (clean,
+  evictable once its requests are done), as any miss does: a QP that keeps requesting its lost
+  context keeps an error line in its set like a hot QP keeps its line.
 - A read of the register-file client still allocates and may evict like any other request (no
   probe without allocation), and a miss behind its own pending write-back waits for the write
   response instead of being served from the write-back entry.
@@ -844,7 +855,8 @@ Not built, limits
 Verification status
 -------------------
 
-Run on the poison slots, pinned lines and held entries of section "Errors" (this version):
+Run on the poison slots, pinned lines and held entries that the per-QP poison bit replaced (the
+version before):
 ``make lint-verilator lint-slang`` pass on both configurations and Verible's format check on
 the changed files; ``unit/ctx_cache`` 26 of 26 pass; top level ``top/ctx_poison_boot``,
 ``top/axi_err_ctx_boot``, ``top/aeq_full_ctx_boot`` (40 failed fills at boot-25g, past the slots

@@ -443,8 +443,8 @@ module omr_ctx_lookup #(
     wire             sel_err = way_err[sel_way];
 
     // Victim candidates: invalid, or not in queued mode with no request in the hit FIFO; a dirty
-    // one only when a write-back entry is free. Preference:
-    // invalid, not recently used, any; lowest way first.
+    // one only when a write-back entry is free. Preference: invalid, not recently used, any;
+    // lowest way first.
     reg  [ WAYS-1:0] cand;
     reg  [WAY_W-1:0] vic_way;
     reg              vic_found;
@@ -544,21 +544,30 @@ module omr_ctx_lookup #(
     // write-back entry carries its mark: the entry's mark ends at the edge that writes the bit,
     // so no decision finds the QP unmarked in between.
     // ---------------------------------------------------------------------------------------------
-    wire [ PA_W-1:0] l2_pword = l2_qpn_reg[QPN_W-1:PB_W];
-    wire [ PB_W-1:0] l2_pbit = l2_qpn_reg[PB_W-1:0];
+    wire [PA_W-1:0] l2_pword;
+    wire [PB_W-1:0] l2_pbit;
     wire [PBITS-1:0] pword_rd_data;
-    reg              pfwd_valid_reg;
-    reg  [ PA_W-1:0] pfwd_word_idx_reg;
-    reg  [PBITS-1:0] pfwd_word_reg;
-    wire [PBITS-1:0] cur_pword = (pfwd_valid_reg && (pfwd_word_idx_reg == l2_pword)) ?
-        pfwd_word_reg : pword_rd_data;
-    wire [PBITS-1:0] pbit_onehot = {{(PBITS - 1) {1'b0}}, 1'b1} << l2_pbit;
-    wire             qp_poisoned = cur_pword[l2_pbit] || wb_mark_match;
-    wire             poison_set = (act_fill && l2_err_reg) || (l2_pmark_reg && wb_mark_match);
-    wire             poison_clr = hit_push_any && regs_rewrite;
-    wire             pword_wr = poison_set || poison_clr;
-    wire [PBITS-1:0] pword_new = poison_clr ? (cur_pword & ~pbit_onehot) :
-        (cur_pword | pbit_onehot);
+    reg pfwd_valid_reg;
+    reg [PA_W-1:0] pfwd_word_idx_reg;
+    reg [PBITS-1:0] pfwd_word_reg;
+    wire [PBITS-1:0] cur_pword;
+    wire [PBITS-1:0] pbit_onehot;
+    wire qp_poisoned;
+    wire poison_set;
+    wire poison_clr;
+    wire pword_wr;
+    wire [PBITS-1:0] pword_new;
+
+    assign l2_pword = l2_qpn_reg[QPN_W-1:PB_W];
+    assign l2_pbit = l2_qpn_reg[PB_W-1:0];
+    assign pbit_onehot = {{(PBITS - 1) {1'b0}}, 1'b1} << l2_pbit;
+    assign cur_pword = (pfwd_valid_reg && (pfwd_word_idx_reg == l2_pword)) ? pfwd_word_reg :
+        pword_rd_data;
+    assign qp_poisoned = cur_pword[l2_pbit] || wb_mark_match;
+    assign poison_set = (act_fill && l2_err_reg) || (l2_pmark_reg && wb_mark_match);
+    assign poison_clr = hit_push_any && regs_rewrite;
+    assign pword_wr = poison_set || poison_clr;
+    assign pword_new = poison_clr ? (cur_pword & ~pbit_onehot) : (cur_pword | pbit_onehot);
 
     omr_ram_1r1w #(
         .WIDTH(PBITS),
@@ -797,14 +806,14 @@ module omr_ctx_lookup #(
 
     // Set events: the fill ended the set's busy time, a retry left the table, or the last queued
     // request of a line left queued mode (its way may become a victim).
-    assign ev_set_valid = act_fill || act_alloc_retry || reinj_last;
-    assign ev_set       = l2_set;
+    assign ev_set_valid       = act_fill || act_alloc_retry || reinj_last;
+    assign ev_set             = l2_set;
 
-    assign evt_hit      = act_hit_client || (act_queue_line && sel_filled);
-    assign evt_miss     = act_alloc_client || act_park;
-    assign evt_merge    = (act_queue_line && !sel_filled) || act_queue_bmt;
-    assign evt_evict    = act_alloc && vic_valid;
-    assign evt_park     = act_park;
+    assign evt_hit            = act_hit_client || (act_queue_line && sel_filled);
+    assign evt_miss           = act_alloc_client || act_park;
+    assign evt_merge          = (act_queue_line && !sel_filled) || act_queue_bmt;
+    assign evt_evict          = act_alloc && vic_valid;
+    assign evt_park           = act_park;
 
     // Readys are checked by the bound assertions: the pipeline never waits for them.
     wire unused_readys = m_hit_ready ^ m_enq_ready ^ m_job_ready ^ m_miss_ready;

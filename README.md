@@ -84,9 +84,9 @@ are specified but not yet built.
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
   per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
-  write-back (marks in per-set poison slots, else the QP's pinned error line or held
-  write-back entry, so no poisoned QP is ever filled from DRAM until firmware rewrites it),
-  error reports that never hold
+  write-back (one poison bit per QP in an on-chip RAM, so no poisoned QP is ever filled from
+  DRAM until firmware rewrites it, and marks take no way, write-back entry or queue room from
+  other QPs, however many are poisoned), error reports that never hold
   read data, read-modify-write, atomic set-bits, clear-bits and field writes at the data stage
   for the words with two writers (0 and 11).
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
@@ -451,12 +451,6 @@ Known weaknesses (found by review or tests, not fixed):
   repeat when it is sent again).
 - RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
   read-request table is not told, and sends the Read's remaining response packets.
-- Context cache: poison marks are bounded per set (2 slots per set at enclosure-100g, 4 at
-  boot-25g): beyond them each failed fill pins its error line in a way and each failed
-  write-back holds a write-back entry until firmware rewrites the QP; a set with every way
-  pinned allocates no line for its other QPs, and with every entry held no dirty line is
-  evicted (no poisoned QP is ever filled from DRAM). No run reaches a held entry or a fully
-  pinned set.
 - Segmenter: the word-6 write FIFO now carries, for a turn's last packet, words 7 and 8's
   fields with it (about 190 bits per entry: turn-end flag, slot, QPN, word 6, word 7, ACK
   count, tokens) where the slot index would do (the slot is not reused until that write is
