@@ -171,10 +171,10 @@ stalls (each FIFO push is checked by an assertion). Operation kinds:
 - blocked-miss retry (a parked miss tries to allocate again);
 - poison write (a write-back failed its last attempt: its QP's bit is set, section "Errors").
 
-The arbiter gives a completed fill priority, then a poison write, then a request coming back from
-a logical queue (a queued request of a line, or a spilled request), then round-robin over the
-five clients and the retry. A client request is accepted when a reorder-buffer credit is free and, for a read, a
-slot is free; nothing else. A miss that finds the blocked-miss table or the descriptor pool
+The arbiter gives a completed fill priority, then a poison write, then a request coming back from a
+logical queue (a queued request of a line, or a spilled request), then round-robin over the five
+clients and the retry. A client request is accepted when a reorder-buffer credit is free and, for a
+read, a slot is free; nothing else. A miss that finds the blocked-miss table or the descriptor pool
 exhausted waits in the spill queue (section "Spill queue"), so a shortage of miss resources holds
 only the misses that need them: hits, and the register-file client's writes, keep flowing.
 
@@ -310,10 +310,10 @@ command marked *refuse* (its QP is poisoned) issues no read and completes from t
 miss FIFO as the error line (section "Errors").
 
 Write-back: a dirty victim takes a write-back entry (16 in enclosure-100g, 8 in boot-25g), which
-holds the victim's QPN and its 128-byte line (line RAM) until the write response. The victim read in the hit FIFO copies the line into the entry after every older
-request of that line executed.
-The DMA write (tag = entry) is issued, then its beats; a write response without error frees the
-entry, one with an error sends the same line again (section "Errors").
+holds the victim's QPN and its 128-byte line (line RAM) until the write response. The victim read in
+the hit FIFO copies the line into the entry after every older request of that line executed. The DMA
+write (tag = entry) is issued, then its beats; a write response without error frees the entry, one
+with an error sends the same line again (section "Errors").
 
 Errors
 ------
@@ -854,6 +854,26 @@ Not built, limits
 
 Verification status
 -------------------
+
+Run on the per-QP poison bit of section "Errors" (this version): ``make lint-verilator lint-slang
+lint-format`` and ``make elab`` pass on both configurations; ``unit/ctx_cache`` 26 of 26 pass; top
+level, boot-25g: ``top/ctx_poison_boot``, ``top/ctx_poison_fill_boot``, ``top/aeq_full_ctx_boot``,
+``top/write_basic_boot``, ``top/write_random_boot``, the seven ``top/axi_err_*_boot`` runs,
+``top/cq_overflow_boot``, ``top/irq_aeq_boot`` and the seven ``top/write_reset*_boot`` runs pass;
+``top/tput_ctx_miss_enc`` passes at 97.47 % of the all-hit throughput (target at least 90 %; 97.87 %
+before). The tests of many poisoned QPs (``unit/ctx_cache`` ``ctx_poison_many_enc``, ``_boot``,
+``_wb_enc``, ``_wb_boot``: more poisoned QPs in one set than its ways, and more failed write-backs
+than write-back entries; ``top/ctx_poison_set_enc``, ``_boot``: six failed fills in one set, then
+Writes on another QP of the set) pass on this version, run on a copy of the tree with those tests
+added. ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 <build> ctx``, 2 cores):
+83,818 cells, 15,360 flip-flops, 92 macros, 19,381 um\ :sup:`2` (84,696, 15,412 and 19,438 before);
+worst setup slack -313.2 ps before placement (-388.9 before), on the path from
+``m_ctx_rsp_ready[1]`` to the request arbiter's slot free list as before; 54 failing endpoints (125
+before), all starting at input ports: no path from a register fails (worst +238.2 ps; the stage 2
+paths into the poison RAM +1,417 ps; timed by a script outside the project); the combinational
+grant from ``s_ctx_req_write`` to ``s_ctx_req_ready`` has -576.6 ps (-563.5 before; its logic from
+input to output is unchanged).
+Enclosure-100g was not run through the flow.
 
 Run on the poison slots, pinned lines and held entries that the per-QP poison bit replaced (the
 version before):

@@ -289,7 +289,7 @@ with crossing bounds on every path between the clocks and unit budgets that add 
 period per interface (50 % outside each port between units; the block's ports 30 %): each unit
 alone (`make synth`; the seven units changed this stop measured on the current RTL, the others
 before), 12 of the 16 units have no failing core_clk path; the requester ACK handling
-(-1,353.5 ps), the context cache (-388.9 ps), the completion unit (-78.4 ps) and the segmenter
+(-1,353.5 ps), the context cache (-313.2 ps), the completion unit (-78.4 ps) and the segmenter
 (-35.7 ps) miss. Ten units have combinational input-to-output paths, which these budgets leave
 no time (-195.7 to -736.0 ps). Measured before this stop's RTL changes: the whole boot-25g
 netlist (`make synth-boot`, 729,131 cells) has -895.8 ps on core_clk (235
@@ -510,7 +510,7 @@ Known weaknesses (found by review or tests, not fixed):
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
   (`make synth`, units alone): segmenter 129,957, responder 122,013, TX frame builder 115,223,
-  requester ACK handling 106,579, context cache 84,696, completion unit 46,260; the segmenter's
+  requester ACK handling 106,579, context cache 83,818, completion unit 46,260; the segmenter's
   per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
   whole 1,024-bit lines in its five response registers, its execute stage and its fill
   assembly, as its client ports carry whole lines (word-granular client ports, which change
@@ -520,7 +520,7 @@ Known weaknesses (found by review or tests, not fixed):
   crossing bounds and unit budgets of `syn/unit_constraints.sdc`): requester ACK handling
   -1,353.5 ps, 203 endpoints (input `rdq_free_valid` through `u_jobs` to `u_decide`, logic
   depth; from registers only -922.6 ps, `u_in_reg` through `u_jobs` to `u_decide`, timed by a
-  script outside the project), context cache -388.9 ps (`m_ctx_rsp_ready` into the request
+  script outside the project), context cache -313.2 ps (`m_ctx_rsp_ready` into the request
   arbiter's free list), completion unit -78.4 ps (`u_cq/s1_idx_reg` to the output
   `s_qperr_ready`), segmenter -35.7 ps (`u_engine.eng_slot` to the output `evt`); ten units'
   combinational input-to-output paths fail the unit budgets by their own delay (-195.7 to
