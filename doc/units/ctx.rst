@@ -990,7 +990,7 @@ x 1024 x 16, 1024 x 8, 38 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 16;
 before: 1056 x 24, 2 x 1024 x 16, 1024 x 4, 26 x 8, 5 x 24, 7, 2 x 6, 5, 1 x 64. The flip-flop
 growth is the
 stage 3 registers (about 1,100 bits), the descriptor head FIFO and the poisoned-QP table (since
-replaced by the per-set poison slots); the
+replaced by the per-QP poison bit); the
 cells grow with the spill and error logic.
 
 The write operation field (``op``), measured the same way on its own (before: the version

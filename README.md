@@ -346,14 +346,14 @@ Known weaknesses (found by review or tests, not fixed):
 - Requester ACK handling with Read responses: 106,579 cells at boot-25g with 16 job slots
   (`make synth`, unit alone), over the 40,000 cells of a layout run, and -1,353.5 ps of setup
   slack (below).
-- Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
-  bit); with the scheduler's 16 (2-bit state, 14-bit list link) the block holds 31 per QP
-  against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
-  is lazy (a timeout fires between T and about 2T after the last re-arm; a touch such as an RNR
-  wait takes effect within 2^8 + 1 ticks, 2^4 + 1 at boot-25g); every armed QP costs the ACK
-  handling one timer check (a context read and write) per link, at most every 2^8 ticks. Its
-  event outputs are wired to the counter block at indices 104 to 107 and the read-request
-  table's at 108 to 111 (the register document still lists them unassigned).
+- Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed bit);
+  with the scheduler's 16 (2-bit state, 14-bit list link) and the context cache's poison bit the
+  block holds 32 per QP, the whole budget of 32 (Architecture document, "On-chip state indexed
+  by QPN"). Its re-arm is lazy (a timeout fires between T and about 2T after the last re-arm; a
+  touch such as an RNR wait takes effect within 2^8 + 1 ticks, 2^4 + 1 at boot-25g); every armed
+  QP costs the ACK handling one timer check (a context read and write) per link, at most every
+  2^8 ticks. Its event outputs are wired to the counter block at indices 104 to 107 and the
+  read-request table's at 108 to 111 (the register document still lists them unassigned).
 - Context cache: set-bits, clear-bits and field writes are applied atomically at the data
   stage, but there is no read-for-update lock: two clients that each read a word and write it
   back whole (operation 0) can still lose an update. The unit testbench drives operation 0
