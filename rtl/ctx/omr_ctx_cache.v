@@ -6,14 +6,18 @@
 // holds only its own QP: the QP's later requests wait in its logical queue (omr_multi_queue)
 // while other QPs hit and miss freely. Misses to a QP with a fill in flight merge into it; one
 // fill per set in flight; dirty victims are written back; a QP's fill waits for its own pending
-// write-back. CTX_ROB_ENTRIES reorder-buffer slots bound the requests in flight.
-// Pipeline: request arbiter (accept) -> lookup stage 1 (tag RAM read) -> stage 2 (decision) ->
-// hit FIFO -> execute X1..X3 (data RAM read-modify-write) -> reorder buffer -> response register.
+// write-back. A QP whose fill or write-back failed is poisoned (one bit per QP in an on-chip RAM):
+// its fills are refused (the error line, no read) until the register file rewrites its whole
+// line. CTX_ROB_ENTRIES reorder-buffer slots bound the requests in flight.
+// Pipeline: request arbiter (accept) -> lookup stage 1 (tag and poison RAM read) -> stage 2
+// (decision) -> hit FIFO -> execute X1..X3 (data RAM read-modify-write) -> reorder buffer ->
+// response register.
 // Latency (all hit, no contention): request accepted to m_ctx_rsp_valid 8 cycles. Throughput:
 // one request per cycle accepted; one response per cycle, one per two cycles per client.
 // Handshakes: valid/ready; s_ctx_req_ready depends on s_ctx_req_valid (round-robin grant).
-// After reset, init walks clear the tag RAM, fill the slot free list and clear the multi-queue
-// (NUM_QP cycles); every ready stays low until init_done. evt: single-cycle counter events,
+// After reset, init walks clear the tag RAM and the poison RAM, fill the slot free list and the
+// descriptor free list and clear the multi-queue (CTX_QDS cycles at most; 256 at enclosure-100g);
+// every ready stays low until init_done. evt: single-cycle counter events,
 // listed in the context cache document, section "Counter events".
 `default_nettype none
 
