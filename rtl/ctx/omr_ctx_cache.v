@@ -6,14 +6,18 @@
 // holds only its own QP: the QP's later requests wait in its logical queue (omr_multi_queue)
 // while other QPs hit and miss freely. Misses to a QP with a fill in flight merge into it; one
 // fill per set in flight; dirty victims are written back; a QP's fill waits for its own pending
-// write-back. CTX_ROB_ENTRIES reorder-buffer slots bound the requests in flight.
-// Pipeline: request arbiter (accept) -> lookup stage 1 (tag RAM read) -> stage 2 (decision) ->
-// hit FIFO -> execute X1..X3 (data RAM read-modify-write) -> reorder buffer -> response register.
+// write-back. A QP whose fill or write-back failed is poisoned (one bit per QP in an on-chip RAM):
+// its fills are refused (the error line, no read) until the register file rewrites its whole
+// line. CTX_ROB_ENTRIES reorder-buffer slots bound the requests in flight.
+// Pipeline: request arbiter (accept) -> lookup stage 1 (tag and poison RAM read) -> stage 2
+// (decision) -> hit FIFO -> execute X1..X3 (data RAM read-modify-write) -> reorder buffer ->
+// response register.
 // Latency (all hit, no contention): request accepted to m_ctx_rsp_valid 8 cycles. Throughput:
 // one request per cycle accepted; one response per cycle, one per two cycles per client.
 // Handshakes: valid/ready; s_ctx_req_ready depends on s_ctx_req_valid (round-robin grant).
-// After reset, init walks clear the tag RAM, fill the slot free list and clear the multi-queue
-// (NUM_QP cycles); every ready stays low until init_done. evt: single-cycle counter events,
+// After reset, init walks clear the tag RAM and the poison RAM, fill the slot free list and the
+// descriptor free list and clear the multi-queue (CTX_QDS cycles at most; 256 at enclosure-100g);
+// every ready stays low until init_done. evt: single-cycle counter events,
 // listed in the context cache document, section "Counter events".
 `default_nettype none
 
@@ -99,13 +103,11 @@ module omr_ctx_cache #(
     localparam BMT_ENTRIES = (NUM_SETS >= 64) ? 16 : 8;
     localparam BMT_W = $clog2(BMT_ENTRIES);
     localparam BMTC_W = $clog2(BMT_ENTRIES + 1);
-    // Write-back entries (each holds a victim's line until its write response), write attempts
-    // after a failed one, poison slots per set (poisoned QPs' marks, and one reserved by each
-    // pending write-back)
+    // Write-back entries (each holds a victim's line until its write response) and write
+    // attempts after a failed one
     localparam WB_ENTRIES = (NUM_SETS >= 16) ? 16 : NUM_SETS;
     localparam WB_W = $clog2(WB_ENTRIES);
     localparam WB_RETRIES = 2;
-    localparam POISON_WAYS = (NUM_SETS >= 64) ? 2 : 4;
     localparam HIT_DEPTH = 2;
     // Logical queues: queue 0 is the spill queue, the others the descriptor pool (context cache
     // document, section "Queue descriptor pool")
@@ -164,6 +166,10 @@ module omr_ctx_cache #(
     wire [ WAY_W-1:0] fill_way;
     wire [LINE_W-1:0] fill_data;
     wire              fill_err;
+    // Poison writes of failed write-backs to the arbiter
+    wire              pmark_valid;
+    wire              pmark_ready;
+    wire [ QPN_W-1:0] pmark_qpn;
     // Requests back from the per-QP queues
     wire              reinj_valid;
     wire              reinj_ready;
@@ -196,6 +202,7 @@ module omr_ctx_cache #(
     wire              op_fill;
     wire              op_retry;
     wire              op_spill;
+    wire              op_pmark;
     wire [ QPN_W-1:0] op_qpn;
     wire [  CL_W-1:0] op_client;
     wire [TAGC_W-1:0] op_tag;
@@ -237,10 +244,8 @@ module omr_ctx_cache #(
     // Write-back buffer
     wire [ QPN_W-1:0] wb_cmp_qpn;
     wire              wb_pend_match;
-    wire              poison_match;
-    wire              poison_room;
-    wire              poison_set_valid;
-    wire              poison_clr_valid;
+    wire              wb_mark_match;
+    wire              wb_mark_clr_valid;
     wire              miss_refuse;
     wire              fqerr_valid;
     wire              fqerr_ready;
@@ -349,6 +354,9 @@ module omr_ctx_cache #(
         .s_fill_qpn     (fill_qpn),
         .s_fill_way     (fill_way),
         .s_fill_err     (fill_err),
+        .s_pmark_valid  (pmark_valid),
+        .s_pmark_ready  (pmark_ready),
+        .s_pmark_qpn    (pmark_qpn),
         .s_reinj_valid  (reinj_valid),
         .s_reinj_ready  (reinj_ready),
         .s_reinj_qpn    (reinj_qpn),
@@ -376,6 +384,7 @@ module omr_ctx_cache #(
         .m_op_fill      (op_fill),
         .m_op_retry     (op_retry),
         .m_op_spill     (op_spill),
+        .m_op_pmark     (op_pmark),
         .m_op_qpn       (op_qpn),
         .m_op_client    (op_client),
         .m_op_tag       (op_tag),
@@ -412,6 +421,7 @@ module omr_ctx_cache #(
         .s_op_fill         (op_fill),
         .s_op_retry        (op_retry),
         .s_op_spill        (op_spill),
+        .s_op_pmark        (op_pmark),
         .s_op_qpn          (op_qpn),
         .s_op_client       (op_client),
         .s_op_tag          (op_tag),
@@ -451,10 +461,8 @@ module omr_ctx_cache #(
         .ev_hc_set         (ev_hc_set),
         .wb_cmp_qpn        (wb_cmp_qpn),
         .wb_pend_match     (wb_pend_match),
-        .poison_match      (poison_match),
-        .poison_room       (poison_room),
-        .poison_set_valid  (poison_set_valid),
-        .poison_clr_valid  (poison_clr_valid),
+        .wb_mark_match     (wb_mark_match),
+        .wb_mark_clr_valid (wb_mark_clr_valid),
         .wb_free_valid     (wb_free_valid),
         .wb_free_idx       (wb_free_idx),
         .wb_alloc_valid    (wb_alloc_valid),
@@ -708,47 +716,46 @@ module omr_ctx_cache #(
     // Write-back engine (DMA write client)
     // ---------------------------------------------------------------------------------------------
     omr_ctx_wb #(
-        .QPN_W      (QPN_W),
-        .NUM_SETS   (NUM_SETS),
-        .DATA_W     (DATA_W),
-        .WB_ENTRIES (WB_ENTRIES),
-        .WB_RETRIES (WB_RETRIES),
-        .POISON_WAYS(POISON_WAYS)
+        .QPN_W     (QPN_W),
+        .DATA_W    (DATA_W),
+        .WB_ENTRIES(WB_ENTRIES),
+        .WB_RETRIES(WB_RETRIES)
     ) u_wb (
-        .clk             (clk),
-        .rst             (rst),
-        .cfg_ctx_base    (cfg_ctx_base),
-        .cmp_qpn         (wb_cmp_qpn),
-        .pend_match      (wb_pend_match),
-        .poison_match    (poison_match),
-        .poison_room     (poison_room),
-        .poison_set_valid(poison_set_valid),
-        .poison_clr_valid(poison_clr_valid),
-        .free_valid      (wb_free_valid),
-        .free_idx        (wb_free_idx),
-        .alloc_valid     (wb_alloc_valid),
-        .alloc_qpn       (wb_alloc_qpn),
-        .s_wbd_valid     (wbd_valid),
-        .s_wbd_idx       (wbd_idx),
-        .s_wbd_data      (wbd_data),
-        .m_wr_req_valid  (m_wr_req_valid),
-        .m_wr_req_ready  (m_wr_req_ready),
-        .m_wr_req_addr   (m_wr_req_addr),
-        .m_wr_req_len    (m_wr_req_len),
-        .m_wr_req_tag    (m_wr_req_tag),
-        .m_wr_data_valid (m_wr_data_valid),
-        .m_wr_data_ready (m_wr_data_ready),
-        .m_wr_data_data  (m_wr_data_data),
-        .m_wr_data_last  (m_wr_data_last),
-        .s_wr_rsp_valid  (s_wr_rsp_valid),
-        .s_wr_rsp_ready  (s_wr_rsp_ready),
-        .s_wr_rsp_tag    (s_wr_rsp_tag),
-        .s_wr_rsp_err    (s_wr_rsp_err),
-        .ev_free         (ev_wb_free),
-        .evt_wb          (evt_wb),
-        .m_qerr_valid    (wqerr_valid),
-        .m_qerr_ready    (wqerr_ready),
-        .m_qerr_qpn      (wqerr_qpn)
+        .clk            (clk),
+        .rst            (rst),
+        .cfg_ctx_base   (cfg_ctx_base),
+        .cmp_qpn        (wb_cmp_qpn),
+        .pend_match     (wb_pend_match),
+        .mark_match     (wb_mark_match),
+        .mark_clr_valid (wb_mark_clr_valid),
+        .m_pmark_valid  (pmark_valid),
+        .m_pmark_ready  (pmark_ready),
+        .m_pmark_qpn    (pmark_qpn),
+        .free_valid     (wb_free_valid),
+        .free_idx       (wb_free_idx),
+        .alloc_valid    (wb_alloc_valid),
+        .alloc_qpn      (wb_alloc_qpn),
+        .s_wbd_valid    (wbd_valid),
+        .s_wbd_idx      (wbd_idx),
+        .s_wbd_data     (wbd_data),
+        .m_wr_req_valid (m_wr_req_valid),
+        .m_wr_req_ready (m_wr_req_ready),
+        .m_wr_req_addr  (m_wr_req_addr),
+        .m_wr_req_len   (m_wr_req_len),
+        .m_wr_req_tag   (m_wr_req_tag),
+        .m_wr_data_valid(m_wr_data_valid),
+        .m_wr_data_ready(m_wr_data_ready),
+        .m_wr_data_data (m_wr_data_data),
+        .m_wr_data_last (m_wr_data_last),
+        .s_wr_rsp_valid (s_wr_rsp_valid),
+        .s_wr_rsp_ready (s_wr_rsp_ready),
+        .s_wr_rsp_tag   (s_wr_rsp_tag),
+        .s_wr_rsp_err   (s_wr_rsp_err),
+        .ev_free        (ev_wb_free),
+        .evt_wb         (evt_wb),
+        .m_qerr_valid   (wqerr_valid),
+        .m_qerr_ready   (wqerr_ready),
+        .m_qerr_qpn     (wqerr_qpn)
     );
 
     // ---------------------------------------------------------------------------------------------

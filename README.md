@@ -84,9 +84,9 @@ are specified but not yet built.
   waiting (a pool of queue descriptors, no per-QPN state), a spill queue so that a shortage of
   miss resources holds only the misses that need them, reorder buffer, miss merging, one fill
   per set, dirty write-back with bounded retry, poisoned QPs after a failed fill or
-  write-back (marks in per-set poison slots, else the QP's pinned error line or held
-  write-back entry, so no poisoned QP is ever filled from DRAM until firmware rewrites it),
-  error reports that never hold
+  write-back (one poison bit per QP in an on-chip RAM, so no poisoned QP is ever filled from
+  DRAM until firmware rewrites it, and marks take no way, write-back entry or queue room from
+  other QPs, however many are poisoned), error reports that never hold
   read data, read-modify-write, atomic set-bits, clear-bits and field writes at the data stage
   for the words with two writers (0 and 11).
 - DMA engine: one AXI4 manager for the descriptor, context, gather, scatter and completion
@@ -290,7 +290,7 @@ with crossing bounds on every path between the clocks and unit budgets that add 
 period per interface (50 % outside each port between units; the block's ports 30 %): each unit
 alone (`make synth`; the seven units changed this stop measured on the current RTL, the others
 before), 12 of the 16 units have no failing core_clk path; the requester ACK handling
-(-1,353.5 ps), the context cache (-388.9 ps), the completion unit (-78.4 ps) and the segmenter
+(-1,353.5 ps), the context cache (-313.2 ps), the completion unit (-78.4 ps) and the segmenter
 (-35.7 ps) miss. Ten units have combinational input-to-output paths, which these budgets leave
 no time (-195.7 to -736.0 ps). Measured before this stop's RTL changes: the whole boot-25g
 netlist (`make synth-boot`, 729,131 cells) has -895.8 ps on core_clk (235
@@ -347,14 +347,14 @@ Known weaknesses (found by review or tests, not fixed):
 - Requester ACK handling with Read responses: 106,579 cells at boot-25g with 16 job slots
   (`make synth`, unit alone), over the 40,000 cells of a layout run, and -1,353.5 ps of setup
   slack (below).
-- Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed
-  bit); with the scheduler's 16 (2-bit state, 14-bit list link) the block holds 31 per QP
-  against the budget of 32 (Architecture document, "On-chip state indexed by QPN"). Its re-arm
-  is lazy (a timeout fires between T and about 2T after the last re-arm; a touch such as an RNR
-  wait takes effect within 2^8 + 1 ticks, 2^4 + 1 at boot-25g); every armed QP costs the ACK
-  handling one timer check (a context read and write) per link, at most every 2^8 ticks. Its
-  event outputs are wired to the counter block at indices 104 to 107 and the read-request
-  table's at 108 to 111 (the register document still lists them unassigned).
+- Retransmit timer wheel: 15 on-chip bits per QP at enclosure-100g (14 list link, 1 armed bit);
+  with the scheduler's 16 (2-bit state, 14-bit list link) and the context cache's poison bit the
+  block holds 32 per QP, the whole budget of 32 (Architecture document, "On-chip state indexed
+  by QPN"). Its re-arm is lazy (a timeout fires between T and about 2T after the last re-arm; a
+  touch such as an RNR wait takes effect within 2^8 + 1 ticks, 2^4 + 1 at boot-25g); every armed
+  QP costs the ACK handling one timer check (a context read and write) per link, at most every
+  2^8 ticks. Its event outputs are wired to the counter block at indices 104 to 107 and the
+  read-request table's at 108 to 111 (the register document still lists them unassigned).
 - Context cache: set-bits, clear-bits and field writes are applied atomically at the data
   stage, but there is no read-for-update lock: two clients that each read a word and write it
   back whole (operation 0) can still lose an update. The unit testbench drives operation 0
@@ -452,12 +452,6 @@ Known weaknesses (found by review or tests, not fixed):
   repeat when it is sent again).
 - RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
   read-request table is not told, and sends the Read's remaining response packets.
-- Context cache: poison marks are bounded per set (2 slots per set at enclosure-100g, 4 at
-  boot-25g): beyond them each failed fill pins its error line in a way and each failed
-  write-back holds a write-back entry until firmware rewrites the QP; a set with every way
-  pinned allocates no line for its other QPs, and with every entry held no dirty line is
-  evicted (no poisoned QP is ever filled from DRAM). No run reaches a held entry or a fully
-  pinned set.
 - Segmenter: the word-6 write FIFO now carries, for a turn's last packet, words 7 and 8's
   fields with it (about 190 bits per entry: turn-end flag, slot, QPN, word 6, word 7, ACK
   count, tokens) where the slot index would do (the slot is not reused until that write is
@@ -517,7 +511,7 @@ Known weaknesses (found by review or tests, not fixed):
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
   (`make synth`, units alone): segmenter 129,957, responder 122,013, TX frame builder 115,223,
-  requester ACK handling 106,579, context cache 84,696, completion unit 46,260; the segmenter's
+  requester ACK handling 106,579, context cache 83,818, completion unit 46,260; the segmenter's
   per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
   whole 1,024-bit lines in its five response registers, its execute stage and its fill
   assembly, as its client ports carry whole lines (word-granular client ports, which change
@@ -527,7 +521,7 @@ Known weaknesses (found by review or tests, not fixed):
   crossing bounds and unit budgets of `syn/unit_constraints.sdc`): requester ACK handling
   -1,353.5 ps, 203 endpoints (input `rdq_free_valid` through `u_jobs` to `u_decide`, logic
   depth; from registers only -922.6 ps, `u_in_reg` through `u_jobs` to `u_decide`, timed by a
-  script outside the project), context cache -388.9 ps (`m_ctx_rsp_ready` into the request
+  script outside the project), context cache -313.2 ps (`m_ctx_rsp_ready` into the request
   arbiter's free list), completion unit -78.4 ps (`u_cq/s1_idx_reg` to the output
   `s_qperr_ready`), segmenter -35.7 ps (`u_engine.eng_slot` to the output `evt`); ten units'
   combinational input-to-output paths fail the unit budgets by their own delay (-195.7 to
