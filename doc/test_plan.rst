@@ -323,6 +323,13 @@ Run                                Case and check
                                    hold: none of them sends or completes again
 ``ctx_poison_fill_boot``           context fills failing on 11 QPs: none is filled from DRAM, sends
                                    or completes once DRAM answers; a QP created again runs
+``ctx_poison_set_*``               context fills failing on six QPs of one set (more than its
+                                   ways), a doorbell each, never rewritten: another QP of the set
+                                   and one of the next set complete four Writes each, the six send
+                                   nothing
+``unit/ctx_cache/*poison_many*``   fills failing on more QPs of one set than its ways (16 of 4, 6
+                                   of 2): the set's other QPs are read and written, the poisoned
+                                   ones never filled again
 ``rdsmoke_naks_boot``              Reads on a loss-free link: ``nak_count`` stays 0
 ``unit/ack_handler/chk_read_*``    a timer check after its QP's job read the context and after a
                                    later ``next_psn`` write: the timer keeps running

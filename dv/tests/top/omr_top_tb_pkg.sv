@@ -94,5 +94,6 @@ package omr_top_tb_pkg;
     `include "resp_recreate_psn_test.sv"
     `include "aeq_full_test.sv"
     `include "ctx_poison_test.sv"
+    `include "ctx_poison_set_test.sv"
     `include "rx_cut_test.sv"
 endpackage

@@ -684,6 +684,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "ctx_poison_set": begin
+                ctx_poison_set_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "rx_cut": begin
                 rx_cut_test #(CONFIG) x;
                 x = new(v);

@@ -24,4 +24,5 @@ package ctx_tb_pkg;
     `include "ctx_noblock_test.sv"
     `include "ctx_err_test.sv"
     `include "ctx_spill_test.sv"
+    `include "ctx_poison_many_test.sv"
 endpackage

@@ -3,7 +3,7 @@
 // the cache's packed client vectors, the DMA client interface, the status interface (with the QP
 // error output m_qperr_*, whose ready the environment drives). The bound checkers of the cache and
 // its common cells come with the sources of files.f. The test is chosen with +test=NAME: random
-// (default), race, reset, tput, noblock, err, spill.
+// (default), race, reset, tput, noblock, err, spill, poison_many.
 module tb_ctx_cache #(
     parameter int NUM_QP          = 16384,
     parameter int QPN_W           = 14,
@@ -180,6 +180,12 @@ module tb_ctx_cache #(
             end
             "err": begin
                 ctx_err_test t;
+                t = new(ci, cv, dif, sif, NUM_QP, QPN_W, CTX_ENTRIES, CTX_WAYS, CTX_ROB_ENTRIES,
+                        DATA_W);
+                t.run();
+            end
+            "poison_many": begin
+                ctx_poison_many_test t;
                 t = new(ci, cv, dif, sif, NUM_QP, QPN_W, CTX_ENTRIES, CTX_WAYS, CTX_ROB_ENTRIES,
                         DATA_W);
                 t.run();
