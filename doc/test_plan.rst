@@ -319,8 +319,8 @@ Run                                Case and check
                                    baseline run; context read errors), a ring with room and a ring
                                    with CQE write errors: flushes and other QPs go on, events lost
                                    only when full
-``ctx_poison_boot``                context write-backs failing on more QPs than a set's poison slots
-                                   hold: none of them sends or completes again
+``ctx_poison_boot``                context write-backs failing on ten QPs: none of them sends or
+                                   completes again
 ``ctx_poison_fill_boot``           context fills failing on 11 QPs: none is filled from DRAM, sends
                                    or completes once DRAM answers; a QP created again runs
 ``ctx_poison_set_*``               context fills failing on six QPs of one set (more than its
@@ -329,7 +329,9 @@ Run                                Case and check
                                    nothing
 ``unit/ctx_cache/*poison_many*``   fills failing on more QPs of one set than its ways (16 of 4, 6
                                    of 2): the set's other QPs are read and written, the poisoned
-                                   ones never filled again
+                                   ones never filled again; write-backs failing every attempt on
+                                   more QPs than write-back entries (36, 48): every eviction still
+                                   starts its write-back
 ``rdsmoke_naks_boot``              Reads on a loss-free link: ``nak_count`` stays 0
 ``unit/ack_handler/chk_read_*``    a timer check after its QP's job read the context and after a
                                    later ``next_psn`` write: the timer keeps running

@@ -1,4 +1,4 @@
-// ctx_poison: context lines that fail on more QPs than the poisoned-QP table holds, against the
+// ctx_poison: context lines that fail on ten or eleven QPs, none of them rewritten, against the
 // Context cache document ("Errors": no stale or undefined context is ever used or written back;
 // a poisoned QP is never filled from DRAM until firmware rewrites its line) and the Completion
 // unit document (such a QP's context is lost, event code 5, and nothing more is done for it).
@@ -13,9 +13,9 @@
 // +case=fill: failed fills. Eleven QPs (+qps) run one Write each, all acknowledged, and their
 // lines are evicted (DRAM holds the current lines). Then every read of the eleven lines is
 // answered SLVERR (DECERR on every other QP), and a QP-command read of each QP in turn fills its
-// line: each fill fails (the read returns the error line) and the QP is reported lost; the
-// first eight fill the poisoned-QP table, the rest find it full. The error lines are evicted,
-// DRAM answers every read normally again, and one more Write is posted and rung on each QP.
+// line: each fill fails (the read returns the error line) and the QP is reported lost. The
+// error lines are evicted, DRAM answers every read normally again, and one more Write is
+// posted and rung on each QP.
 // None may be served from DRAM: A sends no frame and writes no CQE of these QPs, a QP-command
 // read of each still returns the error line, and the event queue held a context lost event of
 // each. Then firmware creates the first QP's pair again (a whole-line write): it runs a Write
@@ -118,7 +118,7 @@ class ctx_poison_test #(
         end
     endtask
 
-    // Failed fills on more QPs than the poisoned-QP table holds (+case=fill)
+    // Failed fills on nq QPs (+case=fill)
     task body_fill();
         omr_fw_cq                         cq;
         omr_fw_cq                         cq_a;
@@ -146,7 +146,7 @@ class ctx_poison_test #(
             e.mem_a.add_error_range(
                 lo, lo + 127, (i % 2) ? `OMR_AXI_RESP_DECERR : `OMR_AXI_RESP_SLVERR, 1'b1, 1'b0);
         end
-        // one failed fill per QP, in QPN order: the first eight fill the poisoned-QP table
+        // one failed fill per QP, in QPN order
         rd0 = e.mem_a.n_rd_err;
         foreach (qs[i]) begin
             e.fw_a.read_ctx(qs[i].qpn, line);
@@ -314,7 +314,7 @@ class ctx_poison_test #(
         end
     endtask
 
-    // Failed write-backs on more QPs than the poisoned-QP table holds (+case=wb)
+    // Failed write-backs on nq QPs (+case=wb)
     task body_wb();
         omr_fw_cq               cq;
         omr_fw_cq               cq_a;
