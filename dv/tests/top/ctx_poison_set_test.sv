@@ -60,9 +60,10 @@ class ctx_poison_set_test #(
         e.create_pair(q);
     endtask
 
-    // Writes of 1 to 2,048 bytes on q, each signaled, each rung on its own, through the model
-    // and the scoreboard; the doorbells in a process of their own, so that a doorbell the block
-    // holds cannot keep the test from its check
+    // n Writes of 1 to 2,048 bytes on q, each signaled, through the model and the scoreboard,
+    // all posted, then one doorbell per Write (each with the SQ index after the last); the
+    // doorbells in a process of their own, so that a doorbell the block holds cannot keep the
+    // test from its check
     task post_checked(omr_fw_qp q, int unsigned n, ref omr_ref_msg ms[$]);
         omr_fw_qp qs[$];
         for (int unsigned i = 0; i < n; i++) begin
