@@ -94,6 +94,7 @@ package omr_top_tb_pkg;
     `include "resp_recreate_psn_test.sv"
     `include "aeq_full_test.sv"
     `include "ctx_poison_test.sv"
+    `include "ctx_poison_set_test.sv"
     `include "rx_cut_test.sv"
     `include "resp_recreate_rwqe_test.sv"
     `include "rwqe_slot_live_test.sv"
