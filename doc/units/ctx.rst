@@ -872,8 +872,13 @@ worst setup slack -313.2 ps before placement (-388.9 before), on the path from
 before), all starting at input ports: no path from a register fails (worst +238.2 ps; the stage 2
 paths into the poison RAM +1,417 ps; timed by a script outside the project); the combinational
 grant from ``s_ctx_req_write`` to ``s_ctx_req_ready`` has -576.6 ps (-563.5 before; its logic from
-input to output is unchanged).
-Enclosure-100g was not run through the flow.
+input to output is unchanged). At enclosure-100g (``syn/synth_units.sh 0``, this version and the
+version before, both run for this comparison): 361,076 cells, 63,903 flip-flops, 160 macros (the
+poison RAM's two), 90,106 um\ :sup:`2` against 377,540, 66,184, 158 and 91,868; worst setup slack
+-733.9 ps against -805.5, both from ``m_ctx_rsp_ready`` into the slot free list, 2,036 failing
+endpoints in both, in this version all from input ports (no path from a register fails, worst
++275.2 ps; stage 2 into the poison RAM macro +1,260 ps); the combinational grant -623.7 ps against -588.7 (the same
+logic, mapped with one more inverter level).
 
 Run on the poison slots, pinned lines and held entries that the per-QP poison bit replaced (the
 version before):
