@@ -99,7 +99,9 @@ of the receive WQE (``rq_ci`` before it was consumed); flags bit 1 always, bit 0
 immediate of a successful CQE. Status 0 success; 1 local length error (a Send longer than the
 receive buffer: the WQE is consumed with this CQE); 8 local DMA error (a scatter write of the
 message, or of another message of the QP still waiting for its CQE, got SLVERR or DECERR; or
-the receive WQE could not be read: ``wr_id`` is then whatever was read). A receive WQE bound to
+the receive WQE could not be read: ``wr_id`` is then whatever was read); 3 WR flush error, byte
+count 0 (the receive WQE of a Send message left open when its QP left the ready-to-send state,
+whose slot a slot check takes back: Responder document, "Slot checks"). A receive WQE bound to
 a Send message that a scatter error ends also completes with status 8. A Send left open by an
 error completes with opcode 8 RECV (its immediate is not known).
 
