@@ -2,7 +2,8 @@ Doorbell scheduler
 ==================
 
 ``rtl/sched/omr_doorbell_sched.v`` with ``rtl/sched/omr_sched_class_lists.v``,
-``rtl/sched/omr_sched_turn_table.v`` and ``rtl/sched/omr_sched_cls_lookup.v``. Takes doorbells
+``rtl/sched/omr_sched_turn_table.v``, ``rtl/sched/omr_sched_cls_lookup.v`` and
+``rtl/sched/omr_sched_cls_cache.v``. Takes doorbells
 from the register file, keeps a 2-bit state per QP, queues active QPs in four per-class ready
 lists, picks QPs by deficit round-robin across the classes and round-robin within a class, hands
 them to the segmenter one turn at a time and applies the rule of each turn's reason at turn
@@ -10,9 +11,11 @@ done; wakes from the requester ACK handling queue parked QPs, and a wake with ``
 decision) queues an idle QP too. A QP notice (firmware wrote context word 0) acts as a wake,
 and a flush notice (the QP error path's flush request) returns a parked QP to idle. The SQ
 producer index and the service class are not kept per QP: both are in the QP context (words 11 and 0). The segmenter reads them with the context at
-the start of each turn and returns at turn done whether work remains and the class; a QP queued
-at any other time has its class read from context word 0 (class lookup), whose result enters
-its class list without passing the event pipeline. Uses
+the start of each turn and returns at turn done whether work remains and the class. A small
+tagged class cache (not indexed by QPN: entries chosen by the low QPN bits, the high bits as
+tag) keeps the class that recent turn dones and lookups returned; a QP queued at any other time
+takes its class from the cache on a hit, and otherwise has it read from context word 0 (class
+lookup), whose result enters its class list without passing the event pipeline. Uses
 ``omr_fifo_sync``, ``omr_ram_1r1w``, ``omr_prio_enc``, ``omr_arb_rr`` and ``omr_arb_drr`` from
 ``rtl/common``.
 
@@ -20,7 +23,9 @@ Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64
 ``TURN_ENTRIES`` (QPs in their turn at most, 4 to 64; 32 in enclosure-100g, 16 in boot-25g:
 at least the segmenter's slots plus the hand-out FIFO's 4 entries, or decisions wait for a
 turn to end), ``CLS_LOOKUPS`` (class lookups in flight, a power of two, 4 to 64; 32 in
-enclosure-100g, 8 in boot-25g). Each is checked at elaboration.
+enclosure-100g, 8 in boot-25g), ``CLS_CACHE_ENTRIES`` (class cache entries, a power of two, 4
+to ``NUM_QP / 8``; 256 in enclosure-100g, 8 in boot-25g: at most the init walk's length, so the
+walk clears every entry). Each is checked at elaboration.
 
 Interfaces
 ----------
@@ -34,8 +39,9 @@ Ports                           Function
 ``s_db_*``                      doorbell: ``qpn[QPN_W]``, ``sq_pi[16]`` (the register file has
                                 written ``sq_pi`` into context word 11 before)
 ``m_sched_*``                   scheduled QP to the segmenter: ``qpn[QPN_W]``, ``class[2]``
-                                (the list it was taken from; 0 for a bypass without a class
-                                lookup, below; the segmenter does not use it)
+                                (the list it was taken from, or for a bypass the class it was
+                                to be queued in: 0 for a bypass of a QP whose class is neither
+                                cached nor looked up, below; the segmenter does not use it)
 ``s_turn_*``                    turn done: ``qpn[QPN_W]``, ``sq_next[16]`` (position reached),
                                 ``more`` (``sq_next`` short of the ``sq_pi`` the segmenter read
                                 at the turn's start), ``class[2]`` (word 0 as read then),
@@ -43,14 +49,16 @@ Ports                           Function
 ``s_wake_*``                    wake from the requester ACK handling: ``qpn[QPN_W]``, ``kick``
 ``s_qp_*``                      QP notice from the register file's QP command: ``qpn[QPN_W]``, one
                                 per command write that includes context word 0 (the same
-                                transfer the descriptor cache and the completion unit observe)
+                                transfer the descriptor cache and the completion unit observe);
+                                it also invalidates the QP's class cache entry
 ``s_flush_*``                   flush notice: ``qpn[QPN_W]``, a copy of each flush request of the
                                 completion unit's QP error path (sent once the QP's error state
                                 is written); ``omr_top`` forks the flush stream, taken when the
                                 ACK handling and the scheduler are both ready
 ``m_ctx_req_*``, ``s_ctx_rsp_*`` context cache client ``OMR_CTXC_SCHED``: reads (``qpn``,
-                                ``tag``) for class lookups; the response's word 0 (``word0[64]``)
-                                with its ``tag``; ``s_ctx_rsp_ready`` is always high
+                                ``tag``) for class lookups that miss in the class cache; the
+                                response's word 0 (``word0[64]``) with its ``tag``;
+                                ``s_ctx_rsp_ready`` is always high
 ``cfg_enable``                  0: no decision and no hand-out; every event is still taken
 ``cfg_sched_quantum[63:0]``     DRR quantum of class ``c`` at ``[16c+:16]``, in packets
 ``cfg_sched_freeze``            1: no decision and no hand-out except for a step
@@ -99,9 +107,10 @@ Rules per event
 ---------------
 
 "Queue" below means: append the QP to the tail of its class list, or, through the bypass, hand
-it out at once (state TURN). "Queue by lookup" means: the QP becomes QUEUED and a class lookup
-reads its context word 0; the lookup's result (an event of its own, below) queues it in that
-class. "Work remains" means the turn's ``more`` is 1, or a doorbell came during the turn whose
+it out at once (state TURN). "Queue by lookup" means: the QP becomes QUEUED and its class is
+taken from the class cache (section "Class cache" below) if the cache holds it, and otherwise
+a class lookup reads its context word 0; the lookup's result (below) queues it in that class.
+"Work remains" means the turn's ``more`` is 1, or a doorbell came during the turn whose
 producer index differs from the turn's ``sq_next``.
 
 - Doorbell: IDLE: queue by lookup. TURN: the turn-table entry records the doorbell and its
@@ -146,9 +155,9 @@ producer index differs from the turn's ``sq_next``.
 
   The turn's ``pkts`` are added to the owed packets of the QP's class. A turn done for a QP in
   another state is a protocol error: the bound checker flags it and the event changes nothing.
-- A class change (firmware writes word 0) is seen at the QP's next class lookup or the start of
-  its next turn; a QUEUED QP stays in its current list, and its hand-out carries the class of the
-  list it was taken from.
+- A class change (firmware writes word 0) is seen at the start of the QP's next turn at the
+  latest (the rule is in section "Class cache"); a QUEUED QP stays in its current list, and its
+  hand-out carries the class of the list it was taken from.
 - Hand-out (a list head taken by the class arbiter): the QP becomes TURN, takes a turn-table
   entry and ``(qpn, list class)`` enters the hand-out FIFO.
 
@@ -167,7 +176,9 @@ hand-out FIFO and in the turn table). It would have been the next decision anywa
 of service is that of the lists. A QP to be queued by lookup is bypassed only while no class
 lookup is in flight either (it would otherwise pass QPs queued before it); it then needs no
 lookup, and its hand-out carries class 0 (its class comes with its turn done). So a doorbell
-for an idle QP in an idle scheduler costs no context read. Another bypass (a turn done that
+for an idle QP in an idle scheduler costs no context read. A QP to be queued by lookup whose
+class the cache holds is bypassed like one whose class is known, under the same condition
+(no lookup in flight), and its hand-out carries the cached class. Another bypass (a turn done that
 re-queues) carries the class it was to be queued in; a lookup result is never bypassed (it
 enters its list and is decided from there).
 
@@ -207,7 +218,57 @@ Per turn and per lookup, in flops (not per QPN):
   from there its QP enters its class list (the lists' enqueue port, when stage W does not use
   it). So QPs queued by lookup enter their lists in the order of their doorbells and wakes; a lookup that misses in the context
   cache holds the results behind it for one miss (their reads are in flight meanwhile, and the
-  hand-outs of QPs already queued go on).
+  hand-outs of QPs already queued go on). An entry may also be taken already answered, with
+  the class from the class cache and no read (a hit while other lookups are in flight, below):
+  it goes through the order FIFO like the others, so it does not pass them.
+- Class cache (``omr_sched_cls_cache``), below.
+
+Class cache
+-----------
+
+``CLS_CACHE_ENTRIES`` entries (``CC``), direct-mapped: QP ``q`` may be held only in entry
+``q mod CC``, with ``q / CC`` as its tag. An entry is a valid bit, the tag and the class, in an
+``omr_ram_1r1w`` (not reset; the init walk after reset writes every entry invalid, entry ``a
+mod CC`` in the walk's cycle ``a``):
+
+=================== =================================== =================================
+Configuration       Entries x bits (valid, tag, class)  Bits
+=================== =================================== =================================
+enclosure-100g      256 x 9 (1, 6, 2)                   2,304 (flops)
+boot-25g            8 x 6 (1, 3, 2)                     48 (flops)
+=================== =================================== =================================
+
+It is a cache of what the QP context said, not per-QP state: its entries are shared by the QPs
+of equal low bits, and a lost or replaced entry costs only a class lookup.
+
+- Read: every event's entry is read in stage R (beside the state word) and compared in stage M:
+  hit when the entry is valid and its tag is the QP's. The entry is forwarded like the state
+  word, from the writes of the events then in M and W (section "Read-modify-write hazards"), so
+  an event sees the cache updates of every event before it.
+- Use: a doorbell, wake or kick that queues an IDLE or PARKED QP by lookup and hits takes the
+  cached class instead of a context read: with no class lookup in flight (entries in use 0,
+  result register included) the QP is queued in that class at once (list or bypass, like a turn
+  done that re-queues); with lookups in flight it takes a lookup entry already answered with
+  that class (no read), whose result enters the list after the results of the lookups before
+  it. So QPs queued by lookup enter their lists in the order of their events, hit or miss. A QP
+  notice never uses the cache (it queues a PARKED QP by a lookup with a read, or by the bypass
+  with class 0).
+- Fill: stage W writes the entry of every turn done of a QP in TURN, whatever its reason, with
+  the turn's ``class`` (word 0 as the segmenter read it at the turn's start); a lookup result
+  that came from a context read writes its class when it enters its list, unless stage W
+  writes the cache in that cycle (the fill is then skipped: only a later lookup is lost). A
+  fill replaces whatever QP the entry held.
+- Invalidate: stage W writes the entry of a QP notice's QP invalid (whichever QP it held).
+
+Class change rule: firmware writes word 0 before it sends the QP notice, and the notice
+invalidates the QP's entry, so a doorbell or wake processed after the notice finds no class
+cached for the QP and reads the class from the context (or bypasses with class 0). A turn or a
+lookup that read word 0 before the write may still end after the notice and fill the old
+class; then the QP is queued in its old class at most at that turn done or lookup result and at
+its next queueing by lookup after it. The first turn that starts after the write reads the new
+class, and its turn done writes it into the cache: a class change is seen at the start of the
+QP's next turn at the latest. The class decides only the order of service (DRR), never what a
+turn sends.
 
 Class lists (``omr_sched_class_lists``): one intrusive list per class, linked through the next-
 pointer RAM (word ``q`` names the QP after ``q``); head, tail and entry count (``QPN_W+1`` bits)
@@ -243,13 +304,15 @@ Pipeline
   the hand-out FIFO has room for it beside every decision in flight, the decision register is
   empty and the granted class may be dequeued. The list head goes into the decision register.
 - R: one event per cycle, round-robin over the decision register, wake (or notice), turn done
-  and doorbell. The state RAM word of the QP is read and its QPN compared with
-  the turn table's entries (registered one-hot match).
-- M: the state word arrives; the rule of the event gives the QP's new field, whether it is
-  queued, queued by lookup (a lookup entry taken, its read queued) or bypassed, the hand-out
+  and doorbell. The state RAM word of the QP and its class cache entry are read and its QPN
+  compared with the turn table's entries (registered one-hot match).
+- M: the state word and the class cache entry arrive (hit or miss); the rule of the event
+  gives the QP's new field, whether it is queued (in a known or cached class), queued by lookup
+  (a lookup entry taken, its read queued, or taken answered on a hit) or bypassed, the hand-out
   FIFO push (decision or bypass) and the turn-table update (entry taken, freed, or a flag set).
 - W: the new word is written; an enqueue is applied to the class list; a turn's packets are
-  added to its class's owed count. In a cycle without an enqueue from W, the lookup result
+  added to its class's owed count; a turn done fills, a QP notice invalidates the class cache
+  entry. In a cycle without an enqueue from W, the lookup result
   register's QP (if any) is enqueued instead.
 
 No event waits for a resource once it is granted: the pipeline never stalls.
@@ -271,6 +334,13 @@ consecutive events for QPs of one word see each other's updates in order, for ex
 - wake during the cycles between a decision and its hand-out event: the QP is still QUEUED, the
   wake is ignored (the segmenter's context read comes later);
 - wake right after the hand-out event: the QP is TURN, the wake is remembered in its entry.
+
+The class cache entry is forwarded in the same way, with QPNs compared instead of word
+addresses: if the event in M or W is of the same QP and writes the cache (turn done, QP
+notice), stage M takes that write's entry (the newer one wins). A write by an event of another
+QP to the same entry is not forwarded: it replaces or invalidates that other QP's class, and
+the entry as read was right for the QP it names. A lookup result's fill is not forwarded
+either: it is of a QUEUED QP, whose events do not use the cache.
 
 The turn table is updated at the end of stage M. An event in R compares its QPN with the table
 before the update of the event then in M; if both are of one QP, stage M takes that update from
@@ -319,7 +389,10 @@ Cycle 0 is the cycle of the accepting handshake; figures are to the first cycle 
 - Turn done that re-queues, every list empty (bypass): 2 cycles (R in 0, M in 1, valid in 2).
 - A QP at the head of a list: 3 cycles from its decision (D in 0, decision register and R in 1,
   M in 2, valid in 3).
-- Doorbell for an idle QP with other QPs queued or lookups in flight: the lookup's read is at
+- Doorbell for an idle QP with other QPs queued and no lookup in flight, its class cached: the
+  QP enters its list from stage W (cycle 3), served in list order from then on.
+- Doorbell for an idle QP with other QPs queued or lookups in flight, its class not cached (or
+  cached with lookups in flight: its result then follows those before it): the lookup's read is at
   ``m_ctx_req`` in cycle 3; its response in cycle ``t`` is in the result register in ``t + 2`` and
   enqueued then (later while stage W enqueues), in the list from ``t + 3``, then served in list
   order. The lookup runs beside the descriptor cache's refill started by the doorbell's hint,
@@ -328,8 +401,8 @@ Cycle 0 is the cycle of the accepting handshake; figures are to the first cycle 
 Throughput: one event per cycle through R, M and W. Every turn costs two events (its hand-out and
 its turn done), plus one per doorbell and per wake; a class lookup's result costs none (it takes
 the lists' enqueue port in a cycle stage W leaves free).
-Doorbells and wakes of idle or parked QPs are started at up to ``CLS_LOOKUPS`` per context read
-latency. At most one decision every two cycles (the
+Doorbells and wakes of idle or parked QPs that miss in the class cache are started at up to
+``CLS_LOOKUPS`` per context read latency; one that hits costs no context read. At most one decision every two cycles (the
 decision register is refilled the cycle after it is emptied; a class's head reload takes a
 cycle). When all four event sources request in every cycle, each gets one cycle in four.
 
@@ -492,7 +565,6 @@ Not built
 The trace of scheduling decisions (trace buffer not built). No status output of list depths.
 The rate limiter's wait for tokens still re-queues (reason TOKENS) rather than parking on an
 eligibility time.
-The class of an idle or parked QP is not kept on chip: each doorbell or wake that queues one
-while other QPs are queued or looked up costs a context read (class lookup). In the 64-byte case
-with a doorbell per Write that read is 0.92 of the 5.54 context requests per packet that bound the
-sending instance (Segmenter document, "Latency and throughput").
+The class of an idle or parked QP is kept only in the class cache: a QP whose entry another QP
+took (more active QPs of equal low QPN bits than one) costs a context read each time it is queued
+by lookup while other QPs are queued or looked up.
