@@ -32,6 +32,7 @@ rtl/sched/omr_sched_class_lists.v
 rtl/sched/omr_sched_class_arb.v
 rtl/sched/omr_sched_turn_table.v
 rtl/sched/omr_sched_cls_lookup.v
+rtl/sched/omr_sched_cls_cache.v
 rtl/sched/omr_doorbell_sched.v
 rtl/seg/omr_seg_core.v
 rtl/seg/omr_seg_ctx_port.v

@@ -41,6 +41,7 @@ filesets:
       - sched/omr_sched_class_arb.v
       - sched/omr_sched_turn_table.v
       - sched/omr_sched_cls_lookup.v
+      - sched/omr_sched_cls_cache.v
       - sched/omr_doorbell_sched.v
       - seg/omr_seg_core.v
       - seg/omr_seg_ctx_port.v

@@ -806,11 +806,12 @@ module omr_top #(
     };
 
     omr_doorbell_sched #(
-        .NUM_QP       (NUM_QP),
-        .QPN_W        (QPN_W),
-        .DB_FIFO_DEPTH(DB_FIFO_DEPTH),
-        .TURN_ENTRIES (`OMR_CFG_SEL(CONFIG, 32, 16)),
-        .CLS_LOOKUPS  (`OMR_CFG_SEL(CONFIG, 32, 8))
+        .NUM_QP           (NUM_QP),
+        .QPN_W            (QPN_W),
+        .DB_FIFO_DEPTH    (DB_FIFO_DEPTH),
+        .TURN_ENTRIES     (`OMR_CFG_SEL(CONFIG, 32, 16)),
+        .CLS_LOOKUPS      (`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .CLS_CACHE_ENTRIES(`OMR_CFG_SEL(CONFIG, 256, 8))
     ) u_sched (
         .clk              (core_clk),
         .rst              (core_rst),

@@ -4,9 +4,10 @@
 // their turn are held in a table (omr_sched_turn_table) that remembers a doorbell or a wake
 // during the turn. A QP notice (word 0 written) acts as a wake; a flush notice (QP error) makes a
 // parked QP idle. A QP to be queued other than at its turn end (doorbell of an idle QP, wake of
-// a parked one, kick of an idle one) has its class read from context word 0 (class lookup,
-// omr_sched_cls_lookup), and the result enters its class list directly; at turn end the segmenter
-// returns the class and whether work remains. Deficit round-robin over the classes (quanta
+// a parked one, kick of an idle one) takes its class from a small tagged class cache
+// (omr_sched_cls_cache, filled by turn dones and lookups) or else has it read from context word 0
+// (class lookup, omr_sched_cls_lookup), whose result enters its class list directly; at turn end
+// the segmenter returns the class and whether work remains. Deficit round-robin over the classes (quanta
 // cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched
 // (round-robin within the class). While every list is empty and no lookup is in flight, a QP to
 // be queued is handed out directly (bypass), without a lookup. Pipeline: one per-QP event per
@@ -24,11 +25,14 @@
 `include "omr_defs.vh"
 
 module omr_doorbell_sched #(
-    parameter NUM_QP        = 16384,  // QPs, 2^QPN_W, at least 16
-    parameter QPN_W         = 14,     // QPN width, 4 to 16
-    parameter DB_FIFO_DEPTH = 64,     // doorbell FIFO entries, at least 2
-    parameter TURN_ENTRIES  = 32,     // QPs in their turn at most (turn table), 4 to 64
-    parameter CLS_LOOKUPS   = 32      // class lookups in flight, power of two, 4 to 64
+    parameter NUM_QP = 16384,  // QPs, 2^QPN_W, at least 16
+    parameter QPN_W = 14,  // QPN width, 4 to 16
+    parameter DB_FIFO_DEPTH = 64,  // doorbell FIFO entries, at least 2
+    parameter TURN_ENTRIES = 32,  // QPs in their turn at most (turn table), 4 to 64
+    parameter CLS_LOOKUPS = 32,  // class lookups in flight, power of two, 4 to 64
+    // Class cache entries, power of two, 4 to NUM_QP/8 (cleared by the state RAM's init walk);
+    // by default 256, or NUM_QP/8 when that is fewer
+    parameter CLS_CACHE_ENTRIES = (NUM_QP / 8 < 256) ? NUM_QP / 8 : 256
 ) (
     // Clock and reset
     input  wire                           clk,
@@ -111,6 +115,7 @@ module omr_doorbell_sched #(
     localparam NUM_WORDS = NUM_QP / QPW;
     localparam WA_W = QPN_W - QPW_W;
     localparam [WA_W-1:0] LAST_WORD = {WA_W{1'b1}};
+    localparam CC_IDX_W = $clog2(CLS_CACHE_ENTRIES);
     // Events, in the order of the event arbiter's requests (a class lookup result is no event:
     // it enters its class list directly, below)
     localparam EV_N = 4;
@@ -144,6 +149,10 @@ module omr_doorbell_sched #(
         end
         if (CLS_LOOKUPS < 4 || CLS_LOOKUPS > 64) begin : g_bad_cls_lookups
             omr_param_error_doorbell_sched_cls_lookups u_error ();
+        end
+        if (CLS_CACHE_ENTRIES < 4 || CLS_CACHE_ENTRIES > NUM_QP / QPW ||
+                CLS_CACHE_ENTRIES != (1 << CC_IDX_W)) begin : g_bad_cls_cache_entries
+            omr_param_error_doorbell_sched_cls_cache_entries u_error ();
         end
     endgenerate
 
@@ -259,6 +268,7 @@ module omr_doorbell_sched #(
     reg [CLS_W-1:0] dec_cls_reg;
 
     wire lk_done_valid;
+    wire lk_done_read;
     wire lk_done_ready;
     wire [QPN_W-1:0] lk_done_qpn;
     wire [CLS_W-1:0] lk_done_cls;
@@ -490,17 +500,29 @@ module omr_doorbell_sched #(
         end
     end
 
+    // The class cache's entry for the QP (read in R, forwarded from the writes of M and W). A QP
+    // notice never takes its class from the cache: firmware has just rewritten word 0.
+    wire cc_hit;
+    wire [CLS_W-1:0] cc_cls;
+    wire lk_hit = cc_hit && !m_qpn_note_reg;
+
     // Bypass: a QP to be queued while every list is empty, no enqueue is in W and no decision is
     // in flight goes straight to the hand-out FIFO (it would be the next decision anyway). A QP
-    // whose class is not known bypasses only while no lookup is in flight (it would otherwise
-    // pass QPs queued before it); its hand-out carries class 0 (the turn done brings its class).
+    // to be queued by lookup bypasses only while no lookup is in flight (it would otherwise pass
+    // QPs queued before it); its hand-out carries the cached class on a hit, else class 0 (the
+    // turn done brings its class). With lookups in flight, a hit takes a lookup entry answered
+    // with the cached class (no read), so its QP keeps its place behind them; with none, it is
+    // queued at once in the cached class.
     wire bypass_ok;
     wire lk_idle = (lk_used == {LK_CNT_W{1'b0}});
     wire bypass_known = want_queue && bypass_ok;
-    wire bypass_unknown = want_lookup && bypass_ok && lk_idle;
-    wire bypass = bypass_known || bypass_unknown;
-    wire enq_next = want_queue && !bypass_known;
-    wire lookup_next = want_lookup && !bypass_unknown;
+    wire bypass_lookup = want_lookup && bypass_ok && lk_idle;
+    wire bypass = bypass_known || bypass_lookup;
+    wire hit_queue = want_lookup && lk_hit && lk_idle;
+    wire enq_next = (want_queue && !bypass_known) || (hit_queue && !bypass_lookup);
+    wire lookup_next = want_lookup && !bypass_lookup && !hit_queue;
+    // The class a QP is queued in: the cached one for a QP queued by lookup, else the event's
+    wire [CLS_W-1:0] queue_cls = want_lookup ? cc_cls : m_cls_reg;
     wire [ST_W-1:0] new_st = (want_queue || want_lookup) ? (bypass ? ST_TURN : ST_QUEUED) : rule_st;
 
     reg [WORD_W-1:0] new_word;
@@ -512,7 +534,7 @@ module omr_doorbell_sched #(
 
     // Hand-out of a decision or a bypass, and its turn-table entry
     wire                ho_push = m_dec || bypass;
-    wire [   CLS_W-1:0] ho_cls = bypass_unknown ? {CLS_W{1'b0}} : m_cls_reg;
+    wire [   CLS_W-1:0] ho_cls = (bypass_lookup && !lk_hit) ? {CLS_W{1'b0}} : queue_cls;
     wire [      TT-1:0] tt_alloc_onehot;
     wire [      TT-1:0] tt_free = (m_turn && cur_in_turn) ? tt_sel : {TT{1'b0}};
     wire [TT_CNT_W-1:0] tt_used;
@@ -549,6 +571,8 @@ module omr_doorbell_sched #(
         .rst            (rst),
         .s_alloc_valid  (lookup_next),
         .s_alloc_qpn    (m_qpn_reg),
+        .s_alloc_hit    (lk_hit),
+        .s_alloc_cls    (cc_cls),
         .used           (lk_used),
         .m_ctx_req_valid(m_ctx_req_valid),
         .m_ctx_req_ready(m_ctx_req_ready),
@@ -561,7 +585,8 @@ module omr_doorbell_sched #(
         .m_done_valid   (lk_done_valid),
         .m_done_ready   (lk_done_ready),
         .m_done_qpn     (lk_done_qpn),
-        .m_done_cls     (lk_done_cls)
+        .m_done_cls     (lk_done_cls),
+        .m_done_read    (lk_done_read)
     );
 
     // ---------------------------------------------------------------------------------------------
@@ -572,6 +597,8 @@ module omr_doorbell_sched #(
     reg [ CLS_W-1:0] w_cls_reg;
     reg              w_turn_reg;
     reg [PKTS_W-1:0] w_pkts_reg;
+    reg              w_cc_wr_reg;
+    reg              w_cc_fill_reg;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -580,22 +607,27 @@ module omr_doorbell_sched #(
             w_turn_reg     <= 1'b0;
             w_tt_alloc_reg <= {TT{1'b0}};
             w_tt_free_reg  <= {TT{1'b0}};
+            w_cc_wr_reg    <= 1'b0;
         end else begin
             w_valid_reg    <= m_valid_reg;
             w_enq_reg      <= m_valid_reg && enq_next;
             w_turn_reg     <= m_turn && cur_in_turn;
             w_tt_alloc_reg <= tt_alloc_onehot;
             w_tt_free_reg  <= tt_free;
+            // Class cache: a turn done fills the QP's entry with the turn's class, a QP notice
+            // makes it invalid
+            w_cc_wr_reg    <= (m_turn && cur_in_turn) || (m_wake && m_qpn_note_reg);
         end
     end
 
     always @(posedge clk) begin
         if (m_valid_reg) begin
-            w_wa_reg   <= m_qpn_reg[QPN_W-1:QPW_W];
-            w_data_reg <= new_word;
-            w_qpn_reg  <= m_qpn_reg;
-            w_cls_reg  <= m_cls_reg;
-            w_pkts_reg <= m_pkts_reg;
+            w_wa_reg      <= m_qpn_reg[QPN_W-1:QPW_W];
+            w_data_reg    <= new_word;
+            w_qpn_reg     <= m_qpn_reg;
+            w_cls_reg     <= queue_cls;
+            w_pkts_reg    <= m_pkts_reg;
+            w_cc_fill_reg <= m_turn;
         end
     end
 
@@ -633,7 +665,34 @@ module omr_doorbell_sched #(
 
     assign lk_done_ready = lk_enq;
 
-    wire             enq_valid = w_enq || lk_enq;
+    wire enq_valid = w_enq || lk_enq;
+
+    // ---------------------------------------------------------------------------------------------
+    // Class cache: read in R, hit in M; written in W (turn done fills, QP notice invalidates), or
+    // else by a lookup result that came from a context read as it enters its list; cleared by
+    // the init walk
+    // ---------------------------------------------------------------------------------------------
+    omr_sched_cls_cache #(
+        .ENTRIES(CLS_CACHE_ENTRIES),
+        .QPN_W  (QPN_W)
+    ) u_cls_cache (
+        .clk      (clk),
+        .rd_en    (r_valid),
+        .rd_qpn   (r_qpn),
+        .fwd_valid(m_valid_reg),
+        .fwd_qpn  (m_qpn_reg),
+        .hit      (cc_hit),
+        .hit_cls  (cc_cls),
+        .wr_en    (w_valid_reg && w_cc_wr_reg),
+        .wr_qpn   (w_qpn_reg),
+        .wr_fill  (w_cc_fill_reg),
+        .wr_cls   (w_cls_reg),
+        .fill_en  (lk_enq && lk_done_read),
+        .fill_qpn (lk_done_qpn),
+        .fill_cls (lk_done_cls),
+        .init_en  (init_busy_reg),
+        .init_idx (init_addr_reg[CC_IDX_W-1:0])
+    );
     wire [CLS_W-1:0] enq_cls = w_enq ? w_cls_reg : lk_done_cls;
     wire [QPN_W-1:0] enq_qpn = w_enq ? w_qpn_reg : lk_done_qpn;
 

@@ -4,14 +4,18 @@
 // context cache. ENTRIES lookups in flight, each an entry (QPN, then the class) in flops; the
 // entry index is the request's tag, so responses may return in any order.
 // Allocate (s_alloc_*): takes the lowest free entry and queues its read request (issue FIFO of
-// ENTRIES in flops); never back-pressured (the caller reserves room from used). Request
+// ENTRIES in flops); never back-pressured (the caller reserves room from used). With s_alloc_hit
+// (the class is in the class cache) the entry is taken answered with s_alloc_cls and no read is
+// issued: it only keeps its place in the order of the results. Request
 // (m_ctx_req_*): read of the QP's context, tag = entry. Response (s_ctx_rsp_*): always ready;
 // marks the entry done with the class of word 0. Result (m_done_*): the oldest lookup (order
 // FIFO of entry indices, in allocation order) is moved into the result register once it is done
 // (the entry is free from then on) and offered until taken, so QPs enter their class lists in
 // the order of their events; a lookup that misses in the context cache holds the results
-// behind it for that miss (their reads are in flight meanwhile).
-// Latency: allocate in cycle t, request valid in t+1; response in cycle t, result valid in t+2.
+// behind it for that miss (their reads are in flight meanwhile). m_done_read: the result's class
+// came from a context read (the caller fills its class cache with it).
+// Latency: allocate in cycle t, request valid in t+1; response in cycle t, result valid in t+2;
+// an allocation answered from the class cache in t, result valid in t+2 if it is the oldest.
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -26,6 +30,8 @@ module omr_sched_cls_lookup #(
     // Allocate a lookup
     input  wire                         s_alloc_valid,
     input  wire [            QPN_W-1:0] s_alloc_qpn,
+    input  wire                         s_alloc_hit,
+    input  wire [     `OMR_CLASS_W-1:0] s_alloc_cls,
     // Entries in use (result register included)
     output wire [$clog2(ENTRIES+1)-1:0] used,
     // Context read requests (word 0)
@@ -42,7 +48,8 @@ module omr_sched_cls_lookup #(
     output wire                         m_done_valid,
     input  wire                         m_done_ready,
     output wire [            QPN_W-1:0] m_done_qpn,
-    output wire [     `OMR_CLASS_W-1:0] m_done_cls
+    output wire [     `OMR_CLASS_W-1:0] m_done_cls,
+    output wire                         m_done_read
 );
 
     localparam IDX_W = $clog2(ENTRIES);
@@ -71,6 +78,7 @@ module omr_sched_cls_lookup #(
     reg  [ENTRIES-1:0] done_reg;
     reg  [  QPN_W-1:0] qpn_reg     [0:ENTRIES-1];
     reg  [  CLS_W-1:0] cls_reg     [0:ENTRIES-1];
+    reg  [ENTRIES-1:0] read_reg;
     reg  [  CNT_W-1:0] used_reg;
 
     wire               free_valid;
@@ -93,6 +101,8 @@ module omr_sched_cls_lookup #(
 
     wire alloc = s_alloc_valid && free_valid;
     wire [ENTRIES-1:0] alloc_set = alloc ? free_onehot : {ENTRIES{1'b0}};
+    // An entry taken with its class from the class cache is answered at once
+    wire [ENTRIES-1:0] hit_set = s_alloc_hit ? alloc_set : {ENTRIES{1'b0}};
     wire [IDX_W-1:0] rsp_idx = s_ctx_rsp_tag[IDX_W-1:0];
     wire [ENTRIES-1:0] rsp_set = s_ctx_rsp_valid ? ({{(ENTRIES - 1) {1'b0}}, 1'b1} << rsp_idx) :
         {ENTRIES{1'b0}};
@@ -101,6 +111,7 @@ module omr_sched_cls_lookup #(
     reg done_valid_reg;
     reg [QPN_W-1:0] done_qpn_reg;
     reg [CLS_W-1:0] done_cls_reg;
+    reg done_read_reg;
     wire done_load_ok = !done_valid_reg || m_done_ready;
     wire take = pick_valid && done_load_ok;
     wire [ENTRIES-1:0] take_clr = take ? pick_onehot : {ENTRIES{1'b0}};
@@ -133,19 +144,25 @@ module omr_sched_cls_lookup #(
             done_reg <= {ENTRIES{1'b0}};
         end else begin
             busy_reg <= (busy_reg & ~take_clr) | alloc_set;
-            done_reg <= (done_reg & ~take_clr) | rsp_set;
+            done_reg <= (done_reg & ~take_clr) | rsp_set | hit_set;
         end
     end
 
     always @(posedge clk) begin
         if (alloc) begin
-            qpn_reg[free_idx] <= s_alloc_qpn;
+            qpn_reg[free_idx]  <= s_alloc_qpn;
+            read_reg[free_idx] <= !s_alloc_hit;
         end
     end
 
+    // The class of an entry: from the response, or from the class cache at allocation (never the
+    // same entry in one cycle: a response is for an entry allocated with a read before)
     always @(posedge clk) begin
         if (s_ctx_rsp_valid) begin
             cls_reg[rsp_idx] <= s_ctx_rsp_word0[`OMR_CTX_CLASS_LSB+:CLS_W];
+        end
+        if (alloc && s_alloc_hit) begin
+            cls_reg[free_idx] <= s_alloc_cls;
         end
     end
 
@@ -159,8 +176,9 @@ module omr_sched_cls_lookup #(
 
     always @(posedge clk) begin
         if (take) begin
-            done_qpn_reg <= qpn_reg[pick_idx];
-            done_cls_reg <= cls_reg[pick_idx];
+            done_qpn_reg  <= qpn_reg[pick_idx];
+            done_cls_reg  <= cls_reg[pick_idx];
+            done_read_reg <= read_reg[pick_idx];
         end
     end
 
@@ -180,6 +198,7 @@ module omr_sched_cls_lookup #(
     assign m_done_valid    = done_valid_reg;
     assign m_done_qpn      = done_qpn_reg;
     assign m_done_cls      = done_cls_reg;
+    assign m_done_read     = done_read_reg;
 
     // ---------------------------------------------------------------------------------------------
     // Issue FIFO of read requests (entry index and QPN)
@@ -194,7 +213,7 @@ module omr_sched_cls_lookup #(
     ) u_req_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(alloc),
+        .s_valid(alloc && !s_alloc_hit),
         .s_ready(req_fifo_ready),
         .s_data ({free_idx, s_alloc_qpn}),
         .m_valid(m_ctx_req_valid),

@@ -22,6 +22,7 @@ rtl/sched/omr_sched_class_lists.v
 rtl/sched/omr_sched_class_arb.v
 rtl/sched/omr_sched_turn_table.v
 rtl/sched/omr_sched_cls_lookup.v
+rtl/sched/omr_sched_cls_cache.v
 rtl/sched/omr_doorbell_sched.v
 dv/tests/unit/doorbell_sched/tb_sched_if.sv
 dv/tests/unit/doorbell_sched/tb_doorbell_sched_pkg.sv
