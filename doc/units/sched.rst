@@ -23,9 +23,9 @@ Parameters: ``NUM_QP`` (``2^QPN_W``), ``QPN_W`` (4 to 16), ``DB_FIFO_DEPTH`` (64
 ``TURN_ENTRIES`` (QPs in their turn at most, 4 to 64; 32 in enclosure-100g, 16 in boot-25g:
 at least the segmenter's slots plus the hand-out FIFO's 4 entries, or decisions wait for a
 turn to end), ``CLS_LOOKUPS`` (class lookups in flight, a power of two, 4 to 64; 32 in
-enclosure-100g, 8 in boot-25g), ``CLS_CACHE_ENTRIES`` (class cache entries, a power of two, 4
-to ``NUM_QP / 8``; 256 in enclosure-100g, 8 in boot-25g: at most the init walk's length, so the
-walk clears every entry). Each is checked at elaboration.
+enclosure-100g, 8 in boot-25g), ``CLS_CACHE_ENTRIES`` (class cache entries, a power of two, 2
+to ``NUM_QP / 8``, default 8; 256 in enclosure-100g, 8 in boot-25g: at most the init walk's
+length, so the walk clears every entry). Each is checked at elaboration.
 
 Interfaces
 ----------

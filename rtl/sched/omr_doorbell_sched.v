@@ -7,8 +7,8 @@
 // a parked one, kick of an idle one) takes its class from a small tagged class cache
 // (omr_sched_cls_cache, filled by turn dones and lookups) or else has it read from context word 0
 // (class lookup, omr_sched_cls_lookup), whose result enters its class list directly; at turn end
-// the segmenter returns the class and whether work remains. Deficit round-robin over the classes (quanta
-// cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched
+// the segmenter returns the class and whether work remains. Deficit round-robin over the classes
+// (quanta cfg_sched_quantum, in packets) picks a class, its list's head is handed out on m_sched
 // (round-robin within the class). While every list is empty and no lookup is in flight, a QP to
 // be queued is handed out directly (bypass), without a lookup. Pipeline: one per-QP event per
 // cycle (hand-out, wake or notice, turn done, doorbell; round-robin) through stage R (read the
@@ -25,14 +25,12 @@
 `include "omr_defs.vh"
 
 module omr_doorbell_sched #(
-    parameter NUM_QP = 16384,  // QPs, 2^QPN_W, at least 16
-    parameter QPN_W = 14,  // QPN width, 4 to 16
-    parameter DB_FIFO_DEPTH = 64,  // doorbell FIFO entries, at least 2
-    parameter TURN_ENTRIES = 32,  // QPs in their turn at most (turn table), 4 to 64
-    parameter CLS_LOOKUPS = 32,  // class lookups in flight, power of two, 4 to 64
-    // Class cache entries, power of two, 4 to NUM_QP/8 (cleared by the state RAM's init walk);
-    // by default 256, or NUM_QP/8 when that is fewer
-    parameter CLS_CACHE_ENTRIES = (NUM_QP / 8 < 256) ? NUM_QP / 8 : 256
+    parameter NUM_QP            = 16384,  // QPs, 2^QPN_W, at least 16
+    parameter QPN_W             = 14,     // QPN width, 4 to 16
+    parameter DB_FIFO_DEPTH     = 64,     // doorbell FIFO entries, at least 2
+    parameter TURN_ENTRIES      = 32,     // QPs in their turn at most (turn table), 4 to 64
+    parameter CLS_LOOKUPS       = 32,     // class lookups in flight, power of two, 4 to 64
+    parameter CLS_CACHE_ENTRIES = 8       // class cache entries, power of two, 2 to NUM_QP/8
 ) (
     // Clock and reset
     input  wire                           clk,
@@ -150,7 +148,7 @@ module omr_doorbell_sched #(
         if (CLS_LOOKUPS < 4 || CLS_LOOKUPS > 64) begin : g_bad_cls_lookups
             omr_param_error_doorbell_sched_cls_lookups u_error ();
         end
-        if (CLS_CACHE_ENTRIES < 4 || CLS_CACHE_ENTRIES > NUM_QP / QPW ||
+        if (CLS_CACHE_ENTRIES < 2 || CLS_CACHE_ENTRIES > NUM_QP / QPW ||
                 CLS_CACHE_ENTRIES != (1 << CC_IDX_W)) begin : g_bad_cls_cache_entries
             omr_param_error_doorbell_sched_cls_cache_entries u_error ();
         end
@@ -665,7 +663,9 @@ module omr_doorbell_sched #(
 
     assign lk_done_ready = lk_enq;
 
-    wire enq_valid = w_enq || lk_enq;
+    wire             enq_valid = w_enq || lk_enq;
+    wire [CLS_W-1:0] enq_cls = w_enq ? w_cls_reg : lk_done_cls;
+    wire [QPN_W-1:0] enq_qpn = w_enq ? w_qpn_reg : lk_done_qpn;
 
     // ---------------------------------------------------------------------------------------------
     // Class cache: read in R, hit in M; written in W (turn done fills, QP notice invalidates), or
@@ -693,8 +693,6 @@ module omr_doorbell_sched #(
         .init_en  (init_busy_reg),
         .init_idx (init_addr_reg[CC_IDX_W-1:0])
     );
-    wire [CLS_W-1:0] enq_cls = w_enq ? w_cls_reg : lk_done_cls;
-    wire [QPN_W-1:0] enq_qpn = w_enq ? w_qpn_reg : lk_done_qpn;
 
     omr_sched_class_lists #(
         .NUM_QP(NUM_QP),
