@@ -676,22 +676,20 @@ module omr_doorbell_sched #(
         .ENTRIES(CLS_CACHE_ENTRIES),
         .QPN_W  (QPN_W)
     ) u_cls_cache (
-        .clk      (clk),
-        .rd_en    (r_valid),
-        .rd_qpn   (r_qpn),
-        .fwd_valid(m_valid_reg),
-        .fwd_qpn  (m_qpn_reg),
-        .hit      (cc_hit),
-        .hit_cls  (cc_cls),
-        .wr_en    (w_valid_reg && w_cc_wr_reg),
-        .wr_qpn   (w_qpn_reg),
-        .wr_fill  (w_cc_fill_reg),
-        .wr_cls   (w_cls_reg),
-        .fill_en  (lk_enq && lk_done_read),
-        .fill_qpn (lk_done_qpn),
-        .fill_cls (lk_done_cls),
-        .init_en  (init_busy_reg),
-        .init_idx (init_addr_reg[CC_IDX_W-1:0])
+        .clk     (clk),
+        .rd_en   (r_valid),
+        .rd_qpn  (r_qpn),
+        .hit     (cc_hit),
+        .hit_cls (cc_cls),
+        .wr_en   (w_valid_reg && w_cc_wr_reg),
+        .wr_qpn  (w_qpn_reg),
+        .wr_fill (w_cc_fill_reg),
+        .wr_cls  (w_cls_reg),
+        .fill_en (lk_enq && lk_done_read),
+        .fill_qpn(lk_done_qpn),
+        .fill_cls(lk_done_cls),
+        .init_en (init_busy_reg),
+        .init_idx(init_addr_reg[CC_IDX_W-1:0])
     );
 
     omr_sched_class_lists #(

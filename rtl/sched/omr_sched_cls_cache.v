@@ -3,9 +3,9 @@
 // the tag and the service class, in one omr_ram_1r1w. Not per-QP state: the QPs of equal low
 // bits share an entry, and a lost entry costs only a class lookup.
 // Read (stage R): rd_en with rd_qpn reads the entry; in the next cycle (stage M) hit and
-// hit_cls give the result, forwarded from the writes of the two events ahead (fwd_qpn: the
-// event in stage M during the read, which writes in the next cycle; the write port during the
-// read), so a read sees every earlier event's write of its own QP.
+// hit_cls give the result, forwarded from the write port's writes in the read's cycle and in
+// the result's cycle (the events in W and in M during the read), so a read sees every earlier
+// event's write of its own QP. The forwarding compares registered QPNs only (none on rd_qpn).
 // Write (stage W): wr_en with wr_fill 1 fills entry wr_qpn with wr_cls, with wr_fill 0 makes it
 // invalid. Fill (lookup results): fill_en writes entry fill_qpn with fill_cls when wr_en is low
 // (else skipped; not forwarded, it concerns a QUEUED QP whose events do not read the cache).
@@ -24,8 +24,6 @@ module omr_sched_cls_cache #(
     // Read (stage R) and its result (stage M, the next cycle)
     input  wire                       rd_en,
     input  wire [          QPN_W-1:0] rd_qpn,
-    input  wire                       fwd_valid,
-    input  wire [          QPN_W-1:0] fwd_qpn,
     output wire                       hit,
     output wire [   `OMR_CLASS_W-1:0] hit_cls,
     // Write (stage W): fill or invalidate
@@ -100,34 +98,36 @@ module omr_sched_cls_cache #(
 
     // ---------------------------------------------------------------------------------------------
     // Forwarding. A write in the read's cycle is not in the read data (the RAM returns the old
-    // word): it is kept in the last-write register. The event in stage M during the read writes
-    // (if at all) in the next cycle, when the result is used: its entry is on the write port
-    // then. Only writes of the read's own QP are forwarded; a write of another QP to the same
-    // entry replaces that QP's class, and the entry as read was right for the QP it names.
+    // word): it is kept in the last-write registers. A write in the result's cycle (the event
+    // that was in stage M during the read) is on the write port. Only writes of the read's own
+    // QP are forwarded (the newer first); a write of another QP to the same entry replaces that
+    // QP's class, and the entry as read was right for the QP it names.
     // ---------------------------------------------------------------------------------------------
-    reg [TAG_W-1:0] rd_tag_reg;
-    reg             fwd_next_reg;
-    reg             fwd_last_reg;
+    reg [QPN_W-1:0] rd_qpn_reg;
+    reg             last_wr_reg;
+    reg [QPN_W-1:0] last_qpn_reg;
     reg [ENT_W-1:0] last_entry_reg;
 
     always @(posedge clk) begin
         if (rd_en) begin
-            rd_tag_reg   <= rd_qpn[QPN_W-1:IDX_W];
-            fwd_next_reg <= fwd_valid && (fwd_qpn == rd_qpn);
-            fwd_last_reg <= wr_en && (wr_qpn == rd_qpn);
+            rd_qpn_reg <= rd_qpn;
         end
     end
 
     always @(posedge clk) begin
+        last_wr_reg <= wr_en;
         if (wr_en) begin
+            last_qpn_reg   <= wr_qpn;
             last_entry_reg <= wr_entry;
         end
     end
 
-    wire [ENT_W-1:0] cur_entry = (fwd_next_reg && wr_en) ? wr_entry :
-        (fwd_last_reg ? last_entry_reg : ram_rd_data);
+    wire             fwd_now = wr_en && (wr_qpn == rd_qpn_reg);
+    wire             fwd_last = last_wr_reg && (last_qpn_reg == rd_qpn_reg);
+    wire [ENT_W-1:0] cur_entry = fwd_now ? wr_entry : (fwd_last ? last_entry_reg : ram_rd_data);
 
-    assign hit     = cur_entry[ENT_VALID] && (cur_entry[ENT_TAG_LSB+:TAG_W] == rd_tag_reg);
+    assign hit = cur_entry[ENT_VALID] &&
+        (cur_entry[ENT_TAG_LSB+:TAG_W] == rd_qpn_reg[QPN_W-1:IDX_W]);
     assign hit_cls = cur_entry[CLS_W-1:0];
 
 endmodule
