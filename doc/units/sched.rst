@@ -440,6 +440,28 @@ turn-table entry for a QP in TURN and none otherwise (at turn done, hand-out and
 What was run
 ------------
 
+The class cache (this round): ``make lint-verilator lint-slang lint-format`` clean. The unit
+testbench written from this document (class cache runs: hit, miss, conflict, class change and
+DRR at both configurations; QP notices with the class writes; context read counts) and its
+``enc_s1``, ``enc_s2``, ``boot_s1``, ``boot_s2``: 14 of 14 pass on this RTL (run on a copy of the
+tree with that testbench); with the two forwarding selects of the class cache tied off,
+``cache_change_enc`` and ``cache_change_boot`` fail (a notice then a doorbell of the QP back to
+back). The testbench before it (class writes sent without a QP notice) fails ``boot_s1``,
+``boot_s2`` and ``enc_s1`` on hand-out classes that the class change rule above allows, and
+passes all four with cache hits disabled. Top-level runs at enclosure-100g ``tput_64b_256qp``
+(4.16 cycles per packet, 4.20 before), ``tput_4k_64qp`` (0.00 % idle), ``rate_limit``,
+``write_basic``, ``write_random`` and ``send_random`` pass; ``tput_64b_db`` (5.76 cycles per packet
+against at most 5, 5.70 before) and ``lat_doorbell`` (74.5 cycles against 60, unchanged) miss as
+listed known failures; at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against
+quanta 1:2:3:4), ``park_recreate`` (a and b), ``rate_limit``, ``write_basic``,
+``write_basic_16sge``, ``write_imm``, ``write_random``, ``send_random``, ``retx_gbn``, ``retx_sr``
+and ``driver_write`` pass. On a build of the top-level testbench with a private probe (outside the
+repository) of the context cache's client ports and the DMA read clients, ``tput_64b_db_enc``: no
+class lookup in the measurement (every QP's class cached by its warm-up turn), the context cache at
+4.52 requests per packet and busy in 79 % of the cycles (before: 5.41, of them 0.92 class lookups,
+and 96 %); the DMA engine's AR channel was at 0.49 bursts per cycle in both (at most 0.5), and it
+is the bound (Segmenter document, "Latency and throughput").
+
 Lookup results entering their lists without an event (this round): ``make lint-verilator
 lint-slang`` clean; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with
 every list empty; top-level runs at enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28
@@ -548,10 +570,12 @@ Timing
 ------
 
 ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1``, the boot-25g half of ``make
-synth SYN_UNITS=sched``): 20,366 cells, 3,211 flip-flops, no macros, 2,701 um\ :sup:`2`; worst setup
-slack on core_clk +464.1 ps at the slow corner before placement (from the input ``cfg_sched_freeze``
-to ``u_turn_table.qpn_reg``); combinational input-to-output paths -381.9 ps (``s_wake_valid`` to
-``s_turn_ready``, 3 failing endpoints). Enclosure-100g was not run through the flow. Every RAM is
+synth SYN_UNITS=sched``): 21,435 cells, 3,286 flip-flops, no macros, 2,802 um\ :sup:`2`; worst setup
+slack on core_clk +465.4 ps at the slow corner before placement (from the input ``cfg_enable`` to
+``u_turn_table.qpn_reg``); combinational input-to-output paths -372.5 ps (``s_wake_valid`` to
+``s_wake_ready``, 3 failing endpoints: the event arbiter's grants, which the Interfaces section
+lists). Enclosure-100g was not run through the flow. The class cache's forwarding compares only
+registered QPNs; its tag compare and the forwarding select sit in stage M beside the state word's. Every RAM is
 read in one stage and its output registered before any use as an address: the state word goes from
 stage M to the W register, the next pointer into the head flop. A generic-gate depth estimate (Yosys
 ``synth``, ``abc`` to two-input gates and multiplexers, ``ltp -noff``, boot-25g sizes with the RAMs

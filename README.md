@@ -51,7 +51,8 @@ are specified but not yet built.
 - Doorbell pages with a 64-deep doorbell FIFO, coalescing through a 2-bit per-QP state in RAM
   (eight QPs per word, 2,048-cycle init walk), intrusive per-class ready lists linked by QPN (16
   on-chip bits per QP in all; the SQ producer index and the service class are read from the QP
-  context, doorbells during a turn kept in a 32-entry turn table), deficit
+  context, the classes that recent turns and lookups read kept in a tagged class cache of 256
+  entries, doorbells during a turn kept in a 32-entry turn table), deficit
   round-robin over four service classes and round-robin within a class, an empty-class bypass
   (doorbell to hand-out in 3 cycles), turn-done rules per reason, parking on the send window
   with wake-ups from the ACK handling, a parked QP queued again when firmware rewrites its
@@ -260,7 +261,7 @@ except where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.20 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 5.70 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.16 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 5.76 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.5% of all-hit (97.42 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
@@ -585,14 +586,19 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   listed run ends at its first error (`+max_errors=1`). `top/write_random_boot` and
   `top/send_random_boot`, listed with it before, pass since the fetch reads only the posted
   segments and skips needless prefetches.
-- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 5.70 cycles per packet against
-  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back (second
-  attempt; 6.65 before it): the sending instance's context cache (one request per cycle) is the
-  bound, at 5.54 requests per packet (the register file's `sq_pi` write 1.00, the scheduler's
-  class lookup of the idle QP 0.92, the segmenter's read and turn-end write 2.00, the ACK
-  handling 1.63). Below 5 needs about one request per packet fewer: the class of an idle QP on
-  chip (past the 32-bit-per-QP budget), one request per ACK fewer, or a context cache that takes
-  more than one request per cycle; none is built.
+- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 5.76 cycles per packet against
+  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back: the DMA
+  engine's AR channel, one burst every two cycles, is the bound. Each packet takes 2.77
+  one-beat reads (its descriptor refill, started by the doorbell's hint, 0.95; its payload
+  gather 0.98; the ACK handling's WQE re-read 0.84), 0.49 bursts per cycle over the
+  measurement, and most turns' first WQE requests wait for their refills behind the channel.
+  The scheduler's class cache keeps the class lookups off the context cache (4.52 requests per
+  packet and busy in 79 % of the cycles; without the cache 5.41 and 96 %, both it and the AR
+  channel at their limits). Below 5 needs an AR channel that issues one burst per cycle (not
+  built): a copy of the tree with the DMA read path's one-entry AR register replaced by a
+  two-entry FIFO (its ready still a register) measured 4.76, with the context cache then the
+  bound (4.44 requests per packet, busy 96 %), and 5.53 with the class cache's hits disabled as
+  well (0.92 class lookups per packet, the context cache busy in 99.9 % of the cycles).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine), `make test` took 967 s (365 runs, 91 builds: 2,676 s in builds and 3,532 s
   in runs summed wall, 3,343 s and 3,376 s of CPU, user+sys, 6,930 s in all with the frame
