@@ -327,6 +327,11 @@ Run                                Case and check
 ``unit/ack_handler/chk_read_*``    a timer check after its QP's job read the context and after a
                                    later ``next_psn`` write: the timer keeps running
 ``unit/desc_cache/*cwait*``        WQE requests waiting for a refill credit: woken in order
+``unit/doorbell_sched/cache_*``    the scheduler's class cache (both configurations): a cached
+                                   QP rung while others wait is queued in its class with no
+                                   context read; a miss is read once and cached; QPs of one entry
+                                   evict each other and keep their classes; a class written by
+                                   firmware is served from the first turn after the write
 =================================  ==============================================================
 
 Corner cases of the specification
@@ -522,6 +527,63 @@ exhaustion one retry early, ``>=`` for ``>``), ``retry_boot`` and ``random_bp_bo
 (``ACK_WRITE``), run with the diagnostic knobs ``+diag_flush_una +diag_wake_prog`` (which take
 the RTL's reading of the two points where it differs from the document, listed in the known
 failures) and passing with them on the unchanged tree.
+
+Doorbell scheduler (``doorbell_sched``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_doorbell_sched`` (``CONFIG`` 0: 16,384 QPs, 32 turn entries, 32 lookups, 256 class cache
+entries; 1: 64, 16, 8, 8) runs ``omr_doorbell_sched`` with its bound checkers and those of its
+cells. The test plays the register file (doorbells; class writes, each followed by its QP notice
+as the QP command sends it), the ACK handling (wakes), the segmenter (turn done of every reason,
+the class as the context holds it or, on demand, as read before a class write) and the context
+cache client (class lookups read word 0 when requested and answered in order after 3 to 10
+cycles, or a latency the test sets); each class lookup read is counted with its QPN. The model
+(``sched_model``, from :doc:`units/sched`) checks every hand-out: a cause under the rules per
+event, the producer index, and (where the test asks) the class, allowing an old class only
+within the class change rule's bound. The scheduler runs (``enc_s1``, ``enc_s2``, ``boot_s1``,
+``boot_s2``) cover the rules, list order, freeze and step, ``cfg_enable``, DRR shares and random
+traffic with resets (:doc:`units/sched`, "What was run").
+
+The class cache runs (``+test=cache_<case>``, ``_enc`` and ``_boot`` each) count the reads of
+each directed step exactly (each event ends before the next starts):
+
+- ``cache_hit``: cached IDLE QPs rung while frozen: no read, each queued in its cached class; a
+  cached QP in an idle scheduler: bypassed with its cached class, no read; two hits among two
+  misses with lookups in flight (60-cycle reads): reads of the misses only, the four handed out
+  in doorbell order; a wake of a cached PARKED QP: no read; a QP notice for a PARKED QP: a read
+  while frozen, the bypass with class 0 and no read in an idle scheduler;
+- ``cache_miss``: six QPs after the init walk: one read each, then none (filled by the turn
+  done); a lookup result replaces the QP of another tag in its entry (that QP is read again); a
+  miss in an idle scheduler: bypassed with class 0, no read, then cached by its turn done; after
+  a reset every QP is read again;
+- ``cache_conflict``: three QPs of one entry (entries 0, ``CC`` - 1 and a random one, the highest
+  tag among them): each turn done and lookup result replaces the one before, each replaced QP
+  is read again and every hand-out is in the QP's own class; a QP of another entry stays cached;
+  a QP notice invalidates the entry whatever QP it holds, one of another entry does not;
+- ``cache_change``: a class written with its notice for an IDLE cached QP: read again (or
+  bypassed with class 0) and served in the new class; a write during a turn that read word 0
+  before it: the turn done caches the old class, the QP is served once more in it (also through
+  a re-queue, reason TOKENS), and in the new class after the first turn that starts after the
+  write; a lookup read before the write: served once in the old class, then the new; a PARKED
+  QP whose class is written: queued by its notice with a read, in the new class;
+- ``cache_drr``: 64 QPs (at boot-25g all of them, eight to an entry), quanta 4:8:12:24, classes
+  first cached wrong and then written with their notices; every turn ends DRAINED and the QP is
+  rung again at once, so that every queueing goes through the cache; the classes of two QPs are
+  swapped now and then. Every hand-out's class is checked, the packet shares over 3,000 turns
+  must be within 0.02 of quantum / sum of quanta, and the reads are printed
+  (``MEASURE sched_cc_reads``).
+
+In every cache run a read of a QP whose entry its own turn done filled, with no QP notice, no
+lookup response of another QP of the entry and no other fill since (nor a notice or response
+within 64 cycles before that turn done), fails the run (``SCHED_CC_READ``).
+
+Shown to fail: against the scheduler without a class cache (the bench without the
+``CLS_CACHE_ENTRIES`` parameter) every cache run fails (``SCHED_CC_READS`` or ``SCHED_CC_READ``:
+a read for each cached QP; the bypass of a cached QP with class 0) and the four scheduler runs
+pass. In copies of the cache RTL with one line changed: a hit on the valid bit alone (no tag
+compare) fails ``cache_miss_*``, ``cache_conflict_*`` and ``cache_drr_boot`` (``SCHED_CLASS``);
+no fill from lookup results fails ``cache_miss_*`` and ``cache_conflict_*``; no invalidate by
+the QP notice fails ``cache_conflict_*`` and ``cache_change_*``.
 
 Key and translation unit (``key_unit``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,12 +4,18 @@
 // model does not know the cycle in which an event takes effect; it keeps, per QP, what is
 // certain and what is possible, and checks each hand-out (m_sched handshake):
 // - at most once at a time: never while the QP's turn done is still to come;
-// - a cause: a doorbell for an IDLE QP, a wake for a PARKED one, or a turn done whose rule
-//   queues (TOKENS, RETRY; BURST or DRAINED with work remaining; WINDOW with a wake during
-//   the turn); a doorbell still possibly in the FIFO (accepted within DB_WINDOW cycles) counts;
+// - a cause: a doorbell for an IDLE QP, a wake or QP notice for a PARKED one, or a turn done
+//   whose rule queues (TOKENS, RETRY; BURST or DRAINED with work remaining; WINDOW with a wake
+//   during the turn); a doorbell still possibly in the FIFO (accepted within DB_WINDOW cycles)
+//   counts;
 // - the producer index is one of the QP's doorbells, not older than the latest one accepted
 //   DB_WINDOW cycles before its previous turn done;
-// - the class is the QP's class when the test holds classes fixed (check_class).
+// - the class is the QP's class (check_class), or a class it had before a write whose bound has
+//   not passed: the scheduler document's class change rule lets a turn or a lookup that read
+//   word 0 before the write queue the QP in its old class, and the first turn that starts
+//   after the write (handed out after it) ends that: once its turn done is taken, only the new
+//   class is right. A QP that was neither in its turn nor had a queueing cause at the write
+//   keeps no old class (its next queueing comes after the notice).
 // Liveness (no doorbell lost) is checked by the test after a drain: every QP's last turn done
 // reached its latest producer index. DB_WINDOW bounds a doorbell's wait in the FIFO: the event
 // arbiter serves the doorbell FIFO at least one cycle in five (scheduler document, throughput).
@@ -23,6 +29,7 @@ class sched_model extends omr_component;
     int unsigned n_turn;
     int unsigned n_wake;
     int unsigned n_cfg;
+    int unsigned n_notice;
     bit rr_check;  // round-robin order within each class (every re-queue certain)
     int unsigned rr_q[4][$];  // expected hand-out order per class
     longint unsigned pkts_by_class[4];
@@ -38,11 +45,12 @@ class sched_model extends omr_component;
     endfunction
 
     function void clear_counts();
-        n_db   = 0;
-        n_ho   = 0;
-        n_turn = 0;
-        n_wake = 0;
-        n_cfg  = 0;
+        n_db     = 0;
+        n_ho     = 0;
+        n_turn   = 0;
+        n_wake   = 0;
+        n_cfg    = 0;
+        n_notice = 0;
         foreach (pkts_by_class[c]) pkts_by_class[c] = 0;
         foreach (turns_by_class[c]) turns_by_class[c] = 0;
     endfunction
@@ -89,11 +97,31 @@ class sched_model extends omr_component;
         end
     endfunction
 
-    function void on_cfg(int unsigned q, bit [1:0] cls);
+    function void on_cfg(int unsigned q, bit [1:0] cls, longint unsigned cycle);
         sched_qp p;
         p = qp(q);
         n_cfg++;
+        // only a QP in its turn or with a queueing cause (queued, in a lookup, or a doorbell
+        // or wake possibly still on its way) may have word 0 read before the write; an IDLE or
+        // PARKED QP with none is queued after the notice, in the new class
+        if (cls != p.cls && (p.in_turn || p.may)) begin
+            p.old_cls.push_back(p.cls);
+            p.old_cyc.push_back(cycle);
+        end
         p.cls = cls;
+    endfunction
+
+    // QP notice (firmware wrote word 0): acts as a wake with kick 0 (queues a PARKED QP, is
+    // remembered for a QP in its turn, ignored for an IDLE or QUEUED one)
+    function void on_notice(int unsigned q, longint unsigned cycle);
+        sched_qp p;
+        p = qp(q);
+        n_notice++;
+        p.wake_since_turn = 1'b1;
+        if (!p.in_turn && p.maybe_parked) begin
+            p.may          = 1'b1;
+            p.maybe_parked = 1'b0;
+        end
     endfunction
 
     function void on_turn(int unsigned q, bit [15:0] sq_next, int unsigned pkts, bit [2:0] reason,
@@ -107,6 +135,11 @@ class sched_model extends omr_component;
         if (!p.in_turn) begin
             omr_log::error("SCHED_TB_TURN", $sformatf("turn done sent for QP %0d not in a turn", q
                            ));
+        end
+        // the turn was handed out after these writes: their old classes are no longer right
+        while (p.old_cyc.size() != 0 && p.old_cyc[0] < p.ho_cycle) begin
+            void'(p.old_cls.pop_front());
+            void'(p.old_cyc.pop_front());
         end
         p.in_turn         = 1'b0;
         p.done_idx        = sq_next;
@@ -193,9 +226,15 @@ class sched_model extends omr_component;
             ok = 1'b0;
         end
         if (check_class && cls != p.cls) begin
-            omr_log::error("SCHED_CLASS", $sformatf(
-                           "QP %0d handed out with class %0d, its class is %0d", q, cls, p.cls));
-            ok = 1'b0;
+            bit old_ok;
+            old_ok = 1'b0;
+            foreach (p.old_cls[i]) if (p.old_cls[i] == cls) old_ok = 1'b1;
+            if (!old_ok) begin
+                omr_log::error("SCHED_CLASS", $sformatf(
+                               "QP %0d handed out with class %0d, its class is %0d", q, cls, p.cls
+                               ));
+                ok = 1'b0;
+            end
         end
         if (rr_check) begin
             if (rr_q[cls].size() == 0 || rr_q[cls][0] != q) begin

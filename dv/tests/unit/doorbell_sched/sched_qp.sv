@@ -6,6 +6,8 @@
 class sched_qp;
     int unsigned qpn;
     bit [1:0] cls;  // class as last written
+    bit [1:0] old_cls[$];  // classes it had before writes whose bound has not yet passed
+    longint unsigned old_cyc[$];  // cycle of each of those writes
     bit has_db;  // a doorbell was accepted since reset
     bit [15:0] latest;  // producer index of the latest doorbell accepted
     bit [15:0] hist_pi[$];  // doorbells since reset, oldest first
@@ -29,7 +31,9 @@ class sched_qp;
 
     // State after reset: IDLE, class 0, no doorbell
     function void clear();
-        cls    = 2'd0;
+        cls = 2'd0;
+        old_cls.delete();
+        old_cyc.delete();
         has_db = 1'b0;
         latest = 16'd0;
         hist_pi.delete();

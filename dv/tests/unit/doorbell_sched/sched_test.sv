@@ -1,7 +1,8 @@
 // sched_test: unit test of omr_doorbell_sched (scheduler document: QP states, rules per event,
 // arbitration, hand-out, freeze and step, latency; architecture document: doorbell, turn done
 // reasons, wake). The register-file side (sched_drv) and the segmenter (sched_seg) are models;
-// every hand-out is checked by the reference model (sched_model). Phases:
+// every hand-out is checked by the reference model (sched_model). Each class write is followed
+// by the QP's notice, as firmware's QP command sends it. Phases:
 //   init     - the init walk: cycles from reset to init_done against NUM_QP / 8;
 //   latency  - doorbell for an idle QP with every list empty to m_sched_valid, printed;
 //   rules    - each turn-done reason, plain, with a doorbell during the turn and with a wake
@@ -30,6 +31,7 @@ class sched_test extends omr_test;
     virtual tb_sched_if vif;
     int unsigned num_qp;
     int unsigned db_depth;
+    int unsigned cc_entries;  // class cache entries (CLS_CACHE_ENTRIES)
     sched_model model;
     sched_drv drv;
     sched_seg seg;
@@ -42,19 +44,24 @@ class sched_test extends omr_test;
     int unsigned lat[$];
     int unsigned used[$];  // QPs used by the random phases
     bit stop_traffic;
+    int unsigned n_ctx_req;  // class lookup reads at the context cache client port
+    int unsigned n_ctx_rsp;
 
     function new(virtual omr_clk_if ci, virtual tb_sched_if vif, int unsigned num_qp,
-                 int unsigned db_depth);
-        super.new("sched_test", ci, 2000000);
-        this.vif      = vif;
-        this.num_qp   = num_qp;
-        this.db_depth = db_depth;
-        model         = new("model", num_qp, db_depth);
-        drv           = new("drv", vif, model);
-        seg           = new("seg", vif, model);
-        cycle         = 0;
-        init_cnt      = 0;
-        init_counting = 1'b0;
+                 int unsigned db_depth, int unsigned cc_entries, string name = "sched_test");
+        super.new(name, ci, 2000000);
+        this.vif        = vif;
+        this.num_qp     = num_qp;
+        this.db_depth   = db_depth;
+        this.cc_entries = cc_entries;
+        n_ctx_req       = 0;
+        n_ctx_rsp       = 0;
+        model           = new("model", num_qp, db_depth);
+        drv             = new("drv", vif, model);
+        seg             = new("seg", vif, model);
+        cycle           = 0;
+        init_cnt        = 0;
+        init_counting   = 1'b0;
         foreach (n_evt[i]) n_evt[i] = 0;
         foreach (quanta[c]) quanta[c] = 16'd8;
     endfunction
@@ -69,6 +76,8 @@ class sched_test extends omr_test;
                 init_cnt      = 0;
                 init_counting = 1'b1;
                 foreach (n_evt[i]) n_evt[i] = 0;
+                n_ctx_req = 0;
+                n_ctx_rsp = 0;
                 model.clear_counts();
             end else begin
                 if (init_counting && !vif.init_done) init_cnt++;
@@ -77,13 +86,21 @@ class sched_test extends omr_test;
                     init_walks.push_back(init_cnt);
                 end
                 for (int b = 0; b < 8; b++) if (vif.evt[b]) n_evt[b]++;
+                if (vif.ctx_req_valid) n_ctx_req++;
+                if (vif.ctx_rsp_valid) n_ctx_rsp++;
             end
+            observe();
             drv.sample();
             seg.sample();
             drv.drive();
             seg.drive();
         end
     endtask
+
+    // Called every cycle before the handshakes of the last cycle are passed on (a derived test
+    // looks at the ports here)
+    protected virtual function void observe();
+    endfunction
 
     // ----- Helpers -----
     protected task set_quanta(bit [15:0] q0, bit [15:0] q1, bit [15:0] q2, bit [15:0] q3);
@@ -111,8 +128,9 @@ class sched_test extends omr_test;
         wait_drv();
     endtask
 
-    protected task turn(int unsigned q, bit [15:0] sq_next, int unsigned pkts, bit [2:0] reason);
-        seg.turn(q, sq_next, pkts, reason);
+    protected task turn(int unsigned q, bit [15:0] sq_next, int unsigned pkts, bit [2:0] reason,
+                        int force_cls = -1);
+        seg.turn(q, sq_next, pkts, reason, force_cls);
         while (!seg.idle()) @(posedge clk_vif.clk);
     endtask
 
@@ -670,13 +688,13 @@ class sched_test extends omr_test;
             omr_log::error("SCHED_INIT", $sformatf(
                            "%0d init walks seen, expected 2", init_walks.size()));
         end
-        $display(
-            "%s",
-            $sformatf(
-                {"MEASURE sched events since the last reset: doorbell %0d (model %0d), ",
-                 "coalesced %0d, hand-out %0d (model %0d), bypass %0d, turn %0d (model %0d), ",
-                 "re-queued %0d, parked %0d, wake %0d"}, n_evt[0], model.n_db, n_evt[1], n_evt[2],
-                    model.n_ho, n_evt[3], n_evt[4], model.n_turn, n_evt[5], n_evt[6], n_evt[7]));
+        $display("%s",
+                 $sformatf(
+                     {"MEASURE sched events since the last reset: doorbell %0d (model %0d), ",
+                      "coalesced %0d, hand-out %0d (model %0d), bypass %0d, turn %0d (model %0d), ",
+                      "re-queued %0d, parked %0d, wake %0d; class lookup reads %0d"}, n_evt[0],
+                         model.n_db, n_evt[1], n_evt[2], model.n_ho, n_evt[3], n_evt[4],
+                         model.n_turn, n_evt[5], n_evt[6], n_evt[7], n_ctx_req));
         if (n_evt[0] != model.n_db || n_evt[2] != model.n_ho || n_evt[4] != model.n_turn) begin
             omr_log::error("SCHED_EVT", "counter events differ from the accepted handshakes");
         end

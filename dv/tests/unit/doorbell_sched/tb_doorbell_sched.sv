@@ -2,7 +2,8 @@
 // a shipped configuration: 0 enclosure-100g (16,384 QPs, QPN_W 14), 1 boot-25g (64 QPs,
 // QPN_W 6); the doorbell FIFO is 64 deep in both. core_clk with a power-on reset ORed with the
 // omr_clk_if reset request. The design's bound checker (omr_doorbell_sched_chk) and those of
-// the cells it uses come with their files in files.f; the test is sched_test.
+// the cells it uses come with their files in files.f. The test is sched_test, or with
+// +test=cache_<case> the class cache test sched_cache_test of that case.
 `include "omr_defs.vh"
 
 module tb_doorbell_sched #(
@@ -14,6 +15,7 @@ module tb_doorbell_sched #(
     localparam int NUM_QP = `OMR_CFG_SEL(CONFIG, 16384, 64);
     localparam int QPN_W = `OMR_CFG_SEL(CONFIG, 14, 6);
     localparam int DB_DEPTH = 64;
+    localparam int CLS_CACHE = `OMR_CFG_SEL(CONFIG, 256, 8);
 
     logic clk;
     logic por;
@@ -46,8 +48,10 @@ module tb_doorbell_sched #(
     // them: sq_pi (word 11) from each accepted doorbell, the class (word 0) from each class
     // write. The hand-out's producer index is the QP's sq_pi when it is taken (the segmenter
     // reads it with the context); turn done reports work remaining as sq_next short of that
-    // index, with the QP's class, both held from the first cycle of its valid; the scheduler's
-    // class lookups are answered in request order, 3 to 10 cycles later, with the class then.
+    // index, with the QP's class (or the class the test gives, as a segmenter that read word 0
+    // before a class write), both held from the first cycle of its valid. The scheduler's class
+    // lookups read the class when they are requested and are answered in request order,
+    // lk_lat_min to lk_lat_max cycles later (3 to 10 unless the test sets other figures).
     logic            [     15:0] ctx_sq_pi     [NUM_QP];
     logic            [      1:0] ctx_class     [NUM_QP];
     logic            [     15:0] ho_sq_pi      [NUM_QP];
@@ -63,6 +67,7 @@ module tb_doorbell_sched #(
         longint unsigned due;
         logic [7:0] tag;
         int unsigned qpn;
+        logic [1:0] cls;
     } lk_t;
     lk_t lk_q[$];
     logic turn_held;
@@ -70,11 +75,14 @@ module tb_doorbell_sched #(
     logic [1:0] turn_cls_h;
     wire [QPN_W-1:0] turn_q = sif.turn_qpn[QPN_W-1:0];
     wire turn_more_c = turn_held ? turn_more_h : (sif.turn_sq_next != ho_sq_pi[turn_q]);
-    wire [1:0] turn_cls_c = turn_held ? turn_cls_h : ctx_class[turn_q];
+    wire [1:0] turn_cls_c =
+        turn_held ? turn_cls_h : (sif.turn_cls_force ? sif.turn_cls_val : ctx_class[turn_q]);
 
     assign sif.qpcfg_ready          = sif.init_done;
     assign sif.sched_sq_pi          = ctx_sq_pi[dut_sched_qpn];
     assign sif.sched_qpn[QPN_W-1:0] = dut_sched_qpn;
+    assign sif.ctx_req_valid        = lk_req_valid;
+    assign sif.ctx_req_qpn          = 16'(lk_req_qpn);
 
     always @(posedge clk) begin
         adp_cycle   <= adp_cycle + 1;
@@ -83,7 +91,8 @@ module tb_doorbell_sched #(
         turn_cls_h  <= turn_cls_c;
         if (rst) begin
             lk_q.delete();
-            lk_rsp_valid <= 1'b0;
+            lk_rsp_valid      <= 1'b0;
+            sif.ctx_rsp_valid <= 1'b0;
         end else begin
             if (sif.db_valid && sif.db_ready) ctx_sq_pi[sif.db_qpn[QPN_W-1:0]] <= sif.db_sq_pi;
             if (sif.qpcfg_valid && sif.qpcfg_ready)
@@ -93,19 +102,24 @@ module tb_doorbell_sched #(
                 lk_t             e;
                 longint unsigned last;
                 last  = (lk_q.size() != 0) ? lk_q[$].due : adp_cycle;
-                e.due = adp_cycle + 64'($urandom_range(3, 10));
+                e.due = adp_cycle + 64'($urandom_range(sif.lk_lat_min, sif.lk_lat_max));
                 if (e.due < last) e.due = last;
                 e.tag = lk_req_tag;
                 e.qpn = int'(lk_req_qpn);
+                e.cls = ctx_class[lk_req_qpn];
                 lk_q.push_back(e);
             end
-            lk_rsp_valid <= 1'b0;
+            lk_rsp_valid      <= 1'b0;
+            sif.ctx_rsp_valid <= 1'b0;
             if (lk_q.size() != 0 && lk_q[0].due <= adp_cycle) begin
                 lk_t e;
                 e = lk_q.pop_front();
-                lk_rsp_valid <= 1'b1;
-                lk_rsp_tag   <= e.tag;
-                lk_rsp_word0 <= 64'(ctx_class[e.qpn]) << `OMR_CTX_CLASS_LSB;
+                lk_rsp_valid      <= 1'b1;
+                lk_rsp_tag        <= e.tag;
+                lk_rsp_word0      <= 64'(e.cls) << `OMR_CTX_CLASS_LSB;
+                sif.ctx_rsp_valid <= 1'b1;
+                sif.ctx_rsp_qpn   <= 16'(e.qpn);
+                sif.ctx_rsp_class <= e.cls;
             end
         end
     end
@@ -120,11 +134,12 @@ module tb_doorbell_sched #(
     end
 
     omr_doorbell_sched #(
-        .NUM_QP       (NUM_QP),
-        .QPN_W        (QPN_W),
-        .DB_FIFO_DEPTH(DB_DEPTH),
-        .TURN_ENTRIES (`OMR_CFG_SEL(CONFIG, 32, 16)),
-        .CLS_LOOKUPS  (`OMR_CFG_SEL(CONFIG, 32, 8))
+        .NUM_QP           (NUM_QP),
+        .QPN_W            (QPN_W),
+        .DB_FIFO_DEPTH    (DB_DEPTH),
+        .TURN_ENTRIES     (`OMR_CFG_SEL(CONFIG, 32, 16)),
+        .CLS_LOOKUPS      (`OMR_CFG_SEL(CONFIG, 32, 8)),
+        .CLS_CACHE_ENTRIES(CLS_CACHE)
     ) dut (
         .clk              (clk),
         .rst              (rst),
@@ -148,9 +163,9 @@ module tb_doorbell_sched #(
         .s_wake_ready     (sif.wake_ready),
         .s_wake_qpn       (sif.wake_qpn[QPN_W-1:0]),
         .s_wake_kick      (1'b0),
-        .s_qp_valid       (1'b0),
-        .s_qp_ready       (),
-        .s_qp_qpn         ('0),
+        .s_qp_valid       (sif.qp_valid),
+        .s_qp_ready       (sif.qp_ready),
+        .s_qp_qpn         (sif.qp_qpn[QPN_W-1:0]),
         .s_flush_valid    (1'b0),
         .s_flush_ready    (),
         .s_flush_qpn      ('0),
@@ -172,8 +187,15 @@ module tb_doorbell_sched #(
     assign sif.sched_qpn[15:QPN_W] = '0;
 
     initial begin
-        sched_test t;
-        t = new(ci, sif, NUM_QP, DB_DEPTH);
+        string           tname;
+        sched_test       t;
+        sched_cache_test ct;
+        sif.lk_lat_min = 3;
+        sif.lk_lat_max = 10;
+        if ($value$plusargs("test=%s", tname)) begin
+            ct = new(ci, sif, NUM_QP, DB_DEPTH, CLS_CACHE, tname);
+            t  = ct;
+        end else t = new(ci, sif, NUM_QP, DB_DEPTH, CLS_CACHE);
         t.run();
     end
 endmodule

@@ -8,4 +8,5 @@ package tb_doorbell_sched_pkg;
     `include "sched_drv.sv"
     `include "sched_seg.sv"
     `include "sched_test.sv"
+    `include "sched_cache_test.sv"
 endpackage
