@@ -168,6 +168,10 @@ Test                    Stimulus                                                
 ``sched_drr``           quanta 1:2:3:4, 12 QPs per class with burst 1, one-packet    boot
                         64-byte Writes, MAC always ready; then SCHED_CTRL freeze,
                         Writes rung on six QPs, and single steps
+``sched_cls_change``    quanta 0:1:1:1, burst 1, one-packet 64-byte Writes; two QPs  boot
+                        whose classes the scheduler cached get them rewritten by
+                        firmware (1 to 0, 0 to 1) and are rung behind 20 class-1
+                        QPs with 10 Writes each: each served in its new class
 ``send_basic``          Send and Send with immediate mixed with Writes and Writes    boot
                         with immediate on a Go-Back-N pair (A to B) and a selective-
                         repeat pair (B to A, initial PSN 0xFFFFF0): lengths 0, 1,

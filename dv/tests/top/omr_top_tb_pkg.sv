@@ -65,6 +65,7 @@ package omr_top_tb_pkg;
     `include "sim_write_test.sv"
     `include "rate_limit_test.sv"
     `include "sched_drr_test.sv"
+    `include "sched_cls_change_test.sv"
     `include "driver_write_test.sv"
     `include "send_basic_test.sv"
     `include "send_random_test.sv"

@@ -544,6 +544,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "sched_cls_change": begin
+                sched_cls_change_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "send_basic": begin
                 send_basic_test #(CONFIG) x;
                 x = new(v);
