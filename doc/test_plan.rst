@@ -471,6 +471,15 @@ Two tests measure functions of the specification rather than its Targets, and fa
   exactly one frame (one turn of one packet) through, from the head of its class list (doorbell
   order, re-queued at the tail); a 13th step with nothing queued lets none through.
 
+``sched_cls_change`` (Doorbell scheduler, "Class cache" and "Arbitration") checks a rule, not a
+measure: X and W have sent one Write each, so the scheduler's class cache holds their classes (1
+and 0; no other QP of the run uses their entries, QPN mod 8), when firmware rewrites word 0 with
+classes 0 and 1; they are then rung with Z (class 1) behind 20 class-1 QPs of 10 one-packet
+Writes each. With quanta 0:1:1:1, class 0 is served only while class 1 has no QP ready: in the
+window to the last frame of the first class-1 QP to run out (at least half of their frames), W
+and Z must send and X must not. With the QP notice's invalidate removed in a copy of the
+scheduler the run fails (X sends at frame 29 of a 143-frame window, W only at frame 183).
+
 Unit tests
 ----------
 

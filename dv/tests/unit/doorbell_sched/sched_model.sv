@@ -14,8 +14,7 @@
 //   not passed: the scheduler document's class change rule lets a turn or a lookup that read
 //   word 0 before the write queue the QP in its old class, and the first turn that starts
 //   after the write (handed out after it) ends that: once its turn done is taken, only the new
-//   class is right. A QP that was neither in its turn nor had a queueing cause at the write
-//   keeps no old class (its next queueing comes after the notice).
+//   class is right.
 // Liveness (no doorbell lost) is checked by the test after a drain: every QP's last turn done
 // reached its latest producer index. DB_WINDOW bounds a doorbell's wait in the FIFO: the event
 // arbiter serves the doorbell FIFO at least one cycle in five (scheduler document, throughput).
@@ -101,10 +100,9 @@ class sched_model extends omr_component;
         sched_qp p;
         p = qp(q);
         n_cfg++;
-        // only a QP in its turn or with a queueing cause (queued, in a lookup, or a doorbell
-        // or wake possibly still on its way) may have word 0 read before the write; an IDLE or
-        // PARKED QP with none is queued after the notice, in the new class
-        if (cls != p.cls && (p.in_turn || p.may)) begin
+        // any QP: even an IDLE one whose last turn done (which read word 0 before the write)
+        // cached the old class may be queued in it by a doorbell processed before the notice
+        if (cls != p.cls) begin
             p.old_cls.push_back(p.cls);
             p.old_cyc.push_back(cycle);
         end
