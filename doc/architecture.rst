@@ -467,7 +467,9 @@ firmware rewrites it, however many QPs are so marked: :doc:`units/ctx`, "Errors"
 scheduler holds 16: its 2-bit state and the list link. Neither the SQ producer index nor the service class is held per QP:
 both are in the QP context (words 11 and 0), read by the segmenter at each turn's start and
 returned with the turn done, and by the scheduler's class lookup when a QP is queued at another
-time (:doc:`units/sched`); doorbells and wakes during a turn are kept in a table of the QPs in
+time and its class is not in the scheduler's class cache (256 entries at enclosure-100g, chosen
+by the low QPN bits and tagged with the high ones: a cache of recent classes, not one entry per
+QP; :doc:`units/sched`, "Class cache"); doorbells and wakes during a turn are kept in a table of the QPs in
 their turn (32 entries), not per QPN. In all, at enclosure-100g, 32 bits per QP against the
 budget of 32: 16 for the scheduler (262,144 bits: 32,768 of state and 229,376 of links), 15 for
 the timer wheel (245,760 bits) and 1 for the context cache's poison RAM (16,384 bits). At

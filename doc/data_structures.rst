@@ -191,9 +191,10 @@ before the doorbell reaches the scheduler.
 
 The segmenter reads ``sq_pi`` (word 11) and the class (word 0) with the context at the start of
 each turn, and the doorbell scheduler reads word 0 for the class of a QP it queues at another
-time (its class lookup); neither keeps a copy per QP. Each write of word 0 through the QP
-command also tells the descriptor cache that the QP was configured (it drops the QP's cached
-window).
+time (its class lookup) unless its class cache holds the class that a recent turn or lookup
+returned; neither keeps a copy per QP. Each write of word 0 through the QP command also tells
+the descriptor cache that the QP was configured (it drops the QP's cached window) and the
+scheduler (it drops the QP's class cache entry).
 
 Firmware creates a QP by writing the whole line through the register file's QP command while
 the QP is in the reset state (words 6 to 15 zero, except initial PSNs: ``next_psn``,

@@ -450,17 +450,18 @@ back). The testbench before it (class writes sent without a QP notice) fails ``b
 ``boot_s2`` and ``enc_s1`` on hand-out classes that the class change rule above allows, and
 passes all four with cache hits disabled. Top-level runs at enclosure-100g ``tput_64b_256qp``
 (4.16 cycles per packet, 4.20 before), ``tput_4k_64qp`` (0.00 % idle), ``rate_limit``,
-``write_basic``, ``write_random`` and ``send_random`` pass; ``tput_64b_db`` (5.76 cycles per packet
-against at most 5, 5.70 before) and ``lat_doorbell`` (74.5 cycles against 60, unchanged) miss as
-listed known failures; at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against
+``write_basic``, ``write_random`` and ``send_random`` pass; ``lat_doorbell`` (74.5 cycles against 60,
+unchanged) misses as a listed known failure; ``tput_64b_db`` measured 5.76 cycles per packet (5.70
+before) while the DMA engine's AR channel issued one burst per two cycles, and 4.76 (target at
+most 5) once its two-entry AR queue issues one per cycle (DMA engine document); at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against
 quanta 1:2:3:4), ``park_recreate`` (a and b), ``rate_limit``, ``write_basic``,
 ``write_basic_16sge``, ``write_imm``, ``write_random``, ``send_random``, ``retx_gbn``, ``retx_sr``
 and ``driver_write`` pass. On a build of the top-level testbench with a private probe (outside the
 repository) of the context cache's client ports and the DMA read clients, ``tput_64b_db_enc``: no
 class lookup in the measurement (every QP's class cached by its warm-up turn), the context cache at
 4.52 requests per packet and busy in 79 % of the cycles (before: 5.41, of them 0.92 class lookups,
-and 96 %); the DMA engine's AR channel was at 0.49 bursts per cycle in both (at most 0.5), and it
-is the bound (Segmenter document, "Latency and throughput").
+and 96 %); the DMA engine's AR channel was at 0.49 bursts per cycle in both (at most 0.5 then),
+the bound until its AR queue (Segmenter document, "Latency and throughput").
 
 Lookup results entering their lists without an event (this round): ``make lint-verilator
 lint-slang`` clean; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with
@@ -500,8 +501,8 @@ enclosure-100g runs (``write_basic``; ``lat_doorbell`` 77.94 cycles against 60, 
 
 The QP notice and the flush notice (an earlier round): ``make lint-verilator lint-slang`` clean,
 and the unit alone elaborates in Yosys at both configurations' sizes; the unit testbench
-(``unit/doorbell_sched``, four runs, pass) ties both notice inputs to 0, so the notices run only at
-the top level; top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr`` (shares 0.1089 /
+(``unit/doorbell_sched``, four runs then, passed) tied both notice inputs to 0 at that time (it
+now drives the QP notice after each class write: the class cache runs, below); top-level runs at boot-25g ``retx_gbn``, ``retx_sr``, ``sched_drr`` (shares 0.1089 /
 0.1895 / 0.3038 / 0.3978 against quanta 1:2:3:4), ``send_rnr``, ``rate_limit``, ``write_basic``,
 ``rdsmoke_mix`` and ``read_req_directed`` pass on this tree; at enclosure-100g ``write_basic``,
 ``tput_sr_loss`` (goodput 92.57 % of loss-free, target at least 90 %) and ``tput_64b_256qp`` (4.28
@@ -559,8 +560,12 @@ stay ready, and are served once class 1 drains. Random doorbells, wakes, class w
 reason with back-pressure, then a drain: every QP's last turn reached its latest producer index (no
 doorbell lost); a reset under that traffic, then again. Measured: doorbell to ``m_sched_valid``
 with every list empty 3 cycles in each of 16 samples; init walk 2,048 and 8 cycles after each
-reset; the counter events of doorbells, hand-outs and turn done equal the handshakes. All four runs
-pass. A lost wake during a turn (stage M leaving a woken QP in TURN) planted in a copy of the RTL
+reset; the counter events of doorbells, hand-outs and turn done equal the handshakes. Class
+cache (ten runs, ``cache_hit``, ``cache_miss``, ``cache_conflict``, ``cache_change`` and
+``cache_drr``, each at both configurations; the bench counts context reads per QPN and its model
+allows a QP's old class only until its first turn after a class write has ended): hits with no
+read, misses that fill, entries shared by QPs of equal low bits, the class-change rule and DRR
+shares with classes rewritten under traffic. All fourteen runs pass. A lost wake during a turn (stage M leaving a woken QP in TURN) planted in a copy of the RTL
 fails ``boot_s1`` (the WINDOW turn with a wake during it is not re-queued), and a doorbell that
 queues a PARKED QP planted in another copy fails it too (the model finds the hand-out without a
 cause). Not tested: reasons 6 and 7 (the checker flags them), the hand-out FIFO's order beside a
