@@ -230,31 +230,35 @@ trace 8,336   1,229  4      2,210             +461.3      -          -          
 - Cells: seg (128,565), txb (115,223), resp (108,370), ack (93,832), ctx (83,702) and cmpl
   (45,953) are past the 40,000 cells per unit that a layout run takes.
 
-Units changed this round, boot-25g, with the constraints above (``make synth``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Units changed since the table above, boot-25g, with the constraints above (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``syn/synth_units.sh 1 <build folder> <unit>`` (the boot-25g half of ``make synth
-SYN_UNITS=<unit>``), one unit per run, two runs at a time with ``SYN_NUM_CORES`` 1 (``ack``: 2), on
-a shared machine, on this round's requester ACK handling, responder, segmenter, completion unit,
-descriptor cache and doorbell scheduler. These rows supersede those units' rows in the table above
-(repeated here as "before"); the context cache's figure of this round is in the Context cache
-document. Columns as above; none of these units has ``mac_clk``.
+SYN_UNITS=<unit>``), one unit per run, on a shared machine, on the current RTL of the requester
+ACK handling, responder, segmenter, completion unit, descriptor cache, doorbell scheduler,
+context cache and DMA engine. These rows supersede those units' rows in the table above
+(repeated here as "before", or the unit's previous run where it was run twice). Columns as
+above; none of these units has ``mac_clk``.
 
 ========= ======= ====== ====== ================= =========== ========== =======
 Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
 ========= ======= ====== ====== ================= =========== ========== =======
 ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
 (before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
-resp      122,013 21,331 19     19,914            +201.8      -543.6     3
-(before)  108,370 18,981 19     17,981            -48.3       -695.7     18
+resp      121,356 21,310 19     19,898            +196.3      -544.3     3
+(before)  122,013 21,331 19     19,914            +201.8      -543.6     3
 seg       129,957 19,496 4      18,089            -35.7       -736.0     6
 (before)  128,565 19,047 4      17,816            +35.0       -729.0     5
 cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
 (before)  45,953  8,767  0      6,597             +25.2       -722.4     49
 desc      39,287  7,466  12     6,634             +208.7      -410.8     6
 (before)  38,896  7,356  12     6,543             +145.2      -451.5     6
-sched     20,366  3,211  0      2,701             +464.1      -381.9     3
-(before)  20,188  3,197  0      2,678             +444.0      -361.6     3
+sched     21,435  3,286  0      2,802             +465.4      -372.5     3
+(before)  20,366  3,211  0      2,701             +464.1      -381.9     3
+ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
+(before)  84,696  15,412 92     19,438            -388.9      -563.5     125
+dma       38,063  5,934  7      6,993             +310.9      -          0
+(before)  37,481  5,875  7      6,926             +264.9      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
 - ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
@@ -274,8 +278,13 @@ sched     20,366  3,211  0      2,701             +464.1      -381.9     3
   Through: ``cfg_desc_refill_thresh`` to ``evt`` (6).
 - ``sched``: no failing endpoint on core_clk (worst from the input ``cfg_sched_freeze`` to
   ``u_turn_table.qpn_reg``). Through: ``s_wake_valid`` to ``s_turn_ready`` (3).
-- Cells: ``seg``, ``resp``, ``ack`` and ``cmpl`` remain past the 40,000 cells of one layout run;
-  ``desc`` (39,287) and ``sched`` are within it.
+- ``ctx``: core_clk -313.2 ps with 54 failing endpoints, all on the known path from the input
+  ``m_ctx_rsp_ready`` into the request arbiter's slot free list; no path that starts at a
+  register fails (worst +238 ps, read with a timing script outside the repository). Through:
+  the request grant (``s_ctx_req_write`` to ``s_ctx_req_ready``).
+- ``dma``: no failing endpoint; the two-entry AR queue adds 582 cells.
+- Cells: ``seg``, ``resp``, ``ack``, ``ctx`` and ``cmpl`` remain past the 40,000 cells of one
+  layout run; ``desc`` (39,287), ``dma`` (38,063) and ``sched`` are within it.
 
 boot-25g whole, with the constraints above (``make synth-boot``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -369,6 +369,13 @@ Known weaknesses (found by review or tests, not fixed):
   line keeps a stale spill mark spill too, hits included, for as long as the episode lasts (in
   the unit spill test, before its hot lines' marks were cleared, such hits waited behind held
   fills for over 2,000 cycles); a write of the whole line is still filled first.
+- Context cache: a write-back entry whose every attempt failed stays allocated until the
+  completion unit takes the QP's error report; while reports are not taken such entries are
+  not available to dirty evictions. A poisoned QP that keeps being requested keeps an error
+  line (clean, evictable) in its set, like any hot QP.
+- Doorbell scheduler: the class cache is direct-mapped (256 entries at enclosure-100g, 8 at
+  boot-25g); active QPs of equal low QPN bits evict each other's classes, and each such QP
+  queued while others are queued or looked up costs a context read (class lookup) again.
 - Requester ACK handling: while one QP receives an ACK every cycle or two, its job is not
   written back in a cycle it is merged into and walks again after a merge moved its boundary,
   so its `una_psn` and wake can be delayed for as long as the burst lasts (not measured).
@@ -511,7 +518,7 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
-  (`make synth`, units alone): segmenter 129,957, responder 122,013, TX frame builder 115,223,
+  (`make synth`, units alone): segmenter 129,957, responder 121,356, TX frame builder 115,223,
   requester ACK handling 106,579, context cache 83,818, completion unit 46,260; the segmenter's
   per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
   whole 1,024-bit lines in its five response registers, its execute stage and its fill
