@@ -603,10 +603,11 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   sequence-error NAK on a loss-free link: the receive-WQE fetch stall of the Responder weakness
   above, with reads issued faster), while `top/send_basic_boot` passes.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine), `make test` took 967 s (365 runs, 91 builds: 2,676 s in builds and 3,532 s
-  in runs summed wall, 3,343 s and 3,376 s of CPU, user+sys, 6,930 s in all with the frame
-  checks; the whole `.ci/run` 1,113 s). The longest runs: `top/tput_sr_loss_enc` (357 s),
-  `top/tput_ctx_miss_enc` (351 s), `top/read_req_directed_boot` (130 s); the top-level builds
-  took 292 s (boot-25g) and 424 s (enclosure-100g). A 2-core machine was not measured: from the
-  CPU sums, `make test` there is about 6,930 / 2 s (58 minutes) plus lint and elaboration on one
-  core (about 3 minutes), an estimate, not a measurement.
+  (8-core machine, other work running beside it), `make test` took 723 s (385 runs, 91 builds:
+  1,843 s in builds and 2,819 s in runs summed wall, 2,017 s and 2,201 s of CPU, user+sys,
+  4,326 s in all with the frame checks; the whole `.ci/run` about 830 s). The longest runs:
+  `top/tput_sr_loss_enc` (261 s), `top/tput_ctx_miss_enc` (244 s),
+  `top/read_req_directed_boot` (140 s); the top-level builds took 213 s (boot-25g) and 287 s
+  (enclosure-100g). A 2-core machine was not measured: from the CPU sums, `make test` there is
+  about 4,326 / 2 s (36 minutes) plus lint and elaboration on one core (about 3 minutes), an
+  estimate, not a measurement.
