@@ -236,7 +236,7 @@ Units changed since the table above, boot-25g, with the constraints above (``mak
 ``syn/synth_units.sh 1 <build folder> <unit>`` (the boot-25g half of ``make synth
 SYN_UNITS=<unit>``), one unit per run, on a shared machine, on the current RTL of the requester
 ACK handling, responder, segmenter, completion unit, descriptor cache, doorbell scheduler,
-and context cache. These rows supersede those units' rows in the table above
+context cache and DMA engine. These rows supersede those units' rows in the table above
 (repeated here as "before", or the unit's previous run where it was run twice). Columns as
 above; none of these units has ``mac_clk``.
 
@@ -257,6 +257,8 @@ sched     21,435  3,286  0      2,802             +465.4      -372.5     3
 (before)  20,366  3,211  0      2,701             +464.1      -381.9     3
 ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
 (before)  84,696  15,412 92     19,438            -388.9      -563.5     125
+dma       38,063  5,934  7      6,993             +310.9      -          0
+(before)  37,481  5,875  7      6,926             +264.9      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
 - ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
@@ -280,8 +282,9 @@ ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
   ``m_ctx_rsp_ready`` into the request arbiter's slot free list; no path that starts at a
   register fails (worst +238 ps, read with a timing script outside the repository). Through:
   the request grant (``s_ctx_req_write`` to ``s_ctx_req_ready``).
+- ``dma``: no failing endpoint; the two-entry AR queue adds 582 cells.
 - Cells: ``seg``, ``resp``, ``ack``, ``ctx`` and ``cmpl`` remain past the 40,000 cells of one
-  layout run; ``desc`` (39,287) and ``sched`` are within it.
+  layout run; ``desc`` (39,287), ``dma`` (38,063) and ``sched`` are within it.
 
 boot-25g whole, with the constraints above (``make synth-boot``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -21,7 +21,7 @@ Module                      Function
 ``omr_dma_engine``          top: partitions of the reorder buffer, read and write paths, events
 ``omr_dma_rd_path``         per-client burst splitter carrying the order record; weighted
                             burst arbitration; reorder space reserved at issue; order record
-                            write at a request's first burst; ARID allocation; AR register
+                            write at a request's first burst; ARID allocation; AR queue
 ``omr_dma_rd_rob``          R capture, slot table, reorder RAM and line-valid bits, the shared
                             order RAM with a 2-entry head FIFO per client, per-client release,
                             rotation, the shared realigner, per-client 2-entry output FIFOs
@@ -117,7 +117,7 @@ Read path
                  grant: reserve lines, slot[ARID] = {c, first line};
                         first burst: order RAM[c][wptr] = order record
                                      |
-                                  AR register -> m_axi_ar
+                                  AR queue (2 entries) -> m_axi_ar
 
    m_axi_r -> R0 register -> R1 slot table: line = slot.next_line, next_line++ (ring wrap)
            -> reorder RAM write {err, data}; line_valid[line] = 1; rlast frees the ARID
@@ -135,7 +135,7 @@ Read path
   one burst per cycle in all. The splitter's registers are the client's burst candidate and
   carry the request's order record (tag, start offset, last-beat bytes, raw beats, flush flag).
 * **Arbitration.** A client requests when its next burst fits in its ring and, for a request's
-  first burst, its order ring has a free entry; a free ARID and room in the AR register gate the
+  first burst, its order ring has a free entry; a free ARID and room in the AR queue gate the
   accept, not the requests, so a shared stall does not clear deficits.
 * **Order records in one RAM.** The grant of a request's first burst writes its order record
   into the order RAM (``omr_ram_1r1w``, ``NUM_RD x MAX_RD_OUT`` records, one ring per client at
@@ -244,15 +244,18 @@ Hazards and how they are handled
 Latency and throughput
 ----------------------
 
-* Read: request to AR valid 2 cycles (splitter, AR slice); R beat to ``rd_data`` valid 4 cycles
+* Read: request to AR valid 2 cycles (splitter, AR queue); R beat to ``rd_data`` valid 4 cycles
   (R register, RAM write, release and RAM read, rotate and merge into the output FIFO); for a
   request with a start offset the first packed beat also needs the second raw beat. One request
   per two cycles per client.
 * Write: request to AW valid 4 cycles, client beat to W valid 3 cycles (and not before its AW),
   last B to ``wr_rsp`` valid 3 cycles.
-* AR and AW: one burst per two cycles each (one-entry channel registers whose ready is their
-  empty flag, so no path runs from ``arready`` or ``awready`` into the arbiters; a burst of two
-  or more beats occupies its data channel at least as long). Write responses: one per two
+* AR: one burst per cycle (a two-entry queue, ``omr_fifo_sync`` in flops, whose ready and
+  valid are registers, so no path runs from ``arready`` into the arbiter): one-beat reads of
+  different clients (descriptor refills, gathers, WQE re-reads) go out back to back. AW: one
+  burst per two cycles (a one-entry channel register whose ready is its empty flag, so no path
+  runs from ``awready`` into the arbiter; a burst of two or more beats occupies W at least as
+  long). Write responses: one per two
   cycles per client (one-entry response registers).
 * One R beat and one W beat per cycle; one client step per cycle on the reorder
   read port (one beat per cycle to one client: its 2 credits cover the 2-cycle loop from a

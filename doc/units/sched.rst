@@ -450,17 +450,18 @@ back). The testbench before it (class writes sent without a QP notice) fails ``b
 ``boot_s2`` and ``enc_s1`` on hand-out classes that the class change rule above allows, and
 passes all four with cache hits disabled. Top-level runs at enclosure-100g ``tput_64b_256qp``
 (4.16 cycles per packet, 4.20 before), ``tput_4k_64qp`` (0.00 % idle), ``rate_limit``,
-``write_basic``, ``write_random`` and ``send_random`` pass; ``tput_64b_db`` (5.76 cycles per packet
-against at most 5, 5.70 before) and ``lat_doorbell`` (74.5 cycles against 60, unchanged) miss as
-listed known failures; at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against
+``write_basic``, ``write_random`` and ``send_random`` pass; ``lat_doorbell`` (74.5 cycles against 60,
+unchanged) misses as a listed known failure; ``tput_64b_db`` measured 5.76 cycles per packet (5.70
+before) while the DMA engine's AR channel issued one burst per two cycles, and 4.76 (target at
+most 5) once its two-entry AR queue issues one per cycle (DMA engine document); at boot-25g ``sched_drr`` (shares 0.1062 / 0.2024 / 0.2934 / 0.3981 against
 quanta 1:2:3:4), ``park_recreate`` (a and b), ``rate_limit``, ``write_basic``,
 ``write_basic_16sge``, ``write_imm``, ``write_random``, ``send_random``, ``retx_gbn``, ``retx_sr``
 and ``driver_write`` pass. On a build of the top-level testbench with a private probe (outside the
 repository) of the context cache's client ports and the DMA read clients, ``tput_64b_db_enc``: no
 class lookup in the measurement (every QP's class cached by its warm-up turn), the context cache at
 4.52 requests per packet and busy in 79 % of the cycles (before: 5.41, of them 0.92 class lookups,
-and 96 %); the DMA engine's AR channel was at 0.49 bursts per cycle in both (at most 0.5), and it
-is the bound (Segmenter document, "Latency and throughput").
+and 96 %); the DMA engine's AR channel was at 0.49 bursts per cycle in both (at most 0.5 then),
+the bound until its AR queue (Segmenter document, "Latency and throughput").
 
 Lookup results entering their lists without an event (this round): ``make lint-verilator
 lint-slang`` clean; ``unit/doorbell_sched`` (four runs) pass, doorbell to hand-out 3 cycles with

@@ -401,19 +401,16 @@ next WQE's round trip through the descriptor cache per WQE.
 
 Measured (enclosure-100g, MAC always ready): ``top/tput_64b_256qp_enc``, 256 QPs with 8 64-byte
 Writes each, 4.16 cycles per packet against the target of at most 5; ``top/tput_64b_db_enc``, one
-Write per QP on 256 QPs with the doorbells written back to back while the block sends, 5.76, missed.
-There the DMA engine's AR channel is the bound: it issues one burst every two cycles (DMA engine
-document, "Latency and throughput"), and on a build with a private probe of the DMA read clients
-and the context cache's client ports (outside the repository) each packet took 2.77 one-beat reads
-over the measurement (its descriptor refill, started by the doorbell's hint, 0.95; its payload
-gather 0.98; the ACK handling's WQE re-read 0.84), 0.49 bursts per cycle. The refills queue
-behind the channel: a turn's first WQE request was answered within 10 cycles in 79 of 256
-turns, and the others waited for their refill (39 cycles on average over all, at most
-105). The segmenter refused an offered hand-out (every slot busy) in 78 % of the cycles; a turn
-held its slot 90 cycles on average, from hand-out to turn done. The context cache took 4.52 requests per packet
-(the register file's ``sq_pi`` write 0.91, the segmenter 1.94: the turn's read and the word-6 write
-that carries the turn's end; the ACK handling 1.66; no class lookup, as the scheduler's class cache
-held every QP's class) and was busy in 79 % of the cycles. The segmenter alone does the same
+Write per QP on 256 QPs with the doorbells written back to back while the block sends, 4.76
+(seed 1; 4.69 to 4.79 on seeds 2 to 6), against the same target. That case takes, per packet,
+2.77 one-beat DMA reads (its descriptor refill, started by the doorbell's hint, 0.95; its payload
+gather 0.98; the ACK handling's WQE re-read 0.84) and 4.44 context requests (the register file's
+``sq_pi`` write, the segmenter's turn read and the word-6 write that carries the turn's end, the
+ACK handling's read and write; no class lookup, as the scheduler's class cache holds every QP's
+class after its warm-up turn); the DMA engine's AR queue issues one burst per cycle (DMA engine
+document, "Latency and throughput"), and the sending instance's context cache, busy in 96 % of
+the cycles, is the bound (measured on a build with a private probe of the DMA read clients and
+the context cache's client ports, outside the repository). The segmenter alone does the same
 case at 2.00 to 2.38 cycles per packet (smoke run above).
 
 Counter events

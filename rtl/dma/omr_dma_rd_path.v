@@ -6,7 +6,7 @@
 // for a request's first burst, whose order ring has room) while an AXI ID is free; the grant
 // reserves the burst's lines (reorder space is reserved at issue), records the burst's slot
 // (ARID) with its first line, writes a first burst's order record into the reorder buffer's
-// shared order RAM, and issues the burst on AR through a register slice.
+// shared order RAM, and issues the burst on AR through a two-entry queue.
 // Handshakes: valid/ready on rd_req and AR. s_ord_room: a client's order ring has a free entry.
 // s_line_free returns one line of a client's partition; s_id_free returns an ARID after the
 // burst's last beat.
@@ -319,31 +319,29 @@ module omr_dma_rd_path #(
     assign m_ord_data    = sel_cand[CAND_W-1-:ORD_W];
 
     // ---------------------------------------------------------------------------------------------
-    // AR channel register: one entry, its ready is its empty flag (a register: no path from
-    // m_axi_arready to the grant), so one burst is issued at most every two cycles; every burst
-    // but a one-beat one occupies the R channel at least as long
+    // AR channel queue: two entries in flops (omr_fifo_sync). Its ready and valid are registers
+    // (no path from m_axi_arready to the grant), and with two entries a burst can be taken in the
+    // cycle the head leaves, so one burst per cycle goes out while the manager is ready: one-beat
+    // reads of different clients (descriptor refills, gathers, WQE re-reads) are issued back to
+    // back rather than one every two cycles.
     // ---------------------------------------------------------------------------------------------
-    reg            ar_valid_reg;
-    reg [AR_W-1:0] ar_data;
+    wire [AR_W-1:0] ar_data;
+    wire [     1:0] ar_level_unused;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            ar_valid_reg <= 1'b0;
-        end else if (take) begin
-            ar_valid_reg <= 1'b1;
-        end else if (m_axi_arready) begin
-            ar_valid_reg <= 1'b0;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (take) begin
-            ar_data <= {id_next, sel_baddr, sel_len};
-        end
-    end
-
-    assign ar_ready      = !ar_valid_reg;
-    assign m_axi_arvalid = ar_valid_reg;
+    omr_fifo_sync #(
+        .WIDTH(AR_W),
+        .DEPTH(2)
+    ) u_ar_fifo (
+        .clk    (clk),
+        .rst    (rst),
+        .s_valid(take),
+        .s_ready(ar_ready),
+        .s_data ({id_next, sel_baddr, sel_len}),
+        .m_valid(m_axi_arvalid),
+        .m_ready(m_axi_arready),
+        .m_data (ar_data),
+        .level  (ar_level_unused)
+    );
 
     assign m_axi_arid    = ar_data[AR_W-1-:AXI_RID_W];
     assign m_axi_araddr  = {ar_data[8+:BADDR_W], {LBB{1'b0}}};

@@ -262,7 +262,7 @@ except where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.16 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 5.76 (**missed**, see known issues) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.16 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 4.76 (seed 1; 4.69 to 4.79 on seeds 2 to 6) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
 | 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.5% of all-hit (97.42 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
 | Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
 
@@ -539,8 +539,9 @@ Known weaknesses (found by review or tests, not fixed):
   from the context cache's `init_busy_reg`), measured before this stop's RTL changes;
   enclosure-100g not run with these constraints. Hold is not checked: only layout checks it,
   and `make pnr` is not run.
-- DMA engine: AR and AW each take one burst per two cycles (one-entry channel registers), so a
-  stream of one-beat bursts cannot use every R or W cycle; the four read clients whose addresses
+- DMA engine: AW takes one burst per two cycles (a one-entry channel register), so a stream of
+  one-beat write bursts cannot use every W cycle (AR has a two-entry queue and takes one burst
+  per cycle); the four read clients whose addresses
   are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
   boundary whatever their low address bits (a bound assertion checks them).
 - Counters: a `CNT_SEL` write is held until the sweep visits its counter, a `CNT_CTRL` snapshot
@@ -588,20 +589,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   listed run ends at its first error (`+max_errors=1`). `top/write_random_boot` and
   `top/send_random_boot`, listed with it before, pass since the fetch reads only the posted
   segments and skips needless prefetches.
-- Missed target: `top/tput_64b_db_enc` (`MISSED tput_64b_db`), 5.76 cycles per packet against
-  5 with one 64-byte Write per QP on 256 QPs and the doorbells written back to back: the DMA
-  engine's AR channel, one burst every two cycles, is the bound. Each packet takes 2.77
-  one-beat reads (its descriptor refill, started by the doorbell's hint, 0.95; its payload
-  gather 0.98; the ACK handling's WQE re-read 0.84), 0.49 bursts per cycle over the
-  measurement, and most turns' first WQE requests wait for their refills behind the channel.
-  The scheduler's class cache keeps the class lookups off the context cache (4.52 requests per
-  packet and busy in 79 % of the cycles; without the cache 5.41 and 96 %, both it and the AR
-  channel at their limits). An AR channel that issues one burst per cycle (the one-entry AR
-  register replaced by a two-entry queue whose ready is still a register) measured 4.76 (seeds 1
-  to 6: 4.69 to 4.79), the context cache then the bound, but it is not in: with it
-  `top/write_random_boot` fails (instance A drops a request frame as `BUF_FULL`, then a
-  sequence-error NAK on a loss-free link: the receive-WQE fetch stall of the Responder weakness
-  above, with reads issued faster), while `top/send_basic_boot` passes.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine, other work running beside it), `make test` took 723 s (385 runs, 91 builds:
   1,843 s in builds and 2,819 s in runs summed wall, 2,017 s and 2,201 s of CPU, user+sys,
