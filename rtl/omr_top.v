@@ -131,13 +131,22 @@ module omr_top #(
     localparam integer MAX_RD_OUT = `OMR_CFG_SEL(CONFIG, 64, 8);
     localparam integer MAX_WR_OUT = `OMR_CFG_SEL(CONFIG, 32, 8);
     // boot-25g: 4 KB, not the requirements' 2 KB, so that each of the six read clients' shares
-    // (sixteenths) holds at least 256 bytes beside the gather's 10/16 (the DMA engine document,
+    // (sixteenths) holds at least 256 bytes beside the gather's (the DMA engine document,
     // reorder-buffer sizing)
     localparam integer RD_ROB_BYTES = `OMR_CFG_SEL(CONFIG, 16384, 4096);
-    // Read reorder-buffer shares in sixteenths, client c at [5c +: 5], both configurations:
-    // descriptor 2, context 1, request gather 10, ACK handling 1, receive WQE 1, read-response
-    // gather 1
-    localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE = {5'd1, 5'd1, 5'd1, 5'd10, 5'd1, 5'd2};
+    // Read reorder-buffer shares in sixteenths, client c at [5c +: 5] (the DMA engine document,
+    // reorder-buffer sizing). enclosure-100g: descriptor 2, context 1, request gather 10, ACK
+    // handling 1, receive WQE 1, read-response gather 1. boot-25g: descriptor 2, context 2,
+    // request gather 8, ACK handling 1, receive WQE 2, read-response gather 1: a five-segment
+    // receive-WQE fetch (320 bytes) fits its 512-byte share and goes out at once, four context
+    // fills can be in flight, and 2 KB still covers 25 Gb/s of gather at 200 cycles of latency
+    localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE_ENC = {5'd1, 5'd1, 5'd1, 5'd10, 5'd1, 5'd2};
+    localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE_BOOT = {5'd1, 5'd2, 5'd1, 5'd8, 5'd2, 5'd2};
+    localparam [`OMR_DMA_NUM_RD*5-1:0] RD_SHARE = `OMR_CFG_SEL(CONFIG, RD_SHARE_ENC, RD_SHARE_BOOT);
+    // Longest read burst: 16 beats in both configurations (1 KB at 512 bits, 256 B at 128
+    // bits), so that a gather burst holds the R channel for at most 16 cycles ahead of a
+    // context fill or receive-WQE fetch (the memory does not interleave bursts)
+    localparam integer RD_MAX_BURST = `OMR_CFG_SEL(CONFIG, 1024, 256);
     // Read arbitration weights, client c at [4c +: 4]: the gathers 2, the others 1
     localparam [`OMR_DMA_NUM_RD*4-1:0] RD_WEIGHTS = 24'h211211;
     // Write arbitration weights, client c at [4c +: 4]: scatter 2, the others 1
@@ -1096,6 +1105,7 @@ module omr_top #(
         .NUM_RD      (NRD),
         .NUM_WR      (NWR),
         .RD_SHARE    (RD_SHARE),
+        .RD_MAX_BURST(RD_MAX_BURST),
         .RD_WEIGHTS  (RD_WEIGHTS),
         .WR_WEIGHTS  (WR_WEIGHTS),
         .SCATTER_IDX (`OMR_DMA_WR_SCATTER),

@@ -52,11 +52,16 @@ Parameter                 enclosure-100g   boot-25g     Meaning
                                                         partitions holds 256 bytes; unit test 2048)
 ``NUM_RD``, ``NUM_WR``    6, 4             6, 4         clients (``OMR_DMA_NUM_RD``,
                                                         ``OMR_DMA_NUM_WR``; unit test: 3, 3)
-``RD_SHARE``              {1, 1, 1, 10,    same         reorder share per read client, sixteenths,
-                          1, 2}                         client 5 first (``omr_top``: gather 10,
-                                                        descriptor 2, the others 1); engine
+``RD_SHARE``              {1, 1, 1, 10,    {1, 2, 1, 8, reorder share per read client, sixteenths,
+                          1, 2}            2, 2}        client 5 first (``omr_top`` enclosure-100g:
+                                                        gather 10, descriptor 2, the others 1;
+                                                        boot-25g: gather 8, descriptor, context
+                                                        and receive WQE 2, the others 1); engine
                                                         default {2, 2, 2, 6, 2, 2} for six
                                                         clients, {10, 2, 4} for three (unit test)
+``RD_MAX_BURST``          1024             256          longest read burst in bytes (power of two,
+                                                        one beat to 1 KB; engine default 1024):
+                                                        16 beats in both configurations
 ``RD_WEIGHTS``            {2, 1, 1, 2,     same         read arbitration weights, 4 bits each,
                           1, 1}                         client 5 first (the gathers 2); for three
                                                         clients {2, 1, 1}
@@ -74,8 +79,9 @@ Parameter                 enclosure-100g   boot-25g     Meaning
 ========================= ================ ============ ==========================================
 
 Weights are parameters (no configuration register): a client's deficit round-robin quantum is
-its weight times the beats of one 1 KB burst. Every parameter is checked at elaboration
-(undefined ``omr_param_error_*`` module), including ``RD_SHARE`` summing to 16.
+its weight times the beats of one 1 KB burst (whatever ``RD_MAX_BURST``). Every parameter is
+checked at elaboration (undefined ``omr_param_error_*`` module), including ``RD_SHARE`` summing
+to 16.
 
 Ports
 -----
@@ -95,9 +101,13 @@ AXI4 use
 * Every burst is INCR, full width (``AxSIZE = log2(DATA_W/8)``), ``AxCACHE = 0011``,
   ``AxPROT = 000``, ``AxQOS = 0``, ``AxLOCK = 0``. Addresses are aligned down to the beat; the
   bytes outside a request are ignored on reads and have zero strobes on writes.
-* Bursts never leave a ``BOUND``-aligned block: 1 KB for writes and for reads of clients whose
-  partition holds at least 1 KB, else the largest power of two that fits the partition (256 B for
-  context fills in boot-25g). So no burst is longer than 1 KB or crosses a 4 KB boundary.
+* Bursts never leave a ``BOUND``-aligned block: 1 KB for writes; for reads ``RD_MAX_BURST``
+  when the client's partition holds it, else the largest power of two that fits the partition
+  (all read clients in boot-25g: 256 B). So no burst is longer than 1 KB or crosses a 4 KB
+  boundary. The memory returns a read burst's beats without interleaving other bursts, so
+  ``RD_MAX_BURST`` bounds how long one burst holds the R channel while data that another client
+  waits for is ready behind it: 16 cycles in both configurations (at 128 bits a 1 KB burst
+  would hold it for 64).
 * ARID and AWID are burst slots from ``omr_dma_id_pool``: an ID is in use by one burst at a time,
   so read data may return in any order across bursts. ``rready`` and ``bready`` are always high.
 * W follows AW in burst order. A burst's data may start as soon as its AW is presented
@@ -218,9 +228,14 @@ its partition.
   x 500 ns = 2.6 KB; its share is 4 KB.
 * Context fills (128 B): 2 KB holds 16 fills in flight, 4 GB/s at 500 ns, far above the miss rate
   of the 1,024-QP target (at most one fill and one write-back per 4 KB packet).
-* boot-25g (2 KB, 16-byte beats): 25 Gb/s gather needs 3.1 GB/s x (latency + 64 cycles); the
-  1,280-byte gather share covers it up to about 100 cycles of memory latency (about 20 Gb/s at
-  200 cycles). An integrator may give gather a larger ``RD_SHARE`` in boot-25g if a test needs it.
+* boot-25g (4 KB, 16-byte beats, 256-byte bursts): 25 Gb/s gather needs 3.1 GB/s x (latency +
+  the 16-cycle transfer of a burst); the 2,048-byte gather share (8/16) covers it up to about 240
+  cycles of memory latency (2,048 B / 3.1 GB/s = 655 ns). At 128 bits the R channel carries
+  6.4 GB/s, about twice the 25 Gb/s gather, so gather data beyond that product only waits in
+  the memory ahead of context fills and receive-WQE fetches. The receive-WQE share (2/16, 512 B)
+  holds a five-segment fetch (320 B), so the fetch is issued at once (as two bursts when it
+  crosses a 256-byte boundary) instead of waiting for its first burst's lines; the context share
+  (2/16) holds four 128-byte fills.
 
 Measured (private smoke run of the TX frame builder gathering through this engine, AXI read
 latency 200 to 207 cycles, reordering across IDs, 4 KB payloads, MAC always ready): 291 frames of
@@ -357,6 +372,8 @@ Not built or known weak
 -----------------------
 
 * The partition of the reorder buffer is static: a client cannot borrow another's idle share.
+* ARIDs are not reserved per client: at boot-25g the gathers' shares in 256-byte bursts (8 and
+  1 bursts) can hold all 8 IDs, so a context fill or receive-WQE fetch may wait for an ID.
 * Write arbitration is per request: a client that is slow to present the data of a granted
   request holds the W channel (other clients wait, nothing deadlocks).
 * ``scatter_done_seq`` advances one cycle before the response is visible to the scatter client

@@ -446,9 +446,9 @@ to response valid) + 1 (slot RAM read, P0) + 4 (P1 to P4) + 1 (ACK FIFO) = conte
 cycles. A packet that consumes a receive WQE adds, in P3, the part of its fetch that
 its prefetch did not cover (a whole fetch: about 3 cycles to the read request, the DMA read
 latency, the beats of its segments, 2 cycles; its CQE also waits for its writes' responses).
-At boot-25g the read client's reorder-buffer share is 256 bytes, so a fetch of five segments
-(320 bytes) is two bursts, the second issued only once the first's data has left the
-reorder buffer; a fetch of four segments or fewer fits the share. Throughput: a packet per
+At boot-25g the read client's reorder-buffer share is 512 bytes, so a fetch of five segments
+(320 bytes) fits it and is issued at once (as two 256-byte-bounded bursts back to back when it
+crosses a 256-byte boundary). Throughput: a packet per
 cycle in processing for different QPs; the context port carries a read and a write-back per
 packet, so a stream of packets on different QPs sustains one packet per 2 cycles, and one QP
 one packet per 4 cycles (the P1 hold).
@@ -498,9 +498,11 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   ``write_imm_s1_boot``, ``rdsmoke_mix_boot``, ``read_resp_boot``, ``rwqe_slot_leak_boot``,
   ``send_sr_resync_boot``, ``resp_err_cqe_boot``, ``read_after_write_boot``,
   ``resp_recreate_psn_boot``, ``park_recreate_a_boot``, ``park_recreate_b_boot``,
-  ``sr_rnr_resend_boot``: pass. ``send_basic_boot`` fails as listed in the known failures (a
-  ``BUF_FULL`` drop, then a sequence-error NAK on a loss-free link, at PSN 0x93A8D7 of
-  responder QP B.2; below). Enclosure-100g: ``write_random_enc``, ``write_basic_enc``,
+  ``sr_rnr_resend_boot``: pass; ``send_basic_boot`` passes since the receive-WQE client's
+  512-byte share at boot-25g (run with ``write_random_boot``, ``send_random_boot``,
+  ``write_random_long_boot``, ``write_imm_boot``, ``rdsmoke_mix_boot`` and
+  ``read_req_directed_boot``, all passing). Enclosure-100g: ``write_random_enc``,
+  ``write_basic_enc``,
   ``send_random_enc``, ``write_imm_multiseg_enc``, ``resp_serr_multi_enc``,
   ``resp_serr_multi_mix_enc``, ``read_resp_enc``, ``lat_ack_enc`` (56.32 cycles against at
   most 60), ``tput_64b_256qp_enc`` (4.20 cycles per packet against at most 5): pass.
@@ -541,11 +543,14 @@ Not built, simplified or open
   that needs a WQE gets an RNR NAK.
 - A fetch reads ``min(5, rq_pi - index)`` segments, not the WQE's own ``nseg`` (unknown until
   its control segment arrives): with more WQEs posted behind it, a WQE of one to four segments
-  is read as five. At boot-25g such a fetch is two bursts one after the other (the 256-byte
-  reorder-buffer share of the read client): in ``top/send_basic_boot`` (two-way traffic, the
-  peer's gather reads on the same DMA engine) the fetches of three consuming messages in a row
-  took about 185 to 210 cycles each, and the Write packets behind the third filled the RX
-  request partition (a ``BUF_FULL`` drop, then a sequence-error NAK).
+  is read as five (20 beats at 128 bits, all issued at once at boot-25g).
+- A packet's payload stays in the RX request partition until placed, and processing is in
+  arrival order, so the wait of a packet for its context (a context-cache miss) or for its
+  fetch holds the partition. At boot-25g the partition holds three 1 KB-MTU frames; a context
+  miss of the receiving QP under two-way traffic was seen to take 150 to 170 cycles from header
+  to context in ``top/write_random_boot`` (memory latency, about 55 cycles in the context cache
+  and the fill's wait for the R channel behind other clients' bursts), close to the 180 cycles
+  after which back-to-back MTU-size Writes at the testbench's link rate no longer fit.
 - Open Send messages of ready-to-send QPs can hold every receive-WQE slot for as long as their
   requesters wait (up to their retransmit timeouts and retry limits; a message its peer
   abandoned, until firmware moves its QP to the error state or creates it again); Sends of

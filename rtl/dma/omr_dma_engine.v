@@ -1,9 +1,10 @@
 // omr_dma_engine: the block's AXI4 manager, shared by NUM_RD read clients (descriptor, context,
 // gather) and NUM_WR write clients (context write-back, scatter, completion), ports as packed
-// vectors (client i at [i*W +: W]). Reads: per-client burst splitting (INCR, <= 1 KB, never across
-// 4 KB), weighted arbitration, reorder-buffer space reserved at issue in a per-client partition
-// of the RD_ROB_BYTES read reorder buffer, ARID = burst slot (out-of-order return), per-client
-// in-order release and realignment to packed data (omr_dma_rd_path, omr_dma_rd_rob). Writes:
+// vectors (client i at [i*W +: W]). Reads: per-client burst splitting (INCR, <= RD_MAX_BURST,
+// never across 4 KB), weighted arbitration, reorder-buffer space reserved at issue in a
+// per-client partition of the RD_ROB_BYTES read reorder buffer, ARID = burst slot (out-of-order
+// return), per-client in-order release and realignment to packed data (omr_dma_rd_path,
+// omr_dma_rd_rob). Writes:
 // weighted arbitration per request, realignment with strobes, 1 KB bursts, per-client responses
 // in request order after all write responses (omr_dma_wr_path). SLVERR/DECERR reach the issuing
 // client (rd_data err per beat, wr_rsp err per request); every beat is still carried.
@@ -28,6 +29,10 @@ module omr_dma_engine #(
     // each and the request gather 6 for six clients, descriptor 4, context 2, gather 10 for
     // three; omr_top passes its own (see the DMA engine document, reorder-buffer sizing)
     parameter         [NUM_RD*5-1:0] RD_SHARE     = `OMR_DMA_RD_SHARE_DFLT(NUM_RD),
+    // Longest read burst in bytes (power of two, one beat to 1 KB): the memory returns a burst's
+    // beats without interleaving, so it bounds how long one burst holds the R channel while
+    // another client's data waits (omr_top: 1 KB at 512 bits, 256 B at 128 bits, 16 beats each)
+    parameter integer                RD_MAX_BURST = 1024,
     // Client index counted by scatter_done_seq
     parameter integer                SCATTER_IDX  = `OMR_DMA_WR_SCATTER,
     // Arbitration weights, client c at [4c +: 4], 1..15: DRR quantum = weight x one 1 KB burst
@@ -123,7 +128,8 @@ module omr_dma_engine #(
     localparam integer ROB_LINES = RD_ROB_BYTES / BB;
     localparam integer LINE_W = $clog2(ROB_LINES);
 
-    // Partition of client c: lines, first line, burst boundary (bytes, power of two, <= 1 KB)
+    // Partition of client c: lines, first line, burst boundary (bytes, power of two, at most
+    // RD_MAX_BURST)
     function integer part_lines;
         input integer c;
         begin
@@ -165,7 +171,7 @@ module omr_dma_engine #(
             part_vec = {(NUM_RD * 16) {1'b0}};
             acc      = 0;
             for (c = 0; c < NUM_RD; c = c + 1) begin
-                bound = `OMR_AXI_MAX_BURST_BYTES;
+                bound = RD_MAX_BURST;
                 lines = part_lines(c);
                 while (bound > lines * BB) begin
                     bound = bound / 2;
@@ -206,6 +212,10 @@ module omr_dma_engine #(
                 0
             ) * BB < 256) begin : g_bad_rob_bytes
             omr_param_error_dma_engine_rd_rob_bytes u_error ();
+        end
+        if ((RD_MAX_BURST & (RD_MAX_BURST - 1)) != 0 || RD_MAX_BURST < BB ||
+            RD_MAX_BURST > `OMR_AXI_MAX_BURST_BYTES) begin : g_bad_rd_max_burst
+            omr_param_error_dma_engine_rd_max_burst u_error ();
         end
         if (share_sum(0) != 16) begin : g_bad_rd_share
             omr_param_error_dma_engine_rd_share_sum_not_16 u_error ();

@@ -420,11 +420,17 @@ Known weaknesses (found by review or tests, not fixed):
   `omr_responder` are past the 600-line guideline.
 - Responder: packets are processed in arrival order, so a context miss, or a receive-WQE fetch
   that no prefetch covered, holds other QPs' packets behind it (a waiting packet is not
-  parked). A fetch reads min(5, `rq_pi` - `rq_ci`) segments, not the WQE's own `nseg`, so with
-  more WQEs posted a short WQE is still read as five; at boot-25g that is two bursts one after
-  the other (256-byte reorder-buffer share), about 190 cycles under two-way traffic, and
-  back-to-back messages that consume receive WQEs can fill the RX request partition
-  (`BUF_FULL`, then a sequence-error NAK: `top/send_basic_boot`). Out-of-sequence Send packets
+  parked), and a packet's payload stays in the RX request partition until it is placed. At
+  boot-25g that partition holds three 1 KB-MTU frames (66 of its 256 entries each), about 270
+  cycles of back-to-back Writes at the testbench's link rate, so a frame must be placed within
+  about 180 cycles of its arrival. A context miss of the receiving QP costs the memory latency,
+  the context cache's own 50 to 60 cycles around the fill (seen in `top/write_random_boot`; its
+  document gives about 26) and the fill's wait on the R channel behind other clients' bursts (at
+  most 16 beats each: read bursts are 256 bytes at boot-25g), so the margin against `BUF_FULL`
+  is small when such misses come in a row under two-way traffic. A fetch reads min(5, `rq_pi` -
+  `rq_ci`) segments, not the WQE's own `nseg`, so with more WQEs posted a short WQE is still
+  read as five; at boot-25g the receive-WQE client's 512-byte reorder-buffer share holds such a
+  fetch, so it is issued at once. Out-of-sequence Send packets
   are not placed under selective repeat (resent). Open Send messages of ready-to-send QPs can
   hold every receive-WQE slot for as long as their requesters wait (a message its peer
   abandoned, until firmware moves its QP to the error state or creates it again); Sends of
@@ -450,8 +456,9 @@ Known weaknesses (found by review or tests, not fixed):
 - RDMA Read responder: the read-response gather client has a 1/16 share of the read reorder
   buffer (1 KB at enclosure-100g, 256 bytes at boot-25g), about 2 GB/s of read responses at
   200 cycles of memory latency; to give it that share the descriptor and context shares went
-  from 4 and 2 to 2 and 1 sixteenths, and boot-25g's reorder buffer from the requirements'
-  2 KB to 4 KB (six clients of at least 256 bytes each). Not measured.
+  from 4 and 2 to 2 and 1 sixteenths (boot-25g: context 2, receive WQE 2, gather 8), and
+  boot-25g's reorder buffer from the requirements' 2 KB to 4 KB (six clients of at least 256
+  bytes each). Not measured.
 - RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
   while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
   recorded in a drop record; an entry left by an earlier life of a QPN can answer a duplicate;
@@ -543,7 +550,10 @@ Known weaknesses (found by review or tests, not fixed):
   one-beat write bursts cannot use every W cycle (AR has a two-entry queue and takes one burst
   per cycle); the four read clients whose addresses
   are 64-byte aligned by the specification (`OMR_DMA_RD_ALIGNED`) are read from the beat
-  boundary whatever their low address bits (a bound assertion checks them).
+  boundary whatever their low address bits (a bound assertion checks them). At boot-25g the
+  gathers' shares (2 KB and 256 bytes) in 256-byte bursts can hold all 8 ARIDs, and a context
+  fill or receive-WQE fetch then waits for one to come back (no ARID is kept for the
+  latency-critical clients; not measured).
 - Counters: a `CNT_SEL` write is held until the sweep visits its counter, a `CNT_CTRL` snapshot
   while the previous snapshot is being folded, and a shadow read of a row not yet folded (each
   at most one sweep round, about 100 cycles); counting depends on a sweep round staying under
@@ -581,14 +591,6 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
-- `top/send_basic_boot` (`sequence-error NAK, but the link never`): on a loss-free link the
-  responder drops a request frame as `BUF_FULL`: three messages that consume receive WQEs
-  arrive back to back and each waits about 185 to 210 cycles for its receive-WQE fetch (see
-  the Responder weakness above), then the next packet gets a sequence-error NAK; the requester
-  resends, but the test allows sequence NAKs only where the link lost or reordered a frame. The
-  listed run ends at its first error (`+max_errors=1`). `top/write_random_boot` and
-  `top/send_random_boot`, listed with it before, pass since the fetch reads only the posted
-  segments and skips needless prefetches.
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine), `make test` took 967 s (365 runs, 91 builds: 2,676 s in builds and 3,532 s
   in runs summed wall, 3,343 s and 3,376 s of CPU, user+sys, 6,930 s in all with the frame
