@@ -257,7 +257,7 @@ sched     21,435  3,286  0      2,802             +465.4      -372.5     3
 (before)  20,366  3,211  0      2,701             +464.1      -381.9     3
 ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
 (before)  84,696  15,412 92     19,438            -388.9      -563.5     125
-dma       38,063  5,934  7      6,993             +310.9      -          0
+dma       38,026  5,935  7      6,984             +161.2      -          0
 (before)  37,481  5,875  7      6,926             +264.9      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
@@ -282,9 +282,10 @@ dma       38,063  5,934  7      6,993             +310.9      -          0
   ``m_ctx_rsp_ready`` into the request arbiter's slot free list; no path that starts at a
   register fails (worst +238 ps, read with a timing script outside the repository). Through:
   the request grant (``s_ctx_req_write`` to ``s_ctx_req_ready``).
-- ``dma``: no failing endpoint; the two-entry AR queue adds 582 cells.
+- ``dma``: no failing endpoint (the two-entry AR queue, and at boot-25g 256-byte read bursts
+  and the shares of omr_top: ``syn/units.txt``).
 - Cells: ``seg``, ``resp``, ``ack``, ``ctx`` and ``cmpl`` remain past the 40,000 cells of one
-  layout run; ``desc`` (39,287), ``dma`` (38,063) and ``sched`` are within it.
+  layout run; ``desc`` (39,287), ``dma`` (38,026) and ``sched`` are within it.
 
 boot-25g whole, with the constraints above (``make synth-boot``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
