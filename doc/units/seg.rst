@@ -400,7 +400,7 @@ per later packet of a longer message. With one QP alone a turn of one-packet WQE
 next WQE's round trip through the descriptor cache per WQE.
 
 Measured (enclosure-100g, MAC always ready): ``top/tput_64b_256qp_enc``, 256 QPs with 8 64-byte
-Writes each, 4.16 cycles per packet against the target of at most 5; ``top/tput_64b_db_enc``, one
+Writes each, 4.14 cycles per packet against the target of at most 5; ``top/tput_64b_db_enc``, one
 Write per QP on 256 QPs with the doorbells written back to back while the block sends, 4.76
 (seed 1; 4.69 to 4.79 on seeds 2 to 6), against the same target. That case takes, per packet,
 2.77 one-beat DMA reads (its descriptor refill, started by the doorbell's hint, 0.95; its payload

@@ -262,9 +262,9 @@ except where a line names another run:
 | Last RX beat to the ACK's first beat: at most 60 core_clk cycles | 56.3 cycles (worst of 8) | `top/lat_ack_enc` |
 | Doorbell to first TX beat: at most 40 cycles plus one memory read (20), specified with descriptor and context hits; measured on a zero-length Write, whose one memory read is the WQE refill that the doorbell starts | 74.5 cycles (worst of 6, best 74.1): **missed** | `top/lat_doorbell_enc` |
 | 4 KB Writes on 64 QPs, all hits, MAC paced at 100 Gb/s: TX idle under 3% of ready cycles with work pending | 0.00% idle (256 frames) | `top/tput_4k_64qp_enc` |
-| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.16 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 4.76 (seed 1; 4.69 to 4.79 on seeds 2 to 6) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
-| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.5% of all-hit (97.42 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
-| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.93 against 97.15 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.1% (89.52 Gb/s) | `top/tput_sr_loss_enc` |
+| 64-byte Writes across 256 QPs, MAC always ready, each QP's doorbell written back to back while the block sends: at least one packet every 5 cycles | 4.14 cycles per packet (256 QPs, 8 Writes each, 2,048 packets); one Write per QP with the doorbells written back to back by a pipelined AXI4-Lite manager: 4.76 (seed 1; 4.69 to 4.79 on seeds 2 to 6, run by hand) | `top/tput_64b_256qp_enc`; `top/tput_64b_db_enc` |
+| 1,024 QPs against 512 context entries, 200-cycle memory latency: 4 KB throughput within 10% of all-hit | 97.7% of all-hit (97.70 against 99.95 Gb/s, 2,048 frames on 1,024 QPs) | `top/tput_ctx_miss_enc` |
+| Selective repeat, one drop per 1,000 packets: goodput at least 90% of loss-free | 92.6% of loss-free (89.97 against 97.11 Gb/s, 1,000 4 KB Writes); Go-Back-N 92.2% (89.53 Gb/s) | `top/tput_sr_loss_enc` |
 
 Unit-level figures: context cache hit latency 8 cycles and one request accepted per cycle all-hit
 (`unit/ctx_cache` tput runs); descriptor cache hit latency 2 cycles and doorbell hint to refill
@@ -592,11 +592,11 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine, other work running beside it), `make test` took 723 s (385 runs, 91 builds:
-  1,843 s in builds and 2,819 s in runs summed wall, 2,017 s and 2,201 s of CPU, user+sys,
-  4,326 s in all with the frame checks; the whole `.ci/run` about 830 s). The longest runs:
-  `top/tput_sr_loss_enc` (261 s), `top/tput_ctx_miss_enc` (244 s),
-  `top/read_req_directed_boot` (140 s); the top-level builds took 213 s (boot-25g) and 287 s
+  (8-core machine, other work running beside it), `make test` took 682 s (385 runs, 91 builds:
+  1,609 s in builds and 2,803 s in runs summed wall, 2,073 s and 2,741 s of CPU, user+sys,
+  4,952 s in all with the frame checks; the whole `.ci/run` 792 s). The longest runs:
+  `top/tput_sr_loss_enc` (262 s), `top/tput_ctx_miss_enc` (252 s),
+  `top/read_req_directed_boot` (124 s); the top-level builds took 194 s (boot-25g) and 242 s
   (enclosure-100g). A 2-core machine was not measured: from the CPU sums, `make test` there is
-  about 4,326 / 2 s (36 minutes) plus lint and elaboration on one core (about 3 minutes), an
+  about 4,952 / 2 s (41 minutes) plus lint and elaboration on one core (about 3 minutes), an
   estimate, not a measurement.
