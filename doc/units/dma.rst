@@ -104,10 +104,10 @@ AXI4 use
 * Bursts never leave a ``BOUND``-aligned block: 1 KB for writes; for reads ``RD_MAX_BURST``
   when the client's partition holds it, else the largest power of two that fits the partition
   (all read clients in boot-25g: 256 B). So no burst is longer than 1 KB or crosses a 4 KB
-  boundary. The memory returns a read burst's beats without interleaving other bursts, so
-  ``RD_MAX_BURST`` bounds how long one burst holds the R channel while data that another client
-  waits for is ready behind it: 16 cycles in both configurations (at 128 bits a 1 KB burst
-  would hold it for 64).
+  boundary. Where the memory returns each read burst's beats without beats of other bursts in
+  between (AXI4 allows them, and the block takes them), ``RD_MAX_BURST`` bounds how long one
+  burst holds the R channel while data that another client waits for is ready behind it: 16
+  cycles in both configurations (at 128 bits a 1 KB burst would hold it for 64).
 * ARID and AWID are burst slots from ``omr_dma_id_pool``: an ID is in use by one burst at a time,
   so read data may return in any order across bursts. ``rready`` and ``bready`` are always high.
 * W follows AW in burst order. A burst's data may start as soon as its AW is presented
