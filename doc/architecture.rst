@@ -169,12 +169,15 @@ Doorbell: register file to scheduler (``db``)
     of the QP (the error flush's included) sees the posted producer index.
 
 QP notice: register file to descriptor cache and scheduler (``qpcfg``)
-    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (``ready`` is the scheduler's: its notice
-    register is empty). Sent when firmware writes context word 0 through the register file; the
-    descriptor cache drops the QP's cached window, so a QP created again never gets the earlier
-    QP's window; the scheduler takes it as a wake, so a parked QP created again is served at its
-    next doorbell. The completion unit observes it too. The scheduler takes the class from the
-    context instead.
+    ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]``, ``state[3]`` (the state field of the
+    word 0 written, ``OMR_QPS_*``; ``ready`` is the scheduler's: its notice register is empty).
+    Sent when firmware writes context word 0 through the register file; the descriptor cache
+    drops the QP's cached window, so a QP created again never gets the earlier QP's window; the
+    scheduler takes it as a wake, so a parked QP created again is served at its next doorbell.
+    The completion unit observes it too. The read-request table observes it: a notice whose
+    ``state`` is not ready-to-send ends every entry of the QP, so a QP created again has no
+    recorded Read of its earlier life (:doc:`units/rdrsp`, QP notice). The scheduler takes the
+    class from the context instead.
 
 Scheduled QP: scheduler to segmenter (``sched``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (not used by the segmenter).

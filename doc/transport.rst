@@ -227,8 +227,12 @@ it is handed to the read-request table, which looks for an entry of the QP whose
   ``q`` has offset ``(q - p) x MTU``).
 - Not found (the entry was reused by a later Read, ``q`` was never the PSN range of an accepted
   Read, or the entry is among the next ``RRT_MARGIN`` entries in ring order and about to be
-  reused): no response; the read-request table counts it (event). The requester's retransmit
-  timer and retry limit cover it.
+  reused, or the entry was a Read of the QP's earlier life): no response; the read-request table
+  counts it (event). The requester's retransmit timer and retry limit cover it.
+- A QP created again has no entry of its earlier life: firmware's write of context word 0 with a
+  state other than ready-to-send (the reset write that starts a re-creation, or the error state)
+  ends every entry of the QP, stops its response being sent at the next packet boundary and
+  drops it from the send queue (:doc:`units/rdrsp`, QP notice).
 
 Ordering in the table. Entries are allocated in ring order and never freed early: an entry whose
 response has been sent stays available to duplicates until the ring comes back to it. The send

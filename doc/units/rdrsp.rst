@@ -54,6 +54,10 @@ responder's placement and the DMA   with each ``rdreq`` push), ``s_act_done_cnt[
 engine)                             whose requests are all queued), ``s_scatter_req_cnt[16]``
                                     (scatter write requests queued), ``s_scatter_done_seq[16]``
                                     (scatter write responses, the DMA engine's count)
+QP notice (from the register file,  ``s_qpcfg_valid`` (one per notice taken on the ``qpcfg``
+observed; no ready)                 stream: ``omr_top`` passes ``qpcfg_valid && qpcfg_ready``),
+                                    ``s_qpcfg_qpn[QPN_W]``, ``s_qpcfg_state[3]`` (the state
+                                    field of the context word 0 written, ``OMR_QPS_*``)
 table room (to the responder)       ``rdreq_room``: level, registered; 1 when a new Read decided
                                     now is sure to find its entry
 read-response commands (to the TX   ``m_rdrsp_valid``, ``ready``, ``qpn``, ``opcode[8]``,
@@ -88,6 +92,7 @@ Read-request table
   cycle), a queued bit per entry in flops.
 * Send queue: ``omr_fifo_sync`` of entry indices, ``ENTRIES`` deep (each entry is queued at most
   once at a time).
+* Notice register: ``valid`` and ``qpn`` of the last QP notice that ends entries (below).
 
 Entries are allocated at the allocation pointer in ring order. An entry is *busy* while it is
 queued or being sent. A new Read takes the entry at the pointer, which is never busy: the room
@@ -111,12 +116,61 @@ One operation at a time, from the input FIFO (priority) or the send queue:
   start ``min(start, k)`` (its wait count stays); an idle entry gets start ``k``, the duplicate's
   wait count, its queued bit, and a send-queue push.
   A hit inside the margin, or no hit after the last candidate, drops the duplicate (event 2).
+  A QP notice served during the look-up delays its match by a cycle, or ends the look-up when
+  it names the duplicate's QPN (below, Hazards).
 * **Start** (2 cycles, when the segmentation engine is idle and the send queue is not empty):
-  pops an index, reads the entry and the start RAM, clears the queued bit and loads the engine.
+  pops an index, reads the entry and the start RAM, clears the queued bit and loads the engine;
+  an entry ended by a QP notice (valid bit 0) is dropped instead (below).
 
 Operations are serialized, so the start RAM is never read and written for one entry at the same
 time by two operations, and a restart request always names the entry that the engine is
 sending.
+
+QP notice: ending the entries of a QP
+-------------------------------------
+
+A QP created again shares nothing with its earlier life (:doc:`../transport`, RDMA Read,
+"Duplicate Read"): firmware starts a re-creation by writing context word 0 in the reset state,
+and every context word 0 write sends a QP notice (:doc:`../architecture`, "QP notice"), which
+this unit observes. A notice whose ``state`` is not ready-to-send (``OMR_QPS_RTS``: reset,
+init or error) *ends* every entry of its QPN; a notice with ``state`` ready-to-send (the QP
+entering ready-to-send, or a change of a live QP's class) ends nothing, so a live Read keeps
+answering its duplicates.
+
+Timing. A notice taken in cycle ``T`` is registered in the notice register (a ready-to-send
+notice is not registered) and *served* in cycle ``T + 1``: its QPN is compared with every
+valid tag by the tag comparator that the duplicate look-up uses (the notice has priority; a
+duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead). Every
+notice is served in the cycle after it is taken, so none is lost and the register is free for
+the next one (notices come at most one per cycle; in practice one per QP command write).
+
+An entry ended by a notice served in cycle ``T + 1``:
+
+* Tag: its valid bit is 0 from ``T + 2``. A duplicate never finds it as a candidate: a
+  duplicate of that QPN whose look-up starts later finds no entry of the earlier life and is
+  dropped (event 2), unless a Read recorded after the notice holds its PSN.
+* Queued (in the send queue, not yet started): it stays in the send queue and busy (queued bit
+  set) until the start pops it; the start then sees the valid bit 0, clears the queued bit and
+  drops it (2 cycles, the engine is not loaded, nothing is sent).
+* Being sent (loaded in the segmentation engine; the engine's recorded QPN equals the notice's
+  in ``T + 1``): the engine ends the entry at its next packet boundary:
+
+  - loading (the cycle after a start) or held by Read ordering (no packet of the entry has been
+    offered): the engine goes idle in ``T + 2``; the Read-ordering wait ends with it;
+  - sending: the packet the engine offers in ``T + 1`` (command valid, and slice valid for a
+    packet with payload; a valid once high stays high until taken) is completed, one command
+    and at most one slice, and the engine then goes idle, also when the entry has packets left.
+    No other packet of the entry is handed out. A packet whose handshakes are done is sent by
+    the TX frame builder as usual.
+
+  A restart request pending for the entry (a duplicate answered before the notice) is
+  discarded. The engine then starts the next entry of the send queue.
+* Events: no event of its own; an ended entry's packets that are not handed out are not counted
+  (event 3 counts handed-out packets only).
+
+Ending changes no start RAM word, no entry RAM word, the allocation pointer or the room rule: an
+ended entry is free again once it is neither queued nor being sent, like an entry whose
+response is done, and is reused in ring order.
 
 Segmentation
 ------------
@@ -132,7 +186,9 @@ boundary (never between a packet's command and its slice): the engine loads at `
 stepping, also when the packet just handed out was the last one. A request registered in the
 cycle a packet completes waits for the following packet, so the restart comes after the packet
 being handed out or, at most, the one after it; of two waiting requests the lower index is
-kept.
+kept. An entry ended by a QP notice stops at the next packet boundary (below, "QP notice"):
+the packet being offered is completed, no later packet is handed out and a pending restart is
+discarded.
 
 Read ordering
 -------------
@@ -170,7 +226,10 @@ Latency and throughput
   until their write responses have come.
 * One response packet per cycle when the TX frame builder takes one per cycle (it takes about
   one per three cycles for small packets).
-* New Reads: one per cycle; duplicates: 2 + 2 per candidate entry of the QP.
+* New Reads: one per cycle; duplicates: 2 + 2 per candidate entry of the QP, plus one per QP
+  notice served in the match stage.
+* QP notice: served the cycle after it is taken; an ended entry being sent stops after at most
+  the packet it offers then; an ended queued entry costs its start's 2 cycles.
 
 Hazards
 -------
@@ -180,6 +239,44 @@ Hazards
   reads it in the same cycle is dropped as in the margin).
 * An entry reused by a later Read: its tag and record change at once; a duplicate of the old
   Read then misses (dropped).
+
+A notice served in cycle ``N`` (QPN ``q``) against the operation of the table control in
+``N``; each case is handled as stated:
+
+* New Read of QPN ``q`` taken from the input FIFO in ``N``: its tag is written but its valid
+  bit stays 0 and it is not queued (the same as recorded and ended at once; event 0 still
+  counts it). Its tag is not yet in the comparator in ``N``, hence the separate check (the
+  Read's QPN against the notice's). A new Read of ``q`` taken in ``N - 1`` or earlier has its
+  tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later is recorded
+  normally (see "Not built and known weak").
+* New Read of another QPN in ``N``: recorded normally; the entry it overwrites, if it held a tag
+  of ``q``, is replaced either way.
+* Duplicate taken from the input FIFO in ``N`` (idle state): its match is in ``N + 1``, with the
+  ended entries' valid bits already 0.
+* Duplicate look-up in its match stage in ``N``: the comparator serves the notice; the match
+  stage waits and matches in ``N + 1`` (ended entries already excluded). A look-up waits one
+  cycle per notice served.
+* Duplicate of QPN ``q`` in its candidate stage (reading the next candidate) in ``N``: the
+  look-up ends, the duplicate is dropped (event 2), no candidate is read. Every candidate has
+  tag ``q``, so comparing the duplicate's QPN with the notice's is the same as removing the
+  notice's matches from the candidates.
+* Duplicate of QPN ``q`` in its evaluation stage in ``N`` (the candidate's record and start
+  arriving): the duplicate is dropped (event 2) even on a hit: no restart request, no start RAM
+  write, no queued bit, no send-queue push.
+* Duplicate of another QPN in its candidate or evaluation stage in ``N``: unaffected (its
+  candidates carry its own QPN).
+* Start popping an entry in ``N`` (the idle state): the entry's valid bit is 0 in ``N + 1`` if
+  the notice ended it, and the start's second cycle drops it.
+* Start in its second cycle in ``N`` (record and start arriving, the engine loaded at the end of
+  ``N``): the record's QPN is compared with the notice's; if equal the engine is loaded with the
+  entry marked ended and goes idle from its load cycle in ``N + 1`` without offering a packet.
+  A start in its second cycle whose entry was ended earlier (valid bit 0) drops it.
+* Engine sending an entry of ``q`` in ``N`` (its recorded QPN equal to the notice's): ended as
+  in "QP notice" above. A restart request registered in ``N`` for that entry cannot come from a
+  duplicate evaluated in ``N`` (dropped above); a pending one is discarded.
+* Engine finishing the entry's last packet in ``N``: it goes idle, as without the notice.
+* Two notices in ``N`` and ``N + 1``: each is served in its own cycle; the second overwrites the
+  register after the first was served.
 
 Not built and known weak
 ------------------------
@@ -192,8 +289,15 @@ Not built and known weak
 * A duplicate's look-up walks the candidate entries of its QP one by one (2 cycles each); new
   Reads behind it in the input FIFO wait meanwhile (the responder's P4 then waits for
   ``s_rdreq_ready``): a wait on the table, not on TX.
-* An entry left from an earlier life of a QPN (the QP destroyed and created again) can answer a
-  duplicate whose PSN falls in its range.
+* A Read that the responder decided from a context read made before the context cache took the
+  firmware's word 0 write that ended the QP (the Read of the QP's earlier life, still in the
+  responder's slots or pipeline, or in this unit's input FIFO, when the notice is served) is
+  recorded after the notice as a valid entry: it is sent, and it can answer a duplicate of the
+  QP's next life whose PSN falls in its range. Only Reads whose packets were in the responder's
+  slots (a slot is held from the context read to retire) or in the two-entry input FIFO when the
+  write was taken can be so left: at most the responder's ``SLOTS`` + 2 (18 in both
+  configurations), all at PSNs the earlier life accepted. None is left when the earlier life's
+  peer has stopped sending before firmware starts the re-creation.
 * Selective repeat with Reads: packets placed out of order after a Read that was still missing
   are not absorbed when it arrives (Transport, RDMA Read).
 * Read responses are gathered through a reorder-buffer share of 1/16 (1 KB at enclosure-100g,

@@ -95,8 +95,8 @@ One context request register serves QP commands and RQ doorbells, so their reque
 context cache in AXI4-Lite write order.
 
 - Write command (``QP_CMD.op = 0``): one masked write of the staging window with
-  ``QP_CTX_MASK``; when the mask includes word 0, one ``qpcfg`` transfer ``{qpn, class}`` (class
-  from staging bits 9:8) follows the accepted write. ``busy`` clears after the last of them.
+  ``QP_CTX_MASK``; when the mask includes word 0, one ``qpcfg`` transfer ``{qpn, class, state}``
+  (class from staging bits 9:8, state from staging bits 2:0) follows the accepted write. ``busy`` clears after the last of them.
 - Read command (``op = 1``): a read with tag 0; ``busy`` clears when the response has been copied
   into the staging window. The staging window is therefore the debug window for context lines
   (a read returns the current line, under traffic, through the context cache's normal ordering).
