@@ -320,6 +320,7 @@ module omr_top #(
     wire                        qpcfg_ready;
     wire [           QPN_W-1:0] qpcfg_qpn;
     wire [    `OMR_CLASS_W-1:0] qpcfg_class;
+    wire [      `OMR_QPS_W-1:0] qpcfg_state;
     // Scheduled QPs and turn reports
     wire                        sched_valid;
     wire                        sched_ready;
@@ -703,6 +704,7 @@ module omr_top #(
         .m_qpcfg_ready         (qpcfg_ready),
         .m_qpcfg_qpn           (qpcfg_qpn),
         .m_qpcfg_class         (qpcfg_class),
+        .m_qpcfg_state         (qpcfg_state),
         // Context cache client: QP commands, RQ doorbells, debug reads
         .m_ctx_req_valid       (ctx_req_valid[`OMR_CTXC_REGS]),
         .m_ctx_req_ready       (ctx_req_ready[`OMR_CTXC_REGS]),
@@ -1558,6 +1560,10 @@ module omr_top #(
         .s_act_done_cnt     (scatter_act_done_cnt),
         .s_scatter_req_cnt  (scatter_req_cnt),
         .s_scatter_done_seq (scatter_done_seq),
+        // QP notices (observed: a notice taken by the scheduler)
+        .s_qpcfg_valid      (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn        (qpcfg_qpn),
+        .s_qpcfg_state      (qpcfg_state),
         .rdreq_room         (rdreq_room),
         // Read-response packets to the TX frame builder
         .m_rdrsp_valid      (rdrsp_valid),

@@ -2,7 +2,10 @@
 // rdrsp_slice) held and stable until taken; a new Read at the head of the input FIFO always finds
 // its entry free (the room rule; otherwise RX would wait for TX); the send queue is never pushed
 // while full; an entry is never queued while it is being sent; a restart names the entry being
-// sent; at most one table operation starts per cycle.
+// sent; at most one table operation starts per cycle. QP notice: a notice that ends entries is
+// served the cycle after it is taken (never lost), leaves no valid tag of its QPN, and an ended
+// entry being sent hands out at most the packet it was offering, gets no restart, and the
+// engine is idle after it.
 `default_nettype none
 
 module omr_rdrsp_chk #(
@@ -35,8 +38,48 @@ module omr_rdrsp_chk #(
     input wire                       hit_restart,
     input wire                       do_new,
     input wire                       do_dup,
-    input wire                       do_start
+    input wire                       do_start,
+    input wire                       s_qpcfg_valid,
+    input wire [          QPN_W-1:0] s_qpcfg_qpn,
+    input wire [                2:0] s_qpcfg_state,
+    input wire                       ntc_v_reg,
+    input wire [          QPN_W-1:0] ntc_qpn_reg,
+    input wire [        ENTRIES-1:0] tag_v_reg,
+    input wire [  ENTRIES*QPN_W-1:0] tag_reg,
+    input wire                       start_load,
+    input wire [          QPN_W-1:0] ld_qpn,
+    input wire                       evt_pkt
 );
+
+    localparam logic [2:0] QPS_RTS = 3'd2;
+
+    // Some valid tag holds QPN q
+    function automatic bit tag_of(input logic [ENTRIES*QPN_W-1:0] t, input logic [ENTRIES-1:0] v,
+                                  input logic [QPN_W-1:0] q);
+        bit hit = 1'b0;
+        for (int e = 0; e < ENTRIES; e++) begin
+            if (v[e] && (t[e*QPN_W+:QPN_W] == q)) hit = 1'b1;
+        end
+        return hit;
+    endfunction
+
+    // Notice served last cycle (its QPN), and the engine's entry ended and not yet idle
+    logic             srv_q;
+    logic [QPN_W-1:0] srv_qpn_q;
+    logic             end_trk_q;
+    wire              end_now = ntc_v_reg && seg_active && (m_rdrsp_qpn == ntc_qpn_reg);
+    wire              end_trk = seg_active && (end_trk_q || end_now);
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            srv_q     <= 1'b0;
+            end_trk_q <= 1'b0;
+        end else begin
+            srv_q     <= ntc_v_reg;
+            end_trk_q <= end_trk || (start_load && ntc_v_reg && (ld_qpn == ntc_qpn_reg));
+        end
+        srv_qpn_q <= ntc_qpn_reg;
+    end
 
     a_cmd_hold :
     assert property (@(posedge clk) disable iff (rst)
@@ -74,6 +117,33 @@ module omr_rdrsp_chk #(
     a_one_op :
     assert property (@(posedge clk) disable iff (rst) $onehot0({do_new, do_dup, do_start}))
     else $error("omr_rdrsp: two table operations in one cycle");
+
+    a_notice_served :
+    assert property (@(posedge clk) disable iff (rst)
+        s_qpcfg_valid && (s_qpcfg_state != QPS_RTS) |=>
+        ntc_v_reg && (ntc_qpn_reg == $past(
+        s_qpcfg_qpn
+    )))
+    else $error("omr_rdrsp: a QP notice was not served the cycle after it was taken");
+
+    a_notice_no_tag :
+    assert property (@(posedge clk) disable iff (rst) srv_q |-> !tag_of(
+        tag_reg, tag_v_reg, srv_qpn_q
+    ))
+    else $error("omr_rdrsp: a valid tag of the QPN remains after its QP notice was served");
+
+    a_end_last_packet :
+    assert property (@(posedge clk) disable iff (rst) end_trk && evt_pkt |=> !seg_active)
+    else $error("omr_rdrsp: an ended entry handed out a packet after the one it was offering");
+
+    a_end_nothing_offered :
+    assert property (@(posedge clk) disable iff (rst)
+        end_trk && !m_rdrsp_valid && !m_rdrsp_slice_valid |=> !seg_active)
+    else $error("omr_rdrsp: an ended entry with nothing offered did not stop");
+
+    a_end_no_restart :
+    assert property (@(posedge clk) disable iff (rst) end_trk |-> !hit_restart)
+    else $error("omr_rdrsp: restart requested for an ended entry");
 
 endmodule
 

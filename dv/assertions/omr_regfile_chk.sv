@@ -37,6 +37,7 @@ module omr_regfile_chk #(
     input wire             m_qpcfg_ready,
     input wire [QPN_W-1:0] m_qpcfg_qpn,
     input wire [      1:0] m_qpcfg_class,
+    input wire [      2:0] m_qpcfg_state,
     input wire             m_ctx_req_valid,
     input wire             m_ctx_req_ready,
     input wire [QPN_W-1:0] m_ctx_req_qpn,
@@ -132,7 +133,7 @@ module omr_regfile_chk #(
     a_qpcfg_hold :
     assert property (@(posedge clk) disable iff (rst)
         m_qpcfg_valid && !m_qpcfg_ready |=> m_qpcfg_valid && $stable(
-        {m_qpcfg_qpn, m_qpcfg_class}
+        {m_qpcfg_qpn, m_qpcfg_class, m_qpcfg_state}
     ))
     else $error("omr_regfile: qpcfg valid dropped or payload changed before ready");
 
@@ -206,6 +207,7 @@ bind omr_regfile omr_regfile_chk #(
     .m_qpcfg_ready  (m_qpcfg_ready),
     .m_qpcfg_qpn    (m_qpcfg_qpn),
     .m_qpcfg_class  (m_qpcfg_class),
+    .m_qpcfg_state  (m_qpcfg_state),
     .m_ctx_req_valid(m_ctx_req_valid),
     .m_ctx_req_ready(m_ctx_req_ready),
     .m_ctx_req_qpn  (m_ctx_req_qpn),

@@ -9,7 +9,10 @@
 // Read ordering: the loaded entry hands out nothing until the scatter writes of the packets
 // before its Read have their write responses (placement action counts, scatter_done_seq).
 // rdreq_room: none of the MARGIN entries from the allocation pointer is queued or being sent, so
-// a Read the responder accepts now finds its entry without waiting for TX.
+// a Read the responder accepts now finds its entry without waiting for TX. QP notice (qpcfg,
+// observed) with a state other than ready-to-send: registered, served the next cycle on the tag
+// comparator (before a duplicate's match); it ends the QPN's entries: tags invalid, a queued one
+// dropped at its start, the one being sent stopped at its next packet boundary.
 // Latency: rdreq to the first response command about 7 cycles with the engine idle.
 // Throughput: one new Read per cycle; a duplicate 2 + 2 cycles per candidate entry of its QP.
 // Handshakes: rdreq is a push stream (ready is the FIFO's registered ready, independent of
@@ -50,6 +53,11 @@ module omr_rdrsp #(
     input  wire [                39:0] s_act_done_cnt,
     input  wire [                15:0] s_scatter_req_cnt,
     input  wire [                15:0] s_scatter_done_seq,
+    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // ends every entry of the QPN
+    input  wire                        s_qpcfg_valid,
+    input  wire [           QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [      `OMR_QPS_W-1:0] s_qpcfg_state,
     // Table room for a new Read (level, registered)
     output wire                        rdreq_room,
     // Read-response packet commands to the TX frame builder
@@ -163,10 +171,31 @@ module omr_rdrsp #(
         .level(in_level_unused)
     );
 
-    wire [        ACT_W-1:0] in_act = in_data[IN_W-1-:ACT_W];
-    wire                     in_dup = in_data[REC_W];
-    wire [        QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
-    wire [        PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
+    wire [ACT_W-1:0] in_act = in_data[IN_W-1-:ACT_W];
+    wire             in_dup = in_data[REC_W];
+    wire [QPN_W-1:0] in_qpn = in_data[O_QPN+:QPN_W];
+    wire [PSN_W-1:0] in_psn = in_data[O_PSN+:PSN_W];
+
+    // ---------------------------------------------------------------------------------------------
+    // Notice register: a QP notice that ends entries (state not ready-to-send), served in the
+    // cycle after it is taken, so it holds one notice for one cycle and none is ever lost
+    // ---------------------------------------------------------------------------------------------
+    reg              ntc_v_reg;
+    reg  [QPN_W-1:0] ntc_qpn_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ntc_v_reg <= 1'b0;
+        end else begin
+            ntc_v_reg <= s_qpcfg_valid && (s_qpcfg_state != `OMR_QPS_RTS);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_qpcfg_valid) begin
+            ntc_qpn_reg <= s_qpcfg_qpn;
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // Table state: tags, valid and queued bits (flops), allocation pointer, busy and room
@@ -175,6 +204,7 @@ module omr_rdrsp #(
     reg  [              2:0] c_next;
     reg  [           EW-1:0] tail_reg;
     reg  [      ENTRIES-1:0] tag_v_reg;
+    reg  [      ENTRIES-1:0] tag_v_next;
     reg  [      ENTRIES-1:0] queued_reg;
     reg  [      ENTRIES-1:0] queued_next;
     // QPN tags in flops (compared all at once), entry e at [e*QPN_W +: QPN_W]
@@ -245,6 +275,7 @@ module omr_rdrsp #(
     reg  [  ACT_W-1:0] dup_act_reg;
     reg  [ENTRIES-1:0] cand_reg;
     reg  [ENTRIES-1:0] cand_next;
+    reg  [  QPN_W-1:0] cmp_qpn;
 
     wire [  REC_W-1:0] rec_rd;
     wire [  PSN_W-1:0] start_rd;
@@ -256,6 +287,12 @@ module omr_rdrsp #(
     wire               do_dup = idle && in_valid && in_dup;
     // A start does not wait behind the input (a new Read never waits for a start either)
     wire               do_start = idle && !do_new && !do_dup && sq_valid && !seg_active;
+    // A notice served now names the QPN of the new Read taken now (its tag is not yet compared:
+    // recorded ended) or of the duplicate being looked up (every candidate carries that QPN)
+    wire               new_end = ntc_v_reg && (in_qpn == ntc_qpn_reg);
+    wire               dup_end = ntc_v_reg && (dup_qpn_reg == ntc_qpn_reg);
+    // The notice has the tag comparator; a duplicate's match stage waits for it
+    wire               match_go = (c_reg == C_MATCH) && !ntc_v_reg;
 
     // Candidates: lowest index first
     wire               cand_any;
@@ -272,26 +309,31 @@ module omr_rdrsp #(
         .out_onehot(cand_onehot)
     );
 
-    wire             pick = (c_reg == C_PICK) && cand_any;
-    wire             pick_none = (c_reg == C_PICK) && !cand_any;
+    wire             pick = (c_reg == C_PICK) && cand_any && !dup_end;
+    wire             pick_none = (c_reg == C_PICK) && (!cand_any || dup_end);
 
     // Evaluation of a candidate: packet offset k = q - p within 0 .. n - 1
     wire             eval = (c_reg == C_EVAL);
+    // A candidate ended in its evaluation cycle is not answered (the duplicate is dropped)
+    wire             eval_end = eval && dup_end;
+    wire             eval_live = eval && !dup_end;
     wire [PSN_W-1:0] ev_k = dup_psn_reg - rec_rd[O_PSN+:PSN_W];
     wire             ev_hit = (ev_k <= rec_rd[O_CNT+:PSN_W]);
     wire [   EW-1:0] ev_ahead = cur_reg - tail_reg;
     wire             ev_margin = ({{(32 - EW) {1'b0}}, ev_ahead} < MARGIN);
     wire             ev_sending = seg_active && (seg_idx == cur_reg);
-    wire             hit_ok = eval && ev_hit && !ev_margin;
-    wire             hit_drop = eval && ev_hit && ev_margin;
+    wire             hit_ok = eval_live && ev_hit && !ev_margin;
+    wire             hit_drop = eval_live && ev_hit && ev_margin;
     wire             hit_restart = hit_ok && ev_sending && (ev_k < seg_next_idx);
     wire             hit_queued = hit_ok && !ev_sending && queued_reg[cur_reg];
     wire             hit_idle = hit_ok && !ev_sending && !queued_reg[cur_reg];
-    wire             start_load = (c_reg == C_START);
+    // Start, second cycle: an entry ended since it was queued (valid bit 0) is dropped
+    wire             start_cyc = (c_reg == C_START);
+    wire             start_load = start_cyc && tag_v_reg[cur_reg];
 
     assign in_pop  = do_new || do_dup;
     assign sq_pop  = do_start;
-    assign sq_push = do_new || hit_idle;
+    assign sq_push = (do_new && !new_end) || hit_idle;
 
     always @* begin
         sq_push_idx = do_new ? tail_reg : cur_reg;
@@ -307,19 +349,24 @@ module omr_rdrsp #(
                     c_next = C_START;
                 end
             end
-            C_MATCH: c_next = C_PICK;
-            C_PICK:  c_next = cand_any ? C_EVAL : C_IDLE;
-            C_EVAL:  c_next = ev_hit ? C_IDLE : C_PICK;
+            C_MATCH: c_next = match_go ? C_PICK : C_MATCH;
+            C_PICK:  c_next = pick ? C_EVAL : C_IDLE;
+            C_EVAL:  c_next = (ev_hit || dup_end) ? C_IDLE : C_PICK;
             default: c_next = C_IDLE;
         endcase
     end
 
-    // Tag match of the duplicate's QPN against every valid entry
+    // Tag match against every valid entry: of the notice's QPN when one is served, else of the
+    // duplicate's (one comparator for both)
     reg [ENTRIES-1:0] match;
 
     always @* begin
+        cmp_qpn = ntc_v_reg ? ntc_qpn_reg : dup_qpn_reg;
+    end
+
+    always @* begin
         for (j = 0; j < ENTRIES; j = j + 1) begin
-            match[j] = tag_v_reg[j] && (tag_reg[j*QPN_W+:QPN_W] == dup_qpn_reg);
+            match[j] = tag_v_reg[j] && (tag_reg[j*QPN_W+:QPN_W] == cmp_qpn);
         end
     end
 
@@ -338,7 +385,7 @@ module omr_rdrsp #(
 
     always @* begin
         cand_next = cand_reg;
-        if (c_reg == C_MATCH) begin
+        if (match_go) begin
             cand_next = match;
         end else if (pick) begin
             cand_next = cand_reg & ~cand_onehot;
@@ -348,13 +395,24 @@ module omr_rdrsp #(
     always @* begin
         queued_next = queued_reg;
         if (do_new) begin
-            queued_next[tail_reg] = 1'b1;
+            queued_next[tail_reg] = !new_end;
         end
         if (hit_idle) begin
             queued_next[cur_reg] = 1'b1;
         end
-        if (start_load) begin
+        if (start_cyc) begin
             queued_next[cur_reg] = 1'b0;
+        end
+    end
+
+    // Valid bits: a served notice clears its QPN's; a new Read sets its own (not when ended now)
+    always @* begin
+        tag_v_next = tag_v_reg;
+        if (ntc_v_reg) begin
+            tag_v_next = tag_v_reg & ~match;
+        end
+        if (do_new) begin
+            tag_v_next[tail_reg] = !new_end;
         end
     end
 
@@ -367,9 +425,9 @@ module omr_rdrsp #(
         end else begin
             c_reg      <= c_next;
             queued_reg <= queued_next;
+            tag_v_reg  <= tag_v_next;
             if (do_new) begin
-                tail_reg            <= tail_reg + 1'b1;
-                tag_v_reg[tail_reg] <= 1'b1;
+                tail_reg <= tail_reg + 1'b1;
             end
         end
     end
@@ -480,9 +538,10 @@ module omr_rdrsp #(
     // ---------------------------------------------------------------------------------------------
     // Segmentation engine
     // ---------------------------------------------------------------------------------------------
-    wire evt_pkt;
-    wire seg_rdrsp_valid;
-    wire seg_slice_valid;
+    wire             evt_pkt;
+    wire             seg_rdrsp_valid;
+    wire             seg_slice_valid;
+    wire [QPN_W-1:0] ld_qpn = rec_rd[O_QPN+:QPN_W];
 
     assign m_rdrsp_valid       = seg_rdrsp_valid && seg_go;
     assign m_rdrsp_slice_valid = seg_slice_valid && seg_go;
@@ -496,7 +555,7 @@ module omr_rdrsp #(
         .s_load             (start_load),
         .s_load_idx         (cur_reg),
         .s_load_start       (start_rd),
-        .s_load_qpn         (rec_rd[O_QPN+:QPN_W]),
+        .s_load_qpn         (ld_qpn),
         .s_load_psn         (rec_rd[O_PSN+:PSN_W]),
         .s_load_cnt_m1      (rec_rd[O_CNT+:PSN_W]),
         .s_load_addr        (rec_rd[O_ADDR+:`OMR_ADDR_W]),
@@ -512,6 +571,9 @@ module omr_rdrsp #(
         .s_load_dscp        (rec_rd[O_DEST+:6]),
         .s_restart          (hit_restart),
         .s_restart_k        (ev_k),
+        .s_end_valid        (ntc_v_reg),
+        .s_end_qpn          (ntc_qpn_reg),
+        .s_hold             (!seg_go),
         .active             (seg_active),
         .active_idx         (seg_idx),
         .next_idx           (seg_next_idx),
@@ -553,7 +615,7 @@ module omr_rdrsp #(
         if (rst) begin
             evt_reg <= 4'd0;
         end else begin
-            evt_reg <= {evt_pkt, pick_none || hit_drop, hit_ok, do_new};
+            evt_reg <= {evt_pkt, pick_none || hit_drop || eval_end, hit_ok, do_new};
         end
     end
 

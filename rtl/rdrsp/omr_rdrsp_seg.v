@@ -7,7 +7,8 @@
 // s << (7 + mtu); cycle L1 the address, bytes left and PSN; packets follow from the next cycle.
 // Restart (s_restart, packet k before m): registered, then applied when the packet being handed
 // out is done (both of its handshakes), also after the last packet; never between a command and
-// its slice.
+// its slice. End (s_end_*, a QP notice naming the record's QPN, or at the load): idle at once
+// when loading or held (s_hold), else after the packet being offered; a pending restart dropped.
 // Handshakes: rdrsp and rdrsp_slice valid/ready, independent; a packet is done when both (or the
 // command alone, without payload) have been accepted. Latency: load to the first command valid
 // 2 cycles. Throughput: one packet per cycle.
@@ -42,6 +43,11 @@ module omr_rdrsp_seg #(
     // Restart request for the entry being sent (packet index k, before next_idx)
     input  wire                        s_restart,
     input  wire [      `OMR_PSN_W-1:0] s_restart_k,
+    // End of the entry of a QPN (QP notice served now), compared with the record's QPN
+    input  wire                        s_end_valid,
+    input  wire [           QPN_W-1:0] s_end_qpn,
+    // Read ordering holds the entry: no packet offered (outputs gated outside)
+    input  wire                        s_hold,
     // State for the table control
     output wire                        active,
     output wire [              EW-1:0] active_idx,
@@ -156,6 +162,7 @@ module omr_rdrsp_seg #(
     reg                    sl_done_reg;  // the packet's slice has been accepted
     reg                    rs_pend_reg;  // a restart waits for the packet boundary
     reg  [      PSN_W-1:0] rs_k_reg;
+    reg                    end_pend_reg;  // the entry is ended: stop at the next boundary
 
     wire                   sending = (st_reg == ST_SEND);
     wire                   rem_big = (rem_reg > {{(LEN_W - PL_W) {1'b0}}, mtu_bytes});
@@ -167,9 +174,17 @@ module omr_rdrsp_seg #(
     wire                   sl_ok = !has_data || sl_done_reg || sl_xfer;
     wire                   pkt_fin = sending && cmd_ok && sl_ok;
     wire                   is_last = (m_reg == r_cnt_m1_reg);
+    // End: the record's QPN named by a notice now, or earlier (pending). While sending, and not
+    // held, a packet is always being offered (a valid once high stays high), so the engine stops
+    // when that packet is done; loading or held, nothing was offered and it stops at once.
+    wire                   active_w = (st_reg != ST_IDLE);
+    wire                   end_hit = s_end_valid && (r_qpn_reg == s_end_qpn);
+    wire                   ending = active_w && (end_pend_reg || end_hit);
+    wire                   stop = ending && ((st_reg == ST_L0) || (sending && s_hold) || pkt_fin);
+    wire                   load_end = s_end_valid && (s_load_qpn == s_end_qpn);
     // A restart request is registered first (its packet index comes from the table's look-up
     // stage), then applied at the next packet boundary. Two requests keep the lower index.
-    wire                   do_restart = pkt_fin && rs_pend_reg;
+    wire                   do_restart = pkt_fin && rs_pend_reg && !ending;
     wire                   rs_keep = rs_pend_reg && !do_restart && (rs_k_reg < s_restart_k);
     // Packet index to load: a start, or a restart at the packet boundary
     wire                   do_load = s_load || do_restart;
@@ -182,7 +197,9 @@ module omr_rdrsp_seg #(
 
     always @* begin
         st_next = st_reg;
-        if (do_load) begin
+        if (stop) begin
+            st_next = ST_IDLE;
+        end else if (do_load) begin
             st_next = ST_L0;
         end else if (st_reg == ST_L0) begin
             st_next = ST_SEND;
@@ -197,6 +214,7 @@ module omr_rdrsp_seg #(
             cmd_done_reg <= 1'b0;
             sl_done_reg  <= 1'b0;
             rs_pend_reg  <= 1'b0;
+            end_pend_reg <= 1'b0;
         end else begin
             st_reg <= st_next;
             if (pkt_fin || !sending) begin
@@ -207,11 +225,21 @@ module omr_rdrsp_seg #(
                 sl_done_reg  <= sl_done_reg || sl_xfer;
             end
             // A start replaces any restart of the previous entry; a restart is consumed at the
-            // boundary that applies it, unless a new one arrives in that cycle
-            if (s_restart) begin
+            // boundary that applies it, unless a new one arrives in that cycle; an end drops it
+            if (stop) begin
+                rs_pend_reg <= 1'b0;
+            end else if (s_restart) begin
                 rs_pend_reg <= 1'b1;
             end else if (s_load || do_restart) begin
                 rs_pend_reg <= 1'b0;
+            end
+            // An end is kept until the engine stops; a load ended in its own cycle starts ended
+            if (s_load) begin
+                end_pend_reg <= load_end;
+            end else if (stop || !active_w) begin
+                end_pend_reg <= 1'b0;
+            end else if (ending) begin
+                end_pend_reg <= 1'b1;
             end
         end
     end
@@ -259,7 +287,7 @@ module omr_rdrsp_seg #(
         end
     end
 
-    assign active              = (st_reg != ST_IDLE);
+    assign active              = active_w;
     assign active_idx          = idx_reg;
     assign next_idx            = m_reg;
 

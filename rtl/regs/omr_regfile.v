@@ -60,11 +60,12 @@ module omr_regfile #(
     input  wire                        m_db_ready,
     output wire [           QPN_W-1:0] m_db_qpn,
     output wire [  `OMR_SEG_IDX_W-1:0] m_db_sq_pi,
-    // QP scheduling configuration to the scheduler
+    // QP notice to the scheduler (and its observers): qpn, class and state of word 0 written
     output wire                        m_qpcfg_valid,
     input  wire                        m_qpcfg_ready,
     output wire [           QPN_W-1:0] m_qpcfg_qpn,
     output wire [    `OMR_CLASS_W-1:0] m_qpcfg_class,
+    output wire [      `OMR_QPS_W-1:0] m_qpcfg_state,
     // Context cache client port (QP commands, RQ doorbells)
     output wire                        m_ctx_req_valid,
     input  wire                        m_ctx_req_ready,
@@ -523,7 +524,8 @@ module omr_regfile #(
         .m_qpcfg_valid  (m_qpcfg_valid),
         .m_qpcfg_ready  (m_qpcfg_ready),
         .m_qpcfg_qpn    (m_qpcfg_qpn),
-        .m_qpcfg_class  (m_qpcfg_class)
+        .m_qpcfg_class  (m_qpcfg_class),
+        .m_qpcfg_state  (m_qpcfg_state)
     );
 
     omr_regfile_cq_cmd #(

@@ -1,8 +1,9 @@
 // omr_regfile_qp_cmd: QP command engine of the register file: QP_CMD, QP_CTX_MASK and the
 // 128-byte context staging window QP_CTX_DATA, the register file's context cache client port and
-// the qpcfg stream to the scheduler. Also carries RQ and SQ doorbells to the context cache as
-// field writes (context cache operation OMR_CTX_OP_FIELD) of context word 11: rq_pi [15:0] or
-// sq_pi [31:16], each leaving the other field of the word as it is.
+// the qpcfg stream (QP notice: qpn, class, the written word 0's state) to the scheduler and its
+// observers. Also carries RQ and SQ doorbells to the context cache as field writes (context
+// cache operation OMR_CTX_OP_FIELD) of context word 11: rq_pi [15:0] or sq_pi [31:16], each
+// leaving the other field of the word as it is.
 // One context request register serves all: a write to QP_CMD or a doorbell loads it, in the
 // order the AXI4-Lite writes arrive; while it is occupied, or a command is busy, further writes of
 // any kind are held (wr_hold, rq_hold) and their write responses wait. sq_ctx_pend tells the
@@ -54,11 +55,12 @@ module omr_regfile_qp_cmd #(
     output wire                        s_ctx_rsp_ready,
     input  wire [  `OMR_CTX_TAG_W-1:0] s_ctx_rsp_tag,
     input  wire [      `OMR_CTX_W-1:0] s_ctx_rsp_data,
-    // QP scheduling configuration to the scheduler
+    // QP notice to the scheduler (and its observers): qpn, class and state of word 0 written
     output wire                        m_qpcfg_valid,
     input  wire                        m_qpcfg_ready,
     output wire [           QPN_W-1:0] m_qpcfg_qpn,
-    output wire [    `OMR_CLASS_W-1:0] m_qpcfg_class
+    output wire [    `OMR_CLASS_W-1:0] m_qpcfg_class,
+    output wire [      `OMR_QPS_W-1:0] m_qpcfg_state
 );
 
     localparam [11:0] A_QP_CMD = 12'h100;
@@ -194,6 +196,7 @@ module omr_regfile_qp_cmd #(
     reg cfg_valid_next;
     reg [QPN_W-1:0] cfg_qpn_reg;
     reg [`OMR_CLASS_W-1:0] cfg_class_reg;
+    reg [`OMR_QPS_W-1:0] cfg_state_reg;
 
     wire cfg_load = ctx_take && !ctx_db_reg && ctx_write_reg && mask_reg[`OMR_CTXW_CFG];
 
@@ -247,6 +250,7 @@ module omr_regfile_qp_cmd #(
         if (cfg_load) begin
             cfg_qpn_reg   <= ctx_qpn_reg;
             cfg_class_reg <= stage_reg[`OMR_CTX_CLASS_LSB+:`OMR_CLASS_W];
+            cfg_state_reg <= stage_reg[`OMR_CTX_STATE_LSB+:`OMR_QPS_W];
         end
     end
 
@@ -271,6 +275,7 @@ module omr_regfile_qp_cmd #(
     assign m_qpcfg_valid = cfg_valid_reg;
     assign m_qpcfg_qpn = cfg_qpn_reg;
     assign m_qpcfg_class = cfg_class_reg;
+    assign m_qpcfg_state = cfg_state_reg;
 
     // Only one read is ever outstanding, so the response tag carries no information
     wire unused_rsp_tag = ^s_ctx_rsp_tag;
