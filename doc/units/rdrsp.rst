@@ -20,10 +20,10 @@ Modules
 ======================== ======================================================================
 Module                   Function
 ======================== ======================================================================
-``omr_rdrsp``            top: input FIFO, table control (allocation, duplicate look-up, send
-                         queue), entry RAM, QPN tags, room signal, events
+``omr_rdrsp``            top: input FIFO, notice register, table control (allocation, duplicate
+                         look-up, send queue), entry RAM, QPN tags, room signal, events
 ``omr_rdrsp_seg``        response segmentation: the entry being sent, packet commands and
-                         slices to the TX frame builder, restarts
+                         slices to the TX frame builder, restarts, the end of an entry
 ======================== ======================================================================
 
 Parameters
@@ -158,9 +158,10 @@ An entry ended by a notice served in cycle ``T + 1``:
   - loading (the cycle after a start) or held by Read ordering (no packet of the entry has been
     offered): the engine goes idle in ``T + 2``; the Read-ordering wait ends with it;
   - sending: the packet the engine offers in ``T + 1`` (command valid, and slice valid for a
-    packet with payload; a valid once high stays high until taken) is completed, one command
-    and at most one slice, and the engine then goes idle, also when the entry has packets left.
-    No other packet of the entry is handed out. A packet whose handshakes are done is sent by
+    packet with payload; a valid once high stays high until taken; one of the two may have been
+    taken already) is completed, and the engine is idle from the cycle after that packet's last
+    handshake, also when the entry has packets left. No other packet of the entry is handed
+    out. A packet whose handshakes are done is sent by
     the TX frame builder as usual.
 
   A restart request pending for the entry (a duplicate answered before the notice) is
@@ -269,7 +270,8 @@ A notice served in cycle ``N`` (QPN ``q``) against the operation of the table co
   the notice ended it, and the start's second cycle drops it.
 * Start in its second cycle in ``N`` (record and start arriving, the engine loaded at the end of
   ``N``): the record's QPN is compared with the notice's; if equal the engine is loaded with the
-  entry marked ended and goes idle from its load cycle in ``N + 1`` without offering a packet.
+  entry marked ended: its load cycle is ``N + 1``, it is idle from ``N + 2`` and offers no
+  packet.
   A start in its second cycle whose entry was ended earlier (valid bit 0) drops it.
 * Engine sending an entry of ``q`` in ``N`` (its recorded QPN equal to the notice's): ended as
   in "QP notice" above. A restart request registered in ``N`` for that entry cannot come from a
