@@ -236,7 +236,7 @@ Units changed since the table above, boot-25g, with the constraints above (``mak
 ``syn/synth_units.sh 1 <build folder> <unit>`` (the boot-25g half of ``make synth
 SYN_UNITS=<unit>``), one unit per run, on a shared machine, on the current RTL of the requester
 ACK handling, responder, segmenter, completion unit, descriptor cache, doorbell scheduler,
-context cache and DMA engine. These rows supersede those units' rows in the table above
+context cache, DMA engine, register file and RDMA Read responder. These rows supersede those units' rows in the table above
 (repeated here as "before", or the unit's previous run where it was run twice). Columns as
 above; none of these units has ``mac_clk``.
 
@@ -259,6 +259,10 @@ ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
 (before)  84,696  15,412 92     19,438            -388.9      -563.5     125
 dma       38,026  5,935  7      6,984             +161.2      -          0
 (before)  37,481  5,875  7      6,926             +264.9      -          0
+regs      36,003  4,971  2      5,237             +161.6      -237.6     1
+(before)  36,601  4,968  2      5,296             +124.5      -264.3     1
+rdrsp     15,617  2,731  7      2,751             +480.3      -          0
+(before)  11,015  1,792  7      2,078             +521.6      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
 - ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
@@ -284,6 +288,13 @@ dma       38,026  5,935  7      6,984             +161.2      -          0
   the request grant (``s_ctx_req_write`` to ``s_ctx_req_ready``).
 - ``dma``: no failing endpoint (the two-entry AR queue, and at boot-25g 256-byte read bursts
   and the shares of omr_top: ``syn/units.txt``).
+- ``regs``: no failing endpoint on core_clk; the QP notice's state field adds 3 flip-flops.
+  Through: the one failing endpoint, as before.
+- ``rdrsp``: no failing endpoint; the worst path runs from the engine's MTU code register
+  ``u_seg.r_mtu_reg`` to the output ``m_rdrsp_slice_len`` (its 1,250 ps budget outside). The
+  growth since the table above came with the changes before the QP notice (the tree without the
+  notice, run the same way: 15,726 cells, 2,723 flip-flops, +505.3 ps); the notice adds 8
+  flip-flops.
 - Cells: ``seg``, ``resp``, ``ack``, ``ctx`` and ``cmpl`` remain past the 40,000 cells of one
   layout run; ``desc`` (39,287), ``dma`` (38,026) and ``sched`` are within it.
 

@@ -244,8 +244,8 @@ Hazards
 A notice served in cycle ``N`` (QPN ``q``) against the operation of the table control in
 ``N``; each case is handled as stated:
 
-* New Read of QPN ``q`` taken from the input FIFO in ``N``: its tag is written but its valid
-  bit stays 0 and it is not queued (the same as recorded and ended at once; event 0 still
+* New Read of QPN ``q`` taken from the input FIFO in ``N``: its tag is written, its valid
+  bit is 0 and it is not queued (the same as recorded and ended at once; event 0 still
   counts it). Its tag is not yet in the comparator in ``N``, hence the separate check (the
   Read's QPN against the notice's). A new Read of ``q`` taken in ``N - 1`` or earlier has its
   tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later is recorded
@@ -326,10 +326,18 @@ candidate bits; the tag compare is most of the logic. Read ordering adds 248 fli
 wait count in the two input FIFO words, the duplicate's and the engine's wait counts, the
 registered counts) and 40 bits per start RAM word.
 
-OpenROAD flow (``syn/synth_units.sh 1``, boot-25g, slow corner, before placement), on the
-version before Read ordering: 10,985 cells, 1,792 flip-flops, 7 macros (the entry RAM, 16 x 304
-bits, above the wrapper's 4,096-bit macro threshold), worst setup slack +1,068.6 ps on core_clk
-at 400 MHz. The present version and enclosure-100g were not run through the flow.
+The census is of the version before the QP notice, which adds ``QPN_W`` + 2 flip-flops (the
+notice register and the engine's end flag), a 2:1 multiplexer in front of the tag comparator
+and the QPN compares of the new Read, the duplicate and the engine's record with the notice's.
+
+OpenROAD flow (``SYN_NUM_CORES=1 syn/synth_units.sh 1``, boot-25g, slow corner, before
+placement), the present version: 15,617 cells, 2,731 flip-flops, 7 macros (the entry RAM, 16 x
+304 bits, above the wrapper's 4,096-bit macro threshold), 2,751 um\ :sup:`2`, worst setup slack
++480.3 ps on core_clk at 400 MHz, no failing endpoint and no combinational input-to-output path;
+the worst path runs from the engine's MTU code register to the output ``m_rdrsp_slice_len``
+(its 1,250 ps output budget outside), logic that the QP notice does not touch. The version before
+the QP notice, run the same way: 15,726 cells, 2,723 flip-flops, 2,728 um\ :sup:`2`, +505.3 ps
+on the same path. enclosure-100g was not run through the flow.
 
 What was run
 ------------
@@ -364,5 +372,23 @@ What was run
   (enclosure-100g, six Reads back to back per QP) passes too (479 response frames checked; on
   the merged tree with the receive-WQE path, the ACK handling and six DMA read clients, the
   three runs pass again).
+* QP notice (ending entries): ``make lint-verilator lint-slang lint-format`` and ``make elab``
+  (both configurations) clean; top-level runs ``top/read_resp_boot``, ``top/read_dup_boot``,
+  ``top/read_req_random_boot``, ``top/read_long_loss_boot``, ``top/sched_cls_change_boot``,
+  ``top/park_recreate_a_boot``, ``top/read_resp_enc`` and the 14 runs of
+  ``unit/doorbell_sched``: all pass (their QP creations send reset-state notices). A private
+  smoke bench of ``omr_rdrsp`` alone (boot-25g sizes, bound checker on; not in the repository):
+  a Read, the QP's reset, init and ready-to-send notices, a Read at the same PSN with another
+  address, and its duplicate (answered with the second Read's addresses); a duplicate after an
+  error-state notice (dropped, event 2); a notice while a 10-packet response is handed out with
+  TX always ready (2 packets after the notice was taken: the one handed out that cycle and the
+  one offered when it was served) and with TX blocked (exactly the offered packet); a queued
+  entry ended (its start drops it); a new Read pushed 4 cycles before to 4 cycles after a
+  notice of its QPN (ended exactly when taken from the input FIFO in or before the serving
+  cycle); a duplicate looked up over 6 candidates with a notice of its QPN 0 to 13 cycles after
+  it (dropped, or answered when its look-up had ended before the notice was served), and with a
+  notice of another QPN (answered); a ready-to-send notice (entries kept); then 3,000 random Reads and
+  duplicates on 4 QPNs with 600 random notices and random backpressure, three seeds: no
+  assertion failed. With the engine's stop disabled in a copy, ``a_end_last_packet`` fails.
 * Not run: Read traffic beside request traffic in the same direction at the top level (no
   requester Read exists), so the wait of a read response behind request frames is not measured.
