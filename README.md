@@ -124,8 +124,10 @@ are specified but not yet built.
   duplicate Reads from the table (restart from the duplicate's PSN), and answers a Read that
   finds the table without room with an RNR NAK, so RX never waits for TX (Transport document,
   RDMA Read); a Read's gather reads wait for the write responses of the scatter writes before
-  it; a gather error moves the QP to the error state and sends NAK remote operational error.
-  Checked in private smoke benches and by the top-level Read tests
+  it; a gather error moves the QP to the error state and sends NAK remote operational error;
+  a QP notice with a state other than ready-to-send (a QP reset for re-creation, or put in the
+  error state) ends the QP's entries, so a QP created again answers no duplicate from a Read
+  its earlier life recorded (a Read still in flight then is the known weakness below). Checked in private smoke benches and by the top-level Read tests
   (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
   tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
@@ -461,7 +463,9 @@ Known weaknesses (found by review or tests, not fixed):
   bytes each). Not measured.
 - RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
   while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
-  recorded in a drop record; an entry left by an earlier life of a QPN can answer a duplicate;
+  recorded in a drop record; a Read of a QP's earlier life still in the responder's slots or
+  the table's input FIFO when firmware's reset write of the QP is taken (at most 18) is recorded
+  after the table ended the QP's entries, and can answer a duplicate of the QP's next life;
   under selective repeat, packets placed out of order after a Read that was still missing are
   not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
   repeat when it is sent again).
