@@ -68,6 +68,26 @@ class rdrsp_drv extends omr_component;
         return 1'b0;
     endfunction
 
+    // What is still waiting, for a stuck run's message
+    function string pending();
+        string s;
+        s = $sformatf("%0d inputs, %0d notices", req_q.size(), ntc_qpn_q.size());
+        if (req_q.size() != 0)
+            s = {
+                s,
+                $sformatf(
+                    "; next input %s at cycle %0d (ready %b, room %b)",
+                    req_q[0].convert2string(),
+                    req_q[0].cycle,
+                    vif.rdreq_ready,
+                    vif.rdreq_room
+                )
+            };
+        if (ntc_qpn_q.size() != 0)
+            s = {s, $sformatf("; next notice QPN %0d at cycle %0d", ntc_qpn_q[0], ntc_at_q[0])};
+        return s;
+    endfunction
+
     function bit busy();
         return req_q.size() != 0 || ntc_qpn_q.size() != 0;
     endfunction

@@ -2,7 +2,7 @@
 // (nx), the wait count and whether its packets wait for Read ordering, a restart request
 // pending (rk; must: it has to happen, else it may; slack: packets of the pass allowed before
 // it), and the end by a QP notice (ended; allow: 1 when the packet offered in the cycle the
-// notice was served may still complete, at_psn its PSN; reported: a later one was reported).
+// notice was served may still complete, at_psn its PSN).
 class rdrsp_job;
     int unsigned            idx;
     int unsigned            nx;
@@ -16,7 +16,6 @@ class rdrsp_job;
     bit                     decided;
     int unsigned            allow;
     bit              [23:0] at_psn;
-    bit                     reported;  // a packet after the end was reported
     int unsigned            npk;
 
     function new(int unsigned idx, int unsigned start, longint unsigned act);
@@ -32,7 +31,6 @@ class rdrsp_job;
         decided  = 1'b0;
         allow    = 0;
         at_psn   = '0;
-        reported = 1'b0;
         npk      = 0;
     endfunction
 endclass

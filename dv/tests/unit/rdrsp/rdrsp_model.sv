@@ -20,8 +20,10 @@
 //
 // A QP notice whose state is not ready-to-send, taken in cycle T: every valid entry of its QPN
 // (including a new Read pushed in T or before) is ended: tag invalid, dropped from the send
-// queue (never sent); the entry being sent may complete only the packet it offers in T + 1
-// (serve() is told the offer), then nothing more of it; a pending restart is discarded.
+// queue (never sent); the entry being sent may complete only the packet it offers in T + 1 (its
+// next packet, or the first of a restart already applied; serve() is told the offer) and is
+// over when that packet is done, or in T + 1 when it offers none; a pending restart is
+// discarded. A packet equal to one of an ended Read's is reported.
 // Packets are checked field by field against the recorded Read (rdrsp_pkt::expect_of), in PSN
 // order per pass, the passes in send-queue order, and against Read ordering (rdrsp_order).
 class rdrsp_model extends omr_component;
@@ -43,6 +45,7 @@ class rdrsp_model extends omr_component;
     int unsigned sq[$];
     rdrsp_job job;
     protected rdrsp_read ops[$];
+    protected rdrsp_read ended_recs[$];  // the last Reads ended by notices
     protected rdrsp_job serve_q[$];  // jobs ended by a notice, decided at the next cycle
     protected longint unsigned serve_at[$];
     longint unsigned cycle;
@@ -96,6 +99,7 @@ class rdrsp_model extends omr_component;
         sq.delete();
         ops.delete();
         serve_q.delete();
+        ended_recs.delete();
         serve_at.delete();
         job               = null;
         nseq              = 0;
@@ -163,6 +167,8 @@ class rdrsp_model extends omr_component;
         sq.push_back(e);
         tail = (tail + 1) % entries;
         n_new++;
+        omr_log::debug("MODEL", $sformatf(
+                       "cycle %0d: entry %0d new %s", cycle, e, r.convert2string()));
     endfunction
 
     // The head of the send queue is loaded when nothing is being sent
@@ -172,12 +178,16 @@ class rdrsp_model extends omr_component;
             e     = sq.pop_front();
             job   = new(e, qstart[e], qact[e]);
             st[e] = ST_SENDING;
+            omr_log::debug("MODEL", $sformatf(
+                           "cycle %0d: entry %0d loaded at %0d", cycle, e, qstart[e]));
         end
         return job;
     endfunction
 
     protected function void finish_job();
         if (job == null) return;
+        omr_log::debug("MODEL", $sformatf(
+                       "cycle %0d: entry %0d done%s", cycle, job.idx, job.ended ? " (ended)" : ""));
         st[job.idx] = ST_IDLE;
         job         = null;
     endfunction
@@ -196,6 +206,13 @@ class rdrsp_model extends omr_component;
         end
         d          = ops.pop_front();
         exp_answer = decide_dup(d);
+        omr_log::debug("MODEL", $sformatf(
+                       "cycle %0d: %s: entry %0d, %s",
+                       cycle,
+                       d.convert2string(),
+                       last_dup_entry,
+                       exp_answer ? "answered" : "dropped"
+                       ));
         if (exp_answer != answered)
             omr_log::error("RDRSP_DUP", $sformatf(
                            "cycle %0d: duplicate %s %s, the model %s it",
@@ -270,11 +287,15 @@ class rdrsp_model extends omr_component;
             return;
         end
         n_notice_end++;
+        omr_log::debug("MODEL", $sformatf("cycle %0d: notice QPN %0d state %0d", cycle, qpn, state
+                       ));
         j = current_job();
         foreach (valid[e]) begin
             if (!valid[e] || rec[e].qpn != qpn) continue;
             valid[e] = 1'b0;
             n_ended_entries++;
+            ended_recs.push_back(rec[e]);
+            if (ended_recs.size() > 64) void'(ended_recs.pop_front());
             if (st[e] == ST_QUEUED) begin
                 foreach (sq[i]) begin
                     if (sq[i] == e) begin
@@ -288,7 +309,6 @@ class rdrsp_model extends omr_component;
         end
         if (j != null && !j.ended && rec[j.idx].qpn == qpn) begin
             j.ended   = 1'b1;
-            j.pend    = 1'b0;
             j.decided = 1'b0;
             j.allow   = 0;
             n_ended_sending++;
@@ -304,10 +324,16 @@ class rdrsp_model extends omr_component;
             j = serve_q.pop_front();
             void'(serve_at.pop_front());
             j.decided = 1'b1;
-            if (offered && qpn == rec[j.idx].qpn && psn == rec[j.idx].psn + 24'(j.nx) &&
-                j.nx < rec[j.idx].count()) begin
+            // the packet offered: the next one, or the restart's first when it was applied
+            if (offered && qpn == rec[j.idx].qpn &&
+                ((psn == rec[j.idx].psn + 24'(j.nx) && j.nx < rec[j.idx].count()) ||
+                 (j.pend && psn == rec[j.idx].psn + 24'(j.rk)))) begin
                 j.allow  = 1;
                 j.at_psn = psn;
+                j.pend   = 1'b0;
+            end else if (j == job) begin
+                // nothing offered: the engine goes idle now
+                finish_job();
             end
         end
     endfunction
@@ -325,9 +351,8 @@ class rdrsp_model extends omr_component;
             bit          same;
             j = current_job();
             if (j == null) begin
-                omr_log::error(
-                    "RDRSP_UNEXPECTED", $sformatf(
-                    "cycle %0d: packet with nothing to send: %s", cycle, p.convert2string()));
+                if (!of_ended(p))
+                    fail("RDRSP_UNEXPECTED", {"packet with nothing to send: ", p.convert2string()});
                 return;
             end
             r    = rec[j.idx];
@@ -335,22 +360,11 @@ class rdrsp_model extends omr_component;
             same = (p.qpn == r.qpn);
             i    = same ? r.index_of(p.psn) : n + 1;
             if (j.ended) begin
+                // only the packet offered when the notice was served, then the entry is over
                 if (j.allow != 0 && same && p.psn == j.at_psn) begin
-                    j.allow = 0;
                     n_ended_pkts++;
                     check_fields(j, r, i, p);
-                    return;
-                end
-                if (same && i < n) begin
-                    // reported once; later packets of the entry are taken without a report
-                    if (!j.reported)
-                        fail("RDRSP_NOTICE", $sformatf(
-                             "entry %0d packet %0d after a notice ended it: %s",
-                             j.idx,
-                             i,
-                             p.convert2string()
-                             ));
-                    j.reported = 1'b1;
+                    finish_job();
                     return;
                 end
                 finish_job();
@@ -373,6 +387,7 @@ class rdrsp_model extends omr_component;
                 finish_job();
                 continue;
             end else begin
+                if (of_ended(p)) return;
                 omr_log::error("RDRSP_ORDER_PKT", $sformatf(
                                "cycle %0d: entry %0d (%s): expected packet %0d%s, got %s",
                                cycle,
@@ -395,6 +410,21 @@ class rdrsp_model extends omr_component;
         end
     endfunction
 
+    // A packet of a Read ended by a notice (reported): equal to one of its packets
+    protected function bit of_ended(rdrsp_pkt p);
+        foreach (ended_recs[x]) begin
+            rdrsp_read r;
+            string     diff;
+            r = ended_recs[x];
+            if (r.qpn != p.qpn || !r.holds(p.psn)) continue;
+            if (!rdrsp_pkt::expect_of(r, r.index_of(p.psn)).compare(p, diff)) continue;
+            fail("RDRSP_NOTICE", {"a packet of a Read after a notice ended it: ", p.convert2string()
+                 });
+            return 1'b1;
+        end
+        return 1'b0;
+    endfunction
+
     protected function void fail(string id, string msg);
         omr_log::error(id, $sformatf("cycle %0d: %s", cycle, msg));
     endfunction
@@ -414,6 +444,7 @@ class rdrsp_model extends omr_component;
                            p.convert2string()
                            ));
         pkts_of_entry[j.idx]++;
+        omr_log::debug("MODEL", $sformatf("cycle %0d: entry %0d packet %0d", cycle, j.idx, i));
         if (j.waits) begin
             n_order_wait++;
             if (!order.reached(j.act))

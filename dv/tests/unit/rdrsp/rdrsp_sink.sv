@@ -1,6 +1,7 @@
 // rdrsp_sink: the TX frame builder side of omr_rdrsp: drives ready of the command (rdrsp) and
 // slice (rdrsp_slice) outputs, each on its own (ready_pct chance per cycle, 0 holds it low; a
-// budget, when not negative, lets that many more handshakes through and then holds it low), and
+// budget, when not negative, lets that many more handshakes through and then holds it low; both
+// are low before cycle open_at), and
 // joins the handshakes into packets: a command with payload and the next slice form one packet,
 // a command without payload is a packet alone. A slice that arrives with no command waiting is
 // kept for the next command (the two handshakes are independent); a second slice before its
@@ -14,6 +15,7 @@ class rdrsp_sink extends omr_component;
     int unsigned slc_pct;
     int cmd_budget;  // handshakes still allowed (-1: no limit)
     int slc_budget;
+    longint unsigned open_at;  // both ready low before this cycle
     protected rdrsp_pkt cmd_wait[$];  // commands with payload whose slice has not come
     protected rdrsp_pkt slc_wait[$];  // slices that came before their command
     longint unsigned cycle;
@@ -30,6 +32,7 @@ class rdrsp_sink extends omr_component;
         slc_pct    = 100;
         cmd_budget = -1;
         slc_budget = -1;
+        open_at    = 0;
         n_cmd      = 0;
         n_slc      = 0;
         n_pkt      = 0;
@@ -117,8 +120,8 @@ class rdrsp_sink extends omr_component;
         bit cmd_hs;
         bit slc_hs;
         cycle         = now;
-        cmd_rdy       = (cmd_budget != 0) && rng.percent(cmd_pct);
-        slc_rdy       = (slc_budget != 0) && rng.percent(slc_pct);
+        cmd_rdy       = (cmd_budget != 0) && rng.percent(cmd_pct) && now >= open_at;
+        slc_rdy       = (slc_budget != 0) && rng.percent(slc_pct) && now >= open_at;
         vif.rsp_ready = cmd_rdy;
         vif.slc_ready = slc_rdy;
         cmd_hs        = cmd_rdy && (vif.rsp_valid === 1'b1);

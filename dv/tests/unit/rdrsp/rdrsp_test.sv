@@ -1,6 +1,7 @@
 // rdrsp_test: unit test of omr_rdrsp (Read responder document; Transport document, RDMA Read).
 // Every packet command and slice is checked by the reference model (rdrsp_model), every
-// duplicate's answer or drop against its event. Phases (+phases=a,b,... runs a subset):
+// duplicate's answer or drop against its event. Phases (+phases=a,b,... runs those; without it
+// every phase but dup_boundary runs):
 //   basic    - new Reads of lengths 0, 1, MTU - 1, MTU, MTU + 1 and random, every MTU code of
 //              the configuration, PSNs across the 24-bit wrap, outputs always ready;
 //   bp       - random Reads with random back-pressure on both outputs, independently;
@@ -12,6 +13,9 @@
 //              the packet being handed out), at m and after (nothing changes), with the
 //              command taken and the slice not, at the last packet, and two of them (the lower
 //              kept);
+//   dup_boundary - two duplicates of the entry being sent, the second decided in the cycles
+//              around the first one's restart: every packet from the lower PSN to the end sent
+//              again (run alone: not in the default list);
 //   dup_miss - duplicates with no entry (QPN never used, PSN outside every range, an entry
 //              reused by a later Read, one of the MARGIN entries from the pointer): dropped,
 //              nothing sent; one entry past the margin answered;
@@ -63,11 +67,13 @@ class rdrsp_test extends omr_test;
         n_phase    = 0;
         notice_pct = 10;
         void'($value$plusargs("notice_pct=%d", notice_pct));
+        if ($test$plusargs("rdrsp_debug")) omr_log::verbosity = 2;
     endfunction
 
-    function bit want(string p);
+    // Phase p selected: listed in +phases, or no list and p is in the default list
+    function bit want(string p, bit dflt = 1'b1);
         string s;
-        if (phases == "") return 1'b1;
+        if (phases == "") return dflt;
         s = {",", phases, ","};
         for (int i = 0; i + p.len() + 2 <= s.len(); i++)
         if (s.substr(i, i + p.len() + 1) == {",", p, ","}) return 1'b1;
@@ -165,10 +171,10 @@ class rdrsp_test extends omr_test;
             tick();
             if (++t > limit) begin
                 omr_log::error("RDRSP_STUCK", $sformatf(
-                               "%s: not quiet after %0d cycles (driver %0d, model quiet %0d)",
+                               "%s: not quiet after %0d cycles (driver: %s; model quiet %0d)",
                                what,
                                limit,
-                               e.drv.busy(),
+                               e.drv.pending(),
                                e.model.quiet()
                                ));
                 return;
@@ -402,6 +408,35 @@ class rdrsp_test extends omr_test;
             omr_log::error("RDRSP_CASE", $sformatf("dup_send zero length: %0d packets", pkts(a)));
     endtask
 
+    // Two duplicates of the entry being sent: the second decided in the cycles around the
+    // first one's restart being applied (the packet in progress completes d cycles after the
+    // second's push; one candidate, so the look-up takes 4 cycles). The Transport document
+    // (RDMA Read, Duplicate Read): every packet from the first duplicate's PSN to the end is
+    // sent after it arrived, none is lost; the restart at the lower index is kept.
+    task phase_dup_boundary();
+        int unsigned q;
+        rdrsp_read   a;
+        begin_phase("dup_boundary");
+        for (int d = 1; d <= 9; d++) begin
+            longint unsigned t;
+            bit              ans;
+            // a QPN with no other entry: one candidate, so the look-up takes 4 cycles
+            q = fresh_qpn();
+            e.drv.notice(q, `OMR_QPS_RESET);
+            tick(4);
+            a = new_read(q, 30 * 256, 1);
+            hold_at(a, 21, 20);
+            expect_dup(dup_of(q, a.psn + 24'd5), 1'b1, "dup_send two at the boundary, first");
+            t = e.cycle + 3;
+            e.sink.set_ready(100, 100);
+            e.sink.open_at = t + longint'(d);
+            e.drv.push(dup_of(q, a.psn + 24'd10), t);
+            wait_quiet($sformatf("dup_send two at the boundary (%0d)", d));
+            check_pkts(a, 21 + 25, $sformatf("dup_send two at the boundary (%0d)", d));
+        end
+        e.sink.set_ready(100, 100);
+    endtask
+
     task phase_dup_miss();
         int unsigned q;
         int unsigned qx;
@@ -535,7 +570,7 @@ class rdrsp_test extends omr_test;
             qn[i] = fresh_qpn();
             x[i]  = new_read(qn[i], 2 * 256, 1);
             t     = e.cycle + 4;
-            e.drv.push(x[i], t + d[i]);
+            e.drv.push(x[i], t + longint'(d[i]));
             e.drv.notice(qn[i], `OMR_QPS_RESET, t);
             tick(12);
         end
@@ -946,6 +981,7 @@ class rdrsp_test extends omr_test;
         if (want("dup_idle")) phase_dup_idle();
         if (want("dup_q")) phase_dup_queued();
         if (want("dup_send")) phase_dup_sending();
+        if (want("dup_boundary", 1'b0)) phase_dup_boundary();
         if (want("dup_miss")) phase_dup_miss();
         if (want("room")) phase_room();
         if (want("order")) phase_order();

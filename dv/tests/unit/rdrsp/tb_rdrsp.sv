@@ -73,13 +73,9 @@ module tb_rdrsp #(
         .s_act_done_cnt     (rif.act_done_cnt),
         .s_scatter_req_cnt  (rif.scatter_req_cnt),
         .s_scatter_done_seq (rif.scatter_done_seq),
-        // NOTICE PORTS: the one place where the QP notice reaches the design; without
-        // TB_RDRSP_NOTICE the design has no notice input and the notice cases must fail
-`ifdef TB_RDRSP_NOTICE
         .s_qpcfg_valid      (rif.qpcfg_valid),
         .s_qpcfg_qpn        (rif.qpcfg_qpn[QPN_W-1:0]),
         .s_qpcfg_state      (rif.qpcfg_state),
-`endif
         .rdreq_room         (rif.rdreq_room),
         .m_rdrsp_valid      (rif.rsp_valid),
         .m_rdrsp_ready      (rif.rsp_ready),
