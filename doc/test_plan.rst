@@ -500,7 +500,7 @@ Unit tests
 
 ``dv/tests/unit/<unit>/`` holds a testbench of its own for the hardest units and for the common
 cells: ``ctx_cache``, ``desc_cache``, ``dma_engine``, ``responder``, ``doorbell_sched``, ``ack_handler``,
-``key_unit`` and the
+``key_unit``, ``rdrsp`` and the
 common cells (arbiters, FIFOs, multi-queue, priority encoder, RAM wrappers, skid buffer,
 synchronizers, checksum tree, CRC-32, Toeplitz hash, clock gate), and ``dv_selftest``, which
 runs the environment without the DUT (:doc:`verification`, "Self-tests of the environment").
@@ -748,6 +748,62 @@ middle and last fragments); the too-long limit one byte short (``RAW_CLASS``); t
 for class 3 (``RAW_HASH`` in every mode but ``reset``, whose key is 0); a reserved word read as
 1 and the commit status read as 0 (``RAW_RD_DATA``); 5 busy cycles after a commit
 (``RAW_WR_READY``).
+
+RDMA Read responder (``rdrsp``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_rdrsp`` (``CONFIG`` 0: ``QPN_W`` 14, 256 entries; 1: ``QPN_W`` 6, 16 entries; margin 6 in
+both) runs ``omr_rdrsp`` with its bound checkers and those of its cells. The test plays the
+responder (new and duplicate Reads pushed only while ``s_rdreq_ready`` is high, new ones only
+with ``rdreq_room`` 1; the placement's action counts), the DMA engine's scatter write responses
+(either every count reached, or actions queued 1 to 8 cycles after they are taken and 0 to 3
+write requests each answered 10 to 400 cycles later, the 16-bit counts starting near their
+wrap), the register file's QP notices, and the TX frame builder (random ready on commands and
+slices, independently, or held, or let through a given number of handshakes). The model
+(``rdrsp_model``, from :doc:`units/rdrsp` and :doc:`transport`, RDMA Read) keeps the table in
+ring order, the send queue and the entry being sent; it decides each duplicate when the design
+reports it (event 1 or 2), in push order, and accepts a restart within the few cycles by which
+the design decides before it reports; when nothing is being sent, the head of the send queue
+counts as loaded. A notice ends the QPN's entries as "QP notice" states: a queued entry never
+sent, the entry being sent completing only the packet it offers in the cycle the notice is
+served. Checks: every packet's command (QPN, opcode, PSN, flags, MSN, offset, length, key,
+immediate, payload length, slice count, destination bundle) and slice (address, length, last)
+against the recorded Read; packets in PSN order per pass and passes in send-queue order; no
+packet of a waiting entry before the write responses its wait count asks for; each duplicate's
+answer or drop; events 0 to 3 against the model's counts; the room level against the model
+while the outputs are held (falling after ``ENTRIES - 5`` Reads).
+
+Phases: ``basic`` (lengths 0, 1, MTU - 1, MTU, MTU + 1, 3 MTU and random, every MTU code, PSNs
+across the wrap), ``bp``, ``dup_idle``, ``dup_q`` (start lowered, not raised), ``dup_send``
+(held at packet ``m``: before ``m``, at and after it, with the command taken and the slice not,
+at the last packet, two duplicates), ``dup_miss`` (no entry, outside the range, reused entry,
+the margin after a whole ring), ``room``, ``order`` (write responses 50 to 400 cycles late),
+``notice`` (idle, queued, sending, half a packet, random cycles, ready-to-send, the
+Read-ordering wait, a restart pending, back to back, look-up in its match, candidate and
+evaluation stages of the same and of another QP, a new Read of the QPN pushed 2 cycles before
+to 2 after the notice (ended up to the notice's cycle), a new life at the same PSN answering its
+duplicate from its own record, also with the earlier entry at the higher index, and a PSN only
+the earlier life held dropped; each case printed ``CASE <name>: pass`` or ``FAIL``),
+``random`` (600 operations: new Reads, duplicates of idle, queued and sending entries and of
+none, notices of every state, ready and ordering lag changed every 40) and ``dup_boundary`` (a
+second duplicate of the entry being sent decided in the cycles around the first one's restart;
+not in the default list).
+
+Runs: ``boot_s1`` to ``boot_s3``, ``enc_s1``, ``enc_s2`` (every phase but ``dup_boundary``),
+``notice_boot``, ``notice_enc`` (``notice`` alone), ``dup_boundary_boot``,
+``dup_boundary_enc``. Each takes 1 to 3 s. ``dup_boundary_*`` fail: a second duplicate decided
+in the cycle the packet in progress completes and the first one's restart is applied is kept and
+applied one packet later, so the packets between the two PSNs are not sent again after the first
+duplicate (:doc:`transport`, RDMA Read, "Duplicate Read": none is lost); the same happens on the
+design before the QP notice, and in the random phase of ``enc`` at seed 28.
+
+Shown to fail, in copies of the tree: with the notice input tied off inside ``omr_rdrsp``, every
+run fails, and ``notice_boot`` and ``notice_enc`` report every ending case as FAIL (the
+ready-to-send case passes); with one line changed: the engine's end input tied off
+(``RDRSP_NOTICE``), no end of a look-up by the notice (``RDRSP_DUP``), the Read-ordering gate
+removed (``RDRSP_READ_ORDER``), no restart request (``RDRSP_RESTART`` and a stuck
+``dup_send``), no margin drop (``RDRSP_DUP``); a new Read taken in the notice's cycle left valid
+is caught by the bound checker first.
 
 What was run
 ------------

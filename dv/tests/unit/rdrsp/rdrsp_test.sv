@@ -256,6 +256,22 @@ class rdrsp_test extends omr_test;
                 "%s: %0d packets of %s, expected %0d", what, pkts(r), r.convert2string(), exp));
     endfunction
 
+    // A named case of a phase: each mark prints the errors of the case it ends
+    string case_name;
+    int unsigned case_errors;
+
+    function void case_mark(string c);
+        if (case_name != "")
+            omr_log::info("CASE", $sformatf(
+                          "%s: %s (%0d errors)",
+                          case_name,
+                          (omr_log::n_errors == case_errors) ? "pass" : "FAIL",
+                          omr_log::n_errors - case_errors
+                          ));
+        case_name   = c;
+        case_errors = omr_log::n_errors;
+    endfunction
+
     function void begin_phase(string p);
         n_phase++;
         omr_log::info("PHASE", $sformatf("%s at cycle %0d", p, e.cycle));
@@ -656,6 +672,7 @@ class rdrsp_test extends omr_test;
         rdrsp_read   c;
         begin_phase("notice");
         e.sink.set_ready(100, 100);
+        case_mark("idle");
         // idle entry ended: its duplicate is dropped; another QP's idle entry still answers
         q = fresh_qpn();
         r = fresh_qpn();
@@ -671,6 +688,7 @@ class rdrsp_test extends omr_test;
         wait_quiet("notice idle");
         check_pkts(a, 3, "notice idle");
         check_pkts(b, 4, "notice idle, other QP");
+        case_mark("queued");
         // queued entry ended: never sent; the entry being sent (another QP) and one queued
         // behind it (a third QP) sent in full
         q = fresh_qpn();
@@ -691,6 +709,7 @@ class rdrsp_test extends omr_test;
         check_pkts(a, 0, "notice queued: ended entry");
         check_pkts(b, 5, "notice queued: entry being sent");
         check_pkts(c, 2, "notice queued: entry queued behind");
+        case_mark("sending");
         // sending, held with packet 3 offered: packet 3 completes, nothing after
         q = fresh_qpn();
         a = new_read(q, 8 * 256, 1);
@@ -705,6 +724,7 @@ class rdrsp_test extends omr_test;
         wait_quiet("notice sending");
         check_pkts(a, 4, "notice sending: packets 0 to 3");
         check_pkts(c, 3, "notice sending: next entry");
+        case_mark("half packet");
         // sending, command 2 taken and its slice not: the slice completes, nothing after
         q = fresh_qpn();
         a = new_read(q, 8 * 256, 1);
@@ -714,6 +734,7 @@ class rdrsp_test extends omr_test;
         e.sink.set_ready(100, 100);
         wait_quiet("notice half packet");
         check_pkts(a, 3, "notice half packet: packets 0 to 2");
+        case_mark("random cycle");
         // sending under back-pressure, the notice at a random cycle
         for (int i = 0; i < 6; i++) begin
             q = fresh_qpn();
@@ -728,6 +749,7 @@ class rdrsp_test extends omr_test;
                 omr_log::error("RDRSP_CASE", "notice random cycle: the whole Read was sent");
         end
         e.sink.set_ready(100, 100);
+        case_mark("ready-to-send");
         // ready-to-send ends nothing: sending continues, a duplicate answers
         q = fresh_qpn();
         a = new_read(q, 8 * 256, 1);
@@ -742,6 +764,7 @@ class rdrsp_test extends omr_test;
         expect_dup(dup_of(q, a.psn + 24'd6), 1'b1, "notice ready-to-send: duplicate");
         wait_quiet("notice rts dup");
         check_pkts(a, 8 + 2, "notice ready-to-send: duplicate");
+        case_mark("Read-ordering wait");
         // during the Read-ordering wait: an action before the Read is not done
         q = fresh_qpn();
         e.order.hold_action(300);
@@ -756,6 +779,7 @@ class rdrsp_test extends omr_test;
         wait_quiet("notice order wait", 5000);
         check_pkts(a, 0, "notice during the Read-ordering wait");
         check_pkts(c, 2, "notice during the Read-ordering wait: next entry");
+        case_mark("restart pending");
         // a restart pending: discarded with the entry
         q = fresh_qpn();
         a = new_read(q, 8 * 256, 1);
@@ -766,6 +790,7 @@ class rdrsp_test extends omr_test;
         e.sink.set_ready(100, 100);
         wait_quiet("notice restart pending");
         check_pkts(a, 6, "notice restart pending: packets 0 to 5");
+        case_mark("back to back");
         // back to back: two QPs, then one QP twice (ending, then ready-to-send)
         begin
             int unsigned q2;
@@ -794,6 +819,7 @@ class rdrsp_test extends omr_test;
             expect_dup(dup_of(q, a.psn), 1'b0, "notice back to back: ended then ready-to-send");
             wait_quiet("notice back to back 3");
         end
+        case_mark("look-up");
         // during a duplicate's look-up
         notice_lookup(1'b1, -1);
         notice_lookup(1'b1, 0);
@@ -804,8 +830,10 @@ class rdrsp_test extends omr_test;
         notice_lookup(1'b0, 1);
         notice_lookup(1'b0, 2);
         notice_lookup(1'b0, 5);
+        case_mark("input FIFO");
         // around a new Read of the QPN leaving the input FIFO
         notice_fifo_sweep();
+        case_mark("new life");
         // a new life: same QPN, same PSN, another buffer; a duplicate answered from it; a
         // PSN only the earlier life held is dropped
         for (int wrap = 0; wrap < 2; wrap++) begin
@@ -845,6 +873,7 @@ class rdrsp_test extends omr_test;
             wait_quiet("new life: old PSN");
             check_pkts(a, 4, "new life: PSN only the earlier life held");
         end
+        case_mark("");
     endtask
 
     // Random traffic: n operations
