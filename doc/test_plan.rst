@@ -785,7 +785,10 @@ to 2 after the notice (ended up to the notice's cycle), a new life at the same P
 duplicate from its own record, also with the earlier entry at the higher index, and a PSN only
 the earlier life held dropped; each case printed ``CASE <name>: pass`` or ``FAIL``),
 ``random`` (600 operations: new Reads, duplicates of idle, queued and sending entries and of
-none, notices of every state, ready and ordering lag changed every 40) and ``dup_boundary`` (a
+none, notices of every state, ready and ordering lag changed every 40), ``reset`` (the block
+reset for 2 to 8 cycles three times with entries queued, one being sent and duplicates in their
+look-up; nothing of before a reset may come out after it; then traffic checked in full) and
+``dup_boundary`` (a
 second duplicate of the entry being sent decided in the cycles around the first one's restart;
 not in the default list).
 

@@ -63,6 +63,14 @@ class rdrsp_drv extends omr_component;
         ntc_at_q.push_back(at);
     endfunction
 
+    // Drop everything not yet pushed (a reset of the block)
+    function void flush();
+        req_q.delete();
+        ntc_qpn_q.delete();
+        ntc_state_q.delete();
+        ntc_at_q.delete();
+    endfunction
+
     function bit qpn_queued(int unsigned qpn);
         foreach (req_q[i]) if (req_q[i].qpn == qpn) return 1'b1;
         return 1'b0;

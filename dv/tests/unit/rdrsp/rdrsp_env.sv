@@ -3,7 +3,8 @@
 // cycle at the falling edge in a fixed order: the events of the cycle (a duplicate's decision
 // goes to the model), the packet offered (for a notice served in this cycle), the handshakes
 // (packets to the model), the ordering counts, then the pushes and notices. During reset
-// everything is idle and the model is reset. report() compares the event counts with the
+// everything is idle, the inputs not yet pushed are dropped and the model, the sink and the
+// event counts start again. report() compares the event counts since the last reset with the
 // model: event 0 with the new Reads, 1 and 2 with the duplicates answered and dropped, 3 with
 // the packets handed out.
 class rdrsp_env extends omr_env;
@@ -41,9 +42,12 @@ class rdrsp_env extends omr_env;
             model.cycle = cycle;
             if (vif.rst) begin
                 drv.idle_drive();
+                drv.flush();
                 vif.rsp_ready = 1'b0;
                 vif.slc_ready = 1'b0;
                 model.reset();
+                sink.reset();
+                foreach (n_evt[i]) n_evt[i] = 0;
                 continue;
             end
             begin

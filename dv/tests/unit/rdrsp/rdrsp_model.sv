@@ -86,8 +86,12 @@ class rdrsp_model extends omr_component;
         reset();
     endfunction
 
-    // The design's reset: empty table, pointer at entry 0
+    // The design's reset: empty table, pointer at entry 0; the counts compared with the events
+    // start again
     function void reset();
+        n_new    = 0;
+        n_answer = 0;
+        n_drop   = 0;
         foreach (valid[e]) begin
             valid[e]  = 1'b0;
             st[e]     = ST_IDLE;

@@ -59,6 +59,13 @@ class rdrsp_sink extends omr_component;
         slc_budget = s;
     endfunction
 
+    // A reset of the block: a packet half taken is gone, the packet count starts again
+    function void reset();
+        cmd_wait.delete();
+        slc_wait.delete();
+        n_pkt = 0;
+    endfunction
+
     // The packet offered now: 1 with its QPN and PSN, 0 when none is offered
     function bit offer(output int unsigned qpn, output bit [23:0] psn);
         if (vif.rsp_valid === 1'b1) begin

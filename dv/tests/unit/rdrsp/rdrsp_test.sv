@@ -34,7 +34,8 @@
 //              that only the earlier life held dropped;
 //   random   - new Reads, duplicates (of idle, queued and sending entries, and of none),
 //              notices of every state, random back-pressure, the ordering counts lagging in
-//              turns.
+//              turns;
+//   reset    - the block reset under traffic three times, then traffic checked in full.
 class rdrsp_test extends omr_test;
     virtual tb_rdrsp_if vif;
     rdrsp_env e;
@@ -876,6 +877,69 @@ class rdrsp_test extends omr_test;
         case_mark("");
     endtask
 
+    // n inputs pushed without waiting for decisions: new Reads on the pool's QPs, duplicates
+    // of idle entries (each entry at most once) and of no entry
+    task push_batch(int unsigned n);
+        bit used[int unsigned];
+        for (int unsigned i = 0; i < n; i++) begin
+            int unsigned q;
+            int unsigned pick;
+            q    = pool[rng.range(0, pool.size()-1)];
+            pick = rng.range(0, 99);
+            if (pick < 65) begin
+                e.drv.push(new_read(q));
+            end else if (pick < 90) begin
+                int unsigned start;
+                start = rng.range(0, entries - 1);
+                for (int unsigned k = 0; k < entries; k++) begin
+                    int unsigned x;
+                    x = (start + k) % entries;
+                    if (e.model.valid[x] && e.model.st[x] == 0 && !used.exists(x)) begin
+                        rdrsp_read r;
+                        used[x] = 1'b1;
+                        r       = e.model.rec[x];
+                        e.drv.push(dup_of(r.qpn, r.psn + 24'(rng.range(0, r.count() - 1))));
+                        break;
+                    end
+                end
+            end else begin
+                e.drv.push(dup_of(q, qp_epsn[q] + 24'(rng.range(0, 50))));
+            end
+        end
+    endtask
+
+    // Reset under traffic: batches in flight (packets being handed out, duplicates looked up,
+    // entries waiting for Read ordering), the block reset for 2 to 8 cycles; nothing of before
+    // the reset may come out after it, and a batch after the last reset is checked in full
+    task phase_reset();
+        begin_phase("reset");
+        for (int round = 0; round < 3; round++) begin
+            e.sink.set_ready(rng.range(30, 100), rng.range(30, 100));
+            e.order.act_pct = (round == 1) ? 30 : 0;
+            push_batch(30);
+            tick(rng.range(30, 300));
+            omr_log::info("RESET", $sformatf(
+                          "reset at cycle %0d: %0d entries queued, %s, %0d inputs undecided",
+                          e.cycle,
+                          e.model.sq.size(),
+                          (e.model.job != null) ? "one being sent" : "none being sent",
+                          e.model.dups_pending()
+                          ));
+            clk_vif.pulse_reset(rng.range(2, 8));
+            while (vif.rst !== 1'b0) tick();
+            tick(2);
+        end
+        e.order.act_pct = 0;
+        e.sink.set_ready(70, 70);
+        push_batch(40);
+        wait_pushed();
+        wait_quiet("reset: after");
+        push_batch(20);
+        wait_pushed();
+        wait_quiet("reset: duplicates after");
+        e.sink.set_ready(100, 100);
+    endtask
+
     // Random traffic: n operations
     task phase_random(int unsigned n);
         begin_phase("random");
@@ -1000,7 +1064,8 @@ class rdrsp_test extends omr_test;
     endtask
 
     virtual task body();
-        // wait for reset
+        // wait for the power-on reset to end
+        while (vif.rst !== 1'b1) tick();
         while (vif.rst !== 1'b0) tick();
         tick(4);
         for (int i = 0; i < 6; i++) pool.push_back(fresh_qpn());
@@ -1016,6 +1081,7 @@ class rdrsp_test extends omr_test;
         if (want("order")) phase_order();
         if (want("notice")) phase_notice();
         if (want("random")) phase_random(600);
+        if (want("reset")) phase_reset();
         wait_quiet("end");
     endtask
 
