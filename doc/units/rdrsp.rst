@@ -187,7 +187,10 @@ boundary (never between a packet's command and its slice): the engine loads at `
 stepping, also when the packet just handed out was the last one. A request registered in the
 cycle a packet completes waits for the following packet, so the restart comes after the packet
 being handed out or, at most, the one after it; of two waiting requests the lower index is
-kept. An entry ended by a QP notice stops at the next packet boundary (below, "QP notice"):
+kept. A request registered in the cycle a waiting restart is applied was judged against the
+packet index before that restart: it is kept (for the next boundary) only when its index is
+below the applied restart's; otherwise the restarted run sends its packet in order and the
+request is dropped. An entry ended by a QP notice stops at the next packet boundary (below, "QP notice"):
 the packet being offered is completed, no later packet is handed out and a pending restart is
 discarded.
 

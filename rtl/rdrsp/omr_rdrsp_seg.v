@@ -186,6 +186,10 @@ module omr_rdrsp_seg #(
     // stage), then applied at the next packet boundary. Two requests keep the lower index.
     wire                   do_restart = pkt_fin && rs_pend_reg && !ending;
     wire                   rs_keep = rs_pend_reg && !do_restart && (rs_k_reg < s_restart_k);
+    // A request registered in the cycle a waiting restart is applied was judged against the
+    // packet index before that restart: at or after the applied index, the restarted run sends
+    // its packet in order, so it is dropped; below it, it waits for the next boundary
+    wire                   rs_covered = do_restart && (s_restart_k >= rs_k_reg);
     // Packet index to load: a start, or a restart at the packet boundary
     wire                   do_load = s_load || do_restart;
     wire [      PSN_W-1:0] load_k = s_load ? s_load_start : rs_k_reg;
@@ -228,7 +232,7 @@ module omr_rdrsp_seg #(
             // boundary that applies it, unless a new one arrives in that cycle; an end drops it
             if (stop) begin
                 rs_pend_reg <= 1'b0;
-            end else if (s_restart) begin
+            end else if (s_restart && !rs_covered) begin
                 rs_pend_reg <= 1'b1;
             end else if (s_load || do_restart) begin
                 rs_pend_reg <= 1'b0;
@@ -245,7 +249,7 @@ module omr_rdrsp_seg #(
     end
 
     always @(posedge clk) begin
-        if (s_restart && !rs_keep) begin
+        if (s_restart && !rs_keep && !rs_covered) begin
             rs_k_reg <= s_restart_k;
         end
     end
