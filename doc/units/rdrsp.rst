@@ -93,6 +93,9 @@ Read-request table
 * Send queue: ``omr_fifo_sync`` of entry indices, ``ENTRIES`` deep (each entry is queued at most
   once at a time).
 * Notice register: ``valid`` and ``qpn`` of the last QP notice that ends entries (below).
+* Beside the input FIFO (``omr_fifo_sync``, two entries), per FIFO entry in flops: a copy of the
+  entry's QPN and an *ended* bit (below, Hazards), with their own write and read pointers that
+  move with the FIFO's push and pop.
 
 Entries are allocated at the allocation pointer in ring order. An entry is *busy* while it is
 queued or being sent. A new Read takes the entry at the pointer, which is never busy: the room
@@ -108,8 +111,10 @@ Table control
 One operation at a time, from the input FIFO (priority) or the send queue:
 
 * **New Read** (1 cycle): writes the entry, start 0 and the Read's wait count, sets the tag and
-  the queued bit, pushes the index to the send queue, advances the pointer.
-* **Duplicate** (2 + 2 per candidate cycles): compares the QPN with every valid tag (registered
+  the queued bit, pushes the index to the send queue, advances the pointer (a Read ended in the
+  input FIFO: tag written, valid and queued bits 0, no push; below, Hazards).
+* **Duplicate** (2 + 2 per candidate cycles; 1 cycle when ended in the input FIFO, below):
+  compares the QPN with every valid tag (registered
   match vector); then for each candidate, lowest index first, reads the entry and the start RAM
   and checks ``(q - p) mod 2^24 <= n - 1``. On a hit with offset ``k = q - p``: the entry being
   sent gets a restart request at ``k`` when ``k`` is before its next packet; a queued entry gets
@@ -140,7 +145,8 @@ answering its duplicates.
 Timing. A notice taken in cycle ``T`` is registered in the notice register (a ready-to-send
 notice is not registered) and *served* in cycle ``T + 1``: its QPN is compared with every
 valid tag by the tag comparator that the duplicate look-up uses (the notice has priority; a
-duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead). Every
+duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead), and
+with the QPN copies of the input FIFO's entries (below, Hazards). Every
 notice is served in the cycle after it is taken, so none is lost and the register is free for
 the next one (notices come at most one per cycle; in practice one per QP command write).
 
@@ -247,12 +253,27 @@ A notice served in cycle ``N`` (QPN ``q``) against the operation of the table co
   bit stays 0 and it is not queued (the same as recorded and ended at once; event 0 still
   counts it). Its tag is not yet in the comparator in ``N``, hence the separate check (the
   Read's QPN against the notice's). A new Read of ``q`` taken in ``N - 1`` or earlier has its
-  tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later is recorded
-  normally (see "Not built and known weak").
+  tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later was in the
+  input FIFO in ``N`` (next item) or pushed after ``N``.
+* Entries in the input FIFO in ``N`` (pushed in ``N - 1`` or earlier; the head is also the one
+  taken in ``N``, above): the QPN copy of each is compared with the notice's, and each that
+  matches gets its ended bit set at the end of ``N`` (a push in ``N`` writes its own entry's copy
+  and clears its bit; the compare of the FIFO's two copies and of the head uses registers only).
+  An entry popped with its ended bit set, or matching the notice served in the cycle it is
+  popped, is *ended*: a new Read is recorded ended (tag written, valid bit 0, not queued, no
+  send-queue push; event 0 counts it), a duplicate is dropped at once (event 2; no look-up, the
+  table control stays idle, 1 cycle).
+* A Read pushed into the input FIFO in ``N`` or later is not a Read of the QP's earlier life:
+  the responder does not hand the table a Read whose slot held a packet of ``q`` when it served
+  the same notice in ``N`` (:doc:`resp`, Reads of a QP's earlier life), and a Read it decides
+  from a context read made after the write finds ``q`` out of the ready-to-send state and is
+  dropped there (``QP_STATE``). So every Read decided from a context read made before the
+  write is ended in the table, ended in the FIFO, or never pushed.
 * New Read of another QPN in ``N``: recorded normally; the entry it overwrites, if it held a tag
   of ``q``, is replaced either way.
-* Duplicate taken from the input FIFO in ``N`` (idle state): its match is in ``N + 1``, with the
-  ended entries' valid bits already 0.
+* Duplicate of another QPN taken from the input FIFO in ``N`` (idle state): its match is in
+  ``N + 1``, with the ended entries' valid bits already 0. A duplicate of ``q`` taken in ``N``
+  is ended (above) and dropped.
 * Duplicate look-up in its match stage in ``N``: the comparator serves the notice; the match
   stage waits and matches in ``N + 1`` (ended entries already excluded). A look-up waits one
   cycle per notice served.
@@ -289,15 +310,6 @@ Not built and known weak
 * A duplicate's look-up walks the candidate entries of its QP one by one (2 cycles each); new
   Reads behind it in the input FIFO wait meanwhile (the responder's P4 then waits for
   ``s_rdreq_ready``): a wait on the table, not on TX.
-* A Read that the responder decided from a context read made before the context cache took the
-  firmware's word 0 write that ended the QP (the Read of the QP's earlier life, still in the
-  responder's slots or pipeline, or in this unit's input FIFO, when the notice is served) is
-  recorded after the notice as a valid entry: it is sent, and it can answer a duplicate of the
-  QP's next life whose PSN falls in its range. Only Reads whose packets were in the responder's
-  slots (a slot is held from the context read to retire) or in the two-entry input FIFO when the
-  write was taken can be so left: at most the responder's ``SLOTS`` + 2 (18 in both
-  configurations), all at PSNs the earlier life accepted. None is left when the earlier life's
-  peer has stopped sending before firmware starts the re-creation.
 * Selective repeat with Reads: packets placed out of order after a Read that was still missing
   are not absorbed when it arrives (Transport, RDMA Read).
 * Read responses are gathered through a reorder-buffer share of 1/16 (1 KB at enclosure-100g,

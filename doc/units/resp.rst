@@ -49,6 +49,11 @@ ACK request (to the TX builder)     ``m_ackq_valid/ready/qpn/psn/msn/synd`` and 
                                     ``rqpn``, ``sport``, ``dscp``
 receive CQE request                 ``m_rcqe_valid/ready/cqn/qpn/wr_id/byte_len/imm/op/status/
                                     flags/wqe_idx/wait_seq``
+QP notice (from the register file,  ``s_qpcfg_valid`` (one per notice taken on the ``qpcfg``
+observed; no ready)                 stream: ``omr_top`` passes ``qpcfg_valid && qpcfg_ready``),
+                                    ``s_qpcfg_qpn[QPN_W]``, ``s_qpcfg_state[3]`` (the state
+                                    field of the context word 0 written, ``OMR_QPS_*``);
+                                    registered at the input, no path to an output
 drop report (QP state, refusal)     ``m_qps_drop_valid``, ``m_qps_drop_qpn``,
                                     ``m_qps_drop_reason[4]`` (``QP_STATE`` with ``evt[6]``,
                                     ``REFUSED`` with ``evt_ext[0]`` or ``[1]``; to the RX parser's
@@ -418,6 +423,69 @@ packets are discarded without a response and counted as ``QP_STATE`` drops, so n
 success CQE follow the internal entry. An ACK sent before the internal entry (its writes issued
 but not yet answered) is not recalled (:doc:`../transport`, Send and receive WQEs).
 
+Reads of a QP's earlier life
+----------------------------
+
+A QP created again shares nothing with its earlier life (:doc:`../transport`, RDMA Read,
+"Duplicate Read"). The read-request table ends the entries of a QP when firmware writes its
+context word 0 with a state other than ready-to-send (:doc:`rdrsp`, QP notice); a Read that the
+responder decided from a context read made before the context cache took that write is still
+in a slot then, and must not reach the table after it. The responder observes the same QP notice
+(:doc:`../architecture`, "QP notice") and keeps such Reads from the table:
+
+- Notice register: a notice whose ``state`` is not ready-to-send (``OMR_QPS_RTS``) taken in
+  cycle ``T`` is registered (valid and QPN); a ready-to-send notice is not. It is *served* in
+  ``T + 1``, once, and the register takes the next notice.
+- Per slot, in flops beside the scatter-error marks: the slot's QPN (the copy written at intake,
+  shared with the scatter-error compare) and an *earlier-life* bit. In ``T + 1`` the notice's
+  QPN is compared with the QPN of every occupied slot; a match sets the slot's bit. Taking the
+  slot at intake clears the bit (an intake in ``T + 1`` has priority over the compare; that
+  slot is not occupied in ``T + 1`` and not compared).
+- At retire (P4), a Read request, new or duplicate, of a slot whose bit is set, or of the QPN
+  served in that cycle (the bit is only set at the end of ``T + 1``, so the retiring entry's QPN
+  is compared with the notice register directly), is not handed to the read-request table: no
+  ``m_rdreq`` push. The retire waits for ``m_rdreq_ready`` as for any Read (no change to the
+  retire condition).
+- Everything else of the packet is as it is without the notice: the PSN check and its decision,
+  the write-back of words 10 and 12 to 14, the ACK or NAK, the placement action, the CQE record,
+  the events (an accepted Read still counts as event 0) and the drop reports. A Read so kept from
+  the table has no event or drop record of its own; the requester's retransmit timer and retry
+  limit cover it, as for a duplicate the table does not find.
+
+Coverage of the notice. The register file raises the notice in the cycle after the context cache
+accepted the word 0 write (:doc:`regs`), so the notice is taken in ``T`` after that acceptance.
+A context read made before the write was issued at an intake before ``T``; its slot is occupied
+in ``T + 1`` unless it has retired by then:
+
+- retired in ``T + 1``: not pushed (the direct compare);
+- retired later: not pushed (the bit, set in ``T + 1`` and kept until the slot is taken again);
+- retired in ``T`` or before: its Read was pushed into the table's input FIFO by ``T`` and is
+  in the FIFO or the table in ``T + 1``, where the table ends it (:doc:`rdrsp`, Hazards).
+
+A slot taken in ``T`` (or in the cycles between the write's acceptance and ``T``) is marked too,
+although its context read is issued after the context cache accepted the write and returns the
+new word 0: that is harmless, because a state other than ready-to-send makes the packet a
+``QP_STATE`` drop, which hands nothing to the table anyway. A slot taken in ``T + 1`` or later
+is not marked and its read returns the written state (a packet of the QP is then dropped as
+``QP_STATE`` until firmware writes word 0 ready-to-send).
+
+What is not changed. The notice only keeps Reads from the table. A packet processed after the
+write from a context read made before it (a Write, Send or Read of the earlier life still in a
+slot) has every other effect as before: its write-back of words 10 and 12 to 14, its ACK or
+NAK, its placement and its CQE record. The forwarding table and the PSN check do not look at the
+notice.
+
+Hazards:
+
+- Notice served in ``T + 1`` against an intake in ``T + 1`` into slot ``s``: the intake writes
+  the slot's QPN and clears its bit; the compare skips ``s`` (not occupied in ``T + 1``).
+- Against a retire of slot ``s`` in ``T + 1``: the slot is occupied and its bit is set at the
+  end of ``T + 1``, after the retire; the retiring Read is kept from the table by the direct
+  compare of its QPN. The slot is then free and its bit is cleared when it is taken again.
+- A slot marked while its entry waits in P4 for ``m_rdreq_ready``: the retire reads the bit in
+  the cycle it happens, so a slot marked at any time up to its push is covered.
+- Two notices in ``T`` and ``T + 1``: each is registered and served in its own cycle.
+
 Events
 ------
 
@@ -470,8 +538,8 @@ Storage
   20 of the 32 rows used, 32 Kbit); control RAM ``RWQE_SLOTS`` x 80 bits (wr_id, RQ index).
   Send positions in flops: ``RWQE_SLOTS`` x 37 bits.
 - Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error log ``ERR_LOG_DEPTH`` x ``QPN_W``
-  (``omr_fifo_sync``, a RAM at 64 entries); slot QPNs and marks ``SLOTS`` x (``QPN_W`` + 1)
-  flops.
+  (``omr_fifo_sync``, a RAM at 64 entries); slot QPNs, scatter-error marks and earlier-life
+  bits ``SLOTS`` x (``QPN_W`` + 2) flops; notice register ``QPN_W`` + 1 flops.
 - Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 2) flops; message positions ``RWQE_SLOTS`` x 32
   (``omr_resp_rwqe``) and ``RWQE_SLOTS`` x 33 (placement) flops.
 - Prefetch request register and its filter (flops): request (slot, QPN, ring base and size,

@@ -461,12 +461,9 @@ Known weaknesses (found by review or tests, not fixed):
   bytes each). Not measured.
 - RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
   while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
-  recorded in a drop record; a Read of a QP's earlier life still in the responder's slots or
-  the table's input FIFO when firmware's reset write of the QP is taken (at most 18) is recorded
-  after the table ended the QP's entries, and can answer a duplicate of the QP's next life;
-  under selective repeat, packets placed out of order after a Read that was still missing are
-  not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
-  repeat when it is sent again).
+  recorded in a drop record; under selective repeat, packets placed out of order after a Read
+  that was still missing are not absorbed into `epsn` when it arrives (and an out-of-order last
+  packet's `rmsn` count can repeat when it is sent again).
 - RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
   read-request table is not told, and sends the Read's remaining response packets.
 - Segmenter: the word-6 write FIFO now carries, for a turn's last packet, words 7 and 8's
