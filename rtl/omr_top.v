@@ -1521,6 +1521,10 @@ module omr_top #(
         .m_scatter_act_in_cnt   (scatter_act_in_cnt),
         .m_scatter_act_done_cnt (scatter_act_done_cnt),
         .m_scatter_req_cnt      (scatter_req_cnt),
+        // QP notices, observed (the read-request table observes the same ones)
+        .s_qpcfg_valid          (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn            (qpcfg_qpn),
+        .s_qpcfg_state          (qpcfg_state),
         // QP-state drop report and events
         .m_qps_drop_valid       (resp_qps_drop_valid),
         .m_qps_drop_qpn         (resp_qps_drop_qpn),

@@ -5,7 +5,7 @@
 // sent; at most one table operation starts per cycle. QP notice: a notice that ends entries is
 // served the cycle after it is taken (never lost), leaves no valid tag of its QPN, and an ended
 // entry being sent hands out at most the packet it was offering, gets no restart, and the
-// engine is idle after it.
+// engine is idle after it. A Read ended in the input FIFO is not queued or looked up.
 `default_nettype none
 
 module omr_rdrsp_chk #(
@@ -48,10 +48,25 @@ module omr_rdrsp_chk #(
     input wire [  ENTRIES*QPN_W-1:0] tag_reg,
     input wire                       start_load,
     input wire [          QPN_W-1:0] ld_qpn,
-    input wire                       evt_pkt
+    input wire                       evt_pkt,
+    input wire [          QPN_W-1:0] in_qpn,
+    input wire [          QPN_W-1:0] inq_head_qpn,
+    input wire                       new_end,
+    input wire                       dup_drop
 );
 
     localparam logic [2:0] QPS_RTS = 3'd2;
+
+    // Input FIFO ended bits: the QPN copies follow the FIFO (the head's copy is the head's QPN),
+    // and an ended head is neither queued as a new Read nor looked up as a duplicate
+    a_inq_qpn :
+    assert property (@(posedge clk) disable iff (rst) in_valid |-> (inq_head_qpn == in_qpn));
+
+    a_inq_end_new :
+    assert property (@(posedge clk) disable iff (rst) do_new && new_end |-> !sq_push);
+
+    a_inq_end_dup :
+    assert property (@(posedge clk) disable iff (rst) do_dup && new_end |-> dup_drop);
 
     // Some valid tag holds QPN q
     function automatic bit tag_of(input logic [ENTRIES*QPN_W-1:0] t, input logic [ENTRIES-1:0] v,

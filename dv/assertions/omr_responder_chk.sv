@@ -4,7 +4,8 @@
 // response arrives only for an occupied slot still waiting for it; write-backs carry exactly the
 // responder's word mask and reads none; the scatter write data of each request has
 // ceil(len / (DATA_W/8)) beats, the last with last, in request order; receive CQE requests are
-// for Write with immediate with success status.
+// for Write with immediate with success status. QP notice: an earlier-life bit is kept until its
+// slot is taken again, and no Read of a marked slot is handed to the read-request table.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -13,41 +14,62 @@ module omr_responder_chk #(
     parameter int QPN_W  = 14,
     parameter int SLOTS  = 16
 ) (
-    input wire                   clk,
-    input wire                   rst,
-    input wire                   m_ctx_req_valid,
-    input wire                   m_ctx_req_ready,
-    input wire [      QPN_W-1:0] m_ctx_req_qpn,
-    input wire                   m_ctx_req_write,
-    input wire [           15:0] m_ctx_req_wmask,
-    input wire [            7:0] m_ctx_req_tag,
-    input wire                   s_ctx_rsp_valid,
-    input wire [            7:0] s_ctx_rsp_tag,
-    input wire                   m_wr_req_valid,
-    input wire                   m_wr_req_ready,
-    input wire [           47:0] m_wr_req_addr,
-    input wire [           12:0] m_wr_req_len,
-    input wire                   m_wr_data_valid,
-    input wire                   m_wr_data_ready,
-    input wire [     DATA_W-1:0] m_wr_data_data,
-    input wire                   m_wr_data_last,
-    input wire                   m_ackq_valid,
-    input wire                   m_ackq_ready,
-    input wire [      QPN_W-1:0] m_ackq_qpn,
-    input wire [           23:0] m_ackq_psn,
-    input wire [            7:0] m_ackq_synd,
-    input wire                   m_rcqe_valid,
-    input wire                   m_rcqe_ready,
-    input wire [           15:0] m_rcqe_wait_seq,
-    input wire [            7:0] m_rcqe_op,
-    input wire [            7:0] m_rcqe_status,
-    input wire [$clog2(SLOTS):0] slot_cnt_reg,
-    input wire [      SLOTS-1:0] occ_reg,
-    input wire [      SLOTS-1:0] rdy_reg
+    input wire                     clk,
+    input wire                     rst,
+    input wire                     m_ctx_req_valid,
+    input wire                     m_ctx_req_ready,
+    input wire [        QPN_W-1:0] m_ctx_req_qpn,
+    input wire                     m_ctx_req_write,
+    input wire [             15:0] m_ctx_req_wmask,
+    input wire [              7:0] m_ctx_req_tag,
+    input wire                     s_ctx_rsp_valid,
+    input wire [              7:0] s_ctx_rsp_tag,
+    input wire                     m_wr_req_valid,
+    input wire                     m_wr_req_ready,
+    input wire [             47:0] m_wr_req_addr,
+    input wire [             12:0] m_wr_req_len,
+    input wire                     m_wr_data_valid,
+    input wire                     m_wr_data_ready,
+    input wire [       DATA_W-1:0] m_wr_data_data,
+    input wire                     m_wr_data_last,
+    input wire                     m_ackq_valid,
+    input wire                     m_ackq_ready,
+    input wire [        QPN_W-1:0] m_ackq_qpn,
+    input wire [             23:0] m_ackq_psn,
+    input wire [              7:0] m_ackq_synd,
+    input wire                     m_rcqe_valid,
+    input wire                     m_rcqe_ready,
+    input wire [             15:0] m_rcqe_wait_seq,
+    input wire [              7:0] m_rcqe_op,
+    input wire [              7:0] m_rcqe_status,
+    input wire [  $clog2(SLOTS):0] slot_cnt_reg,
+    input wire [        SLOTS-1:0] occ_reg,
+    input wire [        SLOTS-1:0] rdy_reg,
+    input wire                     m_rdreq_valid,
+    input wire                     ntc_v_reg,
+    input wire [        QPN_W-1:0] ntc_qpn_reg,
+    input wire [        QPN_W-1:0] ret_qpn,
+    input wire [$clog2(SLOTS)-1:0] ret_slot,
+    input wire [        SLOTS-1:0] life_reg,
+    input wire                     intake,
+    input wire [$clog2(SLOTS)-1:0] tail_reg
 );
 
     localparam int BYTES = DATA_W / 8;
     localparam logic [15:0] WMASK = 16'h7400;
+
+    // QP notice: an earlier-life bit stays set until its slot is taken again, and no Read of a
+    // marked slot, or of the QPN of the notice being served, is handed to the table
+    for (genvar k = 0; k < SLOTS; k++) begin : g_life
+        localparam logic [$clog2(SLOTS)-1:0] K = k;
+        wire taken = intake && (tail_reg == K);
+        a_life_kept :
+        assert property (@(posedge clk) disable iff (rst) life_reg[k] && !taken |=> life_reg[k]);
+    end
+
+    a_life_no_rdreq :
+    assert property (@(posedge clk) disable iff (rst) m_rdreq_valid |-> !life_reg[ret_slot] &&
+        !(ntc_v_reg && (ntc_qpn_reg == ret_qpn)));
 
     // Handshakes
     a_ctx_hold :

@@ -11,10 +11,11 @@
 // rdreq_room: none of the MARGIN entries from the allocation pointer is queued or being sent, so
 // a Read the responder accepts now finds its entry without waiting for TX. QP notice (qpcfg,
 // observed) with a state other than ready-to-send: registered, served the next cycle on the tag
-// comparator (before a duplicate's match); it ends the QPN's entries: tags invalid, a queued one
-// dropped at its start, the one being sent stopped at its next packet boundary.
-// Latency: rdreq to the first response command about 7 cycles with the engine idle.
-// Throughput: one new Read per cycle; a duplicate 2 + 2 cycles per candidate entry of its QP.
+// comparator (before a duplicate's match); it ends the QPN's entries (tags invalid, a queued one
+// dropped at its start, the one being sent stopped at its next packet boundary) and its Reads in
+// the input FIFO (ended bits: a new Read recorded ended, a duplicate dropped).
+// Latency: rdreq to the first response command about 7 cycles with the engine idle. Throughput:
+// one new Read per cycle; a duplicate 2 + 2 cycles per candidate entry of its QP.
 // Handshakes: rdreq is a push stream (ready is the FIFO's registered ready, independent of
 // valid); rdrsp and rdrsp_slice valid/ready. Events evt[3:0]: Read recorded, duplicate answered,
 // duplicate dropped (not found or about to be reused), response packet handed out.
@@ -197,6 +198,54 @@ module omr_rdrsp #(
         end
     end
 
+    // Ended bits of the input FIFO's entries: beside the FIFO, per entry, a copy of its QPN and
+    // an ended bit, with pointers that move with the FIFO's push and pop. A served notice ends
+    // every entry of its QPN in the FIFO (a push in that cycle is not of the notice's QPN: the
+    // responder keeps such Reads back). The head is ended by its bit or by the notice served in
+    // the cycle it is popped.
+    reg                 inq_wr_reg;
+    reg                 inq_rd_reg;
+    reg     [QPN_W-1:0] inq_qpn_reg                              [0:1];
+    reg     [      1:0] inq_end_reg;
+    reg     [      1:0] inq_end_next;
+    wire                in_push = s_rdreq_valid && s_rdreq_ready;
+    wire    [QPN_W-1:0] inq_head_qpn = inq_qpn_reg[inq_rd_reg];
+    integer             ki;
+
+    always @* begin
+        inq_end_next = inq_end_reg;
+        for (ki = 0; ki < 2; ki = ki + 1) begin
+            if (ntc_v_reg && (inq_qpn_reg[ki] == ntc_qpn_reg)) begin
+                inq_end_next[ki] = 1'b1;
+            end
+        end
+        if (in_push) begin
+            inq_end_next[inq_wr_reg] = 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            inq_wr_reg  <= 1'b0;
+            inq_rd_reg  <= 1'b0;
+            inq_end_reg <= 2'b00;
+        end else begin
+            inq_end_reg <= inq_end_next;
+            if (in_push) begin
+                inq_wr_reg <= !inq_wr_reg;
+            end
+            if (in_pop) begin
+                inq_rd_reg <= !inq_rd_reg;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (in_push) begin
+            inq_qpn_reg[inq_wr_reg] <= s_rdreq_qpn;
+        end
+    end
+
     // ---------------------------------------------------------------------------------------------
     // Table state: tags, valid and queued bits (flops), allocation pointer, busy and room
     // ---------------------------------------------------------------------------------------------
@@ -287,10 +336,14 @@ module omr_rdrsp #(
     wire               do_dup = idle && in_valid && in_dup;
     // A start does not wait behind the input (a new Read never waits for a start either)
     wire               do_start = idle && !do_new && !do_dup && sq_valid && !seg_active;
-    // A notice served now names the QPN of the new Read taken now (its tag is not yet compared:
-    // recorded ended) or of the duplicate being looked up (every candidate carries that QPN)
-    wire               new_end = ntc_v_reg && (in_qpn == ntc_qpn_reg);
+    // The head ended in the FIFO or by the notice served now: a new Read is recorded ended (its
+    // tag is not yet compared), a duplicate is dropped at once. A notice served now that names
+    // the duplicate being looked up ends the look-up (every candidate carries that QPN)
+    wire               head_ntc = ntc_v_reg && (inq_head_qpn == ntc_qpn_reg);
+    wire               new_end = inq_end_reg[inq_rd_reg] || head_ntc;
     wire               dup_end = ntc_v_reg && (dup_qpn_reg == ntc_qpn_reg);
+    wire               dup_go = do_dup && !new_end;
+    wire               dup_drop = do_dup && new_end;
     // The notice has the tag comparator; a duplicate's match stage waits for it
     wire               match_go = (c_reg == C_MATCH) && !ntc_v_reg;
 
@@ -343,7 +396,7 @@ module omr_rdrsp #(
         c_next = c_reg;
         case (c_reg)
             C_IDLE: begin
-                if (do_dup) begin
+                if (dup_go) begin
                     c_next = C_MATCH;
                 end else if (do_start) begin
                     c_next = C_START;
@@ -434,7 +487,7 @@ module omr_rdrsp #(
 
     always @(posedge clk) begin
         cand_reg <= cand_next;
-        if (do_dup) begin
+        if (dup_go) begin
             dup_qpn_reg <= in_qpn;
             dup_psn_reg <= in_psn;
             dup_act_reg <= in_act;
@@ -615,7 +668,7 @@ module omr_rdrsp #(
         if (rst) begin
             evt_reg <= 4'd0;
         end else begin
-            evt_reg <= {evt_pkt, pick_none || hit_drop || eval_end, hit_ok, do_new};
+            evt_reg <= {evt_pkt, pick_none || hit_drop || eval_end || dup_drop, hit_ok, do_new};
         end
     end
 

@@ -2,24 +2,22 @@
 // the Read hand-off (PSN check, placement, ACK coalescing, NAK, RNR NAK, receive WQEs, CQEs).
 // Intake: a received header or an internal entry (a scatter error, an expired ACK timer) takes
 // one of SLOTS slots and issues its context read at once (tag = slot), so reads run ahead of
-// processing; responses may return out of order and are written into the slot's context RAM.
-// Processing (omr_resp_psn) takes the slots in intake order as their context arrives; the
-// forwarding table (omr_resp_fwd) supplies the responder words written back by earlier packets
-// after the slot's read was issued. A packet that consumes a receive WQE waits in P3 for its
-// fetch (omr_resp_rwqe, DMA read client, RWQE_SLOTS slots). Placement (omr_resp_place) writes
-// Write payloads at their address and Send payloads along the receive WQE's SGEs; receive CQEs
-// leave (omr_resp_cmpl) once the responses of their message's writes are in, with an error
-// status after a failed write; a failed write also gives m_qperr_* and a NAK. Accepted and
-// duplicate Read requests go to the read-request table (m_rdreq_*, push at retire).
+// processing; responses may return out of order into the slot's context RAM. Processing
+// (omr_resp_psn) takes the slots in intake order as their context arrives; the forwarding table
+// (omr_resp_fwd) supplies the responder words written back after the slot's read was issued.
+// A packet that consumes a receive WQE waits in P3 for its fetch (omr_resp_rwqe, DMA read
+// client). Placement (omr_resp_place) writes Write payloads at their address and Send payloads
+// along the receive WQE's SGEs; receive CQEs leave (omr_resp_cmpl) once their message's write
+// responses are in, with an error status after a failed write (also m_qperr_* and a NAK).
+// Accepted and duplicate Reads go to the read-request table (m_rdreq_*, push at retire), except
+// those of a slot that held their QP when a QP notice ended it (earlier-life bits).
 // Outputs: write-back of context words 10, 12, 13, 14; ACK/NAK requests (4-entry FIFO).
-// Latency: header accepted to ACK request valid = context read latency + 7 cycles (plus the
-// receive-WQE fetch for a packet that consumes one).
+// Latency: header to ACK request valid = context read latency + 7 cycles (+ a WQE fetch).
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
 // packet share the context port), one per four cycles on one QP.
-// evt: 0 packet accepted in order, 1 duplicate, 2 out of sequence, 3 ACK sent, 4 NAK sent
-// (kind 011), 5 RNR NAK sent, 6 dropped: QP not ready-to-send, 7 scatter write error response;
-// evt_ext: 0 request refused with invalid request, 1 refused with remote access error, 2 Send
-// packet discarded by the placement's receive-buffer bound.
+// evt: 0 accepted in order, 1 duplicate, 2 out of sequence, 3 ACK, 4 NAK (kind 011), 5 RNR NAK,
+// 6 dropped: QP not ready-to-send, 7 scatter write error response; evt_ext: 0 refused, invalid
+// request, 1 refused, remote access error, 2 Send packet beyond the receive buffer (placement).
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
@@ -163,6 +161,11 @@ module omr_responder #(
     output wire [              39:0] m_scatter_act_in_cnt,
     output wire [              39:0] m_scatter_act_done_cnt,
     output wire [              15:0] m_scatter_req_cnt,
+    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // keeps the Reads of the QPN's packets in the slots from the read-request table
+    input  wire                      s_qpcfg_valid,
+    input  wire [         QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [    `OMR_QPS_W-1:0] s_qpcfg_state,
     // QP-state and refusal drop report (to the RX parser's drop record)
     output wire                      m_qps_drop_valid,
     output wire [         QPN_W-1:0] m_qps_drop_qpn,
@@ -236,6 +239,7 @@ module omr_responder #(
     wire [QPN_W-1:0] ret_qpn;
     wire [ RS_W-1:0] ret_state;
     wire             load_ready;
+    wire             rdreq_valid;
 
     // Write-backs go first on the ordered request path; an intake needs a free slot and the path.
     // Internal entries (a scatter error, a receive-WQE slot check, then an expired ACK timer) go
@@ -355,6 +359,53 @@ module omr_responder #(
             end else if (werr_valid && occ_reg[km] && (slot_qpn_reg[km] == werr_qpn)) begin
                 mark_reg[km] <= 1'b1;
             end
+        end
+    end
+
+    // Earlier-life bits: a QP notice with a state other than ready-to-send, registered in the
+    // cycle it is taken (T) and served in T + 1, marks every slot occupied by its QPN in T + 1.
+    // The notice comes after the context cache accepted the word 0 write, so every slot whose
+    // context read was made before the write is occupied in T + 1 or has retired by T (its Read
+    // is then in the read-request table or its input FIFO, which end it). A marked slot's Read is
+    // not handed to the table at retire (the retire in T + 1 compares with the notice directly).
+    // Marking a slot taken after the write (in T) is harmless: its read returns the written
+    // state, not ready-to-send, and its packet is a QP-state drop. Taking a slot clears its bit.
+    reg                 ntc_v_reg;
+    reg     [QPN_W-1:0] ntc_qpn_reg;
+    reg     [SLOTS-1:0] life_reg;
+    reg     [SLOTS-1:0] life_next;
+    integer             kl;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ntc_v_reg <= 1'b0;
+        end else begin
+            ntc_v_reg <= s_qpcfg_valid && (s_qpcfg_state != `OMR_QPS_RTS);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (s_qpcfg_valid) begin
+            ntc_qpn_reg <= s_qpcfg_qpn;
+        end
+    end
+
+    always @* begin
+        life_next = life_reg;
+        for (kl = 0; kl < SLOTS; kl = kl + 1) begin
+            if (intake && (tail_reg == kl[SW-1:0])) begin
+                life_next[kl] = 1'b0;
+            end else if (ntc_v_reg && occ_reg[kl] && (slot_qpn_reg[kl] == ntc_qpn_reg)) begin
+                life_next[kl] = 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            life_reg <= {SLOTS{1'b0}};
+        end else begin
+            life_reg <= life_next;
         end
     end
 
@@ -587,7 +638,7 @@ module omr_responder #(
         .m_rc_data             (rc_data),
         .m_fqerr_valid         (fqerr_valid),
         .m_tmr_valid           (tmr_push),
-        .m_rdreq_valid         (m_rdreq_valid),
+        .m_rdreq_valid         (rdreq_valid),
         .m_rdreq_dup           (m_rdreq_dup),
         .m_rdreq_len           (m_rdreq_len),
         .m_rdreq_psn           (m_rdreq_psn),
@@ -1087,6 +1138,11 @@ module omr_responder #(
     wire [15:0] rd_sport = ack_ci[`OMR_CI_SPORT_LSB+:16];
     wire [15:0] rd_qpn16 = {{(16 - QPN_W) {1'b0}}, ret_qpn};
 
+    // A Read of a slot marked by a QP notice, or of the QPN of the notice served now, is not
+    // handed to the table; the rest of its retire is unchanged
+    wire        ret_life = life_reg[ret_slot] || (ntc_v_reg && (ntc_qpn_reg == ret_qpn));
+
+    assign m_rdreq_valid    = rdreq_valid && !ret_life;
     assign m_rdreq_qpn      = ret_qpn;
     assign m_rdreq_addr     = act_addr;
     assign m_rdreq_msn      = ack_msn;
