@@ -114,8 +114,7 @@ One operation at a time, from the input FIFO (priority) or the send queue:
   the queued bit, pushes the index to the send queue, advances the pointer (a Read ended in the
   input FIFO: tag written, valid and queued bits 0, no push; below, Hazards).
 * **Duplicate** (2 + 2 per candidate cycles; 1 cycle when ended in the input FIFO, below):
-  compares the QPN with every valid tag (registered
-  match vector); then for each candidate, lowest index first, reads the entry and the start RAM
+  compares the QPN with every valid tag (registered match vector); then for each candidate, lowest index first, reads the entry and the start RAM
   and checks ``(q - p) mod 2^24 <= n - 1``. On a hit with offset ``k = q - p``: the entry being
   sent gets a restart request at ``k`` when ``k`` is before its next packet; a queued entry gets
   start ``min(start, k)`` (its wait count stays); an idle entry gets start ``k``, the duplicate's
@@ -146,9 +145,9 @@ Timing. A notice taken in cycle ``T`` is registered in the notice register (a re
 notice is not registered) and *served* in cycle ``T + 1``: its QPN is compared with every
 valid tag by the tag comparator that the duplicate look-up uses (the notice has priority; a
 duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead), and
-with the QPN copies of the input FIFO's entries (below, Hazards). Every
-notice is served in the cycle after it is taken, so none is lost and the register is free for
-the next one (notices come at most one per cycle; in practice one per QP command write).
+with the QPN copies of the input FIFO's entries (below, Hazards). Every notice is served in the
+cycle after it is taken, so none is lost and the register is free for the next one (notices
+come at most one per cycle; in practice one per QP command write).
 
 An entry ended by a notice served in cycle ``T + 1``:
 
@@ -334,7 +333,8 @@ boot-25g         6,394         1,632      entry 16 x 304, start 16 x 64 (send qu
 At enclosure-100g 3,584 of the flip-flops are the QPN tags and 768 the valid, queued and
 candidate bits; the tag compare is most of the logic. Read ordering adds 248 flip-flops (the
 wait count in the two input FIFO words, the duplicate's and the engine's wait counts, the
-registered counts) and 40 bits per start RAM word.
+registered counts) and 40 bits per start RAM word. The input FIFO's QPN copies, ended bits and
+pointers add 2 x (``QPN_W`` + 1) + 2 flip-flops (32 at enclosure-100g).
 
 OpenROAD flow (``syn/synth_units.sh 1``, boot-25g, slow corner, before placement), on the
 version before Read ordering: 10,985 cells, 1,792 flip-flops, 7 macros (the entry RAM, 16 x 304
