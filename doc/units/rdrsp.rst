@@ -335,12 +335,13 @@ boot-25g         6,394         1,632      entry 16 x 304, start 16 x 64 (send qu
 At enclosure-100g 3,584 of the flip-flops are the QPN tags and 768 the valid, queued and
 candidate bits; the tag compare is most of the logic. Read ordering adds 248 flip-flops (the
 wait count in the two input FIFO words, the duplicate's and the engine's wait counts, the
-registered counts) and 40 bits per start RAM word. The input FIFO's QPN copies, ended bits and
-pointers add 2 x (``QPN_W`` + 1) + 2 flip-flops (32 at enclosure-100g).
+registered counts) and 40 bits per start RAM word.
 
 The census is of the version before the QP notice, which adds ``QPN_W`` + 2 flip-flops (the
 notice register and the engine's end flag), a 2:1 multiplexer in front of the tag comparator
-and the QPN compares of the new Read, the duplicate and the engine's record with the notice's.
+and the QPN compares of the new Read, the duplicate and the engine's record with the notice's;
+the input FIFO's QPN copies, ended bits and pointers add 2 x (``QPN_W`` + 1) + 2 flip-flops (32
+at enclosure-100g) and the compares of the two copies with the notice's.
 
 OpenROAD flow (``SYN_NUM_CORES=1 syn/synth_units.sh 1``, boot-25g, slow corner, before
 placement), the present version: 15,617 cells, 2,731 flip-flops, 7 macros (the entry RAM, 16 x

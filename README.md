@@ -126,10 +126,12 @@ are specified but not yet built.
   RDMA Read); a Read's gather reads wait for the write responses of the scatter writes before
   it; a gather error moves the QP to the error state and sends NAK remote operational error;
   a QP notice with a state other than ready-to-send (a QP reset for re-creation, or put in the
-  error state) ends the QP's entries, so a QP created again answers no duplicate from a Read
-  its earlier life recorded (a Read still in flight then is the known weakness below). Checked in private smoke benches and by the top-level Read tests
-  (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
-  tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
+  error state) ends the QP's entries and the Reads on their way to the table (the responder
+  observes the notice too and hands over no Read of a packet it held then), so a QP created
+  again answers no duplicate from a Read of its earlier life. Checked in private smoke benches
+  and by the top-level Read tests (`top/read_resp_boot`, `top/read_dup_boot`,
+  `top/read_resp_enc`), which pass on the merged tree; `top/read_dup_boot` reaches the
+  duplicate-Read-during-its-response corner case.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
   requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
