@@ -586,6 +586,14 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   core_clk +196.3 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
   ``u_psn``; combinational input-to-output paths -544.3 ps (``m_qperr_ready`` to
   ``s_rxreq_hdr_ready``, 3 failing endpoints).
+- Reads of a QP's earlier life (the notice input, earlier-life bits, no push of a marked slot;
+  the read-request table's input FIFO ended bits): ``make lint-verilator lint-slang
+  lint-format`` and ``make elab`` clean; ``unit/responder`` (all six runs; its bench ties the
+  notice input to 0), ``top/read_resp_boot``, ``top/read_dup_boot``,
+  ``top/read_req_random_boot``, ``top/write_random_boot``, ``top/send_basic_boot``,
+  ``top/resp_recreate_rwqe_boot`` and ``top/tput_64b_256qp_enc`` (4.14 cycles per packet):
+  pass, with the bound checker's ``a_life_kept`` and ``a_life_no_rdreq`` on. None of these
+  runs has a Read in a slot when a notice of its QP is served (the case is not reached).
 - Not run: the rest of the suite, the OpenROAD flow at enclosure-100g, and layout.
 
 Not built, simplified or open
