@@ -245,8 +245,8 @@ Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
 ========= ======= ====== ====== ================= =========== ========== =======
 ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
 (before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
-resp      121,356 21,310 19     19,898            +196.3      -544.3     3
-(before)  122,013 21,331 19     19,914            +201.8      -543.6     3
+resp      121,884 21,333 19     19,937            +206.5      -576.8     3
+(before)  121,356 21,310 19     19,898            +196.3      -544.3     3
 seg       129,957 19,496 4      18,089            -35.7       -736.0     6
 (before)  128,565 19,047 4      17,816            +35.0       -729.0     5
 cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
@@ -261,8 +261,8 @@ dma       38,026  5,935  7      6,984             +161.2      -          0
 (before)  37,481  5,875  7      6,926             +264.9      -          0
 regs      36,003  4,971  2      5,237             +161.6      -237.6     1
 (before)  36,601  4,968  2      5,296             +124.5      -264.3     1
-rdrsp     15,617  2,731  7      2,751             +480.3      -          0
-(before)  11,015  1,792  7      2,078             +521.6      -          0
+rdrsp     16,143  2,748  7      2,785             +543.5      -          0
+(before)  15,617  2,731  7      2,751             +480.3      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
 - ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
@@ -271,7 +271,9 @@ rdrsp     15,617  2,731  7      2,751             +480.3      -          0
   through path: ``rdq_free_valid`` to ``m_rdq_alloc`` (4 failing endpoints).
 - ``resp``: no failing endpoint on core_clk; the worst path is still from the input
   ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``). Through: ``m_qperr_ready`` to
-  ``s_rxreq_hdr_ready`` (3 failing endpoints).
+  ``s_rxreq_hdr_ready`` (3 failing endpoints). The QP notice input (earlier-life bits, 16 x 6
+  compares against the registered notice, and the gate of the ``rdreq`` push) adds 23
+  flip-flops; it is registered at the input and reaches no output combinationally.
 - ``seg``: core_clk -35.7 ps with 1 failing endpoint, from the engine's slot register
   ``u_core/u_engine.eng_slot`` to the output ``evt`` (its 1,250 ps budget outside), 29 cells.
   Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints).
@@ -294,7 +296,8 @@ rdrsp     15,617  2,731  7      2,751             +480.3      -          0
   ``u_seg.r_mtu_reg`` to the output ``m_rdrsp_slice_len`` (its 1,250 ps budget outside). The
   growth since the table above came with the changes before the QP notice (the tree without the
   notice, run the same way: 15,726 cells, 2,723 flip-flops, +505.3 ps); the notice adds 8
-  flip-flops.
+  flip-flops, and the ended bits of the input FIFO (QPN copies, bits, pointers) 17 more and 526
+  cells ("before" is the notice without the FIFO ended bits).
 - Cells: ``seg``, ``resp``, ``ack``, ``ctx`` and ``cmpl`` remain past the 40,000 cells of one
   layout run; ``desc`` (39,287), ``dma`` (38,026) and ``sched`` are within it.
 

@@ -344,13 +344,15 @@ the input FIFO's QPN copies, ended bits and pointers add 2 x (``QPN_W`` + 1) + 2
 at enclosure-100g) and the compares of the two copies with the notice's.
 
 OpenROAD flow (``SYN_NUM_CORES=1 syn/synth_units.sh 1``, boot-25g, slow corner, before
-placement), the present version: 15,617 cells, 2,731 flip-flops, 7 macros (the entry RAM, 16 x
-304 bits, above the wrapper's 4,096-bit macro threshold), 2,751 um\ :sup:`2`, worst setup slack
-+480.3 ps on core_clk at 400 MHz, no failing endpoint and no combinational input-to-output path;
+placement), the present version: 16,143 cells, 2,748 flip-flops, 7 macros (the entry RAM, 16 x
+304 bits, above the wrapper's 4,096-bit macro threshold), 2,785 um\ :sup:`2`, worst setup slack
++543.5 ps on core_clk at 400 MHz, no failing endpoint and no combinational input-to-output path;
 the worst path runs from the engine's MTU code register to the output ``m_rdrsp_slice_len``
-(its 1,250 ps output budget outside), logic that the QP notice does not touch. The version before
-the QP notice, run the same way: 15,726 cells, 2,723 flip-flops, 2,728 um\ :sup:`2`, +505.3 ps
-on the same path. enclosure-100g was not run through the flow.
+(its 1,250 ps output budget outside), logic that the QP notice does not touch. The version with
+the notice but without the input FIFO's ended bits, run the same way: 15,617 cells, 2,731
+flip-flops, 2,751 um\ :sup:`2`, +480.3 ps on the same path; the version before the QP notice:
+15,726 cells, 2,723 flip-flops, 2,728 um\ :sup:`2`, +505.3 ps. enclosure-100g was not run
+through the flow.
 
 What was run
 ------------

@@ -581,11 +581,13 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   and flip-flops, not the flow; ``proc``, ``flatten``, ``opt``, ``memory -nomap``,
   ``techmap``, ``abc``, RAMs kept as memories): boot-25g 45,221 cells and 11,081 flip-flops,
   enclosure-100g 58,695 and 12,681.
-- ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn resp``):
-  121,356 cells, 21,310 flip-flops, 19 macros, 19,898 um\ :sup:`2`; worst setup slack on
-  core_clk +196.3 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
-  ``u_psn``; combinational input-to-output paths -544.3 ps (``m_qperr_ready`` to
-  ``s_rxreq_hdr_ready``, 3 failing endpoints).
+- ``make synth`` of the unit alone at boot-25g (``SYN_NUM_CORES=1 syn/synth_units.sh 1
+  <build>/syn resp``), with the QP notice input: 121,884 cells, 21,333 flip-flops, 19 macros,
+  19,937 um\ :sup:`2`; worst setup slack on core_clk +206.5 ps at the slow corner before
+  placement, from the input ``m_qperr_ready`` into ``u_psn``; combinational input-to-output
+  paths -576.8 ps (``m_qperr_ready`` to ``s_rxreq_hdr_ready``, 3 failing endpoints; none from
+  the notice input). Without the notice input: 121,356 cells, 21,310 flip-flops, +196.3 ps,
+  -544.3 ps.
 - Reads of a QP's earlier life (the notice input, earlier-life bits, no push of a marked slot;
   the read-request table's input FIFO ended bits): ``make lint-verilator lint-slang
   lint-format`` and ``make elab`` clean; ``unit/responder`` (all six runs; its bench ties the
