@@ -465,7 +465,9 @@ in ``T + 1`` unless it has retired by then:
 A slot taken in ``T`` (or in the cycles between the write's acceptance and ``T``) is marked too,
 although its context read is issued after the context cache accepted the write and returns the
 new word 0: that is harmless, because a state other than ready-to-send makes the packet a
-``QP_STATE`` drop, which hands nothing to the table anyway. A slot taken in ``T + 1`` or later
+``QP_STATE`` drop, which hands nothing to the table anyway. Whatever context a marked slot's
+read returns, its packet was received before firmware wrote the rest of the new life's context,
+so it is never a Read of the new life. A slot taken in ``T + 1`` or later
 is not marked and its read returns the written state (a packet of the QP is then dropped as
 ``QP_STATE`` until firmware writes word 0 ready-to-send).
 
