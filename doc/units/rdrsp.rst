@@ -405,5 +405,13 @@ What was run
   notice of another QPN (answered); a ready-to-send notice (entries kept); then 3,000 random Reads and
   duplicates on 4 QPNs with 600 random notices and random backpressure, three seeds: no
   assertion failed. With the engine's stop disabled in a copy, ``a_end_last_packet`` fails.
+* Input FIFO ended bits: ``make lint-verilator lint-slang lint-format`` and ``make elab``
+  clean; ``top/read_resp_boot``, ``top/read_dup_boot``, ``top/read_req_random_boot`` pass. A
+  private smoke bench of ``omr_rdrsp`` alone (boot-25g sizes; not in the repository): six
+  one-packet Reads of a QPN, then a duplicate that misses (its look-up walks the six
+  candidates), a new Read and a duplicate of the first Read of the same QPN pushed behind it,
+  and a reset-state notice of the QPN while both are in the input FIFO: the new Read is
+  recorded ended and sends nothing, both duplicates are dropped (event 2). On the version
+  without the ended bits the new Read's response is sent.
 * Not run: Read traffic beside request traffic in the same direction at the top level (no
   requester Read exists), so the wait of a read response behind request frames is not measured.

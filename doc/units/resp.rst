@@ -598,6 +598,13 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   ``top/resp_recreate_rwqe_boot`` and ``top/tput_64b_256qp_enc`` (4.14 cycles per packet):
   pass, with the bound checker's ``a_life_kept`` and ``a_life_no_rdreq`` on. None of these
   runs has a Read in a slot when a notice of its QP is served (the case is not reached).
+  A private smoke bench of ``omr_responder`` alone (boot-25g sizes, a context model with a
+  12-cycle read latency; not in the repository): one ``READ_REQ`` per run, a reset-state notice
+  of its QPN taken from 1 cycle before its intake to 11 cycles after its retire (35 runs), and
+  one of another QPN: the Read was handed to the table exactly when the notice was taken before
+  the intake cycle or in or after the retire cycle (taken in the intake cycle: marked, as
+  stated above; taken the cycle before the retire: kept back by the direct compare), and with
+  the other QPN's notice. With the gate of the push removed in a copy, 19 of the 36 runs fail.
 - Not run: the rest of the suite, the OpenROAD flow at enclosure-100g, and layout.
 
 Not built, simplified or open
