@@ -595,8 +595,9 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   lint-format`` and ``make elab`` clean; ``unit/responder`` (all six runs; its bench ties the
   notice input to 0), ``top/read_resp_boot``, ``top/read_dup_boot``,
   ``top/read_req_random_boot``, ``top/write_random_boot``, ``top/send_basic_boot``,
-  ``top/resp_recreate_rwqe_boot`` and ``top/tput_64b_256qp_enc`` (4.14 cycles per packet):
-  pass, with the bound checker's ``a_life_kept`` and ``a_life_no_rdreq`` on. None of these
+  ``top/resp_recreate_rwqe_boot``, ``top/tput_64b_256qp_enc`` (4.14 cycles per packet),
+  ``top/read_resp_enc``, ``top/resp_recreate_psn_boot``, ``top/park_recreate_a_boot``,
+  ``top/rdsmoke_mix_boot`` and ``top/lat_ack_enc`` (56.32 cycles): pass, with the bound checker's ``a_life_kept`` and ``a_life_no_rdreq`` on. None of these
   runs has a Read in a slot when a notice of its QP is served (the case is not reached).
   A private smoke bench of ``omr_responder`` alone (boot-25g sizes, a context model with a
   12-cycle read latency; not in the repository): one ``READ_REQ`` per run, a reset-state notice
