@@ -93,6 +93,9 @@ Read-request table
 * Send queue: ``omr_fifo_sync`` of entry indices, ``ENTRIES`` deep (each entry is queued at most
   once at a time).
 * Notice register: ``valid`` and ``qpn`` of the last QP notice that ends entries (below).
+* Beside the input FIFO (``omr_fifo_sync``, two entries), per FIFO entry in flops: a copy of the
+  entry's QPN and an *ended* bit (below, Hazards), with their own write and read pointers that
+  move with the FIFO's push and pop.
 
 Entries are allocated at the allocation pointer in ring order. An entry is *busy* while it is
 queued or being sent. A new Read takes the entry at the pointer, which is never busy: the room
@@ -108,9 +111,10 @@ Table control
 One operation at a time, from the input FIFO (priority) or the send queue:
 
 * **New Read** (1 cycle): writes the entry, start 0 and the Read's wait count, sets the tag and
-  the queued bit, pushes the index to the send queue, advances the pointer.
-* **Duplicate** (2 + 2 per candidate cycles): compares the QPN with every valid tag (registered
-  match vector); then for each candidate, lowest index first, reads the entry and the start RAM
+  the queued bit, pushes the index to the send queue, advances the pointer (a Read ended in the
+  input FIFO: tag written, valid and queued bits 0, no push; below, Hazards).
+* **Duplicate** (2 + 2 per candidate cycles; 1 cycle when ended in the input FIFO, below):
+  compares the QPN with every valid tag (registered match vector); then for each candidate, lowest index first, reads the entry and the start RAM
   and checks ``(q - p) mod 2^24 <= n - 1``. On a hit with offset ``k = q - p``: the entry being
   sent gets a restart request at ``k`` when ``k`` is before its next packet; a queued entry gets
   start ``min(start, k)`` (its wait count stays); an idle entry gets start ``k``, the duplicate's
@@ -140,9 +144,10 @@ answering its duplicates.
 Timing. A notice taken in cycle ``T`` is registered in the notice register (a ready-to-send
 notice is not registered) and *served* in cycle ``T + 1``: its QPN is compared with every
 valid tag by the tag comparator that the duplicate look-up uses (the notice has priority; a
-duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead). Every
-notice is served in the cycle after it is taken, so none is lost and the register is free for
-the next one (notices come at most one per cycle; in practice one per QP command write).
+duplicate look-up in its match stage in ``T + 1`` does its match in ``T + 2`` instead), and
+with the QPN copies of the input FIFO's entries (below, Hazards). Every notice is served in the
+cycle after it is taken, so none is lost and the register is free for the next one (notices
+come at most one per cycle; in practice one per QP command write).
 
 An entry ended by a notice served in cycle ``T + 1``:
 
@@ -251,12 +256,27 @@ A notice served in cycle ``N`` (QPN ``q``) against the operation of the table co
   bit is 0 and it is not queued (the same as recorded and ended at once; event 0 still
   counts it). Its tag is not yet in the comparator in ``N``, hence the separate check (the
   Read's QPN against the notice's). A new Read of ``q`` taken in ``N - 1`` or earlier has its
-  tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later is recorded
-  normally (see "Not built and known weak").
+  tag valid in ``N`` and is ended by the compare; one taken in ``N + 1`` or later was in the
+  input FIFO in ``N`` (next item) or pushed after ``N``.
+* Entries in the input FIFO in ``N`` (pushed in ``N - 1`` or earlier; the head is also the one
+  taken in ``N``, above): the QPN copy of each is compared with the notice's, and each that
+  matches gets its ended bit set at the end of ``N`` (a push in ``N`` writes its own entry's copy
+  and clears its bit; the compare of the FIFO's two copies and of the head uses registers only).
+  An entry popped with its ended bit set, or matching the notice served in the cycle it is
+  popped, is *ended*: a new Read is recorded ended (tag written, valid bit 0, not queued, no
+  send-queue push; event 0 counts it), a duplicate is dropped at once (event 2; no look-up, the
+  table control stays idle, 1 cycle).
+* A Read pushed into the input FIFO in ``N`` or later is not a Read of the QP's earlier life:
+  the responder does not hand the table a Read whose slot held a packet of ``q`` when it served
+  the same notice in ``N`` (:doc:`resp`, Reads of a QP's earlier life), and a Read it decides
+  from a context read made after the write finds ``q`` out of the ready-to-send state and is
+  dropped there (``QP_STATE``). So every Read decided from a context read made before the
+  write is ended in the table, ended in the FIFO, or never pushed.
 * New Read of another QPN in ``N``: recorded normally; the entry it overwrites, if it held a tag
   of ``q``, is replaced either way.
-* Duplicate taken from the input FIFO in ``N`` (idle state): its match is in ``N + 1``, with the
-  ended entries' valid bits already 0.
+* Duplicate of another QPN taken from the input FIFO in ``N`` (idle state): its match is in
+  ``N + 1``, with the ended entries' valid bits already 0. A duplicate of ``q`` taken in ``N``
+  is ended (above) and dropped.
 * Duplicate look-up in its match stage in ``N``: the comparator serves the notice; the match
   stage waits and matches in ``N + 1`` (ended entries already excluded). A look-up waits one
   cycle per notice served.
@@ -294,15 +314,6 @@ Not built and known weak
 * A duplicate's look-up walks the candidate entries of its QP one by one (2 cycles each); new
   Reads behind it in the input FIFO wait meanwhile (the responder's P4 then waits for
   ``s_rdreq_ready``): a wait on the table, not on TX.
-* A Read that the responder decided from a context read made before the context cache took the
-  firmware's word 0 write that ended the QP (the Read of the QP's earlier life, still in the
-  responder's slots or pipeline, or in this unit's input FIFO, when the notice is served) is
-  recorded after the notice as a valid entry: it is sent, and it can answer a duplicate of the
-  QP's next life whose PSN falls in its range. Only Reads whose packets were in the responder's
-  slots (a slot is held from the context read to retire) or in the two-entry input FIFO when the
-  write was taken can be so left: at most the responder's ``SLOTS`` + 2 (18 in both
-  configurations), all at PSNs the earlier life accepted. None is left when the earlier life's
-  peer has stopped sending before firmware starts the re-creation.
 * Selective repeat with Reads: packets placed out of order after a Read that was still missing
   are not absorbed when it arrives (Transport, RDMA Read).
 * Read responses are gathered through a reorder-buffer share of 1/16 (1 KB at enclosure-100g,
@@ -331,16 +342,20 @@ registered counts) and 40 bits per start RAM word.
 
 The census is of the version before the QP notice, which adds ``QPN_W`` + 2 flip-flops (the
 notice register and the engine's end flag), a 2:1 multiplexer in front of the tag comparator
-and the QPN compares of the new Read, the duplicate and the engine's record with the notice's.
+and the QPN compares of the new Read, the duplicate and the engine's record with the notice's;
+the input FIFO's QPN copies, ended bits and pointers add 2 x (``QPN_W`` + 1) + 2 flip-flops (32
+at enclosure-100g) and the compares of the two copies with the notice's.
 
 OpenROAD flow (``SYN_NUM_CORES=1 syn/synth_units.sh 1``, boot-25g, slow corner, before
-placement), the present version: 15,617 cells, 2,731 flip-flops, 7 macros (the entry RAM, 16 x
-304 bits, above the wrapper's 4,096-bit macro threshold), 2,751 um\ :sup:`2`, worst setup slack
-+480.3 ps on core_clk at 400 MHz, no failing endpoint and no combinational input-to-output path;
+placement), the present version: 16,143 cells, 2,748 flip-flops, 7 macros (the entry RAM, 16 x
+304 bits, above the wrapper's 4,096-bit macro threshold), 2,785 um\ :sup:`2`, worst setup slack
++543.5 ps on core_clk at 400 MHz, no failing endpoint and no combinational input-to-output path;
 the worst path runs from the engine's MTU code register to the output ``m_rdrsp_slice_len``
-(its 1,250 ps output budget outside), logic that the QP notice does not touch. The version before
-the QP notice, run the same way: 15,726 cells, 2,723 flip-flops, 2,728 um\ :sup:`2`, +505.3 ps
-on the same path. enclosure-100g was not run through the flow.
+(its 1,250 ps output budget outside), logic that the QP notice does not touch. The version with
+the notice but without the input FIFO's ended bits, run the same way: 15,617 cells, 2,731
+flip-flops, 2,751 um\ :sup:`2`, +480.3 ps on the same path; the version before the QP notice:
+15,726 cells, 2,723 flip-flops, 2,728 um\ :sup:`2`, +505.3 ps. enclosure-100g was not run
+through the flow.
 
 What was run
 ------------
@@ -393,5 +408,13 @@ What was run
   notice of another QPN (answered); a ready-to-send notice (entries kept); then 3,000 random Reads and
   duplicates on 4 QPNs with 600 random notices and random backpressure, three seeds: no
   assertion failed. With the engine's stop disabled in a copy, ``a_end_last_packet`` fails.
+* Input FIFO ended bits: ``make lint-verilator lint-slang lint-format`` and ``make elab``
+  clean; ``top/read_resp_boot``, ``top/read_dup_boot``, ``top/read_req_random_boot`` pass. A
+  private smoke bench of ``omr_rdrsp`` alone (boot-25g sizes; not in the repository): six
+  one-packet Reads of a QPN, then a duplicate that misses (its look-up walks the six
+  candidates), a new Read and a duplicate of the first Read of the same QPN pushed behind it,
+  and a reset-state notice of the QPN while both are in the input FIFO: the new Read is
+  recorded ended and sends nothing, both duplicates are dropped (event 2). On the version
+  without the ended bits the new Read's response is sent.
 * Not run: Read traffic beside request traffic in the same direction at the top level (no
   requester Read exists), so the wait of a read response behind request frames is not measured.

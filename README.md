@@ -126,10 +126,12 @@ are specified but not yet built.
   RDMA Read); a Read's gather reads wait for the write responses of the scatter writes before
   it; a gather error moves the QP to the error state and sends NAK remote operational error;
   a QP notice with a state other than ready-to-send (a QP reset for re-creation, or put in the
-  error state) ends the QP's entries, so a QP created again answers no duplicate from a Read
-  its earlier life recorded (a Read still in flight then is the known weakness below). Checked in private smoke benches and by the top-level Read tests
-  (`top/read_resp_boot`, `top/read_dup_boot`, `top/read_resp_enc`), which pass on the merged
-  tree; `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
+  error state) ends the QP's entries and the Reads on their way to the table (the responder
+  observes the notice too and hands over no Read of a packet it held then), so a QP created
+  again answers no duplicate from a Read of its earlier life. Checked in private smoke benches
+  and by the top-level Read tests (`top/read_resp_boot`, `top/read_dup_boot`,
+  `top/read_resp_enc`), which pass on the merged tree; `top/read_dup_boot` reaches the
+  duplicate-Read-during-its-response corner case.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
   requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
@@ -463,12 +465,9 @@ Known weaknesses (found by review or tests, not fixed):
   bytes each). Not measured.
 - RDMA Read responder: a duplicate Read looks up its QP's entries one by one (2 cycles each)
   while new Reads wait behind it; a duplicate that finds no entry is only counted (event), not
-  recorded in a drop record; a Read of a QP's earlier life still in the responder's slots or
-  the table's input FIFO when firmware's reset write of the QP is taken (at most 18) is recorded
-  after the table ended the QP's entries, and can answer a duplicate of the QP's next life;
-  under selective repeat, packets placed out of order after a Read that was still missing are
-  not absorbed into `epsn` when it arrives (and an out-of-order last packet's `rmsn` count can
-  repeat when it is sent again).
+  recorded in a drop record; under selective repeat, packets placed out of order after a Read
+  that was still missing are not absorbed into `epsn` when it arrives (and an out-of-order last
+  packet's `rmsn` count can repeat when it is sent again).
 - RDMA Read responder: after a read-response gather error (QP error, NAK 0x63) the
   read-request table is not told, and sends the Read's remaining response packets.
 - Segmenter: the word-6 write FIFO now carries, for a turn's last packet, words 7 and 8's
@@ -500,6 +499,11 @@ Known weaknesses (found by review or tests, not fixed):
   not reached by a test).
 - Responder: while its scatter-error log holds an entry, the intake takes no header of any QP
   until that internal entry is taken (a short hold, not measured).
+- Responder: a packet of a QP's earlier life whose context was read before firmware's reset write
+  of the QP (still in a slot then) is processed after it with the earlier life's context: its
+  Read is kept from the read-request table, but its write-back of words 10 and 12 to 14, ACK,
+  placement and CQE are as before, so the write-back can overwrite the `epsn` firmware wrote
+  for the new life (found by review, not reached by a test).
 - RDMA Read responder: a Read's responses wait for every earlier scatter write of every QP, not
   only its own QP's (no per-QP state), so one QP's slow write responses delay other QPs' Reads.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
