@@ -263,8 +263,9 @@ class omr_fw_agent extends omr_agent;
     endtask
 
     // Allocate the QP's rings (unless alloc_rings is 0: sq_base and rq_base already set) and
-    // create it: whole line in the init state, then word 0 in ready-to-send.
-    task create_qp(omr_fw_qp qp, bit alloc_rings = 1'b1, bit to_rts = 1'b1);
+    // create it: whole line in the init state (or line_state), then word 0 in ready-to-send.
+    task create_qp(omr_fw_qp qp, bit alloc_rings = 1'b1, bit to_rts = 1'b1,
+                   bit [2:0] line_state = `OMR_QPS_INIT);
         if (alloc_rings) begin
             qp.sq_base = ring_alloc.alloc(64 * qp.sq_size(), 4096, 64 * longint'(rng.range(0, 63)));
             qp.rq_base = ring_alloc.alloc(64 * qp.rq_size(), 4096, 64 * longint'(rng.range(0, 63)));
@@ -277,11 +278,11 @@ class omr_fw_agent extends omr_agent;
         qp.sq_nseg.delete();
         qp.rq_nseg.delete();
         cmd_lock.get();
-        stage_and_write(qp.qpn, qp.ctx_line(`OMR_QPS_INIT), 16'hFFFF);
+        stage_and_write(qp.qpn, qp.ctx_line(line_state), 16'hFFFF);
         if (to_rts) stage_and_write(qp.qpn, qp.ctx_line(`OMR_QPS_RTS), 16'h0001);
         poll(REG_QP_CMD, CMD_BUSY, 32'h0, 1000, 2, "QP_CMD.busy");
         cmd_lock.put();
-        qp.state    = to_rts ? `OMR_QPS_RTS : `OMR_QPS_INIT;
+        qp.state    = to_rts ? `OMR_QPS_RTS : line_state;
         qps[qp.qpn] = qp;
     endtask
 

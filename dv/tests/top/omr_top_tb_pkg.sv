@@ -75,6 +75,7 @@ package omr_top_tb_pkg;
     `include "tput_sr_loss_test.sv"
     `include "read_resp_test.sv"
     `include "read_dup_test.sv"
+    `include "read_recreate_test.sv"
     `include "rdsmoke_test.sv"
     `include "read_req_test.sv"
     `include "read_dup_release_test.sv"

@@ -589,6 +589,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "read_recreate": begin
+                read_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "rdsmoke": begin
                 rdsmoke_test #(CONFIG) x;
                 x = new(v);
