@@ -323,6 +323,12 @@ Run                                Case and check
 ``resp_recreate_rwqe_*``           a QP errs (NAK 0x61 to its Write) after a Send, with its next
                                    receive WQE posted, and is created again with the same RQ ring:
                                    Sends land in the new WQEs' buffers with their wr_ids
+``read_recreate_*``                Reads of a QP created again (reset word 0, the whole line in
+                                   reset, ready-to-send): a duplicate is answered with the new
+                                   life's bytes (``_enc``, ``_boot``); a duplicate at a PSN only the
+                                   earlier life used gets no response and counts as not found
+                                   (``_old_boot``); a word-0 write in ready-to-send (class
+                                   changed) keeps the Reads answerable (``_live_boot``)
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time
 ``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a
