@@ -325,9 +325,10 @@ Run                                Case and check
                                    Sends land in the new WQEs' buffers with their wr_ids
 ``read_recreate_*``                Reads of a QP created again (reset word 0, the whole line in
                                    reset, ready-to-send): a duplicate is answered with the new
-                                   life's bytes (``_enc``, ``_boot``); a duplicate at a PSN only the
-                                   earlier life used gets no response and counts as not found
-                                   (``_old_boot``); a word-0 write in ready-to-send (class
+                                   life's bytes (``_enc``, ``_boot``; ``_wrap_boot`` with the
+                                   table's ring wrapped between the lives); a duplicate at a PSN
+                                   only the earlier life used gets no response and counts as not
+                                   found (``_old_boot``); a word-0 write in ready-to-send (class
                                    changed) keeps the Reads answerable (``_live_boot``)
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time

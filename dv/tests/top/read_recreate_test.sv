@@ -11,7 +11,9 @@
 // +case=a: a Read at p of A; firmware writes word 0 with the reset state, the whole line in the
 // reset state with the same initial PSNs, then word 0 ready-to-send; a Read at p of B; the same
 // READ_REQ again (a duplicate): both responses carry B's bytes (PSNs p and p + 1, FIRST and
-// LAST, MSN 1), not A's. QPN 2670 at enclosure-100g (46 at boot-25g).
+// LAST, MSN 1), not A's. QPN 2670 at enclosure-100g (46 at boot-25g). With +fill=N, N one-packet
+// Reads on another QP come first, so that the table's ring wraps between the two lives (N =
+// entries - 1: the earlier life's entry is the last one, the new life's the first).
 // +case=b: the earlier life's Reads at p - 10, p - 8 and p - 6 (PSN wrap: p is 4); the QP is
 // created again at epsn p and reads B at p; a duplicate at p - 8 (behind the new epsn: a
 // duplicate, and a PSN only the earlier life used) gets no response frame (4,000 quiet cycles)
@@ -259,11 +261,28 @@ class read_recreate_test #(
         expect_buf("second duplicate of the Read of A", ra, 1'b0);
     endtask
 
+    // n one-packet Reads of A on another QP, each answered before the next: the read-request
+    // table's allocation pointer moves n entries (ring order), so that with n = ENTRIES - 1 the
+    // earlier life's Read of case a takes the last entry and the new life's the first one.
+    task fill_table(int unsigned n);
+        omr_fw_qp q;
+        rd_t      r;
+        if (n == 0) return;
+        new_qp((CONFIG == `OMR_CFG_BOOT_25G) ? 44 : 2668, 24'h00_0040, q);
+        for (int unsigned k = 0; k < n; k++) begin
+            src_base[q.qpn] = addr_a;
+            r               = new_read(q, 0, 100);
+            send(read_frame(r));
+            expect_read($sformatf("case %s, table fill Read %0d", tcase, k), r);
+        end
+    endtask
+
     virtual task body();
         if (!$value$plusargs("case=%s", tcase)) tcase = "a";
         setup();
         collector();
         make_buffers();
+        fill_table(plusarg_int("fill", 0));
         case (tcase)
             "a": case_a();
             "b": case_b();
