@@ -329,7 +329,9 @@ Run                                Case and check
                                    table's ring wrapped between the lives); a duplicate at a PSN
                                    only the earlier life used gets no response and counts as not
                                    found (``_old_boot``); a word-0 write in ready-to-send (class
-                                   changed) keeps the Reads answerable (``_live_boot``)
+                                   changed) keeps the Reads answerable (``_live_boot``); a
+                                   re-creation while a 64-packet response is sent stops it
+                                   (``_stop_boot``)
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time
 ``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a

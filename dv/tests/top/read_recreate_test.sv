@@ -22,6 +22,9 @@
 // +case=c: a word-0 write that keeps the QP in ready-to-send (the class changed, as firmware may
 // do on a live QP) does not end its Reads: a Read at p of A, the word-0 write, then the
 // duplicate: answered with A's bytes; a Read at p + 2 of B and a duplicate at p again: A's.
+// +case=d: the QP is created again while the response of a Read of +npkt (64) MTUs is being
+// sent: the rest of that response is not sent (fewer than npkt of its packets leave B, the first
+// ones in order), and a Read of B at p and its duplicate are then answered with B's bytes.
 // ACK frames are not expected (no Write is sent and a Read is not acknowledged by an ACK).
 class read_recreate_test #(
     int CONFIG = 0
@@ -277,6 +280,70 @@ class read_recreate_test #(
         end
     endtask
 
+    // A Read of npkt MTUs of buffer C (its own random bytes) at p; once its first response has
+    // left B, firmware creates the QP again with epsn p while the response is still being sent.
+    // The earlier life's response stops (Transport, "Duplicate Read": the re-creation stops the
+    // response being sent at a packet boundary): the frames of it that still leave B are its
+    // first packets in order, fewer than npkt. Then a Read of B at p and its duplicate: B's bytes,
+    // and no frame of the earlier life among or after them.
+    task case_d();
+        omr_fw_qp               q;
+        rd_t                    rc;
+        rd_t                    rb;
+        int unsigned            qpn;
+        int unsigned            npkt;
+        int unsigned            k;
+        int unsigned            t;
+        bit              [23:0] p;
+        longint unsigned        addr_c;
+        qpn    = (CONFIG == `OMR_CFG_BOOT_25G) ? 43 : 2667;
+        npkt   = plusarg_int("npkt", 64);
+        p      = 24'(rng.range(0, 24'hFF_FFFF));
+        addr_c = e.fw_b.alloc_buffer(npkt * 256, 40, 64);
+        e.fw_b.fill_random(addr_c, npkt * 256);
+        new_qp(qpn, p, q);
+        src_base[qpn] = addr_c;
+        rc            = new_read(q, 0, npkt * 256);
+        e.mac_b.send(read_frame(rc));
+        t = 0;
+        while (got.size() == 0 && t < 20000) begin
+            @(posedge vifs.core_b.clk);
+            t++;
+        end
+        recreate(q, p);
+        e.wait_cycles(QUIET);
+        // the earlier life's responses that left B: its first packets, in order, not all
+        k = 0;
+        while (got.size() != 0) begin
+            rx_t x;
+            x = got.pop_front();
+            if (k < rc.npkt)
+                void'(check_resp($sformatf("case d, earlier life's Read (%0d)", k), rc, k, x));
+            else
+                omr_log::error("READ_RECREATE", $sformatf(
+                               "case d: a frame after the earlier life's %0d responses: %s",
+                               rc.npkt,
+                               x.w.convert2string()
+                               ));
+            k++;
+        end
+        if (k >= rc.npkt)
+            omr_log::error("READ_RECREATE", $sformatf(
+                           "case d: all %0d responses of the earlier life's Read at PSN 0x%06h left B: its response was not stopped when the QP was created again",
+                           rc.npkt,
+                           rc.psn
+                           ));
+        else
+            omr_log::info(
+                "READ_RECREATE", $sformatf(
+                "case d: %0d of %0d responses of the earlier life's Read left B", k, rc.npkt));
+        rb = buf_read(q, 1'b1);
+        send(read_frame(rb));
+        expect_buf("Read of B after the QP was created again", rb, 1'b1);
+        send(read_frame(rb));
+        expect_buf("duplicate of the Read of B", rb, 1'b1);
+    endtask
+
     virtual task body();
         if (!$value$plusargs("case=%s", tcase)) tcase = "a";
         setup();
@@ -287,6 +354,7 @@ class read_recreate_test #(
             "a": case_a();
             "b": case_b();
             "c": case_c();
+            "d": case_d();
             default: omr_log::error("READ_RECREATE", {"unknown +case=", tcase});
         endcase
         expect_quiet("end of the run");
