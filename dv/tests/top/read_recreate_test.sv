@@ -7,7 +7,8 @@
 // QP holds it; "Refused requests": after re-creation traffic is served from the new epsn). A
 // QP created again shares nothing with its earlier life. MTU 256, Go-Back-N; two source
 // buffers A and B of 510 bytes (two response packets each) filled by the test with random
-// bytes that differ at every position; every response byte is compared with the test's copy.
+// bytes that differ at every position; every response byte is compared with the test's copy
+// (case d's longer buffer C: with B's memory, which the test filled and never changes).
 // +case=a: a Read at p of A; firmware writes word 0 with the reset state, the whole line in the
 // reset state with the same initial PSNs, then word 0 ready-to-send; a Read at p of B; the same
 // READ_REQ again (a duplicate): both responses carry B's bytes (PSNs p and p + 1, FIRST and
