@@ -22,4 +22,29 @@ package omr_tb_probe_pkg;
     bit irq_on = 1'b0;
     bit [7:0] irq_a = '0;
     bit [7:0] irq_b = '0;
+    // Re-creation race (read_recreate_race): instance B only, for the QP rr_qpn the test names.
+    // Times are $time. Responder: intake of a READ_REQ header of the QP (its PSN), the first
+    // context read of the QP issued after it and that read's response (same tag); the QP's
+    // READ_REQs handed to the read-request table (new Reads and duplicates) and its read-response
+    // commands handed out; the table's "Read recorded" event (any QP); QP notices (any QPN).
+    bit rr_on = 1'b0;
+    int unsigned rr_qpn = 0;
+    longint unsigned rr_intake_t[$];
+    int unsigned rr_intake_psn[$];
+    longint unsigned rr_ctx_req_t[$];
+    longint unsigned rr_ctx_rsp_t[$];
+    longint unsigned rr_rdreq_t[$];
+    int unsigned rr_rdreq_psn[$];
+    bit rr_rdreq_dup[$];
+    longint unsigned rr_rsp_t[$];
+    int unsigned rr_rsp_psn[$];
+    longint unsigned rr_recorded_t[$];
+    longint unsigned rr_notice_t[$];
+    int unsigned rr_notice_qpn[$];
+
+    // 1 when a probe's instance path (%m) is inside instance B of tb_top
+    function automatic bit in_b(string path);
+        for (int i = 0; i + 7 <= path.len(); i++) if (path.substr(i, i + 6) == "u_dut_b") return 1'b1;
+        return 1'b0;
+    endfunction
 endpackage

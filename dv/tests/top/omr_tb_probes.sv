@@ -118,3 +118,157 @@ bind omr_ack_handler omr_tb_race_probe #(
     .fire_qpn  (s_tmr_fire_qpn)
 );
 `endif
+
+// Re-creation race probes (omr_tb_probe_pkg::rr_*), instance B only (u_dut_b in the path):
+// the responder's READ_REQ intake and context read of the QP rr_qpn, the read-request table's
+// READ_REQ input and response commands of that QP and its "Read recorded" event, the register
+// file's QP notices. They watch unit ports only.
+module omr_tb_rr_resp_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      hdr_valid,
+    input wire                      hdr_ready,
+    input wire [         QPN_W-1:0] hdr_qpn,
+    input wire [               7:0] hdr_opcode,
+    input wire [              23:0] hdr_psn,
+    input wire                      creq_valid,
+    input wire                      creq_ready,
+    input wire [         QPN_W-1:0] creq_qpn,
+    input wire                      creq_write,
+    input wire [`OMR_CTX_TAG_W-1:0] creq_tag,
+    input wire                      crsp_valid,
+    input wire [`OMR_CTX_TAG_W-1:0] crsp_tag
+);
+    bit                      is_b;
+    bit                      want_req;
+    bit                      want_rsp;
+    bit [`OMR_CTX_TAG_W-1:0] tag;
+    initial begin
+        is_b     = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        want_req = 1'b0;
+        want_rsp = 1'b0;
+        if (is_b) omr_tb_probe_pkg::rr_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (!rst && is_b) begin
+            if (want_rsp && crsp_valid && crsp_tag == tag) begin
+                omr_tb_probe_pkg::rr_ctx_rsp_t.push_back(longint'($time));
+                want_rsp = 1'b0;
+            end
+            if (hdr_valid && hdr_ready && int'(hdr_qpn) == omr_tb_probe_pkg::rr_qpn &&
+                hdr_opcode == `OMR_OP_READ_REQ) begin
+                omr_tb_probe_pkg::rr_intake_t.push_back(longint'($time));
+                omr_tb_probe_pkg::rr_intake_psn.push_back(int'(hdr_psn));
+                want_req = 1'b1;
+            end
+            if (want_req && creq_valid && creq_ready && !creq_write &&
+                int'(creq_qpn) == omr_tb_probe_pkg::rr_qpn) begin
+                omr_tb_probe_pkg::rr_ctx_req_t.push_back(longint'($time));
+                tag      = creq_tag;
+                want_req = 1'b0;
+                want_rsp = 1'b1;
+            end
+        end
+    end
+endmodule
+
+module omr_tb_rr_rdrsp_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire             clk,
+    input wire             rst,
+    input wire             rdreq_valid,
+    input wire             rdreq_ready,
+    input wire             rdreq_dup,
+    input wire [QPN_W-1:0] rdreq_qpn,
+    input wire [     23:0] rdreq_psn,
+    input wire             rsp_valid,
+    input wire             rsp_ready,
+    input wire [QPN_W-1:0] rsp_qpn,
+    input wire [     23:0] rsp_psn,
+    input wire             recorded
+);
+    bit is_b;
+    initial is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+    always @(posedge clk) begin
+        if (!rst && is_b) begin
+            if (rdreq_valid && rdreq_ready && int'(rdreq_qpn) == omr_tb_probe_pkg::rr_qpn) begin
+                omr_tb_probe_pkg::rr_rdreq_t.push_back(longint'($time));
+                omr_tb_probe_pkg::rr_rdreq_psn.push_back(int'(rdreq_psn));
+                omr_tb_probe_pkg::rr_rdreq_dup.push_back(rdreq_dup);
+            end
+            if (rsp_valid && rsp_ready && int'(rsp_qpn) == omr_tb_probe_pkg::rr_qpn) begin
+                omr_tb_probe_pkg::rr_rsp_t.push_back(longint'($time));
+                omr_tb_probe_pkg::rr_rsp_psn.push_back(int'(rsp_psn));
+            end
+            if (recorded) omr_tb_probe_pkg::rr_recorded_t.push_back(longint'($time));
+        end
+    end
+endmodule
+
+module omr_tb_rr_notice_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire             clk,
+    input wire             rst,
+    input wire             cfg_valid,
+    input wire             cfg_ready,
+    input wire [QPN_W-1:0] cfg_qpn
+);
+    bit is_b;
+    initial is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+    always @(posedge clk) begin
+        if (!rst && is_b && cfg_valid && cfg_ready) begin
+            omr_tb_probe_pkg::rr_notice_t.push_back(longint'($time));
+            omr_tb_probe_pkg::rr_notice_qpn.push_back(int'(cfg_qpn));
+        end
+    end
+endmodule
+
+bind omr_responder omr_tb_rr_resp_probe #(
+    .QPN_W(QPN_W)
+) u_tb_rr_resp_probe (
+    .clk       (clk),
+    .rst       (rst),
+    .hdr_valid (s_rxreq_hdr_valid),
+    .hdr_ready (s_rxreq_hdr_ready),
+    .hdr_qpn   (s_rxreq_hdr_qpn),
+    .hdr_opcode(s_rxreq_hdr_opcode),
+    .hdr_psn   (s_rxreq_hdr_psn),
+    .creq_valid(m_ctx_req_valid),
+    .creq_ready(m_ctx_req_ready),
+    .creq_qpn  (m_ctx_req_qpn),
+    .creq_write(m_ctx_req_write),
+    .creq_tag  (m_ctx_req_tag),
+    .crsp_valid(s_ctx_rsp_valid),
+    .crsp_tag  (s_ctx_rsp_tag)
+);
+
+bind omr_rdrsp omr_tb_rr_rdrsp_probe #(
+    .QPN_W(QPN_W)
+) u_tb_rr_rdrsp_probe (
+    .clk        (clk),
+    .rst        (rst),
+    .rdreq_valid(s_rdreq_valid),
+    .rdreq_ready(s_rdreq_ready),
+    .rdreq_dup  (s_rdreq_dup),
+    .rdreq_qpn  (s_rdreq_qpn),
+    .rdreq_psn  (s_rdreq_psn),
+    .rsp_valid  (m_rdrsp_valid),
+    .rsp_ready  (m_rdrsp_ready),
+    .rsp_qpn    (m_rdrsp_qpn),
+    .rsp_psn    (m_rdrsp_psn),
+    .recorded   (evt[0])
+);
+
+bind omr_regfile_qp_cmd omr_tb_rr_notice_probe #(
+    .QPN_W(QPN_W)
+) u_tb_rr_notice_probe (
+    .clk      (clk),
+    .rst      (rst),
+    .cfg_valid(m_qpcfg_valid),
+    .cfg_ready(m_qpcfg_ready),
+    .cfg_qpn  (m_qpcfg_qpn)
+);

@@ -99,4 +99,5 @@ package omr_top_tb_pkg;
     `include "rx_cut_test.sv"
     `include "resp_recreate_rwqe_test.sv"
     `include "rwqe_slot_live_test.sv"
+    `include "read_recreate_race_test.sv"
 endpackage

@@ -709,6 +709,11 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "read_recreate_race": begin
+                read_recreate_race_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
