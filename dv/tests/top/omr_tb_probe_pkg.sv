@@ -44,7 +44,8 @@ package omr_tb_probe_pkg;
 
     // 1 when a probe's instance path (%m) is inside instance B of tb_top
     function automatic bit in_b(string path);
-        for (int i = 0; i + 7 <= path.len(); i++) if (path.substr(i, i + 6) == "u_dut_b") return 1'b1;
+        for (int i = 0; i + 7 <= path.len(); i++)
+        if (path.substr(i, i + 6) == "u_dut_b") return 1'b1;
         return 1'b0;
     endfunction
 endpackage

@@ -24,7 +24,8 @@
 // READ_REQ again (a duplicate), then a Read at p + 2: every response carries the bytes of its
 // own Read (B for the first two) with its PSNs, MSN and fields (read_resp's model). Every frame
 // B sends from the race's READ_REQ to the end is judged; a frame with buffer A's bytes names
-// the earlier life.
+// the earlier life. With +recreate_early=1 (slots) firmware creates X again right after the
+// reset write, while the earlier life's packet still waits for its fill.
 class read_recreate_race_test #(
     int CONFIG = 0
 ) extends read_resp_test #(CONFIG);
@@ -71,18 +72,20 @@ class read_recreate_race_test #(
             w.opcode != `OMR_OP_READ_RESP_LAST && w.opcode != `OMR_OP_READ_RESP_ONLY)
             return 1'b0;
         for (int unsigned b = 0; b < w.payload_len; b++)
-            if (x.f.data[w.payload_off+b] != e.acc_b.read_byte(buf_a + w.raddr + 64'(b)))
-                return 1'b0;
+        if (x.f.data[w.payload_off+b] != e.acc_b.read_byte(buf_a + w.raddr + 64'(b))) return 1'b0;
         return 1'b1;
     endfunction
 
     // A frame from B that no Read of the new life explains
     function void unexpected(string what, rx_t x);
+        string m;
         if (carries_a(x)) begin
             n_old++;
+            m = $sformatf("%s: B sent a response with buffer A's bytes, the earlier life's Read",
+                          what);
             omr_log::error("RECREATE_RACE", $sformatf(
-                           "%s: B sent a response with buffer A's bytes, the earlier life's Read (at %0t, %0t after the race's READ_REQ): %s",
-                           what,
+                           "%s (at %0t, %0t after the race's READ_REQ): %s",
+                           m,
                            x.t,
                            x.t - t_inject,
                            x.w.convert2string()
@@ -100,14 +103,22 @@ class read_recreate_race_test #(
     // The next r.npkt frames are Read r's responses in order; one with A's bytes is named.
     task judge_read(string what, rd_t r);
         for (int unsigned i = 0; i < r.npkt; i++) begin
-            rx_t x;
-            bit  ok;
-            next_frame(what, x, ok, 6000);
+            rx_t         x;
+            bit          ok;
+            int unsigned t;
+            // next_frame() shortens its wait after a first error: wait here instead
+            for (t = 0; t < 6000 && got.size() == 0; t += 8) e.wait_cycles(8);
+            next_frame(what, x, ok, 8);
             if (!ok) return;
             if (carries_a(x)) unexpected(what, x);
             if (!check_resp(what, r, i, x)) return;
         end
     endtask
+
+    // The first time in a probe's record, 0 when it is empty
+    function longint unsigned first_t(ref longint unsigned q[$]);
+        return (q.size() != 0) ? q[0] : 0;
+    endfunction
 
     // The time of the first QP notice of qpn at or after time t0 (0 when none)
     function longint unsigned notice_after(int unsigned qpn, longint unsigned t0);
@@ -129,7 +140,7 @@ class read_recreate_race_test #(
         bit [`OMR_CTX_W-1:0] rd;
         line = q.ctx_line(`OMR_QPS_RESET);
         for (int k = 0; k < 32; k++)
-        e.fw_b.wr(omr_fw_agent::REG_QP_CTX_DATA + 32'(4 * k), line[32*k+:32]);
+            e.fw_b.wr(omr_fw_agent::REG_QP_CTX_DATA + 32'(4 * k), line[32*k+:32]);
         e.fw_b.wr(omr_fw_agent::REG_QP_CTX_MASK, 32'h0000_FFFF);
         e.fw_b.wr(omr_fw_agent::REG_QP_CMD, 32'(q.qpn));
         e.fw_b.poll(omr_fw_agent::REG_QP_CMD, omr_fw_agent::CMD_BUSY, 32'h0, 1000, 2,
@@ -139,72 +150,88 @@ class read_recreate_race_test #(
         e.fw_b.read_ctx(q.qpn, rd);
     endtask
 
-    // Judge the corner: the race's READ_REQ was inside B when the reset notice was taken
+    // The new life: the whole line in the reset state with the same initial PSNs, then word 0
+    // ready-to-send
+    task recreate(omr_fw_qp q);
+        write_line_reset(q);
+        e.fw_b.set_qp_state(q, `OMR_QPS_RTS);
+        omr_log::info("TEST", $sformatf("QP %0d created again", q.qpn));
+    endtask
+
+    // Judge the corner from the probes' records (after the race has settled): the race's
+    // READ_REQ was inside B when the reset notice was taken. slots: header taken before the
+    // notice, context response after it, not handed to the table before it. fifo: handed to the
+    // table before the notice and taken by the table ("Read recorded") only after it.
     function void check_corner(string kind, longint unsigned t_notice);
         longint unsigned t_in;
         longint unsigned t_rdreq;
+        longint unsigned t_creq;
+        longint unsigned t_crsp;
+        longint unsigned t_rec;
+        longint unsigned t_rsp;
         string           why;
+        string           how;
         why     = "";
-        t_in    = 0;
+        t_in    = first_t(omr_tb_probe_pkg::rr_intake_t);
+        t_creq  = first_t(omr_tb_probe_pkg::rr_ctx_req_t);
+        t_crsp  = first_t(omr_tb_probe_pkg::rr_ctx_rsp_t);
+        t_rsp   = first_t(omr_tb_probe_pkg::rr_rsp_t);
         t_rdreq = 0;
-        foreach (omr_tb_probe_pkg::rr_intake_t[i]) if (t_in == 0) t_in = omr_tb_probe_pkg::rr_intake_t[i];
         foreach (omr_tb_probe_pkg::rr_rdreq_t[i])
         if (t_rdreq == 0 && !omr_tb_probe_pkg::rr_rdreq_dup[i])
             t_rdreq = omr_tb_probe_pkg::rr_rdreq_t[i];
+        t_rec = 0;
+        foreach (omr_tb_probe_pkg::rr_recorded_t[i])
+        if (t_rec == 0 && t_rdreq != 0 && omr_tb_probe_pkg::rr_recorded_t[i] >= t_rdreq)
+            t_rec = omr_tb_probe_pkg::rr_recorded_t[i];
         if (!omr_tb_probe_pkg::rr_on) why = "the probes are not compiled in";
         else if (t_notice == 0) why = "no QP notice of X was taken";
         else if (t_in == 0 || t_in >= t_notice)
             why = "the responder had not taken the READ_REQ's header before the notice";
-        else if (kind == "slots" && t_rdreq != 0 && t_rdreq < t_notice)
+        else if (kind == "slots" && t_crsp <= t_notice)
+            why = "the READ_REQ's context response did not come after the notice";
+        else if (kind == "slots" && t_rdreq != 0 && t_rdreq <= t_notice)
             why = "the Read was handed to the read-request table before the notice";
         else if (kind == "fifo" && (t_rdreq == 0 || t_rdreq >= t_notice))
             why = "the Read was not in the read-request table's input before the notice";
-        else if (omr_tb_probe_pkg::rr_rsp_t.size() != 0 && omr_tb_probe_pkg::rr_rsp_t[0] < t_notice)
+        else if (kind == "fifo" && t_rec <= t_notice)
+            why = "the table took the Read before the notice, or never";
+        else if (t_rsp != 0 && t_rsp < t_notice)
             why = "a response command of the Read was handed out before the notice";
-        else begin
-            foreach (got[i]) if (got[i].t < t_notice) why = "a frame left B before the notice";
-        end
-        if (why == "" && kind == "fifo")
-            foreach (omr_tb_probe_pkg::rr_recorded_t[i])
-            if (omr_tb_probe_pkg::rr_recorded_t[i] >= t_rdreq &&
-                omr_tb_probe_pkg::rr_recorded_t[i] <= t_notice)
-                why = "the table took a new Read between the Read's input and the notice";
+        else foreach (got[i]) if (got[i].t < t_notice) why = "a frame left B before the notice";
         if (why != "") begin
-            omr_log::error("CORNER_RECREATE_RACE", $sformatf(
-                           "%s: the earlier life's Read was not inside B when the reset write was taken: %s",
-                           kind,
-                           why
-                           ));
+            omr_log::error(
+                "CORNER_RECREATE_RACE", $sformatf(
+                "%s: the earlier life's Read was not inside B at the reset write: %s", kind, why));
             return;
         end
+        if (kind == "slots")
+            how = $sformatf(
+                "its context read (%0d cycles) answered %0d cycles after the notice; %s",
+                (t_crsp - t_creq) / longint'(CORE_PS),
+                (t_crsp - t_notice) / longint'(CORE_PS),
+                (t_rdreq == 0) ? "never handed to the table" : $sformatf(
+                    "handed to the table %0d cycles after the notice",
+                    (t_rdreq - t_notice) / longint'(CORE_PS)
+                )
+            );
+        else
+            how = $sformatf(
+                "handed to the table %0d cycles before the notice, taken by it %0d cycles after",
+                (t_notice - t_rdreq) / longint'(CORE_PS),
+                (t_rec - t_notice) / longint'(CORE_PS)
+            );
         omr_log::info("CORNER", $sformatf(
                       "%s: reset notice of QP %0d %0d cycles after the READ_REQ's intake; %s",
                       kind,
                       QPN_X,
                       (t_notice - t_in) / longint'(CORE_PS),
-                      (kind == "fifo") ? $sformatf(
-                          "handed to the table %0d cycles before the notice",
-                          (t_notice - t_rdreq) / longint'(CORE_PS)
-                      ) : (t_rdreq == 0) ? "never handed to the table" : $sformatf(
-                          "handed to the table %0d cycles after the notice",
-                          (t_rdreq - t_notice) / longint'(CORE_PS)
-                      )
+                      how
                       ));
-        if (omr_tb_probe_pkg::rr_ctx_req_t.size() != 0 && omr_tb_probe_pkg::rr_ctx_rsp_t.size() != 0)
-            omr_log::info("CORNER", $sformatf(
-                          "%s: the READ_REQ's context read took %0d cycles, its response %0d cycles %s the notice",
-                          kind,
-                          (omr_tb_probe_pkg::rr_ctx_rsp_t[0] - omr_tb_probe_pkg::rr_ctx_req_t[0]) /
-                              longint'(CORE_PS),
-                          (omr_tb_probe_pkg::rr_ctx_rsp_t[0] > t_notice) ?
-                              (omr_tb_probe_pkg::rr_ctx_rsp_t[0] - t_notice) / longint'(CORE_PS) :
-                              (t_notice - omr_tb_probe_pkg::rr_ctx_rsp_t[0]) / longint'(CORE_PS),
-                          (omr_tb_probe_pkg::rr_ctx_rsp_t[0] > t_notice) ? "after" : "before"
-                          ));
     endfunction
 
     // slots: X's line evicted, slow fills, the reset write once the header is taken
-    task race_slots(omr_fw_qp q, rd_t ra, output longint unsigned t_notice);
+    task race_slots(omr_fw_qp q, rd_t ra, bit early, output longint unsigned t_notice);
         int unsigned lat;
         lat = plusarg_int("fill_lat", 400);
         for (int unsigned k = 1; k <= 2 * CTX_WAYS; k++) begin
@@ -219,19 +246,20 @@ class read_recreate_race_test #(
         wait_probe(omr_tb_probe_pkg::rr_intake_t, 4000);
         e.fw_b.set_qp_state(q, `OMR_QPS_RESET);
         t_notice = notice_after(QPN_X, t_inject);
-        check_corner("slots", t_notice);
+        if (early) recreate(q);
         // the fill, and any response the Read would get, well inside this
         wait_probe(omr_tb_probe_pkg::rr_ctx_rsp_t, 4 * lat + 4000);
         e.wait_cycles(3 * lat + 2000);
         e.mem_b.set_latency(20, 0, 10, 0);
+        check_corner("slots", t_notice);
     endtask
 
     // fifo: two long duplicate look-ups of QP Y ahead of the race's READ_REQ
     task race_fifo(omr_fw_qp q, rd_t ra, output longint unsigned t_notice);
-        omr_fw_qp     qy;
-        omr_eth_frame dup;
-        int unsigned  n;
-        bit    [23:0] py;
+        omr_fw_qp            qy;
+        omr_eth_frame        dup;
+        int unsigned         n;
+        bit           [23:0] py;
         n  = plusarg_int("fifo_reads", RRT_N);
         py = 24'h20_0000 + 24'(rng.range(0, 4095));
         read_qp(QPN_Y, 1'b0, `OMR_MTU_256, py, qy);
@@ -253,8 +281,8 @@ class read_recreate_race_test #(
         wait_probe(omr_tb_probe_pkg::rr_rdreq_t, 4000);
         e.fw_b.set_qp_state(q, `OMR_QPS_RESET);
         t_notice = notice_after(QPN_X, t_inject);
-        check_corner("fifo", t_notice);
         e.wait_cycles(3000);
+        check_corner("fifo", t_notice);
     endtask
 
     virtual task body();
@@ -263,6 +291,7 @@ class read_recreate_race_test #(
         rd_t                    rb;
         longint unsigned        t_notice;
         bit              [23:0] p;
+        bit                     early;
         string                  kind;
         kind = "slots";
         void'($value$plusargs("case=%s", kind));
@@ -274,7 +303,7 @@ class read_recreate_race_test #(
         setup();
         collector();
         omr_tb_probe_pkg::rr_qpn = QPN_X;
-        p = 24'(rng.next32());
+        p                        = 24'(rng.next32());
         read_qp(QPN_X, 1'b0, `OMR_MTU_256, p, q);
         buf_a = src_base[QPN_X];
         buf_b = e.fw_b.alloc_buffer(LEN + 64, 0, 64);
@@ -287,14 +316,12 @@ class read_recreate_race_test #(
                       buf_a,
                       buf_b
                       ));
-        ra = new_read(q, 0, LEN);
-        if (kind == "slots") race_slots(q, ra, t_notice);
+        ra    = new_read(q, 0, LEN);
+        early = plusarg_int("recreate_early", 0) != 0 && kind == "slots";
+        if (kind == "slots") race_slots(q, ra, early, t_notice);
         else race_fifo(q, ra, t_notice);
         drain_unexpected("before the re-creation");
-        if (omr_log::n_errors != 0) return;
-        // the new life: whole line in reset with the same initial PSNs, then ready-to-send
-        write_line_reset(q);
-        e.fw_b.set_qp_state(q, `OMR_QPS_RTS);
+        if (!early) recreate(q);
         e.wait_cycles(300);
         drain_unexpected("during the re-creation");
         src_base[QPN_X] = buf_b;
