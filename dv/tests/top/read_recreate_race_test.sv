@@ -108,6 +108,12 @@ class read_recreate_race_test #(
             int unsigned t;
             // next_frame() shortens its wait after a first error: wait here instead
             for (t = 0; t < 6000 && got.size() == 0; t += 8) e.wait_cycles(8);
+            if (got.size() == 0) begin
+                omr_log::error(
+                    "READ_RESP", $sformatf(
+                    "%s: response %0d of %0d: no frame from B in %0d cycles", what, i, r.npkt, t));
+                return;
+            end
             next_frame(what, x, ok, 8);
             if (!ok) return;
             if (carries_a(x)) unexpected(what, x);
