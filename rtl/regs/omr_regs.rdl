@@ -299,8 +299,10 @@ loses ticks, so timeouts come late.";
         name = "QP command";
         desc = "Writing this register starts a command on the QP context of qpn through the
 context cache. op 0 (write): the words of QP_CTX_DATA selected by QP_CTX_MASK are written into
-the context line (a masked write, posted to the context cache); if mask bit 0 is set, the
-scheduler also receives the QP's service class (word 0 bits 9:8). op 1 (read): the whole
+the context line (a masked write, posted to the context cache); if mask bit 0 is set, a QP
+notice follows (the Architecture document, QP notice): the scheduler receives the QP's service
+class (word 0 bits 9:8), and a state (word 0 bits 2:0) other than ready-to-send ends what the
+RDMA Read responder and the responder hold of the QP's earlier life. op 1 (read): the whole
 context line is read into QP_CTX_DATA (this is the debug window for context lines; it reads
 the current line under traffic). busy is set by the write and clears when the write has been
 accepted by the context cache and the scheduler, or when the read data is in QP_CTX_DATA.
