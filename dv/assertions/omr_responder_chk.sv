@@ -5,7 +5,8 @@
 // responder's word mask and reads none; the scatter write data of each request has
 // ceil(len / (DATA_W/8)) beats, the last with last, in request order; receive CQE requests are
 // for Write with immediate with success status. QP notice: an earlier-life bit is kept until its
-// slot is taken again, and no Read of a marked slot is handed to the read-request table.
+// slot is taken again, and a marked slot's retire hands no Read to the read-request table and
+// writes no context back.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -51,6 +52,9 @@ module omr_responder_chk #(
     input wire [        QPN_W-1:0] ret_qpn,
     input wire [$clog2(SLOTS)-1:0] ret_slot,
     input wire [        SLOTS-1:0] life_reg,
+    input wire                     ret_valid,
+    input wire                     ret_write,
+    input wire                     wb_valid,
     input wire                     intake,
     input wire [$clog2(SLOTS)-1:0] tail_reg
 );
@@ -66,6 +70,11 @@ module omr_responder_chk #(
         a_life_kept :
         assert property (@(posedge clk) disable iff (rst) life_reg[k] && !taken |=> life_reg[k]);
     end
+
+    // A marked retire writes no context back; every other retire that writes does
+    a_life_no_wb :
+    assert property (@(posedge clk) disable iff (rst) wb_valid == (ret_valid && ret_write &&
+        !life_reg[ret_slot] && !(ntc_v_reg && (ntc_qpn_reg == ret_qpn))));
 
     a_life_no_rdreq :
     assert property (@(posedge clk) disable iff (rst) m_rdreq_valid |-> !life_reg[ret_slot] &&

@@ -9,8 +9,8 @@
 // client). Placement (omr_resp_place) writes Write payloads at their address and Send payloads
 // along the receive WQE's SGEs; receive CQEs leave (omr_resp_cmpl) once their message's write
 // responses are in, with an error status after a failed write (also m_qperr_* and a NAK).
-// Accepted and duplicate Reads go to the read-request table (m_rdreq_*, push at retire), except
-// those of a slot that held their QP when a QP notice ended it (earlier-life bits).
+// Accepted and duplicate Reads go to the read-request table (m_rdreq_*, push at retire); a slot
+// that held its QP when a QP notice ended it (earlier-life bit) hands no Read, writes no context.
 // Outputs: write-back of context words 10, 12, 13, 14; ACK/NAK requests (4-entry FIFO).
 // Latency: header to ACK request valid = context read latency + 7 cycles (+ a WQE fetch).
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
@@ -240,11 +240,13 @@ module omr_responder #(
     wire [ RS_W-1:0] ret_state;
     wire             load_ready;
     wire             rdreq_valid;
+    wire             ret_life;
 
     // Write-backs go first on the ordered request path; an intake needs a free slot and the path.
     // Internal entries (a scatter error, a receive-WQE slot check, then an expired ACK timer) go
-    // before headers.
-    wire             wb_valid = ret_valid && ret_write;
+    // before headers. A retire of a QP's earlier life (ret_life) writes nothing back.
+    wire             ret_wb = ret_write && !ret_life;
+    wire             wb_valid = ret_valid && ret_wb;
     wire             can_intake = (slot_cnt_reg != SLOTS_FULL) && creq_ready && !wb_valid;
     wire             int_wait = serr_valid || chk_valid || tmr_exp_valid;
     wire             intake_serr = serr_valid && can_intake;
@@ -366,10 +368,13 @@ module omr_responder #(
     // cycle it is taken (T) and served in T + 1, marks every slot occupied by its QPN in T + 1.
     // The notice comes after the context cache accepted the word 0 write, so every slot whose
     // context read was made before the write is occupied in T + 1 or has retired by T (its Read
-    // is then in the read-request table or its input FIFO, which end it). A marked slot's Read is
-    // not handed to the table at retire (the retire in T + 1 compares with the notice directly).
-    // Marking a slot taken after the write (in T) is harmless: its read returns the written
-    // state, not ready-to-send, and its packet is a QP-state drop. Taking a slot clears its bit.
+    // is then in the read-request table or its input FIFO, which end it; its write-back is on
+    // the ordered path ahead of firmware's next write of the QP). A marked slot's retire (and the
+    // retire in T + 1 of the notice's QPN, compared directly: ret_life) hands no Read to the
+    // table, writes no context write-back and leaves the forwarding table's rows of its QPN
+    // alone. Marking a slot taken after the write (in T) is harmless: its read returns the
+    // written state, not ready-to-send, and its packet is a QP-state drop, which writes nothing.
+    // Taking a slot clears its bit.
     reg                 ntc_v_reg;
     reg     [QPN_W-1:0] ntc_qpn_reg;
     reg     [SLOTS-1:0] life_reg;
@@ -408,6 +413,10 @@ module omr_responder #(
             life_reg <= life_next;
         end
     end
+
+    // A retire of a slot marked by a QP notice, or of the QPN of the notice served now: a
+    // registered bit by the P4 slot and a QPN compare of two registers
+    assign ret_life = life_reg[ret_slot] || (ntc_v_reg && (ntc_qpn_reg == ret_qpn));
 
     // Context RAM: the fields the responder uses, written when the read response arrives
     wire [      RS_W-1:0] rs_in;
@@ -699,7 +708,7 @@ module omr_responder #(
         .m_lk_state (lk_state),
         .s_ret_valid(ret_valid),
         .s_ret_slot (ret_slot),
-        .s_ret_write(ret_write),
+        .s_ret_write(ret_wb),
         .s_ret_qpn  (ret_qpn),
         .s_ret_state(ret_state),
         .s_ret_stale(occ_reg & ~ret_onehot)
@@ -812,7 +821,8 @@ module omr_responder #(
     reg [15:0] pq_pi_reg;
     // Slots whose context read was issued before the write-back of the newest consumption:
     // every slot when it is set, and a slot taken by the intake before that write-back (the
-    // intake waits in the cycle of a write-back)
+    // intake waits in the cycle of a write-back); an earlier-life retire, which writes nothing
+    // back, ends the pending write-back as well
     reg [SLOTS-1:0] lc_old_reg;
     reg lc_wb_pend_reg;
     wire pq_moved = lc_valid && lc_old_reg[pq_slot_reg] && (lc_qpn == pq_qpn_reg) &&
@@ -830,7 +840,7 @@ module omr_responder #(
         end else begin
             if (lc_take) begin
                 lc_wb_pend_reg <= 1'b1;
-            end else if (wb_valid) begin
+            end else if (ret_valid && ret_write) begin
                 lc_wb_pend_reg <= 1'b0;
             end
             if (lc_take) begin
@@ -1139,9 +1149,7 @@ module omr_responder #(
     wire [15:0] rd_qpn16 = {{(16 - QPN_W) {1'b0}}, ret_qpn};
 
     // A Read of a slot marked by a QP notice, or of the QPN of the notice served now, is not
-    // handed to the table; the rest of its retire is unchanged
-    wire        ret_life = life_reg[ret_slot] || (ntc_v_reg && (ntc_qpn_reg == ret_qpn));
-
+    // handed to the table (ret_life)
     assign m_rdreq_valid    = rdreq_valid && !ret_life;
     assign m_rdreq_qpn      = ret_qpn;
     assign m_rdreq_addr     = act_addr;
