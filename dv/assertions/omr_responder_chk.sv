@@ -5,8 +5,8 @@
 // responder's word mask and reads none; the scatter write data of each request has
 // ceil(len / (DATA_W/8)) beats, the last with last, in request order; receive CQE requests are
 // for Write with immediate with success status. QP notice: an earlier-life bit is kept until its
-// slot is taken again, and a marked slot's retire hands no Read to the read-request table and
-// writes no context back.
+// slot is taken again, and a marked slot's retire hands no Read to the read-request table,
+// writes no context back and reports no QP error.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -55,6 +55,7 @@ module omr_responder_chk #(
     input wire                     ret_valid,
     input wire                     ret_write,
     input wire                     wb_valid,
+    input wire                     qperr_req,
     input wire                     intake,
     input wire [$clog2(SLOTS)-1:0] tail_reg
 );
@@ -75,6 +76,10 @@ module omr_responder_chk #(
     a_life_no_wb :
     assert property (@(posedge clk) disable iff (rst) wb_valid == (ret_valid && ret_write &&
         !life_reg[ret_slot] && !(ntc_v_reg && (ntc_qpn_reg == ret_qpn))));
+
+    a_life_no_qperr :
+    assert property (@(posedge clk) disable iff (rst) qperr_req |-> !life_reg[ret_slot] &&
+        !(ntc_v_reg && (ntc_qpn_reg == ret_qpn)));
 
     a_life_no_rdreq :
     assert property (@(posedge clk) disable iff (rst) m_rdreq_valid |-> !life_reg[ret_slot] &&

@@ -241,6 +241,7 @@ module omr_responder #(
     wire             load_ready;
     wire             rdreq_valid;
     wire             ret_life;
+    wire             qperr_req;
 
     // Write-backs go first on the ordered request path; an intake needs a free slot and the path.
     // Internal entries (a scatter error, a receive-WQE slot check, then an expired ACK timer) go
@@ -415,7 +416,8 @@ module omr_responder #(
     end
 
     // A retire of a slot marked by a QP notice, or of the QPN of the notice served now: a
-    // registered bit by the P4 slot and a QPN compare of two registers
+    // registered bit by the P4 slot and a QPN compare of two registers. Such a retire reports no
+    // QP error either (qperr_req, below).
     assign ret_life = life_reg[ret_slot] || (ntc_v_reg && (ntc_qpn_reg == ret_qpn));
 
     // Context RAM: the fields the responder uses, written when the read response arrives
@@ -1043,6 +1045,10 @@ module omr_responder #(
         .m_req_cnt      (m_scatter_req_cnt)
     );
 
+    // A QP error (a scatter error or receive-WQE read error) of a retire of a QP's earlier life
+    // is not reported: the completion unit would set the error state of the QPN's new life
+    assign qperr_req = fqerr_valid && !ret_life;
+
     omr_resp_cmpl #(
         .QPN_W        (QPN_W),
         .RWQE_SLOTS   (RWQE_SLOTS),
@@ -1074,7 +1080,7 @@ module omr_responder #(
         .s_ct_wqe_idx   (ct_wqe_idx),
         .m_free_valid   (free_valid),
         .m_free_slot    (free_slot),
-        .s_fqerr_valid  (fqerr_valid),
+        .s_fqerr_valid  (qperr_req),
         .s_fqerr_ready  (fqerr_ready),
         .s_fqerr_qpn    (ret_qpn),
         .m_qperr_valid  (m_qperr_valid),
