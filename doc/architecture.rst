@@ -177,9 +177,10 @@ QP notice: register file to descriptor cache and scheduler (``qpcfg``)
     The completion unit observes it too. The read-request table observes it: a notice whose
     ``state`` is not ready-to-send ends every entry of the QP, so a QP created again has no
     recorded Read of its earlier life (:doc:`units/rdrsp`, QP notice); the responder observes
-    it too and hands the table no Read of a packet that was in its slots when such a notice
-    came (:doc:`units/resp`, Reads of a QP's earlier life), so a Read decided from the context
-    before the write is ended in the table or never reaches it. The scheduler takes the class
+    it too: a packet that was in its slots when such a notice came hands the table no Read,
+    writes no context back and reports no QP error (:doc:`units/resp`, Packets of a QP's
+    earlier life), so a Read decided from the context before the write is ended in the table or
+    never reaches it, and the new life's line keeps what firmware wrote. The scheduler takes the class
     from the context instead.
 
 Scheduled QP: scheduler to segmenter (``sched``)

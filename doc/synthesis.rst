@@ -245,8 +245,8 @@ Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
 ========= ======= ====== ====== ================= =========== ========== =======
 ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
 (before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
-resp      121,884 21,333 19     19,937            +206.5      -576.8     3
-(before)  121,356 21,310 19     19,898            +196.3      -544.3     3
+resp      123,399 21,333 19     20,022            +216.3      -553.8     3
+(before)  121,884 21,333 19     19,937            +206.5      -576.8     3
 seg       129,957 19,496 4      18,089            -35.7       -736.0     6
 (before)  128,565 19,047 4      17,816            +35.0       -729.0     5
 cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
@@ -272,8 +272,12 @@ rdrsp     16,143  2,748  7      2,785             +543.5      -          0
 - ``resp``: no failing endpoint on core_clk; the worst path is still from the input
   ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``). Through: ``m_qperr_ready`` to
   ``s_rxreq_hdr_ready`` (3 failing endpoints). The QP notice input (earlier-life bits, 16 x 6
-  compares against the registered notice, and the gate of the ``rdreq`` push) adds 23
-  flip-flops; it is registered at the input and reaches no output combinationally.
+  compares against the registered notice, and the gates of the ``rdreq`` push, the context
+  write-back, its forwarding-table row and the QP error report of a marked retire) adds 23
+  flip-flops; it is registered at the input and reaches no output combinationally. Against the
+  row "before" (the unit without the gates of the write-back and the QP error report, each a
+  flop selected by the P4 slot and a compare of two registers): no flip-flop, 1,515 cells and
+  85 um\ :sup:`2` more, worst core_clk slack +216.3 ps against +206.5 ps on the same path.
 - ``seg``: core_clk -35.7 ps with 1 failing endpoint, from the engine's slot register
   ``u_core/u_engine.eng_slot`` to the output ``evt`` (its 1,250 ps budget outside), 29 cells.
   Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints).

@@ -268,7 +268,7 @@ A notice served in cycle ``N`` (QPN ``q``) against the operation of the table co
   table control stays idle, 1 cycle).
 * A Read pushed into the input FIFO in ``N`` or later is not a Read of the QP's earlier life:
   the responder does not hand the table a Read whose slot held a packet of ``q`` when it served
-  the same notice in ``N`` (:doc:`resp`, Reads of a QP's earlier life), and a Read it decides
+  the same notice in ``N`` (:doc:`resp`, Packets of a QP's earlier life), and a Read it decides
   from a context read made after the write finds ``q`` out of the ready-to-send state and is
   dropped there (``QP_STATE``). So every Read decided from a context read made before the
   write is ended in the table, ended in the FIFO, or never pushed.

@@ -130,6 +130,9 @@ newer words:
 - P1 of slot ``s`` for QP ``q`` uses the row with ``q`` and stale bit ``s``, if any, else the
   context read. A row is overwritten only by the retire of the next occupant of its slot, which
   comes after every slot that could need the row has retired.
+- A retire without a write-back (a ``QP_STATE`` drop, and every retire of a QP's earlier life:
+  below, Packets of a QP's earlier life) clears its own slot's row and its slot's bit in every
+  row, and writes or clears no other row.
 
 An entry also waits in P1 while P2, P3 or P4 holds an older entry of the same QP, so its lookup
 sees that entry's write-back: four cycles per packet on one QP. Entries of different QPs pass
@@ -423,15 +426,20 @@ packets are discarded without a response and counted as ``QP_STATE`` drops, so n
 success CQE follow the internal entry. An ACK sent before the internal entry (its writes issued
 but not yet answered) is not recalled (:doc:`../transport`, Send and receive WQEs).
 
-Reads of a QP's earlier life
-----------------------------
+Packets of a QP's earlier life
+------------------------------
 
 A QP created again shares nothing with its earlier life (:doc:`../transport`, RDMA Read,
-"Duplicate Read"). The read-request table ends the entries of a QP when firmware writes its
-context word 0 with a state other than ready-to-send (:doc:`rdrsp`, QP notice); a Read that the
-responder decided from a context read made before the context cache took that write is still
-in a slot then, and must not reach the table after it. The responder observes the same QP notice
-(:doc:`../architecture`, "QP notice") and keeps such Reads from the table:
+"Duplicate Read"; :doc:`../data_structures`, QP context: firmware creates a QP again by writing
+word 0 with the reset state, the whole line while the QP is in the reset state, then word 0
+with the ready-to-send state). A packet whose context read the context cache took before
+firmware's write of word 0 is processed with the earlier life's context, and may retire after
+firmware has written the new life's line (a Send waiting in P3 for its receive-WQE fetch, for
+one): its write-back of words 10 and 12 to 14 would overwrite the new life's ``epsn``,
+``rq_ci`` and responder state, its Read would reach the read-request table, which has ended the
+QP's entries (:doc:`rdrsp`, QP notice), and its QP error report would put the new life in the
+error state. The responder observes the same QP notice (:doc:`../architecture`, "QP notice")
+and keeps these effects from the new life:
 
 - Notice register: a notice whose ``state`` is not ready-to-send (``OMR_QPS_RTS``) taken in
   cycle ``T`` is registered (valid and QPN); a ready-to-send notice is not. It is *served* in
@@ -441,52 +449,123 @@ in a slot then, and must not reach the table after it. The responder observes th
   QPN is compared with the QPN of every occupied slot; a match sets the slot's bit. Taking the
   slot at intake clears the bit (an intake in ``T + 1`` has priority over the compare; that
   slot is not occupied in ``T + 1`` and not compared).
-- At retire (P4), a Read request, new or duplicate, of a slot whose bit is set, or of the QPN
-  served in that cycle (the bit is only set at the end of ``T + 1``, so the retiring entry's QPN
-  is compared with the notice register directly), is not handed to the read-request table: no
-  ``m_rdreq`` push. The retire waits for ``m_rdreq_ready`` as for any Read (no change to the
-  retire condition).
-- Everything else of the packet is as it is without the notice: the PSN check and its decision,
-  the write-back of words 10 and 12 to 14, the ACK or NAK, the placement action, the CQE record,
-  the events (an accepted Read still counts as event 0) and the drop reports. A Read so kept from
-  the table has no event or drop record of its own; the requester's retransmit timer and retry
-  limit cover it, as for a duplicate the table does not find.
+- A *marked retire* is the retire (P4) of a slot whose bit is set, or of the QPN served in that
+  cycle (the bit is only set at the end of ``T + 1``, so the retiring entry's QPN is compared
+  with the notice register directly). A marked retire:
 
-Coverage of the notice. The register file raises the notice in the cycle after the context cache
-accepted the word 0 write (:doc:`regs`), so the notice is taken in ``T`` after that acceptance.
-A context read made before the write was issued at an intake before ``T``; its slot is occupied
-in ``T + 1`` unless it has retired by then:
+  - hands no Read request, new or duplicate, to the read-request table (no ``m_rdreq`` push);
+  - makes no context write-back: the write-back valid is the retire's write flag gated by the
+    slot's bit (a 16-to-1 selection of flops by the registered P4 slot) and the QPN compare of
+    two registers, and an intake may take the cycle;
+  - leaves the forwarding table's rows of its QPN alone: it writes no row and clears no older
+    row of its QPN. Like every retire without a write-back, it clears its own slot's row and its
+    slot's stale bit in every row;
+  - reports no QP error on ``m_qperr_*`` (a scatter-error internal entry, a receive-WQE read
+    error): the completion unit would set the error state of the QPN's new life and flush its
+    send queue.
 
-- retired in ``T + 1``: not pushed (the direct compare);
-- retired later: not pushed (the bit, set in ``T + 1`` and kept until the slot is taken again);
-- retired in ``T`` or before: its Read was pushed into the table's input FIFO by ``T`` and is
-  in the FIFO or the table in ``T + 1``, where the table ends it (:doc:`rdrsp`, Hazards).
+  The retire condition is unchanged: a marked retire waits for ``m_rdreq_ready``, for room on
+  the ordered request path and for the QP error register as the same retire unmarked would.
+  The receive-WQE prefetch filter's pending write-back of the newest consumption ends at the
+  retire that would have made it, marked or not (the filter is a hint).
 
-A slot taken in ``T`` (or in the cycles between the write's acceptance and ``T``) is marked too,
-although its context read is issued after the context cache accepted the write and returns the
-new word 0: that is harmless, because a state other than ready-to-send makes the packet a
-``QP_STATE`` drop, which hands nothing to the table anyway. Whatever context a marked slot's
-read returns, its packet was received before firmware wrote the rest of the new life's context,
-so it is never a Read of the new life. A slot taken in ``T + 1`` or later
-is not marked and its read returns the written state (a packet of the QP is then dropped as
+Which slots are marked. Let the context cache accept firmware's word 0 write (not
+ready-to-send) in ``A``. The register file raises the notice in the cycle after the acceptance
+(:doc:`regs`), so ``T > A``. A context read made before the write was issued at an intake
+before ``T``; its slot is occupied in ``T + 1`` unless it retired by ``T``. The slots marked in
+``T + 1`` are the slots of the QPN occupied then: those whose reads the cache took before ``A``
+(the earlier life) and those taken up to ``T`` whose reads it took after ``A``. A read taken
+after ``A`` returns the written word 0, not ready-to-send; word 0 is never forwarded (the
+forwarding table holds words 10 and 12 to 14), so its packet is a ``QP_STATE`` drop, which makes
+no write-back, hands no Read over and reports no QP error: marking it changes nothing. (When
+firmware wrote the error state rather than the reset state, a scatter-error internal entry
+among them is served from the error state, and being marked it writes no ``rsp_err`` and makes
+no report: the QP is in the error state already.) A slot taken in ``T + 1`` or later is not
+marked, and its read returns the written state (a packet of the QP is then dropped as
 ``QP_STATE`` until firmware writes word 0 ready-to-send).
 
-What is not changed. The notice only keeps Reads from the table. A packet processed after the
-write from a context read made before it (a Write, Send or Read of the earlier life still in a
-slot) has every other effect as before: its write-back of words 10 and 12 to 14, its ACK or
-NAK, its placement and its CQE record. The forwarding table and the PSN check do not look at the
-notice.
+Why no write-back of the earlier life reaches the new life. An entry whose read returned the
+earlier life's context and that writes back:
+
+- retires in ``T + 1``: the direct compare; later: its bit, set in ``T + 1`` and kept until the
+  slot is taken again. Neither writes back.
+- retires by ``T``: its write-back entered the ordered request path by ``T``. Firmware's next
+  command for the QP (the whole-line write) follows the notice: the command engine finishes a
+  command only after its ``qpcfg`` transfer, and firmware then writes the staging window and
+  the command register (:doc:`regs`, QP command engine), while the write-back waits at the
+  context port only for its round-robin grant and a reorder-buffer credit. It therefore takes
+  effect before the whole line, which writes every word. The whole-line write is a word 0 write
+  in the reset state too: its own notice marks again every slot of the QPN still occupied, all
+  of them marked already by the first.
+
+An entry whose read returned the reset state makes no write-back (a ``QP_STATE`` drop; a
+scatter-error internal entry leaves a QP in reset alone). After firmware's ready-to-send write
+the QP's packets read the new life's line.
+
+Why no packet of the new life takes an earlier life's words from the forwarding table. Slot
+``s`` takes row ``k`` only while stale bit ``s`` of the row is set: the bit is set when the row
+is written, for the slots occupied then (their reads are on the ordered path before that
+write-back), and cleared when that occupant of ``s`` retires. So a row serves only entries
+that were in their slots when it was written.
+
+- A row written by an unmarked retire of the earlier life (by ``T``) serves entries that were
+  in their slots by ``T``: entries of the earlier life, all marked if they retire after ``T``
+  (their outputs take the row's earlier-life words, consistent with their own reads), and
+  entries whose reads returned the reset state, ``QP_STATE`` drops whatever words the row gives
+  them. Entries of the new life (intakes after firmware's ready-to-send write, so after ``T``)
+  are not among them.
+- A marked retire writes no row, so no slot ever takes its words. It clears no older row of its
+  QPN either: such a row serves only the entries in their slots when it was written (above).
+  At most one row holds a QPN still: only a write-back adds a row, and it clears the others of
+  its QPN (``a_match_onehot``).
+- A slot taken after ``T`` holds no stale bit of any row written before its intake. The rows of
+  the QPN written after its intake are those of unmarked retires of the QPN, which are packets
+  whose reads were made after ``A``: ``QP_STATE`` drops (no row) until the ready-to-send write,
+  and packets of the new life after it.
+
+What remains of a packet of the earlier life processed after firmware's write. Everything but
+the four effects above is as it is without the notice: the PSN check and its decision against
+the earlier life's state, its ACK or NAK with the earlier life's PSN (to the destination in the
+earlier context's words 0 to 2), its placement (a Write's payload at its address, a Send's
+payload into the buffers of the earlier life's receive WQE, fetched from the earlier life's
+ring), its receive CQE (to the CQ of the earlier context's word 5, with that WQE's ``wr_id`` and
+RQ index, after its writes' responses), the ACK timer push, its receive-WQE slot use, the
+events and the drop reports. These do not change the new life's context:
+
+- A receive-WQE slot bound by a marked Send first packet is recorded in ``omr_resp_own`` (owner
+  QPN) although no word 12 names it: the first entry of the QPN at P2 whose state does not name
+  the slot (the new life's ``rwqe_valid`` is 0) requests its check, which releases it, and so
+  does a check under pressure. A slot used by a Send only packet or a Write with immediate is
+  freed when its CQE leaves.
+- The next-WQE register, if a marked consumption wrote it, holds an index of the earlier life
+  and is marked stale by the first entry of the new life at P3 (Receive WQEs, above).
+- An ACK timer entry pushed by a marked packet reads the context when it expires and sends an
+  ACK only when the new life's ``ack_pend`` is nonzero (then of the new life's own packets).
+
+They reach the peer, memory and the completion unit, though (a known weakness): the peer may get
+an ACK or NAK at an earlier-life PSN, memory the earlier life's payload, the CQ an earlier-life
+CQE. A Read so kept from the table, and a QP error not reported, have no event or drop record
+of their own; the requester's retransmit timer and retry limit cover the Read, as for a
+duplicate the table does not find. An earlier-life scatter write error whose internal entry
+takes a slot after the notice is not marked: it is served from the context it reads (Scatter
+write errors, above).
 
 Hazards:
 
 - Notice served in ``T + 1`` against an intake in ``T + 1`` into slot ``s``: the intake writes
   the slot's QPN and clears its bit; the compare skips ``s`` (not occupied in ``T + 1``).
 - Against a retire of slot ``s`` in ``T + 1``: the slot is occupied and its bit is set at the
-  end of ``T + 1``, after the retire; the retiring Read is kept from the table by the direct
-  compare of its QPN. The slot is then free and its bit is cleared when it is taken again.
-- A slot marked while its entry waits in P4 for ``m_rdreq_ready``: the retire reads the bit in
-  the cycle it happens, so a slot marked at any time up to its push is covered.
+  end of ``T + 1``, after the retire; the retire is marked by the direct compare of its QPN.
+  The slot is then free and its bit is cleared when it is taken again.
+- A slot marked while its entry waits in P4 (for ``m_rdreq_ready``, the request path, the QP
+  error register or another output): the retire reads the bit in the cycle it happens, so a
+  slot marked at any time up to its retire is covered.
+- A marked retire and an intake in one cycle: no write-back holds the intake, which takes the
+  request path; the new slot is in no row's stale mask, and the retire writes no row.
 - Two notices in ``T`` and ``T + 1``: each is registered and served in its own cycle.
+- Residual: a write-back of an earlier-life entry that retired by ``T`` and that the context
+  port holds (all reorder-buffer credits in use) for longer than firmware takes from the notice
+  to its next command of the QP takes effect after that command. Not reached by a test.
 
 Events
 ------

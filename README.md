@@ -501,9 +501,11 @@ Known weaknesses (found by review or tests, not fixed):
   until that internal entry is taken (a short hold, not measured).
 - Responder: a packet of a QP's earlier life whose context was read before firmware's reset write
   of the QP (still in a slot then) is processed after it with the earlier life's context: its
-  Read is kept from the read-request table, but its write-back of words 10 and 12 to 14, ACK,
-  placement and CQE are as before, so the write-back can overwrite the `epsn` firmware wrote
-  for the new life (found by review, not reached by a test).
+  Read, its context write-back and its QP error report are kept back, but its ACK or NAK (at an
+  earlier-life PSN), its placement (into the earlier life's buffers) and its receive CQE (to the
+  earlier life's CQ) still go out. A write-back made just before the notice that the context
+  port held until after firmware's next command of the QP would still overwrite it (all
+  reorder-buffer credits in use that long; found by review, not reached by a test).
 - RDMA Read responder: a Read's responses wait for every earlier scatter write of every QP, not
   only its own QP's (no per-QP state), so one QP's slow write responses delay other QPs' Reads.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
