@@ -663,14 +663,17 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   ``techmap``, ``abc``, RAMs kept as memories): boot-25g 45,221 cells and 11,081 flip-flops,
   enclosure-100g 58,695 and 12,681.
 - ``make synth`` of the unit alone at boot-25g (``SYN_NUM_CORES=1 syn/synth_units.sh 1
-  <build>/syn resp``), with the QP notice input: 121,884 cells, 21,333 flip-flops, 19 macros,
-  19,937 um\ :sup:`2`; worst setup slack on core_clk +206.5 ps at the slow corner before
-  placement, from the input ``m_qperr_ready`` into ``u_psn``; combinational input-to-output
-  paths -576.8 ps (``m_qperr_ready`` to ``s_rxreq_hdr_ready``, 3 failing endpoints; none from
-  the notice input). Without the notice input: 121,356 cells, 21,310 flip-flops, +196.3 ps,
+  <build>/syn resp``), with the QP notice input and the gates of a marked retire: 123,399
+  cells, 21,333 flip-flops, 19 macros, 20,022 um\ :sup:`2`; worst setup slack on core_clk
+  +216.3 ps at the slow corner before placement, from the input ``m_qperr_ready`` into
+  ``u_psn`` (``u_psn/m_lk_slot``); combinational input-to-output paths -553.8 ps
+  (``m_qperr_ready`` to ``s_rxreq_hdr_ready``, 3 failing endpoints; none from the notice
+  input). With the gate of the Read hand-off only: 121,884 cells, 21,333 flip-flops, +206.5
+  ps, -576.8 ps; without the notice input: 121,356 cells, 21,310 flip-flops, +196.3 ps,
   -544.3 ps.
-- Reads of a QP's earlier life (the notice input, earlier-life bits, no push of a marked slot;
-  the read-request table's input FIFO ended bits): ``make lint-verilator lint-slang
+- The Read hand-off of a QP's earlier life, before the gates of the write-back and the QP
+  error report (the notice input, earlier-life bits, no push of a marked slot; the read-request
+  table's input FIFO ended bits): ``make lint-verilator lint-slang
   lint-format`` and ``make elab`` clean; ``unit/responder`` (all six runs; its bench ties the
   notice input to 0), ``top/read_resp_boot``, ``top/read_dup_boot``,
   ``top/read_req_random_boot``, ``top/write_random_boot``, ``top/send_basic_boot``,
@@ -685,6 +688,20 @@ Runs of this branch (the testbench of the main line unless said otherwise):
   the intake cycle or in or after the retire cycle (taken in the intake cycle: marked, as
   stated above; taken the cycle before the retire: kept back by the direct compare), and with
   the other QPN's notice. With the gate of the push removed in a copy, 19 of the 36 runs fail.
+- Packets of a QP's earlier life (no write-back, forwarding-table row or QP error report of a
+  marked retire; bound checker assertions ``a_life_no_wb`` and ``a_life_no_qperr``): ``make
+  lint-verilator lint-slang lint-format`` and ``make elab`` clean; ``unit/responder`` (all six
+  runs), ``top/write_random_boot``, ``top/send_basic_boot``, ``top/send_random_boot``,
+  ``top/resp_recreate_rwqe_boot``, ``top/resp_recreate_psn_boot``,
+  ``top/rwqe_slot_leak_boot``, ``top/read_reset_stop_boot``, ``top/tput_64b_256qp_enc`` (4.14
+  cycles per packet) and ``top/lat_ack_enc`` (56.32 cycles): pass. On a scratch tree with two
+  top-level tests not in this repository: ``read_recreate_boot`` (a duplicate Read after the QP
+  was created again) passes; ``audit_wb_race_boot`` (a ``SEND_ONLY`` of the earlier life waits
+  in P3 for its receive-WQE fetch, 300-cycle memory read latency, while firmware creates the
+  QP again at ``epsn`` 0x1000, at 12 delays from 0 to 440 cycles after the frame) passes: the
+  new life's line keeps ``epsn`` 0x1000 and ``rq_ci`` 0 and its first Write is acknowledged at
+  every delay. Without the gates (the RTL before them) 7 of the 12 delays leave ``epsn``
+  0x000101 and ``rq_ci`` 1, and the new life's first Write gets NAK 0x60.
 - Not run: the rest of the suite, the OpenROAD flow at enclosure-100g, and layout.
 
 Not built, simplified or open
