@@ -495,8 +495,9 @@ earlier life's context and that writes back:
   the command register (:doc:`regs`, QP command engine), while the write-back waits at the
   context port only for its round-robin grant and a reorder-buffer credit. It therefore takes
   effect before the whole line, which writes every word. The whole-line write is a word 0 write
-  in the reset state too: its own notice marks again every slot of the QPN still occupied, all
-  of them marked already by the first.
+  in the reset state too: its own notice marks every slot of the QPN still occupied; an
+  earlier-life entry among them was marked by the first already, the others read the reset
+  state.
 
 An entry whose read returned the reset state makes no write-back (a ``QP_STATE`` drop; a
 scatter-error internal entry leaves a QP in reset alone). After firmware's ready-to-send write
