@@ -99,4 +99,8 @@ package omr_top_tb_pkg;
     `include "rx_cut_test.sv"
     `include "resp_recreate_rwqe_test.sv"
     `include "rwqe_slot_live_test.sv"
+    `include "resp_recreate_wb_test.sv"
+    `include "retx_recreate_test.sv"
+    `include "resp_recreate_serr_test.sv"
+    `include "ack_recreate_flush_test.sv"
 endpackage

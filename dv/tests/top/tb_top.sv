@@ -704,6 +704,26 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "resp_recreate_wb": begin
+                resp_recreate_wb_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "retx_recreate": begin
+                retx_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "resp_recreate_serr": begin
+                resp_recreate_serr_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "ack_recreate_flush": begin
+                ack_recreate_flush_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             "rwqe_slot_live": begin
                 rwqe_slot_live_test #(CONFIG) x;
                 x = new(v);
