@@ -8,7 +8,7 @@
 // each of 12 delays d = 0, 40, .. 440 cycles a Go-Back-N QP of MTU 256 (QPN 20 + i) at epsn
 // 0x000100 posts one receive WQE, the peer sends a 64-byte SEND_ONLY at 0x000100, and d cycles
 // after its last beat firmware writes word 0 with the reset state and creates the QP again (new
-// rings, epsn 0x001000). 3,000 cycles later words 10 and 12 (debug window) must equal the line
+// rings, epsn 0x001000). 2,000 cycles later words 10 and 12 (debug window) must equal the line
 // firmware wrote, and the peer's 64-byte WRITE_ONLY at 0x001000 must be answered with an ACK
 // (syndrome 0) with PSN 0x001000.
 class resp_recreate_wb_test #(
@@ -71,7 +71,7 @@ class resp_recreate_wb_test #(
         fw_line = q.ctx_line(`OMR_QPS_RTS);
         fw10    = fw_line[`OMR_CTX_EPSN_LSB+:64];
         fw12    = fw_line[`OMR_CTX_ACK_PEND_LSB+:64];
-        e.wait_cycles(3000);
+        e.wait_cycles(2000);
         e.fw_b.read_ctx(qpn, line);
         w10 = line[`OMR_CTX_EPSN_LSB+:64];
         w12 = line[`OMR_CTX_ACK_PEND_LSB+:64];

@@ -86,7 +86,8 @@ class retx_recreate_test #(
         string                  what;
         int                     from;
         bit              [23:0] psn;
-        what        = $sformatf("QP %0d (%s)", qpn, recreate ? "created again" : "fresh");
+        what = $sformatf("QP %0d (fresh)", qpn);
+        if (recreate) what = $sformatf("QP %0d (created again)", qpn);
         q           = new("B", qpn);
         q.dmac      = PEER_MAC;
         q.dip       = PEER_IP;
@@ -141,12 +142,13 @@ class retx_recreate_test #(
                       ));
         if (gap < TIMEOUT - TICK)
             omr_log::error("RECREATE_TMR", $sformatf(
-                           "%s: Write at PSN 0x%06h resent %0d cycles after its first send, %s %0d",
+                           "%s: Write at PSN 0x%06h resent %0d cycles after its first send, %s",
                            what,
                            psn,
                            gap,
-                           "before its timeout of",
-                           TIMEOUT
+                           $sformatf(
+                               "before its timeout of %0d cycles", TIMEOUT
+                           )
                            ));
     endtask
 
