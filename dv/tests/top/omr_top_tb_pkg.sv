@@ -102,4 +102,8 @@ package omr_top_tb_pkg;
     `include "rwqe_slot_live_test.sv"
     `include "read_reset_stop_test.sv"
     `include "read_recreate_race_test.sv"
+    `include "resp_recreate_wb_test.sv"
+    `include "retx_recreate_test.sv"
+    `include "resp_recreate_serr_test.sv"
+    `include "ack_recreate_flush_test.sv"
 endpackage
