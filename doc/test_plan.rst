@@ -332,6 +332,26 @@ Run                                Case and check
                                    changed) keeps the Reads answerable (``_live_boot``); a
                                    re-creation while a 64-packet response is sent stops it
                                    (``_stop_boot``)
+``read_reset_stop_*``              a QP's word 0 written with the reset state while its 48-packet
+                                   Read is sent and three more are queued: at most the TX frame
+                                   builder's read-response frames plus 6 more of it, none of the
+                                   queued ones, another QP's Reads all answered; duplicates of the
+                                   earlier life unanswered after the QP is created again
+``read_recreate_race_*``           a Read of the earlier life inside the responder's slots (its
+                                   context fill after the notice) or in the table's input FIFO
+                                   when the reset write is taken (corner judged by probes): never
+                                   answered; the new life's Read and its duplicate carry the new
+                                   bytes (``_early_boot``: created again before that Read retires)
+``resp_recreate_wb_*``             an earlier-life Send waiting for its receive WQE while the QP is
+                                   created again (12 delays): words 10 and 12 stay as firmware
+                                   wrote them and the new life's first Write is ACKed
+``retx_recreate_boot``             the new life's first resend no earlier than its timeout (known
+                                   failure: the earlier life's timer link fires)
+``resp_recreate_serr_boot``        an earlier-life scatter write error answered after the
+                                   re-creation: no error state, no NAK (known failure)
+``ack_recreate_flush_boot``        an earlier-life ACK job and flush finishing after the
+                                   re-creation: words 9 and 15 as firmware wrote them, no CQE
+                                   (known failure)
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time
 ``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a

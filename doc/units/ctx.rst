@@ -621,11 +621,14 @@ specification's list of writers per field (:doc:`../data_structures`) names whic
 
 The one exception is firmware's write of words owned by a unit: creating a QP (the whole line)
 and the register file's whole-line rewrite that clears an error line or a poisoned QP. Such a
-write is correct only while no unit has a read-modify-write of that QP in flight (the QP in the
-reset state, or in the error state with its flush complete); the cache does not check this, and
-a unit write that lands after it overwrites the word firmware wrote. This is firmware's
-obligation and is listed among the known issues; a read-for-update lock would
-not remove it, as firmware's write is not a read-modify-write.
+write is correct only while no unit has a read-modify-write of that QP in flight; the cache does
+not check this, and a unit write that lands after it overwrites the word firmware wrote. Writing
+word 0 with the reset state first does not ensure it: work of the QP's earlier life already in
+flight still writes back, and firmware cannot observe when none is left. The responder keeps
+back the write-back of every packet it held when the reset write's QP notice came (Responder,
+"Packets of a QP's earlier life"); the other units' cases are listed in the README's known
+weaknesses. A read-for-update lock would not remove it, as firmware's write is not a
+read-modify-write.
 
 Per-QP order
 ------------

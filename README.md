@@ -128,10 +128,11 @@ are specified but not yet built.
   a QP notice with a state other than ready-to-send (a QP reset for re-creation, or put in the
   error state) ends the QP's entries and the Reads on their way to the table (the responder
   observes the notice too and hands over no Read of a packet it held then), so a QP created
-  again answers no duplicate from a Read of its earlier life. Checked in private smoke benches
-  and by the top-level Read tests (`top/read_resp_boot`, `top/read_dup_boot`,
-  `top/read_resp_enc`), which pass on the merged tree; `top/read_dup_boot` reaches the
-  duplicate-Read-during-its-response corner case.
+  again answers no duplicate from a Read of its earlier life. Checked by the unit bench
+  `unit/rdrsp` (a reference model of the table, notice cases in every entry state) and the
+  top-level Read tests (`top/read_resp_*`, `top/read_dup_boot`, `top/read_recreate_*`,
+  `top/read_reset_stop_*`, `top/read_recreate_race_*`), all in `make test`;
+  `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
   requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
@@ -506,6 +507,31 @@ Known weaknesses (found by review or tests, not fixed):
   earlier life's CQ) still go out. A write-back made just before the notice that the context
   port held until after firmware's next command of the QP would still overwrite it (all
   reorder-buffer credits in use that long; found by review, not reached by a test).
+- A QP created again while work of its earlier life is still in flight: firmware's reset write
+  of word 0 does not drain that work, and firmware cannot observe when none is left (Context
+  cache document, "firmware's write"). Mended for the read-request table and the responder (above);
+  not mended in these units:
+  - retransmit timer wheel: the earlier life's armed bit and slot link survive; the new life's
+    first arm is dropped and the earlier link fires at its own time (a resend about 200 cycles
+    after the first send against a 1,024-cycle timeout, `top/retx_recreate_boot`, a known
+    failure). A mend that judged the expiry against word 15 was tried and not landed: it made
+    the first timeout of every QP's life about twice the timeout and changed the rule the
+    requester ACK handling's unit tests model;
+  - responder: a scatter write error of the earlier life answered after the re-creation moves
+    the new life to the error state and NAKs it with 0x63 (`top/resp_recreate_serr_boot`, a
+    known failure);
+  - requester ACK handling: a job or flush of the earlier life finishing after the re-creation
+    writes back words 9 and 15 over firmware's line and completes a new-life WQE with status 8
+    (`top/ack_recreate_flush_boot`, a known failure);
+  - segmenter: a turn of the earlier life writes words 6 to 8 at its end from the read at its
+    start, and hands out its remaining packets (found by review, not reached by a test);
+  - TX frame builder: request and read-response frames of the earlier life already queued are
+    gathered and sent after the re-creation, from buffers firmware may have reused, and a
+    gather error then reports a QP error on the new life (review);
+  - descriptor cache: a QP notice is not applied while a request of the QP waits, so a window
+    fetched for the earlier life can answer the new life's indices (review);
+  - completion unit: error reports of the earlier life still queued open an error episode on
+    the new life (review).
 - RDMA Read responder: a Read's responses wait for every earlier scatter write of every QP, not
   only its own QP's (no per-QP state), so one QP's slow write responses delay other QPs' Reads.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
@@ -601,6 +627,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
+- `top/retx_recreate_boot` (`RECREATE_TMR`), `top/resp_recreate_serr_boot` (`RECREATE_SERR`),
+  `top/ack_recreate_flush_boot` (`RECREATE_FLUSH`): a QP created again while its earlier
+  life's retransmit timer, scatter write error or ACK job and flush are in flight (see the
+  known weaknesses above: not mended).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine, other work running beside it), `make test` took 682 s (385 runs, 91 builds:
   1,609 s in builds and 2,803 s in runs summed wall, 2,073 s and 2,741 s of CPU, user+sys,
