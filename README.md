@@ -632,11 +632,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   life's retransmit timer, scatter write error or ACK job and flush are in flight (see the
   known weaknesses above: not mended).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine, other work running beside it), `make test` took 682 s (385 runs, 91 builds:
-  1,609 s in builds and 2,803 s in runs summed wall, 2,073 s and 2,741 s of CPU, user+sys,
-  4,952 s in all with the frame checks; the whole `.ci/run` 792 s). The longest runs:
-  `top/tput_sr_loss_enc` (262 s), `top/tput_ctx_miss_enc` (252 s),
-  `top/read_req_directed_boot` (124 s); the top-level builds took 194 s (boot-25g) and 242 s
-  (enclosure-100g). A 2-core machine was not measured: from the CPU sums, `make test` there is
-  about 4,952 / 2 s (41 minutes) plus lint and elaboration on one core (about 3 minutes), an
-  estimate, not a measurement.
+  (8-core machine, with a second `.ci/run` pinned to two of its cores and other work beside
+  it), `make test` took 1,122 s (412 runs, 93 builds: 2,968 s in builds and 4,755 s in runs
+  summed wall, 3,189 s and 3,891 s of CPU, user+sys, 7,330 s in all with the frame checks; the
+  whole `.ci/run` 1,280 s). The longest runs: `top/tput_ctx_miss_enc` (443 s),
+  `top/tput_sr_loss_enc` (440 s), `top/read_req_directed_boot` (187 s); the top-level builds
+  took 239 s (boot-25g) and 432 s (enclosure-100g). The CPU sums are inflated by the load
+  beside the run (the previous tree's run on a less loaded machine: 4,952 s in all); from
+  them, `make test` on a 2-core machine is at most about 7,330 / 2 s (61 minutes) plus lint
+  and elaboration on one core (about 3 minutes), an estimate, not a measurement.
