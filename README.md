@@ -638,6 +638,8 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   whole `.ci/run` 1,280 s). The longest runs: `top/tput_ctx_miss_enc` (443 s),
   `top/tput_sr_loss_enc` (440 s), `top/read_req_directed_boot` (187 s); the top-level builds
   took 239 s (boot-25g) and 432 s (enclosure-100g). The CPU sums are inflated by the load
-  beside the run (the previous tree's run on a less loaded machine: 4,952 s in all); from
-  them, `make test` on a 2-core machine is at most about 7,330 / 2 s (61 minutes) plus lint
-  and elaboration on one core (about 3 minutes), an estimate, not a measurement.
+  beside the run (the previous tree's run on a less loaded machine: 4,952 s in all). On two
+  cores: `.ci/run` of this stop's tree before its last responder change and last six runs
+  (406 runs), pinned to two cores with `taskset -c 0,1` on the same machine, took 4,028 s
+  (67 minutes; `make test` 3,880 s wall, 6,908 s of CPU); for its first 46 minutes the 8-core
+  run above and other work shared those two cores, so a 2-core machine alone should take less.
