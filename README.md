@@ -612,7 +612,10 @@ Known weaknesses (found by review or tests, not fixed):
   that case.
 - The new top-level error tests repeat setup code of the older ones (pair creation, CQ and
   counter reads; e.g. `tput_64b_db_test.sv` and `tput_64b_256qp_test.sv`,
-  `park_recreate_test.sv` and `read_dup_release_test.sv`): not folded into shared tasks yet.
+  `park_recreate_test.sv` and `read_dup_release_test.sv`; the re-creation tests
+  `resp_recreate_wb_test.sv`, `resp_recreate_serr_test.sv`, `ack_recreate_flush_test.sv` and
+  `resp_recreate_rwqe_test.sv`): not folded into shared tasks yet. The QP notice's input
+  register is written twice, in `omr_rdrsp` and `omr_responder`.
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
