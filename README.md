@@ -502,7 +502,8 @@ Known weaknesses (found by review or tests, not fixed):
   until that internal entry is taken (a short hold, not measured).
 - Responder: a packet of a QP's earlier life whose context was read before firmware's reset write
   of the QP (still in a slot then) is processed after it with the earlier life's context: its
-  Read, its context write-back and its QP error report are kept back, but its ACK or NAK (at an
+  Read, its context write-back and its QP error report are kept back (the kept-back Read and
+  error have no event or drop record of their own), but its ACK or NAK (at an
   earlier-life PSN), its placement (into the earlier life's buffers) and its receive CQE (to the
   earlier life's CQ) still go out. A write-back made just before the notice that the context
   port held until after firmware's next command of the QP would still overwrite it (all
