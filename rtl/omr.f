@@ -13,6 +13,7 @@ rtl/common/omr_fifo_sync.v
 rtl/common/omr_multi_queue.v
 rtl/common/omr_place_align.v
 rtl/common/omr_prio_enc.v
+rtl/common/omr_qp_notice.v
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_ram_2c.v
 rtl/common/omr_ram_sp.v

@@ -22,6 +22,7 @@ filesets:
       - common/omr_multi_queue.v
       - common/omr_place_align.v
       - common/omr_prio_enc.v
+      - common/omr_qp_notice.v
       - common/omr_ram_1r1w.v
       - common/omr_ram_2c.v
       - common/omr_ram_sp.v

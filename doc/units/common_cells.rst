@@ -2,10 +2,10 @@ Common cells
 ============
 
 ``rtl/common`` holds the parameterized cells every unit builds on: the RAM, clock-gate and
-synchronizer technology wrappers, the FIFOs, a register slice, a priority encoder, two arbiters,
-and the packet-path cells (dynamic multi-queue, checksum tree, CRC-32, Toeplitz hash). Each cell
-has one section below: function, parameters, ports, latency, the checks of its bound checker and
-its unit test.
+synchronizer technology wrappers, the FIFOs, a register slice, a priority encoder, the QP
+notice register, two arbiters, and the packet-path cells (dynamic multi-queue, checksum tree,
+CRC-32, Toeplitz hash). Each cell has one section below: function, parameters, ports, latency,
+the checks of its bound checker and its unit test.
 
 Conventions
 -----------
@@ -269,6 +269,26 @@ Checker        immediate assertions (combinational cell), evaluated after a ``#0
 Test           ``tb_prio_enc`` against a software search: every input value for ``N`` <= 12,
                otherwise random values of every density plus all one-hot and thermometer
                patterns. 15 runs, ``N`` from 2 to 512, both directions
+============== =================================================================================
+
+omr_qp_notice
+-------------
+
+============== =================================================================================
+Function       input register of the QP notice (Architecture document, "QP notice") for a unit
+               that ends the work of a QP's earlier life: a notice taken whose state is not
+               ready-to-send sets ``end_valid`` for the next cycle with its QPN in ``end_qpn``;
+               a ready-to-send notice ends nothing. Used by every unit that observes the notice
+Parameters     ``QPN_W`` (>= 1)
+Ports          ``clk``, ``rst``; ``s_valid`` (one cycle per notice taken on the ``qpcfg``
+               stream), ``s_qpn[QPN_W-1:0]``, ``s_state[2:0]``; ``end_valid``,
+               ``end_qpn[QPN_W-1:0]``
+Latency        one cycle; ``end_valid`` is a reset register, ``end_qpn`` a register loaded by
+               ``s_valid``; no ready (one notice per cycle at most, each held for one cycle)
+Checker        ``end_valid`` is the previous cycle's ``s_valid`` with a state other than
+               ready-to-send; ``end_qpn`` is then that notice's QPN
+Test           ``tb_qp_notice`` against a software model of the register: random notices of
+               every state, back to back and spaced
 ============== =================================================================================
 
 omr_arb_rr

@@ -181,22 +181,20 @@ module omr_rdrsp #(
     // Notice register: a QP notice that ends entries (state not ready-to-send), served in the
     // cycle after it is taken, so it holds one notice for one cycle and none is ever lost
     // ---------------------------------------------------------------------------------------------
-    reg              ntc_v_reg;
-    reg  [QPN_W-1:0] ntc_qpn_reg;
+    wire             ntc_v;
+    wire [QPN_W-1:0] ntc_qpn;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            ntc_v_reg <= 1'b0;
-        end else begin
-            ntc_v_reg <= s_qpcfg_valid && (s_qpcfg_state != `OMR_QPS_RTS);
-        end
-    end
-
-    always @(posedge clk) begin
-        if (s_qpcfg_valid) begin
-            ntc_qpn_reg <= s_qpcfg_qpn;
-        end
-    end
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_v),
+        .end_qpn  (ntc_qpn)
+    );
 
     // Ended bits of the input FIFO's entries: beside the FIFO, per entry, a copy of its QPN and
     // an ended bit, with pointers that move with the FIFO's push and pop. A served notice ends
@@ -215,7 +213,7 @@ module omr_rdrsp #(
     always @* begin
         inq_end_next = inq_end_reg;
         for (ki = 0; ki < 2; ki = ki + 1) begin
-            if (ntc_v_reg && (inq_qpn_reg[ki] == ntc_qpn_reg)) begin
+            if (ntc_v && (inq_qpn_reg[ki] == ntc_qpn)) begin
                 inq_end_next[ki] = 1'b1;
             end
         end
@@ -339,13 +337,13 @@ module omr_rdrsp #(
     // The head ended in the FIFO or by the notice served now: a new Read is recorded ended (its
     // tag is not yet compared), a duplicate is dropped at once. A notice served now that names
     // the duplicate being looked up ends the look-up (every candidate carries that QPN)
-    wire               head_ntc = ntc_v_reg && (inq_head_qpn == ntc_qpn_reg);
+    wire               head_ntc = ntc_v && (inq_head_qpn == ntc_qpn);
     wire               new_end = inq_end_reg[inq_rd_reg] || head_ntc;
-    wire               dup_end = ntc_v_reg && (dup_qpn_reg == ntc_qpn_reg);
+    wire               dup_end = ntc_v && (dup_qpn_reg == ntc_qpn);
     wire               dup_go = do_dup && !new_end;
     wire               dup_drop = do_dup && new_end;
     // The notice has the tag comparator; a duplicate's match stage waits for it
-    wire               match_go = (c_reg == C_MATCH) && !ntc_v_reg;
+    wire               match_go = (c_reg == C_MATCH) && !ntc_v;
 
     // Candidates: lowest index first
     wire               cand_any;
@@ -414,7 +412,7 @@ module omr_rdrsp #(
     reg [ENTRIES-1:0] match;
 
     always @* begin
-        cmp_qpn = ntc_v_reg ? ntc_qpn_reg : dup_qpn_reg;
+        cmp_qpn = ntc_v ? ntc_qpn : dup_qpn_reg;
     end
 
     always @* begin
@@ -461,7 +459,7 @@ module omr_rdrsp #(
     // Valid bits: a served notice clears its QPN's; a new Read sets its own (not when ended now)
     always @* begin
         tag_v_next = tag_v_reg;
-        if (ntc_v_reg) begin
+        if (ntc_v) begin
             tag_v_next = tag_v_reg & ~match;
         end
         if (do_new) begin
@@ -624,8 +622,8 @@ module omr_rdrsp #(
         .s_load_dscp        (rec_rd[O_DEST+:6]),
         .s_restart          (hit_restart),
         .s_restart_k        (ev_k),
-        .s_end_valid        (ntc_v_reg),
-        .s_end_qpn          (ntc_qpn_reg),
+        .s_end_valid        (ntc_v),
+        .s_end_qpn          (ntc_qpn),
         .s_hold             (!seg_go),
         .active             (seg_active),
         .active_idx         (seg_idx),

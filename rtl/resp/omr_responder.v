@@ -376,32 +376,30 @@ module omr_responder #(
     // alone. Marking a slot taken after the write (in T) is harmless: its read returns the
     // written state, not ready-to-send, and its packet is a QP-state drop, which writes nothing.
     // Taking a slot clears its bit.
-    reg                 ntc_v_reg;
-    reg     [QPN_W-1:0] ntc_qpn_reg;
+    wire                ntc_v;
+    wire    [QPN_W-1:0] ntc_qpn;
     reg     [SLOTS-1:0] life_reg;
     reg     [SLOTS-1:0] life_next;
     integer             kl;
 
-    always @(posedge clk) begin
-        if (rst) begin
-            ntc_v_reg <= 1'b0;
-        end else begin
-            ntc_v_reg <= s_qpcfg_valid && (s_qpcfg_state != `OMR_QPS_RTS);
-        end
-    end
-
-    always @(posedge clk) begin
-        if (s_qpcfg_valid) begin
-            ntc_qpn_reg <= s_qpcfg_qpn;
-        end
-    end
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_v),
+        .end_qpn  (ntc_qpn)
+    );
 
     always @* begin
         life_next = life_reg;
         for (kl = 0; kl < SLOTS; kl = kl + 1) begin
             if (intake && (tail_reg == kl[SW-1:0])) begin
                 life_next[kl] = 1'b0;
-            end else if (ntc_v_reg && occ_reg[kl] && (slot_qpn_reg[kl] == ntc_qpn_reg)) begin
+            end else if (ntc_v && occ_reg[kl] && (slot_qpn_reg[kl] == ntc_qpn)) begin
                 life_next[kl] = 1'b1;
             end
         end
@@ -418,7 +416,7 @@ module omr_responder #(
     // A retire of a slot marked by a QP notice, or of the QPN of the notice served now: a
     // registered bit by the P4 slot and a QPN compare of two registers. Such a retire reports no
     // QP error either (qperr_req, below).
-    assign ret_life = life_reg[ret_slot] || (ntc_v_reg && (ntc_qpn_reg == ret_qpn));
+    assign ret_life = life_reg[ret_slot] || (ntc_v && (ntc_qpn == ret_qpn));
 
     // Context RAM: the fields the responder uses, written when the read response arrives
     wire [      RS_W-1:0] rs_in;

@@ -10,7 +10,9 @@ dv/assertions/omr_rdrsp_chk.sv
 dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 dv/assertions/omr_prio_enc_chk.sv
+dv/assertions/omr_qp_notice_chk.sv
 rtl/common/omr_prio_enc.v
+rtl/common/omr_qp_notice.v
 rtl/common/omr_ram_1r1w.v
 rtl/common/omr_ram_2c.v
 rtl/common/omr_fifo_sync.v
