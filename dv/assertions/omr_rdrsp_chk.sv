@@ -42,8 +42,8 @@ module omr_rdrsp_chk #(
     input wire                       s_qpcfg_valid,
     input wire [          QPN_W-1:0] s_qpcfg_qpn,
     input wire [                2:0] s_qpcfg_state,
-    input wire                       ntc_v_reg,
-    input wire [          QPN_W-1:0] ntc_qpn_reg,
+    input wire                       ntc_v,
+    input wire [          QPN_W-1:0] ntc_qpn,
     input wire [        ENTRIES-1:0] tag_v_reg,
     input wire [  ENTRIES*QPN_W-1:0] tag_reg,
     input wire                       start_load,
@@ -82,7 +82,7 @@ module omr_rdrsp_chk #(
     logic             srv_q;
     logic [QPN_W-1:0] srv_qpn_q;
     logic             end_trk_q;
-    wire              end_now = ntc_v_reg && seg_active && (m_rdrsp_qpn == ntc_qpn_reg);
+    wire              end_now = ntc_v && seg_active && (m_rdrsp_qpn == ntc_qpn);
     wire              end_trk = seg_active && (end_trk_q || end_now);
 
     always_ff @(posedge clk) begin
@@ -90,10 +90,10 @@ module omr_rdrsp_chk #(
             srv_q     <= 1'b0;
             end_trk_q <= 1'b0;
         end else begin
-            srv_q     <= ntc_v_reg;
-            end_trk_q <= end_trk || (start_load && ntc_v_reg && (ld_qpn == ntc_qpn_reg));
+            srv_q     <= ntc_v;
+            end_trk_q <= end_trk || (start_load && ntc_v && (ld_qpn == ntc_qpn));
         end
-        srv_qpn_q <= ntc_qpn_reg;
+        srv_qpn_q <= ntc_qpn;
     end
 
     a_cmd_hold :
@@ -136,7 +136,7 @@ module omr_rdrsp_chk #(
     a_notice_served :
     assert property (@(posedge clk) disable iff (rst)
         s_qpcfg_valid && (s_qpcfg_state != QPS_RTS) |=>
-        ntc_v_reg && (ntc_qpn_reg == $past(
+        ntc_v && (ntc_qpn == $past(
         s_qpcfg_qpn
     )))
     else $error("omr_rdrsp: a QP notice was not served the cycle after it was taken");

@@ -47,8 +47,8 @@ module omr_responder_chk #(
     input wire [        SLOTS-1:0] occ_reg,
     input wire [        SLOTS-1:0] rdy_reg,
     input wire                     m_rdreq_valid,
-    input wire                     ntc_v_reg,
-    input wire [        QPN_W-1:0] ntc_qpn_reg,
+    input wire                     ntc_v,
+    input wire [        QPN_W-1:0] ntc_qpn,
     input wire [        QPN_W-1:0] ret_qpn,
     input wire [$clog2(SLOTS)-1:0] ret_slot,
     input wire [        SLOTS-1:0] life_reg,
@@ -75,15 +75,15 @@ module omr_responder_chk #(
     // A marked retire writes no context back; every other retire that writes does
     a_life_no_wb :
     assert property (@(posedge clk) disable iff (rst) wb_valid == (ret_valid && ret_write &&
-        !life_reg[ret_slot] && !(ntc_v_reg && (ntc_qpn_reg == ret_qpn))));
+        !life_reg[ret_slot] && !(ntc_v && (ntc_qpn == ret_qpn))));
 
     a_life_no_qperr :
     assert property (@(posedge clk) disable iff (rst) qperr_req |-> !life_reg[ret_slot] &&
-        !(ntc_v_reg && (ntc_qpn_reg == ret_qpn)));
+        !(ntc_v && (ntc_qpn == ret_qpn)));
 
     a_life_no_rdreq :
     assert property (@(posedge clk) disable iff (rst) m_rdreq_valid |-> !life_reg[ret_slot] &&
-        !(ntc_v_reg && (ntc_qpn_reg == ret_qpn)));
+        !(ntc_v && (ntc_qpn == ret_qpn)));
 
     // Handshakes
     a_ctx_hold :
