@@ -93,6 +93,7 @@ rtl/resp/omr_resp_cmpl.v
 rtl/resp/omr_resp_psn.v
 rtl/resp/omr_resp_timer.v
 rtl/resp/omr_responder.v
+rtl/retx/omr_retx_fire_fifo.v
 rtl/retx/omr_retx_timer.v
 rtl/ack/omr_ack_sel.v
 rtl/ack/omr_ack_wqe_parse.v
