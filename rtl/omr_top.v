@@ -321,6 +321,8 @@ module omr_top #(
     wire [           QPN_W-1:0] qpcfg_qpn;
     wire [    `OMR_CLASS_W-1:0] qpcfg_class;
     wire [      `OMR_QPS_W-1:0] qpcfg_state;
+    wire                        sched_qp_ready;  // the scheduler's notice ready
+    wire                        tmr_qpcfg_ready;  // the timer wheel's notice ready
     // Scheduled QPs and turn reports
     wire                        sched_valid;
     wire                        sched_ready;
@@ -851,8 +853,8 @@ module omr_top #(
         .s_wake_kick      (wake_kick),
         // QP notices (each write of context word 0, also seen by the descriptor cache and the
         // completion unit in the same transfer) and flush notices (QP errors)
-        .s_qp_valid       (qpcfg_valid),
-        .s_qp_ready       (qpcfg_ready),
+        .s_qp_valid       (qpcfg_valid && tmr_qpcfg_ready),
+        .s_qp_ready       (sched_qp_ready),
         .s_qp_qpn         (qpcfg_qpn),
         .s_flush_valid    (flush_valid && flush_ack_ready),
         .s_flush_ready    (flush_note_ready),
@@ -1869,14 +1871,19 @@ module omr_top #(
 
     // -----------------------------------------------------------------------------------------
     // Retransmit timer wheel: arms from the segmenter, commands from and fires to the requester
-    // ACK handling
+    // ACK handling, QP notices (with a ready of its own, ANDed into qpcfg_ready)
     // -----------------------------------------------------------------------------------------
 
+    // The notice is taken when the scheduler and the timer wheel are both ready (registers of
+    // their units); every other observer sees qpcfg_valid && qpcfg_ready
+    assign qpcfg_ready = sched_qp_ready && tmr_qpcfg_ready;
+
     omr_retx_timer #(
-        .QPN_W     (QPN_W),
-        .SLOTS     (TIMER_SLOTS),
-        .FIRE_DEPTH(4),
-        .LINK_K    (TIMER_LINK_K)
+        .QPN_W        (QPN_W),
+        .SLOTS        (TIMER_SLOTS),
+        .FIRE_DEPTH   (4),
+        .LINK_K       (TIMER_LINK_K),
+        .STALE_ENTRIES(4)
     ) u_retx_timer (
         .clk             (core_clk),
         .rst             (core_rst),
@@ -1889,6 +1896,10 @@ module omr_top #(
         .s_tmr_cmd_ready (tmr_cmd_ready),
         .s_tmr_cmd_qpn   (tmr_cmd_qpn),
         .s_tmr_cmd_k     (tmr_cmd_k),
+        .s_qpcfg_valid   (qpcfg_valid && sched_qp_ready),
+        .s_qpcfg_ready   (tmr_qpcfg_ready),
+        .s_qpcfg_qpn     (qpcfg_qpn),
+        .s_qpcfg_state   (qpcfg_state),
         .m_tmr_fire_valid(tmr_fire_valid),
         .m_tmr_fire_ready(tmr_fire_ready),
         .m_tmr_fire_qpn  (tmr_fire_qpn),
