@@ -17,6 +17,7 @@
 // check on m_tmr_fire_valid 8 cycles. Handshakes: valid/ready; s_tmr_arm_ready, s_tmr_cmd_ready
 // are arbiter grants (they depend on their valid), low during the init walk (max(SLOTS,
 // NUM_QP/16) cycles); s_qpcfg_ready is a register; a full fire FIFO holds the walk only.
+// cfg_retx_tick is registered (a change applies one cycle later).
 `default_nettype none
 
 `include "omr_defs.vh"
@@ -141,11 +142,21 @@ module omr_retx_timer #(
     // ---------------------------------------------------------------------------------------------
     reg  [      15:0] tick_cnt_reg;
     reg  [PEND_W-1:0] pend_reg;
-    wire              stopped = (cfg_retx_tick == 16'd0);
-    // A tick ends at a count of cfg_retx_tick - 1 or more, so a tick lowered below the running
-    // count ends at once instead of waiting for the count to wrap
-    wire              tick = running && !stopped && (tick_cnt_reg >= (cfg_retx_tick - 16'd1));
+    // The tick setting is registered here: no path from it to the stream grants
+    reg  [      15:0] cfg_tick_reg;
+    wire              stopped = (cfg_tick_reg == 16'd0);
+    // A tick ends at a count of the tick - 1 or more, so a tick lowered below the running count
+    // ends at once instead of waiting for the count to wrap
+    wire              tick = running && !stopped && (tick_cnt_reg >= (cfg_tick_reg - 16'd1));
     wire              issue_visit;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            cfg_tick_reg <= 16'd0;
+        end else begin
+            cfg_tick_reg <= cfg_retx_tick;
+        end
+    end
 
     always @(posedge clk) begin
         if (rst) begin
