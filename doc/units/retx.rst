@@ -40,34 +40,34 @@ Interfaces
 
 All streams follow the valid/ready rules of the Architecture document, "Streams between units".
 
-=============================== ==========================================================================
-Ports                           Function
-=============================== ==========================================================================
-``clk``, ``rst``                core clock, synchronous reset
-``cfg_retx_tick[15:0]``         core_clk cycles per wheel tick, from the register ``RETX_TICK`` (reset
-                                value: ``omr_top``'s parameter ``RETX_TICK``); 0 stops the wheel (no tick,
-                                no check); else at least 4 (``OMR_RETX_TICK_MIN``, see "Shortest tick")
-``s_tmr_arm_valid``, ``_ready`` arm from the segmenter, at the end of a turn that sent packets
-``s_tmr_arm_qpn[QPN_W]``        QP
-``s_tmr_arm_code[5]``           timeout code of context word 0 (0: no timer, the arm links nothing);
-                                the link is for ``k = code - 1``
-``s_tmr_cmd_valid``, ``_ready`` link command from the requester ACK handling (the result of a check)
-``s_tmr_cmd_qpn[QPN_W]``        QP
-``s_tmr_cmd_k[5]``              exponent: link for ``2^k`` ticks (0 to 30)
-``m_tmr_fire_valid``, ``_ready`` timer check to the requester ACK handling
-``m_tmr_fire_qpn[QPN_W]``       QP
-``s_qpcfg_valid``, ``_ready``   QP notice (each write of context word 0, from the register file's
-                                ``qpcfg`` stream): ``omr_top`` passes ``qpcfg_valid &&`` the
-                                scheduler's ready, and ANDs this ready with the scheduler's into
-                                ``qpcfg_ready``
-``s_qpcfg_qpn[QPN_W]``          QP
-``s_qpcfg_state[3]``            state field of the word 0 written (``OMR_QPS_*``)
-``now[31:0]``                   tick position (ticks counted since reset, modulo 2^32), for the ACK
-                                handling's round groups
-``evt[3:0]``                    counter events (below), registered
-``init_done``                   the slot heads and the armed bits are cleared; until then
-                                ``s_tmr_arm_ready`` and ``s_tmr_cmd_ready`` are low
-=============================== ==========================================================================
+================================= ==========================================================================
+Ports                             Function
+================================= ==========================================================================
+``clk``, ``rst``                  core clock, synchronous reset
+``cfg_retx_tick[15:0]``           core_clk cycles per wheel tick, from the register ``RETX_TICK`` (reset
+                                  value: ``omr_top``'s parameter ``RETX_TICK``); 0 stops the wheel (no tick,
+                                  no check); else at least 4 (``OMR_RETX_TICK_MIN``, see "Shortest tick")
+``s_tmr_arm_valid``, ``_ready``   arm from the segmenter, at the end of a turn that sent packets
+``s_tmr_arm_qpn[QPN_W]``          QP
+``s_tmr_arm_code[5]``             timeout code of context word 0 (0: no timer, the arm links nothing);
+                                  the link is for ``k = code - 1``
+``s_tmr_cmd_valid``, ``_ready``   link command from the requester ACK handling (the result of a check)
+``s_tmr_cmd_qpn[QPN_W]``          QP
+``s_tmr_cmd_k[5]``                exponent: link for ``2^k`` ticks (0 to 30)
+``m_tmr_fire_valid``, ``_ready``  timer check to the requester ACK handling
+``m_tmr_fire_qpn[QPN_W]``         QP
+``s_qpcfg_valid``, ``_ready``     QP notice (each write of context word 0, from the register file's
+                                  ``qpcfg`` stream): ``omr_top`` passes ``qpcfg_valid &&`` the
+                                  scheduler's ready, and ANDs this ready with the scheduler's into
+                                  ``qpcfg_ready``
+``s_qpcfg_qpn[QPN_W]``            QP
+``s_qpcfg_state[3]``              state field of the word 0 written (``OMR_QPS_*``)
+``now[31:0]``                     tick position (ticks counted since reset, modulo 2^32), for the ACK
+                                  handling's round groups
+``evt[3:0]``                      counter events (below), registered
+``init_done``                     the slot heads and the armed bits are cleared; until then
+                                  ``s_tmr_arm_ready`` and ``s_tmr_cmd_ready`` are low
+================================= ==========================================================================
 
 ``s_tmr_arm_ready`` and ``s_tmr_cmd_ready`` are grants of the issue arbiter (below) and depend
 on their valid; neither waits for a QP's state or for the fire FIFO. ``m_tmr_fire_*`` comes
