@@ -88,7 +88,8 @@ request is offered, since the cell choice serves one QPN per cycle).
 
 Cell choice (``omr_desc_ways``, combinational before stage 1's record read): for the notice, else
 the offered new request, else the hint, the QP's set is read from the copies: the way whose
-valid owner tag matches; without a match the victim: an invalid way; else the rotating way if
+valid owner tag matches; without a match the victim: an invalid way with nothing held in it (a
+cell can be invalid and held only after a QP notice, below); else the rotating way if
 its owner has used it and nothing is held in it; else the lowest way that is so; else the
 rotating way. Each set has its own rotating way, which steps by one at every takeover in that set
 (with the record write of the taken cell), so the cells of a set are taken in turn, oldest
@@ -101,9 +102,10 @@ reaches 255, and never while a request waits in it). A replayed request and a la
 their cell. The copies are written with the record, so a lookup sees every record write of an
 earlier cycle; a record written in the lookup's own cycle is a landing, a hint or a notice
 (requests are never back to back in stage 2), none of which gives a QP a cell, so a QP never
-holds two cells of its set. A hint or notice whose QP takes a cell in that same cycle misses it
-(the hint is then dropped, the notice leaves that window; see Decisions and limits). A request reads its cell record and the slot of its index; a landing or a
-hint reads the record of its cell. Stage 2 decides and writes the record back in the same cycle.
+holds two cells of its set. A hint whose QP takes a cell in that same cycle misses it (the hint
+is then dropped); a notice takes that cell (QP notice, below). A request reads its cell record
+and the slot of its index; a landing or a hint reads the record of its cell. Stage 2 decides
+and writes the record back in the same cycle.
 A request is admitted only when stage 2 holds no request and the response sequencer is idle:
 then all data reads of a request are done before the next request can change a window, and the
 only record changes in between come from refill segments and hints, which never write a slot
@@ -187,15 +189,48 @@ wake is the credit's). So a shortage of credits makes a request wait for the ref
 woken by a credit, and never ends its turn with ``hit`` 0 (which the segmenter would answer with
 a second turn).
 
-QP notice. A notice is held in a register and taken by stage 1 in the next cycle (ahead of every
-other event; notices come from firmware QP commands, many cycles apart). In stage 2, if the
-chosen cell's record has the QP as its owner and no request waits in it (``wait`` and ``woken``
-clear), the record is made invalid (``valid``, ``infl``, ``err``, ``used``, ``count`` and
-``deny`` cleared). Refill segments still on their way find the record invalid and are dropped;
-the next owner's reset advances the sequence number past them. So a QP created again with the
-QPN of an earlier one is never served the earlier window: its first request takes a cell and
-refills from its own SQ base. A notice for a QP whose request waits leaves the window (that QP
-is running, not being created).
+QP notice. Every write of a QP's context word 0 sends a notice, whatever its state (the
+re-creation sequence sends three: the reset write of word 0, the line in the reset state, then
+ready-to-send; Architecture, "QP notice"). A notice is held in a register and taken by stage 1 in
+the next cycle (ahead of every other event; notices come from firmware QP commands, many cycles
+apart). Its cell is the one the cell choice gives for its QP, or, when stage 2 holds a new
+request of the same QP in that cycle, that request's cell: the request may be taking a cell that
+the one-cycle-old choice does not show yet, and since a QP never holds two cells of its set, the
+request's cell is the QP's whenever the QP has one (a compare of registers, beside the lookup).
+
+In stage 2 a notice *ends* the QP's window whenever the chosen record has the QP as its owner,
+in any state of the record: the record is made invalid (``valid``, ``infl``, ``err``, ``used``,
+``count`` and ``deny`` cleared), so no later request of the QPN is answered from it, whichever
+life of the QP the request belongs to. Refill segments still on their way find the record
+invalid and are dropped (event 6); the next owner's reset advances the sequence number past
+them. A request waiting in the cell is not lost and is never answered from the ended window:
+
+- it stays in the record (``wait``, with ``woken`` or ``cwait`` as it was), so the cell stays
+  held: it is not taken over, and the cell choice takes an invalid cell as a victim only when
+  nothing is held in it;
+- one waiting for a landing is woken by the notice (no landing of the dropped refill would wake
+  it) and goes to the replay FIFO, where its place is reserved like every waiting request's; one
+  already woken is there; one waiting for a credit is replayed when a credit is handed to it (its
+  reservation is given back at its replay);
+- its replay finds the record invalid and is answered ``hit`` 0 (event 2), with no refill and
+  never with ``err``: a refill error of the ended window is not reported (it would stop the QP and
+  report a QP error on the new life). The segmenter ends its turn with ``RETRY``; the QP's next
+  turn reads the context afresh: in the reset state it stops (``STOPPED``), in the new life it
+  requests from the new ring, takes a cell and refills from its own SQ base.
+
+A refill for the waiting request from the new ring is not possible here: the record's SQ base
+and size are the waiting request's, read with the context before the notice. One response is
+completed from the ended window's refill: a WQE longer than its cell whose cell's segments were
+already answered when the notice came (a response already begun) gets its tail segment from the
+refill its hit started (matched by the record's owner and sequence, which no other event changes
+while the sequencer waits); that segment is not written into the cell. So a QP created again with
+the QPN of an earlier one is never served the earlier window. A request that the segmenter sent
+before the notice and that reaches stage 2 after it belongs to the earlier life and may fill a
+window again from the earlier ring; the re-creation's next notice ends that window, and the last
+(ready-to-send) notice ends every window filled before it, as long as the segmenter sends no
+request of a turn that read the context before that notice (Segmenter document). Every request
+is answered exactly once: the segmenter's slot holds one request at a time and waits for its
+answer by tag, so none waits for an answer that does not come.
 
 Doorbell hint. The hint is held in a register until stage 1 takes it (a newer hint replaces one
 not yet taken). In stage 2, if the record's owner is the hint's QP, no refill is in flight, the
@@ -242,7 +277,13 @@ Hazards and how they are handled
   restarted while it waits (a takeover needs no waiting request; a second request of the same
   QP, which the segmenter never sends, is answered ``hit`` 0), and the refill it waits for always
   returns its last segment (the DMA engine delivers every beat, with ``err`` on failed ones), so
-  every waiting request is woken. The replay FIFO has a place for every waiting request.
+  every waiting request is woken. A QP notice ends the window but not the request: it wakes a
+  request that waits for a landing (the refill's landings no longer match the invalid record),
+  and the replay is answered ``hit`` 0. The replay FIFO has a place for every waiting request;
+  the notice's wake and a landing's wake never share a cycle (one stage 2 event), and the credit
+  wait FIFO's move waits for a cycle without either.
+- A long WQE's tail awaited by the sequencer when a notice ends the window: the tail is matched
+  without the record's ``valid``, so the response completes (above).
 - A refill started from a stale producer index: excluded by the rule on ``sq_pi - index``.
 
 Latency and throughput
@@ -305,11 +346,12 @@ Decisions and limits
   segmenter's request refills the segments past that refill.
 - ``m_rd_req_tag`` counts refill requests (mod 256); the data's tag is not needed, as data
   returns in request order.
-- Any write of word 0 (a class change under traffic, leaving the error state) also drops the
-  QP's window: one refill more, never a wrong WQE.
-- A notice in the cycle in which a request of the same QP takes a cell misses that cell (the
-  cell choice is one cycle old); firmware sends the notice of a creation while the QP is in the
-  reset state, when none of its requests is in flight.
+- Any write of word 0 (a class change under traffic, leaving the error state) also ends the
+  QP's window, and a request of the QP waiting in it is answered ``hit`` 0: one turn and one
+  refill more, never a wrong WQE.
+- A notice in the cycle in which a new request of the same QP is in stage 2 takes that
+  request's cell (the cell choice is one cycle old); a replayed request takes no cell, so the
+  cell choice shows its cell.
 - The cell choice copies sit in flops (enclosure-100g: 256 cells x 12 bits of owner tag and 3
   flags); the lookup is a set select, four compares and a priority choice in front of the record
   RAM's read address.
@@ -344,6 +386,30 @@ with ``hit`` 0).
 What was run
 ------------
 
+- The QP notice ending the window also while a request waits (this version): ``make lint`` and
+  ``make elab`` clean on both configurations. ``unit/desc_cache``: the three credit wait runs
+  pass; the eight runs with the reference model (``enc_s1`` to ``enc_s3``, ``boot_s1`` to
+  ``boot_s3``, ``enc_dm_s1``, ``boot_dm_s1``, seeds 1 to 3) fail with three errors each, all in the
+  second part of the directed notice phase, which checks the rule this version replaces (a
+  notice while a request waits leaving the window): its model expects the waiting request
+  answered as a hit after its refill, and the unit answers ``hit`` 0 (``DESC_MODEL_HIT``); every
+  other phase of those runs, the random ones with DMA errors and reset included, passes with the
+  bound checker on, the new replay assertion included. The model's notice rule and that phase
+  still describe the replaced rule. Top-level runs, all passing: boot-25g
+  ``park_recreate_a``, ``park_recreate_b``, ``write_basic``, the seven ``axi_err_*``,
+  ``cq_overflow``, the four ``aeq_full_*``, ``read_req_directed``, ``read_req_random``,
+  ``read_req_lossy``, the ``read_recreate*`` (eight) and ``resp_recreate_psn``, ``_rwqe``,
+  ``_wb``; enclosure-100g ``write_basic``, ``axi_err_gather``, ``cq_overflow``,
+  ``read_recreate``, ``read_req_random``, ``resp_recreate_rwqe``, ``read_recreate_race``,
+  ``read_recreate_race_fifo``, ``resp_recreate_wb``; ``retx_recreate_boot``,
+  ``resp_recreate_serr_boot`` and ``ack_recreate_flush_boot`` fail with their listed
+  signatures. None of the top-level runs is known to reach a notice while a request waits.
+  ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1``): 39,570 cells (39,287
+  before), 7,466 flip-flops, 12 macros, 6,621 um\ :sup:`2`; worst setup slack on core_clk +161.1
+  ps at the slow corner before placement (``s2_rec_fwd_reg`` to the output ``evt``);
+  combinational input-to-output paths -448.9 ps (``s_wqe_req_valid`` to ``evt``, 6 failing
+  endpoints, as before). The new logic on a timing path: the notice's cell select (a compare of
+  registers) in front of the record RAM's read address, beside the lookup.
 - The credit wait (this round): ``make lint-verilator lint-slang`` clean; ``unit/desc_cache``
   (eight runs) pass (its credit phase fills the 16 waiting places, so its 17th request is still
   answered ``hit`` 0); the credit wait itself is reached by ``enc_cwait_s1``, ``enc_cwait_s2`` and

@@ -4,14 +4,16 @@
 // as one beat, err only with hit 0), refill data only for issued refills and with the DMA's last
 // flag on the final beat, no overflow of the FIFOs whose room is reserved (response, issue,
 // tracking, replay), the one-request-at-a-time rule of stage 2 and the sequencer, the refill
-// credit bound and the bound on waiting requests.
+// credit bound and the bound on waiting requests. QP notice: a request waiting in a cell whose
+// window a notice ended is answered hit 0 at its replay (never from the window, never err).
 module omr_desc_cache_chk #(
     parameter int DATA_W     = 512,
     parameter int QPN_W      = 14,
     parameter int REFILL_OUT = 16,
     parameter int ROUT_W     = 5,
     parameter int PARK_MAX   = 16,
-    parameter int PARK_W     = 5
+    parameter int PARK_W     = 5,
+    parameter int CELL_W     = 8
 ) (
     input logic              clk,
     input logic              rst,
@@ -59,12 +61,48 @@ module omr_desc_cache_chk #(
     input logic              seq_rd,
     input logic              land_fire,
     input logic [ROUT_W-1:0] refill_out_reg,
-    input logic [PARK_W-1:0] park_cnt_reg
+    input logic [PARK_W-1:0] park_cnt_reg,
+    // QP notice in stage 2 and the replay decisions
+    input logic              s2_new,
+    input logic              owner_match,
+    input logic              r_wait,
+    input logic              s2_replay_reg,
+    input logic [CELL_W-1:0] s2_cell_reg,
+    input logic              rsp_push,
+    input logic              hit,
+    input logic              rsp_err,
+    input logic              new_wake
 );
 
     default clocking cb @(posedge clk);
     endclocking
     default disable iff (rst);
+
+    // Cells whose waiting request was held when a QP notice ended the window: its replay is the
+    // cell's next request decision and is answered hit 0, without err
+    logic [(1<<CELL_W)-1:0] ended_wait;
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            ended_wait <= '0;
+        end else begin
+            if (s2_req && s2_replay_reg && ended_wait[s2_cell_reg]) begin
+                a_ended_replay_hit0 :
+                assert (rsp_push && !hit && !rsp_err)
+                else
+                    $error(
+                        "omr_desc_cache: replay in cell %0d after a QP notice not hit 0",
+                        s2_cell_reg
+                    );
+                ended_wait[s2_cell_reg] <= 1'b0;
+            end
+            if (s2_new && owner_match && r_wait) ended_wait[s2_cell_reg] <= 1'b1;
+        end
+    end
+
+    c_notice_wake :
+    cover property (new_wake);
+    c_notice_held :
+    cover property (s2_new && owner_match && r_wait);
 
     // Handshakes
     a_rsp_hold :
@@ -152,7 +190,8 @@ bind omr_desc_cache omr_desc_cache_chk #(
     .REFILL_OUT(REFILL_OUT),
     .ROUT_W    (ROUT_W),
     .PARK_MAX  (PARK_MAX),
-    .PARK_W    (PARK_W)
+    .PARK_W    (PARK_W),
+    .CELL_W    (CELL_W)
 ) u_omr_desc_cache_chk (
     .clk              (clk),
     .rst              (rst),
@@ -197,5 +236,14 @@ bind omr_desc_cache omr_desc_cache_chk #(
     .seq_rd           (seq_rd),
     .land_fire        (land_fire),
     .refill_out_reg   (refill_out_reg),
-    .park_cnt_reg     (park_cnt_reg)
+    .park_cnt_reg     (park_cnt_reg),
+    .s2_new           (s2_new),
+    .owner_match      (owner_match),
+    .r_wait           (r_wait),
+    .s2_replay_reg    (s2_replay_reg),
+    .s2_cell_reg      (s2_cell_reg),
+    .rsp_push         (rsp_push),
+    .hit              (hit),
+    .rsp_err          (rsp_err),
+    .new_wake         (new_wake)
 );

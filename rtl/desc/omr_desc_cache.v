@@ -11,8 +11,8 @@
 // covers its WQE or the refill ends, so responses leave out of request order. hit = 0 (one
 // beat): no refill credit, no room to wait, or the cell is held by another QP; err = 1: the
 // refill it waited for returned an AXI error. A hint for the owner of a cell starts the refill
-// past the window; a notice (the QP's context word 0 written) drops the QP's window unless a
-// request waits in it. Record RAM cleared after reset (DESC_CELLS cycles, ready low meanwhile).
+// past the window; a notice (the QP's context word 0 written) ends the QP's window, and a request
+// waiting in it is answered hit = 0. Record RAM cleared after reset (DESC_CELLS cycles).
 // omr_desc_refill issues refills and returns their segments in request order; omr_desc_rsp
 // answers. Latency: request to first response beat 2 cycles on a hit; a waiting request is
 // answered 4 cycles after its WQE's last segment lands. Throughput: one request per 2 cycles (per
@@ -396,8 +396,17 @@ module omr_desc_cache #(
     wire s1_valid = req_grant || land_fire || hint_grant || new_grant;
     wire [CELL_W-1:0] req_cell = rp_valid ? rp_cell : lk_cell;
     wire [CELL_W-1:0] hint_cell = (WAY_W == 0) ? hint_qpn_reg[CELL_W-1:0] : lk_cell;
-    wire [CELL_W-1:0] s1_cell = (req_grant && rp_valid) ? rp_cell : (land_fire ? land_cell :
-        (hint_grant ? hint_cell : lk_cell));
+    // A new request of the notice's QP in stage 2 may take a cell in this cycle, which the cell
+    // choice (one cycle old) does not show yet: the notice then takes that request's cell (a QP
+    // never holds two cells of its set, so it is the QP's cell if the request takes or keeps
+    // one; otherwise it is another QP's, and stage 2 finds no owner match there). From registers
+    // only, beside the lookup.
+    wire new_s2_same = s2_valid_reg && s2_req_reg && !s2_replay_reg &&
+        (s2_owner_reg == new_qpn_reg[QPN_W-1:SET_W]) &&
+        (s2_cell_reg[CELL_W-1:WAY_W] == new_qpn_reg[SET_W-1:0]);
+    wire [CELL_W-1:0] s1_cell = (new_grant && new_s2_same) ? s2_cell_reg :
+        ((req_grant && rp_valid) ? rp_cell : (land_fire ? land_cell :
+        (hint_grant ? hint_cell : lk_cell)));
     wire [SLOT_W-1:0] s1_slot = rp_valid ? rp_slot : s_wqe_req_idx[SLOT_W-1:0];
 
     // Stage 2 registers
@@ -591,7 +600,8 @@ module omr_desc_cache #(
     wire [3:0] eff_sq_log = s2_replay_reg ? r_sq_log : s2_sq_log_reg;
 
     // Landing: still the cell's current refill and the next segment of the window
-    wire land_match = r_valid && (r_owner == s2_owner_reg) && (r_seq == s2_seq_reg);
+    wire land_seq_match = (r_owner == s2_owner_reg) && (r_seq == s2_seq_reg);
+    wire land_match = r_valid && land_seq_match;
     wire land_contig = (s2_idx_reg == r_end) && (r_cnt < SLOTS_C);
     wire land_write = s2_land && land_match && land_contig && !s2_err_reg;
     // The waiting request's WQE is all in once this segment is written: the waiting index is in
@@ -606,6 +616,9 @@ module omr_desc_cache #(
         {{(5 - NSEG_W) {1'b0}}, w_nseg});
     wire wake = s2_land && land_match && r_wait && !r_woken && !r_cwait &&
         (s2_last_reg || w_covered);
+    // A QP notice wakes a request of the QP that waits for a landing (its refill is dropped, so
+    // no landing would wake it); its replay finds the record invalid and is answered hit 0
+    wire new_wake = s2_new && owner_match && r_wait && !r_woken && !r_cwait;
 
     assign dat_wr_en = land_write;
 
@@ -654,10 +667,13 @@ module omr_desc_cache #(
                 rec_new[R_WOKEN] = 1'b1;
             end
         end else if (s2_new) begin
-            // The QP was configured again (a new QP may have its QPN): its window is dropped,
-            // unless a request of the QP waits. Refill segments on their way find the record
-            // invalid and are dropped; a new owner's reset advances the sequence past them.
-            if (owner_match && !r_wait && !r_woken) begin
+            // The QP's context word 0 was written (a QP created again may have its QPN): its
+            // window ends in any case. Refill segments on their way find the record invalid and
+            // are dropped; a new owner's reset advances the sequence past them. A request waiting
+            // in the cell keeps it held (wait, woken) and is answered hit 0 at its replay, never
+            // from the window: one waiting for a landing is woken now, one woken already or
+            // waiting for a credit is replayed as before.
+            if (owner_match) begin
                 rec_new[R_VALID]            = 1'b0;
                 rec_new[R_INFL]             = 1'b0;
                 rec_new[R_ERR]              = 1'b0;
@@ -665,12 +681,17 @@ module omr_desc_cache #(
                 rec_new[R_CNT_LSB+:CNT_W]   = {CNT_W{1'b0}};
                 rec_new[R_DENY_LSB+:DENY_W] = {DENY_W{1'b0}};
             end
+            if (new_wake) begin
+                rec_new[R_WOKEN] = 1'b1;
+            end
         end else if (s2_hint) begin
             // Prefetch for the owner: the segments past the window that the doorbell announces
             want_refill = owner_match && !r_infl && (r_cnt < SLOTS_C) && sq_more_at_end &&
                 credit_ok;
         end else if (s2_req) begin
-            if (s2_replay_reg && owner_match) begin
+            // A replayed request is the record's waiting request, whose owner it is, or was
+            // before a QP notice ended the window (then the record is invalid: hit 0 below)
+            if (s2_replay_reg) begin
                 rec_new[R_WAIT]  = 1'b0;
                 rec_new[R_WOKEN] = 1'b0;
                 rec_new[R_CWAIT] = 1'b0;
@@ -862,7 +883,7 @@ module omr_desc_cache #(
         .s_seq_tag      (q_tag),
         .s_seq_tail     (hit_tail),
         .s_seq_tail_idx (seq_tail_idx),
-        .s_land_valid   (s2_land && land_match),
+        .s_land_valid   (s2_land && land_seq_match),
         .s_land_cell    (s2_cell_reg),
         .s_land_idx     (s2_idx_reg),
         .s_land_seg     (tail_data),
@@ -901,8 +922,8 @@ module omr_desc_cache #(
     // they began to wait (one per cell, within the park count, so it never overflows). While it
     // holds an entry, a free credit is reserved for its head, which moves to the replay FIFO,
     // and no other decision starts a refill: credits go to the waiting requests in order, and a
-    // woken request always finds its own. A move waits for a cycle without a landing in stage 2
-    // (the landing's wake takes the replay FIFO's input).
+    // woken request always finds its own. A move waits for a cycle without a landing or a QP
+    // notice in stage 2 (their wake takes the replay FIFO's input).
     // ---------------------------------------------------------------------------------------------
     reg  [ROUT_W-1:0] cw_rsv_reg;
     wire              cw_valid;
@@ -911,7 +932,7 @@ module omr_desc_cache #(
     wire [PARK_W-1:0] cw_level;
     wire [  ROUT_W:0] cred_used = {1'b0, refill_out_reg} + {1'b0, cw_rsv_reg};
     wire              cred_free = (cred_used < REFILL_OUT);
-    wire              cw_wake = cw_valid && cred_free && !s2_land;
+    wire              cw_wake = cw_valid && cred_free && !s2_land && !s2_new;
 
     omr_fifo_sync #(
         .WIDTH(RP_W),
@@ -940,8 +961,8 @@ module omr_desc_cache #(
     end
 
     assign credit_ok  = cred_free && !cw_valid;
-    assign rp_s_valid = wake || cw_wake;
-    assign rp_s_data  = wake ? {s2_cell_reg, r_widx[SLOT_W-1:0]} : cw_data;
+    assign rp_s_valid = wake || new_wake || cw_wake;
+    assign rp_s_data  = (wake || new_wake) ? {s2_cell_reg, r_widx[SLOT_W-1:0]} : cw_data;
 
     // Refill to omr_desc_refill: from the window end after the update (a slide keeps the end, a
     // hint starts there), from the request index after a restart or a takeover, from the index

@@ -3,11 +3,11 @@
 // each cell record's owner tag and of its valid, used and held (a request waits or is woken)
 // flags is kept here in flops, written with every record write (wr_*), so that the cell of a
 // lookup is known before its record is read: the way whose valid tag matches; without a match
-// the victim, an invalid way, else the rotating way if its owner has used it and nothing is
-// held in it, else the lowest such way, else the rotating way (stage 2 then applies the takeover
-// rules to its record). Each set has its own rotating way, which steps on every takeover in that
-// set (step, with the record write of the taken cell), so the ways of a set are taken in turn
-// (first in, first out) whatever the order of the QPs of other sets.
+// the victim, an invalid way with nothing held in it, else the rotating way if its owner has used
+// it and nothing is held in it, else the lowest such way, else the rotating way (stage 2 then
+// applies the takeover rules to its record). Each set has its own rotating way, which steps on
+// every takeover in that set (step, with the record write of the taken cell), so the ways of a
+// set are taken in turn (first in, first out) whatever the order of the QPs of other sets.
 // With WAYS 1 the cell is the QP's low QPN bits (direct-mapped).
 // Latency: combinational lookup; a record write in cycle t is seen by lookups from cycle t+1.
 `default_nettype none
@@ -105,7 +105,9 @@ module omr_desc_ways #(
                 localparam [WAY_W-1:0] WI = w;
                 wire [CELL_W-1:0] c = {set, WI};
                 assign hit[w]  = valid_reg[c] && (owner_reg[c] == own);
-                assign free[w] = !valid_reg[c];
+                // an invalid cell is free unless a request is held in it (a QP notice ended
+                // its window while the request waited; it is answered at its replay)
+                assign free[w] = !valid_reg[c] && !held_reg[c];
                 assign elig[w] = used_reg[c] && !held_reg[c];
             end
 
