@@ -1977,6 +1977,7 @@ module omr_top #(
         .s_qperr_status    (qperr_status),
         .s_qpcfg_valid     (qpcfg_valid && qpcfg_ready),
         .s_qpcfg_qpn       (qpcfg_qpn),
+        .s_qpcfg_state     (qpcfg_state),
         .m_ctx_req_valid   (ctx_req_valid[`OMR_CTXC_CMPL]),
         .m_ctx_req_ready   (ctx_req_ready[`OMR_CTXC_CMPL]),
         .m_ctx_req_qpn     (ctx_req_qpn[`OMR_CTXC_CMPL*QPN_W+:QPN_W]),

@@ -222,9 +222,10 @@ asynchronous event (code 4, the QPN, the cause) and one flush request ``{qpn, st
 report's status as the cause. Every later report of that QP while its episode is open is
 absorbed (no write, no event, no flush), except status 3 (``WR_FLUSH``: work posted to an errored
 QP, reported by the segmenter), which queues a flush with status 3 only. An episode is held in
-an ``EPI_ENTRIES`` (8) table of QPNs in flops; it closes when its QP is configured again by
-firmware (a register-file QP command write with word 0, observed on the ``qpcfg`` stream) or
-when its entry is replaced by a ninth episode (oldest first). A report of the context cache
+an ``EPI_ENTRIES`` (8) table of QPNs in flops; it closes at a QP notice of its QP (firmware's
+write of context word 0 through the register file, any state, observed on the ``qpcfg`` stream;
+served the cycle after the notice, below) or when its entry is replaced by a ninth episode
+(oldest first). A report of the context cache
 (source 0: the context line could not be read, or its write-back failed every attempt) does not
 enter the merge: it takes a register of its own and queues one event with code 5 (QP context
 lost), nothing else (no state write, no flush, no episode): the QP's line is the cache's error
@@ -247,6 +248,39 @@ four-entry queue: the ACK handling completes the QP's WQEs from ``sq_done`` up t
 the first with the cause and the rest ``WR_FLUSH`` (3) (Requester ACK handling document; run by
 ``top/axi_err_gather_*`` and ``top/axi_err_scatter_*``, which pass). What the flush reports when
 the WQEs or the context cannot be read is in "Flush outcomes" below.
+
+**QP notice: reports of a QP's earlier life.** A QP created again shares nothing with its earlier
+life (Architecture document, "QP notice"): an error report of the earlier life that the unit
+still holds when firmware starts the re-creation must not open an episode on the new life (set
+its error state, flush its WQEs, or absorb the new life's reports as part of an open episode).
+The unit observes the notice with its ``state`` (``s_qpcfg_*``, one pulse per notice taken) in
+the common notice register (``omr_qp_notice``): a notice taken in cycle ``T`` is served in
+``T + 1``, where its QPN is compared with the QPNs the unit holds (registers only; none of these
+compares is on the path of ``s_qperr_ready``). Any notice closes the QP's episode then. A notice
+whose ``state`` is not ready-to-send *ends* the QP's reports and flushes held in the unit:
+
+- a report in E1 is dropped (where it waits, or as it moves to E2);
+- a report a source offers in ``T + 1`` (raised before the notice, and held until taken by the
+  valid/ready rule) is marked and dropped when the merge takes it; a report raised later is its
+  source's own to end;
+- a report in E2: its state write, if not yet accepted, is already raised on the context port
+  and completes (valid/ready), then the report leaves E2 with no event, no flush and no episode.
+  That write sets the error state in a line firmware writes again in the re-creation's next
+  command (the whole line in the reset state, then word 0 ready-to-send). An event E2 pushes in
+  ``T + 1`` itself goes out, and an event already in the event register goes out: the earlier
+  life's error did happen and firmware may read it; neither changes the new life's state;
+- a flush in the flush queue (four entries, each with a QPN copy and an *ended* bit): every
+  queued flush of the QPN is marked ended, except the head when it is presented on ``m_flush``
+  (valid raised: it completes, and the requester ACK handling's own ending covers it); a flush
+  E2 pushes in ``T + 1`` enters ended. An ended flush is dropped when it reaches the head,
+  without being presented.
+
+A notice with ``state`` ready-to-send (the last step of a creation, or a class change) ends
+nothing. A context cache report (source 0, event code 5 only) is not ended: it changes no state.
+The ended reports and flushes have no counter event (the unit's eight event bits are in use);
+the bound checker counts each kind (``omr_completion_qperr_chk``, covers ``c_end_*``). A report
+that a source sends after the notice is taken as usual: ending the reports still held in the
+source units is theirs (Architecture document, "QP notice").
 
 Flush outcomes
 --------------
@@ -304,9 +338,10 @@ ends the turn (``STOPPED``) in any state other than ready-to-send, so the QP sen
 any turn that starts after the state write; packets of a turn already running when the error is
 reported (up to the turn's burst) are still sent.
 
-Pipeline: round-robin merge of sources 1 to 4 into E1 (source 0 has its own register); E1 compares the QPN with the episode table (8 equality
-compares of ``QPN_W`` bits) and with E2 (an episode opened there is not in the table yet), and
-drops an absorbed report; E2 issues the context write and, when it is accepted and the event
+Pipeline: round-robin merge of sources 1 to 4 into E1 (source 0 has its own register); E1
+compares the QPN with the episode table (8 equality compares of ``QPN_W`` bits) and with E2 (an
+episode opened there, and not ended by a notice, is not in the table yet), and drops an absorbed
+report; E2 issues the context write and, when it is accepted and the event
 register and flush queue have room, pushes them and updates the table. Three cycles from a
 report to the flush plus the context cache's acceptance; one report per cycle when absorbed or
 flush-only, one per two cycles when opening an episode.
@@ -347,12 +382,35 @@ Not built yet
 - A WQE that fails a check other than the length (opcode, ``nsge``, ``nseg``) is reported with
   status 8.
 - Counter events of the error path: the unit's eight event bits are all in use; event 6 counts
-  every queued asynchronous event, QP errors included.
+  every queued asynchronous event, QP errors included. Reports and flushes ended by a QP notice
+  are not counted either (the bound checker covers them).
 - Fatal DMA errors and context write-back poisoning as events of their own (a failed write-back
   is reported as a QP error of its QP by the context cache).
 
 Verification status
 -------------------
+
+Run on the QP notice ending of the error path (this version): ``make lint`` and ``make elab``
+clean on both configurations; boot-25g ``top/cq_overflow_boot``, the four ``top/aeq_full_*_boot``,
+the seven ``top/axi_err_*_boot`` and the re-creation runs (``top/*recreate*``), enclosure-100g
+``top/cq_overflow_enc``, ``top/axi_err_gather_enc`` and ``top/write_basic_enc`` pass (the three
+listed re-creation runs fail with their known signatures). None of them is known to reach a
+notice while the unit holds a report of the QP; the top-level tests of that case are written
+separately from this design. A private smoke bench of ``omr_completion_qperr`` alone (outside the
+repository, not part of ``dv/``; its bound checker on, with the flush queue shadow) ran the
+cases of "QP notice" above: a queued flush of the QP behind the presented head dropped and never
+presented, the head and the other QP's flushes delivered, the QP's event already pushed out; a
+report in E2 with its state write raised: the write completes, no event, no flush, and the QP's
+next report opens an episode; a report in E1 dropped; a report a source held offered at the
+notice dropped when taken; a ready-to-send notice ending nothing: all as specified; on a copy
+with the ending switched off, 8 of its checks fail. ``make
+synth`` of the unit alone: boot-25g 46,675 cells (46,260 before), 8,833 flip-flops, no macros,
+6,674 um\ :sup:`2`, worst setup slack on core_clk -22.1 ps (2 failing endpoints; -78.4 ps before),
+still from ``u_cq/s1_idx_reg`` to the output ``s_qperr_ready`` (the notice's compares are not on
+it), input-to-output -496.6 ps (``cfg_aeq_en`` to ``s_qperr_ready``, 55 endpoints); enclosure-100g
+47,458 cells, 8,629 flip-flops, 16 macros, 11,087 um\ :sup:`2`, -59.7 ps (the CQ context RAM's
+read register to ``s_qperr_ready``), input-to-output -528.4 ps (the same input and output). The
+flush queue in flops replaces the four-entry FIFO, with a QPN compare per entry.
 
 Run on the write error queue and its credit (this version): ``make lint-verilator
 lint-slang`` and ``make elab`` pass on both configurations, and Verible's format check on the

@@ -2,7 +2,10 @@
 // path). Handshakes: the context write request and the event hold valid and payload until taken;
 // at most one source is granted per cycle and only a requesting one. Ordering: every event and
 // every flush that opens an episode is preceded by the acceptance of its QP's error state write
-// (the write is a set-bits write of word 0 only); the flush queue never overflows.
+// (the write is a set-bits write of word 0 only); the flush queue never overflows; a flush
+// presented holds until taken. QP notice: no episode is opened for the QPN of a notice served
+// in that cycle with a state other than ready-to-send, and no ended flush is presented; covers
+// of each kind of ended work (report taken ended, E1, E2, flush dropped).
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -25,7 +28,18 @@ module omr_completion_qperr_chk #(
     input wire                      flush_push,
     input wire                      flush_room,
     input wire                      e2_open,
-    input wire [         QPN_W-1:0] e2_qpn
+    input wire [         QPN_W-1:0] e2_qpn,
+    input wire                      m_flush_valid,
+    input wire                      m_flush_ready,
+    input wire [         QPN_W-1:0] m_flush_qpn,
+    input wire [               7:0] m_flush_status,
+    input wire                      ntc_end,
+    input wire [         QPN_W-1:0] ntc_qpn,
+    input wire                      epi_insert,
+    input wire                      take_ended,
+    input wire                      e1_end_now,
+    input wire                      e2_end_now,
+    input wire                      fl_drop
 );
 
     // The context cache's reports (source OMR_QPERR_CTX) have their own register beside the merge
@@ -61,6 +75,66 @@ module omr_completion_qperr_chk #(
     a_flush_room :
     assert property (@(posedge clk) disable iff (rst) flush_push |-> flush_room)
     else $error("omr_completion_qperr: flush pushed into a full queue");
+
+    a_flush_hold :
+    assert property (@(posedge clk) disable iff (rst)
+        m_flush_valid && !m_flush_ready |=> m_flush_valid && $stable(
+        {m_flush_qpn, m_flush_status}
+    ))
+    else $error("omr_completion_qperr: flush dropped or changed before ready");
+
+    a_end_no_episode :
+    assert property (@(posedge clk) disable iff (rst) ntc_end && epi_insert |-> (e2_qpn != ntc_qpn))
+    else $error("omr_completion_qperr: episode of QP %0d opened as its notice ends it", e2_qpn);
+
+    // Shadow of the flush queue: a flush of the notice's QP queued behind the presented head when
+    // a notice with a state other than ready-to-send is served (or pushed then) is never
+    // presented; every flush presented or dropped is the queue's oldest
+    typedef struct {
+        bit [QPN_W-1:0] qpn;
+        bit             ended;
+    } fl_t;
+    fl_t fl_q[$];
+    always @(posedge clk) begin
+        if (rst) begin
+            fl_q.delete();
+        end else begin
+            automatic bit presented = m_flush_valid;
+            if ((m_flush_valid && m_flush_ready) || fl_drop) begin
+                if (fl_q.size() == 0) begin
+                    $error("omr_completion_qperr: flush taken or dropped from an empty queue");
+                end else begin
+                    if (m_flush_valid && (fl_q[0].ended || fl_q[0].qpn != m_flush_qpn))
+                        $error(
+                            "omr_completion_qperr: flush of QP %0d presented (ended %0d)",
+                            m_flush_qpn,
+                            fl_q[0].ended
+                        );
+                    if (fl_drop && !fl_q[0].ended)
+                        $error(
+                            "omr_completion_qperr: flush of QP %0d dropped, not ended", fl_q[0].qpn
+                        );
+                    void'(fl_q.pop_front());
+                    presented = 1'b0;
+                end
+            end
+            if (ntc_end) begin
+                foreach (fl_q[k]) begin
+                    if (!(k == 0 && presented) && fl_q[k].qpn == ntc_qpn) fl_q[k].ended = 1'b1;
+                end
+            end
+            if (flush_push) fl_q.push_back('{e2_qpn, ntc_end && (e2_qpn == ntc_qpn)});
+        end
+    end
+
+    c_end_take :
+    cover property (@(posedge clk) disable iff (rst) take_ended);
+    c_end_e1 :
+    cover property (@(posedge clk) disable iff (rst) e1_end_now);
+    c_end_e2 :
+    cover property (@(posedge clk) disable iff (rst) e2_end_now);
+    c_end_flush :
+    cover property (@(posedge clk) disable iff (rst) fl_drop);
 
     // QPNs whose state write was accepted and whose episode's event and flush are not yet pushed
     bit written[bit [QPN_W-1:0]];
@@ -105,7 +179,18 @@ bind omr_completion_qperr omr_completion_qperr_chk #(
     .flush_push     (e2_pop && e2_flush_reg),
     .flush_room     (flush_s_ready),
     .e2_open        (e2_open_reg),
-    .e2_qpn         (e2_qpn_reg)
+    .e2_qpn         (e2_qpn_reg),
+    .m_flush_valid  (m_flush_valid),
+    .m_flush_ready  (m_flush_ready),
+    .m_flush_qpn    (m_flush_qpn),
+    .m_flush_status (m_flush_status),
+    .ntc_end        (ntc_end),
+    .ntc_qpn        (ntc_qpn),
+    .epi_insert     (epi_insert),
+    .take_ended     (take_ended),
+    .e1_end_now     (e1_end_now),
+    .e2_end_now     (e2_end_now),
+    .fl_drop        (fl_drop)
 );
 
 `default_nettype wire

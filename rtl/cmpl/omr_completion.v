@@ -102,9 +102,11 @@ module omr_completion #(
     output wire [           NUM_QPERR-1:0] s_qperr_ready,
     input  wire [     NUM_QPERR*QPN_W-1:0] s_qperr_qpn,
     input  wire [NUM_QPERR*`OMR_CQS_W-1:0] s_qperr_status,
-    // QP configured by firmware (register file qpcfg stream, observed): ends its error episode
+    // QP notice (register file qpcfg stream, observed): closes the QP's error episode; a state
+    // other than ready-to-send ends the QP's error reports and flushes held in the unit
     input  wire                            s_qpcfg_valid,
     input  wire [               QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [          `OMR_QPS_W-1:0] s_qpcfg_state,
     // Context cache client port (error state writes; no reads)
     output wire                            m_ctx_req_valid,
     input  wire                            m_ctx_req_ready,
@@ -286,6 +288,7 @@ module omr_completion #(
     wire [`OMR_CQS_W-1:0] qpevt_cause;
     wire [           7:0] qpevt_code;
     wire                  qperr_absorbed;
+    wire                  qperr_ended;
 
     omr_completion_qperr #(
         .NUM_SRC(NUM_QPERR),
@@ -299,6 +302,7 @@ module omr_completion #(
         .s_qperr_status (s_qperr_status),
         .s_qpcfg_valid  (s_qpcfg_valid),
         .s_qpcfg_qpn    (s_qpcfg_qpn),
+        .s_qpcfg_state  (s_qpcfg_state),
         .m_ctx_req_valid(m_ctx_req_valid),
         .m_ctx_req_ready(m_ctx_req_ready),
         .m_ctx_req_qpn  (m_ctx_req_qpn),
@@ -316,11 +320,13 @@ module omr_completion #(
         .m_flush_ready  (m_flush_ready),
         .m_flush_qpn    (m_flush_qpn),
         .m_flush_status (m_flush_status),
-        .evt_absorbed   (qperr_absorbed)
+        .evt_absorbed   (qperr_absorbed),
+        .evt_ended      (qperr_ended)
     );
 
-    // An absorbed report is counted by the bound checker only (the event bits are all in use)
-    wire unused_absorbed = qperr_absorbed;
+    // An absorbed report and a report or flush ended by a QP notice are counted by the bound
+    // checker only (the event bits are all in use)
+    wire unused_absorbed = qperr_absorbed || qperr_ended;
 
     // ---------------------------------------------------------------------------------------------
     // Write-out, interrupts, event queue

@@ -1,23 +1,23 @@
 // omr_completion_qperr: QP error path of the completion unit. Merges the QP error reports of
 // NUM_SRC - 1 units (round robin, one report per cycle) and opens one flush episode per errored
 // QP: the first report of a QP without an open episode sets the QP's error state (one posted
-// write of context word 0 with the context cache's set-bits operation, so a concurrent firmware
-// write of the word is never lost), then queues one asynchronous event (code QP error, the QPN,
-// the cause) and one flush (QPN, cause) to the requester ACK handling. Later reports of a QP
-// with an open episode are absorbed, except a WR_FLUSH report (work posted to an errored QP),
-// which queues a flush with that status only. The context cache's reports (its QP's line is
-// lost: the cache's error line) skip the merge: each takes its own register and queues one event
-// with code QP context lost, nothing else, and never waits for the cache or the ACK handling.
-// Episodes are held in an EPI_ENTRIES table (flops, oldest replaced); one closes when its QP is
-// configured again (s_qpcfg) or its entry is replaced: a report after that opens a new episode
-// (the flush completes from the QP's send position, so nothing is completed twice).
+// set-bits write of context word 0, so a concurrent firmware write of the word is never lost),
+// then queues one asynchronous event (code QP error, the QPN, the cause) and one flush (QPN,
+// cause) to the requester ACK handling. Later reports of a QP with an open episode are
+// absorbed, except a WR_FLUSH report, which queues a flush with that status only. The context
+// cache's reports (the QP's line is lost) skip the merge: each takes its own register and
+// queues one event with code QP context lost, and never waits for the cache or the ACK handling.
+// Episodes: an EPI_ENTRIES table (flops, oldest replaced); one closes at a QP notice of its QP
+// (s_qpcfg, any state) or when its entry is replaced. A notice whose state is not ready-to-send,
+// served the cycle after it is taken, ends the QP's reports held in E1, in E2 (a state write
+// already raised completes; no event, flush or episode follows) and offered by a source then
+// (dropped when taken), and its queued flushes but the one presented.
 // Ordering: the event and the flush are queued only after the context cache accepted the state
 // write, so every later context read of the QP (the flush included) sees the error state.
-// Pipeline: E1 (merged report, episode table compare, forwarding from E2) -> E2 (decision;
-// context write, then event and flush push). Latency from a report to the flush: three cycles
-// plus the context cache's acceptance. Handshakes: valid/ready; s_qperr_ready is the
-// round-robin grant while E1 is free (the context cache's: its register free); m_flush is a FIFO
-// head.
+// Pipeline: E1 (merged report, episode table compare, E2 forward) -> E2 (decision; context
+// write, then event and flush push): three cycles to the flush plus the cache's acceptance.
+// Handshakes: valid/ready; s_qperr_ready is the round-robin grant while E1 is free (the context
+// cache's: its register free); m_flush is the flush queue's head.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -35,9 +35,11 @@ module omr_completion_qperr #(
     output wire [           NUM_SRC-1:0] s_qperr_ready,
     input  wire [     NUM_SRC*QPN_W-1:0] s_qperr_qpn,
     input  wire [NUM_SRC*`OMR_CQS_W-1:0] s_qperr_status,
-    // QP configured again by firmware (closes its episode)
+    // QP notice (observed: one per notice taken; closes the QP's episode, and a state other
+    // than ready-to-send ends the QP's reports and flushes held here)
     input  wire                          s_qpcfg_valid,
     input  wire [             QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [        `OMR_QPS_W-1:0] s_qpcfg_state,
     // Context cache client port (posted writes only)
     output wire                          m_ctx_req_valid,
     input  wire                          m_ctx_req_ready,
@@ -58,15 +60,15 @@ module omr_completion_qperr #(
     input  wire                          m_flush_ready,
     output wire [             QPN_W-1:0] m_flush_qpn,
     output wire [        `OMR_CQS_W-1:0] m_flush_status,
-    // Events: a report absorbed by an open episode
-    output wire                          evt_absorbed
+    // Events: a report absorbed by an open episode; a report or flush ended by a QP notice
+    output wire                          evt_absorbed,
+    output wire                          evt_ended
 );
 
     localparam SRC_W = $clog2(NUM_SRC);
     localparam EPI_W = $clog2(EPI_ENTRIES);
     localparam STS_W = `OMR_CQS_W;
     localparam [STS_W-1:0] STS_FLUSH = `OMR_CQS_WR_FLUSH_ERR;
-    localparam FL_W = QPN_W + STS_W;
     localparam integer LAST_EPI = EPI_ENTRIES - 1;
     localparam [EPI_W-1:0] EPI_LAST = LAST_EPI[EPI_W-1:0];
     localparam [`OMR_CTX_TAG_W-1:0] WR_TAG = 0;
@@ -74,6 +76,11 @@ module omr_completion_qperr #(
     localparam [SRC_W-1:0] SRC_CTX = SRC_CTX_I[SRC_W-1:0];
     localparam [7:0] CODE_QP_ERR = `OMR_AEQ_QP_ERR;
     localparam [7:0] CODE_CTX_LOST = `OMR_AEQ_QP_CTX_LOST;
+    localparam FLV_W = $clog2(FLUSH_DEPTH + 1);
+    localparam FLP_W = (FLUSH_DEPTH > 1) ? $clog2(FLUSH_DEPTH) : 1;
+    localparam integer LAST_FL = FLUSH_DEPTH - 1;
+    localparam [FLP_W-1:0] FL_LAST = LAST_FL[FLP_W-1:0];
+    localparam [FLV_W-1:0] FL_FULL = FLUSH_DEPTH[FLV_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -92,6 +99,36 @@ module omr_completion_qperr #(
             omr_param_error_completion_qperr_flush_depth u_error ();
         end
     endgenerate
+
+    // ---------------------------------------------------------------------------------------------
+    // QP notice register: served in the cycle after the notice is taken. ntc_end: a state other
+    // than ready-to-send (ends the QP's reports and flushes); ntc_seen: any notice (closes the
+    // QP's episode); ntc_qpn: the notice's QPN in both cases. Every compare below is of
+    // registers, or of a source's report, into registers: none is on the path of s_qperr_ready.
+    // ---------------------------------------------------------------------------------------------
+    wire             ntc_end;
+    wire [QPN_W-1:0] ntc_qpn;
+    reg              ntc_seen_reg;
+
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_end),
+        .end_qpn  (ntc_qpn)
+    );
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ntc_seen_reg <= 1'b0;
+        end else begin
+            ntc_seen_reg <= s_qpcfg_valid;
+        end
+    end
 
     // ---------------------------------------------------------------------------------------------
     // Merge: round robin over the sources into E1
@@ -124,11 +161,40 @@ module omr_completion_qperr #(
     assign s_qperr_ready = (e1_free ? grant : {NUM_SRC{1'b0}}) |
         ({{(NUM_SRC - 1) {1'b0}}, cx_ready && s_qperr_valid[SRC_CTX_I]} << SRC_CTX);
 
+    // A report a source offers when a notice of its QP is served was raised before the notice
+    // and stays offered until taken (valid/ready): it is marked ended then, and dropped when
+    // taken. Reports raised later are the source's own to end.
+    reg     [NUM_SRC-1:0] src_end_reg;
+    reg     [NUM_SRC-1:0] src_hit;
+    wire    [NUM_SRC-1:0] src_ended = src_end_reg | src_hit;
+    wire                  grant_ended = ((grant & src_ended) != {NUM_SRC{1'b0}});
+    wire                  take_ended = take && grant_ended;
+    integer               j;
+
+    always @* begin
+        for (j = 0; j < NUM_SRC; j = j + 1) begin
+            src_hit[j] = ntc_end && merge_req[j] && (s_qperr_qpn[j*QPN_W+:QPN_W] == ntc_qpn);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            src_end_reg <= {NUM_SRC{1'b0}};
+        end else begin
+            src_end_reg <= src_ended & merge_req & ~(take ? grant : {NUM_SRC{1'b0}});
+        end
+    end
+
+    // E1's report ended by the notice served now: dropped where it is, or on its move to E2
+    wire e1_end_now = ntc_end && e1_valid_reg && (e1_qpn_reg == ntc_qpn);
+
     always @(posedge clk) begin
         if (rst) begin
             e1_valid_reg <= 1'b0;
         end else if (e1_free) begin
-            e1_valid_reg <= grant_valid;
+            e1_valid_reg <= grant_valid && !grant_ended;
+        end else if (e1_end_now) begin
+            e1_valid_reg <= 1'b0;
         end
     end
 
@@ -150,6 +216,7 @@ module omr_completion_qperr #(
     reg     [EPI_ENTRIES-1:0] epi_cfg_hit;
     reg                       e2_valid_reg;
     reg                       e2_open_reg;
+    reg                       e2_ended_reg;
     reg                       e2_flush_reg;
     reg                       e2_evt_reg;
     reg     [      QPN_W-1:0] e2_qpn_reg;
@@ -160,12 +227,12 @@ module omr_completion_qperr #(
     always @* begin
         for (i = 0; i < EPI_ENTRIES; i = i + 1) begin
             epi_hit[i]     = epi_valid_reg[i] && (epi_qpn_reg[i] == e1_qpn_reg);
-            epi_cfg_hit[i] = epi_valid_reg[i] && (epi_qpn_reg[i] == s_qpcfg_qpn);
+            epi_cfg_hit[i] = epi_valid_reg[i] && (epi_qpn_reg[i] == ntc_qpn);
         end
     end
 
-    // E2 opening an episode of the same QP is not in the table yet: forward it
-    wire e1_fwd = e2_valid_reg && e2_open_reg && (e2_qpn_reg == e1_qpn_reg);
+    // E2 opening an episode of the same QP is not in the table yet: forward it (not one ended)
+    wire e1_fwd = e2_valid_reg && e2_open_reg && !e2_ended_reg && (e2_qpn_reg == e1_qpn_reg);
     wire e1_in_episode = (|epi_hit) || e1_fwd;
     wire e1_open = !e1_in_episode;
     wire e1_flush = e1_open || (e1_status_reg == STS_FLUSH);
@@ -174,14 +241,20 @@ module omr_completion_qperr #(
 
     assign e1_move = !e2_valid_reg || e2_pop;
 
-    // A new episode takes the entry at the write pointer (the oldest); a QP configured again
-    // closes its entry. An insert in the same cycle wins over a close of its own entry.
+    // E2's report ended by the notice served now (its event may still be pushed in this cycle:
+    // already queued, the earlier life's error; no flush and no episode follow)
+    wire e2_end_now = ntc_end && e2_valid_reg && (e2_qpn_reg == ntc_qpn);
+    wire epi_insert = e2_pop && e2_open_reg && !e2_ended_reg && !e2_end_now;
+
+    // A new episode takes the entry at the write pointer (the oldest); a QP notice (any state)
+    // closes its entry. An insert in the same cycle wins over a close of its own entry (a
+    // ready-to-send notice; one of another state ends the inserting report).
     always @* begin
         epi_valid_next = epi_valid_reg;
-        if (s_qpcfg_valid) begin
+        if (ntc_seen_reg) begin
             epi_valid_next = epi_valid_reg & ~epi_cfg_hit;
         end
-        if (e2_pop && e2_open_reg) begin
+        if (epi_insert) begin
             epi_valid_next[epi_wr_reg] = 1'b1;
         end
     end
@@ -192,14 +265,14 @@ module omr_completion_qperr #(
             epi_wr_reg    <= {EPI_W{1'b0}};
         end else begin
             epi_valid_reg <= epi_valid_next;
-            if (e2_pop && e2_open_reg) begin
+            if (epi_insert) begin
                 epi_wr_reg <= (epi_wr_reg == EPI_LAST) ? {EPI_W{1'b0}} : epi_wr_reg + 1'b1;
             end
         end
     end
 
     always @(posedge clk) begin
-        if (e2_pop && e2_open_reg) begin
+        if (epi_insert) begin
             epi_qpn_reg[epi_wr_reg] <= e2_qpn_reg;
         end
     end
@@ -223,7 +296,7 @@ module omr_completion_qperr #(
             ctx_done_reg <= 1'b0;
         end else begin
             if (e1_move) begin
-                e2_valid_reg <= e1_valid_reg && e1_keep;
+                e2_valid_reg <= e1_valid_reg && e1_keep && !e1_end_now;
             end
             if (e2_pop) begin
                 ctx_done_reg <= 1'b0;
@@ -233,17 +306,26 @@ module omr_completion_qperr #(
         end
     end
 
+    // An ended E2 report keeps its state write, which is already raised on the context port and
+    // completes (valid/ready); its event and flush are cleared, so it then leaves E2 as soon as
+    // that write is accepted, without an event, a flush or an episode. The write may set the
+    // error state in a line that firmware writes again in its next command of the re-creation.
     always @(posedge clk) begin
         if (e1_move && e1_valid_reg) begin
             e2_open_reg   <= e1_open;
+            e2_ended_reg  <= 1'b0;
             e2_flush_reg  <= e1_flush;
             e2_evt_reg    <= e1_evt;
             e2_qpn_reg    <= e1_qpn_reg;
             e2_status_reg <= e1_status_reg;
+        end else if (e2_end_now && !e2_pop) begin
+            e2_ended_reg <= 1'b1;
+            e2_flush_reg <= 1'b0;
+            e2_evt_reg   <= 1'b0;
         end
     end
 
-    assign evt_absorbed = e1_move && e1_valid_reg && !e1_keep;
+    assign evt_absorbed = e1_move && e1_valid_reg && !e1_keep && !e1_end_now;
 
     // Word 0 with the error state in the state field: ORed into the field, it gives the error
     // state from reset, init and ready-to-send
@@ -321,29 +403,88 @@ module omr_completion_qperr #(
     assign m_evt_cause = evt_cause_reg;
     assign m_evt_code  = evt_lost_reg ? CODE_CTX_LOST : CODE_QP_ERR;
 
-    wire [                 FL_W-1:0] flush_m_data;
-    wire [$clog2(FLUSH_DEPTH+1)-1:0] flush_level;
+    // Flush queue: FLUSH_DEPTH entries of QPN and status, each with an ended bit. A notice
+    // served now ends the queued flushes of its QP but the head presented on m_flush (valid
+    // raised: it completes, and the ACK handling's own ending covers it); a flush pushed now by
+    // an ended E2 report enters ended. An ended entry is dropped when it reaches the head,
+    // without being presented. Ready to E2 is registered (from the next level).
+    reg [QPN_W-1:0] fl_qpn_reg[0:FLUSH_DEPTH-1];
+    reg [STS_W-1:0] fl_status_reg[0:FLUSH_DEPTH-1];
+    reg [FLUSH_DEPTH-1:0] fl_used_reg;
+    reg [FLUSH_DEPTH-1:0] fl_end_reg;
+    reg [FLUSH_DEPTH-1:0] fl_end_next;
+    reg [FLP_W-1:0] fl_wr_reg;
+    reg [FLP_W-1:0] fl_rd_reg;
+    reg [FLV_W-1:0] fl_level_reg;
+    reg [FLV_W-1:0] fl_level_next;
+    reg fl_room_reg;
+    wire fl_push = e2_pop && e2_flush_reg;
+    wire fl_head = fl_used_reg[fl_rd_reg];
+    wire fl_head_end = fl_end_reg[fl_rd_reg];
+    wire fl_drop = fl_head && fl_head_end;
+    wire fl_pop = (m_flush_valid && m_flush_ready) || fl_drop;
+    integer f;
 
-    omr_fifo_sync #(
-        .WIDTH(FL_W),
-        .DEPTH(FLUSH_DEPTH)
-    ) u_flush_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(e2_pop && e2_flush_reg),
-        .s_ready(flush_s_ready),
-        .s_data ({e2_qpn_reg, e2_status_reg}),
-        .m_valid(m_flush_valid),
-        .m_ready(m_flush_ready),
-        .m_data (flush_m_data),
-        .level  (flush_level)
-    );
+    assign flush_s_ready  = fl_room_reg;
+    assign m_flush_valid  = fl_head && !fl_head_end;
+    assign m_flush_qpn    = fl_qpn_reg[fl_rd_reg];
+    assign m_flush_status = fl_status_reg[fl_rd_reg];
 
-    assign m_flush_qpn    = flush_m_data[STS_W+:QPN_W];
-    assign m_flush_status = flush_m_data[STS_W-1:0];
+    always @* begin
+        fl_end_next = fl_end_reg;
+        for (f = 0; f < FLUSH_DEPTH; f = f + 1) begin
+            if (ntc_end && fl_used_reg[f] && (fl_qpn_reg[f] == ntc_qpn) &&
+                !(m_flush_valid && (fl_rd_reg == f[FLP_W-1:0]))) begin
+                fl_end_next[f] = 1'b1;
+            end
+        end
+        if (fl_push) begin
+            fl_end_next[fl_wr_reg] = e2_end_now;
+        end
+    end
 
-    // The queue level is observed by the bound checker only
-    wire unused_flush_level = ^flush_level;
+    always @* begin
+        case ({
+            fl_push, fl_pop
+        })
+            2'b10:   fl_level_next = fl_level_reg + 1'b1;
+            2'b01:   fl_level_next = fl_level_reg - 1'b1;
+            default: fl_level_next = fl_level_reg;
+        endcase
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fl_used_reg  <= {FLUSH_DEPTH{1'b0}};
+            fl_end_reg   <= {FLUSH_DEPTH{1'b0}};
+            fl_wr_reg    <= {FLP_W{1'b0}};
+            fl_rd_reg    <= {FLP_W{1'b0}};
+            fl_level_reg <= {FLV_W{1'b0}};
+            fl_room_reg  <= 1'b1;
+        end else begin
+            fl_end_reg   <= fl_end_next;
+            fl_level_reg <= fl_level_next;
+            fl_room_reg  <= (fl_level_next != FL_FULL);
+            if (fl_pop) begin
+                fl_used_reg[fl_rd_reg] <= 1'b0;
+                fl_rd_reg              <= (fl_rd_reg == FL_LAST) ? {FLP_W{1'b0}} : fl_rd_reg + 1'b1;
+            end
+            if (fl_push) begin
+                fl_used_reg[fl_wr_reg] <= 1'b1;
+                fl_wr_reg              <= (fl_wr_reg == FL_LAST) ? {FLP_W{1'b0}} : fl_wr_reg + 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (fl_push) begin
+            fl_qpn_reg[fl_wr_reg]    <= e2_qpn_reg;
+            fl_status_reg[fl_wr_reg] <= e2_status_reg;
+        end
+    end
+
+    // Drops of ended work (no event bit of its own: the unit's eight are in use)
+    assign evt_ended = take_ended || e1_end_now || (e2_end_now && !e2_pop) || fl_drop;
 
 endmodule
 
