@@ -57,6 +57,8 @@ Port                        Use
 ``s_dec_*``                 decision for a slot (no ready): ``valid``, ``slot``, ``place``,
                             ``reason[3]``, ``qpn``, ``last``, ``sq_base[42]``, ``sq_log[4]``,
                             ``sq_idx[16]``, ``nseg[3]``, ``off[32]``
+``s_qpcfg_*``               QP notice (observed, no ready): ``valid`` (one per notice taken on
+                            the ``qpcfg`` stream), ``qpn``, ``state[3]`` (``OMR_QPS_*``)
 ``s_data_*``                response payload beats from the RX parser: ``valid``, ``ready``,
                             ``data[DATA_W]``, ``last`` (byte 0 of the payload at byte 0 of the
                             first beat; a response without payload has no beat)
@@ -102,7 +104,8 @@ Slot life
    marks the slot failed. When all its requests are issued and answered the slot ends.
 6. *End*: a slot that was placed and is the Read's last response, or that failed, is reported on
    ``m_done`` (slot, QPN, last, err); then, and at once for the others, the slot is free. A
-   discard is never reported.
+   discard is never reported. A slot ended by a QP notice (below) is reported only if it is a
+   Read's last response, and then with ``err`` 1.
 
 Because the DMA engine returns one client's write responses in request order and a QP's
 responses are placed in PSN order, the report of a Read's last response comes after every write
@@ -141,6 +144,43 @@ record while unreferenced between two of the Read's responses, which needs every
 referenced or valid, that is about ``SLOTS`` Reads in progress at once; the Read then goes on
 from the loading response's offset.
 
+QP notice: ending a QP's records and slots
+------------------------------------------
+
+A QP created again shares nothing with its earlier life (Architecture document, "QP notice"). A
+Read record holds the QPN and SQ index of a Read of the earlier life and the SGE list read from
+its WQE, so a response of the new life with the same QPN and SQ index and the record's end
+offset would continue into the earlier life's buffer. The unit observes the QP notice with its
+``state`` (``s_qpcfg_*``) in the common notice register (``omr_qp_notice``): a notice taken in
+cycle ``T`` whose ``state`` is not ready-to-send is served in ``T + 1`` by compares of registers
+(the QPN copies of the records and slots, and the QPN of a decision in ``T + 1``) and *ends* the
+QP's work held here:
+
+- Records: the valid bit of every record of the QPN is cleared, and that of a record a decision
+  of the QPN takes in ``T + 1``, so no later decision continues one (a decision of the new life
+  takes a new record and reads its own WQE). A slot that references such a record still uses
+  it, and a WQE read on its way still loads it; the record is free again when its references
+  end.
+- Place slots of the QPN (decided before ``T + 1`` or in it) are marked ended. One not yet taken
+  for placement is placed as a discard when it reaches the head (it waits there for its
+  record's load as before, so a record is never taken while its WQE read is on its way): none
+  of its payload is written. The one whose placement has started (at most one: placement is in
+  arrival order) completes its pieces, into the earlier life's buffer that its Read named; the
+  data side cannot stop inside a payload. Writes already issued complete and their responses
+  are counted as before, so a slot ends only when all are answered.
+- Reports: an ended slot is never reported as a success. If it is a Read's last response it is
+  reported with ``err`` 1 (the requester ACK handling's job for that Read waits for the report;
+  the ACK handling drops the reports of the jobs its own ending closed, and the ``err`` keeps a
+  report it does not drop from completing the Read as a success); any other ended slot is not
+  reported, even after a write error. A slot that ends in ``T + 1`` itself is ended too. Reports
+  already in the four-entry report queue go out as they were (the ACK handling's ending covers
+  them).
+- Drops are counted in event 6 (placement failed or ended).
+
+Discard decisions are untouched. A notice with ``state`` ready-to-send ends nothing. Decisions
+made after ``T + 1`` are the ACK handling's: it decides responses against the context it reads,
+so after the reset write it discards them (``QP_STATE``).
+
 Holds. A slot at the head that waits for its decision or its record's WQE read holds the
 payloads behind it (of every QP); ``alloc`` waits when no slot is free (the ACK handling's input
 waits). A report waits for ``m_done_ready`` and holds only its slot.
@@ -159,7 +199,8 @@ Bit Counts
 3   response dropped, ``MALFORMED``
 4   response dropped, ``IMPLIED_NAK``
 5   response dropped, ``QP_STATE``
-6   placement failed (write response error, WQE read error of its record, SGEs too short)
+6   placement failed (write response error, WQE read error of its record, SGEs too short), or
+    slot ended by a QP notice
 7   Read placement completed (report of a last response without error)
 === ============================================================================================
 
@@ -173,6 +214,29 @@ Shared read client
 DMA read client 3 (round-robin between two requesters, one request per cycle) and returns each
 data beat by its tag: below 128 to the ACK handling, 128 and above to this unit; ``ready`` of the
 client port is that of the beat's owner.
+
+What was run
+------------
+
+On the QP notice ending (this version): ``make lint`` and ``make elab`` clean on both
+configurations; top-level boot-25g ``read_req_directed``, ``read_req_random``, ``read_req_lossy``
+and the re-creation runs (``top/*recreate*``: the ``read_recreate*`` runs place Read responses),
+enclosure-100g ``read_req_random``, ``read_recreate``, ``read_recreate_race`` and
+``read_recreate_race_fifo`` pass. None of them is known to reach a notice while the unit holds a
+record or slot of the QP; the top-level tests of that case are written separately from this
+design. The bound checker asserts the rule (no decision continues an ended record, no write for
+a slot ended before its placement started, no ended slot reported without ``err``). A private
+smoke bench of the unit alone (outside the repository, not part of ``dv/``; boot-25g, the bound
+checker on): two responses of one Read waiting at the head for their WQE read when a notice
+comes: both payloads consumed, no write, one report (the last response's, with ``err``), event 6
+twice; a Read with its first response placed: after a notice, a decision with its QPN, SQ index
+and end offset takes a new record and reads the WQE again. On a copy with the ending switched
+off the bench fails (two reports; the decision continues the earlier record). ``make
+synth`` of the unit alone: boot-25g 23,162 cells (22,654 before), 3,579 flip-flops (3,564), 2
+macros, 3,671 um\ :sup:`2`, worst setup slack on core_clk +429.3 ps (+399.5 before; from the
+input ``s_dec_sq_idx`` to ``rref_reg``), input-to-output -198.2 ps (``s_data_valid`` to
+``s_data_ready``, 1 endpoint; -199.4 before); enclosure-100g 56,280 cells, 7,801 flip-flops, 4
+macros, 8,408 um\ :sup:`2`, +261.5 ps, input-to-output -265.1 ps (the same path), not run before.
 
 Not built
 ---------

@@ -12,6 +12,9 @@
 // or discards its payload (DMA write client, tag = slot). Write responses come back in request
 // order; a slot whose requests are all answered ends: a placed last response, or a failed slot
 // (WQE read error, SGEs too short, write error), is reported on m_done; then the slot is free.
+// A QP notice whose state is not ready-to-send (s_qpcfg, served the next cycle) ends the QP's
+// records (no later decision continues them) and its decided place slots: one not yet taken for
+// placement discards its payload, and a Read's last response is reported with err.
 // Latency: decision to WQE read request 2 cycles; last WQE quad to placement start 2 cycles.
 // Handshakes: valid/ready on every stream except alloc and s_dec (always accepted: a slot gets
 // exactly one decision) and s_wr_rsp (ready is 1).
@@ -47,6 +50,11 @@ module omr_rdq #(
     input  wire [ `OMR_SEG_IDX_W-1:0] s_dec_sq_idx,
     input  wire [                2:0] s_dec_nseg,
     input  wire [               31:0] s_dec_off,
+    // QP notice (observed: one per notice taken); a state other than ready-to-send ends the
+    // QP's Read records and placement slots
+    input  wire                       s_qpcfg_valid,
+    input  wire [          QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [     `OMR_QPS_W-1:0] s_qpcfg_state,
     // Response payload beats
     input  wire                       s_data_valid,
     output wire                       s_data_ready,
@@ -115,6 +123,28 @@ module omr_rdq #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
+    // QP notice register: a notice whose state is not ready-to-send is served in the cycle after
+    // it is taken (ntc_valid, ntc_qpn), by compares of registers: the slots' and records' QPNs,
+    // and the QPN of a decision in that cycle
+    // ---------------------------------------------------------------------------------------------
+    wire             ntc_valid;
+    wire [QPN_W-1:0] ntc_qpn;
+
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_valid),
+        .end_qpn  (ntc_qpn)
+    );
+
+    wire                    dec_ntc = ntc_valid && (s_dec_qpn == ntc_qpn);
+
+    // ---------------------------------------------------------------------------------------------
     // Slot table: control bits (reset) and the decision record (datapath)
     // ---------------------------------------------------------------------------------------------
     reg  [       SLOTS-1:0] busy_reg;  // allocated
@@ -122,6 +152,8 @@ module omr_rdq #(
     reg  [       SLOTS-1:0] place_reg;  // placement (else discard)
     reg  [       SLOTS-1:0] fail_reg;  // failed placement: payload discarded, reported with err
     reg  [       SLOTS-1:0] issued_reg;  // every request (or the discard) is queued
+    reg  [       SLOTS-1:0] ended_reg;  // a place slot whose QP's notice ended it
+    wire [       SLOTS-1:0] ntc_slot;  // ended by the notice served now
     reg  [ SLOTS*CNT_W-1:0] nreq_reg;  // requests issued
     reg  [ SLOTS*CNT_W-1:0] nrsp_reg;  // write responses received
     reg  [       SLOTS-1:0] last_reg;
@@ -177,6 +209,7 @@ module omr_rdq #(
                     place_reg[k]             <= 1'b0;
                     fail_reg[k]              <= 1'b0;
                     issued_reg[k]            <= 1'b0;
+                    ended_reg[k]             <= 1'b0;
                     nreq_reg[CNT_W*k+:CNT_W] <= {CNT_W{1'b0}};
                     nrsp_reg[CNT_W*k+:CNT_W] <= {CNT_W{1'b0}};
                 end else if (alloc_oh[k]) begin
@@ -185,9 +218,13 @@ module omr_rdq #(
                     place_reg[k]             <= 1'b0;
                     fail_reg[k]              <= 1'b0;
                     issued_reg[k]            <= 1'b0;
+                    ended_reg[k]             <= 1'b0;
                     nreq_reg[CNT_W*k+:CNT_W] <= {CNT_W{1'b0}};
                     nrsp_reg[CNT_W*k+:CNT_W] <= {CNT_W{1'b0}};
                 end else begin
+                    if (ntc_slot[k]) begin
+                        ended_reg[k] <= 1'b1;
+                    end
                     if (free_oh[k]) begin
                         busy_reg[k] <= 1'b0;
                     end
@@ -213,6 +250,10 @@ module omr_rdq #(
                     end
                 end
             end
+
+            // A place slot of the notice's QP: decided earlier, or decided now
+            assign ntc_slot[k] = busy_reg[k] && ((ntc_valid && ready_reg[k] && place_reg[k] &&
+                (qpn_reg[QPN_W*k+:QPN_W] == ntc_qpn)) || (dec_oh[k] && s_dec_place && dec_ntc));
 
             always @(posedge clk) begin
                 if (alloc_oh[k]) begin
@@ -380,6 +421,11 @@ module omr_rdq #(
                         rload_reg[k] <= 1'b0;
                     end else if (ld) begin
                         rload_reg[k] <= 1'b1;
+                    end
+                    // a notice ends the QP's records, and one its decision takes now: no later
+                    // decision continues them (a slot that references one still uses it)
+                    if (ntc_valid && (nw ? dec_ntc : (rqpn_reg[QPN_W*k+:QPN_W] == ntc_qpn))) begin
+                        rv_reg[k] <= 1'b0;
                     end
                 end
             end
@@ -575,11 +621,15 @@ module omr_rdq #(
         end
     end
 
+    // An ended slot (by a notice before or now) is placed as a discard: it still waits for its
+    // record's load at the head, so a record is never freed while its WQE read is on its way
+    wire [SLOTS-1:0] slot_end = ended_reg | ntc_slot;
+
     always @(posedge clk) begin
         if (eng_take) begin
             job_slot_reg  <= head_slot;
             job_rec_reg   <= head_rec;
-            job_place_reg <= place_reg[head_slot] && !take_fail;
+            job_place_reg <= place_reg[head_slot] && !take_fail && !slot_end[head_slot];
             job_len_reg   <= plen_reg[LW*head_slot+:LW];
         end
     end
@@ -650,8 +700,11 @@ module omr_rdq #(
         .out_onehot(end_oh)
     );
 
-    wire e_fail = fail_reg[end_idx];
-    wire e_rpt = (place_reg[end_idx] && last_reg[end_idx]) || e_fail;
+    // An ended slot reports no success and no failure of its own: a Read's last response is
+    // reported with err (the ACK handling's job waits for it), any other is dropped silently
+    wire e_end = slot_end[end_idx];
+    wire e_fail = fail_reg[end_idx] || e_end;
+    wire e_rpt = (place_reg[end_idx] && last_reg[end_idx]) || (fail_reg[end_idx] && !e_end);
     wire end_take = end_any && (!e_rpt || rpt_ready);
 
     assign free_oh = end_take ? end_oh : {SLOTS{1'b0}};
