@@ -10,6 +10,7 @@ rtl/common/omr_crc32.v
 rtl/common/omr_csum_tree.v
 rtl/common/omr_fifo_async.v
 rtl/common/omr_fifo_sync.v
+rtl/common/omr_fifo_end.v
 rtl/common/omr_multi_queue.v
 rtl/common/omr_place_align.v
 rtl/common/omr_prio_enc.v

@@ -19,6 +19,7 @@ filesets:
       - common/omr_csum_tree.v
       - common/omr_fifo_async.v
       - common/omr_fifo_sync.v
+      - common/omr_fifo_end.v
       - common/omr_multi_queue.v
       - common/omr_place_align.v
       - common/omr_prio_enc.v

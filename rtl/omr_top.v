@@ -551,46 +551,70 @@ module omr_top #(
     wire [    CQS_W-1:0] txb_qperr_status;
     wire                 seg_qperr_fifo_ready;
     wire                 txb_qperr_fifo_ready;
-    wire [          2:0] seg_qperr_level;
-    wire [          2:0] txb_qperr_level;
+    wire                 seg_qperr_drop;
+    wire                 txb_qperr_drop;
+    wire                 qpcfg_end_valid;
+    wire [    QPN_W-1:0] qpcfg_end_qpn;
 
-    omr_fifo_sync #(
-        .WIDTH(QPN_W + CQS_W),
+    // The two report queues end the queued reports of a QP's earlier life: a QP notice with a
+    // state other than ready-to-send drops the QP's reports held (but the one presented), so a
+    // report of the earlier life never opens an error episode on the QP created again
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_qperr_notice (
+        .clk      (core_clk),
+        .rst      (core_rst),
+        .s_valid  (qpcfg_valid && qpcfg_ready),
+        .s_qpn    (qpcfg_qpn),
+        .s_state  (qpcfg_state),
+        .end_valid(qpcfg_end_valid),
+        .end_qpn  (qpcfg_end_qpn)
+    );
+
+    omr_fifo_end #(
+        .WIDTH(CQS_W),
+        .KEY_W(QPN_W),
         .DEPTH(4)
     ) u_seg_qperr_fifo (
-        .clk(core_clk),
-        .rst(core_rst),
-        .s_valid(seg_qperr_valid),
-        .s_ready(seg_qperr_fifo_ready),
-        .s_data({seg_qperr_qpn, seg_qperr_status}),
-        .m_valid(qperr_valid[`OMR_QPERR_SEG]),
-        .m_ready(qperr_ready[`OMR_QPERR_SEG]),
-        .m_data({
-            qperr_qpn[`OMR_QPERR_SEG*QPN_W+:QPN_W], qperr_status[`OMR_QPERR_SEG*CQS_W+:CQS_W]
-        }),
-        .level(seg_qperr_level)
+        .clk      (core_clk),
+        .rst      (core_rst),
+        .s_valid  (seg_qperr_valid),
+        .s_ready  (seg_qperr_fifo_ready),
+        .s_key    (seg_qperr_qpn),
+        .s_data   (seg_qperr_status),
+        .m_valid  (qperr_valid[`OMR_QPERR_SEG]),
+        .m_ready  (qperr_ready[`OMR_QPERR_SEG]),
+        .m_key    (qperr_qpn[`OMR_QPERR_SEG*QPN_W+:QPN_W]),
+        .m_data   (qperr_status[`OMR_QPERR_SEG*CQS_W+:CQS_W]),
+        .end_valid(qpcfg_end_valid),
+        .end_key  (qpcfg_end_qpn),
+        .drop     (seg_qperr_drop)
     );
 
-    omr_fifo_sync #(
-        .WIDTH(QPN_W + CQS_W),
+    omr_fifo_end #(
+        .WIDTH(CQS_W),
+        .KEY_W(QPN_W),
         .DEPTH(4)
     ) u_txb_qperr_fifo (
-        .clk(core_clk),
-        .rst(core_rst),
-        .s_valid(txb_qperr_valid),
-        .s_ready(txb_qperr_fifo_ready),
-        .s_data({txb_qperr_qpn, txb_qperr_status}),
-        .m_valid(qperr_valid[`OMR_QPERR_TXB]),
-        .m_ready(qperr_ready[`OMR_QPERR_TXB]),
-        .m_data({
-            qperr_qpn[`OMR_QPERR_TXB*QPN_W+:QPN_W], qperr_status[`OMR_QPERR_TXB*CQS_W+:CQS_W]
-        }),
-        .level(txb_qperr_level)
+        .clk      (core_clk),
+        .rst      (core_rst),
+        .s_valid  (txb_qperr_valid),
+        .s_ready  (txb_qperr_fifo_ready),
+        .s_key    (txb_qperr_qpn),
+        .s_data   (txb_qperr_status),
+        .m_valid  (qperr_valid[`OMR_QPERR_TXB]),
+        .m_ready  (qperr_ready[`OMR_QPERR_TXB]),
+        .m_key    (qperr_qpn[`OMR_QPERR_TXB*QPN_W+:QPN_W]),
+        .m_data   (qperr_status[`OMR_QPERR_TXB*CQS_W+:CQS_W]),
+        .end_valid(qpcfg_end_valid),
+        .end_key  (qpcfg_end_qpn),
+        .drop     (txb_qperr_drop)
     );
 
-    // Queue levels are observed by the checkers only (the readies also go to the sources)
-    wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_level,
-                          txb_qperr_level};
+    // The readies also go to the sources; a dropped report of an earlier life has no counter
+    // event (observed by the queue's checker only)
+    wire unused_qperr = ^{seg_qperr_fifo_ready, txb_qperr_fifo_ready, seg_qperr_drop,
+                          txb_qperr_drop};
 
     // Flush requests of the completion unit's error path to the requester ACK handling
     wire flush_valid;

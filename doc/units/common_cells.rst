@@ -2,10 +2,10 @@ Common cells
 ============
 
 ``rtl/common`` holds the parameterized cells every unit builds on: the RAM, clock-gate and
-synchronizer technology wrappers, the FIFOs, a register slice, a priority encoder, the QP
-notice register, two arbiters, and the packet-path cells (dynamic multi-queue, checksum tree,
-CRC-32, Toeplitz hash). Each cell has one section below: function, parameters, ports, latency,
-the checks of its bound checker and its unit test.
+synchronizer technology wrappers, the FIFOs (one whose entries end by key), a register slice, a
+priority encoder, the QP notice register, two arbiters, and the packet-path cells (dynamic
+multi-queue, checksum tree, CRC-32, Toeplitz hash). Each cell has one section below: function,
+parameters, ports, latency, the checks of its bound checker and its unit test.
 
 Conventions
 -----------
@@ -150,6 +150,35 @@ room, behind the word of a read in flight if there is one, so a FIFO that passes
 RAM storage never shows a bubble. A read address is always a word written in an earlier cycle,
 so the same-word read/write hazard of the RAM cannot occur.
 
+omr_fifo_end
+------------
+
+============== =================================================================================
+Function       first-word-fall-through FIFO whose entries an end strobe ends by key: the queue
+               of a unit that ends the work of a QP's earlier life (Architecture document, "QP
+               notice"; in ``omr_top`` the segmenter's and the TX frame builder's QP error
+               report queues, keyed by QPN)
+Parameters     ``WIDTH`` (>= 1), ``KEY_W`` (>= 1), ``DEPTH`` (2 to 16, any value; flops)
+Ports          ``clk``, ``rst``; ``s_valid``, ``s_ready``, ``s_key``, ``s_data``; ``m_valid``,
+               ``m_ready``, ``m_key``, ``m_data``; ``end_valid``, ``end_key``; ``drop``
+Latency        A push into an empty FIFO is on ``m_data`` the next cycle. One push and one pop
+               per cycle; an ended entry at the head is dropped in one cycle (``drop`` high)
+               without being presented.
+Rule           ``end_valid`` ends every entry held whose key is ``end_key`` but the head while it
+               is presented (``m_valid`` high: the handshake keeps it until taken), and the
+               entry pushed in the same cycle when its key is ``end_key``
+Timing         ``s_ready`` is a register (from the next level); ``m_valid``, ``m_key``,
+               ``m_data`` and ``drop`` come from registers only: no path from any input to any
+               output. The strobe's key compare (one per entry) goes into the ended bits.
+Checker        handshake rules on both sides (the presented head never withdrawn), level moved by
+               pushes less pops and drops, no overflow, every entry held presented or dropped,
+               no entry of an ended key held at the strobe presented after it (but the head
+               presented then)
+Test           ``tb_fifo_end`` against a queue model with ended bits: random pushes, pops and
+               strobes of few keys, strobes at the presented head, on a push of the same key
+               and on an empty FIFO
+============== =================================================================================
+
 omr_fifo_async
 --------------
 
@@ -276,17 +305,24 @@ omr_qp_notice
 
 ============== =================================================================================
 Function       input register of the QP notice (Architecture document, "QP notice") for a unit
-               that ends the work of a QP's earlier life: a notice taken whose state is not
-               ready-to-send sets ``end_valid`` for the next cycle with its QPN in ``end_qpn``;
-               a ready-to-send notice ends nothing. Used by every unit that observes the notice
+               that ends the work of a QP's earlier life. A notice taken sets, for the next
+               cycle, with its QPN in ``end_qpn``: ``end_valid`` when its state is reset or
+               init (the QP's life ended: every unit ends the QP's work), ``stop_valid`` when
+               its state is not ready-to-send (reset, init or error: a unit that only sends for
+               the QP, the RDMA Read responder's table, stops). A unit that completes or reports
+               work (CQEs, flushes, error reports) ends it at ``end_valid`` only, so a QP that
+               firmware moves to the error state keeps its completions and its flush. A
+               ready-to-send notice sets neither
 Parameters     ``QPN_W`` (>= 1)
 Ports          ``clk``, ``rst``; ``s_valid`` (one cycle per notice taken on the ``qpcfg``
-               stream), ``s_qpn[QPN_W-1:0]``, ``s_state[2:0]``; ``end_valid``,
+               stream), ``s_qpn[QPN_W-1:0]``, ``s_state[2:0]``; ``end_valid``, ``stop_valid``,
                ``end_qpn[QPN_W-1:0]``
-Latency        one cycle; ``end_valid`` is a reset register, ``end_qpn`` a register loaded by
-               ``s_valid``; no ready (one notice per cycle at most, each held for one cycle)
-Checker        ``end_valid`` is the previous cycle's ``s_valid`` with a state other than
-               ready-to-send; ``end_qpn`` is then that notice's QPN
+Latency        one cycle; ``end_valid`` and ``stop_valid`` are reset registers, ``end_qpn`` a
+               register loaded by ``s_valid``; no ready (one notice per cycle at most, each held
+               for one cycle)
+Checker        ``end_valid`` is the previous cycle's ``s_valid`` with the reset or init state,
+               ``stop_valid`` with a state other than ready-to-send; ``end_qpn`` is then that
+               notice's QPN
 Test           ``tb_qp_notice`` against a software model of the register: random notices of
                every state, back to back and spaced
 ============== =================================================================================

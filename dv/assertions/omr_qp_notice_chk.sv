@@ -1,6 +1,7 @@
 // omr_qp_notice_chk: bound checker of omr_qp_notice.
-// end_valid is high exactly in the cycle after a notice whose state is not ready-to-send, and
-// end_qpn then holds that notice's QPN.
+// end_valid is high exactly in the cycle after a notice whose state is reset or init,
+// stop_valid in the cycle after one whose state is not ready-to-send; end_qpn then holds that
+// notice's QPN.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -13,6 +14,7 @@ module omr_qp_notice_chk #(
     input wire [     QPN_W-1:0] s_qpn,
     input wire [`OMR_QPS_W-1:0] s_state,
     input wire                  end_valid,
+    input wire                  stop_valid,
     input wire [     QPN_W-1:0] end_qpn
 );
 
@@ -20,12 +22,20 @@ module omr_qp_notice_chk #(
     assert property (@(posedge clk) disable iff (rst) !$past(
         rst
     ) |-> (end_valid == $past(
-        s_valid && (s_state != `OMR_QPS_RTS)
+        s_valid && ((s_state == `OMR_QPS_RESET) || (s_state == `OMR_QPS_INIT))
     )))
     else $error("omr_qp_notice: end_valid is not the previous cycle's ending notice");
 
+    a_stop_valid :
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) |-> (stop_valid == $past(
+        s_valid && (s_state != `OMR_QPS_RTS)
+    )))
+    else $error("omr_qp_notice: stop_valid is not the previous cycle's stopping notice");
+
     a_end_qpn :
-    assert property (@(posedge clk) disable iff (rst) end_valid |-> (end_qpn == $past(s_qpn)))
+    assert property (@(posedge clk) disable iff (rst) stop_valid |-> (end_qpn == $past(s_qpn)))
     else $error("omr_qp_notice: end_qpn is not the ending notice's QPN");
 
 endmodule

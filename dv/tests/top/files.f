@@ -45,6 +45,7 @@ dv/assertions/omr_fifo_sync_chk.sv
 dv/assertions/omr_multi_queue_chk.sv
 dv/assertions/omr_prio_enc_chk.sv
 dv/assertions/omr_qp_notice_chk.sv
+dv/assertions/omr_fifo_end_chk.sv
 dv/assertions/omr_ram_1r1w_chk.sv
 dv/assertions/omr_ram_sp_chk.sv
 dv/assertions/omr_rdrsp_chk.sv
