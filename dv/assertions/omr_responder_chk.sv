@@ -6,58 +6,71 @@
 // ceil(len / (DATA_W/8)) beats, the last with last, in request order; receive CQE requests are
 // for Write with immediate with success status. QP notice: an earlier-life bit is kept until its
 // slot is taken again, and a marked slot's retire hands no Read to the read-request table,
-// writes no context back and reports no QP error.
+// writes no context back, reports no QP error, sends no ACK or NAK, pushes no ACK timer entry,
+// places nothing and writes no receive CQE, and is counted as a QP-state drop. Scatter write
+// requests in flight stay within the write records.
 `default_nettype none
 `include "omr_defs.vh"
+`include "omr_resp_defs.vh"
 
 module omr_responder_chk #(
     parameter int DATA_W = 512,
     parameter int QPN_W  = 14,
     parameter int SLOTS  = 16
 ) (
-    input wire                     clk,
-    input wire                     rst,
-    input wire                     m_ctx_req_valid,
-    input wire                     m_ctx_req_ready,
-    input wire [        QPN_W-1:0] m_ctx_req_qpn,
-    input wire                     m_ctx_req_write,
-    input wire [             15:0] m_ctx_req_wmask,
-    input wire [              7:0] m_ctx_req_tag,
-    input wire                     s_ctx_rsp_valid,
-    input wire [              7:0] s_ctx_rsp_tag,
-    input wire                     m_wr_req_valid,
-    input wire                     m_wr_req_ready,
-    input wire [             47:0] m_wr_req_addr,
-    input wire [             12:0] m_wr_req_len,
-    input wire                     m_wr_data_valid,
-    input wire                     m_wr_data_ready,
-    input wire [       DATA_W-1:0] m_wr_data_data,
-    input wire                     m_wr_data_last,
-    input wire                     m_ackq_valid,
-    input wire                     m_ackq_ready,
-    input wire [        QPN_W-1:0] m_ackq_qpn,
-    input wire [             23:0] m_ackq_psn,
-    input wire [              7:0] m_ackq_synd,
-    input wire                     m_rcqe_valid,
-    input wire                     m_rcqe_ready,
-    input wire [             15:0] m_rcqe_wait_seq,
-    input wire [              7:0] m_rcqe_op,
-    input wire [              7:0] m_rcqe_status,
-    input wire [  $clog2(SLOTS):0] slot_cnt_reg,
-    input wire [        SLOTS-1:0] occ_reg,
-    input wire [        SLOTS-1:0] rdy_reg,
-    input wire                     m_rdreq_valid,
-    input wire                     ntc_v,
-    input wire [        QPN_W-1:0] ntc_qpn,
-    input wire [        QPN_W-1:0] ret_qpn,
-    input wire [$clog2(SLOTS)-1:0] ret_slot,
-    input wire [        SLOTS-1:0] life_reg,
-    input wire                     ret_valid,
-    input wire                     ret_write,
-    input wire                     wb_valid,
-    input wire                     qperr_req,
-    input wire                     intake,
-    input wire [$clog2(SLOTS)-1:0] tail_reg
+    input wire                             clk,
+    input wire                             rst,
+    input wire                             m_ctx_req_valid,
+    input wire                             m_ctx_req_ready,
+    input wire [                QPN_W-1:0] m_ctx_req_qpn,
+    input wire                             m_ctx_req_write,
+    input wire [                     15:0] m_ctx_req_wmask,
+    input wire [                      7:0] m_ctx_req_tag,
+    input wire                             s_ctx_rsp_valid,
+    input wire [                      7:0] s_ctx_rsp_tag,
+    input wire                             m_wr_req_valid,
+    input wire                             m_wr_req_ready,
+    input wire [                     47:0] m_wr_req_addr,
+    input wire [                     12:0] m_wr_req_len,
+    input wire                             m_wr_data_valid,
+    input wire                             m_wr_data_ready,
+    input wire [               DATA_W-1:0] m_wr_data_data,
+    input wire                             m_wr_data_last,
+    input wire                             m_ackq_valid,
+    input wire                             m_ackq_ready,
+    input wire [                QPN_W-1:0] m_ackq_qpn,
+    input wire [                     23:0] m_ackq_psn,
+    input wire [                      7:0] m_ackq_synd,
+    input wire                             m_rcqe_valid,
+    input wire                             m_rcqe_ready,
+    input wire [                     15:0] m_rcqe_wait_seq,
+    input wire [                      7:0] m_rcqe_op,
+    input wire [                      7:0] m_rcqe_status,
+    input wire [          $clog2(SLOTS):0] slot_cnt_reg,
+    input wire [                SLOTS-1:0] occ_reg,
+    input wire [                SLOTS-1:0] rdy_reg,
+    input wire                             m_rdreq_valid,
+    input wire                             ntc_v,
+    input wire [                QPN_W-1:0] ntc_qpn,
+    input wire [                QPN_W-1:0] ret_qpn,
+    input wire [        $clog2(SLOTS)-1:0] ret_slot,
+    input wire [                SLOTS-1:0] life_reg,
+    input wire                             ret_valid,
+    input wire                             ret_write,
+    input wire                             wb_valid,
+    input wire                             qperr_req,
+    input wire                             intake,
+    input wire [        $clog2(SLOTS)-1:0] tail_reg,
+    input wire                             ret_life,
+    input wire                             ackq_push,
+    input wire                             tmr_in,
+    input wire                             act_valid,
+    input wire [                      1:0] act_kind_eff,
+    input wire                             rc_valid,
+    input wire [`OMR_RC_FIXED_W+QPN_W-1:0] rc_data_marked,
+    input wire [                      7:0] evt,
+    input wire                             tag_wr_en,
+    input wire                             s_wr_rsp_valid
 );
 
     localparam int BYTES = DATA_W / 8;
@@ -84,6 +97,40 @@ module omr_responder_chk #(
     a_life_no_rdreq :
     assert property (@(posedge clk) disable iff (rst) m_rdreq_valid |-> !life_reg[ret_slot] &&
         !(ntc_v && (ntc_qpn == ret_qpn)));
+
+    // A marked retire: no ACK or NAK, no timer entry, a discard or mark action only, a record
+    // without CQE, and a QP-state drop event the next cycle
+    wire life_ret = ret_valid && ret_life;
+
+    a_life_no_ack :
+    assert property (@(posedge clk) disable iff (rst) life_ret |-> !ackq_push && !tmr_in);
+
+    a_life_no_place :
+    assert property (@(posedge clk) disable iff (rst) life_ret && act_valid |->
+        (act_kind_eff == `OMR_ACT_DISCARD) || (act_kind_eff == `OMR_ACT_MARK));
+
+    a_life_no_cqe :
+    assert property (@(posedge clk) disable iff (rst) life_ret && rc_valid |->
+        !rc_data_marked[`OMR_RC_EMIT_LSB]);
+
+    a_life_counted :
+    assert property (@(posedge clk) disable iff (rst) life_ret |=> evt[6]);
+
+    // Scatter write requests in flight (requested, response not yet taken) never exceed the 64
+    // write records, and a response comes only for a request in flight
+    int wr_fly;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            wr_fly <= 0;
+        end else begin
+            wr_fly <= wr_fly + int'(tag_wr_en) - int'(s_wr_rsp_valid);
+        end
+    end
+
+    a_wr_records :
+    assert property (@(posedge clk) disable iff (rst) (wr_fly <= 64) &&
+        (!s_wr_rsp_valid || (wr_fly > 0)));
 
     // Handshakes
     a_ctx_hold :

@@ -1,21 +1,21 @@
 // omr_resp_place: payload placement of the responder (DMA scatter write client).
 // Takes one action per packet in packet order (s_act_*): write (one request at the packet's own
-// address), send (requests along the receive WQE's SGEs from the message position: a packet
-// may span SGEs, one request per piece, zero-length SGEs skipped), discard (the beats are
-// consumed and dropped) or mark (no payload). Requests are numbered in issue order (tag = count
-// modulo 256, the count the DMA engine reports as scatter_done_seq); each request's QPN is
-// written into the tag map (m_tag_*). An action with cqe set pushes the request count after
-// its last request on m_seq_* (the wait sequence of its receive CQE).
+// address), send (requests along the receive WQE's SGEs from the message position, one per
+// piece, zero-length SGEs skipped), discard (the beats are consumed and dropped) or mark (no
+// payload). Requests are numbered in issue order (tag = count modulo 256, the DMA engine's
+// scatter_done_seq); each request's QPN goes to the write records (m_tag_*), and a request
+// waits for room in them (s_wr_room). An action with cqe set pushes the request count after its
+// last request on m_seq_* (the wait sequence of its receive CQE).
 // Request side: write and discard actions take one cycle; a send piece takes three (SGE read,
-// piece size, issue). Data side (in order, through a job queue of pieces): each piece's bytes
-// are packed from byte 0 of its first beat; a piece that starts inside a payload beat is
-// realigned from the held beat and the next one (two byte shifters), so a packet of one piece
-// passes at one beat per cycle.
+// piece size, issue). Data side (through a job queue of pieces): each piece's bytes are packed
+// from byte 0 of its first beat; a piece that starts inside a payload beat is realigned from the
+// held beat and the next one, so a packet of one piece passes at one beat per cycle.
 // Send position: SGE index, offset and message bytes per receive-WQE slot, reset by an action
-// with first set. A send action whose bytes do not fit in the rest of the receive buffer (the
-// slot's size, the sum of SGEs 0 to nsge - 1) is discarded whole and counted (evt_bound), so
-// the walk never passes SGE nsge - 1; the request checks refuse such packets before, so this
-// does not occur in operation.
+// with first set; a send action that does not fit in the rest of the receive buffer is
+// discarded whole and counted (evt_bound; the request checks refuse such packets before).
+// QP notice (s_ntc_*): every queued action of its QPN is ended (QPN copy and earlier-life bit
+// per action); an ended write or send action not yet started is placed as a discard (evt_life);
+// a send action whose walk began finishes it, its requests marked (m_tag_life).
 // Handshakes: valid/ready everywhere; payload beats are never consumed without a job.
 `default_nettype none
 `include "omr_defs.vh"
@@ -40,6 +40,9 @@ module omr_resp_place #(
     input  wire [       `OMR_ADDR_W-1:0] s_act_addr,
     input  wire [$clog2(RWQE_SLOTS)-1:0] s_act_slot,
     input  wire [    `OMR_DMA_LEN_W-1:0] s_act_len,
+    // QP notice to serve: ends the queued actions of its QPN
+    input  wire                          s_ntc_valid,
+    input  wire [             QPN_W-1:0] s_ntc_qpn,
     // Packed payload beats (RX parser)
     input  wire                          s_data_valid,
     output wire                          s_data_ready,
@@ -58,6 +61,8 @@ module omr_resp_place #(
     output wire [       `OMR_ADDR_W-1:0] m_wr_req_addr,
     output wire [    `OMR_DMA_LEN_W-1:0] m_wr_req_len,
     output wire [    `OMR_DMA_TAG_W-1:0] m_wr_req_tag,
+    // Room in the responder's write records for one more request
+    input  wire                          s_wr_room,
     // DMA write client: data
     output wire                          m_wr_data_valid,
     input  wire                          m_wr_data_ready,
@@ -67,12 +72,14 @@ module omr_resp_place #(
     output wire                          m_tag_wr_en,
     output wire [    `OMR_DMA_TAG_W-1:0] m_tag,
     output wire [             QPN_W-1:0] m_tag_qpn,
+    output wire                          m_tag_life,
     // Wait sequence of a receive CQE
     output wire                          m_seq_valid,
     input  wire                          m_seq_ready,
     output wire [                  15:0] m_seq,
-    // A send action discarded by the buffer bound (single-cycle pulse)
+    // A send action discarded by the buffer bound; an action ended by a QP notice (pulses)
     output wire                          evt_bound,
+    output wire                          evt_life,
     // Read ordering counts: actions taken, actions with all their requests queued, requests
     output wire [                  39:0] m_act_in_cnt,
     output wire [                  39:0] m_act_done_cnt,
@@ -84,6 +91,9 @@ module omr_resp_place #(
     localparam integer ACT_W = `OMR_ACT_KIND_W + 2 + QPN_W + `OMR_ADDR_W + RSW + LW;
     localparam integer REQ_W = `OMR_ADDR_W + LW + `OMR_DMA_TAG_W;
     localparam integer JOB_W = 2 + LW;
+    localparam integer AQ_W = $clog2(ACT_DEPTH);
+    localparam integer AQ_LAST = ACT_DEPTH - 1;
+    localparam [AQ_W-1:0] AQ_LAST_PTR = AQ_LAST[AQ_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -120,13 +130,57 @@ module omr_resp_place #(
         .level(unused_act_level)
     );
 
-    wire [`OMR_ACT_KIND_W-1:0] a_kind = act[ACT_W-1-:`OMR_ACT_KIND_W];
-    wire                       a_cqe = act[ACT_W-1-`OMR_ACT_KIND_W];
-    wire                       a_first = act[ACT_W-2-`OMR_ACT_KIND_W];
-    wire [          QPN_W-1:0] a_qpn = act[LW+RSW+`OMR_ADDR_W+:QPN_W];
-    wire [    `OMR_ADDR_W-1:0] a_addr = act[LW+RSW+:`OMR_ADDR_W];
-    wire [            RSW-1:0] a_slot = act[LW+:RSW];
-    wire [             LW-1:0] a_len = act[0+:LW];
+    wire    [`OMR_ACT_KIND_W-1:0] a_kind = act[ACT_W-1-:`OMR_ACT_KIND_W];
+    wire                          a_cqe = act[ACT_W-1-`OMR_ACT_KIND_W];
+    wire                          a_first = act[ACT_W-2-`OMR_ACT_KIND_W];
+    wire    [          QPN_W-1:0] a_qpn = act[LW+RSW+`OMR_ADDR_W+:QPN_W];
+    wire    [    `OMR_ADDR_W-1:0] a_addr = act[LW+RSW+:`OMR_ADDR_W];
+    wire    [            RSW-1:0] a_slot = act[LW+:RSW];
+    wire    [             LW-1:0] a_len = act[0+:LW];
+
+    // Earlier-life bits of the queued actions: a copy of each action's QPN in flops beside the
+    // queue (same push and pop), compared with a QP notice. The head is also compared with the
+    // notice served now, so no action of the QPN starts after the notice.
+    reg     [          QPN_W-1:0] aq_qpn_reg                             [0:ACT_DEPTH-1];
+    reg     [      ACT_DEPTH-1:0] aq_life_reg;
+    reg     [      ACT_DEPTH-1:0] aq_vld_reg;
+    reg     [           AQ_W-1:0] aq_wp_reg;
+    reg     [           AQ_W-1:0] aq_rp_reg;
+    wire                          aq_push = s_act_valid && s_act_ready;
+    integer                       kq;
+
+    always @(posedge clk) begin
+        for (kq = 0; kq < ACT_DEPTH; kq = kq + 1) begin
+            if (aq_push && (aq_wp_reg == kq[AQ_W-1:0])) begin
+                aq_qpn_reg[kq]  <= s_act_qpn;
+                aq_life_reg[kq] <= 1'b0;
+            end else if (s_ntc_valid && aq_vld_reg[kq] && (aq_qpn_reg[kq] == s_ntc_qpn)) begin
+                aq_life_reg[kq] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            aq_vld_reg <= {ACT_DEPTH{1'b0}};
+            aq_wp_reg  <= {AQ_W{1'b0}};
+            aq_rp_reg  <= {AQ_W{1'b0}};
+        end else begin
+            if (act_pop) begin
+                aq_vld_reg[aq_rp_reg] <= 1'b0;
+                aq_rp_reg <= (aq_rp_reg == AQ_LAST_PTR) ? {AQ_W{1'b0}} : aq_rp_reg + 1'b1;
+            end
+            if (aq_push) begin
+                aq_vld_reg[aq_wp_reg] <= 1'b1;
+                aq_wp_reg <= (aq_wp_reg == AQ_LAST_PTR) ? {AQ_W{1'b0}} : aq_wp_reg + 1'b1;
+            end
+        end
+    end
+
+    wire a_life = aq_life_reg[aq_rp_reg] || (s_ntc_valid && (a_qpn == s_ntc_qpn));
+    // An ended write or send action that has not started is placed as a discard
+    wire a_ended = a_life && ((a_kind == `OMR_ACT_WRITE) || (a_kind == `OMR_ACT_SEND));
+    wire [`OMR_ACT_KIND_W-1:0] a_kind_eff = a_ended ? `OMR_ACT_DISCARD : a_kind;
 
     // ---------------------------------------------------------------------------------------------
     // Request side: one request per write action, one per SGE piece of a send action
@@ -153,6 +207,7 @@ module omr_resp_place #(
     reg w_over_reg;
 
     wire req_ready;
+    wire req_room;
     wire job_ready;
     reg req_push;
     reg [`OMR_ADDR_W-1:0] req_addr;
@@ -181,7 +236,7 @@ module omr_resp_place #(
         case (rs_reg)
             RS_IDLE: begin
                 if (act_valid) begin
-                    case (a_kind)
+                    case (a_kind_eff)
                         `OMR_ACT_DISCARD: begin
                             if (job_ready && seq_ok) begin
                                 job_push = 1'b1;
@@ -191,7 +246,7 @@ module omr_resp_place #(
                             end
                         end
                         `OMR_ACT_WRITE: begin
-                            if (job_ready && req_ready && seq_ok) begin
+                            if (job_ready && req_room && seq_ok) begin
                                 req_push = 1'b1;
                                 job_push = 1'b1;
                                 seq_push = a_cqe;
@@ -230,7 +285,7 @@ module omr_resp_place #(
                 req_addr = w_addr_reg;
                 req_len  = w_piece_reg;
                 job_in   = {1'b0, w_final, w_piece_reg};
-                if (job_ready && req_ready && (!w_final || seq_ok)) begin
+                if (job_ready && req_room && (!w_final || seq_ok)) begin
                     req_push = 1'b1;
                     job_push = 1'b1;
                     if (w_final) begin
@@ -245,7 +300,8 @@ module omr_resp_place #(
         endcase
     end
 
-    wire send_start = (rs_reg == RS_IDLE) && act_valid && (a_kind == `OMR_ACT_SEND);
+    wire send_start = (rs_reg == RS_IDLE) && act_valid && (a_kind_eff == `OMR_ACT_SEND);
+    wire life_drop = (rs_reg == RS_IDLE) && act_pop && a_ended;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -319,21 +375,29 @@ module omr_resp_place #(
     assign m_tag_wr_en = req_push;
     assign m_tag       = req_cnt_reg[`OMR_DMA_TAG_W-1:0];
     assign m_tag_qpn   = a_qpn;
+    assign m_tag_life  = a_life;
 
     reg evt_bound_reg;
+    reg evt_life_reg;
 
     always @(posedge clk) begin
         if (rst) begin
             evt_bound_reg <= 1'b0;
+            evt_life_reg  <= 1'b0;
         end else begin
             evt_bound_reg <= bound_drop;
+            evt_life_reg  <= life_drop;
         end
     end
 
     assign evt_bound   = evt_bound_reg;
+    assign evt_life    = evt_life_reg;
 
     assign m_seq_valid = seq_push;
     assign m_seq       = req_cnt_reg + {15'd0, req_push};
+
+    // A request needs the slice and a free write record
+    assign req_room    = req_ready && s_wr_room;
 
     omr_skid_buffer #(
         .WIDTH(REQ_W)

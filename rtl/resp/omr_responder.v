@@ -1,23 +1,23 @@
 // omr_responder: responder for RDMA Write, Write with immediate, Send, Send with immediate and
 // the Read hand-off (PSN check, placement, ACK coalescing, NAK, RNR NAK, receive WQEs, CQEs).
-// Intake: a received header or an internal entry (a scatter error, an expired ACK timer) takes
-// one of SLOTS slots and issues its context read at once (tag = slot), so reads run ahead of
-// processing; responses may return out of order into the slot's context RAM. Processing
-// (omr_resp_psn) takes the slots in intake order as their context arrives; the forwarding table
-// (omr_resp_fwd) supplies the responder words written back after the slot's read was issued.
-// A packet that consumes a receive WQE waits in P3 for its fetch (omr_resp_rwqe, DMA read
-// client). Placement (omr_resp_place) writes Write payloads at their address and Send payloads
-// along the receive WQE's SGEs; receive CQEs leave (omr_resp_cmpl) once their message's write
-// responses are in, with an error status after a failed write (also m_qperr_* and a NAK).
-// Accepted and duplicate Reads go to the read-request table (m_rdreq_*, push at retire); a slot
-// that held its QP when a QP notice ended it (earlier-life bit) hands no Read, writes no context.
-// Outputs: write-back of context words 10, 12, 13, 14; ACK/NAK requests (4-entry FIFO).
+// Intake: a received header or an internal entry (a scatter error, a slot check, an expired ACK
+// timer) takes one of SLOTS slots and issues its context read at once (tag = slot); responses
+// may return out of order into the slot's context RAM. Processing (omr_resp_psn) takes the
+// slots in intake order; the forwarding table (omr_resp_fwd) supplies the responder words
+// written back after the slot's read was issued. A packet that consumes a receive WQE waits in
+// P3 for its fetch (omr_resp_rwqe). Placement (omr_resp_place) writes Write payloads at their
+// address and Send payloads along the receive WQE's SGEs; receive CQEs leave (omr_resp_cmpl)
+// once their message's write responses are in. Reads go to the read-request table (m_rdreq_*).
+// A QP notice (not ready-to-send) ends the QPN's work: a slot it marks (earlier-life bit)
+// retires without Read, write-back, QP error, ACK, placement or CQE (a QP-state drop); queued
+// actions, ACK requests, CQE records, write records and error log entries of the QPN end too.
 // Latency: header to ACK request valid = context read latency + 7 cycles (+ a WQE fetch).
 // Throughput: one packet per two cycles for different QPs (a context read and a write-back per
 // packet share the context port), one per four cycles on one QP.
 // evt: 0 accepted in order, 1 duplicate, 2 out of sequence, 3 ACK, 4 NAK (kind 011), 5 RNR NAK,
-// 6 dropped: QP not ready-to-send, 7 scatter write error response; evt_ext: 0 refused, invalid
-// request, 1 refused, remote access error, 2 Send packet beyond the receive buffer (placement).
+// 6 dropped: QP not ready-to-send or earlier life, 7 scatter write error response; evt_ext: 0
+// refused, invalid request, 1 refused, remote access, 2 Send beyond the receive buffer, 3 queued
+// work of an earlier life ended. Handshakes: valid/ready; ACK requests from a 4-entry FIFO.
 `default_nettype none
 `include "omr_defs.vh"
 `include "omr_resp_defs.vh"
@@ -188,6 +188,12 @@ module omr_responder #(
     localparam [15:0] RESP_WMASK = (16'd1 << `OMR_CTXW_RESP_POS) | (16'd1 << `OMR_CTXW_RESP_ACK) |
                                    (16'd1 << `OMR_CTXW_SR_LO) | (16'd1 << `OMR_CTXW_SR_HI);
     localparam [15:0] SPORT_BASE = `OMR_UDP_SPORT_BASE;
+    // Scatter write requests in flight (write records): above the DMA engine's write records
+    // of one client (32 at enclosure-100g) and the registers on the way, so it does not limit
+    localparam integer WR_OUT = 64;
+    // ACK request FIFO entries (power of two: its side copies wrap with the pointers)
+    localparam integer ACKQ_DEPTH = 4;
+    localparam integer AKQ_W = $clog2(ACKQ_DEPTH);
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -228,6 +234,7 @@ module omr_responder #(
     wire [QPN_W-1:0] tmr_exp_qpn;
     wire             serr_valid;
     wire [QPN_W-1:0] serr_qpn;
+    wire             serr_life;
     wire             werr_valid;
     wire [QPN_W-1:0] werr_qpn;
     wire             chk_valid;
@@ -394,11 +401,15 @@ module omr_responder #(
         .end_qpn  (ntc_qpn)
     );
 
+    // An intake takes the earlier-life bit of a scatter-error log entry that a notice ended, and
+    // is marked by the notice served in its own cycle (its read follows the word 0 write)
+    wire intake_life = (intake_serr && serr_life) || (ntc_v && (intake_qpn == ntc_qpn));
+
     always @* begin
         life_next = life_reg;
         for (kl = 0; kl < SLOTS; kl = kl + 1) begin
             if (intake && (tail_reg == kl[SW-1:0])) begin
-                life_next[kl] = 1'b0;
+                life_next[kl] = intake_life;
             end else if (ntc_v && occ_reg[kl] && (slot_qpn_reg[kl] == ntc_qpn)) begin
                 life_next[kl] = 1'b1;
             end
@@ -414,8 +425,10 @@ module omr_responder #(
     end
 
     // A retire of a slot marked by a QP notice, or of the QPN of the notice served now: a
-    // registered bit by the P4 slot and a QPN compare of two registers. Such a retire reports no
-    // QP error either (qperr_req, below).
+    // registered bit by the P4 slot and a QPN compare of two registers. Such a retire also
+    // reports no QP error (qperr_req), sends no ACK or NAK, pushes no ACK timer entry, places
+    // nothing (its action becomes a discard of its payload) and writes no receive CQE (its
+    // record only releases its receive-WQE slot); it is counted as a QP-state drop.
     assign ret_life = life_reg[ret_slot] || (ntc_v && (ntc_qpn == ret_qpn));
 
     // Context RAM: the fields the responder uses, written when the read response arrives
@@ -660,11 +673,18 @@ module omr_responder #(
         .m_evt_refuse_acc      (evt_refuse_acc)
     );
 
-    // The record of a marked entry carries the mark
+    // The record of a marked entry carries the mark; the record of a retire of a QP's earlier
+    // life writes no CQE
     always @* begin
-        rc_data_marked                  = rc_data;
-        rc_data_marked[`OMR_RC_ERR_LSB] = rc_data[`OMR_RC_ERR_LSB] || mark_reg[ret_slot];
+        rc_data_marked                   = rc_data;
+        rc_data_marked[`OMR_RC_ERR_LSB]  = rc_data[`OMR_RC_ERR_LSB] || mark_reg[ret_slot];
+        rc_data_marked[`OMR_RC_EMIT_LSB] = rc_data[`OMR_RC_EMIT_LSB] && !ret_life;
     end
+
+    // The action of a retire of a QP's earlier life: a write or send becomes a discard (the
+    // payload beats are consumed, nothing is written)
+    wire       act_placed = (act_kind == `OMR_ACT_WRITE) || (act_kind == `OMR_ACT_SEND);
+    wire [1:0] act_kind_eff = (ret_life && act_placed) ? `OMR_ACT_DISCARD : act_kind;
 
     // Ownership of the receive-WQE slots bound to open Send messages, and their checks
     omr_resp_own #(
@@ -768,6 +788,10 @@ module omr_responder #(
     // ---------------------------------------------------------------------------------------------
     // ACK coalescing timer
     // ---------------------------------------------------------------------------------------------
+    // A retire of a QP's earlier life pushes no timer entry and no ACK or NAK
+    wire tmr_in = tmr_push && !ret_life;
+    wire ackq_push = ack_valid && !ret_life;
+
     omr_resp_timer #(
         .QPN_W(QPN_W),
         .DEPTH(32)
@@ -775,7 +799,7 @@ module omr_responder #(
         .clk      (clk),
         .rst      (rst),
         .cfg_timer(cfg_ack_coalesce_timer),
-        .s_valid  (tmr_push),
+        .s_valid  (tmr_in),
         .s_ready  (tmr_ready),
         .s_qpn    (ret_qpn),
         .m_valid  (tmr_exp_valid),
@@ -923,7 +947,7 @@ module omr_responder #(
     wire [   36:0] sg_total;
     wire           evt_bound;
     // A Send action retires: the message position of its slot moves by its payload
-    assign mp_valid = act_valid && (act_kind == `OMR_ACT_SEND);
+    assign mp_valid = act_valid && (act_kind_eff == `OMR_ACT_SEND);
     wire             ct_rd_en;
     wire [  RSW-1:0] ct_slot;
     wire [     63:0] ct_wr_id;
@@ -933,6 +957,10 @@ module omr_responder #(
     wire             tag_wr_en;
     wire [      7:0] tag;
     wire [QPN_W-1:0] tag_qpn;
+    wire             tag_life;
+    wire             wr_room;
+    wire             evt_place_life;
+    wire             evt_cqe_life;
     wire             seq_valid;
     wire             seq_ready;
     wire [     15:0] seq;
@@ -1005,13 +1033,15 @@ module omr_responder #(
         .rst            (rst),
         .s_act_valid    (act_valid),
         .s_act_ready    (act_ready),
-        .s_act_kind     (act_kind),
+        .s_act_kind     (act_kind_eff),
         .s_act_cqe      (act_cqe),
         .s_act_first    (act_first),
         .s_act_qpn      (ret_qpn),
         .s_act_addr     (act_addr),
         .s_act_slot     (act_slot[RSW-1:0]),
         .s_act_len      (act_len),
+        .s_ntc_valid    (ntc_v),
+        .s_ntc_qpn      (ntc_qpn),
         .s_data_valid   (s_rxreq_data_valid),
         .s_data_ready   (s_rxreq_data_ready),
         .s_data_data    (s_rxreq_data_data),
@@ -1027,6 +1057,7 @@ module omr_responder #(
         .m_wr_req_addr  (m_wr_req_addr),
         .m_wr_req_len   (m_wr_req_len),
         .m_wr_req_tag   (m_wr_req_tag),
+        .s_wr_room      (wr_room),
         .m_wr_data_valid(m_wr_data_valid),
         .m_wr_data_ready(m_wr_data_ready),
         .m_wr_data_data (m_wr_data_data),
@@ -1034,10 +1065,12 @@ module omr_responder #(
         .m_tag_wr_en    (tag_wr_en),
         .m_tag          (tag),
         .m_tag_qpn      (tag_qpn),
+        .m_tag_life     (tag_life),
         .m_seq_valid    (seq_valid),
         .m_seq_ready    (seq_ready),
         .m_seq          (seq),
         .evt_bound      (evt_bound),
+        .evt_life       (evt_place_life),
         .m_act_in_cnt   (m_scatter_act_in_cnt),
         .m_act_done_cnt (m_scatter_act_done_cnt),
         .m_req_cnt      (m_scatter_req_cnt)
@@ -1050,7 +1083,8 @@ module omr_responder #(
     omr_resp_cmpl #(
         .QPN_W        (QPN_W),
         .RWQE_SLOTS   (RWQE_SLOTS),
-        .ERR_LOG_DEPTH(ERR_LOG_DEPTH)
+        .ERR_LOG_DEPTH(ERR_LOG_DEPTH),
+        .WR_OUT       (WR_OUT)
     ) u_cmpl (
         .clk            (clk),
         .rst            (rst),
@@ -1063,6 +1097,10 @@ module omr_responder #(
         .s_tag_wr_en    (tag_wr_en),
         .s_tag          (tag),
         .s_tag_qpn      (tag_qpn),
+        .s_tag_life     (tag_life),
+        .m_wr_room      (wr_room),
+        .s_ntc_valid    (ntc_v),
+        .s_ntc_qpn      (ntc_qpn),
         .s_wr_rsp_valid (s_wr_rsp_valid),
         .s_wr_rsp_ready (s_wr_rsp_ready),
         .s_wr_rsp_tag   (s_wr_rsp_tag),
@@ -1072,6 +1110,7 @@ module omr_responder #(
         .m_serr_valid   (serr_valid),
         .m_serr_ready   (intake_serr),
         .m_serr_qpn     (serr_qpn),
+        .m_serr_life    (serr_life),
         .m_ct_rd_en     (ct_rd_en),
         .m_ct_slot      (ct_slot),
         .s_ct_wr_id     (ct_wr_id),
@@ -1097,14 +1136,15 @@ module omr_responder #(
         .m_rcqe_flags   (m_rcqe_flags),
         .m_rcqe_wqe_idx (m_rcqe_wqe_idx),
         .m_rcqe_wait_seq(m_rcqe_wait_seq),
-        .evt_wr_err     (evt_wr_err)
+        .evt_wr_err     (evt_wr_err),
+        .evt_life       (evt_cqe_life)
     );
 
     // ---------------------------------------------------------------------------------------------
     // ACK request FIFO: destination bundle from the context
     // ---------------------------------------------------------------------------------------------
     wire [ACKQ_W-1:0] ackq_out;
-    wire [$clog2(5)-1:0] unused_ackq_level;
+    wire [$clog2(ACKQ_DEPTH+1)-1:0] unused_ackq_level;
     wire [DEST_W-1:0] ack_dest = {
         ack_ci[`OMR_CI_DMAC_LSB+:48],
         ack_ci[`OMR_CI_DIP_LSB+:32],
@@ -1115,20 +1155,69 @@ module omr_responder #(
         ack_ci[`OMR_CI_DSCP_LSB+:6]
     };
 
+    wire akq_valid;
+    wire akq_pop;
+
     omr_fifo_sync #(
         .WIDTH(ACKQ_W),
-        .DEPTH(4)
+        .DEPTH(ACKQ_DEPTH)
     ) u_ackq_fifo (
         .clk    (clk),
         .rst    (rst),
-        .s_valid(ack_valid),
+        .s_valid(ackq_push),
         .s_ready(ackf_ready),
         .s_data ({ret_qpn, ack_psn, ack_msn, ack_synd, ack_dest}),
-        .m_valid(m_ackq_valid),
-        .m_ready(m_ackq_ready),
+        .m_valid(akq_valid),
+        .m_ready(akq_pop),
         .m_data (ackq_out),
         .level  (unused_ackq_level)
     );
+
+    // Earlier-life bits of the queued ACK requests: a QPN copy per entry in flops (same push
+    // and pop as the FIFO), compared with a QP notice. An ended request at the head is popped
+    // without being offered, unless it was offered already (valid raised in an earlier cycle
+    // and not yet accepted): valid stays high until the TX builder takes it.
+    reg [QPN_W-1:0] akq_qpn_reg[0:ACKQ_DEPTH-1];
+    reg [ACKQ_DEPTH-1:0] akq_life_reg;
+    reg [ACKQ_DEPTH-1:0] akq_vld_reg;
+    reg [AKQ_W-1:0] akq_wp_reg;
+    reg [AKQ_W-1:0] akq_rp_reg;
+    reg akq_shown_reg;
+    integer ka;
+    wire akq_drop = akq_valid && akq_life_reg[akq_rp_reg] && !akq_shown_reg;
+
+    assign m_ackq_valid = akq_valid && !akq_drop;
+    assign akq_pop      = (m_ackq_valid && m_ackq_ready) || akq_drop;
+
+    always @(posedge clk) begin
+        for (ka = 0; ka < ACKQ_DEPTH; ka = ka + 1) begin
+            if (ackq_push && (akq_wp_reg == ka[AKQ_W-1:0])) begin
+                akq_qpn_reg[ka]  <= ret_qpn;
+                akq_life_reg[ka] <= 1'b0;
+            end else if (ntc_v && akq_vld_reg[ka] && (akq_qpn_reg[ka] == ntc_qpn)) begin
+                akq_life_reg[ka] <= 1'b1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            akq_vld_reg   <= {ACKQ_DEPTH{1'b0}};
+            akq_wp_reg    <= {AKQ_W{1'b0}};
+            akq_rp_reg    <= {AKQ_W{1'b0}};
+            akq_shown_reg <= 1'b0;
+        end else begin
+            if (akq_pop) begin
+                akq_vld_reg[akq_rp_reg] <= 1'b0;
+                akq_rp_reg              <= akq_rp_reg + 1'b1;
+            end
+            if (ackq_push) begin
+                akq_vld_reg[akq_wp_reg] <= 1'b1;
+                akq_wp_reg              <= akq_wp_reg + 1'b1;
+            end
+            akq_shown_reg <= m_ackq_valid && !m_ackq_ready;
+        end
+    end
 
     wire [15:0] aq_sport = ackq_out[6+:16];
     wire [15:0] aq_qpn16 = {{(16 - QPN_W) {1'b0}}, m_ackq_qpn};
@@ -1178,11 +1267,18 @@ module omr_responder #(
     wire [               2:0] ackq_kind = m_ackq_synd[7:5];
     wire                      refuse = evt_refuse_inv || evt_refuse_acc;
 
+    // A retire of a QP's earlier life is counted and reported as a QP-state drop (what it kept
+    // back: its Read, write-back, QP error, ACK or NAK, placement and CQE), instead of the
+    // retire's own PSN and refusal events
+    wire                      life_drop = ret_valid && ret_life;
+    wire                      qp_state_drop = evt_qp_state || life_drop;
+    wire                      refuse_live = refuse && !ret_life;
+
     // One retire per cycle: a QP-state drop and a refusal never coincide
     always @(posedge clk) begin
-        if (evt_qp_state || refuse) begin
+        if (qp_state_drop || refuse_live) begin
             qps_drop_qpn_reg    <= ret_qpn;
-            qps_drop_reason_reg <= evt_qp_state ? `OMR_DROP_QP_STATE : `OMR_DROP_REFUSED;
+            qps_drop_reason_reg <= qp_state_drop ? `OMR_DROP_QP_STATE : `OMR_DROP_REFUSED;
         end
     end
 
@@ -1190,13 +1286,13 @@ module omr_responder #(
         if (rst) begin
             evt_reg <= 8'h00;
         end else begin
-            evt_reg[0] <= evt_inorder;
-            evt_reg[1] <= evt_dup;
-            evt_reg[2] <= evt_ooo;
+            evt_reg[0] <= evt_inorder && !ret_life;
+            evt_reg[1] <= evt_dup && !ret_life;
+            evt_reg[2] <= evt_ooo && !ret_life;
             evt_reg[3] <= ackq_xfer && (ackq_kind == `OMR_SYND_KIND_ACK);
             evt_reg[4] <= ackq_xfer && (ackq_kind == `OMR_SYND_KIND_NAK);
             evt_reg[5] <= ackq_xfer && (ackq_kind == `OMR_SYND_KIND_RNR);
-            evt_reg[6] <= evt_qp_state;
+            evt_reg[6] <= qp_state_drop;
             evt_reg[7] <= evt_wr_err;
         end
     end
@@ -1205,10 +1301,10 @@ module omr_responder #(
         if (rst) begin
             evt_ext_reg <= {`OMR_EVT_EXT_W{1'b0}};
         end else begin
-            evt_ext_reg[0]                  <= evt_refuse_inv;
-            evt_ext_reg[1]                  <= evt_refuse_acc;
-            evt_ext_reg[2]                  <= evt_bound;
-            evt_ext_reg[`OMR_EVT_EXT_W-1:3] <= {(`OMR_EVT_EXT_W - 3) {1'b0}};
+            evt_ext_reg[0] <= evt_refuse_inv && !ret_life;
+            evt_ext_reg[1] <= evt_refuse_acc && !ret_life;
+            evt_ext_reg[2] <= evt_bound;
+            evt_ext_reg[3] <= evt_place_life || evt_cqe_life || akq_drop;
         end
     end
 
