@@ -404,7 +404,7 @@ module omr_resp_cmpl #(
 
     always @(posedge clk) begin
         for (k = 0; k < RC_DEPTH; k = k + 1) begin
-            if (rc_push && (rc_wp_reg == k[RCP_W-1:0])) begin
+            if ((rc_wp_reg == k[RCP_W-1:0]) && !rc_vld_reg[k]) begin
                 rc_life_reg[k] <= 1'b0;
             end else if (s_ntc_valid && rc_vld_reg[k] &&
                          (rc_mem_reg[k][`OMR_RC_QPN_LSB+:QPN_W] == s_ntc_qpn)) begin

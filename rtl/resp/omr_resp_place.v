@@ -140,7 +140,8 @@ module omr_resp_place #(
 
     // Earlier-life bits of the queued actions: a copy of each action's QPN in flops beside the
     // queue (same push and pop), compared with a QP notice. The head is also compared with the
-    // notice served now, so no action of the QPN starts after the notice.
+    // notice served now, so no action of the QPN starts after the notice. The free entry at the
+    // write pointer follows the input QPN in every cycle (the push enables its valid bit only).
     reg     [          QPN_W-1:0] aq_qpn_reg                             [0:ACT_DEPTH-1];
     reg     [      ACT_DEPTH-1:0] aq_life_reg;
     reg     [      ACT_DEPTH-1:0] aq_vld_reg;
@@ -151,7 +152,7 @@ module omr_resp_place #(
 
     always @(posedge clk) begin
         for (kq = 0; kq < ACT_DEPTH; kq = kq + 1) begin
-            if (aq_push && (aq_wp_reg == kq[AQ_W-1:0])) begin
+            if ((aq_wp_reg == kq[AQ_W-1:0]) && !aq_vld_reg[kq]) begin
                 aq_qpn_reg[kq]  <= s_act_qpn;
                 aq_life_reg[kq] <= 1'b0;
             end else if (s_ntc_valid && aq_vld_reg[kq] && (aq_qpn_reg[kq] == s_ntc_qpn)) begin

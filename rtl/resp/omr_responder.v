@@ -321,22 +321,28 @@ module omr_responder #(
     wire [SH_W-1:0] sh_in;
     wire [SH_W-1:0] sh_out;
 
-    wire [     7:0] int_kind = intake_serr ? `OMR_RESP_INT_SERR :
-                            (intake_chk ? `OMR_RESP_INT_CHK : `OMR_RESP_INT_ACK);
+    // The fields are selected by the offered entry (internal entries by priority, else the
+    // header), not by the intake decision: they are used only in a cycle with an intake, which
+    // takes exactly that entry, and the free-slot and request-path terms stay off these muxes
+    wire offer_serr = serr_valid;
+    wire offer_chk = chk_valid && !serr_valid;
+    wire offer_tmr = tmr_exp_valid && !serr_valid && !chk_valid;
+    wire [     7:0] int_kind = offer_serr ? `OMR_RESP_INT_SERR :
+                            (offer_chk ? `OMR_RESP_INT_CHK : `OMR_RESP_INT_ACK);
     wire [23:0] chk_psn = {{(24 - RSW) {1'b0}}, chk_slot};
 
-    assign sh_in[`OMR_SH_TIMER_LSB] = intake_int;
-    assign sh_in[`OMR_SH_OPCODE_LSB+:8] = intake_int ? int_kind : s_rxreq_hdr_opcode;
-    assign sh_in[`OMR_SH_PSN_LSB+:24] = intake_chk ? chk_psn : s_rxreq_hdr_psn;
+    assign sh_in[`OMR_SH_TIMER_LSB] = int_wait;
+    assign sh_in[`OMR_SH_OPCODE_LSB+:8] = int_wait ? int_kind : s_rxreq_hdr_opcode;
+    assign sh_in[`OMR_SH_PSN_LSB+:24] = offer_chk ? chk_psn : s_rxreq_hdr_psn;
     assign sh_in[`OMR_SH_ACKREQ_LSB] = s_rxreq_hdr_ack_req;
     assign sh_in[`OMR_SH_RADDR_LSB+:`OMR_ADDR_W] = s_rxreq_hdr_raddr[`OMR_ADDR_W-1:0];
     assign sh_in[`OMR_SH_MSG_LEN_LSB+:32] = s_rxreq_hdr_msg_len;
     assign sh_in[`OMR_SH_IMM_LSB+:32] = s_rxreq_hdr_imm;
-    assign sh_in[`OMR_SH_PLEN_LSB+:13] = intake_int ? 13'd0 : s_rxreq_hdr_payload_len;
+    assign sh_in[`OMR_SH_PLEN_LSB+:13] = int_wait ? 13'd0 : s_rxreq_hdr_payload_len;
     assign sh_in[`OMR_SH_RADDR_HI_LSB] = (s_rxreq_hdr_raddr[63:`OMR_ADDR_W] != 16'd0);
-    assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = intake_serr ? serr_qpn :
-                                                   intake_chk ? chk_qpn :
-                                                   intake_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
+    assign sh_in[`OMR_SH_QPN_LSB+:QPN_W]         = offer_serr ? serr_qpn :
+                                                   offer_chk ? chk_qpn :
+                                                   offer_tmr ? tmr_exp_qpn : s_rxreq_hdr_qpn;
 
     omr_ram_1r1w #(
         .WIDTH(SH_W),
@@ -403,7 +409,7 @@ module omr_responder #(
 
     // An intake takes the earlier-life bit of a scatter-error log entry that a notice ended, and
     // is marked by the notice served in its own cycle (its read follows the word 0 write)
-    wire intake_life = (intake_serr && serr_life) || (ntc_v && (intake_qpn == ntc_qpn));
+    wire intake_life = (offer_serr && serr_life) || (ntc_v && (intake_qpn == ntc_qpn));
 
     always @* begin
         life_next = life_reg;
@@ -1174,7 +1180,8 @@ module omr_responder #(
     );
 
     // Earlier-life bits of the queued ACK requests: a QPN copy per entry in flops (same push
-    // and pop as the FIFO), compared with a QP notice. An ended request at the head is popped
+    // and pop as the FIFO), compared with a QP notice. The free entry at the write pointer
+    // follows the retiring QPN in every cycle (so the push is only its valid bit's enable). An ended request at the head is popped
     // without being offered, unless it was offered already (valid raised in an earlier cycle
     // and not yet accepted): valid stays high until the TX builder takes it.
     reg [QPN_W-1:0] akq_qpn_reg[0:ACKQ_DEPTH-1];
@@ -1191,7 +1198,7 @@ module omr_responder #(
 
     always @(posedge clk) begin
         for (ka = 0; ka < ACKQ_DEPTH; ka = ka + 1) begin
-            if (ackq_push && (akq_wp_reg == ka[AKQ_W-1:0])) begin
+            if ((akq_wp_reg == ka[AKQ_W-1:0]) && !akq_vld_reg[ka]) begin
                 akq_qpn_reg[ka]  <= ret_qpn;
                 akq_life_reg[ka] <= 1'b0;
             end else if (ntc_v && akq_vld_reg[ka] && (akq_qpn_reg[ka] == ntc_qpn)) begin
