@@ -245,8 +245,8 @@ Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
 ========= ======= ====== ====== ================= =========== ========== =======
 ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
 (before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
-resp      123,399 21,333 19     20,022            +216.3      -553.8     3
-(before)  121,884 21,333 19     19,937            +206.5      -576.8     3
+resp      119,179 20,538 19     19,503            +114.0      -488.2     3
+(before)  123,227 21,333 19     20,004            +173.8      -520.6     3
 seg       129,957 19,496 4      18,089            -35.7       -736.0     6
 (before)  128,565 19,047 4      17,816            +35.0       -729.0     5
 cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
@@ -270,14 +270,16 @@ rdrsp     16,143  2,748  7      2,785             +543.5      -          0
   decision register ``u_decide.creq_w15_reg``, 84 cells, none over 74 ps: logic depth. Its
   through path: ``rdq_free_valid`` to ``m_rdq_alloc`` (4 failing endpoints).
 - ``resp``: no failing endpoint on core_clk; the worst path is still from the input
-  ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``). Through: ``m_qperr_ready`` to
-  ``s_rxreq_hdr_ready`` (3 failing endpoints). The QP notice input (earlier-life bits, 16 x 6
-  compares against the registered notice, and the gates of the ``rdreq`` push, the context
-  write-back, its forwarding-table row and the QP error report of a marked retire) adds 23
-  flip-flops; it is registered at the input and reaches no output combinationally. Against the
-  row "before" (the unit without the gates of the write-back and the QP error report, each a
-  flop selected by the P4 slot and a compare of two registers): no flip-flop, 1,515 cells and
-  85 um\ :sup:`2` more, worst core_clk slack +216.3 ps against +206.5 ps on the same path.
+  ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``), through the ``load`` net of the slot
+  RAM reads. Through: ``m_qperr_ready`` to ``s_rxreq_hdr_ready`` (3 failing endpoints). The row
+  "before" is the unit without the ending of its queued work and outputs at a QP notice,
+  synthesized on the same day (an earlier flow run of nearly the same RTL gave +216.3 ps and
+  -553.8 ps). The write records (64 x 8 flops at boot-25g) replace the 256 x 6 tag map; the
+  scatter-error log, the action queue, the ACK FIFO and the CQE records have QPN copies and
+  earlier-life bits: 795 flip-flops and 4,048 cells fewer. The slot header fields are selected
+  by the offered entry rather than by the intake decision, which keeps the free-slot and
+  request-path terms off those muxes: the through path is 32.4 ps shorter; the core_clk path is
+  59.8 ps shorter in slack on the same endpoint (one buffer more inside ``u_psn``).
 - ``seg``: core_clk -35.7 ps with 1 failing endpoint, from the engine's slot register
   ``u_core/u_engine.eng_slot`` to the output ``evt`` (its 1,250 ps budget outside), 29 cells.
   Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints).

@@ -53,7 +53,9 @@ QP notice (from the register file,  ``s_qpcfg_valid`` (one per notice taken on t
 observed; no ready)                 stream: ``omr_top`` passes ``qpcfg_valid && qpcfg_ready``),
                                     ``s_qpcfg_qpn[QPN_W]``, ``s_qpcfg_state[3]`` (the state
                                     field of the context word 0 written, ``OMR_QPS_*``);
-                                    registered at the input, no path to an output
+                                    registered at the input (``omr_qp_notice``), no path to an
+                                    output; a state other than ready-to-send ends the QPN's
+                                    work (Packets of a QP's earlier life)
 drop report (QP state, refusal)     ``m_qps_drop_valid``, ``m_qps_drop_qpn``,
                                     ``m_qps_drop_reason[4]`` (``QP_STATE`` with ``evt[6]``,
                                     ``REFUSED`` with ``evt_ext[0]`` or ``[1]``; to the RX parser's
@@ -64,7 +66,8 @@ events                              ``evt[8]``, ``evt_ext[4]`` (below)
 Parameters: ``DATA_W``, ``NUM_QP``, ``QPN_W``, ``SLOTS`` (entries in flight, power of two, 4 to
 128; 16), ``RWQE_SLOTS`` (receive-WQE slots, power of two, 2 to 16; 16, and 8 at boot-25g in
 ``omr_top``), ``ERR_LOG_DEPTH`` (scatter-error log entries, at least ``SLOTS`` + 48; 64; below,
-Scatter write errors), checked at elaboration.
+Scatter write errors), checked at elaboration. The write records (64) and the ACK FIFO depth
+(4) are fixed inside the unit.
 
 Pipeline
 --------
@@ -362,8 +365,9 @@ each Write packet carries its own address), send (slot, ``payload_len``, first),
   length with the slot's buffer size (the sum of SGEs 0 to ``nsge`` - 1); an action that does
   not fit is discarded whole (a discard job: nothing of the packet was consumed yet) and
   counted (``evt_ext[2]``). Requests are numbered in issue order (tag = count modulo 256, the
-  count the DMA engine reports in ``scatter_done_seq``); each request's QPN goes into a
-  256-entry tag map.
+  count the DMA engine reports in ``scatter_done_seq``); each request's QPN goes into a write
+  record (below, Scatter write errors), and a request waits while the 64 write records are in
+  use (the DMA engine answers every write it took, so the wait always ends).
   After the last request of an action with a receive CQE, the request count is pushed as the
   CQE's wait sequence.
 - Data side: each job's bytes are packed from byte 0 of its first beat (the DMA write client's
@@ -392,8 +396,14 @@ without CQE only releases its slot.
 Scatter write errors
 --------------------
 
-Write responses are taken every cycle (``s_wr_rsp_ready`` is high) and counted; the tag map
-gives the response's QP. Nothing on this path waits: the count that receive CQE records wait
+Write responses are taken every cycle (``s_wr_rsp_ready`` is high) and counted. The DMA engine
+answers a client's writes in request order (:doc:`dma`, write path), so a write's record is
+found by the low 6 bits of its tag: 64 write records in flops, each the request's QPN and an
+earlier-life bit (below, Packets of a QP's earlier life), written when placement issues the
+request and freed by its response. A request waits for a free record (a registered room flag,
+one short of full); at most ``MAX_WR_OUT`` + 4 writes (32 + 4 at enclosure-100g) are between
+the responder and the write response, so the records do not limit throughput. Nothing on this
+path waits: the count that receive CQE records wait
 for never stops, so no scatter error, however many QPs fail at once, holds the DMA engine's
 write responses, its write requests or the records. An error response (SLVERR or DECERR) of
 QP ``q``:
@@ -403,8 +413,9 @@ QP ``q``:
 - marks every entry of ``q`` in a slot (a compare of the slots' QPNs, kept in flops beside the
   header RAM; also an entry taken in that cycle), so the records those entries make at retire
   carry the mark;
-- enters the error log (``ERR_LOG_DEPTH`` entries of a QPN), unless ``q`` is the log's newest
-  entry. The log's head is the internal entry offered to the intake, ahead of slot checks,
+- enters the error log (``ERR_LOG_DEPTH`` entries of a QPN and an earlier-life bit, in flops),
+  unless ``q`` is the log's newest entry and no QP notice of ``q`` has ended that entry. The
+  log's head is the internal entry offered to the intake, ahead of slot checks,
   ACK timer entries and headers; the intake takes no header while the log holds an entry, so
   every later packet of ``q`` follows its internal entry.
 
@@ -416,7 +427,9 @@ the DMA engine's request register and its 32 write records at enclosure-100g, th
 stage): ``SLOTS`` + 48 = 64 covers them, so the log never fills.
 
 Processing the internal entry, P3 (if the QP has no ``rsp_err`` yet and is ready-to-send or
-already in the error state; a QP created again meanwhile, in reset or init, is left alone)
+already in the error state; a QP created again meanwhile, in reset or init, is left alone, and
+an entry whose log entry a QP notice ended retires with no output: below, Packets of a QP's
+earlier life)
 sends NAK remote operational error with PSN ``e``, sets ``rsp_err`` in word 12, completes a
 receive WQE bound to an open Send with status 8, and at retire reports the QP on ``m_qperr_*``
 (status 8, one report register shared with the receive-WQE fetch errors). The condition does
@@ -437,9 +450,13 @@ firmware's write of word 0 is processed with the earlier life's context, and may
 firmware has written the new life's line (a Send waiting in P3 for its receive-WQE fetch, for
 one): its write-back of words 10 and 12 to 14 would overwrite the new life's ``epsn``,
 ``rq_ci`` and responder state, its Read would reach the read-request table, which has ended the
-QP's entries (:doc:`rdrsp`, QP notice), and its QP error report would put the new life in the
-error state. The responder observes the same QP notice (:doc:`../architecture`, "QP notice")
-and keeps these effects from the new life:
+QP's entries (:doc:`rdrsp`, QP notice), its QP error report would put the new life in the
+error state, its ACK or NAK would reach the peer at an earlier-life PSN (which the peer's new
+life may use again), its placement would write into the earlier life's buffers and its receive
+CQE would complete an earlier-life WQE on the CQ. Work the responder queued before the notice
+(placement actions, ACK requests, CQE records, writes in flight, scatter-error log entries)
+has the same effects. The responder observes the same QP notice (:doc:`../architecture`, "QP
+notice") and ends all of it:
 
 - Notice register: a notice whose ``state`` is not ready-to-send (``OMR_QPS_RTS``) taken in
   cycle ``T`` is registered (valid and QPN); a ready-to-send notice is not. It is *served* in
@@ -447,8 +464,9 @@ and keeps these effects from the new life:
 - Per slot, in flops beside the scatter-error marks: the slot's QPN (the copy written at intake,
   shared with the scatter-error compare) and an *earlier-life* bit. In ``T + 1`` the notice's
   QPN is compared with the QPN of every occupied slot; a match sets the slot's bit. Taking the
-  slot at intake clears the bit (an intake in ``T + 1`` has priority over the compare; that
-  slot is not occupied in ``T + 1`` and not compared).
+  slot at intake writes the bit: set when the intake in ``T + 1`` is of the notice's QPN (its
+  read follows the word 0 write), or when the intake is a scatter-error internal entry whose log
+  entry a notice ended (below); else clear.
 - A *marked retire* is the retire (P4) of a slot whose bit is set, or of the QPN served in that
   cycle (the bit is only set at the end of ``T + 1``, so the retiring entry's QPN is compared
   with the notice register directly). A marked retire:
@@ -462,12 +480,60 @@ and keeps these effects from the new life:
     slot's stale bit in every row;
   - reports no QP error on ``m_qperr_*`` (a scatter-error internal entry, a receive-WQE read
     error): the completion unit would set the error state of the QPN's new life and flush its
-    send queue.
+    send queue;
+  - sends no ACK or NAK (nothing enters the ACK FIFO) and pushes no ACK timer entry;
+  - places nothing: its write or send action enters the action queue as a discard, which
+    consumes the packet's payload beats and issues no write request (a mark action stays a
+    mark, so a receive CQE record keeps its wait sequence);
+  - writes no receive CQE: its record enters the record queue without the CQE bit, so it only
+    releases its receive-WQE slot, after the writes of every earlier action (a Send only packet,
+    a Write with immediate, a Send last packet, an error or flush completion);
+  - is counted as a ``QP_STATE`` drop (``evt[6]`` and the drop report to the RX parser's drop
+    record, reason ``QP_STATE``) instead of its own PSN and refusal events (``evt[0]`` to
+    ``evt[2]``, ``evt_ext[0]``, ``evt_ext[1]``): this is the record of what it kept back (its
+    Read, write-back, QP error, ACK or NAK, placement and CQE).
 
   The retire condition is unchanged: a marked retire waits for ``m_rdreq_ready``, for room on
-  the ordered request path and for the QP error register as the same retire unmarked would.
+  the ordered request path, the ACK FIFO, the action and record queues, the timer queue and
+  the QP error register as the same retire unmarked would (no notice input reaches the
+  retire condition or any output combinationally).
   The receive-WQE prefetch filter's pending write-back of the newest consumption ends at the
   retire that would have made it, marked or not (the filter is a hint).
+
+Work queued before the notice. The retire of an entry of the earlier life that retired by
+``T`` queued its outputs; each queue keeps a copy of every entry's QPN and an earlier-life bit
+in flops beside it (same push and pop), set in ``T + 1`` by the compare with the notice:
+
+- Action queue (8 entries, ``omr_resp_place``): the head is also compared with the notice
+  register directly, so no action of the QPN starts after ``T``. An ended write or send action
+  that has not started is placed as a discard (its beats consumed, no request), a mark action
+  pushes its wait sequence as before; ``evt_ext[3]``. A send action whose SGE walk began
+  before the notice finishes its pieces (at most one per SGE of the packet; the data side
+  needs each piece's job): their requests carry the earlier-life bit into their write records.
+- ACK FIFO (4 entries): an ended request at the head is popped without being offered
+  (``evt_ext[3]``); one already offered on ``m_ackq`` (valid raised in an earlier cycle)
+  stays until the TX frame builder takes it (:doc:`../architecture`, valid stays high until
+  accepted).
+- CQE record queue (4 entries, ``omr_resp_cmpl``): an ended record (marked, or of the QPN of
+  the notice served in the cycle it is taken) leaves without CQE and releases its slot as a
+  record without CQE does (``evt_ext[3]``). A CQE request already in the output register
+  (``m_rcqe_valid`` raised) goes out.
+- Write records (64, ``omr_resp_cmpl``): a request's record takes the bit at the request (a
+  piece of an ended send action, or a request in ``T + 1`` of the QPN) or from the notice
+  while the write is in flight, and the response stage compares the notice register once more.
+  A write already requested completes and its response is drained as usual (counted, so the
+  CQE wait sequences and ``scatter_done_seq`` move on); an error response of a marked record
+  is counted (``evt[7]``) and goes no further: it marks no slot and no record, and enters no
+  log entry. So an earlier life's failed write, answered after firmware created the QP again,
+  neither NAKs nor moves the new life to the error state.
+- Scatter-error log (``ERR_LOG_DEPTH`` entries): a log entry of the QPN (its write failed before
+  the notice) gets the bit; the newest entry no longer absorbs later errors of its QPN once
+  ended (an error of the new life takes its own entry). The intake gives the bit to the
+  internal entry's slot, so that entry's retire is marked: no NAK 0x63, no ``rsp_err``
+  write-back, no QP error report, no error CQE; it is counted as a ``QP_STATE`` drop.
+
+``evt_ext[3]`` pulses once per cycle in which an action, an ACK request or a CQE record is
+ended (ends in one cycle count once).
 
 Which slots are marked. Let the context cache accept firmware's word 0 write (not
 ready-to-send) in ``A``. The register file raises the notice in the cycle after the acceptance
@@ -480,9 +546,10 @@ forwarding table holds words 10 and 12 to 14), so its packet is a ``QP_STATE`` d
 no write-back, hands no Read over and reports no QP error: marking it changes nothing. (When
 firmware wrote the error state rather than the reset state, a scatter-error internal entry
 among them is served from the error state, and being marked it writes no ``rsp_err`` and makes
-no report: the QP is in the error state already.) A slot taken in ``T + 1`` or later is not
-marked, and its read returns the written state (a packet of the QP is then dropped as
-``QP_STATE`` until firmware writes word 0 ready-to-send).
+no report: the QP is in the error state already.) A slot of the QPN taken in ``T + 1`` is
+marked at its intake, one taken later is not; the reads of both follow the write and return
+the written state (a packet of the QP is then dropped as ``QP_STATE`` until firmware writes
+word 0 ready-to-send).
 
 Why no write-back of the earlier life reaches the new life. An entry whose read returned the
 earlier life's context and that writes back:
@@ -524,37 +591,28 @@ that were in their slots when it was written.
   whose reads were made after ``A``: ``QP_STATE`` drops (no row) until the ready-to-send write,
   and packets of the new life after it.
 
-What remains of a packet of the earlier life processed after firmware's write. Everything but
-the four effects above is as it is without the notice: the PSN check and its decision against
-the earlier life's state, its ACK or NAK with the earlier life's PSN (to the destination in the
-earlier context's words 0 to 2), its placement (a Write's payload at its address, a Send's
-payload into the buffers of the earlier life's receive WQE, fetched from the earlier life's
-ring), its receive CQE (to the CQ of the earlier context's word 5, with that WQE's ``wr_id`` and
-RQ index, after its writes' responses), the ACK timer push, its receive-WQE slot use, the
-events and the drop reports. These do not change the new life's context:
+What remains of a packet of the earlier life processed after firmware's write: the PSN check
+and its decision against the earlier life's state (without output), its receive-WQE slot use,
+and the ACK timer entry it may have pushed before the notice. These do not reach the new life:
 
 - A receive-WQE slot bound by a marked Send first packet is recorded in ``omr_resp_own`` (owner
   QPN) although no word 12 names it: the first entry of the QPN at P2 whose state does not name
   the slot (the new life's ``rwqe_valid`` is 0) requests its check, which releases it, and so
   does a check under pressure. A slot used by a Send only packet or a Write with immediate is
-  freed when its CQE leaves.
+  freed when its record (without CQE) leaves.
 - The next-WQE register, if a marked consumption wrote it, holds an index of the earlier life
   and is marked stale by the first entry of the new life at P3 (Receive WQEs, above).
-- An ACK timer entry pushed by a marked packet reads the context when it expires and sends an
+- An ACK timer entry pushed before the notice reads the context when it expires and sends an
   ACK only when the new life's ``ack_pend`` is nonzero (then of the new life's own packets).
 
-They reach the peer, memory and the completion unit, though (a known weakness): the peer may get
-an ACK or NAK at an earlier-life PSN, memory the earlier life's payload, the CQ an earlier-life
-CQE. A Read so kept from the table, and a QP error not reported, have no event or drop record
-of their own; the requester's retransmit timer and retry limit cover the Read, as for a
-duplicate the table does not find. An earlier-life scatter write error whose internal entry
-takes a slot after the notice is not marked: it is served from the context it reads (Scatter
-write errors, above).
+A Read kept from the table is covered by the requester's retransmit timer and retry limit, as
+for a duplicate the table does not find.
 
 Hazards:
 
 - Notice served in ``T + 1`` against an intake in ``T + 1`` into slot ``s``: the intake writes
-  the slot's QPN and clears its bit; the compare skips ``s`` (not occupied in ``T + 1``).
+  the slot's QPN and its bit (set when the QPNs match); the compare skips ``s`` (not occupied
+  in ``T + 1``).
 - Against a retire of slot ``s`` in ``T + 1``: the slot is occupied and its bit is set at the
   end of ``T + 1``, after the retire; the retire is marked by the direct compare of its QPN.
   The slot is then free and its bit is cleared when it is taken again.
@@ -563,10 +621,26 @@ Hazards:
   slot marked at any time up to its retire is covered.
 - A marked retire and an intake in one cycle: no write-back holds the intake, which takes the
   request path; the new slot is in no row's stale mask, and the retire writes no row.
+- Against a queue entry pushed in ``T + 1`` (action, ACK request, CQE record, write record):
+  it comes from a retire in ``T + 1``, which is marked by the direct compare, so it carries
+  nothing of the earlier life (a write record pushed in ``T + 1`` of the QPN takes the bit);
+  against a pop in ``T + 1``: the action queue's head, the CQE record taken and the write
+  response read are compared with the notice register directly.
+- An error response of a write of the QPN in ``T + 1`` (response stage): compared directly, so
+  it marks nothing and enters no log entry.
 - Two notices in ``T`` and ``T + 1``: each is registered and served in its own cycle.
 - Residual: a write-back of an earlier-life entry that retired by ``T`` and that the context
   port holds (all reorder-buffer credits in use) for longer than firmware takes from the notice
-  to its next command of the QP takes effect after that command. Not reached by a test.
+  to its next command of the QP takes effect after that command. It cannot be ended in the
+  unit: by ``T + 1`` the write-back was placed on the ordered request path, whose output
+  register offers it to the context port with valid raised, and a request once offered stays,
+  unchanged, until accepted (:doc:`../architecture`, handshakes); a write-back still in the
+  path's second register in ``T + 1`` waits behind a request already offered, so ending it
+  would not end the one offered. Only a unit that orders firmware's command after the
+  responder's offered requests (the context cache, or the QP command engine) can close it. Not
+  reached by a test.
+- Residual: an ACK request or CQE request already offered (valid raised) when the notice is
+  served goes out, for the same handshake reason.
 
 Events
 ------
@@ -580,13 +654,17 @@ Bit    Event (single-cycle pulse; counter index ``64 + bit``)
 3      ACK sent (``m_ackq`` transfer with kind 000)
 4      NAK sent (sequence error or invalid request, kind 011)
 5      RNR NAK sent (kind 001)
-6      packet dropped: QP not in the ready-to-send state (``QP_STATE``)
+6      packet dropped: QP not in the ready-to-send state, or a retire of a QP's earlier
+       life (``QP_STATE``; Packets of a QP's earlier life)
 7      scatter write response with an error
 ====== ===================================================================================
 
 ``evt_ext`` (counter index ``100 + bit``): bit 0 request refused with NAK invalid request, bit 1
 request refused with NAK remote access error, bit 2 a Send packet discarded by placement's
-receive-buffer bound (the request checks refuse such packets first), bit 3 zero.
+receive-buffer bound (the request checks refuse such packets first), bit 3 queued work of a QP's
+earlier life ended by a QP notice after its retire: a placement action, an ACK request or a
+receive CQE record (one pulse per cycle with an end; it reaches the counters as index 103, as
+the other bits do).
 
 Latency and throughput
 ----------------------
@@ -619,9 +697,11 @@ Storage
   enclosure-100g (16 slots, 64 Kbit), ``RWQE_SLOTS`` x 32 rows x 128 bits at boot-25g (8 slots,
   20 of the 32 rows used, 32 Kbit); control RAM ``RWQE_SLOTS`` x 80 bits (wr_id, RQ index).
   Send positions in flops: ``RWQE_SLOTS`` x 37 bits.
-- Tag map 256 x ``QPN_W`` (``omr_ram_1r1w``); scatter-error log ``ERR_LOG_DEPTH`` x ``QPN_W``
-  (``omr_fifo_sync``, a RAM at 64 entries); slot QPNs, scatter-error marks and earlier-life
-  bits ``SLOTS`` x (``QPN_W`` + 2) flops; notice register ``QPN_W`` + 1 flops.
+- Write records 64 x (``QPN_W`` + 2) flops (QPN, earlier-life and valid bits); scatter-error
+  log ``ERR_LOG_DEPTH`` x (``QPN_W`` + 2) flops; slot QPNs, scatter-error marks and
+  earlier-life bits ``SLOTS`` x (``QPN_W`` + 2) flops; notice register ``QPN_W`` + 1 flops;
+  side copies of the action queue (8 x (``QPN_W`` + 2)) and ACK FIFO (4 x (``QPN_W`` + 2))
+  and an earlier-life bit per CQE record (4), flops.
 - Slot owners ``RWQE_SLOTS`` x (``QPN_W`` + 2) flops; message positions ``RWQE_SLOTS`` x 32
   (``omr_resp_rwqe``) and ``RWQE_SLOTS`` x 33 (placement) flops.
 - Prefetch request register and its filter (flops): request (slot, QPN, ring base and size,
@@ -740,8 +820,8 @@ Not built, simplified or open
   requesters wait (up to their retransmit timeouts and retry limits; a message its peer
   abandoned, until firmware moves its QP to the error state or creates it again); Sends of
   other QPs that need a slot meanwhile get RNR NAKs.
-- Modules: ``omr_resp_psn`` (962 lines, about 140 of them ports) and ``omr_responder`` (1,065,
-  about 190 of them ports and most of the rest instance connections) are past the 600-line
+- Modules: ``omr_resp_psn`` (1,039 lines, about 140 of them ports) and ``omr_responder``
+  (1,335, about 190 of them ports and most of the rest instance connections) are past the 600-line
   guideline and are to be split. The unit grew in flip-flops: per-stage copies of the
   receive-queue fields, FIFOs in flops, the realignment register, the per-slot message
   positions, owners and marks.
