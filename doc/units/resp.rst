@@ -717,6 +717,37 @@ What was run
 
 Runs of this branch (the testbench of the main line unless said otherwise):
 
+- The RTL as described here (a QP notice ends the QPN's slots, queued actions, ACK requests,
+  CQE records, write records and scatter-error log entries; the write records in place of the
+  tag map): ``make lint`` and ``make elab`` clean; ``unit/responder``, all six runs: pass (its
+  bench ties the notice input to 0); top level, boot-25g: ``resp_recreate_serr_boot`` (an
+  earlier life's SLVERR write response at cycle 3,579, after the re-creation ended at 3,109:
+  the QP stays ready-to-send with ``rsp_err`` 0, no NAK, the new life's Write acknowledged at
+  PSN 0x001000), ``resp_recreate_psn_boot``, ``resp_recreate_rwqe_boot``,
+  ``resp_recreate_wb_boot``, ``read_recreate_boot``, ``read_recreate_wrap_boot``,
+  ``read_recreate_old_boot``, ``read_recreate_live_boot``, ``read_recreate_stop_boot``,
+  ``read_recreate_race_boot``, ``read_recreate_race_fifo_boot``,
+  ``read_recreate_race_early_boot``, ``resp_err_cqe_boot``, ``write_random_boot``,
+  ``write_basic_boot``, ``write_imm_boot``, ``write_loss_boot``, ``write_dup_reorder_boot``,
+  ``write_reset_core_b_boot``, ``write_reset_cut_core_a_boot``, ``send_basic_boot``,
+  ``send_random_boot``, ``send_rnr_boot``, ``send_sr_resync_boot``, ``sr_rnr_resend_boot``,
+  ``rwqe_slot_leak_boot``, ``park_recreate_a_boot``, ``park_recreate_b_boot``,
+  ``read_resp_boot``, ``rdsmoke_mix_boot``; enclosure-100g: ``resp_serr_multi_enc``,
+  ``resp_serr_multi_mix_enc``, ``resp_recreate_rwqe_enc``, ``resp_recreate_wb_enc``,
+  ``read_recreate_enc``, ``read_recreate_race_enc``, ``read_recreate_race_fifo_enc``,
+  ``write_random_enc``, ``write_reset_core_a_enc``, ``send_random_enc``, ``read_resp_enc``,
+  ``rwqe_slot_live_enc``, ``lat_ack_enc`` (56.32 cycles against at most 60),
+  ``tput_64b_256qp_enc`` (4.14 cycles per packet against at most 5): pass, with the bound
+  checker's assertions of a marked retire (``a_life_no_ack``, ``a_life_no_place``,
+  ``a_life_no_cqe``, ``a_life_counted``) and of the write records (``a_wr_records``) on. No
+  test checks that a marked retire's ACK, placement or CQE, or a queued action, ACK request or
+  CQE record of the QPN, is ended: the top-level tests of a QP created again check the new
+  life's context and first answer only. ``make synth`` of the unit alone at boot-25g
+  (``SYN_NUM_CORES=1 syn/synth_units.sh 1 <build>/syn resp``): 119,179 cells, 20,538
+  flip-flops, 19 macros, 19,503 um\ :sup:`2`; worst setup slack on core_clk +114.0 ps (from
+  ``m_qperr_ready`` into ``u_psn/m_lk_slot``); combinational input-to-output paths -488.2 ps
+  (``m_qperr_ready`` to ``s_rxreq_hdr_ready``, 3 failing endpoints). The unit without these
+  changes, synthesized on the same day: 123,227 cells, 21,333 flip-flops, +173.8 ps, -520.6 ps.
 - Verilator ``-Wall`` and slang on ``omr_responder`` alone with the parameters of both
   configurations and on ``omr_top`` (``make lint-verilator lint-slang``), Verible's format
   check (``make lint-format``) and ``make elab``: clean.
