@@ -305,26 +305,23 @@ omr_qp_notice
 
 ============== =================================================================================
 Function       input register of the QP notice (Architecture document, "QP notice") for a unit
-               that ends the work of a QP's earlier life. A notice taken sets, for the next
-               cycle, with its QPN in ``end_qpn``: ``end_valid`` when its state is reset or
-               init (the QP's life ended: every unit ends the QP's work), ``stop_valid`` when
-               its state is not ready-to-send (reset, init or error: a unit that only sends for
-               the QP, the RDMA Read responder's table, stops). A unit that completes or reports
-               work (CQEs, flushes, error reports) ends it at ``end_valid`` only, so a QP that
-               firmware moves to the error state keeps its completions and its flush. A
-               ready-to-send notice sets neither
-Parameters     ``QPN_W`` (>= 1)
+               that ends the work of a QP's earlier life. A notice taken whose state is reset or
+               init (the QP's life ended) sets ``end_valid`` for the next cycle with its QPN in
+               ``end_qpn``; with ``STOP_ON_ERROR`` 1 every state other than ready-to-send does
+               (the error state too), for a unit that only sends for the QP (the RDMA Read
+               responder's table). A unit that completes or reports work (CQEs, flushes, error
+               reports) keeps ``STOP_ON_ERROR`` 0, so a QP that firmware moves to the error
+               state keeps its completions and its flush. A ready-to-send notice ends nothing
+Parameters     ``QPN_W`` (>= 1), ``STOP_ON_ERROR`` (0 or 1, default 0)
 Ports          ``clk``, ``rst``; ``s_valid`` (one cycle per notice taken on the ``qpcfg``
-               stream), ``s_qpn[QPN_W-1:0]``, ``s_state[2:0]``; ``end_valid``, ``stop_valid``,
+               stream), ``s_qpn[QPN_W-1:0]``, ``s_state[2:0]``; ``end_valid``,
                ``end_qpn[QPN_W-1:0]``
-Latency        one cycle; ``end_valid`` and ``stop_valid`` are reset registers, ``end_qpn`` a
-               register loaded by ``s_valid``; no ready (one notice per cycle at most, each held
-               for one cycle)
-Checker        ``end_valid`` is the previous cycle's ``s_valid`` with the reset or init state,
-               ``stop_valid`` with a state other than ready-to-send; ``end_qpn`` is then that
-               notice's QPN
+Latency        one cycle; ``end_valid`` is a reset register, ``end_qpn`` a register loaded by
+               ``s_valid``; no ready (one notice per cycle at most, each held for one cycle)
+Checker        ``end_valid`` is the previous cycle's ``s_valid`` with an ending state (as the
+               parameter selects); ``end_qpn`` is then that notice's QPN
 Test           ``tb_qp_notice`` against a software model of the register: random notices of
-               every state, back to back and spaced
+               every state value, back to back and spaced, both parameter values
 ============== =================================================================================
 
 omr_arb_rr

@@ -182,25 +182,22 @@ module omr_rdrsp #(
     // cycle after it is taken, so it holds one notice for one cycle and none is ever lost
     // ---------------------------------------------------------------------------------------------
     wire             ntc_v;
-    wire             ntc_life_end;
     wire [QPN_W-1:0] ntc_qpn;
 
+    // The table only sends for the QP: every notice out of ready-to-send ends its entries, the
+    // error state's included
     omr_qp_notice #(
-        .QPN_W(QPN_W)
+        .QPN_W        (QPN_W),
+        .STOP_ON_ERROR(1)
     ) u_notice (
-        .clk       (clk),
-        .rst       (rst),
-        .s_valid   (s_qpcfg_valid),
-        .s_qpn     (s_qpcfg_qpn),
-        .s_state   (s_qpcfg_state),
-        .end_valid (ntc_life_end),
-        .stop_valid(ntc_v),
-        .end_qpn   (ntc_qpn)
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_v),
+        .end_qpn  (ntc_qpn)
     );
-
-    // The table ends a QP's entries at every notice out of ready-to-send (stop_valid), the end
-    // of a life included: it only sends for the QP
-    wire unused_ntc = &{1'b0, ntc_life_end};
 
     // Ended bits of the input FIFO's entries: beside the FIFO, per entry, a copy of its QPN and
     // an ended bit, with pointers that move with the FIFO's push and pop. A served notice ends
