@@ -42,6 +42,58 @@ package omr_tb_probe_pkg;
     longint unsigned rr_notice_t[$];
     int unsigned rr_notice_qpn[$];
 
+    // Re-creation of a QP with work of its earlier life inside units other than the responder
+    // (desc_recreate, cmpl_recreate, rdq_recreate): instance B only, times are $time.
+    // Descriptor cache, for the QP dr_qpn: its WQE requests accepted (time, tag, SQ index), the
+    // first beat of each answer to one of them (time, tag, hit, err), in answer order; every
+    // refill request handed to the DMA engine (time, address, length) and the time of each
+    // refill's last data beat (refills return in request order, so entry k of both is refill k).
+    bit dr_on = 1'b0;
+    int unsigned dr_qpn = 0;
+    longint unsigned dr_req_t[$];
+    int unsigned dr_req_tag[$];
+    int unsigned dr_req_idx[$];
+    longint unsigned dr_rsp_t[$];
+    int unsigned dr_rsp_tag[$];
+    bit dr_rsp_hit[$];
+    bit dr_rsp_err[$];
+    longint unsigned dr_rd_t[$];
+    longint unsigned dr_rd_addr[$];
+    int unsigned dr_rd_len[$];
+    longint unsigned dr_dat_t[$];
+
+    // Completion unit, for the QP cr_qpn: its QP error reports taken (any source), its context
+    // requests taken (the error state writes) and its flush requests taken (time, status).
+    // While cr_hold_ctx is 1 the probe holds the unit's context request stream (valid and
+    // ready forced low at the unit's ports), while cr_hold_flush is 1 its flush stream, so a
+    // report or flush waits inside the unit for as long as a test needs.
+    bit cr_on = 1'b0;
+    int unsigned cr_qpn = 0;
+    bit cr_hold_ctx = 1'b0;
+    bit cr_hold_flush = 1'b0;
+    longint unsigned cr_qperr_t[$];
+    longint unsigned cr_ctx_t[$];
+    longint unsigned cr_flush_t[$];
+    int unsigned cr_flush_status[$];
+
+    // Read response placement, for the QP pr_qpn: the ACK handling's decisions for its
+    // responses (time, place, reason, offset) and its reports taken (time, last, err); every
+    // placement write request (time, address, length). While pr_hold_rd is 1 the probe holds
+    // the unit's WQE read requests (valid and ready forced low at the unit's ports).
+    bit pr_on = 1'b0;
+    int unsigned pr_qpn = 0;
+    bit pr_hold_rd = 1'b0;
+    longint unsigned pr_dec_t[$];
+    bit pr_dec_place[$];
+    int unsigned pr_dec_reason[$];
+    int unsigned pr_dec_off[$];
+    longint unsigned pr_done_t[$];
+    bit pr_done_last[$];
+    bit pr_done_err[$];
+    longint unsigned pr_wr_t[$];
+    longint unsigned pr_wr_addr[$];
+    int unsigned pr_wr_len[$];
+
     // 1 when a probe's instance path (%m) is inside instance B of tb_top
     function automatic bit in_b(string path);
         for (int i = 0; i + 7 <= path.len(); i++)

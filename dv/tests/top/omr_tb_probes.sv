@@ -272,3 +272,302 @@ bind omr_regfile_qp_cmd omr_tb_rr_notice_probe #(
     .cfg_ready(m_qpcfg_ready),
     .cfg_qpn  (m_qpcfg_qpn)
 );
+
+// Re-creation probes of the descriptor cache, completion unit and Read response placement
+// (omr_tb_probe_pkg::dr_*, instance B only): they watch unit ports only, as the probes above.
+// Descriptor cache: the WQE requests of the QP dr_qpn and the first beat of their answers
+// (matched by tag while the request is open: a tag names one request of the segmenter at a
+// time), every refill request at the DMA port and every refill's last data beat.
+module omr_tb_dr_desc_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      req_valid,
+    input wire                      req_ready,
+    input wire [         QPN_W-1:0] req_qpn,
+    input wire [`OMR_SEG_IDX_W-1:0] req_idx,
+    input wire [`OMR_DMA_TAG_W-1:0] req_tag,
+    input wire                      rsp_valid,
+    input wire                      rsp_ready,
+    input wire [`OMR_DMA_TAG_W-1:0] rsp_tag,
+    input wire                      rsp_hit,
+    input wire                      rsp_err,
+    input wire                      rsp_last,
+    input wire                      rd_valid,
+    input wire                      rd_ready,
+    input wire [   `OMR_ADDR_W-1:0] rd_addr,
+    input wire [`OMR_DMA_LEN_W-1:0] rd_len,
+    input wire                      dat_valid,
+    input wire                      dat_ready,
+    input wire                      dat_last
+);
+    bit is_b;
+    bit open_tag[int unsigned];  // requests of dr_qpn accepted, not yet fully answered
+    bit begun   [int unsigned];  // their answer's first beat seen
+    initial begin
+        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        if (is_b) omr_tb_probe_pkg::dr_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (!rst && is_b) begin
+            if (rsp_valid && rsp_ready && open_tag.exists(int'(rsp_tag))) begin
+                if (!begun.exists(int'(rsp_tag))) begin
+                    omr_tb_probe_pkg::dr_rsp_t.push_back(longint'($time));
+                    omr_tb_probe_pkg::dr_rsp_tag.push_back(int'(rsp_tag));
+                    omr_tb_probe_pkg::dr_rsp_hit.push_back(rsp_hit);
+                    omr_tb_probe_pkg::dr_rsp_err.push_back(rsp_err);
+                    begun[int'(rsp_tag)] = 1'b1;
+                end
+                if (!rsp_hit || rsp_last) begin
+                    open_tag.delete(int'(rsp_tag));
+                    begun.delete(int'(rsp_tag));
+                end
+            end
+            if (req_valid && req_ready && int'(req_qpn) == omr_tb_probe_pkg::dr_qpn) begin
+                omr_tb_probe_pkg::dr_req_t.push_back(longint'($time));
+                omr_tb_probe_pkg::dr_req_tag.push_back(int'(req_tag));
+                omr_tb_probe_pkg::dr_req_idx.push_back(int'(req_idx));
+                open_tag[int'(req_tag)] = 1'b1;
+            end
+            if (rd_valid && rd_ready) begin
+                omr_tb_probe_pkg::dr_rd_t.push_back(longint'($time));
+                omr_tb_probe_pkg::dr_rd_addr.push_back(longint'(rd_addr));
+                omr_tb_probe_pkg::dr_rd_len.push_back(int'(rd_len));
+            end
+            if (dat_valid && dat_ready && dat_last)
+                omr_tb_probe_pkg::dr_dat_t.push_back(longint'($time));
+        end
+    end
+endmodule
+
+bind omr_desc_cache omr_tb_dr_desc_probe #(
+    .QPN_W(QPN_W)
+) u_tb_dr_desc_probe (
+    .clk      (clk),
+    .rst      (rst),
+    .req_valid(s_wqe_req_valid),
+    .req_ready(s_wqe_req_ready),
+    .req_qpn  (s_wqe_req_qpn),
+    .req_idx  (s_wqe_req_idx),
+    .req_tag  (s_wqe_req_tag),
+    .rsp_valid(m_wqe_rsp_valid),
+    .rsp_ready(m_wqe_rsp_ready),
+    .rsp_tag  (m_wqe_rsp_tag),
+    .rsp_hit  (m_wqe_rsp_hit),
+    .rsp_err  (m_wqe_rsp_err),
+    .rsp_last (m_wqe_rsp_last),
+    .rd_valid (m_rd_req_valid),
+    .rd_ready (m_rd_req_ready),
+    .rd_addr  (m_rd_req_addr),
+    .rd_len   (m_rd_req_len),
+    .dat_valid(s_rd_data_valid),
+    .dat_ready(s_rd_data_ready),
+    .dat_last (s_rd_data_last)
+);
+
+// Completion unit: the QP cr_qpn's error reports, context requests and flushes taken; the
+// holds of the context request and flush streams (forces on ports, instance B only, so neither
+// side sees a transfer while held): the context request's valid and ready at the unit's ports;
+// the flush stream's ready at the unit's port and its valid at the inputs of its two
+// consumers, the ACK handling and the doorbell scheduler (flush notice), by the two probes
+// below (the unit's own valid is its flush queue's output, which that queue's checker watches).
+module omr_tb_cr_cmpl_probe #(
+    parameter int QPN_W     = 14,
+    parameter int NUM_QPERR = 5
+) (
+    input wire                       clk,
+    input wire                       rst,
+    input wire [      NUM_QPERR-1:0] qperr_valid,
+    input wire [      NUM_QPERR-1:0] qperr_ready,
+    input wire [NUM_QPERR*QPN_W-1:0] qperr_qpn,
+    input wire                       ctx_valid,
+    input wire                       ctx_ready,
+    input wire [          QPN_W-1:0] ctx_qpn,
+    input wire                       flush_valid,
+    input wire                       flush_ready,
+    input wire [          QPN_W-1:0] flush_qpn,
+    input wire [     `OMR_CQS_W-1:0] flush_status
+);
+    bit is_b;
+    bit held_ctx;
+    bit held_flush;
+    initial begin
+        is_b       = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        held_ctx   = 1'b0;
+        held_flush = 1'b0;
+        if (is_b) omr_tb_probe_pkg::cr_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (is_b && omr_tb_probe_pkg::cr_hold_ctx != held_ctx) begin
+            held_ctx = omr_tb_probe_pkg::cr_hold_ctx;
+            if (held_ctx) begin
+                force omr_completion.m_ctx_req_valid = 1'b0;
+                force omr_completion.m_ctx_req_ready = 1'b0;
+            end else begin
+                release omr_completion.m_ctx_req_valid;
+                release omr_completion.m_ctx_req_ready;
+            end
+        end
+        if (is_b && omr_tb_probe_pkg::cr_hold_flush != held_flush) begin
+            held_flush = omr_tb_probe_pkg::cr_hold_flush;
+            if (held_flush) force omr_completion.m_flush_ready = 1'b0;
+            else release omr_completion.m_flush_ready;
+        end
+        if (!rst && is_b) begin
+            for (int s = 0; s < NUM_QPERR; s++)
+            if (qperr_valid[s] && qperr_ready[s] &&
+                int'(qperr_qpn[s*QPN_W+:QPN_W]) == omr_tb_probe_pkg::cr_qpn)
+                omr_tb_probe_pkg::cr_qperr_t.push_back(longint'($time));
+            if (ctx_valid && ctx_ready && int'(ctx_qpn) == omr_tb_probe_pkg::cr_qpn)
+                omr_tb_probe_pkg::cr_ctx_t.push_back(longint'($time));
+            if (flush_valid && flush_ready && int'(flush_qpn) == omr_tb_probe_pkg::cr_qpn) begin
+                omr_tb_probe_pkg::cr_flush_t.push_back(longint'($time));
+                omr_tb_probe_pkg::cr_flush_status.push_back(int'(flush_status));
+            end
+        end
+    end
+endmodule
+
+bind omr_completion omr_tb_cr_cmpl_probe #(
+    .QPN_W    (QPN_W),
+    .NUM_QPERR(NUM_QPERR)
+) u_tb_cr_cmpl_probe (
+    .clk         (clk),
+    .rst         (rst),
+    .qperr_valid (s_qperr_valid),
+    .qperr_ready (s_qperr_ready),
+    .qperr_qpn   (s_qperr_qpn),
+    .ctx_valid   (m_ctx_req_valid),
+    .ctx_ready   (m_ctx_req_ready),
+    .ctx_qpn     (m_ctx_req_qpn),
+    .flush_valid (m_flush_valid),
+    .flush_ready (m_flush_ready),
+    .flush_qpn   (m_flush_qpn),
+    .flush_status(m_flush_status)
+);
+
+// Read response placement: the decisions and reports of the QP pr_qpn, every write request,
+// and the hold of the unit's WQE read requests (forces on the unit's own ports, instance B
+// only, as the completion unit's holds above).
+module omr_tb_pr_rdq_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      dec_valid,
+    input wire                      dec_place,
+    input wire [               2:0] dec_reason,
+    input wire [         QPN_W-1:0] dec_qpn,
+    input wire [              31:0] dec_off,
+    input wire                      done_valid,
+    input wire                      done_ready,
+    input wire [         QPN_W-1:0] done_qpn,
+    input wire                      done_last,
+    input wire                      done_err,
+    input wire                      wr_valid,
+    input wire                      wr_ready,
+    input wire [   `OMR_ADDR_W-1:0] wr_addr,
+    input wire [`OMR_DMA_LEN_W-1:0] wr_len
+);
+    bit is_b;
+    bit held_rd;
+    initial begin
+        is_b    = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        held_rd = 1'b0;
+        if (is_b) omr_tb_probe_pkg::pr_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (is_b && omr_tb_probe_pkg::pr_hold_rd != held_rd) begin
+            held_rd = omr_tb_probe_pkg::pr_hold_rd;
+            if (held_rd) begin
+                force omr_rdq.m_rd_req_valid = 1'b0;
+                force omr_rdq.m_rd_req_ready = 1'b0;
+            end else begin
+                release omr_rdq.m_rd_req_valid;
+                release omr_rdq.m_rd_req_ready;
+            end
+        end
+        if (!rst && is_b) begin
+            if (dec_valid && int'(dec_qpn) == omr_tb_probe_pkg::pr_qpn) begin
+                omr_tb_probe_pkg::pr_dec_t.push_back(longint'($time));
+                omr_tb_probe_pkg::pr_dec_place.push_back(dec_place);
+                omr_tb_probe_pkg::pr_dec_reason.push_back(int'(dec_reason));
+                omr_tb_probe_pkg::pr_dec_off.push_back(int'(dec_off));
+            end
+            if (done_valid && done_ready && int'(done_qpn) == omr_tb_probe_pkg::pr_qpn) begin
+                omr_tb_probe_pkg::pr_done_t.push_back(longint'($time));
+                omr_tb_probe_pkg::pr_done_last.push_back(done_last);
+                omr_tb_probe_pkg::pr_done_err.push_back(done_err);
+            end
+            if (wr_valid && wr_ready) begin
+                omr_tb_probe_pkg::pr_wr_t.push_back(longint'($time));
+                omr_tb_probe_pkg::pr_wr_addr.push_back(longint'(wr_addr));
+                omr_tb_probe_pkg::pr_wr_len.push_back(int'(wr_len));
+            end
+        end
+    end
+endmodule
+
+bind omr_rdq omr_tb_pr_rdq_probe #(
+    .QPN_W(QPN_W)
+) u_tb_pr_rdq_probe (
+    .clk       (clk),
+    .rst       (rst),
+    .dec_valid (s_dec_valid),
+    .dec_place (s_dec_place),
+    .dec_reason(s_dec_reason),
+    .dec_qpn   (s_dec_qpn),
+    .dec_off   (s_dec_off),
+    .done_valid(m_done_valid),
+    .done_ready(m_done_ready),
+    .done_qpn  (m_done_qpn),
+    .done_last (m_done_last),
+    .done_err  (m_done_err),
+    .wr_valid  (m_wr_req_valid),
+    .wr_ready  (m_wr_req_ready),
+    .wr_addr   (m_wr_req_addr),
+    .wr_len    (m_wr_req_len)
+);
+
+// The flush stream's valid held low at the ACK handling's and the doorbell scheduler's inputs
+// while omr_tb_probe_pkg::cr_hold_flush is 1 (instance B only; see the completion unit probe).
+module omr_tb_cr_ack_hold (
+    input wire clk
+);
+    bit is_b;
+    bit held;
+    initial begin
+        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        held = 1'b0;
+    end
+    always @(posedge clk) begin
+        if (is_b && omr_tb_probe_pkg::cr_hold_flush != held) begin
+            held = omr_tb_probe_pkg::cr_hold_flush;
+            if (held) force omr_ack_handler.s_flush_valid = 1'b0;
+            else release omr_ack_handler.s_flush_valid;
+        end
+    end
+endmodule
+
+module omr_tb_cr_sched_hold (
+    input wire clk
+);
+    bit is_b;
+    bit held;
+    initial begin
+        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        held = 1'b0;
+    end
+    always @(posedge clk) begin
+        if (is_b && omr_tb_probe_pkg::cr_hold_flush != held) begin
+            held = omr_tb_probe_pkg::cr_hold_flush;
+            if (held) force omr_doorbell_sched.s_flush_valid = 1'b0;
+            else release omr_doorbell_sched.s_flush_valid;
+        end
+    end
+endmodule
+
+bind omr_ack_handler omr_tb_cr_ack_hold u_tb_cr_ack_hold (.clk(clk));
+
+bind omr_doorbell_sched omr_tb_cr_sched_hold u_tb_cr_sched_hold (.clk(clk));

@@ -106,4 +106,7 @@ package omr_top_tb_pkg;
     `include "retx_recreate_test.sv"
     `include "resp_recreate_serr_test.sv"
     `include "ack_recreate_flush_test.sv"
+    `include "desc_recreate_test.sv"
+    `include "cmpl_recreate_test.sv"
+    `include "rdq_recreate_test.sv"
 endpackage

@@ -744,6 +744,21 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "desc_recreate": begin
+                desc_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "cmpl_recreate": begin
+                cmpl_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "rdq_recreate": begin
+                rdq_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
