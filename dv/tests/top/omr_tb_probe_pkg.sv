@@ -65,8 +65,9 @@ package omr_tb_probe_pkg;
     // Completion unit, for the QP cr_qpn: its QP error reports taken (any source), its context
     // requests taken (the error state writes) and its flush requests taken (time, status).
     // While cr_hold_ctx is 1 the probe holds the unit's context request stream (valid and
-    // ready forced low at the unit's ports), while cr_hold_flush is 1 its flush stream, so a
-    // report or flush waits inside the unit for as long as a test needs.
+    // ready forced low at the unit's ports), while cr_hold_flush is 1 its flush stream (the
+    // doorbell scheduler's flush-notice ready forced low), so a report or flush waits inside
+    // the unit for as long as a test needs.
     bit cr_on = 1'b0;
     int unsigned cr_qpn = 0;
     bit cr_hold_ctx = 1'b0;

@@ -366,12 +366,9 @@ bind omr_desc_cache omr_tb_dr_desc_probe #(
     .dat_last (s_rd_data_last)
 );
 
-// Completion unit: the QP cr_qpn's error reports, context requests and flushes taken; the
-// holds of the context request and flush streams (forces on ports, instance B only, so neither
-// side sees a transfer while held): the context request's valid and ready at the unit's ports;
-// the flush stream's ready at the unit's port and its valid at the inputs of its two
-// consumers, the ACK handling and the doorbell scheduler (flush notice), by the two probes
-// below (the unit's own valid is its flush queue's output, which that queue's checker watches).
+// Completion unit: the QP cr_qpn's error reports, context requests and flushes taken; the hold
+// of the context request stream (valid and ready forced low at the unit's ports, instance B
+// only, so neither side sees a transfer while held; the flush stream's hold is the probe below).
 module omr_tb_cr_cmpl_probe #(
     parameter int QPN_W     = 14,
     parameter int NUM_QPERR = 5
@@ -391,11 +388,9 @@ module omr_tb_cr_cmpl_probe #(
 );
     bit is_b;
     bit held_ctx;
-    bit held_flush;
     initial begin
-        is_b       = omr_tb_probe_pkg::in_b($sformatf("%m"));
-        held_ctx   = 1'b0;
-        held_flush = 1'b0;
+        is_b     = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        held_ctx = 1'b0;
         if (is_b) omr_tb_probe_pkg::cr_on = 1'b1;
     end
     always @(posedge clk) begin
@@ -408,11 +403,6 @@ module omr_tb_cr_cmpl_probe #(
                 release omr_completion.m_ctx_req_valid;
                 release omr_completion.m_ctx_req_ready;
             end
-        end
-        if (is_b && omr_tb_probe_pkg::cr_hold_flush != held_flush) begin
-            held_flush = omr_tb_probe_pkg::cr_hold_flush;
-            if (held_flush) force omr_completion.m_flush_ready = 1'b0;
-            else release omr_completion.m_flush_ready;
         end
         if (!rst && is_b) begin
             for (int s = 0; s < NUM_QPERR; s++)
@@ -530,26 +520,12 @@ bind omr_rdq omr_tb_pr_rdq_probe #(
     .wr_len    (m_wr_req_len)
 );
 
-// The flush stream's valid held low at the ACK handling's and the doorbell scheduler's inputs
-// while omr_tb_probe_pkg::cr_hold_flush is 1 (instance B only; see the completion unit probe).
-module omr_tb_cr_ack_hold (
-    input wire clk
-);
-    bit is_b;
-    bit held;
-    initial begin
-        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
-        held = 1'b0;
-    end
-    always @(posedge clk) begin
-        if (is_b && omr_tb_probe_pkg::cr_hold_flush != held) begin
-            held = omr_tb_probe_pkg::cr_hold_flush;
-            if (held) force omr_ack_handler.s_flush_valid = 1'b0;
-            else release omr_ack_handler.s_flush_valid;
-        end
-    end
-endmodule
-
+// The flush stream held while omr_tb_probe_pkg::cr_hold_flush is 1 (instance B only): the
+// doorbell scheduler's flush-notice ready forced low. omr_top forks the completion unit's flush
+// stream to the ACK handling and the scheduler, a transfer needing both readies, and each
+// consumer's valid is the stream's valid and the other consumer's ready: so the completion unit
+// sees no ready, the ACK handling no valid and the scheduler no ready, and the flush waits at
+// the head of the completion unit's flush queue with its valid raised.
 module omr_tb_cr_sched_hold (
     input wire clk
 );
@@ -562,12 +538,10 @@ module omr_tb_cr_sched_hold (
     always @(posedge clk) begin
         if (is_b && omr_tb_probe_pkg::cr_hold_flush != held) begin
             held = omr_tb_probe_pkg::cr_hold_flush;
-            if (held) force omr_doorbell_sched.s_flush_valid = 1'b0;
-            else release omr_doorbell_sched.s_flush_valid;
+            if (held) force omr_doorbell_sched.s_flush_ready = 1'b0;
+            else release omr_doorbell_sched.s_flush_ready;
         end
     end
 endmodule
-
-bind omr_ack_handler omr_tb_cr_ack_hold u_tb_cr_ack_hold (.clk(clk));
 
 bind omr_doorbell_sched omr_tb_cr_sched_hold u_tb_cr_sched_hold (.clk(clk));
