@@ -95,6 +95,7 @@ rtl/resp/omr_resp_timer.v
 rtl/resp/omr_responder.v
 rtl/retx/omr_retx_timer.v
 rtl/ack/omr_ack_sel.v
+rtl/ack/omr_ack_outq.v
 rtl/ack/omr_ack_wqe_parse.v
 rtl/ack/omr_ack_rd_req.v
 rtl/ack/omr_ack_jobs.v

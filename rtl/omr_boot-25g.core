@@ -104,6 +104,7 @@ filesets:
       - resp/omr_responder.v
       - retx/omr_retx_timer.v
       - ack/omr_ack_sel.v
+      - ack/omr_ack_outq.v
       - ack/omr_ack_wqe_parse.v
       - ack/omr_ack_rd_req.v
       - ack/omr_ack_jobs.v

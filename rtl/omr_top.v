@@ -1717,6 +1717,10 @@ module omr_top #(
         .s_flush_ready          (flush_ack_ready),
         .s_flush_qpn            (flush_qpn),
         .s_flush_status         (flush_status),
+        // QP notices (observed: a notice taken by the scheduler)
+        .s_qpcfg_valid          (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn            (qpcfg_qpn),
+        .s_qpcfg_state          (qpcfg_state),
         // Context cache client
         .m_ctx_req_valid        (ctx_req_valid[`OMR_CTXC_ACK]),
         .m_ctx_req_ready        (ctx_req_ready[`OMR_CTXC_ACK]),

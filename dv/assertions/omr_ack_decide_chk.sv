@@ -39,9 +39,9 @@ bind omr_ack_decide omr_ack_decide_chk u_omr_ack_decide_chk (
     .rst            (rst),
     .wake_push      (wake_push),
     .wake_fifo_ready(wake_fifo_ready),
-    .tmr_push       (wb_done && creq_tmr_reg),
+    .tmr_push       (tmr_push),
     .tmr_fifo_ready (tmr_fifo_ready),
-    .err_push       (wb_done && creq_err_reg),
+    .err_push       (err_push),
     .err_fifo_ready (err_fifo_ready),
     .fin_load       (fin_load),
     .rd_load        (rd_load)

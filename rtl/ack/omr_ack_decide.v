@@ -8,7 +8,8 @@
 // command and QP error of a write-back are pushed into their output FIFOs in the cycle the
 // context cache accepts the write; a write-back is loaded only when each FIFO it needs has room
 // for it and for the one held in the request register, so nothing is dropped. A wake for the QP
-// at the wake FIFO's tail is merged into it when that adds no kick.
+// at the wake FIFO's tail is merged into it when that adds no kick. A write-back of a job ended by
+// a QP notice (creq_end) pushes nothing; the FIFOs (omr_ack_outq) drop the entries it ends.
 // Latency: job chosen to context request valid 1 cycle; write accepted to wake, timer command
 // and QP error valid 1 cycle. Handshakes: valid/ready on every stream; fin_done and rd_load are
 // combinational from the job table's picks and the register's state.
@@ -33,6 +34,8 @@ module omr_ack_decide #(
     input  wire                       fin_any,
     input  wire [         SLOT_W-1:0] fin_idx,
     output wire                       fin_done,
+    // The picked job is ended by the QP notice served in this cycle
+    input  wire                       fin_hit,
     // The QP-error FIFO has room for one more write-back (registers only: FIFO level and the
     // request register), for the job table's pick
     output wire                       fin_err_room,
@@ -67,6 +70,9 @@ module omr_ack_decide #(
     input  wire [                4:0] fin_timeout,
     // Timer wheel's tick position
     input  wire [               31:0] tmr_now,
+    // Served QP notice that ends the QPN's work (the notice register's outputs)
+    input  wire                       ntc_v,
+    input  wire [          QPN_W-1:0] ntc_qpn,
     // Context read pick of the job table
     input  wire                       rd_any,
     input  wire [         SLOT_W-1:0] rd_idx,
@@ -331,6 +337,10 @@ module omr_ack_decide #(
     reg [SLOT_W-1:0] creq_slot_reg;
     reg [63:0] creq_w9_reg;
     reg [63:0] creq_w15_reg;
+    // The write-back in the register belongs to an ended job: its write is sent (its valid is
+    // raised, or it was loaded in the cycle the notice was served), its wake, timer command and
+    // QP error are not
+    reg creq_end_reg;
     wire [LVL_W-1:0] wake_level;
     wire [LVL_W-1:0] tmr_level;
     wire [LVL_W-1:0] err_level;
@@ -363,6 +373,18 @@ module omr_ack_decide #(
             creq_valid_reg <= 1'b1;
         end else if (creq_take) begin
             creq_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            creq_end_reg <= 1'b0;
+        end else if (fin_load) begin
+            creq_end_reg <= fin_hit;
+        end else if (rd_load) begin
+            creq_end_reg <= 1'b0;
+        end else if (ntc_v && creq_valid_reg && (creq_qpn_reg == ntc_qpn)) begin
+            creq_end_reg <= 1'b1;
         end
     end
 
@@ -410,9 +432,14 @@ module omr_ack_decide #(
     wire wake_fifo_ready;
     wire wake_pop = m_wake_valid && m_wake_ready;
     wire wake_tail_stays = (wake_level > LVL_ONE) || ((wake_level == LVL_ONE) && !wake_pop);
-    wire wake_new = wb_done && creq_wake_reg;
-    wire             wake_merge = wake_tail_stays && (wake_tail_reg == creq_qpn_reg) &&
-        (wake_tail_kick_reg || !creq_kick_reg);
+    wire wb_out = wb_done && !creq_end_reg;
+    wire wake_new = wb_out && creq_wake_reg;
+    wire tmr_push = wb_out && creq_tmr_reg;
+    wire err_push = wb_out && creq_err_reg;
+    wire wake_tail_end;
+    // (an ended tail is dropped: a wake is never merged into it)
+    wire             wake_merge = wake_tail_stays && !wake_tail_end &&
+        (wake_tail_reg == creq_qpn_reg) && (wake_tail_kick_reg || !creq_kick_reg);
     wire wake_push = wake_new && !wake_merge;
 
     always @(posedge clk) begin
@@ -422,60 +449,77 @@ module omr_ack_decide #(
         end
     end
 
-    omr_fifo_sync #(
+    omr_ack_outq #(
         .WIDTH(QPN_W + 1),
-        .DEPTH(OUT_DEPTH)
+        .DEPTH(OUT_DEPTH),
+        .QPN_W(QPN_W)
     ) u_wake_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(wake_push),
-        .s_ready(wake_fifo_ready),
-        .s_data ({creq_kick_reg, creq_qpn_reg}),
-        .m_valid(m_wake_valid),
-        .m_ready(m_wake_ready),
-        .m_data ({m_wake_kick, m_wake_qpn}),
-        .level  (wake_level)
+        .clk     (clk),
+        .rst     (rst),
+        .s_valid (wake_push),
+        .s_ready (wake_fifo_ready),
+        .s_data  ({creq_kick_reg, creq_qpn_reg}),
+        .s_qpn   (creq_qpn_reg),
+        .m_valid (m_wake_valid),
+        .m_ready (m_wake_ready),
+        .m_data  ({m_wake_kick, m_wake_qpn}),
+        .level   (wake_level),
+        .tail_end(wake_tail_end),
+        .ntc_v   (ntc_v),
+        .ntc_qpn (ntc_qpn)
     );
 
     wire tmr_fifo_ready;
+    wire unused_tmr_tail_end;
 
-    omr_fifo_sync #(
+    omr_ack_outq #(
         .WIDTH(QPN_W + `OMR_TMR_CODE_W),
-        .DEPTH(OUT_DEPTH)
+        .DEPTH(OUT_DEPTH),
+        .QPN_W(QPN_W)
     ) u_tmr_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(wb_done && creq_tmr_reg),
-        .s_ready(tmr_fifo_ready),
-        .s_data ({creq_tmr_k_reg, creq_qpn_reg}),
-        .m_valid(m_tmr_cmd_valid),
-        .m_ready(m_tmr_cmd_ready),
-        .m_data ({m_tmr_cmd_k, m_tmr_cmd_qpn}),
-        .level  (tmr_level)
+        .clk     (clk),
+        .rst     (rst),
+        .s_valid (tmr_push),
+        .s_ready (tmr_fifo_ready),
+        .s_data  ({creq_tmr_k_reg, creq_qpn_reg}),
+        .s_qpn   (creq_qpn_reg),
+        .m_valid (m_tmr_cmd_valid),
+        .m_ready (m_tmr_cmd_ready),
+        .m_data  ({m_tmr_cmd_k, m_tmr_cmd_qpn}),
+        .level   (tmr_level),
+        .tail_end(unused_tmr_tail_end),
+        .ntc_v   (ntc_v),
+        .ntc_qpn (ntc_qpn)
     );
 
     wire err_fifo_ready;
+    wire unused_err_tail_end;
 
-    omr_fifo_sync #(
+    omr_ack_outq #(
         .WIDTH(QPN_W + `OMR_CQS_W),
-        .DEPTH(OUT_DEPTH)
+        .DEPTH(OUT_DEPTH),
+        .QPN_W(QPN_W)
     ) u_err_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(wb_done && creq_err_reg),
-        .s_ready(err_fifo_ready),
-        .s_data ({creq_status_reg, creq_qpn_reg}),
-        .m_valid(m_qperr_valid),
-        .m_ready(m_qperr_ready),
-        .m_data ({m_qperr_status, m_qperr_qpn}),
-        .level  (err_level)
+        .clk     (clk),
+        .rst     (rst),
+        .s_valid (err_push),
+        .s_ready (err_fifo_ready),
+        .s_data  ({creq_status_reg, creq_qpn_reg}),
+        .s_qpn   (creq_qpn_reg),
+        .m_valid (m_qperr_valid),
+        .m_ready (m_qperr_ready),
+        .m_data  ({m_qperr_status, m_qperr_qpn}),
+        .level   (err_level),
+        .tail_end(unused_err_tail_end),
+        .ntc_v   (ntc_v),
+        .ntc_qpn (ntc_qpn)
     );
 
     // The room checks keep every FIFO's s_ready high at a push (checked by the bound checker);
     // a job not in ready-to-send never reaches the write-back (it is dropped)
     // fin_npsn: the outstanding term comes formed by the job table (fin_outst)
     wire unused_ok = ^{wake_fifo_ready, tmr_fifo_ready, err_fifo_ready, fin_rts, fin_npsn,
-        fin_rnr_code[1:0], age0[0]};
+        fin_rnr_code[1:0], age0[0], unused_tmr_tail_end, unused_err_tail_end};
 
 endmodule
 

@@ -13,7 +13,8 @@
 // to re-read request valid 4; first data beat to CQE valid 3; write accepted to wake valid 1.
 // Read responses (READ_RESP 1): each takes a placement slot of omr_rdq and a job, or merges
 // into its QP's job as the next response in sequence (omr_ack_rsp classifies each and decides
-// its placement); placement reports of errors become events.
+// its placement); placement reports of errors become events. QP notice (qpcfg, observed): one
+// not ready-to-send ends the QPN's jobs, inputs and output queue entries (ended bits).
 // Handshakes: valid/ready on every stream; s_rxrsp_data_ready and s_ctx_rsp_ready are always 1.
 // evt[7:0]: 0 ACK, 1 NAK, 2 RNR NAK, 3 QP-state drop, 4 WQE released, 5 MSN check failed,
 // 6 replay decided, 7 timer fire taken.
@@ -90,6 +91,11 @@ module omr_ack_handler #(
     output wire                         s_flush_ready,
     input  wire [            QPN_W-1:0] s_flush_qpn,
     input  wire [       `OMR_CQS_W-1:0] s_flush_status,
+    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // ends the QPN's jobs and queued inputs
+    input  wire                         s_qpcfg_valid,
+    input  wire [            QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [       `OMR_QPS_W-1:0] s_qpcfg_state,
     // Context cache client port
     output wire                         m_ctx_req_valid,
     input  wire                         m_ctx_req_ready,
@@ -292,6 +298,82 @@ module omr_ack_handler #(
         .m_data ({ev_qpn, ev_kind, ev_ub, ev_msn, ev_code, ev_rpos, ev_plen})
     );
 
+    // ---------------------------------------------------------------------------------------------
+    // QP notice: registered, served the cycle after it is taken (one per cycle at most, so none is
+    // lost). A served notice that is not ready-to-send ends the QPN's work: the job table compares
+    // it with each job's QPN into a per-job ended bit; the input buffers keep beside their two
+    // entries a copy of each entry's QPN and an ended bit, with pointers that move with the
+    // buffer's push and pop (the skid buffer keeps its entries in order). An entry pushed in the
+    // cycle a notice of its QPN is served, and a placement error report of a slot whose response
+    // was ended, is pushed ended. The head's ended bit, or the notice served in the cycle it is
+    // taken, goes with it into its job (ev_end, fl_end): the event still takes its job as usual
+    // (a Read response must take its placement slot and get its decision) and the job is ended.
+    // ---------------------------------------------------------------------------------------------
+    wire             ntc_v;
+    wire [QPN_W-1:0] ntc_qpn;
+
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_v),
+        .end_qpn  (ntc_qpn)
+    );
+
+    // Placement slots whose response was ended (below): a report of one is pushed ended
+    wire [RDQ_SLOTS-1:0] sl_end;
+    wire [QPN_W-1:0] in_qpn = sel_fire ? s_tmr_fire_qpn : hdr_qpn;
+    wire in_push = in_s_valid && in_s_ready;
+    wire in_pop = ev_valid && ev_ready;
+    wire in_push_end = (ntc_v && (in_qpn == ntc_qpn)) || (!sel_fire && pl_valid &&
+        sl_end[s_rdq_done_slot]);
+    reg in_wr_reg;
+    reg in_rd_reg;
+    reg [QPN_W-1:0] in_qpn_reg[0:1];
+    reg [1:0] in_end_reg;
+    reg [1:0] in_end_next;
+    integer ki;
+
+    always @* begin
+        in_end_next = in_end_reg;
+        for (ki = 0; ki < 2; ki = ki + 1) begin
+            if (ntc_v && (in_qpn_reg[ki] == ntc_qpn)) begin
+                in_end_next[ki] = 1'b1;
+            end
+        end
+        if (in_push) begin
+            in_end_next[in_wr_reg] = in_push_end;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            in_wr_reg  <= 1'b0;
+            in_rd_reg  <= 1'b0;
+            in_end_reg <= 2'b00;
+        end else begin
+            in_end_reg <= in_end_next;
+            if (in_push) begin
+                in_wr_reg <= !in_wr_reg;
+            end
+            if (in_pop) begin
+                in_rd_reg <= !in_rd_reg;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (in_push) begin
+            in_qpn_reg[in_wr_reg] <= in_qpn;
+        end
+    end
+
+    wire                  ev_end = in_end_reg[in_rd_reg] || (ntc_v && (ev_qpn == ntc_qpn));
+
     wire                  fl_valid;
     wire                  fl_ready;
     wire [     QPN_W-1:0] fl_qpn;
@@ -309,6 +391,83 @@ module omr_ack_handler #(
         .m_ready(fl_ready),
         .m_data ({fl_qpn, fl_status})
     );
+
+    // Flush requests: the same ended bits beside the flush buffer
+    wire             fl_push = s_flush_valid && s_flush_ready;
+    wire             fl_pop = fl_valid && fl_ready;
+    reg              fl_wr_reg;
+    reg              fl_rd_reg;
+    reg  [QPN_W-1:0] fl_qpn_reg                               [0:1];
+    reg  [      1:0] fl_end_reg;
+    reg  [      1:0] fl_end_next;
+
+    always @* begin
+        fl_end_next = fl_end_reg;
+        for (ki = 0; ki < 2; ki = ki + 1) begin
+            if (ntc_v && (fl_qpn_reg[ki] == ntc_qpn)) begin
+                fl_end_next[ki] = 1'b1;
+            end
+        end
+        if (fl_push) begin
+            fl_end_next[fl_wr_reg] = ntc_v && (s_flush_qpn == ntc_qpn);
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rst) begin
+            fl_wr_reg  <= 1'b0;
+            fl_rd_reg  <= 1'b0;
+            fl_end_reg <= 2'b00;
+        end else begin
+            fl_end_reg <= fl_end_next;
+            if (fl_push) begin
+                fl_wr_reg <= !fl_wr_reg;
+            end
+            if (fl_pop) begin
+                fl_rd_reg <= !fl_rd_reg;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (fl_push) begin
+            fl_qpn_reg[fl_wr_reg] <= s_flush_qpn;
+        end
+    end
+
+    wire fl_end = fl_end_reg[fl_rd_reg] || (ntc_v && (fl_qpn == ntc_qpn));
+
+    // Placement slots: per slot the QPN of the response that took it and an ended bit, set by a
+    // served notice of that QPN or at the allocation by an ended response. The placement unit
+    // reports an ended slot with err (its placement is ended there too); that report is pushed
+    // ended, so it ends nothing of the new life. A slot's bits are rewritten when it is taken.
+    generate
+        if (READ_RESP != 0) begin : g_sl_end
+            reg [    QPN_W-1:0] sl_qpn_reg [0:RDQ_SLOTS-1];
+            reg [RDQ_SLOTS-1:0] sl_end_reg;
+            genvar si;
+            for (si = 0; si < RDQ_SLOTS; si = si + 1) begin : g_sl
+                wire sl_take = m_rdq_alloc && (rdq_free_idx == si);
+                always @(posedge clk) begin
+                    if (rst) begin
+                        sl_end_reg[si] <= 1'b0;
+                    end else if (sl_take) begin
+                        sl_end_reg[si] <= ev_end;
+                    end else if (ntc_v && (sl_qpn_reg[si] == ntc_qpn)) begin
+                        sl_end_reg[si] <= 1'b1;
+                    end
+                end
+                always @(posedge clk) begin
+                    if (sl_take) begin
+                        sl_qpn_reg[si] <= ev_qpn;
+                    end
+                end
+            end
+            assign sl_end = sl_end_reg;
+        end else begin : g_no_sl_end
+            assign sl_end = {RDQ_SLOTS{1'b0}};
+        end
+    endgenerate
 
     // ---------------------------------------------------------------------------------------------
     // WQE re-read data: parse stage; taken while the CQE queue has room for the parsed beat
@@ -379,6 +538,7 @@ module omr_ack_handler #(
     wire                      fin_any;
     wire [        SLOT_W-1:0] fin_idx;
     wire                      fin_done;
+    wire                      fin_hit;
     wire                      fin_err_room;
     wire                      fin_impl;
     wire                      fin_flushed;
@@ -426,6 +586,7 @@ module omr_ack_handler #(
         .ev_code        (ev_code),
         .ev_rpos        (ev_rpos),
         .ev_plen        (ev_plen),
+        .ev_end         (ev_end),
         .rdq_free_valid (rdq_free_valid),
         .rdq_free_idx   (rdq_free_idx),
         .rdq_alloc      (m_rdq_alloc),
@@ -433,6 +594,9 @@ module omr_ack_handler #(
         .fl_ready       (fl_ready),
         .fl_qpn         (fl_qpn),
         .fl_status      (fl_status),
+        .fl_end         (fl_end),
+        .ntc_v          (ntc_v),
+        .ntc_qpn        (ntc_qpn),
         .rd_any         (rd_any),
         .rd_idx         (rd_idx),
         .rd_qpn         (rd_qpn),
@@ -468,6 +632,7 @@ module omr_ack_handler #(
         .fin_any        (fin_any),
         .fin_idx        (fin_idx),
         .fin_done       (fin_done),
+        .fin_hit        (fin_hit),
         .fin_err_room   (fin_err_room),
         .fin_qpn        (fin_qpn),
         .fin_w9         (fin_w9),
@@ -541,6 +706,7 @@ module omr_ack_handler #(
         .fin_any        (fin_any),
         .fin_idx        (fin_idx),
         .fin_done       (fin_done),
+        .fin_hit        (fin_hit),
         .fin_err_room   (fin_err_room),
         .fin_qpn        (fin_qpn),
         .fin_w9         (fin_w9),
@@ -566,6 +732,8 @@ module omr_ack_handler #(
         .fin_rnr_limit  (fin_rnr_limit),
         .fin_timeout    (fin_timeout),
         .tmr_now        (tmr_now),
+        .ntc_v          (ntc_v),
+        .ntc_qpn        (ntc_qpn),
         .rd_any         (rd_any),
         .rd_idx         (rd_idx),
         .rd_qpn         (rd_qpn),
@@ -608,19 +776,27 @@ module omr_ack_handler #(
     wire [   `OMR_WRID_W-1:0] cqe_wr_id = cqe_unread ? {`OMR_WRID_W{1'b0}} : p_wr_id;
     wire [`OMR_MSG_LEN_W-1:0] cqe_len = cqe_unread ? {`OMR_MSG_LEN_W{1'b0}} : p_len;
 
-    omr_fifo_sync #(
+    wire                      unused_cqe_tail_end;
+
+    // (a CQE of a QP whose notice is served while it waits here is dropped, not sent)
+    omr_ack_outq #(
         .WIDTH(CQE_W),
-        .DEPTH(CQE_DEPTH)
+        .DEPTH(CQE_DEPTH),
+        .QPN_W(QPN_W)
     ) u_cqe_fifo (
-        .clk    (clk),
-        .rst    (rst),
+        .clk(clk),
+        .rst(rst),
         .s_valid(cqe_valid),
         .s_ready(cqe_fifo_ready),
-        .s_data ({cqe_unread, cqe_cqn, cqe_qpn, cqe_wr_id, cqe_len, p_op, cqe_status, cqe_wqe_idx}),
+        .s_data({cqe_unread, cqe_cqn, cqe_qpn, cqe_wr_id, cqe_len, p_op, cqe_status, cqe_wqe_idx}),
+        .s_qpn(cqe_qpn),
         .m_valid(m_scqe_valid),
         .m_ready(m_scqe_ready),
-        .m_data (cqe_out),
-        .level  (cqe_level)
+        .m_data(cqe_out),
+        .level(cqe_level),
+        .tail_end(unused_cqe_tail_end),
+        .ntc_v(ntc_v),
+        .ntc_qpn(ntc_qpn)
     );
 
     assign {out_unread, m_scqe_cqn, m_scqe_qpn, m_scqe_wr_id, m_scqe_byte_len, out_wqe_op,
@@ -670,7 +846,7 @@ module omr_ack_handler #(
 
     // Not used: payload beats (they go to the placement unit), the CQE queue's s_ready (checked
     // by the bound checker to be high at every push)
-    wire unused_ok = ^{s_rxrsp_data_valid, s_rxrsp_data_last, cqe_fifo_ready};
+    wire unused_ok = ^{s_rxrsp_data_valid, s_rxrsp_data_last, cqe_fifo_ready, unused_cqe_tail_end};
 
 endmodule
 

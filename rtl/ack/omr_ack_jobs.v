@@ -1,18 +1,18 @@
 // omr_ack_jobs: job table of the requester ACK handling (flops, NJOBS slots). An event (ACK, NAK,
-// RNR NAK, timer fire) for a QP whose job accepts merges is merged into it (a timer fire only
-// while that job's context read is still to be issued), else it takes a free slot, leaving the
-// last one for a flush; a flush takes a free slot at once and accepts no merges; a job that
-// could not merge and a flush read the context after the older jobs of their QP are freed, and
-// a job older than a flush of its QP reports no QP error. Phases: context
-// read to issue, response awaited, settle (capped boundary ubx), walk pick (next WQE re-read or
-// done), re-read in flight, write-back, drop reports. Release step (one data beat per cycle,
-// from omr_ack_wqe_parse): at a control segment (segment index pos equal to sq_done) a WQE is
-// released when una_wqe_psn + span is at or before ubx (sq_done += nseg, una_wqe_psn += span,
-// msn_done += 1, a CQE request if signaled), else the walk stops; a flush job releases every WQE
-// up to sq_pi with error CQEs (after a re-read error, one CQE for the rest: cqe_unread). Picks,
-// lowest slot first: context read, walk (into the re-read request stage), write-back (the chosen
-// job's fields go to omr_ack_decide; a job that may report a QP error is passed over while the
-// QP-error queue is full), drop report.
+// RNR NAK, timer fire) for a QP whose job accepts merges is merged into it (a timer fire only while
+// that job's context read is still to be issued), else it takes a free slot, leaving the last one
+// for a flush; a flush takes a free slot at once and accepts no merges; a job that could not merge
+// and a flush read the context after the older jobs of their QP are freed, and a job older than a
+// flush of its QP reports no QP error. A QP notice ends the QPN's jobs (end_reg): no merge, read,
+// re-read or write-back after it; drained, then dropped. Phases: context read to issue, response
+// awaited, settle (ubx), walk pick (re-read or done), re-read in flight, write-back, drop reports.
+// Release step (one data beat per cycle, from omr_ack_wqe_parse): at a control segment (segment
+// index pos equal to sq_done) a WQE is released when una_wqe_psn + span is at or before ubx
+// (sq_done += nseg, una_wqe_psn += span, msn_done += 1, a CQE request if signaled), else the walk
+// stops; a flush job releases every WQE up to sq_pi with error CQEs (after a re-read error, one CQE
+// for the rest: cqe_unread). Picks, lowest slot first: context read, walk (into the re-read request
+// stage), write-back (the chosen job's fields go to omr_ack_decide; a job that may report a QP
+// error is passed over while the QP-error queue is full), drop report.
 // Read responses: one in sequence after its QP's response job merges into it (queued behind the
 // job's head, classified in turn against the stop WQE the job kept); another takes a job that
 // reads the context after the QP's older jobs and walks to the control segment where it stops.
@@ -53,6 +53,8 @@ module omr_ack_jobs #(
     input  wire [                      4:0] ev_code,
     input  wire [                      1:0] ev_rpos,
     input  wire [                     12:0] ev_plen,
+    // The event was ended by a QP notice (its job is allocated ended)
+    input  wire                             ev_end,
     // Placement slots: a free one, and its allocation by a response event
     input  wire                             rdq_free_valid,
     input  wire [              RSLOT_W-1:0] rdq_free_idx,
@@ -62,6 +64,10 @@ module omr_ack_jobs #(
     output wire                             fl_ready,
     input  wire [                QPN_W-1:0] fl_qpn,
     input  wire [           `OMR_CQS_W-1:0] fl_status,
+    input  wire                             fl_end,
+    // Served QP notice that ends the QPN's jobs (the notice register's outputs)
+    input  wire                             ntc_v,
+    input  wire [                QPN_W-1:0] ntc_qpn,
     // Context read pick; rd_load: taken into the context request register
     output wire                             rd_any,
     output wire [        $clog2(NJOBS)-1:0] rd_idx,
@@ -104,6 +110,9 @@ module omr_ack_jobs #(
     output wire                             fin_any,
     output wire [        $clog2(NJOBS)-1:0] fin_idx,
     input  wire                             fin_done,
+    // The picked job is ended by the notice served in this cycle (its write-back, if loaded
+    // now, sends no wake, timer command or QP error)
+    output wire                             fin_hit,
     // The QP-error queue has room for one more write-back (from omr_ack_decide's registers)
     input  wire                             fin_err_room,
     output wire [                QPN_W-1:0] fin_qpn,
@@ -279,6 +288,10 @@ module omr_ack_jobs #(
     reg  [        NJOBS-1:0] impl_reg;  // it holds an implied NAK
     reg  [        NJOBS-1:0] inext_reg;  // an implied NAK with PSN e + 1 (a new episode)
     reg  [        NJOBS-1:0] flc_reg;  // a flush of its QP was allocated after it
+    // Ended by a QP notice (set the cycle after the notice is served, from the registered compare
+    // of the notice's QPN with the job's; or at the allocation of an ended event)
+    reg  [        NJOBS-1:0] end_reg;
+    wire [        NJOBS-1:0] ntc_hit;
     // Barrier: the walk stopped at a Read WQE; the boundary is capped at the Read's expected PSN
     reg  [        NJOBS-1:0] bar_v_reg;
     reg  [  NJOBS*PSN_W-1:0] bar_reg;
@@ -348,6 +361,7 @@ module omr_ack_jobs #(
             assign same_q[j] = !is_free[j] && (q == ev_qpn);
             assign match[j] = mergeable[j] && same_q[j];
             assign fl_busy[j] = !is_free[j] && (q == fl_qpn);
+            assign ntc_hit[j] = ntc_v && !is_free[j] && (q == ntc_qpn);
             assign pn_vec[2*PSN_W*j+:2*PSN_W] = {ub_reg[PSN_W*j+:PSN_W], npsn_reg[PSN_W*j+:PSN_W]};
             // una_psn as the job's classifications left it: the boundary forced by an accepted
             // response or an implied NAK, else the context's
@@ -477,11 +491,13 @@ module omr_ack_jobs #(
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_req
             wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
-            assign rd_req[j]   = (ph == PH_ALLOC) && (pred_reg[NJOBS*j+:NJOBS] == {NJOBS{1'b0}});
-            assign walk_req[j] = (ph == PH_WALK);
+            // An ended job issues no context read, no re-read and no write-back
+            assign rd_req[j]   = (ph == PH_ALLOC) && !end_reg[j] &&
+                (pred_reg[NJOBS*j+:NJOBS] == {NJOBS{1'b0}});
+            assign walk_req[j] = (ph == PH_WALK) && !end_reg[j];
             // A job merged into in this cycle, or whose boundary moved after its walk (it walks
             // again), waits
-            assign rewalk[j]   = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
+            assign rewalk[j] = moved_reg[j] && !flag_reg[6*j+F_DMAERR] && !flush_reg[j];
             // A job whose decision may be a QP error is passed over while the QP-error queue is
             // full, so the others (flushes among them) still write back. A job older than a
             // flush of its QP reports no QP error (its QP is in the error path already), so the
@@ -494,8 +510,8 @@ module omr_ack_jobs #(
             assign cls_done[j] = !rsp_reg[j] || (cls_reg[j] && !pend);
             assign adv_req[j] = rsp_reg[j] && cls_reg[j] && pend;
             assign cont_req[j] = rsp_reg[j] && seen_reg[j] && !cls_reg[j] && !cq_reg[j];
-            assign fin_req[j]  = (ph == PH_FIN) && !merge_oh[j] && !rewalk[j] && cls_done[j] &&
-                !pwait_reg[j] && (fin_err_room || !may_err);
+            assign fin_req[j]  = (ph == PH_FIN) && !end_reg[j] && !merge_oh[j] && !rewalk[j] &&
+                cls_done[j] && !pwait_reg[j] && (fin_err_room || !may_err);
             assign drop_req[j] = (ph == PH_DROP) && (nrsp_reg[CNT_W*j+:CNT_W] != {CNT_W{1'b0}});
         end
     endgenerate
@@ -761,8 +777,16 @@ module omr_ack_jobs #(
         })
     );
 
-    wire ps_flush = flush_reg[p_slot];
-    wire ps_halt = stop_reg[p_slot] || flag_reg[6*p_slot+F_DMAERR];
+    wire             ps_flush = flush_reg[p_slot];
+    // A stopped walk, a re-read error or an ended job releases nothing more (an ended job's
+    // beats are drained: no release, no CQE, no classification)
+    wire [NJOBS-1:0] halt_vec;
+    generate
+        for (j = 0; j < NJOBS; j = j + 1) begin : g_halt
+            assign halt_vec[j] = stop_reg[j] || flag_reg[6*j+F_DMAERR] || end_reg[j];
+        end
+    endgenerate
+    wire ps_halt = halt_vec[p_slot];
     wire ps_in_read = |(p_oh & is_read);
     wire ps_at_ctl = p_valid && ps_in_read && p_ctl && !p_err && !ps_halt && (ps_pos == ps_sqd);
     wire [PSN_W-1:0] ps_end = ps_wpsn + p_span;
@@ -858,7 +882,8 @@ module omr_ack_jobs #(
                 end else if (rd_j) begin
                     ph_next[PH_W*j+:PH_W] = PH_CTX;
                 end else if (rsp_j) begin
-                    ph_next[PH_W*j+:PH_W] = (flush_reg[j] || rsp_rts) ? PH_CALC : PH_DROP;
+                    ph_next[PH_W*j+:PH_W] = (!end_reg[j] && (flush_reg[j] || rsp_rts)) ? PH_CALC :
+                        PH_DROP;
                 end else if (ph == PH_CALC) begin
                     ph_next[PH_W*j+:PH_W] = PH_WALK;
                 end else if (walk_j) begin
@@ -867,11 +892,33 @@ module omr_ack_jobs #(
                     ph_next[PH_W*j+:PH_W] = (stop_reg[j] || ps_stop) ? PH_FIN : PH_WALK;
                 end else if ((ph == PH_FIN) && rewalk[j]) begin
                     ph_next[PH_W*j+:PH_W] = PH_WALK;
-                end else if (fin_j) begin
-                    ph_next[PH_W*j+:PH_W] = PH_FREE;
                 end else if ((ph == PH_DROP) && cls_done[j] && ((nrsp == {CNT_W{1'b0}}) ||
                                                            (drop_j && (nrsp == 8'd1)))) begin
                     ph_next[PH_W*j+:PH_W] = PH_FREE;
+                end else if (end_reg[j] && ((ph == PH_ALLOC) || (ph == PH_WALK) ||
+                                            (ph == PH_FIN))) begin
+                    // Ended at a safe boundary (no read in flight): dropped like a job whose QP
+                    // is not in ready-to-send (its responses reported and decided as QP_STATE)
+                    ph_next[PH_W*j+:PH_W] = PH_DROP;
+                end
+                // The write-back pick frees the job: exclusive with every case above (a picked
+                // job is in the write-back phase, not moving, not ended), and the latest signal
+                // (omr_ack_decide's load), so it is the last select
+                if (fin_j) begin
+                    ph_next[PH_W*j+:PH_W] = PH_FREE;
+                end
+            end
+
+            // Ended bit
+            always @(posedge clk) begin
+                if (rst) begin
+                    end_reg[j] <= 1'b0;
+                end else if (alloc_j) begin
+                    end_reg[j] <= ev_end;
+                end else if (flalloc_j) begin
+                    end_reg[j] <= fl_end;
+                end else if (ntc_hit[j]) begin
+                    end_reg[j] <= 1'b1;
                 end
             end
 
@@ -990,7 +1037,7 @@ module omr_ack_jobs #(
                     pred_reg[NJOBS*j+:NJOBS] <= {NJOBS{1'b0}};
                 end else if (alloc_j || flalloc_j) begin
                     rsp_reg[j]               <= alloc_j && ev_is_rsp;
-                    closed_reg[j]            <= 1'b0;
+                    closed_reg[j]            <= alloc_j && ev_end;
                     seen_reg[j]              <= 1'b0;
                     cls_reg[j]               <= 1'b0;
                     force_reg[j]             <= 1'b0;
@@ -1010,10 +1057,13 @@ module omr_ack_jobs #(
                     // is still set in same_q; the registered phase clears it next): the free
                     // phase is a register, so no pick or decision path reaches pred_reg
                     pred_reg[NJOBS*j+:NJOBS] <= pred_reg[NJOBS*j+:NJOBS] & ~is_free;
-                    if ((ev_alloc && ev_own && same_q[j]) || (fl_alloc && fl_busy[j])) begin
+                    // An ended event or flush leaves the other jobs of its QP as they are; an
+                    // ended job accepts no merges
+                    if ((ev_alloc && ev_own && !ev_end && same_q[j]) ||
+                        (fl_alloc && !fl_end && fl_busy[j]) || ntc_hit[j]) begin
                         closed_reg[j] <= 1'b1;
                     end
-                    if (fl_alloc && fl_busy[j]) begin
+                    if (fl_alloc && !fl_end && fl_busy[j]) begin
                         flc_reg[j] <= 1'b1;
                     end
                     if (ps_j && ps_cls) begin
@@ -1181,8 +1231,9 @@ module omr_ack_jobs #(
     generate
         for (j = 0; j < NJOBS; j = j + 1) begin : g_cand
             wire [PH_W-1:0] ph = ph_reg[PH_W*j+:PH_W];
-            assign fin_cand[j] = rsp_reg[j] && !cls_reg[j] && !seen_reg[j] && !rewalk[j] &&
-                !merge_oh[j] && ((ph == PH_FIN) || (ph == PH_DROP));
+            // (a drop job never walks again: its boundary moved or not, it only reports)
+            assign fin_cand[j] = rsp_reg[j] && !cls_reg[j] && !seen_reg[j] && !merge_oh[j] &&
+                (((ph == PH_FIN) && !rewalk[j]) || (ph == PH_DROP));
             // The stop WQE's first PSN and SQ index: una_wqe_psn and sq_done as the walk left them
             // (a stop releases nothing, and a walk again stops at the same WQE until the Read
             // completes)
@@ -1223,6 +1274,7 @@ module omr_ack_jobs #(
         .fin_cand     (fin_cand),
         .fin_drop     (fin_drop),
         .fin_dmaerr   (fin_dmaerr),
+        .job_end      (end_reg),
         .res_valid    (res_valid),
         .res_slot     (res_slot),
         .res_force    (res_force),
@@ -1316,6 +1368,7 @@ module omr_ack_jobs #(
     );
 
     // no MSN check for a job holding a Read response (its MSN counts the Read, not released)
+    assign fin_hit         = |(ntc_hit & fin_onehot);
     assign fin_has_ub      = has_ub_reg[fin_idx] && !rsp_reg[fin_idx];
     assign fin_rel         = rel_reg[fin_idx];
     assign fin_rpend       = rpend_reg[fin_idx];

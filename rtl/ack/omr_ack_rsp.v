@@ -58,6 +58,8 @@ module omr_ack_rsp #(
     input  wire [                NJOBS-1:0] fin_cand,
     input  wire [                NJOBS-1:0] fin_drop,
     input  wire [                NJOBS-1:0] fin_dmaerr,
+    // Jobs ended by a QP notice: a result for one is a discard with reason QP_STATE
+    input  wire [                NJOBS-1:0] job_end,
     // Result for one job per cycle
     output wire                             res_valid,
     output wire [        $clog2(NJOBS)-1:0] res_slot,
@@ -295,8 +297,11 @@ module omr_ack_rsp #(
     wire [      31:0] exp2 = (rem2 > mtu2) ? mtu2 : rem2;
     wire              ok2 = (rpos2_reg == {first2_reg, last2_reg}) && (exp2 == {19'd0, plen2_reg});
     wire              at_e2 = (cls2_reg == R_NONE);
-    wire              acc2 = at_e2 && ok2;
-    wire [       2:0] reason2 = at_e2 ? (ok2 ? R_NONE : R_MALF) : cls2_reg;
+    // A job ended while its head was in the two stages places nothing (the notice ends the QP's
+    // Read in the placement unit too); its job is dropped, so only the decision matters
+    wire              end2 = job_end[slot2_reg];
+    wire              acc2 = at_e2 && ok2 && !end2;
+    wire [       2:0] reason2 = end2 ? R_QPS : (at_e2 ? (ok2 ? R_NONE : R_MALF) : cls2_reg);
 
     // ---------------------------------------------------------------------------------------------
     // Write-back phase pick (when S2 is idle)

@@ -11,6 +11,7 @@ dv/assertions/omr_ack_decide_chk.sv
 dv/tests/top/omr_tb_probe_pkg.sv
 dv/assertions/omr_ack_handler_chk.sv
 dv/assertions/omr_ack_jobs_chk.sv
+dv/assertions/omr_ack_outq_chk.sv
 dv/assertions/omr_arb_drr_chk.sv
 dv/assertions/omr_arb_rr_chk.sv
 dv/assertions/omr_axi4_manager_chk.sv
