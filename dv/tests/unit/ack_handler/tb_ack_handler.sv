@@ -70,6 +70,13 @@ module tb_ack_handler #(
         end
     end
 
+    // QP notices: idle (no notice) until a test drives them
+    initial begin
+        aif.qpcfg_valid = 1'b0;
+        aif.qpcfg_qpn   = '0;
+        aif.qpcfg_state = '0;
+    end
+
     omr_ack_handler #(
         .CONFIG   (CONFIG),
         .NUM_QP   (NUM_QP),
@@ -124,6 +131,9 @@ module tb_ack_handler #(
         .s_flush_ready          (aif.flush_ready),
         .s_flush_qpn            (aif.flush_qpn[QPN_W-1:0]),
         .s_flush_status         (aif.flush_status),
+        .s_qpcfg_valid          (aif.qpcfg_valid),
+        .s_qpcfg_qpn            (aif.qpcfg_qpn[QPN_W-1:0]),
+        .s_qpcfg_state          (aif.qpcfg_state),
         .m_ctx_req_valid        (aif.ctx_req_valid),
         .m_ctx_req_ready        (aif.ctx_req_ready),
         .m_ctx_req_qpn          (aif.ctx_req_qpn[QPN_W-1:0]),

@@ -1,6 +1,6 @@
 // tb_ack_if: the ports of omr_ack_handler for its unit test: the received response header and
 // payload streams, the timer fires, the flush requests, the context cache client, the DMA read
-// client (WQE re-reads), the send CQE requests, the wake stream, the timer commands, the QP
+// client (WQE re-reads), the QP notices, the send CQE requests, the wake stream, the timer commands, the QP
 // errors, the QP-state drop report and the counter events. QPNs are 16 bits and the read data
 // 512 bits here; the top module connects the low QPN_W and DATA_W bits. Testbench classes
 // sample at the rising edge and drive with nonblocking assignments after it.
@@ -29,6 +29,11 @@ interface tb_ack_if (
     logic          flush_ready;
     logic [  15:0] flush_qpn;
     logic [   7:0] flush_status;
+    // QP notices (observed by the unit, no ready): one cycle per notice taken; the bench holds
+    // them idle unless a test drives them
+    logic          qpcfg_valid;
+    logic [  15:0] qpcfg_qpn;
+    logic [   2:0] qpcfg_state;
     // Context cache client
     logic          ctx_req_valid;
     logic          ctx_req_ready;
