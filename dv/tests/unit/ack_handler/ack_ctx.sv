@@ -6,7 +6,8 @@
 // are accepted with probability ready_pct. Checks: read tags name a job slot (below NJOBS) with
 // no other read in flight, s_ctx_rsp_ready is high whenever a response is presented, every
 // write has the mask of words 9 and 15 exactly. Each write is handed to the model in the cycle
-// it is accepted (before it is applied), each read response when it is presented.
+// it is accepted (before it is applied), each read response when it is presented. A test may
+// hold the read responses of a QP (hold[qpn] set): they are presented once it is cleared.
 class ack_ctx extends omr_component;
     typedef struct {
         int unsigned qpn;
@@ -24,6 +25,7 @@ class ack_ctx extends omr_component;
     int unsigned lat_max;
     int unsigned slow_pct;  // share of reads with lat_slow extra cycles
     int unsigned lat_slow;
+    bit hold[int unsigned];  // QPs whose read responses are held
     protected rsp_t pend[$];
     protected longint unsigned last_due[int unsigned];
     protected bit tag_busy[int unsigned];
@@ -56,6 +58,12 @@ class ack_ctx extends omr_component;
 
     function bit idle();
         return pend.size() == 0 && !rvalid;
+    endfunction
+
+    // A read of QP q accepted and not yet answered
+    function bit reading(int unsigned q);
+        foreach (pend[i]) if (pend[i].qpn == q) return 1'b1;
+        return 1'b0;
     endfunction
 
     function void sample ();
@@ -126,7 +134,10 @@ class ack_ctx extends omr_component;
         best = -1;
         if (!vif.rst && !rvalid) begin
             foreach (pend[i]) begin
-                if (pend[i].due <= cycle && (best < 0 || pend[i].due < pend[best].due)) best = i;
+                if (pend[i].due <= cycle && !(hold.exists(
+                        pend[i].qpn
+                    ) && hold[pend[i].qpn]) && (best < 0 || pend[i].due < pend[best].due))
+                    best = i;
             end
         end
         if (best >= 0) begin

@@ -15,6 +15,12 @@
 // and QP error (in order per QP, each after its write), the wakes (each write-back's wake seen
 // after it, merged wakes with kick ORed, none spurious), the drop pulses, and at the end that
 // the events never attributed change nothing.
+// QP notices (Architecture, "QP notice"; Requester ACK handling, jobs): a notice whose state is
+// not ready-to-send ends every job of its QP, so the QP's events not yet taken by a write are
+// never taken: from the notice on the QP must see no context write, send CQE, wake, timer
+// command or QP error (notice(); a test gives such a notice only while nothing of the QP's jobs
+// has been issued, and sends the QP no event after it). Drop pulses of an ended QP are counted
+// (n_ended_drops), not judged. A notice with state ready-to-send changes nothing.
 class ack_model extends omr_component;
     typedef struct {
         longint unsigned cycle;
@@ -55,6 +61,10 @@ class ack_model extends omr_component;
     err_ob_t err_ob[int unsigned][$];
     int unsigned drops[int unsigned];
     int unsigned rsps_down[int unsigned];  // responses accepted for QPs never in RTS
+    bit ended[int unsigned];  // QPs whose jobs a QP notice ended
+    int unsigned n_ended_evs;  // events of those jobs, never taken
+    int unsigned n_ended_drops;  // drop pulses of an ended QP
+    int unsigned n_notices_end;  // notices that ended jobs
     longint unsigned cycle;
     // The timer wheel's tick position and the cycle it last stepped; the wheel's longest link
     longint tmr_now;
@@ -435,10 +445,40 @@ class ack_model extends omr_component;
     endfunction
 
     // ----- Inputs -----
+    // A QP notice presented in cycle c; state not ready-to-send: the QP's jobs end
+    function void notice(int unsigned q, bit [2:0] state, longint unsigned c);
+        omr_log::debug("ACK", $sformatf("%0d qp %0d notice state %0d", c, q, state));
+        if (state == `OMR_QPS_RTS) return;
+        n_notices_end++;
+        if (pend.exists(q)) begin
+            n_ended_evs += pend[q].size() - ((alts.exists(
+                q
+            ) && alts[q].size() != 0) ? alts[q][0] : 0);
+            pend.delete(q);
+        end
+        if (alts.exists(q)) alts.delete(q);
+        if (rline.exists(q)) rline.delete(q);
+        ended[q] = 1'b1;
+    endfunction
+
+    // An output of a QP whose jobs a notice ended: an error
+    protected function bit ended_out(int unsigned q, string what);
+        if (!ended.exists(q)) return 1'b0;
+        omr_log::error("ACK_NOTICE", $sformatf(
+                       "QP %0d: %s after a QP notice ended its jobs", q, what));
+        return 1'b1;
+    endfunction
+
     function void event_accepted(ack_evt e);
         ack_qp p;
         p = qp(e.qpn);
         if (p == null) return;
+        if (ended.exists(e.qpn)) begin
+            omr_log::error("ACK_NOTICE", $sformatf(
+                           "QP %0d: event %s after the notice (the test sends none)", e.qpn, e.str()
+                           ));
+            return;
+        end
         e.cycle = cycle;
         if (e.kind == ack_evt::E_OTHER) return;
         if (e.is_rsp() && p.line[2:0] != `OMR_QPS_RTS && !p.errored) begin
@@ -450,6 +490,7 @@ class ack_model extends omr_component;
     endfunction
 
     function void read_answered(int unsigned q, bit [1023:0] data, longint unsigned c);
+        if (ended.exists(q)) return;
         rline[q].push_back(data);
         omr_log::debug(
             "ACK", $sformatf(
@@ -535,6 +576,7 @@ class ack_model extends omr_component;
         bb   = -1;
         p    = qp(q);
         if (p == null) return;
+        if (ended_out(q, $sformatf("context write (word 9 %016h, word 15 %016h)", o9, o15))) return;
         n_writes++;
         if (!rline.exists(q) || rline[q].size() == 0) begin
             omr_log::error("ACK_WRITE", $sformatf("QP %0d written before any context read", q));
@@ -703,6 +745,7 @@ class ack_model extends omr_component;
     // ----- Outputs -----
     function void cqe_seen(int unsigned q, ack_out::cqe_t c, bit [31:0] imm, bit [7:0] flags,
                            bit [15:0] wait_seq);
+        if (ended_out(q, $sformatf("send CQE wr_id %016h status %0d", c.wr_id, c.status))) return;
         n_cqes++;
         if (imm != 0 || flags != 0 || wait_seq != 0) begin
             omr_log::error(
@@ -726,6 +769,7 @@ class ack_model extends omr_component;
         bit          want;
         bit          may;
         int unsigned n;
+        if (ended_out(q, $sformatf("wake (kick %0d)", kick))) return;
         n_wakes++;
         if (kick) n_kicks++;
         want = 1'b0;
@@ -759,6 +803,7 @@ class ack_model extends omr_component;
     // A link command (op unused, code = k): k of an RNR wait from one of the job's RNR NAKs
     function void tmr_seen(int unsigned q, bit [1:0] op, bit [4:0] code, longint unsigned c);
         bit ok;
+        if (ended_out(q, $sformatf("timer link command k %0d", code))) return;
         n_tmr++;
         if (!tmr_ob.exists(q) || tmr_ob[q].size() == 0 || tmr_ob[q][0].cycle >= c) begin
             omr_log::error("ACK_TMR", $sformatf(
@@ -783,6 +828,7 @@ class ack_model extends omr_component;
     endfunction
 
     function void qperr_seen(int unsigned q, bit [7:0] status, longint unsigned c);
+        if (ended_out(q, $sformatf("QP error status %0d", status))) return;
         n_qperr++;
         if (!qperr_by_status.exists(status)) qperr_by_status[status] = 0;
         qperr_by_status[status]++;
@@ -800,6 +846,10 @@ class ack_model extends omr_component;
     endfunction
 
     function void drop_seen(int unsigned q);
+        if (ended.exists(q)) begin
+            n_ended_drops++;
+            return;
+        end
         n_drop_total++;
         if (!drops.exists(q)) drops[q] = 0;
         drops[q]++;
@@ -847,6 +897,7 @@ class ack_model extends omr_component;
         foreach (qps[q]) begin
             ack_qp p;
             p = qps[q];
+            if (ended.exists(q)) continue;
             if (pend.exists(q)) begin
                 // events after the last write: each changes nothing on the final line (taken
                 // by jobs that wrote nothing, or merged into an earlier job), for one of the

@@ -6,14 +6,23 @@
 // wake_pct, timer commands tmr_pct, QP errors err_pct. Hands every accepted input (the header
 // before the fire of the same cycle, as the specification orders them) and every output to the
 // model, counts the events (evt) and the cycles an input is held, and checks
-// s_rxrsp_data_ready and s_ctx_rsp_ready always high.
+// s_rxrsp_data_ready and s_ctx_rsp_ready always high. QP notices (the register file's qpcfg
+// stream, no ready) from notice_q, one per cycle at most, each handed to the model in the
+// cycle it is presented.
 class ack_ports extends omr_component;
+    typedef struct {
+        int unsigned qpn;
+        bit [2:0]    state;
+    } notice_t;
+
     virtual tb_ack_if vif;
     ack_model model;
     longint unsigned cycle;
     ack_evt rsp_q[$];
     ack_evt fire_q[$];
     ack_evt flush_q[$];
+    notice_t notice_q[$];
+    int unsigned n_notices;
     bit pair_next;  // the heads of rsp_q and fire_q go together
     int unsigned gap_pct;
     int unsigned cqe_pct;
@@ -47,6 +56,7 @@ class ack_ports extends omr_component;
         n_hdr_held      = 0;
         n_fire_held     = 0;
         n_pairs         = 0;
+        n_notices       = 0;
         first_rsp_cycle = 0;
         last_rsp_cycle  = 0;
         beats_left      = 0;
@@ -57,6 +67,7 @@ class ack_ports extends omr_component;
 
     function bit idle();
         return rsp_q.size() == 0 && fire_q.size() == 0 && flush_q.size() == 0 &&
+            notice_q.size() == 0 &&
             rsp_cur == null && fire_cur == null && flush_cur == null && beats_left == 0;
     endfunction
 
@@ -181,6 +192,18 @@ class ack_ports extends omr_component;
         if (flush_cur != null) begin
             vif.flush_qpn    <= 16'(flush_cur.qpn);
             vif.flush_status <= flush_cur.status;
+        end
+        // a notice is presented for one cycle: the DUT samples it at the next edge
+        if (!vif.rst && notice_q.size() != 0) begin
+            notice_t n;
+            n = notice_q.pop_front();
+            vif.qpcfg_valid <= 1'b1;
+            vif.qpcfg_qpn   <= 16'(n.qpn);
+            vif.qpcfg_state <= n.state;
+            model.notice(n.qpn, n.state, cycle + 1);
+            n_notices++;
+        end else begin
+            vif.qpcfg_valid <= 1'b0;
         end
         data_on = !vif.rst && beats_left != 0 && rng.percent(70);
         vif.data_valid  <= data_on;

@@ -38,6 +38,13 @@
 //            whose MSN check fails and at most the responses with a wrong MSN (0 in every
 //            other test), nothing else changes;
 //   wrap   - every QP starts within 30 PSNs of 2^24 and 12 SQ segments of 2^16;
+//   notice - QP notices (Architecture, "QP notice"): after traffic on 12 QPs, an ACK covering
+//            every WQE of QP A, a sequence NAK of QP B, a flush of QP C (error state) and an
+//            ACK of QP D are taken with their context reads held; then notices with the reset
+//            state (A, C) and the init state (B) and with ready-to-send (D) are given and the
+//            reads answered: A, B and C must write nothing and send no CQE, wake, timer command
+//            or QP error (their jobs ended), D's job completes as without the notice; traffic on
+//            the other QPs then needs every job slot again (none leaked) and completes;
 //   tput   - one one-packet WQE per QP, context hits (8 cycles), 20-cycle DRAM, all readys
 //            high, one ACK per WQE back to back: prints MEASURE ack_rate against at most 5
 //            cycles per ACK (the specification's 64-byte Write rate: one packet, one ACK, every
@@ -428,6 +435,7 @@ class ack_test extends omr_test;
             "axierr": body_axierr();
             "chk_read": body_chk_read();
             "msn": body_msn();
+            "notice": body_notice();
             default: body_random();
         endcase
     endtask
@@ -441,6 +449,109 @@ class ack_test extends omr_test;
         plan_on = 1'b1;
         run_rsps(n);
         ack_all();
+    endtask
+
+    // QP notices while jobs of their QPs wait for their context reads
+    protected task body_notice();
+        ack_qp       a;
+        ack_qp       b;
+        ack_qp       c;
+        ack_qp       d;
+        ack_qp       held     [$];
+        ack_evt      e;
+        int unsigned t;
+        bit          all_read;
+        build_qps((nq < 12) ? nq : 12, 0);
+        wait_reset();
+        plan_on = 1'b1;
+        run_rsps(150);
+        plan_on = 1'b0;
+        drain();
+        if (live.size() < 5) begin
+            omr_log::error("ACK_NOTICE", $sformatf("%0d QPs left in ready-to-send", live.size()));
+            return;
+        end
+        a    = live[0];
+        b    = live[1];
+        c    = live[2];
+        d    = live[3];
+        held = '{a, b, c, d};
+        foreach (held[i]) begin
+            post(held[i], 3);
+            post(held[i], 3);
+        end
+        // the held QPs leave the random traffic (no more events for A, B and C)
+        for (int i = live.size() - 1; i >= 0; i--)
+            if (live[i] == a || live[i] == b || live[i] == c || live[i] == d) live.delete(i);
+        foreach (held[i]) ctx.hold[held[i].qpn] = 1'b1;
+        ports.rsp_q.push_back(
+            ack_evt::make(a.qpn, ack_evt::E_ACK, 24'(a.sent_psn - 24'd1), a.msn_for(a.sent_psn)));
+        a.peer_ub = a.sent_psn;
+        ports.rsp_q.push_back(ack_evt::make(
+                              b.qpn, ack_evt::E_NAK, b.peer_ub, b.msn_for(b.peer_ub), 5'd0));
+        c.errored    = 1'b1;
+        c.err_status = `OMR_CQS_LOC_DMA_ERR;
+        c.line[2:0]  = `OMR_QPS_ERROR;
+        e            = ack_evt::make(c.qpn, ack_evt::E_FLUSH);
+        e.status     = `OMR_CQS_LOC_DMA_ERR;
+        ports.flush_q.push_back(e);
+        ports.rsp_q.push_back(
+            ack_evt::make(d.qpn, ack_evt::E_ACK, 24'(d.sent_psn - 24'd1), d.msn_for(d.sent_psn)));
+        d.peer_ub = d.sent_psn;
+        all_read  = 1'b0;
+        for (t = 0; t < 4000 && !all_read; t++) begin
+            @(posedge clk_vif.clk);
+            all_read = 1'b1;
+            foreach (held[i]) if (!ctx.reading(held[i].qpn)) all_read = 1'b0;
+        end
+        if (!all_read) begin
+            omr_log::error("ACK_NOTICE", $sformatf(
+                           "case not reached: the context reads of QPs %0d %0d %0d %0d not all %s",
+                           a.qpn,
+                           b.qpn,
+                           c.qpn,
+                           d.qpn,
+                           "issued in 4,000 cycles"
+                           ));
+            ctx.hold.delete();
+            return;
+        end
+        // notices many cycles apart, as firmware's QP commands are
+        ports.notice_q.push_back('{a.qpn, `OMR_QPS_RESET});
+        repeat (20) @(posedge clk_vif.clk);
+        ports.notice_q.push_back('{b.qpn, `OMR_QPS_INIT});
+        repeat (20) @(posedge clk_vif.clk);
+        ports.notice_q.push_back('{c.qpn, `OMR_QPS_RESET});
+        repeat (20) @(posedge clk_vif.clk);
+        ports.notice_q.push_back('{d.qpn, `OMR_QPS_RTS});
+        repeat (20) @(posedge clk_vif.clk);
+        ctx.hold.delete();
+        drain();
+        // D completed as without its notice; the others go on with every job slot
+        if (d.wqes.size() != 0 || model.busy(d.qpn))
+            omr_log::error("ACK_NOTICE", $sformatf(
+                           "QP %0d: %0d WQEs not released after its ACK and a ready-to-send %s",
+                           d.qpn,
+                           d.wqes.size(),
+                           "notice (the notice must end nothing)"
+                           ));
+        live.push_back(d);
+        plan_on = 1'b1;
+        run_rsps(300);
+        ack_all();
+        omr_log::info("ACK_NOTICE", $sformatf(
+                      "%0d notices, %0d ended jobs' events never taken, %0d drop pulses of them",
+                      ports.n_notices,
+                      model.n_ended_evs,
+                      model.n_ended_drops
+                      ));
+        if (model.n_notices_end != 3 || model.n_ended_evs < 3)
+            omr_log::error("ACK_NOTICE", $sformatf(
+                           "case not reached: %0d ending notices, %0d events ended (3 and 3 %s)",
+                           model.n_notices_end,
+                           model.n_ended_evs,
+                           "expected"
+                           ));
     endtask
 
     protected task body_msn();
@@ -747,6 +858,8 @@ class ack_test extends omr_test;
             ack_qp p;
             p = all[i];
             if (p.line[2:0] != `OMR_QPS_RTS && !p.errored) continue;
+            // a QP whose jobs a notice ended completes nothing more
+            if (model.ended.exists(p.qpn)) continue;
             // everything posted completed: released (live) or flushed (errored)
             if (p.sq_done() != p.post_idx) begin
                 not_done++;
@@ -792,10 +905,15 @@ class ack_test extends omr_test;
                            model.n_replays
                            ));
         end
-        if (ports.evt_count[3] != model.n_drop_total) begin
-            omr_log::error(
-                "ACK_EVT_DROP", $sformatf(
-                "evt 3 counted %0d, %0d drop reports", ports.evt_count[3], model.n_drop_total));
+        // jobs a QP notice ended may be recorded as drops (at most one per event they held)
+        if (ports.evt_count[3] < model.n_drop_total ||
+            ports.evt_count[3] > model.n_drop_total + model.n_ended_evs) begin
+            omr_log::error("ACK_EVT_DROP", $sformatf(
+                           "evt 3 counted %0d, %0d drop reports (and %0d events of ended jobs)",
+                           ports.evt_count[3],
+                           model.n_drop_total,
+                           model.n_ended_evs
+                           ));
         end
         if (ports.evt_count[4] != model.n_released + model.n_flushed) begin
             omr_log::error("ACK_EVT_REL", $sformatf(
