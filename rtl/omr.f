@@ -97,6 +97,7 @@ rtl/resp/omr_responder.v
 rtl/retx/omr_retx_fire_fifo.v
 rtl/retx/omr_retx_timer.v
 rtl/ack/omr_ack_sel.v
+rtl/ack/omr_ack_outq.v
 rtl/ack/omr_ack_wqe_parse.v
 rtl/ack/omr_ack_rd_req.v
 rtl/ack/omr_ack_jobs.v
