@@ -28,7 +28,13 @@
 //             them, then all 16 are answered with their data;
 //   notice  - a QP created again (notice) with new WQEs at the same SQ indices is answered with
 //             them after a refill, never from its predecessor's window; a notice while a request
-//             waits in the cell leaves it;
+//             waits in the cell for a refill held in the DMA model ends the window: the request
+//             is answered hit 0 before the refill returns, the refill's segments are dropped
+//             and the new life's request is answered with its new WQE; a notice in the cycle
+//             after a new request of the QP is accepted (the notice served while that request
+//             takes a cell), and one or two cycles later: the request is answered hit 0; in
+//             boot-25g a notice while a WQE longer than the cell waits for its tail segment
+//             (held): the response completes with the tail, which is not written into the cell;
 //   wide    - as many QPs as cells, several per set with QPNs equal in their low cell-index bits:
 //             after each took a cell, every doorbell hint refills and every request is a hit
 //             without waiting or a refill of its own; then 1,024 QPs (all 64 in boot-25g) in
@@ -107,7 +113,12 @@ class desc_cache_test #(
     int unsigned n_race_directed;
     int unsigned n_prefetch_hit;
     int unsigned n_wait_infl;  // requests that waited for a refill in flight and were answered
-    int unsigned n_notice_checked;
+    int unsigned n_notice_checked;  // QPs created again answered with their new WQEs
+    int unsigned n_notice_woken;  // waiting requests a notice woke, answered hit 0
+    int unsigned n_notice_same;  // notices served while their QP's new request took a cell
+    int unsigned n_notice_later;  // notices one or two cycles after such a request
+    int unsigned n_notice_tail;  // WQEs longer than the cell completed across a notice
+    longint unsigned notice_cycle;
     desc_sq wide[$];  // the QPs of the many-QP phases
     int unsigned n_hints;
     int unsigned max_hit_lat;
@@ -145,6 +156,11 @@ class desc_cache_test #(
         n_prefetch_hit   = 0;
         n_wait_infl      = 0;
         n_notice_checked = 0;
+        n_notice_woken   = 0;
+        n_notice_same    = 0;
+        n_notice_later   = 0;
+        n_notice_tail    = 0;
+        notice_cycle     = 0;
         n_hints          = 0;
         max_hit_lat      = 0;
         n_late_taken     = 0;
@@ -224,6 +240,7 @@ class desc_cache_test #(
             vif.qp_new_valid <= 1'b0;
             return;
         end
+        notice_cycle = cycle;
         vif.qp_new_valid <= 1'b1;
         vif.qp_new_qpn   <= 16'(notice_q.pop_front());
     endfunction
@@ -1297,68 +1314,336 @@ class desc_cache_test #(
                  n_race_directed);
     endtask
 
-    // QP notice: a QP created again with the QPN and SQ indices of one whose window is in its
-    // cell is never served that window: the notice drops it and the first request is answered
-    // with the new WQE after a refill; a notice while a request waits in the cell leaves it
+    // QP notice (Descriptor cache document, "QP notice"). Four cases, each checked against the
+    // model, with the phase's counter events (hit 0, takeovers, refills, segments written and
+    // dropped) against the model's at the end.
     protected task phase_notice();
-        desc_sq             a;
+        desc_sq      a;
+        desc_sq      b;
+        int unsigned e0[8];
+        int unsigned req0, hit0, miss0, rf0, to0, wr0, dr0, er0;
+        a            = by_qpn[5];
+        b            = by_qpn[5+sets];
+        e0           = n_evt;
+        req0         = drv.n_req;
+        hit0         = drv.n_hit;
+        miss0        = drv.n_miss;
+        rf0          = dma.n_req;
+        to0          = model.n_takeover;
+        wr0          = model.n_written;
+        dr0          = model.n_dropped;
+        er0          = model.n_err;
+        dma.err_ppm  = 0;
+        dma.lat_min  = 5;
+        dma.lat_max  = 30;
+        model.thresh = 1;
+        vif.thresh <= 4'd1;
+        @(posedge clk_vif.clk);
+        for (int unsigned k = 0; k < 3; k++) begin
+            notice_window(a);
+            notice_waiting(a);
+            notice_same_cycle(b, k);
+        end
+        if (slots < 5) begin
+            for (int unsigned k = 0; k < 2; k++) notice_long_tail(a);
+        end
+        check_events("notice", e0, req0, hit0, miss0, rf0, to0, wr0, dr0, er0);
+        if (n_notice_checked == 0 || n_notice_woken == 0 || n_notice_same == 0 ||
+            (slots < 5 && n_notice_tail == 0)) begin
+            omr_log::error("DESC_NOT_REACHED", $sformatf(
+                           {
+                               "notice: %0d QPs created again, %0d waiting requests woken, ",
+                               "%0d notices in the cycle of a takeover, %0d long WQEs completed"
+                           },
+                           n_notice_checked,
+                           n_notice_woken,
+                           n_notice_same,
+                           n_notice_tail
+                           ));
+        end
+        $display(
+            "%s",
+            $sformatf(
+                {"MEASURE desc notice: %0d QPs created again answered with their own WQEs, %0d ",
+                 "waiting requests woken by a notice and answered hit 0 with their refill held, ",
+                 "%0d notices served while their QP's new request took a cell and %0d one or two ",
+                 "cycles later (each request answered hit 0), %0d WQEs longer than the cell ",
+                 "completed with their tail across a notice; %0d segments dropped, %0d windows ",
+                 "ended"}, n_notice_checked, n_notice_woken, n_notice_same, n_notice_later,
+                    n_notice_tail, model.n_dropped - dr0, model.n_notice_drop));
+    endtask
+
+    // The QP's window holds its next WQEs (the first handed, none consumed); the notice ends it;
+    // firmware writes the new life's WQEs at the same SQ indices (other contents): the request is
+    // answered with them after a refill (the segments' check against the send queue fails on the
+    // earlier window's contents)
+    protected task notice_window(desc_sq a);
         desc_wreq           r;
         bit                 dropped;
         bit          [15:0] idx0;
         int unsigned        n0;
-        a            = by_qpn[5];
-        dma.err_ppm  = 0;
-        model.thresh = 1;
-        vif.thresh <= 4'd1;
-        for (int unsigned k = 0; k < 3; k++) begin
-            // a's window holds its next WQEs, the first handed, none consumed
-            fresh_owner(a, 3);
-            idx0 = a.ci;
-            ordered_notice(a.qpn, dropped);
-            if (!dropped) begin
-                omr_log::error("DESC_NOTICE", $sformatf(
-                               "QP %0d: the model keeps the window after the notice", a.qpn));
-            end
-            // firmware writes the new QP's WQEs at the same SQ indices (other contents): the
-            // request is answered with them after a refill (the segments' check against the
-            // send queue fails on the earlier window's contents)
-            a.restart_at(idx0);
-            for (int unsigned i = 0; i < 3; i++) void'(a.post(rng.range(0, 2)));
-            n0 = dma.n_req;
-            ordered_req(a, r, 100);
-            if (!r.hit || model.exp_ans[r.id].direct || dma.n_req == n0) begin
-                omr_log::error("DESC_NOTICE", $sformatf(
-                               "%s: hit=%0d, %0d refills: expected a hit after a refill",
-                               r.convert2string(),
-                               r.hit,
-                               dma.n_req - n0
-                               ));
-            end else begin
-                n_notice_checked++;
-            end
-            // a notice while a's request waits in its cell: the window stays, the request is
-            // answered with its WQE
-            void'(a.post(1));
-            while (a.ci != 16'(a.sq_pi - 16'd1)) a.consume(cycle);
-            dma.hold = 1'b1;
-            n0       = dma.n_req;
-            r        = issue_req(a);
-            while (dma.n_req == n0 && !r.done) @(posedge clk_vif.clk);
-            ordered_notice(a.qpn, dropped);
-            if (dropped) begin
-                omr_log::error(
-                    "DESC_NOTICE", $sformatf(
-                    "%s: the model drops a window with a request waiting", r.convert2string()));
-            end
-            dma.hold = 1'b0;
-            wait_done(r, "notice");
-            wait_quiet();
-            check_answer(r);
-            check_no_pending("notice");
-            if (r.hit) a.consume(cycle);
+        fresh_owner(a, 3);
+        idx0 = a.ci;
+        ordered_notice(a.qpn, dropped);
+        if (!dropped) begin
+            omr_log::error("DESC_NOTICE", $sformatf(
+                           "QP %0d: the model keeps the window after the notice", a.qpn));
         end
-        $display("MEASURE desc notice: %0d QPs created again answered with their own WQEs",
-                 n_notice_checked);
+        a.restart_at(idx0);
+        for (int unsigned i = 0; i < 3; i++) void'(a.post(rng.range(0, 2)));
+        n0 = dma.n_req;
+        ordered_req(a, r, 100);
+        if (!r.hit || model.exp_ans[r.id].direct || dma.n_req == n0) begin
+            omr_log::error("DESC_NOTICE", $sformatf(
+                           "%s: hit=%0d, %0d refills: expected a hit after a refill",
+                           r.convert2string(),
+                           r.hit,
+                           dma.n_req - n0
+                           ));
+        end else begin
+            n_notice_checked++;
+        end
+    endtask
+
+    // A notice while the QP's request waits in its cell for a refill that the DMA model holds:
+    // the window ends and the request, woken by the notice, is answered hit 0 with the refill
+    // still held (no refill of its own); the refill, let go, brings the earlier life's segments,
+    // which are dropped; firmware then writes the new life's WQEs at the same SQ indices and the
+    // next request is answered with them after a refill of its own
+    localparam int unsigned NOTICE_WAKE_LIMIT = 200;  // cycles from the notice to the answer
+    protected task notice_waiting(desc_sq a);
+        desc_wreq               r;
+        desc_wreq               r2;
+        bit                     dropped;
+        bit              [15:0] idx0;
+        int unsigned            n0;
+        int unsigned            wr0;
+        int unsigned            dr0;
+        int unsigned            ev5;
+        int unsigned            ev6;
+        longint unsigned        t0;
+        void'(a.post(1));
+        while (a.ci != 16'(a.sq_pi - 16'd1)) a.consume(cycle);
+        idx0     = a.ci;
+        dma.hold = 1'b1;
+        n0       = dma.n_req;
+        r        = issue_req(a);
+        t0       = cycle;
+        while (dma.n_req == n0 && !r.done && cycle - t0 < ANSWER_LIMIT) @(posedge clk_vif.clk);
+        if (!model.waiting(r) || r.done || dma.n_req != n0 + 1) begin
+            omr_log::error("DESC_SETUP", $sformatf(
+                           "notice: %s answered=%0d, %0d refills, model %s: expected to wait",
+                           r.convert2string(),
+                           r.done,
+                           dma.n_req - n0,
+                           model.waiting(
+                               r
+                           ) ? "waits" : "answers"
+                           ));
+        end
+        ordered_notice(a.qpn, dropped);
+        if (!dropped || model.waiting(r)) begin
+            omr_log::error("DESC_NOTICE", $sformatf(
+                           "%s: the model keeps the window (%0d) or the request waiting (%0d)",
+                           r.convert2string(),
+                           !dropped,
+                           model.waiting(
+                               r
+                           )
+                           ));
+        end
+        // answered while the refill is still held: the notice, not a landing, woke it
+        t0 = cycle;
+        while (!r.done && cycle - t0 < NOTICE_WAKE_LIMIT) @(posedge clk_vif.clk);
+        if (!r.done || r.hit || r.err || dma.n_req != n0 + 1) begin
+            omr_log::error("DESC_NOTICE_WAIT", $sformatf(
+                           {
+                               "%s: answered=%0d hit=%0d err=%0d, %0d refills, %0d cycles after ",
+                               "the notice with its refill held: expected hit 0 (woken by the ",
+                               "notice) and no refill"
+                           },
+                           r.convert2string(),
+                           r.done,
+                           r.hit,
+                           r.err,
+                           dma.n_req - n0,
+                           cycle - t0
+                           ));
+        end else begin
+            n_notice_woken++;
+        end
+        // the earlier life's refill returns: each segment dropped, none written; the request is
+        // answered once (if not yet) and checked against the model
+        wr0      = model.n_written;
+        dr0      = model.n_dropped;
+        ev5      = n_evt[5];
+        ev6      = n_evt[6];
+        dma.hold = 1'b0;
+        wait_done(r, "notice while waiting");
+        wait_quiet();
+        check_answer(r);
+        check_no_pending("notice while waiting");
+        if (model.n_written != wr0 || model.n_dropped == dr0 || n_evt[5] != ev5 ||
+            n_evt[6] - ev6 != model.n_dropped - dr0) begin
+            omr_log::error("DESC_NOTICE_DROP", $sformatf(
+                           {
+                               "QP %0d: the ended window's refill: %0d segments written and %0d ",
+                               "dropped (events 5, 6), model %0d and %0d"
+                           },
+                           a.qpn,
+                           n_evt[5] - ev5,
+                           n_evt[6] - ev6,
+                           model.n_written - wr0,
+                           model.n_dropped - dr0
+                           ));
+        end
+        // the new life: other WQEs at the same SQ indices, answered with their contents
+        a.restart_at(idx0);
+        void'(a.post(rng.range(0, 6)));
+        n0 = dma.n_req;
+        ordered_req(a, r2, 100);
+        if (!r2.hit || model.exp_ans[r2.id].direct || dma.n_req == n0) begin
+            omr_log::error("DESC_NOTICE_WAIT", $sformatf(
+                           "%s: hit=%0d, %0d refills: expected a hit after a refill of its own",
+                           r2.convert2string(),
+                           r2.hit,
+                           dma.n_req - n0
+                           ));
+        end
+    endtask
+
+    // QP b, with no cell, asks for a WQE that makes it take a cell and wait for its refill; the
+    // notice of b is driven in the cycle the request is accepted (k = 0: the notice is served
+    // while the request, in stage 2, takes the cell, which the one-cycle-old cell choice does not
+    // show yet) or k cycles later: the window ends, the request is woken and answered hit 0; the
+    // takeover's refill is issued and its segments dropped. Then b takes a cell and is answered
+    // with its WQE.
+    protected task notice_same_cycle(desc_sq b, int unsigned k);
+        desc_wreq    r;
+        bit          dropped;
+        int          v;
+        int unsigned d;
+        int unsigned n;
+        if (model.owner_cell(b.qpn) >= 0) ordered_notice(b.qpn, dropped);
+        // the cell b's request is decided on is free to take: its owner's window is ended
+        v = int'(model.pick(b.qpn));
+        if (model.rec[v].valid) ordered_notice(model.rec[v].owner * sets + b.qpn % sets, dropped);
+        b.ci = b.sq_pi;
+        void'(b.post(rng.range(0, 6)));
+        r = issue_req(b);
+        if (!model.waiting(r)) begin
+            omr_log::error(
+                "DESC_SETUP", $sformatf(
+                "notice: %s does not take a cell and wait in the model", r.convert2string()));
+        end
+        repeat (k) @(posedge clk_vif.clk);
+        void'(model.notice(b.qpn));
+        notice_q.push_back(b.qpn);
+        wait_done(r, "notice at a takeover");
+        wait_quiet();
+        check_answer(r);
+        check_no_pending("notice at a takeover");
+        d = int'(notice_cycle + 1 - r.acc_cycle);
+        if (r.acc_cycle > notice_cycle + 1 || d != k) begin
+            omr_log::error("DESC_SETUP", $sformatf(
+                           "notice: %s accepted in cycle %0d, its notice driven in %0d: not %0d",
+                           r.convert2string(),
+                           r.acc_cycle,
+                           notice_cycle,
+                           k
+                           ));
+        end else if (!r.hit && !r.err) begin
+            if (k == 0) n_notice_same++;
+            else n_notice_later++;
+        end
+        own_cell(b, n, 100);
+    endtask
+
+    // (boot-25g: a WQE of 5 segments is one longer than the cell) The QP's request for such a WQE
+    // waits for a refill of the cell's segments; its replay is a hit, whose response sends the
+    // cell's segments and then waits for the tail segment from a refill that the DMA model
+    // holds; a notice then ends the window: the response still completes with the tail (the
+    // model answers a hit of 5 beats, the segment driver checks each against the send queue);
+    // the tail is not written into the cell (event 5); the new life's request at the same SQ
+    // indices is answered after a refill of its own
+    protected task notice_long_tail(desc_sq a);
+        desc_wreq               r;
+        desc_wreq               r2;
+        bit                     dropped;
+        bit              [15:0] idx0;
+        int unsigned            n0;
+        int unsigned            wr0;
+        int unsigned            ev5;
+        longint unsigned        t0;
+        // a WQE clear of the ring end, so that one refill brings the cell's segments
+        if ((int'(a.sq_pi) & (a.ring_size() - 1)) + 5 > a.ring_size()) begin
+            a.restart_at(16'((int'(a.sq_pi) | (a.ring_size() - 1)) + 1));
+        end else begin
+            a.ci = a.sq_pi;
+        end
+        idx0 = a.ci;
+        void'(a.post(15));
+        n0 = dma.n_req;
+        r  = issue_req(a);
+        t0 = cycle;
+        while (dma.n_req < n0 + 2 && !r.done && cycle - t0 < ANSWER_LIMIT) @(posedge clk_vif.clk);
+        // the tail's refill is issued: hold its data (its latency is at least lat_min cycles)
+        dma.hold = 1'b1;
+        t0       = cycle;
+        while (!r.presented && cycle - t0 < 200) @(posedge clk_vif.clk);
+        repeat (40) @(posedge clk_vif.clk);
+        if (dma.n_req != n0 + 2 || r.done || !r.presented || !model.exp_ans.exists(
+                r.id
+            ) || !model.exp_ans[r.id].long_wqe) begin
+            omr_log::error("DESC_SETUP", $sformatf(
+                           {
+                               "notice: %s: %0d refills, answered=%0d, first beat presented=%0d: ",
+                               "expected a WQE longer than the cell waiting for its tail"
+                           },
+                           r.convert2string(),
+                           dma.n_req - n0,
+                           r.done,
+                           r.presented
+                           ));
+        end
+        ordered_notice(a.qpn, dropped);
+        if (!dropped) begin
+            omr_log::error("DESC_NOTICE", $sformatf(
+                           "QP %0d: the model keeps the window of the long WQE", a.qpn));
+        end
+        wr0      = model.n_written;
+        ev5      = n_evt[5];
+        dma.hold = 1'b0;
+        wait_done(r, "long WQE across a notice");
+        wait_quiet();
+        check_answer(r);
+        check_no_pending("long WQE across a notice");
+        if (!r.hit || r.beats != 5 || n_evt[5] != ev5 || model.n_written != wr0) begin
+            omr_log::error("DESC_NOTICE_TAIL", $sformatf(
+                           {
+                               "%s: hit=%0d with %0d beats, %0d segments written (event 5): ",
+                               "expected the 5 segments, the tail not written into the cell"
+                           },
+                           r.convert2string(),
+                           r.hit,
+                           r.beats,
+                           n_evt[5] - ev5
+                           ));
+        end else begin
+            n_notice_tail++;
+        end
+        a.restart_at(idx0);
+        void'(a.post(rng.range(0, 2)));
+        n0 = dma.n_req;
+        ordered_req(a, r2, 100);
+        if (!r2.hit || model.exp_ans[r2.id].direct || dma.n_req == n0) begin
+            omr_log::error("DESC_NOTICE_TAIL", $sformatf(
+                           "%s: hit=%0d, %0d refills: expected a hit after a refill of its own",
+                           r2.convert2string(),
+                           r2.hit,
+                           dma.n_req - n0
+                           ));
+        end
     endtask
 
     // Prefetch over many QPs, one request at a time against the model.

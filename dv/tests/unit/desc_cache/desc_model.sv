@@ -11,7 +11,12 @@
 // if its owner has used it and no request is held in it, else the lowest way that is so, else
 // the rotating way; each set has its own rotating way number, which advances by one at every
 // takeover in that set (with one way the cell is the low QPN bits). A replay and a landing keep
-// their cell.
+// their cell. An invalid way is a victim only when no request is held in it.
+// A QP notice ends the window of the QP's cell in any state of the record; a request waiting in
+// it is woken by the notice and its replay, finding the record invalid, is answered hit 0 (no
+// refill, never err); the ended window's refill segments still on their way are dropped, but
+// the tail of a WQE longer than the cell whose response is under way (decided as a hit at its
+// first decision) is still sent.
 // One point is left open by the documents' timing: a request woken by a landing before its
 // refill's last segment is decided when its replay reaches stage 2, which may be before or
 // after that last segment; only the threshold refill of the replay depends on it, so the model
@@ -86,7 +91,8 @@ class desc_model extends omr_component;
     int unsigned n_err_ans;
     int unsigned n_hint_fill;
     int unsigned n_hint_none;
-    int unsigned n_notice_drop;  // notices that dropped their QP's window
+    int unsigned n_notice_drop;  // notices that ended their QP's window
+    int unsigned n_notice_wake;  // of which woke a request waiting in the cell
 
     function new(string name, int unsigned cells, int unsigned slots, int unsigned ways);
         super.new(name);
@@ -137,6 +143,7 @@ class desc_model extends omr_component;
         n_hint_fill   = 0;
         n_hint_none   = 0;
         n_notice_drop = 0;
+        n_notice_wake = 0;
     endfunction
 
     // The QP's owner tag
@@ -154,7 +161,9 @@ class desc_model extends omr_component;
         return -1;
     endfunction
 
-    // The cell a QP's request, hint or notice is decided on: its own, else the victim
+    // The cell a QP's request, hint or notice is decided on: its own, else the victim (an
+    // invalid way only when nothing is held in it: after a QP notice a request may still wait
+    // in an invalid record)
     function int unsigned pick(int unsigned qpn);
         int unsigned s0;
         int unsigned rw;
@@ -163,7 +172,9 @@ class desc_model extends omr_component;
         rw = rot[qpn%sets];
         c  = owner_cell(qpn);
         if (c >= 0) return c;
-        for (int unsigned w = 0; w < ways; w++) if (!rec[s0+w].valid) return s0 + w;
+        for (int unsigned w = 0; w < ways; w++) begin
+            if (!rec[s0+w].valid && !rec[s0+w].waits) return s0 + w;
+        end
         if (rec[s0+rw].used && !rec[s0+rw].waits) return s0 + rw;
         for (int unsigned w = 0; w < ways; w++) begin
             if (rec[s0+w].used && !rec[s0+w].waits) return s0 + w;
@@ -404,11 +415,16 @@ class desc_model extends omr_component;
         return 1'b0;
     endfunction
 
-    // A QP notice (the QP created again): its window is dropped unless a request waits in it
+    // A QP notice (any write of the QP's context word 0): the window of the QP's cell ends,
+    // whatever the record's state (valid, infl, err, used, count and deny cleared), so its
+    // refill segments still on their way find the record invalid and are dropped. A request
+    // waiting in the cell stays held; the notice wakes it (no landing of the dropped refill
+    // would) and its replay, decided here, finds the record invalid: hit 0, no refill, never
+    // err. Returns whether a window was ended.
     function bit notice(int unsigned qpn);
         int c;
         c = owner_cell(qpn);
-        if (c < 0 || rec[c].waits) return 1'b0;
+        if (c < 0) return 1'b0;
         rec[c].valid = 1'b0;
         rec[c].infl  = 1'b0;
         rec[c].err   = 1'b0;
@@ -418,6 +434,10 @@ class desc_model extends omr_component;
         rec[c].late  = 1'b0;
         osq[c]       = null;
         n_notice_drop++;
+        if (rec[c].waits && wreq[c] != null) begin
+            n_notice_wake++;
+            decide(wreq[c], 1'b1, c);
+        end
         return 1'b1;
     endfunction
 
