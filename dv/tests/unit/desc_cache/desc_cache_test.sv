@@ -32,9 +32,12 @@
 //             is answered hit 0 before the refill returns, the refill's segments are dropped
 //             and the new life's request is answered with its new WQE; a notice in the cycle
 //             after a new request of the QP is accepted (the notice served while that request
-//             takes a cell), and one or two cycles later: the request is answered hit 0; in
-//             boot-25g a notice while a WQE longer than the cell waits for its tail segment
-//             (held): the response completes with the tail, which is not written into the cell;
+//             takes a cell), and one or two cycles later: the request is answered hit 0; with
+//             more than one way, the same with the notice of another QP of the set driven two
+//             cycles earlier, which ends a cell that the request's cell choice does not see yet
+//             and the notice's would give; in boot-25g a notice while a WQE longer than the cell
+//             waits for its tail segment (held): the response completes with the tail, which is
+//             not written into the cell;
 //   wide    - as many QPs as cells, several per set with QPNs equal in their low cell-index bits:
 //             after each took a cell, every doorbell hint refills and every request is a hit
 //             without waiting or a refill of its own; then 1,024 QPs (all 64 in boot-25g) in
@@ -118,7 +121,9 @@ class desc_cache_test #(
     int unsigned n_notice_same;  // notices served while their QP's new request took a cell
     int unsigned n_notice_later;  // notices one or two cycles after such a request
     int unsigned n_notice_tail;  // WQEs longer than the cell completed across a notice
-    longint unsigned notice_cycle;
+    longint unsigned notice_cycle;  // the cycles the last two notices were driven
+    longint unsigned notice_prev;
+    int unsigned n_notice_stale;  // same, with a notice of another QP of the set just before
     desc_sq wide[$];  // the QPs of the many-QP phases
     int unsigned n_hints;
     int unsigned max_hit_lat;
@@ -160,6 +165,8 @@ class desc_cache_test #(
         n_notice_same    = 0;
         n_notice_later   = 0;
         n_notice_tail    = 0;
+        n_notice_stale   = 0;
+        notice_prev      = 0;
         notice_cycle     = 0;
         n_hints          = 0;
         max_hit_lat      = 0;
@@ -240,6 +247,7 @@ class desc_cache_test #(
             vif.qp_new_valid <= 1'b0;
             return;
         end
+        notice_prev  = notice_cycle;
         notice_cycle = cycle;
         vif.qp_new_valid <= 1'b1;
         vif.qp_new_qpn   <= 16'(notice_q.pop_front());
@@ -1321,7 +1329,7 @@ class desc_cache_test #(
         desc_sq      a;
         desc_sq      b;
         int unsigned e0[8];
-        int unsigned req0, hit0, miss0, rf0, to0, wr0, dr0, er0;
+        int unsigned req0, hit0, miss0, rf0, to0, wr0, dr0, er0, nd0;
         a            = by_qpn[5];
         b            = by_qpn[5+sets];
         e0           = n_evt;
@@ -1333,6 +1341,7 @@ class desc_cache_test #(
         wr0          = model.n_written;
         dr0          = model.n_dropped;
         er0          = model.n_err;
+        nd0          = model.n_notice_drop;
         dma.err_ppm  = 0;
         dma.lat_min  = 5;
         dma.lat_max  = 30;
@@ -1343,21 +1352,24 @@ class desc_cache_test #(
             notice_window(a);
             notice_waiting(a);
             notice_same_cycle(b, k);
+            if (ways > 1) notice_stale_choice(b);
         end
         if (slots < 5) begin
             for (int unsigned k = 0; k < 2; k++) notice_long_tail(a);
         end
         check_events("notice", e0, req0, hit0, miss0, rf0, to0, wr0, dr0, er0);
         if (n_notice_checked == 0 || n_notice_woken == 0 || n_notice_same == 0 ||
-            (slots < 5 && n_notice_tail == 0)) begin
+            (slots < 5 && n_notice_tail == 0) || (ways > 1 && n_notice_stale == 0)) begin
             omr_log::error("DESC_NOT_REACHED", $sformatf(
                            {
                                "notice: %0d QPs created again, %0d waiting requests woken, ",
-                               "%0d notices in the cycle of a takeover, %0d long WQEs completed"
+                               "%0d notices in the cycle of a takeover (%0d after another QP's ",
+                               "notice), %0d long WQEs completed"
                            },
                            n_notice_checked,
                            n_notice_woken,
                            n_notice_same,
+                           n_notice_stale,
                            n_notice_tail
                            ));
         end
@@ -1366,11 +1378,14 @@ class desc_cache_test #(
             $sformatf(
                 {"MEASURE desc notice: %0d QPs created again answered with their own WQEs, %0d ",
                  "waiting requests woken by a notice and answered hit 0 with their refill held, ",
-                 "%0d notices served while their QP's new request took a cell and %0d one or two ",
-                 "cycles later (each request answered hit 0), %0d WQEs longer than the cell ",
+                 "%0d notices served while their QP's new request took a cell (%0d of them with ",
+                 "another QP's notice ending a cell of the set in the request's cell choice cycle) ",
+                 "and %0d one or two cycles later (each request answered hit 0), %0d WQEs longer ",
+                 "than the cell ",
                  "completed with their tail across a notice; %0d segments dropped, %0d windows ",
-                 "ended"}, n_notice_checked, n_notice_woken, n_notice_same, n_notice_later,
-                    n_notice_tail, model.n_dropped - dr0, model.n_notice_drop));
+                 "ended"}, n_notice_checked, n_notice_woken, n_notice_same + n_notice_stale,
+                    n_notice_stale, n_notice_later, n_notice_tail, model.n_dropped - dr0,
+                    model.n_notice_drop - nd0));
     endtask
 
     // The QP's window holds its next WQEs (the first handed, none consumed); the notice ends it;
@@ -1555,6 +1570,75 @@ class desc_cache_test #(
         end else if (!r.hit && !r.err) begin
             if (k == 0) n_notice_same++;
             else n_notice_later++;
+        end
+        own_cell(b, n, 100);
+    endtask
+
+    // (more than one way) Every cell of b's set is owned and used by another QP, so b's request
+    // takes over the cell v its cell choice gives; the notice of the owner X of another cell w of
+    // the set is driven two cycles before b's request and b's notice: X's notice ends w in stage 2
+    // in the cycle b's request is in stage 1, so b's cell choice does not see it and b takes v,
+    // while the cell choice of b's notice, a cycle later, sees w invalid and would give w. The
+    // notice must take the cell of b's request in stage 2 (v): b's request is answered hit 0.
+    protected task notice_stale_choice(desc_sq b);
+        desc_sq      g       [$];
+        desc_wreq    r;
+        bit          dropped;
+        int unsigned v;
+        int unsigned w;
+        int unsigned x;
+        int unsigned n;
+        for (int unsigned k = 0; k < ways + 2 && g.size() < ways; k++) begin
+            int unsigned q;
+            q = b.qpn % sets + k * sets;
+            if (q != b.qpn && by_qpn.exists(q)) g.push_back(by_qpn[q]);
+        end
+        own_set(g, "notice");
+        if (model.owner_cell(b.qpn) >= 0) ordered_notice(b.qpn, dropped);
+        v = model.pick(b.qpn);
+        w = (v / ways) * ways + (v % ways + 1) % ways;
+        if (!model.rec[v].valid || !model.rec[v].used || !model.rec[w].valid) begin
+            omr_log::error(
+                "DESC_SETUP", $sformatf(
+                "notice: cells %0d and %0d of QP %0d's set are not both owned and used", v, w, b.qpn
+                ));
+            return;
+        end
+        x    = model.rec[w].owner * sets + b.qpn % sets;
+        b.ci = b.sq_pi;
+        void'(b.post(rng.range(0, 6)));
+        r = new(b, b.ci);
+        void'(model.notice(x));
+        model.request_in(r, v);
+        if (!model.waiting(r)) begin
+            omr_log::error(
+                "DESC_SETUP", $sformatf(
+                "notice: %s does not take cell %0d and wait in the model", r.convert2string(), v));
+        end
+        void'(model.notice(b.qpn));
+        notice_q.push_back(x);
+        repeat (2) @(posedge clk_vif.clk);
+        drv.todo.push_back(r);
+        notice_q.push_back(b.qpn);
+        wait_done(r, "notice after another QP's notice");
+        wait_quiet();
+        check_answer(r);
+        check_no_pending("notice after another QP's notice");
+        if (r.acc_cycle != notice_cycle + 1 || notice_prev + 2 != notice_cycle) begin
+            omr_log::error("DESC_SETUP", $sformatf(
+                           {
+                               "notice: %s accepted in cycle %0d, its notice driven in %0d, the ",
+                               "notice of QP %0d in %0d: expected the request accepted in the ",
+                               "cycle after its notice, two cycles after the other"
+                           },
+                           r.convert2string(),
+                           r.acc_cycle,
+                           notice_cycle,
+                           x,
+                           notice_prev
+                           ));
+        end else if (!r.hit && !r.err) begin
+            n_notice_stale++;
         end
         own_cell(b, n, 100);
     endtask

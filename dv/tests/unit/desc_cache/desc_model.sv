@@ -277,8 +277,10 @@ class desc_model extends omr_component;
         ) <= rec[c].count;
     endfunction
 
-    // A request (new, or the replay of a woken one, in the cell it waited in) decided in stage 2
-    protected function void decide(desc_wreq wr, bit replay, int unsigned c_replay = 0);
+    // A request (new, or the replay of a woken one, in the cell it waited in) decided in stage 2;
+    // fixed: a new request decided on cell c_replay, chosen before an event of its own cycle
+    protected function void decide(desc_wreq wr, bit replay, int unsigned c_replay = 0,
+                                   bit fixed = 1'b0);
         int unsigned        c;
         int unsigned        own;
         int unsigned        off;
@@ -289,7 +291,7 @@ class desc_model extends omr_component;
         sq    = wr.sq;
         idx   = wr.idx;
         sq_pi = wr.sq_pi;
-        c     = replay ? c_replay : pick(sq.qpn);
+        c     = (replay || fixed) ? c_replay : pick(sq.qpn);
         own   = own_of(sq.qpn);
         if (replay) begin
             rec[c].waits = 1'b0;
@@ -392,6 +394,12 @@ class desc_model extends omr_component;
     // A new WQE request
     function void request(desc_wreq wr);
         decide(wr, 1'b0);
+    endfunction
+
+    // A new WQE request decided on cell c, the cell choice of its stage 1 cycle (the copies show
+    // the record writes of earlier cycles only, so a notice in stage 2 in that cycle is not seen)
+    function void request_in(desc_wreq wr, int unsigned c);
+        decide(wr, 1'b0, c, 1'b1);
     endfunction
 
     function bit waiting(desc_wreq wr);
