@@ -387,15 +387,30 @@ What was run
 ------------
 
 - The QP notice ending the window also while a request waits (this version): ``make lint`` and
-  ``make elab`` clean on both configurations. ``unit/desc_cache``: the three credit wait runs
-  pass; the eight runs with the reference model (``enc_s1`` to ``enc_s3``, ``boot_s1`` to
-  ``boot_s3``, ``enc_dm_s1``, ``boot_dm_s1``, seeds 1 to 3) fail with three errors each, all in the
-  second part of the directed notice phase, which checks the rule this version replaces (a
-  notice while a request waits leaving the window): its model expects the waiting request
-  answered as a hit after its refill, and the unit answers ``hit`` 0 (``DESC_MODEL_HIT``); every
-  other phase of those runs, the random ones with DMA errors and reset included, passes with the
-  bound checker on, the new replay assertion included. The model's notice rule and that phase
-  still describe the replaced rule. Top-level runs, all passing: boot-25g
+  ``make elab`` clean on both configurations. ``unit/desc_cache``: all eleven runs pass (seeds 1
+  to 3, the bound checker on, the replay assertion included), with the reference model's notice
+  rule and the directed notice phase written from "QP notice" above. That phase checks against
+  the model, and its counter events against the model's: a window ended, and its QP, created
+  again with other WQEs at the same SQ indices, answered with them after a refill (three times);
+  a notice while a request waits for a refill that the DMA model holds: the request answered
+  ``hit`` 0 within 200 cycles with the refill still held, the refill's segments then dropped
+  (event 6, none written), the new life's WQEs at the same indices answered after a refill of
+  their own (three times); a notice driven in the cycle in which a new request of its QP that
+  takes a cell is accepted, and one and two cycles later, each request answered ``hit`` 0 and its
+  refill's segments dropped; with more than one way the same with the notice of another owner of
+  the set driven two cycles earlier, which ends a cell that the request's cell choice does not
+  see yet and the notice's would give (three times); in boot-25g a notice while a WQE longer than
+  the cell waits for its held tail segment: the response completed with the tail (5 segments
+  checked against the send queue), no segment written into the cell (twice). The earlier version
+  of the cache fails that phase at its first notice with a waiting request (the request not
+  answered 200 cycles after the notice, ``DESC_NOTICE_WAIT``; let go, the earlier life's segment
+  is written into the cell and the new life's request is answered from it, ``DESC_RSP_DATA``);
+  the takeover case and the long WQE case, run alone, fail there too (``DESC_MODEL_HIT``; the
+  long WQE's response never completes, ``DESC_RSP_LOST``). A copy of this version with the
+  notice's select of the stage 2 request's cell disabled passes every case but the one after
+  another owner's notice, which it fails (``enc_s1``, ``boot_s1``: ``DESC_MODEL_HIT``). Not
+  reached: a notice while a request is woken (in the replay FIFO) or waits for a credit; notices
+  in the random phases. Top-level runs, all passing: boot-25g
   ``park_recreate_a``, ``park_recreate_b``, ``write_basic``, the seven ``axi_err_*``,
   ``cq_overflow``, the four ``aeq_full_*``, ``read_req_directed``, ``read_req_random``,
   ``read_req_lossy``, the ``read_recreate*`` (eight) and ``resp_recreate_psn``, ``_rwqe``,
