@@ -401,16 +401,20 @@ What was run
   the set driven two cycles earlier, which ends a cell that the request's cell choice does not
   see yet and the notice's would give (three times); in boot-25g a notice while a WQE longer than
   the cell waits for its held tail segment: the response completed with the tail (5 segments
-  checked against the send queue), no segment written into the cell (twice). The earlier version
+  checked against the send queue), no segment written into the cell (twice). The credit wait
+  runs add a notice while a request waits for a credit (all 16 held by hint refills): the
+  request is not answered until the credits come back, then ``hit`` 0 without a refill, and
+  asked again it is a hit. The earlier version
   of the cache fails that phase at its first notice with a waiting request (the request not
   answered 200 cycles after the notice, ``DESC_NOTICE_WAIT``; let go, the earlier life's segment
   is written into the cell and the new life's request is answered from it, ``DESC_RSP_DATA``);
   the takeover case and the long WQE case, run alone, fail there too (``DESC_MODEL_HIT``; the
-  long WQE's response never completes, ``DESC_RSP_LOST``). A copy of this version with the
+  long WQE's response never completes, ``DESC_RSP_LOST``), and so does the credit wait case
+  (answered a hit after a refill, ``DESC_CWAIT_NOTICE``). A copy of this version with the
   notice's select of the stage 2 request's cell disabled passes every case but the one after
   another owner's notice, which it fails (``enc_s1``, ``boot_s1``: ``DESC_MODEL_HIT``). Not
-  reached: a notice while a request is woken (in the replay FIFO) or waits for a credit; notices
-  in the random phases. Top-level runs, all passing: boot-25g
+  reached: a notice while a request is woken (in the replay FIFO); notices in the random
+  phases. Top-level runs, all passing: boot-25g
   ``park_recreate_a``, ``park_recreate_b``, ``write_basic``, the seven ``axi_err_*``,
   ``cq_overflow``, the four ``aeq_full_*``, ``read_req_directed``, ``read_req_random``,
   ``read_req_lossy``, the ``read_recreate*`` (eight) and ``resp_recreate_psn``, ``_rwqe``,

@@ -59,7 +59,9 @@
 //             finds the 16 waiting places full and is answered hit 0; once the held refills
 //             return, each freed credit starts the refill of the oldest waiting request (refill
 //             order at the DMA port is the order the requests began to wait), and each of the 16
-//             is answered once, a hit with its WQE (the send queue's contents).
+//             is answered once, a hit with its WQE (the send queue's contents); then, with the
+//             credits held again, a request waiting for a credit across its QP's notice is not
+//             answered until the credits come back, then answered hit 0 without a refill.
 // Expected values come from the send queues and the reference model, never from the design.
 class desc_cache_test #(
     int DATA_W = 512
@@ -1295,6 +1297,103 @@ class desc_cache_test #(
                  "17th answered hit 0"}, w.size(), cycle - t_rel - CWAIT_SETTLE));
     endtask
 
+    // A QP notice while a request waits for a refill credit (Descriptor cache document, "QP
+    // notice"): the request stays held and is replayed only when a credit is handed to it; its
+    // replay finds the record invalid and is answered hit 0, with no refill. The 16 credits are
+    // held again by doorbell-hint refills of the credit wait phase's owners (QPs 32 to 47); the
+    // requester is QP 18 (set 18, whose cells no earlier request took).
+    protected task phase_cwait_notice();
+        desc_sq          q;
+        desc_wreq        r;
+        int unsigned     rf0;
+        longint unsigned t0;
+        dma.hold = 1'b1;
+        for (int unsigned i = 0; i < CREDITS; i++) begin
+            desc_sq s;
+            s = make_sq(32 + i, 0);
+            void'(s.post(0));
+            rf0 = dma.n_req;
+            send_hint(s.qpn, s.sq_pi);
+            t0 = cycle;
+            while (dma.n_req == rf0 && cycle - t0 < CWAIT_SETTLE) @(posedge clk_vif.clk);
+            if (dma.n_req == rf0) begin
+                omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                               "hint QP %0d sq_pi %0d: no refill", s.qpn, s.sq_pi));
+            end
+        end
+        if (dma.pend.size() != CREDITS) begin
+            omr_log::error("DESC_CWAIT_SETUP", $sformatf(
+                           "%0d refills held, expected %0d (every credit)", dma.pend.size(), CREDITS
+                           ));
+        end
+        q = make_sq(18, 0);
+        if ((int'(q.sq_pi) & (q.ring_size() - 1)) + 5 > q.ring_size()) begin
+            q.restart_at(16'((int'(q.sq_pi) | (q.ring_size() - 1)) + 1));
+        end else begin
+            q.ci = q.sq_pi;
+        end
+        void'(q.post(rand_nsge()));
+        rf0 = dma.n_req;
+        r   = issue_unmodelled(q);
+        repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+        if (r.done || !drv.acc.exists(r.tag) || dma.n_req != rf0) begin
+            omr_log::error("DESC_CWAIT_ANSWERED", $sformatf(
+                           {
+                               "%s: answered=%0d hit=%0d, %0d refills, with no refill credit ",
+                               "free: expected to wait for a credit"
+                           },
+                           r.convert2string(),
+                           r.done,
+                           r.hit,
+                           dma.n_req - rf0
+                           ));
+        end
+        // the notice ends the window the takeover gave it; the request waits on for its credit
+        notice_q.push_back(q.qpn);
+        repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+        if (r.done) begin
+            omr_log::error("DESC_CWAIT_NOTICE", $sformatf(
+                           {
+                               "%s: answered hit=%0d err=%0d after the notice with every credit ",
+                               "held: expected to stay until a credit is handed to it"
+                           },
+                           r.convert2string(),
+                           r.hit,
+                           r.err
+                           ));
+        end
+        // the credits come back: the replay is answered hit 0 and starts no refill
+        dma.hold = 1'b0;
+        wait_done(r, "cwait notice");
+        repeat (CWAIT_SETTLE) @(posedge clk_vif.clk);
+        if (!r.done || r.hit || r.err || dma.n_req != rf0) begin
+            omr_log::error("DESC_CWAIT_NOTICE", $sformatf(
+                           {
+                               "%s: answered=%0d hit=%0d err=%0d, %0d refills after the credits ",
+                               "came back: expected hit 0 and no refill (its window was ended)"
+                           },
+                           r.convert2string(),
+                           r.done,
+                           r.hit,
+                           r.err,
+                           dma.n_req - rf0
+                           ));
+        end
+        // asked again, the QP takes a cell and is handed its WQE
+        r = issue_unmodelled(q);
+        wait_done(r, "cwait notice again");
+        if (!r.hit || r.err) begin
+            omr_log::error("DESC_CWAIT_NOTICE", $sformatf(
+                           "%s: hit=%0d err=%0d asked again with credits free, expected a hit",
+                           r.convert2string(),
+                           r.hit,
+                           r.err
+                           ));
+        end
+        $display("MEASURE desc cwait notice: a request waiting for a credit across a notice ",
+                 "answered hit 0 without a refill when the credits came back, then a hit");
+    endtask
+
     // In each of sets 0 to 2, twice: every cell of the set owned by a QP that has used it
     // (ways QPs of the set other than b), then b takes over the cell its request is decided on
     // while the owner's refill is on its way
@@ -2018,6 +2117,7 @@ class desc_cache_test #(
         repeat (2) @(posedge clk_vif.clk);
         if (only_cwait) begin
             phase_cwait();
+            phase_cwait_notice();
             return;
         end
         n_matched  = dma.all.size();
