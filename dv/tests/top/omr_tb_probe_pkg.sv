@@ -42,6 +42,27 @@ package omr_tb_probe_pkg;
     longint unsigned rr_notice_t[$];
     int unsigned rr_notice_qpn[$];
 
+    // Re-creation of a requester QP (seg_recreate, txb_recreate): instance B only, for the QP
+    // sr_qpn the test names. Times are $time. Segmenter: turns handed to it (s_sched), packet
+    // commands taken by the TX frame builder (their PSNs), context writes taken by the context
+    // cache (their word masks), turn done records taken by the scheduler (reason, packets). TX
+    // frame builder: packet commands of the QP it accepted (their PSNs), and the first beat of
+    // every frame (any QP, any class) written into its MAC FIFO.
+    bit sr_on = 1'b0;
+    int unsigned sr_qpn = 0;
+    longint unsigned sr_sched_t[$];
+    longint unsigned sr_pkt_t[$];
+    int unsigned sr_pkt_psn[$];
+    longint unsigned sr_wr_t[$];
+    int unsigned sr_wr_mask[$];
+    longint unsigned sr_turn_t[$];
+    int unsigned sr_turn_reason[$];
+    int unsigned sr_turn_pkts[$];
+    longint unsigned sr_txb_pkt_t[$];
+    int unsigned sr_txb_pkt_psn[$];
+    bit sr_fstart_on = 1'b0;
+    longint unsigned sr_fstart_t[$];
+
     // 1 when a probe's instance path (%m) is inside instance B of tb_top
     function automatic bit in_b(string path);
         for (int i = 0; i + 7 <= path.len(); i++)

@@ -272,3 +272,144 @@ bind omr_regfile_qp_cmd omr_tb_rr_notice_probe #(
     .cfg_ready(m_qpcfg_ready),
     .cfg_qpn  (m_qpcfg_qpn)
 );
+
+// Requester re-creation probes (omr_tb_probe_pkg::sr_*), instance B only: the segmenter's
+// scheduled-QP input, packet-command, context-request and turn-done streams for the QP sr_qpn;
+// the TX frame builder's packet-command input for that QP and the frame starts at the input of
+// its MAC FIFO (any frame). They watch unit ports and the MAC FIFO module's core-side input.
+module omr_tb_sr_seg_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire                      clk,
+    input wire                      rst,
+    input wire                      sched_valid,
+    input wire                      sched_ready,
+    input wire [         QPN_W-1:0] sched_qpn,
+    input wire                      pkt_valid,
+    input wire                      pkt_ready,
+    input wire [         QPN_W-1:0] pkt_qpn,
+    input wire [              23:0] pkt_psn,
+    input wire                      creq_valid,
+    input wire                      creq_ready,
+    input wire [         QPN_W-1:0] creq_qpn,
+    input wire                      creq_write,
+    input wire [`OMR_CTX_WORDS-1:0] creq_wmask,
+    input wire                      turn_valid,
+    input wire                      turn_ready,
+    input wire [         QPN_W-1:0] turn_qpn,
+    input wire [               8:0] turn_pkts,
+    input wire [               2:0] turn_reason
+);
+    bit is_b;
+    initial begin
+        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        if (is_b) omr_tb_probe_pkg::sr_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (!rst && is_b) begin
+            if (sched_valid && sched_ready && int'(sched_qpn) == omr_tb_probe_pkg::sr_qpn)
+                omr_tb_probe_pkg::sr_sched_t.push_back(longint'($time));
+            if (pkt_valid && pkt_ready && int'(pkt_qpn) == omr_tb_probe_pkg::sr_qpn) begin
+                omr_tb_probe_pkg::sr_pkt_t.push_back(longint'($time));
+                omr_tb_probe_pkg::sr_pkt_psn.push_back(int'(pkt_psn));
+            end
+            if (creq_valid && creq_ready && creq_write &&
+                int'(creq_qpn) == omr_tb_probe_pkg::sr_qpn) begin
+                omr_tb_probe_pkg::sr_wr_t.push_back(longint'($time));
+                omr_tb_probe_pkg::sr_wr_mask.push_back(int'(creq_wmask));
+            end
+            if (turn_valid && turn_ready && int'(turn_qpn) == omr_tb_probe_pkg::sr_qpn) begin
+                omr_tb_probe_pkg::sr_turn_t.push_back(longint'($time));
+                omr_tb_probe_pkg::sr_turn_reason.push_back(int'(turn_reason));
+                omr_tb_probe_pkg::sr_turn_pkts.push_back(int'(turn_pkts));
+            end
+        end
+    end
+endmodule
+
+module omr_tb_sr_txb_probe #(
+    parameter int QPN_W = 14
+) (
+    input wire             clk,
+    input wire             rst,
+    input wire             pkt_valid,
+    input wire             pkt_ready,
+    input wire [QPN_W-1:0] pkt_qpn,
+    input wire [     23:0] pkt_psn
+);
+    bit is_b;
+    initial is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+    always @(posedge clk) begin
+        if (!rst && is_b && pkt_valid && pkt_ready && int'(pkt_qpn) == omr_tb_probe_pkg::sr_qpn)
+        begin
+            omr_tb_probe_pkg::sr_txb_pkt_t.push_back(longint'($time));
+            omr_tb_probe_pkg::sr_txb_pkt_psn.push_back(int'(pkt_psn));
+        end
+    end
+endmodule
+
+module omr_tb_sr_fstart_probe (
+    input wire clk,
+    input wire rst,
+    input wire beat_valid,
+    input wire beat_ready,
+    input wire beat_last
+);
+    bit is_b;
+    bit mid;  // a frame's beats have entered, not yet its last
+    initial begin
+        is_b = omr_tb_probe_pkg::in_b($sformatf("%m"));
+        mid  = 1'b0;
+        if (is_b) omr_tb_probe_pkg::sr_fstart_on = 1'b1;
+    end
+    always @(posedge clk) begin
+        if (rst) mid = 1'b0;
+        else if (is_b && beat_valid && beat_ready) begin
+            if (!mid) omr_tb_probe_pkg::sr_fstart_t.push_back(longint'($time));
+            mid = !beat_last;
+        end
+    end
+endmodule
+
+bind omr_segmenter omr_tb_sr_seg_probe #(
+    .QPN_W(QPN_W)
+) u_tb_sr_seg_probe (
+    .clk        (clk),
+    .rst        (rst),
+    .sched_valid(s_sched_valid),
+    .sched_ready(s_sched_ready),
+    .sched_qpn  (s_sched_qpn),
+    .pkt_valid  (m_pkt_valid),
+    .pkt_ready  (m_pkt_ready),
+    .pkt_qpn    (m_pkt_qpn),
+    .pkt_psn    (m_pkt_psn),
+    .creq_valid (m_ctx_req_valid),
+    .creq_ready (m_ctx_req_ready),
+    .creq_qpn   (m_ctx_req_qpn),
+    .creq_write (m_ctx_req_write),
+    .creq_wmask (m_ctx_req_wmask),
+    .turn_valid (m_turn_valid),
+    .turn_ready (m_turn_ready),
+    .turn_qpn   (m_turn_qpn),
+    .turn_pkts  (m_turn_pkts),
+    .turn_reason(3'(m_turn_reason))
+);
+
+bind omr_tx_builder omr_tb_sr_txb_probe #(
+    .QPN_W(QPN_W)
+) u_tb_sr_txb_probe (
+    .clk      (clk),
+    .rst      (rst),
+    .pkt_valid(s_pkt_valid),
+    .pkt_ready(s_pkt_ready),
+    .pkt_qpn  (s_pkt_qpn),
+    .pkt_psn  (s_pkt_psn)
+);
+
+bind omr_txb_mac_fifo omr_tb_sr_fstart_probe u_tb_sr_fstart_probe (
+    .clk       (clk),
+    .rst       (rst),
+    .beat_valid(s_valid),
+    .beat_ready(s_ready),
+    .beat_last (s_last)
+);

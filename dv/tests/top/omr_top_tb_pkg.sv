@@ -106,4 +106,6 @@ package omr_top_tb_pkg;
     `include "retx_recreate_test.sv"
     `include "resp_recreate_serr_test.sv"
     `include "ack_recreate_flush_test.sv"
+    `include "seg_recreate_test.sv"
+    `include "txb_recreate_test.sv"
 endpackage

@@ -744,6 +744,16 @@ module tb_top #(
                 x = new(v);
                 t = x;
             end
+            "seg_recreate": begin
+                seg_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
+            "txb_recreate": begin
+                txb_recreate_test #(CONFIG) x;
+                x = new(v);
+                t = x;
+            end
             default: begin
                 $display("TEST FAILED: unknown test '%s'", name);
                 $finish;
