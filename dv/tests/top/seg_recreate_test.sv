@@ -229,9 +229,15 @@ class seg_recreate_test #(
         int unsigned n_after;
         int unsigned n_txb;
         n_cmd        = n_upto(omr_tb_probe_pkg::sr_pkt_t, t_notice);
-        n_after      = omr_tb_probe_pkg::sr_pkt_t.size() - n_cmd;
         n_txb        = n_upto(omr_tb_probe_pkg::sr_txb_pkt_t, t_notice);
         n_old_frames = count_old();
+        // commands of the earlier life's Write (its PSNs) after the notice
+        n_after      = 0;
+        foreach (omr_tb_probe_pkg::sr_pkt_t[i])
+        if (omr_tb_probe_pkg::sr_pkt_t[i] > t_notice && psn_in(
+                24'(omr_tb_probe_pkg::sr_pkt_psn[i]), p1, pkts1
+            ))
+            n_after++;
         omr_log::info("SEG_RECREATE", $sformatf(
                       "%s: earlier life: %0d packet commands by the notice, %0d after it; %s %0d",
                       what,
