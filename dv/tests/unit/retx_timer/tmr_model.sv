@@ -20,6 +20,17 @@
 // not yet near (its window starts more than lat cycles later) must be dropped, either is
 // allowed in between; every pulse must belong to a link. Checks of one QP come in link order.
 // The counts close exactly: checks taken = evt bit 0 pulses.
+// QP notice (Architecture document, "QP notice"; the wheel's stale table): a notice taken
+// whose state is not ready-to-send ends every link of the QP made before it: no check of them
+// may reach the port after the notice (a check presented within FIRE_GRACE cycles of it, which
+// the handshake rules let complete, excepted). A QP armed at the notice (or with a link in
+// flight then) is stale until its old window has ended (its slot's visit frees the entry). An
+// arm or link taken while the QP is stale is not lost: it is linked again at that visit for
+// 2^min(k, LINK_K) + 1 slots from the tick position, so its check comes no earlier than its own
+// link time after the arm (never early) and at most the old window's end plus L + 2 ticks and
+// the pipeline; its drop event may pulse or not (either is counted). A notice of a QP not armed
+// changes nothing, and a ready-to-send notice ends nothing. The stimulus keeps one arm or link
+// per QP while it is stale, and none within 4 cycles of the QP's notice.
 class tmr_model extends omr_component;
     typedef struct {
         longint lo;
@@ -35,8 +46,11 @@ class tmr_model extends omr_component;
         longint t;
         bit must_take;
         bit must_drop;
+        bit ended;  // made before an ending notice of its QP
+        bit stale;  // made while its QP was stale
     } pend_t;
     localparam longint DROP_LAT = 2;
+    localparam longint FIRE_GRACE = 2;
 
     int unsigned num_qp;
     int unsigned slots;
@@ -64,36 +78,61 @@ class tmr_model extends omr_component;
     int unsigned n_fire;
     int unsigned n_clamped;  // checks of links with k above LINK_K
     int unsigned n_lost;
+    // QP notice
+    longint stale_until[int unsigned];  // stale QPs: the cycle their old window ends
+    longint ended_at[int unsigned];  // the last ending notice of each QP
+    int unsigned n_notice;
+    int unsigned n_notice_rts;
+    int unsigned n_notice_armed;  // ending notices of armed QPs
+    int unsigned n_notice_idle;  // ending notices of QPs not armed
+    int unsigned n_ended;  // links ended by a notice
+    int unsigned n_stale_link;  // links taken while their QP was stale
+    int unsigned n_stale_drop;  // of those, with a drop event
+    int unsigned n_grace_fire;  // ended checks taken within FIRE_GRACE of the notice
+    // 0: a drop event that names no link is counted, not an error (the notice cases: the
+    // specification does not yet say which stale-table steps pulse evt bit 1)
+    bit drop_evt_strict;
+    int unsigned n_drop_other;
     real min_pos;
     real max_pos;
 
     function new(string name, int unsigned num_qp, int unsigned slots, int unsigned link_k);
         super.new(name);
-        this.num_qp  = num_qp;
-        this.slots   = slots;
-        this.link_k  = link_k;
-        tick_cycles  = 8;
-        lat          = 16;
-        walk_slack   = 16;
-        lag_slack    = 0;
-        late_cnt     = 0;
-        last_disturb = -1000000;
-        catch_up     = 4 * ((((slots / 2) - 2) < 255 ? ((slots / 2) - 2) : 255) + 2);
-        max_active   = 0;
-        cycle        = 0;
-        n_arm        = 0;
-        n_arm_nop    = 0;
-        n_link       = 0;
-        n_new        = 0;
-        n_drop       = 0;
-        n_near       = 0;
-        n_near_taken = 0;
-        n_near_drop  = 0;
-        n_fire       = 0;
-        n_clamped    = 0;
-        n_lost       = 0;
-        min_pos      = 1.0e9;
-        max_pos      = 0.0;
+        this.num_qp     = num_qp;
+        this.slots      = slots;
+        this.link_k     = link_k;
+        tick_cycles     = 8;
+        lat             = 16;
+        walk_slack      = 16;
+        lag_slack       = 0;
+        late_cnt        = 0;
+        last_disturb    = -1000000;
+        catch_up        = 4 * ((((slots / 2) - 2) < 255 ? ((slots / 2) - 2) : 255) + 2);
+        max_active      = 0;
+        cycle           = 0;
+        n_arm           = 0;
+        n_arm_nop       = 0;
+        n_link          = 0;
+        n_new           = 0;
+        n_drop          = 0;
+        n_near          = 0;
+        n_near_taken    = 0;
+        n_near_drop     = 0;
+        n_fire          = 0;
+        n_clamped       = 0;
+        n_lost          = 0;
+        n_notice        = 0;
+        n_notice_rts    = 0;
+        n_notice_armed  = 0;
+        n_notice_idle   = 0;
+        n_ended         = 0;
+        n_stale_link    = 0;
+        n_stale_drop    = 0;
+        n_grace_fire    = 0;
+        drop_evt_strict = 1'b1;
+        n_drop_other    = 0;
+        min_pos         = 1.0e9;
+        max_pos         = 0.0;
     endfunction
 
     // ----- Specification figures -----
@@ -172,12 +211,16 @@ class tmr_model extends omr_component;
             bit    unresolved;
             unresolved = 1'b0;
             foreach (pend[i]) if (pend[i].q == q) unresolved = 1'b1;
-            p.q         = q;
-            p.k         = k;
-            p.t         = cycle;
-            p.must_take = !unresolved && !ents.exists(q);
-            p.must_drop = !unresolved && ents.exists(q) && (cycle + lat < ents[q][$].lo);
-            if (!p.must_take && !p.must_drop) n_near++;
+            p.q = q;
+            p.k = k;
+            p.t = cycle;
+            p.ended = 1'b0;
+            p.stale = stale_until.exists(q) && !ents.exists(q) && !unresolved;
+            p.must_take = !p.stale && !unresolved && !ents.exists(q);
+            p.must_drop = !p.stale && !unresolved && ents.exists(q) &&
+                (cycle + lat < ents[q][$].lo);
+            if (p.stale) n_stale_link++;
+            else if (!p.must_take && !p.must_drop) n_near++;
             pend.push_back(p);
         end
         omr_log::debug("TMR", $sformatf(
@@ -189,6 +232,10 @@ class tmr_model extends omr_component;
         pend_t p;
         ent_t  e;
         if (pend.size() == 0 || pend[0].t + DROP_LAT != cycle) begin
+            if (dropped && !drop_evt_strict) begin
+                n_drop_other++;
+                return;
+            end
             if (dropped) begin
                 omr_log::error("TMR_EVT_DROP", $sformatf(
                                "drop event at cycle %0d without a link accepted at cycle %0d",
@@ -216,6 +263,29 @@ class tmr_model extends omr_component;
                            ents[p.q][$].lo
                            ));
         end
+        if (p.ended) begin
+            // a link of the earlier life: ended by the notice whether it was taken or not
+            if (dropped) n_drop++;
+            else n_ended++;
+            return;
+        end
+        if (p.stale) begin
+            // kept as the stale entry's pending link: linked again at the old slot's visit
+            if (dropped) begin
+                n_drop++;
+                n_stale_drop++;
+            end
+            n_new++;
+            e.k = p.k;
+            e.t_link = p.t;
+            e.lo = p.t + link_ticks(p.k) * tick_cycles;
+            e.hi = ((stale_until.exists(p.q) && stale_until[p.q] > p.t) ? stale_until[p.q] : p.t) +
+                (link_ticks(p.k) + 2) * tick_cycles + lat;
+            e.a0 = late_cnt;
+            ents[p.q].push_back(e);
+            if (ents.num() > max_active) max_active = ents.num();
+            return;
+        end
         if (!p.must_take && !p.must_drop) begin
             if (dropped) n_near_drop++;
             else n_near_taken++;
@@ -238,6 +308,10 @@ class tmr_model extends omr_component;
     function void fire(int unsigned q);
         real pos;
         n_fire++;
+        if (!ents.exists(q) && ended_at.exists(q) && cycle <= ended_at[q] + FIRE_GRACE) begin
+            n_grace_fire++;
+            return;
+        end
         if (!ents.exists(q)) begin
             omr_log::error("TMR_FIRE_UNEXPECTED", $sformatf(
                            "QP %0d checked at cycle %0d, not armed", q, cycle));
@@ -264,6 +338,44 @@ class tmr_model extends omr_component;
         if (ents[q][0].k > link_k) n_clamped++;
         void'(ents[q].pop_front());
         if (ents[q].size() == 0) ents.delete(q);
+    endfunction
+
+    // A QP notice taken (state st) in this cycle
+    function void notice(int unsigned q, bit [2:0] st);
+        longint hi;
+        bit     armed;
+        n_notice++;
+        if (st == `OMR_QPS_RTS) begin
+            n_notice_rts++;
+            return;
+        end
+        armed = 1'b0;
+        hi    = cycle;
+        if (ents.exists(q)) begin
+            foreach (ents[q][i]) begin
+                armed = 1'b1;
+                if (hi_now(ents[q][i]) > hi) hi = hi_now(ents[q][i]);
+            end
+            ents.delete(q);
+        end
+        foreach (pend[i]) begin
+            if (pend[i].q == q && !pend[i].ended) begin
+                ent_t e;
+                pend[i].ended = 1'b1;
+                armed         = 1'b1;
+                e.hi          = pend[i].t + (link_ticks(pend[i].k) + 1) * tick_cycles + lat;
+                e.a0          = late_cnt;
+                if (hi_now(e) > hi) hi = hi_now(e);
+            end
+        end
+        ended_at[q] = cycle;
+        if (armed) begin
+            n_notice_armed++;
+            if (!stale_until.exists(q) || stale_until[q] < hi) stale_until[q] = hi;
+        end else n_notice_idle++;
+        omr_log::debug(
+            "TMR", $sformatf(
+            "cycle %0d: notice QP %0d state %0d, %s", cycle, q, st, armed ? "armed" : "idle"));
     endfunction
 
     // End of a cycle: lateness from a stalled check stream, a lost tick or a stopped wheel; entries
@@ -300,6 +412,9 @@ class tmr_model extends omr_component;
             if (ents[q].size() == 0) gone.push_back(q);
         end
         foreach (gone[i]) ents.delete(gone[i]);
+        gone.delete();
+        foreach (stale_until[q]) if (cycle > stale_until[q]) gone.push_back(q);
+        foreach (gone[i]) stale_until.delete(gone[i]);
     endfunction
 
     function void new_phase();

@@ -12,7 +12,9 @@
 // command accepted per cycle (one operation enters the wheel per cycle); both readies low until
 // init_done; an arm or a command never held more than max_held cycles in a row (the readies
 // are grants of the issue arbiter and wait for no QP's state and not for the fire FIFO);
-// counts the events (evt bits 0 to 3).
+// counts the events (evt bits 0 to 3). QP notices come from ntc_q, one at a time, valid held
+// until the wheel's ready; each taken notice goes to the model in its cycle, before the arms
+// and commands of that cycle; a notice held longer than ntc_max_held cycles is an error.
 class tmr_ports extends omr_component;
     typedef struct {
         int unsigned qpn;
@@ -57,6 +59,19 @@ class tmr_ports extends omr_component;
     protected longint unsigned tick_set_cycle;  // last cycle the tick setting changed
     protected bit [15:0] tick_prev;
     int unsigned n_both_valid;  // cycles with an arm and a command presented together
+    // QP notices: qpn, state
+    typedef struct {
+        int unsigned qpn;
+        bit [2:0] st;
+    } ntc_t;
+    ntc_t ntc_q[$];
+    int unsigned n_ntc;
+    int unsigned n_ntc_held;  // cycles with a notice presented and ready low
+    int unsigned ntc_run;
+    int unsigned max_ntc_run;
+    int unsigned ntc_max_held;
+    protected bit ntc_on;
+    protected ntc_t ntc_cur;
     protected bit arm_on;
     protected bit cmd_on;
     protected item_t arm_cur;
@@ -98,16 +113,33 @@ class tmr_ports extends omr_component;
         tick_set_cycle  = 0;
         tick_prev       = 16'd0;
         foreach (evt_count[i]) evt_count[i] = 0;
-        arm_on    = 1'b0;
-        cmd_on    = 1'b0;
-        fv_prev   = 1'b0;
-        fr_prev   = 1'b0;
-        stall_run = 0;
-        cycle     = 0;
+        arm_on       = 1'b0;
+        cmd_on       = 1'b0;
+        fv_prev      = 1'b0;
+        fr_prev      = 1'b0;
+        stall_run    = 0;
+        cycle        = 0;
+        n_ntc        = 0;
+        n_ntc_held   = 0;
+        ntc_run      = 0;
+        max_ntc_run  = 0;
+        ntc_max_held = 100000;
+        ntc_on       = 1'b0;
     endfunction
 
     function bit idle();
-        return arm_q.size() == 0 && cmd_q.size() == 0 && !arm_on && !cmd_on;
+        return arm_q.size() == 0 && cmd_q.size() == 0 && !arm_on && !cmd_on && ntc_idle();
+    endfunction
+
+    function bit ntc_idle();
+        return ntc_q.size() == 0 && !ntc_on;
+    endfunction
+
+    function void notice(int unsigned q, bit [2:0] st);
+        ntc_t n;
+        n.qpn = q;
+        n.st  = st;
+        ntc_q.push_back(n);
     endfunction
 
     function void arm(int unsigned q, bit [4:0] code, bit pair = 1'b0);
@@ -132,6 +164,7 @@ class tmr_ports extends omr_component;
         if (vif.rst) begin
             arm_on  = 1'b0;
             cmd_on  = 1'b0;
+            ntc_on  = 1'b0;
             fv_prev = 1'b0;
             return;
         end
@@ -163,6 +196,18 @@ class tmr_ports extends omr_component;
         if (arm_on && !vif.arm_ready) n_arm_held++;
         if (cmd_on && !vif.cmd_ready) n_cmd_held++;
         model.cycle = longint'(cycle);
+        ntc_run     = (ntc_on && !vif.qpcfg_ready && vif.init_done) ? ntc_run + 1 : 0;
+        if (ntc_run > max_ntc_run) max_ntc_run = ntc_run;
+        if (ntc_on && !vif.qpcfg_ready) n_ntc_held++;
+        if (ntc_run == ntc_max_held + 1) begin
+            omr_log::error("TMR_NOTICE_HELD", $sformatf(
+                           "QP notice of QP %0d held %0d cycles", ntc_cur.qpn, ntc_run));
+        end
+        if (ntc_on && vif.qpcfg_ready) begin
+            model.notice(ntc_cur.qpn, ntc_cur.st);
+            n_ntc++;
+            ntc_on = 1'b0;
+        end
         if (arm_t) model.input_link(arm_cur.qpn, 1'b1, arm_cur.val);
         if (cmd_t) model.input_link(cmd_cur.qpn, 1'b0, cmd_cur.val);
         if (arm_t) begin
@@ -276,6 +321,13 @@ class tmr_ports extends omr_component;
         vif.cmd_valid <= !vif.rst && cmd_on;
         vif.cmd_qpn   <= 16'(cmd_cur.qpn);
         vif.cmd_k     <= cmd_cur.val;
+        if (!ntc_on && ntc_q.size() != 0 && go) begin
+            ntc_cur = ntc_q.pop_front();
+            ntc_on  = 1'b1;
+        end
+        vif.qpcfg_valid <= !vif.rst && ntc_on;
+        vif.qpcfg_qpn   <= 16'(ntc_cur.qpn);
+        vif.qpcfg_state <= ntc_cur.st;
         if (cycle + 1 >= hold_from && cycle + 1 < hold_to) vif.fire_ready <= 1'b0;
         else vif.fire_ready <= rng.percent(fire_pct);
     endfunction

@@ -21,7 +21,16 @@
 //   same   - an arm and a link command for one QP presented in the same cycle (one is dropped),
 //            and links for a QP in the cycles around its check: fails unless both outcomes (the
 //            link dropped, the link taken as a new one after the walk) were seen;
-//   random - all kinds of input mixed over many QPs, random check ready, checks answered.
+//   random - all kinds of input mixed over many QPs, random check ready, checks answered;
+//   notice - QPs armed, then QP notices (Architecture document, "QP notice"): an ending notice
+//            (reset, init, error or an undefined state) with no arm after it (no check ever),
+//            the same followed by one arm while the QP is stale (its check never early, not
+//            lost), two ending notices back to back then an arm, a ready-to-send notice (ends
+//            nothing), and a notice of a QP not armed then an arm (a normal arm); fails unless
+//            each kind was reached;
+//   notice_full - more armed QPs notified back to back than the stale table holds: the
+//            notices wait for a visit to free an entry (held, within the longest link plus
+//            two ticks), then half of the QPs are armed again; fails unless a notice was held.
 // Every run also checks the tick position and the event counts. A cycle watchdog (+max_cycles)
 // ends a hung run. Knobs: +qps, +iters, +tick, +fire_pct, +gap_pct, +debug.
 class tmr_test extends omr_test;
@@ -68,6 +77,7 @@ class tmr_test extends omr_test;
         if ($test$plusargs("debug")) omr_log::verbosity = 2;
         n_visit_cmd = 0;
         n_stop_fire = 0;
+        foreach (n_ntc_kind[i]) n_ntc_kind[i] = 0;
     endfunction
 
     // ----- Per-cycle loop -----
@@ -307,6 +317,64 @@ class tmr_test extends omr_test;
         drain();
     endtask
 
+    // A state that ends the QP's work: reset, init, error or an undefined code
+    protected function bit [2:0] end_state();
+        bit [2:0] st;
+        do st = 3'(rng.range(0, 7)); while (st == `OMR_QPS_RTS);
+        return st;
+    endfunction
+
+    protected task wait_notices();
+        while (!ports.ntc_idle()) @(posedge clk_vif.clk);
+    endtask
+
+    int unsigned n_ntc_kind[5];  // notice cases reached, by kind (phase_notice)
+
+    // n QPs armed (exponents kmin..kmax), then each gets one notice case (kinds in the header)
+    protected task phase_notice(int unsigned n, int unsigned kmin, int unsigned kmax);
+        int unsigned q   [$];
+        int unsigned kind[$];
+        int unsigned gap;
+        gap           = ports.gap_pct;
+        ports.gap_pct = 0;
+        pick_distinct(n, q);
+        foreach (q[i]) begin
+            kind.push_back(rng.range(0, 4));
+            if (kind[i] != 4) ports.arm(q[i], tcode(kmin, kmax));
+        end
+        wait_inputs();
+        // well before the first check: at most half the shortest link time
+        repeat (rng.range(4, ((1 << kmin) * tick) / 2)) @(posedge clk_vif.clk);
+        foreach (q[i]) begin
+            ports.notice(q[i], (kind[i] == 2) ? `OMR_QPS_RTS : end_state());
+            if (kind[i] == 3) ports.notice(q[i], end_state());
+            wait_notices();
+            n_ntc_kind[kind[i]]++;
+            if (kind[i] == 1 || kind[i] == 3 || kind[i] == 4) begin
+                repeat (rng.range(4, 3 * tick)) @(posedge clk_vif.clk);
+                ports.arm(q[i], tcode(kmin, kmax));
+                wait_inputs();
+            end
+        end
+        ports.gap_pct = gap;
+        drain();
+    endtask
+
+    // n armed QPs notified back to back (the stale table fills), then half armed again
+    protected task phase_notice_full(int unsigned n, int unsigned k);
+        int unsigned q[$];
+        pick_distinct(n, q);
+        foreach (q[i]) ports.arm(q[i], 5'(k + 1));
+        wait_inputs();
+        repeat (4) @(posedge clk_vif.clk);
+        foreach (q[i]) ports.notice(q[i], end_state());
+        wait_notices();
+        repeat (8) @(posedge clk_vif.clk);
+        foreach (q[i]) if (i % 2 == 0) ports.arm(q[i], tcode(1, k));
+        wait_inputs();
+        drain();
+    endtask
+
     // Tick 0 for stop cycles while n QPs are armed: no fire after the first margin cycles
     protected task phase_stop(int unsigned n, int unsigned k, longint unsigned stop);
         int unsigned     q      [$];
@@ -414,6 +482,22 @@ class tmr_test extends omr_test;
                 phase_same(iters, 2, 5);
                 phase_visit(iters, 2, 5);
             end
+            "notice": begin
+                model.drop_evt_strict = 1'b0;
+                // a notice is taken within a few cycles while the table has a free entry
+                ports.ntc_max_held    = ((1 << link_k) + 2) * tick + 64;
+                for (int unsigned r = 0; r < iters / 4 + 1; r++) phase_notice(8, 2, link_k + 1);
+                phase_notice(4, link_k, link_k + 3);
+            end
+            "notice_full": begin
+                model.drop_evt_strict = 1'b0;
+                // a full table holds a notice until a visit frees an entry: at most the
+                // longest link and two ticks
+                ports.ntc_max_held    = ((1 << link_k) + 2) * tick + 64;
+                phase_notice_full(12, link_k);
+                phase_notice_full(12, link_k + 2);
+                phase_basic(iters / 4 + 1, 1, 4);
+            end
             default: begin
                 phase_random(iters * 20, 1, 6);
                 phase_random(iters * 2, link_k - 1, link_k + 3);
@@ -458,6 +542,25 @@ class tmr_test extends omr_test;
                       model.min_pos,
                       model.max_pos
                       ));
+        omr_log::info("TEST", $sformatf(
+                      {
+                          "notices: %0d taken (%0d ready-to-send, %0d of armed QPs, %0d of QPs ",
+                          "not armed), held %0d cycles (longest %0d); links ended %0d, taken ",
+                          "while stale %0d (%0d with a drop event); ended checks taken at the ",
+                          "notice %0d; drop events naming no link %0d"
+                      },
+                      model.n_notice,
+                      model.n_notice_rts,
+                      model.n_notice_armed,
+                      model.n_notice_idle,
+                      ports.n_ntc_held,
+                      ports.max_ntc_run,
+                      model.n_ended,
+                      model.n_stale_link,
+                      model.n_stale_drop,
+                      model.n_grace_fire,
+                      model.n_drop_other
+                      ));
         if (!model.idle()) begin
             omr_log::error("TMR_END", $sformatf(
                            "%0d QPs still armed at the end: %s", model.n_active(), model.dump(4)));
@@ -465,7 +568,8 @@ class tmr_test extends omr_test;
         if (ports.n_fire == 0) omr_log::error("TMR_NOT_REACHED", "no check at all");
         if (ports.now_steps == 0)
             omr_log::error("TMR_NOT_REACHED", "the tick position never moved");
-        if (ports.evt_count[0] != model.n_fire || ports.evt_count[1] != model.n_drop) begin
+        if (ports.evt_count[0] != model.n_fire ||
+            ports.evt_count[1] != model.n_drop + model.n_drop_other) begin
             omr_log::error("TMR_EVT", $sformatf(
                            "events 0/1 counted %0d/%0d; checks taken %0d, links dropped %0d",
                            ports.evt_count[0],
@@ -502,6 +606,18 @@ class tmr_test extends omr_test;
                                    ports.evt_count[3]
                                    ));
                 end
+            end
+            "notice": begin
+                foreach (n_ntc_kind[i])
+                if (n_ntc_kind[i] == 0)
+                    omr_log::error("TMR_NOT_REACHED", $sformatf("notice case %0d not reached", i));
+                if (model.n_notice_armed == 0 || model.n_stale_link == 0)
+                    omr_log::error("TMR_NOT_REACHED",
+                                   "no notice of an armed QP, or no arm while stale");
+            end
+            "notice_full": begin
+                if (ports.max_ntc_run == 0)
+                    omr_log::error("TMR_NOT_REACHED", "no notice held by a full stale table");
             end
             "relink": begin
                 if (ports.n_relink == 0 || model.n_drop == 0) begin
