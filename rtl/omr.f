@@ -73,11 +73,11 @@ rtl/txb/omr_txb_csum_final.v
 rtl/txb/omr_txb_emitter.v
 rtl/txb/omr_txb_eth_hdr_pack.v
 rtl/txb/omr_txb_frame_queues.v
+rtl/txb/omr_txb_frame_ring.v
 rtl/txb/omr_txb_gather.v
 rtl/txb/omr_txb_hdr_calc.v
 rtl/txb/omr_txb_mac_fifo.v
 rtl/txb/omr_txb_pkt_buf.v
-rtl/txb/omr_txb_rsp_err.v
 rtl/txb/omr_txb_writer.v
 rtl/rxp/omr_rx_buf_write.v
 rtl/rxp/omr_rx_check.v

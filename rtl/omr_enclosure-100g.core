@@ -82,11 +82,11 @@ filesets:
       - txb/omr_txb_emitter.v
       - txb/omr_txb_eth_hdr_pack.v
       - txb/omr_txb_frame_queues.v
+      - txb/omr_txb_frame_ring.v
       - txb/omr_txb_gather.v
       - txb/omr_txb_hdr_calc.v
       - txb/omr_txb_mac_fifo.v
       - txb/omr_txb_pkt_buf.v
-      - txb/omr_txb_rsp_err.v
       - txb/omr_txb_writer.v
       - rxp/omr_rx_buf_write.v
       - rxp/omr_rx_check.v

@@ -1201,6 +1201,10 @@ module omr_top #(
         .cfg_src_mac        (cfg_src_mac),
         .cfg_src_ip         (cfg_src_ip),
         .cfg_udp_port       (cfg_udp_port),
+        // QP notices (observed)
+        .s_qpcfg_valid      (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn        (qpcfg_qpn),
+        .s_qpcfg_state      (qpcfg_state),
         // Request packet commands and gather slices from the segmenter
         .s_pkt_valid        (pkt_valid),
         .s_pkt_ready        (pkt_ready),

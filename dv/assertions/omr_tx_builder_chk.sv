@@ -4,8 +4,7 @@
 // handshakes (pkt, slice, rdrsp, rdrsp_slice, ackq, rd_data, rsp_rd_data) held until taken; rd_req
 // and rsp_rd_req held until taken. Command contract: payload_len <= MAX_MTU, no slices exactly for
 // a zero-length payload, slice lengths 1..4096 adding up to payload_len with last on
-// the final slice of each packet. The QP error report is held until taken, and a failed frame's
-// report always finds room in its queue.
+// the final slice of each packet. The QP error report is held until taken.
 `default_nettype none
 
 module omr_tx_builder_chk #(
@@ -67,14 +66,10 @@ module omr_tx_builder_chk #(
     input wire                m_axis_tx_tuser,
     input wire                m_axis_tx_tvalid,
     input wire                m_axis_tx_tready,
-    // QP error reports: the report queue never refuses a failed frame's push
+    // QP error reports
     input wire                m_qperr_valid,
     input wire                m_qperr_ready,
-    input wire [   QPN_W-1:0] m_qperr_qpn,
-    input wire                res_valid,
-    input wire                res_rsp,
-    input wire                res_err,
-    input wire                qerr_push_ready
+    input wire [   QPN_W-1:0] m_qperr_qpn
 );
 
     localparam int BB = DATA_W / 8;
@@ -291,11 +286,6 @@ module omr_tx_builder_chk #(
     assert property (@(posedge clk) disable iff (rst)
         m_rsp_rd_req_valid |-> (m_rsp_rd_req_len >= 1) && (m_rsp_rd_req_len <= 4096))
     else $error("omr_tx_builder: rsp_rd_req length %0d outside 1..4096", m_rsp_rd_req_len);
-
-    a_qperr_room :
-    assert property (@(posedge clk) disable iff (rst)
-        res_valid && !res_rsp && res_err |-> qerr_push_ready)
-    else $error("omr_tx_builder: QP error report of a failed frame found its queue full");
 
     a_qperr_hold :
     assert property (@(posedge clk) disable iff (rst)

@@ -7,17 +7,17 @@
 // (omr_txb_writer). ACK requests (ackq) take their own path without buffer space
 // (omr_txb_ack_path). Complete frames wait per class (omr_txb_frame_queues); at each frame
 // boundary the emitter takes ACK first, then read response, then request (omr_txb_emitter),
-// prepends Ethernet (optional 802.1Q), IPv4 (header checksum) and UDP headers, appends the CRC
-// trailer, and sends the frame through the mac_clk FIFO (omr_txb_mac_fifo) on AXI4-Stream TX.
-// Store and forward: a frame starts only when complete, so it never underflows.
+// prepends Ethernet (optional 802.1Q), IPv4 (header checksum) and UDP headers and the CRC
+// trailer, and sends the frame through the mac_clk FIFO (omr_txb_mac_fifo): store and forward,
+// a frame starts only when complete, so it never underflows. A command is
+// accepted only with a word of its class's frame ring free (omr_txb_frame_ring): a failed
+// frame's QP error report (and, for a read response, NAK) is never lost. A QP notice (qpcfg,
+// observed) with a state other than ready-to-send ends the QP's request and read-response frames
+// that the emitter has not taken: no further gather read, no frame, no report, no NAK.
 // Latency (no waiting): command to rd_req 3 cycles; last gather beat to frame start about 15
-// cycles; ackq to the ACK's first beat in the MAC FIFO about 16 cycles.
-// Throughput: one beat per core_clk cycle on the gather and emit sides; small frames every
-// 3 cycles in the writer (DATA_W 512).
-// Handshakes: valid/ready on every stream; tready backpressure honoured. A request command is
-// admitted only with a QP error report entry free for it, so no report is lost; a read-response
-// command likewise (omr_txb_rsp_err: its failed frame gives a QP error report and a NAK remote
-// operational error through the ACK path). Events: see the TX frame builder document.
+// cycles; ackq to the ACK's first beat in the MAC FIFO about 16 cycles. Throughput: one beat per
+// cycle on the gather and emit sides; small frames every 3 cycles in the writer (DATA_W 512).
+// Handshakes: valid/ready on every stream; tready honoured. Events: TX frame builder document.
 `default_nettype none
 `include "omr_defs.vh"
 
@@ -36,6 +36,11 @@ module omr_tx_builder #(
     input  wire [      `OMR_MAC_W-1:0] cfg_src_mac,
     input  wire [       `OMR_IP_W-1:0] cfg_src_ip,
     input  wire [ `OMR_UDP_PORT_W-1:0] cfg_udp_port,
+    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // ends the QP's request and read-response frames that have not started to leave
+    input  wire                        s_qpcfg_valid,
+    input  wire [           QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [      `OMR_QPS_W-1:0] s_qpcfg_state,
     // Request packet commands from the segmenter
     input  wire                        s_pkt_valid,
     output wire                        s_pkt_ready,
@@ -237,24 +242,49 @@ module omr_tx_builder #(
     wire              evt_rd_req;
     wire              evt_space_stall;
 
-    // Request command admission: a QP error report entry is kept free for every accepted command
-    localparam integer QERR_DEPTH = REQ_FRAMES + 4;
-    localparam integer QERR_LVL_W = $clog2(QERR_DEPTH + 1);
-    localparam [QERR_LVL_W:0] QERR_ENTRIES = QERR_DEPTH[QERR_LVL_W:0];
-    wire [QERR_LVL_W-1:0] rq_qpn_level;
-    wire [QERR_LVL_W-1:0] qerr_level;
-    wire                  gather_pkt_ready;
-    wire                  qerr_room = ({1'b0, rq_qpn_level} + {1'b0, qerr_level}) < QERR_ENTRIES;
+    // QP notice register: a notice that ends frames (state not ready-to-send), served in the cycle
+    // after it is taken
+    wire              end_valid;
+    wire [ QPN_W-1:0] end_qpn;
 
-    assign s_pkt_ready = gather_pkt_ready && qerr_room;
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(end_valid),
+        .end_qpn  (end_qpn)
+    );
 
-    // Read-response command admission: a word of the read-response error ring is free for it
-    localparam integer RSP_ERR_DEPTH = (RSP_FRAMES + 4 <= 8) ? 8 :
+    // Command admission: a word of the class's frame ring is free for every accepted command
+    localparam integer REQ_RING = REQ_FRAMES + 4;
+    localparam integer RSP_RING = (RSP_FRAMES + 4 <= 8) ? 8 :
         ((RSP_FRAMES + 4 <= 16) ? 16 : ((RSP_FRAMES + 4 <= 32) ? 32 : 64));
+    localparam integer CUT_K_W = 5;
+    wire gather_pkt_ready;
+    wire req_room;
     wire gather_rdrsp_ready;
-    wire rsp_err_room;
+    wire rsp_room;
 
-    assign s_rdrsp_ready = gather_rdrsp_ready && rsp_err_room;
+    assign s_pkt_ready   = gather_pkt_ready && req_room;
+    assign s_rdrsp_ready = gather_rdrsp_ready && rsp_room;
+
+    // Frame-ring flags: the head command's frame ended, the gather cut of the packet admitted
+    // last, the writer's head and current jobs' cuts, the frame-queue heads ended
+    wire [          1:0] adm_ended;
+    wire [          1:0] cut_valid;
+    wire [2*CUT_K_W-1:0] cut_k;
+    wire                 req_job_cut0;
+    wire                 rsp_job_cut0;
+    wire                 req_cur_cut;
+    wire [  CUT_K_W-1:0] req_cur_k;
+    wire                 rsp_cur_cut;
+    wire [  CUT_K_W-1:0] rsp_cur_k;
+    wire                 req_head_ended;
+    wire                 rsp_head_ended;
 
     omr_txb_gather #(
         .DATA_W    (DATA_W),
@@ -265,13 +295,19 @@ module omr_tx_builder #(
         .REQ_FRAMES(REQ_FRAMES),
         .RSP_FRAMES(RSP_FRAMES),
         .JOB_DEPTH (REQ_JOBS),
-        .RSP_JOBS  (RSP_JOBS)
+        .RSP_JOBS  (RSP_JOBS),
+        .CUT_K_W   (CUT_K_W)
     ) u_gather (
         .clk                (clk),
         .rst                (rst),
+        .s_end_valid        (end_valid),
+        .s_end_qpn          (end_qpn),
+        .adm_ended          (adm_ended),
+        .m_cut_valid        (cut_valid),
+        .m_cut_k            (cut_k),
         .cfg_src_ip         (cfg_src_ip),
         .cfg_udp_port       (cfg_udp_port),
-        .s_pkt_valid        (s_pkt_valid && qerr_room),
+        .s_pkt_valid        (s_pkt_valid && req_room),
         .s_pkt_ready        (gather_pkt_ready),
         .s_pkt_qpn          (s_pkt_qpn),
         .s_pkt_opcode       (s_pkt_opcode),
@@ -297,7 +333,7 @@ module omr_tx_builder #(
         .s_slice_addr       (s_slice_addr),
         .s_slice_len        (s_slice_len),
         .s_slice_last       (s_slice_last),
-        .s_rdrsp_valid      (s_rdrsp_valid && rsp_err_room),
+        .s_rdrsp_valid      (s_rdrsp_valid && rsp_room),
         .s_rdrsp_ready      (gather_rdrsp_ready),
         .s_rdrsp_qpn        (s_rdrsp_qpn),
         .s_rdrsp_opcode     (s_rdrsp_opcode),
@@ -463,7 +499,8 @@ module omr_tx_builder #(
         .DATA_W     (DATA_W),
         .LINE_W     (LINE_W),
         .TOTAL_LINES(TOTAL_LINES),
-        .REQ_LINES  (REQ_LINES)
+        .REQ_LINES  (REQ_LINES),
+        .CUT_K_W    (CUT_K_W)
     ) u_writer (
         .clk                (clk),
         .rst                (rst),
@@ -474,6 +511,7 @@ module omr_tx_builder #(
         .s_job_bth          (jq_data[17+:BTH_W]),
         .s_job_hdr_sum      (jq_data[1+:16]),
         .s_job_p0           (jq_data[0]),
+        .s_job_cut0         (req_job_cut0),
         .s_rjob_valid       (rjq_valid),
         .s_rjob_ready       (rjob_pop),
         .s_rjob_line        (rjq_data[JOB_W-1-:LINE_W]),
@@ -481,6 +519,11 @@ module omr_tx_builder #(
         .s_rjob_bth         (rjq_data[17+:BTH_W]),
         .s_rjob_hdr_sum     (rjq_data[1+:16]),
         .s_rjob_p0          (rjq_data[0]),
+        .s_rjob_cut0        (rsp_job_cut0),
+        .s_cut_req          (req_cur_cut),
+        .s_cut_req_k        (req_cur_k),
+        .s_cut_rsp          (rsp_cur_cut),
+        .s_cut_rsp_k        (rsp_cur_k),
         .s_rd_data_valid    (s_rd_data_valid),
         .s_rd_data_ready    (s_rd_data_ready),
         .s_rd_data_data     (s_rd_data_data),
@@ -503,104 +546,121 @@ module omr_tx_builder #(
         .m_res_err          (res_err)
     );
 
-    // QP error reports: request frames leave the writer in command order, so the QPNs of
-    // accepted commands (at most REQ_FRAMES admitted plus the two in the command register slice)
-    // name them. The report queue has an entry for every command accepted and not yet resulted
-    // (a command is admitted only while the accepted commands and the reports waiting leave one
-    // free), so a failed frame's report always finds room and waits there until taken.
-    wire             rq_qpn_valid_unused;
-    wire [QPN_W-1:0] rq_qpn_head;
-    wire             rq_qpn_ready_unused;
-    wire             qerr_push_ready;
+    // Frame rings, one per class: every accepted command's word, in frame order, until its frame
+    // has left the frame queue and its QP error report (and NAK) has been taken. A failed frame
+    // of a word that is not ended gives the report (and, for a read response, the NAK remote
+    // operational error); a command is accepted only with a word free, so no report is lost;
+    // words that wait to be taken hold only new commands of their class.
     wire             req_qerr_valid;
     wire             req_qerr_ready;
     wire [QPN_W-1:0] req_qerr_qpn;
+    wire             req_nak_valid_unused;
+    wire             req_nak_info_unused;
 
-    omr_fifo_sync #(
-        .WIDTH(QPN_W),
-        .DEPTH(REQ_FRAMES + 4)
-    ) u_qperr_qpn (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(s_pkt_valid && s_pkt_ready),
-        .s_ready(rq_qpn_ready_unused),
-        .s_data (s_pkt_qpn),
-        .m_valid(rq_qpn_valid_unused),
-        .m_ready(res_valid && !res_rsp),
-        .m_data (rq_qpn_head),
-        .level  (rq_qpn_level)
+    omr_txb_frame_ring #(
+        .QPN_W  (QPN_W),
+        .DEPTH  (REQ_RING),
+        .NAK    (0),
+        .INFO_W (1),
+        .CUT_K_W(CUT_K_W)
+    ) u_req_ring (
+        .clk          (clk),
+        .rst          (rst),
+        .s_end_valid  (end_valid),
+        .s_end_qpn    (end_qpn),
+        .s_cmd_valid  (s_pkt_valid),
+        .s_cmd_ready  (s_pkt_ready),
+        .s_cmd_qpn    (s_pkt_qpn),
+        .s_cmd_info   (1'b0),
+        .room         (req_room),
+        .s_adm_valid  (alloc_valid && !alloc_rsp),
+        .adm_ended    (adm_ended[0]),
+        .s_cut_valid  (cut_valid[0]),
+        .s_cut_k      (cut_k[0+:CUT_K_W]),
+        .s_job_start  (job_pop),
+        .job_cut0     (req_job_cut0),
+        .cur_cut      (req_cur_cut),
+        .cur_k        (req_cur_k),
+        .s_res_valid  (res_valid && !res_rsp),
+        .s_res_err    (res_err),
+        .s_pop        (pop_req),
+        .head_ended   (req_head_ended),
+        .m_qperr_valid(req_qerr_valid),
+        .m_qperr_ready(req_qerr_ready),
+        .m_qperr_qpn  (req_qerr_qpn),
+        .m_nak_valid  (req_nak_valid_unused),
+        .m_nak_ready  (1'b1),
+        .m_nak_info   (req_nak_info_unused)
     );
 
-    omr_fifo_sync #(
-        .WIDTH(QPN_W),
-        .DEPTH(QERR_DEPTH)
-    ) u_qperr_fifo (
-        .clk    (clk),
-        .rst    (rst),
-        .s_valid(res_valid && !res_rsp && res_err),
-        .s_ready(qerr_push_ready),
-        .s_data (rq_qpn_head),
-        .m_valid(req_qerr_valid),
-        .m_ready(req_qerr_ready),
-        .m_data (req_qerr_qpn),
-        .level  (qerr_level)
+    // Read-response words: the fields of the NAK of a failed frame
+    localparam integer NAK_INFO_W = `OMR_PSN_W + `OMR_MSN_W + `OMR_MAC_W + `OMR_IP_W + 1 +
+        `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W + `OMR_UDP_PORT_W + 6;
+    localparam [`OMR_SYND_W-1:0] SYND_REMOTE_OP = {`OMR_SYND_KIND_NAK, 5'd3};
+    wire                  rsp_qerr_valid;
+    wire                  rsp_qerr_ready;
+    wire [     QPN_W-1:0] rsp_qerr_qpn;
+    wire                  nak_valid;
+    wire                  nak_ready;
+    wire [NAK_INFO_W-1:0] nak_info;
+    wire [          23:0] nak_psn;
+    wire [          23:0] nak_msn;
+    wire [          47:0] nak_dmac;
+    wire [          31:0] nak_dip;
+    wire                  nak_vlan_en;
+    wire [          15:0] nak_vlan_tci;
+    wire [          23:0] nak_rqpn;
+    wire [          15:0] nak_sport;
+    wire [           5:0] nak_dscp;
+
+    omr_txb_frame_ring #(
+        .QPN_W  (QPN_W),
+        .DEPTH  (RSP_RING),
+        .NAK    (1),
+        .INFO_W (NAK_INFO_W),
+        .CUT_K_W(CUT_K_W)
+    ) u_rsp_ring (
+        .clk(clk),
+        .rst(rst),
+        .s_end_valid(end_valid),
+        .s_end_qpn(end_qpn),
+        .s_cmd_valid(s_rdrsp_valid),
+        .s_cmd_ready(s_rdrsp_ready),
+        .s_cmd_qpn(s_rdrsp_qpn),
+        .s_cmd_info({
+            s_rdrsp_psn,
+            s_rdrsp_msn,
+            s_rdrsp_dmac,
+            s_rdrsp_dip,
+            s_rdrsp_vlan_en,
+            s_rdrsp_vlan_tci,
+            s_rdrsp_rqpn,
+            s_rdrsp_sport,
+            s_rdrsp_dscp
+        }),
+        .room(rsp_room),
+        .s_adm_valid(alloc_valid && alloc_rsp),
+        .adm_ended(adm_ended[1]),
+        .s_cut_valid(cut_valid[1]),
+        .s_cut_k(cut_k[CUT_K_W+:CUT_K_W]),
+        .s_job_start(rjob_pop),
+        .job_cut0(rsp_job_cut0),
+        .cur_cut(rsp_cur_cut),
+        .cur_k(rsp_cur_k),
+        .s_res_valid(res_valid && res_rsp),
+        .s_res_err(res_err),
+        .s_pop(pop_rsp),
+        .head_ended(rsp_head_ended),
+        .m_qperr_valid(rsp_qerr_valid),
+        .m_qperr_ready(rsp_qerr_ready),
+        .m_qperr_qpn(rsp_qerr_qpn),
+        .m_nak_valid(nak_valid),
+        .m_nak_ready(nak_ready),
+        .m_nak_info(nak_info)
     );
 
-    // Read-response gather errors: a QP error report and a NAK remote operational error each
-    wire             rsp_qerr_valid;
-    wire             rsp_qerr_ready;
-    wire [QPN_W-1:0] rsp_qerr_qpn;
-    wire             nak_valid;
-    wire             nak_ready;
-    wire [QPN_W-1:0] nak_qpn;
-    wire [     23:0] nak_psn;
-    wire [     23:0] nak_msn;
-    wire [      7:0] nak_synd;
-    wire [     47:0] nak_dmac;
-    wire [     31:0] nak_dip;
-    wire             nak_vlan_en;
-    wire [     15:0] nak_vlan_tci;
-    wire [     23:0] nak_rqpn;
-    wire [     15:0] nak_sport;
-    wire [      5:0] nak_dscp;
-
-    omr_txb_rsp_err #(
-        .QPN_W(QPN_W),
-        .DEPTH(RSP_ERR_DEPTH)
-    ) u_rsp_err (
-        .clk           (clk),
-        .rst           (rst),
-        .s_cmd_valid   (s_rdrsp_valid && s_rdrsp_ready),
-        .s_cmd_qpn     (s_rdrsp_qpn),
-        .s_cmd_psn     (s_rdrsp_psn),
-        .s_cmd_msn     (s_rdrsp_msn),
-        .s_cmd_dmac    (s_rdrsp_dmac),
-        .s_cmd_dip     (s_rdrsp_dip),
-        .s_cmd_vlan_en (s_rdrsp_vlan_en),
-        .s_cmd_vlan_tci(s_rdrsp_vlan_tci),
-        .s_cmd_rqpn    (s_rdrsp_rqpn),
-        .s_cmd_sport   (s_rdrsp_sport),
-        .s_cmd_dscp    (s_rdrsp_dscp),
-        .s_res_valid   (res_valid && res_rsp),
-        .s_res_err     (res_err),
-        .room          (rsp_err_room),
-        .m_qperr_valid (rsp_qerr_valid),
-        .m_qperr_ready (rsp_qerr_ready),
-        .m_qperr_qpn   (rsp_qerr_qpn),
-        .m_nak_valid   (nak_valid),
-        .m_nak_ready   (nak_ready),
-        .m_nak_qpn     (nak_qpn),
-        .m_nak_psn     (nak_psn),
-        .m_nak_msn     (nak_msn),
-        .m_nak_synd    (nak_synd),
-        .m_nak_dmac    (nak_dmac),
-        .m_nak_dip     (nak_dip),
-        .m_nak_vlan_en (nak_vlan_en),
-        .m_nak_vlan_tci(nak_vlan_tci),
-        .m_nak_rqpn    (nak_rqpn),
-        .m_nak_sport   (nak_sport),
-        .m_nak_dscp    (nak_dscp)
-    );
+    assign {nak_psn, nak_msn, nak_dmac, nak_dip, nak_vlan_en, nak_vlan_tci, nak_rqpn, nak_sport,
+            nak_dscp} = nak_info;
 
     // One report stream: a request report first; a report offered and not taken stays selected
     // (both sources hold theirs until taken), so the stream is stable until ready
@@ -624,13 +684,10 @@ module omr_tx_builder #(
     assign rsp_qerr_ready = m_qperr_ready && qsel_rsp;
     assign m_qperr_status = `OMR_CQS_LOC_DMA_ERR;
 
-    // The push never finds the queue full (the admission rule; checked by the bound checker)
-    wire unused_qerr_push = qerr_push_ready;
-
     // ---------------------------------------------------------------------------------------------
     // ACK path
     // ---------------------------------------------------------------------------------------------
-    // ACK path input: a read-response gather error's NAK (a register of omr_txb_rsp_err) before
+    // ACK path input: a read-response gather error's NAK (registers of the frame ring) before
     // the responder's ackq; ackq's ready does not depend on its valid
     wire ack_in_ready;
 
@@ -670,10 +727,10 @@ module omr_tx_builder #(
         .cfg_udp_port    (cfg_udp_port),
         .s_ackq_valid    (s_ackq_valid || nak_valid),
         .s_ackq_ready    (ack_in_ready),
-        .s_ackq_qpn      (nak_valid ? nak_qpn : s_ackq_qpn),
+        .s_ackq_qpn      (nak_valid ? rsp_qerr_qpn : s_ackq_qpn),
         .s_ackq_psn      (nak_valid ? nak_psn : s_ackq_psn),
         .s_ackq_msn      (nak_valid ? nak_msn : s_ackq_msn),
-        .s_ackq_synd     (nak_valid ? nak_synd : s_ackq_synd),
+        .s_ackq_synd     (nak_valid ? SYND_REMOTE_OP : s_ackq_synd),
         .s_ackq_dmac     (nak_valid ? nak_dmac : s_ackq_dmac),
         .s_ackq_dip      (nak_valid ? nak_dip : s_ackq_dip),
         .s_ackq_vlan_en  (nak_valid ? nak_vlan_en : s_ackq_vlan_en),
@@ -784,6 +841,9 @@ module omr_tx_builder #(
         .s_ackr_valid     (ackr_valid),
         .s_ackr_udp_csum  (ackr_udp_csum),
         .s_ackr_crc       (ackr_crc),
+        .s_req_ended      (req_head_ended),
+        .s_rsp_ended      (rsp_head_ended),
+        .s_hold           (end_valid),
         .m_pop_req        (pop_req),
         .m_pop_rsp        (pop_rsp),
         .m_pop_ack        (pop_ack),

@@ -5,7 +5,10 @@
 // written): a frame is ready when both heads are present. Request and read-response queues are
 // omr_fifo_sync of REQ_FRAMES / RSP_FRAMES entries (RAM from 32 entries), ACK queues flops.
 // No queue can overflow: the gather stage and the ACK path admit a frame only with a credit,
-// returned by the m_pop_* pulses.
+// returned by the m_pop_* pulses. A request or read-response frame whose frame-ring word is
+// ended (s_req_ended, s_rsp_ended: the queue head's) goes to the emitter as dropped, like a failed
+// one; none is offered in a cycle in which a QP notice is served (s_hold), so the head's flag
+// already counts that notice when the frame is taken.
 // Handshakes: pushes without ready (credits); m_frame valid/ready, fields combinational from the
 // FIFO heads (registers) through the priority select.
 `default_nettype none
@@ -67,6 +70,10 @@ module omr_txb_frame_queues #(
     input  wire                        s_ackr_valid,
     input  wire [                15:0] s_ackr_udp_csum,
     input  wire [                31:0] s_ackr_crc,
+    // Queue heads ended by a QP notice; a notice is served in this cycle
+    input  wire                        s_req_ended,
+    input  wire                        s_rsp_ended,
+    input  wire                        s_hold,
     // Credits returned
     output wire                        m_pop_req,
     output wire                        m_pop_rsp,
@@ -252,8 +259,8 @@ module omr_txb_frame_queues #(
     // Frame arbitration at the frame boundary: fixed priority ACK > read response > request
     // ---------------------------------------------------------------------------------------------
     wire ack_ready = ack_m_valid && ack_r_valid;
-    wire rsp_ready = rsp_m_valid && rsp_r_valid;
-    wire req_ready = req_m_valid && req_r_valid;
+    wire rsp_ready = rsp_m_valid && rsp_r_valid && !s_hold;
+    wire req_ready = req_m_valid && req_r_valid && !s_hold;
     wire sel_ack = ack_ready;
     wire sel_rsp = !ack_ready && rsp_ready;
     wire sel_req = !ack_ready && !rsp_ready && req_ready;
@@ -286,7 +293,7 @@ module omr_txb_frame_queues #(
     assign m_frame_nmsg      = buf_meta[0+:NMSG_W];
     assign m_frame_udp_csum  = sel_ack ? ack_r_data[ACKR_W-1-:16] : buf_res[RES_W-1-:16];
     assign m_frame_crc       = sel_ack ? ack_r_data[0+:32] : buf_res[1+:32];
-    assign m_frame_err       = !sel_ack && buf_res[0];
+    assign m_frame_err       = !sel_ack && (buf_res[0] || (sel_rsp ? s_rsp_ended : s_req_ended));
     assign m_frame_psn       = ack_m_data[56+:24];
     assign m_frame_msn       = ack_m_data[32+:24];
     assign m_frame_synd      = ack_m_data[24+:8];

@@ -10,7 +10,10 @@
 // job queue (transport header, first line, UDP header sum), and hands the packet's slices, one
 // per cycle, to its class's DMA client through a register slice. Several packets are in flight
 // in the DMA while earlier frames are sent: space was reserved first, so gather data never waits
-// for the buffer.
+// for the buffer. QP notice: a sequencer whose packet's frame is ended (at admission, from the
+// frame ring, or by a notice served while it holds the packet, on its own QPN copy) issues no
+// further slice read, takes the packet's remaining slices without a read and reports the reads
+// issued (m_cut_k), so the writer ends the message after their data.
 // rd_req tag: [7] last slice of the packet, [LBB-1:0] (slice length - 1) mod DATA_W/8.
 // Handshakes: valid/ready on commands, slices and rd_req; credits returned by pulses.
 // Latency: command to rd_req valid 3 cycles; to meta/job push 5 cycles.
@@ -26,11 +29,20 @@ module omr_txb_gather #(
     parameter integer REQ_FRAMES = 64,
     parameter integer RSP_FRAMES = 16,
     parameter integer JOB_DEPTH  = 30,
-    parameter integer RSP_JOBS   = 2
+    parameter integer RSP_JOBS   = 2,
+    parameter integer CUT_K_W    = 5
 ) (
     // Clock and reset
     input  wire                        clk,
     input  wire                        rst,
+    // QP notice served (omr_qp_notice): ends the gather of the QPN's packet a sequencer holds
+    input  wire                        s_end_valid,
+    input  wire [           QPN_W-1:0] s_end_qpn,
+    // Per class (0 requests, 1 read responses): the head command's frame ended (frame ring)
+    input  wire [                 1:0] adm_ended,
+    // Per class: the gather of the packet admitted last stopped after m_cut_k slice reads
+    output wire [                 1:0] m_cut_valid,
+    output wire [       2*CUT_K_W-1:0] m_cut_k,
     // Configuration
     input  wire [       `OMR_IP_W-1:0] cfg_src_ip,
     input  wire [ `OMR_UDP_PORT_W-1:0] cfg_udp_port,
@@ -400,6 +412,10 @@ module omr_txb_gather #(
     generate
         for (k = 0; k < 2; k = k + 1) begin : g_seq
             reg active_reg;
+            // The packet's frame was ended: its remaining slices are taken without a read
+            reg discard_reg;
+            reg [QPN_W-1:0] qpn_reg;
+            reg [CUT_K_W-1:0] nrd_reg;  // slice reads issued for the packet
             wire adm_k = (k == 1) ? adm_rsp : adm_req;
             wire [SLICE_W-1:0] cur_slice = sl_data[k*SLICE_W+:SLICE_W];
             wire [ADDR_W-1:0] cur_addr = cur_slice[SLICE_W-1-:ADDR_W];
@@ -411,18 +427,39 @@ module omr_txb_gather #(
             wire [`OMR_DMA_TAG_W-1:0] tag = {
                 last_now, {(`OMR_DMA_TAG_W - 1 - LBB) {1'b0}}, cur_len_m1[LBB-1:0]
             };
+            // A notice served now that names the packet stops its reads in this cycle
+            wire cut_now = active_reg && !discard_reg && s_end_valid && (qpn_reg == s_end_qpn);
+            wire discard = discard_reg || cut_now;
+            wire slice_read;
 
-            assign slice_issue[k] = active_reg && sl_valid[k] && rdy;
-            assign sl_pop[k]      = slice_issue[k];
-            assign seq_free[k]    = !active_reg || (slice_issue[k] && last_now);
+            assign slice_issue[k]              = active_reg && sl_valid[k] && (discard || rdy);
+            assign slice_read                  = slice_issue[k] && !discard;
+            assign sl_pop[k]                   = slice_issue[k];
+            assign seq_free[k]                 = !active_reg || (slice_issue[k] && last_now);
+            assign m_cut_valid[k]              = cut_now;
+            assign m_cut_k[k*CUT_K_W+:CUT_K_W] = nrd_reg;
 
             always @(posedge clk) begin
                 if (rst) begin
-                    active_reg <= 1'b0;
+                    active_reg  <= 1'b0;
+                    discard_reg <= 1'b0;
                 end else if (adm_k) begin
-                    active_reg <= sel_has_data;
+                    active_reg  <= sel_has_data;
+                    discard_reg <= adm_ended[k];
                 end else if (slice_issue[k] && last_now) begin
-                    active_reg <= 1'b0;
+                    active_reg  <= 1'b0;
+                    discard_reg <= 1'b0;
+                end else if (cut_now) begin
+                    discard_reg <= 1'b1;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (adm_k) begin
+                    qpn_reg <= sel[O_QPN+:QPN_W];
+                    nrd_reg <= {CUT_K_W{1'b0}};
+                end else if (slice_read) begin
+                    nrd_reg <= nrd_reg + 1'b1;
                 end
             end
 
@@ -431,7 +468,7 @@ module omr_txb_gather #(
             ) u_rd_req_slice (
                 .clk    (clk),
                 .rst    (rst),
-                .s_valid(slice_issue[k]),
+                .s_valid(slice_read),
                 .s_ready(rdy),
                 .s_data ({cur_addr, cur_len, tag}),
                 .m_valid(rdreq_valid[k]),

@@ -13,6 +13,8 @@
 // bytes held; a full beat goes out and the remainder is held. When a message's last input leaves
 // bytes held after a full beat, a flush cycle emits them (gather data is not accepted then).
 // Bytes past the message end in its last beat are zero (the emitter ORs beats together).
+// A job whose gather was cut (its frame ended by a QP notice, the frame ring) ends after the data
+// of the slice reads issued for it: no data when none was issued.
 // Handshakes: job valid/ready per class (ready = taken), rd_data valid/ready per class.
 // Latency: input to buffer write 1 cycle; last beat to result CRC LATENCY + 4 cycles.
 `default_nettype none
@@ -22,7 +24,8 @@ module omr_txb_writer #(
     parameter integer DATA_W      = 512,
     parameter integer LINE_W      = 9,
     parameter integer TOTAL_LINES = 512,
-    parameter integer REQ_LINES   = 384
+    parameter integer REQ_LINES   = 384,
+    parameter integer CUT_K_W     = 5
 ) (
     // Clock and reset
     input  wire                        clk,
@@ -35,6 +38,8 @@ module omr_txb_writer #(
     input  wire [8*`OMR_BTH_BYTES-1:0] s_job_bth,
     input  wire [                15:0] s_job_hdr_sum,
     input  wire                        s_job_p0,
+    // The head request job's gather was stopped before any read (its frame was ended)
+    input  wire                        s_job_cut0,
     // Read-response jobs in admission order
     input  wire                        s_rjob_valid,
     output wire                        s_rjob_ready,
@@ -43,6 +48,12 @@ module omr_txb_writer #(
     input  wire [8*`OMR_BTH_BYTES-1:0] s_rjob_bth,
     input  wire [                15:0] s_rjob_hdr_sum,
     input  wire                        s_rjob_p0,
+    input  wire                        s_rjob_cut0,
+    // The current job of each class: its gather was stopped after cut_k slice reads
+    input  wire                        s_cut_req,
+    input  wire [         CUT_K_W-1:0] s_cut_req_k,
+    input  wire                        s_cut_rsp,
+    input  wire [         CUT_K_W-1:0] s_cut_rsp_k,
     // DMA gather data of requests (packed per slice)
     input  wire                        s_rd_data_valid,
     output wire                        s_rd_data_ready,
@@ -109,18 +120,27 @@ module omr_txb_writer #(
     reg                       job_p0_reg;
     reg  [               1:0] bth_idx_reg;
     reg                       flush_reg;
+    reg  [       CUT_K_W-1:0] nsl_reg;  // slices of the current message taken
 
     // Job choice at a message boundary: a read response whose data has started to arrive (or
-    // that has none) first, then a request likewise
+    // that has none, or whose gather was stopped before any read) first, then a request likewise
+    wire                      rjob_data = s_rjob_has_data && !s_rjob_cut0;
+    wire                      job_data = s_job_has_data && !s_job_cut0;
     wire                      at_boundary = (st_reg == ST_IDLE) && !flush_reg;
-    wire                      rsp_go = s_rjob_valid && (!s_rjob_has_data || s_rsp_rd_data_valid);
-    wire                      req_go = s_job_valid && (!s_job_has_data || s_rd_data_valid);
+    wire                      rsp_go = s_rjob_valid && (!rjob_data || s_rsp_rd_data_valid);
+    wire                      req_go = s_job_valid && (!job_data || s_rd_data_valid);
     wire                      start_rsp = at_boundary && rsp_go;
     wire                      start_req = at_boundary && !rsp_go && req_go;
     wire                      job_start = start_rsp || start_req;
     wire                      in_bth = job_start || (st_reg == ST_BTH);
-    wire                      data_ok = (st_reg == ST_DATA) && !flush_reg;
     wire                      cur_rsp = job_start ? start_rsp : job_rsp_reg;
+    // A cut message ends after the data of its cut_k slice reads: with its last beat when the
+    // cut is known by then, else in a terminal cycle once that data is taken (cut_stop)
+    wire                      cut = job_rsp_reg ? s_cut_rsp : s_cut_req;
+    wire [       CUT_K_W-1:0] cut_k = job_rsp_reg ? s_cut_rsp_k : s_cut_req_k;
+    wire                      cut_all = cut && (nsl_reg == cut_k);
+    wire                      cut_stop = (st_reg == ST_DATA) && !flush_reg && cut_all;
+    wire                      data_ok = (st_reg == ST_DATA) && !flush_reg && !cut_stop;
     // Gather data of the current job's class
     wire                      d_valid = cur_rsp ? s_rsp_rd_data_valid : s_rd_data_valid;
     wire [        DATA_W-1:0] d_data = cur_rsp ? s_rsp_rd_data_data : s_rd_data_data;
@@ -129,7 +149,7 @@ module omr_txb_writer #(
     wire                      d_err = cur_rsp ? s_rsp_rd_data_err : s_rd_data_err;
     wire                      in_data = data_ok && d_valid;
     wire                      in_take = in_bth || in_data;
-    wire                      new_has_data = start_rsp ? s_rjob_has_data : s_job_has_data;
+    wire                      new_has_data = start_rsp ? rjob_data : job_data;
     wire                      cur_has_data = job_start ? new_has_data : job_has_data_reg;
     wire [               1:0] cur_bth_idx = job_start ? 2'd0 : bth_idx_reg;
     wire                      bth_last_chunk = (cur_bth_idx == BTH_LAST_IDX);
@@ -159,8 +179,9 @@ module omr_txb_writer #(
     wire [DATA_W-1:0] in_beat = in_bth ? bth_chunk : d_data;
     wire [LBB-1:0] rd_lbm1 = d_tag[LBB-1:0];
     wire [LBB:0] in_n = in_bth ? BTH_N : (d_last ? {1'b0, rd_lbm1} + 1'b1 : FULL_N);
+    wire [CUT_K_W-1:0] nsl_inc = nsl_reg + 1'b1;
     wire in_last_msg = in_bth ? (bth_last_chunk && !cur_has_data) :
-        (d_last && d_tag[`OMR_DMA_TAG_W-1]);
+        (d_last && (d_tag[`OMR_DMA_TAG_W-1] || (cut && (nsl_inc == cut_k))));
     wire [`OMR_DMA_TAG_W-LBB-2:0] tag_mid_unused = d_tag[`OMR_DMA_TAG_W-2:LBB];
 
     always @* begin
@@ -173,7 +194,7 @@ module omr_txb_writer #(
             end
         end else if ((st_reg == ST_BTH) && bth_last_chunk) begin
             st_next = cur_has_data ? ST_DATA : ST_IDLE;
-        end else if (in_data && in_last_msg) begin
+        end else if ((in_data && in_last_msg) || cut_stop) begin
             st_next = ST_IDLE;
         end
     end
@@ -187,6 +208,14 @@ module omr_txb_writer #(
             if (in_bth) begin
                 bth_idx_reg <= cur_bth_idx + 1'b1;
             end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (job_start) begin
+            nsl_reg <= {CUT_K_W{1'b0}};
+        end else if (in_data && d_last) begin
+            nsl_reg <= nsl_inc;
         end
     end
 
@@ -237,11 +266,15 @@ module omr_txb_writer #(
     wire full = total[LBB];
     wire [LBB-1:0] rem = total[LBB-1:0];
 
-    // Output of this cycle: a flush, a full beat, or a short last beat
-    wire out_valid = flush_reg || (in_take && (full || in_last_msg));
-    wire out_last = flush_reg || (in_take && in_last_msg && (!full || (rem == {LBB{1'b0}})));
-    wire [LBB:0] out_n = flush_reg ? {1'b0, pos_reg} : (full ? FULL_N : total);
-    wire [DATA_W-1:0] out_raw = flush_reg ? acc_reg : comb;
+    // Output of this cycle: a flush or a cut message's terminal beat (the held bytes, at least
+    // one: the CRC takes a last beat of 1 to DATA_W/8 bytes), a full beat, or a short last beat
+    wire term = flush_reg || cut_stop;
+    wire [LBB:0] term_n = (cut_stop && (pos_reg == {LBB{1'b0}})) ? {{LBB{1'b0}}, 1'b1} :
+        {1'b0, pos_reg};
+    wire out_valid = term || (in_take && (full || in_last_msg));
+    wire out_last = term || (in_take && in_last_msg && (!full || (rem == {LBB{1'b0}})));
+    wire [LBB:0] out_n = term ? term_n : (full ? FULL_N : total);
+    wire [DATA_W-1:0] out_raw = term ? acc_reg : comb;
     wire [BB-1:0] out_keep = ~({BB{1'b1}} << out_n);
     wire [DATA_W-1:0] out_data;
     // Gather error of the current message (a new job starts clean in its first cycle)
@@ -265,7 +298,7 @@ module omr_txb_writer #(
             pos_reg        <= {LBB{1'b0}};
             err_reg        <= 1'b0;
         end else begin
-            if (flush_reg) begin
+            if (term) begin
                 flush_reg <= 1'b0;
                 pos_reg   <= {LBB{1'b0}};
             end else if (in_take) begin

@@ -74,6 +74,7 @@ dv/assertions/omr_tx_builder_chk.sv
 dv/assertions/omr_txb_ack_path_chk.sv
 dv/assertions/omr_txb_emitter_chk.sv
 dv/assertions/omr_txb_frame_queues_chk.sv
+dv/assertions/omr_txb_frame_ring_chk.sv
 dv/assertions/omr_txb_gather_chk.sv
 dv/assertions/omr_txb_pkt_buf_chk.sv
 dv/assertions/omr_txb_writer_chk.sv
