@@ -285,6 +285,8 @@ module omr_tx_builder #(
     wire [  CUT_K_W-1:0] rsp_cur_k;
     wire                 req_head_ended;
     wire                 rsp_head_ended;
+    wire [    QPN_W-1:0] req_head_qpn;
+    wire [    QPN_W-1:0] rsp_head_qpn;
 
     omr_txb_gather #(
         .DATA_W    (DATA_W),
@@ -585,6 +587,7 @@ module omr_tx_builder #(
         .s_res_err    (res_err),
         .s_pop        (pop_req),
         .head_ended   (req_head_ended),
+        .head_qpn     (req_head_qpn),
         .m_qperr_valid(req_qerr_valid),
         .m_qperr_ready(req_qerr_ready),
         .m_qperr_qpn  (req_qerr_qpn),
@@ -597,21 +600,34 @@ module omr_tx_builder #(
     localparam integer NAK_INFO_W = `OMR_PSN_W + `OMR_MSN_W + `OMR_MAC_W + `OMR_IP_W + 1 +
         `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W + `OMR_UDP_PORT_W + 6;
     localparam [`OMR_SYND_W-1:0] SYND_REMOTE_OP = {`OMR_SYND_KIND_NAK, 5'd3};
-    wire                  rsp_qerr_valid;
-    wire                  rsp_qerr_ready;
-    wire [     QPN_W-1:0] rsp_qerr_qpn;
-    wire                  nak_valid;
-    wire                  nak_ready;
+
+    wire rsp_qerr_valid;
+    wire rsp_qerr_ready;
+    wire [QPN_W-1:0] rsp_qerr_qpn;
+    wire nak_valid;
+    wire nak_ready;
     wire [NAK_INFO_W-1:0] nak_info;
-    wire [          23:0] nak_psn;
-    wire [          23:0] nak_msn;
-    wire [          47:0] nak_dmac;
-    wire [          31:0] nak_dip;
-    wire                  nak_vlan_en;
-    wire [          15:0] nak_vlan_tci;
-    wire [          23:0] nak_rqpn;
-    wire [          15:0] nak_sport;
-    wire [           5:0] nak_dscp;
+    wire [23:0] nak_psn;
+    wire [23:0] nak_msn;
+    wire [47:0] nak_dmac;
+    wire [31:0] nak_dip;
+    wire nak_vlan_en;
+    wire [15:0] nak_vlan_tci;
+    wire [23:0] nak_rqpn;
+    wire [15:0] nak_sport;
+    wire [5:0] nak_dscp;
+
+    wire [NAK_INFO_W-1:0] rsp_cmd_info = {
+        s_rdrsp_psn,
+        s_rdrsp_msn,
+        s_rdrsp_dmac,
+        s_rdrsp_dip,
+        s_rdrsp_vlan_en,
+        s_rdrsp_vlan_tci,
+        s_rdrsp_rqpn,
+        s_rdrsp_sport,
+        s_rdrsp_dscp
+    };
 
     omr_txb_frame_ring #(
         .QPN_W  (QPN_W),
@@ -620,43 +636,34 @@ module omr_tx_builder #(
         .INFO_W (NAK_INFO_W),
         .CUT_K_W(CUT_K_W)
     ) u_rsp_ring (
-        .clk(clk),
-        .rst(rst),
-        .s_end_valid(end_valid),
-        .s_end_qpn(end_qpn),
-        .s_cmd_valid(s_rdrsp_valid),
-        .s_cmd_ready(s_rdrsp_ready),
-        .s_cmd_qpn(s_rdrsp_qpn),
-        .s_cmd_info({
-            s_rdrsp_psn,
-            s_rdrsp_msn,
-            s_rdrsp_dmac,
-            s_rdrsp_dip,
-            s_rdrsp_vlan_en,
-            s_rdrsp_vlan_tci,
-            s_rdrsp_rqpn,
-            s_rdrsp_sport,
-            s_rdrsp_dscp
-        }),
-        .room(rsp_room),
-        .s_adm_valid(alloc_valid && alloc_rsp),
-        .adm_ended(adm_ended[1]),
-        .s_cut_valid(cut_valid[1]),
-        .s_cut_k(cut_k[CUT_K_W+:CUT_K_W]),
-        .s_job_start(rjob_pop),
-        .job_cut0(rsp_job_cut0),
-        .cur_cut(rsp_cur_cut),
-        .cur_k(rsp_cur_k),
-        .s_res_valid(res_valid && res_rsp),
-        .s_res_err(res_err),
-        .s_pop(pop_rsp),
-        .head_ended(rsp_head_ended),
+        .clk          (clk),
+        .rst          (rst),
+        .s_end_valid  (end_valid),
+        .s_end_qpn    (end_qpn),
+        .s_cmd_valid  (s_rdrsp_valid),
+        .s_cmd_ready  (s_rdrsp_ready),
+        .s_cmd_qpn    (s_rdrsp_qpn),
+        .s_cmd_info   (rsp_cmd_info),
+        .room         (rsp_room),
+        .s_adm_valid  (alloc_valid && alloc_rsp),
+        .adm_ended    (adm_ended[1]),
+        .s_cut_valid  (cut_valid[1]),
+        .s_cut_k      (cut_k[CUT_K_W+:CUT_K_W]),
+        .s_job_start  (rjob_pop),
+        .job_cut0     (rsp_job_cut0),
+        .cur_cut      (rsp_cur_cut),
+        .cur_k        (rsp_cur_k),
+        .s_res_valid  (res_valid && res_rsp),
+        .s_res_err    (res_err),
+        .s_pop        (pop_rsp),
+        .head_ended   (rsp_head_ended),
+        .head_qpn     (rsp_head_qpn),
         .m_qperr_valid(rsp_qerr_valid),
         .m_qperr_ready(rsp_qerr_ready),
-        .m_qperr_qpn(rsp_qerr_qpn),
-        .m_nak_valid(nak_valid),
-        .m_nak_ready(nak_ready),
-        .m_nak_info(nak_info)
+        .m_qperr_qpn  (rsp_qerr_qpn),
+        .m_nak_valid  (nak_valid),
+        .m_nak_ready  (nak_ready),
+        .m_nak_info   (nak_info)
     );
 
     assign {nak_psn, nak_msn, nak_dmac, nak_dip, nak_vlan_en, nak_vlan_tci, nak_rqpn, nak_sport,
@@ -886,8 +893,12 @@ module omr_tx_builder #(
     wire              evt_beat;
     wire              evt_out_stall;
 
+    // QPN of the frame offered (its frame ring's head), for the emitter's copy
+    wire [ QPN_W-1:0] fr_qpn = fr_rsp ? rsp_head_qpn : req_head_qpn;
+
     omr_txb_emitter #(
         .DATA_W     (DATA_W),
+        .QPN_W      (QPN_W),
         .LINE_W     (LINE_W),
         .NMSG_W     (NMSG_W),
         .NB_W       (NB_W),
@@ -899,6 +910,8 @@ module omr_tx_builder #(
         .cfg_src_mac      (cfg_src_mac),
         .cfg_src_ip       (cfg_src_ip),
         .cfg_udp_port     (cfg_udp_port),
+        .s_end_valid      (end_valid),
+        .s_end_qpn        (end_qpn),
         .s_frame_valid    (fr_valid),
         .s_frame_ready    (fr_ready),
         .s_frame_ack      (fr_ack),
@@ -924,6 +937,7 @@ module omr_tx_builder #(
         .s_frame_msn      (fr_msn),
         .s_frame_synd     (fr_synd),
         .s_frame_rqpn     (fr_rqpn),
+        .s_frame_qpn      (fr_qpn),
         .m_buf_rd_en      (buf_rd_en),
         .m_buf_rd_addr    (buf_rd_addr),
         .m_buf_rd_data    (buf_rd_data),

@@ -6,7 +6,9 @@
 // and payload, read from the buffer or, for an ACK, rebuilt from its record) rotated up by the
 // header length mod DATA_W/8 and merged with the previous message beat, and the CRC trailer
 // (least significant byte first) placed at its frame offset. tkeep is all ones except on the last
-// beat. A frame whose gather had a DMA error is dropped (its lines are freed, nothing is sent).
+// beat. A frame whose gather had a DMA error, or that a QP notice ended, is dropped (its lines
+// are freed, nothing is sent); a request or read-response frame taken but whose first beat has
+// not been issued is dropped likewise when a notice served names its QPN (s_frame_qpn copy).
 // Pipeline: E0 issues a beat (buffer read, header/CRC overlay) when the output FIFO has a credit;
 // E1 merges into the output FIFO (omr_fifo_sync, OUT_DEPTH flops) that feeds the MAC-side FIFO.
 // Within a frame nothing but output space stops E0, so a started frame never starves the MAC.
@@ -16,6 +18,7 @@
 
 module omr_txb_emitter #(
     parameter integer DATA_W      = 512,
+    parameter integer QPN_W       = 14,
     parameter integer LINE_W      = 9,
     parameter integer NMSG_W      = 7,
     parameter integer NB_W        = 7,
@@ -29,6 +32,9 @@ module omr_txb_emitter #(
     input  wire [      `OMR_MAC_W-1:0] cfg_src_mac,
     input  wire [       `OMR_IP_W-1:0] cfg_src_ip,
     input  wire [ `OMR_UDP_PORT_W-1:0] cfg_udp_port,
+    // QP notice served (omr_qp_notice)
+    input  wire                        s_end_valid,
+    input  wire [           QPN_W-1:0] s_end_qpn,
     // Next frame
     input  wire                        s_frame_valid,
     output wire                        s_frame_ready,
@@ -55,6 +61,7 @@ module omr_txb_emitter #(
     input  wire [      `OMR_MSN_W-1:0] s_frame_msn,
     input  wire [     `OMR_SYND_W-1:0] s_frame_synd,
     input  wire [`OMR_QPN_FIELD_W-1:0] s_frame_rqpn,
+    input  wire [           QPN_W-1:0] s_frame_qpn,
     // Packet-buffer read port and line release
     output wire                        m_buf_rd_en,
     output wire [          LINE_W-1:0] m_buf_rd_addr,
@@ -133,8 +140,13 @@ module omr_txb_emitter #(
     reg  [NMSG_W-1:0] msg_cnt_reg;
     reg  [  NB_W-1:0] beat_reg;
     reg  [ECNT_W-1:0] ecnt_reg;
+    reg  [ QPN_W-1:0] qpn_reg;
 
-    wire              issue = active_reg && (ecnt_reg != ECNT_FULL);
+    // A request or read-response frame taken whose first beat has not been issued is ended by a
+    // notice served now that names its QPN: no beat of it is issued, its lines are freed
+    wire              end_match = s_end_valid && (qpn_reg == s_end_qpn);
+    wire              cancel = active_reg && !ack_reg && (beat_reg == {NB_W{1'b0}}) && end_match;
+    wire              issue = active_reg && (ecnt_reg != ECNT_FULL) && !cancel;
     wire              last_issue = issue && (beat_reg == nbeats_m1_reg);
     wire              boundary = !active_reg || last_issue;
     wire              load = s_frame_valid && s_frame_ready;
@@ -171,7 +183,7 @@ module omr_txb_emitter #(
             active_reg <= 1'b0;
         end else if (start) begin
             active_reg <= 1'b1;
-        end else if (last_issue) begin
+        end else if (last_issue || cancel) begin
             active_reg <= 1'b0;
         end
     end
@@ -191,6 +203,7 @@ module omr_txb_emitter #(
             msn_reg       <= s_frame_msn;
             synd_reg      <= s_frame_synd;
             rqpn_reg      <= s_frame_rqpn;
+            qpn_reg       <= s_frame_qpn;
             nmsg_reg      <= s_frame_ack ? ACK_NMSG : s_frame_nmsg;
         end
     end
@@ -242,8 +255,10 @@ module omr_txb_emitter #(
         end
     end
 
-    // Release the frame's lines after its last buffer read has been issued
-    assign m_free_valid = (last_issue && !ack_reg) || drop;
+    // Release the frame's lines after its last buffer read has been issued, or when it is
+    // dropped or ended before its first beat (never two in one cycle: no frame is taken while
+    // one is active, and an ended frame issues no beat)
+    assign m_free_valid = (last_issue && !ack_reg) || drop || cancel;
     assign m_free_rsp   = drop ? s_frame_rsp : rsp_reg;
     assign m_free_lines = drop ? s_frame_nmsg : nmsg_reg;
 
@@ -401,17 +416,20 @@ module omr_txb_emitter #(
         .level  (fifo_level_unused)
     );
 
-    assign m_tx_data     = fifo_out[OUT_W-1-:DATA_W];
-    assign m_tx_keep     = fifo_out[1+:BB];
-    assign m_tx_last     = fifo_out[0];
+    assign m_tx_data = fifo_out[OUT_W-1-:DATA_W];
+    assign m_tx_keep = fifo_out[1+:BB];
+    assign m_tx_last = fifo_out[0];
 
     // ---------------------------------------------------------------------------------------------
     // Events
     // ---------------------------------------------------------------------------------------------
-    assign evt_req_frame = start && !s_frame_ack && !s_frame_rsp;
-    assign evt_ack_frame = start && s_frame_ack;
-    assign evt_rsp_frame = start && s_frame_rsp;
-    assign evt_drop      = drop;
+    // A frame starts with its first beat (a frame ended before it is counted as dropped)
+    wire first_issue = issue && (beat_reg == {NB_W{1'b0}});
+
+    assign evt_req_frame = first_issue && !ack_reg && !rsp_reg;
+    assign evt_ack_frame = first_issue && ack_reg;
+    assign evt_rsp_frame = first_issue && rsp_reg;
+    assign evt_drop      = drop || cancel;
     assign evt_beat      = e1_valid_reg;
     assign evt_out_stall = active_reg && (ecnt_reg == ECNT_FULL);
 

@@ -56,9 +56,10 @@ module omr_txb_frame_ring #(
     // Frame results (frame order)
     input  wire               s_res_valid,
     input  wire               s_res_err,
-    // Frame queue head taken by the emitter (sent or dropped); the head's ended flag
+    // Frame queue head taken by the emitter (sent or dropped); the head's ended flag and QPN
     input  wire               s_pop,
     output wire               head_ended,
+    output wire [  QPN_W-1:0] head_qpn,
     // QP error report
     output wire               m_qperr_valid,
     input  wire               m_qperr_ready,
@@ -355,6 +356,7 @@ module omr_txb_frame_ring #(
     assign cur_cut       = cut_reg[cur_ptr_reg];
     assign cur_k         = k_reg[cur_ptr_reg];
     assign head_ended    = ended_reg[pop_ptr_reg[AW-1:0]];
+    assign head_qpn      = qpn_reg[pop_ptr_reg[AW-1:0]];
 
 endmodule
 
