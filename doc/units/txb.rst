@@ -25,8 +25,10 @@ Module                      Function
                             message boundaries; the one CRC-32 (``omr_crc32``) and checksum tree
                             (``omr_csum_tree``) of the block
 ``omr_txb_ack_path``        ACK frames: transport header, CRC and checksum of their own
-``omr_txb_rsp_err``         read-response gather errors: ring of the accepted read-response
-                            commands' fields, QP error report and NAK of a failed frame
+``omr_txb_frame_ring``      one per class: a word per accepted command (QPN copy, ended, cut
+                            and failed flags; NAK fields for read responses) until its frame
+                            has left; QP notice compare; QP error report and NAK of a failed
+                            frame
 ``omr_txb_hdr_calc``        lengths, UDP source port, IPv4 checksum, pseudo-header sum (3 stages)
 ``omr_txb_csum_final``      joins CRC and sums per frame, completes the UDP checksum
 ``omr_txb_frame_queues``    per-class frame records and results; ACK > read response > request
@@ -48,14 +50,16 @@ messages); request frames queued 64 / 8, read-response frames 16 / 4, writer job
 2 read-response jobs and the rest (30 / 6) request jobs, each class with its own credits and job
 queue (a queue is in ``omr_ram_1r1w`` behind a two-entry output buffer only when its array is
 above 4,096 bits, where the wrapper places a macro: the request queue at enclosure-100g; else in
-flops), ACKs 8.
+flops), ACKs 8; frame rings: request ``REQ_FRAMES + 4`` words (68 / 12), read response
+``RSP_FRAMES + 4`` rounded up to a power of two (32 / 8).
 Checked at elaboration.
 
 Ports
 -----
 
 ``clk``, ``rst``, ``mac_clk``, ``mac_rst``; ``cfg_src_mac[48]``, ``cfg_src_ip[32]``,
-``cfg_udp_port[16]``; ``s_pkt_*`` (``valid``, ``ready``, ``qpn[QPN_W]``, ``opcode[8]``,
+``cfg_udp_port[16]``; the QP notice, observed: ``s_qpcfg_valid`` (a notice taken on the register
+file's ``qpcfg`` stream), ``s_qpcfg_qpn[QPN_W]``, ``s_qpcfg_state[3]``; ``s_pkt_*`` (``valid``, ``ready``, ``qpn[QPN_W]``, ``opcode[8]``,
 ``psn[24]``, ``ack_req``, ``solicited``, ``msn[24]``, ``raddr[64]``, ``rkey[32]``,
 ``msg_len[32]``, ``imm[32]``, ``payload_len[13]``, ``nslices[5]``, ``dmac[48]``, ``dip[32]``,
 ``vlan_en``, ``vlan_tci[16]``, ``rqpn[24]``, ``sport[16]``, ``dscp[6]``); ``s_slice_*``
@@ -170,29 +174,66 @@ byte, ``tlast``, ``tuser`` = 1: discard) before anything else is sent. A frame s
 the FIFO is flushed whole. ``tuser`` is set on no other beat.
 
 A frame whose gather had an error (``rd_data err``) is dropped whole: its lines are freed and
-nothing is sent (event 3). A request frame's gather error is reported on the QP error stream
-(``m_qperr_valid``, ``m_qperr_ready``, ``qpn``, status 8) to the completion unit: the QPN (from a
-queue of the accepted commands' QPNs, in frame order) is pushed into a report queue of
-``REQ_FRAMES + 4`` entries, which holds it until taken. A request command is admitted
-(``s_pkt_ready``) only while the accepted commands without a result plus the reports waiting
-leave an entry free (a 2-level add and compare of the two queue levels), so every failed frame
-finds room and no report is lost; reports that the completion unit has not taken hold only
-new request commands.
+nothing is sent (event 3). Each class has a frame ring (``omr_txb_frame_ring``): every accepted
+command writes a word (its QPN in flops; for a read response also its PSN, MSN and destination
+bundle, in an ``omr_ram_1r1w``), and the word is released only after its frame has left the
+frame queue (sent or dropped) and any report of it has been taken. Each frame result (in frame
+order) marks its word failed or not; a report pointer follows the results one word per cycle: a
+word that did not fail (or that a QP notice ended, below) is passed at once; a failed word is read
+and held in registers until its report (and NAK) have been taken. A command is accepted only
+while its class's ring has a word free (request: ``REQ_FRAMES + 4`` words against at most
+``REQ_FRAMES`` admitted frames, 2 commands in the command slice and one word being released), so
+every failed frame has its word and no report or NAK is lost; words that wait to be taken hold only
+new commands of their class.
 
-A read-response frame's gather error (:doc:`../transport`, Read-response gather errors) gives a
-QP error report on the same stream (status 8) and a NAK remote operational error (syndrome
-0x63, PSN of the dropped packet, the Read's MSN, its destination bundle) through the ACK path.
-``omr_txb_rsp_err`` writes each accepted read-response command's QPN, PSN, MSN and destination
-bundle into a ring of ``RSP_ERR_DEPTH`` words (``RSP_FRAMES + 4`` rounded up to a power of two:
-32 at enclosure-100g, 8 at boot-25g; an ``omr_ram_1r1w``); each read-response frame result (in
-frame order) marks its word failed or not. A release pointer follows the results one word per
-cycle: a word that did not fail is freed at once; a failed word is read and held in a register
-until the report and the NAK have both been taken, then freed. A read-response command is
-admitted only while a word is free, so every failed frame has its word and no report or NAK is
-lost; words waiting to be taken hold only new read-response commands. The report stream takes a
-request report first; a report offered and not taken stays selected until taken. The NAK goes
-into the ACK path ahead of the responder's ``ackq`` (``ackq`` waits while a NAK is offered), so
-it needs no buffer space and never waits behind request or read-response data.
+A request frame's gather error is reported on the QP error stream (``m_qperr_valid``,
+``m_qperr_ready``, ``qpn``, status 8) to the completion unit. A read-response frame's gather
+error (:doc:`../transport`, Read-response gather errors) gives a QP error report on the same
+stream (status 8) and a NAK remote operational error (syndrome 0x63, PSN of the dropped packet,
+the Read's MSN, its destination bundle) through the ACK path. The report stream takes a request
+report first; a report offered and not taken stays selected until taken. The NAK goes into the
+ACK path ahead of the responder's ``ackq`` (``ackq`` waits while a NAK is offered), so it needs
+no buffer space and never waits behind request or read-response data.
+
+QP notice
+---------
+
+``s_qpcfg_*`` observes the QP notices (Architecture document, "QP notice"). A notice whose state is
+not ready-to-send is registered (``omr_qp_notice``) and served the next cycle; it ends every
+request and read-response frame of its QPN that the builder holds and whose first beat has not
+been issued towards the MAC FIFO. An ended frame is gathered no further, is not sent, gives no QP
+error report and no NAK, and frees its lines, frame and job credits and ring word as a dropped
+frame does; it is counted as a dropped frame (event 3). A ready-to-send notice ends nothing.
+The compare is per entry, on copies of the QPN (no QPN-indexed state):
+
+* Frame rings: one comparator per word sets the ended flag of every word of the QPN. A command
+  accepted in the serving cycle is ended too, and so is one offered in that cycle and accepted
+  later (its valid was raised before the notice, so it stays offered).
+* A command not yet admitted is admitted as usual (it takes its lines and credits), but its
+  sequencer issues none of its slice reads: it takes its slices and discards them, and the ring
+  word records a cut before any read.
+* The packet a sequencer holds (its own QPN copy): from the cycle the notice is served no further
+  slice read is issued (not even one offered in that cycle), its remaining slices are discarded,
+  and the number of reads issued is written to the word (cut). Reads already issued are drained:
+  the writer takes their data and ends the message after the last of them, with that beat, or,
+  when the cut comes after that data was taken, in one terminal cycle that writes the bytes held
+  (at least one, as the CRC's last beat needs). A writer job cut before any read starts without
+  waiting for gather data and writes only the transport header. So the job, CRC, checksum and
+  result streams stay in step, and the message never grows past its lines.
+* A frame written or being written completes its message and result; the emitter drops it at the
+  head of its queue from its word's ended flag, as a failed frame. No request or read-response
+  frame is offered to the emitter in the cycle a notice is served, so the flag it reads counts
+  that notice.
+* A frame the emitter has taken whose first beat has not been issued (waiting for output credit):
+  the emitter's copy of its QPN matches and the frame is dropped the same way (its lines freed,
+  no beat issued). A frame whose first beat was issued (into the emitter's output FIFO of 4
+  beats, which feeds the MAC FIFO) is sent whole: a frame is never cut.
+* Reports: a failed word that is ended gives no report and no NAK; one already offered (valid
+  raised) is held until taken.
+
+Commands of the QPN accepted after the notice was served are built as usual (the units before
+the builder end their own work, and the new life's commands come after the ready-to-send
+notice). ACK frames are not ended.
 
 Hazards and how they are handled
 --------------------------------
@@ -205,7 +246,11 @@ Hazards and how they are handled
 * The emitter loads the next frame in the cycle of the previous frame's last beat; each beat
   carries its own overlay and flags down the pipeline, so there is no idle cycle between frames.
 * A dropped frame is taken only while the emitter is idle, so its line release never meets the
-  release of a frame ending in the same cycle (one release port).
+  release of a frame ending in the same cycle (one release port); a frame ended before its first
+  beat issues no beat, and no frame is taken while it is loaded.
+* A ring word's cut is written while its sequencer holds the packet, so before its frame's
+  result, and its word is released only after the report pointer and the frame queue have both
+  passed it, so the emitter's flag and a waiting report always find their word.
 * Configuration inputs are used at admission (IP addresses, port in the checksums) and at
   emission (header image): change them only while the builder is idle.
 
@@ -231,10 +276,10 @@ Counter events (``evt``, index ``OMR_EVT_TXB_LSB + bit``)
 === ===========================================================================================
 Bit Event (one pulse per occurrence, registered)
 === ===========================================================================================
-0   request frame started
-1   ACK frame started
-2   read-response frame started
-3   frame dropped after a gather error
+0   request frame started (its first beat issued)
+1   ACK frame started (its first beat issued)
+2   read-response frame started (its first beat issued)
+3   frame dropped: its gather had an error, or a QP notice ended it
 4   gather read request issued (``rd_req`` or ``rsp_rd_req`` handshake; one pulse when both
     happen in one cycle)
 5   cycle in which a command waits for packet-buffer space
@@ -253,10 +298,45 @@ slices only for an admitted packet of that class, credit bounds), ``omr_txb_pkt_
 within used lines, ring bounds), ``omr_txb_frame_queues_chk`` (no queue overflow, one-hot frame
 select), ``omr_txb_emitter_chk`` (output credits, no output FIFO overflow, beat counter, drops only
 while idle), ``omr_txb_writer_chk`` (each class's gather data only in a payload phase of that
-class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow).
+class, no join FIFO overflow), ``omr_txb_ack_path_chk`` (ACK credits, no join FIFO overflow), ``omr_txb_frame_ring_chk``
+(acceptance only with a word free; results, frame-queue pops and the report pointer never pass
+the words before them; a cut names fewer than 16 reads; report and NAK held until taken).
 
 What was run
 ------------
+
+With the frame rings and the QP notice (``omr_txb_frame_ring``):
+
+* ``make lint`` and ``make elab``: clean.
+* ``syn/synth_units.sh 1`` (the OpenROAD flow, boot-25g, slow corner, before placement):
+  124,696 cells, 23,389 flip-flops, 4 macros, 19,004 um^2, worst setup slack +458.2 ps on
+  core_clk and +1,965.9 ps on mac_clk; the unit's input-to-output path from ``s_rd_data_valid``
+  to ``s_rsp_rd_data_ready`` (the writer's job choice) -366.9 ps, 2 failing endpoints. The
+  version before this change, run the same way: 124,233 cells, 23,207 flip-flops, 18,929 um^2,
+  +433.2 ps, +1,965.9 ps, that path -435.2 ps (2 failing). enclosure-100g was not synthesized.
+* Top-level runs (their seeds in the run list), passing: ``top/write_basic_boot``,
+  ``top/write_basic_16sge_boot``, ``top/write_random_boot``, ``top/write_backpressure_boot``,
+  ``top/write_reset_cut_core_a_boot``, ``top/write_basic_enc``, ``top/axi_err_gather_boot``,
+  ``top/axi_err_gather_decerr_boot``, ``top/axi_err_gather_enc`` (request gather errors through
+  the request ring's reports), ``top/read_gather_err_boot`` (a read-response gather error's report
+  and NAK), ``top/read_resp_boot``, ``top/read_resp_enc``, ``top/read_dup_boot``,
+  ``top/rdsmoke_mix_boot``, ``top/read_req_random_boot``, ``top/read_req_random_enc``,
+  ``top/aeq_full_qperr_boot``, every ``top/*recreate*`` run but the three listed as known
+  failures (which failed with their listed signatures), ``top/lat_ack_enc`` (56.32 cycles,
+  target 60), ``top/tput_4k_64qp_enc`` (0.00 % idle, target under 3 %) and
+  ``top/tput_64b_256qp_enc`` (4.14 cycles per packet, target 5).
+* No top-level test of the repository ends frames of a QP in the builder; a private smoke bench
+  (not in the repository) drove the unit alone at both configurations' parameters: request and
+  read-response commands of three QPs (0 to one MTU, 1 to 4 slices), both DMA clients modelled
+  with random latency and gather errors, random ``tready`` with long stalls, and up to 80
+  notices (reset or error state, each followed by a ready-to-send one) for one QP. It checked
+  every frame sent byte for byte, that no frame of an ended command started after its notice,
+  that no slice read of it was issued after the notice, the report and NAK counts per QP against
+  the failed commands (ended and not), and that rings, lines and credits were all free at the
+  end; it reached every case above (a cut after reads and before any, at admission, the
+  writer's terminal cycle, the emitter's drop before the first beat). 24 runs at boot-25g and 9
+  at enclosure-100g parameters passed; with the notice input tied off (the builder's earlier
+  behaviour) it failed (frames of ended commands sent, slice reads after the notice).
 
 With the read-response gather error ring (``omr_txb_rsp_err``):
 
@@ -324,3 +404,10 @@ Not built or known weak
   dropped by the responder once the completion unit has set the error state.
 * An ACK arriving just after a frame started waits for that frame (up to 4,178 bytes, about 134
   core_clk cycles at 100 Gb/s).
+* A QP notice does not end ACK frames of its QPN queued in the ACK path (up to 8), nor the NAK
+  of a read-response gather error once the ACK path has taken it: they are sent.
+* The QP error flush does not end frames here: packet commands of a flushed QP that the builder
+  has already taken are still gathered and sent after its WQEs were flushed. Ending them would
+  need the completion unit's flush requests as a second notice source on every compare (the
+  flush stream has its own ready, shared by the requester ACK handling and the scheduler), not
+  the QP notice's compare; not done.
