@@ -1,15 +1,16 @@
 // tb_qp_notice: self-checking test of omr_qp_notice (input register of the QP notice) against
 // a software model written from the Common cells document, omr_qp_notice: a notice taken
-// (s_valid) whose state is not ready-to-send sets end_valid in exactly the next cycle, with
-// that notice's QPN in end_qpn; a ready-to-send notice ends nothing; end_valid is low after
-// reset. Every 3-bit state code is drawn (the four named states and the undefined codes, which
-// are not ready-to-send and so end the QP's work).
+// (s_valid) sets, in exactly the next cycle and with that notice's QPN in end_qpn, end_valid
+// when its state is reset or init, and stop_valid when its state is not ready-to-send (reset,
+// init, error and the undefined codes); a ready-to-send notice sets neither; both are low after
+// reset. Every 3-bit state code is drawn (the four named states and the undefined codes).
 // Phases: notices back to back (every cycle), spaced (random gaps of 1 to 8 idle cycles), mixed
 // at random density, reset under notices (a notice in the cycle before the reset ends nothing
 // after it), and the state held while s_valid is low (no notice, nothing ended). Checked every
-// cycle: end_valid against the model, end_qpn whenever end_valid; end_valid and end_qpn do not
-// follow s_valid, s_qpn or s_state within a cycle (registered outputs). The run fails unless
-// every state code was seen as a notice both back to back and spaced, and enough notices ended.
+// cycle: end_valid and stop_valid against the model, end_qpn whenever either is high; the
+// outputs do not follow s_valid, s_qpn or s_state within a cycle (registered outputs). The run
+// fails unless every state code was seen as a notice both back to back and spaced, and enough
+// notices ended, stopped, and stopped without ending.
 // +seed=N (default 1). A cycle watchdog ends a hung run as a failure.
 `include "omr_defs.vh"
 
@@ -27,6 +28,7 @@ module tb_qp_notice #(
     logic [     QPN_W-1:0] s_qpn = '0;
     logic [`OMR_QPS_W-1:0] s_state = '0;
     logic                  end_valid;
+    logic                  stop_valid;
     logic [     QPN_W-1:0] end_qpn;
 
     always #5 clk = ~clk;
@@ -34,23 +36,27 @@ module tb_qp_notice #(
     omr_qp_notice #(
         .QPN_W(QPN_W)
     ) dut (
-        .clk      (clk),
-        .rst      (rst),
-        .s_valid  (s_valid),
-        .s_qpn    (s_qpn),
-        .s_state  (s_state),
-        .end_valid(end_valid),
-        .end_qpn  (end_qpn)
+        .clk       (clk),
+        .rst       (rst),
+        .s_valid   (s_valid),
+        .s_qpn     (s_qpn),
+        .s_state   (s_state),
+        .end_valid (end_valid),
+        .stop_valid(stop_valid),
+        .end_qpn   (end_qpn)
     );
 
     // Model: what the register must show in the cycle after a sampled clock edge
-    bit exp_valid = 1'b0;
+    bit exp_end = 1'b0;
+    bit exp_stop = 1'b0;
     logic [QPN_W-1:0] exp_qpn;
     int errors = 0;
     int cycle = 0;
     int seed = 1;
     int n_notices = 0;
     int n_ends = 0;
+    int n_stops = 0;
+    int n_stop_only = 0;  // stop_valid without end_valid (error state, undefined codes)
     int n_rts = 0;
     bit back_to_back = 1'b0;  // the current phase drives a notice every cycle
     bit prev_valid = 1'b0;  // s_valid in the cycle before
@@ -71,17 +77,23 @@ module tb_qp_notice #(
             $finish;
         end
         if (!rst) begin
-            if (end_valid !== exp_valid)
-                fail($sformatf("end_valid %b, expected %b", end_valid, exp_valid));
-            if (exp_valid && end_valid === 1'b1 && end_qpn !== exp_qpn)
+            if (end_valid !== exp_end)
+                fail($sformatf("end_valid %b, expected %b", end_valid, exp_end));
+            if (stop_valid !== exp_stop)
+                fail($sformatf("stop_valid %b, expected %b", stop_valid, exp_stop));
+            if ((exp_end || exp_stop) && end_qpn !== exp_qpn)
                 fail($sformatf("end_qpn 0x%0h, expected 0x%0h", end_qpn, exp_qpn));
             if (end_valid === 1'b1) n_ends++;
+            if (stop_valid === 1'b1) n_stops++;
+            if (stop_valid === 1'b1 && end_valid === 1'b0) n_stop_only++;
         end
         // what the outputs must be after this edge
         if (rst) begin
-            exp_valid = 1'b0;
+            exp_end  = 1'b0;
+            exp_stop = 1'b0;
         end else begin
-            exp_valid = s_valid && (s_state != `OMR_QPS_RTS);
+            exp_end  = s_valid && (s_state == `OMR_QPS_RESET || s_state == `OMR_QPS_INIT);
+            exp_stop = s_valid && (s_state != `OMR_QPS_RTS);
             if (s_valid) begin
                 exp_qpn = s_qpn;
                 n_notices++;
@@ -113,22 +125,24 @@ module tb_qp_notice #(
         // Probe: registered outputs must not follow the inputs within a cycle
         if ($urandom_range(0, 3) == 0) begin
             logic                  v_seen;
+            logic                  p_seen;
             logic [     QPN_W-1:0] q_seen;
             logic                  sv;
             logic [     QPN_W-1:0] sq;
             logic [`OMR_QPS_W-1:0] ss;
             #1;
             v_seen  = end_valid;
+            p_seen  = stop_valid;
             q_seen  = end_qpn;
             sv      = s_valid;
             sq      = s_qpn;
             ss      = s_state;
             s_valid = ~sv;
             s_qpn   = ~sq;
-            s_state = (ss == `OMR_QPS_RTS) ? `OMR_QPS_ERROR : `OMR_QPS_RTS;
+            s_state = (ss == `OMR_QPS_RTS) ? `OMR_QPS_RESET : `OMR_QPS_RTS;
             #1;
-            if (end_valid !== v_seen || end_qpn !== q_seen)
-                fail("end_valid/end_qpn follow the notice within a cycle");
+            if (end_valid !== v_seen || stop_valid !== p_seen || end_qpn !== q_seen)
+                fail("end_valid/stop_valid/end_qpn follow the notice within a cycle");
             s_valid = sv;
             s_qpn   = sq;
             s_state = ss;
@@ -152,7 +166,8 @@ module tb_qp_notice #(
         repeat (3) @(negedge clk);
         rst = 1'b0;
         #1;
-        if (end_valid !== 1'b0) fail("end_valid high after a reset");
+        if (end_valid !== 1'b0 || stop_valid !== 1'b0)
+            fail("end_valid/stop_valid high after a reset");
     endtask
 
     initial begin
@@ -165,7 +180,8 @@ module tb_qp_notice #(
         repeat (3) @(negedge clk);
         rst = 1'b0;
         #1;
-        if (end_valid !== 1'b0) fail("end_valid high after reset");
+        if (end_valid !== 1'b0 || stop_valid !== 1'b0)
+            fail("end_valid/stop_valid high after reset");
 
         // Back to back: a notice every cycle, in runs of 2 to 40
         for (int r = 0; r < CYCLES / 80; r++) begin
@@ -199,9 +215,15 @@ module tb_qp_notice #(
                  seen_b2b[s],
                  seen_spaced[s]
                  ));
-        if (n_ends < CYCLES / 8) fail($sformatf("only %0d notices ended work", n_ends));
-        $display("tb_qp_notice: QPN_W %0d, %0d notices (%0d ready-to-send), %0d ended", QPN_W,
-                 n_notices, n_rts, n_ends);
+        // About 9,000 notices at CYCLES 20,000: 2/8 of them end, 7/8 stop, 5/8 stop only
+        if (n_ends < CYCLES / 16) fail($sformatf("only %0d notices ended work", n_ends));
+        if (n_stops < CYCLES / 4) fail($sformatf("only %0d notices stopped work", n_stops));
+        if (n_stop_only < CYCLES / 8)
+            fail($sformatf("only %0d notices stopped work without ending it", n_stop_only));
+        $display("tb_qp_notice: QPN_W %0d, %0d notices (%0d ready-to-send)", QPN_W, n_notices,
+                 n_rts);
+        $display("tb_qp_notice: %0d ended, %0d stopped (%0d without ending)", n_ends, n_stops,
+                 n_stop_only);
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
         $finish;
