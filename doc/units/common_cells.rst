@@ -176,7 +176,9 @@ Checker        handshake rules on both sides (the presented head never withdrawn
                presented then)
 Test           ``tb_fifo_end`` against a queue model with ended bits: random pushes, pops and
                strobes of few keys, strobes at the presented head, on a push of the same key
-               and on an empty FIFO
+               and on an empty FIFO, reset under traffic; ``m_valid``, ``m_key``, ``m_data``,
+               ``drop`` and ``s_ready`` checked every cycle, no input-to-output path. 4 runs:
+               depths 2, 3, 4 and 16, keys of 14, 6 and 1 bits
 ============== =================================================================================
 
 omr_fifo_async
@@ -324,7 +326,8 @@ Checker        ``end_valid`` is the previous cycle's ``s_valid`` with the reset 
                ``stop_valid`` with a state other than ready-to-send; ``end_qpn`` is then that
                notice's QPN
 Test           ``tb_qp_notice`` against a software model of the register: random notices of
-               every state, back to back and spaced
+               every state code 0 to 7, back to back and spaced, reset under notices; 3 runs:
+               ``QPN_W`` 14, 6 and 1
 ============== =================================================================================
 
 omr_arb_rr
