@@ -74,6 +74,7 @@ module tb_fifo_end #(
     int out_pct = 50;
     int end_pct = 20;
     bit first_after_reset = 1'b1;
+    bit reset_seen = 1'b0;  // a reset edge came: the outputs are defined
     bit s_taken = 1'b0;  // the last edge took the push offered
     bit prev_drop = 1'b0;
     bit measuring = 1'b0;
@@ -114,15 +115,11 @@ module tb_fifo_end #(
             $display("TEST FAILED: watchdog after %0d cycles", cycle);
             $finish;
         end
-        if (rst) begin
-            model.delete();
-            first_after_reset = 1'b1;
-            s_taken           = 1'b0;
-            prev_drop         = 1'b0;
-            kept_pending      = 1'b0;
-        end else begin
-            exp_valid = (model.size() > 0) && !model[0].ended;
-            exp_drop  = (model.size() > 0) && model[0].ended;
+        // The outputs seen at this edge were set by the previous one: checked from the first
+        // reset edge on, so the cycle in which a reset starts is checked too
+        exp_valid = (model.size() > 0) && !model[0].ended;
+        exp_drop  = (model.size() > 0) && model[0].ended;
+        if (reset_seen) begin
             if (m_valid !== exp_valid)
                 fail($sformatf(
                      "m_valid %b, expected %b (%0d held)", m_valid, exp_valid, model.size()));
@@ -136,10 +133,19 @@ module tb_fifo_end #(
                      model[0].key,
                      model[0].data
                      ));
-            // s_ready is a register: it may rise one cycle after reset ends
+            // s_ready is a register: it may rise one cycle after a reset edge
             if (s_ready !== (model.size() < DEPTH) && !(first_after_reset && s_ready === 1'b0))
                 fail($sformatf(
                      "s_ready %b with %0d of %0d entries held", s_ready, model.size(), DEPTH));
+        end
+        if (rst) begin
+            model.delete();
+            reset_seen        = 1'b1;
+            first_after_reset = 1'b1;
+            s_taken           = 1'b0;
+            prev_drop         = 1'b0;
+            kept_pending      = 1'b0;
+        end else begin
             first_after_reset = 1'b0;
             pushed            = s_valid && (s_ready === 1'b1);
             s_taken           = pushed;

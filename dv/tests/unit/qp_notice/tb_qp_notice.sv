@@ -1,22 +1,24 @@
 // tb_qp_notice: self-checking test of omr_qp_notice (input register of the QP notice) against
 // a software model written from the Common cells document, omr_qp_notice: a notice taken
-// (s_valid) sets, in exactly the next cycle and with that notice's QPN in end_qpn, end_valid
-// when its state is reset or init, and stop_valid when its state is not ready-to-send (reset,
-// init, error and the undefined codes); a ready-to-send notice sets neither; both are low after
-// reset. Every 3-bit state code is drawn (the four named states and the undefined codes).
+// (s_valid) sets end_valid in exactly the next cycle, with that notice's QPN in end_qpn, when
+// its state is reset or init, or, with STOP_ON_ERROR 1, any state other than ready-to-send
+// (error and the undefined codes too); a ready-to-send notice ends nothing; end_valid is low
+// after reset. Every 3-bit state code is drawn (the four named states and the undefined codes).
 // Phases: notices back to back (every cycle), spaced (random gaps of 1 to 8 idle cycles), mixed
 // at random density, reset under notices (a notice in the cycle before the reset ends nothing
 // after it), and the state held while s_valid is low (no notice, nothing ended). Checked every
-// cycle: end_valid and stop_valid against the model, end_qpn whenever either is high; the
-// outputs do not follow s_valid, s_qpn or s_state within a cycle (registered outputs). The run
-// fails unless every state code was seen as a notice both back to back and spaced, and enough
-// notices ended, stopped, and stopped without ending.
+// cycle: end_valid against the model, end_qpn whenever it is high; the outputs do not follow
+// s_valid, s_qpn or s_state within a cycle (registered outputs). The run fails unless every
+// state code was seen as a notice both back to back and spaced, and enough notices of the reset
+// or init state ended work and enough of the other states other than ready-to-send ended work
+// (STOP_ON_ERROR 1) or ended nothing (STOP_ON_ERROR 0).
 // +seed=N (default 1). A cycle watchdog ends a hung run as a failure.
 `include "omr_defs.vh"
 
 module tb_qp_notice #(
-    parameter int QPN_W  = 14,
-    parameter int CYCLES = 20000
+    parameter int QPN_W         = 14,
+    parameter int STOP_ON_ERROR = 0,
+    parameter int CYCLES        = 20000
 );
 
     localparam int WATCHDOG_CYCLES = 4 * CYCLES + 10000;
@@ -28,38 +30,41 @@ module tb_qp_notice #(
     logic [     QPN_W-1:0] s_qpn = '0;
     logic [`OMR_QPS_W-1:0] s_state = '0;
     logic                  end_valid;
-    logic                  stop_valid;
     logic [     QPN_W-1:0] end_qpn;
 
     always #5 clk = ~clk;
 
     omr_qp_notice #(
-        .QPN_W(QPN_W)
+        .QPN_W        (QPN_W),
+        .STOP_ON_ERROR(STOP_ON_ERROR)
     ) dut (
-        .clk       (clk),
-        .rst       (rst),
-        .s_valid   (s_valid),
-        .s_qpn     (s_qpn),
-        .s_state   (s_state),
-        .end_valid (end_valid),
-        .stop_valid(stop_valid),
-        .end_qpn   (end_qpn)
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_valid),
+        .s_qpn    (s_qpn),
+        .s_state  (s_state),
+        .end_valid(end_valid),
+        .end_qpn  (end_qpn)
     );
 
     // Model: what the register must show in the cycle after a sampled clock edge
     bit exp_end = 1'b0;
-    bit exp_stop = 1'b0;
+    bit exp_life = 1'b0;  // the notice that decided exp_end was of the reset or init state
+    bit exp_other = 1'b0;  // ... of the error state or an undefined code
+    logic [`OMR_QPS_W-1:0] exp_state;
     logic [QPN_W-1:0] exp_qpn;
     int errors = 0;
     int cycle = 0;
     int seed = 1;
     int n_notices = 0;
     int n_ends = 0;
-    int n_stops = 0;
-    int n_stop_only = 0;  // stop_valid without end_valid (error state, undefined codes)
+    int n_life_ends = 0;  // notices of the reset or init state that ended work
+    int n_other = 0;  // notices of the error state or an undefined code
+    int n_other_ends = 0;  // of those, the ones that ended work
     int n_rts = 0;
     bit back_to_back = 1'b0;  // the current phase drives a notice every cycle
     bit prev_valid = 1'b0;  // s_valid in the cycle before
+    bit prev_rst = 1'b1;  // rst at the previous edge
     int seen_b2b[NSTATES];
     int seen_spaced[NSTATES];
 
@@ -76,24 +81,29 @@ module tb_qp_notice #(
             $display("TEST FAILED: watchdog after %0d cycles", cycle);
             $finish;
         end
-        if (!rst) begin
+        // The outputs seen at this edge were set by the previous one: checked when it was out
+        // of reset, so the cycle after a notice is checked even when a reset starts in it
+        if (!prev_rst) begin
             if (end_valid !== exp_end)
-                fail($sformatf("end_valid %b, expected %b", end_valid, exp_end));
-            if (stop_valid !== exp_stop)
-                fail($sformatf("stop_valid %b, expected %b", stop_valid, exp_stop));
-            if ((exp_end || exp_stop) && end_qpn !== exp_qpn)
+                fail($sformatf(
+                     "end_valid %b, expected %b (state %0d)", end_valid, exp_end, exp_state));
+            if (exp_end && end_qpn !== exp_qpn)
                 fail($sformatf("end_qpn 0x%0h, expected 0x%0h", end_qpn, exp_qpn));
             if (end_valid === 1'b1) n_ends++;
-            if (stop_valid === 1'b1) n_stops++;
-            if (stop_valid === 1'b1 && end_valid === 1'b0) n_stop_only++;
+            if (end_valid === 1'b1 && exp_life) n_life_ends++;
+            if (end_valid === 1'b1 && exp_other) n_other_ends++;
         end
         // what the outputs must be after this edge
         if (rst) begin
-            exp_end  = 1'b0;
-            exp_stop = 1'b0;
+            exp_end   = 1'b0;
+            exp_life  = 1'b0;
+            exp_other = 1'b0;
         end else begin
-            exp_end  = s_valid && (s_state == `OMR_QPS_RESET || s_state == `OMR_QPS_INIT);
-            exp_stop = s_valid && (s_state != `OMR_QPS_RTS);
+            exp_life  = s_valid && (s_state == `OMR_QPS_RESET || s_state == `OMR_QPS_INIT);
+            exp_other = s_valid && !exp_life && (s_state != `OMR_QPS_RTS);
+            exp_end   = exp_life || (exp_other && (STOP_ON_ERROR != 0));
+            exp_state = s_state;
+            if (exp_other) n_other++;
             if (s_valid) begin
                 exp_qpn = s_qpn;
                 n_notices++;
@@ -103,6 +113,7 @@ module tb_qp_notice #(
             end
         end
         prev_valid = !rst && s_valid;
+        prev_rst   = rst;
     end
 
     function automatic logic [QPN_W-1:0] random_qpn();
@@ -125,14 +136,12 @@ module tb_qp_notice #(
         // Probe: registered outputs must not follow the inputs within a cycle
         if ($urandom_range(0, 3) == 0) begin
             logic                  v_seen;
-            logic                  p_seen;
             logic [     QPN_W-1:0] q_seen;
             logic                  sv;
             logic [     QPN_W-1:0] sq;
             logic [`OMR_QPS_W-1:0] ss;
             #1;
             v_seen  = end_valid;
-            p_seen  = stop_valid;
             q_seen  = end_qpn;
             sv      = s_valid;
             sq      = s_qpn;
@@ -141,8 +150,8 @@ module tb_qp_notice #(
             s_qpn   = ~sq;
             s_state = (ss == `OMR_QPS_RTS) ? `OMR_QPS_RESET : `OMR_QPS_RTS;
             #1;
-            if (end_valid !== v_seen || stop_valid !== p_seen || end_qpn !== q_seen)
-                fail("end_valid/stop_valid/end_qpn follow the notice within a cycle");
+            if (end_valid !== v_seen || end_qpn !== q_seen)
+                fail("end_valid/end_qpn follow the notice within a cycle");
             s_valid = sv;
             s_qpn   = sq;
             s_state = ss;
@@ -166,8 +175,7 @@ module tb_qp_notice #(
         repeat (3) @(negedge clk);
         rst = 1'b0;
         #1;
-        if (end_valid !== 1'b0 || stop_valid !== 1'b0)
-            fail("end_valid/stop_valid high after a reset");
+        if (end_valid !== 1'b0) fail("end_valid high after a reset");
     endtask
 
     initial begin
@@ -180,8 +188,7 @@ module tb_qp_notice #(
         repeat (3) @(negedge clk);
         rst = 1'b0;
         #1;
-        if (end_valid !== 1'b0 || stop_valid !== 1'b0)
-            fail("end_valid/stop_valid high after reset");
+        if (end_valid !== 1'b0) fail("end_valid high after reset");
 
         // Back to back: a notice every cycle, in runs of 2 to 40
         for (int r = 0; r < CYCLES / 80; r++) begin
@@ -215,15 +222,17 @@ module tb_qp_notice #(
                  seen_b2b[s],
                  seen_spaced[s]
                  ));
-        // About 9,000 notices at CYCLES 20,000: 2/8 of them end, 7/8 stop, 5/8 stop only
-        if (n_ends < CYCLES / 16) fail($sformatf("only %0d notices ended work", n_ends));
-        if (n_stops < CYCLES / 4) fail($sformatf("only %0d notices stopped work", n_stops));
-        if (n_stop_only < CYCLES / 8)
-            fail($sformatf("only %0d notices stopped work without ending it", n_stop_only));
-        $display("tb_qp_notice: QPN_W %0d, %0d notices (%0d ready-to-send)", QPN_W, n_notices,
-                 n_rts);
-        $display("tb_qp_notice: %0d ended, %0d stopped (%0d without ending)", n_ends, n_stops,
-                 n_stop_only);
+        // About 9,000 notices at CYCLES 20,000: 2/8 of them reset or init, 5/8 error or undefined
+        if (n_life_ends < CYCLES / 16)
+            fail($sformatf("only %0d reset or init notices ended work", n_life_ends));
+        if (n_other < CYCLES / 8)
+            fail($sformatf("only %0d notices of the error state or undefined codes", n_other));
+        if (STOP_ON_ERROR != 0 && n_other_ends < CYCLES / 8)
+            fail($sformatf("only %0d error or undefined notices ended work", n_other_ends));
+        $display("tb_qp_notice: QPN_W %0d STOP_ON_ERROR %0d, %0d notices (%0d ready-to-send)",
+                 QPN_W, STOP_ON_ERROR, n_notices, n_rts);
+        $display("tb_qp_notice: %0d ended work: %0d reset or init, %0d of %0d error or undefined",
+                 n_ends, n_life_ends, n_other_ends, n_other);
         if (errors == 0) $display("TEST PASSED");
         else $display("TEST FAILED: %0d errors", errors);
         $finish;
