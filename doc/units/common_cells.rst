@@ -176,7 +176,9 @@ Checker        handshake rules on both sides (the presented head never withdrawn
                presented then)
 Test           ``tb_fifo_end`` against a queue model with ended bits: random pushes, pops and
                strobes of few keys, strobes at the presented head, on a push of the same key
-               and on an empty FIFO
+               and on an empty FIFO, reset under traffic; ``m_valid``, ``m_key``, ``m_data``,
+               ``drop`` and ``s_ready`` checked every cycle, no input-to-output path. 4 runs:
+               depths 2, 3, 4 and 16, keys of 14, 6 and 1 bits
 ============== =================================================================================
 
 omr_fifo_async
@@ -321,7 +323,9 @@ Latency        one cycle; ``end_valid`` is a reset register, ``end_qpn`` a regis
 Checker        ``end_valid`` is the previous cycle's ``s_valid`` with an ending state (as the
                parameter selects); ``end_qpn`` is then that notice's QPN
 Test           ``tb_qp_notice`` against a software model of the register: random notices of
-               every state value, back to back and spaced, both parameter values
+               every state value 0 to 7, back to back and spaced, reset under notices, both
+               parameter values; 4 runs: ``QPN_W`` 14, 6 and 1 with ``STOP_ON_ERROR`` 0, 14
+               with 1
 ============== =================================================================================
 
 omr_arb_rr
