@@ -376,14 +376,15 @@ module omr_ack_decide #(
         end
     end
 
+    // Loaded from the pick whenever the register may take a new request: a write-back loaded
+    // then is the picked job's; a read or nothing loaded leaves a value no push uses (a push
+    // needs a write). So the bit needs no term of the write-back decision.
     always @(posedge clk) begin
         if (rst) begin
             creq_end_reg <= 1'b0;
-        end else if (fin_load) begin
+        end else if (creq_free) begin
             creq_end_reg <= fin_hit;
-        end else if (rd_load) begin
-            creq_end_reg <= 1'b0;
-        end else if (ntc_v && creq_valid_reg && (creq_qpn_reg == ntc_qpn)) begin
+        end else if (ntc_v && (creq_qpn_reg == ntc_qpn)) begin
             creq_end_reg <= 1'b1;
         end
     end

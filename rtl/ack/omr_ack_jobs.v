@@ -169,7 +169,7 @@ module omr_ack_jobs #(
     localparam BASE_W = `OMR_ADDR_W - 6;
     // Phases
     localparam PH_W = 3;
-    localparam [PH_W-1:0] PH_FREE = 3'd0;
+    localparam [PH_W-1:0] PH_FREE = 3'd0;  // zero: the write-back pick masks a job's phase to it
     localparam [PH_W-1:0] PH_ALLOC = 3'd1;  // context read to issue
     localparam [PH_W-1:0] PH_CTX = 3'd2;  // context response awaited
     localparam [PH_W-1:0] PH_CALC = 3'd3;  // ubx from the boundary and next_psn
@@ -903,10 +903,8 @@ module omr_ack_jobs #(
                 end
                 // The write-back pick frees the job: exclusive with every case above (a picked
                 // job is in the write-back phase, not moving, not ended), and the latest signal
-                // (omr_ack_decide's load), so it is the last select
-                if (fin_j) begin
-                    ph_next[PH_W*j+:PH_W] = PH_FREE;
-                end
+                // (omr_ack_decide's load), so it is applied last, as a mask (PH_FREE is zero)
+                ph_next[PH_W*j+:PH_W] = ph_next[PH_W*j+:PH_W] & {PH_W{!fin_j}};
             end
 
             // Ended bit
