@@ -243,8 +243,8 @@ above; none of these units has ``mac_clk``.
 ========= ======= ====== ====== ================= =========== ========== =======
 Unit      Cells   Flops  Macros Area um\ :sup:`2` core_clk ps through ps failing
 ========= ======= ====== ====== ================= =========== ========== =======
-ack       106,579 11,643 0      12,995            -1,353.5    -734.0     207
-(before)  93,832  10,255 0      11,469            -1,044.2    -540.8     207
+ack       106,967 11,889 0      13,102            -1,433.5    -737.8     207
+(before)  106,579 11,643 0      12,995            -1,353.5    -734.0     207
 resp      123,399 21,333 19     20,022            +216.3      -553.8     3
 (before)  121,884 21,333 19     19,937            +206.5      -576.8     3
 seg       129,957 19,496 4      18,089            -35.7       -736.0     6
@@ -265,10 +265,16 @@ rdrsp     16,143  2,748  7      2,785             +543.5      -          0
 (before)  15,617  2,731  7      2,751             +480.3      -          0
 ========= ======= ====== ====== ================= =========== ========== =======
 
-- ``ack``: core_clk -1,353.5 ps with 203 failing endpoints; the worst path runs from the input
+- ``ack``: core_clk -1,433.5 ps with 203 failing endpoints; the worst path runs from the input
   ``rdq_free_valid`` (its 1,250 ps budget outside) through the job table ``u_jobs`` to the
-  decision register ``u_decide.creq_w15_reg``, 84 cells, none over 74 ps: logic depth. Its
-  through path: ``rdq_free_valid`` to ``m_rdq_alloc`` (4 failing endpoints).
+  decision register ``u_decide.creq_w15_reg``: logic depth. Its through path:
+  ``rdq_free_valid`` to ``m_rdq_alloc`` (4 failing endpoints). The QP notice (ended bits per job,
+  input-buffer entry, output-queue entry and placement slot; 246 flip-flops) adds no logic to
+  that path but a register term in the write-back request; the row "before" (the unit without
+  it) was synthesized again on the same machine with its figures unchanged, and the slack of the
+  same endpoint was -1,285.8 ps and -1,351.1 ps for two earlier states of the change whose
+  differences are off that path: the 80 ps are read as the synthesis' variation (not shown
+  otherwise; ACK handling document, Synthesis).
 - ``resp``: no failing endpoint on core_clk; the worst path is still from the input
   ``m_qperr_ready`` into ``u_psn`` (``u_psn/m_lk_slot``). Through: ``m_qperr_ready`` to
   ``s_rxreq_hdr_ready`` (3 failing endpoints). The QP notice input (earlier-life bits, 16 x 6

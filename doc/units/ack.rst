@@ -30,6 +30,8 @@ File                            Function
                                 error), the context request register and the output queues for
                                 wakes, timer commands and QP errors
 ``omr_ack_sel.v``               select of one job's fields by a binary index (a mux tree)
+``omr_ack_outq.v``              output queue (send CQEs, wakes, timer commands, QP errors) that
+                                drops the entries a QP notice ends ("QP notice" below)
 ``omr_ack_rsp.v``               Read response classification (two stages after the stop of a
                                 response job's walk or the pick of a merged response, or a pick
                                 in the write-back phase), the stop WQE kept per job, and the
@@ -120,7 +122,11 @@ Port                        Use
 ``m_qperr_qpn``,            the remote NAKs invalid request, remote access, remote operational,
 ``m_qperr_status``          8 for an AXI error on the WQE re-read).
 ``m_qps_drop_valid``,       one pulse per response dropped because its QP is not in
-``m_qps_drop_qpn``          ready-to-send (the RX parser's drop record, ``QP_STATE``).
+``m_qps_drop_qpn``          ready-to-send or its job was ended by a QP notice (the RX parser's
+                            drop record, ``QP_STATE``).
+``s_qpcfg_valid``,          QP notice (observed, no ready): one cycle per notice taken on the
+``s_qpcfg_qpn``,            ``qpcfg`` stream (``omr_top`` passes ``qpcfg_valid && qpcfg_ready``),
+``s_qpcfg_state``           ``qpn[QPN_W]``, ``state[3]`` (``OMR_QPS_*``); "QP notice" below.
 ``evt[7:0]``                events, below.
 =========================== ====================================================================
 
@@ -532,6 +538,70 @@ response's MSN (the responder counts the messages whose last PSN is before the b
 are exactly the WQEs released). A difference is counted (``evt[5]``) and changes nothing: the
 PSN spans decide the releases.
 
+QP notice
+---------
+
+Firmware creates a QP again by writing word 0 with the reset state, then the whole line, then
+word 0 ready-to-send (Data structures document, QP context); the new life starts from the line
+firmware wrote, so no job of the earlier life may write words 9 and 15, complete a WQE or send
+a wake, timer command or QP error after that. Each write of word 0 is a QP notice
+(:doc:`../architecture`, QP notice). The unit registers the notice (``omr_qp_notice``) and
+serves it the cycle after; a notice whose state is not ready-to-send *ends* every job of its QPN,
+every event and flush request of its QPN in the two input buffers and every entry of its QPN in
+the output queues. A ready-to-send notice (a class change, or the last step of a creation) ends
+nothing.
+
+Marking. Each job has an *ended* bit, set in the cycle after the notice is served from the
+comparison of the notice register's QPN with the job's QPN register; the picks read it as a
+register, so the comparison is not on the input-to-write-back path (Synthesis, below). Beside each
+input buffer (events, flush requests; two entries each) a copy of each entry's QPN and an ended bit
+are kept, with pointers that move with the buffer's push and pop (the buffer keeps its entries in
+order); an entry pushed in the cycle a notice of its QPN is served is pushed ended. The head passes
+its ended bit, or a notice of its QPN served in the cycle it is taken, to its job: an ended event
+or flush is taken into a job as usual (a Read response must take its placement slot and get its
+decision), and that job is ended from its allocation. An ended event or flush changes nothing in
+the other jobs of its QP (no closing, no mark of a later flush).
+
+An ended job:
+
+- accepts no merges; an event of its QP that arrives later takes a job of its own, which reads
+  the context afresh (it then finds the reset state and is dropped, or the new life's line);
+- issues no context read, no WQE re-read and no write-back it had not issued; a context read in
+  flight is answered and its response taken, a re-read in flight is drained (its beats release
+  no WQE, form no CQE and stop at no control segment);
+- then, at its next boundary (the context response, the re-read's last beat, the walk pick or
+  the write-back phase), goes to the drop phase of a job whose QP is not in ready-to-send: it
+  reports one ``QP_STATE`` drop per response it holds (ACK, NAK, Read response; evt bit 3 and
+  ``m_qps_drop``), gives each of its Read responses not yet decided the decision discard with
+  reason ``QP_STATE``, and frees its slot. A Read response whose classification is under way
+  when the job is ended gets the same decision (no place decision leaves for a job after its
+  ended bit is set). A timer check or a flush holds no response: its job is freed without a
+  record and sends no link command.
+- A job waiting for the placement report of its last response is freed without it. The Read
+  response placement unit ends its placements of the QP at the same notice and reports them
+  with ``err``: a report that no job waits for is taken and has no effect, and an error report
+  of a slot taken by a response that was ended (per placement slot a copy of the response's
+  QPN and an ended bit, set like a job's and rewritten when the slot is taken) enters the input
+  buffer ended, so it ends in a dropped job, not in a QP error of the new life.
+
+Hazards. A job picked for a context read, a re-read or a write-back in the cycle the notice is
+served (its ended bit is set the cycle after) issues it: the read's response and the re-read's
+beats are taken as above. A write-back in the context request register when the notice is
+served (its valid raised) or loaded in that cycle is sent: it is accepted ahead of firmware's
+next write of the line, which follows the notice firmware waits for, and that write replaces
+words 9 and 15; the register's ended bit (set from the same comparison, or from the picked job's
+at its load) keeps its wake, timer command and QP error out of their queues.
+
+Output queues. The send CQE queue and the wake, timer-command and QP-error queues
+(``omr_ack_outq``) keep beside each entry a copy of its QPN and an ended bit, set by a served
+notice of that QPN (an entry pushed in that cycle included). An ended entry at a queue's head is
+dropped without being offered, unless its valid was raised already (it is then taken as the
+handshake requires). So neither a CQE nor a wake, timer command or QP error of the earlier life
+leaves after the notice, whether its job had finished before the notice or not; a wake is never
+merged into an ended entry at the wake queue's tail. These drops are not counted (the queues
+have no event). A notice costs no cycle of any other QP's work (a dropped head takes one cycle
+of its queue).
+
 Stalls
 ------
 
@@ -610,7 +680,9 @@ Per-QP on-chip state
 None: zero bits per QP in both configurations, no array indexed by QPN and no init walk. All
 per-QP state is in context words 9 and 15; the job table holds ``NJOBS`` QPs being worked on.
 With 8 jobs at enclosure-100g the unit measured 20,649 cells and 4,666 flop bits (before the
-two flags per job of the implied NAK and of a later flush; not measured since).
+two flags per job of the implied NAK and of a later flush; not measured since). The QP notice
+adds no per-QP state: an ended bit per job, and a copy of the QPN with an ended bit per entry of
+the two input buffers, the four output queues and (``READ_RESP`` 1) per placement slot.
 
 Events
 ------
@@ -623,7 +695,8 @@ Bit Counts
 0   ACK accepted (merged or new job)
 1   NAK accepted (sequence error, invalid request, remote access or operational error)
 2   RNR NAK accepted
-3   response dropped: QP not in ready-to-send (the ``QP_STATE`` drop of this unit)
+3   response dropped: QP not in ready-to-send, or its job ended by a QP notice (the
+    ``QP_STATE`` drop of this unit)
 4   WQE released (success or flushed)
 5   MSN check failed (above)
 6   replay decided (``replay_seq`` stepped)
@@ -681,12 +754,23 @@ comparison, the case priority), the queue room checks and the request register's
 register stage after the pick would cut it (not built).
 
 ``make synth`` of the unit alone at boot-25g (``syn/synth_units.sh 1 build/syn ack``; ``NJOBS``
-16, ``READ_RESP`` 1, as ``syn/units.txt`` gives): 106,579 cells, 11,643 flip-flops, no macros,
-12,995 um\ :sup:`2`; worst setup slack on core_clk -1,353.5 ps at the slow corner before
-placement, 203 failing endpoints, the worst path from the input ``rdq_free_valid`` through the
-job table ``u_jobs`` to the decision register ``u_decide.creq_w15_reg`` (84 cells: logic
-depth); combinational input-to-output paths -734.0 ps (``rdq_free_valid`` to ``m_rdq_alloc``, 4
-failing endpoints). Enclosure-100g was not run through the flow.
+16, ``READ_RESP`` 1, as ``syn/units.txt`` gives), with the QP notice: 106,967 cells, 11,889
+flip-flops, no macros, 13,102 um\ :sup:`2`; worst setup slack on core_clk -1,433.5 ps at the
+slow corner before placement, 203 failing endpoints, the worst path from the input
+``rdq_free_valid`` through the job table ``u_jobs`` to the decision register
+``u_decide.creq_w15_reg`` (logic depth); combinational input-to-output paths -737.8 ps
+(``rdq_free_valid`` to ``m_rdq_alloc``, 4 failing endpoints). The tree before the QP notice,
+synthesized again on the same machine, gave its figures unchanged: 106,579 cells, 11,643
+flip-flops, 12,995 um\ :sup:`2`, -1,353.5 ps on the same path, -734.0 ps through. The notice's
+logic is not on that path (its only term there is the job's ended bit, a register, in the
+write-back request): the slack of that endpoint moved with changes elsewhere in the unit, -1,285.8
+ps and -1,351.1 ps for two earlier states of this change and -1,433.5 ps for this one, whose
+differences from them are off the path (the write-back free applied as a mask of the phase, the
+request register's ended bit loaded without the write-back decision). The phase registers'
+worst path (the same start, through ``omr_ack_decide``'s load back to ``u_jobs.ph_reg``): -1,327.7
+ps before, -1,333.0 ps now; the request register's ended bit +184.0 ps, the input buffers' ended
+bits +465.2 ps (endpoint slacks read with a timing script outside the repository). Enclosure-100g
+was not run through the flow.
 
 Not built
 ---------
@@ -696,6 +780,29 @@ Not built
 
 Verification status
 -------------------
+
+QP notice ("QP notice" above), on the current RTL: ``top/ack_recreate_flush_boot`` passes, also
+with seeds 2 and 3 run by hand (an
+ACK job re-reading the send queue and a flush waiting behind it when the QP is created again:
+words 9 and 15 keep firmware's line, no CQE of the new life's WQEs); before the rule it failed
+(``RECREATE_FLUSH``: the ACK job's write-back replaced the new line's words 9 and 15 and the
+flush completed a WQE of the new life with status 8). With the rule these pass as well:
+``top/retx_gbn_boot``, ``top/retx_sr_boot``, ``top/retx_exhaust_boot``,
+``top/retx_exhaust_many_boot``, ``top/retx_arm_lost_boot``, ``top/read_resp_boot``,
+``top/read_dup_boot``, ``top/read_dup_release_boot``, ``top/read_dup_release_sr_boot``,
+``top/read_req_directed_boot``, ``top/read_req_random_boot``, ``top/read_req_lossy_boot``,
+``top/read_long_loss_boot``, ``top/read_long_loss2_boot``, ``top/read_long_linerate_loss_boot``,
+``top/read_fence_sr_boot``, ``top/read_after_write_boot``, ``top/read_gather_err_boot``,
+``top/read_recreate_boot``, ``top/read_recreate_wrap_boot``, ``top/read_recreate_old_boot``,
+``top/read_recreate_live_boot``, ``top/read_recreate_stop_boot``, ``top/read_reset_stop_boot``,
+``top/read_recreate_race_boot``, ``top/read_recreate_race_fifo_boot``,
+``top/read_recreate_race_early_boot``, ``top/write_basic_boot``, ``top/write_random_boot``,
+``top/rdsmoke_boot`` and ``top/rdsmoke_mix_boot``; the unit bench's runs (the notice held idle)
+pass as before, ``tput_boot`` still missing its target (14.48 cycles per ACK). No run yet
+reaches an ended response job, an ended placement slot's report, an ended input-buffer entry or
+an ended output-queue entry, nor a notice in the cycle of a write-back load; the bound checkers
+``omr_ack_jobs_chk`` (no read, re-read, write-back, CQE or merge for an ended job) and
+``omr_ack_outq_chk`` (an offered entry is never dropped) run in every run above.
 
 Read responses (``READ_RESP`` 1) are reached only by the top-level runs. On the current RTL (merged
 Read responses, the implied NAK at ``e + 1``) these pass: ``top/read_long_linerate_enc`` (a 256 KB
