@@ -168,20 +168,56 @@ Doorbell: register file to scheduler (``db``)
     ``valid`` only once the context cache has accepted that write, so every later context read
     of the QP (the error flush's included) sees the posted producer index.
 
-QP notice: register file to descriptor cache and scheduler (``qpcfg``)
+QP notice: register file to the units that hold work of a QP (``qpcfg``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]``, ``state[3]`` (the state field of the
-    word 0 written, ``OMR_QPS_*``; ``ready`` is the scheduler's: its notice register is empty).
-    Sent when firmware writes context word 0 through the register file; the descriptor cache
-    drops the QP's cached window, so a QP created again never gets the earlier QP's window; the
-    scheduler takes it as a wake, so a parked QP created again is served at its next doorbell.
-    The completion unit observes it too. The read-request table observes it: a notice whose
-    ``state`` is not ready-to-send ends every entry of the QP, so a QP created again has no
-    recorded Read of its earlier life (:doc:`units/rdrsp`, QP notice); the responder observes
-    it too: a packet that was in its slots when such a notice came hands the table no Read,
-    writes no context back and reports no QP error (:doc:`units/resp`, Packets of a QP's
-    earlier life), so a Read decided from the context before the write is ended in the table or
-    never reaches it, and the new life's line keeps what firmware wrote. The scheduler takes the class
-    from the context instead.
+    word 0 written, ``OMR_QPS_*``; ``ready`` is the scheduler's ANDed with the retransmit timer
+    wheel's, each a register). Sent when firmware writes context word 0 through the register
+    file; QP_CMD stays busy until it is taken, so firmware's next command of the QP comes after
+    every unit took it. The scheduler takes it as a wake, so a parked QP created again is served
+    at its next doorbell, and takes the class from the context; the descriptor cache drops the
+    QP's cached window at every notice, also while a request of the QP waits in it (that request
+    is answered with no hit at its replay, never from the window); the completion unit closes
+    the QP's error episode.
+
+    A notice whose ``state`` is reset or init ends the QP's life: each unit below ends the
+    work of the QP it holds when it serves the notice (a cycle after it is taken, through the
+    common cell ``omr_qp_notice``; per-entry QPN copies compared with the notice's, no array
+    indexed by QPN). Ended work writes no context, reports no QP error, sends no frame, ACK,
+    wake, timer command, CQE or flush that it had not yet issued, and frees its slots as a
+    normal end does; a transfer already offered (``valid`` raised) completes. So a QP created
+    again shares nothing with its earlier life: no Read, window, timer, job, turn, frame,
+    report or write-back of that life serves or overwrites the new one.
+
+    - read-request table: every entry of the QP (also at an error-state notice: the table only
+      sends for the QP), its Reads in the input FIFO, the response being sent at its next packet
+      boundary (:doc:`units/rdrsp`, QP notice);
+    - responder: the packets in its slots then (no Read hand-off, context write-back, QP error,
+      ACK or NAK, placement or receive CQE; a QP-state drop), its queued placement actions, ACK
+      requests and CQE records, and its scatter writes in flight and error log entries, so an
+      earlier life's failed write is only counted (:doc:`units/resp`, Packets of a QP's earlier
+      life);
+    - retransmit timer wheel: an armed QP goes into the wheel's stale table, so the earlier
+      life's slot link hands out no timer check and the new life's first arm is applied at that
+      link's visit (its first timeout late, never early); the QP's checks in the fire FIFO and an
+      arm or link presented then are ended (:doc:`units/retx`, QP notice);
+    - requester ACK handling: the QP's jobs, queued inputs and output queue entries
+      (:doc:`units/ack`, QP notice);
+    - segmenter: the QP's turn in progress ends with ``STOPPED``, without its write of words 6
+      to 8, its timer arm or further packet commands (:doc:`units/seg`, QP notice);
+    - TX frame builder: every request and read-response frame of the QP whose first beat has
+      not been issued (no further gather read, no frame, no QP error report or NAK; counted as
+      a dropped frame; :doc:`units/txb`, QP notice);
+    - Read response placement: the QP's Read records and its place slots not yet placing
+      (their payload discarded; a Read's last response reported with ``err``;
+      :doc:`units/rdq`, QP notice);
+    - completion unit: the QP's error reports and flushes held in it (a state write already
+      raised completes; no flush or episode follows), and the segmenter's and TX frame builder's
+      QP error report queues in ``omr_top`` (``omr_fifo_end``) drop the QP's reports held
+      (:doc:`units/cmpl`, QP error path).
+
+    A notice in the error state ends nothing but the read-request table's entries, so a QP
+    that firmware moves to the error state keeps its completions and its flush; a
+    ready-to-send notice (a class change, the last step of a creation) ends nothing.
 
 Scheduled QP: scheduler to segmenter (``sched``)
     ``valid``, ``ready``, ``qpn[QPN_W]``, ``class[2]`` (not used by the segmenter).
