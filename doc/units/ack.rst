@@ -206,9 +206,13 @@ Job processing
 --------------
 
 1. Context read (one request register, write-backs first).
-2. Context response. A flush job goes to the flush walk (below). A QP not in ready-to-send
-   turns any other job into a drop: one ``m_qps_drop`` pulse (and ``evt[3]``) per response in
-   the job, nothing written, fires forgotten. Otherwise the job keeps words 9 and 15 and the
+2. Context response. A flush job of a QP in the error state goes to the flush walk (below);
+   one that finds another state is dropped, nothing written: the completion unit sends a flush
+   only after it set the error state, so the QP was created again (or taken out of the error
+   state) since, and the flush is of its earlier life (a flush held at the completion unit's
+   output across the re-creation). A QP not in ready-to-send turns any other job into a drop:
+   one ``m_qps_drop`` pulse (and ``evt[3]``) per response in the job, nothing written, fires
+   forgotten. Otherwise the job keeps words 9 and 15 and the
    fields above; a job without a response takes ``una_psn`` as its boundary.
 3. Capped boundary ``ubx``: the boundary if it is at or before ``next_psn``, else ``next_psn``
    (the cap, below), set one cycle after the context response and at once by a merge that moves

@@ -641,6 +641,9 @@ module omr_ack_jobs #(
     wire [SLOT_W-1:0] rsp_idx = ctx_rsp_tag[SLOT_W-1:0];
     wire [2:0] rsp_state = ctx_rsp_data[`OMR_CTX_STATE_LSB+:`OMR_QPS_W];
     wire rsp_rts = (rsp_state == `OMR_QPS_RTS);
+    // A flush is sent only after the completion unit set the error state, so a flush that finds
+    // another state was of a QP created again (or taken out of the error state) since: dropped
+    wire rsp_err = (rsp_state == `OMR_QPS_ERROR);
     wire [PSN_W-1:0] rsp_una = ctx_rsp_data[`OMR_CTX_UNA_PSN_LSB+:PSN_W];
     // MTU code clamped to 256 bytes .. MAX_MTU (the segmenter's rule)
     wire [2:0] rsp_mtu_raw = ctx_rsp_data[`OMR_CTX_MTU_LSB+:3];
@@ -882,8 +885,8 @@ module omr_ack_jobs #(
                 end else if (rd_j) begin
                     ph_next[PH_W*j+:PH_W] = PH_CTX;
                 end else if (rsp_j) begin
-                    ph_next[PH_W*j+:PH_W] = (!end_reg[j] && (flush_reg[j] || rsp_rts)) ? PH_CALC :
-                        PH_DROP;
+                    ph_next[PH_W*j+:PH_W] = (!end_reg[j] && (flush_reg[j] ? rsp_err : rsp_rts)) ?
+                        PH_CALC : PH_DROP;
                 end else if (ph == PH_CALC) begin
                     ph_next[PH_W*j+:PH_W] = PH_WALK;
                 end else if (walk_j) begin
