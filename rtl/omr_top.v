@@ -558,8 +558,8 @@ module omr_top #(
     wire                 qpcfg_end_valid;
     wire [    QPN_W-1:0] qpcfg_end_qpn;
 
-    // The two report queues end the queued reports of a QP's earlier life: a QP notice with a
-    // state other than ready-to-send drops the QP's reports held (but the one presented), so a
+    // The two report queues end the queued reports of a QP's earlier life: a QP notice of the
+    // reset or init state drops the QP's reports held (but the one presented), so a
     // report of the earlier life never opens an error episode on the QP created again
     omr_qp_notice #(
         .QPN_W(QPN_W)

@@ -550,10 +550,10 @@ word 0 ready-to-send (Data structures document, QP context); the new life starts
 firmware wrote, so no job of the earlier life may write words 9 and 15, complete a WQE or send
 a wake, timer command or QP error after that. Each write of word 0 is a QP notice
 (:doc:`../architecture`, QP notice). The unit registers the notice (``omr_qp_notice``) and
-serves it the cycle after; a notice whose state is not ready-to-send *ends* every job of its QPN,
+serves it the cycle after; a notice whose state is reset or init *ends* every job of its QPN,
 every event and flush request of its QPN in the two input buffers and every entry of its QPN in
-the output queues. A ready-to-send notice (a class change, or the last step of a creation) ends
-nothing.
+the output queues. A ready-to-send notice (a class change, or the last step of a creation) or an
+error one ends nothing.
 
 Marking. Each job has an *ended* bit, set in the cycle after the notice is served from the
 comparison of the notice register's QPN with the job's QPN register; the picks read it as a

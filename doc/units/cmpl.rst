@@ -257,7 +257,7 @@ The unit observes the notice with its ``state`` (``s_qpcfg_*``, one pulse per no
 the common notice register (``omr_qp_notice``): a notice taken in cycle ``T`` is served in
 ``T + 1``, where its QPN is compared with the QPNs the unit holds (registers only; none of these
 compares is on the path of ``s_qperr_ready``). Any notice closes the QP's episode then. A notice
-whose ``state`` is not ready-to-send *ends* the QP's reports and flushes held in the unit:
+whose ``state`` is reset or init *ends* the QP's reports and flushes held in the unit:
 
 - a report in E1 is dropped (where it waits, or as it moves to E2);
 - a report a source offers in ``T + 1`` (raised before the notice, and held until taken by the
@@ -275,8 +275,9 @@ whose ``state`` is not ready-to-send *ends* the QP's reports and flushes held in
   E2 pushes in ``T + 1`` enters ended. An ended flush is dropped when it reaches the head,
   without being presented.
 
-A notice with ``state`` ready-to-send (the last step of a creation, or a class change) ends
-nothing. A context cache report (source 0, event code 5 only) is not ended: it changes no state.
+A ready-to-send notice (the last step of a creation, or a class change) or an error one
+ends nothing (a QP that firmware moves to the error state keeps its reports and flushes). A
+context cache report (source 0, event code 5 only) is not ended: it changes no state.
 The ended reports and flushes have no counter event (the unit's eight event bits are in use);
 the bound checker counts each kind (``omr_completion_qperr_chk``, covers ``c_end_*``). A report
 that a source sends after the notice is taken as usual: ending the reports still held in the

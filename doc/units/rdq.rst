@@ -152,7 +152,7 @@ Read record holds the QPN and SQ index of a Read of the earlier life and the SGE
 its WQE, so a response of the new life with the same QPN and SQ index and the record's end
 offset would continue into the earlier life's buffer. The unit observes the QP notice with its
 ``state`` (``s_qpcfg_*``) in the common notice register (``omr_qp_notice``): a notice taken in
-cycle ``T`` whose ``state`` is not ready-to-send is served in ``T + 1`` by compares of registers
+cycle ``T`` whose ``state`` is reset or init is served in ``T + 1`` by compares of registers
 (the QPN copies of the records and slots, and the QPN of a decision in ``T + 1``) and *ends* the
 QP's work held here:
 
@@ -177,7 +177,7 @@ QP's work held here:
   them).
 - Drops are counted in event 6 (placement failed or ended).
 
-Discard decisions are untouched. A notice with ``state`` ready-to-send ends nothing. Decisions
+Discard decisions are untouched. A ready-to-send or error notice ends nothing. Decisions
 made after ``T + 1`` are the ACK handling's: it decides responses against the context it reads,
 so after the reset write it discards them (``QP_STATE``).
 

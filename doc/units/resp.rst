@@ -54,7 +54,7 @@ observed; no ready)                 stream: ``omr_top`` passes ``qpcfg_valid && 
                                     ``s_qpcfg_qpn[QPN_W]``, ``s_qpcfg_state[3]`` (the state
                                     field of the context word 0 written, ``OMR_QPS_*``);
                                     registered at the input (``omr_qp_notice``), no path to an
-                                    output; a state other than ready-to-send ends the QPN's
+                                    output; the reset or init state ends the QPN's
                                     work (Packets of a QP's earlier life)
 drop report (QP state, refusal)     ``m_qps_drop_valid``, ``m_qps_drop_qpn``,
                                     ``m_qps_drop_reason[4]`` (``QP_STATE`` with ``evt[6]``,
@@ -458,8 +458,8 @@ CQE would complete an earlier-life WQE on the CQ. Work the responder queued befo
 has the same effects. The responder observes the same QP notice (:doc:`../architecture`, "QP
 notice") and ends all of it:
 
-- Notice register: a notice whose ``state`` is not ready-to-send (``OMR_QPS_RTS``) taken in
-  cycle ``T`` is registered (valid and QPN); a ready-to-send notice is not. It is *served* in
+- Notice register: a notice whose ``state`` is reset or init taken in
+  cycle ``T`` is registered (valid and QPN); another notice is not. It is *served* in
   ``T + 1``, once, and the register takes the next notice.
 - Per slot, in flops beside the scatter-error marks: the slot's QPN (the copy written at intake,
   shared with the scatter-error compare) and an *earlier-life* bit. In ``T + 1`` the notice's

@@ -139,9 +139,10 @@ QP notice
 
 A QP created again shares nothing with its earlier life (Data structures, QP context): a link
 made in the earlier life must not check the new one. The wheel observes the QP notice
-(Architecture, "QP notice") through ``omr_qp_notice``: a notice whose state is not
-ready-to-send is registered and served the cycle after it is taken; a ready-to-send notice (a
-class change, or the last step of a creation) ends nothing. A served notice takes stage S0 in
+(Architecture, "QP notice") through ``omr_qp_notice``: a notice whose state is reset
+or init is registered and served the cycle after it is taken; a ready-to-send notice (a
+class change, or the last step of a creation) or an error one ends nothing. A served notice
+takes stage S0 in
 its serving cycle (before a visit, a walk step, an arm or a link command), reads the QP's armed
 word like every operation, and ends in S1:
 

@@ -203,7 +203,8 @@ not ready-to-send is registered (``omr_qp_notice``) and served the next cycle; i
 request and read-response frame of its QPN that the builder holds and whose first beat has not
 been issued towards the MAC FIFO. An ended frame is gathered no further, is not sent, gives no QP
 error report and no NAK, and frees its lines, frame and job credits and ring word as a dropped
-frame does; it is counted as a dropped frame (event 3). A ready-to-send notice ends nothing.
+frame does; it is counted as a dropped frame (event 3). A ready-to-send or error notice ends
+nothing.
 The compare is per entry, on copies of the QPN (no QPN-indexed state):
 
 * Frame rings: one comparator per word sets the ended flag of every word of the QPN. A command

@@ -4,7 +4,7 @@
 // every flush that opens an episode is preceded by the acceptance of its QP's error state write
 // (the write is a set-bits write of word 0 only); the flush queue never overflows; a flush
 // presented holds until taken. QP notice: no episode is opened for the QPN of a notice served
-// in that cycle with a state other than ready-to-send, and no ended flush is presented; covers
+// in that cycle with the reset or init state, and no ended flush is presented; covers
 // of each kind of ended work (report taken ended, E1, E2, flush dropped).
 `default_nettype none
 `include "omr_defs.vh"
@@ -88,7 +88,7 @@ module omr_completion_qperr_chk #(
     else $error("omr_completion_qperr: episode of QP %0d opened as its notice ends it", e2_qpn);
 
     // Shadow of the flush queue: a flush of the notice's QP queued behind the presented head when
-    // a notice with a state other than ready-to-send is served (or pushed then) is never
+    // a notice with the reset or init state is served (or pushed then) is never
     // presented; every flush presented or dropped is the queue's oldest
     typedef struct {
         bit [QPN_W-1:0] qpn;

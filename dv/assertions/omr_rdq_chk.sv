@@ -3,7 +3,7 @@
 // decision names an allocated slot that has none yet; a write response names an allocated slot
 // with a request not yet answered; a placement ends only after all its requests are answered;
 // the arrival-order and WQE-read queues are never pushed while full; a place decision that starts
-// a new Read record finds an unreferenced one. QP notice (a state other than ready-to-send,
+// a new Read record finds an unreferenced one. QP notice (the reset or init state,
 // served by the unit's notice register): no later decision continues a record of the QPN; a
 // place slot of the QPN not yet taken for placement then issues no write, and is never reported
 // without err.

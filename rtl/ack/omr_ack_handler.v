@@ -14,7 +14,7 @@
 // Read responses (READ_RESP 1): each takes a placement slot of omr_rdq and a job, or merges
 // into its QP's job as the next response in sequence (omr_ack_rsp classifies each and decides
 // its placement); placement reports of errors become events. QP notice (qpcfg, observed): one
-// not ready-to-send ends the QPN's jobs, inputs and output queue entries (ended bits).
+// of the reset or init state ends the QPN's jobs, inputs and output queue entries (ended bits).
 // Handshakes: valid/ready on every stream; s_rxrsp_data_ready and s_ctx_rsp_ready are always 1.
 // evt[7:0]: 0 ACK, 1 NAK, 2 RNR NAK, 3 QP-state drop, 4 WQE released, 5 MSN check failed,
 // 6 replay decided, 7 timer fire taken.
@@ -91,7 +91,7 @@ module omr_ack_handler #(
     output wire                         s_flush_ready,
     input  wire [            QPN_W-1:0] s_flush_qpn,
     input  wire [       `OMR_CQS_W-1:0] s_flush_status,
-    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // QP notices (observed: one per notice taken on qpcfg); the reset or init state
     // ends the QPN's jobs and queued inputs
     input  wire                         s_qpcfg_valid,
     input  wire [            QPN_W-1:0] s_qpcfg_qpn,
@@ -300,7 +300,7 @@ module omr_ack_handler #(
 
     // ---------------------------------------------------------------------------------------------
     // QP notice: registered, served the cycle after it is taken (one per cycle at most, so none is
-    // lost). A served notice that is not ready-to-send ends the QPN's work: the job table compares
+    // lost). A served notice of the reset or init state ends the QPN's work: the job table compares
     // it with each job's QPN into a per-job ended bit; the input buffers keep beside their two
     // entries a copy of each entry's QPN and an ended bit, with pointers that move with the
     // buffer's push and pop (the skid buffer keeps its entries in order). An entry pushed in the

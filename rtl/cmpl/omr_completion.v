@@ -102,8 +102,8 @@ module omr_completion #(
     output wire [           NUM_QPERR-1:0] s_qperr_ready,
     input  wire [     NUM_QPERR*QPN_W-1:0] s_qperr_qpn,
     input  wire [NUM_QPERR*`OMR_CQS_W-1:0] s_qperr_status,
-    // QP notice (register file qpcfg stream, observed): closes the QP's error episode; a state
-    // other than ready-to-send ends the QP's error reports and flushes held in the unit
+    // QP notice (register file qpcfg stream, observed): closes the QP's error episode; the reset
+    // or init state ends the QP's error reports and flushes held in the unit
     input  wire                            s_qpcfg_valid,
     input  wire [               QPN_W-1:0] s_qpcfg_qpn,
     input  wire [          `OMR_QPS_W-1:0] s_qpcfg_state,

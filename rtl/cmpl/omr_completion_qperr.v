@@ -8,7 +8,7 @@
 // cache's reports (the QP's line is lost) skip the merge: each takes its own register and
 // queues one event with code QP context lost, and never waits for the cache or the ACK handling.
 // Episodes: an EPI_ENTRIES table (flops, oldest replaced); one closes at a QP notice of its QP
-// (s_qpcfg, any state) or when its entry is replaced. A notice whose state is not ready-to-send,
+// (s_qpcfg, any state) or when its entry is replaced. A notice whose state is reset or init,
 // served the cycle after it is taken, ends the QP's reports held in E1, in E2 (a state write
 // already raised completes; no event, flush or episode follows) and offered by a source then
 // (dropped when taken), and its queued flushes but the one presented.

@@ -12,7 +12,7 @@
 // or discards its payload (DMA write client, tag = slot). Write responses come back in request
 // order; a slot whose requests are all answered ends: a placed last response, or a failed slot
 // (WQE read error, SGEs too short, write error), is reported on m_done; then the slot is free.
-// A QP notice whose state is not ready-to-send (s_qpcfg, served the next cycle) ends the QP's
+// A QP notice whose state is reset or init (s_qpcfg, served the next cycle) ends the QP's
 // records (no later decision continues them) and its decided place slots: one not yet taken for
 // placement discards its payload, and a Read's last response is reported with err.
 // Latency: decision to WQE read request 2 cycles; last WQE quad to placement start 2 cycles.
@@ -50,7 +50,7 @@ module omr_rdq #(
     input  wire [ `OMR_SEG_IDX_W-1:0] s_dec_sq_idx,
     input  wire [                2:0] s_dec_nseg,
     input  wire [               31:0] s_dec_off,
-    // QP notice (observed: one per notice taken); a state other than ready-to-send ends the
+    // QP notice (observed: one per notice taken); the reset or init state ends the
     // QP's Read records and placement slots
     input  wire                       s_qpcfg_valid,
     input  wire [          QPN_W-1:0] s_qpcfg_qpn,
@@ -123,7 +123,7 @@ module omr_rdq #(
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // QP notice register: a notice whose state is not ready-to-send is served in the cycle after
+    // QP notice register: a notice whose state is reset or init is served in the cycle after
     // it is taken (ntc_valid, ntc_qpn), by compares of registers: the slots' and records' QPNs,
     // and the QPN of a decision in that cycle
     // ---------------------------------------------------------------------------------------------

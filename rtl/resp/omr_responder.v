@@ -8,7 +8,7 @@
 // P3 for its fetch (omr_resp_rwqe). Placement (omr_resp_place) writes Write payloads at their
 // address and Send payloads along the receive WQE's SGEs; receive CQEs leave (omr_resp_cmpl)
 // once their message's write responses are in. Reads go to the read-request table (m_rdreq_*).
-// A QP notice (not ready-to-send) ends the QPN's work: a slot it marks (earlier-life bit)
+// A QP notice (reset or init) ends the QPN's work: a slot it marks (earlier-life bit)
 // retires without Read, write-back, QP error, ACK, placement or CQE (a QP-state drop); queued
 // actions, ACK requests, CQE records, write records and error log entries of the QPN end too.
 // Latency: header to ACK request valid = context read latency + 7 cycles (+ a WQE fetch).
@@ -161,7 +161,7 @@ module omr_responder #(
     output wire [              39:0] m_scatter_act_in_cnt,
     output wire [              39:0] m_scatter_act_done_cnt,
     output wire [              15:0] m_scatter_req_cnt,
-    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // QP notices (observed: one per notice taken on qpcfg); the reset or init state
     // keeps the Reads of the QPN's packets in the slots from the read-request table
     input  wire                      s_qpcfg_valid,
     input  wire [         QPN_W-1:0] s_qpcfg_qpn,
@@ -378,7 +378,7 @@ module omr_responder #(
         end
     end
 
-    // Earlier-life bits: a QP notice with a state other than ready-to-send, registered in the
+    // Earlier-life bits: a QP notice with the reset or init state, registered in the
     // cycle it is taken (T) and served in T + 1, marks every slot occupied by its QPN in T + 1.
     // The notice comes after the context cache accepted the word 0 write, so every slot whose
     // context read was made before the write is occupied in T + 1 or has retired by T (its Read

@@ -7,7 +7,7 @@
 // dropped for an armed QP. Every cfg_retx_tick cycles one slot is visited: its list is taken
 // whole and walked one entry every second cycle; each entry is unarmed and handed to the ACK
 // handling as a timer check (m_tmr_fire, through a FIRE_DEPTH FIFO with ended bits).
-// QP notice (s_qpcfg): a state other than ready-to-send puts an armed QP into the stale table
+// QP notice (s_qpcfg): the reset or init state puts an armed QP into the stale table
 // (STALE_ENTRIES): its walk step checks nothing and links the QP again only for an arm or link
 // taken meanwhile; checks of the QP in the fire FIFO, and an arm or link presented then, end.
 // Pipeline: one operation per cycle (init, notice, visit, walk step, link) through S0 (read the

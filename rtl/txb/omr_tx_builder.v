@@ -12,7 +12,7 @@
 // a frame starts only when complete, so it never underflows. A command is
 // accepted only with a word of its class's frame ring free (omr_txb_frame_ring): a failed
 // frame's QP error report (and, for a read response, NAK) is never lost. A QP notice (qpcfg,
-// observed) with a state other than ready-to-send ends the QP's request and read-response frames
+// observed) with the reset or init state ends the QP's request and read-response frames
 // that the emitter has not taken: no further gather read, no frame, no report, no NAK.
 // Latency (no waiting): command to rd_req 3 cycles; last gather beat to frame start about 15
 // cycles; ackq to the ACK's first beat in the MAC FIFO about 16 cycles. Throughput: one beat per
@@ -36,7 +36,7 @@ module omr_tx_builder #(
     input  wire [      `OMR_MAC_W-1:0] cfg_src_mac,
     input  wire [       `OMR_IP_W-1:0] cfg_src_ip,
     input  wire [ `OMR_UDP_PORT_W-1:0] cfg_udp_port,
-    // QP notices (observed: one per notice taken on qpcfg); a state other than ready-to-send
+    // QP notices (observed: one per notice taken on qpcfg); the reset or init state
     // ends the QP's request and read-response frames that have not started to leave
     input  wire                        s_qpcfg_valid,
     input  wire [           QPN_W-1:0] s_qpcfg_qpn,
@@ -242,7 +242,7 @@ module omr_tx_builder #(
     wire              evt_rd_req;
     wire              evt_space_stall;
 
-    // QP notice register: a notice that ends frames (state not ready-to-send), served in the cycle
+    // QP notice register: a notice that ends frames (reset or init state), served in the cycle
     // after it is taken
     wire              end_valid;
     wire [ QPN_W-1:0] end_qpn;
