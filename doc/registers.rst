@@ -660,7 +660,7 @@ Tick of the retransmit timer wheel (Retransmit timer wheel, Codes): timeout code
 QP_CMD (0x00000100)
 ~~~~~~~~~~~~~~~~~~~
 
-Writing this register starts a command on the QP context of qpn through the context cache. op 0 (write): the words of QP_CTX_DATA selected by QP_CTX_MASK are written into the context line (a masked write, posted to the context cache); if mask bit 0 is set, a QP notice follows (the Architecture document, QP notice): the scheduler receives the QP's service class (word 0 bits 9:8), and a state (word 0 bits 2:0) other than ready-to-send ends what the RDMA Read responder and the responder hold of the QP's earlier life. op 1 (read): the whole context line is read into QP_CTX_DATA (this is the debug window for context lines; it reads the current line under traffic). busy is set by the write and clears when the write has been accepted by the context cache and the scheduler, or when the read data is in QP_CTX_DATA. Writes to QP_CMD, QP_CTX_MASK and QP_CTX_DATA while busy are held until it clears. A qpn at or above the QP count is ignored (the command completes with no effect).
+Writing this register starts a command on the QP context of qpn through the context cache. op 0 (write): the words of QP_CTX_DATA selected by QP_CTX_MASK are written into the context line (a masked write, posted to the context cache); if mask bit 0 is set, a QP notice follows (the Architecture document, QP notice): the scheduler receives the QP's service class (word 0 bits 9:8), and the reset or init state (word 0 bits 2:0) ends the work of the QP's earlier life that every unit holds (the read-request table's Reads at every state other than ready-to-send). op 1 (read): the whole context line is read into QP_CTX_DATA (this is the debug window for context lines; it reads the current line under traffic). busy is set by the write and clears when the write has been accepted by the context cache, the scheduler and the retransmit timer wheel, or when the read data is in QP_CTX_DATA. Writes to QP_CMD, QP_CTX_MASK and QP_CTX_DATA while busy are held until it clears. A qpn at or above the QP count is ignored (the command completes with no effect).
 
 .. list-table::
    :header-rows: 1

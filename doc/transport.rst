@@ -234,7 +234,8 @@ it is handed to the read-request table, which looks for an entry of the QP whose
   ends every entry of the QP, stops its response being sent at the next packet boundary and
   drops it from the send queue (:doc:`units/rdrsp`, QP notice); a Read the responder decided
   from the QP's context before that write and had not yet handed to the table is ended on its
-  way or never handed over (:doc:`units/resp`, Packets of a QP's earlier life).
+  way or never handed over when the write is the reset write (:doc:`units/resp`, Packets of a
+  QP's earlier life).
 
 Ordering in the table. Entries are allocated in ring order and never freed early: an entry whose
 response has been sent stays available to duplicates until the ring comes back to it. The send
