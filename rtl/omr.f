@@ -37,6 +37,7 @@ rtl/sched/omr_sched_cls_cache.v
 rtl/sched/omr_doorbell_sched.v
 rtl/seg/omr_seg_core.v
 rtl/seg/omr_seg_ctx_port.v
+rtl/seg/omr_seg_end_fifo.v
 rtl/seg/omr_seg_engine.v
 rtl/seg/omr_seg_out.v
 rtl/seg/omr_seg_pos.v

@@ -46,6 +46,7 @@ filesets:
       - sched/omr_doorbell_sched.v
       - seg/omr_seg_core.v
       - seg/omr_seg_ctx_port.v
+      - seg/omr_seg_end_fifo.v
       - seg/omr_seg_engine.v
       - seg/omr_seg_out.v
       - seg/omr_seg_pos.v

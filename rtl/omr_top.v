@@ -973,6 +973,10 @@ module omr_top #(
         .cfg_ack_req_interval(cfg_ack_req_interval),
         .cfg_psn_window      (cfg_psn_window),
         .cfg_seg_limit       (cfg_seg_limit),
+        // QP notices, observed
+        .s_qpcfg_valid       (qpcfg_valid && qpcfg_ready),
+        .s_qpcfg_qpn         (qpcfg_qpn),
+        .s_qpcfg_state       (qpcfg_state),
         .evt                 (evt_seg)
     );
 

@@ -46,6 +46,9 @@ module omr_seg_core #(
     input  wire [             SLOTS-1:0] eng_req,
     output wire [             SLOTS-1:0] eng_clr,
     output wire [            SLOT_W-1:0] eng_slot,
+    // Slots whose turn a QP notice ended; the engine's pushes of an ended turn enter ended
+    input  wire [             SLOTS-1:0] end_vec,
+    output wire                          push_end,
     input  wire [             QPN_W-1:0] es_qpn,
     input  wire [            DEST_W-1:0] es_dest,
     input  wire [                   3:0] es_mtu_log,
@@ -352,6 +355,8 @@ module omr_seg_core #(
         .start_ready         (start_ready),
         .start_slot          (start_slot),
         .eng_slot            (eng_slot),
+        .end_vec             (end_vec),
+        .push_end            (push_end),
         .v_qpn               (es_qpn),
         .v_dest              (es_dest),
         .v_mtu_log           (es_mtu_log),

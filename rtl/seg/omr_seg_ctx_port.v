@@ -9,6 +9,8 @@
 // turn's SQ producer index (word 11) and service class (word 0).
 // Latency: read request 1 cycle after the slot's request (or the hand-out); C1 results 1 cycle
 // after the response; refilled tokens 4 cycles after C1.
+// A turn a QP notice ended (c1_end at C1, ret_end at retire) takes no replay, goes no further
+// than C1 (STOPPED) and writes nothing back.
 // Handshakes: m_ctx_req valid/ready (registered, held until accepted); s_ctx_rsp_ready is
 // always high (the segmenter has room for every response it asked for). wb_done and ret_nowr
 // are one-hot pulses per slot: its write-back was accepted, or it retired without one.
@@ -35,11 +37,17 @@ module omr_seg_ctx_port #(
     output wire [            SLOT_W-1:0] rd_idx,
     input  wire                          ret_has_pkts,
     input  wire [             QPN_W-1:0] ret_qpn,
+    // The retiring slot's turn was ended by a QP notice: it writes nothing back
+    input  wire                          ret_end,
     input  wire [                 191:0] ret_words,
     input  wire [             QPN_W-1:0] rd_qpn,
     // Word-6 writes (before packets that request an ACK), and their acceptance
     input  wire                          s_w6_valid,
     output wire                          s_w6_ready,
+    // A word-6 write is queued (offered or being dropped): write-backs and reads wait
+    input  wire                          s_w6_pend,
+    // The request register holds a word-6 write not yet accepted
+    output wire                          w6_busy,
     input  wire [             QPN_W-1:0] s_w6_qpn,
     input  wire [                  63:0] s_w6_word,
     // The turn ends with the write's packet: words 6-8 are written (word 8 from the fields below
@@ -75,6 +83,8 @@ module omr_seg_ctx_port #(
     output wire                          c1_valid,
     output wire [            SLOT_W-1:0] c1_slot,
     input  wire [             QPN_W-1:0] c1_qpn,
+    // The responding slot's turn was ended by a QP notice (STOPPED, whatever the line says)
+    input  wire                          c1_end,
     output wire [    `OMR_SEG_IDX_W-1:0] c1_sq_pi,
     output wire [      `OMR_CLASS_W-1:0] c1_class,
     output wire                          c1_go,
@@ -191,9 +201,9 @@ module omr_seg_ctx_port #(
     wire              ctx_fire = m_ctx_req_valid && m_ctx_req_ready;
     wire              ctx_load_ok = !ctx_out_valid_reg || m_ctx_req_ready;
     wire              w6_accept = s_w6_valid && ctx_load_ok;
-    wire              ret_wr_ok = ctx_load_ok && !s_w6_valid;
+    wire              ret_wr_ok = ctx_load_ok && !s_w6_pend;
     wire              ret_accept = ret_valid && (!ret_write || ret_wr_ok);
-    wire              port_busy = s_w6_valid || (ret_valid && ret_write);
+    wire              port_busy = s_w6_pend || (ret_valid && ret_write);
     wire              rd_accept = rd_valid && ctx_load_ok && !port_busy;
     assign rd_direct  = new_valid && ctx_load_ok && !port_busy && !rd_valid;
     assign s_w6_ready = w6_accept;
@@ -276,6 +286,7 @@ module omr_seg_ctx_port #(
     assign wb_done  = wb_fire ? (ONE << ctx_out_slot_reg) : {SLOTS{1'b0}};
     assign ret_nowr = (ret_accept && !ret_write) ? ret_grant : {SLOTS{1'b0}};
     assign w6_done  = ctx_fire && ctx_out_w6_reg;
+    assign w6_busy  = ctx_out_valid_reg && ctx_out_w6_reg;
 
     // ---------------------------------------------------------------------------------------------
     // C1: capture the fields of the response; the window differences are taken at capture
@@ -411,7 +422,7 @@ module omr_seg_ctx_port #(
     wire [3:0] c1_mtu_log = (mtu_log_raw < MTU_LOG_MIN) ? MTU_LOG_MIN :
         ((mtu_log_raw > MTU_LOG_MAX) ? MTU_LOG_MAX : mtu_log_raw);
     wire [15:0] qpn16 = {{(16 - QPN_W) {1'b0}}, c1_qpn};
-    wire rts = (c1_state_reg == `OMR_QPS_RTS);
+    wire rts = (c1_state_reg == `OMR_QPS_RTS) && !c1_end;
     wire rpl = rts && c1_rpl_new_reg && (c1_inflight_reg != {PSN_W{1'b0}});
     // A replay after an RNR NAK rewinds as Go-Back-N in both modes: the responder discarded
     // every packet behind the one it refused. So does a replay with the Read fence set: the Read
@@ -451,7 +462,7 @@ module omr_seg_ctx_port #(
     assign c1_slot    = c1_slot_reg;
     assign c1_go      = c1_valid_reg && rts && !drained && window_ok && segs_ok && fence_ok;
     assign c1_stop    = c1_valid_reg && !rts;
-    assign c1_flush   = c1_valid_reg && (c1_state_reg == `OMR_QPS_ERROR) && !drained;
+    assign c1_flush   = c1_valid_reg && (c1_state_reg == `OMR_QPS_ERROR) && !drained && !c1_end;
     assign c1_reason  = reason;
     assign c1_sq_base = c1_sq_base_reg;
     assign c1_sq_pi   = c1_sq_pi_reg;
@@ -530,7 +541,7 @@ module omr_seg_ctx_port #(
     // A slot whose turn-end write went with its last word-6 write retires once that write has
     // been accepted (until then the flag is clear and the write-back waits behind the word-6
     // FIFO), so its turn done still follows the write
-    assign ret_write = !cf_wb_sent[ret_idx] && (ret_has_pkts || cf_wr8[ret_idx]);
+    assign ret_write = !cf_wb_sent[ret_idx] && (ret_has_pkts || cf_wr8[ret_idx]) && !ret_end;
     assign ret_mask3 = cf_sr[ret_idx] ? M3_W8 : M3_ALL;
     assign es_sr = cf_sr[es_slot];
     assign tn_tmo_code = cf_tmo[tn_slot];

@@ -11,7 +11,10 @@
 // ends: at the end of a WQE with burst, SQ and segment limit left (next WQE wanted), at the end
 // of the burst, when the SQ is drained, at the segment limit, or before a packet without tokens
 // or outside the PSN window (LOAD then hands over to PLAN, which ends the service). The slot's
-// position is saved at the end; a new slot is loaded in the next cycle.
+// position is saved at the end; a new slot is loaded in the next cycle. A slot whose turn a QP
+// notice ended (end_vec, kept for the slot served in end_reg) plans no further packet: the packet
+// being emitted is finished and pushed ended (push_end), LOAD hands over to PLAN, PLAN ends the
+// service.
 // Timing: a one-packet WQE of one slice costs 2 cycles (LOAD, EMIT); a later packet of k slices
 // k + 1 cycles (PLAN, EMIT), when the FIFOs have room.
 // Handshakes: start_valid/start_ready from the parent; pushes into FIFOs whose s_ready is
@@ -37,6 +40,10 @@ module omr_seg_engine #(
     output wire                          start_ready,
     input  wire [            SLOT_W-1:0] start_slot,
     output wire [            SLOT_W-1:0] eng_slot,
+    // Slots whose turn is ended (a QP notice: set in the cycle the notice is served); the served
+    // slot's, registered, marks the pushes
+    input  wire [             SLOTS-1:0] end_vec,
+    output wire                          push_end,
     // Slot view: turn and context
     input  wire [             QPN_W-1:0] v_qpn,
     input  wire [            DEST_W-1:0] v_dest,
@@ -199,6 +206,22 @@ module omr_seg_engine #(
 
     assign eng_slot = slot_reg;
 
+    // The served turn is ended: from the cycle after the notice is served (the pushes of that
+    // cycle are ended by the FIFOs' own compare)
+    reg end_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            end_reg <= 1'b0;
+        end else if (start_valid && start_ready) begin
+            end_reg <= end_vec[start_slot];
+        end else begin
+            end_reg <= end_reg || end_vec[slot_reg];
+        end
+    end
+
+    assign push_end = end_reg;
+
     // WQE kind
     wire is_send = (v_op == `OMR_WQE_OP_SEND) || (v_op == `OMR_WQE_OP_SEND_IMM);
     wire is_read = (v_op == `OMR_WQE_OP_READ);
@@ -224,7 +247,7 @@ module omr_seg_engine #(
     // ---------------------------------------------------------------------------------------------
     wire l_tokens_ok = rate_off || (!v_tokens[31] && (v_tokens != 32'd0));
     wire l_window_ok = window_off || (v_inflight < {8'd0, cfg_psn_window});
-    wire l_go = l_tokens_ok && l_window_ok;
+    wire l_go = l_tokens_ok && l_window_ok && !end_reg;
     wire l_last = is_read || v_fits0;
     wire [LEN_W-1:0] l_payload = is_read ? {LEN_W{1'b0}} : (v_fits0 ? v_rem0[LEN_W-1:0] : mtu);
     wire l_first = (v_msg_off == 32'd0);
@@ -274,7 +297,7 @@ module omr_seg_engine #(
     wire more_wqe = !p_burst_end_reg && v_sq_more0 && !is_read;
     wire end_wqe_next = commit && p_last_reg && more_wqe && v_segs_ok0;
     wire end_finish_pkt = commit && !end_wqe_next && (p_last_reg || p_burst_end_reg);
-    wire end_plan = (state_reg == ST_PLAN) && !(tokens_ok && window_ok);
+    wire end_plan = (state_reg == ST_PLAN) && (!(tokens_ok && window_ok) || end_reg);
     wire service_end = end_wqe_next || end_finish_pkt || end_plan;
 
     assign start_ready = (state_reg == ST_IDLE) || service_end;
@@ -469,12 +492,14 @@ module omr_seg_engine #(
         (w_sge_off_reg + {{(32 - LEN_W) {1'b0}}, take});
 
     // Reason when the service ends the turn: before a packet the window wins over tokens (the
-    // window's wake will come; a QP without tokens asks again); after a packet the burst wins
+    // window's wake will come; a QP without tokens asks again), and an ended turn with both is
+    // STOPPED; after a packet the burst wins
     reg [`OMR_TURN_REASON_W-1:0] end_reason;
 
     always @* begin
         if (end_plan) begin
-            end_reason = !window_ok ? `OMR_TURN_WINDOW : `OMR_TURN_TOKENS;
+            end_reason = !window_ok ? `OMR_TURN_WINDOW :
+                (!tokens_ok ? `OMR_TURN_TOKENS : `OMR_TURN_STOPPED);
         end else if (p_burst_end_reg) begin
             end_reason = `OMR_TURN_BURST;
         end else if (p_last_reg && !v_sq_more0) begin

@@ -9,7 +9,10 @@
 // once the write is accepted, reports turn done with an OMR_TURN_* reason (omr_seg_out), arms
 // the QP's retransmit timer if packets were sent, and is freed. A new replay_seq in the context
 // rewinds the turn's position to una_psn (Go-Back-N) or sends the one packet there (selective
-// repeat), recomputing the position inside the WQE at sq_done.
+// repeat), recomputing the position inside the WQE at sq_done. A QP notice whose state is not
+// ready-to-send ends every turn of its QP in the slots (omr_qp_notice, served the cycle after it
+// is taken): no further WQE request, packet command, context write, timer arm or QP error report;
+// the turn waits for the responses it asked for and ends with turn done STOPPED.
 // Latency (context and descriptor hits): s_sched to m_ctx_req 1 cycle; context response to
 // m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles.
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
@@ -117,6 +120,10 @@ module omr_segmenter #(
     input  wire [                   7:0] cfg_ack_req_interval,
     input  wire [                  15:0] cfg_psn_window,
     input  wire [                  15:0] cfg_seg_limit,
+    // QP notice taken (observed: one cycle per notice), state OMR_QPS_*
+    input  wire                          s_qpcfg_valid,
+    input  wire [             QPN_W-1:0] s_qpcfg_qpn,
+    input  wire [        `OMR_QPS_W-1:0] s_qpcfg_state,
     // Counter events
     output wire [   `OMR_EVT_UNIT_W-1:0] evt
 );
@@ -134,6 +141,7 @@ module omr_segmenter #(
     // Word-6 write record: turn-end flag, slot, QPN, packets since the last ack request, tokens,
     // words 7 and 6
     localparam W6_W = 1 + SLOT_W + QPN_W + 8 + 32 + 64 + 64;
+    localparam W6_QPN = 8 + 32 + 64 + 64;  // position of the record's QPN
     localparam DEST_W = `OMR_MAC_W + `OMR_IP_W + 1 + `OMR_VLAN_TCI_W + `OMR_QPN_FIELD_W +
         `OMR_UDP_PORT_W + 6;
     localparam [SLOTS-1:0] ONE = {{(SLOTS - 1) {1'b0}}, 1'b1};
@@ -168,6 +176,8 @@ module omr_segmenter #(
     reg [SLOTS-1:0] qerr_pend_reg;  // QP error report not yet in the output register
     reg [SLOTS-1:0] qerr_len_reg;  // the pending report is a local length error
     reg [SLOTS-1:0] qerr_fl_reg;  // the pending report is a flush of work on an errored QP
+    reg [SLOTS-1:0] end_reg;  // turn ended by a QP notice
+    reg [SLOTS-1:0] qps_stop_reg;  // turn stopped by the QP's state (counter event at turn done)
 
     // Turn: QP handed out; SQ producer index and class read with the context (C1)
     reg [QPN_W-1:0] sl_qpn[0:SLOTS-1];
@@ -194,8 +204,40 @@ module omr_segmenter #(
     );
 
     assign s_sched_ready = free_valid;
-    wire              sched_fire = s_sched_valid && free_valid;
-    wire [ SLOTS-1:0] alloc_set = sched_fire ? free_onehot : NONE;
+    wire             sched_fire = s_sched_valid && free_valid;
+    wire [SLOTS-1:0] alloc_set = sched_fire ? free_onehot : NONE;
+
+    // ---------------------------------------------------------------------------------------------
+    // QP notice: a notice that is not ready-to-send ends the turns of its QP in the slots. end_set
+    // is the match of the notice served in this cycle against the allocated slots' QPNs (a slot
+    // allocated in this cycle reads the context after the notice's write and is not ended);
+    // end_vec is the slots ended in this cycle or before, which every step that would raise an
+    // output checks.
+    // ---------------------------------------------------------------------------------------------
+    wire             ntc_valid;
+    wire [QPN_W-1:0] ntc_qpn;
+    wire [SLOTS-1:0] end_set;
+
+    omr_qp_notice #(
+        .QPN_W(QPN_W)
+    ) u_notice (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (s_qpcfg_valid),
+        .s_qpn    (s_qpcfg_qpn),
+        .s_state  (s_qpcfg_state),
+        .end_valid(ntc_valid),
+        .end_qpn  (ntc_qpn)
+    );
+
+    genvar gi;
+    generate
+        for (gi = 0; gi < SLOTS; gi = gi + 1) begin : g_end_match
+            assign end_set[gi] = ntc_valid && busy_reg[gi] && (sl_qpn[gi] == ntc_qpn);
+        end
+    endgenerate
+
+    wire [ SLOTS-1:0] end_vec = end_reg | end_set;
 
     // ---------------------------------------------------------------------------------------------
     // Context port: word-6 writes, reads, write-backs of words 6 (next PSN, sq_next, SSN), 7
@@ -245,6 +287,8 @@ module omr_segmenter #(
     wire              w6_ready;
     wire [  W6_W-1:0] w6_out;
     wire              w6_done;
+    wire              w6_pend;
+    wire              w6_busy;
     wire              rf_valid;
     wire [SLOT_W-1:0] rf_slot;
     wire [      31:0] rf_tokens;
@@ -272,13 +316,16 @@ module omr_segmenter #(
         .rd_idx         (rd_idx),
         .ret_has_pkts   (ret_has_pkts),
         .ret_qpn        (sl_qpn[ret_idx]),
+        .ret_end        (end_vec[ret_idx]),
         .ret_words      (ret_words),
         .rd_qpn         (sl_qpn[rd_idx]),
         .s_w6_valid     (w6_valid),
         .s_w6_ready     (w6_ready),
+        .s_w6_pend      (w6_pend),
+        .w6_busy        (w6_busy),
         .s_w6_turn_end  (w6_out[W6_W-1]),
         .s_w6_slot      (w6_out[W6_W-2-:SLOT_W]),
-        .s_w6_qpn       (w6_out[168+:QPN_W]),
+        .s_w6_qpn       (w6_out[W6_QPN+:QPN_W]),
         .s_w6_ackcnt    (w6_out[160+:8]),
         .s_w6_tokens    (w6_out[128+:32]),
         .s_w6_word7     (w6_out[64+:64]),
@@ -306,6 +353,7 @@ module omr_segmenter #(
         .c1_valid       (c1_valid),
         .c1_slot        (c1_slot),
         .c1_qpn         (sl_qpn[c1_slot]),
+        .c1_end         (end_vec[c1_slot]),
         .c1_sq_pi       (c1_sq_pi),
         .c1_class       (c1_class),
         .c1_go          (c1_go),
@@ -365,7 +413,7 @@ module omr_segmenter #(
     ) u_wqe_req (
         .clk              (clk),
         .rst              (rst),
-        .wq_req           (wqe_rq_reg),
+        .wq_req           (wqe_rq_reg & ~end_vec),
         .wq_idx           (wq_idx),
         .wq_clr           (wq_clr),
         .v_qpn            (sl_qpn[wq_idx]),
@@ -416,6 +464,7 @@ module omr_segmenter #(
     wire               save_next_wqe;
     wire [  RSN_W-1:0] save_reason;
     wire               save_carry;
+    wire               push_end;
 
     omr_seg_core #(
         .QPN_W  (QPN_W),
@@ -444,9 +493,11 @@ module omr_segmenter #(
         .ld_retry            (ld_retry),
         .ld_stop             (ld_stop),
         .ld_len_err          (ld_len_err),
-        .eng_req             (loaded_reg & tok_done_reg),
+        .eng_req             (loaded_reg & tok_done_reg & ~end_vec),
         .eng_clr             (eng_clr),
         .eng_slot            (es),
+        .end_vec             (end_vec),
+        .push_end            (push_end),
         .es_qpn              (sl_qpn[es]),
         .es_dest             (es_dest),
         .es_mtu_log          (es_mtu_log),
@@ -498,10 +549,12 @@ module omr_segmenter #(
         .cfg_seg_limit       (cfg_seg_limit)
     );
 
+    // A WQE loaded for an ended turn is not served: the turn retires, with no QP error report
+    wire               ld_end = end_vec[ld_done_slot];
     wire [  SLOTS-1:0] ld_onehot = ONE << ld_done_slot;
-    wire [  SLOTS-1:0] ld_ok_set = ld_ok ? ld_onehot : NONE;
-    wire [  SLOTS-1:0] ld_ret_set = (ld_done && !ld_ok) ? ld_onehot : NONE;
-    wire [  SLOTS-1:0] ld_stop_set = ld_stop ? ld_onehot : NONE;
+    wire [  SLOTS-1:0] ld_ok_set = (ld_ok && !ld_end) ? ld_onehot : NONE;
+    wire [  SLOTS-1:0] ld_ret_set = (ld_done && (!ld_ok || ld_end)) ? ld_onehot : NONE;
+    wire [  SLOTS-1:0] ld_stop_set = (ld_stop && !ld_end) ? ld_onehot : NONE;
 
     wire [  SLOTS-1:0] es_onehot = ONE << es;
     wire [  SLOTS-1:0] save_wqe_set = (save_valid && save_next_wqe) ? es_onehot : NONE;
@@ -509,17 +562,24 @@ module omr_segmenter #(
     wire [  PKT_W-2:0] pkt_out;
     wire [SLICE_W-1:0] slice_out;
     wire [  SLOTS-1:0] tn_clr;
+    // A stopped or ended turn reports sq_next = sq_pi (the QP is not served further)
+    wire               tn_stop = stop_reg[tn_idx] || end_vec[tn_idx];
 
     omr_seg_out #(
         .QPN_W  (QPN_W),
         .SLOTS  (SLOTS),
         .SLOT_W (SLOT_W),
         .PKT_W  (PKT_W),
+        .NSL_LSB(DEST_W + 1),
         .SLICE_W(SLICE_W),
-        .W6_W   (W6_W)
+        .W6_W   (W6_W),
+        .W6_QPN (W6_QPN)
     ) u_out (
         .clk            (clk),
         .rst            (rst),
+        .end_valid      (ntc_valid),
+        .end_qpn        (ntc_qpn),
+        .push_end       (push_end),
         .pkt_push       (pkt_push),
         .pkt_room       (pktf_s_ready),
         .pkt_data       (pkt_data),
@@ -538,17 +598,20 @@ module omr_segmenter #(
         .m_w6_valid     (w6_valid),
         .m_w6_ready     (w6_ready),
         .m_w6_data      (w6_out),
+        .m_w6_pend      (w6_pend),
         .w6_done        (w6_done),
-        .turn_req       (turn_rdy_reg & ~qerr_pend_reg),
+        .w6_busy        (w6_busy),
+        .turn_req       (turn_rdy_reg & ~(qerr_pend_reg & ~end_vec)),
         .tn_idx         (tn_idx),
         .tn_clr         (tn_clr),
         .v_qpn          (sl_qpn[tn_idx]),
-        .v_sq_next      (stop_reg[tn_idx] ? sl_sq_pi[tn_idx] : tn_sq_next),
-        .v_more         (!stop_reg[tn_idx] && (tn_sq_next != sl_sq_pi[tn_idx])),
+        .v_sq_next      (tn_stop ? sl_sq_pi[tn_idx] : tn_sq_next),
+        .v_more         (!tn_stop && (tn_sq_next != sl_sq_pi[tn_idx])),
         .v_class        (sl_cls[tn_idx]),
         .v_pkts         (tn_pkts),
-        .v_reason       (tn_reason),
+        .v_reason       (end_vec[tn_idx] ? `OMR_TURN_STOPPED : tn_reason),
         .v_tmo_code     (tn_tmo_code),
+        .v_end          (end_vec[tn_idx]),
         .m_turn_valid   (m_turn_valid),
         .m_turn_ready   (m_turn_ready),
         .m_turn_qpn     (m_turn_qpn),
@@ -572,8 +635,14 @@ module omr_segmenter #(
     // ---------------------------------------------------------------------------------------------
     // Slot flag updates: each slot is in one phase at a time, so the sets and clears of one cycle
     // never meet on one slot, except a refill landing for a slot's previous turn in the cycle
-    // the slot is allocated again (allocation wins)
+    // the slot is allocated again (allocation wins). An ended turn waiting for its WQE request
+    // or for the engine retires instead (end_move); one waiting for a response retires when it
+    // comes (C1 STOPPED, or the loader's result); the engine ends its service at the next packet
+    // boundary.
     // ---------------------------------------------------------------------------------------------
+    wire [SLOTS-1:0] end_move = (wqe_rq_reg | loaded_reg) & end_reg;
+    wire [SLOTS-1:0] ret_set = c1_ret_set | ld_ret_set | save_ret_set | end_move;
+
     always @(posedge clk) begin
         if (rst) begin
             busy_reg     <= NONE;
@@ -584,15 +653,19 @@ module omr_segmenter #(
             retire_reg   <= NONE;
             turn_rdy_reg <= NONE;
             stop_reg     <= NONE;
+            end_reg      <= NONE;
+            qps_stop_reg <= NONE;
         end else begin
             busy_reg     <= (busy_reg & ~tn_clr) | alloc_set;
             ctx_rd_reg   <= (ctx_rd_reg & ~rd_clr) | (rd_direct ? NONE : alloc_set);
-            wqe_rq_reg   <= (wqe_rq_reg & ~wq_clr) | c1_wqe_set | save_wqe_set;
-            loaded_reg   <= (loaded_reg & ~eng_clr & ~alloc_set) | ld_ok_set;
+            wqe_rq_reg   <= (wqe_rq_reg & ~wq_clr & ~end_move) | c1_wqe_set | save_wqe_set;
+            loaded_reg   <= (loaded_reg & ~eng_clr & ~alloc_set & ~end_move) | ld_ok_set;
             tok_done_reg <= (tok_done_reg | rf_set) & ~alloc_set;
-            retire_reg   <= (retire_reg & ~ret_clr) | c1_ret_set | ld_ret_set | save_ret_set;
+            retire_reg   <= (retire_reg & ~ret_clr) | ret_set;
             turn_rdy_reg <= (turn_rdy_reg & ~tn_clr) | wb_done | ret_nowr;
             stop_reg     <= (stop_reg & ~alloc_set) | c1_stop_set | ld_stop_set;
+            end_reg      <= (end_reg | end_set) & ~alloc_set;
+            qps_stop_reg <= (qps_stop_reg & ~alloc_set) | c1_stop_set | end_set;
         end
     end
 
@@ -620,7 +693,9 @@ module omr_segmenter #(
     assign evt[2] = m_turn_valid && m_turn_ready;
     assign evt[3] = save_valid && !save_next_wqe && (save_reason == `OMR_TURN_TOKENS);
     assign evt[4] = ld_retry;
-    assign evt[5] = c1_stop;
+    // A turn stopped by the QP's state (not ready-to-send at its start, or ended by a QP notice)
+    // is counted once, when its turn done is taken
+    assign evt[5] = |(tn_clr & (qps_stop_reg | end_set));
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
@@ -643,10 +718,11 @@ module omr_segmenter #(
     wire [ SLOTS-1:0] qerr_clr = qerr_load ? qerr_onehot : NONE;
     wire [ SLOTS-1:0] c1_flush_set = c1_flush ? c1_onehot : NONE;
 
+    // The pending report of an ended turn is dropped (a report in the output register is sent)
     omr_prio_enc #(
         .N(SLOTS)
     ) u_qerr_enc (
-        .in        (qerr_pend_reg),
+        .in        (qerr_pend_reg & ~end_vec),
         .out_valid (qerr_any),
         .out_idx   (qerr_idx),
         .out_onehot(qerr_onehot)
@@ -657,7 +733,7 @@ module omr_segmenter #(
             qerr_pend_reg  <= NONE;
             qerr_valid_reg <= 1'b0;
         end else begin
-            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr) | ld_stop_set | c1_flush_set;
+            qerr_pend_reg <= (qerr_pend_reg & ~qerr_clr & ~end_vec) | ld_stop_set | c1_flush_set;
             if (qerr_load) begin
                 qerr_valid_reg <= 1'b1;
             end else if (m_qperr_ready) begin
