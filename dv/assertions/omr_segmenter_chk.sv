@@ -1,9 +1,14 @@
-// omr_segmenter_chk: bound checker of the WQE parser and segmenter.
-// Handshake rules on every stream (the QP error report included), packet command shape (payload within the MTU limit, slices
-// only with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an
-// error is one beat), no overflow of the output FIFOs, and slot ownership of context and WQE
-// responses. Per-packet slice accounting is in omr_seg_engine_chk, the word-6 write ordering in
-// omr_seg_out_chk; the arbiters' grants are checked by omr_arb_rr_chk.
+// omr_segmenter_chk: bound checker of the WQE parser and segmenter. Handshake rules on every stream
+// (the QP error report included), packet command shape (payload within the MTU limit, slices only
+// with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an error is
+// one beat), no overflow of the output FIFOs, and slot ownership of context and WQE responses. QP
+// notice ending rule (Architecture document, "QP notice"): from the cycle after a notice that is
+// not ready-to-send is served (the notice taken, one cycle in the unit's input register, then
+// served), no context write, WQE request, packet command, timer arm or QP error report of that QP
+// starts on its stream until the QP is handed out again, and a turn done of it that starts then is
+// STOPPED with more 0 (the latest such notice is followed). Per-packet slice accounting is in
+// omr_seg_engine_chk, the word-6 write ordering and the slices' release in omr_seg_out_chk; the
+// arbiters' grants are checked by omr_arb_rr_chk.
 module omr_segmenter_chk #(
     parameter int QPN_W   = 14,
     parameter int MAX_MTU = 4096,
@@ -60,6 +65,9 @@ module omr_segmenter_chk #(
     input logic             m_tmr_arm_ready,
     input logic [QPN_W-1:0] m_tmr_arm_qpn,
     input logic [      4:0] m_tmr_arm_code,
+    input logic             s_qpcfg_valid,
+    input logic [QPN_W-1:0] s_qpcfg_qpn,
+    input logic [      2:0] s_qpcfg_state,
     // Internals
     input logic [SLOTS-1:0] busy_reg,
     input logic             pkt_push,
@@ -157,6 +165,68 @@ module omr_segmenter_chk #(
     a_wqe_rsp_tag :
     assert property (s_wqe_rsp_valid |-> (s_wqe_rsp_tag >> SLOT_W) == 8'd0);
 
+    // QP notice ending rule. A transfer starts in a cycle with valid high that does not follow a
+    // cycle of valid high without ready.
+    localparam logic [2:0] QPS_RTS = 3'd2;
+    localparam logic [2:0] TURN_STOPPED = 3'd5;
+    logic             ntc_d1;  // a notice that is not ready-to-send was taken last cycle
+    logic [QPN_W-1:0] ntc_q1;
+    logic             ended_v;  // ended_qpn is followed
+    logic [QPN_W-1:0] ended_qpn;
+    logic             ctx_wait;
+    logic             wqe_wait;
+    logic             pkt_wait;
+    logic             arm_wait;
+    logic             qperr_wait;
+    logic             turn_wait;
+    wire              handed = s_sched_valid && s_sched_ready;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            ntc_d1     <= 1'b0;
+            ended_v    <= 1'b0;
+            ctx_wait   <= 1'b0;
+            wqe_wait   <= 1'b0;
+            pkt_wait   <= 1'b0;
+            arm_wait   <= 1'b0;
+            qperr_wait <= 1'b0;
+            turn_wait  <= 1'b0;
+        end else begin
+            ntc_d1 <= s_qpcfg_valid && (s_qpcfg_state != QPS_RTS);
+            if (s_qpcfg_valid) begin
+                ntc_q1 <= s_qpcfg_qpn;
+            end
+            // Served in this cycle: followed from the next one, unless handed out in this one
+            if (ntc_d1) begin
+                ended_v   <= !(handed && (s_sched_qpn == ntc_q1));
+                ended_qpn <= ntc_q1;
+            end else if (handed && (s_sched_qpn == ended_qpn)) begin
+                ended_v <= 1'b0;
+            end
+            ctx_wait   <= m_ctx_req_valid && !m_ctx_req_ready;
+            wqe_wait   <= m_wqe_req_valid && !m_wqe_req_ready;
+            pkt_wait   <= m_pkt_valid && !m_pkt_ready;
+            arm_wait   <= m_tmr_arm_valid && !m_tmr_arm_ready;
+            qperr_wait <= m_qperr_valid && !m_qperr_ready;
+            turn_wait  <= m_turn_valid && !m_turn_ready;
+            if (ended_v) begin
+                a_ended_no_ctx_write :
+                assert (!(m_ctx_req_valid && !ctx_wait && m_ctx_req_write &&
+                          (m_ctx_req_qpn == ended_qpn)));
+                a_ended_no_wqe_req :
+                assert (!(m_wqe_req_valid && !wqe_wait && (m_wqe_req_qpn == ended_qpn)));
+                a_ended_no_pkt : assert (!(m_pkt_valid && !pkt_wait && (m_pkt_qpn == ended_qpn)));
+                a_ended_no_arm :
+                assert (!(m_tmr_arm_valid && !arm_wait && (m_tmr_arm_qpn == ended_qpn)));
+                a_ended_no_qperr :
+                assert (!(m_qperr_valid && !qperr_wait && (m_qperr_qpn == ended_qpn)));
+                a_ended_turn_stopped :
+                assert (!(m_turn_valid && !turn_wait && (m_turn_qpn == ended_qpn)) ||
+                        ((m_turn_reason == TURN_STOPPED) && !m_turn_more));
+            end
+        end
+    end
+
 endmodule
 
 bind omr_segmenter omr_segmenter_chk #(
@@ -214,6 +284,9 @@ bind omr_segmenter omr_segmenter_chk #(
     .m_tmr_arm_ready  (m_tmr_arm_ready),
     .m_tmr_arm_qpn    (m_tmr_arm_qpn),
     .m_tmr_arm_code   (m_tmr_arm_code),
+    .s_qpcfg_valid    (s_qpcfg_valid),
+    .s_qpcfg_qpn      (s_qpcfg_qpn),
+    .s_qpcfg_state    (s_qpcfg_state),
     .busy_reg         (busy_reg),
     .pkt_push         (pkt_push),
     .pktf_s_ready     (pktf_s_ready),

@@ -134,14 +134,24 @@ bind omr_seg_engine omr_seg_engine_chk u_omr_seg_engine_chk (
 );
 
 bind omr_seg_out omr_seg_out_chk u_omr_seg_out_chk (
-    .clk        (clk),
-    .rst        (rst),
-    .pkt_push   (pkt_push),
-    .pkt_hold   (pkt_data[0]),
-    .w6_push    (w6_push),
-    .m_pkt_valid(m_pkt_valid),
-    .m_pkt_ready(m_pkt_ready),
-    .head_hold  (head_hold),
-    .w6_done    (w6_done),
-    .rel_cnt_reg(rel_cnt_reg)
+    .clk          (clk),
+    .rst          (rst),
+    .pkt_push     (pkt_push),
+    .pkt_hold     (pkt_data[0]),
+    .w6_push      (w6_push),
+    .m_pkt_valid  (m_pkt_valid),
+    .m_pkt_ready  (m_pkt_ready),
+    .head_hold    (head_hold),
+    .head_nsl     (head_nsl),
+    .w6_done      (w6_done),
+    .rel_cnt_reg  (rel_cnt_reg),
+    .m_slice_valid(m_slice_valid),
+    .m_slice_ready(m_slice_ready),
+    .pktf_m_valid (pktf_m_valid),
+    .pktf_m_end   (pktf_m_end),
+    .slice_drop   (slice_drop),
+    .pkt_drop     (pkt_drop),
+    .sl_rel_reg   (sl_rel_reg),
+    .w6_drop      (w6_drop),
+    .w6_busy      (w6_busy)
 );
