@@ -694,8 +694,19 @@ module omr_segmenter #(
     assign evt[3] = save_valid && !save_next_wqe && (save_reason == `OMR_TURN_TOKENS);
     assign evt[4] = ld_retry;
     // A turn stopped by the QP's state (not ready-to-send at its start, or ended by a QP notice)
-    // is counted once, when its turn done is taken
-    assign evt[5] = |(tn_clr & (qps_stop_reg | end_set));
+    // is counted once, the cycle after its turn done is taken (a register: no path from
+    // m_turn_ready)
+    reg evt_qps_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            evt_qps_reg <= 1'b0;
+        end else begin
+            evt_qps_reg <= |(tn_clr & (qps_stop_reg | end_set));
+        end
+    end
+
+    assign evt[5] = evt_qps_reg;
     assign evt[6] = ld_stop;
     assign evt[7] = save_valid && save_carry;
 
