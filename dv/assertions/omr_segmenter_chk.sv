@@ -5,8 +5,9 @@
 // notice ending rule (Architecture document, "QP notice"): from the cycle after a notice that is
 // not ready-to-send is served (the notice taken, one cycle in the unit's input register, then
 // served), no context write, WQE request, packet command, timer arm or QP error report of that QP
-// starts on its stream until the QP is handed out again, and a turn done of it that starts then is
-// STOPPED with more 0 (the latest such notice is followed). Per-packet slice accounting is in
+// starts on its stream until the QP is handed out again (a packet command or timer arm not even in
+// the serving cycle), and a turn done of it that starts then is STOPPED with more 0 (the latest
+// such notice is followed). Per-packet slice accounting is in
 // omr_seg_engine_chk, the word-6 write ordering and the slices' release in omr_seg_out_chk; the
 // arbiters' grants are checked by omr_arb_rr_chk.
 module omr_segmenter_chk #(
@@ -209,6 +210,13 @@ module omr_segmenter_chk #(
             arm_wait   <= m_tmr_arm_valid && !m_tmr_arm_ready;
             qperr_wait <= m_qperr_valid && !m_qperr_ready;
             turn_wait  <= m_turn_valid && !m_turn_ready;
+            // The streams presented from FIFO heads (commands, arms) start nothing of the QP in
+            // the serving cycle itself
+            if (ntc_d1) begin
+                a_served_no_pkt : assert (!(m_pkt_valid && !pkt_wait && (m_pkt_qpn == ntc_q1)));
+                a_served_no_arm :
+                assert (!(m_tmr_arm_valid && !arm_wait && (m_tmr_arm_qpn == ntc_q1)));
+            end
             if (ended_v) begin
                 a_ended_no_ctx_write :
                 assert (!(m_ctx_req_valid && !ctx_wait && m_ctx_req_write &&

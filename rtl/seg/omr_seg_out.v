@@ -11,8 +11,8 @@
 // command waits only for its own write; the commands and slices behind it wait only for it or
 // for the TX frame builder. A slice is presented only once its command is presented or taken.
 // QP notice: entries of the command, word-6 and arm FIFOs of the notice's QP are ended (not the
-// presented head of a stream); an ended command is dropped at the head with its slices, an
-// ended write unwritten, an ended arm unsent (omr_seg_end_fifo).
+// head a stream presented in the previous cycle); an ended command is dropped at the head with
+// its slices, an ended write unwritten, an ended arm unsent (omr_seg_end_fifo).
 // Latency: FIFO entries are on the outputs 1 cycle after the push; turn done and its arm 1 cycle
 // after the slot's request bit.
 // Handshakes: valid/ready on every stream; room outputs are the FIFOs' registered s_ready; a
@@ -134,8 +134,14 @@ module omr_seg_out #(
     wire             slice_drop = head_ended && sl_rel_zero && !drop_all && slicef_m_valid;
     wire             pkt_drop = head_ended && pkt_release && drop_all;
 
-    assign m_pkt_valid = pktf_m_valid && !pktf_m_end && pkt_release;
-    assign m_pkt_data  = pktf_m_data[PKT_W-1:1];
+    // A head not presented in the previous cycle is not presented when the notice served in this
+    // cycle ends it (its ended bit is set at the end of the cycle)
+    reg              pkt_wait_reg;  // presented and not taken in the previous cycle
+    wire             pkt_head_match = end_valid && (pktf_m_data[PKT_W-1-:QPN_W] == end_qpn);
+
+    assign m_pkt_valid = pktf_m_valid && !pktf_m_end && pkt_release &&
+        !(pkt_head_match && !pkt_wait_reg);
+    assign m_pkt_data = pktf_m_data[PKT_W-1:1];
 
     omr_seg_end_fifo #(
         .WIDTH  (PKT_W),
@@ -183,9 +189,11 @@ module omr_seg_out #(
 
     always @(posedge clk) begin
         if (rst) begin
+            pkt_wait_reg <= 1'b0;
             sl_rel_reg   <= {SLR_W{1'b0}};
             drop_cnt_reg <= 5'd0;
         end else begin
+            pkt_wait_reg <= m_pkt_valid && !m_pkt_ready;
             sl_rel_reg <= sl_rel_reg + (pkt_fire ? head_nsl_w : {SLR_W{1'b0}}) -
                 {{(SLR_W - 1) {1'b0}}, slice_fire};
             if (pkt_drop) begin
@@ -327,7 +335,18 @@ module omr_seg_out #(
         .m_pop    (arm_fire || (armf_m_valid && armf_m_end))
     );
 
-    assign m_tmr_arm_valid = armf_m_valid && !armf_m_end;
+    reg  arm_wait_reg;  // presented and not taken in the previous cycle
+    wire arm_head_match = end_valid && (m_tmr_arm_qpn == end_qpn);
+
+    always @(posedge clk) begin
+        if (rst) begin
+            arm_wait_reg <= 1'b0;
+        end else begin
+            arm_wait_reg <= m_tmr_arm_valid && !m_tmr_arm_ready;
+        end
+    end
+
+    assign m_tmr_arm_valid = armf_m_valid && !armf_m_end && !(arm_head_match && !arm_wait_reg);
 
     wire unused_ok = &{1'b0, slicef_level};
 
