@@ -5,7 +5,8 @@ WQE parser and segmenter
 builder, a turn-done record for the scheduler and a timer arm for the retransmit timer wheel,
 and replays from the oldest unacknowledged PSN when the requester ACK handling asks for it
 (Replay, below). It sends no record per WQE: the ACK handling re-reads WQEs from the send
-queue.
+queue. A QP notice that is not ready-to-send ends every turn of its QP in flight (QP notice,
+below).
 
 =========================== ======================================================================
 File                        Function
@@ -23,7 +24,9 @@ File                        Function
 ``omr_seg_pos.v``           per-slot position table
 ``omr_seg_engine.v``        packet engine: LOAD, PLAN, EMIT
 ``omr_seg_out.v``           packet-command, slice and word-6 write FIFOs with word-6
-                            ordering, turn done, timer arm
+                            ordering and the slices' release, turn done, timer arm
+``omr_seg_end_fifo.v``      output FIFO whose entries a QP notice ends (commands, word-6
+                            writes, timer arms)
 =========================== ======================================================================
 
 Parameters
@@ -60,6 +63,10 @@ Ports                             Function
 ``cfg_ack_req_interval[7:0]``     ack request on every Nth packet too (0 = last packets only)
 ``cfg_psn_window[15:0]``          ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
 ``cfg_seg_limit[15:0]``           ``SEND_WINDOW.seg_limit``: outstanding SQ segments (0 = no limit)
+``s_qpcfg_*``                      QP notice taken (observed, no ready; ``omr_top`` passes
+                                  ``qpcfg_valid && qpcfg_ready``): ``valid``, ``qpn``,
+                                  ``state[3]``; registered at the input (``omr_qp_notice``), no
+                                  path to an output
 ``evt[7:0]``                      counter events
 ================================= ==================================================================
 
@@ -220,9 +227,11 @@ window checks. When LOAD finds no tokens or a closed window it hands over to PLA
 the service. EMIT walks the SGEs, one slice per cycle of ``min(bytes left in the SGE, bytes
 left in the packet)``; the next SGE comes from the SGE RAM, read ahead at LOAD and at every SGE
 change. The packet command is pushed with its last slice (then ``nslices`` is known), or alone
-for a packet without payload; a WQE's sent record is pushed with its last command. The slice
-FIFO holds 16 slices (the most one packet can have), so slices queued ahead of their command
-never block the TX frame builder. After the packet: next packet (PLAN), or end of WQE
+for a packet without payload. The slice FIFO holds 16 slices (the most one packet can have); a
+slice is presented on ``m_slice`` only once its command is presented on ``m_pkt`` or taken (a
+signed count of the released slices not yet taken, plus the presented command's ``nslices``),
+so no slice of a command that a QP notice can still end reaches the TX frame builder, which
+takes slices ahead of their command into a FIFO of its own. After the packet: next packet (PLAN), or end of WQE
 (``sq_next += nseg``, SSN + 1, position reset) with burst left, SQ not drained and the segment
 limit not reached: the slot asks for the next WQE and the engine takes another slot; otherwise
 the turn ends.
@@ -327,6 +336,92 @@ At turn done, a turn that sent packets also pushes ``(qpn, timeout code)`` into 
 FIFO to ``m_tmr_arm``; a turn done is taken only with room in it. The retransmit timer wheel
 arms a disarmed QP and leaves an armed one alone (:doc:`retx`).
 
+QP notice
+---------
+
+Firmware creates a QP again by writing word 0 with the reset state, then the whole line, then
+word 0 ready-to-send (Data structures document, QP context); a turn of the QP's earlier life
+still in a slot would otherwise write words 6 to 8 from its start read over the new line, send
+its remaining packets and arm the timer. The segmenter observes the QP notice (Architecture
+document, "QP notice"): a notice whose ``state`` is not ready-to-send, taken in cycle ``T``, is
+registered (``omr_qp_notice``) and *served* in ``T + 1``; a ready-to-send notice ends nothing.
+
+- Slots: in ``T + 1`` the notice's QPN is compared with the QPN of every allocated slot (flops,
+  ``SLOTS`` compares); a match *ends* the slot's turn (a per-slot bit, kept until the slot is
+  allocated again). Every step that would start a transfer on an output checks the bits and
+  the match of the cycle, so nothing of an ended turn starts from ``T + 2`` on (on ``m_pkt`` and
+  ``m_tmr_arm``, presented from FIFO heads, from ``T + 1``). A slot allocated in ``T + 1`` or
+  later is not compared: the register file raises the notice after the context cache accepted
+  the write, so that turn's read returns the written state and the turn ends ``STOPPED`` at C1
+  as any turn of a QP that is not ready-to-send.
+- An ended turn, by where it is: a context read not yet issued or in flight is issued and
+  answered (the slot, its tag, stays allocated, so the response has its owner), and C1 takes
+  the turn as not ready-to-send whatever the line says: ``STOPPED``, no replay, no ``WR_FLUSH``
+  report. A WQE request waiting for the port is withdrawn. A WQE request already in the output
+  register (``valid`` raised) completes its handshake; the slot then waits for the response
+  (the descriptor cache answers every request: a waiting one when its refill lands or fails),
+  takes its beats into its own part of the SGE RAM and retires instead of being served, with
+  no QP error report for a failed check or a refill error. A loaded WQE waiting for the engine
+  is not served. In the engine, the packet being emitted is finished (its first slices are in
+  the slice FIFO already) and pushed ended, LOAD hands over to PLAN and PLAN ends the service;
+  an end of WQE with burst left asks for no next WQE. At retire nothing is written back
+  (``ret_end``), so the turn-end write of words 6 to 8 goes nowhere. A pending QP error report
+  is dropped.
+- Turn done: ``reason`` ``STOPPED``, ``sq_next`` the turn's ``sq_pi`` and ``more`` 0 (the
+  scheduler's rule for it, Architecture document, "Turn done": idle until the next doorbell),
+  ``class`` as read at C1, ``pkts`` the packets the engine pushed in the turn (ended ones
+  included); no timer arm. The slot is freed as at any turn done.
+- Output FIFOs (``omr_seg_end_fifo``, flops): each entry has an ended bit; a served notice
+  compares its QPN with every entry's QPN field (the records carry it: no copy) and with the
+  entry pushed in that cycle, and the engine's pushes of an ended turn enter ended. The head
+  of the command or arm FIFO that was presented in ``T`` and not taken is not ended: a transfer
+  begun completes, and the TX frame builder and the retransmit timer wheel end their own copies
+  (their documents); a head not presented in ``T`` is not presented in ``T + 1`` either (its QPN
+  is compared with the notice register directly, as the word-6 head's is). An ended command is
+  never presented; at the head it waits for its word-6 write, if it is held, like a presented
+  one (so writes and held commands stay matched in order), then drops its slices from the
+  slice FIFO once every released slice has been taken (its slices come next there, and none
+  was released), then leaves. An ended word-6 write is not offered to the context port (nor in
+  the notice's own cycle: the head's QPN is compared directly), and leaves unwritten at the
+  head while no earlier write waits in the context port's request register, so that it counts
+  for its command's release after the writes before it; write-backs and reads wait while any
+  word-6 write is queued, ended or not, so a QP's turn-end write still follows its word-6
+  writes. An ended arm leaves unsent.
+- Record: the ended turn is counted by event 5 at its turn done (a turn stopped by the QP's
+  state); the commands, writes and arms it drops have no event or drop record of their own.
+
+Hazards of the rule:
+
+- A transfer begun before the notice was served completes: a command on ``m_pkt``, an arm at
+  ``m_tmr_arm``, a QP error report in its output register, and a context write (word 6, or
+  words 6 to 8) in the request register. Such a write waits at the context port only for its
+  grant and a reorder-buffer credit; firmware's next command of the QP (the whole-line write)
+  comes only after this notice was taken and firmware then wrote the staging window and the
+  command register (:doc:`regs`, QP command engine), so the write lands after the
+  reset write and before the whole line, which rewrites words 6 to 8. Only a context port held
+  that long (all reorder-buffer credits in use) would let it land after the whole line; not
+  reached by a test.
+- The descriptor cache cannot be asked to forget a request: the slot waits for the response,
+  for as long as the refill takes. A request waiting in the descriptor cache when the reset
+  notice comes makes the descriptor cache keep the QP's window (:doc:`desc`, QP
+  notice); a later notice of the creation (the whole-line write, the ready-to-send write)
+  drops it only if no request of the QP waits then. A refill slower than firmware's two further
+  commands leaves the earlier life's window to the new life (the descriptor cache's rule; not
+  reached by a test).
+- The scheduler's rule for ``STOPPED`` makes the QP idle and drops a doorbell taken during the
+  turn (:doc:`sched`, "Rules per event"). The ended turn's turn done waits for
+  its context response and its WQE response (each up to a memory latency: a context miss, a
+  refill), for the engine's packet in progress and for the turn-done port. Firmware's
+  re-creation (two more QP commands, each after the previous notice was taken, then the WQEs
+  and the doorbell) normally takes longer; a doorbell of the new life that the scheduler takes
+  before the ended turn's turn done is lost, and the new life's work waits for the next
+  doorbell (not reached by a test). Reporting ``RETRY`` instead (re-queue: the next turn reads
+  the context again) would remove this at the cost of one context read per ended turn.
+- A slice is presented only once its command is presented or taken, so the slice FIFO (16
+  entries) holds the slices of every queued command (up to 4) and of the packet being emitted
+  until the TX frame builder takes those commands: a packet of many slices behind queued ones
+  can wait for slice room (throughput in What was run, below).
+
 Packet fields
 -------------
 
@@ -367,7 +462,8 @@ Reason      When
             turn start); the scheduler parks the QP until the ACK handling's wake
 5 STOPPED   not ready-to-send, invalid WQE (opcode above 4, ``nsge`` above 16, ``nseg`` not
             matching ``nsge`` or the segments delivered, SGE lengths not covering the length),
-            or a refill error (``err``); ``sq_next`` reported equal to the turn's ``sq_pi``
+            or a refill error (``err``), or a QP notice ended the turn (QP notice, above);
+            ``sq_next`` reported equal to the turn's ``sq_pi``
 =========== ==================================================================================
 
 When two apply before a packet, WINDOW is reported over TOKENS (the window's wake will come; a
@@ -424,7 +520,8 @@ Bit Event
 2   turn done accepted by the scheduler
 3   turn ended for lack of rate-limiter tokens
 4   descriptor cache answered ``hit`` 0 without ``err`` (turn ends with RETRY)
-5   QP not in ready-to-send at turn start
+5   turn stopped by the QP's state: not ready-to-send at turn start, or ended by a QP
+    notice (counted the cycle after its turn done is taken)
 6   invalid or unsupported WQE, or a refill error (turn ends with STOPPED)
 7   burst ended in mid-message (message carried to a later turn)
 === ===========================================================================
@@ -439,14 +536,37 @@ is one beat and ``err`` comes only without ``hit``; no overflow of the output FI
 WQE responses only for allocated slots and tags below ``SLOTS``), ``omr_seg_engine_chk`` (slices
 of each packet adding up to its payload with ``last`` on the final one and ``nslices`` their
 count; a word-6 write pushed only with a command marked to hold, that is one with ``ack_req``)
-and ``omr_seg_out_chk`` (a held command accepted only after its word-6 write was accepted, the
-release count within 4, writes never ahead of held commands); ``omr_segmenter_chk`` also checks
-the timer arm's handshake. The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.
+and ``omr_seg_out_chk`` (a held command accepted only after its word-6 write was accepted or
+dropped, the release count within 4, writes never ahead of held commands, a write dropped only
+while no earlier one waits in the context port; slices taken never ahead of the commands taken
+and presented, an ended command never presented and dropping its slices only once every
+released slice was taken); ``omr_segmenter_chk`` also checks the timer arm's handshake and the
+QP notice rule from the ports: from the cycle after a notice that is not ready-to-send is
+served, no context write, WQE request, packet command, timer arm or QP error report of its QP
+starts until the QP is handed out again, and a turn done of it that starts then is ``STOPPED``
+with ``more`` 0 (the latest such notice is followed). The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.
 
 What was run
 ------------
 
-The turn-end words with the last word-6 write (this round): ``make lint-verilator lint-slang``
+The QP notice ending (this round): ``make lint`` and ``make elab`` clean on both configurations,
+with the notice rule checked at the ports by ``omr_segmenter_chk`` in every top-level run below.
+At enclosure-100g ``write_basic``, ``write_random``, ``write_imm_multiseg``, ``write_dup_reorder``,
+``write_loss``, ``retx_random``, ``read_recreate_race``, ``resp_recreate_wb`` and
+``tput_64b_256qp`` (4.14 cycles per packet against at most 5, with the slices released only with
+their command) pass. At boot-25g ``write_basic``, ``write_basic_16sge``, ``write_random``,
+``retx_gbn``, ``retx_sr``, ``sched_drr`` (shares 0.1082 / 0.1999 / 0.2983 / 0.3936 against quanta
+1:2:3:4), ``park_recreate`` (cases a and b) and ``read_recreate_race`` pass. ``seg_recreate`` and ``seg_recreate_same`` (a
+128-packet Write turn of QP 20, the reset write once 16 of its commands had reached the TX frame
+builder; new SQ rings, and the same ring; run on a tree with that test added): in both, after the notice the segmenter handed on one more
+command of the earlier life (the one presented then) and B sent one frame more than the 16; the
+earlier turn's turn done came 28 cycles after the notice with ``STOPPED`` (21 packets pushed, the
+ended ones included); words 6 to 8 read back as firmware wrote them; the new life's Write went
+out from its initial PSN and completed. That version of the test counted the new life's three
+commands as the earlier life's and so failed the run (its control case too); its count was
+mended after this run, and the run was not repeated.
+
+The turn-end words with the last word-6 write (an earlier round): ``make lint-verilator lint-slang``
 clean; top-level runs at enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28 before),
 ``rate_limit`` (4.0012, 5.9950 and 8.0017 bytes per cycle) and ``write_random`` pass,
 ``tput_64b_db`` (5.70 cycles per packet against at most 5, 6.65 before) and ``lat_doorbell`` (74.5
@@ -555,11 +675,13 @@ lays out in flops (flops plus per-slot arrays) went down by 855 bits at enclosur
 boot-25g (the ``sent`` FIFO of 154-bit records and the per-slot ``wr_id`` gave way to a 70-bit
 word-6 FIFO, an 11-bit arm FIFO and 9 bits per slot of replay and timer state), so the
 segmenter is not larger than the flow's 135,874 cells at boot-25g. ``make synth`` of the current
-unit alone at boot-25g (``syn/synth_units.sh 1 build/syn seg``): 129,957 cells, 19,496
-flip-flops, 4 macros, 18,089 um\ :sup:`2`; worst setup slack on core_clk -35.7 ps at the slow
-corner before placement, 1 failing endpoint, from ``u_core/u_engine.eng_slot`` to the output
-``evt``; combinational input-to-output paths -736.0 ps (``cfg_psn_window`` to ``evt``, 5 failing
-endpoints). Enclosure-100g was not run through the flow.
+unit alone at boot-25g (``syn/synth_units.sh 1 <build>/syn seg``), with the QP notice input and
+the ended FIFOs: 130,757 cells, 19,560 flip-flops, 4 macros, 18,218 um\ :sup:`2`; worst setup
+slack on core_clk +60.3 ps at the slow corner before placement, from ``u_core/u_engine.eng_slot``
+to the output ``evt[3]``; combinational input-to-output paths -696.9 ps (``cfg_psn_window`` to
+``evt[3]``, 5 failing endpoints). The same run on the tree before the QP notice input gave
+129,957 cells, 19,496 flip-flops, 18,089 um\ :sup:`2`, -35.7 ps (1 failing endpoint, the same
+path) and -736.0 ps (5 failing endpoints). Enclosure-100g was not run through the flow.
 The per-slot arrays were not moved into ``omr_ram_*`` wrappers: they are read combinationally at
 up to four slots per cycle (engine, WQE request, loader, retire), which needs a RAM copy per
 read port and a registered read in each path; not done this round.
