@@ -63,7 +63,7 @@ Ports                             Function
 ``cfg_ack_req_interval[7:0]``     ack request on every Nth packet too (0 = last packets only)
 ``cfg_psn_window[15:0]``          ``SEND_WINDOW.psn_window``: PSN window (0 = no window)
 ``cfg_seg_limit[15:0]``           ``SEND_WINDOW.seg_limit``: outstanding SQ segments (0 = no limit)
-``s_qpcfg_*``                      QP notice taken (observed, no ready; ``omr_top`` passes
+``s_qpcfg_*``                     QP notice taken (observed, no ready; ``omr_top`` passes
                                   ``qpcfg_valid && qpcfg_ready``): ``valid``, ``qpn``,
                                   ``state[3]``; registered at the input (``omr_qp_notice``), no
                                   path to an output
