@@ -554,11 +554,11 @@ with the notice rule checked at the ports by ``omr_segmenter_chk`` in every top-
 At enclosure-100g ``write_basic``, ``write_random``, ``write_imm_multiseg``, ``write_dup_reorder``,
 ``write_loss``, ``retx_random``, ``read_recreate_race``, ``resp_recreate_wb`` and
 ``tput_64b_256qp`` (4.14 cycles per packet against at most 5, with the slices released only with
-their command) pass. At boot-25g all 37 runs of ``write_*``, ``retx_*``, ``sched_*`` and of the
-re-creation tests (``park_recreate_*``, ``read_recreate_*``, ``resp_recreate_*``) pass, ``sched_drr``
-with shares 0.1082 / 0.1999 / 0.2983 / 0.3936 against quanta 1:2:3:4, but ``retx_recreate``,
-``resp_recreate_serr`` and ``ack_recreate_flush``, which fail as listed known failures (the
-retransmit timer wheel, the responder, the ACK handling). ``seg_recreate`` and ``seg_recreate_same`` (a
+their command) pass. At boot-25g the 40 runs of ``write_*``, ``retx_*``, ``sched_*`` and of the
+re-creation tests (``park_recreate_*``, ``read_recreate_*``, ``resp_recreate_*``,
+``ack_recreate_flush``): 37 pass (``sched_drr`` with shares 0.1082 / 0.1999 / 0.2983 / 0.3936
+against quanta 1:2:3:4), and ``retx_recreate``, ``resp_recreate_serr`` and ``ack_recreate_flush``
+fail as listed known failures (the retransmit timer wheel, the responder, the ACK handling). ``seg_recreate`` and ``seg_recreate_same`` (a
 128-packet Write turn of QP 20, the reset write once 16 of its commands had reached the TX frame
 builder; new SQ rings, and the same ring; run on a tree with that test added): in both, after the notice the segmenter handed on one more
 command of the earlier life (the one presented then) and B sent one frame more than the 16; the
