@@ -184,8 +184,11 @@ module omr_rdrsp #(
     wire             ntc_v;
     wire [QPN_W-1:0] ntc_qpn;
 
+    // The table only sends for the QP: every notice out of ready-to-send ends its entries, the
+    // error state's included
     omr_qp_notice #(
-        .QPN_W(QPN_W)
+        .QPN_W        (QPN_W),
+        .STOP_ON_ERROR(1)
     ) u_notice (
         .clk      (clk),
         .rst      (rst),
