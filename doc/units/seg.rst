@@ -5,7 +5,7 @@ WQE parser and segmenter
 builder, a turn-done record for the scheduler and a timer arm for the retransmit timer wheel,
 and replays from the oldest unacknowledged PSN when the requester ACK handling asks for it
 (Replay, below). It sends no record per WQE: the ACK handling re-reads WQEs from the send
-queue. A QP notice that is not ready-to-send ends every turn of its QP in flight (QP notice,
+queue. A QP notice of the reset or init state ends every turn of its QP in flight (QP notice,
 below).
 
 =========================== ======================================================================
@@ -343,8 +343,11 @@ Firmware creates a QP again by writing word 0 with the reset state, then the who
 word 0 ready-to-send (Data structures document, QP context); a turn of the QP's earlier life
 still in a slot would otherwise write words 6 to 8 from its start read over the new line, send
 its remaining packets and arm the timer. The segmenter observes the QP notice (Architecture
-document, "QP notice"): a notice whose ``state`` is not ready-to-send, taken in cycle ``T``, is
-registered (``omr_qp_notice``) and *served* in ``T + 1``; a ready-to-send notice ends nothing.
+document, "QP notice"): a notice whose ``state`` is reset or init (the QP's life ended), taken in
+cycle ``T``, is registered (``omr_qp_notice``) and *served* in ``T + 1``; a ready-to-send notice
+ends nothing, and neither does an error-state notice (the turns of a QP that firmware moves to the
+error state go on as before: the next turn finds the error state and stops with its ``WR_FLUSH``
+report).
 
 - Slots: in ``T + 1`` the notice's QPN is compared with the QPN of every allocated slot (flops,
   ``SLOTS`` compares); a match *ends* the slot's turn (a per-slot bit, kept until the slot is
@@ -541,7 +544,7 @@ dropped, the release count within 4, writes never ahead of held commands, a writ
 while no earlier one waits in the context port; slices taken never ahead of the commands taken
 and presented, an ended command never presented and dropping its slices only once every
 released slice was taken); ``omr_segmenter_chk`` also checks the timer arm's handshake and the
-QP notice rule from the ports: from the cycle after a notice that is not ready-to-send is
+QP notice rule from the ports: from the cycle after a notice of the reset or init state is
 served, no context write, WQE request, packet command, timer arm or QP error report of its QP
 starts until the QP is handed out again, and a turn done of it that starts then is ``STOPPED``
 with ``more`` 0 (the latest such notice is followed). The arbiters' one-hot grants are checked by ``omr_arb_rr_chk``.

@@ -2,14 +2,14 @@
 // (the QP error report included), packet command shape (payload within the MTU limit, slices only
 // with payload, opcode valid), turn-done reasons defined, WQE response shape (a miss or an error is
 // one beat), no overflow of the output FIFOs, and slot ownership of context and WQE responses. QP
-// notice ending rule (Architecture document, "QP notice"): from the cycle after a notice that is
-// not ready-to-send is served (the notice taken, one cycle in the unit's input register, then
+// notice ending rule (Architecture document, "QP notice"): from the cycle after a notice of the
+// reset or init state is served (the notice taken, one cycle in the unit's input register, then
 // served), no context write, WQE request, packet command, timer arm or QP error report of that QP
 // starts on its stream until the QP is handed out again (a packet command or timer arm not even in
 // the serving cycle), and a turn done of it that starts then is STOPPED with more 0 (the latest
-// such notice is followed). Per-packet slice accounting is in
-// omr_seg_engine_chk, the word-6 write ordering and the slices' release in omr_seg_out_chk; the
-// arbiters' grants are checked by omr_arb_rr_chk.
+// such notice is followed). Per-packet slice accounting is in omr_seg_engine_chk, the word-6 write
+// ordering and the slices' release in omr_seg_out_chk; the arbiters' grants are checked by
+// omr_arb_rr_chk.
 module omr_segmenter_chk #(
     parameter int QPN_W   = 14,
     parameter int MAX_MTU = 4096,
@@ -168,9 +168,9 @@ module omr_segmenter_chk #(
 
     // QP notice ending rule. A transfer starts in a cycle with valid high that does not follow a
     // cycle of valid high without ready.
-    localparam logic [2:0] QPS_RTS = 3'd2;
+    localparam logic [2:0] QPS_INIT = 3'd1;
     localparam logic [2:0] TURN_STOPPED = 3'd5;
-    logic             ntc_d1;  // a notice that is not ready-to-send was taken last cycle
+    logic             ntc_d1;  // a notice of the reset or init state was taken last cycle
     logic [QPN_W-1:0] ntc_q1;
     logic             ended_v;  // ended_qpn is followed
     logic [QPN_W-1:0] ended_qpn;
@@ -193,7 +193,7 @@ module omr_segmenter_chk #(
             qperr_wait <= 1'b0;
             turn_wait  <= 1'b0;
         end else begin
-            ntc_d1 <= s_qpcfg_valid && (s_qpcfg_state != QPS_RTS);
+            ntc_d1 <= s_qpcfg_valid && (s_qpcfg_state <= QPS_INIT);
             if (s_qpcfg_valid) begin
                 ntc_q1 <= s_qpcfg_qpn;
             end

@@ -9,10 +9,10 @@
 // once the write is accepted, reports turn done with an OMR_TURN_* reason (omr_seg_out), arms
 // the QP's retransmit timer if packets were sent, and is freed. A new replay_seq in the context
 // rewinds the turn's position to una_psn (Go-Back-N) or sends the one packet there (selective
-// repeat), recomputing the position inside the WQE at sq_done. A QP notice whose state is not
-// ready-to-send ends every turn of its QP in the slots (omr_qp_notice, served the cycle after it
-// is taken): no further WQE request, packet command, context write, timer arm or QP error report;
-// the turn waits for the responses it asked for and ends with turn done STOPPED.
+// repeat), recomputing the position inside the WQE at sq_done. A QP notice of the reset or init
+// state (the QP's life ended) ends every turn of its QP in the slots (omr_qp_notice, served the
+// cycle after it is taken): no further WQE request, packet command, context write, timer arm or
+// QP error report; the turn waits for the responses it asked for and ends with turn done STOPPED.
 // Latency (context and descriptor hits): s_sched to m_ctx_req 1 cycle; context response to
 // m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles.
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
@@ -208,7 +208,7 @@ module omr_segmenter #(
     wire [SLOTS-1:0] alloc_set = sched_fire ? free_onehot : NONE;
 
     // ---------------------------------------------------------------------------------------------
-    // QP notice: a notice that is not ready-to-send ends the turns of its QP in the slots. end_set
+    // QP notice: a notice of the reset or init state ends the turns of its QP in the slots. end_set
     // is the match of the notice served in this cycle against the allocated slots' QPNs (a slot
     // allocated in this cycle reads the context after the notice's write and is not ended);
     // end_vec is the slots ended in this cycle or before, which every step that would raise an
