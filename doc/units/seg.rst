@@ -554,6 +554,9 @@ What was run
 
 The QP notice ending (this round): ``make lint`` and ``make elab`` clean on both configurations,
 with the notice rule checked at the ports by ``omr_segmenter_chk`` in every top-level run below.
+These runs were made while the notice register ended the work at every state other than
+ready-to-send (the error state included); the rule of the reset or init state only was run in
+the cases listed at the end of this paragraph.
 At enclosure-100g ``write_basic``, ``write_random``, ``write_imm_multiseg``, ``write_dup_reorder``,
 ``write_loss``, ``retx_random``, ``read_recreate_race``, ``resp_recreate_wb`` and
 ``tput_64b_256qp`` (4.14 cycles per packet against at most 5, with the slices released only with
@@ -568,8 +571,10 @@ command of the earlier life (the one presented then) and B sent one frame more t
 earlier turn's turn done came 28 cycles after the notice with ``STOPPED`` (21 packets pushed, the
 ended ones included); words 6 to 8 read back as firmware wrote them; the new life's Write went
 out from its initial PSN and completed. That version of the test counted the new life's three
-commands as the earlier life's and so failed the run (its control case too); its count was
-mended after this run, and the run was not repeated.
+commands as the earlier life's and so failed the run (its control case too). With the rule of
+the reset or init state and the test's count mended, at boot-25g ``seg_recreate``,
+``seg_recreate_same``, ``seg_recreate_ctrl``, ``write_basic``, ``park_recreate`` (a and b),
+``read_recreate_race`` and ``resp_recreate_wb`` pass.
 
 The turn-end words with the last word-6 write (an earlier round): ``make lint-verilator lint-slang``
 clean; top-level runs at enclosure-100g ``tput_64b_256qp`` (4.20 cycles per packet, 4.28 before),
