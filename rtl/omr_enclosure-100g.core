@@ -104,6 +104,7 @@ filesets:
       - resp/omr_resp_psn.v
       - resp/omr_resp_timer.v
       - resp/omr_responder.v
+      - retx/omr_retx_fire_fifo.v
       - retx/omr_retx_timer.v
       - ack/omr_ack_sel.v
       - ack/omr_ack_outq.v
