@@ -202,8 +202,11 @@ QP notice: register file to the units that hold work of a QP (``qpcfg``)
       arm or link presented then are ended (:doc:`units/retx`, QP notice);
     - requester ACK handling: the QP's jobs, queued inputs and output queue entries
       (:doc:`units/ack`, QP notice);
-    - segmenter: the QP's turn in progress ends with ``STOPPED``, without its write of words 6
-      to 8, its timer arm or further packet commands (:doc:`units/seg`, QP notice);
+    - segmenter: the QP's turn in progress issues no further WQE request, packet command,
+      context write, timer arm or QP error report, its queued commands, word-6 writes and arms
+      are dropped, and it ends with turn done ``RETRY`` once the responses it asked for have
+      come, so a doorbell of the new life taken meanwhile is served (:doc:`units/seg`, QP
+      notice);
     - TX frame builder: every request and read-response frame of the QP whose first beat has
       not been issued (no further gather read, no frame, no QP error report or NAK; counted as
       a dropped frame; :doc:`units/txb`, QP notice);

@@ -370,9 +370,10 @@ report).
   an end of WQE with burst left asks for no next WQE. At retire nothing is written back
   (``ret_end``), so the turn-end write of words 6 to 8 goes nowhere. A pending QP error report
   is dropped.
-- Turn done: ``reason`` ``STOPPED``, ``sq_next`` the turn's ``sq_pi`` and ``more`` 0 (the
-  scheduler's rule for it, Architecture document, "Turn done": idle until the next doorbell),
-  ``class`` as read at C1, ``pkts`` the packets the engine pushed in the turn (ended ones
+- Turn done: ``reason`` ``RETRY``, ``sq_next`` the turn's ``sq_pi`` and ``more`` 0 (the
+  scheduler's rule for it, Architecture document, "Turn done": queued again at the tail of its
+  class, so its next turn reads the context afresh: the reset state ends it ``STOPPED``, the new
+  life's line serves the new life's doorbell), ``class`` as read at C1, ``pkts`` the packets the engine pushed in the turn (ended ones
   included); no timer arm. The slot is freed as at any turn done.
 - Output FIFOs (``omr_seg_end_fifo``, flops): each entry has an ended bit; a served notice
   compares its QPN with every entry's QPN field (the records carry it: no copy) and with the
@@ -411,15 +412,11 @@ Hazards of the rule:
   drops it only if no request of the QP waits then. A refill slower than firmware's two further
   commands leaves the earlier life's window to the new life (the descriptor cache's rule; not
   reached by a test).
-- The scheduler's rule for ``STOPPED`` makes the QP idle and drops a doorbell taken during the
-  turn (:doc:`sched`, "Rules per event"). The ended turn's turn done waits for
-  its context response and its WQE response (each up to a memory latency: a context miss, a
-  refill), for the engine's packet in progress and for the turn-done port. Firmware's
-  re-creation (two more QP commands, each after the previous notice was taken, then the WQEs
-  and the doorbell) normally takes longer; a doorbell of the new life that the scheduler takes
-  before the ended turn's turn done is lost, and the new life's work waits for the next
-  doorbell (not reached by a test). Reporting ``RETRY`` instead (re-queue: the next turn reads
-  the context again) would remove this at the cost of one context read per ended turn.
+- The ended turn reports ``RETRY``, not ``STOPPED``: the scheduler's rule for ``STOPPED`` makes
+  the QP idle and drops a doorbell taken during the turn (:doc:`sched`, "Rules per event"), and
+  the ended turn's turn done waits for its context and WQE responses (each up to a memory
+  latency), so a doorbell of the new life taken before it would be lost. ``RETRY`` costs one
+  more turn (a context read) per ended turn.
 - A slice is presented only once its command is presented or taken, so the slice FIFO (16
   entries) holds the slices of every queued command (up to 4) and of the packet being emitted
   until the TX frame builder takes those commands: a packet of many slices behind queued ones

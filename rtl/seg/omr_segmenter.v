@@ -12,7 +12,7 @@
 // repeat), recomputing the position inside the WQE at sq_done. A QP notice of the reset or init
 // state (the QP's life ended) ends every turn of its QP in the slots (omr_qp_notice, served the
 // cycle after it is taken): no further WQE request, packet command, context write, timer arm or
-// QP error report; the turn waits for the responses it asked for and ends with turn done STOPPED.
+// QP error report; the turn waits for the responses it asked for and ends with turn done RETRY.
 // Latency (context and descriptor hits): s_sched to m_ctx_req 1 cycle; context response to
 // m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles.
 // Throughput: one single-packet WQE per 2 engine cycles across slots.
@@ -609,7 +609,7 @@ module omr_segmenter #(
         .v_more         (!tn_stop && (tn_sq_next != sl_sq_pi[tn_idx])),
         .v_class        (sl_cls[tn_idx]),
         .v_pkts         (tn_pkts),
-        .v_reason       (end_vec[tn_idx] ? `OMR_TURN_STOPPED : tn_reason),
+        .v_reason       (end_vec[tn_idx] ? `OMR_TURN_RETRY : tn_reason),
         .v_tmo_code     (tn_tmo_code),
         .v_end          (end_vec[tn_idx]),
         .m_turn_valid   (m_turn_valid),
