@@ -20,17 +20,20 @@
 // not yet near (its window starts more than lat cycles later) must be dropped, either is
 // allowed in between; every pulse must belong to a link. Checks of one QP come in link order.
 // The counts close exactly: checks taken = evt bit 0 pulses.
-// QP notice (Architecture document, "QP notice"; the wheel's stale table): a notice taken
-// whose state is not ready-to-send ends every link of the QP made before it: no check of them
-// may reach the port after the notice (a check presented within FIRE_GRACE cycles of it, which
-// the handshake rules let complete, excepted). A QP armed at the notice (or with a link in
-// flight then) is stale until its old window has ended (its slot's visit frees the entry). An
-// arm or link taken while the QP is stale is not lost: it is linked again at that visit for
-// 2^min(k, LINK_K) + 1 slots from the tick position, so its check comes no earlier than its own
-// link time after the arm (never early) and at most the old window's end plus L + 2 ticks and
-// the pipeline; its drop event may pulse or not (either is counted). A notice of a QP not armed
-// changes nothing, and a ready-to-send notice ends nothing. The stimulus keeps one arm or link
-// per QP while it is stale, and none within 4 cycles of the QP's notice.
+// QP notice (Architecture document, "QP notice"; Common cells, omr_qp_notice; the wheel's stale
+// table): a notice taken whose state is reset or init (the QP's life ended) ends every link of
+// the QP made before it: no check of them may reach the port after the notice (a check
+// presented within FIRE_GRACE cycles of it, which the handshake rules let complete, excepted).
+// A QP armed at the notice (or with a link in flight then) is stale until its old window has
+// ended (its slot's visit frees the entry). An arm or link taken while the QP is stale is not
+// lost: it is linked again at that visit for 2^min(k, LINK_K) + 1 slots from the tick
+// position, so its check comes no earlier than its own link time after the arm (never early)
+// and at most the old window's end plus L + 2 ticks and the pipeline; its drop event may pulse
+// or not (either is counted). A notice of a QP not armed changes nothing. A notice of any
+// other state (ready-to-send, error, an undefined code) ends nothing: the QP's checks come as
+// without it (a QP moved to the error state keeps its timer checks, which the ACK handling
+// drops from the context). The stimulus keeps one arm or link per QP while it is stale, and
+// none within 4 cycles of the QP's notice.
 class tmr_model extends omr_component;
     typedef struct {
         longint lo;
@@ -82,7 +85,8 @@ class tmr_model extends omr_component;
     longint stale_until[int unsigned];  // stale QPs: the cycle their old window ends
     longint ended_at[int unsigned];  // the last ending notice of each QP
     int unsigned n_notice;
-    int unsigned n_notice_rts;
+    int unsigned n_keep;  // notices that end nothing (a state not reset or init)
+    int unsigned n_keep_armed;  // of those, of armed QPs
     int unsigned n_notice_armed;  // ending notices of armed QPs
     int unsigned n_notice_idle;  // ending notices of QPs not armed
     int unsigned n_ended;  // links ended by a notice
@@ -122,7 +126,8 @@ class tmr_model extends omr_component;
         n_clamped       = 0;
         n_lost          = 0;
         n_notice        = 0;
-        n_notice_rts    = 0;
+        n_keep          = 0;
+        n_keep_armed    = 0;
         n_notice_armed  = 0;
         n_notice_idle   = 0;
         n_ended         = 0;
@@ -345,8 +350,11 @@ class tmr_model extends omr_component;
         longint hi;
         bit     armed;
         n_notice++;
-        if (st == `OMR_QPS_RTS) begin
-            n_notice_rts++;
+        if (st != `OMR_QPS_RESET && st != `OMR_QPS_INIT) begin
+            n_keep++;
+            if (ents.exists(q)) n_keep_armed++;
+            omr_log::debug("TMR", $sformatf(
+                           "cycle %0d: notice QP %0d state %0d ends nothing", cycle, q, st));
             return;
         end
         armed = 1'b0;

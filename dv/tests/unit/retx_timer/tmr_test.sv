@@ -23,11 +23,13 @@
 //            link dropped, the link taken as a new one after the walk) were seen;
 //   random - all kinds of input mixed over many QPs, random check ready, checks answered;
 //   notice - QPs armed, then QP notices (Architecture document, "QP notice"): an ending notice
-//            (reset, init, error or an undefined state) with no arm after it (no check ever),
-//            the same followed by one arm while the QP is stale (its check never early, not
-//            lost), two ending notices back to back then an arm, a ready-to-send notice (ends
-//            nothing), and a notice of a QP not armed then an arm (a normal arm); fails unless
-//            each kind was reached;
+//            (reset or init) with no arm after it (no check ever), the same followed by one arm
+//            while the QP is stale (its check never early, not lost), two ending notices back
+//            to back then an arm, a notice that ends nothing (ready-to-send, error or an
+//            undefined state, in turn: the QP's check comes as without it), a notice of a QP
+//            not armed then an arm (a normal arm), and an error-state notice then an ending
+//            notice then an arm (firmware's error move, then its re-creation); fails unless
+//            each kind and each state value 0 to 7 was reached;
 //   notice_full - more armed QPs notified back to back than the stale table holds: the
 //            notices wait for a visit to free an entry (held, within the longest link plus
 //            two ticks), then half of the QPs are armed again; fails unless a notice was held.
@@ -78,6 +80,8 @@ class tmr_test extends omr_test;
         n_visit_cmd = 0;
         n_stop_fire = 0;
         foreach (n_ntc_kind[i]) n_ntc_kind[i] = 0;
+        foreach (n_ntc_state[i]) n_ntc_state[i] = 0;
+        keep_next = `OMR_QPS_RTS;
     endfunction
 
     // ----- Per-cycle loop -----
@@ -317,10 +321,17 @@ class tmr_test extends omr_test;
         drain();
     endtask
 
-    // A state that ends the QP's work: reset, init, error or an undefined code
+    // A state that ends the QP's work: reset or init
     protected function bit [2:0] end_state();
+        return rng.range(0, 1) ? `OMR_QPS_INIT : `OMR_QPS_RESET;
+    endfunction
+
+    bit [2:0] keep_next;
+    // A state that ends nothing, in turn: ready-to-send, error, then the undefined codes 4 to 7
+    protected function bit [2:0] keep_state();
         bit [2:0] st;
-        do st = 3'(rng.range(0, 7)); while (st == `OMR_QPS_RTS);
+        st        = keep_next;
+        keep_next = (keep_next == 3'd7) ? `OMR_QPS_RTS : keep_next + 3'd1;
         return st;
     endfunction
 
@@ -328,7 +339,13 @@ class tmr_test extends omr_test;
         while (!ports.ntc_idle()) @(posedge clk_vif.clk);
     endtask
 
-    int unsigned n_ntc_kind[5];  // notice cases reached, by kind (phase_notice)
+    int unsigned n_ntc_kind [6];  // notice cases reached, by kind (phase_notice)
+    int unsigned n_ntc_state[8];  // notices given, by state (phase_notice)
+
+    protected task give_notice(int unsigned q, bit [2:0] st);
+        ports.notice(q, st);
+        n_ntc_state[st]++;
+    endtask
 
     // n QPs armed (exponents kmin..kmax), then each gets one notice case (kinds in the header)
     protected task phase_notice(int unsigned n, int unsigned kmin, int unsigned kmax);
@@ -339,18 +356,22 @@ class tmr_test extends omr_test;
         ports.gap_pct = 0;
         pick_distinct(n, q);
         foreach (q[i]) begin
-            kind.push_back(rng.range(0, 4));
+            kind.push_back(rng.range(0, 5));
             if (kind[i] != 4) ports.arm(q[i], tcode(kmin, kmax));
         end
         wait_inputs();
         // well before the first check: at most half the shortest link time
         repeat (rng.range(4, ((1 << kmin) * tick) / 2)) @(posedge clk_vif.clk);
         foreach (q[i]) begin
-            ports.notice(q[i], (kind[i] == 2) ? `OMR_QPS_RTS : end_state());
-            if (kind[i] == 3) ports.notice(q[i], end_state());
+            case (kind[i])
+                2: give_notice(q[i], keep_state());
+                5: give_notice(q[i], `OMR_QPS_ERROR);
+                default: give_notice(q[i], end_state());
+            endcase
+            if (kind[i] == 3 || kind[i] == 5) give_notice(q[i], end_state());
             wait_notices();
             n_ntc_kind[kind[i]]++;
-            if (kind[i] == 1 || kind[i] == 3 || kind[i] == 4) begin
+            if (kind[i] == 1 || kind[i] == 3 || kind[i] == 4 || kind[i] == 5) begin
                 repeat (rng.range(4, 3 * tick)) @(posedge clk_vif.clk);
                 ports.arm(q[i], tcode(kmin, kmax));
                 wait_inputs();
@@ -544,13 +565,15 @@ class tmr_test extends omr_test;
                       ));
         omr_log::info("TEST", $sformatf(
                       {
-                          "notices: %0d taken (%0d ready-to-send, %0d of armed QPs, %0d of QPs ",
-                          "not armed), held %0d cycles (longest %0d); links ended %0d, taken ",
+                          "notices: %0d taken (%0d ending nothing, %0d of them of armed QPs; ",
+                          "ending: %0d of armed QPs, %0d of QPs not armed), held %0d cycles ",
+                          "(longest %0d); links ended %0d, taken ",
                           "while stale %0d (%0d with a drop event); ended checks taken at the ",
                           "notice %0d; drop events naming no link %0d"
                       },
                       model.n_notice,
-                      model.n_notice_rts,
+                      model.n_keep,
+                      model.n_keep_armed,
                       model.n_notice_armed,
                       model.n_notice_idle,
                       ports.n_ntc_held,
@@ -611,6 +634,11 @@ class tmr_test extends omr_test;
                 foreach (n_ntc_kind[i])
                 if (n_ntc_kind[i] == 0)
                     omr_log::error("TMR_NOT_REACHED", $sformatf("notice case %0d not reached", i));
+                foreach (n_ntc_state[i])
+                if (n_ntc_state[i] == 0)
+                    omr_log::error("TMR_NOT_REACHED", $sformatf("no notice of state %0d", i));
+                if (model.n_keep_armed == 0)
+                    omr_log::error("TMR_NOT_REACHED", "no notice that ends nothing of an armed QP");
                 if (model.n_notice_armed == 0 || model.n_stale_link == 0)
                     omr_log::error("TMR_NOT_REACHED",
                                    "no notice of an armed QP, or no arm while stale");
