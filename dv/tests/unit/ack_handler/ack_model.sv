@@ -15,12 +15,14 @@
 // and QP error (in order per QP, each after its write), the wakes (each write-back's wake seen
 // after it, merged wakes with kick ORed, none spurious), the drop pulses, and at the end that
 // the events never attributed change nothing.
-// QP notices (Architecture, "QP notice"; Requester ACK handling, jobs): a notice whose state is
-// not ready-to-send ends every job of its QP, so the QP's events not yet taken by a write are
-// never taken: from the notice on the QP must see no context write, send CQE, wake, timer
-// command or QP error (notice(); a test gives such a notice only while nothing of the QP's jobs
-// has been issued, and sends the QP no event after it). Drop pulses of an ended QP are counted
-// (n_ended_drops), not judged. A notice with state ready-to-send changes nothing.
+// QP notices (Architecture, "QP notice"; Common cells, omr_qp_notice): a notice whose state is
+// reset or init (the QP's life ended) ends every job of its QP, so the QP's events not yet
+// taken by a write are never taken: from the notice on the QP must see no context write, send
+// CQE, wake, timer command or QP error (notice(); a test gives such a notice only while nothing
+// of the QP's jobs has been issued, and sends the QP no event after it). Drop pulses of an
+// ended QP are counted (n_ended_drops), not judged. A notice of any other state (ready-to-send,
+// error, an undefined code) changes nothing: a QP that firmware moves to the error state keeps
+// its completions and its flush.
 class ack_model extends omr_component;
     typedef struct {
         longint unsigned cycle;
@@ -65,6 +67,7 @@ class ack_model extends omr_component;
     int unsigned n_ended_evs;  // events of those jobs, never taken
     int unsigned n_ended_drops;  // drop pulses of an ended QP
     int unsigned n_notices_end;  // notices that ended jobs
+    int unsigned n_notices_keep;  // notices that end nothing (a state not reset or init)
     longint unsigned cycle;
     // The timer wheel's tick position and the cycle it last stepped; the wheel's longest link
     longint tmr_now;
@@ -445,10 +448,13 @@ class ack_model extends omr_component;
     endfunction
 
     // ----- Inputs -----
-    // A QP notice presented in cycle c; state not ready-to-send: the QP's jobs end
+    // A QP notice presented in cycle c; state reset or init: the QP's jobs end
     function void notice(int unsigned q, bit [2:0] state, longint unsigned c);
         omr_log::debug("ACK", $sformatf("%0d qp %0d notice state %0d", c, q, state));
-        if (state == `OMR_QPS_RTS) return;
+        if (state != `OMR_QPS_RESET && state != `OMR_QPS_INIT) begin
+            n_notices_keep++;
+            return;
+        end
         n_notices_end++;
         if (pend.exists(q)) begin
             n_ended_evs += pend[q].size() - ((alts.exists(

@@ -38,13 +38,17 @@
 //            whose MSN check fails and at most the responses with a wrong MSN (0 in every
 //            other test), nothing else changes;
 //   wrap   - every QP starts within 30 PSNs of 2^24 and 12 SQ segments of 2^16;
-//   notice - QP notices (Architecture, "QP notice"): after traffic on 12 QPs, an ACK covering
+//   notice - QP notices (Architecture, "QP notice"): after traffic on 16 QPs, an ACK covering
 //            every WQE of QP A, a sequence NAK of QP B, a flush of QP C (error state) and an
-//            ACK of QP D are taken with their context reads held; then notices with the reset
+//            ACK of QP D are taken with their context reads held (the flush once the three
+//            events hold their jobs: one slot stays free for a flush); then notices with the reset
 //            state (A, C) and the init state (B) and with ready-to-send (D) are given and the
 //            reads answered: A, B and C must write nothing and send no CQE, wake, timer command
-//            or QP error (their jobs ended), D's job completes as without the notice; traffic on
-//            the other QPs then needs every job slot again (none leaked) and completes;
+//            or QP error (their jobs ended), D's job completes as without the notice; then the
+//            same four jobs on four other QPs with notices that end nothing: the error state
+//            (the ACK and the flush: the ACK releases its WQEs, the flush completes every WQE),
+//            an undefined state 4 to 7 (the NAK) and ready-to-send; traffic on the other QPs
+//            then needs every job slot again (none leaked) and completes;
 //   tput   - one one-packet WQE per QP, context hits (8 cycles), 20-cycle DRAM, all readys
 //            high, one ACK per WQE back to back: prints MEASURE ack_rate against at most 5
 //            cycles per ACK (the specification's 64-byte Write rate: one packet, one ACK, every
@@ -451,36 +455,23 @@ class ack_test extends omr_test;
         ack_all();
     endtask
 
-    // QP notices while jobs of their QPs wait for their context reads
-    protected task body_notice();
-        ack_qp       a;
-        ack_qp       b;
-        ack_qp       c;
-        ack_qp       d;
+    // QP notices while jobs of their QPs wait for their context reads: an ACK covering every WQE
+    // of a, a sequence NAK of b, a flush of c (error state) and an ACK of d, their context reads
+    // held; then a notice of state st[i] to the i-th of them, 20 cycles apart (as firmware's QP
+    // commands are), and the reads answered. A QP whose notice is reset or init leaves the
+    // traffic (its jobs ended); the others go back to it. 0 when the case was not reached.
+    protected task notice_round(ack_qp a, ack_qp b, ack_qp c, ack_qp d, bit [2:0] st[4],
+                                output bit reached);
         ack_qp       held     [$];
         ack_evt      e;
         int unsigned t;
         bit          all_read;
-        build_qps((nq < 12) ? nq : 12, 0);
-        wait_reset();
-        plan_on = 1'b1;
-        run_rsps(150);
-        plan_on = 1'b0;
-        drain();
-        if (live.size() < 5) begin
-            omr_log::error("ACK_NOTICE", $sformatf("%0d QPs left in ready-to-send", live.size()));
-            return;
-        end
-        a    = live[0];
-        b    = live[1];
-        c    = live[2];
-        d    = live[3];
         held = '{a, b, c, d};
         foreach (held[i]) begin
             post(held[i], 3);
             post(held[i], 3);
         end
-        // the held QPs leave the random traffic (no more events for A, B and C)
+        // the held QPs leave the random traffic while their reads are held
         for (int i = live.size() - 1; i >= 0; i--)
             if (live[i] == a || live[i] == b || live[i] == c || live[i] == d) live.delete(i);
         foreach (held[i]) ctx.hold[held[i].qpn] = 1'b1;
@@ -489,21 +480,27 @@ class ack_test extends omr_test;
         a.peer_ub = a.sent_psn;
         ports.rsp_q.push_back(ack_evt::make(
                               b.qpn, ack_evt::E_NAK, b.peer_ub, b.msn_for(b.peer_ub), 5'd0));
-        c.errored    = 1'b1;
-        c.err_status = `OMR_CQS_LOC_DMA_ERR;
-        c.line[2:0]  = `OMR_QPS_ERROR;
-        e            = ack_evt::make(c.qpn, ack_evt::E_FLUSH);
-        e.status     = `OMR_CQS_LOC_DMA_ERR;
-        ports.flush_q.push_back(e);
         ports.rsp_q.push_back(
             ack_evt::make(d.qpn, ack_evt::E_ACK, 24'(d.sent_psn - 24'd1), d.msn_for(d.sent_psn)));
         d.peer_ub = d.sent_psn;
+        // the flush only once the three event jobs hold their slots: an event takes a slot only
+        // while another stays free for a flush (Requester ACK handling, jobs), so a flush taken
+        // first would leave one of the events without a slot at boot-25g (4 slots)
         all_read  = 1'b0;
-        for (t = 0; t < 4000 && !all_read; t++) begin
+        for (t = 0; t < 8000 && !all_read; t++) begin
             @(posedge clk_vif.clk);
-            all_read = 1'b1;
+            if (!c.errored && ctx.reading(a.qpn) && ctx.reading(b.qpn) && ctx.reading(d.qpn)) begin
+                c.errored    = 1'b1;
+                c.err_status = `OMR_CQS_LOC_DMA_ERR;
+                c.line[2:0]  = `OMR_QPS_ERROR;
+                e            = ack_evt::make(c.qpn, ack_evt::E_FLUSH);
+                e.status     = `OMR_CQS_LOC_DMA_ERR;
+                ports.flush_q.push_back(e);
+            end
+            all_read = c.errored;
             foreach (held[i]) if (!ctx.reading(held[i].qpn)) all_read = 1'b0;
         end
+        reached = all_read;
         if (!all_read) begin
             omr_log::error("ACK_NOTICE", $sformatf(
                            "case not reached: the context reads of QPs %0d %0d %0d %0d not all %s",
@@ -511,46 +508,95 @@ class ack_test extends omr_test;
                            b.qpn,
                            c.qpn,
                            d.qpn,
-                           "issued in 4,000 cycles"
+                           "issued in 8,000 cycles"
                            ));
             ctx.hold.delete();
             return;
         end
-        // notices many cycles apart, as firmware's QP commands are
-        ports.notice_q.push_back('{a.qpn, `OMR_QPS_RESET});
-        repeat (20) @(posedge clk_vif.clk);
-        ports.notice_q.push_back('{b.qpn, `OMR_QPS_INIT});
-        repeat (20) @(posedge clk_vif.clk);
-        ports.notice_q.push_back('{c.qpn, `OMR_QPS_RESET});
-        repeat (20) @(posedge clk_vif.clk);
-        ports.notice_q.push_back('{d.qpn, `OMR_QPS_RTS});
-        repeat (20) @(posedge clk_vif.clk);
+        foreach (held[i]) begin
+            ports.notice_q.push_back('{held[i].qpn, st[i]});
+            repeat (20) @(posedge clk_vif.clk);
+        end
         ctx.hold.delete();
         drain();
-        // D completed as without its notice; the others go on with every job slot
-        if (d.wqes.size() != 0 || model.busy(d.qpn))
-            omr_log::error("ACK_NOTICE", $sformatf(
-                           "QP %0d: %0d WQEs not released after its ACK and a ready-to-send %s",
-                           d.qpn,
-                           d.wqes.size(),
-                           "notice (the notice must end nothing)"
-                           ));
-        live.push_back(d);
+        // a QP whose notice ends nothing completed as without it
+        foreach (held[i]) begin
+            if (st[i] == `OMR_QPS_RESET || st[i] == `OMR_QPS_INIT) continue;
+            if ((held[i] == a || held[i] == d) && (held[i].wqes.size() != 0 || model.busy(
+                    held[i].qpn
+                )))
+                omr_log::error("ACK_NOTICE", $sformatf(
+                               "QP %0d: %0d WQEs not released after its ACK and a notice of %s %0d",
+                               held[i].qpn,
+                               held[i].wqes.size(),
+                               "state",
+                               st[i]
+                               ));
+            if (held[i] == c && (c.sq_done() != c.post_idx || model.busy(c.qpn)))
+                omr_log::error("ACK_NOTICE", $sformatf(
+                               "QP %0d: flush left sq_done %04h of %04h after a notice of %s %0d",
+                               c.qpn,
+                               c.sq_done(),
+                               c.post_idx,
+                               "state",
+                               st[i]
+                               ));
+            if (held[i] != c) live.push_back(held[i]);
+        end
+    endtask
+
+    // Two rounds of notice_round: notices of the reset and init states (their jobs end) and one
+    // of ready-to-send, then notices of the error state (the ACK and the flush) and of an
+    // undefined state (the NAK) and ready-to-send, which end nothing; traffic on the other QPs
+    // then needs every job slot again (none leaked) and completes
+    protected task body_notice();
+        bit       reached;
+        bit [2:0] st      [4];
+        build_qps((nq < 16) ? nq : 16, 0);
+        wait_reset();
+        plan_on = 1'b1;
+        run_rsps(150);
+        plan_on = 1'b0;
+        drain();
+        if (live.size() < 8) begin
+            omr_log::error("ACK_NOTICE", $sformatf("%0d QPs left in ready-to-send", live.size()));
+            return;
+        end
+        st = '{`OMR_QPS_RESET, `OMR_QPS_INIT, `OMR_QPS_RESET, `OMR_QPS_RTS};
+        notice_round(live[0], live[1], live[2], live[3], st, reached);
+        if (!reached) return;
+        plan_on = 1'b1;
+        run_rsps(100);
+        plan_on = 1'b0;
+        drain();
+        if (live.size() < 5) begin
+            omr_log::error("ACK_NOTICE", $sformatf("%0d QPs left in ready-to-send", live.size()));
+            return;
+        end
+        st = '{`OMR_QPS_ERROR, 3'(rng.range(4, 7)), `OMR_QPS_ERROR, `OMR_QPS_RTS};
+        notice_round(live[0], live[1], live[2], live[3], st, reached);
+        if (!reached) return;
         plan_on = 1'b1;
         run_rsps(300);
         ack_all();
         omr_log::info("ACK_NOTICE", $sformatf(
-                      "%0d notices, %0d ended jobs' events never taken, %0d drop pulses of them",
+                      {
+                          "%0d notices (%0d ending, %0d ending nothing), %0d ended jobs' events ",
+                          "never taken, %0d drop pulses of them"
+                      },
                       ports.n_notices,
+                      model.n_notices_end,
+                      model.n_notices_keep,
                       model.n_ended_evs,
                       model.n_ended_drops
                       ));
-        if (model.n_notices_end != 3 || model.n_ended_evs < 3)
+        if (model.n_notices_end != 3 || model.n_notices_keep != 5 || model.n_ended_evs < 3)
             omr_log::error("ACK_NOTICE", $sformatf(
-                           "case not reached: %0d ending notices, %0d events ended (3 and 3 %s)",
+                           "case not reached: %0d ending notices, %0d ending nothing, %0d %s",
                            model.n_notices_end,
+                           model.n_notices_keep,
                            model.n_ended_evs,
-                           "expected"
+                           "events ended (3, 5 and 3 expected)"
                            ));
     endtask
 
