@@ -464,9 +464,12 @@ back-pressure) and checks every check against its window (``2^min(k, LINK_K)`` t
 tick after the link, plus the pipeline and the lateness this document allows), that none is lost
 or doubled, that a link of a QP with no check outstanding is taken and one of a QP whose check is
 not near is dropped (resolved by ``evt`` bit 1), the tick position's steps, and the event counts;
-its runs are listed in its ``tests.list`` (both configurations and a 16-slot wheel). These runs
-leave the QP notice idle. The QP notice is run at the top level by ``retx_recreate_boot`` (a QP
+its runs are listed in its ``tests.list`` (both configurations and a 16-slot wheel). Its
+``notice_*`` runs drive QP notices of every state value at armed and unarmed QPs (only reset
+and init end a link; the model checks that the other states end nothing) and fill the stale
+table (``notice_full_*``); an arm presented in the cycle a notice is served is not driven. The
+QP notice is run at the top level by ``retx_recreate_boot`` (a QP
 created again 200 cycles after its first send: the new life's first resend comes 1,293 cycles
 after its send, against a 1,024-cycle timeout; a fresh QP's 1,131), and by the re-creation runs
-of the other units (``read_recreate_*``). Not run by a test: a full stale table, the sweep
-round of a stopped wheel, a check ended in the fire FIFO and an arm ended at the input.
+of the other units (``read_recreate_*``). Not recorded by a test: whether the sweep round of a
+stopped wheel, a check ended in the fire FIFO and an arm ended at the input are reached.

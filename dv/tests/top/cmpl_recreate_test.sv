@@ -3,7 +3,7 @@
 // structures document, QP context (the new life starts from the line firmware wrote, word 0
 // ready-to-send); Completion unit document, "QP error path" (an episode sets the error state,
 // then queues one event and one flush; firmware's write of word 0 ends the episode);
-// Architecture document, "QP notice" (a notice that is not ready-to-send ends the QP's work in
+// Architecture document, "QP notice" (a notice of the reset or init state ends the QP's work in
 // every unit: no state write, event or flush that was not yet issued). So the earlier life's
 // error must neither put the new life in the error state nor flush its WQEs.
 // Scenario: QP 30 of B (Go-Back-N, MTU 256, PSNs 0x000100, no retransmit timer); the peer's

@@ -3,7 +3,7 @@
 // peer and answers B's Reads). Rules: Data structures document, QP context (the new life starts
 // from the line firmware wrote); Transport document, "RDMA Read, requester" (a response's
 // payload goes to the local buffer of the Read WQE it answers); Architecture document, "QP
-// notice" (a notice that is not ready-to-send ends the QP's work in every unit: no DMA request
+// notice" (a notice of the reset or init state ends the QP's work in every unit: no DMA request
 // not yet issued). So nothing of the earlier life's Read is written after the re-creation, and
 // the new life's Read at the same SQ index places its data in its own buffer only.
 // Scenario: QP 40 of B (Go-Back-N, MTU 256, PSNs 0x000100, no retransmit timer) posts a

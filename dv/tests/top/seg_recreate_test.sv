@@ -2,7 +2,7 @@
 // progress, with instance B as the requester (rx_inject_err_test: the test plays the peer).
 // Rules: Data structures document, QP context (firmware creates a QP by writing the whole line
 // in the reset state with the initial PSNs, then word 0 ready-to-send; words 6 to 8 belong to
-// the segmenter); Architecture document, "QP notice" (a notice whose state is not ready-to-send
+// the segmenter); Architecture document, "QP notice" (a notice of the reset or init state
 // ends the QP's work in every unit; a packet command already presented completes by its
 // handshake); Transport document (the new life sends from its own initial PSN).
 // Scenario (boot-25g, MTU 256, Go-Back-N, timeout code 0: no retransmission, burst 0: 256

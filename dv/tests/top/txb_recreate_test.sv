@@ -1,6 +1,6 @@
 // txb_recreate: request frames of a QP's earlier life queued in the TX frame builder when
 // firmware starts the QP's re-creation (seg_recreate_test's scenario with +case=txb). Rules:
-// Architecture document, "QP notice" (a notice whose state is not ready-to-send ends every
+// Architecture document, "QP notice" (a notice of the reset or init state ends every
 // frame of the QP that has not started to leave; a frame whose first beat left completes);
 // Data structures document, QP context (the new life starts from the line firmware wrote);
 // Completion unit document, QP error path (only a failure of the new life's own work moves it
