@@ -420,9 +420,10 @@ QP error: units to completion unit (``qperr``), one stream per source
     8), responder (scatter write error or failed receive-WQE fetch on its own QP; 8) and requester ACK handling (retry 6,
     RNR 7, remote error NAKs 9, 4, 5, an AXI error on its WQE re-read 8; the segmenter gives 1 for
     a WQE whose SGE sum is short of its length). Every source holds a report until it is taken,
-    so none is lost (the segmenter in its turn's slot, the TX frame builder in a queue with an
-    entry reserved per admitted request frame); ``omr_top`` passes the segmenter's and the TX
-    frame builder's through four-entry queues with back-pressure. A QP may be reported
+    so none is lost (the segmenter in its turn's slot, the TX frame builder in its frame ring, a
+    word per accepted command); ``omr_top`` passes the segmenter's and the TX frame builder's
+    through four-entry queues with back-pressure (``omr_fifo_end``: a reset notice drops the
+    QP's reports held but the one presented). A QP may be reported
     several times; the completion unit opens one flush episode per errored QP
     (:doc:`units/cmpl`, "QP error path").
 

@@ -15,7 +15,7 @@ The trace buffer's registers (TRACE_*, the Trace buffer document) occupy 0x0000_
 
 Configuration outputs of the register file (plain core_clk levels, changed only while the function is idle): CTRL.enable cfg_enable; SRC_MAC cfg_src_mac; SRC_IP cfg_src_ip; UDP_PORT cfg_udp_port; CTX_BASE cfg_ctx_base; SCHED_QUANTUM[c] cfg_sched_quantum[16c+15:16c]; SCHED_CTRL.freeze cfg_sched_freeze; SCHED_CTRL.step cfg_sched_step (one-cycle pulse); DESC_REFILL cfg_desc_refill_thresh; RATE_TICK cfg_rate_tick; ACK_REQ_INTERVAL cfg_ack_req_interval; ACK_COALESCE cfg_ack_coalesce_count and cfg_ack_coalesce_timer; SEND_WINDOW cfg_psn_window and cfg_seg_limit; RETX_TICK cfg_retx_tick; IRQ_MOD[v] cfg_irq_mod_count[8v+7:8v] and cfg_irq_mod_timer[16v+15:16v]; IRQ_MOD_TICK cfg_irq_mod_tick; IRQ_ENABLE cfg_irq_enable; IRQ_STATUS writes cfg_irq_clear, AEQ_CTRL cfg_aeq_pop and cfg_aeq_clear_lost, CQ_ERR writes cfg_cq_err_clear (one-cycle pulses).
 
-Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser 16 bits); CNT_SEL selects an index. Slices: 0 doorbell scheduler, 8 descriptor cache, 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit, 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder second slice (4 bits: refusals by NAK, Send packets past the receive buffer), 104 retransmit timer wheel (4 bits), 108 read-request table (4 bits), 112 Read response placement (8 bits), 120 to 127 unassigned (never pulse). The meaning of each bit is listed in the unit's microarchitecture document.
+Counter events: every unit drives an 8-bit slice of the 128-entry event vector (the RX parser 16 bits); CNT_SEL selects an index. Slices: 0 doorbell scheduler, 8 descriptor cache, 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit, 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder second slice (4 bits: refusals by NAK, Send packets past the receive buffer, queued work of a QP's earlier life ended), 104 retransmit timer wheel (4 bits), 108 read-request table (4 bits), 112 Read response placement (8 bits), 120 to 127 unassigned (never pulse). The meaning of each bit is listed in the unit's microarchitecture document.
 
 Map
 ---

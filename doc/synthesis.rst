@@ -235,8 +235,10 @@ Units changed since the table above, boot-25g, with the constraints above (``mak
 
 ``syn/synth_units.sh 1 <build folder> <unit>`` (the boot-25g half of ``make synth
 SYN_UNITS=<unit>``), one unit per run, on a shared machine, on the current RTL of the requester
-ACK handling, responder, segmenter, completion unit, descriptor cache, doorbell scheduler,
-context cache, DMA engine, register file and RDMA Read responder. These rows supersede those units' rows in the table above
+ACK handling, responder, segmenter, completion unit, descriptor cache, TX frame builder, Read
+response placement, retransmit timer wheel (listed in ``syn/units.txt`` from this stop on),
+doorbell scheduler, context cache, DMA engine, register file and RDMA Read responder. A dash:
+the figure was not recorded for that run. These rows supersede those units' rows in the table above
 (repeated here as "before", or the unit's previous run where it was run twice). Columns as
 above; none of these units has ``mac_clk``.
 
@@ -247,12 +249,17 @@ ack       106,967 11,889 0      13,102            -1,433.5    -737.8     207
 (before)  106,579 11,643 0      12,995            -1,353.5    -734.0     207
 resp      119,179 20,538 19     19,503            +114.0      -488.2     3
 (before)  123,227 21,333 19     20,004            +173.8      -520.6     3
-seg       129,957 19,496 4      18,089            -35.7       -736.0     6
-(before)  128,565 19,047 4      17,816            +35.0       -729.0     5
-cmpl      46,260  8,810  0      6,631             -78.4       -516.0     60
-(before)  45,953  8,767  0      6,597             +25.2       -722.4     49
-desc      39,287  7,466  12     6,634             +208.7      -410.8     6
-(before)  38,896  7,356  12     6,543             +145.2      -451.5     6
+seg       130,757 19,560 4      18,218            +60.3       -696.9     5
+(before)  129,957 19,496 4      18,089            -35.7       -736.0     6
+cmpl      46,675  8,833  0      -                 -22.1       -496.6     -
+(before)  46,260  8,810  0      6,631             -78.4       -516.0     60
+desc      39,570  7,466  12     -                 +161.1      -448.9     6
+(before)  39,287  7,466  12     6,634             +208.7      -410.8     6
+txb       124,696 23,389 -      -                 +458.2      -366.9     2
+(before)  124,233 -      -      -                 -           -435.2     -
+rdq       23,162  3,579  -      -                 +429.3      -198.2     -
+(before)  22,654  -      -      -                 +399.5      -          -
+retx      7,157   1,228  0      -                 +632        -145       -
 sched     21,435  3,286  0      2,802             +465.4      -372.5     3
 (before)  20,366  3,211  0      2,701             +464.1      -381.9     3
 ctx       83,818  15,360 92     19,381            -313.2      -576.6     54
@@ -286,12 +293,23 @@ rdrsp     16,143  2,748  7      2,785             +543.5      -          0
   by the offered entry rather than by the intake decision, which keeps the free-slot and
   request-path terms off those muxes: the through path is 32.4 ps shorter; the core_clk path is
   59.8 ps shorter in slack on the same endpoint (one buffer more inside ``u_psn``).
-- ``seg``: core_clk -35.7 ps with 1 failing endpoint, from the engine's slot register
-  ``u_core/u_engine.eng_slot`` to the output ``evt`` (its 1,250 ps budget outside), 29 cells.
-  Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints).
-- ``cmpl``: core_clk -78.4 ps with 5 failing endpoints, from the CQ stage register
-  ``u_cq/s1_idx_reg`` to the output ``s_qperr_ready`` (its 1,250 ps budget outside), 34 cells.
-  Through: ``cfg_aeq_en`` to ``s_qperr_ready`` (55 failing endpoints).
+- ``seg``: no failing endpoint on core_clk (+60.3 ps, from the engine's slot register
+  ``u_core/u_engine.eng_slot`` to the output ``evt[3]``; the row "before" had -35.7 ps there).
+  Through: ``cfg_psn_window`` to ``evt`` (5 failing endpoints). The QP notice (per-slot ended
+  bits, the output FIFOs' ended bits) adds 64 flip-flops.
+- ``cmpl``: core_clk -22.1 ps from the CQ stage register ``u_cq/s1_idx_reg`` to the output
+  ``s_qperr_ready`` (its 1,250 ps budget outside), the path of the row "before"; through
+  -496.6 ps. At enclosure-100g (not in the table): 47,458 cells, -59.7 ps (the CQ context RAM to
+  ``s_qperr_ready``), through -528.4 ps. The QP notice's compares are off that path.
+- ``txb``: core_clk +458.2 ps, mac_clk +1,965.9 ps; through: ``s_rd_data_valid`` to
+  ``s_rsp_rd_data_ready`` -366.9 ps (2 endpoints; -435.2 ps on the row "before", the unit
+  without the QP notice synthesized the same day). enclosure-100g not run.
+- ``rdq``: +429.3 ps, through -198.2 ps; enclosure-100g (not in the table) 56,280 cells,
+  +261.5 ps.
+- ``retx``: +632 ps; its grant path (input to output) -145 ps against the unit budgets. At
+  enclosure-100g (not in the table): 8,734 cells, 144 macros, -3,160 ps on 1,792 endpoints, all
+  unbuffered nets into the 128 macros of the next-pointer RAM; after the flow's
+  ``repair_design -pre_placement`` +482 ps (fanout, which placement buffers).
 - ``desc``: no failing endpoint on core_clk (worst from ``s2_idx_reg`` to the output ``evt``).
   Through: ``cfg_desc_refill_thresh`` to ``evt`` (6).
 - ``sched``: no failing endpoint on core_clk (worst from the input ``cfg_sched_freeze`` to

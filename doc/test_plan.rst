@@ -345,13 +345,33 @@ Run                                Case and check
 ``resp_recreate_wb_*``             an earlier-life Send waiting for its receive WQE while the QP is
                                    created again (12 delays): words 10 and 12 stay as firmware
                                    wrote them and the new life's first Write is ACKed
-``retx_recreate_boot``             the new life's first resend no earlier than its timeout (known
-                                   failure: the earlier life's timer link fires)
+``retx_recreate_boot``             the new life's first resend no earlier than its timeout (the
+                                   earlier life's timer link hands out no check)
 ``resp_recreate_serr_boot``        an earlier-life scatter write error answered after the
-                                   re-creation: no error state, no NAK (known failure)
+                                   re-creation: no error state, no NAK
 ``ack_recreate_flush_boot``        an earlier-life ACK job and flush finishing after the
                                    re-creation: words 9 and 15 as firmware wrote them, no CQE
-                                   (known failure)
+``seg_recreate_*``                 a requester QP reset and created again during a 128-packet
+                                   turn (new rings; ``_same``: the same ring, index 0 rewritten;
+                                   ``_enc``): no earlier-life packet command after the reset
+                                   notice but the one presented, words 6 to 8 as firmware wrote
+                                   them, the new life's Write from its initial PSN completes;
+                                   ``_ctrl``: the reset after the earlier turn ended
+``txb_recreate_boot``              frames of the earlier life queued in the TX frame builder (MAC
+                                   ready held low) at the reset: none sent after it, a gather
+                                   error of the earlier life reports no QP error on the new life
+``desc_recreate_boot``             a WQE request of the earlier life waiting on its refill at the
+                                   reset: the new life's WQEs come from its own ring (wire and
+                                   CQE wr_id)
+``cmpl_recreate_*_boot``           a QP error of the earlier life inside the completion unit at
+                                   the re-creation, its context write (``state``, known failure:
+                                   the probe holds its acceptance across the whole re-creation)
+                                   or its flush (``flush``) held by the probe: the new life stays
+                                   ready-to-send and its WQEs complete successfully
+``rdq_recreate_boot``              a Read response of the earlier life accepted, its placement
+                                   waiting for its WQE read at the reset: nothing written to the
+                                   earlier Read's buffer after it; the new Read at the same SQ
+                                   index lands in its own buffer
 ``rx_cut_boot``                    an RX frame cut by ``mac_rst`` after 1, 2 or 3 beats: one
                                    ``MAC_ERR`` drop each time
 ``aeq_full_*_boot``                a full on-chip event queue (QP errors, the other QP against a

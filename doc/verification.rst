@@ -303,7 +303,13 @@ field but byte_len.
 Probes (``dv/tests/top/omr_tb_probes.sv``, counters in ``omr_tb_probe_pkg``) are bound into the
 DUTs for corner cases seen only inside: the ACK/timer race probe on the ACK handling's
 ``s_rxrsp_hdr_*`` and ``s_tmr_fire_*`` inputs, bound only when the RTL has the timer stream
-(``OMR_CTX_REPLAY_SEQ_LSB`` defined); a test that needs it fails when it is not bound.
+(``OMR_CTX_REPLAY_SEQ_LSB`` defined); a test that needs it fails when it is not bound. Most
+probes only watch unit ports; the re-creation tests' probes of the completion unit, the
+doorbell scheduler and the Read response placement also hold a stream for a while by forcing a
+unit port's ``valid`` and ``ready`` low (the completion unit's context requests, the
+scheduler's ``s_flush_ready``, the placement unit's WQE reads), so that work of a QP's earlier
+life is still inside when firmware creates the QP again; each such test checks with the probe
+that its corner was reached and fails otherwise.
 
 Frame dumps and frame checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -205,12 +205,13 @@ error NAKs). Every source holds its report until the merge takes it, so no repor
   in the turn's slot; the slot's turn done waits until the report has moved into the
   segmenter's output register, which holds it (valid/ready) until taken. At most one report per
   slot is pending, so a slow completion unit holds only the turns that stopped on an error.
-- TX frame builder: a request frame whose gather got SLVERR or DECERR pushes its QPN into a
-  report queue of ``REQ_FRAMES + 4`` entries (12 at boot-25g, 68 at enclosure-100g); a request
-  command is admitted only while the commands accepted and not yet resulted plus the reports
-  waiting leave an entry free, so every failed frame finds room. Only a run of error reports
-  that the completion unit has not taken holds the builder's request input.
-- ``omr_top`` keeps a four-entry queue between each of these two sources and the completion
+- TX frame builder: each accepted command holds a word of its class's frame ring (request:
+  ``REQ_FRAMES + 4``, 12 at boot-25g, 68 at enclosure-100g) until its frame has left and its
+  report, if its gather got SLVERR or DECERR, has been taken; a command is accepted only with a
+  word free, so no report is lost. Only a run of error reports that the completion unit has not
+  taken holds the builder's input of that class.
+- ``omr_top`` keeps a four-entry queue (``omr_fifo_end``: a reset notice drops the QP's reports
+  held but the one presented) between each of these two sources and the completion
   unit; its ready goes back to the source (back-pressure), so the queue only decouples.
 
 **Flush episode.** The first report of a QP that has no open episode opens one: it (1) sets the

@@ -481,7 +481,7 @@
 `define OMR_EVT_CMPL_LSB 80        // 8: completion unit
 `define OMR_EVT_REGS_LSB 88        // 8: register file
 `define OMR_EVT_RXP_EXT_LSB 96     // 4: RX parser, second slice (DISABLED, REFUSED drops)
-`define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK)
+`define OMR_EVT_RESP_EXT_LSB 100   // 4: responder, second slice (refusals by NAK, earlier life)
 `define OMR_EVT_RDRSP_LSB 108      // 4: RDMA Read responder (read-request table)
 `define OMR_EVT_RDRSP_W 4
 `define OMR_EVT_EXT_W 4

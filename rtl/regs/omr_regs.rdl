@@ -52,7 +52,8 @@ Counter events: every unit drives an 8-bit slice of the 128-entry event vector (
 16 segmenter, 24 context cache, 32 DMA engine, 40 TX frame builder, 48 RX parser (48 + drop
 reason for each drop), 64 responder, 72 requester ACK handling, 80 completion unit,
 88 register file, 96 RX parser second slice (4 bits: DISABLED and REFUSED drops), 100 responder
-second slice (4 bits: refusals by NAK, Send packets past the receive buffer), 104 retransmit
+second slice (4 bits: refusals by NAK, Send packets past the receive buffer, queued work of a
+QP's earlier life ended), 104 retransmit
 timer wheel (4 bits), 108 read-request table (4 bits), 112 Read response placement (8 bits), 120
 to 127 unassigned (never pulse). The meaning of each bit is listed in the unit's
 microarchitecture document.";

@@ -126,13 +126,33 @@ are specified but not yet built.
   RDMA Read); a Read's gather reads wait for the write responses of the scatter writes before
   it; a gather error moves the QP to the error state and sends NAK remote operational error;
   a QP notice with a state other than ready-to-send (a QP reset for re-creation, or put in the
-  error state) ends the QP's entries and the Reads on their way to the table (the responder
-  observes the notice too and hands over no Read of a packet it held then), so a QP created
+  error state) ends the QP's entries and the Reads on their way to the table, so a QP created
   again answers no duplicate from a Read of its earlier life. Checked by the unit bench
   `unit/rdrsp` (a reference model of the table, notice cases in every entry state) and the
   top-level Read tests (`top/read_resp_*`, `top/read_dup_boot`, `top/read_recreate_*`,
   `top/read_reset_stop_*`, `top/read_recreate_race_*`), all in `make test`;
   `top/read_dup_boot` reaches the duplicate-Read-during-its-response corner case.
+- QP created again (Architecture document, "QP notice"): firmware's reset write of word 0
+  sends a QP notice that every unit holding work of the QP observes (common cell
+  `omr_qp_notice`; per-entry QPN copies, no array indexed by QPN), and each ends what it holds
+  of the QP's earlier life: the read-request table's entries, the responder's packets in its
+  slots (no Read, write-back, QP error, ACK or NAK, placement or CQE), its queued actions, ACK
+  requests and CQE records and its scatter writes in flight, the retransmit timer wheel's link
+  (a stale table: the earlier link hands out no check, the new life's first arm is applied at
+  its visit, so its first timeout is late, never early), the requester ACK handling's jobs and
+  queued inputs, the segmenter's turn (no write of words 6 to 8, no further packet; turn done
+  `RETRY`), the TX frame builder's frames not yet started, the Read response placement's Read
+  records, the descriptor cache's window (also while a request waits), and the QP error
+  reports and flushes queued in the completion unit and before it (`omr_fifo_end`); a flush
+  that reaches the ACK handling after the re-creation finds the QP out of the error state and
+  is dropped. A notice in the error state ends only the read-request table's entries, so a QP
+  that firmware moves to the error state keeps its completions and its flush. Checked by the
+  top-level re-creation tests (`top/*recreate*`, each failing on the tree before its unit's
+  mend: `retx_recreate`, `resp_recreate_serr`, `ack_recreate_flush`, `seg_recreate` (but its
+  control run `_ctrl`),
+  `txb_recreate`, `desc_recreate`, `cmpl_recreate_flush`, `rdq_recreate`; and
+  `cmpl_recreate_state`, a known failure below), notice cases in `unit/retx_timer`,
+  `unit/ack_handler` and `unit/desc_cache`, and `unit/qp_notice` and `unit/fifo_end`.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
   requester ACK handling against the context's `una_psn` and `next_psn` (duplicate, unexpected,
@@ -494,45 +514,46 @@ Known weaknesses (found by review or tests, not fixed):
   4,690 and 4,778 and sent from 5,039), so firmware may reuse a source buffer that is still
   being read, and the peer may place those packets; the flush walk does not wait for the QP's
   packets in the TX frame builder (found by analysis, no test checks it).
-- TX frame builder: a read-response frame whose gather failed keeps its word of the error ring
-  (32 words) until the completion unit has taken its QP error report and the ACK path its NAK;
-  while every word waits, new read-response commands of every QP are held (found by review,
-  not reached by a test).
+- TX frame builder: a frame whose gather failed keeps its word of its class's frame ring until
+  the completion unit has taken its QP error report (and, for a read response, the ACK path its
+  NAK); while every word of a class waits, new commands of that class from every QP are held
+  (found by review, not reached by a test).
 - Responder: while its scatter-error log holds an entry, the intake takes no header of any QP
   until that internal entry is taken (a short hold, not measured).
-- Responder: a packet of a QP's earlier life whose context was read before firmware's reset write
-  of the QP (still in a slot then) is processed after it with the earlier life's context: its
-  Read, its context write-back and its QP error report are kept back (the kept-back Read and
-  error have no event or drop record of their own), but its ACK or NAK (at an
-  earlier-life PSN), its placement (into the earlier life's buffers) and its receive CQE (to the
-  earlier life's CQ) still go out. A write-back made just before the notice that the context
-  port held until after firmware's next command of the QP would still overwrite it (all
-  reorder-buffer credits in use that long; found by review, not reached by a test).
-- A QP created again while work of its earlier life is still in flight: firmware's reset write
-  of word 0 does not drain that work, and firmware cannot observe when none is left (Context
-  cache document, "firmware's write"). Mended for the read-request table and the responder (above);
-  not mended in these units:
-  - retransmit timer wheel: the earlier life's armed bit and slot link survive; the new life's
-    first arm is dropped and the earlier link fires at its own time (a resend about 200 cycles
-    after the first send against a 1,024-cycle timeout, `top/retx_recreate_boot`, a known
-    failure). A mend that judged the expiry against word 15 was tried and not landed: it made
-    the first timeout of every QP's life about twice the timeout and changed the rule the
-    requester ACK handling's unit tests model;
-  - responder: a scatter write error of the earlier life answered after the re-creation moves
-    the new life to the error state and NAKs it with 0x63 (`top/resp_recreate_serr_boot`, a
-    known failure);
-  - requester ACK handling: a job or flush of the earlier life finishing after the re-creation
-    writes back words 9 and 15 over firmware's line and completes a new-life WQE with status 8
-    (`top/ack_recreate_flush_boot`, a known failure);
-  - segmenter: a turn of the earlier life writes words 6 to 8 at its end from the read at its
-    start, and hands out its remaining packets (found by review, not reached by a test);
-  - TX frame builder: request and read-response frames of the earlier life already queued are
-    gathered and sent after the re-creation, from buffers firmware may have reused, and a
-    gather error then reports a QP error on the new life (review);
-  - descriptor cache: a QP notice is not applied while a request of the QP waits, so a window
-    fetched for the earlier life can answer the new life's indices (review);
-  - completion unit: error reports of the earlier life still queued open an error episode on
-    the new life (review).
+- A QP created again while work of its earlier life is in flight: each unit ends what it holds
+  at the reset notice (Features built), but a transfer already offered on a stream (`valid`
+  raised) completes, and what it carries can still land after firmware's next commands of the
+  QP if the receiver holds it that long (none reached without a forced hold):
+  - completion unit: an error state write of the earlier life on its context port lands in the
+    new life's line if the context cache accepts it only after firmware's whole-line write
+    (`top/cmpl_recreate_state_boot`, a known failure: the test holds the acceptance across the
+    re-creation; the cache's round robin takes it before the register file's next write);
+  - responder, segmenter, ACK handling: a context write-back offered before the notice and held
+    at the context port past firmware's whole-line write would overwrite it (all reorder-buffer
+    credits in use that long; review);
+  - responder: an ACK or receive-CQE request already offered, and a Send action whose SGE walk
+    began (its pieces finish, into the earlier life's buffers), still go out;
+  - TX frame builder: a frame whose first beat was issued is sent whole; the ACK path's ACK
+    frames of the QP are not ended;
+  - descriptor cache: a refill decided the cycle before a notice still reads the earlier ring
+    (its segments are dropped);
+  - Read response placement: a place decision that reaches the unit in the cycle after the
+    notice is served, for a slot the notice ended, is not shown to be a discard (review);
+  - the ended work's drops are recorded only in part: the responder's marked retires count as
+    QP-state drops and its ended queued work in `evt_ext` bit 3, the TX frame builder's ended
+    frames as dropped frames (event 3), the segmenter's ended turns in event 5, the ACK
+    handling's ended ACKs, NAKs and Read responses as QP-state drops; the completion unit's and
+    the report queues' ended reports and flushes, the ACK handling's ended flush and check jobs
+    and the timer wheel's ended checks have no counter event (their units' event bits are in
+    use).
+- Segmenter: a turn ended by a QP notice reports `pkts` with the packets it pushed, ended ones
+  included, so the scheduler's deficit counts packets that were never sent (one turn of a QP
+  created again).
+- Retransmit timer wheel: a notice of the reset or init state for an armed QP waits for a free
+  entry of the 4-entry stale table (and for an empty fire FIFO), so firmware's QP command stays
+  busy up to one longest link (2^8 + 1 ticks, about 0.66 ms at the default tick) when more than
+  four armed QPs are created again within that time (Retransmit timer wheel document, QP
+  notice).
 - RDMA Read responder: a Read's responses wait for every earlier scatter write of every QP, not
   only its own QP's (no per-QP state), so one QP's slow write responses delay other QPs' Reads.
 - Paths read as deep for 400 MHz but not yet timed after placement: context-cache lookup stage 2
@@ -562,23 +583,28 @@ Known weaknesses (found by review or tests, not fixed):
 - `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
   `omr_resp_psn` (about 890) are past the 600-line split guideline.
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
-  (`make synth`, units alone): segmenter 129,957, responder 121,356, TX frame builder 115,223,
-  requester ACK handling 106,579, context cache 83,818, completion unit 46,260; the segmenter's
+  (`make synth`, units alone): segmenter 130,757, TX frame builder 124,696, responder 119,179,
+  requester ACK handling 106,967, context cache 83,818, completion unit 46,675; the segmenter's
   per-slot arrays and the TX frame builder's records sit in flops; the context cache keeps
   whole 1,024-bit lines in its five response registers, its execute stage and its fill
   assembly, as its client ports carry whole lines (word-granular client ports, which change
-  every client unit, are not built). The TX frame builder was measured before this stop's RTL
-  changes; the other units on the current RTL.
+  every client unit, are not built). Measured on the current RTL of these units (the context
+  cache before this stop's changes, which do not touch it).
 - Missed timing, boot-25g units alone (`make synth`, slow corner, before placement, with the
   crossing bounds and unit budgets of `syn/unit_constraints.sdc`): requester ACK handling
   -1,353.5 ps, 203 endpoints (input `rdq_free_valid` through `u_jobs` to `u_decide`, logic
-  depth; from registers only -922.6 ps, `u_in_reg` through `u_jobs` to `u_decide`, timed by a
-  script outside the project), context cache -313.2 ps (`m_ctx_rsp_ready` into the request
-  arbiter's free list), completion unit -78.4 ps (`u_cq/s1_idx_reg` to the output
-  `s_qperr_ready`), segmenter -35.7 ps (`u_engine.eng_slot` to the output `evt`); ten units'
-  combinational input-to-output paths fail the unit budgets by their own delay (-195.7 to
-  -736.0 ps). Measured on the current RTL but for the register file, TX frame builder and Read
-  response placement unit (before this stop's RTL changes). The whole boot-25g netlist (`make
+  depth; -1,433.5 ps on the current RTL, within the flow's run-to-run spread of the unchanged
+  path, and from registers only -922.6 ps before this stop's change, `u_in_reg` through
+  `u_jobs` to `u_decide`, timed by a script outside the project), context cache -313.2 ps
+  (`m_ctx_rsp_ready` into the request arbiter's free list), completion unit -22.1 ps
+  (`u_cq/s1_idx_reg` to the output `s_qperr_ready`; -59.7 ps at enclosure-100g, from the CQ
+  context RAM); the segmenter now meets it (+60.3 ps); the units' combinational
+  input-to-output paths fail the unit budgets by their own delay (from -145 ps, the timer
+  wheel's grant, to -737.8 ps, the ACK handling's). The
+  retransmit timer wheel alone: boot-25g +632 ps (7,157 cells); enclosure-100g -3,160 ps on
+  1,792 endpoints, unbuffered fanout into the next-pointer RAM's 128 macros (+482 ps after
+  the flow's pre-placement repair). Measured on the current RTL of the units this stop changed;
+  the others before it. The whole boot-25g netlist (`make
   synth-boot`): core_clk -895.8 ps, 235 endpoints (ACK handling 203; trace buffer 32, -330.2 ps
   from the context cache's `init_busy_reg`), measured before this stop's RTL changes;
   enclosure-100g not run with these constraints. Hold is not checked: only layout checks it,
@@ -615,8 +641,14 @@ Known weaknesses (found by review or tests, not fixed):
   counter reads; e.g. `tput_64b_db_test.sv` and `tput_64b_256qp_test.sv`,
   `park_recreate_test.sv` and `read_dup_release_test.sv`; the re-creation tests
   `resp_recreate_wb_test.sv`, `resp_recreate_serr_test.sv`, `ack_recreate_flush_test.sv` and
-  `resp_recreate_rwqe_test.sv`): not folded into shared tasks yet. The QP notice's input
-  register is written twice, in `omr_rdrsp` and `omr_responder`.
+  `resp_recreate_rwqe_test.sv`, and this stop's `seg_recreate`, `txb_recreate`,
+  `desc_recreate`, `cmpl_recreate` and `rdq_recreate`): not folded into shared tasks yet. A FIFO
+  whose entries a QP notice ends is written several times: the common cell `omr_fifo_end`
+  (the report queues in `omr_top`), the timer wheel's fire FIFO, the completion unit's flush
+  queue, the segmenter's output FIFOs, the ACK handling's output queues, the responder's ACK
+  FIFO side copies and the read-request table's input FIFO side copies; the completion unit's
+  flush queue and the segmenter's arm FIFO could be `omr_fifo_end` as they are (the others
+  differ: no push ready, drops coordinated with other queues).
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
@@ -631,10 +663,10 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
-- `top/retx_recreate_boot` (`RECREATE_TMR`), `top/resp_recreate_serr_boot` (`RECREATE_SERR`),
-  `top/ack_recreate_flush_boot` (`RECREATE_FLUSH`): a QP created again while its earlier
-  life's retransmit timer, scatter write error or ACK job and flush are in flight (see the
-  known weaknesses above: not mended).
+- `top/cmpl_recreate_state_boot` (`CMPL_RECREATE`): the completion unit's error state write of
+  a QP's earlier life, offered on its context port before the reset notice, is held by the
+  test's probe until after firmware's whole-line and ready-to-send writes, and then sets the
+  error state in the new life's line (see the known weaknesses above).
 - `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
   (8-core machine, with a second `.ci/run` pinned to two of its cores and other work beside
   it), `make test` took 1,122 s (412 runs, 93 builds: 2,968 s in builds and 4,755 s in runs
