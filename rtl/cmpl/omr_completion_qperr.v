@@ -76,11 +76,6 @@ module omr_completion_qperr #(
     localparam [SRC_W-1:0] SRC_CTX = SRC_CTX_I[SRC_W-1:0];
     localparam [7:0] CODE_QP_ERR = `OMR_AEQ_QP_ERR;
     localparam [7:0] CODE_CTX_LOST = `OMR_AEQ_QP_CTX_LOST;
-    localparam FLV_W = $clog2(FLUSH_DEPTH + 1);
-    localparam FLP_W = (FLUSH_DEPTH > 1) ? $clog2(FLUSH_DEPTH) : 1;
-    localparam integer LAST_FL = FLUSH_DEPTH - 1;
-    localparam [FLP_W-1:0] FL_LAST = LAST_FL[FLP_W-1:0];
-    localparam [FLV_W-1:0] FL_FULL = FLUSH_DEPTH[FLV_W-1:0];
 
     // ---------------------------------------------------------------------------------------------
     // Parameter checks
@@ -95,14 +90,14 @@ module omr_completion_qperr #(
         if ((EPI_ENTRIES < 2) || ((EPI_ENTRIES & (EPI_ENTRIES - 1)) != 0)) begin : g_bad_epi
             omr_param_error_completion_qperr_epi_entries u_error ();
         end
-        if (FLUSH_DEPTH < 2) begin : g_bad_flush_depth
+        if ((FLUSH_DEPTH < 2) || (FLUSH_DEPTH > 16)) begin : g_bad_flush_depth
             omr_param_error_completion_qperr_flush_depth u_error ();
         end
     endgenerate
 
     // ---------------------------------------------------------------------------------------------
-    // QP notice register: served in the cycle after the notice is taken. ntc_end: a state other
-    // than ready-to-send (ends the QP's reports and flushes); ntc_seen: any notice (closes the
+    // QP notice register: served in the cycle after the notice is taken. ntc_end: the reset or
+    // init state (ends the QP's reports and flushes); ntc_seen: any notice (closes the
     // QP's episode); ntc_qpn: the notice's QPN in both cases. Every compare below is of
     // registers, or of a source's report, into registers: none is on the path of s_qperr_ready.
     // ---------------------------------------------------------------------------------------------
@@ -403,85 +398,33 @@ module omr_completion_qperr #(
     assign m_evt_cause = evt_cause_reg;
     assign m_evt_code  = evt_lost_reg ? CODE_CTX_LOST : CODE_QP_ERR;
 
-    // Flush queue: FLUSH_DEPTH entries of QPN and status, each with an ended bit. A notice
-    // served now ends the queued flushes of its QP but the head presented on m_flush (valid
-    // raised: it completes, and the ACK handling's own ending covers it); a flush pushed now by
-    // an ended E2 report enters ended. An ended entry is dropped when it reaches the head,
-    // without being presented. Ready to E2 is registered (from the next level).
-    reg [QPN_W-1:0] fl_qpn_reg[0:FLUSH_DEPTH-1];
-    reg [STS_W-1:0] fl_status_reg[0:FLUSH_DEPTH-1];
-    reg [FLUSH_DEPTH-1:0] fl_used_reg;
-    reg [FLUSH_DEPTH-1:0] fl_end_reg;
-    reg [FLUSH_DEPTH-1:0] fl_end_next;
-    reg [FLP_W-1:0] fl_wr_reg;
-    reg [FLP_W-1:0] fl_rd_reg;
-    reg [FLV_W-1:0] fl_level_reg;
-    reg [FLV_W-1:0] fl_level_next;
-    reg fl_room_reg;
+    // Flush queue (omr_fifo_end): FLUSH_DEPTH entries of QPN and status. A notice served now
+    // ends the queued flushes of its QP but the head presented on m_flush (valid raised: it
+    // completes; a flush job that then finds the QP out of the error state is dropped, ACK
+    // handling document); a flush pushed now by an ended E2 report enters ended. An ended entry
+    // is dropped when it reaches the head, without being presented. Its ready is a register.
     wire fl_push = e2_pop && e2_flush_reg;
-    wire fl_head = fl_used_reg[fl_rd_reg];
-    wire fl_head_end = fl_end_reg[fl_rd_reg];
-    wire fl_drop = fl_head && fl_head_end;
-    wire fl_pop = (m_flush_valid && m_flush_ready) || fl_drop;
-    integer f;
+    wire fl_drop;
 
-    assign flush_s_ready  = fl_room_reg;
-    assign m_flush_valid  = fl_head && !fl_head_end;
-    assign m_flush_qpn    = fl_qpn_reg[fl_rd_reg];
-    assign m_flush_status = fl_status_reg[fl_rd_reg];
-
-    always @* begin
-        fl_end_next = fl_end_reg;
-        for (f = 0; f < FLUSH_DEPTH; f = f + 1) begin
-            if (ntc_end && fl_used_reg[f] && (fl_qpn_reg[f] == ntc_qpn) &&
-                !(m_flush_valid && (fl_rd_reg == f[FLP_W-1:0]))) begin
-                fl_end_next[f] = 1'b1;
-            end
-        end
-        if (fl_push) begin
-            fl_end_next[fl_wr_reg] = e2_end_now;
-        end
-    end
-
-    always @* begin
-        case ({
-            fl_push, fl_pop
-        })
-            2'b10:   fl_level_next = fl_level_reg + 1'b1;
-            2'b01:   fl_level_next = fl_level_reg - 1'b1;
-            default: fl_level_next = fl_level_reg;
-        endcase
-    end
-
-    always @(posedge clk) begin
-        if (rst) begin
-            fl_used_reg  <= {FLUSH_DEPTH{1'b0}};
-            fl_end_reg   <= {FLUSH_DEPTH{1'b0}};
-            fl_wr_reg    <= {FLP_W{1'b0}};
-            fl_rd_reg    <= {FLP_W{1'b0}};
-            fl_level_reg <= {FLV_W{1'b0}};
-            fl_room_reg  <= 1'b1;
-        end else begin
-            fl_end_reg   <= fl_end_next;
-            fl_level_reg <= fl_level_next;
-            fl_room_reg  <= (fl_level_next != FL_FULL);
-            if (fl_pop) begin
-                fl_used_reg[fl_rd_reg] <= 1'b0;
-                fl_rd_reg              <= (fl_rd_reg == FL_LAST) ? {FLP_W{1'b0}} : fl_rd_reg + 1'b1;
-            end
-            if (fl_push) begin
-                fl_used_reg[fl_wr_reg] <= 1'b1;
-                fl_wr_reg              <= (fl_wr_reg == FL_LAST) ? {FLP_W{1'b0}} : fl_wr_reg + 1'b1;
-            end
-        end
-    end
-
-    always @(posedge clk) begin
-        if (fl_push) begin
-            fl_qpn_reg[fl_wr_reg]    <= e2_qpn_reg;
-            fl_status_reg[fl_wr_reg] <= e2_status_reg;
-        end
-    end
+    omr_fifo_end #(
+        .WIDTH(STS_W),
+        .KEY_W(QPN_W),
+        .DEPTH(FLUSH_DEPTH)
+    ) u_flush_fifo (
+        .clk      (clk),
+        .rst      (rst),
+        .s_valid  (fl_push),
+        .s_ready  (flush_s_ready),
+        .s_key    (e2_qpn_reg),
+        .s_data   (e2_status_reg),
+        .m_valid  (m_flush_valid),
+        .m_ready  (m_flush_ready),
+        .m_key    (m_flush_qpn),
+        .m_data   (m_flush_status),
+        .end_valid(ntc_end),
+        .end_key  (ntc_qpn),
+        .drop     (fl_drop)
+    );
 
     // Drops of ended work (no event bit of its own: the unit's eight are in use)
     assign evt_ended = take_ended || e1_end_now || (e2_end_now && !e2_pop) || fl_drop;
