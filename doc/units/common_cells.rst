@@ -157,7 +157,7 @@ omr_fifo_end
 Function       first-word-fall-through FIFO whose entries an end strobe ends by key: the queue
                of a unit that ends the work of a QP's earlier life (Architecture document, "QP
                notice"; in ``omr_top`` the segmenter's and the TX frame builder's QP error
-               report queues, keyed by QPN)
+               report queues, and the completion unit's flush queue, keyed by QPN)
 Parameters     ``WIDTH`` (>= 1), ``KEY_W`` (>= 1), ``DEPTH`` (2 to 16, any value; flops)
 Ports          ``clk``, ``rst``; ``s_valid``, ``s_ready``, ``s_key``, ``s_data``; ``m_valid``,
                ``m_ready``, ``m_key``, ``m_data``; ``end_valid``, ``end_key``; ``drop``

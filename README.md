@@ -644,11 +644,11 @@ Known weaknesses (found by review or tests, not fixed):
   `resp_recreate_rwqe_test.sv`, and this stop's `seg_recreate`, `txb_recreate`,
   `desc_recreate`, `cmpl_recreate` and `rdq_recreate`): not folded into shared tasks yet. A FIFO
   whose entries a QP notice ends is written several times: the common cell `omr_fifo_end`
-  (the report queues in `omr_top`), the timer wheel's fire FIFO, the completion unit's flush
-  queue, the segmenter's output FIFOs, the ACK handling's output queues, the responder's ACK
-  FIFO side copies and the read-request table's input FIFO side copies; the completion unit's
-  flush queue and the segmenter's arm FIFO could be `omr_fifo_end` as they are (the others
-  differ: no push ready, drops coordinated with other queues).
+  (the report queues in `omr_top`, the completion unit's flush queue), the timer wheel's fire
+  FIFO, the segmenter's output FIFOs, the ACK handling's output queues, the responder's ACK
+  FIFO side copies and the read-request table's input FIFO side copies; the segmenter's arm
+  FIFO could be `omr_fifo_end` as it is (the others differ: no push ready, a tail flag for
+  merges, drops coordinated with other queues).
 
 Failing or unfinished tests (listed in `dv/tests/known_failures.txt` with the signature of
 their failure, reported as KNOWN; any other failure of these runs fails `make test`):
