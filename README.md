@@ -150,8 +150,8 @@ are specified but not yet built.
   top-level re-creation tests (`top/*recreate*`, each failing on the tree before its unit's
   mend: `retx_recreate`, `resp_recreate_serr`, `ack_recreate_flush`, `seg_recreate` (but its
   control run `_ctrl`),
-  `txb_recreate`, `desc_recreate`, `cmpl_recreate_flush`, `rdq_recreate`; and
-  `cmpl_recreate_state`, a known failure below), notice cases in `unit/retx_timer`,
+  `txb_recreate`, `desc_recreate`, `rdq_recreate`; `cmpl_recreate_flush` and
+  `cmpl_recreate_state` are known failures below), notice cases in `unit/retx_timer`,
   `unit/ack_handler` and `unit/desc_cache`, and `unit/qp_notice` and `unit/fifo_end`.
 - RDMA Read requester: one `READ_REQ` per Read WQE (span of its response count), a Read fence
   (nothing more is sent on the QP until the Read is released), response packets checked in the
@@ -663,6 +663,12 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   accepted its write of `sq_pi` into word 11 (75.2 before that).
 - Missed target: `unit/ack_handler/tput_boot` (`MISSED ack_rate`, 14.48 cycles per ACK with
   4 job slots, one kept for flushes, against 5; see the known weaknesses above).
+- `top/cmpl_recreate_flush_boot` (signature `handed 1 flushes of the QP`): a flush of the
+  earlier life already presented on the completion unit's flush output when the reset notice
+  is served completes its handshake after the re-creation (the test's probe holds the
+  scheduler's flush ready); the ACK handling's job finds the QP out of the error state and
+  drops it, so the new life stays ready-to-send and its two WQEs complete with status 0, but
+  the test also requires that no such flush be handed over.
 - `top/cmpl_recreate_state_boot` (`CMPL_RECREATE`): the completion unit's error state write of
   a QP's earlier life, offered on its context port before the reset notice, is held by the
   test's probe until after firmware's whole-line and ready-to-send writes, and then sets the
