@@ -366,8 +366,9 @@ Run                                Case and check
 ``cmpl_recreate_*_boot``           a QP error of the earlier life inside the completion unit at
                                    the re-creation, its context write (``state``, known failure:
                                    the probe holds its acceptance across the whole re-creation)
-                                   or its flush (``flush``) held by the probe: the new life stays
-                                   ready-to-send and its WQEs complete successfully
+                                   or its flush (``flush``, known failure: the presented flush is
+                                   still handed over, and dropped) held by the probe: the new
+                                   life stays ready-to-send and its WQEs complete successfully
 ``rdq_recreate_boot``              a Read response of the earlier life accepted, its placement
                                    waiting for its WQE read at the reset: nothing written to the
                                    earlier Read's buffer after it; the new Read at the same SQ

@@ -527,7 +527,9 @@ Known weaknesses (found by review or tests, not fixed):
   - completion unit: an error state write of the earlier life on its context port lands in the
     new life's line if the context cache accepts it only after firmware's whole-line write
     (`top/cmpl_recreate_state_boot`, a known failure: the test holds the acceptance across the
-    re-creation; the cache's round robin takes it before the register file's next write);
+    re-creation; the cache's round robin takes it before the register file's next write); a
+    flush presented on its output is handed over after the re-creation, and the ACK handling
+    drops it (`top/cmpl_recreate_flush_boot`, a known failure for the handover itself);
   - responder, segmenter, ACK handling: a context write-back offered before the notice and held
     at the context port past firmware's whole-line write would overwrite it (all reorder-buffer
     credits in use that long; review);
