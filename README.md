@@ -539,8 +539,8 @@ Known weaknesses (found by review or tests, not fixed):
     frames of the QP are not ended;
   - descriptor cache: a refill decided the cycle before a notice still reads the earlier ring
     (its segments are dropped);
-  - Read response placement: a place decision that reaches the unit in the cycle after the
-    notice is served, for a slot the notice ended, is not shown to be a discard (review);
+  - Read response placement: the one response whose placement has started completes its
+    writes, into the earlier life's buffer its Read named;
   - the ended work's drops are recorded only in part: the responder's marked retires count as
     QP-state drops and its ended queued work in `evt_ext` bit 3, the TX frame builder's ended
     frames as dropped frames (event 3), the segmenter's ended turns in event 5, the ACK
