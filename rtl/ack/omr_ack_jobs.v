@@ -3,25 +3,21 @@
 // that job's context read is still to be issued), else it takes a free slot, leaving the last one
 // for a flush; a flush takes a free slot at once and accepts no merges; a job that could not merge
 // and a flush read the context after the older jobs of their QP are freed, and a job older than a
-// flush of its QP reports no QP error. A QP notice ends the QPN's jobs (end_reg): no merge, read,
-// re-read or write-back after it; drained, then dropped. Phases: context read to issue, response
-// awaited, settle (ubx), walk pick (re-read or done), re-read in flight, write-back, drop reports.
-// Release step (one data beat per cycle, from omr_ack_wqe_parse): at a control segment (segment
-// index pos equal to sq_done) a WQE is released when una_wqe_psn + span is at or before ubx
-// (sq_done += nseg, una_wqe_psn += span, msn_done += 1, a CQE request if signaled), else the walk
-// stops; a flush job releases every WQE up to sq_pi with error CQEs (after a re-read error, one CQE
-// for the rest: cqe_unread). Picks, lowest slot first: context read, walk (into the re-read request
-// stage), write-back (the chosen job's fields go to omr_ack_decide; a job that may report a QP
-// error is passed over while the QP-error queue is full), drop report.
-// Read responses: one in sequence after its QP's response job merges into it (queued behind the
-// job's head, classified in turn against the stop WQE the job kept); another takes a job that
-// reads the context after the QP's older jobs and walks to the control segment where it stops.
-// omr_ack_rsp classifies and decides placement; an accepted last response waits for the
+// flush of its QP reports no QP error. A reset QP notice ends the QPN's jobs (end_reg): drained,
+// then dropped. Phases: context read, response, settle (ubx), walk pick, re-read, write-back, drop.
+// Release step (one beat per cycle, from omr_ack_wqe_parse): at a control segment (pos equal to
+// sq_done) a WQE is released when una_wqe_psn + span is at or before ubx (sq_done += nseg,
+// una_wqe_psn += span, msn_done += 1, a CQE if signaled), else the walk stops; a flush job
+// releases every WQE up to sq_pi with error CQEs (after a re-read error one CQE: cqe_unread).
+// Picks, lowest slot first: context read, walk, write-back (to omr_ack_decide; a job that may
+// report a QP error is passed over while the QP-error queue is full), drop report.
+// Read responses: one in sequence after its QP's response job merges into it (classified against
+// the stop WQE the job kept); another takes a job that reads the context after the QP's older
+// jobs. omr_ack_rsp classifies and decides placement; an accepted last response waits for the
 // placement report, then walks again to release the Read (a boundary never covers a Read WQE).
 // Latency: event to context read pick 1 cycle; response to walk pick 2 cycles; beat to CQE
-// request valid (cqe_valid, combinational) in the cycle the parsed beat is presented.
-// Handshakes: ev/fl valid/ready (ready combinational from valid); rq valid/ready; the context
-// response and parsed beats have no ready (the user never stalls them).
+// request valid (cqe_valid, combinational) in its cycle. Handshakes: ev/fl valid/ready (ready
+// combinational from valid); rq valid/ready; context response and parsed beats have no ready.
 `default_nettype none
 `include "omr_defs.vh"
 

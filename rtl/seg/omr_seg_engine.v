@@ -11,10 +11,8 @@
 // ends: at the end of a WQE with burst, SQ and segment limit left (next WQE wanted), at the end
 // of the burst, when the SQ is drained, at the segment limit, or before a packet without tokens
 // or outside the PSN window (LOAD then hands over to PLAN, which ends the service). The slot's
-// position is saved at the end; a new slot is loaded in the next cycle. A slot whose turn a QP
-// notice ended (end_vec, kept for the slot served in end_reg) plans no further packet: the packet
-// being emitted is finished and pushed ended (push_end), LOAD hands over to PLAN, PLAN ends the
-// service.
+// position is saved at the end; a new slot is loaded in the next cycle. A turn a QP notice ended
+// (end_vec, end_reg) plans no further packet: the one being emitted is pushed ended (push_end).
 // Timing: a one-packet WQE of one slice costs 2 cycles (LOAD, EMIT); a later packet of k slices
 // k + 1 cycles (PLAN, EMIT), when the FIFOs have room.
 // Handshakes: start_valid/start_ready from the parent; pushes into FIFOs whose s_ready is

@@ -9,13 +9,11 @@
 // once the write is accepted, reports turn done with an OMR_TURN_* reason (omr_seg_out), arms
 // the QP's retransmit timer if packets were sent, and is freed. A new replay_seq in the context
 // rewinds the turn's position to una_psn (Go-Back-N) or sends the one packet there (selective
-// repeat), recomputing the position inside the WQE at sq_done. A QP notice of the reset or init
-// state (the QP's life ended) ends every turn of its QP in the slots (omr_qp_notice, served the
-// cycle after it is taken): no further WQE request, packet command, context write, timer arm or
-// QP error report; the turn waits for the responses it asked for and ends with turn done RETRY.
+// repeat), recomputing the position inside the WQE at sq_done. A reset QP notice ends its QP's
+// turns: nothing more is sent or written; the turn ends RETRY once its responses are in.
 // Latency (context and descriptor hits): s_sched to m_ctx_req 1 cycle; context response to
-// m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles.
-// Throughput: one single-packet WQE per 2 engine cycles across slots.
+// m_wqe_req 2 cycles; WQE response to the first m_pkt about 7 cycles. Throughput: one
+// single-packet WQE per 2 engine cycles across slots.
 // Handshakes: valid/ready on every stream; s_ctx_rsp_ready is always high. A packet command
 // that requests an ACK is released on m_pkt after the write of context word 6 it leaves has
 // been accepted by the context cache. A QP error report (m_qperr, valid/ready) is kept per slot

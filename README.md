@@ -582,8 +582,12 @@ Known weaknesses (found by review or tests, not fixed):
   cell (boot-25g), the window restarts behind the consumer index, and a later doorbell hint can
   refill from there a ring slot firmware has since reused (seen in `unit/desc_cache` random runs;
   the segment is never handed).
-- `omr_tx_builder` (about 800 lines, mostly instance wiring), `omr_responder` (about 940) and
-  `omr_resp_psn` (about 890) are past the 600-line split guideline.
+- Past the 600-line split guideline (`wc -l`, this stop): `omr_ack_jobs` 1,421,
+  `omr_responder` 1,342, `omr_resp_psn` 1,039, `omr_tx_builder` 1,007 (mostly instance wiring),
+  `omr_desc_cache` 997, `omr_ack_handler` 853, `omr_doorbell_sched` 852, `omr_ctx_lookup` 823,
+  `omr_ctx_cache` 803, `omr_segmenter` 778, `omr_rdq` 765, `omr_retx_timer` 745,
+  `omr_rx_parse` 707, `omr_rdrsp` 680, `omr_rx_parser` 651, `omr_regfile` and `omr_resp_rwqe`
+  628, `omr_key_pipe` 614, `omr_dma_rd_rob` 607 (and `omr_top`, 2,160, instances and wiring).
 - Area: at boot-25g six units are each past the 40,000 cells that one layout run takes
   (`make synth`, units alone): segmenter 130,757, TX frame builder 124,696, responder 119,179,
   requester ACK handling 106,967, context cache 83,818, completion unit 46,675; the segmenter's
