@@ -6,7 +6,7 @@
 // reset or init state is served (the notice taken, one cycle in the unit's input register, then
 // served), no context write, WQE request, packet command, timer arm or QP error report of that QP
 // starts on its stream until the QP is handed out again (a packet command or timer arm not even in
-// the serving cycle), and a turn done of it that starts then is STOPPED with more 0 (the latest
+// the serving cycle), and a turn done of it that starts then is RETRY with more 0 (the latest
 // such notice is followed). Per-packet slice accounting is in omr_seg_engine_chk, the word-6 write
 // ordering and the slices' release in omr_seg_out_chk; the arbiters' grants are checked by
 // omr_arb_rr_chk.
@@ -169,7 +169,7 @@ module omr_segmenter_chk #(
     // QP notice ending rule. A transfer starts in a cycle with valid high that does not follow a
     // cycle of valid high without ready.
     localparam logic [2:0] QPS_INIT = 3'd1;
-    localparam logic [2:0] TURN_STOPPED = 3'd5;
+    localparam logic [2:0] TURN_RETRY = 3'd3;
     logic             ntc_d1;  // a notice of the reset or init state was taken last cycle
     logic [QPN_W-1:0] ntc_q1;
     logic             ended_v;  // ended_qpn is followed
@@ -228,9 +228,9 @@ module omr_segmenter_chk #(
                 assert (!(m_tmr_arm_valid && !arm_wait && (m_tmr_arm_qpn == ended_qpn)));
                 a_ended_no_qperr :
                 assert (!(m_qperr_valid && !qperr_wait && (m_qperr_qpn == ended_qpn)));
-                a_ended_turn_stopped :
+                a_ended_turn_retry :
                 assert (!(m_turn_valid && !turn_wait && (m_turn_qpn == ended_qpn)) ||
-                        ((m_turn_reason == TURN_STOPPED) && !m_turn_more));
+                        ((m_turn_reason == TURN_RETRY) && !m_turn_more));
             end
         end
     end
