@@ -679,15 +679,15 @@ their failure, reported as KNOWN; any other failure of these runs fails `make te
   a QP's earlier life, offered on its context port before the reset notice, is held by the
   test's probe until after firmware's whole-line and ready-to-send writes, and then sets the
   error state in the new life's line (see the known weaknesses above).
-- `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone
-  (8-core machine, with a second `.ci/run` pinned to two of its cores and other work beside
-  it), `make test` took 1,122 s (412 runs, 93 builds: 2,968 s in builds and 4,755 s in runs
-  summed wall, 3,189 s and 3,891 s of CPU, user+sys, 7,330 s in all with the frame checks; the
-  whole `.ci/run` 1,280 s). The longest runs: `top/tput_ctx_miss_enc` (443 s),
-  `top/tput_sr_loss_enc` (440 s), `top/read_req_directed_boot` (187 s); the top-level builds
-  took 239 s (boot-25g) and 432 s (enclosure-100g). The CPU sums are inflated by the load
-  beside the run (the previous tree's run on a less loaded machine: 4,952 s in all). On two
-  cores: `.ci/run` of this stop's tree before its last responder change and last six runs
-  (406 runs), pinned to two cores with `taskset -c 0,1` on the same machine, took 4,028 s
-  (67 minutes; `make test` 3,880 s wall, 6,908 s of CPU); for its first 46 minutes the 8-core
-  run above and other work shared those two cores, so a 2-core machine alone should take less.
+- `make test` is not within the ten-minute aim: in this stop's `.ci/run` on a clean clone of
+  main's tested tree (8-core machine, a targeted run of 37 tests beside it for its first
+  12 minutes), `make test` took 1,165 s (436 runs, 101 builds: 3,351 s in builds and 3,721 s in
+  runs summed wall, 3,512 s and 3,626 s of CPU, user+sys, 7,357 s in all with the frame checks;
+  432 passed, 0 failed, 4 known failures; the whole `.ci/run` 1,313 s). The longest runs:
+  `top/tput_sr_loss_enc` (325 s), `top/tput_ctx_miss_enc` (320 s), `top/read_req_directed_boot`
+  (143 s); the top-level builds took 522 s (boot-25g) and 547 s (enclosure-100g). On two
+  cores: not measured on this stop's tree (a run pinned with `taskset -c 0,1` was stopped after
+  50 minutes, at 37 runs, while the 8-core runs shared its cores); the previous stop's tree
+  (406 runs) took 4,028 s (67 minutes) so pinned, sharing those cores for its first 46 minutes.
+  This stop adds 30 runs and 8 unit builds; its new top-level runs take 2 to 11 s each and its
+  new unit runs under 2 s, against 7,357 s of CPU for the whole suite.
