@@ -548,6 +548,10 @@ Known weaknesses (found by review or tests, not fixed):
     the report queues' ended reports and flushes, the ACK handling's ended flush and check jobs
     and the timer wheel's ended checks have no counter event (their units' event bits are in
     use).
+- Responder and read-request table: at a QP notice in the error state the table ends the QP's
+  entries, but the responder (which ends work at the reset or init state only) still hands over
+  the Read of a packet it held then, so that Read is recorded and answered after firmware moved
+  the QP to the error state (found by review, not reached by a test).
 - Segmenter: a turn ended by a QP notice reports `pkts` with the packets it pushed, ended ones
   included, so the scheduler's deficit counts packets that were never sent (one turn of a QP
   created again).
